@@ -1,0 +1,1 @@
+-f rtl/nzc_rtl.f

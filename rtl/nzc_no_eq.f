@@ -1,0 +1,2 @@
+-f rtl/nzc_rtl.f
+-GNZC_HAS_EQ=0

@@ -1,0 +1,80 @@
+#!/usr/bin/env bash
+# lint, elab or formal over shipped builds or sby files; one verdict line each, then a tally
+set -uo pipefail
+cd "$(dirname "$0")/.."
+mode=$1
+shift
+out=build/$mode
+mkdir -p "$out"
+passed=0
+failed=0
+
+verdict() {
+  if [ "$2" -eq 0 ]; then
+    echo "PASS  $mode:$1"
+    passed=$((passed + 1))
+  else
+    echo "FAIL  $mode:$1 ($3)"
+    failed=$((failed + 1))
+  fi
+}
+
+require() {
+  for tool in "$@"; do
+    if ! command -v "$tool" >/dev/null; then
+      echo "FAIL  $mode: $tool not found"
+      echo "0 passed, 1 failed"
+      exit 1
+    fi
+  done
+}
+
+macro_libs=$(ls "${FLOW_HOME:-/opt/orfs/flow}"/platforms/asap7/lib/NLDM/fake*.lib 2>/dev/null | tr '\n' ' ')
+
+case $mode in
+  lint)
+    require verilator slang
+    for build in "$@"; do
+      log=$out/$build.verilator.log
+      verilator --lint-only -Wall -f rtl/nzc_macros.f -f "rtl/$build.f" -f rtl/nzc_sva.f \
+        rtl/nzc_lint.vlt --top-module nzc_top >"$log" 2>&1
+      verdict "$build:verilator" $? "$log"
+      log=$out/$build.slang.log
+      slang -Werror -f rtl/nzc_macros.f -f "rtl/$build.f" -f rtl/nzc_sva.f --top nzc_top >"$log" 2>&1
+      verdict "$build:slang" $? "$log"
+    done
+    ;;
+  elab)
+    require yosys
+    [ -n "$macro_libs" ] || { echo "FAIL  elab: ASAP7 macro libraries not found"; exit 1; }
+    for build in "$@"; do
+      log=$out/$build.yosys.log
+      script=""
+      for lib in $macro_libs; do script+="read_liberty -lib $lib; "; done
+      script+="read_slang -f rtl/$build.f --top nzc_top; hierarchy -check -top nzc_top; proc; "
+      script+="flatten; opt_clean; check -assert; "
+      script+="select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr"
+      timeout 1800 yosys -q -l "$log" -p "$script" >/dev/null 2>&1
+      verdict "$build:yosys" $? "$log"
+    done
+    ;;
+  formal)
+    require sby
+    [ $# -gt 0 ] || { echo "FAIL  formal: no sby files"; exit 1; }
+    for sby_file in "$@"; do
+      name=$(basename "$sby_file" .sby)
+      log=$out/$name.log
+      timeout 1800 sby -f -d "$out/$name" "$sby_file" >"$log" 2>&1
+      status=$?
+      grep -q "DONE (PASS" "$log" || status=1
+      verdict "$name" $status "$log"
+    done
+    ;;
+  *)
+    echo "usage: $0 lint|elab BUILD... | formal SBY..."
+    exit 2
+    ;;
+esac
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

@@ -1,0 +1,155 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL mutants into the table once, or run the table's active rows against their tests."""
+
+import argparse
+import concurrent.futures
+import csv
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv" / "mutants" / "table.tsv"
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "active", "waiver"]
+
+# fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    (r"==", "!="), (r"!=", "=="), (r"&&", "||"), (r"\|\|", "&&"),
+    (r">=", ">"), (r"(?<![<>=!])>(?![>=])", ">="), (r"(?<![<>])<(?![<=])", "<="),
+    (r"1'b1", "1'b0"), (r"1'b0", "1'b1"), (r"(?<![+])\+(?![+:])", "-"), (r"(?<=\s)-(?=\s)", "+"),
+    (r"<<", ">>"), (r">>>", ">>"), (r"(?<![&])&(?![&])", "|"), (r"(?<![|])\|(?![|])", "&"),
+    (r"!(?!=)", ""), (r"~", ""),
+]
+CONTROL = re.compile(r"\b(if|case|state|valid|ready|_en\b|enable|grant|owned|full|empty|count|pending|req|ack)")
+SKIP = re.compile(r"^\s*(//|import|module|endmodule|input|output|localparam|parameter|typedef|`|assert|assume|cover)")
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    with open(TABLE) as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def write_table(rows):
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
+    with open(TABLE, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def mutate(text):
+    code, _, comment = text.partition("//")
+    for pattern, replacement in OPERATORS:
+        if re.search(pattern, code):
+            new_code = re.sub(pattern, replacement, code, count=1)
+            if new_code != code:
+                return new_code + ("//" + comment if comment else "")
+    return None
+
+
+def candidates(unit_dir):
+    lines = []
+    for path in sorted((ROOT / "rtl" / unit_dir).glob("*.sv")):
+        for number, text in enumerate(path.read_text().splitlines(), 1):
+            if SKIP.match(text) or "<=" not in text and "=" not in text and "if" not in text:
+                continue
+            if mutate(text) is None:
+                continue
+            kind = "control" if CONTROL.search(text) else "data"
+            lines.append(f"{path.relative_to(ROOT)}\t{number}\t{kind}")
+    return lines
+
+
+def shuf(lines, count):
+    if not lines or count <= 0:
+        return []
+    drawn = subprocess.run(["shuf", "-n", str(count)], input="\n".join(lines), capture_output=True,
+                           text=True, check=True).stdout.splitlines()
+    return [line.split("\t") for line in drawn]
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    next_id = max([int(row["id"]) for row in rows], default=0) + 1
+    for unit_dir, test, count in (spec.split(":") for spec in args.units):
+        pool = [c for c in candidates(unit_dir) if tuple(c.split("\t")[:2]) not in taken]
+        control = [c for c in pool if c.endswith("control")]
+        data = [c for c in pool if c.endswith("data")]
+        half = int(count) // 2
+        for path, number, kind in shuf(control, int(count) - half) + shuf(data, half):
+            old = (ROOT / path).read_text().splitlines()[int(number) - 1]
+            rows.append({"id": next_id, "unit": unit_dir, "file": path, "line": number, "kind": kind,
+                         "old": old.strip(), "new": mutate(old).strip(), "test": test, "active": "no", "waiver": ""})
+            next_id += 1
+    write_table(rows)
+    print(f"{len(rows)} rows in {TABLE.relative_to(ROOT)}")
+
+
+def run_row(row):
+    work = ROOT / "build" / "mutants" / f"m{row['id']}"
+    shutil.rmtree(work, ignore_errors=True)
+    work.mkdir(parents=True)
+    for item in ("rtl", "dv", "scripts"):
+        shutil.copytree(ROOT / item, work / item)
+    target = work / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return row, "gone", "line no longer matches the table"
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    test_dir, _, run = row["test"].partition(":")
+    result = subprocess.run([sys.executable, "scripts/nzc_sim.py", "--jobs", "1", "--build", "build/sim",
+                             "--results", "build/result.txt", "--timeout", "900", test_dir],
+                            cwd=work, capture_output=True, text=True)
+    text = (work / "build" / "result.txt").read_text() if (work / "build" / "result.txt").exists() else ""
+    if "build failed" in text:
+        return row, "no-build", "mutant does not build"
+    wanted = [line for line in text.splitlines() if not run or line.split()[1].endswith(":" + run)]
+    if any(line.startswith("FAIL") for line in wanted):
+        return row, "killed", ""
+    if wanted and all(line.startswith("PASS") for line in wanted):
+        return row, "survived", ""
+    return row, "error", result.stdout[-200:]
+
+
+def run(args):
+    rows = [row for row in read_table() if row["active"] == "yes"]
+    if not rows:
+        print("FAIL  mutants: no active rows in the table")
+        return 1
+    out = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, outcome, note in pool.map(run_row, rows):
+            verdict = "PASS" if outcome == "killed" else "FAIL"
+            if outcome == "survived" and row.get("waiver"):
+                verdict = "PASS"
+            out.append(f"{verdict:5} mutant:{row['id']} {row['file']}:{row['line']} {outcome} {note}".rstrip())
+    pathlib.Path(args.results).parent.mkdir(parents=True, exist_ok=True)
+    pathlib.Path(args.results).write_text("\n".join(out) + "\n")
+    print("\n".join(out))
+    failed = sum(line.startswith("FAIL") for line in out)
+    print(f"{len(out) - failed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("units", nargs="+", help="rtl-subdir:test-dir:count")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--jobs", type=int, default=6)
+    run_parser.add_argument("--results", default="build/results/mutants.txt")
+    args = parser.parse_args()
+    return draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
