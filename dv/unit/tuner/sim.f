@@ -1,0 +1,9 @@
+rtl/nzc_pkg.sv
+-f rtl/tuner/nzc_tuner.f
+rtl/sva/nzc_tuner_sva.sv
+rtl/sva/nzc_tuner_hb_sva.sv
+rtl/sva/nzc_tuner_fir_sva.sv
+dv/unit/tuner/tb_tuner.sv
+dv/unit/tuner/nzc_tuner_ref.c
+dv/unit/tuner/nzc_tuner_spectrum.c
+--top-module tb_tuner

@@ -1,0 +1,46 @@
+// disable iff on the asynchronous reset net is intended
+/* verilator lint_off SYNCASYNCNET */
+module nzc_tuner_hb_sva
+  import nzc_pkg::*;
+#(
+    localparam int unsigned STAGES = NZC_HB_MAX + 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic run,
+    input logic flush,
+    input logic [STAGES-1:0] line_write,
+    input logic [STAGES-1:0] next_odd_q,
+    input logic [STAGES-1:0] pair_valid_q,
+    input logic [STAGES-1:0] slot_take
+);
+
+  a_one_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(slot_take));
+
+  for (genvar i = 0; i < STAGES; i++) begin : g_stage
+    // the schedule takes every pair before the next input of the stage lands
+    a_pair_taken_before_even :
+    assert property (@(posedge clk) disable iff (!rst_n || flush)
+      run && line_write[i] && !next_odd_q[i] |-> !pair_valid_q[i]);
+
+    a_pair_taken_before_odd :
+    assert property (@(posedge clk) disable iff (!rst_n || flush)
+      run && line_write[i] && next_odd_q[i] |-> !pair_valid_q[i] && !slot_take[i]);
+
+    c_stage_slot :
+    cover property (@(posedge clk) run && slot_take[i]);
+  end
+
+endmodule
+
+bind nzc_tuner_hb nzc_tuner_hb_sva u_nzc_tuner_hb_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .run         (run),
+    .flush       (flush),
+    .line_write  (line_write),
+    .next_odd_q  (next_odd_q),
+    .pair_valid_q(pair_valid_q),
+    .slot_take   (slot_take)
+);

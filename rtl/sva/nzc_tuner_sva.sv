@@ -1,0 +1,98 @@
+// disable iff on the asynchronous reset net is intended
+/* verilator lint_off SYNCASYNCNET */
+module nzc_tuner_sva
+  import nzc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic run,
+    input logic [NZC_HB_W-1:0] hb_count,
+    input logic flush,
+    input logic tuner_buf_valid,
+    input logic tuner_buf_epoch,
+    input logic tuner_buf_gap,
+    input logic tuner_buf_los,
+    input logic tuner_regs_los,
+    input logic [NZC_SAT_W-1:0] tuner_regs_sat,
+    input logic signed [NZC_SAMPLE_W-1:0] sincos_mixer_cos_s4[NZC_BEAT_SAMPLES],
+    input logic signed [NZC_SAMPLE_W-1:0] sincos_mixer_sin_s4[NZC_BEAT_SAMPLES]
+);
+
+  localparam int unsigned GAP_W = NZC_HB_MAX + 3;
+
+  logic [NZC_HB_W-1:0] stage_count;
+  logic seen_q;
+  logic [GAP_W-1:0] since_q;
+
+  assign stage_count = (hb_count == '0) ? NZC_HB_W'(1) :
+                       (hb_count > NZC_HB_W'(NZC_HB_MAX)) ? NZC_HB_W'(NZC_HB_MAX) : hb_count;
+
+  // run cycles since the last output of this epoch
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_q  <= 1'b0;
+      since_q <= '0;
+    end else if (flush) begin
+      seen_q  <= 1'b0;
+      since_q <= '0;
+    end else if (run) begin
+      if (tuner_buf_valid) begin
+        seen_q  <= 1'b1;
+        since_q <= GAP_W'(1);
+      end else if (since_q != '1) begin
+        since_q <= since_q + 1'b1;
+      end
+    end
+  end
+
+  a_valid_needs_run :
+  assert property (@(posedge clk) disable iff (!rst_n) tuner_buf_valid |-> run && !flush);
+
+  a_exact_cadence :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tuner_buf_valid && seen_q |-> since_q == (GAP_W'(1) << (stage_count + 1'b1)));
+
+  a_no_late_output :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    run && seen_q && !flush |-> since_q <= (GAP_W'(1) << (stage_count + 1'b1)));
+
+  a_epoch_first_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tuner_buf_valid |-> tuner_buf_epoch == !seen_q);
+
+  a_los_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) tuner_buf_los == tuner_regs_los);
+
+  a_sat_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) tuner_regs_sat <= NZC_SAT_W'(6));
+
+  for (genvar lane = 0; lane < NZC_BEAT_SAMPLES; lane++) begin : g_lane
+    a_nco_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sincos_mixer_cos_s4[lane] != -16'sd32768 && sincos_mixer_sin_s4[lane] != -16'sd32768);
+  end
+
+  c_epoch_output :
+  cover property (@(posedge clk) tuner_buf_valid && tuner_buf_epoch);
+  c_gap_output :
+  cover property (@(posedge clk) tuner_buf_valid && tuner_buf_gap);
+  c_los_rise :
+  cover property (@(posedge clk) $rose(tuner_buf_los));
+
+endmodule
+
+bind nzc_tuner nzc_tuner_sva u_nzc_tuner_sva (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .run                (run),
+    .hb_count           (regs_tuner_cfg.hb_count),
+    .flush              (flush),
+    .tuner_buf_valid    (tuner_buf_valid),
+    .tuner_buf_epoch    (tuner_buf_sample.epoch),
+    .tuner_buf_gap      (tuner_buf_sample.gap),
+    .tuner_buf_los      (tuner_buf_los),
+    .tuner_regs_los     (tuner_regs_stat.los),
+    .tuner_regs_sat     (tuner_regs_sat),
+    .sincos_mixer_cos_s4(sincos_mixer_cos_s4),
+    .sincos_mixer_sin_s4(sincos_mixer_sin_s4)
+);

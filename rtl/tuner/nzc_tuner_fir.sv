@@ -1,0 +1,207 @@
+module nzc_tuner_fir
+  import nzc_pkg::*;
+  import nzc_tuner_coef_pkg::*;
+#(
+    localparam int unsigned MIX_W  = 18,
+    localparam int unsigned DATA_W = 20
+) (
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     run,
+    input  logic                     flush,
+    input  logic                     mixer_fir_valid,
+    input  logic                     mixer_fir_odd,
+    input  logic                     mixer_fir_gap,
+    input  logic                     mixer_fir_ovr,
+    input  logic signed [ MIX_W-1:0] mixer_fir_re0,
+    input  logic signed [ MIX_W-1:0] mixer_fir_im0,
+    input  logic signed [ MIX_W-1:0] mixer_fir_re1,
+    input  logic signed [ MIX_W-1:0] mixer_fir_im1,
+    output logic                     fir_hb_valid_s7,
+    output logic                     fir_hb_gap_s7,
+    output logic                     fir_hb_ovr_s7,
+    output logic signed [DATA_W-1:0] fir_hb_re_s7,
+    output logic signed [DATA_W-1:0] fir_hb_im_s7
+);
+
+  localparam int unsigned TAPS = NZC_TUNER_FIR_TAPS;
+  localparam int unsigned PAIRS = TAPS / 2;
+  localparam int unsigned PRE_W = MIX_W + 1;
+  localparam int unsigned ACC_W = 36;
+  localparam int unsigned OUT_SHIFT = NZC_TUNER_FIR_FRAC - 2;
+  localparam logic signed [ACC_W-1:0] OUT_ROUND = ACC_W'(1) <<< (OUT_SHIFT - 1);
+  localparam int unsigned STAGES = 7;
+
+  logic signed [MIX_W-1:0] line_re_q[TAPS];
+  logic signed [MIX_W-1:0] line_im_q[TAPS];
+  logic go_q;
+  logic go_gap_q;
+  logic go_ovr_q;
+  logic even_gap_q;
+  logic even_ovr_q;
+
+  logic [STAGES-1:1] valid_q;
+  logic [STAGES-1:1] gap_q;
+  logic [STAGES-1:1] ovr_q;
+
+  logic signed [PRE_W-1:0] pre_re_s1[PAIRS];
+  logic signed [PRE_W-1:0] pre_im_s1[PAIRS];
+  logic signed [ACC_W-1:0] product_re_s2[PAIRS];
+  logic signed [ACC_W-1:0] product_im_s2[PAIRS];
+  logic signed [ACC_W-1:0] sum6_re_s3[6];
+  logic signed [ACC_W-1:0] sum6_im_s3[6];
+  logic signed [ACC_W-1:0] sum3_re_s4[3];
+  logic signed [ACC_W-1:0] sum3_im_s4[3];
+  logic signed [ACC_W-1:0] sum2_re_s5[2];
+  logic signed [ACC_W-1:0] sum2_im_s5[2];
+  logic signed [ACC_W-1:0] sum_re_s6;
+  logic signed [ACC_W-1:0] sum_im_s6;
+  logic signed [DATA_W-1:0] rounded_re;
+  logic signed [DATA_W-1:0] rounded_im;
+
+  // delay line, newest sample at index 0
+  always_ff @(posedge clk) begin
+    if (flush) begin
+      for (int t = 0; t < TAPS; t++) begin
+        line_re_q[t] <= '0;
+        line_im_q[t] <= '0;
+      end
+    end else if (run && mixer_fir_valid) begin
+      line_re_q[0] <= mixer_fir_re1;
+      line_im_q[0] <= mixer_fir_im1;
+      line_re_q[1] <= mixer_fir_re0;
+      line_im_q[1] <= mixer_fir_im0;
+      for (int t = 2; t < TAPS; t++) begin
+        line_re_q[t] <= line_re_q[t-2];
+        line_im_q[t] <= line_im_q[t-2];
+      end
+    end
+  end
+
+  // an odd beat completes one output
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      go_q <= 1'b0;
+      go_gap_q <= 1'b0;
+      go_ovr_q <= 1'b0;
+      even_gap_q <= 1'b0;
+      even_ovr_q <= 1'b0;
+    end else if (flush) begin
+      go_q <= 1'b0;
+      go_gap_q <= 1'b0;
+      go_ovr_q <= 1'b0;
+      even_gap_q <= 1'b0;
+      even_ovr_q <= 1'b0;
+    end else if (run) begin
+      go_q <= mixer_fir_valid && mixer_fir_odd;
+      if (mixer_fir_valid && !mixer_fir_odd) begin
+        even_gap_q <= mixer_fir_gap;
+        even_ovr_q <= mixer_fir_ovr;
+      end
+      if (mixer_fir_valid && mixer_fir_odd) begin
+        go_gap_q <= even_gap_q || mixer_fir_gap;
+        go_ovr_q <= even_ovr_q || mixer_fir_ovr;
+      end
+    end
+  end
+
+  // control pipeline
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+      gap_q   <= '0;
+      ovr_q   <= '0;
+    end else if (flush) begin
+      valid_q <= '0;
+      gap_q   <= '0;
+      ovr_q   <= '0;
+    end else if (run) begin
+      valid_q <= {valid_q[STAGES-2:1], go_q};
+      gap_q   <= {gap_q[STAGES-2:1], go_gap_q};
+      ovr_q   <= {ovr_q[STAGES-2:1], go_ovr_q};
+    end
+  end
+
+  // symmetric pre-add
+  always_ff @(posedge clk) begin
+    if (run && go_q) begin
+      for (int t = 0; t < PAIRS; t++) begin
+        pre_re_s1[t] <= PRE_W'(line_re_q[t]) + PRE_W'(line_re_q[TAPS-1-t]);
+        pre_im_s1[t] <= PRE_W'(line_im_q[t]) + PRE_W'(line_im_q[TAPS-1-t]);
+      end
+    end
+  end
+
+  // constant products
+  always_ff @(posedge clk) begin
+    if (run && valid_q[1]) begin
+      for (int t = 0; t < PAIRS; t++) begin
+        product_re_s2[t] <= ACC_W'(pre_re_s1[t]) * ACC_W'(NZC_TUNER_FIR[t]);
+        product_im_s2[t] <= ACC_W'(pre_im_s1[t]) * ACC_W'(NZC_TUNER_FIR[t]);
+      end
+    end
+  end
+
+  // adder tree
+  always_ff @(posedge clk) begin
+    if (run && valid_q[2]) begin
+      for (int t = 0; t < 6; t++) begin
+        sum6_re_s3[t] <= product_re_s2[2*t] + product_re_s2[2*t+1];
+        sum6_im_s3[t] <= product_im_s2[2*t] + product_im_s2[2*t+1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (run && valid_q[3]) begin
+      for (int t = 0; t < 3; t++) begin
+        sum3_re_s4[t] <= sum6_re_s3[2*t] + sum6_re_s3[2*t+1];
+        sum3_im_s4[t] <= sum6_im_s3[2*t] + sum6_im_s3[2*t+1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (run && valid_q[4]) begin
+      sum2_re_s5[0] <= sum3_re_s4[0] + sum3_re_s4[1];
+      sum2_im_s5[0] <= sum3_im_s4[0] + sum3_im_s4[1];
+      sum2_re_s5[1] <= sum3_re_s4[2];
+      sum2_im_s5[1] <= sum3_im_s4[2];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (run && valid_q[5]) begin
+      sum_re_s6 <= sum2_re_s5[0] + sum2_re_s5[1];
+      sum_im_s6 <= sum2_im_s5[0] + sum2_im_s5[1];
+    end
+  end
+
+  // rounding, range never exceeds 20 bits
+  assign rounded_re = DATA_W'((sum_re_s6 + OUT_ROUND) >>> OUT_SHIFT);
+  assign rounded_im = DATA_W'((sum_im_s6 + OUT_ROUND) >>> OUT_SHIFT);
+
+  always_ff @(posedge clk) begin
+    if (run && valid_q[6]) begin
+      fir_hb_re_s7 <= rounded_re;
+      fir_hb_im_s7 <= rounded_im;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fir_hb_valid_s7 <= 1'b0;
+      fir_hb_gap_s7   <= 1'b0;
+      fir_hb_ovr_s7   <= 1'b0;
+    end else if (flush) begin
+      fir_hb_valid_s7 <= 1'b0;
+      fir_hb_gap_s7   <= 1'b0;
+      fir_hb_ovr_s7   <= 1'b0;
+    end else if (run) begin
+      fir_hb_valid_s7 <= valid_q[6];
+      fir_hb_gap_s7   <= gap_q[6];
+      fir_hb_ovr_s7   <= ovr_q[6];
+    end
+  end
+
+endmodule
