@@ -47,15 +47,21 @@ case $mode in
   elab)
     require yosys
     [ -n "$macro_libs" ] || { echo "FAIL  elab: ASAP7 macro libraries not found"; exit 1; }
+    script=""
+    pids=()
+    for lib in $macro_libs; do script+="read_liberty -lib $lib; "; done
     for build in "$@"; do
-      log=$out/$build.yosys.log
-      script=""
-      for lib in $macro_libs; do script+="read_liberty -lib $lib; "; done
-      script+="read_slang -f rtl/$build.f --top nzc_top; hierarchy -check -top nzc_top; proc; "
-      script+="flatten; opt_clean; check -assert; "
-      script+="select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr"
-      timeout 1800 yosys -q -l "$log" -p "$script" >/dev/null 2>&1
-      verdict "$build:yosys" $? "$log"
+      step="read_slang -f rtl/$build.f --top nzc_top; hierarchy -check -top nzc_top; proc; "
+      step+="flatten; opt_clean; check -assert; "
+      step+="select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr"
+      timeout 1800 yosys -q -l "$out/$build.yosys.log" -p "$script$step" >/dev/null 2>&1 &
+      pids+=("$!")
+    done
+    index=0
+    for build in "$@"; do
+      wait "${pids[$index]}"
+      verdict "$build:yosys" $? "$out/$build.yosys.log"
+      index=$((index + 1))
     done
     ;;
   formal)
