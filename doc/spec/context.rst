@@ -1,0 +1,352 @@
+Context store
+=============
+
+nzc_ctx holds the symbol-domain configuration and the loop state of every carrier. It is split into one
+bank per engine stage (MF, TIMING, EQ, CARRIER, FRAME), and each bank is a one-port SRAM behind
+``nzc_ram_1p`` in which every 64-bit word is stored as a (72,64) SECDED code word. The EQ bank is left out
+when NZC_HAS_EQ is 0. A bank serves engine 0, engine 1, the register port and three internal requesters
+(initialization sweep, write-back of corrected words, copy-back after a flip), one access a cycle. When the
+EQ bank is left out, its engine ports never assert ready or a response.
+
+Every carrier owns 64 words in every bank: two copies of 16 configuration words and one copy of 32 state
+words. A per-carrier copy select bit names the active copy. Engines read configuration from the active
+copy and read and write state. The register port reads and writes the shadow copy only.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 58
+
+   * - port
+     - dir
+     - meaning
+   * - ``engine_ctx_req_valid[e][b]``, ``engine_ctx_req[e][b]``
+     - in
+     - request of engine e on bank b: write, carrier, region (CFG or STATE), word, write data
+   * - ``ctx_engine_req_ready[e][b]``
+     - out
+     - request accepted in a cycle with valid and ready both high
+   * - ``ctx_engine_rsp_valid[e][b]``, ``ctx_engine_rsp[e][b]``
+     - out
+     - read response: corrected data, sbe, dbe; writes have no response
+   * - ``regs_ctx_req_valid``, ``regs_ctx_req``
+     - in
+     - register request: write, carrier, bank, word, half, 32-bit data, byte strobes
+   * - ``ctx_regs_req_ready``
+     - out
+     - high when no register operation is in flight and the sweep is done
+   * - ``ctx_regs_rsp_valid``, ``ctx_regs_rsp``
+     - out
+     - one response per register request, in order: 32-bit data, err
+   * - ``sched_all_grant_valid``, ``sched_all_grant``
+     - in
+     - grant of a carrier to an engine (start of ownership)
+   * - ``engine_sched_release_valid[e]``, ``engine_sched_release_carrier[e]``
+     - in
+     - end of ownership of a carrier
+   * - ``regs_ctx_flip[c]``
+     - in
+     - level, a command on c asks for a flip; held until ``ctx_regs_flip_done[c]``
+   * - ``ctx_regs_flip_done[c]``
+     - out
+     - pulse, flip and copy-back of c complete
+   * - ``ctx_buf_reset[c]``
+     - out
+     - pulse, double-bit error in a state word of c
+   * - ``ctx_regs_cfg_error[c]``
+     - out
+     - pulse, double-bit error in an active configuration word of c
+   * - ``ctx_regs_stat[c]``
+     - out
+     - single-bit and double-bit error counts of c, configuration error flag
+   * - ``regs_ctx_clear``
+     - in
+     - pulse, clears the counts and flags of ``ctx_regs_stat``
+   * - ``ctx_all_ready``
+     - out
+     - the initialization sweep is done
+
+Word address
+------------
+
+A bank holds 64 x NZC_NUM_CARRIERS words (1,024 by 72 bits for 16 carriers). The word of carrier c is at
+bank address c x 64 + offset:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - region
+     - offset
+     - addressed by
+   * - configuration copy 0
+     - 0 to 15
+     - engines when select(c) = 0, register port when select(c) = 1
+   * - configuration copy 1
+     - 16 to 31
+     - engines when select(c) = 1, register port when select(c) = 0
+   * - state
+     - 32 to 63
+     - engines only
+
+An engine configuration request uses word bits [3:0]; word bit 4 must be 0. A register request with word 16
+or above, or on the EQ bank of a build without the equalizer, is answered at once with err = 1 and does not
+touch the bank. The copy select is read when a request is accepted, so an access always goes to the copy
+that was selected in its acceptance cycle. An engine write to the configuration region is not performed.
+
+Code word bits [63:0] hold the data and bits [71:64] the check bits of ``nzc_secded_enc``. Every write
+goes through the encoder, so every stored word carries a valid code unless it has been disturbed since.
+
+Pipeline and latency
+--------------------
+
+A request is accepted in cycle t. The winning request is encoded and registered at the end of t, the RAM is
+accessed in t+1, its data is decoded and registered at the end of t+2, and the read response is valid in
+t+3 (NZC_CTX_RD_LATENCY). Responses of one port come in acceptance order, one per accepted read. A read
+and a write of the same word in consecutive cycles see the one-port order: a read accepted after a write
+returns the written data.
+
+Arbitration
+-----------
+
+Every cycle each bank gives its one slot to the first of these that is requesting:
+
+1. the initialization sweep, which runs alone;
+2. the background requesters, when the starvation guard has expired (below);
+3. engine 0;
+4. engine 1;
+5. the register operation;
+6. the write-back entry;
+7. the copy-back.
+
+The ready of an engine port is high in exactly the cycles in which that engine wins the slot, so it depends
+on the other engine's valid and on the guard. Items 5 to 7 are the background requesters. The guard counts
+the consecutive cycles in which a background requester is waiting and an engine takes the slot. When the
+count reaches 64 (NZC_JOB_SWAP), the next slot goes to the first waiting background requester, ahead of
+both engines, and the count restarts. Serving any background requester also restarts the count.
+
+Within the swap budget below, engine requests never keep a bank busy for more than 64 consecutive cycles,
+so the guard never takes a slot from an engine that keeps to its budget. It only bounds the wait of the
+register port when an engine exceeds it.
+
+Register port
+-------------
+
+The store takes one register operation at a time. ``ctx_regs_req_ready`` is high when no operation is in
+flight and ``ctx_all_ready`` is high. An accepted operation reaches its bank in the next cycle.
+
+* A read reads the shadow word and returns the addressed half (half 0 is bits [31:0]) of the corrected
+  data, with err set on a double-bit error.
+* A write reads the shadow word, replaces the bytes of the addressed half whose strobes are set, and writes
+  the merged word back with a fresh code. The response follows the write slot. Its data is the half as it
+  was before the write, and err reports a double-bit error in the word that was read. The merged word is
+  written even then, so software can repair a word by writing both halves.
+* A read that finds a single-bit error writes the corrected word back in a second slot before it
+  responds, except while ``regs_ctx_flip`` of the carrier is high (the copy-back rewrites the word).
+
+An operation accepted in cycle a requests its read slot from a+1 and gets it by a+65 at the latest, because
+the guard lets the engines take at most 64 slots in front of it. A read without a write slot responds three
+cycles after its slot, so at most 69 cycles after acceptance (5 on an idle bank). A write slot is requested
+four cycles after the read slot and is also served within 65 cycles, and the response follows it by one
+cycle, so an operation with a write slot responds at most 134 cycles after acceptance (9 on an idle bank).
+
+Flip and copy-back
+------------------
+
+The store keeps, per carrier, an ownership bit (set by ``sched_all_grant``, cleared by
+``engine_sched_release``, a grant in the same cycle as a release of the same carrier leaving it set) and a
+flipped bit for the request in progress. The copy select of c toggles at the end of the first cycle in which
+``regs_ctx_flip[c]`` is high, the flipped bit is clear, c is not owned (or is released in that cycle) and
+``ctx_all_ready`` is high. If
+the scheduler grants c in that cycle, the granted job uses the new copy. If c is owned (a job queued or
+running), the flip waits for the release, so the job that owns c reads only the copy selected before the
+command, in every stage, and the next job reads only the new one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - access
+     - copy it sees
+   * - engine configuration read of the job that owns c when the command arrives
+     - the old active copy (the flip cannot happen while c is owned)
+   * - engine configuration read of any later job of c
+     - the new active copy
+   * - register access accepted before the flip
+     - the old shadow copy, which becomes the new active copy
+   * - register read accepted between the flip and ``ctx_regs_flip_done``
+     - the new shadow copy, word by word either before or after its copy-back write
+   * - register access accepted after ``ctx_regs_flip_done``
+     - the new shadow copy, equal to the new active copy until written
+
+After the flip the carrier waits for the copy-back, which serves one carrier at a time, the lowest carrier
+index first. For each of the 16 words in order, every bank reads the active word and then writes its
+corrected data to the shadow word, both at the lowest priority. When every bank has copied all 16 words,
+``ctx_regs_flip_done[c]`` pulses for one cycle, provided ``regs_ctx_flip[c]`` is still high. The flipped bit
+is cleared when ``regs_ctx_flip[c]`` falls, so the request must fall in the cycle after the done pulse and a
+flip happens once per request.
+
+If ``regs_ctx_flip[c]`` falls before the done pulse (the register block cancels the command after a
+configuration error), a flip that has not happened is dropped, and a copy-back in progress stops after its
+current word. The shadow copy of c then holds a mix of both sets until software rewrites it.
+
+With the bank otherwise idle, a copy-back takes five cycles a word, 80 cycles a carrier. The register port
+takes at most two slots per APB access, the write-back at most one slot per error found, and the engines
+at most 64 consecutive slots, so the copy-back always progresses.
+
+Error handling
+--------------
+
+Every read is decoded, whoever issued it. A single-bit error is corrected in the returned data. Each
+corrected or detected error is counted for the carrier of the word, once per read, in ``sbe_count`` or
+``dbe_count`` of ``ctx_regs_stat``. The counts saturate at all ones. The pulses below come one cycle after
+the response that reports the error.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - read
+     - single-bit error
+     - double-bit error
+   * - engine, configuration
+     - sbe = 1, word written back
+     - dbe = 1 with the data as read, ``ctx_regs_cfg_error[c]`` pulse, ``cfg_error`` flag set
+   * - engine, state
+     - sbe = 1 (the stage saves the word later)
+     - dbe = 1, ``ctx_buf_reset[c]`` pulse
+   * - register port
+     - corrected, written back (see above)
+     - err = 1
+   * - copy-back
+     - corrected data copied, active word written back
+     - ``ctx_regs_cfg_error[c]`` pulse, data copied as read
+
+The write-back uses one entry per bank that holds the address and the corrected data. It is loaded when a
+configuration read of an engine or of the copy-back finds a single-bit error and the entry is free, and it
+is written at the next free slot (item 6 above). If the entry is occupied, the second word is not written
+back and will be corrected again at its next read. The entry always drains before the copy-back takes a
+slot, and no writer other than the write-back touches an active word while its carrier is owned, so a
+write-back never overwrites newer data. The ``cfg_error`` flag of a carrier is cleared by its next flip and
+by ``regs_ctx_clear``.
+
+Initialization
+--------------
+
+After reset every bank writes all of its words with zero data and its valid code (all zeros for this code),
+one address a cycle from address 0, so the sweep takes 64 x NZC_NUM_CARRIERS cycles (1,024). The copy
+selects reset to 0. ``ctx_all_ready`` rises in the cycle after the last write. Until then every engine and
+register ready is low and no flip happens, so no word is read before it has been written.
+
+Swap budget
+-----------
+
+A job boundary opens a 64-cycle gap in front of each stage. In it the stage saves the old carrier's state
+and loads the new carrier's configuration and state, on its own bank only. The store is sized for a stage
+that loads at most 8 configuration words and 12 state words and saves at most 12 state words per job.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - accesses on one bank per job
+     - engine 0
+     - engine 1
+     - both
+   * - configuration loads
+     - 8
+     - 8
+     - 16
+   * - state loads
+     - 12
+     - 12
+     - 24
+   * - state saves
+     - 12
+     - 12
+     - 24
+   * - total slots
+     - 32
+     - 32
+     - 64
+
+Every access takes one slot, and reads and writes may follow each other in any order, so both engines
+swapping on a bank in the same 64 cycles need exactly the 64 slots of the gap. Engine 0 wins every
+conflict, so its 32 accesses are accepted in the first 32 cycles in which it requests. Engine 1 takes the
+slots that engine 0 leaves and finishes by cycle 63 of the gap. A stage should request its loads first: then
+engine 0 has its loaded data by cycle 20 + 3 and engine 1 by cycle 32 + 20 + 3 = 55, both inside the
+gap. The background requesters wait for the end of such a double swap, at most 64 cycles, which the guard
+allows without taking a slot from either engine.
+
+The stages need less than this budget. Their counts, from the engine specifications, are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - bank
+     - configuration loaded
+     - state loaded
+     - state saved
+     - both engines
+   * - MF
+     - 8
+     - 1
+     - 1
+     - 20
+   * - TIMING
+     - 2
+     - 3
+     - 3
+     - 16
+   * - CARRIER
+     - 2
+     - 2
+     - 2
+     - 12
+   * - FRAME
+     - 6
+     - 8
+     - 8
+     - 44
+
+The EQ stage has no count yet and is held to the budget of 32 accesses per engine and job.
+
+Verification
+------------
+
+The unit testbench in ``dv/unit/ctx`` drives both engines and the register port of a 16-carrier store and
+checks every response against a model of every word kept by physical copy. Errors are injected by
+flipping bits of the code words in the macro models.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - run
+     - checks
+   * - init
+     - no ready before the sweep ends; every word reads as zero without sbe, dbe or unknown bits, again
+       after a reset in the middle of traffic
+   * - traffic
+     - 40,000 cycles of random reads and writes from both engines with random stalls and register reads
+       and strobed writes, data and the exact three-cycle latency of every response
+   * - swap
+     - both engines issue 8 configuration loads, 12 state loads and 12 saves on every bank in the same
+       cycle: engine 0 is done within 32 cycles, engine 1 within 64, with a register read and a copy-back
+       waiting behind them
+   * - progress
+     - engines request on every bank in every cycle: register reads answer within 69 cycles and writes
+       within 134
+   * - flip
+     - flip at once, flip held while the carrier is owned (the owning job reads the old copy), flip at a
+       release and grant in one cycle, a request dropped before the flip and one dropped during the
+       copy-back, four carriers at once under traffic, and the shadow equal to the active set after each
+       copy-back
+   * - ecc
+     - single-bit errors at every seventh code bit of a state word, single-bit errors in active and shadow
+       configuration words and in a word read by the copy-back (corrected, counted, written back),
+       double-bit errors in state, configuration and shadow words and during a copy-back, repair of a
+       shadow word by writing both halves, and the clear
