@@ -263,6 +263,7 @@ module nzc_top
     .ctx_engine_req_ready        (ctx_engine_req_ready),
     .ctx_engine_rsp_valid        (ctx_engine_rsp_valid),
     .ctx_engine_rsp              (ctx_engine_rsp),
+    .regs_ctx_clear              (regs_all_clear),
     .regs_ctx_req_valid          (regs_ctx_req_valid),
     .regs_ctx_req                (regs_ctx_req),
     .ctx_regs_req_ready          (ctx_regs_req_ready),

@@ -1,0 +1,3 @@
+rtl/regs/nzc_regs_pkg.sv
+rtl/regs/nzc_regs_carrier.sv
+rtl/regs/nzc_regs.sv
