@@ -33,7 +33,7 @@ module nzc_ctx
   output logic          [NZC_NUM_CARRIERS-1:0] ctx_buf_reset,
   output logic          [NZC_NUM_CARRIERS-1:0] ctx_regs_cfg_error,
   output nzc_ctx_stat_t [NZC_NUM_CARRIERS-1:0] ctx_regs_stat,
-  input  logic                                 regs_ctx_clear = 1'b0,
+  input  logic                                 regs_ctx_clear,
   output logic                                 ctx_all_ready
 );
 
