@@ -1,0 +1,537 @@
+Symbol engine
+=============
+
+nzc_engine is a five-stage pipeline that turns one carrier's buffered samples into T/2 samples, symbols,
+LLRs and frame records, one job at a time. Two engines are instantiated. Stage 1 (nzc_mf) reads the
+sample buffer and runs the matched filter and AGC, stage 2 (nzc_timing) interpolates at two samples a
+symbol, stage 3 (nzc_eq) equalizes, stage 4 (nzc_carrier) recovers the carrier and stage 5 (nzc_frame)
+synchronizes frames and writes LLRs and records to the DMA. This section covers the engine as a whole and
+stages 1 and 2. The carrier and frame stages have sections of their own.
+
+When NZC_HAS_EQ is 1 the engine refuses elaboration, because the equalizer is not built yet. When it is 0
+the output of nzc_timing feeds nzc_carrier directly and the EQ context bank port is tied off.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 8 56
+
+   * - port
+     - dir
+     - meaning
+   * - ``buf_engine_job_valid``, ``buf_engine_job``
+     - in
+     - job descriptor, taken into the one-entry job queue
+   * - ``engine_sched_start``
+     - out
+     - pulse in slot cycle 0 of every job
+   * - ``engine_sched_busy``
+     - out
+     - high in slot cycles 0 to 575
+   * - ``engine_sched_release_valid``, ``engine_sched_release_carrier``
+     - out
+     - every stage has written the carrier's context back
+   * - ``engine_buf_rd_valid``, ``engine_buf_rd``
+     - out
+     - buffer word read, at most one in four cycles
+   * - ``buf_engine_rd_valid``, ``buf_engine_rd_data``
+     - in
+     - read data, three cycles after the read
+   * - ``engine_buf_done_valid``, ``engine_buf_done``
+     - out
+     - resume index of the carrier's next job, once per job
+   * - ``engine_ctx_req_valid[b]``, ``engine_ctx_req[b]``, ``ctx_engine_req_ready[b]``
+     - out, out, in
+     - context request on bank b (MF, TIMING, EQ, CARRIER, FRAME)
+   * - ``ctx_engine_rsp_valid[b]``, ``ctx_engine_rsp[b]``
+     - in
+     - context read response, three cycles after acceptance
+   * - ``engine_dma_valid``, ``engine_dma_out``
+     - out
+     - output entries of nzc_frame
+   * - ``engine_regs_status_valid``, ``engine_regs_status``
+     - out
+     - per-job status of nzc_frame
+   * - ``engine_regs_sat[src]``
+     - out
+     - values saturated this cycle, per source (MF, TIMING, EQ, CARRIER, FRAME; the others are 0)
+
+Job slot
+--------
+
+The engine holds one queued job descriptor. A descriptor that arrives while one is queued is a protocol
+error (the scheduler never does it). As soon as a descriptor is queued, stages 1 and 2 fetch its
+configuration and state from the context store into a second register set (the prefetch, below). The job
+starts in the first cycle in which a descriptor is queued, its prefetch is complete and the engine input
+is not inside a slot. That cycle is slot cycle 0: ``engine_sched_start`` pulses and the queue is freed.
+``engine_sched_busy`` is high for slot cycles 0 to 575. When the next job is queued and prefetched in time,
+its slot cycle 0 follows slot cycle 575 at once, so a loaded engine runs one job every 576 cycles.
+
+A close job (flags.close) takes a full slot like any other job, but it reads no samples and produces none.
+
+Stage stream
+------------
+
+Stages pass an ``nzc_stage_t`` stream with a valid bit and an ``nzc_token_t`` sideband. Each job is one
+token (tok = 1) followed by exactly 512 samples (tok = 0) in consecutive cycles. The sample with index k
+(0 to 511) has sym = 1 when k is odd, so every symbol is a mid sample followed by its centre sample, and
+last = 1 when k = 511. A close job is a token with last = 1 and no samples. The sideband is valid with
+the token only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - token field
+     - value
+   * - job
+     - the job descriptor as received from the buffer
+   * - modulation
+     - bits [2:0] of MF configuration word 0 (the job-common word)
+   * - fresh
+     - flags.epoch or flags.ctx_reset
+   * - ctx_lost
+     - a double-bit error was reported on any MF or TIMING context read of this job
+   * - timing_lock
+     - the timing lock flag of the carrier's state as loaded (the decision at the end of the carrier's
+       previous job), 0 for a fresh job
+
+nzc_timing sends the token in slot cycle 10 and sample k in slot cycle 74 + k. With back-to-back jobs the
+token therefore directly follows the last sample of the previous job, and every later stage sees 63 idle
+cycles between a token and the first sample of its job, in which it swaps its own context. Later stages
+keep this spacing: a stage may add latency, but it never moves a token closer to the samples that follow
+it.
+
+Timing lock is decided once a job (see Lock detector). A timing unlock event is a job that is not fresh
+and whose token has timing_lock 0 while the carrier's previous job had timing_lock 1. nzc_frame keeps the
+previous flag in its state and reports the event with the job's status.
+
+Context swap
+------------
+
+Each stage saves the old carrier's state and loads the new carrier's configuration and state on its own
+context bank. Stages 1 and 2 load ahead: their loads go into a second register set while the previous job
+still runs, so the token can carry the modulation, ctx_lost and timing_lock from slot cycle 0 on. Their
+saves follow the end of the job. The slot cycles below are those of the old job, whose slot ends in its
+cycle 575.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - cycle
+     - event
+   * - 575
+     - last interpolator position of the old job (output 511)
+   * - 576
+     - new slot cycle 0 if the next job is ready; MF pipeline and lead FIFO flushed, the new job's
+       coefficients active
+   * - 577
+     - ``engine_buf_done`` of the old job; earliest history read of the new job
+   * - 576 + 10
+     - token of the new job at the output of nzc_timing
+   * - 576 + 16
+     - MF: AGC gain of the old job captured for saving; the prefetched AGC settings and gain become
+       active
+   * - 576 + 48
+     - TIMING: loop state of the old job captured for saving; the prefetched TIMING set becomes active
+   * - 576 + 64
+     - first interpolator position of the new job
+
+Captures happen at cycle 576 + 16 and 576 + 48 of the old job even when no new job follows. The rest of
+the prefetched set becomes active in cycle 16 (MF) and 48 (TIMING) of the new slot, which is never
+earlier. The lock decision of the old job is taken at cycle 576 + 16, before its capture. The state
+writes are issued from the capture cycle on. A stage has saved a carrier when its last state write has
+been accepted. The prefetch of the job queued next starts once the second register set has become active
+and the saves are issued.
+
+A fresh job reads no state and loads the initial state listed for each loop. After a double-bit error on
+any of its state reads, a stage starts the job from its whole initial state, and a configuration word read
+with a double-bit error is used as read. Both set ctx_lost in the token. A close job is prefetched like any
+other, but neither stage writes state for it, and both count it as saved at the capture cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - words per job
+     - configuration loaded
+     - state loaded
+     - state saved
+     - bank accesses
+   * - MF
+     - 8
+     - 1 (0 when fresh)
+     - 1 (0 for close)
+     - 10
+   * - TIMING
+     - 2
+     - 3 (0 when fresh)
+     - 3 (0 for close)
+     - 8
+
+Reads are issued in word order, configuration before state, one a cycle while the bank is ready. On one bank
+both engines together need at most 20 (MF) and 16 (TIMING) accesses per job slot. Even when both engines'
+saves and prefetches fall into the same 64 cycles they take at most 20 bank cycles, so they fit the swap
+window with a margin. The carrier and frame stages state their own counts.
+
+Release
+-------
+
+The engine keeps, per carrier, one saved bit for each stage (MF, TIMING, CARRIER, FRAME). MF and TIMING set
+theirs when their save completes, nzc_carrier and nzc_frame through ``carrier_engine_saved_valid`` and
+``frame_engine_saved_valid`` with the carrier. The carrier and frame stages may report in either order. When
+all four bits of a carrier are set, ``engine_sched_release_valid`` pulses with that carrier and the bits are
+cleared. If several carriers complete in one cycle, the lowest carrier index is released first, one a cycle.
+A carrier is in at most one job of the engine between grant and release, so the bits of different jobs never
+mix.
+
+History read and lead
+---------------------
+
+The matched filter is causal (y[n] = sum over j = 0 to 40 of h[j] x[n - j]) and the cubic interpolator
+between y[n] and y[n+1] uses y[n-1] to y[n+2]. A job that starts at resume index r therefore needs
+y[r-1] onwards, which needs x[r-41] onwards. nzc_mf reads buffer words w0, w0 + 1, ... (modulo 512) of the
+job's carrier, where w0 = ((r - 48) mod 4096) >> 3, so the first word holds sample r - 48 (H = 48). It
+reads at most 138 words a job, which covers every sample up to r + 1048. The first read is issued in slot
+cycle 1, or as soon as four cycles have passed since the previous read, and reads follow at most one in
+four cycles while the input staging (three words) has room for the word and those in flight. Read data
+is never refused.
+
+The filter consumes the samples in index order, two a cycle when it runs, and computes every y[n] along
+the way. Outputs y[n] with n < r - 1 are dropped. The lead FIFO receives y[r - 1 + i] for i = 0, 1, 2, ...
+(i is the filtered-sample index of the job). It holds 32 samples. The filter pauses when the FIFO could not
+take two more samples, and the buffer reads pause with it.
+
+The interpolator's window for output k starts at i = n_k - r (sample y[n_k - 1], n_k below). Samples below
+the window start of the current output are free. By slot cycle 64 the FIFO holds at least 21 samples, and
+afterwards it never runs dry: over a job the interpolator advances by at most 1,040 filtered samples
+(512 outputs at 2 x (1 + 2^-6) plus the fractional start), the filter makes two a cycle, and the 21 samples
+of lead cover the difference plus the look-ahead. Unused lead samples are dropped at the job end, and the
+next job filters them again from the buffer.
+
+Matched filter
+--------------
+
+The filter has 41 taps h[0] to h[40] with h[j] = h[40 - j], set by 21 coefficients c[0] to c[20] in the MF
+configuration (h[j] = c[j] for j <= 20). A filter shorter than 41 taps sets its outer coefficients to zero,
+so the group delay is always 20 samples. Coefficients and samples are signed 16-bit, coefficients in Q1.15.
+Both rails are filtered alike with the same coefficients.
+
+.. code-block:: text
+
+   acc[n]  = sum_{j=0}^{19} c[j] * (x[n-j] + x[n-40+j]) + c[20] * x[n-20]   (exact)
+   m[n]    = sat16((acc[n] + 2^14) >>> 15)
+
+``>>>`` is an arithmetic shift right, so the rounding adds one half and rounds toward minus infinity.
+sat16 clamps to -32768 .. 32767.
+
+AGC
+---
+
+The AGC multiplies each filtered sample by a gain g (UQ6.10, 16 bits unsigned) and measures the power of
+the result. The job's gain at i = 0 is the loaded gain: the state word, or AGC_INIT_GAIN when the job is
+fresh or the AGC is disabled.
+
+.. code-block:: text
+
+   z_i = sat16((m_i * g_i + 2^9) >>> 10)            (each rail, m_i = m[r-1+i])
+   p_i = z_i.re^2 + z_i.im^2                         (unsigned, 32 bits)
+
+The power is measured in blocks of 64 samples over the first 512 samples of the job, block b covering
+i = 64b to 64b + 63 (b = 0 to 7). After block b:
+
+.. code-block:: text
+
+   mean = (sum of p_i over the block) >> 6           (unsigned, 32 bits)
+   hi   = T + (T >> AGC_TOL_SHIFT)                    (33 bits)
+   lo   = T - (T >> AGC_TOL_SHIFT)
+   d    = max(g >> AGC_STEP_SHIFT, 1)
+   g'   = max(g - d, 1)          if mean > hi
+          min(g + d, 65535)      if mean < lo
+          g                      otherwise
+
+T is AGC_TARGET. The new gain g' applies from sample i = 64b + 96 on, so the 32 samples after the block
+still use the old gain and block b + 1 is partly measured with it. The state saved at the end
+of the job is the gain after block 7. With AGC_ENABLE = 0 the gain is AGC_INIT_GAIN throughout, and that is
+what is saved.
+
+Saturations of m and z are counted in ``engine_regs_sat[NZC_SAT_MF]``, per rail, for every sample written
+to the lead FIFO. A lead sample that is filtered again by the next job is counted again.
+
+Interpolator control
+--------------------
+
+The nominal step s (STEP, UQ2.30, 1.0 to 2.0) is the number of filtered samples per T/2 output. The limit
+is lim = s >> 6 (2^-6 relative) in units of 2^-30. Output k of a job is interpolated at position
+n_k + mu_k, where n_k is a filtered-sample index and mu_k (UQ0.30) is the fraction.
+
+.. code-block:: text
+
+   n_0 = r,  mu_0 = loaded mu
+   sum_k   = mu_k + step_k                  (UQ2.30 plus UQ0.30, 32 bits)
+   adv_k   = sum_k[31:30]                   (0 to 3)
+   mu_k+1  = sum_k[29:0]
+   n_k+1   = n_k + adv_k
+   step_k  = s + v_k
+
+v_k is the PI loop output in effect for output k (below). Because v stays within +-lim the step stays within
+s (1 +- 2^-6), so adv_k is 0 only when s - lim < 1.0 and 3 only when s + lim > 2.0. At the end of the job
+``engine_buf_done`` reports resume = (r + sum of adv_k over k = 0 to 511) mod 4096, and mu_512 is saved.
+A close job reports resume = r.
+
+Interpolator
+------------
+
+The interpolator is a cubic convolution (Catmull-Rom, a = -1/2) in Farrow form, so every coefficient is a
+sum of shifted samples. With ym1 = y[n_k - 1], y0 = y[n_k], y1 = y[n_k + 1], y2 = y[n_k + 2] of one rail
+and u = mu_k[29:14] (16 bits unsigned, truncated):
+
+.. code-block:: text
+
+   b1 = y1 - ym1                            (17 bits signed)
+   b2 = 2 ym1 - 5 y0 + 4 y1 - y2            (20 bits)
+   b3 = -ym1 + 3 y0 - 3 y1 + y2             (19 bits)
+   p3 = (b3 * u + 2^15) >>> 16
+   s2 = b2 + p3
+   p2 = (s2 * u + 2^15) >>> 16
+   s1 = b1 + p2
+   p1 = (s1 * u + 2^15) >>> 16
+   z_k = sat16(y0 + ((p1 + 1) >>> 1))
+
+Every intermediate is exact in its width, so only the three rounded products and the final halving round.
+A saturation of z_k counts in ``engine_regs_sat[NZC_SAT_TIMING]`` (per rail).
+
+Gardner detector
+----------------
+
+Outputs with odd k are symbol centres, outputs with even k mid samples. At every centre output k the error
+is formed from the previous centre cp (output k - 2, or the saved centre for k = 1), the mid sample
+d = z_(k-1) and the centre c = z_k:
+
+.. code-block:: text
+
+   e_raw = (cp.re - c.re) * d.re + (cp.im - c.im) * d.im      (34 bits signed, exact)
+   e     = sat16((e_raw + 2^15) >>> 16)
+
+A saturation of e counts in ``engine_regs_sat[NZC_SAT_TIMING]``. A job has 256 errors, at k = 1, 3, ...,
+511. The centre z_511 is saved as cp for the next job. A positive e means the samples are early.
+
+PI loop
+-------
+
+KP and KI are unsigned 16-bit gains and KP_SHIFT and KI_SHIFT shifts of 0 to 31. For every error, in order:
+
+.. code-block:: text
+
+   tp = (e * KP) >>> KP_SHIFT                 (e * KP is 32 bits signed, exact)
+   ti = (e * KI) >>> KI_SHIFT
+   I' = clamp(I + ti, -lim, lim)              (integrator, 32 bits signed)
+   v' = clamp(I' + tp, -lim, lim)
+
+The v' of the error at centre output k is first used by output k + 24: v_j is the v' of the latest error
+with k <= j - 24, or the loaded v when there is none. This loop latency of 24 outputs is exact and holds
+across the whole job because nzc_timing never stalls inside a job. Errors whose v' would first be used
+after output 511 still update I and v, so the saved I and v include every error of the job. With
+LOOP_ENABLE = 0 no error changes I or v.
+
+When a job loads I and v they are clamped to +-lim of the job's own s, so an UPDATE of STEP never leaves the
+loop outside its limit.
+
+Lock detector
+-------------
+
+Over the 512 outputs of a job nzc_timing accumulates a_k = abs(z_k.re) + abs(z_k.im) (17 bits) into
+
+.. code-block:: text
+
+   S = sum of a_k over all k                               (unsigned, 26 bits)
+   M = sum of a_k over odd k  -  sum of a_k over even k    (signed, 27 bits)
+
+At the end of the job the lock flag L becomes 1 when L = 0 and M > (S >> LOCK_SHIFT), and 0 when L = 1 and
+M <= (S >> UNLOCK_SHIFT); otherwise it keeps its value. UNLOCK_SHIFT is normally larger than LOCK_SHIFT,
+which gives the hysteresis. The new flag is saved and reaches the token of the carrier's next job.
+
+Loop settings
+-------------
+
+The gains and thresholds are the software's choice. With the AGC target at 6 x 10^7 (z about 5,500 rms per
+rail), KP = 3000, KP_SHIFT = 0, KI = 4000, KI_SHIFT = 10, LOCK_SHIFT = 4 and UNLOCK_SHIFT = 6 acquire QPSK
+within about ten jobs and track a symbol clock 100 ppm fast or slow at exactly 2.0 and 4.0 samples a symbol
+without slips at an Es/N0 of 14 dB. Each of these four cases was run for 80 jobs (20,480 symbols) through
+the whole engine, with timing lock held from job 10 on and frame lock reached.
+
+OQPSK
+-----
+
+On OQPSK the Gardner error of non-derotated samples has zero mean, because the I and Q rails are half a
+symbol apart and their contributions cancel. For OQPSK jobs the timing error is therefore formed in
+nzc_carrier from derotated samples (the I-rail Gardner error minus the Q-rail Gardner error, in the format
+of e) and returned to nzc_timing on ``carrier_timing_err_valid`` and ``carrier_timing_err``. For an OQPSK
+job nzc_timing ignores its own detector and feeds the PI loop with these errors, one per symbol, in order.
+The error of the symbol whose I-rail centre is output k must arrive in exactly slot cycle 74 + k + 16, and
+its v' is first used by output k + 37 (a fixed loop latency of 37 outputs on OQPSK). The port exists on
+nzc_timing. Until nzc_carrier drives it the engine ties it off, and an OQPSK job keeps the I and v it
+loaded.
+
+Initial state
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - loop
+     - initial value (fresh job, or a double-bit error on a state read of the stage)
+   * - AGC gain
+     - AGC_INIT_GAIN
+   * - mu, I, v
+     - 0
+   * - saved centre cp
+     - 0 on both rails
+   * - timing lock L
+     - 0
+
+Configuration words
+-------------------
+
+Bits not listed are reserved, written as zero and ignored.
+
+.. list-table:: MF bank configuration
+   :header-rows: 1
+   :widths: 10 20 14 56
+
+   * - word
+     - field
+     - bits
+     - format and meaning
+   * - 0
+     - MODULATION
+     - [2:0]
+     - nzc_mod_e, common to all stages and sent in the token
+   * - 1
+     - AGC_TARGET
+     - [31:0]
+     - unsigned, target mean power p in LSB^2
+   * - 1
+     - AGC_INIT_GAIN
+     - [47:32]
+     - UQ6.10, initial gain, and the gain when the AGC is disabled
+   * - 1
+     - AGC_STEP_SHIFT
+     - [51:48]
+     - gain step g >> AGC_STEP_SHIFT (at least one LSB)
+   * - 1
+     - AGC_TOL_SHIFT
+     - [55:52]
+     - dead zone +-(T >> AGC_TOL_SHIFT) around the target
+   * - 1
+     - AGC_ENABLE
+     - [56]
+     - 1 runs the AGC loop
+   * - 2 to 6
+     - COEF
+     - [16p+15:16p]
+     - c[4(w-2) + p] for p = 0 to 3, Q1.15 signed
+   * - 7
+     - COEF
+     - [15:0]
+     - c[20], the centre tap
+
+.. list-table:: TIMING bank configuration
+   :header-rows: 1
+   :widths: 10 20 14 56
+
+   * - word
+     - field
+     - bits
+     - format and meaning
+   * - 0
+     - STEP
+     - [31:0]
+     - UQ2.30, nominal filtered samples per T/2 output, 1.0 to 2.0
+   * - 0
+     - KP
+     - [47:32]
+     - unsigned proportional gain
+   * - 0
+     - KI
+     - [63:48]
+     - unsigned integral gain
+   * - 1
+     - KP_SHIFT
+     - [4:0]
+     - right shift of the proportional term
+   * - 1
+     - KI_SHIFT
+     - [12:8]
+     - right shift of the integral term
+   * - 1
+     - LOCK_SHIFT
+     - [19:16]
+     - lock threshold M > S >> LOCK_SHIFT
+   * - 1
+     - UNLOCK_SHIFT
+     - [23:20]
+     - unlock threshold M <= S >> UNLOCK_SHIFT
+   * - 1
+     - LOOP_ENABLE
+     - [24]
+     - 1 lets errors update the PI loop
+
+State words
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 20 14 42
+
+   * - bank
+     - word
+     - field
+     - bits
+     - format
+   * - MF
+     - 0
+     - gain
+     - [15:0]
+     - UQ6.10
+   * - TIMING
+     - 0
+     - mu
+     - [29:0]
+     - UQ0.30
+   * - TIMING
+     - 0
+     - L
+     - [32]
+     - lock flag
+   * - TIMING
+     - 1
+     - I
+     - [31:0]
+     - signed, units of 2^-30
+   * - TIMING
+     - 1
+     - v
+     - [63:32]
+     - signed, units of 2^-30
+   * - TIMING
+     - 2
+     - cp
+     - [31:0]
+     - nzc_cplx_t (re in [31:16], im in [15:0])
+
+Unused bits of a state word are written as zero.
+
+Assertions
+----------
+
+The bound checkers of nzc_mf, nzc_timing and nzc_engine check: at most one buffer read in four cycles, read
+data only where a read was issued, the lead FIFO never overflows and always holds the interpolator's
+window, adv_k within 0 to 3 with 0 only when s - lim < 1.0 and 3 only when s + lim > 2.0, v within +-lim,
+exactly 512 samples after every token of an ordinary job and none after a close token, token spacing of at
+least 576 cycles, one ``engine_buf_done`` per job, context requests held stable until accepted, and a
+release only for a carrier whose four stages have saved.

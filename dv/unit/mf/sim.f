@@ -1,0 +1,8 @@
+rtl/nzc_pkg.sv
+rtl/engine/nzc_mf_fir.sv
+rtl/engine/nzc_mf_agc.sv
+rtl/engine/nzc_mf.sv
+rtl/sva/nzc_mf_sva.sv
+dv/unit/mf/tb_mf.sv
+dv/unit/mf/nzc_mf_model.c
+--top-module tb_mf

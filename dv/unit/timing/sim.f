@@ -1,0 +1,8 @@
+rtl/nzc_pkg.sv
+rtl/engine/nzc_timing_interp.sv
+rtl/engine/nzc_timing_loop.sv
+rtl/engine/nzc_timing.sv
+rtl/sva/nzc_timing_sva.sv
+dv/unit/timing/tb_timing.sv
+dv/unit/timing/nzc_timing_model.c
+--top-module tb_timing

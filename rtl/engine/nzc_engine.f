@@ -1,0 +1,17 @@
+rtl/engine/nzc_mf_fir.sv
+rtl/engine/nzc_mf_agc.sv
+rtl/engine/nzc_mf.sv
+rtl/engine/nzc_timing_interp.sv
+rtl/engine/nzc_timing_loop.sv
+rtl/engine/nzc_timing.sv
+rtl/engine/nzc_carrier_sincos.sv
+rtl/engine/nzc_carrier_cordic.sv
+rtl/engine/nzc_carrier.sv
+rtl/engine/nzc_frame_tables.sv
+rtl/engine/nzc_frame_corr.sv
+rtl/engine/nzc_frame_sync.sv
+rtl/engine/nzc_frame_scale.sv
+rtl/engine/nzc_frame_llr.sv
+rtl/engine/nzc_frame_stamp.sv
+rtl/engine/nzc_frame.sv
+rtl/engine/nzc_engine.sv
