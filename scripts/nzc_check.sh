@@ -70,9 +70,10 @@ case $mode in
     for sby_file in "$@"; do
       name=$(basename "$sby_file" .sby)
       log=$out/$name.log
-      timeout 1800 sby -f -d "$out/$name" "$sby_file" >"$log" 2>&1
+      (cd formal && timeout 1800 sby -f "$name.sby") >"$log" 2>&1
       status=$?
       grep -q "DONE (PASS" "$log" || status=1
+      ! grep -q "DONE (FAIL\|DONE (UNKNOWN\|DONE (ERROR\|DONE (TIMEOUT" "$log" || status=1
       verdict "$name" $status "$log"
     done
     ;;
