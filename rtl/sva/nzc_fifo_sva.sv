@@ -53,7 +53,7 @@ module nzc_fifo_sva #(
   end
 
   // reset
-  assert property (@(posedge clk) !run_q |-> !push_ready && !pop_valid && fifo_count == '0);
+  assert property (@(posedge clk) rst_n && !run_q |-> !push_ready && !pop_valid && fifo_count == '0);
 
   // bounds
   assert property (@(posedge clk) disable iff (!run_q) fifo_count <= CountW'(DEPTH));

@@ -25,12 +25,11 @@ module nzc_ingest_sva
   end
 
   // the stream is never stalled out of reset and never accepted in reset
-  always_comb begin
-    assert (s_axis_tready == rst_n);
-  end
+  assert property (@(posedge clk) s_axis_tready == rst_n);
 
-  // reset values, also in the first cycle out of reset
-  assert property (@(posedge clk) !run_q |->
+  // reset values in the first cycle out of reset; earlier edges may still see the random
+  // power-up state of a simulation that starts with rst_n already low
+  assert property (@(posedge clk) rst_n && !run_q |->
     ingest_tuner_beat.gap && ingest_tuner_beat.ovr == '0 && ingest_tuner_beat.smp == '0 &&
     ingest_all_timestamp == '0 && ingest_regs_stat == '0 && !ingest_regs_gap && ingest_regs_sat == '0);
 

@@ -1,0 +1,310 @@
+Verification
+============
+
+The block is verified against one transaction-level reference model in C, written from this specification
+without reference to the RTL. The model has one function per unit, and its transfers between units are the
+RTL's transfers: ingest beats to tuner samples, tuner samples to buffer samples and job descriptors, engine
+outputs per job, and DMA bursts and ring commits. At the top level every unit boundary that the model covers
+is checked transfer for transfer by a checker bound into the unit, so a fault is reported at the unit that
+made it and in the cycle it became visible. Because a carrier's output depends only on its own samples,
+context and resume indices, results are compared per carrier and the order between carriers is free.
+
+Stimulus comes from a NumPy generator that writes the ADC stream of each run and the transmitted frames on a
+seed given on the run's command line. A floating-point receiver in NumPy and SciPy holds the tracking loops
+and the symbol error rate to theory.
+
+Testbench
+---------
+
+The testbench is built from plain classes, interfaces and modules. There is no UVM layer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - component
+     - function
+   * - ``nzc_tb_adc`` (dv/tb/nzc_tb_pkg.sv)
+     - plays a beat file (hex, or little-endian binary with the ``.bin`` suffix) onto the AXI4-Stream input,
+       one beat a cycle from the first cycle in which ``s_axis_tready`` is high. A stream gap drops the beat
+       of that cycle, as a broken link would. Gaps are placed at fixed stream cycles or drawn at random.
+   * - ``nzc_tb_axi_mem``
+     - AXI4 write slave with a sparse byte memory. AWREADY and WREADY are random with a programmable
+       percentage and can be held low in periodic windows. B responses get a random delay and may leave out
+       of order between IDs, never within one ID. SLVERR or DECERR is returned for an address range or for
+       the n-th burst of an ID, and such a burst does not write memory.
+   * - ``nzc_tb_apb``
+     - APB4 requester with wait-state handling, PSLVERR capture and a wait limit.
+   * - ``nzc_tb_watchdog``
+     - fails the run after a cycle limit or a programmable number of cycles without progress.
+   * - ``nzc_tb_report``
+     - collects errors and prints exactly one ``NZC_RESULT`` line per run.
+   * - ``nzc_tb_ingest_check``, ``nzc_tb_tuner_check``, ``nzc_tb_buf_check``, ``nzc_tb_dma_check``
+     - bound into ``nzc_ingest``, every ``nzc_tuner``, ``nzc_buf`` and ``nzc_dma`` by dv/tb/nzc_tb_binds.sv;
+       each feeds the unit's observed inputs to the model and compares the unit's outputs.
+   * - ``nzc_tb_top``
+     - instantiates ``nzc_top``, runs the generator, programs the carriers through the register header,
+       consumes the rings as software would and checks the reset behaviour at the ports.
+
+The memory slave checks the AXI rules that the DMA relies on and that the interface promises: INCR bursts of
+16-byte beats, at most 16 beats, no burst across a 4 KB or a 256-byte boundary, 16-byte aligned addresses,
+AWID below the carrier count, AWLOCK and AWQOS at zero, AWCACHE and AWPROT as programmed, W handshakes only
+for an address already accepted and in AW order, WLAST on exactly the last beat, WSTRB all ones inside a
+burst and contiguous from byte 0 on the last beat, valid and payload held while stalled, no read request,
+and RREADY and BREADY high out of reset.
+
+Reference model
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 36 38
+
+   * - unit
+     - model function (dv/model)
+     - transfer checked
+   * - nzc_ingest
+     - ``nzc_model_ingest``
+     - every cycle: output beat, timestamp, gap pulse, saturation count and status
+   * - nzc_tuner
+     - ``nzc_model_tuner``
+     - every cycle: output sample and flags, loss-of-signal level and power
+   * - nzc_buf
+     - ``nzc_model_buf_sample``, ``_epoch``, ``_enable``, ``_ready``, ``_grant``, ``_done``
+     - every grant: the job descriptor; every cycle: ready only for a job the model offers, with its data age
+   * - nzc_dma
+     - ``nzc_model_dma``
+     - every W beat: burst address, length, strobes and data per carrier in issue order; every commit: the
+       write index and a preceding OKAY record response
+   * - nzc_sched, nzc_regs
+     - none yet
+     - 
+   * - engine stages
+     - one file per stage (nzc_model_mf.c and the others)
+     - engine outputs per job
+
+The ingest, tuner, buffer and DMA functions compute their outputs cycle by cycle where the specification
+fixes the cycle, so their checkers compare exact cycles. The buffer checker compares the ready output with a
+lag of up to eight cycles, because the chain settling rules are not modelled. The tuner's FIR and halfband
+taps are read at run time from the tables that dv/gen/nzc_tuner_coef.py designs, which the generator writes
+beside each run.
+
+Two behaviours depend on timing that the specification leaves open, so the model cannot predict them and
+the tests avoid them where bit-exact comparison is required:
+
+* which sample a full buffer drops, because the cycle in which freed samples leave the occupancy is not
+  specified (the buffer checker reports a divergence once overflow starts);
+* the ring-full decision at a frame start while software moves the read index, because the frame start is
+  judged in the cycle the allocator handles it. Tests either keep the ring from filling or hold the read
+  index still.
+
+Stimulus
+--------
+
+``dv/gen/nzc_gen.py <scenario> --seed N --out DIR`` reads a scenario from dv/tests/cases and writes, for a
+run named after the scenario:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - file
+     - content
+   * - ``<run>.beats.hex`` or ``.bin``
+     - 64-bit beats, I0 [15:0], Q0 [31:16], I1 [47:32], Q1 [63:48], sample 0 first
+   * - ``<run>.cfg``
+     - per-carrier settings for the testbench (NCO word, k, samples per symbol, UW, pilots, ring sizing)
+   * - ``<run>.carrier<c>.json``
+     - transmitted frames: first symbol, UW sample time, payload labels and bits, pilot offsets
+   * - ``<run>.taps``
+     - tuner sine, FIR and halfband tables for the model
+
+Each carrier is an exact sum of RRC pulses evaluated at its own symbol clock (clock offset in ppm), generated
+at a power-of-two fraction of 900 MSps with at least four samples per occupied bandwidth and interpolated to
+900 MSps with a Kaiser window of beta 10. Its centre is placed on the NCO word, so the carrier offset is the
+only frequency error the demodulator sees. Phase noise is a Wiener process given as its variance per symbol.
+Fades are gain steps, ramps in dB and loss-of-signal intervals, and phase steps are given in degrees, both at
+symbol times. White noise is set by each carrier's Es/N0 against one noise floor for the whole band. The sum
+is scaled so that its nominal complex RMS sits ``backoff_db`` below 32,768, then rounded and saturated to
+16 bits, and saturated rails are reported.
+
+.. list-table:: Scenario keys per carrier
+   :header-rows: 1
+   :widths: 28 72
+
+   * - key
+     - meaning
+   * - ``modulation``
+     - bpsk, qpsk, oqpsk or 8psk
+   * - ``symbol_rate``, ``rolloff``, ``span``
+     - 250e3 to 50e6, 0.05 to 0.35, pulse span in symbols either side
+   * - ``frequency`` or ``nco_word``
+     - carrier centre in Hz or as the tuner word
+   * - ``offset`` or ``offset_fraction``
+     - carrier offset in Hz or as a fraction of the symbol rate
+   * - ``ppm``
+     - symbol clock offset
+   * - ``esn0_db`` or ``power_db``
+     - level against the noise floor, or absolute when the scenario has no noise
+   * - ``phase_noise``
+     - phase variance per symbol in rad^2
+   * - ``fades``, ``phase_steps``
+     - lists of events at symbol times
+   * - ``uw_length``, ``uw``
+     - 32 to 128 BPSK symbols, random from the seed unless given
+   * - ``payload_length``
+     - 1,024 to 65,536 symbols, or a range drawn per frame
+   * - ``pilot_length``, ``pilot_spacing``, ``pilot``
+     - 8 to 64 symbols every 256 to 4,096 payload symbols
+   * - ``hb_count``
+     - halfband count, otherwise the largest k that leaves at least 2 samples a symbol
+   * - ``start_cycle``, ``stop_cycle``
+     - when the carrier is on the air
+
+Theory
+------
+
+``dv/gen/nzc_theory.py`` gives the coherent symbol error rate of BPSK, QPSK and 8PSK (Craig's integral for
+8PSK), inverts it for the Es/N0 of a target rate, converts a measured rate into an implementation loss in dB,
+and derives second-order loop gains from a noise bandwidth and damping. Its floating-point receiver tunes
+and decimates a generated stream, applies the matched filter and either samples at the generator's symbol
+instants or tracks with a Gardner detector, cubic interpolator and PI loop followed by a decision-directed
+PLL that is data-aided on unique words and pilots. ``check`` prints the symbol error rate against theory and
+the loop's phase error variance against the linear estimate Bn T / (Es/N0).
+
+Tests
+-----
+
+Top-level runs are listed in dv/top/system/runs and are started with ``make top``. Every run starts from
+random initial state with assertions on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 20 20
+
+   * - run
+     - stimulus and checks
+     - requirement
+     - review
+   * - reset_start
+     - noise only; ports in reset (``s_axis_tready``, AXI valid and ``pready`` low), ``s_axis_tready`` high
+       within four cycles of the release and never low again, an APB access in the first cycle after reset,
+       ``irq`` low and no burst with no carrier started; ingest checker on every beat
+     - interface, Reset
+     - 
+   * - reset_mid
+     - as reset_start with a reset of 23 cycles in mid-traffic and a stream gap of 40 beats
+     - interface, Reset
+     - 
+   * - qpsk_single
+     - one QPSK carrier at 10 Msym/s with pilots, 0.2% offset and 50 ppm; programmed through the register
+       header and started; ingest, tuner, buffer and DMA checkers; rings consumed by polling the write index
+     - build order, first step
+     - R6
+   * - qpsk_single_bus
+     - as qpsk_single with AWREADY at 40%, WREADY at 60%, AW held low 2,500 of every 4,000 cycles and B
+       delays of up to 300 cycles reordered between IDs
+     - use case 1
+     - R1, R2
+
+.. list-table:: Planned runs
+   :header-rows: 1
+   :widths: 18 42 20 20
+
+   * - run
+     - stimulus and checks
+     - requirement
+     - review
+   * - full_load
+     - sixteen carriers, seven at 50 Msym/s and nine at 1.111 Msym/s, 100 ppm, over at least 2 M cycles; no
+       overflow, occupancy read over a window of 2^24 cycles, longest wait and high-water mark reported
+     - use case 1
+     - R8, R9
+   * - ser_qpsk, ser_8psk
+     - 20,000 symbols at the Es/N0 of 1e-2 from theory; hard decisions from the LLR signs against the
+       transmitted labels, within 0.3 dB
+     - use case 1
+     - 
+   * - timing_4sps, timing_2sps
+     - 28.125 Msym/s at k = 1 (4.0 samples a symbol) with -100 ppm and at k = 2 (2.0 samples a symbol) with
+       +100 ppm, 20,000 symbols each; frames bit-exact, stuffing and skipping assertion
+     - use case 1
+     - R5
+   * - acquire
+     - 100 seeded trials of a QPSK carrier at 6 dB and up to 5% offset started in operation; frame lock
+       within 4,096 symbols in at least 95, misses printed
+     - use case 2
+     - 
+   * - retune, start_stop
+     - START, RETUNE, UPDATE and STOP during traffic and during the carrier's own job; STOP then START in
+       the same slot; other carriers bit-identical to a run without the change
+     - use case 2
+     - R3
+   * - los, phase_step
+     - fades to loss of signal at 50 Msym/s under full load, report latency in symbols; 90 and 180 degree
+       steps after the last pilot and in frames without pilots; no unflagged frame differs from the
+       transmitted data
+     - use case 3
+     - R4, R7
+   * - ctx_fault, overflow, ring_full, bus_error
+     - context bits flipped by force, buffer overflow, a ring held full, SLVERR and DECERR by address and
+       count followed by DMA_RESTART; other carriers bit-exact and nothing hangs
+     - use case 4
+     - R2
+   * - start_after_reset
+     - START in the first cycles after reset with randomized RAM contents
+     - use case 2
+     - R6
+   * - lean builds
+     - the runs above on rtl/nzc_lean.f
+     - use case 5
+     - 
+
+R10 is covered by the timing report of ``make synth`` at the slow corner, not by simulation.
+
+Cover points
+------------
+
+These events are to be counted by the checkers, so that a run that misses the events it was written for
+fails. The counting is not implemented yet.
+
+* ingest: gap start at group phases 0 to 3, overrange on either sample, DC saturation, power window end;
+* tuner: every k from 1 to 8, epoch during a STOP, gap and overrange flags, LOS assert and release;
+* buffer: a segment closed by a gap, an epoch and a STOP, a record reused, a head record removed without a
+  job, a close job, the first job of a segment, job seq wrap from 255 to 0, a context-reset flag;
+* DMA: bursts of 1 to 16 beats, a partial last strobe, a piece cut at a 256-byte boundary, a slot wrap, a
+  dropped frame, a record held over the next frame start, consecutive jobs of one carrier on different
+  engines, a halt and a DMA_RESTART;
+* bus: every W and B stall pattern above, B reordered between IDs, an error response by range and by count.
+
+Results
+-------
+
+The generator and the floating-point receiver were run on dv/tests/cases/top_ser_qpsk.json and
+top_ser_8psk.json (50 Msym/s, 0.2% offset, 100 ppm, 200,000 beats) on seeds 7, 11, 12 and 13. Ideal timing
+counts 20,480 payload symbols. Tracking leaves the first 2,000 symbols for acquisition and counts 18,432,
+and its PLL starts from the generator's phase and frequency, as a converged FLL would leave it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - run
+     - result (loss against theory at SER 1e-2)
+   * - QPSK, Es/N0 8.2154 dB, ideal timing
+     - 0.09, -0.09, -0.06, 0.02 dB
+   * - 8PSK, Es/N0 13.5512 dB, ideal timing
+     - 0.04, -0.03, 0.05, 0.07 dB
+   * - QPSK, tracking loops
+     - 0.21, -0.05, 0.10, 0.24 dB; phase error variance 1.8e-3 to 2.0e-3 rad^2 against 1.5e-3
+   * - 8PSK, tracking loops
+     - 0.25, 0.07, 0.14 dB on seeds 7, 11 and 12; on seed 13 the PLL slips and the SER is 0.21. Phase error
+       variance 5.4e-4 to 5.9e-4 rad^2 against 4.4e-4
+   * - top level, reset_start and reset_mid
+     - fail: an assertion of the ingest checker module fires at the first clock edge of the initial reset.
+       With assertions enabled from the first cycle after reset both pass.
+   * - top level, qpsk_single
+     - stops at cycle 13,700 on an nzc_frame assertion, with the symbol-domain configuration words still at
+       their reset values. The ingest and tuner checkers found no mismatch up to that cycle.
+   * - top level, qpsk_single_bus
+     - not run

@@ -1,0 +1,132 @@
+package nzc_model_pkg;
+
+  import "DPI-C" function string nzc_model_getenv(input string name);
+  import "DPI-C" function int nzc_model_init(
+    input int carriers,
+    input string taps
+  );
+
+  // ingest
+  import "DPI-C" function chandle nzc_model_ingest_new();
+  import "DPI-C" function void nzc_model_ingest_clear(input chandle handle);
+  import "DPI-C" function void nzc_model_ingest_step(
+    input chandle handle,
+    input int dc_enable,
+    input int dc_shift,
+    input int power_window_log2,
+    input int ovr_level,
+    input int clear,
+    input int valid,
+    input longint data,
+    output bit [66:0] beat,
+    output longint timestamp,
+    output int gap_start,
+    output int sat,
+    output bit [127:0] stat
+  );
+
+  // tuner
+  import "DPI-C" function chandle nzc_model_tuner_new();
+  import "DPI-C" function void nzc_model_tuner_clear(input chandle handle);
+  import "DPI-C" function int nzc_model_tuner_step(
+    input chandle handle,
+    input int enable,
+    input int freq,
+    input int hb_count,
+    input int gain_shift,
+    input int los_window_log2,
+    input int los_assert,
+    input int los_release,
+    input int epoch,
+    input bit [66:0] beat,
+    output bit [34:0] sample,
+    output int los,
+    output int power
+  );
+  import "DPI-C" function longint nzc_model_tuner_saturations(input chandle handle);
+
+  // sample buffer
+  import "DPI-C" function int nzc_model_buf_cycle(
+    input int carrier,
+    input int enable,
+    input int hb_count,
+    input int step,
+    input int epoch,
+    input int ctx_reset,
+    input int sample_valid,
+    input bit [34:0] sample,
+    input int los,
+    input longint timestamp
+  );
+  import "DPI-C" function void nzc_model_buf_ctx_pulse(input int carrier);
+  import "DPI-C" function int nzc_model_buf_offer(
+    input  int carrier,
+    output int age
+  );
+  import "DPI-C" function int nzc_model_buf_job(
+    input int carrier,
+    output bit [130:0] descriptor
+  );
+  import "DPI-C" function void nzc_model_buf_resume(
+    input int carrier,
+    input int resume
+  );
+  import "DPI-C" function int nzc_model_buf_stat(
+    input  int carrier,
+    output int dropped_jobs,
+    output int high_water
+  );
+
+  // dma
+  import "DPI-C" function void nzc_model_dma_ring(
+    input int carrier,
+    input longint base,
+    input int slots,
+    input int stride
+  );
+  import "DPI-C" function void nzc_model_dma_command(
+    input int carrier,
+    input int command
+  );
+  import "DPI-C" function void nzc_model_dma_event(
+    input int carrier,
+    input int halt,
+    input int commit,
+    input int rd
+  );
+  import "DPI-C" function int nzc_model_dma_wr(input int carrier);
+  import "DPI-C" function int nzc_model_dma_push(
+    input int engine,
+    input int kind,
+    input int carrier,
+    input int seq,
+    input bit [111:0] data
+  );
+  import "DPI-C" function int nzc_model_dma_next(
+    input int carrier,
+    output longint addr,
+    output int beats,
+    output int is_record
+  );
+  import "DPI-C" function void nzc_model_dma_beat(
+    input int carrier,
+    input int beat,
+    output bit [127:0] data,
+    output int strb
+  );
+
+  // register map from the generated header
+  import "DPI-C" function int nzc_tb_reg_addr(
+    input string name,
+    input int carrier
+  );
+  import "DPI-C" function int nzc_tb_reg_reset(input string name);
+  import "DPI-C" function int nzc_tb_ctx_addr(
+    input int carrier,
+    input int bank,
+    input int word,
+    input int half
+  );
+  import "DPI-C" function int nzc_tb_mod_addr(input int carrier);
+
+endpackage

@@ -1,0 +1,60 @@
+#include <string.h>
+
+#include "../../include/nzc_regs.h"
+#include "svdpi.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+typedef struct {
+    const char *name;
+    unsigned scope;
+    unsigned offset;
+    unsigned access;
+    unsigned reset;
+    unsigned mask;
+} nzc_tb_reg_t;
+
+#define NZC_TB_REG_ROW(name, scope, offset, access, reset, mask, condition) {#name, scope, offset, access, reset, mask},
+
+static const nzc_tb_reg_t registers[] = {NZC_REGS_TABLE(NZC_TB_REG_ROW)};
+
+static const nzc_tb_reg_t *find(const char *name)
+{
+    for (size_t i = 0; i < sizeof(registers) / sizeof(registers[0]); i++)
+        if (!strcmp(registers[i].name, name))
+            return &registers[i];
+    return 0;
+}
+
+/* byte address of a register, -1 when the header has no such name */
+int nzc_tb_reg_addr(const char *name, int carrier)
+{
+    const nzc_tb_reg_t *reg = find(name);
+    if (!reg)
+        return -1;
+    if (reg->scope == NZC_SCOPE_CARRIER)
+        return (int)(NZC_CARRIER_BASE(carrier) + reg->offset);
+    return (int)reg->offset;
+}
+
+int nzc_tb_reg_reset(const char *name)
+{
+    const nzc_tb_reg_t *reg = find(name);
+    return reg ? (int)reg->reset : 0;
+}
+
+int nzc_tb_ctx_addr(int carrier, int bank, int word, int half)
+{
+    return (int)(NZC_CARRIER_BASE(carrier) + NZC_C_CTX((unsigned)bank, (unsigned)word, (unsigned)half));
+}
+
+int nzc_tb_mod_addr(int carrier)
+{
+    return (int)(NZC_CARRIER_BASE(carrier) + NZC_MOD_WORD);
+}
+
+#ifdef __cplusplus
+}
+#endif

@@ -1,0 +1,462 @@
+module nzc_tb_top #(
+    parameter bit NZC_HAS_EQ = 1'b1,
+    parameter bit NZC_HAS_OQPSK = 1'b1
+);
+  import nzc_pkg::*;
+  import nzc_tb_pkg::*;
+  import nzc_model_pkg::*;
+
+  localparam int unsigned NUM = NZC_MAX_CARRIERS;
+  localparam time HALF_PERIOD = 1111ps;
+  localparam int unsigned RESET_RELEASE_LIMIT = 4;
+
+  logic clk;
+  logic rst_n;
+  logic progress;
+  logic [63:0] cycle_limit;
+  logic [63:0] idle_limit;
+  longint unsigned cycle;
+
+  // reset falls just after time zero, so asynchronously reset flops see an edge
+  initial begin
+    rst_n = 1'b1;
+    #1ps rst_n = 1'b0;
+  end
+
+  initial begin
+    clk         = 1'b0;
+    cycle       = 0;
+    reset_edges = 0;
+    forever #(HALF_PERIOD) clk = ~clk;
+  end
+  always @(posedge clk) cycle <= cycle + 1;
+
+  nzc_tb_axis_if axis (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  nzc_tb_axi_if axi (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  nzc_tb_apb_if apb (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  logic irq;
+
+  nzc_top #(
+      .NZC_NUM_CARRIERS(NUM),
+      .NZC_HAS_EQ(NZC_HAS_EQ),
+      .NZC_HAS_OQPSK(NZC_HAS_OQPSK)
+  ) dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axis_tdata (axis.tdata),
+      .s_axis_tvalid(axis.tvalid),
+      .s_axis_tready(axis.tready),
+      .m_axi_awid   (axi.awid),
+      .m_axi_awaddr (axi.awaddr),
+      .m_axi_awlen  (axi.awlen),
+      .m_axi_awsize (axi.awsize),
+      .m_axi_awburst(axi.awburst),
+      .m_axi_awlock (axi.awlock),
+      .m_axi_awcache(axi.awcache),
+      .m_axi_awprot (axi.awprot),
+      .m_axi_awqos  (axi.awqos),
+      .m_axi_awvalid(axi.awvalid),
+      .m_axi_awready(axi.awready),
+      .m_axi_wdata  (axi.wdata),
+      .m_axi_wstrb  (axi.wstrb),
+      .m_axi_wlast  (axi.wlast),
+      .m_axi_wvalid (axi.wvalid),
+      .m_axi_wready (axi.wready),
+      .m_axi_bid    (axi.bid),
+      .m_axi_bresp  (axi.bresp),
+      .m_axi_bvalid (axi.bvalid),
+      .m_axi_bready (axi.bready),
+      .m_axi_arid   (axi.arid),
+      .m_axi_araddr (axi.araddr),
+      .m_axi_arlen  (axi.arlen),
+      .m_axi_arsize (axi.arsize),
+      .m_axi_arburst(axi.arburst),
+      .m_axi_arlock (axi.arlock),
+      .m_axi_arcache(axi.arcache),
+      .m_axi_arprot (axi.arprot),
+      .m_axi_arqos  (axi.arqos),
+      .m_axi_arvalid(axi.arvalid),
+      .m_axi_arready(axi.arready),
+      .m_axi_rid    (axi.rid),
+      .m_axi_rdata  (axi.rdata),
+      .m_axi_rresp  (axi.rresp),
+      .m_axi_rlast  (axi.rlast),
+      .m_axi_rvalid (axi.rvalid),
+      .m_axi_rready (axi.rready),
+      .psel         (apb.psel),
+      .penable      (apb.penable),
+      .pwrite       (apb.pwrite),
+      .paddr        (apb.paddr),
+      .pwdata       (apb.pwdata),
+      .pstrb        (apb.pstrb),
+      .pprot        (apb.pprot),
+      .pready       (apb.pready),
+      .prdata       (apb.prdata),
+      .pslverr      (apb.pslverr),
+      .irq          (irq)
+  );
+
+  nzc_tb_watchdog watchdog (
+      .clk        (clk),
+      .progress   (progress),
+      .cycle_limit(cycle_limit),
+      .idle_limit (idle_limit)
+  );
+
+  nzc_tb_adc adc;
+  nzc_tb_axi_mem mem;
+  nzc_tb_apb regs;
+
+  string run_name;
+  string test_name;
+  string case_name;
+  string root;
+  string out_dir;
+  int unsigned seed;
+  longint unsigned run_cycles;
+  longint unsigned drain_cycles;
+  longint unsigned reset_at;
+  int unsigned reset_length;
+
+  // unit checkers that every stream run must have exercised
+  string checkers[] = '{"ingest", "tuner", "buf", "dma"};
+
+  // reset behaviour seen at the ports
+  bit tready_seen;
+  int unsigned since_release;
+  int unsigned reset_edges;
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      // the first edge of a reset from time zero is the one that applies it
+      since_release <= 0;
+      tready_seen   <= 1'b0;
+      reset_edges   <= reset_edges + 1;
+      if (reset_edges != 0) begin
+        if (axis.tready !== 1'b0) nzc_tb_report::error("reset: s_axis_tready high in reset");
+        if (axi.awvalid !== 1'b0 || axi.wvalid !== 1'b0)
+          nzc_tb_report::error("reset: AXI valid high in reset");
+        if (apb.pready !== 1'b0) nzc_tb_report::error("reset: pready high in reset");
+      end
+    end else begin
+      reset_edges   <= 0;
+      since_release <= since_release + 1;
+      if (axis.tready === 1'b1) tready_seen <= 1'b1;
+      else if (tready_seen) nzc_tb_report::error("ingest: s_axis_tready fell out of reset");
+      else if (since_release > RESET_RELEASE_LIMIT)
+        nzc_tb_report::error($sformatf(
+                             "reset: s_axis_tready low %0d cycles after reset", since_release));
+      if (axi.arvalid !== 1'b0) nzc_tb_report::error("axi: arvalid out of reset");
+    end
+  end
+
+  assign progress = axis.tvalid && axis.tready || axi.wvalid && axi.wready || apb.psel && apb.pready;
+
+  function automatic string join_path(string a, string b);
+    return {a, "/", b};
+  endfunction
+
+  // +name=a,b
+  function automatic bit pair(string name, output int unsigned first, output int unsigned second);
+    string text;
+    first  = 0;
+    second = 0;
+    if (!$value$plusargs({name, "=%s"}, text)) return 1'b0;
+    if ($sscanf(text, "%d,%d", first, second) != 2) begin
+      nzc_tb_report::error($sformatf("plusarg +%s=%s is not a pair", name, text));
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic void read_knobs();
+    string text;
+    int unsigned first;
+    int unsigned second;
+    int unsigned third;
+    if (!$value$plusargs("run=%s", run_name)) run_name = "top";
+    if (!$value$plusargs("test=%s", test_name)) test_name = "stream";
+    if (!$value$plusargs("case=%s", case_name)) case_name = "";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 20000;
+    if (!$value$plusargs("drain=%d", drain_cycles)) drain_cycles = 20000;
+    if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
+    if (!$value$plusargs("reset_len=%d", reset_length)) reset_length = 17;
+    if (!$value$plusargs("timeout=%d", cycle_limit))
+      cycle_limit = run_cycles + drain_cycles + 200000;
+    if (!$value$plusargs("idle=%d", idle_limit)) idle_limit = 0;
+    nzc_tb_report::run_name = run_name;
+
+    root = nzc_model_getenv("NZC_ROOT");
+    if (root == "") root = "../../..";
+    void'($value$plusargs("root=%s", root));
+    out_dir = nzc_model_getenv("NZC_BUILD");
+    if (out_dir == "") out_dir = ".";
+    out_dir = join_path(out_dir, run_name);
+
+    // bus behaviour
+    if ($value$plusargs("aw_ready=%d", first)) mem.aw_ready_pct = first;
+    if ($value$plusargs("w_ready=%d", first)) mem.w_ready_pct = first;
+    if (pair("aw_stall", first, second)) begin
+      mem.aw_stall_period = first;
+      mem.aw_stall_length = second;
+    end
+    if (pair("w_stall", first, second)) begin
+      mem.w_stall_period = first;
+      mem.w_stall_length = second;
+    end
+    if (pair("b_delay", first, second)) begin
+      mem.b_delay_min = first;
+      mem.b_delay_max = second;
+    end
+    if ($test$plusargs("b_reorder")) mem.b_reorder = 1'b1;
+    if (pair("err_slverr", first, second)) mem.add_error_count(first, second, NZC_TB_SLVERR);
+    if (pair("err_decerr", first, second)) mem.add_error_count(first, second, NZC_TB_DECERR);
+
+    // stream gaps
+    if (pair("gap", first, second)) adc.add_gap(longint'(first), longint'(second));
+    if ($value$plusargs(
+            "gap_rate=%s", text
+        ) && $sscanf(
+            text, "%d,%d,%d", first, second, third
+        ) == 3)
+      adc.random_gaps(first, second, third);
+  endfunction
+
+  // stimulus from the generator, on the run's own seed
+  function automatic bit generate_stimulus(output string beats, output string taps);
+    string command;
+    int status;
+    beats = "";
+    taps  = "";
+    if (case_name == "") return 1'b1;
+    command = $sformatf(
+        "python3 %s/dv/gen/nzc_gen.py %s/dv/tests/cases/%s.json --seed %0d --out %s --run %s",
+        root,
+        root,
+        case_name,
+        seed,
+        out_dir,
+        run_name
+    );
+    status = $system(command);
+    if (status != 0) begin
+      nzc_tb_report::error($sformatf("generator failed (%0d): %s", status, command));
+      return 1'b0;
+    end
+    beats = join_path(out_dir, {run_name, ".beats.hex"});
+    taps  = join_path(out_dir, {run_name, ".taps"});
+    return 1'b1;
+  endfunction
+
+  // carrier settings from the generator
+  typedef struct {
+    bit active;
+    int unsigned modulation;
+    int unsigned nco_word;
+    int unsigned hb_count;
+    real samples_per_symbol;
+    int unsigned bits_per_symbol;
+    int unsigned payload_max;
+  } carrier_cfg_t;
+
+  carrier_cfg_t carrier[NUM];
+  longint unsigned ring_base[NUM];
+  int unsigned ring_slots[NUM];
+  int unsigned ring_stride[NUM];
+  int unsigned read_index[NUM];
+
+  function automatic int unsigned modulation_code(string name);
+    case (name)
+      "bpsk":  return 0;
+      "qpsk":  return 1;
+      "oqpsk": return 2;
+      default: return 3;
+    endcase
+  endfunction
+
+  function automatic bit read_config(string path);
+    int fd;
+    string line;
+    string key;
+    string value;
+    int index;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      nzc_tb_report::error($sformatf("cannot open %s", path));
+      return 1'b0;
+    end
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if ($sscanf(
+              line, "carrier %d %s %s", index, key, value
+          ) != 3 || index < 0 || index >= int'(NUM))
+        continue;
+      carrier[index].active = 1'b1;
+      case (key)
+        "modulation": carrier[index].modulation = modulation_code(value);
+        "nco_word": void'($sscanf(value, "%h", carrier[index].nco_word));
+        "hb_count": void'($sscanf(value, "%d", carrier[index].hb_count));
+        "samples_per_symbol": void'($sscanf(value, "%f", carrier[index].samples_per_symbol));
+        "bits_per_symbol": void'($sscanf(value, "%d", carrier[index].bits_per_symbol));
+        "payload_max": void'($sscanf(value, "%d", carrier[index].payload_max));
+        default: ;
+      endcase
+    end
+    $fclose(fd);
+    return 1'b1;
+  endfunction
+
+  task automatic write_reg(string name, int c, logic [31:0] data);
+    int addr;
+    addr = nzc_tb_reg_addr(name, c);
+    if (addr < 0) nzc_tb_report::error($sformatf("register %s is not in the header", name));
+    else regs.write_ok(addr[NZC_APB_ADDR_W-1:0], data);
+  endtask
+
+  task automatic read_reg(string name, int c, output logic [31:0] data);
+    int addr;
+    data = '0;
+    addr = nzc_tb_reg_addr(name, c);
+    if (addr < 0) nzc_tb_report::error($sformatf("register %s is not in the header", name));
+    else regs.read_ok(addr[NZC_APB_ADDR_W-1:0], data);
+  endtask
+
+  // sample-domain settings, ring and start; the symbol-domain words keep their reset values
+  task automatic start_carrier(int c);
+    longint unsigned bytes;
+    logic [31:0] step;
+    bytes = 32 + longint'(carrier[c].payload_max) * carrier[c].bits_per_symbol;
+    ring_stride[c] = int'((bytes + 255) / 256);
+    ring_slots[c] = 64;
+    ring_base[c] = 64'h10_0000_0000 + longint'(c) * 64'h1000_0000;
+    read_index[c] = 0;
+    step = 32'($rtoi(carrier[c].samples_per_symbol / 2.0 * 1073741824.0 + 0.5));
+    write_reg("NZC_C_TUNER_FREQ", c, carrier[c].nco_word);
+    write_reg("NZC_C_TUNER_CTRL", c, 32'(carrier[c].hb_count) | (32'(nzc_tb_reg_reset(
+              "NZC_C_TUNER_CTRL")) & 32'hff0));
+    write_reg("NZC_C_BUF_STEP", c, step);
+    write_reg("NZC_C_DMA_BASE_LO", c, ring_base[c][31:0]);
+    write_reg("NZC_C_DMA_BASE_HI", c, 32'(ring_base[c][39:32]));
+    write_reg("NZC_C_DMA_RING", c, 32'(ring_slots[c]) | (32'(ring_stride[c]) << 16));
+    regs.write_ok(nzc_tb_mod_addr(c) [NZC_APB_ADDR_W-1:0], carrier[c].modulation);
+    write_reg("NZC_C_CMD", c, 32'(NZC_CMD_START));
+  endtask
+
+  // software side of the rings: consume every committed slot
+  task automatic consume_rings();
+    logic [31:0] status;
+    forever begin
+      repeat (2000) @(posedge clk);
+      for (int c = 0; c < int'(NUM); c++) begin
+        if (!carrier[c].active) continue;
+        read_reg("NZC_C_STATUS", c, status);
+        if (int'(status[31:16]) != int'(read_index[c])) begin
+          read_index[c] = 32'(status[31:16]);
+          write_reg("NZC_C_DMA_RD_IDX", c, 32'(read_index[c]));
+        end
+      end
+    end
+  endtask
+
+  // an access in the first cycle after reset must complete like any other
+  task automatic first_access();
+    logic [31:0] data;
+    bit err;
+    wait (rst_n === 1'b1);
+    regs.read(16'h0000, data, err);
+    nzc_tb_report::note($sformatf("first access after reset: %h err %0d", data, err));
+  endtask
+
+  initial begin
+    string beats;
+    string taps;
+    adc  = new(axis);
+    mem  = new(axi, NUM);
+    regs = new(apb);
+    read_knobs();
+    regs.idle();
+
+    if (!generate_stimulus(beats, taps)) nzc_tb_report::finish();
+    if (nzc_model_init(NUM, taps) == 0) begin
+      nzc_tb_report::error($sformatf("model: cannot load tuner taps from %s", taps));
+      nzc_tb_report::finish();
+    end
+    if (beats != "" && !adc.open(beats)) nzc_tb_report::finish();
+
+    fork
+      mem.run();
+      adc.run();
+    join_none
+
+    // diagnostic only, no run uses it: assertions from the first cycle after reset
+    if ($test$plusargs("sva_after_reset")) $assertoff(0, dut);
+    repeat (8) @(posedge clk);
+    @(negedge clk) rst_n <= 1'b1;
+    @(posedge clk);
+    if ($test$plusargs("sva_after_reset")) $asserton(0, dut);
+    first_access();
+
+    case (test_name)
+      "reset": begin
+        if (reset_at > cycle) begin
+          repeat (int'(reset_at - cycle)) @(posedge clk);
+          @(negedge clk) rst_n <= 1'b0;
+          repeat (reset_length) @(posedge clk);
+          @(negedge clk) rst_n <= 1'b1;
+          @(posedge clk);
+          first_access();
+        end
+        repeat (int'(run_cycles)) @(posedge clk);
+        if (irq !== 1'b0)
+          nzc_tb_report::error("reset: irq high with every cause at its reset value");
+        if (mem.bursts != 0)
+          nzc_tb_report::error($sformatf("reset: %0d bursts with no carrier started", mem.bursts));
+      end
+      "stream": begin
+        logic [31:0] id;
+        read_reg("NZC_ID", 0, id);
+        if (id != 32'(nzc_tb_reg_reset("NZC_ID")))
+          nzc_tb_report::error($sformatf("NZC_ID reads %h", id));
+        mem.exp_cache = 4'(nzc_tb_reg_reset("NZC_AXI_CFG") & 'hf);
+        mem.exp_prot  = 3'((nzc_tb_reg_reset("NZC_AXI_CFG") >> 4) & 'h7);
+        if (case_name != "" && read_config(join_path(out_dir, {run_name, ".cfg"}))) begin
+          for (int c = 0; c < int'(NUM); c++) if (carrier[c].active) start_carrier(c);
+        end
+        fork
+          consume_rings();
+        join_none
+        wait (adc.file_done);
+        repeat (int'(drain_cycles)) @(posedge clk);
+        foreach (checkers[i]) begin
+          if (nzc_tb_report::count_of(checkers[i]) == 0)
+            nzc_tb_report::error($sformatf("the %s checker compared nothing", checkers[i]));
+        end
+      end
+      default: nzc_tb_report::error($sformatf("unknown test %s", test_name));
+    endcase
+
+    nzc_tb_report::note($sformatf(
+                        "adc: %0d beats sent, %0d lost, %0d gap cycles; axi: %0d bursts, %0d errors",
+                        adc.beats_sent,
+                        adc.beats_lost,
+                        adc.gap_cycles,
+                        mem.bursts,
+                        mem.error_responses
+                        ));
+    nzc_tb_report::ending = 1'b1;
+    repeat (4) @(posedge clk);
+    nzc_tb_report::finish();
+  end
+
+endmodule
