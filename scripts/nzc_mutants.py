@@ -22,8 +22,8 @@ OPERATORS = [
     (r"<<", ">>"), (r">>>", ">>"), (r"(?<![&])&(?![&])", "|"), (r"(?<![|])\|(?![|])", "&"),
     (r"!(?!=)", ""), (r"~", ""),
 ]
-CONTROL = re.compile(r"\b(if|case|state|valid|ready|_en\b|enable|grant|owned|full|empty|count|pending|req|ack)")
-SKIP = re.compile(r"^\s*(//|import|module|endmodule|input|output|localparam|parameter|typedef|`|assert|assume|cover)")
+CONTROL = re.compile(r"(\bif\b|\bcase\b|state|valid|ready|_en\b|enable|grant|owned|full|empty|count|pending|req|ack|flush|epoch|start|stop|busy|done|last|tok|first|sel|halt)")
+SKIP = re.compile(r"^\s*(//|import|module|endmodule|input|output|localparam|parameter|typedef|`|assert|assume|cover)|\brst_n\b")
 
 
 def read_table():
@@ -51,11 +51,11 @@ def mutate(text):
     return None
 
 
-def candidates(unit_dir):
+def candidates(pattern):
     lines = []
-    for path in sorted((ROOT / "rtl" / unit_dir).glob("*.sv")):
+    for path in sorted((ROOT / "rtl").glob(pattern)):
         for number, text in enumerate(path.read_text().splitlines(), 1):
-            if SKIP.match(text) or "<=" not in text and "=" not in text and "if" not in text:
+            if SKIP.search(text) or "<=" not in text and "=" not in text and "if" not in text:
                 continue
             if mutate(text) is None:
                 continue
@@ -76,14 +76,14 @@ def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
     next_id = max([int(row["id"]) for row in rows], default=0) + 1
-    for unit_dir, test, count in (spec.split(":") for spec in args.units):
-        pool = [c for c in candidates(unit_dir) if tuple(c.split("\t")[:2]) not in taken]
+    for unit, pattern, test, count in (spec.split(":") for spec in args.units):
+        pool = [c for c in candidates(pattern) if tuple(c.split("\t")[:2]) not in taken]
         control = [c for c in pool if c.endswith("control")]
         data = [c for c in pool if c.endswith("data")]
         half = int(count) // 2
         for path, number, kind in shuf(control, int(count) - half) + shuf(data, half):
             old = (ROOT / path).read_text().splitlines()[int(number) - 1]
-            rows.append({"id": next_id, "unit": unit_dir, "file": path, "line": number, "kind": kind,
+            rows.append({"id": next_id, "unit": unit, "file": path, "line": number, "kind": kind,
                          "old": old.strip(), "new": mutate(old).strip(), "test": test, "active": "no", "waiver": ""})
             next_id += 1
     write_table(rows)
@@ -111,7 +111,8 @@ def run_row(row):
     text = (work / "build" / "result.txt").read_text() if (work / "build" / "result.txt").exists() else ""
     if "build failed" in text:
         return row, "no-build", "mutant does not build"
-    wanted = [line for line in text.splitlines() if not run or line.split()[1].endswith(":" + run)]
+    wanted = [line for line in text.splitlines()
+              if not line.startswith("KNOWN") and (not run or line.split()[1].endswith(":" + run))]
     if any(line.startswith("FAIL") for line in wanted):
         return row, "killed", ""
     if wanted and all(line.startswith("PASS") for line in wanted):
@@ -143,7 +144,7 @@ def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw")
-    draw_parser.add_argument("units", nargs="+", help="rtl-subdir:test-dir:count")
+    draw_parser.add_argument("units", nargs="+", help="unit:rtl-glob:test-dir:count, e.g. tuner:tuner/*.sv:dv/unit/tuner:3")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--jobs", type=int, default=6)
     run_parser.add_argument("--results", default="build/results/mutants.txt")
