@@ -1,0 +1,9 @@
+rtl/nzc_pkg.sv
+rtl/engine/nzc_carrier_sincos.sv
+rtl/engine/nzc_carrier_cordic.sv
+rtl/engine/nzc_carrier.sv
+rtl/sva/nzc_carrier_sva.sv
+dv/unit/carrier/tb_carrier.sv
+dv/unit/carrier/carrier_model.c
+dv/unit/carrier/carrier_stim.c
+--top-module tb_carrier

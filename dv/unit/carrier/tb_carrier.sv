@@ -1,0 +1,428 @@
+module tb_carrier;
+  import nzc_pkg::*;
+
+  import "DPI-C" function void cm_carrier_job_start(
+    input int modulation,
+    input int fresh,
+    input longint unsigned cfg0,
+    input longint unsigned cfg1,
+    input longint unsigned st0,
+    input longint unsigned st1,
+    input int st0_dbe,
+    input int st1_dbe
+  );
+  import "DPI-C" function void cm_carrier_feedback(
+    input int n,
+    input int rotation
+  );
+  import "DPI-C" function int unsigned cm_carrier_sample(
+    input int p,
+    input int re,
+    input int im,
+    input int sym
+  );
+  import "DPI-C" function void cm_carrier_job_end(
+    input int last,
+    output longint unsigned st0,
+    output longint unsigned st1
+  );
+  import "DPI-C" function int cm_carrier_sat();
+  import "DPI-C" function void cs_init(
+    input int  seed,
+    input int  modulation,
+    input real amplitude,
+    input real esn0_db,
+    input real freq,
+    input real phase
+  );
+  import "DPI-C" function int unsigned cs_sample(input int sym);
+
+  localparam int unsigned Carriers = 16;
+  localparam longint unsigned Watchdog = 3_000_000;
+
+  logic clk;
+  logic rst_n;
+  logic eq_carrier_valid;
+  nzc_stage_t eq_carrier_sample;
+  nzc_token_t eq_carrier_token;
+  logic carrier_frame_valid;
+  nzc_stage_t carrier_frame_sample;
+  nzc_token_t carrier_frame_token;
+  logic frame_carrier_fb_valid;
+  nzc_frame_fb_t frame_carrier_fb;
+  logic carrier_ctx_req_valid;
+  nzc_ctx_req_t carrier_ctx_req;
+  logic ctx_carrier_req_ready;
+  logic ctx_carrier_rsp_valid;
+  nzc_ctx_rsp_t ctx_carrier_rsp;
+  logic carrier_engine_saved_valid;
+  logic [NZC_CARRIER_W-1:0] carrier_engine_saved_carrier;
+  logic [NZC_SAT_W-1:0] carrier_regs_sat;
+
+  nzc_carrier #(
+      .NZC_HAS_OQPSK(1'b1)
+  ) u_dut (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .eq_carrier_valid            (eq_carrier_valid),
+      .eq_carrier_sample           (eq_carrier_sample),
+      .eq_carrier_token            (eq_carrier_token),
+      .carrier_frame_valid         (carrier_frame_valid),
+      .carrier_frame_sample        (carrier_frame_sample),
+      .carrier_frame_token         (carrier_frame_token),
+      .frame_carrier_fb_valid      (frame_carrier_fb_valid),
+      .frame_carrier_fb            (frame_carrier_fb),
+      .carrier_ctx_req_valid       (carrier_ctx_req_valid),
+      .carrier_ctx_req             (carrier_ctx_req),
+      .ctx_carrier_req_ready       (ctx_carrier_req_ready),
+      .ctx_carrier_rsp_valid       (ctx_carrier_rsp_valid),
+      .ctx_carrier_rsp             (ctx_carrier_rsp),
+      .carrier_engine_saved_valid  (carrier_engine_saved_valid),
+      .carrier_engine_saved_carrier(carrier_engine_saved_carrier),
+      .carrier_regs_sat            (carrier_regs_sat)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // run settings
+  string run_name;
+  int modulation;
+  real offset;
+  real esn0;
+  int jobs;
+  int carriers;
+  int fb_mode;
+  int dbe_job;
+  int close_job;
+  int fresh_job;
+  int ready_pct;
+  int lock_job;
+  int errors;
+  int checks;
+  int save_errors;
+  int save_checks;
+  longint unsigned cycle;
+
+  bit finished = 1'b0;
+
+  task automatic fail(input string reason);
+    if (!finished) begin
+      finished = 1'b1;
+      $display("NZC_RESULT FAIL %s %s", run_name, reason);
+      $finish;
+    end
+    forever @(posedge clk);
+  endtask
+
+  // context store model of the CARRIER bank
+  logic [63:0] cfg_mem[Carriers][2];
+  logic [63:0] st_mem[Carriers][2];
+  logic dbe_mark[Carriers][2];
+  logic [2:0] rsp_pipe_valid;
+  nzc_ctx_rsp_t rsp_pipe[3];
+  int save_count[Carriers];
+  int load_count;
+
+  always_ff @(posedge clk) begin
+    ctx_carrier_req_ready <= $urandom_range(99) < ready_pct;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_pipe_valid <= '0;
+    end else begin
+      rsp_pipe_valid <= {rsp_pipe_valid[1:0], 1'b0};
+      rsp_pipe[2] <= rsp_pipe[1];
+      rsp_pipe[1] <= rsp_pipe[0];
+      if (carrier_ctx_req_valid && ctx_carrier_req_ready) begin
+        if (carrier_ctx_req.write) begin
+          if (carrier_ctx_req.region != NZC_CTX_STATE || carrier_ctx_req.word > 1) begin
+            fail("write outside the state words");
+          end
+          st_mem[carrier_ctx_req.carrier][carrier_ctx_req.word[0]] <= carrier_ctx_req.wdata;
+          dbe_mark[carrier_ctx_req.carrier][carrier_ctx_req.word[0]] <= 1'b0;
+          save_count[carrier_ctx_req.carrier] <= save_count[carrier_ctx_req.carrier] + 1;
+        end else begin
+          rsp_pipe_valid[0] <= 1'b1;
+          load_count <= load_count + 1;
+          if (carrier_ctx_req.region == NZC_CTX_CFG) begin
+            rsp_pipe[0] <= '{
+                rdata: cfg_mem[carrier_ctx_req.carrier][carrier_ctx_req.word[0]],
+                sbe: 1'b0,
+                dbe: 1'b0
+            };
+          end else begin
+            rsp_pipe[0] <= '{
+                rdata:
+                dbe_mark[carrier_ctx_req.carrier][carrier_ctx_req.word[0]]
+                ?
+                ~st_mem[carrier_ctx_req.carrier][carrier_ctx_req.word[0]]
+                :
+                st_mem[carrier_ctx_req.carrier][carrier_ctx_req.word[0]],
+                sbe: 1'b0,
+                dbe: dbe_mark[carrier_ctx_req.carrier][carrier_ctx_req.word[0]]
+            };
+          end
+        end
+      end
+    end
+  end
+
+  assign ctx_carrier_rsp_valid = rsp_pipe_valid[2];
+  assign ctx_carrier_rsp = rsp_pipe[2];
+
+  // expected output stream
+  logic [31:0] expect_queue[$];
+  logic [2:0] expect_ctl_queue[$];
+  int sat_expected;
+  int sat_seen;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      sat_seen <= sat_seen + int'(carrier_regs_sat);
+      if (carrier_frame_valid) begin
+        logic [31:0] want;
+        logic [ 2:0] ctl;
+        if (expect_queue.size() == 0) fail("unexpected output beat");
+        want = expect_queue.pop_front();
+        ctl  = expect_ctl_queue.pop_front();
+        if ({carrier_frame_sample.tok, carrier_frame_sample.last, carrier_frame_sample.sym} != ctl) begin
+          fail($sformatf(
+               "control bits %b, expected %b",
+               {
+                 carrier_frame_sample.tok, carrier_frame_sample.last, carrier_frame_sample.sym
+               },
+               ctl
+               ));
+        end
+        if (carrier_frame_sample.data != want) begin
+          errors++;
+          if (errors < 5) begin
+            $display("mismatch at cycle %0d: got %08x expected %08x", cycle,
+                     carrier_frame_sample.data, want);
+          end
+        end
+        checks++;
+      end
+    end
+  end
+
+  // saved reports
+  int saved_pulses[Carriers];
+  int saved_expected[Carriers];
+  logic [63:0] save_expect[Carriers][2];
+
+  always @(posedge clk) begin
+    if (rst_n && carrier_engine_saved_valid) begin
+      saved_pulses[carrier_engine_saved_carrier] <= saved_pulses[carrier_engine_saved_carrier] + 1;
+    end
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > Watchdog) fail("watchdog");
+  end
+
+  task automatic drive_idle();
+    eq_carrier_valid  <= 1'b0;
+    eq_carrier_sample <= '0;
+    @(posedge clk);
+  endtask
+
+  // one job of carrier c
+  task automatic run_job(input int job, input int c, input bit fresh, input bit close,
+                         input bit dbe);
+    nzc_token_t token;
+    longint unsigned st0;
+    longint unsigned st1;
+    int fb_n[$];
+    int fb_r[$];
+    int k;
+
+    // the scheduler never grants a carrier whose save is outstanding
+    if (saved_pulses[c] != saved_expected[c]) begin
+      drive_idle();
+      while (saved_pulses[c] != saved_expected[c]) @(posedge clk);
+    end
+
+    if (dbe) begin
+      dbe_mark[c][0] = 1'b1;
+      dbe_mark[c][1] = 1'b1;
+    end
+    token = '0;
+    token.job.carrier = NZC_CARRIER_W'(c);
+    token.job.seq = 8'(job);
+    token.job.flags.close = close;
+    token.job.flags.epoch = fresh;
+    token.modulation = nzc_mod_e'(modulation);
+    token.fresh = fresh;
+    saved_expected[c]++;
+
+    eq_carrier_valid  <= 1'b1;
+    eq_carrier_sample <= '{tok: 1'b1, last: close, sym: 1'b0, data: '0};
+    eq_carrier_token  <= token;
+    expect_queue.push_back('0);
+    expect_ctl_queue.push_back({1'b1, close, 1'b0});
+    @(posedge clk);
+    eq_carrier_valid <= 1'b0;
+    eq_carrier_token <= 'x;
+    if (close) begin
+      for (int i = 0; i < 63; i++) drive_idle();
+      return;
+    end
+
+    cm_carrier_job_start(modulation, int'(fresh), cfg_mem[c][0], cfg_mem[c][1], st_mem[c][0],
+                         st_mem[c][1], int'(dbe_mark[c][0]), int'(dbe_mark[c][1]));
+
+    // rotations at a mid-job check and at the last symbol
+    if (fb_mode == 1) begin
+      fb_n.push_back(255);
+      fb_r.push_back(1 + (job % 7));
+      fb_n.push_back(511);
+      fb_r.push_back(1 + ((job + 3) % 7));
+    end
+    foreach (fb_n[i]) cm_carrier_feedback(fb_n[i], fb_r[i]);
+
+    for (int i = 0; i < 63; i++) drive_idle();
+    k = 0;
+    for (int p = 0; p < 512; p++) begin
+      logic [31:0] stim;
+      logic [31:0] want;
+      stim = cs_sample(p & 1);
+      want = cm_carrier_sample(p, int'($signed(stim[31:16])), int'($signed(stim[15:0])), p & 1);
+      eq_carrier_valid  <= 1'b1;
+      eq_carrier_sample <= '{tok: 1'b0, last: p == 511, sym: p[0], data: stim};
+      expect_queue.push_back(want);
+      expect_ctl_queue.push_back({1'b0, p == 511, p[0] == 1'b1});
+      frame_carrier_fb_valid <= k < fb_n.size() && p == fb_n[k] + 14;
+      if (k < fb_n.size()) begin
+        frame_carrier_fb <= '{carrier: NZC_CARRIER_W'(c), rotate: 1'b1, rotation: 3'(fb_r[k])};
+      end
+      if (k < fb_n.size() && p == fb_n[k] + 14) k++;
+      @(posedge clk);
+    end
+    // feedback of a check at the job's last symbols arrives after the token has passed, one
+    // assignment per signal and time step, so the next token replaces the last sample
+    for (int q = 512; k < fb_n.size(); q++) begin
+      eq_carrier_valid <= 1'b0;
+      frame_carrier_fb_valid <= q == fb_n[k] + 14;
+      frame_carrier_fb <= '{carrier: NZC_CARRIER_W'(c), rotate: 1'b1, rotation: 3'(fb_r[k])};
+      @(posedge clk);
+      if (q == fb_n[k] + 14) k++;
+    end
+    frame_carrier_fb_valid <= 1'b0;
+    cm_carrier_job_end(511, st0, st1);
+    save_expect[c][0] = st0;
+    save_expect[c][1] = st1;
+    sat_expected += cm_carrier_sat();
+  endtask
+
+  // state written back against the model
+  always @(posedge clk) begin
+    if (rst_n && carrier_ctx_req_valid && ctx_carrier_req_ready && carrier_ctx_req.write) begin
+      if (carrier_ctx_req.wdata != save_expect[carrier_ctx_req.carrier][carrier_ctx_req.word[0]]) begin
+        $display("save mismatch carrier %0d word %0d: got %016x expected %016x",
+                 carrier_ctx_req.carrier, carrier_ctx_req.word, carrier_ctx_req.wdata,
+                 save_expect[carrier_ctx_req.carrier][carrier_ctx_req.word[0]]);
+        save_errors++;
+      end
+      save_checks++;
+    end
+  end
+
+  int first_lock[Carriers];
+
+  initial begin
+    int seed;
+    longint unsigned cfg0;
+    real nu_true;
+    if (!$value$plusargs("run=%s", run_name)) run_name = "carrier";
+    if (!$value$plusargs("mod=%d", modulation)) modulation = 1;
+    if (!$value$plusargs("offset=%f", offset)) offset = 0.01;
+    if (!$value$plusargs("esn0=%f", esn0)) esn0 = 10.0;
+    if (!$value$plusargs("jobs=%d", jobs)) jobs = 16;
+    if (!$value$plusargs("carriers=%d", carriers)) carriers = 1;
+    if (!$value$plusargs("fb=%d", fb_mode)) fb_mode = 0;
+    if (!$value$plusargs("dbe_job=%d", dbe_job)) dbe_job = -1;
+    if (!$value$plusargs("close_job=%d", close_job)) close_job = -1;
+    if (!$value$plusargs("fresh_job=%d", fresh_job)) fresh_job = -1;
+    if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 100;
+    if (!$value$plusargs("lock_job=%d", lock_job)) lock_job = -1;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+
+    errors = 0;
+    checks = 0;
+    save_errors = 0;
+    save_checks = 0;
+    cycle = 0;
+    sat_expected = 0;
+    sat_seen = 0;
+    load_count = 0;
+    eq_carrier_valid = 1'b0;
+    eq_carrier_sample = '0;
+    eq_carrier_token = '0;
+    frame_carrier_fb_valid = 1'b0;
+    frame_carrier_fb = '0;
+    for (int c = 0; c < Carriers; c++) begin
+      cfg0 = 64'd6 | (64'd13 << 8) | (64'd9 << 16) | (64'd1 << 24) | (64'd1 << 25) | (64'd64 << 32)
+          | (64'd16 << 40);
+      cfg_mem[c][0] = cfg0;
+      cfg_mem[c][1] = 64'(c * 1000);
+      st_mem[c][0] = '0;
+      st_mem[c][1] = '0;
+      dbe_mark[c][0] = 1'b0;
+      dbe_mark[c][1] = 1'b0;
+      saved_pulses[c] = 0;
+      saved_expected[c] = 0;
+      save_count[c] = 0;
+      first_lock[c] = -1;
+    end
+
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+
+    cs_init(seed, modulation, 8000.0, esn0, offset, 0.3);
+    for (int j = 0; j < jobs; j++) begin
+      int c;
+      c = j % carriers;
+      run_job(j, c, j < carriers || j == fresh_job, j == close_job, j == dbe_job);
+      if (first_lock[c] < 0 && save_expect[c][1][32] && j != close_job) first_lock[c] = j;
+    end
+    drive_idle();
+    repeat (200) @(posedge clk);
+
+    nu_true = offset / 2.0 * 4294967296.0;
+    if (expect_queue.size() != 0) fail("missing output beats");
+    for (int c = 0; c < carriers; c++) begin
+      if (saved_pulses[c] != saved_expected[c]) begin
+        fail($sformatf(
+             "carrier %0d: %0d saved pulses, expected %0d", c, saved_pulses[c], saved_expected[c]));
+      end
+    end
+    if (sat_seen != sat_expected)
+      fail($sformatf("saturations %0d, expected %0d", sat_seen, sat_expected));
+    if (errors != 0) fail($sformatf("%0d mismatches in %0d checks", errors, checks));
+    if (save_errors != 0) fail($sformatf("%0d state words differ", save_errors));
+    if (save_checks == 0) fail("no state written");
+    if (lock_job >= 0) begin
+      real nu;
+      nu = real'($signed(st_mem[0][0][63:32]));
+      if (first_lock[0] < 0 || first_lock[0] > lock_job) begin
+        fail($sformatf("no lock by job %0d (first lock %0d)", lock_job, first_lock[0]));
+      end
+      if ((nu - nu_true) > 0.002 * 2147483648.0 || (nu_true - nu) > 0.002 * 2147483648.0) begin
+        fail($sformatf("frequency %f, expected %f", nu, nu_true));
+      end
+      $display("lock after job %0d (%0d symbols), frequency %0.5f of the symbol rate",
+               first_lock[0], (first_lock[0] + 1) * 256, 2.0 * nu / 4294967296.0);
+    end
+    $display("%0d samples and %0d state words checked", checks, save_checks);
+    finished = 1'b1;
+    $display("NZC_RESULT PASS %s", run_name);
+    $finish;
+  end
+
+endmodule

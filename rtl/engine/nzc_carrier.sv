@@ -1,0 +1,641 @@
+module nzc_carrier
+  import nzc_pkg::*;
+#(
+    parameter bit NZC_HAS_OQPSK = 1'b1
+) (
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              eq_carrier_valid,
+    input  nzc_stage_t                        eq_carrier_sample,
+    input  nzc_token_t                        eq_carrier_token,
+    output logic                              carrier_frame_valid,
+    output nzc_stage_t                        carrier_frame_sample,
+    output nzc_token_t                        carrier_frame_token,
+    input  logic                              frame_carrier_fb_valid,
+    input  nzc_frame_fb_t                     frame_carrier_fb,
+    output logic                              carrier_ctx_req_valid,
+    output nzc_ctx_req_t                      carrier_ctx_req,
+    input  logic                              ctx_carrier_req_ready,
+    input  logic                              ctx_carrier_rsp_valid,
+    input  nzc_ctx_rsp_t                      ctx_carrier_rsp,
+    output logic                              carrier_engine_saved_valid,
+    output logic          [NZC_CARRIER_W-1:0] carrier_engine_saved_carrier,
+    output logic          [    NZC_SAT_W-1:0] carrier_regs_sat
+);
+
+  localparam int unsigned Delay = 6;
+  localparam int unsigned CaptureCycle = 23;
+  localparam int unsigned CountW = 5;
+  localparam int unsigned LoadWords = 4;
+
+  typedef struct packed {
+    logic valid;
+    logic tok;
+    logic last;
+    logic sym;
+  } beat_ctl_t;
+
+  typedef struct packed {
+    logic [4:0] kp;
+    logic [4:0] ki;
+    logic [4:0] kf;
+    logic pll_en;
+    logic fll_en;
+    logic [7:0] lock_on;
+    logic [7:0] lock_off;
+    logic [31:0] nu_init;
+  } carrier_cfg_t;
+
+  // stream
+  logic in_sample_en;
+  logic in_token_en;
+  beat_ctl_t ctl_q[Delay];
+  nzc_cplx_t sample_s1;
+  nzc_cplx_t sample_s2;
+  nzc_cplx_t sample_s3;
+  logic [10:0] theta_s1;
+  logic [31:0] theta_now;
+  logic [9:0] idx_s2;
+  logic signed [15:0] cos_s3;
+  logic signed [15:0] sin_s3;
+  logic signed [15:0] cos_value;
+  logic signed [15:0] sin_value;
+  logic signed [31:0] prod_rc_s4;
+  logic signed [31:0] prod_is_s4;
+  logic signed [31:0] prod_ic_s4;
+  logic signed [31:0] prod_rs_s4;
+  logic signed [17:0] sum_re_s5;
+  logic signed [17:0] sum_im_s5;
+  logic signed [17:0] round_re;
+  logic signed [17:0] round_im;
+  nzc_cplx_t z_s6;
+  logic sat_re;
+  logic sat_im;
+  logic [1:0] sat_rot_s6;
+  nzc_token_t token_q;
+
+  // loops
+  logic cordic_valid;
+  logic [15:0] cordic_angle;
+  logic [1:0] mod_order;
+  logic [15:0] mod_offset;
+  logic [15:0] rho;
+  logic [15:0] err_wrap;
+  logic signed [15:0] err_now;
+  logic signed [15:0] diff_scaled;
+  logic signed [15:0] freq_now;
+  logic signed [15:0] good_limit;
+  logic sym_s19;
+  logic signed [15:0] err_s19;
+  logic signed [15:0] freq_s19;
+  logic good_s19;
+  logic sym_s20;
+  logic signed [31:0] dp_s20;
+  logic signed [31:0] di_s20;
+  logic signed [31:0] df_s20;
+  logic signed [31:0] corr_inc_s21;
+  logic signed [32:0] nu_inc_s21;
+  logic signed [33:0] nu_sum;
+  logic signed [31:0] nu_next;
+  logic nu_sat;
+  logic fb_valid_s1;
+  logic [2:0] fb_rotation_s1;
+  logic [31:0] theta_main_q;
+  logic [31:0] theta_corr_q;
+  logic signed [31:0] nu_q;
+  logic [15:0] phi_prev_q;
+  logic prev_valid_q;
+  logic [7:0] score_q;
+  logic lock_q;
+  logic [8:0] score_up;
+  logic [8:0] score_down;
+  logic [7:0] score_next;
+  carrier_cfg_t cfg_q;
+  nzc_mod_e mod_q;
+
+  // job control
+  logic job_active_q;
+  logic [NZC_CARRIER_W-1:0] job_carrier_q;
+  logic capture_run_q;
+  logic [CountW-1:0] capture_count_q;
+  logic capture_fire;
+  logic close_run_q;
+  logic [CountW-1:0] close_count_q;
+  logic [NZC_CARRIER_W-1:0] close_carrier_q;
+  logic close_fire;
+  logic close_report_q;
+  logic close_report_fire;
+  logic load_pending_q;
+  logic load_started_q;
+  logic load_start;
+  logic [NZC_CARRIER_W-1:0] load_carrier_q;
+  logic load_fresh_q;
+  nzc_mod_e load_mod_q;
+  logic [2:0] load_issue_q;
+  logic [2:0] load_rsp_q;
+  logic [2:0] load_wait_q;
+  logic [2:0] load_count;
+  logic load_req;
+  logic save_pending_q;
+  logic [NZC_CARRIER_W-1:0] save_carrier_q;
+  logic save_issue_q;
+  logic save_done;
+  logic [NZC_CTX_WORD_W-1:0] save_word0_q;
+  logic [NZC_CTX_WORD_W-1:0] save_word1_q;
+  logic save_req;
+  logic stall_save_q;
+  logic req_fire;
+  logic rsp_cfg0;
+  logic rsp_cfg1;
+  logic rsp_state0;
+  logic rsp_state1;
+  logic load_init;
+  carrier_cfg_t cfg_from_rsp;
+
+  assign in_sample_en = eq_carrier_valid && !eq_carrier_sample.tok;
+  assign in_token_en  = eq_carrier_valid && eq_carrier_sample.tok;
+
+  // control delay line
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < Delay; i++) begin
+        ctl_q[i] <= '0;
+      end
+    end else begin
+      ctl_q[0] <= '{
+          valid: eq_carrier_valid,
+          tok: eq_carrier_sample.tok,
+          last: eq_carrier_sample.last,
+          sym: eq_carrier_sample.sym
+      };
+      for (int i = 1; i < Delay; i++) begin
+        ctl_q[i] <= ctl_q[i-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_token_en) begin
+      token_q <= eq_carrier_token;
+    end
+  end
+
+  // stage 1: phase of this position
+  assign theta_now = theta_main_q + theta_corr_q;
+
+  always_ff @(posedge clk) begin
+    if (in_sample_en) begin
+      sample_s1 <= eq_carrier_sample.data;
+      theta_s1  <= theta_now[31:21];
+    end
+  end
+
+  // stage 2: rounded table index
+  always_ff @(posedge clk) begin
+    if (ctl_q[0].valid && !ctl_q[0].tok) begin
+      sample_s2 <= sample_s1;
+      idx_s2 <= theta_s1[10:1] + 10'(theta_s1[0]);
+    end
+  end
+
+  // stage 3: sine and cosine
+  nzc_carrier_sincos u_sincos (
+      .idx      (idx_s2),
+      .cos_value(cos_value),
+      .sin_value(sin_value)
+  );
+
+  always_ff @(posedge clk) begin
+    if (ctl_q[1].valid && !ctl_q[1].tok) begin
+      sample_s3 <= sample_s2;
+      cos_s3 <= cos_value;
+      sin_s3 <= sin_value;
+    end
+  end
+
+  // stage 4: products
+  always_ff @(posedge clk) begin
+    if (ctl_q[2].valid && !ctl_q[2].tok) begin
+      prod_rc_s4 <= sample_s3.re * cos_s3;
+      prod_is_s4 <= sample_s3.im * sin_s3;
+      prod_ic_s4 <= sample_s3.im * cos_s3;
+      prod_rs_s4 <= sample_s3.re * sin_s3;
+    end
+  end
+
+  // stage 5: sums with the rounding half
+  always_ff @(posedge clk) begin
+    if (ctl_q[3].valid && !ctl_q[3].tok) begin
+      sum_re_s5 <= 18'((33'(prod_rc_s4) + 33'(prod_is_s4) + 33'sd16384) >>> 15);
+      sum_im_s5 <= 18'((33'(prod_ic_s4) - 33'(prod_rs_s4) + 33'sd16384) >>> 15);
+    end
+  end
+
+  // stage 6: scale and saturate
+  assign round_re = sum_re_s5;
+  assign round_im = sum_im_s5;
+  assign sat_re   = round_re > 18'sd32767 || round_re < -18'sd32768;
+  assign sat_im   = round_im > 18'sd32767 || round_im < -18'sd32768;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sat_rot_s6 <= '0;
+    end else begin
+      sat_rot_s6 <= '0;
+      if (ctl_q[4].valid && !ctl_q[4].tok) begin
+        sat_rot_s6 <= {sat_im, sat_re};
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ctl_q[4].valid) begin
+      if (ctl_q[4].tok) begin
+        z_s6 <= '0;
+      end else begin
+        z_s6.re <= sat_re ? (round_re < 0 ? -16'sd32768 : 16'sd32767) : round_re[15:0];
+        z_s6.im <= sat_im ? (round_im < 0 ? -16'sd32768 : 16'sd32767) : round_im[15:0];
+      end
+    end
+  end
+
+  assign carrier_frame_valid = ctl_q[5].valid;
+  assign carrier_frame_sample = '{
+          tok: ctl_q[5].tok,
+          last: ctl_q[5].last,
+          sym: ctl_q[5].sym,
+          data: ctl_q[5].tok ? '0 : z_s6
+      };
+  assign carrier_frame_token = token_q;
+
+  // symbol angle, stages 7 to 18
+  nzc_carrier_cordic u_cordic (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ctl_q[5].valid && !ctl_q[5].tok && ctl_q[5].sym),
+      .in_sample(z_s6),
+      .out_valid(cordic_valid),
+      .out_angle(cordic_angle)
+  );
+
+  // stage 19: phase and frequency detectors
+  always_comb begin
+    case (mod_q)
+      NZC_MOD_BPSK: begin
+        mod_order  = 2'd1;
+        mod_offset = 16'd0;
+      end
+      NZC_MOD_8PSK: begin
+        mod_order  = 2'd3;
+        mod_offset = 16'd0;
+      end
+      default: begin
+        mod_order  = 2'd2;
+        mod_offset = 16'd8192;
+      end
+    endcase
+  end
+
+  assign rho = cordic_angle - mod_offset;
+  assign err_wrap = rho + (16'd1 << (5'd15 - 5'(mod_order)));
+  assign err_now = $signed(
+      (err_wrap & ((16'd1 << (5'd16 - 5'(mod_order))) - 16'd1)) - (16'd1 << (5'd15 - 5'(mod_order)))
+  );
+  assign diff_scaled = $signed((cordic_angle - phi_prev_q) << mod_order);
+  assign freq_now = prev_valid_q ? (diff_scaled >>> mod_order) : 16'sd0;
+  assign good_limit = $signed(16'd1 << (5'd14 - 5'(mod_order)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sym_s19 <= 1'b0;
+    end else begin
+      sym_s19 <= cordic_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cordic_valid) begin
+      err_s19  <= err_now;
+      freq_s19 <= freq_now;
+      good_s19 <= (err_now < 0 ? -err_now : err_now) < good_limit;
+    end
+  end
+
+  // stage 20: loop filter terms
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sym_s20 <= 1'b0;
+    end else begin
+      sym_s20 <= sym_s19;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sym_s19) begin
+      dp_s20 <= cfg_q.pll_en ? (32'(err_s19) <<< 16) >>> cfg_q.kp : 32'sd0;
+      di_s20 <= cfg_q.pll_en ? (32'(err_s19) <<< 16) >>> cfg_q.ki : 32'sd0;
+      df_s20 <= (cfg_q.fll_en && !lock_q) ? (32'(freq_s19) <<< 16) >>> cfg_q.kf : 32'sd0;
+    end
+  end
+
+  // stage 21: increments, then the accumulators
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fb_valid_s1 <= 1'b0;
+      fb_rotation_s1 <= '0;
+    end else begin
+      fb_valid_s1 <= frame_carrier_fb_valid && frame_carrier_fb.rotate
+          && frame_carrier_fb.carrier == job_carrier_q && !capture_fire;
+      fb_rotation_s1 <= frame_carrier_fb.rotation;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corr_inc_s21 <= '0;
+      nu_inc_s21   <= '0;
+    end else begin
+      corr_inc_s21 <= (sym_s20 ? dp_s20 : '0) + (fb_valid_s1 ? {fb_rotation_s1, 29'd0} : '0);
+      nu_inc_s21   <= sym_s20 ? 33'(di_s20) + 33'(df_s20) : 33'sd0;
+    end
+  end
+
+  assign nu_sum = 34'(nu_q) + 34'(nu_inc_s21);
+  assign nu_sat = nu_sum > 34'sh7fff_ffff || nu_sum < -34'sh8000_0000;
+  assign nu_next = nu_sat ? (nu_sum < 0 ? 32'sh8000_0000 : 32'sh7fff_ffff) : nu_sum[31:0];
+
+  // lock detector
+  assign score_up = 9'(score_q) + 9'd1;
+  assign score_down = 9'(score_q) - 9'd2;
+  assign score_next = good_s19 ? (score_up[8] ? 8'd255 : score_up[7:0])
+                               : (score_down[8] ? 8'd0 : score_down[7:0]);
+
+  // context responses
+  assign rsp_cfg0 = ctx_carrier_rsp_valid && load_wait_q != '0 && load_rsp_q == 3'd0;
+  assign rsp_cfg1 = ctx_carrier_rsp_valid && load_wait_q != '0 && load_rsp_q == 3'd1;
+  assign rsp_state0 = ctx_carrier_rsp_valid && load_wait_q != '0 && load_rsp_q == 3'd2;
+  assign rsp_state1 = ctx_carrier_rsp_valid && load_wait_q != '0 && load_rsp_q == 3'd3;
+  assign load_init = rsp_cfg1 && load_fresh_q;
+  assign cfg_from_rsp = '{
+          kp: ctx_carrier_rsp.rdata[4:0],
+          ki: ctx_carrier_rsp.rdata[12:8],
+          kf: ctx_carrier_rsp.rdata[20:16],
+          pll_en: ctx_carrier_rsp.rdata[24],
+          fll_en: ctx_carrier_rsp.rdata[25],
+          lock_on: ctx_carrier_rsp.rdata[39:32],
+          lock_off: ctx_carrier_rsp.rdata[47:40],
+          nu_init: cfg_q.nu_init
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_q <= '0;
+    end else begin
+      if (rsp_cfg0) begin
+        cfg_q <= cfg_from_rsp;
+      end
+      if (rsp_cfg1) begin
+        cfg_q.nu_init <= ctx_carrier_rsp.rdata[31:0];
+      end
+    end
+  end
+
+  // loop state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      theta_main_q <= '0;
+      theta_corr_q <= '0;
+      nu_q <= '0;
+      phi_prev_q <= '0;
+      prev_valid_q <= 1'b0;
+      score_q <= '0;
+      lock_q <= 1'b0;
+    end else if (load_init) begin
+      theta_main_q <= '0;
+      theta_corr_q <= '0;
+      nu_q <= ctx_carrier_rsp.rdata[31:0];
+      phi_prev_q <= '0;
+      prev_valid_q <= 1'b0;
+      score_q <= '0;
+      lock_q <= 1'b0;
+    end else if (rsp_state0) begin
+      theta_main_q <= ctx_carrier_rsp.dbe ? '0 : ctx_carrier_rsp.rdata[31:0];
+      theta_corr_q <= '0;
+      nu_q <= ctx_carrier_rsp.dbe ? cfg_q.nu_init : ctx_carrier_rsp.rdata[63:32];
+    end else if (rsp_state1) begin
+      phi_prev_q <= ctx_carrier_rsp.dbe ? '0 : ctx_carrier_rsp.rdata[15:0];
+      prev_valid_q <= ctx_carrier_rsp.dbe ? 1'b0 : ctx_carrier_rsp.rdata[16];
+      score_q <= ctx_carrier_rsp.dbe ? '0 : ctx_carrier_rsp.rdata[31:24];
+      lock_q <= ctx_carrier_rsp.dbe ? 1'b0 : ctx_carrier_rsp.rdata[32];
+    end else begin
+      if (in_sample_en) begin
+        theta_main_q <= theta_main_q + nu_q;
+      end
+      theta_corr_q <= theta_corr_q + corr_inc_s21;
+      nu_q <= nu_next;
+      if (cordic_valid) begin
+        phi_prev_q   <= cordic_angle;
+        prev_valid_q <= 1'b1;
+      end
+      if (sym_s19) begin
+        score_q <= score_next;
+        if (!lock_q && score_next >= cfg_q.lock_on) begin
+          lock_q <= 1'b1;
+        end else if (lock_q && score_next < cfg_q.lock_off) begin
+          lock_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // capture of the finished job
+  assign capture_fire = capture_run_q && capture_count_q == CountW'(CaptureCycle - 1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      capture_run_q   <= 1'b0;
+      capture_count_q <= '0;
+    end else if (in_sample_en && eq_carrier_sample.last) begin
+      capture_run_q   <= 1'b1;
+      capture_count_q <= '0;
+    end else if (capture_fire) begin
+      capture_run_q <= 1'b0;
+    end else if (capture_run_q) begin
+      capture_count_q <= capture_count_q + 1'b1;
+    end
+  end
+
+  // close jobs touch no state and report saved after the same delay
+  assign close_fire = close_run_q && close_count_q == CountW'(CaptureCycle - 1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_run_q <= 1'b0;
+      close_count_q <= '0;
+      close_carrier_q <= '0;
+      close_report_q <= 1'b0;
+    end else begin
+      if (in_token_en && eq_carrier_token.job.flags.close) begin
+        close_run_q <= 1'b1;
+        close_count_q <= '0;
+        close_carrier_q <= eq_carrier_token.job.carrier;
+      end else if (close_fire) begin
+        close_run_q <= 1'b0;
+      end else if (close_run_q) begin
+        close_count_q <= close_count_q + 1'b1;
+      end
+      if (close_fire) begin
+        close_report_q <= 1'b1;
+      end else if (close_report_fire) begin
+        close_report_q <= 1'b0;
+      end
+    end
+  end
+
+  // loads: configuration 0 and 1, then state 0 and 1 unless fresh
+  assign load_count = load_fresh_q ? 3'd2 : 3'(LoadWords);
+  assign load_start = load_pending_q && !load_started_q && !capture_run_q;
+  assign load_req   = load_started_q && load_issue_q < load_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_pending_q <= 1'b0;
+      load_started_q <= 1'b0;
+      load_carrier_q <= '0;
+      load_fresh_q <= 1'b0;
+      load_mod_q <= NZC_MOD_QPSK;
+      load_issue_q <= '0;
+    end else if (in_token_en && !eq_carrier_token.job.flags.close) begin
+      load_pending_q <= 1'b1;
+      load_started_q <= 1'b0;
+      load_carrier_q <= eq_carrier_token.job.carrier;
+      load_fresh_q <= eq_carrier_token.fresh;
+      load_mod_q <= !NZC_HAS_OQPSK && eq_carrier_token.modulation == NZC_MOD_OQPSK ? NZC_MOD_QPSK
+          : eq_carrier_token.modulation;
+      load_issue_q <= '0;
+    end else if (load_start) begin
+      load_started_q <= 1'b1;
+    end else if (load_req && !save_req && req_fire) begin
+      load_issue_q <= load_issue_q + 1'b1;
+      if (load_issue_q + 1'b1 == load_count) begin
+        load_pending_q <= 1'b0;
+        load_started_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_rsp_q  <= '0;
+      load_wait_q <= '0;
+    end else begin
+      if (load_start) begin
+        load_rsp_q <= '0;
+      end else if (ctx_carrier_rsp_valid) begin
+        load_rsp_q <= load_rsp_q + 1'b1;
+      end
+      if (load_start) begin
+        load_wait_q <= load_count;
+      end else if (ctx_carrier_rsp_valid && load_wait_q != '0) begin
+        load_wait_q <= load_wait_q - 1'b1;
+      end
+    end
+  end
+
+  // job in the working registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_active_q <= 1'b0;
+      job_carrier_q <= '0;
+      mod_q <= NZC_MOD_QPSK;
+    end else if (load_start) begin
+      job_active_q <= 1'b1;
+      job_carrier_q <= load_carrier_q;
+      mod_q <= load_mod_q;
+    end else if (capture_fire) begin
+      job_active_q <= 1'b0;
+    end
+  end
+
+  // saves of the captured state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      save_pending_q <= 1'b0;
+      save_carrier_q <= '0;
+      save_issue_q   <= 1'b0;
+    end else if (capture_fire && job_active_q) begin
+      save_pending_q <= 1'b1;
+      save_carrier_q <= job_carrier_q;
+      save_issue_q   <= 1'b0;
+    end else if (save_req && req_fire) begin
+      save_issue_q <= 1'b1;
+      if (save_issue_q) begin
+        save_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (capture_fire) begin
+      save_word0_q <= {nu_q, theta_main_q + theta_corr_q};
+      save_word1_q <= {31'd0, lock_q, score_q, 7'd0, prev_valid_q, phi_prev_q};
+    end
+  end
+
+  // a refused request is held, so a save is never overtaken once presented
+  assign save_req = save_pending_q && (stall_save_q || !load_req);
+  assign carrier_ctx_req_valid = load_req || save_req;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stall_save_q <= 1'b0;
+    end else begin
+      stall_save_q <= save_req && !ctx_carrier_req_ready;
+    end
+  end
+  assign req_fire  = carrier_ctx_req_valid && ctx_carrier_req_ready;
+  assign save_done = save_req && req_fire && save_issue_q;
+
+  always_comb begin
+    carrier_ctx_req = '0;
+    if (!save_req) begin
+      carrier_ctx_req.carrier = load_carrier_q;
+      carrier_ctx_req.write = 1'b0;
+      carrier_ctx_req.region = load_issue_q < 3'd2 ? NZC_CTX_CFG : NZC_CTX_STATE;
+      carrier_ctx_req.word = NZC_CTX_WORD_IDX_W'(load_issue_q[0]);
+    end else begin
+      carrier_ctx_req.carrier = save_carrier_q;
+      carrier_ctx_req.write = 1'b1;
+      carrier_ctx_req.region = NZC_CTX_STATE;
+      carrier_ctx_req.word = NZC_CTX_WORD_IDX_W'(save_issue_q);
+      carrier_ctx_req.wdata = save_issue_q ? save_word1_q : save_word0_q;
+    end
+  end
+
+  // saved report, the close report waits for a free cycle
+  assign close_report_fire = close_report_q && !save_done && !save_pending_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      carrier_engine_saved_valid   <= 1'b0;
+      carrier_engine_saved_carrier <= '0;
+    end else begin
+      carrier_engine_saved_valid <= save_done || close_report_fire;
+      if (save_done) begin
+        carrier_engine_saved_carrier <= save_carrier_q;
+      end else if (close_report_fire) begin
+        carrier_engine_saved_carrier <= close_carrier_q;
+      end
+    end
+  end
+
+  // saturation count
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      carrier_regs_sat <= '0;
+    end else begin
+      carrier_regs_sat <= NZC_SAT_W'(sat_rot_s6[0]) + NZC_SAT_W'(sat_rot_s6[1]) + NZC_SAT_W'(nu_sat);
+    end
+  end
+
+endmodule

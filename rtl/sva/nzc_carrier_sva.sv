@@ -1,0 +1,117 @@
+module nzc_carrier_sva
+  import nzc_pkg::*;
+(
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              eq_carrier_valid,
+    input nzc_stage_t                        eq_carrier_sample,
+    input logic                              carrier_frame_valid,
+    input nzc_stage_t                        carrier_frame_sample,
+    input logic                              frame_carrier_fb_valid,
+    input nzc_frame_fb_t                     frame_carrier_fb,
+    input logic                              carrier_ctx_req_valid,
+    input nzc_ctx_req_t                      carrier_ctx_req,
+    input logic                              ctx_carrier_req_ready,
+    input logic                              carrier_engine_saved_valid,
+    input logic          [NZC_CARRIER_W-1:0] carrier_engine_saved_carrier,
+    input nzc_token_t                        eq_carrier_token,
+    input logic                              capture_fire,
+    input logic                              job_active_q,
+    input logic          [NZC_CARRIER_W-1:0] job_carrier_q,
+    input logic                              load_pending_q,
+    input logic          [              2:0] load_wait_q,
+    input logic                              capture_run_q,
+    input logic                              save_pending_q
+);
+
+  logic [2:0] armed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_q <= '0;
+    end else if (armed_q != 3'd7) begin
+      armed_q <= armed_q + 1'b1;
+    end
+  end
+
+  // stream: six cycles, control bits kept
+  assert property (@(posedge clk) disable iff (!rst_n || armed_q != 3'd7)
+    carrier_frame_valid == $past(
+      eq_carrier_valid, 6
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n || armed_q != 3'd7)
+    carrier_frame_valid |-> {carrier_frame_sample.tok, carrier_frame_sample.last, carrier_frame_sample.sym}
+        == $past(
+      {eq_carrier_sample.tok, eq_carrier_sample.last, eq_carrier_sample.sym}, 6
+  ));
+
+  // context requests held until accepted
+  assert property (@(posedge clk) disable iff (!rst_n || armed_q != 3'd7)
+    carrier_ctx_req_valid && !ctx_carrier_req_ready |=> carrier_ctx_req_valid
+        && $stable(
+      carrier_ctx_req
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n || armed_q != 3'd7)
+    carrier_ctx_req_valid && carrier_ctx_req.write |-> carrier_ctx_req.region == NZC_CTX_STATE
+        && carrier_ctx_req.word < 2);
+
+  // no sample while a load is outstanding
+  assert property (@(posedge clk) disable iff (!rst_n || armed_q != 3'd7)
+    eq_carrier_valid && !eq_carrier_sample.tok |-> !load_pending_q && load_wait_q == '0);
+
+  // feedback only for the carrier held, before its capture
+  assert property (@(posedge clk) disable iff (!rst_n || armed_q != 3'd7)
+    frame_carrier_fb_valid |-> job_active_q && frame_carrier_fb.carrier == job_carrier_q);
+
+  // a capture never overlaps an unfinished save
+  assert property (@(posedge clk) disable iff (!rst_n || armed_q != 3'd7) $rose(
+      capture_run_q
+  ) |-> !save_pending_q);
+
+  // a saved report only for a carrier whose job ended here and has not been reported
+  logic [NZC_MAX_CARRIERS-1:0] owed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_q <= '0;
+    end else begin
+      if (carrier_engine_saved_valid) begin
+        owed_q[carrier_engine_saved_carrier] <= 1'b0;
+      end
+      if (capture_fire && job_active_q) begin
+        owed_q[job_carrier_q] <= 1'b1;
+      end
+      if (eq_carrier_valid && eq_carrier_sample.tok && eq_carrier_token.job.flags.close) begin
+        owed_q[eq_carrier_token.job.carrier] <= 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || armed_q != 3'd7)
+    carrier_engine_saved_valid |-> owed_q[carrier_engine_saved_carrier]);
+
+endmodule
+
+bind nzc_carrier nzc_carrier_sva u_nzc_carrier_sva (
+    .clk                         (clk),
+    .rst_n                       (rst_n),
+    .eq_carrier_valid            (eq_carrier_valid),
+    .eq_carrier_sample           (eq_carrier_sample),
+    .carrier_frame_valid         (carrier_frame_valid),
+    .carrier_frame_sample        (carrier_frame_sample),
+    .frame_carrier_fb_valid      (frame_carrier_fb_valid),
+    .frame_carrier_fb            (frame_carrier_fb),
+    .carrier_ctx_req_valid       (carrier_ctx_req_valid),
+    .carrier_ctx_req             (carrier_ctx_req),
+    .ctx_carrier_req_ready       (ctx_carrier_req_ready),
+    .carrier_engine_saved_valid  (carrier_engine_saved_valid),
+    .carrier_engine_saved_carrier(carrier_engine_saved_carrier),
+    .eq_carrier_token            (eq_carrier_token),
+    .capture_fire                (capture_fire),
+    .job_active_q                (job_active_q),
+    .job_carrier_q               (job_carrier_q),
+    .load_pending_q              (load_pending_q),
+    .load_wait_q                 (load_wait_q),
+    .capture_run_q               (capture_run_q),
+    .save_pending_q              (save_pending_q)
+);
