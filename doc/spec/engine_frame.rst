@@ -1,0 +1,607 @@
+Frame stage
+===========
+
+nzc_frame is stage 5 of the symbol engine. It takes the derotated symbol centres of nzc_carrier, finds
+and tracks the unique word, checks the phase of every unique word and pilot block, estimates the signal
+amplitude and the noise variance, and turns the payload symbols into 6-bit max-log LLRs. It writes LLR
+entries, frame records and one JOB_END per job to the DMA and one status word per job to the registers.
+The frame position, the record of the current frame and the correlator window are part of the carrier's
+context, so a frame, and a unique word, may straddle any number of job boundaries.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 52
+
+   * - port
+     - dir
+     - meaning
+   * - ``carrier_frame_valid``, ``carrier_frame_sample``, ``carrier_frame_token``
+     - in
+     - derotated stage stream and token sideband
+   * - ``frame_carrier_fb_valid``, ``frame_carrier_fb``
+     - out
+     - rotation found at a check, tagged with the carrier
+   * - ``frame_ctx_req_valid``, ``frame_ctx_req``, ``ctx_frame_req_ready``
+     - out, out, in
+     - requests on the FRAME bank
+   * - ``ctx_frame_rsp_valid``, ``ctx_frame_rsp``
+     - in
+     - read responses, three cycles after acceptance
+   * - ``frame_dma_valid``, ``frame_dma_out``
+     - out
+     - output entries (LLR, REC_LO, REC_HI, JOB_END), at most one a cycle
+   * - ``frame_engine_saved_valid``, ``frame_engine_saved_carrier``
+     - out
+     - the carrier's state has been written back
+   * - ``frame_regs_status_valid``, ``frame_regs_status``
+     - out
+     - one status word per job, with the JOB_END entry
+   * - ``frame_regs_sat``
+     - out
+     - values saturated this cycle
+
+Only symbol centres (sym = 1) are processed. Positions p = 0 to 511 are the sample indices of the job, so
+the symbols of a job are the odd positions. Symbol n below is the symbol at position n.
+
+Frame format
+------------
+
+A frame is a unique word of N BPSK symbols, then P payload symbols in chunks of PILOT_SPACING symbols,
+each chunk except the last followed by a pilot block of Lp BPSK symbols (also the last when
+PILOT_AFTER_LAST is 1). With Lp = 0 there are no pilots. A known symbol with bit 0 is +1 and with bit 1 is
+-1 on the real axis. The payload uses the constellations below, labels Gray coded, bit b0 sent first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - modulation
+     - point of label b (b0 the most significant bit)
+   * - BPSK
+     - (1 - 2 b0)
+   * - QPSK, OQPSK
+     - ((1 - 2 b0) + j (1 - 2 b1)) / sqrt 2
+   * - 8PSK
+     - exp(j 2 pi k / 8) with b = k xor (k >> 1)
+
+Correlator
+----------
+
+Every symbol shifts its signs into two 128-bit history registers, before anything else happens to it:
+
+.. code-block:: text
+
+   sI = (z.re < 0), sQ = (z.im < 0)                        (z as received from nzc_carrier)
+   HI = {HI[126:0], sI}, HQ = {HQ[126:0], sQ}              (bit j: the symbol j places back)
+   HC = min(HC + 1, 255)                                   (symbols in the window)
+
+Against the unique word UW (bit j: the UW symbol j places before its last symbol) and the pilot word PW
+(the same for the pilot block):
+
+.. code-block:: text
+
+   C_I = N  - 2 popcount((HI ^ UW) & mask(N))              (mask(n): bits 0 .. n-1 set)
+   C_Q = N  - 2 popcount((HQ ^ UW) & mask(N))
+   P_I = Lp - 2 popcount((HI[63:0] ^ PW) & mask(Lp))
+   P_Q = Lp - 2 popcount((HQ[63:0] ^ PW) & mask(Lp))
+
+For a pair (X, Y) the rotation metric of r = 0 to 7 (units of 45 degrees) is
+
+.. code-block:: text
+
+   (cx, cy) for r = 0..7:  (1,0) (1,1) (0,1) (-1,1) (-1,0) (-1,-1) (0,-1) (1,-1)
+   m_r = w_r * (cx X + cy Y),  w_r = 181 for even r, 128 for odd r
+   best = the allowed r with the largest m_r, the lowest r on a tie
+   found(THR) = m_best >= 181 * THR
+
+All r are allowed for 8PSK and the even r for the other modulations. Rotation r means the known symbols
+arrived turned by +45 r degrees.
+
+Frame synchronization
+---------------------
+
+The synchronizer has four states (SEARCH, VERIFY, LOCK, FLYWHEEL) and, outside SEARCH, a segment (UW, DATA,
+PILOT) with a position pos, a chunk count ch and a payload count pay. Outside SEARCH there is always one
+frame record: open while the segment is DATA or PILOT, held while it is UW (the frame has ended and its
+record waits for the phase check at the end of the next unique word). For every symbol, after the
+correlator:
+
+.. code-block:: text
+
+   SEARCH:
+     if HC >= N and found(SEARCH_THR) on (C_I, C_Q):
+       r = best; if r != 0: feedback(r)                      (ambiguity, no flag)
+       open(0); state = VERIFY
+   DATA:
+     LLR entry, frame_start = (pay == 0); pay += 1; ch += 1
+     if pay == P:     if Lp > 0 and PILOT_AFTER_LAST: seg = PILOT, pos = 0 else seg = UW, pos = 0
+     elif Lp > 0 and ch == PILOT_SPACING: seg = PILOT, pos = 0, ch = 0
+   PILOT:
+     if pos + 1 < Lp: pos += 1
+     else:
+       if found(PILOT_THR) on (P_I, P_Q) and best != 0: flags |= SLIP; feedback(best); slip event
+       if pay == P: seg = UW, pos = 0 else seg = DATA
+   UW:
+     if pos + 1 < N: pos += 1
+     elif found(CHECK_THR) on (C_I, C_Q):
+       if best != 0: flags |= SLIP; feedback(best); slip event
+       release(0); open(0); state = LOCK; miss = 0
+     else:
+       release(UNCHECKED)
+       if state == VERIFY or miss + 1 >= MAX_MISS: state = SEARCH; frame loss event
+       else: miss += 1; open(FLYWHEEL); state = FLYWHEEL
+
+   open(f):    seq = NEXT_SEQ; NEXT_SEQ += 1; flags = f | job flags; ts = stamp(n);
+               pay = 0; ch = 0; seg = DATA
+   release(f): send the record with flags | f (if its LLR count is not zero)
+
+The checks therefore look at exactly the expected position. A rotation found at a check is a slip and
+is flagged on the frame whose symbols were decided since the last good check (the open frame at a pilot,
+the held frame at a unique word), then corrected from the next symbol on. In SEARCH a rotation resolves
+the ambiguity of the carrier loop and flags nothing. A slip is any rotation other than 0, so 8PSK slips
+of every multiple of 45 degrees and the other modulations' slips of every multiple of 90 degrees are
+corrected and flagged.
+
+Job flags are ORed into the record's flags when a frame opens and at the start of every job during which
+the frame is open (DATA or PILOT at the job start): LOS (flags.los), OVR (flags.ovr), OVERFLOW
+(flags.overflow) and TIMING_UNLOCK (token timing_lock is 0).
+
+Feedback and symbols in flight
+------------------------------
+
+feedback(r) for the check ending at symbol n drives ``frame_carrier_fb_valid`` in the cycle in which
+position n + 8 enters nzc_frame, with the job's carrier, rotate = 1 and rotation = r. nzc_carrier corrects
+positions n + 17 and later (Carrier stage, Feedback from nzc_frame). nzc_frame turns the symbols at
+positions n + 1 to n + 16 of the same job by -45 r degrees after the correlator and before everything
+else:
+
+.. code-block:: text
+
+   w = z turned by -90 (r >> 1) degrees                    (17 bits, -90 is (re, im) -> (im, -re))
+   if r odd:  z' = (h(w.re + w.im), h(w.im - w.re))       else z' = (sat16(w.re), sat16(w.im))
+   h(x) = sat16((x * 23170 + 2^14) >>> 15)                  (x is 18 bits signed)
+
+Saturations of z' count in ``frame_regs_sat`` and set the SATURATION flag of the frame record when the
+synchronizer is not in SEARCH. All symbol processing after the correlator (LLRs and estimators) uses z'.
+The correlator history keeps the unturned signs.
+
+LLRs
+----
+
+For every DATA symbol of a job that is not suppressed, the distance metrics D_b are formed from z' (17 or
+18 bits signed):
+
+.. code-block:: text
+
+   BPSK:         D_0 = z.re
+   QPSK, OQPSK:  D_0 = z.re, D_1 = z.im
+   8PSK:         c_0 = z.re, c_2 = z.im, c_4 = -z.re, c_6 = -z.im,
+                 c_1 = g(z.re + z.im), c_3 = g(z.im - z.re), c_5 = -c_1, c_7 = -c_3
+                 g(x) = (x * 23170 + 2^14) >>> 15
+                 D_0 = max(c_0, c_1, c_2, c_3) - max(c_4, c_5, c_6, c_7)
+                 D_1 = max(c_0, c_1, c_6, c_7) - max(c_2, c_3, c_4, c_5)
+                 D_2 = max(c_0, c_3, c_4, c_7) - max(c_1, c_2, c_5, c_6)
+
+The hard decision of bit b is 1 when D_b < 0. With the job's scale (Km, Ks) from the per-job computation:
+
+.. code-block:: text
+
+   t   = D_b * Km                                          (signed, exact)
+   v   = (Ks == 0) ? t : (t + 2^(Ks-1)) >>> Ks
+   v   = clamp(v, -31, 31)                                  (a clamp counts in frame_regs_sat)
+   llr = (v == 0) ? (D_b < 0 ? -1 : 1) : v
+
+so every LLR has a magnitude of at least 1 and its sign is the hard decision (positive for bit 0). The LLR
+entry carries count = 1, 2 or 3 and llr[0] = b0, llr[1] = b1, llr[2] = b2, unused LLR fields zero,
+frame_start on the first LLR entry of each frame. Unique-word and pilot symbols produce no LLRs.
+
+Estimators
+----------
+
+For every symbol of a job that is not suppressed (every state and segment), with the radial projection r
+onto the decided point:
+
+.. code-block:: text
+
+   BPSK:         r = |z.re|
+   QPSK, OQPSK:  r = max(|c_1|, |c_3|)
+   8PSK:         r = max(c_0 .. c_7)
+   SA += r                                                  (32 bits)
+   SP += (z.re^2 + z.im^2) >> 8                             (32 bits)
+
+SA and SP start at zero with every job. After the last symbol of a job that has samples and is not
+suppressed:
+
+.. code-block:: text
+
+   if not EST_VALID:  A_EST = SA, P_EST = SP, EST_VALID = 1
+   else:              A_EST = A_EST + ((SA - A_EST) >>> EST_SHIFT)
+                      P_EST = P_EST + ((SP - P_EST) >>> EST_SHIFT)
+
+With the 256 symbols of a job, A_EST is the mean amplitude in Q16.8 and P_EST the mean power in LSB^2.
+
+Per-job computation
+-------------------
+
+Once per job, from the estimator word as loaded (before a fresh job initializes it, and zero when the word
+reads with a double-bit error), the stage computes
+the LLR scale, the SNR and the noise variance. There is no divider: the reciprocal of the noise power uses
+a table and one Newton step.
+
+.. code-block:: text
+
+   A   = max(A_EST >> 8, 1)                                 (16 bits)
+   A2  = A * A
+   N2  = (P_EST > A2 + 1) ? P_EST - A2 : 2                  (noise power N0 = 2 sigma^2)
+   e   = floor(log2 N2)
+   m   = (e >= 15) ? N2 >> (e - 15) : N2 << (15 - e)        (16 bits, 2^15 <= m < 2^16)
+   y0  = TR[m[14:9]],  TR[i] = round(2^15 / (1 + (i + 0.5) / 64))   (generated table, 64 entries)
+   t   = (m * y0) >> 15
+   y1  = (y0 * (65536 - t)) >> 15                           (1 / N2 = y1 * 2^-(15 + e))
+   G   = 32768 (BPSK), 23170 (QPSK, OQPSK), 16384 (8PSK)    (2 c in Q3.13, c = 2, sqrt 2, 1)
+   g   = (y1 * G) >> 13
+   Q   = A * g
+   b   = floor(log2 Q)
+   Km  = (b > 15) ? Q >> (b - 15) : Q
+   Ks  = max(15 + e - LLR_FRAC - max(b - 15, 0), 0)
+   NOISE_VAR = min(N2 >> 11, 65535)                         (sigma^2 / 1024; a clamp counts)
+   SNR = see below
+
+The scale gives LLR = c A D / sigma^2 in units of 2^-LLR_FRAC, which is the max-log LLR of every
+modulation above. The SNR is Es/N0 in dB, Q8.8 signed, from a base-2 logarithm in Q.6:
+
+.. code-block:: text
+
+   L(x) = 64 floor(log2 x) + TL[f],  f = the 6 bits below the leading one of x (zero-filled)
+   TL[f] = round(64 log2(1 + f / 64))                       (generated table, 64 entries)
+   SNR  = ((L(A2) - L(N2)) * 3083 + 128) >>> 8
+
+The job's SNR and NOISE_VAR go into every record sent during the job and the SNR into the job's status.
+
+Timestamp
+---------
+
+stamp(n) is the timestamp of the first symbol of the unique word that ends at symbol n, in input sample
+periods, computed from the job's descriptor (base_ts, sample_number, hb_count k) and the nominal
+interpolator position. Output position n of a job lies n x STEP filtered samples after the job's resume
+sample, and the unique word started 2 (N - 1) positions earlier:
+
+.. code-block:: text
+
+   B        = base_ts + ((sample_number + sext(TS_OFFSET)) << (k + 2))           (64 bits, mod 2^64)
+   stamp(n) = B + sext64((n * STEP - 2 (N - 1) * STEP) >>> (28 - k))             (exact, then floor)
+
+The fractional interpolator position at the job start (below one filtered sample) and the timing loop's
+deviation from STEP within a job (below 0.1 filtered sample at 100 ppm) are not included. TS_OFFSET
+removes the constant delays: -20 for the group delay of the matched filter. A unique word that started in
+an earlier job is stamped from the current job's descriptor, which is exact when the jobs belong to one
+epoch, the only case in which the window can hold it.
+
+Job start and closing
+---------------------
+
+After the loads and the per-job computation, the stage closes and initializes as the token requires,
+before the first sample of the job arrives:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - job
+     - record of the loaded state (if any)
+     - then
+   * - close (flags.close)
+     - sent with UNCHECKED if held, TRUNCATED if open
+     - state SEARCH
+   * - fresh (token fresh)
+     - sent with UNCHECKED if held, TRUNCATED if open
+     - initial state (all zero)
+   * - context lost
+     - sent as for fresh, plus CTX_ERROR
+     - initial state, the job is suppressed
+   * - FRAME state word read with a double-bit error
+     - none, because the loaded state cannot be trusted
+     - initial state, the job is suppressed
+   * - flags.disc
+     - sent with UNCHECKED if held, TRUNCATED and DISC if open
+     - state SEARCH, HC = 0
+   * - other
+     - none
+     - job flags ORed into an open record
+
+The context is lost when the token has ctx_lost, or when a FRAME configuration or state word of the job
+reads with a double-bit error. A configuration word with a double-bit error is used as read, and a state
+word with one is not loaded. A record is sent only when its LLR count is not zero, because the DMA places
+a record at the frame of its first LLR entry. A suppressed job updates no state: no correlator
+shift, no synchronizer step, no LLRs and no estimator update. After reset every context word is zero, so
+an unused carrier loads SEARCH and has nothing to close.
+
+Records
+-------
+
+A record is two entries, REC_LO then REC_HI in the next cycle:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - field
+     - value
+   * - frame_seq
+     - the seq given at open
+   * - flags
+     - NZC_FLAG_* bits collected as above
+   * - timestamp
+     - stamp(n) of the unique word that opened the frame
+   * - llr_count
+     - pay x bits per symbol
+   * - snr, noise_var
+     - SNR and NOISE_VAR of the job that sends the record
+   * - modulation
+     - the job's modulation
+
+FLYWHEEL marks a frame opened at a missed unique word, SLIP a frame with a phase slip, UNCHECKED a frame
+whose final phase check never happened, TRUNCATED a frame closed before its last payload symbol, CTX_ERROR
+a frame closed by a lost context, and SATURATION a frame with a saturated rotation. DISC, LOS, OVR,
+OVERFLOW and TIMING_UNLOCK copy the job flags. EQ_RESET is not set by this stage.
+
+Output order
+------------
+
+Within a job the entries follow the symbols: LLR entries in symbol order, a record in the first two free
+consecutive cycles after the symbol at which it is released and after the job's per-job computation (the
+cycles after a unique-word check carry no LLR entry, so a record follows its check by one cycle), a record
+of the job start before the first LLR entry, and JOB_END as the last entry. An LLR entry leaves 20 cycles after its symbol entered the stage, and
+JOB_END 23 cycles after the job's last sample, later only while a record is being sent. A close job sends
+at most one record and its JOB_END. A job sends at most 256 LLR entries, one record and one JOB_END.
+
+Status
+------
+
+``frame_regs_status_valid`` pulses with the JOB_END entry:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - field
+     - value
+   * - carrier
+     - the job's carrier
+   * - lock.timing_lock
+     - token timing_lock
+   * - lock.carrier_lock
+     - SNR >= LOCK_SNR (the carrier stage has no status path of its own)
+   * - lock.frame_lock
+     - state LOCK or FLYWHEEL at the job end
+   * - evt.slip
+     - a slip was found in the job
+   * - evt.timing_unlock
+     - token timing_lock is 0, the previous job of the carrier had it 1, and the job is not fresh (not
+       reported when a FRAME state word read with a double-bit error)
+   * - evt.frame_loss
+     - the synchronizer went to SEARCH on a missed word, a discontinuity or a lost context (not reported
+       when a FRAME state word read with a double-bit error)
+   * - evt.ctx_error
+     - the context was lost
+   * - evt.los
+     - flags.los
+   * - evt.eq_reset
+     - 0
+   * - snr
+     - the job's SNR
+
+Context swap
+------------
+
+The state of a job is captured 21 cycles after its last sample entered the stage, when every symbol of
+the job has left the synchronizer and the estimators are updated (one cycle after the closing step of a
+close job). There is one save register, so a capture waits while the write-back of the previous job is
+unfinished. The captured words are written back starting 40 cycles after the capture and, unless a
+capture is waiting for them, never while a load of this stage is pending or expected, so both engines'
+loads of a swap go first. ``frame_engine_saved_valid`` pulses with the carrier in the cycle after the last
+state write is accepted.
+
+The loads of the next job are issued one a cycle while the bank is ready, from 5 cycles after the previous
+job's last sample on, in this order: configuration words 0, 1, 2, 3, 5 and 4, then state words 4, 0, 1, 2,
+3, 5, 6 and 7. A state word is not requested before the previous job's capture, so every state response
+lands after it, and every configuration response lands after the last use of the word by the previous job (EST_SHIFT is kept per job for the estimator update). A fresh job also
+loads its state, because the old record must be closed. The closing step follows the last load and the
+previous job's JOB_END. The per-job computation starts when state word 4 arrives and takes 15 cycles; a
+record waiting to be sent waits for it, and the first LLR of the job needs it 81 cycles after the token.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - words per job
+     - configuration loaded
+     - state loaded
+     - state saved
+     - bank accesses
+   * - FRAME
+     - 6
+     - 8
+     - 8
+     - 22
+
+With back-to-back jobs the configuration loads are issued from cycle 4 of the 63 idle cycles in front of
+the first sample and the state loads from cycle 18. Engine 0 has all its words by cycle 28. Engine 1,
+which waits for up to 22 accesses of engine 0, has them by cycle 50, ahead of the first sample in cycle
+64. The unit tests hold the bank for 22 cycles at every swap and also run with a random ready of 45 to 70
+percent.
+
+.. list-table:: FRAME bank configuration
+   :header-rows: 1
+   :widths: 10 22 14 54
+
+   * - word
+     - field
+     - bits
+     - format and meaning
+   * - 0
+     - UW
+     - [63:0]
+     - unique word bits 0 to 63, bit j the symbol j places before the last UW symbol
+   * - 1
+     - UW
+     - [63:0]
+     - unique word bits 64 to 127
+   * - 2
+     - PW
+     - [63:0]
+     - pilot word, bit j the symbol j places before the last pilot symbol
+   * - 3
+     - UW_LEN
+     - [7:0]
+     - N, 32 to 128
+   * - 3
+     - PAYLOAD_LEN
+     - [24:8]
+     - P, 1,024 to 65,536
+   * - 3
+     - PILOT_LEN
+     - [31:25]
+     - Lp, 0 or 8 to 64
+   * - 3
+     - PILOT_SPACING
+     - [44:32]
+     - 256 to 4,096
+   * - 3
+     - PILOT_AFTER_LAST
+     - [45]
+     - 1 puts a pilot block after the last chunk too
+   * - 4
+     - SEARCH_THR
+     - [7:0]
+     - correlation needed to detect the word in SEARCH, in symbols
+   * - 4
+     - CHECK_THR
+     - [15:8]
+     - correlation needed at an expected word
+   * - 4
+     - PILOT_THR
+     - [23:16]
+     - correlation needed to act on a pilot block
+   * - 4
+     - MAX_MISS
+     - [27:24]
+     - consecutive missed words that end the flywheel
+   * - 4
+     - EST_SHIFT
+     - [30:28]
+     - estimator smoothing shift, 0 to 7
+   * - 4
+     - LLR_FRAC
+     - [35:32]
+     - LLR units of 2^-LLR_FRAC
+   * - 4
+     - LOCK_SNR
+     - [63:48]
+     - Q8.8 dB, carrier lock threshold of the status
+   * - 5
+     - STEP
+     - [31:0]
+     - UQ2.30, the TIMING bank's STEP
+   * - 5
+     - TS_OFFSET
+     - [47:32]
+     - signed, filtered samples added to the stamp
+
+.. list-table:: FRAME bank state
+   :header-rows: 1
+   :widths: 10 22 14 54
+
+   * - word
+     - field
+     - bits
+     - format
+   * - 0, 1
+     - HI
+     - [63:0]
+     - I sign history bits 0 to 63, 64 to 127
+   * - 2, 3
+     - HQ
+     - [63:0]
+     - Q sign history bits 0 to 63, 64 to 127
+   * - 4
+     - A_EST
+     - [23:0]
+     - unsigned Q16.8
+   * - 4
+     - P_EST
+     - [55:24]
+     - unsigned
+   * - 4
+     - EST_VALID
+     - [56]
+     - the estimators hold a value
+   * - 5
+     - state
+     - [1:0]
+     - SEARCH 0, VERIFY 1, LOCK 2, FLYWHEEL 3
+   * - 5
+     - seg
+     - [3:2]
+     - UW 0, DATA 1, PILOT 2
+   * - 5
+     - pos
+     - [10:4]
+     - symbols done in a UW or pilot segment
+   * - 5
+     - ch
+     - [23:11]
+     - payload symbols in the current chunk
+   * - 5
+     - pay
+     - [40:24]
+     - payload symbols in the frame
+   * - 5
+     - miss
+     - [44:41]
+     - consecutive missed words
+   * - 5
+     - HC
+     - [52:45]
+     - symbols in the window, saturating at 255
+   * - 5
+     - prev_timing_lock
+     - [53]
+     - timing_lock of the carrier's previous job
+   * - 6
+     - NEXT_SEQ
+     - [31:0]
+     - seq of the next frame; the record's seq is NEXT_SEQ - 1
+   * - 6
+     - flags
+     - [47:32]
+     - flags of the record
+   * - 7
+     - ts
+     - [63:0]
+     - timestamp of the record
+
+Assertions
+----------
+
+The bound checker ``nzc_frame_sva`` checks: every LLR's sign equals its hard decision and its magnitude is
+1 to 31, one JOB_END per job as its last entry and no entry outside a job, REC_HI directly after REC_LO,
+no record pushed while one is waiting, status only with JOB_END, no state response before the capture of
+the previous job, a single-cycle capture, no sample before the job's closing step, context requests held
+stable until accepted, writes to state words 0 to 7 only, single-cycle saved pulses, feedback only with a
+rotation other than 0, and the synchronizer's progress properties of the next section.
+
+Formal proof
+------------
+
+``formal/nzc_frame.sby`` checks the synchronizer (``nzc_frame_sync``) for every frame setting with N of 2
+to 4, P of 2 to 6, Lp of 0 to 2, PILOT_SPACING of 1 to 3 and MAX_MISS of 1 to 3, from reset, with free
+symbols, correlator results and job-start commands. It proves that while a frame is tracked a unique-word
+check follows within N + P + Lp (P + 1) + 1 symbols, that FLYWHEEL never holds MAX_MISS misses, that the
+position, payload count and segment stay inside the frame, that VERIFY ends at its first check and that
+SEARCH is left only through a detection. The task bmc is bounded at a depth of 26 cycles (reset and one
+whole frame of the largest setting). The task prove is unbounded (PDR). The same properties run as
+concurrent assertions in ``nzc_frame_sva`` in every unit test.

@@ -1,0 +1,13 @@
+rtl/nzc_pkg.sv
+rtl/engine/nzc_frame_tables.sv
+rtl/engine/nzc_frame_scale.sv
+rtl/engine/nzc_frame_stamp.sv
+rtl/engine/nzc_frame_corr.sv
+rtl/engine/nzc_frame_sync.sv
+rtl/engine/nzc_frame_llr.sv
+rtl/engine/nzc_frame.sv
+rtl/sva/nzc_frame_sva.sv
+dv/unit/frame/tb_frame.sv
+dv/unit/frame/frame_model.c
+dv/unit/frame/frame_stim.c
+--top-module tb_frame

@@ -1,0 +1,679 @@
+module tb_frame;
+  import nzc_pkg::*;
+
+  import "DPI-C" function void fm_job_start(
+    input int carrier,
+    input int seq,
+    input int modulation,
+    input int fresh,
+    input int close,
+    input int disc,
+    input int ctx_lost,
+    input int timing_lock,
+    input int los,
+    input int ovr,
+    input int overflow,
+    input longint unsigned base_ts,
+    input int unsigned sample_number,
+    input int hb,
+    input longint unsigned cfg_words[6],
+    input longint unsigned state_words[8],
+    input int cfg_dbe,
+    input int state_dbe
+  );
+  import "DPI-C" function void fm_sample(
+    input int p,
+    input int re,
+    input int im
+  );
+  import "DPI-C" function void fm_job_end();
+  import "DPI-C" function int fm_out_count();
+  import "DPI-C" function void fm_out_get(
+    input int i,
+    output int kind,
+    output int unsigned d0,
+    output int unsigned d1,
+    output int unsigned d2,
+    output int unsigned d3
+  );
+  import "DPI-C" function int fm_fb_count();
+  import "DPI-C" function int fm_fb_pos(input int i);
+  import "DPI-C" function int fm_fb_rot(input int i);
+  import "DPI-C" function int unsigned fm_status();
+  import "DPI-C" function longint unsigned fm_state_word(input int i);
+  import "DPI-C" function int fm_sat();
+  import "DPI-C" function int fm_llr_errors();
+  import "DPI-C" function void fs_config(
+    input int id,
+    input int seed,
+    input int modulation,
+    input int n,
+    input int p,
+    input int lp,
+    input int sp,
+    input int after_last,
+    input longint unsigned uw0,
+    input longint unsigned uw1,
+    input longint unsigned pw,
+    input real amp,
+    input real esn0_db,
+    input int lead
+  );
+  import "DPI-C" function void fs_phase_step(
+    input int id,
+    input longint at_symbol,
+    input real degrees
+  );
+  import "DPI-C" function void fs_break_uw(
+    input int id,
+    input int frame
+  );
+  import "DPI-C" function void fs_correct(
+    input int id,
+    input int rotation
+  );
+  import "DPI-C" function int unsigned fs_sample(
+    input int id,
+    input int sym
+  );
+  import "DPI-C" function int fs_payload_bit(
+    input int id,
+    input int f,
+    input int k,
+    input int b
+  );
+
+  localparam int unsigned Carriers = 16;
+  localparam int unsigned StimCarriers = 4;
+  localparam longint unsigned Watchdog = 4_000_000;
+  localparam logic [63:0] UwLo = 64'hb6d3_a4f1_0e5c_9a37;
+  localparam logic [63:0] UwHi = 64'h5f21_c3e8_7d94_0b6a;
+  localparam logic [63:0] PilotWord = 64'h3c5a_96e1_d24b_7f08;
+
+  logic clk;
+  logic rst_n;
+  logic carrier_frame_valid;
+  nzc_stage_t carrier_frame_sample;
+  nzc_token_t carrier_frame_token;
+  logic frame_carrier_fb_valid;
+  nzc_frame_fb_t frame_carrier_fb;
+  logic frame_ctx_req_valid;
+  nzc_ctx_req_t frame_ctx_req;
+  logic ctx_frame_req_ready;
+  logic ctx_frame_rsp_valid;
+  nzc_ctx_rsp_t ctx_frame_rsp;
+  logic frame_dma_valid;
+  nzc_eng_out_t frame_dma_out;
+  logic frame_engine_saved_valid;
+  logic [NZC_CARRIER_W-1:0] frame_engine_saved_carrier;
+  logic frame_regs_status_valid;
+  nzc_eng_status_t frame_regs_status;
+  logic [NZC_SAT_W-1:0] frame_regs_sat;
+
+  nzc_frame u_dut (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .carrier_frame_valid       (carrier_frame_valid),
+      .carrier_frame_sample      (carrier_frame_sample),
+      .carrier_frame_token       (carrier_frame_token),
+      .frame_carrier_fb_valid    (frame_carrier_fb_valid),
+      .frame_carrier_fb          (frame_carrier_fb),
+      .frame_ctx_req_valid       (frame_ctx_req_valid),
+      .frame_ctx_req             (frame_ctx_req),
+      .ctx_frame_req_ready       (ctx_frame_req_ready),
+      .ctx_frame_rsp_valid       (ctx_frame_rsp_valid),
+      .ctx_frame_rsp             (ctx_frame_rsp),
+      .frame_dma_valid           (frame_dma_valid),
+      .frame_dma_out             (frame_dma_out),
+      .frame_engine_saved_valid  (frame_engine_saved_valid),
+      .frame_engine_saved_carrier(frame_engine_saved_carrier),
+      .frame_regs_status_valid   (frame_regs_status_valid),
+      .frame_regs_status         (frame_regs_status),
+      .frame_regs_sat            (frame_regs_sat)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // run settings
+  string run_name;
+  int modulation;
+  real esn0;
+  int jobs;
+  int carriers;
+  int uw_len;
+  int payload_len;
+  int pilot_len;
+  int pilot_spacing;
+  int after_last;
+  int lead;
+  real phase0;
+  int slip_count;
+  real slip_deg;
+  int slip_first;
+  int slip_period;
+  int break_frame;
+  int break_count;
+  int max_miss;
+  int close_job;
+  int fresh_job;
+  int lost_job;
+  int disc_job;
+  int dbe_job;
+  int ready_pct;
+  int truth;
+  int min_frames;
+  int expect_slip_flags;
+  int expect_flag;
+  int gap;
+  bit finished = 1'b0;
+  longint unsigned cycle;
+  int errors;
+
+  task automatic fail(input string reason);
+    if (!finished) begin
+      finished = 1'b1;
+      $display("NZC_RESULT FAIL %s %s", run_name, reason);
+      $finish;
+    end
+    forever @(posedge clk);
+  endtask
+
+  function automatic void note(input string what);
+    errors++;
+    if (errors <= 8) $display("cycle %0d: %s", cycle, what);
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > Watchdog) fail("watchdog");
+  end
+
+  // context store model of the FRAME bank
+  logic [63:0] cfg_mem[Carriers][6];
+  logic [63:0] st_mem[Carriers][8];
+  logic [7:0] st_dbe[Carriers];
+  logic [2:0] rsp_valid_pipe;
+  nzc_ctx_rsp_t rsp_pipe[3];
+  logic [63:0] save_expect[Carriers][8];
+  int save_words_seen;
+
+  // starve: the other engine takes the bank for that many cycles from the end of each job
+  int starve;
+  int starve_left;
+
+  always_ff @(posedge clk) begin
+    if (carrier_frame_valid && carrier_frame_sample.last) starve_left <= starve + 26;
+    else if (starve_left != 0) starve_left <= starve_left - 1;
+    ctx_frame_req_ready <= $urandom_range(
+        99
+    ) < ready_pct && (starve_left == 0 || starve_left > starve);
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_valid_pipe <= '0;
+    end else begin
+      rsp_valid_pipe <= {rsp_valid_pipe[1:0], 1'b0};
+      rsp_pipe[2] <= rsp_pipe[1];
+      rsp_pipe[1] <= rsp_pipe[0];
+      if (frame_ctx_req_valid && ctx_frame_req_ready) begin
+        int c;
+        int w;
+        c = int'(frame_ctx_req.carrier);
+        w = int'(frame_ctx_req.word);
+        if (frame_ctx_req.write) begin
+          if (frame_ctx_req.region != NZC_CTX_STATE || w > 7) fail("write outside the state words");
+          if (frame_ctx_req.wdata != save_expect[c][w]) begin
+            note($sformatf(
+                 "carrier %0d state word %0d written %016x, expected %016x",
+                 c,
+                 w,
+                 frame_ctx_req.wdata,
+                 save_expect[c][w]
+                 ));
+          end
+          st_mem[c][w] <= frame_ctx_req.wdata;
+          st_dbe[c][w] <= 1'b0;
+          save_words_seen <= save_words_seen + 1;
+        end else begin
+          rsp_valid_pipe[0] <= 1'b1;
+          if (frame_ctx_req.region == NZC_CTX_CFG) begin
+            if (w > 5) fail("configuration read past word 5");
+            rsp_pipe[0] <= '{rdata: cfg_mem[c][w], sbe: 1'b0, dbe: 1'b0};
+          end else begin
+            if (w > 7) fail("state read past word 7");
+            rsp_pipe[0] <= '{
+                rdata: st_dbe[c][w] ? ~st_mem[c][w] : st_mem[c][w],
+                sbe: 1'b0,
+                dbe: st_dbe[c][w]
+            };
+          end
+        end
+      end
+    end
+  end
+
+  assign ctx_frame_rsp_valid = rsp_valid_pipe[2];
+  assign ctx_frame_rsp = rsp_pipe[2];
+
+  // saved reports
+  int saved_pulses  [Carriers];
+  int saved_expected[Carriers];
+
+  always @(posedge clk) begin
+    if (rst_n && frame_engine_saved_valid) begin
+      saved_pulses[frame_engine_saved_carrier] <= saved_pulses[frame_engine_saved_carrier] + 1;
+    end
+  end
+
+  // feedback against the model, and the carrier's correction
+  longint unsigned base_cycle;
+  bit first_pending;
+  int fb_seen;
+  int fb_carrier;
+  int pend_pos[$];
+  int pend_rot[$];
+  int pend_car[$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (carrier_frame_valid && carrier_frame_sample.tok) begin
+        first_pending <= 1'b1;
+      end else if (carrier_frame_valid && first_pending) begin
+        first_pending <= 1'b0;
+        base_cycle <= cycle;
+      end
+      if (frame_carrier_fb_valid) begin
+        int n;
+        n = int'(cycle - base_cycle) - 8;
+        $display("feedback of carrier %0d at position %0d, rotation %0d", frame_carrier_fb.carrier,
+                 n, frame_carrier_fb.rotation);
+        if (fb_seen >= fm_fb_count()) begin
+          note($sformatf("feedback for position %0d not in the model", n));
+        end else begin
+          if (fm_fb_pos(
+                  fb_seen
+              ) != n || fm_fb_rot(
+                  fb_seen
+              ) != int'(frame_carrier_fb.rotation) || !frame_carrier_fb.rotate ||
+                  int'(frame_carrier_fb.carrier) != fb_carrier) begin
+            note($sformatf(
+                 "feedback at %0d rotation %0d, model %0d rotation %0d",
+                 n,
+                 frame_carrier_fb.rotation,
+                 fm_fb_pos(
+                     fb_seen
+                 ),
+                 fm_fb_rot(
+                     fb_seen
+                 )
+                 ));
+          end
+        end
+        fb_seen <= fb_seen + 1;
+        pend_pos.push_back(n + 17);
+        pend_rot.push_back(int'(frame_carrier_fb.rotation));
+        pend_car.push_back(int'(frame_carrier_fb.carrier));
+      end
+    end
+  end
+
+  // output entries against the model, job by job
+  nzc_eng_out_t got_queue[$];
+  bit job_checked;
+  int job_end_count;
+  int status_count;
+  int sat_seen;
+  int sat_expected;
+  int unsigned status_expected;
+  int unsigned status_queue[$];
+  int expect_carrier;
+  int expect_seq;
+  int slip_flags;
+  int frames_seen;
+  int flag_hits;
+  int flagged_frames;
+  int truth_errors;
+  int entries_checked;
+  int frame_errs[Carriers][$];
+  int frame_count[Carriers];
+  int frame_k[Carriers];
+  int frame_bad[Carriers];
+
+  function automatic void check_job();
+    int count;
+    count = fm_out_count();
+    if (count != got_queue.size()) begin
+      note($sformatf("job %0d entries, model %0d", got_queue.size(), count));
+    end
+    entries_checked += count;
+    for (int i = 0; i < count && i < got_queue.size(); i++) begin
+      int kind;
+      int unsigned d[4];
+      logic [111:0] want;
+      fm_out_get(i, kind, d[0], d[1], d[2], d[3]);
+      want = {d[3][15:0], d[2], d[1], d[0]};
+      if (int'(got_queue[i].kind) != kind || got_queue[i].data != want
+          || int'(got_queue[i].carrier) != expect_carrier || int'(got_queue[i].seq) != expect_seq) begin
+        note($sformatf(
+             "entry %0d kind %0d data %028x carrier %0d seq %0d, model kind %0d data %028x",
+             i,
+             got_queue[i].kind,
+             got_queue[i].data,
+             got_queue[i].carrier,
+             got_queue[i].seq,
+             kind,
+             want
+             ));
+      end
+    end
+    got_queue.delete();
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      sat_seen <= sat_seen + int'(frame_regs_sat);
+      if (frame_regs_status_valid) begin
+        status_count++;
+        status_expected = status_queue.size() != 0 ? status_queue.pop_front() : '0;
+        if ({frame_regs_status.carrier, frame_regs_status.lock, frame_regs_status.evt, frame_regs_status.snr}
+            != status_expected[28:0]) begin
+          note($sformatf(
+               "status %08x, model %08x",
+               {
+                 frame_regs_status.carrier,
+                 frame_regs_status.lock,
+                 frame_regs_status.evt,
+                 frame_regs_status.snr
+               },
+               status_expected[28:0]
+               ));
+        end
+      end
+      if (frame_dma_valid) begin
+        got_queue.push_back(frame_dma_out);
+        if (frame_dma_out.kind == NZC_OUT_LLR) begin
+          nzc_out_llr_t e;
+          int c;
+          e = nzc_out_llr_t'(frame_dma_out.data);
+          c = int'(frame_dma_out.carrier);
+          if (e.frame_start) begin
+            frame_errs[c].push_back(0);
+            frame_k[c] = 0;
+            frame_count[c]++;
+            frames_seen++;
+          end
+          for (int b = 0; b < int'(e.count); b++) begin
+            int want;
+            logic signed [5:0] v;
+            v = e.llr[b];
+            if (v == 0 || v > 31 || v < -31) fail("LLR outside 1 to 31 in magnitude");
+            want = fs_payload_bit(c % StimCarriers, frame_count[c] - 1, frame_k[c], b);
+            if (truth != 0 && want >= 0 && int'(v < 0) != want && frame_errs[c].size() != 0) begin
+              frame_errs[c][frame_errs[c].size()-1]++;
+            end
+          end
+          frame_k[c]++;
+        end
+        if (frame_dma_out.kind == NZC_OUT_REC_LO) begin
+          nzc_out_rec_lo_t r;
+          int c;
+          int errs;
+          r = nzc_out_rec_lo_t'(frame_dma_out.data);
+          c = int'(frame_dma_out.carrier);
+          errs = frame_errs[c].size() != 0 ? frame_errs[c].pop_front() : 0;
+          if (r.flags[NZC_FLAG_SLIP]) slip_flags++;
+          if (expect_flag >= 0 && r.flags[expect_flag]) flag_hits++;
+          if (r.flags != '0) flagged_frames++;
+          if (truth != 0 && errs != 0) begin
+            truth_errors += errs;
+            if (r.flags == '0)
+              note($sformatf("unflagged frame %0d carries %0d wrong bits", r.frame_seq, errs));
+          end
+        end
+        if (frame_dma_out.kind == NZC_OUT_JOB_END) begin
+          job_end_count++;
+          check_job();
+          job_checked = 1'b1;
+        end
+      end
+    end
+  end
+
+  task automatic drive_idle();
+    carrier_frame_valid  <= 1'b0;
+    carrier_frame_sample <= '0;
+    @(posedge clk);
+  endtask
+
+  function automatic void apply_corrections(input int c, input int p, input bit job_edge);
+    for (int i = 0; i < pend_pos.size(); i++) begin
+      if (pend_car[i] == c && (job_edge || pend_pos[i] <= p)) begin
+        fs_correct(c % StimCarriers, pend_rot[i]);
+        pend_pos.delete(i);
+        pend_rot.delete(i);
+        pend_car.delete(i);
+        i--;
+      end
+    end
+  endfunction
+
+  // one job of carrier c
+  task automatic run_job(input int job, input int c, input bit fresh, input bit close,
+                         input bit disc, input bit lost, input bit dbe);
+    nzc_token_t token;
+    longint unsigned cfg_words[6];
+    longint unsigned state_words[8];
+    int cfg_dbe;
+    int state_dbe;
+    int idle;
+
+    // the scheduler never grants a carrier whose save is outstanding
+    if (saved_pulses[c] != saved_expected[c]) begin
+      drive_idle();
+      while (saved_pulses[c] != saved_expected[c]) @(posedge clk);
+    end
+    saved_expected[c]++;
+    if (dbe) st_dbe[c] = 8'h20;
+
+    token = '0;
+    token.job.carrier = NZC_CARRIER_W'(c);
+    token.job.seq = 8'(job);
+    token.job.flags.close = close;
+    token.job.flags.epoch = fresh;
+    token.job.flags.disc = disc;
+    token.job.base_ts = 64'h1_0000_0000 + 64'(job) * 64'd4608;
+    token.job.sample_number = 32'(job * 560);
+    token.job.hb_count = 4'd2;
+    token.modulation = nzc_mod_e'(modulation);
+    token.fresh = fresh;
+    token.ctx_lost = lost;
+    token.timing_lock = 1'b1;
+
+    carrier_frame_valid  <= 1'b1;
+    carrier_frame_sample <= '{tok: 1'b1, last: close, sym: 1'b0, data: '0};
+    carrier_frame_token  <= token;
+    @(posedge clk);
+    carrier_frame_valid  <= 1'b0;
+    carrier_frame_sample <= '0;
+    carrier_frame_token  <= 'x;
+
+    // the previous job is compared before the model moves on, inside the 63 idle cycles
+    idle = 0;
+    while (!job_checked) begin
+      drive_idle();
+      idle++;
+    end
+    job_checked = 1'b0;
+    for (int i = 0; i < 6; i++) cfg_words[i] = cfg_mem[c][i];
+    for (int i = 0; i < 8; i++) state_words[i] = st_mem[c][i];
+    cfg_dbe   = 0;
+    state_dbe = int'(st_dbe[c]);
+    fm_job_start(c, job, modulation, int'(fresh), int'(close), int'(disc), int'(lost), 1, 0, 0, 0,
+                 token.job.base_ts, token.job.sample_number, int'(token.job.hb_count), cfg_words,
+                 state_words, cfg_dbe, state_dbe);
+    fb_seen = 0;
+    fb_carrier = c;
+    expect_carrier = c;
+    expect_seq = job;
+    if (close) begin
+      fm_job_end();
+      status_queue.push_back(fm_status());
+      sat_expected += fm_sat();
+      for (int i = 0; i < 8; i++) save_expect[c][i] = fm_state_word(i);
+      for (int i = idle; i < 63; i++) drive_idle();
+      return;
+    end
+
+    if (idle > 62) fail("previous job still open at the end of the idle cycles");
+    for (int i = idle; i < 63; i++) drive_idle();
+    apply_corrections(c, 0, 1'b1);
+    for (int p = 0; p < 512; p++) begin
+      logic [31:0] stim;
+      apply_corrections(c, p, 1'b0);
+      stim = fs_sample(c % StimCarriers, p & 1);
+      fm_sample(p, int'($signed(stim[31:16])), int'($signed(stim[15:0])));
+      carrier_frame_valid  <= 1'b1;
+      carrier_frame_sample <= '{tok: 1'b0, last: p == 511, sym: p[0], data: stim};
+      @(posedge clk);
+    end
+    fm_job_end();
+    status_queue.push_back(fm_status());
+    sat_expected += fm_sat();
+    for (int i = 0; i < 8; i++) save_expect[c][i] = fm_state_word(i);
+    // one assignment per time step: the next token or idle cycle replaces the last sample
+    for (int i = 0; i < gap; i++) drive_idle();
+  endtask
+
+  initial begin
+    int seed;
+    longint unsigned cfg3;
+    longint unsigned cfg4;
+    longint unsigned cfg5;
+    if (!$value$plusargs("run=%s", run_name)) run_name = "frame";
+    if (!$value$plusargs("mod=%d", modulation)) modulation = 1;
+    if (!$value$plusargs("esn0=%f", esn0)) esn0 = 20.0;
+    if (!$value$plusargs("jobs=%d", jobs)) jobs = 24;
+    if (!$value$plusargs("carriers=%d", carriers)) carriers = 1;
+    if (!$value$plusargs("n=%d", uw_len)) uw_len = 64;
+    if (!$value$plusargs("p=%d", payload_len)) payload_len = 1024;
+    if (!$value$plusargs("lp=%d", pilot_len)) pilot_len = 0;
+    if (!$value$plusargs("sp=%d", pilot_spacing)) pilot_spacing = 256;
+    if (!$value$plusargs("after_last=%d", after_last)) after_last = 0;
+    if (!$value$plusargs("lead=%d", lead)) lead = 300;
+    if (!$value$plusargs("phase=%f", phase0)) phase0 = 0.0;
+    if (!$value$plusargs("slips=%d", slip_count)) slip_count = 0;
+    if (!$value$plusargs("slip_deg=%f", slip_deg)) slip_deg = 90.0;
+    if (!$value$plusargs("slip_first=%d", slip_first)) slip_first = 2000;
+    if (!$value$plusargs("slip_period=%d", slip_period)) slip_period = 1400;
+    if (!$value$plusargs("break=%d", break_frame)) break_frame = -1;
+    if (!$value$plusargs("breaks=%d", break_count)) break_count = 1;
+    if (!$value$plusargs("max_miss=%d", max_miss)) max_miss = 3;
+    if (!$value$plusargs("close_job=%d", close_job)) close_job = -1;
+    if (!$value$plusargs("fresh_job=%d", fresh_job)) fresh_job = -1;
+    if (!$value$plusargs("lost_job=%d", lost_job)) lost_job = -1;
+    if (!$value$plusargs("disc_job=%d", disc_job)) disc_job = -1;
+    if (!$value$plusargs("dbe_job=%d", dbe_job)) dbe_job = -1;
+    if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 100;
+    if (!$value$plusargs("truth=%d", truth)) truth = 1;
+    if (!$value$plusargs("min_frames=%d", min_frames)) min_frames = 1;
+    if (!$value$plusargs("expect_slips=%d", expect_slip_flags)) expect_slip_flags = -1;
+    if (!$value$plusargs("expect_flag=%d", expect_flag)) expect_flag = -1;
+    if (!$value$plusargs("gap=%d", gap)) gap = 0;
+    if (!$value$plusargs("starve=%d", starve)) starve = 0;
+    starve_left = 0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+
+    cycle = 0;
+    errors = 0;
+    sat_seen = 0;
+    sat_expected = 0;
+    job_checked = 1'b1;
+    base_cycle = 0;
+    first_pending = 1'b0;
+    fb_seen = 0;
+    carrier_frame_valid = 1'b0;
+    carrier_frame_sample = '0;
+    carrier_frame_token = '0;
+
+    cfg3 = 64'(uw_len) | (64'(payload_len) << 8) | (64'(pilot_len) << 25) | (64'(pilot_spacing) << 32)
+        | (64'(after_last) << 45);
+    cfg4 = 64'(uw_len * 13 / 16) | (64'(uw_len * 5 / 8) << 8) | (64'(pilot_len * 5 / 8) << 16)
+        | (64'(max_miss) << 24) | (64'd2 << 28) | (64'd0 << 32) | (64'h0a00 << 48);
+    cfg5 = 64'h5555_5555 | (64'hffec << 32);
+    for (int c = 0; c < Carriers; c++) begin
+      cfg_mem[c][0] = UwLo;
+      cfg_mem[c][1] = UwHi;
+      cfg_mem[c][2] = PilotWord;
+      cfg_mem[c][3] = cfg3;
+      cfg_mem[c][4] = cfg4;
+      cfg_mem[c][5] = cfg5;
+      for (int w = 0; w < 8; w++) begin
+        st_mem[c][w] = '0;
+        save_expect[c][w] = '0;
+      end
+      st_dbe[c] = '0;
+      saved_pulses[c] = 0;
+      saved_expected[c] = 0;
+      frame_count[c] = 0;
+      frame_k[c] = 0;
+    end
+    for (int c = 0; c < StimCarriers; c++) begin
+      fs_config(c, seed, modulation, uw_len, payload_len, pilot_len, pilot_spacing, after_last,
+                UwLo, UwHi, PilotWord, 8000.0, esn0, lead + 97 * c);
+      if (phase0 != 0.0) fs_phase_step(c, 0, phase0);
+      for (int k = 0; k < slip_count; k++) begin
+        fs_phase_step(c, longint'(slip_first + k * slip_period), slip_deg * real'(k + 1));
+      end
+      if (break_frame >= 0) begin
+        for (int k = 0; k < break_count; k++) fs_break_uw(c, break_frame + k);
+      end
+    end
+
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+
+    for (int j = 0; j < jobs; j++) begin
+      int c;
+      c = j % carriers;
+      run_job(j, c, j < carriers || j == fresh_job, j == close_job, j == disc_job, j == lost_job,
+              j == dbe_job);
+    end
+    drive_idle();
+    while (!job_checked) @(posedge clk);
+    repeat (300) @(posedge clk);
+
+    for (int c = 0; c < carriers; c++) begin
+      if (saved_pulses[c] != saved_expected[c]) begin
+        fail($sformatf(
+             "carrier %0d: %0d saved pulses, expected %0d", c, saved_pulses[c], saved_expected[c]));
+      end
+    end
+    if (job_end_count != jobs)
+      fail($sformatf("%0d JOB_END entries for %0d jobs", job_end_count, jobs));
+    if (status_count != jobs) fail($sformatf("%0d status words for %0d jobs", status_count, jobs));
+    if (sat_seen != sat_expected)
+      fail($sformatf("saturations %0d, model %0d", sat_seen, sat_expected));
+    if (fm_llr_errors() != 0) fail("model LLR sign differs from its hard decision");
+    if (save_words_seen == 0) fail("no state written");
+    if (errors != 0) fail($sformatf("%0d mismatches", errors));
+    if (frames_seen < min_frames)
+      fail($sformatf("%0d frames, expected at least %0d", frames_seen, min_frames));
+    if (expect_slip_flags >= 0 && slip_flags != expect_slip_flags) begin
+      fail($sformatf("%0d frames flagged SLIP, expected %0d", slip_flags, expect_slip_flags));
+    end
+    if (expect_flag >= 0 && flag_hits == 0)
+      fail($sformatf("no record carries flag %0d", expect_flag));
+    $display(
+        "%0d jobs, %0d entries and %0d state words checked, %0d frames, %0d flagged, %0d slip flags, %0d wrong bits in flagged frames",
+        jobs, entries_checked, save_words_seen, frames_seen, flagged_frames, slip_flags,
+        truth_errors);
+    finished = 1'b1;
+    $display("NZC_RESULT PASS %s", run_name);
+    $finish;
+  end
+
+endmodule

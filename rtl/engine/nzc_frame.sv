@@ -1,0 +1,1037 @@
+module nzc_frame
+  import nzc_pkg::*;
+(
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                carrier_frame_valid,
+    input  nzc_stage_t                          carrier_frame_sample,
+    input  nzc_token_t                          carrier_frame_token,
+    output logic                                frame_carrier_fb_valid,
+    output nzc_frame_fb_t                       frame_carrier_fb,
+    output logic                                frame_ctx_req_valid,
+    output nzc_ctx_req_t                        frame_ctx_req,
+    input  logic                                ctx_frame_req_ready,
+    input  logic                                ctx_frame_rsp_valid,
+    input  nzc_ctx_rsp_t                        ctx_frame_rsp,
+    output logic                                frame_dma_valid,
+    output nzc_eng_out_t                        frame_dma_out,
+    output logic                                frame_engine_saved_valid,
+    output logic            [NZC_CARRIER_W-1:0] frame_engine_saved_carrier,
+    output logic                                frame_regs_status_valid,
+    output nzc_eng_status_t                     frame_regs_status,
+    output logic            [    NZC_SAT_W-1:0] frame_regs_sat
+);
+
+  localparam int unsigned AlignStages = 8;
+  localparam int unsigned SaveWords = 8;
+  localparam int unsigned TailW = 5;
+  localparam logic [TailW-1:0] TailLoad = 5'd3;
+  localparam logic [TailW-1:0] TailEstimate = 5'd18;
+  localparam logic [TailW-1:0] TailCapture = 5'd19;
+  localparam logic [TailW-1:0] TailJobEnd = 5'd20;
+  localparam logic [9:0] RotateSpan = 10'd16;
+
+  typedef enum logic [2:0] {
+    HEAD_IDLE,
+    HEAD_WAIT,
+    HEAD_LOAD,
+    HEAD_SCALE,
+    HEAD_CLOSE,
+    HEAD_RUN
+  } head_e;
+
+  typedef struct packed {
+    logic [127:0] uw;
+    logic [63:0] pilot;
+    logic [7:0] uw_len;
+    logic [16:0] payload_len;
+    logic [6:0] pilot_len;
+    logic [12:0] pilot_spacing;
+    logic pilot_after_last;
+    logic [7:0] search_thr;
+    logic [7:0] check_thr;
+    logic [7:0] pilot_thr;
+    logic [3:0] max_miss;
+    logic [2:0] est_shift;
+    logic [3:0] llr_frac;
+    logic [15:0] lock_snr;
+    logic [31:0] step;
+    logic [15:0] ts_offset;
+  } frame_cfg_t;
+
+  typedef struct packed {
+    logic [31:0] frame_seq;
+    logic [15:0] flags;
+    logic [63:0] timestamp;
+    logic [31:0] llr_count;
+  } record_t;
+
+  // job registers
+  head_e head_q;
+  nzc_token_t pend_q;
+  nzc_token_t job_q;
+  logic job_lost_q;
+  logic job_suppress_q;
+  logic job_close_q;
+  logic own_state_dbe_q;
+  logic own_cfg_dbe_q;
+  frame_cfg_t cfg_q;
+  logic [1:0] bits_per_symbol;
+
+  // stream alignment
+  logic align_valid_q[AlignStages];
+  logic align_last_q[AlignStages];
+  logic [8:0] align_pos_q[AlignStages];
+  nzc_cplx_t align_data_q[AlignStages];
+  nzc_out_rec_lo_t rec_lo;
+  nzc_out_rec_hi_t rec_hi;
+  logic [8:0] pos_q;
+  logic in_sample;
+  logic in_sym;
+
+  // correlator and synchronizer
+  logic [127:0] hist_i;
+  logic [127:0] hist_q;
+  logic [7:0] hist_count;
+  logic corr_valid_s7;
+  logic corr_full_s7;
+  logic corr_search_s7;
+  logic corr_check_s7;
+  logic [2:0] corr_uw_rot_s7;
+  logic corr_pilot_s7;
+  logic [2:0] corr_pilot_rot_s7;
+  logic [1:0] sync_state;
+  logic [1:0] sync_seg;
+  logic [6:0] sync_pos;
+  logic [12:0] sync_ch;
+  logic [16:0] sync_pay;
+  logic [3:0] sync_miss;
+  logic step_payload;
+  logic step_frame_start;
+  logic step_fb;
+  logic [2:0] step_fb_rot;
+  logic step_slip;
+  logic step_release;
+  logic step_unchecked;
+  logic step_open;
+  logic step_open_flywheel;
+  logic step_frame_loss;
+  logic sync_load;
+  logic sync_force_search;
+  logic sync_force_init;
+  logic hist_load_valid;
+  logic [1:0] hist_load_word;
+  logic hist_zero;
+  logic count_clear;
+  logic count_load_valid;
+
+  // symbol path
+  logic payload_s8;
+  logic frame_start_s8;
+  logic rot_active_q;
+  logic [2:0] rot_r_q;
+  logic [9:0] rot_first_q;
+  logic [9:0] rot_last_q;
+  logic rot_apply;
+  logic power_valid;
+  logic [23:0] power_value;
+  logic radial_valid;
+  logic [16:0] radial_value;
+  logic llr_valid;
+  nzc_out_llr_t llr_entry;
+  logic llr_next;
+  logic [1:0] rot_sat;
+  logic [1:0] llr_sat;
+  logic hard_mismatch;
+
+  // estimators and scale
+  logic [23:0] a_est_q;
+  logic [31:0] p_est_q;
+  logic est_valid_q;
+  logic [31:0] sum_a_q;
+  logic [31:0] sum_p_q;
+  logic scale_start;
+  logic scale_done;
+  logic [15:0] scale_value;
+  logic [5:0] shift_value;
+  logic [15:0] snr_value;
+  logic [15:0] noise_var_value;
+  logic noise_var_sat;
+  logic scale_ready_q;
+  logic scale_kick_q;
+  logic carrier_lock_q;
+  logic [2:0] est_shift_q;
+  logic frame_lock_q;
+  logic signed [33:0] a_diff;
+  logic signed [33:0] p_diff;
+  logic signed [33:0] a_next;
+  logic signed [33:0] p_next;
+
+  // records
+  logic [31:0] next_seq_q;
+  logic [15:0] rec_flags_q;
+  logic [63:0] rec_ts_q;
+  logic prev_timing_lock_q;
+  logic stamp_start;
+  logic stamp_event;
+  logic stamp_valid;
+  logic [63:0] stamp_value;
+  logic [15:0] job_flag_bits;
+  logic rq_valid_q;
+  logic rq_hi_q;
+  record_t rq_q;
+  logic rq_push;
+  record_t rq_data;
+  logic [31:0] llr_count_now;
+
+  // tail, status and output
+  logic tail_run_q;
+  logic [TailW-1:0] tail_count_q;
+  logic job_end_pending_q;
+  logic job_end_sent_q;
+  logic job_end_fire;
+  logic rec_lo_fire;
+  logic rec_hi_fire;
+  logic capture_fire;
+  logic capture_wait;
+  logic captured_q;
+  nzc_evt_t evt_q;
+
+  // context access
+  logic load_start;
+  logic load_done;
+  logic rsp_fire;
+  logic [4:0] rsp_word;
+  logic save_hold;
+  localparam int unsigned LoadWords = 14;
+  localparam logic [5:0] SaveDelay = 6'd40;
+
+  logic load_active_q;
+  logic [NZC_CARRIER_W-1:0] load_carrier_q;
+  logic [3:0] load_issue_q;
+  logic [3:0] load_rsp_q;
+  logic load_req;
+  logic save_pending_q;
+  logic [3:0] save_issue_q;
+  logic [NZC_CARRIER_W-1:0] save_carrier_q;
+  logic [SaveWords-1:0][NZC_CTX_WORD_W-1:0] save_words_q;
+  logic [5:0] save_wait_q;
+  logic save_req;
+  logic stall_save_q;
+  logic req_fire;
+  logic save_done;
+  logic [SaveWords-1:0][NZC_CTX_WORD_W-1:0] state_word;
+
+  assign in_sample = carrier_frame_valid && !carrier_frame_sample.tok;
+  assign in_sym = in_sample && carrier_frame_sample.sym && !job_suppress_q;
+
+  always_comb begin
+    case (job_q.modulation)
+      NZC_MOD_BPSK: bits_per_symbol = 2'd1;
+      NZC_MOD_8PSK: bits_per_symbol = 2'd3;
+      default: bits_per_symbol = 2'd2;
+    endcase
+  end
+
+  always_comb begin
+    job_flag_bits = '0;
+    job_flag_bits[NZC_FLAG_LOS] = job_q.job.flags.los;
+    job_flag_bits[NZC_FLAG_OVR] = job_q.job.flags.ovr;
+    job_flag_bits[NZC_FLAG_OVERFLOW] = job_q.job.flags.overflow;
+    job_flag_bits[NZC_FLAG_TIMING_UNLOCK] = !job_q.timing_lock;
+  end
+
+  // stream positions and alignment to the synchronizer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pos_q <= '0;
+    end else if (carrier_frame_valid && carrier_frame_sample.tok) begin
+      pos_q <= '0;
+    end else if (in_sample) begin
+      pos_q <= pos_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < AlignStages; i++) begin
+        align_valid_q[i] <= 1'b0;
+        align_last_q[i]  <= 1'b0;
+      end
+    end else begin
+      align_valid_q[0] <= in_sym;
+      align_last_q[0]  <= in_sample && carrier_frame_sample.last;
+      for (int i = 1; i < AlignStages; i++) begin
+        align_valid_q[i] <= align_valid_q[i-1];
+        align_last_q[i]  <= align_last_q[i-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    align_pos_q[0]  <= pos_q;
+    align_data_q[0] <= carrier_frame_sample.data;
+    for (int i = 1; i < AlignStages; i++) begin
+      align_pos_q[i]  <= align_pos_q[i-1];
+      align_data_q[i] <= align_data_q[i-1];
+    end
+  end
+
+  // unique-word and pilot correlator
+  nzc_frame_corr u_corr (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .sym_valid        (in_sym),
+      .sym_sample       (carrier_frame_sample.data),
+      .cfg_uw           (cfg_q.uw),
+      .cfg_pilot        (cfg_q.pilot),
+      .cfg_uw_len       (cfg_q.uw_len),
+      .cfg_pilot_len    (cfg_q.pilot_len),
+      .cfg_search_thr   (cfg_q.search_thr),
+      .cfg_check_thr    (cfg_q.check_thr),
+      .cfg_pilot_thr    (cfg_q.pilot_thr),
+      .cfg_all_rotations(job_q.modulation == NZC_MOD_8PSK),
+      .hist_load_valid  (hist_load_valid),
+      .hist_load_word   (hist_load_word),
+      .hist_load_data   (ctx_frame_rsp.rdata),
+      .hist_zero        (hist_zero),
+      .count_clear      (count_clear),
+      .count_load_valid (count_load_valid),
+      .count_load_data  (ctx_frame_rsp.rdata[52:45]),
+      .hist_i           (hist_i),
+      .hist_q           (hist_q),
+      .hist_count       (hist_count),
+      .corr_valid_s7    (corr_valid_s7),
+      .corr_full_s7     (corr_full_s7),
+      .corr_search_s7   (corr_search_s7),
+      .corr_check_s7    (corr_check_s7),
+      .corr_uw_rot_s7   (corr_uw_rot_s7),
+      .corr_pilot_s7    (corr_pilot_s7),
+      .corr_pilot_rot_s7(corr_pilot_rot_s7)
+  );
+
+  // frame synchronizer
+  nzc_frame_sync u_sync (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .step_valid          (corr_valid_s7),
+      .corr_full           (corr_full_s7),
+      .corr_search         (corr_search_s7),
+      .corr_check          (corr_check_s7),
+      .corr_uw_rot         (corr_uw_rot_s7),
+      .corr_pilot          (corr_pilot_s7),
+      .corr_pilot_rot      (corr_pilot_rot_s7),
+      .cfg_uw_len          (cfg_q.uw_len),
+      .cfg_payload_len     (cfg_q.payload_len),
+      .cfg_pilot_len       (cfg_q.pilot_len),
+      .cfg_pilot_spacing   (cfg_q.pilot_spacing),
+      .cfg_pilot_after_last(cfg_q.pilot_after_last),
+      .cfg_max_miss        (cfg_q.max_miss),
+      .load_valid          (sync_load),
+      .load_state          (ctx_frame_rsp.rdata[1:0]),
+      .load_seg            (ctx_frame_rsp.rdata[3:2]),
+      .load_pos            (ctx_frame_rsp.rdata[10:4]),
+      .load_ch             (ctx_frame_rsp.rdata[23:11]),
+      .load_pay            (ctx_frame_rsp.rdata[40:24]),
+      .load_miss           (ctx_frame_rsp.rdata[44:41]),
+      .force_search        (sync_force_search),
+      .force_init          (sync_force_init),
+      .sync_state          (sync_state),
+      .sync_seg            (sync_seg),
+      .sync_pos            (sync_pos),
+      .sync_ch             (sync_ch),
+      .sync_pay            (sync_pay),
+      .sync_miss           (sync_miss),
+      .step_payload        (step_payload),
+      .step_frame_start    (step_frame_start),
+      .step_fb             (step_fb),
+      .step_fb_rot         (step_fb_rot),
+      .step_slip           (step_slip),
+      .step_release        (step_release),
+      .step_unchecked      (step_unchecked),
+      .step_open           (step_open),
+      .step_open_flywheel  (step_open_flywheel),
+      .step_frame_loss     (step_frame_loss)
+  );
+
+  // feedback and the symbols in flight
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_carrier_fb_valid <= 1'b0;
+      frame_carrier_fb <= '0;
+      payload_s8 <= 1'b0;
+      frame_start_s8 <= 1'b0;
+    end else begin
+      frame_carrier_fb_valid <= step_fb;
+      if (step_fb) begin
+        frame_carrier_fb <= '{carrier: job_q.job.carrier, rotate: 1'b1, rotation: step_fb_rot};
+      end
+      payload_s8 <= step_payload;
+      frame_start_s8 <= step_frame_start;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rot_active_q <= 1'b0;
+      rot_r_q <= '0;
+      rot_first_q <= '0;
+      rot_last_q <= '0;
+    end else if (head_q == HEAD_CLOSE) begin
+      rot_active_q <= 1'b0;
+    end else if (step_fb) begin
+      rot_active_q <= 1'b1;
+      rot_r_q <= step_fb_rot;
+      rot_first_q <= 10'(align_pos_q[6]) + 10'd1;
+      rot_last_q <= 10'(align_pos_q[6]) + RotateSpan;
+    end
+  end
+
+  assign rot_apply = rot_active_q && 10'(align_pos_q[7]) >= rot_first_q
+      && 10'(align_pos_q[7]) <= rot_last_q;
+
+  nzc_frame_llr u_llr (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_valid      (align_valid_q[7]),
+      .in_sample     (align_data_q[7]),
+      .in_rotate     (rot_apply),
+      .in_rotation   (rot_r_q),
+      .in_payload    (payload_s8),
+      .in_frame_start(frame_start_s8),
+      .job_modulation(job_q.modulation),
+      .job_scale     (scale_value),
+      .job_shift     (shift_value),
+      .power_valid   (power_valid),
+      .power_value   (power_value),
+      .radial_valid  (radial_valid),
+      .radial_value  (radial_value),
+      .llr_valid     (llr_valid),
+      .llr_entry     (llr_entry),
+      .llr_next      (llr_next),
+      .rot_sat       (rot_sat),
+      .llr_sat       (llr_sat),
+      .hard_mismatch (hard_mismatch)
+  );
+
+  // per-job scale, SNR and noise variance
+  nzc_frame_scale u_scale (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (scale_start),
+      .est_amplitude(a_est_q),
+      .est_power    (p_est_q),
+      .modulation   (pend_q.modulation),
+      .llr_frac     (cfg_q.llr_frac),
+      .done         (scale_done),
+      .scale        (scale_value),
+      .shift        (shift_value),
+      .snr          (snr_value),
+      .noise_var    (noise_var_value),
+      .noise_var_sat(noise_var_sat)
+  );
+
+  nzc_frame_stamp u_stamp (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .job_start        (stamp_start),
+      .job_base_ts      (job_q.job.base_ts),
+      .job_sample_number(job_q.job.sample_number),
+      .job_hb_count     (job_q.job.hb_count),
+      .cfg_ts_offset    (cfg_q.ts_offset),
+      .cfg_step         (cfg_q.step),
+      .cfg_uw_len       (cfg_q.uw_len),
+      .event_valid      (stamp_event),
+      .event_position   (align_pos_q[6]),
+      .stamp_valid      (stamp_valid),
+      .stamp_value      (stamp_value)
+  );
+
+  assign stamp_event = step_open;
+  assign stamp_start = head_q == HEAD_CLOSE;
+
+  // job head: wait for the previous tail, load, scale, close
+  assign load_start  = head_q == HEAD_WAIT && (!tail_run_q || tail_count_q >= TailLoad);
+  assign scale_start = scale_kick_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q <= HEAD_IDLE;
+      pend_q <= '0;
+      job_q <= '0;
+      scale_ready_q <= 1'b0;
+      scale_kick_q <= 1'b0;
+    end else begin
+      scale_kick_q <= rsp_fire && rsp_word == 5'h14;
+      if (carrier_frame_valid && carrier_frame_sample.tok) begin
+        pend_q <= carrier_frame_token;
+      end
+      if (scale_start) begin
+        scale_ready_q <= 1'b0;
+      end else if (scale_done) begin
+        scale_ready_q <= 1'b1;
+      end
+      case (head_q)
+        HEAD_IDLE, HEAD_RUN: begin
+          if (carrier_frame_valid && carrier_frame_sample.tok) begin
+            head_q <= HEAD_WAIT;
+          end
+        end
+        HEAD_WAIT: begin
+          if (load_start) begin
+            head_q <= HEAD_LOAD;
+          end
+        end
+        HEAD_LOAD: begin
+          if (load_done) begin
+            head_q <= HEAD_SCALE;
+          end
+        end
+        // the previous job keeps the job registers until its JOB_END
+        HEAD_SCALE: begin
+          if (!tail_run_q) begin
+            head_q <= HEAD_CLOSE;
+            job_q  <= pend_q;
+          end
+        end
+        HEAD_CLOSE: begin
+          head_q <= job_q.job.flags.close ? HEAD_IDLE : HEAD_RUN;
+        end
+        default: head_q <= HEAD_IDLE;
+      endcase
+    end
+  end
+
+  // context responses
+  always_comb begin
+    hist_load_valid = 1'b0;
+    hist_load_word = '0;
+    count_load_valid = 1'b0;
+    sync_load = 1'b0;
+    // a state word with a double-bit error is not used, the job closes into the initial state
+    if (rsp_fire && !ctx_frame_rsp.dbe) begin
+      case (rsp_word)
+        5'h10: begin
+          hist_load_valid = 1'b1;
+          hist_load_word  = 2'd0;
+        end
+        5'h11: begin
+          hist_load_valid = 1'b1;
+          hist_load_word  = 2'd1;
+        end
+        5'h12: begin
+          hist_load_valid = 1'b1;
+          hist_load_word  = 2'd2;
+        end
+        5'h13: begin
+          hist_load_valid = 1'b1;
+          hist_load_word  = 2'd3;
+        end
+        5'h15: begin
+          count_load_valid = 1'b1;
+          sync_load = 1'b1;
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_q <= '0;
+      own_state_dbe_q <= 1'b0;
+      own_cfg_dbe_q <= 1'b0;
+    end else begin
+      if (load_start) begin
+        own_state_dbe_q <= 1'b0;
+        own_cfg_dbe_q   <= 1'b0;
+      end
+      if (rsp_fire) begin
+        logic [NZC_CTX_WORD_W-1:0] d;
+        d = ctx_frame_rsp.rdata;
+        if (ctx_frame_rsp.dbe) begin
+          if (rsp_word[4]) begin
+            own_state_dbe_q <= 1'b1;
+          end else begin
+            own_cfg_dbe_q <= 1'b1;
+          end
+        end
+        case (rsp_word)
+          5'h00: cfg_q.uw[63:0] <= d;
+          5'h01: cfg_q.uw[127:64] <= d;
+          5'h02: cfg_q.pilot <= d;
+          5'h03: begin
+            cfg_q.uw_len <= d[7:0];
+            cfg_q.payload_len <= d[24:8];
+            cfg_q.pilot_len <= d[31:25];
+            cfg_q.pilot_spacing <= d[44:32];
+            cfg_q.pilot_after_last <= d[45];
+          end
+          5'h04: begin
+            cfg_q.search_thr <= d[7:0];
+            cfg_q.check_thr  <= d[15:8];
+            cfg_q.pilot_thr  <= d[23:16];
+            cfg_q.max_miss   <= d[27:24];
+            cfg_q.est_shift  <= d[30:28];
+            cfg_q.llr_frac   <= d[35:32];
+            cfg_q.lock_snr   <= d[63:48];
+          end
+          5'h05: begin
+            cfg_q.step <= d[31:0];
+            cfg_q.ts_offset <= d[47:32];
+          end
+          default: begin
+          end
+        endcase
+      end
+    end
+  end
+
+  // job start actions
+  assign job_lost_q = job_q.ctx_lost || own_cfg_dbe_q || own_state_dbe_q;
+  assign job_close_q = job_q.job.flags.close;
+  assign sync_force_init = head_q == HEAD_CLOSE && (job_q.fresh || job_lost_q);
+  assign sync_force_search = head_q == HEAD_CLOSE && (job_close_q || job_q.job.flags.disc);
+  assign hist_zero = sync_force_init;
+  assign count_clear = head_q == HEAD_CLOSE && job_q.job.flags.disc;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_suppress_q <= 1'b0;
+    end else if (head_q == HEAD_CLOSE) begin
+      job_suppress_q <= job_lost_q;
+    end
+  end
+
+  // close record of the loaded state
+  assign llr_count_now = 32'(sync_pay) * 32'(bits_per_symbol);
+
+  always_comb begin
+    rq_push = 1'b0;
+    rq_data = '{
+        frame_seq: next_seq_q - 1'b1,
+        flags: rec_flags_q,
+        timestamp: rec_ts_q,
+        llr_count: llr_count_now
+    };
+    if (head_q == HEAD_CLOSE) begin
+      if ((job_close_q || job_q.fresh || job_lost_q || job_q.job.flags.disc) && !own_state_dbe_q
+          && sync_state != 2'd0 && sync_pay != '0) begin
+        rq_push = 1'b1;
+        if (sync_seg == 2'd0) begin
+          rq_data.flags[NZC_FLAG_UNCHECKED] = 1'b1;
+        end else begin
+          rq_data.flags[NZC_FLAG_TRUNCATED] = 1'b1;
+          rq_data.flags[NZC_FLAG_DISC] = job_q.job.flags.disc;
+        end
+        rq_data.flags[NZC_FLAG_CTX_ERROR] = job_lost_q;
+      end
+    end else if (step_release && sync_pay != '0) begin
+      rq_push = 1'b1;
+      rq_data.flags[NZC_FLAG_SLIP] = rec_flags_q[NZC_FLAG_SLIP] || step_slip;
+      rq_data.flags[NZC_FLAG_UNCHECKED] = step_unchecked;
+    end
+  end
+
+  // record of the current frame
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_seq_q <= '0;
+      rec_flags_q <= '0;
+      rec_ts_q <= '0;
+      prev_timing_lock_q <= 1'b0;
+    end else begin
+      if (rsp_fire && !ctx_frame_rsp.dbe && rsp_word == 5'h16) begin
+        next_seq_q  <= ctx_frame_rsp.rdata[31:0];
+        rec_flags_q <= ctx_frame_rsp.rdata[47:32];
+      end else if (rsp_fire && !ctx_frame_rsp.dbe && rsp_word == 5'h17) begin
+        rec_ts_q <= ctx_frame_rsp.rdata;
+      end else if (rsp_fire && !ctx_frame_rsp.dbe && rsp_word == 5'h15) begin
+        prev_timing_lock_q <= ctx_frame_rsp.rdata[53];
+      end else if (head_q == HEAD_CLOSE) begin
+        if (sync_force_init) begin
+          next_seq_q <= '0;
+          rec_flags_q <= '0;
+          rec_ts_q <= '0;
+        end else if (!job_close_q && !job_q.job.flags.disc && sync_state != 2'd0 && sync_seg != 2'd0) begin
+          rec_flags_q <= rec_flags_q | job_flag_bits;
+        end
+        prev_timing_lock_q <= job_q.timing_lock;
+      end else begin
+        if (step_open) begin
+          next_seq_q <= next_seq_q + 1'b1;
+          rec_flags_q <= job_flag_bits;
+          rec_flags_q[NZC_FLAG_FLYWHEEL] <= step_open_flywheel;
+        end else if (step_slip && !step_release) begin
+          rec_flags_q[NZC_FLAG_SLIP] <= 1'b1;
+        end else if (rot_sat != '0 && sync_state != 2'd0) begin
+          rec_flags_q[NZC_FLAG_SATURATION] <= 1'b1;
+        end
+        if (stamp_valid) begin
+          rec_ts_q <= stamp_value;
+        end
+      end
+    end
+  end
+
+  // estimators
+  always_comb begin
+    a_diff = $signed({2'b0, sum_a_q}) - $signed({10'd0, a_est_q});
+    p_diff = $signed({2'b0, sum_p_q}) - $signed({2'd0, p_est_q});
+    a_next = $signed({10'd0, a_est_q}) + (a_diff >>> est_shift_q);
+    p_next = $signed({2'd0, p_est_q}) + (p_diff >>> est_shift_q);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_est_q <= '0;
+      p_est_q <= '0;
+      est_valid_q <= 1'b0;
+      sum_a_q <= '0;
+      sum_p_q <= '0;
+    end else begin
+      if (rsp_fire && rsp_word == 5'h14) begin
+        a_est_q <= ctx_frame_rsp.dbe ? '0 : ctx_frame_rsp.rdata[23:0];
+        p_est_q <= ctx_frame_rsp.dbe ? '0 : ctx_frame_rsp.rdata[55:24];
+        est_valid_q <= ctx_frame_rsp.dbe ? 1'b0 : ctx_frame_rsp.rdata[56];
+      end else if (head_q == HEAD_CLOSE && sync_force_init) begin
+        a_est_q <= '0;
+        p_est_q <= '0;
+        est_valid_q <= 1'b0;
+      end else if (tail_run_q && tail_count_q == TailEstimate && !job_close_q && !job_suppress_q) begin
+        if (!est_valid_q) begin
+          a_est_q <= sum_a_q[23:0];
+          p_est_q <= sum_p_q;
+          est_valid_q <= 1'b1;
+        end else begin
+          a_est_q <= a_next[23:0];
+          p_est_q <= p_next[31:0];
+        end
+      end
+      if (head_q == HEAD_CLOSE) begin
+        sum_a_q <= '0;
+        sum_p_q <= '0;
+      end else begin
+        if (radial_valid) begin
+          sum_a_q <= sum_a_q + 32'(radial_value);
+        end
+        if (power_valid) begin
+          sum_p_q <= sum_p_q + 32'(power_value);
+        end
+      end
+    end
+  end
+
+  // job tail: estimator update, JOB_END, capture
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_run_q <= 1'b0;
+      tail_count_q <= '0;
+      captured_q <= 1'b0;
+      job_end_pending_q <= 1'b0;
+      job_end_sent_q <= 1'b0;
+    end else begin
+      if (align_last_q[0] || (head_q == HEAD_CLOSE && job_close_q)) begin
+        tail_run_q <= 1'b1;
+        tail_count_q <= job_close_q ? TailCapture : '0;
+        job_end_sent_q <= 1'b0;
+        captured_q <= 1'b0;
+      end else begin
+        if (tail_run_q && tail_count_q != TailJobEnd) begin
+          tail_count_q <= tail_count_q + 1'b1;
+        end
+        if (capture_fire) begin
+          captured_q <= 1'b1;
+        end
+        if (tail_run_q && (job_end_sent_q || job_end_fire) && (captured_q || capture_fire)) begin
+          tail_run_q <= 1'b0;
+        end
+      end
+      if (tail_run_q && tail_count_q == TailJobEnd && !job_end_sent_q && !job_end_pending_q) begin
+        job_end_pending_q <= 1'b1;
+      end else if (job_end_fire) begin
+        job_end_pending_q <= 1'b0;
+        job_end_sent_q <= 1'b1;
+      end
+    end
+  end
+
+  // one save register: a capture waits for the previous job's write-back
+  assign capture_wait = tail_run_q && tail_count_q >= TailCapture && !captured_q;
+  assign capture_fire = capture_wait && !save_pending_q;
+
+  // output entries
+  assign rec_lo_fire  = !llr_valid && rq_valid_q && !rq_hi_q && !llr_next && scale_ready_q;
+  assign rec_hi_fire  = rq_valid_q && rq_hi_q;
+  assign job_end_fire = job_end_pending_q && !llr_valid && !rq_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rq_valid_q <= 1'b0;
+      rq_hi_q <= 1'b0;
+      rq_q <= '0;
+    end else begin
+      if (rq_push) begin
+        rq_valid_q <= 1'b1;
+        rq_hi_q <= 1'b0;
+        rq_q <= rq_data;
+      end else if (rec_lo_fire) begin
+        rq_hi_q <= 1'b1;
+      end else if (rec_hi_fire) begin
+        rq_valid_q <= 1'b0;
+        rq_hi_q <= 1'b0;
+      end
+    end
+  end
+
+  assign rec_lo = '{timestamp: rq_q.timestamp, frame_seq: rq_q.frame_seq, flags: rq_q.flags};
+  assign rec_hi = '{
+          pad: '0,
+          llr_count: rq_q.llr_count,
+          snr: snr_value,
+          noise_var: noise_var_value,
+          modulation: 8'(job_q.modulation)
+      };
+
+  always_comb begin
+    frame_dma_valid = llr_valid || rec_lo_fire || rec_hi_fire || job_end_fire;
+    frame_dma_out = '0;
+    frame_dma_out.carrier = job_q.job.carrier;
+    frame_dma_out.seq = job_q.job.seq;
+    if (llr_valid) begin
+      frame_dma_out.kind = NZC_OUT_LLR;
+      frame_dma_out.data = NZC_OUT_DATA_W'(llr_entry);
+    end else if (rec_lo_fire) begin
+      frame_dma_out.kind = NZC_OUT_REC_LO;
+      frame_dma_out.data = NZC_OUT_DATA_W'(rec_lo);
+    end else if (rec_hi_fire) begin
+      frame_dma_out.kind = NZC_OUT_REC_HI;
+      frame_dma_out.data = NZC_OUT_DATA_W'(rec_hi);
+    end else begin
+      frame_dma_out.kind = NZC_OUT_JOB_END;
+    end
+  end
+
+  // lock flags of the status, kept while the next job loads
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      carrier_lock_q <= 1'b0;
+      frame_lock_q   <= 1'b0;
+      est_shift_q    <= '0;
+    end else begin
+      if (scale_ready_q) begin
+        carrier_lock_q <= $signed(snr_value) >= $signed(cfg_q.lock_snr);
+      end
+      if (capture_fire) begin
+        frame_lock_q <= sync_state[1];
+      end
+      if (head_q == HEAD_CLOSE) begin
+        est_shift_q <= cfg_q.est_shift;
+      end
+    end
+  end
+
+  // status with the JOB_END
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evt_q <= '0;
+    end else if (head_q == HEAD_CLOSE) begin
+      evt_q <= '0;
+      evt_q.ctx_error <= job_lost_q;
+      evt_q.los <= job_q.job.flags.los;
+      evt_q.timing_unlock <= !job_q.timing_lock && prev_timing_lock_q && !job_q.fresh
+          && !own_state_dbe_q;
+      evt_q.frame_loss <= (job_lost_q || job_q.job.flags.disc) && sync_state != 2'd0
+          && !own_state_dbe_q;
+    end else begin
+      if (step_slip) begin
+        evt_q.slip <= 1'b1;
+      end
+      if (step_frame_loss) begin
+        evt_q.frame_loss <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_regs_status_valid <= 1'b0;
+      frame_regs_status <= '0;
+    end else begin
+      frame_regs_status_valid <= job_end_fire;
+      if (job_end_fire) begin
+        frame_regs_status.carrier <= job_q.job.carrier;
+        frame_regs_status.lock.timing_lock <= job_q.timing_lock;
+        frame_regs_status.lock.carrier_lock <= carrier_lock_q;
+        frame_regs_status.lock.frame_lock <= frame_lock_q;
+        frame_regs_status.evt <= evt_q;
+        frame_regs_status.snr <= snr_value;
+      end
+    end
+  end
+
+  // capture and write-back
+  assign state_word[0] = hist_i[63:0];
+  assign state_word[1] = hist_i[127:64];
+  assign state_word[2] = hist_q[63:0];
+  assign state_word[3] = hist_q[127:64];
+  assign state_word[4] = {7'd0, est_valid_q, p_est_q, a_est_q};
+  assign state_word[5] = {
+    10'd0,
+    prev_timing_lock_q,
+    hist_count,
+    sync_miss,
+    sync_pay,
+    sync_ch,
+    sync_pos,
+    sync_seg,
+    sync_state
+  };
+  assign state_word[6] = {16'd0, rec_flags_q, next_seq_q};
+  assign state_word[7] = rec_ts_q;
+
+  // context loads and write-back
+  assign save_hold = head_q == HEAD_WAIT || head_q == HEAD_LOAD || head_q == HEAD_SCALE;
+
+  // load order: configuration while the previous job drains, state words after its capture
+  function automatic logic [4:0] load_word(input logic [3:0] index);
+    case (index)
+      4'd0: load_word = {1'b0, 4'd0};
+      4'd1: load_word = {1'b0, 4'd1};
+      4'd2: load_word = {1'b0, 4'd2};
+      4'd3: load_word = {1'b0, 4'd3};
+      4'd4: load_word = {1'b0, 4'd5};
+      4'd5: load_word = {1'b0, 4'd4};
+      4'd6: load_word = {1'b1, 4'd4};
+      4'd7: load_word = {1'b1, 4'd0};
+      4'd8: load_word = {1'b1, 4'd1};
+      4'd9: load_word = {1'b1, 4'd2};
+      4'd10: load_word = {1'b1, 4'd3};
+      4'd11: load_word = {1'b1, 4'd5};
+      4'd12: load_word = {1'b1, 4'd6};
+      default: load_word = {1'b1, 4'd7};
+    endcase
+  endfunction
+
+  // loads
+  // a state word is requested only once its response lands after the previous job's capture
+  assign load_req = load_active_q && load_issue_q != 4'(LoadWords) && (!load_word(
+      load_issue_q
+  ) [4] || !tail_run_q || captured_q);
+  assign rsp_fire = ctx_frame_rsp_valid && load_active_q;
+  assign rsp_word = load_word(load_rsp_q);
+  assign load_done = rsp_fire && load_rsp_q == 4'(LoadWords - 1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_active_q <= 1'b0;
+      load_carrier_q <= '0;
+      load_issue_q <= '0;
+      load_rsp_q <= '0;
+    end else if (load_start) begin
+      load_active_q <= 1'b1;
+      load_carrier_q <= pend_q.job.carrier;
+      load_issue_q <= '0;
+      load_rsp_q <= '0;
+    end else begin
+      if (load_req && !save_req && req_fire) begin
+        load_issue_q <= load_issue_q + 1'b1;
+      end
+      if (rsp_fire) begin
+        load_rsp_q <= load_rsp_q + 1'b1;
+      end
+      if (load_done) begin
+        load_active_q <= 1'b0;
+      end
+    end
+  end
+
+  // captured state, written back after both engines' loads of a swap
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      save_pending_q <= 1'b0;
+      save_issue_q   <= '0;
+      save_carrier_q <= '0;
+    end else if (capture_fire) begin
+      save_pending_q <= 1'b1;
+      save_issue_q   <= '0;
+      save_carrier_q <= job_q.job.carrier;
+    end else if (save_req && req_fire) begin
+      save_issue_q <= save_issue_q + 1'b1;
+      if (save_issue_q == 4'(SaveWords - 1)) begin
+        save_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (capture_fire) begin
+      save_words_q <= state_word;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      save_wait_q <= '0;
+    end else if (capture_fire) begin
+      save_wait_q <= SaveDelay;
+    end else if (save_wait_q != '0) begin
+      save_wait_q <= save_wait_q - 1'b1;
+    end
+  end
+
+  // a refused save is held, so a load never overtakes it once presented
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stall_save_q <= 1'b0;
+    end else begin
+      stall_save_q <= save_req && !ctx_frame_req_ready;
+    end
+  end
+
+  assign save_req = save_pending_q && (stall_save_q || (save_wait_q == '0 && ((!save_hold
+      && !load_active_q) || capture_wait)));
+  assign frame_ctx_req_valid = load_req || save_req;
+  assign req_fire = frame_ctx_req_valid && ctx_frame_req_ready;
+  assign save_done = save_req && req_fire && save_issue_q == 4'(SaveWords - 1);
+
+  always_comb begin
+    frame_ctx_req = '0;
+    if (save_req) begin
+      frame_ctx_req.write = 1'b1;
+      frame_ctx_req.carrier = save_carrier_q;
+      frame_ctx_req.region = NZC_CTX_STATE;
+      frame_ctx_req.word = NZC_CTX_WORD_IDX_W'(save_issue_q);
+      frame_ctx_req.wdata = save_words_q[save_issue_q[2:0]];
+    end else begin
+      frame_ctx_req.write = 1'b0;
+      frame_ctx_req.carrier = load_carrier_q;
+      frame_ctx_req.region = load_word(load_issue_q) [4] ? NZC_CTX_STATE : NZC_CTX_CFG;
+      frame_ctx_req.word = NZC_CTX_WORD_IDX_W'(load_word(load_issue_q) [3:0]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_engine_saved_valid   <= 1'b0;
+      frame_engine_saved_carrier <= '0;
+    end else begin
+      frame_engine_saved_valid <= save_done;
+      if (save_done) begin
+        frame_engine_saved_carrier <= save_carrier_q;
+      end
+    end
+  end
+
+  // saturation count
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_regs_sat <= '0;
+    end else begin
+      frame_regs_sat <= NZC_SAT_W'(rot_sat[0]) + NZC_SAT_W'(rot_sat[1]) + NZC_SAT_W'(llr_sat)
+          + NZC_SAT_W'(scale_done && noise_var_sat);
+    end
+  end
+
+endmodule

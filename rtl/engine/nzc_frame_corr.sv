@@ -1,0 +1,271 @@
+module nzc_frame_corr
+  import nzc_pkg::*;
+(
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              sym_valid,
+    input  nzc_cplx_t         sym_sample,
+    input  logic      [127:0] cfg_uw,
+    input  logic      [ 63:0] cfg_pilot,
+    input  logic      [  7:0] cfg_uw_len,
+    input  logic      [  6:0] cfg_pilot_len,
+    input  logic      [  7:0] cfg_search_thr,
+    input  logic      [  7:0] cfg_check_thr,
+    input  logic      [  7:0] cfg_pilot_thr,
+    input  logic              cfg_all_rotations,
+    input  logic              hist_load_valid,
+    input  logic      [  1:0] hist_load_word,
+    input  logic      [ 63:0] hist_load_data,
+    input  logic              hist_zero,
+    input  logic              count_clear,
+    input  logic              count_load_valid,
+    input  logic      [  7:0] count_load_data,
+    output logic      [127:0] hist_i,
+    output logic      [127:0] hist_q,
+    output logic      [  7:0] hist_count,
+    output logic              corr_valid_s7,
+    output logic              corr_full_s7,
+    output logic              corr_search_s7,
+    output logic              corr_check_s7,
+    output logic      [  2:0] corr_uw_rot_s7,
+    output logic              corr_pilot_s7,
+    output logic      [  2:0] corr_pilot_rot_s7
+);
+
+  localparam int unsigned UwBits = 128;
+  localparam int unsigned PilotBits = 64;
+  localparam int unsigned Groups = 8;
+  localparam int unsigned PilotGroups = 4;
+  localparam int signed WeightEven = 181;
+  localparam int signed WeightOdd = 128;
+
+  typedef logic signed [9:0] corr_t;
+  typedef logic signed [17:0] metric_t;
+
+  logic [127:0] hist_i_q;
+  logic [127:0] hist_q_q;
+  logic [7:0] count_q;
+  logic [127:0] uw_mask;
+  logic [63:0] pilot_mask;
+  logic full_s2;
+  logic [5:0] valid_s;
+  logic [127:0] diff_i_s2;
+  logic [127:0] diff_q_s2;
+  logic [63:0] pdiff_i_s2;
+  logic [63:0] pdiff_q_s2;
+  logic [Groups-1:0][4:0] part_i_s3;
+  logic [Groups-1:0][4:0] part_q_s3;
+  logic [PilotGroups-1:0][4:0] ppart_i_s3;
+  logic [PilotGroups-1:0][4:0] ppart_q_s3;
+  logic [7:0] ones_i_s4;
+  logic [7:0] ones_q_s4;
+  logic [6:0] pones_i_s4;
+  logic [6:0] pones_q_s4;
+  corr_t c_i_s5;
+  corr_t c_q_s5;
+  corr_t p_i_s5;
+  corr_t p_q_s5;
+  metric_t [7:0] uw_metric_s6;
+  metric_t [7:0] pilot_metric_s6;
+  logic full_s3;
+  logic full_s4;
+  logic full_s5;
+  logic full_s6;
+  logic [2:0] uw_best;
+  logic [2:0] pilot_best;
+  metric_t uw_best_metric;
+  metric_t pilot_best_metric;
+
+  function automatic logic [4:0] popcount16(input logic [15:0] bits);
+    logic [4:0] total;
+    total = '0;
+    for (int i = 0; i < 16; i++) begin
+      total = total + 5'(bits[i]);
+    end
+    return total;
+  endfunction
+
+  function automatic metric_t rotation_metric(input corr_t x, input corr_t y, input int unsigned r);
+    logic signed [10:0] dot;
+    case (r)
+      0: dot = 11'(x);
+      1: dot = 11'(x) + 11'(y);
+      2: dot = 11'(y);
+      3: dot = 11'(y) - 11'(x);
+      4: dot = -11'(x);
+      5: dot = -11'(x) - 11'(y);
+      6: dot = -11'(y);
+      default: dot = 11'(x) - 11'(y);
+    endcase
+    if (r % 2 == 0) begin
+      return metric_t'(dot) * metric_t'(WeightEven);
+    end
+    return metric_t'(dot) * metric_t'(WeightOdd);
+  endfunction
+
+  // best allowed rotation, lowest index on a tie
+  function automatic logic [2:0] best_rotation(input metric_t [7:0] metric,
+                                               input logic all_rotations);
+    logic [2:0] best;
+    best = 3'd0;
+    for (int r = 1; r < 8; r++) begin
+      if ((all_rotations || r % 2 == 0) && metric[r] > metric[best]) begin
+        best = 3'(r);
+      end
+    end
+    return best;
+  endfunction
+
+  // sign history
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hist_i_q <= '0;
+      hist_q_q <= '0;
+      count_q  <= '0;
+    end else begin
+      if (hist_load_valid) begin
+        case (hist_load_word)
+          2'd0: hist_i_q[63:0] <= hist_load_data;
+          2'd1: hist_i_q[127:64] <= hist_load_data;
+          2'd2: hist_q_q[63:0] <= hist_load_data;
+          default: hist_q_q[127:64] <= hist_load_data;
+        endcase
+      end else if (hist_zero) begin
+        hist_i_q <= '0;
+        hist_q_q <= '0;
+      end else if (sym_valid) begin
+        hist_i_q <= {hist_i_q[126:0], sym_sample.re[15]};
+        hist_q_q <= {hist_q_q[126:0], sym_sample.im[15]};
+      end
+      if (count_load_valid) begin
+        count_q <= count_load_data;
+      end else if (hist_zero || count_clear) begin
+        count_q <= '0;
+      end else if (sym_valid && count_q != 8'd255) begin
+        count_q <= count_q + 1'b1;
+      end
+    end
+  end
+
+  assign hist_i = hist_i_q;
+  assign hist_q = hist_q_q;
+  assign hist_count = count_q;
+
+  always_comb begin
+    for (int j = 0; j < UwBits; j++) begin
+      uw_mask[j] = 8'(j) < cfg_uw_len;
+    end
+    for (int j = 0; j < PilotBits; j++) begin
+      pilot_mask[j] = 7'(j) < cfg_pilot_len;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s <= '0;
+    end else begin
+      valid_s <= {valid_s[4:0], sym_valid};
+    end
+  end
+
+  // stage 2: disagreements
+  always_ff @(posedge clk) begin
+    if (valid_s[0]) begin
+      full_s2    <= count_q >= cfg_uw_len;
+      diff_i_s2  <= (hist_i_q ^ cfg_uw) & uw_mask;
+      diff_q_s2  <= (hist_q_q ^ cfg_uw) & uw_mask;
+      pdiff_i_s2 <= (hist_i_q[63:0] ^ cfg_pilot) & pilot_mask;
+      pdiff_q_s2 <= (hist_q_q[63:0] ^ cfg_pilot) & pilot_mask;
+    end
+  end
+
+  // stage 3: partial counts
+  always_ff @(posedge clk) begin
+    if (valid_s[1]) begin
+      full_s3 <= full_s2;
+      for (int g = 0; g < Groups; g++) begin
+        part_i_s3[g] <= popcount16(diff_i_s2[16*g+:16]);
+        part_q_s3[g] <= popcount16(diff_q_s2[16*g+:16]);
+      end
+      for (int g = 0; g < PilotGroups; g++) begin
+        ppart_i_s3[g] <= popcount16(pdiff_i_s2[16*g+:16]);
+        ppart_q_s3[g] <= popcount16(pdiff_q_s2[16*g+:16]);
+      end
+    end
+  end
+
+  // stage 4: totals
+  always_ff @(posedge clk) begin
+    if (valid_s[2]) begin
+      logic [7:0] sum_i;
+      logic [7:0] sum_q;
+      logic [6:0] psum_i;
+      logic [6:0] psum_q;
+      sum_i  = '0;
+      sum_q  = '0;
+      psum_i = '0;
+      psum_q = '0;
+      for (int g = 0; g < Groups; g++) begin
+        sum_i = sum_i + 8'(part_i_s3[g]);
+        sum_q = sum_q + 8'(part_q_s3[g]);
+      end
+      for (int g = 0; g < PilotGroups; g++) begin
+        psum_i = psum_i + 7'(ppart_i_s3[g]);
+        psum_q = psum_q + 7'(ppart_q_s3[g]);
+      end
+      full_s4 <= full_s3;
+      ones_i_s4 <= sum_i;
+      ones_q_s4 <= sum_q;
+      pones_i_s4 <= psum_i;
+      pones_q_s4 <= psum_q;
+    end
+  end
+
+  // stage 5: correlations
+  always_ff @(posedge clk) begin
+    if (valid_s[3]) begin
+      full_s5 <= full_s4;
+      c_i_s5  <= corr_t'({2'b0, cfg_uw_len}) - corr_t'({1'b0, ones_i_s4, 1'b0});
+      c_q_s5  <= corr_t'({2'b0, cfg_uw_len}) - corr_t'({1'b0, ones_q_s4, 1'b0});
+      p_i_s5  <= corr_t'({3'b0, cfg_pilot_len}) - corr_t'({2'b0, pones_i_s4, 1'b0});
+      p_q_s5  <= corr_t'({3'b0, cfg_pilot_len}) - corr_t'({2'b0, pones_q_s4, 1'b0});
+    end
+  end
+
+  // stage 6: rotation metrics
+  always_ff @(posedge clk) begin
+    if (valid_s[4]) begin
+      full_s6 <= full_s5;
+      for (int r = 0; r < 8; r++) begin
+        uw_metric_s6[r] <= rotation_metric(c_i_s5, c_q_s5, r);
+        pilot_metric_s6[r] <= rotation_metric(p_i_s5, p_q_s5, r);
+      end
+    end
+  end
+
+  // stage 7: decisions
+  assign uw_best = best_rotation(uw_metric_s6, cfg_all_rotations);
+  assign pilot_best = best_rotation(pilot_metric_s6, cfg_all_rotations);
+  assign uw_best_metric = uw_metric_s6[uw_best];
+  assign pilot_best_metric = pilot_metric_s6[pilot_best];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corr_valid_s7 <= 1'b0;
+    end else begin
+      corr_valid_s7 <= valid_s[5];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s[5]) begin
+      corr_full_s7 <= full_s6;
+      corr_search_s7 <= uw_best_metric >= metric_t'(cfg_search_thr) * metric_t'(WeightEven);
+      corr_check_s7 <= uw_best_metric >= metric_t'(cfg_check_thr) * metric_t'(WeightEven);
+      corr_uw_rot_s7 <= uw_best;
+      corr_pilot_s7 <= pilot_best_metric >= metric_t'(cfg_pilot_thr) * metric_t'(WeightEven);
+      corr_pilot_rot_s7 <= pilot_best;
+    end
+  end
+
+endmodule

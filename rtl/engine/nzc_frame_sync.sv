@@ -1,0 +1,217 @@
+module nzc_frame_sync (
+    input  logic        clk,
+    input  logic        rst_n,
+    input  logic        step_valid,
+    input  logic        corr_full,
+    input  logic        corr_search,
+    input  logic        corr_check,
+    input  logic [ 2:0] corr_uw_rot,
+    input  logic        corr_pilot,
+    input  logic [ 2:0] corr_pilot_rot,
+    input  logic [ 7:0] cfg_uw_len,
+    input  logic [16:0] cfg_payload_len,
+    input  logic [ 6:0] cfg_pilot_len,
+    input  logic [12:0] cfg_pilot_spacing,
+    input  logic        cfg_pilot_after_last,
+    input  logic [ 3:0] cfg_max_miss,
+    input  logic        load_valid,
+    input  logic [ 1:0] load_state,
+    input  logic [ 1:0] load_seg,
+    input  logic [ 6:0] load_pos,
+    input  logic [12:0] load_ch,
+    input  logic [16:0] load_pay,
+    input  logic [ 3:0] load_miss,
+    input  logic        force_search,
+    input  logic        force_init,
+    output logic [ 1:0] sync_state,
+    output logic [ 1:0] sync_seg,
+    output logic [ 6:0] sync_pos,
+    output logic [12:0] sync_ch,
+    output logic [16:0] sync_pay,
+    output logic [ 3:0] sync_miss,
+    output logic        step_payload,
+    output logic        step_frame_start,
+    output logic        step_fb,
+    output logic [ 2:0] step_fb_rot,
+    output logic        step_slip,
+    output logic        step_release,
+    output logic        step_unchecked,
+    output logic        step_open,
+    output logic        step_open_flywheel,
+    output logic        step_frame_loss
+);
+
+  typedef enum logic [1:0] {
+    SEARCH   = 2'd0,
+    VERIFY   = 2'd1,
+    LOCK     = 2'd2,
+    FLYWHEEL = 2'd3
+  } sync_state_e;
+
+  typedef enum logic [1:0] {
+    SEG_UW    = 2'd0,
+    SEG_DATA  = 2'd1,
+    SEG_PILOT = 2'd2
+  } sync_seg_e;
+
+  sync_state_e state_q;
+  sync_state_e state_next;
+  sync_seg_e seg_q;
+  sync_seg_e seg_next;
+  logic [6:0] pos_q;
+  logic [6:0] pos_next;
+  logic [12:0] ch_q;
+  logic [12:0] ch_next;
+  logic [16:0] pay_q;
+  logic [16:0] pay_next;
+  logic [3:0] miss_q;
+  logic [3:0] miss_next;
+  logic [16:0] pay_inc;
+  logic [12:0] ch_inc;
+  logic [7:0] pos_inc;
+  logic pilots_on;
+
+  assign pay_inc = pay_q + 1'b1;
+  assign ch_inc = ch_q + 1'b1;
+  assign pos_inc = {1'b0, pos_q} + 1'b1;
+  assign pilots_on = cfg_pilot_len != '0;
+
+  // one symbol step
+  always_comb begin
+    state_next = state_q;
+    seg_next = seg_q;
+    pos_next = pos_q;
+    ch_next = ch_q;
+    pay_next = pay_q;
+    miss_next = miss_q;
+    step_payload = 1'b0;
+    step_frame_start = 1'b0;
+    step_fb = 1'b0;
+    step_fb_rot = '0;
+    step_slip = 1'b0;
+    step_release = 1'b0;
+    step_unchecked = 1'b0;
+    step_open = 1'b0;
+    step_open_flywheel = 1'b0;
+    step_frame_loss = 1'b0;
+
+    if (step_valid) begin
+      if (state_q == SEARCH) begin
+        if (corr_full && corr_search) begin
+          step_fb = corr_uw_rot != '0;
+          step_fb_rot = corr_uw_rot;
+          step_open = 1'b1;
+          state_next = VERIFY;
+        end
+      end else begin
+        case (seg_q)
+          SEG_DATA: begin
+            step_payload = 1'b1;
+            step_frame_start = pay_q == '0;
+            pay_next = pay_inc;
+            ch_next = ch_inc;
+            if (pay_inc == cfg_payload_len) begin
+              seg_next = pilots_on && cfg_pilot_after_last ? SEG_PILOT : SEG_UW;
+              pos_next = '0;
+            end else if (pilots_on && ch_inc == cfg_pilot_spacing) begin
+              seg_next = SEG_PILOT;
+              pos_next = '0;
+              ch_next  = '0;
+            end
+          end
+          SEG_PILOT: begin
+            if (pos_inc < {1'b0, cfg_pilot_len}) begin
+              pos_next = pos_inc[6:0];
+            end else begin
+              if (corr_pilot && corr_pilot_rot != '0) begin
+                step_fb = 1'b1;
+                step_fb_rot = corr_pilot_rot;
+                step_slip = 1'b1;
+              end
+              pos_next = '0;
+              ch_next  = '0;
+              seg_next = pay_q == cfg_payload_len ? SEG_UW : SEG_DATA;
+            end
+          end
+          default: begin
+            if (pos_inc < cfg_uw_len) begin
+              pos_next = pos_inc[6:0];
+            end else begin
+              step_release = 1'b1;
+              pos_next = '0;
+              if (corr_check) begin
+                step_fb = corr_uw_rot != '0;
+                step_fb_rot = corr_uw_rot;
+                step_slip = corr_uw_rot != '0;
+                step_open = 1'b1;
+                state_next = LOCK;
+                miss_next = '0;
+              end else begin
+                step_unchecked = 1'b1;
+                if (state_q == VERIFY || {1'b0, miss_q} + 5'd1 >= {1'b0, cfg_max_miss}) begin
+                  state_next = SEARCH;
+                  miss_next = '0;
+                  step_frame_loss = 1'b1;
+                end else begin
+                  miss_next = miss_q + 1'b1;
+                  step_open = 1'b1;
+                  step_open_flywheel = 1'b1;
+                  state_next = FLYWHEEL;
+                end
+              end
+            end
+          end
+        endcase
+      end
+      if (step_open) begin
+        seg_next = SEG_DATA;
+        pay_next = '0;
+        ch_next  = '0;
+        pos_next = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= SEARCH;
+      seg_q <= SEG_UW;
+      pos_q <= '0;
+      ch_q <= '0;
+      pay_q <= '0;
+      miss_q <= '0;
+    end else if (load_valid) begin
+      state_q <= sync_state_e'(load_state);
+      seg_q <= sync_seg_e'(load_seg);
+      pos_q <= load_pos;
+      ch_q <= load_ch;
+      pay_q <= load_pay;
+      miss_q <= load_miss;
+    end else if (force_init) begin
+      state_q <= SEARCH;
+      seg_q <= SEG_UW;
+      pos_q <= '0;
+      ch_q <= '0;
+      pay_q <= '0;
+      miss_q <= '0;
+    end else if (force_search) begin
+      state_q <= SEARCH;
+      miss_q  <= '0;
+    end else begin
+      state_q <= state_next;
+      seg_q <= seg_next;
+      pos_q <= pos_next;
+      ch_q <= ch_next;
+      pay_q <= pay_next;
+      miss_q <= miss_next;
+    end
+  end
+
+  assign sync_state = state_q;
+  assign sync_seg = seg_q;
+  assign sync_pos = pos_q;
+  assign sync_ch = ch_q;
+  assign sync_pay = pay_q;
+  assign sync_miss = miss_q;
+
+endmodule
