@@ -36,18 +36,18 @@ module nzc_dma_order_sva
 
   // two waiting heads never block each other
   a_no_deadlock :
-  assert property (@(posedge clk) disable iff (!run_q) fifo_pop_valid == '1 |-> head_go != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q) fifo_pop_valid == '1 |-> head_go != '0);
 
   // only a head whose job is next leaves
   a_pop_in_order :
-  assert property (@(posedge clk) disable iff (!run_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q)
     fifo_pop_ready == (fifo_pop_ready & head_go));
   a_one_pop :
-  assert property (@(posedge clk) disable iff (!run_q) !(fifo_pop_ready[0] && fifo_pop_ready[1]));
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q) !(fifo_pop_ready[0] && fifo_pop_ready[1]));
 
   // record halves stay together
   a_record_pair :
-  assert property (@(posedge clk) disable iff (!run_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q)
     lock_q && select_fire |-> select_entry.kind == NZC_OUT_REC_HI &&
       select_entry.carrier == lock_carrier_q);
 

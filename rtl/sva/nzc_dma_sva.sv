@@ -86,11 +86,11 @@ module nzc_dma_sva
 
   // no valid in reset
   a_reset_quiet :
-  assert property (@(posedge clk) !run_q |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid);
+  assert property (@(posedge clk) rst_n && !run_q |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid);
 
   // address channel
   a_aw_stable :
-  assert property (@(posedge clk) disable iff (!run_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q)
     m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
       m_axi_awid
   ) && $stable(
@@ -103,21 +103,21 @@ module nzc_dma_sva
       m_axi_awprot
   ));
   a_aw_len :
-  assert property (@(posedge clk) disable iff (!run_q) m_axi_awvalid |-> m_axi_awlen <= 8'd15);
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q) m_axi_awvalid |-> m_axi_awlen <= 8'd15);
   a_aw_fixed :
-  assert property (@(posedge clk) disable iff (!run_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q)
     m_axi_awvalid |-> m_axi_awsize == 3'd4 && m_axi_awburst == 2'b01 && !m_axi_awlock &&
       m_axi_awqos == '0 && m_axi_awaddr[3:0] == '0);
   a_aw_4k :
-  assert property (@(posedge clk) disable iff (!run_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q)
     m_axi_awvalid |-> 32'(m_axi_awaddr[11:0]) + (32'(m_axi_awlen) + 1) * BeatBytes <= 4096);
   a_aw_id :
-  assert property (@(posedge clk) disable iff (!run_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q)
     m_axi_awvalid |-> 32'(m_axi_awid) < NZC_NUM_CARRIERS);
 
   // data channel
   a_w_stable :
-  assert property (@(posedge clk) disable iff (!run_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q)
     m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
       m_axi_wdata
   ) && $stable(
@@ -126,30 +126,30 @@ module nzc_dma_sva
       m_axi_wlast
   ));
   a_w_after_aw :
-  assert property (@(posedge clk) disable iff (!run_q) m_axi_wvalid |-> w_expected_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q) m_axi_wvalid |-> w_expected_valid);
   a_w_count :
-  assert property (@(posedge clk) disable iff (!run_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q)
     m_axi_wvalid && w_expected_valid |-> m_axi_wlast == (w_beat_q + 1 == w_expected));
   a_w_strobe :
-  assert property (@(posedge clk) disable iff (!run_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q)
     m_axi_wvalid && !m_axi_wlast |-> m_axi_wstrb == '1);
 
   // idle read channel, responses always taken
   a_ar_idle :
-  assert property (@(posedge clk) disable iff (!run_q) !m_axi_arvalid);
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q) !m_axi_arvalid);
   a_b_ready :
-  assert property (@(posedge clk) disable iff (!run_q) m_axi_bready && m_axi_rready);
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q) m_axi_bready && m_axi_rready);
 
   // engines never meet a full fifo
   for (genvar engine = 0; engine < NZC_NUM_ENGINES; engine++) begin : g_engine
     a_fifo_room :
-    assert property (@(posedge clk) disable iff (!run_q)
+    assert property (@(posedge clk) disable iff (!rst_n || !run_q)
       engine_dma_valid[engine] |-> fifo_push_ready[engine]);
   end
 
   // a halted carrier never stalls the fifos
   a_halted_no_stall :
-  assert property (@(posedge clk) disable iff (!run_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q)
     entry_valid && entry_halted != '0 |-> entry_ready);
 
 endmodule

@@ -41,10 +41,10 @@ module nzc_engine_sva
 
   // one queued job, slots of exactly 576 cycles
   a_queue_single :
-  assert property (@(posedge clk) disable iff (!run_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q)
       buf_engine_job_valid |-> !queue_valid_q || engine_sched_start);
   a_start_queued :
-  assert property (@(posedge clk) disable iff (!run_q) engine_sched_start |-> queue_valid_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q) engine_sched_start |-> queue_valid_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -59,42 +59,42 @@ module nzc_engine_sva
   end
 
   a_busy_slot :
-  assert property (@(posedge clk) disable iff (!run_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q)
       engine_sched_busy |-> engine_sched_start || (busy_run_q != '0 && busy_run_q < 10'd576));
   a_busy_full :
-  assert property (@(posedge clk) disable iff (!run_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q)
       busy_run_q != '0 && busy_run_q < 10'd576 |-> engine_sched_busy);
   a_start_at_slot_end :
-  assert property (@(posedge clk) disable iff (!run_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q)
       engine_sched_start |-> busy_run_q == '0 || busy_run_q == 10'd576);
 
   // the interpolator never reads past the lead fifo
   a_window_available :
-  assert property (@(posedge clk) disable iff (!run_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q)
       timing_run |-> 13'(mf_timing_count) >= 13'(timing_mf_index) + 13'd4);
 
   // each stage saves a carrier once, release only after all four
   a_mf_saved_once :
-  assert property (@(posedge clk) disable iff (!run_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q)
       mf_engine_saved_valid |-> !saved_q[0][mf_engine_saved_carrier]);
   a_timing_saved_once :
-  assert property (@(posedge clk) disable iff (!run_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q)
       timing_engine_saved_valid |-> !saved_q[1][timing_engine_saved_carrier]);
   a_carrier_saved_once :
-  assert property (@(posedge clk) disable iff (!run_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q)
       carrier_engine_saved_valid |-> !saved_q[2][carrier_engine_saved_carrier]);
   a_frame_saved_once :
-  assert property (@(posedge clk) disable iff (!run_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q)
       frame_engine_saved_valid |-> !saved_q[3][frame_engine_saved_carrier]);
   always_ff @(posedge clk) saved_all_q <= saved_all;
 
   a_release_saved :
-  assert property (@(posedge clk) disable iff (!run_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q)
       engine_sched_release_valid |-> saved_all_q[engine_sched_release_carrier]);
 
   // no equalizer traffic
   a_eq_idle :
-  assert property (@(posedge clk) disable iff (!run_q) !eq_req_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q) !eq_req_valid);
 
 endmodule
 

@@ -56,27 +56,27 @@ module nzc_fifo_sva #(
   assert property (@(posedge clk) rst_n && !run_q |-> !push_ready && !pop_valid && fifo_count == '0);
 
   // bounds
-  assert property (@(posedge clk) disable iff (!run_q) fifo_count <= CountW'(DEPTH));
-  assert property (@(posedge clk) disable iff (!run_q) fifo_count == CountW'(DEPTH) |-> !push_ready);
-  assert property (@(posedge clk) disable iff (!run_q) fifo_count != CountW'(DEPTH) |-> push_ready);
-  assert property (@(posedge clk) disable iff (!run_q) fifo_count == '0 |-> !pop_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q) fifo_count <= CountW'(DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q) fifo_count == CountW'(DEPTH) |-> !push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q) fifo_count != CountW'(DEPTH) |-> push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q) fifo_count == '0 |-> !pop_valid);
 
   // accounting
-  assert property (@(posedge clk) disable iff (!run_q) ##1 fifo_count == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q) ##1 fifo_count == $past(
       fifo_count
   ) + CountW'($past(
       push_fire
   )) - CountW'($past(
       pop_fire
   )));
-  assert property (@(posedge clk) disable iff (!run_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q)
     fifo_count == CountW'(expected_queue.size()));
 
   // order
-  assert property (@(posedge clk) disable iff (!run_q) pop_valid |-> pop_data == expected_head);
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q) pop_valid |-> pop_data == expected_head);
 
   // prefetch delay
-  assert property (@(posedge clk) disable iff (!run_q) fifo_count != '0 |-> ##[0:2] pop_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q) fifo_count != '0 |-> ##[0:2] pop_valid);
 
 endmodule
 

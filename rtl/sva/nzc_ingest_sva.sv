@@ -34,26 +34,26 @@ module nzc_ingest_sva
     ingest_all_timestamp == '0 && ingest_regs_stat == '0 && !ingest_regs_gap && ingest_regs_sat == '0);
 
   // gap beats carry nothing
-  assert property (@(posedge clk) disable iff (!run_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q)
     ingest_tuner_beat.gap |-> ingest_tuner_beat.smp == '0 && ingest_tuner_beat.ovr == '0 &&
     ingest_regs_sat == '0);
-  assert property (@(posedge clk) disable iff (!run_q) ingest_regs_gap |-> ingest_tuner_beat.gap);
-  assert property (@(posedge clk) disable iff (!run_q) ingest_regs_sat <= NZC_SAT_W'(4));
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q) ingest_regs_gap |-> ingest_tuner_beat.gap);
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q) ingest_regs_sat <= NZC_SAT_W'(4));
 
   // time advances by two every cycle
-  assert property (@(posedge clk) disable iff (!run_q) ingest_all_timestamp == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q) ingest_all_timestamp == $past(
       ingest_all_timestamp
   ) + NZC_TS_W'(2));
 
   // counters never wrap and move only up, except on a clear
-  assert property (@(posedge clk) disable iff (!run_q) !$past(
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q) !$past(
       regs_ingest_clear
   ) |-> ingest_regs_stat.ovr_count >= $past(
       ingest_regs_stat.ovr_count
   ) && ingest_regs_stat.gap_count >= $past(
       ingest_regs_stat.gap_count
   ));
-  assert property (@(posedge clk) disable iff (!run_q) !$past(
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q) !$past(
       regs_ingest_clear
   ) |-> ingest_regs_stat.ovr_count - $past(
       ingest_regs_stat.ovr_count
@@ -62,7 +62,7 @@ module nzc_ingest_sva
   ) <= NZC_COUNT_W'(1));
 
   // a gap start follows a valid beat or the fill
-  assert property (@(posedge clk) disable iff (!run_q) ingest_regs_gap |-> !$past(
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q) ingest_regs_gap |-> !$past(
       ingest_tuner_beat.gap
   ) || !$past(
       ingest_regs_gap

@@ -38,29 +38,29 @@ module nzc_mf_sva
 
   // buffer port: one read in four cycles, data three cycles later
   a_read_spacing :
-  assert property (@(posedge clk) disable iff (!run_q) mf_buf_rd_valid |=> !mf_buf_rd_valid [* 3]);
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q) mf_buf_rd_valid |=> !mf_buf_rd_valid [* 3]);
   a_read_data_expected :
-  assert property (@(posedge clk) disable iff (!run_q) buf_mf_rd_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q) buf_mf_rd_valid |-> $past(
     mf_buf_rd_valid, NZC_BUF_RD_LATENCY
   ));
   a_staging_bounded :
-  assert property (@(posedge clk) disable iff (!run_q) staged_q <= 5'd24);
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q) staged_q <= 5'd24);
 
   // lead fifo never overwrites the interpolator's window
   a_lead_no_overflow :
-  assert property (@(posedge clk) disable iff (!run_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q)
       in_slot_q |-> (13'(lead_count_q) <= 13'(timing_mf_index) + 13'(LeadDepth)));
 
   // agc: a new gain is scheduled before its switch point reaches the gain stage
   a_gain_in_time :
-  assert property (@(posedge clk) disable iff (!run_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q)
       q4_done_q && agc_enable && fir_valid |-> fir_index + 2 <= q4_end_q + 33);
 
   a_start_prefetched :
-  assert property (@(posedge clk) disable iff (!run_q) engine_mf_start |-> mf_engine_fetch_done);
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q) engine_mf_start |-> mf_engine_fetch_done);
 
   a_req_stable :
-  assert property (@(posedge clk) disable iff (!run_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q)
       mf_ctx_req_valid && !ctx_mf_req_ready |=> mf_ctx_req_valid && $stable(
     mf_ctx_req
   ));

@@ -49,21 +49,21 @@ module nzc_timing_sva
 
   // step limit, stuffing and skipping
   a_step_in_limit :
-  assert property (@(posedge clk) disable iff (!run_q) run |-> step_q >= step_low && step_q <= step_high);
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q) run |-> step_q >= step_low && step_q <= step_high);
   a_v_in_limit :
-  assert property (@(posedge clk) disable iff (!run_q) run |-> v_q <= lim_q && v_q >= -lim_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q) run |-> v_q <= lim_q && v_q >= -lim_q);
   a_integ_in_limit :
-  assert property (@(posedge clk) disable iff (!run_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q)
       run |-> integ_q <= lim_q && integ_q >= -lim_q);
   a_stuff_only_near_one :
-  assert property (@(posedge clk) disable iff (!run_q) run && advance == 2'd0 |-> step_low < One);
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q) run && advance == 2'd0 |-> step_low < One);
   a_skip_only_near_two :
-  assert property (@(posedge clk) disable iff (!run_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q)
       run && advance == 2'd3 |-> step_high > 2 * One);
 
   // start only with a prefetched set
   a_start_prefetched :
-  assert property (@(posedge clk) disable iff (!run_q) engine_timing_start |-> timing_engine_fetch_done);
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q) engine_timing_start |-> timing_engine_fetch_done);
 
   // 512 samples after an ordinary token, none after a close token
   always_ff @(posedge clk or negedge rst_n) begin
@@ -86,20 +86,20 @@ module nzc_timing_sva
   end
 
   a_samples_follow_token :
-  assert property (@(posedge clk) disable iff (!run_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q)
       timing_eq_valid && !timing_eq_tok |-> expect_samples_q && samples_q < 10'd512);
   a_job_complete_before_token :
-  assert property (@(posedge clk) disable iff (!run_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q)
       timing_eq_valid && timing_eq_tok && expect_samples_q |-> samples_q == 10'd512);
   a_token_spacing :
-  assert property (@(posedge clk) disable iff (!run_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q)
       timing_eq_valid && timing_eq_tok && seen_token_q |-> since_token_q >= 10'd575);
   // a mid sample then a centre for every symbol
   a_sym_alternates :
-  assert property (@(posedge clk) disable iff (!run_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q)
       timing_eq_valid && !timing_eq_tok |-> timing_eq_sym == samples_q[0]);
   a_last_on_511 :
-  assert property (@(posedge clk) disable iff (!run_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q)
       timing_eq_valid && !timing_eq_tok |-> timing_eq_last == (samples_q == 10'd511));
   // resume index exactly 577 cycles after the job's start
   always_ff @(posedge clk or negedge rst_n) begin
@@ -116,12 +116,12 @@ module nzc_timing_sva
   end
 
   a_done_after_job :
-  assert property (@(posedge clk) disable iff (!run_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q)
       timing_buf_done_valid |-> start_age_q == 10'd577 || start_age_prev_q == 10'd577);
 
   // context request held until accepted
   a_req_stable :
-  assert property (@(posedge clk) disable iff (!run_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q)
       timing_ctx_req_valid && !ctx_timing_req_ready |=> timing_ctx_req_valid && $stable(
     timing_ctx_req
   ));
