@@ -1,0 +1,217 @@
+#include <math.h>
+
+#include "nzc_model_engine.h"
+
+#ifndef M_PI
+#define M_PI 3.14159265358979323846
+#endif
+
+#define SINE_ENTRIES 257
+#define CORDIC_STEPS 11
+
+static const int32_t cordic_angle[CORDIC_STEPS] = {8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10};
+
+static int16_t sine_table[SINE_ENTRIES];
+static int sine_ready;
+
+static void sine_init(void)
+{
+    if (sine_ready) return;
+    for (int j = 0; j < SINE_ENTRIES; j++) sine_table[j] = (int16_t)lround(32767.0 * sin(2.0 * M_PI * j / 1024.0));
+    sine_ready = 1;
+}
+
+static int32_t table_sin(uint32_t index)
+{
+    uint32_t q = (index >> 8) & 3;
+    uint32_t j = index & 0xff;
+    switch (q) {
+    case 0: return sine_table[j];
+    case 1: return sine_table[256 - j];
+    case 2: return -sine_table[j];
+    default: return -sine_table[256 - j];
+    }
+}
+
+static uint16_t cordic_phase(nzc_cplx_t z)
+{
+    int32_t x, y, a;
+    if (z.re < 0) {
+        x = -z.re;
+        y = -z.im;
+        a = 32768;
+    } else {
+        x = z.re;
+        y = z.im;
+        a = 0;
+    }
+    for (int i = 0; i < CORDIC_STEPS; i++) {
+        int32_t xs = x >> i, ys = y >> i;
+        if (y >= 0) {
+            x = x + ys;
+            y = y - xs;
+            a += cordic_angle[i];
+        } else {
+            x = x - ys;
+            y = y + xs;
+            a -= cordic_angle[i];
+        }
+    }
+    return (uint16_t)a;
+}
+
+static int order_bits(int modulation)
+{
+    if (modulation == NZC_MOD_BPSK) return 1;
+    if (modulation == NZC_MOD_8PSK) return 3;
+    return 2;
+}
+
+static int32_t sat32(int64_t value, uint32_t *saturations)
+{
+    if (value > INT32_MAX) {
+        (*saturations)++;
+        return INT32_MAX;
+    }
+    if (value < INT32_MIN) {
+        (*saturations)++;
+        return INT32_MIN;
+    }
+    return (int32_t)value;
+}
+
+void nzc_carrier_begin(nzc_carrier_t *carrier, const nzc_eng_ctx_t *ctx, const nzc_token_t *token)
+{
+    const uint64_t *cfg = ctx->cfg[NZC_BANK_CARRIER];
+    const uint64_t *state = ctx->state[NZC_BANK_CARRIER];
+
+    sine_init();
+    carrier->modulation = token->modulation;
+    carrier->kp = (int)nzc_eng_field(cfg[0], 0, 5);
+    carrier->ki = (int)nzc_eng_field(cfg[0], 8, 5);
+    carrier->kf = (int)nzc_eng_field(cfg[0], 16, 5);
+    carrier->pll_en = (int)nzc_eng_field(cfg[0], 24, 1);
+    carrier->fll_en = (int)nzc_eng_field(cfg[0], 25, 1);
+    carrier->lock_on = (int)nzc_eng_field(cfg[0], 32, 8);
+    carrier->lock_off = (int)nzc_eng_field(cfg[0], 40, 8);
+    if (token->fresh || token->ctx_lost) {
+        carrier->theta = 0;
+        carrier->nu = (int32_t)nzc_eng_field(cfg[1], 0, 32);
+        carrier->phi_prev = 0;
+        carrier->prev_valid = 0;
+        carrier->score = 0;
+        carrier->lock = 0;
+    } else {
+        carrier->theta = (uint32_t)nzc_eng_field(state[0], 0, 32);
+        carrier->nu = (int32_t)nzc_eng_field(state[0], 32, 32);
+        carrier->phi_prev = (uint16_t)nzc_eng_field(state[1], 0, 16);
+        carrier->prev_valid = (int)nzc_eng_field(state[1], 16, 1);
+        carrier->score = (int)nzc_eng_field(state[1], 24, 8);
+        carrier->lock = (int)nzc_eng_field(state[1], 32, 1);
+    }
+    for (int q = 0; q < NZC_CARRIER_PENDING; q++) {
+        carrier->land_dp[q] = 0;
+        carrier->land_di[q] = 0;
+        carrier->land_df[q] = 0;
+        carrier->land_dn[q] = 0;
+        carrier->land_r[q] = 0;
+    }
+    carrier->position = 0;
+    carrier->saturations = 0;
+}
+
+/* apply everything that lands at position q: theta_q = theta_(q-1) + nu_(q-1) + dP_q + R_q */
+static void carrier_advance(nzc_carrier_t *carrier, int q)
+{
+    int slot = q % NZC_CARRIER_PENDING;
+    carrier->theta += (uint32_t)carrier->nu + carrier->land_dp[slot] + carrier->land_r[slot];
+    if (carrier->land_dn[slot]) {
+        int64_t sum = (int64_t)carrier->nu + carrier->land_di[slot] + carrier->land_df[slot];
+        carrier->nu = sat32(sum, &carrier->saturations);
+    }
+    carrier->land_dp[slot] = 0;
+    carrier->land_r[slot] = 0;
+    carrier->land_di[slot] = 0;
+    carrier->land_df[slot] = 0;
+    carrier->land_dn[slot] = 0;
+}
+
+nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sample, const nzc_frame_fb_t *fb)
+{
+    nzc_cplx_t z;
+    int m = order_bits(carrier->modulation);
+    uint32_t off = (m == 2) ? 8192 : 0;
+
+    /* feedback found at the check ending at position n lands at n + 17 */
+    if (fb && fb->valid) {
+        int slot = (fb->position + NZC_FB_LATENCY) % NZC_CARRIER_PENDING;
+        carrier->land_r[slot] += (uint32_t)fb->rotation << 29;
+    }
+
+    if (position > 0) carrier_advance(carrier, position);
+    carrier->position = position;
+
+    {
+        uint32_t theta = carrier->theta;
+        uint32_t idx = ((theta >> 22) + ((theta >> 21) & 1)) & 1023;
+        int64_t c = table_sin((idx + 256) & 1023);
+        int64_t s = table_sin(idx);
+        z.re = nzc_eng_sat16(nzc_eng_asr(sample.re * c + sample.im * s + (1 << 14), 15), &carrier->saturations);
+        z.im = nzc_eng_sat16(nzc_eng_asr(sample.im * c - sample.re * s + (1 << 14), 15), &carrier->saturations);
+    }
+
+    if (position & 1) {
+        uint16_t phi = cordic_phase(z);
+        uint32_t rho = (uint16_t)(phi - off);
+        int32_t half = 1 << (15 - m);
+        int32_t e = (int32_t)((rho + (uint32_t)half) % (1u << (16 - m))) - half;
+        int32_t fd = 0;
+        if (carrier->prev_valid) {
+            uint16_t diff = (uint16_t)(((uint32_t)(uint16_t)(phi - carrier->phi_prev)) << m);
+            fd = (int32_t)nzc_eng_asr((int16_t)diff, m);
+        }
+        carrier->phi_prev = phi;
+        carrier->prev_valid = 1;
+
+        int lock_before = carrier->lock;
+        int good = (e < 0 ? -e : e) < (1 << (14 - m));
+        carrier->score = good ? (carrier->score + 1 > 255 ? 255 : carrier->score + 1)
+                              : (carrier->score - 2 < 0 ? 0 : carrier->score - 2);
+        carrier->lock = carrier->lock ? (carrier->score >= carrier->lock_off) : (carrier->score >= carrier->lock_on);
+
+        int64_t dp = 0, di = 0, df = 0;
+        if (carrier->pll_en) {
+            dp = nzc_eng_asr((int64_t)(int32_t)((uint32_t)e << 16), carrier->kp);
+            di = nzc_eng_asr((int64_t)(int32_t)((uint32_t)e << 16), carrier->ki);
+        }
+        if (carrier->fll_en && !lock_before) df = nzc_eng_asr((int64_t)(int32_t)((uint32_t)fd << 16), carrier->kf);
+        int slot = (position + NZC_CARRIER_LATENCY) % NZC_CARRIER_PENDING;
+        carrier->land_dp[slot] += (uint32_t)dp;
+        carrier->land_di[slot] = di;
+        carrier->land_df[slot] = df;
+        carrier->land_dn[slot] = 1;
+    }
+    return z;
+}
+
+void nzc_carrier_end(nzc_carrier_t *carrier, uint64_t carrier_state_out[2])
+{
+    /* theta_save = theta_511 + nu_511 + late dP and R; nu_save = nu_511 with late dN applied in order */
+    uint32_t theta = carrier->theta + (uint32_t)carrier->nu;
+    int last = carrier->position;
+    for (int q = last + 1; q <= last + NZC_CARRIER_LATENCY + 1; q++) {
+        int slot = q % NZC_CARRIER_PENDING;
+        theta += carrier->land_dp[slot] + carrier->land_r[slot];
+        if (carrier->land_dn[slot]) {
+            int64_t sum = (int64_t)carrier->nu + carrier->land_di[slot] + carrier->land_df[slot];
+            carrier->nu = sat32(sum, &carrier->saturations);
+        }
+        carrier->land_dp[slot] = 0;
+        carrier->land_r[slot] = 0;
+        carrier->land_dn[slot] = 0;
+    }
+    carrier->theta = theta;
+    carrier_state_out[0] = (uint64_t)carrier->theta | ((uint64_t)(uint32_t)carrier->nu << 32);
+    carrier_state_out[1] = (uint64_t)carrier->phi_prev | ((uint64_t)carrier->prev_valid << 16) |
+                           ((uint64_t)(carrier->score & 0xff) << 24) | ((uint64_t)carrier->lock << 32);
+}

@@ -1,0 +1,57 @@
+#include <string.h>
+
+#include "nzc_model_engine.h"
+
+/* one job of one carrier through stages 1, 2, 4 and 5 (the build has no equalizer) */
+int nzc_model_engine_job(nzc_eng_ctx_t *ctx, const nzc_job_t *job, const nzc_cplx_t buffer[NZC_BUF_SAMPLES],
+                         nzc_eng_job_out_t *out)
+{
+    static nzc_mf_out_t mf;
+    nzc_token_t token;
+    nzc_carrier_t carrier;
+    nzc_frame_t frame;
+    uint64_t mf_state;
+    uint64_t timing_state[3];
+    uint64_t carrier_state[2];
+    uint64_t frame_state[8];
+    nzc_frame_fb_t fb = {0, 0, 0, 0};
+
+    memset(&token, 0, sizeof(token));
+    token.job = *job;
+    token.modulation = (int)nzc_eng_field(ctx->cfg[NZC_BANK_MF][0], 0, 3);
+    token.fresh = job->flags.epoch || job->flags.ctx_reset;
+    token.ctx_lost = 0;
+    token.timing_lock = token.fresh ? 0 : (int)nzc_eng_field(ctx->state[NZC_BANK_TIMING][0], 32, 1);
+    out->token = token;
+
+    nzc_mf(ctx, &token, buffer, &mf_state, &mf);
+    nzc_timing(ctx, &token, &mf, timing_state, &out->timing);
+    out->resume = out->timing.resume;
+
+    nzc_frame_begin(&frame, ctx, &token, out->entry, NZC_JOB_OUT_MAX);
+    if (!job->flags.close) {
+        nzc_carrier_begin(&carrier, ctx, &token);
+        for (int p = 0; p < NZC_JOB_OUTPUTS; p++) {
+            nzc_cplx_t z = nzc_carrier_step(&carrier, p, out->timing.z[p], &fb);
+            out->symbols[p] = z;
+            nzc_frame_step(&frame, p, z, &fb);
+        }
+        nzc_carrier_end(&carrier, carrier_state);
+    }
+    nzc_frame_end(&frame, frame_state, &out->status);
+    out->count = frame.out_count;
+    out->sat[NZC_BANK_MF] = mf.saturations;
+    out->sat[NZC_BANK_TIMING] = out->timing.saturations;
+    out->sat[NZC_BANK_EQ] = 0;
+    out->sat[NZC_BANK_CARRIER] = job->flags.close ? 0 : carrier.saturations;
+    out->sat[NZC_BANK_FRAME] = frame.saturations;
+
+    /* saves: a close job writes no MF, TIMING or CARRIER state */
+    if (!job->flags.close) {
+        ctx->state[NZC_BANK_MF][0] = mf_state;
+        for (int w = 0; w < 3; w++) ctx->state[NZC_BANK_TIMING][w] = timing_state[w];
+        for (int w = 0; w < 2; w++) ctx->state[NZC_BANK_CARRIER][w] = carrier_state[w];
+    }
+    for (int w = 0; w < 8; w++) ctx->state[NZC_BANK_FRAME][w] = frame_state[w];
+    return out->count;
+}

@@ -1,0 +1,190 @@
+#ifndef NZC_MODEL_ENGINE_H
+#define NZC_MODEL_ENGINE_H
+
+#include <stdint.h>
+
+#include "nzc_model.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+enum { NZC_BANK_MF = 0, NZC_BANK_TIMING = 1, NZC_BANK_EQ = 2, NZC_BANK_CARRIER = 3, NZC_BANK_FRAME = 4 };
+enum { NZC_MOD_BPSK = 0, NZC_MOD_QPSK = 1, NZC_MOD_OQPSK = 2, NZC_MOD_8PSK = 3 };
+
+#define NZC_CTX_BANKS 5
+#define NZC_CTX_CFG_WORDS 16
+#define NZC_CTX_STATE_WORDS 32
+#define NZC_JOB_OUTPUTS 512
+#define NZC_JOB_OUT_MAX 264
+#define NZC_MF_READ_WORDS 138
+#define NZC_MF_OUTPUTS 1050
+
+enum {
+    NZC_FLAG_DISC = 0,
+    NZC_FLAG_OVR = 1,
+    NZC_FLAG_SLIP = 2,
+    NZC_FLAG_UNCHECKED = 3,
+    NZC_FLAG_TRUNCATED = 4,
+    NZC_FLAG_CTX_ERROR = 5,
+    NZC_FLAG_LOS = 6,
+    NZC_FLAG_TIMING_UNLOCK = 7,
+    NZC_FLAG_EQ_RESET = 8,
+    NZC_FLAG_FLYWHEEL = 9,
+    NZC_FLAG_OVERFLOW = 10,
+    NZC_FLAG_SATURATION = 11
+};
+
+/* per-carrier context words, as held by the context store (active configuration and state) */
+typedef struct {
+    uint64_t cfg[NZC_CTX_BANKS][NZC_CTX_CFG_WORDS];
+    uint64_t state[NZC_CTX_BANKS][NZC_CTX_STATE_WORDS];
+} nzc_eng_ctx_t;
+
+/* job boundary token (nzc_token_t) */
+typedef struct {
+    nzc_job_t job;
+    int modulation;
+    int fresh;
+    int ctx_lost;
+    int timing_lock;
+} nzc_token_t;
+
+/* stage 1 to 2: filtered samples y[r - 1 + i] of a job */
+typedef struct {
+    nzc_cplx_t z[NZC_MF_OUTPUTS];
+    int count;
+    uint32_t saturations;
+} nzc_mf_out_t;
+
+/* stage 2 out: the 512 T/2 samples of a job and the resume index */
+typedef struct {
+    nzc_cplx_t z[NZC_JOB_OUTPUTS];
+    uint16_t resume;
+    int timing_lock_next;
+    uint32_t saturations;
+} nzc_timing_out_t;
+
+/* frame to carrier feedback (nzc_frame_fb_t) */
+typedef struct {
+    int valid;
+    int carrier;
+    int rotation;
+    int position; /* position of the last symbol of the check */
+} nzc_frame_fb_t;
+
+/* carrier stage, run one position at a time because of the feedback from nzc_frame */
+#define NZC_CARRIER_LATENCY 22
+#define NZC_FB_LATENCY 17
+#define NZC_CARRIER_PENDING 64
+typedef struct {
+    int modulation;
+    int kp, ki, kf, pll_en, fll_en, lock_on, lock_off;
+    uint32_t theta;
+    int32_t nu;
+    uint16_t phi_prev;
+    int prev_valid;
+    int score;
+    int lock;
+    /* corrections landing at position q (index q mod NZC_CARRIER_PENDING) */
+    uint32_t land_dp[NZC_CARRIER_PENDING];
+    int64_t land_di[NZC_CARRIER_PENDING];
+    int64_t land_df[NZC_CARRIER_PENDING];
+    uint8_t land_dn[NZC_CARRIER_PENDING];
+    uint32_t land_r[NZC_CARRIER_PENDING];
+    int position;
+    uint32_t saturations;
+} nzc_carrier_t;
+
+/* per-job status (nzc_eng_status_t) */
+typedef struct {
+    int carrier;
+    int timing_lock;
+    int carrier_lock;
+    int frame_lock;
+    int slip;
+    int timing_unlock;
+    int frame_loss;
+    int eq_reset;
+    int ctx_error;
+    int los;
+    uint16_t snr;
+} nzc_eng_status_t;
+
+/* frame stage */
+typedef struct {
+    /* configuration */
+    uint64_t uw[2];
+    uint64_t pw;
+    int uw_len, pilot_len, pilot_spacing, pilot_after_last;
+    uint32_t payload_len;
+    int search_thr, check_thr, pilot_thr, max_miss, est_shift, llr_frac;
+    int16_t lock_snr;
+    uint32_t step;
+    int16_t ts_offset;
+    /* state */
+    uint64_t hi[2], hq[2];
+    uint32_t a_est, p_est;
+    int est_valid;
+    int state, seg, pos, ch, miss, hc, prev_timing_lock;
+    uint32_t pay;
+    uint32_t next_seq;
+    uint16_t flags;
+    uint64_t ts;
+    /* job */
+    nzc_token_t token;
+    int suppressed;
+    uint32_t km;
+    int ks;
+    uint16_t snr, noise_var;
+    uint32_t sa, sp;
+    int turn_rotation;
+    int turn_until;
+    nzc_eng_status_t status;
+    uint32_t saturations;
+    /* outputs of the job */
+    nzc_entry_t *out;
+    int out_count;
+    int out_max;
+} nzc_frame_t;
+
+/* stage functions, each with the transfers of its unit */
+void nzc_mf(const nzc_eng_ctx_t *ctx, const nzc_token_t *token, const nzc_cplx_t *buffer, uint64_t *mf_state_out,
+            nzc_mf_out_t *out);
+void nzc_timing(const nzc_eng_ctx_t *ctx, const nzc_token_t *token, const nzc_mf_out_t *in,
+                uint64_t timing_state_out[3], nzc_timing_out_t *out);
+void nzc_carrier_begin(nzc_carrier_t *carrier, const nzc_eng_ctx_t *ctx, const nzc_token_t *token);
+nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sample, const nzc_frame_fb_t *fb);
+void nzc_carrier_end(nzc_carrier_t *carrier, uint64_t carrier_state_out[2]);
+void nzc_frame_begin(nzc_frame_t *frame, const nzc_eng_ctx_t *ctx, const nzc_token_t *token, nzc_entry_t *out,
+                     int out_max);
+void nzc_frame_step(nzc_frame_t *frame, int position, nzc_cplx_t z, nzc_frame_fb_t *fb);
+void nzc_frame_end(nzc_frame_t *frame, uint64_t frame_state_out[8], nzc_eng_status_t *status);
+
+/* one job of one carrier: descriptor, the carrier's 4,096-sample buffer image and its context in, the job's
+   entries, its resume index and the saved context out; returns the entry count */
+typedef struct {
+    nzc_entry_t entry[NZC_JOB_OUT_MAX];
+    int count;
+    uint16_t resume;
+    nzc_eng_status_t status;
+    nzc_token_t token;
+    nzc_timing_out_t timing;
+    nzc_cplx_t symbols[NZC_JOB_OUTPUTS];
+    uint32_t sat[NZC_CTX_BANKS]; /* saturations by stage, indexed like the banks */
+} nzc_eng_job_out_t;
+
+int nzc_model_engine_job(nzc_eng_ctx_t *ctx, const nzc_job_t *job, const nzc_cplx_t buffer[NZC_BUF_SAMPLES],
+                         nzc_eng_job_out_t *out);
+
+/* helpers shared by the stage files */
+int16_t nzc_eng_sat16(int64_t value, uint32_t *saturations);
+int64_t nzc_eng_asr(int64_t value, int shift);
+uint64_t nzc_eng_field(uint64_t word, int low, int width);
+int64_t nzc_eng_sext(uint64_t value, int width);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,545 @@
+#include <math.h>
+#include <string.h>
+
+#include "nzc_model_engine.h"
+
+enum { SYNC_SEARCH = 0, SYNC_VERIFY = 1, SYNC_LOCK = 2, SYNC_FLYWHEEL = 3 };
+enum { SEG_UW = 0, SEG_DATA = 1, SEG_PILOT = 2 };
+
+#define TURN_SPAN 16
+#define WEIGHT_EVEN 181
+#define WEIGHT_ODD 128
+#define HALF_SQRT2 23170
+
+static uint16_t recip_table[64];
+static uint16_t log_table[64];
+static int tables_ready;
+
+static void tables_init(void)
+{
+    if (tables_ready) return;
+    for (int i = 0; i < 64; i++) {
+        recip_table[i] = (uint16_t)lround(32768.0 / (1.0 + (i + 0.5) / 64.0));
+        log_table[i] = (uint16_t)lround(64.0 * log2(1.0 + i / 64.0));
+    }
+    tables_ready = 1;
+}
+
+static int floor_log2(uint64_t x)
+{
+    int e = -1;
+    while (x) {
+        x >>= 1;
+        e++;
+    }
+    return e;
+}
+
+static int64_t log_q6(uint64_t x)
+{
+    int e = floor_log2(x);
+    uint64_t f = (e >= 6) ? (x >> (e - 6)) & 63 : (x << (6 - e)) & 63;
+    return 64 * (int64_t)e + log_table[f];
+}
+
+static int bits_per_symbol(int modulation)
+{
+    if (modulation == NZC_MOD_BPSK) return 1;
+    if (modulation == NZC_MOD_8PSK) return 3;
+    return 2;
+}
+
+static void put_bits(uint32_t data[4], int low, int width, uint64_t value)
+{
+    for (int b = 0; b < width; b++) {
+        int bit = low + b;
+        if ((value >> b) & 1)
+            data[bit / 32] |= 1u << (bit % 32);
+        else
+            data[bit / 32] &= ~(1u << (bit % 32));
+    }
+}
+
+static void emit(nzc_frame_t *frame, int kind, const uint32_t data[4])
+{
+    if (frame->out_count >= frame->out_max) return;
+    nzc_entry_t *entry = &frame->out[frame->out_count++];
+    entry->kind = kind;
+    entry->carrier = frame->token.job.carrier;
+    entry->seq = frame->token.job.seq;
+    memcpy(entry->data, data, sizeof(entry->data));
+}
+
+static void release(nzc_frame_t *frame, uint16_t extra)
+{
+    uint32_t count = frame->pay * (uint32_t)bits_per_symbol(frame->token.modulation);
+    uint32_t lo[4] = {0, 0, 0, 0};
+    uint32_t hi[4] = {0, 0, 0, 0};
+    if (count == 0) return;
+    put_bits(lo, 0, 16, (uint16_t)(frame->flags | extra));
+    put_bits(lo, 16, 32, frame->next_seq - 1);
+    put_bits(lo, 48, 64, frame->ts);
+    put_bits(hi, 0, 8, (uint64_t)frame->token.modulation);
+    put_bits(hi, 8, 16, frame->noise_var);
+    put_bits(hi, 24, 16, frame->snr);
+    put_bits(hi, 40, 32, count);
+    emit(frame, NZC_OUT_REC_LO, lo);
+    emit(frame, NZC_OUT_REC_HI, hi);
+}
+
+static uint16_t job_flags(const nzc_frame_t *frame)
+{
+    uint16_t f = 0;
+    if (frame->token.job.flags.los) f |= 1u << NZC_FLAG_LOS;
+    if (frame->token.job.flags.ovr) f |= 1u << NZC_FLAG_OVR;
+    if (frame->token.job.flags.overflow) f |= 1u << NZC_FLAG_OVERFLOW;
+    if (!frame->token.timing_lock) f |= 1u << NZC_FLAG_TIMING_UNLOCK;
+    return f;
+}
+
+static uint64_t stamp(const nzc_frame_t *frame, int n)
+{
+    int k = frame->token.job.hb_count;
+    uint64_t base = frame->token.job.base_ts +
+                    (uint64_t)(((int64_t)frame->token.job.sample_number + frame->ts_offset) * ((int64_t)1 << (k + 2)));
+    int64_t span = (int64_t)n * frame->step - 2 * (int64_t)(frame->uw_len - 1) * frame->step;
+    return base + (uint64_t)nzc_eng_asr(span, 28 - k);
+}
+
+static void open_frame(nzc_frame_t *frame, uint16_t f, int n)
+{
+    frame->next_seq++;
+    frame->flags = f | job_flags(frame);
+    frame->ts = stamp(frame, n);
+    frame->pay = 0;
+    frame->ch = 0;
+    frame->pos = 0;
+    frame->seg = SEG_DATA;
+}
+
+static void init_state(nzc_frame_t *frame)
+{
+    frame->hi[0] = frame->hi[1] = frame->hq[0] = frame->hq[1] = 0;
+    frame->a_est = frame->p_est = 0;
+    frame->est_valid = 0;
+    frame->state = frame->seg = frame->pos = frame->ch = frame->miss = frame->hc = 0;
+    frame->prev_timing_lock = 0;
+    frame->pay = 0;
+    frame->next_seq = 0;
+    frame->flags = 0;
+    frame->ts = 0;
+}
+
+static void per_job(nzc_frame_t *frame)
+{
+    uint64_t a = frame->a_est >> 8;
+    if (a < 1) a = 1;
+    uint64_t a2 = a * a;
+    uint64_t n2 = ((uint64_t)frame->p_est > a2 + 1) ? frame->p_est - a2 : 2;
+    int e = floor_log2(n2);
+    uint64_t m = (e >= 15) ? n2 >> (e - 15) : n2 << (15 - e);
+    uint64_t y0 = recip_table[(m >> 9) & 63];
+    uint64_t t = (m * y0) >> 15;
+    uint64_t y1 = (y0 * (65536 - t)) >> 15;
+    uint64_t gain = frame->token.modulation == NZC_MOD_BPSK   ? 32768
+                    : frame->token.modulation == NZC_MOD_8PSK ? 16384
+                                                              : 23170;
+    uint64_t g = (y1 * gain) >> 13;
+    uint64_t q = a * g;
+    int b = floor_log2(q);
+    int over = b > 15 ? b - 15 : 0;
+    int ks = 15 + e - frame->llr_frac - over;
+    frame->km = (uint32_t)(b > 15 ? q >> (b - 15) : q);
+    frame->ks = ks < 0 ? 0 : ks;
+    uint64_t noise = n2 >> 11;
+    if (noise > 65535) {
+        noise = 65535;
+        frame->saturations++;
+    }
+    frame->noise_var = (uint16_t)noise;
+    frame->snr = (uint16_t)nzc_eng_asr((log_q6(a2) - log_q6(n2)) * 3083 + 128, 8);
+}
+
+static int popcount128(uint64_t lo, uint64_t hi)
+{
+    return __builtin_popcountll(lo) + __builtin_popcountll(hi);
+}
+
+static void mask128(int n, uint64_t *lo, uint64_t *hi)
+{
+    *lo = n >= 64 ? ~UINT64_C(0) : ((UINT64_C(1) << n) - 1);
+    *hi = n >= 128 ? ~UINT64_C(0) : (n > 64 ? ((UINT64_C(1) << (n - 64)) - 1) : 0);
+}
+
+/* best allowed rotation of the pair (x, y) and its metric */
+static int best_rotation(const nzc_frame_t *frame, int x, int y, int *metric)
+{
+    static const int cx[8] = {1, 1, 0, -1, -1, -1, 0, 1};
+    static const int cy[8] = {0, 1, 1, 1, 0, -1, -1, -1};
+    int step = frame->token.modulation == NZC_MOD_8PSK ? 1 : 2;
+    int best = -1;
+    int best_metric = 0;
+    for (int r = 0; r < 8; r += step) {
+        int m = ((r & 1) ? WEIGHT_ODD : WEIGHT_EVEN) * (cx[r] * x + cy[r] * y);
+        if (best < 0 || m > best_metric) {
+            best = r;
+            best_metric = m;
+        }
+    }
+    *metric = best_metric;
+    return best;
+}
+
+static int uw_check(const nzc_frame_t *frame, int threshold, int *rotation)
+{
+    uint64_t mlo, mhi;
+    int metric;
+    mask128(frame->uw_len, &mlo, &mhi);
+    int ci = frame->uw_len - 2 * popcount128((frame->hi[0] ^ frame->uw[0]) & mlo, (frame->hi[1] ^ frame->uw[1]) & mhi);
+    int cq = frame->uw_len - 2 * popcount128((frame->hq[0] ^ frame->uw[0]) & mlo, (frame->hq[1] ^ frame->uw[1]) & mhi);
+    *rotation = best_rotation(frame, ci, cq, &metric);
+    return metric >= WEIGHT_EVEN * threshold;
+}
+
+static int pilot_check(const nzc_frame_t *frame, int threshold, int *rotation)
+{
+    uint64_t mlo, mhi;
+    int metric;
+    mask128(frame->pilot_len, &mlo, &mhi);
+    int pi = frame->pilot_len - 2 * __builtin_popcountll((frame->hi[0] ^ frame->pw) & mlo);
+    int pq = frame->pilot_len - 2 * __builtin_popcountll((frame->hq[0] ^ frame->pw) & mlo);
+    *rotation = best_rotation(frame, pi, pq, &metric);
+    return metric >= WEIGHT_EVEN * threshold;
+}
+
+void nzc_frame_begin(nzc_frame_t *frame, const nzc_eng_ctx_t *ctx, const nzc_token_t *token, nzc_entry_t *out,
+                     int out_max)
+{
+    const uint64_t *cfg = ctx->cfg[NZC_BANK_FRAME];
+    const uint64_t *state = ctx->state[NZC_BANK_FRAME];
+
+    tables_init();
+    frame->token = *token;
+    frame->out = out;
+    frame->out_count = 0;
+    frame->out_max = out_max;
+    frame->saturations = 0;
+    memset(&frame->status, 0, sizeof(frame->status));
+
+    frame->uw[0] = cfg[0];
+    frame->uw[1] = cfg[1];
+    frame->pw = cfg[2];
+    frame->uw_len = (int)nzc_eng_field(cfg[3], 0, 8);
+    frame->payload_len = (uint32_t)nzc_eng_field(cfg[3], 8, 17);
+    frame->pilot_len = (int)nzc_eng_field(cfg[3], 25, 7);
+    frame->pilot_spacing = (int)nzc_eng_field(cfg[3], 32, 13);
+    frame->pilot_after_last = (int)nzc_eng_field(cfg[3], 45, 1);
+    frame->search_thr = (int)nzc_eng_field(cfg[4], 0, 8);
+    frame->check_thr = (int)nzc_eng_field(cfg[4], 8, 8);
+    frame->pilot_thr = (int)nzc_eng_field(cfg[4], 16, 8);
+    frame->max_miss = (int)nzc_eng_field(cfg[4], 24, 4);
+    frame->est_shift = (int)nzc_eng_field(cfg[4], 28, 3);
+    frame->llr_frac = (int)nzc_eng_field(cfg[4], 32, 4);
+    frame->lock_snr = (int16_t)nzc_eng_field(cfg[4], 48, 16);
+    frame->step = (uint32_t)nzc_eng_field(cfg[5], 0, 32);
+    frame->ts_offset = (int16_t)nzc_eng_field(cfg[5], 32, 16);
+
+    frame->hi[0] = state[0];
+    frame->hi[1] = state[1];
+    frame->hq[0] = state[2];
+    frame->hq[1] = state[3];
+    frame->a_est = (uint32_t)nzc_eng_field(state[4], 0, 24);
+    frame->p_est = (uint32_t)nzc_eng_field(state[4], 24, 32);
+    frame->est_valid = (int)nzc_eng_field(state[4], 56, 1);
+    frame->state = (int)nzc_eng_field(state[5], 0, 2);
+    frame->seg = (int)nzc_eng_field(state[5], 2, 2);
+    frame->pos = (int)nzc_eng_field(state[5], 4, 7);
+    frame->ch = (int)nzc_eng_field(state[5], 11, 13);
+    frame->pay = (uint32_t)nzc_eng_field(state[5], 24, 17);
+    frame->miss = (int)nzc_eng_field(state[5], 41, 4);
+    frame->hc = (int)nzc_eng_field(state[5], 45, 8);
+    frame->prev_timing_lock = (int)nzc_eng_field(state[5], 53, 1);
+    frame->next_seq = (uint32_t)nzc_eng_field(state[6], 0, 32);
+    frame->flags = (uint16_t)nzc_eng_field(state[6], 32, 16);
+    frame->ts = state[7];
+
+    /* scale, snr and noise from the estimator word as loaded */
+    per_job(frame);
+
+    frame->suppressed = 0;
+    frame->sa = 0;
+    frame->sp = 0;
+    frame->turn_rotation = 0;
+    frame->turn_until = -1;
+    frame->status.timing_unlock = !token->timing_lock && frame->prev_timing_lock && !token->fresh;
+
+    {
+        int tracking = frame->state != SYNC_SEARCH;
+        int held = tracking && frame->seg == SEG_UW;
+        int open = tracking && frame->seg != SEG_UW;
+        if (token->ctx_lost) {
+            if (held) release(frame, (1u << NZC_FLAG_UNCHECKED) | (1u << NZC_FLAG_CTX_ERROR));
+            if (open) release(frame, (1u << NZC_FLAG_TRUNCATED) | (1u << NZC_FLAG_CTX_ERROR));
+            init_state(frame);
+            frame->suppressed = 1;
+            frame->status.ctx_error = 1;
+            frame->status.frame_loss = 1;
+        } else if (token->job.flags.close) {
+            if (held) release(frame, 1u << NZC_FLAG_UNCHECKED);
+            if (open) release(frame, 1u << NZC_FLAG_TRUNCATED);
+            frame->state = SYNC_SEARCH;
+        } else if (token->fresh) {
+            if (held) release(frame, 1u << NZC_FLAG_UNCHECKED);
+            if (open) release(frame, 1u << NZC_FLAG_TRUNCATED);
+            init_state(frame);
+        } else if (token->job.flags.disc) {
+            if (held) release(frame, 1u << NZC_FLAG_UNCHECKED);
+            if (open) release(frame, (1u << NZC_FLAG_TRUNCATED) | (1u << NZC_FLAG_DISC));
+            if (tracking) frame->status.frame_loss = 1;
+            frame->state = SYNC_SEARCH;
+            frame->hc = 0;
+        } else if (open) {
+            frame->flags |= job_flags(frame);
+        }
+    }
+}
+
+static void feedback(nzc_frame_t *frame, int rotation, int n, nzc_frame_fb_t *fb)
+{
+    fb->valid = 1;
+    fb->carrier = frame->token.job.carrier;
+    fb->rotation = rotation;
+    fb->position = n;
+    frame->turn_rotation = rotation;
+    frame->turn_until = n + TURN_SPAN;
+}
+
+static int16_t half_turn(int64_t x, nzc_frame_t *frame, int *saturated)
+{
+    uint32_t before = frame->saturations;
+    int16_t value = nzc_eng_sat16(nzc_eng_asr(x * HALF_SQRT2 + (1 << 14), 15), &frame->saturations);
+    if (frame->saturations != before) *saturated = 1;
+    return value;
+}
+
+static int64_t g_scale(int64_t x)
+{
+    return nzc_eng_asr(x * HALF_SQRT2 + (1 << 14), 15);
+}
+
+static int64_t max4(int64_t a, int64_t b, int64_t c, int64_t d)
+{
+    int64_t m = a;
+    if (b > m) m = b;
+    if (c > m) m = c;
+    if (d > m) m = d;
+    return m;
+}
+
+static void emit_llr(nzc_frame_t *frame, int32_t re, int32_t im)
+{
+    int bps = bits_per_symbol(frame->token.modulation);
+    int64_t d[3] = {0, 0, 0};
+    uint32_t data[4] = {0, 0, 0, 0};
+    if (frame->token.modulation == NZC_MOD_BPSK) {
+        d[0] = re;
+    } else if (frame->token.modulation == NZC_MOD_8PSK) {
+        int64_t c[8];
+        c[0] = re;
+        c[2] = im;
+        c[4] = -(int64_t)re;
+        c[6] = -(int64_t)im;
+        c[1] = g_scale((int64_t)re + im);
+        c[3] = g_scale((int64_t)im - re);
+        c[5] = -c[1];
+        c[7] = -c[3];
+        d[0] = max4(c[0], c[1], c[2], c[3]) - max4(c[4], c[5], c[6], c[7]);
+        d[1] = max4(c[0], c[1], c[6], c[7]) - max4(c[2], c[3], c[4], c[5]);
+        d[2] = max4(c[0], c[3], c[4], c[7]) - max4(c[1], c[2], c[5], c[6]);
+    } else {
+        d[0] = re;
+        d[1] = im;
+    }
+    for (int b = 0; b < bps; b++) {
+        int64_t t = d[b] * (int64_t)frame->km;
+        int64_t v = frame->ks == 0 ? t : nzc_eng_asr(t + ((int64_t)1 << (frame->ks - 1)), frame->ks);
+        if (v > 31) {
+            v = 31;
+            frame->saturations++;
+        } else if (v < -31) {
+            v = -31;
+            frame->saturations++;
+        }
+        if (v == 0) v = d[b] < 0 ? -1 : 1;
+        put_bits(data, 6 * b, 6, (uint64_t)(v & 63));
+    }
+    put_bits(data, 18, 2, (uint64_t)bps);
+    put_bits(data, 20, 1, frame->pay == 0);
+    emit(frame, NZC_OUT_LLR, data);
+}
+
+static void estimate(nzc_frame_t *frame, int32_t re, int32_t im)
+{
+    int64_t r;
+    if (frame->token.modulation == NZC_MOD_BPSK) {
+        r = re < 0 ? -(int64_t)re : re;
+    } else if (frame->token.modulation == NZC_MOD_8PSK) {
+        int64_t c1 = g_scale((int64_t)re + im), c3 = g_scale((int64_t)im - re);
+        r = max4(re, im, -(int64_t)re, -(int64_t)im);
+        r = max4(r, c1, c3, -c1);
+        if (-c3 > r) r = -c3;
+    } else {
+        int64_t c1 = g_scale((int64_t)re + im), c3 = g_scale((int64_t)im - re);
+        if (c1 < 0) c1 = -c1;
+        if (c3 < 0) c3 = -c3;
+        r = c1 > c3 ? c1 : c3;
+    }
+    frame->sa += (uint32_t)r;
+    frame->sp += (uint32_t)(((int64_t)re * re + (int64_t)im * im) >> 8);
+}
+
+void nzc_frame_step(nzc_frame_t *frame, int position, nzc_cplx_t z, nzc_frame_fb_t *fb)
+{
+    int n = position;
+    int32_t re, im;
+
+    fb->valid = 0;
+    if (!(position & 1) || frame->suppressed) return;
+
+    /* correlator */
+    frame->hi[1] = (frame->hi[1] << 1) | (frame->hi[0] >> 63);
+    frame->hi[0] = (frame->hi[0] << 1) | (uint64_t)(z.re < 0);
+    frame->hq[1] = (frame->hq[1] << 1) | (frame->hq[0] >> 63);
+    frame->hq[0] = (frame->hq[0] << 1) | (uint64_t)(z.im < 0);
+    if (frame->hc < 255) frame->hc++;
+
+    /* symbols in flight after a feedback */
+    re = z.re;
+    im = z.im;
+    if (n <= frame->turn_until) {
+        int r = frame->turn_rotation;
+        int saturated = 0;
+        for (int q = 0; q < (r >> 1); q++) {
+            int32_t t = re;
+            re = im;
+            im = -t;
+        }
+        if (r & 1) {
+            int32_t wr = re, wi = im;
+            re = half_turn((int64_t)wr + wi, frame, &saturated);
+            im = half_turn((int64_t)wi - wr, frame, &saturated);
+        } else {
+            uint32_t before = frame->saturations;
+            re = nzc_eng_sat16(re, &frame->saturations);
+            im = nzc_eng_sat16(im, &frame->saturations);
+            if (frame->saturations != before) saturated = 1;
+        }
+        if (saturated && frame->state != SYNC_SEARCH) frame->flags |= 1u << NZC_FLAG_SATURATION;
+    }
+
+    /* synchronizer */
+    if (frame->state == SYNC_SEARCH) {
+        int r;
+        if (frame->hc >= frame->uw_len && uw_check(frame, frame->search_thr, &r)) {
+            if (r != 0) feedback(frame, r, n, fb);
+            open_frame(frame, 0, n);
+            frame->state = SYNC_VERIFY;
+        }
+    } else if (frame->seg == SEG_DATA) {
+        emit_llr(frame, re, im);
+        frame->pay++;
+        frame->ch++;
+        if (frame->pay == frame->payload_len) {
+            frame->seg = (frame->pilot_len > 0 && frame->pilot_after_last) ? SEG_PILOT : SEG_UW;
+            frame->pos = 0;
+        } else if (frame->pilot_len > 0 && frame->ch == frame->pilot_spacing) {
+            frame->seg = SEG_PILOT;
+            frame->pos = 0;
+            frame->ch = 0;
+        }
+    } else if (frame->seg == SEG_PILOT) {
+        if (frame->pos + 1 < frame->pilot_len) {
+            frame->pos++;
+        } else {
+            int r;
+            if (pilot_check(frame, frame->pilot_thr, &r) && r != 0) {
+                frame->flags |= 1u << NZC_FLAG_SLIP;
+                feedback(frame, r, n, fb);
+                frame->status.slip = 1;
+            }
+            frame->seg = (frame->pay == frame->payload_len) ? SEG_UW : SEG_DATA;
+            frame->pos = 0;
+        }
+    } else {
+        if (frame->pos + 1 < frame->uw_len) {
+            frame->pos++;
+        } else {
+            int r;
+            if (uw_check(frame, frame->check_thr, &r)) {
+                if (r != 0) {
+                    frame->flags |= 1u << NZC_FLAG_SLIP;
+                    feedback(frame, r, n, fb);
+                    frame->status.slip = 1;
+                }
+                release(frame, 0);
+                open_frame(frame, 0, n);
+                frame->state = SYNC_LOCK;
+                frame->miss = 0;
+            } else {
+                release(frame, 1u << NZC_FLAG_UNCHECKED);
+                if (frame->state == SYNC_VERIFY || frame->miss + 1 >= frame->max_miss) {
+                    frame->state = SYNC_SEARCH;
+                    frame->status.frame_loss = 1;
+                } else {
+                    frame->miss++;
+                    open_frame(frame, 1u << NZC_FLAG_FLYWHEEL, n);
+                    frame->state = SYNC_FLYWHEEL;
+                }
+            }
+        }
+    }
+
+    estimate(frame, re, im);
+}
+
+void nzc_frame_end(nzc_frame_t *frame, uint64_t frame_state_out[8], nzc_eng_status_t *status)
+{
+    uint32_t zero[4] = {0, 0, 0, 0};
+
+    if (!frame->suppressed && !frame->token.job.flags.close) {
+        if (!frame->est_valid) {
+            frame->a_est = frame->sa & 0xffffff;
+            frame->p_est = frame->sp;
+            frame->est_valid = 1;
+        } else {
+            frame->a_est = (uint32_t)((int64_t)frame->a_est +
+                                      nzc_eng_asr((int64_t)frame->sa - frame->a_est, frame->est_shift)) &
+                           0xffffff;
+            frame->p_est = (uint32_t)((int64_t)frame->p_est +
+                                      nzc_eng_asr((int64_t)frame->sp - frame->p_est, frame->est_shift));
+        }
+    }
+    frame->prev_timing_lock = frame->token.timing_lock;
+
+    frame->status.carrier = frame->token.job.carrier;
+    frame->status.timing_lock = frame->token.timing_lock;
+    frame->status.carrier_lock = (int16_t)frame->snr >= frame->lock_snr;
+    frame->status.frame_lock = frame->state == SYNC_LOCK || frame->state == SYNC_FLYWHEEL;
+    frame->status.los = frame->token.job.flags.los;
+    frame->status.snr = frame->snr;
+    *status = frame->status;
+    emit(frame, NZC_OUT_JOB_END, zero);
+
+    frame_state_out[0] = frame->hi[0];
+    frame_state_out[1] = frame->hi[1];
+    frame_state_out[2] = frame->hq[0];
+    frame_state_out[3] = frame->hq[1];
+    frame_state_out[4] = (uint64_t)(frame->a_est & 0xffffff) | ((uint64_t)frame->p_est << 24) |
+                         ((uint64_t)frame->est_valid << 56);
+    frame_state_out[5] = (uint64_t)(frame->state & 3) | ((uint64_t)(frame->seg & 3) << 2) |
+                         ((uint64_t)(frame->pos & 127) << 4) | ((uint64_t)(frame->ch & 0x1fff) << 11) |
+                         ((uint64_t)(frame->pay & 0x1ffff) << 24) | ((uint64_t)(frame->miss & 15) << 41) |
+                         ((uint64_t)(frame->hc & 255) << 45) | ((uint64_t)(frame->prev_timing_lock & 1) << 53);
+    frame_state_out[6] = (uint64_t)frame->next_seq | ((uint64_t)frame->flags << 32);
+    frame_state_out[7] = frame->ts;
+}
