@@ -1,0 +1,820 @@
+module tb_buf;
+  import nzc_pkg::*;
+  import tb_buf_model_pkg::*;
+
+  localparam int unsigned Carriers = 16;
+  localparam int unsigned Engines = NZC_NUM_ENGINES;
+  localparam int unsigned Sides = 2;
+  localparam int unsigned WatchdogCycles = 2_000_000;
+  localparam logic [NZC_STEP_W-1:0] StepOne = 32'h4000_0000;
+
+  typedef enum {
+    POLICY_OLDEST,
+    POLICY_RANDOM
+  } policy_e;
+
+  typedef struct {
+    bit valid;
+    bit filled;
+    nzc_job_t job;
+    int unsigned threshold;
+    int unsigned words;
+    int unsigned issued;
+    longint unsigned next_read;
+    longint unsigned end_cycle;
+  } engine_job_s;
+
+  typedef struct {
+    longint unsigned cycle;
+    int unsigned carrier;
+    int unsigned addr;
+    int unsigned window_start;
+    int unsigned threshold;
+    bit check_all;
+    int unsigned skip_word;
+    int unsigned skip_prev;
+  } read_s;
+
+  logic clk;
+  logic rst_n;
+  longint unsigned cycle;
+  string test;
+  string run_name;
+  int unsigned errors;
+  int unsigned max_cycles;
+  int unsigned seed;
+
+  // shared stimulus
+  logic [Carriers-1:0] tuner_valid;
+  nzc_tsmp_t [Carriers-1:0] tuner_sample;
+  logic [Carriers-1:0] tuner_los;
+  logic [NZC_TS_W-1:0] timestamp;
+  nzc_buf_cfg_t [Carriers-1:0] cfg;
+  logic [Carriers-1:0] epoch_pulse;
+  logic [Carriers-1:0] ctx_reset;
+
+  // per side
+  logic [Sides-1:0][Carriers-1:0] ready;
+  logic [Sides-1:0][Carriers-1:0][NZC_AGE_W-1:0] age;
+  logic [Sides-1:0] grant_valid;
+  nzc_grant_t [Sides-1:0] grant;
+  logic [Sides-1:0][Engines-1:0] job_valid;
+  nzc_job_t [Sides-1:0][Engines-1:0] job;
+  logic [Sides-1:0][Engines-1:0] rd_valid;
+  nzc_buf_rd_t [Sides-1:0][Engines-1:0] rd;
+  logic [Sides-1:0][Engines-1:0] rd_data_valid;
+  logic [Sides-1:0][Engines-1:0][NZC_BUF_DATA_W-1:0] rd_data;
+  logic [Sides-1:0][Engines-1:0] done_valid;
+  nzc_buf_done_t [Sides-1:0][Engines-1:0] done;
+  nzc_buf_stat_t [Sides-1:0][Carriers-1:0] stat;
+  logic [Sides-1:0][Carriers-1:0] overflow;
+
+  for (genvar side = 0; side < Sides; side++) begin : g_side
+    nzc_buf #(
+        .NZC_NUM_CARRIERS(Carriers)
+    ) u_dut (
+        .clk                  (clk),
+        .rst_n                (rst_n),
+        .tuner_buf_valid      (tuner_valid),
+        .tuner_buf_sample     (tuner_sample),
+        .tuner_buf_los        (tuner_los),
+        .ingest_all_timestamp (timestamp),
+        .regs_buf_cfg         (cfg),
+        .regs_buf_epoch       (epoch_pulse),
+        .ctx_buf_reset        (ctx_reset),
+        .buf_sched_ready      (ready[side]),
+        .buf_sched_age        (age[side]),
+        .sched_all_grant_valid(grant_valid[side]),
+        .sched_all_grant      (grant[side]),
+        .buf_engine_job_valid (job_valid[side]),
+        .buf_engine_job       (job[side]),
+        .engine_buf_rd_valid  (rd_valid[side]),
+        .engine_buf_rd        (rd[side]),
+        .buf_engine_rd_valid  (rd_data_valid[side]),
+        .buf_engine_rd_data   (rd_data[side]),
+        .engine_buf_done_valid(done_valid[side]),
+        .engine_buf_done      (done[side]),
+        .buf_regs_stat        (stat[side]),
+        .buf_regs_overflow    (overflow[side])
+    );
+  end
+
+  // engine reads meeting a waiting word on one carrier's port
+  int unsigned port_meets;
+
+  for (genvar c = 0; c < Carriers; c++) begin : g_meet
+    always @(posedge clk) begin
+      if (rst_n && g_side[0].u_dut.g_lane[c].u_lane.pend_valid_q
+          && g_side[0].u_dut.g_lane[c].u_lane.engine_lane_rd_valid_s1) begin
+        port_meets++;
+      end
+    end
+  end
+
+  // models and testbench state
+  buf_lane_model model[Sides][Carriers];
+  engine_job_s running[Sides][Engines];
+  engine_job_s queued[Sides][Engines];
+  nzc_job_t expected_job[Sides][Engines];
+  bit expect_job[Sides][Engines];
+  read_s reads[Sides][Engines][$];
+  nzc_job_t job_log[Sides][Carriers][$];
+  bit owned[Sides][Carriers];
+  longint unsigned release_at[Sides][Carriers];
+  bit blocked[Sides][Carriers];
+  int unsigned hold[Sides];
+  int unsigned hold_carrier0[Sides];
+  policy_e policy[Sides];
+  int unsigned grants[Sides];
+
+  // tuner models
+  int unsigned hb[Carriers];
+  longint unsigned next_sample[Carriers];
+  int unsigned sample_count[Carriers];
+  bit gap_next[Carriers];
+  bit epoch_next[Carriers];
+  bit los_level[Carriers];
+  int unsigned ovr_burst[Carriers];
+  bit random_reads;
+  bit read_check_all;
+  int unsigned read_checks;
+  int unsigned window_checks;
+
+  // test coverage
+  int unsigned cover_gap_running;
+  int unsigned cover_gap_pending;
+  int unsigned cover_overflow_running;
+  int unsigned cover_overflow_jobs;
+  int unsigned cover_same_cycle;
+  int unsigned cover_disc_jobs;
+  int unsigned cover_close_jobs;
+  int unsigned cover_ctx_jobs;
+  bit overflow_hold_armed = 1;
+  int unsigned cover_edge_flags;
+  int unsigned cover_epoch_overflow;
+  int unsigned cover_flagged_jobs;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  function automatic logic [31:0] sample_value(input int unsigned carrier, input int unsigned n);
+    logic [31:0] x;
+    x = 32'(carrier) * 32'h9e37_79b9 ^ 32'(n) * 32'h85eb_ca6b;
+    x = x ^ (x >> 15);
+    x = x * 32'hc2b2_ae35;
+    return x ^ (x >> 13);
+  endfunction
+
+  function automatic int unsigned advance_of(input nzc_job_t j, input int unsigned threshold);
+    logic [31:0] h;
+    h = sample_value(32'(j.carrier) + 99, j.sample_number);
+    return threshold - 60 + int'(h % 9);
+  endfunction
+
+  function automatic void fail(input string what);
+    errors++;
+    if (errors < 20) $display("ERROR cycle %0d: %s", cycle, what);
+  endfunction
+
+  // tuner control helpers
+  function automatic void start_carrier(input int unsigned c, input int unsigned k,
+                                        input logic [NZC_STEP_W-1:0] step,
+                                        input int unsigned delay);
+    cfg[c].enable = 1'b1;
+    cfg[c].hb_count = NZC_HB_W'(k);
+    cfg[c].step = step;
+    hb[c] = k;
+    epoch_pulse[c] = 1'b1;
+    epoch_next[c] = 1'b1;
+    next_sample[c] = cycle + delay;
+  endfunction
+
+  function automatic void stop_carrier(input int unsigned c);
+    cfg[c].enable = 1'b0;
+  endfunction
+
+  // flag the sample at the window end (even jobs) or just after it (odd jobs)
+  function automatic void mark_window_edge(input int unsigned c);
+    int unsigned last_index;
+    int unsigned parity;
+    if (model[0][c].chain != STATE_HAVE || model[0][c].segs.size() == 0) return;
+    last_index = (model[0][c].window_start() + model[0][c].head_threshold() - 1) % NZC_BUF_SAMPLES;
+    parity = model[0][c].jobs % 2;
+    if (model[0][c].widx == (last_index + parity) % NZC_BUF_SAMPLES) begin
+      if ((model[0][c].jobs / 2) % 2 == 0) tuner_sample[c].ovr = 1'b1;
+      else tuner_los[c] = 1'b1;
+      cover_edge_flags++;
+    end
+  endfunction
+
+  // tuner outputs for this cycle
+  function automatic void drive_tuners();
+    for (int unsigned c = 0; c < Carriers; c++) begin
+      tuner_valid[c] = 1'b0;
+      tuner_sample[c] = '0;
+      tuner_los[c] = los_level[c];
+      if (cfg[c].enable && cycle == next_sample[c]) begin
+        tuner_valid[c] = 1'b1;
+        tuner_sample[c].smp = sample_value(c, sample_count[c]);
+        tuner_sample[c].gap = gap_next[c];
+        tuner_sample[c].epoch = epoch_next[c];
+        tuner_sample[c].ovr = ovr_burst[c] != 0;
+        if (ovr_burst[c] != 0) ovr_burst[c]--;
+        if (test == "flags") mark_window_edge(c);
+        gap_next[c]   = 1'b0;
+        epoch_next[c] = 1'b0;
+        sample_count[c]++;
+        next_sample[c] = cycle + (64'd1 << (hb[c] + 1));
+      end
+    end
+  endfunction
+
+  // output checks against the models, before this cycle's inputs
+  function automatic void check_outputs();
+    for (int unsigned side = 0; side < Sides; side++) begin
+      for (int unsigned c = 0; c < Carriers; c++) begin
+        if (ready[side][c] !== 1'(model[side][c].ready)) begin
+          fail($sformatf(
+               "side %0d carrier %0d ready %0b, model %0b",
+               side,
+               c,
+               ready[side][c],
+               model[side][c].ready
+               ));
+        end else if (ready[side][c] && age[side][c] !== model[side][c].age) begin
+          fail($sformatf(
+               "side %0d carrier %0d age %h, model %h", side, c, age[side][c], model[side][c].age));
+        end
+        if (stat[side][c].dropped_jobs !== model[side][c].dropped
+            || stat[side][c].high_water !== 13'(model[side][c].high_water)
+            || overflow[side][c] !== 1'(model[side][c].overflow_pulse)) begin
+          fail($sformatf(
+               "side %0d carrier %0d stat %0d/%0d/%0b, model %0d/%0d/%0b",
+               side,
+               c,
+               stat[side][c].dropped_jobs,
+               stat[side][c].high_water,
+               overflow[side][c],
+               model[side][c].dropped,
+               model[side][c].high_water,
+               model[side][c].overflow_pulse
+               ));
+        end
+      end
+      for (int unsigned e = 0; e < Engines; e++) begin
+        if (job_valid[side][e] !== 1'(expect_job[side][e])) begin
+          fail($sformatf("side %0d engine %0d job valid %0b", side, e, job_valid[side][e]));
+        end else if (expect_job[side][e]) begin
+          if (job[side][e] !== expected_job[side][e]) begin
+            fail(
+                $sformatf(
+                "side %0d engine %0d job %p, model %p", side, e, job[side][e], expected_job[side][e]
+                ));
+          end
+          job_log[side][job[side][e].carrier].push_back(job[side][e]);
+          if (job[side][e].flags.disc) cover_disc_jobs++;
+          if (job[side][e].flags.close) cover_close_jobs++;
+          if (job[side][e].flags.ctx_reset) cover_ctx_jobs++;
+          if (job[side][e].flags.overflow) cover_overflow_jobs++;
+          if (job[side][e].flags.overflow && job[side][e].flags.epoch) cover_epoch_overflow++;
+          if (job[side][e].flags.ovr || job[side][e].flags.los) cover_flagged_jobs++;
+          queued[side][e].job = job[side][e];
+          queued[side][e].filled = 1'b1;
+        end
+        expect_job[side][e] = 1'b0;
+      end
+    end
+  endfunction
+
+  // read data three cycles after the request
+  function automatic void check_reads();
+    for (int unsigned side = 0; side < Sides; side++) begin
+      for (int unsigned e = 0; e < Engines; e++) begin
+        bit due;
+        due = reads[side][e].size() > 0 && reads[side][e][0].cycle + 3 == cycle;
+        if (rd_data_valid[side][e] !== 1'(due)) begin
+          fail($sformatf(
+               "side %0d engine %0d read valid %0b, expected %0b",
+               side,
+               e,
+               rd_data_valid[side][e],
+               due
+               ));
+        end
+        if (due) begin
+          read_s r;
+          r = reads[side][e].pop_front();
+          for (int unsigned j = 0; j < 8; j++) begin
+            int unsigned index;
+            int unsigned offset;
+            index  = r.addr * 8 + j;
+            offset = (index + NZC_BUF_SAMPLES - r.window_start) % NZC_BUF_SAMPLES;
+            if (r.check_all ? model[side][r.carrier].written[index] && r.addr != r.skip_word
+                              && r.addr != r.skip_prev : offset < r.threshold) begin
+              read_checks++;
+              if (rd_data[side][e][32*j+:32] !== model[side][r.carrier].value[index]) begin
+                fail($sformatf(
+                     "side %0d carrier %0d index %0d read %h, expected %h",
+                     side,
+                     r.carrier,
+                     index,
+                     rd_data[side][e][32*j+:32],
+                     model[side][r.carrier].value[index]
+                     ));
+              end
+            end
+          end
+        end
+      end
+    end
+  endfunction
+
+  // engines: one queued and one running job each
+  function automatic void run_engines();
+    for (int unsigned side = 0; side < Sides; side++) begin
+      for (int unsigned c = 0; c < Carriers; c++) begin
+        if (owned[side][c] && release_at[side][c] == cycle) owned[side][c] = 0;
+      end
+      for (int unsigned e = 0; e < Engines; e++) begin
+        rd_valid[side][e] = 1'b0;
+        rd[side][e] = '0;
+        done_valid[side][e] = 1'b0;
+        done[side][e] = '0;
+        if (running[side][e].valid && running[side][e].end_cycle == cycle) begin
+          nzc_job_t j;
+          j = running[side][e].job;
+          if (!j.flags.close) begin
+            done_valid[side][e] = 1'b1;
+            done[side][e].carrier = j.carrier;
+            done[side][e].resume =
+                NZC_BUF_IDX_W'(j.resume + advance_of(j, running[side][e].threshold));
+          end
+          release_at[side][j.carrier] = cycle + 8;
+          running[side][e].valid = 0;
+        end
+        if (!running[side][e].valid && queued[side][e].valid && queued[side][e].filled) begin
+          int unsigned extra;
+          running[side][e] = queued[side][e];
+          queued[side][e].valid = 0;
+          queued[side][e].filled = 0;
+          extra = hold[side];
+          if (running[side][e].job.carrier == 0) extra += hold_carrier0[side];
+          running[side][e].end_cycle = cycle + (running[side][e].job.flags.close ? 64 : 576) + extra;
+          running[side][e].next_read = cycle + 2;
+          running[side][e].issued = 0;
+          running[side][e].words = running[side][e].job.flags.close ? 0
+              : ((32'(running[side][e].job.resume) + NZC_BUF_SAMPLES - 48) % 8
+                 + running[side][e].threshold + 7) / 8;
+        end
+        if (random_reads) begin
+          if (cycle % 4 == 0 && $urandom_range(0, 3) != 0) begin
+            read_s r;
+            rd_valid[side][e] = 1'b1;
+            r.carrier = 2 * $urandom_range(0, Carriers / 2 - 1) + e;
+            r.addr = $urandom_range(0, NZC_BUF_WORDS - 1);
+            r.cycle = cycle;
+            r.check_all = 1;
+            r.skip_word = model[side][r.carrier].widx / 8;
+            r.skip_prev = (model[side][r.carrier].widx + NZC_BUF_SAMPLES - 2) % NZC_BUF_SAMPLES / 8;
+            rd[side][e].carrier = NZC_CARRIER_W'(r.carrier);
+            rd[side][e].addr = NZC_BUF_ADDR_W'(r.addr);
+            reads[side][e].push_back(r);
+          end
+        end else if (running[side][e].valid && running[side][e].issued < running[side][e].words
+                     && cycle >= running[side][e].next_read) begin
+          read_s r;
+          int unsigned ws;
+          ws = (32'(running[side][e].job.resume) + NZC_BUF_SAMPLES - 48) % NZC_BUF_SAMPLES;
+          r.cycle = cycle;
+          r.carrier = running[side][e].job.carrier;
+          r.addr = (ws / 8 + running[side][e].issued) % NZC_BUF_WORDS;
+          r.window_start = ws;
+          r.threshold = running[side][e].threshold;
+          r.check_all = 0;
+          rd_valid[side][e] = 1'b1;
+          rd[side][e].carrier = running[side][e].job.carrier;
+          rd[side][e].addr = NZC_BUF_ADDR_W'(r.addr);
+          reads[side][e].push_back(r);
+          running[side][e].issued++;
+          running[side][e].next_read = cycle + 4;
+          window_checks++;
+        end
+      end
+    end
+  endfunction
+
+  // grants: one a cycle, to an engine with no queued job
+  function automatic void run_scheduler();
+    for (int unsigned side = 0; side < Sides; side++) begin
+      int best;
+      int free_engine;
+      int unsigned best_wait;
+      int unsigned count;
+      grant_valid[side] = 1'b0;
+      grant[side] = '0;
+      free_engine = -1;
+      for (int e = Engines - 1; e >= 0; e--) begin
+        if (!queued[side][e].valid) free_engine = e;
+      end
+      best = -1;
+      best_wait = 0;
+      count = 0;
+      for (int c = 0; c < Carriers; c++) begin
+        if (ready[side][c] && !owned[side][c] && !blocked[side][c]) begin
+          int unsigned wait_time;
+          wait_time = 32'(timestamp) - age[side][c];
+          count++;
+          if (policy[side] == POLICY_OLDEST) begin
+            if (best < 0 || wait_time > best_wait) begin
+              best = c;
+              best_wait = wait_time;
+            end
+          end else if (best < 0 || $urandom_range(0, count - 1) == 0) begin
+            best = c;
+          end
+        end
+      end
+      if (free_engine >= 0 && best >= 0 && !random_reads) begin
+        grant_valid[side] = 1'b1;
+        grant[side].engine = NZC_ENGINE_W'(free_engine);
+        grant[side].carrier = NZC_CARRIER_W'(best);
+        owned[side][best] = 1;
+        release_at[side][best] = 0;
+        queued[side][free_engine].valid = 1;
+        queued[side][free_engine].filled = 0;
+        queued[side][free_engine].threshold = model[side][best].head_threshold();
+        expected_job[side][free_engine] = model[side][best].descriptor();
+        expected_job[side][free_engine].carrier = NZC_CARRIER_W'(best);
+        expect_job[side][free_engine] = 1'b1;
+        grants[side]++;
+      end
+    end
+  endfunction
+
+  function automatic void step_models();
+    for (int unsigned side = 0; side < Sides; side++) begin
+      for (int unsigned c = 0; c < Carriers; c++) begin
+        lane_in_s in;
+        in.valid = tuner_valid[c];
+        in.sample = tuner_sample[c];
+        in.los = tuner_los[c];
+        in.ts = timestamp;
+        in.cfg = cfg[c];
+        in.epoch_pulse = epoch_pulse[c];
+        in.ctx_reset = ctx_reset[c];
+        in.grant = grant_valid[side] && grant[side].carrier == NZC_CARRIER_W'(c);
+        in.done_valid = 0;
+        in.done_resume = 0;
+        for (int unsigned e = 0; e < Engines; e++) begin
+          if (done_valid[side][e] && done[side][e].carrier == NZC_CARRIER_W'(c)) begin
+            in.done_valid  = 1;
+            in.done_resume = done[side][e].resume;
+          end
+        end
+        model[side][c].step(in);
+      end
+    end
+  endfunction
+
+  // test scenarios: per-cycle stimulus decisions
+  function automatic void scenario();
+    epoch_pulse = '0;
+    ctx_reset   = '0;
+    case (test)
+      "disc": begin
+        if (cycle % 9973 == 5000) begin
+          for (int unsigned c = 0; c < Carriers; c++) gap_next[c] = 1'b1;
+        end
+        if ($urandom_range(0, 4999) == 0) begin
+          int unsigned c;
+          c = $urandom_range(0, Carriers - 1);
+          if (cfg[c].enable) begin
+            if ($urandom_range(0, 2) == 0) stop_carrier(c);
+            else start_carrier(c, hb[c], cfg[c].step, 37);
+          end else begin
+            start_carrier(c, hb[c], cfg[c].step, 41);
+          end
+        end
+        if ($urandom_range(0, 2999) == 0) ctx_reset[$urandom_range(0, Carriers-1)] = 1'b1;
+        if ($urandom_range(0, 999) == 0) ovr_burst[$urandom_range(0, Carriers-1)] = 20;
+        if ($urandom_range(0, 1999) == 0) begin
+          int unsigned c;
+          c = $urandom_range(0, Carriers - 1);
+          los_level[c] = !los_level[c];
+        end
+      end
+      "gap_running": begin
+        if (running[0][0].valid && running[0][0].job.carrier == 0 && cycle > 20000
+            && cover_gap_running == 0 && cycle + 300 < running[0][0].end_cycle) begin
+          gap_next[0] = 1'b1;
+          cover_gap_running++;
+        end
+      end
+      "gap_pending": begin
+        // side 1 holds grants of carrier 0, so the gap lands between threshold and grant
+        blocked[1][0] = cycle >= 20000 && cycle < 26000;
+        if (cycle == 23000) begin
+          gap_next[0] = 1'b1;
+          if (ready[1][0]) cover_gap_pending++;
+        end
+      end
+      "overflow_idle": begin
+        blocked[0][0] = cycle >= 5000 && cycle < 30000;
+        blocked[1][0] = cycle >= 5000 && cycle < 30000;
+        // a retune while full: its first sample is dropped, the epoch must survive
+        if (cycle == 25000) start_carrier(0, hb[0], cfg[0].step, 37);
+      end
+      "overflow_running": begin
+        // hold the first job of carrier 0 that starts after cycle 8000
+        hold_carrier0[0] = (cycle >= 8000 && cover_overflow_jobs == 0 && overflow_hold_armed) ? 25000 : 0;
+        hold_carrier0[1] = hold_carrier0[0];
+        for (int e = 0; e < Engines; e++) begin
+          if (running[0][e].valid && running[0][e].job.carrier == 0
+              && running[0][e].end_cycle > cycle + 1000) begin
+            overflow_hold_armed = 0;
+          end
+        end
+        for (int e = 0; e < Engines; e++) begin
+          if (running[0][e].valid && running[0][e].job.carrier == 0 && overflow[0][0]) begin
+            cover_overflow_running++;
+          end
+        end
+      end
+      "start_prime": begin
+        if (cycle >= 40 && cycle < 40 + Carriers * 97 && (cycle - 40) % 97 == 0) begin
+          int unsigned c;
+          c = (cycle - 40) / 97;
+          start_carrier(c, 2 + c % 3, StepOne + 32'(c) * 32'h0400_0000, 30 + c);
+        end
+        if (cycle == 30000) start_carrier(3, 2, StepOne + 32'h2000_0000, 33);
+        if (cycle == 45000) stop_carrier(5);
+        if (cycle == 47000) start_carrier(5, 1, StepOne, 35);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function automatic void check_same_cycle();
+    int unsigned words;
+    words = 0;
+    for (int unsigned c = 0; c < Carriers; c++) begin
+      if (tuner_valid[c] && model[0][c].widx % 8 == 7) words++;
+    end
+    if (words > 1) cover_same_cycle++;
+  endfunction
+
+  function automatic void setup();
+    int unsigned step_value;
+    for (int unsigned side = 0; side < Sides; side++) begin
+      hold[side] = 0;
+      hold_carrier0[side] = 0;
+      policy[side] = side == 0 ? POLICY_OLDEST : POLICY_RANDOM;
+      grants[side] = 0;
+      for (int unsigned c = 0; c < Carriers; c++) begin
+        model[side][c] = new();
+        owned[side][c] = 0;
+        release_at[side][c] = 0;
+        blocked[side][c] = 0;
+      end
+      for (int unsigned e = 0; e < Engines; e++) begin
+        running[side][e].valid = 0;
+        queued[side][e].valid = 0;
+        queued[side][e].filled = 0;
+        expect_job[side][e] = 0;
+      end
+    end
+    cfg = '0;
+    for (int unsigned c = 0; c < Carriers; c++) begin
+      hb[c] = 1;
+      next_sample[c] = 0;
+      sample_count[c] = 0;
+      gap_next[c] = 0;
+      epoch_next[c] = 0;
+      los_level[c] = 0;
+      ovr_burst[c] = 0;
+    end
+    random_reads = 0;
+    max_cycles   = 120_000;
+    if (!$value$plusargs("step=%d", step_value)) step_value = StepOne;
+
+    // the mix loads two engines to about 90% at s = 1
+    case (test)
+      "form", "flags", "disc", "gap_running", "gap_pending", "overflow_idle", "overflow_running": begin
+        for (int unsigned c = 0; c < Carriers; c++) begin
+          int unsigned k;
+          k = c < 2 ? 1 : c < 6 ? 2 : c < 12 ? 3 : 6;
+          if (test != "form" && test != "flags") k = c < 2 ? 1 : c < 6 ? 3 : 4;
+          cfg[c].enable = 1'b1;
+          cfg[c].hb_count = NZC_HB_W'(k);
+          cfg[c].step = step_value;
+          hb[c] = k;
+          next_sample[c] = 10 + c * 3;
+        end
+        if (test == "form") begin
+          hold[1] = 40;
+          max_cycles = 200_000;
+        end
+        if (test == "overflow_idle" || test == "overflow_running") policy[1] = POLICY_OLDEST;
+        if (test == "disc" || test == "gap_running") begin
+          // slower engines on side 1; random order could starve a fast carrier into overflow
+          hold[1]   = 300;
+          policy[1] = POLICY_OLDEST;
+        end
+      end
+      "fill90": begin
+        for (int unsigned c = 0; c < Carriers; c++) begin
+          cfg[c].enable = 1'b1;
+          cfg[c].hb_count = 2;
+          cfg[c].step = 32'h5000_0000;
+          hb[c] = 2;
+          next_sample[c] = 16;
+        end
+        policy[1]  = POLICY_OLDEST;
+        max_cycles = 200_000;
+      end
+      "start_prime": begin
+        max_cycles = 80_000;
+      end
+      "read_rate": begin
+        for (int unsigned c = 0; c < Carriers; c++) begin
+          cfg[c].enable = 1'b1;
+          cfg[c].hb_count = 1;
+          cfg[c].step = StepOne;
+          hb[c] = 1;
+          next_sample[c] = 8 + c % 4;
+        end
+        random_reads = 1;
+        max_cycles   = 40_000;
+      end
+      default: begin
+        $display("NZC_RESULT FAIL %s unknown test %s", run_name, test);
+        $finish;
+      end
+    endcase
+  endfunction
+
+  function automatic void finish_checks();
+    int unsigned jobs;
+    int unsigned min_jobs;
+    jobs = 0;
+    min_jobs = 1_000_000;
+    for (int unsigned c = 0; c < Carriers; c++) begin
+      int unsigned common;
+      jobs += job_log[0][c].size();
+      if (cfg[c].enable && job_log[0][c].size() < min_jobs) min_jobs = job_log[0][c].size();
+
+      // grant timing must not change a carrier's job sequence
+      common = job_log[0][c].size() < job_log[1][c].size() ? job_log[0][c].size()
+                                                              : job_log[1][c].size();
+      for (int unsigned n = 0; n < common; n++) begin
+        nzc_job_t job_a;
+        nzc_job_t job_b;
+        // ctx_reset marks the next job granted after the pulse, so it follows grant time
+        job_a = job_log[0][c][n];
+        job_b = job_log[1][c][n];
+        job_a.flags.ctx_reset = 1'b0;
+        job_b.flags.ctx_reset = 1'b0;
+        if (job_a !== job_b) begin
+          fail($sformatf(
+               "carrier %0d job %0d differs between grant orders: %p / %p",
+               c,
+               n,
+               job_log[0][c][n],
+               job_log[1][c][n]
+               ));
+          break;
+        end
+      end
+      if (test != "read_rate" && common < job_log[0][c].size() / 2) begin
+        fail($sformatf(
+             "carrier %0d: side 1 ran %0d jobs, side 0 %0d",
+             c,
+             job_log[1][c].size(),
+             job_log[0][c].size()
+             ));
+      end
+    end
+    $display(
+        "jobs %0d (fewest per active carrier %0d), grants %0d/%0d, window words %0d, samples checked %0d",
+        jobs, min_jobs, grants[0], grants[1], window_checks, read_checks);
+    $display(
+        "coverage: disc %0d close %0d ctx %0d overflow %0d gap_running %0d gap_pending %0d overflow_running %0d same_cycle %0d",
+        cover_disc_jobs, cover_close_jobs, cover_ctx_jobs, cover_overflow_jobs, cover_gap_running,
+        cover_gap_pending, cover_overflow_running, cover_same_cycle);
+    for (int unsigned c = 0; c < Carriers; c++) begin
+      if (stat[0][c].dropped_jobs != 0 || c < 2) begin
+        $display("carrier %0d: dropped %0d, high water %0d", c, stat[0][c].dropped_jobs,
+                 stat[0][c].high_water);
+      end
+    end
+
+    if (test != "read_rate" && read_checks == 0) fail("no window sample checked");
+    case (test)
+      "form": begin
+        // carriers 12 and up are slow (k = 6) and run one or two jobs
+        for (int unsigned c = 0; c < Carriers; c++) begin
+          if (job_log[0][c].size() < (c < 12 ? 4 : 1))
+            fail($sformatf("carrier %0d ran too few jobs", c));
+        end
+      end
+      "disc": begin
+        if (cover_close_jobs == 0 || cover_ctx_jobs == 0 || cover_disc_jobs < 20) begin
+          fail("disc scenario did not reach close, ctx_reset and disc jobs");
+        end
+      end
+      "gap_running": if (cover_gap_running == 0) fail("gap never hit a running job");
+      "flags": begin
+        // flags exactly at the window end count, one sample later they do not
+        $display("edge flags %0d, flagged jobs %0d", cover_edge_flags, cover_flagged_jobs);
+        if (cover_edge_flags < 40 || cover_flagged_jobs < 20) fail("too few window-edge flags");
+      end
+      "gap_pending":
+      if (cover_gap_pending == 0) fail("gap did not fall between threshold and grant");
+      "overflow_idle": begin
+        if (stat[0][0].dropped_jobs == 0 || cover_overflow_jobs == 0) fail("no overflow seen");
+        if (cover_epoch_overflow == 0) fail("no job after a dropped epoch sample");
+      end
+      "overflow_running": begin
+        if (cover_overflow_running == 0 || cover_overflow_jobs == 0) begin
+          fail("no overflow during a running job");
+        end
+      end
+      "fill90": begin
+        if (cover_same_cycle == 0) fail("buffers never filled in the same cycle");
+        for (int unsigned c = 0; c < Carriers; c++) begin
+          if (stat[0][c].dropped_jobs != 0) fail($sformatf("carrier %0d dropped at 90%% load", c));
+        end
+        if (min_jobs < 20) fail("too few jobs per carrier");
+      end
+      "start_prime": if (min_jobs < 2) fail("too few jobs after START");
+      "read_rate": begin
+        $display("reads meeting a waiting word %0d", port_meets);
+        if (read_checks < 10000) fail("too few reads checked");
+        if (port_meets < 100) fail("reads never met a waiting word");
+      end
+      default: ;
+    endcase
+  endfunction
+
+  initial begin
+    if (!$value$plusargs("test=%s", test)) test = "form";
+    if (!$value$plusargs("run=%s", run_name)) run_name = test;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    errors = 0;
+    cycle = 0;
+    read_checks = 0;
+    window_checks = 0;
+    cover_gap_running = 0;
+    cover_gap_pending = 0;
+    cover_overflow_running = 0;
+    cover_overflow_jobs = 0;
+    cover_same_cycle = 0;
+    cover_disc_jobs = 0;
+    cover_close_jobs = 0;
+    cover_ctx_jobs = 0;
+    cover_edge_flags = 0;
+    port_meets = 0;
+    cover_epoch_overflow = 0;
+    cover_flagged_jobs = 0;
+    tuner_valid = '0;
+    tuner_sample = '0;
+    tuner_los = '0;
+    epoch_pulse = '0;
+    ctx_reset = '0;
+    grant_valid = '0;
+    grant = '0;
+    rd_valid = '0;
+    rd = '0;
+    done_valid = '0;
+    done = '0;
+    timestamp = 64'h0000_0001_ffff_0000;
+    rst_n = 1'b0;
+    setup();
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+
+    while (cycle < max_cycles && cycle < WatchdogCycles) begin
+      @(negedge clk);
+      check_outputs();
+      check_reads();
+      scenario();
+      drive_tuners();
+      check_same_cycle();
+      run_engines();
+      run_scheduler();
+      step_models();
+      cycle++;
+      @(posedge clk);
+      timestamp <= timestamp + 2;
+    end
+
+    finish_checks();
+    if (cycle >= WatchdogCycles) fail("watchdog");
+    if (errors == 0) $display("NZC_RESULT PASS %s", run_name);
+    else $display("NZC_RESULT FAIL %s %0d errors", run_name, errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/buf/nzc_buf_lane.sv
+rtl/buf/nzc_buf.sv

@@ -1,0 +1,574 @@
+module nzc_buf_lane
+  import nzc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // samples
+    input logic                     tuner_lane_valid,
+    input nzc_tsmp_t                tuner_lane_sample,
+    input logic                     tuner_lane_los,
+    input logic      [NZC_TS_W-1:0] ingest_lane_timestamp,
+
+    // control
+    input nzc_buf_cfg_t regs_lane_cfg,
+    input logic         regs_lane_epoch,
+    input logic         ctx_lane_reset,
+
+    // jobs
+    output logic                         lane_sched_ready,
+    output logic     [    NZC_AGE_W-1:0] lane_sched_age,
+    input  logic                         sched_lane_grant,
+    output nzc_job_t                     lane_engine_job,
+    input  logic                         engine_lane_done_valid,
+    input  logic     [NZC_BUF_IDX_W-1:0] engine_lane_done_resume,
+
+    // sram read, already registered by the top
+    input  logic                      engine_lane_rd_valid_s1,
+    input  logic [NZC_BUF_ADDR_W-1:0] engine_lane_rd_addr_s1,
+    output logic [NZC_BUF_DATA_W-1:0] lane_engine_rd_data_s2,
+
+    // status
+    output nzc_buf_stat_t lane_regs_stat,
+    output logic          lane_regs_overflow
+);
+
+  localparam int unsigned Segments = 4;
+  localparam int unsigned SegW = 2;
+  localparam int unsigned CountW = 3;
+  localparam int unsigned OccW = NZC_BUF_IDX_W + 1;
+  localparam int unsigned ThresholdW = 12;
+  localparam int unsigned Blocks = 16;
+  localparam int unsigned BlockW = 4;
+  localparam int unsigned OffsetW = NZC_BUF_IDX_W - BlockW;
+  localparam int unsigned LaneW = 3;
+  localparam int unsigned SettleCycles = 3;
+  localparam int unsigned ProductW = NZC_STEP_W + 10;
+  localparam logic [OccW-1:0] Capacity = OccW'(NZC_BUF_SAMPLES);
+  localparam logic [NZC_BUF_IDX_W-1:0] HistoryIdx = NZC_BUF_IDX_W'(NZC_HISTORY);
+
+  typedef struct packed {
+    logic [NZC_BUF_IDX_W-1:0] start;
+    logic [OccW-1:0] length;
+    logic [NZC_TS_W-1:0] base_ts;
+    logic [NZC_HB_W-1:0] hb_count;
+    logic [ThresholdW-1:0] threshold;
+    logic epoch;
+    logic overflow;
+    logic closed;
+    logic close;
+  } seg_t;
+
+  typedef enum logic [1:0] {
+    CHAIN_IDLE,
+    CHAIN_HAVE,
+    CHAIN_WAIT,
+    CHAIN_CLOSE
+  } chain_e;
+
+  typedef struct packed {
+    logic flag;
+    logic [OffsetW-1:0] first;
+  } block_t;
+
+  // configuration pipeline
+  logic [  ProductW-1:0] product_s1;
+  logic [  NZC_HB_W-1:0] hb_s1;
+  logic [ThresholdW-1:0] threshold_s2;
+  logic [  NZC_HB_W-1:0] hb_s2;
+
+  always_ff @(posedge clk) begin
+    product_s1 <= (ProductW'(regs_lane_cfg.step) << 9) + (ProductW'(regs_lane_cfg.step) << 3);
+    hb_s1 <= regs_lane_cfg.hb_count;
+    threshold_s2 <= ThresholdW'(product_s1[ProductW-1:NZC_STEP_FRAC])
+        + ThresholdW'(|product_s1[NZC_STEP_FRAC-1:0])
+        + ThresholdW'(NZC_HISTORY + NZC_LOOKAHEAD);
+    hb_s2 <= hb_s1;
+  end
+
+  // lane state
+  seg_t [Segments-1:0] seg_q;
+  logic [SegW-1:0] head_q;
+  logic [CountW-1:0] count_q;
+  logic [NZC_BUF_IDX_W-1:0] widx_q;
+  logic [OccW-1:0] occ_q;
+  logic [OccW-1:0] high_water_q;
+  logic enable_q;
+  logic pend_epoch_q;
+  logic pend_overflow_q;
+  logic drop_run_q;
+  logic [NZC_COUNT_W-1:0] dropped_q;
+  logic overflow_q;
+  logic ctx_pending_q;
+  logic [NZC_JOB_SEQ_W-1:0] seq_q;
+
+  chain_e chain_q;
+  logic [NZC_SAMPLE_NUMBER_W-1:0] base_q;
+  logic first_q;
+  logic [1:0] settle_q;
+  logic ready_q;
+  logic [NZC_AGE_W-1:0] age_q;
+
+  seg_t head_seg;
+  logic [SegW-1:0] last_idx;
+  logic [SegW-1:0] next_idx;
+
+  assign head_seg = seg_q[head_q];
+  assign last_idx = head_q + SegW'(count_q - CountW'(1));
+  assign next_idx = head_q + SegW'(count_q);
+
+  // sample acceptance
+  logic taken;
+  logic disc_here;
+  logic last_open;
+  logic need_new;
+  logic reusable;
+  logic room_seg;
+  logic room_word;
+  logic write_en;
+  logic drop_en;
+  logic create_en;
+  logic reuse_en;
+  logic stop_en;
+
+  assign taken = tuner_lane_valid && regs_lane_cfg.enable;
+  assign disc_here = tuner_lane_sample.gap || tuner_lane_sample.epoch || regs_lane_epoch;
+  assign last_open = count_q != '0 && !seg_q[last_idx].closed;
+  assign need_new = !last_open || disc_here;
+  assign reusable = count_q > CountW'(1) && !seg_q[last_idx].close && seg_q[last_idx].length < OccW'(seg_q[last_idx].threshold);
+  assign room_seg = !need_new || reusable || count_q < CountW'(Segments);
+  assign room_word = occ_q + OccW'(8) - OccW'(widx_q[LaneW-1:0]) <= Capacity;
+  assign write_en = taken && room_seg && room_word;
+  assign drop_en = taken && !write_en;
+  assign create_en = write_en && need_new && !reusable;
+  assign reuse_en = write_en && need_new && reusable;
+  assign stop_en = enable_q && !regs_lane_cfg.enable;
+
+  // job chain judgement
+  logic settled;
+  logic complete;
+  logic judge_en;
+  logic form_ready;
+  logic form_close;
+  logic judge_pop;
+  logic grant_data;
+  logic grant_close;
+  logic pop_en;
+  logic done_en;
+  logic [NZC_BUF_IDX_W-1:0] done_delta;
+  logic [SegW-1:0] head_after_pop;
+  logic [CountW-1:0] count_after_pop;
+  logic [SegW-1:0] stop_last_idx;
+  logic [OccW-1:0] pop_freed;
+  logic [NZC_BUF_IDX_W-1:0] ws_s1;
+  logic [NZC_BUF_IDX_W-1:0] resume_s2;
+
+  assign settled = settle_q == '0;
+  assign complete = head_seg.length >= OccW'(head_seg.threshold);
+  assign judge_en = settled && !ready_q && chain_q == CHAIN_HAVE;
+  assign form_ready = judge_en && complete;
+  assign form_close = judge_en && !complete && head_seg.closed && head_seg.close;
+  assign judge_pop = judge_en && !complete && head_seg.closed && !head_seg.close;
+  assign grant_data = sched_lane_grant && chain_q == CHAIN_HAVE;
+  assign grant_close = sched_lane_grant && chain_q == CHAIN_CLOSE;
+  assign pop_en = judge_pop || grant_close;
+  assign done_en = engine_lane_done_valid && chain_q == CHAIN_WAIT;
+  assign done_delta = engine_lane_done_resume - resume_s2;
+  assign head_after_pop = head_q + SegW'(pop_en);
+  assign count_after_pop = count_q - CountW'(pop_en);
+  assign stop_last_idx = head_after_pop + SegW'(count_after_pop - CountW'(1));
+
+  // samples from the window start up to the next record are freed with the head
+  logic [NZC_BUF_IDX_W-1:0] pop_distance;
+
+  assign pop_distance = seg_q[head_q+SegW'(1)].start - ws_s1;
+
+  always_comb begin
+    if (count_q == CountW'(1) || (reuse_en && count_q == CountW'(2))) begin
+      pop_freed = occ_q;
+    end else begin
+      pop_freed = OccW'(pop_distance);
+    end
+  end
+
+  // new record
+  seg_t new_seg;
+
+  always_comb begin
+    new_seg = '0;
+    new_seg.start = widx_q;
+    new_seg.length = OccW'(1);
+    new_seg.base_ts = ingest_lane_timestamp;
+    new_seg.hb_count = hb_s2;
+    new_seg.threshold = threshold_s2;
+    new_seg.epoch = pend_epoch_q || tuner_lane_sample.epoch || regs_lane_epoch;
+    new_seg.overflow = pend_overflow_q;
+    if (reuse_en) begin
+      new_seg.epoch = new_seg.epoch || seg_q[last_idx].epoch;
+      new_seg.overflow = new_seg.overflow || seg_q[last_idx].overflow;
+    end
+  end
+
+  seg_t stop_seg;
+
+  always_comb begin
+    stop_seg = '0;
+    stop_seg.start = widx_q;
+    stop_seg.base_ts = ingest_lane_timestamp;
+    stop_seg.hb_count = hb_s2;
+    stop_seg.threshold = threshold_s2;
+    stop_seg.closed = 1'b1;
+    stop_seg.close = 1'b1;
+  end
+
+  // record array
+  logic stop_create;
+  logic stop_remove;
+
+  assign stop_create = stop_en && count_after_pop == '0;
+  assign stop_remove = stop_en && count_after_pop > CountW'(1) && !seg_q[stop_last_idx].close
+      && seg_q[stop_last_idx].length < OccW'(seg_q[stop_last_idx].threshold);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seg_q <= '0;
+    end else begin
+      for (int unsigned index = 0; index < Segments; index++) begin
+        // length
+        if (write_en && !need_new && SegW'(index) == last_idx) begin
+          seg_q[index].length <= seg_q[index].length + OccW'(1)
+              - ((done_en && SegW'(index) == head_q) ? OccW'(done_delta) : OccW'(0));
+        end else if (done_en && SegW'(index) == head_q) begin
+          seg_q[index].length <= seg_q[index].length - OccW'(done_delta);
+        end
+
+        // closing events
+        if ((drop_en || regs_lane_epoch || (write_en && need_new) || stop_en)
+            && count_q != '0 && SegW'(index) == last_idx) begin
+          seg_q[index].closed <= 1'b1;
+        end
+
+        // stop marks
+        if (stop_en && !stop_create && !stop_remove && count_after_pop != '0
+            && SegW'(index) == stop_last_idx) begin
+          seg_q[index].close <= 1'b1;
+        end
+        if (stop_remove && SegW'(index) == stop_last_idx - SegW'(1)) begin
+          seg_q[index].close <= 1'b1;
+        end
+        if (stop_create && SegW'(index) == head_after_pop) begin
+          seg_q[index] <= stop_seg;
+        end
+
+        // segment start
+        if (create_en && SegW'(index) == next_idx) begin
+          seg_q[index] <= new_seg;
+        end
+        if (reuse_en && SegW'(index) == last_idx) begin
+          seg_q[index] <= new_seg;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q  <= '0;
+      count_q <= '0;
+    end else begin
+      if (pop_en) begin
+        head_q <= head_after_pop;
+      end
+      if (pop_en || create_en || stop_create || stop_remove) begin
+        count_q <= count_after_pop + CountW'(create_en || stop_create) - CountW'(stop_remove);
+      end
+    end
+  end
+
+  // write index and occupancy
+  logic [OccW-1:0] occ_next;
+
+  always_comb begin
+    occ_next = occ_q + OccW'(write_en);
+    if (done_en) begin
+      occ_next = occ_next - OccW'(done_delta);
+    end
+    if (pop_en) begin
+      occ_next = occ_next - pop_freed;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      widx_q <= '0;
+      occ_q <= '0;
+      high_water_q <= '0;
+    end else begin
+      if (write_en) begin
+        widx_q <= widx_q + NZC_BUF_IDX_W'(1);
+      end
+      occ_q <= occ_next;
+      if (occ_q > high_water_q) begin
+        high_water_q <= occ_q;
+      end
+    end
+  end
+
+  // pending discontinuity flags and overflow events
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_q <= 1'b0;
+      pend_epoch_q <= 1'b0;
+      pend_overflow_q <= 1'b0;
+      drop_run_q <= 1'b0;
+      dropped_q <= '0;
+      overflow_q <= 1'b0;
+      ctx_pending_q <= 1'b0;
+      seq_q <= '0;
+    end else begin
+      enable_q <= regs_lane_cfg.enable;
+      if (write_en && need_new) begin
+        pend_epoch_q <= 1'b0;
+        pend_overflow_q <= 1'b0;
+      end else begin
+        if (regs_lane_epoch || (drop_en && tuner_lane_sample.epoch)) begin
+          pend_epoch_q <= 1'b1;
+        end
+        if (drop_en) begin
+          pend_overflow_q <= 1'b1;
+        end
+      end
+      if (write_en) begin
+        drop_run_q <= 1'b0;
+      end else if (drop_en) begin
+        drop_run_q <= 1'b1;
+      end
+      if (drop_en && !drop_run_q && dropped_q != '1) begin
+        dropped_q <= dropped_q + NZC_COUNT_W'(1);
+      end
+      overflow_q <= drop_en && !drop_run_q;
+      if (ctx_lane_reset || sched_lane_grant) begin
+        ctx_pending_q <= ctx_lane_reset;
+      end
+      if (sched_lane_grant) begin
+        seq_q <= seq_q + NZC_JOB_SEQ_W'(1);
+      end
+    end
+  end
+
+  // job chain
+  logic new_head;
+
+  assign new_head = pop_en || ((create_en || stop_create) && count_after_pop == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chain_q  <= CHAIN_IDLE;
+      base_q   <= '0;
+      first_q  <= 1'b0;
+      settle_q <= '0;
+      ready_q  <= 1'b0;
+    end else begin
+      if (new_head) begin
+        base_q  <= '0;
+        first_q <= 1'b1;
+        if (count_after_pop != '0 || create_en || stop_create) begin
+          chain_q <= CHAIN_HAVE;
+        end else begin
+          chain_q <= CHAIN_IDLE;
+        end
+      end else if (done_en) begin
+        base_q  <= base_q + NZC_SAMPLE_NUMBER_W'(done_delta);
+        chain_q <= CHAIN_HAVE;
+      end else if (grant_data) begin
+        chain_q <= CHAIN_WAIT;
+        first_q <= 1'b0;
+      end else if (form_close) begin
+        chain_q <= CHAIN_CLOSE;
+      end
+
+      if (new_head || done_en) begin
+        settle_q <= 2'(SettleCycles);
+      end else if (!settled) begin
+        settle_q <= settle_q - 2'd1;
+      end
+
+      if (sched_lane_grant) begin
+        ready_q <= 1'b0;
+      end else if (form_ready || form_close) begin
+        ready_q <= 1'b1;
+      end
+    end
+  end
+
+  // window, resume and data age
+  logic [NZC_SAMPLE_NUMBER_W-1:0] last_number_s1;
+  logic [NZC_SAMPLE_NUMBER_W-1:0] sample_number_s1;
+  logic [NZC_AGE_W-1:0] shifted_s2;
+  logic [BlockW-1:0] ws_block_s2;
+  logic [NZC_BUF_IDX_W-1:0] we_s2;
+  logic [NZC_AGE_W-1:0] age_s3;
+  logic ovr_s3;
+  logic los_s3;
+
+  always_ff @(posedge clk) begin
+    last_number_s1 <= base_q + NZC_SAMPLE_NUMBER_W'(head_seg.threshold) - NZC_SAMPLE_NUMBER_W'(1);
+    sample_number_s1 <= base_q + NZC_SAMPLE_NUMBER_W'(NZC_HISTORY);
+    ws_s1 <= head_seg.start + base_q[NZC_BUF_IDX_W-1:0];
+    shifted_s2 <= NZC_AGE_W'(last_number_s1) << (head_seg.hb_count + NZC_HB_W'(2));
+    ws_block_s2 <= ws_s1[NZC_BUF_IDX_W-1:OffsetW];
+    we_s2 <= ws_s1 + NZC_BUF_IDX_W'(head_seg.threshold) - NZC_BUF_IDX_W'(1);
+    resume_s2 <= ws_s1 + HistoryIdx;
+    age_s3 <= head_seg.base_ts[NZC_AGE_W-1:0] + shifted_s2;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_q <= '0;
+    end else if (form_close) begin
+      age_q <= ingest_lane_timestamp[NZC_AGE_W-1:0];
+    end else if (!ready_q && chain_q != CHAIN_CLOSE) begin
+      age_q <= age_s3;
+    end
+  end
+
+  // flag maps
+  block_t [ Blocks-1:0] ovr_map_q;
+  block_t [ Blocks-1:0] los_map_q;
+  logic   [ BlockW-1:0] write_block;
+  logic   [OffsetW-1:0] write_offset;
+
+  assign write_block  = widx_q[NZC_BUF_IDX_W-1:OffsetW];
+  assign write_offset = widx_q[OffsetW-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ovr_map_q <= '0;
+      los_map_q <= '0;
+    end else if (write_en) begin
+      if (write_offset == '0) begin
+        ovr_map_q[write_block] <= '{flag: tuner_lane_sample.ovr, first: '0};
+        los_map_q[write_block] <= '{flag: tuner_lane_los, first: '0};
+      end else begin
+        if (tuner_lane_sample.ovr && !ovr_map_q[write_block].flag) begin
+          ovr_map_q[write_block] <= '{flag: 1'b1, first: write_offset};
+        end
+        if (tuner_lane_los && !los_map_q[write_block].flag) begin
+          los_map_q[write_block] <= '{flag: 1'b1, first: write_offset};
+        end
+      end
+    end
+  end
+
+  logic [BlockW-1:0] window_first_block;
+  logic [BlockW-1:0] window_last_block;
+  logic [BlockW-1:0] window_span;
+  logic [Blocks-1:0] window_mask;
+  logic [Blocks-1:0] ovr_flags;
+  logic [Blocks-1:0] los_flags;
+
+  assign window_first_block = ws_block_s2;
+  assign window_last_block = we_s2[NZC_BUF_IDX_W-1:OffsetW];
+  assign window_span = window_last_block - window_first_block;
+
+  always_comb begin
+    for (int unsigned block = 0; block < Blocks; block++) begin
+      window_mask[block] = BlockW'(BlockW'(block) - window_first_block) < window_span;
+      ovr_flags[block]   = ovr_map_q[block].flag;
+      los_flags[block]   = los_map_q[block].flag;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ovr_s3 <= |(ovr_flags & window_mask) || (ovr_map_q[window_last_block].flag
+        && ovr_map_q[window_last_block].first <= we_s2[OffsetW-1:0]);
+    los_s3 <= |(los_flags & window_mask) || (los_map_q[window_last_block].flag
+        && los_map_q[window_last_block].first <= we_s2[OffsetW-1:0]);
+  end
+
+  // descriptor
+  always_comb begin
+    lane_engine_job = '0;
+    lane_engine_job.seq = seq_q;
+    lane_engine_job.flags.ctx_reset = ctx_pending_q;
+    if (chain_q == CHAIN_CLOSE) begin
+      lane_engine_job.flags.close = 1'b1;
+    end else begin
+      lane_engine_job.flags.disc = first_q;
+      lane_engine_job.flags.epoch = first_q && head_seg.epoch;
+      lane_engine_job.flags.overflow = first_q && head_seg.overflow;
+      lane_engine_job.flags.ovr = ovr_s3;
+      lane_engine_job.flags.los = los_s3;
+      lane_engine_job.resume = resume_s2;
+      lane_engine_job.sample_number = sample_number_s1;
+      lane_engine_job.base_ts = head_seg.base_ts;
+      lane_engine_job.hb_count = head_seg.hb_count;
+    end
+  end
+
+  assign lane_sched_ready = ready_q;
+  assign lane_sched_age   = age_q;
+
+  // writer: word register and pending word
+  nzc_cplx_t [NZC_BUF_WORD_SAMPLES-1:0] word_q;
+  logic [NZC_BUF_DATA_W-1:0] pend_data_q;
+  logic [NZC_BUF_ADDR_W-1:0] pend_addr_q;
+  logic pend_valid_q;
+  logic word_done;
+  logic snapshot;
+  logic pend_load;
+  logic write_force;
+  logic ram_write;
+  logic ram_read;
+  logic [NZC_BUF_DATA_W-1:0] pend_data_next;
+
+  assign word_done = write_en && widx_q[LaneW-1:0] == '1;
+  assign snapshot = grant_data && widx_q[LaneW-1:0] != '0;
+  assign pend_load = word_done || snapshot;
+  assign write_force = pend_valid_q && pend_load;
+  assign ram_write = pend_valid_q && (!engine_lane_rd_valid_s1 || write_force);
+  assign ram_read = engine_lane_rd_valid_s1 && !write_force;
+
+  always_comb begin
+    pend_data_next = word_q;
+    if (word_done) begin
+      pend_data_next[NZC_BUF_DATA_W-1-:2*NZC_SAMPLE_W] = tuner_lane_sample.smp;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_en) begin
+      word_q[widx_q[LaneW-1:0]] <= tuner_lane_sample.smp;
+    end
+    if (pend_load) begin
+      pend_data_q <= pend_data_next;
+      pend_addr_q <= widx_q[NZC_BUF_IDX_W-1:LaneW];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_valid_q <= 1'b0;
+    end else begin
+      pend_valid_q <= pend_load || (pend_valid_q && !ram_write);
+    end
+  end
+
+  nzc_ram_1p #(
+      .DEPTH(NZC_BUF_WORDS),
+      .WIDTH(NZC_BUF_DATA_W)
+  ) u_ram (
+      .clk      (clk),
+      .ram_req  (ram_read || ram_write),
+      .ram_we   (ram_write),
+      .ram_addr (ram_write ? pend_addr_q : engine_lane_rd_addr_s1),
+      .ram_wdata(pend_data_q),
+      .ram_rdata(lane_engine_rd_data_s2)
+  );
+
+  // status
+  assign lane_regs_stat.dropped_jobs = dropped_q;
+  assign lane_regs_stat.high_water   = high_water_q;
+  assign lane_regs_overflow          = overflow_q;
+
+endmodule
