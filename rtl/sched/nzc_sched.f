@@ -1,0 +1,1 @@
+rtl/sched/nzc_sched.sv
