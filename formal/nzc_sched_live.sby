@@ -11,6 +11,6 @@ read_slang -DNZC_FORMAL_LIVE -DNZC_FORMAL_WAIT_LIMIT=26 nzc_pkg.sv nzc_sched.sv 
 prep -top nzc_sched_formal
 
 [files]
-rtl/nzc_pkg.sv
-rtl/sched/nzc_sched.sv
-formal/nzc_sched_formal.sv
+../rtl/nzc_pkg.sv
+../rtl/sched/nzc_sched.sv
+nzc_sched_formal.sv

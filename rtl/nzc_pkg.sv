@@ -121,7 +121,7 @@ package nzc_pkg;
   } nzc_job_t;
 
   typedef struct packed {
-    logic [NZC_CARRIER_W-1:0] carrier;
+    logic [NZC_CARRIER_W-1:0]  carrier;
     logic [NZC_BUF_ADDR_W-1:0] addr;
   } nzc_buf_rd_t;
 
@@ -137,7 +137,7 @@ package nzc_pkg;
 
   // scheduler
   typedef struct packed {
-    logic [NZC_ENGINE_W-1:0] engine;
+    logic [NZC_ENGINE_W-1:0]  engine;
     logic [NZC_CARRIER_W-1:0] carrier;
   } nzc_grant_t;
 
@@ -173,7 +173,7 @@ package nzc_pkg;
   localparam int unsigned NZC_CTX_RD_LATENCY = 3;
 
   typedef enum logic {
-    NZC_CTX_CFG = 1'b0,
+    NZC_CTX_CFG   = 1'b0,
     NZC_CTX_STATE = 1'b1
   } nzc_ctx_region_e;
 
@@ -214,10 +214,10 @@ package nzc_pkg;
 
   // engine status
   typedef enum logic [2:0] {
-    NZC_MOD_BPSK = 3'd0,
-    NZC_MOD_QPSK = 3'd1,
+    NZC_MOD_BPSK  = 3'd0,
+    NZC_MOD_QPSK  = 3'd1,
     NZC_MOD_OQPSK = 3'd2,
-    NZC_MOD_8PSK = 3'd3
+    NZC_MOD_8PSK  = 3'd3
   } nzc_mod_e;
 
   typedef struct packed {
@@ -303,7 +303,7 @@ package nzc_pkg;
     logic [31:0] llr_count;
     logic [15:0] snr;
     logic [15:0] noise_var;
-    logic [7:0] modulation;
+    logic [7:0]  modulation;
   } nzc_out_rec_hi_t;
 
   // frame record flags
@@ -332,7 +332,7 @@ package nzc_pkg;
   typedef struct packed {
     logic [NZC_AXI_ADDR_W-1:0] base;
     logic [NZC_RING_IDX_W-1:0] slots;
-    logic [NZC_STRIDE_W-1:0] stride;
+    logic [NZC_STRIDE_W-1:0]   stride;
   } nzc_ring_cfg_t;
 
   typedef struct packed {

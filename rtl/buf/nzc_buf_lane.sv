@@ -14,6 +14,7 @@ module nzc_buf_lane
     input nzc_buf_cfg_t regs_lane_cfg,
     input logic         regs_lane_epoch,
     input logic         ctx_lane_reset,
+    input logic         regs_lane_clear,
 
     // jobs
     output logic                         lane_sched_ready,
@@ -308,7 +309,9 @@ module nzc_buf_lane
         widx_q <= widx_q + NZC_BUF_IDX_W'(1);
       end
       occ_q <= occ_next;
-      if (occ_q > high_water_q) begin
+      if (regs_lane_clear) begin
+        high_water_q <= occ_q;
+      end else if (occ_q > high_water_q) begin
         high_water_q <= occ_q;
       end
     end
@@ -343,7 +346,9 @@ module nzc_buf_lane
       end else if (drop_en) begin
         drop_run_q <= 1'b1;
       end
-      if (drop_en && !drop_run_q && dropped_q != '1) begin
+      if (regs_lane_clear) begin
+        dropped_q <= '0;
+      end else if (drop_en && !drop_run_q && dropped_q != '1) begin
         dropped_q <= dropped_q + NZC_COUNT_W'(1);
       end
       overflow_q <= drop_en && !drop_run_q;

@@ -1,16 +1,16 @@
 module nzc_fifo #(
-  parameter int unsigned WIDTH = 32,
-  parameter int unsigned DEPTH = 4
+    parameter int unsigned WIDTH = 32,
+    parameter int unsigned DEPTH = 4
 ) (
-  input  logic                       clk,
-  input  logic                       rst_n,
-  input  logic                       push_valid,
-  output logic                       push_ready,
-  input  logic [          WIDTH-1:0] push_data,
-  output logic                       pop_valid,
-  input  logic                       pop_ready,
-  output logic [          WIDTH-1:0] pop_data,
-  output logic [$clog2(DEPTH+1)-1:0] fifo_count
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       push_valid,
+    output logic                       push_ready,
+    input  logic [          WIDTH-1:0] push_data,
+    output logic                       pop_valid,
+    input  logic                       pop_ready,
+    output logic [          WIDTH-1:0] pop_data,
+    output logic [$clog2(DEPTH+1)-1:0] fifo_count
 );
 
   localparam int unsigned CountW = $clog2(DEPTH + 1);
@@ -113,16 +113,16 @@ module nzc_fifo #(
         {1'b0, pf_count_q} + {{PfPtrW{1'b0}}, inflight_q} < (PfPtrW + 1)'(Prefetch);
 
     nzc_ram_2p #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
     ) u_ram (
-      .clk    (clk),
-      .wr_req (ram_wr),
-      .wr_addr(ram_wr_ptr_q),
-      .wr_data(push_data),
-      .rd_req (ram_rd),
-      .rd_addr(ram_rd_ptr_q),
-      .rd_data(ram_rd_data)
+        .clk    (clk),
+        .wr_req (ram_wr),
+        .wr_addr(ram_wr_ptr_q),
+        .wr_data(push_data),
+        .rd_req (ram_rd),
+        .rd_addr(ram_rd_ptr_q),
+        .rd_data(ram_rd_data)
     );
 
     always_ff @(posedge clk or negedge rst_n) begin

@@ -1,13 +1,13 @@
 module nzc_ram_1p #(
-  parameter int unsigned DEPTH = 256,
-  parameter int unsigned WIDTH = 64
+    parameter int unsigned DEPTH = 256,
+    parameter int unsigned WIDTH = 64
 ) (
-  input  logic                     clk,
-  input  logic                     ram_req,
-  input  logic                     ram_we,
-  input  logic [$clog2(DEPTH)-1:0] ram_addr,
-  input  logic [        WIDTH-1:0] ram_wdata,
-  output logic [        WIDTH-1:0] ram_rdata
+    input  logic                     clk,
+    input  logic                     ram_req,
+    input  logic                     ram_we,
+    input  logic [$clog2(DEPTH)-1:0] ram_addr,
+    input  logic [        WIDTH-1:0] ram_wdata,
+    output logic [        WIDTH-1:0] ram_rdata
 );
 
   localparam int unsigned AddrW = $clog2(DEPTH);
@@ -122,93 +122,93 @@ module nzc_ram_1p #(
         case (Macro)
           0: begin : g_tile
             fakeram7_256x256 u_macro (
-              .clk    (clk),
-              .ce_in  (tile_ce),
-              .we_in  (ram_we),
-              .addr_in(tile_addr),
-              .wd_in  (wdata_pad[col*TileWidth+:TileWidth]),
-              .rd_out (row_rdata[row][col*TileWidth+:TileWidth])
+                .clk    (clk),
+                .ce_in  (tile_ce),
+                .we_in  (ram_we),
+                .addr_in(tile_addr),
+                .wd_in  (wdata_pad[col*TileWidth+:TileWidth]),
+                .rd_out (row_rdata[row][col*TileWidth+:TileWidth])
             );
           end
           1: begin : g_tile
             fakeram7_64x256 u_macro (
-              .clk    (clk),
-              .ce_in  (tile_ce),
-              .we_in  (ram_we),
-              .addr_in(tile_addr),
-              .wd_in  (wdata_pad[col*TileWidth+:TileWidth]),
-              .rd_out (row_rdata[row][col*TileWidth+:TileWidth])
+                .clk    (clk),
+                .ce_in  (tile_ce),
+                .we_in  (ram_we),
+                .addr_in(tile_addr),
+                .wd_in  (wdata_pad[col*TileWidth+:TileWidth]),
+                .rd_out (row_rdata[row][col*TileWidth+:TileWidth])
             );
           end
           2: begin : g_tile
             fakeram7_2048x39 u_macro (
-              .clk    (clk),
-              .ce_in  (tile_ce),
-              .we_in  (ram_we),
-              .addr_in(tile_addr),
-              .wd_in  (wdata_pad[col*TileWidth+:TileWidth]),
-              .rd_out (row_rdata[row][col*TileWidth+:TileWidth])
+                .clk    (clk),
+                .ce_in  (tile_ce),
+                .we_in  (ram_we),
+                .addr_in(tile_addr),
+                .wd_in  (wdata_pad[col*TileWidth+:TileWidth]),
+                .rd_out (row_rdata[row][col*TileWidth+:TileWidth])
             );
           end
           3: begin : g_tile
             fakeram7_256x32 u_macro (
-              .clk    (clk),
-              .ce_in  (tile_ce),
-              .we_in  (ram_we),
-              .addr_in(tile_addr),
-              .wd_in  (wdata_pad[col*TileWidth+:TileWidth]),
-              .rd_out (row_rdata[row][col*TileWidth+:TileWidth])
+                .clk    (clk),
+                .ce_in  (tile_ce),
+                .we_in  (ram_we),
+                .addr_in(tile_addr),
+                .wd_in  (wdata_pad[col*TileWidth+:TileWidth]),
+                .rd_out (row_rdata[row][col*TileWidth+:TileWidth])
             );
           end
           4: begin : g_tile
             fakeram7_256x34 u_macro (
-              .clk    (clk),
-              .ce_in  (tile_ce),
-              .we_in  (ram_we),
-              .addr_in(tile_addr),
-              .wd_in  (wdata_pad[col*TileWidth+:TileWidth]),
-              .rd_out (row_rdata[row][col*TileWidth+:TileWidth])
+                .clk    (clk),
+                .ce_in  (tile_ce),
+                .we_in  (ram_we),
+                .addr_in(tile_addr),
+                .wd_in  (wdata_pad[col*TileWidth+:TileWidth]),
+                .rd_out (row_rdata[row][col*TileWidth+:TileWidth])
             );
           end
           5: begin : g_tile
             fakeram7_128x64 u_macro (
-              .clk    (clk),
-              .ce_in  (tile_ce),
-              .we_in  (ram_we),
-              .addr_in(tile_addr),
-              .wd_in  (wdata_pad[col*TileWidth+:TileWidth]),
-              .rd_out (row_rdata[row][col*TileWidth+:TileWidth])
+                .clk    (clk),
+                .ce_in  (tile_ce),
+                .we_in  (ram_we),
+                .addr_in(tile_addr),
+                .wd_in  (wdata_pad[col*TileWidth+:TileWidth]),
+                .rd_out (row_rdata[row][col*TileWidth+:TileWidth])
             );
           end
           6: begin : g_tile
             fakeram_256x128 u_macro (
-              .clk    (clk),
-              .ce_in  (tile_ce),
-              .we_in  (ram_we),
-              .addr_in(tile_addr),
-              .wd_in  (wdata_pad[col*TileWidth+:TileWidth]),
-              .rd_out (row_rdata[row][col*TileWidth+:TileWidth])
+                .clk    (clk),
+                .ce_in  (tile_ce),
+                .we_in  (ram_we),
+                .addr_in(tile_addr),
+                .wd_in  (wdata_pad[col*TileWidth+:TileWidth]),
+                .rd_out (row_rdata[row][col*TileWidth+:TileWidth])
             );
           end
           7: begin : g_tile
             fakeram_256x64 u_macro (
-              .clk    (clk),
-              .ce_in  (tile_ce),
-              .we_in  (ram_we),
-              .addr_in(tile_addr),
-              .wd_in  (wdata_pad[col*TileWidth+:TileWidth]),
-              .rd_out (row_rdata[row][col*TileWidth+:TileWidth])
+                .clk    (clk),
+                .ce_in  (tile_ce),
+                .we_in  (ram_we),
+                .addr_in(tile_addr),
+                .wd_in  (wdata_pad[col*TileWidth+:TileWidth]),
+                .rd_out (row_rdata[row][col*TileWidth+:TileWidth])
             );
           end
           default:
           begin : g_tile
             fakeram_512x8 u_macro (
-              .clk    (clk),
-              .ce_in  (tile_ce),
-              .we_in  (ram_we),
-              .addr_in(tile_addr),
-              .wd_in  (wdata_pad[col*TileWidth+:TileWidth]),
-              .rd_out (row_rdata[row][col*TileWidth+:TileWidth])
+                .clk    (clk),
+                .ce_in  (tile_ce),
+                .we_in  (ram_we),
+                .addr_in(tile_addr),
+                .wd_in  (wdata_pad[col*TileWidth+:TileWidth]),
+                .rd_out (row_rdata[row][col*TileWidth+:TileWidth])
             );
           end
         endcase

@@ -1,14 +1,14 @@
 module nzc_ram_2p #(
-  parameter int unsigned DEPTH = 128,
-  parameter int unsigned WIDTH = 64
+    parameter int unsigned DEPTH = 128,
+    parameter int unsigned WIDTH = 64
 ) (
-  input  logic                     clk,
-  input  logic                     wr_req,
-  input  logic [$clog2(DEPTH)-1:0] wr_addr,
-  input  logic [        WIDTH-1:0] wr_data,
-  input  logic                     rd_req,
-  input  logic [$clog2(DEPTH)-1:0] rd_addr,
-  output logic [        WIDTH-1:0] rd_data
+    input  logic                     clk,
+    input  logic                     wr_req,
+    input  logic [$clog2(DEPTH)-1:0] wr_addr,
+    input  logic [        WIDTH-1:0] wr_data,
+    input  logic                     rd_req,
+    input  logic [$clog2(DEPTH)-1:0] rd_addr,
+    output logic [        WIDTH-1:0] rd_data
 );
 
   localparam int unsigned AddrW = $clog2(DEPTH);
@@ -114,42 +114,42 @@ module nzc_ram_2p #(
         case (Macro)
           0: begin : g_tile
             fakeregfile_128x64 u_macro (
-              .wclk     (clk),
-              .wen_in   (tile_wen),
-              .waddr_in (tile_waddr),
-              .wdata_in (wdata_pad[col*TileWidth+:TileWidth]),
-              .wmask_in ({TileWidth{1'b1}}),
-              .rclk     (clk),
-              .ren_in   (tile_ren),
-              .raddr_in (tile_raddr),
-              .rdata_out(row_rdata[row][col*TileWidth+:TileWidth])
+                .wclk     (clk),
+                .wen_in   (tile_wen),
+                .waddr_in (tile_waddr),
+                .wdata_in (wdata_pad[col*TileWidth+:TileWidth]),
+                .wmask_in ({TileWidth{1'b1}}),
+                .rclk     (clk),
+                .ren_in   (tile_ren),
+                .raddr_in (tile_raddr),
+                .rdata_out(row_rdata[row][col*TileWidth+:TileWidth])
             );
           end
           1: begin : g_tile
             fakeregfile_64x64 u_macro (
-              .wclk     (clk),
-              .wen_in   (tile_wen),
-              .waddr_in (tile_waddr),
-              .wdata_in (wdata_pad[col*TileWidth+:TileWidth]),
-              .wmask_in ({TileWidth{1'b1}}),
-              .rclk     (clk),
-              .ren_in   (tile_ren),
-              .raddr_in (tile_raddr),
-              .rdata_out(row_rdata[row][col*TileWidth+:TileWidth])
+                .wclk     (clk),
+                .wen_in   (tile_wen),
+                .waddr_in (tile_waddr),
+                .wdata_in (wdata_pad[col*TileWidth+:TileWidth]),
+                .wmask_in ({TileWidth{1'b1}}),
+                .rclk     (clk),
+                .ren_in   (tile_ren),
+                .raddr_in (tile_raddr),
+                .rdata_out(row_rdata[row][col*TileWidth+:TileWidth])
             );
           end
           default:
           begin : g_tile
             fakeregfile_32x46 u_macro (
-              .wclk     (clk),
-              .wen_in   (tile_wen),
-              .waddr_in (tile_waddr),
-              .wdata_in (wdata_pad[col*TileWidth+:TileWidth]),
-              .wmask_in ({TileWidth{1'b1}}),
-              .rclk     (clk),
-              .ren_in   (tile_ren),
-              .raddr_in (tile_raddr),
-              .rdata_out(row_rdata[row][col*TileWidth+:TileWidth])
+                .wclk     (clk),
+                .wen_in   (tile_wen),
+                .waddr_in (tile_waddr),
+                .wdata_in (wdata_pad[col*TileWidth+:TileWidth]),
+                .wmask_in ({TileWidth{1'b1}}),
+                .rclk     (clk),
+                .ren_in   (tile_ren),
+                .raddr_in (tile_raddr),
+                .rdata_out(row_rdata[row][col*TileWidth+:TileWidth])
             );
           end
         endcase

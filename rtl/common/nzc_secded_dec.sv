@@ -1,11 +1,11 @@
 module nzc_secded_dec
   import nzc_secded_pkg::*;
 (
-  input  logic [ NZC_SECDED_CODE_W-1:0] dec_code,
-  output logic [ NZC_SECDED_DATA_W-1:0] dec_data,
-  output logic                          dec_sbe,
-  output logic                          dec_dbe,
-  output logic [NZC_SECDED_CHECK_W-1:0] dec_syndrome
+    input  logic [ NZC_SECDED_CODE_W-1:0] dec_code,
+    output logic [ NZC_SECDED_DATA_W-1:0] dec_data,
+    output logic                          dec_sbe,
+    output logic                          dec_dbe,
+    output logic [NZC_SECDED_CHECK_W-1:0] dec_syndrome
 );
 
   localparam nzc_secded_columns_t Columns = nzc_secded_columns();

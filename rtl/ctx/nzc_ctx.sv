@@ -1,40 +1,40 @@
 module nzc_ctx
   import nzc_pkg::*;
 #(
-  parameter int unsigned NZC_NUM_CARRIERS = NZC_MAX_CARRIERS,
-  parameter bit NZC_HAS_EQ = 1'b1
+    parameter int unsigned NZC_NUM_CARRIERS = NZC_MAX_CARRIERS,
+    parameter bit NZC_HAS_EQ = 1'b1
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // engines
-  input  logic         [NZC_NUM_ENGINES-1:0][NZC_CTX_BANKS-1:0] engine_ctx_req_valid,
-  input  nzc_ctx_req_t [NZC_NUM_ENGINES-1:0][NZC_CTX_BANKS-1:0] engine_ctx_req,
-  output logic         [NZC_NUM_ENGINES-1:0][NZC_CTX_BANKS-1:0] ctx_engine_req_ready,
-  output logic         [NZC_NUM_ENGINES-1:0][NZC_CTX_BANKS-1:0] ctx_engine_rsp_valid,
-  output nzc_ctx_rsp_t [NZC_NUM_ENGINES-1:0][NZC_CTX_BANKS-1:0] ctx_engine_rsp,
+    // engines
+    input  logic         [NZC_NUM_ENGINES-1:0][NZC_CTX_BANKS-1:0] engine_ctx_req_valid,
+    input  nzc_ctx_req_t [NZC_NUM_ENGINES-1:0][NZC_CTX_BANKS-1:0] engine_ctx_req,
+    output logic         [NZC_NUM_ENGINES-1:0][NZC_CTX_BANKS-1:0] ctx_engine_req_ready,
+    output logic         [NZC_NUM_ENGINES-1:0][NZC_CTX_BANKS-1:0] ctx_engine_rsp_valid,
+    output nzc_ctx_rsp_t [NZC_NUM_ENGINES-1:0][NZC_CTX_BANKS-1:0] ctx_engine_rsp,
 
-  // register port
-  input  logic             regs_ctx_req_valid,
-  input  nzc_ctx_reg_req_t regs_ctx_req,
-  output logic             ctx_regs_req_ready,
-  output logic             ctx_regs_rsp_valid,
-  output nzc_ctx_reg_rsp_t ctx_regs_rsp,
+    // register port
+    input  logic             regs_ctx_req_valid,
+    input  nzc_ctx_reg_req_t regs_ctx_req,
+    output logic             ctx_regs_req_ready,
+    output logic             ctx_regs_rsp_valid,
+    output nzc_ctx_reg_rsp_t ctx_regs_rsp,
 
-  // ownership
-  input logic                                                sched_all_grant_valid,
-  input nzc_grant_t                                          sched_all_grant,
-  input logic       [NZC_NUM_ENGINES-1:0]                    engine_sched_release_valid,
-  input logic       [NZC_NUM_ENGINES-1:0][NZC_CARRIER_W-1:0] engine_sched_release_carrier,
+    // ownership
+    input logic                                                sched_all_grant_valid,
+    input nzc_grant_t                                          sched_all_grant,
+    input logic       [NZC_NUM_ENGINES-1:0]                    engine_sched_release_valid,
+    input logic       [NZC_NUM_ENGINES-1:0][NZC_CARRIER_W-1:0] engine_sched_release_carrier,
 
-  // flip, errors and status
-  input  logic          [NZC_NUM_CARRIERS-1:0] regs_ctx_flip,
-  output logic          [NZC_NUM_CARRIERS-1:0] ctx_regs_flip_done,
-  output logic          [NZC_NUM_CARRIERS-1:0] ctx_buf_reset,
-  output logic          [NZC_NUM_CARRIERS-1:0] ctx_regs_cfg_error,
-  output nzc_ctx_stat_t [NZC_NUM_CARRIERS-1:0] ctx_regs_stat,
-  input  logic                                 regs_ctx_clear,
-  output logic                                 ctx_all_ready
+    // flip, errors and status
+    input  logic          [NZC_NUM_CARRIERS-1:0] regs_ctx_flip,
+    output logic          [NZC_NUM_CARRIERS-1:0] ctx_regs_flip_done,
+    output logic          [NZC_NUM_CARRIERS-1:0] ctx_buf_reset,
+    output logic          [NZC_NUM_CARRIERS-1:0] ctx_regs_cfg_error,
+    output nzc_ctx_stat_t [NZC_NUM_CARRIERS-1:0] ctx_regs_stat,
+    input  logic                                 regs_ctx_clear,
+    output logic                                 ctx_all_ready
 );
 
   localparam int unsigned Carriers = NZC_NUM_CARRIERS;
@@ -148,40 +148,40 @@ module nzc_ctx
       assign bank_present[bank] = 1'b1;
 
       nzc_ctx_bank #(
-        .NZC_NUM_CARRIERS(Carriers)
+          .NZC_NUM_CARRIERS(Carriers)
       ) u_bank (
-        .clk                      (clk),
-        .rst_n                    (rst_n),
-        .engine_bank_req_valid    (engine_valid),
-        .engine_bank_req          (engine_req),
-        .bank_engine_req_ready    (engine_ready),
-        .bank_engine_rsp_valid    (engine_rsp_valid),
-        .bank_engine_rsp          (engine_rsp),
-        .ctrl_bank_select         (select_q),
-        .ctrl_bank_reg_start      (bank_reg_start[bank]),
-        .ctrl_bank_reg_write      (regs_ctx_req.write),
-        .ctrl_bank_reg_carrier    (regs_ctx_req.carrier),
-        .ctrl_bank_reg_copy       (reg_copy),
-        .ctrl_bank_reg_word       (regs_ctx_req.word[3:0]),
-        .ctrl_bank_reg_half       (regs_ctx_req.half),
-        .ctrl_bank_reg_wdata      (regs_ctx_req.wdata),
-        .ctrl_bank_reg_strb       (regs_ctx_req.strb),
-        .ctrl_bank_reg_flip       (regs_ctx_flip),
-        .bank_ctrl_reg_done       (bank_reg_done[bank]),
-        .bank_ctrl_reg_rdata      (bank_reg_rdata[bank]),
-        .bank_ctrl_reg_err        (bank_reg_err[bank]),
-        .ctrl_bank_copy_start     (copy_start_q),
-        .ctrl_bank_copy_abort     (copy_abort),
-        .ctrl_bank_copy_carrier   (copy_carrier_q),
-        .ctrl_bank_copy_source    (copy_source),
-        .bank_ctrl_copy_done      (bank_copy_done[bank]),
-        .bank_ctrl_evt_valid      (bank_evt_valid[bank]),
-        .bank_ctrl_evt_carrier    (bank_evt_carrier[bank]),
-        .bank_ctrl_evt_sbe        (bank_evt_sbe[bank]),
-        .bank_ctrl_evt_dbe        (bank_evt_dbe[bank]),
-        .bank_ctrl_evt_cfg_error  (bank_evt_cfg_error[bank]),
-        .bank_ctrl_evt_state_error(bank_evt_state_error[bank]),
-        .bank_ctrl_init_done      (bank_init_done[bank])
+          .clk                      (clk),
+          .rst_n                    (rst_n),
+          .engine_bank_req_valid    (engine_valid),
+          .engine_bank_req          (engine_req),
+          .bank_engine_req_ready    (engine_ready),
+          .bank_engine_rsp_valid    (engine_rsp_valid),
+          .bank_engine_rsp          (engine_rsp),
+          .ctrl_bank_select         (select_q),
+          .ctrl_bank_reg_start      (bank_reg_start[bank]),
+          .ctrl_bank_reg_write      (regs_ctx_req.write),
+          .ctrl_bank_reg_carrier    (regs_ctx_req.carrier),
+          .ctrl_bank_reg_copy       (reg_copy),
+          .ctrl_bank_reg_word       (regs_ctx_req.word[3:0]),
+          .ctrl_bank_reg_half       (regs_ctx_req.half),
+          .ctrl_bank_reg_wdata      (regs_ctx_req.wdata),
+          .ctrl_bank_reg_strb       (regs_ctx_req.strb),
+          .ctrl_bank_reg_flip       (regs_ctx_flip),
+          .bank_ctrl_reg_done       (bank_reg_done[bank]),
+          .bank_ctrl_reg_rdata      (bank_reg_rdata[bank]),
+          .bank_ctrl_reg_err        (bank_reg_err[bank]),
+          .ctrl_bank_copy_start     (copy_start_q),
+          .ctrl_bank_copy_abort     (copy_abort),
+          .ctrl_bank_copy_carrier   (copy_carrier_q),
+          .ctrl_bank_copy_source    (copy_source),
+          .bank_ctrl_copy_done      (bank_copy_done[bank]),
+          .bank_ctrl_evt_valid      (bank_evt_valid[bank]),
+          .bank_ctrl_evt_carrier    (bank_evt_carrier[bank]),
+          .bank_ctrl_evt_sbe        (bank_evt_sbe[bank]),
+          .bank_ctrl_evt_dbe        (bank_evt_dbe[bank]),
+          .bank_ctrl_evt_cfg_error  (bank_evt_cfg_error[bank]),
+          .bank_ctrl_evt_state_error(bank_evt_state_error[bank]),
+          .bank_ctrl_init_done      (bank_init_done[bank])
       );
     end
   end
@@ -365,10 +365,10 @@ module nzc_ctx
     assign ctx_regs_cfg_error[carrier] = cfg_error_hit;
     assign ctx_buf_reset[carrier] = state_error_hit;
     assign ctx_regs_stat[carrier] = '{
-        sbe_count: sbe_count_q,
-        dbe_count: dbe_count_q,
-        cfg_error: cfg_error_q
-      };
+            sbe_count: sbe_count_q,
+            dbe_count: dbe_count_q,
+            cfg_error: cfg_error_q
+        };
   end
 
 endmodule

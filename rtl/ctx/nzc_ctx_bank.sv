@@ -1,51 +1,51 @@
 module nzc_ctx_bank
   import nzc_pkg::*;
 #(
-  parameter int unsigned NZC_NUM_CARRIERS = NZC_MAX_CARRIERS
+    parameter int unsigned NZC_NUM_CARRIERS = NZC_MAX_CARRIERS
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // engines
-  input  logic         [NZC_NUM_ENGINES-1:0] engine_bank_req_valid,
-  input  nzc_ctx_req_t [NZC_NUM_ENGINES-1:0] engine_bank_req,
-  output logic         [NZC_NUM_ENGINES-1:0] bank_engine_req_ready,
-  output logic         [NZC_NUM_ENGINES-1:0] bank_engine_rsp_valid,
-  output nzc_ctx_rsp_t [NZC_NUM_ENGINES-1:0] bank_engine_rsp,
+    // engines
+    input  logic         [NZC_NUM_ENGINES-1:0] engine_bank_req_valid,
+    input  nzc_ctx_req_t [NZC_NUM_ENGINES-1:0] engine_bank_req,
+    output logic         [NZC_NUM_ENGINES-1:0] bank_engine_req_ready,
+    output logic         [NZC_NUM_ENGINES-1:0] bank_engine_rsp_valid,
+    output nzc_ctx_rsp_t [NZC_NUM_ENGINES-1:0] bank_engine_rsp,
 
-  // copy selects
-  input logic [NZC_NUM_CARRIERS-1:0] ctrl_bank_select,
+    // copy selects
+    input logic [NZC_NUM_CARRIERS-1:0] ctrl_bank_select,
 
-  // register operation
-  input  logic                        ctrl_bank_reg_start,
-  input  logic                        ctrl_bank_reg_write,
-  input  logic [   NZC_CARRIER_W-1:0] ctrl_bank_reg_carrier,
-  input  logic                        ctrl_bank_reg_copy,
-  input  logic [                 3:0] ctrl_bank_reg_word,
-  input  logic                        ctrl_bank_reg_half,
-  input  logic [                31:0] ctrl_bank_reg_wdata,
-  input  logic [                 3:0] ctrl_bank_reg_strb,
-  input  logic [NZC_NUM_CARRIERS-1:0] ctrl_bank_reg_flip,
-  output logic                        bank_ctrl_reg_done,
-  output logic [                31:0] bank_ctrl_reg_rdata,
-  output logic                        bank_ctrl_reg_err,
+    // register operation
+    input  logic                        ctrl_bank_reg_start,
+    input  logic                        ctrl_bank_reg_write,
+    input  logic [   NZC_CARRIER_W-1:0] ctrl_bank_reg_carrier,
+    input  logic                        ctrl_bank_reg_copy,
+    input  logic [                 3:0] ctrl_bank_reg_word,
+    input  logic                        ctrl_bank_reg_half,
+    input  logic [                31:0] ctrl_bank_reg_wdata,
+    input  logic [                 3:0] ctrl_bank_reg_strb,
+    input  logic [NZC_NUM_CARRIERS-1:0] ctrl_bank_reg_flip,
+    output logic                        bank_ctrl_reg_done,
+    output logic [                31:0] bank_ctrl_reg_rdata,
+    output logic                        bank_ctrl_reg_err,
 
-  // copy-back
-  input  logic                     ctrl_bank_copy_start,
-  input  logic                     ctrl_bank_copy_abort,
-  input  logic [NZC_CARRIER_W-1:0] ctrl_bank_copy_carrier,
-  input  logic                     ctrl_bank_copy_source,
-  output logic                     bank_ctrl_copy_done,
+    // copy-back
+    input  logic                     ctrl_bank_copy_start,
+    input  logic                     ctrl_bank_copy_abort,
+    input  logic [NZC_CARRIER_W-1:0] ctrl_bank_copy_carrier,
+    input  logic                     ctrl_bank_copy_source,
+    output logic                     bank_ctrl_copy_done,
 
-  // decode events
-  output logic                     bank_ctrl_evt_valid,
-  output logic [NZC_CARRIER_W-1:0] bank_ctrl_evt_carrier,
-  output logic                     bank_ctrl_evt_sbe,
-  output logic                     bank_ctrl_evt_dbe,
-  output logic                     bank_ctrl_evt_cfg_error,
-  output logic                     bank_ctrl_evt_state_error,
+    // decode events
+    output logic                     bank_ctrl_evt_valid,
+    output logic [NZC_CARRIER_W-1:0] bank_ctrl_evt_carrier,
+    output logic                     bank_ctrl_evt_sbe,
+    output logic                     bank_ctrl_evt_dbe,
+    output logic                     bank_ctrl_evt_cfg_error,
+    output logic                     bank_ctrl_evt_state_error,
 
-  output logic bank_ctrl_init_done
+    output logic bank_ctrl_init_done
 );
 
   localparam int unsigned CarrierWords = 2 * NZC_CTX_CFG_WORDS + NZC_CTX_STATE_WORDS;
@@ -241,8 +241,8 @@ module nzc_ctx_bank
   end
 
   nzc_secded_enc u_enc (
-    .enc_data(slot_data),
-    .enc_code(slot_code)
+      .enc_data(slot_data),
+      .enc_code(slot_code)
   );
 
   // ram access
@@ -271,15 +271,15 @@ module nzc_ctx_bank
   end
 
   nzc_ram_1p #(
-    .DEPTH(Depth),
-    .WIDTH(CodeW)
+      .DEPTH(Depth),
+      .WIDTH(CodeW)
   ) u_ram (
-    .clk      (clk),
-    .ram_req  (ram_valid_s1),
-    .ram_we   (ram_write_s1),
-    .ram_addr (ram_addr_s1),
-    .ram_wdata(ram_code_s1),
-    .ram_rdata(ram_rdata)
+      .clk      (clk),
+      .ram_req  (ram_valid_s1),
+      .ram_we   (ram_write_s1),
+      .ram_addr (ram_addr_s1),
+      .ram_wdata(ram_code_s1),
+      .ram_rdata(ram_rdata)
   );
 
   // decode
@@ -307,11 +307,11 @@ module nzc_ctx_bank
   end
 
   nzc_secded_dec u_dec (
-    .dec_code    (ram_rdata),
-    .dec_data    (dec_data),
-    .dec_sbe     (dec_sbe),
-    .dec_dbe     (dec_dbe),
-    .dec_syndrome(dec_syndrome)
+      .dec_code    (ram_rdata),
+      .dec_data    (dec_data),
+      .dec_sbe     (dec_sbe),
+      .dec_dbe     (dec_dbe),
+      .dec_syndrome(dec_syndrome)
   );
 
   logic read_valid_s3;
@@ -420,7 +420,7 @@ module nzc_ctx_bank
       reg_write_q <= ctrl_bank_reg_write;
       reg_carrier_q <= ctrl_bank_reg_carrier;
       reg_addr_q <= word_addr(
-        ctrl_bank_reg_carrier, {1'b0, ctrl_bank_reg_copy, ctrl_bank_reg_word}
+          ctrl_bank_reg_carrier, {1'b0, ctrl_bank_reg_copy, ctrl_bank_reg_word}
       );
       reg_half_q <= ctrl_bank_reg_half;
       reg_wdata_q <= ctrl_bank_reg_wdata;

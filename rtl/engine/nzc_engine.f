@@ -6,6 +6,7 @@ rtl/engine/nzc_timing_loop.sv
 rtl/engine/nzc_timing.sv
 rtl/engine/nzc_carrier_sincos.sv
 rtl/engine/nzc_carrier_cordic.sv
+rtl/engine/nzc_carrier_freq.sv
 rtl/engine/nzc_carrier.sv
 rtl/engine/nzc_frame_tables.sv
 rtl/engine/nzc_frame_corr.sv
@@ -13,5 +14,7 @@ rtl/engine/nzc_frame_sync.sv
 rtl/engine/nzc_frame_scale.sv
 rtl/engine/nzc_frame_llr.sv
 rtl/engine/nzc_frame_stamp.sv
+rtl/engine/nzc_frame_ctx.sv
+rtl/engine/nzc_frame_record.sv
 rtl/engine/nzc_frame.sv
 rtl/engine/nzc_engine.sv

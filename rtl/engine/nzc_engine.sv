@@ -1,46 +1,46 @@
 module nzc_engine
   import nzc_pkg::*;
 #(
-  parameter bit NZC_HAS_EQ = 1'b1,
-  parameter bit NZC_HAS_OQPSK = 1'b1
+    parameter bit NZC_HAS_EQ = 1'b1,
+    parameter bit NZC_HAS_OQPSK = 1'b1
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // job queue
-  input logic     buf_engine_job_valid,
-  input nzc_job_t buf_engine_job,
+    // job queue
+    input logic     buf_engine_job_valid,
+    input nzc_job_t buf_engine_job,
 
-  // scheduler
-  output logic                     engine_sched_start,
-  output logic                     engine_sched_busy,
-  output logic                     engine_sched_release_valid,
-  output logic [NZC_CARRIER_W-1:0] engine_sched_release_carrier,
+    // scheduler
+    output logic                     engine_sched_start,
+    output logic                     engine_sched_busy,
+    output logic                     engine_sched_release_valid,
+    output logic [NZC_CARRIER_W-1:0] engine_sched_release_carrier,
 
-  // sample buffer
-  output logic                               engine_buf_rd_valid,
-  output nzc_buf_rd_t                        engine_buf_rd,
-  input  logic                               buf_engine_rd_valid,
-  input  logic          [NZC_BUF_DATA_W-1:0] buf_engine_rd_data,
-  output logic                               engine_buf_done_valid,
-  output nzc_buf_done_t                      engine_buf_done,
+    // sample buffer
+    output logic                               engine_buf_rd_valid,
+    output nzc_buf_rd_t                        engine_buf_rd,
+    input  logic                               buf_engine_rd_valid,
+    input  logic          [NZC_BUF_DATA_W-1:0] buf_engine_rd_data,
+    output logic                               engine_buf_done_valid,
+    output nzc_buf_done_t                      engine_buf_done,
 
-  // context store, one port per bank
-  output logic         [NZC_CTX_BANKS-1:0] engine_ctx_req_valid,
-  output nzc_ctx_req_t [NZC_CTX_BANKS-1:0] engine_ctx_req,
-  // the EQ bank port is idle while the equalizer is absent
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  logic         [NZC_CTX_BANKS-1:0] ctx_engine_req_ready,
-  input  logic         [NZC_CTX_BANKS-1:0] ctx_engine_rsp_valid,
-  input  nzc_ctx_rsp_t [NZC_CTX_BANKS-1:0] ctx_engine_rsp,
-  /* verilator lint_on UNUSEDSIGNAL */
+    // context store, one port per bank
+    output logic         [NZC_CTX_BANKS-1:0] engine_ctx_req_valid,
+    output nzc_ctx_req_t [NZC_CTX_BANKS-1:0] engine_ctx_req,
+    // the EQ bank port is idle while the equalizer is absent
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic         [NZC_CTX_BANKS-1:0] ctx_engine_req_ready,
+    input  logic         [NZC_CTX_BANKS-1:0] ctx_engine_rsp_valid,
+    input  nzc_ctx_rsp_t [NZC_CTX_BANKS-1:0] ctx_engine_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  // output and status
-  output logic                                                 engine_dma_valid,
-  output nzc_eng_out_t                                         engine_dma_out,
-  output logic                                                 engine_regs_status_valid,
-  output nzc_eng_status_t                                      engine_regs_status,
-  output logic            [NZC_SAT_SOURCES-1:0][NZC_SAT_W-1:0] engine_regs_sat
+    // output and status
+    output logic                                                 engine_dma_valid,
+    output nzc_eng_out_t                                         engine_dma_out,
+    output logic                                                 engine_regs_status_valid,
+    output nzc_eng_status_t                                      engine_regs_status,
+    output logic            [NZC_SAT_SOURCES-1:0][NZC_SAT_W-1:0] engine_regs_sat
 );
 
   localparam int unsigned LeadIdxW = 12;
@@ -148,63 +148,63 @@ module nzc_engine
 
   // stage 1
   nzc_mf #(
-    .LEAD_IDX_W(LeadIdxW)
+      .LEAD_IDX_W(LeadIdxW)
   ) u_mf (
-    .clk                    (clk),
-    .rst_n                  (rst_n),
-    .engine_mf_fetch_valid  (queue_valid_q),
-    .engine_mf_fetch_job    (queue_job_q),
-    .mf_engine_fetch_done   (mf_engine_fetch_done),
-    .engine_mf_start        (start),
-    .mf_timing_modulation   (mf_timing_modulation),
-    .mf_timing_ctx_lost     (mf_timing_ctx_lost),
-    .mf_buf_rd_valid        (engine_buf_rd_valid),
-    .mf_buf_rd              (engine_buf_rd),
-    .buf_mf_rd_valid        (buf_engine_rd_valid),
-    .buf_mf_rd_data         (buf_engine_rd_data),
-    .mf_ctx_req_valid       (engine_ctx_req_valid[NZC_BANK_MF]),
-    .mf_ctx_req             (engine_ctx_req[NZC_BANK_MF]),
-    .ctx_mf_req_ready       (ctx_engine_req_ready[NZC_BANK_MF]),
-    .ctx_mf_rsp_valid       (ctx_engine_rsp_valid[NZC_BANK_MF]),
-    .ctx_mf_rsp             (ctx_engine_rsp[NZC_BANK_MF]),
-    .timing_mf_index        (timing_mf_index),
-    .mf_timing_window       (mf_timing_window),
-    .mf_timing_count        (mf_timing_count),
-    .mf_engine_saved_valid  (mf_engine_saved_valid),
-    .mf_engine_saved_carrier(mf_engine_saved_carrier),
-    .mf_regs_sat            (mf_regs_sat)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .engine_mf_fetch_valid  (queue_valid_q),
+      .engine_mf_fetch_job    (queue_job_q),
+      .mf_engine_fetch_done   (mf_engine_fetch_done),
+      .engine_mf_start        (start),
+      .mf_timing_modulation   (mf_timing_modulation),
+      .mf_timing_ctx_lost     (mf_timing_ctx_lost),
+      .mf_buf_rd_valid        (engine_buf_rd_valid),
+      .mf_buf_rd              (engine_buf_rd),
+      .buf_mf_rd_valid        (buf_engine_rd_valid),
+      .buf_mf_rd_data         (buf_engine_rd_data),
+      .mf_ctx_req_valid       (engine_ctx_req_valid[NZC_BANK_MF]),
+      .mf_ctx_req             (engine_ctx_req[NZC_BANK_MF]),
+      .ctx_mf_req_ready       (ctx_engine_req_ready[NZC_BANK_MF]),
+      .ctx_mf_rsp_valid       (ctx_engine_rsp_valid[NZC_BANK_MF]),
+      .ctx_mf_rsp             (ctx_engine_rsp[NZC_BANK_MF]),
+      .timing_mf_index        (timing_mf_index),
+      .mf_timing_window       (mf_timing_window),
+      .mf_timing_count        (mf_timing_count),
+      .mf_engine_saved_valid  (mf_engine_saved_valid),
+      .mf_engine_saved_carrier(mf_engine_saved_carrier),
+      .mf_regs_sat            (mf_regs_sat)
   );
 
   // stage 2
   nzc_timing #(
-    .NZC_HAS_OQPSK(NZC_HAS_OQPSK),
-    .LEAD_IDX_W   (LeadIdxW)
+      .NZC_HAS_OQPSK(NZC_HAS_OQPSK),
+      .LEAD_IDX_W   (LeadIdxW)
   ) u_timing (
-    .clk                        (clk),
-    .rst_n                      (rst_n),
-    .engine_timing_fetch_valid  (queue_valid_q),
-    .engine_timing_fetch_job    (queue_job_q),
-    .timing_engine_fetch_done   (timing_engine_fetch_done),
-    .engine_timing_start        (start),
-    .mf_timing_modulation       (mf_timing_modulation),
-    .mf_timing_ctx_lost         (mf_timing_ctx_lost),
-    .timing_mf_index            (timing_mf_index),
-    .mf_timing_window           (mf_timing_window),
-    .timing_ctx_req_valid       (engine_ctx_req_valid[NZC_BANK_TIMING]),
-    .timing_ctx_req             (engine_ctx_req[NZC_BANK_TIMING]),
-    .ctx_timing_req_ready       (ctx_engine_req_ready[NZC_BANK_TIMING]),
-    .ctx_timing_rsp_valid       (ctx_engine_rsp_valid[NZC_BANK_TIMING]),
-    .ctx_timing_rsp             (ctx_engine_rsp[NZC_BANK_TIMING]),
-    .carrier_timing_err_valid   (carrier_timing_err_valid),
-    .carrier_timing_err         (carrier_timing_err),
-    .timing_eq_valid            (timing_eq_valid),
-    .timing_eq_sample           (timing_eq_sample),
-    .timing_eq_token            (timing_eq_token),
-    .timing_buf_done_valid      (engine_buf_done_valid),
-    .timing_buf_done            (engine_buf_done),
-    .timing_engine_saved_valid  (timing_engine_saved_valid),
-    .timing_engine_saved_carrier(timing_engine_saved_carrier),
-    .timing_regs_sat            (timing_regs_sat)
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .engine_timing_fetch_valid  (queue_valid_q),
+      .engine_timing_fetch_job    (queue_job_q),
+      .timing_engine_fetch_done   (timing_engine_fetch_done),
+      .engine_timing_start        (start),
+      .mf_timing_modulation       (mf_timing_modulation),
+      .mf_timing_ctx_lost         (mf_timing_ctx_lost),
+      .timing_mf_index            (timing_mf_index),
+      .mf_timing_window           (mf_timing_window),
+      .timing_ctx_req_valid       (engine_ctx_req_valid[NZC_BANK_TIMING]),
+      .timing_ctx_req             (engine_ctx_req[NZC_BANK_TIMING]),
+      .ctx_timing_req_ready       (ctx_engine_req_ready[NZC_BANK_TIMING]),
+      .ctx_timing_rsp_valid       (ctx_engine_rsp_valid[NZC_BANK_TIMING]),
+      .ctx_timing_rsp             (ctx_engine_rsp[NZC_BANK_TIMING]),
+      .carrier_timing_err_valid   (carrier_timing_err_valid),
+      .carrier_timing_err         (carrier_timing_err),
+      .timing_eq_valid            (timing_eq_valid),
+      .timing_eq_sample           (timing_eq_sample),
+      .timing_eq_token            (timing_eq_token),
+      .timing_buf_done_valid      (engine_buf_done_valid),
+      .timing_buf_done            (engine_buf_done),
+      .timing_engine_saved_valid  (timing_engine_saved_valid),
+      .timing_engine_saved_carrier(timing_engine_saved_carrier),
+      .timing_regs_sat            (timing_regs_sat)
   );
 
   // offset-qpsk timing error, not driven by the carrier stage in this build
@@ -220,49 +220,49 @@ module nzc_engine
 
   // stage 4
   nzc_carrier #(
-    .NZC_HAS_OQPSK(NZC_HAS_OQPSK)
+      .NZC_HAS_OQPSK(NZC_HAS_OQPSK)
   ) u_carrier (
-    .clk                         (clk),
-    .rst_n                       (rst_n),
-    .eq_carrier_valid            (eq_carrier_valid),
-    .eq_carrier_sample           (eq_carrier_sample),
-    .eq_carrier_token            (eq_carrier_token),
-    .carrier_frame_valid         (carrier_frame_valid),
-    .carrier_frame_sample        (carrier_frame_sample),
-    .carrier_frame_token         (carrier_frame_token),
-    .frame_carrier_fb_valid      (frame_carrier_fb_valid),
-    .frame_carrier_fb            (frame_carrier_fb),
-    .carrier_ctx_req_valid       (engine_ctx_req_valid[NZC_BANK_CARRIER]),
-    .carrier_ctx_req             (engine_ctx_req[NZC_BANK_CARRIER]),
-    .ctx_carrier_req_ready       (ctx_engine_req_ready[NZC_BANK_CARRIER]),
-    .ctx_carrier_rsp_valid       (ctx_engine_rsp_valid[NZC_BANK_CARRIER]),
-    .ctx_carrier_rsp             (ctx_engine_rsp[NZC_BANK_CARRIER]),
-    .carrier_engine_saved_valid  (carrier_engine_saved_valid),
-    .carrier_engine_saved_carrier(carrier_engine_saved_carrier),
-    .carrier_regs_sat            (carrier_regs_sat)
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .eq_carrier_valid            (eq_carrier_valid),
+      .eq_carrier_sample           (eq_carrier_sample),
+      .eq_carrier_token            (eq_carrier_token),
+      .carrier_frame_valid         (carrier_frame_valid),
+      .carrier_frame_sample        (carrier_frame_sample),
+      .carrier_frame_token         (carrier_frame_token),
+      .frame_carrier_fb_valid      (frame_carrier_fb_valid),
+      .frame_carrier_fb            (frame_carrier_fb),
+      .carrier_ctx_req_valid       (engine_ctx_req_valid[NZC_BANK_CARRIER]),
+      .carrier_ctx_req             (engine_ctx_req[NZC_BANK_CARRIER]),
+      .ctx_carrier_req_ready       (ctx_engine_req_ready[NZC_BANK_CARRIER]),
+      .ctx_carrier_rsp_valid       (ctx_engine_rsp_valid[NZC_BANK_CARRIER]),
+      .ctx_carrier_rsp             (ctx_engine_rsp[NZC_BANK_CARRIER]),
+      .carrier_engine_saved_valid  (carrier_engine_saved_valid),
+      .carrier_engine_saved_carrier(carrier_engine_saved_carrier),
+      .carrier_regs_sat            (carrier_regs_sat)
   );
 
   // stage 5
   nzc_frame u_frame (
-    .clk                       (clk),
-    .rst_n                     (rst_n),
-    .carrier_frame_valid       (carrier_frame_valid),
-    .carrier_frame_sample      (carrier_frame_sample),
-    .carrier_frame_token       (carrier_frame_token),
-    .frame_carrier_fb_valid    (frame_carrier_fb_valid),
-    .frame_carrier_fb          (frame_carrier_fb),
-    .frame_ctx_req_valid       (engine_ctx_req_valid[NZC_BANK_FRAME]),
-    .frame_ctx_req             (engine_ctx_req[NZC_BANK_FRAME]),
-    .ctx_frame_req_ready       (ctx_engine_req_ready[NZC_BANK_FRAME]),
-    .ctx_frame_rsp_valid       (ctx_engine_rsp_valid[NZC_BANK_FRAME]),
-    .ctx_frame_rsp             (ctx_engine_rsp[NZC_BANK_FRAME]),
-    .frame_dma_valid           (engine_dma_valid),
-    .frame_dma_out             (engine_dma_out),
-    .frame_engine_saved_valid  (frame_engine_saved_valid),
-    .frame_engine_saved_carrier(frame_engine_saved_carrier),
-    .frame_regs_status_valid   (engine_regs_status_valid),
-    .frame_regs_status         (engine_regs_status),
-    .frame_regs_sat            (frame_regs_sat)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .carrier_frame_valid       (carrier_frame_valid),
+      .carrier_frame_sample      (carrier_frame_sample),
+      .carrier_frame_token       (carrier_frame_token),
+      .frame_carrier_fb_valid    (frame_carrier_fb_valid),
+      .frame_carrier_fb          (frame_carrier_fb),
+      .frame_ctx_req_valid       (engine_ctx_req_valid[NZC_BANK_FRAME]),
+      .frame_ctx_req             (engine_ctx_req[NZC_BANK_FRAME]),
+      .ctx_frame_req_ready       (ctx_engine_req_ready[NZC_BANK_FRAME]),
+      .ctx_frame_rsp_valid       (ctx_engine_rsp_valid[NZC_BANK_FRAME]),
+      .ctx_frame_rsp             (ctx_engine_rsp[NZC_BANK_FRAME]),
+      .frame_dma_valid           (engine_dma_valid),
+      .frame_dma_out             (engine_dma_out),
+      .frame_engine_saved_valid  (frame_engine_saved_valid),
+      .frame_engine_saved_carrier(frame_engine_saved_carrier),
+      .frame_regs_status_valid   (engine_regs_status_valid),
+      .frame_regs_status         (engine_regs_status),
+      .frame_regs_sat            (frame_regs_sat)
   );
 
   // release once all four stages have saved the carrier

@@ -1,49 +1,49 @@
 module nzc_mf
   import nzc_pkg::*;
 #(
-  parameter int unsigned LEAD_IDX_W = 12
+    parameter int unsigned LEAD_IDX_W = 12
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // job queue and slot
-  input  logic     engine_mf_fetch_valid,
-  // only carrier, resume and flags are used
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  nzc_job_t engine_mf_fetch_job,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output logic     mf_engine_fetch_done,
-  input  logic     engine_mf_start,
+    // job queue and slot
+    input  logic     engine_mf_fetch_valid,
+    // only carrier, resume and flags are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  nzc_job_t engine_mf_fetch_job,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic     mf_engine_fetch_done,
+    input  logic     engine_mf_start,
 
-  // token fields of the prefetched job
-  output nzc_mod_e mf_timing_modulation,
-  output logic     mf_timing_ctx_lost,
+    // token fields of the prefetched job
+    output nzc_mod_e mf_timing_modulation,
+    output logic     mf_timing_ctx_lost,
 
-  // sample buffer
-  output logic                             mf_buf_rd_valid,
-  output nzc_buf_rd_t                      mf_buf_rd,
-  input  logic                             buf_mf_rd_valid,
-  input  logic        [NZC_BUF_DATA_W-1:0] buf_mf_rd_data,
+    // sample buffer
+    output logic                             mf_buf_rd_valid,
+    output nzc_buf_rd_t                      mf_buf_rd,
+    input  logic                             buf_mf_rd_valid,
+    input  logic        [NZC_BUF_DATA_W-1:0] buf_mf_rd_data,
 
-  // context bank
-  output logic         mf_ctx_req_valid,
-  output nzc_ctx_req_t mf_ctx_req,
-  input  logic         ctx_mf_req_ready,
-  input  logic         ctx_mf_rsp_valid,
-  // corrected data needs no sbe
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  nzc_ctx_rsp_t ctx_mf_rsp,
-  /* verilator lint_on UNUSEDSIGNAL */
+    // context bank
+    output logic         mf_ctx_req_valid,
+    output nzc_ctx_req_t mf_ctx_req,
+    input  logic         ctx_mf_req_ready,
+    input  logic         ctx_mf_rsp_valid,
+    // corrected data needs no sbe
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  nzc_ctx_rsp_t ctx_mf_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  // lead fifo window
-  input  logic      [LEAD_IDX_W-1:0] timing_mf_index,
-  output nzc_cplx_t [           3:0] mf_timing_window,
-  output logic      [LEAD_IDX_W-1:0] mf_timing_count,
+    // lead fifo window
+    input  logic      [LEAD_IDX_W-1:0] timing_mf_index,
+    output nzc_cplx_t [           3:0] mf_timing_window,
+    output logic      [LEAD_IDX_W-1:0] mf_timing_count,
 
-  // write-back and statistics
-  output logic                     mf_engine_saved_valid,
-  output logic [NZC_CARRIER_W-1:0] mf_engine_saved_carrier,
-  output logic [    NZC_SAT_W-1:0] mf_regs_sat
+    // write-back and statistics
+    output logic                     mf_engine_saved_valid,
+    output logic [NZC_CARRIER_W-1:0] mf_engine_saved_carrier,
+    output logic [    NZC_SAT_W-1:0] mf_regs_sat
 );
 
   localparam int unsigned Coefs = 21;
@@ -405,46 +405,46 @@ module nzc_mf
   end
 
   nzc_mf_fir #(
-    .TAG_W(IdxW),
-    .COEFS(Coefs)
+      .TAG_W(IdxW),
+      .COEFS(Coefs)
   ) u_fir (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .mf_fir_flush (engine_mf_start),
-    .mf_fir_run   (run_q),
-    .mf_fir_push  (push),
-    .mf_fir_pair  (stage_pair),
-    .mf_fir_tag   (pair_index_q),
-    .mf_fir_coef  (coef_q),
-    .fir_mf_valid (fir_valid),
-    .fir_mf_tag   (fir_index),
-    .fir_mf_sample(fir_sample),
-    .fir_mf_sat   (fir_sat)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .mf_fir_flush (engine_mf_start),
+      .mf_fir_run   (run_q),
+      .mf_fir_push  (push),
+      .mf_fir_pair  (stage_pair),
+      .mf_fir_tag   (pair_index_q),
+      .mf_fir_coef  (coef_q),
+      .fir_mf_valid (fir_valid),
+      .fir_mf_tag   (fir_index),
+      .fir_mf_sample(fir_sample),
+      .fir_mf_sat   (fir_sat)
   );
 
   nzc_mf_agc #(
-    .IDX_W(IdxW)
+      .IDX_W(IdxW)
   ) u_agc (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .mf_agc_flush     (engine_mf_start),
-    .mf_agc_run       (run_q),
-    .mf_agc_copy      (agc_copy),
-    .mf_agc_enable    (next_agc_enable_q),
-    .mf_agc_step_shift(next_agc_step_shift_q),
-    .mf_agc_target    (next_agc_target_q),
-    .mf_agc_tolerance (next_tol_q),
-    .mf_agc_gain      (next_gain_q),
-    .mf_agc_valid     (fir_valid),
-    .mf_agc_index     (fir_index),
-    .mf_agc_sample    (fir_sample),
-    .mf_agc_sat       (fir_sat),
-    .agc_mf_valid     (write_en),
-    .agc_mf_lane0     (write_lane0),
-    .agc_mf_index     (write_index),
-    .agc_mf_sample    (write_sample),
-    .agc_mf_sat       (write_sat),
-    .agc_mf_gain      (gain_q)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .mf_agc_flush     (engine_mf_start),
+      .mf_agc_run       (run_q),
+      .mf_agc_copy      (agc_copy),
+      .mf_agc_enable    (next_agc_enable_q),
+      .mf_agc_step_shift(next_agc_step_shift_q),
+      .mf_agc_target    (next_agc_target_q),
+      .mf_agc_tolerance (next_tol_q),
+      .mf_agc_gain      (next_gain_q),
+      .mf_agc_valid     (fir_valid),
+      .mf_agc_index     (fir_index),
+      .mf_agc_sample    (fir_sample),
+      .mf_agc_sat       (fir_sat),
+      .agc_mf_valid     (write_en),
+      .agc_mf_lane0     (write_lane0),
+      .agc_mf_index     (write_index),
+      .agc_mf_sample    (write_sample),
+      .agc_mf_sat       (write_sat),
+      .agc_mf_gain      (gain_q)
   );
 
   // lead fifo, one slot per filtered index

@@ -1,36 +1,36 @@
 module nzc_mf_agc
   import nzc_pkg::*;
 #(
-  parameter int unsigned IDX_W = 12
+    parameter int unsigned IDX_W = 12
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // control
-  input logic mf_agc_flush,
-  input logic mf_agc_run,
-  input logic mf_agc_copy,
+    // control
+    input logic mf_agc_flush,
+    input logic mf_agc_run,
+    input logic mf_agc_copy,
 
-  // settings of the next job, taken at the copy
-  input logic                    mf_agc_enable,
-  input logic [             3:0] mf_agc_step_shift,
-  input logic [            31:0] mf_agc_target,
-  input logic [            31:0] mf_agc_tolerance,
-  input logic [NZC_SAMPLE_W-1:0] mf_agc_gain,
+    // settings of the next job, taken at the copy
+    input logic                    mf_agc_enable,
+    input logic [             3:0] mf_agc_step_shift,
+    input logic [            31:0] mf_agc_target,
+    input logic [            31:0] mf_agc_tolerance,
+    input logic [NZC_SAMPLE_W-1:0] mf_agc_gain,
 
-  // filtered pairs
-  input logic                    mf_agc_valid,
-  input logic signed [IDX_W-1:0] mf_agc_index,
-  input nzc_cplx_t   [      1:0] mf_agc_sample,
-  input logic        [      3:0] mf_agc_sat,
+    // filtered pairs
+    input logic                    mf_agc_valid,
+    input logic signed [IDX_W-1:0] mf_agc_index,
+    input nzc_cplx_t   [      1:0] mf_agc_sample,
+    input logic        [      3:0] mf_agc_sat,
 
-  // gained pairs to the lead fifo
-  output logic                           agc_mf_valid,
-  output logic                           agc_mf_lane0,
-  output logic signed [       IDX_W-1:0] agc_mf_index,
-  output nzc_cplx_t   [             1:0] agc_mf_sample,
-  output logic        [   NZC_SAT_W-1:0] agc_mf_sat,
-  output logic        [NZC_SAMPLE_W-1:0] agc_mf_gain
+    // gained pairs to the lead fifo
+    output logic                           agc_mf_valid,
+    output logic                           agc_mf_lane0,
+    output logic signed [       IDX_W-1:0] agc_mf_index,
+    output nzc_cplx_t   [             1:0] agc_mf_sample,
+    output logic        [   NZC_SAT_W-1:0] agc_mf_sat,
+    output logic        [NZC_SAMPLE_W-1:0] agc_mf_gain
 );
 
   localparam int unsigned AgcSamples = 512;
@@ -149,9 +149,9 @@ module nzc_mf_agc
 
   // saturations of the written samples
   assign agc_mf_sat = write_en ? NZC_SAT_W'($countones(
-    {write_zsat[3:2], m9_msat_q[3:2]}
+      {write_zsat[3:2], m9_msat_q[3:2]}
   )) + NZC_SAT_W'($countones(
-    {write_zsat[1:0], m9_msat_q[1:0]} & {4{write_lane0}}
+      {write_zsat[1:0], m9_msat_q[1:0]} & {4{write_lane0}}
   )) : '0;
 
   // power of the first 512 samples, blocks of 64

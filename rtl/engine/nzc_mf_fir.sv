@@ -1,21 +1,21 @@
 module nzc_mf_fir
   import nzc_pkg::*;
 #(
-  parameter int unsigned TAG_W = 8,
-  parameter int unsigned COEFS = 21
+    parameter int unsigned TAG_W = 8,
+    parameter int unsigned COEFS = 21
 ) (
-  input  logic                                      clk,
-  input  logic                                      rst_n,
-  input  logic                                      mf_fir_flush,
-  input  logic                                      mf_fir_run,
-  input  logic                                      mf_fir_push,
-  input  nzc_cplx_t   [      1:0]                   mf_fir_pair,
-  input  logic        [TAG_W-1:0]                   mf_fir_tag,
-  input  logic signed [COEFS-1:0][NZC_SAMPLE_W-1:0] mf_fir_coef,
-  output logic                                      fir_mf_valid,
-  output logic        [TAG_W-1:0]                   fir_mf_tag,
-  output nzc_cplx_t   [      1:0]                   fir_mf_sample,
-  output logic        [      3:0]                   fir_mf_sat
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                                      mf_fir_flush,
+    input  logic                                      mf_fir_run,
+    input  logic                                      mf_fir_push,
+    input  nzc_cplx_t   [      1:0]                   mf_fir_pair,
+    input  logic        [TAG_W-1:0]                   mf_fir_tag,
+    input  logic signed [COEFS-1:0][NZC_SAMPLE_W-1:0] mf_fir_coef,
+    output logic                                      fir_mf_valid,
+    output logic        [TAG_W-1:0]                   fir_mf_tag,
+    output nzc_cplx_t   [      1:0]                   fir_mf_sample,
+    output logic        [      3:0]                   fir_mf_sat
 );
 
   localparam int unsigned Taps = 2 * COEFS - 1;

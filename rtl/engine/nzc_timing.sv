@@ -1,53 +1,53 @@
 module nzc_timing
   import nzc_pkg::*;
 #(
-  parameter bit NZC_HAS_OQPSK = 1'b1,
-  parameter int unsigned LEAD_IDX_W = 12
+    parameter bit NZC_HAS_OQPSK = 1'b1,
+    parameter int unsigned LEAD_IDX_W = 12
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // job queue and slot
-  input  logic     engine_timing_fetch_valid,
-  input  nzc_job_t engine_timing_fetch_job,
-  output logic     timing_engine_fetch_done,
-  input  logic     engine_timing_start,
+    // job queue and slot
+    input  logic     engine_timing_fetch_valid,
+    input  nzc_job_t engine_timing_fetch_job,
+    output logic     timing_engine_fetch_done,
+    input  logic     engine_timing_start,
 
-  // token fields from the filter stage
-  input nzc_mod_e mf_timing_modulation,
-  input logic     mf_timing_ctx_lost,
+    // token fields from the filter stage
+    input nzc_mod_e mf_timing_modulation,
+    input logic     mf_timing_ctx_lost,
 
-  // lead fifo window
-  output logic      [LEAD_IDX_W-1:0] timing_mf_index,
-  input  nzc_cplx_t [           3:0] mf_timing_window,
+    // lead fifo window
+    output logic      [LEAD_IDX_W-1:0] timing_mf_index,
+    input  nzc_cplx_t [           3:0] mf_timing_window,
 
-  // context bank
-  output logic         timing_ctx_req_valid,
-  output nzc_ctx_req_t timing_ctx_req,
-  input  logic         ctx_timing_req_ready,
-  input  logic         ctx_timing_rsp_valid,
-  // corrected data needs no sbe
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  nzc_ctx_rsp_t ctx_timing_rsp,
-  /* verilator lint_on UNUSEDSIGNAL */
+    // context bank
+    output logic         timing_ctx_req_valid,
+    output nzc_ctx_req_t timing_ctx_req,
+    input  logic         ctx_timing_req_ready,
+    input  logic         ctx_timing_rsp_valid,
+    // corrected data needs no sbe
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  nzc_ctx_rsp_t ctx_timing_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  // timing error of derotated offset-qpsk samples
-  input logic                           carrier_timing_err_valid,
-  input logic signed [NZC_SAMPLE_W-1:0] carrier_timing_err,
+    // timing error of derotated offset-qpsk samples
+    input logic                           carrier_timing_err_valid,
+    input logic signed [NZC_SAMPLE_W-1:0] carrier_timing_err,
 
-  // stage stream
-  output logic       timing_eq_valid,
-  output nzc_stage_t timing_eq_sample,
-  output nzc_token_t timing_eq_token,
+    // stage stream
+    output logic       timing_eq_valid,
+    output nzc_stage_t timing_eq_sample,
+    output nzc_token_t timing_eq_token,
 
-  // resume index
-  output logic          timing_buf_done_valid,
-  output nzc_buf_done_t timing_buf_done,
+    // resume index
+    output logic          timing_buf_done_valid,
+    output nzc_buf_done_t timing_buf_done,
 
-  // write-back and statistics
-  output logic                     timing_engine_saved_valid,
-  output logic [NZC_CARRIER_W-1:0] timing_engine_saved_carrier,
-  output logic [    NZC_SAT_W-1:0] timing_regs_sat
+    // write-back and statistics
+    output logic                     timing_engine_saved_valid,
+    output logic [NZC_CARRIER_W-1:0] timing_engine_saved_carrier,
+    output logic [    NZC_SAT_W-1:0] timing_regs_sat
 );
 
   localparam int unsigned CfgWords = 2;
@@ -387,18 +387,18 @@ module nzc_timing
   assign timing_mf_index = base_q;
 
   nzc_timing_interp #(
-    .TAG_W(2)
+      .TAG_W(2)
   ) u_interp (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .timing_interp_valid (run),
-    .timing_interp_tag   ({out_index_q == KW'(NZC_JOB_OUTPUTS - 1), out_index_q[0]}),
-    .timing_interp_window(mf_timing_window),
-    .timing_interp_mu    (mu_q[MuW-1-:16]),
-    .interp_timing_valid (interp_valid),
-    .interp_timing_tag   (interp_tag),
-    .interp_timing_sample(interp_sample),
-    .interp_timing_sat   (interp_sat)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .timing_interp_valid (run),
+      .timing_interp_tag   ({out_index_q == KW'(NZC_JOB_OUTPUTS - 1), out_index_q[0]}),
+      .timing_interp_window(mf_timing_window),
+      .timing_interp_mu    (mu_q[MuW-1-:16]),
+      .interp_timing_valid (interp_valid),
+      .interp_timing_tag   (interp_tag),
+      .interp_timing_sample(interp_sample),
+      .interp_timing_sat   (interp_sat)
   );
 
   // stage stream: token or sample
@@ -427,33 +427,33 @@ module nzc_timing
   assign timing_eq_token = token_q;
 
   nzc_timing_loop #(
-    .NZC_HAS_OQPSK(NZC_HAS_OQPSK)
+      .NZC_HAS_OQPSK(NZC_HAS_OQPSK)
   ) u_loop (
-    .clk                     (clk),
-    .rst_n                   (rst_n),
-    .timing_loop_valid       (timing_eq_valid && !timing_eq_sample.tok),
-    .timing_loop_centre      (timing_eq_sample.sym),
-    .timing_loop_sample      (timing_eq_sample.data),
-    .timing_loop_copy        (loop_copy),
-    .timing_loop_next_centre (next_centre_q),
-    .timing_loop_next_integ  (next_integ_q),
-    .timing_loop_next_v      (next_v_q),
-    .timing_loop_next_step   (next_step_q),
-    .timing_loop_step        (cfg_q.step),
-    .timing_loop_kp          (cfg_q.kp),
-    .timing_loop_ki          (cfg_q.ki),
-    .timing_loop_kp_shift    (cfg_q.kp_shift),
-    .timing_loop_ki_shift    (cfg_q.ki_shift),
-    .timing_loop_enable      (cfg_q.loop_enable),
-    .timing_loop_limit       (lim_q),
-    .timing_loop_oqpsk       (loop_modulation_q == NZC_MOD_OQPSK),
-    .carrier_timing_err_valid(carrier_timing_err_valid),
-    .carrier_timing_err      (carrier_timing_err),
-    .loop_timing_step        (step_q),
-    .loop_timing_integ       (integ_q),
-    .loop_timing_v           (v_q),
-    .loop_timing_centre      (centre_q),
-    .loop_timing_hit         (error_hit)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .timing_loop_valid       (timing_eq_valid && !timing_eq_sample.tok),
+      .timing_loop_centre      (timing_eq_sample.sym),
+      .timing_loop_sample      (timing_eq_sample.data),
+      .timing_loop_copy        (loop_copy),
+      .timing_loop_next_centre (next_centre_q),
+      .timing_loop_next_integ  (next_integ_q),
+      .timing_loop_next_v      (next_v_q),
+      .timing_loop_next_step   (next_step_q),
+      .timing_loop_step        (cfg_q.step),
+      .timing_loop_kp          (cfg_q.kp),
+      .timing_loop_ki          (cfg_q.ki),
+      .timing_loop_kp_shift    (cfg_q.kp_shift),
+      .timing_loop_ki_shift    (cfg_q.ki_shift),
+      .timing_loop_enable      (cfg_q.loop_enable),
+      .timing_loop_limit       (lim_q),
+      .timing_loop_oqpsk       (loop_modulation_q == NZC_MOD_OQPSK),
+      .carrier_timing_err_valid(carrier_timing_err_valid),
+      .carrier_timing_err      (carrier_timing_err),
+      .loop_timing_step        (step_q),
+      .loop_timing_integ       (integ_q),
+      .loop_timing_v           (v_q),
+      .loop_timing_centre      (centre_q),
+      .loop_timing_hit         (error_hit)
   );
 
   // lock detector over the job's outputs
@@ -596,7 +596,7 @@ module nzc_timing
       timing_regs_sat <= '0;
     end else begin
       timing_regs_sat <= NZC_SAT_W'($countones(interp_sat & {2{interp_valid}})) +
-        NZC_SAT_W'(error_hit);
+          NZC_SAT_W'(error_hit);
     end
   end
 

@@ -1,18 +1,18 @@
 module nzc_timing_interp
   import nzc_pkg::*;
 #(
-  parameter int unsigned TAG_W = 2
+    parameter int unsigned TAG_W = 2
 ) (
-  input  logic                  clk,
-  input  logic                  rst_n,
-  input  logic                  timing_interp_valid,
-  input  logic      [TAG_W-1:0] timing_interp_tag,
-  input  nzc_cplx_t [      3:0] timing_interp_window,
-  input  logic      [     15:0] timing_interp_mu,
-  output logic                  interp_timing_valid,
-  output logic      [TAG_W-1:0] interp_timing_tag,
-  output nzc_cplx_t             interp_timing_sample,
-  output logic      [      1:0] interp_timing_sat
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  timing_interp_valid,
+    input  logic      [TAG_W-1:0] timing_interp_tag,
+    input  nzc_cplx_t [      3:0] timing_interp_window,
+    input  logic      [     15:0] timing_interp_mu,
+    output logic                  interp_timing_valid,
+    output logic      [TAG_W-1:0] interp_timing_tag,
+    output nzc_cplx_t             interp_timing_sample,
+    output logic      [      1:0] interp_timing_sat
 );
 
   localparam int unsigned Stages = 9;

@@ -1,43 +1,43 @@
 module nzc_timing_loop
   import nzc_pkg::*;
 #(
-  parameter bit NZC_HAS_OQPSK = 1'b1
+    parameter bit NZC_HAS_OQPSK = 1'b1
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // interpolator outputs
-  input logic      timing_loop_valid,
-  input logic      timing_loop_centre,
-  input nzc_cplx_t timing_loop_sample,
+    // interpolator outputs
+    input logic      timing_loop_valid,
+    input logic      timing_loop_centre,
+    input nzc_cplx_t timing_loop_sample,
 
-  // loop state of the next job, taken at the copy
-  input logic                         timing_loop_copy,
-  input nzc_cplx_t                    timing_loop_next_centre,
-  input logic signed [          31:0] timing_loop_next_integ,
-  input logic signed [          31:0] timing_loop_next_v,
-  input logic        [NZC_STEP_W-1:0] timing_loop_next_step,
+    // loop state of the next job, taken at the copy
+    input logic                         timing_loop_copy,
+    input nzc_cplx_t                    timing_loop_next_centre,
+    input logic signed [          31:0] timing_loop_next_integ,
+    input logic signed [          31:0] timing_loop_next_v,
+    input logic        [NZC_STEP_W-1:0] timing_loop_next_step,
 
-  // settings of the running job
-  input logic        [NZC_STEP_W-1:0] timing_loop_step,
-  input logic        [          15:0] timing_loop_kp,
-  input logic        [          15:0] timing_loop_ki,
-  input logic        [           4:0] timing_loop_kp_shift,
-  input logic        [           4:0] timing_loop_ki_shift,
-  input logic                         timing_loop_enable,
-  input logic signed [          31:0] timing_loop_limit,
-  input logic                         timing_loop_oqpsk,
+    // settings of the running job
+    input logic        [NZC_STEP_W-1:0] timing_loop_step,
+    input logic        [          15:0] timing_loop_kp,
+    input logic        [          15:0] timing_loop_ki,
+    input logic        [           4:0] timing_loop_kp_shift,
+    input logic        [           4:0] timing_loop_ki_shift,
+    input logic                         timing_loop_enable,
+    input logic signed [          31:0] timing_loop_limit,
+    input logic                         timing_loop_oqpsk,
 
-  // timing error of derotated offset-qpsk samples
-  input logic                           carrier_timing_err_valid,
-  input logic signed [NZC_SAMPLE_W-1:0] carrier_timing_err,
+    // timing error of derotated offset-qpsk samples
+    input logic                           carrier_timing_err_valid,
+    input logic signed [NZC_SAMPLE_W-1:0] carrier_timing_err,
 
-  // loop outputs
-  output logic        [NZC_STEP_W-1:0] loop_timing_step,
-  output logic signed [          31:0] loop_timing_integ,
-  output logic signed [          31:0] loop_timing_v,
-  output nzc_cplx_t                    loop_timing_centre,
-  output logic                         loop_timing_hit
+    // loop outputs
+    output logic        [NZC_STEP_W-1:0] loop_timing_step,
+    output logic signed [          31:0] loop_timing_integ,
+    output logic signed [          31:0] loop_timing_v,
+    output nzc_cplx_t                    loop_timing_centre,
+    output logic                         loop_timing_hit
 );
 
   localparam int unsigned StepW = NZC_STEP_W;

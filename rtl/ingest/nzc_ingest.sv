@@ -1,18 +1,18 @@
 module nzc_ingest
   import nzc_pkg::*;
 (
-  input  logic                                   clk,
-  input  logic                                   rst_n,
-  input  logic             [NZC_AXIS_DATA_W-1:0] s_axis_tdata,
-  input  logic                                   s_axis_tvalid,
-  output logic                                   s_axis_tready,
-  input  nzc_ingest_cfg_t                        regs_ingest_cfg,
-  input  logic                                   regs_ingest_clear,
-  output nzc_beat_t                              ingest_tuner_beat,
-  output logic             [       NZC_TS_W-1:0] ingest_all_timestamp,
-  output nzc_ingest_stat_t                       ingest_regs_stat,
-  output logic                                   ingest_regs_gap,
-  output logic             [      NZC_SAT_W-1:0] ingest_regs_sat
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic             [NZC_AXIS_DATA_W-1:0] s_axis_tdata,
+    input  logic                                   s_axis_tvalid,
+    output logic                                   s_axis_tready,
+    input  nzc_ingest_cfg_t                        regs_ingest_cfg,
+    input  logic                                   regs_ingest_clear,
+    output nzc_beat_t                              ingest_tuner_beat,
+    output logic             [       NZC_TS_W-1:0] ingest_all_timestamp,
+    output nzc_ingest_stat_t                       ingest_regs_stat,
+    output logic                                   ingest_regs_gap,
+    output logic             [      NZC_SAT_W-1:0] ingest_regs_sat
 );
 
   localparam int unsigned Samples = NZC_BEAT_SAMPLES;
@@ -152,12 +152,12 @@ module nzc_ingest
 
   for (genvar rail = 0; rail < 2; rail++) begin : g_dc
     nzc_ingest_dc u_dc (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .group_update_s3(group_update_s3),
-      .group_sum_s3   (group_sum_q[rail]),
-      .dc_shift       (cfg_q.dc_shift),
-      .dc_estimate    (dc_estimate[rail])
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .group_update_s3(group_update_s3),
+        .group_sum_s3   (group_sum_q[rail]),
+        .dc_shift       (cfg_q.dc_shift),
+        .dc_estimate    (dc_estimate[rail])
     );
   end
 
@@ -294,12 +294,12 @@ module nzc_ingest
   logic [NZC_COUNT_W-1:0] power;
 
   nzc_ingest_power u_power (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .beat_valid (!beat_s7.gap),
-    .beat_smp   (beat_s7.smp),
-    .window_log2(cfg_q.power_window_log2),
-    .power      (power)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .beat_valid (!beat_s7.gap),
+      .beat_smp   (beat_s7.smp),
+      .window_log2(cfg_q.power_window_log2),
+      .power      (power)
   );
 
   assign ingest_regs_stat.dc.re = dc_estimate[RAIL_I];

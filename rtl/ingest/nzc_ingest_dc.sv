@@ -1,14 +1,14 @@
 module nzc_ingest_dc
   import nzc_pkg::*;
 #(
-  parameter int unsigned SUM_W = NZC_SAMPLE_W + 3
+    parameter int unsigned SUM_W = NZC_SAMPLE_W + 3
 ) (
-  input  logic                           clk,
-  input  logic                           rst_n,
-  input  logic                           group_update_s3,
-  input  logic signed [       SUM_W-1:0] group_sum_s3,
-  input  logic        [             3:0] dc_shift,
-  output logic signed [NZC_SAMPLE_W-1:0] dc_estimate
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           group_update_s3,
+    input  logic signed [       SUM_W-1:0] group_sum_s3,
+    input  logic        [             3:0] dc_shift,
+    output logic signed [NZC_SAMPLE_W-1:0] dc_estimate
 );
 
   // the estimate is in units of 2^-16, the group sum of eight samples in units of 1

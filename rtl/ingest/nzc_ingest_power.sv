@@ -1,12 +1,12 @@
 module nzc_ingest_power
   import nzc_pkg::*;
 (
-  input  logic                             clk,
-  input  logic                             rst_n,
-  input  logic                             beat_valid,
-  input  nzc_cplx_t [NZC_BEAT_SAMPLES-1:0] beat_smp,
-  input  logic      [                 4:0] window_log2,
-  output logic      [     NZC_COUNT_W-1:0] power
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             beat_valid,
+    input  nzc_cplx_t [NZC_BEAT_SAMPLES-1:0] beat_smp,
+    input  logic      [                 4:0] window_log2,
+    output logic      [     NZC_COUNT_W-1:0] power
 );
 
   localparam int unsigned SquareW = 2 * NZC_SAMPLE_W - 1;

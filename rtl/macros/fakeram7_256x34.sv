@@ -1,10 +1,10 @@
 module fakeram7_256x34 (
-  input  logic        clk,
-  input  logic        ce_in,
-  input  logic        we_in,
-  input  logic [ 7:0] addr_in,
-  input  logic [33:0] wd_in,
-  output logic [33:0] rd_out
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 7:0] addr_in,
+    input  logic [33:0] wd_in,
+    output logic [33:0] rd_out
 );
 
   // no initial value, so a word that was never written reads as x, or as a

@@ -2,79 +2,79 @@ module nzc_regs
   import nzc_pkg::*;
   import nzc_regs_pkg::*;
 #(
-  parameter int unsigned NZC_NUM_CARRIERS = NZC_MAX_CARRIERS,
-  parameter bit NZC_HAS_EQ = 1'b1,
-  parameter bit NZC_HAS_OQPSK = 1'b1
+    parameter int unsigned NZC_NUM_CARRIERS = NZC_MAX_CARRIERS,
+    parameter bit NZC_HAS_EQ = 1'b1,
+    parameter bit NZC_HAS_OQPSK = 1'b1
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // apb
-  input  logic                      psel,
-  input  logic                      penable,
-  input  logic                      pwrite,
-  input  logic [NZC_APB_ADDR_W-1:0] paddr,
-  input  logic [              31:0] pwdata,
-  input  logic [               3:0] pstrb,
-  input  logic [               2:0] pprot,
-  output logic                      pready,
-  output logic [              31:0] prdata,
-  output logic                      pslverr,
-  output logic                      irq,
+    // apb
+    input  logic                      psel,
+    input  logic                      penable,
+    input  logic                      pwrite,
+    input  logic [NZC_APB_ADDR_W-1:0] paddr,
+    input  logic [              31:0] pwdata,
+    input  logic [               3:0] pstrb,
+    input  logic [               2:0] pprot,
+    output logic                      pready,
+    output logic [              31:0] prdata,
+    output logic                      pslverr,
+    output logic                      irq,
 
-  output logic regs_all_clear,
+    output logic regs_all_clear,
 
-  // ingest
-  output nzc_ingest_cfg_t                  regs_ingest_cfg,
-  input  nzc_ingest_stat_t                 ingest_regs_stat,
-  input  logic                             ingest_regs_gap,
-  input  logic             [NZC_SAT_W-1:0] ingest_regs_sat,
-  input  logic             [ NZC_TS_W-1:0] ingest_all_timestamp,
+    // ingest
+    output nzc_ingest_cfg_t                  regs_ingest_cfg,
+    input  nzc_ingest_stat_t                 ingest_regs_stat,
+    input  logic                             ingest_regs_gap,
+    input  logic             [NZC_SAT_W-1:0] ingest_regs_sat,
+    input  logic             [ NZC_TS_W-1:0] ingest_all_timestamp,
 
-  // tuners
-  output nzc_tuner_cfg_t  [NZC_NUM_CARRIERS-1:0]                regs_tuner_cfg,
-  output logic            [NZC_NUM_CARRIERS-1:0]                regs_tuner_epoch,
-  input  nzc_tuner_stat_t [NZC_NUM_CARRIERS-1:0]                tuner_regs_stat,
-  input  logic            [NZC_NUM_CARRIERS-1:0][NZC_SAT_W-1:0] tuner_regs_sat,
+    // tuners
+    output nzc_tuner_cfg_t  [NZC_NUM_CARRIERS-1:0]                regs_tuner_cfg,
+    output logic            [NZC_NUM_CARRIERS-1:0]                regs_tuner_epoch,
+    input  nzc_tuner_stat_t [NZC_NUM_CARRIERS-1:0]                tuner_regs_stat,
+    input  logic            [NZC_NUM_CARRIERS-1:0][NZC_SAT_W-1:0] tuner_regs_sat,
 
-  // buffer
-  output nzc_buf_cfg_t  [NZC_NUM_CARRIERS-1:0] regs_buf_cfg,
-  output logic          [NZC_NUM_CARRIERS-1:0] regs_buf_epoch,
-  input  nzc_buf_stat_t [NZC_NUM_CARRIERS-1:0] buf_regs_stat,
-  input  logic          [NZC_NUM_CARRIERS-1:0] buf_regs_overflow,
+    // buffer
+    output nzc_buf_cfg_t  [NZC_NUM_CARRIERS-1:0] regs_buf_cfg,
+    output logic          [NZC_NUM_CARRIERS-1:0] regs_buf_epoch,
+    input  nzc_buf_stat_t [NZC_NUM_CARRIERS-1:0] buf_regs_stat,
+    input  logic          [NZC_NUM_CARRIERS-1:0] buf_regs_overflow,
 
-  // scheduler
-  output nzc_sched_cfg_t                                          regs_sched_cfg,
-  input  nzc_sched_stat_t                                         sched_regs_stat,
-  input  logic            [NZC_NUM_CARRIERS-1:0][NZC_COUNT_W-1:0] sched_regs_jobs,
-  input  logic                                                    sched_regs_overrun,
+    // scheduler
+    output nzc_sched_cfg_t                                          regs_sched_cfg,
+    input  nzc_sched_stat_t                                         sched_regs_stat,
+    input  logic            [NZC_NUM_CARRIERS-1:0][NZC_COUNT_W-1:0] sched_regs_jobs,
+    input  logic                                                    sched_regs_overrun,
 
-  // context store
-  output logic                                    regs_ctx_req_valid,
-  output nzc_ctx_reg_req_t                        regs_ctx_req,
-  input  logic                                    ctx_regs_req_ready,
-  input  logic                                    ctx_regs_rsp_valid,
-  input  nzc_ctx_reg_rsp_t                        ctx_regs_rsp,
-  output logic             [NZC_NUM_CARRIERS-1:0] regs_ctx_flip,
-  input  logic             [NZC_NUM_CARRIERS-1:0] ctx_regs_flip_done,
-  input  logic             [NZC_NUM_CARRIERS-1:0] ctx_regs_cfg_error,
-  input  nzc_ctx_stat_t    [NZC_NUM_CARRIERS-1:0] ctx_regs_stat,
-  input  logic                                    ctx_all_ready,
+    // context store
+    output logic                                    regs_ctx_req_valid,
+    output nzc_ctx_reg_req_t                        regs_ctx_req,
+    input  logic                                    ctx_regs_req_ready,
+    input  logic                                    ctx_regs_rsp_valid,
+    input  nzc_ctx_reg_rsp_t                        ctx_regs_rsp,
+    output logic             [NZC_NUM_CARRIERS-1:0] regs_ctx_flip,
+    input  logic             [NZC_NUM_CARRIERS-1:0] ctx_regs_flip_done,
+    input  logic             [NZC_NUM_CARRIERS-1:0] ctx_regs_cfg_error,
+    input  nzc_ctx_stat_t    [NZC_NUM_CARRIERS-1:0] ctx_regs_stat,
+    input  logic                                    ctx_all_ready,
 
-  // engines
-  input logic [NZC_NUM_ENGINES-1:0] engine_regs_status_valid,
-  input nzc_eng_status_t [NZC_NUM_ENGINES-1:0] engine_regs_status,
-  input logic [NZC_NUM_ENGINES-1:0][NZC_SAT_SOURCES-1:0][NZC_SAT_W-1:0] engine_regs_sat,
+    // engines
+    input logic [NZC_NUM_ENGINES-1:0] engine_regs_status_valid,
+    input nzc_eng_status_t [NZC_NUM_ENGINES-1:0] engine_regs_status,
+    input logic [NZC_NUM_ENGINES-1:0][NZC_SAT_SOURCES-1:0][NZC_SAT_W-1:0] engine_regs_sat,
 
-  // dma
-  output nzc_ring_cfg_t [NZC_NUM_CARRIERS-1:0]                     regs_dma_ring,
-  output logic          [NZC_NUM_CARRIERS-1:0][NZC_RING_IDX_W-1:0] regs_dma_rd_idx,
-  output logic          [NZC_NUM_CARRIERS-1:0]                     regs_dma_start,
-  output logic          [NZC_NUM_CARRIERS-1:0]                     regs_dma_restart,
-  output nzc_axi_cfg_t                                             regs_dma_axi_cfg,
-  input  nzc_dma_stat_t [NZC_NUM_CARRIERS-1:0]                     dma_regs_stat,
-  input  logic          [NZC_NUM_CARRIERS-1:0]                     dma_regs_error,
-  input  logic          [NZC_NUM_CARRIERS-1:0]                     dma_regs_frame
+    // dma
+    output nzc_ring_cfg_t [NZC_NUM_CARRIERS-1:0]                     regs_dma_ring,
+    output logic          [NZC_NUM_CARRIERS-1:0][NZC_RING_IDX_W-1:0] regs_dma_rd_idx,
+    output logic          [NZC_NUM_CARRIERS-1:0]                     regs_dma_start,
+    output logic          [NZC_NUM_CARRIERS-1:0]                     regs_dma_restart,
+    output nzc_axi_cfg_t                                             regs_dma_axi_cfg,
+    input  nzc_dma_stat_t [NZC_NUM_CARRIERS-1:0]                     dma_regs_stat,
+    input  logic          [NZC_NUM_CARRIERS-1:0]                     dma_regs_error,
+    input  logic          [NZC_NUM_CARRIERS-1:0]                     dma_regs_frame
 );
 
   localparam int unsigned Carriers = NZC_NUM_CARRIERS;
@@ -277,14 +277,14 @@ module nzc_regs
 
   assign regs_ctx_req_valid = ctx_state_q == CTX_REQ;
   assign regs_ctx_req = '{
-      write: access_write_q,
-      carrier: NZC_CARRIER_W'(access_carrier_q),
-      bank: nzc_bank_e'(access_bank_q),
-      word: {1'b0, access_word_q},
-      half: access_half_q,
-      wdata: access_wdata_q,
-      strb: access_strb_q
-    };
+          write: access_write_q,
+          carrier: NZC_CARRIER_W'(access_carrier_q),
+          bank: nzc_bank_e'(access_bank_q),
+          word: {1'b0, access_word_q},
+          half: access_half_q,
+          wdata: access_wdata_q,
+          strb: access_strb_q
+      };
 
   // modulation code written to the shadow
   logic mod_write;
@@ -369,11 +369,11 @@ module nzc_regs
 
   assign regs_all_clear = clear_q;
   assign regs_ingest_cfg = '{
-      dc_enable: ingest_cfg_q[0],
-      dc_shift: ingest_cfg_q[7:4],
-      power_window_log2: ingest_cfg_q[12:8],
-      ovr_level: ingest_cfg_q[31:16]
-    };
+          dc_enable: ingest_cfg_q[0],
+          dc_shift: ingest_cfg_q[7:4],
+          power_window_log2: ingest_cfg_q[12:8],
+          ovr_level: ingest_cfg_q[31:16]
+      };
   assign regs_sched_cfg = '{window_log2: sched_window_q, wait_bound: wait_bound_q};
   assign regs_dma_axi_cfg = '{awcache: axi_cfg_q[3:0], awprot: axi_cfg_q[6:4]};
 
@@ -488,42 +488,42 @@ module nzc_regs
     end
 
     nzc_regs_carrier #(
-      .NZC_HAS_OQPSK(NZC_HAS_OQPSK)
+        .NZC_HAS_OQPSK(NZC_HAS_OQPSK)
     ) u_carrier (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .host_carrier_write      (carrier_write[carrier]),
-      .host_carrier_wr_index   (access_index_q[7:0]),
-      .host_carrier_wdata      (access_wdata_q),
-      .host_carrier_strb       (access_strb_q),
-      .host_carrier_rd_index   (paddr[9:2]),
-      .carrier_host_rdata      (carrier_rdata[carrier]),
-      .carrier_host_refuse     (carrier_refuse[carrier]),
-      .carrier_host_pending    (carrier_pending[carrier]),
-      .host_carrier_mod_valid  (carrier_mod_valid[carrier]),
-      .host_carrier_mod        (access_wdata_q[2:0]),
-      .regs_tuner_cfg          (regs_tuner_cfg[carrier]),
-      .regs_tuner_epoch        (regs_tuner_epoch[carrier]),
-      .tuner_regs_stat         (tuner_regs_stat[carrier]),
-      .regs_buf_cfg            (regs_buf_cfg[carrier]),
-      .regs_buf_epoch          (regs_buf_epoch[carrier]),
-      .buf_regs_stat           (buf_regs_stat[carrier]),
-      .buf_regs_overflow       (buf_regs_overflow[carrier]),
-      .sched_regs_jobs         (sched_regs_jobs[carrier]),
-      .regs_ctx_flip           (regs_ctx_flip[carrier]),
-      .ctx_regs_flip_done      (ctx_regs_flip_done[carrier]),
-      .ctx_regs_cfg_error      (ctx_regs_cfg_error[carrier]),
-      .ctx_regs_stat           (ctx_regs_stat[carrier]),
-      .engine_regs_status_valid(status_valid),
-      .engine_regs_status      (status),
-      .regs_dma_ring           (regs_dma_ring[carrier]),
-      .regs_dma_rd_idx         (regs_dma_rd_idx[carrier]),
-      .regs_dma_start          (regs_dma_start[carrier]),
-      .regs_dma_restart        (regs_dma_restart[carrier]),
-      .dma_regs_stat           (dma_regs_stat[carrier]),
-      .dma_regs_error          (dma_regs_error[carrier]),
-      .dma_regs_frame          (dma_regs_frame[carrier]),
-      .carrier_host_irq        (carrier_irq[carrier])
+        .clk                     (clk),
+        .rst_n                   (rst_n),
+        .host_carrier_write      (carrier_write[carrier]),
+        .host_carrier_wr_index   (access_index_q[7:0]),
+        .host_carrier_wdata      (access_wdata_q),
+        .host_carrier_strb       (access_strb_q),
+        .host_carrier_rd_index   (paddr[9:2]),
+        .carrier_host_rdata      (carrier_rdata[carrier]),
+        .carrier_host_refuse     (carrier_refuse[carrier]),
+        .carrier_host_pending    (carrier_pending[carrier]),
+        .host_carrier_mod_valid  (carrier_mod_valid[carrier]),
+        .host_carrier_mod        (access_wdata_q[2:0]),
+        .regs_tuner_cfg          (regs_tuner_cfg[carrier]),
+        .regs_tuner_epoch        (regs_tuner_epoch[carrier]),
+        .tuner_regs_stat         (tuner_regs_stat[carrier]),
+        .regs_buf_cfg            (regs_buf_cfg[carrier]),
+        .regs_buf_epoch          (regs_buf_epoch[carrier]),
+        .buf_regs_stat           (buf_regs_stat[carrier]),
+        .buf_regs_overflow       (buf_regs_overflow[carrier]),
+        .sched_regs_jobs         (sched_regs_jobs[carrier]),
+        .regs_ctx_flip           (regs_ctx_flip[carrier]),
+        .ctx_regs_flip_done      (ctx_regs_flip_done[carrier]),
+        .ctx_regs_cfg_error      (ctx_regs_cfg_error[carrier]),
+        .ctx_regs_stat           (ctx_regs_stat[carrier]),
+        .engine_regs_status_valid(status_valid),
+        .engine_regs_status      (status),
+        .regs_dma_ring           (regs_dma_ring[carrier]),
+        .regs_dma_rd_idx         (regs_dma_rd_idx[carrier]),
+        .regs_dma_start          (regs_dma_start[carrier]),
+        .regs_dma_restart        (regs_dma_restart[carrier]),
+        .dma_regs_stat           (dma_regs_stat[carrier]),
+        .dma_regs_error          (dma_regs_error[carrier]),
+        .dma_regs_frame          (dma_regs_frame[carrier]),
+        .carrier_host_irq        (carrier_irq[carrier])
     );
   end
 

@@ -2,53 +2,53 @@ module nzc_regs_carrier
   import nzc_pkg::*;
   import nzc_regs_pkg::*;
 #(
-  parameter bit NZC_HAS_OQPSK = 1'b1
+    parameter bit NZC_HAS_OQPSK = 1'b1
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // host access
-  input  logic        host_carrier_write,
-  input  logic [ 7:0] host_carrier_wr_index,
-  input  logic [31:0] host_carrier_wdata,
-  input  logic [ 3:0] host_carrier_strb,
-  input  logic [ 7:0] host_carrier_rd_index,
-  output logic [31:0] carrier_host_rdata,
-  output logic        carrier_host_refuse,
-  output logic        carrier_host_pending,
-  input  logic        host_carrier_mod_valid,
-  input  logic [ 2:0] host_carrier_mod,
+    // host access
+    input  logic        host_carrier_write,
+    input  logic [ 7:0] host_carrier_wr_index,
+    input  logic [31:0] host_carrier_wdata,
+    input  logic [ 3:0] host_carrier_strb,
+    input  logic [ 7:0] host_carrier_rd_index,
+    output logic [31:0] carrier_host_rdata,
+    output logic        carrier_host_refuse,
+    output logic        carrier_host_pending,
+    input  logic        host_carrier_mod_valid,
+    input  logic [ 2:0] host_carrier_mod,
 
-  // tuner and buffer
-  output nzc_tuner_cfg_t                    regs_tuner_cfg,
-  output logic                              regs_tuner_epoch,
-  input  nzc_tuner_stat_t                   tuner_regs_stat,
-  output nzc_buf_cfg_t                      regs_buf_cfg,
-  output logic                              regs_buf_epoch,
-  input  nzc_buf_stat_t                     buf_regs_stat,
-  input  logic                              buf_regs_overflow,
-  input  logic            [NZC_COUNT_W-1:0] sched_regs_jobs,
+    // tuner and buffer
+    output nzc_tuner_cfg_t                    regs_tuner_cfg,
+    output logic                              regs_tuner_epoch,
+    input  nzc_tuner_stat_t                   tuner_regs_stat,
+    output nzc_buf_cfg_t                      regs_buf_cfg,
+    output logic                              regs_buf_epoch,
+    input  nzc_buf_stat_t                     buf_regs_stat,
+    input  logic                              buf_regs_overflow,
+    input  logic            [NZC_COUNT_W-1:0] sched_regs_jobs,
 
-  // context store
-  output logic          regs_ctx_flip,
-  input  logic          ctx_regs_flip_done,
-  input  logic          ctx_regs_cfg_error,
-  input  nzc_ctx_stat_t ctx_regs_stat,
+    // context store
+    output logic          regs_ctx_flip,
+    input  logic          ctx_regs_flip_done,
+    input  logic          ctx_regs_cfg_error,
+    input  nzc_ctx_stat_t ctx_regs_stat,
 
-  // engine status of this carrier
-  input logic            engine_regs_status_valid,
-  input nzc_eng_status_t engine_regs_status,
+    // engine status of this carrier
+    input logic            engine_regs_status_valid,
+    input nzc_eng_status_t engine_regs_status,
 
-  // dma
-  output nzc_ring_cfg_t                      regs_dma_ring,
-  output logic          [NZC_RING_IDX_W-1:0] regs_dma_rd_idx,
-  output logic                               regs_dma_start,
-  output logic                               regs_dma_restart,
-  input  nzc_dma_stat_t                      dma_regs_stat,
-  input  logic                               dma_regs_error,
-  input  logic                               dma_regs_frame,
+    // dma
+    output nzc_ring_cfg_t                      regs_dma_ring,
+    output logic          [NZC_RING_IDX_W-1:0] regs_dma_rd_idx,
+    output logic                               regs_dma_start,
+    output logic                               regs_dma_restart,
+    input  nzc_dma_stat_t                      dma_regs_stat,
+    input  logic                               dma_regs_error,
+    input  logic                               dma_regs_frame,
 
-  output logic carrier_host_irq
+    output logic carrier_host_irq
 );
 
   localparam logic [NZC_STEP_W-1:0] StepMin = 32'h4000_0000;
@@ -126,7 +126,7 @@ module nzc_regs_carrier
 
   always_comb begin
     case (nzc_carrier_kind(
-      host_carrier_wr_index
+        host_carrier_wr_index
     ))
       NZC_REG_SH: carrier_host_refuse = pending_q;
       NZC_REG_CMD: carrier_host_refuse = pending_q || !command_ok;
@@ -142,16 +142,16 @@ module nzc_regs_carrier
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shadow_q <= '{
-        freq: '0,
-        hb_count: HbReset,
-        gain_shift: '0,
-        los_window_log2: LosWindowReset,
-        los_assert: '0,
-        los_release: '0,
-        step: StepMin,
-        base: '0,
-        slots: '0,
-        stride: '0
+          freq: '0,
+          hb_count: HbReset,
+          gain_shift: '0,
+          los_window_log2: LosWindowReset,
+          los_assert: '0,
+          los_release: '0,
+          step: StepMin,
+          base: '0,
+          slots: '0,
+          stride: '0
       };
       rd_idx_q <= '0;
       irq_enable_q <= '0;
@@ -164,29 +164,29 @@ module nzc_regs_carrier
           end
           NZC_C_TUNER_CTRL: begin
             {shadow_q.los_window_log2, shadow_q.gain_shift, shadow_q.hb_count} <= 12'(merge(
-              {
-                20'd0, shadow_q.los_window_log2, shadow_q.gain_shift, shadow_q.hb_count
-              },
-              host_carrier_wdata,
-              host_carrier_strb
+                {
+                  20'd0, shadow_q.los_window_log2, shadow_q.gain_shift, shadow_q.hb_count
+                },
+                host_carrier_wdata,
+                host_carrier_strb
             ));
           end
           NZC_C_TUNER_LOS: begin
             {shadow_q.los_release, shadow_q.los_assert} <= merge(
-              {shadow_q.los_release, shadow_q.los_assert}, host_carrier_wdata, host_carrier_strb);
+                {shadow_q.los_release, shadow_q.los_assert}, host_carrier_wdata, host_carrier_strb);
           end
           NZC_C_BUF_STEP: begin
             shadow_q.step <= merge(shadow_q.step, host_carrier_wdata, host_carrier_strb);
           end
           NZC_C_DMA_BASE_LO: begin
-            shadow_q.base[31:BaseLowW] <= 24
-              '(merge({shadow_q.base[31:BaseLowW], 8'd0}, host_carrier_wdata, host_carrier_strb) >>
-                BaseLowW);
+            shadow_q.base[31:BaseLowW] <= 24'(
+                merge({shadow_q.base[31:BaseLowW], 8'd0}, host_carrier_wdata, host_carrier_strb) >>
+                    BaseLowW);
           end
           NZC_C_DMA_BASE_HI: begin
             shadow_q.base[NZC_AXI_ADDR_W-1:32] <=
-              8'(merge({24'd0, shadow_q.base[NZC_AXI_ADDR_W-1:32]}, host_carrier_wdata,
-                       host_carrier_strb));
+                8'(merge({24'd0, shadow_q.base[NZC_AXI_ADDR_W-1:32]}, host_carrier_wdata,
+                         host_carrier_strb));
           end
           NZC_C_DMA_RING: begin
             {shadow_q.stride, shadow_q.slots} <= 28'(merge({4'd0, shadow_q.stride, shadow_q.slots},
@@ -197,7 +197,7 @@ module nzc_regs_carrier
           end
           NZC_C_IRQ_ENABLE: begin
             irq_enable_q <=
-              NZC_IRQ_CAUSES'(merge(32'(irq_enable_q), host_carrier_wdata, host_carrier_strb));
+                NZC_IRQ_CAUSES'(merge(32'(irq_enable_q), host_carrier_wdata, host_carrier_strb));
           end
           default: begin
           end
@@ -217,13 +217,13 @@ module nzc_regs_carrier
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tuner_q <= '{
-        enable: 1'b0,
-        freq: '0,
-        hb_count: HbReset,
-        gain_shift: '0,
-        los_window_log2: LosWindowReset,
-        los_assert: '0,
-        los_release: '0
+          enable: 1'b0,
+          freq: '0,
+          hb_count: HbReset,
+          gain_shift: '0,
+          los_window_log2: LosWindowReset,
+          los_assert: '0,
+          los_release: '0
       };
       buf_q <= '{enable: 1'b0, hb_count: HbReset, step: StepMin};
       ring_q <= '0;
@@ -256,9 +256,9 @@ module nzc_regs_carrier
               tuner_q.enable <= 1'b1;
               buf_q.enable <= 1'b1;
               ring_q <= '{
-                base: {shadow_q.base, 8'd0},
-                slots: shadow_q.slots,
-                stride: shadow_q.stride
+                  base: {shadow_q.base, 8'd0},
+                  slots: shadow_q.slots,
+                  stride: shadow_q.stride
               };
               dma_start_q <= 1'b1;
               error_q <= 1'b0;

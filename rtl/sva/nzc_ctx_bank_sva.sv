@@ -1,28 +1,28 @@
 // disable iff on the asynchronous reset net is intended
 /* verilator lint_off SYNCASYNCNET */
 module nzc_ctx_bank_sva (
-  input logic clk,
-  input logic rst_n,
-  input logic init_active_q,
-  input logic engine0_win,
-  input logic engine1_win,
-  input logic reg_win,
-  input logic writeback_win,
-  input logic copy_win,
-  input logic background_want,
-  input logic guard_expired,
-  input logic ctrl_bank_reg_start,
-  input logic ctrl_bank_copy_start,
-  input logic bank_ctrl_reg_done,
-  input logic [1:0] reg_state_q,
-  input logic [1:0] copy_state_q
+    input logic clk,
+    input logic rst_n,
+    input logic init_active_q,
+    input logic engine0_win,
+    input logic engine1_win,
+    input logic reg_win,
+    input logic writeback_win,
+    input logic copy_win,
+    input logic background_want,
+    input logic guard_expired,
+    input logic ctrl_bank_reg_start,
+    input logic ctrl_bank_copy_start,
+    input logic bank_ctrl_reg_done,
+    input logic [1:0] reg_state_q,
+    input logic [1:0] copy_state_q
 );
 
   localparam int unsigned GuardLimit = 64;
 
   // one slot a cycle
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-    {init_active_q, engine0_win, engine1_win, reg_win, writeback_win, copy_win}
+      {init_active_q, engine0_win, engine1_win, reg_win, writeback_win, copy_win}
   ));
 
   // sweep runs alone and once
@@ -48,19 +48,19 @@ module nzc_ctx_bank_sva (
 endmodule
 
 bind nzc_ctx_bank nzc_ctx_bank_sva u_nzc_ctx_bank_sva (
-  .clk                 (clk),
-  .rst_n               (rst_n),
-  .init_active_q       (init_active_q),
-  .engine0_win         (engine0_win),
-  .engine1_win         (engine1_win),
-  .reg_win             (reg_win),
-  .writeback_win       (writeback_win),
-  .copy_win            (copy_win),
-  .background_want     (background_want),
-  .guard_expired       (guard_expired),
-  .ctrl_bank_reg_start (ctrl_bank_reg_start),
-  .ctrl_bank_copy_start(ctrl_bank_copy_start),
-  .bank_ctrl_reg_done  (bank_ctrl_reg_done),
-  .reg_state_q         (reg_state_q),
-  .copy_state_q        (copy_state_q)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .init_active_q       (init_active_q),
+    .engine0_win         (engine0_win),
+    .engine1_win         (engine1_win),
+    .reg_win             (reg_win),
+    .writeback_win       (writeback_win),
+    .copy_win            (copy_win),
+    .background_want     (background_want),
+    .guard_expired       (guard_expired),
+    .ctrl_bank_reg_start (ctrl_bank_reg_start),
+    .ctrl_bank_copy_start(ctrl_bank_copy_start),
+    .bank_ctrl_reg_done  (bank_ctrl_reg_done),
+    .reg_state_q         (reg_state_q),
+    .copy_state_q        (copy_state_q)
 );

@@ -3,26 +3,26 @@
 module nzc_ctx_sva
   import nzc_pkg::*;
 #(
-  parameter int unsigned NZC_NUM_CARRIERS = NZC_MAX_CARRIERS,
-  parameter bit NZC_HAS_EQ = 1'b1
+    parameter int unsigned NZC_NUM_CARRIERS = NZC_MAX_CARRIERS,
+    parameter bit NZC_HAS_EQ = 1'b1
 ) (
-  input logic clk,
-  input logic rst_n,
-  input logic [NZC_NUM_ENGINES-1:0][NZC_CTX_BANKS-1:0] engine_ctx_req_valid,
-  input nzc_ctx_req_t [NZC_NUM_ENGINES-1:0][NZC_CTX_BANKS-1:0] engine_ctx_req,
-  input logic [NZC_NUM_ENGINES-1:0][NZC_CTX_BANKS-1:0] ctx_engine_req_ready,
-  input logic [NZC_NUM_ENGINES-1:0][NZC_CTX_BANKS-1:0] ctx_engine_rsp_valid,
-  input logic regs_ctx_req_valid,
-  input nzc_ctx_reg_req_t regs_ctx_req,
-  input logic ctx_regs_req_ready,
-  input logic ctx_regs_rsp_valid,
-  input logic [NZC_NUM_CARRIERS-1:0] regs_ctx_flip,
-  input logic [NZC_NUM_CARRIERS-1:0] ctx_regs_flip_done,
-  input logic ctx_all_ready,
-  input logic [NZC_NUM_CARRIERS-1:0] owned_q,
-  input logic [NZC_NUM_CARRIERS-1:0] release_hit,
-  input logic [NZC_NUM_CARRIERS-1:0] select_q,
-  input logic reg_busy_q
+    input logic clk,
+    input logic rst_n,
+    input logic [NZC_NUM_ENGINES-1:0][NZC_CTX_BANKS-1:0] engine_ctx_req_valid,
+    input nzc_ctx_req_t [NZC_NUM_ENGINES-1:0][NZC_CTX_BANKS-1:0] engine_ctx_req,
+    input logic [NZC_NUM_ENGINES-1:0][NZC_CTX_BANKS-1:0] ctx_engine_req_ready,
+    input logic [NZC_NUM_ENGINES-1:0][NZC_CTX_BANKS-1:0] ctx_engine_rsp_valid,
+    input logic regs_ctx_req_valid,
+    input nzc_ctx_reg_req_t regs_ctx_req,
+    input logic ctx_regs_req_ready,
+    input logic ctx_regs_rsp_valid,
+    input logic [NZC_NUM_CARRIERS-1:0] regs_ctx_flip,
+    input logic [NZC_NUM_CARRIERS-1:0] ctx_regs_flip_done,
+    input logic ctx_all_ready,
+    input logic [NZC_NUM_CARRIERS-1:0] owned_q,
+    input logic [NZC_NUM_CARRIERS-1:0] release_hit,
+    input logic [NZC_NUM_CARRIERS-1:0] select_q,
+    input logic reg_busy_q
 );
 
   localparam int unsigned Latency = NZC_CTX_RD_LATENCY;
@@ -48,7 +48,7 @@ module nzc_ctx_sva
           engine_ctx_req_valid[engine][bank] && !ctx_engine_req_ready[engine][bank] |=>
           engine_ctx_req_valid[engine][bank] &&
           $stable(
-        engine_ctx_req[engine][bank]
+          engine_ctx_req[engine][bank]
       ));
 
       // a response exactly when a read was accepted three cycles before
@@ -76,7 +76,7 @@ module nzc_ctx_sva
   // register port
   assert property (@(posedge clk) disable iff (!rst_n)
       regs_ctx_req_valid && !ctx_regs_req_ready |=> regs_ctx_req_valid && $stable(
-    regs_ctx_req
+      regs_ctx_req
   ));
 
   assert property (@(posedge clk) disable iff (!rst_n) ctx_regs_rsp_valid |-> reg_busy_q);
@@ -88,7 +88,7 @@ module nzc_ctx_sva
   for (genvar carrier = 0; carrier < NZC_NUM_CARRIERS; carrier++) begin : g_carrier
     assert property (@(posedge clk) disable iff (!rst_n)
         owned_q[carrier] && !release_hit[carrier] |=> select_q[carrier] == $past(
-      select_q[carrier]
+        select_q[carrier]
     ));
 
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -101,24 +101,24 @@ module nzc_ctx_sva
 endmodule
 
 bind nzc_ctx nzc_ctx_sva #(
-  .NZC_NUM_CARRIERS(NZC_NUM_CARRIERS),
-  .NZC_HAS_EQ      (NZC_HAS_EQ)
+    .NZC_NUM_CARRIERS(NZC_NUM_CARRIERS),
+    .NZC_HAS_EQ      (NZC_HAS_EQ)
 ) u_nzc_ctx_sva (
-  .clk                 (clk),
-  .rst_n               (rst_n),
-  .engine_ctx_req_valid(engine_ctx_req_valid),
-  .engine_ctx_req      (engine_ctx_req),
-  .ctx_engine_req_ready(ctx_engine_req_ready),
-  .ctx_engine_rsp_valid(ctx_engine_rsp_valid),
-  .regs_ctx_req_valid  (regs_ctx_req_valid),
-  .regs_ctx_req        (regs_ctx_req),
-  .ctx_regs_req_ready  (ctx_regs_req_ready),
-  .ctx_regs_rsp_valid  (ctx_regs_rsp_valid),
-  .regs_ctx_flip       (regs_ctx_flip),
-  .ctx_regs_flip_done  (ctx_regs_flip_done),
-  .ctx_all_ready       (ctx_all_ready),
-  .owned_q             (owned_q),
-  .release_hit         (release_hit),
-  .select_q            (select_q),
-  .reg_busy_q          (reg_busy_q)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .engine_ctx_req_valid(engine_ctx_req_valid),
+    .engine_ctx_req      (engine_ctx_req),
+    .ctx_engine_req_ready(ctx_engine_req_ready),
+    .ctx_engine_rsp_valid(ctx_engine_rsp_valid),
+    .regs_ctx_req_valid  (regs_ctx_req_valid),
+    .regs_ctx_req        (regs_ctx_req),
+    .ctx_regs_req_ready  (ctx_regs_req_ready),
+    .ctx_regs_rsp_valid  (ctx_regs_rsp_valid),
+    .regs_ctx_flip       (regs_ctx_flip),
+    .ctx_regs_flip_done  (ctx_regs_flip_done),
+    .ctx_all_ready       (ctx_all_ready),
+    .owned_q             (owned_q),
+    .release_hit         (release_hit),
+    .select_q            (select_q),
+    .reg_busy_q          (reg_busy_q)
 );

@@ -1,16 +1,16 @@
 module nzc_fifo_sva #(
-  parameter int unsigned WIDTH = 32,
-  parameter int unsigned DEPTH = 4
+    parameter int unsigned WIDTH = 32,
+    parameter int unsigned DEPTH = 4
 ) (
-  input logic                       clk,
-  input logic                       rst_n,
-  input logic                       push_valid,
-  input logic                       push_ready,
-  input logic [          WIDTH-1:0] push_data,
-  input logic                       pop_valid,
-  input logic                       pop_ready,
-  input logic [          WIDTH-1:0] pop_data,
-  input logic [$clog2(DEPTH+1)-1:0] fifo_count
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       push_valid,
+    input logic                       push_ready,
+    input logic [          WIDTH-1:0] push_data,
+    input logic                       pop_valid,
+    input logic                       pop_ready,
+    input logic [          WIDTH-1:0] pop_data,
+    input logic [$clog2(DEPTH+1)-1:0] fifo_count
 );
 
   localparam int unsigned CountW = $clog2(DEPTH + 1);
@@ -81,16 +81,16 @@ module nzc_fifo_sva #(
 endmodule
 
 bind nzc_fifo nzc_fifo_sva #(
-  .WIDTH(WIDTH),
-  .DEPTH(DEPTH)
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
 ) u_nzc_fifo_sva (
-  .clk       (clk),
-  .rst_n     (rst_n),
-  .push_valid(push_valid),
-  .push_ready(push_ready),
-  .push_data (push_data),
-  .pop_valid (pop_valid),
-  .pop_ready (pop_ready),
-  .pop_data  (pop_data),
-  .fifo_count(fifo_count)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .push_valid(push_valid),
+    .push_ready(push_ready),
+    .push_data (push_data),
+    .pop_valid (pop_valid),
+    .pop_ready (pop_ready),
+    .pop_data  (pop_data),
+    .fifo_count(fifo_count)
 );

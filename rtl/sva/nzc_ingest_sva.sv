@@ -1,15 +1,15 @@
 module nzc_ingest_sva
   import nzc_pkg::*;
 (
-  input logic                             clk,
-  input logic                             rst_n,
-  input logic                             s_axis_tready,
-  input logic                             regs_ingest_clear,
-  input nzc_beat_t                        ingest_tuner_beat,
-  input logic             [ NZC_TS_W-1:0] ingest_all_timestamp,
-  input nzc_ingest_stat_t                 ingest_regs_stat,
-  input logic                             ingest_regs_gap,
-  input logic             [NZC_SAT_W-1:0] ingest_regs_sat
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             s_axis_tready,
+    input logic                             regs_ingest_clear,
+    input nzc_beat_t                        ingest_tuner_beat,
+    input logic             [ NZC_TS_W-1:0] ingest_all_timestamp,
+    input nzc_ingest_stat_t                 ingest_regs_stat,
+    input logic                             ingest_regs_gap,
+    input logic             [NZC_SAT_W-1:0] ingest_regs_sat
 );
 
   // high from the first rising edge out of reset on, so the checks skip the cycle in which the
@@ -71,13 +71,13 @@ module nzc_ingest_sva
 endmodule
 
 bind nzc_ingest nzc_ingest_sva u_nzc_ingest_sva (
-  .clk                 (clk),
-  .rst_n               (rst_n),
-  .s_axis_tready       (s_axis_tready),
-  .regs_ingest_clear   (regs_ingest_clear),
-  .ingest_tuner_beat   (ingest_tuner_beat),
-  .ingest_all_timestamp(ingest_all_timestamp),
-  .ingest_regs_stat    (ingest_regs_stat),
-  .ingest_regs_gap     (ingest_regs_gap),
-  .ingest_regs_sat     (ingest_regs_sat)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .s_axis_tready       (s_axis_tready),
+    .regs_ingest_clear   (regs_ingest_clear),
+    .ingest_tuner_beat   (ingest_tuner_beat),
+    .ingest_all_timestamp(ingest_all_timestamp),
+    .ingest_regs_stat    (ingest_regs_stat),
+    .ingest_regs_gap     (ingest_regs_gap),
+    .ingest_regs_sat     (ingest_regs_sat)
 );

@@ -1,10 +1,10 @@
 module nzc_ram_1p_sva #(
-  parameter int unsigned DEPTH = 256
+    parameter int unsigned DEPTH = 256
 ) (
-  input logic                     clk,
-  input logic                     ram_req,
-  input logic                     ram_we,
-  input logic [$clog2(DEPTH)-1:0] ram_addr
+    input logic                     clk,
+    input logic                     ram_req,
+    input logic                     ram_we,
+    input logic [$clog2(DEPTH)-1:0] ram_addr
 );
 
   localparam int unsigned AddrW = $clog2(DEPTH);
@@ -19,10 +19,10 @@ module nzc_ram_1p_sva #(
 endmodule
 
 bind nzc_ram_1p nzc_ram_1p_sva #(
-  .DEPTH(DEPTH)
+    .DEPTH(DEPTH)
 ) u_nzc_ram_1p_sva (
-  .clk     (clk),
-  .ram_req (ram_req),
-  .ram_we  (ram_we),
-  .ram_addr(ram_addr)
+    .clk     (clk),
+    .ram_req (ram_req),
+    .ram_we  (ram_we),
+    .ram_addr(ram_addr)
 );

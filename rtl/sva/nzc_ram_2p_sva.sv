@@ -1,11 +1,11 @@
 module nzc_ram_2p_sva #(
-  parameter int unsigned DEPTH = 128
+    parameter int unsigned DEPTH = 128
 ) (
-  input logic                     clk,
-  input logic                     wr_req,
-  input logic [$clog2(DEPTH)-1:0] wr_addr,
-  input logic                     rd_req,
-  input logic [$clog2(DEPTH)-1:0] rd_addr
+    input logic                     clk,
+    input logic                     wr_req,
+    input logic [$clog2(DEPTH)-1:0] wr_addr,
+    input logic                     rd_req,
+    input logic [$clog2(DEPTH)-1:0] rd_addr
 );
 
   localparam int unsigned AddrW = $clog2(DEPTH);
@@ -25,11 +25,11 @@ module nzc_ram_2p_sva #(
 endmodule
 
 bind nzc_ram_2p nzc_ram_2p_sva #(
-  .DEPTH(DEPTH)
+    .DEPTH(DEPTH)
 ) u_nzc_ram_2p_sva (
-  .clk    (clk),
-  .wr_req (wr_req),
-  .wr_addr(wr_addr),
-  .rd_req (rd_req),
-  .rd_addr(rd_addr)
+    .clk    (clk),
+    .wr_req (wr_req),
+    .wr_addr(wr_addr),
+    .rd_req (rd_req),
+    .rd_addr(rd_addr)
 );

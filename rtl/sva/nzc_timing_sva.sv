@@ -1,25 +1,25 @@
 module nzc_timing_sva
   import nzc_pkg::*;
 (
-  input logic                          clk,
-  input logic                          rst_n,
-  input logic                          run,
-  input logic         [           1:0] advance,
-  input logic         [NZC_STEP_W-1:0] step_q,
-  input logic         [NZC_STEP_W-1:0] cfg_step,
-  input logic signed  [          31:0] lim_q,
-  input logic signed  [          31:0] v_q,
-  input logic signed  [          31:0] integ_q,
-  input logic                          engine_timing_start,
-  input logic                          timing_engine_fetch_done,
-  input logic                          timing_eq_valid,
-  input logic                          timing_eq_tok,
-  input logic                          timing_eq_last,
-  input logic                          timing_eq_sym,
-  input logic                          timing_buf_done_valid,
-  input logic                          timing_ctx_req_valid,
-  input nzc_ctx_req_t                  timing_ctx_req,
-  input logic                          ctx_timing_req_ready
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          run,
+    input logic         [           1:0] advance,
+    input logic         [NZC_STEP_W-1:0] step_q,
+    input logic         [NZC_STEP_W-1:0] cfg_step,
+    input logic signed  [          31:0] lim_q,
+    input logic signed  [          31:0] v_q,
+    input logic signed  [          31:0] integ_q,
+    input logic                          engine_timing_start,
+    input logic                          timing_engine_fetch_done,
+    input logic                          timing_eq_valid,
+    input logic                          timing_eq_tok,
+    input logic                          timing_eq_last,
+    input logic                          timing_eq_sym,
+    input logic                          timing_buf_done_valid,
+    input logic                          timing_ctx_req_valid,
+    input nzc_ctx_req_t                  timing_ctx_req,
+    input logic                          ctx_timing_req_ready
 );
 
   logic run_q;
@@ -123,29 +123,29 @@ module nzc_timing_sva
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n || !run_q)
       timing_ctx_req_valid && !ctx_timing_req_ready |=> timing_ctx_req_valid && $stable(
-    timing_ctx_req
+      timing_ctx_req
   ));
 
 endmodule
 
 bind nzc_timing nzc_timing_sva u_timing_sva (
-  .clk                     (clk),
-  .rst_n                   (rst_n),
-  .run                     (run),
-  .advance                 (position_sum[StepW-1:MuW]),
-  .step_q                  (u_loop.step_q),
-  .cfg_step                (cfg_q.step),
-  .lim_q                   (lim_q),
-  .v_q                     (u_loop.v_q),
-  .integ_q                 (u_loop.integ_q),
-  .engine_timing_start     (engine_timing_start),
-  .timing_engine_fetch_done(timing_engine_fetch_done),
-  .timing_eq_valid         (timing_eq_valid),
-  .timing_eq_tok           (timing_eq_sample.tok),
-  .timing_eq_last          (timing_eq_sample.last),
-  .timing_eq_sym           (timing_eq_sample.sym),
-  .timing_buf_done_valid   (timing_buf_done_valid),
-  .timing_ctx_req_valid    (timing_ctx_req_valid),
-  .timing_ctx_req          (timing_ctx_req),
-  .ctx_timing_req_ready    (ctx_timing_req_ready)
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .run                     (run),
+    .advance                 (position_sum[StepW-1:MuW]),
+    .step_q                  (u_loop.step_q),
+    .cfg_step                (cfg_q.step),
+    .lim_q                   (lim_q),
+    .v_q                     (u_loop.v_q),
+    .integ_q                 (u_loop.integ_q),
+    .engine_timing_start     (engine_timing_start),
+    .timing_engine_fetch_done(timing_engine_fetch_done),
+    .timing_eq_valid         (timing_eq_valid),
+    .timing_eq_tok           (timing_eq_sample.tok),
+    .timing_eq_last          (timing_eq_sample.last),
+    .timing_eq_sym           (timing_eq_sample.sym),
+    .timing_buf_done_valid   (timing_buf_done_valid),
+    .timing_ctx_req_valid    (timing_ctx_req_valid),
+    .timing_ctx_req          (timing_ctx_req),
+    .ctx_timing_req_ready    (ctx_timing_req_ready)
 );

@@ -82,6 +82,7 @@ module tb_buf;
         .regs_buf_cfg         (cfg),
         .regs_buf_epoch       (epoch_pulse),
         .ctx_buf_reset        (ctx_reset),
+        .regs_buf_clear       (1'b0),
         .buf_sched_ready      (ready[side]),
         .buf_sched_age        (age[side]),
         .sched_all_grant_valid(grant_valid[side]),
