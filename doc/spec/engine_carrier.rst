@@ -4,7 +4,9 @@ Carrier stage
 nzc_carrier is stage 4 of the symbol engine. It removes the residual carrier from the T/2 stream of
 nzc_timing (or nzc_eq) with a phase accumulator and a sine and cosine table, and closes two loops on the
 derotated symbol centres: a frequency-locked loop that pulls in offsets of up to 5% of the symbol rate
-during acquisition, and a second-order decision-directed phase-locked loop. Ambiguity resolution and
+during acquisition, and a second-order decision-directed phase-locked loop. The frequency-locked loop
+has two detectors, an angle-difference detector at the symbol rate and a block estimator that averages
+the phase difference as a vector over most of a job and is the one to use at low Es/N0. Ambiguity resolution and
 cycle-slip correction come from nzc_frame, which measures the rotation of every unique word and pilot
 block and returns it on a feedback path of fixed latency. Every sample of the stream is derotated and
 passed on, so the stream format and spacing are the same at the output as at the input.
@@ -150,6 +152,37 @@ nu is the frequency in units of 2^-32 turn per T/2 sample. A clamp of nu counts 
 ``carrier_regs_sat``. The FLL therefore runs until the lock detector declares lock and resumes when the
 lock is lost, and the PLL runs throughout.
 
+Block frequency estimate
+------------------------
+
+The angle average that the loop filter forms from fd loses its gain at low Es/N0, because fd wraps
+at +-2^(15-m). The block estimator instead sums unit vectors of the modulation-removed phase
+difference over the symbol centres i = 0 to 239 of the job (positions p = 2 i + 1 up to 479) and takes
+the angle of the sum once. A gear g (0 to 4, part of the state) sets the lag L = 2^s with
+s = max(g - 1, 0), so gears 0 to 4 use lags of 1, 1, 2, 4 and 8 symbols. phi_i is the angle of symbol
+centre i of the job (Phase detector).
+
+.. code-block:: text
+
+   SR = SI = 0 at the start of the job                        (24 bits signed each)
+   for every symbol centre i with L <= i <= 239:
+     d   = ((phi_i - phi_(i-L)) << m) mod 2^16
+     k   = (d[15:6] + d[5]) mod 1024
+     SR += cos(k),  SI += sin(k)                               (table of Derotation)
+   after symbol centre 239:
+     xr = SR >>> 8,  xi = SI >>> 8                             (16 bits signed)
+     if BLK_EN and not lock and (xr, xi) != (0, 0):
+       a    = angle of (xr, xi) by the CORDIC of Phase detector, read as signed 16 bits
+       dB   = (sext32(a) << 16) >>> (m + s + KB)
+       used = 1
+
+lock is the flag as it stood before the update of symbol centre 239. Both phi_i and phi_(i-L) belong
+to the job, so the estimator holds nothing across jobs except g. dB is the residual rotation per
+symbol divided by M and L, so KB = 1 moves nu by the whole residual and KB = 2 by half of it. The lag
+L covers a residual of +-1 / (2 M L) of the symbol rate, 12.5% for QPSK at lag 1 and 1.6% at lag 8.
+When the job is captured the gear becomes g + 1 if used is 1 and g < 4, and keeps its value otherwise.
+A loss of lock does not return the gear to 0. A gear above 4 read from the state is taken as 4.
+
 Loop latency
 ------------
 
@@ -164,7 +197,9 @@ with the clamp), and R_q the feedback rotations that land at q (next section):
    theta_0, nu_0 = the loaded state
 
 The proportional term and the feedback therefore reach the phase of position n + 22 and n + 17, and the
-frequency term first changes the increment from position n + 22 to n + 23. Corrections whose landing
+frequency term first changes the increment from position n + 22 to n + 23. The block term dB is one
+more item of dN_516 (37 positions after symbol centre 239 at position 479). Symbol terms land only at
+odd positions, so dB is the only item at 516. Corrections whose landing
 position lies beyond 511 are not lost. After the job the saved state is
 
 .. code-block:: text
@@ -235,7 +270,7 @@ engine takes every conflict.
 
    * - field
      - value
-   * - theta, phi_prev, prev_valid, L, lock
+   * - theta, phi_prev, prev_valid, L, lock, gear
      - 0
    * - nu
      - NU_INIT
@@ -273,6 +308,14 @@ Bits not listed are reserved, written as zero and ignored.
      - FLL_EN
      - [25]
      - 1 lets fd update nu while the loop is not locked
+   * - 0
+     - BLK_EN
+     - [26]
+     - 1 lets the block estimate update nu while the loop is not locked
+   * - 0
+     - KB
+     - [52:48]
+     - right shift of the block term, 1 for a whole correction
    * - 0
      - LOCK_ON
      - [39:32]
@@ -321,6 +364,10 @@ State words
      - lock
      - [32]
      - lock flag
+   * - 1
+     - gear
+     - [35:33]
+     - gear of the block estimate, 0 to 4
 
 Unused bits of a state word are written as zero.
 
@@ -330,8 +377,54 @@ Loop settings
 The loop gains are the software's choice. With KP = 6, KI = 13, KF = 9, LOCK_ON = 64 and LOCK_OFF = 16
 the unit tests lock QPSK with an offset of 1% of the symbol rate and of +-5% at an Es/N0 of 10 dB, BPSK
 with 5% at 8 dB and 8PSK with 5% at 16 dB, each within 3,072 symbols, with the frequency within 0.2% of
-the symbol rate of the offset. At 6 dB the angle-difference detector is too noisy for these gains, and a
-QPSK carrier with a 5% offset does not lock reliably.
+the symbol rate of the offset. At 6 dB the angle-difference detector is too noisy for these gains.
+
+With KP = 6, KI = 13, FLL_EN = 0, BLK_EN = 1 and KB = 1 a new QPSK carrier at an Es/N0 of 6 dB reaches
+frame lock (synchronizer state LOCK) within 4,096 symbols in the trials below. Each trial runs the C
+models of this stage and of nzc_frame from a fresh job, on T/2 samples at exact symbol timing with a
+random channel phase and an offset of exactly +5% or -5% (alternating by seed), a unique word of 64
+symbols, a payload of 1,024 symbols, no pilots, SEARCH_THR 52 and CHECK_THR 40. The matched filter,
+AGC and timing loop are not in the trials. The unit tests ``block_*`` of nzc_carrier show that the RTL
+matches the C model bit for bit with the block estimator on, but they do not measure the rate.
+
+.. code-block:: text
+
+   gcc -O2 -std=gnu99 -o acq_trials dv/unit/carrier/acq_trials.c dv/unit/carrier/carrier_model.c \
+       dv/unit/frame/frame_model.c dv/unit/frame/frame_stim.c -lm
+   ./acq_trials 100 6 0.05            (trials, Es/N0 in dB, offset; seeds 1 to 100)
+   ./acq_trials 100 6 0.05 4096 101   (seeds 101 to 200)
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 16 44
+
+   * - trials
+     - frame lock
+     - misses (seed, offset)
+   * - 6 dB, +-5%, seeds 1 to 100
+     - 97 of 100
+     - 21 (+5%), 52 (-5%), 94 (-5%)
+   * - 6 dB, +-5%, seeds 101 to 200
+     - 95 of 100
+     - 116 (-5%), 162 (-5%), 171 (+5%), 186 (-5%), 199 (+5%)
+   * - 6 dB, +-1%, seeds 1 to 100
+     - 97 of 100
+     - 21, 52, 94 (the same noise as at 5%)
+   * - 8 dB, +-5%, seeds 1 to 100
+     - 100 of 100
+     - none
+   * - 6 dB, +-5%, FLL_EN = 1, KF = 9, BLK_EN = 0
+     - 43 of 100
+     - 57
+
+The mean time to frame lock at 6 dB and 5% is about 2,350 symbols and the longest about 3,600. The
+first three gears take 768 symbols, and the synchronizer needs up to two frames after the carrier is
+tracked. At 6 dB the lock score rarely reaches LOCK_ON, because a symbol counts as good only with
+probability of about 0.7 and a bad symbol costs two. The lock flag therefore stays 0 and the block
+estimate keeps running at gear 4 and adds frequency jitter of about 0.2% of the symbol rate, which the
+PLL absorbs. A miss is a trial in which one early block estimate is far enough off that the next,
+narrower lag cannot correct it, and the frequency then stays wrong. With 192 of 200 trials the target
+of 95 in 100 is met only narrowly.
 
 OQPSK
 -----
@@ -359,5 +452,6 @@ Assertions
 The bound checker ``nzc_carrier_sva`` checks: exactly six cycles from every input beat to its output beat
 with the same control bits, context requests held stable until accepted, writes to state words 0 and 1
 only, no sample while a load is outstanding, feedback only for the carrier held and only before its
-capture, no capture while the previous write-back is unfinished, and a saved report only for a carrier
-whose job ended in the stage and has not been reported yet.
+capture, no capture while the previous write-back is unfinished, a saved report only for a carrier
+whose job ended in the stage and has not been reported yet, and no block term in a cycle that
+carries a symbol's loop increment.

@@ -147,7 +147,10 @@ corrected and flagged.
 
 Job flags are ORed into the record's flags when a frame opens and at the start of every job during which
 the frame is open (DATA or PILOT at the job start): LOS (flags.los), OVR (flags.ovr), OVERFLOW
-(flags.overflow) and TIMING_UNLOCK (token timing_lock is 0).
+(flags.overflow) and TIMING_UNLOCK (token timing_lock is 0). Because the token's timing_lock is the
+decision over the carrier's previous job, a held record (UW at the job start, outside SEARCH) also gets
+TIMING_UNLOCK when the token has timing_lock 0, since the held frame ended within that previous job.
+The other job flags are about the job's own samples and are not ORed into a held record.
 
 Feedback and symbols in flight
 ------------------------------
@@ -310,7 +313,7 @@ before the first sample of the job arrives:
      - state SEARCH, HC = 0
    * - other
      - none
-     - job flags ORed into an open record
+     - job flags ORed into an open record, TIMING_UNLOCK into a held record
 
 The context is lost when the token has ctx_lost, or when a FRAME configuration or state word of the job
 reads with a double-bit error. A configuration word with a double-bit error is used as read, and a state
@@ -347,6 +350,10 @@ FLYWHEEL marks a frame opened at a missed unique word, SLIP a frame with a phase
 whose final phase check never happened, TRUNCATED a frame closed before its last payload symbol, CTX_ERROR
 a frame closed by a lost context, and SATURATION a frame with a saturated rotation. DISC, LOS, OVR,
 OVERFLOW and TIMING_UNLOCK copy the job flags. EQ_RESET is not set by this stage.
+
+A frame record that was released within the job whose samples the timing stage then judges unlocked
+is not flagged, because the decision reaches this stage only with the next job's token. Such a frame
+ended with a unique-word check that passed in that job.
 
 Output order
 ------------

@@ -27,6 +27,7 @@ module nzc_carrier
   localparam int unsigned CaptureCycle = 23;
   localparam int unsigned CountW = 5;
   localparam int unsigned LoadWords = 4;
+  localparam logic [2:0] GearTop = 3'd4;
 
   typedef struct packed {
     logic valid;
@@ -41,6 +42,8 @@ module nzc_carrier
     logic [4:0] kf;
     logic pll_en;
     logic fll_en;
+    logic blk_en;
+    logic [4:0] kb;
     logic [7:0] lock_on;
     logic [7:0] lock_off;
     logic [31:0] nu_init;
@@ -112,6 +115,11 @@ module nzc_carrier
   logic [7:0] score_next;
   carrier_cfg_t cfg_q;
   nzc_mod_e mod_q;
+  logic [2:0] gear_q;
+  logic [2:0] gear_next;
+  logic freq_valid;
+  logic signed [31:0] freq_value;
+  logic freq_used;
 
   // job control
   logic job_active_q;
@@ -321,6 +329,23 @@ module nzc_carrier
     end
   end
 
+  // block frequency estimate, lands 37 positions after the block's last symbol
+  nzc_carrier_freq u_freq (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (load_start),
+      .sym_valid (cordic_valid),
+      .sym_angle (cordic_angle),
+      .lock      (lock_q),
+      .mod_order (mod_order),
+      .gear      (gear_q),
+      .cfg_blk_en(cfg_q.blk_en),
+      .cfg_kb    (cfg_q.kb),
+      .freq_valid(freq_valid),
+      .freq_value(freq_value),
+      .freq_used (freq_used)
+  );
+
   // stage 20: loop filter terms
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -356,7 +381,8 @@ module nzc_carrier
       nu_inc_s21   <= '0;
     end else begin
       corr_inc_s21 <= (sym_s20 ? dp_s20 : '0) + (fb_valid_s1 ? {fb_rotation_s1, 29'd0} : '0);
-      nu_inc_s21   <= sym_s20 ? 33'(di_s20) + 33'(df_s20) : 33'sd0;
+      // symbol terms land at odd positions and the block estimate at an even one
+      nu_inc_s21   <= sym_s20 ? 33'(di_s20) + 33'(df_s20) : (freq_valid ? 33'(freq_value) : 33'sd0);
     end
   end
 
@@ -382,6 +408,8 @@ module nzc_carrier
           kf: ctx_carrier_rsp.rdata[20:16],
           pll_en: ctx_carrier_rsp.rdata[24],
           fll_en: ctx_carrier_rsp.rdata[25],
+          blk_en: ctx_carrier_rsp.rdata[26],
+          kb: ctx_carrier_rsp.rdata[52:48],
           lock_on: ctx_carrier_rsp.rdata[39:32],
           lock_off: ctx_carrier_rsp.rdata[47:40],
           nu_init: cfg_q.nu_init
@@ -410,6 +438,7 @@ module nzc_carrier
       prev_valid_q <= 1'b0;
       score_q <= '0;
       lock_q <= 1'b0;
+      gear_q <= '0;
     end else if (load_init) begin
       theta_main_q <= '0;
       theta_corr_q <= '0;
@@ -418,6 +447,7 @@ module nzc_carrier
       prev_valid_q <= 1'b0;
       score_q <= '0;
       lock_q <= 1'b0;
+      gear_q <= '0;
     end else if (rsp_state0) begin
       theta_main_q <= ctx_carrier_rsp.dbe ? '0 : ctx_carrier_rsp.rdata[31:0];
       theta_corr_q <= '0;
@@ -427,6 +457,11 @@ module nzc_carrier
       prev_valid_q <= ctx_carrier_rsp.dbe ? 1'b0 : ctx_carrier_rsp.rdata[16];
       score_q <= ctx_carrier_rsp.dbe ? '0 : ctx_carrier_rsp.rdata[31:24];
       lock_q <= ctx_carrier_rsp.dbe ? 1'b0 : ctx_carrier_rsp.rdata[32];
+      if (ctx_carrier_rsp.dbe) begin
+        gear_q <= '0;
+      end else begin
+        gear_q <= ctx_carrier_rsp.rdata[35:33] > GearTop ? GearTop : ctx_carrier_rsp.rdata[35:33];
+      end
     end else begin
       if (in_sample_en) begin
         theta_main_q <= theta_main_q + nu_q;
@@ -447,6 +482,9 @@ module nzc_carrier
       end
     end
   end
+
+  // gear of the block estimate advances after every job that used it
+  assign gear_next = freq_used && gear_q != GearTop ? gear_q + 1'b1 : gear_q;
 
   // capture of the finished job
   assign capture_fire = capture_run_q && capture_count_q == CountW'(CaptureCycle - 1);
@@ -578,7 +616,7 @@ module nzc_carrier
   always_ff @(posedge clk) begin
     if (capture_fire) begin
       save_word0_q <= {nu_q, theta_main_q + theta_corr_q};
-      save_word1_q <= {31'd0, lock_q, score_q, 7'd0, prev_valid_q, phi_prev_q};
+      save_word1_q <= {28'd0, gear_next, lock_q, score_q, 7'd0, prev_valid_q, phi_prev_q};
     end
   end
 

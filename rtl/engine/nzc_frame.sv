@@ -59,13 +59,6 @@ module nzc_frame
     logic [15:0] ts_offset;
   } frame_cfg_t;
 
-  typedef struct packed {
-    logic [31:0] frame_seq;
-    logic [15:0] flags;
-    logic [63:0] timestamp;
-    logic [31:0] llr_count;
-  } record_t;
-
   // job registers
   head_e head_q;
   nzc_token_t pend_q;
@@ -83,8 +76,6 @@ module nzc_frame
   logic align_last_q[AlignStages];
   logic [8:0] align_pos_q[AlignStages];
   nzc_cplx_t align_data_q[AlignStages];
-  nzc_out_rec_lo_t rec_lo;
-  nzc_out_rec_hi_t rec_hi;
   logic [8:0] pos_q;
   logic in_sample;
   logic in_sym;
@@ -178,11 +169,7 @@ module nzc_frame
   logic [63:0] stamp_value;
   logic [15:0] job_flag_bits;
   logic rq_valid_q;
-  logic rq_hi_q;
-  record_t rq_q;
   logic rq_push;
-  record_t rq_data;
-  logic [31:0] llr_count_now;
 
   // tail, status and output
   logic tail_run_q;
@@ -190,8 +177,6 @@ module nzc_frame
   logic job_end_pending_q;
   logic job_end_sent_q;
   logic job_end_fire;
-  logic rec_lo_fire;
-  logic rec_hi_fire;
   logic capture_fire;
   logic capture_wait;
   logic captured_q;
@@ -203,23 +188,7 @@ module nzc_frame
   logic rsp_fire;
   logic [4:0] rsp_word;
   logic save_hold;
-  localparam int unsigned LoadWords = 14;
-  localparam logic [5:0] SaveDelay = 6'd40;
-
-  logic load_active_q;
-  logic [NZC_CARRIER_W-1:0] load_carrier_q;
-  logic [3:0] load_issue_q;
-  logic [3:0] load_rsp_q;
-  logic load_req;
   logic save_pending_q;
-  logic [3:0] save_issue_q;
-  logic [NZC_CARRIER_W-1:0] save_carrier_q;
-  logic [SaveWords-1:0][NZC_CTX_WORD_W-1:0] save_words_q;
-  logic [5:0] save_wait_q;
-  logic save_req;
-  logic stall_save_q;
-  logic req_fire;
-  logic save_done;
   logic [SaveWords-1:0][NZC_CTX_WORD_W-1:0] state_word;
 
   assign in_sample = carrier_frame_valid && !carrier_frame_sample.tok;
@@ -604,76 +573,54 @@ module nzc_frame
     end
   end
 
-  // close record of the loaded state
-  assign llr_count_now = 32'(sync_pay) * 32'(bits_per_symbol);
-
-  always_comb begin
-    rq_push = 1'b0;
-    rq_data = '{
-        frame_seq: next_seq_q - 1'b1,
-        flags: rec_flags_q,
-        timestamp: rec_ts_q,
-        llr_count: llr_count_now
-    };
-    if (head_q == HEAD_CLOSE) begin
-      if ((job_close_q || job_q.fresh || job_lost_q || job_q.job.flags.disc) && !own_state_dbe_q
-          && sync_state != 2'd0 && sync_pay != '0) begin
-        rq_push = 1'b1;
-        if (sync_seg == 2'd0) begin
-          rq_data.flags[NZC_FLAG_UNCHECKED] = 1'b1;
-        end else begin
-          rq_data.flags[NZC_FLAG_TRUNCATED] = 1'b1;
-          rq_data.flags[NZC_FLAG_DISC] = job_q.job.flags.disc;
-        end
-        rq_data.flags[NZC_FLAG_CTX_ERROR] = job_lost_q;
-      end
-    end else if (step_release && sync_pay != '0) begin
-      rq_push = 1'b1;
-      rq_data.flags[NZC_FLAG_SLIP] = rec_flags_q[NZC_FLAG_SLIP] || step_slip;
-      rq_data.flags[NZC_FLAG_UNCHECKED] = step_unchecked;
-    end
-  end
-
-  // record of the current frame
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      next_seq_q <= '0;
-      rec_flags_q <= '0;
-      rec_ts_q <= '0;
-      prev_timing_lock_q <= 1'b0;
-    end else begin
-      if (rsp_fire && !ctx_frame_rsp.dbe && rsp_word == 5'h16) begin
-        next_seq_q  <= ctx_frame_rsp.rdata[31:0];
-        rec_flags_q <= ctx_frame_rsp.rdata[47:32];
-      end else if (rsp_fire && !ctx_frame_rsp.dbe && rsp_word == 5'h17) begin
-        rec_ts_q <= ctx_frame_rsp.rdata;
-      end else if (rsp_fire && !ctx_frame_rsp.dbe && rsp_word == 5'h15) begin
-        prev_timing_lock_q <= ctx_frame_rsp.rdata[53];
-      end else if (head_q == HEAD_CLOSE) begin
-        if (sync_force_init) begin
-          next_seq_q <= '0;
-          rec_flags_q <= '0;
-          rec_ts_q <= '0;
-        end else if (!job_close_q && !job_q.job.flags.disc && sync_state != 2'd0 && sync_seg != 2'd0) begin
-          rec_flags_q <= rec_flags_q | job_flag_bits;
-        end
-        prev_timing_lock_q <= job_q.timing_lock;
-      end else begin
-        if (step_open) begin
-          next_seq_q <= next_seq_q + 1'b1;
-          rec_flags_q <= job_flag_bits;
-          rec_flags_q[NZC_FLAG_FLYWHEEL] <= step_open_flywheel;
-        end else if (step_slip && !step_release) begin
-          rec_flags_q[NZC_FLAG_SLIP] <= 1'b1;
-        end else if (rot_sat != '0 && sync_state != 2'd0) begin
-          rec_flags_q[NZC_FLAG_SATURATION] <= 1'b1;
-        end
-        if (stamp_valid) begin
-          rec_ts_q <= stamp_value;
-        end
-      end
-    end
-  end
+  // record holding and output entries
+  nzc_frame_record u_record (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .close_step        (head_q == HEAD_CLOSE),
+      .job_close_q       (job_close_q),
+      .job_fresh         (job_q.fresh),
+      .job_lost_q        (job_lost_q),
+      .job_disc          (job_q.job.flags.disc),
+      .job_timing_lock   (job_q.timing_lock),
+      .job_modulation    (job_q.modulation),
+      .job_carrier       (job_q.job.carrier),
+      .job_seq           (job_q.job.seq),
+      .job_flag_bits     (job_flag_bits),
+      .own_state_dbe_q   (own_state_dbe_q),
+      .bits_per_symbol   (bits_per_symbol),
+      .sync_state        (sync_state),
+      .sync_seg          (sync_seg),
+      .sync_pay          (sync_pay),
+      .sync_force_init   (sync_force_init),
+      .step_release      (step_release),
+      .step_slip         (step_slip),
+      .step_unchecked    (step_unchecked),
+      .step_open         (step_open),
+      .step_open_flywheel(step_open_flywheel),
+      .rot_sat           (rot_sat),
+      .stamp_valid       (stamp_valid),
+      .stamp_value       (stamp_value),
+      .rsp_fire          (rsp_fire),
+      .rsp_word          (rsp_word),
+      .ctx_frame_rsp     (ctx_frame_rsp),
+      .llr_valid         (llr_valid),
+      .llr_entry         (llr_entry),
+      .llr_next          (llr_next),
+      .scale_ready_q     (scale_ready_q),
+      .job_end_pending_q (job_end_pending_q),
+      .snr_value         (snr_value),
+      .noise_var_value   (noise_var_value),
+      .rq_push           (rq_push),
+      .rq_valid_q        (rq_valid_q),
+      .next_seq_q        (next_seq_q),
+      .rec_flags_q       (rec_flags_q),
+      .rec_ts_q          (rec_ts_q),
+      .prev_timing_lock_q(prev_timing_lock_q),
+      .job_end_fire      (job_end_fire),
+      .frame_dma_valid   (frame_dma_valid),
+      .frame_dma_out     (frame_dma_out)
+  );
 
   // estimators
   always_comb begin
@@ -761,58 +708,6 @@ module nzc_frame
   assign capture_wait = tail_run_q && tail_count_q >= TailCapture && !captured_q;
   assign capture_fire = capture_wait && !save_pending_q;
 
-  // output entries
-  assign rec_lo_fire  = !llr_valid && rq_valid_q && !rq_hi_q && !llr_next && scale_ready_q;
-  assign rec_hi_fire  = rq_valid_q && rq_hi_q;
-  assign job_end_fire = job_end_pending_q && !llr_valid && !rq_valid_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rq_valid_q <= 1'b0;
-      rq_hi_q <= 1'b0;
-      rq_q <= '0;
-    end else begin
-      if (rq_push) begin
-        rq_valid_q <= 1'b1;
-        rq_hi_q <= 1'b0;
-        rq_q <= rq_data;
-      end else if (rec_lo_fire) begin
-        rq_hi_q <= 1'b1;
-      end else if (rec_hi_fire) begin
-        rq_valid_q <= 1'b0;
-        rq_hi_q <= 1'b0;
-      end
-    end
-  end
-
-  assign rec_lo = '{timestamp: rq_q.timestamp, frame_seq: rq_q.frame_seq, flags: rq_q.flags};
-  assign rec_hi = '{
-          pad: '0,
-          llr_count: rq_q.llr_count,
-          snr: snr_value,
-          noise_var: noise_var_value,
-          modulation: 8'(job_q.modulation)
-      };
-
-  always_comb begin
-    frame_dma_valid = llr_valid || rec_lo_fire || rec_hi_fire || job_end_fire;
-    frame_dma_out = '0;
-    frame_dma_out.carrier = job_q.job.carrier;
-    frame_dma_out.seq = job_q.job.seq;
-    if (llr_valid) begin
-      frame_dma_out.kind = NZC_OUT_LLR;
-      frame_dma_out.data = NZC_OUT_DATA_W'(llr_entry);
-    end else if (rec_lo_fire) begin
-      frame_dma_out.kind = NZC_OUT_REC_LO;
-      frame_dma_out.data = NZC_OUT_DATA_W'(rec_lo);
-    end else if (rec_hi_fire) begin
-      frame_dma_out.kind = NZC_OUT_REC_HI;
-      frame_dma_out.data = NZC_OUT_DATA_W'(rec_hi);
-    end else begin
-      frame_dma_out.kind = NZC_OUT_JOB_END;
-    end
-  end
-
   // lock flags of the status, kept while the next job loads
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -894,135 +789,31 @@ module nzc_frame
   // context loads and write-back
   assign save_hold = head_q == HEAD_WAIT || head_q == HEAD_LOAD || head_q == HEAD_SCALE;
 
-  // load order: configuration while the previous job drains, state words after its capture
-  function automatic logic [4:0] load_word(input logic [3:0] index);
-    case (index)
-      4'd0: load_word = {1'b0, 4'd0};
-      4'd1: load_word = {1'b0, 4'd1};
-      4'd2: load_word = {1'b0, 4'd2};
-      4'd3: load_word = {1'b0, 4'd3};
-      4'd4: load_word = {1'b0, 4'd5};
-      4'd5: load_word = {1'b0, 4'd4};
-      4'd6: load_word = {1'b1, 4'd4};
-      4'd7: load_word = {1'b1, 4'd0};
-      4'd8: load_word = {1'b1, 4'd1};
-      4'd9: load_word = {1'b1, 4'd2};
-      4'd10: load_word = {1'b1, 4'd3};
-      4'd11: load_word = {1'b1, 4'd5};
-      4'd12: load_word = {1'b1, 4'd6};
-      default: load_word = {1'b1, 4'd7};
-    endcase
-  endfunction
-
-  // loads
-  // a state word is requested only once its response lands after the previous job's capture
-  assign load_req = load_active_q && load_issue_q != 4'(LoadWords) && (!load_word(
-      load_issue_q
-  ) [4] || !tail_run_q || captured_q);
-  assign rsp_fire = ctx_frame_rsp_valid && load_active_q;
-  assign rsp_word = load_word(load_rsp_q);
-  assign load_done = rsp_fire && load_rsp_q == 4'(LoadWords - 1);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      load_active_q <= 1'b0;
-      load_carrier_q <= '0;
-      load_issue_q <= '0;
-      load_rsp_q <= '0;
-    end else if (load_start) begin
-      load_active_q <= 1'b1;
-      load_carrier_q <= pend_q.job.carrier;
-      load_issue_q <= '0;
-      load_rsp_q <= '0;
-    end else begin
-      if (load_req && !save_req && req_fire) begin
-        load_issue_q <= load_issue_q + 1'b1;
-      end
-      if (rsp_fire) begin
-        load_rsp_q <= load_rsp_q + 1'b1;
-      end
-      if (load_done) begin
-        load_active_q <= 1'b0;
-      end
-    end
-  end
-
-  // captured state, written back after both engines' loads of a swap
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      save_pending_q <= 1'b0;
-      save_issue_q   <= '0;
-      save_carrier_q <= '0;
-    end else if (capture_fire) begin
-      save_pending_q <= 1'b1;
-      save_issue_q   <= '0;
-      save_carrier_q <= job_q.job.carrier;
-    end else if (save_req && req_fire) begin
-      save_issue_q <= save_issue_q + 1'b1;
-      if (save_issue_q == 4'(SaveWords - 1)) begin
-        save_pending_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (capture_fire) begin
-      save_words_q <= state_word;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      save_wait_q <= '0;
-    end else if (capture_fire) begin
-      save_wait_q <= SaveDelay;
-    end else if (save_wait_q != '0) begin
-      save_wait_q <= save_wait_q - 1'b1;
-    end
-  end
-
-  // a refused save is held, so a load never overtakes it once presented
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stall_save_q <= 1'b0;
-    end else begin
-      stall_save_q <= save_req && !ctx_frame_req_ready;
-    end
-  end
-
-  assign save_req = save_pending_q && (stall_save_q || (save_wait_q == '0 && ((!save_hold
-      && !load_active_q) || capture_wait)));
-  assign frame_ctx_req_valid = load_req || save_req;
-  assign req_fire = frame_ctx_req_valid && ctx_frame_req_ready;
-  assign save_done = save_req && req_fire && save_issue_q == 4'(SaveWords - 1);
-
-  always_comb begin
-    frame_ctx_req = '0;
-    if (save_req) begin
-      frame_ctx_req.write = 1'b1;
-      frame_ctx_req.carrier = save_carrier_q;
-      frame_ctx_req.region = NZC_CTX_STATE;
-      frame_ctx_req.word = NZC_CTX_WORD_IDX_W'(save_issue_q);
-      frame_ctx_req.wdata = save_words_q[save_issue_q[2:0]];
-    end else begin
-      frame_ctx_req.write = 1'b0;
-      frame_ctx_req.carrier = load_carrier_q;
-      frame_ctx_req.region = load_word(load_issue_q) [4] ? NZC_CTX_STATE : NZC_CTX_CFG;
-      frame_ctx_req.word = NZC_CTX_WORD_IDX_W'(load_word(load_issue_q) [3:0]);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      frame_engine_saved_valid   <= 1'b0;
-      frame_engine_saved_carrier <= '0;
-    end else begin
-      frame_engine_saved_valid <= save_done;
-      if (save_done) begin
-        frame_engine_saved_carrier <= save_carrier_q;
-      end
-    end
-  end
+  nzc_frame_ctx #(
+      .SaveWords(SaveWords)
+  ) u_ctx (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .load_start                (load_start),
+      .load_carrier              (pend_q.job.carrier),
+      .save_hold                 (save_hold),
+      .tail_run_q                (tail_run_q),
+      .captured_q                (captured_q),
+      .capture_fire              (capture_fire),
+      .capture_wait              (capture_wait),
+      .capture_carrier           (job_q.job.carrier),
+      .state_word                (state_word),
+      .load_done                 (load_done),
+      .rsp_fire                  (rsp_fire),
+      .rsp_word                  (rsp_word),
+      .save_pending_q            (save_pending_q),
+      .frame_ctx_req_valid       (frame_ctx_req_valid),
+      .frame_ctx_req             (frame_ctx_req),
+      .ctx_frame_req_ready       (ctx_frame_req_ready),
+      .ctx_frame_rsp_valid       (ctx_frame_rsp_valid),
+      .frame_engine_saved_valid  (frame_engine_saved_valid),
+      .frame_engine_saved_carrier(frame_engine_saved_carrier)
+  );
 
   // saturation count
   always_ff @(posedge clk or negedge rst_n) begin

@@ -21,7 +21,9 @@ module nzc_carrier_sva
     input logic                              load_pending_q,
     input logic          [              2:0] load_wait_q,
     input logic                              capture_run_q,
-    input logic                              save_pending_q
+    input logic                              save_pending_q,
+    input logic                              sym_s20,
+    input logic                              freq_valid
 );
 
   logic [2:0] armed_q;
@@ -90,6 +92,10 @@ module nzc_carrier_sva
   assert property (@(posedge clk) disable iff (!rst_n || armed_q != 3'd7)
     carrier_engine_saved_valid |-> owed_q[carrier_engine_saved_carrier]);
 
+
+  // the block frequency step never meets a symbol's loop increment
+  assert property (@(posedge clk) disable iff (!rst_n || armed_q != 3'd7) freq_valid |-> !sym_s20);
+
 endmodule
 
 bind nzc_carrier nzc_carrier_sva u_nzc_carrier_sva (
@@ -113,5 +119,7 @@ bind nzc_carrier nzc_carrier_sva u_nzc_carrier_sva (
     .load_pending_q              (load_pending_q),
     .load_wait_q                 (load_wait_q),
     .capture_run_q               (capture_run_q),
-    .save_pending_q              (save_pending_q)
+    .save_pending_q              (save_pending_q),
+    .sym_s20                     (sym_s20),
+    .freq_valid                  (freq_valid)
 );

@@ -11,9 +11,11 @@ extern "C" {
 #define FB_DELAY 17
 #define POSITIONS 512
 #define PENDING (POSITIONS + 64)
+#define BLOCK_LAST 479
+#define BLOCK_DELAY 37
 
 typedef struct {
-  int kp, ki, kf, pll_en, fll_en, lock_on, lock_off;
+  int kp, ki, kf, pll_en, fll_en, lock_on, lock_off, blk_en, kb;
   int32_t nu_init;
 } cfg_t;
 
@@ -26,6 +28,11 @@ static uint16_t phi_prev;
 static int prev_valid;
 static int score;
 static int lock_flag;
+static int32_t block_re, block_im;
+static int gear;
+static uint16_t phi_hist[8];
+static int sym_index;
+static int block_used;
 static int64_t land_phase[PENDING];
 static int64_t land_freq[PENDING][2];
 static int land_freq_count[PENDING];
@@ -84,6 +91,11 @@ void cm_carrier_job_start(int modulation, int fresh, uint64_t cfg0, uint64_t cfg
   cfg.fll_en = (cfg0 >> 25) & 1;
   cfg.lock_on = (cfg0 >> 32) & 255;
   cfg.lock_off = (cfg0 >> 40) & 255;
+  cfg.blk_en = (cfg0 >> 26) & 1;
+  cfg.kb = (cfg0 >> 48) & 31;
+  block_re = block_im = 0;
+  sym_index = 0;
+  block_used = 0;
   cfg.nu_init = (int32_t)(uint32_t)cfg1;
   switch (modulation) {
     case 0: mod_m = 1; mod_off = 0; break;
@@ -99,6 +111,8 @@ void cm_carrier_job_start(int modulation, int fresh, uint64_t cfg0, uint64_t cfg
     score = (st1 >> 24) & 255;
     lock_flag = (st1 >> 32) & 1;
   }
+  gear = (fresh || st1_dbe) ? 0 : (int)((st1 >> 33) & 7);
+  if (gear > 4) gear = 4;
   memset(land_phase, 0, sizeof land_phase);
   memset(land_freq_count, 0, sizeof land_freq_count);
   memset(land_rot, 0, sizeof land_rot);
@@ -130,9 +144,23 @@ uint32_t cm_carrier_sample(int p, int re, int im, int sym) {
     int e = ((rho + half) & (w - 1)) - half;
     int fd = 0;
     if (prev_valid) {
-      int16_t d = (int16_t)(uint16_t)((uint16_t)(phi - phi_prev) << mod_m);
+      uint16_t du = (uint16_t)((uint16_t)(phi - phi_prev) << mod_m);
+      int16_t d = (int16_t)du;
       fd = d >> mod_m;
     }
+    {
+      int lag_shift = gear > 0 ? gear - 1 : 0, lag = 1 << lag_shift;
+      if (p <= BLOCK_LAST && sym_index >= lag) {
+        uint16_t du = (uint16_t)((uint16_t)(phi - phi_hist[lag - 1]) << mod_m);
+        int bi = ((du >> 6) + ((du >> 5) & 1)) & 1023;
+        block_re += table_sin((bi + 256) & 1023);
+        block_im += table_sin(bi);
+      }
+      for (int i = 7; i > 0; i--) phi_hist[i] = phi_hist[i - 1];
+      phi_hist[0] = phi;
+      sym_index++;
+    }
+    int block_lock = lock_flag;
     phi_prev = phi;
     prev_valid = 1;
     int good = abs(e) < (1 << (14 - mod_m));
@@ -146,6 +174,15 @@ uint32_t cm_carrier_sample(int p, int re, int im, int sym) {
     int q = p + LOOP_DELAY;
     land_phase[q] += (uint32_t)dp;
     land_freq[q][land_freq_count[q]++] = (int64_t)di + df;
+    if (p == BLOCK_LAST) {
+      int32_t bre = block_re >> 8, bim = block_im >> 8;
+      if (cfg.blk_en && !block_lock && (bre != 0 || bim != 0)) {
+        int16_t a = (int16_t)cordic(bre, bim);
+        land_freq[p + BLOCK_DELAY][land_freq_count[p + BLOCK_DELAY]++] =
+            asr32((int64_t)a * 65536, mod_m + (gear > 0 ? gear - 1 : 0) + cfg.kb);
+        block_used = 1;
+      }
+    }
   }
   return ((uint32_t)(uint16_t)zr << 16) | (uint16_t)zi;
 }
@@ -155,7 +192,8 @@ void cm_carrier_job_end(int last, uint64_t *st0, uint64_t *st1) {
   theta += (uint32_t)nu;
   for (int q = last + 1; q < PENDING; q++) land(q);
   *st0 = ((uint64_t)(uint32_t)nu << 32) | theta;
-  *st1 = ((uint64_t)lock_flag << 32) | ((uint64_t)score << 24) | ((uint64_t)prev_valid << 16) | phi_prev;
+  if (block_used && gear < 4) gear++;
+  *st1 = ((uint64_t)gear << 33) | ((uint64_t)lock_flag << 32) | ((uint64_t)score << 24) | ((uint64_t)prev_valid << 16) | phi_prev;
 }
 
 int cm_carrier_sat(void) {

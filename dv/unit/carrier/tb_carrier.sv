@@ -98,6 +98,8 @@ module tb_carrier;
   int fresh_job;
   int ready_pct;
   int lock_job;
+  int block_mode;
+  real freq_tol;
   int errors;
   int checks;
   int save_errors;
@@ -350,6 +352,8 @@ module tb_carrier;
     if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 100;
     if (!$value$plusargs("lock_job=%d", lock_job)) lock_job = -1;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("blk=%d", block_mode)) block_mode = 0;
+    if (!$value$plusargs("freq_tol=%f", freq_tol)) freq_tol = 0.0;
 
     errors = 0;
     checks = 0;
@@ -367,6 +371,8 @@ module tb_carrier;
     for (int c = 0; c < Carriers; c++) begin
       cfg0 = 64'd6 | (64'd13 << 8) | (64'd9 << 16) | (64'd1 << 24) | (64'd1 << 25) | (64'd64 << 32)
           | (64'd16 << 40);
+      // block frequency estimate in place of the symbol-rate detector
+      if (block_mode != 0) cfg0 = cfg0 & ~(64'd1 << 25) | (64'd1 << 26) | (64'd1 << 48);
       cfg_mem[c][0] = cfg0;
       cfg_mem[c][1] = 64'(c * 1000);
       st_mem[c][0] = '0;
@@ -407,6 +413,15 @@ module tb_carrier;
     if (errors != 0) fail($sformatf("%0d mismatches in %0d checks", errors, checks));
     if (save_errors != 0) fail($sformatf("%0d state words differ", save_errors));
     if (save_checks == 0) fail("no state written");
+    // frequency alone, where the lock score cannot rise at low Es/N0
+    if (freq_tol > 0.0) begin
+      real nu;
+      nu = real'($signed(st_mem[0][0][63:32]));
+      if ((nu - nu_true) > freq_tol * 2147483648.0 || (nu_true - nu) > freq_tol * 2147483648.0) begin
+        fail($sformatf("frequency %f, expected %f", nu, nu_true));
+      end
+      $display("frequency %0.5f of the symbol rate after %0d jobs", 2.0 * nu / 4294967296.0, jobs);
+    end
     if (lock_job >= 0) begin
       real nu;
       nu = real'($signed(st_mem[0][0][63:32]));

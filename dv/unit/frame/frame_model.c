@@ -283,6 +283,8 @@ void fm_job_start(int carrier, int seq, int modulation, int fresh, int close, in
     st.hc = 0;
   } else if (st.state != SEARCH && st.seg != SEG_UW) {
     st.flags |= job_flag_bits;
+  } else if (st.state != SEARCH) {
+    st.flags |= (uint16_t)((!timing_lock) << FLAG_TIMING_UNLOCK);
   }
   st.prev_tl = timing_lock;
   job_suppress = lost;

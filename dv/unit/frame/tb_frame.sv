@@ -166,6 +166,11 @@ module tb_frame;
   int expect_slip_flags;
   int expect_flag;
   int gap;
+  int unlock_first;
+  int unlock_jobs;
+  int unlock_events;
+  int unlock_expected;
+  int expect_flag_count;
   bit finished = 1'b0;
   longint unsigned cycle;
   int errors;
@@ -376,6 +381,7 @@ module tb_frame;
       sat_seen <= sat_seen + int'(frame_regs_sat);
       if (frame_regs_status_valid) begin
         status_count++;
+        if (frame_regs_status.evt.timing_unlock) unlock_events++;
         status_expected = status_queue.size() != 0 ? status_queue.pop_front() : '0;
         if ({frame_regs_status.carrier, frame_regs_status.lock, frame_regs_status.evt, frame_regs_status.snr}
             != status_expected[28:0]) begin
@@ -489,7 +495,7 @@ module tb_frame;
     token.modulation = nzc_mod_e'(modulation);
     token.fresh = fresh;
     token.ctx_lost = lost;
-    token.timing_lock = 1'b1;
+    token.timing_lock = !(job >= unlock_first && job < unlock_first + unlock_jobs);
 
     carrier_frame_valid  <= 1'b1;
     carrier_frame_sample <= '{tok: 1'b1, last: close, sym: 1'b0, data: '0};
@@ -510,9 +516,9 @@ module tb_frame;
     for (int i = 0; i < 8; i++) state_words[i] = st_mem[c][i];
     cfg_dbe   = 0;
     state_dbe = int'(st_dbe[c]);
-    fm_job_start(c, job, modulation, int'(fresh), int'(close), int'(disc), int'(lost), 1, 0, 0, 0,
-                 token.job.base_ts, token.job.sample_number, int'(token.job.hb_count), cfg_words,
-                 state_words, cfg_dbe, state_dbe);
+    fm_job_start(c, job, modulation, int'(fresh), int'(close), int'(disc), int'(lost),
+                 int'(token.timing_lock), 0, 0, 0, token.job.base_ts, token.job.sample_number,
+                 int'(token.job.hb_count), cfg_words, state_words, cfg_dbe, state_dbe);
     fb_seen = 0;
     fb_carrier = c;
     expect_carrier = c;
@@ -581,6 +587,11 @@ module tb_frame;
     if (!$value$plusargs("expect_slips=%d", expect_slip_flags)) expect_slip_flags = -1;
     if (!$value$plusargs("expect_flag=%d", expect_flag)) expect_flag = -1;
     if (!$value$plusargs("gap=%d", gap)) gap = 0;
+    if (!$value$plusargs("unlock_first=%d", unlock_first)) unlock_first = -1;
+    if (!$value$plusargs("unlock_jobs=%d", unlock_jobs)) unlock_jobs = 0;
+    if (!$value$plusargs("unlock_events=%d", unlock_expected)) unlock_expected = -1;
+    if (!$value$plusargs("expect_flag_count=%d", expect_flag_count)) expect_flag_count = -1;
+    unlock_events = 0;
     if (!$value$plusargs("starve=%d", starve)) starve = 0;
     starve_left = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -664,6 +675,13 @@ module tb_frame;
       fail($sformatf("%0d frames, expected at least %0d", frames_seen, min_frames));
     if (expect_slip_flags >= 0 && slip_flags != expect_slip_flags) begin
       fail($sformatf("%0d frames flagged SLIP, expected %0d", slip_flags, expect_slip_flags));
+    end
+    if (unlock_expected >= 0 && unlock_events != unlock_expected) begin
+      fail($sformatf("%0d timing unlock events, expected %0d", unlock_events, unlock_expected));
+    end
+    if (expect_flag >= 0 && expect_flag_count >= 0 && flag_hits != expect_flag_count) begin
+      fail($sformatf(
+           "%0d records carry flag %0d, expected %0d", flag_hits, expect_flag, expect_flag_count));
     end
     if (expect_flag >= 0 && flag_hits == 0)
       fail($sformatf("no record carries flag %0d", expect_flag));

@@ -1,0 +1,204 @@
+module nzc_carrier_freq
+  import nzc_pkg::*;
+(
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               clear,
+    input  logic               sym_valid,
+    input  logic        [15:0] sym_angle,
+    input  logic               lock,
+    input  logic        [ 1:0] mod_order,
+    input  logic        [ 2:0] gear,
+    input  logic               cfg_blk_en,
+    input  logic        [ 4:0] cfg_kb,
+    output logic               freq_valid,
+    output logic signed [31:0] freq_value,
+    output logic               freq_used
+);
+
+  localparam int unsigned HistDepth = 8;
+  localparam int unsigned CountW = 9;
+  localparam logic [CountW-1:0] BlockLast = 9'd239;
+  localparam int unsigned SumW = 24;
+
+  logic [15:0] hist_q[HistDepth];
+  logic [CountW-1:0] count_q;
+  logic [1:0] lag_shift;
+  logic [CountW-1:0] lag;
+  logic [15:0] lag_angle;
+  logic [15:0] diff;
+  logic [15:0] diff_s1;
+  logic [9:0] idx_s2;
+  logic signed [15:0] cos_value;
+  logic signed [15:0] sin_value;
+  logic signed [15:0] cos_s3;
+  logic signed [15:0] sin_s3;
+  logic signed [SumW-1:0] sum_re_q;
+  logic signed [SumW-1:0] sum_im_q;
+  logic use_s1;
+  logic use_s2;
+  logic use_s3;
+  logic last_s1;
+  logic last_s2;
+  logic last_s3;
+  logic last_s4;
+  logic lock_s1;
+  logic lock_s2;
+  logic lock_s3;
+  logic lock_s4;
+  logic estimate_en;
+  nzc_cplx_t estimate_in;
+  logic angle_valid;
+  logic [15:0] angle;
+  logic [5:0] corr_shift;
+
+  // lags 1, 1, 2, 4 and 8 for gears 0 to 4
+  assign lag_shift = gear == 3'd0 ? 2'd0 : 2'(gear - 3'd1);
+  assign lag = CountW'(1) << lag_shift;
+  assign lag_angle = hist_q[3'((4'd1<<lag_shift)-4'd1)];
+  assign diff = (sym_angle - lag_angle) << mod_order;
+
+  // symbol count and angle history of the job
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q <= '0;
+    end else if (clear) begin
+      count_q <= '0;
+    end else if (sym_valid && count_q != '1) begin
+      count_q <= count_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sym_valid) begin
+      hist_q[0] <= sym_angle;
+      for (int i = 1; i < HistDepth; i++) begin
+        hist_q[i] <= hist_q[i-1];
+      end
+    end
+  end
+
+  // stage 1: modulation-removed angle difference over the lag
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      use_s1  <= 1'b0;
+      last_s1 <= 1'b0;
+      lock_s1 <= 1'b0;
+    end else begin
+      use_s1  <= sym_valid && count_q >= lag && count_q <= BlockLast;
+      last_s1 <= sym_valid && count_q == BlockLast;
+      lock_s1 <= lock;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sym_valid) begin
+      diff_s1 <= diff;
+    end
+  end
+
+  // stage 2: rounded table index
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      use_s2  <= 1'b0;
+      last_s2 <= 1'b0;
+      lock_s2 <= 1'b0;
+    end else begin
+      use_s2  <= use_s1;
+      last_s2 <= last_s1;
+      lock_s2 <= lock_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (use_s1) begin
+      idx_s2 <= diff_s1[15:6] + 10'(diff_s1[5]);
+    end
+  end
+
+  // stage 3: unit vector of the difference
+  nzc_carrier_sincos u_sincos (
+      .idx      (idx_s2),
+      .cos_value(cos_value),
+      .sin_value(sin_value)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      use_s3  <= 1'b0;
+      last_s3 <= 1'b0;
+      lock_s3 <= 1'b0;
+    end else begin
+      use_s3  <= use_s2;
+      last_s3 <= last_s2;
+      lock_s3 <= lock_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (use_s2) begin
+      cos_s3 <= cos_value;
+      sin_s3 <= sin_value;
+    end
+  end
+
+  // stage 4: block sums
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_re_q <= '0;
+      sum_im_q <= '0;
+      last_s4  <= 1'b0;
+      lock_s4  <= 1'b0;
+    end else begin
+      if (clear) begin
+        sum_re_q <= '0;
+        sum_im_q <= '0;
+      end else if (use_s3) begin
+        sum_re_q <= sum_re_q + SumW'(cos_s3);
+        sum_im_q <= sum_im_q + SumW'(sin_s3);
+      end
+      last_s4 <= last_s3;
+      lock_s4 <= lock_s3;
+    end
+  end
+
+  // angle of the block sum, only while the loop is not locked
+  assign estimate_in = '{re: sum_re_q[SumW-1:8], im: sum_im_q[SumW-1:8]};
+  assign estimate_en = last_s4 && cfg_blk_en && !lock_s4 && (estimate_in.re != '0
+      || estimate_in.im != '0);
+
+  nzc_carrier_cordic u_cordic (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (estimate_en),
+      .in_sample(estimate_in),
+      .out_valid(angle_valid),
+      .out_angle(angle)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      freq_used <= 1'b0;
+    end else if (clear) begin
+      freq_used <= 1'b0;
+    end else if (estimate_en) begin
+      freq_used <= 1'b1;
+    end
+  end
+
+  // frequency step: angle over lag and modulation order, scaled by the gain shift
+  assign corr_shift = 6'(mod_order) + 6'(lag_shift) + 6'(cfg_kb);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      freq_valid <= 1'b0;
+      freq_value <= '0;
+    end else begin
+      freq_valid <= angle_valid;
+      if (angle_valid) begin
+        freq_value <= (32'(signed'(angle)) <<< 16) >>> corr_shift;
+      end
+    end
+  end
+
+endmodule
