@@ -78,20 +78,20 @@ module nzc_dma_ring_sva
 
     // write index never passes the allocation index
     a_wr_behind_alloc :
-    assert property (@(posedge clk) !run_q || !valid_indices || pending == inflight_q);
+    assert property (@(posedge clk) !rst_n || !run_q || !valid_indices || pending == inflight_q);
 
     // allocation never passes the read index
     a_alloc_behind_rd :
-    assert property (@(posedge clk) !run_q || !valid_indices ||
+    assert property (@(posedge clk) !rst_n || !run_q || !valid_indices ||
         committed + inflight_q <= (IdxW + 1)'(ring[c].slots) - 1'b1);
 
     // only allocated slots commit
     a_commit_allocated :
-    assert property (@(posedge clk) !run_q || !commit[c] || inflight_q != '0);
+    assert property (@(posedge clk) !rst_n || !run_q || !commit[c] || inflight_q != '0);
 
     // records go out once each, in slot order
     a_record_order :
-    assert property (@(posedge clk) !run_q || !record || !valid_indices ||
+    assert property (@(posedge clk) !rst_n || !run_q || !record || !valid_indices ||
         ({1'b0, rec_slot} == rec_expected && (IdxW + 1)'(records[c]) < inflight_q));
   end
 
