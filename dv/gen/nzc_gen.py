@@ -378,6 +378,8 @@ def write_config(path, run, cycles, carriers, backoff):
             "bits_per_symbol": c.bits_per_symbol,
             "payload_max": max(c.payload_length) if isinstance(c.payload_length, list) else int(c.payload_length),
         }
+        # symbol-domain settings the scenario chooses, passed to the testbench as they are
+        fields.update({key: value for key, value in c.spec.items() if key.startswith("cfg_")})
         for key, value in fields.items():
             lines.append(f"carrier {c.index} {key} {value}")
     with open(path, "w") as handle:

@@ -1,7 +1,10 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include <stdio.h>
+
 #include "nzc_model.h"
+#include "nzc_model_engine.h"
 #include "svdpi.h"
 
 #ifdef __cplusplus
@@ -29,10 +32,21 @@ typedef struct {
     uint8_t exp_seq;
     nzc_job_entries_t held[NZC_JOB_SEQ_MOD];
     const nzc_burst_t *popped;
+
+    /* engine model: active configuration, saved state and the expected output of each job in flight */
+    nzc_eng_ctx_t ctx;
+    nzc_eng_job_out_t *expect[NZC_JOB_SEQ_MOD];
+    int expect_valid[NZC_JOB_SEQ_MOD];
+    int expect_next[NZC_JOB_SEQ_MOD];
+    int engine_resume;
+    uint64_t engine_jobs;
+    uint64_t engine_entries;
 } nzc_carrier_model_t;
 
 static nzc_carrier_model_t *model;
 static int model_carriers;
+static char engine_message[512];
+static uint64_t engine_mismatches;
 
 static uint32_t bits(const svBitVecVal *vector, int low, int width)
 {
@@ -71,8 +85,10 @@ int nzc_model_init(int carriers, const char *taps)
 {
     if (model) {
         for (int c = 0; c < model_carriers; c++)
-            for (int s = 0; s < NZC_JOB_SEQ_MOD; s++)
+            for (int s = 0; s < NZC_JOB_SEQ_MOD; s++) {
                 free(model[c].held[s].entry);
+                free(model[c].expect[s]);
+            }
         free(model);
     }
     model_carriers = carriers;
@@ -83,7 +99,10 @@ int nzc_model_init(int carriers, const char *taps)
         nzc_model_tuner_reset(&model[c].tuner);
         nzc_model_buf_reset(&model[c].buf, c);
         nzc_model_dma_reset(&model[c].dma, c);
+        model[c].engine_resume = -1;
     }
+    engine_mismatches = 0;
+    engine_message[0] = 0;
     return taps && *taps ? nzc_model_tuner_load_taps(taps) : 1;
 }
 
@@ -233,6 +252,133 @@ void nzc_model_buf_ctx_pulse(int carrier)
         nzc_model_buf_ctx_reset(&model[carrier].buf);
 }
 
+static void engine_fail(const char *text)
+{
+    engine_mismatches++;
+    snprintf(engine_message, sizeof(engine_message), "%s", text);
+}
+
+/* the engine model runs a job at its grant on the buffer image of that cycle, which holds every sample the job
+   reads because none of them is freed before the job's resume index returns */
+static void engine_run(int carrier, const nzc_job_t *job)
+{
+    static nzc_cplx_t image[NZC_BUF_SAMPLES];
+    nzc_carrier_model_t *m = &model[carrier];
+    nzc_eng_job_out_t *out;
+    char text[256];
+    static uint8_t written[NZC_BUF_SAMPLES];
+    for (int i = 0; i < NZC_BUF_SAMPLES; i++) {
+        int valid;
+        image[i] = nzc_model_buf_read(&m->buf, (uint16_t)i, &valid);
+        written[i] = (uint8_t)valid;
+    }
+
+    /* the filter history of a data job is never a word the buffer has not written since reset */
+    if (!job->flags.close) {
+        for (int back = 1; back <= 44; back++) {
+            if (!written[(job->resume - back) & (NZC_BUF_SAMPLES - 1)]) {
+                snprintf(text, sizeof(text), "engine model: carrier %d job %d reads unwritten sample %d", carrier,
+                         job->seq, (job->resume - back) & (NZC_BUF_SAMPLES - 1));
+                engine_fail(text);
+                break;
+            }
+        }
+    }
+    if (!m->expect[job->seq])
+        m->expect[job->seq] = (nzc_eng_job_out_t *)calloc(1, sizeof(nzc_eng_job_out_t));
+    out = m->expect[job->seq];
+    if (!out)
+        return;
+    if (m->expect_valid[job->seq]) {
+        snprintf(text, sizeof(text), "engine model: carrier %d job %d granted before its previous use ended",
+                 carrier, job->seq);
+        engine_fail(text);
+    }
+    nzc_model_engine_job(&m->ctx, job, image, out);
+    m->expect_valid[job->seq] = 1;
+    m->expect_next[job->seq] = 0;
+    m->engine_resume = job->flags.close ? -1 : (int)out->resume;
+    m->engine_jobs++;
+}
+
+/* active symbol-domain configuration, as software wrote it before START */
+void nzc_model_ctx_cfg(int carrier, int bank, int word, long long value)
+{
+    if (valid_carrier(carrier) && bank >= 0 && bank < NZC_CTX_BANKS && word >= 0 && word < NZC_CTX_CFG_WORDS)
+        model[carrier].ctx.cfg[bank][word] = (uint64_t)value;
+}
+
+/* one engine output entry against the engine model; 0 when it matches */
+int nzc_model_engine_entry(int engine, int kind, int carrier, int seq, const svBitVecVal *data)
+{
+    nzc_carrier_model_t *m;
+    nzc_eng_job_out_t *out;
+    const nzc_entry_t *want;
+    uint32_t seen[4];
+    char text[400];
+    int index;
+    if (!valid_carrier(carrier)) {
+        snprintf(text, sizeof(text), "engine %d: entry for carrier %d outside the model", engine, carrier);
+        engine_fail(text);
+        return 1;
+    }
+    m = &model[carrier];
+    seq &= 0xff;
+    out = m->expect[seq];
+    if (!m->expect_valid[seq] || !out) {
+        snprintf(text, sizeof(text), "engine %d carrier %d: entry of job %d, which the model never granted", engine,
+                 carrier, seq);
+        engine_fail(text);
+        return 1;
+    }
+    for (int i = 0; i < 4; i++)
+        seen[i] = bits(data, 32 * i, i == 3 ? 16 : 32);
+    index = m->expect_next[seq]++;
+    if (kind == NZC_OUT_JOB_END)
+        m->expect_valid[seq] = 0;
+    m->engine_entries++;
+    if (index >= out->count) {
+        snprintf(text, sizeof(text), "engine %d carrier %d job %d: entry %d kind %d beyond the model's %d entries",
+                 engine, carrier, seq, index, kind, out->count);
+        engine_fail(text);
+        return 1;
+    }
+    want = &out->entry[index];
+    if (want->kind != kind || want->data[0] != seen[0] || want->data[1] != seen[1] || want->data[2] != seen[2] ||
+        (want->data[3] & 0xffffu) != seen[3]) {
+        snprintf(text, sizeof(text),
+                 "engine %d carrier %d job %d entry %d: kind %d data %04x%08x%08x%08x, model kind %d data "
+                 "%04x%08x%08x%08x",
+                 engine, carrier, seq, index, kind, seen[3], seen[2], seen[1], seen[0], want->kind,
+                 want->data[3] & 0xffffu, want->data[2], want->data[1], want->data[0]);
+        engine_fail(text);
+        return 1;
+    }
+    if (kind == NZC_OUT_JOB_END && index + 1 != out->count) {
+        snprintf(text, sizeof(text), "engine %d carrier %d job %d: JOB_END after %d entries, model %d", engine,
+                 carrier, seq, index + 1, out->count);
+        engine_fail(text);
+        return 1;
+    }
+    return 0;
+}
+
+/* mismatches so far and the latest one's text */
+long long nzc_model_engine_mismatches(void)
+{
+    return (long long)engine_mismatches;
+}
+
+const char *nzc_model_engine_last(void)
+{
+    return engine_message;
+}
+
+long long nzc_model_engine_jobs(int carrier)
+{
+    return valid_carrier(carrier) ? (long long)model[carrier].engine_jobs : 0;
+}
+
 /* 1 for a data job, 2 for a close job, whose age the model does not know */
 int nzc_model_buf_offer(int carrier, int *age)
 {
@@ -256,6 +402,7 @@ int nzc_model_buf_job(int carrier, svBitVecVal *descriptor)
     kind = nzc_model_buf_grant(&model[carrier].buf, &job);
     if (kind < 0)
         return -1;
+    engine_run(carrier, &job);
     put_bits(descriptor, low, 4, (uint32_t)job.hb_count);
     low += 4;
     put_bits(descriptor, low, 32, (uint32_t)job.base_ts);
@@ -280,8 +427,16 @@ int nzc_model_buf_job(int carrier, svBitVecVal *descriptor)
 
 void nzc_model_buf_resume(int carrier, int resume)
 {
-    if (valid_carrier(carrier))
-        nzc_model_buf_done(&model[carrier].buf, (uint16_t)resume);
+    char text[200];
+    if (!valid_carrier(carrier))
+        return;
+    if (model[carrier].engine_resume >= 0 && model[carrier].engine_resume != resume) {
+        snprintf(text, sizeof(text), "engine: carrier %d resume index %d, engine model %d", carrier, resume,
+                 model[carrier].engine_resume);
+        engine_fail(text);
+    }
+    model[carrier].engine_resume = -1;
+    nzc_model_buf_done(&model[carrier].buf, (uint16_t)resume);
 }
 
 int nzc_model_buf_stat(int carrier, int *dropped_jobs, int *high_water)

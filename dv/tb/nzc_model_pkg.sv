@@ -115,12 +115,70 @@ package nzc_model_pkg;
     output int strb
   );
 
+  // engine model in the chain
+  import "DPI-C" function void nzc_model_ctx_cfg(
+    input int carrier,
+    input int bank,
+    input int word,
+    input longint value
+  );
+  import "DPI-C" function int nzc_model_engine_entry(
+    input int engine,
+    input int kind,
+    input int carrier,
+    input int seq,
+    input bit [111:0] data
+  );
+  import "DPI-C" function longint nzc_model_engine_mismatches();
+  import "DPI-C" function string nzc_model_engine_last();
+  import "DPI-C" function longint nzc_model_engine_jobs(input int carrier);
+
+  // scheduler
+  import "DPI-C" function void nzc_model_sched_reset(input int carriers);
+  import "DPI-C" function void nzc_model_sched_carrier(
+    input int carrier,
+    input int ready,
+    input int age
+  );
+  import "DPI-C" function void nzc_model_sched_engine(
+    input int engine,
+    input int start,
+    input int release_valid,
+    input int release_carrier,
+    input int room
+  );
+  import "DPI-C" function int nzc_model_sched_step(
+    input  int timestamp,
+    input  int ctx_ready,
+    output int engine,
+    output int carrier
+  );
+  import "DPI-C" function longint nzc_model_sched_jobs(input int carrier);
+
+  // symbol-domain settings that software writes
+  import "DPI-C" function int nzc_tb_cfg_load(input string path);
+  import "DPI-C" function longint nzc_tb_cfg_word(
+    input int carrier,
+    input int bank,
+    input int word
+  );
+
   // register map from the generated header
   import "DPI-C" function int nzc_tb_reg_addr(
     input string name,
     input int carrier
   );
   import "DPI-C" function int nzc_tb_reg_reset(input string name);
+  import "DPI-C" function int nzc_tb_reg_count();
+  import "DPI-C" function string nzc_tb_reg_name(input int row);
+  import "DPI-C" function int nzc_tb_reg_row(
+    input  int row,
+    input  int carrier,
+    output int addr,
+    output int access,
+    output int reset,
+    output int mask
+  );
   import "DPI-C" function int nzc_tb_ctx_addr(
     input int carrier,
     input int bank,

@@ -72,3 +72,19 @@ bind nzc_ingest nzc_tb_ingest_check ingest_check (
     .ingest_regs_gap     (ingest_regs_gap),
     .ingest_regs_sat     (ingest_regs_sat)
 );
+
+bind nzc_sched nzc_tb_sched_check sched_check (
+    .clk                         (clk),
+    .rst_n                       (rst_n),
+    .buf_sched_ready             (buf_sched_ready),
+    .buf_sched_age               (buf_sched_age),
+    .ingest_all_timestamp        (ingest_all_timestamp),
+    .engine_sched_start          (engine_sched_start),
+    .engine_sched_release_valid  (engine_sched_release_valid),
+    .engine_sched_release_carrier(engine_sched_release_carrier),
+    .dma_sched_room              (dma_sched_room),
+    .ctx_all_ready               (ctx_all_ready),
+    .sched_all_grant_valid       (sched_all_grant_valid),
+    .sched_all_grant             (sched_all_grant),
+    .sched_regs_jobs             (sched_regs_jobs)
+);

@@ -143,7 +143,8 @@ package nzc_tb_pkg;
       bit gap;
       vif.tvalid <= 1'b0;
       vif.tdata  <= '0;
-      do @(posedge vif.clk); while (vif.tready !== 1'b1);
+      // beats from the release of reset on, so the first ready cycle finds one waiting
+      do @(posedge vif.clk); while (vif.rst_n !== 1'b1);
 
       // the link never stalls, so beats offered while tready is low are lost
       forever begin

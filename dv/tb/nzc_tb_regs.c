@@ -45,6 +45,31 @@ int nzc_tb_reg_reset(const char *name)
     return reg ? (int)reg->reset : 0;
 }
 
+/* rows of the register table, for walks over every register */
+int nzc_tb_reg_count(void)
+{
+    return (int)(sizeof(registers) / sizeof(registers[0]));
+}
+
+const char *nzc_tb_reg_name(int row)
+{
+    return row >= 0 && row < nzc_tb_reg_count() ? registers[row].name : "";
+}
+
+/* address for one carrier, access type, reset value and mask of a row; returns the scope */
+int nzc_tb_reg_row(int row, int carrier, int *addr, int *access, int *reset, int *mask)
+{
+    const nzc_tb_reg_t *reg;
+    if (row < 0 || row >= nzc_tb_reg_count())
+        return -1;
+    reg = &registers[row];
+    *addr = (int)(reg->scope == NZC_SCOPE_CARRIER ? NZC_CARRIER_BASE(carrier) + reg->offset : reg->offset);
+    *access = (int)reg->access;
+    *reset = (int)reg->reset;
+    *mask = (int)reg->mask;
+    return (int)reg->scope;
+}
+
 int nzc_tb_ctx_addr(int carrier, int bank, int word, int half)
 {
     return (int)(NZC_CARRIER_BASE(carrier) + NZC_C_CTX((unsigned)bank, (unsigned)word, (unsigned)half));

@@ -128,7 +128,7 @@ module nzc_tb_top #(
   int unsigned reset_length;
 
   // unit checkers that every stream run must have exercised
-  string checkers[] = '{"ingest", "tuner", "buf", "dma"};
+  string checkers[] = '{"ingest", "tuner", "buf", "sched", "engine", "dma"};
 
   // reset behaviour seen at the ports
   bit tready_seen;
@@ -150,6 +150,12 @@ module nzc_tb_top #(
     end else begin
       reset_edges   <= 0;
       since_release <= since_release + 1;
+      if (axis.tready === 1'b1 && !tready_seen) begin
+        // the first beat offered after the release is taken
+        if (axis.tvalid !== 1'b1)
+          nzc_tb_report::error("reset: no beat offered in the first ready cycle after reset");
+        else nzc_tb_report::count("first_beat");
+      end
       if (axis.tready === 1'b1) tready_seen <= 1'b1;
       else if (tready_seen) nzc_tb_report::error("ingest: s_axis_tready fell out of reset");
       else if (since_release > RESET_RELEASE_LIMIT)
@@ -274,6 +280,7 @@ module nzc_tb_top #(
   int unsigned ring_slots[NUM];
   int unsigned ring_stride[NUM];
   int unsigned read_index[NUM];
+  int unsigned committed[NUM];
 
   function automatic int unsigned modulation_code(string name);
     case (name)
@@ -332,15 +339,57 @@ module nzc_tb_top #(
     else regs.read_ok(addr[NZC_APB_ADDR_W-1:0], data);
   endtask
 
-  // sample-domain settings, ring and start; the symbol-domain words keep their reset values
+  // symbol-domain words of the banks the engines read, into the shadow copy and the model
+  localparam int unsigned CFG_BANKS = 5;
+  localparam int unsigned CFG_WORDS[CFG_BANKS] = '{8, 2, 0, 2, 6};
+
+  task automatic write_context(int c);
+    for (int b = 0; b < int'(CFG_BANKS); b++) begin
+      for (int w = 0; w < int'(CFG_WORDS[b]); w++) begin
+        longint value;
+        value = nzc_tb_cfg_word(c, b, w);
+        regs.write_ok(nzc_tb_ctx_addr(c, b, w, 0) [NZC_APB_ADDR_W-1:0], value[31:0]);
+        regs.write_ok(nzc_tb_ctx_addr(c, b, w, 1) [NZC_APB_ADDR_W-1:0], value[63:32]);
+        nzc_model_ctx_cfg(c, b, w, value);
+      end
+    end
+  endtask
+
+  // the shadow copy reads back what was written
+  task automatic check_context(int c);
+    for (int b = 0; b < int'(CFG_BANKS); b++) begin
+      for (int w = 0; w < int'(CFG_WORDS[b]); w++) begin
+        logic [31:0] low;
+        logic [31:0] high;
+        longint value;
+        value = nzc_tb_cfg_word(c, b, w);
+        regs.read_ok(nzc_tb_ctx_addr(c, b, w, 0) [NZC_APB_ADDR_W-1:0], low);
+        regs.read_ok(nzc_tb_ctx_addr(c, b, w, 1) [NZC_APB_ADDR_W-1:0], high);
+        if ({high, low} != value)
+          nzc_tb_report::error($sformatf(
+                               "regs: carrier %0d bank %0d word %0d reads %h, written %h",
+                               c,
+                               b,
+                               w,
+                               {
+                                 high, low
+                               },
+                               value
+                               ));
+      end
+    end
+  endtask
+
+  // sample-domain settings, ring, symbol-domain words and start
   task automatic start_carrier(int c);
     longint unsigned bytes;
     logic [31:0] step;
     bytes = 32 + longint'(carrier[c].payload_max) * carrier[c].bits_per_symbol;
     ring_stride[c] = int'((bytes + 255) / 256);
-    ring_slots[c] = 64;
+    ring_slots[c] = 256;
     ring_base[c] = 64'h10_0000_0000 + longint'(c) * 64'h1000_0000;
     read_index[c] = 0;
+    committed[c] = 0;
     step = 32'($rtoi(carrier[c].samples_per_symbol / 2.0 * 1073741824.0 + 0.5));
     write_reg("NZC_C_TUNER_FREQ", c, carrier[c].nco_word);
     write_reg("NZC_C_TUNER_CTRL", c, 32'(carrier[c].hb_count) | (32'(nzc_tb_reg_reset(
@@ -349,7 +398,8 @@ module nzc_tb_top #(
     write_reg("NZC_C_DMA_BASE_LO", c, ring_base[c][31:0]);
     write_reg("NZC_C_DMA_BASE_HI", c, 32'(ring_base[c][39:32]));
     write_reg("NZC_C_DMA_RING", c, 32'(ring_slots[c]) | (32'(ring_stride[c]) << 16));
-    regs.write_ok(nzc_tb_mod_addr(c) [NZC_APB_ADDR_W-1:0], carrier[c].modulation);
+    write_context(c);
+    check_context(c);
     write_reg("NZC_C_CMD", c, 32'(NZC_CMD_START));
   endtask
 
@@ -361,6 +411,7 @@ module nzc_tb_top #(
       for (int c = 0; c < int'(NUM); c++) begin
         if (!carrier[c].active) continue;
         read_reg("NZC_C_STATUS", c, status);
+        committed[c] += (int'(status[31:16]) - int'(read_index[c]) + int'(ring_slots[c])) % int'(ring_slots[c]);
         if (int'(status[31:16]) != int'(read_index[c])) begin
           read_index[c] = 32'(status[31:16]);
           write_reg("NZC_C_DMA_RD_IDX", c, 32'(read_index[c]));
@@ -369,12 +420,109 @@ module nzc_tb_top #(
     end
   endtask
 
+  // committed slots of every ring, then the transmitted payload against the LLR signs
+  function automatic void check_frames();
+    string image;
+    string command;
+    int fd;
+    int status;
+    int unsigned min_frames;
+    logic [31:0] wr_index;
+    if (!$value$plusargs("min_frames=%d", min_frames)) min_frames = 0;
+    if (min_frames == 0) return;
+    image = join_path(out_dir, {run_name, ".rings"});
+    fd = $fopen(image, "w");
+    for (int c = 0; c < int'(NUM); c++) begin
+      longint unsigned slot_bytes;
+      if (!carrier[c].active) continue;
+      slot_bytes = longint'(ring_stride[c]) * 256;
+      $fdisplay(fd, "carrier %0d slots %0d stride %0d committed %0d", c, ring_slots[c],
+                ring_stride[c], mem_committed(c));
+      for (int s = 0; s < int'(ring_slots[c]); s++) begin
+        longint unsigned base;
+        string line;
+        base = ring_base[c] + longint'(s) * slot_bytes;
+        if (!mem.written(base)) continue;
+        line = "";
+        for (longint unsigned b = 0; b < slot_bytes; b++) begin
+          if (!mem.written(base + b)) break;
+          line = {line, $sformatf("%02x", mem.peek(base + b))};
+        end
+        $fdisplay(fd, "slot %0d %0d %s", c, s, line);
+      end
+    end
+    $fclose(fd);
+    command = $sformatf(
+        "python3 %s/dv/gen/nzc_frames.py %s --out %s --run %s --min-frames %0d",
+        root,
+        image,
+        out_dir,
+        run_name,
+        min_frames
+    );
+    status = $system(command);
+    if (status != 0)
+      nzc_tb_report::error($sformatf("frames: payload check failed (%0d): %s", status, command));
+    else nzc_tb_report::count("frames");
+  endfunction
+
+  // slots the dma committed, from the write index the ring consumer last read
+  function automatic int unsigned mem_committed(int c);
+    return committed[c];
+  endfunction
+
+  // every register that holds a written or a fixed value reads its reset value; live status is skipped
+  localparam int ACCESS_RO = 0;
+  localparam int ACCESS_WO = 2;
+  localparam int ACCESS_CMD = 5;
+
+  task automatic check_reset_values();
+    int carriers[2];
+    int checked;
+    carriers = '{0, int'(NUM) - 1};
+    checked  = 0;
+    for (int row = 0; row < nzc_tb_reg_count(); row++) begin
+      string name;
+      int addr;
+      int access;
+      int reset;
+      int mask;
+      int scope;
+      name = nzc_tb_reg_name(row);
+      foreach (carriers[i]) begin
+        logic [31:0] data;
+        scope = nzc_tb_reg_row(row, carriers[i], addr, access, reset, mask);
+        if (scope == 0 && i != 0) continue;
+        if (access == ACCESS_WO || access == ACCESS_CMD) continue;
+        if (access == ACCESS_RO && name != "NZC_ID" && name != "NZC_VERSION") continue;
+        if (name.len() > 10 && name.substr(0, 8) == "NZC_C_CTX" && name.substr(10, 11) == "EQ")
+          continue;
+        regs.read_ok(addr[NZC_APB_ADDR_W-1:0], data);
+        checked++;
+        if ((data & mask) != (reset & mask))
+          nzc_tb_report::error($sformatf(
+                               "regs: %s of carrier %0d reads %h after reset, expected %h",
+                               name,
+                               carriers[i],
+                               data & mask,
+                               reset & mask
+                               ));
+      end
+    end
+    nzc_tb_report::note($sformatf("regs: %0d reset values read", checked));
+    nzc_tb_report::count("reset_values");
+  endtask
+
   // an access in the first cycle after reset must complete like any other
   task automatic first_access();
     logic [31:0] data;
     bit err;
     wait (rst_n === 1'b1);
-    regs.read(16'h0000, data, err);
+    regs.read(NZC_APB_ADDR_W'(nzc_tb_reg_addr("NZC_ID", 0)), data, err);
+    if (err || data != 32'(nzc_tb_reg_reset("NZC_ID")))
+      nzc_tb_report::error($sformatf("reset: first access after reset reads %h err %0d", data, err
+                           ));
+    else nzc_tb_report::count("first_access");
     nzc_tb_report::note($sformatf("first access after reset: %h err %0d", data, err));
   endtask
 
@@ -418,10 +566,15 @@ module nzc_tb_top #(
           first_access();
         end
         repeat (int'(run_cycles)) @(posedge clk);
+        check_reset_values();
         if (irq !== 1'b0)
           nzc_tb_report::error("reset: irq high with every cause at its reset value");
         if (mem.bursts != 0)
           nzc_tb_report::error($sformatf("reset: %0d bursts with no carrier started", mem.bursts));
+        if (nzc_tb_report::count_of("first_access") != (reset_at > 0 ? 2 : 1))
+          nzc_tb_report::error("reset: an access after a reset was not checked");
+        if (nzc_tb_report::count_of("first_beat") != (reset_at > 0 ? 2 : 1))
+          nzc_tb_report::error("reset: the first beat after a reset was not checked");
       end
       "stream": begin
         logic [31:0] id;
@@ -431,6 +584,8 @@ module nzc_tb_top #(
         mem.exp_cache = 4'(nzc_tb_reg_reset("NZC_AXI_CFG") & 'hf);
         mem.exp_prot  = 3'((nzc_tb_reg_reset("NZC_AXI_CFG") >> 4) & 'h7);
         if (case_name != "" && read_config(join_path(out_dir, {run_name, ".cfg"}))) begin
+          if (nzc_tb_cfg_load(join_path(out_dir, {run_name, ".cfg"})) == 0)
+            nzc_tb_report::error("cannot build the symbol-domain settings");
           for (int c = 0; c < int'(NUM); c++) if (carrier[c].active) start_carrier(c);
         end
         fork
@@ -442,6 +597,13 @@ module nzc_tb_top #(
           if (nzc_tb_report::count_of(checkers[i]) == 0)
             nzc_tb_report::error($sformatf("the %s checker compared nothing", checkers[i]));
         end
+        if (nzc_model_engine_mismatches() != 0)
+          nzc_tb_report::error($sformatf(
+                               "engine: %0d mismatches with the engine model, last: %s",
+                               nzc_model_engine_mismatches(),
+                               nzc_model_engine_last()
+                               ));
+        check_frames();
       end
       default: nzc_tb_report::error($sformatf("unknown test %s", test_name));
     endcase

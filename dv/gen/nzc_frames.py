@@ -1,0 +1,123 @@
+#!/usr/bin/env python3
+"""Compare the frames in the ring images of a top-level run with the generator's transmitted payload."""
+
+import argparse
+import json
+import os
+import struct
+import sys
+
+# record flags that excuse a frame from the payload comparison
+FLAG_DISC = 0
+FLAG_SLIP = 2
+FLAG_TRUNCATED = 4
+FLAG_CTX_ERROR = 5
+FLAG_LOS = 6
+EXCUSED = (1 << FLAG_DISC) | (1 << FLAG_SLIP) | (1 << FLAG_TRUNCATED) | (1 << FLAG_CTX_ERROR) | (1 << FLAG_LOS)
+BITS_PER_SYMBOL = {"bpsk": 1, "qpsk": 2, "oqpsk": 2, "8psk": 3}
+
+
+def read_rings(path):
+    rings = {}
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if not fields:
+                continue
+            if fields[0] == "carrier":
+                rings[int(fields[1])] = {"slots": {}}
+            elif fields[0] == "slot" and len(fields) == 4:
+                rings[int(fields[1])]["slots"][int(fields[2])] = bytes.fromhex(fields[3])
+    return rings
+
+
+def unpack_bits(text, count):
+    data = bytes.fromhex(text)
+    return [(data[i // 8] >> (7 - i % 8)) & 1 for i in range(count)]
+
+
+def check_carrier(index, slots, report):
+    """Frames up to the first error-free one belong to acquisition and are listed, not failed."""
+    frames = report["frames"]
+    bits_per_symbol = BITS_PER_SYMBOL[report["modulation"]]
+    period = report["symbol_period_samples"]
+    exact = 0
+    excused = 0
+    failures = []
+    acquisition = []
+    offsets = []
+    for slot in sorted(slots):
+        if exact == 0 and failures:
+            acquisition.extend(failures)
+            failures = []
+        image = slots[slot]
+        if len(image) < 32:
+            failures.append(f"slot {slot}: {len(image)} bytes, no whole record")
+            continue
+        sequence, carrier, modulation, flags, count, dropped, timestamp = struct.unpack_from("<IBBHIIQ", image, 0)
+        if carrier != index:
+            failures.append(f"slot {slot}: record of carrier {carrier}")
+            continue
+        frame = min(frames, key=lambda f: abs(f["uw_sample"] - timestamp))
+        offset = timestamp - frame["uw_sample"]
+        if abs(offset) > 8 * period:
+            failures.append(f"slot {slot}: timestamp {timestamp} is {offset:.1f} samples from the nearest frame")
+            continue
+        if flags & EXCUSED:
+            excused += 1
+            continue
+        expected = unpack_bits(frame["bits"], frame["payload_length"] * bits_per_symbol)
+        llrs = image[32 : 32 + count]
+        if count != len(expected) or len(llrs) != count:
+            failures.append(
+                f"slot {slot} frame {frame['sequence']}: {count} LLRs ({len(llrs)} in memory), "
+                f"{len(expected)} bits sent"
+            )
+            continue
+        wrong = [i for i, (llr, bit) in enumerate(zip(llrs, expected)) if (llr >= 0x80) != (bit == 1) or llr == 0]
+        if wrong:
+            failures.append(
+                f"slot {slot} frame {frame['sequence']} (flags {flags:04x}): {len(wrong)} of {count} hard "
+                f"decisions differ, first at bit {wrong[0]}"
+            )
+            continue
+        offsets.append(offset)
+        exact += 1
+    if exact == 0:
+        failures = acquisition + failures
+        acquisition = []
+    return exact, excused, failures, acquisition, offsets
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("rings", help="ring image written by the testbench")
+    parser.add_argument("--out", required=True, help="generator output directory")
+    parser.add_argument("--run", required=True)
+    parser.add_argument("--min-frames", type=int, default=3, help="error-free frames required on the first carrier")
+    parser.add_argument("--min-other", type=int, default=1, help="error-free frames required on the others")
+    args = parser.parse_args(argv)
+
+    rings = read_rings(args.rings)
+    status = 0
+    for index, ring in sorted(rings.items()):
+        with open(os.path.join(args.out, f"{args.run}.carrier{index}.json")) as handle:
+            report = json.load(handle)
+        exact, excused, failures, acquisition, offsets = check_carrier(index, ring["slots"], report)
+        need = args.min_frames if index == min(rings) else args.min_other
+        spread = f", timestamp offsets {min(offsets):.1f} to {max(offsets):.1f} samples" if offsets else ""
+        print(
+            f"frames: carrier {index}: {exact} error-free, {excused} flagged, {len(acquisition)} in "
+            f"acquisition, {len(failures)} bad{spread}"
+        )
+        for text in acquisition[:5]:
+            print(f"frames: carrier {index}: acquisition: {text}")
+        for text in failures[:5]:
+            print(f"frames: carrier {index}: {text}")
+        if failures or exact < need:
+            status = 1
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())

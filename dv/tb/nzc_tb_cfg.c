@@ -1,0 +1,264 @@
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "../../include/nzc_regs.h"
+#include "svdpi.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#ifndef M_PI
+#define M_PI 3.14159265358979323846
+#endif
+
+#define CFG_CARRIERS 16
+#define CFG_BANKS 5
+#define CFG_WORDS 16
+#define MF_HALF 20
+
+/* loop and agc settings a scenario may choose, with the values used otherwise */
+enum {
+    AGC_ENABLE,
+    AGC_STEP_SHIFT,
+    TIMING_KP,
+    TIMING_KI,
+    TIMING_KP_SHIFT,
+    TIMING_KI_SHIFT,
+    CARRIER_KP,
+    CARRIER_KI,
+    CARRIER_KF,
+    CARRIER_LOCK_ON,
+    CARRIER_LOCK_OFF,
+    LLR_FRAC,
+    SETTINGS
+};
+
+static const struct {
+    const char *name;
+    int value;
+} settings[SETTINGS] = {
+    {"cfg_agc_enable", 1},   {"cfg_agc_step_shift", 4}, {"cfg_timing_kp", 1000}, {"cfg_timing_ki", 16},
+    {"cfg_timing_kp_shift", 0}, {"cfg_timing_ki_shift", 0}, {"cfg_carrier_kp", 6},  {"cfg_carrier_ki", 13},
+    {"cfg_carrier_kf", 9},   {"cfg_carrier_lock_on", 64}, {"cfg_carrier_lock_off", 16}, {"cfg_llr_frac", 2},
+};
+
+typedef struct {
+    int present;
+    int modulation;
+    double sps;
+    double rolloff;
+    int uw_length;
+    char uw[256];
+    int pilot_length;
+    int pilot_spacing;
+    char pilot[256];
+    int payload_length;
+    int pilot_after_last;
+    int setting[SETTINGS];
+    uint64_t word[CFG_BANKS][CFG_WORDS];
+} cfg_carrier_t;
+
+static cfg_carrier_t cfg[CFG_CARRIERS];
+
+static int modulation_code(const char *name)
+{
+    if (!strcmp(name, "bpsk"))
+        return 0;
+    if (!strcmp(name, "qpsk"))
+        return 1;
+    if (!strcmp(name, "oqpsk"))
+        return 2;
+    return 3;
+}
+
+static uint64_t field(uint64_t value, unsigned shift, unsigned width)
+{
+    uint64_t mask = width >= 64 ? ~UINT64_C(0) : (UINT64_C(1) << width) - 1;
+    return (value & mask) << shift;
+}
+
+/* root raised cosine at the tuner rate, 41 taps, unit dc gain, Q1.15 */
+static void rrc_coefficients(double sps, double beta, int16_t coef[MF_HALF + 1])
+{
+    double h[2 * MF_HALF + 1];
+    double sum = 0.0;
+    for (int j = -MF_HALF; j <= MF_HALF; j++) {
+        double t = j / sps;
+        double value;
+        if (j == 0)
+            value = 1.0 - beta + 4.0 * beta / M_PI;
+        else if (fabs(fabs(4.0 * beta * t) - 1.0) < 1e-9)
+            value = beta / sqrt(2.0) *
+                    ((1.0 + 2.0 / M_PI) * sin(M_PI / (4.0 * beta)) + (1.0 - 2.0 / M_PI) * cos(M_PI / (4.0 * beta)));
+        else
+            value = (sin(M_PI * t * (1.0 - beta)) + 4.0 * beta * t * cos(M_PI * t * (1.0 + beta))) /
+                    (M_PI * t * (1.0 - 16.0 * beta * beta * t * t));
+        h[j + MF_HALF] = value;
+        sum += value;
+    }
+    for (int j = 0; j <= MF_HALF; j++) {
+        long value = lround(32768.0 * h[j] / sum);
+        if (value > 32767)
+            value = 32767;
+        if (value < -32768)
+            value = -32768;
+        coef[j] = (int16_t)value;
+    }
+}
+
+/* bit j of a known word is the symbol j places before the word's last symbol */
+static void known_word(const char *bits, int length, uint64_t word[2])
+{
+    word[0] = 0;
+    word[1] = 0;
+    for (int j = 0; j < length && j < 128; j++) {
+        if (bits[length - 1 - j] == '1')
+            word[j / 64] |= UINT64_C(1) << (j % 64);
+    }
+}
+
+static void build(cfg_carrier_t *c)
+{
+    int16_t coef[MF_HALF + 1];
+    uint64_t *mf = c->word[NZC_CTX_BANK_MF];
+    uint64_t *timing = c->word[NZC_CTX_BANK_TIMING];
+    uint64_t *carrier = c->word[NZC_CTX_BANK_CARRIER];
+    uint64_t *frame = c->word[NZC_CTX_BANK_FRAME];
+    uint64_t step = (uint64_t)llround(c->sps / 2.0 * 1073741824.0);
+    uint64_t uw[2];
+    uint64_t pw[2];
+
+    memset(c->word, 0, sizeof(c->word));
+
+    /* matched filter and agc */
+    rrc_coefficients(c->sps, c->rolloff, coef);
+    mf[NZC_CTX_MF_MODULATION_WORD] |= field((uint64_t)c->modulation, NZC_CTX_MF_MODULATION_SHIFT, NZC_CTX_MF_MODULATION_WIDTH);
+    mf[NZC_CTX_MF_AGC_TARGET_WORD] |= field(UINT64_C(1) << 26, NZC_CTX_MF_AGC_TARGET_SHIFT, NZC_CTX_MF_AGC_TARGET_WIDTH);
+    mf[NZC_CTX_MF_AGC_INIT_GAIN_WORD] |= field(1024, NZC_CTX_MF_AGC_INIT_GAIN_SHIFT, NZC_CTX_MF_AGC_INIT_GAIN_WIDTH);
+    mf[NZC_CTX_MF_AGC_STEP_SHIFT_WORD] |= field((uint64_t)c->setting[AGC_STEP_SHIFT], NZC_CTX_MF_AGC_STEP_SHIFT_SHIFT, NZC_CTX_MF_AGC_STEP_SHIFT_WIDTH);
+    mf[NZC_CTX_MF_AGC_TOL_SHIFT_WORD] |= field(3, NZC_CTX_MF_AGC_TOL_SHIFT_SHIFT, NZC_CTX_MF_AGC_TOL_SHIFT_WIDTH);
+    mf[NZC_CTX_MF_AGC_ENABLE_WORD] |= field((uint64_t)c->setting[AGC_ENABLE], NZC_CTX_MF_AGC_ENABLE_SHIFT, NZC_CTX_MF_AGC_ENABLE_WIDTH);
+    for (int k = 0; k < MF_HALF; k++)
+        mf[NZC_CTX_MF_COEF_WORD + k / 4] |= field((uint16_t)coef[k], 16 * (k % 4), 16);
+    mf[NZC_CTX_MF_COEF_CENTRE_WORD] |= field((uint16_t)coef[MF_HALF], NZC_CTX_MF_COEF_CENTRE_SHIFT, NZC_CTX_MF_COEF_CENTRE_WIDTH);
+
+    /* timing loop */
+    timing[NZC_CTX_TIMING_STEP_WORD] |= field(step, NZC_CTX_TIMING_STEP_SHIFT, NZC_CTX_TIMING_STEP_WIDTH);
+    timing[NZC_CTX_TIMING_KP_WORD] |= field((uint64_t)c->setting[TIMING_KP], NZC_CTX_TIMING_KP_SHIFT, NZC_CTX_TIMING_KP_WIDTH);
+    timing[NZC_CTX_TIMING_KI_WORD] |= field((uint64_t)c->setting[TIMING_KI], NZC_CTX_TIMING_KI_SHIFT, NZC_CTX_TIMING_KI_WIDTH);
+    timing[NZC_CTX_TIMING_KP_SHIFT_WORD] |=
+        field((uint64_t)c->setting[TIMING_KP_SHIFT], NZC_CTX_TIMING_KP_SHIFT_SHIFT, NZC_CTX_TIMING_KP_SHIFT_WIDTH);
+    timing[NZC_CTX_TIMING_KI_SHIFT_WORD] |=
+        field((uint64_t)c->setting[TIMING_KI_SHIFT], NZC_CTX_TIMING_KI_SHIFT_SHIFT, NZC_CTX_TIMING_KI_SHIFT_WIDTH);
+    timing[NZC_CTX_TIMING_LOCK_SHIFT_WORD] |= field(4, NZC_CTX_TIMING_LOCK_SHIFT_SHIFT, NZC_CTX_TIMING_LOCK_SHIFT_WIDTH);
+    timing[NZC_CTX_TIMING_UNLOCK_SHIFT_WORD] |=
+        field(6, NZC_CTX_TIMING_UNLOCK_SHIFT_SHIFT, NZC_CTX_TIMING_UNLOCK_SHIFT_WIDTH);
+    timing[NZC_CTX_TIMING_LOOP_ENABLE_WORD] |= field(1, NZC_CTX_TIMING_LOOP_ENABLE_SHIFT, NZC_CTX_TIMING_LOOP_ENABLE_WIDTH);
+
+    /* carrier loops */
+    carrier[NZC_CTX_CARRIER_KP_WORD] |= field((uint64_t)c->setting[CARRIER_KP], NZC_CTX_CARRIER_KP_SHIFT, NZC_CTX_CARRIER_KP_WIDTH);
+    carrier[NZC_CTX_CARRIER_KI_WORD] |= field((uint64_t)c->setting[CARRIER_KI], NZC_CTX_CARRIER_KI_SHIFT, NZC_CTX_CARRIER_KI_WIDTH);
+    carrier[NZC_CTX_CARRIER_KF_WORD] |= field((uint64_t)c->setting[CARRIER_KF], NZC_CTX_CARRIER_KF_SHIFT, NZC_CTX_CARRIER_KF_WIDTH);
+    carrier[NZC_CTX_CARRIER_PLL_EN_WORD] |= field(1, NZC_CTX_CARRIER_PLL_EN_SHIFT, NZC_CTX_CARRIER_PLL_EN_WIDTH);
+    carrier[NZC_CTX_CARRIER_FLL_EN_WORD] |= field(1, NZC_CTX_CARRIER_FLL_EN_SHIFT, NZC_CTX_CARRIER_FLL_EN_WIDTH);
+    carrier[NZC_CTX_CARRIER_LOCK_ON_WORD] |= field((uint64_t)c->setting[CARRIER_LOCK_ON], NZC_CTX_CARRIER_LOCK_ON_SHIFT, NZC_CTX_CARRIER_LOCK_ON_WIDTH);
+    carrier[NZC_CTX_CARRIER_LOCK_OFF_WORD] |= field((uint64_t)c->setting[CARRIER_LOCK_OFF], NZC_CTX_CARRIER_LOCK_OFF_SHIFT, NZC_CTX_CARRIER_LOCK_OFF_WIDTH);
+
+    /* frame format, thresholds and llr scale */
+    known_word(c->uw, c->uw_length, uw);
+    known_word(c->pilot, c->pilot_length, pw);
+    frame[NZC_CTX_FRAME_UW_WORD] = uw[0];
+    frame[NZC_CTX_FRAME_UW_WORD + 1] = uw[1];
+    frame[NZC_CTX_FRAME_PW_WORD] = pw[0];
+    frame[NZC_CTX_FRAME_UW_LEN_WORD] |= field((uint64_t)c->uw_length, NZC_CTX_FRAME_UW_LEN_SHIFT, NZC_CTX_FRAME_UW_LEN_WIDTH);
+    frame[NZC_CTX_FRAME_PAYLOAD_LEN_WORD] |=
+        field((uint64_t)c->payload_length, NZC_CTX_FRAME_PAYLOAD_LEN_SHIFT, NZC_CTX_FRAME_PAYLOAD_LEN_WIDTH);
+    frame[NZC_CTX_FRAME_PILOT_LEN_WORD] |=
+        field((uint64_t)c->pilot_length, NZC_CTX_FRAME_PILOT_LEN_SHIFT, NZC_CTX_FRAME_PILOT_LEN_WIDTH);
+    frame[NZC_CTX_FRAME_PILOT_SPACING_WORD] |=
+        field((uint64_t)c->pilot_spacing, NZC_CTX_FRAME_PILOT_SPACING_SHIFT, NZC_CTX_FRAME_PILOT_SPACING_WIDTH);
+    frame[NZC_CTX_FRAME_PILOT_AFTER_LAST_WORD] |=
+        field((uint64_t)c->pilot_after_last, NZC_CTX_FRAME_PILOT_AFTER_LAST_SHIFT, NZC_CTX_FRAME_PILOT_AFTER_LAST_WIDTH);
+    frame[NZC_CTX_FRAME_SEARCH_THR_WORD] |=
+        field((uint64_t)(c->uw_length - 8), NZC_CTX_FRAME_SEARCH_THR_SHIFT, NZC_CTX_FRAME_SEARCH_THR_WIDTH);
+    frame[NZC_CTX_FRAME_CHECK_THR_WORD] |=
+        field((uint64_t)(c->uw_length / 2), NZC_CTX_FRAME_CHECK_THR_SHIFT, NZC_CTX_FRAME_CHECK_THR_WIDTH);
+    frame[NZC_CTX_FRAME_PILOT_THR_WORD] |=
+        field((uint64_t)(c->pilot_length * 3 / 4), NZC_CTX_FRAME_PILOT_THR_SHIFT, NZC_CTX_FRAME_PILOT_THR_WIDTH);
+    frame[NZC_CTX_FRAME_MAX_MISS_WORD] |= field(3, NZC_CTX_FRAME_MAX_MISS_SHIFT, NZC_CTX_FRAME_MAX_MISS_WIDTH);
+    frame[NZC_CTX_FRAME_EST_SHIFT_WORD] |= field(2, NZC_CTX_FRAME_EST_SHIFT_SHIFT, NZC_CTX_FRAME_EST_SHIFT_WIDTH);
+    frame[NZC_CTX_FRAME_LLR_FRAC_WORD] |= field((uint64_t)c->setting[LLR_FRAC], NZC_CTX_FRAME_LLR_FRAC_SHIFT, NZC_CTX_FRAME_LLR_FRAC_WIDTH);
+    frame[NZC_CTX_FRAME_LOCK_SNR_WORD] |= field(10 * 256, NZC_CTX_FRAME_LOCK_SNR_SHIFT, NZC_CTX_FRAME_LOCK_SNR_WIDTH);
+    frame[NZC_CTX_FRAME_STEP_WORD] |= field(step, NZC_CTX_FRAME_STEP_SHIFT, NZC_CTX_FRAME_STEP_WIDTH);
+    frame[NZC_CTX_FRAME_TS_OFFSET_WORD] |=
+        field((uint16_t)(int16_t)-20, NZC_CTX_FRAME_TS_OFFSET_SHIFT, NZC_CTX_FRAME_TS_OFFSET_WIDTH);
+}
+
+/* symbol-domain configuration of every carrier in the generator's carrier list */
+int nzc_tb_cfg_load(const char *path)
+{
+    FILE *file = fopen(path, "r");
+    char line[512];
+    int count = 0;
+    if (!file)
+        return 0;
+    memset(cfg, 0, sizeof(cfg));
+    while (fgets(line, sizeof(line), file)) {
+        int index;
+        char key[64];
+        char value[256];
+        cfg_carrier_t *c;
+        if (sscanf(line, "carrier %d %63s %255s", &index, key, value) != 3 || index < 0 || index >= CFG_CARRIERS)
+            continue;
+        c = &cfg[index];
+        if (!c->present)
+            for (int i = 0; i < SETTINGS; i++)
+                c->setting[i] = settings[i].value;
+        c->present = 1;
+        for (int i = 0; i < SETTINGS; i++)
+            if (!strcmp(key, settings[i].name))
+                c->setting[i] = atoi(value);
+        if (!strcmp(key, "modulation"))
+            c->modulation = modulation_code(value);
+        else if (!strcmp(key, "samples_per_symbol"))
+            c->sps = atof(value);
+        else if (!strcmp(key, "rolloff"))
+            c->rolloff = atof(value);
+        else if (!strcmp(key, "uw_length"))
+            c->uw_length = atoi(value);
+        else if (!strcmp(key, "uw"))
+            snprintf(c->uw, sizeof(c->uw), "%s", value);
+        else if (!strcmp(key, "pilot_length"))
+            c->pilot_length = atoi(value);
+        else if (!strcmp(key, "pilot_spacing"))
+            c->pilot_spacing = atoi(value);
+        else if (!strcmp(key, "pilot"))
+            snprintf(c->pilot, sizeof(c->pilot), "%s", value);
+        else if (!strcmp(key, "payload_max"))
+            c->payload_length = atoi(value);
+        else if (!strcmp(key, "pilot_after_last"))
+            c->pilot_after_last = atoi(value);
+    }
+    fclose(file);
+    for (int i = 0; i < CFG_CARRIERS; i++) {
+        if (!cfg[i].present)
+            continue;
+        build(&cfg[i]);
+        count++;
+    }
+    return count;
+}
+
+long long nzc_tb_cfg_word(int carrier, int bank, int word)
+{
+    if (carrier < 0 || carrier >= CFG_CARRIERS || bank < 0 || bank >= CFG_BANKS || word < 0 || word >= CFG_WORDS)
+        return 0;
+    return (long long)cfg[carrier].word[bank][word];
+}
+
+#ifdef __cplusplus
+}
+#endif
