@@ -1,0 +1,135 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it and read only the
+requirements and the plan. Each finding below came with a concrete failing case. The plan was fixed as
+shown, and the last column names the test or run that covers the case. A second review of the plan added
+the cases S1 to S6. Test names are ``dv/<unit|top>/<dir>:<run>`` entries of ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 7 30 25
+
+   * - case
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - R1
+     - One carrier's job k on engine 0 and job k+1 on engine 1 while AWREADY is held low. The DMA
+       alternates between the FIFOs and writes job k+1's LLRs at job k's offsets, unflagged.
+     - high
+     - Per-carrier job sequence tag. The DMA drains the FIFOs in per-carrier job order, a FIFO head waiting
+       while an older job of its carrier is in the other FIFO.
+     - ``dv/unit/dma:dma_r1_order`` (long AWREADY and WREADY stalls, one fast carrier alternating engines, every burst compared with the model); ``dv/top/engine_model:top_qpsk_two``
+   * - R2
+     - Ring of four slots, read index 0, write index 2. Frame 2's B response is late and frame 3's first
+       LLR passes the full test on the stale index, so frame 2 is overwritten or the ring looks empty.
+     - high
+     - Separate allocation index for the full test. The visible write index advances in slot order on OKAY
+       responses. A DMA restart waits for outstanding responses and takes effect at the next frame start.
+     - ``formal/nzc_dma_ring.sby`` (pointers never overtake, records once and in slot order, by k-induction); ``dv/unit/dma:dma_r2_full``
+   * - R3
+     - STOP is issued and the copy select flips only at the carrier's next grant, which never comes. The
+       command stays pending and the carrier's registers stay locked. Likewise after a configuration
+       double-bit error with UPDATE pending.
+     - high
+     - A command completes at the flip, or at once when the carrier has no job queued or running and its
+       write-back is done. A pending bit. A second command or a shadow write while pending gets PSLVERR.
+       A carrier stop cancels its pending command.
+     - ``dv/unit/regs:restart``, ``dv/unit/regs:own_job``, ``dv/unit/regs:cfg_error``
+   * - R4
+     - QPSK without pilots slips by 90 degrees at payload symbol 600. Frame F's record is written unflagged
+       at its end and only frame F+1's unique word shows the rotation.
+     - high
+     - nzc_frame holds each frame's record until the next unique word's phase check or a flywheel miss,
+       and flags the frame that carried the slipped symbols.
+     - ``dv/unit/frame:slip_qpsk``, ``dv/unit/frame:slip_8psk`` and the pilot variants; ``dv/top/engine_model:events_slips``
+   * - R5
+     - 28.125 Msym/s at exactly 4 samples a symbol with a 100 ppm slow clock needs an advance of 3 once in
+       5,000 outputs, and at exactly 2 with a fast clock an advance of 0. An advance of 1 or 2 only lets
+       timing drift half a symbol within a frame.
+     - high
+     - Interpolator advance of 0 to 3 from a lead FIFO kept full by the matched filter, which runs ahead
+       during the swap gap. The job threshold includes the cubic look-ahead of 3.
+     - ``dv/unit/timing:r5_sps4_slow``, ``r5_sps4_fast``, ``r5_sps2_slow``, ``r5_sps2_fast`` (80 jobs each) and the same four runs of ``dv/unit/engine``; advance bounds asserted in ``rtl/sva/nzc_timing_sva.sv``
+   * - R6
+     - START after reset primes the filter from the H samples before the resume index, never written (X in
+       simulation, garbage in silicon). After a retune or a gap they are stale samples of the old epoch.
+     - high
+     - After a discontinuity the resume index is the H-th new sample, so history always comes from the new
+       epoch.
+     - ``dv/unit/buf:start_prime``; ``dv/top/system:reset_start`` with RAM models that read X before the first write
+   * - R7
+     - A 50 Msym/s carrier loses signal in mid-job. With a long grant wait, a once-a-job judgment reports
+       after about 900 symbols.
+     - high
+     - Loss of signal is detected in each tuner from its output power over at most 128 symbols,
+       independently of grants.
+     - ``dv/unit/tuner:los`` and ``dv/unit/tuner:los_neighbours`` (report latency in symbols); the full-load measurement at 50 Msym/s is not run yet
+   * - R8
+     - Seven carriers at 50 Msym/s and nine at 1.111 Msym/s. Granting the oldest eligible carrier first
+       delays carrier 6 a little at every burst of slow jobs until its buffer overflows, with no overrun
+       flagged.
+     - high
+     - Grant by data age, computed by the buffer from the exactly periodic tuner output. The wait bound is
+       derived in the scheduler specification. Longest wait and buffer high-water mark are reported.
+     - ``dv/unit/sched:r8``; ``formal/nzc_sched.sby``
+   * - R9
+     - 360 Msym/s nominal with a +100 ppm symbol clock gives 90.009% occupancy against a limit of 90%.
+     - medium
+     - The aggregate is the sum of the actual symbol rates, clock offsets included. Occupancy is measured
+       over at least 2\ :sup:`24` cycles.
+     - ``dv/unit/sched:occupancy``
+   * - R10
+     - Two 32-bit adds take 2.2 ns of the 2.222 ns period at the slow corner, so two adds a stage cannot
+       close timing.
+     - medium
+     - One multiply, or one add and a select, per pipeline stage. Every loop latency is fixed in the
+       specification and the C model before its RTL.
+     - ``make synth`` timing report at the slow corner (see the implementation section)
+   * - S1
+     - nzc_timing runs the Gardner detector on samples not yet derotated or realigned. For OQPSK the Q
+       rail is half a symbol late, so the mean errors of the two rails cancel at every timing offset and
+       the loop sees only noise.
+     - high
+     - For OQPSK the timing error is formed in nzc_carrier from derotated samples, as the I-rail error
+       minus the Q-rail error, and fed back to nzc_timing with a fixed latency.
+     - OQPSK is not built yet. The rule is in the engine and carrier specifications, and ``dv/unit/timing:oqpsk_error_port`` checks the timing stage side of the feedback.
+   * - S2
+     - A slipped carrier's unique word ends on the last symbol of a job. nzc_frame finds the rotation after
+       nzc_carrier has saved that carrier and loaded the next one, so the correction is lost or applied to
+       the wrong carrier.
+     - high
+     - Feedback carries its carrier. A result arriving after the token is written into that carrier's
+       carrier-stage context before the carrier is released. nzc_frame rotates the symbols in flight.
+     - ``dv/unit/carrier:feedback_rotations``, ``dv/unit/frame:slip_at_job_end``, ``dv/unit/frame:slip_near_job_end``
+   * - S3
+     - STOP or RETUNE while frame F's record is held. The next job loads initial state, slot F never gets
+       its record, and the write index, which advances in slot order, is stuck for good.
+     - high
+     - nzc_frame closes before the context is lost. A close job after STOP, and the first job of a new
+       epoch, send the held record flagged UNCHECKED and close a partial frame flagged TRUNCATED.
+     - ``dv/unit/frame:close_open``, ``close_held``, ``fresh_open``, ``ctx_lost``, ``close_after_other``
+   * - S4
+     - An 8PSK loop slips by 45 degrees just after a pilot block. The next pilot shows 45 degrees, which is
+       not counted as a slip, so up to 4,096 symbols of wrong LLRs go out unflagged.
+     - high
+     - A slip is any nonzero rotation, in multiples of 45 degrees for 8PSK and 90 degrees otherwise. Each
+       is corrected and flagged.
+     - ``dv/unit/frame:slip_8psk`` (every multiple of 45 degrees), ``dv/unit/frame:slip_qpsk``
+   * - S5
+     - A job of carrier A is ready at cycle 1,000 and a stream gap comes at 1,200. With a free engine the
+       job runs, with busy engines it is discarded, so A's output depends on other carriers' load. An
+       overrange sample after job n's data but before its grant flags job n.
+     - high
+     - Discontinuities and flags are recorded against sample indices. Every job whose threshold samples
+       were written before the discontinuity runs, and each job carries only its own samples' flags.
+     - ``dv/unit/buf:gap_pending``, ``dv/unit/buf:flags``
+   * - S6
+     - A 250 ksym/s carrier at k = 8 between two carriers 6 dB stronger at 300 kHz spacing. About half of
+       each neighbour's power lies in the tuner passband, so the measured power falls by only 1 dB when
+       the wanted carrier disappears, and loss of signal is not reported reliably.
+     - medium
+     - Loss of signal is measured after one more halfband stage on the tuner's shared datapath, which passes 0.169 of the output rate. Neighbours beyond 0.331 of the output rate are rejected by at least 60 dB. A neighbour closer than that still holds the power up at more than 2 samples a symbol, which is listed as a known issue.
+     - ``dv/unit/tuner:los_neighbours`` (passes); ``dv/unit/tuner:los_neighbours_near`` (fails, known issue)

@@ -1,0 +1,250 @@
+Interface
+=========
+
+This section specifies everything that can be seen at the ports of ``nzc_top``: the signals, the reset, the
+memory image the DMA writes, the registers and commands, and the outcome wherever two requests meet on one
+address or resource.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 8 60
+
+   * - port
+     - dir
+     - width
+     - function
+   * - clk
+     - in
+     - 1
+     - the only clock, 450 MHz
+   * - rst_n
+     - in
+     - 1
+     - asynchronous active-low reset, deassertion synchronized inside the block
+   * - s_axis_tdata
+     - in
+     - 64
+     - I0 [15:0], Q0 [31:16], I1 [47:32], Q1 [63:48], two's complement, sample 0 first in time
+   * - s_axis_tvalid
+     - in
+     - 1
+     - a beat is present; a cycle without it is a stream gap
+   * - s_axis_tready
+     - out
+     - 1
+     - high whenever the block is out of reset, low in reset
+   * - m_axi_aw*
+     - out
+     - 
+     - write address: AWID 4 bits (carrier index), AWADDR 40 bits, AWLEN 8 (at most 15), AWSIZE 3 (always
+       4, 16 bytes), AWBURST 2 (always INCR), AWLOCK 0, AWCACHE and AWPROT from the AXI attribute
+       register, AWQOS 0
+   * - m_axi_awready
+     - in
+     - 1
+     - 
+   * - m_axi_w*
+     - out
+     - 
+     - WDATA 128, WSTRB 16, WLAST, WVALID
+   * - m_axi_wready
+     - in
+     - 1
+     - 
+   * - m_axi_b*
+     - in
+     - 
+     - BID 4, BRESP 2, BVALID; BREADY is an output
+   * - m_axi_ar*, m_axi_r*
+     - 
+     - 
+     - read channels, present for protocol completeness; ARVALID is always 0 and RREADY always 1
+   * - psel, penable, pwrite
+     - in
+     - 1
+     - APB4 control
+   * - paddr
+     - in
+     - 16
+     - byte address; bits [1:0] are ignored
+   * - pwdata, pstrb, pprot
+     - in
+     - 32, 4, 3
+     - APB4 write data, byte strobes, protection (ignored)
+   * - pready, prdata, pslverr
+     - out
+     - 1, 32, 1
+     - APB4 response; accesses to the context store insert wait states
+   * - irq
+     - out
+     - 1
+     - level interrupt, the OR of the enabled causes
+
+Reset
+-----
+
+``rst_n`` resets the whole block. While it is low, ``s_axis_tready`` is low, ``m_axi_awvalid`` and
+``m_axi_wvalid`` are low, and ``pready`` is low, so no port accepts a transfer while the logic behind it is in
+reset. The synchronized reset is released two cycles after ``rst_n`` rises. From the first cycle in which
+``s_axis_tready`` is high, every beat is taken. From the first cycle in which ``pready`` can be high, an APB
+access completes normally; registers of the context store answer only after its initialization sweep, by
+holding ``pready`` low. Every register then holds its reset value and every carrier is stopped.
+
+Shipped builds
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 24 52
+
+   * - file list
+     - parameters
+     - status
+   * - rtl/nzc_no_eq.f
+     - NZC_HAS_EQ=0
+     - linted, elaborated and tested
+   * - rtl/nzc_lean.f
+     - NZC_HAS_EQ=0, NZC_HAS_OQPSK=0
+     - linted, elaborated and tested
+   * - rtl/nzc.f
+     - defaults
+     - refused at elaboration until the equalizer exists
+   * - rtl/nzc_no_oqpsk.f
+     - NZC_HAS_OQPSK=0
+     - refused at elaboration until the equalizer exists
+
+Memory image
+------------
+
+Each carrier writes into a ring of S slots. Slot i starts at base + i x stride x 256. A slot holds a 32-byte
+frame record at offset 0 and the frame's LLRs, one signed byte each (the 6-bit LLR sign-extended), from
+offset 32, in symbol order and, within a symbol, in bit order (bit 0 first). The record is written after the
+slot's LLRs. The write index visible to software advances in slot order, and only after every write of the
+slot has an OKAY response. Software owns the read index and advances it when it has consumed a slot. The
+ring is full when the allocation index plus one equals the read index modulo S.
+
+.. list-table:: Frame record (little-endian)
+   :header-rows: 1
+   :widths: 10 8 82
+
+   * - offset
+     - bytes
+     - field
+   * - 0x00
+     - 4
+     - frame sequence number, counted per carrier from 0 after START
+   * - 0x04
+     - 1
+     - carrier index
+   * - 0x05
+     - 1
+     - modulation (0 BPSK, 1 QPSK, 2 OQPSK, 3 8PSK)
+   * - 0x06
+     - 2
+     - flags (table below)
+   * - 0x08
+     - 4
+     - number of LLR bytes in the slot
+   * - 0x0C
+     - 4
+     - frames dropped since the previous record of this carrier (ring full or DMA halted)
+   * - 0x10
+     - 8
+     - timestamp of the first unique-word symbol, in input sample periods
+   * - 0x18
+     - 2
+     - SNR estimate, signed, dB in Q8.8
+   * - 0x1A
+     - 2
+     - noise variance estimate (format in :doc:`spec/engine_frame`)
+   * - 0x1C
+     - 4
+     - zero
+
+.. list-table:: Record flags
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - bit
+     - name
+     - meaning
+   * - 0
+     - DISC
+     - a discontinuity (stream gap, overflow, START or RETUNE) preceded or fell inside the frame
+   * - 1
+     - OVR
+     - an overranged input sample reached the frame's symbols
+   * - 2
+     - SLIP
+     - a phase rotation was found at the unique word or pilot that checked this frame and was corrected
+   * - 3
+     - UNCHECKED
+     - the frame was closed without the next unique word's phase check (STOP, RETUNE, flywheel miss)
+   * - 4
+     - TRUNCATED
+     - the frame was closed before its last payload symbol
+   * - 5
+     - CTX_ERROR
+     - a double-bit context error hit the carrier during the frame; its remaining LLRs were suppressed
+   * - 6
+     - LOS
+     - loss of signal was reported during the frame
+   * - 7
+     - TIMING_UNLOCK
+     - the timing loop was out of lock during the frame
+   * - 8
+     - EQ_RESET
+     - the equalizer was reset during the frame
+   * - 9
+     - FLYWHEEL
+     - the frame's unique word was not found and its position was taken from the flywheel
+   * - 10
+     - OVERFLOW
+     - jobs of the carrier were dropped by a buffer overflow before the frame
+   * - 11
+     - SATURATION
+     - a value on the carrier's path saturated during the frame
+
+Registers and commands
+----------------------
+
+.. include:: spec/registers.rst
+   :start-after: .. map-start
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - requests
+     - outcome
+   * - shadow write and a command on the same carrier
+     - a shadow write that completes before the command's write is taken by the command; while the
+       command is pending, shadow writes and a second command get PSLVERR and change nothing
+   * - a command during the carrier's own job
+     - the running job and every stage of it keep the old settings; the copy select flips at the carrier's
+       next grant, so the next job uses the new set whole
+   * - a command on a carrier with no job queued or running
+     - takes effect at once and completes once the new active set is copied into the shadow
+   * - software's read index and a frame start
+     - the full test at a frame's first LLR uses the read index register as it stands in that cycle; a write
+       in the same cycle counts from the next frame
+   * - two engines and the register port on a context bank
+     - engine 0, then engine 1, then the register port; the register port is served within the bound given
+       in :doc:`spec/context`, so its APB access always completes
+   * - the writer and an engine on a buffer
+     - the engine read goes first unless the writer's holding buffer is full, which the rates exclude
+   * - STOP while a frame is open or a record is held
+     - the engine closes the frame (TRUNCATED) and sends the held record (UNCHECKED) before the carrier
+       stops, so the ring never waits for a record that cannot come
+   * - a bus error and later writes of the same carrier
+     - W beats of addresses already issued are still sent; the carrier's further output is discarded
+       until DMA_RESTART, which takes effect at its next frame start once its responses have drained
+   * - reset and a transfer
+     - no transfer is accepted while reset is asserted; an access in the first cycle after the reset ends
+       behaves as any later access
