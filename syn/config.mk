@@ -1,20 +1,48 @@
-export DESIGN_NAME = nzc_top
-export DESIGN_NICKNAME = nzc_top_$(NZC_CARRIERS)c
-export PLATFORM = asap7
-
 NZC_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 NZC_CARRIERS ?= 16
+NZC_UNIT ?= top
+
+# file lists, with nested -f lists expanded and -G lines dropped
+nzc_expand = $(foreach line,$(shell sed -e 's/^-f  */-f:/' -e '/^-G/d' -e '/^\/\//d' $(1)), \
+  $(if $(filter -f:%,$(line)),$(call nzc_expand,$(NZC_ROOT)/$(patsubst -f:%,%,$(line))),$(NZC_ROOT)/$(line)))
+
+NZC_RTL_FILES := $(call nzc_expand,$(NZC_ROOT)/rtl/nzc_rtl.f)
+NZC_COMMON_FILES := $(filter $(NZC_ROOT)/rtl/nzc_pkg.sv $(NZC_ROOT)/rtl/common/%,$(NZC_RTL_FILES))
+
+NZC_UNIT_FILES_top = $(NZC_RTL_FILES)
+NZC_UNIT_FILES_ingest = $(NZC_COMMON_FILES) $(filter $(NZC_ROOT)/rtl/ingest/%,$(NZC_RTL_FILES))
+ifeq ($(NZC_UNIT_FILES_$(NZC_UNIT)),)
+NZC_UNIT_FILES_$(NZC_UNIT) := $(NZC_COMMON_FILES) $(call nzc_expand,$(NZC_ROOT)/rtl/$(NZC_UNIT)/nzc_$(NZC_UNIT).f)
+endif
+
+# top-level parameters of each unit
+NZC_PARAMS_top = NZC_NUM_CARRIERS $(NZC_CARRIERS) NZC_HAS_EQ 0
+NZC_PARAMS_ctx = NZC_NUM_CARRIERS $(NZC_CARRIERS) NZC_HAS_EQ 0
+NZC_PARAMS_regs = NZC_NUM_CARRIERS $(NZC_CARRIERS) NZC_HAS_EQ 0
+NZC_PARAMS_engine = NZC_HAS_EQ 0
+NZC_PARAMS_buf = NZC_NUM_CARRIERS $(NZC_CARRIERS)
+NZC_PARAMS_sched = NZC_NUM_CARRIERS $(NZC_CARRIERS)
+NZC_PARAMS_dma = NZC_NUM_CARRIERS $(NZC_CARRIERS)
+
+export DESIGN_NAME = nzc_$(NZC_UNIT)
+export DESIGN_NICKNAME = nzc_$(NZC_UNIT)_$(NZC_CARRIERS)c
+export PLATFORM = asap7
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
-export VERILOG_FILES = $(addprefix $(NZC_ROOT)/,$(shell grep -v '^-' $(NZC_ROOT)/rtl/nzc_rtl.f))
-export VERILOG_TOP_PARAMS = NZC_NUM_CARRIERS $(NZC_CARRIERS) NZC_HAS_EQ 0
+export VERILOG_FILES = $(strip $(NZC_UNIT_FILES_$(NZC_UNIT)))
+export VERILOG_TOP_PARAMS = $(NZC_PARAMS_$(NZC_UNIT))
 export SDC_FILE = $(NZC_ROOT)/syn/constraint.sdc
 
-NZC_MACROS = fakeram7_256x256 fakeram7_2048x39 fakeram_256x128 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
-export ADDITIONAL_LEFS = $(foreach m,$(NZC_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
-export ADDITIONAL_LIBS = $(foreach m,$(NZC_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+# every macro the RAM wrappers can choose
+NZC_MACROS = $(basename $(notdir $(wildcard $(NZC_ROOT)/rtl/macros/*.sv)))
+export ADDITIONAL_LEFS = $(foreach macro,$(NZC_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(NZC_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+# the engine's sine table (512 x 15 bits) is a constant case table that yosys infers as a ROM and maps to
+# logic. the limit is raised just above it, so an array of flops that should be a macro is still refused.
+export SYNTH_MEMORY_MAX_BITS = 8192
 
 export CORNER = WC
 export CORNERS = WC BC
@@ -23,5 +51,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE =
+# hold is repaired before detailed routing on estimated wires, and the extracted fast corner came out up to
+# 2 ps short on nzc_ingest without a margin
+export HOLD_SLACK_MARGIN = 20
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55

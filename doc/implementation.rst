@@ -1,0 +1,204 @@
+Implementation
+==============
+
+The block is implemented with the stock OpenROAD flow on ASAP7 at one 450 MHz clock (2,222 ps). One flow
+configuration (syn/config.mk) and one constraint file (syn/constraint.sdc) serve the whole block and every
+unit. The make variable ``NZC_UNIT`` selects the design (``top`` by default, or a unit name such as
+``tuner``), its file list and its top-level parameters, and ``NZC_CARRIERS`` sets the carrier count (16 by
+default). Every build leaves out the equalizer (``NZC_HAS_EQ=0``). Runs are written to build/syn/.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - command
+     - function
+   * - ``make synth``
+     - synthesizes the full-size block (16 carriers) and times it at the slow corner
+   * - ``make -C syn synth NZC_UNIT=<unit>``
+     - synthesizes and times one unit at the slow corner
+   * - ``make pnr``
+     - takes each unit in ``NZC_PNR_UNITS`` through placement, clock tree, routing and the final report,
+       then times the routed unit at both corners
+   * - ``make -C syn route NZC_UNIT=<unit>``
+     - the same for one unit
+
+Constraints
+-----------
+
+Every input and output carries a maximum delay of half the period and a minimum delay of 50 ps, so a
+combinational path from an input to an output of one unit has no budget. A unit's ``rst_n`` comes from
+the reset synchronizer flop at the top, so its maximum input delay is a quarter period. At the top level
+``rst_n`` reaches only that synchronizer and is a false path. Clock uncertainty is 50 ps. Timing is at the
+slow corner (``WC``, SS libraries) for synthesis and at both ``WC`` and ``BC`` (FF libraries) after routing.
+
+Synthesis times the netlist with an ideal clock before placement, when the resets are not yet buffered. The
+report (synth_timing_wc.rpt in the run's report folder) therefore covers data pins only: flop data inputs,
+macro inputs and outputs. It gives the worst path, the worst path between registers and every failing
+endpoint.
+
+Unit synthesis
+--------------
+
+Measured with ``make -C syn synth NZC_UNIT=<unit>`` at ``NZC_CARRIERS=16`` and ``NZC_HAS_EQ=0``, slow corner.
+Cell counts include macros. Area is in square micrometres and includes the macros listed. Slack is in
+picoseconds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 10 11 17 10 12 28
+
+   * - unit
+     - cells
+     - area
+     - macros
+     - worst slack
+     - worst slack between registers
+     - worst path
+   * - nzc_ingest
+     - 15,142
+     - 2,009
+     - none
+     - +226.5
+     - +870.9
+     - ``regs_ingest_clear`` to ``ovr_count_q`` (counter clear)
+   * - nzc_tuner (one)
+     - 106,751
+     - 15,026
+     - none
+     - -469.0
+     - +709.1
+     - ``regs_tuner_epoch`` to ``tuner_buf_valid`` (combinational)
+   * - nzc_ctx
+     - 21,298
+     - 29,809
+     - 8 fakeram7_2048x39
+     - -292.5
+     - +1,272.6
+     - ``engine_ctx_req_valid`` to ``ctx_engine_req_ready`` (combinational)
+   * - nzc_regs
+     - 42,461
+     - 5,798
+     - none
+     - -295.3
+     - +639.1
+     - ``penable`` to ``prdata`` (combinational)
+   * - nzc_sched
+     - 15,189
+     - 2,176
+     - none
+     - +244.3
+     - +1,149.4
+     - ``engine_sched_start`` to ``long_q``
+   * - nzc_buf
+     - 188,011
+     - 113,284
+     - 32 fakeram7_256x256
+     - -410.3
+     - +700.2
+     - ``engine_buf_done`` to ``seg_q`` (add and compare)
+   * - nzc_dma
+     - 61,626
+     - 19,038
+     - 40 fakeregfile_128x64
+     - -53.9
+     - +379.8
+     - ``regs_dma_ring`` to ``u_axi/mul_product_q`` (multiply)
+
+Failing paths
+-------------
+
+Each failing path is fixed in the RTL of its unit. The clock and the port budgets stay as they are.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 22 9 35
+
+   * - unit
+     - start point
+     - end point
+     - slack
+     - logic on the path
+   * - nzc_tuner
+     - ``regs_tuner_epoch`` (input)
+     - ``tuner_buf_valid`` (output)
+     - -469.0
+     - OR with ``init_flush_q`` into ``flush``, six buffer stages of the ``flush`` fan-out, AND with ``run``
+       and ``gain_out_valid``. One endpoint.
+   * - nzc_ctx
+     - ``engine_ctx_req_valid`` (input)
+     - ``ctx_engine_req_ready`` (output)
+     - -292.5
+     - bank grant (``engine0_win``, ``engine1_win``) and its fan-out to every bank's ready. Eight endpoints.
+   * - nzc_regs
+     - ``penable`` (input)
+     - ``prdata``, ``pready``, ``pslverr`` (outputs)
+     - -295.3
+     - APB access decode into ``access_done``, buffer tree, AND into each ``prdata`` bit. 34 endpoints, all
+       of them block ports.
+   * - nzc_buf
+     - ``engine_buf_done`` (input)
+     - ``g_lane[*].u_lane/seg_q``, ``base_q``, ``occ_q`` (flops)
+     - -410.3
+     - done decode and ``done_delta`` select, then in the same cycle the 32-bit ripple add
+       ``base_q + done_delta`` and the segment update that depends on it. At least 50 endpoints, in every
+       lane (29 in ``seg_q``, 16 in ``base_q``, 5 in ``occ_q`` among the first 50).
+   * - nzc_dma
+     - ``regs_dma_ring`` (input, ring stride)
+     - ``u_axi/mul_product_q`` (flops)
+     - -53.9
+     - selection of ``regs_dma_ring[desc_carrier].stride`` among 16 carriers, then the multiply by
+       ``desc_head.desc.slot`` in the same cycle. Eight endpoints.
+
+Layout
+------
+
+Measured on nzc_ingest at ``NZC_CARRIERS=16``, the first unit in ``NZC_PNR_UNITS``, with ``make -C syn route
+NZC_UNIT=ingest``. The run used the configuration above without ``HOLD_SLACK_MARGIN``. Routing and the final
+report of the flow were followed by syn/pnr_timing.tcl, which reads the extracted parasitics and times each
+corner alone. Slack is in picoseconds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - quantity
+     - nzc_ingest
+   * - standard cells (without fill and tap cells)
+     - 17,248
+   * - cell area
+     - 2,191 um² (2,214 um² with tap cells, 44% utilization)
+   * - router DRC violations
+     - 0
+   * - antenna violations
+     - 0
+   * - setup slack at WC
+     - +98.3 (``regs_ingest_clear`` to ``ovr_count_q``)
+   * - setup slack at BC
+     - +388.8
+   * - hold slack at WC
+     - +50.4
+   * - hold slack at BC
+     - -2.0 (21 endpoints between -0.1 and -2.0, for example ``pair_s2`` to ``group_sum_q``)
+   * - recovery and removal slack (WC, BC)
+     - +995.1 and +82.0, +1,329.7 and +25.3
+
+The hold violations at BC come from hold repair before detailed routing, which works on estimated wires.
+The configuration now sets ``HOLD_SLACK_MARGIN`` to 20 ps for this reason. The layout has not been run again
+with it, so nzc_ingest does not yet meet the hold requirement.
+
+Not run
+-------
+
+The following were not run:
+
+- Synthesis of nzc_engine. Its run with the current RTL was stopped after 29 minutes, while ABC was still
+  mapping the matched filter (``nzc_mf_fir``).
+- ``make synth`` on the full-size block. The Verilator lint of the ``nzc_no_eq`` build still reported 13
+  warnings in the engine, so the block was not lint clean.
+- ``make pnr`` on nzc_sched. Its layout was stopped during placement to leave room for unit synthesis.
+- Layout of nzc_regs. It has 42,461 cells at 16 carriers, above the 40,000-cell limit for a whole unit.
+- Layout of nzc_ctx (21,298 cells with eight macros). Its size allows it, but it was not run.
+- Layout of nzc_tuner and nzc_buf, which are over the 40,000-cell limit at full size and were not run at a
+  reduced size.
+- The gate-level test of a synthesized netlist and the run from X in Icarus.
