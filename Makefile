@@ -9,7 +9,7 @@ UNIT_DIRS := $(sort $(dir $(wildcard dv/unit/*/runs)))
 TOP_DIRS := $(sort $(dir $(wildcard dv/top/*/runs)))
 FORMAL := $(sort $(wildcard formal/*.sby))
 
-.PHONY: all ci lint test unit top elab formal mutants mutants-draw synth pnr header clean
+.PHONY: all ci lint test unit top elab formal mutants mutants-draw synth pnr header format clean
 
 all: lint test elab
 
@@ -44,6 +44,9 @@ mutants-draw:
 
 header:
 	python3 scripts/nzc_regs_header.py
+
+format:
+	verible-verilog-format --inplace $(wildcard rtl/*.sv rtl/*/*.sv)
 
 synth:
 	$(MAKE) -C syn synth

@@ -22,5 +22,6 @@ rings. It is configured over APB4.
    spec/dma
    spec/registers
    spec/primitives
+   implementation
    verification
    design_review
