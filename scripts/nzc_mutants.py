@@ -94,7 +94,7 @@ def run_row(row):
     work = ROOT / "build" / "mutants" / f"m{row['id']}"
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
-    for item in ("rtl", "dv", "scripts"):
+    for item in ("rtl", "dv", "scripts", "include"):
         shutil.copytree(ROOT / item, work / item)
     target = work / row["file"]
     lines = target.read_text().splitlines(keepends=True)
