@@ -9,7 +9,7 @@ UNIT_DIRS := $(sort $(dir $(wildcard dv/unit/*/runs)))
 TOP_DIRS := $(sort $(dir $(wildcard dv/top/*/runs)))
 FORMAL := $(sort $(wildcard formal/*.sby))
 
-.PHONY: all ci lint test unit top elab formal mutants mutants-draw synth pnr header format clean
+.PHONY: all ci lint test unit top elab formal mutants mutants-draw synth pnr header format acquisition clean
 
 all: lint test elab
 
@@ -44,6 +44,13 @@ mutants-draw:
 
 header:
 	python3 scripts/nzc_regs_header.py
+
+acquisition:
+	@mkdir -p $(BUILD)/acquisition
+	gcc -O2 -std=gnu99 -o $(BUILD)/acquisition/acq_trials dv/unit/carrier/acq_trials.c \
+		dv/unit/carrier/carrier_model.c dv/unit/frame/frame_model.c dv/unit/frame/frame_stim.c -lm
+	$(BUILD)/acquisition/acq_trials 100 6 0.05 4096 1
+	$(BUILD)/acquisition/acq_trials 100 6 0.05 4096 101
 
 format:
 	verible-verilog-format --inplace $(wildcard rtl/*.sv rtl/*/*.sv)
