@@ -274,8 +274,14 @@ sample, and the unique word started 2 (N - 1) positions earlier:
 
 .. code-block:: text
 
-   B        = base_ts + ((sample_number + sext(TS_OFFSET)) << (k + 2))           (64 bits, mod 2^64)
-   stamp(n) = B + sext64((n * STEP - 2 (N - 1) * STEP) >>> (28 - k))             (exact, then floor)
+   O        = zext64(sample_number) + sext64(TS_OFFSET)                         (64 bits, mod 2^64)
+   B        = base_ts + (O << (k + 2))                                           (64 bits, mod 2^64)
+   D        = n * STEP - 2 (N - 1) * STEP                                        (43 bits signed, exact)
+   stamp(n) = B + sext64(D >>> (28 - k))                                         (mod 2^64)
+
+sample_number is 32 bits unsigned and TS_OFFSET 16 bits signed. Their sum is formed in 64 bits before the
+shift, so a negative sum moves B back in time. The shift by 28 - k is arithmetic, which rounds the offset
+of the stamp toward minus infinity.
 
 The fractional interpolator position at the job start (below one filtered sample) and the timing loop's
 deviation from STEP within a job (below 0.1 filtered sample at 100 ppm) are not included. TS_OFFSET
@@ -286,8 +292,9 @@ epoch, the only case in which the window can hold it.
 Job start and closing
 ---------------------
 
-After the loads and the per-job computation, the stage closes and initializes as the token requires,
-before the first sample of the job arrives:
+After the loads, the stage closes and initializes as the token requires, before the first sample of the
+job arrives. The rows below are in order of precedence. The first row that applies decides the new state
+and whether a record is sent, and a record that is sent gets the flags of every row that applies.
 
 .. list-table::
    :header-rows: 1
@@ -296,31 +303,48 @@ before the first sample of the job arrives:
    * - job
      - record of the loaded state (if any)
      - then
-   * - close (flags.close)
-     - sent with UNCHECKED if held, TRUNCATED if open
-     - state SEARCH
-   * - fresh (token fresh)
-     - sent with UNCHECKED if held, TRUNCATED if open
-     - initial state (all zero)
-   * - context lost
-     - sent as for fresh, plus CTX_ERROR
-     - initial state, the job is suppressed
    * - FRAME state word read with a double-bit error
      - none, because the loaded state cannot be trusted
      - initial state, the job is suppressed
+   * - context lost
+     - sent with UNCHECKED if held, TRUNCATED if open, plus CTX_ERROR
+     - initial state, the job is suppressed
+   * - fresh (token fresh)
+     - sent with UNCHECKED if held, TRUNCATED if open
+     - initial state (all zero)
+   * - close (flags.close)
+     - sent with UNCHECKED if held, TRUNCATED if open
+     - state SEARCH, miss = 0
    * - flags.disc
-     - sent with UNCHECKED if held, TRUNCATED and DISC if open
-     - state SEARCH, HC = 0
+     - sent with UNCHECKED if held, TRUNCATED if open
+     - state SEARCH, miss = 0, HC = 0
    * - other
      - none
      - job flags ORed into an open record, TIMING_UNLOCK into a held record
+
+A record sent with TRUNCATED also gets DISC when the job has flags.disc, whichever row sets the state.
+The first job of a segment after START or RETUNE has flags.disc and flags.epoch, so the fresh row sets
+its state (initial state, in SEARCH with HC = 0), and an open record of the old segment is sent with
+TRUNCATED and DISC. The initial state is zero in every field of the state words, except that
+prev_timing_lock takes the token's timing_lock as in every job.
+
+At the closing step, a close or disc job that is not fresh and has no lost context changes only the
+synchronizer fields named in the table and prev_timing_lock, which takes the token's timing_lock. seg,
+pos, ch, pay, the sign histories, the estimator word, NEXT_SEQ, flags and ts keep their loaded values, and
+so does HC on a close job. A close job has no samples, so it saves them as loaded. In SEARCH none of
+seg, pos, ch and pay is used before the next detection, which opens a new frame.
 
 The context is lost when the token has ctx_lost, or when a FRAME configuration or state word of the job
 reads with a double-bit error. A configuration word with a double-bit error is used as read, and a state
 word with one is not loaded. A record is sent only when its LLR count is not zero, because the DMA places
 a record at the frame of its first LLR entry. A suppressed job updates no state: no correlator
-shift, no synchronizer step, no LLRs and no estimator update. After reset every context word is zero, so
-an unused carrier loads SEARCH and has nothing to close.
+shift, no synchronizer step, no LLRs and no estimator update. A close job has no samples, so it also
+updates no estimator. After reset every context word is zero, so an unused carrier loads SEARCH and has
+nothing to close.
+
+The closing step of a close job waits until its per-job computation has finished, so its record and its
+status carry the SNR (and NOISE_VAR) computed from its own loaded estimator word. Other jobs do not
+wait, because their records wait for the computation and their status follows their 512 samples.
 
 Records
 -------
@@ -361,9 +385,13 @@ Output order
 Within a job the entries follow the symbols: LLR entries in symbol order, a record in the first two free
 consecutive cycles after the symbol at which it is released and after the job's per-job computation (the
 cycles after a unique-word check carry no LLR entry, so a record follows its check by one cycle), a record
-of the job start before the first LLR entry, and JOB_END as the last entry. An LLR entry leaves 20 cycles after its symbol entered the stage, and
-JOB_END 23 cycles after the job's last sample, later only while a record is being sent. A close job sends
-at most one record and its JOB_END. A job sends at most 256 LLR entries, one record and one JOB_END.
+of the job start before the first LLR entry, and JOB_END as the last entry. An LLR entry leaves 20 cycles
+after its symbol entered the stage, and JOB_END 23 cycles after the job's last sample, later only while a
+record is being sent. A close job sends at most one record and its JOB_END, both after its closing step.
+A job sends at most 256 LLR entries, one record and one JOB_END.
+
+Every entry carries the job's carrier and seq. The data of a JOB_END entry is zero, and so are the pad of
+LLR and REC_HI entries and the LLR fields beyond count.
 
 Status
 ------
@@ -381,17 +409,19 @@ Status
    * - lock.timing_lock
      - token timing_lock
    * - lock.carrier_lock
-     - SNR >= LOCK_SNR (the carrier stage has no status path of its own)
+     - snr >= LOCK_SNR of the job, both signed (the carrier stage has no status path of its own)
    * - lock.frame_lock
-     - state LOCK or FLYWHEEL at the job end
+     - state LOCK or FLYWHEEL once every symbol of the job has left the synchronizer (21 cycles after
+       the last sample), or after the closing step for a close job, so a close job reports 0
    * - evt.slip
      - a slip was found in the job
    * - evt.timing_unlock
      - token timing_lock is 0, the previous job of the carrier had it 1, and the job is not fresh (not
        reported when a FRAME state word read with a double-bit error)
    * - evt.frame_loss
-     - the synchronizer went to SEARCH on a missed word, a discontinuity or a lost context (not reported
-       when a FRAME state word read with a double-bit error)
+     - the synchronizer went to SEARCH on a missed word in the job, or the loaded state is not SEARCH
+       and the job has flags.disc or a lost context (not reported when a FRAME state word read with a
+       double-bit error; flags.close and a fresh token alone never report it)
    * - evt.ctx_error
      - the context was lost
    * - evt.los
@@ -399,7 +429,7 @@ Status
    * - evt.eq_reset
      - 0
    * - snr
-     - the job's SNR
+     - the job's SNR, from the per-job computation on its own loaded estimator word (a close job too)
 
 Context swap
 ------------
@@ -415,10 +445,13 @@ state write is accepted.
 The loads of the next job are issued one a cycle while the bank is ready, from 5 cycles after the previous
 job's last sample on, in this order: configuration words 0, 1, 2, 3, 5 and 4, then state words 4, 0, 1, 2,
 3, 5, 6 and 7. A state word is not requested before the previous job's capture, so every state response
-lands after it, and every configuration response lands after the last use of the word by the previous job (EST_SHIFT is kept per job for the estimator update). A fresh job also
-loads its state, because the old record must be closed. The closing step follows the last load and the
-previous job's JOB_END. The per-job computation starts when state word 4 arrives and takes 15 cycles; a
-record waiting to be sent waits for it, and the first LLR of the job needs it 81 cycles after the token.
+lands after it. Every configuration response lands after the last use of the word by the correlator,
+synchronizer and stamp of the previous job. EST_SHIFT and LOCK_SNR are used later, by the estimator
+update and by the status at the JOB_END, so both are kept per job from the closing step on. A fresh job
+also loads its state, because the old record must be closed. The closing step follows the last load and
+the previous job's JOB_END, and for a close job also the end of its per-job computation. The per-job
+computation starts when state word 4 arrives and takes 15 cycles. A record waiting to be sent waits for
+it, and the first LLR of the job needs it 81 cycles after the token.
 
 .. list-table::
    :header-rows: 1
@@ -596,10 +629,11 @@ Assertions
 
 The bound checker ``nzc_frame_sva`` checks: every LLR's sign equals its hard decision and its magnitude is
 1 to 31, one JOB_END per job as its last entry and no entry outside a job, REC_HI directly after REC_LO,
-no record pushed while one is waiting, status only with JOB_END, no state response before the capture of
-the previous job, a single-cycle capture, no sample before the job's closing step, context requests held
-stable until accepted, writes to state words 0 to 7 only, single-cycle saved pulses, feedback only with a
-rotation other than 0, and the synchronizer's progress properties of the next section.
+no record pushed while one is waiting, status only with JOB_END, JOB_END only after the job's per-job
+computation, no state response before the capture of the previous job, a single-cycle capture, no sample
+before the job's closing step, context requests held stable until accepted, writes to state words 0 to 7
+only, single-cycle saved pulses, feedback only with a rotation other than 0, and the synchronizer's
+progress properties of the next section.
 
 Formal proof
 ------------

@@ -150,13 +150,13 @@ module nzc_frame
   logic noise_var_sat;
   logic scale_ready_q;
   logic scale_kick_q;
-  logic carrier_lock_q;
+  logic [15:0] lock_snr_q;
   logic [2:0] est_shift_q;
   logic frame_lock_q;
   logic signed [33:0] a_diff;
   logic signed [33:0] p_diff;
-  logic signed [33:0] a_next;
-  logic signed [33:0] p_next;
+  logic [23:0] a_next;
+  logic [31:0] p_next;
 
   // records
   logic [31:0] next_seq_q;
@@ -190,6 +190,10 @@ module nzc_frame
   logic save_hold;
   logic save_pending_q;
   logic [SaveWords-1:0][NZC_CTX_WORD_W-1:0] state_word;
+
+  // read data arrives corrected, so a single-bit error needs no action here
+  logic unused_rsp_sbe;
+  assign unused_rsp_sbe = ctx_frame_rsp.sbe;
 
   assign in_sample = carrier_frame_valid && !carrier_frame_sample.tok;
   assign in_sym = in_sample && carrier_frame_sample.sym && !job_suppress_q;
@@ -388,7 +392,7 @@ module nzc_frame
       .clk          (clk),
       .rst_n        (rst_n),
       .start        (scale_start),
-      .est_amplitude(a_est_q),
+      .est_amplitude(a_est_q[23:8]),
       .est_power    (p_est_q),
       .modulation   (pend_q.modulation),
       .llr_frac     (cfg_q.llr_frac),
@@ -456,9 +460,10 @@ module nzc_frame
             head_q <= HEAD_SCALE;
           end
         end
-        // the previous job keeps the job registers until its JOB_END
+        // the previous job keeps the job registers until its JOB_END, and a close job's status
+        // waits for its own SNR
         HEAD_SCALE: begin
-          if (!tail_run_q) begin
+          if (!tail_run_q && (!pend_q.job.flags.close || scale_ready_q)) begin
             head_q <= HEAD_CLOSE;
             job_q  <= pend_q;
           end
@@ -603,7 +608,8 @@ module nzc_frame
       .stamp_value       (stamp_value),
       .rsp_fire          (rsp_fire),
       .rsp_word          (rsp_word),
-      .ctx_frame_rsp     (ctx_frame_rsp),
+      .rsp_rdata         (ctx_frame_rsp.rdata),
+      .rsp_dbe           (ctx_frame_rsp.dbe),
       .llr_valid         (llr_valid),
       .llr_entry         (llr_entry),
       .llr_next          (llr_next),
@@ -626,8 +632,8 @@ module nzc_frame
   always_comb begin
     a_diff = $signed({2'b0, sum_a_q}) - $signed({10'd0, a_est_q});
     p_diff = $signed({2'b0, sum_p_q}) - $signed({2'd0, p_est_q});
-    a_next = $signed({10'd0, a_est_q}) + (a_diff >>> est_shift_q);
-    p_next = $signed({2'd0, p_est_q}) + (p_diff >>> est_shift_q);
+    a_next = 24'($signed({10'd0, a_est_q}) + (a_diff >>> est_shift_q));
+    p_next = 32'($signed({2'd0, p_est_q}) + (p_diff >>> est_shift_q));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -652,8 +658,8 @@ module nzc_frame
           p_est_q <= sum_p_q;
           est_valid_q <= 1'b1;
         end else begin
-          a_est_q <= a_next[23:0];
-          p_est_q <= p_next[31:0];
+          a_est_q <= a_next;
+          p_est_q <= p_next;
         end
       end
       if (head_q == HEAD_CLOSE) begin
@@ -708,21 +714,20 @@ module nzc_frame
   assign capture_wait = tail_run_q && tail_count_q >= TailCapture && !captured_q;
   assign capture_fire = capture_wait && !save_pending_q;
 
-  // lock flags of the status, kept while the next job loads
+  // settings used after the next job's configuration has landed, kept per job
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      carrier_lock_q <= 1'b0;
-      frame_lock_q   <= 1'b0;
-      est_shift_q    <= '0;
+      frame_lock_q <= 1'b0;
+      est_shift_q  <= '0;
+      lock_snr_q   <= '0;
     end else begin
-      if (scale_ready_q) begin
-        carrier_lock_q <= $signed(snr_value) >= $signed(cfg_q.lock_snr);
-      end
-      if (capture_fire) begin
+      // taken at the earliest capture cycle, because a close job's capture can follow its JOB_END
+      if (tail_run_q && tail_count_q == TailCapture) begin
         frame_lock_q <= sync_state[1];
       end
       if (head_q == HEAD_CLOSE) begin
         est_shift_q <= cfg_q.est_shift;
+        lock_snr_q  <= cfg_q.lock_snr;
       end
     end
   end
@@ -758,7 +763,7 @@ module nzc_frame
       if (job_end_fire) begin
         frame_regs_status.carrier <= job_q.job.carrier;
         frame_regs_status.lock.timing_lock <= job_q.timing_lock;
-        frame_regs_status.lock.carrier_lock <= carrier_lock_q;
+        frame_regs_status.lock.carrier_lock <= $signed(snr_value) >= $signed(lock_snr_q);
         frame_regs_status.lock.frame_lock <= frame_lock_q;
         frame_regs_status.evt <= evt_q;
         frame_regs_status.snr <= snr_value;

@@ -46,8 +46,8 @@ module nzc_frame_llr
   logic signed [16:0] w_im_r2;
   logic signed [33:0] pa_r2;
   logic signed [33:0] pb_r2;
-  logic signed [17:0] hr_re;
-  logic signed [17:0] hr_im;
+  logic signed [16:0] hr_re;
+  logic signed [16:0] hr_im;
   logic signed [16:0] pick_re;
   logic signed [16:0] pick_im;
   nzc_cplx_t z_r3;
@@ -66,7 +66,7 @@ module nzc_frame_llr
   nzc_cplx_t z_l3;
   metric_t max_a_l4[3];
   metric_t max_b_l4[3];
-  metric_t radial_l4;
+  logic [16:0] radial_l4;
   metric_t d_l5[3];
   logic signed [34:0] t_l6[3];
   logic signed [47:0] v_l7[3];
@@ -147,10 +147,10 @@ module nzc_frame_llr
   end
 
   // r3: rounded and saturated
-  assign hr_re   = 18'((pa_r2 + 34'sd16384) >>> 15);
-  assign hr_im   = 18'((pb_r2 + 34'sd16384) >>> 15);
-  assign pick_re = odd_r2 ? 17'(hr_re) : w_re_r2;
-  assign pick_im = odd_r2 ? 17'(hr_im) : w_im_r2;
+  assign hr_re   = 17'((pa_r2 + 34'sd16384) >>> 15);
+  assign hr_im   = 17'((pb_r2 + 34'sd16384) >>> 15);
+  assign pick_re = odd_r2 ? hr_re : w_re_r2;
+  assign pick_im = odd_r2 ? hr_im : w_im_r2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -188,12 +188,10 @@ module nzc_frame_llr
   // l2: diagonal products and power
   always_ff @(posedge clk) begin
     if (side_q[3].valid) begin
-      logic [32:0] sum;
-      sum = 33'(re2_l1) + 33'(im2_l1);
       z_l2 <= z_l1;
       p1_l2 <= 33'(s1_l1) * 33'(InvSqrt2);
       p3_l2 <= 33'(s3_l1) * 33'(InvSqrt2);
-      power_l2 <= sum[31:8];
+      power_l2 <= 24'((33'(re2_l1) + 33'(im2_l1)) >> 8);
     end
   end
 
@@ -229,7 +227,7 @@ module nzc_frame_llr
           max_b_l4[1] <= max4(c[2], c[3], c[4], c[5]);
           max_a_l4[2] <= max4(c[0], c[3], c[4], c[7]);
           max_b_l4[2] <= max4(c[1], c[2], c[5], c[6]);
-          radial_l4   <= max2(max4(c[0], c[1], c[2], c[3]), max4(c[4], c[5], c[6], c[7]));
+          radial_l4   <= 17'(max2(max4(c[0], c[1], c[2], c[3]), max4(c[4], c[5], c[6], c[7])));
         end
         NZC_MOD_BPSK: begin
           max_a_l4[0] <= c[0];
@@ -238,7 +236,7 @@ module nzc_frame_llr
           max_b_l4[1] <= '0;
           max_a_l4[2] <= '0;
           max_b_l4[2] <= '0;
-          radial_l4   <= max2(c[0], c[4]);
+          radial_l4   <= 17'(max2(c[0], c[4]));
         end
         default: begin
           max_a_l4[0] <= c[0];
@@ -247,7 +245,7 @@ module nzc_frame_llr
           max_b_l4[1] <= '0;
           max_a_l4[2] <= '0;
           max_b_l4[2] <= '0;
-          radial_l4   <= max4(c[1], c[3], c[5], c[7]);
+          radial_l4   <= 17'(max4(c[1], c[3], c[5], c[7]));
         end
       endcase
     end
@@ -259,7 +257,7 @@ module nzc_frame_llr
       for (int b = 0; b < 3; b++) begin
         d_l5[b] <= max_a_l4[b] - max_b_l4[b];
       end
-      radial_value <= radial_l4[16:0];
+      radial_value <= radial_l4;
     end
   end
 

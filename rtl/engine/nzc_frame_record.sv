@@ -1,51 +1,52 @@
 module nzc_frame_record
   import nzc_pkg::*;
 (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic                             close_step,
-    input  logic                             job_close_q,
-    input  logic                             job_fresh,
-    input  logic                             job_lost_q,
-    input  logic                             job_disc,
-    input  logic                             job_timing_lock,
-    input  nzc_mod_e                         job_modulation,
-    input  logic         [NZC_CARRIER_W-1:0] job_carrier,
-    input  logic         [              7:0] job_seq,
-    input  logic         [             15:0] job_flag_bits,
-    input  logic                             own_state_dbe_q,
-    input  logic         [              1:0] bits_per_symbol,
-    input  logic         [              1:0] sync_state,
-    input  logic         [              1:0] sync_seg,
-    input  logic         [             16:0] sync_pay,
-    input  logic                             sync_force_init,
-    input  logic                             step_release,
-    input  logic                             step_slip,
-    input  logic                             step_unchecked,
-    input  logic                             step_open,
-    input  logic                             step_open_flywheel,
-    input  logic         [              1:0] rot_sat,
-    input  logic                             stamp_valid,
-    input  logic         [             63:0] stamp_value,
-    input  logic                             rsp_fire,
-    input  logic         [              4:0] rsp_word,
-    input  nzc_ctx_rsp_t                     ctx_frame_rsp,
-    input  logic                             llr_valid,
-    input  nzc_out_llr_t                     llr_entry,
-    input  logic                             llr_next,
-    input  logic                             scale_ready_q,
-    input  logic                             job_end_pending_q,
-    input  logic         [             15:0] snr_value,
-    input  logic         [             15:0] noise_var_value,
-    output logic                             rq_push,
-    output logic                             rq_valid_q,
-    output logic         [             31:0] next_seq_q,
-    output logic         [             15:0] rec_flags_q,
-    output logic         [             63:0] rec_ts_q,
-    output logic                             prev_timing_lock_q,
-    output logic                             job_end_fire,
-    output logic                             frame_dma_valid,
-    output nzc_eng_out_t                     frame_dma_out
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              close_step,
+    input  logic                              job_close_q,
+    input  logic                              job_fresh,
+    input  logic                              job_lost_q,
+    input  logic                              job_disc,
+    input  logic                              job_timing_lock,
+    input  nzc_mod_e                          job_modulation,
+    input  logic         [ NZC_CARRIER_W-1:0] job_carrier,
+    input  logic         [               7:0] job_seq,
+    input  logic         [              15:0] job_flag_bits,
+    input  logic                              own_state_dbe_q,
+    input  logic         [               1:0] bits_per_symbol,
+    input  logic         [               1:0] sync_state,
+    input  logic         [               1:0] sync_seg,
+    input  logic         [              16:0] sync_pay,
+    input  logic                              sync_force_init,
+    input  logic                              step_release,
+    input  logic                              step_slip,
+    input  logic                              step_unchecked,
+    input  logic                              step_open,
+    input  logic                              step_open_flywheel,
+    input  logic         [               1:0] rot_sat,
+    input  logic                              stamp_valid,
+    input  logic         [              63:0] stamp_value,
+    input  logic                              rsp_fire,
+    input  logic         [               4:0] rsp_word,
+    input  logic         [NZC_CTX_WORD_W-1:0] rsp_rdata,
+    input  logic                              rsp_dbe,
+    input  logic                              llr_valid,
+    input  nzc_out_llr_t                      llr_entry,
+    input  logic                              llr_next,
+    input  logic                              scale_ready_q,
+    input  logic                              job_end_pending_q,
+    input  logic         [              15:0] snr_value,
+    input  logic         [              15:0] noise_var_value,
+    output logic                              rq_push,
+    output logic                              rq_valid_q,
+    output logic         [              31:0] next_seq_q,
+    output logic         [              15:0] rec_flags_q,
+    output logic         [              63:0] rec_ts_q,
+    output logic                              prev_timing_lock_q,
+    output logic                              job_end_fire,
+    output logic                              frame_dma_valid,
+    output nzc_eng_out_t                      frame_dma_out
 );
 
   typedef struct packed {
@@ -102,13 +103,13 @@ module nzc_frame_record
       rec_ts_q <= '0;
       prev_timing_lock_q <= 1'b0;
     end else begin
-      if (rsp_fire && !ctx_frame_rsp.dbe && rsp_word == 5'h16) begin
-        next_seq_q  <= ctx_frame_rsp.rdata[31:0];
-        rec_flags_q <= ctx_frame_rsp.rdata[47:32];
-      end else if (rsp_fire && !ctx_frame_rsp.dbe && rsp_word == 5'h17) begin
-        rec_ts_q <= ctx_frame_rsp.rdata;
-      end else if (rsp_fire && !ctx_frame_rsp.dbe && rsp_word == 5'h15) begin
-        prev_timing_lock_q <= ctx_frame_rsp.rdata[53];
+      if (rsp_fire && !rsp_dbe && rsp_word == 5'h16) begin
+        next_seq_q  <= rsp_rdata[31:0];
+        rec_flags_q <= rsp_rdata[47:32];
+      end else if (rsp_fire && !rsp_dbe && rsp_word == 5'h17) begin
+        rec_ts_q <= rsp_rdata;
+      end else if (rsp_fire && !rsp_dbe && rsp_word == 5'h15) begin
+        prev_timing_lock_q <= rsp_rdata[53];
       end else if (close_step) begin
         if (sync_force_init) begin
           next_seq_q <= '0;

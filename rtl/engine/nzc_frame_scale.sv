@@ -4,7 +4,7 @@ module nzc_frame_scale
     input  logic            clk,
     input  logic            rst_n,
     input  logic            start,
-    input  logic     [23:0] est_amplitude,
+    input  logic     [15:0] est_amplitude,
     input  logic     [31:0] est_power,
     input  nzc_mod_e        modulation,
     input  logic     [ 3:0] llr_frac,
@@ -56,9 +56,7 @@ module nzc_frame_scale
   endfunction
 
   function automatic logic [5:0] below_lead(input logic [31:0] value, input logic [4:0] exponent);
-    logic [37:0] wide;
-    wide = {value, 6'd0} >> exponent;
-    return wide[5:0];
+    return 6'({value, 6'd0} >> exponent);
   endfunction
 
   nzc_frame_tables u_tables (
@@ -97,7 +95,7 @@ module nzc_frame_scale
   // one operation a step
   always_ff @(posedge clk) begin
     if (start) begin
-      amp_q <= est_amplitude[23:8] == '0 ? 16'd1 : est_amplitude[23:8];
+      amp_q <= est_amplitude == '0 ? 16'd1 : est_amplitude;
     end else if (busy_q) begin
       case (step_q)
         4'd0: amp2_q <= amp_q * amp_q;

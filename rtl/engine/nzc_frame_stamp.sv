@@ -16,7 +16,7 @@ module nzc_frame_stamp
     output logic [           NZC_TS_W-1:0] stamp_value
 );
 
-  logic [2:0] start_q;
+  logic start_q;
   logic signed [NZC_TS_W-1:0] offset_q;
   logic [NZC_TS_W-1:0] base_q;
   logic [39:0] span_q;
@@ -33,7 +33,7 @@ module nzc_frame_stamp
     if (!rst_n) begin
       start_q <= '0;
     end else begin
-      start_q <= {start_q[1:0], job_start};
+      start_q <= job_start;
     end
   end
 
@@ -42,7 +42,7 @@ module nzc_frame_stamp
       offset_q <= NZC_TS_W'(job_sample_number) + NZC_TS_W'($signed(cfg_ts_offset));
       span_q   <= (40'(cfg_uw_len) - 40'd1) * 40'(cfg_step) << 1;
     end
-    if (start_q[0]) begin
+    if (start_q) begin
       base_q <= job_base_ts + NZC_TS_W'(offset_q <<< (job_hb_count + 3'd2));
     end
   end

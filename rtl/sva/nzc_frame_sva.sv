@@ -110,6 +110,10 @@ module nzc_frame_sva
       frame_dma_valid && frame_dma_out.kind == NZC_OUT_JOB_END
   ));
 
+  // the status of a job carries its own SNR
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
+    frame_dma_valid && frame_dma_out.kind == NZC_OUT_JOB_END |-> scale_ready_q);
+
   // the job's LLR scale is ready before its first payload symbol
   assert property (@(posedge clk) disable iff (!rst_n || !armed_q) payload_s8 && sym_s8 |-> scale_ready_q);
 

@@ -171,6 +171,16 @@ module tb_frame;
   int unlock_events;
   int unlock_expected;
   int expect_flag_count;
+  real esn0_step;
+  logic [15:0] lock_snr[2];
+  int expect_lock_diff;
+  int lock_diff;
+  int close_snr_check;
+  int close_snr_seen;
+  int close_lock_check;
+  int close_lock_seen;
+  logic [15:0] prev_status_snr;
+  logic prev_status_frame_lock;
   bit finished = 1'b0;
   longint unsigned cycle;
   int errors;
@@ -353,6 +363,11 @@ module tb_frame;
       note($sformatf("job %0d entries, model %0d", got_queue.size(), count));
     end
     entries_checked += count;
+    // the status of a close job without a record is not held back by the record's wait
+    if (close_snr_check != 0 && expect_seq == close_job && got_queue.size() != 1) begin
+      note($sformatf(
+           "close job sent %0d entries, the run needs one without a record", got_queue.size()));
+    end
     for (int i = 0; i < count && i < got_queue.size(); i++) begin
       int kind;
       int unsigned d[4];
@@ -380,6 +395,29 @@ module tb_frame;
     if (rst_n) begin
       sat_seen <= sat_seen + int'(frame_regs_sat);
       if (frame_regs_status_valid) begin
+        int c;
+        int next_c;
+        c = int'(frame_regs_status.carrier);
+        next_c = (c + 1) % carriers;
+        // statuses whose carrier lock would differ under the LOCK_SNR of the next job's carrier
+        if (($signed(
+                frame_regs_status.snr
+            ) >= $signed(
+                lock_snr[c%2]
+            )) != ($signed(
+                frame_regs_status.snr
+            ) >= $signed(
+                lock_snr[next_c%2]
+            ))) begin
+          lock_diff++;
+        end
+        // a close job's SNR must differ from the previous job's for the check to mean anything
+        if (status_count == close_job && status_count != 0) begin
+          close_snr_seen  = int'(frame_regs_status.snr != prev_status_snr);
+          close_lock_seen = int'(prev_status_frame_lock);
+        end
+        prev_status_frame_lock = frame_regs_status.lock.frame_lock;
+        prev_status_snr = frame_regs_status.snr;
         status_count++;
         if (frame_regs_status.evt.timing_unlock) unlock_events++;
         status_expected = status_queue.size() != 0 ? status_queue.pop_front() : '0;
@@ -595,6 +633,17 @@ module tb_frame;
     if (!$value$plusargs("starve=%d", starve)) starve = 0;
     starve_left = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("esn0_step=%f", esn0_step)) esn0_step = 0.0;
+    if (!$value$plusargs("lock_snr0=%h", lock_snr[0])) lock_snr[0] = 16'h0a00;
+    if (!$value$plusargs("lock_snr1=%h", lock_snr[1])) lock_snr[1] = lock_snr[0];
+    if (!$value$plusargs("expect_lock_diff=%d", expect_lock_diff)) expect_lock_diff = -1;
+    if (!$value$plusargs("close_snr_check=%d", close_snr_check)) close_snr_check = 0;
+    lock_diff = 0;
+    close_snr_seen = 0;
+    if (!$value$plusargs("close_lock_check=%d", close_lock_check)) close_lock_check = 0;
+    close_lock_seen = 0;
+    prev_status_frame_lock = 1'b0;
+    prev_status_snr = '0;
 
     cycle = 0;
     errors = 0;
@@ -611,14 +660,14 @@ module tb_frame;
     cfg3 = 64'(uw_len) | (64'(payload_len) << 8) | (64'(pilot_len) << 25) | (64'(pilot_spacing) << 32)
         | (64'(after_last) << 45);
     cfg4 = 64'(uw_len * 13 / 16) | (64'(uw_len * 5 / 8) << 8) | (64'(pilot_len * 5 / 8) << 16)
-        | (64'(max_miss) << 24) | (64'd2 << 28) | (64'd0 << 32) | (64'h0a00 << 48);
+        | (64'(max_miss) << 24) | (64'd2 << 28) | (64'd0 << 32);
     cfg5 = 64'h5555_5555 | (64'hffec << 32);
     for (int c = 0; c < Carriers; c++) begin
       cfg_mem[c][0] = UwLo;
       cfg_mem[c][1] = UwHi;
       cfg_mem[c][2] = PilotWord;
       cfg_mem[c][3] = cfg3;
-      cfg_mem[c][4] = cfg4;
+      cfg_mem[c][4] = cfg4 | (64'(lock_snr[c%2]) << 48);
       cfg_mem[c][5] = cfg5;
       for (int w = 0; w < 8; w++) begin
         st_mem[c][w] = '0;
@@ -632,7 +681,7 @@ module tb_frame;
     end
     for (int c = 0; c < StimCarriers; c++) begin
       fs_config(c, seed, modulation, uw_len, payload_len, pilot_len, pilot_spacing, after_last,
-                UwLo, UwHi, PilotWord, 8000.0, esn0, lead + 97 * c);
+                UwLo, UwHi, PilotWord, 8000.0, esn0 + esn0_step * real'(c), lead + 97 * c);
       if (phase0 != 0.0) fs_phase_step(c, 0, phase0);
       for (int k = 0; k < slip_count; k++) begin
         fs_phase_step(c, longint'(slip_first + k * slip_period), slip_deg * real'(k + 1));
@@ -685,6 +734,17 @@ module tb_frame;
     end
     if (expect_flag >= 0 && flag_hits == 0)
       fail($sformatf("no record carries flag %0d", expect_flag));
+    if (expect_lock_diff >= 0 && lock_diff < expect_lock_diff) begin
+      fail($sformatf(
+           "%0d status words depend on the job's own LOCK_SNR, expected at least %0d",
+           lock_diff,
+           expect_lock_diff
+           ));
+    end
+    if (close_snr_check != 0 && close_snr_seen == 0)
+      fail("the close job's SNR equals the previous job's, so the run checks nothing");
+    if (close_lock_check != 0 && close_lock_seen == 0)
+      fail("the job before the close job has no frame lock, so the run checks nothing");
     $display(
         "%0d jobs, %0d entries and %0d state words checked, %0d frames, %0d flagged, %0d slip flags, %0d wrong bits in flagged frames",
         jobs, entries_checked, save_words_seen, frames_seen, flagged_frames, slip_flags,
