@@ -57,7 +57,7 @@ module nzc_carrier
   nzc_cplx_t sample_s2;
   nzc_cplx_t sample_s3;
   logic [10:0] theta_s1;
-  logic [31:0] theta_now;
+  logic [10:0] theta_now;
   logic [9:0] idx_s2;
   logic signed [15:0] cos_s3;
   logic signed [15:0] sin_s3;
@@ -188,13 +188,16 @@ module nzc_carrier
     end
   end
 
+  logic unused_rsp_sbe;
+  assign unused_rsp_sbe = ctx_carrier_rsp.sbe;
+
   // stage 1: phase of this position
-  assign theta_now = theta_main_q + theta_corr_q;
+  assign theta_now = 11'((theta_main_q + theta_corr_q) >> 21);
 
   always_ff @(posedge clk) begin
     if (in_sample_en) begin
       sample_s1 <= eq_carrier_sample.data;
-      theta_s1  <= theta_now[31:21];
+      theta_s1  <= theta_now;
     end
   end
 

@@ -27,7 +27,7 @@ module nzc_carrier_freq
   logic [CountW-1:0] lag;
   logic [15:0] lag_angle;
   logic [15:0] diff;
-  logic [15:0] diff_s1;
+  logic [15:5] diff_s1;
   logic [9:0] idx_s2;
   logic signed [15:0] cos_value;
   logic signed [15:0] sin_value;
@@ -57,6 +57,10 @@ module nzc_carrier_freq
   assign lag = CountW'(1) << lag_shift;
   assign lag_angle = hist_q[3'((4'd1<<lag_shift)-4'd1)];
   assign diff = (sym_angle - lag_angle) << mod_order;
+
+  // the table index keeps bits 15:6 and rounds on bit 5
+  logic [4:0] unused_diff_low;
+  assign unused_diff_low = diff[4:0];
 
   // symbol count and angle history of the job
   always_ff @(posedge clk or negedge rst_n) begin
@@ -93,7 +97,7 @@ module nzc_carrier_freq
 
   always_ff @(posedge clk) begin
     if (sym_valid) begin
-      diff_s1 <= diff;
+      diff_s1 <= diff[15:5];
     end
   end
 
