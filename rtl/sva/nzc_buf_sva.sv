@@ -1,5 +1,3 @@
-// disable iff on the asynchronous reset net is intended
-/* verilator lint_off SYNCASYNCNET */
 module nzc_buf_sva
   import nzc_pkg::*;
 #(

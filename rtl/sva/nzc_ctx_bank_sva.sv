@@ -1,5 +1,3 @@
-// disable iff on the asynchronous reset net is intended
-/* verilator lint_off SYNCASYNCNET */
 module nzc_ctx_bank_sva (
     input logic clk,
     input logic rst_n,

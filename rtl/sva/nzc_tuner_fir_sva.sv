@@ -1,5 +1,3 @@
-// disable iff on the asynchronous reset net is intended
-/* verilator lint_off SYNCASYNCNET */
 module nzc_tuner_fir_sva #(
     localparam int unsigned ACC_W = 36,
     localparam int unsigned OUT_SHIFT = 15,
