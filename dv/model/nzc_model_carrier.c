@@ -92,6 +92,8 @@ void nzc_carrier_begin(nzc_carrier_t *carrier, const nzc_eng_ctx_t *ctx, const n
     carrier->kf = (int)nzc_eng_field(cfg[0], 16, 5);
     carrier->pll_en = (int)nzc_eng_field(cfg[0], 24, 1);
     carrier->fll_en = (int)nzc_eng_field(cfg[0], 25, 1);
+    carrier->blk_en = (int)nzc_eng_field(cfg[0], 26, 1);
+    carrier->kb = (int)nzc_eng_field(cfg[0], 48, 5);
     carrier->lock_on = (int)nzc_eng_field(cfg[0], 32, 8);
     carrier->lock_off = (int)nzc_eng_field(cfg[0], 40, 8);
     if (token->fresh || token->ctx_lost) {
@@ -101,6 +103,7 @@ void nzc_carrier_begin(nzc_carrier_t *carrier, const nzc_eng_ctx_t *ctx, const n
         carrier->prev_valid = 0;
         carrier->score = 0;
         carrier->lock = 0;
+        carrier->gear = 0;
     } else {
         carrier->theta = (uint32_t)nzc_eng_field(state[0], 0, 32);
         carrier->nu = (int32_t)nzc_eng_field(state[0], 32, 32);
@@ -108,7 +111,12 @@ void nzc_carrier_begin(nzc_carrier_t *carrier, const nzc_eng_ctx_t *ctx, const n
         carrier->prev_valid = (int)nzc_eng_field(state[1], 16, 1);
         carrier->score = (int)nzc_eng_field(state[1], 24, 8);
         carrier->lock = (int)nzc_eng_field(state[1], 32, 1);
+        carrier->gear = (int)nzc_eng_field(state[1], 33, 3);
+        if (carrier->gear > NZC_GEAR_MAX) carrier->gear = NZC_GEAR_MAX;
     }
+    carrier->block_used = 0;
+    carrier->block_sr = 0;
+    carrier->block_si = 0;
     for (int q = 0; q < NZC_CARRIER_PENDING; q++) {
         carrier->land_dp[q] = 0;
         carrier->land_di[q] = 0;
@@ -134,6 +142,37 @@ static void carrier_advance(nzc_carrier_t *carrier, int q)
     carrier->land_di[slot] = 0;
     carrier->land_df[slot] = 0;
     carrier->land_dn[slot] = 0;
+}
+
+/* block frequency estimate over symbol centres 0 to 239, one term landing at position 516 */
+static void carrier_block(nzc_carrier_t *carrier, int symbol, uint16_t phi, int m, int lock_before)
+{
+    int shift = carrier->gear > 1 ? carrier->gear - 1 : 0;
+    int lag = 1 << shift;
+    if (symbol >= NZC_BLOCK_SYMBOLS) return;
+    carrier->block_phi[symbol] = phi;
+    if (symbol >= lag) {
+        uint32_t d = ((uint32_t)(uint16_t)(phi - carrier->block_phi[symbol - lag]) << m) & 0xffff;
+        uint32_t k = ((d >> 6) + ((d >> 5) & 1)) & 1023;
+        carrier->block_sr = (int32_t)nzc_eng_sext((uint64_t)(carrier->block_sr + table_sin((k + 256) & 1023)), 24);
+        carrier->block_si = (int32_t)nzc_eng_sext((uint64_t)(carrier->block_si + table_sin(k)), 24);
+    }
+    if (symbol == NZC_BLOCK_SYMBOLS - 1) {
+        int32_t xr = (int32_t)nzc_eng_asr(carrier->block_sr, 8);
+        int32_t xi = (int32_t)nzc_eng_asr(carrier->block_si, 8);
+        if (carrier->blk_en && !lock_before && (xr != 0 || xi != 0)) {
+            nzc_cplx_t x;
+            x.re = (int16_t)xr;
+            x.im = (int16_t)xi;
+            int16_t a = (int16_t)cordic_phase(x);
+            int64_t db = nzc_eng_asr((int64_t)(int32_t)((uint32_t)(int32_t)a << 16), m + shift + carrier->kb);
+            int slot = NZC_BLOCK_LANDING % NZC_CARRIER_PENDING;
+            carrier->land_di[slot] = db;
+            carrier->land_df[slot] = 0;
+            carrier->land_dn[slot] = 1;
+            carrier->block_used = 1;
+        }
+    }
 }
 
 nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sample, const nzc_frame_fb_t *fb)
@@ -190,6 +229,8 @@ nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sam
         carrier->land_di[slot] = di;
         carrier->land_df[slot] = df;
         carrier->land_dn[slot] = 1;
+
+        carrier_block(carrier, position >> 1, phi, m, lock_before);
     }
     return z;
 }
@@ -211,7 +252,9 @@ void nzc_carrier_end(nzc_carrier_t *carrier, uint64_t carrier_state_out[2])
         carrier->land_dn[slot] = 0;
     }
     carrier->theta = theta;
+    if (carrier->block_used && carrier->gear < NZC_GEAR_MAX) carrier->gear++;
     carrier_state_out[0] = (uint64_t)carrier->theta | ((uint64_t)(uint32_t)carrier->nu << 32);
     carrier_state_out[1] = (uint64_t)carrier->phi_prev | ((uint64_t)carrier->prev_valid << 16) |
-                           ((uint64_t)(carrier->score & 0xff) << 24) | ((uint64_t)carrier->lock << 32);
+                           ((uint64_t)(carrier->score & 0xff) << 24) | ((uint64_t)carrier->lock << 32) |
+                           ((uint64_t)(carrier->gear & 7) << 33);
 }

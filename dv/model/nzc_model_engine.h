@@ -77,15 +77,23 @@ typedef struct {
 #define NZC_CARRIER_LATENCY 22
 #define NZC_FB_LATENCY 17
 #define NZC_CARRIER_PENDING 64
+#define NZC_BLOCK_SYMBOLS 240
+#define NZC_BLOCK_LANDING 516
+#define NZC_GEAR_MAX 4
 typedef struct {
     int modulation;
-    int kp, ki, kf, pll_en, fll_en, lock_on, lock_off;
+    int kp, ki, kf, pll_en, fll_en, blk_en, kb, lock_on, lock_off;
     uint32_t theta;
     int32_t nu;
     uint16_t phi_prev;
     int prev_valid;
     int score;
     int lock;
+    /* block frequency estimate */
+    int gear;
+    int block_used;
+    int32_t block_sr, block_si;
+    uint16_t block_phi[NZC_BLOCK_SYMBOLS];
     /* corrections landing at position q (index q mod NZC_CARRIER_PENDING) */
     uint32_t land_dp[NZC_CARRIER_PENDING];
     int64_t land_di[NZC_CARRIER_PENDING];

@@ -273,33 +273,35 @@ void nzc_frame_begin(nzc_frame_t *frame, const nzc_eng_ctx_t *ctx, const nzc_tok
     frame->turn_until = -1;
     frame->status.timing_unlock = !token->timing_lock && frame->prev_timing_lock && !token->fresh;
 
+    /* closing step: the first row that applies sets the state, the record flags add up */
     {
         int tracking = frame->state != SYNC_SEARCH;
         int held = tracking && frame->seg == SEG_UW;
         int open = tracking && frame->seg != SEG_UW;
+        int disc = token->job.flags.disc;
+        int closing = token->ctx_lost || token->fresh || token->job.flags.close || disc;
+        uint16_t extra = token->ctx_lost ? (uint16_t)(1u << NZC_FLAG_CTX_ERROR) : 0;
+        if (closing && held) release(frame, extra | (1u << NZC_FLAG_UNCHECKED));
+        if (closing && open)
+            release(frame, extra | (1u << NZC_FLAG_TRUNCATED) | (disc ? (1u << NZC_FLAG_DISC) : 0));
+        if (tracking && (disc || token->ctx_lost)) frame->status.frame_loss = 1;
         if (token->ctx_lost) {
-            if (held) release(frame, (1u << NZC_FLAG_UNCHECKED) | (1u << NZC_FLAG_CTX_ERROR));
-            if (open) release(frame, (1u << NZC_FLAG_TRUNCATED) | (1u << NZC_FLAG_CTX_ERROR));
             init_state(frame);
             frame->suppressed = 1;
             frame->status.ctx_error = 1;
-            frame->status.frame_loss = 1;
-        } else if (token->job.flags.close) {
-            if (held) release(frame, 1u << NZC_FLAG_UNCHECKED);
-            if (open) release(frame, 1u << NZC_FLAG_TRUNCATED);
-            frame->state = SYNC_SEARCH;
         } else if (token->fresh) {
-            if (held) release(frame, 1u << NZC_FLAG_UNCHECKED);
-            if (open) release(frame, 1u << NZC_FLAG_TRUNCATED);
             init_state(frame);
-        } else if (token->job.flags.disc) {
-            if (held) release(frame, 1u << NZC_FLAG_UNCHECKED);
-            if (open) release(frame, (1u << NZC_FLAG_TRUNCATED) | (1u << NZC_FLAG_DISC));
-            if (tracking) frame->status.frame_loss = 1;
+        } else if (token->job.flags.close) {
             frame->state = SYNC_SEARCH;
+            frame->miss = 0;
+        } else if (disc) {
+            frame->state = SYNC_SEARCH;
+            frame->miss = 0;
             frame->hc = 0;
         } else if (open) {
             frame->flags |= job_flags(frame);
+        } else if (held && !token->timing_lock) {
+            frame->flags |= 1u << NZC_FLAG_TIMING_UNLOCK;
         }
     }
 }

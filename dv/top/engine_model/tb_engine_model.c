@@ -246,6 +246,11 @@ static void build_context(carrier_t *c)
         carrier[1] = 0x7fff0000u;
     }
 
+    /* block frequency estimate in place of the fll */
+    if (c->variant & 8)
+        carrier[0] = 6 | (13 << 8) | (1 << 24) | (1 << 26) | ((uint64_t)64 << 32) | ((uint64_t)16 << 40) |
+                     ((uint64_t)1 << 48);
+
     /* frame */
     known_word(c->uw, c->uw_length, uw);
     known_word(c->pilot_length ? c->pilot : "", c->pilot_length, pw);
@@ -263,6 +268,10 @@ static void build_context(carrier_t *c)
                    ((uint64_t)(c->pilot_length / 2) << 16) | ((uint64_t)1 << 24) | ((uint64_t)0 << 28) |
                    ((uint64_t)5 << 32) | ((uint64_t)(uint16_t)(int16_t)(-3 * 256) << 48);
         frame[5] = (uint64_t)step | ((uint64_t)(uint16_t)(int16_t)7 << 32);
+    }
+    if (c->variant & 8) {
+        frame[4] = (uint64_t)52 | ((uint64_t)40 << 8) | ((uint64_t)3 << 24) | ((uint64_t)2 << 28) | ((uint64_t)2 << 32) |
+                   ((uint64_t)(uint16_t)(4 * 256) << 48);
     }
     if (c->variant & 4) {
         frame[4] = (uint64_t)1 | ((uint64_t)1 << 8) | ((uint64_t)1 << 16) | ((uint64_t)15 << 24) | ((uint64_t)7 << 28) |
