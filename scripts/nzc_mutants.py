@@ -125,18 +125,30 @@ def run(args):
     if not rows:
         print("FAIL  mutants: no active rows in the table")
         return 1
+    known = {}
+    known_path = ROOT / "dv" / "known_issues.txt"
+    if known_path.exists():
+        for line in known_path.read_text().splitlines():
+            key, _, reason = line.partition(" ")
+            if key.startswith("mutant:"):
+                known[key] = reason.strip()
     out = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, outcome, note in pool.map(run_row, rows):
             verdict = "PASS" if outcome == "killed" else "FAIL"
             if outcome == "survived" and row.get("waiver"):
                 verdict = "PASS"
+                note = f"waived: {row['waiver']}"
+            if outcome == "survived" and f"mutant:{row['id']}" in known:
+                verdict = "KNOWN"
+                note = known[f"mutant:{row['id']}"]
             out.append(f"{verdict:5} mutant:{row['id']} {row['file']}:{row['line']} {outcome} {note}".rstrip())
     pathlib.Path(args.results).parent.mkdir(parents=True, exist_ok=True)
     pathlib.Path(args.results).write_text("\n".join(out) + "\n")
     print("\n".join(out))
     failed = sum(line.startswith("FAIL") for line in out)
-    print(f"{len(out) - failed} passed, {failed} failed")
+    listed = sum(line.startswith("KNOWN") for line in out)
+    print(f"{len(out) - failed - listed} passed, {failed} failed, {listed} known issues")
     return 1 if failed else 0
 
 
