@@ -64,6 +64,16 @@ for an address already accepted and in AW order, WLAST on exactly the last beat,
 burst and contiguous from byte 0 on the last beat, valid and payload held while stalled, no read request,
 and RREADY and BREADY high out of reset.
 
+The memory slave is reset with the block, as the interconnect in front of a real memory would be. A burst
+whose AW was accepted and a B response not yet given are dropped at the reset, and a W beat or a B handshake
+after it is not matched to anything issued before it. Nothing is expected of memory written before a reset
+of the block. Beats already taken stay written, but the testbench discards its memory image when it asserts
+the reset, so the frame check sees only frames written after the restart. The model of every unit returns to
+its state after initialization at the same time. The block counts timestamps from the first beat it takes
+after its last reset, so the ring image shifts record timestamps by the number of stream samples between
+the first beat after the first reset and the first beat after the last reset, which keeps them in the
+generator's time base.
+
 Reference model
 ---------------
 
@@ -236,6 +246,17 @@ random initial state with assertions on.
        written
      - use case 2
      - R6
+   * - reset_traffic
+     - the carriers of qpsk_two on stimulus seed 33 over 800,000 cycles, with WREADY at 70% and B
+       responses held 20 to 120 cycles. After the first committed frame and no earlier than cycle 40,000,
+       ``rst_n`` is asserted for five cycles in the first cycle in which a job runs on an engine, a burst
+       has its AW accepted and its W beats not all taken, and a B response waits in the memory slave. The
+       port checks of reset_start apply during and after this reset (ready and valid low, the first beat
+       and the NZC_ID read after the release), then every register is compared with its reset value,
+       ``irq`` must be low and no burst may be issued before software programs and starts both carriers
+       again. The frame checks of qpsk_two apply to the frames written after the restart
+     - interface, Reset
+     - 
    * - qpsk_single
      - one QPSK carrier at 10 Msym/s with pilots, 0.2% offset and 50 ppm; programmed through the register
        header and started; ingest, tuner, buffer, scheduler, engine and DMA checkers; rings consumed by
@@ -396,6 +417,17 @@ and its PLL starts from the generator's phase and frequency, as a converged FLL 
      - pass. 275 grants and 61,946 engine entries compared with no mismatch and no job reading unwritten
        history. Carrier 0: 57 error-free frames. Carrier 1: one frame in acquisition (TIMING_UNLOCK
        flagged, 3 wrong hard decisions) and one error-free frame.
+   * - top level, reset_traffic
+     - pass. The reset fell at cycle 43,681, after two committed frames, with one job running, one burst
+       open and one B response waiting. The NZC_ID read and the first beat after the release were
+       checked, 284 registers read their reset values, and no burst was issued before the restart. Over the
+       whole run 365 grants, 82,328 engine entries and 795 of the 796 bursts were compared with no
+       mismatch. The burst left out is the one open at the reset, which had no W beat taken.
+       Carrier 0 wrote 73 frames after the restart, numbered from 0 again: one flagged SLIP and
+       TIMING_UNLOCK, one in acquisition (TIMING_UNLOCK, two wrong hard decisions of 2,048) and 71
+       error-free. Carrier 1 wrote three error-free frames.
+       Timestamp offsets are 106.6 to 116.9 input samples (carrier 0) and 1,454.4 to 1,486.4 (carrier 1),
+       as in qpsk_two.
    * - top level, qpsk_single and qpsk_single_bus
      - pass. 17 grants, 2,079 and 2,080 engine entries and 18 bursts compared per run. The 10 Msym/s frames
        are longer than the run, so no frame payload is compared.

@@ -106,6 +106,24 @@ int nzc_model_init(int carriers, const char *taps)
     return taps && *taps ? nzc_model_tuner_load_taps(taps) : 1;
 }
 
+/* a reset of the block: every carrier back to its state after init, the tuner taps and the mismatch count kept */
+void nzc_model_reset(void)
+{
+    if (!model)
+        return;
+    for (int c = 0; c < model_carriers; c++) {
+        for (int s = 0; s < NZC_JOB_SEQ_MOD; s++) {
+            free(model[c].held[s].entry);
+            free(model[c].expect[s]);
+        }
+        memset(&model[c], 0, sizeof(model[c]));
+        nzc_model_tuner_reset(&model[c].tuner);
+        nzc_model_buf_reset(&model[c].buf, c);
+        nzc_model_dma_reset(&model[c].dma, c);
+        model[c].engine_resume = -1;
+    }
+}
+
 /* ingest of its own, for a checker bound to the ingest instance */
 void *nzc_model_ingest_new(void)
 {

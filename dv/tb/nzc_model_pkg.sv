@@ -6,6 +6,8 @@ package nzc_model_pkg;
     input string taps
   );
 
+  import "DPI-C" function void nzc_model_reset();
+
   // ingest
   import "DPI-C" function chandle nzc_model_ingest_new();
   import "DPI-C" function void nzc_model_ingest_clear(input chandle handle);

@@ -42,6 +42,7 @@ module nzc_tb_buf_check
   always @(posedge clk) begin
     if (rst_n !== 1'b1) begin
       foreach (expected_valid[e]) expected_valid[e] = 1'b0;
+      foreach (waiting[c]) waiting[c] = 0;
     end else if (enabled) begin
       // descriptors of last cycle's grant
       for (int e = 0; e < int'(NZC_NUM_ENGINES); e++) begin

@@ -93,6 +93,9 @@ module nzc_tb_dma_check
     if (rst_n !== 1'b1) begin
       aw_order.delete();
       foreach (kinds[c]) kinds[c].delete();
+      foreach (halted_seen[c]) halted_seen[c] = 1'b0;
+      foreach (record_okays[c]) record_okays[c] = 0;
+      foreach (commits[c]) commits[c] = 0;
     end else if (enabled) begin
       // software side first, then engine entries of this cycle
       for (int c = 0; c < int'(NUM); c++) begin

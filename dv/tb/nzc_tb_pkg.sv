@@ -48,6 +48,11 @@ package nzc_tb_pkg;
     endfunction
   endclass
 
+  // jobs between their start at an engine and the release of their carrier, for tests that time a reset
+  class nzc_tb_probe;
+    static int jobs_running = 0;
+  endclass
+
   // adc and link model
   class nzc_tb_adc;
     virtual nzc_tb_axis_if vif;
@@ -320,6 +325,11 @@ package nzc_tb_pkg;
 
     function bit written(longint unsigned addr);
       return mem.exists(addr);
+    endfunction
+
+    // the test drops the image at a reset of the block, so later checks see only writes after it
+    function void forget();
+      mem.delete();
     endfunction
 
     function int unsigned outstanding();

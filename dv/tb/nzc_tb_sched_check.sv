@@ -37,6 +37,7 @@ module nzc_tb_sched_check
   always @(posedge clk) begin
     if (rst_n !== 1'b1) begin
       nzc_model_sched_reset(int'(NUM));
+      nzc_tb_probe::jobs_running = 0;
       expected_valid = 1'b0;
       started = 1'b1;
     end else if (enabled && started) begin
@@ -61,6 +62,11 @@ module nzc_tb_sched_check
       else if (expected_valid) begin
         grants++;
         nzc_tb_report::count("sched");
+      end
+
+      for (int e = 0; e < int'(NZC_NUM_ENGINES); e++) begin
+        if (engine_sched_start[e]) nzc_tb_probe::jobs_running++;
+        if (engine_sched_release_valid[e]) nzc_tb_probe::jobs_running--;
       end
 
       for (int c = 0; c < int'(NUM); c++)

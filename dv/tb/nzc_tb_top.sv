@@ -9,6 +9,7 @@ module nzc_tb_top #(
   localparam int unsigned NUM = NZC_MAX_CARRIERS;
   localparam time HALF_PERIOD = 1111ps;
   localparam int unsigned RESET_RELEASE_LIMIT = 4;
+  localparam int unsigned RESET_SEARCH_LIMIT = 200000;
 
   logic clk;
   logic rst_n;
@@ -126,6 +127,7 @@ module nzc_tb_top #(
   longint unsigned drain_cycles;
   longint unsigned reset_at;
   int unsigned reset_length;
+  int unsigned stimulus_cycles;
 
   // unit checkers that every stream run must have exercised
   string checkers[] = '{"ingest", "tuner", "buf", "sched", "engine", "dma"};
@@ -165,6 +167,18 @@ module nzc_tb_top #(
     end
   end
 
+  // file index of the first beat taken after each reset, the origin of the block's timestamps
+  longint unsigned origin_beat[$];
+  bit origin_taken = 1'b0;
+
+  always @(negedge clk) begin
+    if (rst_n !== 1'b1) origin_taken = 1'b0;
+    else if (!origin_taken && adc != null && axis.tready === 1'b1) begin
+      origin_taken = 1'b1;
+      origin_beat.push_back(adc.cycle);
+    end
+  end
+
   assign progress = axis.tvalid && axis.tready || axi.wvalid && axi.wready || apb.psel && apb.pready;
 
   function automatic string join_path(string a, string b);
@@ -197,6 +211,7 @@ module nzc_tb_top #(
     if (!$value$plusargs("drain=%d", drain_cycles)) drain_cycles = 20000;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
     if (!$value$plusargs("reset_len=%d", reset_length)) reset_length = 17;
+    if (!$value$plusargs("stimulus_cycles=%d", stimulus_cycles)) stimulus_cycles = 0;
     if (!$value$plusargs("timeout=%d", cycle_limit))
       cycle_limit = run_cycles + drain_cycles + 200000;
     if (!$value$plusargs("idle=%d", idle_limit)) idle_limit = 0;
@@ -254,6 +269,7 @@ module nzc_tb_top #(
         out_dir,
         run_name
     );
+    if (stimulus_cycles != 0) command = $sformatf("%s --cycles %0d", command, stimulus_cycles);
     status = $system(command);
     if (status != 0) begin
       nzc_tb_report::error($sformatf("generator failed (%0d): %s", status, command));
@@ -404,10 +420,15 @@ module nzc_tb_top #(
   endtask
 
   // software side of the rings: consume every committed slot
+  bit rings_paused;
+  bit rings_busy;
+
   task automatic consume_rings();
     logic [31:0] status;
     forever begin
       repeat (2000) @(posedge clk);
+      if (rings_paused) continue;
+      rings_busy = 1'b1;
       for (int c = 0; c < int'(NUM); c++) begin
         if (!carrier[c].active) continue;
         read_reg("NZC_C_STATUS", c, status);
@@ -417,6 +438,7 @@ module nzc_tb_top #(
           write_reg("NZC_C_DMA_RD_IDX", c, 32'(read_index[c]));
         end
       end
+      rings_busy = 1'b0;
     end
   endtask
 
@@ -441,12 +463,18 @@ module nzc_tb_top #(
       for (int s = 0; s < int'(ring_slots[c]); s++) begin
         longint unsigned base;
         string line;
+        logic [63:0] stamp;
         base = ring_base[c] + longint'(s) * slot_bytes;
         if (!mem.written(base)) continue;
-        line = "";
+        stamp = record_timestamp(base);
+        line  = "";
         for (longint unsigned b = 0; b < slot_bytes; b++) begin
+          byte unsigned value;
           if (!mem.written(base + b)) break;
-          line = {line, $sformatf("%02x", mem.peek(base + b))};
+          value = mem.peek(base + b);
+          if (b >= RECORD_TS_OFFSET && b < RECORD_TS_OFFSET + 8)
+            value = stamp[8*int'(b-RECORD_TS_OFFSET)+:8];
+          line = {line, $sformatf("%02x", value)};
         end
         $fdisplay(fd, "slot %0d %0d %s", c, s, line);
       end
@@ -464,6 +492,19 @@ module nzc_tb_top #(
     if (status != 0)
       nzc_tb_report::error($sformatf("frames: payload check failed (%0d): %s", status, command));
     else nzc_tb_report::count("frames");
+  endfunction
+
+  // record timestamps in the stream's time base: the block counts from the first beat it took after
+  // its last reset, and the first reset's origin is kept so every run is compared the same way
+  localparam longint unsigned RECORD_TS_OFFSET = 16;
+
+  function automatic logic [63:0] record_timestamp(longint unsigned base);
+    logic [63:0] value;
+    longint unsigned shift;
+    for (int b = 0; b < 8; b++) value[8*b+:8] = mem.peek(base + RECORD_TS_OFFSET + 64'(b));
+    shift = 0;
+    if (origin_beat.size() > 1) shift = 2 * (origin_beat[$] - origin_beat[0]);
+    return value + shift;
   endfunction
 
   // slots the dma committed, from the write index the ring consumer last read
@@ -526,12 +567,79 @@ module nzc_tb_top #(
     nzc_tb_report::note($sformatf("first access after reset: %h err %0d", data, err));
   endtask
 
+  function automatic int unsigned frames_committed();
+    int unsigned total;
+    total = 0;
+    for (int c = 0; c < int'(NUM); c++) if (carrier[c].active) total += committed[c];
+    return total;
+  endfunction
+
+  // reset of the block while a job runs, a burst is open and a response waits in the memory
+  task automatic reset_in_traffic();
+    int unsigned searched;
+    longint unsigned bursts_at_reset;
+    while (cycle < reset_at || frames_committed() == 0) @(posedge clk);
+    rings_paused = 1'b1;
+    wait (!rings_busy);
+
+    // the state is read between clock edges, where it stands for the next edge
+    searched = 0;
+    forever begin
+      @(negedge clk);
+      if (nzc_tb_probe::jobs_running > 0 && mem.aw_queue.size() != 0 && mem.b_queue.size() != 0)
+        break;
+      if (searched == RESET_SEARCH_LIMIT) begin
+        nzc_tb_report::error($sformatf(
+                             "reset: no cycle with a job running, a burst open and a response waiting in %0d cycles",
+                             searched
+                             ));
+        break;
+      end
+      searched++;
+    end
+    nzc_tb_report::note($sformatf(
+                        "reset in traffic at cycle %0d: %0d frames committed, %0d jobs running, %0d bursts open, %0d responses waiting",
+                        cycle,
+                        frames_committed(),
+                        nzc_tb_probe::jobs_running,
+                        mem.aw_queue.size(),
+                        mem.b_queue.size() + (mem.b_current != null)
+                        ));
+    nzc_tb_report::count("reset_in_traffic");
+
+    rst_n <= 1'b0;
+    nzc_model_reset();
+    mem.forget();
+    repeat (reset_length) @(posedge clk);
+    @(negedge clk) rst_n <= 1'b1;
+    @(posedge clk);
+    first_access();
+    bursts_at_reset = mem.bursts;
+
+    check_reset_values();
+    if (irq !== 1'b0) nzc_tb_report::error("reset: irq high with every cause at its reset value");
+    if (nzc_tb_report::count_of("first_access") != 2)
+      nzc_tb_report::error("reset: the access after the reset was not checked");
+    if (nzc_tb_report::count_of("first_beat") != 2)
+      nzc_tb_report::error("reset: the first beat after the reset was not checked");
+    if (mem.bursts != bursts_at_reset)
+      nzc_tb_report::error($sformatf(
+                           "reset: %0d bursts after the reset before any carrier started",
+                           mem.bursts - bursts_at_reset
+                           ));
+
+    for (int c = 0; c < int'(NUM); c++) if (carrier[c].active) start_carrier(c);
+    rings_paused = 1'b0;
+  endtask
+
   initial begin
     string beats;
     string taps;
-    adc  = new(axis);
-    mem  = new(axi, NUM);
+    adc = new(axis);
+    mem = new(axi, NUM);
     regs = new(apb);
+    rings_paused = 1'b0;
+    rings_busy = 1'b0;
     read_knobs();
     regs.idle();
 
@@ -591,6 +699,7 @@ module nzc_tb_top #(
         fork
           consume_rings();
         join_none
+        if (reset_at != 0) reset_in_traffic();
         wait (adc.file_done);
         repeat (int'(drain_cycles)) @(posedge clk);
         foreach (checkers[i]) begin
