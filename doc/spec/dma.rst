@@ -19,10 +19,10 @@ every carrier's jobs in job order. The allocator keeps every carrier's ring stat
 entry a cycle. It packs LLR bytes into 16-byte beats in a per-carrier partial-beat register, writes
 complete beats into a staging RAM and issues a burst descriptor for every finished piece of payload and for
 every record. The staging RAM (512 x 128 bits) gives every carrier two block buffers of 16 beats, so one
-block can be filled while the previous one is sent. The AXI engine computes the address (slot times
-stride, plus block, plus base, one operation per stage), drives AW and then W from the staging RAM or from
-a small record queue. The response tracker matches B responses by ID and moves the write index that
-software sees.
+block can be filled while the previous one is sent. The AXI engine registers the stride and base of the
+burst's carrier in one stage, computes the address in the next three (slot times stride, plus block, plus
+base), and drives AW and then W from the staging RAM or from a small record queue. The response tracker
+matches B responses by ID and moves the write index that software sees.
 
 The allocator waits, and the order stage with it, only when the block buffer it must write is still being
 sent, when the descriptor or record queue is full, or when the carrier has 16 bursts without a response.

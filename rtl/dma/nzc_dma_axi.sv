@@ -144,12 +144,18 @@ module nzc_dma_axi
   );
 
   // address pipeline
+  logic sel_valid_q;
+  queued_t sel_q;
+  logic [NZC_STRIDE_W-1:0] sel_stride_q;
+  logic [PageW-1:0] sel_base_q;
   logic mul_valid_q;
   queued_t mul_q;
   logic [ProductW-1:0] mul_product_q;
+  logic [PageW-1:0] mul_base_q;
   logic off_valid_q;
   queued_t off_q;
   logic [ProductW-1:0] off_block_q;
+  logic [PageW-1:0] off_base_q;
   logic aw_valid_q;
   queued_t aw_q;
   logic [NZC_AXI_ADDR_W-1:0] aw_addr_q;
@@ -157,25 +163,29 @@ module nzc_dma_axi
   logic aw_load;
   logic off_load;
   logic mul_load;
+  logic sel_load;
   logic wait_push_ready;
-  logic [CarrierIdxW-1:0] off_carrier;
   logic [CarrierIdxW-1:0] desc_carrier;
 
   assign desc_carrier = CarrierIdxW'(desc_head.desc.carrier);
-  assign off_carrier = CarrierIdxW'(off_q.desc.carrier);
 
   assign aw_fire = m_axi_awvalid && m_axi_awready;
   assign aw_load = off_valid_q && (!aw_valid_q || aw_fire);
   assign off_load = mul_valid_q && (!off_valid_q || aw_load);
-  assign mul_load = desc_pop_valid && (!mul_valid_q || off_load);
-  assign desc_pop_ready = mul_load;
+  assign mul_load = sel_valid_q && (!mul_valid_q || off_load);
+  assign sel_load = desc_pop_valid && (!sel_valid_q || mul_load);
+  assign desc_pop_ready = sel_load;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      sel_valid_q <= 1'b0;
       mul_valid_q <= 1'b0;
       off_valid_q <= 1'b0;
       aw_valid_q  <= 1'b0;
     end else begin
+      if (sel_load || mul_load) begin
+        sel_valid_q <= sel_load;
+      end
       if (mul_load || off_load) begin
         mul_valid_q <= mul_load;
       end
@@ -188,11 +198,21 @@ module nzc_dma_axi
     end
   end
 
+  // ring of the carrier
+  always_ff @(posedge clk) begin
+    if (sel_load) begin
+      sel_q <= desc_head;
+      sel_stride_q <= regs_dma_ring[desc_carrier].stride;
+      sel_base_q <= regs_dma_ring[desc_carrier].base[NZC_AXI_ADDR_W-1:8];
+    end
+  end
+
   // slot times stride
   always_ff @(posedge clk) begin
     if (mul_load) begin
-      mul_q <= desc_head;
-      mul_product_q <= desc_head.desc.slot * regs_dma_ring[desc_carrier].stride;
+      mul_q <= sel_q;
+      mul_product_q <= sel_q.desc.slot * sel_stride_q;
+      mul_base_q <= sel_base_q;
     end
   end
 
@@ -201,6 +221,7 @@ module nzc_dma_axi
     if (off_load) begin
       off_q <= mul_q;
       off_block_q <= mul_product_q + ProductW'(mul_q.desc.block);
+      off_base_q <= mul_base_q;
     end
   end
 
@@ -208,11 +229,7 @@ module nzc_dma_axi
   always_ff @(posedge clk) begin
     if (aw_load) begin
       aw_q <= off_q;
-      aw_addr_q <= {
-        regs_dma_ring[off_carrier].base[NZC_AXI_ADDR_W-1:8] + PageW'(off_block_q),
-        off_q.desc.first_beat,
-        4'h0
-      };
+      aw_addr_q <= {off_base_q + PageW'(off_block_q), off_q.desc.first_beat, 4'h0};
     end
   end
 
