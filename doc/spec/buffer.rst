@@ -154,9 +154,10 @@ and its history is never stale or unwritten.
 
 A job is complete when sample L of the head record has been written. A complete job is offered to the
 scheduler. A grant of a data job starts it. At its end the engine returns ``engine_buf_done[e].resume``, the
-buffer index r at which the next job resumes. The lane computes d = (r - (start + R)) mod 4096, moves b by
-d (the next job has b + d), and frees the d samples before the new b. The engine must return d no larger
-than T (asserted).
+buffer index r at which the next job resumes. The report is registered at the input, so one seen in cycle
+t acts on the job chain, the head record and the occupancy as an event of cycle t+1. The lane computes
+d = (r - (start + R)) mod 4096, moves b by d (the next job has b + d), and frees the d samples before the
+new b. The engine must return d no larger than T (asserted).
 
 If a job is not complete and the head record is closed, the job can never complete. The lane then ends the
 head record: when it has the close bit, the close job is offered; otherwise the record is removed, every
@@ -184,10 +185,10 @@ Ready timing
 
 ``buf_sched_ready[c]`` and ``buf_sched_age[c]`` are registered, and the age is stable while ready is high.
 Ready falls in cycle g+1 for a grant in cycle g, and it never falls without a grant. A job chain that
-changed in cycle t (``engine_buf_done``, a new head record, the removal of a head record, a grant of a close
-job) is judged again from cycle t+4, which leaves time for the data age to be computed. A judged chain with
-a complete job raises ready in the next cycle, and one whose head record is closed with an incomplete job
-removes the record or forms the close job in that cycle.
+changed in cycle t (an ``engine_buf_done`` acting in that cycle, a new head record, the removal of a head
+record, a grant of a close job) is judged again from cycle t+4, which leaves time for the data age to be
+computed. A judged chain with a complete job raises ready in the next cycle, and one whose head record is
+closed with an incomplete job removes the record or forms the close job in that cycle.
 
 .. list-table::
    :header-rows: 1
@@ -198,7 +199,7 @@ removes the record or forms the close job in that cycle.
    * - the sample that completes a job is written, chain settled
      - t+2
    * - ``engine_buf_done`` for c, next job already complete
-     - t+5
+     - t+6
    * - head record removed, first job of the next record already complete
      - t+5
    * - close job formed

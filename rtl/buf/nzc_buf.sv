@@ -80,6 +80,26 @@ module nzc_buf
   assign buf_engine_rd_valid = rd_valid_s3;
   assign buf_engine_rd_data  = rd_data_s3;
 
+  // engine done reports, registered at the input because the ports arrive late in the cycle
+  logic [Engines-1:0] done_valid_s1;
+  nzc_buf_done_t [Engines-1:0] done_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_valid_s1 <= '0;
+    end else begin
+      done_valid_s1 <= engine_buf_done_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned engine = 0; engine < Engines; engine++) begin
+      if (engine_buf_done_valid[engine]) begin
+        done_s1[engine] <= engine_buf_done[engine];
+      end
+    end
+  end
+
   // grant to descriptor
   nzc_job_t [Carriers-1:0] lane_job;
   logic [Carriers-1:0] lane_grant;
@@ -120,8 +140,8 @@ module nzc_buf
   for (genvar carrier = 0; carrier < Carriers; carrier++) begin : g_lane
     logic rd_hit_s1;
     logic [NZC_BUF_ADDR_W-1:0] rd_addr_s1;
-    logic done_hit;
-    logic [NZC_BUF_IDX_W-1:0] done_resume;
+    logic done_hit_s1;
+    logic [NZC_BUF_IDX_W-1:0] done_resume_s1;
 
     always_comb begin
       rd_hit_s1  = 1'b0;
@@ -135,13 +155,12 @@ module nzc_buf
     end
 
     always_comb begin
-      done_hit = 1'b0;
-      done_resume = engine_buf_done[0].resume;
+      done_hit_s1 = 1'b0;
+      done_resume_s1 = done_s1[0].resume;
       for (int engine = Engines - 1; engine >= 0; engine--) begin
-        if (engine_buf_done_valid[engine]
-            && engine_buf_done[engine].carrier == NZC_CARRIER_W'(carrier)) begin
-          done_hit = 1'b1;
-          done_resume = engine_buf_done[engine].resume;
+        if (done_valid_s1[engine] && done_s1[engine].carrier == NZC_CARRIER_W'(carrier)) begin
+          done_hit_s1 = 1'b1;
+          done_resume_s1 = done_s1[engine].resume;
         end
       end
     end
@@ -161,8 +180,8 @@ module nzc_buf
         .lane_sched_age         (buf_sched_age[carrier]),
         .sched_lane_grant       (lane_grant[carrier]),
         .lane_engine_job        (lane_job[carrier]),
-        .engine_lane_done_valid (done_hit),
-        .engine_lane_done_resume(done_resume),
+        .engine_lane_done_valid (done_hit_s1),
+        .engine_lane_done_resume(done_resume_s1),
         .engine_lane_rd_valid_s1(rd_hit_s1),
         .engine_lane_rd_addr_s1 (rd_addr_s1),
         .lane_engine_rd_data_s2 (lane_rd_data_s2[carrier]),

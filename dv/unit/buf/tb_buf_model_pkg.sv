@@ -58,6 +58,8 @@ package tb_buf_model_pkg;
     bit ctx_pending;
     int unsigned seq;
     chain_e chain;
+    bit done_valid_s1;
+    int unsigned done_resume_s1;
     int unsigned base;
     bit first;
     int settle;
@@ -85,6 +87,8 @@ package tb_buf_model_pkg;
       ctx_pending = 0;
       seq = 0;
       chain = STATE_IDLE;
+      done_valid_s1 = 0;
+      done_resume_s1 = 0;
       base = 0;
       first = 0;
       settle = 0;
@@ -214,16 +218,16 @@ package tb_buf_model_pkg;
       grant_data = in.grant && chain == STATE_HAVE;
       grant_close = in.grant && chain == STATE_CLOSE;
       pop = judge_pop || grant_close;
-      done = in.done_valid && chain == STATE_WAIT;
+      done = done_valid_s1 && chain == STATE_WAIT;
       if (in.grant) begin
         assert (ready)
         else $error("model: grant without ready");
       end
 
-      // resume index from the engine
+      // resume index from the engine, registered at the input
       delta = 0;
       if (done) begin
-        delta = (in.done_resume + Samples - (segs[0].start + base + History) % Samples) % Samples;
+        delta = (done_resume_s1 + Samples - (segs[0].start + base + History) % Samples) % Samples;
         segs[0].length -= delta;
         base += delta;
       end
@@ -348,6 +352,8 @@ package tb_buf_model_pkg;
       if (in.ctx_reset || in.grant) ctx_pending = in.ctx_reset;
       if (in.grant) seq = (seq + 1) % 256;
       enable_prev = in.cfg.enable;
+      done_valid_s1 = in.done_valid;
+      done_resume_s1 = in.done_resume;
       cfg_hist[1] = cfg_hist[0];
       cfg_hist[0] = in.cfg;
     endfunction
