@@ -171,6 +171,11 @@ typedef struct {
     uint8_t los_pending;
     uint8_t report_los;
     uint16_t report_power;
+    /* the hardware registers every input, so every result leaves one cycle later */
+    int held_valid;
+    nzc_tsmp_t held_out;
+    uint8_t held_los;
+    uint16_t held_power;
 
     uint64_t saturations;
 } nzc_tuner_t;

@@ -212,9 +212,9 @@ static void stage_input(nzc_tuner_t *tuner, const nzc_tuner_cfg_t *cfg, int j, i
     }
 }
 
-/* one cycle; epoch is the flush pulse; returns 1 when a sample is presented */
-int nzc_model_tuner(nzc_tuner_t *tuner, const nzc_tuner_cfg_t *cfg, int epoch, const nzc_beat_t *beat,
-                    nzc_tsmp_t *out)
+/* one cycle of the tuner seen at its registered inputs; epoch is the flush pulse */
+static int tuner_cycle(nzc_tuner_t *tuner, const nzc_tuner_cfg_t *cfg, int epoch, const nzc_beat_t *beat,
+                       nzc_tsmp_t *out)
 {
     int presented = 0;
 
@@ -300,4 +300,27 @@ int nzc_model_tuner(nzc_tuner_t *tuner, const nzc_tuner_cfg_t *cfg, int epoch, c
     }
     tuner->run_cycle++;
     return presented;
+}
+
+/* one cycle at the ports; every result of the registered inputs leaves one cycle later, so epoch
+   flushes the tuner in the next cycle; returns 1 when a sample is presented */
+int nzc_model_tuner(nzc_tuner_t *tuner, const nzc_tuner_cfg_t *cfg, int epoch, const nzc_beat_t *beat,
+                    nzc_tsmp_t *out)
+{
+    int valid = tuner->held_valid;
+    nzc_tsmp_t sample = tuner->held_out;
+    uint8_t los = tuner->held_los;
+    uint16_t power = tuner->held_power;
+    nzc_tsmp_t next;
+
+    memset(&next, 0, sizeof(next));
+    tuner->held_valid = tuner_cycle(tuner, cfg, epoch, beat, &next);
+    tuner->held_out = next;
+    tuner->held_los = tuner->report_los;
+    tuner->held_power = tuner->report_power;
+    tuner->report_los = los;
+    tuner->report_power = power;
+    if (valid)
+        *out = sample;
+    return valid;
 }

@@ -24,6 +24,11 @@ module nzc_tuner
     logic ovr;
   } beat_tag_t;
 
+  nzc_tuner_cfg_t cfg_q;
+  logic epoch_q;
+  logic present_en_q;
+  nzc_beat_t beat_q;
+
   logic run;
   logic flush;
   logic init_flush_q;
@@ -70,9 +75,27 @@ module nzc_tuner
   logic los_level;
   logic [NZC_LOS_LEVEL_W-1:0] los_power;
 
+  // every input is registered, so no output depends on an input of the same cycle and the whole
+  // unit acts one cycle later
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_q <= '0;
+      epoch_q <= 1'b0;
+      present_en_q <= 1'b0;
+    end else begin
+      cfg_q <= regs_tuner_cfg;
+      epoch_q <= regs_tuner_epoch;
+      present_en_q <= regs_tuner_cfg.enable && !regs_tuner_epoch;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    beat_q <= ingest_tuner_beat;
+  end
+
   // a disabled tuner holds every register
-  assign run   = regs_tuner_cfg.enable;
-  assign flush = regs_tuner_epoch || init_flush_q;
+  assign run   = cfg_q.enable;
+  assign flush = epoch_q || init_flush_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -100,8 +123,8 @@ module nzc_tuner
     end else if (run || flush) begin
       beat_tag_q[1].valid <= run;
       beat_tag_q[1].odd   <= beat_odd;
-      beat_tag_q[1].gap   <= ingest_tuner_beat.gap;
-      beat_tag_q[1].ovr   <= |ingest_tuner_beat.ovr;
+      beat_tag_q[1].gap   <= beat_q.gap;
+      beat_tag_q[1].ovr   <= |beat_q.ovr;
       for (int p = 2; p <= BEAT_DELAY; p++) begin
         beat_tag_q[p] <= flush ? '0 : beat_tag_q[p-1];
       end
@@ -110,7 +133,7 @@ module nzc_tuner
 
   always_ff @(posedge clk) begin
     if (run) begin
-      beat_smp_q[1] <= ingest_tuner_beat.smp;
+      beat_smp_q[1] <= beat_q.smp;
       for (int p = 2; p <= BEAT_DELAY - 2; p++) beat_smp_q[p] <= beat_smp_q[p-1];
     end
   end
@@ -121,7 +144,7 @@ module nzc_tuner
       .rst_n               (rst_n),
       .run                 (run),
       .flush               (flush),
-      .regs_nco_freq       (regs_tuner_cfg.freq),
+      .regs_nco_freq       (cfg_q.freq),
       .nco_sincos_phase0_s1(nco_sincos_phase0_s1),
       .nco_sincos_phase1_s1(nco_sincos_phase1_s1)
   );
@@ -190,7 +213,7 @@ module nzc_tuner
       .rst_n          (rst_n),
       .run            (run),
       .flush          (flush),
-      .hb_count       (regs_tuner_cfg.hb_count),
+      .hb_count       (cfg_q.hb_count),
       .fir_hb_valid   (fir_hb_valid),
       .fir_hb_gap     (fir_hb_gap),
       .fir_hb_ovr     (fir_hb_ovr),
@@ -211,7 +234,7 @@ module nzc_tuner
       .rst_n             (rst_n),
       .run               (run),
       .flush             (flush),
-      .regs_gain_shift   (regs_tuner_cfg.gain_shift),
+      .regs_gain_shift   (cfg_q.gain_shift),
       .hb_gain_valid     (hb_out_valid),
       .hb_gain_re        (hb_out_re),
       .hb_gain_im        (hb_out_im),
@@ -226,7 +249,7 @@ module nzc_tuner
       .rst_n             (rst_n),
       .run               (run),
       .flush             (flush),
-      .regs_gain_shift   (regs_tuner_cfg.gain_shift),
+      .regs_gain_shift   (cfg_q.gain_shift),
       .hb_gain_valid     (hb_los_valid),
       .hb_gain_re        (hb_out_re),
       .hb_gain_im        (hb_out_im),
@@ -240,9 +263,9 @@ module nzc_tuner
       .rst_n               (rst_n),
       .run                 (run),
       .flush               (flush),
-      .regs_los_window_log2(regs_tuner_cfg.los_window_log2),
-      .regs_los_assert     (regs_tuner_cfg.los_assert),
-      .regs_los_release    (regs_tuner_cfg.los_release),
+      .regs_los_window_log2(cfg_q.los_window_log2),
+      .regs_los_assert     (cfg_q.los_assert),
+      .regs_los_release    (cfg_q.los_release),
       .gain_los_valid      (gain_los_valid),
       .gain_los_sample     (gain_los_sample),
       .los_out_level_q     (los_level),
@@ -300,7 +323,9 @@ module nzc_tuner
   end
 
   // nothing of the old epoch leaves in the flush cycle
-  assign tuner_buf_valid = run && !flush && gain_out_valid;
+  // present_en_q is a copy of run && !flush with a fan-out of one, to keep the flush tree off the
+  // output path
+  assign tuner_buf_valid = present_en_q && gain_out_valid;
   assign tuner_buf_sample.epoch = epoch_pending_q;
   assign tuner_buf_sample.gap = out_gap_s9;
   assign tuner_buf_sample.ovr = out_ovr_s9;

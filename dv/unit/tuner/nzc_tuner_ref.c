@@ -25,8 +25,8 @@ static const int64_t fir_taps[FIR_TAPS] = {
 
 static const int64_t hb_side[6] = {-106, 411, -1120, 2584, -5877, 20479};
 
-static const int lat_out[9] = {0, 24, 34, 46, 54, 70, 102, 166, 294};
-static const int lat_los[9] = {0, 39, 51, 59, 75, 107, 171, 299, 555};
+static const int lat_out[9] = {0, 25, 35, 47, 55, 71, 103, 167, 295};
+static const int lat_los[9] = {0, 40, 52, 60, 76, 108, 172, 300, 556};
 
 typedef struct {
   int64_t re, im;
@@ -64,6 +64,9 @@ static struct {
   los_t losq[QUEUE];
   int los_head, los_tail;
   int los_now, power_now;
+  int64_t last_cycle;
+  int last_ran, beat_taken;
+  int stale, stale_los, stale_power;
 } m;
 
 static int64_t asr(int64_t value, int shift) {
@@ -197,8 +200,36 @@ static void stage_input(int j, item_t u) {
   stage_input(j + 1, v);
 }
 
+static void los_advance(long long cycle) {
+  while (m.los_head != m.los_tail && m.losq[m.los_head].cycle <= cycle) {
+    m.los_now = m.losq[m.los_head].los;
+    m.power_now = m.losq[m.los_head].power;
+    m.los_head = (m.los_head + 1) % QUEUE;
+  }
+}
+
 void nzc_tuner_ref_reset(int k, unsigned freq, int gain, int wlog, int las, int lrel) {
+  /* the flush takes effect one cycle after the epoch pulse, so the output due in the epoch cycle
+     still leaves and los and power keep their old value for one more cycle */
+  int carry = 0;
+  out_t carried;
+  int64_t epoch_cycle = m.last_cycle + m.last_ran;
+  if (m.last_ran && m.out_head != m.out_tail && m.outq[m.out_head].cycle == epoch_cycle) {
+    carried = m.outq[m.out_head];
+    carried.cycle = 0;
+    carry = 1;
+  }
+  los_advance(epoch_cycle);
+  int stale_los = m.los_now;
+  int stale_power = m.power_now;
   memset(&m, 0, sizeof(m));
+  m.stale = 1;
+  m.stale_los = stale_los;
+  m.stale_power = stale_power;
+  if (carry) {
+    m.outq[0] = carried;
+    m.out_tail = 1;
+  }
   if (k < 1) k = 1;
   if (k > 8) k = 8;
   m.k = k;
@@ -218,6 +249,7 @@ void nzc_tuner_ref_settings(int gain, int wlog, int las, int lrel) {
 
 void nzc_tuner_ref_beat(int xr0, int xi0, int xr1, int xi1, int gap, int ovr) {
   int xr[2] = {xr0, xr1}, xi[2] = {xi0, xi1};
+  m.beat_taken = 1;
   uint32_t phase[2] = {m.phase, m.phase + m.freq};
   m.phase += 2u * m.freq;
   for (int lane = 0; lane < 2; lane++) {
@@ -265,11 +297,16 @@ long long nzc_tuner_ref_next_cycle(void) {
 }
 
 void nzc_tuner_ref_los_at(long long cycle, int *los, int *power) {
-  while (m.los_head != m.los_tail && m.losq[m.los_head].cycle <= cycle) {
-    m.los_now = m.losq[m.los_head].los;
-    m.power_now = m.losq[m.los_head].power;
-    m.los_head = (m.los_head + 1) % QUEUE;
+  m.last_cycle = cycle;
+  m.last_ran = m.beat_taken;
+  m.beat_taken = 0;
+  if (m.stale) {
+    m.stale = 0;
+    *los = m.stale_los;
+    *power = m.stale_power;
+    return;
   }
+  los_advance(cycle);
   *los = m.los_now;
   *power = m.power_now;
 }
