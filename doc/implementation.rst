@@ -63,12 +63,12 @@ picoseconds.
      - +870.9
      - ``regs_ingest_clear`` to ``ovr_count_q`` (counter clear)
    * - nzc_tuner (one)
-     - 106,751
-     - 15,026
+     - 107,231
+     - 15,134
      - none
-     - -469.0
      - +709.1
-     - ``regs_tuner_epoch`` to ``tuner_buf_valid`` (combinational)
+     - +709.1
+     - registered input beat into the mixer
    * - nzc_ctx
      - 21,298
      - 29,809
@@ -94,21 +94,24 @@ picoseconds.
      - 188,011
      - 113,284
      - 32 fakeram7_256x256
-     - -410.3
-     - +700.2
-     - ``engine_buf_done`` to ``seg_q`` (add and compare)
+     - -64.6
+     - +588.2
+     - ``regs_buf_cfg`` to ``occ_q`` (write enable and occupancy) and to ``product_s1`` (step times 520)
    * - nzc_dma
      - 61,626
      - 19,038
      - 40 fakeregfile_128x64
-     - -53.9
+     - +15.2
      - +379.8
-     - ``regs_dma_ring`` to ``u_axi/mul_product_q`` (multiply)
+     - ``regs_dma_ring`` through ``u_alloc`` to the staging RAM write data
 
 Failing paths
 -------------
 
-Each failing path is fixed in the RTL of its unit. The clock and the port budgets stay as they are.
+A failing path is fixed in the RTL of its unit; the clock and the port budgets stay as they are. The first
+runs found the five paths below. Three of them were fixed and re-timed with the same command (the cell
+counts of nzc_buf and nzc_dma above are from the first runs); nzc_buf then showed paths from
+``regs_buf_cfg`` that the first report had hidden behind the larger failure.
 
 .. list-table::
    :header-rows: 1
@@ -118,37 +121,40 @@ Each failing path is fixed in the RTL of its unit. The clock and the port budget
      - start point
      - end point
      - slack
-     - logic on the path
+     - logic on the path, and status
    * - nzc_tuner
      - ``regs_tuner_epoch`` (input)
      - ``tuner_buf_valid`` (output)
      - -469.0
-     - OR with ``init_flush_q`` into ``flush``, six buffer stages of the ``flush`` fan-out, AND with ``run``
-       and ``gain_out_valid``. One endpoint.
+     - OR with ``init_flush_q`` into ``flush``, fan-out buffers, AND into the output. Fixed: every tuner
+       input is registered and the valid output comes from flops; worst slack now +709.1.
    * - nzc_ctx
      - ``engine_ctx_req_valid`` (input)
      - ``ctx_engine_req_ready`` (output)
      - -292.5
-     - bank grant (``engine0_win``, ``engine1_win``) and its fan-out to every bank's ready. Eight endpoints.
+     - bank grant (``engine0_win``, ``engine1_win``) and its fan-out to every bank's ready. Open.
    * - nzc_regs
      - ``penable`` (input)
      - ``prdata``, ``pready``, ``pslverr`` (outputs)
      - -295.3
-     - APB access decode into ``access_done``, buffer tree, AND into each ``prdata`` bit. 34 endpoints, all
-       of them block ports.
+     - APB access decode into ``access_done``, buffer tree, AND into each ``prdata`` bit. Open.
    * - nzc_buf
      - ``engine_buf_done`` (input)
      - ``g_lane[*].u_lane/seg_q``, ``base_q``, ``occ_q`` (flops)
      - -410.3
-     - done decode and ``done_delta`` select, then in the same cycle the 32-bit ripple add
-       ``base_q + done_delta`` and the segment update that depends on it. At least 50 endpoints, in every
-       lane (29 in ``seg_q``, 16 in ``base_q``, 5 in ``occ_q`` among the first 50).
+     - done decode and select, then the 32-bit add ``base_q + done_delta`` and the segment update in the
+       same cycle. Fixed: the resume reports are registered at the input; that path now has +588.2.
+   * - nzc_buf
+     - ``regs_buf_cfg`` (input)
+     - ``occ_q``, ``product_s1`` (flops)
+     - -64.6
+     - write enable and occupancy update, and the step times 520 shift-add. Open.
    * - nzc_dma
      - ``regs_dma_ring`` (input, ring stride)
      - ``u_axi/mul_product_q`` (flops)
      - -53.9
-     - selection of ``regs_dma_ring[desc_carrier].stride`` among 16 carriers, then the multiply by
-       ``desc_head.desc.slot`` in the same cycle. Eight endpoints.
+     - selection of the stride among 16 carriers, then the multiply in the same cycle. Fixed: the selected
+       stride and base are registered first; the unit now meets timing with +15.2.
 
 Layout
 ------
