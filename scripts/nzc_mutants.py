@@ -113,7 +113,10 @@ def run_row(row):
         return row, "no-build", "mutant does not build"
     wanted = [line for line in text.splitlines()
               if not line.startswith("KNOWN") and (not run or line.split()[1].endswith(":" + run))]
-    if any(line.startswith("FAIL") for line in wanted):
+    failures = [line for line in wanted if line.startswith("FAIL")]
+    if any("wall-clock time-out" in line for line in failures):
+        return row, "timeout", "a wall-clock time-out is not a kill"
+    if failures:
         return row, "killed", ""
     if wanted and all(line.startswith("PASS") for line in wanted):
         return row, "survived", ""
