@@ -485,21 +485,9 @@ module nzc_frame
     // a state word with a double-bit error is not used, the job closes into the initial state
     if (rsp_fire && !ctx_frame_rsp.dbe) begin
       case (rsp_word)
-        5'h10: begin
+        5'h10, 5'h11, 5'h12, 5'h13: begin
           hist_load_valid = 1'b1;
-          hist_load_word  = 2'd0;
-        end
-        5'h11: begin
-          hist_load_valid = 1'b1;
-          hist_load_word  = 2'd1;
-        end
-        5'h12: begin
-          hist_load_valid = 1'b1;
-          hist_load_word  = 2'd2;
-        end
-        5'h13: begin
-          hist_load_valid = 1'b1;
-          hist_load_word  = 2'd3;
+          hist_load_word  = rsp_word[1:0];
         end
         5'h15: begin
           count_load_valid = 1'b1;
