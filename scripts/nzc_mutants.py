@@ -10,6 +10,8 @@ import shutil
 import subprocess
 import sys
 
+import nzc_sim
+
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "active", "waiver"]
@@ -128,13 +130,7 @@ def run(args):
     if not rows:
         print("FAIL  mutants: no active rows in the table")
         return 1
-    known = {}
-    known_path = ROOT / "dv" / "known_issues.txt"
-    if known_path.exists():
-        for line in known_path.read_text().splitlines():
-            key, _, reason = line.partition(" ")
-            if key.startswith("mutant:"):
-                known[key] = reason.strip()
+    known = nzc_sim.known_issues()
     out = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, outcome, note in pool.map(run_row, rows):
