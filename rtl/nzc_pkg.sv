@@ -244,9 +244,16 @@ package nzc_pkg;
 
   // engine stage stream
   typedef struct packed {
+    logic eq_div;
+    logic eq_acq;
+    logic carrier_drop;
+  } nzc_stage_evt_t;
+
+  typedef struct packed {
     logic tok;
     logic last;
     logic sym;
+    nzc_stage_evt_t evt;
     nzc_cplx_t data;
   } nzc_stage_t;
 
@@ -262,7 +269,22 @@ package nzc_pkg;
     logic [NZC_CARRIER_W-1:0] carrier;
     logic rotate;
     logic [2:0] rotation;
+    logic pilot;
+    logic [15:0] phase;
   } nzc_frame_fb_t;
+
+  // equalizer
+  localparam int unsigned NZC_EQ_TAPS = 11;
+  localparam int unsigned NZC_EQ_CENTRE = 4;
+  localparam int unsigned NZC_EQ_LATENCY = 10;
+  localparam int unsigned NZC_EQ_ERR_DELAY = 12;
+  localparam int unsigned NZC_EVT_WINDOW = 128;
+
+  typedef struct packed {
+    logic [NZC_CARRIER_W-1:0] carrier;
+    logic dd;
+    nzc_cplx_t err;
+  } nzc_eq_err_t;
 
   // engine output to the DMA
   localparam int unsigned NZC_LLR_W = 6;
@@ -319,6 +341,7 @@ package nzc_pkg;
   localparam int unsigned NZC_FLAG_FLYWHEEL = 9;
   localparam int unsigned NZC_FLAG_OVERFLOW = 10;
   localparam int unsigned NZC_FLAG_SATURATION = 11;
+  localparam int unsigned NZC_FLAG_CARRIER_DROP = 12;
 
   // dma
   localparam int unsigned NZC_AXI_ADDR_W = 40;

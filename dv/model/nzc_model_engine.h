@@ -32,7 +32,8 @@ enum {
     NZC_FLAG_EQ_RESET = 8,
     NZC_FLAG_FLYWHEEL = 9,
     NZC_FLAG_OVERFLOW = 10,
-    NZC_FLAG_SATURATION = 11
+    NZC_FLAG_SATURATION = 11,
+    NZC_FLAG_CARRIER_DROP = 12
 };
 
 /* per-carrier context words, as held by the context store (active configuration and state) */

@@ -34,6 +34,7 @@ module nzc_carrier
     logic tok;
     logic last;
     logic sym;
+    nzc_stage_evt_t evt;
   } beat_ctl_t;
 
   typedef struct packed {
@@ -174,7 +175,8 @@ module nzc_carrier
           valid: eq_carrier_valid,
           tok: eq_carrier_sample.tok,
           last: eq_carrier_sample.last,
-          sym: eq_carrier_sample.sym
+          sym: eq_carrier_sample.sym,
+          evt: eq_carrier_sample.evt
       };
       for (int i = 1; i < Delay; i++) begin
         ctl_q[i] <= ctl_q[i-1];
@@ -275,6 +277,7 @@ module nzc_carrier
           tok: ctl_q[5].tok,
           last: ctl_q[5].last,
           sym: ctl_q[5].sym,
+          evt: ctl_q[5].evt,
           data: ctl_q[5].tok ? '0 : z_s6
       };
   assign carrier_frame_token = token_q;

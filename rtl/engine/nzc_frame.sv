@@ -337,7 +337,7 @@ module nzc_frame
     end else begin
       frame_carrier_fb_valid <= step_fb;
       if (step_fb) begin
-        frame_carrier_fb <= '{carrier: job_q.job.carrier, rotate: 1'b1, rotation: step_fb_rot};
+        frame_carrier_fb <= '{carrier: job_q.job.carrier, rotate: 1'b1, rotation: step_fb_rot, pilot: 1'b0, phase: '0};
       end
       payload_s8 <= step_payload;
       frame_start_s8 <= step_frame_start;

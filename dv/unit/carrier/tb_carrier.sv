@@ -262,7 +262,7 @@ module tb_carrier;
     saved_expected[c]++;
 
     eq_carrier_valid  <= 1'b1;
-    eq_carrier_sample <= '{tok: 1'b1, last: close, sym: 1'b0, data: '0};
+    eq_carrier_sample <= '{tok: 1'b1, last: close, sym: 1'b0, evt: '0, data: '0};
     eq_carrier_token  <= token;
     expect_queue.push_back('0);
     expect_ctl_queue.push_back({1'b1, close, 1'b0});
@@ -294,7 +294,7 @@ module tb_carrier;
       stim = cs_sample(p & 1);
       want = cm_carrier_sample(p, int'($signed(stim[31:16])), int'($signed(stim[15:0])), p & 1);
       eq_carrier_valid  <= 1'b1;
-      eq_carrier_sample <= '{tok: 1'b0, last: p == 511, sym: p[0], data: stim};
+      eq_carrier_sample <= '{tok: 1'b0, last: p == 511, sym: p[0], evt: '0, data: stim};
       expect_queue.push_back(want);
       expect_ctl_queue.push_back({1'b0, p == 511, p[0] == 1'b1});
       frame_carrier_fb_valid <= k < fb_n.size() && p == fb_n[k] + 14;

@@ -536,7 +536,7 @@ module tb_frame;
     token.timing_lock = !(job >= unlock_first && job < unlock_first + unlock_jobs);
 
     carrier_frame_valid  <= 1'b1;
-    carrier_frame_sample <= '{tok: 1'b1, last: close, sym: 1'b0, data: '0};
+    carrier_frame_sample <= '{tok: 1'b1, last: close, sym: 1'b0, evt: '0, data: '0};
     carrier_frame_token  <= token;
     @(posedge clk);
     carrier_frame_valid  <= 1'b0;
@@ -579,7 +579,7 @@ module tb_frame;
       stim = fs_sample(c % StimCarriers, p & 1);
       fm_sample(p, int'($signed(stim[31:16])), int'($signed(stim[15:0])));
       carrier_frame_valid  <= 1'b1;
-      carrier_frame_sample <= '{tok: 1'b0, last: p == 511, sym: p[0], data: stim};
+      carrier_frame_sample <= '{tok: 1'b0, last: p == 511, sym: p[0], evt: '0, data: stim};
       @(posedge clk);
     end
     fm_job_end();
