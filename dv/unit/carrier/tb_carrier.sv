@@ -299,7 +299,7 @@ module tb_carrier;
       expect_ctl_queue.push_back({1'b0, p == 511, p[0] == 1'b1});
       frame_carrier_fb_valid <= k < fb_n.size() && p == fb_n[k] + 14;
       if (k < fb_n.size()) begin
-        frame_carrier_fb <= '{carrier: NZC_CARRIER_W'(c), rotate: 1'b1, rotation: 3'(fb_r[k])};
+        frame_carrier_fb <= '{carrier: NZC_CARRIER_W'(c), rotate: 1'b1, rotation: 3'(fb_r[k]), pilot: 1'b0, phase: '0};
       end
       if (k < fb_n.size() && p == fb_n[k] + 14) k++;
       @(posedge clk);
@@ -309,7 +309,7 @@ module tb_carrier;
     for (int q = 512; k < fb_n.size(); q++) begin
       eq_carrier_valid <= 1'b0;
       frame_carrier_fb_valid <= q == fb_n[k] + 14;
-      frame_carrier_fb <= '{carrier: NZC_CARRIER_W'(c), rotate: 1'b1, rotation: 3'(fb_r[k])};
+      frame_carrier_fb <= '{carrier: NZC_CARRIER_W'(c), rotate: 1'b1, rotation: 3'(fb_r[k]), pilot: 1'b0, phase: '0};
       @(posedge clk);
       if (q == fb_n[k] + 14) k++;
     end
