@@ -65,7 +65,8 @@ void fs_config(int id, int seed, int modulation, int n, int p, int lp, int sp, i
   c->amp = amp;
   c->sigma = amp * sqrt(0.5 * pow(10.0, -esn0_db / 10.0));
   c->frame_symbol = -lead;
-  c->frame = -1;
+  /* without a lead the first unique word starts at once, so frame 0 starts here */
+  c->frame = lead > 0 ? -1 : 0;
 }
 
 void fs_phase_step(int id, long at_symbol, double degrees) {

@@ -122,9 +122,6 @@ Tests and targets not met or not run:
 - `dv/unit/tuner:los_neighbours_near` fails: loss of signal is measured after one halfband stage beyond the
   tuner output, so a stronger neighbour between 0.169 and 0.331 of the output rate still holds the power up
   at more than 2 samples a symbol (second review, case S6).
-- `dv/unit/frame:uw_at_start` fails: with the unique word on the first symbol after a fresh start, every
-  frame carries 10 to 17 wrong bits against the transmitted payload, while the RTL matches the unit's model
-  (`uw_at_start_model` passes). The cause is not found.
 - Acquisition at Es/N0 6 dB meets 95 of 100 only in the carrier and frame C model with ideal timing; the
   whole engine has not been measured against it.
 - The block frequency estimate of nzc_carrier (BLK_EN) steps through its gears whether or not timing has
