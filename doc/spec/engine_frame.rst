@@ -123,16 +123,19 @@ correlator:
      if pos + 1 < Lp: pos += 1
      else:
        if found(PILOT_THR) on (P_I, P_Q) and best != 0: flags |= SLIP; feedback(best); slip event
-       if pay == P: seg = UW, pos = 0 else seg = DATA
+       pos = 0, ch = 0
+       if pay == P: seg = UW else seg = DATA
    UW:
      if pos + 1 < N: pos += 1
-     elif found(CHECK_THR) on (C_I, C_Q):
-       if best != 0: flags |= SLIP; feedback(best); slip event
-       release(0); open(0); state = LOCK; miss = 0
      else:
-       release(UNCHECKED)
-       if state == VERIFY or miss + 1 >= MAX_MISS: state = SEARCH; frame loss event
-       else: miss += 1; open(FLYWHEEL); state = FLYWHEEL
+       pos = 0
+       if found(CHECK_THR) on (C_I, C_Q):
+         if best != 0: flags |= SLIP; feedback(best); slip event
+         release(0); open(0); state = LOCK; miss = 0
+       else:
+         release(UNCHECKED)
+         if state == VERIFY or miss + 1 >= MAX_MISS: state = SEARCH; miss = 0; frame loss event
+         else: miss += 1; open(FLYWHEEL); state = FLYWHEEL
 
    open(f):    seq = NEXT_SEQ; NEXT_SEQ += 1; flags = f | job flags; ts = stamp(n);
                pay = 0; ch = 0; seg = DATA

@@ -167,6 +167,10 @@ nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sam
 void nzc_carrier_end(nzc_carrier_t *carrier, uint64_t carrier_state_out[2]);
 void nzc_frame_begin(nzc_frame_t *frame, const nzc_eng_ctx_t *ctx, const nzc_token_t *token, nzc_entry_t *out,
                      int out_max);
+/* as nzc_frame_begin, with the FRAME words read with a double-bit error: cfg_dbe and state_dbe hold one bit
+   per word */
+void nzc_frame_begin_dbe(nzc_frame_t *frame, const nzc_eng_ctx_t *ctx, const nzc_token_t *token, nzc_entry_t *out,
+                         int out_max, int cfg_dbe, int state_dbe);
 void nzc_frame_step(nzc_frame_t *frame, int position, nzc_cplx_t z, nzc_frame_fb_t *fb);
 void nzc_frame_end(nzc_frame_t *frame, uint64_t frame_state_out[8], nzc_eng_status_t *status);
 

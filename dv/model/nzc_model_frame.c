@@ -215,6 +215,12 @@ static int pilot_check(const nzc_frame_t *frame, int threshold, int *rotation)
 void nzc_frame_begin(nzc_frame_t *frame, const nzc_eng_ctx_t *ctx, const nzc_token_t *token, nzc_entry_t *out,
                      int out_max)
 {
+    nzc_frame_begin_dbe(frame, ctx, token, out, out_max, 0, 0);
+}
+
+void nzc_frame_begin_dbe(nzc_frame_t *frame, const nzc_eng_ctx_t *ctx, const nzc_token_t *token, nzc_entry_t *out,
+                         int out_max, int cfg_dbe, int state_dbe)
+{
     const uint64_t *cfg = ctx->cfg[NZC_BANK_FRAME];
     const uint64_t *state = ctx->state[NZC_BANK_FRAME];
 
@@ -262,6 +268,10 @@ void nzc_frame_begin(nzc_frame_t *frame, const nzc_eng_ctx_t *ctx, const nzc_tok
     frame->next_seq = (uint32_t)nzc_eng_field(state[6], 0, 32);
     frame->flags = (uint16_t)nzc_eng_field(state[6], 32, 16);
     frame->ts = state[7];
+    if (state_dbe & (1 << 4)) {
+        frame->a_est = frame->p_est = 0;
+        frame->est_valid = 0;
+    }
 
     /* scale, snr and noise from the estimator word as loaded */
     per_job(frame);
@@ -271,21 +281,22 @@ void nzc_frame_begin(nzc_frame_t *frame, const nzc_eng_ctx_t *ctx, const nzc_tok
     frame->sp = 0;
     frame->turn_rotation = 0;
     frame->turn_until = -1;
-    frame->status.timing_unlock = !token->timing_lock && frame->prev_timing_lock && !token->fresh;
+    frame->status.timing_unlock = !token->timing_lock && frame->prev_timing_lock && !token->fresh && !state_dbe;
 
     /* closing step: the first row that applies sets the state, the record flags add up */
     {
-        int tracking = frame->state != SYNC_SEARCH;
+        int lost = token->ctx_lost || cfg_dbe || state_dbe;
+        int tracking = frame->state != SYNC_SEARCH && !state_dbe;
         int held = tracking && frame->seg == SEG_UW;
         int open = tracking && frame->seg != SEG_UW;
         int disc = token->job.flags.disc;
-        int closing = token->ctx_lost || token->fresh || token->job.flags.close || disc;
-        uint16_t extra = token->ctx_lost ? (uint16_t)(1u << NZC_FLAG_CTX_ERROR) : 0;
+        int closing = lost || token->fresh || token->job.flags.close || disc;
+        uint16_t extra = lost ? (uint16_t)(1u << NZC_FLAG_CTX_ERROR) : 0;
         if (closing && held) release(frame, extra | (1u << NZC_FLAG_UNCHECKED));
         if (closing && open)
             release(frame, extra | (1u << NZC_FLAG_TRUNCATED) | (disc ? (1u << NZC_FLAG_DISC) : 0));
-        if (tracking && (disc || token->ctx_lost)) frame->status.frame_loss = 1;
-        if (token->ctx_lost) {
+        if (tracking && (disc || lost)) frame->status.frame_loss = 1;
+        if (lost) {
             init_state(frame);
             frame->suppressed = 1;
             frame->status.ctx_error = 1;
@@ -471,12 +482,14 @@ void nzc_frame_step(nzc_frame_t *frame, int position, nzc_cplx_t z, nzc_frame_fb
             }
             frame->seg = (frame->pay == frame->payload_len) ? SEG_UW : SEG_DATA;
             frame->pos = 0;
+            frame->ch = 0;
         }
     } else {
         if (frame->pos + 1 < frame->uw_len) {
             frame->pos++;
         } else {
             int r;
+            frame->pos = 0;
             if (uw_check(frame, frame->check_thr, &r)) {
                 if (r != 0) {
                     frame->flags |= 1u << NZC_FLAG_SLIP;
@@ -491,6 +504,7 @@ void nzc_frame_step(nzc_frame_t *frame, int position, nzc_cplx_t z, nzc_frame_fb
                 release(frame, 1u << NZC_FLAG_UNCHECKED);
                 if (frame->state == SYNC_VERIFY || frame->miss + 1 >= frame->max_miss) {
                     frame->state = SYNC_SEARCH;
+                    frame->miss = 0;
                     frame->status.frame_loss = 1;
                 } else {
                     frame->miss++;

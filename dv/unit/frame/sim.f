@@ -10,6 +10,8 @@ rtl/engine/nzc_frame_record.sv
 rtl/engine/nzc_frame.sv
 rtl/sva/nzc_frame_sva.sv
 dv/unit/frame/tb_frame.sv
-dv/unit/frame/frame_model.c
+dv/model/nzc_model_mf.c
+dv/model/nzc_model_frame.c
+dv/unit/frame/frame_dpi.c
 dv/unit/frame/frame_stim.c
 --top-module tb_frame

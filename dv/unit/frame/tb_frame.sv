@@ -42,7 +42,6 @@ module tb_frame;
   import "DPI-C" function int unsigned fm_status();
   import "DPI-C" function longint unsigned fm_state_word(input int i);
   import "DPI-C" function int fm_sat();
-  import "DPI-C" function int fm_llr_errors();
   import "DPI-C" function void fs_config(
     input int id,
     input int seed,
@@ -717,7 +716,6 @@ module tb_frame;
     if (status_count != jobs) fail($sformatf("%0d status words for %0d jobs", status_count, jobs));
     if (sat_seen != sat_expected)
       fail($sformatf("saturations %0d, model %0d", sat_seen, sat_expected));
-    if (fm_llr_errors() != 0) fail("model LLR sign differs from its hard decision");
     if (save_words_seen == 0) fail("no state written");
     if (errors != 0) fail($sformatf("%0d mismatches", errors));
     if (frames_seen < min_frames)
