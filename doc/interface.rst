@@ -207,6 +207,10 @@ ring is full when the allocation index plus one equals the read index modulo S.
    * - 11
      - SATURATION
      - a value on the carrier's path saturated during the frame
+   * - 13
+     - ACQUIRE
+     - the frame was not wholly covered by carrier and frame lock: it was opened by a detection in SEARCH,
+       or a job during it had an SNR below LOCK_SNR (timing lock is reported by TIMING_UNLOCK)
 
 Registers and commands
 ----------------------

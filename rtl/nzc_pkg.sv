@@ -342,6 +342,7 @@ package nzc_pkg;
   localparam int unsigned NZC_FLAG_OVERFLOW = 10;
   localparam int unsigned NZC_FLAG_SATURATION = 11;
   localparam int unsigned NZC_FLAG_CARRIER_DROP = 12;
+  localparam int unsigned NZC_FLAG_ACQUIRE = 13;
 
   // dma
   localparam int unsigned NZC_AXI_ADDR_W = 40;

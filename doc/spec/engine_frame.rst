@@ -114,7 +114,7 @@ correlator:
    SEARCH:
      if HC >= N and found(SEARCH_THR) on (C_I, C_Q):
        r = best; if r != 0: feedback(r)                      (ambiguity, no flag)
-       open(0); state = VERIFY
+       open(ACQUIRE); state = VERIFY
    DATA:
      LLR entry, frame_start = (pay == 0); pay += 1; ch += 1
      if pay == P:     if Lp > 0 and PILOT_AFTER_LAST: seg = PILOT, pos = 0 else seg = UW, pos = 0
@@ -122,7 +122,9 @@ correlator:
    PILOT:
      if pos + 1 < Lp: pos += 1
      else:
-       if found(PILOT_THR) on (P_I, P_Q) and best != 0: flags |= SLIP; feedback(best); slip event
+       r = best if found(PILOT_THR) on (P_I, P_Q) else 0
+       if r != 0: flags |= SLIP; slip event
+       pilot_feedback(r)
        pos = 0, ch = 0
        if pay == P: seg = UW else seg = DATA
    UW:
@@ -150,19 +152,28 @@ corrected and flagged.
 
 Job flags are ORed into the record's flags when a frame opens and at the start of every job during which
 the frame is open (DATA or PILOT at the job start): LOS (flags.los), OVR (flags.ovr), OVERFLOW
-(flags.overflow) and TIMING_UNLOCK (token timing_lock is 0). Because the token's timing_lock is the
-decision over the carrier's previous job, a held record (UW at the job start, outside SEARCH) also gets
-TIMING_UNLOCK when the token has timing_lock 0, since the held frame ended within that previous job.
-The other job flags are about the job's own samples and are not ORed into a held record.
+(flags.overflow), TIMING_UNLOCK (token timing_lock is 0) and ACQUIRE (the job's carrier lock is 0, that
+is its SNR is below its LOCK_SNR, see Status). Because the token's timing_lock and the job's SNR are
+decisions over the carrier's earlier jobs, a held record (UW at the job start, outside SEARCH) also gets
+TIMING_UNLOCK and ACQUIRE under the same conditions, since the held frame ended within those jobs. The
+other job flags are about the job's own samples and are not ORed into a held record.
+
+A frame opened by a detection in SEARCH always gets ACQUIRE, because frame lock is only confirmed at its
+closing unique word and the carrier loop may still be settling while its symbols are decided. Together
+with TIMING_UNLOCK, every frame that is not wholly covered by timing, carrier and frame lock is
+therefore flagged. Such frames are sent, not suppressed.
 
 Feedback and symbols in flight
 ------------------------------
 
 feedback(r) for the check ending at symbol n drives ``frame_carrier_fb_valid`` in the cycle in which
-position n + 8 enters nzc_frame, with the job's carrier, rotate = 1 and rotation = r. nzc_carrier corrects
-positions n + 17 and later (Carrier stage, Feedback from nzc_frame). nzc_frame turns the symbols at
-positions n + 1 to n + 16 of the same job by -45 r degrees after the correlator and before everything
-else:
+position n + 8 enters nzc_frame, with the job's carrier, rotate = 1, rotation = r, pilot = 0 and phase = 0.
+pilot_feedback(r) drives the same pulse at every pilot check, whether or not a rotation was found, with
+rotate = (r != 0), rotation = r, pilot = 1 and phase = the angle of the block's correlation sum (Pilot
+phase, below). nzc_carrier applies the residual wrap(phase - 8192 r) and the rotation r from position
+n + 17 on (Carrier stage, Feedback from nzc_frame), so a slip found at a pilot block is corrected once.
+When r is not 0, nzc_frame turns the symbols at positions n + 1 to n + 16 of the same job by -45 r
+degrees after the correlator and before everything else:
 
 .. code-block:: text
 
@@ -173,6 +184,28 @@ else:
 Saturations of z' count in ``frame_regs_sat`` and set the SATURATION flag of the frame record when the
 synchronizer is not in SEARCH. All symbol processing after the correlator (LLRs and estimators) uses z'.
 The correlator history keeps the unturned signs.
+
+Pilot phase
+-----------
+
+Every pilot symbol of the job (outside SEARCH, segment PILOT) adds its sample z as received, multiplied by
+the conjugate of its known symbol, to the block sum PS:
+
+.. code-block:: text
+
+   k   = PW bit (Lp - 1 - pos)                           (the symbol's known bit)
+   PS += k ? -z : z                                      (each rail, 23 bits signed, exact)
+
+PS is zero at the start of every job and after every pilot check. At the check, phase is the angle of PS
+by the vectoring CORDIC of the carrier's phase detector (Carrier stage, Phase detector), the same eleven
+iterations and table, with x and y 25 bits signed. The angle is in units of 2^-16 turn and is about
+8192 r plus the residual phase of the block. A block that straddles a job boundary is summed over its
+symbols in the job of its check only, because PS is not part of the context.
+
+The angle must leave with the check, 8 positions after the block's last symbol entered. The stage
+therefore accumulates the pilot symbols that the synchronizer has already stepped, and adds the last
+symbols of the block (at most four, whose known bits are PW[3:0]) as they enter, when the synchronizer
+state shows that the entering symbol ends a block. The CORDIC then runs two iterations a cycle.
 
 LLRs
 ----
@@ -345,9 +378,9 @@ shift, no synchronizer step, no LLRs and no estimator update. A close job has no
 updates no estimator. After reset every context word is zero, so an unused carrier loads SEARCH and has
 nothing to close.
 
-The closing step of a close job waits until its per-job computation has finished, so its record and its
-status carry the SNR (and NOISE_VAR) computed from its own loaded estimator word. Other jobs do not
-wait, because their records wait for the computation and their status follows their 512 samples.
+The closing step of every job waits until its per-job computation has finished, so its records and its
+status carry the SNR (and NOISE_VAR) computed from its own loaded estimator word, and its carrier lock is
+known when the job flags are ORed in.
 
 Records
 -------
@@ -375,8 +408,9 @@ A record is two entries, REC_LO then REC_HI in the next cycle:
 
 FLYWHEEL marks a frame opened at a missed unique word, SLIP a frame with a phase slip, UNCHECKED a frame
 whose final phase check never happened, TRUNCATED a frame closed before its last payload symbol, CTX_ERROR
-a frame closed by a lost context, and SATURATION a frame with a saturated rotation. DISC, LOS, OVR,
-OVERFLOW and TIMING_UNLOCK copy the job flags. EQ_RESET is not set by this stage.
+a frame closed by a lost context, SATURATION a frame with a saturated rotation and ACQUIRE a frame not
+wholly covered by carrier and frame lock (Frame synchronization). DISC, LOS, OVR, OVERFLOW and
+TIMING_UNLOCK copy the job flags. EQ_RESET is not set by this stage.
 
 A frame record that was released within the job whose samples the timing stage then judges unlocked
 is not flagged, because the decision reaches this stage only with the next job's token. Such a frame
@@ -451,10 +485,11 @@ job's last sample on, in this order: configuration words 0, 1, 2, 3, 5 and 4, th
 lands after it. Every configuration response lands after the last use of the word by the correlator,
 synchronizer and stamp of the previous job. EST_SHIFT and LOCK_SNR are used later, by the estimator
 update and by the status at the JOB_END, so both are kept per job from the closing step on. A fresh job
-also loads its state, because the old record must be closed. The closing step follows the last load and
-the previous job's JOB_END, and for a close job also the end of its per-job computation. The per-job
-computation starts when state word 4 arrives and takes 15 cycles. A record waiting to be sent waits for
-it, and the first LLR of the job needs it 81 cycles after the token.
+also loads its state, because the old record must be closed. The closing step follows the last load,
+the previous job's JOB_END and the end of the job's per-job computation. The per-job computation starts
+when state word 4 arrives and takes 15 cycles. State word 4 is the seventh load, so with the bank
+budget below the computation of engine 1 ends before cycle 64 and the closing step still precedes the
+first sample.
 
 .. list-table::
    :header-rows: 1
@@ -635,8 +670,9 @@ The bound checker ``nzc_frame_sva`` checks: every LLR's sign equals its hard dec
 no record pushed while one is waiting, status only with JOB_END, JOB_END only after the job's per-job
 computation, no state response before the capture of the previous job, a single-cycle capture, no sample
 before the job's closing step, context requests held stable until accepted, writes to state words 0 to 7
-only, single-cycle saved pulses, feedback only with a rotation other than 0, and the synchronizer's
-progress properties of the next section.
+only, single-cycle saved pulses, rotate set exactly when the fed-back rotation is not 0, a unique-word
+pulse only with a rotation and a phase only on a pilot pulse, a pilot angle ready in exactly the cycle of
+every pilot check, and the synchronizer's progress properties of the next section.
 
 Formal proof
 ------------

@@ -14,7 +14,7 @@ int nzc_model_engine_job(nzc_eng_ctx_t *ctx, const nzc_job_t *job, const nzc_cpl
     uint64_t timing_state[3];
     uint64_t carrier_state[2];
     uint64_t frame_state[8];
-    nzc_frame_fb_t fb = {0, 0, 0, 0};
+    nzc_frame_fb_t fb = {0, 0, 0, 0, 0, 0, 0};
 
     memset(&token, 0, sizeof(token));
     token.job = *job;

@@ -33,7 +33,8 @@ enum {
     NZC_FLAG_FLYWHEEL = 9,
     NZC_FLAG_OVERFLOW = 10,
     NZC_FLAG_SATURATION = 11,
-    NZC_FLAG_CARRIER_DROP = 12
+    NZC_FLAG_CARRIER_DROP = 12,
+    NZC_FLAG_ACQUIRE = 13
 };
 
 /* per-carrier context words, as held by the context store (active configuration and state) */
@@ -72,6 +73,9 @@ typedef struct {
     int carrier;
     int rotation;
     int position; /* position of the last symbol of the check */
+    int rotate;   /* rotation is not 0 */
+    int pilot;    /* the check is a pilot block */
+    int phase;    /* pilot block: angle of its correlation sum, 2^-16 turn */
 } nzc_frame_fb_t;
 
 /* carrier stage, run one position at a time because of the feedback from nzc_frame */
@@ -149,6 +153,7 @@ typedef struct {
     uint32_t sa, sp;
     int turn_rotation;
     int turn_until;
+    int64_t pilot_re, pilot_im;
     nzc_eng_status_t status;
     uint32_t saturations;
     /* outputs of the job */

@@ -94,6 +94,7 @@ static uint16_t job_flags(const nzc_frame_t *frame)
     if (frame->token.job.flags.ovr) f |= 1u << NZC_FLAG_OVR;
     if (frame->token.job.flags.overflow) f |= 1u << NZC_FLAG_OVERFLOW;
     if (!frame->token.timing_lock) f |= 1u << NZC_FLAG_TIMING_UNLOCK;
+    if ((int16_t)frame->snr < frame->lock_snr) f |= 1u << NZC_FLAG_ACQUIRE;
     return f;
 }
 
@@ -158,6 +159,28 @@ static void per_job(nzc_frame_t *frame)
     }
     frame->noise_var = (uint16_t)noise;
     frame->snr = (uint16_t)nzc_eng_asr((log_q6(a2) - log_q6(n2)) * 3083 + 128, 8);
+}
+
+/* vectoring CORDIC of the pilot sum, as the phase detector of nzc_carrier */
+static uint16_t pilot_angle(int64_t re, int64_t im)
+{
+    static const uint16_t step[11] = {8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10};
+    int64_t x = re < 0 ? -re : re;
+    int64_t y = re < 0 ? -im : im;
+    uint32_t a = re < 0 ? 32768 : 0;
+    for (int i = 0; i < 11; i++) {
+        int64_t dx = nzc_eng_asr(y, i), dy = nzc_eng_asr(x, i);
+        if (y >= 0) {
+            x += dx;
+            y -= dy;
+            a += step[i];
+        } else {
+            x -= dx;
+            y += dy;
+            a -= step[i];
+        }
+    }
+    return (uint16_t)a;
 }
 
 static int popcount128(uint64_t lo, uint64_t hi)
@@ -281,6 +304,8 @@ void nzc_frame_begin_dbe(nzc_frame_t *frame, const nzc_eng_ctx_t *ctx, const nzc
     frame->sp = 0;
     frame->turn_rotation = 0;
     frame->turn_until = -1;
+    frame->pilot_re = 0;
+    frame->pilot_im = 0;
     frame->status.timing_unlock = !token->timing_lock && frame->prev_timing_lock && !token->fresh && !state_dbe;
 
     /* closing step: the first row that applies sets the state, the record flags add up */
@@ -311,8 +336,9 @@ void nzc_frame_begin_dbe(nzc_frame_t *frame, const nzc_eng_ctx_t *ctx, const nzc
             frame->hc = 0;
         } else if (open) {
             frame->flags |= job_flags(frame);
-        } else if (held && !token->timing_lock) {
-            frame->flags |= 1u << NZC_FLAG_TIMING_UNLOCK;
+        } else if (held) {
+            if (!token->timing_lock) frame->flags |= 1u << NZC_FLAG_TIMING_UNLOCK;
+            frame->flags |= job_flags(frame) & (1u << NZC_FLAG_ACQUIRE);
         }
     }
 }
@@ -323,6 +349,9 @@ static void feedback(nzc_frame_t *frame, int rotation, int n, nzc_frame_fb_t *fb
     fb->carrier = frame->token.job.carrier;
     fb->rotation = rotation;
     fb->position = n;
+    fb->rotate = rotation != 0;
+    fb->pilot = 0;
+    fb->phase = 0;
     frame->turn_rotation = rotation;
     frame->turn_until = n + TURN_SPAN;
 }
@@ -419,6 +448,13 @@ void nzc_frame_step(nzc_frame_t *frame, int position, nzc_cplx_t z, nzc_frame_fb
     fb->valid = 0;
     if (!(position & 1) || frame->suppressed) return;
 
+    /* pilot correlation sum over the block's symbols of this job, z as received */
+    if (frame->state != SYNC_SEARCH && frame->seg == SEG_PILOT) {
+        int negate = (int)((frame->pw >> (frame->pilot_len - 1 - frame->pos)) & 1);
+        frame->pilot_re += negate ? -(int64_t)z.re : z.re;
+        frame->pilot_im += negate ? -(int64_t)z.im : z.im;
+    }
+
     /* correlator */
     frame->hi[1] = (frame->hi[1] << 1) | (frame->hi[0] >> 63);
     frame->hi[0] = (frame->hi[0] << 1) | (uint64_t)(z.re < 0);
@@ -455,7 +491,7 @@ void nzc_frame_step(nzc_frame_t *frame, int position, nzc_cplx_t z, nzc_frame_fb
         int r;
         if (frame->hc >= frame->uw_len && uw_check(frame, frame->search_thr, &r)) {
             if (r != 0) feedback(frame, r, n, fb);
-            open_frame(frame, 0, n);
+            open_frame(frame, 1u << NZC_FLAG_ACQUIRE, n);
             frame->state = SYNC_VERIFY;
         }
     } else if (frame->seg == SEG_DATA) {
@@ -479,7 +515,17 @@ void nzc_frame_step(nzc_frame_t *frame, int position, nzc_cplx_t z, nzc_frame_fb
                 frame->flags |= 1u << NZC_FLAG_SLIP;
                 feedback(frame, r, n, fb);
                 frame->status.slip = 1;
+            } else {
+                fb->valid = 1;
+                fb->carrier = frame->token.job.carrier;
+                fb->rotation = 0;
+                fb->position = n;
+                fb->rotate = 0;
             }
+            fb->pilot = 1;
+            fb->phase = pilot_angle(frame->pilot_re, frame->pilot_im);
+            frame->pilot_re = 0;
+            frame->pilot_im = 0;
             frame->seg = (frame->pay == frame->payload_len) ? SEG_UW : SEG_DATA;
             frame->pos = 0;
             frame->ch = 0;

@@ -13,6 +13,8 @@ rtl/engine/nzc_frame_corr.sv
 rtl/engine/nzc_frame_sync.sv
 rtl/engine/nzc_frame_scale.sv
 rtl/engine/nzc_frame_llr.sv
+rtl/engine/nzc_frame_cordic.sv
+rtl/engine/nzc_frame_pilot.sv
 rtl/engine/nzc_frame_stamp.sv
 rtl/engine/nzc_frame_ctx.sv
 rtl/engine/nzc_frame_record.sv

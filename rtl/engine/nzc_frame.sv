@@ -107,6 +107,9 @@ module nzc_frame
   logic step_open;
   logic step_open_flywheel;
   logic step_frame_loss;
+  logic pilot_check;
+  logic pilot_phase_valid;
+  logic [15:0] pilot_phase;
   logic sync_load;
   logic sync_force_search;
   logic sync_force_init;
@@ -168,6 +171,7 @@ module nzc_frame
   logic stamp_valid;
   logic [63:0] stamp_value;
   logic [15:0] job_flag_bits;
+  logic job_acquire_q;
   logic rq_valid_q;
   logic rq_push;
 
@@ -212,6 +216,7 @@ module nzc_frame
     job_flag_bits[NZC_FLAG_OVR] = job_q.job.flags.ovr;
     job_flag_bits[NZC_FLAG_OVERFLOW] = job_q.job.flags.overflow;
     job_flag_bits[NZC_FLAG_TIMING_UNLOCK] = !job_q.timing_lock;
+    job_flag_bits[NZC_FLAG_ACQUIRE] = job_acquire_q;
   end
 
   // stream positions and alignment to the synchronizer
@@ -327,6 +332,28 @@ module nzc_frame
       .step_frame_loss     (step_frame_loss)
   );
 
+  // phase of every pilot block
+  nzc_frame_pilot u_pilot (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .job_token    (carrier_frame_valid && carrier_frame_sample.tok),
+      .close_step   (head_q == HEAD_CLOSE),
+      .sym_valid    (in_sym),
+      .sym_sample   (carrier_frame_sample.data),
+      .cfg_pilot    (cfg_q.pilot),
+      .cfg_pilot_len(cfg_q.pilot_len),
+      .sync_state   (sync_state),
+      .sync_seg     (sync_seg),
+      .sync_pos     (sync_pos),
+      .step_valid   (corr_valid_s7),
+      .step_sample  (align_data_q[6]),
+      .phase_valid  (pilot_phase_valid),
+      .phase        (pilot_phase)
+  );
+
+  assign pilot_check = corr_valid_s7 && sync_state != 2'd0 && sync_seg == 2'd2
+      && sync_pos + 7'd1 == cfg_q.pilot_len;
+
   // feedback and the symbols in flight
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -335,9 +362,15 @@ module nzc_frame
       payload_s8 <= 1'b0;
       frame_start_s8 <= 1'b0;
     end else begin
-      frame_carrier_fb_valid <= step_fb;
-      if (step_fb) begin
-        frame_carrier_fb <= '{carrier: job_q.job.carrier, rotate: 1'b1, rotation: step_fb_rot, pilot: 1'b0, phase: '0};
+      frame_carrier_fb_valid <= step_fb || pilot_check;
+      if (step_fb || pilot_check) begin
+        frame_carrier_fb <= '{
+            carrier: job_q.job.carrier,
+            rotate: step_fb,
+            rotation: step_fb ? step_fb_rot : 3'd0,
+            pilot: pilot_check,
+            phase: pilot_check ? pilot_phase : 16'd0
+        };
       end
       payload_s8 <= step_payload;
       frame_start_s8 <= step_frame_start;
@@ -460,10 +493,10 @@ module nzc_frame
             head_q <= HEAD_SCALE;
           end
         end
-        // the previous job keeps the job registers until its JOB_END, and a close job's status
-        // waits for its own SNR
+        // the previous job keeps the job registers until its JOB_END, and the closing step waits
+        // for the job's own SNR, which decides its carrier lock
         HEAD_SCALE: begin
-          if (!tail_run_q && (!pend_q.job.flags.close || scale_ready_q)) begin
+          if (!tail_run_q && scale_ready_q) begin
             head_q <= HEAD_CLOSE;
             job_q  <= pend_q;
           end
@@ -563,6 +596,15 @@ module nzc_frame
       job_suppress_q <= 1'b0;
     end else if (head_q == HEAD_CLOSE) begin
       job_suppress_q <= job_lost_q;
+    end
+  end
+
+  // carrier lock of the job, from its own SNR
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_acquire_q <= 1'b0;
+    end else if (head_q == HEAD_SCALE && !tail_run_q && scale_ready_q) begin
+      job_acquire_q <= $signed(snr_value) < $signed(cfg_q.lock_snr);
     end
   end
 

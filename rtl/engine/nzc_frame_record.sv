@@ -122,6 +122,9 @@ module nzc_frame_record
           if (!job_timing_lock) begin
             rec_flags_q[NZC_FLAG_TIMING_UNLOCK] <= 1'b1;
           end
+          if (job_flag_bits[NZC_FLAG_ACQUIRE]) begin
+            rec_flags_q[NZC_FLAG_ACQUIRE] <= 1'b1;
+          end
         end
         prev_timing_lock_q <= job_timing_lock;
       end else begin
@@ -129,6 +132,7 @@ module nzc_frame_record
           next_seq_q <= next_seq_q + 1'b1;
           rec_flags_q <= job_flag_bits;
           rec_flags_q[NZC_FLAG_FLYWHEEL] <= step_open_flywheel;
+          rec_flags_q[NZC_FLAG_ACQUIRE] <= job_flag_bits[NZC_FLAG_ACQUIRE] || sync_state == 2'd0;
         end else if (step_slip && !step_release) begin
           rec_flags_q[NZC_FLAG_SLIP] <= 1'b1;
         end else if (rot_sat != '0 && sync_state != 2'd0) begin

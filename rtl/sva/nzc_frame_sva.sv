@@ -14,6 +14,8 @@ module nzc_frame_sva
     input logic                 frame_regs_status_valid,
     input logic                 frame_carrier_fb_valid,
     input nzc_frame_fb_t        frame_carrier_fb,
+    input logic                 pilot_phase_valid,
+    input logic                 pilot_check,
     input logic          [ 2:0] head_q,
     input logic                 llr_valid,
     input nzc_out_llr_t         llr_entry,
@@ -131,8 +133,13 @@ module nzc_frame_sva
         && frame_ctx_req.word < 8);
   assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
     frame_engine_saved_valid |=> !frame_engine_saved_valid);
+  // a unique word feeds back only a rotation, a pilot block always its phase
   assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
-    frame_carrier_fb_valid |-> frame_carrier_fb.rotate && frame_carrier_fb.rotation != '0);
+    frame_carrier_fb_valid |-> frame_carrier_fb.rotate == (frame_carrier_fb.rotation != '0)
+        && (frame_carrier_fb.pilot || frame_carrier_fb.rotate)
+        && (frame_carrier_fb.pilot || frame_carrier_fb.phase == '0));
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
+    pilot_phase_valid == pilot_check);
 
   // synchronizer progress, as proved in formal/nzc_frame.sby
   assign check_bound = 24'(cfg_uw_len) + 24'(cfg_payload_len)
@@ -180,6 +187,8 @@ bind nzc_frame nzc_frame_sva u_nzc_frame_sva (
     .frame_regs_status_valid (frame_regs_status_valid),
     .frame_carrier_fb_valid  (frame_carrier_fb_valid),
     .frame_carrier_fb        (frame_carrier_fb),
+    .pilot_phase_valid       (pilot_phase_valid),
+    .pilot_check             (pilot_check),
     .head_q                  (head_q),
     .llr_valid               (llr_valid),
     .llr_entry               (llr_entry),

@@ -39,6 +39,8 @@ module tb_frame;
   import "DPI-C" function int fm_fb_count();
   import "DPI-C" function int fm_fb_pos(input int i);
   import "DPI-C" function int fm_fb_rot(input int i);
+  import "DPI-C" function int fm_fb_pilot(input int i);
+  import "DPI-C" function int fm_fb_phase(input int i);
   import "DPI-C" function int unsigned fm_status();
   import "DPI-C" function longint unsigned fm_state_word(input int i);
   import "DPI-C" function int fm_sat();
@@ -170,6 +172,11 @@ module tb_frame;
   int unlock_events;
   int unlock_expected;
   int expect_flag_count;
+  int expect_flag_every;
+  real pilot_phase_deg;
+  real pilot_phase_tol;
+  int pilot_pulses;
+  int min_pilot_pulses;
   real esn0_step;
   logic [15:0] lock_snr[2];
   int expect_lock_diff;
@@ -301,28 +308,38 @@ module tb_frame;
       if (frame_carrier_fb_valid) begin
         int n;
         n = int'(cycle - base_cycle) - 8;
-        $display("feedback of carrier %0d at position %0d, rotation %0d", frame_carrier_fb.carrier,
-                 n, frame_carrier_fb.rotation);
+        $display("feedback of carrier %0d at position %0d, rotation %0d, pilot %0d, phase %0d",
+                 frame_carrier_fb.carrier, n, frame_carrier_fb.rotation, frame_carrier_fb.pilot,
+                 frame_carrier_fb.phase);
         if (fb_seen >= fm_fb_count()) begin
           note($sformatf("feedback for position %0d not in the model", n));
         end else begin
-          if (fm_fb_pos(
-                  fb_seen
-              ) != n || fm_fb_rot(
-                  fb_seen
-              ) != int'(frame_carrier_fb.rotation) || !frame_carrier_fb.rotate ||
-                  int'(frame_carrier_fb.carrier) != fb_carrier) begin
+          if (fm_fb_pos(fb_seen) != n || fm_fb_rot(fb_seen) != int'(frame_carrier_fb.rotation)
+              || frame_carrier_fb.rotate != (frame_carrier_fb.rotation != '0)
+              || fm_fb_pilot(fb_seen) != int'(frame_carrier_fb.pilot)
+              || fm_fb_phase(fb_seen) != int'(frame_carrier_fb.phase)
+              || int'(frame_carrier_fb.carrier) != fb_carrier) begin
             note($sformatf(
-                 "feedback at %0d rotation %0d, model %0d rotation %0d",
+                 "feedback at %0d rotation %0d pilot %0d phase %0d, model %0d rotation %0d pilot %0d phase %0d",
                  n,
                  frame_carrier_fb.rotation,
-                 fm_fb_pos(
-                     fb_seen
-                 ),
-                 fm_fb_rot(
-                     fb_seen
-                 )
+                 frame_carrier_fb.pilot,
+                 frame_carrier_fb.phase,
+                 fm_fb_pos(fb_seen),
+                 fm_fb_rot(fb_seen),
+                 fm_fb_pilot(fb_seen),
+                 fm_fb_phase(fb_seen)
                  ));
+          end
+        end
+        if (frame_carrier_fb.pilot) begin
+          logic signed [15:0] residual;
+          residual = $signed(frame_carrier_fb.phase - {frame_carrier_fb.rotation, 13'd0});
+          pilot_pulses++;
+          // against the channel phase left after the rotations the testbench applied
+          if (pilot_phase_tol > 0 && (real'(residual) * 360.0 / 65536.0 > pilot_phase_deg + pilot_phase_tol
+              || real'(residual) * 360.0 / 65536.0 < pilot_phase_deg - pilot_phase_tol)) begin
+            note($sformatf("pilot residual %0d, expected %f degrees", residual, pilot_phase_deg));
           end
         end
         fb_seen <= fb_seen + 1;
@@ -348,6 +365,7 @@ module tb_frame;
   int frames_seen;
   int flag_hits;
   int flagged_frames;
+  int records_seen;
   int truth_errors;
   int entries_checked;
   int frame_errs[Carriers][$];
@@ -469,6 +487,7 @@ module tb_frame;
           if (r.flags[NZC_FLAG_SLIP]) slip_flags++;
           if (expect_flag >= 0 && r.flags[expect_flag]) flag_hits++;
           if (r.flags != '0) flagged_frames++;
+          records_seen++;
           if (truth != 0 && errs != 0) begin
             truth_errors += errs;
             if (r.flags == '0)
@@ -628,6 +647,12 @@ module tb_frame;
     if (!$value$plusargs("unlock_jobs=%d", unlock_jobs)) unlock_jobs = 0;
     if (!$value$plusargs("unlock_events=%d", unlock_expected)) unlock_expected = -1;
     if (!$value$plusargs("expect_flag_count=%d", expect_flag_count)) expect_flag_count = -1;
+    if (!$value$plusargs("expect_flag_every=%d", expect_flag_every)) expect_flag_every = 0;
+    if (!$value$plusargs("pilot_phase_tol=%f", pilot_phase_tol)) pilot_phase_tol = 0.0;
+    if (!$value$plusargs("min_pilot_pulses=%d", min_pilot_pulses)) min_pilot_pulses = 0;
+    // the residual a pilot must measure is the starting channel phase, within +-22.5 degrees
+    pilot_phase_deg = phase0;
+    pilot_pulses = 0;
     unlock_events = 0;
     if (!$value$plusargs("starve=%d", starve)) starve = 0;
     starve_left = 0;
@@ -732,6 +757,12 @@ module tb_frame;
     end
     if (expect_flag >= 0 && flag_hits == 0)
       fail($sformatf("no record carries flag %0d", expect_flag));
+    if (pilot_pulses < min_pilot_pulses) begin
+      fail($sformatf("%0d pilot feedback pulses, expected at least %0d", pilot_pulses, min_pilot_pulses));
+    end
+    if (expect_flag_every != 0 && flag_hits != records_seen) begin
+      fail($sformatf("%0d of %0d records carry flag %0d", flag_hits, records_seen, expect_flag));
+    end
     if (expect_lock_diff >= 0 && lock_diff < expect_lock_diff) begin
       fail($sformatf(
            "%0d status words depend on the job's own LOCK_SNR, expected at least %0d",

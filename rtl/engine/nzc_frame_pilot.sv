@@ -1,0 +1,129 @@
+module nzc_frame_pilot
+  import nzc_pkg::*;
+(
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             job_token,
+    input  logic             close_step,
+    input  logic             sym_valid,
+    input  nzc_cplx_t        sym_sample,
+    input  logic      [63:0] cfg_pilot,
+    input  logic      [ 6:0] cfg_pilot_len,
+    input  logic      [ 1:0] sync_state,
+    input  logic      [ 1:0] sync_seg,
+    input  logic      [ 6:0] sync_pos,
+    input  logic             step_valid,
+    input  nzc_cplx_t        step_sample,
+    output logic             phase_valid,
+    output logic      [15:0] phase
+);
+
+  localparam int unsigned SumW = 23;
+  localparam int unsigned Pending = 3;
+  localparam logic [1:0] SegPilot = 2'd2;
+
+  typedef logic signed [SumW-1:0] sum_t;
+
+  logic [1:0] pending_q;
+  nzc_cplx_t [Pending-1:0] recent_q;
+  sum_t early_re_q;
+  sum_t early_im_q;
+  sum_t late_re;
+  sum_t late_im;
+  sum_t total_re_q;
+  sum_t total_im_q;
+  logic total_valid_q;
+  logic in_pilot;
+  logic block_last;
+  logic [5:0] step_bit;
+  logic step_sign;
+
+  function automatic sum_t signed_term(input logic [15:0] value, input logic negate);
+    return negate ? -sum_t'($signed(value)) : sum_t'($signed(value));
+  endfunction
+
+  assign in_pilot = sync_state != 2'd0 && sync_seg == SegPilot;
+
+  // symbols entered but not yet stepped by the synchronizer, at most three after the first of a job
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= '0;
+      recent_q  <= '0;
+    end else if (job_token) begin
+      pending_q <= '0;
+      recent_q  <= '0;
+    end else if (sym_valid) begin
+      if (pending_q != 2'(Pending)) begin
+        pending_q <= pending_q + 1'b1;
+      end
+      recent_q <= {recent_q[Pending-2:0], sym_sample};
+    end
+  end
+
+  // the entering symbol closes a pilot block when the stepped symbols and the pending ones fill it
+  assign block_last = sym_valid && in_pilot
+      && {1'b0, sync_pos} + {6'd0, pending_q} + 8'd1 == {1'b0, cfg_pilot_len};
+
+  // the last symbols of the block, whose known bits are the pilot word's lowest bits
+  always_comb begin
+    late_re = signed_term(sym_sample.re, cfg_pilot[0]);
+    late_im = signed_term(sym_sample.im, cfg_pilot[0]);
+    for (int j = 1; j <= int'(Pending); j++) begin
+      if (j <= int'(pending_q)) begin
+        late_re = late_re + signed_term(recent_q[j-1].re, cfg_pilot[j]);
+        late_im = late_im + signed_term(recent_q[j-1].im, cfg_pilot[j]);
+      end
+    end
+  end
+
+  // stepped pilot symbols of the job, bit Lp - 1 - pos of the pilot word
+  assign step_bit  = 6'(cfg_pilot_len - 7'd1 - sync_pos);
+  assign step_sign = cfg_pilot[step_bit];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_re_q <= '0;
+      early_im_q <= '0;
+    end else if (close_step) begin
+      early_re_q <= '0;
+      early_im_q <= '0;
+    end else if (step_valid && in_pilot) begin
+      if (sync_pos + 7'd1 == cfg_pilot_len) begin
+        early_re_q <= '0;
+        early_im_q <= '0;
+      end else begin
+        early_re_q <= early_re_q + signed_term(step_sample.re, step_sign);
+        early_im_q <= early_im_q + signed_term(step_sample.im, step_sign);
+      end
+    end
+  end
+
+  // block sum, then its angle in time for the feedback of the check
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      total_valid_q <= 1'b0;
+    end else begin
+      total_valid_q <= block_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (block_last) begin
+      total_re_q <= early_re_q + late_re;
+      total_im_q <= early_im_q + late_im;
+    end
+  end
+
+  nzc_frame_cordic #(
+      .InW(SumW)
+  ) u_cordic (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (total_valid_q),
+      .in_re    (total_re_q),
+      .in_im    (total_im_q),
+      .out_valid(phase_valid),
+      .out_angle(phase)
+  );
+
+endmodule

@@ -115,7 +115,8 @@ Features not built yet:
 - OQPSK is not built. With NZC_HAS_OQPSK=1 an OQPSK carrier is processed as QPSK, which does not
   demodulate it. The timing error that nzc_carrier must return to nzc_timing for OQPSK (second review, case
   S1) has its port on nzc_timing only.
-- Pilots are used for the rotation and slip check only; pilot-aided fine phase estimation is not built.
+- nzc_frame measures the phase of every pilot block and returns it with the rotation, but nzc_carrier
+  does not apply the residual phase yet, so pilots correct only rotations and slips.
 
 Tests and targets not met or not run:
 
