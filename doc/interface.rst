@@ -197,7 +197,8 @@ ring is full when the allocation index plus one equals the read index modulo S.
      - the timing loop was out of lock during the frame
    * - 8
      - EQ_RESET
-     - the equalizer was reset during the frame
+     - the equalizer detected a divergence over a window that overlaps the frame, or ran CMA on one of
+       its symbols
    * - 9
      - FLYWHEEL
      - the frame's unique word was not found and its position was taken from the flywheel
@@ -207,6 +208,9 @@ ring is full when the allocation index plus one equals the read index modulo S.
    * - 11
      - SATURATION
      - a value on the carrier's path saturated during the frame
+   * - 12
+     - CARRIER_DROP
+     - the carrier's short-window lock metric dropped over a window that overlaps the frame
    * - 13
      - ACQUIRE
      - the frame was not wholly covered by carrier and frame lock: it was opened by a detection in SEARCH,

@@ -308,9 +308,9 @@ The stages need less than this budget. Their counts, from the engine specificati
      - 12
    * - FRAME
      - 6
-     - 8
-     - 8
-     - 44
+     - 10
+     - 10
+     - 52
 
 The EQ stage has no count yet and is held to the budget of 32 accesses per engine and job.
 

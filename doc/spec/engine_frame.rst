@@ -20,7 +20,7 @@ Ports
      - meaning
    * - ``carrier_frame_valid``, ``carrier_frame_sample``, ``carrier_frame_token``
      - in
-     - derotated stage stream and token sideband
+     - derotated stage stream with its event bits (Stage events), and the token sideband
    * - ``frame_carrier_fb_valid``, ``frame_carrier_fb``
      - out
      - rotation found at a check, tagged with the carrier
@@ -133,15 +133,16 @@ correlator:
        pos = 0
        if found(CHECK_THR) on (C_I, C_Q):
          if best != 0: flags |= SLIP; feedback(best); slip event
-         release(0); open(0); state = LOCK; miss = 0
+         check_release(0); open(0); state = LOCK; miss = 0
        else:
-         release(UNCHECKED)
+         check_release(UNCHECKED)
          if state == VERIFY or miss + 1 >= MAX_MISS: state = SEARCH; miss = 0; frame loss event
          else: miss += 1; open(FLYWHEEL); state = FLYWHEEL
 
    open(f):    seq = NEXT_SEQ; NEXT_SEQ += 1; flags = f | job flags; ts = stamp(n);
                pay = 0; ch = 0; seg = DATA
    release(f): send the record with flags | f (if its LLR count is not zero)
+   check_release(f): move the record, with flags | f, into the closing slot (Stage events)
 
 The checks therefore look at exactly the expected position. A rotation found at a check is a slip and
 is flagged on the frame whose symbols were decided since the last good check (the open frame at a pilot,
@@ -162,6 +163,49 @@ A frame opened by a detection in SEARCH always gets ACQUIRE, because frame lock 
 closing unique word and the carrier loop may still be settling while its symbols are decided. Together
 with TIMING_UNLOCK, every frame that is not wholly covered by timing, carrier and frame lock is
 therefore flagged. Such frames are sent, not suppressed.
+
+Stage events
+------------
+
+Every sample of the stage stream carries three event bits (``nzc_stage_evt_t``). eq_div marks the sample
+at which nzc_eq detected a divergence over the NZC_EVT_WINDOW = 128 symbols ending there, eq_acq every
+sample while nzc_eq runs CMA after a divergence, and carrier_drop the sample at which the short-window
+lock metric of nzc_carrier (at most 128 symbols ending there) dropped. The bits reach nzc_frame at a
+fixed latency with their sample, so the rules below are applied by position. In the NZC_HAS_EQ = 0 build
+eq_div and eq_acq are always 0.
+
+A frame's symbols are its payload and pilot symbols. A frame is flagged EQ_RESET when one of its symbols
+lies in the window of an eq_div sample or carries eq_acq, and CARRIER_DROP when one of its symbols lies in
+the window of a carrier_drop sample. An event is taken at the symbol k at or after its sample (k is the
+sample itself for a symbol centre and the next symbol of the job for a mid sample). The window of an event
+taken at k covers symbols k - 127 to k when the event was on the symbol centre and k - 128 to k when it
+was on the mid sample before k, which contains the 128 symbols ending at that mid sample. Events of a
+suppressed job are ignored. The status of a job reports eq_reset when any of its samples has eq_div or
+eq_acq.
+
+Because a window can reach 128 symbols back, a frame's record is held until the symbol 128 places after
+its last symbol has been seen, as well as until its closing unique-word check. At the check
+(check_release) the record moves into a closing slot with its distance d = N from the frame's last
+symbol. Every later symbol first adds 1 to d (d stops at 129) and then adds the flags of every window that
+reaches d symbols back. When the job's last symbol has been processed and d >= 128, the record is sent
+after the job's last LLR entry, before its JOB_END. The slot is part of the context (state words 8 and
+9), so the wait may span a job boundary. A frame is at least 1,056 symbols long, so the slot is always
+free again before the next check.
+
+For every symbol, before the synchronizer steps on it:
+
+.. code-block:: text
+
+   reach(bit) = 128 if the mid sample before k had the bit, else 127 if k had it, else none
+   open frame (not SEARCH, segment DATA or PILOT):   any eq_div or carrier_drop window, or eq_acq, flags it
+   held frame (not SEARCH, segment UW):              a window flags it when reach >= pos + 1
+   closing slot (valid):                             d = min(d + 1, 129); a window flags it when reach >= d
+
+The closing step of a close, disc, fresh or lost-context job sends the slot's record as it is, before the
+record of the loaded frame, because the stream is interrupted and no later window applies. In the
+other row of the closing table the slot's record gets TIMING_UNLOCK and ACQUIRE under the same
+conditions as a held record. A FRAME state word read with a double-bit error sends nothing, as for the
+other records.
 
 Feedback and symbols in flight
 ------------------------------
@@ -410,22 +454,21 @@ FLYWHEEL marks a frame opened at a missed unique word, SLIP a frame with a phase
 whose final phase check never happened, TRUNCATED a frame closed before its last payload symbol, CTX_ERROR
 a frame closed by a lost context, SATURATION a frame with a saturated rotation and ACQUIRE a frame not
 wholly covered by carrier and frame lock (Frame synchronization). DISC, LOS, OVR, OVERFLOW and
-TIMING_UNLOCK copy the job flags. EQ_RESET is not set by this stage.
+TIMING_UNLOCK copy the job flags. EQ_RESET and CARRIER_DROP come from the stage events.
 
-A frame record that was released within the job whose samples the timing stage then judges unlocked
-is not flagged, because the decision reaches this stage only with the next job's token. Such a frame
-ended with a unique-word check that passed in that job.
+A record sent at the end of a job is not flagged by that job's own timing or SNR decision, because the
+decision reaches this stage only with the next job's token. Such a frame ended at least 128 symbols
+before the end of the job and passed its unique-word check, or carries UNCHECKED.
 
 Output order
 ------------
 
-Within a job the entries follow the symbols: LLR entries in symbol order, a record in the first two free
-consecutive cycles after the symbol at which it is released and after the job's per-job computation (the
-cycles after a unique-word check carry no LLR entry, so a record follows its check by one cycle), a record
-of the job start before the first LLR entry, and JOB_END as the last entry. An LLR entry leaves 20 cycles
-after its symbol entered the stage, and JOB_END 23 cycles after the job's last sample, later only while a
-record is being sent. A close job sends at most one record and its JOB_END, both after its closing step.
-A job sends at most 256 LLR entries, one record and one JOB_END.
+Within a job the entries follow the symbols: LLR entries in symbol order, the records of the closing step
+(the closing slot's first, then the loaded frame's) before the first LLR entry, the closing slot's record
+after the last LLR entry, and JOB_END as the last entry. An LLR entry leaves 20 cycles after its symbol
+entered the stage, and JOB_END 23 cycles after the job's last sample, later only while a record is being
+sent. A close job sends at most two records and its JOB_END, all after its closing step. A job sends at
+most 256 LLR entries, two records and one JOB_END.
 
 Every entry carries the job's carrier and seq. The data of a JOB_END entry is zero, and so are the pad of
 LLR and REC_HI entries and the LLR fields beyond count.
@@ -464,7 +507,7 @@ Status
    * - evt.los
      - flags.los
    * - evt.eq_reset
-     - 0
+     - a sample of the job, not suppressed, has eq_div or eq_acq (Stage events)
    * - snr
      - the job's SNR, from the per-job computation on its own loaded estimator word (a close job too)
 
@@ -481,15 +524,13 @@ state write is accepted.
 
 The loads of the next job are issued one a cycle while the bank is ready, from 5 cycles after the previous
 job's last sample on, in this order: configuration words 0, 1, 2, 3, 5 and 4, then state words 4, 0, 1, 2,
-3, 5, 6 and 7. A state word is not requested before the previous job's capture, so every state response
+3, 5, 6, 7, 8 and 9. A state word is not requested before the previous job's capture, so every state response
 lands after it. Every configuration response lands after the last use of the word by the correlator,
 synchronizer and stamp of the previous job. EST_SHIFT and LOCK_SNR are used later, by the estimator
 update and by the status at the JOB_END, so both are kept per job from the closing step on. A fresh job
 also loads its state, because the old record must be closed. The closing step follows the last load,
 the previous job's JOB_END and the end of the job's per-job computation. The per-job computation starts
-when state word 4 arrives and takes 15 cycles. State word 4 is the seventh load, so with the bank
-budget below the computation of engine 1 ends before cycle 64 and the closing step still precedes the
-first sample.
+when state word 4 arrives and takes 15 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -502,15 +543,17 @@ first sample.
      - bank accesses
    * - FRAME
      - 6
-     - 8
-     - 8
-     - 22
+     - 10
+     - 10
+     - 26
 
 With back-to-back jobs the configuration loads are issued from cycle 4 of the 63 idle cycles in front of
-the first sample and the state loads from cycle 18. Engine 0 has all its words by cycle 28. Engine 1,
-which waits for up to 22 accesses of engine 0, has them by cycle 50, ahead of the first sample in cycle
-64. The unit tests hold the bank for 22 cycles at every swap and also run with a random ready of 45 to 70
-percent.
+the first sample and the state loads from cycle 18. Engine 1 waits for up to 26 accesses of engine 0.
+The unit tests hold the bank for 26 cycles at every swap (``dv/unit/frame:swap_second_engine``), and
+with that hold the closing step of engine 1, which also waits for its per-job computation, precedes the
+first sample. The same test with the bank held for 28 cycles passes and with 29 cycles fails the
+no-sample-before-closing assertion, so the margin is 2 cycles. The unit tests also run with a random ready
+of 45 to 70 percent.
 
 .. list-table:: FRAME bank configuration
    :header-rows: 1
@@ -661,6 +704,30 @@ percent.
      - ts
      - [63:0]
      - timestamp of the record
+   * - 8
+     - closing ts
+     - [63:0]
+     - timestamp of the record in the closing slot
+   * - 9
+     - closing flags
+     - [15:0]
+     - flags of the record in the closing slot
+   * - 9
+     - closing count
+     - [33:16]
+     - its LLR count
+   * - 9
+     - closing d
+     - [41:34]
+     - symbols since its frame's last symbol, 0 to 129
+   * - 9
+     - closing valid
+     - [42]
+     - the slot holds a record
+   * - 9
+     - closing newer
+     - [43]
+     - a frame has been opened since, so its seq is NEXT_SEQ - 2 (else NEXT_SEQ - 1)
 
 Assertions
 ----------
@@ -669,7 +736,7 @@ The bound checker ``nzc_frame_sva`` checks: every LLR's sign equals its hard dec
 1 to 31, one JOB_END per job as its last entry and no entry outside a job, REC_HI directly after REC_LO,
 no record pushed while one is waiting, status only with JOB_END, JOB_END only after the job's per-job
 computation, no state response before the capture of the previous job, a single-cycle capture, no sample
-before the job's closing step, context requests held stable until accepted, writes to state words 0 to 7
+before the job's closing step, context requests held stable until accepted, writes to state words 0 to 9
 only, single-cycle saved pulses, rotate set exactly when the fed-back rotation is not 0, a unique-word
 pulse only with a rotation and a phase only on a pilot pulse, a pilot angle ready in exactly the cycle of
 every pilot check, and the synchronizer's progress properties of the next section.

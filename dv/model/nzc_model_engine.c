@@ -13,7 +13,7 @@ int nzc_model_engine_job(nzc_eng_ctx_t *ctx, const nzc_job_t *job, const nzc_cpl
     uint64_t mf_state;
     uint64_t timing_state[3];
     uint64_t carrier_state[2];
-    uint64_t frame_state[8];
+    uint64_t frame_state[NZC_FRAME_STATE_WORDS];
     nzc_frame_fb_t fb = {0, 0, 0, 0, 0, 0, 0};
 
     memset(&token, 0, sizeof(token));
@@ -52,6 +52,6 @@ int nzc_model_engine_job(nzc_eng_ctx_t *ctx, const nzc_job_t *job, const nzc_cpl
         for (int w = 0; w < 3; w++) ctx->state[NZC_BANK_TIMING][w] = timing_state[w];
         for (int w = 0; w < 2; w++) ctx->state[NZC_BANK_CARRIER][w] = carrier_state[w];
     }
-    for (int w = 0; w < 8; w++) ctx->state[NZC_BANK_FRAME][w] = frame_state[w];
+    for (int w = 0; w < NZC_FRAME_STATE_WORDS; w++) ctx->state[NZC_BANK_FRAME][w] = frame_state[w];
     return out->count;
 }

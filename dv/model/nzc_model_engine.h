@@ -19,6 +19,11 @@ enum { NZC_MOD_BPSK = 0, NZC_MOD_QPSK = 1, NZC_MOD_OQPSK = 2, NZC_MOD_8PSK = 3 }
 #define NZC_JOB_OUT_MAX 264
 #define NZC_MF_READ_WORDS 138
 #define NZC_MF_OUTPUTS 1050
+#define NZC_FRAME_STATE_WORDS 10
+#define NZC_EVT_WINDOW 128
+
+/* stage event bits of a sample (nzc_stage_evt_t) */
+enum { NZC_EVT_CARRIER_DROP = 1, NZC_EVT_EQ_ACQ = 2, NZC_EVT_EQ_DIV = 4 };
 
 enum {
     NZC_FLAG_DISC = 0,
@@ -144,6 +149,11 @@ typedef struct {
     uint32_t next_seq;
     uint16_t flags;
     uint64_t ts;
+    /* record of the last checked frame, held until the event windows that can reach it have closed */
+    int cl_valid, cl_d, cl_newer;
+    uint16_t cl_flags;
+    uint32_t cl_count;
+    uint64_t cl_ts;
     /* job */
     nzc_token_t token;
     int suppressed;
@@ -154,6 +164,7 @@ typedef struct {
     int turn_rotation;
     int turn_until;
     int64_t pilot_re, pilot_im;
+    int mid_evt;
     nzc_eng_status_t status;
     uint32_t saturations;
     /* outputs of the job */
@@ -177,7 +188,9 @@ void nzc_frame_begin(nzc_frame_t *frame, const nzc_eng_ctx_t *ctx, const nzc_tok
 void nzc_frame_begin_dbe(nzc_frame_t *frame, const nzc_eng_ctx_t *ctx, const nzc_token_t *token, nzc_entry_t *out,
                          int out_max, int cfg_dbe, int state_dbe);
 void nzc_frame_step(nzc_frame_t *frame, int position, nzc_cplx_t z, nzc_frame_fb_t *fb);
-void nzc_frame_end(nzc_frame_t *frame, uint64_t frame_state_out[8], nzc_eng_status_t *status);
+/* as nzc_frame_step, with the sample's NZC_EVT_* bits */
+void nzc_frame_step_evt(nzc_frame_t *frame, int position, nzc_cplx_t z, int evt, nzc_frame_fb_t *fb);
+void nzc_frame_end(nzc_frame_t *frame, uint64_t frame_state_out[NZC_FRAME_STATE_WORDS], nzc_eng_status_t *status);
 
 /* one job of one carrier: descriptor, the carrier's 4,096-sample buffer image and its context in, the job's
    entries, its resume index and the saved context out; returns the entry count */

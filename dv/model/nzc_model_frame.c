@@ -70,21 +70,52 @@ static void emit(nzc_frame_t *frame, int kind, const uint32_t data[4])
     memcpy(entry->data, data, sizeof(entry->data));
 }
 
-static void release(nzc_frame_t *frame, uint16_t extra)
+static void send_record(nzc_frame_t *frame, uint32_t seq, uint16_t flags, uint64_t ts, uint32_t count)
 {
-    uint32_t count = frame->pay * (uint32_t)bits_per_symbol(frame->token.modulation);
     uint32_t lo[4] = {0, 0, 0, 0};
     uint32_t hi[4] = {0, 0, 0, 0};
     if (count == 0) return;
-    put_bits(lo, 0, 16, (uint16_t)(frame->flags | extra));
-    put_bits(lo, 16, 32, frame->next_seq - 1);
-    put_bits(lo, 48, 64, frame->ts);
+    put_bits(lo, 0, 16, flags);
+    put_bits(lo, 16, 32, seq);
+    put_bits(lo, 48, 64, ts);
     put_bits(hi, 0, 8, (uint64_t)frame->token.modulation);
     put_bits(hi, 8, 16, frame->noise_var);
     put_bits(hi, 24, 16, frame->snr);
     put_bits(hi, 40, 32, count);
     emit(frame, NZC_OUT_REC_LO, lo);
     emit(frame, NZC_OUT_REC_HI, hi);
+}
+
+static void release(nzc_frame_t *frame, uint16_t extra)
+{
+    uint32_t count = frame->pay * (uint32_t)bits_per_symbol(frame->token.modulation);
+    send_record(frame, frame->next_seq - 1, (uint16_t)(frame->flags | extra), frame->ts, count);
+}
+
+static void send_closing(nzc_frame_t *frame)
+{
+    if (frame->cl_valid)
+        send_record(frame, frame->next_seq - 1 - (uint32_t)frame->cl_newer, frame->cl_flags, frame->cl_ts,
+                    frame->cl_count);
+    frame->cl_valid = 0;
+    frame->cl_d = 0;
+    frame->cl_newer = 0;
+    frame->cl_flags = 0;
+    frame->cl_count = 0;
+    frame->cl_ts = 0;
+}
+
+/* release at a unique-word check: the record waits in the closing slot until the symbol NZC_EVT_WINDOW
+   after the frame's last one has been seen, and leaves at the end of that job */
+static void release_checked(nzc_frame_t *frame, uint16_t extra)
+{
+    uint32_t count = frame->pay * (uint32_t)bits_per_symbol(frame->token.modulation);
+    frame->cl_valid = count != 0;
+    frame->cl_d = frame->uw_len;
+    frame->cl_newer = 0;
+    frame->cl_flags = (uint16_t)(frame->flags | extra);
+    frame->cl_count = count;
+    frame->cl_ts = frame->ts;
 }
 
 static uint16_t job_flags(const nzc_frame_t *frame)
@@ -109,6 +140,7 @@ static uint64_t stamp(const nzc_frame_t *frame, int n)
 
 static void open_frame(nzc_frame_t *frame, uint16_t f, int n)
 {
+    if (frame->cl_valid) frame->cl_newer = 1;
     frame->next_seq++;
     frame->flags = f | job_flags(frame);
     frame->ts = stamp(frame, n);
@@ -129,6 +161,10 @@ static void init_state(nzc_frame_t *frame)
     frame->next_seq = 0;
     frame->flags = 0;
     frame->ts = 0;
+    frame->cl_valid = frame->cl_d = frame->cl_newer = 0;
+    frame->cl_flags = 0;
+    frame->cl_count = 0;
+    frame->cl_ts = 0;
 }
 
 static void per_job(nzc_frame_t *frame)
@@ -291,6 +327,12 @@ void nzc_frame_begin_dbe(nzc_frame_t *frame, const nzc_eng_ctx_t *ctx, const nzc
     frame->next_seq = (uint32_t)nzc_eng_field(state[6], 0, 32);
     frame->flags = (uint16_t)nzc_eng_field(state[6], 32, 16);
     frame->ts = state[7];
+    frame->cl_ts = state[8];
+    frame->cl_flags = (uint16_t)nzc_eng_field(state[9], 0, 16);
+    frame->cl_count = (uint32_t)nzc_eng_field(state[9], 16, 18);
+    frame->cl_d = (int)nzc_eng_field(state[9], 34, 8);
+    frame->cl_valid = (int)nzc_eng_field(state[9], 42, 1);
+    frame->cl_newer = (int)nzc_eng_field(state[9], 43, 1);
     if (state_dbe & (1 << 4)) {
         frame->a_est = frame->p_est = 0;
         frame->est_valid = 0;
@@ -306,6 +348,7 @@ void nzc_frame_begin_dbe(nzc_frame_t *frame, const nzc_eng_ctx_t *ctx, const nzc
     frame->turn_until = -1;
     frame->pilot_re = 0;
     frame->pilot_im = 0;
+    frame->mid_evt = 0;
     frame->status.timing_unlock = !token->timing_lock && frame->prev_timing_lock && !token->fresh && !state_dbe;
 
     /* closing step: the first row that applies sets the state, the record flags add up */
@@ -317,6 +360,7 @@ void nzc_frame_begin_dbe(nzc_frame_t *frame, const nzc_eng_ctx_t *ctx, const nzc
         int disc = token->job.flags.disc;
         int closing = lost || token->fresh || token->job.flags.close || disc;
         uint16_t extra = lost ? (uint16_t)(1u << NZC_FLAG_CTX_ERROR) : 0;
+        if (closing && !state_dbe) send_closing(frame);
         if (closing && held) release(frame, extra | (1u << NZC_FLAG_UNCHECKED));
         if (closing && open)
             release(frame, extra | (1u << NZC_FLAG_TRUNCATED) | (disc ? (1u << NZC_FLAG_DISC) : 0));
@@ -339,6 +383,10 @@ void nzc_frame_begin_dbe(nzc_frame_t *frame, const nzc_eng_ctx_t *ctx, const nzc
         } else if (held) {
             if (!token->timing_lock) frame->flags |= 1u << NZC_FLAG_TIMING_UNLOCK;
             frame->flags |= job_flags(frame) & (1u << NZC_FLAG_ACQUIRE);
+        }
+        if (!closing && frame->cl_valid) {
+            if (!token->timing_lock) frame->cl_flags |= 1u << NZC_FLAG_TIMING_UNLOCK;
+            frame->cl_flags |= job_flags(frame) & (1u << NZC_FLAG_ACQUIRE);
         }
     }
 }
@@ -440,13 +488,64 @@ static void estimate(nzc_frame_t *frame, int32_t re, int32_t im)
     frame->sp += (uint32_t)(((int64_t)re * re + (int64_t)im * im) >> 8);
 }
 
+/* reach of an event window from symbol k back: 127 for an event on k's own sample, 128 when the event was
+   on the mid sample before k (the 128 symbols before that sample), 0 for no event */
+static int reach(int evt_symbol, int evt_mid, int bit)
+{
+    if (evt_mid & bit) return NZC_EVT_WINDOW;
+    if (evt_symbol & bit) return NZC_EVT_WINDOW - 1;
+    return -1;
+}
+
+static uint16_t window_flags(int eq_reach, int drop_reach, int d)
+{
+    uint16_t f = 0;
+    if (eq_reach >= d) f |= 1u << NZC_FLAG_EQ_RESET;
+    if (drop_reach >= d) f |= 1u << NZC_FLAG_CARRIER_DROP;
+    return f;
+}
+
+/* events of symbol k, before the synchronizer steps on it */
+static void symbol_events(nzc_frame_t *frame, int evt)
+{
+    int any = evt | frame->mid_evt;
+    int eq_reach = reach(evt, frame->mid_evt, NZC_EVT_EQ_DIV);
+    int drop_reach = reach(evt, frame->mid_evt, NZC_EVT_CARRIER_DROP);
+    frame->mid_evt = 0;
+
+    /* a payload or pilot symbol of the open frame: every window covers it */
+    if (frame->state != SYNC_SEARCH && frame->seg != SEG_UW) {
+        frame->flags |= window_flags(eq_reach, drop_reach, 0);
+        if (any & NZC_EVT_EQ_ACQ) frame->flags |= 1u << NZC_FLAG_EQ_RESET;
+    }
+    /* the held frame ended pos + 1 symbols before k */
+    if (frame->state != SYNC_SEARCH && frame->seg == SEG_UW)
+        frame->flags |= window_flags(eq_reach, drop_reach, frame->pos + 1);
+    /* the checked frame ended cl_d symbols before k */
+    if (frame->cl_valid) {
+        if (frame->cl_d <= NZC_EVT_WINDOW) frame->cl_d++;
+        frame->cl_flags |= window_flags(eq_reach, drop_reach, frame->cl_d);
+    }
+}
+
 void nzc_frame_step(nzc_frame_t *frame, int position, nzc_cplx_t z, nzc_frame_fb_t *fb)
+{
+    nzc_frame_step_evt(frame, position, z, 0, fb);
+}
+
+void nzc_frame_step_evt(nzc_frame_t *frame, int position, nzc_cplx_t z, int evt, nzc_frame_fb_t *fb)
 {
     int n = position;
     int32_t re, im;
 
     fb->valid = 0;
-    if (!(position & 1) || frame->suppressed) return;
+    if (frame->suppressed) return;
+    if (evt & (NZC_EVT_EQ_DIV | NZC_EVT_EQ_ACQ)) frame->status.eq_reset = 1;
+    if (!(position & 1)) {
+        frame->mid_evt |= evt;
+        return;
+    }
+    symbol_events(frame, evt);
 
     /* pilot correlation sum over the block's symbols of this job, z as received */
     if (frame->state != SYNC_SEARCH && frame->seg == SEG_PILOT) {
@@ -542,12 +641,12 @@ void nzc_frame_step(nzc_frame_t *frame, int position, nzc_cplx_t z, nzc_frame_fb
                     feedback(frame, r, n, fb);
                     frame->status.slip = 1;
                 }
-                release(frame, 0);
+                release_checked(frame, 0);
                 open_frame(frame, 0, n);
                 frame->state = SYNC_LOCK;
                 frame->miss = 0;
             } else {
-                release(frame, 1u << NZC_FLAG_UNCHECKED);
+                release_checked(frame, 1u << NZC_FLAG_UNCHECKED);
                 if (frame->state == SYNC_VERIFY || frame->miss + 1 >= frame->max_miss) {
                     frame->state = SYNC_SEARCH;
                     frame->miss = 0;
@@ -564,9 +663,12 @@ void nzc_frame_step(nzc_frame_t *frame, int position, nzc_cplx_t z, nzc_frame_fb
     estimate(frame, re, im);
 }
 
-void nzc_frame_end(nzc_frame_t *frame, uint64_t frame_state_out[8], nzc_eng_status_t *status)
+void nzc_frame_end(nzc_frame_t *frame, uint64_t frame_state_out[NZC_FRAME_STATE_WORDS], nzc_eng_status_t *status)
 {
     uint32_t zero[4] = {0, 0, 0, 0};
+
+    /* a checked frame whose windows have closed leaves with the job's last entries */
+    if (frame->cl_valid && frame->cl_d >= NZC_EVT_WINDOW) send_closing(frame);
 
     if (!frame->suppressed && !frame->token.job.flags.close) {
         if (!frame->est_valid) {
@@ -604,4 +706,8 @@ void nzc_frame_end(nzc_frame_t *frame, uint64_t frame_state_out[8], nzc_eng_stat
                          ((uint64_t)(frame->hc & 255) << 45) | ((uint64_t)(frame->prev_timing_lock & 1) << 53);
     frame_state_out[6] = (uint64_t)frame->next_seq | ((uint64_t)frame->flags << 32);
     frame_state_out[7] = frame->ts;
+    frame_state_out[8] = frame->cl_ts;
+    frame_state_out[9] = (uint64_t)frame->cl_flags | ((uint64_t)(frame->cl_count & 0x3ffff) << 16) |
+                         ((uint64_t)(frame->cl_d & 255) << 34) | ((uint64_t)(frame->cl_valid & 1) << 42) |
+                         ((uint64_t)(frame->cl_newer & 1) << 43);
 }

@@ -23,7 +23,7 @@ module nzc_frame
 );
 
   localparam int unsigned AlignStages = 8;
-  localparam int unsigned SaveWords = 8;
+  localparam int unsigned SaveWords = 10;
   localparam int unsigned TailW = 5;
   localparam logic [TailW-1:0] TailLoad = 5'd3;
   localparam logic [TailW-1:0] TailEstimate = 5'd18;
@@ -79,6 +79,21 @@ module nzc_frame
   logic [8:0] pos_q;
   logic in_sample;
   logic in_sym;
+
+  // stage events, each taken at the symbol at or after its sample
+  typedef struct packed {
+    logic eq;
+    logic eq_mid;
+    logic drop;
+    logic drop_mid;
+    logic acq;
+  } sym_evt_t;
+
+  nzc_stage_evt_t mid_evt_q;
+  sym_evt_t sym_evt;
+  sym_evt_t align_evt_q[AlignStages];
+  logic [63:0] cl_word_ts;
+  logic [63:0] cl_word_info;
 
   // correlator and synchronizer
   logic [127:0] hist_i;
@@ -249,11 +264,34 @@ module nzc_frame
   always_ff @(posedge clk) begin
     align_pos_q[0]  <= pos_q;
     align_data_q[0] <= carrier_frame_sample.data;
+    align_evt_q[0]  <= sym_evt;
     for (int i = 1; i < AlignStages; i++) begin
       align_pos_q[i]  <= align_pos_q[i-1];
       align_data_q[i] <= align_data_q[i-1];
+      align_evt_q[i]  <= align_evt_q[i-1];
     end
   end
+
+  // a mid sample's events wait for the next symbol of the job
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mid_evt_q <= '0;
+    end else if (carrier_frame_valid && carrier_frame_sample.tok) begin
+      mid_evt_q <= '0;
+    end else if (in_sym) begin
+      mid_evt_q <= '0;
+    end else if (in_sample && !carrier_frame_sample.sym && !job_suppress_q) begin
+      mid_evt_q <= mid_evt_q | carrier_frame_sample.evt;
+    end
+  end
+
+  assign sym_evt = '{
+          eq: carrier_frame_sample.evt.eq_div || mid_evt_q.eq_div,
+          eq_mid: mid_evt_q.eq_div,
+          drop: carrier_frame_sample.evt.carrier_drop || mid_evt_q.carrier_drop,
+          drop_mid: mid_evt_q.carrier_drop,
+          acq: carrier_frame_sample.evt.eq_acq || mid_evt_q.eq_acq
+      };
 
   // unique-word and pilot correlator
   nzc_frame_corr u_corr (
@@ -628,6 +666,16 @@ module nzc_frame
       .sync_seg          (sync_seg),
       .sync_pay          (sync_pay),
       .sync_force_init   (sync_force_init),
+      .step_valid        (corr_valid_s7),
+      .step_last         (corr_valid_s7 && align_last_q[6]),
+      .tail_free         (tail_run_q && tail_count_q >= TailCapture),
+      .sync_pos          (sync_pos),
+      .cfg_uw_len        (cfg_q.uw_len),
+      .ev_eq             (align_evt_q[6].eq),
+      .ev_eq_mid         (align_evt_q[6].eq_mid),
+      .ev_drop           (align_evt_q[6].drop),
+      .ev_drop_mid       (align_evt_q[6].drop_mid),
+      .ev_acq            (align_evt_q[6].acq),
       .step_release      (step_release),
       .step_slip         (step_slip),
       .step_unchecked    (step_unchecked),
@@ -652,6 +700,8 @@ module nzc_frame
       .next_seq_q        (next_seq_q),
       .rec_flags_q       (rec_flags_q),
       .rec_ts_q          (rec_ts_q),
+      .cl_word_ts        (cl_word_ts),
+      .cl_word_info      (cl_word_info),
       .prev_timing_lock_q(prev_timing_lock_q),
       .job_end_fire      (job_end_fire),
       .frame_dma_valid   (frame_dma_valid),
@@ -781,6 +831,10 @@ module nzc_frame
       if (step_frame_loss) begin
         evt_q.frame_loss <= 1'b1;
       end
+      if (in_sample && !job_suppress_q && (carrier_frame_sample.evt.eq_div
+          || carrier_frame_sample.evt.eq_acq)) begin
+        evt_q.eq_reset <= 1'b1;
+      end
     end
   end
 
@@ -820,6 +874,8 @@ module nzc_frame
   };
   assign state_word[6] = {16'd0, rec_flags_q, next_seq_q};
   assign state_word[7] = rec_ts_q;
+  assign state_word[8] = cl_word_ts;
+  assign state_word[9] = cl_word_info;
 
   // context loads and write-back
   assign save_hold = head_q == HEAD_WAIT || head_q == HEAD_LOAD || head_q == HEAD_SCALE;

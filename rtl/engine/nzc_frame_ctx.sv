@@ -1,7 +1,7 @@
 module nzc_frame_ctx
   import nzc_pkg::*;
 #(
-    parameter int unsigned SaveWords = 8
+    parameter int unsigned SaveWords = 10
 ) (
     input  logic                                                 clk,
     input  logic                                                 rst_n,
@@ -26,13 +26,14 @@ module nzc_frame_ctx
     output logic         [NZC_CARRIER_W-1:0]                     frame_engine_saved_carrier
 );
 
-  localparam int unsigned LoadWords = 14;
+  localparam int unsigned LoadWords = 16;
+  localparam int unsigned IndexW = 5;
   localparam logic [5:0] SaveDelay = 6'd40;
 
   logic load_active_q;
   logic [NZC_CARRIER_W-1:0] load_carrier_q;
-  logic [3:0] load_issue_q;
-  logic [3:0] load_rsp_q;
+  logic [IndexW-1:0] load_issue_q;
+  logic [IndexW-1:0] load_rsp_q;
   logic load_req;
   logic [3:0] save_issue_q;
   logic [NZC_CARRIER_W-1:0] save_carrier_q;
@@ -44,33 +45,35 @@ module nzc_frame_ctx
   logic save_done;
 
   // load order: configuration while the previous job drains, state words after its capture
-  function automatic logic [4:0] load_word(input logic [3:0] index);
+  function automatic logic [4:0] load_word(input logic [IndexW-1:0] index);
     case (index)
-      4'd0: load_word = {1'b0, 4'd0};
-      4'd1: load_word = {1'b0, 4'd1};
-      4'd2: load_word = {1'b0, 4'd2};
-      4'd3: load_word = {1'b0, 4'd3};
-      4'd4: load_word = {1'b0, 4'd5};
-      4'd5: load_word = {1'b0, 4'd4};
-      4'd6: load_word = {1'b1, 4'd4};
-      4'd7: load_word = {1'b1, 4'd0};
-      4'd8: load_word = {1'b1, 4'd1};
-      4'd9: load_word = {1'b1, 4'd2};
-      4'd10: load_word = {1'b1, 4'd3};
-      4'd11: load_word = {1'b1, 4'd5};
-      4'd12: load_word = {1'b1, 4'd6};
-      default: load_word = {1'b1, 4'd7};
+      5'd0: load_word = {1'b0, 4'd0};
+      5'd1: load_word = {1'b0, 4'd1};
+      5'd2: load_word = {1'b0, 4'd2};
+      5'd3: load_word = {1'b0, 4'd3};
+      5'd4: load_word = {1'b0, 4'd5};
+      5'd5: load_word = {1'b0, 4'd4};
+      5'd6: load_word = {1'b1, 4'd4};
+      5'd7: load_word = {1'b1, 4'd0};
+      5'd8: load_word = {1'b1, 4'd1};
+      5'd9: load_word = {1'b1, 4'd2};
+      5'd10: load_word = {1'b1, 4'd3};
+      5'd11: load_word = {1'b1, 4'd5};
+      5'd12: load_word = {1'b1, 4'd6};
+      5'd13: load_word = {1'b1, 4'd7};
+      5'd14: load_word = {1'b1, 4'd8};
+      default: load_word = {1'b1, 4'd9};
     endcase
   endfunction
 
   // loads
   // a state word is requested only once its response lands after the previous job's capture
-  assign load_req = load_active_q && load_issue_q != 4'(LoadWords) && (!load_word(
+  assign load_req = load_active_q && load_issue_q != IndexW'(LoadWords) && (!load_word(
       load_issue_q
   ) [4] || !tail_run_q || captured_q);
   assign rsp_fire = ctx_frame_rsp_valid && load_active_q;
   assign rsp_word = load_word(load_rsp_q);
-  assign load_done = rsp_fire && load_rsp_q == 4'(LoadWords - 1);
+  assign load_done = rsp_fire && load_rsp_q == IndexW'(LoadWords - 1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -152,7 +155,7 @@ module nzc_frame_ctx
       frame_ctx_req.carrier = save_carrier_q;
       frame_ctx_req.region = NZC_CTX_STATE;
       frame_ctx_req.word = NZC_CTX_WORD_IDX_W'(save_issue_q);
-      frame_ctx_req.wdata = save_words_q[save_issue_q[2:0]];
+      frame_ctx_req.wdata = save_words_q[save_issue_q];
     end else begin
       frame_ctx_req.write = 1'b0;
       frame_ctx_req.carrier = load_carrier_q;

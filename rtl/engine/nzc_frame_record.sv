@@ -19,6 +19,16 @@ module nzc_frame_record
     input  logic         [               1:0] sync_seg,
     input  logic         [              16:0] sync_pay,
     input  logic                              sync_force_init,
+    input  logic                              step_valid,
+    input  logic                              step_last,
+    input  logic                              tail_free,
+    input  logic         [               6:0] sync_pos,
+    input  logic         [               7:0] cfg_uw_len,
+    input  logic                              ev_eq,
+    input  logic                              ev_eq_mid,
+    input  logic                              ev_drop,
+    input  logic                              ev_drop_mid,
+    input  logic                              ev_acq,
     input  logic                              step_release,
     input  logic                              step_slip,
     input  logic                              step_unchecked,
@@ -43,11 +53,18 @@ module nzc_frame_record
     output logic         [              31:0] next_seq_q,
     output logic         [              15:0] rec_flags_q,
     output logic         [              63:0] rec_ts_q,
+    output logic         [              63:0] cl_word_ts,
+    output logic         [              63:0] cl_word_info,
     output logic                              prev_timing_lock_q,
     output logic                              job_end_fire,
     output logic                              frame_dma_valid,
     output nzc_eng_out_t                      frame_dma_out
 );
+
+  localparam int unsigned Window = NZC_EVT_WINDOW;
+  localparam int unsigned CountW = 18;
+  localparam logic [1:0] StateSearch = 2'd0;
+  localparam logic [1:0] SegUw = 2'd0;
 
   typedef struct packed {
     logic [31:0] frame_seq;
@@ -56,46 +73,179 @@ module nzc_frame_record
     logic [31:0] llr_count;
   } record_t;
 
+  // record of the last checked frame, held until no event window can reach it
+  typedef struct packed {
+    logic valid;
+    logic newer;
+    logic [7:0] since;
+    logic [15:0] flags;
+    logic [CountW-1:0] count;
+    logic [63:0] ts;
+  } closing_t;
+
   logic [31:0] llr_count_now;
-  record_t rq_data;
-  record_t rq_q;
+  logic closing_job;
+  logic close_push;
+  logic cl_push;
+  record_t close_data;
+  record_t cl_data;
+  record_t rq_q[2];
+  logic [1:0] rq_count_q;
   logic rq_hi_q;
+  logic rq_tail_q;
   logic rec_lo_fire;
   logic rec_hi_fire;
   nzc_out_rec_lo_t rec_lo;
   nzc_out_rec_hi_t rec_hi;
+  closing_t cl_q;
+  closing_t cl_next;
+  logic [8:0] cl_since_inc;
+  logic [15:0] open_events;
+  logic [15:0] held_events;
+  logic [15:0] cl_events;
+  logic [15:0] flags_upd;
+  logic [15:0] release_flags;
+  logic [31:0] next_seq_next;
 
-  // close record of the loaded state
+  // an event window covers the symbols up to 127 before it, 128 when it was seen on a mid sample
+  function automatic logic [15:0] window_flags(input logic eq, input logic eq_mid, input logic drop,
+                                               input logic drop_mid, input logic [8:0] since);
+    logic [15:0] f;
+    f = '0;
+    f[NZC_FLAG_EQ_RESET] = eq && since <= (eq_mid ? 9'(Window) : 9'(Window - 1));
+    f[NZC_FLAG_CARRIER_DROP] = drop && since <= (drop_mid ? 9'(Window) : 9'(Window - 1));
+    return f;
+  endfunction
+
   assign llr_count_now = 32'(sync_pay) * 32'(bits_per_symbol);
+  assign closing_job   = job_close_q || job_fresh || job_lost_q || job_disc;
 
+  // event flags of the stepped symbol
   always_comb begin
-    rq_push = 1'b0;
-    rq_data = '{
+    open_events = window_flags(ev_eq, ev_eq_mid, ev_drop, ev_drop_mid, 9'd0);
+    open_events[NZC_FLAG_EQ_RESET] = open_events[NZC_FLAG_EQ_RESET] || ev_acq;
+    held_events = window_flags(ev_eq, ev_eq_mid, ev_drop, ev_drop_mid, 9'(sync_pos) + 9'd1);
+    cl_since_inc = cl_q.since > 8'(Window) ? 9'(cl_q.since) : 9'(cl_q.since) + 9'd1;
+    cl_events = window_flags(ev_eq, ev_eq_mid, ev_drop, ev_drop_mid, cl_since_inc);
+  end
+
+  // records of the loaded state at the closing step: the checked frame first, then the open or held one
+  always_comb begin
+    close_push = 1'b0;
+    close_data = '{
         frame_seq: next_seq_q - 1'b1,
         flags: rec_flags_q,
         timestamp: rec_ts_q,
         llr_count: llr_count_now
     };
-    if (close_step) begin
-      if ((job_close_q || job_fresh || job_lost_q || job_disc) && !own_state_dbe_q
-          && sync_state != 2'd0 && sync_pay != '0) begin
-        rq_push = 1'b1;
-        if (sync_seg == 2'd0) begin
-          rq_data.flags[NZC_FLAG_UNCHECKED] = 1'b1;
-        end else begin
-          rq_data.flags[NZC_FLAG_TRUNCATED] = 1'b1;
-          rq_data.flags[NZC_FLAG_DISC] = job_disc;
-        end
-        rq_data.flags[NZC_FLAG_CTX_ERROR] = job_lost_q;
+    if (close_step && closing_job && !own_state_dbe_q && sync_state != StateSearch
+        && sync_pay != '0) begin
+      close_push = 1'b1;
+      if (sync_seg == SegUw) begin
+        close_data.flags[NZC_FLAG_UNCHECKED] = 1'b1;
+      end else begin
+        close_data.flags[NZC_FLAG_TRUNCATED] = 1'b1;
+        close_data.flags[NZC_FLAG_DISC] = job_disc;
       end
-    end else if (step_release && sync_pay != '0) begin
-      rq_push = 1'b1;
-      rq_data.flags[NZC_FLAG_SLIP] = rec_flags_q[NZC_FLAG_SLIP] || step_slip;
-      rq_data.flags[NZC_FLAG_UNCHECKED] = step_unchecked;
+      close_data.flags[NZC_FLAG_CTX_ERROR] = job_lost_q;
     end
   end
 
-  // record of the current frame
+  // flags of a record leaving the held state at a unique-word check
+  always_comb begin
+    release_flags = rec_flags_q;
+    if (step_valid) begin
+      release_flags = release_flags | held_events;
+    end
+    release_flags[NZC_FLAG_SLIP] = rec_flags_q[NZC_FLAG_SLIP] || step_slip;
+    release_flags[NZC_FLAG_UNCHECKED] = step_unchecked;
+  end
+
+  // closing slot
+  assign next_seq_next = next_seq_q + 32'(step_open && !close_step);
+
+  always_comb begin
+    cl_next = cl_q;
+    if (step_valid && !close_step) begin
+      if (step_release && sync_pay != '0) begin
+        cl_next = '{
+            valid: 1'b1,
+            newer: step_open,
+            since: cfg_uw_len,
+            flags: release_flags,
+            count: CountW'(llr_count_now),
+            ts: rec_ts_q
+        };
+      end else if (cl_q.valid) begin
+        cl_next.since = cl_since_inc[7:0];
+        cl_next.flags = cl_q.flags | cl_events;
+        cl_next.newer = cl_q.newer || step_open;
+      end
+    end
+  end
+
+  assign cl_push = close_step ? closing_job && !own_state_dbe_q && cl_q.valid
+      : step_last && cl_next.valid && cl_next.since >= 8'(Window);
+
+  always_comb begin
+    cl_data = '{
+        frame_seq: next_seq_next - 32'd1 - 32'(cl_next.newer),
+        flags: cl_next.flags,
+        timestamp: cl_next.ts,
+        llr_count: 32'(cl_next.count)
+    };
+    if (close_step) begin
+      cl_data.frame_seq = next_seq_q - 32'd1 - 32'(cl_q.newer);
+      cl_data.flags = cl_q.flags;
+      cl_data.timestamp = cl_q.ts;
+      cl_data.llr_count = 32'(cl_q.count);
+    end
+  end
+
+  assign rq_push = close_push || cl_push;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cl_q <= '0;
+    end else if (rsp_fire && !rsp_dbe && rsp_word == 5'h18) begin
+      cl_q.ts <= rsp_rdata;
+    end else if (rsp_fire && !rsp_dbe && rsp_word == 5'h19) begin
+      cl_q.flags <= rsp_rdata[15:0];
+      cl_q.count <= rsp_rdata[33:16];
+      cl_q.since <= rsp_rdata[41:34];
+      cl_q.valid <= rsp_rdata[42];
+      cl_q.newer <= rsp_rdata[43];
+    end else if (close_step) begin
+      if (closing_job || sync_force_init) begin
+        cl_q <= '0;
+      end else if (cl_q.valid) begin
+        // the checked frame ended within the jobs this token's timing and SNR judge
+        cl_q.flags[NZC_FLAG_TIMING_UNLOCK] <= cl_q.flags[NZC_FLAG_TIMING_UNLOCK] || !job_timing_lock;
+        cl_q.flags[NZC_FLAG_ACQUIRE] <= cl_q.flags[NZC_FLAG_ACQUIRE] || job_flag_bits[NZC_FLAG_ACQUIRE];
+      end
+    end else if (cl_push) begin
+      cl_q <= '0;
+    end else begin
+      cl_q <= cl_next;
+    end
+  end
+
+  assign cl_word_ts   = cl_q.ts;
+  assign cl_word_info = {20'd0, cl_q.newer, cl_q.valid, cl_q.since, cl_q.count, cl_q.flags};
+
+  // flags of the current frame
+  always_comb begin
+    flags_upd = rec_flags_q;
+    if (step_slip && !step_release) begin
+      flags_upd[NZC_FLAG_SLIP] = 1'b1;
+    end else if (rot_sat != '0 && sync_state != StateSearch) begin
+      flags_upd[NZC_FLAG_SATURATION] = 1'b1;
+    end
+    if (step_valid && sync_state != StateSearch) begin
+      flags_upd = flags_upd | (sync_seg == SegUw ? held_events : open_events);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_seq_q <= '0;
@@ -115,9 +265,9 @@ module nzc_frame_record
           next_seq_q <= '0;
           rec_flags_q <= '0;
           rec_ts_q <= '0;
-        end else if (!job_close_q && !job_disc && sync_state != 2'd0 && sync_seg != 2'd0) begin
+        end else if (!job_close_q && !job_disc && sync_state != StateSearch && sync_seg != SegUw) begin
           rec_flags_q <= rec_flags_q | job_flag_bits;
-        end else if (!job_close_q && !job_disc && sync_state != 2'd0) begin
+        end else if (!job_close_q && !job_disc && sync_state != StateSearch) begin
           // a held frame ended in the previous job, whose timing lock this token reports
           if (!job_timing_lock) begin
             rec_flags_q[NZC_FLAG_TIMING_UNLOCK] <= 1'b1;
@@ -133,10 +283,8 @@ module nzc_frame_record
           rec_flags_q <= job_flag_bits;
           rec_flags_q[NZC_FLAG_FLYWHEEL] <= step_open_flywheel;
           rec_flags_q[NZC_FLAG_ACQUIRE] <= job_flag_bits[NZC_FLAG_ACQUIRE] || sync_state == 2'd0;
-        end else if (step_slip && !step_release) begin
-          rec_flags_q[NZC_FLAG_SLIP] <= 1'b1;
-        end else if (rot_sat != '0 && sync_state != 2'd0) begin
-          rec_flags_q[NZC_FLAG_SATURATION] <= 1'b1;
+        end else begin
+          rec_flags_q <= flags_upd;
         end
         if (stamp_valid) begin
           rec_ts_q <= stamp_value;
@@ -145,34 +293,51 @@ module nzc_frame_record
     end
   end
 
-  // output entries
-  assign rec_lo_fire  = !llr_valid && rq_valid_q && !rq_hi_q && !llr_next && scale_ready_q;
-  assign rec_hi_fire  = rq_valid_q && rq_hi_q;
+  // output entries, from a queue of two records
+  // the checked frame's record leaves after the job's last LLR entry
+  assign rec_lo_fire = !llr_valid && rq_valid_q && !rq_hi_q && !llr_next && scale_ready_q
+      && (!rq_tail_q || tail_free);
+  assign rec_hi_fire = rq_valid_q && rq_hi_q;
   assign job_end_fire = job_end_pending_q && !llr_valid && !rq_valid_q;
+  assign rq_valid_q = rq_count_q != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rq_valid_q <= 1'b0;
+      rq_count_q <= '0;
       rq_hi_q <= 1'b0;
-      rq_q <= '0;
+      rq_tail_q <= 1'b0;
     end else begin
       if (rq_push) begin
-        rq_valid_q <= 1'b1;
+        rq_count_q <= 2'(cl_push) + 2'(close_push);
         rq_hi_q <= 1'b0;
-        rq_q <= rq_data;
+        rq_tail_q <= !close_step;
       end else if (rec_lo_fire) begin
         rq_hi_q <= 1'b1;
       end else if (rec_hi_fire) begin
-        rq_valid_q <= 1'b0;
+        rq_count_q <= rq_count_q - 1'b1;
         rq_hi_q <= 1'b0;
+        rq_tail_q <= 1'b0;
       end
     end
   end
 
-  assign rec_lo = '{timestamp: rq_q.timestamp, frame_seq: rq_q.frame_seq, flags: rq_q.flags};
+  always_ff @(posedge clk) begin
+    if (rq_push) begin
+      rq_q[0] <= cl_push ? cl_data : close_data;
+      rq_q[1] <= close_data;
+    end else if (rec_hi_fire) begin
+      rq_q[0] <= rq_q[1];
+    end
+  end
+
+  assign rec_lo = '{
+          timestamp: rq_q[0].timestamp,
+          frame_seq: rq_q[0].frame_seq,
+          flags: rq_q[0].flags
+      };
   assign rec_hi = '{
           pad: '0,
-          llr_count: rq_q.llr_count,
+          llr_count: rq_q[0].llr_count,
           snr: snr_value,
           noise_var: noise_var_value,
           modulation: 8'(job_modulation)

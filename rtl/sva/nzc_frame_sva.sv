@@ -130,7 +130,7 @@ module nzc_frame_sva
   ));
   assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
     frame_ctx_req_valid && frame_ctx_req.write |-> frame_ctx_req.region == NZC_CTX_STATE
-        && frame_ctx_req.word < 8);
+        && frame_ctx_req.word < 10);
   assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
     frame_engine_saved_valid |=> !frame_engine_saved_valid);
   // a unique word feeds back only a rotation, a pilot block always its phase

@@ -13,7 +13,7 @@ static nzc_eng_ctx_t ctx;
 static nzc_frame_t frame;
 static nzc_entry_t out[NZC_JOB_OUT_MAX];
 static nzc_eng_status_t status;
-static uint64_t state_out[8];
+static uint64_t state_out[NZC_FRAME_STATE_WORDS];
 static nzc_frame_fb_t fb_list[MAX_FB];
 static int fb_count;
 
@@ -42,19 +42,19 @@ void fm_job_start(int carrier, int seq, int modulation, int fresh, int close, in
     token.timing_lock = timing_lock;
 
     for (int w = 0; w < 6; w++) ctx.cfg[NZC_BANK_FRAME][w] = cfg_words[w];
-    for (int w = 0; w < 8; w++) ctx.state[NZC_BANK_FRAME][w] = state_words[w];
+    for (int w = 0; w < NZC_FRAME_STATE_WORDS; w++) ctx.state[NZC_BANK_FRAME][w] = state_words[w];
     fb_count = 0;
     nzc_frame_begin_dbe(&frame, &ctx, &token, out, NZC_JOB_OUT_MAX, cfg_dbe, state_dbe);
 }
 
-void fm_sample(int p, int re, int im)
+void fm_sample(int p, int re, int im, int evt)
 {
     nzc_cplx_t z;
     nzc_frame_fb_t fb;
 
     z.re = (int16_t)re;
     z.im = (int16_t)im;
-    nzc_frame_step(&frame, p, z, &fb);
+    nzc_frame_step_evt(&frame, p, z, evt, &fb);
     if (fb.valid && fb_count < MAX_FB) fb_list[fb_count++] = fb;
 }
 

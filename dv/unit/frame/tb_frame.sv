@@ -1,6 +1,8 @@
 module tb_frame;
   import nzc_pkg::*;
 
+  localparam int unsigned StateWords = 10;
+
   import "DPI-C" function void fm_job_start(
     input int carrier,
     input int seq,
@@ -17,14 +19,15 @@ module tb_frame;
     input int unsigned sample_number,
     input int hb,
     input longint unsigned cfg_words[6],
-    input longint unsigned state_words[8],
+    input longint unsigned state_words[StateWords],
     input int cfg_dbe,
     input int state_dbe
   );
   import "DPI-C" function void fm_sample(
     input int p,
     input int re,
-    input int im
+    input int im,
+    input int evt
   );
   import "DPI-C" function void fm_job_end();
   import "DPI-C" function int fm_out_count();
@@ -212,11 +215,11 @@ module tb_frame;
 
   // context store model of the FRAME bank
   logic [63:0] cfg_mem[Carriers][6];
-  logic [63:0] st_mem[Carriers][8];
-  logic [7:0] st_dbe[Carriers];
+  logic [63:0] st_mem[Carriers][StateWords];
+  logic [StateWords-1:0] st_dbe[Carriers];
   logic [2:0] rsp_valid_pipe;
   nzc_ctx_rsp_t rsp_pipe[3];
-  logic [63:0] save_expect[Carriers][8];
+  logic [63:0] save_expect[Carriers][StateWords];
   int save_words_seen;
 
   // starve: the other engine takes the bank for that many cycles from the end of each job
@@ -244,7 +247,7 @@ module tb_frame;
         c = int'(frame_ctx_req.carrier);
         w = int'(frame_ctx_req.word);
         if (frame_ctx_req.write) begin
-          if (frame_ctx_req.region != NZC_CTX_STATE || w > 7) fail("write outside the state words");
+          if (frame_ctx_req.region != NZC_CTX_STATE || w >= StateWords) fail("write outside the state words");
           if (frame_ctx_req.wdata != save_expect[c][w]) begin
             note($sformatf(
                  "carrier %0d state word %0d written %016x, expected %016x",
@@ -263,7 +266,7 @@ module tb_frame;
             if (w > 5) fail("configuration read past word 5");
             rsp_pipe[0] <= '{rdata: cfg_mem[c][w], sbe: 1'b0, dbe: 1'b0};
           end else begin
-            if (w > 7) fail("state read past word 7");
+            if (w >= StateWords) fail("state read past the last state word");
             rsp_pipe[0] <= '{
                 rdata: st_dbe[c][w] ? ~st_mem[c][w] : st_mem[c][w],
                 sbe: 1'b0,
@@ -437,6 +440,7 @@ module tb_frame;
         prev_status_snr = frame_regs_status.snr;
         status_count++;
         if (frame_regs_status.evt.timing_unlock) unlock_events++;
+        if (frame_regs_status.evt.eq_reset) eq_events++;
         status_expected = status_queue.size() != 0 ? status_queue.pop_front() : '0;
         if ({frame_regs_status.carrier, frame_regs_status.lock, frame_regs_status.evt, frame_regs_status.snr}
             != status_expected[28:0]) begin
@@ -521,12 +525,30 @@ module tb_frame;
     end
   endfunction
 
+  // stage events by the carrier's sample index since reset (symbol s is sample 2 s + 1)
+  longint sample_index[Carriers];
+  longint div_at[2];
+  longint drop_at;
+  longint acq_from;
+  longint acq_len;
+  int expect_eq_events;
+  int eq_events;
+
+  function automatic nzc_stage_evt_t sample_events(input longint g);
+    nzc_stage_evt_t evt;
+    evt = '0;
+    evt.eq_div = g == div_at[0] || g == div_at[1];
+    evt.eq_acq = g >= acq_from && g < acq_from + acq_len;
+    evt.carrier_drop = g == drop_at;
+    return evt;
+  endfunction
+
   // one job of carrier c
   task automatic run_job(input int job, input int c, input bit fresh, input bit close,
                          input bit disc, input bit lost, input bit dbe);
     nzc_token_t token;
     longint unsigned cfg_words[6];
-    longint unsigned state_words[8];
+    longint unsigned state_words[StateWords];
     int cfg_dbe;
     int state_dbe;
     int idle;
@@ -537,7 +559,7 @@ module tb_frame;
       while (saved_pulses[c] != saved_expected[c]) @(posedge clk);
     end
     saved_expected[c]++;
-    if (dbe) st_dbe[c] = 8'h20;
+    if (dbe) st_dbe[c] = StateWords'(32'h20);
 
     token = '0;
     token.job.carrier = NZC_CARRIER_W'(c);
@@ -569,7 +591,7 @@ module tb_frame;
     end
     job_checked = 1'b0;
     for (int i = 0; i < 6; i++) cfg_words[i] = cfg_mem[c][i];
-    for (int i = 0; i < 8; i++) state_words[i] = st_mem[c][i];
+    for (int i = 0; i < StateWords; i++) state_words[i] = st_mem[c][i];
     cfg_dbe   = 0;
     state_dbe = int'(st_dbe[c]);
     fm_job_start(c, job, modulation, int'(fresh), int'(close), int'(disc), int'(lost),
@@ -583,7 +605,7 @@ module tb_frame;
       fm_job_end();
       status_queue.push_back(fm_status());
       sat_expected += fm_sat();
-      for (int i = 0; i < 8; i++) save_expect[c][i] = fm_state_word(i);
+      for (int i = 0; i < StateWords; i++) save_expect[c][i] = fm_state_word(i);
       for (int i = idle; i < 63; i++) drive_idle();
       return;
     end
@@ -593,17 +615,20 @@ module tb_frame;
     apply_corrections(c, 0, 1'b1);
     for (int p = 0; p < 512; p++) begin
       logic [31:0] stim;
+      nzc_stage_evt_t evt;
       apply_corrections(c, p, 1'b0);
       stim = fs_sample(c % StimCarriers, p & 1);
-      fm_sample(p, int'($signed(stim[31:16])), int'($signed(stim[15:0])));
+      evt = sample_events(sample_index[c]);
+      sample_index[c]++;
+      fm_sample(p, int'($signed(stim[31:16])), int'($signed(stim[15:0])), int'(evt));
       carrier_frame_valid  <= 1'b1;
-      carrier_frame_sample <= '{tok: 1'b0, last: p == 511, sym: p[0], evt: '0, data: stim};
+      carrier_frame_sample <= '{tok: 1'b0, last: p == 511, sym: p[0], evt: evt, data: stim};
       @(posedge clk);
     end
     fm_job_end();
     status_queue.push_back(fm_status());
     sat_expected += fm_sat();
-    for (int i = 0; i < 8; i++) save_expect[c][i] = fm_state_word(i);
+    for (int i = 0; i < StateWords; i++) save_expect[c][i] = fm_state_word(i);
     // one assignment per time step: the next token or idle cycle replaces the last sample
     for (int i = 0; i < gap; i++) drive_idle();
   endtask
@@ -649,6 +674,13 @@ module tb_frame;
     if (!$value$plusargs("expect_flag_count=%d", expect_flag_count)) expect_flag_count = -1;
     if (!$value$plusargs("expect_flag_every=%d", expect_flag_every)) expect_flag_every = 0;
     if (!$value$plusargs("pilot_phase_tol=%f", pilot_phase_tol)) pilot_phase_tol = 0.0;
+    if (!$value$plusargs("div_at=%d", div_at[0])) div_at[0] = -1;
+    if (!$value$plusargs("div_at2=%d", div_at[1])) div_at[1] = -1;
+    if (!$value$plusargs("drop_at=%d", drop_at)) drop_at = -1;
+    if (!$value$plusargs("acq_from=%d", acq_from)) acq_from = -1;
+    if (!$value$plusargs("acq_len=%d", acq_len)) acq_len = 0;
+    if (!$value$plusargs("expect_eq_events=%d", expect_eq_events)) expect_eq_events = -1;
+    eq_events = 0;
     if (!$value$plusargs("min_pilot_pulses=%d", min_pilot_pulses)) min_pilot_pulses = 0;
     // the residual a pilot must measure is the starting channel phase, within +-22.5 degrees
     pilot_phase_deg = phase0;
@@ -693,12 +725,13 @@ module tb_frame;
       cfg_mem[c][3] = cfg3;
       cfg_mem[c][4] = cfg4 | (64'(lock_snr[c%2]) << 48);
       cfg_mem[c][5] = cfg5;
-      for (int w = 0; w < 8; w++) begin
+      for (int w = 0; w < StateWords; w++) begin
         st_mem[c][w] = '0;
         save_expect[c][w] = '0;
       end
       st_dbe[c] = '0;
       saved_pulses[c] = 0;
+      sample_index[c] = 0;
       saved_expected[c] = 0;
       frame_count[c] = 0;
       frame_k[c] = 0;
@@ -755,8 +788,11 @@ module tb_frame;
       fail($sformatf(
            "%0d records carry flag %0d, expected %0d", flag_hits, expect_flag, expect_flag_count));
     end
-    if (expect_flag >= 0 && flag_hits == 0)
+    if (expect_flag >= 0 && flag_hits == 0 && expect_flag_count != 0)
       fail($sformatf("no record carries flag %0d", expect_flag));
+    if (expect_eq_events >= 0 && eq_events != expect_eq_events) begin
+      fail($sformatf("%0d statuses report eq_reset, expected %0d", eq_events, expect_eq_events));
+    end
     if (pilot_pulses < min_pilot_pulses) begin
       fail($sformatf("%0d pilot feedback pulses, expected at least %0d", pilot_pulses, min_pilot_pulses));
     end
