@@ -164,6 +164,16 @@ closing unique word and the carrier loop may still be settling while its symbols
 with TIMING_UNLOCK, every frame that is not wholly covered by timing, carrier and frame lock is
 therefore flagged. Such frames are sent, not suppressed.
 
+OQPSK
+-----
+
+nzc_carrier delivers an OQPSK carrier at every position p as the pairing (Re d(p - 2), Im d(p - 1)) of its
+derotated samples, so the odd positions carry the realigned symbols, which this stage reads like QPSK
+symbols. The unique word and the pilots are BPSK on the I rail, as for every modulation. A 90-degree
+carrier step on OQPSK settles as a half-symbol shift with the rails swapped (design review finding E2),
+so the unique word would then appear on the even positions with the rails exchanged. That second
+alignment is not correlated yet, so such a step is not found as a slip.
+
 Stage events
 ------------
 

@@ -116,7 +116,14 @@ Features not built yet:
   demodulate it. The timing error that nzc_carrier must return to nzc_timing for OQPSK (second review, case
   S1) has its port on nzc_timing only.
 - nzc_frame measures the phase of every pilot block and returns it with the rotation, but nzc_carrier
-  does not apply the residual phase yet, so pilots correct only rotations and slips.
+  does not apply the residual phase yet, so pilots correct only rotations and slips. A pilot block that
+  straddles a job boundary is measured over its symbols in the job of its check only.
+- nzc_frame does not test the rail-swapped alignment of OQPSK at the unique word (design review finding
+  E2), so a 90-degree step on an OQPSK carrier is not found as a slip, and the OQPSK slip and
+  ambiguity-after-slip tests of nzc_frame are not written.
+- nzc_frame flags frames from the stage event bits eq_div, eq_acq and carrier_drop, but nothing drives
+  them yet (there is no equalizer and nzc_carrier passes them through as zero), so only the unit tests of
+  nzc_frame exercise them.
 
 Tests and targets not met or not run:
 
