@@ -410,24 +410,21 @@ and its PLL starts from the generator's phase and frequency, as a converged FLL 
    * - top level, qpsk_two
      - pass. 275 grants, job descriptors and scheduler decisions, 61,945 engine entries and 598 bursts
        compared with no mismatch. Carrier 0 wrote 57 frames: the first, written during acquisition and
-       not flagged, has 13 wrong hard decisions of 2,048, and the other 56 are error-free. Carrier 1 wrote
-       two error-free frames. Record timestamps lie 107 to 115 input samples (carrier 0) and 1,412 to
-       1,508 (carrier 1) after the generator's unique-word instants.
+       flagged ACQUIRE, has 13 wrong hard decisions of 2,048, and the other 56 are error-free. Carrier 1
+       wrote two error-free frames. Record timestamps lie 108.9 to 116.7 input samples (carrier 0) and
+       1,414.3 to 1,510.3 (carrier 1) after the generator's unique-word instants.
    * - top level, start_after_reset
      - pass. 275 grants and 61,946 engine entries compared with no mismatch and no job reading unwritten
-       history. Carrier 0: 57 error-free frames. Carrier 1: one frame in acquisition (TIMING_UNLOCK
-       flagged, 3 wrong hard decisions) and one error-free frame.
+       history. Carrier 0: 57 error-free frames. Carrier 1: one frame in acquisition (flagged
+       TIMING_UNLOCK and ACQUIRE, 3 wrong hard decisions) and one error-free frame.
    * - top level, reset_traffic
-     - pass. The reset fell at cycle 43,681, after two committed frames, with one job running, one burst
-       open and one B response waiting. The NZC_ID read and the first beat after the release were
-       checked, 284 registers read their reset values, and no burst was issued before the restart. Over the
-       whole run 365 grants, 82,328 engine entries and 795 of the 796 bursts were compared with no
-       mismatch. The burst left out is the one open at the reset, which had no W beat taken.
-       Carrier 0 wrote 73 frames after the restart, numbered from 0 again: one flagged SLIP and
-       TIMING_UNLOCK, one in acquisition (TIMING_UNLOCK, two wrong hard decisions of 2,048) and 71
-       error-free. Carrier 1 wrote three error-free frames.
-       Timestamp offsets are 106.6 to 116.9 input samples (carrier 0) and 1,454.4 to 1,486.4 (carrier 1),
-       as in qpsk_two.
+     - pass. The reset fell at cycle 74,042, after two committed frames, with one job running, one burst
+       open and one B response waiting. The NZC_ID read after the release was checked and 284 registers
+       read their reset values. Over the whole run 364 grants, 82,453 engine entries and 797 of the 798
+       bursts were compared with no mismatch. After the restart carrier 0 wrote 70 frames, numbered from 0
+       again: one flagged and 69 error-free. Carrier 1 wrote three frames: its acquisition frame (flagged
+       ACQUIRE, two wrong hard decisions of 2,048) and two error-free frames. Timestamp offsets are 108.6
+       to 117.0 input samples (carrier 0) and 1,396.4 to 1,492.4 (carrier 1).
    * - top level, qpsk_single and qpsk_single_bus
      - pass. 17 grants, 2,079 and 2,080 engine entries and 18 bursts compared per run. The 10 Msym/s frames
        are longer than the run, so no frame payload is compared.

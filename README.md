@@ -88,9 +88,9 @@ not listed here were not measured yet (see the known issues).
 
 | result | figure | measured by |
 |---|---|---|
-| QPSK carrier end to end through the top level: 50 Msym/s, 2.25 samples a symbol (k = 1), 1% carrier offset, +100 ppm symbol clock, Es/N0 20 dB, beside a 3.2 Msym/s carrier at k = 5 | every engine output entry, job descriptor and AXI burst equal to the C model; 56 of 57 frames error-free against the transmitted payload, the first frame after acquisition has 13 wrong bits of 2,048 | `make test` (`dv/top/system:qpsk_two`) |
+| QPSK carrier end to end through the top level: 50 Msym/s, 2.25 samples a symbol (k = 1), 1% carrier offset, +100 ppm symbol clock, Es/N0 20 dB, beside a 3.2 Msym/s carrier at k = 5 | every engine output entry, job descriptor and AXI burst equal to the C model; 56 of 57 frames error-free against the transmitted payload, the first frame after acquisition has 13 wrong bits of 2,048 and is flagged ACQUIRE | `make test` (`dv/top/system:qpsk_two`) |
 | START right after reset with RAM models that return random data before the first write | same checks, 57 error-free frames | `make test` (`dv/top/system:start_after_reset`) |
-| reset for 5 cycles in mid-traffic (a job running, a burst open, a B response pending), then both carriers restarted | ports quiet during reset; NZC_ID read and a beat taken in the first cycle after it; every entry and completed burst equal to the model; 73 frames after the restart, 71 error-free, 1 flagged SLIP and TIMING_UNLOCK, 1 acquisition frame with 2 wrong bits | `make test` (`dv/top/system:reset_traffic`) |
+| reset for 5 cycles in mid-traffic (a job running, a burst open, a B response pending), then both carriers restarted | ports quiet during reset; NZC_ID read and a beat taken in the first cycle after it; every entry and completed burst equal to the model; after the restart carrier 0 wrote 70 frames, 69 error-free and 1 flagged, and carrier 1 wrote 3, 2 error-free and its acquisition frame, which has 2 wrong bits of 2,048 and is flagged ACQUIRE | `make test` (`dv/top/system:reset_traffic`) |
 | tuner alias rejection into a 2 samples a symbol, roll-off 0.35 passband | 71.3 dB (k = 1) to 67.6 dB (k = 7, 8), target 60 dB | `make test` (`dv/unit/tuner:tone`) |
 | tuner spurious-free range | 95.1 to 101.6 dBc at the output, NCO 92.9 and 109.3 dBc, target 70 dBc | `make test` (`dv/unit/tuner:tone`, `nco`) |
 | loss-of-signal report at k = 3, window 2^7, 2 samples a symbol | asserted after 216 symbols, released after 87 symbols | `make test` (`dv/unit/tuner:los`) |
@@ -135,8 +135,6 @@ Tests and targets not met or not run:
 - The block frequency estimate of nzc_carrier (BLK_EN) steps through its gears whether or not timing has
   locked and is not reset by a loss of lock. In the engine C model a 5 Msym/s carrier at -5% and 20 dB
   settled at -11.3% with it, and reached frame lock with the FLL instead. The top-level tests use the FLL.
-- The first frame after acquisition can carry bit errors without a flag (13 of 2,048 bits in
-  `dv/top/system:qpsk_two`, 2 in `dv/top/system:reset_traffic`).
 - Not run yet at the top level: sixteen carriers at full load (no dropped sample, occupancy at most 90%),
   symbol error rate within 0.3 dB of theory, the channel events of use case 3 (loss-of-signal latency at
   full load, reacquisition, phase steps), the system faults of use case 4 injected during traffic, and
