@@ -80,13 +80,14 @@ static int32_t sat32(int64_t value, uint32_t *saturations)
     return (int32_t)value;
 }
 
-void nzc_carrier_begin(nzc_carrier_t *carrier, const nzc_eng_ctx_t *ctx, const nzc_token_t *token)
+void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const uint64_t cfg[2],
+                       const uint64_t state[2], int state0_lost, int state1_lost)
 {
-    const uint64_t *cfg = ctx->cfg[NZC_BANK_CARRIER];
-    const uint64_t *state = ctx->state[NZC_BANK_CARRIER];
+    int fresh = token->fresh;
 
     sine_init();
     carrier->modulation = token->modulation;
+    if (!nzc_eng_build.has_oqpsk && carrier->modulation == NZC_MOD_OQPSK) carrier->modulation = NZC_MOD_QPSK;
     carrier->kp = (int)nzc_eng_field(cfg[0], 0, 5);
     carrier->ki = (int)nzc_eng_field(cfg[0], 8, 5);
     carrier->kf = (int)nzc_eng_field(cfg[0], 16, 5);
@@ -96,17 +97,21 @@ void nzc_carrier_begin(nzc_carrier_t *carrier, const nzc_eng_ctx_t *ctx, const n
     carrier->kb = (int)nzc_eng_field(cfg[0], 48, 5);
     carrier->lock_on = (int)nzc_eng_field(cfg[0], 32, 8);
     carrier->lock_off = (int)nzc_eng_field(cfg[0], 40, 8);
-    if (token->fresh || token->ctx_lost) {
+    carrier->nu_init = (int32_t)nzc_eng_field(cfg[1], 0, 32);
+    if (fresh || state0_lost) {
         carrier->theta = 0;
-        carrier->nu = (int32_t)nzc_eng_field(cfg[1], 0, 32);
+        carrier->nu = carrier->nu_init;
+    } else {
+        carrier->theta = (uint32_t)nzc_eng_field(state[0], 0, 32);
+        carrier->nu = (int32_t)nzc_eng_field(state[0], 32, 32);
+    }
+    if (fresh || state1_lost) {
         carrier->phi_prev = 0;
         carrier->prev_valid = 0;
         carrier->score = 0;
         carrier->lock = 0;
         carrier->gear = 0;
     } else {
-        carrier->theta = (uint32_t)nzc_eng_field(state[0], 0, 32);
-        carrier->nu = (int32_t)nzc_eng_field(state[0], 32, 32);
         carrier->phi_prev = (uint16_t)nzc_eng_field(state[1], 0, 16);
         carrier->prev_valid = (int)nzc_eng_field(state[1], 16, 1);
         carrier->score = (int)nzc_eng_field(state[1], 24, 8);
@@ -126,6 +131,17 @@ void nzc_carrier_begin(nzc_carrier_t *carrier, const nzc_eng_ctx_t *ctx, const n
     }
     carrier->position = 0;
     carrier->saturations = 0;
+}
+
+void nzc_carrier_begin(nzc_carrier_t *carrier, const nzc_eng_ctx_t *ctx, const nzc_token_t *token)
+{
+    nzc_carrier_load(carrier, token, ctx->cfg[NZC_BANK_CARRIER], ctx->state[NZC_BANK_CARRIER], 0, 0);
+}
+
+void nzc_carrier_feedback(nzc_carrier_t *carrier, const nzc_frame_fb_t *fb)
+{
+    int slot = (fb->position + NZC_FB_LATENCY) % NZC_CARRIER_PENDING;
+    carrier->land_r[slot] += (uint32_t)fb->rotation << 29;
 }
 
 /* apply everything that lands at position q: theta_q = theta_(q-1) + nu_(q-1) + dP_q + R_q */
@@ -182,10 +198,7 @@ nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sam
     uint32_t off = (m == 2) ? 8192 : 0;
 
     /* feedback found at the check ending at position n lands at n + 17 */
-    if (fb && fb->valid) {
-        int slot = (fb->position + NZC_FB_LATENCY) % NZC_CARRIER_PENDING;
-        carrier->land_r[slot] += (uint32_t)fb->rotation << 29;
-    }
+    if (fb && fb->valid) nzc_carrier_feedback(carrier, fb);
 
     if (position > 0) carrier_advance(carrier, position);
     carrier->position = position;

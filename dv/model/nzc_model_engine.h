@@ -84,6 +84,7 @@ typedef struct {
 typedef struct {
     int modulation;
     int kp, ki, kf, pll_en, fll_en, blk_en, kb, lock_on, lock_off;
+    int32_t nu_init;
     uint32_t theta;
     int32_t nu;
     uint16_t phi_prev;
@@ -163,6 +164,9 @@ void nzc_mf(const nzc_eng_ctx_t *ctx, const nzc_token_t *token, const nzc_cplx_t
 void nzc_timing(const nzc_eng_ctx_t *ctx, const nzc_token_t *token, const nzc_mf_out_t *in,
                 uint64_t timing_state_out[3], nzc_timing_out_t *out);
 void nzc_carrier_begin(nzc_carrier_t *carrier, const nzc_eng_ctx_t *ctx, const nzc_token_t *token);
+void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const uint64_t cfg[2],
+                      const uint64_t state[2], int state0_lost, int state1_lost);
+void nzc_carrier_feedback(nzc_carrier_t *carrier, const nzc_frame_fb_t *fb);
 nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sample, const nzc_frame_fb_t *fb);
 void nzc_carrier_end(nzc_carrier_t *carrier, uint64_t carrier_state_out[2]);
 void nzc_frame_begin(nzc_frame_t *frame, const nzc_eng_ctx_t *ctx, const nzc_token_t *token, nzc_entry_t *out,
@@ -185,6 +189,14 @@ typedef struct {
 
 int nzc_model_engine_job(nzc_eng_ctx_t *ctx, const nzc_job_t *job, const nzc_cplx_t buffer[NZC_BUF_SAMPLES],
                          nzc_eng_job_out_t *out);
+
+/* build options of the modelled engine (NZC_HAS_EQ, NZC_HAS_OQPSK) */
+typedef struct {
+    int has_eq;
+    int has_oqpsk;
+} nzc_eng_build_t;
+
+extern nzc_eng_build_t nzc_eng_build;
 
 /* helpers shared by the stage files */
 int16_t nzc_eng_sat16(int64_t value, uint32_t *saturations);

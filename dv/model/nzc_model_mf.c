@@ -6,6 +6,8 @@
 #define AGC_BLOCKS 8
 #define AGC_LATENCY 32
 
+nzc_eng_build_t nzc_eng_build = {0, 1};
+
 int16_t nzc_eng_sat16(int64_t value, uint32_t *saturations)
 {
     if (value > 32767) {

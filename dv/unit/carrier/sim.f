@@ -5,6 +5,8 @@ rtl/engine/nzc_carrier_freq.sv
 rtl/engine/nzc_carrier.sv
 rtl/sva/nzc_carrier_sva.sv
 dv/unit/carrier/tb_carrier.sv
-dv/unit/carrier/carrier_model.c
+dv/unit/carrier/carrier_dpi.c
+dv/model/nzc_model_carrier.c
+dv/model/nzc_model_mf.c
 dv/unit/carrier/carrier_stim.c
 --top-module tb_carrier

@@ -1,0 +1,85 @@
+#include <string.h>
+
+#include "../../model/nzc_model_engine.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define FB_MAX 16
+
+static nzc_carrier_t carrier;
+static nzc_frame_fb_t fb_pending[FB_MAX];
+static int fb_count;
+static uint32_t sat_total;
+
+static void feedback_until(int position)
+{
+    int kept = 0;
+    for (int i = 0; i < fb_count; i++) {
+        if (fb_pending[i].position < position)
+            nzc_carrier_feedback(&carrier, &fb_pending[i]);
+        else
+            fb_pending[kept++] = fb_pending[i];
+    }
+    fb_count = kept;
+}
+
+void cm_carrier_job_start(int modulation, int fresh, uint64_t cfg0, uint64_t cfg1, uint64_t st0, uint64_t st1,
+                          int st0_dbe, int st1_dbe)
+{
+    nzc_token_t token;
+    uint64_t cfg[2] = {cfg0, cfg1};
+    uint64_t state[2] = {st0, st1};
+
+    memset(&token, 0, sizeof(token));
+    token.modulation = modulation;
+    token.fresh = fresh;
+    nzc_eng_build.has_eq = 1;
+    nzc_eng_build.has_oqpsk = 1;
+    nzc_carrier_load(&carrier, &token, cfg, state, st0_dbe, st1_dbe);
+    fb_count = 0;
+}
+
+/* the check ending at position n; handed to the model before position n + 1 */
+void cm_carrier_feedback(int n, int rotation)
+{
+    nzc_frame_fb_t *fb = &fb_pending[fb_count++];
+    memset(fb, 0, sizeof(*fb));
+    fb->valid = 1;
+    fb->rotation = rotation;
+    fb->position = n;
+}
+
+uint32_t cm_carrier_sample(int p, int re, int im, int sym)
+{
+    nzc_cplx_t y, z;
+    (void)sym;
+    y.re = (int16_t)re;
+    y.im = (int16_t)im;
+    feedback_until(p);
+    z = nzc_carrier_step(&carrier, p, y, NULL);
+    return ((uint32_t)(uint16_t)z.re << 16) | (uint16_t)z.im;
+}
+
+void cm_carrier_job_end(int last, uint64_t *st0, uint64_t *st1)
+{
+    uint64_t state[2];
+    (void)last;
+    feedback_until(NZC_JOB_OUTPUTS);
+    nzc_carrier_end(&carrier, state);
+    *st0 = state[0];
+    *st1 = state[1];
+    sat_total += carrier.saturations;
+}
+
+int cm_carrier_sat(void)
+{
+    int value = (int)sat_total;
+    sat_total = 0;
+    return value;
+}
+
+#ifdef __cplusplus
+}
+#endif
