@@ -9,7 +9,8 @@ synchronizes frames and writes LLRs and records to the DMA. This section covers 
 stages 1 and 2. The carrier and frame stages have sections of their own.
 
 When NZC_HAS_EQ is 1 the engine refuses elaboration, because the equalizer is not built yet. When it is 0
-the output of nzc_timing feeds nzc_carrier directly and the EQ context bank port is tied off.
+the output of nzc_timing feeds nzc_carrier directly, the EQ context bank port is tied off, and
+nzc_carrier has no error logic for nzc_eq (Carrier stage, Error to the equalizer).
 
 Ports
 -----

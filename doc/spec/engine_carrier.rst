@@ -30,6 +30,10 @@ Ports
    * - ``frame_carrier_fb_valid``, ``frame_carrier_fb``
      - in
      - rotation measured by nzc_frame, tagged with its carrier
+   * - ``carrier_eq_err_valid``, ``carrier_eq_err``
+     - out
+     - decision-directed error for nzc_eq, twelve cycles after its sample entered (builds with the
+       equalizer only)
    * - ``carrier_ctx_req_valid``, ``carrier_ctx_req``, ``ctx_carrier_req_ready``
      - out, out, in
      - requests on the CARRIER bank
@@ -230,6 +234,57 @@ assertion failure. Because the last possible feedback of a job (from a check at 
 position 528, before the capture below, a correction found at the end of a job is always saved with the
 carrier it belongs to and never reaches the next carrier.
 
+Error to the equalizer
+----------------------
+
+In builds with the equalizer (NZC_HAS_EQ = 1) the stage returns a decision-directed error to nzc_eq
+for the samples at which a decision is taken. ``carrier_eq_err_valid`` is high in exactly the cycle
+twelve cycles (NZC_EQ_ERR_DELAY) after the sample at position p entered the stage, and
+``carrier_eq_err`` then carries the job's carrier, dd and err for that sample. nzc_eq pairs the error
+with the regressor of the sample it names.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - modulation
+     - positions with an error
+   * - BPSK, QPSK, 8PSK
+     - every symbol centre (odd p)
+   * - OQPSK
+     - every position, the I rail at odd p and the Q rail at even p
+
+The error is the distance of z_p, the derotated output sample, from R d, where d is the decision on
+z_p (a point of the unit constellation) and R is the reference radius REF, turned back by the phase
+theta_p that derotated the sample. With c and s the cosine and sine used for z_p (Derotation):
+
+.. code-block:: text
+
+   ax = |z.re|,  ay = |z.im|                                  (17 bits unsigned)
+   sr = z.re >= 0 ? +1 : -1,  si = z.im >= 0 ? +1 : -1
+   rc = (REF * 23170 + 2^14) >> 15                            (REF cos 45 degrees)
+   BPSK:         (dr, di) = (sr REF, 0)
+   QPSK, OQPSK:  (dr, di) = (sr rc, si rc)
+   8PSK:         (dr, di) = (sr REF, 0)     if ay * 2^16 < 27146 ax
+                            (0, si REF)     else if ax * 2^16 < 27146 ay
+                            (sr rc, si rc)  otherwise
+   er = dr - z.re,  ei = di - z.im                            (17 bits signed)
+   OQPSK:        ei = 0 at odd p (I rail),  er = 0 at even p (Q rail)
+   err.re = sat16((er * c - ei * s + 2^14) >>> 15)
+   err.im = sat16((ei * c + er * s + 2^14) >>> 15)
+
+27146 is round(2^16 tan 22.5 degrees). Every saturation of err.re or err.im counts one in
+``carrier_regs_sat``. REF is set to the AGC target amplitude, so that R d is the noiseless point
+(about 5,500 per rail for QPSK at the usual target).
+
+dd is the lock flag of the loop after the lock-detector updates of every symbol centre up to
+position p - 9, and the flag as loaded for p < 9. It tells nzc_eq whether the decisions can be
+trusted. In an OQPSK job of a build without OQPSK (NZC_HAS_OQPSK = 0) the job is processed as QPSK,
+so the errors follow the QPSK row.
+
+In builds without the equalizer the error logic is absent, ``carrier_eq_err_valid`` is 0 and no
+error saturation is counted.
+
 Context swap
 ------------
 
@@ -328,6 +383,10 @@ Bits not listed are reserved, written as zero and ignored.
      - NU_INIT
      - [31:0]
      - signed, initial frequency in 2^-32 turn per T/2 sample
+   * - 1
+     - REF
+     - [46:32]
+     - unsigned, reference radius of the decision-directed error to nzc_eq
 
 State words
 -----------

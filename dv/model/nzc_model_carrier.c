@@ -98,6 +98,7 @@ void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const ui
     carrier->lock_on = (int)nzc_eng_field(cfg[0], 32, 8);
     carrier->lock_off = (int)nzc_eng_field(cfg[0], 40, 8);
     carrier->nu_init = (int32_t)nzc_eng_field(cfg[1], 0, 32);
+    carrier->ref = (int)nzc_eng_field(cfg[1], 32, 15);
     if (fresh || state0_lost) {
         carrier->theta = 0;
         carrier->nu = carrier->nu_init;
@@ -131,6 +132,8 @@ void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const ui
     }
     carrier->position = 0;
     carrier->saturations = 0;
+    carrier->lock_loaded = carrier->lock;
+    carrier->eq_err_valid = 0;
 }
 
 void nzc_carrier_begin(nzc_carrier_t *carrier, const nzc_eng_ctx_t *ctx, const nzc_token_t *token)
@@ -191,6 +194,47 @@ static void carrier_block(nzc_carrier_t *carrier, int symbol, uint16_t phi, int 
     }
 }
 
+/* error to the equalizer for the sample at position p, turned back by the phase that derotated it */
+static void carrier_eq_error(nzc_carrier_t *carrier, int position, nzc_cplx_t z, int64_t c, int64_t s)
+{
+    int oqpsk = carrier->modulation == NZC_MOD_OQPSK;
+    int32_t ref = carrier->ref;
+    int32_t rc = (ref * 23170 + (1 << 14)) >> 15;
+    int32_t sr = z.re >= 0 ? 1 : -1;
+    int32_t si = z.im >= 0 ? 1 : -1;
+    int64_t ax = z.re < 0 ? -(int64_t)z.re : z.re;
+    int64_t ay = z.im < 0 ? -(int64_t)z.im : z.im;
+    int64_t dr, di, er, ei;
+    int lag = position - NZC_EQ_ERR_LOCK_LAG;
+
+    carrier->eq_err_valid = nzc_eng_build.has_eq && (oqpsk || (position & 1));
+    if (!carrier->eq_err_valid) return;
+    if (carrier->modulation == NZC_MOD_BPSK) {
+        dr = sr * ref;
+        di = 0;
+    } else if (carrier->modulation == NZC_MOD_8PSK && (ay << 16) < 27146 * ax) {
+        dr = sr * ref;
+        di = 0;
+    } else if (carrier->modulation == NZC_MOD_8PSK && (ax << 16) < 27146 * ay) {
+        dr = 0;
+        di = si * ref;
+    } else {
+        dr = sr * rc;
+        di = si * rc;
+    }
+    er = dr - z.re;
+    ei = di - z.im;
+    if (oqpsk) {
+        if (position & 1)
+            ei = 0;
+        else
+            er = 0;
+    }
+    carrier->eq_err.re = nzc_eng_sat16(nzc_eng_asr(er * c - ei * s + (1 << 14), 15), &carrier->saturations);
+    carrier->eq_err.im = nzc_eng_sat16(nzc_eng_asr(ei * c + er * s + (1 << 14), 15), &carrier->saturations);
+    carrier->eq_err_dd = lag >= 0 ? carrier->lock_at[lag] : carrier->lock_loaded;
+}
+
 nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sample, const nzc_frame_fb_t *fb)
 {
     nzc_cplx_t z;
@@ -210,6 +254,7 @@ nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sam
         int64_t s = table_sin(idx);
         z.re = nzc_eng_sat16(nzc_eng_asr(sample.re * c + sample.im * s + (1 << 14), 15), &carrier->saturations);
         z.im = nzc_eng_sat16(nzc_eng_asr(sample.im * c - sample.re * s + (1 << 14), 15), &carrier->saturations);
+        carrier_eq_error(carrier, position, z, c, s);
     }
 
     if (position & 1) {
@@ -245,6 +290,7 @@ nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sam
 
         carrier_block(carrier, position >> 1, phi, m, lock_before);
     }
+    carrier->lock_at[position] = (uint8_t)carrier->lock;
     return z;
 }
 

@@ -81,10 +81,12 @@ typedef struct {
 #define NZC_BLOCK_SYMBOLS 240
 #define NZC_BLOCK_LANDING 516
 #define NZC_GEAR_MAX 4
+#define NZC_EQ_ERR_LOCK_LAG 9
 typedef struct {
     int modulation;
     int kp, ki, kf, pll_en, fll_en, blk_en, kb, lock_on, lock_off;
     int32_t nu_init;
+    int ref;
     uint32_t theta;
     int32_t nu;
     uint16_t phi_prev;
@@ -104,6 +106,13 @@ typedef struct {
     uint32_t land_r[NZC_CARRIER_PENDING];
     int position;
     uint32_t saturations;
+    /* lock flag after the symbol updates up to each position, and as loaded */
+    uint8_t lock_at[NZC_JOB_OUTPUTS];
+    int lock_loaded;
+    /* decision-directed error of the last position stepped (builds with the equalizer) */
+    int eq_err_valid;
+    int eq_err_dd;
+    nzc_cplx_t eq_err;
 } nzc_carrier_t;
 
 /* per-job status (nzc_eng_status_t) */

@@ -1,6 +1,7 @@
 module nzc_carrier
   import nzc_pkg::*;
 #(
+    parameter bit NZC_HAS_EQ = 1'b1,
     parameter bit NZC_HAS_OQPSK = 1'b1
 ) (
     input  logic                              clk,
@@ -13,6 +14,8 @@ module nzc_carrier
     output nzc_token_t                        carrier_frame_token,
     input  logic                              frame_carrier_fb_valid,
     input  nzc_frame_fb_t                     frame_carrier_fb,
+    output logic                              carrier_eq_err_valid,
+    output nzc_eq_err_t                       carrier_eq_err,
     output logic                              carrier_ctx_req_valid,
     output nzc_ctx_req_t                      carrier_ctx_req,
     input  logic                              ctx_carrier_req_ready,
@@ -48,6 +51,7 @@ module nzc_carrier
     logic [7:0] lock_on;
     logic [7:0] lock_off;
     logic [31:0] nu_init;
+    logic [14:0] ref_radius;
   } carrier_cfg_t;
 
   // stream
@@ -76,6 +80,7 @@ module nzc_carrier
   logic sat_re;
   logic sat_im;
   logic [1:0] sat_rot_s6;
+  logic [1:0] sat_err;
   nzc_token_t token_q;
 
   // loops
@@ -282,6 +287,34 @@ module nzc_carrier
       };
   assign carrier_frame_token = token_q;
 
+  // decision-directed error to the equalizer, twelve cycles after the sample
+  if (NZC_HAS_EQ) begin : g_dd
+    nzc_carrier_dd u_dd (
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .rot_valid_s3        (ctl_q[2].valid && !ctl_q[2].tok),
+        .cos_s3              (cos_s3),
+        .sin_s3              (sin_s3),
+        .sample_valid_s6     (ctl_q[5].valid && !ctl_q[5].tok),
+        .sample_sym_s6       (ctl_q[5].sym),
+        .z_s6                (z_s6),
+        .modulation          (mod_q),
+        .cfg_ref             (cfg_q.ref_radius),
+        .lock                (lock_q),
+        .carrier             (job_carrier_q),
+        .carrier_eq_err_valid(carrier_eq_err_valid),
+        .carrier_eq_err      (carrier_eq_err),
+        .err_sat             (sat_err)
+    );
+  end else begin : g_no_dd
+    assign carrier_eq_err_valid = 1'b0;
+    assign carrier_eq_err = '0;
+    assign sat_err = '0;
+    // the reference radius only serves the equalizer error
+    logic [14:0] unused_ref;
+    assign unused_ref = cfg_q.ref_radius;
+  end
+
   // symbol angle, stages 7 to 18
   nzc_carrier_cordic u_cordic (
       .clk      (clk),
@@ -418,7 +451,8 @@ module nzc_carrier
           kb: ctx_carrier_rsp.rdata[52:48],
           lock_on: ctx_carrier_rsp.rdata[39:32],
           lock_off: ctx_carrier_rsp.rdata[47:40],
-          nu_init: cfg_q.nu_init
+          nu_init: cfg_q.nu_init,
+          ref_radius: cfg_q.ref_radius
       };
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -430,6 +464,7 @@ module nzc_carrier
       end
       if (rsp_cfg1) begin
         cfg_q.nu_init <= ctx_carrier_rsp.rdata[31:0];
+        cfg_q.ref_radius <= ctx_carrier_rsp.rdata[46:32];
       end
     end
   end
@@ -678,7 +713,8 @@ module nzc_carrier
     if (!rst_n) begin
       carrier_regs_sat <= '0;
     end else begin
-      carrier_regs_sat <= NZC_SAT_W'(sat_rot_s6[0]) + NZC_SAT_W'(sat_rot_s6[1]) + NZC_SAT_W'(nu_sat);
+      carrier_regs_sat <= NZC_SAT_W'(sat_rot_s6[0]) + NZC_SAT_W'(sat_rot_s6[1]) + NZC_SAT_W'(nu_sat)
+          + NZC_SAT_W'(sat_err[0]) + NZC_SAT_W'(sat_err[1]);
     end
   end
 

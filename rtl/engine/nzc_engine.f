@@ -7,6 +7,7 @@ rtl/engine/nzc_timing.sv
 rtl/engine/nzc_carrier_sincos.sv
 rtl/engine/nzc_carrier_cordic.sv
 rtl/engine/nzc_carrier_freq.sv
+rtl/engine/nzc_carrier_dd.sv
 rtl/engine/nzc_carrier.sv
 rtl/engine/nzc_frame_tables.sv
 rtl/engine/nzc_frame_corr.sv

@@ -85,6 +85,12 @@ module nzc_engine
   logic carrier_timing_err_valid;
   logic signed [NZC_SAMPLE_W-1:0] carrier_timing_err;
 
+  // read by nzc_eq, so a build without the equalizer leaves it unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic carrier_eq_err_valid;
+  nzc_eq_err_t carrier_eq_err;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // stage 4 and 5
   logic carrier_frame_valid;
   nzc_stage_t carrier_frame_sample;
@@ -220,6 +226,7 @@ module nzc_engine
 
   // stage 4
   nzc_carrier #(
+      .NZC_HAS_EQ   (NZC_HAS_EQ),
       .NZC_HAS_OQPSK(NZC_HAS_OQPSK)
   ) u_carrier (
       .clk                         (clk),
@@ -232,6 +239,8 @@ module nzc_engine
       .carrier_frame_token         (carrier_frame_token),
       .frame_carrier_fb_valid      (frame_carrier_fb_valid),
       .frame_carrier_fb            (frame_carrier_fb),
+      .carrier_eq_err_valid        (carrier_eq_err_valid),
+      .carrier_eq_err              (carrier_eq_err),
       .carrier_ctx_req_valid       (engine_ctx_req_valid[NZC_BANK_CARRIER]),
       .carrier_ctx_req             (engine_ctx_req[NZC_BANK_CARRIER]),
       .ctx_carrier_req_ready       (ctx_engine_req_ready[NZC_BANK_CARRIER]),

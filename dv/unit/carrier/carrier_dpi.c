@@ -62,6 +62,15 @@ uint32_t cm_carrier_sample(int p, int re, int im, int sym)
     return ((uint32_t)(uint16_t)z.re << 16) | (uint16_t)z.im;
 }
 
+/* error to the equalizer for the sample just stepped; returns its valid bit */
+int cm_carrier_eq_err(int *dd, int *re, int *im)
+{
+    *dd = carrier.eq_err_dd;
+    *re = carrier.eq_err.re;
+    *im = carrier.eq_err.im;
+    return carrier.eq_err_valid;
+}
+
 void cm_carrier_job_end(int last, uint64_t *st0, uint64_t *st1)
 {
     uint64_t state[2];

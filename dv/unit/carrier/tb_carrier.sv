@@ -27,6 +27,11 @@ module tb_carrier;
     output longint unsigned st1
   );
   import "DPI-C" function int cm_carrier_sat();
+  import "DPI-C" function int cm_carrier_eq_err(
+    output int dd,
+    output int re,
+    output int im
+  );
   import "DPI-C" function void cs_init(
     input int  seed,
     input int  modulation,
@@ -50,6 +55,8 @@ module tb_carrier;
   nzc_token_t carrier_frame_token;
   logic frame_carrier_fb_valid;
   nzc_frame_fb_t frame_carrier_fb;
+  logic carrier_eq_err_valid;
+  nzc_eq_err_t carrier_eq_err;
   logic carrier_ctx_req_valid;
   nzc_ctx_req_t carrier_ctx_req;
   logic ctx_carrier_req_ready;
@@ -60,6 +67,7 @@ module tb_carrier;
   logic [NZC_SAT_W-1:0] carrier_regs_sat;
 
   nzc_carrier #(
+      .NZC_HAS_EQ   (1'b1),
       .NZC_HAS_OQPSK(1'b1)
   ) u_dut (
       .clk                         (clk),
@@ -72,6 +80,8 @@ module tb_carrier;
       .carrier_frame_token         (carrier_frame_token),
       .frame_carrier_fb_valid      (frame_carrier_fb_valid),
       .frame_carrier_fb            (frame_carrier_fb),
+      .carrier_eq_err_valid        (carrier_eq_err_valid),
+      .carrier_eq_err              (carrier_eq_err),
       .carrier_ctx_req_valid       (carrier_ctx_req_valid),
       .carrier_ctx_req             (carrier_ctx_req),
       .ctx_carrier_req_ready       (ctx_carrier_req_ready),
@@ -210,6 +220,50 @@ module tb_carrier;
     end
   end
 
+  // equalizer errors: model value, and twelve cycles from the sample's entry
+  nzc_eq_err_t err_expect_queue[$];
+  int err_position_queue[$];
+  longint unsigned entry_cycle[512];
+  int entry_position;
+  int err_errors;
+  int err_checks;
+  int dd_seen;
+
+  always @(posedge clk) begin
+    if (rst_n && eq_carrier_valid) begin
+      if (eq_carrier_sample.tok) begin
+        entry_position <= 0;
+      end else begin
+        entry_cycle[entry_position] <= cycle;
+        entry_position <= entry_position + 1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && carrier_eq_err_valid) begin
+      nzc_eq_err_t want;
+      int p;
+      if (err_expect_queue.size() == 0) fail("unexpected equalizer error");
+      want = err_expect_queue.pop_front();
+      p = err_position_queue.pop_front();
+      if (entry_cycle[p] + 12 != cycle) begin
+        fail($sformatf("equalizer error of position %0d %0d cycles after its sample", p,
+                       cycle - entry_cycle[p]));
+      end
+      if (carrier_eq_err != want) begin
+        err_errors++;
+        if (err_errors < 5) begin
+          $display("error mismatch at position %0d: got %0d %b %08x expected %0d %b %08x", p,
+                   carrier_eq_err.carrier, carrier_eq_err.dd, carrier_eq_err.err, want.carrier,
+                   want.dd, want.err);
+        end
+      end
+      if (carrier_eq_err.dd) dd_seen++;
+      err_checks++;
+    end
+  end
+
   // saved reports
   int saved_pulses[Carriers];
   int saved_expected[Carriers];
@@ -241,6 +295,9 @@ module tb_carrier;
     int fb_n[$];
     int fb_r[$];
     int k;
+    int err_dd;
+    int err_re;
+    int err_im;
 
     // the scheduler never grants a carrier whose save is outstanding
     if (saved_pulses[c] != saved_expected[c]) begin
@@ -293,6 +350,14 @@ module tb_carrier;
       logic [31:0] want;
       stim = cs_sample(p & 1);
       want = cm_carrier_sample(p, int'($signed(stim[31:16])), int'($signed(stim[15:0])), p & 1);
+      if (cm_carrier_eq_err(err_dd, err_re, err_im) != 0) begin
+        err_expect_queue.push_back('{
+            carrier: NZC_CARRIER_W'(c),
+            dd: err_dd[0],
+            err: {16'(err_re), 16'(err_im)}
+        });
+        err_position_queue.push_back(p);
+      end
       eq_carrier_valid  <= 1'b1;
       eq_carrier_sample <= '{tok: 1'b0, last: p == 511, sym: p[0], evt: '0, data: stim};
       expect_queue.push_back(want);
@@ -357,6 +422,10 @@ module tb_carrier;
 
     errors = 0;
     checks = 0;
+    err_errors = 0;
+    err_checks = 0;
+    dd_seen = 0;
+    entry_position = 0;
     save_errors = 0;
     save_checks = 0;
     cycle = 0;
@@ -374,7 +443,8 @@ module tb_carrier;
       // block frequency estimate in place of the symbol-rate detector
       if (block_mode != 0) cfg0 = cfg0 & ~(64'd1 << 25) | (64'd1 << 26) | (64'd1 << 48);
       cfg_mem[c][0] = cfg0;
-      cfg_mem[c][1] = 64'(c * 1000);
+      // reference radius at the stimulus amplitude, and far above it on carrier 2 to saturate
+      cfg_mem[c][1] = 64'(c * 1000) | (64'(c == 2 ? 32767 : 8000) << 32);
       st_mem[c][0] = '0;
       st_mem[c][1] = '0;
       dbe_mark[c][0] = 1'b0;
@@ -411,6 +481,9 @@ module tb_carrier;
     if (sat_seen != sat_expected)
       fail($sformatf("saturations %0d, expected %0d", sat_seen, sat_expected));
     if (errors != 0) fail($sformatf("%0d mismatches in %0d checks", errors, checks));
+    if (err_expect_queue.size() != 0) fail("missing equalizer errors");
+    if (err_errors != 0) fail($sformatf("%0d of %0d equalizer errors differ", err_errors, err_checks));
+    if (err_checks == 0) fail("no equalizer error checked");
     if (save_errors != 0) fail($sformatf("%0d state words differ", save_errors));
     if (save_checks == 0) fail("no state written");
     // frequency alone, where the lock score cannot rise at low Es/N0
@@ -434,7 +507,8 @@ module tb_carrier;
       $display("lock after job %0d (%0d symbols), frequency %0.5f of the symbol rate",
                first_lock[0], (first_lock[0] + 1) * 256, 2.0 * nu / 4294967296.0);
     end
-    $display("%0d samples and %0d state words checked", checks, save_checks);
+    $display("%0d samples, %0d equalizer errors (%0d with dd) and %0d state words checked", checks,
+             err_checks, dd_seen, save_checks);
     finished = 1'b1;
     $display("NZC_RESULT PASS %s", run_name);
     $finish;
