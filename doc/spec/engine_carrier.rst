@@ -29,7 +29,7 @@ Ports
      - the same stream, derotated, six cycles later
    * - ``frame_carrier_fb_valid``, ``frame_carrier_fb``
      - in
-     - rotation measured by nzc_frame, tagged with its carrier
+     - rotation and pilot phase measured by nzc_frame, tagged with its carrier
    * - ``carrier_eq_err_valid``, ``carrier_eq_err``
      - out
      - decision-directed error for nzc_eq, twelve cycles after its sample entered (builds with the
@@ -175,17 +175,24 @@ centre i of the job (Phase detector).
      SR += cos(k),  SI += sin(k)                               (table of Derotation)
    after symbol centre 239:
      xr = SR >>> 8,  xi = SI >>> 8                             (16 bits signed)
-     if BLK_EN and not lock and (xr, xi) != (0, 0):
+     if BLK_EN and timing_lock and not lock and (xr, xi) != (0, 0):
        a    = angle of (xr, xi) by the CORDIC of Phase detector, read as signed 16 bits
        dB   = (sext32(a) << 16) >>> (m + s + KB)
        used = 1
 
-lock is the flag as it stood before the update of symbol centre 239. Both phi_i and phi_(i-L) belong
+lock is the flag as it stood before the update of symbol centre 239, and timing_lock is the flag of
+the job's token. Both phi_i and phi_(i-L) belong
 to the job, so the estimator holds nothing across jobs except g. dB is the residual rotation per
 symbol divided by M and L, so KB = 1 moves nu by the whole residual and KB = 2 by half of it. The lag
 L covers a residual of +-1 / (2 M L) of the symbol rate, 12.5% for QPSK at lag 1 and 1.6% at lag 8.
 When the job is captured the gear becomes g + 1 if used is 1 and g < 4, and keeps its value otherwise.
-A loss of lock does not return the gear to 0. A gear above 4 read from the state is taken as 4.
+A gear above 4 read from the state is taken as 4.
+
+The estimate needs symbol centres that are on time, because the phase difference of samples taken
+between symbols carries no frequency. A job whose token has timing_lock = 0 therefore takes g = 0
+whatever the state holds, applies no block term and saves g = 0. The estimator starts from gear 0 on
+the first job after timing lock is gained, and again after every loss of timing lock. A loss of the
+carrier lock does not return the gear to 0.
 
 Loop latency
 ------------
@@ -216,23 +223,48 @@ so theta_save is the phase of the carrier's next sample and every symbol of the 
 Feedback from nzc_frame
 -----------------------
 
-``frame_carrier_fb`` carries the carrier, rotate = 1 and a rotation r of 0 to 7 units of 45 degrees, r
-meaning that nzc_frame saw the known symbols turned by +45 r degrees. nzc_frame sends it for the unique word
-or pilot check whose last symbol is at position n, with ``frame_carrier_fb_valid`` high in the cycle in
-which position n + 14 enters nzc_carrier. The carrier adds
+``frame_carrier_fb`` carries the carrier, rotate, a rotation r of 0 to 7 units of 45 degrees, pilot
+and phase. nzc_frame sends it for the unique word or pilot check whose last symbol is at position n,
+with ``frame_carrier_fb_valid`` high in the cycle in which position n + 14 enters nzc_carrier. r means
+that nzc_frame saw the known symbols turned by +45 r degrees, and rotate is 1 when r is not 0 (r is
+taken as 0 when rotate is 0). For every pilot block nzc_frame sends the pulse with pilot = 1, even
+when r is 0, and phase is then the angle of the block's correlation sum (the sum over the block of z
+times the conjugate of the known symbol) in 2^-16 turn. The carrier adds
 
 .. code-block:: text
 
-   R = r << 29
+   A  = 2^(16-m)                                  (symmetry angle: 32768 BPSK, 16384 QPSK and OQPSK,
+                                                   8192 8PSK)
+   res = ((phase - 8192 r + A/2) mod A) - A/2     (signed, |res| <= A/2)
+   R  = (r << 29) + (pilot and PILOT_EN ? (sext32(res) << 16) >>> KPIL : 0)     (mod 2^32)
 
-to theta so that it lands at position n + 17 (the feedback latency is fixed at 17 positions). nzc_frame
-itself turns the symbols at positions n + 1 to n + 16 by -45 r degrees, so the correction takes effect
-at the next symbol after the check without a gap or an overlap. For BPSK, QPSK and OQPSK r is always even.
+to theta so that it lands at position n + 17 (the feedback latency is fixed at 17 positions). The
+multiple of the symmetry angle comes from r alone, and res is the fine phase left around it.
+nzc_frame itself turns the symbols at positions n + 1 to n + 16 by -45 r degrees, so the rotation
+takes effect at the next symbol after the check without a gap or an overlap. The pilot residual is
+not applied by nzc_frame to those 16 symbols. For BPSK, QPSK and OQPSK r is always even.
 
 A feedback pulse whose carrier is not the carrier whose state the stage holds is ignored and is an
 assertion failure. Because the last possible feedback of a job (from a check at position 511) lands at
 position 528, before the capture below, a correction found at the end of a job is always saved with the
 carrier it belongs to and never reaches the next carrier.
+
+Pilot-aided phase
+-----------------
+
+The pilot estimate is averaged over one pilot block by the correlator of nzc_frame, which sums the
+block's symbols against the known ones before it takes the angle, so the estimate has the SNR of the
+whole block. The carrier applies 2^-KPIL of it once a block, as a step of theta at position n + 17.
+With KPIL = 0 the block's whole residual is removed at once, and a larger KPIL averages over several
+blocks as a first-order loop at the pilot rate. The term changes theta only and never nu, so it does
+not disturb the frequency integrator.
+
+The decision-directed PLL keeps running on every symbol, payload, pilots and unique word alike. It
+tracks phase noise and residual frequency at the symbol rate between pilot blocks, which are too
+sparse to follow them, while the pilot term removes what the PLL cannot see: a phase that has settled
+on a wrong point of the constellation after a step or a slip, and any bias of the decision-directed
+detector. A unique-word or pilot symbol on the real axis pulls a QPSK decision to the nearer diagonal,
+which adds jitter but no bias.
 
 Error to the equalizer
 ----------------------
@@ -368,6 +400,14 @@ Bits not listed are reserved, written as zero and ignored.
      - [26]
      - 1 lets the block estimate update nu while the loop is not locked
    * - 0
+     - PILOT_EN
+     - [27]
+     - 1 adds the pilot residual of every pilot feedback to theta
+   * - 0
+     - KPIL
+     - [60:56]
+     - right shift of the pilot residual, 0 for a whole correction
+   * - 0
      - KB
      - [52:48]
      - right shift of the block term, 1 for a whole correction
@@ -443,7 +483,9 @@ frame lock (synchronizer state LOCK) within 4,096 symbols in the trials below. E
 models of this stage and of nzc_frame from a fresh job, on T/2 samples at exact symbol timing with a
 random channel phase and an offset of exactly +5% or -5% (alternating by seed), a unique word of 64
 symbols, a payload of 1,024 symbols, no pilots, SEARCH_THR 52 and CHECK_THR 40. The matched filter,
-AGC and timing loop are not in the trials. The unit tests ``block_*`` of nzc_carrier show that the RTL
+AGC and timing loop are not in the trials, and every trial job is taken as timing-locked. Through
+the whole engine the first block estimate waits for the first job whose token has timing_lock = 1, so
+the time to frame lock there adds the acquisition time of the timing loop. The unit tests ``block_*`` of nzc_carrier show that the RTL
 matches the C model bit for bit with the block estimator on, but they do not measure the rate.
 
 .. code-block:: text
@@ -496,14 +538,6 @@ error is the I-rail Gardner error minus the Q-rail Gardner error in the format o
 returns on ``carrier_timing_err_valid`` and ``carrier_timing_err``. The realignment and the timing error
 are not built yet, and nzc_carrier has no timing error port. Until they are, an OQPSK job is processed
 exactly as a QPSK job on the centre samples, which does not demodulate OQPSK.
-
-Pilot-aided phase estimation
-----------------------------
-
-Pilot blocks are checked in nzc_frame like the unique word, and a rotation found at a pilot block returns
-on the feedback path above. The PLL itself is decision-directed on every symbol, pilots and unique word
-included. A unique-word or pilot symbol on the real axis pulls a QPSK decision to the nearer diagonal,
-which adds jitter but no bias.
 
 Assertions
 ----------

@@ -94,6 +94,8 @@ void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const ui
     carrier->pll_en = (int)nzc_eng_field(cfg[0], 24, 1);
     carrier->fll_en = (int)nzc_eng_field(cfg[0], 25, 1);
     carrier->blk_en = (int)nzc_eng_field(cfg[0], 26, 1);
+    carrier->pilot_en = (int)nzc_eng_field(cfg[0], 27, 1);
+    carrier->kpil = (int)nzc_eng_field(cfg[0], 56, 5);
     carrier->kb = (int)nzc_eng_field(cfg[0], 48, 5);
     carrier->lock_on = (int)nzc_eng_field(cfg[0], 32, 8);
     carrier->lock_off = (int)nzc_eng_field(cfg[0], 40, 8);
@@ -120,6 +122,8 @@ void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const ui
         carrier->gear = (int)nzc_eng_field(state[1], 33, 3);
         if (carrier->gear > NZC_GEAR_MAX) carrier->gear = NZC_GEAR_MAX;
     }
+    carrier->timing_lock = token->timing_lock;
+    if (!carrier->timing_lock) carrier->gear = 0;
     carrier->block_used = 0;
     carrier->block_sr = 0;
     carrier->block_si = 0;
@@ -144,7 +148,14 @@ void nzc_carrier_begin(nzc_carrier_t *carrier, const nzc_eng_ctx_t *ctx, const n
 void nzc_carrier_feedback(nzc_carrier_t *carrier, const nzc_frame_fb_t *fb)
 {
     int slot = (fb->position + NZC_FB_LATENCY) % NZC_CARRIER_PENDING;
-    carrier->land_r[slot] += (uint32_t)fb->rotation << 29;
+    carrier->land_r[slot] += (uint32_t)(fb->rotation & 7) << 29;
+    if (fb->pilot && carrier->pilot_en) {
+        /* residual around the rotation, within half the symmetry angle */
+        uint32_t half = 1u << (15 - order_bits(carrier->modulation));
+        uint32_t wrap = (uint32_t)(fb->phase - (fb->rotation & 7) * 8192 + (int)half) & (2 * half - 1);
+        int32_t residual = (int32_t)wrap - (int32_t)half;
+        carrier->land_r[slot] += (uint32_t)nzc_eng_asr((int64_t)residual * 65536, carrier->kpil);
+    }
 }
 
 /* apply everything that lands at position q: theta_q = theta_(q-1) + nu_(q-1) + dP_q + R_q */
@@ -179,7 +190,7 @@ static void carrier_block(nzc_carrier_t *carrier, int symbol, uint16_t phi, int 
     if (symbol == NZC_BLOCK_SYMBOLS - 1) {
         int32_t xr = (int32_t)nzc_eng_asr(carrier->block_sr, 8);
         int32_t xi = (int32_t)nzc_eng_asr(carrier->block_si, 8);
-        if (carrier->blk_en && !lock_before && (xr != 0 || xi != 0)) {
+        if (carrier->blk_en && carrier->timing_lock && !lock_before && (xr != 0 || xi != 0)) {
             nzc_cplx_t x;
             x.re = (int16_t)xr;
             x.im = (int16_t)xi;

@@ -70,8 +70,10 @@ typedef struct {
 typedef struct {
     int valid;
     int carrier;
-    int rotation;
+    int rotation; /* r, 0 when rotate is 0 */
     int position; /* position of the last symbol of the check */
+    int pilot;    /* a pilot block check, phase valid */
+    int phase;    /* angle of the block correlation, 2^-16 turn */
 } nzc_frame_fb_t;
 
 /* carrier stage, run one position at a time because of the feedback from nzc_frame */
@@ -84,7 +86,7 @@ typedef struct {
 #define NZC_EQ_ERR_LOCK_LAG 9
 typedef struct {
     int modulation;
-    int kp, ki, kf, pll_en, fll_en, blk_en, kb, lock_on, lock_off;
+    int kp, ki, kf, pll_en, fll_en, blk_en, kb, lock_on, lock_off, pilot_en, kpil;
     int32_t nu_init;
     int ref;
     uint32_t theta;
@@ -93,7 +95,8 @@ typedef struct {
     int prev_valid;
     int score;
     int lock;
-    /* block frequency estimate */
+    /* block frequency estimate, run only with timing locked */
+    int timing_lock;
     int gear;
     int block_used;
     int32_t block_sr, block_si;

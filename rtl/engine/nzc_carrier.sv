@@ -47,6 +47,8 @@ module nzc_carrier
     logic pll_en;
     logic fll_en;
     logic blk_en;
+    logic pilot_en;
+    logic [4:0] kpil;
     logic [4:0] kb;
     logic [7:0] lock_on;
     logic [7:0] lock_off;
@@ -109,6 +111,12 @@ module nzc_carrier
   logic nu_sat;
   logic fb_valid_s1;
   logic [2:0] fb_rotation_s1;
+  logic fb_pilot;
+  logic [2:0] fb_rotation;
+  logic [15:0] pilot_half;
+  logic [15:0] pilot_wrap;
+  logic signed [15:0] pilot_residual;
+  logic signed [31:0] pilot_term_s1;
   logic [31:0] theta_main_q;
   logic [31:0] theta_corr_q;
   logic signed [31:0] nu_q;
@@ -144,6 +152,8 @@ module nzc_carrier
   logic load_start;
   logic [NZC_CARRIER_W-1:0] load_carrier_q;
   logic load_fresh_q;
+  logic load_timing_lock_q;
+  logic job_timing_lock_q;
   nzc_mod_e load_mod_q;
   logic [2:0] load_issue_q;
   logic [2:0] load_rsp_q;
@@ -378,7 +388,7 @@ module nzc_carrier
       .lock      (lock_q),
       .mod_order (mod_order),
       .gear      (gear_q),
-      .cfg_blk_en(cfg_q.blk_en),
+      .cfg_blk_en(cfg_q.blk_en && job_timing_lock_q),
       .cfg_kb    (cfg_q.kb),
       .freq_valid(freq_valid),
       .freq_value(freq_value),
@@ -403,14 +413,23 @@ module nzc_carrier
   end
 
   // stage 21: increments, then the accumulators
+  // pilot residual, wrapped to half the symmetry angle around the rotation found
+  assign fb_pilot = frame_carrier_fb.pilot && cfg_q.pilot_en;
+  assign fb_rotation = frame_carrier_fb.rotate ? frame_carrier_fb.rotation : 3'd0;
+  assign pilot_half = 16'd1 << (5'd15 - 5'(mod_order));
+  assign pilot_wrap = frame_carrier_fb.phase - {fb_rotation, 13'd0} + pilot_half;
+  assign pilot_residual = $signed((pilot_wrap & ((pilot_half << 1) - 16'd1)) - pilot_half);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fb_valid_s1 <= 1'b0;
       fb_rotation_s1 <= '0;
+      pilot_term_s1 <= '0;
     end else begin
-      fb_valid_s1 <= frame_carrier_fb_valid && frame_carrier_fb.rotate
+      fb_valid_s1 <= frame_carrier_fb_valid && (frame_carrier_fb.rotate || fb_pilot)
           && frame_carrier_fb.carrier == job_carrier_q && !capture_fire;
-      fb_rotation_s1 <= frame_carrier_fb.rotation;
+      fb_rotation_s1 <= fb_rotation;
+      pilot_term_s1 <= fb_pilot ? (32'(pilot_residual) <<< 16) >>> cfg_q.kpil : 32'sd0;
     end
   end
 
@@ -419,7 +438,8 @@ module nzc_carrier
       corr_inc_s21 <= '0;
       nu_inc_s21   <= '0;
     end else begin
-      corr_inc_s21 <= (sym_s20 ? dp_s20 : '0) + (fb_valid_s1 ? {fb_rotation_s1, 29'd0} : '0);
+      corr_inc_s21 <= (sym_s20 ? dp_s20 : '0)
+          + (fb_valid_s1 ? {fb_rotation_s1, 29'd0} + pilot_term_s1 : '0);
       // symbol terms land at odd positions and the block estimate at an even one
       nu_inc_s21   <= sym_s20 ? 33'(di_s20) + 33'(df_s20) : (freq_valid ? 33'(freq_value) : 33'sd0);
     end
@@ -448,6 +468,8 @@ module nzc_carrier
           pll_en: ctx_carrier_rsp.rdata[24],
           fll_en: ctx_carrier_rsp.rdata[25],
           blk_en: ctx_carrier_rsp.rdata[26],
+          pilot_en: ctx_carrier_rsp.rdata[27],
+          kpil: ctx_carrier_rsp.rdata[60:56],
           kb: ctx_carrier_rsp.rdata[52:48],
           lock_on: ctx_carrier_rsp.rdata[39:32],
           lock_off: ctx_carrier_rsp.rdata[47:40],
@@ -498,7 +520,8 @@ module nzc_carrier
       prev_valid_q <= ctx_carrier_rsp.dbe ? 1'b0 : ctx_carrier_rsp.rdata[16];
       score_q <= ctx_carrier_rsp.dbe ? '0 : ctx_carrier_rsp.rdata[31:24];
       lock_q <= ctx_carrier_rsp.dbe ? 1'b0 : ctx_carrier_rsp.rdata[32];
-      if (ctx_carrier_rsp.dbe) begin
+      // the block estimate starts again from gear 0 until timing is locked
+      if (ctx_carrier_rsp.dbe || !load_timing_lock_q) begin
         gear_q <= '0;
       end else begin
         gear_q <= ctx_carrier_rsp.rdata[35:33] > GearTop ? GearTop : ctx_carrier_rsp.rdata[35:33];
@@ -582,6 +605,7 @@ module nzc_carrier
       load_started_q <= 1'b0;
       load_carrier_q <= '0;
       load_fresh_q <= 1'b0;
+      load_timing_lock_q <= 1'b0;
       load_mod_q <= NZC_MOD_QPSK;
       load_issue_q <= '0;
     end else if (in_token_en && !eq_carrier_token.job.flags.close) begin
@@ -589,6 +613,7 @@ module nzc_carrier
       load_started_q <= 1'b0;
       load_carrier_q <= eq_carrier_token.job.carrier;
       load_fresh_q <= eq_carrier_token.fresh;
+      load_timing_lock_q <= eq_carrier_token.timing_lock;
       load_mod_q <= !NZC_HAS_OQPSK && eq_carrier_token.modulation == NZC_MOD_OQPSK ? NZC_MOD_QPSK
           : eq_carrier_token.modulation;
       load_issue_q <= '0;
@@ -626,10 +651,12 @@ module nzc_carrier
     if (!rst_n) begin
       job_active_q <= 1'b0;
       job_carrier_q <= '0;
+      job_timing_lock_q <= 1'b0;
       mod_q <= NZC_MOD_QPSK;
     end else if (load_start) begin
       job_active_q <= 1'b1;
       job_carrier_q <= load_carrier_q;
+      job_timing_lock_q <= load_timing_lock_q;
       mod_q <= load_mod_q;
     end else if (capture_fire) begin
       job_active_q <= 1'b0;

@@ -25,7 +25,7 @@ static void feedback_until(int position)
     fb_count = kept;
 }
 
-void cm_carrier_job_start(int modulation, int fresh, uint64_t cfg0, uint64_t cfg1, uint64_t st0, uint64_t st1,
+void cm_carrier_job_start(int modulation, int fresh, int timing_lock, uint64_t cfg0, uint64_t cfg1, uint64_t st0, uint64_t st1,
                           int st0_dbe, int st1_dbe)
 {
     nzc_token_t token;
@@ -35,6 +35,7 @@ void cm_carrier_job_start(int modulation, int fresh, uint64_t cfg0, uint64_t cfg
     memset(&token, 0, sizeof(token));
     token.modulation = modulation;
     token.fresh = fresh;
+    token.timing_lock = timing_lock;
     nzc_eng_build.has_eq = 1;
     nzc_eng_build.has_oqpsk = 1;
     nzc_carrier_load(&carrier, &token, cfg, state, st0_dbe, st1_dbe);
@@ -42,13 +43,15 @@ void cm_carrier_job_start(int modulation, int fresh, uint64_t cfg0, uint64_t cfg
 }
 
 /* the check ending at position n; handed to the model before position n + 1 */
-void cm_carrier_feedback(int n, int rotation)
+void cm_carrier_feedback(int n, int rotate, int rotation, int pilot, int phase)
 {
     nzc_frame_fb_t *fb = &fb_pending[fb_count++];
     memset(fb, 0, sizeof(*fb));
     fb->valid = 1;
-    fb->rotation = rotation;
+    fb->rotation = rotate ? rotation : 0;
     fb->position = n;
+    fb->pilot = pilot;
+    fb->phase = phase;
 }
 
 uint32_t cm_carrier_sample(int p, int re, int im, int sym)

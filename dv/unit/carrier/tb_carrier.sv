@@ -4,6 +4,7 @@ module tb_carrier;
   import "DPI-C" function void cm_carrier_job_start(
     input int modulation,
     input int fresh,
+    input int timing_lock,
     input longint unsigned cfg0,
     input longint unsigned cfg1,
     input longint unsigned st0,
@@ -13,7 +14,10 @@ module tb_carrier;
   );
   import "DPI-C" function void cm_carrier_feedback(
     input int n,
-    input int rotation
+    input int rotate,
+    input int rotation,
+    input int pilot,
+    input int phase
   );
   import "DPI-C" function int unsigned cm_carrier_sample(
     input int p,
@@ -109,6 +113,7 @@ module tb_carrier;
   int ready_pct;
   int lock_job;
   int block_mode;
+  int unlock_job;
   real freq_tol;
   int errors;
   int checks;
@@ -294,6 +299,7 @@ module tb_carrier;
     longint unsigned st1;
     int fb_n[$];
     int fb_r[$];
+    nzc_frame_fb_t fb_word[$];
     int k;
     int err_dd;
     int err_re;
@@ -316,6 +322,8 @@ module tb_carrier;
     token.job.flags.epoch = fresh;
     token.modulation = nzc_mod_e'(modulation);
     token.fresh = fresh;
+    // timing is locked from the second job of a carrier on, except in the unlock jobs
+    token.timing_lock = !fresh && !(job >= unlock_job && job < unlock_job + carriers);
     saved_expected[c]++;
 
     eq_carrier_valid  <= 1'b1;
@@ -331,7 +339,7 @@ module tb_carrier;
       return;
     end
 
-    cm_carrier_job_start(modulation, int'(fresh), cfg_mem[c][0], cfg_mem[c][1], st_mem[c][0],
+    cm_carrier_job_start(modulation, int'(fresh), int'(token.timing_lock), cfg_mem[c][0], cfg_mem[c][1], st_mem[c][0],
                          st_mem[c][1], int'(dbe_mark[c][0]), int'(dbe_mark[c][1]));
 
     // rotations at a mid-job check and at the last symbol
@@ -341,7 +349,26 @@ module tb_carrier;
       fb_n.push_back(511);
       fb_r.push_back(1 + ((job + 3) % 7));
     end
-    foreach (fb_n[i]) cm_carrier_feedback(fb_n[i], fb_r[i]);
+    // pilot checks with random phases, some with a rotation and some without
+    if (fb_mode == 2) begin
+      fb_n.push_back(127);
+      fb_r.push_back((job % 3 == 0) ? 2 * (job % 4) : 0);
+      fb_n.push_back(383);
+      fb_r.push_back(0);
+      fb_n.push_back(511);
+      fb_r.push_back((job % 2) * 4);
+    end
+    foreach (fb_n[i]) begin
+      fb_word.push_back('{
+          carrier: NZC_CARRIER_W'(c),
+          rotate: fb_mode == 1 || fb_r[i] != 0,
+          rotation: 3'(fb_r[i]),
+          pilot: fb_mode == 2,
+          phase: 16'($urandom)
+      });
+      cm_carrier_feedback(fb_n[i], int'(fb_word[i].rotate), fb_r[i], int'(fb_word[i].pilot),
+                          int'(fb_word[i].phase));
+    end
 
     for (int i = 0; i < 63; i++) drive_idle();
     k = 0;
@@ -364,7 +391,7 @@ module tb_carrier;
       expect_ctl_queue.push_back({1'b0, p == 511, p[0] == 1'b1});
       frame_carrier_fb_valid <= k < fb_n.size() && p == fb_n[k] + 14;
       if (k < fb_n.size()) begin
-        frame_carrier_fb <= '{carrier: NZC_CARRIER_W'(c), rotate: 1'b1, rotation: 3'(fb_r[k]), pilot: 1'b0, phase: '0};
+        frame_carrier_fb <= fb_word[k];
       end
       if (k < fb_n.size() && p == fb_n[k] + 14) k++;
       @(posedge clk);
@@ -374,7 +401,7 @@ module tb_carrier;
     for (int q = 512; k < fb_n.size(); q++) begin
       eq_carrier_valid <= 1'b0;
       frame_carrier_fb_valid <= q == fb_n[k] + 14;
-      frame_carrier_fb <= '{carrier: NZC_CARRIER_W'(c), rotate: 1'b1, rotation: 3'(fb_r[k]), pilot: 1'b0, phase: '0};
+      frame_carrier_fb <= fb_word[k];
       @(posedge clk);
       if (q == fb_n[k] + 14) k++;
     end
@@ -418,6 +445,7 @@ module tb_carrier;
     if (!$value$plusargs("lock_job=%d", lock_job)) lock_job = -1;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("blk=%d", block_mode)) block_mode = 0;
+    if (!$value$plusargs("unlock_job=%d", unlock_job)) unlock_job = -100;
     if (!$value$plusargs("freq_tol=%f", freq_tol)) freq_tol = 0.0;
 
     errors = 0;
@@ -442,6 +470,8 @@ module tb_carrier;
           | (64'd16 << 40);
       // block frequency estimate in place of the symbol-rate detector
       if (block_mode != 0) cfg0 = cfg0 & ~(64'd1 << 25) | (64'd1 << 26) | (64'd1 << 48);
+      // pilot residual at a quarter on carrier 0, whole on carrier 1, off on carrier 2
+      if (fb_mode == 2 && c != 2) cfg0 = cfg0 | (64'd1 << 27) | (64'(c == 0 ? 2 : 0) << 56);
       cfg_mem[c][0] = cfg0;
       // reference radius at the stimulus amplitude, and far above it on carrier 2 to saturate
       cfg_mem[c][1] = 64'(c * 1000) | (64'(c == 2 ? 32767 : 8000) << 32);
