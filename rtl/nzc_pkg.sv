@@ -257,6 +257,15 @@ package nzc_pkg;
     nzc_cplx_t data;
   } nzc_stage_t;
 
+  // offset-qpsk timing error and lock metric, nzc_carrier to nzc_timing
+  localparam int unsigned NZC_TIMING_METRIC_W = 18;
+
+  typedef struct packed {
+    logic [NZC_CARRIER_W-1:0] carrier;
+    logic signed [NZC_SAMPLE_W-1:0] err;
+    logic signed [NZC_TIMING_METRIC_W-1:0] metric;
+  } nzc_timing_fb_t;
+
   typedef struct packed {
     nzc_job_t job;
     nzc_mod_e modulation;

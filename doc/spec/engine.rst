@@ -368,14 +368,25 @@ OQPSK
 -----
 
 On OQPSK the Gardner error of non-derotated samples has zero mean, because the I and Q rails are half a
-symbol apart and their contributions cancel. For OQPSK jobs the timing error is therefore formed in
-nzc_carrier from derotated samples (the I-rail Gardner error minus the Q-rail Gardner error, in the format
-of e) and returned to nzc_timing on ``carrier_timing_err_valid`` and ``carrier_timing_err``. For an OQPSK
-job nzc_timing ignores its own detector and feeds the PI loop with these errors, one per symbol, in order.
-The error of the symbol whose I-rail centre is output k must arrive in exactly slot cycle 74 + k + 16, and
-its v' is first used by output k + 37 (a fixed loop latency of 37 outputs on OQPSK). The port exists on
-nzc_timing. Until nzc_carrier drives it the engine ties it off, and an OQPSK job keeps the I and v it
-loaded.
+symbol apart and their contributions cancel. In builds with OQPSK (NZC_HAS_OQPSK = 1) nzc_carrier
+therefore forms the timing error and the lock metric of OQPSK jobs from derotated samples, each rail at
+its own instants, and returns them on ``carrier_timing_fb_valid`` and ``carrier_timing_fb`` (Carrier
+stage, OQPSK). For an OQPSK job nzc_timing ignores its own detector, feeds the PI loop with these errors
+in order of arrival, and replaces M of the lock detector by the sum of the metrics it has taken. S is
+formed as for the other modulations.
+
+The error of the symbol whose I centre is output k (k = 1, 3, ..., 485) arrives in slot cycle
+74 + k + 16 without the equalizer and 74 + k + 26 with it (NZC_EQ_LATENCY = 10), and its v' is first
+used by output k + 37 and k + 47 respectively, so the loop latency on OQPSK is 37 outputs without the
+equalizer and 47 with it. The last error arrives in slot cycle 575 or 585, before nzc_timing sends the
+next job's token (slot cycle 586) and before the lock decision. nzc_timing takes an error only when its
+carrier is the carrier of the job that the loop holds, the job is an OQPSK job and the loop has not
+captured it yet, and discards any other. In builds without OQPSK the port is idle and OQPSK jobs use
+the Gardner detector of nzc_timing like QPSK.
+
+The lock metric is weaker than the M of QPSK by the symbols that send none. With LOCK_SHIFT = 4 and
+UNLOCK_SHIFT = 6 the unit tests ``oqpsk_sps4_slow`` and ``oqpsk_sps2_fast`` of nzc_timing hold timing
+lock in every job at an Es/N0 of 14 dB, with the testbench standing in for nzc_carrier.
 
 Initial state
 -------------

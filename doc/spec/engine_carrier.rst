@@ -30,6 +30,9 @@ Ports
    * - ``frame_carrier_fb_valid``, ``frame_carrier_fb``
      - in
      - rotation and pilot phase measured by nzc_frame, tagged with its carrier
+   * - ``carrier_timing_fb_valid``, ``carrier_timing_fb``
+     - out
+     - OQPSK timing error and lock metric for nzc_timing, tagged with the carrier (OQPSK builds)
    * - ``carrier_eq_err_valid``, ``carrier_eq_err``
      - out
      - decision-directed error for nzc_eq, twelve cycles after its sample entered (builds with the
@@ -266,6 +269,38 @@ on a wrong point of the constellation after a step or a slip, and any bias of th
 detector. A unique-word or pilot symbol on the real axis pulls a QPSK decision to the nearer diagonal,
 which adds jitter but no bias.
 
+The unit tests ``pilot_step_*`` and ``pilot_noise_8psk`` of nzc_carrier (``make test``) stand in for
+nzc_frame with pilot blocks of 16 symbol centres ending at positions 127, 255, 383 and 511, correlated
+against the transmitted symbols on the model's output, and compare every output with the C model. A
+90 or 180 degree step of a QPSK carrier (14 dB) and a 45 degree step of an 8PSK carrier (20 dB), 12
+symbols before a pilot block, are corrected by that block alone, with no symbol error in the following
+three jobs. On an 8PSK carrier at 20 dB with a random-walk phase noise of 1.0 degree rms per T/2 sample,
+the same stimulus gave 120 symbol errors in 1,920 without the pilot residual (rotations only) and 41
+with it (KPIL = 1).
+
+Carrier drop
+------------
+
+A short-window lock metric marks the places where the carrier loop loses track, so that nzc_frame can
+flag the frames around them. It counts the good symbols of the lock detector (Lock detector) in windows
+of 64 symbol centres. Window b of a job (b = 0 to 3) ends at the symbol centre at position 128 b + 111
+and holds the centres at positions 128 b - 15 to 128 b + 111, so window 0 takes its first 8 centres
+(positions 497 to 511) from the carrier's previous job.
+
+.. code-block:: text
+
+   G    = number of good symbols in the window
+   low' = G < DROP_THR
+   drop = low' and not low                    (at the window's last centre)
+   low  = low'
+
+The stage sets ``evt.carrier_drop`` on the output sample at position 128 b + 125, fourteen positions
+after the window's last centre, when drop is 1, and passes the event bits of the input stream through
+otherwise (an input carrier_drop is kept). The window covered by a drop flagged at output position q is
+therefore the 64 symbol centres ending at position q - 14. low is 1 in the initial state, so the
+acquisition of a new carrier raises no drop, and DROP_THR = 0 turns the metric off. The count of the
+last 8 centres of a job and low are part of the state.
+
 Error to the equalizer
 ----------------------
 
@@ -328,7 +363,7 @@ accepted. A close job loads and saves nothing and reports saved 24 cycles after 
 write-back of the previous job has finished.
 
 Loads are issued one a cycle while the bank is ready, in this order: configuration words 0 and 1, then
-state words 0 and 1 (none when the job is fresh). They are issued from the capture cycle of the previous
+state words 0, 1 and, in builds with OQPSK, 2 (none when the job is fresh). They are issued from the capture cycle of the previous
 job on, or at the token when the stage is idle. A fresh job, and a state word read with a double-bit
 error, take the initial state below. A configuration word with a double-bit error is used as read.
 
@@ -341,14 +376,19 @@ error, take the initial state below. A configuration word with a double-bit erro
      - state loaded
      - state saved
      - bank accesses
-   * - CARRIER
+   * - CARRIER, NZC_HAS_OQPSK = 1
+     - 2
+     - 3 (0 when fresh)
+     - 3 (0 for close)
+     - 8
+   * - CARRIER, NZC_HAS_OQPSK = 0
      - 2
      - 2 (0 when fresh)
      - 2 (0 for close)
      - 6
 
 With back-to-back jobs the capture falls in cycle 22 of the 63 idle cycles in front of the first sample,
-and the two engines together need 12 bank slots, so the loads finish before cycle 40 even when the other
+and the two engines together need at most 16 bank slots, so the loads finish before cycle 40 even when the other
 engine takes every conflict.
 
 .. list-table:: Initial state
@@ -357,8 +397,10 @@ engine takes every conflict.
 
    * - field
      - value
-   * - theta, phi_prev, prev_valid, L, lock, gear
+   * - theta, phi_prev, prev_valid, L, lock, gear, drop count, OQPSK history
      - 0
+   * - low
+     - 1
    * - nu
      - NU_INIT
 
@@ -427,6 +469,10 @@ Bits not listed are reserved, written as zero and ignored.
      - REF
      - [46:32]
      - unsigned, reference radius of the decision-directed error to nzc_eq
+   * - 1
+     - DROP_THR
+     - [54:48]
+     - good symbols out of 64 below which the short-window metric is low
 
 State words
 -----------
@@ -456,6 +502,10 @@ State words
      - [16]
      - phi_prev holds a symbol
    * - 1
+     - drop count
+     - [20:17]
+     - good symbols among the job's last 8 symbol centres
+   * - 1
      - L
      - [31:24]
      - lock score
@@ -467,6 +517,14 @@ State words
      - gear
      - [35:33]
      - gear of the block estimate, 0 to 4
+   * - 1
+     - low
+     - [36]
+     - the short-window metric of the last window was low
+   * - 2
+     - d_510.re, d_511.re, d_511.im
+     - [47:0]
+     - OQPSK history (OQPSK section), only when NZC_HAS_OQPSK = 1
 
 Unused bits of a state word are written as zero.
 
@@ -485,7 +543,11 @@ random channel phase and an offset of exactly +5% or -5% (alternating by seed), 
 symbols, a payload of 1,024 symbols, no pilots, SEARCH_THR 52 and CHECK_THR 40. The matched filter,
 AGC and timing loop are not in the trials, and every trial job is taken as timing-locked. Through
 the whole engine the first block estimate waits for the first job whose token has timing_lock = 1, so
-the time to frame lock there adds the acquisition time of the timing loop. The unit tests ``block_*`` of nzc_carrier show that the RTL
+the time to frame lock there adds the acquisition time of the timing loop. In the engine test
+``dv/top/engine_model:block_qpsk`` (``make test``), whose 50 Msym/s carrier at +5% and 8 dB loses
+timing lock now and then, the gate restarts the estimator at every loss: that carrier produced 5 frame
+records in 61 jobs with the gate, against 13 with the revision before it, and the 5 Msym/s carrier at
+-5% and 6 dB produced none in 17 jobs either way. The unit tests ``block_*`` of nzc_carrier show that the RTL
 matches the C model bit for bit with the block estimator on, but they do not measure the rate.
 
 .. code-block:: text
@@ -530,21 +592,63 @@ of 95 in 100 is met only narrowly.
 OQPSK
 -----
 
-On OQPSK the Q rail is delayed by half a symbol. After derotation the stage must realign the rails
-(the Q value of position p + 1 is paired with the I value of position p) before the phase detector and
-before the output, and it must form the OQPSK timing error for nzc_timing from derotated samples,
-because the Gardner detector of nzc_timing sees zero mean error on raw OQPSK (Symbol engine, OQPSK). The
-error is the I-rail Gardner error minus the Q-rail Gardner error in the format of e of nzc_timing and
-returns on ``carrier_timing_err_valid`` and ``carrier_timing_err``. The realignment and the timing error
-are not built yet, and nzc_carrier has no timing error port. Until they are, an OQPSK job is processed
-exactly as a QPSK job on the centre samples, which does not demodulate OQPSK.
+On OQPSK the Q rail is delayed by half a symbol, so the I centre of a symbol is at an odd position and
+its Q centre at the even position after it. With d_p the derotated sample of position p (Derotation),
+the stage outputs, for OQPSK jobs and at every position p,
+
+.. code-block:: text
+
+   o_p = (d_(p-2).re, d_(p-1).im)
+
+At odd p, o_p is the realigned symbol, the I centre at p - 2 with the Q centre half a symbol later. At
+even p it is the half-symbol-shifted alignment, the I mid-symbol sample with the Q mid-symbol sample.
+nzc_frame reads the odd positions as symbols and uses the even ones, with the rails swapped, to test
+the other alignment at the unique word, because a 90-degree step on OQPSK settles as a half-symbol
+shift with the rails swapped. d_(-2) and d_(-1) of a job are d_510 and d_511 of the carrier's previous
+job, kept in state word 2 (zero for a fresh job or a state word 2 read with a double-bit error). The
+latency of six cycles is kept: the output of position p leaves six cycles after position p entered.
+
+The phase detector, lock detector and loop filter work on o_p at odd p in place of z, with the QPSK
+constellation, so their corrections land as specified above, counted from the output position p.
+The block estimate uses the same angles. The error to the equalizer is formed per rail from d_p at its
+own instant (Error to the equalizer).
+
+Timing error and metric
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The Gardner detector of nzc_timing sees zero mean error on OQPSK before derotation, so the stage forms
+the timing error from the derotated rails, each rail at its own instants, and a timing lock metric of
+the same kind. For the symbol output at odd position p (3 <= p <= 487):
+
+.. code-block:: text
+
+   eI = (d_(p-4).re - d_(p-2).re) * d_(p-3).re               (I centre p - 2, exact)
+   eQ = (d_(p-3).im - d_(p-1).im) * d_(p-2).im               (Q centre p - 1, exact)
+   e  = sat16((eI + eQ + 2^15) >>> 16)
+   mt = |d_(p-2).re| - |d_(p-3).re| + |d_(p-1).im| - |d_(p-2).im|       (18 bits signed)
+
+A positive e means that the samples are early, as for e of nzc_timing. Both rails have the sign of the
+ordinary Gardner error when each is taken at its own centre, which was checked on raised-cosine OQPSK
+at +-0.05 and +-0.15 of a symbol. Taken at the I-rail instants the Q-rail term changes sign, which is
+the form "I-rail error minus Q-rail error". A saturation of e counts one in ``carrier_regs_sat``.
+p = 1 has no error, because d_(-3) is not kept, and the symbols after position 487 send none, because
+they would reach nzc_timing after it has sent the next job's token in the build with the equalizer.
+
+``carrier_timing_fb_valid`` is high with ``carrier_timing_fb`` (``nzc_timing_fb_t``: carrier, err = e,
+metric = mt) exactly 14 cycles after position p entered the stage, which is 16 cycles after the I
+centre p - 2 entered. In slot cycles of nzc_timing that is cycle 74 + (p - 2) + 16 without the
+equalizer and 74 + (p - 2) + 26 with it. In BPSK, QPSK and 8PSK jobs, and in every build without
+OQPSK, the port is idle.
+
+State word 2 (saved and loaded only when NZC_HAS_OQPSK = 1) holds d_510.re in [15:0], d_511.re in
+[31:16] and d_511.im in [47:32]. It is written for every job, and zero when the job is not OQPSK.
 
 Assertions
 ----------
 
 The bound checker ``nzc_carrier_sva`` checks: exactly six cycles from every input beat to its output beat
-with the same control bits, context requests held stable until accepted, writes to state words 0 and 1
+with the same control bits, context requests held stable until accepted, writes to state words 0 to 2
 only, no sample while a load is outstanding, feedback only for the carrier held and only before its
 capture, no capture while the previous write-back is unfinished, a saved report only for a carrier
-whose job ended in the stage and has not been reported yet, and no block term in a cycle that
-carries a symbol's loop increment.
+whose job ended in the stage and has not been reported yet, no block term in a cycle that
+carries a symbol's loop increment, and an error to nzc_eq only twelve cycles after a sample entered.

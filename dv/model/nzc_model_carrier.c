@@ -81,8 +81,9 @@ static int32_t sat32(int64_t value, uint32_t *saturations)
 }
 
 void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const uint64_t cfg[2],
-                       const uint64_t state[2], int state0_lost, int state1_lost)
+                       const uint64_t state[3], const int state_lost[3])
 {
+    int state0_lost = state_lost[0], state1_lost = state_lost[1], state2_lost = state_lost[2];
     int fresh = token->fresh;
 
     sine_init();
@@ -101,6 +102,7 @@ void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const ui
     carrier->lock_off = (int)nzc_eng_field(cfg[0], 40, 8);
     carrier->nu_init = (int32_t)nzc_eng_field(cfg[1], 0, 32);
     carrier->ref = (int)nzc_eng_field(cfg[1], 32, 15);
+    carrier->drop_thr = (int)nzc_eng_field(cfg[1], 48, 7);
     if (fresh || state0_lost) {
         carrier->theta = 0;
         carrier->nu = carrier->nu_init;
@@ -109,12 +111,16 @@ void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const ui
         carrier->nu = (int32_t)nzc_eng_field(state[0], 32, 32);
     }
     if (fresh || state1_lost) {
+        carrier->drop_count = 0;
+        carrier->drop_low = 1;
         carrier->phi_prev = 0;
         carrier->prev_valid = 0;
         carrier->score = 0;
         carrier->lock = 0;
         carrier->gear = 0;
     } else {
+        carrier->drop_count = (int)nzc_eng_field(state[1], 17, 4);
+        carrier->drop_low = (int)nzc_eng_field(state[1], 36, 1);
         carrier->phi_prev = (uint16_t)nzc_eng_field(state[1], 0, 16);
         carrier->prev_valid = (int)nzc_eng_field(state[1], 16, 1);
         carrier->score = (int)nzc_eng_field(state[1], 24, 8);
@@ -122,6 +128,16 @@ void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const ui
         carrier->gear = (int)nzc_eng_field(state[1], 33, 3);
         if (carrier->gear > NZC_GEAR_MAX) carrier->gear = NZC_GEAR_MAX;
     }
+    /* offset-qpsk history d_510 and d_511 of the previous job */
+    carrier->hist[0].re = carrier->hist[0].im = carrier->hist[1].re = carrier->hist[1].im = 0;
+    if (nzc_eng_build.has_oqpsk && !fresh && !state2_lost) {
+        carrier->hist[0].re = (int16_t)nzc_eng_field(state[2], 0, 16);
+        carrier->hist[1].re = (int16_t)nzc_eng_field(state[2], 16, 16);
+        carrier->hist[1].im = (int16_t)nzc_eng_field(state[2], 32, 16);
+    }
+    carrier->timing_fb_valid = 0;
+    for (int q = 0; q < NZC_JOB_OUTPUTS + NZC_DROP_DELAY; q++) carrier->drop_at[q] = 0;
+    carrier->carrier_drop = 0;
     carrier->timing_lock = token->timing_lock;
     if (!carrier->timing_lock) carrier->gear = 0;
     carrier->block_used = 0;
@@ -142,7 +158,8 @@ void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const ui
 
 void nzc_carrier_begin(nzc_carrier_t *carrier, const nzc_eng_ctx_t *ctx, const nzc_token_t *token)
 {
-    nzc_carrier_load(carrier, token, ctx->cfg[NZC_BANK_CARRIER], ctx->state[NZC_BANK_CARRIER], 0, 0);
+    static const int none_lost[3] = {0, 0, 0};
+    nzc_carrier_load(carrier, token, ctx->cfg[NZC_BANK_CARRIER], ctx->state[NZC_BANK_CARRIER], none_lost);
 }
 
 void nzc_carrier_feedback(nzc_carrier_t *carrier, const nzc_frame_fb_t *fb)
@@ -246,6 +263,31 @@ static void carrier_eq_error(nzc_carrier_t *carrier, int position, nzc_cplx_t z,
     carrier->eq_err_dd = lag >= 0 ? carrier->lock_at[lag] : carrier->lock_loaded;
 }
 
+/* derotated sample of position p of the job, the saved history for p = -2 and -1 */
+static nzc_cplx_t carrier_d(const nzc_carrier_t *carrier, int p)
+{
+    return p >= 0 ? carrier->d[p] : carrier->hist[p + 2];
+}
+
+static int32_t magnitude(int32_t value)
+{
+    return value < 0 ? -value : value;
+}
+
+/* offset-qpsk timing error and lock metric of the symbol output at odd position p, each rail at its
+   own instants */
+static void carrier_timing_error(nzc_carrier_t *carrier, int p)
+{
+    carrier->timing_fb_valid = (p & 1) && p >= NZC_OQPSK_FIRST_ERROR && p <= NZC_OQPSK_LAST_ERROR;
+    if (!carrier->timing_fb_valid) return;
+    nzc_cplx_t d4 = carrier_d(carrier, p - 4), d3 = carrier_d(carrier, p - 3);
+    nzc_cplx_t d2 = carrier_d(carrier, p - 2), d1 = carrier_d(carrier, p - 1);
+    int64_t ei = (int64_t)(d4.re - d2.re) * d3.re;
+    int64_t eq = (int64_t)(d3.im - d1.im) * d2.im;
+    carrier->timing_fb_err = nzc_eng_sat16(nzc_eng_asr(ei + eq + (1 << 15), 16), &carrier->saturations);
+    carrier->timing_fb_metric = magnitude(d2.re) - magnitude(d3.re) + magnitude(d1.im) - magnitude(d2.im);
+}
+
 nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sample, const nzc_frame_fb_t *fb)
 {
     nzc_cplx_t z;
@@ -267,6 +309,12 @@ nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sam
         z.im = nzc_eng_sat16(nzc_eng_asr(sample.im * c - sample.re * s + (1 << 14), 15), &carrier->saturations);
         carrier_eq_error(carrier, position, z, c, s);
     }
+    carrier->d[position] = z;
+    if (carrier->modulation == NZC_MOD_OQPSK) {
+        z.re = carrier_d(carrier, position - 2).re;
+        z.im = carrier_d(carrier, position - 1).im;
+        carrier_timing_error(carrier, position);
+    }
 
     if (position & 1) {
         uint16_t phi = cordic_phase(z);
@@ -287,6 +335,15 @@ nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sam
                               : (carrier->score - 2 < 0 ? 0 : carrier->score - 2);
         carrier->lock = carrier->lock ? (carrier->score >= carrier->lock_off) : (carrier->score >= carrier->lock_on);
 
+        /* windows of 64 symbol centres ending at positions 128 b + 111 */
+        carrier->drop_count += good;
+        if (((position >> 1) & (NZC_DROP_WINDOW - 1)) == NZC_DROP_WINDOW_END) {
+            int low = carrier->drop_count < carrier->drop_thr;
+            carrier->drop_at[position + NZC_DROP_DELAY] = low && !carrier->drop_low;
+            carrier->drop_low = low;
+            carrier->drop_count = 0;
+        }
+
         int64_t dp = 0, di = 0, df = 0;
         if (carrier->pll_en) {
             dp = nzc_eng_asr((int64_t)(int32_t)((uint32_t)e << 16), carrier->kp);
@@ -302,10 +359,11 @@ nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sam
         carrier_block(carrier, position >> 1, phi, m, lock_before);
     }
     carrier->lock_at[position] = (uint8_t)carrier->lock;
+    carrier->carrier_drop = carrier->drop_at[position];
     return z;
 }
 
-void nzc_carrier_end(nzc_carrier_t *carrier, uint64_t carrier_state_out[2])
+void nzc_carrier_end(nzc_carrier_t *carrier, uint64_t carrier_state_out[3])
 {
     /* theta_save = theta_511 + nu_511 + late dP and R; nu_save = nu_511 with late dN applied in order */
     uint32_t theta = carrier->theta + (uint32_t)carrier->nu;
@@ -326,5 +384,12 @@ void nzc_carrier_end(nzc_carrier_t *carrier, uint64_t carrier_state_out[2])
     carrier_state_out[0] = (uint64_t)carrier->theta | ((uint64_t)(uint32_t)carrier->nu << 32);
     carrier_state_out[1] = (uint64_t)carrier->phi_prev | ((uint64_t)carrier->prev_valid << 16) |
                            ((uint64_t)(carrier->score & 0xff) << 24) | ((uint64_t)carrier->lock << 32) |
-                           ((uint64_t)(carrier->gear & 7) << 33);
+                           ((uint64_t)(carrier->gear & 7) << 33) | ((uint64_t)(carrier->drop_count & 15) << 17) |
+                           ((uint64_t)carrier->drop_low << 36);
+    carrier_state_out[2] = 0;
+    if (carrier->modulation == NZC_MOD_OQPSK) {
+        nzc_cplx_t d510 = carrier_d(carrier, NZC_JOB_OUTPUTS - 2), d511 = carrier_d(carrier, NZC_JOB_OUTPUTS - 1);
+        carrier_state_out[2] = (uint64_t)(uint16_t)d510.re | ((uint64_t)(uint16_t)d511.re << 16) |
+                               ((uint64_t)(uint16_t)d511.im << 32);
+    }
 }

@@ -2,17 +2,18 @@
 
 #include "nzc_model_engine.h"
 
-/* one job of one carrier through stages 1, 2, 4 and 5 (the build has no equalizer) */
+/* one job of one carrier through stages 1, 2, 4 and 5 (a build without the equalizer) */
 int nzc_model_engine_job(nzc_eng_ctx_t *ctx, const nzc_job_t *job, const nzc_cplx_t buffer[NZC_BUF_SAMPLES],
                          nzc_eng_job_out_t *out)
 {
     static nzc_mf_out_t mf;
     nzc_token_t token;
-    nzc_carrier_t carrier;
+    static nzc_timing_t timing;
+    static nzc_carrier_t carrier;
     nzc_frame_t frame;
     uint64_t mf_state;
     uint64_t timing_state[3];
-    uint64_t carrier_state[2];
+    uint64_t carrier_state[NZC_CARRIER_STATE_WORDS];
     uint64_t frame_state[8];
     nzc_frame_fb_t fb = {0, 0, 0, 0};
 
@@ -25,19 +26,25 @@ int nzc_model_engine_job(nzc_eng_ctx_t *ctx, const nzc_job_t *job, const nzc_cpl
     out->token = token;
 
     nzc_mf(ctx, &token, buffer, &mf_state, &mf);
-    nzc_timing(ctx, &token, &mf, timing_state, &out->timing);
-    out->resume = out->timing.resume;
+    nzc_timing_begin(&timing, ctx, &token, &mf, &out->timing);
 
+    /* timing, carrier and frame one position at a time: the offset-qpsk error of the symbol output at p
+       (I centre p - 2) returns to the timing loop */
     nzc_frame_begin(&frame, ctx, &token, out->entry, NZC_JOB_OUT_MAX);
     if (!job->flags.close) {
         nzc_carrier_begin(&carrier, ctx, &token);
         for (int p = 0; p < NZC_JOB_OUTPUTS; p++) {
-            nzc_cplx_t z = nzc_carrier_step(&carrier, p, out->timing.z[p], &fb);
+            nzc_cplx_t y = nzc_timing_step(&timing, p);
+            nzc_cplx_t z = nzc_carrier_step(&carrier, p, y, &fb);
+            if (carrier.timing_fb_valid)
+                nzc_timing_feedback(&timing, p - 2, carrier.timing_fb_err, carrier.timing_fb_metric);
             out->symbols[p] = z;
             nzc_frame_step(&frame, p, z, &fb);
         }
         nzc_carrier_end(&carrier, carrier_state);
     }
+    nzc_timing_end(&timing, timing_state);
+    out->resume = out->timing.resume;
     nzc_frame_end(&frame, frame_state, &out->status);
     out->count = frame.out_count;
     out->sat[NZC_BANK_MF] = mf.saturations;
@@ -50,7 +57,8 @@ int nzc_model_engine_job(nzc_eng_ctx_t *ctx, const nzc_job_t *job, const nzc_cpl
     if (!job->flags.close) {
         ctx->state[NZC_BANK_MF][0] = mf_state;
         for (int w = 0; w < 3; w++) ctx->state[NZC_BANK_TIMING][w] = timing_state[w];
-        for (int w = 0; w < 2; w++) ctx->state[NZC_BANK_CARRIER][w] = carrier_state[w];
+        for (int w = 0; w < (nzc_eng_build.has_oqpsk ? 3 : 2); w++)
+            ctx->state[NZC_BANK_CARRIER][w] = carrier_state[w];
     }
     for (int w = 0; w < 8; w++) ctx->state[NZC_BANK_FRAME][w] = frame_state[w];
     return out->count;

@@ -66,6 +66,28 @@ typedef struct {
     uint32_t saturations;
 } nzc_timing_out_t;
 
+/* timing stage, run one output at a time because of the offset-qpsk feedback from nzc_carrier */
+#define NZC_TIMING_OQPSK_LATENCY 37
+#define NZC_EQ_LATENCY 10
+typedef struct {
+    uint32_t step, kp, ki;
+    int kp_shift, ki_shift, lock_shift, unlock_shift, loop_enable;
+    int64_t lim;
+    int oqpsk, latency, close;
+    uint64_t state_loaded[3];
+    uint32_t mu;
+    int lock;
+    int64_t integ, v, v_loaded;
+    nzc_cplx_t cp;
+    /* v' of the error at output k, by k */
+    int64_t v_after[NZC_JOB_OUTPUTS];
+    int has_error[NZC_JOB_OUTPUTS];
+    uint32_t n;
+    int64_t sum_all, sum_odd, sum_even, sum_metric;
+    const nzc_mf_out_t *in;
+    nzc_timing_out_t *out;
+} nzc_timing_t;
+
 /* frame to carrier feedback (nzc_frame_fb_t) */
 typedef struct {
     int valid;
@@ -84,6 +106,12 @@ typedef struct {
 #define NZC_BLOCK_LANDING 516
 #define NZC_GEAR_MAX 4
 #define NZC_EQ_ERR_LOCK_LAG 9
+#define NZC_OQPSK_FIRST_ERROR 3
+#define NZC_OQPSK_LAST_ERROR 487
+#define NZC_CARRIER_STATE_WORDS 3
+#define NZC_DROP_WINDOW 64
+#define NZC_DROP_WINDOW_END 55
+#define NZC_DROP_DELAY 14
 typedef struct {
     int modulation;
     int kp, ki, kf, pll_en, fll_en, blk_en, kb, lock_on, lock_off, pilot_en, kpil;
@@ -116,6 +144,20 @@ typedef struct {
     int eq_err_valid;
     int eq_err_dd;
     nzc_cplx_t eq_err;
+    /* offset qpsk: derotated samples of the job, d_-2 and d_-1 from the state, and the timing error of
+       the last position stepped */
+    nzc_cplx_t d[NZC_JOB_OUTPUTS];
+    nzc_cplx_t hist[2];
+    int timing_fb_valid;
+    int16_t timing_fb_err;
+    int32_t timing_fb_metric;
+    /* short-window lock metric: good count, low flag, drops by output position and the drop of the last
+       position stepped */
+    int drop_thr;
+    int drop_count;
+    int drop_low;
+    uint8_t drop_at[NZC_JOB_OUTPUTS + NZC_DROP_DELAY];
+    int carrier_drop;
 } nzc_carrier_t;
 
 /* per-job status (nzc_eng_status_t) */
@@ -175,12 +217,17 @@ void nzc_mf(const nzc_eng_ctx_t *ctx, const nzc_token_t *token, const nzc_cplx_t
             nzc_mf_out_t *out);
 void nzc_timing(const nzc_eng_ctx_t *ctx, const nzc_token_t *token, const nzc_mf_out_t *in,
                 uint64_t timing_state_out[3], nzc_timing_out_t *out);
+void nzc_timing_begin(nzc_timing_t *t, const nzc_eng_ctx_t *ctx, const nzc_token_t *token, const nzc_mf_out_t *in,
+                      nzc_timing_out_t *out);
+nzc_cplx_t nzc_timing_step(nzc_timing_t *t, int k);
+void nzc_timing_feedback(nzc_timing_t *t, int k, int16_t err, int32_t metric);
+void nzc_timing_end(nzc_timing_t *t, uint64_t timing_state_out[3]);
 void nzc_carrier_begin(nzc_carrier_t *carrier, const nzc_eng_ctx_t *ctx, const nzc_token_t *token);
 void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const uint64_t cfg[2],
-                      const uint64_t state[2], int state0_lost, int state1_lost);
+                      const uint64_t state[3], const int state_lost[3]);
 void nzc_carrier_feedback(nzc_carrier_t *carrier, const nzc_frame_fb_t *fb);
 nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sample, const nzc_frame_fb_t *fb);
-void nzc_carrier_end(nzc_carrier_t *carrier, uint64_t carrier_state_out[2]);
+void nzc_carrier_end(nzc_carrier_t *carrier, uint64_t carrier_state_out[3]);
 void nzc_frame_begin(nzc_frame_t *frame, const nzc_eng_ctx_t *ctx, const nzc_token_t *token, nzc_entry_t *out,
                      int out_max);
 void nzc_frame_step(nzc_frame_t *frame, int position, nzc_cplx_t z, nzc_frame_fb_t *fb);

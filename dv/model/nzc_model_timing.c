@@ -26,130 +26,155 @@ static int32_t absolute(int32_t value)
     return value < 0 ? -value : value;
 }
 
-void nzc_timing(const nzc_eng_ctx_t *ctx, const nzc_token_t *token, const nzc_mf_out_t *in,
-                uint64_t timing_state_out[3], nzc_timing_out_t *out)
+void nzc_timing_begin(nzc_timing_t *t, const nzc_eng_ctx_t *ctx, const nzc_token_t *token, const nzc_mf_out_t *in,
+                      nzc_timing_out_t *out)
 {
     const uint64_t *cfg = ctx->cfg[NZC_BANK_TIMING];
     const uint64_t *state = ctx->state[NZC_BANK_TIMING];
-    uint32_t step = (uint32_t)nzc_eng_field(cfg[0], 0, 32);
-    uint32_t kp = (uint32_t)nzc_eng_field(cfg[0], 32, 16);
-    uint32_t ki = (uint32_t)nzc_eng_field(cfg[0], 48, 16);
-    int kp_shift = (int)nzc_eng_field(cfg[1], 0, 5);
-    int ki_shift = (int)nzc_eng_field(cfg[1], 8, 5);
-    int lock_shift = (int)nzc_eng_field(cfg[1], 16, 4);
-    int unlock_shift = (int)nzc_eng_field(cfg[1], 20, 4);
-    int loop_enable = (int)nzc_eng_field(cfg[1], 24, 1);
-    int64_t lim = step >> LIMIT_SHIFT;
     int initial = token->fresh || token->ctx_lost;
-    uint32_t mu;
-    int lock;
-    int64_t integ, v;
-    nzc_cplx_t cp;
-    /* v' of the error at centre k, by k */
-    int64_t v_after[NZC_JOB_OUTPUTS];
-    int has_error[NZC_JOB_OUTPUTS];
-    int64_t v_loaded;
-    uint32_t n = 0;
-    int64_t sum_all = 0, sum_odd = 0, sum_even = 0;
 
-    for (int w = 0; w < 3; w++) timing_state_out[w] = state[w];
+    t->step = (uint32_t)nzc_eng_field(cfg[0], 0, 32);
+    t->kp = (uint32_t)nzc_eng_field(cfg[0], 32, 16);
+    t->ki = (uint32_t)nzc_eng_field(cfg[0], 48, 16);
+    t->kp_shift = (int)nzc_eng_field(cfg[1], 0, 5);
+    t->ki_shift = (int)nzc_eng_field(cfg[1], 8, 5);
+    t->lock_shift = (int)nzc_eng_field(cfg[1], 16, 4);
+    t->unlock_shift = (int)nzc_eng_field(cfg[1], 20, 4);
+    t->loop_enable = (int)nzc_eng_field(cfg[1], 24, 1);
+    t->lim = t->step >> LIMIT_SHIFT;
+    t->oqpsk = nzc_eng_build.has_oqpsk && token->modulation == NZC_MOD_OQPSK;
+    t->latency = t->oqpsk ? NZC_TIMING_OQPSK_LATENCY + (nzc_eng_build.has_eq ? NZC_EQ_LATENCY : 0) : LOOP_LATENCY;
+    t->close = token->job.flags.close;
+    t->in = in;
+    t->out = out;
+    for (int w = 0; w < 3; w++) t->state_loaded[w] = state[w];
     out->saturations = 0;
     out->resume = token->job.resume;
     out->timing_lock_next = initial ? 0 : (int)nzc_eng_field(state[0], 32, 1);
-    if (token->job.flags.close) return;
-
     if (initial) {
-        mu = 0;
-        lock = 0;
-        integ = 0;
-        v = 0;
-        cp.re = 0;
-        cp.im = 0;
+        t->mu = 0;
+        t->lock = 0;
+        t->integ = 0;
+        t->v = 0;
+        t->cp.re = 0;
+        t->cp.im = 0;
     } else {
-        mu = (uint32_t)nzc_eng_field(state[0], 0, 30);
-        lock = (int)nzc_eng_field(state[0], 32, 1);
-        integ = nzc_eng_sext(state[1], 32);
-        v = nzc_eng_sext(state[1] >> 32, 32);
-        cp.re = (int16_t)nzc_eng_field(state[2], 16, 16);
-        cp.im = (int16_t)nzc_eng_field(state[2], 0, 16);
+        t->mu = (uint32_t)nzc_eng_field(state[0], 0, 30);
+        t->lock = (int)nzc_eng_field(state[0], 32, 1);
+        t->integ = nzc_eng_sext(state[1], 32);
+        t->v = nzc_eng_sext(state[1] >> 32, 32);
+        t->cp.re = (int16_t)nzc_eng_field(state[2], 16, 16);
+        t->cp.im = (int16_t)nzc_eng_field(state[2], 0, 16);
     }
-    integ = clamp64(integ, -lim, lim);
-    v = clamp64(v, -lim, lim);
-    v_loaded = v;
-    for (int k = 0; k < NZC_JOB_OUTPUTS; k++) has_error[k] = 0;
+    t->integ = clamp64(t->integ, -t->lim, t->lim);
+    t->v = clamp64(t->v, -t->lim, t->lim);
+    t->v_loaded = t->v;
+    for (int k = 0; k < NZC_JOB_OUTPUTS; k++) t->has_error[k] = 0;
+    t->n = 0;
+    t->sum_all = t->sum_odd = t->sum_even = t->sum_metric = 0;
+}
 
-    for (int k = 0; k < NZC_JOB_OUTPUTS; k++) {
-        /* v in effect: latest error at centre kc <= k - 24 */
-        int64_t v_k = v_loaded;
-        for (int kc = k - LOOP_LATENCY; kc >= 0; kc--) {
-            if (has_error[kc]) {
-                v_k = v_after[kc];
-                break;
-            }
+/* one pi loop update; v' first used by output k + latency */
+static void timing_loop(nzc_timing_t *t, int k, int64_t e)
+{
+    int64_t tp = nzc_eng_asr(e * (int64_t)t->kp, t->kp_shift);
+    int64_t ti = nzc_eng_asr(e * (int64_t)t->ki, t->ki_shift);
+    t->integ = clamp64(t->integ + ti, -t->lim, t->lim);
+    t->v = clamp64(t->integ + tp, -t->lim, t->lim);
+    t->v_after[k] = t->v;
+    t->has_error[k] = 1;
+}
+
+nzc_cplx_t nzc_timing_step(nzc_timing_t *t, int k)
+{
+    nzc_timing_out_t *out = t->out;
+    /* v in effect: latest error at kc <= k - latency */
+    int64_t v_k = t->v_loaded;
+    for (int kc = k - t->latency; kc >= 0; kc--) {
+        if (t->has_error[kc]) {
+            v_k = t->v_after[kc];
+            break;
         }
-
-        uint32_t u = (mu >> 14) & 0xffff;
-        int base = (int)n;
-        nzc_cplx_t w[4];
-        for (int j = 0; j < 4; j++) {
-            int index = base + j;
-            if (index < in->count) {
-                w[j] = in->z[index];
-            } else {
-                w[j].re = 0;
-                w[j].im = 0;
-            }
-        }
-        nzc_cplx_t z;
-        z.re = interp_rail(w[0].re, w[1].re, w[2].re, w[3].re, u, &out->saturations);
-        z.im = interp_rail(w[0].im, w[1].im, w[2].im, w[3].im, u, &out->saturations);
-        out->z[k] = z;
-
-        int32_t a = absolute(z.re) + absolute(z.im);
-        sum_all += a;
-        if (k & 1)
-            sum_odd += a;
-        else
-            sum_even += a;
-
-        /* gardner error at centres */
-        if (k & 1) {
-            nzc_cplx_t prev = (k == 1) ? cp : out->z[k - 2];
-            nzc_cplx_t mid = out->z[k - 1];
-            int64_t e_raw = (int64_t)(prev.re - z.re) * mid.re + (int64_t)(prev.im - z.im) * mid.im;
-            int64_t e = nzc_eng_sat16(nzc_eng_asr(e_raw + (1 << 15), 16), &out->saturations);
-            if (loop_enable && token->modulation != NZC_MOD_OQPSK) {
-                int64_t tp = nzc_eng_asr(e * (int64_t)kp, kp_shift);
-                int64_t ti = nzc_eng_asr(e * (int64_t)ki, ki_shift);
-                integ = clamp64(integ + ti, -lim, lim);
-                v = clamp64(integ + tp, -lim, lim);
-                v_after[k] = v;
-                has_error[k] = 1;
-            }
-        }
-
-        /* next position */
-        uint64_t sum = (uint64_t)mu + (uint32_t)((int64_t)step + v_k);
-        sum &= 0xffffffffu;
-        n += (uint32_t)(sum >> 30);
-        mu = (uint32_t)(sum & 0x3fffffffu);
     }
 
-    out->resume = (uint16_t)((token->job.resume + n) & (NZC_BUF_SAMPLES - 1));
+    uint32_t u = (t->mu >> 14) & 0xffff;
+    int base = (int)t->n;
+    nzc_cplx_t w[4];
+    for (int j = 0; j < 4; j++) {
+        int index = base + j;
+        if (index < t->in->count) {
+            w[j] = t->in->z[index];
+        } else {
+            w[j].re = 0;
+            w[j].im = 0;
+        }
+    }
+    nzc_cplx_t z;
+    z.re = interp_rail(w[0].re, w[1].re, w[2].re, w[3].re, u, &out->saturations);
+    z.im = interp_rail(w[0].im, w[1].im, w[2].im, w[3].im, u, &out->saturations);
+    out->z[k] = z;
+
+    int32_t a = absolute(z.re) + absolute(z.im);
+    t->sum_all += a;
+    if (k & 1)
+        t->sum_odd += a;
+    else
+        t->sum_even += a;
+
+    /* gardner error at centres */
+    if (k & 1) {
+        nzc_cplx_t prev = (k == 1) ? t->cp : out->z[k - 2];
+        nzc_cplx_t mid = out->z[k - 1];
+        int64_t e_raw = (int64_t)(prev.re - z.re) * mid.re + (int64_t)(prev.im - z.im) * mid.im;
+        int64_t e = nzc_eng_sat16(nzc_eng_asr(e_raw + (1 << 15), 16), &out->saturations);
+        if (t->loop_enable && !t->oqpsk) timing_loop(t, k, e);
+    }
+
+    /* next position */
+    uint64_t sum = (uint64_t)t->mu + (uint32_t)((int64_t)t->step + v_k);
+    sum &= 0xffffffffu;
+    t->n += (uint32_t)(sum >> 30);
+    t->mu = (uint32_t)(sum & 0x3fffffffu);
+    return z;
+}
+
+void nzc_timing_feedback(nzc_timing_t *t, int k, int16_t err, int32_t metric)
+{
+    if (!t->oqpsk || t->close) return;
+    if (t->loop_enable) timing_loop(t, k, err);
+    t->sum_metric += metric;
+}
+
+void nzc_timing_end(nzc_timing_t *t, uint64_t timing_state_out[3])
+{
+    nzc_timing_out_t *out = t->out;
+    for (int w = 0; w < 3; w++) timing_state_out[w] = t->state_loaded[w];
+    if (t->close) return;
+    out->resume = (uint16_t)((out->resume + t->n) & (NZC_BUF_SAMPLES - 1));
 
     /* lock decision at the job end */
     {
-        int64_t s = sum_all & ((INT64_C(1) << 26) - 1);
-        int64_t m = sum_odd - sum_even;
-        if (!lock && m > (s >> lock_shift))
-            lock = 1;
-        else if (lock && m <= (s >> unlock_shift))
-            lock = 0;
+        int64_t s = t->sum_all & ((INT64_C(1) << 26) - 1);
+        int64_t m = t->oqpsk ? t->sum_metric : t->sum_odd - t->sum_even;
+        if (!t->lock && m > (s >> t->lock_shift))
+            t->lock = 1;
+        else if (t->lock && m <= (s >> t->unlock_shift))
+            t->lock = 0;
     }
-    out->timing_lock_next = lock;
+    out->timing_lock_next = t->lock;
 
-    timing_state_out[0] = (uint64_t)mu | ((uint64_t)lock << 32);
-    timing_state_out[1] = (uint64_t)(uint32_t)integ | ((uint64_t)(uint32_t)v << 32);
+    timing_state_out[0] = (uint64_t)t->mu | ((uint64_t)t->lock << 32);
+    timing_state_out[1] = (uint64_t)(uint32_t)t->integ | ((uint64_t)(uint32_t)t->v << 32);
     timing_state_out[2] = ((uint64_t)(uint16_t)out->z[NZC_JOB_OUTPUTS - 1].re << 16) |
                           (uint64_t)(uint16_t)out->z[NZC_JOB_OUTPUTS - 1].im;
+}
+
+void nzc_timing(const nzc_eng_ctx_t *ctx, const nzc_token_t *token, const nzc_mf_out_t *in,
+                uint64_t timing_state_out[3], nzc_timing_out_t *out)
+{
+    static nzc_timing_t t;
+    nzc_timing_begin(&t, ctx, token, in, out);
+    if (!t.close)
+        for (int k = 0; k < NZC_JOB_OUTPUTS; k++) nzc_timing_step(&t, k);
+    nzc_timing_end(&t, timing_state_out);
 }

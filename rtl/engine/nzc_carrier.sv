@@ -4,32 +4,35 @@ module nzc_carrier
     parameter bit NZC_HAS_EQ = 1'b1,
     parameter bit NZC_HAS_OQPSK = 1'b1
 ) (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic                              eq_carrier_valid,
-    input  nzc_stage_t                        eq_carrier_sample,
-    input  nzc_token_t                        eq_carrier_token,
-    output logic                              carrier_frame_valid,
-    output nzc_stage_t                        carrier_frame_sample,
-    output nzc_token_t                        carrier_frame_token,
-    input  logic                              frame_carrier_fb_valid,
-    input  nzc_frame_fb_t                     frame_carrier_fb,
-    output logic                              carrier_eq_err_valid,
-    output nzc_eq_err_t                       carrier_eq_err,
-    output logic                              carrier_ctx_req_valid,
-    output nzc_ctx_req_t                      carrier_ctx_req,
-    input  logic                              ctx_carrier_req_ready,
-    input  logic                              ctx_carrier_rsp_valid,
-    input  nzc_ctx_rsp_t                      ctx_carrier_rsp,
-    output logic                              carrier_engine_saved_valid,
-    output logic          [NZC_CARRIER_W-1:0] carrier_engine_saved_carrier,
-    output logic          [    NZC_SAT_W-1:0] carrier_regs_sat
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               eq_carrier_valid,
+    input  nzc_stage_t                         eq_carrier_sample,
+    input  nzc_token_t                         eq_carrier_token,
+    output logic                               carrier_frame_valid,
+    output nzc_stage_t                         carrier_frame_sample,
+    output nzc_token_t                         carrier_frame_token,
+    input  logic                               frame_carrier_fb_valid,
+    input  nzc_frame_fb_t                      frame_carrier_fb,
+    output logic                               carrier_eq_err_valid,
+    output nzc_eq_err_t                        carrier_eq_err,
+    output logic                               carrier_timing_fb_valid,
+    output nzc_timing_fb_t                     carrier_timing_fb,
+    output logic                               carrier_ctx_req_valid,
+    output nzc_ctx_req_t                       carrier_ctx_req,
+    input  logic                               ctx_carrier_req_ready,
+    input  logic                               ctx_carrier_rsp_valid,
+    input  nzc_ctx_rsp_t                       ctx_carrier_rsp,
+    output logic                               carrier_engine_saved_valid,
+    output logic           [NZC_CARRIER_W-1:0] carrier_engine_saved_carrier,
+    output logic           [    NZC_SAT_W-1:0] carrier_regs_sat
 );
 
   localparam int unsigned Delay = 6;
   localparam int unsigned CaptureCycle = 23;
   localparam int unsigned CountW = 5;
-  localparam int unsigned LoadWords = 4;
+  localparam int unsigned StateWords = NZC_HAS_OQPSK ? 3 : 2;
+  localparam int unsigned LoadWords = 2 + StateWords;
   localparam logic [2:0] GearTop = 3'd4;
 
   typedef struct packed {
@@ -54,6 +57,7 @@ module nzc_carrier
     logic [7:0] lock_off;
     logic [31:0] nu_init;
     logic [14:0] ref_radius;
+    logic [6:0] drop_thr;
   } carrier_cfg_t;
 
   // stream
@@ -83,6 +87,11 @@ module nzc_carrier
   logic sat_im;
   logic [1:0] sat_rot_s6;
   logic [1:0] sat_err;
+  logic sat_timing;
+  logic drop_s20;
+  logic [3:0] drop_carry;
+  logic drop_low;
+  nzc_cplx_t out_s6;
   nzc_token_t token_q;
 
   // loops
@@ -162,7 +171,10 @@ module nzc_carrier
   logic load_req;
   logic save_pending_q;
   logic [NZC_CARRIER_W-1:0] save_carrier_q;
-  logic save_issue_q;
+  logic [1:0] save_issue_q;
+  logic save_last;
+  logic [NZC_CTX_WORD_W-1:0] save_word2_q;
+  logic [NZC_CTX_WORD_W-1:0] oqpsk_save_word;
   logic save_done;
   logic [NZC_CTX_WORD_W-1:0] save_word0_q;
   logic [NZC_CTX_WORD_W-1:0] save_word1_q;
@@ -292,10 +304,44 @@ module nzc_carrier
           tok: ctl_q[5].tok,
           last: ctl_q[5].last,
           sym: ctl_q[5].sym,
-          evt: ctl_q[5].evt,
-          data: ctl_q[5].tok ? '0 : z_s6
+          evt: '{
+              eq_div: ctl_q[5].evt.eq_div,
+              eq_acq: ctl_q[5].evt.eq_acq,
+              carrier_drop: ctl_q[5].evt.carrier_drop || drop_s20
+          },
+          data: ctl_q[5].tok ? '0 : out_s6
       };
   assign carrier_frame_token = token_q;
+
+  // offset-qpsk realignment and the timing error returned to nzc_timing
+  if (NZC_HAS_OQPSK) begin : g_oqpsk
+    logic rsp_state2;
+
+    assign rsp_state2 = ctx_carrier_rsp_valid && load_wait_q != '0 && load_rsp_q == 3'd4;
+
+    nzc_carrier_oqpsk u_oqpsk (
+        .clk(clk),
+        .rst_n(rst_n),
+        .oqpsk(mod_q == NZC_MOD_OQPSK),
+        .carrier(job_carrier_q),
+        .sample_valid_s6(ctl_q[5].valid && !ctl_q[5].tok),
+        .sample_sym_s6(ctl_q[5].sym),
+        .z_s6(z_s6),
+        .load_valid(load_init || rsp_state2),
+        .load_word(load_init || ctx_carrier_rsp.dbe ? '0 : ctx_carrier_rsp.rdata[47:0]),
+        .aligned_s6(out_s6),
+        .save_word(oqpsk_save_word),
+        .carrier_timing_fb_valid(carrier_timing_fb_valid),
+        .carrier_timing_fb(carrier_timing_fb),
+        .err_sat(sat_timing)
+    );
+  end else begin : g_no_oqpsk
+    assign out_s6 = z_s6;
+    assign oqpsk_save_word = '0;
+    assign carrier_timing_fb_valid = 1'b0;
+    assign carrier_timing_fb = '0;
+    assign sat_timing = 1'b0;
+  end
 
   // decision-directed error to the equalizer, twelve cycles after the sample
   if (NZC_HAS_EQ) begin : g_dd
@@ -330,7 +376,7 @@ module nzc_carrier
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (ctl_q[5].valid && !ctl_q[5].tok && ctl_q[5].sym),
-      .in_sample(z_s6),
+      .in_sample(out_s6),
       .out_valid(cordic_valid),
       .out_angle(cordic_angle)
   );
@@ -395,6 +441,24 @@ module nzc_carrier
       .freq_used (freq_used)
   );
 
+  // short-window lock metric, the drop marks the output fourteen positions after the window
+  nzc_carrier_drop u_drop (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .job_start   (load_start),
+      .load_init   (load_init),
+      .load_state  (rsp_state1),
+      .load_lost   (ctx_carrier_rsp.dbe),
+      .load_carry  (ctx_carrier_rsp.rdata[20:17]),
+      .load_low    (ctx_carrier_rsp.rdata[36]),
+      .sym_valid   (sym_s19),
+      .sym_good    (good_s19),
+      .cfg_drop_thr(cfg_q.drop_thr),
+      .drop_pulse  (drop_s20),
+      .save_carry  (drop_carry),
+      .save_low    (drop_low)
+  );
+
   // stage 20: loop filter terms
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -441,7 +505,7 @@ module nzc_carrier
       corr_inc_s21 <= (sym_s20 ? dp_s20 : '0)
           + (fb_valid_s1 ? {fb_rotation_s1, 29'd0} + pilot_term_s1 : '0);
       // symbol terms land at odd positions and the block estimate at an even one
-      nu_inc_s21   <= sym_s20 ? 33'(di_s20) + 33'(df_s20) : (freq_valid ? 33'(freq_value) : 33'sd0);
+      nu_inc_s21 <= sym_s20 ? 33'(di_s20) + 33'(df_s20) : (freq_valid ? 33'(freq_value) : 33'sd0);
     end
   end
 
@@ -474,7 +538,8 @@ module nzc_carrier
           lock_on: ctx_carrier_rsp.rdata[39:32],
           lock_off: ctx_carrier_rsp.rdata[47:40],
           nu_init: cfg_q.nu_init,
-          ref_radius: cfg_q.ref_radius
+          ref_radius: cfg_q.ref_radius,
+          drop_thr: cfg_q.drop_thr
       };
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -487,6 +552,7 @@ module nzc_carrier
       if (rsp_cfg1) begin
         cfg_q.nu_init <= ctx_carrier_rsp.rdata[31:0];
         cfg_q.ref_radius <= ctx_carrier_rsp.rdata[46:32];
+        cfg_q.drop_thr <= ctx_carrier_rsp.rdata[54:48];
       end
     end
   end
@@ -664,18 +730,20 @@ module nzc_carrier
   end
 
   // saves of the captured state
+  assign save_last = save_issue_q == 2'(StateWords - 1);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       save_pending_q <= 1'b0;
       save_carrier_q <= '0;
-      save_issue_q   <= 1'b0;
+      save_issue_q   <= '0;
     end else if (capture_fire && job_active_q) begin
       save_pending_q <= 1'b1;
       save_carrier_q <= job_carrier_q;
-      save_issue_q   <= 1'b0;
+      save_issue_q   <= '0;
     end else if (save_req && req_fire) begin
-      save_issue_q <= 1'b1;
-      if (save_issue_q) begin
+      save_issue_q <= save_issue_q + 1'b1;
+      if (save_last) begin
         save_pending_q <= 1'b0;
       end
     end
@@ -684,7 +752,10 @@ module nzc_carrier
   always_ff @(posedge clk) begin
     if (capture_fire) begin
       save_word0_q <= {nu_q, theta_main_q + theta_corr_q};
-      save_word1_q <= {28'd0, gear_next, lock_q, score_q, 7'd0, prev_valid_q, phi_prev_q};
+      save_word1_q <= {
+        27'd0, drop_low, gear_next, lock_q, score_q, 3'd0, drop_carry, prev_valid_q, phi_prev_q
+      };
+      save_word2_q <= oqpsk_save_word;
     end
   end
 
@@ -700,7 +771,7 @@ module nzc_carrier
     end
   end
   assign req_fire  = carrier_ctx_req_valid && ctx_carrier_req_ready;
-  assign save_done = save_req && req_fire && save_issue_q;
+  assign save_done = save_req && req_fire && save_last;
 
   always_comb begin
     carrier_ctx_req = '0;
@@ -708,13 +779,18 @@ module nzc_carrier
       carrier_ctx_req.carrier = load_carrier_q;
       carrier_ctx_req.write = 1'b0;
       carrier_ctx_req.region = load_issue_q < 3'd2 ? NZC_CTX_CFG : NZC_CTX_STATE;
-      carrier_ctx_req.word = NZC_CTX_WORD_IDX_W'(load_issue_q[0]);
+      carrier_ctx_req.word = load_issue_q < 3'd2 ? NZC_CTX_WORD_IDX_W'(load_issue_q)
+          : NZC_CTX_WORD_IDX_W'(load_issue_q - 3'd2);
     end else begin
       carrier_ctx_req.carrier = save_carrier_q;
       carrier_ctx_req.write = 1'b1;
       carrier_ctx_req.region = NZC_CTX_STATE;
       carrier_ctx_req.word = NZC_CTX_WORD_IDX_W'(save_issue_q);
-      carrier_ctx_req.wdata = save_issue_q ? save_word1_q : save_word0_q;
+      case (save_issue_q)
+        2'd0: carrier_ctx_req.wdata = save_word0_q;
+        2'd1: carrier_ctx_req.wdata = save_word1_q;
+        default: carrier_ctx_req.wdata = save_word2_q;
+      endcase
     end
   end
 
@@ -741,7 +817,7 @@ module nzc_carrier
       carrier_regs_sat <= '0;
     end else begin
       carrier_regs_sat <= NZC_SAT_W'(sat_rot_s6[0]) + NZC_SAT_W'(sat_rot_s6[1]) + NZC_SAT_W'(nu_sat)
-          + NZC_SAT_W'(sat_err[0]) + NZC_SAT_W'(sat_err[1]);
+          + NZC_SAT_W'(sat_err[0]) + NZC_SAT_W'(sat_err[1]) + NZC_SAT_W'(sat_timing);
     end
   end
 

@@ -8,6 +8,8 @@ rtl/engine/nzc_carrier_sincos.sv
 rtl/engine/nzc_carrier_cordic.sv
 rtl/engine/nzc_carrier_freq.sv
 rtl/engine/nzc_carrier_dd.sv
+rtl/engine/nzc_carrier_oqpsk.sv
+rtl/engine/nzc_carrier_drop.sv
 rtl/engine/nzc_carrier.sv
 rtl/engine/nzc_frame_tables.sv
 rtl/engine/nzc_frame_corr.sv

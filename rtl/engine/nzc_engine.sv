@@ -82,8 +82,8 @@ module nzc_engine
   logic eq_carrier_valid;
   nzc_stage_t eq_carrier_sample;
   nzc_token_t eq_carrier_token;
-  logic carrier_timing_err_valid;
-  logic signed [NZC_SAMPLE_W-1:0] carrier_timing_err;
+  logic carrier_timing_fb_valid;
+  nzc_timing_fb_t carrier_timing_fb;
 
   // read by nzc_eq, so a build without the equalizer leaves it unread
   /* verilator lint_off UNUSEDSIGNAL */
@@ -201,8 +201,8 @@ module nzc_engine
       .ctx_timing_req_ready       (ctx_engine_req_ready[NZC_BANK_TIMING]),
       .ctx_timing_rsp_valid       (ctx_engine_rsp_valid[NZC_BANK_TIMING]),
       .ctx_timing_rsp             (ctx_engine_rsp[NZC_BANK_TIMING]),
-      .carrier_timing_err_valid   (carrier_timing_err_valid),
-      .carrier_timing_err         (carrier_timing_err),
+      .carrier_timing_fb_valid    (carrier_timing_fb_valid),
+      .carrier_timing_fb          (carrier_timing_fb),
       .timing_eq_valid            (timing_eq_valid),
       .timing_eq_sample           (timing_eq_sample),
       .timing_eq_token            (timing_eq_token),
@@ -212,10 +212,6 @@ module nzc_engine
       .timing_engine_saved_carrier(timing_engine_saved_carrier),
       .timing_regs_sat            (timing_regs_sat)
   );
-
-  // offset-qpsk timing error, not driven by the carrier stage in this build
-  assign carrier_timing_err_valid = 1'b0;
-  assign carrier_timing_err = '0;
 
   // stage 3 absent: timing feeds the carrier stage
   assign eq_carrier_valid = timing_eq_valid;
@@ -241,6 +237,8 @@ module nzc_engine
       .frame_carrier_fb            (frame_carrier_fb),
       .carrier_eq_err_valid        (carrier_eq_err_valid),
       .carrier_eq_err              (carrier_eq_err),
+      .carrier_timing_fb_valid     (carrier_timing_fb_valid),
+      .carrier_timing_fb           (carrier_timing_fb),
       .carrier_ctx_req_valid       (engine_ctx_req_valid[NZC_BANK_CARRIER]),
       .carrier_ctx_req             (engine_ctx_req[NZC_BANK_CARRIER]),
       .ctx_carrier_req_ready       (ctx_engine_req_ready[NZC_BANK_CARRIER]),

@@ -32,8 +32,8 @@ module nzc_timing
     /* verilator lint_on UNUSEDSIGNAL */
 
     // timing error of derotated offset-qpsk samples
-    input logic                           carrier_timing_err_valid,
-    input logic signed [NZC_SAMPLE_W-1:0] carrier_timing_err,
+    input logic           carrier_timing_fb_valid,
+    input nzc_timing_fb_t carrier_timing_fb,
 
     // stage stream
     output logic       timing_eq_valid,
@@ -159,6 +159,10 @@ module nzc_timing
   logic signed [DiffAW-1:0] lock_diff_q;
   logic [SumAW-1:0] lock_threshold_q;
   logic lock_q;
+  logic oqpsk_job;
+  logic fb_accept;
+  logic fb_metric_valid_q;
+  logic signed [NZC_TIMING_METRIC_W-1:0] fb_metric_q;
 
   // write-back
   logic save_pending_q;
@@ -447,8 +451,8 @@ module nzc_timing
       .timing_loop_enable      (cfg_q.loop_enable),
       .timing_loop_limit       (lim_q),
       .timing_loop_oqpsk       (loop_modulation_q == NZC_MOD_OQPSK),
-      .carrier_timing_err_valid(carrier_timing_err_valid),
-      .carrier_timing_err      (carrier_timing_err),
+      .carrier_timing_err_valid(fb_accept),
+      .carrier_timing_err      (carrier_timing_fb.err),
       .loop_timing_step        (step_q),
       .loop_timing_integ       (integ_q),
       .loop_timing_v           (v_q),
@@ -456,7 +460,26 @@ module nzc_timing
       .loop_timing_hit         (error_hit)
   );
 
-  // lock detector over the job's outputs
+  // offset-qpsk feedback of nzc_carrier, taken only for the job the loop holds
+  assign oqpsk_job = NZC_HAS_OQPSK && loop_modulation_q == NZC_MOD_OQPSK;
+  assign fb_accept = carrier_timing_fb_valid && oqpsk_job && loop_owes_q && !loop_close_q
+      && carrier_timing_fb.carrier == loop_carrier_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fb_metric_valid_q <= 1'b0;
+    end else begin
+      fb_metric_valid_q <= fb_accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fb_accept) begin
+      fb_metric_q <= carrier_timing_fb.metric;
+    end
+  end
+
+  // lock detector over the job's outputs, on offset qpsk with the carrier's metric
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       l1_valid_q <= 1'b0;
@@ -474,9 +497,17 @@ module nzc_timing
     if (loop_copy) begin
       lock_sum_q  <= '0;
       lock_diff_q <= '0;
-    end else if (l1_valid_q) begin
-      lock_sum_q <= lock_sum_q + SumAW'(l1_abs_q);
-      lock_diff_q <= l1_centre_q ? lock_diff_q + DiffAW'(l1_abs_q) : lock_diff_q - DiffAW'(l1_abs_q);
+    end else begin
+      if (l1_valid_q) begin
+        lock_sum_q <= lock_sum_q + SumAW'(l1_abs_q);
+      end
+      if (oqpsk_job) begin
+        if (fb_metric_valid_q) begin
+          lock_diff_q <= lock_diff_q + DiffAW'(fb_metric_q);
+        end
+      end else if (l1_valid_q) begin
+        lock_diff_q <= l1_centre_q ? lock_diff_q + DiffAW'(l1_abs_q) : lock_diff_q - DiffAW'(l1_abs_q);
+      end
     end
     if (tail_q && tail_cycle_q == TailW'(LockCycle - 1)) begin
       lock_threshold_q <= lock_sum_q >> (lock_q ? cfg_q.unlock_shift : cfg_q.lock_shift);

@@ -70,7 +70,7 @@ module nzc_carrier_sva
   ));
   assert property (@(posedge clk) disable iff (!rst_n || armed_q != 3'd7)
     carrier_ctx_req_valid && carrier_ctx_req.write |-> carrier_ctx_req.region == NZC_CTX_STATE
-        && carrier_ctx_req.word < 2);
+        && carrier_ctx_req.word < 3);
 
   // no sample while a load is outstanding
   assert property (@(posedge clk) disable iff (!rst_n || armed_q != 3'd7)

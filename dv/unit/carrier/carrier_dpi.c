@@ -25,12 +25,13 @@ static void feedback_until(int position)
     fb_count = kept;
 }
 
-void cm_carrier_job_start(int modulation, int fresh, int timing_lock, uint64_t cfg0, uint64_t cfg1, uint64_t st0, uint64_t st1,
-                          int st0_dbe, int st1_dbe)
+void cm_carrier_job_start(int modulation, int fresh, int timing_lock, uint64_t cfg0, uint64_t cfg1, uint64_t st0,
+                          uint64_t st1, uint64_t st2, int st0_dbe, int st1_dbe, int st2_dbe)
 {
     nzc_token_t token;
     uint64_t cfg[2] = {cfg0, cfg1};
-    uint64_t state[2] = {st0, st1};
+    uint64_t state[3] = {st0, st1, st2};
+    int lost[3] = {st0_dbe, st1_dbe, st2_dbe};
 
     memset(&token, 0, sizeof(token));
     token.modulation = modulation;
@@ -38,7 +39,7 @@ void cm_carrier_job_start(int modulation, int fresh, int timing_lock, uint64_t c
     token.timing_lock = timing_lock;
     nzc_eng_build.has_eq = 1;
     nzc_eng_build.has_oqpsk = 1;
-    nzc_carrier_load(&carrier, &token, cfg, state, st0_dbe, st1_dbe);
+    nzc_carrier_load(&carrier, &token, cfg, state, lost);
     fb_count = 0;
 }
 
@@ -74,14 +75,25 @@ int cm_carrier_eq_err(int *dd, int *re, int *im)
     return carrier.eq_err_valid;
 }
 
-void cm_carrier_job_end(int last, uint64_t *st0, uint64_t *st1)
+int cm_carrier_drop(void) { return carrier.carrier_drop; }
+
+/* offset-qpsk timing error and metric of the sample just stepped; returns its valid bit */
+int cm_carrier_timing_fb(int *err, int *metric)
 {
-    uint64_t state[2];
+    *err = carrier.timing_fb_err;
+    *metric = carrier.timing_fb_metric;
+    return carrier.timing_fb_valid;
+}
+
+void cm_carrier_job_end(int last, uint64_t *st0, uint64_t *st1, uint64_t *st2)
+{
+    uint64_t state[3];
     (void)last;
     feedback_until(NZC_JOB_OUTPUTS);
     nzc_carrier_end(&carrier, state);
     *st0 = state[0];
     *st1 = state[1];
+    *st2 = state[2];
     sat_total += carrier.saturations;
 }
 

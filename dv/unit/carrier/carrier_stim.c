@@ -9,6 +9,7 @@ static uint64_t rng_state;
 static int stim_mod;
 static double stim_amp, stim_sigma, stim_freq, stim_phase;
 static double next_re, next_im, prev_re, prev_im;
+static double stim_noise_deg;
 
 static uint64_t next_random(void) {
   rng_state ^= rng_state << 13;
@@ -40,31 +41,40 @@ void cs_init(int seed, int modulation, double amplitude, double esn0_db, double 
   stim_freq = freq;
   stim_phase = phase;
   next_re = next_im = prev_re = prev_im = 0.0;
+  stim_noise_deg = 0.0;
   draw_symbol();
 }
 
 void cs_phase_step(double degrees) { stim_phase += degrees / 360.0; }
+
+/* phase noise: a random walk of the carrier phase, rms degrees per T/2 sample */
+void cs_phase_noise(double rms_degrees) { stim_noise_deg = rms_degrees; }
+
+/* transmitted symbol of the last centre */
+double cs_symbol_re(void) { return next_re; }
+double cs_symbol_im(void) { return next_im; }
 
 static int clip16(double v) {
   long r = lround(v);
   return r > 32767 ? 32767 : (r < -32768 ? -32768 : (int)r);
 }
 
-/* one T/2 sample, sym = 1 for a symbol centre; packed {re, im} */
+/* one T/2 sample, sym = 1 for a symbol centre; packed {re, im}. On OQPSK the Q rail is half a symbol
+   late, so its centre is the mid sample after the I centre */
 uint32_t cs_sample(int sym) {
   double re, im;
   if (!sym) {
     draw_symbol();
     re = 0.5 * (prev_re + next_re);
-    im = 0.5 * (prev_im + next_im);
+    im = stim_mod == 2 ? prev_im : 0.5 * (prev_im + next_im);
   } else {
     re = next_re;
-    im = next_im;
+    im = stim_mod == 2 ? 0.5 * (prev_im + next_im) : next_im;
   }
   double c = cos(2.0 * M_PI * stim_phase), s = sin(2.0 * M_PI * stim_phase);
   double yr = stim_amp * (re * c - im * s) + stim_sigma * gauss();
   double yi = stim_amp * (re * s + im * c) + stim_sigma * gauss();
-  stim_phase += stim_freq / 2.0;
+  stim_phase += stim_freq / 2.0 + (stim_noise_deg > 0.0 ? stim_noise_deg / 360.0 * gauss() : 0.0);
   stim_phase -= floor(stim_phase);
   return ((uint32_t)(uint16_t)clip16(yr) << 16) | (uint16_t)clip16(yi);
 }

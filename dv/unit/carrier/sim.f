@@ -3,6 +3,8 @@ rtl/engine/nzc_carrier_sincos.sv
 rtl/engine/nzc_carrier_cordic.sv
 rtl/engine/nzc_carrier_freq.sv
 rtl/engine/nzc_carrier_dd.sv
+rtl/engine/nzc_carrier_oqpsk.sv
+rtl/engine/nzc_carrier_drop.sv
 rtl/engine/nzc_carrier.sv
 rtl/sva/nzc_carrier_sva.sv
 dv/unit/carrier/tb_carrier.sv

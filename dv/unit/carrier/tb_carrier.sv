@@ -9,8 +9,10 @@ module tb_carrier;
     input longint unsigned cfg1,
     input longint unsigned st0,
     input longint unsigned st1,
+    input longint unsigned st2,
     input int st0_dbe,
-    input int st1_dbe
+    input int st1_dbe,
+    input int st2_dbe
   );
   import "DPI-C" function void cm_carrier_feedback(
     input int n,
@@ -28,9 +30,14 @@ module tb_carrier;
   import "DPI-C" function void cm_carrier_job_end(
     input int last,
     output longint unsigned st0,
-    output longint unsigned st1
+    output longint unsigned st1,
+    output longint unsigned st2
   );
   import "DPI-C" function int cm_carrier_sat();
+  import "DPI-C" function int cm_carrier_timing_fb(
+    output int err,
+    output int metric
+  );
   import "DPI-C" function int cm_carrier_eq_err(
     output int dd,
     output int re,
@@ -45,6 +52,11 @@ module tb_carrier;
     input real phase
   );
   import "DPI-C" function int unsigned cs_sample(input int sym);
+  import "DPI-C" function void cs_phase_step(input real degrees);
+  import "DPI-C" function void cs_phase_noise(input real rms_degrees);
+  import "DPI-C" function real cs_symbol_re();
+  import "DPI-C" function real cs_symbol_im();
+  import "DPI-C" function int cm_carrier_drop();
 
   localparam int unsigned Carriers = 16;
   localparam longint unsigned Watchdog = 3_000_000;
@@ -61,6 +73,8 @@ module tb_carrier;
   nzc_frame_fb_t frame_carrier_fb;
   logic carrier_eq_err_valid;
   nzc_eq_err_t carrier_eq_err;
+  logic carrier_timing_fb_valid;
+  nzc_timing_fb_t carrier_timing_fb;
   logic carrier_ctx_req_valid;
   nzc_ctx_req_t carrier_ctx_req;
   logic ctx_carrier_req_ready;
@@ -86,6 +100,8 @@ module tb_carrier;
       .frame_carrier_fb            (frame_carrier_fb),
       .carrier_eq_err_valid        (carrier_eq_err_valid),
       .carrier_eq_err              (carrier_eq_err),
+      .carrier_timing_fb_valid     (carrier_timing_fb_valid),
+      .carrier_timing_fb           (carrier_timing_fb),
       .carrier_ctx_req_valid       (carrier_ctx_req_valid),
       .carrier_ctx_req             (carrier_ctx_req),
       .ctx_carrier_req_ready       (ctx_carrier_req_ready),
@@ -114,6 +130,17 @@ module tb_carrier;
   int lock_job;
   int block_mode;
   int unlock_job;
+  int kpil;
+  int step_job;
+  real step_deg;
+  real phase_noise;
+  int compare;
+  int pass;
+  int job_in_pass;
+  int ser_from_job;
+  int ser_errors[2];
+  int ser_count[2];
+  int corrections;
   real freq_tol;
   int errors;
   int checks;
@@ -134,8 +161,8 @@ module tb_carrier;
 
   // context store model of the CARRIER bank
   logic [63:0] cfg_mem[Carriers][2];
-  logic [63:0] st_mem[Carriers][2];
-  logic dbe_mark[Carriers][2];
+  logic [63:0] st_mem[Carriers][3];
+  logic dbe_mark[Carriers][3];
   logic [2:0] rsp_pipe_valid;
   nzc_ctx_rsp_t rsp_pipe[3];
   int save_count[Carriers];
@@ -154,11 +181,11 @@ module tb_carrier;
       rsp_pipe[1] <= rsp_pipe[0];
       if (carrier_ctx_req_valid && ctx_carrier_req_ready) begin
         if (carrier_ctx_req.write) begin
-          if (carrier_ctx_req.region != NZC_CTX_STATE || carrier_ctx_req.word > 1) begin
+          if (carrier_ctx_req.region != NZC_CTX_STATE || carrier_ctx_req.word > 2) begin
             fail("write outside the state words");
           end
-          st_mem[carrier_ctx_req.carrier][carrier_ctx_req.word[0]] <= carrier_ctx_req.wdata;
-          dbe_mark[carrier_ctx_req.carrier][carrier_ctx_req.word[0]] <= 1'b0;
+          st_mem[carrier_ctx_req.carrier][carrier_ctx_req.word[1:0]] <= carrier_ctx_req.wdata;
+          dbe_mark[carrier_ctx_req.carrier][carrier_ctx_req.word[1:0]] <= 1'b0;
           save_count[carrier_ctx_req.carrier] <= save_count[carrier_ctx_req.carrier] + 1;
         end else begin
           rsp_pipe_valid[0] <= 1'b1;
@@ -172,13 +199,13 @@ module tb_carrier;
           end else begin
             rsp_pipe[0] <= '{
                 rdata:
-                dbe_mark[carrier_ctx_req.carrier][carrier_ctx_req.word[0]]
+                dbe_mark[carrier_ctx_req.carrier][carrier_ctx_req.word[1:0]]
                 ?
-                ~st_mem[carrier_ctx_req.carrier][carrier_ctx_req.word[0]]
+                ~st_mem[carrier_ctx_req.carrier][carrier_ctx_req.word[1:0]]
                 :
-                st_mem[carrier_ctx_req.carrier][carrier_ctx_req.word[0]],
+                st_mem[carrier_ctx_req.carrier][carrier_ctx_req.word[1:0]],
                 sbe: 1'b0,
-                dbe: dbe_mark[carrier_ctx_req.carrier][carrier_ctx_req.word[0]]
+                dbe: dbe_mark[carrier_ctx_req.carrier][carrier_ctx_req.word[1:0]]
             };
           end
         end
@@ -192,6 +219,9 @@ module tb_carrier;
   // expected output stream
   logic [31:0] expect_queue[$];
   logic [2:0] expect_ctl_queue[$];
+  nzc_stage_evt_t expect_evt_queue[$];
+  logic passed_drop_queue[$];
+  int drops_seen;
   int sat_expected;
   int sat_seen;
 
@@ -201,9 +231,17 @@ module tb_carrier;
       if (carrier_frame_valid) begin
         logic [31:0] want;
         logic [ 2:0] ctl;
+        nzc_stage_evt_t evt;
+        logic passed_drop;
         if (expect_queue.size() == 0) fail("unexpected output beat");
         want = expect_queue.pop_front();
         ctl  = expect_ctl_queue.pop_front();
+        evt  = expect_evt_queue.pop_front();
+        if (carrier_frame_sample.evt != evt) begin
+          fail($sformatf("event bits %b, expected %b", carrier_frame_sample.evt, evt));
+        end
+        passed_drop = passed_drop_queue.pop_front();
+        if (carrier_frame_sample.evt.carrier_drop && !passed_drop) drops_seen++;
         if ({carrier_frame_sample.tok, carrier_frame_sample.last, carrier_frame_sample.sym} != ctl) begin
           fail($sformatf(
                "control bits %b, expected %b",
@@ -269,10 +307,39 @@ module tb_carrier;
     end
   end
 
+  // offset-qpsk timing feedback: model value, fourteen cycles from the position's entry
+  nzc_timing_fb_t tfb_expect_queue[$];
+  int tfb_position_queue[$];
+  int tfb_errors;
+  int tfb_checks;
+
+  always @(posedge clk) begin
+    if (rst_n && carrier_timing_fb_valid) begin
+      nzc_timing_fb_t want;
+      int p;
+      if (tfb_expect_queue.size() == 0) fail("unexpected timing feedback");
+      want = tfb_expect_queue.pop_front();
+      p = tfb_position_queue.pop_front();
+      if (entry_cycle[p] + 14 != cycle) begin
+        fail($sformatf("timing feedback of position %0d %0d cycles after it entered", p,
+                       cycle - entry_cycle[p]));
+      end
+      if (carrier_timing_fb != want) begin
+        tfb_errors++;
+        if (tfb_errors < 5) begin
+          $display("timing feedback mismatch at position %0d: got %0d %0d %0d expected %0d %0d %0d",
+                   p, carrier_timing_fb.carrier, carrier_timing_fb.err, carrier_timing_fb.metric,
+                   want.carrier, want.err, want.metric);
+        end
+      end
+      tfb_checks++;
+    end
+  end
+
   // saved reports
   int saved_pulses[Carriers];
   int saved_expected[Carriers];
-  logic [63:0] save_expect[Carriers][2];
+  logic [63:0] save_expect[Carriers][3];
 
   always @(posedge clk) begin
     if (rst_n && carrier_engine_saved_valid) begin
@@ -297,11 +364,20 @@ module tb_carrier;
     nzc_token_t token;
     longint unsigned st0;
     longint unsigned st1;
+    longint unsigned st2;
     int fb_n[$];
     int fb_r[$];
     nzc_frame_fb_t fb_word[$];
     int k;
     int err_dd;
+    nzc_stage_evt_t in_evt;
+    real corr_re;
+    real corr_im;
+    int last_check;
+    int order;
+    nzc_stage_evt_t out_evt;
+    int tfb_err;
+    int tfb_metric;
     int err_re;
     int err_im;
 
@@ -314,6 +390,7 @@ module tb_carrier;
     if (dbe) begin
       dbe_mark[c][0] = 1'b1;
       dbe_mark[c][1] = 1'b1;
+      dbe_mark[c][2] = 1'b1;
     end
     token = '0;
     token.job.carrier = NZC_CARRIER_W'(c);
@@ -331,6 +408,8 @@ module tb_carrier;
     eq_carrier_token  <= token;
     expect_queue.push_back('0);
     expect_ctl_queue.push_back({1'b1, close, 1'b0});
+    expect_evt_queue.push_back('0);
+    passed_drop_queue.push_back(1'b0);
     @(posedge clk);
     eq_carrier_valid <= 1'b0;
     eq_carrier_token <= 'x;
@@ -340,7 +419,8 @@ module tb_carrier;
     end
 
     cm_carrier_job_start(modulation, int'(fresh), int'(token.timing_lock), cfg_mem[c][0], cfg_mem[c][1], st_mem[c][0],
-                         st_mem[c][1], int'(dbe_mark[c][0]), int'(dbe_mark[c][1]));
+                         st_mem[c][1], st_mem[c][2], int'(dbe_mark[c][0]), int'(dbe_mark[c][1]),
+                         int'(dbe_mark[c][2]));
 
     // rotations at a mid-job check and at the last symbol
     if (fb_mode == 1) begin
@@ -372,6 +452,10 @@ module tb_carrier;
 
     for (int i = 0; i < 63; i++) drive_idle();
     k = 0;
+    corr_re = 0.0;
+    corr_im = 0.0;
+    last_check = -1;
+    order = modulation == 0 ? 1 : (modulation == 3 ? 3 : 2);
     for (int p = 0; p < 512; p++) begin
       logic [31:0] stim;
       logic [31:0] want;
@@ -385,10 +469,69 @@ module tb_carrier;
         });
         err_position_queue.push_back(p);
       end
+      // stand-in for nzc_frame: pilot blocks of 16 centres ending at positions 127, 255, 383 and 511,
+      // correlated against the transmitted symbols on the model's output
+      if (fb_mode == 3 && p[0]) begin
+        real zr;
+        real zi;
+        real kr;
+        real ki;
+        zr = real'($signed(want[31:16]));
+        zi = real'($signed(want[15:0]));
+        kr = cs_symbol_re();
+        ki = cs_symbol_im();
+        if (p % 128 >= 97) begin
+          corr_re += zr * kr + zi * ki;
+          corr_im += zi * kr - zr * ki;
+        end else if (job_in_pass >= ser_from_job && p > last_check + 16 && p <= 511) begin
+          real diff;
+          diff = $atan2(zi * kr - zr * ki, zr * kr + zi * ki);
+          ser_count[pass]++;
+          if (diff > 3.14159265358979 / real'(1 << order) || diff < -3.14159265358979 / real'(1 << order))
+            ser_errors[pass]++;
+        end
+        if (p % 128 == 127) begin
+          int phase;
+          int units;
+          int r;
+          phase = int'($rtoi($atan2(corr_im, corr_re) / 6.283185307179586 * 65536.0 + 65536.5)) % 65536;
+          units = ((phase + (32768 >> order)) >> (16 - order)) % (1 << order);
+          r = (units << (3 - order)) % 8;
+          if (r != 0 && job_in_pass >= step_job && step_job >= 0) corrections++;
+          fb_n.push_back(p);
+          fb_r.push_back(r);
+          fb_word.push_back('{
+              carrier: NZC_CARRIER_W'(c),
+              rotate: r != 0,
+              rotation: 3'(r),
+              pilot: 1'b1,
+              phase: 16'(phase)
+          });
+          cm_carrier_feedback(p, int'(r != 0), r, 1, phase);
+          corr_re = 0.0;
+          corr_im = 0.0;
+          last_check = p;
+        end
+      end
+      if (cm_carrier_timing_fb(tfb_err, tfb_metric) != 0) begin
+        tfb_expect_queue.push_back('{
+            carrier: NZC_CARRIER_W'(c),
+            err: 16'(tfb_err),
+            metric: NZC_TIMING_METRIC_W'(tfb_metric)
+        });
+        tfb_position_queue.push_back(p);
+      end
+      // events of earlier stages pass, and the carrier adds its drop
+      in_evt = ($urandom % 50 == 0) ? 3'($urandom) : 3'd0;
+      out_evt = in_evt;
+      out_evt.carrier_drop = in_evt.carrier_drop || cm_carrier_drop() != 0;
       eq_carrier_valid  <= 1'b1;
-      eq_carrier_sample <= '{tok: 1'b0, last: p == 511, sym: p[0], evt: '0, data: stim};
+      eq_carrier_sample <= '{tok: 1'b0, last: p == 511, sym: p[0], evt: in_evt, data: stim};
       expect_queue.push_back(want);
       expect_ctl_queue.push_back({1'b0, p == 511, p[0] == 1'b1});
+      expect_evt_queue.push_back(out_evt);
+      passed_drop_queue.push_back(in_evt.carrier_drop);
+      if (job_in_pass == step_job && p == 200) cs_phase_step(step_deg);
       frame_carrier_fb_valid <= k < fb_n.size() && p == fb_n[k] + 14;
       if (k < fb_n.size()) begin
         frame_carrier_fb <= fb_word[k];
@@ -406,19 +549,20 @@ module tb_carrier;
       if (q == fb_n[k] + 14) k++;
     end
     frame_carrier_fb_valid <= 1'b0;
-    cm_carrier_job_end(511, st0, st1);
+    cm_carrier_job_end(511, st0, st1, st2);
     save_expect[c][0] = st0;
     save_expect[c][1] = st1;
+    save_expect[c][2] = st2;
     sat_expected += cm_carrier_sat();
   endtask
 
   // state written back against the model
   always @(posedge clk) begin
     if (rst_n && carrier_ctx_req_valid && ctx_carrier_req_ready && carrier_ctx_req.write) begin
-      if (carrier_ctx_req.wdata != save_expect[carrier_ctx_req.carrier][carrier_ctx_req.word[0]]) begin
+      if (carrier_ctx_req.wdata != save_expect[carrier_ctx_req.carrier][carrier_ctx_req.word[1:0]]) begin
         $display("save mismatch carrier %0d word %0d: got %016x expected %016x",
                  carrier_ctx_req.carrier, carrier_ctx_req.word, carrier_ctx_req.wdata,
-                 save_expect[carrier_ctx_req.carrier][carrier_ctx_req.word[0]]);
+                 save_expect[carrier_ctx_req.carrier][carrier_ctx_req.word[1:0]]);
         save_errors++;
       end
       save_checks++;
@@ -446,11 +590,20 @@ module tb_carrier;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("blk=%d", block_mode)) block_mode = 0;
     if (!$value$plusargs("unlock_job=%d", unlock_job)) unlock_job = -100;
+    if (!$value$plusargs("step_job=%d", step_job)) step_job = -1;
+    if (!$value$plusargs("step_deg=%f", step_deg)) step_deg = 0.0;
+    if (!$value$plusargs("phase_noise=%f", phase_noise)) phase_noise = 0.0;
+    if (!$value$plusargs("compare=%d", compare)) compare = 0;
+    if (!$value$plusargs("kpil=%d", kpil)) kpil = 0;
+    if (!$value$plusargs("ser_from=%d", ser_from_job)) ser_from_job = step_job >= 0 ? step_job + 1 : 4;
     if (!$value$plusargs("freq_tol=%f", freq_tol)) freq_tol = 0.0;
 
     errors = 0;
+    drops_seen = 0;
     checks = 0;
     err_errors = 0;
+    tfb_errors = 0;
+    tfb_checks = 0;
     err_checks = 0;
     dd_seen = 0;
     entry_position = 0;
@@ -472,13 +625,17 @@ module tb_carrier;
       if (block_mode != 0) cfg0 = cfg0 & ~(64'd1 << 25) | (64'd1 << 26) | (64'd1 << 48);
       // pilot residual at a quarter on carrier 0, whole on carrier 1, off on carrier 2
       if (fb_mode == 2 && c != 2) cfg0 = cfg0 | (64'd1 << 27) | (64'(c == 0 ? 2 : 0) << 56);
+      // pilot residual on carrier 0, and in a comparison only on the second pass (carrier 1)
+      if (fb_mode == 3 && (compare != 0 ? c == 1 : c == 0)) cfg0 = cfg0 | (64'd1 << 27) | (64'(kpil) << 56);
       cfg_mem[c][0] = cfg0;
       // reference radius at the stimulus amplitude, and far above it on carrier 2 to saturate
-      cfg_mem[c][1] = 64'(c * 1000) | (64'(c == 2 ? 32767 : 8000) << 32);
+      cfg_mem[c][1] = 64'(c * 1000) | (64'(c == 2 ? 32767 : 8000) << 32) | (64'd40 << 48);
       st_mem[c][0] = '0;
       st_mem[c][1] = '0;
+      st_mem[c][2] = '0;
       dbe_mark[c][0] = 1'b0;
       dbe_mark[c][1] = 1'b0;
+      dbe_mark[c][2] = 1'b0;
       saved_pulses[c] = 0;
       saved_expected[c] = 0;
       save_count[c] = 0;
@@ -490,12 +647,21 @@ module tb_carrier;
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
 
-    cs_init(seed, modulation, 8000.0, esn0, offset, 0.3);
-    for (int j = 0; j < jobs; j++) begin
-      int c;
-      c = j % carriers;
-      run_job(j, c, j < carriers || j == fresh_job, j == close_job, j == dbe_job);
-      if (first_lock[c] < 0 && save_expect[c][1][32] && j != close_job) first_lock[c] = j;
+    ser_errors = '{0, 0};
+    ser_count = '{0, 0};
+    corrections = 0;
+    // a comparison runs the same stimulus twice, on carrier 0 and then on carrier 1
+    for (pass = 0; pass < (compare != 0 ? 2 : 1); pass++) begin
+      cs_init(seed, modulation, 8000.0, esn0, offset, 0.3);
+      cs_phase_noise(phase_noise);
+      for (int j = 0; j < jobs; j++) begin
+        int c;
+        c = compare != 0 ? pass : j % carriers;
+        job_in_pass = j;
+        run_job(pass * jobs + j, c, compare != 0 ? j == 0 : (j < carriers || j == fresh_job),
+                j == close_job, j == dbe_job);
+        if (first_lock[c] < 0 && save_expect[c][1][32] && j != close_job) first_lock[c] = j;
+      end
     end
     drive_idle();
     repeat (200) @(posedge clk);
@@ -514,6 +680,21 @@ module tb_carrier;
     if (err_expect_queue.size() != 0) fail("missing equalizer errors");
     if (err_errors != 0) fail($sformatf("%0d of %0d equalizer errors differ", err_errors, err_checks));
     if (err_checks == 0) fail("no equalizer error checked");
+    if (tfb_expect_queue.size() != 0) fail("missing timing feedback");
+    // a phase step of a locked carrier must show as a drop of the short-window metric
+    if (step_job >= 0 && fb_mode != 3 && drops_seen == 0) fail("no carrier drop after the phase step");
+    if (fb_mode == 3) begin
+      $display("symbol errors %0d of %0d without and %0d of %0d with the pilot residual, %0d corrections",
+               ser_errors[0], ser_count[0], ser_errors[1], ser_count[1], corrections);
+      // a step before a pilot block is corrected by that block alone, with no error afterwards
+      if (step_job >= 0 && corrections != 1) fail($sformatf("%0d corrections after the step", corrections));
+      if (step_job >= 0 && ser_errors[0] != 0) fail($sformatf("%0d symbol errors after the step", ser_errors[0]));
+      if (compare != 0 && ser_errors[1] * ser_count[0] >= ser_errors[0] * ser_count[1]) begin
+        fail("symbol error rate with the pilot residual not below the rate without it");
+      end
+    end
+    if (tfb_errors != 0) fail($sformatf("%0d of %0d timing feedbacks differ", tfb_errors, tfb_checks));
+    if (modulation == 2 && tfb_checks == 0) fail("no timing feedback checked");
     if (save_errors != 0) fail($sformatf("%0d state words differ", save_errors));
     if (save_checks == 0) fail("no state written");
     // frequency alone, where the lock score cannot rise at low Es/N0
@@ -537,8 +718,9 @@ module tb_carrier;
       $display("lock after job %0d (%0d symbols), frequency %0.5f of the symbol rate",
                first_lock[0], (first_lock[0] + 1) * 256, 2.0 * nu / 4294967296.0);
     end
-    $display("%0d samples, %0d equalizer errors (%0d with dd) and %0d state words checked", checks,
-             err_checks, dd_seen, save_checks);
+    $display("%0d carrier drops", drops_seen);
+    $display("%0d samples, %0d equalizer errors (%0d with dd), %0d timing feedbacks and %0d state words checked",
+             checks, err_checks, dd_seen, tfb_checks, save_checks);
     finished = 1'b1;
     $display("NZC_RESULT PASS %s", run_name);
     $finish;

@@ -4,5 +4,7 @@ rtl/engine/nzc_timing_loop.sv
 rtl/engine/nzc_timing.sv
 rtl/sva/nzc_timing_sva.sv
 dv/unit/timing/tb_timing.sv
-dv/unit/timing/nzc_timing_model.c
+dv/unit/timing/timing_dpi.c
+dv/model/nzc_model_timing.c
+dv/model/nzc_model_mf.c
 --top-module tb_timing

@@ -13,13 +13,10 @@ module tb_timing;
     input int loop_enable,
     input int oqpsk
   );
-  import "DPI-C" function int tm_model_error(
-    input int cp_re,
-    input int cp_im,
-    input int d_re,
-    input int d_im,
-    input int c_re,
-    input int c_im
+  import "DPI-C" function int tm_model_fb(
+    input int k,
+    output int err,
+    output int metric
   );
   import "DPI-C" function void tm_model_reset_state(input int carrier);
   import "DPI-C" function void tm_model_job(
@@ -44,7 +41,8 @@ module tb_timing;
     input real esn0_db,
     input real phase,
     input int  symbols,
-    input int  seed
+    input int  seed,
+    input int  offset
   );
   import "DPI-C" function int tm_gen_re(
     input int carrier,
@@ -116,8 +114,8 @@ module tb_timing;
     .ctx_timing_req_ready       (req_ready),
     .ctx_timing_rsp_valid       (rsp_valid),
     .ctx_timing_rsp             (rsp),
-    .carrier_timing_err_valid   (err_valid),
-    .carrier_timing_err         (err),
+    .carrier_timing_fb_valid    (err_valid),
+    .carrier_timing_fb          (err),
     .timing_eq_valid            (out_valid),
     .timing_eq_sample           (out_sample),
     .timing_eq_token            (out_token),
@@ -192,8 +190,8 @@ module tb_timing;
   // lead fifo model: the whole filtered stream of the job's carrier
   int cur_carrier;
   int oqpsk;
-  int tm_centre_re[MaxCarriers];
-  int tm_centre_im[MaxCarriers];
+  int lock_shift;
+  int unlock_shift;
   longint cur_base;
 
   always_comb begin
@@ -205,37 +203,33 @@ module tb_timing;
 
   assign modulation = oqpsk != 0 ? NZC_MOD_OQPSK : NZC_MOD_QPSK;
 
-  // offset-qpsk: the carrier stage's error of centre k arrives 16 cycles after the centre
+  // offset-qpsk: the feedback of the I centre k arrives 16 cycles after output k
   localparam int unsigned ErrDelay = 16;
   logic err_valid;
-  logic signed [15:0] err;
+  nzc_timing_fb_t err;
   logic [ErrDelay-1:0] err_pipe_valid;
-  logic signed [15:0] err_pipe[ErrDelay];
-  nzc_cplx_t err_mid;
-  nzc_cplx_t err_centre;
+  nzc_timing_fb_t err_pipe[ErrDelay];
+  int err_k;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       err_pipe_valid <= '0;
+      err_k <= 0;
     end else begin
       err_pipe_valid <= {err_pipe_valid[ErrDelay-2:0], 1'b0};
       for (int stage = 1; stage < ErrDelay; stage++) err_pipe[stage] <= err_pipe[stage-1];
       if (out_valid && out_sample.tok) begin
-        err_centre.re = 16'(out_token.fresh ? 0 : tm_centre_re[out_token.job.carrier]);
-        err_centre.im = 16'(out_token.fresh ? 0 : tm_centre_im[out_token.job.carrier]);
-      end else if (out_valid && !out_sample.sym) begin
-        err_mid = out_sample.data;
-      end else if (out_valid) begin
-        err_pipe_valid[0] <= 1'b1;
-        err_pipe[0] <= 16'(tm_model_error(
-          int'(err_centre.re),
-          int'(err_centre.im),
-          int'(err_mid.re),
-          int'(err_mid.im),
-          int'(out_sample.data.re),
-          int'(out_sample.data.im)
-        ));
-        err_centre = out_sample.data;
+        err_k <= 0;
+      end else if (out_valid && running.size() != 0) begin
+        if (running[0].fb_valid[err_k]) begin
+          err_pipe_valid[0] <= 1'b1;
+          err_pipe[0] <= '{
+              carrier: NZC_CARRIER_W'(running[0].carrier),
+              err: 16'(running[0].fb_err[err_k]),
+              metric: NZC_TIMING_METRIC_W'(running[0].fb_metric[err_k])
+          };
+        end
+        err_k <= err_k + 1;
       end
     end
   end
@@ -269,6 +263,9 @@ module tb_timing;
     int start_cycle;
     int out_re[512];
     int out_im[512];
+    logic fb_valid[512];
+    int fb_err[512];
+    int fb_metric[512];
   } expect_t;
 
   typedef struct {logic [63:0] word[3];} state_words_t;
@@ -313,6 +310,7 @@ module tb_timing;
     for (int k = 0; k < 512; k++) begin
       e.out_re[k] = tm_model_out_re(k);
       e.out_im[k] = tm_model_out_im(k);
+      e.fb_valid[k] = tm_model_fb(k, e.fb_err[k], e.fb_metric[k]) != 0;
       adv_count[tm_model_out_adv(k)]++;
     end
     if (carrier == 0) begin
@@ -347,8 +345,6 @@ module tb_timing;
         slot_start  <= cycle;
         queue_valid <= 1'b0;
         cur_carrier <= e.carrier;
-        tm_centre_re[e.carrier] = e.centre_re;
-        tm_centre_im[e.carrier] = e.centre_im;
         cur_base <= e.base;
       end else if (!queue_valid && next_job < jobs && idle == 0) begin
         int carrier;
@@ -473,6 +469,8 @@ module tb_timing;
     if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 70;
     if (!$value$plusargs("dbe=%d", dbe_percent)) dbe_percent = 0;
     if (!$value$plusargs("oqpsk=%d", oqpsk)) oqpsk = 0;
+    if (!$value$plusargs("lock_shift=%d", lock_shift)) lock_shift = 3;
+    if (!$value$plusargs("unlock_shift=%d", unlock_shift)) unlock_shift = 4;
     inject_dbe = 1'b0;
     if (!$value$plusargs("sps=%f", sps[0])) sps[0] = 4.0;
     if (!$value$plusargs("ppm=%f", ppm[0])) ppm[0] = -100.0;
@@ -488,11 +486,11 @@ module tb_timing;
       int symbols;
       symbols = (jobs / carriers + 2) * 256 + 64;
       tm_gen_stream(c, sps[c], ppm[c], 8000.0, c == 0 ? esn0 : 20.0, 0.3 + 0.17 * c, symbols,
-                    17 + c);
+                    17 + c, oqpsk);
       step = 32'($rtoi(sps[c] / 2.0 * 1073741824.0 + 0.5));
       cfg_mem[c][0] = {16'd4000, 16'd3000, step};
-      cfg_mem[c][1] = {39'd0, 1'b1, 4'd4, 4'd3, 3'd0, 5'd10, 3'd0, 5'd0};
-      tm_model_config(c, int'(step), 3000, 4000, 0, 10, 3, 4, 1, oqpsk);
+      cfg_mem[c][1] = {39'd0, 1'b1, 4'(unlock_shift), 4'(lock_shift), 3'd0, 5'd10, 3'd0, 5'd0};
+      tm_model_config(c, int'(step), 3000, 4000, 0, 10, lock_shift, unlock_shift, 1, oqpsk);
       position[c] = 64;
       need_fresh[c] = 1'b1;
       owned[c] = 1'b0;

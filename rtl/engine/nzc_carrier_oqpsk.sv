@@ -1,0 +1,171 @@
+module nzc_carrier_oqpsk
+  import nzc_pkg::*;
+(
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                oqpsk,
+    input  logic           [ NZC_CARRIER_W-1:0] carrier,
+    input  logic                                sample_valid_s6,
+    input  logic                                sample_sym_s6,
+    input  nzc_cplx_t                           z_s6,
+    input  logic                                load_valid,
+    input  logic           [              47:0] load_word,
+    output nzc_cplx_t                           aligned_s6,
+    output logic           [NZC_CTX_WORD_W-1:0] save_word,
+    output logic                                carrier_timing_fb_valid,
+    output nzc_timing_fb_t                      carrier_timing_fb,
+    output logic                                err_sat
+);
+
+  localparam int unsigned PositionW = 9;
+  localparam logic [PositionW-1:0] FirstError = 9'd3;
+  localparam logic [PositionW-1:0] LastError = 9'd487;
+  localparam int unsigned FbDelay = 5;
+  localparam int unsigned ProdW = 2 * NZC_SAMPLE_W + 1;
+
+  // derotated samples of the last four positions
+  nzc_cplx_t hist1_q;
+  nzc_cplx_t hist2_q;
+  nzc_cplx_t hist3_q;
+  nzc_sample_t hist4_re_q;
+  logic [PositionW-1:0] position_q;
+  logic take;
+
+  // error and metric pipeline
+  logic valid_s7;
+  logic signed [NZC_SAMPLE_W:0] diff_i_s7;
+  logic signed [NZC_SAMPLE_W:0] diff_q_s7;
+  nzc_sample_t mid_i_s7;
+  nzc_sample_t mid_q_s7;
+  logic signed [NZC_TIMING_METRIC_W-1:0] metric_s7;
+  logic valid_s8;
+  logic signed [ProdW-1:0] prod_i_s8;
+  logic signed [ProdW-1:0] prod_q_s8;
+  logic signed [NZC_TIMING_METRIC_W-1:0] metric_s8;
+  logic signed [ProdW-15:0] round_s8;
+  logic sat_s8;
+  logic valid_s9;
+  nzc_timing_fb_t fb_s9;
+  logic [FbDelay-1:0] fb_valid_q;
+  nzc_timing_fb_t fb_q[FbDelay];
+
+  function automatic logic [NZC_SAMPLE_W:0] magnitude(input nzc_sample_t value);
+    return value < 0 ? (NZC_SAMPLE_W + 1)'(-(NZC_SAMPLE_W + 1)'(value)) : (NZC_SAMPLE_W + 1)'(value);
+  endfunction
+
+  // history, loaded with d_510 and d_511 of the carrier's previous job
+  always_ff @(posedge clk) begin
+    if (load_valid) begin
+      hist2_q.re <= load_word[15:0];
+      hist1_q.re <= load_word[31:16];
+      hist1_q.im <= load_word[47:32];
+      hist2_q.im <= '0;
+    end else if (sample_valid_s6) begin
+      hist1_q <= z_s6;
+      hist2_q <= hist1_q;
+      hist3_q <= hist2_q;
+      hist4_re_q <= hist3_q.re;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      position_q <= '0;
+    end else if (load_valid) begin
+      position_q <= '0;
+    end else if (sample_valid_s6) begin
+      position_q <= position_q + 1'b1;
+    end
+  end
+
+  assign aligned_s6 = oqpsk ? '{re: hist2_q.re, im: hist1_q.im} : z_s6;
+  assign save_word = oqpsk ? {16'd0, hist1_q.im, hist1_q.re, hist2_q.re} : '0;
+
+  // stage 7: rail differences and the lock metric
+  assign take = oqpsk && sample_valid_s6 && sample_sym_s6 && position_q >= FirstError
+      && position_q <= LastError;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s7 <= 1'b0;
+      valid_s8 <= 1'b0;
+      valid_s9 <= 1'b0;
+    end else begin
+      valid_s7 <= take;
+      valid_s8 <= valid_s7;
+      valid_s9 <= valid_s8;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      diff_i_s7 <= (NZC_SAMPLE_W + 1)'(hist4_re_q) - (NZC_SAMPLE_W + 1)'(hist2_q.re);
+      diff_q_s7 <= (NZC_SAMPLE_W + 1)'(hist3_q.im) - (NZC_SAMPLE_W + 1)'(hist1_q.im);
+      mid_i_s7 <= hist3_q.re;
+      mid_q_s7 <= hist2_q.im;
+      metric_s7 <= NZC_TIMING_METRIC_W'(magnitude(
+          hist2_q.re
+      )) - NZC_TIMING_METRIC_W'(magnitude(
+          hist3_q.re
+      )) + NZC_TIMING_METRIC_W'(magnitude(
+          hist1_q.im
+      )) - NZC_TIMING_METRIC_W'(magnitude(
+          hist2_q.im
+      ));
+    end
+  end
+
+  // stage 8: products
+  always_ff @(posedge clk) begin
+    if (valid_s7) begin
+      prod_i_s8 <= diff_i_s7 * mid_i_s7;
+      prod_q_s8 <= diff_q_s7 * mid_q_s7;
+      metric_s8 <= metric_s7;
+    end
+  end
+
+  // stage 9: rounded sum, saturated to the error format of nzc_timing
+  assign round_s8 = (ProdW - 14)'(((ProdW + 2)'(prod_i_s8) + (ProdW + 2)'(prod_q_s8)
+      + (ProdW + 2)'(1 << 15)) >>> 16);
+  assign sat_s8 = round_s8 > (ProdW - 14)'(32767) || round_s8 < -(ProdW - 14)'(32768);
+
+  always_ff @(posedge clk) begin
+    if (valid_s8) begin
+      fb_s9.carrier <= carrier;
+      fb_s9.err <= sat_s8 ? (round_s8 < 0 ? -16'sd32768 : 16'sd32767) : round_s8[15:0];
+      fb_s9.metric <= metric_s8;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_sat <= 1'b0;
+    end else begin
+      err_sat <= valid_s8 && sat_s8;
+    end
+  end
+
+  // delay to the fixed arrival, fourteen cycles after the position entered
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fb_valid_q <= '0;
+    end else begin
+      fb_valid_q <= {fb_valid_q[FbDelay-2:0], valid_s9};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s9) begin
+      fb_q[0] <= fb_s9;
+    end
+    for (int stage = 1; stage < FbDelay; stage++) begin
+      if (fb_valid_q[stage-1]) begin
+        fb_q[stage] <= fb_q[stage-1];
+      end
+    end
+  end
+
+  assign carrier_timing_fb_valid = fb_valid_q[FbDelay-1];
+  assign carrier_timing_fb = fb_q[FbDelay-1];
+
+endmodule

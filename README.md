@@ -112,10 +112,13 @@ Features not built yet:
 - The equalizer (nzc_eq) is not built. Only NZC_HAS_EQ=0 builds elaborate: `rtl/nzc.f` (the default
   build) and `rtl/nzc_no_oqpsk.f` are refused at elaboration, so the shipped builds are `rtl/nzc_no_eq.f`
   and `rtl/nzc_lean.f`.
-- OQPSK is not built. With NZC_HAS_OQPSK=1 an OQPSK carrier is processed as QPSK, which does not
-  demodulate it. The timing error that nzc_carrier must return to nzc_timing for OQPSK (second review, case
-  S1) has its port on nzc_timing only.
-- Pilots are used for the rotation and slip check only; pilot-aided fine phase estimation is not built.
+- OQPSK is built in nzc_carrier and nzc_timing (rail realignment, timing error and lock metric returned to
+  nzc_timing), but nzc_frame does not yet test the half-symbol alignment at the unique word. Carrier
+  acquisition on OQPSK is slow: `dv/unit/carrier:acq_oqpsk_1pct` fails (no lock within 16 jobs at 10 dB)
+  and `dv/unit/carrier:acq_oqpsk_40db` fails (a false frequency lock of the angle-difference detector on
+  the realigned symbol at high Es/N0).
+- nzc_carrier applies the pilot phase residual, but nzc_frame does not send the pilot phase yet, so
+  pilot-aided phase is tested at the carrier unit only (`dv/unit/carrier:pilot_*`).
 
 Tests and targets not met or not run:
 
@@ -127,9 +130,10 @@ Tests and targets not met or not run:
   (`uw_at_start_model` passes). The cause is not found.
 - Acquisition at Es/N0 6 dB meets 95 of 100 only in the carrier and frame C model with ideal timing; the
   whole engine has not been measured against it.
-- The block frequency estimate of nzc_carrier (BLK_EN) steps through its gears whether or not timing has
-  locked and is not reset by a loss of lock. In the engine C model a 5 Msym/s carrier at -5% and 20 dB
-  settled at -11.3% with it, and reached frame lock with the FLL instead. The top-level tests use the FLL.
+- The block frequency estimate of nzc_carrier (BLK_EN) now waits for timing lock and restarts from gear 0
+  at every loss of it. In `dv/top/engine_model:block_qpsk` the 50 Msym/s carrier at +5% and 8 dB, whose
+  timing lock drops now and then, gave 5 frame records in 61 jobs with the gate against 13 before it, and
+  the 5 Msym/s carrier at -5% and 6 dB none in 17 jobs either way. The top-level tests use the FLL.
 - The first frame after acquisition can carry bit errors without a flag (13 of 2,048 bits in
   `dv/top/system:qpsk_two`, 2 in `dv/top/system:reset_traffic`).
 - Not run yet at the top level: sixteen carriers at full load (no dropped sample, occupancy at most 90%),
