@@ -640,6 +640,13 @@ centre p - 2 entered. In slot cycles of nzc_timing that is cycle 74 + (p - 2) + 
 equalizer and 74 + (p - 2) + 26 with it. In BPSK, QPSK and 8PSK jobs, and in every build without
 OQPSK, the port is idle.
 
+Phase and timing are acquired together. The timing loop runs on the error of nzc_carrier from the first
+symbol of the first job, and the PLL, FLL, block estimate and lock detector work as for QPSK. A carrier
+phase wrong by about 90 degrees swaps the derotated rails, so each rail's centres fall at the other
+rail's instants and the timing error drives the sampling towards a half-symbol shift. For that reason
+nzc_frame tests the even positions (a half-symbol shift with the rails swapped) as well as the odd ones
+at the unique word.
+
 State word 2 (saved and loaded only when NZC_HAS_OQPSK = 1) holds d_510.re in [15:0], d_511.re in
 [31:16] and d_511.im in [47:32]. It is written for every job, and zero when the job is not OQPSK.
 
@@ -651,4 +658,5 @@ with the same control bits, context requests held stable until accepted, writes 
 only, no sample while a load is outstanding, feedback only for the carrier held and only before its
 capture, no capture while the previous write-back is unfinished, a saved report only for a carrier
 whose job ended in the stage and has not been reported yet, no block term in a cycle that
-carries a symbol's loop increment, and an error to nzc_eq only twelve cycles after a sample entered.
+carries a symbol's loop increment, an error to nzc_eq only twelve cycles after a sample entered, and
+OQPSK timing feedback only fourteen cycles after a sample entered.

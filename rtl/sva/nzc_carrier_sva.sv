@@ -9,6 +9,7 @@ module nzc_carrier_sva
     input nzc_stage_t                        carrier_frame_sample,
     input logic                              frame_carrier_fb_valid,
     input logic                              carrier_eq_err_valid,
+    input logic                              carrier_timing_fb_valid,
     input nzc_frame_fb_t                     frame_carrier_fb,
     input logic                              carrier_ctx_req_valid,
     input nzc_ctx_req_t                      carrier_ctx_req,
@@ -48,19 +49,23 @@ module nzc_carrier_sva
       {eq_carrier_sample.tok, eq_carrier_sample.last, eq_carrier_sample.sym}, 6
   ));
 
-  // an equalizer error only for a sample that entered twelve cycles earlier
-  logic [NZC_EQ_ERR_DELAY-1:0] entered_q;
+  // an equalizer error only for a sample that entered twelve cycles earlier, and the offset-qpsk
+  // timing feedback fourteen cycles after its position
+  localparam int unsigned TimingFbDelay = 14;
+  logic [TimingFbDelay-1:0] entered_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entered_q <= '0;
     end else begin
-      entered_q <= {entered_q[NZC_EQ_ERR_DELAY-2:0], eq_carrier_valid && !eq_carrier_sample.tok};
+      entered_q <= {entered_q[TimingFbDelay-2:0], eq_carrier_valid && !eq_carrier_sample.tok};
     end
   end
 
   assert property (@(posedge clk) disable iff (!rst_n || armed_q != 3'd7)
     carrier_eq_err_valid |-> entered_q[NZC_EQ_ERR_DELAY-1]);
+  assert property (@(posedge clk) disable iff (!rst_n || armed_q != 3'd7)
+    carrier_timing_fb_valid |-> entered_q[TimingFbDelay-1]);
 
   // context requests held until accepted
   assert property (@(posedge clk) disable iff (!rst_n || armed_q != 3'd7)
@@ -122,6 +127,7 @@ bind nzc_carrier nzc_carrier_sva u_nzc_carrier_sva (
     .carrier_frame_sample        (carrier_frame_sample),
     .frame_carrier_fb_valid      (frame_carrier_fb_valid),
     .carrier_eq_err_valid        (carrier_eq_err_valid),
+    .carrier_timing_fb_valid     (carrier_timing_fb_valid),
     .frame_carrier_fb            (frame_carrier_fb),
     .carrier_ctx_req_valid       (carrier_ctx_req_valid),
     .carrier_ctx_req             (carrier_ctx_req),
