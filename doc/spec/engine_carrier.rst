@@ -647,6 +647,12 @@ rail's instants and the timing error drives the sampling towards a half-symbol s
 nzc_frame tests the even positions (a half-symbol shift with the rails swapped) as well as the odd ones
 at the unique word.
 
+In the top-level run ``dv/top/engine_model:top_oqpsk_slow`` (``make test``) an OQPSK carrier of
+50 Msym/s at 1% offset, +100 ppm and 20 dB gave 26 frame records in 130 jobs, 20 of them without a flag,
+with every output of nzc_timing and nzc_carrier equal to the C model. The unit tests of this stage
+lock OQPSK at 14 dB (1%) and 12 dB (-5%), but not at 10 dB within 16 jobs, and a noise-free carrier
+can settle on a false frequency (``acq_oqpsk_1pct`` and ``acq_oqpsk_40db`` fail).
+
 State word 2 (saved and loaded only when NZC_HAS_OQPSK = 1) holds d_510.re in [15:0], d_511.re in
 [31:16] and d_511.im in [47:32]. It is written for every job, and zero when the job is not OQPSK.
 

@@ -94,6 +94,7 @@ not listed here were not measured yet (see the known issues).
 | tuner alias rejection into a 2 samples a symbol, roll-off 0.35 passband | 71.3 dB (k = 1) to 67.6 dB (k = 7, 8), target 60 dB | `make test` (`dv/unit/tuner:tone`) |
 | tuner spurious-free range | 95.1 to 101.6 dBc at the output, NCO 92.9 and 109.3 dBc, target 70 dBc | `make test` (`dv/unit/tuner:tone`, `nco`) |
 | loss-of-signal report at k = 3, window 2^7, 2 samples a symbol | asserted after 216 symbols, released after 87 symbols | `make test` (`dv/unit/tuner:los`) |
+| OQPSK carrier through the top level: 50 Msym/s, 2.25 samples a symbol, 1% carrier offset, +100 ppm symbol clock, Es/N0 20 dB, beside a 2 Msym/s QPSK carrier (-100 ppm) | every timing output, carrier output and engine entry equal to the C model (NZC_HAS_EQ=0); 26 frame records in 130 jobs, 20 of them without a flag | `make test` (`dv/top/engine_model:top_oqpsk_slow`) |
 | interpolator at exactly 4.0 and 2.0 samples a symbol, symbol clock +/-100 ppm, 20,480 symbols | no symbol errors after job 10; advances of 3 and of 0 occur and stay bounded | `make test` (`dv/unit/timing:r5_*`, `dv/unit/engine:r5_*`) |
 | review mix of 7 carriers at 50 Msym/s and 9 at 1.111 Msym/s, 2.1 M cycles | measured occupancy 90.0% over a 2^20-cycle window (the test shortens the 2^24 minimum through a parameter), longest wait 670 cycles, no carrier more than one job behind | `make test` (`dv/unit/sched:r8`) |
 | context swap of both engines on one bank | 32 accesses each within 63 cycles; register port served within 134 cycles under full engine load | `make test` (`dv/unit/ctx:swap`, `progress`) |
@@ -113,7 +114,10 @@ Features not built yet:
   build) and `rtl/nzc_no_oqpsk.f` are refused at elaboration, so the shipped builds are `rtl/nzc_no_eq.f`
   and `rtl/nzc_lean.f`.
 - OQPSK is built in nzc_carrier and nzc_timing (rail realignment, timing error and lock metric returned to
-  nzc_timing), but nzc_frame does not yet test the half-symbol alignment at the unique word. Carrier
+  nzc_timing), but nzc_frame does not yet test the half-symbol alignment at the unique word. In the
+  shorter engine runs `dv/top/engine_model:oqpsk_slow` and `oqpsk_steps` (50 jobs, the second with 90 and
+  180 degree steps) each of the 10 frame records of the OQPSK carrier carries TIMING_UNLOCK and SLIP or
+  UNCHECKED; the runs pass because they compare with the model, not with the payload. Carrier
   acquisition on OQPSK is slow: `dv/unit/carrier:acq_oqpsk_1pct` fails (no lock within 16 jobs at 10 dB)
   and `dv/unit/carrier:acq_oqpsk_40db` fails (a false frequency lock of the angle-difference detector on
   the realigned symbol at high Es/N0).
