@@ -54,8 +54,9 @@ Stream and latency
 ------------------
 
 Every beat at the input (token or sample) leaves the output exactly six cycles later with the same tok,
-last and sym bits and the same token sideband. Sample data is replaced by the derotated sample, and a
-token beat carries zero data. Positions p = 0 to 511 below are the sample indices of the job, so sym = 1
+last and sym bits and the same token sideband. Sample data is replaced by the derotated sample (on
+OQPSK by the realigned pairing of the OQPSK section), the event bits pass through with carrier_drop
+added (Carrier drop), and a token beat carries zero data. Positions p = 0 to 511 below are the sample indices of the job, so sym = 1
 exactly at odd p (Symbol engine, Stage stream). Because the samples of a job arrive in consecutive cycles,
 a latency in positions is also a latency in cycles.
 
