@@ -29,7 +29,14 @@ Ports
      - the same stream, derotated, six cycles later
    * - ``frame_carrier_fb_valid``, ``frame_carrier_fb``
      - in
-     - rotation measured by nzc_frame, tagged with its carrier
+     - rotation and pilot phase measured by nzc_frame, tagged with its carrier
+   * - ``carrier_timing_fb_valid``, ``carrier_timing_fb``
+     - out
+     - OQPSK timing error and lock metric for nzc_timing, tagged with the carrier (OQPSK builds)
+   * - ``carrier_eq_err_valid``, ``carrier_eq_err``
+     - out
+     - decision-directed error for nzc_eq, twelve cycles after its sample entered (builds with the
+       equalizer only)
    * - ``carrier_ctx_req_valid``, ``carrier_ctx_req``, ``ctx_carrier_req_ready``
      - out, out, in
      - requests on the CARRIER bank
@@ -47,8 +54,9 @@ Stream and latency
 ------------------
 
 Every beat at the input (token or sample) leaves the output exactly six cycles later with the same tok,
-last and sym bits and the same token sideband. Sample data is replaced by the derotated sample, and a
-token beat carries zero data. Positions p = 0 to 511 below are the sample indices of the job, so sym = 1
+last and sym bits and the same token sideband. Sample data is replaced by the derotated sample (on
+OQPSK by the realigned pairing of the OQPSK section), the event bits pass through with carrier_drop
+added (Carrier drop), and a token beat carries zero data. Positions p = 0 to 511 below are the sample indices of the job, so sym = 1
 exactly at odd p (Symbol engine, Stage stream). Because the samples of a job arrive in consecutive cycles,
 a latency in positions is also a latency in cycles.
 
@@ -171,17 +179,24 @@ centre i of the job (Phase detector).
      SR += cos(k),  SI += sin(k)                               (table of Derotation)
    after symbol centre 239:
      xr = SR >>> 8,  xi = SI >>> 8                             (16 bits signed)
-     if BLK_EN and not lock and (xr, xi) != (0, 0):
+     if BLK_EN and timing_lock and not lock and (xr, xi) != (0, 0):
        a    = angle of (xr, xi) by the CORDIC of Phase detector, read as signed 16 bits
        dB   = (sext32(a) << 16) >>> (m + s + KB)
        used = 1
 
-lock is the flag as it stood before the update of symbol centre 239. Both phi_i and phi_(i-L) belong
+lock is the flag as it stood before the update of symbol centre 239, and timing_lock is the flag of
+the job's token. Both phi_i and phi_(i-L) belong
 to the job, so the estimator holds nothing across jobs except g. dB is the residual rotation per
 symbol divided by M and L, so KB = 1 moves nu by the whole residual and KB = 2 by half of it. The lag
 L covers a residual of +-1 / (2 M L) of the symbol rate, 12.5% for QPSK at lag 1 and 1.6% at lag 8.
 When the job is captured the gear becomes g + 1 if used is 1 and g < 4, and keeps its value otherwise.
-A loss of lock does not return the gear to 0. A gear above 4 read from the state is taken as 4.
+A gear above 4 read from the state is taken as 4.
+
+The estimate needs symbol centres that are on time, because the phase difference of samples taken
+between symbols carries no frequency. A job whose token has timing_lock = 0 therefore takes g = 0
+whatever the state holds, applies no block term and saves g = 0. The estimator starts from gear 0 on
+the first job after timing lock is gained, and again after every loss of timing lock. A loss of the
+carrier lock does not return the gear to 0.
 
 Loop latency
 ------------
@@ -212,23 +227,131 @@ so theta_save is the phase of the carrier's next sample and every symbol of the 
 Feedback from nzc_frame
 -----------------------
 
-``frame_carrier_fb`` carries the carrier, rotate = 1 and a rotation r of 0 to 7 units of 45 degrees, r
-meaning that nzc_frame saw the known symbols turned by +45 r degrees. nzc_frame sends it for the unique word
-or pilot check whose last symbol is at position n, with ``frame_carrier_fb_valid`` high in the cycle in
-which position n + 14 enters nzc_carrier. The carrier adds
+``frame_carrier_fb`` carries the carrier, rotate, a rotation r of 0 to 7 units of 45 degrees, pilot
+and phase. nzc_frame sends it for the unique word or pilot check whose last symbol is at position n,
+with ``frame_carrier_fb_valid`` high in the cycle in which position n + 14 enters nzc_carrier. r means
+that nzc_frame saw the known symbols turned by +45 r degrees, and rotate is 1 when r is not 0 (r is
+taken as 0 when rotate is 0). For every pilot block nzc_frame sends the pulse with pilot = 1, even
+when r is 0, and phase is then the angle of the block's correlation sum (the sum over the block of z
+times the conjugate of the known symbol) in 2^-16 turn. The carrier adds
 
 .. code-block:: text
 
-   R = r << 29
+   A  = 2^(16-m)                                  (symmetry angle: 32768 BPSK, 16384 QPSK and OQPSK,
+                                                   8192 8PSK)
+   res = ((phase - 8192 r + A/2) mod A) - A/2     (signed, |res| <= A/2)
+   R  = (r << 29) + (pilot and PILOT_EN ? (sext32(res) << 16) >>> KPIL : 0)     (mod 2^32)
 
-to theta so that it lands at position n + 17 (the feedback latency is fixed at 17 positions). nzc_frame
-itself turns the symbols at positions n + 1 to n + 16 by -45 r degrees, so the correction takes effect
-at the next symbol after the check without a gap or an overlap. For BPSK, QPSK and OQPSK r is always even.
+to theta so that it lands at position n + 17 (the feedback latency is fixed at 17 positions). The
+multiple of the symmetry angle comes from r alone, and res is the fine phase left around it.
+nzc_frame itself turns the symbols at positions n + 1 to n + 16 by -45 r degrees, so the rotation
+takes effect at the next symbol after the check without a gap or an overlap. The pilot residual is
+not applied by nzc_frame to those 16 symbols. For BPSK, QPSK and OQPSK r is always even.
 
 A feedback pulse whose carrier is not the carrier whose state the stage holds is ignored and is an
 assertion failure. Because the last possible feedback of a job (from a check at position 511) lands at
 position 528, before the capture below, a correction found at the end of a job is always saved with the
 carrier it belongs to and never reaches the next carrier.
+
+Pilot-aided phase
+-----------------
+
+The pilot estimate is averaged over one pilot block by the correlator of nzc_frame, which sums the
+block's symbols against the known ones before it takes the angle, so the estimate has the SNR of the
+whole block. The carrier applies 2^-KPIL of it once a block, as a step of theta at position n + 17.
+With KPIL = 0 the block's whole residual is removed at once, and a larger KPIL averages over several
+blocks as a first-order loop at the pilot rate. The term changes theta only and never nu, so it does
+not disturb the frequency integrator.
+
+The decision-directed PLL keeps running on every symbol, payload, pilots and unique word alike. It
+tracks phase noise and residual frequency at the symbol rate between pilot blocks, which are too
+sparse to follow them, while the pilot term removes what the PLL cannot see: a phase that has settled
+on a wrong point of the constellation after a step or a slip, and any bias of the decision-directed
+detector. A unique-word or pilot symbol on the real axis pulls a QPSK decision to the nearer diagonal,
+which adds jitter but no bias.
+
+The unit tests ``pilot_step_*`` and ``pilot_noise_8psk`` of nzc_carrier (``make test``) stand in for
+nzc_frame with pilot blocks of 16 symbol centres ending at positions 127, 255, 383 and 511, correlated
+against the transmitted symbols on the model's output, and compare every output with the C model. A
+90 or 180 degree step of a QPSK carrier (14 dB) and a 45 degree step of an 8PSK carrier (20 dB), 12
+symbols before a pilot block, are corrected by that block alone, with no symbol error in the following
+three jobs. On an 8PSK carrier at 20 dB with a random-walk phase noise of 1.0 degree rms per T/2 sample,
+the same stimulus gave 120 symbol errors in 1,920 without the pilot residual (rotations only) and 41
+with it (KPIL = 1).
+
+Carrier drop
+------------
+
+A short-window lock metric marks the places where the carrier loop loses track, so that nzc_frame can
+flag the frames around them. It counts the good symbols of the lock detector (Lock detector) in windows
+of 64 symbol centres. Window b of a job (b = 0 to 3) ends at the symbol centre at position 128 b + 111
+and holds the centres at positions 128 b - 15 to 128 b + 111, so window 0 takes its first 8 centres
+(positions 497 to 511) from the carrier's previous job.
+
+.. code-block:: text
+
+   G    = number of good symbols in the window
+   low' = G < DROP_THR
+   drop = low' and not low                    (at the window's last centre)
+   low  = low'
+
+The stage sets ``evt.carrier_drop`` on the output sample at position 128 b + 125, fourteen positions
+after the window's last centre, when drop is 1, and passes the event bits of the input stream through
+otherwise (an input carrier_drop is kept). The window covered by a drop flagged at output position q is
+therefore the 64 symbol centres ending at position q - 14. low is 1 in the initial state, so the
+acquisition of a new carrier raises no drop, and DROP_THR = 0 turns the metric off. The count of the
+last 8 centres of a job and low are part of the state.
+
+Error to the equalizer
+----------------------
+
+In builds with the equalizer (NZC_HAS_EQ = 1) the stage returns a decision-directed error to nzc_eq
+for the samples at which a decision is taken. ``carrier_eq_err_valid`` is high in exactly the cycle
+twelve cycles (NZC_EQ_ERR_DELAY) after the sample at position p entered the stage, and
+``carrier_eq_err`` then carries the job's carrier, dd and err for that sample. nzc_eq pairs the error
+with the regressor of the sample it names.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - modulation
+     - positions with an error
+   * - BPSK, QPSK, 8PSK
+     - every symbol centre (odd p)
+   * - OQPSK
+     - every position, the I rail at odd p and the Q rail at even p
+
+The error is the distance of z_p, the derotated output sample, from R d, where d is the decision on
+z_p (a point of the unit constellation) and R is the reference radius REF, turned back by the phase
+theta_p that derotated the sample. With c and s the cosine and sine used for z_p (Derotation):
+
+.. code-block:: text
+
+   ax = |z.re|,  ay = |z.im|                                  (17 bits unsigned)
+   sr = z.re >= 0 ? +1 : -1,  si = z.im >= 0 ? +1 : -1
+   rc = (REF * 23170 + 2^14) >> 15                            (REF cos 45 degrees)
+   BPSK:         (dr, di) = (sr REF, 0)
+   QPSK, OQPSK:  (dr, di) = (sr rc, si rc)
+   8PSK:         (dr, di) = (sr REF, 0)     if ay * 2^16 < 27146 ax
+                            (0, si REF)     else if ax * 2^16 < 27146 ay
+                            (sr rc, si rc)  otherwise
+   er = dr - z.re,  ei = di - z.im                            (17 bits signed)
+   OQPSK:        ei = 0 at odd p (I rail),  er = 0 at even p (Q rail)
+   err.re = sat16((er * c - ei * s + 2^14) >>> 15)
+   err.im = sat16((ei * c + er * s + 2^14) >>> 15)
+
+27146 is round(2^16 tan 22.5 degrees). Every saturation of err.re or err.im counts one in
+``carrier_regs_sat``. REF is set to the AGC target amplitude, so that R d is the noiseless point
+(about 5,500 per rail for QPSK at the usual target).
+
+dd is the lock flag of the loop after the lock-detector updates of every symbol centre up to
+position p - 9, and the flag as loaded for p < 9. It tells nzc_eq whether the decisions can be
+trusted. In an OQPSK job of a build without OQPSK (NZC_HAS_OQPSK = 0) the job is processed as QPSK,
+so the errors follow the QPSK row.
+
+In builds without the equalizer the error logic is absent, ``carrier_eq_err_valid`` is 0 and no
+error saturation is counted.
 
 Context swap
 ------------
@@ -241,7 +364,7 @@ accepted. A close job loads and saves nothing and reports saved 24 cycles after 
 write-back of the previous job has finished.
 
 Loads are issued one a cycle while the bank is ready, in this order: configuration words 0 and 1, then
-state words 0 and 1 (none when the job is fresh). They are issued from the capture cycle of the previous
+state words 0, 1 and, in builds with OQPSK, 2 (none when the job is fresh). They are issued from the capture cycle of the previous
 job on, or at the token when the stage is idle. A fresh job, and a state word read with a double-bit
 error, take the initial state below. A configuration word with a double-bit error is used as read.
 
@@ -254,14 +377,19 @@ error, take the initial state below. A configuration word with a double-bit erro
      - state loaded
      - state saved
      - bank accesses
-   * - CARRIER
+   * - CARRIER, NZC_HAS_OQPSK = 1
+     - 2
+     - 3 (0 when fresh)
+     - 3 (0 for close)
+     - 8
+   * - CARRIER, NZC_HAS_OQPSK = 0
      - 2
      - 2 (0 when fresh)
      - 2 (0 for close)
      - 6
 
 With back-to-back jobs the capture falls in cycle 22 of the 63 idle cycles in front of the first sample,
-and the two engines together need 12 bank slots, so the loads finish before cycle 40 even when the other
+and the two engines together need at most 16 bank slots, so the loads finish before cycle 40 even when the other
 engine takes every conflict.
 
 .. list-table:: Initial state
@@ -270,8 +398,10 @@ engine takes every conflict.
 
    * - field
      - value
-   * - theta, phi_prev, prev_valid, L, lock, gear
+   * - theta, phi_prev, prev_valid, L, lock, gear, drop count, OQPSK history
      - 0
+   * - low
+     - 1
    * - nu
      - NU_INIT
 
@@ -313,6 +443,14 @@ Bits not listed are reserved, written as zero and ignored.
      - [26]
      - 1 lets the block estimate update nu while the loop is not locked
    * - 0
+     - PILOT_EN
+     - [27]
+     - 1 adds the pilot residual of every pilot feedback to theta
+   * - 0
+     - KPIL
+     - [60:56]
+     - right shift of the pilot residual, 0 for a whole correction
+   * - 0
      - KB
      - [52:48]
      - right shift of the block term, 1 for a whole correction
@@ -328,6 +466,14 @@ Bits not listed are reserved, written as zero and ignored.
      - NU_INIT
      - [31:0]
      - signed, initial frequency in 2^-32 turn per T/2 sample
+   * - 1
+     - REF
+     - [46:32]
+     - unsigned, reference radius of the decision-directed error to nzc_eq
+   * - 1
+     - DROP_THR
+     - [54:48]
+     - good symbols out of 64 below which the short-window metric is low
 
 State words
 -----------
@@ -357,6 +503,10 @@ State words
      - [16]
      - phi_prev holds a symbol
    * - 1
+     - drop count
+     - [20:17]
+     - good symbols among the job's last 8 symbol centres
+   * - 1
      - L
      - [31:24]
      - lock score
@@ -368,6 +518,14 @@ State words
      - gear
      - [35:33]
      - gear of the block estimate, 0 to 4
+   * - 1
+     - low
+     - [36]
+     - the short-window metric of the last window was low
+   * - 2
+     - d_510.re, d_511.re, d_511.im
+     - [47:0]
+     - OQPSK history (OQPSK section), only when NZC_HAS_OQPSK = 1
 
 Unused bits of a state word are written as zero.
 
@@ -384,7 +542,13 @@ frame lock (synchronizer state LOCK) within 4,096 symbols in the trials below. E
 models of this stage and of nzc_frame from a fresh job, on T/2 samples at exact symbol timing with a
 random channel phase and an offset of exactly +5% or -5% (alternating by seed), a unique word of 64
 symbols, a payload of 1,024 symbols, no pilots, SEARCH_THR 52 and CHECK_THR 40. The matched filter,
-AGC and timing loop are not in the trials. The unit tests ``block_*`` of nzc_carrier show that the RTL
+AGC and timing loop are not in the trials, and every trial job is taken as timing-locked. Through
+the whole engine the first block estimate waits for the first job whose token has timing_lock = 1, so
+the time to frame lock there adds the acquisition time of the timing loop. In the engine test
+``dv/top/engine_model:block_qpsk`` (``make test``), whose 50 Msym/s carrier at +5% and 8 dB loses
+timing lock now and then, the gate restarts the estimator at every loss: that carrier produced 5 frame
+records in 61 jobs with the gate, against 13 with the revision before it, and the 5 Msym/s carrier at
+-5% and 6 dB produced none in 17 jobs either way. The unit tests ``block_*`` of nzc_carrier show that the RTL
 matches the C model bit for bit with the block estimator on, but they do not measure the rate.
 
 .. code-block:: text
@@ -429,29 +593,77 @@ of 95 in 100 is met only narrowly.
 OQPSK
 -----
 
-On OQPSK the Q rail is delayed by half a symbol. After derotation the stage must realign the rails
-(the Q value of position p + 1 is paired with the I value of position p) before the phase detector and
-before the output, and it must form the OQPSK timing error for nzc_timing from derotated samples,
-because the Gardner detector of nzc_timing sees zero mean error on raw OQPSK (Symbol engine, OQPSK). The
-error is the I-rail Gardner error minus the Q-rail Gardner error in the format of e of nzc_timing and
-returns on ``carrier_timing_err_valid`` and ``carrier_timing_err``. The realignment and the timing error
-are not built yet, and nzc_carrier has no timing error port. Until they are, an OQPSK job is processed
-exactly as a QPSK job on the centre samples, which does not demodulate OQPSK.
+On OQPSK the Q rail is delayed by half a symbol, so the I centre of a symbol is at an odd position and
+its Q centre at the even position after it. With d_p the derotated sample of position p (Derotation),
+the stage outputs, for OQPSK jobs and at every position p,
 
-Pilot-aided phase estimation
-----------------------------
+.. code-block:: text
 
-Pilot blocks are checked in nzc_frame like the unique word, and a rotation found at a pilot block returns
-on the feedback path above. The PLL itself is decision-directed on every symbol, pilots and unique word
-included. A unique-word or pilot symbol on the real axis pulls a QPSK decision to the nearer diagonal,
-which adds jitter but no bias.
+   o_p = (d_(p-2).re, d_(p-1).im)
+
+At odd p, o_p is the realigned symbol, the I centre at p - 2 with the Q centre half a symbol later. At
+even p it is the half-symbol-shifted alignment, the I mid-symbol sample with the Q mid-symbol sample.
+nzc_frame reads the odd positions as symbols and uses the even ones, with the rails swapped, to test
+the other alignment at the unique word, because a 90-degree step on OQPSK settles as a half-symbol
+shift with the rails swapped. d_(-2) and d_(-1) of a job are d_510 and d_511 of the carrier's previous
+job, kept in state word 2 (zero for a fresh job or a state word 2 read with a double-bit error). The
+latency of six cycles is kept: the output of position p leaves six cycles after position p entered.
+
+The phase detector, lock detector and loop filter work on o_p at odd p in place of z, with the QPSK
+constellation, so their corrections land as specified above, counted from the output position p.
+The block estimate uses the same angles. The error to the equalizer is formed per rail from d_p at its
+own instant (Error to the equalizer).
+
+Timing error and metric
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The Gardner detector of nzc_timing sees zero mean error on OQPSK before derotation, so the stage forms
+the timing error from the derotated rails, each rail at its own instants, and a timing lock metric of
+the same kind. For the symbol output at odd position p (3 <= p <= 487):
+
+.. code-block:: text
+
+   eI = (d_(p-4).re - d_(p-2).re) * d_(p-3).re               (I centre p - 2, exact)
+   eQ = (d_(p-3).im - d_(p-1).im) * d_(p-2).im               (Q centre p - 1, exact)
+   e  = sat16((eI + eQ + 2^15) >>> 16)
+   mt = |d_(p-2).re| - |d_(p-3).re| + |d_(p-1).im| - |d_(p-2).im|       (18 bits signed)
+
+A positive e means that the samples are early, as for e of nzc_timing. Both rails have the sign of the
+ordinary Gardner error when each is taken at its own centre, which was checked on raised-cosine OQPSK
+at +-0.05 and +-0.15 of a symbol. Taken at the I-rail instants the Q-rail term changes sign, which is
+the form "I-rail error minus Q-rail error". A saturation of e counts one in ``carrier_regs_sat``.
+p = 1 has no error, because d_(-3) is not kept, and the symbols after position 487 send none, because
+they would reach nzc_timing after it has sent the next job's token in the build with the equalizer.
+
+``carrier_timing_fb_valid`` is high with ``carrier_timing_fb`` (``nzc_timing_fb_t``: carrier, err = e,
+metric = mt) exactly 14 cycles after position p entered the stage, which is 16 cycles after the I
+centre p - 2 entered. In slot cycles of nzc_timing that is cycle 74 + (p - 2) + 16 without the
+equalizer and 74 + (p - 2) + 26 with it. In BPSK, QPSK and 8PSK jobs, and in every build without
+OQPSK, the port is idle.
+
+Phase and timing are acquired together. The timing loop runs on the error of nzc_carrier from the first
+symbol of the first job, and the PLL, FLL, block estimate and lock detector work as for QPSK. A carrier
+phase wrong by about 90 degrees swaps the derotated rails, so each rail's centres fall at the other
+rail's instants and the timing error drives the sampling towards a half-symbol shift. For that reason
+nzc_frame tests the even positions (a half-symbol shift with the rails swapped) as well as the odd ones
+at the unique word.
+
+In the top-level run ``dv/top/engine_model:top_oqpsk_slow`` (``make test``) an OQPSK carrier of
+50 Msym/s at 1% offset, +100 ppm and 20 dB gave 26 frame records in 130 jobs, 20 of them without a flag,
+with every output of nzc_timing and nzc_carrier equal to the C model. The unit tests of this stage
+lock OQPSK at 14 dB (1%) and 12 dB (-5%), but not at 10 dB within 16 jobs, and a noise-free carrier
+can settle on a false frequency (``acq_oqpsk_1pct`` and ``acq_oqpsk_40db`` fail).
+
+State word 2 (saved and loaded only when NZC_HAS_OQPSK = 1) holds d_510.re in [15:0], d_511.re in
+[31:16] and d_511.im in [47:32]. It is written for every job, and zero when the job is not OQPSK.
 
 Assertions
 ----------
 
 The bound checker ``nzc_carrier_sva`` checks: exactly six cycles from every input beat to its output beat
-with the same control bits, context requests held stable until accepted, writes to state words 0 and 1
+with the same control bits, context requests held stable until accepted, writes to state words 0 to 2
 only, no sample while a load is outstanding, feedback only for the carrier held and only before its
 capture, no capture while the previous write-back is unfinished, a saved report only for a carrier
-whose job ended in the stage and has not been reported yet, and no block term in a cycle that
-carries a symbol's loop increment.
+whose job ended in the stage and has not been reported yet, no block term in a cycle that
+carries a symbol's loop increment, an error to nzc_eq only twelve cycles after a sample entered, and
+OQPSK timing feedback only fourteen cycles after a sample entered.

@@ -1,32 +1,38 @@
 module nzc_carrier
   import nzc_pkg::*;
 #(
+    parameter bit NZC_HAS_EQ = 1'b1,
     parameter bit NZC_HAS_OQPSK = 1'b1
 ) (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic                              eq_carrier_valid,
-    input  nzc_stage_t                        eq_carrier_sample,
-    input  nzc_token_t                        eq_carrier_token,
-    output logic                              carrier_frame_valid,
-    output nzc_stage_t                        carrier_frame_sample,
-    output nzc_token_t                        carrier_frame_token,
-    input  logic                              frame_carrier_fb_valid,
-    input  nzc_frame_fb_t                     frame_carrier_fb,
-    output logic                              carrier_ctx_req_valid,
-    output nzc_ctx_req_t                      carrier_ctx_req,
-    input  logic                              ctx_carrier_req_ready,
-    input  logic                              ctx_carrier_rsp_valid,
-    input  nzc_ctx_rsp_t                      ctx_carrier_rsp,
-    output logic                              carrier_engine_saved_valid,
-    output logic          [NZC_CARRIER_W-1:0] carrier_engine_saved_carrier,
-    output logic          [    NZC_SAT_W-1:0] carrier_regs_sat
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               eq_carrier_valid,
+    input  nzc_stage_t                         eq_carrier_sample,
+    input  nzc_token_t                         eq_carrier_token,
+    output logic                               carrier_frame_valid,
+    output nzc_stage_t                         carrier_frame_sample,
+    output nzc_token_t                         carrier_frame_token,
+    input  logic                               frame_carrier_fb_valid,
+    input  nzc_frame_fb_t                      frame_carrier_fb,
+    output logic                               carrier_eq_err_valid,
+    output nzc_eq_err_t                        carrier_eq_err,
+    output logic                               carrier_timing_fb_valid,
+    output nzc_timing_fb_t                     carrier_timing_fb,
+    output logic                               carrier_ctx_req_valid,
+    output nzc_ctx_req_t                       carrier_ctx_req,
+    input  logic                               ctx_carrier_req_ready,
+    input  logic                               ctx_carrier_rsp_valid,
+    input  nzc_ctx_rsp_t                       ctx_carrier_rsp,
+    output logic                               carrier_engine_saved_valid,
+    output logic           [NZC_CARRIER_W-1:0] carrier_engine_saved_carrier,
+    output logic           [    NZC_SAT_W-1:0] carrier_regs_sat
 );
 
   localparam int unsigned Delay = 6;
   localparam int unsigned CaptureCycle = 23;
   localparam int unsigned CountW = 5;
-  localparam int unsigned LoadWords = 4;
+  localparam int unsigned StateWords = NZC_HAS_OQPSK ? 3 : 2;
+  localparam int unsigned LoadWords = 2 + StateWords;
   localparam logic [2:0] GearTop = 3'd4;
 
   typedef struct packed {
@@ -44,10 +50,14 @@ module nzc_carrier
     logic pll_en;
     logic fll_en;
     logic blk_en;
+    logic pilot_en;
+    logic [4:0] kpil;
     logic [4:0] kb;
     logic [7:0] lock_on;
     logic [7:0] lock_off;
     logic [31:0] nu_init;
+    logic [14:0] ref_radius;
+    logic [6:0] drop_thr;
   } carrier_cfg_t;
 
   // stream
@@ -76,6 +86,12 @@ module nzc_carrier
   logic sat_re;
   logic sat_im;
   logic [1:0] sat_rot_s6;
+  logic [1:0] sat_err;
+  logic sat_timing;
+  logic drop_s20;
+  logic [3:0] drop_carry;
+  logic drop_low;
+  nzc_cplx_t out_s6;
   nzc_token_t token_q;
 
   // loops
@@ -104,6 +120,12 @@ module nzc_carrier
   logic nu_sat;
   logic fb_valid_s1;
   logic [2:0] fb_rotation_s1;
+  logic fb_pilot;
+  logic [2:0] fb_rotation;
+  logic [15:0] pilot_half;
+  logic [15:0] pilot_wrap;
+  logic signed [15:0] pilot_residual;
+  logic signed [31:0] pilot_term_s1;
   logic [31:0] theta_main_q;
   logic [31:0] theta_corr_q;
   logic signed [31:0] nu_q;
@@ -139,6 +161,8 @@ module nzc_carrier
   logic load_start;
   logic [NZC_CARRIER_W-1:0] load_carrier_q;
   logic load_fresh_q;
+  logic load_timing_lock_q;
+  logic job_timing_lock_q;
   nzc_mod_e load_mod_q;
   logic [2:0] load_issue_q;
   logic [2:0] load_rsp_q;
@@ -147,7 +171,10 @@ module nzc_carrier
   logic load_req;
   logic save_pending_q;
   logic [NZC_CARRIER_W-1:0] save_carrier_q;
-  logic save_issue_q;
+  logic [1:0] save_issue_q;
+  logic save_last;
+  logic [NZC_CTX_WORD_W-1:0] save_word2_q;
+  logic [NZC_CTX_WORD_W-1:0] oqpsk_save_word;
   logic save_done;
   logic [NZC_CTX_WORD_W-1:0] save_word0_q;
   logic [NZC_CTX_WORD_W-1:0] save_word1_q;
@@ -277,17 +304,79 @@ module nzc_carrier
           tok: ctl_q[5].tok,
           last: ctl_q[5].last,
           sym: ctl_q[5].sym,
-          evt: ctl_q[5].evt,
-          data: ctl_q[5].tok ? '0 : z_s6
+          evt: '{
+              eq_div: ctl_q[5].evt.eq_div,
+              eq_acq: ctl_q[5].evt.eq_acq,
+              carrier_drop: ctl_q[5].evt.carrier_drop || drop_s20
+          },
+          data: ctl_q[5].tok ? '0 : out_s6
       };
   assign carrier_frame_token = token_q;
+
+  // offset-qpsk realignment and the timing error returned to nzc_timing
+  if (NZC_HAS_OQPSK) begin : g_oqpsk
+    logic rsp_state2;
+
+    assign rsp_state2 = ctx_carrier_rsp_valid && load_wait_q != '0 && load_rsp_q == 3'd4;
+
+    nzc_carrier_oqpsk u_oqpsk (
+        .clk(clk),
+        .rst_n(rst_n),
+        .oqpsk(mod_q == NZC_MOD_OQPSK),
+        .carrier(job_carrier_q),
+        .sample_valid_s6(ctl_q[5].valid && !ctl_q[5].tok),
+        .sample_sym_s6(ctl_q[5].sym),
+        .z_s6(z_s6),
+        .load_valid(load_init || rsp_state2),
+        .load_word(load_init || ctx_carrier_rsp.dbe ? '0 : ctx_carrier_rsp.rdata[47:0]),
+        .aligned_s6(out_s6),
+        .save_word(oqpsk_save_word),
+        .carrier_timing_fb_valid(carrier_timing_fb_valid),
+        .carrier_timing_fb(carrier_timing_fb),
+        .err_sat(sat_timing)
+    );
+  end else begin : g_no_oqpsk
+    assign out_s6 = z_s6;
+    assign oqpsk_save_word = '0;
+    assign carrier_timing_fb_valid = 1'b0;
+    assign carrier_timing_fb = '0;
+    assign sat_timing = 1'b0;
+  end
+
+  // decision-directed error to the equalizer, twelve cycles after the sample
+  if (NZC_HAS_EQ) begin : g_dd
+    nzc_carrier_dd u_dd (
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .rot_valid_s3        (ctl_q[2].valid && !ctl_q[2].tok),
+        .cos_s3              (cos_s3),
+        .sin_s3              (sin_s3),
+        .sample_valid_s6     (ctl_q[5].valid && !ctl_q[5].tok),
+        .sample_sym_s6       (ctl_q[5].sym),
+        .z_s6                (z_s6),
+        .modulation          (mod_q),
+        .cfg_ref             (cfg_q.ref_radius),
+        .lock                (lock_q),
+        .carrier             (job_carrier_q),
+        .carrier_eq_err_valid(carrier_eq_err_valid),
+        .carrier_eq_err      (carrier_eq_err),
+        .err_sat             (sat_err)
+    );
+  end else begin : g_no_dd
+    assign carrier_eq_err_valid = 1'b0;
+    assign carrier_eq_err = '0;
+    assign sat_err = '0;
+    // the reference radius only serves the equalizer error
+    logic [14:0] unused_ref;
+    assign unused_ref = cfg_q.ref_radius;
+  end
 
   // symbol angle, stages 7 to 18
   nzc_carrier_cordic u_cordic (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (ctl_q[5].valid && !ctl_q[5].tok && ctl_q[5].sym),
-      .in_sample(z_s6),
+      .in_sample(out_s6),
       .out_valid(cordic_valid),
       .out_angle(cordic_angle)
   );
@@ -345,11 +434,29 @@ module nzc_carrier
       .lock      (lock_q),
       .mod_order (mod_order),
       .gear      (gear_q),
-      .cfg_blk_en(cfg_q.blk_en),
+      .cfg_blk_en(cfg_q.blk_en && job_timing_lock_q),
       .cfg_kb    (cfg_q.kb),
       .freq_valid(freq_valid),
       .freq_value(freq_value),
       .freq_used (freq_used)
+  );
+
+  // short-window lock metric, the drop marks the output fourteen positions after the window
+  nzc_carrier_drop u_drop (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .job_start   (load_start),
+      .load_init   (load_init),
+      .load_state  (rsp_state1),
+      .load_lost   (ctx_carrier_rsp.dbe),
+      .load_carry  (ctx_carrier_rsp.rdata[20:17]),
+      .load_low    (ctx_carrier_rsp.rdata[36]),
+      .sym_valid   (sym_s19),
+      .sym_good    (good_s19),
+      .cfg_drop_thr(cfg_q.drop_thr),
+      .drop_pulse  (drop_s20),
+      .save_carry  (drop_carry),
+      .save_low    (drop_low)
   );
 
   // stage 20: loop filter terms
@@ -370,14 +477,23 @@ module nzc_carrier
   end
 
   // stage 21: increments, then the accumulators
+  // pilot residual, wrapped to half the symmetry angle around the rotation found
+  assign fb_pilot = frame_carrier_fb.pilot && cfg_q.pilot_en;
+  assign fb_rotation = frame_carrier_fb.rotate ? frame_carrier_fb.rotation : 3'd0;
+  assign pilot_half = 16'd1 << (5'd15 - 5'(mod_order));
+  assign pilot_wrap = frame_carrier_fb.phase - {fb_rotation, 13'd0} + pilot_half;
+  assign pilot_residual = $signed((pilot_wrap & ((pilot_half << 1) - 16'd1)) - pilot_half);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fb_valid_s1 <= 1'b0;
       fb_rotation_s1 <= '0;
+      pilot_term_s1 <= '0;
     end else begin
-      fb_valid_s1 <= frame_carrier_fb_valid && frame_carrier_fb.rotate
+      fb_valid_s1 <= frame_carrier_fb_valid && (frame_carrier_fb.rotate || fb_pilot)
           && frame_carrier_fb.carrier == job_carrier_q && !capture_fire;
-      fb_rotation_s1 <= frame_carrier_fb.rotation;
+      fb_rotation_s1 <= fb_rotation;
+      pilot_term_s1 <= fb_pilot ? (32'(pilot_residual) <<< 16) >>> cfg_q.kpil : 32'sd0;
     end
   end
 
@@ -386,9 +502,10 @@ module nzc_carrier
       corr_inc_s21 <= '0;
       nu_inc_s21   <= '0;
     end else begin
-      corr_inc_s21 <= (sym_s20 ? dp_s20 : '0) + (fb_valid_s1 ? {fb_rotation_s1, 29'd0} : '0);
+      corr_inc_s21 <= (sym_s20 ? dp_s20 : '0)
+          + (fb_valid_s1 ? {fb_rotation_s1, 29'd0} + pilot_term_s1 : '0);
       // symbol terms land at odd positions and the block estimate at an even one
-      nu_inc_s21   <= sym_s20 ? 33'(di_s20) + 33'(df_s20) : (freq_valid ? 33'(freq_value) : 33'sd0);
+      nu_inc_s21 <= sym_s20 ? 33'(di_s20) + 33'(df_s20) : (freq_valid ? 33'(freq_value) : 33'sd0);
     end
   end
 
@@ -415,10 +532,14 @@ module nzc_carrier
           pll_en: ctx_carrier_rsp.rdata[24],
           fll_en: ctx_carrier_rsp.rdata[25],
           blk_en: ctx_carrier_rsp.rdata[26],
+          pilot_en: ctx_carrier_rsp.rdata[27],
+          kpil: ctx_carrier_rsp.rdata[60:56],
           kb: ctx_carrier_rsp.rdata[52:48],
           lock_on: ctx_carrier_rsp.rdata[39:32],
           lock_off: ctx_carrier_rsp.rdata[47:40],
-          nu_init: cfg_q.nu_init
+          nu_init: cfg_q.nu_init,
+          ref_radius: cfg_q.ref_radius,
+          drop_thr: cfg_q.drop_thr
       };
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -430,6 +551,8 @@ module nzc_carrier
       end
       if (rsp_cfg1) begin
         cfg_q.nu_init <= ctx_carrier_rsp.rdata[31:0];
+        cfg_q.ref_radius <= ctx_carrier_rsp.rdata[46:32];
+        cfg_q.drop_thr <= ctx_carrier_rsp.rdata[54:48];
       end
     end
   end
@@ -463,7 +586,8 @@ module nzc_carrier
       prev_valid_q <= ctx_carrier_rsp.dbe ? 1'b0 : ctx_carrier_rsp.rdata[16];
       score_q <= ctx_carrier_rsp.dbe ? '0 : ctx_carrier_rsp.rdata[31:24];
       lock_q <= ctx_carrier_rsp.dbe ? 1'b0 : ctx_carrier_rsp.rdata[32];
-      if (ctx_carrier_rsp.dbe) begin
+      // the block estimate starts again from gear 0 until timing is locked
+      if (ctx_carrier_rsp.dbe || !load_timing_lock_q) begin
         gear_q <= '0;
       end else begin
         gear_q <= ctx_carrier_rsp.rdata[35:33] > GearTop ? GearTop : ctx_carrier_rsp.rdata[35:33];
@@ -547,6 +671,7 @@ module nzc_carrier
       load_started_q <= 1'b0;
       load_carrier_q <= '0;
       load_fresh_q <= 1'b0;
+      load_timing_lock_q <= 1'b0;
       load_mod_q <= NZC_MOD_QPSK;
       load_issue_q <= '0;
     end else if (in_token_en && !eq_carrier_token.job.flags.close) begin
@@ -554,6 +679,7 @@ module nzc_carrier
       load_started_q <= 1'b0;
       load_carrier_q <= eq_carrier_token.job.carrier;
       load_fresh_q <= eq_carrier_token.fresh;
+      load_timing_lock_q <= eq_carrier_token.timing_lock;
       load_mod_q <= !NZC_HAS_OQPSK && eq_carrier_token.modulation == NZC_MOD_OQPSK ? NZC_MOD_QPSK
           : eq_carrier_token.modulation;
       load_issue_q <= '0;
@@ -591,10 +717,12 @@ module nzc_carrier
     if (!rst_n) begin
       job_active_q <= 1'b0;
       job_carrier_q <= '0;
+      job_timing_lock_q <= 1'b0;
       mod_q <= NZC_MOD_QPSK;
     end else if (load_start) begin
       job_active_q <= 1'b1;
       job_carrier_q <= load_carrier_q;
+      job_timing_lock_q <= load_timing_lock_q;
       mod_q <= load_mod_q;
     end else if (capture_fire) begin
       job_active_q <= 1'b0;
@@ -602,18 +730,20 @@ module nzc_carrier
   end
 
   // saves of the captured state
+  assign save_last = save_issue_q == 2'(StateWords - 1);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       save_pending_q <= 1'b0;
       save_carrier_q <= '0;
-      save_issue_q   <= 1'b0;
+      save_issue_q   <= '0;
     end else if (capture_fire && job_active_q) begin
       save_pending_q <= 1'b1;
       save_carrier_q <= job_carrier_q;
-      save_issue_q   <= 1'b0;
+      save_issue_q   <= '0;
     end else if (save_req && req_fire) begin
-      save_issue_q <= 1'b1;
-      if (save_issue_q) begin
+      save_issue_q <= save_issue_q + 1'b1;
+      if (save_last) begin
         save_pending_q <= 1'b0;
       end
     end
@@ -622,7 +752,10 @@ module nzc_carrier
   always_ff @(posedge clk) begin
     if (capture_fire) begin
       save_word0_q <= {nu_q, theta_main_q + theta_corr_q};
-      save_word1_q <= {28'd0, gear_next, lock_q, score_q, 7'd0, prev_valid_q, phi_prev_q};
+      save_word1_q <= {
+        27'd0, drop_low, gear_next, lock_q, score_q, 3'd0, drop_carry, prev_valid_q, phi_prev_q
+      };
+      save_word2_q <= oqpsk_save_word;
     end
   end
 
@@ -638,7 +771,7 @@ module nzc_carrier
     end
   end
   assign req_fire  = carrier_ctx_req_valid && ctx_carrier_req_ready;
-  assign save_done = save_req && req_fire && save_issue_q;
+  assign save_done = save_req && req_fire && save_last;
 
   always_comb begin
     carrier_ctx_req = '0;
@@ -646,13 +779,18 @@ module nzc_carrier
       carrier_ctx_req.carrier = load_carrier_q;
       carrier_ctx_req.write = 1'b0;
       carrier_ctx_req.region = load_issue_q < 3'd2 ? NZC_CTX_CFG : NZC_CTX_STATE;
-      carrier_ctx_req.word = NZC_CTX_WORD_IDX_W'(load_issue_q[0]);
+      carrier_ctx_req.word = load_issue_q < 3'd2 ? NZC_CTX_WORD_IDX_W'(load_issue_q)
+          : NZC_CTX_WORD_IDX_W'(load_issue_q - 3'd2);
     end else begin
       carrier_ctx_req.carrier = save_carrier_q;
       carrier_ctx_req.write = 1'b1;
       carrier_ctx_req.region = NZC_CTX_STATE;
       carrier_ctx_req.word = NZC_CTX_WORD_IDX_W'(save_issue_q);
-      carrier_ctx_req.wdata = save_issue_q ? save_word1_q : save_word0_q;
+      case (save_issue_q)
+        2'd0: carrier_ctx_req.wdata = save_word0_q;
+        2'd1: carrier_ctx_req.wdata = save_word1_q;
+        default: carrier_ctx_req.wdata = save_word2_q;
+      endcase
     end
   end
 
@@ -678,7 +816,8 @@ module nzc_carrier
     if (!rst_n) begin
       carrier_regs_sat <= '0;
     end else begin
-      carrier_regs_sat <= NZC_SAT_W'(sat_rot_s6[0]) + NZC_SAT_W'(sat_rot_s6[1]) + NZC_SAT_W'(nu_sat);
+      carrier_regs_sat <= NZC_SAT_W'(sat_rot_s6[0]) + NZC_SAT_W'(sat_rot_s6[1]) + NZC_SAT_W'(nu_sat)
+          + NZC_SAT_W'(sat_err[0]) + NZC_SAT_W'(sat_err[1]) + NZC_SAT_W'(sat_timing);
     end
   end
 

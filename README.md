@@ -94,6 +94,7 @@ not listed here were not measured yet (see the known issues).
 | tuner alias rejection into a 2 samples a symbol, roll-off 0.35 passband | 71.3 dB (k = 1) to 67.6 dB (k = 7, 8), target 60 dB | `make test` (`dv/unit/tuner:tone`) |
 | tuner spurious-free range | 95.1 to 101.6 dBc at the output, NCO 92.9 and 109.3 dBc, target 70 dBc | `make test` (`dv/unit/tuner:tone`, `nco`) |
 | loss-of-signal report at k = 3, window 2^7, 2 samples a symbol | asserted after 216 symbols, released after 87 symbols | `make test` (`dv/unit/tuner:los`) |
+| OQPSK carrier through the top level: 50 Msym/s, 2.25 samples a symbol, 1% carrier offset, +100 ppm symbol clock, Es/N0 20 dB, beside a 2 Msym/s QPSK carrier (-100 ppm) | every timing output, carrier output and engine entry equal to the C model (NZC_HAS_EQ=0); 26 frame records in 130 jobs, 20 of them without a flag | `make test` (`dv/top/engine_model:top_oqpsk_slow`) |
 | interpolator at exactly 4.0 and 2.0 samples a symbol, symbol clock +/-100 ppm, 20,480 symbols | no symbol errors after job 10; advances of 3 and of 0 occur and stay bounded | `make test` (`dv/unit/timing:r5_*`, `dv/unit/engine:r5_*`) |
 | review mix of 7 carriers at 50 Msym/s and 9 at 1.111 Msym/s, 2.1 M cycles | measured occupancy 90.0% over a 2^20-cycle window (the test shortens the 2^24 minimum through a parameter), longest wait 670 cycles, no carrier more than one job behind | `make test` (`dv/unit/sched:r8`) |
 | context swap of both engines on one bank | 32 accesses each within 63 cycles; register port served within 134 cycles under full engine load | `make test` (`dv/unit/ctx:swap`, `progress`) |
@@ -112,12 +113,16 @@ Features not built yet:
 - The equalizer (nzc_eq) is not built. Only NZC_HAS_EQ=0 builds elaborate: `rtl/nzc.f` (the default
   build) and `rtl/nzc_no_oqpsk.f` are refused at elaboration, so the shipped builds are `rtl/nzc_no_eq.f`
   and `rtl/nzc_lean.f`.
-- OQPSK is not built. With NZC_HAS_OQPSK=1 an OQPSK carrier is processed as QPSK, which does not
-  demodulate it. The timing error that nzc_carrier must return to nzc_timing for OQPSK (second review, case
-  S1) has its port on nzc_timing only.
-- nzc_frame measures the phase of every pilot block and returns it with the rotation, but nzc_carrier
-  does not apply the residual phase yet, so pilots correct only rotations and slips. A pilot block that
-  straddles a job boundary is measured over its symbols in the job of its check only.
+- OQPSK is built in nzc_carrier and nzc_timing (rail realignment, timing error and lock metric returned to
+  nzc_timing), but nzc_frame does not yet test the half-symbol alignment at the unique word. In the
+  shorter engine runs `dv/top/engine_model:oqpsk_slow` and `oqpsk_steps` (50 jobs, the second with 90 and
+  180 degree steps) each of the 10 frame records of the OQPSK carrier carries TIMING_UNLOCK and SLIP or
+  UNCHECKED; the runs pass because they compare with the model, not with the payload. Carrier
+  acquisition on OQPSK is slow: `dv/unit/carrier:acq_oqpsk_1pct` fails (no lock within 16 jobs at 10 dB)
+  and `dv/unit/carrier:acq_oqpsk_40db` fails (a false frequency lock of the angle-difference detector on
+  the realigned symbol at high Es/N0).
+- nzc_frame measures the phase of every pilot block and nzc_carrier applies the residual. A pilot block
+  that straddles a job boundary is measured over its symbols in the job of its check only.
 - nzc_frame does not test the rail-swapped alignment of OQPSK at the unique word (design review finding
   E2), so a 90-degree step on an OQPSK carrier is not found as a slip, and the OQPSK slip and
   ambiguity-after-slip tests of nzc_frame are not written.
@@ -132,9 +137,10 @@ Tests and targets not met or not run:
   at more than 2 samples a symbol (second review, case S6).
 - Acquisition at Es/N0 6 dB meets 95 of 100 only in the carrier and frame C model with ideal timing; the
   whole engine has not been measured against it.
-- The block frequency estimate of nzc_carrier (BLK_EN) steps through its gears whether or not timing has
-  locked and is not reset by a loss of lock. In the engine C model a 5 Msym/s carrier at -5% and 20 dB
-  settled at -11.3% with it, and reached frame lock with the FLL instead. The top-level tests use the FLL.
+- The block frequency estimate of nzc_carrier (BLK_EN) now waits for timing lock and restarts from gear 0
+  at every loss of it. In `dv/top/engine_model:block_qpsk` the 50 Msym/s carrier at +5% and 8 dB, whose
+  timing lock drops now and then, gave 5 frame records in 61 jobs with the gate against 13 before it, and
+  the 5 Msym/s carrier at -5% and 6 dB none in 17 jobs either way. The top-level tests use the FLL.
 - Not run yet at the top level: sixteen carriers at full load (no dropped sample, occupancy at most 90%),
   symbol error rate within 0.3 dB of theory, the channel events of use case 3 (loss-of-signal latency at
   full load, reacquisition, phase steps), the system faults of use case 4 injected during traffic, and
