@@ -77,7 +77,8 @@ Ports
    * - pready, prdata, pslverr
      - out
      - 1, 32, 1
-     - APB4 response; accesses to the context store insert wait states
+     - APB4 response, driven from flops; every transfer has at least one wait state and accesses to the
+       context store insert more
    * - irq
      - out
      - 1

@@ -66,13 +66,19 @@ from byte 0, so a command write without PSTRB[0] is command 0 and is refused). P
 Timing
 ~~~~~~
 
-Registers held in flops answer in the first access cycle, so their transfers have no wait state. Their
-read data is sampled in the setup cycle. An access to a context word holds PREADY low until the context
-store has answered. With the store idle a read has 7 wait states and a write 8. The store bounds its own
-answer (see the context store specification), so a read has at most 71 wait states and a write at most
-136. While reset is asserted PREADY stays low. A transfer whose setup cycle is the first cycle
-after reset completes normally. A transfer whose setup cycle fell inside reset gets one wait state, and a
-transfer cut by a reset is dropped. After reset the context words answer only once the context store has
+PREADY, PRDATA and PSLVERR are driven from flops, so no path runs from an APB input to an APB output. The
+response is decided in the first access cycle in which it is known and driven in the next cycle, so every
+transfer has at least one wait state. PREADY is high for exactly one cycle per transfer and only in an
+access phase. Outside that cycle PRDATA and PSLVERR are 0.
+
+Registers held in flops have exactly one wait state. Their read data is sampled in the setup cycle, and a
+write takes effect in the cycle in which PREADY is high, so a transfer that follows it reads the new value.
+An access to a context word holds PREADY low until the context store has answered. With the store idle a
+read has 8 wait states and a write 9. The store bounds its own answer (see the context store
+specification), so a read has at most 72 wait states and a write at most 137. While reset is asserted
+PREADY stays low. A transfer whose setup cycle is the first cycle after reset completes normally. A
+transfer whose setup cycle fell inside reset gets two wait states, and a transfer cut by a reset is
+dropped. After reset the context words answer only once the context store has
 written every word, 1,024 cycles after reset for 16 carriers.
 
 Global registers

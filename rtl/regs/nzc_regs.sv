@@ -180,6 +180,10 @@ module nzc_regs
   logic access_refuse;
   logic access_done;
   logic host_write;
+  logic response_q;
+  logic response_error_q;
+  logic [31:0] response_rdata_q;
+  logic commit_write_q;
   logic [Carriers-1:0] carrier_refuse;
   logic [Carriers-1:0] carrier_pending;
 
@@ -195,16 +199,17 @@ module nzc_regs
     end
   end
 
+  // the response is decided in the first ready access cycle and driven from flops in the next
   always_comb begin
     if (access_ctx_q && !access_error_q && !access_refuse) begin
-      access_done = access && ctx_state_q == CTX_DONE;
+      access_done = access && !response_q && ctx_state_q == CTX_DONE;
     end else begin
-      access_done = access;
+      access_done = access && !response_q;
     end
   end
 
-  assign host_write = access_done && access_write_q && !access_ctx_q && !access_error_q &&
-      !access_refuse;
+  // a flop write lands in the cycle in which the transfer completes
+  assign host_write = response_q && commit_write_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -223,7 +228,7 @@ module nzc_regs
       access_carrier_q <= IndexW'(decode_carrier);
       access_index_q <= decode_global ? paddr[11:2] : {2'd0, paddr[9:2]};
       access_error_q <= decode_error;
-    end else if (access_done) begin
+    end else if (response_q) begin
       setup_valid_q <= 1'b0;
     end
   end
@@ -247,7 +252,7 @@ module nzc_regs
     end else begin
       case (ctx_state_q)
         CTX_IDLE: begin
-          if (access && access_ctx_q && !access_error_q && !access_refuse) begin
+          if (access && !response_q && access_ctx_q && !access_error_q && !access_refuse) begin
             ctx_state_q <= CTX_REQ;
           end
         end
@@ -294,14 +299,28 @@ module nzc_regs
       access_half_q == NZC_MOD_HALF && access_strb_q[0];
 
   // apb response
-  always_comb begin
-    pready  = access_done;
-    pslverr = access_done && (access_error_q || access_refuse || (access_ctx_q && ctx_err_q));
-    prdata  = '0;
-    if (access_done && !access_write_q && !access_error_q) begin
-      prdata = access_ctx_q ? ctx_rdata_q : access_rdata_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      response_q <= 1'b0;
+      response_error_q <= 1'b0;
+      response_rdata_q <= '0;
+      commit_write_q <= 1'b0;
+    end else begin
+      response_q <= access_done;
+      response_error_q <= access_done &&
+          (access_error_q || access_refuse || (access_ctx_q && ctx_err_q));
+      commit_write_q <= access_done && access_write_q && !access_ctx_q && !access_error_q &&
+          !access_refuse;
+      response_rdata_q <= '0;
+      if (access_done && !access_write_q && !access_error_q) begin
+        response_rdata_q <= access_ctx_q ? ctx_rdata_q : access_rdata_q;
+      end
     end
   end
+
+  assign pready  = response_q;
+  assign pslverr = response_error_q;
+  assign prdata  = response_rdata_q;
 
   // global registers
   logic global_write;

@@ -30,6 +30,11 @@ module nzc_regs_sva
 
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready);
 
+  // registered response, one cycle per transfer
+  assert property (@(posedge clk) disable iff (!rst_n) pready |=> !pready);
+
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |-> !pready);
+
   // context port handshake
   assert property (@(posedge clk) disable iff (!rst_n)
       regs_ctx_req_valid && !ctx_regs_req_ready |=> regs_ctx_req_valid && $stable(

@@ -471,6 +471,8 @@ module tb_regs;
     check(err, "carrier window beyond the last carrier answered");
 
     // the lean build refuses the EQ bank
+    // switch between transfers, while the bus is idle
+    @(negedge clk);
     dut_sel = 1;
     for (int i = 0; i < count; i++) begin
       nzc_regs_entry(i, scope, offset, access, reset, mask, cond);
@@ -479,6 +481,7 @@ module tb_regs;
         check(err, $sformatf("lean build answered %s", nzc_regs_name(i)));
       end
     end
+    @(negedge clk);
     dut_sel = 0;
   endtask
 
@@ -624,6 +627,8 @@ module tb_regs;
     wait_not_pending(3);
 
     // OQPSK in a build without it
+    // switch between transfers, while the bus is idle
+    @(negedge clk);
     dut_sel = 1;
     begin
       bit err;
@@ -633,6 +638,7 @@ module tb_regs;
       wr(16'(nzc_regs_carrier_base(3) + nzc_regs_mod_word()), 32'(NZC_MOD_QPSK), err);
       expect_write(caddr(3, "NZC_C_CMD"), nzc_regs_cmd(0), 1'b0, "lean START with QPSK");
     end
+    @(negedge clk);
     dut_sel = 0;
   endtask
 
@@ -695,6 +701,8 @@ module tb_regs;
       begin
         @(posedge clk);
         while (!(psel && !penable)) @(posedge clk);
+        // the write lands in the cycle of pready, one after the first access cycle
+        @(posedge clk);
         ctx_regs_cfg_error[8] <= 1'b1;
         @(posedge clk);
         ctx_regs_cfg_error[8] <= 1'b0;
@@ -734,7 +742,7 @@ module tb_regs;
       @(posedge clk);
       waited++;
     end while (!pready && waited < 10);
-    check(pready && !pslverr && prdata == 32'(reg_reset["NZC_ID"]) && waited == 1, $sformatf(
+    check(pready && !pslverr && prdata == 32'(reg_reset["NZC_ID"]) && waited == 2, $sformatf(
           "first read after reset: %h after %0d cycles", prdata, waited));
     apb_active = 1'b0;
     // write in the first cycle out of reset
@@ -856,6 +864,8 @@ module tb_regs;
       begin
         @(posedge clk);
         while (!(psel && !penable)) @(posedge clk);
+        // the write lands in the cycle of pready, one after the first access cycle
+        @(posedge clk);
         dma_regs_frame[12] <= 1'b1;
         @(posedge clk);
         dma_regs_frame[12] <= 1'b0;
