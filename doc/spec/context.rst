@@ -27,7 +27,8 @@ Ports
      - request of engine e on bank b: write, carrier, region (CFG or STATE), word, write data
    * - ``ctx_engine_req_ready[e][b]``
      - out
-     - request accepted in a cycle with valid and ready both high
+     - request accepted in a cycle with valid and ready both high; ready comes from flops and does
+       not depend on any valid
    * - ``ctx_engine_rsp_valid[e][b]``, ``ctx_engine_rsp[e][b]``
      - out
      - read response: corrected data, sbe, dbe; writes have no response
@@ -102,11 +103,18 @@ goes through the encoder, so every stored word carries a valid code unless it ha
 Pipeline and latency
 --------------------
 
-A request is accepted in cycle t. The winning request is encoded and registered at the end of t, the RAM is
-accessed in t+1, its data is decoded and registered at the end of t+2, and the read response is valid in
-t+3 (NZC_CTX_RD_LATENCY). Responses of one port come in acceptance order, one per accepted read. A read
-and a write of the same word in consecutive cycles see the one-port order: a read accepted after a write
-returns the written data.
+Every engine port of a bank has a one-entry hold register. The port's ready is high when its hold register
+is empty and the initialization sweep is done, whatever the valid inputs, so no path runs from a valid to a
+ready. A request accepted in cycle t either takes the bank's slot in t or is placed in the hold register and
+takes a slot in t+1 or t+2 (see Arbitration). While the hold register is full the port is not ready, so a
+port has at most one request waiting.
+
+The request that takes the slot in cycle s is encoded and registered at the end of s, the RAM is accessed
+in s+1, its data is decoded and registered at the end of s+2, and the read response is valid in s+3
+(NZC_CTX_RD_LATENCY). A read accepted in cycle t is therefore answered in t+3, t+4 or t+5. Responses of one
+port come in acceptance order, one per accepted read. A read and a write of the same word see the order of
+their slots: a read that takes its slot after a write returns the written data. The copy select and the
+address of a request are fixed in its acceptance cycle.
 
 Arbitration
 -----------
@@ -115,14 +123,20 @@ Every cycle each bank gives its one slot to the first of these that is requestin
 
 1. the initialization sweep, which runs alone;
 2. the background requesters, when the starvation guard has expired (below);
-3. engine 0;
-4. engine 1;
-5. the register operation;
-6. the write-back entry;
-7. the copy-back.
+3. the hold register filled first, when both are full;
+4. the other hold register;
+5. a request of engine 0 accepted in this cycle;
+6. a request of engine 1 accepted in this cycle;
+7. the register operation;
+8. the write-back entry;
+9. the copy-back.
 
-The ready of an engine port is high in exactly the cycles in which that engine wins the slot, so it depends
-on the other engine's valid and on the guard. Items 5 to 7 are the background requesters. The guard counts
+An accepted request that does not get the slot goes to its hold register. Because held requests go first
+and the older of two goes first, a held request takes a slot at most two cycles after its acceptance (one
+cycle behind the other hold register and at most one cycle given to the background by the guard), and no
+request waits behind a newer one, so a state word saved by one engine is written before a later request of the other engine can reach
+it. When both engines request in every cycle, they take the slots alternately. Items 7 to 9 are the
+background requesters. The guard counts
 the consecutive cycles in which a background requester is waiting and an engine takes the slot. When the
 count reaches 64 (NZC_JOB_SWAP), the next slot goes to the first waiting background requester, ahead of
 both engines, and the count restarts. Serving any background requester also restarts the count.
@@ -273,12 +287,11 @@ that loads at most 8 configuration words and 12 state words and saves at most 12
      - 64
 
 Every access takes one slot, and reads and writes may follow each other in any order, so both engines
-swapping on a bank in the same 64 cycles need exactly the 64 slots of the gap. Engine 0 wins every
-conflict, so its 32 accesses are accepted in the first 32 cycles in which it requests. Engine 1 takes the
-slots that engine 0 leaves and finishes by cycle 63 of the gap. A stage should request its loads first: then
-engine 0 has its loaded data by cycle 20 + 3 and engine 1 by cycle 32 + 20 + 3 = 55, both inside the
-gap. The background requesters wait for the end of such a double swap, at most 64 cycles, which the guard
-allows without taking a slot from either engine.
+swapping on a bank in the same 64 cycles need exactly the 64 slots of the gap. No slot is left empty while
+a request is held or accepted, and the two engines alternate, so both finish by cycle 63 of the gap. A
+stage should request its loads first: then each engine has its 20 loads accepted by cycle 40 and their
+data by cycle 45, inside the gap. The background requesters wait for the end of such a double swap, at most
+64 cycles, which the guard allows without taking a slot from either engine.
 
 The stages need less than this budget. Their counts, from the engine specifications, are:
 
@@ -332,11 +345,12 @@ flipping bits of the code words in the macro models.
        after a reset in the middle of traffic
    * - traffic
      - 40,000 cycles of random reads and writes from both engines with random stalls and register reads
-       and strobed writes, data and the exact three-cycle latency of every response
+       and strobed writes, data, order and a latency of three to five cycles for every response, with
+       both direct and held reads seen
    * - swap
      - both engines issue 8 configuration loads, 12 state loads and 12 saves on every bank in the same
-       cycle: engine 0 is done within 32 cycles, engine 1 within 64, with a register read and a copy-back
-       waiting behind them
+       cycle: both are accepted within 64 cycles, with a register read and a copy-back waiting behind
+       them
    * - progress
      - engines request on every bank in every cycle: register reads answer within 69 cycles and writes
        within 134

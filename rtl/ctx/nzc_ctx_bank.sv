@@ -74,6 +74,15 @@ module nzc_ctx_bank
     logic [AddrW-1:0] addr;
   } tag_t;
 
+  typedef struct packed {
+    logic perform;
+    logic write;
+    logic [NZC_CARRIER_W-1:0] carrier;
+    logic cfg;
+    logic [AddrW-1:0] addr;
+    logic [DataW-1:0] wdata;
+  } engine_slot_t;
+
   typedef enum logic [1:0] {
     REG_IDLE  = 2'd0,
     REG_READ  = 2'd1,
@@ -134,12 +143,55 @@ module nzc_ctx_bank
 
   logic [GuardW-1:0] guard_q;
 
+  // engine requests, taken in the acceptance cycle or held for the next free slot
+  engine_slot_t [NZC_NUM_ENGINES-1:0] engine_live;
+  engine_slot_t [NZC_NUM_ENGINES-1:0] hold_q;
+  logic [NZC_NUM_ENGINES-1:0] hold_valid_q;
+  logic hold_older_q;
+  logic [NZC_NUM_ENGINES-1:0] hold_load;
+  logic [NZC_NUM_ENGINES-1:0] engine_ready;
+  logic [NZC_NUM_ENGINES-1:0] engine_accept;
+
+  for (genvar engine = 0; engine < NZC_NUM_ENGINES; engine++) begin : g_live
+    nzc_ctx_req_t req;
+    logic [5:0] offset;
+
+    assign req = engine_bank_req[engine];
+
+    // the copy select is read in the acceptance cycle
+    always_comb begin
+      if (req.region == NZC_CTX_STATE) begin
+        offset = {1'b1, req.word};
+      end else begin
+        offset = {1'b0, ctrl_bank_select[IndexW'(req.carrier)], req.word[3:0]};
+      end
+    end
+
+    // configuration is never written by an engine
+    assign engine_live[engine] = '{
+            perform: !(req.write && req.region == NZC_CTX_CFG),
+            write: req.write,
+            carrier: req.carrier,
+            cfg: req.region == NZC_CTX_CFG,
+            addr: word_addr(req.carrier, offset),
+            wdata: req.wdata
+        };
+  end
+
+  // ready comes from flops only
+  assign engine_ready  = {NZC_NUM_ENGINES{!init_active_q}} & ~hold_valid_q;
+  assign engine_accept = engine_bank_req_valid & engine_ready;
+  assign bank_engine_req_ready = engine_ready;
+
   // slot arbitration
   logic reg_want;
   logic writeback_want;
   logic copy_want;
   logic background_want;
   logic guard_expired;
+  logic engine_slot;
+  logic [NZC_NUM_ENGINES-1:0] hold_win;
+  logic [NZC_NUM_ENGINES-1:0] live_win;
   logic engine0_win;
   logic engine1_win;
   logic background_slot;
@@ -153,15 +205,44 @@ module nzc_ctx_bank
   assign background_want = reg_want || writeback_want || copy_want;
   assign guard_expired = guard_q == GuardW'(Guard) && background_want;
 
-  assign engine0_win = !init_active_q && !guard_expired && engine_bank_req_valid[0];
-  assign engine1_win = !init_active_q && !guard_expired && !engine_bank_req_valid[0] &&
-      engine_bank_req_valid[1];
-  assign background_slot = !init_active_q && (guard_expired || !(|engine_bank_req_valid));
+  // held requests go first and the older of two goes first, so no request waits behind a newer one
+  assign engine_slot = !init_active_q && !guard_expired;
+  assign hold_win[0] = engine_slot && hold_valid_q[0] && !(hold_valid_q[1] && hold_older_q);
+  assign hold_win[1] = engine_slot && hold_valid_q[1] && !(hold_valid_q[0] && !hold_older_q);
+  assign live_win[0] = engine_slot && !(|hold_valid_q) && engine_accept[0];
+  assign live_win[1] = engine_slot && !(|hold_valid_q) && !engine_accept[0] && engine_accept[1];
+  assign engine0_win = hold_win[0] || live_win[0];
+  assign engine1_win = hold_win[1] || live_win[1];
+  assign background_slot = !init_active_q &&
+      (guard_expired || !(|{hold_valid_q, engine_accept}));
   assign reg_win = background_slot && reg_want;
   assign writeback_win = background_slot && !reg_want && writeback_want;
   assign copy_win = background_slot && !reg_want && !writeback_want && copy_want;
 
-  assign bank_engine_req_ready = {engine1_win, engine0_win};
+  assign hold_load = engine_accept & ~live_win;
+
+  // hold_older_q names the engine whose held request came first
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_valid_q <= '0;
+      hold_older_q <= 1'b0;
+    end else begin
+      hold_valid_q <= (hold_valid_q & ~hold_win) | hold_load;
+      if (hold_load[0]) begin
+        hold_older_q <= 1'b1;
+      end else if (hold_load[1]) begin
+        hold_older_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned engine = 0; engine < NZC_NUM_ENGINES; engine++) begin
+      if (hold_load[engine]) begin
+        hold_q[engine] <= engine_live[engine];
+      end
+    end
+  end
 
   // starvation guard
   always_ff @(posedge clk or negedge rst_n) begin
@@ -181,16 +262,17 @@ module nzc_ctx_bank
   logic [DataW-1:0] slot_data;
   tag_t slot_tag;
   logic [CodeW-1:0] slot_code;
-  nzc_ctx_req_t engine_req;
-  logic [5:0] engine_offset;
-
-  assign engine_req = engine0_win ? engine_bank_req[0] : engine_bank_req[1];
+  engine_slot_t engine_req;
 
   always_comb begin
-    if (engine_req.region == NZC_CTX_STATE) begin
-      engine_offset = {1'b1, engine_req.word};
+    if (hold_win[0]) begin
+      engine_req = hold_q[0];
+    end else if (hold_win[1]) begin
+      engine_req = hold_q[1];
+    end else if (live_win[0]) begin
+      engine_req = engine_live[0];
     end else begin
-      engine_offset = {1'b0, ctrl_bank_select[IndexW'(engine_req.carrier)], engine_req.word[3:0]};
+      engine_req = engine_live[1];
     end
   end
 
@@ -205,14 +287,13 @@ module nzc_ctx_bank
       slot_write = 1'b1;
       slot_addr  = init_addr_q;
     end else if (engine0_win || engine1_win) begin
-      // configuration is never written by an engine
-      slot_valid = !(engine_req.write && engine_req.region == NZC_CTX_CFG);
+      slot_valid = engine_req.perform;
       slot_write = engine_req.write;
-      slot_addr = word_addr(engine_req.carrier, engine_offset);
+      slot_addr = engine_req.addr;
       slot_data = engine_req.wdata;
       slot_tag.src = engine0_win ? SRC_ENGINE0 : SRC_ENGINE1;
       slot_tag.carrier = engine_req.carrier;
-      slot_tag.cfg = engine_req.region == NZC_CTX_CFG;
+      slot_tag.cfg = engine_req.cfg;
     end else if (reg_win) begin
       slot_valid = 1'b1;
       slot_write = reg_state_q == REG_WRITE;

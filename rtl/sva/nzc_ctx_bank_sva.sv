@@ -7,6 +7,8 @@ module nzc_ctx_bank_sva (
     input logic reg_win,
     input logic writeback_win,
     input logic copy_win,
+    input logic [1:0] hold_valid_q,
+    input logic [1:0] hold_win,
     input logic background_want,
     input logic guard_expired,
     input logic ctrl_bank_reg_start,
@@ -22,6 +24,12 @@ module nzc_ctx_bank_sva (
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {init_active_q, engine0_win, engine1_win, reg_win, writeback_win, copy_win}
   ));
+
+  // a held engine request takes a slot within two cycles
+  for (genvar engine = 0; engine < 2; engine++) begin : g_hold
+    assert property (@(posedge clk) disable iff (!rst_n)
+        hold_valid_q[engine] |-> ##[0:2] hold_win[engine]);
+  end
 
   // sweep runs alone and once
   assert property (@(posedge clk) disable iff (!rst_n) !init_active_q |=> !init_active_q);
@@ -54,6 +62,8 @@ bind nzc_ctx_bank nzc_ctx_bank_sva u_nzc_ctx_bank_sva (
     .reg_win             (reg_win),
     .writeback_win       (writeback_win),
     .copy_win            (copy_win),
+    .hold_valid_q        (hold_valid_q),
+    .hold_win            (hold_win),
     .background_want     (background_want),
     .guard_expired       (guard_expired),
     .ctrl_bank_reg_start (ctrl_bank_reg_start),

@@ -5,13 +5,14 @@ module tb_ctx;
   localparam int unsigned Engines = NZC_NUM_ENGINES;
   localparam int unsigned Banks = NZC_CTX_BANKS;
   localparam int unsigned Latency = NZC_CTX_RD_LATENCY;
+  localparam int unsigned MaxLatency = NZC_CTX_RD_LATENCY + 2;
   localparam int unsigned Words = Carriers * 64;
   localparam int unsigned RegReadBound = 69;
   localparam int unsigned RegWriteBound = 134;
   localparam int unsigned Watchdog = 400000;
 
   typedef struct {
-    int unsigned due;
+    int unsigned accept;
     logic [63:0] data;
     bit state;
     int unsigned carrier;
@@ -105,6 +106,7 @@ module tb_ctx;
   bit rsp_sbe_seen[Engines][Banks];
   bit rsp_dbe_seen[Engines][Banks];
   bit allow_errors;
+  bit latency_seen[MaxLatency+1];
   int unsigned buf_reset_pulses[Carriers];
   int unsigned cfg_error_pulses[Carriers];
   int unsigned flip_done_pulses[Carriers];
@@ -167,7 +169,7 @@ module tb_ctx;
               model_state[b][req.carrier][req.word] = req.wdata;
             end else begin
               expect_t item;
-              item.due = cycle + Latency;
+              item.accept = cycle;
               item.state = req.region == NZC_CTX_STATE;
               item.carrier = req.carrier;
               item.data = item.state ? model_state[b][req.carrier][req.word] :
@@ -217,10 +219,12 @@ module tb_ctx;
               expect_t item;
               item = expect_q[e][b].pop_front();
               last_load_rsp[e][b] = cycle;
-              if (item.due != cycle) begin
+              if (cycle - item.accept < Latency || cycle - item.accept > MaxLatency) begin
                 fail($sformatf(
-                     "engine %0d bank %0d: response at %0d, due %0d", e, b, cycle, item.due));
+                     "engine %0d bank %0d: response at %0d, accepted at %0d", e, b, cycle,
+                     item.accept));
               end
+              latency_seen[cycle-item.accept] = 1'b1;
               if ($isunknown(ctx_engine_rsp[e][b])) begin
                 fail($sformatf("engine %0d bank %0d: unknown response", e, b));
               end
@@ -245,7 +249,8 @@ module tb_ctx;
                      ));
               end
             end
-          end else if (expect_q[e][b].size() != 0 && expect_q[e][b][0].due == cycle) begin
+          end else if (expect_q[e][b].size() != 0 &&
+                       expect_q[e][b][0].accept + MaxLatency == cycle) begin
             fail($sformatf("engine %0d bank %0d: response missing", e, b));
           end
         end
@@ -639,6 +644,13 @@ module tb_ctx;
     drive_mode[0] = DRIVE_IDLE;
     drive_mode[1] = DRIVE_IDLE;
     wait_engines_idle();
+    // reads taken in their acceptance cycle and reads held for a slot
+    checks++;
+    if (!latency_seen[Latency] || !latency_seen[Latency+1]) begin
+      fail("traffic did not answer reads both at once and from the hold register");
+    end
+    $display("read latencies seen: 3 %0d, 4 %0d, 5 %0d", latency_seen[3], latency_seen[4],
+             latency_seen[5]);
     // words 16 and above and a bank beyond FRAME are refused
     begin
       logic [31:0] rdata;
@@ -705,7 +717,7 @@ module tb_ctx;
       drive_mode[1] = DRIVE_IDLE;
       for (int b = 0; b < Banks; b++) begin
         checks++;
-        if (last_accept[0][b] - start > 31 || last_accept[1][b] - start > 63) begin
+        if (last_accept[0][b] - start > 63 || last_accept[1][b] - start > 63) begin
           fail($sformatf(
                "bank %0d swap accepted by %0d and %0d cycles",
                b,
