@@ -72,17 +72,20 @@ module nzc_buf_lane
     logic [OffsetW-1:0] first;
   } block_t;
 
-  // configuration pipeline
-  logic [  ProductW-1:0] product_s1;
+  // configuration pipeline, the step is registered before the multiply because it arrives late
+  logic [NZC_STEP_W-1:0] step_s1;
+  logic [  ProductW-1:0] product;
   logic [  NZC_HB_W-1:0] hb_s1;
   logic [ThresholdW-1:0] threshold_s2;
   logic [  NZC_HB_W-1:0] hb_s2;
 
+  assign product = (ProductW'(step_s1) << 9) + (ProductW'(step_s1) << 3);
+
   always_ff @(posedge clk) begin
-    product_s1 <= (ProductW'(regs_lane_cfg.step) << 9) + (ProductW'(regs_lane_cfg.step) << 3);
+    step_s1 <= regs_lane_cfg.step;
     hb_s1 <= regs_lane_cfg.hb_count;
-    threshold_s2 <= ThresholdW'(product_s1[ProductW-1:NZC_STEP_FRAC])
-        + ThresholdW'(|product_s1[NZC_STEP_FRAC-1:0])
+    threshold_s2 <= ThresholdW'(product[ProductW-1:NZC_STEP_FRAC])
+        + ThresholdW'(|product[NZC_STEP_FRAC-1:0])
         + ThresholdW'(NZC_HISTORY + NZC_LOOKAHEAD);
     hb_s2 <= hb_s1;
   end
@@ -183,14 +186,7 @@ module nzc_buf_lane
   logic [NZC_BUF_IDX_W-1:0] pop_distance;
 
   assign pop_distance = seg_q[head_q+SegW'(1)].start - ws_s1;
-
-  always_comb begin
-    if (count_q == CountW'(1) || (reuse_en && count_q == CountW'(2))) begin
-      pop_freed = occ_q;
-    end else begin
-      pop_freed = OccW'(pop_distance);
-    end
-  end
+  assign pop_freed = count_q == CountW'(1) ? occ_q : OccW'(pop_distance);
 
   // new record
   seg_t new_seg;
@@ -230,6 +226,14 @@ module nzc_buf_lane
   assign stop_remove = stop_en && count_after_pop > CountW'(1) && !seg_q[stop_last_idx].close
       && seg_q[stop_last_idx].length < OccW'(seg_q[stop_last_idx].threshold);
 
+  // one length update for the last record and one for the head, shared by all records
+  logic [OccW-1:0] last_length_next;
+  logic [OccW-1:0] head_length_next;
+
+  assign last_length_next = seg_q[last_idx].length + OccW'(1)
+      - ((done_en && last_idx == head_q) ? OccW'(done_delta) : OccW'(0));
+  assign head_length_next = head_seg.length - OccW'(done_delta);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seg_q <= '0;
@@ -237,10 +241,9 @@ module nzc_buf_lane
       for (int unsigned index = 0; index < Segments; index++) begin
         // length
         if (write_en && !need_new && SegW'(index) == last_idx) begin
-          seg_q[index].length <= seg_q[index].length + OccW'(1)
-              - ((done_en && SegW'(index) == head_q) ? OccW'(done_delta) : OccW'(0));
+          seg_q[index].length <= last_length_next;
         end else if (done_en && SegW'(index) == head_q) begin
-          seg_q[index].length <= seg_q[index].length - OccW'(done_delta);
+          seg_q[index].length <= head_length_next;
         end
 
         // closing events
@@ -286,16 +289,27 @@ module nzc_buf_lane
     end
   end
 
-  // write index and occupancy
+  // write index and occupancy; the sample's enable arrives late, so every outcome is formed first
+  // and the write selects one at the end
+  logic [OccW-1:0] occ_after_done;
+  logic [OccW-1:0] occ_kept;
+  logic [OccW-1:0] occ_emptied;
+  logic reuse_last_two;
   logic [OccW-1:0] occ_next;
 
+  assign occ_after_done = done_en ? occ_q - OccW'(done_delta) : occ_q;
+  assign occ_kept = pop_en ? occ_after_done - pop_freed : occ_after_done;
+  assign occ_emptied = pop_en ? occ_after_done - occ_q : occ_after_done;
+  assign reuse_last_two = need_new && reusable && count_q == CountW'(2);
+
+  // a reuse with two records frees every sample when the head goes
   always_comb begin
-    occ_next = occ_q + OccW'(write_en);
-    if (done_en) begin
-      occ_next = occ_next - OccW'(done_delta);
-    end
-    if (pop_en) begin
-      occ_next = occ_next - pop_freed;
+    if (!write_en) begin
+      occ_next = occ_kept;
+    end else if (reuse_last_two) begin
+      occ_next = occ_emptied + OccW'(1);
+    end else begin
+      occ_next = occ_kept + OccW'(1);
     end
   end
 
