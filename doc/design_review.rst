@@ -125,7 +125,7 @@ the cases S1 to S6. Test names are ``dv/<unit|top>/<dir>:<run>`` entries of ``ma
      - high
      - Discontinuities and flags are recorded against sample indices. Every job whose threshold samples
        were written before the discontinuity runs, and each job carries only its own samples' flags.
-     - ``dv/unit/buf:gap_pending``, ``dv/unit/buf:flags`` (two buffers with different grant timing must form the same jobs). The ctx_reset flag still marks the next job granted after a context error, which is listed as a known issue.
+     - ``dv/unit/buf:gap_pending``, ``dv/unit/buf:flags`` (two buffers with different grant timing must form the same jobs, ctx_reset included), ``dv/unit/buf:ctx_seq`` (a context report lands on the job after the lost one in both buffers, one of which has not yet granted the lost job).
    * - S6
      - A 250 ksym/s carrier at k = 8 between two carriers 6 dB stronger at 300 kHz spacing. About half of
        each neighbour's power lies in the tuner passband, so the measured power falls by only 1 dB when

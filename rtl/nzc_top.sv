@@ -128,6 +128,7 @@ module nzc_top
   logic [CARRIERS-1:0] regs_ctx_flip;
   logic [CARRIERS-1:0] ctx_regs_flip_done;
   logic [CARRIERS-1:0] ctx_buf_reset;
+  logic [CARRIERS-1:0][NZC_JOB_SEQ_W-1:0] ctx_buf_reset_seq;
   logic [CARRIERS-1:0] ctx_regs_cfg_error;
   nzc_ctx_stat_t [CARRIERS-1:0] ctx_regs_stat;
   logic ctx_all_ready;
@@ -212,6 +213,7 @@ module nzc_top
       .regs_buf_cfg         (regs_buf_cfg),
       .regs_buf_epoch       (regs_buf_epoch),
       .ctx_buf_reset        (ctx_buf_reset),
+      .ctx_buf_reset_seq    (ctx_buf_reset_seq),
       .regs_buf_clear       (regs_all_clear),
       .buf_sched_ready      (buf_sched_ready),
       .buf_sched_age        (buf_sched_age),
@@ -277,6 +279,7 @@ module nzc_top
       .regs_ctx_flip               (regs_ctx_flip),
       .ctx_regs_flip_done          (ctx_regs_flip_done),
       .ctx_buf_reset               (ctx_buf_reset),
+      .ctx_buf_reset_seq           (ctx_buf_reset_seq),
       .ctx_regs_cfg_error          (ctx_regs_cfg_error),
       .ctx_regs_stat               (ctx_regs_stat),
       .ctx_all_ready               (ctx_all_ready)

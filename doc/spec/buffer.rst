@@ -39,9 +39,10 @@ Ports
    * - ``regs_buf_epoch[c]``
      - in
      - pulse on START and RETUNE
-   * - ``ctx_buf_reset[c]``
+   * - ``ctx_buf_reset[c]``, ``ctx_buf_reset_seq[c]``
      - in
-     - pulse, the next job of c loads initial state
+     - pulse, the job of c with sequence number ``ctx_buf_reset_seq[c]`` lost its context (see Context
+       loss)
    * - ``buf_sched_ready[c]``, ``buf_sched_age[c]``
      - out
      - c has a job that has not been granted, and its 32-bit data age
@@ -242,11 +243,25 @@ descriptor below. The grant must name a carrier whose ready output is high in cy
    * - flags.ovr, flags.los
      - from the flag map over the window (below) / 0
    * - flags.ctx_reset
-     - 1 when ``ctx_buf_reset[c]`` pulsed in a cycle before g and after the previous grant of c (including
-       the previous grant's own cycle) / same
+     - 1 when the job's seq is one above the job named by the lane's held context report (below) / same
 
 The disc, epoch and overflow flags of a segment are about what happened since the carrier's previous job.
 When a record is removed without a job, its successor's first job carries the discontinuity that closed it.
+
+Context loss
+------------
+
+A ``ctx_buf_reset[c]`` pulse reports that job n = ``ctx_buf_reset_seq[c]`` of carrier c read a state word
+with a double-bit error. The next job of c in its own order, job n + 1 (modulo 256), must start from initial
+state, so its descriptor carries flags.ctx_reset, whenever it is granted. The flag therefore depends only on
+the carrier's job sequence, never on grant time.
+
+Each lane holds one report. A report replaces the one held and takes effect before a grant in its own
+cycle, so a report in the cycle that grants job n + 1 flags that job. The report is dropped at the grant of
+job n + 1. A report is ignored when job n + 1 is among the last 128 jobs granted to c, that is when
+(n + 1 - s) mod 256 is 128 or more, s being the number of jobs granted to c so far. The context store never
+sends such a report, because a carrier is owned from its grant to its release, only the owning job reads
+its state, and the next job of c is granted after the release.
 
 Flag map
 --------

@@ -53,9 +53,9 @@ Ports
    * - ``ctx_regs_flip_done[c]``
      - out
      - pulse, flip and copy-back of c complete
-   * - ``ctx_buf_reset[c]``
+   * - ``ctx_buf_reset[c]``, ``ctx_buf_reset_seq[c]``
      - out
-     - pulse, double-bit error in a state word of c
+     - pulse, double-bit error in a state word of c, with the sequence number of c's job that read it
    * - ``ctx_regs_cfg_error[c]``
      - out
      - pulse, double-bit error in an active configuration word of c
@@ -237,6 +237,11 @@ the response that reports the error.
    * - copy-back
      - corrected data copied, active word written back
      - ``ctx_regs_cfg_error[c]`` pulse, data copied as read
+
+``ctx_buf_reset_seq[c]`` names the job that read the word. The store counts the grants of every carrier
+from reset, modulo 256, exactly as the buffer numbers its jobs, and reports the number of the last job
+granted to c before the pulse. Engines read the state of c only while a job owns it, and c is granted
+again only after its release, so that job is the one that read the word.
 
 The write-back uses one entry per bank that holds the address and the corrected data. It is loaded when a
 configuration read of an engine or of the copy-back finds a single-bit error and the entry is free, and it

@@ -255,7 +255,8 @@ typedef struct {
     int job_running;
     int job_close;
     uint8_t seq;
-    uint8_t ctx_reset;
+    uint8_t ctx_pending;
+    uint8_t ctx_next;
 
     nzc_buf_map_t ovr_map;
     nzc_buf_map_t los_map;
@@ -268,7 +269,7 @@ int nzc_model_buf_sample(nzc_buf_t *buf, const nzc_buf_cfg_t *cfg, const nzc_tsm
                          uint64_t timestamp);
 void nzc_model_buf_epoch(nzc_buf_t *buf);
 void nzc_model_buf_enable(nzc_buf_t *buf, int enable, uint64_t timestamp);
-void nzc_model_buf_ctx_reset(nzc_buf_t *buf);
+void nzc_model_buf_ctx_reset(nzc_buf_t *buf, uint8_t seq);
 int nzc_model_buf_ready(nzc_buf_t *buf, nzc_job_t *job);
 int nzc_model_buf_grant(nzc_buf_t *buf, nzc_job_t *job);
 void nzc_model_buf_done(nzc_buf_t *buf, uint16_t resume);

@@ -147,9 +147,20 @@ void nzc_model_buf_epoch(nzc_buf_t *buf)
     buf->next_epoch = 1;
 }
 
-void nzc_model_buf_ctx_reset(nzc_buf_t *buf)
+/* a report names the job that lost its context; the flag goes on the job after it in the carrier's own
+   order, and a report whose flagged job is among the last 128 granted is ignored */
+void nzc_model_buf_ctx_reset(nzc_buf_t *buf, uint8_t seq)
 {
-    buf->ctx_reset = 1;
+    uint8_t next = (uint8_t)(seq + 1);
+    if ((uint8_t)(next - buf->seq) < 128) {
+        buf->ctx_pending = 1;
+        buf->ctx_next = next;
+    }
+}
+
+static int ctx_flag(const nzc_buf_t *buf)
+{
+    return buf->ctx_pending && buf->seq == buf->ctx_next;
 }
 
 void nzc_model_buf_enable(nzc_buf_t *buf, int enable, uint64_t timestamp)
@@ -213,7 +224,7 @@ int nzc_model_buf_ready(nzc_buf_t *buf, nzc_job_t *job)
         job->carrier = buf->carrier;
         job->seq = buf->seq;
         job->flags.close = (uint8_t)buf->job_close;
-        job->flags.ctx_reset = buf->ctx_reset;
+        job->flags.ctx_reset = (uint8_t)ctx_flag(buf);
         if (!buf->job_close) {
             uint32_t last = buf->base + head->threshold - 1;
             uint16_t first_index = (uint16_t)((head->start + buf->base) & INDEX_MASK);
@@ -241,8 +252,9 @@ int nzc_model_buf_grant(nzc_buf_t *buf, nzc_job_t *job)
     if (!nzc_model_buf_ready(buf, job))
         return -1;
     close = buf->job_close;
+    if (ctx_flag(buf))
+        buf->ctx_pending = 0;
     buf->seq++;
-    buf->ctx_reset = 0;
     buf->job_offered = 0;
     if (close) {
         free_samples(buf, buf->record[0].length - buf->base);

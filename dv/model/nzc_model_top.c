@@ -228,7 +228,7 @@ long long nzc_model_tuner_saturations(void *handle)
 }
 
 /* buffer, one cycle of one carrier: epoch pulse, stop, then the sample */
-int nzc_model_buf_cycle(int carrier, int enable, int hb_count, int step, int epoch, int ctx_reset, int sample_valid,
+int nzc_model_buf_cycle(int carrier, int enable, int hb_count, int step, int epoch, int sample_valid,
                         const svBitVecVal *sample, int los, long long timestamp)
 {
     nzc_carrier_model_t *m;
@@ -258,16 +258,14 @@ int nzc_model_buf_cycle(int carrier, int enable, int hb_count, int step, int epo
         if (!written)
             m->buf_dropped++;
     }
-    /* a reset pulse in a grant cycle belongs to the next grant, so the caller grants first */
-    if (ctx_reset)
-        nzc_model_buf_ctx_reset(&m->buf);
     return written;
 }
 
-void nzc_model_buf_ctx_pulse(int carrier)
+/* a context report counts for a grant in its own cycle, so the caller reports before it grants */
+void nzc_model_buf_ctx_pulse(int carrier, int seq)
 {
     if (valid_carrier(carrier))
-        nzc_model_buf_ctx_reset(&model[carrier].buf);
+        nzc_model_buf_ctx_reset(&model[carrier].buf, (uint8_t)seq);
 }
 
 static void engine_fail(const char *text)

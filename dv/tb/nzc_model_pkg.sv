@@ -54,13 +54,15 @@ package nzc_model_pkg;
     input int hb_count,
     input int step,
     input int epoch,
-    input int ctx_reset,
     input int sample_valid,
     input bit [34:0] sample,
     input int los,
     input longint timestamp
   );
-  import "DPI-C" function void nzc_model_buf_ctx_pulse(input int carrier);
+  import "DPI-C" function void nzc_model_buf_ctx_pulse(
+    input int carrier,
+    input int seq
+  );
   import "DPI-C" function int nzc_model_buf_offer(
     input  int carrier,
     output int age

@@ -20,6 +20,7 @@ bind nzc_buf nzc_tb_buf_check buf_check (
     .regs_buf_cfg         (regs_buf_cfg),
     .regs_buf_epoch       (regs_buf_epoch),
     .ctx_buf_reset        (ctx_buf_reset),
+    .ctx_buf_reset_seq    (ctx_buf_reset_seq),
     .buf_sched_ready      (buf_sched_ready),
     .buf_sched_age        (buf_sched_age),
     .sched_all_grant_valid(sched_all_grant_valid),

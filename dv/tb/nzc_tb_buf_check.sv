@@ -15,6 +15,7 @@ module nzc_tb_buf_check
     input nzc_buf_cfg_t [     NUM-1:0]                regs_buf_cfg,
     input logic         [     NUM-1:0]                regs_buf_epoch,
     input logic         [     NUM-1:0]                ctx_buf_reset,
+    input logic         [     NUM-1:0][NZC_JOB_SEQ_W-1:0] ctx_buf_reset_seq,
     input logic         [     NUM-1:0]                buf_sched_ready,
     input logic         [     NUM-1:0][NZC_AGE_W-1:0] buf_sched_age,
     input logic                                       sched_all_grant_valid,
@@ -67,7 +68,6 @@ module nzc_tb_buf_check
             int'(regs_buf_cfg[c].hb_count),
             int'(regs_buf_cfg[c].step),
             int'(regs_buf_epoch[c]),
-            0,
             int'(tuner_buf_valid[c]),
             tuner_buf_sample[c],
             int'(tuner_buf_los[c]),
@@ -75,7 +75,10 @@ module nzc_tb_buf_check
         ));
       end
 
-      // grant, resume indices, then context resets
+      // context reports, grant, then resume indices
+      for (int c = 0; c < int'(NUM); c++) begin
+        if (ctx_buf_reset[c]) nzc_model_buf_ctx_pulse(c, int'(ctx_buf_reset_seq[c]));
+      end
       if (sched_all_grant_valid) begin
         bit [130:0] descriptor;
         int kind;
@@ -97,9 +100,6 @@ module nzc_tb_buf_check
       for (int e = 0; e < int'(NZC_NUM_ENGINES); e++) begin
         if (engine_buf_done_valid[e])
           nzc_model_buf_resume(int'(engine_buf_done[e].carrier), int'(engine_buf_done[e].resume));
-      end
-      for (int c = 0; c < int'(NUM); c++) begin
-        if (ctx_buf_reset[c]) nzc_model_buf_ctx_pulse(c);
       end
 
       // ready only for a job the model offers, and not long after

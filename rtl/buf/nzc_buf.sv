@@ -13,10 +13,11 @@ module nzc_buf
     input logic      [        NZC_TS_W-1:0] ingest_all_timestamp,
 
     // registers and context store
-    input nzc_buf_cfg_t [NZC_NUM_CARRIERS-1:0] regs_buf_cfg,
-    input logic         [NZC_NUM_CARRIERS-1:0] regs_buf_epoch,
-    input logic         [NZC_NUM_CARRIERS-1:0] ctx_buf_reset,
-    input logic                                regs_buf_clear,
+    input nzc_buf_cfg_t [NZC_NUM_CARRIERS-1:0]                    regs_buf_cfg,
+    input logic         [NZC_NUM_CARRIERS-1:0]                    regs_buf_epoch,
+    input logic         [NZC_NUM_CARRIERS-1:0]                    ctx_buf_reset,
+    input logic         [NZC_NUM_CARRIERS-1:0][NZC_JOB_SEQ_W-1:0] ctx_buf_reset_seq,
+    input logic                                                   regs_buf_clear,
 
     // scheduler
     output logic       [NZC_NUM_CARRIERS-1:0]                buf_sched_ready,
@@ -175,6 +176,7 @@ module nzc_buf
         .regs_lane_cfg          (regs_buf_cfg[carrier]),
         .regs_lane_epoch        (regs_buf_epoch[carrier]),
         .ctx_lane_reset         (ctx_buf_reset[carrier]),
+        .ctx_lane_reset_seq     (ctx_buf_reset_seq[carrier]),
         .regs_lane_clear        (regs_buf_clear),
         .lane_sched_ready       (buf_sched_ready[carrier]),
         .lane_sched_age         (buf_sched_age[carrier]),

@@ -11,10 +11,11 @@ module nzc_buf_lane
     input logic      [NZC_TS_W-1:0] ingest_lane_timestamp,
 
     // control
-    input nzc_buf_cfg_t regs_lane_cfg,
-    input logic         regs_lane_epoch,
-    input logic         ctx_lane_reset,
-    input logic         regs_lane_clear,
+    input nzc_buf_cfg_t                     regs_lane_cfg,
+    input logic                             regs_lane_epoch,
+    input logic                             ctx_lane_reset,
+    input logic         [NZC_JOB_SEQ_W-1:0] ctx_lane_reset_seq,
+    input logic                             regs_lane_clear,
 
     // jobs
     output logic                         lane_sched_ready,
@@ -104,6 +105,7 @@ module nzc_buf_lane
   logic [NZC_COUNT_W-1:0] dropped_q;
   logic overflow_q;
   logic ctx_pending_q;
+  logic [NZC_JOB_SEQ_W-1:0] ctx_next_q;
   logic [NZC_JOB_SEQ_W-1:0] seq_q;
 
   chain_e chain_q;
@@ -340,7 +342,6 @@ module nzc_buf_lane
       drop_run_q <= 1'b0;
       dropped_q <= '0;
       overflow_q <= 1'b0;
-      ctx_pending_q <= 1'b0;
       seq_q <= '0;
     end else begin
       enable_q <= regs_lane_cfg.enable;
@@ -366,12 +367,36 @@ module nzc_buf_lane
         dropped_q <= dropped_q + NZC_COUNT_W'(1);
       end
       overflow_q <= drop_en && !drop_run_q;
-      if (ctx_lane_reset || sched_lane_grant) begin
-        ctx_pending_q <= ctx_lane_reset;
-      end
       if (sched_lane_grant) begin
         seq_q <= seq_q + NZC_JOB_SEQ_W'(1);
       end
+    end
+  end
+
+  // context loss: a report names the job that lost its context, and the flag goes on the job with
+  // the next sequence number whenever that job is granted. a report replaces the one held and counts
+  // for a grant in its own cycle. one whose flagged job was granted in the last 128 jobs is ignored.
+  logic [NZC_JOB_SEQ_W-1:0] ctx_report_next;
+  logic [NZC_JOB_SEQ_W-1:0] ctx_report_ahead;
+  logic ctx_report_keep;
+  logic ctx_held;
+  logic [NZC_JOB_SEQ_W-1:0] ctx_next;
+  logic ctx_flag;
+
+  assign ctx_report_next = ctx_lane_reset_seq + NZC_JOB_SEQ_W'(1);
+  assign ctx_report_ahead = ctx_report_next - seq_q;
+  assign ctx_report_keep = ctx_lane_reset && !ctx_report_ahead[NZC_JOB_SEQ_W-1];
+  assign ctx_held = ctx_report_keep || ctx_pending_q;
+  assign ctx_next = ctx_report_keep ? ctx_report_next : ctx_next_q;
+  assign ctx_flag = ctx_held && seq_q == ctx_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_pending_q <= 1'b0;
+      ctx_next_q <= '0;
+    end else begin
+      ctx_pending_q <= ctx_held && !(sched_lane_grant && ctx_flag);
+      ctx_next_q <= ctx_next;
     end
   end
 
@@ -509,7 +534,7 @@ module nzc_buf_lane
   always_comb begin
     lane_engine_job = '0;
     lane_engine_job.seq = seq_q;
-    lane_engine_job.flags.ctx_reset = ctx_pending_q;
+    lane_engine_job.flags.ctx_reset = ctx_flag;
     if (chain_q == CHAIN_CLOSE) begin
       lane_engine_job.flags.close = 1'b1;
     end else begin

@@ -28,13 +28,14 @@ module nzc_ctx
     input logic       [NZC_NUM_ENGINES-1:0][NZC_CARRIER_W-1:0] engine_sched_release_carrier,
 
     // flip, errors and status
-    input  logic          [NZC_NUM_CARRIERS-1:0] regs_ctx_flip,
-    output logic          [NZC_NUM_CARRIERS-1:0] ctx_regs_flip_done,
-    output logic          [NZC_NUM_CARRIERS-1:0] ctx_buf_reset,
-    output logic          [NZC_NUM_CARRIERS-1:0] ctx_regs_cfg_error,
-    output nzc_ctx_stat_t [NZC_NUM_CARRIERS-1:0] ctx_regs_stat,
-    input  logic                                 regs_ctx_clear,
-    output logic                                 ctx_all_ready
+    input  logic          [NZC_NUM_CARRIERS-1:0]                    regs_ctx_flip,
+    output logic          [NZC_NUM_CARRIERS-1:0]                    ctx_regs_flip_done,
+    output logic          [NZC_NUM_CARRIERS-1:0]                    ctx_buf_reset,
+    output logic          [NZC_NUM_CARRIERS-1:0][NZC_JOB_SEQ_W-1:0] ctx_buf_reset_seq,
+    output logic          [NZC_NUM_CARRIERS-1:0]                    ctx_regs_cfg_error,
+    output nzc_ctx_stat_t [NZC_NUM_CARRIERS-1:0]                    ctx_regs_stat,
+    input  logic                                                    regs_ctx_clear,
+    output logic                                                    ctx_all_ready
 );
 
   localparam int unsigned Carriers = NZC_NUM_CARRIERS;
@@ -216,6 +217,21 @@ module nzc_ctx
     end
   end
 
+  // job numbers, counted like the buffer's sequence numbers
+  logic [Carriers-1:0][NZC_JOB_SEQ_W-1:0] grants_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grants_q <= '0;
+    end else begin
+      for (int unsigned carrier = 0; carrier < Carriers; carrier++) begin
+        if (grant_hit[carrier]) begin
+          grants_q[carrier] <= grants_q[carrier] + NZC_JOB_SEQ_W'(1);
+        end
+      end
+    end
+  end
+
   // flip
   logic [Carriers-1:0] flipped_q;
   logic [Carriers-1:0] copy_wait_q;
@@ -363,7 +379,9 @@ module nzc_ctx
     end
 
     assign ctx_regs_cfg_error[carrier] = cfg_error_hit;
+    // engines read state only while a job owns the carrier, so the error belongs to its last grant
     assign ctx_buf_reset[carrier] = state_error_hit;
+    assign ctx_buf_reset_seq[carrier] = grants_q[carrier] - NZC_JOB_SEQ_W'(1);
     assign ctx_regs_stat[carrier] = '{
             sbe_count: sbe_count_q,
             dbe_count: dbe_count_q,

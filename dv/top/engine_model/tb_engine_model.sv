@@ -110,6 +110,7 @@ module tb_engine_model;
   logic [Carriers-1:0] regs_ctx_flip;
   logic [Carriers-1:0] ctx_regs_flip_done;
   logic [Carriers-1:0] ctx_buf_reset;
+  logic [Carriers-1:0][NZC_JOB_SEQ_W-1:0] ctx_buf_reset_seq;
   logic [Carriers-1:0] ctx_regs_cfg_error;
   nzc_ctx_stat_t [Carriers-1:0] ctx_regs_stat;
   logic ctx_all_ready;
@@ -154,6 +155,7 @@ module tb_engine_model;
       .regs_ctx_flip               (regs_ctx_flip),
       .ctx_regs_flip_done          (ctx_regs_flip_done),
       .ctx_buf_reset               (ctx_buf_reset),
+      .ctx_buf_reset_seq           (ctx_buf_reset_seq),
       .ctx_regs_cfg_error          (ctx_regs_cfg_error),
       .ctx_regs_stat               (ctx_regs_stat),
       .ctx_all_ready               (ctx_all_ready)

@@ -52,6 +52,7 @@ module tb_buf;
   nzc_buf_cfg_t [Carriers-1:0] cfg;
   logic [Carriers-1:0] epoch_pulse;
   logic [Carriers-1:0] ctx_reset;
+  logic [Carriers-1:0][NZC_JOB_SEQ_W-1:0] ctx_seq;
 
   // per side
   logic [Sides-1:0][Carriers-1:0] ready;
@@ -82,6 +83,7 @@ module tb_buf;
         .regs_buf_cfg         (cfg),
         .regs_buf_epoch       (epoch_pulse),
         .ctx_buf_reset        (ctx_reset),
+        .ctx_buf_reset_seq    (ctx_seq),
         .regs_buf_clear       (1'b0),
         .buf_sched_ready      (ready[side]),
         .buf_sched_age        (age[side]),
@@ -144,6 +146,9 @@ module tb_buf;
   // test coverage
   int unsigned cover_gap_running;
   int unsigned cover_gap_pending;
+  int ctx_lost_job;
+  int ctx_lost_job_same;
+  int unsigned ctx_lag;
   int unsigned cover_overflow_running;
   int unsigned cover_overflow_jobs;
   int unsigned cover_same_cycle;
@@ -464,7 +469,6 @@ module tb_buf;
         in.ts = timestamp;
         in.cfg = cfg[c];
         in.epoch_pulse = epoch_pulse[c];
-        in.ctx_reset = ctx_reset[c];
         in.grant = grant_valid[side] && grant[side].carrier == NZC_CARRIER_W'(c);
         in.done_valid = 0;
         in.done_resume = 0;
@@ -479,10 +483,29 @@ module tb_buf;
     end
   endfunction
 
+  // the latest job of c granted on either side, so the report never comes after its flagged job
+  function automatic int unsigned lead_job(input int unsigned c);
+    int unsigned seq0;
+    int unsigned seq1;
+    seq0 = model[0][c].seq;
+    seq1 = model[1][c].seq;
+    return ((seq0 + 256 - seq1) % 256 < 128 ? seq0 + 255 : seq1 + 255) % 256;
+  endfunction
+
+  // context reports reach the models before the grants of their cycle
+  function automatic void apply_reports();
+    for (int unsigned side = 0; side < Sides; side++) begin
+      for (int unsigned c = 0; c < Carriers; c++) begin
+        if (ctx_reset[c]) model[side][c].ctx_report(ctx_seq[c]);
+      end
+    end
+  endfunction
+
   // test scenarios: per-cycle stimulus decisions
   function automatic void scenario();
     epoch_pulse = '0;
     ctx_reset   = '0;
+    ctx_seq     = '0;
     case (test)
       "disc": begin
         if (cycle % 9973 == 5000) begin
@@ -498,7 +521,15 @@ module tb_buf;
             start_carrier(c, hb[c], cfg[c].step, 41);
           end
         end
-        if ($urandom_range(0, 2999) == 0) ctx_reset[$urandom_range(0, Carriers-1)] = 1'b1;
+        if ($urandom_range(0, 2999) == 0) begin
+          int unsigned c;
+          c = $urandom_range(0, Carriers - 1);
+          // one report per lost job, as the context store sends them
+          if (!model[0][c].ctx_pending && !model[1][c].ctx_pending) begin
+            ctx_reset[c] = 1'b1;
+            ctx_seq[c] = NZC_JOB_SEQ_W'(lead_job(c));
+          end
+        end
         if ($urandom_range(0, 999) == 0) ovr_burst[$urandom_range(0, Carriers-1)] = 20;
         if ($urandom_range(0, 1999) == 0) begin
           int unsigned c;
@@ -511,6 +542,25 @@ module tb_buf;
             && cover_gap_running == 0 && cycle + 300 < running[0][0].end_cycle) begin
           gap_next[0] = 1'b1;
           cover_gap_running++;
+        end
+      end
+      "ctx_seq": begin
+        // side 1 holds carrier 0 back; the report names the job side 0 granted last, which side 1
+        // has not granted yet
+        blocked[1][0] = cycle >= 20000 && cycle < 26000;
+        if (cycle >= 23000 && ctx_lost_job < 0 && blocked[1][0]
+            && model[0][0].seq != model[1][0].seq) begin
+          ctx_lost_job = int'(lead_job(0));
+          ctx_lag = (model[0][0].seq + 256 - model[1][0].seq) % 256;
+          ctx_reset[0] = 1'b1;
+          ctx_seq[0] = NZC_JOB_SEQ_W'(ctx_lost_job);
+        end
+        // a report on carrier 1 naming its running job on both sides
+        if (cycle >= 30000 && ctx_lost_job_same < 0 && model[0][1].seq == model[1][1].seq
+            && model[0][1].seq != 0) begin
+          ctx_reset[1] = 1'b1;
+          ctx_seq[1] = NZC_JOB_SEQ_W'(lead_job(1));
+          ctx_lost_job_same = int'(lead_job(1));
         end
       end
       "gap_pending": begin
@@ -602,7 +652,8 @@ module tb_buf;
 
     // the mix loads two engines to about 90% at s = 1
     case (test)
-      "form", "flags", "disc", "gap_running", "gap_pending", "overflow_idle", "overflow_running": begin
+      "form", "flags", "disc", "gap_running", "gap_pending", "ctx_seq", "overflow_idle",
+          "overflow_running": begin
         for (int unsigned c = 0; c < Carriers; c++) begin
           int unsigned k;
           k = c < 2 ? 1 : c < 6 ? 2 : c < 12 ? 3 : 6;
@@ -672,11 +723,8 @@ module tb_buf;
       for (int unsigned n = 0; n < common; n++) begin
         nzc_job_t job_a;
         nzc_job_t job_b;
-        // ctx_reset marks the next job granted after the pulse, so it follows grant time
         job_a = job_log[0][c][n];
         job_b = job_log[1][c][n];
-        job_a.flags.ctx_reset = 1'b0;
-        job_b.flags.ctx_reset = 1'b0;
         if (job_a !== job_b) begin
           fail($sformatf(
                "carrier %0d job %0d differs between grant orders: %p / %p",
@@ -726,6 +774,33 @@ module tb_buf;
         end
       end
       "gap_running": if (cover_gap_running == 0) fail("gap never hit a running job");
+      "ctx_seq": begin
+        // the flag lands on the job after the lost one on both sides, whatever the grant timing
+        if (ctx_lost_job < 0 || ctx_lag == 0) fail("no report while side 1 lagged");
+        else $display("report names job %0d of carrier 0, side 1 %0d jobs behind", ctx_lost_job,
+                      ctx_lag);
+        for (int unsigned side = 0; side < Sides; side++) begin
+          for (int unsigned c = 0; c < 2; c++) begin
+            int expected;
+            int flagged;
+            expected = c == 0 ? ctx_lost_job + 1 : ctx_lost_job_same + 1;
+            flagged = 0;
+            for (int n = 0; n < job_log[side][c].size(); n++) begin
+              if (job_log[side][c][n].flags.ctx_reset) begin
+                flagged++;
+                if (n != expected || job_log[side][c][n].seq != NZC_JOB_SEQ_W'(expected)) begin
+                  fail($sformatf("side %0d carrier %0d: job %0d flagged, expected job %0d", side, c,
+                                 n, expected));
+                end
+              end
+            end
+            if (expected < 1 || flagged != 1 || job_log[side][c].size() <= expected) begin
+              fail($sformatf("side %0d carrier %0d: %0d jobs flagged, job %0d of %0d", side, c,
+                             flagged, expected, job_log[side][c].size()));
+            end
+          end
+        end
+      end
       "flags": begin
         // flags exactly at the window end count, one sample later they do not
         $display("edge flags %0d, flagged jobs %0d", cover_edge_flags, cover_flagged_jobs);
@@ -769,6 +844,9 @@ module tb_buf;
     window_checks = 0;
     cover_gap_running = 0;
     cover_gap_pending = 0;
+    ctx_lost_job = -1;
+    ctx_lost_job_same = -1;
+    ctx_lag = 0;
     cover_overflow_running = 0;
     cover_overflow_jobs = 0;
     cover_same_cycle = 0;
@@ -801,6 +879,7 @@ module tb_buf;
       check_outputs();
       check_reads();
       scenario();
+      apply_reports();
       drive_tuners();
       check_same_cycle();
       run_engines();

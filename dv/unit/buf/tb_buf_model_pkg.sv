@@ -24,7 +24,6 @@ package tb_buf_model_pkg;
     longint unsigned ts;
     nzc_buf_cfg_t cfg;
     bit epoch_pulse;
-    bit ctx_reset;
     bit grant;
     bit done_valid;
     int unsigned done_resume;
@@ -56,6 +55,7 @@ package tb_buf_model_pkg;
     bit pend_overflow;
     bit drop_run;
     bit ctx_pending;
+    int unsigned ctx_next;
     int unsigned seq;
     chain_e chain;
     bit done_valid_s1;
@@ -85,6 +85,7 @@ package tb_buf_model_pkg;
       pend_overflow = 0;
       drop_run = 0;
       ctx_pending = 0;
+      ctx_next = 0;
       seq = 0;
       chain = STATE_IDLE;
       done_valid_s1 = 0;
@@ -141,11 +142,26 @@ package tb_buf_model_pkg;
       return flag;
     endfunction
 
+    // a context report names the lost job n; job n + 1 carries the flag. the report replaces one held
+    // and is applied before a grant of its own cycle. it is ignored when job n + 1 was granted already.
+    function automatic void ctx_report(input int unsigned lost);
+      int unsigned next;
+      next = (lost + 1) % 256;
+      if ((next + 256 - seq) % 256 < 128) begin
+        ctx_pending = 1;
+        ctx_next = next;
+      end
+    endfunction
+
+    function automatic bit ctx_flag();
+      return ctx_pending && seq == ctx_next;
+    endfunction
+
     function automatic nzc_job_t descriptor();
       nzc_job_t job;
       job = '0;
       job.seq = NZC_JOB_SEQ_W'(seq);
-      job.flags.ctx_reset = ctx_pending;
+      job.flags.ctx_reset = ctx_flag();
       if (chain == STATE_CLOSE) begin
         job.flags.close = 1;
       end else begin
@@ -349,8 +365,10 @@ package tb_buf_model_pkg;
       if (drop && !drop_run && dropped != 32'hffff_ffff) dropped++;
       if (write) drop_run = 0;
       else if (drop) drop_run = 1;
-      if (in.ctx_reset || in.grant) ctx_pending = in.ctx_reset;
-      if (in.grant) seq = (seq + 1) % 256;
+      if (in.grant) begin
+        if (ctx_flag()) ctx_pending = 0;
+        seq = (seq + 1) % 256;
+      end
       enable_prev = in.cfg.enable;
       done_valid_s1 = in.done_valid;
       done_resume_s1 = in.done_resume;

@@ -45,6 +45,7 @@ module tb_ctx;
   logic [Carriers-1:0] regs_ctx_flip;
   logic [Carriers-1:0] ctx_regs_flip_done;
   logic [Carriers-1:0] ctx_buf_reset;
+  logic [Carriers-1:0][NZC_JOB_SEQ_W-1:0] ctx_buf_reset_seq;
   logic [Carriers-1:0] ctx_regs_cfg_error;
   nzc_ctx_stat_t [Carriers-1:0] ctx_regs_stat;
   logic regs_ctx_clear;
@@ -73,6 +74,7 @@ module tb_ctx;
     .regs_ctx_flip               (regs_ctx_flip),
     .ctx_regs_flip_done          (ctx_regs_flip_done),
     .ctx_buf_reset               (ctx_buf_reset),
+    .ctx_buf_reset_seq           (ctx_buf_reset_seq),
     .ctx_regs_cfg_error          (ctx_regs_cfg_error),
     .ctx_regs_stat               (ctx_regs_stat),
     .regs_ctx_clear              (regs_ctx_clear),
@@ -108,6 +110,7 @@ module tb_ctx;
   bit allow_errors;
   bit latency_seen[MaxLatency+1];
   int unsigned buf_reset_pulses[Carriers];
+  int unsigned grants_seen[Carriers];
   int unsigned cfg_error_pulses[Carriers];
   int unsigned flip_done_pulses[Carriers];
 
@@ -132,6 +135,7 @@ module tb_ctx;
     end
     for (int c = 0; c < Carriers; c++) begin
       model_select[c] = 1'b0;
+      grants_seen[c]  = 0;
     end
   endfunction
 
@@ -257,6 +261,17 @@ module tb_ctx;
       end
       for (int c = 0; c < Carriers; c++) begin
         buf_reset_pulses[c] += int'(ctx_buf_reset[c]);
+        // the report names the carrier's last granted job
+        if (ctx_buf_reset[c]) begin
+          checks++;
+          if (ctx_buf_reset_seq[c] != NZC_JOB_SEQ_W'(grants_seen[c] - 1)) begin
+            fail($sformatf("carrier %0d: buffer reset names job %0d, last grant was job %0d", c,
+                           ctx_buf_reset_seq[c], grants_seen[c] - 1));
+          end
+        end
+        if (sched_all_grant_valid && sched_all_grant.carrier == NZC_CARRIER_W'(c)) begin
+          grants_seen[c]++;
+        end
         cfg_error_pulses[c] += int'(ctx_regs_cfg_error[c]);
         flip_done_pulses[c] += int'(ctx_regs_flip_done[c]);
       end

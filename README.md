@@ -143,8 +143,6 @@ Tests and targets not met or not run:
 - One tuner synthesizes to about 107,000 cells, so sixteen take about 1.7 M.
 - The scheduler proofs are bounded (depths 30 and 40) on a reduced model of 4 carriers; the wait bound of
   the specification (5,184 cycles for 16 carriers) is checked by a simulation assertion only.
-- The job flag ctx_reset marks the next job granted after a context error, so that one flag depends on
-  grant time.
 - Coverage and formal are not yet part of CI, because not every unit (the equalizer) runs at the top level.
 - Mutants 3, 4, 14 and 26 survive their unit tests. Each reads as equivalent (the reasons are in
   `dv/known_issues.txt`), but no eqy or mcy proof has been made, and only two rows may be waived.
