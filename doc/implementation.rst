@@ -70,19 +70,19 @@ picoseconds.
      - +709.1
      - registered input beat into the mixer
    * - nzc_ctx
-     - 21,298
-     - 29,809
+     - 24,865
+     - 30,373
      - 8 fakeram7_2048x39
-     - -292.5
-     - +1,272.6
-     - ``engine_ctx_req_valid`` to ``ctx_engine_req_ready`` (combinational)
+     - +433.0
+     - +1,279.9
+     - ``engine_ctx_req_valid`` through the slot select and the SECDED encoder to ``ram_code_s1``
    * - nzc_regs
-     - 42,461
-     - 5,798
+     - 42,605
+     - 5,813
      - none
-     - -295.3
-     - +639.1
-     - ``penable`` to ``prdata`` (combinational)
+     - +213.6
+     - +987.9
+     - ``tuner_regs_sat`` to ``sat_sum_s1`` (saturation sum)
    * - nzc_sched
      - 15,189
      - 2,176
@@ -91,12 +91,12 @@ picoseconds.
      - +1,149.4
      - ``engine_sched_start`` to ``long_q``
    * - nzc_buf
-     - 188,011
-     - 113,284
+     - 182,336
+     - 112,596
      - 32 fakeram7_256x256
-     - -64.6
-     - +588.2
-     - ``regs_buf_cfg`` to ``occ_q`` (write enable and occupancy) and to ``product_s1`` (step times 520)
+     - +10.9
+     - +626.9
+     - ``ctx_buf_reset_seq`` through the context flag of a lane and the descriptor select to ``job_q``
    * - nzc_dma
      - 61,626
      - 19,038
@@ -109,9 +109,9 @@ Failing paths
 -------------
 
 A failing path is fixed in the RTL of its unit; the clock and the port budgets stay as they are. The first
-runs found the five paths below. Three of them were fixed and re-timed with the same command (the cell
-counts of nzc_buf and nzc_dma above are from the first runs); nzc_buf then showed paths from
-``regs_buf_cfg`` that the first report had hidden behind the larger failure.
+runs found the paths below, and every one of them was fixed and re-timed with the same command (the cell
+count of nzc_dma above is from its first run). nzc_buf showed its paths from ``regs_buf_cfg`` only after the
+first fix, because the first report had hidden them behind the larger failure.
 
 .. list-table::
    :header-rows: 1
@@ -132,12 +132,15 @@ counts of nzc_buf and nzc_dma above are from the first runs); nzc_buf then showe
      - ``engine_ctx_req_valid`` (input)
      - ``ctx_engine_req_ready`` (output)
      - -292.5
-     - bank grant (``engine0_win``, ``engine1_win``) and its fan-out to every bank's ready. Open.
+     - bank grant (``engine0_win``, ``engine1_win``) and its fan-out to every bank's ready. Fixed: every
+       engine port has a one-entry hold register and its ready is the hold register's empty flag; worst
+       slack now +433.0.
    * - nzc_regs
      - ``penable`` (input)
      - ``prdata``, ``pready``, ``pslverr`` (outputs)
      - -295.3
-     - APB access decode into ``access_done``, buffer tree, AND into each ``prdata`` bit. Open.
+     - APB access decode into ``access_done``, buffer tree, AND into each ``prdata`` bit. Fixed: PREADY,
+       PRDATA and PSLVERR come from flops, with one wait state on every transfer; worst slack now +213.6.
    * - nzc_buf
      - ``engine_buf_done`` (input)
      - ``g_lane[*].u_lane/seg_q``, ``base_q``, ``occ_q`` (flops)
@@ -148,13 +151,103 @@ counts of nzc_buf and nzc_dma above are from the first runs); nzc_buf then showe
      - ``regs_buf_cfg`` (input)
      - ``occ_q``, ``product_s1`` (flops)
      - -64.6
-     - write enable and occupancy update, and the step times 520 shift-add. Open.
+     - write enable and occupancy update, and the step times 520 shift-add. Fixed: the step is registered
+       before the multiply (the threshold keeps its two-cycle latency) and the occupancy outcomes are formed
+       before the write enable selects one; worst slack of the unit now +10.9.
    * - nzc_dma
      - ``regs_dma_ring`` (input, ring stride)
      - ``u_axi/mul_product_q`` (flops)
      - -53.9
      - selection of the stride among 16 carriers, then the multiply in the same cycle. Fixed: the selected
        stride and base are registered first; the unit now meets timing with +15.2.
+
+nzc_buf area
+------------
+
+The hierarchical statistics (synth_stat.txt) of ``make -C syn synth NZC_UNIT=buf`` on the RTL before the
+changes below split the unit as follows. Area is in square micrometres.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 11 10 55
+
+   * - module
+     - count
+     - cells each
+     - area each
+     - contents
+   * - nzc_buf
+     - 1
+     - 21,401
+     - 2,210
+     - 850 flops (the read data of both engines, 512, the two job descriptors, 262, and the registered read
+       and done reports), 2,229 buffers, and the logic of the two 256-bit read-data multiplexers over 16
+       lanes and of the descriptor multiplexer
+   * - nzc_buf_lane
+     - 16
+     - 9,751 to 9,969
+     - 1,385 to 1,405
+     - 1,636 flops (886 with reset), 767 buffers, 639 inverters and about 6,800 other cells
+   * - nzc_ram_1p
+     - 16
+     - 579
+     - 5,554
+     - two fakeram7_256x256 and the 256-bit multiplexer between their outputs
+   * - total
+     - 
+     - 187,868
+     - 113,334
+     - 
+
+By the RTL, the flops of a lane hold the four segment records (432 bits, of which 256 are the 64-bit
+``base_ts`` of each record), the ovr and los flag maps (288), the word and pending registers of the writer
+(521), the threshold, data age and descriptor pipeline (about 220) and the counters, indices and chain
+state. These follow from the specification. Three parts served no purpose and were removed:
+
+* the record length update was built once per record (an add and a subtract for each of the four
+  records); it is now built once for the last record and once for the head;
+* lane 7 of the word register was written but only read by a snapshot, which places it on a free position;
+  the sample that completes a word goes straight to the pending register, so lane 7 is no longer held;
+* each engine had its own 131-bit descriptor register, although a grant goes to one engine a cycle; one
+  register now serves both, and each engine's valid says when it holds that engine's descriptor.
+
+With these changes every run of ``dv/unit/buf`` still passes, comparing every job, descriptor, read word and
+statistic with the unit's model. The same command on the final RTL, which also carries the timing fix and
+the context-loss report of the job sequence, gives:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 11 10 55
+
+   * - module
+     - count
+     - cells each
+     - area each
+     - contents
+   * - nzc_buf
+     - 1
+     - 20,313
+     - 2,071
+     - 719 flops, one descriptor register fewer
+   * - nzc_buf_lane
+     - 16
+     - 9,426 to 9,633
+     - 1,345 to 1,354
+     - 1,605 flops (894 with reset)
+   * - nzc_ram_1p
+     - 16
+     - 579
+     - 5,554
+     - unchanged
+   * - total
+     - 
+     - 182,336
+     - 112,596
+     - 5,532 cells (2.9%) and 738 square micrometres fewer
+
+The remaining cells implement the specified function. The largest shares are the read-data multiplexers
+of the top, which two engines reading two different carriers in one cycle require, and in each lane the
+record bookkeeping, the flag maps and the data age pipeline.
 
 Layout
 ------
@@ -190,8 +283,16 @@ corner alone. Slack is in picoseconds.
      - +995.1 and +82.0, +1,329.7 and +25.3
 
 The hold violations at BC come from hold repair before detailed routing, which works on estimated wires.
-The configuration now sets ``HOLD_SLACK_MARGIN`` to 20 ps for this reason. The layout has not been run again
-with it, so nzc_ingest does not yet meet the hold requirement.
+The configuration now sets ``HOLD_SLACK_MARGIN`` to 20 ps for this reason.
+
+The layout was run again with the margin, with the same command. It stopped in clock tree synthesis
+(4_1_cts): after the clock tree was built, hold repair found 1,658 endpoints below the margin, the worst at
+-211.0 ps against it, on the input registers ``cfg_q`` that take ``regs_ingest_cfg``. It inserted 3,266 hold
+buffers, which reached the resizer's buffer limit (RSZ-0060, "Max buffer count reached") with the worst
+endpoint still at -16.0 ps, and the flow ended with that error. The input paths carry a minimum input delay
+of 50 ps against a clock that reaches the registers through the new clock tree, so they need most of that
+repair. nzc_ingest therefore has no layout with the margin, and the hold requirement at BC is still not
+shown to be met.
 
 Not run
 -------

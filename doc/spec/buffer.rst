@@ -77,12 +77,13 @@ or dropped (see Overflow). A written sample gets the buffer index w (the write i
 incremented. The write index starts at 0 after reset and is never moved by a discontinuity, so a new segment
 can start in the middle of a word.
 
-Written samples are gathered in a word register. When the sample in lane 7 is written, the completed word
-moves to a pending register with its address. A grant of one of the carrier's data jobs in cycle t also
-moves the word register to the pending register when w is not a multiple of 8, so the part of the word that
-a granted job may need reaches the SRAM (the lanes at and above w mod 8 then carry stale values, which land
-on free positions and are later overwritten). The word register and the pending register are the writer's
-two-word holding buffer.
+Written samples of lanes 0 to 6 are gathered in a word register. When the sample in lane 7 is written, it
+and the word register move to a pending register with their address. A grant of one of the carrier's data
+jobs in cycle t also moves the word register to the pending register when w is not a multiple of 8, so the
+part of the word that a granted job may need reaches the SRAM. The lanes at and above w mod 8 then carry
+values that are not samples of those positions (lane 7 carries the tuner sample input of cycle t), which
+land on free positions and are later overwritten. The word register and the pending register are the
+writer's two-word holding buffer.
 
 The pending word is written in the first cycle in which the SRAM port has no engine read. Engine reads win
 the port, except in a cycle in which the pending register is still full and a new word must move into it;
@@ -212,7 +213,9 @@ Job descriptor
 --------------
 
 For a grant of carrier c to engine e in cycle g, ``buf_engine_job_valid[e]`` is high in cycle g+1 with the
-descriptor below. The grant must name a carrier whose ready output is high in cycle g (asserted).
+descriptor below. The grant must name a carrier whose ready output is high in cycle g (asserted). Both
+engines' descriptor outputs come from one register, so ``buf_engine_job[e]`` is valid only while
+``buf_engine_job_valid[e]`` is high.
 
 .. list-table::
    :header-rows: 1

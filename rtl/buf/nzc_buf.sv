@@ -101,11 +101,11 @@ module nzc_buf
     end
   end
 
-  // grant to descriptor
+  // grant to descriptor, one register for both engines because a grant goes to one engine a cycle
   nzc_job_t [Carriers-1:0] lane_job;
   logic [Carriers-1:0] lane_grant;
   logic [Engines-1:0] job_valid_q;
-  nzc_job_t [Engines-1:0] job_q;
+  nzc_job_t job_q;
 
   always_comb begin
     for (int unsigned carrier = 0; carrier < Carriers; carrier++) begin
@@ -126,16 +126,14 @@ module nzc_buf
   end
 
   always_ff @(posedge clk) begin
-    for (int unsigned engine = 0; engine < Engines; engine++) begin
-      if (sched_all_grant_valid && sched_all_grant.engine == NZC_ENGINE_W'(engine)) begin
-        job_q[engine] <= lane_job[sched_all_grant.carrier];
-        job_q[engine].carrier <= sched_all_grant.carrier;
-      end
+    if (sched_all_grant_valid) begin
+      job_q <= lane_job[sched_all_grant.carrier];
+      job_q.carrier <= sched_all_grant.carrier;
     end
   end
 
   assign buf_engine_job_valid = job_valid_q;
-  assign buf_engine_job = job_q;
+  assign buf_engine_job = {Engines{job_q}};
 
   // lanes
   for (genvar carrier = 0; carrier < Carriers; carrier++) begin : g_lane

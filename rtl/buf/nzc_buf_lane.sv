@@ -553,8 +553,9 @@ module nzc_buf_lane
   assign lane_sched_ready = ready_q;
   assign lane_sched_age   = age_q;
 
-  // writer: word register and pending word
-  nzc_cplx_t [NZC_BUF_WORD_SAMPLES-1:0] word_q;
+  // writer: word register and pending word. lane 7 is never held, because the sample that completes a
+  // word goes straight to the pending register and a snapshot leaves lane 7 on a free position.
+  nzc_cplx_t [NZC_BUF_WORD_SAMPLES-2:0] word_q;
   logic [NZC_BUF_DATA_W-1:0] pend_data_q;
   logic [NZC_BUF_ADDR_W-1:0] pend_addr_q;
   logic pend_valid_q;
@@ -573,15 +574,10 @@ module nzc_buf_lane
   assign ram_write = pend_valid_q && (!engine_lane_rd_valid_s1 || write_force);
   assign ram_read = engine_lane_rd_valid_s1 && !write_force;
 
-  always_comb begin
-    pend_data_next = word_q;
-    if (word_done) begin
-      pend_data_next[NZC_BUF_DATA_W-1-:2*NZC_SAMPLE_W] = tuner_lane_sample.smp;
-    end
-  end
+  assign pend_data_next = {tuner_lane_sample.smp, word_q};
 
   always_ff @(posedge clk) begin
-    if (write_en) begin
+    if (write_en && widx_q[LaneW-1:0] != '1) begin
       word_q[widx_q[LaneW-1:0]] <= tuner_lane_sample.smp;
     end
     if (pend_load) begin

@@ -179,7 +179,7 @@ module nzc_ctx_bank
   end
 
   // ready comes from flops only
-  assign engine_ready  = {NZC_NUM_ENGINES{!init_active_q}} & ~hold_valid_q;
+  assign engine_ready = {NZC_NUM_ENGINES{!init_active_q}} & ~hold_valid_q;
   assign engine_accept = engine_bank_req_valid & engine_ready;
   assign bank_engine_req_ready = engine_ready;
 
@@ -213,8 +213,7 @@ module nzc_ctx_bank
   assign live_win[1] = engine_slot && !(|hold_valid_q) && !engine_accept[0] && engine_accept[1];
   assign engine0_win = hold_win[0] || live_win[0];
   assign engine1_win = hold_win[1] || live_win[1];
-  assign background_slot = !init_active_q &&
-      (guard_expired || !(|{hold_valid_q, engine_accept}));
+  assign background_slot = !init_active_q && (guard_expired || !(|{hold_valid_q, engine_accept}));
   assign reg_win = background_slot && reg_want;
   assign writeback_win = background_slot && !reg_want && writeback_want;
   assign copy_win = background_slot && !reg_want && !writeback_want && copy_want;

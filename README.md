@@ -101,8 +101,8 @@ not listed here were not measured yet (see the known issues).
 | DMA ring pointers never overtake, each record written once and in slot order (2 carriers, 4 slots) | proved by k-induction at depth 4 | `make formal` (`formal/nzc_dma_ring.sby`) |
 | frame-sync progress | proved (PDR), and bounded to depth 26 | `make formal` (`formal/nzc_frame.sby`) |
 | scheduler ownership, grant conditions and data-age order; every ready job granted within 26 cycles (4 carriers, reduced model) | bounded to depth 30 and 40 | `make formal` (`formal/nzc_sched.sby`, `nzc_sched_live.sby`) |
-| unit synthesis at the slow corner, 2,222 ps | see `doc/implementation.rst`: ingest +226 ps, sched +244 ps, tuner +709 ps, dma +15 ps; ctx, regs and buf miss (known issues) | `make synth NZC_UNIT=...` |
-| nzc_ingest layout, 16 carriers | routed with no DRC violation; setup +98 ps (WC), +389 ps (BC); hold +50 ps (WC), -2 ps (BC) | `make pnr` |
+| unit synthesis at the slow corner, 2,222 ps | see `doc/implementation.rst`: ingest +226 ps, sched +244 ps, tuner +709 ps, dma +15 ps, ctx +433 ps, regs +214 ps, buf +11 ps | `make -C syn synth NZC_UNIT=...` |
+| nzc_ingest layout, 16 carriers, without `HOLD_SLACK_MARGIN` | routed with no DRC violation; setup +98 ps (WC), +389 ps (BC); hold +50 ps (WC), -2 ps (BC) | `make -C syn route NZC_UNIT=ingest` |
 | mutants (30 one-line faults in `dv/mutants/table.tsv`) | 24 killed by their unit tests, 2 waived as equivalent with reasons, 4 surviving (known issues) | `make mutants` |
 
 ## Known issues
@@ -136,10 +136,10 @@ Tests and targets not met or not run:
   symbol error rate within 0.3 dB of theory, the channel events of use case 3 (loss-of-signal latency at
   full load, reacquisition, phase steps), the system faults of use case 4 injected during traffic, and
   the corner cases of reprogramming a carrier during its own job and of OQPSK ambiguity.
-- Timing at the slow corner misses in unit synthesis: nzc_regs by 295 ps (PENABLE to PRDATA), nzc_ctx by
-  293 ps (request valid to ready) and nzc_buf by 65 ps (buffer settings to the occupancy and threshold
-  logic). nzc_engine synthesis did not finish, the full-size design was not synthesized, and the nzc_ingest
-  layout misses hold by 2 ps at the fast corner. The gate-level test and the Icarus run from X were not run.
+- nzc_engine synthesis did not finish and the full-size design was not synthesized. The nzc_ingest
+  layout missed hold by 2 ps at the fast corner without `HOLD_SLACK_MARGIN`; with the 20 ps margin it stops
+  in clock tree synthesis, where hold repair reaches the resizer's buffer limit on the input registers
+  (`doc/implementation.rst`, Layout). The gate-level test and the Icarus run from X were not run.
 - One tuner synthesizes to about 107,000 cells, so sixteen take about 1.7 M.
 - The scheduler proofs are bounded (depths 30 and 40) on a reduced model of 4 carriers; the wait bound of
   the specification (5,184 cycles for 16 carriers) is checked by a simulation assertion only.
