@@ -77,10 +77,10 @@ picoseconds.
      - +1,279.9
      - ``engine_ctx_req_valid`` through the slot select and the SECDED encoder to ``ram_code_s1``
    * - nzc_regs
-     - 42,605
-     - 5,813
+     - 42,562
+     - 5,810
      - none
-     - +213.6
+     - +238.4
      - +987.9
      - ``tuner_regs_sat`` to ``sat_sum_s1`` (saturation sum)
    * - nzc_sched
@@ -140,7 +140,7 @@ first fix, because the first report had hidden them behind the larger failure.
      - ``prdata``, ``pready``, ``pslverr`` (outputs)
      - -295.3
      - APB access decode into ``access_done``, buffer tree, AND into each ``prdata`` bit. Fixed: PREADY,
-       PRDATA and PSLVERR come from flops, with one wait state on every transfer; worst slack now +213.6.
+       PRDATA and PSLVERR come from flops, with one wait state on every transfer; worst slack now +238.4.
    * - nzc_buf
      - ``engine_buf_done`` (input)
      - ``g_lane[*].u_lane/seg_q``, ``base_q``, ``occ_q`` (flops)

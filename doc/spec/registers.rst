@@ -66,7 +66,8 @@ from byte 0, so a command write without PSTRB[0] is command 0 and is refused). P
 Timing
 ~~~~~~
 
-PREADY, PRDATA and PSLVERR are driven from flops, so no path runs from an APB input to an APB output. The
+PREADY, PRDATA and PSLVERR are driven from flops, so no path runs from an APB input to an APB output.
+PREADY and PSLVERR are also gated with ``rst_n``, so they are low whenever reset is asserted. The
 response is decided in the first access cycle in which it is known and driven in the next cycle, so every
 transfer has at least one wait state. PREADY is high for exactly one cycle per transfer and only in an
 access phase. Outside that cycle PRDATA and PSLVERR are 0.

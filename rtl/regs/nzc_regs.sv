@@ -318,8 +318,9 @@ module nzc_regs
     end
   end
 
-  assign pready  = response_q;
-  assign pslverr = response_error_q;
+  // gated with the reset so that no transfer completes in reset, even before the flops are cleared
+  assign pready  = response_q && rst_n;
+  assign pslverr = response_error_q && rst_n;
   assign prdata  = response_rdata_q;
 
   // global registers

@@ -101,7 +101,7 @@ not listed here were not measured yet (see the known issues).
 | DMA ring pointers never overtake, each record written once and in slot order (2 carriers, 4 slots) | proved by k-induction at depth 4 | `make formal` (`formal/nzc_dma_ring.sby`) |
 | frame-sync progress | proved (PDR), and bounded to depth 26 | `make formal` (`formal/nzc_frame.sby`) |
 | scheduler ownership, grant conditions and data-age order; every ready job granted within 26 cycles (4 carriers, reduced model) | bounded to depth 30 and 40 | `make formal` (`formal/nzc_sched.sby`, `nzc_sched_live.sby`) |
-| unit synthesis at the slow corner, 2,222 ps | see `doc/implementation.rst`: ingest +226 ps, sched +244 ps, tuner +709 ps, dma +15 ps, ctx +433 ps, regs +214 ps, buf +11 ps | `make -C syn synth NZC_UNIT=...` |
+| unit synthesis at the slow corner, 2,222 ps | see `doc/implementation.rst`: ingest +226 ps, sched +244 ps, tuner +709 ps, dma +15 ps, ctx +433 ps, regs +238 ps, buf +11 ps | `make -C syn synth NZC_UNIT=...` |
 | nzc_ingest layout, 16 carriers, without `HOLD_SLACK_MARGIN` | routed with no DRC violation; setup +98 ps (WC), +389 ps (BC); hold +50 ps (WC), -2 ps (BC) | `make -C syn route NZC_UNIT=ingest` |
 | mutants (30 one-line faults in `dv/mutants/table.tsv`) | 24 killed by their unit tests, 2 waived as equivalent with reasons, 4 surviving (known issues) | `make mutants` |
 
