@@ -131,15 +131,15 @@ Every cycle each bank gives its one slot to the first of these that is requestin
 8. the write-back entry;
 9. the copy-back.
 
-An accepted request that does not get the slot goes to its hold register. Because held requests go first
-and the older of two goes first, a held request takes a slot at most two cycles after its acceptance (one
-cycle behind the other hold register and at most one cycle given to the background by the guard), and no
-request waits behind a newer one, so a state word saved by one engine is written before a later request of the other engine can reach
-it. When both engines request in every cycle, they take the slots alternately. Items 7 to 9 are the
-background requesters. The guard counts
-the consecutive cycles in which a background requester is waiting and an engine takes the slot. When the
-count reaches 64 (NZC_JOB_SWAP), the next slot goes to the first waiting background requester, ahead of
-both engines, and the count restarts. Serving any background requester also restarts the count.
+An accepted request that does not get the slot goes to its hold register. Because held requests go first and
+the older of two goes first, a held request takes a slot at most two cycles after its acceptance (one cycle
+behind the other hold register and at most one cycle given to the background by the guard), and no request
+waits behind a newer one, so a state word saved by one engine is written before a later request of the other
+engine can reach it. When both engines request in every cycle, they take the slots alternately. Items 7 to 9
+are the background requesters. The guard counts the consecutive cycles in which a background requester is
+waiting and an engine takes the slot. When the count reaches 64 (NZC_JOB_SWAP), the next slot goes to the
+first waiting background requester, ahead of both engines, and the count restarts. Serving any background
+requester also restarts the count.
 
 Within the swap budget below, engine requests never keep a bank busy for more than 64 consecutive cycles,
 so the guard never takes a slot from an engine that keeps to its budget. It only bounds the wait of the
