@@ -89,7 +89,7 @@ not listed here were not measured yet (see the known issues).
 | result | figure | measured by |
 |---|---|---|
 | QPSK carrier end to end through the top level: 50 Msym/s, 2.25 samples a symbol (k = 1), 1% carrier offset, +100 ppm symbol clock, Es/N0 20 dB, beside a 3.2 Msym/s carrier at k = 5 | every engine output entry, job descriptor and AXI burst equal to the C model; 56 of 57 frames of the fast carrier and both frames of the slow one error-free against the transmitted payload, the first frame after acquisition has 1 wrong bit of 2,048 | `make test` (`dv/top/system:qpsk_two`) |
-| START right after reset with RAM models that return random data before the first write | same checks, 57 error-free frames | `make test` (`dv/top/system:start_after_reset`) |
+| START right after reset with RAM models that return random data before the first write | same checks; 55 of 57 frames of the fast carrier error-free, the first two after acquisition with 4 and 1 wrong bits; both frames of the slow carrier error-free | `make test` (`dv/top/system:start_after_reset`) |
 | reset for 5 cycles in mid-traffic (a job running, a burst open, a B response pending), then both carriers restarted | ports quiet during reset; NZC_ID read and a beat taken in the first cycle after it; every entry and completed burst equal to the model; fast carrier 71 frames error-free, 1 flagged, 1 acquisition frame with 7 wrong bits; slow carrier 2 flagged and 1 with 13 wrong bits, so the run fails (known issue) | `make test` (`dv/top/system:reset_traffic`) |
 | tuner alias rejection into a 2 samples a symbol, roll-off 0.35 passband | 71.3 dB (k = 1) to 67.6 dB (k = 7, 8), target 60 dB | `make test` (`dv/unit/tuner:tone`) |
 | tuner spurious-free range | 95.1 to 101.6 dBc at the output, NCO 92.9 and 109.3 dBc, target 70 dBc | `make test` (`dv/unit/tuner:tone`, `nco`) |
@@ -135,8 +135,9 @@ Tests and targets not met or not run:
 - The block frequency estimate of nzc_carrier (BLK_EN) steps through its gears whether or not timing has
   locked and is not reset by a loss of lock. In the engine C model a 5 Msym/s carrier at -5% and 20 dB
   settled at -11.3% with it, and reached frame lock with the FLL instead. The top-level tests use the FLL.
-- The first frame after acquisition can carry bit errors without a flag (1 of 2,048 bits in
-  `dv/top/system:qpsk_two`, 7 and 13 in `dv/top/system:reset_traffic`).
+- The first frames after acquisition can carry bit errors without a flag (1 of 2,048 bits in
+  `dv/top/system:qpsk_two`, 4 and 1 in `dv/top/system:start_after_reset`, 7 and 13 in
+  `dv/top/system:reset_traffic`).
 - Not run yet at the top level: sixteen carriers at full load (no dropped sample, occupancy at most 90%),
   symbol error rate within 0.3 dB of theory, the channel events of use case 3 (loss-of-signal latency at
   full load, reacquisition, phase steps), the system faults of use case 4 injected during traffic, and
