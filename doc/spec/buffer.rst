@@ -39,9 +39,10 @@ Ports
    * - ``regs_buf_epoch[c]``
      - in
      - pulse on START and RETUNE
-   * - ``ctx_buf_reset[c]``
+   * - ``ctx_buf_reset[c]``, ``ctx_buf_reset_seq[c]``
      - in
-     - pulse, the next job of c loads initial state
+     - pulse, the job of c with sequence number ``ctx_buf_reset_seq[c]`` lost its context (see Context
+       loss)
    * - ``buf_sched_ready[c]``, ``buf_sched_age[c]``
      - out
      - c has a job that has not been granted, and its 32-bit data age
@@ -76,12 +77,13 @@ or dropped (see Overflow). A written sample gets the buffer index w (the write i
 incremented. The write index starts at 0 after reset and is never moved by a discontinuity, so a new segment
 can start in the middle of a word.
 
-Written samples are gathered in a word register. When the sample in lane 7 is written, the completed word
-moves to a pending register with its address. A grant of one of the carrier's data jobs in cycle t also
-moves the word register to the pending register when w is not a multiple of 8, so the part of the word that
-a granted job may need reaches the SRAM (the lanes at and above w mod 8 then carry stale values, which land
-on free positions and are later overwritten). The word register and the pending register are the writer's
-two-word holding buffer.
+Written samples of lanes 0 to 6 are gathered in a word register. When the sample in lane 7 is written, it
+and the word register move to a pending register with their address. A grant of one of the carrier's data
+jobs in cycle t also moves the word register to the pending register when w is not a multiple of 8, so the
+part of the word that a granted job may need reaches the SRAM. The lanes at and above w mod 8 then carry
+values that are not samples of those positions (lane 7 carries the tuner sample input of cycle t), which
+land on free positions and are later overwritten. The word register and the pending register are the
+writer's two-word holding buffer.
 
 The pending word is written in the first cycle in which the SRAM port has no engine read. Engine reads win
 the port, except in a cycle in which the pending register is still full and a new word must move into it;
@@ -211,7 +213,9 @@ Job descriptor
 --------------
 
 For a grant of carrier c to engine e in cycle g, ``buf_engine_job_valid[e]`` is high in cycle g+1 with the
-descriptor below. The grant must name a carrier whose ready output is high in cycle g (asserted).
+descriptor below. The grant must name a carrier whose ready output is high in cycle g (asserted). Both
+engines' descriptor outputs come from one register, so ``buf_engine_job[e]`` is valid only while
+``buf_engine_job_valid[e]`` is high.
 
 .. list-table::
    :header-rows: 1
@@ -242,11 +246,25 @@ descriptor below. The grant must name a carrier whose ready output is high in cy
    * - flags.ovr, flags.los
      - from the flag map over the window (below) / 0
    * - flags.ctx_reset
-     - 1 when ``ctx_buf_reset[c]`` pulsed in a cycle before g and after the previous grant of c (including
-       the previous grant's own cycle) / same
+     - 1 when the job's seq is one above the job named by the lane's held context report (below) / same
 
 The disc, epoch and overflow flags of a segment are about what happened since the carrier's previous job.
 When a record is removed without a job, its successor's first job carries the discontinuity that closed it.
+
+Context loss
+------------
+
+A ``ctx_buf_reset[c]`` pulse reports that job n = ``ctx_buf_reset_seq[c]`` of carrier c read a state word
+with a double-bit error. The next job of c in its own order, job n + 1 (modulo 256), must start from initial
+state, so its descriptor carries flags.ctx_reset, whenever it is granted. The flag therefore depends only on
+the carrier's job sequence, never on grant time.
+
+Each lane holds one report. A report replaces the one held and takes effect before a grant in its own
+cycle, so a report in the cycle that grants job n + 1 flags that job. The report is dropped at the grant of
+job n + 1. A report is ignored when job n + 1 is among the last 128 jobs granted to c, that is when
+(n + 1 - s) mod 256 is 128 or more, s being the number of jobs granted to c so far. The context store never
+sends such a report, because a carrier is owned from its grant to its release, only the owning job reads
+its state, and the next job of c is granted after the release.
 
 Flag map
 --------

@@ -13,10 +13,11 @@ module nzc_buf
     input logic      [        NZC_TS_W-1:0] ingest_all_timestamp,
 
     // registers and context store
-    input nzc_buf_cfg_t [NZC_NUM_CARRIERS-1:0] regs_buf_cfg,
-    input logic         [NZC_NUM_CARRIERS-1:0] regs_buf_epoch,
-    input logic         [NZC_NUM_CARRIERS-1:0] ctx_buf_reset,
-    input logic                                regs_buf_clear,
+    input nzc_buf_cfg_t [NZC_NUM_CARRIERS-1:0]                    regs_buf_cfg,
+    input logic         [NZC_NUM_CARRIERS-1:0]                    regs_buf_epoch,
+    input logic         [NZC_NUM_CARRIERS-1:0]                    ctx_buf_reset,
+    input logic         [NZC_NUM_CARRIERS-1:0][NZC_JOB_SEQ_W-1:0] ctx_buf_reset_seq,
+    input logic                                                   regs_buf_clear,
 
     // scheduler
     output logic       [NZC_NUM_CARRIERS-1:0]                buf_sched_ready,
@@ -100,11 +101,11 @@ module nzc_buf
     end
   end
 
-  // grant to descriptor
+  // grant to descriptor, one register for both engines because a grant goes to one engine a cycle
   nzc_job_t [Carriers-1:0] lane_job;
   logic [Carriers-1:0] lane_grant;
   logic [Engines-1:0] job_valid_q;
-  nzc_job_t [Engines-1:0] job_q;
+  nzc_job_t job_q;
 
   always_comb begin
     for (int unsigned carrier = 0; carrier < Carriers; carrier++) begin
@@ -125,16 +126,14 @@ module nzc_buf
   end
 
   always_ff @(posedge clk) begin
-    for (int unsigned engine = 0; engine < Engines; engine++) begin
-      if (sched_all_grant_valid && sched_all_grant.engine == NZC_ENGINE_W'(engine)) begin
-        job_q[engine] <= lane_job[sched_all_grant.carrier];
-        job_q[engine].carrier <= sched_all_grant.carrier;
-      end
+    if (sched_all_grant_valid) begin
+      job_q <= lane_job[sched_all_grant.carrier];
+      job_q.carrier <= sched_all_grant.carrier;
     end
   end
 
   assign buf_engine_job_valid = job_valid_q;
-  assign buf_engine_job = job_q;
+  assign buf_engine_job = {Engines{job_q}};
 
   // lanes
   for (genvar carrier = 0; carrier < Carriers; carrier++) begin : g_lane
@@ -175,6 +174,7 @@ module nzc_buf
         .regs_lane_cfg          (regs_buf_cfg[carrier]),
         .regs_lane_epoch        (regs_buf_epoch[carrier]),
         .ctx_lane_reset         (ctx_buf_reset[carrier]),
+        .ctx_lane_reset_seq     (ctx_buf_reset_seq[carrier]),
         .regs_lane_clear        (regs_buf_clear),
         .lane_sched_ready       (buf_sched_ready[carrier]),
         .lane_sched_age         (buf_sched_age[carrier]),

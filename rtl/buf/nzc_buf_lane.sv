@@ -11,10 +11,11 @@ module nzc_buf_lane
     input logic      [NZC_TS_W-1:0] ingest_lane_timestamp,
 
     // control
-    input nzc_buf_cfg_t regs_lane_cfg,
-    input logic         regs_lane_epoch,
-    input logic         ctx_lane_reset,
-    input logic         regs_lane_clear,
+    input nzc_buf_cfg_t                     regs_lane_cfg,
+    input logic                             regs_lane_epoch,
+    input logic                             ctx_lane_reset,
+    input logic         [NZC_JOB_SEQ_W-1:0] ctx_lane_reset_seq,
+    input logic                             regs_lane_clear,
 
     // jobs
     output logic                         lane_sched_ready,
@@ -72,17 +73,20 @@ module nzc_buf_lane
     logic [OffsetW-1:0] first;
   } block_t;
 
-  // configuration pipeline
-  logic [  ProductW-1:0] product_s1;
+  // configuration pipeline, the step is registered before the multiply because it arrives late
+  logic [NZC_STEP_W-1:0] step_s1;
+  logic [  ProductW-1:0] product;
   logic [  NZC_HB_W-1:0] hb_s1;
   logic [ThresholdW-1:0] threshold_s2;
   logic [  NZC_HB_W-1:0] hb_s2;
 
+  assign product = (ProductW'(step_s1) << 9) + (ProductW'(step_s1) << 3);
+
   always_ff @(posedge clk) begin
-    product_s1 <= (ProductW'(regs_lane_cfg.step) << 9) + (ProductW'(regs_lane_cfg.step) << 3);
+    step_s1 <= regs_lane_cfg.step;
     hb_s1 <= regs_lane_cfg.hb_count;
-    threshold_s2 <= ThresholdW'(product_s1[ProductW-1:NZC_STEP_FRAC])
-        + ThresholdW'(|product_s1[NZC_STEP_FRAC-1:0])
+    threshold_s2 <= ThresholdW'(product[ProductW-1:NZC_STEP_FRAC])
+        + ThresholdW'(|product[NZC_STEP_FRAC-1:0])
         + ThresholdW'(NZC_HISTORY + NZC_LOOKAHEAD);
     hb_s2 <= hb_s1;
   end
@@ -101,6 +105,7 @@ module nzc_buf_lane
   logic [NZC_COUNT_W-1:0] dropped_q;
   logic overflow_q;
   logic ctx_pending_q;
+  logic [NZC_JOB_SEQ_W-1:0] ctx_next_q;
   logic [NZC_JOB_SEQ_W-1:0] seq_q;
 
   chain_e chain_q;
@@ -183,14 +188,7 @@ module nzc_buf_lane
   logic [NZC_BUF_IDX_W-1:0] pop_distance;
 
   assign pop_distance = seg_q[head_q+SegW'(1)].start - ws_s1;
-
-  always_comb begin
-    if (count_q == CountW'(1) || (reuse_en && count_q == CountW'(2))) begin
-      pop_freed = occ_q;
-    end else begin
-      pop_freed = OccW'(pop_distance);
-    end
-  end
+  assign pop_freed = count_q == CountW'(1) ? occ_q : OccW'(pop_distance);
 
   // new record
   seg_t new_seg;
@@ -230,6 +228,14 @@ module nzc_buf_lane
   assign stop_remove = stop_en && count_after_pop > CountW'(1) && !seg_q[stop_last_idx].close
       && seg_q[stop_last_idx].length < OccW'(seg_q[stop_last_idx].threshold);
 
+  // one length update for the last record and one for the head, shared by all records
+  logic [OccW-1:0] last_length_next;
+  logic [OccW-1:0] head_length_next;
+
+  assign last_length_next = seg_q[last_idx].length + OccW'(1)
+      - ((done_en && last_idx == head_q) ? OccW'(done_delta) : OccW'(0));
+  assign head_length_next = head_seg.length - OccW'(done_delta);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seg_q <= '0;
@@ -237,10 +243,9 @@ module nzc_buf_lane
       for (int unsigned index = 0; index < Segments; index++) begin
         // length
         if (write_en && !need_new && SegW'(index) == last_idx) begin
-          seg_q[index].length <= seg_q[index].length + OccW'(1)
-              - ((done_en && SegW'(index) == head_q) ? OccW'(done_delta) : OccW'(0));
+          seg_q[index].length <= last_length_next;
         end else if (done_en && SegW'(index) == head_q) begin
-          seg_q[index].length <= seg_q[index].length - OccW'(done_delta);
+          seg_q[index].length <= head_length_next;
         end
 
         // closing events
@@ -286,16 +291,27 @@ module nzc_buf_lane
     end
   end
 
-  // write index and occupancy
+  // write index and occupancy; the sample's enable arrives late, so every outcome is formed first
+  // and the write selects one at the end
+  logic [OccW-1:0] occ_after_done;
+  logic [OccW-1:0] occ_kept;
+  logic [OccW-1:0] occ_emptied;
+  logic reuse_last_two;
   logic [OccW-1:0] occ_next;
 
+  assign occ_after_done = done_en ? occ_q - OccW'(done_delta) : occ_q;
+  assign occ_kept = pop_en ? occ_after_done - pop_freed : occ_after_done;
+  assign occ_emptied = pop_en ? occ_after_done - occ_q : occ_after_done;
+  assign reuse_last_two = need_new && reusable && count_q == CountW'(2);
+
+  // a reuse with two records frees every sample when the head goes
   always_comb begin
-    occ_next = occ_q + OccW'(write_en);
-    if (done_en) begin
-      occ_next = occ_next - OccW'(done_delta);
-    end
-    if (pop_en) begin
-      occ_next = occ_next - pop_freed;
+    if (!write_en) begin
+      occ_next = occ_kept;
+    end else if (reuse_last_two) begin
+      occ_next = occ_emptied + OccW'(1);
+    end else begin
+      occ_next = occ_kept + OccW'(1);
     end
   end
 
@@ -326,7 +342,6 @@ module nzc_buf_lane
       drop_run_q <= 1'b0;
       dropped_q <= '0;
       overflow_q <= 1'b0;
-      ctx_pending_q <= 1'b0;
       seq_q <= '0;
     end else begin
       enable_q <= regs_lane_cfg.enable;
@@ -352,12 +367,36 @@ module nzc_buf_lane
         dropped_q <= dropped_q + NZC_COUNT_W'(1);
       end
       overflow_q <= drop_en && !drop_run_q;
-      if (ctx_lane_reset || sched_lane_grant) begin
-        ctx_pending_q <= ctx_lane_reset;
-      end
       if (sched_lane_grant) begin
         seq_q <= seq_q + NZC_JOB_SEQ_W'(1);
       end
+    end
+  end
+
+  // context loss: a report names the job that lost its context, and the flag goes on the job with
+  // the next sequence number whenever that job is granted. a report replaces the one held and counts
+  // for a grant in its own cycle. one whose flagged job was granted in the last 128 jobs is ignored.
+  logic [NZC_JOB_SEQ_W-1:0] ctx_report_next;
+  logic [NZC_JOB_SEQ_W-1:0] ctx_report_ahead;
+  logic ctx_report_keep;
+  logic ctx_held;
+  logic [NZC_JOB_SEQ_W-1:0] ctx_next;
+  logic ctx_flag;
+
+  assign ctx_report_next = ctx_lane_reset_seq + NZC_JOB_SEQ_W'(1);
+  assign ctx_report_ahead = ctx_report_next - seq_q;
+  assign ctx_report_keep = ctx_lane_reset && !ctx_report_ahead[NZC_JOB_SEQ_W-1];
+  assign ctx_held = ctx_report_keep || ctx_pending_q;
+  assign ctx_next = ctx_report_keep ? ctx_report_next : ctx_next_q;
+  assign ctx_flag = ctx_held && seq_q == ctx_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_pending_q <= 1'b0;
+      ctx_next_q <= '0;
+    end else begin
+      ctx_pending_q <= ctx_held && !(sched_lane_grant && ctx_flag);
+      ctx_next_q <= ctx_next;
     end
   end
 
@@ -495,7 +534,7 @@ module nzc_buf_lane
   always_comb begin
     lane_engine_job = '0;
     lane_engine_job.seq = seq_q;
-    lane_engine_job.flags.ctx_reset = ctx_pending_q;
+    lane_engine_job.flags.ctx_reset = ctx_flag;
     if (chain_q == CHAIN_CLOSE) begin
       lane_engine_job.flags.close = 1'b1;
     end else begin
@@ -514,8 +553,9 @@ module nzc_buf_lane
   assign lane_sched_ready = ready_q;
   assign lane_sched_age   = age_q;
 
-  // writer: word register and pending word
-  nzc_cplx_t [NZC_BUF_WORD_SAMPLES-1:0] word_q;
+  // writer: word register and pending word. lane 7 is never held, because the sample that completes a
+  // word goes straight to the pending register and a snapshot leaves lane 7 on a free position.
+  nzc_cplx_t [NZC_BUF_WORD_SAMPLES-2:0] word_q;
   logic [NZC_BUF_DATA_W-1:0] pend_data_q;
   logic [NZC_BUF_ADDR_W-1:0] pend_addr_q;
   logic pend_valid_q;
@@ -534,15 +574,10 @@ module nzc_buf_lane
   assign ram_write = pend_valid_q && (!engine_lane_rd_valid_s1 || write_force);
   assign ram_read = engine_lane_rd_valid_s1 && !write_force;
 
-  always_comb begin
-    pend_data_next = word_q;
-    if (word_done) begin
-      pend_data_next[NZC_BUF_DATA_W-1-:2*NZC_SAMPLE_W] = tuner_lane_sample.smp;
-    end
-  end
+  assign pend_data_next = {tuner_lane_sample.smp, word_q};
 
   always_ff @(posedge clk) begin
-    if (write_en) begin
+    if (write_en && widx_q[LaneW-1:0] != '1) begin
       word_q[widx_q[LaneW-1:0]] <= tuner_lane_sample.smp;
     end
     if (pend_load) begin

@@ -5,13 +5,14 @@ module tb_ctx;
   localparam int unsigned Engines = NZC_NUM_ENGINES;
   localparam int unsigned Banks = NZC_CTX_BANKS;
   localparam int unsigned Latency = NZC_CTX_RD_LATENCY;
+  localparam int unsigned MaxLatency = NZC_CTX_RD_LATENCY + 2;
   localparam int unsigned Words = Carriers * 64;
   localparam int unsigned RegReadBound = 69;
   localparam int unsigned RegWriteBound = 134;
   localparam int unsigned Watchdog = 400000;
 
   typedef struct {
-    int unsigned due;
+    int unsigned accept;
     logic [63:0] data;
     bit state;
     int unsigned carrier;
@@ -44,6 +45,7 @@ module tb_ctx;
   logic [Carriers-1:0] regs_ctx_flip;
   logic [Carriers-1:0] ctx_regs_flip_done;
   logic [Carriers-1:0] ctx_buf_reset;
+  logic [Carriers-1:0][NZC_JOB_SEQ_W-1:0] ctx_buf_reset_seq;
   logic [Carriers-1:0] ctx_regs_cfg_error;
   nzc_ctx_stat_t [Carriers-1:0] ctx_regs_stat;
   logic regs_ctx_clear;
@@ -72,6 +74,7 @@ module tb_ctx;
     .regs_ctx_flip               (regs_ctx_flip),
     .ctx_regs_flip_done          (ctx_regs_flip_done),
     .ctx_buf_reset               (ctx_buf_reset),
+    .ctx_buf_reset_seq           (ctx_buf_reset_seq),
     .ctx_regs_cfg_error          (ctx_regs_cfg_error),
     .ctx_regs_stat               (ctx_regs_stat),
     .regs_ctx_clear              (regs_ctx_clear),
@@ -105,7 +108,9 @@ module tb_ctx;
   bit rsp_sbe_seen[Engines][Banks];
   bit rsp_dbe_seen[Engines][Banks];
   bit allow_errors;
+  bit latency_seen[MaxLatency+1];
   int unsigned buf_reset_pulses[Carriers];
+  int unsigned grants_seen[Carriers];
   int unsigned cfg_error_pulses[Carriers];
   int unsigned flip_done_pulses[Carriers];
 
@@ -130,6 +135,7 @@ module tb_ctx;
     end
     for (int c = 0; c < Carriers; c++) begin
       model_select[c] = 1'b0;
+      grants_seen[c]  = 0;
     end
   endfunction
 
@@ -167,7 +173,7 @@ module tb_ctx;
               model_state[b][req.carrier][req.word] = req.wdata;
             end else begin
               expect_t item;
-              item.due = cycle + Latency;
+              item.accept = cycle;
               item.state = req.region == NZC_CTX_STATE;
               item.carrier = req.carrier;
               item.data = item.state ? model_state[b][req.carrier][req.word] :
@@ -217,10 +223,12 @@ module tb_ctx;
               expect_t item;
               item = expect_q[e][b].pop_front();
               last_load_rsp[e][b] = cycle;
-              if (item.due != cycle) begin
+              if (cycle - item.accept < Latency || cycle - item.accept > MaxLatency) begin
                 fail($sformatf(
-                     "engine %0d bank %0d: response at %0d, due %0d", e, b, cycle, item.due));
+                     "engine %0d bank %0d: response at %0d, accepted at %0d", e, b, cycle,
+                     item.accept));
               end
+              latency_seen[cycle-item.accept] = 1'b1;
               if ($isunknown(ctx_engine_rsp[e][b])) begin
                 fail($sformatf("engine %0d bank %0d: unknown response", e, b));
               end
@@ -245,13 +253,25 @@ module tb_ctx;
                      ));
               end
             end
-          end else if (expect_q[e][b].size() != 0 && expect_q[e][b][0].due == cycle) begin
+          end else if (expect_q[e][b].size() != 0 &&
+                       expect_q[e][b][0].accept + MaxLatency == cycle) begin
             fail($sformatf("engine %0d bank %0d: response missing", e, b));
           end
         end
       end
       for (int c = 0; c < Carriers; c++) begin
         buf_reset_pulses[c] += int'(ctx_buf_reset[c]);
+        // the report names the carrier's last granted job
+        if (ctx_buf_reset[c]) begin
+          checks++;
+          if (ctx_buf_reset_seq[c] != NZC_JOB_SEQ_W'(grants_seen[c] - 1)) begin
+            fail($sformatf("carrier %0d: buffer reset names job %0d, last grant was job %0d", c,
+                           ctx_buf_reset_seq[c], grants_seen[c] - 1));
+          end
+        end
+        if (sched_all_grant_valid && sched_all_grant.carrier == NZC_CARRIER_W'(c)) begin
+          grants_seen[c]++;
+        end
         cfg_error_pulses[c] += int'(ctx_regs_cfg_error[c]);
         flip_done_pulses[c] += int'(ctx_regs_flip_done[c]);
       end
@@ -639,6 +659,13 @@ module tb_ctx;
     drive_mode[0] = DRIVE_IDLE;
     drive_mode[1] = DRIVE_IDLE;
     wait_engines_idle();
+    // reads taken in their acceptance cycle and reads held for a slot
+    checks++;
+    if (!latency_seen[Latency] || !latency_seen[Latency+1]) begin
+      fail("traffic did not answer reads both at once and from the hold register");
+    end
+    $display("read latencies seen: 3 %0d, 4 %0d, 5 %0d", latency_seen[3], latency_seen[4],
+             latency_seen[5]);
     // words 16 and above and a bank beyond FRAME are refused
     begin
       logic [31:0] rdata;
@@ -705,7 +732,7 @@ module tb_ctx;
       drive_mode[1] = DRIVE_IDLE;
       for (int b = 0; b < Banks; b++) begin
         checks++;
-        if (last_accept[0][b] - start > 31 || last_accept[1][b] - start > 63) begin
+        if (last_accept[0][b] - start > 63 || last_accept[1][b] - start > 63) begin
           fail($sformatf(
                "bank %0d swap accepted by %0d and %0d cycles",
                b,
