@@ -17,6 +17,7 @@ rings. It is configured over APB4.
    spec/scheduler
    spec/context
    spec/engine
+   spec/engine_eq
    spec/engine_carrier
    spec/engine_frame
    spec/dma

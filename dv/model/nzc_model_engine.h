@@ -105,6 +105,47 @@ typedef struct {
     uint32_t saturations;
 } nzc_carrier_t;
 
+/* equalizer stage, run one position at a time because of the error returned by nzc_carrier */
+#define NZC_EQ_TAPS 11
+#define NZC_EQ_CENTRE 4
+#define NZC_EQ_LATENCY 10
+#define NZC_EQ_ERR_DELAY 12
+#define NZC_EQ_STATE_WORDS 13
+#define NZC_EQ_LAST_SLOT 499
+#define NZC_EQ_UPDATE_LATENCY 29
+#define NZC_EQ_SLOT_LAG 15
+#define NZC_EQ_TAIL 528
+#define NZC_EQ_HISTORY (NZC_EQ_TAPS - 1)
+typedef struct {
+    /* configuration */
+    uint32_t cma_r2;
+    int mu_cma, cma_en, mu_dd, dd_en, div_en, dd_on, dd_off;
+    uint32_t tap_limit, err_limit;
+    int oqpsk;
+    /* state */
+    int32_t w[NZC_EQ_TAPS][2];
+    int mode, acq, run_dd, run_nd, div_count;
+    /* job */
+    nzc_cplx_t x[NZC_EQ_HISTORY + NZC_JOB_OUTPUTS];
+    nzc_cplx_t e_cma[NZC_JOB_OUTPUTS];
+    nzc_cplx_t err[NZC_JOB_OUTPUTS];
+    uint8_t err_valid[NZC_JOB_OUTPUTS];
+    uint8_t err_dd[NZC_JOB_OUTPUTS];
+    int32_t delta[NZC_JOB_OUTPUTS][NZC_EQ_TAPS][2];
+    uint8_t updated[NZC_JOB_OUTPUTS];
+    int updates_cma, updates_dd;
+    uint32_t power;
+    int div_fired[2];
+    int drop_low, drop_high;
+    int time;
+    uint32_t saturations;
+} nzc_eq_t;
+
+typedef struct {
+    int eq_div;
+    int eq_acq;
+} nzc_eq_evt_t;
+
 /* per-job status (nzc_eng_status_t) */
 typedef struct {
     int carrier;
@@ -162,6 +203,11 @@ void nzc_mf(const nzc_eng_ctx_t *ctx, const nzc_token_t *token, const nzc_cplx_t
             nzc_mf_out_t *out);
 void nzc_timing(const nzc_eng_ctx_t *ctx, const nzc_token_t *token, const nzc_mf_out_t *in,
                 uint64_t timing_state_out[3], nzc_timing_out_t *out);
+void nzc_eq_begin(nzc_eq_t *eq, const nzc_eng_ctx_t *ctx, const nzc_token_t *token, int has_oqpsk, int lost);
+nzc_cplx_t nzc_eq_step(nzc_eq_t *eq, int position, nzc_cplx_t sample, nzc_eq_evt_t *evt);
+void nzc_eq_error(nzc_eq_t *eq, int position, nzc_cplx_t err, int dd);
+void nzc_eq_end(nzc_eq_t *eq, uint64_t eq_state_out[NZC_EQ_STATE_WORDS]);
+void nzc_eq_taps(const nzc_eq_t *eq, int32_t taps[NZC_EQ_TAPS][2]);
 void nzc_carrier_begin(nzc_carrier_t *carrier, const nzc_eng_ctx_t *ctx, const nzc_token_t *token);
 nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sample, const nzc_frame_fb_t *fb);
 void nzc_carrier_end(nzc_carrier_t *carrier, uint64_t carrier_state_out[2]);

@@ -1,0 +1,331 @@
+Equalizer stage
+===============
+
+nzc_eq is stage 3 of the symbol engine. It is an 11-tap complex FIR equalizer at two samples a symbol
+between nzc_timing and nzc_carrier. The taps adapt by the constant modulus algorithm (CMA) during
+acquisition, from the equalizer's own symbol centres, and by decision-directed LMS once the carrier loop
+is locked, from the error that nzc_carrier returns. A bound on the tap energy and on the error power
+detects divergence, after which the taps return to a single centre tap and CMA starts again. The stage is
+present when NZC_HAS_EQ is 1. Every sample of the stream is filtered and passed on, so the stream format
+and spacing are the same at the output as at the input.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 52
+
+   * - port
+     - dir
+     - meaning
+   * - ``timing_eq_valid``, ``timing_eq_sample``, ``timing_eq_token``
+     - in
+     - stage stream and token sideband (Symbol engine, Stage stream)
+   * - ``eq_carrier_valid``, ``eq_carrier_sample``, ``eq_carrier_token``
+     - out
+     - the same stream, equalized, ten cycles later
+   * - ``carrier_eq_err_valid``, ``carrier_eq_err``
+     - in
+     - decision-directed error of the sample that left the stage twelve cycles earlier
+   * - ``eq_ctx_req_valid``, ``eq_ctx_req``, ``ctx_eq_req_ready``
+     - out, out, in
+     - requests on the EQ bank
+   * - ``ctx_eq_rsp_valid``, ``ctx_eq_rsp``
+     - in
+     - read responses, three cycles after acceptance
+   * - ``eq_engine_saved_valid``, ``eq_engine_saved_carrier``
+     - out
+     - the carrier's state has been written back
+   * - ``eq_regs_sat``
+     - out
+     - values saturated this cycle
+
+Stream and latency
+------------------
+
+Every beat at the input (token or sample) leaves the output exactly NZC_EQ_LATENCY = 10 cycles later with
+the same tok, last and sym bits and the same token sideband. A token beat carries zero data. Sample data
+is replaced by the filter output, and the event bits ``evt.eq_div`` and ``evt.eq_acq`` are set by the
+stage (below) while ``evt.carrier_drop`` is passed through. Positions p = 0 to 511 are the sample indices
+of the job. Because the samples of a job arrive in consecutive cycles, a latency in positions is also a
+latency in cycles, and position p + k below names the cycle k cycles after sample p entered the stage,
+also beyond position 511.
+
+Filter
+------
+
+The filter is causal across jobs. Output p is
+
+.. code-block:: text
+
+   f_j     = min((w_j + 2^4) >>> 5, 32767)                      (each rail, j = 0 .. 10)
+   acc.re  = sum_j f_j.re * x[p-j].re - f_j.im * x[p-j].im      (exact, 36 bits)
+   acc.im  = sum_j f_j.re * x[p-j].im + f_j.im * x[p-j].re
+   y[p]    = sat16((acc + 2^12) >>> 13)                          (each rail)
+
+w_j are the taps in effect for position p (21 bits signed per rail, 1.0 = 2^18), f_j their rounded top
+16 bits (1.0 = 2^13), and x[p-j] for p - j < 0 the carrier's last input samples of its previous job,
+x[-1] the newest. ``>>>`` is an arithmetic shift right and sat16 clamps to -32768 .. 32767. Each
+saturation of a rail of y counts one in ``eq_regs_sat``.
+
+A fresh job starts with a zero delay line and the centre tap w_4 = 1.0 (2^18 on the real rail, every
+other rail 0). The content delay of the centre tap is NZC_EQ_CENTRE = 4 samples, two symbols, so the sym
+parity of the stream is kept.
+
+Adaptation slots
+----------------
+
+An adaptation slot is a position q that can update the taps: every odd q for BPSK, QPSK and 8PSK, and
+every q for OQPSK, in each case only q <= 499. nzc_carrier returns the error of sample q in cycle
+q + NZC_EQ_ERR_DELAY + NZC_EQ_LATENCY = q + 22, and the stage pairs it with the regressor of that sample
+(x[q] to x[q-10]). For OQPSK the error of odd q is the I-rail error and that of even q the Q-rail error,
+each rotated back into the equalizer's output frame, so every rail is updated at its own instant. The
+errors of samples 500 to 511 are discarded in every case. With back-to-back jobs they would arrive after
+the token of the next job has left the stage, and discarding them whatever the spacing keeps a job's taps
+independent of the scheduling. An error in a cycle that is not a slot of the current job is ignored.
+
+The slots are processed one at a time in position order. For slot q, unless it is dropped (Divergence),
+in this order:
+
+.. code-block:: text
+
+   if an error arrived for q and q is odd:
+     run_dd = dd ? min(run_dd + 1, 255) : 0
+     run_nd = dd ? 0 : min(run_nd + 1, 255)
+   if mode = CMA and DD_EN and run_dd >= DD_ON:   mode = DD, acq = 0
+   else if mode = DD and run_nd >= DD_OFF:         mode = CMA
+   if mode = DD:   update with e = err and s = MU_DD if an error arrived for q and dd = 1
+   if mode = CMA:  update with e = e_cma(q) and s = MU_CMA if CMA_EN, q is odd and the job is not OQPSK
+
+dd is the carrier loop's lock flag that comes with the error. The switch to decision-directed updates
+therefore needs DD_ON consecutive locked symbols, and DD_OFF consecutive unlocked symbols return the
+stage to CMA. In DD mode a symbol with dd = 0 does not update the taps. On OQPSK the stage makes no CMA
+updates, so the taps stay where they were loaded (the centre tap for a new carrier) until DD mode starts,
+and the lock flag is counted at the I-rail slots only.
+
+CMA error
+---------
+
+The CMA error of slot q is formed from the stage's own output y = y[q], a symbol centre:
+
+.. code-block:: text
+
+   pw      = y.re^2 + y.im^2                       (unsigned, 32 bits)
+   d       = CMA_R2 - pw                            (signed, 33 bits)
+   k       = sat16(d >>> 12)
+   e.re    = sat16((y.re * k + 2^14) >>> 15)
+   e.im    = sat16((y.im * k + 2^14) >>> 15)
+
+Saturations of k and e clip the error and are not counted.
+
+Tap update
+----------
+
+An update with error e (16-bit signed rails) and step shift s changes every tap by the error times the
+conjugate of its regressor sample:
+
+.. code-block:: text
+
+   g_j.re  = e.re * x[q-j].re + e.im * x[q-j].im             (exact, 33 bits)
+   g_j.im  = e.im * x[q-j].re - e.re * x[q-j].im
+   d_j     = (g_j + h) >>> s,   h = 2^(s-1) for s > 0, h = 0 for s = 0
+   w_j'    = sat21(w_j + d_j)                                  (each rail)
+
+sat21 clamps to -2^20 .. 2^20 - 1. An update in which any rail is clamped counts one in ``eq_regs_sat``.
+There is no leakage. The update of slot q is first used by output q + 29 (the update latency): output p
+uses the taps after every update of slots q <= p - 29.
+
+Divergence
+----------
+
+The stage checks for divergence at the ends of the two halves of a job, p_d = 255 and p_d = 511, each
+check covering 128 symbols that end at p_d:
+
+.. code-block:: text
+
+   E   = sum_j f_j.re^2 + f_j.im^2        (taps of output p_d, unsigned, 35 bits)
+   P   = sum over the slots q of the half with q mod 256 < 224 that updated the taps
+         of (e.re^2 + e.im^2) >> 8        (unsigned, 32 bits, the update's error e)
+   div = DIV_EN and (E > TAP_LIMIT * 16 or P > ERR_LIMIT)
+
+The error power covers the first 224 positions of the half (112 symbols), because the errors of its last
+symbols arrive after the check. P starts at 0 in every half. When div is 1:
+
+* output p_d carries ``evt.eq_div``;
+* the outputs from p_d + 9 on use the centre tap, with the updates of later slots on top;
+* the slots p_d - 20 to p_d + 8 are dropped: they neither count the lock flag nor update the taps;
+* mode = CMA, run_dd = run_nd = 0, acq = 1, and DIV_COUNT is incremented (it stays at 65535).
+
+``evt.eq_acq`` is the acq flag of output p: set from output p_d on after a divergence, and cleared by the
+switch to DD mode of slot q from output q + 15 on. nzc_frame turns ``eq_div`` into the job status
+eq_reset and flags every frame that overlaps the 128 symbols ending at it, and every frame with an
+``eq_acq`` symbol (Frame stage). A fresh job starts with acq = 0.
+
+Context swap
+------------
+
+The stage loads the configuration and state of a job into a second register set from the job's token
+on, and activates it once the loads have completed and the previous job has been saved. The previous
+job's last update lands in cycle 511 + 17, so its state is written back from that cycle on, straight
+from the working registers, which do not change until the activation. Loads are issued in word order,
+configuration words 0 and 1, then state words 0 to 12 (none when the job is fresh), one a cycle while
+the bank is ready, and they take precedence over the saves of the previous job.
+``eq_engine_saved_valid`` pulses with the carrier in the cycle after its last state write is accepted.
+A close job loads and saves nothing and reports saved 17 cycles after its token, or once the write-back
+of the previous job has finished.
+
+A fresh job, and a job with a double-bit error on any of its EQ state reads, start from the whole initial
+state. A configuration word with a double-bit error is used as read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - words per job
+     - configuration loaded
+     - state loaded
+     - state saved
+     - bank accesses
+   * - EQ
+     - 2
+     - 13 (0 when fresh)
+     - 13 (0 for close)
+     - 28
+
+Both engines together need 56 bank cycles a job boundary. With back-to-back jobs on both engines and the
+tokens in the same cycle T, engine 0 issues its loads in cycles T to T + 14 and its saves from T + 16, and
+engine 1 takes the remaining slots and has issued every access by T + 55, so both engines have activated
+their new jobs before the first sample at T + 64 and the bank is free again after 56 cycles, within the
+64 that the register port's starvation guard allows.
+
+.. list-table:: Initial state
+   :header-rows: 1
+   :widths: 40 60
+
+   * - field
+     - value
+   * - taps
+     - w_4 = 2^18 + 0j, every other tap 0
+   * - delay line
+     - 0
+   * - mode, acq, run_dd, run_nd, DIV_COUNT
+     - 0 (CMA)
+
+Configuration words
+-------------------
+
+Bits not listed are reserved, written as zero and ignored.
+
+.. list-table:: EQ bank configuration
+   :header-rows: 1
+   :widths: 10 18 14 58
+
+   * - word
+     - field
+     - bits
+     - format and meaning
+   * - 0
+     - CMA_R2
+     - [31:0]
+     - unsigned, CMA modulus in LSB^2 of the output
+   * - 0
+     - MU_CMA
+     - [36:32]
+     - right shift of the CMA update
+   * - 0
+     - CMA_EN
+     - [37]
+     - 1 lets CMA update the taps
+   * - 0
+     - MU_DD
+     - [44:40]
+     - right shift of the decision-directed update
+   * - 0
+     - DD_EN
+     - [45]
+     - 1 allows the switch to DD mode
+   * - 0
+     - DIV_EN
+     - [46]
+     - 1 enables the divergence checks
+   * - 0
+     - DD_ON
+     - [55:48]
+     - consecutive locked symbols that start DD mode
+   * - 0
+     - DD_OFF
+     - [63:56]
+     - consecutive unlocked symbols that return to CMA
+   * - 1
+     - TAP_LIMIT
+     - [31:0]
+     - unsigned, tap energy bound in units of 16 LSB^2 of f
+   * - 1
+     - ERR_LIMIT
+     - [63:32]
+     - unsigned, bound of P
+
+State words
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 14 50
+
+   * - word
+     - field
+     - bits
+     - format
+   * - 0 to 7
+     - taps
+     - [21k+20:21k]
+     - rail r = 3 x word + k (k = 0 to 2, r = 0 to 21): w_(r/2).re for even r, w_(r/2).im for odd r,
+       21 bits signed
+   * - 7
+     - mode
+     - [21]
+     - 1 = DD
+   * - 7
+     - acq
+     - [22]
+     - CMA after a divergence
+   * - 7
+     - run_dd
+     - [30:23]
+     - consecutive locked symbols
+   * - 7
+     - run_nd
+     - [38:31]
+     - consecutive unlocked symbols
+   * - 7
+     - DIV_COUNT
+     - [54:39]
+     - divergences of the carrier, saturating
+   * - 8 to 12
+     - delay line
+     - [31:0], [63:32]
+     - word 8 + i holds x[-(2i+1)] in [31:0] and x[-(2i+2)] in [63:32], each nzc_cplx_t
+
+Unused bits of a state word are written as zero.
+
+Pipeline
+--------
+
+The filter takes one cycle for the delay line, one for the 44 products, five for the adder tree, one for
+the rounding add and one for the shift and saturation, and the output register makes ten. The update
+pipeline starts from the error port in cycle q + 22: the slot rules and the regressor select (q + 23),
+the products, the sums, the rounding add, the shift and the tap add, so the new taps are in the
+register in cycle q + 28 and reach the filter's products in cycle q + 30, which is output q + 29. Each stage
+holds one 16 by 16 multiply or one add of at most 36 bits and a select. The tap energy of a check is
+summed in a tree of the same depth from the rounded taps of output p_d, and the check is decided in cycle
+p_d + 7, so the reset of the taps is written at the end of cycle p_d + 8.
+
+Assertions
+----------
+
+The bound checker ``nzc_eq_sva`` checks: exactly ten cycles from every input beat to its output beat
+with the same control bits, exactly 512 samples after an ordinary token and none after a close token,
+context requests held stable until accepted, writes to state words 0 to 12 only, no sample before the
+job's context is active, an error only twelve cycles after an output sample, a saved report only for a
+carrier whose job ended in the stage, and no wrap of the error power and tap energy sums.

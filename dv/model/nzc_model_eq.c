@@ -1,0 +1,292 @@
+#include <string.h>
+
+#include "nzc_model_engine.h"
+
+#define TAP_MAX ((1 << 20) - 1)
+#define TAP_MIN (-(1 << 20))
+#define TAP_ONE (1 << 18)
+#define POWER_SPAN 224
+#define HALF_SPAN 256
+#define DIV_DROP_BEFORE 20
+#define DIV_DROP_AFTER 8
+#define DIV_RESET_AFTER 9
+#define DIV_DECIDE_BEFORE 5
+
+static int32_t sat21(int64_t value, int *clamped)
+{
+    if (value > TAP_MAX) {
+        *clamped = 1;
+        return TAP_MAX;
+    }
+    if (value < TAP_MIN) {
+        *clamped = 1;
+        return TAP_MIN;
+    }
+    return (int32_t)value;
+}
+
+static int32_t tap16(int32_t w)
+{
+    int64_t f = nzc_eng_asr((int64_t)w + 16, 5);
+    return f > 32767 ? 32767 : (int32_t)f;
+}
+
+static void centre_taps(nzc_eq_t *eq)
+{
+    memset(eq->w, 0, sizeof(eq->w));
+    eq->w[NZC_EQ_CENTRE][0] = TAP_ONE;
+}
+
+static nzc_cplx_t sample_at(const nzc_eq_t *eq, int position)
+{
+    return eq->x[position + NZC_EQ_HISTORY];
+}
+
+static int is_slot(const nzc_eq_t *eq, int q)
+{
+    if (q < 0 || q > NZC_EQ_LAST_SLOT) return 0;
+    return eq->oqpsk || (q & 1);
+}
+
+void nzc_eq_begin(nzc_eq_t *eq, const nzc_eng_ctx_t *ctx, const nzc_token_t *token, int has_oqpsk, int lost)
+{
+    const uint64_t *cfg = ctx->cfg[NZC_BANK_EQ];
+    const uint64_t *state = ctx->state[NZC_BANK_EQ];
+
+    memset(eq, 0, sizeof(*eq));
+    eq->cma_r2 = (uint32_t)nzc_eng_field(cfg[0], 0, 32);
+    eq->mu_cma = (int)nzc_eng_field(cfg[0], 32, 5);
+    eq->cma_en = (int)nzc_eng_field(cfg[0], 37, 1);
+    eq->mu_dd = (int)nzc_eng_field(cfg[0], 40, 5);
+    eq->dd_en = (int)nzc_eng_field(cfg[0], 45, 1);
+    eq->div_en = (int)nzc_eng_field(cfg[0], 46, 1);
+    eq->dd_on = (int)nzc_eng_field(cfg[0], 48, 8);
+    eq->dd_off = (int)nzc_eng_field(cfg[0], 56, 8);
+    eq->tap_limit = (uint32_t)nzc_eng_field(cfg[1], 0, 32);
+    eq->err_limit = (uint32_t)nzc_eng_field(cfg[1], 32, 32);
+    eq->oqpsk = has_oqpsk && token->modulation == NZC_MOD_OQPSK;
+
+    if (token->fresh || lost) {
+        centre_taps(eq);
+    } else {
+        for (int r = 0; r < 2 * NZC_EQ_TAPS; r++) {
+            eq->w[r / 2][r % 2] = (int32_t)nzc_eng_sext(state[r / 3] >> (21 * (r % 3)), 21);
+        }
+        eq->mode = (int)nzc_eng_field(state[7], 21, 1);
+        eq->acq = (int)nzc_eng_field(state[7], 22, 1);
+        eq->run_dd = (int)nzc_eng_field(state[7], 23, 8);
+        eq->run_nd = (int)nzc_eng_field(state[7], 31, 8);
+        eq->div_count = (int)nzc_eng_field(state[7], 39, 16);
+        for (int i = 0; i < NZC_EQ_HISTORY; i++) {
+            uint64_t word = state[8 + i / 2] >> (32 * (i % 2));
+            nzc_cplx_t x;
+            x.re = (int16_t)nzc_eng_field(word, 16, 16);
+            x.im = (int16_t)nzc_eng_field(word, 0, 16);
+            eq->x[NZC_EQ_HISTORY - 1 - i] = x;
+        }
+    }
+    eq->drop_low = 1;
+    eq->drop_high = 0;
+    eq->time = 0;
+}
+
+void nzc_eq_error(nzc_eq_t *eq, int position, nzc_cplx_t err, int dd)
+{
+    if (position < 0 || position >= NZC_JOB_OUTPUTS) return;
+    eq->err[position] = err;
+    eq->err_dd[position] = (uint8_t)(dd != 0);
+    eq->err_valid[position] = 1;
+}
+
+static void apply_delta(int32_t w[NZC_EQ_TAPS][2], const int32_t delta[NZC_EQ_TAPS][2], int *clamped)
+{
+    for (int j = 0; j < NZC_EQ_TAPS; j++) {
+        for (int k = 0; k < 2; k++) w[j][k] = sat21((int64_t)w[j][k] + delta[j][k], clamped);
+    }
+}
+
+/* slot q: lock flag count, mode rule, then at most one update */
+static void eq_slot(nzc_eq_t *eq, int q)
+{
+    nzc_cplx_t e;
+    int shift;
+    int update = 0;
+
+    if (!is_slot(eq, q)) return;
+    if (q >= eq->drop_low && q <= eq->drop_high) return;
+
+    if (eq->err_valid[q] && (q & 1)) {
+        if (eq->err_dd[q]) {
+            eq->run_dd = eq->run_dd < 255 ? eq->run_dd + 1 : 255;
+            eq->run_nd = 0;
+        } else {
+            eq->run_nd = eq->run_nd < 255 ? eq->run_nd + 1 : 255;
+            eq->run_dd = 0;
+        }
+    }
+    if (!eq->mode && eq->dd_en && eq->run_dd >= eq->dd_on) {
+        eq->mode = 1;
+        eq->acq = 0;
+    } else if (eq->mode && eq->run_nd >= eq->dd_off) {
+        eq->mode = 0;
+    }
+
+    if (eq->mode) {
+        if (eq->err_valid[q] && eq->err_dd[q]) {
+            e = eq->err[q];
+            shift = eq->mu_dd;
+            update = 1;
+        }
+    } else if (eq->cma_en && (q & 1) && !eq->oqpsk) {
+        e = eq->e_cma[q];
+        shift = eq->mu_cma;
+        update = 1;
+    }
+    if (!update) return;
+
+    for (int j = 0; j < NZC_EQ_TAPS; j++) {
+        nzc_cplx_t x = sample_at(eq, q - j);
+        int64_t g_re = (int64_t)e.re * x.re + (int64_t)e.im * x.im;
+        int64_t g_im = (int64_t)e.im * x.re - (int64_t)e.re * x.im;
+        int64_t half = shift > 0 ? ((int64_t)1 << (shift - 1)) : 0;
+        int64_t d_re = nzc_eng_asr(g_re + half, shift);
+        int64_t d_im = nzc_eng_asr(g_im + half, shift);
+        /* a step beyond the tap range saturates the same way as the clamped one */
+        d_re = d_re > (1 << 22) ? (1 << 22) : (d_re < -(1 << 22) ? -(1 << 22) : d_re);
+        d_im = d_im > (1 << 22) ? (1 << 22) : (d_im < -(1 << 22) ? -(1 << 22) : d_im);
+        eq->delta[q][j][0] = (int32_t)d_re;
+        eq->delta[q][j][1] = (int32_t)d_im;
+    }
+    eq->updated[q] = 1;
+    if (eq->mode) eq->updates_dd++;
+    else eq->updates_cma++;
+    if ((q % HALF_SPAN) < POWER_SPAN) {
+        eq->power += (uint32_t)(((int64_t)e.re * e.re + (int64_t)e.im * e.im) >> 8);
+    }
+}
+
+static uint64_t tap_energy(const int32_t w[NZC_EQ_TAPS][2])
+{
+    uint64_t energy = 0;
+    for (int j = 0; j < NZC_EQ_TAPS; j++) {
+        for (int k = 0; k < 2; k++) {
+            int64_t f = tap16(w[j][k]);
+            energy += (uint64_t)(f * f);
+        }
+    }
+    return energy;
+}
+
+/* the check at p_d uses the taps of output p_d and the error power of the half */
+static void eq_decide(nzc_eq_t *eq, int half, int pd)
+{
+    int32_t w[NZC_EQ_TAPS][2];
+    int clamped = 0;
+    uint64_t energy;
+
+    memcpy(w, eq->w, sizeof(w));
+    for (int t = eq->time + 1; t <= pd; t++) {
+        int q = t - NZC_EQ_UPDATE_LATENCY;
+        if (q >= 0 && eq->updated[q]) apply_delta(w, (const int32_t(*)[2])eq->delta[q], &clamped);
+    }
+    energy = tap_energy(w);
+    eq->div_fired[half] = eq->div_en && (energy > ((uint64_t)eq->tap_limit << 4) || eq->power > eq->err_limit);
+    eq->power = 0;
+    if (eq->div_fired[half]) {
+        eq->drop_low = pd - DIV_DROP_BEFORE;
+        eq->drop_high = pd + DIV_DROP_AFTER;
+    }
+}
+
+/* everything that happens at position time t, in the stage's order */
+static void eq_time(nzc_eq_t *eq, int t)
+{
+    int q = t - NZC_EQ_UPDATE_LATENCY;
+    int clamped = 0;
+
+    eq->time = t;
+    for (int half = 0; half < 2; half++) {
+        int pd = HALF_SPAN * half + HALF_SPAN - 1;
+        if (t == pd + DIV_RESET_AFTER && eq->div_fired[half]) centre_taps(eq);
+    }
+    if (q >= 0 && q < NZC_JOB_OUTPUTS && eq->updated[q]) {
+        apply_delta(eq->w, (const int32_t(*)[2])eq->delta[q], &clamped);
+        eq->saturations += (uint32_t)clamped;
+    }
+
+    for (int half = 0; half < 2; half++) {
+        int pd = HALF_SPAN * half + HALF_SPAN - 1;
+        if (t == pd - DIV_DECIDE_BEFORE) eq_decide(eq, half, pd);
+    }
+
+    eq_slot(eq, t - NZC_EQ_SLOT_LAG);
+
+    for (int half = 0; half < 2; half++) {
+        int pd = HALF_SPAN * half + HALF_SPAN - 1;
+        if (t == pd && eq->div_fired[half]) {
+            eq->mode = 0;
+            eq->run_dd = 0;
+            eq->run_nd = 0;
+            eq->acq = 1;
+            if (eq->div_count < 65535) eq->div_count++;
+        }
+    }
+}
+
+nzc_cplx_t nzc_eq_step(nzc_eq_t *eq, int position, nzc_cplx_t sample, nzc_eq_evt_t *evt)
+{
+    int64_t acc_re = 0, acc_im = 0;
+    nzc_cplx_t y;
+
+    eq_time(eq, position);
+    eq->x[position + NZC_EQ_HISTORY] = sample;
+    for (int j = 0; j < NZC_EQ_TAPS; j++) {
+        nzc_cplx_t x = sample_at(eq, position - j);
+        int64_t f_re = tap16(eq->w[j][0]);
+        int64_t f_im = tap16(eq->w[j][1]);
+        acc_re += f_re * x.re - f_im * x.im;
+        acc_im += f_re * x.im + f_im * x.re;
+    }
+    y.re = nzc_eng_sat16(nzc_eng_asr(acc_re + (1 << 12), 13), &eq->saturations);
+    y.im = nzc_eng_sat16(nzc_eng_asr(acc_im + (1 << 12), 13), &eq->saturations);
+
+    if (is_slot(eq, position) && (position & 1)) {
+        uint32_t pw = (uint32_t)((int64_t)y.re * y.re + (int64_t)y.im * y.im);
+        int64_t d = (int64_t)eq->cma_r2 - (int64_t)pw;
+        int64_t k = nzc_eng_sat16(nzc_eng_asr(d, 12), NULL);
+        eq->e_cma[position].re = nzc_eng_sat16(nzc_eng_asr(y.re * k + (1 << 14), 15), NULL);
+        eq->e_cma[position].im = nzc_eng_sat16(nzc_eng_asr(y.im * k + (1 << 14), 15), NULL);
+    }
+
+    if (evt) {
+        evt->eq_div = 0;
+        for (int half = 0; half < 2; half++) {
+            if (position == HALF_SPAN * half + HALF_SPAN - 1 && eq->div_fired[half]) evt->eq_div = 1;
+        }
+        evt->eq_acq = eq->acq;
+    }
+    return y;
+}
+
+void nzc_eq_taps(const nzc_eq_t *eq, int32_t taps[NZC_EQ_TAPS][2])
+{
+    memcpy(taps, eq->w, sizeof(eq->w));
+}
+
+void nzc_eq_end(nzc_eq_t *eq, uint64_t eq_state_out[NZC_EQ_STATE_WORDS])
+{
+    for (int t = eq->time + 1; t <= NZC_EQ_TAIL; t++) eq_time(eq, t);
+
+    memset(eq_state_out, 0, sizeof(uint64_t) * NZC_EQ_STATE_WORDS);
+    for (int r = 0; r < 2 * NZC_EQ_TAPS; r++) {
+        uint64_t rail = (uint64_t)(uint32_t)eq->w[r / 2][r % 2] & 0x1fffff;
+        eq_state_out[r / 3] |= rail << (21 * (r % 3));
+    }
+    eq_state_out[7] |= ((uint64_t)eq->mode << 21) | ((uint64_t)eq->acq << 22) | ((uint64_t)eq->run_dd << 23) |
+                       ((uint64_t)eq->run_nd << 31) | ((uint64_t)eq->div_count << 39);
+    for (int i = 0; i < NZC_EQ_HISTORY; i++) {
+        nzc_cplx_t x = sample_at(eq, NZC_JOB_OUTPUTS - 1 - i);
+        uint64_t packed = ((uint64_t)(uint16_t)x.re << 16) | (uint16_t)x.im;
+        eq_state_out[8 + i / 2] |= packed << (32 * (i % 2));
+    }
+}

@@ -1,0 +1,546 @@
+module nzc_eq
+  import nzc_pkg::*;
+#(
+    parameter bit NZC_HAS_OQPSK = 1'b1
+) (
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              timing_eq_valid,
+    input  nzc_stage_t                        timing_eq_sample,
+    input  nzc_token_t                        timing_eq_token,
+    output logic                              eq_carrier_valid,
+    output nzc_stage_t                        eq_carrier_sample,
+    output nzc_token_t                        eq_carrier_token,
+    input  logic                              carrier_eq_err_valid,
+    input  nzc_eq_err_t                       carrier_eq_err,
+    output logic                              eq_ctx_req_valid,
+    output nzc_ctx_req_t                      eq_ctx_req,
+    input  logic                              ctx_eq_req_ready,
+    input  logic                              ctx_eq_rsp_valid,
+    input  nzc_ctx_rsp_t                      ctx_eq_rsp,
+    output logic                              eq_engine_saved_valid,
+    output logic          [NZC_CARRIER_W-1:0] eq_engine_saved_carrier,
+    output logic          [    NZC_SAT_W-1:0] eq_regs_sat
+);
+
+  localparam int unsigned Taps = NZC_EQ_TAPS;
+  localparam int unsigned TapW = 21;
+  localparam int unsigned Line = 33;
+  localparam int unsigned OffsetW = 5;
+  localparam int unsigned PosW = 10;
+  localparam int unsigned CfgWords = 2;
+  localparam int unsigned StateWords = 13;
+  localparam int unsigned TagDepth = NZC_EQ_LATENCY + NZC_EQ_ERR_DELAY;
+  localparam int unsigned CaptureCycle = 17;
+  localparam int unsigned CheckStage = 6;
+  localparam int unsigned CmaStage = 9;
+  localparam int unsigned CmaDelay = 5;
+  localparam int unsigned LastSlot = NZC_JOB_OUTPUTS - NZC_EQ_ERR_DELAY - 1;
+  localparam int unsigned LateSlot = NZC_JOB_OUTPUTS - 1 - 2 * NZC_EQ_LATENCY - 2;
+  localparam int unsigned HalfSpan = 256;
+  localparam int unsigned PowerSpan = 224;
+  localparam int unsigned DropAfter = 8;
+  localparam logic [TapW-1:0] TapOne = TapW'(1 << 18);
+
+  typedef struct packed {
+    logic valid;
+    logic tok;
+    logic last;
+    logic sym;
+    logic carrier_drop;
+  } beat_ctl_t;
+
+  typedef struct packed {
+    logic sample;
+    logic [PosW-1:0] pos;
+  } tag_t;
+
+  typedef struct packed {
+    logic [31:0] cma_r2;
+    logic [4:0] mu_cma;
+    logic cma_en;
+    logic [4:0] mu_dd;
+    logic dd_en;
+    logic div_en;
+    logic [7:0] dd_on;
+    logic [7:0] dd_off;
+    logic [31:0] tap_limit;
+    logic [31:0] err_limit;
+  } eq_cfg_t;
+
+  // stream
+  logic in_sample_en;
+  logic in_token_en;
+  logic in_last_en;
+  beat_ctl_t ctl_q[NZC_EQ_LATENCY-1];
+  tag_t tag_q[TagDepth];
+  logic [PosW-1:0] pos_q;
+  nzc_token_t token_q;
+  logic out_valid_q;
+  nzc_stage_t out_q;
+
+  // filter and update
+  logic filter_valid;
+  nzc_cplx_t filter_sample;
+  logic [1:0] filter_sat;
+  logic [34:0] energy;
+  nzc_cplx_t [Taps-1:0] window;
+  nzc_cplx_t [Taps-2:0] line_head;
+  logic [OffsetW-1:0] window_offset;
+  logic [Taps-1:0][1:0][TapW-1:0] taps;
+  logic taps_set;
+  logic [Taps-1:0][1:0][TapW-1:0] taps_set_value;
+  logic [Taps-1:0][1:0][TapW-1:0] taps_centre;
+  logic [Taps-1:0][1:0][TapW-1:0] taps_staged;
+  logic taps_clamped;
+  logic power_valid;
+  logic [23:0] power;
+
+  // cma error
+  logic [30:0] cma_square_q[2];
+  logic [31:0] cma_power_q;
+  logic signed [32:0] cma_diff_q;
+  logic signed [15:0] cma_scale_q;
+  logic signed [32:0] cma_diff_shift;
+  nzc_cplx_t cma_y_q[4];
+  logic signed [31:0] cma_prod_re_q;
+  logic signed [31:0] cma_prod_im_q;
+  logic signed [31:0] cma_round_re_q;
+  logic signed [31:0] cma_round_im_q;
+  logic signed [31:0] cma_shift_re;
+  logic signed [31:0] cma_shift_im;
+  nzc_cplx_t cma_err_q[CmaDelay+1];
+
+  // slots
+  tag_t arrive_tag;
+  logic arrive_slot;
+  logic arr_valid_q;
+  logic [PosW-1:0] arr_pos_q;
+  logic arr_err_valid_q;
+  logic arr_dd_q;
+  nzc_cplx_t arr_err_q;
+  nzc_cplx_t arr_cma_q;
+  logic dd_counted;
+  logic [7:0] run_dd_next;
+  logic [7:0] run_nd_next;
+  logic switch_dd;
+  logic switch_cma;
+  logic mode_next;
+  logic update_dd;
+  logic update_cma;
+  logic slot_valid;
+
+  // working set
+  eq_cfg_t cfg_q;
+  logic oqpsk_q;
+  logic mode_q;
+  logic acq_q;
+  logic [7:0] run_dd_q;
+  logic [7:0] run_nd_q;
+  logic [15:0] div_count_q;
+  logic drop_active_q;
+  logic [PosW-1:0] drop_high_q;
+
+  // divergence
+  logic check;
+  logic div_q;
+  logic div_out_q;
+  logic [PosW-1:0] div_pos_q;
+  logic [31:0] power_sum_q;
+
+  // context
+  logic activate;
+  logic [CfgWords+StateWords-1:0][NZC_CTX_WORD_W-1:0] staged_words;
+  logic staged_initial;
+  logic staged_oqpsk;
+  // read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NZC_CARRIER_W-1:0] active_carrier;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic capture_run_q;
+  logic [4:0] capture_count_q;
+  logic capture_fire;
+  logic [StateWords-1:0][NZC_CTX_WORD_W-1:0] save_words;
+  logic [8*3*TapW-1:0] taps_flat;
+  logic [8*3*TapW-1:0] staged_flat;
+
+  // the error's carrier field is checked by the bound checker
+  logic [NZC_CARRIER_W-1:0] unused_err_carrier;
+  assign unused_err_carrier = carrier_eq_err.carrier;
+
+  assign in_sample_en = timing_eq_valid && !timing_eq_sample.tok;
+  assign in_token_en  = timing_eq_valid && timing_eq_sample.tok;
+  assign in_last_en   = in_sample_en && timing_eq_sample.last;
+
+  // control delay line
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < NZC_EQ_LATENCY - 1; i++) begin
+        ctl_q[i] <= '0;
+      end
+    end else begin
+      ctl_q[0] <= '{
+          valid: timing_eq_valid,
+          tok: timing_eq_sample.tok,
+          last: timing_eq_sample.last,
+          sym: timing_eq_sample.sym,
+          carrier_drop: timing_eq_sample.evt.carrier_drop
+      };
+      for (int i = 1; i < NZC_EQ_LATENCY - 1; i++) begin
+        ctl_q[i] <= ctl_q[i-1];
+      end
+    end
+  end
+
+  // sample positions, carried to the error port
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pos_q <= '0;
+    end else if (in_token_en) begin
+      pos_q <= '0;
+    end else if (in_sample_en) begin
+      pos_q <= pos_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < TagDepth; i++) begin
+        tag_q[i] <= '0;
+      end
+    end else begin
+      tag_q[0] <= '{sample: in_sample_en, pos: pos_q};
+      for (int i = 1; i < TagDepth; i++) begin
+        tag_q[i] <= tag_q[i-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_token_en) begin
+      token_q <= timing_eq_token;
+    end
+  end
+
+  // filter
+  nzc_eq_filter #(
+      .TAP_W   (TapW),
+      .LINE    (Line),
+      .OFFSET_W(OffsetW)
+  ) u_filter (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (in_sample_en),
+      .in_sample    (timing_eq_sample.data),
+      .load_valid   (activate),
+      .load_line    (staged_initial ? '0 : staged_words[CfgWords+12:CfgWords+8]),
+      .taps         (taps),
+      .window_offset(window_offset),
+      .window       (window),
+      .line_head    (line_head),
+      .out_valid    (filter_valid),
+      .out_sample   (filter_sample),
+      .out_sat      (filter_sat),
+      .energy       (energy)
+  );
+
+  // output beat
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+      div_out_q   <= 1'b0;
+    end else begin
+      out_valid_q <= ctl_q[NZC_EQ_LATENCY-2].valid;
+      div_out_q   <= div_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ctl_q[NZC_EQ_LATENCY-2].valid) begin
+      out_q.tok <= ctl_q[NZC_EQ_LATENCY-2].tok;
+      out_q.last <= ctl_q[NZC_EQ_LATENCY-2].last;
+      out_q.sym <= ctl_q[NZC_EQ_LATENCY-2].sym;
+      out_q.evt.carrier_drop <= ctl_q[NZC_EQ_LATENCY-2].carrier_drop;
+      out_q.evt.eq_div <= filter_valid && div_out_q;
+      out_q.evt.eq_acq <= filter_valid && acq_q;
+      out_q.data <= filter_valid ? filter_sample : '0;
+    end
+  end
+
+  assign eq_carrier_valid  = out_valid_q;
+  assign eq_carrier_sample = out_q;
+  assign eq_carrier_token  = token_q;
+
+  // cma error from the output, ready when the carrier's error would arrive
+  always_ff @(posedge clk) begin
+    if (tag_q[CmaStage].sample) begin
+      cma_square_q[0] <= 31'(out_q.data.re * out_q.data.re);
+      cma_square_q[1] <= 31'(out_q.data.im * out_q.data.im);
+      cma_y_q[0] <= out_q.data;
+    end
+    if (tag_q[CmaStage+1].sample) begin
+      cma_power_q <= 32'(cma_square_q[0]) + 32'(cma_square_q[1]);
+      cma_y_q[1]  <= cma_y_q[0];
+    end
+    if (tag_q[CmaStage+2].sample) begin
+      cma_diff_q <= $signed({1'b0, cfg_q.cma_r2}) - $signed({1'b0, cma_power_q});
+      cma_y_q[2] <= cma_y_q[1];
+    end
+    if (tag_q[CmaStage+3].sample) begin
+      cma_scale_q <= cma_diff_shift > 33'sd32767 ? 16'sd32767
+          : (cma_diff_shift < -33'sd32768 ? -16'sd32768 : cma_diff_shift[15:0]);
+      cma_y_q[3] <= cma_y_q[2];
+    end
+    if (tag_q[CmaStage+4].sample) begin
+      cma_prod_re_q <= cma_y_q[3].re * cma_scale_q;
+      cma_prod_im_q <= cma_y_q[3].im * cma_scale_q;
+    end
+    if (tag_q[CmaStage+5].sample) begin
+      cma_round_re_q <= cma_prod_re_q + 32'sd16384;
+      cma_round_im_q <= cma_prod_im_q + 32'sd16384;
+    end
+    if (tag_q[CmaStage+6].sample) begin
+      cma_err_q[0].re <= cma_shift_re > 32'sd32767 ? 16'sd32767
+          : (cma_shift_re < -32'sd32768 ? -16'sd32768 : cma_shift_re[15:0]);
+      cma_err_q[0].im <= cma_shift_im > 32'sd32767 ? 16'sd32767
+          : (cma_shift_im < -32'sd32768 ? -16'sd32768 : cma_shift_im[15:0]);
+    end
+    for (int i = 1; i <= CmaDelay; i++) begin
+      if (tag_q[CmaStage+6+i].sample) begin
+        cma_err_q[i] <= cma_err_q[i-1];
+      end
+    end
+  end
+
+  assign cma_diff_shift = cma_diff_q >>> 12;
+  assign cma_shift_re = cma_round_re_q >>> 15;
+  assign cma_shift_im = cma_round_im_q >>> 15;
+
+  // slot arrival, twelve cycles after the sample left
+  assign arrive_tag = tag_q[TagDepth-1];
+  assign arrive_slot = arrive_tag.sample && arrive_tag.pos <= PosW'(LastSlot)
+      && (oqpsk_q || arrive_tag.pos[0])
+      && !(drop_active_q && arrive_tag.pos <= drop_high_q) && !div_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arr_valid_q <= 1'b0;
+    end else begin
+      arr_valid_q <= arrive_slot;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (arrive_slot) begin
+      arr_pos_q <= arrive_tag.pos;
+      arr_err_valid_q <= carrier_eq_err_valid;
+      arr_dd_q <= carrier_eq_err.dd;
+      arr_err_q <= carrier_eq_err.err;
+      arr_cma_q <= cma_err_q[CmaDelay];
+    end
+  end
+
+  // slot rules: lock count, mode, then the update
+  assign dd_counted = arr_err_valid_q && arr_pos_q[0];
+  assign run_dd_next = !dd_counted ? run_dd_q : (!arr_dd_q ? 8'd0
+      : (run_dd_q == 8'hff ? run_dd_q : run_dd_q + 1'b1));
+  assign run_nd_next = !dd_counted ? run_nd_q : (arr_dd_q ? 8'd0
+      : (run_nd_q == 8'hff ? run_nd_q : run_nd_q + 1'b1));
+  assign switch_dd = !mode_q && cfg_q.dd_en && run_dd_next >= cfg_q.dd_on;
+  assign switch_cma = mode_q && run_nd_next >= cfg_q.dd_off;
+  assign mode_next = switch_dd || (mode_q && !switch_cma);
+  assign update_dd = mode_next && arr_err_valid_q && arr_dd_q;
+  assign update_cma = !mode_next && cfg_q.cma_en && arr_pos_q[0] && !oqpsk_q;
+  assign slot_valid = arr_valid_q && (update_dd || update_cma);
+  assign window_offset = arr_pos_q <= PosW'(LateSlot) ? OffsetW'(2 * NZC_EQ_LATENCY + 2)
+      : OffsetW'(PosW'(NZC_JOB_OUTPUTS - 1) - arr_pos_q);
+
+  nzc_eq_update #(
+      .TAP_W(TapW)
+  ) u_update (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_valid    (slot_valid),
+      .slot_err      (update_dd ? arr_err_q : arr_cma_q),
+      .slot_shift    (update_dd ? cfg_q.mu_dd : cfg_q.mu_cma),
+      .slot_counted  (arr_pos_q[7:0] < 8'(PowerSpan)),
+      .slot_window   (window),
+      .flush         (div_q),
+      .taps_set      (taps_set),
+      .taps_set_value(taps_set_value),
+      .taps          (taps),
+      .taps_clamped  (taps_clamped),
+      .power_valid   (power_valid),
+      .power         (power)
+  );
+
+  // divergence checks at the ends of the two halves
+  assign check = tag_q[CheckStage].sample && tag_q[CheckStage].pos[7:0] == 8'(HalfSpan - 1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      div_q <= 1'b0;
+      div_pos_q <= '0;
+      power_sum_q <= '0;
+    end else begin
+      div_q <= check && cfg_q.div_en && (36'(energy) > {cfg_q.tap_limit, 4'd0}
+          || power_sum_q > cfg_q.err_limit);
+      if (check) begin
+        div_pos_q <= tag_q[CheckStage].pos;
+      end
+      if (check || activate) begin
+        power_sum_q <= '0;
+      end else if (power_valid) begin
+        power_sum_q <= power_sum_q + 32'(power);
+      end
+    end
+  end
+
+  // slot state, reset by a divergence and loaded at activation
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_q <= 1'b0;
+      acq_q <= 1'b0;
+      run_dd_q <= '0;
+      run_nd_q <= '0;
+      div_count_q <= '0;
+      drop_active_q <= 1'b0;
+      drop_high_q <= '0;
+    end else if (activate) begin
+      mode_q <= !staged_initial && staged_words[CfgWords+7][21];
+      acq_q <= !staged_initial && staged_words[CfgWords+7][22];
+      run_dd_q <= staged_initial ? '0 : staged_words[CfgWords+7][30:23];
+      run_nd_q <= staged_initial ? '0 : staged_words[CfgWords+7][38:31];
+      div_count_q <= staged_initial ? '0 : staged_words[CfgWords+7][54:39];
+      drop_active_q <= 1'b0;
+    end else if (div_q) begin
+      mode_q <= 1'b0;
+      acq_q <= 1'b1;
+      run_dd_q <= '0;
+      run_nd_q <= '0;
+      if (div_count_q != 16'hffff) begin
+        div_count_q <= div_count_q + 1'b1;
+      end
+      drop_active_q <= 1'b1;
+      drop_high_q <= div_pos_q + PosW'(DropAfter);
+    end else if (arr_valid_q) begin
+      mode_q <= mode_next;
+      run_dd_q <= run_dd_next;
+      run_nd_q <= run_nd_next;
+      if (switch_dd) begin
+        acq_q <= 1'b0;
+      end
+    end
+  end
+
+  // configuration of the working set
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_q   <= '0;
+      oqpsk_q <= 1'b0;
+    end else if (activate) begin
+      cfg_q <= '{
+          cma_r2: staged_words[0][31:0],
+          mu_cma: staged_words[0][36:32],
+          cma_en: staged_words[0][37],
+          mu_dd: staged_words[0][44:40],
+          dd_en: staged_words[0][45],
+          div_en: staged_words[0][46],
+          dd_on: staged_words[0][55:48],
+          dd_off: staged_words[0][63:56],
+          tap_limit: staged_words[1][31:0],
+          err_limit: staged_words[1][63:32]
+      };
+      oqpsk_q <= staged_oqpsk;
+    end
+  end
+
+  // taps: loaded at activation, centre after a divergence
+  always_comb begin
+    taps_centre = '0;
+    taps_centre[NZC_EQ_CENTRE][0] = TapOne;
+    for (int w = 0; w < 8; w++) begin
+      staged_flat[w*3*TapW+:3*TapW] = staged_words[CfgWords+w][3*TapW-1:0];
+    end
+    for (int j = 0; j < Taps; j++) begin
+      taps_staged[j][0] = staged_flat[(2*j)*TapW+:TapW];
+      taps_staged[j][1] = staged_flat[(2*j+1)*TapW+:TapW];
+    end
+  end
+
+  assign taps_set = activate || div_q;
+  assign taps_set_value = (div_q || staged_initial) ? taps_centre : taps_staged;
+
+  // capture of the finished job once its last update has landed
+  assign capture_fire = capture_run_q && capture_count_q == 5'(CaptureCycle - 1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      capture_run_q   <= 1'b0;
+      capture_count_q <= '0;
+    end else if (in_last_en) begin
+      capture_run_q   <= 1'b1;
+      capture_count_q <= '0;
+    end else if (capture_fire) begin
+      capture_run_q <= 1'b0;
+    end else if (capture_run_q) begin
+      capture_count_q <= capture_count_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    taps_flat = '0;
+    for (int j = 0; j < Taps; j++) begin
+      taps_flat[(2*j)*TapW+:TapW]   = taps[j][0];
+      taps_flat[(2*j+1)*TapW+:TapW] = taps[j][1];
+    end
+    save_words = '0;
+    for (int w = 0; w < 8; w++) begin
+      save_words[w][3*TapW-1:0] = taps_flat[w*3*TapW+:3*TapW];
+    end
+    save_words[7][21] = mode_q;
+    save_words[7][22] = acq_q;
+    save_words[7][30:23] = run_dd_q;
+    save_words[7][38:31] = run_nd_q;
+    save_words[7][54:39] = div_count_q;
+    for (int i = 0; i < 5; i++) begin
+      save_words[8+i] = {line_head[2*i+1], line_head[2*i]};
+    end
+  end
+
+  nzc_eq_ctx #(
+      .NZC_HAS_OQPSK(NZC_HAS_OQPSK),
+      .CFG_WORDS    (CfgWords),
+      .STATE_WORDS  (StateWords),
+      .CLOSE_DELAY  (CaptureCycle)
+  ) u_ctx (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .token_valid            (in_token_en),
+      .token                  (timing_eq_token),
+      .capture                (capture_fire),
+      .save_words             (save_words),
+      .activate               (activate),
+      .staged_words           (staged_words),
+      .staged_initial         (staged_initial),
+      .staged_oqpsk           (staged_oqpsk),
+      .active_carrier         (active_carrier),
+      .eq_ctx_req_valid       (eq_ctx_req_valid),
+      .eq_ctx_req             (eq_ctx_req),
+      .ctx_eq_req_ready       (ctx_eq_req_ready),
+      .ctx_eq_rsp_valid       (ctx_eq_rsp_valid),
+      .ctx_eq_rsp             (ctx_eq_rsp),
+      .eq_engine_saved_valid  (eq_engine_saved_valid),
+      .eq_engine_saved_carrier(eq_engine_saved_carrier)
+  );
+
+  // saturation count
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eq_regs_sat <= '0;
+    end else begin
+      eq_regs_sat <= NZC_SAT_W'(filter_sat[0]) + NZC_SAT_W'(filter_sat[1]) + NZC_SAT_W'(taps_clamped);
+    end
+  end
+
+endmodule

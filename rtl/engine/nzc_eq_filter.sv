@@ -1,0 +1,215 @@
+module nzc_eq_filter
+  import nzc_pkg::*;
+#(
+    parameter int unsigned TAP_W = 21,
+    parameter int unsigned LINE = 33,
+    parameter int unsigned OFFSET_W = 5
+) (
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     in_valid,
+    input  nzc_cplx_t                                in_sample,
+    input  logic                                     load_valid,
+    input  nzc_cplx_t   [NZC_EQ_TAPS-2:0]            load_line,
+    input  logic signed [NZC_EQ_TAPS-1:0][1:0][TAP_W-1:0] taps,
+    input  logic        [     OFFSET_W-1:0]          window_offset,
+    output nzc_cplx_t   [NZC_EQ_TAPS-1:0]            window,
+    output nzc_cplx_t   [NZC_EQ_TAPS-2:0]            line_head,
+    output logic                                     out_valid,
+    output nzc_cplx_t                                out_sample,
+    output logic        [                1:0]        out_sat,
+    output logic        [                34:0]       energy
+);
+
+  localparam int unsigned Taps = NZC_EQ_TAPS;
+  localparam int unsigned Stages = 9;
+  localparam int unsigned ProdW = 32;
+  localparam int unsigned AccW = 36;
+  localparam int unsigned TopW = TAP_W - 4;
+  localparam logic signed [TAP_W-1:0] TapRound = TAP_W'(16);
+
+  logic [Stages-1:0] valid_q;
+  nzc_cplx_t line_q[LINE];
+  nzc_cplx_t [Taps-1:0] tap16_q;
+  logic signed [ProdW-1:0] prod_q[Taps][4];
+  logic signed [ProdW:0] sum1_re_q[Taps];
+  logic signed [ProdW:0] sum1_im_q[Taps];
+  logic signed [ProdW+1:0] sum2_re_q[6];
+  logic signed [ProdW+1:0] sum2_im_q[6];
+  logic signed [ProdW+2:0] sum3_re_q[3];
+  logic signed [ProdW+2:0] sum3_im_q[3];
+  logic signed [AccW-1:0] sum4_re_q[2];
+  logic signed [AccW-1:0] sum4_im_q[2];
+  logic signed [AccW-1:0] acc_re_q;
+  logic signed [AccW-1:0] acc_im_q;
+  logic signed [AccW-1:0] round_re_q;
+  logic signed [AccW-1:0] round_im_q;
+  logic signed [AccW-1:0] shift_re;
+  logic signed [AccW-1:0] shift_im;
+  logic sat_re;
+  logic sat_im;
+  nzc_cplx_t y_q;
+  logic [1:0] sat_q;
+  logic [30:0] square_q[2*Taps];
+  logic [31:0] energy1_q[Taps];
+  logic [32:0] energy2_q[6];
+  logic [33:0] energy3_q[3];
+  logic [34:0] energy4_q[2];
+  logic [34:0] energy5_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[Stages-2:0], in_valid};
+    end
+  end
+
+  // delay line and regressor history
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      line_q[0] <= in_sample;
+      for (int i = 1; i < LINE; i++) begin
+        line_q[i] <= line_q[i-1];
+      end
+    end else if (load_valid) begin
+      for (int i = 0; i < Taps - 1; i++) begin
+        line_q[i] <= load_line[i];
+      end
+    end
+  end
+
+  for (genvar j = 0; j < Taps; j++) begin : g_window
+    assign window[j] = line_q[32'(window_offset)+j];
+  end
+
+  for (genvar j = 0; j < Taps - 1; j++) begin : g_head
+    assign line_head[j] = line_q[j];
+  end
+
+  // rounded taps, one cycle behind the update registers
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < Taps; j++) begin
+      logic signed [TAP_W-5:0] rounded_re;
+      logic signed [TAP_W-5:0] rounded_im;
+      rounded_re = TopW'(((TAP_W + 1)'($signed(taps[j][0])) + (TAP_W + 1)'(TapRound)) >>> 5);
+      rounded_im = TopW'(((TAP_W + 1)'($signed(taps[j][1])) + (TAP_W + 1)'(TapRound)) >>> 5);
+      tap16_q[j].re <= rounded_re > TopW'(32767) ? 16'sd32767 : rounded_re[15:0];
+      tap16_q[j].im <= rounded_im > TopW'(32767) ? 16'sd32767 : rounded_im[15:0];
+    end
+  end
+
+  // products
+  always_ff @(posedge clk) begin
+    if (valid_q[0]) begin
+      for (int j = 0; j < Taps; j++) begin
+        prod_q[j][0] <= tap16_q[j].re * line_q[j].re;
+        prod_q[j][1] <= tap16_q[j].im * line_q[j].im;
+        prod_q[j][2] <= tap16_q[j].re * line_q[j].im;
+        prod_q[j][3] <= tap16_q[j].im * line_q[j].re;
+      end
+    end
+  end
+
+  // adder tree
+  always_ff @(posedge clk) begin
+    if (valid_q[1]) begin
+      for (int j = 0; j < Taps; j++) begin
+        sum1_re_q[j] <= (ProdW + 1)'(prod_q[j][0]) - (ProdW + 1)'(prod_q[j][1]);
+        sum1_im_q[j] <= (ProdW + 1)'(prod_q[j][2]) + (ProdW + 1)'(prod_q[j][3]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[2]) begin
+      for (int i = 0; i < 5; i++) begin
+        sum2_re_q[i] <= (ProdW + 2)'(sum1_re_q[2*i]) + (ProdW + 2)'(sum1_re_q[2*i+1]);
+        sum2_im_q[i] <= (ProdW + 2)'(sum1_im_q[2*i]) + (ProdW + 2)'(sum1_im_q[2*i+1]);
+      end
+      sum2_re_q[5] <= (ProdW + 2)'(sum1_re_q[10]);
+      sum2_im_q[5] <= (ProdW + 2)'(sum1_im_q[10]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[3]) begin
+      for (int i = 0; i < 3; i++) begin
+        sum3_re_q[i] <= (ProdW + 3)'(sum2_re_q[2*i]) + (ProdW + 3)'(sum2_re_q[2*i+1]);
+        sum3_im_q[i] <= (ProdW + 3)'(sum2_im_q[2*i]) + (ProdW + 3)'(sum2_im_q[2*i+1]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[4]) begin
+      sum4_re_q[0] <= AccW'(sum3_re_q[0]) + AccW'(sum3_re_q[1]);
+      sum4_im_q[0] <= AccW'(sum3_im_q[0]) + AccW'(sum3_im_q[1]);
+      sum4_re_q[1] <= AccW'(sum3_re_q[2]);
+      sum4_im_q[1] <= AccW'(sum3_im_q[2]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[5]) begin
+      acc_re_q <= sum4_re_q[0] + sum4_re_q[1];
+      acc_im_q <= sum4_im_q[0] + sum4_im_q[1];
+    end
+  end
+
+  // rounding, then shift and saturate
+  always_ff @(posedge clk) begin
+    if (valid_q[6]) begin
+      round_re_q <= acc_re_q + AccW'(4096);
+      round_im_q <= acc_im_q + AccW'(4096);
+    end
+  end
+
+  assign shift_re = round_re_q >>> 13;
+  assign shift_im = round_im_q >>> 13;
+  assign sat_re   = shift_re > AccW'(32767) || shift_re < -AccW'(32768);
+  assign sat_im   = shift_im > AccW'(32767) || shift_im < -AccW'(32768);
+
+  always_ff @(posedge clk) begin
+    if (valid_q[7]) begin
+      y_q.re <= sat_re ? (shift_re < 0 ? -16'sd32768 : 16'sd32767) : shift_re[15:0];
+      y_q.im <= sat_im ? (shift_im < 0 ? -16'sd32768 : 16'sd32767) : shift_im[15:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sat_q <= '0;
+    end else begin
+      sat_q <= valid_q[7] ? {sat_im, sat_re} : 2'b00;
+    end
+  end
+
+  assign out_valid  = valid_q[8];
+  assign out_sample = y_q;
+  assign out_sat    = sat_q;
+
+  // tap energy of the rounded taps, six cycles behind them
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < Taps; j++) begin
+      square_q[2*j]   <= 31'($signed(tap16_q[j].re) * $signed(tap16_q[j].re));
+      square_q[2*j+1] <= 31'($signed(tap16_q[j].im) * $signed(tap16_q[j].im));
+    end
+    for (int j = 0; j < Taps; j++) begin
+      energy1_q[j] <= 32'(square_q[2*j]) + 32'(square_q[2*j+1]);
+    end
+    for (int i = 0; i < 5; i++) begin
+      energy2_q[i] <= 33'(energy1_q[2*i]) + 33'(energy1_q[2*i+1]);
+    end
+    energy2_q[5] <= 33'(energy1_q[10]);
+    for (int i = 0; i < 3; i++) begin
+      energy3_q[i] <= 34'(energy2_q[2*i]) + 34'(energy2_q[2*i+1]);
+    end
+    energy4_q[0] <= 35'(energy3_q[0]) + 35'(energy3_q[1]);
+    energy4_q[1] <= 35'(energy3_q[2]);
+    energy5_q <= energy4_q[0] + energy4_q[1];
+  end
+
+  assign energy = energy5_q;
+
+endmodule

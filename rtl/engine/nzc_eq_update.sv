@@ -1,0 +1,198 @@
+module nzc_eq_update
+  import nzc_pkg::*;
+#(
+    parameter int unsigned TAP_W = 21
+) (
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic                                          slot_valid,
+    input  nzc_cplx_t                                     slot_err,
+    input  logic        [                4:0]             slot_shift,
+    input  logic                                          slot_counted,
+    input  nzc_cplx_t   [    NZC_EQ_TAPS-1:0]             slot_window,
+    input  logic                                          flush,
+    input  logic                                          taps_set,
+    input  logic        [    NZC_EQ_TAPS-1:0][1:0][TAP_W-1:0] taps_set_value,
+    output logic        [    NZC_EQ_TAPS-1:0][1:0][TAP_W-1:0] taps,
+    output logic                                          taps_clamped,
+    output logic                                          power_valid,
+    output logic        [               23:0]             power
+);
+
+  localparam int unsigned Taps = NZC_EQ_TAPS;
+  localparam int unsigned ProdW = 32;
+  localparam int unsigned SumW = 34;
+  localparam int unsigned StepW = 23;
+  localparam logic signed [TAP_W:0] TapMax = (TAP_W + 1)'((1 << (TAP_W - 1)) - 1);
+  localparam logic signed [TAP_W:0] TapMin = -(TAP_W + 1)'(1 << (TAP_W - 1));
+  localparam logic signed [SumW-1:0] StepMax = SumW'((1 << (StepW - 1)) - 1);
+  localparam logic signed [SumW-1:0] StepMin = -SumW'(1 << (StepW - 1));
+
+  // stage 2: products
+  logic valid2_q;
+  logic counted2_q;
+  logic [4:0] shift2_q;
+  nzc_cplx_t err2_q;
+  nzc_cplx_t window2_q[Taps];
+  logic signed [ProdW-1:0] prod_q[Taps][4];
+  logic [30:0] err_square_q[2];
+
+  // stage 3: sums
+  logic valid3_q;
+  logic counted3_q;
+  logic [4:0] shift3_q;
+  logic signed [ProdW:0] grad_re_q[Taps];
+  logic signed [ProdW:0] grad_im_q[Taps];
+  logic [31:0] err_power_q;
+
+  // stage 4: rounding half
+  logic valid4_q;
+  logic counted4_q;
+  logic [4:0] shift4_q;
+  logic signed [SumW-1:0] half_value;
+  logic signed [SumW-1:0] round_re_q[Taps];
+  logic signed [SumW-1:0] round_im_q[Taps];
+
+  // stage 5: shift and clamp
+  logic valid5_q;
+  logic [4:0] shift5_q;
+  logic signed [StepW-1:0] step_re_q[Taps];
+  logic signed [StepW-1:0] step_im_q[Taps];
+
+  // stage 6: tap add
+  logic valid6_q;
+  logic signed [TAP_W+2:0] next_re[Taps];
+  logic signed [TAP_W+2:0] next_im[Taps];
+  logic [Taps-1:0] clamp_re;
+  logic [Taps-1:0] clamp_im;
+  logic [Taps-1:0][1:0][TAP_W-1:0] taps_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid2_q <= 1'b0;
+      valid3_q <= 1'b0;
+      valid4_q <= 1'b0;
+      valid5_q <= 1'b0;
+      valid6_q <= 1'b0;
+    end else if (flush) begin
+      valid2_q <= 1'b0;
+      valid3_q <= 1'b0;
+      valid4_q <= 1'b0;
+      valid5_q <= 1'b0;
+      valid6_q <= 1'b0;
+    end else begin
+      valid2_q <= slot_valid;
+      valid3_q <= valid2_q;
+      valid4_q <= valid3_q;
+      valid5_q <= valid4_q;
+      valid6_q <= valid5_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (slot_valid) begin
+      counted2_q <= slot_counted;
+      shift2_q <= slot_shift;
+      err2_q <= slot_err;
+      for (int j = 0; j < Taps; j++) begin
+        window2_q[j] <= slot_window[j];
+      end
+    end
+  end
+
+  // error times the conjugate of the regressor
+  always_ff @(posedge clk) begin
+    if (valid2_q) begin
+      counted3_q <= counted2_q;
+      shift3_q <= shift2_q;
+      for (int j = 0; j < Taps; j++) begin
+        prod_q[j][0] <= err2_q.re * window2_q[j].re;
+        prod_q[j][1] <= err2_q.im * window2_q[j].im;
+        prod_q[j][2] <= err2_q.im * window2_q[j].re;
+        prod_q[j][3] <= err2_q.re * window2_q[j].im;
+      end
+      err_square_q[0] <= 31'(err2_q.re * err2_q.re);
+      err_square_q[1] <= 31'(err2_q.im * err2_q.im);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid3_q) begin
+      counted4_q <= counted3_q;
+      shift4_q <= shift3_q;
+      for (int j = 0; j < Taps; j++) begin
+        grad_re_q[j] <= (ProdW + 1)'(prod_q[j][0]) + (ProdW + 1)'(prod_q[j][1]);
+        grad_im_q[j] <= (ProdW + 1)'(prod_q[j][2]) - (ProdW + 1)'(prod_q[j][3]);
+      end
+      err_power_q <= 32'(err_square_q[0]) + 32'(err_square_q[1]);
+    end
+  end
+
+  assign half_value = shift4_q == '0 ? '0 : SumW'(1) <<< (shift4_q - 5'd1);
+
+  always_ff @(posedge clk) begin
+    if (valid4_q) begin
+      shift5_q <= shift4_q;
+      for (int j = 0; j < Taps; j++) begin
+        round_re_q[j] <= SumW'(grad_re_q[j]) + half_value;
+        round_im_q[j] <= SumW'(grad_im_q[j]) + half_value;
+      end
+    end
+  end
+
+  logic [7:0] unused_power_low;
+  assign unused_power_low = err_power_q[7:0];
+  assign power_valid = valid4_q && counted4_q;
+  assign power = err_power_q[31:8];
+
+  // the step is clamped to 23 bits, which saturates the tap and flags the clamp exactly as the full step would
+  always_ff @(posedge clk) begin
+    if (valid5_q) begin
+      for (int j = 0; j < Taps; j++) begin
+        logic signed [SumW-1:0] shifted_re;
+        logic signed [SumW-1:0] shifted_im;
+        shifted_re = round_re_q[j] >>> shift5_q;
+        shifted_im = round_im_q[j] >>> shift5_q;
+        step_re_q[j] <= shifted_re > StepMax ? StepMax[StepW-1:0]
+            : (shifted_re < StepMin ? StepMin[StepW-1:0] : shifted_re[StepW-1:0]);
+        step_im_q[j] <= shifted_im > StepMax ? StepMax[StepW-1:0]
+            : (shifted_im < StepMin ? StepMin[StepW-1:0] : shifted_im[StepW-1:0]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int j = 0; j < Taps; j++) begin
+      next_re[j] = (TAP_W + 3)'($signed(taps_q[j][0])) + (TAP_W + 3)'(step_re_q[j]);
+      next_im[j] = (TAP_W + 3)'($signed(taps_q[j][1])) + (TAP_W + 3)'(step_im_q[j]);
+      clamp_re[j] = next_re[j] > (TAP_W + 3)'(TapMax) || next_re[j] < (TAP_W + 3)'(TapMin);
+      clamp_im[j] = next_im[j] > (TAP_W + 3)'(TapMax) || next_im[j] < (TAP_W + 3)'(TapMin);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taps_q <= '0;
+    end else if (taps_set) begin
+      taps_q <= taps_set_value;
+    end else if (valid6_q) begin
+      for (int j = 0; j < Taps; j++) begin
+        taps_q[j][0] <= clamp_re[j] ? (next_re[j] < 0 ? TapMin[TAP_W-1:0] : TapMax[TAP_W-1:0])
+            : next_re[j][TAP_W-1:0];
+        taps_q[j][1] <= clamp_im[j] ? (next_im[j] < 0 ? TapMin[TAP_W-1:0] : TapMax[TAP_W-1:0])
+            : next_im[j][TAP_W-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taps_clamped <= 1'b0;
+    end else begin
+      taps_clamped <= valid6_q && !taps_set && (|clamp_re || |clamp_im);
+    end
+  end
+
+  assign taps = taps_q;
+
+endmodule
