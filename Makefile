@@ -4,7 +4,7 @@ export TMPDIR := /tmp
 
 BUILD ?= build
 JOBS ?= 4
-BUILDS ?= nzc_no_eq nzc_lean
+BUILDS ?= nzc nzc_no_oqpsk nzc_no_eq nzc_lean
 UNIT_DIRS := $(sort $(dir $(wildcard dv/unit/*/runs)))
 TOP_DIRS := $(sort $(dir $(wildcard dv/top/*/runs)))
 FORMAL := $(sort $(wildcard formal/*.sby))

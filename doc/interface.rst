@@ -111,10 +111,10 @@ Shipped builds
      - linted, elaborated and tested
    * - rtl/nzc.f
      - defaults
-     - refused at elaboration until the equalizer exists
+     - linted and elaborated, the engine tested with the equalizer
    * - rtl/nzc_no_oqpsk.f
      - NZC_HAS_OQPSK=0
-     - refused at elaboration until the equalizer exists
+     - linted and elaborated
 
 Memory image
 ------------

@@ -7,6 +7,7 @@ rtl/sva/nzc_dma_order_sva.sv
 rtl/sva/nzc_dma_ring_sva.sv
 rtl/sva/nzc_dma_sva.sv
 rtl/sva/nzc_engine_sva.sv
+rtl/sva/nzc_eq_sva.sv
 rtl/sva/nzc_fifo_sva.sv
 rtl/sva/nzc_frame_sva.sv
 rtl/sva/nzc_ingest_sva.sv

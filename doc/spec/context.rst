@@ -301,6 +301,11 @@ The stages need less than this budget. Their counts, from the engine specificati
      - 3
      - 3
      - 16
+   * - EQ
+     - 2
+     - 13
+     - 13
+     - 56
    * - CARRIER
      - 2
      - 2
@@ -312,7 +317,9 @@ The stages need less than this budget. Their counts, from the engine specificati
      - 8
      - 44
 
-The EQ stage has no count yet and is held to the budget of 32 accesses per engine and job.
+The EQ stage exceeds the 12 state words per job that the store is sized for, but its 28 accesses per
+engine and job stay within the 32 slots, and both engines together need 56 of the 64 (Equalizer stage,
+Context swap).
 
 Verification
 ------------

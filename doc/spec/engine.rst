@@ -8,8 +8,9 @@ symbol, stage 3 (nzc_eq) equalizes, stage 4 (nzc_carrier) recovers the carrier a
 synchronizes frames and writes LLRs and records to the DMA. This section covers the engine as a whole and
 stages 1 and 2. The carrier and frame stages have sections of their own.
 
-When NZC_HAS_EQ is 1 the engine refuses elaboration, because the equalizer is not built yet. When it is 0
-the output of nzc_timing feeds nzc_carrier directly and the EQ context bank port is tied off.
+When NZC_HAS_EQ is 0 the output of nzc_timing feeds nzc_carrier directly and the EQ context bank port is
+tied off. The equalizer delays the stream by ten cycles, so the later stages see the same spacing in both
+builds.
 
 Ports
 -----
@@ -180,11 +181,11 @@ window with a margin. The carrier and frame stages state their own counts.
 Release
 -------
 
-The engine keeps, per carrier, one saved bit for each stage (MF, TIMING, CARRIER, FRAME). MF and TIMING set
-theirs when their save completes, nzc_carrier and nzc_frame through ``carrier_engine_saved_valid`` and
-``frame_engine_saved_valid`` with the carrier. The carrier and frame stages may report in either order. When
-all four bits of a carrier are set, ``engine_sched_release_valid`` pulses with that carrier and the bits are
-cleared. If several carriers complete in one cycle, the lowest carrier index is released first, one a cycle.
+The engine keeps, per carrier, one saved bit for each stage (MF, TIMING, EQ, CARRIER, FRAME). MF and TIMING
+set theirs when their save completes, nzc_eq, nzc_carrier and nzc_frame through ``eq_engine_saved_valid``,
+``carrier_engine_saved_valid`` and ``frame_engine_saved_valid`` with the carrier. The later stages may
+report in any order. Without the equalizer its bit is not waited for. When the bits of every present stage
+of a carrier are set, ``engine_sched_release_valid`` pulses with that carrier and the bits are cleared. If several carriers complete in one cycle, the lowest carrier index is released first, one a cycle.
 A carrier is in at most one job of the engine between grant and release, so the bits of different jobs never
 mix.
 
@@ -534,4 +535,4 @@ data only where a read was issued, the lead FIFO never overflows and always hold
 window, adv_k within 0 to 3 with 0 only when s - lim < 1.0 and 3 only when s + lim > 2.0, v within +-lim,
 exactly 512 samples after every token of an ordinary job and none after a close token, token spacing of at
 least 576 cycles, one ``engine_buf_done`` per job, context requests held stable until accepted, and a
-release only for a carrier whose four stages have saved.
+release only for a carrier whose stages have all saved.

@@ -139,6 +139,8 @@ class Carrier:
         self.power_db = float(spec.get("power_db", 0.0))
         self.fades = spec.get("fades", [])
         self.phase_steps = spec.get("phase_steps", [])
+        # multipath: echoes of the carrier, each a delay in symbols, a level in dB and a phase
+        self.echoes = spec.get("echoes", [])
 
         self.start_cycle = int(spec.get("start_cycle", 0))
         self.stop_cycle = int(spec.get("stop_cycle", cycles))
@@ -292,6 +294,9 @@ def carrier_waveform(carrier, samples, noise_power):
     symbols, frames = carrier.build_frames(max(needed, 1))
 
     baseband = shape(carrier, symbols, times)
+    for echo in carrier.echoes:
+        gain = 10 ** (float(echo["db"]) / 20) * np.exp(1j * float(echo.get("phase_deg", 0.0)) * np.pi / 180)
+        baseband += gain * shape(carrier, symbols, times - float(echo["delay"]) * carrier.symbol_period)
     symbol_time = (times - carrier.start_time) / carrier.symbol_period
     baseband *= event_profile(carrier.fades, symbol_time, "gain")
     rotation = event_profile(carrier.phase_steps, symbol_time, "phase")
@@ -466,6 +471,7 @@ def generate(scenario, seed, out_dir, run, binary):
             "symbols": count,
             "fades": c.fades,
             "phase_steps": c.phase_steps,
+            "echoes": c.echoes,
             "frames": frames,
         }
         summary["carriers"].append(entry)

@@ -2,17 +2,28 @@
 
 #include "nzc_model_engine.h"
 
-/* one job of one carrier through stages 1, 2, 4 and 5 (the build has no equalizer) */
+static int build_has_eq;
+static int build_has_oqpsk = 1;
+
+void nzc_model_engine_build(int has_eq, int has_oqpsk)
+{
+    build_has_eq = has_eq;
+    build_has_oqpsk = has_oqpsk;
+}
+
+/* one job of one carrier through the five stages, stage 3 only when the build has the equalizer */
 int nzc_model_engine_job(nzc_eng_ctx_t *ctx, const nzc_job_t *job, const nzc_cplx_t buffer[NZC_BUF_SAMPLES],
                          nzc_eng_job_out_t *out)
 {
     static nzc_mf_out_t mf;
+    static nzc_eq_t eq;
     nzc_token_t token;
     nzc_carrier_t carrier;
     nzc_frame_t frame;
     uint64_t mf_state;
     uint64_t timing_state[3];
     uint64_t carrier_state[2];
+    uint64_t eq_state[NZC_EQ_STATE_WORDS];
     uint64_t frame_state[8];
     nzc_frame_fb_t fb = {0, 0, 0, 0};
 
@@ -30,27 +41,36 @@ int nzc_model_engine_job(nzc_eng_ctx_t *ctx, const nzc_job_t *job, const nzc_cpl
 
     nzc_frame_begin(&frame, ctx, &token, out->entry, NZC_JOB_OUT_MAX);
     if (!job->flags.close) {
+        if (build_has_eq) nzc_eq_begin(&eq, ctx, &token, build_has_oqpsk, 0);
         nzc_carrier_begin(&carrier, ctx, &token);
         for (int p = 0; p < NZC_JOB_OUTPUTS; p++) {
-            nzc_cplx_t z = nzc_carrier_step(&carrier, p, out->timing.z[p], &fb);
+            nzc_cplx_t y = out->timing.z[p];
+            nzc_eq_evt_t evt = {0, 0};
+            if (build_has_eq) y = nzc_eq_step(&eq, p, y, &evt);
+            out->eq[p] = y;
+            out->eq_evt[p] = evt;
+            nzc_cplx_t z = nzc_carrier_step(&carrier, p, y, &fb);
             out->symbols[p] = z;
             nzc_frame_step(&frame, p, z, &fb);
         }
         nzc_carrier_end(&carrier, carrier_state);
+        if (build_has_eq) nzc_eq_end(&eq, eq_state);
     }
     nzc_frame_end(&frame, frame_state, &out->status);
     out->count = frame.out_count;
     out->sat[NZC_BANK_MF] = mf.saturations;
     out->sat[NZC_BANK_TIMING] = out->timing.saturations;
-    out->sat[NZC_BANK_EQ] = 0;
+    out->sat[NZC_BANK_EQ] = (build_has_eq && !job->flags.close) ? eq.saturations : 0;
     out->sat[NZC_BANK_CARRIER] = job->flags.close ? 0 : carrier.saturations;
     out->sat[NZC_BANK_FRAME] = frame.saturations;
 
-    /* saves: a close job writes no MF, TIMING or CARRIER state */
+    /* saves: a close job writes no MF, TIMING, EQ or CARRIER state */
     if (!job->flags.close) {
         ctx->state[NZC_BANK_MF][0] = mf_state;
         for (int w = 0; w < 3; w++) ctx->state[NZC_BANK_TIMING][w] = timing_state[w];
         for (int w = 0; w < 2; w++) ctx->state[NZC_BANK_CARRIER][w] = carrier_state[w];
+        if (build_has_eq)
+            for (int w = 0; w < NZC_EQ_STATE_WORDS; w++) ctx->state[NZC_BANK_EQ][w] = eq_state[w];
     }
     for (int w = 0; w < 8; w++) ctx->state[NZC_BANK_FRAME][w] = frame_state[w];
     return out->count;

@@ -225,9 +225,14 @@ typedef struct {
     nzc_eng_status_t status;
     nzc_token_t token;
     nzc_timing_out_t timing;
+    nzc_cplx_t eq[NZC_JOB_OUTPUTS];
+    nzc_eq_evt_t eq_evt[NZC_JOB_OUTPUTS];
     nzc_cplx_t symbols[NZC_JOB_OUTPUTS];
     uint32_t sat[NZC_CTX_BANKS]; /* saturations by stage, indexed like the banks */
 } nzc_eng_job_out_t;
+
+/* build options of the engine (NZC_HAS_EQ, NZC_HAS_OQPSK); without a call the engine has no equalizer */
+void nzc_model_engine_build(int has_eq, int has_oqpsk);
 
 int nzc_model_engine_job(nzc_eng_ctx_t *ctx, const nzc_job_t *job, const nzc_cplx_t buffer[NZC_BUF_SAMPLES],
                          nzc_eng_job_out_t *out);

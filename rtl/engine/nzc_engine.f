@@ -4,6 +4,10 @@ rtl/engine/nzc_mf.sv
 rtl/engine/nzc_timing_interp.sv
 rtl/engine/nzc_timing_loop.sv
 rtl/engine/nzc_timing.sv
+rtl/engine/nzc_eq_filter.sv
+rtl/engine/nzc_eq_update.sv
+rtl/engine/nzc_eq_ctx.sv
+rtl/engine/nzc_eq.sv
 rtl/engine/nzc_carrier_sincos.sv
 rtl/engine/nzc_carrier_cordic.sv
 rtl/engine/nzc_carrier_freq.sv

@@ -28,7 +28,7 @@ module nzc_engine
     // context store, one port per bank
     output logic         [NZC_CTX_BANKS-1:0] engine_ctx_req_valid,
     output nzc_ctx_req_t [NZC_CTX_BANKS-1:0] engine_ctx_req,
-    // the EQ bank port is idle while the equalizer is absent
+    // the EQ bank port is idle in a build without the equalizer
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic         [NZC_CTX_BANKS-1:0] ctx_engine_req_ready,
     input  logic         [NZC_CTX_BANKS-1:0] ctx_engine_rsp_valid,
@@ -46,15 +46,12 @@ module nzc_engine
   localparam int unsigned LeadIdxW = 12;
   localparam int unsigned SlotW = 10;
   localparam int unsigned Carriers = NZC_MAX_CARRIERS;
-  localparam int unsigned Stages = 4;
+  localparam int unsigned Stages = 5;
   localparam int unsigned StageMf = 0;
   localparam int unsigned StageTiming = 1;
-  localparam int unsigned StageCarrier = 2;
-  localparam int unsigned StageFrame = 3;
-
-  if (NZC_HAS_EQ) begin : g_eq_check
-    $error("equalizer not built");
-  end
+  localparam int unsigned StageEq = 2;
+  localparam int unsigned StageCarrier = 3;
+  localparam int unsigned StageFrame = 4;
 
   // job queue and slot
   logic queue_valid_q;
@@ -84,6 +81,8 @@ module nzc_engine
   nzc_token_t eq_carrier_token;
   logic carrier_timing_err_valid;
   logic signed [NZC_SAMPLE_W-1:0] carrier_timing_err;
+  logic carrier_eq_err_valid;
+  nzc_eq_err_t carrier_eq_err;
 
   // stage 4 and 5
   logic carrier_frame_valid;
@@ -97,6 +96,8 @@ module nzc_engine
   logic [NZC_CARRIER_W-1:0] mf_engine_saved_carrier;
   logic timing_engine_saved_valid;
   logic [NZC_CARRIER_W-1:0] timing_engine_saved_carrier;
+  logic eq_engine_saved_valid;
+  logic [NZC_CARRIER_W-1:0] eq_engine_saved_carrier;
   logic carrier_engine_saved_valid;
   logic [NZC_CARRIER_W-1:0] carrier_engine_saved_carrier;
   logic frame_engine_saved_valid;
@@ -108,6 +109,7 @@ module nzc_engine
   // saturation
   logic [NZC_SAT_W-1:0] mf_regs_sat;
   logic [NZC_SAT_W-1:0] timing_regs_sat;
+  logic [NZC_SAT_W-1:0] eq_regs_sat;
   logic [NZC_SAT_W-1:0] carrier_regs_sat;
   logic [NZC_SAT_W-1:0] frame_regs_sat;
 
@@ -211,12 +213,46 @@ module nzc_engine
   assign carrier_timing_err_valid = 1'b0;
   assign carrier_timing_err = '0;
 
-  // stage 3 absent: timing feeds the carrier stage
-  assign eq_carrier_valid = timing_eq_valid;
-  assign eq_carrier_sample = timing_eq_sample;
-  assign eq_carrier_token = timing_eq_token;
-  assign engine_ctx_req_valid[NZC_BANK_EQ] = 1'b0;
-  assign engine_ctx_req[NZC_BANK_EQ] = '0;
+  // decision-directed error, not driven by the carrier stage in this build
+  assign carrier_eq_err_valid = 1'b0;
+  assign carrier_eq_err = '0;
+
+  // stage 3
+  if (NZC_HAS_EQ) begin : g_eq
+    nzc_eq #(
+        .NZC_HAS_OQPSK(NZC_HAS_OQPSK)
+    ) u_eq (
+        .clk                    (clk),
+        .rst_n                  (rst_n),
+        .timing_eq_valid        (timing_eq_valid),
+        .timing_eq_sample       (timing_eq_sample),
+        .timing_eq_token        (timing_eq_token),
+        .eq_carrier_valid       (eq_carrier_valid),
+        .eq_carrier_sample      (eq_carrier_sample),
+        .eq_carrier_token       (eq_carrier_token),
+        .carrier_eq_err_valid   (carrier_eq_err_valid),
+        .carrier_eq_err         (carrier_eq_err),
+        .eq_ctx_req_valid       (engine_ctx_req_valid[NZC_BANK_EQ]),
+        .eq_ctx_req             (engine_ctx_req[NZC_BANK_EQ]),
+        .ctx_eq_req_ready       (ctx_engine_req_ready[NZC_BANK_EQ]),
+        .ctx_eq_rsp_valid       (ctx_engine_rsp_valid[NZC_BANK_EQ]),
+        .ctx_eq_rsp             (ctx_engine_rsp[NZC_BANK_EQ]),
+        .eq_engine_saved_valid  (eq_engine_saved_valid),
+        .eq_engine_saved_carrier(eq_engine_saved_carrier),
+        .eq_regs_sat            (eq_regs_sat)
+    );
+  end else begin : g_no_eq
+    logic unused_eq_err;
+    assign unused_eq_err = carrier_eq_err_valid || |carrier_eq_err;
+    assign eq_carrier_valid = timing_eq_valid;
+    assign eq_carrier_sample = timing_eq_sample;
+    assign eq_carrier_token = timing_eq_token;
+    assign engine_ctx_req_valid[NZC_BANK_EQ] = 1'b0;
+    assign engine_ctx_req[NZC_BANK_EQ] = '0;
+    assign eq_engine_saved_valid = 1'b0;
+    assign eq_engine_saved_carrier = '0;
+    assign eq_regs_sat = '0;
+  end
 
   // stage 4
   nzc_carrier #(
@@ -265,9 +301,9 @@ module nzc_engine
       .frame_regs_sat            (frame_regs_sat)
   );
 
-  // release once all four stages have saved the carrier
-  assign saved_all = saved_q[StageMf] & saved_q[StageTiming] & saved_q[StageCarrier] &
-      saved_q[StageFrame];
+  // release once every stage has saved the carrier; without the equalizer its bit is not waited for
+  assign saved_all = saved_q[StageMf] & saved_q[StageTiming] & (saved_q[StageEq] | {Carriers{!NZC_HAS_EQ}})
+      & saved_q[StageCarrier] & saved_q[StageFrame];
   assign release_pick = saved_all & (~saved_all + 1'b1);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -293,6 +329,9 @@ module nzc_engine
       if (timing_engine_saved_valid) begin
         saved_q[StageTiming][timing_engine_saved_carrier] <= 1'b1;
       end
+      if (eq_engine_saved_valid) begin
+        saved_q[StageEq][eq_engine_saved_carrier] <= 1'b1;
+      end
       if (carrier_engine_saved_valid) begin
         saved_q[StageCarrier][carrier_engine_saved_carrier] <= 1'b1;
       end
@@ -307,6 +346,7 @@ module nzc_engine
     engine_regs_sat = '0;
     engine_regs_sat[NZC_SAT_MF] = mf_regs_sat;
     engine_regs_sat[NZC_SAT_TIMING] = timing_regs_sat;
+    engine_regs_sat[NZC_SAT_EQ] = eq_regs_sat;
     engine_regs_sat[NZC_SAT_CARRIER] = carrier_regs_sat;
     engine_regs_sat[NZC_SAT_FRAME] = frame_regs_sat;
   end

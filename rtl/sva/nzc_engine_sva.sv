@@ -1,6 +1,8 @@
 module nzc_engine_sva
   import nzc_pkg::*;
-(
+#(
+    parameter bit NZC_HAS_EQ = 1'b1
+) (
     input logic                                              clk,
     input logic                                              rst_n,
     input logic                                              buf_engine_job_valid,
@@ -10,11 +12,13 @@ module nzc_engine_sva
     input logic                                              engine_sched_release_valid,
     input logic [   NZC_CARRIER_W-1:0]                       engine_sched_release_carrier,
     input logic [NZC_MAX_CARRIERS-1:0]                       saved_all,
-    input logic [                 3:0][NZC_MAX_CARRIERS-1:0] saved_q,
+    input logic [                 4:0][NZC_MAX_CARRIERS-1:0] saved_q,
     input logic                                              mf_engine_saved_valid,
     input logic [   NZC_CARRIER_W-1:0]                       mf_engine_saved_carrier,
     input logic                                              timing_engine_saved_valid,
     input logic [   NZC_CARRIER_W-1:0]                       timing_engine_saved_carrier,
+    input logic                                              eq_engine_saved_valid,
+    input logic [   NZC_CARRIER_W-1:0]                       eq_engine_saved_carrier,
     input logic                                              carrier_engine_saved_valid,
     input logic [   NZC_CARRIER_W-1:0]                       carrier_engine_saved_carrier,
     input logic                                              frame_engine_saved_valid,
@@ -73,32 +77,40 @@ module nzc_engine_sva
   assert property (@(posedge clk) disable iff (!rst_n || !run_q)
       timing_run |-> 13'(mf_timing_count) >= 13'(timing_mf_index) + 13'd4);
 
-  // each stage saves a carrier once, release only after all four
+  // each stage saves a carrier once, release only after all of them
   a_mf_saved_once :
   assert property (@(posedge clk) disable iff (!rst_n || !run_q)
       mf_engine_saved_valid |-> !saved_q[0][mf_engine_saved_carrier]);
   a_timing_saved_once :
   assert property (@(posedge clk) disable iff (!rst_n || !run_q)
       timing_engine_saved_valid |-> !saved_q[1][timing_engine_saved_carrier]);
+  a_eq_saved_once :
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q)
+      eq_engine_saved_valid |-> !saved_q[2][eq_engine_saved_carrier]);
   a_carrier_saved_once :
   assert property (@(posedge clk) disable iff (!rst_n || !run_q)
-      carrier_engine_saved_valid |-> !saved_q[2][carrier_engine_saved_carrier]);
+      carrier_engine_saved_valid |-> !saved_q[3][carrier_engine_saved_carrier]);
   a_frame_saved_once :
   assert property (@(posedge clk) disable iff (!rst_n || !run_q)
-      frame_engine_saved_valid |-> !saved_q[3][frame_engine_saved_carrier]);
+      frame_engine_saved_valid |-> !saved_q[4][frame_engine_saved_carrier]);
   always_ff @(posedge clk) saved_all_q <= saved_all;
 
   a_release_saved :
   assert property (@(posedge clk) disable iff (!rst_n || !run_q)
       engine_sched_release_valid |-> saved_all_q[engine_sched_release_carrier]);
 
-  // no equalizer traffic
-  a_eq_idle :
-  assert property (@(posedge clk) disable iff (!rst_n || !run_q) !eq_req_valid);
+  // no equalizer traffic in a build without it
+  if (!NZC_HAS_EQ) begin : g_no_eq
+    a_eq_idle :
+    assert property (@(posedge clk) disable iff (!rst_n || !run_q)
+        !eq_req_valid && !eq_engine_saved_valid);
+  end
 
 endmodule
 
-bind nzc_engine nzc_engine_sva u_engine_sva (
+bind nzc_engine nzc_engine_sva #(
+    .NZC_HAS_EQ(NZC_HAS_EQ)
+) u_engine_sva (
     .clk                         (clk),
     .rst_n                       (rst_n),
     .buf_engine_job_valid        (buf_engine_job_valid),
@@ -113,6 +125,8 @@ bind nzc_engine nzc_engine_sva u_engine_sva (
     .mf_engine_saved_carrier     (mf_engine_saved_carrier),
     .timing_engine_saved_valid   (timing_engine_saved_valid),
     .timing_engine_saved_carrier (timing_engine_saved_carrier),
+    .eq_engine_saved_valid       (eq_engine_saved_valid),
+    .eq_engine_saved_carrier     (eq_engine_saved_carrier),
     .carrier_engine_saved_valid  (carrier_engine_saved_valid),
     .carrier_engine_saved_carrier(carrier_engine_saved_carrier),
     .frame_engine_saved_valid    (frame_engine_saved_valid),

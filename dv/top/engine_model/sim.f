@@ -11,6 +11,7 @@ dv/model/nzc_model_mf.c
 dv/model/nzc_model_timing.c
 dv/model/nzc_model_carrier.c
 dv/model/nzc_model_frame.c
+dv/model/nzc_model_eq.c
 dv/model/nzc_model_engine.c
 dv/model/nzc_model_tuner.c
 --top-module tb_engine_model

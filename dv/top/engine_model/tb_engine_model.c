@@ -19,6 +19,22 @@ extern "C" {
 #define JOB_RING 4
 #define MF_HALF 20
 
+#define MAX_FRAMES 256
+#define MAX_FRAME_BITS (4096 * 3)
+#define EXCUSED_FLAGS ((1 << NZC_FLAG_DISC) | (1 << NZC_FLAG_SLIP) | (1 << NZC_FLAG_TRUNCATED) | \
+                       (1 << NZC_FLAG_CTX_ERROR) | (1 << NZC_FLAG_LOS))
+
+/* symbol errors of the decoded payload against the transmitted one */
+typedef struct {
+    uint8_t bit[MAX_FRAME_BITS];
+    int bits;
+    int open;
+    uint64_t symbols;
+    uint64_t symbol_errors;
+    uint32_t frames;
+    uint32_t unmatched;
+} ser_t;
+
 typedef struct {
     int index;
     int hb_count;
@@ -77,6 +93,16 @@ typedef struct {
     uint32_t flag_count[16];
     int flag_kinds;
     uint32_t engine_jobs[NZC_NUM_ENGINES];
+    /* transmitted frames, and the payload decisions of this build and of the model without the equalizer */
+    int frame_count;
+    double frame_uw[MAX_FRAMES];
+    int frame_length[MAX_FRAMES];
+    char *frame_bits[MAX_FRAMES];
+    double period;
+    int bits_per_symbol;
+    nzc_eng_ctx_t shadow_ctx;
+    nzc_eng_job_out_t *shadow;
+    ser_t ser[2];
 } carrier_t;
 
 static carrier_t carriers[CARRIERS];
@@ -85,6 +111,7 @@ static uint32_t errors;
 static uint64_t model_sat[NZC_CTX_BANKS];
 static uint32_t cases_printed;
 static int trace;
+static int has_eq;
 
 /* events on carrier 0, by job count; close jobs on every carrier */
 static struct {
@@ -161,6 +188,92 @@ static int load_payload(carrier_t *c, const char *dir, const char *run)
     return c->payload_length > 0;
 }
 
+/* frames of the generator's carrier report: uw sample, payload length and the payload bits in hex */
+static void load_frames(carrier_t *c, const char *dir, const char *run)
+{
+    char path[1024];
+    static char text[1 << 22];
+    const char *at;
+    snprintf(path, sizeof(path), "%s/%s.carrier%d.json", dir, run, c->index);
+    FILE *file = fopen(path, "r");
+    if (!file) return;
+    size_t length = fread(text, 1, sizeof(text) - 1, file);
+    fclose(file);
+    text[length] = 0;
+    at = strstr(text, "\"symbol_period_samples\": ");
+    c->period = at ? atof(at + strlen("\"symbol_period_samples\": ")) : 0.0;
+    at = strstr(text, "\"modulation\": \"");
+    c->bits_per_symbol = 2;
+    if (at && !strncmp(at + 15, "bpsk", 4)) c->bits_per_symbol = 1;
+    if (at && !strncmp(at + 15, "8psk", 4)) c->bits_per_symbol = 3;
+    at = strstr(text, "\"frames\": [");
+    c->frame_count = 0;
+    while (at && c->frame_count < MAX_FRAMES && (at = strstr(at, "\"uw_sample\": ")) != NULL) {
+        int f = c->frame_count;
+        c->frame_uw[f] = atof(at + strlen("\"uw_sample\": "));
+        at = strstr(at, "\"payload_length\": ");
+        if (!at) break;
+        c->frame_length[f] = atoi(at + strlen("\"payload_length\": "));
+        at = strstr(at, "\"bits\": \"");
+        if (!at) break;
+        at += strlen("\"bits\": \"");
+        const char *end = strchr(at, '"');
+        if (!end) break;
+        c->frame_bits[f] = (char *)calloc((size_t)(end - at) + 1, 1);
+        memcpy(c->frame_bits[f], at, (size_t)(end - at));
+        c->frame_count++;
+    }
+}
+
+static int frame_bit(const char *hex, int i)
+{
+    char digit = hex[i / 4];
+    int value = digit <= '9' ? digit - '0' : (digit | 0x20) - 'a' + 10;
+    return (value >> (3 - i % 4)) & 1;
+}
+
+/* payload decisions from the LLR entries; a frame is scored at its record */
+static void ser_feed(carrier_t *c, ser_t *ser, const nzc_entry_t *entry, int count)
+{
+    for (int i = 0; i < count; i++) {
+        const nzc_entry_t *e = &entry[i];
+        if (e->kind == NZC_OUT_LLR) {
+            int n = (int)((e->data[0] >> 18) & 3);
+            if ((e->data[0] >> 20) & 1) {
+                ser->bits = 0;
+                ser->open = 1;
+            }
+            for (int k = 0; k < n && ser->open && ser->bits < MAX_FRAME_BITS; k++)
+                ser->bit[ser->bits++] = (uint8_t)((e->data[0] >> (6 * k + 5)) & 1);
+        } else if (e->kind == NZC_OUT_REC_LO && ser->open) {
+            uint16_t flags = (uint16_t)(e->data[0] & 0xffff);
+            uint64_t stamp = ((uint64_t)e->data[1] >> 16) | ((uint64_t)e->data[2] << 16) |
+                             ((uint64_t)(e->data[3] & 0xffff) << 48);
+            int best = -1;
+            ser->open = 0;
+            for (int f = 0; f < c->frame_count; f++) {
+                if (best < 0 || fabs(c->frame_uw[f] - (double)stamp) < fabs(c->frame_uw[best] - (double)stamp)) best = f;
+            }
+            if (best < 0 || fabs(c->frame_uw[best] - (double)stamp) > 8 * c->period ||
+                ser->bits != c->frame_length[best] * c->bits_per_symbol) {
+                ser->unmatched++;
+                continue;
+            }
+            if (flags & EXCUSED_FLAGS) continue;
+            for (int sym = 0; sym < c->frame_length[best]; sym++) {
+                int wrong = 0;
+                for (int b = 0; b < c->bits_per_symbol; b++) {
+                    int i_bit = sym * c->bits_per_symbol + b;
+                    wrong |= ser->bit[i_bit] != frame_bit(c->frame_bits[best], i_bit);
+                }
+                ser->symbol_errors += (uint64_t)wrong;
+            }
+            ser->symbols += (uint64_t)c->frame_length[best];
+            ser->frames++;
+        }
+    }
+}
+
 /* rrc taps at the tuner rate, unit dc gain, q1.15 */
 static void rrc_taps(const carrier_t *c, int16_t coef[MF_HALF + 1])
 {
@@ -218,6 +331,12 @@ static void build_context(carrier_t *c)
     /* timing: step, kp, ki, shifts, lock */
     timing[0] = (uint64_t)step | ((uint64_t)1000 << 32) | ((uint64_t)16 << 48);
     timing[1] = (uint64_t)0 | ((uint64_t)0 << 8) | ((uint64_t)4 << 16) | ((uint64_t)6 << 20) | ((uint64_t)1 << 24);
+
+    /* equalizer: cma from the centre tap, divergence on a tap energy of four */
+    c->ctx.cfg[NZC_BANK_EQ][0] = (uint64_t)0x05000000u | ((uint64_t)15 << 32) | ((uint64_t)1 << 37) |
+                                 ((uint64_t)12 << 40) | ((uint64_t)1 << 45) | ((uint64_t)1 << 46) |
+                                 ((uint64_t)32 << 48) | ((uint64_t)16 << 56);
+    c->ctx.cfg[NZC_BANK_EQ][1] = (uint64_t)0x01000000u | ((uint64_t)0xffffffffu << 32);
 
     /* carrier: kp 6, ki 13, kf 9, pll and fll on, lock 64 / 16 */
     carrier[0] = 6 | (13 << 8) | (9 << 16) | (1 << 24) | (1 << 25) | ((uint64_t)64 << 32) | ((uint64_t)16 << 40);
@@ -340,6 +459,10 @@ int em_setup(const char *dir, const char *run, int gain0, int gain1, int max_job
 {
     char path[1024];
     trace = trace_level;
+    for (int i = 0; i < CARRIERS; i++) {
+        free(carriers[i].shadow);
+        for (int f = 0; f < carriers[i].frame_count; f++) free(carriers[i].frame_bits[f]);
+    }
     memset(carriers, 0, sizeof(carriers));
     carrier_count = 0;
     snprintf(path, sizeof(path), "%s/%s.cfg", dir, run);
@@ -362,6 +485,9 @@ int em_setup(const char *dir, const char *run, int gain0, int gain1, int max_job
             return 0;
         }
         build_context(c);
+        load_frames(c, dir, run);
+        c->shadow_ctx = c->ctx;
+        if (!c->shadow) c->shadow = (nzc_eng_job_out_t *)calloc(1, sizeof(nzc_eng_job_out_t));
         c->max_jobs = (uint32_t)(i == 0 ? max_jobs0 : max_jobs1);
         c->threshold = (uint32_t)ceil(520.0 * (double)(uint32_t)nzc_eng_field(c->ctx.cfg[NZC_BANK_TIMING][0], 0, 32) /
                                       (double)(1u << 30)) +
@@ -380,6 +506,12 @@ int em_setup(const char *dir, const char *run, int gain0, int gain1, int max_job
                carriers[i].hb_count, carriers[i].sps, (uint32_t)carriers[i].ctx.cfg[NZC_BANK_TIMING][0],
                carriers[i].payload_length, carriers[i].count, (unsigned long long)carriers[i].base_ts);
     return carrier_count;
+}
+
+void em_build(int build_has_eq)
+{
+    has_eq = build_has_eq;
+    nzc_model_engine_build(has_eq, 1);
 }
 
 const char *em_getenv(const char *name)
@@ -460,6 +592,13 @@ int em_job(int carrier, int *seq, int *flags, int *resume, int *sample_number, l
     }
     nzc_model_engine_job(&c->ctx, &job, c->image, c->expected[slot]);
     for (int b = 0; b < NZC_CTX_BANKS; b++) model_sat[b] += c->expected[slot]->sat[b];
+    ser_feed(c, &c->ser[0], c->expected[slot]->entry, c->expected[slot]->count);
+    if (has_eq) {
+        nzc_model_engine_build(0, 1);
+        nzc_model_engine_job(&c->shadow_ctx, &job, c->image, c->shadow);
+        nzc_model_engine_build(1, 1);
+        ser_feed(c, &c->ser[1], c->shadow->entry, c->shadow->count);
+    }
     c->expected_valid[slot] = 1;
     c->expected_seq[slot] = job.seq;
     c->seen[slot] = 0;
@@ -597,7 +736,7 @@ int em_entry(int engine, int kind, int carrier, int seq, const svBitVecVal *data
 /* stage stream sample k of a job: stage 0 is the output of nzc_timing, stage 1 the output of nzc_carrier */
 int em_stage(int engine, int stage, int carrier, int seq, int k, int re, int im)
 {
-    static const char *unit[2] = {"nzc_timing (T/2 output)", "nzc_carrier (derotated output)"};
+    static const char *unit[2] = {"nzc_eq or nzc_timing (carrier input)", "nzc_carrier (derotated output)"};
     char text[512];
     carrier_t *c;
     int slot;
@@ -606,7 +745,7 @@ int em_stage(int engine, int stage, int carrier, int seq, int k, int re, int im)
     slot = seq % JOB_RING;
     if (!c->expected_valid[slot] || c->expected_seq[slot] != (uint8_t)seq) return 0;
     nzc_eng_job_out_t *job = c->expected[slot];
-    nzc_cplx_t want = stage == 0 ? job->timing.z[k] : job->symbols[k];
+    nzc_cplx_t want = stage == 0 ? job->eq[k] : job->symbols[k];
     c->stage_samples[stage & 1]++;
     if (want.re == (int16_t)re && want.im == (int16_t)im) return 0;
     if (!c->bad_stage[slot][stage & 1]++) {
@@ -801,6 +940,15 @@ int em_finish(void)
                "entries %u timing samples %u carrier samples %u\n",
                i, c->jobs, c->jobs_checked, c->engine_jobs[0], c->engine_jobs[1], c->status_count, c->records,
                c->llr_entries, c->stage_samples[0], c->stage_samples[1]);
+        for (int path = 0; path < (has_eq ? 2 : 1); path++) {
+            const ser_t *ser = &c->ser[path];
+            printf("engine_model: carrier %d %s: symbol error rate %.6f (%llu of %llu symbols in %u frames, %u "
+                   "frames unmatched)\n",
+                   i, path == 0 ? (has_eq ? "with the equalizer" : "this build") : "without the equalizer (model)",
+                   ser->symbols ? (double)ser->symbol_errors / (double)ser->symbols : 1.0,
+                   (unsigned long long)ser->symbol_errors, (unsigned long long)ser->symbols, ser->frames,
+                   ser->unmatched);
+        }
         for (int k = 0; k < c->flag_kinds; k++)
             printf("engine_model: carrier %d records with flags %03x: %u\n", i, c->flag_value[k], c->flag_count[k]);
         if (c->top_job_valid) {
@@ -818,6 +966,19 @@ int em_finish(void)
         }
     }
     printf("engine_model: %u mismatches\n", errors);
+    return (int)errors;
+}
+
+/* the equalizer must lower the symbol error rate of carrier c against the same run without it */
+int em_ser_better(int c)
+{
+    const ser_t *with = &carriers[c].ser[0];
+    const ser_t *without = &carriers[c].ser[1];
+    double rate_with, rate_without;
+    if (!has_eq || c >= carrier_count || with->symbols == 0) return 0;
+    rate_with = (double)with->symbol_errors / (double)with->symbols;
+    rate_without = without->symbols ? (double)without->symbol_errors / (double)without->symbols : 1.0;
+    return rate_with < rate_without;
     return (int)errors;
 }
 

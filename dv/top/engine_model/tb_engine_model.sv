@@ -1,7 +1,11 @@
-module tb_engine_model;
+module tb_engine_model
   import nzc_pkg::*;
+#(
+    parameter bit NZC_HAS_EQ = 1'b0
+);
 
   import "DPI-C" function string em_getenv(input string name);
+  import "DPI-C" function void em_build(input int has_eq);
   import "DPI-C" function int em_setup(
     input string dir,
     input string run,
@@ -74,6 +78,7 @@ module tb_engine_model;
     input int carrier
   );
   import "DPI-C" function int em_finish();
+  import "DPI-C" function int em_ser_better(input int carrier);
 
   localparam int unsigned Carriers = NZC_MAX_CARRIERS;
   localparam int unsigned Engines = NZC_NUM_ENGINES;
@@ -133,7 +138,7 @@ module tb_engine_model;
 
   nzc_ctx #(
       .NZC_NUM_CARRIERS(Carriers),
-      .NZC_HAS_EQ      (1'b0)
+      .NZC_HAS_EQ      (NZC_HAS_EQ)
   ) u_ctx (
       .clk                         (clk),
       .rst_n                       (rst_n),
@@ -161,7 +166,7 @@ module tb_engine_model;
 
   for (genvar engine = 0; engine < Engines; engine++) begin : g_engine
     nzc_engine #(
-        .NZC_HAS_EQ   (1'b0),
+        .NZC_HAS_EQ   (NZC_HAS_EQ),
         .NZC_HAS_OQPSK(1'b1)
     ) u_engine (
         .clk                         (clk),
@@ -411,7 +416,7 @@ module tb_engine_model;
     end
   end
 
-  // stage streams at the ports of nzc_carrier: its input is the output of nzc_timing
+  // stage streams at the ports of nzc_carrier: its input is the output of nzc_eq, or of nzc_timing without it
   logic [Engines-1:0] probe_timing_valid;
   nzc_stage_t [Engines-1:0] probe_timing_sample;
   nzc_token_t [Engines-1:0] probe_timing_token;
@@ -522,7 +527,7 @@ module tb_engine_model;
     int words[5];
     nzc_bank_e banks[5];
     banks = '{NZC_BANK_MF, NZC_BANK_TIMING, NZC_BANK_EQ, NZC_BANK_CARRIER, NZC_BANK_FRAME};
-    words = '{8, 2, 0, 2, 6};
+    words = '{8, 2, NZC_HAS_EQ ? 2 : 0, 2, 6};
     for (int b = 0; b < 5; b++) begin
       for (int w = 0; w < words[b]; w++) begin
         logic [63:0] value;
@@ -609,6 +614,7 @@ module tb_engine_model;
     entries_seen = 0;
     late_jobs = 0;
 
+    em_build(int'(NZC_HAS_EQ));
     command = $sformatf(
         "python3 %s/dv/gen/nzc_gen.py %s/dv/tests/cases/%s.json --seed %0d --out %s --run %s",
         root,
@@ -650,11 +656,14 @@ module tb_engine_model;
       );
     void'(em_sat(int'(NZC_BANK_MF), sat_total[NZC_SAT_MF]));
     void'(em_sat(int'(NZC_BANK_TIMING), sat_total[NZC_SAT_TIMING]));
+    if (NZC_HAS_EQ) void'(em_sat(int'(NZC_BANK_EQ), sat_total[NZC_SAT_EQ]));
     void'(em_sat(int'(NZC_BANK_CARRIER), sat_total[NZC_SAT_CARRIER]));
     void'(em_sat(int'(NZC_BANK_FRAME), sat_total[NZC_SAT_FRAME]));
     errors = em_finish();
     if (jobs_granted == 0) finish(1'b0, "no job was granted");
     else if (errors != 0) finish(1'b0, $sformatf("%0d mismatches against the model", errors));
+    else if ($test$plusargs("ser_better") && em_ser_better(0) == 0)
+      finish(1'b0, "the equalizer did not lower the symbol error rate of carrier 0");
     else if (late_jobs != 0)
       finish(1'b0, $sformatf("%0d jobs sent JOB_END after the deadline", late_jobs));
     else finish(1'b1, "");

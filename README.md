@@ -44,7 +44,7 @@ one interrupt line.
 
 | folder | contents |
 |---|---|
-| rtl/ | SystemVerilog RTL, one module per file; file lists `nzc_rtl.f` (sources), `nzc_no_eq.f` and `nzc_lean.f` (shipped builds), `nzc_macros.f` (simulation models of the ASAP7 memory macros), `nzc_sva.f` (bound checkers) |
+| rtl/ | SystemVerilog RTL, one module per file; file lists `nzc_rtl.f` (sources), `nzc.f` (default), `nzc_no_oqpsk.f`, `nzc_no_eq.f` and `nzc_lean.f` (shipped builds), `nzc_macros.f` (simulation models of the ASAP7 memory macros), `nzc_sva.f` (bound checkers) |
 | rtl/sva/ | assertion checker modules, bound to their units |
 | dv/unit/, dv/top/ | self-checking unit and top-level tests (`sim.f` and `runs` per folder) |
 | dv/model/ | bit-exact C reference model, called over DPI-C |
@@ -109,9 +109,8 @@ not listed here were not measured yet (see the known issues).
 
 Features not built yet:
 
-- The equalizer (nzc_eq) is not built. Only NZC_HAS_EQ=0 builds elaborate: `rtl/nzc.f` (the default
-  build) and `rtl/nzc_no_oqpsk.f` are refused at elaboration, so the shipped builds are `rtl/nzc_no_eq.f`
-  and `rtl/nzc_lean.f`.
+- The equalizer (nzc_eq) runs in the engine, but the top-level system tests still use `rtl/nzc_no_eq.f`,
+  and `rtl/nzc.f` is tested at the engine level only (`dv/top/engine_model_eq`).
 - OQPSK is not built. With NZC_HAS_OQPSK=1 an OQPSK carrier is processed as QPSK, which does not
   demodulate it. The timing error that nzc_carrier must return to nzc_timing for OQPSK (second review, case
   S1) has its port on nzc_timing only.
