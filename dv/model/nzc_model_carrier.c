@@ -80,33 +80,47 @@ static int32_t sat32(int64_t value, uint32_t *saturations)
     return (int32_t)value;
 }
 
-void nzc_carrier_begin(nzc_carrier_t *carrier, const nzc_eng_ctx_t *ctx, const nzc_token_t *token)
+void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const uint64_t cfg[2],
+                       const uint64_t state[3], const int state_lost[3])
 {
-    const uint64_t *cfg = ctx->cfg[NZC_BANK_CARRIER];
-    const uint64_t *state = ctx->state[NZC_BANK_CARRIER];
+    int state0_lost = state_lost[0], state1_lost = state_lost[1], state2_lost = state_lost[2];
+    int fresh = token->fresh;
 
     sine_init();
     carrier->modulation = token->modulation;
+    if (!nzc_eng_build.has_oqpsk && carrier->modulation == NZC_MOD_OQPSK) carrier->modulation = NZC_MOD_QPSK;
     carrier->kp = (int)nzc_eng_field(cfg[0], 0, 5);
     carrier->ki = (int)nzc_eng_field(cfg[0], 8, 5);
     carrier->kf = (int)nzc_eng_field(cfg[0], 16, 5);
     carrier->pll_en = (int)nzc_eng_field(cfg[0], 24, 1);
     carrier->fll_en = (int)nzc_eng_field(cfg[0], 25, 1);
     carrier->blk_en = (int)nzc_eng_field(cfg[0], 26, 1);
+    carrier->pilot_en = (int)nzc_eng_field(cfg[0], 27, 1);
+    carrier->kpil = (int)nzc_eng_field(cfg[0], 56, 5);
     carrier->kb = (int)nzc_eng_field(cfg[0], 48, 5);
     carrier->lock_on = (int)nzc_eng_field(cfg[0], 32, 8);
     carrier->lock_off = (int)nzc_eng_field(cfg[0], 40, 8);
-    if (token->fresh || token->ctx_lost) {
+    carrier->nu_init = (int32_t)nzc_eng_field(cfg[1], 0, 32);
+    carrier->ref = (int)nzc_eng_field(cfg[1], 32, 15);
+    carrier->drop_thr = (int)nzc_eng_field(cfg[1], 48, 7);
+    if (fresh || state0_lost) {
         carrier->theta = 0;
-        carrier->nu = (int32_t)nzc_eng_field(cfg[1], 0, 32);
+        carrier->nu = carrier->nu_init;
+    } else {
+        carrier->theta = (uint32_t)nzc_eng_field(state[0], 0, 32);
+        carrier->nu = (int32_t)nzc_eng_field(state[0], 32, 32);
+    }
+    if (fresh || state1_lost) {
+        carrier->drop_count = 0;
+        carrier->drop_low = 1;
         carrier->phi_prev = 0;
         carrier->prev_valid = 0;
         carrier->score = 0;
         carrier->lock = 0;
         carrier->gear = 0;
     } else {
-        carrier->theta = (uint32_t)nzc_eng_field(state[0], 0, 32);
-        carrier->nu = (int32_t)nzc_eng_field(state[0], 32, 32);
+        carrier->drop_count = (int)nzc_eng_field(state[1], 17, 4);
+        carrier->drop_low = (int)nzc_eng_field(state[1], 36, 1);
         carrier->phi_prev = (uint16_t)nzc_eng_field(state[1], 0, 16);
         carrier->prev_valid = (int)nzc_eng_field(state[1], 16, 1);
         carrier->score = (int)nzc_eng_field(state[1], 24, 8);
@@ -114,6 +128,18 @@ void nzc_carrier_begin(nzc_carrier_t *carrier, const nzc_eng_ctx_t *ctx, const n
         carrier->gear = (int)nzc_eng_field(state[1], 33, 3);
         if (carrier->gear > NZC_GEAR_MAX) carrier->gear = NZC_GEAR_MAX;
     }
+    /* offset-qpsk history d_510 and d_511 of the previous job */
+    carrier->hist[0].re = carrier->hist[0].im = carrier->hist[1].re = carrier->hist[1].im = 0;
+    if (nzc_eng_build.has_oqpsk && !fresh && !state2_lost) {
+        carrier->hist[0].re = (int16_t)nzc_eng_field(state[2], 0, 16);
+        carrier->hist[1].re = (int16_t)nzc_eng_field(state[2], 16, 16);
+        carrier->hist[1].im = (int16_t)nzc_eng_field(state[2], 32, 16);
+    }
+    carrier->timing_fb_valid = 0;
+    for (int q = 0; q < NZC_JOB_OUTPUTS + NZC_DROP_DELAY; q++) carrier->drop_at[q] = 0;
+    carrier->carrier_drop = 0;
+    carrier->timing_lock = token->timing_lock;
+    if (!carrier->timing_lock) carrier->gear = 0;
     carrier->block_used = 0;
     carrier->block_sr = 0;
     carrier->block_si = 0;
@@ -126,6 +152,27 @@ void nzc_carrier_begin(nzc_carrier_t *carrier, const nzc_eng_ctx_t *ctx, const n
     }
     carrier->position = 0;
     carrier->saturations = 0;
+    carrier->lock_loaded = carrier->lock;
+    carrier->eq_err_valid = 0;
+}
+
+void nzc_carrier_begin(nzc_carrier_t *carrier, const nzc_eng_ctx_t *ctx, const nzc_token_t *token)
+{
+    static const int none_lost[3] = {0, 0, 0};
+    nzc_carrier_load(carrier, token, ctx->cfg[NZC_BANK_CARRIER], ctx->state[NZC_BANK_CARRIER], none_lost);
+}
+
+void nzc_carrier_feedback(nzc_carrier_t *carrier, const nzc_frame_fb_t *fb)
+{
+    int slot = (fb->position + NZC_FB_LATENCY) % NZC_CARRIER_PENDING;
+    carrier->land_r[slot] += (uint32_t)(fb->rotation & 7) << 29;
+    if (fb->pilot && carrier->pilot_en) {
+        /* residual around the rotation, within half the symmetry angle */
+        uint32_t half = 1u << (15 - order_bits(carrier->modulation));
+        uint32_t wrap = (uint32_t)(fb->phase - (fb->rotation & 7) * 8192 + (int)half) & (2 * half - 1);
+        int32_t residual = (int32_t)wrap - (int32_t)half;
+        carrier->land_r[slot] += (uint32_t)nzc_eng_asr((int64_t)residual * 65536, carrier->kpil);
+    }
 }
 
 /* apply everything that lands at position q: theta_q = theta_(q-1) + nu_(q-1) + dP_q + R_q */
@@ -160,7 +207,7 @@ static void carrier_block(nzc_carrier_t *carrier, int symbol, uint16_t phi, int 
     if (symbol == NZC_BLOCK_SYMBOLS - 1) {
         int32_t xr = (int32_t)nzc_eng_asr(carrier->block_sr, 8);
         int32_t xi = (int32_t)nzc_eng_asr(carrier->block_si, 8);
-        if (carrier->blk_en && !lock_before && (xr != 0 || xi != 0)) {
+        if (carrier->blk_en && carrier->timing_lock && !lock_before && (xr != 0 || xi != 0)) {
             nzc_cplx_t x;
             x.re = (int16_t)xr;
             x.im = (int16_t)xi;
@@ -175,6 +222,72 @@ static void carrier_block(nzc_carrier_t *carrier, int symbol, uint16_t phi, int 
     }
 }
 
+/* error to the equalizer for the sample at position p, turned back by the phase that derotated it */
+static void carrier_eq_error(nzc_carrier_t *carrier, int position, nzc_cplx_t z, int64_t c, int64_t s)
+{
+    int oqpsk = carrier->modulation == NZC_MOD_OQPSK;
+    int32_t ref = carrier->ref;
+    int32_t rc = (ref * 23170 + (1 << 14)) >> 15;
+    int32_t sr = z.re >= 0 ? 1 : -1;
+    int32_t si = z.im >= 0 ? 1 : -1;
+    int64_t ax = z.re < 0 ? -(int64_t)z.re : z.re;
+    int64_t ay = z.im < 0 ? -(int64_t)z.im : z.im;
+    int64_t dr, di, er, ei;
+    int lag = position - NZC_EQ_ERR_LOCK_LAG;
+
+    carrier->eq_err_valid = nzc_eng_build.has_eq && (oqpsk || (position & 1));
+    if (!carrier->eq_err_valid) return;
+    if (carrier->modulation == NZC_MOD_BPSK) {
+        dr = sr * ref;
+        di = 0;
+    } else if (carrier->modulation == NZC_MOD_8PSK && (ay << 16) < 27146 * ax) {
+        dr = sr * ref;
+        di = 0;
+    } else if (carrier->modulation == NZC_MOD_8PSK && (ax << 16) < 27146 * ay) {
+        dr = 0;
+        di = si * ref;
+    } else {
+        dr = sr * rc;
+        di = si * rc;
+    }
+    er = dr - z.re;
+    ei = di - z.im;
+    if (oqpsk) {
+        if (position & 1)
+            ei = 0;
+        else
+            er = 0;
+    }
+    carrier->eq_err.re = nzc_eng_sat16(nzc_eng_asr(er * c - ei * s + (1 << 14), 15), &carrier->saturations);
+    carrier->eq_err.im = nzc_eng_sat16(nzc_eng_asr(ei * c + er * s + (1 << 14), 15), &carrier->saturations);
+    carrier->eq_err_dd = lag >= 0 ? carrier->lock_at[lag] : carrier->lock_loaded;
+}
+
+/* derotated sample of position p of the job, the saved history for p = -2 and -1 */
+static nzc_cplx_t carrier_d(const nzc_carrier_t *carrier, int p)
+{
+    return p >= 0 ? carrier->d[p] : carrier->hist[p + 2];
+}
+
+static int32_t magnitude(int32_t value)
+{
+    return value < 0 ? -value : value;
+}
+
+/* offset-qpsk timing error and lock metric of the symbol output at odd position p, each rail at its
+   own instants */
+static void carrier_timing_error(nzc_carrier_t *carrier, int p)
+{
+    carrier->timing_fb_valid = (p & 1) && p >= NZC_OQPSK_FIRST_ERROR && p <= NZC_OQPSK_LAST_ERROR;
+    if (!carrier->timing_fb_valid) return;
+    nzc_cplx_t d4 = carrier_d(carrier, p - 4), d3 = carrier_d(carrier, p - 3);
+    nzc_cplx_t d2 = carrier_d(carrier, p - 2), d1 = carrier_d(carrier, p - 1);
+    int64_t ei = (int64_t)(d4.re - d2.re) * d3.re;
+    int64_t eq = (int64_t)(d3.im - d1.im) * d2.im;
+    carrier->timing_fb_err = nzc_eng_sat16(nzc_eng_asr(ei + eq + (1 << 15), 16), &carrier->saturations);
+    carrier->timing_fb_metric = magnitude(d2.re) - magnitude(d3.re) + magnitude(d1.im) - magnitude(d2.im);
+}
+
 nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sample, const nzc_frame_fb_t *fb)
 {
     nzc_cplx_t z;
@@ -182,10 +295,7 @@ nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sam
     uint32_t off = (m == 2) ? 8192 : 0;
 
     /* feedback found at the check ending at position n lands at n + 17 */
-    if (fb && fb->valid) {
-        int slot = (fb->position + NZC_FB_LATENCY) % NZC_CARRIER_PENDING;
-        carrier->land_r[slot] += (uint32_t)fb->rotation << 29;
-    }
+    if (fb && fb->valid) nzc_carrier_feedback(carrier, fb);
 
     if (position > 0) carrier_advance(carrier, position);
     carrier->position = position;
@@ -197,6 +307,13 @@ nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sam
         int64_t s = table_sin(idx);
         z.re = nzc_eng_sat16(nzc_eng_asr(sample.re * c + sample.im * s + (1 << 14), 15), &carrier->saturations);
         z.im = nzc_eng_sat16(nzc_eng_asr(sample.im * c - sample.re * s + (1 << 14), 15), &carrier->saturations);
+        carrier_eq_error(carrier, position, z, c, s);
+    }
+    carrier->d[position] = z;
+    if (carrier->modulation == NZC_MOD_OQPSK) {
+        z.re = carrier_d(carrier, position - 2).re;
+        z.im = carrier_d(carrier, position - 1).im;
+        carrier_timing_error(carrier, position);
     }
 
     if (position & 1) {
@@ -218,6 +335,15 @@ nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sam
                               : (carrier->score - 2 < 0 ? 0 : carrier->score - 2);
         carrier->lock = carrier->lock ? (carrier->score >= carrier->lock_off) : (carrier->score >= carrier->lock_on);
 
+        /* windows of 64 symbol centres ending at positions 128 b + 111 */
+        carrier->drop_count += good;
+        if (((position >> 1) & (NZC_DROP_WINDOW - 1)) == NZC_DROP_WINDOW_END) {
+            int low = carrier->drop_count < carrier->drop_thr;
+            carrier->drop_at[position + NZC_DROP_DELAY] = low && !carrier->drop_low;
+            carrier->drop_low = low;
+            carrier->drop_count = 0;
+        }
+
         int64_t dp = 0, di = 0, df = 0;
         if (carrier->pll_en) {
             dp = nzc_eng_asr((int64_t)(int32_t)((uint32_t)e << 16), carrier->kp);
@@ -232,10 +358,12 @@ nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sam
 
         carrier_block(carrier, position >> 1, phi, m, lock_before);
     }
+    carrier->lock_at[position] = (uint8_t)carrier->lock;
+    carrier->carrier_drop = carrier->drop_at[position];
     return z;
 }
 
-void nzc_carrier_end(nzc_carrier_t *carrier, uint64_t carrier_state_out[2])
+void nzc_carrier_end(nzc_carrier_t *carrier, uint64_t carrier_state_out[3])
 {
     /* theta_save = theta_511 + nu_511 + late dP and R; nu_save = nu_511 with late dN applied in order */
     uint32_t theta = carrier->theta + (uint32_t)carrier->nu;
@@ -256,5 +384,12 @@ void nzc_carrier_end(nzc_carrier_t *carrier, uint64_t carrier_state_out[2])
     carrier_state_out[0] = (uint64_t)carrier->theta | ((uint64_t)(uint32_t)carrier->nu << 32);
     carrier_state_out[1] = (uint64_t)carrier->phi_prev | ((uint64_t)carrier->prev_valid << 16) |
                            ((uint64_t)(carrier->score & 0xff) << 24) | ((uint64_t)carrier->lock << 32) |
-                           ((uint64_t)(carrier->gear & 7) << 33);
+                           ((uint64_t)(carrier->gear & 7) << 33) | ((uint64_t)(carrier->drop_count & 15) << 17) |
+                           ((uint64_t)carrier->drop_low << 36);
+    carrier_state_out[2] = 0;
+    if (carrier->modulation == NZC_MOD_OQPSK) {
+        nzc_cplx_t d510 = carrier_d(carrier, NZC_JOB_OUTPUTS - 2), d511 = carrier_d(carrier, NZC_JOB_OUTPUTS - 1);
+        carrier_state_out[2] = (uint64_t)(uint16_t)d510.re | ((uint64_t)(uint16_t)d511.re << 16) |
+                               ((uint64_t)(uint16_t)d511.im << 32);
+    }
 }

@@ -334,7 +334,7 @@ static void build_context(carrier_t *c)
 
     /* equalizer: cma from the centre tap, divergence on a tap energy of four */
     c->ctx.cfg[NZC_BANK_EQ][0] = (uint64_t)0x05000000u | ((uint64_t)15 << 32) | ((uint64_t)1 << 37) |
-                                 ((uint64_t)12 << 40) | ((uint64_t)1 << 45) | ((uint64_t)1 << 46) |
+                                 ((uint64_t)13 << 40) | ((uint64_t)1 << 45) | ((uint64_t)1 << 46) |
                                  ((uint64_t)32 << 48) | ((uint64_t)16 << 56);
     c->ctx.cfg[NZC_BANK_EQ][1] = (uint64_t)0x01000000u | ((uint64_t)0xffffffffu << 32);
 
@@ -369,6 +369,9 @@ static void build_context(carrier_t *c)
     if (c->variant & 8)
         carrier[0] = 6 | (13 << 8) | (1 << 24) | (1 << 26) | ((uint64_t)64 << 32) | ((uint64_t)16 << 40) |
                      ((uint64_t)1 << 48);
+
+    /* reference radius of the decision-directed error, read only in builds with the equalizer */
+    carrier[1] |= (uint64_t)8000 << 32;
 
     /* frame */
     known_word(c->uw, c->uw_length, uw);
@@ -511,7 +514,8 @@ int em_setup(const char *dir, const char *run, int gain0, int gain1, int max_job
 void em_build(int build_has_eq)
 {
     has_eq = build_has_eq;
-    nzc_model_engine_build(has_eq, 1);
+    nzc_eng_build.has_eq = has_eq;
+    nzc_eng_build.has_oqpsk = 1;
 }
 
 const char *em_getenv(const char *name)
@@ -594,9 +598,9 @@ int em_job(int carrier, int *seq, int *flags, int *resume, int *sample_number, l
     for (int b = 0; b < NZC_CTX_BANKS; b++) model_sat[b] += c->expected[slot]->sat[b];
     ser_feed(c, &c->ser[0], c->expected[slot]->entry, c->expected[slot]->count);
     if (has_eq) {
-        nzc_model_engine_build(0, 1);
+        nzc_eng_build.has_eq = 0;
         nzc_model_engine_job(&c->shadow_ctx, &job, c->image, c->shadow);
-        nzc_model_engine_build(1, 1);
+        nzc_eng_build.has_eq = 1;
         ser_feed(c, &c->ser[1], c->shadow->entry, c->shadow->count);
     }
     c->expected_valid[slot] = 1;
