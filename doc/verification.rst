@@ -176,6 +176,9 @@ is scaled so that its nominal complex RMS sits ``backoff_db`` below 32,768, then
      - phase variance per symbol in rad^2
    * - ``fades``, ``phase_steps``
      - lists of events at symbol times
+   * - ``echoes``
+     - multipath: copies of the carrier, each with a ``delay`` in symbols, a level ``db`` and a
+       ``phase_deg``
    * - ``uw_length``, ``uw``
      - 32 to 128 BPSK symbols, random from the seed unless given
    * - ``payload_length``

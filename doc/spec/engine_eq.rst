@@ -172,7 +172,7 @@ from the working registers, which do not change until the activation. Loads are 
 configuration words 0 and 1, then state words 0 to 12 (none when the job is fresh), one a cycle while
 the bank is ready, and they take precedence over the saves of the previous job.
 ``eq_engine_saved_valid`` pulses with the carrier in the cycle after its last state write is accepted.
-A close job loads and saves nothing and reports saved 17 cycles after its token, or once the write-back
+A close job loads and saves nothing and reports saved 19 cycles after its token, or once the write-back
 of the previous job has finished.
 
 A fresh job, and a job with a double-bit error on any of its EQ state reads, start from the whole initial
@@ -309,14 +309,27 @@ State words
 
 Unused bits of a state word are written as zero.
 
+Loop settings
+-------------
+
+The step sizes are the software's choice. With the AGC target at 2^26, CMA_R2 = 0x05000000,
+MU_CMA = 15, MU_DD = 16, DD_ON = 32, DD_OFF = 16 and REF = 8,000 in nzc_carrier, a 50 Msym/s QPSK
+carrier at an Es/N0 of 16 dB with echoes at T/2 (-6 dB, 180 degrees) and T (-6 dB, 0 degrees) delivers
+14 frames with 22 symbol errors in 14,336 payload symbols (1.5 x 10^-3) over 70 jobs, while the same
+jobs without the equalizer deliver no frame (``dv/top/engine_model_eq:multipath``). With MU_DD = 13 on
+a channel with echo phases of 40 and -70 degrees the taps wandered in DD mode and the symbol error rate
+was 0.30. The centre tap and the carrier loop both turn the phase, and there is no leakage, so a large
+DD step lets the taps drift.
+
 Pipeline
 --------
 
 The filter takes one cycle for the delay line, one for the 44 products, five for the adder tree, one for
 the rounding add and one for the shift and saturation, and the output register makes ten. The update
 pipeline starts from the error port in cycle q + 22: the slot rules and the regressor select (q + 23),
-the products, the sums, the rounding add, the shift and the tap add, so the new taps are in the
-register in cycle q + 28 and reach the filter's products in cycle q + 30, which is output q + 29. Each stage
+the products, the sums, the rounding add, the shift and the tap add (q + 28). The new taps are in the
+register from cycle q + 29, their rounded copy from q + 30, where they meet the products of output
+q + 29. Each stage
 holds one 16 by 16 multiply or one add of at most 36 bits and a select. The tap energy of a check is
 summed in a tree of the same depth from the rounded taps of output p_d, and the check is decided in cycle
 p_d + 7, so the reset of the taps is written at the end of cycle p_d + 8.
@@ -329,3 +342,60 @@ with the same control bits, exactly 512 samples after an ordinary token and none
 context requests held stable until accepted, writes to state words 0 to 12 only, no sample before the
 job's context is active, an error only twelve cycles after an output sample, a saved report only for a
 carrier whose job ended in the stage, and no wrap of the error power and tap energy sums.
+
+Verification
+------------
+
+The unit testbench in ``dv/unit/eq`` streams jobs of two carriers through the stage as nzc_timing sends
+them (a token, 63 idle cycles, 512 samples, the next token at once) and stands in for the context bank and
+for nzc_carrier. The C model runs each job when its token enters. The testbench compares every output
+sample with its event bits, the tap register in the cycle each sample enters (so every tap update is
+checked at the position where it must first apply), every state word written back, the saved reports and
+the saturation count. The decision-directed error is formed from the model's output with the ideal
+carrier phase and driven twelve cycles after each output sample, also for samples 500 to 511, which the
+stage must ignore. The stimulus is a PSK stream at two samples a symbol through a channel with echoes at
+T/2 and T (the second carrier has none) at an Es/N0 of 20 dB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - run
+     - stimulus and checks
+   * - cma
+     - QPSK, CMA only, 16 jobs
+   * - dd
+     - CMA, then DD once the lock flag has been set for 24 symbols, a 40-symbol gap in the lock flag that
+       returns the stage to CMA, 24 jobs; at least 1,000 updates in DD mode
+   * - oqpsk_dd
+     - OQPSK with per-rail errors at odd and even positions, no CMA updates, DD from symbol 100
+   * - div_step
+     - a step shift of 4 on the first carrier drives the tap energy over TAP_LIMIT: divergence, reset
+       and CMA restart in every half, with eq_div and eq_acq compared; the second carrier keeps its taps
+   * - div_channel
+     - DD tracking, then a change of the echoes at sample 2,400 drives the error power over ERR_LIMIT
+   * - clamp_bpsk_8psk
+     - BPSK and 8PSK with step shifts of 1, which clamp taps and count the clamps
+   * - swap_events
+     - context bank ready 60% of cycles, a fresh job, a double-bit error on a state read (whole initial
+       state) and a close job among 20 back-to-back jobs
+   * - one_carrier_gaps
+     - one carrier, 100 idle cycles between jobs, bank ready 80%
+
+At the engine level the test ``dv/top/engine_model_eq`` runs the engine-model top test on the default
+build (both engines, the context store and the C model of the whole engine, decision-directed errors
+from nzc_carrier), with every carrier-input sample, LLR entry, record, status and saturation count
+compared with the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - run
+     - stimulus and checks
+   * - multipath
+     - the channel of Loop settings beside a clean 5 Msym/s QPSK carrier; the symbol error rate of the
+       payload against the transmitted frames is printed with and without the equalizer (the second from
+       the C model on the same jobs), and the run fails unless the equalizer lowers it
+   * - qpsk_two_eq
+     - the two carriers of the engine-model test ``qpsk_two`` without multipath, and close jobs

@@ -3,24 +3,24 @@ module nzc_eq
 #(
     parameter bit NZC_HAS_OQPSK = 1'b1
 ) (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic                              timing_eq_valid,
-    input  nzc_stage_t                        timing_eq_sample,
-    input  nzc_token_t                        timing_eq_token,
-    output logic                              eq_carrier_valid,
-    output nzc_stage_t                        eq_carrier_sample,
-    output nzc_token_t                        eq_carrier_token,
-    input  logic                              carrier_eq_err_valid,
-    input  nzc_eq_err_t                       carrier_eq_err,
-    output logic                              eq_ctx_req_valid,
-    output nzc_ctx_req_t                      eq_ctx_req,
-    input  logic                              ctx_eq_req_ready,
-    input  logic                              ctx_eq_rsp_valid,
-    input  nzc_ctx_rsp_t                      ctx_eq_rsp,
-    output logic                              eq_engine_saved_valid,
-    output logic          [NZC_CARRIER_W-1:0] eq_engine_saved_carrier,
-    output logic          [    NZC_SAT_W-1:0] eq_regs_sat
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             timing_eq_valid,
+    input  nzc_stage_t                       timing_eq_sample,
+    input  nzc_token_t                       timing_eq_token,
+    output logic                             eq_carrier_valid,
+    output nzc_stage_t                       eq_carrier_sample,
+    output nzc_token_t                       eq_carrier_token,
+    input  logic                             carrier_eq_err_valid,
+    input  nzc_eq_err_t                      carrier_eq_err,
+    output logic                             eq_ctx_req_valid,
+    output nzc_ctx_req_t                     eq_ctx_req,
+    input  logic                             ctx_eq_req_ready,
+    input  logic                             ctx_eq_rsp_valid,
+    input  nzc_ctx_rsp_t                     ctx_eq_rsp,
+    output logic                             eq_engine_saved_valid,
+    output logic         [NZC_CARRIER_W-1:0] eq_engine_saved_carrier,
+    output logic         [    NZC_SAT_W-1:0] eq_regs_sat
 );
 
   localparam int unsigned Taps = NZC_EQ_TAPS;
@@ -169,8 +169,8 @@ module nzc_eq
   assign unused_err_carrier = carrier_eq_err.carrier;
 
   assign in_sample_en = timing_eq_valid && !timing_eq_sample.tok;
-  assign in_token_en  = timing_eq_valid && timing_eq_sample.tok;
-  assign in_last_en   = in_sample_en && timing_eq_sample.last;
+  assign in_token_en = timing_eq_valid && timing_eq_sample.tok;
+  assign in_last_en = in_sample_en && timing_eq_sample.last;
 
   // control delay line
   always_ff @(posedge clk or negedge rst_n) begin
@@ -209,7 +209,7 @@ module nzc_eq
         tag_q[i] <= '0;
       end
     end else begin
-      tag_q[0] <= '{sample: in_sample_en, pos: pos_q};
+      tag_q[0] <= '{sample : in_sample_en, pos: pos_q};
       for (int i = 1; i < TagDepth; i++) begin
         tag_q[i] <= tag_q[i-1];
       end
@@ -422,9 +422,9 @@ module nzc_eq
         div_count_q <= div_count_q + 1'b1;
       end
       drop_active_q <= 1'b1;
-      drop_high_q <= div_pos_q + PosW'(DropAfter);
+      drop_high_q   <= div_pos_q + PosW'(DropAfter);
     end else if (arr_valid_q) begin
-      mode_q <= mode_next;
+      mode_q   <= mode_next;
       run_dd_q <= run_dd_next;
       run_nd_q <= run_nd_next;
       if (switch_dd) begin

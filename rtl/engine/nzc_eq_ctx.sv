@@ -6,24 +6,24 @@ module nzc_eq_ctx
     parameter int unsigned STATE_WORDS = 13,
     parameter int unsigned CLOSE_DELAY = 17
 ) (
-    input  logic                                                  clk,
-    input  logic                                                  rst_n,
-    input  logic                                                  token_valid,
-    input  nzc_token_t                                            token,
-    input  logic                                                  capture,
-    input  logic               [STATE_WORDS-1:0][NZC_CTX_WORD_W-1:0] save_words,
-    output logic                                                  activate,
-    output logic               [CFG_WORDS+STATE_WORDS-1:0][NZC_CTX_WORD_W-1:0] staged_words,
-    output logic                                                  staged_initial,
-    output logic                                                  staged_oqpsk,
-    output logic               [NZC_CARRIER_W-1:0]                active_carrier,
-    output logic                                                  eq_ctx_req_valid,
-    output nzc_ctx_req_t                                          eq_ctx_req,
-    input  logic                                                  ctx_eq_req_ready,
-    input  logic                                                  ctx_eq_rsp_valid,
-    input  nzc_ctx_rsp_t                                          ctx_eq_rsp,
-    output logic                                                  eq_engine_saved_valid,
-    output logic               [NZC_CARRIER_W-1:0]                eq_engine_saved_carrier
+    input  logic                                                         clk,
+    input  logic                                                         rst_n,
+    input  logic                                                         token_valid,
+    input  nzc_token_t                                                   token,
+    input  logic                                                         capture,
+    input  logic         [          STATE_WORDS-1:0][NZC_CTX_WORD_W-1:0] save_words,
+    output logic                                                         activate,
+    output logic         [CFG_WORDS+STATE_WORDS-1:0][NZC_CTX_WORD_W-1:0] staged_words,
+    output logic                                                         staged_initial,
+    output logic                                                         staged_oqpsk,
+    output logic         [        NZC_CARRIER_W-1:0]                     active_carrier,
+    output logic                                                         eq_ctx_req_valid,
+    output nzc_ctx_req_t                                                 eq_ctx_req,
+    input  logic                                                         ctx_eq_req_ready,
+    input  logic                                                         ctx_eq_rsp_valid,
+    input  nzc_ctx_rsp_t                                                 ctx_eq_rsp,
+    output logic                                                         eq_engine_saved_valid,
+    output logic         [        NZC_CARRIER_W-1:0]                     eq_engine_saved_carrier
 );
 
   localparam int unsigned LoadWords = CFG_WORDS + STATE_WORDS;
@@ -74,15 +74,15 @@ module nzc_eq_ctx
     if (!rst_n) begin
       load_pending_q <= 1'b0;
       load_carrier_q <= '0;
-      load_fresh_q <= 1'b0;
-      load_oqpsk_q <= 1'b0;
-      load_issue_q <= '0;
+      load_fresh_q   <= 1'b0;
+      load_oqpsk_q   <= 1'b0;
+      load_issue_q   <= '0;
     end else if (token_valid && !token.job.flags.close) begin
       load_pending_q <= 1'b1;
       load_carrier_q <= token.job.carrier;
-      load_fresh_q <= token.fresh;
-      load_oqpsk_q <= NZC_HAS_OQPSK && token.modulation == NZC_MOD_OQPSK;
-      load_issue_q <= '0;
+      load_fresh_q   <= token.fresh;
+      load_oqpsk_q   <= NZC_HAS_OQPSK && token.modulation == NZC_MOD_OQPSK;
+      load_issue_q   <= '0;
     end else if (activate) begin
       load_pending_q <= 1'b0;
     end else if (load_req && !save_req && req_fire) begin
@@ -112,9 +112,9 @@ module nzc_eq_ctx
     end
   end
 
-  assign staged_words = staged_q;
+  assign staged_words   = staged_q;
   assign staged_initial = load_fresh_q || load_lost_q;
-  assign staged_oqpsk = load_oqpsk_q;
+  assign staged_oqpsk   = load_oqpsk_q;
 
   // working set: held from activation until its saves are issued
   always_ff @(posedge clk or negedge rst_n) begin

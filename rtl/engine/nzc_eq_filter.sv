@@ -5,20 +5,20 @@ module nzc_eq_filter
     parameter int unsigned LINE = 33,
     parameter int unsigned OFFSET_W = 5
 ) (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    input  logic                                     in_valid,
-    input  nzc_cplx_t                                in_sample,
-    input  logic                                     load_valid,
-    input  nzc_cplx_t   [NZC_EQ_TAPS-2:0]            load_line,
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic                                          in_valid,
+    input  nzc_cplx_t                                     in_sample,
+    input  logic                                          load_valid,
+    input  nzc_cplx_t   [NZC_EQ_TAPS-2:0]                 load_line,
     input  logic signed [NZC_EQ_TAPS-1:0][1:0][TAP_W-1:0] taps,
-    input  logic        [     OFFSET_W-1:0]          window_offset,
-    output nzc_cplx_t   [NZC_EQ_TAPS-1:0]            window,
-    output nzc_cplx_t   [NZC_EQ_TAPS-2:0]            line_head,
-    output logic                                     out_valid,
-    output nzc_cplx_t                                out_sample,
-    output logic        [                1:0]        out_sat,
-    output logic        [                34:0]       energy
+    input  logic        [   OFFSET_W-1:0]                 window_offset,
+    output nzc_cplx_t   [NZC_EQ_TAPS-1:0]                 window,
+    output nzc_cplx_t   [NZC_EQ_TAPS-2:0]                 line_head,
+    output logic                                          out_valid,
+    output nzc_cplx_t                                     out_sample,
+    output logic        [            1:0]                 out_sat,
+    output logic        [           34:0]                 energy
 );
 
   localparam int unsigned Taps = NZC_EQ_TAPS;

@@ -3,20 +3,20 @@ module nzc_eq_update
 #(
     parameter int unsigned TAP_W = 21
 ) (
-    input  logic                                          clk,
-    input  logic                                          rst_n,
-    input  logic                                          slot_valid,
-    input  nzc_cplx_t                                     slot_err,
-    input  logic        [                4:0]             slot_shift,
-    input  logic                                          slot_counted,
-    input  nzc_cplx_t   [    NZC_EQ_TAPS-1:0]             slot_window,
-    input  logic                                          flush,
-    input  logic                                          taps_set,
-    input  logic        [    NZC_EQ_TAPS-1:0][1:0][TAP_W-1:0] taps_set_value,
-    output logic        [    NZC_EQ_TAPS-1:0][1:0][TAP_W-1:0] taps,
-    output logic                                          taps_clamped,
-    output logic                                          power_valid,
-    output logic        [               23:0]             power
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic                                        slot_valid,
+    input  nzc_cplx_t                                   slot_err,
+    input  logic      [            4:0]                 slot_shift,
+    input  logic                                        slot_counted,
+    input  nzc_cplx_t [NZC_EQ_TAPS-1:0]                 slot_window,
+    input  logic                                        flush,
+    input  logic                                        taps_set,
+    input  logic      [NZC_EQ_TAPS-1:0][1:0][TAP_W-1:0] taps_set_value,
+    output logic      [NZC_EQ_TAPS-1:0][1:0][TAP_W-1:0] taps,
+    output logic                                        taps_clamped,
+    output logic                                        power_valid,
+    output logic      [           23:0]                 power
 );
 
   localparam int unsigned Taps = NZC_EQ_TAPS;
@@ -104,7 +104,7 @@ module nzc_eq_update
   always_ff @(posedge clk) begin
     if (valid2_q) begin
       counted3_q <= counted2_q;
-      shift3_q <= shift2_q;
+      shift3_q   <= shift2_q;
       for (int j = 0; j < Taps; j++) begin
         prod_q[j][0] <= err2_q.re * window2_q[j].re;
         prod_q[j][1] <= err2_q.im * window2_q[j].im;
@@ -119,7 +119,7 @@ module nzc_eq_update
   always_ff @(posedge clk) begin
     if (valid3_q) begin
       counted4_q <= counted3_q;
-      shift4_q <= shift3_q;
+      shift4_q   <= shift3_q;
       for (int j = 0; j < Taps; j++) begin
         grad_re_q[j] <= (ProdW + 1)'(prod_q[j][0]) + (ProdW + 1)'(prod_q[j][1]);
         grad_im_q[j] <= (ProdW + 1)'(prod_q[j][2]) - (ProdW + 1)'(prod_q[j][3]);
@@ -163,8 +163,8 @@ module nzc_eq_update
 
   always_comb begin
     for (int j = 0; j < Taps; j++) begin
-      next_re[j] = (TAP_W + 3)'($signed(taps_q[j][0])) + (TAP_W + 3)'(step_re_q[j]);
-      next_im[j] = (TAP_W + 3)'($signed(taps_q[j][1])) + (TAP_W + 3)'(step_im_q[j]);
+      next_re[j]  = (TAP_W + 3)'($signed(taps_q[j][0])) + (TAP_W + 3)'(step_re_q[j]);
+      next_im[j]  = (TAP_W + 3)'($signed(taps_q[j][1])) + (TAP_W + 3)'(step_im_q[j]);
       clamp_re[j] = next_re[j] > (TAP_W + 3)'(TapMax) || next_re[j] < (TAP_W + 3)'(TapMin);
       clamp_im[j] = next_im[j] > (TAP_W + 3)'(TapMax) || next_im[j] < (TAP_W + 3)'(TapMin);
     end

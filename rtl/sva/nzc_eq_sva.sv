@@ -1,28 +1,28 @@
 module nzc_eq_sva
   import nzc_pkg::*;
 (
-    input logic                              clk,
-    input logic                              rst_n,
-    input logic                              timing_eq_valid,
-    input nzc_stage_t                        timing_eq_sample,
-    input nzc_token_t                        timing_eq_token,
-    input logic                              eq_carrier_valid,
-    input nzc_stage_t                        eq_carrier_sample,
-    input logic                              carrier_eq_err_valid,
-    input nzc_eq_err_t                       carrier_eq_err,
-    input logic                              eq_ctx_req_valid,
-    input nzc_ctx_req_t                      eq_ctx_req,
-    input logic                              ctx_eq_req_ready,
-    input logic                              eq_engine_saved_valid,
-    input logic          [NZC_CARRIER_W-1:0] eq_engine_saved_carrier,
-    input logic          [NZC_CARRIER_W-1:0] active_carrier,
-    input logic                              busy,
-    input logic                              load_pending,
-    input logic                              capture_fire,
-    input logic                              power_valid,
-    input logic          [             23:0] power,
-    input logic          [             31:0] power_sum_q,
-    input logic          [             34:0] energy
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             timing_eq_valid,
+    input nzc_stage_t                       timing_eq_sample,
+    input nzc_token_t                       timing_eq_token,
+    input logic                             eq_carrier_valid,
+    input nzc_stage_t                       eq_carrier_sample,
+    input logic                             carrier_eq_err_valid,
+    input nzc_eq_err_t                      carrier_eq_err,
+    input logic                             eq_ctx_req_valid,
+    input nzc_ctx_req_t                     eq_ctx_req,
+    input logic                             ctx_eq_req_ready,
+    input logic                             eq_engine_saved_valid,
+    input logic         [NZC_CARRIER_W-1:0] eq_engine_saved_carrier,
+    input logic         [NZC_CARRIER_W-1:0] active_carrier,
+    input logic                             busy,
+    input logic                             load_pending,
+    input logic                             capture_fire,
+    input logic                             power_valid,
+    input logic         [             23:0] power,
+    input logic         [             31:0] power_sum_q,
+    input logic         [             34:0] energy
 );
 
   localparam int unsigned Latency = NZC_EQ_LATENCY;
@@ -48,7 +48,8 @@ module nzc_eq_sva
     eq_carrier_valid |-> {eq_carrier_sample.tok, eq_carrier_sample.last, eq_carrier_sample.sym,
                           eq_carrier_sample.evt.carrier_drop} == $past(
       {timing_eq_sample.tok, timing_eq_sample.last, timing_eq_sample.sym,
-       timing_eq_sample.evt.carrier_drop}, Latency
+       timing_eq_sample.evt.carrier_drop},
+      Latency
   ));
   assert property (@(posedge clk) disable iff (!rst_n || armed_q != 5'd31)
     eq_carrier_valid && eq_carrier_sample.tok |-> eq_carrier_sample.data == '0

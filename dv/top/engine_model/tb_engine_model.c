@@ -334,7 +334,7 @@ static void build_context(carrier_t *c)
 
     /* equalizer: cma from the centre tap, divergence on a tap energy of four */
     c->ctx.cfg[NZC_BANK_EQ][0] = (uint64_t)0x05000000u | ((uint64_t)15 << 32) | ((uint64_t)1 << 37) |
-                                 ((uint64_t)13 << 40) | ((uint64_t)1 << 45) | ((uint64_t)1 << 46) |
+                                 ((uint64_t)16 << 40) | ((uint64_t)1 << 45) | ((uint64_t)1 << 46) |
                                  ((uint64_t)32 << 48) | ((uint64_t)16 << 56);
     c->ctx.cfg[NZC_BANK_EQ][1] = (uint64_t)0x01000000u | ((uint64_t)0xffffffffu << 32);
 

@@ -96,6 +96,7 @@ not listed here were not measured yet (see the known issues).
 | loss-of-signal report at k = 3, window 2^7, 2 samples a symbol | asserted after 216 symbols, released after 87 symbols | `make test` (`dv/unit/tuner:los`) |
 | interpolator at exactly 4.0 and 2.0 samples a symbol, symbol clock +/-100 ppm, 20,480 symbols | no symbol errors after job 10; advances of 3 and of 0 occur and stay bounded | `make test` (`dv/unit/timing:r5_*`, `dv/unit/engine:r5_*`) |
 | review mix of 7 carriers at 50 Msym/s and 9 at 1.111 Msym/s, 2.1 M cycles | measured occupancy 90.0% over a 2^20-cycle window (the test shortens the 2^24 minimum through a parameter), longest wait 670 cycles, no carrier more than one job behind | `make test` (`dv/unit/sched:r8`) |
+| QPSK at 50 Msym/s through echoes at T/2 and T (-6 dB each), Es/N0 16 dB, 70 jobs, with the equalizer (default build) | engine outputs equal to the C model; 22 symbol errors in 14,336 payload symbols of 14 frames, against no frame delivered without the equalizer (C model, same jobs) | `make test` (`dv/top/engine_model_eq:multipath`) |
 | context swap of both engines on one bank | 32 accesses each within 63 cycles; register port served within 134 cycles under full engine load | `make test` (`dv/unit/ctx:swap`, `progress`) |
 | new QPSK carrier at Es/N0 6 dB, +/-5% offset, frame lock within 4,096 symbols (carrier and frame C model, ideal timing, no matched filter) | 97 of 100 (seeds 1 to 100), 95 of 100 (seeds 101 to 200), target 95; misses printed | `make acquisition` |
 | DMA ring pointers never overtake, each record written once and in slot order (2 carriers, 4 slots) | proved by k-induction at depth 4 | `make formal` (`formal/nzc_dma_ring.sby`) |
@@ -149,6 +150,9 @@ Tests and targets not met or not run:
 - The job flag ctx_reset marks the next job granted after a context error, so that one flag depends on
   grant time.
 - Coverage and formal are not yet part of CI, because not every unit (the equalizer) runs at the top level.
+- nzc_eq has no reset test in mid-traffic at the unit level, it has not been synthesized, and none of the
+  mutant rows covers it yet. Its taps have no leakage, so in DD mode a large step lets them drift in
+  phase against the carrier loop (engine_eq section, Loop settings).
 - Mutants 3, 4, 14 and 26 survive their unit tests. Each reads as equivalent (the reasons are in
   `dv/known_issues.txt`), but no eqy or mcy proof has been made, and only two rows may be waived.
 - The frame-sync proof was written after the first directed tests of nzc_frame, not before them.
