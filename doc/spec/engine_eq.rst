@@ -381,6 +381,11 @@ T/2 and T (the second carrier has none) at an Es/N0 of 20 dB.
        state) and a close job among 20 back-to-back jobs
    * - one_carrier_gaps
      - one carrier, 100 idle cycles between jobs, bank ready 80%
+   * - reset_mid
+     - reset for five cycles at sample 300 of job 5 with saves of the other carrier pending: no output,
+       request, saved report or saturation while reset is asserted, the next token in the first cycle after
+       it, and every carrier restarted with a fresh job and compared again (the saturation total is not
+       compared in this run, because the model does not predict the count of the cut job)
 
 At the engine level the test ``dv/top/engine_model_eq`` runs the engine-model top test on the default
 build (both engines, the context store and the C model of the whole engine, decision-directed errors

@@ -60,6 +60,7 @@ static long symbols[CARRIERS];
 static long mismatches;
 static long outputs_checked, taps_checked, words_checked, updates_seen, divergences, acq_samples, dd_updates;
 static uint32_t sat_expected;
+static int resets;
 
 static uint64_t next_random(uint64_t *state)
 {
@@ -389,9 +390,16 @@ int eqt_check_saved(int carrier)
     return bad;
 }
 
+/* a reset clears the stage: nothing written back is owed any more */
+void eqt_reset(void)
+{
+    memset(save_seen, 0, sizeof(save_seen));
+    resets++;
+}
+
 int eqt_finish(long long sat_seen)
 {
-    if ((uint64_t)sat_seen != sat_expected) {
+    if (sat_seen >= 0 && (uint64_t)sat_seen != sat_expected) {
         printf("MISMATCH saturations: rtl %lld model %u\n", sat_seen, sat_expected);
         mismatches++;
     }

@@ -48,6 +48,7 @@ module tb_eq;
   import "DPI-C" function int eqt_check_saved(input int carrier);
   import "DPI-C" function int eqt_finish(input longint sat_seen);
   import "DPI-C" function longint eqt_count(input int what);
+  import "DPI-C" function void eqt_reset();
 
   localparam int unsigned Carriers = 2;
   localparam int unsigned ErrRing = 32;
@@ -165,9 +166,42 @@ module tb_eq;
   int out_index;
   int saved_fifo[$];
   longint sat_total = 0;
+  // a job cut by the reset saturates a number of times that the model does not predict
+  bit sat_checked = 1'b1;
   int beats_in[$];
   int slot_carrier[8];
   longint beat_cycle_in[$];
+
+  // reset for five cycles in the middle of a job; every carrier starts again with a fresh job
+  int reset_job = -1;
+  int reset_at = 0;
+  bit after_reset = 1'b0;
+  bit reset_done = 1'b0;
+
+  task automatic reset_in_traffic();
+    timing_eq_valid <= 1'b0;
+    timing_eq_sample <= '0;
+    rst_n <= 1'b0;
+    repeat (5) @(posedge clk);
+    out_slot_fifo.delete();
+    saved_fifo.delete();
+    beats_in.delete();
+    beat_cycle_in.delete();
+    for (int i = 0; i < ErrRing; i++) err_pending[i] = 1'b0;
+    eqt_reset();
+    rst_n <= 1'b1;
+    reset_done = 1'b1;
+  endtask
+
+  // ports quiet while the reset is asserted, from its second cycle on (flops start random)
+  logic rst_seen_q = 1'b1;
+  always @(posedge clk) begin
+    rst_seen_q <= rst_n;
+    if (!rst_n && !rst_seen_q && (eq_carrier_valid || eq_ctx_req_valid || eq_engine_saved_valid || eq_regs_sat != '0)) begin
+      $display("MISMATCH output active during reset");
+      errors++;
+    end
+  end
 
   task automatic drive_job(int slot, int carrier, int fresh, int close);
     nzc_token_t token;
@@ -202,6 +236,10 @@ module tb_eq;
             data: '{re: packed_x[31:16], im: packed_x[15:0]}
         };
         @(posedge clk);
+        if (slot == reset_job && p == reset_at) begin
+          reset_in_traffic();
+          return;
+        end
       end
     end else begin
       repeat (NZC_JOB_OUTPUTS) @(posedge clk);
@@ -335,6 +373,8 @@ module tb_eq;
     if (!$value$plusargs("fresh_job=%d", fresh_job)) fresh_job = -1;
     if (!$value$plusargs("dbe_job=%d", dbe_job)) dbe_job = -1;
     if (!$value$plusargs("close_job=%d", close_job)) close_job = -1;
+    void'($value$plusargs("reset_job=%d", reset_job));
+    void'($value$plusargs("reset_at=%d", reset_at));
     one_carrier = $test$plusargs("one_carrier");
     void'(eqt_setup(variant, seed));
 
@@ -368,6 +408,13 @@ module tb_eq;
       eqt_job(j, carrier, fresh, lost, close);
       if (!close) last_job[carrier] = j;
       drive_job(j, carrier, fresh, close);
+      if (reset_done && !after_reset) begin
+        // the next token enters in the first cycle after the reset
+        after_reset = 1'b1;
+        for (int c = 0; c < Carriers; c++) last_job[c] = -1;
+        sat_checked = 1'b0;
+        continue;
+      end
       // a carrier never has two jobs in the stage before its write-back
       if (one_carrier || gap != 0 || j == jobs - 1) begin
         timing_eq_valid <= 1'b0;
@@ -378,7 +425,7 @@ module tb_eq;
     repeat (400) @(posedge clk);
 
     reason = "";
-    model_errors = eqt_finish(sat_total);
+    model_errors = eqt_finish(sat_checked ? sat_total : -1);
     if (out_slot_fifo.size() != 0 || saved_fifo.size() != 0 || beats_in.size() != 0)
       reason = $sformatf(
           "%0d tokens, %0d saved reports, %0d beats missing",

@@ -150,8 +150,7 @@ Tests and targets not met or not run:
 - The job flag ctx_reset marks the next job granted after a context error, so that one flag depends on
   grant time.
 - Coverage and formal are not yet part of CI, because not every unit (the equalizer) runs at the top level.
-- nzc_eq has no reset test in mid-traffic at the unit level, it has not been synthesized, and none of the
-  mutant rows covers it yet. Its taps have no leakage, so in DD mode a large step lets them drift in
+- nzc_eq has not been synthesized, and none of the mutant rows covers it yet. Its taps have no leakage, so in DD mode a large step lets them drift in
   phase against the carrier loop (engine_eq section, Loop settings).
 - Mutants 3, 4, 14 and 26 survive their unit tests. Each reads as equivalent (the reasons are in
   `dv/known_issues.txt`), but no eqy or mcy proof has been made, and only two rows may be waived.
