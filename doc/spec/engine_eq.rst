@@ -194,10 +194,10 @@ state. A configuration word with a double-bit error is used as read.
      - 28
 
 Both engines together need 56 bank cycles a job boundary. With back-to-back jobs on both engines and the
-tokens in the same cycle T, engine 0 issues its loads in cycles T to T + 14 and its saves from T + 16, and
-engine 1 takes the remaining slots and has issued every access by T + 55, so both engines have activated
-their new jobs before the first sample at T + 64 and the bank is free again after 56 cycles, within the
-64 that the register port's starvation guard allows.
+tokens in the same cycle T, engine 0 issues its loads in cycles T + 1 to T + 15 and its saves in T + 17
+to T + 29. Engine 1 takes the remaining slots, T + 16 and T + 30 to T + 56, so it activates its new job
+in cycle T + 57, before the first sample at T + 64, and the bank is busy for 56 consecutive cycles, within
+the 64 that the register port's starvation guard allows.
 
 .. list-table:: Initial state
    :header-rows: 1
@@ -382,10 +382,10 @@ T/2 and T (the second carrier has none) at an Es/N0 of 20 dB.
    * - one_carrier_gaps
      - one carrier, 100 idle cycles between jobs, bank ready 80%
    * - reset_mid
-     - reset for five cycles at sample 300 of job 5 with saves of the other carrier pending: no output,
-       request, saved report or saturation while reset is asserted, the next token in the first cycle after
-       it, and every carrier restarted with a fresh job and compared again (the saturation total is not
-       compared in this run, because the model does not predict the count of the cut job)
+     - reset for five cycles at sample 300 of job 5: no output, request, saved report or saturation while
+       reset is asserted, the next token in the first cycle after it, and every carrier restarted with a
+       fresh job and compared again (the saturation total is not compared in this run, because the model
+       does not predict the count of the cut job)
 
 At the engine level the test ``dv/top/engine_model_eq`` runs the engine-model top test on the default
 build (both engines, the context store and the C model of the whole engine, decision-directed errors
