@@ -404,3 +404,11 @@ compared with the model.
        the C model on the same jobs), and the run fails unless the equalizer lowers it
    * - qpsk_two_eq
      - the two carriers of the engine-model test ``qpsk_two`` without multipath, and close jobs
+   * - oqpsk_eq
+     - the OQPSK carriers of ``oqpsk_slow``, with per-rail errors from nzc_carrier
+   * - events_eq
+     - ``qpsk_two`` with a discontinuity, a context reset (fresh job), a loss-of-signal flag and close
+       jobs, and register reads of the context store during the run
+
+On the channels without multipath these runs print a few more symbol errors with the equalizer than
+without it at the steps above (4 against 0 in 1,024 symbols of the second carrier in ``events_eq``).
