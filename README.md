@@ -44,7 +44,7 @@ one interrupt line.
 
 | folder | contents |
 |---|---|
-| rtl/ | SystemVerilog RTL, one module per file; file lists `nzc_rtl.f` (sources), `nzc_no_eq.f` and `nzc_lean.f` (shipped builds), `nzc_macros.f` (simulation models of the ASAP7 memory macros), `nzc_sva.f` (bound checkers) |
+| rtl/ | SystemVerilog RTL, one module per file; file lists `nzc_rtl.f` (sources), `nzc.f` (default), `nzc_no_oqpsk.f`, `nzc_no_eq.f` and `nzc_lean.f` (shipped builds), `nzc_macros.f` (simulation models of the ASAP7 memory macros), `nzc_sva.f` (bound checkers) |
 | rtl/sva/ | assertion checker modules, bound to their units |
 | dv/unit/, dv/top/ | self-checking unit and top-level tests (`sim.f` and `runs` per folder) |
 | dv/model/ | bit-exact C reference model, called over DPI-C |
@@ -97,6 +97,7 @@ not listed here were not measured yet (see the known issues).
 | OQPSK carrier through the top level: 50 Msym/s, 2.25 samples a symbol, 1% carrier offset, +100 ppm symbol clock, Es/N0 20 dB, beside a 2 Msym/s QPSK carrier (-100 ppm) | every timing output, carrier output and engine entry equal to the C model (NZC_HAS_EQ=0); 26 frame records in 130 jobs, 20 of them without a flag | `make test` (`dv/top/engine_model:top_oqpsk_slow`) |
 | interpolator at exactly 4.0 and 2.0 samples a symbol, symbol clock +/-100 ppm, 20,480 symbols | no symbol errors after job 10; advances of 3 and of 0 occur and stay bounded | `make test` (`dv/unit/timing:r5_*`, `dv/unit/engine:r5_*`) |
 | review mix of 7 carriers at 50 Msym/s and 9 at 1.111 Msym/s, 2.1 M cycles | measured occupancy 90.0% over a 2^20-cycle window (the test shortens the 2^24 minimum through a parameter), longest wait 670 cycles, no carrier more than one job behind | `make test` (`dv/unit/sched:r8`) |
+| QPSK at 50 Msym/s through echoes at T/2 and T (-6 dB each), Es/N0 16 dB, 70 jobs, with the equalizer (default build) | engine outputs equal to the C model; 22 symbol errors in 14,336 payload symbols of 14 frames, against no frame delivered without the equalizer (C model, same jobs) | `make test` (`dv/top/engine_model_eq:multipath`) |
 | context swap of both engines on one bank | 32 accesses each within 63 cycles; register port served within 134 cycles under full engine load | `make test` (`dv/unit/ctx:swap`, `progress`) |
 | new QPSK carrier at Es/N0 6 dB, +/-5% offset, frame lock within 4,096 symbols (carrier and frame C model, ideal timing, no matched filter) | 97 of 100 (seeds 1 to 100), 95 of 100 (seeds 101 to 200), target 95; misses printed | `make acquisition` |
 | DMA ring pointers never overtake, each record written once and in slot order (2 carriers, 4 slots) | proved by k-induction at depth 4 | `make formal` (`formal/nzc_dma_ring.sby`) |
@@ -110,9 +111,8 @@ not listed here were not measured yet (see the known issues).
 
 Features not built yet:
 
-- The equalizer (nzc_eq) is not built. Only NZC_HAS_EQ=0 builds elaborate: `rtl/nzc.f` (the default
-  build) and `rtl/nzc_no_oqpsk.f` are refused at elaboration, so the shipped builds are `rtl/nzc_no_eq.f`
-  and `rtl/nzc_lean.f`.
+- The equalizer (nzc_eq) runs in the engine, but the top-level system tests still use `rtl/nzc_no_eq.f`,
+  and `rtl/nzc.f` is tested at the engine level only (`dv/top/engine_model_eq`).
 - OQPSK is built in nzc_carrier and nzc_timing (rail realignment, timing error and lock metric returned to
   nzc_timing), but nzc_frame does not yet test the half-symbol alignment at the unique word. In the
   shorter engine runs `dv/top/engine_model:oqpsk_slow` and `oqpsk_steps` (50 jobs, the second with 90 and
@@ -153,6 +153,8 @@ Tests and targets not met or not run:
 - The scheduler proofs are bounded (depths 30 and 40) on a reduced model of 4 carriers; the wait bound of
   the specification (5,184 cycles for 16 carriers) is checked by a simulation assertion only.
 - Coverage and formal are not yet part of CI, because not every unit (the equalizer) runs at the top level.
+- nzc_eq has not been synthesized, and none of the mutant rows covers it yet. Its taps have no leakage, so in DD mode a large step lets them drift in
+  phase against the carrier loop (engine_eq section, Loop settings).
 - Mutants 3, 4, 14 and 26 survive their unit tests. Each reads as equivalent (the reasons are in
   `dv/known_issues.txt`), but no eqy or mcy proof has been made, and only two rows may be waived.
 - The frame-sync proof was written after the first directed tests of nzc_frame, not before them.
