@@ -131,5 +131,5 @@ the cases S1 to S6. Test names are ``dv/<unit|top>/<dir>:<run>`` entries of ``ma
        each neighbour's power lies in the tuner passband, so the measured power falls by only 1 dB when
        the wanted carrier disappears, and loss of signal is not reported reliably.
      - medium
-     - Loss of signal is measured after one more halfband stage on the tuner's shared datapath, which passes 0.169 of the output rate. Neighbours beyond 0.331 of the output rate are rejected by at least 60 dB. A neighbour closer than that still holds the power up at more than 2 samples a symbol, which is listed as a known issue.
-     - ``dv/unit/tuner:los_neighbours`` (passes); ``dv/unit/tuner:los_neighbours_near`` (fails, known issue)
+     - Loss of signal is measured through a 23-tap low-pass filter whose coefficients software sets per carrier from the samples per symbol and roll-off. For two neighbours of roll-off 0.2, 6 dB stronger at 1.2 times the symbol rate, their power through the filter lies 57.9 dB (3 samples a symbol) to 39.2 dB (4 samples a symbol) below that of the wanted carrier.
+     - ``dv/unit/tuner:los_neighbours``, ``dv/unit/tuner:los_neighbours_near`` (both pass)

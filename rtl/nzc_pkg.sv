@@ -51,6 +51,8 @@ package nzc_pkg;
   localparam int unsigned NZC_HB_MAX = 8;
   localparam int unsigned NZC_HB_W = 4;
   localparam int unsigned NZC_LOS_LEVEL_W = 16;
+  localparam int unsigned NZC_LOS_COEFS = 12;
+  localparam int unsigned NZC_LOS_COEF_W = 16;
 
   typedef struct packed {
     logic enable;
@@ -60,6 +62,7 @@ package nzc_pkg;
     logic [3:0] los_window_log2;
     logic [NZC_LOS_LEVEL_W-1:0] los_assert;
     logic [NZC_LOS_LEVEL_W-1:0] los_release;
+    logic [NZC_LOS_COEFS-1:0][NZC_LOS_COEF_W-1:0] los_coef;
   } nzc_tuner_cfg_t;
 
   typedef struct packed {

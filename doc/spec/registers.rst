@@ -258,6 +258,11 @@ The active set drives the tuner, buffer and DMA of the carrier and is not readab
 the DMA directly. STATUS, the counters and IRQ_STATUS follow their sources. LOCK bits and SNR are those of
 the last engine status report of the carrier.
 
+TUNER_LOS_COEF0 to TUNER_LOS_COEF5 hold the twelve coefficients of the tuner's loss-of-signal filter as
+signed Q2.14 numbers, coefficient 2n in bits [15:0] and coefficient 2n + 1 in bits [31:16] of
+TUNER_LOS_COEFn. Coefficient 11 is the centre tap. The reset values pass the tuner output unchanged. The
+tuner specification gives the rule for choosing them from the carrier's samples per symbol and roll-off.
+
 .. list-table:: Carrier registers
    :header-rows: 1
    :widths: 10 22 8 12 48
@@ -372,6 +377,36 @@ the last engine status report of the carrier.
      - RO
      - 0x00000000
      - enabled raw causes (FRAME [0], LOS [1], SLIP [2], TIMING_UNLOCK [3], FRAME_LOSS [4], EQ_RESET [5], CTX_ERROR [6], DMA_ERROR [7], OVERFLOW [8])
+   * - 0x080
+     - TUNER_LOS_COEF0
+     - SH
+     - 0x00000000
+     - LOS filter coefficients 0 and 1 (EVEN [15:0], ODD [31:16])
+   * - 0x084
+     - TUNER_LOS_COEF1
+     - SH
+     - 0x00000000
+     - LOS filter coefficients 2 and 3 (EVEN [15:0], ODD [31:16])
+   * - 0x088
+     - TUNER_LOS_COEF2
+     - SH
+     - 0x00000000
+     - LOS filter coefficients 4 and 5 (EVEN [15:0], ODD [31:16])
+   * - 0x08c
+     - TUNER_LOS_COEF3
+     - SH
+     - 0x00000000
+     - LOS filter coefficients 6 and 7 (EVEN [15:0], ODD [31:16])
+   * - 0x090
+     - TUNER_LOS_COEF4
+     - SH
+     - 0x00000000
+     - LOS filter coefficients 8 and 9 (EVEN [15:0], ODD [31:16])
+   * - 0x094
+     - TUNER_LOS_COEF5
+     - SH
+     - 0x40000000
+     - LOS filter coefficients 10 and 11 (EVEN [15:0], ODD [31:16])
 
 Commands
 ~~~~~~~~

@@ -2,7 +2,9 @@
 """Designs the tuner's constant tables and writes rtl/tuner/nzc_tuner_coef_pkg.sv.
 
 Run from the repository root: python3 dv/gen/nzc_tuner_coef.py [--check]
-With --check the package is compared with the file in the tree instead of written.
+With --check the package is compared with the file in the tree instead of written. With --taps PATH
+only the tables are written to PATH, one table a line, in the form the C model loads. With
+--los SPS ROLLOFF the twelve loss-of-signal coefficients for a carrier are printed.
 """
 import argparse
 import math
@@ -30,6 +32,12 @@ HB_FRAC = 16
 HB_PASS = 0.3375 / 2.0
 
 REJECTION_TARGET_DB = 60.0
+
+# loss-of-signal filter, per-carrier registers
+LOS_TAPS = 23
+LOS_COEFS = (LOS_TAPS + 1) // 2
+LOS_FRAC = 14
+LOS_KAISER_BETA = 6.0
 
 
 def quarter_sine():
@@ -170,14 +178,67 @@ def render(table, fir, side):
     return "\n".join(body)
 
 
+def los_coefficients(samples_per_symbol, rolloff):
+    # windowed sinc cut at the flat edge of the carrier's band, unit dc gain
+    cutoff = (1.0 - rolloff) / (2.0 * samples_per_symbol)
+    t = np.arange(LOS_TAPS) - (LOS_TAPS - 1) / 2
+    taps = 2 * cutoff * np.sinc(2 * cutoff * t) * np.kaiser(LOS_TAPS, LOS_KAISER_BETA)
+    taps = taps / taps.sum()
+    return [int(round(v * 2**LOS_FRAC)) for v in taps[:LOS_COEFS]]
+
+
+def raised_cosine(freq, rolloff):
+    # power spectrum of a carrier, frequency in symbol rates
+    freq = np.abs(freq)
+    low = (1 - rolloff) / 2
+    high = (1 + rolloff) / 2
+    shape = np.where(freq <= low, 1.0, 0.0)
+    edge = (freq > low) & (freq <= high)
+    return np.where(edge, 0.5 * (1 + np.cos(np.pi / rolloff * (freq - low))), shape)
+
+
+def los_neighbour_rejection(samples_per_symbol, rolloff, spacing=1.2, stronger_db=6.0):
+    # wanted power over the power of two stronger neighbours, both through the quantized filter
+    half = np.array(los_coefficients(samples_per_symbol, rolloff), dtype=float) / 2**LOS_FRAC
+    taps = np.concatenate([half, half[-2::-1]])
+    freq = np.linspace(-0.5, 0.5, 8001)
+    gain = response(taps, freq) ** 2
+    symbols = freq * samples_per_symbol
+    wanted = np.sum(raised_cosine(symbols, rolloff) * gain)
+    neighbours = 0.0
+    for centre in (spacing, -spacing):
+        # the part of a neighbour outside the output band is left to the cascade's alias rejection
+        neighbours += np.sum(raised_cosine(symbols - centre, rolloff) * gain)
+    return 10 * np.log10(wanted / (neighbours * 10 ** (stronger_db / 10)))
+
+
+def write_taps(path, table, fir, side):
+    lines = [
+        "sine " + " ".join(str(v) for v in table),
+        "fir " + " ".join(str(v) for v in fir),
+        "hb " + " ".join(str(v) for v in side),
+    ]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--check", action="store_true")
+    parser.add_argument("--taps", metavar="PATH")
+    parser.add_argument("--los", nargs=2, type=float, metavar=("SPS", "ROLLOFF"))
     args = parser.parse_args()
+
+    if args.los:
+        print(" ".join(str(v) for v in los_coefficients(*args.los)))
+        return
 
     table = quarter_sine()
     fir = design_fir()
     side = design_halfband()
+    if args.taps:
+        write_taps(args.taps, table, fir, side)
+        return
     fir_real = np.array(fir) / 2**FIR_FRAC
     hb_real = halfband_full(side)
 
@@ -195,6 +256,10 @@ def main():
         failed |= worst < REJECTION_TARGET_DB
     if failed:
         sys.exit("alias rejection below target")
+    for sps in (2.0, 3.0, 4.0):
+        rejection = los_neighbour_rejection(sps, 0.2)
+        print(f"los filter at {sps:.0f} samples a symbol, roll-off 0.2: two neighbours 6 dB stronger at"
+              f" 1.2 symbol rates {rejection:.1f} dB below the carrier")
 
     text = render(table, fir, side)
     if args.check:

@@ -101,12 +101,15 @@ typedef struct {
     int los_window_log2;
     uint16_t los_assert;
     uint16_t los_release;
+    int16_t los_coef[12];
 } nzc_tuner_cfg_t;
 
+#define NZC_TUNER_LOS_COEFS 12
+#define NZC_TUNER_LOS_TAPS 23
 #define NZC_TUNER_FIR_TAPS 24
 #define NZC_TUNER_HB_SIDE 6
 #define NZC_TUNER_HB_TAPS 23
-#define NZC_TUNER_STAGES 9
+#define NZC_TUNER_STAGES 8
 #define NZC_TUNER_PENDING 64
 
 typedef struct {
@@ -134,10 +137,7 @@ typedef struct {
 } nzc_tuner_out_t;
 
 typedef struct {
-    int64_t raw_re;
-    int64_t raw_im;
     uint64_t due;
-    uint8_t measured;
     uint8_t closes;
     uint16_t power;
     uint8_t level;
@@ -162,7 +162,10 @@ typedef struct {
     int los_head;
     int los_count;
 
-    /* loss of signal */
+    /* loss of signal: filter line of presented samples, newest first, then the window */
+    int32_t los_line_re[NZC_TUNER_LOS_TAPS];
+    int32_t los_line_im[NZC_TUNER_LOS_TAPS];
+    uint64_t los_inputs;
     uint32_t los_n;
     uint64_t los_sum;
     uint64_t los_samples;
@@ -183,6 +186,7 @@ typedef struct {
 int nzc_model_tuner_load_taps(const char *path);
 void nzc_model_tuner_reset(nzc_tuner_t *tuner);
 void nzc_model_tuner_flush(nzc_tuner_t *tuner);
+void nzc_model_tuner_sincos(uint32_t phase, int64_t *sine, int64_t *cosine);
 int nzc_model_tuner(nzc_tuner_t *tuner, const nzc_tuner_cfg_t *cfg, int epoch, const nzc_beat_t *beat,
                     nzc_tsmp_t *out);
 

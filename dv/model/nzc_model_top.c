@@ -185,10 +185,10 @@ void nzc_model_tuner_clear(void *handle)
         nzc_model_tuner_reset((nzc_tuner_t *)handle);
 }
 
-/* beat is nzc_beat_t, sample is nzc_tsmp_t */
+/* beat is nzc_beat_t, sample is nzc_tsmp_t, los_coef the packed coefficients of nzc_tuner_cfg_t */
 int nzc_model_tuner_step(void *handle, int enable, int freq, int hb_count, int gain_shift, int los_window_log2,
-                         int los_assert, int los_release, int epoch, const svBitVecVal *beat, svBitVecVal *sample,
-                         int *los, int *power)
+                         int los_assert, int los_release, const svBitVecVal *los_coef, int epoch,
+                         const svBitVecVal *beat, svBitVecVal *sample, int *los, int *power)
 {
     nzc_tuner_t *tuner = (nzc_tuner_t *)handle;
     nzc_tuner_cfg_t cfg;
@@ -204,6 +204,8 @@ int nzc_model_tuner_step(void *handle, int enable, int freq, int hb_count, int g
     cfg.los_window_log2 = los_window_log2;
     cfg.los_assert = (uint16_t)los_assert;
     cfg.los_release = (uint16_t)los_release;
+    for (int t = 0; t < NZC_TUNER_LOS_COEFS; t++)
+        cfg.los_coef[t] = (int16_t)bits(los_coef, 16 * t, 16);
     for (int i = 0; i < 2; i++) {
         in.smp[i].im = (int16_t)bits(beat, 32 * i, 16);
         in.smp[i].re = (int16_t)bits(beat, 32 * i + 16, 16);

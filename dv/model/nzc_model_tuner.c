@@ -6,7 +6,9 @@
 static nzc_tuner_taps_t taps;
 
 static const int output_latency[9] = {0, 24, 34, 46, 54, 70, 102, 166, 294};
-static const int los_latency[9] = {0, 39, 51, 59, 75, 107, 171, 299, 555};
+
+/* cycles from the presentation of the sample that completes a filter output to the change of power and los */
+#define LOS_DELAY 16
 
 /* arithmetic shift right, rounding toward minus infinity */
 static int64_t asr(int64_t value, int shift)
@@ -83,7 +85,7 @@ static int32_t quarter(int index)
     }
 }
 
-static void sincos(uint32_t phase, int64_t *sine, int64_t *cosine)
+void nzc_model_tuner_sincos(uint32_t phase, int64_t *sine, int64_t *cosine)
 {
     int index = (int)(((phase + (1u << 23)) & 0xffffffffu) >> 24);
     int32_t offset = (int32_t)(phase & 0xffffffu);
@@ -132,28 +134,19 @@ static void queue_output(nzc_tuner_t *tuner, const nzc_tsmp_t *sample, int64_t r
     tuner->pending_count++;
 }
 
-static void queue_los(nzc_tuner_t *tuner, int k, int64_t re, int64_t im, uint64_t m)
-{
-    nzc_tuner_los_t *entry = &tuner->los_queue[(tuner->los_head + tuner->los_count) % NZC_TUNER_PENDING];
-    memset(entry, 0, sizeof(*entry));
-    entry->raw_re = re;
-    entry->raw_im = im;
-    entry->due = ((1ull << (k + 2)) * (m + 1) - 1) + (uint64_t)los_latency[k];
-    tuner->los_count++;
-}
-
 static int64_t gain_step(nzc_tuner_t *tuner, int gain_shift, int64_t value)
 {
     return saturate(asr(value * (1ll << gain_shift) + 4, 3), 16, &tuner->saturations);
 }
 
-/* gain step and window of one los sample, six cycles before power and los change */
-static void measure_los(nzc_tuner_t *tuner, const nzc_tuner_cfg_t *cfg, nzc_tuner_los_t *entry)
+/* window and hysteresis of one filter output, queued for the cycle in which power and los change */
+static void measure_los(nzc_tuner_t *tuner, const nzc_tuner_cfg_t *cfg, int64_t zr, int64_t zi)
 {
     int window = cfg->los_window_log2 < 8 ? cfg->los_window_log2 : 8;
-    int64_t zr = gain_step(tuner, cfg->gain_shift, entry->raw_re);
-    int64_t zi = gain_step(tuner, cfg->gain_shift, entry->raw_im);
-    entry->measured = 1;
+    nzc_tuner_los_t *entry = &tuner->los_queue[(tuner->los_head + tuner->los_count) % NZC_TUNER_PENDING];
+    memset(entry, 0, sizeof(*entry));
+    entry->due = tuner->run_cycle + LOS_DELAY;
+    tuner->los_count++;
     tuner->los_sum += (uint64_t)(zr * zr + zi * zi);
     if (tuner->los_n + 1 >= (1u << window)) {
         uint64_t power = tuner->los_sum >> (window + 15);
@@ -173,6 +166,30 @@ static void measure_los(nzc_tuner_t *tuner, const nzc_tuner_cfg_t *cfg, nzc_tune
     } else {
         tuner->los_n++;
     }
+}
+
+/* one presented sample into the loss-of-signal filter; every second sample completes a filter output */
+static void los_input(nzc_tuner_t *tuner, const nzc_tuner_cfg_t *cfg, const nzc_tsmp_t *sample)
+{
+    int64_t sum_re;
+    int64_t sum_im;
+    int centre = NZC_TUNER_LOS_COEFS - 1;
+    memmove(&tuner->los_line_re[1], &tuner->los_line_re[0], sizeof(tuner->los_line_re[0]) * (NZC_TUNER_LOS_TAPS - 1));
+    memmove(&tuner->los_line_im[1], &tuner->los_line_im[0], sizeof(tuner->los_line_im[0]) * (NZC_TUNER_LOS_TAPS - 1));
+    tuner->los_line_re[0] = sample->smp.re;
+    tuner->los_line_im[0] = sample->smp.im;
+    tuner->los_inputs++;
+    if (tuner->los_inputs % 2 != 0)
+        return;
+    sum_re = (int64_t)cfg->los_coef[centre] * tuner->los_line_re[centre];
+    sum_im = (int64_t)cfg->los_coef[centre] * tuner->los_line_im[centre];
+    for (int t = 0; t < centre; t++) {
+        int last = NZC_TUNER_LOS_TAPS - 1 - t;
+        sum_re += (int64_t)cfg->los_coef[t] * (tuner->los_line_re[t] + tuner->los_line_re[last]);
+        sum_im += (int64_t)cfg->los_coef[t] * (tuner->los_line_im[t] + tuner->los_line_im[last]);
+    }
+    measure_los(tuner, cfg, saturate(asr(sum_re + (1 << 13), 14), 16, &tuner->saturations),
+                saturate(asr(sum_im + (1 << 13), 14), 16, &tuner->saturations));
 }
 
 /* input n of stage j (from 1); computes the stage output after every odd input */
@@ -205,18 +222,23 @@ static void stage_input(nzc_tuner_t *tuner, const nzc_tuner_cfg_t *cfg, int j, i
             tuner->outputs++;
             queue_output(tuner, &sample, vr, vi, ((1ull << (k + 1)) * (m + 1) - 1) + (uint64_t)output_latency[k]);
         }
-        if (j == k + 1)
-            queue_los(tuner, k, vr, vi, m);
-        else
+        if (j < k)
             stage_input(tuner, cfg, j + 1, vr, vi, pair_gap, pair_ovr);
     }
 }
 
 /* one cycle of the tuner seen at its registered inputs; epoch is the flush pulse */
-static int tuner_cycle(nzc_tuner_t *tuner, const nzc_tuner_cfg_t *cfg, int epoch, const nzc_beat_t *beat,
+static int tuner_cycle(nzc_tuner_t *tuner, const nzc_tuner_cfg_t *port_cfg, int epoch, const nzc_beat_t *beat,
                        nzc_tsmp_t *out)
 {
     int presented = 0;
+    nzc_tuner_cfg_t settings = *port_cfg;
+    const nzc_tuner_cfg_t *cfg = &settings;
+
+    if (settings.hb_count < 1)
+        settings.hb_count = 1;
+    if (settings.hb_count > 8)
+        settings.hb_count = 8;
 
     /* the flush clears registers, so this cycle still shows the old power and level */
     if (epoch) {
@@ -229,7 +251,7 @@ static int tuner_cycle(nzc_tuner_t *tuner, const nzc_tuner_cfg_t *cfg, int epoch
         tuner->report_los = tuner->los;
         tuner->report_power = tuner->power;
     }
-    if (!cfg->enable || !taps.loaded || cfg->hb_count < 1 || cfg->hb_count > 8)
+    if (!cfg->enable || !taps.loaded)
         return 0;
 
     /* nco and mixer */
@@ -239,7 +261,7 @@ static int tuner_cycle(nzc_tuner_t *tuner, const nzc_tuner_cfg_t *cfg, int epoch
         int64_t cosine;
         int64_t xr = beat->smp[i].re;
         int64_t xi = beat->smp[i].im;
-        sincos(phase, &sine, &cosine);
+        nzc_model_tuner_sincos(phase, &sine, &cosine);
         memmove(&tuner->mix_re[1], &tuner->mix_re[0], sizeof(tuner->mix_re[0]) * (NZC_TUNER_FIR_TAPS - 1));
         memmove(&tuner->mix_im[1], &tuner->mix_im[0], sizeof(tuner->mix_im[0]) * (NZC_TUNER_FIR_TAPS - 1));
         tuner->mix_re[0] = (int32_t)asr(xr * cosine + xi * sine + (1 << 13), 14);
@@ -264,7 +286,7 @@ static int tuner_cycle(nzc_tuner_t *tuner, const nzc_tuner_cfg_t *cfg, int epoch
     }
     tuner->beat++;
 
-    /* gain step in the cycle before presentation, los measurement six cycles before its change */
+    /* gain step in the cycle before presentation */
     for (int i = 0; i < tuner->pending_count; i++) {
         nzc_tuner_out_t *entry = &tuner->pending[(tuner->pending_head + i) % NZC_TUNER_PENDING];
         if (entry->due == tuner->run_cycle + 1) {
@@ -272,15 +294,11 @@ static int tuner_cycle(nzc_tuner_t *tuner, const nzc_tuner_cfg_t *cfg, int epoch
             entry->sample.smp.im = (int16_t)gain_step(tuner, cfg->gain_shift, entry->raw_im);
         }
     }
-    for (int i = 0; i < tuner->los_count; i++) {
-        nzc_tuner_los_t *entry = &tuner->los_queue[(tuner->los_head + i) % NZC_TUNER_PENDING];
-        if (!entry->measured && entry->due <= tuner->run_cycle + 6)
-            measure_los(tuner, cfg, entry);
-    }
 
     /* presentation */
     if (tuner->pending_count && tuner->pending[tuner->pending_head].due == tuner->run_cycle) {
         *out = tuner->pending[tuner->pending_head].sample;
+        los_input(tuner, cfg, out);
         tuner->pending_head = (tuner->pending_head + 1) % NZC_TUNER_PENDING;
         tuner->pending_count--;
         presented = 1;

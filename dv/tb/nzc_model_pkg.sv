@@ -39,6 +39,7 @@ package nzc_model_pkg;
     input int los_window_log2,
     input int los_assert,
     input int los_release,
+    input bit [nzc_pkg::NZC_LOS_COEFS*nzc_pkg::NZC_LOS_COEF_W-1:0] los_coef,
     input int epoch,
     input bit [66:0] beat,
     output bit [34:0] sample,

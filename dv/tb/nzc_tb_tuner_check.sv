@@ -40,6 +40,7 @@ module nzc_tb_tuner_check
         int'(regs_tuner_cfg.los_window_log2),
         int'(regs_tuner_cfg.los_assert),
         int'(regs_tuner_cfg.los_release),
+        regs_tuner_cfg.los_coef,
         int'(regs_tuner_epoch),
         ingest_tuner_beat,
         expected,

@@ -55,6 +55,11 @@ module nzc_regs_carrier
   localparam logic [NZC_STEP_W-1:0] StepMax = 32'h8000_0000;
   localparam logic [NZC_HB_W-1:0] HbReset = 4'd1;
   localparam logic [3:0] LosWindowReset = 4'd7;
+  localparam int unsigned LosCoefWords = NZC_LOS_COEFS / 2;
+  // the reset filter passes the output unchanged: centre 1.0 in Q2.14, every other tap zero
+  localparam logic [NZC_LOS_COEFS-1:0][NZC_LOS_COEF_W-1:0] LosCoefReset = {
+    16'h4000, {(NZC_LOS_COEFS - 1) {16'h0000}}
+  };
   localparam int unsigned BaseLowW = 8;
 
   typedef struct packed {
@@ -64,6 +69,7 @@ module nzc_regs_carrier
     logic [3:0] los_window_log2;
     logic [NZC_LOS_LEVEL_W-1:0] los_assert;
     logic [NZC_LOS_LEVEL_W-1:0] los_release;
+    logic [NZC_LOS_COEFS-1:0][NZC_LOS_COEF_W-1:0] los_coef;
     logic [NZC_STEP_W-1:0] step;
     logic [NZC_AXI_ADDR_W-1:BaseLowW] base;
     logic [NZC_RING_IDX_W-1:0] slots;
@@ -148,6 +154,7 @@ module nzc_regs_carrier
           los_window_log2: LosWindowReset,
           los_assert: '0,
           los_release: '0,
+          los_coef: LosCoefReset,
           step: StepMin,
           base: '0,
           slots: '0,
@@ -200,6 +207,12 @@ module nzc_regs_carrier
                 NZC_IRQ_CAUSES'(merge(32'(irq_enable_q), host_carrier_wdata, host_carrier_strb));
           end
           default: begin
+            for (int unsigned word = 0; word < LosCoefWords; word++) begin
+              if (host_carrier_wr_index == NZC_C_TUNER_LOS_COEF + 8'(word)) begin
+                shadow_q.los_coef[2*word+:2] <= merge(shadow_q.los_coef[2*word+:2],
+                                                      host_carrier_wdata, host_carrier_strb);
+              end
+            end
           end
         endcase
       end
@@ -223,7 +236,8 @@ module nzc_regs_carrier
           gain_shift: '0,
           los_window_log2: LosWindowReset,
           los_assert: '0,
-          los_release: '0
+          los_release: '0,
+          los_coef: LosCoefReset
       };
       buf_q <= '{enable: 1'b0, hb_count: HbReset, step: StepMin};
       ring_q <= '0;
@@ -247,6 +261,7 @@ module nzc_regs_carrier
             tuner_q.los_window_log2 <= shadow_q.los_window_log2;
             tuner_q.los_assert <= shadow_q.los_assert;
             tuner_q.los_release <= shadow_q.los_release;
+            tuner_q.los_coef <= shadow_q.los_coef;
             buf_q.hb_count <= shadow_q.hb_count;
             buf_q.step <= shadow_q.step;
             tuner_epoch_q <= 1'b1;
@@ -393,7 +408,13 @@ module nzc_regs_carrier
       NZC_C_IRQ_RAW: carrier_host_rdata = 32'(irq_raw_q);
       NZC_C_IRQ_ENABLE: carrier_host_rdata = 32'(irq_enable_q);
       NZC_C_IRQ_STATUS: carrier_host_rdata = 32'(irq_raw_q & irq_enable_q);
-      default: carrier_host_rdata = '0;
+      default: begin
+        for (int unsigned word = 0; word < LosCoefWords; word++) begin
+          if (host_carrier_rd_index == NZC_C_TUNER_LOS_COEF + 8'(word)) begin
+            carrier_host_rdata = shadow_q.los_coef[2*word+:2];
+          end
+        end
+      end
     endcase
   end
 

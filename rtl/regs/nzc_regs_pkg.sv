@@ -59,6 +59,8 @@ package nzc_regs_pkg;
   localparam logic [7:0] NZC_C_IRQ_RAW = 8'h18;
   localparam logic [7:0] NZC_C_IRQ_ENABLE = 8'h19;
   localparam logic [7:0] NZC_C_IRQ_STATUS = 8'h1a;
+  localparam logic [7:0] NZC_C_TUNER_LOS_COEF = 8'h20;
+  localparam int unsigned NZC_C_TUNER_LOS_COEF_WORDS = 6;
 
   // carrier interrupt causes
   localparam int unsigned NZC_IRQ_FRAME = 0;
@@ -109,7 +111,13 @@ package nzc_regs_pkg;
       NZC_C_STATUS, NZC_C_SNR, NZC_C_TUNER_POWER, NZC_C_BUF_DROPPED, NZC_C_BUF_HIGH_WATER,
           NZC_C_DMA_DROPPED, NZC_C_CTX_SBE, NZC_C_CTX_DBE, NZC_C_JOBS, NZC_C_IRQ_STATUS:
       return NZC_REG_RO;
-      default: return NZC_REG_NONE;
+      default: begin
+        if (index >= NZC_C_TUNER_LOS_COEF &&
+            index < NZC_C_TUNER_LOS_COEF + 8'(NZC_C_TUNER_LOS_COEF_WORDS)) begin
+          return NZC_REG_SH;
+        end
+        return NZC_REG_NONE;
+      end
     endcase
   endfunction
 

@@ -1,7 +1,7 @@
 module nzc_tuner_hb_sva
   import nzc_pkg::*;
 #(
-    localparam int unsigned STAGES = NZC_HB_MAX + 1
+    localparam int unsigned STAGES = NZC_HB_MAX
 ) (
     input logic clk,
     input logic rst_n,

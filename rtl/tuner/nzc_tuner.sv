@@ -52,7 +52,6 @@ module nzc_tuner
   logic signed [DATA_W-1:0] fir_hb_im;
 
   logic hb_out_valid;
-  logic hb_los_valid;
   logic hb_out_gap;
   logic hb_out_ovr;
   logic signed [DATA_W-1:0] hb_out_re;
@@ -64,9 +63,9 @@ module nzc_tuner
   logic out_ovr_s9;
   nzc_cplx_t gain_out_sample;
   logic [1:0] gain_out_sat_count;
-  logic gain_los_valid;
-  nzc_cplx_t gain_los_sample;
-  logic [1:0] gain_los_sat_count;
+  logic fir_los_valid;
+  nzc_cplx_t fir_los_sample;
+  logic [1:0] fir_sat_count;
 
   logic out_gap_s8;
   logic out_ovr_s8;
@@ -220,7 +219,6 @@ module nzc_tuner
       .fir_hb_re      (fir_hb_re),
       .fir_hb_im      (fir_hb_im),
       .hb_out_valid_s7(hb_out_valid),
-      .hb_los_valid_s7(hb_los_valid),
       .hb_out_gap_s7  (hb_out_gap),
       .hb_out_ovr_s7  (hb_out_ovr),
       .hb_out_re_s7   (hb_out_re),
@@ -243,19 +241,18 @@ module nzc_tuner
       .gain_sat_count_s2 (gain_out_sat_count)
   );
 
-  // loss of signal
-  nzc_tuner_gain u_los_gain (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .run               (run),
-      .flush             (flush),
-      .regs_gain_shift   (cfg_q.gain_shift),
-      .hb_gain_valid     (hb_los_valid),
-      .hb_gain_re        (hb_out_re),
-      .hb_gain_im        (hb_out_im),
-      .gain_out_valid_s2 (gain_los_valid),
-      .gain_out_sample_s2(gain_los_sample),
-      .gain_sat_count_s2 (gain_los_sat_count)
+  // loss of signal, measured through a filter matched to the carrier
+  nzc_tuner_los_fir u_los_fir (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .run             (run),
+      .flush           (flush),
+      .regs_los_coef   (cfg_q.los_coef),
+      .out_fir_valid   (tuner_buf_valid),
+      .out_fir_sample  (gain_out_sample),
+      .fir_los_valid_q (fir_los_valid),
+      .fir_los_sample_q(fir_los_sample),
+      .fir_sat_count_q (fir_sat_count)
   );
 
   nzc_tuner_los u_los (
@@ -266,8 +263,8 @@ module nzc_tuner
       .regs_los_window_log2(cfg_q.los_window_log2),
       .regs_los_assert     (cfg_q.los_assert),
       .regs_los_release    (cfg_q.los_release),
-      .gain_los_valid      (gain_los_valid),
-      .gain_los_sample     (gain_los_sample),
+      .fir_los_valid       (fir_los_valid),
+      .fir_los_sample      (fir_los_sample),
       .los_out_level_q     (los_level),
       .los_out_power_q     (los_power)
   );
@@ -315,7 +312,7 @@ module nzc_tuner
     end else begin
       if (run && !flush) begin
         tuner_regs_sat <= NZC_SAT_W'(hb_sat_count) + NZC_SAT_W'(gain_out_sat_count) +
-            NZC_SAT_W'(gain_los_sat_count);
+            NZC_SAT_W'(fir_sat_count);
       end else begin
         tuner_regs_sat <= '0;
       end

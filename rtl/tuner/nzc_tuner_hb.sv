@@ -3,7 +3,7 @@ module nzc_tuner_hb
   import nzc_tuner_coef_pkg::*;
 #(
     localparam int unsigned DATA_W  = 20,
-    localparam int unsigned STAGES  = NZC_HB_MAX + 1,
+    localparam int unsigned STAGES  = NZC_HB_MAX,
     localparam int unsigned STAGE_W = 4
 ) (
     input  logic                       clk,
@@ -17,7 +17,6 @@ module nzc_tuner_hb
     input  logic signed [  DATA_W-1:0] fir_hb_re,
     input  logic signed [  DATA_W-1:0] fir_hb_im,
     output logic                       hb_out_valid_s7,
-    output logic                       hb_los_valid_s7,
     output logic                       hb_out_gap_s7,
     output logic                       hb_out_ovr_s7,
     output logic signed [  DATA_W-1:0] hb_out_re_s7,
@@ -106,7 +105,7 @@ module nzc_tuner_hb
     line_ovr[0] = fir_hb_ovr;
     for (int i = 1; i < STAGES; i++) begin
       line_write[i] = tag_q[PIPE].valid && (tag_q[PIPE].stage == STAGE_W'(i - 1)) &&
-                      (STAGE_W'(i) <= STAGE_W'(stage_count));
+                      (STAGE_W'(i) < STAGE_W'(stage_count));
       line_re[i] = result_re_s7;
       line_im[i] = result_im_s7;
       line_gap[i] = tag_q[PIPE].gap;
@@ -128,7 +127,7 @@ module nzc_tuner_hb
   always_comb begin
     for (int i = 0; i < STAGES; i++) begin
       slot_take[i] = slot_open && (slot_stage == STAGE_W'(i)) && pair_valid_q[i] &&
-                     (STAGE_W'(i) <= STAGE_W'(stage_count));
+                     (STAGE_W'(i) < STAGE_W'(stage_count));
     end
   end
 
@@ -334,7 +333,6 @@ module nzc_tuner_hb
   end
 
   assign hb_out_valid_s7 = tag_q[PIPE].valid && (tag_q[PIPE].stage == STAGE_W'(stage_count - 1'b1));
-  assign hb_los_valid_s7 = tag_q[PIPE].valid && (tag_q[PIPE].stage == STAGE_W'(stage_count));
   assign hb_out_gap_s7 = tag_q[PIPE].gap;
   assign hb_out_ovr_s7 = tag_q[PIPE].ovr;
   assign hb_out_re_s7 = result_re_s7;

@@ -8,8 +8,8 @@ module nzc_tuner_los
     input  logic      [                3:0] regs_los_window_log2,
     input  logic      [NZC_LOS_LEVEL_W-1:0] regs_los_assert,
     input  logic      [NZC_LOS_LEVEL_W-1:0] regs_los_release,
-    input  logic                            gain_los_valid,
-    input  nzc_cplx_t                       gain_los_sample,
+    input  logic                            fir_los_valid,
+    input  nzc_cplx_t                       fir_los_sample,
     output logic                            los_out_level_q,
     output logic      [NZC_LOS_LEVEL_W-1:0] los_out_power_q
 );
@@ -46,9 +46,9 @@ module nzc_tuner_los
 
   // squares
   always_ff @(posedge clk) begin
-    if (run && gain_los_valid) begin
-      square_re_s1 <= SQUARE_W'(gain_los_sample.re * gain_los_sample.re);
-      square_im_s1 <= SQUARE_W'(gain_los_sample.im * gain_los_sample.im);
+    if (run && fir_los_valid) begin
+      square_re_s1 <= SQUARE_W'(fir_los_sample.re * fir_los_sample.re);
+      square_im_s1 <= SQUARE_W'(fir_los_sample.im * fir_los_sample.im);
     end
   end
 
@@ -97,7 +97,7 @@ module nzc_tuner_los
       los_out_level_q <= 1'b0;
       los_out_power_q <= '0;
     end else if (run) begin
-      valid_s1 <= gain_los_valid;
+      valid_s1 <= fir_los_valid;
       valid_s2 <= valid_s1;
       close_s3 <= valid_s2 && window_close;
       close_s4 <= close_s3;

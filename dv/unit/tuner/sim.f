@@ -4,6 +4,7 @@ rtl/sva/nzc_tuner_sva.sv
 rtl/sva/nzc_tuner_hb_sva.sv
 rtl/sva/nzc_tuner_fir_sva.sv
 dv/unit/tuner/tb_tuner.sv
-dv/unit/tuner/nzc_tuner_ref.c
+dv/model/nzc_model_tuner.c
+dv/unit/tuner/nzc_tuner_dpi.c
 dv/unit/tuner/nzc_tuner_spectrum.c
 --top-module tb_tuner

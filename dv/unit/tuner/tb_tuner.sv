@@ -1,38 +1,35 @@
 module tb_tuner;
   import nzc_pkg::*;
 
-  import "DPI-C" function void nzc_tuner_ref_reset(
-    input int k,
+  import "DPI-C" function int nzc_tuner_model_load(input string path);
+  import "DPI-C" function void nzc_tuner_model_reset();
+  import "DPI-C" function int nzc_tuner_model_step(
+    input int enable,
     input int unsigned freq,
-    input int gain,
-    input int wlog,
-    input int las,
-    input int lrel
-  );
-  import "DPI-C" function void nzc_tuner_ref_beat(
+    input int hb_count,
+    input int gain_shift,
+    input int los_window_log2,
+    input int los_assert,
+    input int los_release,
+    input int los_coef_words[6],
+    input int epoch,
     input int xr0,
     input int xi0,
     input int xr1,
     input int xi1,
     input int gap,
-    input int ovr
-  );
-  import "DPI-C" function int nzc_tuner_ref_pop(
-    output longint cycle,
+    input int ovr0,
+    input int ovr1,
     output int re,
     output int im,
-    output int epoch,
-    output int gap,
-    output int ovr
-  );
-  import "DPI-C" function longint nzc_tuner_ref_next_cycle();
-  import "DPI-C" function void nzc_tuner_ref_los_at(
-    input longint cycle,
+    output int flag_epoch,
+    output int flag_gap,
+    output int flag_ovr,
     output int los,
     output int power
   );
-  import "DPI-C" function longint nzc_tuner_ref_sat_total();
-  import "DPI-C" function void nzc_tuner_ref_sincos(
+  import "DPI-C" function longint nzc_tuner_model_saturations();
+  import "DPI-C" function void nzc_tuner_model_sincos(
     input int unsigned phase,
     output int cos_out,
     output int sin_out
@@ -88,7 +85,6 @@ module tb_tuner;
   longint gap_outputs;
   longint ovr_outputs;
   longint epoch_outputs;
-  bit flush_now;
   bit capture_on;
   int capture_skip;
   int capture_left;
@@ -173,9 +169,9 @@ module tb_tuner;
     im = clip16(sum_im);
   endtask
 
-  // outputs of the current cycle against the model
+  // outputs of the current cycle against the block model, which takes this cycle's inputs
   task automatic check_cycle();
-    longint expected_cycle;
+    int exp_valid;
     int re;
     int im;
     int ep;
@@ -183,66 +179,83 @@ module tb_tuner;
     int ov;
     int los;
     int power;
+    int coef_words[6];
     bit run;
     run = cfg.enable;
     dut_sat_total += longint'(tuner_regs_sat);
-    if (tuner_buf_valid) begin
-      if (!run) fail("valid while disabled");
-      if (nzc_tuner_ref_pop(expected_cycle, re, im, ep, gp, ov) == 0) begin
-        fail("output without a model sample");
-      end else begin
-        checked_outputs++;
-        if (expected_cycle != run_cycle) begin
-          fail($sformatf("output at run cycle %0d, model %0d", run_cycle, expected_cycle));
-        end
-        if (tuner_buf_sample.smp.re != 16'(re) || tuner_buf_sample.smp.im != 16'(im)) begin
-          fail($sformatf(
-               "sample %0d,%0d model %0d,%0d",
-               tuner_buf_sample.smp.re,
-               tuner_buf_sample.smp.im,
-               re,
-               im
-               ));
-        end
-        if (tuner_buf_sample.epoch != ep[0] || tuner_buf_sample.gap != gp[0] ||
-            tuner_buf_sample.ovr != ov[0]) begin
-          fail($sformatf(
-               "flags e%0d g%0d o%0d, model e%0d g%0d o%0d",
-               tuner_buf_sample.epoch,
-               tuner_buf_sample.gap,
-               tuner_buf_sample.ovr,
-               ep,
-               gp,
-               ov
-               ));
-        end
-        gap_outputs += longint'(tuner_buf_sample.gap);
-        ovr_outputs += longint'(tuner_buf_sample.ovr);
-        epoch_outputs += longint'(tuner_buf_sample.epoch);
-        if (capture_on) begin
-          if (capture_skip > 0) begin
-            capture_skip--;
-          end else if (capture_left > 0) begin
-            nzc_spec_push(int'(tuner_buf_sample.smp.re), int'(tuner_buf_sample.smp.im));
-            capture_left--;
-          end
-        end
-      end
-    end else if (run && !flush_now && nzc_tuner_ref_next_cycle() == run_cycle) begin
-      fail("model sample missing at the output");
-    end
-    if (!flush_now) begin
-      nzc_tuner_ref_los_at(run_cycle, los, power);
-      if (tuner_buf_los != los[0] || tuner_regs_stat.los != los[0] ||
-          tuner_regs_stat.power != 16'(power)) begin
+    for (int word = 0; word < 6; word++) coef_words[word] = int'(cfg.los_coef[2*word+:2]);
+    exp_valid = nzc_tuner_model_step(
+        int'(cfg.enable),
+        cfg.freq,
+        int'(cfg.hb_count),
+        int'(cfg.gain_shift),
+        int'(cfg.los_window_log2),
+        int'(cfg.los_assert),
+        int'(cfg.los_release),
+        coef_words,
+        int'(epoch),
+        int'(beat.smp[0].re),
+        int'(beat.smp[0].im),
+        int'(beat.smp[1].re),
+        int'(beat.smp[1].im),
+        int'(beat.gap),
+        int'(beat.ovr[0]),
+        int'(beat.ovr[1]),
+        re,
+        im,
+        ep,
+        gp,
+        ov,
+        los,
+        power
+    );
+    if (tuner_buf_valid && !run) fail("valid while disabled");
+    if (tuner_buf_valid != (exp_valid != 0)) begin
+      fail($sformatf("valid %0b, model %0d", tuner_buf_valid, exp_valid));
+    end else if (tuner_buf_valid) begin
+      checked_outputs++;
+      if (tuner_buf_sample.smp.re != 16'(re) || tuner_buf_sample.smp.im != 16'(im)) begin
         fail($sformatf(
-             "los %0d power %0d, model los %0d power %0d",
-             tuner_buf_los,
-             tuner_regs_stat.power,
-             los,
-             power
+             "sample %0d,%0d model %0d,%0d",
+             tuner_buf_sample.smp.re,
+             tuner_buf_sample.smp.im,
+             re,
+             im
              ));
       end
+      if (tuner_buf_sample.epoch != ep[0] || tuner_buf_sample.gap != gp[0] ||
+          tuner_buf_sample.ovr != ov[0]) begin
+        fail($sformatf(
+             "flags e%0d g%0d o%0d, model e%0d g%0d o%0d",
+             tuner_buf_sample.epoch,
+             tuner_buf_sample.gap,
+             tuner_buf_sample.ovr,
+             ep,
+             gp,
+             ov
+             ));
+      end
+      gap_outputs += longint'(tuner_buf_sample.gap);
+      ovr_outputs += longint'(tuner_buf_sample.ovr);
+      epoch_outputs += longint'(tuner_buf_sample.epoch);
+      if (capture_on) begin
+        if (capture_skip > 0) begin
+          capture_skip--;
+        end else if (capture_left > 0) begin
+          nzc_spec_push(int'(tuner_buf_sample.smp.re), int'(tuner_buf_sample.smp.im));
+          capture_left--;
+        end
+      end
+    end
+    if (tuner_buf_los != los[0] || tuner_regs_stat.los != los[0] ||
+        tuner_regs_stat.power != 16'(power)) begin
+      fail($sformatf(
+           "los %0d power %0d, model los %0d power %0d",
+           tuner_buf_los,
+           tuner_regs_stat.power,
+           los,
+           power
+           ));
     end
   endtask
 
@@ -274,15 +287,7 @@ module tb_tuner;
     beat.smp[1].re = 16'(re1);
     beat.smp[1].im = 16'(im1);
     epoch = flush_in;
-    flush_now = flush_in;
-    if (flush_in) begin
-      run_cycle = 0;
-      nzc_tuner_ref_reset(int'(cfg.hb_count), cfg.freq, int'(cfg.gain_shift),
-                          int'(cfg.los_window_log2), int'(cfg.los_assert), int'(cfg.los_release));
-    end
-    if (cfg.enable) begin
-      nzc_tuner_ref_beat(re0, im0, re1, im1, int'(gap), int'(|ovr));
-    end
+    if (flush_in) run_cycle = 0;
     #1;
     check_cycle();
     @(negedge clk);
@@ -302,6 +307,50 @@ module tb_tuner;
     cfg.los_window_log2 = 4'(wlog);
     cfg.los_assert = 16'(las);
     cfg.los_release = 16'(lrel);
+    cfg.los_coef = '0;
+    cfg.los_coef[NZC_LOS_COEFS-1] = 16'h4000;
+  endtask
+
+  // loss-of-signal coefficients by the rule of the specification, from the coefficient generator
+  task automatic set_los_coef(input real samples_per_symbol, input real rolloff);
+    string path;
+    int fd;
+    int value;
+    path = $sformatf("tuner_%s_los.coef", test_name);
+    if ($system($sformatf(
+            "python3 \"$NZC_ROOT/dv/gen/nzc_tuner_coef.py\" --los %f %f > %s",
+            samples_per_symbol,
+            rolloff,
+            path
+        )) != 0) begin
+      fail("coefficient generator failed");
+      return;
+    end
+    fd = $fopen(path, "r");
+    for (int t = 0; t < NZC_LOS_COEFS; t++) begin
+      if (fd == 0 || $fscanf(fd, "%d", value) != 1) begin
+        fail("cannot read the loss-of-signal coefficients");
+        break;
+      end
+      cfg.los_coef[t] = 16'(value);
+    end
+    if (fd != 0) $fclose(fd);
+    $write("los coefficients for %.2f samples a symbol, roll-off %.2f:", samples_per_symbol, rolloff);
+    for (int t = 0; t < NZC_LOS_COEFS; t++) $write(" %0d", $signed(cfg.los_coef[t]));
+    $display("");
+  endtask
+
+  // tables from the coefficient generator, one file a run because runs share the build folder
+  task automatic load_taps(input int k);
+    string path;
+    int status;
+    path = $sformatf("tuner_%s_k%0d.taps", test_name, k);
+    status = $system($sformatf("python3 \"$NZC_ROOT/dv/gen/nzc_tuner_coef.py\" --taps %s", path));
+    if (status != 0 || nzc_tuner_model_load(path) == 0) begin
+      $display("NZC_RESULT FAIL %s cannot write or load the tuner tables (%0d)", test_name, status);
+      $finish;
+    end
+    nzc_tuner_model_reset();
   endtask
 
   // checks that the run compared something and that model and dut agree on totals
@@ -313,8 +362,8 @@ module tb_tuner;
   endtask
 
   task automatic check_sat_totals();
-    if (dut_sat_total != nzc_tuner_ref_sat_total()) begin
-      fail($sformatf("saturation total %0d, model %0d", dut_sat_total, nzc_tuner_ref_sat_total()));
+    if (dut_sat_total != nzc_tuner_model_saturations()) begin
+      fail($sformatf("saturation total %0d, model %0d", dut_sat_total, nzc_tuner_model_saturations()));
     end
     $display("saturations counted %0d", dut_sat_total);
   endtask
@@ -397,6 +446,7 @@ module tb_tuner;
     longint length;
     length = (k <= 4) ? 60000 : 400000;
     configure(k, 37.5e6, 6, 2, 900, 1400);
+    set_los_coef(3.0, 0.25);
     tone_count = 2;
     tone_freq[0] = nco_hz(cfg.freq) + 0.07 * 225.0e6 / real'(1 << k);
     tone_amp[0] = 9000.0;
@@ -454,7 +504,7 @@ module tb_tuner;
             logic signed [15:0] dut_cos;
             logic signed [15:0] dut_sin;
             phase = 32'(2 * (run_cycle - 5) + lane) * words[w];
-            nzc_tuner_ref_sincos(phase, cos_model, sin_model);
+            nzc_tuner_model_sincos(phase, cos_model, sin_model);
             dut_cos = (lane == 0) ? u_dut.u_sincos0.sincos_mixer_cos_s3 :
                 u_dut.u_sincos1.sincos_mixer_cos_s3;
             dut_sin = (lane == 0) ? u_dut.u_sincos0.sincos_mixer_sin_s3 :
@@ -527,6 +577,8 @@ module tb_tuner;
       end
     endcase
     configure(k, 250.0e6, 0, wlog, las, lrel);
+    if (mode == 2) set_los_coef(4.0, 0.2);
+    else set_los_coef(2.0, 0.35);
     centre = nco_hz(cfg.freq);
     tone_count = 1;
     tone_freq[0] = centre + 0.05 * out_rate;
@@ -707,11 +759,10 @@ module tb_tuner;
     rng_state = 32'h1234_5678;
     if (!$value$plusargs("test=%s", test_name)) test_name = "tone";
     if (!$value$plusargs("k=%d", k)) k = 1;
+    load_taps(k);
     beat = '0;
     cfg = '0;
     epoch = 1'b0;
-    flush_now = 1'b0;
-    nzc_tuner_ref_reset(1, 0, 0, 0, 0, 0);
     rst_n = 1'b0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;

@@ -24,7 +24,8 @@ one interrupt line.
 - One AXI4-Stream input of 64-bit beats (two complex 16-bit samples a cycle, 900 MSps), never stalled, with
   DC removal, wideband power, overrange and stream-gap detection and a 64-bit timestamp.
 - Sixteen tuners, each a 32-bit NCO and mixer at two samples a cycle, a decimate-by-4 polyphase FIR and a
-  folded cascade of one to eight halfbands, with output gain and loss-of-signal detection.
+  folded cascade of one to eight halfbands, with output gain and loss-of-signal detection through a
+  per-carrier filter matched to the symbol rate and roll-off.
 - Per-carrier 4,096-sample buffers in one-port SRAM, job formation by sample index, data age from the
   periodic tuner output.
 - A scheduler that grants 256-symbol jobs to two engines oldest data first and measures occupancy, waits
@@ -93,7 +94,8 @@ not listed here were not measured yet (see the known issues).
 | reset for 5 cycles in mid-traffic (a job running, a burst open, a B response pending), then both carriers restarted | ports quiet during reset; NZC_ID read and a beat taken in the first cycle after it; every entry and completed burst equal to the model; 73 frames after the restart, 71 error-free, 1 flagged SLIP and TIMING_UNLOCK, 1 acquisition frame with 2 wrong bits | `make test` (`dv/top/system:reset_traffic`) |
 | tuner alias rejection into a 2 samples a symbol, roll-off 0.35 passband | 71.3 dB (k = 1) to 67.6 dB (k = 7, 8), target 60 dB | `make test` (`dv/unit/tuner:tone`) |
 | tuner spurious-free range | 95.1 to 101.6 dBc at the output, NCO 92.9 and 109.3 dBc, target 70 dBc | `make test` (`dv/unit/tuner:tone`, `nco`) |
-| loss-of-signal report at k = 3, window 2^7, 2 samples a symbol | asserted after 216 symbols, released after 87 symbols | `make test` (`dv/unit/tuner:los`) |
+| loss-of-signal report at k = 3, window 2^7 (128 symbols), 2 samples a symbol | asserted after 216.4 symbols, released after 86.5 symbols | `make test` (`dv/unit/tuner:los`) |
+| loss-of-signal report between two neighbours 6 dB stronger at +0.20 and -0.22 of the output rate, 4 samples a symbol, roll-off 0.2, window 2^7 (64 symbols) | asserted after 44.2 symbols, released after 107.2 symbols | `make test` (`dv/unit/tuner:los_neighbours_near`) |
 | interpolator at exactly 4.0 and 2.0 samples a symbol, symbol clock +/-100 ppm, 20,480 symbols | no symbol errors after job 10; advances of 3 and of 0 occur and stay bounded | `make test` (`dv/unit/timing:r5_*`, `dv/unit/engine:r5_*`) |
 | review mix of 7 carriers at 50 Msym/s and 9 at 1.111 Msym/s, 2.1 M cycles | measured occupancy 90.0% over a 2^20-cycle window (the test shortens the 2^24 minimum through a parameter), longest wait 670 cycles, no carrier more than one job behind | `make test` (`dv/unit/sched:r8`) |
 | context swap of both engines on one bank | 32 accesses each within 63 cycles; register port served within 134 cycles under full engine load | `make test` (`dv/unit/ctx:swap`, `progress`) |
@@ -119,9 +121,6 @@ Features not built yet:
 
 Tests and targets not met or not run:
 
-- `dv/unit/tuner:los_neighbours_near` fails: loss of signal is measured after one halfband stage beyond the
-  tuner output, so a stronger neighbour between 0.169 and 0.331 of the output rate still holds the power up
-  at more than 2 samples a symbol (second review, case S6).
 - `dv/unit/frame:uw_at_start` fails: with the unique word on the first symbol after a fresh start, every
   frame carries 10 to 17 wrong bits against the transmitted payload, while the RTL matches the unit's model
   (`uw_at_start_model` passes). The cause is not found.
