@@ -18,4 +18,5 @@ rtl/sva/nzc_sched_sva.sv
 rtl/sva/nzc_timing_sva.sv
 rtl/sva/nzc_tuner_fir_sva.sv
 rtl/sva/nzc_tuner_hb_sva.sv
+rtl/sva/nzc_tuner_los_fir_sva.sv
 rtl/sva/nzc_tuner_sva.sv

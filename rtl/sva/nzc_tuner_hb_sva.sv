@@ -1,7 +1,8 @@
 module nzc_tuner_hb_sva
   import nzc_pkg::*;
 #(
-    localparam int unsigned STAGES = NZC_HB_MAX
+    localparam int unsigned STAGES = NZC_HB_MAX,
+    localparam int unsigned FILL_W = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -10,7 +11,8 @@ module nzc_tuner_hb_sva
     input logic [STAGES-1:0] line_write,
     input logic [STAGES-1:0] next_odd_q,
     input logic [STAGES-1:0] pair_valid_q,
-    input logic [STAGES-1:0] slot_take
+    input logic [STAGES-1:0] slot_take,
+    input logic [FILL_W-1:0] fill_q[STAGES]
 );
 
   a_one_slot :
@@ -26,6 +28,10 @@ module nzc_tuner_hb_sva
     assert property (@(posedge clk) disable iff (!rst_n || flush)
       run && line_write[i] && next_odd_q[i] |-> !pair_valid_q[i] && !slot_take[i]);
 
+    // a slot reads a line only after its first pair was counted
+    a_slot_after_fill :
+    assert property (@(posedge clk) disable iff (!rst_n) slot_take[i] |-> fill_q[i] != '0);
+
     c_stage_slot :
     cover property (@(posedge clk) run && slot_take[i]);
   end
@@ -40,5 +46,6 @@ bind nzc_tuner_hb nzc_tuner_hb_sva u_nzc_tuner_hb_sva (
     .line_write  (line_write),
     .next_odd_q  (next_odd_q),
     .pair_valid_q(pair_valid_q),
-    .slot_take   (slot_take)
+    .slot_take   (slot_take),
+    .fill_q      (fill_q)
 );

@@ -27,15 +27,49 @@ module nzc_tuner_hb
   localparam int unsigned HALF = NZC_TUNER_HB_HALF;
   localparam int unsigned ODD_TAPS = 2 * HALF + 2;
   localparam int unsigned EVEN_TAPS = HALF + 1;
+  localparam int unsigned FILL_W = $clog2(ODD_TAPS + 1);
   localparam int unsigned PRE_W = DATA_W + 1;
-  localparam int unsigned ACC_W = 38;
   localparam int unsigned SHIFT = NZC_TUNER_HB_FRAC;
+  localparam int unsigned COEF_BITS = SHIFT + 1;
+  localparam int unsigned ACC_W = DATA_W + $clog2(tap_gain() + 1);
   localparam logic signed [ACC_W-1:0] ROUND = ACC_W'(1) <<< (SHIFT - 1);
   localparam logic signed [ACC_W-1:0] DATA_MAX = ACC_W'((1 << (DATA_W - 1)) - 1);
   localparam logic signed [ACC_W-1:0] DATA_MIN = -ACC_W'(1 << (DATA_W - 1));
   localparam int unsigned SLOT_W = 10;
   localparam logic [SLOT_W-1:0] SLOT_START = SLOT_W'(996);
   localparam int unsigned PIPE = 7;
+
+  function automatic int unsigned magnitude(input int value);
+    return (value < 0) ? -value : value;
+  endfunction
+
+  // sum of the absolute taps in units of the centre tap's LSB, which bounds every sum
+  function automatic int unsigned tap_gain();
+    int unsigned gain;
+    gain = 1 << (SHIFT - 1);
+    for (int t = 0; t < EVEN_TAPS; t++) begin
+      gain += 2 * magnitude(int'(NZC_TUNER_HB[t]));
+    end
+    return gain;
+  endfunction
+
+  // digit of the non-adjacent form of a tap, -1, 0 or +1, so a product needs the fewest adds
+  function automatic int naf_digit(input int value, input int position);
+    int rest;
+    int digit;
+    rest  = value;
+    digit = 0;
+    for (int i = 0; i <= position; i++) begin
+      if (rest % 2 != 0) begin
+        digit = 2 - (((rest % 4) + 4) % 4);
+        rest  = rest - digit;
+      end else begin
+        digit = 0;
+      end
+      rest = rest / 2;
+    end
+    return digit;
+  endfunction
 
   typedef struct packed {
     logic valid;
@@ -44,11 +78,12 @@ module nzc_tuner_hb
     logic ovr;
   } tag_t;
 
-  // per-stage delay lines
+  // per-stage delay lines, never cleared: the fill count marks the entries written since the flush
   logic signed [DATA_W-1:0] odd_re_q[STAGES][ODD_TAPS];
   logic signed [DATA_W-1:0] odd_im_q[STAGES][ODD_TAPS];
   logic signed [DATA_W-1:0] even_re_q[STAGES][EVEN_TAPS];
   logic signed [DATA_W-1:0] even_im_q[STAGES][EVEN_TAPS];
+  logic [FILL_W-1:0] fill_q[STAGES];
   logic [STAGES-1:0] next_odd_q;
   logic [STAGES-1:0] pair_valid_q;
   logic [STAGES-1:0] pair_gap_q;
@@ -72,24 +107,26 @@ module nzc_tuner_hb
   tag_t tag_q[1:PIPE];
   tag_t slot_tag;
 
-  logic signed [DATA_W-1:0] odd_re_s1[ODD_TAPS];
-  logic signed [DATA_W-1:0] odd_im_s1[ODD_TAPS];
+  logic [FILL_W-1:0] slot_fill;
+  logic signed [DATA_W-1:0] odd_re[ODD_TAPS];
+  logic signed [DATA_W-1:0] odd_im[ODD_TAPS];
+  logic signed [DATA_W-1:0] centre_re;
+  logic signed [DATA_W-1:0] centre_im;
+  logic signed [PRE_W-1:0] pre_re_s1[EVEN_TAPS];
+  logic signed [PRE_W-1:0] pre_im_s1[EVEN_TAPS];
   logic signed [DATA_W-1:0] centre_re_s1;
   logic signed [DATA_W-1:0] centre_im_s1;
-  logic signed [PRE_W-1:0] pre_re_s2[EVEN_TAPS];
-  logic signed [PRE_W-1:0] pre_im_s2[EVEN_TAPS];
-  logic signed [DATA_W-1:0] centre_re_s2;
-  logic signed [DATA_W-1:0] centre_im_s2;
-  logic signed [ACC_W-1:0] product_re_s3[EVEN_TAPS+1];
-  logic signed [ACC_W-1:0] product_im_s3[EVEN_TAPS+1];
-  logic signed [ACC_W-1:0] sum4_re_s4[4];
-  logic signed [ACC_W-1:0] sum4_im_s4[4];
-  logic signed [ACC_W-1:0] sum2_re_s5[2];
-  logic signed [ACC_W-1:0] sum2_im_s5[2];
-  logic signed [ACC_W-1:0] sum_re_s6;
-  logic signed [ACC_W-1:0] sum_im_s6;
-  logic signed [ACC_W-1:0] rounded_re;
-  logic signed [ACC_W-1:0] rounded_im;
+  logic signed [PRE_W-1:0] operand[EVEN_TAPS];
+  logic signed [ACC_W-1:0] product[EVEN_TAPS];
+  logic signed [ACC_W-1:0] product_s2[EVEN_TAPS];
+  logic signed [DATA_W-1:0] centre_s2;
+  logic signed [ACC_W-1:0] sum4_s3[4];
+  logic signed [ACC_W-1:0] sum2_s4[2];
+  logic signed [ACC_W-1:0] sum_s5;
+  logic signed [ACC_W-1:0] rounded;
+  logic signed [DATA_W-1:0] result;
+  logic result_sat;
+  logic sat_re_q;
   logic signed [DATA_W-1:0] result_re_s7;
   logic signed [DATA_W-1:0] result_im_s7;
 
@@ -141,7 +178,7 @@ module nzc_tuner_hb
     end
   end
 
-  // pair tracking
+  // pair tracking and fill counts
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_odd_q   <= '0;
@@ -150,6 +187,7 @@ module nzc_tuner_hb
       pair_ovr_q   <= '0;
       even_gap_q   <= '0;
       even_ovr_q   <= '0;
+      for (int i = 0; i < STAGES; i++) fill_q[i] <= '0;
     end else if (flush) begin
       next_odd_q   <= '0;
       pair_valid_q <= '0;
@@ -157,6 +195,7 @@ module nzc_tuner_hb
       pair_ovr_q   <= '0;
       even_gap_q   <= '0;
       even_ovr_q   <= '0;
+      for (int i = 0; i < STAGES; i++) fill_q[i] <= '0;
     end else if (run) begin
       for (int i = 0; i < STAGES; i++) begin
         if (line_write[i]) begin
@@ -165,6 +204,7 @@ module nzc_tuner_hb
             pair_valid_q[i] <= 1'b1;
             pair_gap_q[i]   <= even_gap_q[i] || line_gap[i];
             pair_ovr_q[i]   <= even_ovr_q[i] || line_ovr[i];
+            if (fill_q[i] != FILL_W'(ODD_TAPS)) fill_q[i] <= fill_q[i] + 1'b1;
           end else begin
             even_gap_q[i] <= line_gap[i];
             even_ovr_q[i] <= line_ovr[i];
@@ -180,16 +220,7 @@ module nzc_tuner_hb
   // delay lines, newest at index 0
   always_ff @(posedge clk) begin
     for (int i = 0; i < STAGES; i++) begin
-      if (flush) begin
-        for (int t = 0; t < ODD_TAPS; t++) begin
-          odd_re_q[i][t] <= '0;
-          odd_im_q[i][t] <= '0;
-        end
-        for (int t = 0; t < EVEN_TAPS; t++) begin
-          even_re_q[i][t] <= '0;
-          even_im_q[i][t] <= '0;
-        end
-      end else if (run && line_write[i]) begin
+      if (run && line_write[i]) begin
         if (next_odd_q[i]) begin
           odd_re_q[i][0] <= line_re[i];
           odd_im_q[i][0] <= line_im[i];
@@ -233,90 +264,121 @@ module nzc_tuner_hb
     end
   end
 
-  // operand select
+  // operand select, entries not written since the flush read as zero
+  always_comb begin
+    slot_fill = '0;
+    for (int t = 0; t < ODD_TAPS; t++) begin
+      odd_re[t] = '0;
+      odd_im[t] = '0;
+    end
+    centre_re = '0;
+    centre_im = '0;
+    for (int i = 0; i < STAGES; i++) begin
+      if (slot_take[i]) begin
+        slot_fill = fill_q[i];
+        for (int t = 0; t < ODD_TAPS; t++) begin
+          odd_re[t] = odd_re_q[i][t];
+          odd_im[t] = odd_im_q[i][t];
+        end
+        centre_re = even_re_q[i][EVEN_TAPS-1];
+        centre_im = even_im_q[i][EVEN_TAPS-1];
+      end
+    end
+    for (int t = 0; t < ODD_TAPS; t++) begin
+      if (slot_fill <= FILL_W'(t)) begin
+        odd_re[t] = '0;
+        odd_im[t] = '0;
+      end
+    end
+    if (slot_fill < FILL_W'(EVEN_TAPS)) begin
+      centre_re = '0;
+      centre_im = '0;
+    end
+  end
+
+  // symmetric pre-add of both rails
   always_ff @(posedge clk) begin
     if (run && slot_tag.valid) begin
-      for (int t = 0; t < ODD_TAPS; t++) begin
-        odd_re_s1[t] <= '0;
-        odd_im_s1[t] <= '0;
+      for (int t = 0; t < EVEN_TAPS; t++) begin
+        pre_re_s1[t] <= PRE_W'(odd_re[t]) + PRE_W'(odd_re[ODD_TAPS-1-t]);
+        pre_im_s1[t] <= PRE_W'(odd_im[t]) + PRE_W'(odd_im[ODD_TAPS-1-t]);
       end
-      centre_re_s1 <= '0;
-      centre_im_s1 <= '0;
-      for (int i = 0; i < STAGES; i++) begin
-        if (slot_take[i]) begin
-          for (int t = 0; t < ODD_TAPS; t++) begin
-            odd_re_s1[t] <= odd_re_q[i][t];
-            odd_im_s1[t] <= odd_im_q[i][t];
-          end
-          centre_re_s1 <= even_re_q[i][EVEN_TAPS-1];
-          centre_im_s1 <= even_im_q[i][EVEN_TAPS-1];
+      centre_re_s1 <= centre_re;
+      centre_im_s1 <= centre_im;
+    end
+  end
+
+  // one product set for both rails: I in the cycle after the select, Q in the cycle after that
+  always_comb begin
+    for (int t = 0; t < EVEN_TAPS; t++) begin
+      operand[t] = tag_q[1].valid ? pre_re_s1[t] : pre_im_s1[t];
+    end
+  end
+
+  // shift-and-add products, each only as wide as its tap needs
+  for (genvar t = 0; t < EVEN_TAPS; t++) begin : g_tap
+    localparam int COEF = int'(NZC_TUNER_HB[t]);
+    localparam int unsigned TERM_W = PRE_W + $clog2(magnitude(COEF) + 1);
+
+    logic signed [TERM_W-1:0] term;
+
+    always_comb begin
+      term = '0;
+      for (int b = 0; b < COEF_BITS; b++) begin
+        if (naf_digit(COEF, b) > 0) begin
+          term = term + (TERM_W'(operand[t]) <<< b);
+        end else if (naf_digit(COEF, b) < 0) begin
+          term = term - (TERM_W'(operand[t]) <<< b);
         end
       end
     end
+
+    assign product[t] = ACC_W'(term);
   end
 
-  // symmetric pre-add
   always_ff @(posedge clk) begin
-    if (run && tag_q[1].valid) begin
-      for (int t = 0; t < EVEN_TAPS; t++) begin
-        pre_re_s2[t] <= PRE_W'(odd_re_s1[t]) + PRE_W'(odd_re_s1[ODD_TAPS-1-t]);
-        pre_im_s2[t] <= PRE_W'(odd_im_s1[t]) + PRE_W'(odd_im_s1[ODD_TAPS-1-t]);
-      end
-      centre_re_s2 <= centre_re_s1;
-      centre_im_s2 <= centre_im_s1;
+    if (run) begin
+      for (int t = 0; t < EVEN_TAPS; t++) product_s2[t] <= product[t];
+      centre_s2 <= tag_q[1].valid ? centre_re_s1 : centre_im_s1;
     end
   end
 
-  // constant products, centre tap is a shift
+  // adder tree, the centre tap is a shift
   always_ff @(posedge clk) begin
-    if (run && tag_q[2].valid) begin
-      for (int t = 0; t < EVEN_TAPS; t++) begin
-        product_re_s3[t] <= ACC_W'(pre_re_s2[t]) * ACC_W'(NZC_TUNER_HB[t]);
-        product_im_s3[t] <= ACC_W'(pre_im_s2[t]) * ACC_W'(NZC_TUNER_HB[t]);
-      end
-      product_re_s3[EVEN_TAPS] <= ACC_W'(centre_re_s2) <<< (SHIFT - 1);
-      product_im_s3[EVEN_TAPS] <= ACC_W'(centre_im_s2) <<< (SHIFT - 1);
-    end
-  end
-
-  // adder tree
-  always_ff @(posedge clk) begin
-    if (run && tag_q[3].valid) begin
+    if (run) begin
       for (int t = 0; t < 3; t++) begin
-        sum4_re_s4[t] <= product_re_s3[2*t] + product_re_s3[2*t+1];
-        sum4_im_s4[t] <= product_im_s3[2*t] + product_im_s3[2*t+1];
+        sum4_s3[t] <= product_s2[2*t] + product_s2[2*t+1];
       end
-      sum4_re_s4[3] <= product_re_s3[EVEN_TAPS];
-      sum4_im_s4[3] <= product_im_s3[EVEN_TAPS];
+      sum4_s3[3] <= ACC_W'(centre_s2) <<< (SHIFT - 1);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (run && tag_q[4].valid) begin
-      for (int t = 0; t < 2; t++) begin
-        sum2_re_s5[t] <= sum4_re_s4[2*t] + sum4_re_s4[2*t+1];
-        sum2_im_s5[t] <= sum4_im_s4[2*t] + sum4_im_s4[2*t+1];
-      end
+    if (run) begin
+      for (int t = 0; t < 2; t++) sum2_s4[t] <= sum4_s3[2*t] + sum4_s3[2*t+1];
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (run) sum_s5 <= sum2_s4[0] + sum2_s4[1];
+  end
+
+  // round and saturate, I one cycle ahead of Q so both leave together
+  assign rounded = (sum_s5 + ROUND) >>> SHIFT;
+  assign result_sat = rounded > DATA_MAX || rounded < DATA_MIN;
+  assign result = (rounded > DATA_MAX) ? DATA_W'(DATA_MAX) :
+                  (rounded < DATA_MIN) ? DATA_W'(DATA_MIN) : DATA_W'(rounded);
 
   always_ff @(posedge clk) begin
     if (run && tag_q[5].valid) begin
-      sum_re_s6 <= sum2_re_s5[0] + sum2_re_s5[1];
-      sum_im_s6 <= sum2_im_s5[0] + sum2_im_s5[1];
+      result_re_s7 <= result;
+      sat_re_q <= result_sat;
     end
   end
 
-  // round and saturate
-  assign rounded_re = (sum_re_s6 + ROUND) >>> SHIFT;
-  assign rounded_im = (sum_im_s6 + ROUND) >>> SHIFT;
-
   always_ff @(posedge clk) begin
     if (run && tag_q[6].valid) begin
-      result_re_s7 <= (rounded_re > DATA_MAX) ? DATA_W'(DATA_MAX) :
-                      (rounded_re < DATA_MIN) ? DATA_W'(DATA_MIN) : DATA_W'(rounded_re);
-      result_im_s7 <= (rounded_im > DATA_MAX) ? DATA_W'(DATA_MAX) :
-                      (rounded_im < DATA_MIN) ? DATA_W'(DATA_MIN) : DATA_W'(rounded_im);
+      result_im_s7 <= result;
     end
   end
 
@@ -326,9 +388,7 @@ module nzc_tuner_hb
     end else if (flush) begin
       hb_sat_count_s7 <= '0;
     end else if (run) begin
-      hb_sat_count_s7 <= tag_q[6].valid ?
-          2'(rounded_re > DATA_MAX || rounded_re < DATA_MIN) +
-          2'(rounded_im > DATA_MAX || rounded_im < DATA_MIN) : 2'd0;
+      hb_sat_count_s7 <= tag_q[6].valid ? 2'(sat_re_q) + 2'(result_sat) : 2'd0;
     end
   end
 

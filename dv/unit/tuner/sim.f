@@ -2,6 +2,7 @@ rtl/nzc_pkg.sv
 -f rtl/tuner/nzc_tuner.f
 rtl/sva/nzc_tuner_sva.sv
 rtl/sva/nzc_tuner_hb_sva.sv
+rtl/sva/nzc_tuner_los_fir_sva.sv
 rtl/sva/nzc_tuner_fir_sva.sv
 dv/unit/tuner/tb_tuner.sv
 dv/model/nzc_model_tuner.c

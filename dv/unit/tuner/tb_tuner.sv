@@ -336,7 +336,11 @@ module tb_tuner;
     end
     if (fd != 0) $fclose(fd);
     $write("los coefficients for %.2f samples a symbol, roll-off %.2f:", samples_per_symbol, rolloff);
-    for (int t = 0; t < NZC_LOS_COEFS; t++) $write(" %0d", $signed(cfg.los_coef[t]));
+    for (int t = 0; t < NZC_LOS_COEFS; t++) begin
+      logic signed [NZC_LOS_COEF_W-1:0] coef;
+      coef = cfg.los_coef[t];
+      $write(" %0d", coef);
+    end
     $display("");
   endtask
 

@@ -1,0 +1,45 @@
+module nzc_tuner_los_fir_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic run,
+    input logic flush,
+    input logic take,
+    input logic start_q,
+    input logic busy_q,
+    input logic product_valid_q,
+    input logic pair_valid_q,
+    input logic pair_first_q,
+    input logic acc_done_q
+);
+
+  // the products of one result end before the next pre-add overwrites their operands
+  a_start_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) start_q |-> !busy_q && !product_valid_q);
+
+  // the sum of one result is read before the first pair of the next one restarts it
+  a_sum_read_first :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) acc_done_q |-> !(pair_valid_q && pair_first_q));
+
+  // two presented samples are at least four run cycles apart
+  a_take_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    take |=> !take);
+
+  c_result :
+  cover property (@(posedge clk) run && acc_done_q);
+
+endmodule
+
+bind nzc_tuner_los_fir nzc_tuner_los_fir_sva u_nzc_tuner_los_fir_sva (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .run            (run),
+    .flush          (flush),
+    .take           (take),
+    .start_q        (start_q),
+    .busy_q         (busy_q),
+    .product_valid_q(product_valid_q),
+    .pair_valid_q   (pair_valid_q),
+    .pair_first_q   (pair_first_q),
+    .acc_done_q     (acc_done_q)
+);
