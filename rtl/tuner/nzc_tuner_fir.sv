@@ -31,6 +31,29 @@ module nzc_tuner_fir
   localparam int unsigned OUT_SHIFT = NZC_TUNER_FIR_FRAC - 2;
   localparam logic signed [ACC_W-1:0] OUT_ROUND = ACC_W'(1) <<< (OUT_SHIFT - 1);
   localparam int unsigned STAGES = 7;
+  localparam int unsigned COEF_BITS = NZC_TUNER_FIR_FRAC + 1;
+
+  function automatic int unsigned magnitude(input int value);
+    return (value < 0) ? -value : value;
+  endfunction
+
+  // digit of the non-adjacent form of a tap, -1, 0 or +1, so a product needs the fewest adds
+  function automatic int naf_digit(input int value, input int position);
+    int rest;
+    int digit;
+    rest  = value;
+    digit = 0;
+    for (int i = 0; i <= position; i++) begin
+      if (rest % 2 != 0) begin
+        digit = 2 - (((rest % 4) + 4) % 4);
+        rest  = rest - digit;
+      end else begin
+        digit = 0;
+      end
+      rest = rest / 2;
+    end
+    return digit;
+  endfunction
 
   logic signed [MIX_W-1:0] line_re_q[TAPS];
   logic signed [MIX_W-1:0] line_im_q[TAPS];
@@ -46,6 +69,8 @@ module nzc_tuner_fir
 
   logic signed [PRE_W-1:0] pre_re_s1[PAIRS];
   logic signed [PRE_W-1:0] pre_im_s1[PAIRS];
+  logic signed [ACC_W-1:0] product_re[PAIRS];
+  logic signed [ACC_W-1:0] product_im[PAIRS];
   logic signed [ACC_W-1:0] product_re_s2[PAIRS];
   logic signed [ACC_W-1:0] product_im_s2[PAIRS];
   logic signed [ACC_W-1:0] sum6_re_s3[6];
@@ -132,12 +157,37 @@ module nzc_tuner_fir
     end
   end
 
-  // constant products
+  // shift-and-add products, each only as wide as its tap needs
+  for (genvar t = 0; t < PAIRS; t++) begin : g_tap
+    localparam int COEF = int'(NZC_TUNER_FIR[t]);
+    localparam int unsigned TERM_W = PRE_W + $clog2(magnitude(COEF) + 1);
+
+    logic signed [TERM_W-1:0] term_re;
+    logic signed [TERM_W-1:0] term_im;
+
+    always_comb begin
+      term_re = '0;
+      term_im = '0;
+      for (int b = 0; b < COEF_BITS; b++) begin
+        if (naf_digit(COEF, b) > 0) begin
+          term_re = term_re + (TERM_W'(pre_re_s1[t]) <<< b);
+          term_im = term_im + (TERM_W'(pre_im_s1[t]) <<< b);
+        end else if (naf_digit(COEF, b) < 0) begin
+          term_re = term_re - (TERM_W'(pre_re_s1[t]) <<< b);
+          term_im = term_im - (TERM_W'(pre_im_s1[t]) <<< b);
+        end
+      end
+    end
+
+    assign product_re[t] = ACC_W'(term_re);
+    assign product_im[t] = ACC_W'(term_im);
+  end
+
   always_ff @(posedge clk) begin
     if (run && valid_q[1]) begin
       for (int t = 0; t < PAIRS; t++) begin
-        product_re_s2[t] <= ACC_W'(pre_re_s1[t]) * ACC_W'(NZC_TUNER_FIR[t]);
-        product_im_s2[t] <= ACC_W'(pre_im_s1[t]) * ACC_W'(NZC_TUNER_FIR[t]);
+        product_re_s2[t] <= product_re[t];
+        product_im_s2[t] <= product_im[t];
       end
     end
   end
