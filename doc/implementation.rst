@@ -63,12 +63,12 @@ picoseconds.
      - +870.9
      - ``regs_ingest_clear`` to ``ovr_count_q`` (counter clear)
    * - nzc_tuner (one)
-     - 107,231
-     - 15,134
+     - 108,210
+     - 14,821
      - none
-     - +709.1
-     - +709.1
-     - registered input beat into the mixer
+     - +422.1
+     - +422.1
+     - phase counter of the loss-of-signal filter through the coefficient select into a product
    * - nzc_ctx
      - 21,298
      - 29,809
@@ -105,6 +105,107 @@ picoseconds.
      - +379.8
      - ``regs_dma_ring`` through ``u_alloc`` to the staging RAM write data
 
+Tuner area
+----------
+
+The table gives one tuner at 16 carriers and the slow corner, each measured with ``make -C syn synth
+NZC_UNIT=tuner NZC_CARRIERS=16``. The first run is of the tuner with the extra halfband stage for loss
+of signal, the second of the tuner with the loss-of-signal filter, the halfband datapath shared by the
+two rails and the products of the halfband and decimating FIR formed as shifts and adds of each tap's
+non-adjacent form. Cells and area (square micrometres) are those of the flow's hierarchical statistics
+(synth_stat.txt). Slack (picoseconds) is the worst setup slack of the endpoints inside each instance, as
+listed at the end of synth_timing_wc.rpt. Neither run has a negative slack.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 13 13 13 13 13 13
+
+   * - instance
+     - cells before
+     - cells after
+     - area before
+     - area after
+     - slack before
+     - slack after
+   * - nzc_tuner (own logic)
+     - 2,493
+     - 2,789
+     - 380.1
+     - 451.0
+     - +918.6
+     - +913.0
+   * - u_sincos0, u_sincos1
+     - 5,390, 5,311
+     - 5,495, 5,390
+     - 631.5, 622.5
+     - 641.0, 631.5
+     - +951.2, +840.2
+     - +906.9, +951.2
+   * - u_mixer0, u_mixer1
+     - 7,790 each
+     - 7,935 each
+     - 934.5 each
+     - 958.4 each
+     - +709.1
+     - +736.9
+   * - u_fir
+     - 33,004
+     - 25,714
+     - 4,326.7
+     - 3,521.8
+     - +728.7
+     - +910.4
+   * - u_hb
+     - 38,774
+     - 31,546
+     - 6,483.7
+     - 4,830.2
+     - +893.8
+     - +895.7
+   * - u_out_gain
+     - 945
+     - 945
+     - 121.6
+     - 121.6
+     - +1,443.5
+     - +1,372.5
+   * - u_los_gain (removed)
+     - 945
+     -
+     - 121.6
+     -
+     - +1,443.5
+     -
+   * - u_los_fir (new)
+     -
+     - 15,623
+     -
+     - 2,123.3
+     -
+     - +422.1
+   * - u_los
+     - 4,789
+     - 4,838
+     - 577.5
+     - 583.3
+     - +794.8
+     - +870.7
+   * - whole tuner
+     - 107,231
+     - 108,210
+     - 15,134.2
+     - 14,820.6
+     - +709.1
+     - +422.1
+
+The halfband cascade lost a quarter of its area. It has one stage fewer (the loss-of-signal stage), one
+product set and adder tree instead of one a rail, sums of 37 bits instead of 38, and delay lines that
+the flush no longer clears. Its eight delay lines (5,760 flops) and their eight-way operand select now
+make up most of it. The decimating FIR lost 19% of its area through the shift-and-add products. The new
+loss-of-signal filter (four 17 by 16 multipliers and a 23-sample line) takes back most of what the two
+save, so a whole tuner is 2% smaller in area and has 1% more cells, and sixteen take about 1.73 M cells.
+The slack of the first run was taken from its netlist with the same per-instance report.
+
 Failing paths
 -------------
 
@@ -127,7 +228,8 @@ counts of nzc_buf and nzc_dma above are from the first runs); nzc_buf then showe
      - ``tuner_buf_valid`` (output)
      - -469.0
      - OR with ``init_flush_q`` into ``flush``, fan-out buffers, AND into the output. Fixed: every tuner
-       input is registered and the valid output comes from flops; worst slack now +709.1.
+       input is registered and the valid output comes from flops; worst slack then +709.1 (now +422.1,
+       see Tuner area).
    * - nzc_ctx
      - ``engine_ctx_req_valid`` (input)
      - ``ctx_engine_req_ready`` (output)

@@ -103,7 +103,8 @@ not listed here were not measured yet (see the known issues).
 | DMA ring pointers never overtake, each record written once and in slot order (2 carriers, 4 slots) | proved by k-induction at depth 4 | `make formal` (`formal/nzc_dma_ring.sby`) |
 | frame-sync progress | proved (PDR), and bounded to depth 26 | `make formal` (`formal/nzc_frame.sby`) |
 | scheduler ownership, grant conditions and data-age order; every ready job granted within 26 cycles (4 carriers, reduced model) | bounded to depth 30 and 40 | `make formal` (`formal/nzc_sched.sby`, `nzc_sched_live.sby`) |
-| unit synthesis at the slow corner, 2,222 ps | see `doc/implementation.rst`: ingest +226 ps, sched +244 ps, tuner +709 ps, dma +15 ps; ctx, regs and buf miss (known issues) | `make synth NZC_UNIT=...` |
+| unit synthesis at the slow corner, 2,222 ps | see `doc/implementation.rst`: ingest +226 ps, sched +244 ps, tuner +422 ps, dma +15 ps; ctx, regs and buf miss (known issues) | `make synth NZC_UNIT=...` |
+| one tuner, unit synthesis | 108,210 cells, 14,821 um² (before the shared halfband datapath, the shift-and-add products and the loss-of-signal filter 107,231 cells, 15,134 um²) | `make -C syn synth NZC_UNIT=tuner` |
 | nzc_ingest layout, 16 carriers | routed with no DRC violation; setup +98 ps (WC), +389 ps (BC); hold +50 ps (WC), -2 ps (BC) | `make pnr` |
 | mutants (30 one-line faults in `dv/mutants/table.tsv`) | 24 killed by their unit tests, 2 waived as equivalent with reasons, 4 surviving (known issues) | `make mutants` |
 
@@ -139,7 +140,9 @@ Tests and targets not met or not run:
   293 ps (request valid to ready) and nzc_buf by 65 ps (buffer settings to the occupancy and threshold
   logic). nzc_engine synthesis did not finish, the full-size design was not synthesized, and the nzc_ingest
   layout misses hold by 2 ps at the fast corner. The gate-level test and the Icarus run from X were not run.
-- One tuner synthesizes to about 107,000 cells, so sixteen take about 1.7 M.
+- One tuner synthesizes to 108,210 cells, so sixteen take about 1.73 M. The reworked halfband cascade and
+  FIR are a fifth smaller, but the loss-of-signal filter adds 15,623 cells, and the eight halfband delay
+  lines (5,760 flops) with their operand select remain the largest part.
 - The scheduler proofs are bounded (depths 30 and 40) on a reduced model of 4 carriers; the wait bound of
   the specification (5,184 cycles for 16 carriers) is checked by a simulation assertion only.
 - The job flag ctx_reset marks the next job granted after a context error, so that one flag depends on
