@@ -209,8 +209,8 @@ module nzc_regs_carrier
           default: begin
             for (int unsigned word = 0; word < LosCoefWords; word++) begin
               if (host_carrier_wr_index == NZC_C_TUNER_LOS_COEF + 8'(word)) begin
-                shadow_q.los_coef[2*word+:2] <= merge(shadow_q.los_coef[2*word+:2],
-                                                      host_carrier_wdata, host_carrier_strb);
+                shadow_q.los_coef[2*word+:2] <=
+                    merge(shadow_q.los_coef[2*word+:2], host_carrier_wdata, host_carrier_strb);
               end
             end
           end

@@ -22,8 +22,7 @@ module nzc_tuner_los_fir_sva (
 
   // two presented samples are at least four run cycles apart
   a_take_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-    take |=> !take);
+  assert property (@(posedge clk) disable iff (!rst_n || flush) take |=> !take [* 3]);
 
   c_result :
   cover property (@(posedge clk) run && acc_done_q);

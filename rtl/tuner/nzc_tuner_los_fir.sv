@@ -1,16 +1,16 @@
 module nzc_tuner_los_fir
   import nzc_pkg::*;
 (
-    input  logic                                         clk,
-    input  logic                                         rst_n,
-    input  logic                                         run,
-    input  logic                                         flush,
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    input  logic                                              run,
+    input  logic                                              flush,
     input  logic      [NZC_LOS_COEFS-1:0][NZC_LOS_COEF_W-1:0] regs_los_coef,
-    input  logic                                         out_fir_valid,
-    input  nzc_cplx_t                                    out_fir_sample,
-    output logic                                         fir_los_valid_q,
-    output nzc_cplx_t                                    fir_los_sample_q,
-    output logic      [                               1:0] fir_sat_count_q
+    input  logic                                              out_fir_valid,
+    input  nzc_cplx_t                                         out_fir_sample,
+    output logic                                              fir_los_valid_q,
+    output nzc_cplx_t                                         fir_los_sample_q,
+    output logic      [              1:0]                     fir_sat_count_q
 );
 
   localparam int unsigned TAPS = 2 * NZC_LOS_COEFS - 1;
