@@ -24,7 +24,8 @@ one interrupt line.
 - One AXI4-Stream input of 64-bit beats (two complex 16-bit samples a cycle, 900 MSps), never stalled, with
   DC removal, wideband power, overrange and stream-gap detection and a 64-bit timestamp.
 - Sixteen tuners, each a 32-bit NCO and mixer at two samples a cycle, a decimate-by-4 polyphase FIR and a
-  folded cascade of one to eight halfbands, with output gain and loss-of-signal detection.
+  folded cascade of one to eight halfbands, with output gain and loss-of-signal detection through a
+  per-carrier filter matched to the symbol rate and roll-off.
 - Per-carrier 4,096-sample buffers in one-port SRAM, job formation by sample index, data age from the
   periodic tuner output.
 - A scheduler that grants 256-symbol jobs to two engines oldest data first and measures occupancy, waits
@@ -93,7 +94,8 @@ not listed here were not measured yet (see the known issues).
 | reset for 5 cycles in mid-traffic (a job running, a burst open, a B response pending), then both carriers restarted | ports quiet during reset; NZC_ID read and a beat taken in the first cycle after it; every entry and completed burst equal to the model; after the restart carrier 0 wrote 70 frames, 69 error-free and 1 flagged, and carrier 1 wrote 3, 2 error-free and its acquisition frame, which has 2 wrong bits of 2,048 and is flagged ACQUIRE | `make test` (`dv/top/system:reset_traffic`) |
 | tuner alias rejection into a 2 samples a symbol, roll-off 0.35 passband | 71.3 dB (k = 1) to 67.6 dB (k = 7, 8), target 60 dB | `make test` (`dv/unit/tuner:tone`) |
 | tuner spurious-free range | 95.1 to 101.6 dBc at the output, NCO 92.9 and 109.3 dBc, target 70 dBc | `make test` (`dv/unit/tuner:tone`, `nco`) |
-| loss-of-signal report at k = 3, window 2^7, 2 samples a symbol | asserted after 216 symbols, released after 87 symbols | `make test` (`dv/unit/tuner:los`) |
+| loss-of-signal report at k = 3, window 2^7 (128 symbols), 2 samples a symbol | asserted after 216.4 symbols, released after 86.5 symbols | `make test` (`dv/unit/tuner:los`) |
+| loss-of-signal report between two neighbours 6 dB stronger at +0.20 and -0.22 of the output rate, 4 samples a symbol, roll-off 0.2, window 2^7 (64 symbols) | asserted after 44.2 symbols, released after 107.2 symbols | `make test` (`dv/unit/tuner:los_neighbours_near`) |
 | OQPSK carrier through the top level: 50 Msym/s, 2.25 samples a symbol, 1% carrier offset, +100 ppm symbol clock, Es/N0 20 dB, beside a 2 Msym/s QPSK carrier (-100 ppm) | every timing output, carrier output and engine entry equal to the C model (NZC_HAS_EQ=0); 26 frame records in 130 jobs, 20 of them without a flag | `make test` (`dv/top/engine_model:top_oqpsk_slow`) |
 | interpolator at exactly 4.0 and 2.0 samples a symbol, symbol clock +/-100 ppm, 20,480 symbols | no symbol errors after job 10; advances of 3 and of 0 occur and stay bounded | `make test` (`dv/unit/timing:r5_*`, `dv/unit/engine:r5_*`) |
 | review mix of 7 carriers at 50 Msym/s and 9 at 1.111 Msym/s, 2.1 M cycles | measured occupancy 90.0% over a 2^20-cycle window (the test shortens the 2^24 minimum through a parameter), longest wait 670 cycles, no carrier more than one job behind | `make test` (`dv/unit/sched:r8`) |
@@ -103,7 +105,8 @@ not listed here were not measured yet (see the known issues).
 | DMA ring pointers never overtake, each record written once and in slot order (2 carriers, 4 slots) | proved by k-induction at depth 4 | `make formal` (`formal/nzc_dma_ring.sby`) |
 | frame-sync progress | proved (PDR), and bounded to depth 26 | `make formal` (`formal/nzc_frame.sby`) |
 | scheduler ownership, grant conditions and data-age order; every ready job granted within 26 cycles (4 carriers, reduced model) | bounded to depth 30 and 40 | `make formal` (`formal/nzc_sched.sby`, `nzc_sched_live.sby`) |
-| unit synthesis at the slow corner, 2,222 ps | see `doc/implementation.rst`: ingest +226 ps, sched +244 ps, tuner +709 ps, dma +15 ps, ctx +433 ps, regs +238 ps, buf +11 ps | `make -C syn synth NZC_UNIT=...` |
+| unit synthesis at the slow corner, 2,222 ps | see `doc/implementation.rst`: ingest +226 ps, sched +244 ps, tuner +422 ps, dma +15 ps, ctx +433 ps, regs +238 ps, buf +11 ps | `make -C syn synth NZC_UNIT=...` |
+| one tuner, unit synthesis | 108,210 cells, 14,821 um² (before the shared halfband datapath, the shift-and-add products and the loss-of-signal filter 107,231 cells, 15,134 um²) | `make -C syn synth NZC_UNIT=tuner` |
 | nzc_ingest layout, 16 carriers, without `HOLD_SLACK_MARGIN` | routed with no DRC violation; setup +98 ps (WC), +389 ps (BC); hold +50 ps (WC), -2 ps (BC) | `make -C syn route NZC_UNIT=ingest` |
 | mutants (30 one-line faults in `dv/mutants/table.tsv`) | 24 killed by their unit tests, 2 waived as equivalent with reasons, 4 surviving (known issues) | `make mutants` |
 
@@ -132,9 +135,6 @@ Features not built yet:
 
 Tests and targets not met or not run:
 
-- `dv/unit/tuner:los_neighbours_near` fails: loss of signal is measured after one halfband stage beyond the
-  tuner output, so a stronger neighbour between 0.169 and 0.331 of the output rate still holds the power up
-  at more than 2 samples a symbol (second review, case S6).
 - Acquisition at Es/N0 6 dB meets 95 of 100 only in the carrier and frame C model with ideal timing; the
   whole engine has not been measured against it.
 - The block frequency estimate of nzc_carrier (BLK_EN) now waits for timing lock and restarts from gear 0
