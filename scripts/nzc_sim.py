@@ -2,12 +2,15 @@
 """Build and run Verilator test directories (sim.f + runs) and tally the results."""
 
 import argparse
-import concurrent.futures
+import hashlib
 import os
 import pathlib
+import queue
 import re
 import subprocess
 import sys
+import threading
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 VERILATOR_FLAGS = [
@@ -15,6 +18,7 @@ VERILATOR_FLAGS = [
     "--x-initial", "unique", "--x-assign", "unique",
     "-O2", "-CFLAGS", "-O2", "-j", "2",
 ]
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 RESULT = re.compile(r"^NZC_RESULT (PASS|FAIL) (\S+)(.*)$")
 
 
@@ -29,78 +33,257 @@ def known_issues():
     return table
 
 
-def read_runs(test_dir):
+def read_runs(test_dir, names):
     runs = []
-    for line in (test_dir / "runs").read_text().splitlines():
-        fields = line.split()
-        if fields and not fields[0].startswith("#"):
-            runs.append((fields[0], fields[1:]))
+    for name in names:
+        path = test_dir / name
+        if not path.exists():
+            continue
+        for line in path.read_text().splitlines():
+            fields = line.split()
+            if fields and not fields[0].startswith("#"):
+                runs.append((fields[0], fields[1:]))
     return runs
 
 
-def build(test_dir, build_root, extra):
-    name = f"{test_dir.parent.name}_{test_dir.name}"
-    obj_dir = build_root / name
-    obj_dir.mkdir(parents=True, exist_ok=True)
-    command = ["verilator", *VERILATOR_FLAGS, *extra, "--Mdir", str(obj_dir),
-               "-o", "sim", "-f", "rtl/nzc_macros.f", "-f", str(test_dir / "sim.f")]
-    log = obj_dir / "build.log"
-    with open(log, "w") as out:
-        status = subprocess.run(command, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT).returncode
-    return obj_dir, status, log
-
-
-def run_one(obj_dir, test_dir, run_name, plusargs, timeout):
-    log = obj_dir / f"{run_name}.log"
-    seed = [] if any(arg.startswith("+verilator+seed+") for arg in plusargs) else ["+verilator+seed+1"]
-    command = [str(obj_dir / "sim"), "+verilator+rand+reset+2", *seed, *plusargs]
-    env = dict(os.environ, NZC_BUILD=str(obj_dir), NZC_ROOT=str(ROOT))
-    try:
-        with open(log, "w") as out:
-            status = subprocess.run(command, cwd=obj_dir, stdout=out, stderr=subprocess.STDOUT,
-                                    timeout=timeout, env=env).returncode
-    except subprocess.TimeoutExpired:
-        return False, f"wall-clock time-out after {timeout} s", log
-    verdicts = [m for m in map(RESULT.match, log.read_text(errors="replace").splitlines()) if m]
-    if len(verdicts) != 1 or verdicts[0].group(2) != run_name:
-        return False, f"{len(verdicts)} result lines (exit {status})", log
-    if verdicts[0].group(1) != "PASS" or status != 0:
-        return False, (verdicts[0].group(3).strip() or f"exit {status}"), log
-    return True, "", log
-
-
-def run_dir(test_dir, build_root, timeout, extra):
-    rows = []
-    obj_dir, status, log = build(test_dir, build_root, extra)
-    for run_name, plusargs in read_runs(test_dir):
-        key = f"{test_dir.relative_to(ROOT)}:{run_name}"
-        if status != 0:
-            rows.append((key, False, f"build failed, see {log.relative_to(ROOT)}"))
+def expand(list_file, seen=None):
+    # the source list with every -f resolved, so equal testbenches share one build
+    seen = seen if seen is not None else set()
+    if list_file in seen:
+        return []
+    seen.add(list_file)
+    tokens = []
+    words = (ROOT / list_file).read_text().split()
+    index = 0
+    while index < len(words):
+        word = words[index]
+        if word.startswith("//") or word.startswith("#"):
+            index += 1
             continue
-        passed, reason, run_log = run_one(obj_dir, test_dir, run_name, plusargs, timeout)
-        rows.append((key, passed, reason if passed else f"{reason} ({run_log.relative_to(ROOT)})"))
-    return rows
+        if word == "-f" and index + 1 < len(words):
+            tokens.extend(expand(words[index + 1], seen))
+            index += 2
+            continue
+        tokens.append(word)
+        index += 1
+    return tokens
+
+
+def run_timed(command, cwd, log, timeout=None, env=None):
+    # wait4 gives the cpu time of the process tree, which stays meaningful on a loaded machine
+    start = time.monotonic()
+    with open(log, "w") as out:
+        process = subprocess.Popen(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT, env=env,
+                                   start_new_session=True)
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                break
+            if timeout is not None and time.monotonic() - start > timeout:
+                os.killpg(process.pid, 9)
+                pid, status, usage = os.wait4(process.pid, 0)
+                process.returncode = -9
+                return None, time.monotonic() - start, usage.ru_utime + usage.ru_stime
+            time.sleep(0.1)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return process.returncode, time.monotonic() - start, usage.ru_utime + usage.ru_stime
+
+
+class Build:
+    def __init__(self, obj_dir, command):
+        self.obj_dir = obj_dir
+        self.command = command
+        self.log = obj_dir / "build.log"
+        self.status = None
+        self.folders = []
+
+
+class Suite:
+    def __init__(self, args):
+        self.args = args
+        self.build_root = ROOT / args.build
+        self.queue = queue.PriorityQueue()
+        self.lock = threading.Lock()
+        self.pending = 0
+        self.done = threading.Event()
+        self.verdicts = {}
+        self.timing = []
+        self.order = 0
+        self.previous = self.read_previous()
+
+    def read_previous(self):
+        # longest runs first, from the last timing table if there is one
+        times = {}
+        path = ROOT / self.args.timing if self.args.timing else None
+        if path and path.exists():
+            for line in path.read_text().splitlines()[1:]:
+                fields = line.split("\t")
+                if len(fields) >= 3 and fields[0] == "run":
+                    try:
+                        times[fields[1]] = float(fields[2])
+                    except ValueError:
+                        pass
+        return times
+
+    def submit(self, priority, task):
+        with self.lock:
+            self.pending += 1
+            self.order += 1
+            self.queue.put((priority, self.order, task))
+
+    def finish(self):
+        with self.lock:
+            self.pending -= 1
+            if self.pending == 0:
+                self.done.set()
+
+    def worker(self):
+        while not self.done.is_set():
+            try:
+                _, _, task = self.queue.get(timeout=0.2)
+            except queue.Empty:
+                continue
+            try:
+                task()
+            except Exception as error:
+                print(f"nzc_sim: {error!r}", file=sys.stderr)
+            finally:
+                self.finish()
+
+    def plan(self, selections):
+        builds = {}
+        plan = []
+        extra = list(self.args.verilator_arg) + (COVERAGE_FLAGS if self.args.coverage else [])
+        for test_dir, only in selections:
+            runs = read_runs(test_dir, self.args.runs_file)
+            if only:
+                runs = [run for run in runs if run[0] == only]
+            sources = expand("rtl/nzc_macros.f") + expand(str((test_dir / "sim.f").relative_to(ROOT)))
+            key = hashlib.sha1("\0".join(sources + extra).encode()).hexdigest()
+            name = f"{test_dir.parent.name}_{test_dir.name}"
+            if key not in builds:
+                obj_dir = self.build_root / name
+                command = ["verilator", *VERILATOR_FLAGS, *extra, "--Mdir", str(obj_dir), "-o", "sim",
+                           "-f", "rtl/nzc_macros.f", "-f", str(test_dir / "sim.f")]
+                builds[key] = Build(obj_dir, command)
+            build = builds[key]
+            build.folders.append(test_dir)
+            plan.append((test_dir, self.build_root / name, build, runs))
+        return builds, plan
+
+    def run_build(self, build, followers):
+        build.obj_dir.mkdir(parents=True, exist_ok=True)
+        status, wall, cpu = run_timed(build.command, ROOT, build.log)
+        build.status = status
+        names = " ".join(str(d.relative_to(ROOT)) for d in build.folders)
+        with self.lock:
+            self.timing.append(("build", names, wall, cpu))
+        for priority, task in followers:
+            self.submit(priority, task)
+
+    def run_one(self, test_dir, run_dir, build, run_name, plusargs):
+        key = f"{test_dir.relative_to(ROOT)}:{run_name}"
+        if build.status != 0:
+            self.verdicts[key] = (False, f"build failed, see {build.log.relative_to(ROOT)}")
+            return
+        run_dir.mkdir(parents=True, exist_ok=True)
+        log = run_dir / f"{run_name}.log"
+        seed = [] if any(arg.startswith("+verilator+seed+") for arg in plusargs) else ["+verilator+seed+1"]
+        coverage = [f"+verilator+coverage+file+{run_name}.cov.dat"] if self.args.coverage else []
+        (run_dir / f"{run_name}.cov.dat").unlink(missing_ok=True)
+        command = [str(build.obj_dir / "sim"), "+verilator+rand+reset+2", *seed, *coverage, *plusargs]
+        env = dict(os.environ, NZC_BUILD=str(run_dir), NZC_ROOT=str(ROOT))
+        status, wall, cpu = run_timed(command, run_dir, log, self.args.timeout, env)
+        with self.lock:
+            self.timing.append(("run", key, wall, cpu))
+        log_name = log.relative_to(ROOT)
+        if status is None:
+            self.verdicts[key] = (False, f"wall-clock time-out after {self.args.timeout} s ({log_name})")
+            return
+        verdicts = [m for m in map(RESULT.match, log.read_text(errors="replace").splitlines()) if m]
+        if len(verdicts) != 1 or verdicts[0].group(2) != run_name:
+            self.verdicts[key] = (False, f"{len(verdicts)} result lines (exit {status}) ({log_name})")
+        elif verdicts[0].group(1) != "PASS" or status != 0:
+            reason = verdicts[0].group(3).strip() or f"exit {status}"
+            self.verdicts[key] = (False, f"{reason} ({log_name})")
+        else:
+            self.verdicts[key] = (True, "")
+
+    def execute(self, selections):
+        builds, plan = self.plan(selections)
+        followers = {id(build): [] for build in builds.values()}
+        for test_dir, run_dir, build, runs in plan:
+            for run_name, plusargs in runs:
+                key = f"{test_dir.relative_to(ROOT)}:{run_name}"
+                unknown = 2e6 if test_dir.parent.name == "top" else 1e6
+                priority = -self.previous.get(key, unknown)
+                task = (lambda t=test_dir, d=run_dir, b=build, n=run_name, p=plusargs:
+                        self.run_one(t, d, b, n, p))
+                followers[id(build)].append((priority, task))
+        if not builds:
+            return plan
+        ordered = sorted(builds.values(), key=lambda b: b.folders[0].parent.name != "top")
+        for build in ordered:
+            self.submit(-1e9, lambda b=build: self.run_build(b, followers[id(b)]))
+        threads = [threading.Thread(target=self.worker, daemon=True) for _ in range(max(1, self.args.jobs))]
+        for thread in threads:
+            thread.start()
+        for thread in threads:
+            thread.join()
+        return plan
+
+
+def write_timing(path, rows):
+    path.parent.mkdir(parents=True, exist_ok=True)
+    with open(path, "w") as out:
+        out.write("kind\tname\twall_s\tcpu_s\n")
+        for kind, name, wall, cpu in sorted(rows, key=lambda row: (row[0], row[1])):
+            out.write(f"{kind}\t{name}\t{wall:.1f}\t{cpu:.1f}\n")
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("dirs", nargs="+")
+    parser.add_argument("dirs", nargs="+", help="test folder, or folder:run for one run")
     parser.add_argument("--build", default="build/sim")
-    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--results", default="build/results/test.txt")
+    parser.add_argument("--timing", default="", help="timing table written after the run")
+    parser.add_argument("--runs-file", action="append", default=[],
+                        help="run list file in each folder, runs unless given")
+    parser.add_argument("--coverage", action="store_true", help="line, branch and cover-point coverage")
     parser.add_argument("--verilator-arg", action="append", default=[])
     args = parser.parse_args()
+    args.runs_file = args.runs_file or ["runs"]
 
-    build_root = ROOT / args.build
-    dirs = [ROOT / d for d in args.dirs if (ROOT / d / "runs").exists()]
+    selections = []
+    missing = []
+    for item in args.dirs:
+        folder, _, only = item.partition(":")
+        path = ROOT / folder
+        if any((path / name).exists() for name in args.runs_file) and (path / "sim.f").exists():
+            selections.append((path.resolve(), only))
+        elif (path / "sim.f").exists() and args.runs_file != ["runs"]:
+            continue
+        else:
+            missing.append(item)
+
+    suite = Suite(args)
+    plan = suite.execute(selections)
+    rows = [(f"missing:{item}", False, "no sim.f or runs file") for item in missing]
+    for test_dir, _, _, runs in plan:
+        for run_name, _ in runs:
+            key = f"{test_dir.relative_to(ROOT)}:{run_name}"
+            ok, reason = suite.verdicts.get(key, (False, "not run"))
+            rows.append((key, ok, reason))
+    for test_dir, only in selections:
+        if only and not any(row[0] == f"{test_dir.relative_to(ROOT)}:{only}" for row in rows):
+            rows.append((f"{test_dir.relative_to(ROOT)}:{only}", False, "no such run"))
+
+    if args.timing:
+        write_timing(ROOT / args.timing, suite.timing)
+
     known = known_issues()
-    rows = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_dir, d, build_root, args.timeout, args.verilator_arg) for d in dirs]
-        for future in futures:
-            rows.extend(future.result())
-
     results = ROOT / args.results
     results.parent.mkdir(parents=True, exist_ok=True)
     passed = failed = listed = 0
