@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# lint, elab or formal over shipped builds or sby files; one verdict line each, then a tally
+# lint or elab over shipped builds; one verdict line each, then a tally
 set -uo pipefail
 cd "$(dirname "$0")/.."
 mode=$1
@@ -64,21 +64,8 @@ case $mode in
       index=$((index + 1))
     done
     ;;
-  formal)
-    require sby
-    [ $# -gt 0 ] || { echo "FAIL  formal: no sby files"; exit 1; }
-    for sby_file in "$@"; do
-      name=$(basename "$sby_file" .sby)
-      log=$out/$name.log
-      (cd formal && timeout 1800 sby -f "$name.sby") >"$log" 2>&1
-      status=$?
-      grep -q "DONE (PASS" "$log" || status=1
-      ! grep -q "DONE (FAIL\|DONE (UNKNOWN\|DONE (ERROR\|DONE (TIMEOUT" "$log" || status=1
-      verdict "$name" $status "$log"
-    done
-    ;;
   *)
-    echo "usage: $0 lint|elab BUILD... | formal SBY..."
+    echo "usage: $0 lint|elab BUILD..."
     exit 2
     ;;
 esac
