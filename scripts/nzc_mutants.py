@@ -4,12 +4,14 @@
 import argparse
 import concurrent.futures
 import csv
+import os
 import pathlib
 import re
 import shutil
 import subprocess
 import sys
 
+import nzc_formal
 import nzc_sim
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
@@ -92,6 +94,46 @@ def draw(args):
     print(f"{len(rows)} rows in {TABLE.relative_to(ROOT)}")
 
 
+def apply(row, text):
+    lines = text.splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return None
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    return "".join(lines)
+
+
+def proof_file(row):
+    return ROOT / "dv" / "mutants" / f"m{row['id']}.sby"
+
+
+def prove_row(row):
+    # the mutated module gets a _mutant suffix so that the miter holds it beside the original
+    work = ROOT / "build" / "mutants" / f"proof_m{row['id']}"
+    shutil.rmtree(work, ignore_errors=True)
+    work.mkdir(parents=True)
+    mutated = apply(row, (ROOT / row["file"]).read_text())
+    if mutated is None:
+        return False, "line no longer matches the table"
+    mutated, renamed = re.subn(r"^module(\s+)(\w+)", r"module\1\2_mutant", mutated, count=1, flags=re.M)
+    if not renamed:
+        return False, "no module in the mutated file"
+    mutant_file = work / ("mutant_" + pathlib.Path(row["file"]).name)
+    mutant_file.write_text(mutated)
+    template = proof_file(row).read_text()
+    sby_file = work / proof_file(row).name
+    sby_file.write_text(template.replace("@ROOT@", str(ROOT)).replace("@MUTANT@", str(mutant_file)))
+    results = []
+    for task, mode, depth, engine in nzc_formal.plan(sby_file):
+        results.append(nzc_formal.run_task(sby_file, task, mode, depth, engine, work / "sby", 1800))
+    failed = [text for _, ok, text, _ in results if not ok]
+    if failed or not results:
+        return False, "proof failed: " + "; ".join(failed or ["no task"])
+    return True, "proved equivalent by " + str(proof_file(row).relative_to(ROOT)) + ": " + \
+        "; ".join(text for _, _, text, _ in results)
+
+
 def run_row(row):
     work = ROOT / "build" / "mutants" / f"m{row['id']}"
     shutil.rmtree(work, ignore_errors=True)
@@ -99,16 +141,14 @@ def run_row(row):
     for item in ("rtl", "dv", "scripts", "include"):
         shutil.copytree(ROOT / item, work / item)
     target = work / row["file"]
-    lines = target.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    mutated = apply(row, target.read_text())
+    if mutated is None:
         return row, "gone", "line no longer matches the table"
-    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"] + "\n"
-    target.write_text("".join(lines))
+    target.write_text(mutated)
+    # only the run named in the table, or the whole folder where the table names a folder
     test_dir, _, run = row["test"].partition(":")
     result = subprocess.run([sys.executable, "scripts/nzc_sim.py", "--jobs", "1", "--build", "build/sim",
-                             "--results", "build/result.txt", "--timeout", "900", test_dir],
+                             "--results", "build/result.txt", "--timeout", "900", row["test"]],
                             cwd=work, capture_output=True, text=True)
     text = (work / "build" / "result.txt").read_text() if (work / "build" / "result.txt").exists() else ""
     if "build failed" in text:
@@ -116,6 +156,8 @@ def run_row(row):
     wanted = [line for line in text.splitlines()
               if not line.startswith("KNOWN") and (not run or line.split()[1].endswith(":" + run))]
     failures = [line for line in wanted if line.startswith("FAIL")]
+    if any("no such run" in line or "no sim.f or runs file" in line for line in failures):
+        return row, "error", "the table names a test that does not exist"
     if any("wall-clock time-out" in line for line in failures):
         return row, "timeout", "a wall-clock time-out is not a kill"
     if failures:
@@ -126,7 +168,7 @@ def run_row(row):
 
 
 def run(args):
-    rows = [row for row in read_table() if row["active"] == "yes"]
+    rows = [row for row in read_table() if row["active"] == "yes" and (not args.ids or row["id"] in args.ids)]
     if not rows:
         print("FAIL  mutants: no active rows in the table")
         return 1
@@ -135,13 +177,38 @@ def run(args):
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, outcome, note in pool.map(run_row, rows):
             verdict = "PASS" if outcome == "killed" else "FAIL"
+            if outcome == "survived" and proof_file(row).exists():
+                proved, note = prove_row(row)
+                verdict = "PASS" if proved else "FAIL"
             if outcome == "survived" and row.get("waiver"):
                 verdict = "PASS"
                 note = f"waived: {row['waiver']}"
-            if outcome == "survived" and f"mutant:{row['id']}" in known:
+            if verdict == "FAIL" and outcome == "survived" and f"mutant:{row['id']}" in known:
                 verdict = "KNOWN"
                 note = known[f"mutant:{row['id']}"]
             out.append(f"{verdict:5} mutant:{row['id']} {row['file']}:{row['line']} {outcome} {note}".rstrip())
+    pathlib.Path(args.results).parent.mkdir(parents=True, exist_ok=True)
+    pathlib.Path(args.results).write_text("\n".join(out) + "\n")
+    print("\n".join(out))
+    failed = sum(line.startswith("FAIL") for line in out)
+    listed = sum(line.startswith("KNOWN") for line in out)
+    print(f"{len(out) - failed - listed} passed, {failed} failed, {listed} known issues")
+    return 1 if failed else 0
+
+
+def prove(args):
+    rows = [row for row in read_table() if row["active"] == "yes" and proof_file(row).exists()]
+    if not rows:
+        print("FAIL  mutants-formal: no proof files in dv/mutants")
+        return 1
+    known = nzc_sim.known_issues()
+    out = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, (proved, note) in zip(rows, pool.map(prove_row, rows)):
+            key = f"mutant-proof:{row['id']}"
+            verdict = "PASS" if proved else ("KNOWN" if key in known else "FAIL")
+            note = f"{known[key]}: {note}" if verdict == "KNOWN" else note
+            out.append(f"{verdict:5} {key} {row['file']}:{row['line']} {note}".rstrip())
     pathlib.Path(args.results).parent.mkdir(parents=True, exist_ok=True)
     pathlib.Path(args.results).write_text("\n".join(out) + "\n")
     print("\n".join(out))
@@ -157,10 +224,14 @@ def main():
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("units", nargs="+", help="unit:rtl-glob:test-dir:count, e.g. tuner:tuner/*.sv:dv/unit/tuner:3")
     run_parser = sub.add_parser("run")
-    run_parser.add_argument("--jobs", type=int, default=6)
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     run_parser.add_argument("--results", default="build/results/mutants.txt")
+    run_parser.add_argument("--ids", type=lambda text: text.split(","), default=[], help="only these rows, e.g. 3,25")
+    prove_parser = sub.add_parser("prove")
+    prove_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    prove_parser.add_argument("--results", default="build/results/mutants_formal.txt")
     args = parser.parse_args()
-    return draw(args) if args.command == "draw" else run(args)
+    return {"draw": draw, "run": run, "prove": prove}[args.command](args)
 
 
 if __name__ == "__main__":
