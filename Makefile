@@ -3,13 +3,17 @@ SHELL := /bin/bash
 export TMPDIR := /tmp
 
 BUILD ?= build
-JOBS ?= 4
+JOBS ?= $(shell nproc 2>/dev/null || echo 2)
 BUILDS ?= nzc_no_eq nzc_lean
 UNIT_DIRS := $(sort $(dir $(wildcard dv/unit/*/runs)))
 TOP_DIRS := $(sort $(dir $(wildcard dv/top/*/runs)))
 FORMAL := $(sort $(wildcard formal/*.sby))
+UNIT_JOBS ?= 2
+COVERAGE ?= 1
+FORMAL_TIMEOUT ?= 1800
 
-.PHONY: all ci lint test unit top elab formal mutants mutants-draw synth pnr header format acquisition clean
+.PHONY: all ci lint test test-long unit top elab coverage formal mutants mutants-formal mutants-draw synth pnr \
+	header format acquisition clean
 
 all: lint test elab
 
@@ -23,21 +27,35 @@ elab:
 	@mkdir -p $(BUILD)/results
 	@scripts/nzc_check.sh elab $(BUILDS) | tee $(BUILD)/results/elab.txt
 
+# make test builds with coverage on, so make coverage only merges what the runs wrote
 test:
-	python3 scripts/nzc_sim.py --jobs $(JOBS) --results $(BUILD)/results/test.txt $(UNIT_DIRS) $(TOP_DIRS)
+	python3 scripts/nzc_sim.py --jobs $(JOBS) --build $(BUILD)/sim $(if $(filter 1,$(COVERAGE)),--coverage) \
+		--timing $(BUILD)/results/test_timing.tsv --results $(BUILD)/results/test.txt $(UNIT_DIRS) $(TOP_DIRS)
+
+test-long:
+	python3 scripts/nzc_sim.py --jobs $(JOBS) --build $(BUILD)/sim $(if $(filter 1,$(COVERAGE)),--coverage) \
+		--runs-file runs_long --timing $(BUILD)/results/test_long_timing.tsv \
+		--results $(BUILD)/results/test_long.txt $(UNIT_DIRS) $(TOP_DIRS)
 
 unit:
-	python3 scripts/nzc_sim.py --jobs 1 --results $(BUILD)/results/unit_$(UNIT).txt dv/unit/$(UNIT)
+	python3 scripts/nzc_sim.py --jobs $(UNIT_JOBS) --build $(BUILD)/sim --results $(BUILD)/results/unit_$(UNIT).txt \
+		dv/unit/$(UNIT)
 
 top:
-	python3 scripts/nzc_sim.py --jobs $(JOBS) --results $(BUILD)/results/top.txt $(TOP_DIRS)
+	python3 scripts/nzc_sim.py --jobs $(JOBS) --build $(BUILD)/sim --results $(BUILD)/results/top.txt $(TOP_DIRS)
+
+coverage:
+	python3 scripts/nzc_coverage.py --data $(BUILD)/sim --out $(BUILD)/coverage --results $(BUILD)/results/coverage.txt
 
 formal:
-	@mkdir -p $(BUILD)/results
-	@scripts/nzc_check.sh formal $(FORMAL) | tee $(BUILD)/results/formal.txt
+	python3 scripts/nzc_formal.py --jobs $(JOBS) --timeout $(FORMAL_TIMEOUT) --out $(BUILD)/formal \
+		--results $(BUILD)/results/formal.txt $(FORMAL)
 
 mutants:
-	python3 scripts/nzc_mutants.py run --results $(BUILD)/results/mutants.txt
+	python3 scripts/nzc_mutants.py run --jobs $(JOBS) --results $(BUILD)/results/mutants.txt
+
+mutants-formal:
+	python3 scripts/nzc_mutants.py prove --jobs $(JOBS) --results $(BUILD)/results/mutants_formal.txt
 
 mutants-draw:
 	python3 scripts/nzc_mutants.py draw
