@@ -9,7 +9,7 @@ UNIT_DIRS := $(sort $(dir $(wildcard dv/unit/*/runs)))
 TOP_DIRS := $(sort $(dir $(wildcard dv/top/*/runs)))
 FORMAL := $(sort $(wildcard formal/*.sby))
 UNIT_JOBS ?= 2
-COVERAGE ?= 1
+COVERAGE ?= 0
 FORMAL_TIMEOUT ?= 1800
 
 .PHONY: all ci lint test test-long unit top elab coverage formal mutants mutants-formal mutants-draw synth pnr \
@@ -27,7 +27,7 @@ elab:
 	@mkdir -p $(BUILD)/results
 	@scripts/nzc_check.sh elab $(BUILDS) | tee $(BUILD)/results/elab.txt
 
-# make test builds with coverage on, so make coverage only merges what the runs wrote
+# make test COVERAGE=1 builds with coverage, so make coverage only merges what the runs wrote
 test:
 	python3 scripts/nzc_sim.py --jobs $(JOBS) --build $(BUILD)/sim $(if $(filter 1,$(COVERAGE)),--coverage) \
 		--timing $(BUILD)/results/test_timing.tsv --results $(BUILD)/results/test.txt $(UNIT_DIRS) $(TOP_DIRS)
