@@ -125,6 +125,13 @@ class Suite:
                         pass
         return times
 
+    def record(self, row):
+        # rewritten after every task, so a stopped run still leaves its times
+        with self.lock:
+            self.timing.append(row)
+            if self.args.timing:
+                write_timing(ROOT / self.args.timing, self.timing)
+
     def submit(self, priority, task):
         with self.lock:
             self.pending += 1
@@ -176,8 +183,7 @@ class Suite:
         status, wall, cpu = run_timed(build.command, ROOT, build.log)
         build.status = status
         names = " ".join(str(d.relative_to(ROOT)) for d in build.folders)
-        with self.lock:
-            self.timing.append(("build", names, wall, cpu))
+        self.record(("build", names, wall, cpu))
         for priority, task in followers:
             self.submit(priority, task)
 
@@ -194,8 +200,7 @@ class Suite:
         command = [str(build.obj_dir / "sim"), "+verilator+rand+reset+2", *seed, *coverage, *plusargs]
         env = dict(os.environ, NZC_BUILD=str(run_dir), NZC_ROOT=str(ROOT))
         status, wall, cpu = run_timed(command, run_dir, log, self.args.timeout, env)
-        with self.lock:
-            self.timing.append(("run", key, wall, cpu))
+        self.record(("run", key, wall, cpu))
         log_name = log.relative_to(ROOT)
         if status is None:
             self.verdicts[key] = (False, f"wall-clock time-out after {self.args.timeout} s ({log_name})")
@@ -279,9 +284,6 @@ def main():
     for test_dir, only in selections:
         if only and not any(row[0] == f"{test_dir.relative_to(ROOT)}:{only}" for row in rows):
             rows.append((f"{test_dir.relative_to(ROOT)}:{only}", False, "no such run"))
-
-    if args.timing:
-        write_timing(ROOT / args.timing, suite.timing)
 
     known = known_issues()
     results = ROOT / args.results
