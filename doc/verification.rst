@@ -367,8 +367,10 @@ runs add.
 Cover points
 ------------
 
-These events are to be counted by the checkers, so that a run that misses the events it was written for
-fails. The counting is not implemented yet.
+The events below are counted by cover properties in the bound checkers. ``make coverage`` reads their counts
+from the merged coverage database, because ``get_coverage()`` returns 0 in Verilator 5.052, and fails every
+group in which a point is not hit or not written. dv/coverage_plan.txt maps each point to the label of its
+cover property, or to ``-`` where none is written yet.
 
 * ingest: gap start at group phases 0 to 3, overrange on either sample, DC saturation, power window end;
 * tuner: every k from 1 to 8, epoch during a STOP, gap and overrange flags, LOS assert and release;
@@ -378,6 +380,9 @@ fails. The counting is not implemented yet.
   dropped frame, a record held over the next frame start, consecutive jobs of one carrier on different
   engines, a halt and a DMA_RESTART;
 * bus: every W and B stall pattern above, B reordered between IDs, an error response by range and by count.
+
+Of the 44 points, two are written (the tuner's gap flag and its LOS assert, ``c_gap_output`` and
+``c_los_rise`` in rtl/sva/nzc_tuner_sva.sv).
 
 Results
 -------
@@ -438,3 +443,174 @@ KP = 6 and KI = 13, two frames after acquisition carried two and three wrong har
 first 25 symbols after the unique word, with model and RTL in agreement. With KP = 7 and KI = 15 (and
 also 8 and 16, or 7 and 16) every frame after acquisition was error-free on seed 31 and, over 160,000
 cycles, on seeds 33 and 34.
+
+Continuous integration
+----------------------
+
+``bash .ci/run`` installs the Debian and Python packages it uses, checks that the EDA tools of the machine
+are on the path, and runs ``make lint``, ``make test``, ``make elab`` and ``make mutants`` with the job count
+set to the core count (``nproc``). Each target writes one verdict line per check to
+``build/results/<target>.txt`` (PASS, FAIL, or KNOWN for a failing check listed in dv/known_issues.txt), and
+the script ends with the line ``N passed, N failed``. A check that cannot run counts as failed: a missing
+tool or file, a build error, a run without exactly one ``NZC_RESULT`` line, a crash, a wall-clock time-out
+and an undecided proof. ``make coverage`` and ``make formal`` are ready for CI and join it when the variable
+``full`` in .ci/run is set to ``yes``, once every unit runs at the top level.
+
+CI is sized for a machine of two cores and a limit of 120 minutes. ``scripts/nzc_sim.py`` builds each
+testbench once per set of sources, so two folders with the same expanded ``sim.f`` share one build, and
+then schedules single runs rather than folders on the job pool, the runs of the top-level folders first.
+It writes the wall-clock and processor time of every build and run to ``build/results/test_timing.tsv``.
+Runs that only repeat a case on another seed or over a longer window are listed in a folder's
+``runs_long`` file and run by ``make test-long``, outside CI:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - run
+     - repeats
+   * - dv/unit/buf:disc_b, disc_c
+     - ``disc`` on stimulus seeds 11 and 12
+   * - dv/unit/fifo:phases_b
+     - ``phases_a`` with 3,000-cycle phases on another initial state
+   * - dv/unit/ram:patterns_b
+     - ``patterns_a`` on another initial state
+   * - dv/unit/secded:patterns_seed7
+     - ``patterns_seed1`` on seed 7
+
+Where the time goes
+~~~~~~~~~~~~~~~~~~~
+
+The figures below were taken on the 8-core machine while it ran at a load average of 35 to 55 for other
+work, so wall-clock times are several times those of an idle machine and processor times are the better
+guide. ``make test JOBS=4`` with the folder-at-a-time runner was stopped after 40 minutes, with 10 of the 17
+folders built:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - folder
+     - build (wall)
+     - runs (wall, one after the other)
+   * - dv/unit/buf
+     - 977 s
+     - 1,348 s for 12 of 14 runs, 45 to 200 s each (form_s100 200 s)
+   * - dv/unit/ctx
+     - 2,221 s
+     - 66 s for 6 runs
+   * - dv/unit/engine
+     - 896 s
+     - 72 s for 7 runs (r5_* 13 to 16 s each)
+   * - dv/unit/dma
+     - 822 s
+     - 11 s for 7 runs
+   * - dv/unit/ram, frame, fifo, mf, carrier, ingest
+     - 518, 427, 315, 312, 261, 253 s
+     - 7, 23 (32 runs), 2, 2, 4, 5 s
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - target
+     - wall clock
+     - processor
+     - note
+   * - ``make lint``
+     - 52 s
+     - 34 s
+     - two shipped builds
+   * - ``make elab``
+     - 608 s
+     - 421 s
+     - two Yosys runs at once
+   * - ``make mutants`` (6 jobs, whole folders)
+     - 59.7 min
+     - 49 min
+     - builds 49 to 2,513 s per row, folder runs 1 to 306 s
+   * - ``make formal`` (2 jobs)
+     - 52 min
+     - 7 min
+     - see Formal proofs
+
+Builds take most of the time, and a folder's runs used to run one after another, so dv/unit/buf (14 runs of
+up to 200 s) held a job for longer than its build. A mutant row costs one build of its unit's testbench,
+and its single run then takes seconds. With coverage on, the C++ of the system testbench grows, and one
+of its files (the constructors of the coverage points) took more than 27 minutes of processor time to
+compile.
+
+Coverage
+--------
+
+``make test COVERAGE=1`` builds every testbench with Verilator line, branch and user coverage
+(``--coverage-line --coverage-user``), and each run writes its own database, so the test runs and the
+coverage share one build. .ci/run sets ``COVERAGE=1`` together with ``full=yes``. ``make coverage`` merges
+the databases with ``verilator_coverage`` into ``build/coverage/merged.dat`` and counts the RTL under rtl/
+only, summed over the instances of a module. Verilator places line points in procedural blocks only, so a
+continuous assignment carries none. A source line counts as covered when a block that contains it was
+entered, and each ``if``, ``else``, ``else if`` and conditional-operator arm is a branch. Lines and branches
+are reported per file in ``build/coverage/report.txt`` (misses in ``missed.txt``) and checked in total
+against 90% each. Every exclusion is listed with its reason in dv/coverage_exclusions.txt.
+
+Formal proofs
+-------------
+
+``make formal`` runs every task of every proof in formal/ and passes a task only on a proof or on a bounded
+pass at the depth its file states. A BMC or cover task without a depth, a time-out (``FORMAL_TIMEOUT``,
+1,800 s per task), an UNKNOWN or an ERROR fails. One run of ``make formal`` with two tasks at a time, on the
+8-core machine at a load average of 40 to 50, took 52 minutes and 7 minutes of processor time:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - task
+     - result
+     - wall-clock time
+   * - nzc_dma_ring
+     - proved by k-induction, depth 4
+     - 48 s
+   * - nzc_dma_ring_cover
+     - every cover reached within depth 24
+     - 194 s
+   * - nzc_frame_bmc
+     - time-out at step 25 of 26
+     - 1,800 s
+   * - nzc_frame_prove
+     - proved, unbounded (abc pdr)
+     - 156 s
+   * - nzc_sched
+     - bounded, depth 30
+     - 1,261 s
+   * - nzc_sched_live
+     - bounded, depth 40
+     - 1,497 s
+
+The BMC task of nzc_frame checks the same properties as its PDR task, which proves them without a bound, so
+it adds no result while it costs the most time.
+
+Mutants
+-------
+
+dv/mutants/table.tsv holds the 30 one-line faults with the test that catches each one (a folder, or
+``folder:run`` for one run). ``make mutants`` applies each row to a copy of the tree, builds the folder's
+testbench once and runs the named test. A row passes when the test fails on it. A row that survives passes
+only when it has an equivalence proof ``dv/mutants/m<id>.sby`` that passes, or a written waiver, and at most
+two rows are waived. ``make mutants-formal`` runs the proofs alone.
+
+In ``make mutants`` 24 rows were killed by their unit folders, rows 8 and 16 are waived with the reasons in
+the table, and rows 3, 4, 14 and 26 survive (known issues). Row 25 had lost its line, which had moved from
+line 405 to 408 of nzc_carrier.sv; it follows the line now and is killed by dv/unit/carrier:acq_qpsk_1pct.
+Each killed row names the fastest of the runs that failed on it.
+
+An equivalence proof is a SymbiYosys file with the placeholders ``@ROOT@`` (the repository) and ``@MUTANT@``
+(the mutated source, whose module the runner renames with the suffix ``_mutant``). It holds a miter of the
+original and the mutated module from reset with free inputs. The outputs that the mutated line can reach are
+compared only where the interface defines them (while the valid signal is high), so the miter must also
+show that the mutated register reaches no output it leaves out. eqy does not fit the four survivors
+(mutants 3, 4, 14 and 26): it assumes the matched signals equal and starts the registers of the mutated
+design from any state, while each of these mutants differs only before the first job load or only while the
+output is not valid. A miter of nzc_tuner for mutant 3, compared on the valid, epoch, gap and overrange
+outputs, was run with ``abc pdr`` and reached no result within 1,800 s, so no proof file is committed and
+the four rows stay known issues.

@@ -64,17 +64,23 @@ The test command, which CI runs, is
 bash .ci/run
 ```
 
-It installs the Python packages it needs (NumPy, SciPy, PyYAML), then runs `make lint`, `make test`,
-`make elab` and `make mutants`, and ends with a line `N passed, N failed`. Single targets:
+It installs the Debian and Python packages it needs (NumPy, SciPy, PyYAML), checks that the EDA tools are on
+the path, then runs `make lint`, `make test`, `make elab` and `make mutants` with one job per core (`nproc`),
+and ends with a line `N passed, N failed`. A failing check listed in `dv/known_issues.txt` is reported as
+KNOWN and does not fail CI. `make coverage` and `make formal` join CI, and `make test` builds with
+coverage, when the variable `full` in `.ci/run` is set to `yes`. Single targets (`JOBS` defaults to the core count):
 
 | target | what it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each shipped build, waivers in `rtl/nzc_lint.vlt` |
-| `make test` | every unit and top-level test on fixed seeds, assertions on, random initial state |
-| `make unit UNIT=name` | the tests of one unit folder in `dv/unit/` |
+| `make test` | every unit and top-level run in the folders' `runs` files on fixed seeds, assertions on, random initial state; `COVERAGE=1` builds with coverage for `make coverage`; build and run times in `build/results/test_timing.tsv` |
+| `make test-long` | the runs in the folders' `runs_long` files, which repeat a case on other seeds or a longer window (outside CI) |
+| `make unit UNIT=name` | the tests of one unit folder in `dv/unit/` (`UNIT_JOBS` runs at a time, default 2) |
 | `make elab` | Yosys reads each shipped build and fails on a latch, combinational loop, undriven or multiply driven net |
-| `make formal` | the SymbiYosys proofs in `formal/` (outside CI for now) |
-| `make mutants` | the active rows of `dv/mutants/table.tsv`, each applied to a copy and run against its test |
+| `make coverage` | merges the coverage that `make test COVERAGE=1` wrote and checks RTL lines and branches against 90% each and the test plan's cover points (`dv/coverage_exclusions.txt`, `dv/coverage_plan.txt`) |
+| `make formal` | every task of the SymbiYosys proofs in `formal/`, each passing only on a proof or a bounded pass at its stated depth |
+| `make mutants` | the active rows of `dv/mutants/table.tsv`, each applied to a copy, built once and run against its test; a survivor passes only with a passing equivalence proof or a waiver |
+| `make mutants-formal` | the equivalence proofs of surviving mutants alone (`dv/mutants/m<id>.sby`) |
 | `make synth`, `make pnr` | the OpenROAD flow on ASAP7 (outside CI) |
 | `make header` | regenerates `include/nzc_regs.h` |
 
@@ -103,7 +109,7 @@ not listed here were not measured yet (see the known issues).
 | scheduler ownership, grant conditions and data-age order; every ready job granted within 26 cycles (4 carriers, reduced model) | bounded to depth 30 and 40 | `make formal` (`formal/nzc_sched.sby`, `nzc_sched_live.sby`) |
 | unit synthesis at the slow corner, 2,222 ps | see `doc/implementation.rst`: ingest +226 ps, sched +244 ps, tuner +709 ps, dma +15 ps; ctx, regs and buf miss (known issues) | `make synth NZC_UNIT=...` |
 | nzc_ingest layout, 16 carriers | routed with no DRC violation; setup +98 ps (WC), +389 ps (BC); hold +50 ps (WC), -2 ps (BC) | `make pnr` |
-| mutants (30 one-line faults in `dv/mutants/table.tsv`) | 24 killed by their unit tests, 2 waived as equivalent with reasons, 4 surviving (known issues) | `make mutants` |
+| mutants (30 one-line faults in `dv/mutants/table.tsv`) | 24 killed by their unit tests, 2 waived as equivalent with reasons, 4 surviving (known issues); mutant 25 killed by `dv/unit/carrier:acq_qpsk_1pct` after its line moved from 405 to 408 | `make mutants` |
 
 ## Known issues
 
@@ -146,6 +152,12 @@ Tests and targets not met or not run:
 - The job flag ctx_reset marks the next job granted after a context error, so that one flag depends on
   grant time.
 - Coverage and formal are not yet part of CI, because not every unit (the equalizer) runs at the top level.
+  Both targets are ready and join CI with `full=yes` in `.ci/run`.
+- Of the 44 cover points of the test plan only two (the tuner's gap flag and its LOS assert) are written as
+  cover properties, so `make coverage` fails every cover-point group.
+- The BMC task of `formal/nzc_frame.sby` (depth 26) timed out at step 25 after 1,800 s in `make formal` on
+  the loaded 8-core machine. The PDR task of the same file proves the same properties without a bound.
 - Mutants 3, 4, 14 and 26 survive their unit tests. Each reads as equivalent (the reasons are in
-  `dv/known_issues.txt`), but no eqy or mcy proof has been made, and only two rows may be waived.
+  `dv/known_issues.txt`), but no equivalence proof has passed, and only two rows may be waived. eqy cannot
+  prove them, because each is invisible only from reset or only while the output is not valid.
 - The frame-sync proof was written after the first directed tests of nzc_frame, not before them.
