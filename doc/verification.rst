@@ -534,11 +534,50 @@ folders built:
      - 7 min
      - see Formal proofs
 
-Builds take most of the time, and a folder's runs used to run one after another, so dv/unit/buf (14 runs of
-up to 200 s) held a job for longer than its build. A mutant row costs one build of its unit's testbench,
-and its single run then takes seconds. With coverage on, the C++ of the system testbench grows, and one
-of its files (the constructors of the coverage points) took more than 27 minutes of processor time to
-compile.
+``make test JOBS=4 COVERAGE=1`` with the run-at-a-time runner then finished all 17 folders in 74.9 minutes
+of wall-clock time and 132 minutes of processor time (140 runs passed, 2 known issues), at a load average
+that fell from about 50 to 30 during the run. Builds took 6,976 s of processor time and runs 908 s:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 18 18 40
+
+   * - folder
+     - build (wall)
+     - build (processor)
+     - runs (processor, longest)
+   * - dv/top/system
+     - 4,281 s
+     - 3,253 s
+     - 489 s for 7 runs (reset_traffic 148 s)
+   * - dv/top/engine_model
+     - 2,249 s
+     - 1,294 s
+     - 291 s for 17 runs (top_block_qpsk 49 s)
+   * - dv/unit/engine
+     - 1,808 s
+     - 1,107 s
+     - 8 s for 7 runs
+   * - dv/unit/dma, buf, ctx, tuner, regs
+     - 352, 360, 276, 231, 222 s
+     - 190, 164, 164, 160, 144 s
+     - 1, 90 (12 runs), 3, 9, 1 s
+   * - the other 10 unit folders
+     - 55 to 219 s
+     - 33 to 91 s
+     - under 10 s each
+
+Builds take most of the time. A folder's runs used to run one after another, so dv/unit/buf (14 runs of up
+to 200 s wall) held a job for longer than its build. A mutant row costs one build of its unit's testbench,
+and its single run then takes seconds. In the system build most of the processor time went into one file,
+the constructors that register the coverage points (Vnzc_tb_top_vm_classes_Slow_1.cpp, 5 MB), which one
+compiler process took more than 33 minutes to compile. The flag ``-CFLAGS -O2`` of scripts/nzc_sim.py also
+applies to these constructor files, which Verilator otherwise compiles without optimization.
+
+Coverage adds to the build more than to the runs. Without coverage, dv/unit/sched built in 54 s and
+dv/unit/tuner in 120 s of processor time (against 88 s and 160 s with it), and the runs dv/unit/sched:r8
+and dv/unit/tuner:tone took 7 s and 2 s (against 5.9 s and 2.7 s), which is within the spread of the
+loaded machine.
 
 Coverage
 --------
@@ -552,6 +591,10 @@ continuous assignment carries none. A source line counts as covered when a block
 entered, and each ``if``, ``else``, ``else if`` and conditional-operator arm is a branch. Lines and branches
 are reported per file in ``build/coverage/report.txt`` (misses in ``missed.txt``) and checked in total
 against 90% each. Every exclusion is listed with its reason in dv/coverage_exclusions.txt.
+
+Over the unit and top-level runs of ``make test COVERAGE=1``, ``make coverage`` counted 98.3% of the RTL
+lines (2,469 of 2,511) and 97.9% of its branches (1,521 of 1,554). The lowest files are the RAM wrappers
+rtl/common/nzc_ram_1p.sv and nzc_ram_2p.sv, with 3 of 14 lines each.
 
 Formal proofs
 -------------

@@ -80,7 +80,7 @@ coverage, when the variable `full` in `.ci/run` is set to `yes`. Single targets 
 | `make coverage` | merges the coverage that `make test COVERAGE=1` wrote and checks RTL lines and branches against 90% each and the test plan's cover points (`dv/coverage_exclusions.txt`, `dv/coverage_plan.txt`) |
 | `make formal` | every task of the SymbiYosys proofs in `formal/`, each passing only on a proof or a bounded pass at its stated depth |
 | `make mutants` | the active rows of `dv/mutants/table.tsv`, each applied to a copy, built once and run against its test; a survivor passes only with a passing equivalence proof or a waiver |
-| `make mutants-formal` | the equivalence proofs of surviving mutants alone (`dv/mutants/m<id>.sby`) |
+| `make mutants-formal` | the equivalence proofs of surviving mutants alone (`dv/mutants/m<id>.sby`); none is written yet, so it fails |
 | `make synth`, `make pnr` | the OpenROAD flow on ASAP7 (outside CI) |
 | `make header` | regenerates `include/nzc_regs.h` |
 
@@ -109,6 +109,8 @@ not listed here were not measured yet (see the known issues).
 | scheduler ownership, grant conditions and data-age order; every ready job granted within 26 cycles (4 carriers, reduced model) | bounded to depth 30 and 40 | `make formal` (`formal/nzc_sched.sby`, `nzc_sched_live.sby`) |
 | unit synthesis at the slow corner, 2,222 ps | see `doc/implementation.rst`: ingest +226 ps, sched +244 ps, tuner +709 ps, dma +15 ps; ctx, regs and buf miss (known issues) | `make synth NZC_UNIT=...` |
 | nzc_ingest layout, 16 carriers | routed with no DRC violation; setup +98 ps (WC), +389 ps (BC); hold +50 ps (WC), -2 ps (BC) | `make pnr` |
+| RTL coverage over the unit and top-level runs (rtl/ without the checkers and memory models) | lines 98.3% (2,469 of 2,511), branches 97.9% (1,521 of 1,554), target 90% each; 2 of the 44 cover points of the test plan written (known issue) | `make test COVERAGE=1`, then `make coverage` |
+| test time with `JOBS=4 COVERAGE=1` on the 8-core machine at a load average of 30 to 50 | 74.9 min wall clock, 132 min of processor time, of which 116 min in builds (system testbench 54 min); per build and run in `doc/verification.rst` | `make test` |
 | mutants (30 one-line faults in `dv/mutants/table.tsv`) | 24 killed by their unit tests, 2 waived as equivalent with reasons, 4 surviving (known issues); mutant 25 killed by `dv/unit/carrier:acq_qpsk_1pct` after its line moved from 405 to 408 | `make mutants` |
 
 ## Known issues
@@ -153,6 +155,9 @@ Tests and targets not met or not run:
   grant time.
 - Coverage and formal are not yet part of CI, because not every unit (the equalizer) runs at the top level.
   Both targets are ready and join CI with `full=yes` in `.ci/run`.
+- CI on two cores was not measured. From the processor times, `make test COVERAGE=1` alone needs more than
+  an hour on two cores, most of it in the system testbench build, so CI with coverage and formal would not
+  stay well inside 120 minutes, nor reach half an hour on eight cores, until that build is made cheaper.
 - Of the 44 cover points of the test plan only two (the tuner's gap flag and its LOS assert) are written as
   cover properties, so `make coverage` fails every cover-point group.
 - The BMC task of `formal/nzc_frame.sby` (depth 26) timed out at step 25 after 1,800 s in `make formal` on
