@@ -571,8 +571,14 @@ Builds take most of the time. A folder's runs used to run one after another, so 
 to 200 s wall) held a job for longer than its build. A mutant row costs one build of its unit's testbench,
 and its single run then takes seconds. In the system build most of the processor time went into one file,
 the constructors that register the coverage points (Vnzc_tb_top_vm_classes_Slow_1.cpp, 5 MB), which one
-compiler process took more than 33 minutes to compile. The flag ``-CFLAGS -O2`` of scripts/nzc_sim.py also
-applies to these constructor files, which Verilator otherwise compiles without optimization.
+compiler process took more than 33 minutes to compile. The flag ``-CFLAGS -O2`` that scripts/nzc_sim.py
+passed then also applied to these constructor files, which Verilator otherwise compiles without
+optimization. The runner now passes ``-O2`` through the make variables OPT_FAST and OPT_GLOBAL, which cover
+the evaluation code, the Verilator runtime and the C models. One build of dv/top/system with coverage and
+these flags, made outside make on the same machine, took 610 s of processor time instead of 3,253 s, and
+its runs reset_start and qpsk_single took 7 s and 47 s (6.8 s and 43.5 s before) and passed. With the same
+flags and coverage, scripts/nzc_sim.py built dv/unit/engine, tuner, frame and sched in 89, 124, 46 and 45 s
+of processor time (1,107, 160, 64 and 88 s before), and their 52 runs passed with the 2 known issues.
 
 Coverage adds to the build more than to the runs. Without coverage, dv/unit/sched built in 54 s and
 dv/unit/tuner in 120 s of processor time (against 88 s and 160 s with it), and the runs dv/unit/sched:r8

@@ -13,10 +13,12 @@ import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
+# OPT_FAST rather than -CFLAGS, so the constructor files that Verilator marks slow keep its default level;
+# at -O2 the coverage constructors of the system testbench took most of its build time
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wall", "-Wno-fatal",
     "--x-initial", "unique", "--x-assign", "unique",
-    "-O2", "-CFLAGS", "-O2", "-j", "2",
+    "-O2", "-MAKEFLAGS", "OPT_FAST=-O2 OPT_GLOBAL=-O2", "-j", "2",
 ]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 RESULT = re.compile(r"^NZC_RESULT (PASS|FAIL) (\S+)(.*)$")

@@ -155,9 +155,10 @@ Tests and targets not met or not run:
   grant time.
 - Coverage and formal are not yet part of CI, because not every unit (the equalizer) runs at the top level.
   Both targets are ready and join CI with `full=yes` in `.ci/run`.
-- CI on two cores was not measured. From the processor times, `make test COVERAGE=1` alone needs more than
-  an hour on two cores, most of it in the system testbench build, so CI with coverage and formal would not
-  stay well inside 120 minutes, nor reach half an hour on eight cores, until that build is made cheaper.
+- CI on two cores was not measured. `make test COVERAGE=1` took 132 min of processor time, 54 of them in the
+  system testbench build. With the constructor files now compiled without `-O2` that build took 10 min
+  of processor time in a build outside make, which leaves about 88 min for the whole target, so about
+  45 min on two cores. `make mutants` took 49 min of processor time and `make elab` 7.
 - Of the 44 cover points of the test plan only two (the tuner's gap flag and its LOS assert) are written as
   cover properties, so `make coverage` fails every cover-point group.
 - The BMC task of `formal/nzc_frame.sby` (depth 26) timed out at step 25 after 1,800 s in `make formal` on
