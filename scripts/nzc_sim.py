@@ -71,8 +71,11 @@ def run_one(obj_dir, test_dir, run_name, plusargs, timeout):
 
 def run_dir(test_dir, build_root, timeout, extra):
     rows = []
+    runs = read_runs(test_dir)
+    if not runs:
+        return rows
     obj_dir, status, log = build(test_dir, build_root, extra)
-    for run_name, plusargs in read_runs(test_dir):
+    for run_name, plusargs in runs:
         key = f"{test_dir.relative_to(ROOT)}:{run_name}"
         if status != 0:
             rows.append((key, False, f"build failed, see {log.relative_to(ROOT)}"))

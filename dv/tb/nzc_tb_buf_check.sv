@@ -31,6 +31,7 @@ module nzc_tb_buf_check
 
   nzc_job_t expected_job[NZC_NUM_ENGINES];
   bit expected_valid[NZC_NUM_ENGINES];
+  bit expected_skip[NZC_NUM_ENGINES];
   int unsigned waiting[NUM];
   longint unsigned jobs;
   bit enabled = 1'b1;
@@ -42,10 +43,16 @@ module nzc_tb_buf_check
   always @(posedge clk) begin
     if (rst_n !== 1'b1) begin
       foreach (expected_valid[e]) expected_valid[e] = 1'b0;
+      foreach (expected_skip[e]) expected_skip[e] = 1'b0;
       foreach (waiting[c]) waiting[c] = 0;
     end else if (enabled) begin
       // descriptors of last cycle's grant
       for (int e = 0; e < int'(NZC_NUM_ENGINES); e++) begin
+        if (expected_skip[e]) begin
+          expected_skip[e]  = 1'b0;
+          expected_valid[e] = 1'b0;
+          continue;
+        end
         if (buf_engine_job_valid[e] !== expected_valid[e])
           nzc_tb_report::error($sformatf(
                                "buf: engine %0d job valid %b, model %b",
@@ -83,8 +90,15 @@ module nzc_tb_buf_check
         int e;
         c = int'(sched_all_grant.carrier);
         e = int'(sched_all_grant.engine);
-        kind = nzc_model_buf_job(c, descriptor);
-        if (kind < 0) begin
+        if (nzc_tb_probe::engine_exempt[c]) begin
+          longint prior;
+          prior = nzc_model_engine_mismatches();
+          kind = nzc_model_buf_job(c, descriptor);
+          nzc_tb_probe::exempt_mismatches += 64'(nzc_model_engine_mismatches() - prior);
+        end else kind = nzc_model_buf_job(c, descriptor);
+        if (nzc_tb_probe::buf_exempt[c]) begin
+          expected_skip[e] = 1'b1;
+        end else if (kind < 0) begin
           nzc_tb_report::error($sformatf(
                                "buf: grant of carrier %0d, which the model has no job for", c));
         end else begin
@@ -95,7 +109,12 @@ module nzc_tb_buf_check
         end
       end
       for (int e = 0; e < int'(NZC_NUM_ENGINES); e++) begin
-        if (engine_buf_done_valid[e])
+        if (engine_buf_done_valid[e] && nzc_tb_probe::engine_exempt[engine_buf_done[e].carrier]) begin
+          longint prior;
+          prior = nzc_model_engine_mismatches();
+          nzc_model_buf_resume(int'(engine_buf_done[e].carrier), int'(engine_buf_done[e].resume));
+          nzc_tb_probe::exempt_mismatches += 64'(nzc_model_engine_mismatches() - prior);
+        end else if (engine_buf_done_valid[e])
           nzc_model_buf_resume(int'(engine_buf_done[e].carrier), int'(engine_buf_done[e].resume));
       end
       for (int c = 0; c < int'(NUM); c++) begin
@@ -107,6 +126,10 @@ module nzc_tb_buf_check
         int age;
         int offered;
         offered = nzc_model_buf_offer(c, age);
+        if (nzc_tb_probe::buf_exempt[c]) begin
+          waiting[c] = 0;
+          continue;
+        end
         if (buf_sched_ready[c] && !(sched_all_grant_valid && int'(sched_all_grant.carrier) == c)) begin
           if (!offered)
             nzc_tb_report::error($sformatf("buf: carrier %0d ready without a model job", c));
@@ -136,7 +159,7 @@ module nzc_tb_buf_check
         int high_water;
         void'(nzc_model_buf_stat(c, dropped, high_water));
         events += longint'(dropped);
-        if (buf_regs_stat[c].dropped_jobs != 32'(dropped))
+        if (!nzc_tb_probe::buf_exempt[c] && buf_regs_stat[c].dropped_jobs != 32'(dropped))
           nzc_tb_report::error($sformatf(
                                "buf: carrier %0d %0d overflow events, model %0d",
                                c,

@@ -115,13 +115,25 @@ module nzc_tb_dma_check
       end
       for (int e = 0; e < int'(NZC_NUM_ENGINES); e++) begin
         if (engine_dma_valid[e]) begin
-          if (nzc_model_engine_entry(
-                  e,
-                  int'(engine_dma_out[e].kind),
-                  int'(engine_dma_out[e].carrier),
-                  int'(engine_dma_out[e].seq),
-                  engine_dma_out[e].data
-              ) != 0)
+          if (nzc_tb_probe::engine_exempt[engine_dma_out[e].carrier]) begin
+            // the model cannot follow a fault test's carrier, so its mismatches are kept apart
+            longint prior;
+            prior = nzc_model_engine_mismatches();
+            void'(nzc_model_engine_entry(
+                e,
+                int'(engine_dma_out[e].kind),
+                int'(engine_dma_out[e].carrier),
+                int'(engine_dma_out[e].seq),
+                engine_dma_out[e].data
+            ));
+            nzc_tb_probe::exempt_mismatches += 64'(nzc_model_engine_mismatches() - prior);
+          end else if (nzc_model_engine_entry(
+                           e,
+                           int'(engine_dma_out[e].kind),
+                           int'(engine_dma_out[e].carrier),
+                           int'(engine_dma_out[e].seq),
+                           engine_dma_out[e].data
+                       ) != 0)
             nzc_tb_report::error(nzc_model_engine_last());
           else nzc_tb_report::count("engine");
           void'(nzc_model_dma_push(

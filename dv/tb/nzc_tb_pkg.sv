@@ -51,6 +51,11 @@ package nzc_tb_pkg;
   // jobs between their start at an engine and the release of their carrier, for tests that time a reset
   class nzc_tb_probe;
     static int jobs_running = 0;
+
+    // carriers a fault test takes out of the engine and buffer model comparison, and what it left out
+    static bit engine_exempt[16];
+    static bit buf_exempt[16];
+    static longint unsigned exempt_mismatches = 0;
   endclass
 
   // adc and link model
@@ -222,6 +227,10 @@ package nzc_tb_pkg;
     int unsigned err_count_at[$];
     logic [1:0] err_count_resp[$];
     bit err_write_data;
+    longint unsigned err_once_lo[$];
+    longint unsigned err_once_hi[$];
+    logic [1:0] err_once_resp[$];
+    bit err_once_used[$];
 
     // expected attributes
     logic [3:0] exp_cache;
@@ -286,6 +295,28 @@ package nzc_tb_pkg;
       err_range_resp.push_back(resp);
     endfunction
 
+    // the first burst that overlaps the range, once
+    function void add_error_once(longint unsigned lo, longint unsigned hi, logic [1:0] resp);
+      err_once_lo.push_back(lo);
+      err_once_hi.push_back(hi);
+      err_once_resp.push_back(resp);
+      err_once_used.push_back(1'b0);
+    endfunction
+
+    function bit error_once_used(int index);
+      return index < err_once_used.size() && err_once_used[index];
+    endfunction
+
+    // bursts of one id with the address accepted and no response given
+    function int unsigned outstanding_of(int unsigned id);
+      int unsigned count;
+      count = 0;
+      foreach (aw_queue[i]) if (aw_queue[i].id == id) count++;
+      foreach (b_queue[i]) if (b_queue[i].id == id) count++;
+      if (b_current != null && b_current.id == id) count++;
+      return count;
+    endfunction
+
     // the at-th burst (from 0) of one id, or of every id when id is negative
     function void add_error_count(int id, int unsigned at, logic [1:0] resp);
       err_count_id.push_back(id);
@@ -298,6 +329,12 @@ package nzc_tb_pkg;
       int unsigned bytes;
       bytes = (burst.len + 1) * NZC_TB_BEAT_BYTES;
       last  = burst.addr + 64'(bytes) - 1;
+      foreach (err_once_lo[i]) begin
+        if (!err_once_used[i] && burst.addr <= err_once_hi[i] && last >= err_once_lo[i]) begin
+          err_once_used[i] = 1'b1;
+          return err_once_resp[i];
+        end
+      end
       foreach (err_lo[i]) begin
         if (burst.addr <= err_hi[i] && last >= err_lo[i]) return err_range_resp[i];
       end
@@ -538,6 +575,7 @@ package nzc_tb_pkg;
     longint unsigned accesses;
     longint unsigned errors;
     int unsigned longest_wait;
+    bit busy;
 
     function new(virtual nzc_tb_apb_if bus);
       vif = bus;
@@ -545,6 +583,7 @@ package nzc_tb_pkg;
       accesses = 0;
       errors = 0;
       longest_wait = 0;
+      busy = 1'b0;
     endfunction
 
     task idle();
@@ -561,6 +600,9 @@ package nzc_tb_pkg;
     task access (input bit write, input logic [NZC_APB_ADDR_W-1:0] addr, input logic [31:0] wdata,
                  input logic [3:0] strb, output logic [31:0] rdata, output bit err);
       int unsigned waits;
+      // processes of one test share the requester, one transfer at a time
+      while (busy) @(posedge vif.clk);
+      busy = 1'b1;
       vif.psel    <= 1'b1;
       vif.penable <= 1'b0;
       vif.pwrite  <= write;
@@ -587,6 +629,7 @@ package nzc_tb_pkg;
       accesses++;
       vif.psel    <= 1'b0;
       vif.penable <= 1'b0;
+      busy = 1'b0;
     endtask
 
     task write(input logic [NZC_APB_ADDR_W-1:0] addr, input logic [31:0] data, output bit err);

@@ -298,6 +298,13 @@ module nzc_tb_top #(
   int unsigned read_index[NUM];
   int unsigned committed[NUM];
 
+  // carriers software started, and the ring settings and consumption a test may change
+  bit started[NUM];
+  bit carriers_on[NUM];
+  int unsigned ring_slots_set[NUM];
+  bit ring_hold[NUM];
+  bit frames_skip[NUM];
+
   function automatic int unsigned modulation_code(string name);
     case (name)
       "bpsk":  return 0;
@@ -403,6 +410,7 @@ module nzc_tb_top #(
     bytes = 32 + longint'(carrier[c].payload_max) * carrier[c].bits_per_symbol;
     ring_stride[c] = int'((bytes + 255) / 256);
     ring_slots[c] = 256;
+    if (ring_slots_set[c] != 0) ring_slots[c] = ring_slots_set[c];
     ring_base[c] = 64'h10_0000_0000 + longint'(c) * 64'h1000_0000;
     read_index[c] = 0;
     committed[c] = 0;
@@ -417,6 +425,7 @@ module nzc_tb_top #(
     write_context(c);
     check_context(c);
     write_reg("NZC_C_CMD", c, 32'(NZC_CMD_START));
+    started[c] = 1'b1;
   endtask
 
   // software side of the rings: consume every committed slot
@@ -430,7 +439,7 @@ module nzc_tb_top #(
       if (rings_paused) continue;
       rings_busy = 1'b1;
       for (int c = 0; c < int'(NUM); c++) begin
-        if (!carrier[c].active) continue;
+        if (!carrier[c].active || !started[c] || ring_hold[c]) continue;
         read_reg("NZC_C_STATUS", c, status);
         committed[c] += (int'(status[31:16]) - int'(read_index[c]) + int'(ring_slots[c])) % int'(ring_slots[c]);
         if (int'(status[31:16]) != int'(read_index[c])) begin
@@ -456,7 +465,7 @@ module nzc_tb_top #(
     fd = $fopen(image, "w");
     for (int c = 0; c < int'(NUM); c++) begin
       longint unsigned slot_bytes;
-      if (!carrier[c].active) continue;
+      if (!carrier[c].active || !started[c] || frames_skip[c]) continue;
       slot_bytes = longint'(ring_stride[c]) * 256;
       $fdisplay(fd, "carrier %0d slots %0d stride %0d committed %0d", c, ring_slots[c],
                 ring_stride[c], mem_committed(c));
@@ -632,6 +641,915 @@ module nzc_tb_top #(
     rings_paused = 1'b0;
   endtask
 
+  // ---------------------------------------------------------------------------------------------------
+  // fault injection and reconfiguration in traffic
+
+  localparam int unsigned BANK_MF = 0;
+  localparam int unsigned BANK_TIMING = 1;
+  localparam int unsigned BANK_FRAME = 4;
+  localparam int unsigned CTX_WORDS_PER_CARRIER = 64;
+  localparam int unsigned CTX_STATE_OFFSET = 32;
+  localparam int unsigned STATUS_RUNNING = 0;
+  localparam int unsigned STATUS_PENDING = 1;
+  localparam int unsigned STATUS_DMA_HALTED = 6;
+  localparam int unsigned STATUS_CTX_ERROR = 7;
+  localparam int unsigned IRQ_CTX_ERROR = 6;
+  localparam int unsigned IRQ_DMA_ERROR = 7;
+  localparam int unsigned IRQ_OVERFLOW = 8;
+  localparam int unsigned FLAG_DISC = 0;
+  localparam int unsigned FLAG_UNCHECKED = 3;
+  localparam int unsigned FLAG_TRUNCATED = 4;
+  localparam int unsigned FLAG_CTX_ERROR = 5;
+  localparam int unsigned FLAG_OVERFLOW = 10;
+  localparam int unsigned EVENT_LIMIT = 400000;
+
+  typedef struct {
+    string kind;
+    int carrier;
+    bit by_job;
+    longint unsigned at;
+    longint unsigned value;
+    bit early;
+  } event_t;
+
+  event_t events[$];
+  string reference_drop;
+  string reference_add;
+  logic [31:0] reference_compare;
+  bit reference_wanted;
+
+  // per carrier: jobs granted and released since reset, ownership as the context store keeps it
+  int unsigned grants_of[NUM];
+  int unsigned releases_of[NUM];
+  bit owned[NUM];
+  int unsigned ctx_reset_jobs[NUM];
+  int unsigned overflow_jobs[NUM];
+
+  // expectations the events leave for the end of the run
+  int unsigned expect_sbe[NUM];
+  bit expect_dbe[NUM];
+  bit expect_ctx_flag[NUM];
+  bit expect_ctx_reset[NUM];
+  bit expect_overflow[NUM];
+  longint unsigned event_cycle[NUM];
+  int writeback_bank[$];
+  int writeback_addr[$];
+  logic [71:0] writeback_code[$];
+
+  // configuration staged for a carrier, which the model takes when the store flips its copy
+  bit cfg_staged[NUM];
+  longint staged_word[NUM][CFG_BANKS][16];
+  bit staged_used[NUM][CFG_BANKS][16];
+  bit flip_taken[NUM];
+  bit flip_predicted[NUM];
+  logic select_expected[NUM];
+  int unsigned flips_predicted;
+
+  function automatic int split(string text, byte separator, ref string parts[$]);
+    int start;
+    parts.delete();
+    start = 0;
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text[i] == separator) begin
+        parts.push_back(text.substr(start, i - 1));
+        start = i + 1;
+      end
+    end
+    return parts.size();
+  endfunction
+
+  // +events=kind:carrier:at[:value][:early], at a cycle or, written jN, after the carrier's N-th job
+  function automatic void read_event_knobs();
+    string text;
+    string items[$];
+    string fields[$];
+    int unsigned first;
+    int unsigned second;
+    logic [31:0] mask;
+    for (int c = 0; c < int'(NUM); c++) carriers_on[c] = 1'b1;
+    if ($value$plusargs("carriers_on=%h", mask))
+      for (int c = 0; c < int'(NUM); c++) carriers_on[c] = mask[c];
+    if ($value$plusargs("frames_skip=%h", mask))
+      for (int c = 0; c < int'(NUM); c++) frames_skip[c] = mask[c];
+    if (pair("ring", first, second) && first < NUM) ring_slots_set[first] = second;
+    if ($value$plusargs("events=%s", text)) begin
+      void'(split(text, ",", items));
+      foreach (items[i]) begin
+        event_t item;
+        if (split(items[i], ":", fields) < 3) begin
+          nzc_tb_report::error($sformatf("event %s is not kind:carrier:at", items[i]));
+          continue;
+        end
+        item.kind = fields[0];
+        item.carrier = fields[1].atoi();
+        item.by_job = fields[2].len() > 1 && fields[2][0] == "j";
+        item.at = item.by_job ? fields[2].substr(1, fields[2].len() - 1).atoi() : fields[2].atoi();
+        item.value = fields.size() > 3 ? fields[3].atohex() : 0;
+        item.early = fields.size() > 4 && fields[4] == "early";
+        if (item.carrier < 0 || item.carrier >= int'(NUM))
+          nzc_tb_report::error($sformatf("event %s names no carrier", items[i]));
+        else events.push_back(item);
+      end
+    end
+    reference_wanted = $value$plusargs("reference_drop=%s", reference_drop);
+    if (!$value$plusargs("reference_add=%s", reference_add)) reference_add = "";
+    if (!$value$plusargs("reference_compare=%h", reference_compare)) reference_compare = '0;
+  endfunction
+
+  // grants and releases, seen between the clock edges
+  always @(negedge clk) begin
+    if (rst_n !== 1'b1) begin
+      for (int c = 0; c < int'(NUM); c++) begin
+        grants_of[c] = 0;
+        releases_of[c] = 0;
+        owned[c] = 1'b0;
+        flip_taken[c] = 1'b0;
+        flip_predicted[c] = 1'b0;
+        select_expected[c] = 1'b0;
+      end
+    end else begin
+      bit released[NUM];
+      foreach (released[c]) released[c] = 1'b0;
+      for (int e = 0; e < int'(NZC_NUM_ENGINES); e++)
+      if (dut.engine_sched_release_valid[e]) begin
+        released[dut.engine_sched_release_carrier[e]] = 1'b1;
+        releases_of[dut.engine_sched_release_carrier[e]]++;
+      end
+
+      // the copy select of the last cycle against the flip the context store rule predicted
+      for (int c = 0; c < int'(NUM); c++) begin
+        if (flip_predicted[c]) begin
+          if (events.size() != 0 && dut.u_ctx.select_q[c] !== select_expected[c])
+            nzc_tb_report::error($sformatf("ctx: carrier %0d did not flip where predicted", c));
+          flip_predicted[c] = 1'b0;
+        end else if (events.size() != 0 && dut.u_ctx.select_q[c] !== select_expected[c])
+          nzc_tb_report::error($sformatf("ctx: carrier %0d flipped where no flip was predicted", c));
+        select_expected[c] = dut.u_ctx.select_q[c];
+      end
+
+      // a flip request of a carrier not owned (or released now) flips at the end of this cycle
+      for (int c = 0; c < int'(NUM); c++) begin
+        if (!dut.regs_ctx_flip[c]) flip_taken[c] = 1'b0;
+        else if (!flip_taken[c] && (!owned[c] || released[c]) && dut.ctx_all_ready) begin
+          flip_taken[c] = 1'b1;
+          flip_predicted[c] = 1'b1;
+          flips_predicted++;
+          select_expected[c] = !dut.u_ctx.select_q[c];
+          if (cfg_staged[c]) begin
+            for (int b = 0; b < int'(CFG_BANKS); b++)
+            for (int w = 0; w < 16; w++)
+            if (staged_used[c][b][w]) begin
+              nzc_model_ctx_cfg(c, b, w, staged_word[c][b][w]);
+              staged_used[c][b][w] = 1'b0;
+            end
+            cfg_staged[c] = 1'b0;
+            nzc_tb_report::note($sformatf("model: carrier %0d takes its new configuration", c));
+          end
+        end
+      end
+
+      for (int c = 0; c < int'(NUM); c++) if (released[c]) owned[c] = 1'b0;
+      if (dut.sched_all_grant_valid) begin
+        owned[dut.sched_all_grant.carrier] = 1'b1;
+        grants_of[dut.sched_all_grant.carrier]++;
+      end
+
+      // descriptors that carry the context-reset and overflow flags
+      for (int e = 0; e < int'(NZC_NUM_ENGINES); e++) begin
+        if (dut.buf_engine_job_valid[e]) begin
+          if (dut.buf_engine_job[e].flags.ctx_reset) ctx_reset_jobs[dut.buf_engine_job[e].carrier]++;
+          if (dut.buf_engine_job[e].flags.overflow) begin
+            overflow_jobs[dut.buf_engine_job[e].carrier]++;
+            // a segment after an overflow starts whole, with its first job at sample H
+            if (!dut.buf_engine_job[e].flags.disc ||
+                dut.buf_engine_job[e].sample_number != NZC_SAMPLE_NUMBER_W'(NZC_HISTORY))
+              nzc_tb_report::error($sformatf("buf: carrier %0d job %0d after an overflow has disc %0d, sample %0d",
+                                             dut.buf_engine_job[e].carrier, dut.buf_engine_job[e].seq,
+                                             dut.buf_engine_job[e].flags.disc,
+                                             dut.buf_engine_job[e].sample_number));
+          end
+        end
+      end
+    end
+  end
+
+  // code words of the context banks the no-equalizer builds have, bits [38:0] and [71:39]
+  function automatic logic [71:0] ctx_peek(int bank, int addr);
+    logic [77:0] both;
+    case (bank)
+      0:
+      both = {
+        dut.u_ctx.g_bank[0].g_present.u_bank.u_ram.g_macro.g_row[0].g_col[1].g_tile.u_macro.mem[addr],
+        dut.u_ctx.g_bank[0].g_present.u_bank.u_ram.g_macro.g_row[0].g_col[0].g_tile.u_macro.mem[addr]
+      };
+      1:
+      both = {
+        dut.u_ctx.g_bank[1].g_present.u_bank.u_ram.g_macro.g_row[0].g_col[1].g_tile.u_macro.mem[addr],
+        dut.u_ctx.g_bank[1].g_present.u_bank.u_ram.g_macro.g_row[0].g_col[0].g_tile.u_macro.mem[addr]
+      };
+      3:
+      both = {
+        dut.u_ctx.g_bank[3].g_present.u_bank.u_ram.g_macro.g_row[0].g_col[1].g_tile.u_macro.mem[addr],
+        dut.u_ctx.g_bank[3].g_present.u_bank.u_ram.g_macro.g_row[0].g_col[0].g_tile.u_macro.mem[addr]
+      };
+      default:
+      both = {
+        dut.u_ctx.g_bank[4].g_present.u_bank.u_ram.g_macro.g_row[0].g_col[1].g_tile.u_macro.mem[addr],
+        dut.u_ctx.g_bank[4].g_present.u_bank.u_ram.g_macro.g_row[0].g_col[0].g_tile.u_macro.mem[addr]
+      };
+    endcase
+    return both[71:0];
+  endfunction
+
+  task automatic ctx_poke(int bank, int addr, logic [71:0] code);
+    case (bank)
+      0: begin
+        dut.u_ctx.g_bank[0].g_present.u_bank.u_ram.g_macro.g_row[0].g_col[0].g_tile.u_macro.mem[addr]
+            = code[38:0];
+        dut.u_ctx.g_bank[0].g_present.u_bank.u_ram.g_macro.g_row[0].g_col[1].g_tile.u_macro.mem[addr]
+            = 39'(code[71:39]);
+      end
+      1: begin
+        dut.u_ctx.g_bank[1].g_present.u_bank.u_ram.g_macro.g_row[0].g_col[0].g_tile.u_macro.mem[addr]
+            = code[38:0];
+        dut.u_ctx.g_bank[1].g_present.u_bank.u_ram.g_macro.g_row[0].g_col[1].g_tile.u_macro.mem[addr]
+            = 39'(code[71:39]);
+      end
+      3: begin
+        dut.u_ctx.g_bank[3].g_present.u_bank.u_ram.g_macro.g_row[0].g_col[0].g_tile.u_macro.mem[addr]
+            = code[38:0];
+        dut.u_ctx.g_bank[3].g_present.u_bank.u_ram.g_macro.g_row[0].g_col[1].g_tile.u_macro.mem[addr]
+            = 39'(code[71:39]);
+      end
+      default: begin
+        dut.u_ctx.g_bank[4].g_present.u_bank.u_ram.g_macro.g_row[0].g_col[0].g_tile.u_macro.mem[addr]
+            = code[38:0];
+        dut.u_ctx.g_bank[4].g_present.u_bank.u_ram.g_macro.g_row[0].g_col[1].g_tile.u_macro.mem[addr]
+            = 39'(code[71:39]);
+      end
+    endcase
+  endtask
+
+  // flips code bits of one context word, between clock edges
+  task automatic ctx_flip_bits(int bank, int addr, int first, int second, bit keep);
+    logic [71:0] code;
+    code = ctx_peek(bank, addr);
+    if (keep) begin
+      writeback_bank.push_back(bank);
+      writeback_addr.push_back(addr);
+      writeback_code.push_back(code);
+    end
+    code[first] = !code[first];
+    if (second >= 0) code[second] = !code[second];
+    ctx_poke(bank, addr, code);
+  endtask
+
+  function automatic int active_cfg_addr(int c, int word);
+    return c * int'(CTX_WORDS_PER_CARRIER) + (dut.u_ctx.select_q[c] ? 16 : 0) + word;
+  endfunction
+
+  function automatic int shadow_cfg_addr(int c, int word);
+    return c * int'(CTX_WORDS_PER_CARRIER) + (dut.u_ctx.select_q[c] ? 0 : 16) + word;
+  endfunction
+
+  function automatic int state_addr(int c, int word);
+    return c * int'(CTX_WORDS_PER_CARRIER) + int'(CTX_STATE_OFFSET) + word;
+  endfunction
+
+  task automatic wait_cycle(longint unsigned at);
+    while (cycle < at) @(posedge clk);
+  endtask
+
+  // the cycle after a release of the carrier, so the store holds its saved state and no load has begun
+  task automatic wait_release(event_t item);
+    int unsigned seen;
+    if (item.by_job) begin
+      while (releases_of[item.carrier] < item.at) @(negedge clk);
+      if (releases_of[item.carrier] != item.at || owned[item.carrier])
+        nzc_tb_report::error($sformatf("%s: carrier %0d passed job %0d before the injection", item.kind,
+                                       item.carrier, item.at));
+      return;
+    end
+    wait_cycle(item.at);
+    seen = releases_of[item.carrier];
+    while (releases_of[item.carrier] == seen || owned[item.carrier]) @(negedge clk);
+  endtask
+
+  task automatic wait_grant(event_t item);
+    int unsigned seen;
+    wait_cycle(item.at);
+    seen = grants_of[item.carrier];
+    while (grants_of[item.carrier] == seen) @(negedge clk);
+  endtask
+
+  task automatic read_status(int c, output logic [31:0] status);
+    read_reg("NZC_C_STATUS", c, status);
+  endtask
+
+  // polls a status bit until it has the wanted level
+  task automatic wait_status(int c, int unsigned bit_index, bit level, string what);
+    logic [31:0] status;
+    for (int i = 0; i < int'(EVENT_LIMIT / 100); i++) begin
+      read_status(c, status);
+      if (status[bit_index] == level) return;
+      repeat (100) @(posedge clk);
+    end
+    nzc_tb_report::error($sformatf("carrier %0d: %s not seen within %0d cycles", c, what, EVENT_LIMIT));
+  endtask
+
+  task automatic expect_write(string name, int c, logic [31:0] data, bit refused, string what);
+    bit err;
+    regs.write(NZC_APB_ADDR_W'(nzc_tb_reg_addr(name, c)), data, err);
+    if (err != refused)
+      nzc_tb_report::error($sformatf("%s: %s of carrier %0d %s", what, name, c,
+                                     refused ? "was taken" : "got PSLVERR"));
+    else nzc_tb_report::count("pslverr_rules");
+  endtask
+
+  task automatic software_restart(int c);
+    ring_hold[c] = 1'b1;
+    wait (!rings_busy);
+    write_reg("NZC_C_DMA_RD_IDX", c, 32'h0);
+    start_carrier(c);
+    wait_status(c, STATUS_CTX_ERROR, 1'b0, "CTX_ERROR cleared by START");
+    wait_status(c, STATUS_RUNNING, 1'b1, "running after START");
+  endtask
+
+  // one event of the run
+  task automatic run_event(event_t item);
+    int c;
+    logic [31:0] status;
+    logic [31:0] value;
+    c = item.carrier;
+    case (item.kind)
+      "sbe_state": begin
+        wait_release(item);
+        ctx_flip_bits(BANK_TIMING, state_addr(c, 0), 9, -1, 1'b0);
+        expect_sbe[c]++;
+      end
+      "sbe_cfg": begin
+        wait_release(item);
+        ctx_flip_bits(BANK_MF, active_cfg_addr(c, 2), 20, -1, 1'b1);
+        expect_sbe[c]++;
+      end
+      "dbe_state": begin
+        wait_release(item);
+        nzc_tb_probe::engine_exempt[c] = 1'b1;
+        ctx_flip_bits(BANK_TIMING, state_addr(c, 0), 3, 40, 1'b0);
+        expect_dbe[c] = 1'b1;
+        expect_ctx_flag[c] = 1'b1;
+        expect_ctx_reset[c] = 1'b1;
+        event_cycle[c] = cycle;
+      end
+      "dbe_cfg": begin
+        wait_release(item);
+        nzc_tb_probe::engine_exempt[c] = 1'b1;
+        ctx_flip_bits(BANK_MF, active_cfg_addr(c, 2), 1, 33, 1'b0);
+        expect_dbe[c] = 1'b1;
+        wait_status(c, STATUS_CTX_ERROR, 1'b1, "CTX_ERROR after a configuration error");
+        read_status(c, status);
+        if (status[STATUS_RUNNING] || status[STATUS_PENDING])
+          nzc_tb_report::error($sformatf("carrier %0d: status %h after a configuration error", c, status));
+        repeat (20000) @(posedge clk);
+        software_restart(c);
+        event_cycle[c] = cycle;
+      end
+      "dbe_cfg_pending": begin
+        wait_grant(item);
+        nzc_tb_probe::engine_exempt[c] = 1'b1;
+        expect_write("NZC_C_CMD", c, 32'(NZC_CMD_UPDATE), 1'b0, "UPDATE in the carrier's own job");
+        read_status(c, status);
+        if (!status[STATUS_PENDING])
+          nzc_tb_report::error($sformatf("carrier %0d: UPDATE not pending during its own job", c));
+        expect_write("NZC_C_TUNER_FREQ", c, carrier[c].nco_word, 1'b1, "shadow write while pending");
+        ctx_flip_bits(BANK_MF, shadow_cfg_addr(c, 2), 1, 33, 1'b0);
+        expect_dbe[c] = 1'b1;
+        wait_status(c, STATUS_CTX_ERROR, 1'b1, "CTX_ERROR with UPDATE pending");
+        read_status(c, status);
+        if (status[STATUS_RUNNING] || status[STATUS_PENDING])
+          nzc_tb_report::error($sformatf(
+                               "carrier %0d: status %h, the pending command was not cancelled", c, status));
+        expect_write("NZC_C_TUNER_FREQ", c, carrier[c].nco_word, 1'b0, "shadow write after the cancel");
+        repeat (20000) @(posedge clk);
+        software_restart(c);
+        event_cycle[c] = cycle;
+      end
+      "ring_full": begin
+        int unsigned dropped;
+        int unsigned target;
+        wait_cycle(item.at);
+        target = item.value == 0 ? 2 : int'(item.value);
+        ring_hold[c] = 1'b1;
+        dropped = 0;
+        for (int i = 0; i < int'(EVENT_LIMIT / 100) && dropped < target; i++) begin
+          repeat (100) @(posedge clk);
+          read_reg("NZC_C_DMA_DROPPED", c, value);
+          dropped = value;
+        end
+        if (dropped != target)
+          nzc_tb_report::error($sformatf("carrier %0d: %0d frames dropped by the full ring, waited for %0d", c,
+                                         dropped, target));
+        // software empties the ring right after a drop, far from the next frame start
+        read_status(c, status);
+        committed[c] += (int'(status[31:16]) - int'(read_index[c]) + int'(ring_slots[c])) % int'(ring_slots[c]);
+        read_index[c] = status[31:16];
+        write_reg("NZC_C_DMA_RD_IDX", c, read_index[c]);
+        check_next_record(c, read_index[c], dropped, "the first record after the full ring");
+        ring_hold[c] = 1'b0;
+        event_cycle[c] = cycle;
+      end
+      "slverr_llr", "slverr_rec", "decerr_llr", "decerr_rec": begin
+        int unsigned halted_at;
+        int unsigned slot;
+        longint unsigned base;
+        longint unsigned errors;
+        logic [31:0] dropped;
+        wait_cycle(item.at);
+        write_reg("NZC_C_IRQ_ENABLE", c, 32'(1) << IRQ_DMA_ERROR);
+        read_status(c, status);
+        slot = (int'(status[31:16]) + (item.value == 0 ? 3 : int'(item.value))) % ring_slots[c];
+        base = ring_base[c] + longint'(slot) * ring_stride[c] * 256;
+        if (item.kind.substr(7, 9) == "llr") base += 256;
+        errors = mem.error_responses;
+        mem.add_error_once(base, base + 31, item.kind.substr(0, 5) == "slverr" ? NZC_TB_SLVERR : NZC_TB_DECERR);
+        for (int i = 0; i < int'(EVENT_LIMIT) && mem.error_responses == errors; i++) @(posedge clk);
+        if (item.early) begin
+          // restart at once, so the command waits for the carrier's outstanding responses
+          nzc_tb_report::note($sformatf("carrier %0d: DMA_RESTART with %0d bursts outstanding", c,
+                                        mem.outstanding_of(c)));
+          write_reg("NZC_C_CMD", c, 32'(NZC_CMD_DMA_RESTART));
+        end
+        wait_status(c, STATUS_DMA_HALTED, 1'b1, "DMA halt after an error response");
+        read_status(c, status);
+        halted_at = status[31:16];
+        read_reg("NZC_C_IRQ_RAW", c, value);
+        if (!value[IRQ_DMA_ERROR]) nzc_tb_report::error($sformatf("carrier %0d: no DMA_ERROR cause", c));
+        if (irq !== 1'b1) nzc_tb_report::error($sformatf("carrier %0d: irq low with DMA_ERROR enabled", c));
+        if (!item.early) begin
+          repeat (30000) @(posedge clk);
+          read_status(c, status);
+          if (status[31:16] != halted_at || !status[STATUS_DMA_HALTED])
+            nzc_tb_report::error($sformatf("carrier %0d: status %h while halted at slot %0d", c, status,
+                                           halted_at));
+          while (mem.outstanding_of(c) != 0) @(posedge clk);
+        end
+        if (!item.early) write_reg("NZC_C_CMD", c, 32'(NZC_CMD_DMA_RESTART));
+        write_reg("NZC_C_IRQ_RAW", c, 32'(1) << IRQ_DMA_ERROR);
+        write_reg("NZC_C_IRQ_ENABLE", c, 32'h0);
+        wait_status(c, STATUS_DMA_HALTED, 1'b0, "restart after DMA_RESTART");
+        read_reg("NZC_C_DMA_DROPPED", c, dropped);
+        if (dropped == 0)
+          nzc_tb_report::error($sformatf("carrier %0d: no frame counted as dropped while halted", c));
+        check_next_record(c, halted_at, dropped, "the first record after the restart");
+        event_cycle[c] = cycle;
+      end
+      "overflow": begin
+        // the model cannot say which sample a full buffer drops, so this carrier is checked by the rules only
+        nzc_tb_probe::buf_exempt[c] = 1'b1;
+        nzc_tb_probe::engine_exempt[c] = 1'b1;
+        expect_overflow[c] = 1'b1;
+        wait_cycle(item.at);
+        value = 0;
+        for (int i = 0; i < int'(EVENT_LIMIT / 100) && value == 0; i++) begin
+          repeat (100) @(posedge clk);
+          read_reg("NZC_C_BUF_DROPPED", c, value);
+        end
+        if (value == 0) nzc_tb_report::error($sformatf("carrier %0d: no overflow", c));
+        event_cycle[c] = cycle;
+      end
+      "add": begin
+        wait_cycle(item.at);
+        start_carrier(c);
+        wait_status(c, STATUS_PENDING, 1'b0, "START completed");
+      end
+      "remove": begin
+        wait_cycle(item.at);
+        write_reg("NZC_C_CMD", c, 32'(NZC_CMD_STOP));
+        read_status(c, status);
+        if (status[STATUS_RUNNING] || status[STATUS_PENDING])
+          nzc_tb_report::error($sformatf("carrier %0d: status %h after STOP", c, status));
+      end
+      "retune": begin
+        wait_cycle(item.at);
+        carrier[c].nco_word = int'(item.value);
+        write_reg("NZC_C_TUNER_FREQ", c, carrier[c].nco_word);
+        write_reg("NZC_C_CMD", c, 32'(NZC_CMD_RETUNE));
+        wait_status(c, STATUS_PENDING, 1'b0, "RETUNE completed");
+      end
+      "retune_own": begin
+        int unsigned wr_before;
+        read_status(c, status);
+        wait_grant(item);
+        write_reg("NZC_C_CMD", c, 32'(NZC_CMD_RETUNE));
+        read_status(c, status);
+        wr_before = status[31:16];
+        if (!status[STATUS_PENDING] || !owned[c])
+          nzc_tb_report::error($sformatf("carrier %0d: RETUNE not pending during its own job", c));
+        expect_write("NZC_C_CMD", c, 32'(NZC_CMD_STOP), 1'b1, "STOP while RETUNE is pending");
+        wait_status(c, STATUS_PENDING, 1'b0, "RETUNE completed");
+        check_closing_record(c, wr_before);
+        event_cycle[c] = cycle;
+      end
+      "update_own": begin
+        longint word;
+        // a new llr scale, which the next job must take whole and the running one must not see
+        word = nzc_tb_cfg_word(c, BANK_FRAME, 4);
+        word[35:32] = 4'(item.value == 0 ? 3 : item.value);
+        regs.write_ok(nzc_tb_ctx_addr(c, BANK_FRAME, 4, 1) [NZC_APB_ADDR_W-1:0], word[63:32]);
+        staged_word[c][BANK_FRAME][4] = word;
+        staged_used[c][BANK_FRAME][4] = 1'b1;
+        cfg_staged[c] = 1'b1;
+        wait_grant(item);
+        write_reg("NZC_C_CMD", c, 32'(NZC_CMD_UPDATE));
+        read_status(c, status);
+        if (!status[STATUS_PENDING] || !owned[c])
+          nzc_tb_report::error($sformatf("carrier %0d: UPDATE not pending during its own job", c));
+        if (!cfg_staged[c])
+          nzc_tb_report::error($sformatf("carrier %0d: flipped while its own job ran", c));
+        expect_write("NZC_C_CMD", c, 32'(NZC_CMD_UPDATE), 1'b1, "UPDATE while UPDATE is pending");
+        expect_write("NZC_C_TUNER_FREQ", c, carrier[c].nco_word, 1'b1, "shadow write while pending");
+        wait_status(c, STATUS_PENDING, 1'b0, "UPDATE completed");
+        if (cfg_staged[c]) nzc_tb_report::error($sformatf("carrier %0d: UPDATE completed without a flip", c));
+        event_cycle[c] = cycle;
+      end
+      default: nzc_tb_report::error($sformatf("unknown event %s", item.kind));
+    endcase
+    nzc_tb_report::note($sformatf("event %s on carrier %0d done at cycle %0d", item.kind, c, cycle));
+    nzc_tb_report::count("events");
+  endtask
+
+  // a record's drop count, read from memory once the slot is committed
+  task automatic check_next_record(int c, int unsigned slot, int unsigned dropped, string what);
+    logic [31:0] status;
+    longint unsigned base;
+    logic [31:0] count;
+    for (int i = 0; i < int'(EVENT_LIMIT / 100); i++) begin
+      read_status(c, status);
+      if (int'(status[31:16]) != int'(slot)) break;
+      repeat (100) @(posedge clk);
+    end
+    if (int'(status[31:16]) == int'(slot)) begin
+      nzc_tb_report::error($sformatf("carrier %0d: %s never committed", c, what));
+      return;
+    end
+    base = ring_base[c] + longint'(slot) * ring_stride[c] * 256;
+    for (int b = 0; b < 4; b++) count[8*b+:8] = mem.peek(base + 12 + 64'(b));
+    if (count != dropped)
+      nzc_tb_report::error($sformatf("carrier %0d: %s counts %0d dropped frames, %0d were dropped", c, what,
+                                     count, dropped));
+    else nzc_tb_report::count("drop_count");
+  endtask
+
+  // the held record and the open frame of the old configuration close flagged UNCHECKED or TRUNCATED
+  task automatic check_closing_record(int c, int unsigned slot);
+    logic [31:0] status;
+    int unsigned flagged;
+    for (int i = 0; i < int'(EVENT_LIMIT / 100); i++) begin
+      read_status(c, status);
+      if ((int'(status[31:16]) - int'(slot) + int'(ring_slots[c])) % int'(ring_slots[c]) >= 2) break;
+      repeat (100) @(posedge clk);
+    end
+    flagged = 0;
+    for (int k = 0; k < 2; k++) begin
+      longint unsigned base;
+      logic [15:0] flags;
+      base = ring_base[c] + longint'((int'(slot) + k) % int'(ring_slots[c])) * ring_stride[c] * 256;
+      flags = {mem.peek(base + 7), mem.peek(base + 6)};
+      if (flags[FLAG_UNCHECKED] || flags[FLAG_TRUNCATED]) flagged++;
+    end
+    if (flagged == 0)
+      nzc_tb_report::error($sformatf("carrier %0d: neither record after the command at slot %0d is flagged", c,
+                                     slot));
+    else nzc_tb_report::count("closing_record");
+  endtask
+
+  task automatic start_events();
+    foreach (events[i]) begin
+      automatic event_t item = events[i];
+      fork
+        run_event(item);
+      join_none
+    end
+  endtask
+
+  // counts, flags and write-backs the events left behind
+  task automatic finish_events();
+    logic [31:0] value;
+    if (events.size() == 0) return;
+    if (nzc_tb_report::count_of("events") != longint'(events.size()))
+      nzc_tb_report::error($sformatf("%0d of %0d events completed", nzc_tb_report::count_of("events"),
+                                     events.size()));
+    for (int c = 0; c < int'(NUM); c++) begin
+      if (!started[c]) continue;
+      read_reg("NZC_C_CTX_SBE", c, value);
+      if (value != expect_sbe[c])
+        nzc_tb_report::error($sformatf("carrier %0d: CTX_SBE %0d, %0d errors injected", c, value, expect_sbe[c]));
+      read_reg("NZC_C_CTX_DBE", c, value);
+      if ((value != 0) != expect_dbe[c])
+        nzc_tb_report::error($sformatf("carrier %0d: CTX_DBE %0d, expected %s", c, value,
+                                       expect_dbe[c] ? "some" : "none"));
+      read_reg("NZC_C_IRQ_RAW", c, value);
+      if (value[IRQ_CTX_ERROR] != expect_dbe[c])
+        nzc_tb_report::error($sformatf("carrier %0d: IRQ_RAW %h, CTX_ERROR cause expected %0d", c, value,
+                                       expect_dbe[c]));
+      read_status(c, value);
+      if (expect_ctx_reset[c] && !expect_overflow[c] && (!value[STATUS_RUNNING] || value[STATUS_CTX_ERROR]))
+        nzc_tb_report::error($sformatf("carrier %0d: status %h after a state error", c, value));
+      if (expect_ctx_reset[c] && ctx_reset_jobs[c] == 0)
+        nzc_tb_report::error($sformatf("carrier %0d: no job flagged ctx_reset after the state error", c));
+      if (!expect_ctx_reset[c] && !expect_dbe[c] && ctx_reset_jobs[c] != 0)
+        nzc_tb_report::error($sformatf("carrier %0d: %0d jobs flagged ctx_reset", c, ctx_reset_jobs[c]));
+      if (expect_ctx_flag[c] && !record_flagged(c, FLAG_CTX_ERROR))
+        nzc_tb_report::error($sformatf("carrier %0d: no record flagged CTX_ERROR", c));
+      if (!expect_overflow[c]) begin
+        read_reg("NZC_C_BUF_DROPPED", c, value);
+        if (value != 0) nzc_tb_report::error($sformatf("carrier %0d: %0d overflow events", c, value));
+      end else begin
+        read_reg("NZC_C_IRQ_RAW", c, value);
+        if (!value[IRQ_OVERFLOW]) nzc_tb_report::error($sformatf("carrier %0d: no OVERFLOW cause", c));
+        read_reg("NZC_C_BUF_DROPPED", c, value);
+        if (value == 0 || overflow_jobs[c] == 0 || !record_flagged(c, FLAG_OVERFLOW) ||
+            !record_flagged(c, FLAG_DISC))
+          nzc_tb_report::error($sformatf(
+                               "carrier %0d: overflow events %0d, %0d jobs flagged, OVERFLOW record %0d",
+                               c, value, overflow_jobs[c], record_flagged(c, FLAG_OVERFLOW)));
+      end
+    end
+    foreach (writeback_addr[i]) begin
+      if (ctx_peek(writeback_bank[i], writeback_addr[i]) !== writeback_code[i])
+        nzc_tb_report::error($sformatf("ctx: bank %0d word %0d not written back after a corrected error",
+                                       writeback_bank[i], writeback_addr[i]));
+      else nzc_tb_report::count("writeback");
+    end
+  endtask
+
+  // any committed or written record of the carrier with the flag
+  function automatic bit record_flagged(int c, int unsigned flag);
+    for (int s = 0; s < int'(ring_slots[c]); s++) begin
+      longint unsigned base;
+      logic [15:0] flags;
+      base = ring_base[c] + longint'(s) * ring_stride[c] * 256;
+      if (!mem.written(base + 6)) continue;
+      flags = {mem.peek(base + 7), mem.peek(base + 6)};
+      if (flags[flag]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // every written slot of every started carrier, record timestamps in the stream's time base
+  function automatic void write_image(string path);
+    int fd;
+    fd = $fopen(path, "w");
+    for (int c = 0; c < int'(NUM); c++) begin
+      longint unsigned slot_bytes;
+      if (!started[c]) continue;
+      slot_bytes = longint'(ring_stride[c]) * 256;
+      for (int s = 0; s < int'(ring_slots[c]); s++) begin
+        longint unsigned base;
+        string line;
+        logic [63:0] stamp;
+        base = ring_base[c] + longint'(s) * slot_bytes;
+        if (!mem.written(base)) continue;
+        stamp = record_timestamp(base);
+        line  = "";
+        for (longint unsigned b = 0; b < slot_bytes; b++) begin
+          byte unsigned value;
+          if (!mem.written(base + b)) break;
+          value = mem.peek(base + b);
+          if (b >= RECORD_TS_OFFSET && b < RECORD_TS_OFFSET + 8)
+            value = stamp[8*int'(b-RECORD_TS_OFFSET)+:8];
+          line = {line, $sformatf("%02x", value)};
+        end
+        $fdisplay(fd, "%0d %0d %s", c, s, line);
+      end
+    end
+    $fclose(fd);
+  endfunction
+
+  function automatic bit read_image(string path, ref string slots[string]);
+    int fd;
+    string line;
+    int c;
+    int s;
+    string data;
+    fd = $fopen(path, "r");
+    if (fd == 0) return 1'b0;
+    while ($fgets(line, fd) != 0) begin
+      if ($sscanf(line, "%d %d %s", c, s, data) == 3) slots[$sformatf("%0d %0d", c, s)] = data;
+    end
+    $fclose(fd);
+    return 1'b1;
+  endfunction
+
+  // this simulation again as run <run><suffix>, without the plusargs named in drop and with those of add
+  function automatic int rerun(string suffix, string drop, string add, string log);
+    int fd;
+    int ch;
+    string arg;
+    string args[$];
+    string dropped[$];
+    string added[$];
+    string command;
+    fd = $fopen("/proc/self/cmdline", "r");
+    if (fd == 0) return -1;
+    arg = "";
+    forever begin
+      ch = $fgetc(fd);
+      if (ch == -1 || ch == 0) begin
+        if (arg.len() != 0) args.push_back(arg);
+        arg = "";
+        if (ch == -1) break;
+      end else arg = {arg, string'(byte'(ch))};
+    end
+    $fclose(fd);
+    void'(split(drop, ",", dropped));
+    dropped.push_back("reference_drop");
+    dropped.push_back("reference_add");
+    dropped.push_back("reference_compare");
+    command = "";
+    foreach (args[i]) begin
+      bit skip;
+      skip = 1'b0;
+      foreach (dropped[d]) begin
+        string name;
+        name = {"+", dropped[d]};
+        if (dropped[d].len() != 0 && args[i].len() >= name.len() &&
+            args[i].substr(0, name.len() - 1) == name &&
+            (args[i].len() == name.len() || args[i][name.len()] == "="))
+          skip = 1'b1;
+      end
+      if (skip && i != 0) continue;
+      if (args[i].len() > 5 && args[i].substr(0, 4) == "+run=") command = {command, " ", args[i], suffix};
+      else command = {command, " ", args[i]};
+    end
+    void'(split(add, ",", added));
+    foreach (added[i]) if (added[i].len() != 0) command = {command, " ", added[i]};
+    command = {command, " > ", log, " 2>&1"};
+    return $system(command.substr(1, command.len() - 1));
+  endfunction
+
+  function automatic bit log_passed(string path, string name);
+    int fd;
+    string line;
+    string verdict;
+    string seen;
+    bit passed;
+    passed = 1'b0;
+    fd = $fopen(path, "r");
+    if (fd == 0) return 1'b0;
+    while ($fgets(line, fd) != 0) begin
+      if ($sscanf(line, "NZC_RESULT %s %s", verdict, seen) == 2 && verdict == "PASS" && seen == name)
+        passed = 1'b1;
+    end
+    $fclose(fd);
+    return passed;
+  endfunction
+
+  // the same run without the change, whose ring images must equal this run's on the compared carriers
+  function automatic void compare_reference();
+    string mine_path;
+    string theirs_path;
+    string log_path;
+    string mine[string];
+    string theirs[string];
+    int status;
+    int unsigned compared;
+    if (!reference_wanted) return;
+    mine_path = join_path(out_dir, {run_name, ".image"});
+    write_image(mine_path);
+    log_path = join_path(out_dir, "reference.log");
+    nzc_tb_report::note($sformatf("reference run without %s, with %s, log %s", reference_drop, reference_add,
+                                  log_path));
+    status = rerun("_reference", reference_drop, reference_add, log_path);
+    if (status != 0 || !log_passed(log_path, {run_name, "_reference"})) begin
+      nzc_tb_report::error($sformatf("reference run failed (%0d), see %s", status, log_path));
+      return;
+    end
+    theirs_path = join_path(join_path(nzc_model_getenv("NZC_BUILD") == "" ? "." : nzc_model_getenv("NZC_BUILD"),
+                                      {run_name, "_reference"}), {run_name, "_reference.image"});
+    if (!read_image(mine_path, mine) || !read_image(theirs_path, theirs)) begin
+      nzc_tb_report::error($sformatf("cannot read the images %s and %s", mine_path, theirs_path));
+      return;
+    end
+    compared = 0;
+    for (int c = 0; c < int'(NUM); c++) begin
+      int unsigned slots;
+      if (!reference_compare[c]) continue;
+      slots = 0;
+      foreach (theirs[key]) begin
+        int kc;
+        int ks;
+        void'($sscanf(key, "%d %d", kc, ks));
+        if (kc != c) continue;
+        slots++;
+        if (!mine.exists(key)) nzc_tb_report::error($sformatf("image: carrier %0d slot %0d missing", c, ks));
+        else if (mine[key] != theirs[key])
+          nzc_tb_report::error($sformatf("image: carrier %0d slot %0d differs from the reference run", c, ks));
+      end
+      foreach (mine[key]) begin
+        int kc;
+        int ks;
+        void'($sscanf(key, "%d %d", kc, ks));
+        if (kc == c && !theirs.exists(key))
+          nzc_tb_report::error($sformatf("image: carrier %0d slot %0d not in the reference run", c, ks));
+      end
+      if (slots == 0) nzc_tb_report::error($sformatf("image: carrier %0d wrote nothing to compare", c));
+      compared += slots;
+    end
+    nzc_tb_report::note($sformatf("image: %0d slots equal to the reference run", compared));
+    nzc_tb_report::count("reference");
+  endfunction
+
+  // PSLVERR and pending rules of the commands, from the first cycle after each reset
+  task automatic reset_pulse(int unsigned length);
+    @(negedge clk) rst_n <= 1'b0;
+    nzc_model_reset();
+    repeat (length) @(posedge clk);
+    @(negedge clk) rst_n <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  task automatic wait_not_pending(int c, string what);
+    wait_status(c, STATUS_PENDING, 1'b0, what);
+  endtask
+
+  task automatic command_rules();
+    logic [31:0] status;
+    logic [31:0] data;
+    bit err;
+    bit oqpsk_refused;
+
+    mem.exp_cache = 4'(nzc_tb_reg_reset("NZC_AXI_CFG") & 'hf);
+    mem.exp_prot  = 3'((nzc_tb_reg_reset("NZC_AXI_CFG") >> 4) & 'h7);
+    // first cycle after the power-on reset: STOP is taken
+    expect_write("NZC_C_CMD", 0, 32'(NZC_CMD_STOP), 1'b0, "STOP in the first cycle after reset");
+    read_status(0, status);
+    if (status[STATUS_RUNNING] || status[STATUS_PENDING])
+      nzc_tb_report::error($sformatf("STOP after reset leaves status %h", status));
+
+    // RETUNE pends until the store has swept and flipped; everything else on the carrier is refused
+    expect_write("NZC_C_CMD", 1, 32'(NZC_CMD_RETUNE), 1'b0, "RETUNE right after reset");
+    read_status(1, status);
+    if (!status[STATUS_PENDING]) nzc_tb_report::error("RETUNE right after reset is not pending");
+    expect_write("NZC_C_CMD", 1, 32'(NZC_CMD_UPDATE), 1'b1, "UPDATE while RETUNE is pending");
+    expect_write("NZC_C_CMD", 1, 32'(NZC_CMD_STOP), 1'b1, "STOP while RETUNE is pending");
+    expect_write("NZC_C_CMD", 1, 32'(NZC_CMD_START), 1'b1, "START while RETUNE is pending");
+    expect_write("NZC_C_CMD", 1, 32'(NZC_CMD_DMA_RESTART), 1'b1, "DMA_RESTART while RETUNE is pending");
+    expect_write("NZC_C_TUNER_FREQ", 1, 32'h1234_5678, 1'b1, "shadow write while pending");
+    regs.read(NZC_APB_ADDR_W'(nzc_tb_reg_addr("NZC_C_TUNER_FREQ", 1)), data, err);
+    if (err || data != 32'h0) nzc_tb_report::error($sformatf("TUNER_FREQ reads %h err %0d while pending", data, err));
+    expect_write("NZC_C_CMD", 2, 32'(NZC_CMD_START), 1'b1, "START with a ring of no slots");
+    expect_write("NZC_C_CMD", 2, 32'h6, 1'b1, "command code 6");
+    expect_write("NZC_C_CMD", 3, 32'(NZC_CMD_UPDATE), 1'b0, "UPDATE right after reset");
+    wait_not_pending(1, "RETUNE after reset completed");
+    wait_not_pending(3, "UPDATE after reset completed");
+    expect_write("NZC_C_TUNER_FREQ", 1, 32'h1234_5678, 1'b0, "shadow write after the command");
+
+    // a reset in the middle, then RETUNE, UPDATE and START each in the first cycle after a reset
+    reset_pulse(5);
+    expect_write("NZC_C_CMD", 4, 32'(NZC_CMD_RETUNE), 1'b0, "RETUNE in the first cycle after reset");
+    expect_write("NZC_C_CMD", 4, 32'(NZC_CMD_RETUNE), 1'b1, "RETUNE while RETUNE is pending");
+    wait_not_pending(4, "RETUNE after reset completed");
+    reset_pulse(5);
+    expect_write("NZC_C_CMD", 5, 32'(NZC_CMD_UPDATE), 1'b0, "UPDATE in the first cycle after reset");
+    expect_write("NZC_C_CMD", 5, 32'(NZC_CMD_STOP), 1'b1, "STOP while UPDATE is pending");
+    wait_not_pending(5, "UPDATE after reset completed");
+    reset_pulse(5);
+    expect_write("NZC_C_CMD", 6, 32'(NZC_CMD_START), 1'b1, "START in the first cycle after reset, no ring");
+    reset_pulse(5);
+    expect_write("NZC_C_CMD", 7, 32'(NZC_CMD_DMA_RESTART), 1'b0, "DMA_RESTART in the first cycle after reset");
+
+    // a START that is taken, then STOP once it has completed
+    write_reg("NZC_C_DMA_BASE_HI", 7, 32'h20);
+    write_reg("NZC_C_DMA_RING", 7, 32'(4) | (32'(1) << 16));
+    expect_write("NZC_C_CMD", 7, 32'(NZC_CMD_START), 1'b0, "START with a ring");
+    expect_write("NZC_C_CMD", 7, 32'(NZC_CMD_STOP), 1'b1, "STOP while START is pending");
+    wait_not_pending(7, "START completed");
+    read_status(7, status);
+    if (!status[STATUS_RUNNING]) nzc_tb_report::error($sformatf("carrier 7 not running after START: %h", status));
+    expect_write("NZC_C_CMD", 7, 32'(NZC_CMD_STOP), 1'b0, "STOP of a running carrier");
+
+    // OQPSK is refused by START, RETUNE and UPDATE in a build without it
+    oqpsk_refused = !NZC_HAS_OQPSK;
+    write_reg("NZC_C_DMA_BASE_HI", 8, 32'h30);
+    write_reg("NZC_C_DMA_RING", 8, 32'(4) | (32'(1) << 16));
+    regs.write_ok(NZC_APB_ADDR_W'(nzc_tb_mod_addr(8)), 32'(2));
+    expect_write("NZC_C_CMD", 8, 32'(NZC_CMD_START), oqpsk_refused, "START of an OQPSK carrier");
+    if (!oqpsk_refused) wait_not_pending(8, "START of an OQPSK carrier completed");
+    expect_write("NZC_C_CMD", 8, 32'(NZC_CMD_RETUNE), oqpsk_refused, "RETUNE of an OQPSK carrier");
+    if (!oqpsk_refused) wait_not_pending(8, "RETUNE of an OQPSK carrier completed");
+    expect_write("NZC_C_CMD", 8, 32'(NZC_CMD_UPDATE), oqpsk_refused, "UPDATE of an OQPSK carrier");
+    if (!oqpsk_refused) wait_not_pending(8, "UPDATE of an OQPSK carrier completed");
+    read_status(8, status);
+    if (status[STATUS_RUNNING] == oqpsk_refused || status[STATUS_PENDING])
+      nzc_tb_report::error($sformatf("OQPSK carrier status %h in a build with NZC_HAS_OQPSK %0d", status,
+                                     NZC_HAS_OQPSK));
+    regs.write_ok(NZC_APB_ADDR_W'(nzc_tb_mod_addr(8)), 32'(1));
+    if (!oqpsk_refused) expect_write("NZC_C_CMD", 8, 32'(NZC_CMD_STOP), 1'b0, "STOP of a running carrier");
+    else expect_write("NZC_C_CMD", 8, 32'(NZC_CMD_START), 1'b0, "START of the carrier set back to QPSK");
+    nzc_tb_report::note($sformatf("commands: %0d register rules checked", nzc_tb_report::count_of("pslverr_rules")));
+  endtask
+
   initial begin
     string beats;
     string taps;
@@ -641,6 +1559,7 @@ module nzc_tb_top #(
     rings_paused = 1'b0;
     rings_busy = 1'b0;
     read_knobs();
+    read_event_knobs();
     regs.idle();
 
     if (!generate_stimulus(beats, taps)) nzc_tb_report::finish();
@@ -661,7 +1580,7 @@ module nzc_tb_top #(
     @(negedge clk) rst_n <= 1'b1;
     @(posedge clk);
     if ($test$plusargs("sva_after_reset")) $asserton(0, dut);
-    first_access();
+    if (test_name != "commands") first_access();
 
     case (test_name)
       "reset": begin
@@ -694,26 +1613,31 @@ module nzc_tb_top #(
         if (case_name != "" && read_config(join_path(out_dir, {run_name, ".cfg"}))) begin
           if (nzc_tb_cfg_load(join_path(out_dir, {run_name, ".cfg"})) == 0)
             nzc_tb_report::error("cannot build the symbol-domain settings");
-          for (int c = 0; c < int'(NUM); c++) if (carrier[c].active) start_carrier(c);
+          for (int c = 0; c < int'(NUM); c++)
+          if (carrier[c].active && carriers_on[c]) start_carrier(c);
         end
         fork
           consume_rings();
         join_none
         if (reset_at != 0) reset_in_traffic();
+        start_events();
         wait (adc.file_done);
         repeat (int'(drain_cycles)) @(posedge clk);
+        finish_events();
         foreach (checkers[i]) begin
           if (nzc_tb_report::count_of(checkers[i]) == 0)
             nzc_tb_report::error($sformatf("the %s checker compared nothing", checkers[i]));
         end
-        if (nzc_model_engine_mismatches() != 0)
+        if (nzc_model_engine_mismatches() != nzc_tb_probe::exempt_mismatches)
           nzc_tb_report::error($sformatf(
                                "engine: %0d mismatches with the engine model, last: %s",
-                               nzc_model_engine_mismatches(),
+                               nzc_model_engine_mismatches() - nzc_tb_probe::exempt_mismatches,
                                nzc_model_engine_last()
                                ));
         check_frames();
+        compare_reference();
       end
+      "commands": command_rules();
       default: nzc_tb_report::error($sformatf("unknown test %s", test_name));
     endcase
 
