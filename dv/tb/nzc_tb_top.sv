@@ -458,6 +458,7 @@ module nzc_tb_top #(
     int fd;
     int status;
     int unsigned min_frames;
+    int unsigned min_other;
     logic [31:0] wr_index;
     if (!$value$plusargs("min_frames=%d", min_frames)) min_frames = 0;
     if (min_frames == 0) return;
@@ -475,6 +476,10 @@ module nzc_tb_top #(
         logic [63:0] stamp;
         base = ring_base[c] + longint'(s) * slot_bytes;
         if (!mem.written(base)) continue;
+        // once a ring has wrapped, the two slots from the write index on hold frames in flight
+        if (committed[c] + 2 > ring_slots[c] &&
+            (s - int'(committed[c] % ring_slots[c]) + int'(ring_slots[c])) % int'(ring_slots[c]) < 2)
+          continue;
         stamp = record_timestamp(base);
         line  = "";
         for (longint unsigned b = 0; b < slot_bytes; b++) begin
@@ -497,6 +502,8 @@ module nzc_tb_top #(
         run_name,
         min_frames
     );
+    if ($value$plusargs("min_other=%d", min_other))
+      command = $sformatf("%s --min-other %0d", command, min_other);
     status = $system(command);
     if (status != 0)
       nzc_tb_report::error($sformatf("frames: payload check failed (%0d): %s", status, command));
@@ -756,10 +763,15 @@ module nzc_tb_top #(
     if (!$value$plusargs("reference_compare=%h", reference_compare)) reference_compare = '0;
   endfunction
 
-  // grants and releases, seen between the clock edges
+  // grants and releases, seen between the clock edges, from the first reset on
+  bit reset_seen = 1'b0;
+
   always @(negedge clk) begin
     if (rst_n !== 1'b1) begin
+      reset_seen = 1'b1;
       for (int c = 0; c < int'(NUM); c++) begin
+        ctx_reset_jobs[c] = 0;
+        overflow_jobs[c] = 0;
         grants_of[c] = 0;
         releases_of[c] = 0;
         owned[c] = 1'b0;
@@ -767,7 +779,7 @@ module nzc_tb_top #(
         flip_predicted[c] = 1'b0;
         select_expected[c] = 1'b0;
       end
-    end else begin
+    end else if (reset_seen) begin
       bit released[NUM];
       foreach (released[c]) released[c] = 1'b0;
       for (int e = 0; e < int'(NZC_NUM_ENGINES); e++)
@@ -1064,7 +1076,9 @@ module nzc_tb_top #(
         longint unsigned base;
         longint unsigned errors;
         logic [31:0] dropped;
+        logic [31:0] dropped_before;
         wait_cycle(item.at);
+        read_reg("NZC_C_DMA_DROPPED", c, dropped_before);
         write_reg("NZC_C_IRQ_ENABLE", c, 32'(1) << IRQ_DMA_ERROR);
         read_status(c, status);
         slot = (int'(status[31:16]) + (item.value == 0 ? 3 : int'(item.value))) % ring_slots[c];
@@ -1097,8 +1111,10 @@ module nzc_tb_top #(
         write_reg("NZC_C_IRQ_RAW", c, 32'(1) << IRQ_DMA_ERROR);
         write_reg("NZC_C_IRQ_ENABLE", c, 32'h0);
         wait_status(c, STATUS_DMA_HALTED, 1'b0, "restart after DMA_RESTART");
+        // frames dropped while halted, all since the last written record, which came before the halt
         read_reg("NZC_C_DMA_DROPPED", c, dropped);
-        if (dropped == 0)
+        dropped -= dropped_before;
+        if (dropped == 0 && !item.early)
           nzc_tb_report::error($sformatf("carrier %0d: no frame counted as dropped while halted", c));
         check_next_record(c, halted_at, dropped, "the first record after the restart");
         event_cycle[c] = cycle;
@@ -1124,6 +1140,14 @@ module nzc_tb_top #(
       end
       "remove": begin
         wait_cycle(item.at);
+        write_reg("NZC_C_CMD", c, 32'(NZC_CMD_STOP));
+        read_status(c, status);
+        if (status[STATUS_RUNNING] || status[STATUS_PENDING])
+          nzc_tb_report::error($sformatf("carrier %0d: status %h after STOP", c, status));
+      end
+      "remove_idle": begin
+        // STOP between two jobs of the carrier
+        wait_release(item);
         write_reg("NZC_C_CMD", c, 32'(NZC_CMD_STOP));
         read_status(c, status);
         if (status[STATUS_RUNNING] || status[STATUS_PENDING])
