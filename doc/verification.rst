@@ -48,6 +48,22 @@ The testbench is built from plain classes, interfaces and modules. There is no U
      - instantiates ``nzc_top``, runs the generator, programs the carriers through the register header
        (sample-domain registers, the ring and every symbol-domain word, read back before START), consumes
        the rings as software would and checks the reset behaviour at the ports.
+   * - events (``nzc_tb_top``)
+     - a stream run can carry a list of events (``+events=kind:carrier:at``), each at a stream cycle or after
+       the carrier's N-th job release (``jN``): context bits flipped in the RAM model of a context bank,
+       a ring held full, a SLVERR or DECERR on one burst of a slot, a buffer overloaded on purpose, and
+       START, STOP, RETUNE and UPDATE through the shadow registers. Carriers can be left stopped at the start
+       (``+carriers_on``), and the payload check can leave out carriers whose frames are judged by the
+       event's own rules (``+frames_skip``)
+   * - copy-select prediction (``nzc_tb_top``)
+     - in runs with events, the cycle of every flip of a carrier's configuration copy is predicted from the
+       flip request, ownership and sweep rule of the context store specification and compared with the copy
+       select of the store. A configuration staged for UPDATE enters the engine model at that flip, so the
+       job running at the command and the next one are both compared bit for bit
+   * - reference run (``nzc_tb_top``)
+     - a run with ``+reference_drop`` runs the same simulation again as ``<run>_reference`` without the named
+       plusargs (and with those of ``+reference_add``), and compares the ring image of every carrier in
+       ``+reference_compare``, slot by slot, with the image of the reference run
    * - dv/tb/nzc_tb_cfg.c
      - the symbol-domain words software writes: root raised cosine taps for the carrier's roll-off at its
        tuner rate (41 taps, unit DC gain, rounded to Q1.15), unique word and pilot word, payload length,
@@ -201,7 +217,7 @@ the loop's phase error variance against the linear estimate Bn T / (Es/N0).
 Tests
 -----
 
-Top-level runs are listed in dv/top/system/runs and are started with ``make top``. Every run starts from
+Top-level runs are listed in the runs files of the folders in dv/top and are started with ``make top``. Every run starts from
 random initial state with assertions on.
 
 .. list-table::
@@ -269,6 +285,148 @@ random initial state with assertions on.
      - use case 1
      - R1, R2
 
+System faults
+~~~~~~~~~~~~~
+
+The runs in dv/top/faults inject the faults of use case 4 into a stream of sixteen carriers
+(dv/tests/cases/top_mix16.json): QPSK at 50 Msym/s (k = 1) as carrier 0 and fifteen QPSK carriers at
+3.2 Msym/s (k = 5), all at Es/N0 20 dB. Each run plays the first 200,000 to 350,000 cycles of the stream
+(``+stimulus_cycles``), enough for its events, and mix16 plays all 600,000 without a fault. The slow
+carriers write at most two frames in that time, so only carrier 0 must have error-free frames
+(``+min_other=0``); every frame that is written is still compared. Every carrier runs through every unit checker,
+and every carrier that a fault does not touch is compared with the model chain bit for bit. For a carrier
+that a fault touches the test states what the model sees. A corrected error leaves the model untouched, so
+that carrier is compared bit for bit too. The model has no context-lost job and cannot say which sample a
+full buffer drops, so for an uncorrectable context error and for an overflow the carrier's engine output
+(and for an overflow its buffer) is left out of the model comparison from the fault on, and the rules of
+the specification are checked instead. The DMA model takes the RTL's engine output, so every burst of
+every carrier is still compared, up to a DMA halt of that carrier. Context errors are injected between
+clock edges by flipping bits of the code word in the RAM model of the bank, in the cycle in which the
+carrier's job is released, so the next job loads the word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 64 20
+
+   * - run
+     - stimulus and checks
+     - requirement
+   * - ctx_sbe
+     - single-bit errors in state word 0 of the TIMING bank and in configuration word 2 of the MF bank (the
+       active copy), on carrier 0 after its 20th and 40th jobs and on carriers 6 and 11. Every carrier
+       bit-exact with the model, CTX_SBE of each carrier equal to the errors injected into it, CTX_DBE zero,
+       no job flagged ctx_reset, and every configuration word holds its original code word again at the end
+       (written back)
+     - use case 4
+   * - ctx_dbe_state
+     - a double-bit error in TIMING state word 0 of carrier 0 after its 30th job and of carrier 9 after its
+       5th. Those carriers keep running without CTX_ERROR status, CTX_DBE is counted, the CTX_ERROR cause is
+       set, a later descriptor carries ctx_reset (compared with the buffer model, which takes the
+       ``ctx_buf_reset`` pulse), a record is flagged CTX_ERROR and the carrier's later frames pass the
+       payload check
+     - use case 4
+   * - ctx_dbe_cfg
+     - a double-bit error in MF configuration word 2 of carrier 0 (active copy) after its 30th job, and one
+       in the shadow copy of carrier 4 written while UPDATE is pending during carrier 4's first own job after
+       cycle 150,000. Each carrier stops with
+       CTX_ERROR and nothing pending, a shadow write is refused while the command pends and taken after the
+       cancel, and software then rewrites the whole set and issues START, which clears CTX_ERROR and runs
+       the carrier again
+     - use case 4, R3
+   * - ctx_reset_load
+     - the double-bit state error of ctx_dbe_state on carrier 0 after its 40th job, with carrier 0 alone,
+       against a reference run with all sixteen carriers started: carrier 0's ring image must be equal in
+       both (second review, S5)
+     - use case 4
+   * - mix16
+     - the sixteen carriers with no fault: every unit checker and the engine model on every carrier
+     - use case 1
+   * - ring_full
+     - carrier 0 with a ring of four slots whose read index software holds from cycle 60,000 until two
+       frames are dropped, then advances within about 100 cycles of the second drop, far from the next
+       frame start. DMA_DROPPED counts both,
+       the first record after the recovery carries a drop count of 2, and the model compares every burst
+     - use case 4, R2
+   * - bus_error_a, bus_error_b
+     - SLVERR on an LLR burst and then DECERR on a record burst of carrier 0 (bus_error_a), and DECERR on an
+       LLR burst and then SLVERR on a record burst (bus_error_b), at cycles 80,000 and 200,000, B responses
+       delayed 20 to 300 cycles. The
+       carrier halts with DMA_HALTED, the DMA_ERROR cause and ``irq``, its write index stays still for
+       30,000 cycles, and DMA_RESTART is written either after its outstanding bursts have drained or at
+       once with bursts outstanding (``early``). The halt ends, the first record after it counts the frames
+       dropped while halted (equal to DMA_DROPPED) and the ring moves on
+     - use case 4, R2
+   * - overflow
+     - dv/tests/cases/top_overload.json: carrier 0 at 50 Msym/s (k = 1) and fifteen carriers at 25 Msym/s
+       (k = 2), 2.125 engine loads against the budget of 1.8. Carrier 0, whose buffer holds the least time,
+       overflows; eight of the others are stopped at cycle 200,000 so it recovers. BUF_DROPPED and the
+       OVERFLOW cause of carrier 0, every job after an overflow starts a segment at sample 48 with disc and
+       overflow set, and a record flagged DISC and OVERFLOW; every other carrier has no overflow and is
+       bit-exact with the model. The scheduler's wait bound assertion is off (``+nzc_no_wait_bound``)
+     - use case 4, R8
+
+Reconfiguration in operation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The runs in dv/top/reconfig use the same sixteen carriers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 64 20
+
+   * - run
+     - stimulus and checks
+     - requirement
+   * - add_retune_remove
+     - carrier 5 is started at cycle 40,000, carrier 7 is retuned to -100 MHz at cycle 200,000 and carrier 9
+       is stopped at cycle 230,000, while the others run. Every carrier is bit-exact with the model, and the
+       ring images of the thirteen others equal those of a reference run without the three commands
+     - use case 2, R3
+   * - add_retune_remove_idle
+     - as add_retune_remove on another seed, with carrier 9 stopped in the cycle after one of its jobs is
+       released
+     - use case 2, R3
+   * - own_job
+     - UPDATE with a new LLR scale (LLR_FRAC 3) written to the shadow set, issued while carrier 0's job is
+       in an engine, and RETUNE issued while carrier 2's job is in an engine. Each command is pending while
+       the job runs, a second command and a shadow write are refused, the copy select flips where the
+       context store rule predicts, the engine model takes the new set at that flip so the running job is
+       compared with the old set and the next one with the new, and one of the two records after the RETUNE
+       is flagged UNCHECKED or TRUNCATED
+     - use case 2, R3, S3
+   * - commands
+     - STOP, RETUNE, UPDATE, START and DMA_RESTART each in the first cycle after a reset, and every command
+       and a shadow write while RETUNE, UPDATE or START is pending: refused with PSLVERR exactly where the
+       register specification says, pending until the store's sweep and copy-back are done. START, RETUNE
+       and UPDATE of a carrier whose MODULATION is OQPSK are taken in a build with OQPSK and refused in a
+       build without it
+     - use case 2, use case 5
+
+Builds
+~~~~~~
+
+Each shipped build has its own top-level folder, built once, whose ``sim.f`` reads that build's file list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - folder
+     - file list
+     - runs
+   * - dv/top/system, dv/top/faults, dv/top/reconfig
+     - rtl/nzc_no_eq.f
+     - every run above
+   * - dv/top/lean
+     - rtl/nzc_lean.f
+     - commands (OQPSK refused), qpsk_two, ctx_sbe, bus_error_a and own_job. The other runs exercise no
+       logic that differs between the two builds without the equalizer, so they are left to the no_eq
+       folders to keep the CI time down
+   * - dv/top/default, dv/top/no_oqpsk
+     - rtl/nzc.f, rtl/nzc_no_oqpsk.f
+     - prepared with the same runs as dv/top/lean, every line commented out, because these builds are
+       refused at elaboration until the equalizer is built
+
 .. list-table:: Planned runs
    :header-rows: 1
    :widths: 18 42 20 20
@@ -297,26 +455,12 @@ random initial state with assertions on.
        within 4,096 symbols in at least 95, misses printed
      - use case 2
      - 
-   * - retune, start_stop
-     - START, RETUNE, UPDATE and STOP during traffic and during the carrier's own job; STOP then START in
-       the same slot; other carriers bit-identical to a run without the change
-     - use case 2
-     - R3
    * - los, phase_step
      - fades to loss of signal at 50 Msym/s under full load, report latency in symbols; 90 and 180 degree
        steps after the last pilot and in frames without pilots; no unflagged frame differs from the
        transmitted data
      - use case 3
      - R4, R7
-   * - ctx_fault, overflow, ring_full, bus_error
-     - context bits flipped by force, buffer overflow, a ring held full, SLVERR and DECERR by address and
-       count followed by DMA_RESTART; other carriers bit-exact and nothing hangs
-     - use case 4
-     - R2
-   * - lean builds
-     - the runs above on rtl/nzc_lean.f
-     - use case 5
-     - 
 
 R10 is covered by the timing report of ``make synth`` at the slow corner, not by simulation.
 
@@ -338,11 +482,13 @@ runs add.
      - stalled AW and W with reordered B; every burst compared with the model per carrier. One carrier
        only, so jobs of one carrier alternate engines but there is no second carrier competing.
    * - R2
-     - qpsk_single_bus
-     - slow B responses with the commit order checked; a nearly full ring is planned (ring_full)
+     - qpsk_single_bus, faults:ring_full, faults:bus_error_a, faults:bus_error_b
+     - slow B responses with the commit order checked; a ring held full and recovered, and SLVERR and DECERR
+       on payload and record bursts, with every burst of the other carriers compared with the model
    * - R3
-     - none yet
-     - planned (retune, start_stop)
+     - reconfig:own_job, reconfig:commands, faults:ctx_dbe_cfg
+     - commands during the carrier's own job complete at the release; a configuration error cancels the
+       pending command
    * - R4
      - qpsk_two (partly)
      - no unflagged frame after acquisition differs from the transmitted payload; no phase steps yet
@@ -360,7 +506,13 @@ runs add.
    * - R10
      - none
      - synthesis timing report
-   * - S1 to S6
+   * - S3
+     - reconfig:own_job
+     - RETUNE during the carrier's own job; the records that close the old configuration are flagged
+   * - S5
+     - faults:ctx_reset_load
+     - the output of a carrier with a double-bit state error does not depend on the other carriers' load
+   * - S1, S2, S4, S6
      - none
      - unit tests only; qpsk_two runs the frame feedback path of S2 on every unique word and pilot
 
@@ -431,6 +583,40 @@ and its PLL starts from the generator's phase and frequency, as a converged FLL 
    * - top level, qpsk_single and qpsk_single_bus
      - pass. 17 grants, 2,079 and 2,080 engine entries and 18 bursts compared per run. The 10 Msym/s frames
        are longer than the run, so no frame payload is compared.
+   * - top level, faults:ctx_sbe
+     - pass. Four single-bit errors (carrier 0 at cycles 49,213 and 94,818, carrier 6 at 118,538, carrier 11
+       at 158,005); 197 grants and 264 bursts compared with no mismatch on any carrier, CTX_SBE equal to the
+       errors injected, both configuration words written back. Carrier 0 wrote 22 error-free frames.
+   * - top level, faults:ctx_dbe_state
+     - pass. Double-bit state errors on carrier 0 at cycle 71,786 and carrier 9 at 192,900; 243 grants and
+       341 bursts compared, a CTX_ERROR record and a ctx_reset job on both carriers, both still running.
+       Carrier 0 wrote 23 error-free frames, 2 flagged and, before the fault, 2 in acquisition.
+   * - top level, faults:bus_error_a and bus_error_b
+     - pass. Each halts carrier 0 twice; the halted carrier's bursts after each halt are left out, so 160 of
+       323 and 173 of 346 bursts are compared. DMA_RESTART written at once found one burst outstanding in
+       bus_error_a and none in bus_error_b. Carrier 0 wrote 20 and 24 error-free frames.
+   * - top level, faults:ring_full
+     - pass. Carrier 0's ring of four slots filled, two frames were dropped and counted, and the first
+       record after software moved the read index carries a drop count of 2 (checked at cycle 115,265);
+       195 bursts compared.
+   * - top level, reconfig:own_job
+     - pass. The model took carrier 0's new LLR scale at the flip after the job that was running at UPDATE
+       (cycle 81,144), and every entry before and after is bit-exact; RETUNE at cycle 166,230 during the
+       next own job, a closing record flagged; 197 grants and 270 bursts compared. The payload is not
+       compared in this run (``+min_frames=0``), because carrier 0 reacquires after the RETUNE.
+   * - top level, reconfig:commands and lean:commands
+     - pass. 24 command and shadow-write outcomes each; the OQPSK carrier's START, RETUNE and UPDATE are
+       taken on rtl/nzc_no_eq.f and refused on rtl/nzc_lean.f.
+   * - top level, lean:own_job
+     - pass, as reconfig:own_job.
+   * - top level, lean:qpsk_two, ctx_sbe, bus_error_a
+     - pass, with the same counts as on rtl/nzc_no_eq.f (qpsk_two: 61,945 entries and 598 bursts, 56
+       error-free frames and one in acquisition).
+   * - top level, faults:mix16
+     - fails (known issue): carrier 12's job 12 differs from the engine model in every entry.
+   * - top level, faults:ctx_dbe_cfg, reconfig:add_retune_remove
+     - fail (known issue) on the buffer assertion after a running carrier is stopped, before their later
+       checks.
 
 The top-level runs were built and run with ``python3 scripts/nzc_sim.py --build <dir> --results <file>
 dv/top/system``. The loop settings of qpsk_two were chosen on its first seed. With the carrier loop at

@@ -1438,17 +1438,17 @@ module nzc_tb_top #(
     string theirs[string];
     int status;
     int unsigned compared;
-    if (!reference_wanted) return;
     mine_path = join_path(out_dir, {run_name, ".image"});
+    if ($test$plusargs("write_image")) write_image(mine_path);
+    if (!reference_wanted) return;
     write_image(mine_path);
     log_path = join_path(out_dir, "reference.log");
     nzc_tb_report::note($sformatf("reference run without %s, with %s, log %s", reference_drop, reference_add,
                                   log_path));
-    status = rerun("_reference", reference_drop, reference_add, log_path);
-    if (status != 0 || !log_passed(log_path, {run_name, "_reference"})) begin
+    status = rerun("_reference", reference_drop, {reference_add, ",+write_image"}, log_path);
+    // the images are compared even when the reference run failed a check of its own
+    if (status != 0 || !log_passed(log_path, {run_name, "_reference"}))
       nzc_tb_report::error($sformatf("reference run failed (%0d), see %s", status, log_path));
-      return;
-    end
     theirs_path = join_path(join_path(nzc_model_getenv("NZC_BUILD") == "" ? "." : nzc_model_getenv("NZC_BUILD"),
                                       {run_name, "_reference"}), {run_name, "_reference.image"});
     if (!read_image(mine_path, mine) || !read_image(theirs_path, theirs)) begin

@@ -81,6 +81,25 @@ It installs the Python packages it needs (NumPy, SciPy, PyYAML), then runs `make
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Verible and the OpenROAD flow
 with the ASAP7 platform.
 
+## Builds
+
+Every shipped build has its own top-level test folder, built once, whose `sim.f` reads that build's file
+list.
+
+| file list | parameters | top-level folders and runs | status |
+|---|---|---|---|
+| `rtl/nzc_no_eq.f` | NZC_HAS_EQ=0 | `dv/top/system`, `dv/top/engine_model`, `dv/top/faults`, `dv/top/reconfig`: every run | shipped |
+| `rtl/nzc_lean.f` | NZC_HAS_EQ=0, NZC_HAS_OQPSK=0 | `dv/top/lean`: commands, qpsk_two, ctx_sbe, bus_error_a, own_job | shipped |
+| `rtl/nzc.f` | defaults | `dv/top/default`: the runs of `dv/top/lean`, commented out | refused at elaboration until the equalizer is built |
+| `rtl/nzc_no_oqpsk.f` | NZC_HAS_OQPSK=0 | `dv/top/no_oqpsk`: the runs of `dv/top/lean`, commented out | refused at elaboration until the equalizer is built |
+
+The lean build differs from `rtl/nzc_no_eq.f` only in NZC_HAS_OQPSK=0, which removes the OQPSK path and
+makes the registers refuse START, RETUNE and UPDATE of an OQPSK carrier. Its `commands` run checks the
+refusal (and the same run in `dv/top/reconfig` checks that the other build takes the commands), and four
+stream runs check end-to-end traffic, context errors, a bus error and reprogramming during a carrier's own
+job on that build. The other top-level runs use QPSK carriers only, so they exercise no logic that differs
+between the two builds, and they are left out of the lean folder to keep the CI time down.
+
 ## Measured results
 
 Every figure below was measured by the make target named beside it, on the tests and settings given. Targets
@@ -134,8 +153,25 @@ Tests and targets not met or not run:
   `dv/top/system:qpsk_two`, 2 in `dv/top/system:reset_traffic`).
 - Not run yet at the top level: sixteen carriers at full load (no dropped sample, occupancy at most 90%),
   symbol error rate within 0.3 dB of theory, the channel events of use case 3 (loss-of-signal latency at
-  full load, reacquisition, phase steps), the system faults of use case 4 injected during traffic, and
-  the corner cases of reprogramming a carrier during its own job and of OQPSK ambiguity.
+  full load, reacquisition, phase steps) and the corner case of OQPSK ambiguity.
+- `dv/top/faults:mix16` fails: sixteen carriers with no fault (seed 51), every engine output entry of
+  carrier 12's job 12, about cycle 482,000, differs from the engine model (entry 0 reads 0x808c3, the model
+  0x800dd). Which side is wrong is not found yet.
+- `dv/top/faults:ctx_dbe_cfg` and `dv/top/reconfig:add_retune_remove` fail on the buffer assertion that a
+  returned resume delta is at most the head record's threshold (`rtl/sva/nzc_buf_lane_sva.sv`). It fires
+  a few cycles after a carrier is stopped while it runs, by a configuration double-bit error (carrier 0,
+  cycle 74,688) or by STOP (carrier 9, STOP written at cycle 230,000, assertion about 750 cycles later). Both runs stop there,
+  so the restart after the configuration error, the cancel of a pending command and the image comparison
+  with the reference run are not reached.
+- `dv/top/faults:overflow` fails on the same buffer assertion on carrier 13, about 17,000 cycles after
+  eight running carriers are stopped at cycle 200,000. Carrier 0 had not overflowed by then, so the
+  overload of `dv/tests/cases/top_overload.json` (2.125 engine loads counted at 576 cycles a job) is also
+  too small, and the overflow of use case 4 is not shown at the top level yet.
+- `dv/top/faults:ctx_reset_load` fails its payload check: after a double-bit state error at carrier 0's
+  40th job (seed 54), a frame after reacquisition is written without a flag and with 68 of 2,048 wrong hard
+  decisions, under both loads of the run. The ring images of the two loads are still compared.
+- The engine model has no context-lost job, so after a double-bit context error the faulted carrier's
+  engine output is checked by the specification's rules and the payload check, not bit for bit.
 - Timing at the slow corner misses in unit synthesis: nzc_regs by 295 ps (PENABLE to PRDATA), nzc_ctx by
   293 ps (request valid to ready) and nzc_buf by 65 ps (buffer settings to the occupancy and threshold
   logic). nzc_engine synthesis did not finish, the full-size design was not synthesized, and the nzc_ingest
