@@ -110,6 +110,12 @@ not listed here were not measured yet (see the known issues).
 | QPSK carrier end to end through the top level: 50 Msym/s, 2.25 samples a symbol (k = 1), 1% carrier offset, +100 ppm symbol clock, Es/N0 20 dB, beside a 3.2 Msym/s carrier at k = 5 | every engine output entry, job descriptor and AXI burst equal to the C model; 56 of 57 frames error-free against the transmitted payload, the first frame after acquisition has 13 wrong bits of 2,048 | `make test` (`dv/top/system:qpsk_two`) |
 | START right after reset with RAM models that return random data before the first write | same checks, 57 error-free frames | `make test` (`dv/top/system:start_after_reset`) |
 | reset for 5 cycles in mid-traffic (a job running, a burst open, a B response pending), then both carriers restarted | ports quiet during reset; NZC_ID read and a beat taken in the first cycle after it; every entry and completed burst equal to the model; 73 frames after the restart, 71 error-free, 1 flagged SLIP and TIMING_UNLOCK, 1 acquisition frame with 2 wrong bits | `make test` (`dv/top/system:reset_traffic`) |
+| sixteen carriers (one at 50 Msym/s, fifteen at 3.2 Msym/s) with single-bit context errors in state and configuration during traffic | every carrier bit-exact with the model, CTX_SBE equal to the errors injected, configuration words written back | `make test` (`dv/top/faults:ctx_sbe`, `dv/top/lean:ctx_sbe`) |
+| the same carriers with double-bit state errors | the faulted carriers keep running with a CTX_ERROR record and a ctx_reset job each, carrier 0 wrote 23 error-free frames over the run; the other carriers bit-exact | `make test` (`dv/top/faults:ctx_dbe_state`) |
+| SLVERR and DECERR on LLR and record bursts, DMA_RESTART after drain and at once | halt with status and interrupt, write index still while halted, first record after the restart counts the dropped frames; the other carriers bit-exact | `make test` (`dv/top/faults:bus_error_a`, `bus_error_b`, `dv/top/lean:bus_error_a`) |
+| ring of four slots held full | two frames dropped and counted, drop count 2 in the first record after recovery, every burst equal to the model | `make test` (`dv/top/faults:ring_full`) |
+| UPDATE and RETUNE during the carrier's own job | pending until the release, the running job bit-exact with the old set and the next with the new, closing record flagged | `make test` (`dv/top/reconfig:own_job`, `dv/top/lean:own_job`) |
+| commands in the first cycle after reset and while pending, OQPSK carrier | PSLVERR exactly as specified; OQPSK refused on `rtl/nzc_lean.f`, taken on `rtl/nzc_no_eq.f` | `make test` (`dv/top/reconfig:commands`, `dv/top/lean:commands`) |
 | tuner alias rejection into a 2 samples a symbol, roll-off 0.35 passband | 71.3 dB (k = 1) to 67.6 dB (k = 7, 8), target 60 dB | `make test` (`dv/unit/tuner:tone`) |
 | tuner spurious-free range | 95.1 to 101.6 dBc at the output, NCO 92.9 and 109.3 dBc, target 70 dBc | `make test` (`dv/unit/tuner:tone`, `nco`) |
 | loss-of-signal report at k = 3, window 2^7, 2 samples a symbol | asserted after 216 symbols, released after 87 symbols | `make test` (`dv/unit/tuner:los`) |
