@@ -386,6 +386,10 @@ The runs in dv/top/reconfig use the same sixteen carriers.
      - as add_retune_remove on another seed, with carrier 9 stopped in the cycle after one of its jobs is
        released
      - use case 2, R3
+   * - add_retune
+     - carrier 5 started at cycle 40,000 and carrier 7 retuned at cycle 200,000 on a third seed, with no
+       STOP, and the ring images of the fourteen others compared with the reference run
+     - use case 2
    * - own_job
      - UPDATE with a new LLR scale (LLR_FRAC 3) written to the shadow set, issued while carrier 0's job is
        in an engine, and RETUNE issued while carrier 2's job is in an engine. Each command is pending while
@@ -612,11 +616,20 @@ and its PLL starts from the generator's phase and frequency, as a converged FLL 
    * - top level, lean:qpsk_two, ctx_sbe, bus_error_a
      - pass, with the same counts as on rtl/nzc_no_eq.f (qpsk_two: 61,945 entries and 598 bursts, 56
        error-free frames and one in acquisition).
+   * - top level, faults:ctx_reset_load
+     - fails (known issue) on the payload check of carrier 0 in both runs: a frame after the reacquisition
+       that follows the state error at cycle 94,818 is unflagged with 68 wrong hard decisions. The ring
+       images of carrier 0 alone and of all sixteen carriers are equal in all 18 written slots, so the
+       output did not depend on the load.
+   * - top level, faults:overflow
+     - fails (known issue) on the buffer assertion after eight running carriers are stopped at cycle
+       200,000; carrier 0 had not overflowed by then.
    * - top level, faults:mix16
      - fails (known issue): carrier 12's job 12 differs from the engine model in every entry.
-   * - top level, faults:ctx_dbe_cfg, reconfig:add_retune_remove
+   * - top level, faults:ctx_dbe_cfg, reconfig:add_retune_remove, add_retune_remove_idle
      - fail (known issue) on the buffer assertion after a running carrier is stopped, before their later
-       checks.
+       checks. In add_retune_remove_idle the carrier is stopped between two of its jobs and the assertion
+       still fires.
 
 The runs of dv/top/faults, dv/top/reconfig and dv/top/lean were built with the runner's Verilator flags
 and run one at a time with the plusargs of their runs files (the runner's ``+verilator+rand+reset+2

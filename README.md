@@ -163,10 +163,12 @@ Tests and targets not met or not run:
 - `dv/top/faults:mix16` fails: sixteen carriers with no fault (seed 51), every engine output entry of
   carrier 12's job 12, about cycle 482,000, differs from the engine model (entry 0 reads 0x808c3, the model
   0x800dd). Which side is wrong is not found yet.
-- `dv/top/faults:ctx_dbe_cfg` and `dv/top/reconfig:add_retune_remove` fail on the buffer assertion that a
-  returned resume delta is at most the head record's threshold (`rtl/sva/nzc_buf_lane_sva.sv`). It fires
-  a few cycles after a carrier is stopped while it runs, by a configuration double-bit error (carrier 0,
-  cycle 74,688) or by STOP (carrier 9, STOP written at cycle 230,000, assertion about 750 cycles later). Both runs stop there,
+- `dv/top/faults:ctx_dbe_cfg`, `dv/top/reconfig:add_retune_remove` and `add_retune_remove_idle` fail on the
+  buffer assertion that a returned resume delta is at most the head record's threshold
+  (`rtl/sva/nzc_buf_lane_sva.sv`). It fires soon after a running carrier is stopped, by a configuration
+  double-bit error (carrier 0, cycle 74,688) or by STOP, whether STOP is written during the carrier's job
+  (carrier 9, STOP at cycle 230,000, assertion about 750 cycles later) or right after one of its jobs was
+  released (carrier 9, STOP at cycle 264,150, assertion about 1,000 cycles later). Both runs stop there,
   so the restart after the configuration error, the cancel of a pending command and the image comparison
   with the reference run are not reached.
 - `dv/top/faults:overflow` fails on the same buffer assertion on carrier 13, about 17,000 cycles after
