@@ -217,8 +217,8 @@ the loop's phase error variance against the linear estimate Bn T / (Es/N0).
 Tests
 -----
 
-Top-level runs are listed in the runs files of the folders in dv/top and are started with ``make top``. Every run starts from
-random initial state with assertions on.
+Top-level runs are listed in the runs files of the folders in dv/top and are started with ``make top``.
+Every run starts from random initial state with assertions on.
 
 .. list-table::
    :header-rows: 1
@@ -633,7 +633,8 @@ and its PLL starts from the generator's phase and frequency, as a converged FLL 
 
 The runs of dv/top/faults, dv/top/reconfig and dv/top/lean were built with the runner's Verilator flags
 and run one at a time with the plusargs of their runs files (the runner's ``+verilator+rand+reset+2
-+verilator+seed+1`` included). The top-level runs were built and run with ``python3 scripts/nzc_sim.py --build <dir> --results <file>
++verilator+seed+1`` included). The other top-level runs were built and run with
+``python3 scripts/nzc_sim.py --build <dir> --results <file>
 dv/top/system``. The loop settings of qpsk_two were chosen on its first seed. With the carrier loop at
 KP = 6 and KI = 13, two frames after acquisition carried two and three wrong hard decisions within the
 first 25 symbols after the unique word, with model and RTL in agreement. With KP = 7 and KI = 15 (and
