@@ -379,8 +379,10 @@ The runs in dv/top/reconfig use the same sixteen carriers.
      - requirement
    * - add_retune_remove
      - carrier 5 is started at cycle 40,000, carrier 7 is retuned to -100 MHz at cycle 200,000 and carrier 9
-       is stopped at cycle 230,000, while the others run. Every carrier is bit-exact with the model, and the
-       ring images of the thirteen others equal those of a reference run without the three commands
+       is stopped at cycle 230,000, while the others run. Every carrier is bit-exact with the model in the
+       run and in a reference run without the three commands, and carrier 0's ring image equals the
+       reference run's. Within the 300,000 cycles only carrier 0 writes frames, so the slow carriers'
+       images are empty in both and are not compared
      - use case 2, R3
    * - add_retune_remove_idle
      - as add_retune_remove on another seed, with carrier 9 stopped in the cycle after one of its jobs is
@@ -388,7 +390,7 @@ The runs in dv/top/reconfig use the same sixteen carriers.
      - use case 2, R3
    * - add_retune
      - carrier 5 started at cycle 40,000 and carrier 7 retuned at cycle 200,000 on a third seed, with no
-       STOP, and the ring images of the fourteen others compared with the reference run
+       STOP, compared as add_retune_remove
      - use case 2
    * - own_job
      - UPDATE with a new LLR scale (LLR_FRAC 3) written to the shadow set, issued while carrier 0's job is
