@@ -601,6 +601,12 @@ and its PLL starts from the generator's phase and frequency, as a converged FLL 
      - pass. Each halts carrier 0 twice; the halted carrier's bursts after each halt are left out, so 160 of
        323 and 173 of 346 bursts are compared. DMA_RESTART written at once found one burst outstanding in
        bus_error_a and none in bus_error_b. Carrier 0 wrote 20 and 24 error-free frames.
+   * - top level, reconfig:add_retune
+     - pass. Carrier 5 started at cycle 40,802 and carrier 7 retuned at cycle 200,108; 242 grants and 354
+       bursts compared with no mismatch, and carrier 0's 28 written slots equal to the reference run's.
+   * - top level, system:reset_mid, qpsk_single_bus, reset_traffic
+     - pass again on the testbench with the event, reference and APB-sharing additions (built from
+       dv/top/reconfig/sim.f, the same file list).
    * - top level, faults:ring_full
      - pass. Carrier 0's ring of four slots filled, two frames were dropped and counted, and the first
        record after software moved the read index carries a drop count of 2 (checked at cycle 115,265);

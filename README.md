@@ -115,6 +115,7 @@ not listed here were not measured yet (see the known issues).
 | SLVERR and DECERR on LLR and record bursts, DMA_RESTART after drain and at once | halt with status and interrupt, write index still while halted, first record after the restart counts the dropped frames; the other carriers bit-exact | `make test` (`dv/top/faults:bus_error_a`, `bus_error_b`, `dv/top/lean:bus_error_a`) |
 | ring of four slots held full | two frames dropped and counted, drop count 2 in the first record after recovery, every burst equal to the model | `make test` (`dv/top/faults:ring_full`) |
 | UPDATE and RETUNE during the carrier's own job | pending until the release, the running job bit-exact with the old set and the next with the new, closing record flagged | `make test` (`dv/top/reconfig:own_job`, `dv/top/lean:own_job`) |
+| a carrier started and another retuned while the others run | every carrier bit-exact with the model; carrier 0's 28 slots equal to a run without the commands | `make test` (`dv/top/reconfig:add_retune`) |
 | commands in the first cycle after reset and while pending, OQPSK carrier | PSLVERR exactly as specified; OQPSK refused on `rtl/nzc_lean.f`, taken on `rtl/nzc_no_eq.f` | `make test` (`dv/top/reconfig:commands`, `dv/top/lean:commands`) |
 | tuner alias rejection into a 2 samples a symbol, roll-off 0.35 passband | 71.3 dB (k = 1) to 67.6 dB (k = 7, 8), target 60 dB | `make test` (`dv/unit/tuner:tone`) |
 | tuner spurious-free range | 95.1 to 101.6 dBc at the output, NCO 92.9 and 109.3 dBc, target 70 dBc | `make test` (`dv/unit/tuner:tone`, `nco`) |
