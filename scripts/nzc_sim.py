@@ -167,6 +167,8 @@ class Suite:
             runs = read_runs(test_dir, self.args.runs_file)
             if only:
                 runs = [run for run in runs if run[0] == only]
+            if not runs:
+                continue
             sources = expand("rtl/nzc_macros.f") + expand(str((test_dir / "sim.f").relative_to(ROOT)))
             key = hashlib.sha1("\0".join(sources + extra).encode()).hexdigest()
             name = f"{test_dir.parent.name}_{test_dir.name}"

@@ -88,6 +88,25 @@ coverage, when the variable `full` in `.ci/run` is set to `yes`. Single targets 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Verible and the OpenROAD flow
 with the ASAP7 platform.
 
+## Builds
+
+Every shipped build has its own top-level test folder, built once, whose `sim.f` reads that build's file
+list.
+
+| file list | parameters | top-level folders and runs | status |
+|---|---|---|---|
+| `rtl/nzc_no_eq.f` | NZC_HAS_EQ=0 | `dv/top/system`, `dv/top/engine_model`, `dv/top/faults`, `dv/top/reconfig`: every run | shipped |
+| `rtl/nzc_lean.f` | NZC_HAS_EQ=0, NZC_HAS_OQPSK=0 | `dv/top/lean`: commands, qpsk_two, ctx_sbe, bus_error_a, own_job | shipped |
+| `rtl/nzc.f` | defaults | `dv/top/default`: the runs of `dv/top/lean`, commented out | refused at elaboration until the equalizer is built |
+| `rtl/nzc_no_oqpsk.f` | NZC_HAS_OQPSK=0 | `dv/top/no_oqpsk`: the runs of `dv/top/lean`, commented out | refused at elaboration until the equalizer is built |
+
+The lean build differs from `rtl/nzc_no_eq.f` only in NZC_HAS_OQPSK=0, which removes the OQPSK path and
+makes the registers refuse START, RETUNE and UPDATE of an OQPSK carrier. Its `commands` run checks the
+refusal (and the same run in `dv/top/reconfig` checks that the other build takes the commands), and four
+stream runs check end-to-end traffic, context errors, a bus error and reprogramming during a carrier's own
+job on that build. The other top-level runs use QPSK carriers only, so they exercise no logic that differs
+between the two builds, and they are left out of the lean folder to keep the CI time down.
+
 ## Measured results
 
 Every figure below was measured by the make target named beside it, on the tests and settings given. Targets
@@ -98,6 +117,13 @@ not listed here were not measured yet (see the known issues).
 | QPSK carrier end to end through the top level: 50 Msym/s, 2.25 samples a symbol (k = 1), 1% carrier offset, +100 ppm symbol clock, Es/N0 20 dB, beside a 3.2 Msym/s carrier at k = 5 | every engine output entry, job descriptor and AXI burst equal to the C model; 56 of 57 frames error-free against the transmitted payload, the first frame after acquisition has 13 wrong bits of 2,048 and is flagged ACQUIRE | `make test` (`dv/top/system:qpsk_two`) |
 | START right after reset with RAM models that return random data before the first write | same checks, 57 error-free frames | `make test` (`dv/top/system:start_after_reset`) |
 | reset for 5 cycles in mid-traffic (a job running, a burst open, a B response pending), then both carriers restarted | ports quiet during reset; NZC_ID read and a beat taken in the first cycle after it; every entry and completed burst equal to the model; after the restart carrier 0 wrote 70 frames, 69 error-free and 1 flagged, and carrier 1 wrote 3, 2 error-free and its acquisition frame, which has 2 wrong bits of 2,048 and is flagged ACQUIRE | `make test` (`dv/top/system:reset_traffic`) |
+| sixteen carriers (one at 50 Msym/s, fifteen at 3.2 Msym/s) with single-bit context errors in state and configuration during traffic | every carrier bit-exact with the model, CTX_SBE equal to the errors injected, configuration words written back | `make test` (`dv/top/faults:ctx_sbe`, `dv/top/lean:ctx_sbe`) |
+| the same carriers with double-bit state errors | the faulted carriers keep running with a CTX_ERROR record and a ctx_reset job each, carrier 0 wrote 23 error-free frames over the run; the other carriers bit-exact | `make test` (`dv/top/faults:ctx_dbe_state`) |
+| SLVERR and DECERR on LLR and record bursts, DMA_RESTART after drain and at once | halt with status and interrupt, write index still while halted, first record after the restart counts the dropped frames; the other carriers bit-exact | `make test` (`dv/top/faults:bus_error_a`, `bus_error_b`, `dv/top/lean:bus_error_a`) |
+| ring of four slots held full | two frames dropped and counted, drop count 2 in the first record after recovery, every burst equal to the model | `make test` (`dv/top/faults:ring_full`) |
+| UPDATE and RETUNE during the carrier's own job | pending until the release, the running job bit-exact with the old set and the next with the new, closing record flagged | `make test` (`dv/top/reconfig:own_job`, `dv/top/lean:own_job`) |
+| a carrier started and another retuned while the others run | every carrier bit-exact with the model; carrier 0's 28 slots equal to a run without the commands | `make test` (`dv/top/reconfig:add_retune`) |
+| commands in the first cycle after reset and while pending, OQPSK carrier | PSLVERR exactly as specified; OQPSK refused on `rtl/nzc_lean.f`, taken on `rtl/nzc_no_eq.f` | `make test` (`dv/top/reconfig:commands`, `dv/top/lean:commands`) |
 | tuner alias rejection into a 2 samples a symbol, roll-off 0.35 passband | 71.3 dB (k = 1) to 67.6 dB (k = 7, 8), target 60 dB | `make test` (`dv/unit/tuner:tone`) |
 | tuner spurious-free range | 95.1 to 101.6 dBc at the output, NCO 92.9 and 109.3 dBc, target 70 dBc | `make test` (`dv/unit/tuner:tone`, `nco`) |
 | loss-of-signal report at k = 3, window 2^7 (128 symbols), 2 samples a symbol | asserted after 216.4 symbols, released after 86.5 symbols | `make test` (`dv/unit/tuner:los`) |
@@ -151,8 +177,27 @@ Tests and targets not met or not run:
   the 5 Msym/s carrier at -5% and 6 dB none in 17 jobs either way. The top-level tests use the FLL.
 - Not run yet at the top level: sixteen carriers at full load (no dropped sample, occupancy at most 90%),
   symbol error rate within 0.3 dB of theory, the channel events of use case 3 (loss-of-signal latency at
-  full load, reacquisition, phase steps), the system faults of use case 4 injected during traffic, and
-  the corner cases of reprogramming a carrier during its own job and of OQPSK ambiguity.
+  full load, reacquisition, phase steps) and the corner case of OQPSK ambiguity.
+- `dv/top/faults:mix16` fails: sixteen carriers with no fault (seed 51), every engine output entry of
+  carrier 12's job 12, about cycle 482,000, differs from the engine model (entry 0 reads 0x808c3, the model
+  0x800dd). Which side is wrong is not found yet.
+- `dv/top/faults:ctx_dbe_cfg`, `dv/top/reconfig:add_retune_remove` and `add_retune_remove_idle` fail on the
+  buffer assertion that a returned resume delta is at most the head record's threshold
+  (`rtl/sva/nzc_buf_lane_sva.sv`). It fires soon after a running carrier is stopped, by a configuration
+  double-bit error (carrier 0, cycle 74,688) or by STOP, whether STOP is written during the carrier's job
+  (carrier 9, STOP at cycle 230,000, assertion about 750 cycles later) or right after one of its jobs was
+  released (carrier 9, STOP at cycle 264,150, assertion about 1,000 cycles later). Both runs stop there,
+  so the restart after the configuration error, the cancel of a pending command and the image comparison
+  with the reference run are not reached.
+- `dv/top/faults:overflow` fails on the same buffer assertion on carrier 13, about 17,000 cycles after
+  eight running carriers are stopped at cycle 200,000. Carrier 0 had not overflowed by then, so the
+  overload of `dv/tests/cases/top_overload.json` (2.125 engine loads counted at 576 cycles a job) is also
+  too small, and the overflow of use case 4 is not shown at the top level yet.
+- `dv/top/faults:ctx_reset_load` fails its payload check: after a double-bit state error at carrier 0's
+  40th job (seed 54), a frame after reacquisition is written without a flag and with 68 of 2,048 wrong hard
+  decisions, under both loads of the run. The ring images of the two loads are still compared.
+- The engine model has no context-lost job, so after a double-bit context error the faulted carrier's
+  engine output is checked by the specification's rules and the payload check, not bit for bit.
 - nzc_engine synthesis did not finish and the full-size design was not synthesized. The nzc_ingest
   layout missed hold by 2 ps at the fast corner without `HOLD_SLACK_MARGIN`; with the 20 ps margin it stops
   in clock tree synthesis, where hold repair reaches the resizer's buffer limit on the input registers
