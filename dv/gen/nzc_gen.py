@@ -126,6 +126,10 @@ class Carrier:
         self.centre = nco_freq(self.nco_word)
         if "offset" in spec:
             self.offset = float(spec["offset"])
+        elif isinstance(spec.get("offset_fraction"), list):
+            # drawn per seed, for trials over a range of offsets
+            low, high = (float(v) for v in spec["offset_fraction"])
+            self.offset = float(rng.uniform(low, high)) * self.symbol_rate
         else:
             self.offset = float(spec.get("offset_fraction", 0.0)) * self.symbol_rate
         self.ppm = float(spec.get("ppm", 0.0))
@@ -486,6 +490,7 @@ def main(argv=None):
     parser.add_argument("--run", help="run name, defaults to the scenario name")
     parser.add_argument("--cycles", type=int, help="override the scenario length")
     parser.add_argument("--binary", action="store_true", help="little-endian 64-bit beats instead of hex")
+    parser.add_argument("--trials", type=int, default=1, help="runs on seeds seed to seed + trials - 1, named run<seed>")
     args = parser.parse_args(argv)
 
     with open(args.scenario) as handle:
@@ -493,11 +498,13 @@ def main(argv=None):
     if args.cycles:
         scenario["cycles"] = args.cycles
     run = args.run or os.path.splitext(os.path.basename(args.scenario))[0]
-    summary = generate(scenario, args.seed, args.out, run, args.binary)
-    print(
-        f"{run}: {summary['cycles']} beats, {len(summary['carriers'])} carriers, "
-        f"{summary['clipped_samples']} clipped rails"
-    )
+    for seed in range(args.seed, args.seed + args.trials):
+        name = run if args.trials == 1 else f"{run}{seed}"
+        summary = generate(json.loads(json.dumps(scenario)), seed, args.out, name, args.binary)
+        print(
+            f"{name}: {summary['cycles']} beats, {len(summary['carriers'])} carriers, "
+            f"{summary['clipped_samples']} clipped rails"
+        )
     return 0
 
 
