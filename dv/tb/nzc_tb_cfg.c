@@ -33,6 +33,12 @@ enum {
     CARRIER_LOCK_ON,
     CARRIER_LOCK_OFF,
     LLR_FRAC,
+    CARRIER_FLL_EN,
+    CARRIER_BLK_EN,
+    CARRIER_KB,
+    FRAME_SEARCH_THR,
+    FRAME_CHECK_THR,
+    TIMING_LOCK_SHIFT,
     SETTINGS
 };
 
@@ -43,6 +49,9 @@ static const struct {
     {"cfg_agc_enable", 1},   {"cfg_agc_step_shift", 4}, {"cfg_timing_kp", 1000}, {"cfg_timing_ki", 16},
     {"cfg_timing_kp_shift", 0}, {"cfg_timing_ki_shift", 0}, {"cfg_carrier_kp", 6},  {"cfg_carrier_ki", 13},
     {"cfg_carrier_kf", 9},   {"cfg_carrier_lock_on", 64}, {"cfg_carrier_lock_off", 16}, {"cfg_llr_frac", 2},
+    {"cfg_carrier_fll_en", 1}, {"cfg_carrier_blk_en", 0}, {"cfg_carrier_kb", 0},
+    /* negative: from the unique word length */
+    {"cfg_search_thr", -1},  {"cfg_check_thr", -1}, {"cfg_timing_lock_shift", 4},
 };
 
 typedef struct {
@@ -153,7 +162,8 @@ static void build(cfg_carrier_t *c)
         field((uint64_t)c->setting[TIMING_KP_SHIFT], NZC_CTX_TIMING_KP_SHIFT_SHIFT, NZC_CTX_TIMING_KP_SHIFT_WIDTH);
     timing[NZC_CTX_TIMING_KI_SHIFT_WORD] |=
         field((uint64_t)c->setting[TIMING_KI_SHIFT], NZC_CTX_TIMING_KI_SHIFT_SHIFT, NZC_CTX_TIMING_KI_SHIFT_WIDTH);
-    timing[NZC_CTX_TIMING_LOCK_SHIFT_WORD] |= field(4, NZC_CTX_TIMING_LOCK_SHIFT_SHIFT, NZC_CTX_TIMING_LOCK_SHIFT_WIDTH);
+    timing[NZC_CTX_TIMING_LOCK_SHIFT_WORD] |=
+        field((uint64_t)c->setting[TIMING_LOCK_SHIFT], NZC_CTX_TIMING_LOCK_SHIFT_SHIFT, NZC_CTX_TIMING_LOCK_SHIFT_WIDTH);
     timing[NZC_CTX_TIMING_UNLOCK_SHIFT_WORD] |=
         field(6, NZC_CTX_TIMING_UNLOCK_SHIFT_SHIFT, NZC_CTX_TIMING_UNLOCK_SHIFT_WIDTH);
     timing[NZC_CTX_TIMING_LOOP_ENABLE_WORD] |= field(1, NZC_CTX_TIMING_LOOP_ENABLE_SHIFT, NZC_CTX_TIMING_LOOP_ENABLE_WIDTH);
@@ -163,7 +173,11 @@ static void build(cfg_carrier_t *c)
     carrier[NZC_CTX_CARRIER_KI_WORD] |= field((uint64_t)c->setting[CARRIER_KI], NZC_CTX_CARRIER_KI_SHIFT, NZC_CTX_CARRIER_KI_WIDTH);
     carrier[NZC_CTX_CARRIER_KF_WORD] |= field((uint64_t)c->setting[CARRIER_KF], NZC_CTX_CARRIER_KF_SHIFT, NZC_CTX_CARRIER_KF_WIDTH);
     carrier[NZC_CTX_CARRIER_PLL_EN_WORD] |= field(1, NZC_CTX_CARRIER_PLL_EN_SHIFT, NZC_CTX_CARRIER_PLL_EN_WIDTH);
-    carrier[NZC_CTX_CARRIER_FLL_EN_WORD] |= field(1, NZC_CTX_CARRIER_FLL_EN_SHIFT, NZC_CTX_CARRIER_FLL_EN_WIDTH);
+    carrier[NZC_CTX_CARRIER_FLL_EN_WORD] |=
+        field((uint64_t)c->setting[CARRIER_FLL_EN], NZC_CTX_CARRIER_FLL_EN_SHIFT, NZC_CTX_CARRIER_FLL_EN_WIDTH);
+    carrier[NZC_CTX_CARRIER_BLK_EN_WORD] |=
+        field((uint64_t)c->setting[CARRIER_BLK_EN], NZC_CTX_CARRIER_BLK_EN_SHIFT, NZC_CTX_CARRIER_BLK_EN_WIDTH);
+    carrier[NZC_CTX_CARRIER_KB_WORD] |= field((uint64_t)c->setting[CARRIER_KB], NZC_CTX_CARRIER_KB_SHIFT, NZC_CTX_CARRIER_KB_WIDTH);
     carrier[NZC_CTX_CARRIER_LOCK_ON_WORD] |= field((uint64_t)c->setting[CARRIER_LOCK_ON], NZC_CTX_CARRIER_LOCK_ON_SHIFT, NZC_CTX_CARRIER_LOCK_ON_WIDTH);
     carrier[NZC_CTX_CARRIER_LOCK_OFF_WORD] |= field((uint64_t)c->setting[CARRIER_LOCK_OFF], NZC_CTX_CARRIER_LOCK_OFF_SHIFT, NZC_CTX_CARRIER_LOCK_OFF_WIDTH);
 
@@ -183,9 +197,11 @@ static void build(cfg_carrier_t *c)
     frame[NZC_CTX_FRAME_PILOT_AFTER_LAST_WORD] |=
         field((uint64_t)c->pilot_after_last, NZC_CTX_FRAME_PILOT_AFTER_LAST_SHIFT, NZC_CTX_FRAME_PILOT_AFTER_LAST_WIDTH);
     frame[NZC_CTX_FRAME_SEARCH_THR_WORD] |=
-        field((uint64_t)(c->uw_length - 8), NZC_CTX_FRAME_SEARCH_THR_SHIFT, NZC_CTX_FRAME_SEARCH_THR_WIDTH);
+        field((uint64_t)(c->setting[FRAME_SEARCH_THR] < 0 ? c->uw_length - 8 : c->setting[FRAME_SEARCH_THR]),
+              NZC_CTX_FRAME_SEARCH_THR_SHIFT, NZC_CTX_FRAME_SEARCH_THR_WIDTH);
     frame[NZC_CTX_FRAME_CHECK_THR_WORD] |=
-        field((uint64_t)(c->uw_length / 2), NZC_CTX_FRAME_CHECK_THR_SHIFT, NZC_CTX_FRAME_CHECK_THR_WIDTH);
+        field((uint64_t)(c->setting[FRAME_CHECK_THR] < 0 ? c->uw_length / 2 : c->setting[FRAME_CHECK_THR]),
+              NZC_CTX_FRAME_CHECK_THR_SHIFT, NZC_CTX_FRAME_CHECK_THR_WIDTH);
     frame[NZC_CTX_FRAME_PILOT_THR_WORD] |=
         field((uint64_t)(c->pilot_length * 3 / 4), NZC_CTX_FRAME_PILOT_THR_SHIFT, NZC_CTX_FRAME_PILOT_THR_WIDTH);
     frame[NZC_CTX_FRAME_MAX_MISS_WORD] |= field(3, NZC_CTX_FRAME_MAX_MISS_SHIFT, NZC_CTX_FRAME_MAX_MISS_WIDTH);
