@@ -6,10 +6,13 @@ BUILD ?= build
 JOBS ?= 4
 BUILDS ?= nzc_no_eq nzc_lean
 UNIT_DIRS := $(sort $(dir $(wildcard dv/unit/*/runs)))
-TOP_DIRS := $(sort $(dir $(wildcard dv/top/*/runs)))
+LONG_DIRS := dv/top/load_long/
+TOP_DIRS := $(filter-out $(LONG_DIRS),$(sort $(dir $(wildcard dv/top/*/runs))))
+VLT_INCLUDE := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)/include/vltstd
+ACQ_MODEL := $(addprefix dv/model/nzc_model_,ingest.c tuner.c buf.c mf.c timing.c carrier.c frame.c engine.c)
 FORMAL := $(sort $(wildcard formal/*.sby))
 
-.PHONY: all ci lint test unit top elab formal mutants mutants-draw synth pnr header format acquisition clean
+.PHONY: all ci lint test unit top elab formal mutants mutants-draw synth pnr header format acquisition load-long clean
 
 all: lint test elab
 
@@ -47,10 +50,14 @@ header:
 
 acquisition:
 	@mkdir -p $(BUILD)/acquisition
-	gcc -O2 -std=gnu99 -o $(BUILD)/acquisition/acq_trials dv/unit/carrier/acq_trials.c \
-		dv/unit/carrier/carrier_model.c dv/unit/frame/frame_model.c dv/unit/frame/frame_stim.c -lm
-	$(BUILD)/acquisition/acq_trials 100 6 0.05 4096 1
-	$(BUILD)/acquisition/acq_trials 100 6 0.05 4096 101
+	python3 dv/gen/nzc_gen.py dv/tests/cases/top_acquire.json --seed 1 --trials 100 --binary \
+		--out $(BUILD)/acquisition --run acq > $(BUILD)/acquisition/generate.log
+	gcc -O2 -std=gnu99 -I$(VLT_INCLUDE) -o $(BUILD)/acquisition/nzc_acq dv/top/load/nzc_acq.c \
+		dv/tb/nzc_tb_cfg.c $(ACQ_MODEL) -lm
+	$(BUILD)/acquisition/nzc_acq $(BUILD)/acquisition acq 1 100 4096 95
+
+load-long:
+	python3 scripts/nzc_sim.py --jobs 1 --timeout 30000 --results $(BUILD)/results/load_long.txt $(LONG_DIRS)
 
 format:
 	verible-verilog-format --inplace $(wildcard rtl/*.sv rtl/*/*.sv)

@@ -387,12 +387,10 @@ symbols, a payload of 1,024 symbols, no pilots, SEARCH_THR 52 and CHECK_THR 40. 
 AGC and timing loop are not in the trials. The unit tests ``block_*`` of nzc_carrier show that the RTL
 matches the C model bit for bit with the block estimator on, but they do not measure the rate.
 
-.. code-block:: text
-
-   gcc -O2 -std=gnu99 -o acq_trials dv/unit/carrier/acq_trials.c dv/unit/carrier/carrier_model.c \
-       dv/unit/frame/frame_model.c dv/unit/frame/frame_stim.c -lm
-   ./acq_trials 100 6 0.05            (trials, Es/N0 in dB, offset; seeds 1 to 100)
-   ./acq_trials 100 6 0.05 4096 101   (seeds 101 to 200)
+These trials ran on unit copies of the carrier and frame models, and their program is no longer in the
+tree. ``make acquisition`` now runs the same requirement through the whole chain of the block's C model
+(ingest, tuner, buffer, matched filter, timing loop, carrier stage and nzc_frame), and its result is given
+in the verification section.
 
 .. list-table::
    :header-rows: 1

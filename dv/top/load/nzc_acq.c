@@ -1,0 +1,205 @@
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "../../model/nzc_model.h"
+#include "../../model/nzc_model_engine.h"
+
+int nzc_tb_cfg_load(const char *path);
+long long nzc_tb_cfg_word(int carrier, int bank, int word);
+
+#define JOB_SYMBOLS 256
+#define INGEST_CFG_RESET 0x7fff1081u
+#define TUNER_LOS_WINDOW 7
+
+typedef struct {
+    uint32_t nco_word;
+    int hb_count;
+    double sps;
+    double offset;
+    double symbol_rate;
+} trial_cfg_t;
+
+static int read_cfg(const char *path, trial_cfg_t *t)
+{
+    FILE *file = fopen(path, "r");
+    char line[512];
+    char key[64];
+    char value[256];
+    int index;
+    if (!file)
+        return 0;
+    memset(t, 0, sizeof(*t));
+    while (fgets(line, sizeof(line), file)) {
+        if (sscanf(line, "carrier %d %63s %255s", &index, key, value) != 3 || index != 0)
+            continue;
+        if (!strcmp(key, "nco_word"))
+            t->nco_word = (uint32_t)strtoul(value, NULL, 16);
+        else if (!strcmp(key, "hb_count"))
+            t->hb_count = atoi(value);
+        else if (!strcmp(key, "samples_per_symbol"))
+            t->sps = atof(value);
+        else if (!strcmp(key, "symbol_rate"))
+            t->symbol_rate = atof(value);
+    }
+    fclose(file);
+    return t->hb_count > 0;
+}
+
+/* the carrier offset the generator drew, from its carrier report */
+static double read_offset(const char *path)
+{
+    FILE *file = fopen(path, "r");
+    static char text[1 << 16];
+    size_t length;
+    char *field;
+    if (!file)
+        return NAN;
+    length = fread(text, 1, sizeof(text) - 1, file);
+    fclose(file);
+    text[length] = 0;
+    field = strstr(text, "\"offset\":");
+    return field ? atof(field + 9) : NAN;
+}
+
+/* ingest, tuner, buffer and engine models of one carrier over a beat file; jobs are granted as soon as the
+   buffer offers them. Returns the number of the job (from 1) whose status first reports frame lock, 0 if
+   none within the job limit. */
+static int run_trial(const char *beats_path, const trial_cfg_t *t, nzc_eng_ctx_t *ctx, int job_limit)
+{
+    static nzc_ingest_t ingest;
+    static nzc_tuner_t tuner;
+    static nzc_buf_t buffer;
+    static nzc_eng_job_out_t out;
+    static nzc_cplx_t image[NZC_BUF_SAMPLES];
+    nzc_ingest_cfg_t ingest_cfg = {1, 8, 16, 0x7fff};
+    nzc_tuner_cfg_t tuner_cfg;
+    nzc_buf_cfg_t buf_cfg;
+    FILE *file = fopen(beats_path, "rb");
+    uint64_t raw;
+    uint64_t cycle = 0;
+    int jobs = 0;
+    int lock_job = 0;
+    if (!file)
+        return -1;
+
+    ingest_cfg.dc_enable = (int)(INGEST_CFG_RESET & 1);
+    ingest_cfg.dc_shift = (int)((INGEST_CFG_RESET >> 4) & 15);
+    ingest_cfg.power_window_log2 = (int)((INGEST_CFG_RESET >> 8) & 31);
+    ingest_cfg.ovr_level = (uint16_t)(INGEST_CFG_RESET >> 16);
+    memset(&tuner_cfg, 0, sizeof(tuner_cfg));
+    tuner_cfg.enable = 1;
+    tuner_cfg.freq = t->nco_word;
+    tuner_cfg.hb_count = t->hb_count;
+    tuner_cfg.los_window_log2 = TUNER_LOS_WINDOW;
+    buf_cfg.enable = 1;
+    buf_cfg.hb_count = t->hb_count;
+    buf_cfg.step = (uint32_t)llround(t->sps / 2.0 * 1073741824.0);
+
+    nzc_model_ingest_reset(&ingest);
+    nzc_model_tuner_reset(&tuner);
+    nzc_model_buf_reset(&buffer, 0);
+    memset(ctx->state, 0, sizeof(ctx->state));
+
+    while (fread(&raw, sizeof(raw), 1, file) == 1 && jobs < job_limit && !lock_job) {
+        nzc_ingest_out_t beat;
+        nzc_tsmp_t sample;
+        nzc_job_t job;
+        nzc_model_ingest(&ingest, &ingest_cfg, 0, 1, raw, &beat);
+        if (cycle == 0) {
+            nzc_model_buf_epoch(&buffer);
+            nzc_model_buf_enable(&buffer, 1, beat.timestamp);
+        }
+        memset(&sample, 0, sizeof(sample));
+        if (nzc_model_tuner(&tuner, &tuner_cfg, cycle == 0, &beat.beat, &sample))
+            nzc_model_buf_sample(&buffer, &buf_cfg, &sample, tuner.report_los, beat.timestamp);
+        while (jobs < job_limit && !lock_job && nzc_model_buf_ready(&buffer, &job)) {
+            if (nzc_model_buf_grant(&buffer, &job) < 0)
+                break;
+            for (int i = 0; i < NZC_BUF_SAMPLES; i++) {
+                int valid;
+                image[i] = nzc_model_buf_read(&buffer, (uint16_t)i, &valid);
+            }
+            nzc_model_engine_job(ctx, &job, image, &out);
+            jobs++;
+            if (!job.flags.close)
+                nzc_model_buf_done(&buffer, out.resume);
+            if (getenv("NZC_ACQ_TRACE"))
+                printf("  job %d: timing %d carrier %d frame %d slip %d loss %d snr %d\n", jobs, out.status.timing_lock,
+                       out.status.carrier_lock, out.status.frame_lock, out.status.slip, out.status.frame_loss,
+                       (int16_t)out.status.snr);
+            if (out.status.frame_lock)
+                lock_job = jobs;
+        }
+        cycle++;
+    }
+    fclose(file);
+    return lock_job;
+}
+
+int main(int argc, char **argv)
+{
+    const char *dir;
+    const char *prefix;
+    int first;
+    int trials;
+    int limit_symbols;
+    int required;
+    int locked = 0;
+    int job_limit;
+    static nzc_eng_ctx_t ctx;
+    char path[1024];
+
+    if (argc < 7) {
+        fprintf(stderr, "usage: %s <dir> <run prefix> <first seed> <trials> <symbol limit> <required locks>\n",
+                argv[0]);
+        return 2;
+    }
+    dir = argv[1];
+    prefix = argv[2];
+    first = atoi(argv[3]);
+    trials = atoi(argv[4]);
+    limit_symbols = atoi(argv[5]);
+    required = atoi(argv[6]);
+    job_limit = limit_symbols / JOB_SYMBOLS;
+
+    for (int seed = first; seed < first + trials; seed++) {
+        trial_cfg_t t;
+        int lock_job;
+        double offset;
+        snprintf(path, sizeof(path), "%s/%s%d.cfg", dir, prefix, seed);
+        if (!read_cfg(path, &t) || nzc_tb_cfg_load(path) == 0) {
+            printf("acquisition: seed %d: cannot read %s\n", seed, path);
+            return 1;
+        }
+        memset(&ctx, 0, sizeof(ctx));
+        for (int bank = 0; bank < NZC_CTX_BANKS; bank++)
+            for (int word = 0; word < NZC_CTX_CFG_WORDS; word++)
+                ctx.cfg[bank][word] = (uint64_t)nzc_tb_cfg_word(0, bank, word);
+        snprintf(path, sizeof(path), "%s/%s%d.taps", dir, prefix, seed);
+        if (!nzc_model_tuner_load_taps(path)) {
+            printf("acquisition: seed %d: cannot read %s\n", seed, path);
+            return 1;
+        }
+        snprintf(path, sizeof(path), "%s/%s%d.carrier0.json", dir, prefix, seed);
+        offset = read_offset(path);
+        snprintf(path, sizeof(path), "%s/%s%d.beats.bin", dir, prefix, seed);
+        lock_job = run_trial(path, &t, &ctx, job_limit);
+        if (lock_job < 0) {
+            printf("acquisition: seed %d: cannot read %s\n", seed, path);
+            return 1;
+        }
+        if (lock_job > 0) {
+            locked++;
+            printf("acquisition: seed %d offset %+.4f of the symbol rate: frame lock in job %d (%d symbols)\n",
+                   seed, offset / t.symbol_rate, lock_job, lock_job * JOB_SYMBOLS);
+        } else {
+            printf("acquisition: seed %d offset %+.4f of the symbol rate: MISS, no frame lock in %d symbols\n",
+                   seed, offset / t.symbol_rate, job_limit * JOB_SYMBOLS);
+        }
+    }
+    printf("acquisition: %d of %d trials reached frame lock within %d symbols, %d required\n", locked, trials,
+           job_limit * JOB_SYMBOLS, required);
+    return locked >= required ? 0 : 1;
+}
