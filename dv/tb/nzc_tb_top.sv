@@ -289,6 +289,7 @@ module nzc_tb_top #(
     real samples_per_symbol;
     int unsigned bits_per_symbol;
     int unsigned payload_max;
+    int unsigned tuner_los;
   } carrier_cfg_t;
 
   carrier_cfg_t carrier[NUM];
@@ -297,6 +298,7 @@ module nzc_tb_top #(
   int unsigned ring_stride[NUM];
   int unsigned read_index[NUM];
   int unsigned committed[NUM];
+  longint unsigned stream_cycles;
 
   function automatic int unsigned modulation_code(string name);
     case (name)
@@ -321,6 +323,7 @@ module nzc_tb_top #(
     while ($fgets(
         line, fd
     ) != 0) begin
+      if ($sscanf(line, "cycles %d", stream_cycles) == 1) continue;
       if ($sscanf(
               line, "carrier %d %s %s", index, key, value
           ) != 3 || index < 0 || index >= int'(NUM))
@@ -333,6 +336,7 @@ module nzc_tb_top #(
         "samples_per_symbol": void'($sscanf(value, "%f", carrier[index].samples_per_symbol));
         "bits_per_symbol": void'($sscanf(value, "%d", carrier[index].bits_per_symbol));
         "payload_max": void'($sscanf(value, "%d", carrier[index].payload_max));
+        "cfg_tuner_los": void'($sscanf(value, "%h", carrier[index].tuner_los));
         default: ;
       endcase
     end
@@ -410,6 +414,7 @@ module nzc_tb_top #(
     write_reg("NZC_C_TUNER_FREQ", c, carrier[c].nco_word);
     write_reg("NZC_C_TUNER_CTRL", c, 32'(carrier[c].hb_count) | (32'(nzc_tb_reg_reset(
               "NZC_C_TUNER_CTRL")) & 32'hff0));
+    if (carrier[c].tuner_los != 0) write_reg("NZC_C_TUNER_LOS", c, carrier[c].tuner_los);
     write_reg("NZC_C_BUF_STEP", c, step);
     write_reg("NZC_C_DMA_BASE_LO", c, ring_base[c][31:0]);
     write_reg("NZC_C_DMA_BASE_HI", c, 32'(ring_base[c][39:32]));
@@ -446,12 +451,32 @@ module nzc_tb_top #(
   function automatic void check_frames();
     string image;
     string command;
-    int fd;
     int status;
     int unsigned min_frames;
-    logic [31:0] wr_index;
+    int unsigned min_other;
     if (!$value$plusargs("min_frames=%d", min_frames)) min_frames = 0;
     if (min_frames == 0) return;
+    image = write_rings();
+    command = $sformatf(
+        "python3 %s/dv/gen/nzc_frames.py %s --out %s --run %s --min-frames %0d",
+        root,
+        image,
+        out_dir,
+        run_name,
+        min_frames
+    );
+    if ($value$plusargs("min_other=%d", min_other))
+      command = $sformatf("%s --min-other %0d", command, min_other);
+    status = $system(command);
+    if (status != 0)
+      nzc_tb_report::error($sformatf("frames: payload check failed (%0d): %s", status, command));
+    else nzc_tb_report::count("frames");
+  endfunction
+
+  // committed slots of every ring, as software would read them
+  function automatic string write_rings();
+    string image;
+    int fd;
     image = join_path(out_dir, {run_name, ".rings"});
     fd = $fopen(image, "w");
     for (int c = 0; c < int'(NUM); c++) begin
@@ -480,18 +505,7 @@ module nzc_tb_top #(
       end
     end
     $fclose(fd);
-    command = $sformatf(
-        "python3 %s/dv/gen/nzc_frames.py %s --out %s --run %s --min-frames %0d",
-        root,
-        image,
-        out_dir,
-        run_name,
-        min_frames
-    );
-    status = $system(command);
-    if (status != 0)
-      nzc_tb_report::error($sformatf("frames: payload check failed (%0d): %s", status, command));
-    else nzc_tb_report::count("frames");
+    return image;
   endfunction
 
   // record timestamps in the stream's time base: the block counts from the first beat it took after
@@ -632,6 +646,283 @@ module nzc_tb_top #(
     rings_paused = 1'b0;
   endtask
 
+  // register reads between the ring consumer's passes, one reader at a time
+  semaphore apb_lock = new(1);
+
+  task automatic pause_rings();
+    apb_lock.get(1);
+    rings_paused = 1'b1;
+    wait (!rings_busy);
+  endtask
+
+  function automatic void resume_rings();
+    rings_paused = 1'b0;
+    apb_lock.put(1);
+  endfunction
+
+  // full load: nothing dropped, nothing late, occupancy over a complete window
+  localparam int unsigned OCCUPANCY_PERCENT = 90;
+  localparam int unsigned STREAM_END_MARGIN = 64;
+  longint unsigned beats_lost_at_start;
+  logic [31:0] stream_gaps;
+  logic [31:0] stream_causes;
+  bit stream_read;
+
+  task automatic read_before_stream_end();
+    stream_read = 1'b0;
+    if (stream_cycles <= STREAM_END_MARGIN) return;
+    wait (adc.cycle + STREAM_END_MARGIN >= stream_cycles);
+    pause_rings();
+    read_reg("NZC_INGEST_GAP_COUNT", 0, stream_gaps);
+    read_reg("NZC_IRQ_RAW", 0, stream_causes);
+    resume_rings();
+    stream_read = 1'b1;
+  endtask
+
+  task automatic check_load();
+    logic [31:0] value;
+    logic [31:0] window;
+    logic [31:0] busy[NZC_NUM_ENGINES];
+    int unsigned high_water;
+    int unsigned water_carrier;
+    string engine_name[NZC_NUM_ENGINES];
+    pause_rings();
+    // beats offered in the release cycles of reset are the only ones allowed to be lost
+    if (adc.beats_lost != beats_lost_at_start)
+      nzc_tb_report::error($sformatf(
+                           "load: %0d input beats lost after the first ready cycle",
+                           adc.beats_lost - beats_lost_at_start
+                           ));
+    // the end of the stimulus is itself a stream gap, so these were read before it
+    if (!stream_read) nzc_tb_report::error("load: gap count not read before the end of the stream");
+    if (stream_gaps != 0) nzc_tb_report::error($sformatf("load: %0d stream gaps counted", stream_gaps));
+    if (stream_causes != 0)
+      nzc_tb_report::error($sformatf("load: global interrupt causes %h", stream_causes));
+    read_reg("NZC_SCHED_LATE_GRANTS", 0, value);
+    if (value != 0) nzc_tb_report::error($sformatf("load: %0d late grants", value));
+    high_water = 0;
+    water_carrier = 0;
+    for (int c = 0; c < int'(NUM); c++) begin
+      if (!carrier[c].active) continue;
+      read_reg("NZC_C_BUF_DROPPED", c, value);
+      if (value != 0)
+        nzc_tb_report::error($sformatf("load: carrier %0d dropped %0d jobs by overflow", c, value));
+      read_reg("NZC_C_DMA_DROPPED", c, value);
+      if (value != 0)
+        nzc_tb_report::error($sformatf("load: carrier %0d dropped %0d frames", c, value));
+      read_reg("NZC_C_IRQ_RAW", c, value);
+      if ((value & 32'(1 << 8)) != 0)
+        nzc_tb_report::error($sformatf("load: carrier %0d OVERFLOW cause set", c));
+      read_reg("NZC_C_BUF_HIGH_WATER", c, value);
+      if (value > high_water) begin
+        high_water = value;
+        water_carrier = c;
+      end
+      read_reg("NZC_C_JOBS", c, value);
+      if (value == 0 && $test$plusargs("all_granted"))
+        nzc_tb_report::error($sformatf("load: carrier %0d was never granted", c));
+    end
+    read_reg("NZC_SCHED_LONGEST_WAIT", 0, value);
+    nzc_tb_report::note($sformatf(
+                        "load: longest wait %0d cycles, buffer high-water mark %0d samples (carrier %0d)",
+                        value,
+                        high_water,
+                        water_carrier
+                        ));
+    read_reg("NZC_SCHED_LONG_JOBS", 0, value);
+    nzc_tb_report::note($sformatf("load: %0d jobs past 576 cycles", value));
+
+    engine_name = '{"NZC_SCHED_BUSY0", "NZC_SCHED_BUSY1"};
+    read_reg("NZC_SCHED_WINDOW_COUNT", 0, window);
+    if (window == 0) begin
+      if ($test$plusargs("occupancy"))
+        nzc_tb_report::error("load: no occupancy window completed");
+      else nzc_tb_report::note("load: no occupancy window completed in this run");
+    end else begin
+      for (int e = 0; e < int'(NZC_NUM_ENGINES); e++) begin
+        read_reg(engine_name[e], 0, busy[e]);
+        nzc_tb_report::note($sformatf(
+                            "load: engine %0d busy %0d of %0d cycles, occupancy %0.3f%%",
+                            e,
+                            busy[e],
+                            window,
+                            100.0 * real'(busy[e]) / real'(window)
+                            ));
+        if (64'(busy[e]) * 100 > 64'(window) * OCCUPANCY_PERCENT)
+          nzc_tb_report::error($sformatf("load: engine %0d occupancy above %0d%%", e,
+                                         OCCUPANCY_PERCENT));
+      end
+      nzc_tb_report::count("occupancy");
+    end
+    nzc_tb_report::count("load");
+    resume_rings();
+  endtask
+
+  // status and interrupt causes of the watched carriers, logged on every change against the stream beat
+  localparam logic [31:0] WATCH_CAUSES = 32'h01e;
+  localparam int unsigned WATCH_PERIOD = 256;
+
+  int watch_fd;
+  bit watched[NUM];
+
+  function automatic bit parse_watch();
+    string text;
+    int index;
+    if (!$value$plusargs("watch=%s", text)) return 1'b0;
+    index = 0;
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text[i] == ",") begin
+        if (index >= 0 && index < int'(NUM)) watched[index] = 1'b1;
+        index = 0;
+      end else index = index * 10 + int'(text[i]) - int'("0");
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic watch_carriers();
+    logic [31:0] status[NUM];
+    logic [31:0] last[NUM];
+    logic [31:0] raw;
+    bit line_high;
+    watch_fd = $fopen(join_path(out_dir, {run_name, ".events"}), "w");
+    pause_rings();
+    for (int c = 0; c < int'(NUM); c++) begin
+      last[c] = '1;
+      if (watched[c]) write_reg("NZC_C_IRQ_ENABLE", c, WATCH_CAUSES);
+    end
+    resume_rings();
+    forever begin
+      repeat (WATCH_PERIOD) @(posedge clk);
+      pause_rings();
+      for (int c = 0; c < int'(NUM); c++) begin
+        if (!watched[c]) continue;
+        read_reg("NZC_C_STATUS", c, status[c]);
+        read_reg("NZC_C_IRQ_RAW", c, raw);
+        raw &= WATCH_CAUSES;
+        line_high = irq;
+        if (raw != 0) begin
+          // an enabled cause must hold the interrupt line until it is cleared
+          if (line_high !== 1'b1)
+            nzc_tb_report::error($sformatf("events: carrier %0d cause %h set with irq low", c, raw));
+          write_reg("NZC_C_IRQ_RAW", c, raw);
+        end
+        if (raw != 0 || status[c][15:0] != last[c][15:0])
+          $fdisplay(watch_fd, "beat %0d carrier %0d status %08h irq %08h", adc.cycle, c, status[c], raw);
+        last[c] = status[c];
+      end
+      resume_rings();
+      $fflush(watch_fd);
+    end
+  endtask
+
+  // loss of signal, reacquisition, phase steps and timing unlock against the scenario's events
+  function automatic void check_events();
+    string image;
+    string command;
+    string limits;
+    int status;
+    if (watch_fd == 0) return;
+    $fflush(watch_fd);
+    if (!$value$plusargs("event_limits=%s", limits)) limits = "";
+    foreach (limits[i]) if (limits[i] == ",") limits[i] = " ";
+    image = write_rings();
+    command = $sformatf(
+        "python3 %s/dv/gen/nzc_events.py %s --events %s --out %s --run %s %s",
+        root,
+        image,
+        join_path(out_dir, {run_name, ".events"}),
+        out_dir,
+        run_name,
+        limits
+    );
+    status = $system(command);
+    if (status != 0)
+      nzc_tb_report::error($sformatf("events: check failed (%0d): %s", status, command));
+    else nzc_tb_report::count("events");
+  endfunction
+
+  // cover points a run names on its command line must have been hit
+  function automatic void check_required();
+    string text;
+    string name;
+    if (!$value$plusargs("require=%s", text)) return;
+    text = {text, ","};
+    name = "";
+    for (int i = 0; i < text.len(); i++) begin
+      if (text[i] != ",") begin
+        name = {name, string'(text[i])};
+        continue;
+      end
+      if (name == "") continue;
+      if (nzc_tb_report::count_of(name) == 0)
+        nzc_tb_report::error($sformatf("cover: %s never hit", name));
+      else nzc_tb_report::note($sformatf("cover: %s hit %0d times", name, nzc_tb_report::count_of(name)));
+      name = "";
+    end
+  endfunction
+
+  // hard decisions from the LLR signs against the transmitted labels, and the loss against theory
+  function automatic void check_ser();
+    string image;
+    string command;
+    string limit;
+    int unsigned skip;
+    int status;
+    if (!$value$plusargs("ser=%d", skip)) return;
+    if (!$value$plusargs("ser_limit=%s", limit)) limit = "0.3";
+    image = write_rings();
+    command = $sformatf(
+        "python3 %s/dv/gen/nzc_theory.py rings %s --out %s --run %s --skip %0d --limit-db %s",
+        root,
+        image,
+        out_dir,
+        run_name,
+        skip,
+        limit
+    );
+    status = $system(command);
+    if (status != 0)
+      nzc_tb_report::error($sformatf("ser: symbol error rate check failed (%0d): %s", status, command));
+    else nzc_tb_report::count("ser");
+  endfunction
+
+  // frame lock of carrier 0 after START, counted in jobs of 256 symbols
+  int unsigned lock_jobs;
+  bit lock_seen;
+
+  task automatic watch_lock();
+    logic [31:0] status;
+    logic [31:0] jobs;
+    lock_seen = 1'b0;
+    forever begin
+      repeat (256) @(posedge clk);
+      pause_rings();
+      read_reg("NZC_C_STATUS", 0, status);
+      read_reg("NZC_C_JOBS", 0, jobs);
+      resume_rings();
+      if (status[5]) begin
+        lock_seen = 1'b1;
+        lock_jobs = jobs;
+        nzc_tb_report::note($sformatf("acquire: frame lock at cycle %0d with %0d jobs granted", cycle, jobs));
+        break;
+      end
+    end
+  endtask
+
+  function automatic void check_lock();
+    int unsigned limit;
+    if (!$value$plusargs("acquire=%d", limit)) return;
+    if (!lock_seen) nzc_tb_report::error("acquire: no frame lock");
+    else if (lock_jobs > limit)
+      nzc_tb_report::error($sformatf(
+                           "acquire: frame lock after %0d jobs (%0d symbols), limit %0d jobs",
+                           lock_jobs,
+                           256 * lock_jobs,
+                           limit
+                           ));
+    else nzc_tb_report::count("acquire");
+  endfunction
+
   initial begin
     string beats;
     string taps;
@@ -696,9 +987,24 @@ module nzc_tb_top #(
             nzc_tb_report::error("cannot build the symbol-domain settings");
           for (int c = 0; c < int'(NUM); c++) if (carrier[c].active) start_carrier(c);
         end
+        beats_lost_at_start = adc.beats_lost;
+        nzc_tb_report::note($sformatf("carriers started at stream beat %0d", adc.cycle));
         fork
           consume_rings();
         join_none
+        if ($test$plusargs("load"))
+          fork
+            read_before_stream_end();
+          join_none
+        if ($test$plusargs("acquire"))
+          fork
+            watch_lock();
+          join_none
+        watch_fd = 0;
+        if (parse_watch())
+          fork
+            watch_carriers();
+          join_none
         if (reset_at != 0) reset_in_traffic();
         wait (adc.file_done);
         repeat (int'(drain_cycles)) @(posedge clk);
@@ -713,6 +1019,11 @@ module nzc_tb_top #(
                                nzc_model_engine_last()
                                ));
         check_frames();
+        check_ser();
+        check_lock();
+        check_events();
+        if ($test$plusargs("load")) check_load();
+        check_required();
       end
       default: nzc_tb_report::error($sformatf("unknown test %s", test_name));
     endcase
