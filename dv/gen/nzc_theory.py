@@ -3,6 +3,7 @@ import argparse
 import json
 import math
 import os
+import struct
 import sys
 
 import numpy as np
@@ -277,6 +278,40 @@ def check_run(directory, run, index, mode, skip):
     return record, symbols, errors, ser, jitter
 
 
+def ring_ser(rings_path, directory, run, skip):
+    # symbol errors of every whole frame in the ring image, from the LLR signs
+    import nzc_frames
+
+    rows = []
+    for index, ring in sorted(nzc_frames.read_rings(rings_path).items()):
+        with open(os.path.join(directory, f"{run}.carrier{index}.json")) as handle:
+            record = json.load(handle)
+        width = nzc_frames.BITS_PER_SYMBOL[record["modulation"]]
+        period = record["symbol_period_samples"]
+        symbols = errors = frames = flagged = skipped = 0
+        for slot in sorted(ring["slots"]):
+            image = ring["slots"][slot]
+            if len(image) < 32:
+                continue
+            _, _, _, flags, count, _, timestamp = struct.unpack_from("<IBBHIIQ", image, 0)
+            frame = min(record["frames"], key=lambda f: abs(f["uw_sample"] - timestamp))
+            if abs(timestamp - frame["uw_sample"]) > 8 * period or frame["first_symbol"] < skip:
+                skipped += 1
+                continue
+            expected = nzc_frames.unpack_bits(frame["bits"], frame["payload_length"] * width)
+            llrs = image[32 : 32 + count]
+            if count != len(expected) or len(llrs) != count:
+                skipped += 1
+                continue
+            wrong = [(llr >= 0x80) != (bit == 1) or llr == 0 for llr, bit in zip(llrs, expected)]
+            errors += sum(any(wrong[k : k + width]) for k in range(0, count, width))
+            symbols += count // width
+            frames += 1
+            flagged += 1 if flags & nzc_frames.EXCUSED else 0
+        rows.append((index, record, symbols, errors, frames, flagged, skipped))
+    return rows
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="symbol error rate theory and floating-point receiver")
     sub = parser.add_subparsers(dest="command", required=True)
@@ -293,7 +328,32 @@ def main(argv=None):
     check.add_argument("--mode", choices=["genie", "track"], default="genie")
     check.add_argument("--skip", type=int, default=0, help="symbols left for acquisition")
     check.add_argument("--limit-db", type=float, default=0.3)
+    rings = sub.add_parser("rings", help="symbol error rate of a top-level run's ring image")
+    rings.add_argument("image")
+    rings.add_argument("--out", required=True, help="generator output directory")
+    rings.add_argument("--run", required=True)
+    rings.add_argument("--skip", type=int, default=0, help="frames starting before this symbol are left out")
+    rings.add_argument("--min-symbols", type=int, default=20000)
+    rings.add_argument("--limit-db", type=float, default=0.3)
     args = parser.parse_args(argv)
+
+    if args.command == "rings":
+        status = 0
+        for index, record, symbols, errors, frames, flagged, skipped in ring_ser(
+            args.image, args.out, args.run, args.skip
+        ):
+            esn0 = float(record["esn0_db"])
+            ser = errors / symbols if symbols else float("nan")
+            theory = float(ser_theory(record["modulation"], esn0))
+            loss = implementation_loss(record["modulation"], esn0, ser) if errors else float("-inf")
+            print(
+                f"ser: carrier {index} {record['modulation']} Es/N0 {esn0} dB: {errors}/{symbols} SER {ser:.4e} "
+                f"theory {theory:.4e}, measured Es/N0 offset {loss:+.3f} dB (limit {args.limit_db}); "
+                f"{frames} frames ({flagged} flagged), {skipped} left out"
+            )
+            if symbols < args.min_symbols or not abs(loss) <= args.limit_db:
+                status = 1
+        return status
 
     if args.command == "ser":
         for value in args.esn0:

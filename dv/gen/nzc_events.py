@@ -1,0 +1,202 @@
+#!/usr/bin/env python3
+"""Check a top-level run's channel events against the generator's fades and phase steps."""
+
+import argparse
+import json
+import os
+import struct
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import nzc_frames  # noqa: E402
+
+STATUS_LOS = 1 << 2
+STATUS_TIMING_LOCK = 1 << 3
+STATUS_FRAME_LOCK = 1 << 5
+IRQ_LOS = 1 << 1
+IRQ_SLIP = 1 << 2
+IRQ_TIMING_UNLOCK = 1 << 3
+FLAG_SLIP = 1 << 2
+FLAG_TIMING_UNLOCK = 1 << 7
+# saturation and input overrange mark a frame but do not excuse wrong data
+NOT_EXCUSING = (1 << 1) | (1 << 11)
+
+
+def read_events(path):
+    events = {}
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if len(fields) == 8 and fields[0] == "beat":
+                beat, carrier = int(fields[1]), int(fields[3])
+                events.setdefault(carrier, []).append((beat, int(fields[5], 16), int(fields[7], 16)))
+    return events
+
+
+def records(slots, report):
+    period = report["symbol_period_samples"]
+    out = []
+    for slot in sorted(slots):
+        image = slots[slot]
+        if len(image) < 32:
+            out.append({"slot": slot, "error": f"{len(image)} bytes, no whole record"})
+            continue
+        _, _, _, flags, count, _, timestamp = struct.unpack_from("<IBBHIIQ", image, 0)
+        frame = min(report["frames"], key=lambda f: abs(f["uw_sample"] - timestamp))
+        if abs(timestamp - frame["uw_sample"]) > 8 * period:
+            out.append({"slot": slot, "error": f"timestamp {timestamp} matches no frame"})
+            continue
+        width = nzc_frames.BITS_PER_SYMBOL[report["modulation"]]
+        expected = nzc_frames.unpack_bits(frame["bits"], frame["payload_length"] * width)
+        llrs = image[32 : 32 + count]
+        wrong = sum((llr >= 0x80) != (bit == 1) or llr == 0 for llr, bit in zip(llrs, expected))
+        if count != len(expected) or len(llrs) != count:
+            wrong += abs(len(expected) - len(llrs)) + 1
+        out.append({"slot": slot, "frame": frame, "flags": flags, "wrong": wrong, "count": count})
+    return out
+
+
+def symbols_between(first_beat, second_beat, period):
+    return (second_beat - first_beat) * 2.0 / period
+
+
+def check_carrier(index, report, log, ring, limits, last_beat):
+    problems = []
+    notes = []
+    period = report["symbol_period_samples"]
+    start = report["start_sample"]
+    frame_symbols = {f["sequence"]: f["first_symbol"] for f in report["frames"]}
+
+    def beat_of(symbol):
+        return (start + symbol * period) / 2.0
+
+    # loss of signal, timing unlock and reacquisition per silent interval
+    silent = []
+    for fade in report["fades"]:
+        if fade.get("kind") != "los":
+            continue
+        at, length = float(fade["at"]), float(fade["length"])
+        silent.append((at, at + length))
+        fall, back = beat_of(at), beat_of(at + length)
+        seen = [(b, s, r) for b, s, r in log if b >= fall]
+        los = next((b for b, s, r in seen if s & STATUS_LOS or r & IRQ_LOS), None)
+        if los is None:
+            problems.append(f"fade at symbol {at:.0f}: loss of signal never reported")
+        else:
+            latency = symbols_between(fall, los, period)
+            notes.append(f"fade at symbol {at:.0f}: loss of signal reported after {latency:.0f} symbols")
+            if latency > limits.los:
+                problems.append(f"fade at symbol {at:.0f}: loss of signal after {latency:.0f} symbols, limit {limits.los}")
+        if limits.unlock:
+            unlock = next((b for b, s, r in seen if r & IRQ_TIMING_UNLOCK), None)
+            status_low = any(not s & STATUS_TIMING_LOCK for b, s, r in seen if b < back)
+            flagged = any(
+                "frame" in r and r["flags"] & FLAG_TIMING_UNLOCK and r["frame"]["first_symbol"] <= at + length
+                and r["frame"]["first_symbol"] + r["frame"]["payload_length"] >= at - 2 * r["frame"]["payload_length"]
+                for r in ring
+            )
+            if unlock is None or not status_low or not flagged:
+                problems.append(
+                    f"fade at symbol {at:.0f}: timing unlock interrupt {unlock is not None}, status low "
+                    f"{status_low}, frame flagged {flagged}"
+                )
+            else:
+                notes.append(f"fade at symbol {at:.0f}: timing unlock reported after "
+                             f"{symbols_between(fall, unlock, period):.0f} symbols, frame flagged")
+        if limits.reacquire:
+            if last_beat < back + limits.reacquire * period / 2.0:
+                problems.append(f"fade at symbol {at:.0f}: the stimulus ends before the reacquisition limit")
+                continue
+            lost = next((b for b, s, r in seen if not s & STATUS_FRAME_LOCK), None)
+            again = next((b for b, s, r in seen if b >= back and s & STATUS_FRAME_LOCK and lost is not None and b > lost),
+                         None)
+            if again is None:
+                problems.append(f"fade at symbol {at:.0f}: no frame lock after the signal returned")
+            else:
+                latency = symbols_between(back, again, period)
+                notes.append(f"fade at symbol {at:.0f}: frame lock again {latency:.0f} symbols after the return")
+                if latency > limits.reacquire:
+                    problems.append(f"fade at symbol {at:.0f}: frame lock {latency:.0f} symbols after the return, "
+                                    f"limit {limits.reacquire}")
+
+    # phase steps: a slip flagged on a frame at or after the step, and the interrupt
+    for step in report["phase_steps"]:
+        at = float(step["at"])
+        nearby = [r for r in ring if "frame" in r and r["flags"] & FLAG_SLIP
+                  and r["frame"]["first_symbol"] - 128 <= at + r["frame"]["payload_length"] * 2
+                  and r["frame"]["first_symbol"] + r["frame"]["payload_length"] * 2 >= at]
+        irq = next((b for b, s, r in log if b >= beat_of(at) and r & IRQ_SLIP), None)
+        if not nearby or irq is None:
+            problems.append(f"phase step of {step['deg']} degrees at symbol {at:.0f}: slip flagged {bool(nearby)}, "
+                            f"interrupt {irq is not None}")
+        else:
+            notes.append(f"phase step of {step['deg']} degrees at symbol {at:.0f}: frame {nearby[0]['frame']['sequence']}"
+                         f" flagged SLIP, interrupt after {symbols_between(beat_of(at), irq, period):.0f} symbols")
+
+    # every unflagged frame after the first exact one carries the transmitted payload
+    exact_seen = False
+    for r in ring:
+        if "error" in r:
+            problems.append(f"slot {r['slot']}: {r['error']}")
+            continue
+        excused = r["flags"] & ~NOT_EXCUSING
+        if r["wrong"] == 0 and not excused:
+            exact_seen = True
+        if r["wrong"] and not excused:
+            text = f"slot {r['slot']} frame {r['frame']['sequence']} (flags {r['flags']:04x}): {r['wrong']} wrong bits"
+            if exact_seen:
+                problems.append("unflagged frame with wrong data: " + text)
+            else:
+                notes.append("acquisition: " + text)
+
+    # frames lost while the signal was on the air, between the first and the last record
+    written = sorted({r["frame"]["sequence"] for r in ring if "frame" in r})
+    lost = []
+    if written:
+        for sequence in range(written[0], written[-1] + 1):
+            first = frame_symbols[sequence]
+            end = frame_symbols.get(sequence + 1, first)
+            on_air = all(end <= a or first >= b for a, b in silent)
+            if sequence not in written and on_air:
+                lost.append(sequence)
+    allowed = len(silent) + len(report["phase_steps"])
+    notes.append(f"{len(written)} frames written, frames lost on the air: {lost or 'none'}")
+    if len(lost) > allowed:
+        problems.append(f"{len(lost)} frames lost on the air with {allowed} events")
+    return problems, notes
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("rings", help="ring image written by the testbench")
+    parser.add_argument("--events", required=True, help="status log written by the testbench")
+    parser.add_argument("--out", required=True, help="generator output directory")
+    parser.add_argument("--run", required=True)
+    parser.add_argument("--los", type=float, default=512, help="loss-of-signal report limit in symbols")
+    parser.add_argument("--reacquire", type=float, default=0, help="frame lock limit after a return, 0 to skip")
+    parser.add_argument("--unlock", action="store_true", help="a silent interval must report timing unlock")
+    args = parser.parse_args(argv)
+
+    rings = nzc_frames.read_rings(args.rings)
+    log = read_events(args.events)
+    last_beat = max((entry[0] for entries in log.values() for entry in entries), default=0)
+    status = 0
+    for index in sorted(log):
+        with open(os.path.join(args.out, f"{args.run}.carrier{index}.json")) as handle:
+            report = json.load(handle)
+        ring = records(rings.get(index, {"slots": {}})["slots"], report)
+        problems, notes = check_carrier(index, report, log[index], ring, args, last_beat)
+        for text in notes:
+            print(f"events: carrier {index}: {text}")
+        for text in problems:
+            print(f"events: carrier {index}: FAIL {text}")
+        if problems:
+            status = 1
+    if not log:
+        print("events: no carrier watched")
+        status = 1
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
