@@ -66,7 +66,8 @@ static double read_offset(const char *path)
 /* ingest, tuner, buffer and engine models of one carrier over a beat file; jobs are granted as soon as the
    buffer offers them. Returns the number of the job (from 1) whose status first reports frame lock, 0 if
    none within the job limit. */
-static int run_trial(const char *beats_path, const trial_cfg_t *t, nzc_eng_ctx_t *ctx, int job_limit)
+static int run_trial(const char *beats_path, const trial_cfg_t *t, nzc_eng_ctx_t *ctx, int job_limit,
+                     uint64_t start_beat)
 {
     static nzc_ingest_t ingest;
     static nzc_tuner_t tuner;
@@ -107,12 +108,13 @@ static int run_trial(const char *beats_path, const trial_cfg_t *t, nzc_eng_ctx_t
         nzc_tsmp_t sample;
         nzc_job_t job;
         nzc_model_ingest(&ingest, &ingest_cfg, 0, 1, raw, &beat);
-        if (cycle == 0) {
+        if (cycle == start_beat) {
             nzc_model_buf_epoch(&buffer);
             nzc_model_buf_enable(&buffer, 1, beat.timestamp);
         }
         memset(&sample, 0, sizeof(sample));
-        if (nzc_model_tuner(&tuner, &tuner_cfg, cycle == 0, &beat.beat, &sample))
+        tuner_cfg.enable = cycle >= start_beat;
+        if (nzc_model_tuner(&tuner, &tuner_cfg, cycle == start_beat, &beat.beat, &sample) && tuner_cfg.enable)
             nzc_model_buf_sample(&buffer, &buf_cfg, &sample, tuner.report_los, beat.timestamp);
         while (jobs < job_limit && !lock_job && nzc_model_buf_ready(&buffer, &job)) {
             if (nzc_model_buf_grant(&buffer, &job) < 0)
@@ -148,11 +150,13 @@ int main(int argc, char **argv)
     int required;
     int locked = 0;
     int job_limit;
+    uint64_t start_beat;
     static nzc_eng_ctx_t ctx;
     char path[1024];
 
     if (argc < 7) {
-        fprintf(stderr, "usage: %s <dir> <run prefix> <first seed> <trials> <symbol limit> <required locks>\n",
+        fprintf(stderr,
+                "usage: %s <dir> <run prefix> <first seed> <trials> <symbol limit> <required locks> [start beat]\n",
                 argv[0]);
         return 2;
     }
@@ -162,6 +166,7 @@ int main(int argc, char **argv)
     trials = atoi(argv[4]);
     limit_symbols = atoi(argv[5]);
     required = atoi(argv[6]);
+    start_beat = argc > 7 ? strtoull(argv[7], NULL, 0) : 0;
     job_limit = limit_symbols / JOB_SYMBOLS;
 
     for (int seed = first; seed < first + trials; seed++) {
@@ -185,7 +190,7 @@ int main(int argc, char **argv)
         snprintf(path, sizeof(path), "%s/%s%d.carrier0.json", dir, prefix, seed);
         offset = read_offset(path);
         snprintf(path, sizeof(path), "%s/%s%d.beats.bin", dir, prefix, seed);
-        lock_job = run_trial(path, &t, &ctx, job_limit);
+        lock_job = run_trial(path, &t, &ctx, job_limit, start_beat);
         if (lock_job < 0) {
             printf("acquisition: seed %d: cannot read %s\n", seed, path);
             return 1;
