@@ -179,7 +179,8 @@ def main(argv=None):
 
     rings = nzc_frames.read_rings(args.rings)
     log = read_events(args.events)
-    last_beat = max((entry[0] for entries in log.values() for entry in entries), default=0)
+    with open(os.path.join(args.out, f"{args.run}.json")) as handle:
+        last_beat = int(json.load(handle)["cycles"])
     status = 0
     for index in sorted(log):
         with open(os.path.join(args.out, f"{args.run}.carrier{index}.json")) as handle:
