@@ -671,7 +671,7 @@ module nzc_tb_top #(
   task automatic read_before_stream_end();
     stream_read = 1'b0;
     if (stream_cycles <= STREAM_END_MARGIN) return;
-    wait (adc.cycle + STREAM_END_MARGIN >= stream_cycles);
+    while (adc.cycle + STREAM_END_MARGIN < stream_cycles) @(posedge clk);
     pause_rings();
     read_reg("NZC_INGEST_GAP_COUNT", 0, stream_gaps);
     read_reg("NZC_IRQ_RAW", 0, stream_causes);
