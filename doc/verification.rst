@@ -56,6 +56,15 @@ The testbench is built from plain classes, interfaces and modules. There is no U
      - reads the ring image that the testbench writes at the end of a run, finds the transmitted frame of
        every record by its unique-word timestamp and compares the sign of every LLR with the transmitted
        payload bit. Frames flagged DISC, SLIP, TRUNCATED, CTX_ERROR or LOS are counted, not compared.
+   * - ``nzc_tb_load_cover`` (dv/tb/nzc_tb_load_cover.sv)
+     - bound into ``nzc_buf`` by dv/tb/nzc_tb_load_binds.sv in the dv/top/load build. Its cover properties
+       count the cycles in which ``buf_sched_ready`` rises for two carriers (``ready_same_cycle``) and those in
+       which two of the rising carriers also have equal data ages, so both buffers reached their job
+       threshold in the same cycle (``threshold_same_cycle``).
+   * - dv/gen/nzc_events.py
+     - reads the status log that the testbench writes for the carriers named by ``+watch`` (STATUS and the
+       carrier interrupt causes, polled every 256 cycles and logged against the stream beat) and the ring
+       image, and checks them against the scenario's fades and phase steps (see Channel events).
 
 The memory slave checks the AXI rules that the DMA relies on and that the interface promises: INCR bursts of
 16-byte beats, at most 16 beats, no burst across a 4 KB or a 256-byte boundary, 16-byte aligned addresses,
@@ -167,7 +176,8 @@ is scaled so that its nominal complex RMS sits ``backoff_db`` below 32,768, then
    * - ``frequency`` or ``nco_word``
      - carrier centre in Hz or as the tuner word
    * - ``offset`` or ``offset_fraction``
-     - carrier offset in Hz or as a fraction of the symbol rate
+     - carrier offset in Hz or as a fraction of the symbol rate; a pair [low, high] draws the fraction
+       uniformly from the carrier's own seed
    * - ``ppm``
      - symbol clock offset
    * - ``esn0_db`` or ``power_db``
@@ -186,6 +196,12 @@ is scaled so that its nominal complex RMS sits ``backoff_db`` below 32,768, then
      - halfband count, otherwise the largest k that leaves at least 2 samples a symbol
    * - ``start_cycle``, ``stop_cycle``
      - when the carrier is on the air
+   * - ``cfg_...``
+     - settings passed to the testbench as they are: loop gains and shifts, ``cfg_carrier_fll_en``,
+       ``cfg_carrier_blk_en``, ``cfg_carrier_kb``, ``cfg_timing_lock_shift``, the unique-word thresholds
+       ``cfg_search_thr`` and ``cfg_check_thr``, and ``cfg_tuner_los`` (TUNER_LOS, written before START)
+
+``--trials N`` writes N runs on consecutive seeds, named after the run and the seed, in one process.
 
 Theory
 ------
@@ -197,6 +213,11 @@ and decimates a generated stream, applies the matched filter and either samples 
 instants or tracks with a Gardner detector, cubic interpolator and PI loop followed by a decision-directed
 PLL that is data-aided on unique words and pilots. ``check`` prints the symbol error rate against theory and
 the loop's phase error variance against the linear estimate Bn T / (Es/N0).
+``rings`` reads the ring image of a top-level run and counts symbol errors from the LLR signs of every
+whole frame whose unique word starts after a given symbol, flagged frames included. A symbol is wrong when
+any of its bits has the wrong sign or a zero LLR. It prints the measured rate, the theory at the carrier's
+Es/N0 and the measured Es/N0 offset (the implementation loss), and fails when fewer than 20,000 symbols were
+counted or the offset is larger than the limit.
 
 Tests
 -----
@@ -269,6 +290,101 @@ random initial state with assertions on.
      - use case 1
      - R1, R2
 
+The runs of dv/top/load use the same testbench, built once with the cover checker added. Each run
+programs every carrier of its scenario through the registers and compares every grant, job descriptor,
+engine output entry and AXI burst with the C model chain, as the system runs do.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 20 20
+
+   * - run
+     - stimulus and checks
+     - requirement
+     - review
+   * - mix
+     - sixteen carriers summing to 360 Msym/s of actual symbol rate: BPSK, QPSK, OQPSK and 8PSK from
+       250 ksym/s to 50 Msym/s, every symbol clock at +100 ppm, carrier offsets of 0.2% to 1% of the symbol
+       rate, Es/N0 20 dB (16 dB for BPSK, 24 dB for 8PSK), and a 250 ksym/s carrier at k = 8 placed 3 MHz
+       from the band edges of two 50 Msym/s carriers. 200,000 cycles. AWREADY at 50%, WREADY at 60%, AW held
+       low 800 of every 5,000 cycles, B responses delayed up to 200 cycles and reordered. At the end,
+       through the registers: no stream gap, no global cause, no late grant, no dropped job or frame and no
+       OVERFLOW cause on any carrier, every carrier granted; ``s_axis_tready`` never falls and no beat is
+       lost after the first ready cycle; longest wait, high-water mark and long jobs reported; the
+       ``threshold_same_cycle`` cover point must be hit; frames of the first carrier checked against the
+       payload
+     - use case 1
+     - R8
+   * - review
+     - the same checks on the review mix: seven QPSK carriers at 50 Msym/s (-100 ppm) and nine at
+       1.111 Msym/s (+100 ppm), 359.965 Msym/s in all
+     - use case 1
+     - R8, R9
+   * - events
+     - the carriers of mix over 150,000 cycles with a loss of signal of 3,000 symbols on carrier 0
+       (50 Msym/s, TUNER_LOS assert 50 and release 100), a 45 degree step on carrier 2 (8PSK), a 180 degree
+       step on carrier 8 (BPSK) and steps of 90 and 180 degrees on carrier 15 (QPSK). The full-load checks
+       of mix apply, and the channel events are checked (see below) with a loss-of-signal limit of 512
+       symbols, a reacquisition limit of 4,096 symbols and timing unlock required
+     - use case 3
+     - R4, R7
+   * - ser_qpsk, ser_8psk
+     - the scenarios top_ser_qpsk and top_ser_8psk (50 Msym/s, roll-off 0.2, 0.2% offset, 100 ppm, at the
+       Es/N0 of SER 1e-2 from theory) over 300,000 cycles on seed 7. Symbol error rate of every whole frame
+       after the first 2,000 symbols, at least 20,000 symbols, within 0.3 dB of theory
+     - use case 1
+     - 
+   * - acquire_1 to acquire_5
+     - the first five trials of ``make acquisition`` (top_acquire, seeds 1 to 5) through the RTL. STATUS and
+       JOBS of the carrier are polled every 256 cycles from START, and frame lock must be reported with at
+       most 16 jobs (4,096 symbols) granted
+     - use case 2
+     - 
+   * - los_slow
+     - a QPSK carrier at 250 ksym/s (k = 8, 3.5 samples a symbol) that loses its signal at symbol 100 for
+       2,000 symbols, beside a QPSK carrier at 50 Msym/s and 12 dB that keeps the DMA busy, over 560,000
+       cycles; TUNER_LOS assert 13 and release 19, half and 0.7 of the level of 27 that the tuner model
+       measures with the carrier present. Loss of signal reported within 512 symbols
+     - use case 3
+     - R7
+   * - los_neighbours
+     - the review case S6: the carriers of los_slow, the slow one between two QPSK carriers 6 dB stronger at
+       1.2 times the symbol rate (300 kHz); TUNER_LOS assert 22 and release 31 by the
+       same rule from a level of 45 (the slow carriers have roll-off 0.2). Loss of signal reported within 512 symbols
+     - use case 3
+     - S6
+
+``make acquisition`` generates the 100 trials of dv/tests/cases/top_acquire.json (QPSK at 50 Msym/s, k = 1,
+Es/N0 6 dB, offset drawn from -5% to +5% of the symbol rate, +100 ppm, 64-symbol unique word, 1,024-symbol
+payload, 16-symbol pilots every 256 symbols) and runs each through the ingest, tuner, buffer and engine
+functions of the C model (dv/top/load/nzc_acq.c), with the symbol-domain words of dv/tb/nzc_tb_cfg.c and
+every job granted as soon as the buffer offers it. A trial locks when the status of one of its first 16
+jobs reports frame lock. The loop settings are those of the carrier stage specification for 6 dB
+(KP 6, KI 13, FLL off, block estimate on with KB 1, SEARCH_THR 52, CHECK_THR 40). Misses are printed with
+their offsets.
+
+``make load-long`` runs dv/top/load_long, which is not part of ``make test``: the review mix over
+16,850,000 cycles, so one occupancy window of 2^24 cycles completes and SCHED_BUSY0 and SCHED_BUSY1 are
+read against SCHED_WINDOW_COUNT, each at most 90%.
+
+Channel events
+~~~~~~~~~~~~~~
+
+dv/gen/nzc_events.py checks, for every watched carrier:
+
+* every loss-of-signal fade: STATUS.LOS or the LOS cause seen within the limit, counted in symbols from
+  the fade to the poll that saw it;
+* with the unlock option, the TIMING_UNLOCK cause, STATUS.TIMING_LOCK low and a frame flagged
+  TIMING_UNLOCK around the fade;
+* with a reacquisition limit, STATUS.FRAME_LOCK low after the fade and high again within the limit after
+  the signal returns;
+* every phase step: a frame flagged SLIP at or after the step and the SLIP cause;
+* every unflagged frame after the first error-free one equal to the transmitted payload (saturation and
+  overrange flags do not excuse a frame);
+* at most one frame lost per event among the frames on the air between the first and the last record.
+
+While a cause is set the testbench also checks that ``irq`` is high, then clears the cause.
+
 .. list-table:: Planned runs
    :header-rows: 1
    :widths: 18 42 20 20
@@ -277,35 +393,19 @@ random initial state with assertions on.
      - stimulus and checks
      - requirement
      - review
-   * - full_load
-     - sixteen carriers, seven at 50 Msym/s and nine at 1.111 Msym/s, 100 ppm, over at least 2 M cycles; no
-       overflow, occupancy read over a window of 2^24 cycles, longest wait and high-water mark reported
-     - use case 1
-     - R8, R9
-   * - ser_qpsk, ser_8psk
-     - 20,000 symbols at the Es/N0 of 1e-2 from theory; hard decisions from the LLR signs against the
-       transmitted labels, within 0.3 dB
-     - use case 1
-     - 
    * - timing_4sps, timing_2sps
      - 28.125 Msym/s at k = 1 (4.0 samples a symbol) with -100 ppm and at k = 2 (2.0 samples a symbol) with
        +100 ppm, 20,000 symbols each; frames bit-exact, stuffing and skipping assertion
      - use case 1
      - R5
-   * - acquire
-     - 100 seeded trials of a QPSK carrier at 6 dB and up to 5% offset started in operation; frame lock
-       within 4,096 symbols in at least 95, misses printed
-     - use case 2
-     - 
    * - retune, start_stop
      - START, RETUNE, UPDATE and STOP during traffic and during the carrier's own job; STOP then START in
        the same slot; other carriers bit-identical to a run without the change
      - use case 2
      - R3
-   * - los, phase_step
-     - fades to loss of signal at 50 Msym/s under full load, report latency in symbols; 90 and 180 degree
-       steps after the last pilot and in frames without pilots; no unflagged frame differs from the
-       transmitted data
+   * - phase_step_edges
+     - 90 and 180 degree steps after the last pilot of a frame and in frames without pilots; no unflagged
+       frame differs from the transmitted data
      - use case 3
      - R4, R7
    * - ctx_fault, overflow, ring_full, bus_error
@@ -344,8 +444,10 @@ runs add.
      - none yet
      - planned (retune, start_stop)
    * - R4
-     - qpsk_two (partly)
-     - no unflagged frame after acquisition differs from the transmitted payload; no phase steps yet
+     - qpsk_two (partly), load:events
+     - no unflagged frame after acquisition differs from the transmitted payload; 45, 90 and 180 degree
+       steps under full load flagged SLIP with the interrupt; steps after the last pilot and in frames
+       without pilots are planned (phase_step_edges)
    * - R5
      - qpsk_two (partly)
      - 2.25 samples a symbol with +100 ppm and 2.197 with -100 ppm over every job of the run, bit-exact;
@@ -354,21 +456,34 @@ runs add.
      - qpsk_two, start_after_reset, qpsk_single
      - START right after reset on random RAM contents; any unwritten word reaching a filter breaks the
        bit-exact comparison
-   * - R7, R8, R9
-     - none yet
-     - planned (los, full_load)
+   * - R7
+     - load:events, load:los_slow
+     - loss-of-signal report latency in symbols at 50 Msym/s under full load and at 250 ksym/s
+   * - R8
+     - load:review, load:mix
+     - the review mix and a mixed load at 360 Msym/s: no dropped job, no late grant, longest wait and
+       high-water mark read from the registers
+   * - R9
+     - load_long:review_window (``make load-long``)
+     - occupancy read from SCHED_BUSY0 and SCHED_BUSY1 over one 2^24-cycle window
    * - R10
      - none
      - synthesis timing report
-   * - S1 to S6
+   * - S1 to S5
      - none
      - unit tests only; qpsk_two runs the frame feedback path of S2 on every unique word and pilot
+   * - S6
+     - load:los_neighbours
+     - the review case itself: 250 ksym/s at k = 8, roll-off 0.2, between two carriers 6 dB stronger at
+       1.2 times the symbol rate
 
 Cover points
 ------------
 
 These events are to be counted by the checkers, so that a run that misses the events it was written for
-fails. The counting is not implemented yet.
+fails. Only the buffer cover points of ``nzc_tb_load_cover`` are counted so far: a run names the points it
+needs with ``+require``, and dv/top/load:mix requires ``threshold_same_cycle``. The others are not
+implemented yet.
 
 * ingest: gap start at group phases 0 to 3, overrange on either sample, DC saturation, power window end;
 * tuner: every k from 1 to 8, epoch during a STOP, gap and overrange flags, LOS assert and release;
@@ -431,9 +546,40 @@ and its PLL starts from the generator's phase and frequency, as a converged FLL 
    * - top level, qpsk_single and qpsk_single_bus
      - pass. 17 grants, 2,079 and 2,080 engine entries and 18 bursts compared per run. The 10 Msym/s frames
        are longer than the run, so no frame payload is compared.
+   * - top level, load:review
+     - pass. No beat lost after the first ready cycle, no stream gap or global cause before the end of the
+       stimulus, no dropped job or frame, no late grant, every carrier granted. Longest wait 1,465 cycles,
+       high-water mark 1,290 samples (a 1.111 Msym/s carrier), no job past 576 cycles. 591 grants, 129,693
+       engine entries and 1,251 bursts compared with no mismatch. The 50 Msym/s carriers wrote 16 to 18
+       error-free frames each after at most one acquisition frame; the 1.111 Msym/s frames are longer than
+       the run. ``threshold_same_cycle`` was not hit in this run.
+   * - top level, load:events
+     - pass. Carrier 0: loss of signal reported 138 symbols after the fade (STATUS polled every 256 cycles),
+       timing unlock reported 772 symbols after it with a frame flagged TIMING_UNLOCK, frame lock again
+       2,641 symbols after the signal returned, one frame lost on the air. Phase steps: 45 degrees on the
+       8PSK carrier, 180 on the BPSK carrier, 90 and 180 on the QPSK carrier, each caught at the next pilot
+       or unique word with its frame flagged SLIP and the interrupt seen 353 to 468 symbols after the step.
+       No unflagged frame with wrong data after the first error-free frame; before it, the first frames of
+       carriers 0 and 2 carried 1 to 4 wrong bits unflagged. 439 grants, 86,848 entries and 873 bursts
+       compared; ``threshold_same_cycle`` hit twice. Carrier 1 (250 ksym/s) has no job within the run.
+   * - top level, load:ser_qpsk, load:ser_8psk
+     - fail. QPSK at 8.2154 dB: 12,921 of 20,480 symbols wrong (SER 0.63); 8PSK at 13.5512 dB: 14,489 of
+       16,384 (0.88), every frame flagged SLIP, RTL equal to the model (260,000-cycle runs). In the C model
+       the timing lock flag of this carrier falls after about 2,300 symbols and returns after about 5,000
+       even at 20 dB, and holds with the symbol clock at 0 ppm.
+   * - top level, load:acquire_1 to acquire_5
+     - START lands on stream beat 1,709. Trials 1, 2 and 5 report frame lock with 13 jobs granted and pass;
+       3 and 4 never lock and fail. Every entry and burst was equal to the model.
+   * - ``make acquisition``
+     - 61 of 100 trials lock within 4,096 symbols (in job 9 or 13), target 95. Misses: seeds 2, 3, 4, 8, 9,
+       10, 13, 14, 16, 17, 19, 20, 24, 30, 31, 32, 36, 41, 42, 44, 46, 50, 51, 53, 57, 59, 60, 62, 65, 73,
+       78, 81, 82, 84, 88, 91, 92, 93 and 96, with offsets across the whole range. With the carrier started
+       at beat 0 instead of 1,709, 30 of 100 lock, and a shift of the start by one beat changes the outcome
+       of single trials. Other settings tried with the start at beat 0 (the FLL with KP 5 to 7 and KF 8 to
+       11, and four pairs of timing-loop gains) gave 10 to 32 of 100.
 
 The top-level runs were built and run with ``python3 scripts/nzc_sim.py --build <dir> --results <file>
-dv/top/system``. The loop settings of qpsk_two were chosen on its first seed. With the carrier loop at
+dv/top/system``, and the runs of dv/top/load one by one from the binary of that folder's build. The loop settings of qpsk_two were chosen on its first seed. With the carrier loop at
 KP = 6 and KI = 13, two frames after acquisition carried two and three wrong hard decisions within the
 first 25 symbols after the unique word, with model and RTL in agreement. With KP = 7 and KI = 15 (and
 also 8 and 16, or 7 and 16) every frame after acquisition was error-free on seed 31 and, over 160,000

@@ -77,6 +77,8 @@ It installs the Python packages it needs (NumPy, SciPy, PyYAML), then runs `make
 | `make mutants` | the active rows of `dv/mutants/table.tsv`, each applied to a copy and run against its test |
 | `make synth`, `make pnr` | the OpenROAD flow on ASAP7 (outside CI) |
 | `make header` | regenerates `include/nzc_regs.h` |
+| `make acquisition` | 100 seeded acquisition trials through the whole chain of the C model (outside CI) |
+| `make load-long` | the review mix over one 2^24-cycle occupancy window at the top level (outside CI, hours) |
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Verible and the OpenROAD flow
 with the ASAP7 platform.
@@ -97,7 +99,10 @@ not listed here were not measured yet (see the known issues).
 | interpolator at exactly 4.0 and 2.0 samples a symbol, symbol clock +/-100 ppm, 20,480 symbols | no symbol errors after job 10; advances of 3 and of 0 occur and stay bounded | `make test` (`dv/unit/timing:r5_*`, `dv/unit/engine:r5_*`) |
 | review mix of 7 carriers at 50 Msym/s and 9 at 1.111 Msym/s, 2.1 M cycles | measured occupancy 90.0% over a 2^20-cycle window (the test shortens the 2^24 minimum through a parameter), longest wait 670 cycles, no carrier more than one job behind | `make test` (`dv/unit/sched:r8`) |
 | context swap of both engines on one bank | 32 accesses each within 63 cycles; register port served within 134 cycles under full engine load | `make test` (`dv/unit/ctx:swap`, `progress`) |
-| new QPSK carrier at Es/N0 6 dB, +/-5% offset, frame lock within 4,096 symbols (carrier and frame C model, ideal timing, no matched filter) | 97 of 100 (seeds 1 to 100), 95 of 100 (seeds 101 to 200), target 95; misses printed | `make acquisition` |
+| new QPSK carrier at 50 Msym/s, Es/N0 6 dB, offset drawn from -5% to +5%, frame lock within 4,096 symbols, whole chain of the C model (ingest, tuner, buffer, matched filter, timing loop, carrier stage, nzc_frame) | 61 of 100 (seeds 1 to 100), target 95 (not met); misses printed | `make acquisition` |
+| the first five of those trials through the RTL, every entry and burst compared with the model | trials 1, 2 and 5 lock with 13 jobs granted (at most 16 allowed), 3 and 4 do not lock | `make test` (`dv/top/load:acquire_1` to `acquire_5`) |
+| review mix at full load: 7 QPSK carriers at 50 Msym/s (-100 ppm) and 9 at 1.111 Msym/s (+100 ppm), stalled AW and W, delayed and reordered B, 200,000 cycles | no beat lost, no stream gap, no dropped job or frame, no late grant; longest wait 1,465 cycles, high-water mark 1,290 samples; 591 grants, 129,693 engine entries and 1,251 bursts equal to the model | `make test` (`dv/top/load:review`) |
+| channel events under full load (16 carriers, 360 Msym/s): loss of signal at 50 Msym/s, 45, 90 and 180 degree phase steps | loss of signal reported after 138 symbols (limit 512), timing unlock reported and flagged, frame lock again 2,641 symbols after the return (limit 4,096), one frame lost; every step flagged SLIP with the interrupt 353 to 468 symbols after it; no unflagged frame with wrong data after acquisition | `make test` (`dv/top/load:events`) |
 | DMA ring pointers never overtake, each record written once and in slot order (2 carriers, 4 slots) | proved by k-induction at depth 4 | `make formal` (`formal/nzc_dma_ring.sby`) |
 | frame-sync progress | proved (PDR), and bounded to depth 26 | `make formal` (`formal/nzc_frame.sby`) |
 | scheduler ownership, grant conditions and data-age order; every ready job granted within 26 cycles (4 carriers, reduced model) | bounded to depth 30 and 40 | `make formal` (`formal/nzc_sched.sby`, `nzc_sched_live.sby`) |
@@ -125,17 +130,31 @@ Tests and targets not met or not run:
 - `dv/unit/frame:uw_at_start` fails: with the unique word on the first symbol after a fresh start, every
   frame carries 10 to 17 wrong bits against the transmitted payload, while the RTL matches the unit's model
   (`uw_at_start_model` passes). The cause is not found.
-- Acquisition at Es/N0 6 dB meets 95 of 100 only in the carrier and frame C model with ideal timing; the
-  whole engine has not been measured against it.
+- Acquisition at Es/N0 6 dB reaches frame lock within 4,096 symbols in 61 of 100 trials through the whole
+  chain of the C model (`make acquisition`, target 95), with the carrier-stage settings for 6 dB (block
+  estimate, SEARCH_THR 52, CHECK_THR 40). The outcome of a trial changes with the beat at which the carrier
+  is started (30 to 61 of 100 for starts at beats 0 to 1,709). `dv/top/load:acquire_3` and `acquire_4`
+  fail: no frame lock in the RTL, in agreement with the model.
+- The symbol error rate is far from theory: `dv/top/load:ser_qpsk` (QPSK at 8.2 dB) and `ser_8psk` (8PSK at
+  13.6 dB) fail, with every frame flagged SLIP and a SER of 0.63 and 0.88, the RTL equal to the model. In the
+  C model the timing lock flag of the same 50 Msym/s carrier (2.25 samples a symbol, +100 ppm) falls after
+  about 2,300 symbols and comes back after about 5,000 even at 20 dB, and holds at 0 ppm.
+- `dv/top/load:mix` fails: the two OQPSK carriers of the sixteen (OQPSK is not built) write frames that
+  differ from the payload.
+- `dv/top/load:los_neighbours` fails: the review case S6 itself (250 ksym/s at k = 8, neighbours 6 dB
+  stronger at 1.2 times the symbol rate, roll-off 0.2) never reports loss of signal, because the
+  neighbours' spectra reach into the passband of the loss-of-signal stage.
+- Occupancy over the 2^24-cycle window of the specification was not measured: `make load-long` was not
+  run, because it needs several hours of simulation.
 - The block frequency estimate of nzc_carrier (BLK_EN) steps through its gears whether or not timing has
   locked and is not reset by a loss of lock. In the engine C model a 5 Msym/s carrier at -5% and 20 dB
-  settled at -11.3% with it, and reached frame lock with the FLL instead. The top-level tests use the FLL.
+  settled at -11.3% with it, and reached frame lock with the FLL instead. The top-level tests use the FLL,
+  except the acquisition trials at 6 dB.
 - The first frame after acquisition can carry bit errors without a flag (13 of 2,048 bits in
   `dv/top/system:qpsk_two`, 2 in `dv/top/system:reset_traffic`).
-- Not run yet at the top level: sixteen carriers at full load (no dropped sample, occupancy at most 90%),
-  symbol error rate within 0.3 dB of theory, the channel events of use case 3 (loss-of-signal latency at
-  full load, reacquisition, phase steps), the system faults of use case 4 injected during traffic, and
-  the corner cases of reprogramming a carrier during its own job and of OQPSK ambiguity.
+- Not run yet at the top level: phase steps after the last pilot and in frames without pilots, the system
+  faults of use case 4 injected during traffic, and the corner cases of reprogramming a carrier during its
+  own job and of OQPSK ambiguity.
 - Timing at the slow corner misses in unit synthesis: nzc_regs by 295 ps (PENABLE to PRDATA), nzc_ctx by
   293 ps (request valid to ready) and nzc_buf by 65 ps (buffer settings to the occupancy and threshold
   logic). nzc_engine synthesis did not finish, the full-size design was not synthesized, and the nzc_ingest
