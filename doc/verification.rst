@@ -306,7 +306,8 @@ engine output entry and AXI burst with the C model chain, as the system runs do.
      - sixteen carriers summing to 360 Msym/s of actual symbol rate: BPSK, QPSK, OQPSK and 8PSK from
        250 ksym/s to 50 Msym/s, every symbol clock at +100 ppm, carrier offsets of 0.2% to 1% of the symbol
        rate, Es/N0 20 dB (16 dB for BPSK, 24 dB for 8PSK), and a 250 ksym/s carrier at k = 8 placed 3 MHz
-       from the band edges of two 50 Msym/s carriers. 200,000 cycles. AWREADY at 50%, WREADY at 60%, AW held
+       from the band edges of two 50 Msym/s carriers. 560,000 cycles, so that the 250 ksym/s carrier gets a
+       job. AWREADY at 50%, WREADY at 60%, AW held
        low 800 of every 5,000 cycles, B responses delayed up to 200 cycles and reordered. At the end,
        through the registers: no stream gap, no global cause, no late grant, no dropped job or frame and no
        OVERFLOW cause on any carrier, every carrier granted; ``s_axis_tready`` never falls and no beat is
@@ -316,8 +317,9 @@ engine output entry and AXI burst with the C model chain, as the system runs do.
      - use case 1
      - R8
    * - review
-     - the same checks on the review mix: seven QPSK carriers at 50 Msym/s (-100 ppm) and nine at
-       1.111 Msym/s (+100 ppm), 359.965 Msym/s in all
+     - the same checks on the review mix over 200,000 cycles: seven QPSK carriers at 50 Msym/s (-100 ppm)
+       and nine at 1.111 Msym/s (+100 ppm), 359.965 Msym/s in all; the cover point is reported, not
+       required
      - use case 1
      - R8, R9
    * - events
@@ -553,6 +555,21 @@ and its PLL starts from the generator's phase and frequency, as a converged FLL 
        engine entries and 1,251 bursts compared with no mismatch. The 50 Msym/s carriers wrote 16 to 18
        error-free frames each after at most one acquisition frame; the 1.111 Msym/s frames are longer than
        the run. ``threshold_same_cycle`` was not hit in this run.
+   * - top level, load:mix
+     - fail, on the payload check only. The sixteen carriers over 560,000 cycles: no beat lost after the
+       first ready cycle, no stream gap or global cause before the end of the stimulus, no dropped job or
+       frame, no late grant, every carrier granted (the 250 ksym/s carrier once). Longest wait 941 cycles,
+       high-water mark 1,528 samples (the 8PSK carrier at 30 Msym/s, 3.75 samples a symbol), no job past
+       576 cycles. 1,717 grants, 365,290 engine entries and 3,724 bursts compared with no mismatch.
+       ``threshold_same_cycle`` hit three times (carriers 2 and 6). The OQPSK carrier at 30 Msym/s wrote
+       three unflagged frames with about half their bits wrong (OQPSK is not built), and the QPSK carrier at
+       10 Msym/s (k = 3) wrote one unflagged frame with one wrong bit after six error-free frames.
+   * - top level, load:los_slow
+     - pass. Loss of signal reported 119 symbols after the fade; 242 grants, 55,153 entries and 534 bursts
+       compared.
+   * - top level, load:los_neighbours
+     - fail. Loss of signal is never reported: the tuner model measures 45 with the carrier present and
+       still 29 after the fade, above the assert level of 22.
    * - top level, load:events
      - pass. Carrier 0: loss of signal reported 138 symbols after the fade (STATUS polled every 256 cycles),
        timing unlock reported 772 symbols after it with a frame flagged TIMING_UNLOCK, frame lock again
@@ -563,10 +580,11 @@ and its PLL starts from the generator's phase and frequency, as a converged FLL 
        carriers 0 and 2 carried 1 to 4 wrong bits unflagged. 439 grants, 86,848 entries and 873 bursts
        compared; ``threshold_same_cycle`` hit twice. Carrier 1 (250 ksym/s) has no job within the run.
    * - top level, load:ser_qpsk, load:ser_8psk
-     - fail. QPSK at 8.2154 dB: 12,921 of 20,480 symbols wrong (SER 0.63); 8PSK at 13.5512 dB: 14,489 of
-       16,384 (0.88), every frame flagged SLIP, RTL equal to the model (260,000-cycle runs). In the C model
-       the timing lock flag of this carrier falls after about 2,300 symbols and returns after about 5,000
-       even at 20 dB, and holds with the symbol clock at 0 ppm.
+     - fail. QPSK at 8.2154 dB: 4,078 of 16,384 symbols wrong in the four whole frames written (SER 0.25,
+       measured Es/N0 offset +7.3 dB); 8PSK at 13.5512 dB: 11,093 of 24,576 (SER 0.45, +10.7 dB), half
+       the frames flagged SLIP, RTL equal to the model. In the C model the timing lock flag of this
+       carrier falls after about 2,300 symbols and returns after about 5,000 even at 20 dB, and holds with
+       the symbol clock at 0 ppm.
    * - top level, load:acquire_1 to acquire_5
      - START lands on stream beat 1,709. Trials 1, 2 and 5 report frame lock with 13 jobs granted and pass;
        3 and 4 never lock and fail. Every entry and burst was equal to the model.

@@ -102,6 +102,8 @@ not listed here were not measured yet (see the known issues).
 | new QPSK carrier at 50 Msym/s, Es/N0 6 dB, offset drawn from -5% to +5%, frame lock within 4,096 symbols, whole chain of the C model (ingest, tuner, buffer, matched filter, timing loop, carrier stage, nzc_frame) | 61 of 100 (seeds 1 to 100), target 95 (not met); misses printed | `make acquisition` |
 | the first five of those trials through the RTL, every entry and burst compared with the model | trials 1, 2 and 5 lock with 13 jobs granted (at most 16 allowed), 3 and 4 do not lock | `make test` (`dv/top/load:acquire_1` to `acquire_5`) |
 | review mix at full load: 7 QPSK carriers at 50 Msym/s (-100 ppm) and 9 at 1.111 Msym/s (+100 ppm), stalled AW and W, delayed and reordered B, 200,000 cycles | no beat lost, no stream gap, no dropped job or frame, no late grant; longest wait 1,465 cycles, high-water mark 1,290 samples; 591 grants, 129,693 engine entries and 1,251 bursts equal to the model | `make test` (`dv/top/load:review`) |
+| sixteen carriers at 360 Msym/s (BPSK, QPSK, OQPSK, 8PSK, 250 ksym/s to 50 Msym/s, +100 ppm), 560,000 cycles, bus stalls | no beat lost, no stream gap, no dropped job or frame, no late grant, every carrier granted; longest wait 941 cycles, high-water mark 1,528 samples; 1,717 grants, 365,290 entries and 3,724 bursts equal to the model; two buffers reached their threshold in the same cycle 3 times; payload check fails (known issues) | `make test` (`dv/top/load:mix`) |
+| loss of signal at 250 ksym/s (k = 8) | reported 119 symbols after the fade, limit 512 | `make test` (`dv/top/load:los_slow`) |
 | channel events under full load (16 carriers, 360 Msym/s): loss of signal at 50 Msym/s, 45, 90 and 180 degree phase steps | loss of signal reported after 138 symbols (limit 512), timing unlock reported and flagged, frame lock again 2,641 symbols after the return (limit 4,096), one frame lost; every step flagged SLIP with the interrupt 353 to 468 symbols after it; no unflagged frame with wrong data after acquisition | `make test` (`dv/top/load:events`) |
 | DMA ring pointers never overtake, each record written once and in slot order (2 carriers, 4 slots) | proved by k-induction at depth 4 | `make formal` (`formal/nzc_dma_ring.sby`) |
 | frame-sync progress | proved (PDR), and bounded to depth 26 | `make formal` (`formal/nzc_frame.sby`) |
@@ -135,12 +137,14 @@ Tests and targets not met or not run:
   estimate, SEARCH_THR 52, CHECK_THR 40). The outcome of a trial changes with the beat at which the carrier
   is started (30 to 61 of 100 for starts at beats 0 to 1,709). `dv/top/load:acquire_3` and `acquire_4`
   fail: no frame lock in the RTL, in agreement with the model.
-- The symbol error rate is far from theory: `dv/top/load:ser_qpsk` (QPSK at 8.2 dB) and `ser_8psk` (8PSK at
-  13.6 dB) fail, with every frame flagged SLIP and a SER of 0.63 and 0.88, the RTL equal to the model. In the
-  C model the timing lock flag of the same 50 Msym/s carrier (2.25 samples a symbol, +100 ppm) falls after
-  about 2,300 symbols and comes back after about 5,000 even at 20 dB, and holds at 0 ppm.
-- `dv/top/load:mix` fails: the two OQPSK carriers of the sixteen (OQPSK is not built) write frames that
-  differ from the payload.
+- The symbol error rate is far from theory: `dv/top/load:ser_qpsk` (QPSK at 8.2 dB, SER 0.25, +7.3 dB) and
+  `ser_8psk` (8PSK at 13.6 dB, SER 0.45, +10.7 dB) fail, with frames flagged SLIP, the RTL equal to the
+  model. In the C model the timing lock flag of the same 50 Msym/s carrier (2.25 samples a symbol,
+  +100 ppm) falls after about 2,300 symbols and comes back after about 5,000 even at 20 dB, and holds at
+  0 ppm.
+- `dv/top/load:mix` fails on its payload check only: the OQPSK carrier at 30 Msym/s writes unflagged frames
+  that differ from the payload (OQPSK is not built), and the QPSK carrier at 10 Msym/s (k = 3, Es/N0 20 dB)
+  writes one unflagged frame with one wrong bit after six error-free frames, the RTL equal to the model.
 - `dv/top/load:los_neighbours` fails: the review case S6 itself (250 ksym/s at k = 8, neighbours 6 dB
   stronger at 1.2 times the symbol rate, roll-off 0.2) never reports loss of signal, because the
   neighbours' spectra reach into the passband of the loss-of-signal stage.
