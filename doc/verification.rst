@@ -597,7 +597,7 @@ and its PLL starts from the generator's phase and frequency, as a converged FLL 
        11, and four pairs of timing-loop gains) gave 10 to 32 of 100.
 
 The top-level runs were built and run with ``python3 scripts/nzc_sim.py --build <dir> --results <file>
-dv/top/system``, and the runs of dv/top/load one by one from the binary of that folder's build. The loop settings of qpsk_two were chosen on its first seed. With the carrier loop at
+dv/top/system`` and ``dv/top/load`` (6 passed and 6 listed as known issues in dv/top/load). The loop settings of qpsk_two were chosen on its first seed. With the carrier loop at
 KP = 6 and KI = 13, two frames after acquisition carried two and three wrong hard decisions within the
 first 25 symbols after the unique word, with model and RTL in agreement. With KP = 7 and KI = 15 (and
 also 8 and 16, or 7 and 16) every frame after acquisition was error-free on seed 31 and, over 160,000
