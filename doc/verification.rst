@@ -588,6 +588,10 @@ and its PLL starts from the generator's phase and frequency, as a converged FLL 
    * - top level, load:acquire_1 to acquire_5
      - START lands on stream beat 1,709. Trials 1, 2 and 5 report frame lock with 13 jobs granted and pass;
        3 and 4 never lock and fail. Every entry and burst was equal to the model.
+   * - ``make load-long``
+     - not run. The 16,850,000-cycle stimulus and its simulation need several hours (about 5,400 cycles a
+       second of CPU time for the sixteen carriers with every checker on), so no occupancy figure over the
+       2^24-cycle window exists yet.
    * - ``make acquisition``
      - 61 of 100 trials lock within 4,096 symbols (in job 9 or 13), target 95. Misses: seeds 2, 3, 4, 8, 9,
        10, 13, 14, 16, 17, 19, 20, 24, 30, 31, 32, 36, 41, 42, 44, 46, 50, 51, 53, 57, 59, 60, 62, 65, 73,
