@@ -95,7 +95,7 @@ the cases S1 to S6. Test names are ``dv/<unit|top>/<dir>:<run>`` entries of ``ma
      - high
      - For OQPSK the timing error is formed in nzc_carrier from derotated samples, as the I-rail error
        minus the Q-rail error, and fed back to nzc_timing with a fixed latency.
-     - OQPSK is not built yet. The rule is in the engine and carrier specifications, and ``dv/unit/timing:oqpsk_error_port`` checks the timing stage side of the feedback.
+     - ``dv/unit/carrier:oqpsk_errors``, ``pullin_oqpsk_5pct``, ``acq_oqpsk_14db``; ``dv/unit/timing:oqpsk_sps4_slow``, ``oqpsk_sps2_fast``; ``dv/top/engine_model:top_oqpsk_slow``. ``dv/unit/carrier:acq_oqpsk_1pct`` and ``acq_oqpsk_40db`` fail (known issues).
    * - S2
      - A slipped carrier's unique word ends on the last symbol of a job. nzc_frame finds the rotation after
        nzc_carrier has saved that carrier and loaded the next one, so the correction is lost or applied to
@@ -133,3 +133,56 @@ the cases S1 to S6. Test names are ``dv/<unit|top>/<dir>:<run>`` entries of ``ma
      - medium
      - Loss of signal is measured through a 23-tap low-pass filter whose coefficients software sets per carrier from the samples per symbol and roll-off. For two neighbours of roll-off 0.2, 6 dB stronger at 1.2 times the symbol rate, their power through the filter lies 57.9 dB (3 samples a symbol) to 39.2 dB (4 samples a symbol) below that of the wanted carrier.
      - ``dv/unit/tuner:los_neighbours``, ``dv/unit/tuner:los_neighbours_near`` (both pass)
+
+Equalizer, OQPSK, pilots and loss of signal
+-------------------------------------------
+
+A later review read the requirements and the plan's section on the equalizer, OQPSK, pilots and loss of
+signal, and reported the five cases below. Each was fixed in the plan before the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 7 30 25
+
+   * - case
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - E1
+     - OQPSK on a flat channel with the taps at the centre. The decision-directed error taken at the on-time
+       instant includes the Q rail half-way through its transition, so the update settles near 0.54 on two
+       taps and self-interference is about -9 dB.
+     - high
+     - Each rail is updated at its own instant: the I error with the on-time regressor, the Q error with the
+       mid-symbol regressor.
+     - ``dv/unit/eq:oqpsk_dd`` (every tap update compared with the model); ``dv/top/engine_model_eq:oqpsk_eq``
+   * - E2
+     - An OQPSK carrier in lock takes a 90-degree step. The loops return to 0 degrees, go to 180 degrees or
+       move timing by half a symbol with the rails swapped, and the frame is not flagged.
+     - high
+     - The unique-word check also tests the half-symbol, rail-swapped alignment. A frame during which a
+       short-window carrier lock metric dropped is flagged CARRIER_DROP, its record held until the window
+       has closed.
+     - ``dv/unit/carrier:drop_qpsk_step``, ``drop_8psk_step``; ``dv/unit/frame:carrier_drop``; ``dv/top/engine_model:oqpsk_steps``. The rail-swapped unique-word check is not built (known issue).
+   * - E3
+     - QPSK with pilots, a 90-degree step just before a pilot block. The pilot estimate applies -90 degrees
+       and the slip correction another -90, so the phase alternates at every pilot.
+     - high
+     - nzc_carrier applies only the pilot residual, wrapped to half the symmetry angle. The multiple of the
+       symmetry angle comes only from the slip decision of nzc_frame.
+     - ``dv/unit/carrier:pilot_step_qpsk_90``, ``pilot_step_qpsk_180``, ``pilot_step_8psk_45``; ``dv/unit/frame:pilot_phase_slip_qpsk``
+   * - E4
+     - OQPSK at 10 dB in lock. The lock detector of nzc_timing works before derotation, where on-time and
+       mid-symbol energies are equal at every timing offset, so the carrier toggles between lock and unlock.
+     - high
+     - The OQPSK timing lock metric is formed in nzc_carrier from the derotated rails at their own instants
+       and returned on the timing-error path.
+     - ``dv/unit/timing:oqpsk_sps4_slow``, ``oqpsk_sps2_fast`` (40 jobs each)
+   * - E5
+     - A divergence at payload symbol 1,016 crosses the threshold at symbol 1,059, after the frame's record
+       was released at 1,056, so the frame goes out unflagged.
+     - high
+     - Every frame overlapping the detection window is flagged EQ_RESET, and every frame until decision-directed
+       mode resumes. A record is held until the window covering its last symbol has closed.
+     - ``dv/unit/frame:eq_div_end``, ``eq_div_end_acq``, ``eq_div_next``, ``eq_acq_frame``; ``dv/unit/eq:div_step``, ``div_channel``
