@@ -71,10 +71,12 @@ module nzc_frame_corr
   logic full_s4;
   logic full_s5;
   logic full_s6;
-  logic [2:0] uw_best;
-  logic [2:0] pilot_best;
-  metric_t uw_best_metric;
-  metric_t pilot_best_metric;
+  logic [7:0] rotation_allowed;
+  logic [7:0] uw_best;
+  logic [7:0] pilot_best;
+  metric_t search_thr;
+  metric_t check_thr;
+  metric_t pilot_thr;
 
   function automatic logic [4:0] popcount16(input logic [15:0] bits);
     logic [4:0] total;
@@ -103,17 +105,48 @@ module nzc_frame_corr
     return metric_t'(dot) * metric_t'(WeightOdd);
   endfunction
 
-  // best allowed rotation, lowest index on a tie
-  function automatic logic [2:0] best_rotation(input metric_t [7:0] metric,
-                                               input logic all_rotations);
-    logic [2:0] best;
-    best = 3'd0;
-    for (int r = 1; r < 8; r++) begin
-      if ((all_rotations || r % 2 == 0) && metric[r] > metric[best]) begin
-        best = 3'(r);
+  // one-hot best allowed rotation, lowest index on a tie. every pair is compared at once so the
+  // choice is one comparator and an AND deep instead of a chain of eight.
+  function automatic logic [7:0] best_rotation(input metric_t [7:0] metric,
+                                               input logic [7:0] allowed);
+    logic [7:0][7:0] greater;
+    logic [7:0] best;
+    for (int r = 0; r < 8; r++) begin
+      for (int j = 0; j < 8; j++) begin
+        greater[r][j] = metric[r] > metric[j];
+      end
+    end
+    for (int r = 0; r < 8; r++) begin
+      best[r] = allowed[r];
+      for (int j = 0; j < 8; j++) begin
+        if (j < r) begin
+          best[r] = best[r] & (!allowed[j] || greater[r][j]);
+        end else if (j > r) begin
+          best[r] = best[r] & (!allowed[j] || !greater[j][r]);
+        end
       end
     end
     return best;
+  endfunction
+
+  function automatic logic [2:0] rotation_index(input logic [7:0] onehot);
+    logic [2:0] index;
+    index = '0;
+    for (int r = 0; r < 8; r++) begin
+      index = index | (onehot[r] ? 3'(r) : 3'd0);
+    end
+    return index;
+  endfunction
+
+  // any allowed metric at the threshold, which is the best metric at the threshold
+  function automatic logic any_at(input metric_t [7:0] metric, input logic [7:0] allowed,
+                                  input metric_t threshold);
+    logic hit;
+    hit = 1'b0;
+    for (int r = 0; r < 8; r++) begin
+      hit = hit | (allowed[r] && metric[r] >= threshold);
+    end
+    return hit;
   endfunction
 
   // sign history
@@ -244,10 +277,12 @@ module nzc_frame_corr
   end
 
   // stage 7: decisions
-  assign uw_best = best_rotation(uw_metric_s6, cfg_all_rotations);
-  assign pilot_best = best_rotation(pilot_metric_s6, cfg_all_rotations);
-  assign uw_best_metric = uw_metric_s6[uw_best];
-  assign pilot_best_metric = pilot_metric_s6[pilot_best];
+  assign rotation_allowed = cfg_all_rotations ? 8'hff : 8'h55;
+  assign uw_best = best_rotation(uw_metric_s6, rotation_allowed);
+  assign pilot_best = best_rotation(pilot_metric_s6, rotation_allowed);
+  assign search_thr = metric_t'(cfg_search_thr) * metric_t'(WeightEven);
+  assign check_thr = metric_t'(cfg_check_thr) * metric_t'(WeightEven);
+  assign pilot_thr = metric_t'(cfg_pilot_thr) * metric_t'(WeightEven);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -260,11 +295,11 @@ module nzc_frame_corr
   always_ff @(posedge clk) begin
     if (valid_s[5]) begin
       corr_full_s7 <= full_s6;
-      corr_search_s7 <= uw_best_metric >= metric_t'(cfg_search_thr) * metric_t'(WeightEven);
-      corr_check_s7 <= uw_best_metric >= metric_t'(cfg_check_thr) * metric_t'(WeightEven);
-      corr_uw_rot_s7 <= uw_best;
-      corr_pilot_s7 <= pilot_best_metric >= metric_t'(cfg_pilot_thr) * metric_t'(WeightEven);
-      corr_pilot_rot_s7 <= pilot_best;
+      corr_search_s7 <= any_at(uw_metric_s6, rotation_allowed, search_thr);
+      corr_check_s7 <= any_at(uw_metric_s6, rotation_allowed, check_thr);
+      corr_uw_rot_s7 <= rotation_index(uw_best);
+      corr_pilot_s7 <= any_at(pilot_metric_s6, rotation_allowed, pilot_thr);
+      corr_pilot_rot_s7 <= rotation_index(pilot_best);
     end
   end
 
