@@ -53,6 +53,8 @@ int nzc_model_engine_job(nzc_eng_ctx_t *ctx, const nzc_job_t *job, const nzc_cpl
                             (evt.eq_div ? NZC_EVT_EQ_DIV : 0);
             nzc_frame_step_evt(&frame, p, z, stage_evt, &fb);
         }
+        /* a check ending at position 511 still lands at 528, before the capture, so it is saved */
+        if (fb.valid) nzc_carrier_feedback(&carrier, &fb);
         nzc_carrier_end(&carrier, carrier_state);
         if (nzc_eng_build.has_eq) nzc_eq_end(&eq, eq_state);
     }
