@@ -767,7 +767,8 @@ and its PLL starts from the generator's phase and frequency, as a converged FLL 
      - fails (known issue) on the buffer assertion after eight running carriers are stopped at cycle
        200,000; carrier 0 had not overflowed by then.
    * - top level, faults:mix16
-     - fails (known issue): carrier 12's job 12 differs from the engine model in every entry.
+     - fails (known issue) on the payload check: every engine entry and burst equals the model, but
+       carrier 1 writes one unflagged frame with 167 of 2,048 wrong hard decisions and no error-free one.
    * - top level, faults:ctx_dbe_cfg, reconfig:add_retune_remove, add_retune_remove_idle
      - fail (known issue) on the buffer assertion after a running carrier is stopped, before their later
        checks. In add_retune_remove_idle the carrier is stopped between two of its jobs and the assertion

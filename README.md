@@ -185,9 +185,10 @@ Tests and targets not met or not run:
 - Not run yet at the top level: sixteen carriers at full load (no dropped sample, occupancy at most 90%),
   symbol error rate within 0.3 dB of theory, the channel events of use case 3 (loss-of-signal latency at
   full load, reacquisition, phase steps) and the corner case of OQPSK ambiguity.
-- `dv/top/faults:mix16` fails: sixteen carriers with no fault (seed 51), every engine output entry of
-  carrier 12's job 12, about cycle 482,000, differs from the engine model (entry 0 reads 0x808c3, the model
-  0x800dd). Which side is wrong is not found yet.
+- `dv/top/faults:mix16` fails on the payload check: sixteen carriers with no fault (seed 51). Every engine
+  output entry, grant, buffer job and burst equals the model, and the earlier mismatch of carrier 12's job 12
+  no longer occurs. Carrier 1 writes a single frame in the run, unflagged with 167 of 2,048 wrong hard
+  decisions, and no error-free frame follows it. The ADC model also reports 1 lost beat of 600,000.
 - `dv/top/faults:ctx_dbe_cfg`, `dv/top/reconfig:add_retune_remove` and `add_retune_remove_idle` fail on the
   buffer assertion that a returned resume delta is at most the head record's threshold
   (`rtl/sva/nzc_buf_lane_sva.sv`). It fires soon after a running carrier is stopped, by a configuration
