@@ -13,7 +13,19 @@ FLAG_SLIP = 2
 FLAG_TRUNCATED = 4
 FLAG_CTX_ERROR = 5
 FLAG_LOS = 6
-EXCUSED = (1 << FLAG_DISC) | (1 << FLAG_SLIP) | (1 << FLAG_TRUNCATED) | (1 << FLAG_CTX_ERROR) | (1 << FLAG_LOS)
+FLAG_EQ_RESET = 8
+FLAG_CARRIER_DROP = 12
+FLAG_ACQUIRE = 13
+EXCUSED = (
+    (1 << FLAG_DISC)
+    | (1 << FLAG_SLIP)
+    | (1 << FLAG_TRUNCATED)
+    | (1 << FLAG_CTX_ERROR)
+    | (1 << FLAG_LOS)
+    | (1 << FLAG_EQ_RESET)
+    | (1 << FLAG_CARRIER_DROP)
+    | (1 << FLAG_ACQUIRE)
+)
 BITS_PER_SYMBOL = {"bpsk": 1, "qpsk": 2, "oqpsk": 2, "8psk": 3}
 
 
