@@ -67,11 +67,16 @@ The testbench is built from plain classes, interfaces and modules. There is no U
    * - dv/tb/nzc_tb_cfg.c
      - the symbol-domain words software writes: root raised cosine taps for the carrier's roll-off at its
        tuner rate (41 taps, unit DC gain, rounded to Q1.15), unique word and pilot word, payload length,
-       the loop, AGC and LLR settings. A scenario can choose the loop settings with ``cfg_`` keys.
+       the loop, AGC and LLR settings, the EQ bank words and the reference radius REF (8,000 for the AGC
+       target of 2^26) in builds with the equalizer, and the twelve loss-of-signal coefficients
+       (TUNER_LOS_COEF0 to 5) from the carrier's samples a symbol and roll-off by the formula of the tuner
+       specification. A scenario can choose the loop settings with ``cfg_`` keys. The testbench passes
+       NZC_HAS_EQ and NZC_HAS_OQPSK to the engine model before the first job
    * - dv/gen/nzc_frames.py
      - reads the ring image that the testbench writes at the end of a run, finds the transmitted frame of
        every record by its unique-word timestamp and compares the sign of every LLR with the transmitted
-       payload bit. Frames flagged DISC, SLIP, TRUNCATED, CTX_ERROR or LOS are counted, not compared.
+       payload bit. Frames flagged DISC, SLIP, TRUNCATED, CTX_ERROR, LOS, EQ_RESET, CARRIER_DROP or ACQUIRE
+       are counted, not compared.
    * - ``nzc_tb_load_cover`` (dv/tb/nzc_tb_load_cover.sv)
      - bound into ``nzc_buf`` by dv/tb/nzc_tb_load_binds.sv in the dv/top/load build. Its cover properties
        count the cycles in which ``buf_sched_ready`` rises for two carriers (``ready_same_cycle``) and those in
@@ -218,7 +223,9 @@ is scaled so that its nominal complex RMS sits ``backoff_db`` below 32,768, then
    * - ``cfg_...``
      - settings passed to the testbench as they are: loop gains and shifts, ``cfg_carrier_fll_en``,
        ``cfg_carrier_blk_en``, ``cfg_carrier_kb``, ``cfg_timing_lock_shift``, the unique-word thresholds
-       ``cfg_search_thr`` and ``cfg_check_thr``, and ``cfg_tuner_los`` (TUNER_LOS, written before START)
+       ``cfg_search_thr`` and ``cfg_check_thr``, ``cfg_carrier_ref``, the equalizer's ``cfg_eq_cma_en``,
+       ``cfg_eq_dd_en``, ``cfg_eq_mu_cma`` and ``cfg_eq_mu_dd``, and ``cfg_tuner_los`` (TUNER_LOS, written
+       before START)
 
 ``--trials N`` writes N runs on consecutive seeds, named after the run and the seed, in one process.
 

@@ -375,7 +375,9 @@ of the stamp toward minus infinity.
 
 The fractional interpolator position at the job start (below one filtered sample) and the timing loop's
 deviation from STEP within a job (below 0.1 filtered sample at 100 ppm) are not included. TS_OFFSET
-removes the constant delays: -20 for the group delay of the matched filter. A unique word that started in
+removes the constant delays: -20 for the group delay of the matched filter, and in builds with the
+equalizer a further 2 s (rounded), where s is the carrier's samples a symbol, for the equalizer's centre tap
+two symbols into its delay line. A unique word that started in
 an earlier job is stamped from the current job's descriptor, which is exact when the jobs belong to one
 epoch, the only case in which the window can hold it.
 

@@ -81,6 +81,13 @@ const char *nzc_model_getenv(const char *name)
     return value ? value : "";
 }
 
+/* the engine stages of the build under test, set before the first job */
+void nzc_model_build(int has_eq, int has_oqpsk)
+{
+    nzc_eng_build.has_eq = has_eq != 0;
+    nzc_eng_build.has_oqpsk = has_oqpsk != 0;
+}
+
 int nzc_model_init(int carriers, const char *taps)
 {
     if (model) {

@@ -7,6 +7,10 @@ package nzc_model_pkg;
   );
 
   import "DPI-C" function void nzc_model_reset();
+  import "DPI-C" function void nzc_model_build(
+    input int has_eq,
+    input int has_oqpsk
+  );
 
   // ingest
   import "DPI-C" function chandle nzc_model_ingest_new();
@@ -161,11 +165,16 @@ package nzc_model_pkg;
   import "DPI-C" function longint nzc_model_sched_jobs(input int carrier);
 
   // symbol-domain settings that software writes
+  import "DPI-C" function void nzc_tb_cfg_build(input int has_eq);
   import "DPI-C" function int nzc_tb_cfg_load(input string path);
   import "DPI-C" function longint nzc_tb_cfg_word(
     input int carrier,
     input int bank,
     input int word
+  );
+  import "DPI-C" function int nzc_tb_cfg_los_coef(
+    input int carrier,
+    input int index
   );
 
   // register map from the generated header

@@ -18,6 +18,24 @@ extern "C" {
 #define CFG_BANKS 5
 #define CFG_WORDS 16
 #define MF_HALF 20
+#define LOS_TAPS 23
+#define LOS_COEFS 12
+#define LOS_REGS 6
+
+/* equalizer and reference radius fields, which the register header does not list */
+#define EQ_CMA_R2_SHIFT 0
+#define EQ_MU_CMA_SHIFT 32
+#define EQ_CMA_EN_SHIFT 37
+#define EQ_MU_DD_SHIFT 40
+#define EQ_DD_EN_SHIFT 45
+#define EQ_DIV_EN_SHIFT 46
+#define EQ_DD_ON_SHIFT 48
+#define EQ_DD_OFF_SHIFT 56
+#define EQ_TAP_LIMIT_SHIFT 0
+#define EQ_ERR_LIMIT_SHIFT 32
+#define CARRIER_REF_WORD 1
+#define CARRIER_REF_SHIFT 32
+#define CARRIER_REF_WIDTH 15
 
 /* loop and agc settings a scenario may choose, with the values used otherwise */
 enum {
@@ -39,6 +57,11 @@ enum {
     FRAME_SEARCH_THR,
     FRAME_CHECK_THR,
     TIMING_LOCK_SHIFT,
+    CARRIER_REF,
+    EQ_CMA_EN,
+    EQ_DD_EN,
+    EQ_MU_CMA,
+    EQ_MU_DD,
     SETTINGS
 };
 
@@ -52,6 +75,9 @@ static const struct {
     {"cfg_carrier_fll_en", 1}, {"cfg_carrier_blk_en", 0}, {"cfg_carrier_kb", 0},
     /* negative: from the unique word length */
     {"cfg_search_thr", -1},  {"cfg_check_thr", -1}, {"cfg_timing_lock_shift", 4},
+    /* the amplitude of the agc target of 2^26 */
+    {"cfg_carrier_ref", 8000},
+    {"cfg_eq_cma_en", 1},    {"cfg_eq_dd_en", 1},    {"cfg_eq_mu_cma", 15},  {"cfg_eq_mu_dd", 16},
 };
 
 typedef struct {
@@ -68,9 +94,11 @@ typedef struct {
     int pilot_after_last;
     int setting[SETTINGS];
     uint64_t word[CFG_BANKS][CFG_WORDS];
+    int16_t los_coef[LOS_COEFS];
 } cfg_carrier_t;
 
 static cfg_carrier_t cfg[CFG_CARRIERS];
+static int build_has_eq;
 
 static int modulation_code(const char *name)
 {
@@ -118,6 +146,37 @@ static void rrc_coefficients(double sps, double beta, int16_t coef[MF_HALF + 1])
     }
 }
 
+/* zeroth-order modified bessel function of the first kind, by its power series */
+static double bessel_i0(double x)
+{
+    double term = 1.0;
+    double sum = 1.0;
+    for (int k = 1; k < 50; k++) {
+        term *= (x / (2.0 * k)) * (x / (2.0 * k));
+        sum += term;
+    }
+    return sum;
+}
+
+/* loss-of-signal filter, kaiser-windowed sinc cut at (1 - a) / (2 s), unit dc gain, Q2.14 */
+static void los_coefficients(double sps, double rolloff, int16_t coef[LOS_COEFS])
+{
+    double h[LOS_TAPS];
+    double cutoff = (1.0 - rolloff) / (2.0 * sps);
+    double centre = (LOS_TAPS - 1) / 2.0;
+    double sum = 0.0;
+    for (int t = 0; t < LOS_TAPS; t++) {
+        double x = 2.0 * cutoff * (t - centre);
+        double sinc = x == 0.0 ? 1.0 : sin(M_PI * x) / (M_PI * x);
+        double ratio = (t - centre) / centre;
+        double window = bessel_i0(6.0 * sqrt(1.0 - ratio * ratio)) / bessel_i0(6.0);
+        h[t] = 2.0 * cutoff * sinc * window;
+        sum += h[t];
+    }
+    for (int t = 0; t < LOS_COEFS; t++)
+        coef[t] = (int16_t)lround(16384.0 * h[t] / sum);
+}
+
 /* bit j of a known word is the symbol j places before the word's last symbol */
 static void known_word(const char *bits, int length, uint64_t word[2])
 {
@@ -139,6 +198,8 @@ static void build(cfg_carrier_t *c)
     uint64_t step = (uint64_t)llround(c->sps / 2.0 * 1073741824.0);
     uint64_t uw[2];
     uint64_t pw[2];
+    /* the matched filter's group delay, and the equalizer's centre tap two symbols later */
+    long ts_offset = -20 - (build_has_eq ? lround(2.0 * c->sps) : 0);
 
     memset(c->word, 0, sizeof(c->word));
 
@@ -181,6 +242,18 @@ static void build(cfg_carrier_t *c)
     carrier[NZC_CTX_CARRIER_LOCK_ON_WORD] |= field((uint64_t)c->setting[CARRIER_LOCK_ON], NZC_CTX_CARRIER_LOCK_ON_SHIFT, NZC_CTX_CARRIER_LOCK_ON_WIDTH);
     carrier[NZC_CTX_CARRIER_LOCK_OFF_WORD] |= field((uint64_t)c->setting[CARRIER_LOCK_OFF], NZC_CTX_CARRIER_LOCK_OFF_SHIFT, NZC_CTX_CARRIER_LOCK_OFF_WIDTH);
 
+    /* equalizer, cma from the centre tap with divergence checks */
+    c->word[NZC_CTX_BANK_EQ][0] = field(0x05000000u, EQ_CMA_R2_SHIFT, 32) |
+                                  field((uint64_t)c->setting[EQ_MU_CMA], EQ_MU_CMA_SHIFT, 5) |
+                                  field((uint64_t)c->setting[EQ_CMA_EN], EQ_CMA_EN_SHIFT, 1) |
+                                  field((uint64_t)c->setting[EQ_MU_DD], EQ_MU_DD_SHIFT, 5) |
+                                  field((uint64_t)c->setting[EQ_DD_EN], EQ_DD_EN_SHIFT, 1) | field(1, EQ_DIV_EN_SHIFT, 1) |
+                                  field(32, EQ_DD_ON_SHIFT, 8) | field(16, EQ_DD_OFF_SHIFT, 8);
+    c->word[NZC_CTX_BANK_EQ][1] = field(0x01000000u, EQ_TAP_LIMIT_SHIFT, 32) | field(0xffffffffu, EQ_ERR_LIMIT_SHIFT, 32);
+    carrier[CARRIER_REF_WORD] |= field((uint64_t)c->setting[CARRIER_REF], CARRIER_REF_SHIFT, CARRIER_REF_WIDTH);
+
+    los_coefficients(c->sps, c->rolloff, c->los_coef);
+
     /* frame format, thresholds and llr scale */
     known_word(c->uw, c->uw_length, uw);
     known_word(c->pilot, c->pilot_length, pw);
@@ -210,7 +283,12 @@ static void build(cfg_carrier_t *c)
     frame[NZC_CTX_FRAME_LOCK_SNR_WORD] |= field(10 * 256, NZC_CTX_FRAME_LOCK_SNR_SHIFT, NZC_CTX_FRAME_LOCK_SNR_WIDTH);
     frame[NZC_CTX_FRAME_STEP_WORD] |= field(step, NZC_CTX_FRAME_STEP_SHIFT, NZC_CTX_FRAME_STEP_WIDTH);
     frame[NZC_CTX_FRAME_TS_OFFSET_WORD] |=
-        field((uint16_t)(int16_t)-20, NZC_CTX_FRAME_TS_OFFSET_SHIFT, NZC_CTX_FRAME_TS_OFFSET_WIDTH);
+        field((uint16_t)(int16_t)ts_offset, NZC_CTX_FRAME_TS_OFFSET_SHIFT, NZC_CTX_FRAME_TS_OFFSET_WIDTH);
+}
+
+void nzc_tb_cfg_build(int has_eq)
+{
+    build_has_eq = has_eq != 0;
 }
 
 /* symbol-domain configuration of every carrier in the generator's carrier list */
@@ -273,6 +351,18 @@ long long nzc_tb_cfg_word(int carrier, int bank, int word)
     if (carrier < 0 || carrier >= CFG_CARRIERS || bank < 0 || bank >= CFG_BANKS || word < 0 || word >= CFG_WORDS)
         return 0;
     return (long long)cfg[carrier].word[bank][word];
+}
+
+/* TUNER_LOS_COEF0..5, even coefficient low; the reset values pass the samples unchanged */
+int nzc_tb_cfg_los_coef(int carrier, int index)
+{
+    const cfg_carrier_t *c;
+    if (index < 0 || index >= LOS_REGS)
+        return 0;
+    if (carrier < 0 || carrier >= CFG_CARRIERS || !cfg[carrier].present || cfg[carrier].sps <= 0.0)
+        return index == LOS_REGS - 1 ? 0x40000000 : 0;
+    c = &cfg[carrier];
+    return (int)((uint32_t)(uint16_t)c->los_coef[2 * index] | ((uint32_t)(uint16_t)c->los_coef[2 * index + 1] << 16));
 }
 
 #ifdef __cplusplus

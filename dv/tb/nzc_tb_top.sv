@@ -368,7 +368,7 @@ module nzc_tb_top #(
 
   // symbol-domain words of the banks the engines read, into the shadow copy and the model
   localparam int unsigned CFG_BANKS = 5;
-  localparam int unsigned CFG_WORDS[CFG_BANKS] = '{8, 2, 0, 2, 6};
+  localparam int unsigned CFG_WORDS[CFG_BANKS] = '{8, 2, NZC_HAS_EQ ? 2 : 0, 2, 6};
 
   task automatic write_context(int c);
     for (int b = 0; b < int'(CFG_BANKS); b++) begin
@@ -423,6 +423,8 @@ module nzc_tb_top #(
     write_reg("NZC_C_TUNER_CTRL", c, 32'(carrier[c].hb_count) | (32'(nzc_tb_reg_reset(
               "NZC_C_TUNER_CTRL")) & 32'hff0));
     if (carrier[c].tuner_los != 0) write_reg("NZC_C_TUNER_LOS", c, carrier[c].tuner_los);
+    for (int k = 0; k < 6; k++)
+      write_reg($sformatf("NZC_C_TUNER_LOS_COEF%0d", k), c, 32'(nzc_tb_cfg_los_coef(c, k)));
     write_reg("NZC_C_BUF_STEP", c, step);
     write_reg("NZC_C_DMA_BASE_LO", c, ring_base[c][31:0]);
     write_reg("NZC_C_DMA_BASE_HI", c, 32'(ring_base[c][39:32]));
@@ -1875,6 +1877,8 @@ module nzc_tb_top #(
     regs.idle();
 
     if (!generate_stimulus(beats, taps)) nzc_tb_report::finish();
+    nzc_model_build(int'(NZC_HAS_EQ), int'(NZC_HAS_OQPSK));
+    nzc_tb_cfg_build(int'(NZC_HAS_EQ));
     if (nzc_model_init(NUM, taps) == 0) begin
       nzc_tb_report::error($sformatf("model: cannot load tuner taps from %s", taps));
       nzc_tb_report::finish();
