@@ -468,8 +468,8 @@ Each shipped build has its own top-level folder, built once, whose ``sim.f`` rea
        folders to keep the CI time down
    * - dv/top/default, dv/top/no_oqpsk
      - rtl/nzc.f, rtl/nzc_no_oqpsk.f
-     - prepared with the same runs as dv/top/lean, every line commented out, because these builds are
-       refused at elaboration until the equalizer is built
+     - the runs of dv/top/lean, with the engine model running the equalizer stage and, in
+       dv/top/no_oqpsk, OQPSK processed as QPSK
      - review
    * - mix
      - sixteen carriers summing to 360 Msym/s of actual symbol rate: BPSK, QPSK, OQPSK and 8PSK from

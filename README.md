@@ -99,8 +99,8 @@ list.
 |---|---|---|---|
 | `rtl/nzc_no_eq.f` | NZC_HAS_EQ=0 | `dv/top/system`, `dv/top/engine_model`, `dv/top/faults`, `dv/top/reconfig`: every run | shipped |
 | `rtl/nzc_lean.f` | NZC_HAS_EQ=0, NZC_HAS_OQPSK=0 | `dv/top/lean`: commands, qpsk_two, ctx_sbe, bus_error_a, own_job | shipped |
-| `rtl/nzc.f` | defaults | `dv/top/default`: the runs of `dv/top/lean`, commented out | refused at elaboration until the equalizer is built |
-| `rtl/nzc_no_oqpsk.f` | NZC_HAS_OQPSK=0 | `dv/top/no_oqpsk`: the runs of `dv/top/lean`, commented out | refused at elaboration until the equalizer is built |
+| `rtl/nzc.f` | defaults | `dv/top/default`: commands, qpsk_two, ctx_sbe, bus_error_a, own_job; `dv/top/engine_model_eq`: every run | runs at the top level, see the known issues |
+| `rtl/nzc_no_oqpsk.f` | NZC_HAS_OQPSK=0 | `dv/top/no_oqpsk`: commands, qpsk_two, ctx_sbe, bus_error_a, own_job | runs at the top level, see the known issues |
 
 The lean build differs from `rtl/nzc_no_eq.f` only in NZC_HAS_OQPSK=0, which removes the OQPSK path and
 makes the registers refuse START, RETUNE and UPDATE of an OQPSK carrier. Its `commands` run checks the
