@@ -228,6 +228,13 @@ Tests and targets not met or not run:
 - `dv/top/load:mix` fails on its payload check only: the OQPSK carrier at 30 Msym/s writes unflagged frames
   that differ from the payload (OQPSK is not built), and the QPSK carrier at 10 Msym/s (k = 3, Es/N0 20 dB)
   writes one unflagged frame with one wrong bit after six error-free frames, the RTL equal to the model.
+- With the equalizer (`rtl/nzc.f`, `rtl/nzc_no_oqpsk.f`) the 50 Msym/s QPSK carrier at k = 1 writes unflagged
+  frames with one wrong bit of 2,048 after acquisition, the RTL equal to the model: `dv/top/default:qpsk_two`
+  and `ctx_sbe`, `dv/top/no_oqpsk:qpsk_two` and `ctx_sbe` fail.
+- The 3.2 Msym/s carrier of `qpsk_two` writes two frames, both flagged ACQUIRE, so now that the payload
+  check counts ACQUIRE, EQ_RESET and CARRIER_DROP frames as flagged it has no error-free frame:
+  `dv/top/system:qpsk_two` fails, the RTL equal to the model, and the same carrier fails
+  `dv/top/default:qpsk_two` and `dv/top/no_oqpsk:qpsk_two`.
 - `dv/top/load:los_neighbours` fails: the review case S6 itself (250 ksym/s at k = 8, neighbours 6 dB
   stronger at 1.2 times the symbol rate, roll-off 0.2) never reports loss of signal, because the
   neighbours' spectra reach into the passband of the loss-of-signal stage.
