@@ -219,7 +219,9 @@ Tests and targets not met or not run:
   chain of the C model (`make acquisition`, target 95), with the carrier-stage settings for 6 dB (block
   estimate, SEARCH_THR 52, CHECK_THR 40). The outcome of a trial changes with the beat at which the carrier
   is started (30 to 61 of 100 for starts at beats 0 to 1,709). `dv/top/load:acquire_3` and `acquire_4`
-  fail: no frame lock in the RTL, in agreement with the model.
+  fail: no frame lock in the RTL, in agreement with the model. Since the testbench writes the six
+  loss-of-signal coefficients before START, the carriers start later and `acquire_1` and `acquire_5` fail
+  the same way.
 - The symbol error rate is far from theory: `dv/top/load:ser_qpsk` (QPSK at 8.2 dB, SER 0.25, +7.3 dB) and
   `ser_8psk` (8PSK at 13.6 dB, SER 0.45, +10.7 dB) fail, with frames flagged SLIP, the RTL equal to the
   model. In the C model the timing lock flag of the same 50 Msym/s carrier (2.25 samples a symbol,
@@ -233,7 +235,7 @@ Tests and targets not met or not run:
   and `ctx_sbe`, `dv/top/no_oqpsk:qpsk_two` and `ctx_sbe` fail.
 - The 3.2 Msym/s carrier of `qpsk_two` writes two frames, both flagged ACQUIRE, so now that the payload
   check counts ACQUIRE, EQ_RESET and CARRIER_DROP frames as flagged it has no error-free frame:
-  `dv/top/system:qpsk_two` fails, the RTL equal to the model, and the same carrier fails
+  `dv/top/system:qpsk_two` and `start_after_reset` fail, the RTL equal to the model, and the same carrier fails
   `dv/top/default:qpsk_two` and `dv/top/no_oqpsk:qpsk_two`.
 - `dv/top/load:los_neighbours` fails: the review case S6 itself (250 ksym/s at k = 8, neighbours 6 dB
   stronger at 1.2 times the symbol rate, roll-off 0.2) never reports loss of signal, because the
