@@ -238,8 +238,9 @@ Tests and targets not met or not run:
   `dv/top/system:qpsk_two` and `start_after_reset` fail, the RTL equal to the model, and the same carrier fails
   `dv/top/default:qpsk_two` and `dv/top/no_oqpsk:qpsk_two`.
 - `dv/top/load:los_neighbours` fails: the review case S6 itself (250 ksym/s at k = 8, neighbours 6 dB
-  stronger at 1.2 times the symbol rate, roll-off 0.2) never reports loss of signal, because the
-  neighbours' spectra reach into the passband of the loss-of-signal stage.
+  stronger at 1.2 times the symbol rate, roll-off 0.2) never reports loss of signal, also with the
+  testbench writing the carrier's loss-of-signal coefficients (TUNER_LOS_COEF0 to 5) before START. The
+  cause is not found.
 - Occupancy over the 2^24-cycle window of the specification was not measured: `make load-long` was not
   run, because it needs several hours of simulation.
 - The block frequency estimate of nzc_carrier (BLK_EN) steps through its gears whether or not timing has
