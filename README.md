@@ -237,6 +237,8 @@ Tests and targets not met or not run:
   check counts ACQUIRE, EQ_RESET and CARRIER_DROP frames as flagged it has no error-free frame:
   `dv/top/system:qpsk_two` and `start_after_reset` fail, the RTL equal to the model, and the same carrier fails
   `dv/top/default:qpsk_two` and `dv/top/no_oqpsk:qpsk_two`.
+- `dv/top/engine_model_eq:multipath` fails: the engine-model testbench keeps TS_OFFSET at -20 with the
+  equalizer, whose centre tap delays every stamp by two symbols, so no record is matched to a frame.
 - `dv/top/load:los_neighbours` fails: the review case S6 itself (250 ksym/s at k = 8, neighbours 6 dB
   stronger at 1.2 times the symbol rate, roll-off 0.2) never reports loss of signal, also with the
   testbench writing the carrier's loss-of-signal coefficients (TUNER_LOS_COEF0 to 5) before START. The
