@@ -99,8 +99,8 @@ list.
 |---|---|---|---|
 | `rtl/nzc_no_eq.f` | NZC_HAS_EQ=0 | `dv/top/system`, `dv/top/engine_model`, `dv/top/faults`, `dv/top/reconfig`: every run | shipped |
 | `rtl/nzc_lean.f` | NZC_HAS_EQ=0, NZC_HAS_OQPSK=0 | `dv/top/lean`: commands, qpsk_two, ctx_sbe, bus_error_a, own_job | shipped |
-| `rtl/nzc.f` | defaults | `dv/top/default`: the runs of `dv/top/lean`, commented out | refused at elaboration until the equalizer is built |
-| `rtl/nzc_no_oqpsk.f` | NZC_HAS_OQPSK=0 | `dv/top/no_oqpsk`: the runs of `dv/top/lean`, commented out | refused at elaboration until the equalizer is built |
+| `rtl/nzc.f` | defaults | `dv/top/default`: commands, qpsk_two, ctx_sbe, bus_error_a, own_job; `dv/top/engine_model_eq`: every run | runs at the top level, see the known issues |
+| `rtl/nzc_no_oqpsk.f` | NZC_HAS_OQPSK=0 | `dv/top/no_oqpsk`: commands, qpsk_two, ctx_sbe, bus_error_a, own_job | runs at the top level, see the known issues |
 
 The lean build differs from `rtl/nzc_no_eq.f` only in NZC_HAS_OQPSK=0, which removes the OQPSK path and
 makes the registers refuse START, RETUNE and UPDATE of an OQPSK carrier. Its `commands` run checks the
@@ -220,7 +220,9 @@ Tests and targets not met or not run:
   chain of the C model (`make acquisition`, target 95), with the carrier-stage settings for 6 dB (block
   estimate, SEARCH_THR 52, CHECK_THR 40). The outcome of a trial changes with the beat at which the carrier
   is started (30 to 61 of 100 for starts at beats 0 to 1,709). `dv/top/load:acquire_3` and `acquire_4`
-  fail: no frame lock in the RTL, in agreement with the model.
+  fail: no frame lock in the RTL, in agreement with the model. Since the testbench writes the six
+  loss-of-signal coefficients before START, the carriers start later and `acquire_1` and `acquire_5` fail
+  the same way.
 - The symbol error rate is far from theory: `dv/top/load:ser_qpsk` (QPSK at 8.2 dB, SER 0.25, +7.3 dB) and
   `ser_8psk` (8PSK at 13.6 dB, SER 0.45, +10.7 dB) fail, with frames flagged SLIP, the RTL equal to the
   model. In the C model the timing lock flag of the same 50 Msym/s carrier (2.25 samples a symbol,
@@ -229,9 +231,19 @@ Tests and targets not met or not run:
 - `dv/top/load:mix` fails on its payload check only: the OQPSK carrier at 30 Msym/s writes unflagged frames
   that differ from the payload (OQPSK is not built), and the QPSK carrier at 10 Msym/s (k = 3, Es/N0 20 dB)
   writes one unflagged frame with one wrong bit after six error-free frames, the RTL equal to the model.
+- With the equalizer (`rtl/nzc.f`, `rtl/nzc_no_oqpsk.f`) the 50 Msym/s QPSK carrier at k = 1 writes unflagged
+  frames with one wrong bit of 2,048 after acquisition, the RTL equal to the model: `dv/top/default:qpsk_two`
+  and `ctx_sbe`, `dv/top/no_oqpsk:qpsk_two` and `ctx_sbe` fail.
+- The 3.2 Msym/s carrier of `qpsk_two` writes two frames, both flagged ACQUIRE, so now that the payload
+  check counts ACQUIRE, EQ_RESET and CARRIER_DROP frames as flagged it has no error-free frame:
+  `dv/top/system:qpsk_two` and `start_after_reset` fail, the RTL equal to the model, and the same carrier fails
+  `dv/top/default:qpsk_two` and `dv/top/no_oqpsk:qpsk_two`.
+- `dv/top/engine_model_eq:multipath` fails: the engine-model testbench keeps TS_OFFSET at -20 with the
+  equalizer, whose centre tap delays every stamp by two symbols, so no record is matched to a frame.
 - `dv/top/load:los_neighbours` fails: the review case S6 itself (250 ksym/s at k = 8, neighbours 6 dB
-  stronger at 1.2 times the symbol rate, roll-off 0.2) never reports loss of signal, because the
-  neighbours' spectra reach into the passband of the loss-of-signal stage.
+  stronger at 1.2 times the symbol rate, roll-off 0.2) never reports loss of signal, also with the
+  testbench writing the carrier's loss-of-signal coefficients (TUNER_LOS_COEF0 to 5) before START. The
+  cause is not found.
 - Occupancy over the 2^24-cycle window of the specification was not measured: `make load-long` was not
   run, because it needs several hours of simulation.
 - The block frequency estimate of nzc_carrier (BLK_EN) steps through its gears whether or not timing has
