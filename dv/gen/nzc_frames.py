@@ -48,6 +48,10 @@ def unpack_bits(text, count):
     return [(data[i // 8] >> (7 - i % 8)) & 1 for i in range(count)]
 
 
+def decision_ok(llr, bit):
+    return (llr >= 0x80) == (bit == 1) and llr != 0
+
+
 def check_carrier(index, slots, report):
     """Frames up to the first error-free one belong to acquisition and are listed, not failed."""
     frames = report["frames"]
@@ -75,18 +79,20 @@ def check_carrier(index, slots, report):
         if abs(offset) > 8 * period:
             failures.append(f"slot {slot}: timestamp {timestamp} is {offset:.1f} samples from the nearest frame")
             continue
-        if flags & EXCUSED:
-            excused += 1
-            continue
         expected = unpack_bits(frame["bits"], frame["payload_length"] * bits_per_symbol)
         llrs = image[32 : 32 + count]
-        if count != len(expected) or len(llrs) != count:
+        whole = count == len(expected) and len(llrs) == count
+        # a flagged frame is never failed, and counts as error-free only where every decision matches
+        if flags & EXCUSED and not (whole and all(decision_ok(llr, bit) for llr, bit in zip(llrs, expected))):
+            excused += 1
+            continue
+        if not whole:
             failures.append(
                 f"slot {slot} frame {frame['sequence']}: {count} LLRs ({len(llrs)} in memory), "
                 f"{len(expected)} bits sent"
             )
             continue
-        wrong = [i for i, (llr, bit) in enumerate(zip(llrs, expected)) if (llr >= 0x80) != (bit == 1) or llr == 0]
+        wrong = [i for i, (llr, bit) in enumerate(zip(llrs, expected)) if not decision_ok(llr, bit)]
         if wrong:
             failures.append(
                 f"slot {slot} frame {frame['sequence']} (flags {flags:04x}): {len(wrong)} of {count} hard "

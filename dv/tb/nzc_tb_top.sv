@@ -422,9 +422,13 @@ module nzc_tb_top #(
     write_reg("NZC_C_TUNER_FREQ", c, carrier[c].nco_word);
     write_reg("NZC_C_TUNER_CTRL", c, 32'(carrier[c].hb_count) | (32'(nzc_tb_reg_reset(
               "NZC_C_TUNER_CTRL")) & 32'hff0));
-    if (carrier[c].tuner_los != 0) write_reg("NZC_C_TUNER_LOS", c, carrier[c].tuner_los);
-    for (int k = 0; k < 6; k++)
-      write_reg($sformatf("NZC_C_TUNER_LOS_COEF%0d", k), c, 32'(nzc_tb_cfg_los_coef(c, k)));
+    // loss-of-signal settings only where the scenario measures it, so the other runs start their
+    // carriers at the same beat as before the filter existed
+    if (carrier[c].tuner_los != 0) begin
+      write_reg("NZC_C_TUNER_LOS", c, carrier[c].tuner_los);
+      for (int k = 0; k < 6; k++)
+        write_reg($sformatf("NZC_C_TUNER_LOS_COEF%0d", k), c, 32'(nzc_tb_cfg_los_coef(c, k)));
+    end
     write_reg("NZC_C_BUF_STEP", c, step);
     write_reg("NZC_C_DMA_BASE_LO", c, ring_base[c][31:0]);
     write_reg("NZC_C_DMA_BASE_HI", c, 32'(ring_base[c][39:32]));

@@ -384,7 +384,9 @@ static void build_context(carrier_t *c)
     frame[4] = (uint64_t)(c->uw_length - 8) | ((uint64_t)(c->uw_length / 2) << 8) |
                ((uint64_t)(c->pilot_length * 3 / 4) << 16) | ((uint64_t)3 << 24) | ((uint64_t)2 << 28) |
                ((uint64_t)2 << 32) | ((uint64_t)(uint16_t)(10 * 256) << 48);
-    frame[5] = (uint64_t)step | ((uint64_t)(uint16_t)(int16_t)-20 << 32);
+    /* the equalizer's centre tap delays the stream by a further two symbols (Timestamp, TS_OFFSET) */
+    long ts_offset = -20 - (has_eq ? lround(2.0 * c->sps) : 0);
+    frame[5] = (uint64_t)step | ((uint64_t)(uint16_t)(int16_t)ts_offset << 32);
     if (c->variant & 1) {
         frame[4] = (uint64_t)(c->uw_length * 3 / 4) | ((uint64_t)(c->uw_length / 4) << 8) |
                    ((uint64_t)(c->pilot_length / 2) << 16) | ((uint64_t)1 << 24) | ((uint64_t)0 << 28) |
