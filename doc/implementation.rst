@@ -263,6 +263,51 @@ first fix, because the first report had hidden them behind the larger failure.
      - selection of the stride among 16 carriers, then the multiply in the same cycle. Fixed: the selected
        stride and base are registered first; the unit now meets timing with +15.2.
 
+Engine synthesis
+----------------
+
+``make -C syn synth NZC_UNIT=engine`` synthesized one symbol engine (``NZC_HAS_EQ=0``, the RTL before the
+equalizer was inserted) for the first time. It took about 50 minutes on a loaded machine, most of it in
+the technology mapping of the matched filter. Area is in square micrometres and slack in picoseconds at the
+slow corner.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 14 42
+
+   * - module
+     - cells
+     - area
+     - note
+   * - nzc_engine
+     - 357,519
+     - 45,243
+     - worst slack -381.6, nine failing endpoints, all in ``u_frame/u_corr``
+   * - nzc_mf
+     - 230,129
+     - 29,032
+     - the filter (u_fir) alone 195,042 cells and 24,584, more than half of the engine
+   * - nzc_frame
+     - 61,013
+     - 7,664
+     - 
+   * - nzc_timing
+     - 33,277
+     - 4,399
+     - 
+   * - nzc_carrier
+     - 32,200
+     - 4,016
+     - 
+
+The failing paths ran from ``pilot_metric_s6`` and ``uw_metric_s6`` through the best-of-eight rotation
+choice and the threshold compares into ``corr_search_s7``, ``corr_check_s7``, ``corr_pilot_s7`` (-381.6)
+and the rotation outputs (-126.5). The choice is now made with the 28 pairwise compares in parallel and the
+thresholds are tested on every allowed metric, so stage 7 is one comparator deep with the same latency and
+outputs. A Yosys and OpenSTA run of nzc_frame_corr alone, without buffering or sizing, gave 667 ps of
+arrival on those endpoints against 4,631 ps before. The engine has not been synthesized again since, and
+the engine with the equalizer (``NZC_HAS_EQ=1``) and the full-size block have not been synthesized.
+
 nzc_buf area
 ------------
 
