@@ -25,5 +25,6 @@ dv/model/nzc_model_mf.c
 dv/model/nzc_model_timing.c
 dv/model/nzc_model_carrier.c
 dv/model/nzc_model_frame.c
+dv/model/nzc_model_eq.c
 dv/model/nzc_model_engine.c
 --top-module nzc_tb_top
