@@ -60,7 +60,7 @@ Ports
      - read data, exactly 3 cycles after the request
    * - ``engine_buf_done_valid[e]``, ``engine_buf_done[e]``
      - in
-     - end of a data job: carrier and the buffer index at which its next job resumes
+     - end of a job: carrier and the buffer index at which its next job resumes (ignored for a close job)
    * - ``buf_regs_stat[c]``
      - out
      - overflow event count and high-water mark
@@ -159,7 +159,8 @@ scheduler. A grant of a data job starts it. At its end the engine returns ``engi
 buffer index r at which the next job resumes. The report is registered at the input, so one seen in cycle
 t acts on the job chain, the head record and the occupancy as an event of cycle t+1. The lane computes
 d = (r - (start + R)) mod 4096, moves b by d (the next job has b + d), and frees the d samples before the
-new b. The engine must return d no larger than T (asserted).
+new b. The engine must return d no larger than T (asserted). A report acts only while a data job of the
+carrier is running, and any other report is ignored.
 
 If a job is not complete and the head record is closed, the job can never complete. The lane then ends the
 head record: when it has the close bit, the close job is offered; otherwise the record is removed, every
@@ -314,9 +315,18 @@ A falling ``regs_buf_cfg[c].enable`` (STOP) closes the last record and sets a cl
 When the head record is removed in the same cycle, these rules apply to the records that remain.
 
 When the job chain reaches the end of a record with the close bit, the close job is formed and offered. It
-has no samples, the engine only closes its frame and sends the held record, and it sends no
-``engine_buf_done``. The grant of the close job frees every remaining sample of the record and removes it.
-The carrier then stays idle until the next START, whose segment forms jobs after the close job was granted.
+has no samples, and the engine only closes its frame and sends the held record. The grant of the close job
+frees every remaining sample of the record and removes it. The carrier then stays idle until the next
+START, whose segment forms jobs after the close job was granted.
+
+The engine also reports the end of a close job on ``engine_buf_done`` (with the descriptor's resume, 0).
+The lane ignores that report, because no data job of the carrier is running when it arrives. The engine
+releases the carrier only after the report, so the report always comes before the carrier's next grant and
+can never be taken for the end of a data job. An assertion checks that every close job gets exactly one
+report before the next grant of its carrier.
+
+A data job that is running when STOP comes ends normally. Its report moves b and frees samples as for any
+other job, the remaining jobs of the record run while they are complete, and then the close job follows.
 
 Statistics
 ----------

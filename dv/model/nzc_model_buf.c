@@ -265,10 +265,14 @@ int nzc_model_buf_grant(nzc_buf_t *buf, nzc_job_t *job)
     return 1;
 }
 
+/* the report of a close job arrives with no data job running and is ignored */
 void nzc_model_buf_done(nzc_buf_t *buf, uint16_t resume)
 {
     nzc_buf_record_t *head = &buf->record[0];
-    uint32_t d = (uint32_t)((resume - (head->start + buf->base + NZC_HISTORY)) & INDEX_MASK);
+    uint32_t d;
+    if (!buf->job_running)
+        return;
+    d = (uint32_t)((resume - (head->start + buf->base + NZC_HISTORY)) & INDEX_MASK);
     buf->base += d;
     free_samples(buf, d);
     buf->job_running = 0;

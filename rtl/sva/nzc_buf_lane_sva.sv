@@ -20,8 +20,22 @@ module nzc_buf_lane_sva
     input logic [NZC_SAMPLE_NUMBER_W-1:0] last_number,
     input logic [        NZC_BUF_IDX_W:0] occ_q,
     input logic [                    2:0] count_q,
-    input logic                           chain_wait
+    input logic                           chain_wait,
+    input logic                           chain_close
 );
+
+  // a close job owes one report, which the lane ignores
+  logic close_owed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_owed_q <= 1'b0;
+    end else if (sched_lane_grant && chain_close) begin
+      close_owed_q <= 1'b1;
+    end else if (engine_lane_done_valid) begin
+      close_owed_q <= 1'b0;
+    end
+  end
 
   // reads never lose the port
   assert property (@(posedge clk) disable iff (!rst_n) !(engine_lane_rd_valid_s1 && write_force));
@@ -37,7 +51,9 @@ module nzc_buf_lane_sva
   assert property (@(posedge clk) disable iff (!rst_n) sched_lane_grant |=> !lane_sched_ready);
 
   // resume indices from the engine
-  assert property (@(posedge clk) disable iff (!rst_n) engine_lane_done_valid |-> chain_wait);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   engine_lane_done_valid |-> chain_wait != close_owed_q);
+  assert property (@(posedge clk) disable iff (!rst_n) sched_lane_grant |-> !close_owed_q);
   assert property (@(posedge clk) disable iff (!rst_n)
                    done_en |-> 12'(done_delta) <= head_threshold);
 
@@ -73,5 +89,6 @@ bind nzc_buf_lane nzc_buf_lane_sva u_nzc_buf_lane_sva (
                                              : 32'(seg_q[last_idx].length)),
     .occ_q(occ_q),
     .count_q(count_q),
-    .chain_wait(chain_q == CHAIN_WAIT)
+    .chain_wait(chain_q == CHAIN_WAIT),
+    .chain_close(chain_q == CHAIN_CLOSE)
 );

@@ -159,6 +159,9 @@ module tb_buf;
   int unsigned cover_edge_flags;
   int unsigned cover_epoch_overflow;
   int unsigned cover_flagged_jobs;
+  int unsigned cover_close_done;
+  longint unsigned stop_at[Carriers];
+  longint unsigned restart_at[Carriers];
 
   initial begin
     clk = 1'b0;
@@ -351,12 +354,12 @@ module tb_buf;
         if (running[side][e].valid && running[side][e].end_cycle == cycle) begin
           nzc_job_t j;
           j = running[side][e].job;
-          if (!j.flags.close) begin
-            done_valid[side][e] = 1'b1;
-            done[side][e].carrier = j.carrier;
-            done[side][e].resume =
-                NZC_BUF_IDX_W'(j.resume + advance_of(j, running[side][e].threshold));
-          end
+          // a close job reports its own resume index, which the lane ignores
+          done_valid[side][e] = 1'b1;
+          done[side][e].carrier = j.carrier;
+          done[side][e].resume = j.flags.close ? j.resume
+              : NZC_BUF_IDX_W'(j.resume + advance_of(j, running[side][e].threshold));
+          if (j.flags.close) cover_close_done++;
           release_at[side][j.carrier] = cycle + 8;
           running[side][e].valid = 0;
         end
@@ -593,6 +596,28 @@ module tb_buf;
           end
         end
       end
+      "stop_running": begin
+        // carrier 0 stopped in mid-job and restarted after its close job, carrier 1 restarted before
+        // its close job is granted, carrier 2 stopped right after a release
+        for (int unsigned c = 0; c < 2; c++) begin
+          if (stop_at[c] == 0 && cycle > 20000 + 4000 * c) begin
+            for (int e = 0; e < Engines; e++) begin
+              if (running[0][e].valid && !running[0][e].job.flags.close
+                  && running[0][e].job.carrier == NZC_CARRIER_W'(c)
+                  && cycle + 300 < running[0][e].end_cycle) begin
+                stop_carrier(c);
+                stop_at[c] = cycle;
+                restart_at[c] = cycle + (c == 0 ? 3000 : 100);
+              end
+            end
+          end
+          if (stop_at[c] != 0 && cycle == restart_at[c]) start_carrier(c, hb[c], cfg[c].step, 37);
+        end
+        if (stop_at[2] == 0 && cycle > 30000 && release_at[0][2] == cycle) begin
+          stop_carrier(2);
+          stop_at[2] = cycle;
+        end
+      end
       "start_prime": begin
         if (cycle >= 40 && cycle < 40 + Carriers * 97 && (cycle - 40) % 97 == 0) begin
           int unsigned c;
@@ -653,7 +678,7 @@ module tb_buf;
     // the mix loads two engines to about 90% at s = 1
     case (test)
       "form", "flags", "disc", "gap_running", "gap_pending", "ctx_seq", "overflow_idle",
-          "overflow_running": begin
+          "overflow_running", "stop_running": begin
         for (int unsigned c = 0; c < Carriers; c++) begin
           int unsigned k;
           k = c < 2 ? 1 : c < 6 ? 2 : c < 12 ? 3 : 6;
@@ -669,7 +694,7 @@ module tb_buf;
           max_cycles = 200_000;
         end
         if (test == "overflow_idle" || test == "overflow_running") policy[1] = POLICY_OLDEST;
-        if (test == "disc" || test == "gap_running") begin
+        if (test == "disc" || test == "gap_running" || test == "stop_running") begin
           // slower engines on side 1; random order could starve a fast carrier into overflow
           hold[1]   = 300;
           policy[1] = POLICY_OLDEST;
@@ -824,6 +849,23 @@ module tb_buf;
         end
         if (min_jobs < 20) fail("too few jobs per carrier");
       end
+      "stop_running": begin
+        $display("stops at %0d %0d %0d, close reports %0d", stop_at[0], stop_at[1], stop_at[2],
+                 cover_close_done);
+        for (int unsigned c = 0; c < 3; c++) begin
+          int closed;
+          int after;
+          closed = -1;
+          after = 0;
+          for (int n = 0; n < job_log[0][c].size(); n++) begin
+            if (job_log[0][c][n].flags.close) closed = n;
+            else if (closed >= 0) after++;
+          end
+          if (stop_at[c] == 0 || closed < 0) fail($sformatf("carrier %0d: no stop with a close job", c));
+          else if (c < 2 && after < 2) fail($sformatf("carrier %0d: %0d jobs after the restart", c, after));
+        end
+        if (cover_close_done < 6) fail("too few close job reports");
+      end
       "start_prime": if (min_jobs < 2) fail("too few jobs after START");
       "read_rate": begin
         $display("reads meeting a waiting word %0d", port_meets);
@@ -857,6 +899,11 @@ module tb_buf;
     port_meets = 0;
     cover_epoch_overflow = 0;
     cover_flagged_jobs = 0;
+    cover_close_done = 0;
+    for (int unsigned c = 0; c < Carriers; c++) begin
+      stop_at[c] = 0;
+      restart_at[c] = 0;
+    end
     tuner_valid = '0;
     tuner_sample = '0;
     tuner_los = '0;
