@@ -188,14 +188,13 @@ Tests and targets not met or not run:
 - `dv/top/faults:mix16` fails: sixteen carriers with no fault (seed 51), every engine output entry of
   carrier 12's job 12, about cycle 482,000, differs from the engine model (entry 0 reads 0x808c3, the model
   0x800dd). Which side is wrong is not found yet.
-- `dv/top/faults:ctx_dbe_cfg`, `dv/top/reconfig:add_retune_remove` and `add_retune_remove_idle` fail on the
-  buffer assertion that a returned resume delta is at most the head record's threshold
-  (`rtl/sva/nzc_buf_lane_sva.sv`). It fires soon after a running carrier is stopped, by a configuration
-  double-bit error (carrier 0, cycle 74,688) or by STOP, whether STOP is written during the carrier's job
-  (carrier 9, STOP at cycle 230,000, assertion about 750 cycles later) or right after one of its jobs was
-  released (carrier 9, STOP at cycle 264,150, assertion about 1,000 cycles later). Both runs stop there,
-  so the restart after the configuration error, the cancel of a pending command and the image comparison
-  with the reference run are not reached.
+- `dv/top/faults:ctx_dbe_cfg` fails its payload check. Carriers 0 and 4 are skipped, so carrier 1 is the
+  first carrier checked and needs one error-free frame, but carriers 1 to 13 wrote no frame in the run. The
+  configuration error, the restart after it and the cancel of the pending command are passed.
+- `dv/top/faults:ctx_dbe_state` fails its payload check (carrier 0 writes frame 8 flagged 0x2000 with 89 of
+  2,048 wrong hard decisions), and `dv/top/faults:ring_full` finds that the first record after the full ring
+  counts 1 dropped frame where 2 were dropped. Both were seen once the folder built again with the equalizer
+  model linked, and the cause is not found yet.
 - `dv/top/faults:overflow` fails on the same buffer assertion on carrier 13, about 17,000 cycles after
   eight running carriers are stopped at cycle 200,000. Carrier 0 had not overflowed by then, so the
   overload of `dv/tests/cases/top_overload.json` (2.125 engine loads counted at 576 cycles a job) is also
