@@ -195,10 +195,11 @@ Tests and targets not met or not run:
   2,048 wrong hard decisions), and `dv/top/faults:ring_full` finds that the first record after the full ring
   counts 1 dropped frame where 2 were dropped. Both were seen once the folder built again with the equalizer
   model linked, and the cause is not found yet.
-- `dv/top/faults:overflow` fails on the same buffer assertion on carrier 13, about 17,000 cycles after
-  eight running carriers are stopped at cycle 200,000. Carrier 0 had not overflowed by then, so the
-  overload of `dv/tests/cases/top_overload.json` (2.125 engine loads counted at 576 cycles a job) is also
-  too small, and the overflow of use case 4 is not shown at the top level yet.
+- `dv/top/faults:overflow` no longer stops on a buffer assertion, but no carrier overflows in it (0
+  overflow events over the 400,000 beats, 932 jobs compared with the model), so carrier 0 has no overflow,
+  no OVERFLOW cause and no flagged job, and its payload check fails. The overload of
+  `dv/tests/cases/top_overload.json` (2.125 engine loads counted at 576 cycles a job) is too light, and the
+  overflow of use case 4 is not shown at the top level yet.
 - `dv/top/faults:ctx_reset_load` fails its payload check: after a double-bit state error at carrier 0's
   40th job (seed 54), a frame after reacquisition is written without a flag and with 68 of 2,048 wrong hard
   decisions, under both loads of the run. The ring images of the two loads are still compared.
