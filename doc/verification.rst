@@ -799,9 +799,10 @@ dv/top/system``. The loop settings of qpsk_two were chosen on its first seed. Wi
        frame, no late grant, every carrier granted (the 250 ksym/s carrier once). Longest wait 941 cycles,
        high-water mark 1,528 samples (the 8PSK carrier at 30 Msym/s, 3.75 samples a symbol), no job past
        576 cycles. 1,717 grants, 365,290 engine entries and 3,724 bursts compared with no mismatch.
-       ``threshold_same_cycle`` hit three times (carriers 2 and 6). The OQPSK carrier at 30 Msym/s wrote
-       three unflagged frames with about half their bits wrong (OQPSK is not built), and the QPSK carrier at
-       10 Msym/s (k = 3) wrote one unflagged frame with one wrong bit after six error-free frames.
+       ``threshold_same_cycle`` hit three times (carriers 2 and 6). This run was made before OQPSK was built
+       in nzc_carrier. With OQPSK built, the OQPSK carrier writes two frames with about half their bits
+       wrong, and the 8PSK carrier at 30 Msym/s writes one unflagged frame with one wrong bit of 3,072 after
+       three frames flagged SLIP.
    * - top level, load:los_slow
      - pass. Loss of signal reported 119 symbols after the fade; 242 grants, 55,153 entries and 534 bursts
        compared.
