@@ -228,6 +228,9 @@ Targets not met or not run:
 - Mutants 3, 4, 14, 26 and 34 survive and read as equivalent (reasons in `dv/known_issues.txt`), but no
   equivalence proof has passed: eqy cannot prove them, because each is invisible only from reset or only
   while the output is not valid. Mutant 36 survives because no run saturates the OQPSK timing error.
+- The unit tests of nzc_mf and nzc_ingest still use their own models (`dv/unit/mf/nzc_mf_model.c`,
+  `dv/unit/ingest/nzc_ingest_ref.c`), which repeat the block model; the tuner, timing, carrier and frame
+  unit tests call the block model.
 - Context words are still decoded by bit slices in the engine stages rather than through packed structs
   shared with nzc_regs, and local parameters use two naming conventions.
 - The frame-sync proof was written after the first directed tests of nzc_frame, not before them.
