@@ -125,7 +125,6 @@ not listed here were not measured yet (see the known issues).
 | QPSK carrier end to end through the top level: 50 Msym/s, 2.25 samples a symbol (k = 1), 1% carrier offset, +100 ppm symbol clock, Es/N0 20 dB, beside a 3.2 Msym/s carrier at k = 5 | every engine output entry, job descriptor and AXI burst equal to the C model; 56 of 57 frames of the fast carrier error-free, its acquisition frame flagged ACQUIRE with 1 wrong bit of 2,048; both frames of the slow carrier error-free | `make test` (`dv/top/system:qpsk_two`) |
 | START right after reset with RAM models that return random data before the first write | same checks; the first two frames of the fast carrier flagged ACQUIRE with 4 and 1 wrong bits, the rest error-free | `make test` (`dv/top/system:start_after_reset`) |
 | the default build (equalizer and OQPSK) through the top level | every grant, descriptor, engine entry and burst equal to the C model in `commands`, `bus_error_a` and `own_job`; `qpsk_two` and `ctx_sbe` fail their payload check (known issues) | `make test` (`dv/top/default`, `dv/top/no_oqpsk`) |
-| QPSK at 50 Msym/s through echoes at T/2 and T (-6 dB each), Es/N0 16 dB, 70 jobs, with the equalizer | engine outputs equal to the C model; 22 symbol errors in 14,336 payload symbols of 14 frames, against no frame delivered without the equalizer on the same jobs (C model) | `make test` (`dv/top/engine_model_eq:multipath`) |
 | equalizer unit: CMA, decision-directed LMS, OQPSK per-rail updates, divergence forced by a step setting and by a channel change, two carriers back to back, reset in mid-job | every output sample, event bit, tap, saved word and saturation count equal to the C model | `make test` (`dv/unit/eq`) |
 | equalizer bank budget | 28 accesses per engine per job boundary (2 configuration loads, 13 state loads, 13 saves), 56 for both engines within the 64-cycle swap | `doc/spec/engine_eq.rst`, checked by the bound checkers in `dv/unit/eq:swap_events` |
 | OQPSK carrier through the top level (engine model): 50 Msym/s, 2.25 samples a symbol, 1% offset, +100 ppm, Es/N0 20 dB, beside a 2 Msym/s QPSK carrier (-100 ppm) | every timing output, carrier output and engine entry equal to the C model; 26 frame records in 130 jobs, 20 of them without a flag | `make test` (`dv/top/engine_model:top_oqpsk_slow`) |
@@ -182,6 +181,11 @@ Tests that fail and stay in the suite (`dv/known_issues.txt`):
 
 - With the equalizer (`dv/top/default` and `dv/top/no_oqpsk`), `qpsk_two` and `ctx_sbe` write unflagged
   frames with 1 of 2,048 wrong bits, the RTL equal to the model.
+- `dv/top/engine_model_eq:multipath` (two-ray echo at T/2 and T, -6 dB, equalizer against none): every
+  engine output equals the model, but since the frame stage's ACQUIRE rule and record hold were merged
+  none of the 14 records is matched to a transmitted frame by its timestamp, so neither symbol error rate
+  is measured and the comparison fails. Before that merge the run gave 22 symbol errors in 14,336 payload
+  symbols with the equalizer and no frame without it.
 - `dv/top/system:reset_traffic`: after the reset in traffic the 3.2 Msym/s carrier delivers three frames and
   none is error-free (the restart lands later in the stream since APB transfers have a wait state).
 - `dv/top/load:mix` fails its payload check: the OQPSK carrier writes wrong frames, and the 8PSK carrier at
