@@ -132,7 +132,7 @@ not listed here were not measured yet (see the known issues).
 | pilot-aided phase: 90 and 180 degree steps (QPSK) and 45 degrees (8PSK) just before a pilot block | corrected once by one pilot block, no symbol error afterwards | `make test` (`dv/unit/carrier:pilot_step_qpsk_90`, `pilot_step_qpsk_180`, `pilot_step_8psk_45`) |
 | 8PSK with phase noise, same seed, with and without the pilot residual | 41 against 120 symbol errors in 1,920 symbols | `make test` (`dv/unit/carrier:pilot_noise_8psk`) |
 | review mix at full load: 7 QPSK carriers at 50 Msym/s (-100 ppm) and 9 at 1.111 Msym/s (+100 ppm), stalled AW and W, delayed and reordered B, 200,000 cycles | no beat lost, no stream gap, no dropped job or frame, no late grant; longest wait 1,465 cycles, high-water mark 1,290 samples; 591 grants, 129,693 engine entries and 1,251 bursts equal to the model | `make test` (`dv/top/load:review`) |
-| sixteen carriers at 360 Msym/s (BPSK, QPSK, OQPSK, 8PSK, 250 ksym/s to 50 Msym/s, +100 ppm), 560,000 cycles, bus stalls | no beat lost, no stream gap, no dropped job or frame, no late grant, every carrier granted; longest wait 941 cycles, high-water mark 1,528 samples; 1,717 grants, 365,290 entries and 3,724 bursts equal to the model; two buffers reached their threshold in the same cycle 3 times (cover point); payload check fails (known issue) | `make test` (`dv/top/load:mix`) |
+| sixteen carriers at 360 Msym/s (BPSK, QPSK, OQPSK, 8PSK, 250 ksym/s to 50 Msym/s, +100 ppm), 560,000 cycles, bus stalls | no beat lost, no stream gap, no dropped job or frame, no late grant, every carrier granted; longest wait 941 cycles, high-water mark 1,528 samples; 1,717 grants, 365,290 entries and 3,724 bursts equal to the model; two buffers reached their threshold in the same cycle 3 times (cover point); payload check passes (the OQPSK carrier's frames are all flagged; see the known issues for one unflagged 8PSK frame) | `make test` (`dv/top/load:mix`) |
 | review mix of 7 carriers at 50 Msym/s and 9 at 1.111 Msym/s, 2.1 M cycles, scheduler unit | measured occupancy 90.0% over a 2^20-cycle window (the test shortens the 2^24 minimum through a parameter), longest wait 670 cycles | `make test` (`dv/unit/sched:r8`) |
 | channel events under full load (16 carriers, 360 Msym/s): loss of signal at 50 Msym/s, 45, 90 and 180 degree phase steps | loss of signal reported after 138 symbols (limit 512), timing unlock reported and flagged, frame lock again 2,641 symbols after the return (limit 4,096), one frame lost; every step flagged SLIP with the interrupt; no unflagged frame with wrong data after acquisition | `make test` (`dv/top/load:events`) |
 | loss of signal at 250 ksym/s (k = 8) | reported 119 symbols after the fade, limit 512 | `make test` (`dv/top/load:los_slow`) |
@@ -147,7 +147,7 @@ not listed here were not measured yet (see the known issues).
 | tuner spurious-free range | 95.1 to 101.6 dBc at the output, NCO 92.9 and 109.3 dBc, target 70 dBc | `make test` (`dv/unit/tuner:tone`, `nco`) |
 | interpolator at exactly 4.0 and 2.0 samples a symbol, symbol clock +/-100 ppm, 20,480 symbols | no symbol errors after job 10; advances of 3 and of 0 occur and stay bounded | `make test` (`dv/unit/timing:r5_*`, `dv/unit/engine:r5_*`) |
 | new QPSK carrier at 50 Msym/s, Es/N0 6 dB, offset drawn from -5% to +5%, frame lock within 4,096 symbols, whole chain of the C model | 61 of 100 (seeds 1 to 100), target 95 (not met); misses printed | `make acquisition` |
-| RTL coverage over the unit and top-level runs (rtl/ without the checkers and memory models), before the equalizer was merged | lines 98.3%, branches 97.9%, target 90% each; 2 of the 44 cover points of the test plan written (known issue) | `make test COVERAGE=1`, then `make coverage` |
+| RTL coverage over the unit and top-level runs (rtl/ without the checkers and memory models) | lines 98.3% (3,026 of 3,078), branches 98.0% (1,932 of 1,972), target 90% each; 2 of the 44 cover points of the test plan written (known issue) | `make test COVERAGE=1`, then `make coverage` |
 | DMA ring pointers never overtake, each record written once and in slot order (2 carriers, 4 slots) | proved by k-induction at depth 4 | `make formal` (`formal/nzc_dma_ring.sby`) |
 | frame-sync progress | proved (PDR), and bounded to depth 26 | `make formal` (`formal/nzc_frame.sby`) |
 | scheduler ownership, grant conditions and data-age order; every ready job granted within 26 cycles (4 carriers, reduced model) | bounded to depth 30 and 40 | `make formal` (`formal/nzc_sched.sby`, `nzc_sched_live.sby`) |
@@ -188,21 +188,21 @@ Tests that fail and stay in the suite (`dv/known_issues.txt`):
   symbols with the equalizer and no frame without it.
 - `dv/top/system:reset_traffic`: after the reset in traffic the 3.2 Msym/s carrier delivers three frames and
   none is error-free (the restart lands later in the stream since APB transfers have a wait state).
-- `dv/top/load:mix` fails its payload check: the OQPSK carrier writes wrong frames, and the 8PSK carrier at
-  30 Msym/s writes one unflagged frame with 1 of 3,072 wrong bits after three frames flagged SLIP, the RTL
-  equal to the model. Every grant, entry and burst equals the model.
+- In `dv/top/load:mix` the 8PSK carrier at 30 Msym/s writes one unflagged frame with 1 of 3,072 wrong bits
+  after three frames flagged SLIP, the RTL equal to the model. The run passes, because the payload check
+  counts wrong frames before a carrier's first error-free frame as acquisition, so this frame is not
+  caught by it.
 - Symbol error rate is far from theory: `dv/top/load:ser_qpsk` (SER 0.25 at 8.2 dB, +7.3 dB) and `ser_8psk`
   (0.45 at 13.6 dB, +10.7 dB). The timing lock of the 50 Msym/s carrier at 2.25 samples a symbol and
   +100 ppm falls after about 2,300 symbols and returns after about 5,000 even at 20 dB, in the RTL and the
   model alike; at 0 ppm it holds.
 - Acquisition at 6 dB: 61 of 100 trials through the whole chain of the C model (`make acquisition`,
   target 95), and the outcome of a trial changes with the beat at which the carrier starts.
-  `dv/top/load:acquire_3` and `acquire_4` do not lock, in agreement with the model.
+  `dv/top/load:acquire_1`, `acquire_4` and `acquire_5` do not lock at the top level; `acquire_1` and
+  `acquire_5` locked before APB transfers got a wait state, which moved the carrier's start.
 - `dv/top/load:los_neighbours`: the review case S6 at the top level (250 ksym/s at k = 8 between neighbours
   6 dB stronger at 1.2 times the symbol rate) never reports loss of signal, although the tuner unit run
   `dv/unit/tuner:los_neighbours_near` of the same case at 4 samples a symbol passes.
-- `dv/top/faults:mix16`: every grant, job, entry and burst equals the model, but carrier 1 writes one
-  unflagged frame with 167 of 2,048 wrong bits, and the ADC model reports one lost beat.
 - `dv/top/faults:ctx_dbe_cfg`: the configuration error, restart and cancel of the pending command are
   reached, but carriers 1 to 13 write no frame in the run, so the payload check has no error-free frame.
 - `dv/top/faults:ctx_reset_load`: in the reference run with every carrier on, carriers 1 to 15 write no
@@ -211,7 +211,6 @@ Tests that fail and stay in the suite (`dv/known_issues.txt`):
   of use case 4 is not shown at the top level.
 - `dv/top/faults:ring_full`: the first record after the full ring counts 1 dropped frame where 2 were
   dropped.
-- `dv/top/faults:ctx_dbe_state`: carrier 0 writes a frame flagged ACQUIRE with 89 of 2,048 wrong bits.
 
 Targets not met or not run:
 
@@ -226,8 +225,7 @@ Targets not met or not run:
 - The scheduler proofs are bounded (depths 30 and 40) on a reduced model of 4 carriers; the wait bound of
   the specification (5,184 cycles for 16 carriers) is checked by a simulation assertion only.
 - Of the 44 cover points of the test plan only two are written as cover properties, so `make coverage`
-  fails every cover-point group (listed as known issues), and the coverage figure above predates the
-  equalizer.
+  fails every cover-point group (listed as known issues).
 - CI on two cores was not measured.
 - Mutants 3, 4, 14, 26 and 34 survive and read as equivalent (reasons in `dv/known_issues.txt`), but no
   equivalence proof has passed: eqy cannot prove them, because each is invisible only from reset or only
