@@ -155,7 +155,7 @@ not listed here were not measured yet (see the known issues).
 | one tuner | 108,210 cells, 14,821 um² (before the shared halfband datapath, the shift-and-add products and the loss-of-signal filter 107,231 cells, 15,134 um²) | `make -C syn synth NZC_UNIT=tuner` |
 | one symbol engine without the equalizer, before the correlator was re-timed | 357,519 cells, 45,243 um², worst slack -381.6 ps in nzc_frame_corr (re-timed since, not synthesized again) | `make -C syn synth NZC_UNIT=engine` |
 | nzc_ingest layout, 16 carriers, without `HOLD_SLACK_MARGIN` | routed with no DRC violation; setup +98 ps (WC), +389 ps (BC); hold +50 ps (WC), -2 ps (BC) | `make -C syn route NZC_UNIT=ingest` |
-| mutants (36 one-line faults in `dv/mutants/table.tsv`) | 28 killed by their tests, 2 waived as equivalent with reasons, 6 surviving (known issues) | `make mutants` |
+| mutants (36 one-line faults in `dv/mutants/table.tsv`) | 27 killed by their tests, 2 waived as equivalent with reasons, 7 surviving (known issues) | `make mutants` |
 
 ## Known issues
 
@@ -227,7 +227,7 @@ Targets not met or not run:
 - Of the 44 cover points of the test plan only two are written as cover properties, so `make coverage`
   fails every cover-point group (listed as known issues).
 - CI on two cores was not measured.
-- Mutants 3, 4, 14, 26 and 34 survive and read as equivalent (reasons in `dv/known_issues.txt`), but no
+- Mutants 3, 4, 14, 26, 30 and 34 survive and read as equivalent (reasons in `dv/known_issues.txt`), but no
   equivalence proof has passed: eqy cannot prove them, because each is invisible only from reset or only
   while the output is not valid. Mutant 36 survives because no run saturates the OQPSK timing error.
 - The unit tests of nzc_mf and nzc_ingest still use their own models (`dv/unit/mf/nzc_mf_model.c`,
