@@ -227,9 +227,11 @@ Targets not met or not run:
 - Of the 44 cover points of the test plan only two are written as cover properties, so `make coverage`
   fails every cover-point group (listed as known issues).
 - CI on two cores was not measured.
-- Mutants 3, 4, 14, 26, 30 and 34 survive and read as equivalent (reasons in `dv/known_issues.txt`), but no
-  equivalence proof has passed: eqy cannot prove them, because each is invisible only from reset or only
-  while the output is not valid. Mutant 36 survives because no run saturates the OQPSK timing error.
+- Mutants 3, 4, 14, 26, 30, 34 and 36 survive (reasons in `dv/known_issues.txt`). Mutants 3, 4, 14 and 26
+  read as equivalent, but eqy cannot prove them, because each is invisible only from reset or only while
+  the output is not valid. Mutant 34 writes outside an array, and mutant 30, killed before the correlator
+  was re-timed, reads outside one; neither is proved. Mutant 36 survives because no run saturates the
+  OQPSK timing error.
 - The unit tests of nzc_mf and nzc_ingest still use their own models (`dv/unit/mf/nzc_mf_model.c`,
   `dv/unit/ingest/nzc_ingest_ref.c`), which repeat the block model; the tuner, timing, carrier and frame
   unit tests call the block model.
