@@ -82,8 +82,9 @@ def check_carrier(index, slots, report):
         expected = unpack_bits(frame["bits"], frame["payload_length"] * bits_per_symbol)
         llrs = image[32 : 32 + count]
         whole = count == len(expected) and len(llrs) == count
+        wrong = [i for i, (llr, bit) in enumerate(zip(llrs, expected)) if not decision_ok(llr, bit)]
         # a flagged frame is never failed, and counts as error-free only where every decision matches
-        if flags & EXCUSED and not (whole and all(decision_ok(llr, bit) for llr, bit in zip(llrs, expected))):
+        if flags & EXCUSED and (not whole or wrong):
             excused += 1
             continue
         if not whole:
@@ -92,7 +93,6 @@ def check_carrier(index, slots, report):
                 f"{len(expected)} bits sent"
             )
             continue
-        wrong = [i for i, (llr, bit) in enumerate(zip(llrs, expected)) if not decision_ok(llr, bit)]
         if wrong:
             failures.append(
                 f"slot {slot} frame {frame['sequence']} (flags {flags:04x}): {len(wrong)} of {count} hard "
