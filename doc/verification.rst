@@ -221,7 +221,8 @@ is scaled so that its nominal complex RMS sits ``backoff_db`` below 32,768, then
    * - ``start_cycle``, ``stop_cycle``
      - when the carrier is on the air
    * - ``cfg_...``
-     - settings passed to the testbench as they are: loop gains and shifts, ``cfg_carrier_fll_en``,
+     - settings passed to the testbench as they are: loop gains and shifts, the timing loop's tracking
+       shifts ``cfg_timing_kp_track`` and ``cfg_timing_ki_track``, ``cfg_carrier_fll_en``,
        ``cfg_carrier_blk_en``, ``cfg_carrier_kb``, ``cfg_timing_lock_shift``, the unique-word thresholds
        ``cfg_search_thr`` and ``cfg_check_thr``, ``cfg_carrier_ref``, the equalizer's ``cfg_eq_cma_en``,
        ``cfg_eq_dd_en``, ``cfg_eq_mu_cma`` and ``cfg_eq_mu_dd``, and ``cfg_tuner_los`` (TUNER_LOS, written

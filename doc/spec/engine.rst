@@ -323,12 +323,15 @@ A saturation of e counts in ``engine_regs_sat[NZC_SAT_TIMING]``. A job has 256 e
 PI loop
 -------
 
-KP and KI are unsigned 16-bit gains and KP_SHIFT and KI_SHIFT shifts of 0 to 31. For every error, in order:
+KP and KI are unsigned 16-bit gains. The loop has two gain sets, chosen once a job by the lock flag L
+that the job loads (Lock detector). A job that loads L = 0 uses the acquisition shifts sp = KP_SHIFT and
+si = KI_SHIFT. A job that loads L = 1 uses the tracking shifts sp = KP_SHIFT + KP_TRACK and
+si = KI_SHIFT + KI_TRACK, which can reach 38. For every error, in order:
 
 .. code-block:: text
 
-   tp = (e * KP) >>> KP_SHIFT                 (e * KP is 32 bits signed, exact)
-   ti = (e * KI) >>> KI_SHIFT
+   tp = (e * KP) >>> sp                       (e * KP is 32 bits signed, exact)
+   ti = (e * KI) >>> si
    I' = clamp(I + ti, -lim, lim)              (integrator, 32 bits signed)
    v' = clamp(I' + tp, -lim, lim)
 
@@ -340,6 +343,10 @@ LOOP_ENABLE = 0 no error changes I or v.
 
 When a job loads I and v they are clamped to +-lim of the job's own s, so an UPDATE of STEP never leaves the
 loop outside its limit.
+
+The tracking set narrows the loop from the first job after timing lock is gained, and the acquisition set
+returns from the first job after it is lost. I and v carry over unchanged, so the change of gains moves
+neither the step nor the phase. With KP_TRACK = KI_TRACK = 0 both sets are equal.
 
 Lock detector
 -------------
@@ -358,11 +365,54 @@ which gives the hysteresis. The new flag is saved and reaches the token of the c
 Loop settings
 -------------
 
-The gains and thresholds are the software's choice. With the AGC target at 6 x 10^7 (z about 5,500 rms per
-rail), KP = 3000, KP_SHIFT = 0, KI = 4000, KI_SHIFT = 10, LOCK_SHIFT = 4 and UNLOCK_SHIFT = 6 acquire QPSK
-within about ten jobs and track a symbol clock 100 ppm fast or slow at exactly 2.0 and 4.0 samples a symbol
-without slips at an Es/N0 of 14 dB. Each of these four cases was run for 80 jobs (20,480 symbols) through
-the whole engine, with timing lock held from job 10 on and frame lock reached.
+The gains and thresholds are the software's choice. The slope of the Gardner detector is about
+1.25 P / 2^16 per symbol of timing error for roll-off 0.2, where P is the mean power per rail at the symbol
+centres (P is close to the AGC target times Es / (Es + N0) / 1.9). A job holds the step for two outputs per
+error, so the loop gains per symbol, in symbols of timing, are
+
+.. code-block:: text
+
+   Kp = 2 KP D 2^-(30 + sp) / sps          Ki = 2 KI D 2^-(30 + si) / sps
+
+with D the detector slope and sps the samples a symbol. A KP_TRACK of 2 and a KI_TRACK of 4 divide the
+noise bandwidth by four and keep the damping.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - setting
+     - acquisition to tracking, 2.25 samples a symbol
+     - QPSK at exactly 2.0 and 4.0 samples a symbol
+   * - AGC target
+     - 2^26
+     - 6 x 10^7
+   * - KP, KP_SHIFT, KP_TRACK
+     - 16000, 0, 2
+     - 3000, 0, 0
+   * - KI, KI_SHIFT, KI_TRACK
+     - 64, 0, 4
+     - 4000, 10, 0
+   * - LOCK_SHIFT, UNLOCK_SHIFT
+     - 4, 6
+     - 4, 6
+   * - noise bandwidth Bn T
+     - 0.003 acquiring, 0.0007 tracking (8 dB)
+     - 0.0007 at 2.0, 0.0005 at 4.0 (14 dB)
+   * - damping
+     - 0.7 in both sets
+     - 0.56 at 2.0, 0.40 at 4.0
+
+The second set acquires QPSK within about ten jobs and tracks a symbol clock 100 ppm fast or slow at
+exactly 2.0 and 4.0 samples a symbol without slips at an Es/N0 of 14 dB. Each of these four cases was run
+for 80 jobs (20,480 symbols) through the whole engine, with timing lock held from job 10 on and frame lock
+reached. The first set is the one of the symbol error rate runs of the top level. At an Es/N0 near 8 dB
+the self-noise and noise of the detector call for a narrow loop while tracking, but a loop that narrow
+pulls in 100 ppm too slowly, so the tracking set takes over only once timing lock is held.
+
+Note that a loop damped far below 0.5 rings at its natural period and can lose timing lock on a
+100 ppm clock even at high Es/N0. KP = 1000 and KI = 16 with zero shifts at the AGC target of 2^26 and
+2.25 samples a symbol give a damping of about 0.1.
 
 OQPSK
 -----
@@ -492,6 +542,14 @@ Bits not listed are reserved, written as zero and ignored.
      - LOOP_ENABLE
      - [24]
      - 1 lets errors update the PI loop
+   * - 1
+     - KP_TRACK
+     - [27:25]
+     - added to KP_SHIFT in a job that loads L = 1
+   * - 1
+     - KI_TRACK
+     - [30:28]
+     - added to KI_SHIFT in a job that loads L = 1
 
 State words
 -----------

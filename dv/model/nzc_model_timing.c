@@ -69,6 +69,12 @@ void nzc_timing_begin(nzc_timing_t *t, const nzc_eng_ctx_t *ctx, const nzc_token
     t->integ = clamp64(t->integ, -t->lim, t->lim);
     t->v = clamp64(t->v, -t->lim, t->lim);
     t->v_loaded = t->v;
+
+    /* tracking gains while the loaded lock flag is set */
+    if (t->lock) {
+        t->kp_shift += (int)nzc_eng_field(cfg[1], 25, 3);
+        t->ki_shift += (int)nzc_eng_field(cfg[1], 28, 3);
+    }
     for (int k = 0; k < NZC_JOB_OUTPUTS; k++) t->has_error[k] = 0;
     t->n = 0;
     t->sum_all = t->sum_odd = t->sum_even = t->sum_metric = 0;

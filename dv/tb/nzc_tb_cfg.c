@@ -62,6 +62,8 @@ enum {
     EQ_DD_EN,
     EQ_MU_CMA,
     EQ_MU_DD,
+    TIMING_KP_TRACK,
+    TIMING_KI_TRACK,
     SETTINGS
 };
 
@@ -78,6 +80,8 @@ static const struct {
     /* the amplitude of the agc target of 2^26 */
     {"cfg_carrier_ref", 8000},
     {"cfg_eq_cma_en", 1},    {"cfg_eq_dd_en", 1},    {"cfg_eq_mu_cma", 15},  {"cfg_eq_mu_dd", 16},
+    /* extra shifts of the timing gains once timing lock is held */
+    {"cfg_timing_kp_track", 0}, {"cfg_timing_ki_track", 0},
 };
 
 typedef struct {
@@ -228,6 +232,10 @@ static void build(cfg_carrier_t *c)
     timing[NZC_CTX_TIMING_UNLOCK_SHIFT_WORD] |=
         field(6, NZC_CTX_TIMING_UNLOCK_SHIFT_SHIFT, NZC_CTX_TIMING_UNLOCK_SHIFT_WIDTH);
     timing[NZC_CTX_TIMING_LOOP_ENABLE_WORD] |= field(1, NZC_CTX_TIMING_LOOP_ENABLE_SHIFT, NZC_CTX_TIMING_LOOP_ENABLE_WIDTH);
+    timing[NZC_CTX_TIMING_KP_TRACK_WORD] |=
+        field((uint64_t)c->setting[TIMING_KP_TRACK], NZC_CTX_TIMING_KP_TRACK_SHIFT, NZC_CTX_TIMING_KP_TRACK_WIDTH);
+    timing[NZC_CTX_TIMING_KI_TRACK_WORD] |=
+        field((uint64_t)c->setting[TIMING_KI_TRACK], NZC_CTX_TIMING_KI_TRACK_SHIFT, NZC_CTX_TIMING_KI_TRACK_WIDTH);
 
     /* carrier loops */
     carrier[NZC_CTX_CARRIER_KP_WORD] |= field((uint64_t)c->setting[CARRIER_KP], NZC_CTX_CARRIER_KP_SHIFT, NZC_CTX_CARRIER_KP_WIDTH);

@@ -65,6 +65,8 @@ module nzc_timing
   localparam int unsigned SumAW = 26;
   localparam int unsigned DiffAW = 27;
   localparam int unsigned KW = 9;
+  localparam int unsigned ShiftW = 6;
+  localparam int unsigned TrackW = 3;
 
   typedef logic signed [NZC_SAMPLE_W-1:0] sample_t;
   typedef logic signed [LoopW-1:0] loop_t;
@@ -74,8 +76,8 @@ module nzc_timing
     logic [StepW-1:0] step;
     logic [15:0] kp;
     logic [15:0] ki;
-    logic [4:0] kp_shift;
-    logic [4:0] ki_shift;
+    logic [ShiftW-1:0] kp_shift;
+    logic [ShiftW-1:0] ki_shift;
     logic [3:0] lock_shift;
     logic [3:0] unlock_shift;
     logic loop_enable;
@@ -96,6 +98,8 @@ module nzc_timing
   logic next_lost_q;
   logic next_bad_q;
   loop_cfg_t next_cfg_q;
+  logic [TrackW-1:0] next_kp_track_q;
+  logic [TrackW-1:0] next_ki_track_q;
   loop_t next_lim_q;
   logic [MuW-1:0] next_mu_q;
   logic next_lock_q;
@@ -254,8 +258,10 @@ module nzc_timing
           next_lim_q <= loop_t'(ctx_timing_rsp.rdata[31:6]);
         end
         3'd1: begin
-          next_cfg_q.kp_shift <= ctx_timing_rsp.rdata[4:0];
-          next_cfg_q.ki_shift <= ctx_timing_rsp.rdata[12:8];
+          next_cfg_q.kp_shift <= ShiftW'(ctx_timing_rsp.rdata[4:0]);
+          next_cfg_q.ki_shift <= ShiftW'(ctx_timing_rsp.rdata[12:8]);
+          next_kp_track_q <= ctx_timing_rsp.rdata[27:25];
+          next_ki_track_q <= ctx_timing_rsp.rdata[30:28];
           next_cfg_q.lock_shift <= ctx_timing_rsp.rdata[19:16];
           next_cfg_q.unlock_shift <= ctx_timing_rsp.rdata[23:20];
           next_cfg_q.loop_enable <= ctx_timing_rsp.rdata[24];
@@ -280,6 +286,13 @@ module nzc_timing
         next_integ_q <= '0;
         next_centre_q <= '0;
       end
+
+      // tracking gains for a job that starts locked
+      if (next_lock_q && !next_bad_q) begin
+        next_cfg_q.kp_shift <= next_cfg_q.kp_shift + ShiftW'(next_kp_track_q);
+        next_cfg_q.ki_shift <= next_cfg_q.ki_shift + ShiftW'(next_ki_track_q);
+      end
+
       next_step_q <= next_cfg_q.step + (next_bad_q ? '0 : StepW'(next_v_q));
       if (next_bad_q) begin
         next_v_q <= '0;

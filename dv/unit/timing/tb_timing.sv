@@ -11,7 +11,9 @@ module tb_timing;
     input int lock_shift,
     input int unlock_shift,
     input int loop_enable,
-    input int oqpsk
+    input int oqpsk,
+    input int kp_track,
+    input int ki_track
   );
   import "DPI-C" function int tm_model_fb(
     input int k,
@@ -192,6 +194,8 @@ module tb_timing;
   int oqpsk;
   int lock_shift;
   int unlock_shift;
+  int kp_track;
+  int ki_track;
   longint cur_base;
 
   always_comb begin
@@ -471,6 +475,8 @@ module tb_timing;
     if (!$value$plusargs("oqpsk=%d", oqpsk)) oqpsk = 0;
     if (!$value$plusargs("lock_shift=%d", lock_shift)) lock_shift = 3;
     if (!$value$plusargs("unlock_shift=%d", unlock_shift)) unlock_shift = 4;
+    if (!$value$plusargs("kp_track=%d", kp_track)) kp_track = 0;
+    if (!$value$plusargs("ki_track=%d", ki_track)) ki_track = 0;
     inject_dbe = 1'b0;
     if (!$value$plusargs("sps=%f", sps[0])) sps[0] = 4.0;
     if (!$value$plusargs("ppm=%f", ppm[0])) ppm[0] = -100.0;
@@ -489,8 +495,10 @@ module tb_timing;
                     17 + c, oqpsk);
       step = 32'($rtoi(sps[c] / 2.0 * 1073741824.0 + 0.5));
       cfg_mem[c][0] = {16'd4000, 16'd3000, step};
-      cfg_mem[c][1] = {39'd0, 1'b1, 4'(unlock_shift), 4'(lock_shift), 3'd0, 5'd10, 3'd0, 5'd0};
-      tm_model_config(c, int'(step), 3000, 4000, 0, 10, lock_shift, unlock_shift, 1, oqpsk);
+      cfg_mem[c][1] = {33'd0, 3'(ki_track), 3'(kp_track), 1'b1, 4'(unlock_shift), 4'(lock_shift), 3'd0,
+                       5'd10, 3'd0, 5'd0};
+      tm_model_config(c, int'(step), 3000, 4000, 0, 10, lock_shift, unlock_shift, 1, oqpsk, kp_track,
+                      ki_track);
       position[c] = 64;
       need_fresh[c] = 1'b1;
       owned[c] = 1'b0;

@@ -49,11 +49,12 @@ static int32_t sample(int carrier, long index, int rail) {
 }
 
 void tm_model_config(int carrier, int step, int kp, int ki, int kp_shift, int ki_shift,
-                     int lock_shift, int unlock_shift, int loop_enable, int oqpsk) {
+                     int lock_shift, int unlock_shift, int loop_enable, int oqpsk, int kp_track, int ki_track) {
   uint64_t *cfg = ctx[carrier].cfg[NZC_BANK_TIMING];
   cfg[0] = (uint64_t)(uint32_t)step | ((uint64_t)(kp & 0xffff) << 32) | ((uint64_t)(ki & 0xffff) << 48);
   cfg[1] = (uint64_t)(kp_shift & 31) | ((uint64_t)(ki_shift & 31) << 8) | ((uint64_t)(lock_shift & 15) << 16) |
-           ((uint64_t)(unlock_shift & 15) << 20) | ((uint64_t)(loop_enable & 1) << 24);
+           ((uint64_t)(unlock_shift & 15) << 20) | ((uint64_t)(loop_enable & 1) << 24) |
+           ((uint64_t)(kp_track & 7) << 25) | ((uint64_t)(ki_track & 7) << 28);
   modulation[carrier] = oqpsk ? NZC_MOD_OQPSK : NZC_MOD_QPSK;
   nzc_eng_build.has_eq = 0;
   nzc_eng_build.has_oqpsk = 1;
