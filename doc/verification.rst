@@ -820,11 +820,14 @@ dv/top/system``. The loop settings of qpsk_two were chosen on its first seed. Wi
        carriers 0 and 2 carried 1 to 4 wrong bits unflagged. 439 grants, 86,848 entries and 873 bursts
        compared; ``threshold_same_cycle`` hit twice. Carrier 1 (250 ksym/s) has no job within the run.
    * - top level, load:ser_qpsk, load:ser_8psk
-     - fail. QPSK at 8.2154 dB: 4,078 of 16,384 symbols wrong in the four whole frames written (SER 0.25,
-       measured Es/N0 offset +7.3 dB); 8PSK at 13.5512 dB: 11,093 of 24,576 (SER 0.45, +10.7 dB), half
-       the frames flagged SLIP, RTL equal to the model. In the C model the timing lock flag of this
-       carrier falls after about 2,300 symbols and returns after about 5,000 even at 20 dB, and holds with
-       the symbol clock at 0 ppm.
+     - QPSK passes: 267 of 24,576 symbols wrong in the six whole frames after symbol 2,000 (SER 1.086e-2,
+       measured Es/N0 offset +0.098 dB), 39 to 51 errors in every frame. 8PSK fails: 1,851 of 24,576
+       (SER 7.5e-2, +3.2 dB). Its last four frames have 39 to 60 errors each (183 of 16,384, +0.13 dB). The
+       first pilot interval of the first frame has 569 errors while the carrier's frequency loop pulls in,
+       and the last pilot interval of the second frame 1,021 after a false 45 degree rotation at its pilot
+       check (flagged SLIP). Both runs use the timing gains of Loop settings (Symbol engine) with a tracking
+       set, and the RTL equals the model in both. With the testbench's default timing gains ser_qpsk gave
+       SER 0.42 (+11.2 dB).
    * - top level, load:acquire_1 to acquire_5
      - START lands on stream beat 1,709. Trials 1, 2 and 5 report frame lock with 13 jobs granted and pass;
        3 and 4 never lock and fail. Every entry and burst was equal to the model.

@@ -304,7 +304,16 @@ def ring_ser(rings_path, directory, run, skip):
                 skipped += 1
                 continue
             wrong = [(llr >= 0x80) != (bit == 1) or llr == 0 for llr, bit in zip(llrs, expected)]
-            errors += sum(any(wrong[k : k + width]) for k in range(0, count, width))
+            frame_errors = sum(any(wrong[k : k + width]) for k in range(0, count, width))
+            errors += frame_errors
+            # errors per pilot interval show where a frame went wrong
+            spacing = width * (record["pilot_spacing"] or frame["payload_length"])
+            blocks = [sum(any(wrong[k : k + width]) for k in range(first, min(first + spacing, count), width))
+                      for first in range(0, count, spacing)]
+            print(
+                f"ser: carrier {index} frame at symbol {frame['first_symbol']} flags 0x{flags:04x}: "
+                f"{frame_errors}/{count // width}, by pilot interval {blocks}"
+            )
             symbols += count // width
             frames += 1
             flagged += 1 if flags & nzc_frames.EXCUSED else 0

@@ -31,10 +31,10 @@ one interrupt line.
 - A scheduler that grants 256-symbol jobs to two engines oldest data first and measures occupancy, waits
   and overruns.
 - Two symbol engines of five stages: 41-tap RRC matched filter with AGC; cubic Farrow interpolator with a
-  Gardner detector, PI loop and lock detector; 11-tap T/2 equalizer with CMA, decision-directed LMS and
-  divergence detection; carrier recovery (block frequency estimate gated on timing lock, FLL,
-  decision-directed PLL, pilot-aided phase, ambiguity and slip correction, OQPSK rail realignment with the
-  OQPSK timing error and lock metric returned to the interpolator, a short-window lock-drop event);
+  Gardner detector, PI loop (narrowed once locked) and lock detector; 11-tap T/2 equalizer with CMA,
+  decision-directed LMS and divergence detection; carrier recovery (block frequency estimate gated on timing
+  lock, FLL, decision-directed PLL, pilot-aided phase, ambiguity and slip correction, OQPSK rail realignment
+  with the OQPSK timing error and lock metric returned to the interpolator, a short-window lock-drop event);
   unique-word search, verify, lock and flywheel, SNR and noise estimation, and 6-bit max-log LLRs for BPSK,
   QPSK, OQPSK and 8PSK.
 - Frame records flagged for slips, loss of signal, timing unlock, equalizer resets and the windows around
@@ -146,6 +146,9 @@ not listed here were not measured yet (see the known issues).
 | tuner alias rejection into a 2 samples a symbol, roll-off 0.35 passband | 71.3 dB (k = 1) to 67.6 dB (k = 7, 8), target 60 dB | `make test` (`dv/unit/tuner:tone`) |
 | tuner spurious-free range | 95.1 to 101.6 dBc at the output, NCO 92.9 and 109.3 dBc, target 70 dBc | `make test` (`dv/unit/tuner:tone`, `nco`) |
 | interpolator at exactly 4.0 and 2.0 samples a symbol, symbol clock +/-100 ppm, 20,480 symbols | no symbol errors after job 10; advances of 3 and of 0 occur and stay bounded | `make test` (`dv/unit/timing:r5_*`, `dv/unit/engine:r5_*`) |
+| timing loop narrowed once locked (KP_TRACK 2, KI_TRACK 4) at 2.0 and 2.25 samples a symbol, +100 ppm, 14 dB, 80 jobs | every output equal to the model, no symbol errors after job 10, timing lock held in 78 and 71 jobs | `make test` (`dv/unit/timing:track_sps2_fast`, `track_sps225_fast`) |
+| uncoded QPSK at Es/N0 8.2154 dB (SER 1e-2 in theory), 50 Msym/s, 2.25 samples a symbol, 0.2% offset, +100 ppm, seed 7, every whole frame after symbol 2,000 | 267 of 24,576 symbols wrong (SER 1.086e-2), measured Es/N0 offset +0.098 dB, limit 0.3 dB | `make test` (`dv/top/load:ser_qpsk`) |
+| uncoded 8PSK at Es/N0 13.5512 dB, same carrier and checks | 1,851 of 24,576 wrong (SER 7.5e-2, +3.2 dB, not met); the last four frames 183 of 16,384 (+0.13 dB) | `make test` (`dv/top/load:ser_8psk`) |
 | new QPSK carrier at 50 Msym/s, Es/N0 6 dB, offset drawn from -5% to +5%, frame lock within 4,096 symbols, whole chain of the C model | 61 of 100 (seeds 1 to 100), target 95 (not met); misses printed | `make acquisition` |
 | RTL coverage over the unit and top-level runs (rtl/ without the checkers and memory models) | lines 98.3% (3,026 of 3,078), branches 98.0% (1,932 of 1,972), target 90% each; 2 of the 44 cover points of the test plan written (known issue) | `make test COVERAGE=1`, then `make coverage` |
 | DMA ring pointers never overtake, each record written once and in slot order (2 carriers, 4 slots) | proved by k-induction at depth 4 | `make formal` (`formal/nzc_dma_ring.sby`) |
@@ -192,10 +195,16 @@ Tests that fail and stay in the suite (`dv/known_issues.txt`):
   after three frames flagged SLIP, the RTL equal to the model. The run passes, because the payload check
   counts wrong frames before a carrier's first error-free frame as acquisition, so this frame is not
   caught by it.
-- Symbol error rate is far from theory: `dv/top/load:ser_qpsk` (SER 0.25 at 8.2 dB, +7.3 dB) and `ser_8psk`
-  (0.45 at 13.6 dB, +10.7 dB). The timing lock of the 50 Msym/s carrier at 2.25 samples a symbol and
-  +100 ppm falls after about 2,300 symbols and returns after about 5,000 even at 20 dB, in the RTL and the
-  model alike; at 0 ppm it holds.
+- `dv/top/load:ser_8psk` misses its target: 1,851 of 24,576 symbols wrong at 13.6 dB (SER 7.5e-2,
+  measured Es/N0 offset +3.2 dB, limit 0.3 dB), the RTL equal to the model. The timing loop tracks, and the
+  last four frames alone give 183 of 16,384 (+0.13 dB). The errors come from two blocks: the carrier's
+  frequency loop is still pulling in during the first block of the first frame (569 errors), and a pilot
+  check of the second frame turns the phase by a false 45 degrees (1,021 errors, flagged SLIP). nzc_frame
+  decides the rotation on hard signs, and on 8PSK the Q signs of a BPSK pilot on the real axis are noise,
+  so a 32-symbol pilot picks an odd rotation now and then at any Es/N0.
+- The testbench's default timing gains (KP = 1000, KI = 16, no shifts) damp the loop to about 0.1 at
+  2.25 samples a symbol, so the timing lock of a +100 ppm carrier rings and can fall during the first jobs
+  even at 20 dB. Only the symbol error rate scenarios set their own gains.
 - Acquisition at 6 dB: 61 of 100 trials through the whole chain of the C model (`make acquisition`,
   target 95), and the outcome of a trial changes with the beat at which the carrier starts.
   `dv/top/load:acquire_1`, `acquire_4` and `acquire_5` do not lock at the top level; `acquire_1` and
