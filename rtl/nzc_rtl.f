@@ -1,4 +1,5 @@
 rtl/nzc_pkg.sv
+rtl/nzc_ctx_word_pkg.sv
 rtl/common/nzc_secded_pkg.sv
 rtl/common/nzc_rst_sync.sv
 rtl/common/nzc_ram_1p.sv

@@ -7,7 +7,7 @@ nzc_expand = $(foreach line,$(shell sed -e 's/^-f  */-f:/' -e '/^-G/d' -e '/^\/\
   $(if $(filter -f:%,$(line)),$(call nzc_expand,$(NZC_ROOT)/$(patsubst -f:%,%,$(line))),$(NZC_ROOT)/$(line)))
 
 NZC_RTL_FILES := $(call nzc_expand,$(NZC_ROOT)/rtl/nzc_rtl.f)
-NZC_COMMON_FILES := $(filter $(NZC_ROOT)/rtl/nzc_pkg.sv $(NZC_ROOT)/rtl/common/%,$(NZC_RTL_FILES))
+NZC_COMMON_FILES := $(filter $(NZC_ROOT)/rtl/nzc_pkg.sv $(NZC_ROOT)/rtl/nzc_ctx_word_pkg.sv $(NZC_ROOT)/rtl/common/%,$(NZC_RTL_FILES))
 
 NZC_UNIT_FILES_top = $(NZC_RTL_FILES)
 NZC_UNIT_FILES_ingest = $(NZC_COMMON_FILES) $(filter $(NZC_ROOT)/rtl/ingest/%,$(NZC_RTL_FILES))

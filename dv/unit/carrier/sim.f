@@ -1,4 +1,5 @@
 rtl/nzc_pkg.sv
+rtl/nzc_ctx_word_pkg.sv
 rtl/engine/nzc_carrier_sincos.sv
 rtl/engine/nzc_carrier_cordic.sv
 rtl/engine/nzc_carrier_freq.sv

@@ -1,4 +1,5 @@
 rtl/nzc_pkg.sv
+rtl/nzc_ctx_word_pkg.sv
 rtl/engine/nzc_eq_filter.sv
 rtl/engine/nzc_eq_update.sv
 rtl/engine/nzc_eq_ctx.sv

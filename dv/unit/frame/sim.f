@@ -1,4 +1,5 @@
 rtl/nzc_pkg.sv
+rtl/nzc_ctx_word_pkg.sv
 rtl/engine/nzc_frame_tables.sv
 rtl/engine/nzc_frame_scale.sv
 rtl/engine/nzc_frame_stamp.sv

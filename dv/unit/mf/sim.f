@@ -1,4 +1,5 @@
 rtl/nzc_pkg.sv
+rtl/nzc_ctx_word_pkg.sv
 rtl/engine/nzc_mf_fir.sv
 rtl/engine/nzc_mf_agc.sv
 rtl/engine/nzc_mf.sv

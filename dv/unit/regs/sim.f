@@ -1,4 +1,5 @@
 rtl/nzc_pkg.sv
+rtl/nzc_ctx_word_pkg.sv
 -f rtl/regs/nzc_regs.f
 rtl/sva/nzc_regs_sva.sv
 dv/unit/regs/tb_regs_ctx.sv

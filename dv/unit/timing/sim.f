@@ -1,4 +1,5 @@
 rtl/nzc_pkg.sv
+rtl/nzc_ctx_word_pkg.sv
 rtl/engine/nzc_timing_interp.sv
 rtl/engine/nzc_timing_loop.sv
 rtl/engine/nzc_timing.sv

@@ -1,0 +1,279 @@
+package nzc_ctx_word_pkg;
+
+  import nzc_pkg::*;
+
+  localparam int unsigned NZC_CTX_COEF_W = 16;
+  localparam int unsigned NZC_CTX_WORD_COEFS = 4;
+  localparam int unsigned NZC_CTX_RAIL_W = 21;
+  localparam int unsigned NZC_CTX_WORD_RAILS = 3;
+  localparam int unsigned NZC_CTX_WORD_SAMPLES = 2;
+
+  // mf bank
+  typedef struct packed {
+    logic [60:0] reserved0;
+    nzc_mod_e    modulation;
+  } nzc_mf_cfg_job_t;
+
+  typedef struct packed {
+    logic [6:0]  reserved0;
+    logic        agc_enable;
+    logic [3:0]  agc_tol_shift;
+    logic [3:0]  agc_step_shift;
+    logic [15:0] agc_init_gain;
+    logic [31:0] agc_target;
+  } nzc_mf_cfg_agc_t;
+
+  typedef struct packed {
+    logic [NZC_CTX_WORD_COEFS-1:0][NZC_CTX_COEF_W-1:0] coef;
+  } nzc_mf_cfg_coef_t;
+
+  typedef struct packed {
+    logic [47:0]               reserved0;
+    logic [NZC_CTX_COEF_W-1:0] coef;
+  } nzc_mf_cfg_centre_t;
+
+  typedef struct packed {
+    logic [47:0] reserved0;
+    logic [15:0] gain;
+  } nzc_mf_state_gain_t;
+
+  typedef union packed {
+    nzc_mf_cfg_job_t    cfg_job;
+    nzc_mf_cfg_agc_t    cfg_agc;
+    nzc_mf_cfg_coef_t   cfg_coef;
+    nzc_mf_cfg_centre_t cfg_centre;
+    nzc_mf_state_gain_t state_gain;
+  } nzc_mf_ctx_word_t;
+
+  // timing bank
+  typedef struct packed {
+    logic [15:0] ki;
+    logic [15:0] kp;
+    logic [31:0] step;
+  } nzc_timing_cfg_loop_t;
+
+  typedef struct packed {
+    logic [38:0] reserved2;
+    logic        loop_enable;
+    logic [3:0]  unlock_shift;
+    logic [3:0]  lock_shift;
+    logic [2:0]  reserved1;
+    logic [4:0]  ki_shift;
+    logic [2:0]  reserved0;
+    logic [4:0]  kp_shift;
+  } nzc_timing_cfg_shift_t;
+
+  typedef struct packed {
+    logic [30:0] reserved1;
+    logic        lock;
+    logic [1:0]  reserved0;
+    logic [29:0] mu;
+  } nzc_timing_state_phase_t;
+
+  typedef struct packed {
+    logic signed [31:0] v;
+    logic signed [31:0] integral;
+  } nzc_timing_state_filter_t;
+
+  typedef struct packed {
+    logic [31:0] reserved0;
+    nzc_cplx_t   centre;
+  } nzc_timing_state_centre_t;
+
+  typedef union packed {
+    nzc_timing_cfg_loop_t     cfg_loop;
+    nzc_timing_cfg_shift_t    cfg_shift;
+    nzc_timing_state_phase_t  state_phase;
+    nzc_timing_state_filter_t state_filter;
+    nzc_timing_state_centre_t state_centre;
+  } nzc_timing_ctx_word_t;
+
+  // eq bank
+  typedef struct packed {
+    logic [7:0]  dd_off;
+    logic [7:0]  dd_on;
+    logic        reserved1;
+    logic        div_en;
+    logic        dd_en;
+    logic [4:0]  mu_dd;
+    logic [1:0]  reserved0;
+    logic        cma_en;
+    logic [4:0]  mu_cma;
+    logic [31:0] cma_r2;
+  } nzc_eq_cfg_cma_t;
+
+  typedef struct packed {
+    logic [31:0] err_limit;
+    logic [31:0] tap_limit;
+  } nzc_eq_cfg_limit_t;
+
+  // rail 3w + k of tap word w, even rails real and odd rails imaginary
+  typedef struct packed {
+    logic reserved0;
+    logic [NZC_CTX_WORD_RAILS-1:0][NZC_CTX_RAIL_W-1:0] rail;
+  } nzc_eq_state_taps_t;
+
+  typedef struct packed {
+    logic [8:0]                reserved0;
+    logic [15:0]               div_count;
+    logic [7:0]                run_nd;
+    logic [7:0]                run_dd;
+    logic                      acq;
+    logic                      mode;
+    logic [NZC_CTX_RAIL_W-1:0] rail;
+  } nzc_eq_state_mode_t;
+
+  // sample 0 of line word i is x[-(2i+1)], sample 1 is x[-(2i+2)]
+  typedef struct packed {nzc_cplx_t [NZC_CTX_WORD_SAMPLES-1:0] sample;} nzc_eq_state_line_t;
+
+  typedef union packed {
+    nzc_eq_cfg_cma_t    cfg_cma;
+    nzc_eq_cfg_limit_t  cfg_limit;
+    nzc_eq_state_taps_t state_taps;
+    nzc_eq_state_mode_t state_mode;
+    nzc_eq_state_line_t state_line;
+  } nzc_eq_ctx_word_t;
+
+  // carrier bank
+  typedef struct packed {
+    logic [2:0] reserved5;
+    logic [4:0] kpil;
+    logic [2:0] reserved4;
+    logic [4:0] kb;
+    logic [7:0] lock_off;
+    logic [7:0] lock_on;
+    logic [3:0] reserved3;
+    logic       pilot_en;
+    logic       blk_en;
+    logic       fll_en;
+    logic       pll_en;
+    logic [2:0] reserved2;
+    logic [4:0] kf;
+    logic [2:0] reserved1;
+    logic [4:0] ki;
+    logic [2:0] reserved0;
+    logic [4:0] kp;
+  } nzc_carrier_cfg_loop_t;
+
+  typedef struct packed {
+    logic [8:0]  reserved1;
+    logic [6:0]  drop_thr;
+    logic        reserved0;
+    logic [14:0] ref_radius;
+    logic [31:0] nu_init;
+  } nzc_carrier_cfg_init_t;
+
+  typedef struct packed {
+    logic [31:0] nu;
+    logic [31:0] theta;
+  } nzc_carrier_state_phase_t;
+
+  typedef struct packed {
+    logic [26:0] reserved1;
+    logic        low;
+    logic [2:0]  gear;
+    logic        lock;
+    logic [7:0]  score;
+    logic [2:0]  reserved0;
+    logic [3:0]  drop_count;
+    logic        prev_valid;
+    logic [15:0] phi_prev;
+  } nzc_carrier_state_lock_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] d511_im;
+    logic [15:0] d511_re;
+    logic [15:0] d510_re;
+  } nzc_carrier_state_history_t;
+
+  typedef union packed {
+    nzc_carrier_cfg_loop_t      cfg_loop;
+    nzc_carrier_cfg_init_t      cfg_init;
+    nzc_carrier_state_phase_t   state_phase;
+    nzc_carrier_state_lock_t    state_lock;
+    nzc_carrier_state_history_t state_history;
+  } nzc_carrier_ctx_word_t;
+
+  // frame bank
+  typedef struct packed {logic [63:0] pattern;} nzc_frame_cfg_pattern_t;
+
+  typedef struct packed {
+    logic [17:0] reserved0;
+    logic        pilot_after_last;
+    logic [12:0] pilot_spacing;
+    logic [6:0]  pilot_len;
+    logic [16:0] payload_len;
+    logic [7:0]  uw_len;
+  } nzc_frame_cfg_length_t;
+
+  typedef struct packed {
+    logic [15:0] lock_snr;
+    logic [11:0] reserved1;
+    logic [3:0]  llr_frac;
+    logic        reserved0;
+    logic [2:0]  est_shift;
+    logic [3:0]  max_miss;
+    logic [7:0]  pilot_thr;
+    logic [7:0]  check_thr;
+    logic [7:0]  search_thr;
+  } nzc_frame_cfg_threshold_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] ts_offset;
+    logic [31:0] step;
+  } nzc_frame_cfg_stamp_t;
+
+  typedef struct packed {logic [63:0] signs;} nzc_frame_state_history_t;
+
+  typedef struct packed {
+    logic [6:0]  reserved0;
+    logic        est_valid;
+    logic [31:0] p_est;
+    logic [23:0] a_est;
+  } nzc_frame_state_estimate_t;
+
+  typedef struct packed {
+    logic [9:0]  reserved0;
+    logic        prev_timing_lock;
+    logic [7:0]  hist_count;
+    logic [3:0]  miss;
+    logic [16:0] pay;
+    logic [12:0] ch;
+    logic [6:0]  pos;
+    logic [1:0]  seg;
+    logic [1:0]  state;
+  } nzc_frame_state_sync_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] flags;
+    logic [31:0] next_seq;
+  } nzc_frame_state_record_t;
+
+  typedef struct packed {logic [NZC_TS_W-1:0] ts;} nzc_frame_state_stamp_t;
+
+  typedef struct packed {
+    logic [19:0] reserved0;
+    logic        newer;
+    logic        valid;
+    logic [7:0]  since;
+    logic [17:0] count;
+    logic [15:0] flags;
+  } nzc_frame_state_closing_t;
+
+  typedef union packed {
+    nzc_frame_cfg_pattern_t    cfg_pattern;
+    nzc_frame_cfg_length_t     cfg_length;
+    nzc_frame_cfg_threshold_t  cfg_threshold;
+    nzc_frame_cfg_stamp_t      cfg_stamp;
+    nzc_frame_state_history_t  state_history;
+    nzc_frame_state_estimate_t state_estimate;
+    nzc_frame_state_sync_t     state_sync;
+    nzc_frame_state_record_t   state_record;
+    nzc_frame_state_stamp_t    state_stamp;
+    nzc_frame_state_closing_t  state_closing;
+  } nzc_frame_ctx_word_t;
+
+endpackage
