@@ -1,5 +1,6 @@
 module nzc_mf
   import nzc_pkg::*;
+  import nzc_ctx_word_pkg::*;
 #(
     parameter int unsigned LEAD_IDX_W = 12
 ) (
@@ -89,6 +90,7 @@ module nzc_mf
   logic [3:0] fetch_issued_q;
   logic [3:0] fetch_answered_q;
   logic [3:0] fetch_total;
+  nzc_mf_ctx_word_t rsp_word;
 
   // slot
   logic in_slot_q;
@@ -209,30 +211,33 @@ module nzc_mf
   end
 
   // prefetched data words
+  assign rsp_word = nzc_mf_ctx_word_t'(ctx_mf_rsp.rdata);
+
   always_ff @(posedge clk) begin
     if (next_state_q == NEXT_LOAD && ctx_mf_rsp_valid) begin
       if (fetch_answered_q == 4'd0) begin
-        next_modulation_q <= nzc_mod_e'(ctx_mf_rsp.rdata[2:0]);
+        next_modulation_q <= rsp_word.cfg_job.modulation;
       end
       if (fetch_answered_q == 4'd1) begin
-        next_agc_target_q <= ctx_mf_rsp.rdata[PowerW-1:0];
-        next_agc_step_shift_q <= ctx_mf_rsp.rdata[51:48];
-        next_agc_enable_q <= ctx_mf_rsp.rdata[56];
-        next_tol_q <= ctx_mf_rsp.rdata[PowerW-1:0] >> ctx_mf_rsp.rdata[55:52];
-        next_gain_q <= ctx_mf_rsp.rdata[47:32];
+        next_agc_target_q <= rsp_word.cfg_agc.agc_target;
+        next_agc_step_shift_q <= rsp_word.cfg_agc.agc_step_shift;
+        next_agc_enable_q <= rsp_word.cfg_agc.agc_enable;
+        next_tol_q <= rsp_word.cfg_agc.agc_target >> rsp_word.cfg_agc.agc_tol_shift;
+        next_gain_q <= rsp_word.cfg_agc.agc_init_gain;
       end
-      for (int word = 0; word < CoefWords; word++) begin
+      for (int word = 0; word < CoefWords - 1; word++) begin
         if (fetch_answered_q == 4'(word + 2)) begin
-          for (int part = 0; part < 4; part++) begin
-            if (4 * word + part < Coefs) begin
-              next_coef_q[4*word+part] <= ctx_mf_rsp.rdata[16*part+:16];
-            end
+          for (int part = 0; part < NZC_CTX_WORD_COEFS; part++) begin
+            next_coef_q[NZC_CTX_WORD_COEFS*word+part] <= rsp_word.cfg_coef.coef[part];
           end
         end
       end
+      if (fetch_answered_q == 4'(CoefWords + 1)) begin
+        next_coef_q[Coefs-1] <= rsp_word.cfg_centre.coef;
+      end
       // a state word with a double-bit error leaves the initial gain
       if (fetch_answered_q == 4'(CfgWords) && !ctx_mf_rsp.dbe && next_agc_enable_q) begin
-        next_gain_q <= ctx_mf_rsp.rdata[GainW-1:0];
+        next_gain_q <= rsp_word.state_gain.gain;
       end
     end
   end
@@ -517,7 +522,7 @@ module nzc_mf
           mf_ctx_req.carrier <= save_carrier_q;
           mf_ctx_req.region <= NZC_CTX_STATE;
           mf_ctx_req.word <= '0;
-          mf_ctx_req.wdata <= NZC_CTX_WORD_W'(save_gain_q);
+          mf_ctx_req.wdata <= NZC_CTX_WORD_W'(nzc_mf_state_gain_t'{gain: save_gain_q, default: '0});
         end else if (fetch_want) begin
           fetch_issued_q <= fetch_issued_q + 4'd1;
           mf_ctx_req.write <= 1'b0;
