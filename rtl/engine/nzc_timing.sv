@@ -1,5 +1,6 @@
 module nzc_timing
   import nzc_pkg::*;
+  import nzc_ctx_word_pkg::*;
 #(
     parameter bit NZC_HAS_OQPSK = 1'b1,
     parameter int unsigned LEAD_IDX_W = 12
@@ -106,6 +107,7 @@ module nzc_timing
   logic [2:0] fetch_issued_q;
   logic [2:0] fetch_answered_q;
   logic [2:0] fetch_total;
+  nzc_timing_ctx_word_t rsp_word;
   loop_t rsp_low;
   loop_t rsp_high;
 
@@ -182,8 +184,9 @@ module nzc_timing
   endfunction
 
   assign fetch_total = next_fresh_q ? 3'(CfgWords) : 3'(CfgWords + StateWords);
-  assign rsp_low = loop_t'(ctx_timing_rsp.rdata[31:0]);
-  assign rsp_high = loop_t'(ctx_timing_rsp.rdata[63:32]);
+  assign rsp_word = nzc_timing_ctx_word_t'(ctx_timing_rsp.rdata);
+  assign rsp_low = loop_t'(rsp_word.state_filter.integral);
+  assign rsp_high = loop_t'(rsp_word.state_filter.v);
 
   // prefetch into the second set
   always_ff @(posedge clk or negedge rst_n) begin
@@ -248,28 +251,28 @@ module nzc_timing
     end else if (next_state_q == NEXT_LOAD && ctx_timing_rsp_valid) begin
       unique case (fetch_answered_q)
         3'd0: begin
-          next_cfg_q.step <= ctx_timing_rsp.rdata[31:0];
-          next_cfg_q.kp <= ctx_timing_rsp.rdata[47:32];
-          next_cfg_q.ki <= ctx_timing_rsp.rdata[63:48];
-          next_lim_q <= loop_t'(ctx_timing_rsp.rdata[31:6]);
+          next_cfg_q.step <= rsp_word.cfg_loop.step;
+          next_cfg_q.kp <= rsp_word.cfg_loop.kp;
+          next_cfg_q.ki <= rsp_word.cfg_loop.ki;
+          next_lim_q <= loop_t'(rsp_word.cfg_loop.step >> 6);
         end
         3'd1: begin
-          next_cfg_q.kp_shift <= ctx_timing_rsp.rdata[4:0];
-          next_cfg_q.ki_shift <= ctx_timing_rsp.rdata[12:8];
-          next_cfg_q.lock_shift <= ctx_timing_rsp.rdata[19:16];
-          next_cfg_q.unlock_shift <= ctx_timing_rsp.rdata[23:20];
-          next_cfg_q.loop_enable <= ctx_timing_rsp.rdata[24];
+          next_cfg_q.kp_shift <= rsp_word.cfg_shift.kp_shift;
+          next_cfg_q.ki_shift <= rsp_word.cfg_shift.ki_shift;
+          next_cfg_q.lock_shift <= rsp_word.cfg_shift.lock_shift;
+          next_cfg_q.unlock_shift <= rsp_word.cfg_shift.unlock_shift;
+          next_cfg_q.loop_enable <= rsp_word.cfg_shift.loop_enable;
         end
         3'd2: begin
-          next_mu_q   <= ctx_timing_rsp.rdata[MuW-1:0];
-          next_lock_q <= ctx_timing_rsp.rdata[32];
+          next_mu_q   <= rsp_word.state_phase.mu;
+          next_lock_q <= rsp_word.state_phase.lock;
         end
         3'd3: begin
           next_integ_q <= clamp_loop(loop_sum_t'(rsp_low), next_lim_q);
           next_v_q <= clamp_loop(loop_sum_t'(rsp_high), next_lim_q);
         end
         3'd4: begin
-          next_centre_q <= ctx_timing_rsp.rdata[31:0];
+          next_centre_q <= rsp_word.state_centre.centre;
         end
         default: ;
       endcase
@@ -559,9 +562,9 @@ module nzc_timing
 
   always_ff @(posedge clk) begin
     if (loop_capture) begin
-      save_data_q[0] <= {31'd0, lock_q, 2'b00, mu_q};
-      save_data_q[1] <= {v_q, integ_q};
-      save_data_q[2] <= {32'd0, centre_q};
+      save_data_q[0] <= NZC_CTX_WORD_W'(nzc_timing_state_phase_t'{lock: lock_q, mu: mu_q, default: '0});
+      save_data_q[1] <= NZC_CTX_WORD_W'(nzc_timing_state_filter_t'{v: v_q, integral: integ_q});
+      save_data_q[2] <= NZC_CTX_WORD_W'(nzc_timing_state_centre_t'{centre: centre_q, default: '0});
     end
   end
 
