@@ -1,5 +1,6 @@
 module nzc_carrier
   import nzc_pkg::*;
+  import nzc_ctx_word_pkg::*;
 #(
     parameter bit NZC_HAS_EQ = 1'b1,
     parameter bit NZC_HAS_OQPSK = 1'b1
@@ -181,6 +182,7 @@ module nzc_carrier
   logic save_req;
   logic stall_save_q;
   logic req_fire;
+  nzc_carrier_ctx_word_t rsp_word;
   logic rsp_cfg0;
   logic rsp_cfg1;
   logic rsp_state0;
@@ -328,7 +330,7 @@ module nzc_carrier
         .sample_sym_s6(ctl_q[5].sym),
         .z_s6(z_s6),
         .load_valid(load_init || rsp_state2),
-        .load_word(load_init || ctx_carrier_rsp.dbe ? '0 : ctx_carrier_rsp.rdata[47:0]),
+        .load_word(load_init || ctx_carrier_rsp.dbe ? '0 : rsp_word.state_history),
         .aligned_s6(out_s6),
         .save_word(oqpsk_save_word),
         .carrier_timing_fb_valid(carrier_timing_fb_valid),
@@ -449,8 +451,8 @@ module nzc_carrier
       .load_init   (load_init),
       .load_state  (rsp_state1),
       .load_lost   (ctx_carrier_rsp.dbe),
-      .load_carry  (ctx_carrier_rsp.rdata[20:17]),
-      .load_low    (ctx_carrier_rsp.rdata[36]),
+      .load_carry  (rsp_word.state_lock.drop_count),
+      .load_low    (rsp_word.state_lock.low),
       .sym_valid   (sym_s19),
       .sym_good    (good_s19),
       .cfg_drop_thr(cfg_q.drop_thr),
@@ -520,23 +522,24 @@ module nzc_carrier
                                : (score_down[8] ? 8'd0 : score_down[7:0]);
 
   // context responses
+  assign rsp_word = nzc_carrier_ctx_word_t'(ctx_carrier_rsp.rdata);
   assign rsp_cfg0 = ctx_carrier_rsp_valid && load_wait_q != '0 && load_rsp_q == 3'd0;
   assign rsp_cfg1 = ctx_carrier_rsp_valid && load_wait_q != '0 && load_rsp_q == 3'd1;
   assign rsp_state0 = ctx_carrier_rsp_valid && load_wait_q != '0 && load_rsp_q == 3'd2;
   assign rsp_state1 = ctx_carrier_rsp_valid && load_wait_q != '0 && load_rsp_q == 3'd3;
   assign load_init = rsp_cfg1 && load_fresh_q;
   assign cfg_from_rsp = '{
-          kp: ctx_carrier_rsp.rdata[4:0],
-          ki: ctx_carrier_rsp.rdata[12:8],
-          kf: ctx_carrier_rsp.rdata[20:16],
-          pll_en: ctx_carrier_rsp.rdata[24],
-          fll_en: ctx_carrier_rsp.rdata[25],
-          blk_en: ctx_carrier_rsp.rdata[26],
-          pilot_en: ctx_carrier_rsp.rdata[27],
-          kpil: ctx_carrier_rsp.rdata[60:56],
-          kb: ctx_carrier_rsp.rdata[52:48],
-          lock_on: ctx_carrier_rsp.rdata[39:32],
-          lock_off: ctx_carrier_rsp.rdata[47:40],
+          kp: rsp_word.cfg_loop.kp,
+          ki: rsp_word.cfg_loop.ki,
+          kf: rsp_word.cfg_loop.kf,
+          pll_en: rsp_word.cfg_loop.pll_en,
+          fll_en: rsp_word.cfg_loop.fll_en,
+          blk_en: rsp_word.cfg_loop.blk_en,
+          pilot_en: rsp_word.cfg_loop.pilot_en,
+          kpil: rsp_word.cfg_loop.kpil,
+          kb: rsp_word.cfg_loop.kb,
+          lock_on: rsp_word.cfg_loop.lock_on,
+          lock_off: rsp_word.cfg_loop.lock_off,
           nu_init: cfg_q.nu_init,
           ref_radius: cfg_q.ref_radius,
           drop_thr: cfg_q.drop_thr
@@ -550,9 +553,9 @@ module nzc_carrier
         cfg_q <= cfg_from_rsp;
       end
       if (rsp_cfg1) begin
-        cfg_q.nu_init <= ctx_carrier_rsp.rdata[31:0];
-        cfg_q.ref_radius <= ctx_carrier_rsp.rdata[46:32];
-        cfg_q.drop_thr <= ctx_carrier_rsp.rdata[54:48];
+        cfg_q.nu_init <= rsp_word.cfg_init.nu_init;
+        cfg_q.ref_radius <= rsp_word.cfg_init.ref_radius;
+        cfg_q.drop_thr <= rsp_word.cfg_init.drop_thr;
       end
     end
   end
@@ -571,26 +574,26 @@ module nzc_carrier
     end else if (load_init) begin
       theta_main_q <= '0;
       theta_corr_q <= '0;
-      nu_q <= ctx_carrier_rsp.rdata[31:0];
+      nu_q <= rsp_word.cfg_init.nu_init;
       phi_prev_q <= '0;
       prev_valid_q <= 1'b0;
       score_q <= '0;
       lock_q <= 1'b0;
       gear_q <= '0;
     end else if (rsp_state0) begin
-      theta_main_q <= ctx_carrier_rsp.dbe ? '0 : ctx_carrier_rsp.rdata[31:0];
+      theta_main_q <= ctx_carrier_rsp.dbe ? '0 : rsp_word.state_phase.theta;
       theta_corr_q <= '0;
-      nu_q <= ctx_carrier_rsp.dbe ? cfg_q.nu_init : ctx_carrier_rsp.rdata[63:32];
+      nu_q <= ctx_carrier_rsp.dbe ? cfg_q.nu_init : rsp_word.state_phase.nu;
     end else if (rsp_state1) begin
-      phi_prev_q <= ctx_carrier_rsp.dbe ? '0 : ctx_carrier_rsp.rdata[15:0];
-      prev_valid_q <= ctx_carrier_rsp.dbe ? 1'b0 : ctx_carrier_rsp.rdata[16];
-      score_q <= ctx_carrier_rsp.dbe ? '0 : ctx_carrier_rsp.rdata[31:24];
-      lock_q <= ctx_carrier_rsp.dbe ? 1'b0 : ctx_carrier_rsp.rdata[32];
+      phi_prev_q <= ctx_carrier_rsp.dbe ? '0 : rsp_word.state_lock.phi_prev;
+      prev_valid_q <= ctx_carrier_rsp.dbe ? 1'b0 : rsp_word.state_lock.prev_valid;
+      score_q <= ctx_carrier_rsp.dbe ? '0 : rsp_word.state_lock.score;
+      lock_q <= ctx_carrier_rsp.dbe ? 1'b0 : rsp_word.state_lock.lock;
       // the block estimate starts again from gear 0 until timing is locked
       if (ctx_carrier_rsp.dbe || !load_timing_lock_q) begin
         gear_q <= '0;
       end else begin
-        gear_q <= ctx_carrier_rsp.rdata[35:33] > GearTop ? GearTop : ctx_carrier_rsp.rdata[35:33];
+        gear_q <= rsp_word.state_lock.gear > GearTop ? GearTop : rsp_word.state_lock.gear;
       end
     end else begin
       if (in_sample_en) begin
@@ -751,10 +754,20 @@ module nzc_carrier
 
   always_ff @(posedge clk) begin
     if (capture_fire) begin
-      save_word0_q <= {nu_q, theta_main_q + theta_corr_q};
-      save_word1_q <= {
-        27'd0, drop_low, gear_next, lock_q, score_q, 3'd0, drop_carry, prev_valid_q, phi_prev_q
-      };
+      save_word0_q <= NZC_CTX_WORD_W'(nzc_carrier_state_phase_t'{
+          nu: nu_q,
+          theta: theta_main_q + theta_corr_q
+      });
+      save_word1_q <= NZC_CTX_WORD_W'(nzc_carrier_state_lock_t'{
+          low: drop_low,
+          gear: gear_next,
+          lock: lock_q,
+          score: score_q,
+          drop_count: drop_carry,
+          prev_valid: prev_valid_q,
+          phi_prev: phi_prev_q,
+          default: '0
+      });
       save_word2_q <= oqpsk_save_word;
     end
   end

@@ -1,5 +1,6 @@
 module nzc_carrier_oqpsk
   import nzc_pkg::*;
+  import nzc_ctx_word_pkg::*;
 (
     input  logic                                clk,
     input  logic                                rst_n,
@@ -9,7 +10,10 @@ module nzc_carrier_oqpsk
     input  logic                                sample_sym_s6,
     input  nzc_cplx_t                           z_s6,
     input  logic                                load_valid,
-    input  logic           [              47:0] load_word,
+    // reserved bits of the history word are not read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  nzc_carrier_state_history_t          load_word,
+    /* verilator lint_on UNUSEDSIGNAL */
     output nzc_cplx_t                           aligned_s6,
     output logic           [NZC_CTX_WORD_W-1:0] save_word,
     output logic                                carrier_timing_fb_valid,
@@ -56,9 +60,9 @@ module nzc_carrier_oqpsk
   // history, loaded with d_510 and d_511 of the carrier's previous job
   always_ff @(posedge clk) begin
     if (load_valid) begin
-      hist2_q.re <= load_word[15:0];
-      hist1_q.re <= load_word[31:16];
-      hist1_q.im <= load_word[47:32];
+      hist2_q.re <= load_word.d510_re;
+      hist1_q.re <= load_word.d511_re;
+      hist1_q.im <= load_word.d511_im;
       hist2_q.im <= '0;
     end else if (sample_valid_s6) begin
       hist1_q <= z_s6;
@@ -79,7 +83,12 @@ module nzc_carrier_oqpsk
   end
 
   assign aligned_s6 = oqpsk ? '{re: hist2_q.re, im: hist1_q.im} : z_s6;
-  assign save_word = oqpsk ? {16'd0, hist1_q.im, hist1_q.re, hist2_q.re} : '0;
+  assign save_word = oqpsk ? NZC_CTX_WORD_W'(nzc_carrier_state_history_t'{
+          d511_im: hist1_q.im,
+          d511_re: hist1_q.re,
+          d510_re: hist2_q.re,
+          default: '0
+      }) : '0;
 
   // stage 7: rail differences and the lock metric
   assign take = oqpsk && sample_valid_s6 && sample_sym_s6 && position_q >= FirstError
