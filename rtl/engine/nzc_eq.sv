@@ -1,5 +1,6 @@
 module nzc_eq
   import nzc_pkg::*;
+  import nzc_ctx_word_pkg::*;
 #(
     parameter bit NZC_HAS_OQPSK = 1'b1
 ) (
@@ -150,7 +151,8 @@ module nzc_eq
 
   // context
   logic activate;
-  logic [CfgWords+StateWords-1:0][NZC_CTX_WORD_W-1:0] staged_words;
+  nzc_eq_ctx_word_t [CfgWords+StateWords-1:0] staged_words;
+  nzc_cplx_t [Taps-2:0] staged_line;
   logic staged_initial;
   logic staged_oqpsk;
   // read by the bound checker only
@@ -160,7 +162,7 @@ module nzc_eq
   logic capture_run_q;
   logic [4:0] capture_count_q;
   logic capture_fire;
-  logic [StateWords-1:0][NZC_CTX_WORD_W-1:0] save_words;
+  nzc_eq_ctx_word_t [StateWords-1:0] save_words;
   logic [8*3*TapW-1:0] taps_flat;
   logic [8*3*TapW-1:0] staged_flat;
 
@@ -233,7 +235,7 @@ module nzc_eq
       .in_valid     (in_sample_en),
       .in_sample    (timing_eq_sample.data),
       .load_valid   (activate),
-      .load_line    (staged_initial ? '0 : staged_words[CfgWords+12:CfgWords+8]),
+      .load_line    (staged_initial ? '0 : staged_line),
       .taps         (taps),
       .window_offset(window_offset),
       .window       (window),
@@ -407,11 +409,11 @@ module nzc_eq
       drop_active_q <= 1'b0;
       drop_high_q <= '0;
     end else if (activate) begin
-      mode_q <= !staged_initial && staged_words[CfgWords+7][21];
-      acq_q <= !staged_initial && staged_words[CfgWords+7][22];
-      run_dd_q <= staged_initial ? '0 : staged_words[CfgWords+7][30:23];
-      run_nd_q <= staged_initial ? '0 : staged_words[CfgWords+7][38:31];
-      div_count_q <= staged_initial ? '0 : staged_words[CfgWords+7][54:39];
+      mode_q <= !staged_initial && staged_words[CfgWords+7].state_mode.mode;
+      acq_q <= !staged_initial && staged_words[CfgWords+7].state_mode.acq;
+      run_dd_q <= staged_initial ? '0 : staged_words[CfgWords+7].state_mode.run_dd;
+      run_nd_q <= staged_initial ? '0 : staged_words[CfgWords+7].state_mode.run_nd;
+      div_count_q <= staged_initial ? '0 : staged_words[CfgWords+7].state_mode.div_count;
       drop_active_q <= 1'b0;
     end else if (div_q) begin
       mode_q <= 1'b0;
@@ -440,16 +442,16 @@ module nzc_eq
       oqpsk_q <= 1'b0;
     end else if (activate) begin
       cfg_q <= '{
-          cma_r2: staged_words[0][31:0],
-          mu_cma: staged_words[0][36:32],
-          cma_en: staged_words[0][37],
-          mu_dd: staged_words[0][44:40],
-          dd_en: staged_words[0][45],
-          div_en: staged_words[0][46],
-          dd_on: staged_words[0][55:48],
-          dd_off: staged_words[0][63:56],
-          tap_limit: staged_words[1][31:0],
-          err_limit: staged_words[1][63:32]
+          cma_r2: staged_words[0].cfg_cma.cma_r2,
+          mu_cma: staged_words[0].cfg_cma.mu_cma,
+          cma_en: staged_words[0].cfg_cma.cma_en,
+          mu_dd: staged_words[0].cfg_cma.mu_dd,
+          dd_en: staged_words[0].cfg_cma.dd_en,
+          div_en: staged_words[0].cfg_cma.div_en,
+          dd_on: staged_words[0].cfg_cma.dd_on,
+          dd_off: staged_words[0].cfg_cma.dd_off,
+          tap_limit: staged_words[1].cfg_limit.tap_limit,
+          err_limit: staged_words[1].cfg_limit.err_limit
       };
       oqpsk_q <= staged_oqpsk;
     end
@@ -459,8 +461,13 @@ module nzc_eq
   always_comb begin
     taps_centre = '0;
     taps_centre[NZC_EQ_CENTRE][0] = TapOne;
-    for (int w = 0; w < 8; w++) begin
-      staged_flat[w*3*TapW+:3*TapW] = staged_words[CfgWords+w][3*TapW-1:0];
+    staged_flat = '0;
+    for (int w = 0; w < 7; w++) begin
+      staged_flat[w*3*TapW+:3*TapW] = staged_words[CfgWords+w].state_taps.rail;
+    end
+    staged_flat[7*3*TapW+:TapW] = staged_words[CfgWords+7].state_mode.rail;
+    for (int i = 0; i < 5; i++) begin
+      staged_line[2*i+:2] = staged_words[CfgWords+8+i].state_line.sample;
     end
     for (int j = 0; j < Taps; j++) begin
       taps_staged[j][0] = staged_flat[(2*j)*TapW+:TapW];
@@ -495,16 +502,20 @@ module nzc_eq
       taps_flat[(2*j+1)*TapW+:TapW] = taps[j][1];
     end
     save_words = '0;
-    for (int w = 0; w < 8; w++) begin
-      save_words[w][3*TapW-1:0] = taps_flat[w*3*TapW+:3*TapW];
+    for (int w = 0; w < 7; w++) begin
+      save_words[w].state_taps = '{rail: taps_flat[w*3*TapW+:3*TapW], default: '0};
     end
-    save_words[7][21] = mode_q;
-    save_words[7][22] = acq_q;
-    save_words[7][30:23] = run_dd_q;
-    save_words[7][38:31] = run_nd_q;
-    save_words[7][54:39] = div_count_q;
+    save_words[7].state_mode = '{
+        div_count: div_count_q,
+        run_nd: run_nd_q,
+        run_dd: run_dd_q,
+        acq: acq_q,
+        mode: mode_q,
+        rail: taps_flat[7*3*TapW+:TapW],
+        default: '0
+    };
     for (int i = 0; i < 5; i++) begin
-      save_words[8+i] = {line_head[2*i+1], line_head[2*i]};
+      save_words[8+i].state_line = '{sample: line_head[2*i+:2]};
     end
   end
 
