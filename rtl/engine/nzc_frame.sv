@@ -1,5 +1,6 @@
 module nzc_frame
   import nzc_pkg::*;
+  import nzc_ctx_word_pkg::*;
 (
     input  logic                                clk,
     input  logic                                rst_n,
@@ -206,13 +207,15 @@ module nzc_frame
   logic load_done;
   logic rsp_fire;
   logic [4:0] rsp_word;
+  nzc_frame_ctx_word_t rsp_data;
   logic save_hold;
   logic save_pending_q;
-  logic [SaveWords-1:0][NZC_CTX_WORD_W-1:0] state_word;
+  nzc_frame_ctx_word_t [SaveWords-1:0] state_word;
 
   // read data arrives corrected, so a single-bit error needs no action here
   logic unused_rsp_sbe;
   assign unused_rsp_sbe = ctx_frame_rsp.sbe;
+  assign rsp_data = nzc_frame_ctx_word_t'(ctx_frame_rsp.rdata);
 
   assign in_sample = carrier_frame_valid && !carrier_frame_sample.tok;
   assign in_sym = in_sample && carrier_frame_sample.sym && !job_suppress_q;
@@ -309,11 +312,11 @@ module nzc_frame
       .cfg_all_rotations(job_q.modulation == NZC_MOD_8PSK),
       .hist_load_valid  (hist_load_valid),
       .hist_load_word   (hist_load_word),
-      .hist_load_data   (ctx_frame_rsp.rdata),
+      .hist_load_data   (rsp_data.state_history.signs),
       .hist_zero        (hist_zero),
       .count_clear      (count_clear),
       .count_load_valid (count_load_valid),
-      .count_load_data  (ctx_frame_rsp.rdata[52:45]),
+      .count_load_data  (rsp_data.state_sync.hist_count),
       .hist_i           (hist_i),
       .hist_q           (hist_q),
       .hist_count       (hist_count),
@@ -344,12 +347,12 @@ module nzc_frame
       .cfg_pilot_after_last(cfg_q.pilot_after_last),
       .cfg_max_miss        (cfg_q.max_miss),
       .load_valid          (sync_load),
-      .load_state          (ctx_frame_rsp.rdata[1:0]),
-      .load_seg            (ctx_frame_rsp.rdata[3:2]),
-      .load_pos            (ctx_frame_rsp.rdata[10:4]),
-      .load_ch             (ctx_frame_rsp.rdata[23:11]),
-      .load_pay            (ctx_frame_rsp.rdata[40:24]),
-      .load_miss           (ctx_frame_rsp.rdata[44:41]),
+      .load_state          (rsp_data.state_sync.state),
+      .load_seg            (rsp_data.state_sync.seg),
+      .load_pos            (rsp_data.state_sync.pos),
+      .load_ch             (rsp_data.state_sync.ch),
+      .load_pay            (rsp_data.state_sync.pay),
+      .load_miss           (rsp_data.state_sync.miss),
       .force_search        (sync_force_search),
       .force_init          (sync_force_init),
       .sync_state          (sync_state),
@@ -581,8 +584,6 @@ module nzc_frame
         own_cfg_dbe_q   <= 1'b0;
       end
       if (rsp_fire) begin
-        logic [NZC_CTX_WORD_W-1:0] d;
-        d = ctx_frame_rsp.rdata;
         if (ctx_frame_rsp.dbe) begin
           if (rsp_word[4]) begin
             own_state_dbe_q <= 1'b1;
@@ -591,28 +592,28 @@ module nzc_frame
           end
         end
         case (rsp_word)
-          5'h00: cfg_q.uw[63:0] <= d;
-          5'h01: cfg_q.uw[127:64] <= d;
-          5'h02: cfg_q.pilot <= d;
+          5'h00: cfg_q.uw[63:0] <= rsp_data.cfg_pattern.pattern;
+          5'h01: cfg_q.uw[127:64] <= rsp_data.cfg_pattern.pattern;
+          5'h02: cfg_q.pilot <= rsp_data.cfg_pattern.pattern;
           5'h03: begin
-            cfg_q.uw_len <= d[7:0];
-            cfg_q.payload_len <= d[24:8];
-            cfg_q.pilot_len <= d[31:25];
-            cfg_q.pilot_spacing <= d[44:32];
-            cfg_q.pilot_after_last <= d[45];
+            cfg_q.uw_len <= rsp_data.cfg_length.uw_len;
+            cfg_q.payload_len <= rsp_data.cfg_length.payload_len;
+            cfg_q.pilot_len <= rsp_data.cfg_length.pilot_len;
+            cfg_q.pilot_spacing <= rsp_data.cfg_length.pilot_spacing;
+            cfg_q.pilot_after_last <= rsp_data.cfg_length.pilot_after_last;
           end
           5'h04: begin
-            cfg_q.search_thr <= d[7:0];
-            cfg_q.check_thr  <= d[15:8];
-            cfg_q.pilot_thr  <= d[23:16];
-            cfg_q.max_miss   <= d[27:24];
-            cfg_q.est_shift  <= d[30:28];
-            cfg_q.llr_frac   <= d[35:32];
-            cfg_q.lock_snr   <= d[63:48];
+            cfg_q.search_thr <= rsp_data.cfg_threshold.search_thr;
+            cfg_q.check_thr  <= rsp_data.cfg_threshold.check_thr;
+            cfg_q.pilot_thr  <= rsp_data.cfg_threshold.pilot_thr;
+            cfg_q.max_miss   <= rsp_data.cfg_threshold.max_miss;
+            cfg_q.est_shift  <= rsp_data.cfg_threshold.est_shift;
+            cfg_q.llr_frac   <= rsp_data.cfg_threshold.llr_frac;
+            cfg_q.lock_snr   <= rsp_data.cfg_threshold.lock_snr;
           end
           5'h05: begin
-            cfg_q.step <= d[31:0];
-            cfg_q.ts_offset <= d[47:32];
+            cfg_q.step <= rsp_data.cfg_stamp.step;
+            cfg_q.ts_offset <= rsp_data.cfg_stamp.ts_offset;
           end
           default: begin
           end
@@ -725,9 +726,9 @@ module nzc_frame
       sum_p_q <= '0;
     end else begin
       if (rsp_fire && rsp_word == 5'h14) begin
-        a_est_q <= ctx_frame_rsp.dbe ? '0 : ctx_frame_rsp.rdata[23:0];
-        p_est_q <= ctx_frame_rsp.dbe ? '0 : ctx_frame_rsp.rdata[55:24];
-        est_valid_q <= ctx_frame_rsp.dbe ? 1'b0 : ctx_frame_rsp.rdata[56];
+        a_est_q <= ctx_frame_rsp.dbe ? '0 : rsp_data.state_estimate.a_est;
+        p_est_q <= ctx_frame_rsp.dbe ? '0 : rsp_data.state_estimate.p_est;
+        est_valid_q <= ctx_frame_rsp.dbe ? 1'b0 : rsp_data.state_estimate.est_valid;
       end else if (head_q == HEAD_CLOSE && sync_force_init) begin
         a_est_q <= '0;
         p_est_q <= '0;
@@ -856,26 +857,31 @@ module nzc_frame
   end
 
   // capture and write-back
-  assign state_word[0] = hist_i[63:0];
-  assign state_word[1] = hist_i[127:64];
-  assign state_word[2] = hist_q[63:0];
-  assign state_word[3] = hist_q[127:64];
-  assign state_word[4] = {7'd0, est_valid_q, p_est_q, a_est_q};
-  assign state_word[5] = {
-    10'd0,
-    prev_timing_lock_q,
-    hist_count,
-    sync_miss,
-    sync_pay,
-    sync_ch,
-    sync_pos,
-    sync_seg,
-    sync_state
-  };
-  assign state_word[6] = {16'd0, rec_flags_q, next_seq_q};
-  assign state_word[7] = rec_ts_q;
-  assign state_word[8] = cl_word_ts;
-  assign state_word[9] = cl_word_info;
+  assign state_word[0].state_history = '{signs: hist_i[63:0]};
+  assign state_word[1].state_history = '{signs: hist_i[127:64]};
+  assign state_word[2].state_history = '{signs: hist_q[63:0]};
+  assign state_word[3].state_history = '{signs: hist_q[127:64]};
+  assign state_word[4].state_estimate = '{
+          est_valid: est_valid_q,
+          p_est: p_est_q,
+          a_est: a_est_q,
+          default: '0
+      };
+  assign state_word[5].state_sync = '{
+          prev_timing_lock: prev_timing_lock_q,
+          hist_count: hist_count,
+          miss: sync_miss,
+          pay: sync_pay,
+          ch: sync_ch,
+          pos: sync_pos,
+          seg: sync_seg,
+          state: sync_state,
+          default: '0
+      };
+  assign state_word[6].state_record = '{flags: rec_flags_q, next_seq: next_seq_q, default: '0};
+  assign state_word[7].state_stamp = '{ts: rec_ts_q};
+  assign state_word[8] = nzc_frame_ctx_word_t'(cl_word_ts);
+  assign state_word[9] = nzc_frame_ctx_word_t'(cl_word_info);
 
   // context loads and write-back
   assign save_hold = head_q == HEAD_WAIT || head_q == HEAD_LOAD || head_q == HEAD_SCALE;

@@ -1,5 +1,6 @@
 module nzc_frame_record
   import nzc_pkg::*;
+  import nzc_ctx_word_pkg::*;
 (
     input  logic                              clk,
     input  logic                              rst_n,
@@ -98,6 +99,9 @@ module nzc_frame_record
   nzc_out_rec_lo_t rec_lo;
   nzc_out_rec_hi_t rec_hi;
   closing_t cl_q;
+  nzc_frame_ctx_word_t rsp_data;
+  nzc_frame_state_stamp_t closing_ts;
+  nzc_frame_state_closing_t closing_info;
   closing_t cl_next;
   logic [8:0] cl_since_inc;
   logic [15:0] open_events;
@@ -208,13 +212,13 @@ module nzc_frame_record
     if (!rst_n) begin
       cl_q <= '0;
     end else if (rsp_fire && !rsp_dbe && rsp_word == 5'h18) begin
-      cl_q.ts <= rsp_rdata;
+      cl_q.ts <= rsp_data.state_stamp.ts;
     end else if (rsp_fire && !rsp_dbe && rsp_word == 5'h19) begin
-      cl_q.flags <= rsp_rdata[15:0];
-      cl_q.count <= rsp_rdata[33:16];
-      cl_q.since <= rsp_rdata[41:34];
-      cl_q.valid <= rsp_rdata[42];
-      cl_q.newer <= rsp_rdata[43];
+      cl_q.flags <= rsp_data.state_closing.flags;
+      cl_q.count <= rsp_data.state_closing.count;
+      cl_q.since <= rsp_data.state_closing.since;
+      cl_q.valid <= rsp_data.state_closing.valid;
+      cl_q.newer <= rsp_data.state_closing.newer;
     end else if (close_step) begin
       if (closing_job || sync_force_init) begin
         cl_q <= '0;
@@ -230,8 +234,19 @@ module nzc_frame_record
     end
   end
 
-  assign cl_word_ts   = cl_q.ts;
-  assign cl_word_info = {20'd0, cl_q.newer, cl_q.valid, cl_q.since, cl_q.count, cl_q.flags};
+  // context words of the record and the closing slot
+  assign rsp_data = nzc_frame_ctx_word_t'(rsp_rdata);
+  assign closing_ts = '{ts: cl_q.ts};
+  assign closing_info = '{
+          newer: cl_q.newer,
+          valid: cl_q.valid,
+          since: cl_q.since,
+          count: cl_q.count,
+          flags: cl_q.flags,
+          default: '0
+      };
+  assign cl_word_ts = NZC_CTX_WORD_W'(closing_ts);
+  assign cl_word_info = NZC_CTX_WORD_W'(closing_info);
 
   // flags of the current frame
   always_comb begin
@@ -254,12 +269,12 @@ module nzc_frame_record
       prev_timing_lock_q <= 1'b0;
     end else begin
       if (rsp_fire && !rsp_dbe && rsp_word == 5'h16) begin
-        next_seq_q  <= rsp_rdata[31:0];
-        rec_flags_q <= rsp_rdata[47:32];
+        next_seq_q  <= rsp_data.state_record.next_seq;
+        rec_flags_q <= rsp_data.state_record.flags;
       end else if (rsp_fire && !rsp_dbe && rsp_word == 5'h17) begin
-        rec_ts_q <= rsp_rdata;
+        rec_ts_q <= rsp_data.state_stamp.ts;
       end else if (rsp_fire && !rsp_dbe && rsp_word == 5'h15) begin
-        prev_timing_lock_q <= rsp_rdata[53];
+        prev_timing_lock_q <= rsp_data.state_sync.prev_timing_lock;
       end else if (close_step) begin
         if (sync_force_init) begin
           next_seq_q <= '0;
