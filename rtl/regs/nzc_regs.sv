@@ -1,5 +1,6 @@
 module nzc_regs
   import nzc_pkg::*;
+  import nzc_ctx_word_pkg::*;
   import nzc_regs_pkg::*;
 #(
     parameter int unsigned NZC_NUM_CARRIERS = NZC_MAX_CARRIERS,
@@ -293,6 +294,12 @@ module nzc_regs
 
   // modulation code written to the shadow
   logic mod_write;
+  // only the modulation field of the written half is checked
+  /* verilator lint_off UNUSEDSIGNAL */
+  nzc_mf_cfg_job_t mod_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign mod_word = nzc_mf_cfg_job_t'({32'd0, access_wdata_q});
 
   assign mod_write = regs_ctx_req_valid && ctx_regs_req_ready && access_write_q &&
       access_bank_q == NZC_MOD_BANK && access_word_q == NZC_MOD_WORD &&
@@ -521,7 +528,7 @@ module nzc_regs
         .carrier_host_refuse     (carrier_refuse[carrier]),
         .carrier_host_pending    (carrier_pending[carrier]),
         .host_carrier_mod_valid  (carrier_mod_valid[carrier]),
-        .host_carrier_mod        (access_wdata_q[2:0]),
+        .host_carrier_mod        (mod_word.modulation),
         .regs_tuner_cfg          (regs_tuner_cfg[carrier]),
         .regs_tuner_epoch        (regs_tuner_epoch[carrier]),
         .tuner_regs_stat         (tuner_regs_stat[carrier]),
