@@ -174,11 +174,11 @@ module nzc_carrier
   logic [NZC_CARRIER_W-1:0] save_carrier_q;
   logic [1:0] save_issue_q;
   logic save_last;
-  logic [NZC_CTX_WORD_W-1:0] save_word2_q;
+  nzc_carrier_ctx_word_t save_word2_q;
   logic [NZC_CTX_WORD_W-1:0] oqpsk_save_word;
   logic save_done;
-  logic [NZC_CTX_WORD_W-1:0] save_word0_q;
-  logic [NZC_CTX_WORD_W-1:0] save_word1_q;
+  nzc_carrier_ctx_word_t save_word0_q;
+  nzc_carrier_ctx_word_t save_word1_q;
   logic save_req;
   logic stall_save_q;
   logic req_fire;
@@ -330,7 +330,7 @@ module nzc_carrier
         .sample_sym_s6(ctl_q[5].sym),
         .z_s6(z_s6),
         .load_valid(load_init || rsp_state2),
-        .load_word(load_init || ctx_carrier_rsp.dbe ? '0 : rsp_word.state_history),
+        .load_word(load_init || ctx_carrier_rsp.dbe ? '0 : ctx_carrier_rsp.rdata),
         .aligned_s6(out_s6),
         .save_word(oqpsk_save_word),
         .carrier_timing_fb_valid(carrier_timing_fb_valid),
@@ -754,11 +754,8 @@ module nzc_carrier
 
   always_ff @(posedge clk) begin
     if (capture_fire) begin
-      save_word0_q <= NZC_CTX_WORD_W'(nzc_carrier_state_phase_t'{
-          nu: nu_q,
-          theta: theta_main_q + theta_corr_q
-      });
-      save_word1_q <= NZC_CTX_WORD_W'(nzc_carrier_state_lock_t'{
+      save_word0_q.state_phase <= '{nu: nu_q, theta: theta_main_q + theta_corr_q};
+      save_word1_q.state_lock <= '{
           low: drop_low,
           gear: gear_next,
           lock: lock_q,
@@ -767,8 +764,8 @@ module nzc_carrier
           prev_valid: prev_valid_q,
           phi_prev: phi_prev_q,
           default: '0
-      });
-      save_word2_q <= oqpsk_save_word;
+      };
+      save_word2_q <= nzc_carrier_ctx_word_t'(oqpsk_save_word);
     end
   end
 
@@ -800,9 +797,9 @@ module nzc_carrier
       carrier_ctx_req.region = NZC_CTX_STATE;
       carrier_ctx_req.word = NZC_CTX_WORD_IDX_W'(save_issue_q);
       case (save_issue_q)
-        2'd0: carrier_ctx_req.wdata = save_word0_q;
-        2'd1: carrier_ctx_req.wdata = save_word1_q;
-        default: carrier_ctx_req.wdata = save_word2_q;
+        2'd0: carrier_ctx_req.wdata = NZC_CTX_WORD_W'(save_word0_q);
+        2'd1: carrier_ctx_req.wdata = NZC_CTX_WORD_W'(save_word1_q);
+        default: carrier_ctx_req.wdata = NZC_CTX_WORD_W'(save_word2_q);
       endcase
     end
   end

@@ -10,10 +10,7 @@ module nzc_carrier_oqpsk
     input  logic                                sample_sym_s6,
     input  nzc_cplx_t                           z_s6,
     input  logic                                load_valid,
-    // reserved bits of the history word are not read
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  nzc_carrier_state_history_t          load_word,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic           [NZC_CTX_WORD_W-1:0] load_word,
     output nzc_cplx_t                           aligned_s6,
     output logic           [NZC_CTX_WORD_W-1:0] save_word,
     output logic                                carrier_timing_fb_valid,
@@ -34,6 +31,11 @@ module nzc_carrier_oqpsk
   nzc_sample_t hist4_re_q;
   logic [PositionW-1:0] position_q;
   logic take;
+  // reserved bits of the history word are not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  nzc_carrier_state_history_t load_history;
+  /* verilator lint_on UNUSEDSIGNAL */
+  nzc_carrier_state_history_t save_history;
 
   // error and metric pipeline
   logic valid_s7;
@@ -58,11 +60,13 @@ module nzc_carrier_oqpsk
   endfunction
 
   // history, loaded with d_510 and d_511 of the carrier's previous job
+  assign load_history = nzc_carrier_state_history_t'(load_word);
+
   always_ff @(posedge clk) begin
     if (load_valid) begin
-      hist2_q.re <= load_word.d510_re;
-      hist1_q.re <= load_word.d511_re;
-      hist1_q.im <= load_word.d511_im;
+      hist2_q.re <= load_history.d510_re;
+      hist1_q.re <= load_history.d511_re;
+      hist1_q.im <= load_history.d511_im;
       hist2_q.im <= '0;
     end else if (sample_valid_s6) begin
       hist1_q <= z_s6;
@@ -83,12 +87,13 @@ module nzc_carrier_oqpsk
   end
 
   assign aligned_s6 = oqpsk ? '{re: hist2_q.re, im: hist1_q.im} : z_s6;
-  assign save_word = oqpsk ? NZC_CTX_WORD_W'(nzc_carrier_state_history_t'{
+  assign save_history = '{
           d511_im: hist1_q.im,
           d511_re: hist1_q.re,
           d510_re: hist2_q.re,
           default: '0
-      }) : '0;
+      };
+  assign save_word = oqpsk ? NZC_CTX_WORD_W'(save_history) : '0;
 
   // stage 7: rail differences and the lock metric
   assign take = oqpsk && sample_valid_s6 && sample_sym_s6 && position_q >= FirstError

@@ -515,7 +515,7 @@ module nzc_eq
         default: '0
     };
     for (int i = 0; i < 5; i++) begin
-      save_words[8+i].state_line = '{sample: line_head[2*i+:2]};
+      save_words[8+i].state_line = '{sample : line_head[2*i+:2]};
     end
   end
 

@@ -1,6 +1,5 @@
 module nzc_eq_ctx
   import nzc_pkg::*;
-  import nzc_ctx_word_pkg::*;
 #(
     parameter bit NZC_HAS_OQPSK = 1'b1,
     parameter int unsigned CFG_WORDS = 2,
@@ -12,9 +11,9 @@ module nzc_eq_ctx
     input  logic                                                         token_valid,
     input  nzc_token_t                                                   token,
     input  logic                                                         capture,
-    input  nzc_eq_ctx_word_t [          STATE_WORDS-1:0] save_words,
+    input  logic         [          STATE_WORDS-1:0][NZC_CTX_WORD_W-1:0] save_words,
     output logic                                                         activate,
-    output nzc_eq_ctx_word_t [CFG_WORDS+STATE_WORDS-1:0] staged_words,
+    output logic         [CFG_WORDS+STATE_WORDS-1:0][NZC_CTX_WORD_W-1:0] staged_words,
     output logic                                                         staged_initial,
     output logic                                                         staged_oqpsk,
     output logic         [        NZC_CARRIER_W-1:0]                     active_carrier,
@@ -42,7 +41,7 @@ module nzc_eq_ctx
   logic load_lost_q;
   logic load_req;
   logic load_done;
-  nzc_eq_ctx_word_t [LoadWords-1:0] staged_q;
+  logic [LoadWords-1:0][NZC_CTX_WORD_W-1:0] staged_q;
 
   // saves of the working set
   logic busy_q;
@@ -109,7 +108,7 @@ module nzc_eq_ctx
 
   always_ff @(posedge clk) begin
     if (ctx_eq_rsp_valid) begin
-      staged_q[load_rsp_q] <= nzc_eq_ctx_word_t'(ctx_eq_rsp.rdata);
+      staged_q[load_rsp_q] <= ctx_eq_rsp.rdata;
     end
   end
 
@@ -172,7 +171,7 @@ module nzc_eq_ctx
       eq_ctx_req.write = 1'b1;
       eq_ctx_req.region = NZC_CTX_STATE;
       eq_ctx_req.word = NZC_CTX_WORD_IDX_W'(save_issue_q);
-      eq_ctx_req.wdata = NZC_CTX_WORD_W'(save_words[save_issue_q]);
+      eq_ctx_req.wdata = save_words[save_issue_q];
     end
   end
 

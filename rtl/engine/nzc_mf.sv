@@ -91,6 +91,7 @@ module nzc_mf
   logic [3:0] fetch_answered_q;
   logic [3:0] fetch_total;
   nzc_mf_ctx_word_t rsp_word;
+  nzc_mf_state_gain_t save_word;
 
   // slot
   logic in_slot_q;
@@ -503,6 +504,7 @@ module nzc_mf
   end
 
   // context port, saves first
+  assign save_word  = '{gain: save_gain_q, default: '0};
   assign req_free   = !mf_ctx_req_valid || ctx_mf_req_ready;
   assign fetch_want = next_state_q == NEXT_LOAD && fetch_issued_q < fetch_total;
 
@@ -522,7 +524,7 @@ module nzc_mf
           mf_ctx_req.carrier <= save_carrier_q;
           mf_ctx_req.region <= NZC_CTX_STATE;
           mf_ctx_req.word <= '0;
-          mf_ctx_req.wdata <= NZC_CTX_WORD_W'(nzc_mf_state_gain_t'{gain: save_gain_q, default: '0});
+          mf_ctx_req.wdata <= NZC_CTX_WORD_W'(save_word);
         end else if (fetch_want) begin
           fetch_issued_q <= fetch_issued_q + 4'd1;
           mf_ctx_req.write <= 1'b0;

@@ -170,7 +170,7 @@ module nzc_timing
   logic save_pending_q;
   logic [1:0] save_word_q;
   logic [NZC_CARRIER_W-1:0] save_carrier_q;
-  logic [NZC_CTX_WORD_W-1:0] save_data_q[StateWords];
+  nzc_timing_ctx_word_t save_data_q[StateWords];
   logic req_free;
   logic fetch_want;
 
@@ -562,9 +562,9 @@ module nzc_timing
 
   always_ff @(posedge clk) begin
     if (loop_capture) begin
-      save_data_q[0] <= NZC_CTX_WORD_W'(nzc_timing_state_phase_t'{lock: lock_q, mu: mu_q, default: '0});
-      save_data_q[1] <= NZC_CTX_WORD_W'(nzc_timing_state_filter_t'{v: v_q, integral: integ_q});
-      save_data_q[2] <= NZC_CTX_WORD_W'(nzc_timing_state_centre_t'{centre: centre_q, default: '0});
+      save_data_q[0].state_phase  <= '{lock: lock_q, mu: mu_q, default: '0};
+      save_data_q[1].state_filter <= '{v: v_q, integral: integ_q};
+      save_data_q[2].state_centre <= '{centre: centre_q, default: '0};
     end
   end
 
@@ -588,7 +588,7 @@ module nzc_timing
           timing_ctx_req.carrier <= save_carrier_q;
           timing_ctx_req.region <= NZC_CTX_STATE;
           timing_ctx_req.word <= NZC_CTX_WORD_IDX_W'(save_word_q);
-          timing_ctx_req.wdata <= save_data_q[save_word_q];
+          timing_ctx_req.wdata <= NZC_CTX_WORD_W'(save_data_q[save_word_q]);
         end else if (fetch_want) begin
           fetch_issued_q <= fetch_issued_q + 3'd1;
           timing_ctx_req.write <= 1'b0;
