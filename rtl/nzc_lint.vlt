@@ -8,4 +8,3 @@ lint_off -rule UNUSEDPARAM -file "*rtl/nzc_pkg.sv"
 
 // a checker takes the whole port list of the unit it is bound to, and most checks read a few fields
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sva/*"
-
