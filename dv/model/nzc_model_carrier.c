@@ -85,30 +85,35 @@ void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const ui
 {
     int state0_lost = state_lost[0], state1_lost = state_lost[1], state2_lost = state_lost[2];
     int fresh = token->fresh;
+    nzc_ctx_carrier_cfg_loop_t loop = nzc_ctx_carrier_cfg_loop_unpack(cfg[0]);
+    nzc_ctx_carrier_cfg_init_t init = nzc_ctx_carrier_cfg_init_unpack(cfg[1]);
+    nzc_ctx_carrier_state_phase_t phase = nzc_ctx_carrier_state_phase_unpack(state[0]);
+    nzc_ctx_carrier_state_lock_t lock = nzc_ctx_carrier_state_lock_unpack(state[1]);
+    nzc_ctx_carrier_state_history_t history = nzc_ctx_carrier_state_history_unpack(state[2]);
 
     sine_init();
     carrier->modulation = token->modulation;
     if (!nzc_eng_build.has_oqpsk && carrier->modulation == NZC_MOD_OQPSK) carrier->modulation = NZC_MOD_QPSK;
-    carrier->kp = (int)nzc_eng_field(cfg[0], 0, 5);
-    carrier->ki = (int)nzc_eng_field(cfg[0], 8, 5);
-    carrier->kf = (int)nzc_eng_field(cfg[0], 16, 5);
-    carrier->pll_en = (int)nzc_eng_field(cfg[0], 24, 1);
-    carrier->fll_en = (int)nzc_eng_field(cfg[0], 25, 1);
-    carrier->blk_en = (int)nzc_eng_field(cfg[0], 26, 1);
-    carrier->pilot_en = (int)nzc_eng_field(cfg[0], 27, 1);
-    carrier->kpil = (int)nzc_eng_field(cfg[0], 56, 5);
-    carrier->kb = (int)nzc_eng_field(cfg[0], 48, 5);
-    carrier->lock_on = (int)nzc_eng_field(cfg[0], 32, 8);
-    carrier->lock_off = (int)nzc_eng_field(cfg[0], 40, 8);
-    carrier->nu_init = (int32_t)nzc_eng_field(cfg[1], 0, 32);
-    carrier->ref = (int)nzc_eng_field(cfg[1], 32, 15);
-    carrier->drop_thr = (int)nzc_eng_field(cfg[1], 48, 7);
+    carrier->kp = (int)loop.kp;
+    carrier->ki = (int)loop.ki;
+    carrier->kf = (int)loop.kf;
+    carrier->pll_en = (int)loop.pll_en;
+    carrier->fll_en = (int)loop.fll_en;
+    carrier->blk_en = (int)loop.blk_en;
+    carrier->pilot_en = (int)loop.pilot_en;
+    carrier->kpil = (int)loop.kpil;
+    carrier->kb = (int)loop.kb;
+    carrier->lock_on = (int)loop.lock_on;
+    carrier->lock_off = (int)loop.lock_off;
+    carrier->nu_init = (int32_t)(uint32_t)init.nu_init;
+    carrier->ref = (int)init.ref_radius;
+    carrier->drop_thr = (int)init.drop_thr;
     if (fresh || state0_lost) {
         carrier->theta = 0;
         carrier->nu = carrier->nu_init;
     } else {
-        carrier->theta = (uint32_t)nzc_eng_field(state[0], 0, 32);
-        carrier->nu = (int32_t)nzc_eng_field(state[0], 32, 32);
+        carrier->theta = (uint32_t)phase.theta;
+        carrier->nu = (int32_t)(uint32_t)phase.nu;
     }
     if (fresh || state1_lost) {
         carrier->drop_count = 0;
@@ -119,21 +124,21 @@ void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const ui
         carrier->lock = 0;
         carrier->gear = 0;
     } else {
-        carrier->drop_count = (int)nzc_eng_field(state[1], 17, 4);
-        carrier->drop_low = (int)nzc_eng_field(state[1], 36, 1);
-        carrier->phi_prev = (uint16_t)nzc_eng_field(state[1], 0, 16);
-        carrier->prev_valid = (int)nzc_eng_field(state[1], 16, 1);
-        carrier->score = (int)nzc_eng_field(state[1], 24, 8);
-        carrier->lock = (int)nzc_eng_field(state[1], 32, 1);
-        carrier->gear = (int)nzc_eng_field(state[1], 33, 3);
+        carrier->drop_count = (int)lock.drop_count;
+        carrier->drop_low = (int)lock.low;
+        carrier->phi_prev = (uint16_t)lock.phi_prev;
+        carrier->prev_valid = (int)lock.prev_valid;
+        carrier->score = (int)lock.score;
+        carrier->lock = (int)lock.lock;
+        carrier->gear = (int)lock.gear;
         if (carrier->gear > NZC_GEAR_MAX) carrier->gear = NZC_GEAR_MAX;
     }
     /* offset-qpsk history d_510 and d_511 of the previous job */
     carrier->hist[0].re = carrier->hist[0].im = carrier->hist[1].re = carrier->hist[1].im = 0;
     if (nzc_eng_build.has_oqpsk && !fresh && !state2_lost) {
-        carrier->hist[0].re = (int16_t)nzc_eng_field(state[2], 0, 16);
-        carrier->hist[1].re = (int16_t)nzc_eng_field(state[2], 16, 16);
-        carrier->hist[1].im = (int16_t)nzc_eng_field(state[2], 32, 16);
+        carrier->hist[0].re = (int16_t)history.d510_re;
+        carrier->hist[1].re = (int16_t)history.d511_re;
+        carrier->hist[1].im = (int16_t)history.d511_im;
     }
     carrier->timing_fb_valid = 0;
     for (int q = 0; q < NZC_JOB_OUTPUTS + NZC_DROP_DELAY; q++) carrier->drop_at[q] = 0;
@@ -381,15 +386,24 @@ void nzc_carrier_end(nzc_carrier_t *carrier, uint64_t carrier_state_out[3])
     }
     carrier->theta = theta;
     if (carrier->block_used && carrier->gear < NZC_GEAR_MAX) carrier->gear++;
-    carrier_state_out[0] = (uint64_t)carrier->theta | ((uint64_t)(uint32_t)carrier->nu << 32);
-    carrier_state_out[1] = (uint64_t)carrier->phi_prev | ((uint64_t)carrier->prev_valid << 16) |
-                           ((uint64_t)(carrier->score & 0xff) << 24) | ((uint64_t)carrier->lock << 32) |
-                           ((uint64_t)(carrier->gear & 7) << 33) | ((uint64_t)(carrier->drop_count & 15) << 17) |
-                           ((uint64_t)carrier->drop_low << 36);
+    {
+        nzc_ctx_carrier_state_phase_t phase = {.theta = carrier->theta, .nu = (uint32_t)carrier->nu};
+        nzc_ctx_carrier_state_lock_t lock = {.phi_prev = carrier->phi_prev,
+                                             .prev_valid = (uint64_t)carrier->prev_valid,
+                                             .drop_count = (uint64_t)carrier->drop_count,
+                                             .score = (uint64_t)carrier->score,
+                                             .lock = (uint64_t)carrier->lock,
+                                             .gear = (uint64_t)carrier->gear,
+                                             .low = (uint64_t)carrier->drop_low};
+        carrier_state_out[0] = nzc_ctx_carrier_state_phase_pack(&phase);
+        carrier_state_out[1] = nzc_ctx_carrier_state_lock_pack(&lock);
+    }
     carrier_state_out[2] = 0;
     if (carrier->modulation == NZC_MOD_OQPSK) {
         nzc_cplx_t d510 = carrier_d(carrier, NZC_JOB_OUTPUTS - 2), d511 = carrier_d(carrier, NZC_JOB_OUTPUTS - 1);
-        carrier_state_out[2] = (uint64_t)(uint16_t)d510.re | ((uint64_t)(uint16_t)d511.re << 16) |
-                               ((uint64_t)(uint16_t)d511.im << 32);
+        nzc_ctx_carrier_state_history_t history = {.d510_re = (uint16_t)d510.re,
+                                                   .d511_re = (uint16_t)d511.re,
+                                                   .d511_im = (uint16_t)d511.im};
+        carrier_state_out[2] = nzc_ctx_carrier_state_history_pack(&history);
     }
 }

@@ -21,10 +21,10 @@ int nzc_model_engine_job(nzc_eng_ctx_t *ctx, const nzc_job_t *job, const nzc_cpl
 
     memset(&token, 0, sizeof(token));
     token.job = *job;
-    token.modulation = (int)nzc_eng_field(ctx->cfg[NZC_BANK_MF][0], 0, 3);
+    token.modulation = (int)nzc_ctx_mf_cfg_job_unpack(ctx->cfg[NZC_BANK_MF][0]).modulation;
     token.fresh = job->flags.epoch || job->flags.ctx_reset;
     token.ctx_lost = 0;
-    token.timing_lock = token.fresh ? 0 : (int)nzc_eng_field(ctx->state[NZC_BANK_TIMING][0], 32, 1);
+    token.timing_lock = token.fresh ? 0 : (int)nzc_ctx_timing_state_phase_unpack(ctx->state[NZC_BANK_TIMING][0]).lock;
     out->token = token;
 
     nzc_mf(ctx, &token, buffer, &mf_state, &mf);

@@ -4,6 +4,7 @@
 #include <stdint.h>
 
 #include "nzc_model.h"
+#include "nzc_model_ctx.h"
 
 #ifdef __cplusplus
 extern "C" {
@@ -327,7 +328,6 @@ extern nzc_eng_build_t nzc_eng_build;
 /* helpers shared by the stage files */
 int16_t nzc_eng_sat16(int64_t value, uint32_t *saturations);
 int64_t nzc_eng_asr(int64_t value, int shift);
-uint64_t nzc_eng_field(uint64_t word, int low, int width);
 int64_t nzc_eng_sext(uint64_t value, int width);
 
 #ifdef __cplusplus

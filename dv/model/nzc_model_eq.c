@@ -42,6 +42,12 @@ static nzc_cplx_t sample_at(const nzc_eq_t *eq, int position)
     return eq->x[position + NZC_EQ_HISTORY];
 }
 
+/* rail r is w[r / 2].re for even r and w[r / 2].im for odd r */
+static int32_t *tap_rail(nzc_eq_t *eq, int r)
+{
+    return &eq->w[r / 2][r % 2];
+}
+
 static int is_slot(const nzc_eq_t *eq, int q)
 {
     if (q < 0 || q > NZC_EQ_LAST_SLOT) return 0;
@@ -52,37 +58,46 @@ void nzc_eq_begin(nzc_eq_t *eq, const nzc_eng_ctx_t *ctx, const nzc_token_t *tok
 {
     const uint64_t *cfg = ctx->cfg[NZC_BANK_EQ];
     const uint64_t *state = ctx->state[NZC_BANK_EQ];
+    nzc_ctx_eq_cfg_cma_t cma = nzc_ctx_eq_cfg_cma_unpack(cfg[0]);
+    nzc_ctx_eq_cfg_limit_t limit = nzc_ctx_eq_cfg_limit_unpack(cfg[1]);
 
     memset(eq, 0, sizeof(*eq));
-    eq->cma_r2 = (uint32_t)nzc_eng_field(cfg[0], 0, 32);
-    eq->mu_cma = (int)nzc_eng_field(cfg[0], 32, 5);
-    eq->cma_en = (int)nzc_eng_field(cfg[0], 37, 1);
-    eq->mu_dd = (int)nzc_eng_field(cfg[0], 40, 5);
-    eq->dd_en = (int)nzc_eng_field(cfg[0], 45, 1);
-    eq->div_en = (int)nzc_eng_field(cfg[0], 46, 1);
-    eq->dd_on = (int)nzc_eng_field(cfg[0], 48, 8);
-    eq->dd_off = (int)nzc_eng_field(cfg[0], 56, 8);
-    eq->tap_limit = (uint32_t)nzc_eng_field(cfg[1], 0, 32);
-    eq->err_limit = (uint32_t)nzc_eng_field(cfg[1], 32, 32);
+    eq->cma_r2 = (uint32_t)cma.cma_r2;
+    eq->mu_cma = (int)cma.mu_cma;
+    eq->cma_en = (int)cma.cma_en;
+    eq->mu_dd = (int)cma.mu_dd;
+    eq->dd_en = (int)cma.dd_en;
+    eq->div_en = (int)cma.div_en;
+    eq->dd_on = (int)cma.dd_on;
+    eq->dd_off = (int)cma.dd_off;
+    eq->tap_limit = (uint32_t)limit.tap_limit;
+    eq->err_limit = (uint32_t)limit.err_limit;
     eq->oqpsk = has_oqpsk && token->modulation == NZC_MOD_OQPSK;
 
     if (token->fresh || lost) {
         centre_taps(eq);
     } else {
-        for (int r = 0; r < 2 * NZC_EQ_TAPS; r++) {
-            eq->w[r / 2][r % 2] = (int32_t)nzc_eng_sext(state[r / 3] >> (21 * (r % 3)), 21);
+        nzc_ctx_eq_state_mode_t mode = nzc_ctx_eq_state_mode_unpack(state[7]);
+        for (int w = 0; w < 7; w++) {
+            nzc_ctx_eq_state_taps_t taps = nzc_ctx_eq_state_taps_unpack(state[w]);
+            *tap_rail(eq, 3 * w) = (int32_t)nzc_eng_sext(taps.rail0, 21);
+            *tap_rail(eq, 3 * w + 1) = (int32_t)nzc_eng_sext(taps.rail1, 21);
+            *tap_rail(eq, 3 * w + 2) = (int32_t)nzc_eng_sext(taps.rail2, 21);
         }
-        eq->mode = (int)nzc_eng_field(state[7], 21, 1);
-        eq->acq = (int)nzc_eng_field(state[7], 22, 1);
-        eq->run_dd = (int)nzc_eng_field(state[7], 23, 8);
-        eq->run_nd = (int)nzc_eng_field(state[7], 31, 8);
-        eq->div_count = (int)nzc_eng_field(state[7], 39, 16);
-        for (int i = 0; i < NZC_EQ_HISTORY; i++) {
-            uint64_t word = state[8 + i / 2] >> (32 * (i % 2));
-            nzc_cplx_t x;
-            x.re = (int16_t)nzc_eng_field(word, 16, 16);
-            x.im = (int16_t)nzc_eng_field(word, 0, 16);
-            eq->x[NZC_EQ_HISTORY - 1 - i] = x;
+        *tap_rail(eq, 21) = (int32_t)nzc_eng_sext(mode.rail, 21);
+        eq->mode = (int)mode.mode;
+        eq->acq = (int)mode.acq;
+        eq->run_dd = (int)mode.run_dd;
+        eq->run_nd = (int)mode.run_nd;
+        eq->div_count = (int)mode.div_count;
+        for (int j = 0; j < NZC_EQ_HISTORY / 2; j++) {
+            nzc_ctx_eq_state_line_t line = nzc_ctx_eq_state_line_unpack(state[8 + j]);
+            nzc_cplx_t *newer = &eq->x[NZC_EQ_HISTORY - 1 - 2 * j];
+            nzc_cplx_t *older = &eq->x[NZC_EQ_HISTORY - 2 - 2 * j];
+            newer->re = (int16_t)line.sample0_re;
+            newer->im = (int16_t)line.sample0_im;
+            older->re = (int16_t)line.sample1_re;
+            older->im = (int16_t)line.sample1_im;
         }
     }
     eq->drop_low = 1;
@@ -277,16 +292,28 @@ void nzc_eq_end(nzc_eq_t *eq, uint64_t eq_state_out[NZC_EQ_STATE_WORDS])
 {
     for (int t = eq->time + 1; t <= NZC_EQ_TAIL; t++) eq_time(eq, t);
 
-    memset(eq_state_out, 0, sizeof(uint64_t) * NZC_EQ_STATE_WORDS);
-    for (int r = 0; r < 2 * NZC_EQ_TAPS; r++) {
-        uint64_t rail = (uint64_t)(uint32_t)eq->w[r / 2][r % 2] & 0x1fffff;
-        eq_state_out[r / 3] |= rail << (21 * (r % 3));
+    for (int w = 0; w < 7; w++) {
+        nzc_ctx_eq_state_taps_t taps = {.rail0 = (uint32_t)*tap_rail(eq, 3 * w),
+                                        .rail1 = (uint32_t)*tap_rail(eq, 3 * w + 1),
+                                        .rail2 = (uint32_t)*tap_rail(eq, 3 * w + 2)};
+        eq_state_out[w] = nzc_ctx_eq_state_taps_pack(&taps);
     }
-    eq_state_out[7] |= ((uint64_t)eq->mode << 21) | ((uint64_t)eq->acq << 22) | ((uint64_t)eq->run_dd << 23) |
-                       ((uint64_t)eq->run_nd << 31) | ((uint64_t)eq->div_count << 39);
-    for (int i = 0; i < NZC_EQ_HISTORY; i++) {
-        nzc_cplx_t x = sample_at(eq, NZC_JOB_OUTPUTS - 1 - i);
-        uint64_t packed = ((uint64_t)(uint16_t)x.re << 16) | (uint16_t)x.im;
-        eq_state_out[8 + i / 2] |= packed << (32 * (i % 2));
+    {
+        nzc_ctx_eq_state_mode_t mode = {.rail = (uint32_t)*tap_rail(eq, 21),
+                                        .mode = (uint64_t)eq->mode,
+                                        .acq = (uint64_t)eq->acq,
+                                        .run_dd = (uint64_t)eq->run_dd,
+                                        .run_nd = (uint64_t)eq->run_nd,
+                                        .div_count = (uint64_t)eq->div_count};
+        eq_state_out[7] = nzc_ctx_eq_state_mode_pack(&mode);
+    }
+    for (int j = 0; j < NZC_EQ_HISTORY / 2; j++) {
+        nzc_cplx_t newer = sample_at(eq, NZC_JOB_OUTPUTS - 1 - 2 * j);
+        nzc_cplx_t older = sample_at(eq, NZC_JOB_OUTPUTS - 2 - 2 * j);
+        nzc_ctx_eq_state_line_t line = {.sample0_im = (uint16_t)newer.im,
+                                        .sample0_re = (uint16_t)newer.re,
+                                        .sample1_im = (uint16_t)older.im,
+                                        .sample1_re = (uint16_t)older.re};
+        eq_state_out[8 + j] = nzc_ctx_eq_state_line_pack(&line);
     }
 }

@@ -282,6 +282,13 @@ void nzc_frame_begin_dbe(nzc_frame_t *frame, const nzc_eng_ctx_t *ctx, const nzc
 {
     const uint64_t *cfg = ctx->cfg[NZC_BANK_FRAME];
     const uint64_t *state = ctx->state[NZC_BANK_FRAME];
+    nzc_ctx_frame_cfg_length_t length = nzc_ctx_frame_cfg_length_unpack(cfg[3]);
+    nzc_ctx_frame_cfg_threshold_t threshold = nzc_ctx_frame_cfg_threshold_unpack(cfg[4]);
+    nzc_ctx_frame_cfg_stamp_t stamp = nzc_ctx_frame_cfg_stamp_unpack(cfg[5]);
+    nzc_ctx_frame_state_estimate_t estimate = nzc_ctx_frame_state_estimate_unpack(state[4]);
+    nzc_ctx_frame_state_sync_t sync = nzc_ctx_frame_state_sync_unpack(state[5]);
+    nzc_ctx_frame_state_record_t record = nzc_ctx_frame_state_record_unpack(state[6]);
+    nzc_ctx_frame_state_closing_t closing = nzc_ctx_frame_state_closing_unpack(state[9]);
 
     tables_init();
     frame->token = *token;
@@ -291,48 +298,48 @@ void nzc_frame_begin_dbe(nzc_frame_t *frame, const nzc_eng_ctx_t *ctx, const nzc
     frame->saturations = 0;
     memset(&frame->status, 0, sizeof(frame->status));
 
-    frame->uw[0] = cfg[0];
-    frame->uw[1] = cfg[1];
-    frame->pw = cfg[2];
-    frame->uw_len = (int)nzc_eng_field(cfg[3], 0, 8);
-    frame->payload_len = (uint32_t)nzc_eng_field(cfg[3], 8, 17);
-    frame->pilot_len = (int)nzc_eng_field(cfg[3], 25, 7);
-    frame->pilot_spacing = (int)nzc_eng_field(cfg[3], 32, 13);
-    frame->pilot_after_last = (int)nzc_eng_field(cfg[3], 45, 1);
-    frame->search_thr = (int)nzc_eng_field(cfg[4], 0, 8);
-    frame->check_thr = (int)nzc_eng_field(cfg[4], 8, 8);
-    frame->pilot_thr = (int)nzc_eng_field(cfg[4], 16, 8);
-    frame->max_miss = (int)nzc_eng_field(cfg[4], 24, 4);
-    frame->est_shift = (int)nzc_eng_field(cfg[4], 28, 3);
-    frame->llr_frac = (int)nzc_eng_field(cfg[4], 32, 4);
-    frame->lock_snr = (int16_t)nzc_eng_field(cfg[4], 48, 16);
-    frame->step = (uint32_t)nzc_eng_field(cfg[5], 0, 32);
-    frame->ts_offset = (int16_t)nzc_eng_field(cfg[5], 32, 16);
+    frame->uw[0] = nzc_ctx_frame_cfg_pattern_unpack(cfg[0]).pattern;
+    frame->uw[1] = nzc_ctx_frame_cfg_pattern_unpack(cfg[1]).pattern;
+    frame->pw = nzc_ctx_frame_cfg_pattern_unpack(cfg[2]).pattern;
+    frame->uw_len = (int)length.uw_len;
+    frame->payload_len = (uint32_t)length.payload_len;
+    frame->pilot_len = (int)length.pilot_len;
+    frame->pilot_spacing = (int)length.pilot_spacing;
+    frame->pilot_after_last = (int)length.pilot_after_last;
+    frame->search_thr = (int)threshold.search_thr;
+    frame->check_thr = (int)threshold.check_thr;
+    frame->pilot_thr = (int)threshold.pilot_thr;
+    frame->max_miss = (int)threshold.max_miss;
+    frame->est_shift = (int)threshold.est_shift;
+    frame->llr_frac = (int)threshold.llr_frac;
+    frame->lock_snr = (int16_t)threshold.lock_snr;
+    frame->step = (uint32_t)stamp.step;
+    frame->ts_offset = (int16_t)stamp.ts_offset;
 
-    frame->hi[0] = state[0];
-    frame->hi[1] = state[1];
-    frame->hq[0] = state[2];
-    frame->hq[1] = state[3];
-    frame->a_est = (uint32_t)nzc_eng_field(state[4], 0, 24);
-    frame->p_est = (uint32_t)nzc_eng_field(state[4], 24, 32);
-    frame->est_valid = (int)nzc_eng_field(state[4], 56, 1);
-    frame->state = (int)nzc_eng_field(state[5], 0, 2);
-    frame->seg = (int)nzc_eng_field(state[5], 2, 2);
-    frame->pos = (int)nzc_eng_field(state[5], 4, 7);
-    frame->ch = (int)nzc_eng_field(state[5], 11, 13);
-    frame->pay = (uint32_t)nzc_eng_field(state[5], 24, 17);
-    frame->miss = (int)nzc_eng_field(state[5], 41, 4);
-    frame->hc = (int)nzc_eng_field(state[5], 45, 8);
-    frame->prev_timing_lock = (int)nzc_eng_field(state[5], 53, 1);
-    frame->next_seq = (uint32_t)nzc_eng_field(state[6], 0, 32);
-    frame->flags = (uint16_t)nzc_eng_field(state[6], 32, 16);
-    frame->ts = state[7];
-    frame->cl_ts = state[8];
-    frame->cl_flags = (uint16_t)nzc_eng_field(state[9], 0, 16);
-    frame->cl_count = (uint32_t)nzc_eng_field(state[9], 16, 18);
-    frame->cl_d = (int)nzc_eng_field(state[9], 34, 8);
-    frame->cl_valid = (int)nzc_eng_field(state[9], 42, 1);
-    frame->cl_newer = (int)nzc_eng_field(state[9], 43, 1);
+    frame->hi[0] = nzc_ctx_frame_state_history_unpack(state[0]).signs;
+    frame->hi[1] = nzc_ctx_frame_state_history_unpack(state[1]).signs;
+    frame->hq[0] = nzc_ctx_frame_state_history_unpack(state[2]).signs;
+    frame->hq[1] = nzc_ctx_frame_state_history_unpack(state[3]).signs;
+    frame->a_est = (uint32_t)estimate.a_est;
+    frame->p_est = (uint32_t)estimate.p_est;
+    frame->est_valid = (int)estimate.est_valid;
+    frame->state = (int)sync.state;
+    frame->seg = (int)sync.seg;
+    frame->pos = (int)sync.pos;
+    frame->ch = (int)sync.ch;
+    frame->pay = (uint32_t)sync.pay;
+    frame->miss = (int)sync.miss;
+    frame->hc = (int)sync.hist_count;
+    frame->prev_timing_lock = (int)sync.prev_timing_lock;
+    frame->next_seq = (uint32_t)record.next_seq;
+    frame->flags = (uint16_t)record.flags;
+    frame->ts = nzc_ctx_frame_state_stamp_unpack(state[7]).ts;
+    frame->cl_ts = nzc_ctx_frame_state_stamp_unpack(state[8]).ts;
+    frame->cl_flags = (uint16_t)closing.flags;
+    frame->cl_count = (uint32_t)closing.count;
+    frame->cl_d = (int)closing.since;
+    frame->cl_valid = (int)closing.valid;
+    frame->cl_newer = (int)closing.newer;
     if (state_dbe & (1 << 4)) {
         frame->a_est = frame->p_est = 0;
         frame->est_valid = 0;
@@ -694,20 +701,35 @@ void nzc_frame_end(nzc_frame_t *frame, uint64_t frame_state_out[NZC_FRAME_STATE_
     *status = frame->status;
     emit(frame, NZC_OUT_JOB_END, zero);
 
-    frame_state_out[0] = frame->hi[0];
-    frame_state_out[1] = frame->hi[1];
-    frame_state_out[2] = frame->hq[0];
-    frame_state_out[3] = frame->hq[1];
-    frame_state_out[4] = (uint64_t)(frame->a_est & 0xffffff) | ((uint64_t)frame->p_est << 24) |
-                         ((uint64_t)frame->est_valid << 56);
-    frame_state_out[5] = (uint64_t)(frame->state & 3) | ((uint64_t)(frame->seg & 3) << 2) |
-                         ((uint64_t)(frame->pos & 127) << 4) | ((uint64_t)(frame->ch & 0x1fff) << 11) |
-                         ((uint64_t)(frame->pay & 0x1ffff) << 24) | ((uint64_t)(frame->miss & 15) << 41) |
-                         ((uint64_t)(frame->hc & 255) << 45) | ((uint64_t)(frame->prev_timing_lock & 1) << 53);
-    frame_state_out[6] = (uint64_t)frame->next_seq | ((uint64_t)frame->flags << 32);
-    frame_state_out[7] = frame->ts;
-    frame_state_out[8] = frame->cl_ts;
-    frame_state_out[9] = (uint64_t)frame->cl_flags | ((uint64_t)(frame->cl_count & 0x3ffff) << 16) |
-                         ((uint64_t)(frame->cl_d & 255) << 34) | ((uint64_t)(frame->cl_valid & 1) << 42) |
-                         ((uint64_t)(frame->cl_newer & 1) << 43);
+    {
+        nzc_ctx_frame_state_history_t history[4] = {{.signs = frame->hi[0]},
+                                                    {.signs = frame->hi[1]},
+                                                    {.signs = frame->hq[0]},
+                                                    {.signs = frame->hq[1]}};
+        nzc_ctx_frame_state_estimate_t estimate = {.a_est = frame->a_est,
+                                                   .p_est = frame->p_est,
+                                                   .est_valid = (uint64_t)frame->est_valid};
+        nzc_ctx_frame_state_sync_t sync = {.state = (uint64_t)frame->state,
+                                           .seg = (uint64_t)frame->seg,
+                                           .pos = (uint64_t)frame->pos,
+                                           .ch = (uint64_t)frame->ch,
+                                           .pay = frame->pay,
+                                           .miss = (uint64_t)frame->miss,
+                                           .hist_count = (uint64_t)frame->hc,
+                                           .prev_timing_lock = (uint64_t)frame->prev_timing_lock};
+        nzc_ctx_frame_state_record_t record = {.next_seq = frame->next_seq, .flags = frame->flags};
+        nzc_ctx_frame_state_stamp_t stamp[2] = {{.ts = frame->ts}, {.ts = frame->cl_ts}};
+        nzc_ctx_frame_state_closing_t closing = {.flags = frame->cl_flags,
+                                                 .count = frame->cl_count,
+                                                 .since = (uint64_t)frame->cl_d,
+                                                 .valid = (uint64_t)frame->cl_valid,
+                                                 .newer = (uint64_t)frame->cl_newer};
+        for (int w = 0; w < 4; w++) frame_state_out[w] = nzc_ctx_frame_state_history_pack(&history[w]);
+        frame_state_out[4] = nzc_ctx_frame_state_estimate_pack(&estimate);
+        frame_state_out[5] = nzc_ctx_frame_state_sync_pack(&sync);
+        frame_state_out[6] = nzc_ctx_frame_state_record_pack(&record);
+        frame_state_out[7] = nzc_ctx_frame_state_stamp_pack(&stamp[0]);
+        frame_state_out[8] = nzc_ctx_frame_state_stamp_pack(&stamp[1]);
+        frame_state_out[9] = nzc_ctx_frame_state_closing_pack(&closing);
+    }
 }

@@ -29,12 +29,6 @@ int64_t nzc_eng_asr(int64_t value, int shift)
     return value >= 0 ? value >> shift : -((-value + ((int64_t)1 << shift) - 1) >> shift);
 }
 
-uint64_t nzc_eng_field(uint64_t word, int low, int width)
-{
-    if (width >= 64) return word >> low;
-    return (word >> low) & ((UINT64_C(1) << width) - 1);
-}
-
 int64_t nzc_eng_sext(uint64_t value, int width)
 {
     uint64_t sign = UINT64_C(1) << (width - 1);
@@ -53,28 +47,35 @@ void nzc_mf(const nzc_eng_ctx_t *ctx, const nzc_token_t *token, const nzc_cplx_t
             nzc_mf_out_t *out)
 {
     const uint64_t *cfg = ctx->cfg[NZC_BANK_MF];
+    nzc_ctx_mf_cfg_agc_t agc = nzc_ctx_mf_cfg_agc_unpack(cfg[1]);
+    nzc_ctx_mf_state_gain_t saved = nzc_ctx_mf_state_gain_unpack(ctx->state[NZC_BANK_MF][0]);
     int16_t coef[MF_HALF + 1];
-    uint32_t target = (uint32_t)nzc_eng_field(cfg[1], 0, 32);
-    uint16_t init_gain = (uint16_t)nzc_eng_field(cfg[1], 32, 16);
-    int step_shift = (int)nzc_eng_field(cfg[1], 48, 4);
-    int tol_shift = (int)nzc_eng_field(cfg[1], 52, 4);
-    int enable = (int)nzc_eng_field(cfg[1], 56, 1);
+    uint32_t target = (uint32_t)agc.agc_target;
+    uint16_t init_gain = (uint16_t)agc.agc_init_gain;
+    int step_shift = (int)agc.agc_step_shift;
+    int tol_shift = (int)agc.agc_tol_shift;
+    int enable = (int)agc.agc_enable;
     uint16_t resume = token->job.resume;
     uint32_t gain;
     uint32_t pending_gain = 0;
     int pending_at = -1;
     uint64_t block_sum = 0;
 
-    for (int c = 0; c < 20; c++) coef[c] = (int16_t)nzc_eng_field(cfg[2 + c / 4], 16 * (c % 4), 16);
-    coef[20] = (int16_t)nzc_eng_field(cfg[7], 0, 16);
+    for (int w = 0; w < 5; w++) {
+        nzc_ctx_mf_cfg_coef_t word = nzc_ctx_mf_cfg_coef_unpack(cfg[2 + w]);
+        coef[4 * w] = (int16_t)word.coef0;
+        coef[4 * w + 1] = (int16_t)word.coef1;
+        coef[4 * w + 2] = (int16_t)word.coef2;
+        coef[4 * w + 3] = (int16_t)word.coef3;
+    }
+    coef[20] = (int16_t)nzc_ctx_mf_cfg_centre_unpack(cfg[7]).coef;
 
     out->count = 0;
     out->saturations = 0;
     *mf_state_out = ctx->state[NZC_BANK_MF][0];
     if (token->job.flags.close) return;
 
-    gain = (token->fresh || token->ctx_lost || !enable) ? init_gain
-                                                         : (uint32_t)nzc_eng_field(ctx->state[NZC_BANK_MF][0], 0, 16);
+    gain = (token->fresh || token->ctx_lost || !enable) ? init_gain : (uint32_t)saved.gain;
 
     for (int i = 0; i < NZC_MF_OUTPUTS; i++) {
         /* y[r - 1 + i] from x[r - 41 + i] .. x[r - 1 + i], newest first */
@@ -119,8 +120,6 @@ void nzc_mf(const nzc_eng_ctx_t *ctx, const nzc_token_t *token, const nzc_cplx_t
     }
 
     /* saved gain is the one decided after block 7, whether or not it took effect inside the job */
-    if (!enable)
-        *mf_state_out = init_gain;
-    else
-        *mf_state_out = (pending_at >= 0) ? pending_gain : gain;
+    saved.gain = !enable ? init_gain : (pending_at >= 0) ? pending_gain : gain;
+    *mf_state_out = nzc_ctx_mf_state_gain_pack(&saved);
 }

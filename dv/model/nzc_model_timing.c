@@ -32,15 +32,20 @@ void nzc_timing_begin(nzc_timing_t *t, const nzc_eng_ctx_t *ctx, const nzc_token
     const uint64_t *cfg = ctx->cfg[NZC_BANK_TIMING];
     const uint64_t *state = ctx->state[NZC_BANK_TIMING];
     int initial = token->fresh || token->ctx_lost;
+    nzc_ctx_timing_cfg_loop_t loop = nzc_ctx_timing_cfg_loop_unpack(cfg[0]);
+    nzc_ctx_timing_cfg_shift_t shift = nzc_ctx_timing_cfg_shift_unpack(cfg[1]);
+    nzc_ctx_timing_state_phase_t phase = nzc_ctx_timing_state_phase_unpack(state[0]);
+    nzc_ctx_timing_state_filter_t filter = nzc_ctx_timing_state_filter_unpack(state[1]);
+    nzc_ctx_timing_state_centre_t centre = nzc_ctx_timing_state_centre_unpack(state[2]);
 
-    t->step = (uint32_t)nzc_eng_field(cfg[0], 0, 32);
-    t->kp = (uint32_t)nzc_eng_field(cfg[0], 32, 16);
-    t->ki = (uint32_t)nzc_eng_field(cfg[0], 48, 16);
-    t->kp_shift = (int)nzc_eng_field(cfg[1], 0, 5);
-    t->ki_shift = (int)nzc_eng_field(cfg[1], 8, 5);
-    t->lock_shift = (int)nzc_eng_field(cfg[1], 16, 4);
-    t->unlock_shift = (int)nzc_eng_field(cfg[1], 20, 4);
-    t->loop_enable = (int)nzc_eng_field(cfg[1], 24, 1);
+    t->step = (uint32_t)loop.step;
+    t->kp = (uint32_t)loop.kp;
+    t->ki = (uint32_t)loop.ki;
+    t->kp_shift = (int)shift.kp_shift;
+    t->ki_shift = (int)shift.ki_shift;
+    t->lock_shift = (int)shift.lock_shift;
+    t->unlock_shift = (int)shift.unlock_shift;
+    t->loop_enable = (int)shift.loop_enable;
     t->lim = t->step >> LIMIT_SHIFT;
     t->oqpsk = nzc_eng_build.has_oqpsk && token->modulation == NZC_MOD_OQPSK;
     t->latency = t->oqpsk ? NZC_TIMING_OQPSK_LATENCY + (nzc_eng_build.has_eq ? NZC_EQ_LATENCY : 0) : LOOP_LATENCY;
@@ -50,7 +55,7 @@ void nzc_timing_begin(nzc_timing_t *t, const nzc_eng_ctx_t *ctx, const nzc_token
     for (int w = 0; w < 3; w++) t->state_loaded[w] = state[w];
     out->saturations = 0;
     out->resume = token->job.resume;
-    out->timing_lock_next = initial ? 0 : (int)nzc_eng_field(state[0], 32, 1);
+    out->timing_lock_next = initial ? 0 : (int)phase.lock;
     if (initial) {
         t->mu = 0;
         t->lock = 0;
@@ -59,12 +64,12 @@ void nzc_timing_begin(nzc_timing_t *t, const nzc_eng_ctx_t *ctx, const nzc_token
         t->cp.re = 0;
         t->cp.im = 0;
     } else {
-        t->mu = (uint32_t)nzc_eng_field(state[0], 0, 30);
-        t->lock = (int)nzc_eng_field(state[0], 32, 1);
-        t->integ = nzc_eng_sext(state[1], 32);
-        t->v = nzc_eng_sext(state[1] >> 32, 32);
-        t->cp.re = (int16_t)nzc_eng_field(state[2], 16, 16);
-        t->cp.im = (int16_t)nzc_eng_field(state[2], 0, 16);
+        t->mu = (uint32_t)phase.mu;
+        t->lock = (int)phase.lock;
+        t->integ = nzc_eng_sext(filter.integral, 32);
+        t->v = nzc_eng_sext(filter.v, 32);
+        t->cp.re = (int16_t)centre.centre_re;
+        t->cp.im = (int16_t)centre.centre_im;
     }
     t->integ = clamp64(t->integ, -t->lim, t->lim);
     t->v = clamp64(t->v, -t->lim, t->lim);
@@ -163,10 +168,15 @@ void nzc_timing_end(nzc_timing_t *t, uint64_t timing_state_out[3])
     }
     out->timing_lock_next = t->lock;
 
-    timing_state_out[0] = (uint64_t)t->mu | ((uint64_t)t->lock << 32);
-    timing_state_out[1] = (uint64_t)(uint32_t)t->integ | ((uint64_t)(uint32_t)t->v << 32);
-    timing_state_out[2] = ((uint64_t)(uint16_t)out->z[NZC_JOB_OUTPUTS - 1].re << 16) |
-                          (uint64_t)(uint16_t)out->z[NZC_JOB_OUTPUTS - 1].im;
+    {
+        nzc_ctx_timing_state_phase_t phase = {.mu = t->mu, .lock = (uint64_t)t->lock};
+        nzc_ctx_timing_state_filter_t filter = {.integral = (uint64_t)t->integ, .v = (uint64_t)t->v};
+        nzc_ctx_timing_state_centre_t centre = {.centre_im = (uint64_t)(uint16_t)out->z[NZC_JOB_OUTPUTS - 1].im,
+                                                .centre_re = (uint64_t)(uint16_t)out->z[NZC_JOB_OUTPUTS - 1].re};
+        timing_state_out[0] = nzc_ctx_timing_state_phase_pack(&phase);
+        timing_state_out[1] = nzc_ctx_timing_state_filter_pack(&filter);
+        timing_state_out[2] = nzc_ctx_timing_state_centre_pack(&centre);
+    }
 }
 
 void nzc_timing(const nzc_eng_ctx_t *ctx, const nzc_token_t *token, const nzc_mf_out_t *in,

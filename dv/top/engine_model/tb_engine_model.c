@@ -494,9 +494,10 @@ int em_setup(const char *dir, const char *run, int gain0, int gain1, int max_job
         c->shadow_ctx = c->ctx;
         if (!c->shadow) c->shadow = (nzc_eng_job_out_t *)calloc(1, sizeof(nzc_eng_job_out_t));
         c->max_jobs = (uint32_t)(i == 0 ? max_jobs0 : max_jobs1);
-        c->threshold = (uint32_t)ceil(520.0 * (double)(uint32_t)nzc_eng_field(c->ctx.cfg[NZC_BANK_TIMING][0], 0, 32) /
-                                      (double)(1u << 30)) +
-                       NZC_HISTORY + 3;
+        c->threshold =
+            (uint32_t)ceil(520.0 * (double)nzc_ctx_timing_cfg_loop_unpack(c->ctx.cfg[NZC_BANK_TIMING][0]).step /
+                           (double)(1u << 30)) +
+            NZC_HISTORY + 3;
         c->next_number = NZC_HISTORY;
         c->next_resume = NZC_HISTORY;
         for (int j = 0; j < JOB_RING; j++) c->expected[j] = (nzc_eng_job_out_t *)calloc(1, sizeof(nzc_eng_job_out_t));
@@ -508,7 +509,8 @@ int em_setup(const char *dir, const char *run, int gain0, int gain1, int max_job
     }
     for (int i = 0; i < carrier_count; i++)
         printf("engine_model: carrier %d k %d sps %.6f step %08x payload %d samples %u base_ts %llu\n", i,
-               carriers[i].hb_count, carriers[i].sps, (uint32_t)carriers[i].ctx.cfg[NZC_BANK_TIMING][0],
+               carriers[i].hb_count, carriers[i].sps,
+               (uint32_t)nzc_ctx_timing_cfg_loop_unpack(carriers[i].ctx.cfg[NZC_BANK_TIMING][0]).step,
                carriers[i].payload_length, carriers[i].count, (unsigned long long)carriers[i].base_ts);
     return carrier_count;
 }

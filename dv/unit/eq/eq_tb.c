@@ -160,8 +160,21 @@ static void dd_error(int carrier, int modulation, int q, nzc_cplx_t y, nzc_cplx_
 
 static uint64_t cfg_word0(uint32_t r2, int mu_cma, int cma_en, int mu_dd, int dd_en, int div_en, int dd_on, int dd_off)
 {
-    return (uint64_t)r2 | ((uint64_t)mu_cma << 32) | ((uint64_t)cma_en << 37) | ((uint64_t)mu_dd << 40) |
-           ((uint64_t)dd_en << 45) | ((uint64_t)div_en << 46) | ((uint64_t)dd_on << 48) | ((uint64_t)dd_off << 56);
+    nzc_ctx_eq_cfg_cma_t word = {.cma_r2 = r2,
+                                 .mu_cma = (uint64_t)mu_cma,
+                                 .cma_en = (uint64_t)cma_en,
+                                 .mu_dd = (uint64_t)mu_dd,
+                                 .dd_en = (uint64_t)dd_en,
+                                 .div_en = (uint64_t)div_en,
+                                 .dd_on = (uint64_t)dd_on,
+                                 .dd_off = (uint64_t)dd_off};
+    return nzc_ctx_eq_cfg_cma_pack(&word);
+}
+
+static uint64_t cfg_word1(uint32_t tap_limit, uint32_t err_limit)
+{
+    nzc_ctx_eq_cfg_limit_t word = {.tap_limit = tap_limit, .err_limit = err_limit};
+    return nzc_ctx_eq_cfg_limit_pack(&word);
 }
 
 /* variants: 0 cma, 1 cma then dd with a lock gap, 2 oqpsk dd, 3 divergence by step size,
@@ -186,7 +199,7 @@ int eqt_setup(int variant, int seed)
         s->change_at = -1;
         symbols[c] = 0;
         ctx[c].cfg[NZC_BANK_EQ][0] = cfg_word0(25000000u, 14, 1, 14, 0, 0, 32, 16);
-        ctx[c].cfg[NZC_BANK_EQ][1] = 0xffffffffull | (0xffffffffull << 32);
+        ctx[c].cfg[NZC_BANK_EQ][1] = cfg_word1(0xffffffffu, 0xffffffffu);
     }
     /* the second carrier stays on a clean channel */
     stim[1].echo[1][1] = 0.0;
@@ -210,7 +223,7 @@ int eqt_setup(int variant, int seed)
     case 3:
         for (int c = 0; c < CARRIERS; c++) {
             ctx[c].cfg[NZC_BANK_EQ][0] = cfg_word0(25000000u, c == 0 ? 4 : 14, 1, 14, 0, 1, 32, 16);
-            ctx[c].cfg[NZC_BANK_EQ][1] = 0x01000000ull | (0xffffffffull << 32);
+            ctx[c].cfg[NZC_BANK_EQ][1] = cfg_word1(0x01000000u, 0xffffffffu);
         }
         break;
     case 4:
@@ -221,7 +234,7 @@ int eqt_setup(int variant, int seed)
         stim[0].change_echo[2][1] = 0.8;
         for (int c = 0; c < CARRIERS; c++) {
             ctx[c].cfg[NZC_BANK_EQ][0] = cfg_word0(25000000u, 14, 1, 12, 1, 1, 24, 8);
-            ctx[c].cfg[NZC_BANK_EQ][1] = 0x08000000ull | (0x00200000ull << 32);
+            ctx[c].cfg[NZC_BANK_EQ][1] = cfg_word1(0x08000000u, 0x00200000u);
         }
         break;
     case 5:

@@ -51,9 +51,14 @@ static int32_t sample(int carrier, long index, int rail) {
 void tm_model_config(int carrier, int step, int kp, int ki, int kp_shift, int ki_shift,
                      int lock_shift, int unlock_shift, int loop_enable, int oqpsk) {
   uint64_t *cfg = ctx[carrier].cfg[NZC_BANK_TIMING];
-  cfg[0] = (uint64_t)(uint32_t)step | ((uint64_t)(kp & 0xffff) << 32) | ((uint64_t)(ki & 0xffff) << 48);
-  cfg[1] = (uint64_t)(kp_shift & 31) | ((uint64_t)(ki_shift & 31) << 8) | ((uint64_t)(lock_shift & 15) << 16) |
-           ((uint64_t)(unlock_shift & 15) << 20) | ((uint64_t)(loop_enable & 1) << 24);
+  nzc_ctx_timing_cfg_loop_t loop = {.step = (uint32_t)step, .kp = (uint32_t)kp, .ki = (uint32_t)ki};
+  nzc_ctx_timing_cfg_shift_t shift = {.kp_shift = (uint32_t)kp_shift,
+                                      .ki_shift = (uint32_t)ki_shift,
+                                      .lock_shift = (uint32_t)lock_shift,
+                                      .unlock_shift = (uint32_t)unlock_shift,
+                                      .loop_enable = (uint32_t)loop_enable};
+  cfg[0] = nzc_ctx_timing_cfg_loop_pack(&loop);
+  cfg[1] = nzc_ctx_timing_cfg_shift_pack(&shift);
   modulation[carrier] = oqpsk ? NZC_MOD_OQPSK : NZC_MOD_QPSK;
   nzc_eng_build.has_eq = 0;
   nzc_eng_build.has_oqpsk = 1;
@@ -119,13 +124,21 @@ int tm_model_fb(int k, int *err, int *metric) {
   *metric = fb_metric[k];
   return fb_valid[k];
 }
-static uint64_t word(int carrier, int w) { return ctx[carrier].state[NZC_BANK_TIMING][w]; }
-int tm_model_mu(int carrier) { return (int)(word(carrier, 0) & 0x3fffffff); }
-int tm_model_lock(int carrier) { return (int)((word(carrier, 0) >> 32) & 1); }
-int tm_model_integ(int carrier) { return (int)(uint32_t)word(carrier, 1); }
-int tm_model_v(int carrier) { return (int)(uint32_t)(word(carrier, 1) >> 32); }
-int tm_model_cp_re(int carrier) { return (int16_t)(word(carrier, 2) >> 16); }
-int tm_model_cp_im(int carrier) { return (int16_t)word(carrier, 2); }
+static nzc_ctx_timing_state_phase_t phase(int carrier) {
+  return nzc_ctx_timing_state_phase_unpack(ctx[carrier].state[NZC_BANK_TIMING][0]);
+}
+static nzc_ctx_timing_state_filter_t filter(int carrier) {
+  return nzc_ctx_timing_state_filter_unpack(ctx[carrier].state[NZC_BANK_TIMING][1]);
+}
+static nzc_ctx_timing_state_centre_t centre(int carrier) {
+  return nzc_ctx_timing_state_centre_unpack(ctx[carrier].state[NZC_BANK_TIMING][2]);
+}
+int tm_model_mu(int carrier) { return (int)phase(carrier).mu; }
+int tm_model_lock(int carrier) { return (int)phase(carrier).lock; }
+int tm_model_integ(int carrier) { return (int)(uint32_t)filter(carrier).integral; }
+int tm_model_v(int carrier) { return (int)(uint32_t)filter(carrier).v; }
+int tm_model_cp_re(int carrier) { return (int16_t)centre(carrier).centre_re; }
+int tm_model_cp_im(int carrier) { return (int16_t)centre(carrier).centre_im; }
 
 /* test signal: raised-cosine shaped qpsk as seen after the matched filter */
 static uint64_t rng_state;
