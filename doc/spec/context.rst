@@ -100,6 +100,152 @@ that was selected in its acceptance cycle. An engine write to the configuration 
 Code word bits [63:0] hold the data and bits [71:64] the check bits of ``nzc_secded_enc``. Every write
 goes through the encoder, so every stored word carries a valid code unless it has been disturbed since.
 
+Context words
+-------------
+
+Every configuration and state word has one packed struct in ``nzc_ctx_word_pkg``, and every bank has a
+packed union of its structs (``nzc_mf_ctx_word_t``, ``nzc_timing_ctx_word_t``, ``nzc_eq_ctx_word_t``,
+``nzc_carrier_ctx_word_t`` and ``nzc_frame_ctx_word_t``) whose members must all be 64 bits wide. A stage
+casts a read response to the union of its bank and reads fields, and builds every word it saves as a
+struct with its reserved fields (``reserved0`` and up) at zero. The C model packs and unpacks the same
+words with the helpers of ``dv/model/nzc_model_ctx.h``, which list each field as its lowest bit and width.
+There the type is named after the bank and word (``nzc_ctx_mf_cfg_agc_t`` for ``nzc_mf_cfg_agc_t``), and
+an array or complex field is split into one field per element and part (``coef0``, ``sample1_re``).
+
+Bit positions and formats are those of the configuration and state tables of the stage specifications
+(Symbol engine, Equalizer stage, Carrier stage, Frame stage). The fields below are listed from the lowest
+bit up, under the name of the stage table in lower case or, where it differs, with that name in
+parentheses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 30 38
+
+   * - bank
+     - word
+     - struct
+     - fields
+   * - MF
+     - configuration 0
+     - ``nzc_mf_cfg_job_t``
+     - modulation
+   * - MF
+     - configuration 1
+     - ``nzc_mf_cfg_agc_t``
+     - agc_target, agc_init_gain, agc_step_shift, agc_tol_shift, agc_enable
+   * - MF
+     - configuration 2 to 6
+     - ``nzc_mf_cfg_coef_t``
+     - coef[0] to coef[3] (COEF)
+   * - MF
+     - configuration 7
+     - ``nzc_mf_cfg_centre_t``
+     - coef (COEF)
+   * - MF
+     - state 0
+     - ``nzc_mf_state_gain_t``
+     - gain
+   * - TIMING
+     - configuration 0
+     - ``nzc_timing_cfg_loop_t``
+     - step, kp, ki
+   * - TIMING
+     - configuration 1
+     - ``nzc_timing_cfg_shift_t``
+     - kp_shift, ki_shift, lock_shift, unlock_shift, loop_enable
+   * - TIMING
+     - state 0
+     - ``nzc_timing_state_phase_t``
+     - mu, lock (L)
+   * - TIMING
+     - state 1
+     - ``nzc_timing_state_filter_t``
+     - integral (I), v
+   * - TIMING
+     - state 2
+     - ``nzc_timing_state_centre_t``
+     - centre (cp)
+   * - EQ
+     - configuration 0
+     - ``nzc_eq_cfg_cma_t``
+     - cma_r2, mu_cma, cma_en, mu_dd, dd_en, div_en, dd_on, dd_off
+   * - EQ
+     - configuration 1
+     - ``nzc_eq_cfg_limit_t``
+     - tap_limit, err_limit
+   * - EQ
+     - state 0 to 6
+     - ``nzc_eq_state_taps_t``
+     - rail[0] to rail[2] (taps)
+   * - EQ
+     - state 7
+     - ``nzc_eq_state_mode_t``
+     - rail (taps, rail 21), mode, acq, run_dd, run_nd, div_count
+   * - EQ
+     - state 8 to 12
+     - ``nzc_eq_state_line_t``
+     - sample[0], sample[1] (delay line)
+   * - CARRIER
+     - configuration 0
+     - ``nzc_carrier_cfg_loop_t``
+     - kp, ki, kf, pll_en, fll_en, blk_en, pilot_en, lock_on, lock_off, kb, kpil
+   * - CARRIER
+     - configuration 1
+     - ``nzc_carrier_cfg_init_t``
+     - nu_init, ref_radius (REF), drop_thr
+   * - CARRIER
+     - state 0
+     - ``nzc_carrier_state_phase_t``
+     - theta, nu
+   * - CARRIER
+     - state 1
+     - ``nzc_carrier_state_lock_t``
+     - phi_prev, prev_valid, drop_count (drop count), score (L), lock, gear, low
+   * - CARRIER
+     - state 2
+     - ``nzc_carrier_state_history_t``
+     - d510_re, d511_re, d511_im (d_510.re, d_511.re, d_511.im)
+   * - FRAME
+     - configuration 0 to 2
+     - ``nzc_frame_cfg_pattern_t``
+     - pattern (UW, PW)
+   * - FRAME
+     - configuration 3
+     - ``nzc_frame_cfg_length_t``
+     - uw_len, payload_len, pilot_len, pilot_spacing, pilot_after_last
+   * - FRAME
+     - configuration 4
+     - ``nzc_frame_cfg_threshold_t``
+     - search_thr, check_thr, pilot_thr, max_miss, est_shift, llr_frac, lock_snr
+   * - FRAME
+     - configuration 5
+     - ``nzc_frame_cfg_stamp_t``
+     - step, ts_offset
+   * - FRAME
+     - state 0 to 3
+     - ``nzc_frame_state_history_t``
+     - signs (HI, HQ)
+   * - FRAME
+     - state 4
+     - ``nzc_frame_state_estimate_t``
+     - a_est, p_est, est_valid
+   * - FRAME
+     - state 5
+     - ``nzc_frame_state_sync_t``
+     - state, seg, pos, ch, pay, miss, hist_count (HC), prev_timing_lock
+   * - FRAME
+     - state 6
+     - ``nzc_frame_state_record_t``
+     - next_seq, flags
+   * - FRAME
+     - state 7 and 8
+     - ``nzc_frame_state_stamp_t``
+     - ts (ts, closing ts)
+   * - FRAME
+     - state 9
+     - ``nzc_frame_state_closing_t``
+     - flags, count, since (d), valid, newer, all of the closing slot
+
 Pipeline and latency
 --------------------
 
