@@ -4,6 +4,7 @@
 #include <stdint.h>
 
 #include "nzc_model.h"
+#include "nzc_model_ctx.h"
 
 #ifdef __cplusplus
 extern "C" {
@@ -77,7 +78,7 @@ typedef struct {
 #define NZC_EQ_LATENCY 10
 typedef struct {
     uint32_t step, kp, ki;
-    int kp_shift, ki_shift, lock_shift, unlock_shift, loop_enable;
+    int kp_shift, ki_shift, lock_shift, unlock_shift, loop_enable, kp_track, ki_track;
     int64_t lim;
     int oqpsk, latency, close;
     uint64_t state_loaded[3];
@@ -327,7 +328,6 @@ extern nzc_eng_build_t nzc_eng_build;
 /* helpers shared by the stage files */
 int16_t nzc_eng_sat16(int64_t value, uint32_t *saturations);
 int64_t nzc_eng_asr(int64_t value, int shift);
-uint64_t nzc_eng_field(uint64_t word, int low, int width);
 int64_t nzc_eng_sext(uint64_t value, int width);
 
 #ifdef __cplusplus
