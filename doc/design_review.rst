@@ -28,7 +28,7 @@ the cases S1 to S6. Test names are ``dv/<unit|top>/<dir>:<run>`` entries of ``ma
      - high
      - Separate allocation index for the full test. The visible write index advances in slot order on OKAY
        responses. A DMA restart waits for outstanding responses and takes effect at the next frame start.
-     - ``formal/nzc_dma_ring.sby`` (pointers never overtake, records once and in slot order, by k-induction); ``dv/unit/dma:dma_r2_full``
+     - ``formal/nzc_dma_ring.sby`` (pointers never overtake, records once and in slot order, by k-induction); ``dv/unit/dma:dma_r2_full``; ``dv/top/faults:ring_full`` (a ring of four slots held full in traffic, two frames dropped and counted, recovery when the read index moves)
    * - R3
      - STOP is issued and the copy select flips only at the carrier's next grant, which never comes. The
        command stays pending and the carrier's registers stay locked. Likewise after a configuration

@@ -127,6 +127,12 @@ slot's LLRs. The write index visible to software advances in slot order, and onl
 slot has an OKAY response. Software owns the read index and advances it when it has consumed a slot. The
 ring is full when the allocation index plus one equals the read index modulo S.
 
+A frame that finds the ring full, or the carrier's DMA halted, is dropped whole and counted in the next
+record that is written for the carrier. A frame's record reaches the DMA only after the unique word of the
+following frame has been checked, so a frame dropped right after frame F is counted in F's record when that
+record had not yet arrived. The drop count therefore gives how many frames were lost and not where. The
+frame sequence numbers give the position, because they count dropped frames too.
+
 .. list-table:: Frame record (little-endian)
    :header-rows: 1
    :widths: 10 8 82
@@ -151,7 +157,8 @@ ring is full when the allocation index plus one equals the read index modulo S.
      - number of LLR bytes in the slot
    * - 0x0C
      - 4
-     - frames dropped since the previous record of this carrier (ring full or DMA halted)
+     - frames dropped between the previous written record of this carrier and this record's arrival
+       at the DMA (ring full or DMA halted)
    * - 0x10
      - 8
      - timestamp of the first unique-word symbol, in input sample periods

@@ -382,8 +382,10 @@ engine output entry and AXI burst with the C model chain, as the system runs do.
    * - ring_full
      - carrier 0 with a ring of four slots whose read index software holds from cycle 60,000 until two
        frames are dropped, then advances within about 100 cycles of the second drop, far from the next
-       frame start. DMA_DROPPED counts both,
-       the first record after the recovery carries a drop count of 2, and the model compares every burst
+       frame start. DMA_DROPPED counts both. The record of the last slot filled before the ring was full
+       and the record of the first slot after the recovery carry drop counts that add up to 2, the second
+       at least 1 (a drop before the earlier record arrives is counted in it), and the model compares
+       every burst
      - use case 4, R2
    * - bus_error_a, bus_error_b
      - SLVERR on an LLR burst and then DECERR on a record burst of carrier 0 (bus_error_a), and DECERR on an
@@ -749,9 +751,10 @@ and its PLL starts from the generator's phase and frequency, as a converged FLL 
      - pass again on the testbench with the event, reference and APB-sharing additions (built from
        dv/top/reconfig/sim.f, the same file list).
    * - top level, faults:ring_full
-     - pass. Carrier 0's ring of four slots filled, two frames were dropped and counted, and the first
-       record after software moved the read index carries a drop count of 2 (checked at cycle 115,265);
-       195 bursts compared.
+     - pass. Carrier 0's ring of four slots filled and two frames were dropped and counted. The first drop
+       came before the record of the last slot filled (slot 2) arrived, so that record counts 1, and the
+       record of the first slot after software moved the read index (slot 3) counts the other (checked at
+       cycle 115,815); 195 bursts compared with the model.
    * - top level, reconfig:own_job
      - pass. The model took carrier 0's new LLR scale at the flip after the job that was running at UPDATE
        (cycle 81,144), and every entry before and after is bit-exact; RETUNE at cycle 166,230 during the

@@ -178,7 +178,8 @@ offset    size  content
 ========  ====  =====================================================================
 
 Every carrier has a record drop counter (32 bits, saturating). Every dropped frame increments it. A
-written record carries its value at the REC_HI entry and clears it. START clears it when it takes effect.
+written record carries its value at the REC_HI entry and clears it, so a frame dropped before the REC_HI of
+the waiting frame is counted in the waiting frame's record. START clears it when it takes effect.
 DMA_RESTART does not, so the frames dropped while halted show in the first record after the restart.
 
 Payload writes

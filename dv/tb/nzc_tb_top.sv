@@ -1066,9 +1066,17 @@ module nzc_tb_top #(
       "ring_full": begin
         int unsigned dropped;
         int unsigned target;
+        int unsigned held_at;
+        int unsigned last_before;
+        int unsigned first_after;
         wait_cycle(item.at);
         target = item.value == 0 ? 2 : int'(item.value);
         ring_hold[c] = 1'b1;
+        wait (!rings_busy);
+        // with rd held the ring fills at alloc = rd - 1, so the last slot taken before the drops is rd - 2
+        held_at = read_index[c];
+        last_before = (held_at + ring_slots[c] - 2) % ring_slots[c];
+        first_after = (held_at + ring_slots[c] - 1) % ring_slots[c];
         dropped = 0;
         for (int i = 0; i < int'(EVENT_LIMIT / 100) && dropped < target; i++) begin
           repeat (100) @(posedge clk);
@@ -1083,7 +1091,7 @@ module nzc_tb_top #(
         committed[c] += (int'(status[31:16]) - int'(read_index[c]) + int'(ring_slots[c])) % int'(ring_slots[c]);
         read_index[c] = status[31:16];
         write_reg("NZC_C_DMA_RD_IDX", c, read_index[c]);
-        check_next_record(c, read_index[c], dropped, "the first record after the full ring");
+        check_drop_records(c, last_before, first_after, dropped);
         ring_hold[c] = 1'b0;
         event_cycle[c] = cycle;
       end
@@ -1238,6 +1246,39 @@ module nzc_tb_top #(
     if (count != dropped)
       nzc_tb_report::error($sformatf("carrier %0d: %s counts %0d dropped frames, %0d were dropped", c, what,
                                      count, dropped));
+    else nzc_tb_report::count("drop_count");
+  endtask
+
+  // A frame dropped before the record of the frame ahead of it arrives is counted in that record, so the
+  // drops of a full ring are split between the last slot filled before it and the first slot after it.
+  task automatic check_drop_records(int c, int unsigned last_before, int unsigned first_after,
+                                    int unsigned dropped);
+    logic [31:0] status;
+    logic [31:0] count[2];
+    int unsigned slots[2];
+    int unsigned committed_after;
+    slots = '{last_before, first_after};
+    committed_after = (first_after + 1) % ring_slots[c];
+    for (int i = 0; i < int'(EVENT_LIMIT / 100); i++) begin
+      read_status(c, status);
+      if (int'(status[31:16]) == int'(committed_after)) break;
+      repeat (100) @(posedge clk);
+    end
+    if (int'(status[31:16]) != int'(committed_after)) begin
+      nzc_tb_report::error($sformatf("carrier %0d: the first record after the full ring never committed", c));
+      return;
+    end
+    foreach (slots[k]) begin
+      longint unsigned base;
+      base = ring_base[c] + longint'(slots[k]) * ring_stride[c] * 256;
+      for (int b = 0; b < 4; b++) count[k][8*b+:8] = mem.peek(base + 12 + 64'(b));
+    end
+    nzc_tb_report::note($sformatf("carrier %0d: drop counts %0d in slot %0d and %0d in slot %0d", c, count[0],
+                                  last_before, count[1], first_after));
+    if (count[0] + count[1] != dropped || count[1] == 0)
+      nzc_tb_report::error($sformatf(
+                           "carrier %0d: records around the full ring count %0d and %0d dropped frames, %0d were dropped",
+                           c, count[0], count[1], dropped));
     else nzc_tb_report::count("drop_count");
   endtask
 

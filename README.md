@@ -209,8 +209,6 @@ Tests that fail and stay in the suite (`dv/known_issues.txt`):
   error-free frame; the images of the faulted carrier under the two loads are equal.
 - `dv/top/faults:overflow`: no carrier overflows under `dv/tests/cases/top_overload.json`, so the overflow
   of use case 4 is not shown at the top level.
-- `dv/top/faults:ring_full`: the first record after the full ring counts 1 dropped frame where 2 were
-  dropped.
 
 Targets not met or not run:
 
