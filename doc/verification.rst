@@ -397,9 +397,10 @@ engine output entry and AXI burst with the C model chain, as the system runs do.
        dropped while halted (equal to DMA_DROPPED) and the ring moves on
      - use case 4, R2
    * - overflow
-     - dv/tests/cases/top_overload.json: carrier 0 at 50 Msym/s (k = 1) and fifteen carriers at 25 Msym/s
-       (k = 2), 2.125 engine loads against the budget of 1.8. Carrier 0, whose buffer holds the least time,
-       overflows; eight of the others are stopped at cycle 200,000 so it recovers. BUF_DROPPED and the
+     - dv/tests/cases/top_overload.json: carrier 0 at 50 Msym/s (k = 1) and fifteen carriers at 27 Msym/s
+       (k = 2), 2.275 engine loads against the budget of 1.8 and the capacity of 2.0. Carrier 0, whose
+       buffer holds the least time, overflows; eight of the others are stopped at cycle 200,000 so it
+       recovers. BUF_DROPPED and the
        OVERFLOW cause of carrier 0, every job after an overflow starts a segment at sample 48 with disc and
        overflow set, and a record flagged DISC and OVERFLOW; every other carrier has no overflow and is
        bit-exact with the model. The scheduler's wait bound assertion is off (``+nzc_no_wait_bound``)
@@ -774,8 +775,10 @@ and its PLL starts from the generator's phase and frequency, as a converged FLL 
        images of carrier 0 alone and of all sixteen carriers are equal in all 18 written slots, so the
        output did not depend on the load.
    * - top level, faults:overflow
-     - fails (known issue) on the buffer assertion after eight running carriers are stopped at cycle
-       200,000; carrier 0 had not overflowed by then.
+     - pass. Software first read a nonzero BUF_DROPPED of carrier 0 at cycle 121,859, and 20 overflow
+       events were counted by the end, each followed by a job with disc and overflow set and a record
+       flagged DISC and OVERFLOW. No other carrier overflowed; 1,147 grants and 2,392 bursts compared with
+       the model, and carriers 1 to 15 wrote 5 to 19 error-free frames each.
    * - top level, faults:mix16
      - fails (known issue) on the payload check: every engine entry and burst equals the model, but
        carrier 1 writes one unflagged frame with 167 of 2,048 wrong hard decisions and no error-free one.
