@@ -723,13 +723,16 @@ and its PLL starts from the generator's phase and frequency, as a converged FLL 
        history. Carrier 0: 57 error-free frames. Carrier 1: one frame in acquisition (flagged
        TIMING_UNLOCK and ACQUIRE, 3 wrong hard decisions) and one error-free frame.
    * - top level, reset_traffic
-     - pass. The reset fell at cycle 74,042, after two committed frames, with one job running, one burst
-       open and one B response waiting. The NZC_ID read after the release was checked and 284 registers
-       read their reset values. Over the whole run 364 grants, 82,453 engine entries and 797 of the 798
-       bursts were compared with no mismatch. After the restart carrier 0 wrote 70 frames, numbered from 0
-       again: one flagged and 69 error-free. Carrier 1 wrote three frames: its acquisition frame (flagged
-       ACQUIRE, two wrong hard decisions of 2,048) and two error-free frames. Timestamp offsets are 108.6
-       to 117.0 input samples (carrier 0) and 1,396.4 to 1,492.4 (carrier 1).
+     - fails (known issue) on the payload check of carrier 1. The reset fell at cycle 74,112, after one
+       committed frame, with one job running, one burst open and one B response waiting. The NZC_ID read
+       after the release was checked and 296 registers read their reset values. Over the whole run 364
+       grants, 80,457 engine entries and 777 bursts were compared with no mismatch. After the restart
+       carrier 0 wrote 70 frames, one flagged and 69 error-free. Carrier 1 reached timing lock about 1,800
+       symbols after its START, lost it again and never reported carrier lock, and wrote two frames flagged
+       ACQUIRE, TIMING_UNLOCK and SLIP with 630 and 655 of 2,048 wrong hard decisions. The same stimulus
+       without a reset, with carrier 1 started by an ``add`` event, gives two error-free frames when the
+       START falls at cycle 80,000 and two frames like those above when it falls at cycle 100,000, so the
+       reset is not the cause.
    * - top level, qpsk_single and qpsk_single_bus
      - pass. 17 grants, 2,079 and 2,080 engine entries and 18 bursts compared per run. The 10 Msym/s frames
        are longer than the run, so no frame payload is compared.

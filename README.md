@@ -187,8 +187,11 @@ Tests that fail and stay in the suite (`dv/known_issues.txt`):
   none of the 14 records is matched to a transmitted frame by its timestamp, so neither symbol error rate
   is measured and the comparison fails. Before that merge the run gave 22 symbol errors in 14,336 payload
   symbols with the equalizer and no frame without it.
-- `dv/top/system:reset_traffic`: after the reset in traffic the 3.2 Msym/s carrier delivers three frames and
-  none is error-free (the restart lands later in the stream since APB transfers have a wait state).
+- `dv/top/system:reset_traffic`: after the reset in traffic the 3.2 Msym/s carrier takes about 1,800
+  symbols to timing lock, loses it again, never reports carrier lock and writes two frames flagged SLIP,
+  TIMING_UNLOCK and ACQUIRE with 20 to 37% wrong bits. Started at cycle 100,000 without a reset it fails in
+  the same way, and at cycle 80,000 it locks at its first unique word, so its acquisition depends on the
+  start beat.
 - In `dv/top/load:mix` the 8PSK carrier at 30 Msym/s writes one unflagged frame with 1 of 3,072 wrong bits
   after three frames flagged SLIP, the RTL equal to the model. The run passes, because the payload check
   counts wrong frames before a carrier's first error-free frame as acquisition, so this frame is not
