@@ -294,14 +294,16 @@ Every run starts from random initial state with assertions on.
      - use case 2
      - R6
    * - reset_traffic
-     - the carriers of qpsk_two on stimulus seed 33 over 800,000 cycles, with WREADY at 70% and B
+     - the carriers of qpsk_two on stimulus seed 33 over 1,000,000 cycles, with WREADY at 70% and B
        responses held 20 to 120 cycles. After the first committed frame and no earlier than cycle 40,000,
        ``rst_n`` is asserted for five cycles in the first cycle in which a job runs on an engine, a burst
        has its AW accepted and its W beats not all taken, and a B response waits in the memory slave. The
        port checks of reset_start apply during and after this reset (ready and valid low, the first beat
        and the NZC_ID read after the release), then every register is compared with its reset value,
        ``irq`` must be low and no burst may be issued before software programs and starts both carriers
-       again. The frame checks of qpsk_two apply to the frames written after the restart
+       again. The frame checks of qpsk_two apply to the frames written after the restart. The stream runs
+       long enough for the 3.2 Msym/s carrier to use the 4,096 symbols allowed for frame lock after its
+       START (about 576,000 cycles) and still write one whole frame (1,136 symbols) and the job that closes it
      - interface, Reset
      - 
    * - qpsk_single
@@ -321,10 +323,12 @@ System faults
 
 The runs in dv/top/faults inject the faults of use case 4 into a stream of sixteen carriers
 (dv/tests/cases/top_mix16.json): QPSK at 50 Msym/s (k = 1) as carrier 0 and fifteen QPSK carriers at
-3.2 Msym/s (k = 5), all at Es/N0 20 dB. Each run plays the first 200,000 to 350,000 cycles of the stream
-(``+stimulus_cycles``), enough for its events, and mix16 plays all 600,000 without a fault. The slow
-carriers write at most two frames in that time, so only carrier 0 must have error-free frames
-(``+min_other=0``); every frame that is written is still compared. Every carrier runs through every unit checker,
+3.2 Msym/s (k = 5), all at Es/N0 20 dB. A slow carrier's frame takes about 160,000 cycles, and its first
+frame is written only at the unique word after the one it locks to. Most runs play the first 220,000 to
+320,000 cycles of the stream (``+stimulus_cycles``), enough for their events, so only carrier 0 must have
+error-free frames (``+min_other=0``); every frame that is written is still compared. The runs whose checks
+need frames of the slow carriers play longer streams: mix16 and ctx_dbe_cfg all 600,000 cycles and
+ctx_reset_load 720,000. Every carrier runs through every unit checker,
 and every carrier that a fault does not touch is compared with the model chain bit for bit. For a carrier
 that a fault touches the test states what the model sees. A corrected error leaves the model untouched, so
 that carrier is compared bit for bit too. The model has no context-lost job and cannot say which sample a
@@ -374,7 +378,9 @@ engine output entry and AXI burst with the C model chain, as the system runs do.
    * - ctx_reset_load
      - the double-bit state error of ctx_dbe_state on carrier 0 after its 40th job, with carrier 0 alone,
        against a reference run with all sixteen carriers started: carrier 0's ring image must be equal in
-       both (second review, S5)
+       both (second review, S5). The stream runs for 720,000 cycles, so that every 3.2 Msym/s carrier of
+       the reference run can use the 4,096 symbols allowed for frame lock after its START and still write
+       the next whole frame
      - use case 4
    * - mix16
      - the sixteen carriers with no fault: every unit checker and the engine model on every carrier
@@ -723,16 +729,19 @@ and its PLL starts from the generator's phase and frequency, as a converged FLL 
        history. Carrier 0: 57 error-free frames. Carrier 1: one frame in acquisition (flagged
        TIMING_UNLOCK and ACQUIRE, 3 wrong hard decisions) and one error-free frame.
    * - top level, reset_traffic
-     - fails (known issue) on the payload check of carrier 1. The reset fell at cycle 74,112, after one
-       committed frame, with one job running, one burst open and one B response waiting. The NZC_ID read
-       after the release was checked and 296 registers read their reset values. Over the whole run 364
-       grants, 80,457 engine entries and 777 bursts were compared with no mismatch. After the restart
-       carrier 0 wrote 70 frames, one flagged and 69 error-free. Carrier 1 reached timing lock about 1,800
-       symbols after its START, lost it again and never reported carrier lock, and wrote two frames flagged
-       ACQUIRE, TIMING_UNLOCK and SLIP with 630 and 655 of 2,048 wrong hard decisions. The same stimulus
-       without a reset, with carrier 1 started by an ``add`` event, gives two error-free frames when the
-       START falls at cycle 80,000 and two frames like those above when it falls at cycle 100,000, so the
-       reset is not the cause.
+     - pass. The reset fell at cycle 74,112, after one committed frame, with one job running, one burst open
+       and one B response waiting. The NZC_ID read after the release was checked and 296 registers read
+       their reset values. After the restart carrier 0 wrote 89 frames, one flagged and 88 error-free, and
+       carrier 1 wrote its acquisition frame (flagged ACQUIRE, TIMING_UNLOCK and SLIP, 279 of 2,048 wrong
+       hard decisions) and three error-free frames. Over 800,000 cycles the run failed, since the
+       stream ended before carrier 1 could write a frame after the acquisition time the requirements
+       allow: its two frames were flagged with 630 and 655 wrong hard decisions. The generator draws the
+       noise for the whole stream, so the longer stream is not the shorter one extended, and in it carrier 1
+       locked one frame earlier. The time carrier 1 takes to
+       lock depends on the beat of its START. In the same stream without a reset, with carrier 1 started
+       by an ``add`` event, it locked at its first unique word when started at cycle 80,000, but started at
+       cycle 100,000 it reached timing lock only about 1,800 symbols later, lost it again and never
+       reported carrier lock in the 800,000 cycles.
    * - top level, qpsk_single and qpsk_single_bus
      - pass. 17 grants, 2,079 and 2,080 engine entries and 18 bursts compared per run. The 10 Msym/s frames
        are longer than the run, so no frame payload is compared.
@@ -773,10 +782,12 @@ and its PLL starts from the generator's phase and frequency, as a converged FLL 
      - pass, with the same counts as on rtl/nzc_no_eq.f (qpsk_two: 61,945 entries and 598 bursts, 56
        error-free frames and one in acquisition).
    * - top level, faults:ctx_reset_load
-     - fails (known issue) on the payload check of carrier 0 in both runs: a frame after the reacquisition
-       that follows the state error at cycle 94,818 is unflagged with 68 wrong hard decisions. The ring
-       images of carrier 0 alone and of all sixteen carriers are equal in all 18 written slots, so the
-       output did not depend on the load.
+     - fails (known issue) on the payload check of the reference run. The state error hit carrier 0 at
+       cycle 94,893, and its ring images alone and with all sixteen carriers are equal in all 69 written
+       slots. In the reference run carriers 3 to 15 wrote two or three error-free frames each, but carrier 1
+       wrote two frames flagged ACQUIRE, TIMING_UNLOCK and SLIP (551 and 508 of 2,048 wrong hard decisions)
+       and carrier 2 three flagged frames, the last with 14 wrong hard decisions and TIMING_UNLOCK. Over
+       600,000 cycles carrier 9 had no error-free frame either, and over 200,000 no slow carrier wrote one.
    * - top level, faults:overflow
      - pass. Software first read a nonzero BUF_DROPPED of carrier 0 at cycle 121,859, and 20 overflow
        events were counted by the end, each followed by a job with disc and overflow set and a record
@@ -785,10 +796,11 @@ and its PLL starts from the generator's phase and frequency, as a converged FLL 
    * - top level, faults:mix16
      - fails (known issue) on the payload check: every engine entry and burst equals the model, but
        carrier 1 writes one unflagged frame with 167 of 2,048 wrong hard decisions and no error-free one.
-   * - top level, faults:ctx_dbe_cfg, reconfig:add_retune_remove, add_retune_remove_idle
-     - fail (known issue) on the buffer assertion after a running carrier is stopped, before their later
-       checks. In add_retune_remove_idle the carrier is stopped between two of its jobs and the assertion
-       still fires.
+   * - top level, faults:ctx_dbe_cfg
+     - pass over all 600,000 cycles of the stream. The configuration error stopped carrier 0 (restarted at
+       cycle 94,292) and the shadow error cancelled carrier 4's pending UPDATE (restarted at cycle 174,763);
+       491 grants and 886 bursts compared with the model. Carrier 1, the first carrier the payload check
+       requires, wrote one error-free frame after one flagged acquisition frame.
 
 The runs of dv/top/faults, dv/top/reconfig and dv/top/lean were built with the runner's Verilator flags
 and run one at a time with the plusargs of their runs files (the runner's ``+verilator+rand+reset+2

@@ -187,11 +187,6 @@ Tests that fail and stay in the suite (`dv/known_issues.txt`):
   none of the 14 records is matched to a transmitted frame by its timestamp, so neither symbol error rate
   is measured and the comparison fails. Before that merge the run gave 22 symbol errors in 14,336 payload
   symbols with the equalizer and no frame without it.
-- `dv/top/system:reset_traffic`: after the reset in traffic the 3.2 Msym/s carrier takes about 1,800
-  symbols to timing lock, loses it again, never reports carrier lock and writes two frames flagged SLIP,
-  TIMING_UNLOCK and ACQUIRE with 20 to 37% wrong bits. Started at cycle 100,000 without a reset it fails in
-  the same way, and at cycle 80,000 it locks at its first unique word, so its acquisition depends on the
-  start beat.
 - In `dv/top/load:mix` the 8PSK carrier at 30 Msym/s writes one unflagged frame with 1 of 3,072 wrong bits
   after three frames flagged SLIP, the RTL equal to the model. The run passes, because the payload check
   counts wrong frames before a carrier's first error-free frame as acquisition, so this frame is not
@@ -207,10 +202,12 @@ Tests that fail and stay in the suite (`dv/known_issues.txt`):
 - `dv/top/load:los_neighbours`: the review case S6 at the top level (250 ksym/s at k = 8 between neighbours
   6 dB stronger at 1.2 times the symbol rate) never reports loss of signal, although the tuner unit run
   `dv/unit/tuner:los_neighbours_near` of the same case at 4 samples a symbol passes.
-- `dv/top/faults:ctx_dbe_cfg`: the configuration error, restart and cancel of the pending command are
-  reached, but carriers 1 to 13 write no frame in the run, so the payload check has no error-free frame.
-- `dv/top/faults:ctx_reset_load`: in the reference run with every carrier on, carriers 1 to 15 write no
-  error-free frame; the images of the faulted carrier under the two loads are equal.
+- `dv/top/faults:ctx_reset_load`: carrier 0's ring image is the same alone and with every carrier on, but
+  in the reference run with every carrier on, two of the 3.2 Msym/s carriers write no error-free frame
+  within the 4,096 symbols allowed for frame lock and the frame after them. Their frames are flagged
+  TIMING_UNLOCK and ACQUIRE, so the timing loop of a slow carrier can take longer than that to lock even
+  at 20 dB (the same dependence on the start beat is described in the results of
+  `dv/top/system:reset_traffic`).
 
 Targets not met or not run:
 
