@@ -67,6 +67,8 @@ package nzc_tb_pkg;
     longint unsigned cycle;
     longint unsigned beats_sent;
     longint unsigned beats_lost;
+    longint unsigned beats_before_ready;
+    bit ready_seen;
     longint unsigned gap_cycles;
     longint unsigned gap_start[$];
     longint unsigned gap_length[$];
@@ -83,6 +85,8 @@ package nzc_tb_pkg;
       cycle = 0;
       beats_sent = 0;
       beats_lost = 0;
+      beats_before_ready = 0;
+      ready_seen = 1'b0;
       gap_cycles = 0;
       gap_permille = 0;
       gap_min = 1;
@@ -174,7 +178,12 @@ package nzc_tb_pkg;
           beats_sent++;
         end
         @(posedge vif.clk);
-        if (vif.tvalid && vif.rst_n && !vif.tready) beats_lost++;
+        // the synchronized reset ends two cycles after rst_n rises, so the beats of those cycles are lost
+        // by design and are kept apart from losses after the first ready cycle
+        if (vif.rst_n !== 1'b1) ready_seen = 1'b0;
+        else if (vif.tready) ready_seen = 1'b1;
+        else if (vif.tvalid && ready_seen) beats_lost++;
+        else if (vif.tvalid) beats_before_ready++;
         cycle++;
       end
     endtask

@@ -2023,8 +2023,9 @@ module nzc_tb_top #(
     endcase
 
     nzc_tb_report::note($sformatf(
-                        "adc: %0d beats sent, %0d lost, %0d gap cycles; axi: %0d bursts, %0d errors",
+                        "adc: %0d beats sent, %0d lost before the first ready cycle after a reset, %0d lost later, %0d gap cycles; axi: %0d bursts, %0d errors",
                         adc.beats_sent,
+                        adc.beats_before_ready,
                         adc.beats_lost,
                         adc.gap_cycles,
                         mem.bursts,
