@@ -26,8 +26,12 @@ The testbench is built from plain classes, interfaces and modules. There is no U
      - function
    * - ``nzc_tb_adc`` (dv/tb/nzc_tb_pkg.sv)
      - plays a beat file (hex, or little-endian binary with the ``.bin`` suffix) onto the AXI4-Stream input,
-       one beat a cycle from the first cycle in which ``s_axis_tready`` is high. A stream gap drops the beat
-       of that cycle, as a broken link would. Gaps are placed at fixed stream cycles or drawn at random.
+       one beat a cycle from the first clock edge after ``rst_n`` rises, and never waits, as a link would
+       not. Beats offered while ``rst_n`` is low are lost, and so is the beat of the cycle before
+       ``s_axis_tready`` rises, because the synchronized reset is held two cycles. The latter are counted
+       apart from the beats lost once the block is ready, which only a stream gap causes. A stream gap
+       drops the beat of that cycle, as a broken link would. Gaps are placed at fixed stream cycles or
+       drawn at random.
    * - ``nzc_tb_axi_mem``
      - AXI4 write slave with a sparse byte memory. AWREADY and WREADY are random with a programmable
        percentage and can be held low in periodic windows. B responses get a random delay and may leave out
