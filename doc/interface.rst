@@ -128,10 +128,10 @@ slot has an OKAY response. Software owns the read index and advances it when it 
 ring is full when the allocation index plus one equals the read index modulo S.
 
 A frame that finds the ring full, or the carrier's DMA halted, is dropped whole and counted in the next
-record that is written for the carrier. A frame's record reaches the DMA only after the unique word of the
-following frame has been checked, so a frame dropped right after frame F is counted in F's record when that
-record had not yet arrived. The drop count therefore gives how many frames were lost and not where. The
-frame sequence numbers give the position, because they count dropped frames too.
+record that is written for the carrier. A frame's record reaches the DMA when the frame is closed, normally
+at the phase check of the next unique word, so a frame dropped right after frame F is counted in F's record
+when that record had not yet arrived. The drop count therefore gives how many frames were lost and not
+where. The frame sequence numbers give the position, because they count dropped frames too.
 
 .. list-table:: Frame record (little-endian)
    :header-rows: 1
