@@ -27,9 +27,10 @@ The testbench is built from plain classes, interfaces and modules. There is no U
    * - ``nzc_tb_adc`` (dv/tb/nzc_tb_pkg.sv)
      - plays a beat file (hex, or little-endian binary with the ``.bin`` suffix) onto the AXI4-Stream input,
        one beat a cycle from the first clock edge after ``rst_n`` rises, and never waits, as a link would
-       not. Beats offered while ``rst_n`` is low are lost, and so is the beat of the cycle before
-       ``s_axis_tready`` rises, because the synchronized reset is held two cycles. The latter are counted
-       apart from the beats lost once the block is ready, which only a stream gap causes. A stream gap
+       not. Beats offered while ``rst_n`` is low are lost, and so are those of the two cycles after it
+       rises, because the synchronized reset is held that long (one beat at the start of a run, where the
+       first beat is offered one edge after the release). The latter are counted apart from the beats lost
+       once the block is ready, which only a stream gap causes. A stream gap
        drops the beat of that cycle, as a broken link would. Gaps are placed at fixed stream cycles or
        drawn at random.
    * - ``nzc_tb_axi_mem``
