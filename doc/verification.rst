@@ -735,18 +735,18 @@ and its PLL starts from the generator's phase and frequency, as a converged FLL 
        TIMING_UNLOCK and ACQUIRE, 3 wrong hard decisions) and one error-free frame.
    * - top level, reset_traffic
      - pass. The reset fell at cycle 74,112, after one committed frame, with one job running, one burst open
-       and one B response waiting. The NZC_ID read after the release was checked and 296 registers read
-       their reset values. After the restart carrier 0 wrote 89 frames, one flagged and 88 error-free, and
-       carrier 1 wrote its acquisition frame (flagged ACQUIRE, TIMING_UNLOCK and SLIP, 279 of 2,048 wrong
-       hard decisions) and three error-free frames. Over 800,000 cycles the run failed, since the
-       stream ended before carrier 1 could write a frame after the acquisition time the requirements
-       allow: its two frames were flagged with 630 and 655 wrong hard decisions. The generator draws the
-       noise for the whole stream, so the longer stream is not the shorter one extended, and in it carrier 1
-       locked one frame earlier. The time carrier 1 takes to
-       lock depends on the beat of its START. In the same stream without a reset, with carrier 1 started
-       by an ``add`` event, it locked at its first unique word when started at cycle 80,000, but started at
-       cycle 100,000 it reached timing lock only about 1,800 symbols later, lost it again and never
-       reported carrier lock in the 800,000 cycles.
+       and one B response waiting. The NZC_ID read after the release was checked and 296 registers read their
+       reset values. Over the whole run 456 grants, 100,781 engine entries and 974 of the 975 bursts were
+       compared with no mismatch. After the restart carrier 0 wrote 89 frames, one flagged and 88 error-free,
+       and carrier 1 wrote its acquisition frame (flagged ACQUIRE, TIMING_UNLOCK and SLIP, 279 of 2,048 wrong
+       hard decisions) and three error-free frames. Over 800,000 cycles the run failed, since the stream ended
+       before carrier 1 could write a frame after the acquisition time the requirements allow: its two frames
+       were flagged with 630 and 655 wrong hard decisions. The generator draws the noise for the whole stream,
+       so the longer stream is not the shorter one extended, and in it carrier 1 locked one frame earlier. The
+       time carrier 1 takes to lock depends on the beat of its START. In the same stream without a reset, with
+       carrier 1 started by an ``add`` event, it locked at its first unique word when started at cycle 80,000,
+       but started at cycle 100,000 it reached timing lock only about 1,800 symbols later, lost it again and
+       never reported carrier lock in the 800,000 cycles.
    * - top level, qpsk_single and qpsk_single_bus
      - pass. 17 grants, 2,079 and 2,080 engine entries and 18 bursts compared per run. The 10 Msym/s frames
        are longer than the run, so no frame payload is compared.
