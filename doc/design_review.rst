@@ -37,7 +37,7 @@ the cases S1 to S6. Test names are ``dv/<unit|top>/<dir>:<run>`` entries of ``ma
      - A command completes at the flip, or at once when the carrier has no job queued or running and its
        write-back is done. A pending bit. A second command or a shadow write while pending gets PSLVERR.
        A carrier stop cancels its pending command.
-     - ``dv/unit/regs:restart``, ``dv/unit/regs:own_job``, ``dv/unit/regs:cfg_error``
+     - ``dv/unit/regs:restart``, ``dv/unit/regs:own_job``, ``dv/unit/regs:cfg_error``; ``dv/top/faults:ctx_dbe_cfg`` (a configuration double-bit error with UPDATE pending during the carrier's own job, in traffic); ``dv/top/reconfig:add_retune_remove_idle`` (STOP between two jobs of the carrier)
    * - R4
      - QPSK without pilots slips by 90 degrees at payload symbol 600. Frame F's record is written unflagged
        at its end and only frame F+1's unique word shows the rotation.

@@ -124,6 +124,7 @@ not listed here were not measured yet (see the known issues).
 |---|---|---|
 | QPSK carrier end to end through the top level: 50 Msym/s, 2.25 samples a symbol (k = 1), 1% carrier offset, +100 ppm symbol clock, Es/N0 20 dB, beside a 3.2 Msym/s carrier at k = 5 | every engine output entry, job descriptor and AXI burst equal to the C model; 56 of 57 frames of the fast carrier error-free, its acquisition frame flagged ACQUIRE with 1 wrong bit of 2,048; both frames of the slow carrier error-free | `make test` (`dv/top/system:qpsk_two`) |
 | START right after reset with RAM models that return random data before the first write | same checks; the first two frames of the fast carrier flagged ACQUIRE with 4 and 1 wrong bits, the rest error-free | `make test` (`dv/top/system:start_after_reset`) |
+| reset of the block with a job running, a burst open and a B response waiting, then both carriers of the row above started again | ports quiet in reset, every register at its reset value after it, no burst before the restart; after the restart every engine entry, job and burst equal to the model, the 50 Msym/s carrier 88 of 89 frames error-free and the 3.2 Msym/s carrier 3 error-free frames after its acquisition frame | `make test` (`dv/top/system:reset_traffic`) |
 | the default build (equalizer and OQPSK) through the top level | every grant, descriptor, engine entry and burst equal to the C model in `commands`, `bus_error_a` and `own_job`; `qpsk_two` and `ctx_sbe` fail their payload check (known issues) | `make test` (`dv/top/default`, `dv/top/no_oqpsk`) |
 | equalizer unit: CMA, decision-directed LMS, OQPSK per-rail updates, divergence forced by a step setting and by a channel change, two carriers back to back, reset in mid-job | every output sample, event bit, tap, saved word and saturation count equal to the C model | `make test` (`dv/unit/eq`) |
 | equalizer bank budget | 28 accesses per engine per job boundary (2 configuration loads, 13 state loads, 13 saves), 56 for both engines within the 64-cycle swap | `doc/spec/engine_eq.rst`, checked by the bound checkers in `dv/unit/eq:swap_events` |
@@ -140,6 +141,8 @@ not listed here were not measured yet (see the known issues).
 | loss of signal at k = 3, window 128 symbols, 2 samples a symbol, tuner unit | asserted after 216.4 symbols, released after 86.5 symbols | `make test` (`dv/unit/tuner:los`) |
 | sixteen carriers (one at 50 Msym/s, fifteen at 3.2 Msym/s) with single-bit context errors in state and configuration | every carrier bit-exact with the model, CTX_SBE equal to the errors injected, configuration words written back | `make test` (`dv/top/faults:ctx_sbe`, `dv/top/lean:ctx_sbe`) |
 | sixteen carriers at 2.275 engine loads against a capacity of 2.0 (carrier 0 at 50 Msym/s, fifteen at 27 Msym/s), eight stopped at cycle 200,000 | carrier 0, whose buffer holds the least time, overflows (20 events): whole jobs dropped, each followed by a job with disc and overflow set and a record flagged DISC and OVERFLOW, the OVERFLOW cause set; no other carrier overflows, each bit-exact with the model | `make test` (`dv/top/faults:overflow`) |
+| a double-bit error in a carrier's active configuration, and one in another carrier's shadow copy while UPDATE is pending in its own job, sixteen carriers | each carrier stops with CTX_ERROR and nothing pending, a shadow write is refused while the command pends and taken after the cancel, START after the rewrite runs the carrier again; every other carrier bit-exact with the model | `make test` (`dv/top/faults:ctx_dbe_cfg`) |
+| a ring of four slots whose read index is held until two frames are dropped | both frames dropped whole and counted, the drop counts of the records around the full ring add up to 2, the ring moves on once the read index does; every burst equal to the model | `make test` (`dv/top/faults:ring_full`) |
 | SLVERR and DECERR on LLR and record bursts, DMA_RESTART after drain and at once | halt with status and interrupt, write index still while halted, first record after the restart counts the dropped frames; the other carriers bit-exact | `make test` (`dv/top/faults:bus_error_a`, `bus_error_b`, `dv/top/lean:bus_error_a`) |
 | a carrier started, another retuned and another removed while the others run | every carrier bit-exact with the model; carrier 0's slots equal to a run without the commands | `make test` (`dv/top/reconfig:add_retune`, `add_retune_remove`, `add_retune_remove_idle`) |
 | UPDATE and RETUNE during the carrier's own job | pending until the release, the running job bit-exact with the old set and the next with the new, closing record flagged | `make test` (`dv/top/reconfig:own_job`, `dv/top/lean:own_job`) |
