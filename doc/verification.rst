@@ -799,8 +799,10 @@ and its PLL starts from the generator's phase and frequency, as a converged FLL 
        flagged DISC and OVERFLOW. No other carrier overflowed; 1,147 grants and 2,392 bursts compared with
        the model, and carriers 1 to 15 wrote 5 to 19 error-free frames each.
    * - top level, faults:mix16
-     - fails (known issue) on the payload check: every engine entry and burst equals the model, but
-       carrier 1 writes one unflagged frame with 167 of 2,048 wrong hard decisions and no error-free one.
+     - pass. 499 grants and 938 bursts compared with the model, one beat lost before the first ready
+       cycle and none after it. Carrier 0 wrote 57 error-free frames. Of the 3.2 Msym/s carriers, which
+       the run does not require to have error-free frames, fourteen wrote one or two, and carrier 1 wrote
+       only one frame, flagged.
    * - top level, faults:ctx_dbe_cfg
      - pass over all 600,000 cycles of the stream. The configuration error stopped carrier 0 (restarted at
        cycle 94,292) and the shadow error cancelled carrier 4's pending UPDATE (restarted at cycle 174,763);
