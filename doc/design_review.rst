@@ -28,7 +28,7 @@ the cases S1 to S6. Test names are ``dv/<unit|top>/<dir>:<run>`` entries of ``ma
      - high
      - Separate allocation index for the full test. The visible write index advances in slot order on OKAY
        responses. A DMA restart waits for outstanding responses and takes effect at the next frame start.
-     - ``formal/nzc_dma_ring.sby`` (pointers never overtake, records once and in slot order, by k-induction); ``dv/unit/dma:dma_r2_full``
+     - ``formal/nzc_dma_ring.sby`` (pointers never overtake, records once and in slot order, by k-induction); ``dv/unit/dma:dma_r2_full``; ``dv/top/faults:ring_full`` (a ring of four slots held full in traffic, two frames dropped and counted, recovery when the read index moves)
    * - R3
      - STOP is issued and the copy select flips only at the carrier's next grant, which never comes. The
        command stays pending and the carrier's registers stay locked. Likewise after a configuration
@@ -37,7 +37,7 @@ the cases S1 to S6. Test names are ``dv/<unit|top>/<dir>:<run>`` entries of ``ma
      - A command completes at the flip, or at once when the carrier has no job queued or running and its
        write-back is done. A pending bit. A second command or a shadow write while pending gets PSLVERR.
        A carrier stop cancels its pending command.
-     - ``dv/unit/regs:restart``, ``dv/unit/regs:own_job``, ``dv/unit/regs:cfg_error``
+     - ``dv/unit/regs:restart``, ``dv/unit/regs:own_job``, ``dv/unit/regs:cfg_error``; ``dv/top/faults:ctx_dbe_cfg`` (a configuration double-bit error with UPDATE pending during the carrier's own job, in traffic); ``dv/top/reconfig:add_retune_remove_idle`` (STOP between two jobs of the carrier)
    * - R4
      - QPSK without pilots slips by 90 degrees at payload symbol 600. Frame F's record is written unflagged
        at its end and only frame F+1's unique word shows the rotation.
