@@ -4,5 +4,6 @@ rtl/ingest/nzc_ingest_power.sv
 rtl/ingest/nzc_ingest.sv
 rtl/sva/nzc_ingest_sva.sv
 dv/unit/ingest/tb_ingest.sv
-dv/unit/ingest/nzc_ingest_ref.c
+dv/model/nzc_model_ingest.c
+dv/unit/ingest/nzc_ingest_dpi.c
 --top-module tb_ingest

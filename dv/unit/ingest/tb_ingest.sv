@@ -2,12 +2,12 @@ module tb_ingest;
 
   import nzc_pkg::*;
 
-  import "DPI-C" function void nzc_ingest_ref_reset();
-  import "DPI-C" function void nzc_ingest_ref_set_counts(
+  import "DPI-C" function void nzc_ingest_dpi_reset();
+  import "DPI-C" function void nzc_ingest_dpi_set_counts(
     int unsigned ovr,
     int unsigned gap
   );
-  import "DPI-C" function void nzc_ingest_ref_outputs(
+  import "DPI-C" function void nzc_ingest_dpi_outputs(
     output int gap,
     output int ovr,
     output int i0,
@@ -23,7 +23,7 @@ module tb_ingest;
     output int gap_start,
     output int sat
   );
-  import "DPI-C" function void nzc_ingest_ref_inputs(
+  import "DPI-C" function void nzc_ingest_dpi_inputs(
     int tvalid,
     longint unsigned tdata,
     int dc_enable,
@@ -157,7 +157,7 @@ module tb_ingest;
       return;
     end
 
-    nzc_ingest_ref_outputs(gap, ovr, value[0], value[1], value[2], value[3], timestamp, dc_i, dc_q,
+    nzc_ingest_dpi_outputs(gap, ovr, value[0], value[1], value[2], value[3], timestamp, dc_i, dc_q,
                            power, ovr_total, gap_total, gap_start, sat);
     got[0] = ingest_tuner_beat.smp[0].re;
     got[1] = ingest_tuner_beat.smp[0].im;
@@ -202,7 +202,7 @@ module tb_ingest;
     end
   endtask
 
-  // power from the output beats, written from the specification for a constant window
+  // power from the output beats, kept beside the model so a window error shared with the RTL still shows
   task automatic check_power();
     longint unsigned beat_power;
     longint unsigned mask;
@@ -307,7 +307,7 @@ module tb_ingest;
         gap_runs_expected++;
       end
       last_driven_valid = valid;
-      nzc_ingest_ref_inputs(int'(valid), s_axis_tdata, int'(regs_ingest_cfg.dc_enable),
+      nzc_ingest_dpi_inputs(int'(valid), s_axis_tdata, int'(regs_ingest_cfg.dc_enable),
                             int'(regs_ingest_cfg.dc_shift), int'(regs_ingest_cfg.power_window_log2),
                             int'(regs_ingest_cfg.ovr_level), int'(regs_ingest_clear));
       cycle++;
@@ -327,7 +327,7 @@ module tb_ingest;
     // release just after a rising edge, as the reset synchronizer does
     #1;
     rst_n = 1'b1;
-    nzc_ingest_ref_reset();
+    nzc_ingest_dpi_reset();
     cycle = 0;
     last_driven_valid = 1'b1;
     started = 1'b1;
@@ -440,7 +440,7 @@ module tb_ingest;
     #1;
     u_dut.ovr_count_q = 32'hffff_fffd;
     u_dut.gap_count_q = 32'hffff_fffe;
-    nzc_ingest_ref_set_counts(32'hffff_fffd, 32'hffff_fffe);
+    nzc_ingest_dpi_set_counts(32'hffff_fffd, 32'hffff_fffe);
     cycles(2);
     $asserton(0, u_dut.u_nzc_ingest_sva);
     spike_percent = 30;
@@ -489,7 +489,7 @@ module tb_ingest;
     s_axis_tdata = '0;
     rst_n = 1'b1;
     #10 rst_n = 1'b0;
-    nzc_ingest_ref_reset();
+    nzc_ingest_dpi_reset();
     repeat (4) @(posedge clk);
     apply_reset(0);
 

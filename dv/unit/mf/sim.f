@@ -4,5 +4,6 @@ rtl/engine/nzc_mf_agc.sv
 rtl/engine/nzc_mf.sv
 rtl/sva/nzc_mf_sva.sv
 dv/unit/mf/tb_mf.sv
-dv/unit/mf/nzc_mf_model.c
+dv/model/nzc_model_mf.c
+dv/unit/mf/nzc_mf_dpi.c
 --top-module tb_mf

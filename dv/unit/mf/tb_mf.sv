@@ -1,13 +1,10 @@
 module tb_mf;
   import nzc_pkg::*;
 
-  import "DPI-C" function void mf_model_agc(
+  import "DPI-C" function void mf_model_cfg(
     input int carrier,
-    input int target,
-    input int init_gain,
-    input int step_shift,
-    input int tol_shift,
-    input int enable
+    input int word,
+    input longint unsigned value
   );
   import "DPI-C" function void mf_model_rrc(
     input int  carrier,
@@ -34,8 +31,8 @@ module tb_mf;
   import "DPI-C" function int mf_model_job(
     input int carrier,
     input int resume,
-    input int gain,
-    input int words
+    input int fresh,
+    input int lost
   );
   import "DPI-C" function int mf_model_re(input int i);
   import "DPI-C" function int mf_model_im(input int i);
@@ -43,7 +40,6 @@ module tb_mf;
 
   localparam int unsigned MaxCarriers = 4;
   localparam int unsigned Watchdog = 2_000_000;
-  localparam int unsigned JobWords = 138;
 
   logic clk;
   logic rst_n;
@@ -207,7 +203,6 @@ module tb_mf;
     logic close;
     logic lost;
     int   resume;
-    int   gain;
     int   start_cycle;
     int   re[1200];
     int   im[1200];
@@ -220,7 +215,6 @@ module tb_mf;
   int saved_expect[MaxCarriers][$];
   logic owned[MaxCarriers];
   int position[MaxCarriers];
-  int model_gain[MaxCarriers];
   logic need_fresh[MaxCarriers];
   int job_count[MaxCarriers];
   int next_job;
@@ -291,15 +285,13 @@ module tb_mf;
           e.close = close;
           e.lost = inject_dbe;
           e.resume = position[carrier];
-          e.gain = fresh || inject_dbe ? int'(cfg_mem[carrier][1][47:32]) : model_gain[carrier];
           if (!close) begin
-            e.count = mf_model_job(carrier, e.resume, e.gain, JobWords);
+            e.count = mf_model_job(carrier, e.resume, int'(fresh), int'(inject_dbe));
             for (int i = 0; i < e.count; i++) begin
               e.re[i] = mf_model_re(i);
               e.im[i] = mf_model_im(i);
             end
-            model_gain[carrier] = mf_model_gain();
-            saved_expect[carrier].push_back(model_gain[carrier]);
+            saved_expect[carrier].push_back(mf_model_gain());
           end
           pending_expect = e;
           queue_job <= '0;
@@ -389,13 +381,12 @@ module tb_mf;
       mf_model_fill(c, c == 3 ? 60000.0 : 6000.0 + 4000.0 * c, 5 + c);
       cfg_mem[c][0] = 64'(c % 4);
       cfg_mem[c][1] = {7'd0, 1'(c != 1), 4'd3, 4'd4, 16'(1024 + 300 * c), 32'd4_000_000};
-      mf_model_agc(c, 4_000_000, 1024 + 300 * c, 4, 3, int'(c != 1));
       for (int word = 0; word < 6; word++) cfg_mem[c][word+2] = coef_word(c, word);
+      for (int word = 0; word < 8; word++) mf_model_cfg(c, word, cfg_mem[c][word]);
       state_mem[c] = {$urandom, $urandom};
       position[c] = 100 + 1000 * c;
       need_fresh[c] = 1'b1;
       owned[c] = 1'b0;
-      model_gain[c] = 1024 + 300 * c;
     end
 
     failures = 0;

@@ -232,9 +232,6 @@ Targets not met or not run:
   the output is not valid. Mutant 34 writes outside an array, and mutant 30, killed before the correlator
   was re-timed, reads outside one; neither is proved. Mutant 36 survives because no run saturates the
   OQPSK timing error.
-- The unit tests of nzc_mf and nzc_ingest still use their own models (`dv/unit/mf/nzc_mf_model.c`,
-  `dv/unit/ingest/nzc_ingest_ref.c`), which repeat the block model; the tuner, timing, carrier and frame
-  unit tests call the block model.
 - Context words are still decoded by bit slices in the engine stages rather than through packed structs
   shared with nzc_regs, and local parameters use two naming conventions.
 - The frame-sync proof was written after the first directed tests of nzc_frame, not before them.
