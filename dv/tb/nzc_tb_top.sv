@@ -502,25 +502,13 @@ module nzc_tb_top #(
                 ring_stride[c], mem_committed(c));
       for (int s = 0; s < int'(ring_slots[c]); s++) begin
         longint unsigned base;
-        string line;
-        logic [63:0] stamp;
         base = ring_base[c] + longint'(s) * slot_bytes;
         if (!mem.written(base)) continue;
         // once a ring has wrapped, the two slots from the write index on hold frames in flight
         if (committed[c] + 2 > ring_slots[c] &&
             (s - int'(committed[c] % ring_slots[c]) + int'(ring_slots[c])) % int'(ring_slots[c]) < 2)
           continue;
-        stamp = record_timestamp(base);
-        line  = "";
-        for (longint unsigned b = 0; b < slot_bytes; b++) begin
-          byte unsigned value;
-          if (!mem.written(base + b)) break;
-          value = mem.peek(base + b);
-          if (b >= RECORD_TS_OFFSET && b < RECORD_TS_OFFSET + 8)
-            value = stamp[8*int'(b-RECORD_TS_OFFSET)+:8];
-          line = {line, $sformatf("%02x", value)};
-        end
-        $fdisplay(fd, "slot %0d %0d %s", c, s, line);
+        $fdisplay(fd, "slot %0d %0d %s", c, s, slot_hex(base, slot_bytes));
       end
     end
     $fclose(fd);
@@ -1337,6 +1325,23 @@ module nzc_tb_top #(
     return 1'b0;
   endfunction
 
+  // written bytes of one slot in hex, up to the first byte not written
+  function automatic string slot_hex(longint unsigned base, longint unsigned slot_bytes);
+    string line;
+    logic [63:0] stamp;
+    stamp = record_timestamp(base);
+    line  = "";
+    for (longint unsigned b = 0; b < slot_bytes; b++) begin
+      byte unsigned value;
+      if (!mem.written(base + b)) break;
+      value = mem.peek(base + b);
+      if (b >= RECORD_TS_OFFSET && b < RECORD_TS_OFFSET + 8)
+        value = stamp[8*int'(b-RECORD_TS_OFFSET)+:8];
+      line = {line, $sformatf("%02x", value)};
+    end
+    return line;
+  endfunction
+
   // every written slot of every started carrier, record timestamps in the stream's time base
   function automatic void write_image(string path);
     int fd;
@@ -1347,21 +1352,9 @@ module nzc_tb_top #(
       slot_bytes = longint'(ring_stride[c]) * 256;
       for (int s = 0; s < int'(ring_slots[c]); s++) begin
         longint unsigned base;
-        string line;
-        logic [63:0] stamp;
         base = ring_base[c] + longint'(s) * slot_bytes;
         if (!mem.written(base)) continue;
-        stamp = record_timestamp(base);
-        line  = "";
-        for (longint unsigned b = 0; b < slot_bytes; b++) begin
-          byte unsigned value;
-          if (!mem.written(base + b)) break;
-          value = mem.peek(base + b);
-          if (b >= RECORD_TS_OFFSET && b < RECORD_TS_OFFSET + 8)
-            value = stamp[8*int'(b-RECORD_TS_OFFSET)+:8];
-          line = {line, $sformatf("%02x", value)};
-        end
-        $fdisplay(fd, "%0d %0d %s", c, s, line);
+        $fdisplay(fd, "%0d %0d %s", c, s, slot_hex(base, slot_bytes));
       end
     end
     $fclose(fd);
