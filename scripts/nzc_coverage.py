@@ -96,14 +96,23 @@ def read_plan(path, errors):
     return plan
 
 
-def label_line(file_name, label):
+def label_spans(file_name, label):
+    # the lines of each labelled cover, from its label up to two lines on and before the next label;
+    # a label ending in * names every cover whose label starts with the rest, one bin each
     path = ROOT / file_name
     if not path.exists():
-        return None
-    for number, text in enumerate(path.read_text().splitlines(), 1):
-        if re.match(rf"^\s*{re.escape(label)}\s*:", text):
-            return number
-    return None
+        return {}
+    lines = path.read_text().splitlines()
+    pattern = re.escape(label[:-1]) + r"\w*" if label.endswith("*") else re.escape(label)
+    spans = {}
+    for number, text in enumerate(lines, 1):
+        match = re.match(rf"^\s*({pattern})\s*:", text)
+        if match:
+            last = number
+            while last < min(number + 2, len(lines)) and not re.match(r"^\s*\w+\s*:\s*$", lines[last]):
+                last += 1
+            spans[match.group(1)] = (number, last)
+    return spans
 
 
 def main():
@@ -170,7 +179,7 @@ def main():
         page = fields.get("page", "")
         line = int(fields.get("l", "0"))
         if page.startswith("v_user"):
-            user_hits[(file_name, line, fields.get("o", ""))] += count
+            user_hits[(file_name, line)] += count
             continue
         if not file_name.startswith("rtl/"):
             continue
@@ -228,14 +237,21 @@ def main():
             entry[2].append(f"{point} not written")
             continue
         file_name, _, name = label.partition(":")
-        line = label_line(file_name, name)
-        if line is None:
+        spans = label_spans(file_name, name)
+        if not spans:
             entry[2].append(f"{point} label {label} not found")
             continue
-        counts = [count for (f, l, _), count in user_hits.items() if f == file_name and line <= l <= line + 2]
-        if not counts:
+        bins = {}
+        for cover, (first, last) in spans.items():
+            counts = [count for (f, l), count in user_hits.items() if f == file_name and first <= l <= last]
+            if counts:
+                bins[cover] = sum(counts)
+        missed = sorted(cover for cover, count in bins.items() if count == 0)
+        if len(bins) < len(spans):
             entry[2].append(f"{point} not in the coverage data")
-        elif sum(counts) == 0:
+        elif len(bins) > 1 and missed:
+            entry[2].append(f"{point} {len(missed)} of {len(bins)} bins never hit ({' '.join(missed)})")
+        elif missed:
             entry[2].append(f"{point} never hit")
         else:
             entry[0] += 1

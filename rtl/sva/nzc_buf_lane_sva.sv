@@ -21,7 +21,19 @@ module nzc_buf_lane_sva
     input logic [        NZC_BUF_IDX_W:0] occ_q,
     input logic [                    2:0] count_q,
     input logic                           chain_wait,
-    input logic                           chain_close
+    input logic                           chain_close,
+    input logic                           last_open,
+    input logic                           sample_gap,
+    input logic                           sample_epoch,
+    input logic                           regs_epoch,
+    input logic                           stop_en,
+    input logic                           reuse_en,
+    input logic                           judge_pop,
+    input logic                           grant_close,
+    input logic                           grant_data,
+    input logic                           first_job,
+    input logic [      NZC_JOB_SEQ_W-1:0] seq_q,
+    input logic                           ctx_flag
 );
 
   // a close job owes one report, which the lane ignores
@@ -66,6 +78,29 @@ module nzc_buf_lane_sva
   assert property (@(posedge clk) disable iff (!rst_n) occ_q <= 13'(NZC_BUF_SAMPLES));
   assert property (@(posedge clk) disable iff (!rst_n) count_q <= 3'd4);
 
+  // segment ends
+  c_close_gap :
+  cover property (@(posedge clk) disable iff (!rst_n) last_open && write_en && sample_gap);
+  c_close_epoch :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    last_open && (regs_epoch || (write_en && sample_epoch)));
+  c_close_stop :
+  cover property (@(posedge clk) disable iff (!rst_n) last_open && stop_en);
+  c_record_reused :
+  cover property (@(posedge clk) disable iff (!rst_n) reuse_en);
+  c_head_removed :
+  cover property (@(posedge clk) disable iff (!rst_n) judge_pop);
+
+  // jobs
+  c_close_job :
+  cover property (@(posedge clk) disable iff (!rst_n) grant_close);
+  c_first_job :
+  cover property (@(posedge clk) disable iff (!rst_n) grant_data && first_job);
+  c_seq_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n) sched_lane_grant && seq_q == '1);
+  c_ctx_reset_flag :
+  cover property (@(posedge clk) disable iff (!rst_n) sched_lane_grant && ctx_flag);
+
 endmodule
 
 bind nzc_buf_lane nzc_buf_lane_sva u_nzc_buf_lane_sva (
@@ -90,5 +125,17 @@ bind nzc_buf_lane nzc_buf_lane_sva u_nzc_buf_lane_sva (
     .occ_q(occ_q),
     .count_q(count_q),
     .chain_wait(chain_q == CHAIN_WAIT),
-    .chain_close(chain_q == CHAIN_CLOSE)
+    .chain_close(chain_q == CHAIN_CLOSE),
+    .last_open(last_open),
+    .sample_gap(tuner_lane_valid && tuner_lane_sample.gap),
+    .sample_epoch(tuner_lane_valid && tuner_lane_sample.epoch),
+    .regs_epoch(regs_lane_epoch),
+    .stop_en(stop_en),
+    .reuse_en(reuse_en),
+    .judge_pop(judge_pop),
+    .grant_close(grant_close),
+    .grant_data(grant_data),
+    .first_job(first_q),
+    .seq_q(seq_q),
+    .ctx_flag(ctx_flag)
 );

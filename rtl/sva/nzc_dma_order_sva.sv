@@ -45,6 +45,27 @@ module nzc_dma_order_sva
   a_one_pop :
   assert property (@(posedge clk) disable iff (!rst_n || !run_q) !(fifo_pop_ready[0] && fifo_pop_ready[1]));
 
+  // engine of each carrier's last job end
+  logic [NZC_MAX_CARRIERS-1:0] ended_q;
+  logic [NZC_MAX_CARRIERS-1:0] end_engine_q;
+  logic job_end;
+
+  assign job_end = select_fire && select_entry.kind == NZC_OUT_JOB_END;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ended_q <= '0;
+      end_engine_q <= '0;
+    end else if (job_end) begin
+      ended_q[select_entry.carrier] <= 1'b1;
+      end_engine_q[select_entry.carrier] <= fifo_pop_ready[1];
+    end
+  end
+
+  c_engines_alternate :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    job_end && ended_q[select_entry.carrier] && end_engine_q[select_entry.carrier] != fifo_pop_ready[1]);
+
   // record halves stay together
   a_record_pair :
   assert property (@(posedge clk) disable iff (!rst_n || !run_q)

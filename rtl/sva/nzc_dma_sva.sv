@@ -30,8 +30,17 @@ module nzc_dma_sva
     input logic                      m_axi_wvalid,
     input logic                      m_axi_wready,
     input logic                      m_axi_bready,
+    input logic [  NZC_AXI_ID_W-1:0] m_axi_bid,
+    input logic [               1:0] m_axi_bresp,
+    input logic                      m_axi_bvalid,
     input logic                      m_axi_arvalid,
-    input logic                      m_axi_rready
+    input logic                      m_axi_rready,
+
+    input logic                        frame_drop,
+    input logic                        slot_wrap,
+    input logic                        record_held,
+    input logic [NZC_NUM_CARRIERS-1:0] halted,
+    input logic [NZC_NUM_CARRIERS-1:0] restart
 );
 
   localparam int unsigned BeatBytes = NZC_AXI_DATA_W / 8;
@@ -152,37 +161,154 @@ module nzc_dma_sva
   assert property (@(posedge clk) disable iff (!rst_n || !run_q)
     entry_valid && entry_halted != '0 |-> entry_ready);
 
+  // bursts whose last beat is sent and whose response is still owed, in W order
+  localparam int unsigned BWaitW = 6;
+
+  logic [NZC_AXI_ID_W-1:0] b_owed[$];
+  logic [NZC_AXI_ID_W-1:0] aw_ids[$];
+  logic b_out_of_order;
+  logic [BWaitW-1:0] b_wait_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_owed.delete();
+      aw_ids.delete();
+    end else begin
+      if (m_axi_bvalid && m_axi_bready) begin
+        for (int index = 0; index < b_owed.size(); index++) begin
+          if (b_owed[index] == m_axi_bid) begin
+            b_owed.delete(index);
+            break;
+          end
+        end
+      end
+      if (w_fire && m_axi_wlast && aw_ids.size() != 0) begin
+        b_owed.push_back(aw_ids.pop_front());
+      end
+      if (aw_fire) begin
+        aw_ids.push_back(m_axi_awid);
+      end
+    end
+  end
+
+  always_comb begin
+    b_out_of_order = m_axi_bvalid && b_owed.size() > 1 && b_owed[0] != m_axi_bid;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_wait_q <= '0;
+    end else if (m_axi_bvalid || b_owed.size() == 0) begin
+      b_wait_q <= '0;
+    end else if (b_wait_q != '1) begin
+      b_wait_q <= b_wait_q + 1'b1;
+    end
+  end
+
+  // burst shapes
+  c_burst_length01 :
+  cover property (@(posedge clk) disable iff (!rst_n) aw_fire && m_axi_awlen == 8'd0);
+  c_burst_length02 :
+  cover property (@(posedge clk) disable iff (!rst_n) aw_fire && m_axi_awlen == 8'd1);
+  c_burst_length03 :
+  cover property (@(posedge clk) disable iff (!rst_n) aw_fire && m_axi_awlen == 8'd2);
+  c_burst_length04 :
+  cover property (@(posedge clk) disable iff (!rst_n) aw_fire && m_axi_awlen == 8'd3);
+  c_burst_length05 :
+  cover property (@(posedge clk) disable iff (!rst_n) aw_fire && m_axi_awlen == 8'd4);
+  c_burst_length06 :
+  cover property (@(posedge clk) disable iff (!rst_n) aw_fire && m_axi_awlen == 8'd5);
+  c_burst_length07 :
+  cover property (@(posedge clk) disable iff (!rst_n) aw_fire && m_axi_awlen == 8'd6);
+  c_burst_length08 :
+  cover property (@(posedge clk) disable iff (!rst_n) aw_fire && m_axi_awlen == 8'd7);
+  c_burst_length09 :
+  cover property (@(posedge clk) disable iff (!rst_n) aw_fire && m_axi_awlen == 8'd8);
+  c_burst_length10 :
+  cover property (@(posedge clk) disable iff (!rst_n) aw_fire && m_axi_awlen == 8'd9);
+  c_burst_length11 :
+  cover property (@(posedge clk) disable iff (!rst_n) aw_fire && m_axi_awlen == 8'd10);
+  c_burst_length12 :
+  cover property (@(posedge clk) disable iff (!rst_n) aw_fire && m_axi_awlen == 8'd11);
+  c_burst_length13 :
+  cover property (@(posedge clk) disable iff (!rst_n) aw_fire && m_axi_awlen == 8'd12);
+  c_burst_length14 :
+  cover property (@(posedge clk) disable iff (!rst_n) aw_fire && m_axi_awlen == 8'd13);
+  c_burst_length15 :
+  cover property (@(posedge clk) disable iff (!rst_n) aw_fire && m_axi_awlen == 8'd14);
+  c_burst_length16 :
+  cover property (@(posedge clk) disable iff (!rst_n) aw_fire && m_axi_awlen == 8'd15);
+  c_partial_strobe :
+  cover property (@(posedge clk) disable iff (!rst_n) w_fire && m_axi_wlast && m_axi_wstrb != '1);
+  c_cut_256 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    aw_fire && 9'(m_axi_awaddr[7:0]) + 9'({m_axi_awlen[3:0], 4'd0}) + 9'd16 == 9'd256 &&
+      m_axi_awaddr[7:0] != '0);
+
+  // frames and carriers
+  c_slot_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n) slot_wrap);
+  c_dropped_frame :
+  cover property (@(posedge clk) disable iff (!rst_n) frame_drop);
+  c_record_held :
+  cover property (@(posedge clk) disable iff (!rst_n) record_held);
+  c_halt :
+  cover property (@(posedge clk) disable iff (!rst_n) (halted & ~$past(halted)) != '0);
+  c_restart :
+  cover property (@(posedge clk) disable iff (!rst_n) (restart & halted) != '0);
+
+  // memory slave behaviour seen at the port
+  c_w_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid && !m_axi_wready);
+  c_b_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) b_wait_q == '1);
+  c_b_reorder :
+  cover property (@(posedge clk) disable iff (!rst_n) b_out_of_order);
+  c_slverr :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid && m_axi_bresp == 2'b10);
+  c_decerr :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid && m_axi_bresp == 2'b11);
+
 endmodule
 
 bind nzc_dma nzc_dma_sva #(
     .NZC_NUM_CARRIERS(NZC_NUM_CARRIERS)
 ) u_dma_sva (
-    .clk             (clk),
-    .rst_n           (rst_n),
+    .clk(clk),
+    .rst_n(rst_n),
     .engine_dma_valid(engine_dma_valid),
-    .fifo_push_ready (u_order.fifo_push_ready),
-    .entry_valid     (order_alloc_valid),
-    .entry_ready     (alloc_order_ready),
-    .entry_halted    (track_alloc_halted & NZC_NUM_CARRIERS'(1 << u_alloc.carrier)),
-    .m_axi_awid      (m_axi_awid),
-    .m_axi_awaddr    (m_axi_awaddr),
-    .m_axi_awlen     (m_axi_awlen),
-    .m_axi_awsize    (m_axi_awsize),
-    .m_axi_awburst   (m_axi_awburst),
-    .m_axi_awlock    (m_axi_awlock),
-    .m_axi_awcache   (m_axi_awcache),
-    .m_axi_awprot    (m_axi_awprot),
-    .m_axi_awqos     (m_axi_awqos),
-    .m_axi_awvalid   (m_axi_awvalid),
-    .m_axi_awready   (m_axi_awready),
-    .m_axi_wdata     (m_axi_wdata),
-    .m_axi_wstrb     (m_axi_wstrb),
-    .m_axi_wlast     (m_axi_wlast),
-    .m_axi_wvalid    (m_axi_wvalid),
-    .m_axi_wready    (m_axi_wready),
-    .m_axi_bready    (m_axi_bready),
-    .m_axi_arvalid   (m_axi_arvalid),
-    .m_axi_rready    (m_axi_rready)
+    .fifo_push_ready(u_order.fifo_push_ready),
+    .entry_valid(order_alloc_valid),
+    .entry_ready(alloc_order_ready),
+    .entry_halted(track_alloc_halted & NZC_NUM_CARRIERS'(1 << u_alloc.carrier)),
+    .m_axi_awid(m_axi_awid),
+    .m_axi_awaddr(m_axi_awaddr),
+    .m_axi_awlen(m_axi_awlen),
+    .m_axi_awsize(m_axi_awsize),
+    .m_axi_awburst(m_axi_awburst),
+    .m_axi_awlock(m_axi_awlock),
+    .m_axi_awcache(m_axi_awcache),
+    .m_axi_awprot(m_axi_awprot),
+    .m_axi_awqos(m_axi_awqos),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_wdata(m_axi_wdata),
+    .m_axi_wstrb(m_axi_wstrb),
+    .m_axi_wlast(m_axi_wlast),
+    .m_axi_wvalid(m_axi_wvalid),
+    .m_axi_wready(m_axi_wready),
+    .m_axi_bready(m_axi_bready),
+    .m_axi_bid(m_axi_bid),
+    .m_axi_bresp(m_axi_bresp),
+    .m_axi_bvalid(m_axi_bvalid),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_rready(m_axi_rready),
+    .frame_drop(u_alloc.fire && u_alloc.drop),
+    .slot_wrap(u_alloc.slot_taken && u_alloc.alloc_step == '0),
+    .record_held     (u_alloc.fire && u_alloc.order_alloc_entry.kind == nzc_pkg::NZC_OUT_REC_HI &&
+                      u_alloc.state.wait_state != nzc_dma_pkg::NZC_DMA_FRAME_NONE),
+    .halted(track_alloc_halted),
+    .restart(regs_dma_restart)
 );
 
 bind nzc_dma nzc_dma_ring_sva #(

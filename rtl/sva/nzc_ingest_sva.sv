@@ -9,7 +9,10 @@ module nzc_ingest_sva
     input logic             [ NZC_TS_W-1:0] ingest_all_timestamp,
     input nzc_ingest_stat_t                 ingest_regs_stat,
     input logic                             ingest_regs_gap,
-    input logic             [NZC_SAT_W-1:0] ingest_regs_sat
+    input logic             [NZC_SAT_W-1:0] ingest_regs_sat,
+    input logic                             gap_start_s1,
+    input logic             [          1:0] phase_s1,
+    input logic                             power_window_end
 );
 
   // high from the first rising edge out of reset on, so the checks skip the cycle in which the
@@ -68,6 +71,28 @@ module nzc_ingest_sva
       ingest_regs_gap
   ));
 
+  // gap start by phase of the four-beat dc group
+  c_gap_phase0 :
+  cover property (@(posedge clk) disable iff (!rst_n) gap_start_s1 && phase_s1 == 2'd0);
+  c_gap_phase1 :
+  cover property (@(posedge clk) disable iff (!rst_n) gap_start_s1 && phase_s1 == 2'd1);
+  c_gap_phase2 :
+  cover property (@(posedge clk) disable iff (!rst_n) gap_start_s1 && phase_s1 == 2'd2);
+  c_gap_phase3 :
+  cover property (@(posedge clk) disable iff (!rst_n) gap_start_s1 && phase_s1 == 2'd3);
+
+  // overrange, saturation and power
+  c_overrange_sample0 :
+  cover property (@(posedge clk) disable iff (!rst_n || !run_q)
+    !ingest_tuner_beat.gap && ingest_tuner_beat.ovr[0]);
+  c_overrange_sample1 :
+  cover property (@(posedge clk) disable iff (!rst_n || !run_q)
+    !ingest_tuner_beat.gap && ingest_tuner_beat.ovr[1]);
+  c_dc_saturation :
+  cover property (@(posedge clk) disable iff (!rst_n || !run_q) ingest_regs_sat != '0);
+  c_power_window_end :
+  cover property (@(posedge clk) disable iff (!rst_n) power_window_end);
+
 endmodule
 
 bind nzc_ingest nzc_ingest_sva u_nzc_ingest_sva (
@@ -79,5 +104,8 @@ bind nzc_ingest nzc_ingest_sva u_nzc_ingest_sva (
     .ingest_all_timestamp(ingest_all_timestamp),
     .ingest_regs_stat    (ingest_regs_stat),
     .ingest_regs_gap     (ingest_regs_gap),
-    .ingest_regs_sat     (ingest_regs_sat)
+    .ingest_regs_sat     (ingest_regs_sat),
+    .gap_start_s1        (gap_start_s1),
+    .phase_s1            (phase_s1),
+    .power_window_end    (u_power.valid_p2 && u_power.window_last)
 );

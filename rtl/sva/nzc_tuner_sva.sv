@@ -4,11 +4,13 @@ module nzc_tuner_sva
     input logic clk,
     input logic rst_n,
     input logic run,
+    input logic regs_tuner_epoch,
     input logic [NZC_HB_W-1:0] hb_count,
     input logic flush,
     input logic tuner_buf_valid,
     input logic tuner_buf_epoch,
     input logic tuner_buf_gap,
+    input logic tuner_buf_ovr,
     input logic tuner_buf_los,
     input logic tuner_regs_los,
     input logic [NZC_SAT_W-1:0] tuner_regs_sat,
@@ -76,6 +78,30 @@ module nzc_tuner_sva
   cover property (@(posedge clk) tuner_buf_valid && tuner_buf_gap);
   c_los_rise :
   cover property (@(posedge clk) $rose(tuner_buf_los));
+  c_los_fall :
+  cover property (@(posedge clk) disable iff (!rst_n) $fell(tuner_buf_los));
+  c_ovr_output :
+  cover property (@(posedge clk) tuner_buf_valid && tuner_buf_ovr);
+  c_epoch_stop :
+  cover property (@(posedge clk) disable iff (!rst_n) regs_tuner_epoch && !run);
+
+  // output rate by halfband count
+  c_k1 :
+  cover property (@(posedge clk) tuner_buf_valid && hb_count == NZC_HB_W'(1));
+  c_k2 :
+  cover property (@(posedge clk) tuner_buf_valid && hb_count == NZC_HB_W'(2));
+  c_k3 :
+  cover property (@(posedge clk) tuner_buf_valid && hb_count == NZC_HB_W'(3));
+  c_k4 :
+  cover property (@(posedge clk) tuner_buf_valid && hb_count == NZC_HB_W'(4));
+  c_k5 :
+  cover property (@(posedge clk) tuner_buf_valid && hb_count == NZC_HB_W'(5));
+  c_k6 :
+  cover property (@(posedge clk) tuner_buf_valid && hb_count == NZC_HB_W'(6));
+  c_k7 :
+  cover property (@(posedge clk) tuner_buf_valid && hb_count == NZC_HB_W'(7));
+  c_k8 :
+  cover property (@(posedge clk) tuner_buf_valid && hb_count == NZC_HB_W'(8));
 
 endmodule
 
@@ -83,11 +109,13 @@ bind nzc_tuner nzc_tuner_sva u_nzc_tuner_sva (
     .clk                (clk),
     .rst_n              (rst_n),
     .run                (run),
+    .regs_tuner_epoch   (regs_tuner_epoch),
     .hb_count           (regs_tuner_cfg.hb_count),
     .flush              (flush),
     .tuner_buf_valid    (tuner_buf_valid),
     .tuner_buf_epoch    (tuner_buf_sample.epoch),
     .tuner_buf_gap      (tuner_buf_sample.gap),
+    .tuner_buf_ovr      (tuner_buf_sample.ovr),
     .tuner_buf_los      (tuner_buf_los),
     .tuner_regs_los     (tuner_regs_stat.los),
     .tuner_regs_sat     (tuner_regs_sat),
