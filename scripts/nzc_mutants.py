@@ -16,6 +16,8 @@ import nzc_sim
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
+TIMING = pathlib.Path("build") / "results" / "test_timing.tsv"
+SHORT_RUN = 60.0
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "active", "waiver"]
 
 # fixed operator list, tried in this order on a drawn line
@@ -134,7 +136,32 @@ def prove_row(row):
         "; ".join(text for _, _, text, _ in results)
 
 
-def run_row(row):
+def run_seconds(test, timing):
+    # processor time of the row's runs in the last timing table, None where a run is missing
+    test_dir, _, run = test.partition(":")
+    prefix = test_dir.rstrip("/") + ":"
+    names = [name for name in timing if name.startswith(prefix) and (not run or name == prefix + run)]
+    return sum(timing[name] for name in names) if names else None
+
+
+def read_timing():
+    timing = {}
+    path = ROOT / TIMING
+    if path.exists():
+        for line in path.read_text().splitlines()[1:]:
+            fields = line.split("\t")
+            if len(fields) == 4 and fields[0] == "run":
+                timing[fields[1]] = float(fields[3])
+    return timing
+
+
+def build_level(row, timing):
+    # a mutant copy is built once for a short run, so the compiler's time outweighs the run's
+    seconds = run_seconds(row["test"], timing)
+    return "O0" if seconds is not None and seconds <= SHORT_RUN else "O2"
+
+
+def run_row(row, timing):
     work = ROOT / "build" / "mutants" / f"m{row['id']}"
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
@@ -147,7 +174,9 @@ def run_row(row):
     target.write_text(mutated)
     # only the run named in the table, or the whole folder where the table names a folder
     test_dir, _, run = row["test"].partition(":")
-    result = subprocess.run([sys.executable, "scripts/nzc_sim.py", "--jobs", "1", "--build", "build/sim",
+    level = build_level(row, timing)
+    result = subprocess.run([sys.executable, "scripts/nzc_sim.py", "--jobs", "1", "--make-jobs", "1",
+                             "--opt", level, "--stop-on-fail", "--build", "build/sim",
                              "--results", "build/result.txt", "--timeout", "900", row["test"]],
                             cwd=work, capture_output=True, text=True)
     text = (work / "build" / "result.txt").read_text() if (work / "build" / "result.txt").exists() else ""
@@ -174,8 +203,9 @@ def run(args):
         return 1
     known = nzc_sim.known_issues()
     out = []
+    timing = read_timing()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome, note in pool.map(run_row, rows):
+        for row, outcome, note in pool.map(lambda row: run_row(row, timing), rows):
             verdict = "PASS" if outcome == "killed" else "FAIL"
             if outcome == "survived" and proof_file(row).exists():
                 proved, note = prove_row(row)

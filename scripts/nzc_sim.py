@@ -13,13 +13,16 @@ import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
-# OPT_FAST rather than -CFLAGS, so the constructor files that Verilator marks slow keep its default level;
-# at -O2 the coverage constructors of the system testbench took most of its build time
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wall", "-Wno-fatal",
-    "--x-initial", "unique", "--x-assign", "unique",
-    "-O2", "-MAKEFLAGS", "OPT_FAST=-O2 OPT_GLOBAL=-O2", "-j", "2",
+    "--x-initial", "unique", "--x-assign", "unique", "-O2",
 ]
+
+
+def optimization(level, make_jobs):
+    # OPT_FAST rather than -CFLAGS, so the constructor files that Verilator marks slow keep its default
+    # level; at -O2 the coverage constructors of the system testbench took most of its build time
+    return ["-MAKEFLAGS", f"OPT_FAST=-{level} OPT_GLOBAL=-{level}", "-j", str(make_jobs)]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 RESULT = re.compile(r"^NZC_RESULT (PASS|FAIL) (\S+)(.*)$")
 
@@ -112,6 +115,8 @@ class Suite:
         self.timing = []
         self.order = 0
         self.previous = self.read_previous()
+        self.known = known_issues()
+        self.stopped = threading.Event()
 
     def read_previous(self):
         # longest runs first, from the last timing table if there is one
@@ -174,13 +179,21 @@ class Suite:
             name = f"{test_dir.parent.name}_{test_dir.name}"
             if key not in builds:
                 obj_dir = self.build_root / name
-                command = ["verilator", *VERILATOR_FLAGS, *extra, "--Mdir", str(obj_dir), "-o", "sim",
+                command = ["verilator", *VERILATOR_FLAGS, *optimization(self.args.opt, self.make_jobs()),
+                           *extra, "--Mdir", str(obj_dir), "-o", "sim",
                            "-f", "rtl/nzc_macros.f", "-f", str(test_dir / "sim.f")]
                 builds[key] = Build(obj_dir, command)
             build = builds[key]
             build.folders.append(test_dir)
             plan.append((test_dir, self.build_root / name, build, runs))
         return builds, plan
+
+    def make_jobs(self):
+        # the compiler jobs of one build share the cores with the other workers
+        if self.args.make_jobs > 0:
+            return self.args.make_jobs
+        cores = os.cpu_count() or 2
+        return max(1, min(4, cores // max(1, self.args.jobs)))
 
     def run_build(self, build, followers):
         build.obj_dir.mkdir(parents=True, exist_ok=True)
@@ -195,6 +208,9 @@ class Suite:
         key = f"{test_dir.relative_to(ROOT)}:{run_name}"
         if build.status != 0:
             self.verdicts[key] = (False, f"build failed, see {build.log.relative_to(ROOT)}")
+            return
+        if self.stopped.is_set():
+            self.verdicts[key] = (False, "not run, an earlier run failed")
             return
         run_dir.mkdir(parents=True, exist_ok=True)
         log = run_dir / f"{run_name}.log"
@@ -217,6 +233,8 @@ class Suite:
             self.verdicts[key] = (False, f"{reason} ({log_name})")
         else:
             self.verdicts[key] = (True, "")
+        if self.args.stop_on_fail and not self.verdicts[key][0] and key not in self.known:
+            self.stopped.set()
 
     def execute(self, selections):
         builds, plan = self.plan(selections)
@@ -262,6 +280,12 @@ def main():
                         help="run list file in each folder, runs unless given")
     parser.add_argument("--coverage", action="store_true", help="line, branch and cover-point coverage")
     parser.add_argument("--verilator-arg", action="append", default=[])
+    parser.add_argument("--opt", default="O2", choices=["O0", "O1", "O2"],
+                        help="C++ optimization of the testbench build")
+    parser.add_argument("--make-jobs", type=int, default=0,
+                        help="compiler jobs of one build, from the core count and --jobs unless given")
+    parser.add_argument("--stop-on-fail", action="store_true",
+                        help="skip the runs still queued once a run fails that is not a known issue")
     args = parser.parse_args()
     args.runs_file = args.runs_file or ["runs"]
 
