@@ -17,7 +17,7 @@ import nzc_sim
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
 TIMING = pathlib.Path("build") / "results" / "test_timing.tsv"
-SHORT_RUN = 60.0
+SHORT_RUN = 3.0
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "active", "waiver"]
 
 # fixed operator list, tried in this order on a drawn line
@@ -156,7 +156,8 @@ def read_timing():
 
 
 def build_level(row, timing):
-    # a mutant copy is built once for a short run, so the compiler's time outweighs the run's
+    # at -O0 a unit testbench builds in a quarter of the time and runs 4 to 25 times slower, which pays
+    # only for runs of a few seconds
     seconds = run_seconds(row["test"], timing)
     return "O0" if seconds is not None and seconds <= SHORT_RUN else "O2"
 
