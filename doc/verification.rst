@@ -465,11 +465,12 @@ Each shipped build has its own top-level folder, built once, whose ``sim.f`` rea
      - rtl/nzc_lean.f
      - commands (OQPSK refused), qpsk_two, ctx_sbe, bus_error_a and own_job. The other runs exercise no
        logic that differs between the two builds without the equalizer, so they are left to the no_eq
-       folders to keep the CI time down
+       folders to keep the CI time down. qpsk_two, ctx_sbe, bus_error_a and own_job repeat runs of those
+       folders and are in ``runs_long``
    * - dv/top/default, dv/top/no_oqpsk
      - rtl/nzc.f, rtl/nzc_no_oqpsk.f
      - the runs of dv/top/lean, with the engine model running the equalizer stage and, in
-       dv/top/no_oqpsk, OQPSK processed as QPSK
+       dv/top/no_oqpsk, OQPSK processed as QPSK. bus_error_a and own_job are in ``runs_long``
      - review
    * - mix
      - sixteen carriers summing to 360 Msym/s of actual symbol rate: BPSK, QPSK, OQPSK and 8PSK from
@@ -660,26 +661,49 @@ runs add.
 Cover points
 ------------
 
-The events below are counted by cover properties in the bound checkers. ``make coverage`` reads their counts
-from the merged coverage database, because ``get_coverage()`` returns 0 in Verilator 5.052, and fails every
-group in which a point is not hit or not written. dv/coverage_plan.txt maps each point to the label of its
-cover property, or to ``-`` where none is written yet.
-These events are to be counted by the checkers, so that a run that misses the events it was written for
-fails. Only the buffer cover points of ``nzc_tb_load_cover`` are counted so far: a run names the points it
-needs with ``+require``, and dv/top/load:mix requires ``threshold_same_cycle``. The others are not
-implemented yet.
+The events of the test plan are counted by cover properties in the bound checkers of rtl/sva.
+dv/coverage_plan.txt maps each point to the label of its cover property. ``make coverage`` reads the count
+of every labelled cover from the merged coverage database, summed over the instances of the checker
+(sixteen tuners, sixteen buffer lanes), because ``get_coverage()`` returns 0 in Verilator 5.052. A point
+that is never hit, or whose label is missing from the checker or from the database, fails its group. A
+label ending in ``*`` names one bin per cover whose label starts with the rest, and every bin must be hit.
 
-* ingest: gap start at group phases 0 to 3, overrange on either sample, DC saturation, power window end;
-* tuner: every k from 1 to 8, epoch during a STOP, gap and overrange flags, LOS assert and release;
-* buffer: a segment closed by a gap, an epoch and a STOP, a record reused, a head record removed without a
-  job, a close job, the first job of a segment, job seq wrap from 255 to 0, a context-reset flag;
-* DMA: bursts of 1 to 16 beats, a partial last strobe, a piece cut at a 256-byte boundary, a slot wrap, a
-  dropped frame, a record held over the next frame start, consecutive jobs of one carrier on different
-  engines, a halt and a DMA_RESTART;
-* bus: every W and B stall pattern above, B reordered between IDs, an error response by range and by count.
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 56
 
-Of the 44 points, two are written (the tuner's gap flag and its LOS assert, ``c_gap_output`` and
-``c_los_rise`` in rtl/sva/nzc_tuner_sva.sv).
+   * - group
+     - checker
+     - points
+   * - ingest
+     - nzc_ingest_sva
+     - stream gap starting at each phase 0 to 3 of the four-beat DC group, overrange on sample 0 and on
+       sample 1 of an output beat, DC removal saturating, end of a wideband power window
+   * - tuner
+     - nzc_tuner_sva
+     - an output sample at each halfband count k from 1 to 8, an epoch while the tuner is stopped, output
+       samples with the gap and the overrange flag, loss of signal rising and falling
+   * - buffer
+     - nzc_buf_lane_sva
+     - the open segment closed by a gap, by an epoch and by a STOP, a record reused, a head record removed
+       without a job, a close job granted, the first job of a segment, a grant at job seq 255, a grant with
+       the context-reset flag
+   * - dma
+     - nzc_dma_sva, nzc_dma_order_sva
+     - an AW of each length from 1 to 16 beats (``c_burst_length01`` to ``16``), a partial strobe on a last
+       beat, a burst that ends at a 256-byte boundary without starting at one, a slot taken in the last
+       ring slot (the allocation wraps), a dropped frame, the record of a frame taken after the next frame
+       has started, a job end of a carrier on the other engine than its last one, a carrier halting,
+       DMA_RESTART of a halted carrier
+   * - bus
+     - nzc_dma_sva
+     - WVALID held while WREADY is low, no B response for 63 cycles while a burst waits for one, a B
+       response for a burst other than the oldest one waiting, a SLVERR and a DECERR response
+
+The test plan's error responses by address range and by burst count are modes of the memory slave that
+the port cannot tell apart, so the bus group counts the two response codes instead. The buffer cover
+points of ``nzc_tb_load_cover`` (``ready_same_cycle``, ``threshold_same_cycle``) are outside the plan and
+are checked by the runs that name them with ``+require``.
 
 Results
 -------

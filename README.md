@@ -107,9 +107,11 @@ list.
 | `rtl/nzc_no_eq.f` | NZC_HAS_EQ=0 | `dv/top/system`, `dv/top/engine_model`, `dv/top/faults`, `dv/top/reconfig`, `dv/top/load` |
 | `rtl/nzc_lean.f` | NZC_HAS_EQ=0, NZC_HAS_OQPSK=0 | `dv/top/lean` |
 
-`dv/top/default`, `dv/top/no_oqpsk` and `dv/top/lean` run the same five runs (commands, qpsk_two, ctx_sbe,
+`dv/top/default`, `dv/top/no_oqpsk` and `dv/top/lean` hold the same five runs (commands, qpsk_two, ctx_sbe,
 bus_error_a, own_job): register commands including the refusal of an OQPSK carrier where the build has no
 OQPSK path, end-to-end traffic, context errors, a bus error and reprogramming during a carrier's own job.
+In CI each of these folders runs commands, and qpsk_two and ctx_sbe where they fail (known issues); the
+others repeat runs of the no-equalizer folders and run under `make test-long`.
 The full-load, event, fault and reconfiguration runs use `rtl/nzc_no_eq.f`, because the parts they exercise
 are the same in every build and each folder costs one more testbench build in CI. The equalizer's own
 cases (multipath, OQPSK, events, both engines) run at the engine level and through the top level in
@@ -124,7 +126,7 @@ not listed here were not measured yet (see the known issues).
 |---|---|---|
 | QPSK carrier end to end through the top level: 50 Msym/s, 2.25 samples a symbol (k = 1), 1% carrier offset, +100 ppm symbol clock, Es/N0 20 dB, beside a 3.2 Msym/s carrier at k = 5 | every engine output entry, job descriptor and AXI burst equal to the C model; 56 of 57 frames of the fast carrier error-free, its acquisition frame flagged ACQUIRE with 1 wrong bit of 2,048; both frames of the slow carrier error-free | `make test` (`dv/top/system:qpsk_two`) |
 | START right after reset with RAM models that return random data before the first write | same checks; the first two frames of the fast carrier flagged ACQUIRE with 4 and 1 wrong bits, the rest error-free | `make test` (`dv/top/system:start_after_reset`) |
-| the default build (equalizer and OQPSK) through the top level | every grant, descriptor, engine entry and burst equal to the C model in `commands`, `bus_error_a` and `own_job`; `qpsk_two` and `ctx_sbe` fail their payload check (known issues) | `make test` (`dv/top/default`, `dv/top/no_oqpsk`) |
+| the default build (equalizer and OQPSK) through the top level | every grant, descriptor, engine entry and burst equal to the C model in `commands`, `bus_error_a` and `own_job`; `qpsk_two` and `ctx_sbe` fail their payload check (known issues) | `make test` (`dv/top/default`, `dv/top/no_oqpsk`), `bus_error_a` and `own_job` by `make test-long` |
 | equalizer unit: CMA, decision-directed LMS, OQPSK per-rail updates, divergence forced by a step setting and by a channel change, two carriers back to back, reset in mid-job | every output sample, event bit, tap, saved word and saturation count equal to the C model | `make test` (`dv/unit/eq`) |
 | equalizer bank budget | 28 accesses per engine per job boundary (2 configuration loads, 13 state loads, 13 saves), 56 for both engines within the 64-cycle swap | `doc/spec/engine_eq.rst`, checked by the bound checkers in `dv/unit/eq:swap_events` |
 | OQPSK carrier through the top level (engine model): 50 Msym/s, 2.25 samples a symbol, 1% offset, +100 ppm, Es/N0 20 dB, beside a 2 Msym/s QPSK carrier (-100 ppm) | every timing output, carrier output and engine entry equal to the C model; 26 frame records in 130 jobs, 20 of them without a flag | `make test` (`dv/top/engine_model:top_oqpsk_slow`) |
@@ -138,10 +140,10 @@ not listed here were not measured yet (see the known issues).
 | loss of signal at 250 ksym/s (k = 8) | reported 119 symbols after the fade, limit 512 | `make test` (`dv/top/load:los_slow`) |
 | loss of signal between two neighbours 6 dB stronger at +0.20 and -0.22 of the output rate, 4 samples a symbol, roll-off 0.2, tuner unit | asserted after 44.2 symbols, released after 107.2 symbols | `make test` (`dv/unit/tuner:los_neighbours_near`) |
 | loss of signal at k = 3, window 128 symbols, 2 samples a symbol, tuner unit | asserted after 216.4 symbols, released after 86.5 symbols | `make test` (`dv/unit/tuner:los`) |
-| sixteen carriers (one at 50 Msym/s, fifteen at 3.2 Msym/s) with single-bit context errors in state and configuration | every carrier bit-exact with the model, CTX_SBE equal to the errors injected, configuration words written back | `make test` (`dv/top/faults:ctx_sbe`, `dv/top/lean:ctx_sbe`) |
-| SLVERR and DECERR on LLR and record bursts, DMA_RESTART after drain and at once | halt with status and interrupt, write index still while halted, first record after the restart counts the dropped frames; the other carriers bit-exact | `make test` (`dv/top/faults:bus_error_a`, `bus_error_b`, `dv/top/lean:bus_error_a`) |
-| a carrier started, another retuned and another removed while the others run | every carrier bit-exact with the model; carrier 0's slots equal to a run without the commands | `make test` (`dv/top/reconfig:add_retune`, `add_retune_remove`, `add_retune_remove_idle`) |
-| UPDATE and RETUNE during the carrier's own job | pending until the release, the running job bit-exact with the old set and the next with the new, closing record flagged | `make test` (`dv/top/reconfig:own_job`, `dv/top/lean:own_job`) |
+| sixteen carriers (one at 50 Msym/s, fifteen at 3.2 Msym/s) with single-bit context errors in state and configuration | every carrier bit-exact with the model, CTX_SBE equal to the errors injected, configuration words written back | `make test` (`dv/top/faults:ctx_sbe`), `make test-long` (`dv/top/lean:ctx_sbe`) |
+| SLVERR and DECERR on LLR and record bursts, DMA_RESTART after drain and at once | halt with status and interrupt, write index still while halted, first record after the restart counts the dropped frames; the other carriers bit-exact | `make test` (`dv/top/faults:bus_error_a`, `bus_error_b`), `make test-long` (`dv/top/lean:bus_error_a`) |
+| a carrier started, another retuned and another removed while the others run | every carrier bit-exact with the model; carrier 0's slots equal to a run without the commands | `make test` (`dv/top/reconfig:add_retune_remove`, `add_retune_remove_idle`), `make test-long` (`add_retune`) |
+| UPDATE and RETUNE during the carrier's own job | pending until the release, the running job bit-exact with the old set and the next with the new, closing record flagged | `make test` (`dv/top/reconfig:own_job`), `make test-long` (`dv/top/lean:own_job`) |
 | commands in the first cycle after reset and while pending, OQPSK carrier | PSLVERR as specified; OQPSK refused on the builds without OQPSK | `make test` (`dv/top/reconfig:commands`, `dv/top/lean:commands`) |
 | tuner alias rejection into a 2 samples a symbol, roll-off 0.35 passband | 71.3 dB (k = 1) to 67.6 dB (k = 7, 8), target 60 dB | `make test` (`dv/unit/tuner:tone`) |
 | tuner spurious-free range | 95.1 to 101.6 dBc at the output, NCO 92.9 and 109.3 dBc, target 70 dBc | `make test` (`dv/unit/tuner:tone`, `nco`) |
