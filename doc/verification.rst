@@ -874,142 +874,119 @@ Continuous integration
 ----------------------
 
 ``bash .ci/run`` installs the Debian and Python packages it uses, checks that the EDA tools of the machine
-are on the path, and runs ``make lint``, ``make test``, ``make elab`` and ``make mutants`` with the job count
-set to the core count (``nproc``). Each target writes one verdict line per check to
-``build/results/<target>.txt`` (PASS, FAIL, or KNOWN for a failing check listed in dv/known_issues.txt), and
-the script ends with the line ``N passed, N failed``. A check that cannot run counts as failed: a missing
-tool or file, a build error, a run without exactly one ``NZC_RESULT`` line, a crash, a wall-clock time-out
-and an undecided proof. ``make coverage`` and ``make formal`` are ready for CI and join it when the variable
-``full`` in .ci/run is set to ``yes``, once every unit runs at the top level.
+are on the path, and runs ``make lint``, ``make test`` (built with coverage), ``make coverage``,
+``make elab``, ``make formal`` and ``make mutants`` with the job count set to the core count (``nproc``).
+Each target writes one verdict line per check to ``build/results/<target>.txt`` (PASS, FAIL, or KNOWN for a
+failing check listed in dv/known_issues.txt), and the script ends with the line ``N passed, N failed``. A
+check that cannot run counts as failed: a missing tool or file, a build error, a run without exactly one
+``NZC_RESULT`` line, a crash, a wall-clock time-out and an undecided proof.
 
-CI is sized for a machine of two cores and a limit of 120 minutes. ``scripts/nzc_sim.py`` builds each
-testbench once per set of sources, so two folders with the same expanded ``sim.f`` share one build, and
-then schedules single runs rather than folders on the job pool, the runs of the top-level folders first.
-It writes the wall-clock and processor time of every build and run to ``build/results/test_timing.tsv``.
-Runs that only repeat a case on another seed or over a longer window are listed in a folder's
-``runs_long`` file and run by ``make test-long``, outside CI:
+CI must stay well inside 120 minutes on a machine of two cores. ``scripts/nzc_sim.py`` builds each
+testbench once per set of sources, so folders whose expanded ``sim.f`` lists the same files share one
+build. The no-equalizer folders dv/top/system, faults, reconfig and load (and load_long) bind the load
+cover checker alike and share one build, which the timing table shows as a single row naming the four
+folders. The runner keeps one worker per job, gives each testbench build the cores left over by the other
+workers (one compiler job each when ``JOBS`` equals the core count), builds the top-level testbenches
+first and schedules single runs rather than folders, longest first by the last timing table. It writes the
+wall-clock and processor time of every build and run to ``build/results/test_timing.tsv``.
+
+Long runs
+~~~~~~~~~
+
+Runs that repeat a case on another seed, in another build or over a longer window are listed in a
+folder's ``runs_long`` file and run by ``make test-long``, outside CI. They pass and stay in the suite.
+Known failing runs stay in the ``runs`` files, and every requirement that the suite measures keeps at least
+one run in CI.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 34 48 18
 
    * - run
      - repeats
+     - processor time
    * - dv/unit/buf:disc_b, disc_c
      - ``disc`` on stimulus seeds 11 and 12
+     - 
    * - dv/unit/fifo:phases_b
      - ``phases_a`` with 3,000-cycle phases on another initial state
+     - 
    * - dv/unit/ram:patterns_b
      - ``patterns_a`` on another initial state
+     - 
    * - dv/unit/secded:patterns_seed7
      - ``patterns_seed1`` on seed 7
+     - 
+   * - dv/top/system:qpsk_single
+     - ``qpsk_single_bus`` without the bus stalls
+     - 50 s
+   * - dv/top/faults:mix16
+     - the sixteen carriers without a fault, run with every checker by the fault and reconfiguration runs
+       and at full load by dv/top/load:mix
+     - 149 s
+   * - dv/top/reconfig:add_retune
+     - ``add_retune_remove`` without the STOP, on a third seed
+     - 168 s
+   * - dv/top/load:acquire_3
+     - ``acquire_2`` on stimulus seed 3
+     - 14 s
+   * - dv/top/default:bus_error_a, own_job; dv/top/no_oqpsk:bus_error_a, own_job
+     - the runs of the same name in dv/top/faults and dv/top/reconfig, in the builds with the equalizer
+     - 300 s
+   * - dv/top/lean:qpsk_two, ctx_sbe, bus_error_a, own_job
+     - ``system:qpsk_two``, ``faults:ctx_sbe``, ``faults:bus_error_a`` and ``reconfig:own_job`` in the build
+       without OQPSK, whose missing OQPSK path ``lean:commands`` checks
+     - 374 s
 
-Where the time goes
-~~~~~~~~~~~~~~~~~~~
+Mutant builds
+~~~~~~~~~~~~~
 
-The figures below were taken on the 8-core machine while it ran at a load average of 35 to 55 for other
-work, so wall-clock times are several times those of an idle machine and processor times are the better
-guide. ``make test JOBS=4`` with the folder-at-a-time runner was stopped after 40 minutes, with 10 of the 17
-folders built:
+``make mutants`` builds one testbench per row in the row's own copy of the tree, with one compiler job and
+``--stop-on-fail``, so a row that names a folder stops at its first failing run. The unit testbenches build
+in about a quarter of the time at ``-O0`` and run 4 to 25 times slower (dv/unit/ctx 33 s against 117 s of
+build processor time, dv/unit/sched:overrun 7.5 s against 0.3 s of run time), so a copy is built at
+``-O0`` where the row's runs took at most 3 s of processor time in the last timing table, and at ``-O2``
+otherwise. Of the 36 rows, 31 build at ``-O0``. Rows 6, 14 and 22 took 47 s of wall-clock and 79 s of
+processor time together.
+
+CI time on two cores
+~~~~~~~~~~~~~~~~~~~~
+
+``make test JOBS=3 COVERAGE=1`` was run once on the 8-core machine at a load average of 20 to 30 from
+other work, so its processor times are higher than on an idle machine. The figures below sum the
+processor time of every target, and the time on two cores assumes both cores busy throughout. CI on two
+cores itself was not run.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 20 60
-
-   * - folder
-     - build (wall)
-     - runs (wall, one after the other)
-   * - dv/unit/buf
-     - 977 s
-     - 1,348 s for 12 of 14 runs, 45 to 200 s each (form_s100 200 s)
-   * - dv/unit/ctx
-     - 2,221 s
-     - 66 s for 6 runs
-   * - dv/unit/engine
-     - 896 s
-     - 72 s for 7 runs (r5_* 13 to 16 s each)
-   * - dv/unit/dma
-     - 822 s
-     - 11 s for 7 runs
-   * - dv/unit/ram, frame, fifo, mf, carrier, ingest
-     - 518, 427, 315, 312, 261, 253 s
-     - 7, 23 (32 runs), 2, 2, 4, 5 s
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 20 20 30
+   :widths: 22 16 62
 
    * - target
-     - wall clock
-     - processor
-     - note
+     - processor time
+     - source
    * - ``make lint``
-     - 52 s
-     - 34 s
-     - two shipped builds
+     - 88 s
+     - measured
+   * - ``make test``
+     - 8,346 s
+     - measured: 23 builds 5,618 s and 231 runs 4,430 s, less the second no-equalizer build (647 s) and
+       the 12 runs now in ``runs_long`` (1,055 s). Builds take 4,971 s (six top-level testbenches 3,793 s,
+       sixteen unit testbenches 1,178 s), top-level runs 3,124 s and unit runs 251 s
+   * - ``make coverage``
+     - 4 s
+     - measured
    * - ``make elab``
-     - 608 s
-     - 421 s
-     - two Yosys runs at once
-   * - ``make mutants`` (6 jobs, whole folders)
-     - 59.7 min
-     - 49 min
-     - builds 49 to 2,513 s per row, folder runs 1 to 306 s
-   * - ``make formal`` (2 jobs)
-     - 52 min
-     - 7 min
-     - see Formal proofs
-
-``make test JOBS=4 COVERAGE=1`` with the run-at-a-time runner then finished all 17 folders in 74.9 minutes
-of wall-clock time and 132 minutes of processor time (140 runs passed, 2 known issues), at a load average
-that fell from about 50 to 30 during the run. Builds took 6,976 s of processor time and runs 908 s:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 24 18 18 40
-
-   * - folder
-     - build (wall)
-     - build (processor)
-     - runs (processor, longest)
-   * - dv/top/system
-     - 4,281 s
-     - 3,253 s
-     - 489 s for 7 runs (reset_traffic 148 s)
-   * - dv/top/engine_model
-     - 2,249 s
-     - 1,294 s
-     - 291 s for 17 runs (top_block_qpsk 49 s)
-   * - dv/unit/engine
-     - 1,808 s
-     - 1,107 s
-     - 8 s for 7 runs
-   * - dv/unit/dma, buf, ctx, tuner, regs
-     - 352, 360, 276, 231, 222 s
-     - 190, 164, 164, 160, 144 s
-     - 1, 90 (12 runs), 3, 9, 1 s
-   * - the other 10 unit folders
-     - 55 to 219 s
-     - 33 to 91 s
-     - under 10 s each
-
-Builds take most of the time. A folder's runs used to run one after another, so dv/unit/buf (14 runs of up
-to 200 s wall) held a job for longer than its build. A mutant row costs one build of its unit's testbench,
-and its single run then takes seconds. In the system build most of the processor time went into one file,
-the constructors that register the coverage points (Vnzc_tb_top_vm_classes_Slow_1.cpp, 5 MB), which one
-compiler process took more than 33 minutes to compile. The flag ``-CFLAGS -O2`` that scripts/nzc_sim.py
-passed then also applied to these constructor files, which Verilator otherwise compiles without
-optimization. The runner now passes ``-O2`` through the make variables OPT_FAST and OPT_GLOBAL, which cover
-the evaluation code, the Verilator runtime and the C models. One build of dv/top/system with coverage and
-these flags, made outside make on the same machine, took 610 s of processor time instead of 3,253 s, and
-its runs reset_start and qpsk_single took 7 s and 47 s (6.8 s and 43.5 s before) and passed. With the same
-flags and coverage, scripts/nzc_sim.py built dv/unit/engine, tuner, frame and sched in 89, 124, 46 and 45 s
-of processor time (1,107, 160, 64 and 88 s before), and their 52 runs passed with the 2 known issues.
-
-Coverage adds to the build more than to the runs. Without coverage, dv/unit/sched built in 54 s and
-dv/unit/tuner in 120 s of processor time (against 88 s and 160 s with it), and the runs dv/unit/sched:r8
-and dv/unit/tuner:tone took 7 s and 2 s (against 5.9 s and 2.7 s), which is within the spread of the
-loaded machine.
+     - 842 s
+     - an earlier measurement of 421 s for two of the four builds
+   * - ``make formal``
+     - at most 1,440 s
+     - six tasks of at most 240 s each on the idle machine, one solver process per task
+   * - ``make mutants``
+     - 1,450 s
+     - 31 rows at ``-O0`` at 26 s each as measured, five at ``-O2`` at about 130 s each
+   * - total
+     - 12,170 s
+     - 101 minutes on two cores, 25 minutes on eight
 
 Coverage
 --------

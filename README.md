@@ -80,7 +80,7 @@ A failing check listed in `dv/known_issues.txt` is reported as KNOWN and does no
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each shipped build, waivers in `rtl/nzc_lint.vlt` |
 | `make test` | every unit and top-level run in the folders' `runs` files on fixed seeds, assertions on, random initial state; `COVERAGE=1` builds with coverage for `make coverage`; build and run times in `build/results/test_timing.tsv` |
-| `make test-long` | the runs in the folders' `runs_long` files, which repeat a case on other seeds or a longer window (outside CI) |
+| `make test-long` | the runs in the folders' `runs_long` files, which repeat a case on another seed, in another build or over a longer window (outside CI, listed below) |
 | `make unit UNIT=name` | the tests of one unit folder in `dv/unit/` (`UNIT_JOBS` runs at a time, default 2) |
 | `make elab` | Yosys reads each shipped build and fails on a latch, combinational loop, undriven or multiply driven net |
 | `make coverage` | merges the coverage that `make test COVERAGE=1` wrote and checks RTL lines and branches against 90% each and the test plan's cover points (`dv/coverage_exclusions.txt`, `dv/coverage_plan.txt`) |
@@ -91,6 +91,14 @@ A failing check listed in `dv/known_issues.txt` is reported as KNOWN and does no
 | `make header` | regenerates `include/nzc_regs.h` |
 | `make acquisition` | 100 seeded acquisition trials through the whole chain of the C model (outside CI) |
 | `make load-long` | the review mix over one 2^24-cycle occupancy window at the top level (outside CI, hours) |
+
+The long runs pass and stay in the suite, but run only under `make test-long`, outside CI:
+`dv/unit/buf:disc_b`, `disc_c`, `dv/unit/fifo:phases_b`, `dv/unit/ram:patterns_b`,
+`dv/unit/secded:patterns_seed7`, `dv/top/system:qpsk_single`, `dv/top/faults:mix16`, `dv/top/reconfig:add_retune`, `dv/top/load:acquire_3`,
+`dv/top/default:bus_error_a`, `own_job`, `dv/top/no_oqpsk:bus_error_a`, `own_job` and
+`dv/top/lean:qpsk_two`, `ctx_sbe`, `bus_error_a`, `own_job`. Every requirement that the suite measures keeps
+at least one run in CI, and known failing runs stay in CI. `doc/verification.rst` gives the reasons and the
+CI time on two cores.
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Verible and the OpenROAD flow
 with the ASAP7 platform.
@@ -149,7 +157,7 @@ not listed here were not measured yet (see the known issues).
 | tuner spurious-free range | 95.1 to 101.6 dBc at the output, NCO 92.9 and 109.3 dBc, target 70 dBc | `make test` (`dv/unit/tuner:tone`, `nco`) |
 | interpolator at exactly 4.0 and 2.0 samples a symbol, symbol clock +/-100 ppm, 20,480 symbols | no symbol errors after job 10; advances of 3 and of 0 occur and stay bounded | `make test` (`dv/unit/timing:r5_*`, `dv/unit/engine:r5_*`) |
 | new QPSK carrier at 50 Msym/s, Es/N0 6 dB, offset drawn from -5% to +5%, frame lock within 4,096 symbols, whole chain of the C model | 61 of 100 (seeds 1 to 100), target 95 (not met); misses printed | `make acquisition` |
-| RTL coverage over the unit and top-level runs (rtl/ without the checkers and memory models) | lines 98.3% (3,026 of 3,078), branches 98.0% (1,932 of 1,972), target 90% each; 2 of the 44 cover points of the test plan written (known issue) | `make test COVERAGE=1`, then `make coverage` |
+| RTL coverage over the unit and top-level runs (rtl/ without the checkers and memory models) | lines 98.3% (3,026 of 3,078), branches 98.0% (1,932 of 1,972), target 90% each; all 44 cover points of the test plan hit | `make test COVERAGE=1`, then `make coverage` |
 | DMA ring pointers never overtake, each record written once and in slot order (2 carriers, 4 slots) | proved by k-induction at depth 4 | `make formal` (`formal/nzc_dma_ring.sby`) |
 | frame-sync progress | proved (PDR), and bounded to depth 26 | `make formal` (`formal/nzc_frame.sby`) |
 | scheduler ownership, grant conditions and data-age order; every ready job granted within 26 cycles (4 carriers, reduced model) | bounded to depth 30 and 40 | `make formal` (`formal/nzc_sched.sby`, `nzc_sched_live.sby`) |
@@ -226,9 +234,10 @@ Targets not met or not run:
   of what the shared halfband datapath saved.
 - The scheduler proofs are bounded (depths 30 and 40) on a reduced model of 4 carriers; the wait bound of
   the specification (5,184 cycles for 16 carriers) is checked by a simulation assertion only.
-- Of the 44 cover points of the test plan only two are written as cover properties, so `make coverage`
-  fails every cover-point group (listed as known issues).
-- CI on two cores was not measured.
+- CI on two cores was not run. From the processor time measured on the 8-core machine it is estimated at
+  101 minutes (`doc/verification.rst`, Continuous integration), inside the 120-minute limit but not well
+  inside it; `make formal` enters the estimate with an upper bound, and `make elab` with an earlier
+  measurement.
 - Mutants 3, 4, 14, 26, 30, 34 and 36 survive (reasons in `dv/known_issues.txt`). Mutants 3, 4, 14 and 26
   read as equivalent, but eqy cannot prove them, because each is invisible only from reset or only while
   the output is not valid. Mutant 34 writes outside an array, and mutant 30, killed before the correlator
