@@ -1004,7 +1004,8 @@ against 90% each. Every exclusion is listed with its reason in dv/coverage_exclu
 Over the unit and top-level runs of ``make test COVERAGE=1``, ``make coverage`` counted 98.3% of the RTL
 lines (3,026 of 3,078) and 98.0% of its branches (1,932 of 1,972), and every one of the 44 cover points of
 the test plan was hit. The lowest files are the RAM wrappers rtl/common/nzc_ram_1p.sv and nzc_ram_2p.sv,
-with 3 of 14 lines each. The same figures hold without the runs that moved to ``runs_long``.
+with 3 of 14 lines each. Without the runs that moved to ``runs_long`` the line and branch figures are the
+same.
 
 Formal proofs
 -------------
