@@ -78,7 +78,7 @@ The testbench is built from plain classes, interfaces and modules. There is no U
        payload bit. Frames flagged DISC, SLIP, TRUNCATED, CTX_ERROR, LOS, EQ_RESET, CARRIER_DROP or ACQUIRE
        are counted, not compared.
    * - ``nzc_tb_load_cover`` (dv/tb/nzc_tb_load_cover.sv)
-     - bound into ``nzc_buf`` by dv/tb/nzc_tb_load_binds.sv in the dv/top/load build. Its cover properties
+     - bound into ``nzc_buf`` by dv/tb/nzc_tb_load_binds.sv in the no-equalizer top-level build. Its cover properties
        count the cycles in which ``buf_sched_ready`` rises for two carriers (``ready_same_cycle``) and those in
        which two of the rising carriers also have equal data ages, so both buffers reached their job
        threshold in the same cycle (``threshold_same_cycle``).
@@ -338,7 +338,8 @@ carrier's job is released, so the next job loads the word.
 .. list-table::
    :header-rows: 1
    :widths: 16 64 20
-The runs of dv/top/load use the same testbench, built once with the cover checker added. Each run
+The runs of dv/top/load use the testbench of the system, fault and reconfiguration runs, in which the
+load cover checker is bound as well, so the four folders share one build. Each run
 programs every carrier of its scenario through the registers and compares every grant, job descriptor,
 engine output entry and AXI burst with the C model chain, as the system runs do.
 
