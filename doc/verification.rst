@@ -78,8 +78,8 @@ The testbench is built from plain classes, interfaces and modules. There is no U
        payload bit. Frames flagged DISC, SLIP, TRUNCATED, CTX_ERROR, LOS, EQ_RESET, CARRIER_DROP or ACQUIRE
        are counted, not compared.
    * - ``nzc_tb_load_cover`` (dv/tb/nzc_tb_load_cover.sv)
-     - bound into ``nzc_buf`` by dv/tb/nzc_tb_load_binds.sv in the no-equalizer top-level build. Its cover properties
-       count the cycles in which ``buf_sched_ready`` rises for two carriers (``ready_same_cycle``) and those in
+     - bound into ``nzc_buf`` by dv/tb/nzc_tb_load_binds.sv in the no-equalizer top-level build. Its cover
+       properties count the cycles in which ``buf_sched_ready`` rises for two carriers (``ready_same_cycle``) and those in
        which two of the rising carriers also have equal data ages, so both buffers reached their job
        threshold in the same cycle (``threshold_same_cycle``).
    * - dv/gen/nzc_events.py
