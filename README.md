@@ -80,7 +80,7 @@ A failing check listed in `dv/known_issues.txt` is reported as KNOWN and does no
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each shipped build, waivers in `rtl/nzc_lint.vlt` |
 | `make test` | every unit and top-level run in the folders' `runs` files on fixed seeds, assertions on, random initial state; `COVERAGE=1` builds with coverage for `make coverage`; build and run times in `build/results/test_timing.tsv` |
-| `make test-long` | the runs in the folders' `runs_long` files, which repeat a case on other seeds or a longer window (outside CI) |
+| `make test-long` | the runs in the folders' `runs_long` files, which repeat a case on another seed, in another build or over a longer window (outside CI, listed below) |
 | `make unit UNIT=name` | the tests of one unit folder in `dv/unit/` (`UNIT_JOBS` runs at a time, default 2) |
 | `make elab` | Yosys reads each shipped build and fails on a latch, combinational loop, undriven or multiply driven net |
 | `make coverage` | merges the coverage that `make test COVERAGE=1` wrote and checks RTL lines and branches against 90% each and the test plan's cover points (`dv/coverage_exclusions.txt`, `dv/coverage_plan.txt`) |
@@ -91,6 +91,14 @@ A failing check listed in `dv/known_issues.txt` is reported as KNOWN and does no
 | `make header` | regenerates `include/nzc_regs.h` |
 | `make acquisition` | 100 seeded acquisition trials through the whole chain of the C model (outside CI) |
 | `make load-long` | the review mix over one 2^24-cycle occupancy window at the top level (outside CI, hours) |
+
+The long runs pass and stay in the suite, but run only under `make test-long`, outside CI:
+`dv/unit/buf:disc_b`, `disc_c`, `dv/unit/fifo:phases_b`, `dv/unit/ram:patterns_b`,
+`dv/unit/secded:patterns_seed7`, `dv/top/system:qpsk_single`, `dv/top/faults:mix16`, `dv/top/reconfig:add_retune`, `dv/top/load:acquire_3`,
+`dv/top/default:bus_error_a`, `own_job`, `dv/top/no_oqpsk:bus_error_a`, `own_job` and
+`dv/top/lean:qpsk_two`, `ctx_sbe`, `bus_error_a`, `own_job`. Every requirement that the suite measures keeps
+at least one run in CI, and known failing runs stay in CI. `doc/verification.rst` gives the reasons and the
+CI time on two cores.
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Verible and the OpenROAD flow
 with the ASAP7 platform.
@@ -107,9 +115,11 @@ list.
 | `rtl/nzc_no_eq.f` | NZC_HAS_EQ=0 | `dv/top/system`, `dv/top/engine_model`, `dv/top/faults`, `dv/top/reconfig`, `dv/top/load` |
 | `rtl/nzc_lean.f` | NZC_HAS_EQ=0, NZC_HAS_OQPSK=0 | `dv/top/lean` |
 
-`dv/top/default`, `dv/top/no_oqpsk` and `dv/top/lean` run the same five runs (commands, qpsk_two, ctx_sbe,
+`dv/top/default`, `dv/top/no_oqpsk` and `dv/top/lean` hold the same five runs (commands, qpsk_two, ctx_sbe,
 bus_error_a, own_job): register commands including the refusal of an OQPSK carrier where the build has no
 OQPSK path, end-to-end traffic, context errors, a bus error and reprogramming during a carrier's own job.
+In CI each of these folders runs commands, and qpsk_two and ctx_sbe where they fail (known issues); the
+others repeat runs of the no-equalizer folders and run under `make test-long`.
 The full-load, event, fault and reconfiguration runs use `rtl/nzc_no_eq.f`, because the parts they exercise
 are the same in every build and each folder costs one more testbench build in CI. The equalizer's own
 cases (multipath, OQPSK, events, both engines) run at the engine level and through the top level in
@@ -125,7 +135,7 @@ not listed here were not measured yet (see the known issues).
 | QPSK carrier end to end through the top level: 50 Msym/s, 2.25 samples a symbol (k = 1), 1% carrier offset, +100 ppm symbol clock, Es/N0 20 dB, beside a 3.2 Msym/s carrier at k = 5 | every engine output entry, job descriptor and AXI burst equal to the C model; 56 of 57 frames of the fast carrier error-free, its acquisition frame flagged ACQUIRE with 1 wrong bit of 2,048; both frames of the slow carrier error-free | `make test` (`dv/top/system:qpsk_two`) |
 | START right after reset with RAM models that return random data before the first write | same checks; the first two frames of the fast carrier flagged ACQUIRE with 4 and 1 wrong bits, the rest error-free | `make test` (`dv/top/system:start_after_reset`) |
 | reset of the block with a job running, a burst open and a B response waiting, then both carriers of the row above started again | ports quiet in reset, every register at its reset value after it, no burst before the restart; after the restart every engine entry, job and burst equal to the model, the 50 Msym/s carrier 88 of 89 frames error-free and the 3.2 Msym/s carrier 3 error-free frames after its acquisition frame | `make test` (`dv/top/system:reset_traffic`) |
-| the default build (equalizer and OQPSK) through the top level | every grant, descriptor, engine entry and burst equal to the C model in `commands`, `bus_error_a` and `own_job`; `qpsk_two` and `ctx_sbe` fail their payload check (known issues) | `make test` (`dv/top/default`, `dv/top/no_oqpsk`) |
+| the default build (equalizer and OQPSK) through the top level | every grant, descriptor, engine entry and burst equal to the C model in `commands`, `bus_error_a` and `own_job`; `qpsk_two` and `ctx_sbe` fail their payload check (known issues) | `make test` (`dv/top/default`, `dv/top/no_oqpsk`), `bus_error_a` and `own_job` by `make test-long` |
 | equalizer unit: CMA, decision-directed LMS, OQPSK per-rail updates, divergence forced by a step setting and by a channel change, two carriers back to back, reset in mid-job | every output sample, event bit, tap, saved word and saturation count equal to the C model | `make test` (`dv/unit/eq`) |
 | equalizer bank budget | 28 accesses per engine per job boundary (2 configuration loads, 13 state loads, 13 saves), 56 for both engines within the 64-cycle swap | `doc/spec/engine_eq.rst`, checked by the bound checkers in `dv/unit/eq:swap_events` |
 | OQPSK carrier through the top level (engine model): 50 Msym/s, 2.25 samples a symbol, 1% offset, +100 ppm, Es/N0 20 dB, beside a 2 Msym/s QPSK carrier (-100 ppm) | every timing output, carrier output and engine entry equal to the C model; 26 frame records in 130 jobs, 20 of them without a flag | `make test` (`dv/top/engine_model:top_oqpsk_slow`) |
@@ -139,13 +149,13 @@ not listed here were not measured yet (see the known issues).
 | loss of signal at 250 ksym/s (k = 8) | reported 119 symbols after the fade, limit 512 | `make test` (`dv/top/load:los_slow`) |
 | loss of signal between two neighbours 6 dB stronger at +0.20 and -0.22 of the output rate, 4 samples a symbol, roll-off 0.2, tuner unit | asserted after 44.2 symbols, released after 107.2 symbols | `make test` (`dv/unit/tuner:los_neighbours_near`) |
 | loss of signal at k = 3, window 128 symbols, 2 samples a symbol, tuner unit | asserted after 216.4 symbols, released after 86.5 symbols | `make test` (`dv/unit/tuner:los`) |
-| sixteen carriers (one at 50 Msym/s, fifteen at 3.2 Msym/s) with single-bit context errors in state and configuration | every carrier bit-exact with the model, CTX_SBE equal to the errors injected, configuration words written back | `make test` (`dv/top/faults:ctx_sbe`, `dv/top/lean:ctx_sbe`) |
+| sixteen carriers (one at 50 Msym/s, fifteen at 3.2 Msym/s) with single-bit context errors in state and configuration | every carrier bit-exact with the model, CTX_SBE equal to the errors injected, configuration words written back | `make test` (`dv/top/faults:ctx_sbe`), `make test-long` (`dv/top/lean:ctx_sbe`) |
 | sixteen carriers at 2.275 engine loads against a capacity of 2.0 (carrier 0 at 50 Msym/s, fifteen at 27 Msym/s), eight stopped at cycle 200,000 | carrier 0, whose buffer holds the least time, overflows (20 events): whole jobs dropped, each followed by a job with disc and overflow set and a record flagged DISC and OVERFLOW, the OVERFLOW cause set; no other carrier overflows, each bit-exact with the model | `make test` (`dv/top/faults:overflow`) |
 | a double-bit error in a carrier's active configuration, and one in another carrier's shadow copy while UPDATE is pending in its own job, sixteen carriers | each carrier stops with CTX_ERROR and nothing pending, a shadow write is refused while the command pends and taken after the cancel, START after the rewrite runs the carrier again; every other carrier bit-exact with the model | `make test` (`dv/top/faults:ctx_dbe_cfg`) |
 | a ring of four slots whose read index is held until two frames are dropped | both frames dropped whole and counted, the drop counts of the records around the full ring add up to 2, the ring moves on once the read index does; every burst equal to the model | `make test` (`dv/top/faults:ring_full`) |
-| SLVERR and DECERR on LLR and record bursts, DMA_RESTART after drain and at once | halt with status and interrupt, write index still while halted, first record after the restart counts the dropped frames; the other carriers bit-exact | `make test` (`dv/top/faults:bus_error_a`, `bus_error_b`, `dv/top/lean:bus_error_a`) |
-| a carrier started, another retuned and another removed while the others run | every carrier bit-exact with the model; carrier 0's slots equal to a run without the commands | `make test` (`dv/top/reconfig:add_retune`, `add_retune_remove`, `add_retune_remove_idle`) |
-| UPDATE and RETUNE during the carrier's own job | pending until the release, the running job bit-exact with the old set and the next with the new, closing record flagged | `make test` (`dv/top/reconfig:own_job`, `dv/top/lean:own_job`) |
+| SLVERR and DECERR on LLR and record bursts, DMA_RESTART after drain and at once | halt with status and interrupt, write index still while halted, first record after the restart counts the dropped frames; the other carriers bit-exact | `make test` (`dv/top/faults:bus_error_a`, `bus_error_b`), `make test-long` (`dv/top/lean:bus_error_a`) |
+| a carrier started, another retuned and another removed while the others run | every carrier bit-exact with the model; carrier 0's slots equal to a run without the commands | `make test` (`dv/top/reconfig:add_retune_remove`, `add_retune_remove_idle`), `make test-long` (`add_retune`) |
+| UPDATE and RETUNE during the carrier's own job | pending until the release, the running job bit-exact with the old set and the next with the new, closing record flagged | `make test` (`dv/top/reconfig:own_job`), `make test-long` (`dv/top/lean:own_job`) |
 | commands in the first cycle after reset and while pending, OQPSK carrier | PSLVERR as specified; OQPSK refused on the builds without OQPSK | `make test` (`dv/top/reconfig:commands`, `dv/top/lean:commands`) |
 | tuner alias rejection into a 2 samples a symbol, roll-off 0.35 passband | 71.3 dB (k = 1) to 67.6 dB (k = 7, 8), target 60 dB | `make test` (`dv/unit/tuner:tone`) |
 | tuner spurious-free range | 95.1 to 101.6 dBc at the output, NCO 92.9 and 109.3 dBc, target 70 dBc | `make test` (`dv/unit/tuner:tone`, `nco`) |
@@ -154,7 +164,7 @@ not listed here were not measured yet (see the known issues).
 | uncoded QPSK at Es/N0 8.2154 dB (SER 1e-2 in theory), 50 Msym/s, 2.25 samples a symbol, 0.2% offset, +100 ppm, seed 7, every whole frame after symbol 2,000 | 267 of 24,576 symbols wrong (SER 1.086e-2), measured Es/N0 offset +0.098 dB, limit 0.3 dB | `make test` (`dv/top/load:ser_qpsk`) |
 | uncoded 8PSK at Es/N0 13.5512 dB, same carrier and checks | 1,851 of 24,576 wrong (SER 7.5e-2, +3.2 dB, not met); the last four frames 183 of 16,384 (+0.13 dB) | `make test` (`dv/top/load:ser_8psk`) |
 | new QPSK carrier at 50 Msym/s, Es/N0 6 dB, offset drawn from -5% to +5%, frame lock within 4,096 symbols, whole chain of the C model | 61 of 100 (seeds 1 to 100), target 95 (not met); misses printed | `make acquisition` |
-| RTL coverage over the unit and top-level runs (rtl/ without the checkers and memory models) | lines 98.3% (3,026 of 3,078), branches 98.0% (1,932 of 1,972), target 90% each; 2 of the 44 cover points of the test plan written (known issue) | `make test COVERAGE=1`, then `make coverage` |
+| RTL coverage over the unit and top-level runs (rtl/ without the checkers and memory models) | lines 98.3% (3,026 of 3,078), branches 98.0% (1,932 of 1,972), target 90% each; all 44 cover points of the test plan hit | `make test COVERAGE=1`, then `make coverage` |
 | DMA ring pointers never overtake, each record written once and in slot order (2 carriers, 4 slots) | proved by k-induction at depth 4 | `make formal` (`formal/nzc_dma_ring.sby`) |
 | frame-sync progress | proved (PDR), and bounded to depth 26 | `make formal` (`formal/nzc_frame.sby`) |
 | scheduler ownership, grant conditions and data-age order; every ready job granted within 26 cycles (4 carriers, reduced model) | bounded to depth 30 and 40 | `make formal` (`formal/nzc_sched.sby`, `nzc_sched_live.sby`) |
@@ -233,17 +243,15 @@ Targets not met or not run:
   of what the shared halfband datapath saved.
 - The scheduler proofs are bounded (depths 30 and 40) on a reduced model of 4 carriers; the wait bound of
   the specification (5,184 cycles for 16 carriers) is checked by a simulation assertion only.
-- Of the 44 cover points of the test plan only two are written as cover properties, so `make coverage`
-  fails every cover-point group (listed as known issues).
-- CI on two cores was not measured.
+- CI on two cores was not run. From the processor time measured on the 8-core machine it is estimated at
+  101 minutes (`doc/verification.rst`, Continuous integration), inside the 120-minute limit but not well
+  inside it; `make formal` enters the estimate with an upper bound, and `make elab` with an earlier
+  measurement.
 - Mutants 3, 4, 14, 26, 30, 34 and 36 survive (reasons in `dv/known_issues.txt`). Mutants 3, 4, 14 and 26
   read as equivalent, but eqy cannot prove them, because each is invisible only from reset or only while
   the output is not valid. Mutant 34 writes outside an array, and mutant 30, killed before the correlator
   was re-timed, reads outside one; neither is proved. Mutant 36 survives because no run saturates the
   OQPSK timing error.
-- The unit tests of nzc_mf and nzc_ingest still use their own models (`dv/unit/mf/nzc_mf_model.c`,
-  `dv/unit/ingest/nzc_ingest_ref.c`), which repeat the block model; the tuner, timing, carrier and frame
-  unit tests call the block model.
 - Context words are still decoded by bit slices in the engine stages rather than through packed structs
   shared with nzc_regs, and local parameters use two naming conventions.
 - The frame-sync proof was written after the first directed tests of nzc_frame, not before them.
