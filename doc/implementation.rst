@@ -266,47 +266,61 @@ first fix, because the first report had hidden them behind the larger failure.
 Engine synthesis
 ----------------
 
-``make -C syn synth NZC_UNIT=engine`` synthesized one symbol engine (``NZC_HAS_EQ=0``, the RTL before the
-equalizer was inserted) for the first time. It took about 50 minutes on a loaded machine, most of it in
-the technology mapping of the matched filter. Area is in square micrometres and slack in picoseconds at the
-slow corner.
+``make -C syn synth NZC_UNIT=engine "NZC_PARAMS_engine=NZC_HAS_EQ 1"`` synthesized one symbol engine of the
+default build, with the equalizer and OQPSK. The RTL was that of the five-stage engine before the timing
+loop's tracking gains and the context word structs were added; both change only a few flops and adds. The
+run took 98 minutes on a loaded machine, most of it in the technology mapping of the two filters. Area is in
+square micrometres and slack in picoseconds at the slow corner, taken from synth_stat.txt and from the
+per-instance list at the end of synth_timing_wc.rpt. No endpoint has a negative slack.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 14 14 42
+   :widths: 30 14 14 14 28
 
    * - module
      - cells
      - area
-     - note
+     - worst slack
+     - largest part
    * - nzc_engine
-     - 357,519
-     - 45,243
-     - worst slack -381.6, nine failing endpoints, all in ``u_frame/u_corr``
+     - 666,042
+     - 83,325
+     - +205.2
+     -
    * - nzc_mf
-     - 230,129
-     - 29,032
-     - the filter (u_fir) alone 195,042 cells and 24,584, more than half of the engine
-   * - nzc_frame
-     - 61,013
-     - 7,664
-     - 
+     - 231,304
+     - 29,153
+     - +296.3
+     - u_fir, 195,042 cells
+   * - nzc_eq
+     - 270,499
+     - 33,412
+     - +492.8
+     - u_filter, 144,517 cells; u_update, 108,373 cells
    * - nzc_timing
-     - 33,277
-     - 4,399
-     - 
+     - 33,895
+     - 4,471
+     - +287.7
+     - u_interp, 16,494 cells
    * - nzc_carrier
-     - 32,200
-     - 4,016
-     - 
+     - 52,056
+     - 6,518
+     - +629.9
+     - u_dd, 11,715 cells
+   * - nzc_frame
+     - 77,392
+     - 9,628
+     - +205.2
+     - u_llr, 20,284 cells
 
-The failing paths ran from ``pilot_metric_s6`` and ``uw_metric_s6`` through the best-of-eight rotation
-choice and the threshold compares into ``corr_search_s7``, ``corr_check_s7``, ``corr_pilot_s7`` (-381.6)
-and the rotation outputs (-126.5). The choice is now made with the 28 pairwise compares in parallel and the
-thresholds are tested on every allowed metric, so stage 7 is one comparator deep with the same latency and
-outputs. A Yosys and OpenSTA run of nzc_frame_corr alone, without buffering or sizing, gave 667 ps of
-arrival on those endpoints against 4,631 ps before. The engine has not been synthesized again since, and
-the engine with the equalizer (``NZC_HAS_EQ=1``) and the full-size block have not been synthesized.
+The first run of the engine, on the RTL before the equalizer was inserted, had 357,519 cells and a worst
+slack of -381.6 in the unique-word correlator (``u_frame/u_corr``), from ``pilot_metric_s6`` and
+``uw_metric_s6`` through the best-of-eight rotation choice and the threshold compares into stage 7. The
+choice is now made with the 28 pairwise compares in parallel and the thresholds are tested on every allowed
+metric, so stage 7 is one comparator deep with the same latency and outputs, and the correlator now has
++205.2. The equalizer's update forms all eleven complex tap products every cycle although taps change once
+a symbol, so sharing its multipliers over the two cycles of a symbol could remove a large part of its 108,373
+cells; this was not tried.
 
 nzc_buf area
 ------------
@@ -446,8 +460,6 @@ Not run
 
 The following were not run:
 
-- Synthesis of nzc_engine. Its run with the current RTL was stopped after 29 minutes, while ABC was still
-  mapping the matched filter (``nzc_mf_fir``).
 - ``make synth`` on the full-size block. The Verilator lint of the ``nzc_no_eq`` build still reported 13
   warnings in the engine, so the block was not lint clean.
 - ``make pnr`` on nzc_sched. Its layout was stopped during placement to leave room for unit synthesis.
