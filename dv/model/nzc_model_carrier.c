@@ -103,6 +103,7 @@ void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const ui
     carrier->nu_init = (int32_t)nzc_eng_field(cfg[1], 0, 32);
     carrier->ref = (int)nzc_eng_field(cfg[1], 32, 15);
     carrier->drop_thr = (int)nzc_eng_field(cfg[1], 48, 7);
+    carrier->blk_min = (int)nzc_eng_field(cfg[1], 55, 8);
     if (fresh || state0_lost) {
         carrier->theta = 0;
         carrier->nu = carrier->nu_init;
@@ -118,6 +119,7 @@ void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const ui
         carrier->score = 0;
         carrier->lock = 0;
         carrier->gear = 0;
+        carrier->timing_prev = 0;
     } else {
         carrier->drop_count = (int)nzc_eng_field(state[1], 17, 4);
         carrier->drop_low = (int)nzc_eng_field(state[1], 36, 1);
@@ -126,6 +128,7 @@ void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const ui
         carrier->score = (int)nzc_eng_field(state[1], 24, 8);
         carrier->lock = (int)nzc_eng_field(state[1], 32, 1);
         carrier->gear = (int)nzc_eng_field(state[1], 33, 3);
+        carrier->timing_prev = (int)nzc_eng_field(state[1], 37, 1);
         if (carrier->gear > NZC_GEAR_MAX) carrier->gear = NZC_GEAR_MAX;
     }
     /* offset-qpsk history d_510 and d_511 of the previous job */
@@ -138,8 +141,10 @@ void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const ui
     carrier->timing_fb_valid = 0;
     for (int q = 0; q < NZC_JOB_OUTPUTS + NZC_DROP_DELAY; q++) carrier->drop_at[q] = 0;
     carrier->carrier_drop = 0;
+    /* the gear restarts at a loss of timing lock, the job token's flag falling from the previous job's */
+    carrier->fresh = fresh;
     carrier->timing_lock = token->timing_lock;
-    if (!carrier->timing_lock) carrier->gear = 0;
+    if (carrier->timing_prev && !carrier->timing_lock) carrier->gear = 0;
     carrier->block_used = 0;
     carrier->block_sr = 0;
     carrier->block_si = 0;
@@ -194,7 +199,13 @@ static void carrier_advance(nzc_carrier_t *carrier, int q)
 /* block frequency estimate over symbol centres 0 to 239, one term landing at position 516 */
 static void carrier_block(nzc_carrier_t *carrier, int symbol, uint16_t phi, int m, int lock_before)
 {
-    int shift = carrier->gear > 1 ? carrier->gear - 1 : 0;
+    /* the last gear keeps the longest lag at half the gain */
+    int shift = carrier->gear;
+    int extra = 0;
+    if (shift > NZC_GEAR_LAG_MAX) {
+        extra = shift - NZC_GEAR_LAG_MAX;
+        shift = NZC_GEAR_LAG_MAX;
+    }
     int lag = 1 << shift;
     if (symbol >= NZC_BLOCK_SYMBOLS) return;
     carrier->block_phi[symbol] = phi;
@@ -207,12 +218,15 @@ static void carrier_block(nzc_carrier_t *carrier, int symbol, uint16_t phi, int 
     if (symbol == NZC_BLOCK_SYMBOLS - 1) {
         int32_t xr = (int32_t)nzc_eng_asr(carrier->block_sr, 8);
         int32_t xi = (int32_t)nzc_eng_asr(carrier->block_si, 8);
-        if (carrier->blk_en && carrier->timing_lock && !lock_before && (xr != 0 || xi != 0)) {
+        /* without timing lock the sum must be twice as long to count */
+        uint32_t power = (uint32_t)(xr * xr) + (uint32_t)(xi * xi);
+        uint32_t power_min = (uint32_t)carrier->blk_min << (carrier->timing_lock ? 16 : 18);
+        if (carrier->blk_en && !carrier->fresh && !lock_before && (xr != 0 || xi != 0) && power >= power_min) {
             nzc_cplx_t x;
             x.re = (int16_t)xr;
             x.im = (int16_t)xi;
             int16_t a = (int16_t)cordic_phase(x);
-            int64_t db = nzc_eng_asr((int64_t)(int32_t)((uint32_t)(int32_t)a << 16), m + shift + carrier->kb);
+            int64_t db = nzc_eng_asr((int64_t)(int32_t)((uint32_t)(int32_t)a << 16), m + shift + extra + carrier->kb);
             int slot = NZC_BLOCK_LANDING % NZC_CARRIER_PENDING;
             carrier->land_di[slot] = db;
             carrier->land_df[slot] = 0;
@@ -385,7 +399,7 @@ void nzc_carrier_end(nzc_carrier_t *carrier, uint64_t carrier_state_out[3])
     carrier_state_out[1] = (uint64_t)carrier->phi_prev | ((uint64_t)carrier->prev_valid << 16) |
                            ((uint64_t)(carrier->score & 0xff) << 24) | ((uint64_t)carrier->lock << 32) |
                            ((uint64_t)(carrier->gear & 7) << 33) | ((uint64_t)(carrier->drop_count & 15) << 17) |
-                           ((uint64_t)carrier->drop_low << 36);
+                           ((uint64_t)carrier->drop_low << 36) | ((uint64_t)carrier->timing_lock << 37);
     carrier_state_out[2] = 0;
     if (carrier->modulation == NZC_MOD_OQPSK) {
         nzc_cplx_t d510 = carrier_d(carrier, NZC_JOB_OUTPUTS - 2), d511 = carrier_d(carrier, NZC_JOB_OUTPUTS - 1);

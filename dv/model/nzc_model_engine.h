@@ -112,6 +112,7 @@ typedef struct {
 #define NZC_BLOCK_SYMBOLS 240
 #define NZC_BLOCK_LANDING 516
 #define NZC_GEAR_MAX 4
+#define NZC_GEAR_LAG_MAX 3
 #define NZC_EQ_ERR_LOCK_LAG 9
 #define NZC_OQPSK_FIRST_ERROR 3
 #define NZC_OQPSK_LAST_ERROR 487
@@ -124,14 +125,17 @@ typedef struct {
     int kp, ki, kf, pll_en, fll_en, blk_en, kb, lock_on, lock_off, pilot_en, kpil;
     int32_t nu_init;
     int ref;
+    int blk_min;
     uint32_t theta;
     int32_t nu;
     uint16_t phi_prev;
     int prev_valid;
     int score;
     int lock;
-    /* block frequency estimate, run only with timing locked */
+    /* block frequency estimate, none in a fresh job; gear restarts where timing lock was lost */
+    int fresh;
     int timing_lock;
+    int timing_prev;
     int gear;
     int block_used;
     int32_t block_sr, block_si;

@@ -62,6 +62,7 @@ enum {
     EQ_DD_EN,
     EQ_MU_CMA,
     EQ_MU_DD,
+    CARRIER_BLK_MIN,
     SETTINGS
 };
 
@@ -78,6 +79,7 @@ static const struct {
     /* the amplitude of the agc target of 2^26 */
     {"cfg_carrier_ref", 8000},
     {"cfg_eq_cma_en", 1},    {"cfg_eq_dd_en", 1},    {"cfg_eq_mu_cma", 15},  {"cfg_eq_mu_dd", 16},
+    {"cfg_carrier_blk_min", 0},
 };
 
 typedef struct {
@@ -239,6 +241,8 @@ static void build(cfg_carrier_t *c)
     carrier[NZC_CTX_CARRIER_BLK_EN_WORD] |=
         field((uint64_t)c->setting[CARRIER_BLK_EN], NZC_CTX_CARRIER_BLK_EN_SHIFT, NZC_CTX_CARRIER_BLK_EN_WIDTH);
     carrier[NZC_CTX_CARRIER_KB_WORD] |= field((uint64_t)c->setting[CARRIER_KB], NZC_CTX_CARRIER_KB_SHIFT, NZC_CTX_CARRIER_KB_WIDTH);
+    carrier[NZC_CTX_CARRIER_BLK_MIN_WORD] |=
+        field((uint64_t)c->setting[CARRIER_BLK_MIN], NZC_CTX_CARRIER_BLK_MIN_SHIFT, NZC_CTX_CARRIER_BLK_MIN_WIDTH);
     carrier[NZC_CTX_CARRIER_LOCK_ON_WORD] |= field((uint64_t)c->setting[CARRIER_LOCK_ON], NZC_CTX_CARRIER_LOCK_ON_SHIFT, NZC_CTX_CARRIER_LOCK_ON_WIDTH);
     carrier[NZC_CTX_CARRIER_LOCK_OFF_WORD] |= field((uint64_t)c->setting[CARRIER_LOCK_OFF], NZC_CTX_CARRIER_LOCK_OFF_SHIFT, NZC_CTX_CARRIER_LOCK_OFF_WIDTH);
 

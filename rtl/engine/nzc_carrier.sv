@@ -58,6 +58,7 @@ module nzc_carrier
     logic [31:0] nu_init;
     logic [14:0] ref_radius;
     logic [6:0] drop_thr;
+    logic [7:0] blk_min;
   } carrier_cfg_t;
 
   // stream
@@ -163,6 +164,7 @@ module nzc_carrier
   logic load_fresh_q;
   logic load_timing_lock_q;
   logic job_timing_lock_q;
+  logic job_fresh_q;
   nzc_mod_e load_mod_q;
   logic [2:0] load_issue_q;
   logic [2:0] load_rsp_q;
@@ -426,19 +428,21 @@ module nzc_carrier
 
   // block frequency estimate, lands 37 positions after the block's last symbol
   nzc_carrier_freq u_freq (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .clear     (load_start),
-      .sym_valid (cordic_valid),
-      .sym_angle (cordic_angle),
-      .lock      (lock_q),
-      .mod_order (mod_order),
-      .gear      (gear_q),
-      .cfg_blk_en(cfg_q.blk_en && job_timing_lock_q),
-      .cfg_kb    (cfg_q.kb),
-      .freq_valid(freq_valid),
-      .freq_value(freq_value),
-      .freq_used (freq_used)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (load_start),
+      .sym_valid  (cordic_valid),
+      .sym_angle  (cordic_angle),
+      .lock       (lock_q),
+      .timing_lock(job_timing_lock_q),
+      .mod_order  (mod_order),
+      .gear       (gear_q),
+      .cfg_blk_en (cfg_q.blk_en && !job_fresh_q),
+      .cfg_kb     (cfg_q.kb),
+      .cfg_min    (cfg_q.blk_min),
+      .freq_valid (freq_valid),
+      .freq_value (freq_value),
+      .freq_used  (freq_used)
   );
 
   // short-window lock metric, the drop marks the output fourteen positions after the window
@@ -539,7 +543,8 @@ module nzc_carrier
           lock_off: ctx_carrier_rsp.rdata[47:40],
           nu_init: cfg_q.nu_init,
           ref_radius: cfg_q.ref_radius,
-          drop_thr: cfg_q.drop_thr
+          drop_thr: cfg_q.drop_thr,
+          blk_min: cfg_q.blk_min
       };
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -553,6 +558,7 @@ module nzc_carrier
         cfg_q.nu_init <= ctx_carrier_rsp.rdata[31:0];
         cfg_q.ref_radius <= ctx_carrier_rsp.rdata[46:32];
         cfg_q.drop_thr <= ctx_carrier_rsp.rdata[54:48];
+        cfg_q.blk_min <= ctx_carrier_rsp.rdata[62:55];
       end
     end
   end
@@ -586,8 +592,8 @@ module nzc_carrier
       prev_valid_q <= ctx_carrier_rsp.dbe ? 1'b0 : ctx_carrier_rsp.rdata[16];
       score_q <= ctx_carrier_rsp.dbe ? '0 : ctx_carrier_rsp.rdata[31:24];
       lock_q <= ctx_carrier_rsp.dbe ? 1'b0 : ctx_carrier_rsp.rdata[32];
-      // the block estimate starts again from gear 0 until timing is locked
-      if (ctx_carrier_rsp.dbe || !load_timing_lock_q) begin
+      // the block estimate starts again from gear 0 where timing lock was lost
+      if (ctx_carrier_rsp.dbe || (ctx_carrier_rsp.rdata[37] && !load_timing_lock_q)) begin
         gear_q <= '0;
       end else begin
         gear_q <= ctx_carrier_rsp.rdata[35:33] > GearTop ? GearTop : ctx_carrier_rsp.rdata[35:33];
@@ -718,11 +724,13 @@ module nzc_carrier
       job_active_q <= 1'b0;
       job_carrier_q <= '0;
       job_timing_lock_q <= 1'b0;
+      job_fresh_q <= 1'b0;
       mod_q <= NZC_MOD_QPSK;
     end else if (load_start) begin
       job_active_q <= 1'b1;
       job_carrier_q <= load_carrier_q;
       job_timing_lock_q <= load_timing_lock_q;
+      job_fresh_q <= load_fresh_q;
       mod_q <= load_mod_q;
     end else if (capture_fire) begin
       job_active_q <= 1'b0;
@@ -753,7 +761,16 @@ module nzc_carrier
     if (capture_fire) begin
       save_word0_q <= {nu_q, theta_main_q + theta_corr_q};
       save_word1_q <= {
-        27'd0, drop_low, gear_next, lock_q, score_q, 3'd0, drop_carry, prev_valid_q, phi_prev_q
+        26'd0,
+        job_timing_lock_q,
+        drop_low,
+        gear_next,
+        lock_q,
+        score_q,
+        3'd0,
+        drop_carry,
+        prev_valid_q,
+        phi_prev_q
       };
       save_word2_q <= oqpsk_save_word;
     end

@@ -7,10 +7,12 @@ module nzc_carrier_freq
     input  logic               sym_valid,
     input  logic        [15:0] sym_angle,
     input  logic               lock,
+    input  logic               timing_lock,
     input  logic        [ 1:0] mod_order,
     input  logic        [ 2:0] gear,
     input  logic               cfg_blk_en,
     input  logic        [ 4:0] cfg_kb,
+    input  logic        [ 7:0] cfg_min,
     output logic               freq_valid,
     output logic signed [31:0] freq_value,
     output logic               freq_used
@@ -20,10 +22,13 @@ module nzc_carrier_freq
   localparam int unsigned CountW = 9;
   localparam logic [CountW-1:0] BlockLast = 9'd239;
   localparam int unsigned SumW = 24;
+  localparam int unsigned PowerW = 32;
+  localparam logic [2:0] GearLagTop = 3'd3;
 
   logic [15:0] hist_q[HistDepth];
   logic [CountW-1:0] count_q;
   logic [1:0] lag_shift;
+  logic settle_shift;
   logic [CountW-1:0] lag;
   logic [15:0] lag_angle;
   logic [15:0] diff;
@@ -51,9 +56,19 @@ module nzc_carrier_freq
   logic angle_valid;
   logic [15:0] angle;
   logic [5:0] corr_shift;
+  logic estimate_s5;
+  logic estimate_s6;
+  logic signed [PowerW-1:0] wide_re;
+  logic signed [PowerW-1:0] wide_im;
+  logic [PowerW-1:0] square_re_s5;
+  logic [PowerW-1:0] square_im_s5;
+  logic [PowerW-1:0] power_s6;
+  logic power_ok;
+  logic pass_q;
 
-  // lags 1, 1, 2, 4 and 8 for gears 0 to 4
-  assign lag_shift = gear == 3'd0 ? 2'd0 : 2'(gear - 3'd1);
+  // lags 1, 2, 4, 8 and 8 for gears 0 to 4, gear 4 at half the gain
+  assign lag_shift = gear > GearLagTop ? 2'd3 : gear[1:0];
+  assign settle_shift = gear > GearLagTop;
   assign lag = CountW'(1) << lag_shift;
   assign lag_angle = hist_q[3'((4'd1<<lag_shift)-4'd1)];
   assign diff = (sym_angle - lag_angle) << mod_order;
@@ -180,25 +195,55 @@ module nzc_carrier_freq
       .out_angle(angle)
   );
 
+  // power of the block sum, decided long before the angle is ready
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      estimate_s5 <= 1'b0;
+      estimate_s6 <= 1'b0;
+    end else begin
+      estimate_s5 <= estimate_en;
+      estimate_s6 <= estimate_s5;
+    end
+  end
+
+  assign wide_re = PowerW'(estimate_in.re);
+  assign wide_im = PowerW'(estimate_in.im);
+
+  always_ff @(posedge clk) begin
+    if (estimate_en) begin
+      square_re_s5 <= wide_re * wide_re;
+      square_im_s5 <= wide_im * wide_im;
+    end
+    if (estimate_s5) begin
+      power_s6 <= square_re_s5 + square_im_s5;
+    end
+  end
+
+  // without timing lock the sum must be twice as long to count
+  assign power_ok = power_s6 >= (timing_lock ? {8'd0, cfg_min, 16'd0} : {6'd0, cfg_min, 18'd0});
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       freq_used <= 1'b0;
+      pass_q <= 1'b0;
     end else if (clear) begin
       freq_used <= 1'b0;
-    end else if (estimate_en) begin
+      pass_q <= 1'b0;
+    end else if (estimate_s6 && power_ok) begin
       freq_used <= 1'b1;
+      pass_q <= 1'b1;
     end
   end
 
   // frequency step: angle over lag and modulation order, scaled by the gain shift
-  assign corr_shift = 6'(mod_order) + 6'(lag_shift) + 6'(cfg_kb);
+  assign corr_shift = 6'(mod_order) + 6'(lag_shift) + 6'(settle_shift) + 6'(cfg_kb);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       freq_valid <= 1'b0;
       freq_value <= '0;
     end else begin
-      freq_valid <= angle_valid;
+      freq_valid <= angle_valid && pass_q;
       if (angle_valid) begin
         freq_value <= (32'(signed'(angle)) <<< 16) >>> corr_shift;
       end

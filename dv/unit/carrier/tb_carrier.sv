@@ -142,6 +142,10 @@ module tb_carrier;
   int ser_count[2];
   int corrections;
   real freq_tol;
+  int blk_min;
+  int offtime;
+  int unlocked;
+  real hold_tol;
   int errors;
   int checks;
   int save_errors;
@@ -400,7 +404,7 @@ module tb_carrier;
     token.modulation = nzc_mod_e'(modulation);
     token.fresh = fresh;
     // timing is locked from the second job of a carrier on, except in the unlock jobs
-    token.timing_lock = !fresh && !(job >= unlock_job && job < unlock_job + carriers);
+    token.timing_lock = !fresh && unlocked == 0 && !(job >= unlock_job && job < unlock_job + carriers);
     saved_expected[c]++;
 
     eq_carrier_valid  <= 1'b1;
@@ -459,7 +463,8 @@ module tb_carrier;
     for (int p = 0; p < 512; p++) begin
       logic [31:0] stim;
       logic [31:0] want;
-      stim = cs_sample(p & 1);
+      // off time: every symbol centre carries the sample halfway between two symbols
+      stim = cs_sample(offtime != 0 ? !(p & 1) : p & 1);
       want = cm_carrier_sample(p, int'($signed(stim[31:16])), int'($signed(stim[15:0])), p & 1);
       if (cm_carrier_eq_err(err_dd, err_re, err_im) != 0) begin
         err_expect_queue.push_back('{
@@ -597,6 +602,10 @@ module tb_carrier;
     if (!$value$plusargs("kpil=%d", kpil)) kpil = 0;
     if (!$value$plusargs("ser_from=%d", ser_from_job)) ser_from_job = step_job >= 0 ? step_job + 1 : 4;
     if (!$value$plusargs("freq_tol=%f", freq_tol)) freq_tol = 0.0;
+    if (!$value$plusargs("blk_min=%d", blk_min)) blk_min = 0;
+    if (!$value$plusargs("offtime=%d", offtime)) offtime = 0;
+    if (!$value$plusargs("unlocked=%d", unlocked)) unlocked = 0;
+    if (!$value$plusargs("hold_tol=%f", hold_tol)) hold_tol = 0.0;
 
     errors = 0;
     drops_seen = 0;
@@ -629,7 +638,8 @@ module tb_carrier;
       if (fb_mode == 3 && (compare != 0 ? c == 1 : c == 0)) cfg0 = cfg0 | (64'd1 << 27) | (64'(kpil) << 56);
       cfg_mem[c][0] = cfg0;
       // reference radius at the stimulus amplitude, and far above it on carrier 2 to saturate
-      cfg_mem[c][1] = 64'(c * 1000) | (64'(c == 2 ? 32767 : 8000) << 32) | (64'd40 << 48);
+      cfg_mem[c][1] = 64'(c * 1000) | (64'(c == 2 ? 32767 : 8000) << 32) | (64'd40 << 48)
+          | (64'(blk_min) << 55);
       st_mem[c][0] = '0;
       st_mem[c][1] = '0;
       st_mem[c][2] = '0;
@@ -703,6 +713,16 @@ module tb_carrier;
       nu = real'($signed(st_mem[0][0][63:32]));
       if ((nu - nu_true) > freq_tol * 2147483648.0 || (nu_true - nu) > freq_tol * 2147483648.0) begin
         fail($sformatf("frequency %f, expected %f", nu, nu_true));
+      end
+      $display("frequency %0.5f of the symbol rate after %0d jobs", 2.0 * nu / 4294967296.0, jobs);
+    end
+    // off-time symbols must leave the frequency at its initial value
+    if (hold_tol > 0.0) begin
+      real nu;
+      nu = real'($signed(st_mem[0][0][63:32]));
+      if (nu > hold_tol * 2147483648.0 || -nu > hold_tol * 2147483648.0) begin
+        fail($sformatf("frequency %0.5f of the symbol rate, held within %0.5f", 2.0 * nu / 4294967296.0,
+                       hold_tol));
       end
       $display("frequency %0.5f of the symbol rate after %0d jobs", 2.0 * nu / 4294967296.0, jobs);
     end
