@@ -222,8 +222,8 @@ is scaled so that its nominal complex RMS sits ``backoff_db`` below 32,768, then
      - when the carrier is on the air
    * - ``cfg_...``
      - settings passed to the testbench as they are: loop gains and shifts, ``cfg_carrier_fll_en``,
-       ``cfg_carrier_blk_en``, ``cfg_carrier_kb``, ``cfg_timing_lock_shift``, the unique-word thresholds
-       ``cfg_search_thr`` and ``cfg_check_thr``, ``cfg_carrier_ref``, the equalizer's ``cfg_eq_cma_en``,
+       ``cfg_carrier_blk_en``, ``cfg_carrier_kb``, ``cfg_carrier_blk_min``, ``cfg_timing_lock_shift``,
+       the unique-word thresholds ``cfg_search_thr`` and ``cfg_check_thr``, ``cfg_carrier_ref``, the equalizer's ``cfg_eq_cma_en``,
        ``cfg_eq_dd_en``, ``cfg_eq_mu_cma`` and ``cfg_eq_mu_dd``, and ``cfg_tuner_los`` (TUNER_LOS, written
        before START)
 
@@ -531,8 +531,8 @@ payload, 16-symbol pilots every 256 symbols) and runs each through the ingest, t
 functions of the C model (dv/top/load/nzc_acq.c), with the symbol-domain words of dv/tb/nzc_tb_cfg.c and
 every job granted as soon as the buffer offers it. A trial locks when the status of one of its first 16
 jobs reports frame lock. The loop settings are those of the carrier stage specification for 6 dB
-(KP 6, KI 13, FLL off, block estimate on with KB 1, SEARCH_THR 52, CHECK_THR 40). Misses are printed with
-their offsets.
+(KP 6, KI 13, FLL off, block estimate on with KB 1 and BLK_MIN 48, timing loop KP 16000, KI 4096 with
+KI_SHIFT 10 and LOCK_SHIFT 5, SEARCH_THR 52, CHECK_THR 40). Misses are printed with their offsets.
 
 ``make load-long`` runs dv/top/load_long, which is not part of ``make test``: the review mix over
 16,850,000 cycles, so one occupancy window of 2^24 cycles completes and SCHED_BUSY0 and SCHED_BUSY1 are
@@ -832,12 +832,12 @@ dv/top/system``. The loop settings of qpsk_two were chosen on its first seed. Wi
        second of CPU time for the sixteen carriers with every checker on), so no occupancy figure over the
        2^24-cycle window exists yet.
    * - ``make acquisition``
-     - 61 of 100 trials lock within 4,096 symbols (in job 9 or 13), target 95. Misses: seeds 2, 3, 4, 8, 9,
-       10, 13, 14, 16, 17, 19, 20, 24, 30, 31, 32, 36, 41, 42, 44, 46, 50, 51, 53, 57, 59, 60, 62, 65, 73,
-       78, 81, 82, 84, 88, 91, 92, 93 and 96, with offsets across the whole range. With the carrier started
-       at beat 0 instead of 1,709, 30 of 100 lock, and a shift of the start by one beat changes the outcome
-       of single trials. Other settings tried with the start at beat 0 (the FLL with KP 5 to 7 and KF 8 to
-       11, and four pairs of timing-loop gains) gave 10 to 32 of 100.
+     - 99 of 100 trials lock within 4,096 symbols, target 95. Miss: seed 53 (+2.1%). Seeds 101 to 200 gave 97,
+       and starts at beats 300, 900, 2,500, 3,300 and 4,100 gave 94 to 99 on either seed set (the same
+       program run by hand). Before the block estimate took its power check, with the estimate gated on
+       timing lock and the timing loop at KP 1000 and KI 16, the target gave 26. With the carrier started
+       at beat 0 or 1 the program's first job is not flagged fresh, so it loads a zero state and the AGC
+       starts from a gain of 0; those starts are not comparable and are not used.
 
 The top-level runs were built and run with ``python3 scripts/nzc_sim.py --build <dir> --results <file>
 dv/top/system`` and ``dv/top/load`` (6 passed and 6 listed as known issues in dv/top/load). The loop settings of qpsk_two were chosen on its first seed. With the carrier loop at

@@ -167,7 +167,8 @@ The angle average that the loop filter forms from fd loses its gain at low Es/N0
 at +-2^(15-m). The block estimator instead sums unit vectors of the modulation-removed phase
 difference over the symbol centres i = 0 to 239 of the job (positions p = 2 i + 1 up to 479) and takes
 the angle of the sum once. A gear g (0 to 4, part of the state) sets the lag L = 2^s with
-s = max(g - 1, 0), so gears 0 to 4 use lags of 1, 1, 2, 4 and 8 symbols. phi_i is the angle of symbol
+s = min(g, 3) and an extra shift h = 1 at gear 4 (0 otherwise), so gears 0 to 4 use lags of 1, 2, 4,
+8 and 8 symbols, and gear 4 applies half the correction of gear 3. phi_i is the angle of symbol
 centre i of the job (Phase detector).
 
 .. code-block:: text
@@ -179,24 +180,35 @@ centre i of the job (Phase detector).
      SR += cos(k),  SI += sin(k)                               (table of Derotation)
    after symbol centre 239:
      xr = SR >>> 8,  xi = SI >>> 8                             (16 bits signed)
-     if BLK_EN and timing_lock and not lock and (xr, xi) != (0, 0):
+     P   = xr^2 + xi^2                                         (32 bits unsigned)
+     Pmin = timing_lock ? BLK_MIN << 16 : BLK_MIN << 18
+     if BLK_EN and not fresh and not lock and (xr, xi) != (0, 0) and P >= Pmin:
        a    = angle of (xr, xi) by the CORDIC of Phase detector, read as signed 16 bits
-       dB   = (sext32(a) << 16) >>> (m + s + KB)
+       dB   = (sext32(a) << 16) >>> (m + s + h + KB)
        used = 1
 
-lock is the flag as it stood before the update of symbol centre 239, and timing_lock is the flag of
-the job's token. Both phi_i and phi_(i-L) belong
-to the job, so the estimator holds nothing across jobs except g. dB is the residual rotation per
-symbol divided by M and L, so KB = 1 moves nu by the whole residual and KB = 2 by half of it. The lag
-L covers a residual of +-1 / (2 M L) of the symbol rate, 12.5% for QPSK at lag 1 and 1.6% at lag 8.
-When the job is captured the gear becomes g + 1 if used is 1 and g < 4, and keeps its value otherwise.
-A gear above 4 read from the state is taken as 4.
+lock is the flag as it stood before the update of symbol centre 239, timing_lock is the flag of the
+job's token and fresh is the token's fresh bit. Both phi_i and phi_(i-L) belong to the job, so the
+estimator holds nothing across jobs except g and the timing flag below. dB is the residual rotation
+per symbol divided by M and L, so KB = 1 moves nu by the whole residual and KB = 2 by half of it. The
+lag L covers a residual of +-1 / (2 M L) of the symbol rate, 12.5% for QPSK at lag 1 and 1.6% at
+lag 8. When the job is captured the gear becomes g + 1 if used is 1 and g < 4, and keeps its value
+otherwise. A gear above 4 read from the state is taken as 4.
 
-The estimate needs symbol centres that are on time, because the phase difference of samples taken
-between symbols carries no frequency. A job whose token has timing_lock = 0 therefore takes g = 0
-whatever the state holds, applies no block term and saves g = 0. The estimator starts from gear 0 on
-the first job after timing lock is gained, and again after every loss of timing lock. A loss of the
-carrier lock does not return the gear to 0.
+P measures how well the phase differences agree. With symbol centres on time, a QPSK carrier at an
+Es/N0 of 6 dB gives a mean resultant of about 0.13 of a full sum, that is P of about 240 x 2^16.
+Symbol centres taken between symbols give almost no agreement at that Es/N0, and a sum of 240 unit
+vectors of random angle has P of 60 x 2^16 on average, exponentially distributed. Such a sum passes
+BLK_MIN << 18 with a probability of exp(-4 BLK_MIN / 60), 4% at BLK_MIN = 48, so an estimate from
+samples off time rarely moves nu. Without the check the estimate of a noise-like sum is a random
+angle, and the lags of the higher gears then settle on a frequency a multiple of 1 / (M L) away from
+the carrier. BLK_MIN = 0 applies every estimate.
+
+The first job of a carrier (fresh) applies no block term, because the AGC gain and the timing loop
+still settle during it. The gear restarts at 0 in a job whose token has timing_lock = 0 while the
+carrier's previous job had timing_lock = 1, that is after every loss of timing lock, because the
+sampling may have slipped and a narrow lag could alias the new residual. The timing flag of the job is
+saved in state word 1 for that comparison. A loss of the carrier lock does not return the gear to 0.
 
 Loop latency
 ------------
@@ -398,7 +410,7 @@ engine takes every conflict.
 
    * - field
      - value
-   * - theta, phi_prev, prev_valid, L, lock, gear, drop count, OQPSK history
+   * - theta, phi_prev, prev_valid, L, lock, gear, timing, drop count, OQPSK history
      - 0
    * - low
      - 1
@@ -474,6 +486,11 @@ Bits not listed are reserved, written as zero and ignored.
      - DROP_THR
      - [54:48]
      - good symbols out of 64 below which the short-window metric is low
+   * - 1
+     - BLK_MIN
+     - [62:55]
+     - unsigned, least power of the block sum, in 2^16, that applies a block estimate with timing lock
+       (four times as much without)
 
 State words
 -----------
@@ -522,6 +539,10 @@ State words
      - low
      - [36]
      - the short-window metric of the last window was low
+   * - 1
+     - timing
+     - [37]
+     - timing_lock of the job's token
    * - 2
      - d_510.re, d_511.re, d_511.im
      - [47:0]
@@ -537,56 +558,53 @@ the unit tests lock QPSK with an offset of 1% of the symbol rate and of +-5% at 
 with 5% at 8 dB and 8PSK with 5% at 16 dB, each within 3,072 symbols, with the frequency within 0.2% of
 the symbol rate of the offset. At 6 dB the angle-difference detector is too noisy for these gains.
 
-With KP = 6, KI = 13, FLL_EN = 0, BLK_EN = 1 and KB = 1 a new QPSK carrier at an Es/N0 of 6 dB reaches
-frame lock (synchronizer state LOCK) within 4,096 symbols in the trials below. Each trial runs the C
-models of this stage and of nzc_frame from a fresh job, on T/2 samples at exact symbol timing with a
-random channel phase and an offset of exactly +5% or -5% (alternating by seed), a unique word of 64
-symbols, a payload of 1,024 symbols, no pilots, SEARCH_THR 52 and CHECK_THR 40. The matched filter,
-AGC and timing loop are not in the trials, and every trial job is taken as timing-locked. Through
-the whole engine the first block estimate waits for the first job whose token has timing_lock = 1, so
-the time to frame lock there adds the acquisition time of the timing loop. In the engine test
-``dv/top/engine_model:block_qpsk`` (``make test``), whose 50 Msym/s carrier at +5% and 8 dB loses
-timing lock now and then, the gate restarts the estimator at every loss: that carrier produced 5 frame
-records in 61 jobs with the gate, against 13 with the revision before it, and the 5 Msym/s carrier at
--5% and 6 dB produced none in 17 jobs either way. The unit tests ``block_*`` of nzc_carrier show that the RTL
-matches the C model bit for bit with the block estimator on, but they do not measure the rate.
+A new QPSK carrier at an Es/N0 of 6 dB uses the block estimate with KP = 6, KI = 13, FLL_EN = 0,
+BLK_EN = 1, KB = 1 and BLK_MIN = 48, and its timing loop needs settings of its own (Timing stage,
+Loop settings): KP = 16000, KI = 4096 with KI_SHIFT = 10, and LOCK_SHIFT = 5. The timing lock metric
+M / S of a loop on time is about 0.05 at 6 dB in the whole chain, below the 1 / 16 of LOCK_SHIFT = 4,
+so with that setting the flag seldom rises. With KP = 1000 and KI = 16 the timing loop is too slow to
+hold the sampling phase: its metric M / S is 0.05 to 0.09 at 30 dB, against about 0.14 for a loop on
+time, and at 6 dB many of its jobs give a block sum that is close to noise.
 
-These trials ran on unit copies of the carrier and frame models, and their program is no longer in the
-tree. ``make acquisition`` now runs the same requirement through the whole chain of the block's C model
-(ingest, tuner, buffer, matched filter, timing loop, carrier stage and nzc_frame), and its result is given
-in the verification section.
+``make acquisition`` runs the requirement through the whole chain of the block's C model (ingest,
+tuner, buffer, matched filter, AGC, timing loop, this stage and nzc_frame) on 100 seeded trials of the
+case ``top_acquire`` (50 Msym/s, 2.25 samples a symbol, roll-off 0.25, offset drawn from -5% to +5%,
++100 ppm, unique word of 64 symbols, payload of 1,024, pilots of 16 every 256, SEARCH_THR 52 and
+CHECK_THR 40), with the carrier started at stream beat 1,709. A trial passes when the status of a job
+within the first 4,096 symbols reports frame lock. Seeds 101 to 200 and the other start beats were run
+with the same generator and program outside the make target.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 16 44
+   :widths: 44 14 14 28
 
-   * - trials
-     - frame lock
-     - misses (seed, offset)
-   * - 6 dB, +-5%, seeds 1 to 100
-     - 97 of 100
-     - 21 (+5%), 52 (-5%), 94 (-5%)
-   * - 6 dB, +-5%, seeds 101 to 200
-     - 95 of 100
-     - 116 (-5%), 162 (-5%), 171 (+5%), 186 (-5%), 199 (+5%)
-   * - 6 dB, +-1%, seeds 1 to 100
-     - 97 of 100
-     - 21, 52, 94 (the same noise as at 5%)
-   * - 8 dB, +-5%, seeds 1 to 100
-     - 100 of 100
-     - none
-   * - 6 dB, +-5%, FLL_EN = 1, KF = 9, BLK_EN = 0
-     - 43 of 100
-     - 57
+   * - settings
+     - seeds 1 to 100
+     - seeds 101 to 200
+     - other start beats (300 to 4,100)
+   * - as above
+     - 99
+     - 97
+     - 94 to 99
+   * - estimate gated on timing lock, lags 1, 1, 2, 4 and 8, timing KP = 1000, KI = 16, LOCK_SHIFT = 4
+     - 26
+     - not run
+     - not run
 
-The mean time to frame lock at 6 dB and 5% is about 2,350 symbols and the longest about 3,600. The
-first three gears take 768 symbols, and the synchronizer needs up to two frames after the carrier is
-tracked. At 6 dB the lock score rarely reaches LOCK_ON, because a symbol counts as good only with
-probability of about 0.7 and a bad symbol costs two. The lock flag therefore stays 0 and the block
-estimate keeps running at gear 4 and adds frequency jitter of about 0.2% of the symbol rate, which the
-PLL absorbs. A miss is a trial in which one early block estimate is far enough off that the next,
-narrower lag cannot correct it, and the frequency then stays wrong. With 192 of 200 trials the target
-of 95 in 100 is met only narrowly.
+The start beat moves the unique words against the job grid. The first unique word in reach then
+falls between 0 and 1,136 symbols after the start, and frame lock needs the search to find one word
+and the check to confirm the next, so the carrier must be tracked within about 2,000 symbols when the
+words fall late. The timing flag usually rises in the third to fifth job and the gears take four
+more, and most misses are trials in which the frequency is right only after that, or in which one
+late estimate of a small sum moves it by about 1%. At 6 dB the lock score rarely reaches LOCK_ON,
+because a symbol counts as good only with a probability of about 0.7 and a bad symbol costs two. The
+lock flag therefore stays 0 and the estimate keeps running at gear 4, where half the correction keeps
+its jitter to about 0.1% of the symbol rate, which the PLL absorbs.
+
+The unit tests ``block_qpsk_6db_min``, ``block_qpsk_6db_unlocked`` and ``block_offtime_unlocked`` of
+nzc_carrier (``make test``) run this gate at 6 dB: with and without timing lock the frequency ends
+within 0.5% of the offset, and with every symbol centre taken halfway between two symbols and no
+timing lock it stays within 0.2% of its initial value, where BLK_MIN = 0 lets it drift to -9%.
 
 OQPSK
 -----
