@@ -593,13 +593,13 @@ with the same generator and program outside the make target.
 
 The start beat moves the unique words against the job grid. The first unique word in reach then
 falls between 0 and 1,136 symbols after the start, and frame lock needs the search to find one word
-and the check to confirm the next, so the carrier must be tracked within about 2,000 symbols when the
-words fall late. The timing flag usually rises in the third to fifth job and the gears take four
-more, and most misses are trials in which the frequency is right only after that, or in which one
-late estimate of a small sum moves it by about 1%. At 6 dB the lock score rarely reaches LOCK_ON,
-because a symbol counts as good only with a probability of about 0.7 and a bad symbol costs two. The
-lock flag therefore stays 0 and the estimate keeps running at gear 4, where half the correction keeps
-its jitter to about 0.1% of the symbol rate, which the PLL absorbs.
+and the check to confirm the next, so the carrier must be tracked within about 1,800 to 2,400 symbols
+of the start. The timing flag rises in the second to fifth job (mostly the second or third), the
+gears take four more, and most misses are trials in which the frequency is right only after that, or
+in which one late estimate of a small sum moves it by about 1%. At 6 dB the lock score rarely reaches
+LOCK_ON, because a symbol counts as good only with a probability of about 0.7 and a bad symbol costs
+two. The lock flag therefore stays 0 and the estimate keeps running at gear 4, where half the
+correction keeps its jitter to about 0.1% of the symbol rate, which the PLL absorbs.
 
 The unit tests ``block_qpsk_6db_min``, ``block_qpsk_6db_unlocked`` and ``block_offtime_unlocked`` of
 nzc_carrier (``make test``) run this gate at 6 dB: with and without timing lock the frequency ends

@@ -365,10 +365,12 @@ static void build_context(carrier_t *c)
         carrier[1] = 0x7fff0000u;
     }
 
-    /* block frequency estimate in place of the fll */
-    if (c->variant & 8)
+    /* block frequency estimate in place of the fll, with BLK_MIN 48 */
+    if (c->variant & 8) {
         carrier[0] = 6 | (13 << 8) | (1 << 24) | (1 << 26) | ((uint64_t)64 << 32) | ((uint64_t)16 << 40) |
                      ((uint64_t)1 << 48);
+        carrier[1] |= (uint64_t)48 << 55;
+    }
 
     /* reference radius of the decision-directed error, read only in builds with the equalizer */
     carrier[1] |= (uint64_t)8000 << 32;
