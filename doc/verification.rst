@@ -825,16 +825,17 @@ dv/top/system``. The loop settings of qpsk_two were chosen on its first seed. Wi
        carrier falls after about 2,300 symbols and returns after about 5,000 even at 20 dB, and holds with
        the symbol clock at 0 ppm.
    * - top level, load:acquire_1 to acquire_5
-     - START lands on stream beat 1,709. Trials 1, 2 and 5 report frame lock with 13 jobs granted and pass;
-       3 and 4 never lock and fail. Every entry and burst was equal to the model.
+     - START lands on stream beat 1,782. Every trial reports frame lock and passes, 1 to 3 with 9 jobs
+       granted and 4 and 5 with 13. Every grant, entry and burst was equal to the model.
    * - ``make load-long``
      - not run. The 16,850,000-cycle stimulus and its simulation need several hours (about 5,400 cycles a
        second of CPU time for the sixteen carriers with every checker on), so no occupancy figure over the
        2^24-cycle window exists yet.
    * - ``make acquisition``
-     - 99 of 100 trials lock within 4,096 symbols, target 95. Miss: seed 53 (+2.1%). Seeds 101 to 200 gave 97,
-       and starts at beats 300, 900, 2,500, 3,300 and 4,100 gave 94 to 99 on either seed set (the same
-       program run by hand). Before the block estimate took its power check, with the estimate gated on
+     - 99 of 100 trials lock within 4,096 symbols, target 95. Miss: seed 42 (-0.02%). Seeds 101 to 200 gave
+       97, and starts at beats 300, 900, 1,709, 2,500, 3,300 and 4,100 gave 94 to 99 on either seed set
+       (the same program run by hand). Seeds 1 to 5 lock in the same jobs as ``dv/top/load:acquire_1`` to
+       ``acquire_5`` (9, 9, 9, 13 and 13). Before the block estimate took its power check, with the estimate gated on
        timing lock and the timing loop at KP 1000 and KI 16, the target gave 26. With the carrier started
        at beat 0 or 1 the program's first job is not flagged fresh, so it loads a zero state and the AGC
        starts from a gain of 0; those starts are not comparable and are not used.

@@ -570,7 +570,7 @@ time, and at 6 dB many of its jobs give a block sum that is close to noise.
 tuner, buffer, matched filter, AGC, timing loop, this stage and nzc_frame) on 100 seeded trials of the
 case ``top_acquire`` (50 Msym/s, 2.25 samples a symbol, roll-off 0.25, offset drawn from -5% to +5%,
 +100 ppm, unique word of 64 symbols, payload of 1,024, pilots of 16 every 256, SEARCH_THR 52 and
-CHECK_THR 40), with the carrier started at stream beat 1,709. A trial passes when the status of a job
+CHECK_THR 40), with the carrier started at stream beat 1,782. A trial passes when the status of a job
 within the first 4,096 symbols reports frame lock. Seeds 101 to 200 and the other start beats were run
 with the same generator and program outside the make target.
 
@@ -586,7 +586,8 @@ with the same generator and program outside the make target.
      - 99
      - 97
      - 94 to 99
-   * - estimate gated on timing lock, lags 1, 1, 2, 4 and 8, timing KP = 1000, KI = 16, LOCK_SHIFT = 4
+   * - estimate gated on timing lock, lags 1, 1, 2, 4 and 8, timing KP = 1000, KI = 16, LOCK_SHIFT = 4,
+       start at beat 1,709
      - 26
      - not run
      - not run

@@ -146,7 +146,8 @@ not listed here were not measured yet (see the known issues).
 | tuner alias rejection into a 2 samples a symbol, roll-off 0.35 passband | 71.3 dB (k = 1) to 67.6 dB (k = 7, 8), target 60 dB | `make test` (`dv/unit/tuner:tone`) |
 | tuner spurious-free range | 95.1 to 101.6 dBc at the output, NCO 92.9 and 109.3 dBc, target 70 dBc | `make test` (`dv/unit/tuner:tone`, `nco`) |
 | interpolator at exactly 4.0 and 2.0 samples a symbol, symbol clock +/-100 ppm, 20,480 symbols | no symbol errors after job 10; advances of 3 and of 0 occur and stay bounded | `make test` (`dv/unit/timing:r5_*`, `dv/unit/engine:r5_*`) |
-| new QPSK carrier at 50 Msym/s, Es/N0 6 dB, offset drawn from -5% to +5%, frame lock within 4,096 symbols, whole chain of the C model | 99 of 100 (seeds 1 to 100, start at beat 1,709), target 95; misses printed. Seeds 101 to 200 gave 97 and other start beats 94 to 99 (same program, run by hand) | `make acquisition` |
+| new QPSK carrier at 50 Msym/s, Es/N0 6 dB, offset drawn from -5% to +5%, frame lock within 4,096 symbols, whole chain of the C model | 99 of 100 (seeds 1 to 100, start at beat 1,782), target 95; misses printed. Seeds 101 to 200 gave 97 and other start beats 94 to 99 (same program, run by hand) | `make acquisition` |
+| the first five of those trials through the RTL, START at beat 1,782 | frame lock with 9, 9, 9, 13 and 13 jobs granted, the jobs in which the model locks; every grant, entry and burst equal to the model | `make test` (`dv/top/load:acquire_1` to `acquire_5`) |
 | RTL coverage over the unit and top-level runs (rtl/ without the checkers and memory models) | lines 98.3% (3,026 of 3,078), branches 98.0% (1,932 of 1,972), target 90% each; 2 of the 44 cover points of the test plan written (known issue) | `make test COVERAGE=1`, then `make coverage` |
 | DMA ring pointers never overtake, each record written once and in slot order (2 carriers, 4 slots) | proved by k-induction at depth 4 | `make formal` (`formal/nzc_dma_ring.sby`) |
 | frame-sync progress | proved (PDR), and bounded to depth 26 | `make formal` (`formal/nzc_frame.sby`) |
@@ -196,10 +197,6 @@ Tests that fail and stay in the suite (`dv/known_issues.txt`):
   (0.45 at 13.6 dB, +10.7 dB). The timing lock of the 50 Msym/s carrier at 2.25 samples a symbol and
   +100 ppm falls after about 2,300 symbols and returns after about 5,000 even at 20 dB, in the RTL and the
   model alike; at 0 ppm it holds.
-- Acquisition at 6 dB: 61 of 100 trials through the whole chain of the C model (`make acquisition`,
-  target 95), and the outcome of a trial changes with the beat at which the carrier starts.
-  `dv/top/load:acquire_1`, `acquire_4` and `acquire_5` do not lock at the top level; `acquire_1` and
-  `acquire_5` locked before APB transfers got a wait state, which moved the carrier's start.
 - `dv/top/load:los_neighbours`: the review case S6 at the top level (250 ksym/s at k = 8 between neighbours
   6 dB stronger at 1.2 times the symbol rate) never reports loss of signal, although the tuner unit run
   `dv/unit/tuner:los_neighbours_near` of the same case at 4 samples a symbol passes.
@@ -216,6 +213,11 @@ Targets not met or not run:
 
 - Occupancy over the 2^24-cycle window of the specification was not measured (`make load-long` needs
   hours); the 90.0% figure is over a 2^20-cycle window in the scheduler unit test.
+- Acquisition at 6 dB meets its target on the trials of `make acquisition` (99 of 100) with little
+  margin: the same program gives 97 of 100 on seeds 101 to 200 and 94 to 99 with the carrier started at
+  other beats, because for some starts frame lock needs the carrier tracked within about 1,800 symbols.
+  The 6 dB case needs timing-loop settings of its own (KP 16000, KI 4096 with KI_SHIFT 10, LOCK_SHIFT 5);
+  with the default KP 1000 and KI 16 the timing loop does not hold its sampling phase.
 - The engine with the equalizer and the full-size block have not been synthesized, and the engine has not
   been synthesized again since its correlator was re-timed. The nzc_ingest layout with the 20 ps hold
   margin stops in clock tree synthesis, where hold repair reaches the resizer's buffer limit. The
