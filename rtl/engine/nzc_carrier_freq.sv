@@ -64,7 +64,6 @@ module nzc_carrier_freq
   logic [PowerW-1:0] square_im_s5;
   logic [PowerW-1:0] power_s6;
   logic power_ok;
-  logic pass_q;
 
   // lags 1, 2, 4, 8 and 8 for gears 0 to 4, gear 4 at half the gain
   assign lag_shift = gear > GearLagTop ? 2'd3 : gear[1:0];
@@ -225,13 +224,10 @@ module nzc_carrier_freq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       freq_used <= 1'b0;
-      pass_q <= 1'b0;
     end else if (clear) begin
       freq_used <= 1'b0;
-      pass_q <= 1'b0;
     end else if (estimate_s6 && power_ok) begin
       freq_used <= 1'b1;
-      pass_q <= 1'b1;
     end
   end
 
@@ -243,7 +239,7 @@ module nzc_carrier_freq
       freq_valid <= 1'b0;
       freq_value <= '0;
     end else begin
-      freq_valid <= angle_valid && pass_q;
+      freq_valid <= angle_valid && freq_used;
       if (angle_valid) begin
         freq_value <= (32'(signed'(angle)) <<< 16) >>> corr_shift;
       end
