@@ -606,6 +606,10 @@ The unit tests ``block_qpsk_6db_min``, ``block_qpsk_6db_unlocked`` and ``block_o
 nzc_carrier (``make test``) run this gate at 6 dB: with and without timing lock the frequency ends
 within 0.5% of the offset, and with every symbol centre taken halfway between two symbols and no
 timing lock it stays within 0.2% of its initial value, where BLK_MIN = 0 lets it drift to -9%.
+In the engine test ``dv/top/engine_model:block_qpsk`` (``make test``, BLK_MIN = 48 and the timing
+loop at KP = 1000 and KI = 16) the 50 Msym/s carrier at +5% and 8 dB wrote 14 frame records in 61
+jobs, against 5 with the estimate gated on timing lock, and the 5 Msym/s carrier at -5% and 6 dB wrote
+none in 17 jobs either way.
 
 OQPSK
 -----
