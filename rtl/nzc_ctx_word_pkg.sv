@@ -158,7 +158,8 @@ package nzc_ctx_word_pkg;
   } nzc_carrier_cfg_loop_t;
 
   typedef struct packed {
-    logic [8:0]  reserved1;
+    logic        reserved1;
+    logic [7:0]  blk_min;
     logic [6:0]  drop_thr;
     logic        reserved0;
     logic [14:0] ref_radius;
@@ -171,7 +172,8 @@ package nzc_ctx_word_pkg;
   } nzc_carrier_state_phase_t;
 
   typedef struct packed {
-    logic [26:0] reserved1;
+    logic [25:0] reserved1;
+    logic        timing;
     logic        low;
     logic [2:0]  gear;
     logic        lock;

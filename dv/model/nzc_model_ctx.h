@@ -44,11 +44,12 @@ extern "C" {
 #define NZC_CTX_CARRIER_CFG_LOOP(X) \
     X(kp, 0, 5) X(ki, 8, 5) X(kf, 16, 5) X(pll_en, 24, 1) X(fll_en, 25, 1) X(blk_en, 26, 1) X(pilot_en, 27, 1) \
     X(lock_on, 32, 8) X(lock_off, 40, 8) X(kb, 48, 5) X(kpil, 56, 5)
-#define NZC_CTX_CARRIER_CFG_INIT(X) X(nu_init, 0, 32) X(ref_radius, 32, 15) X(drop_thr, 48, 7)
+#define NZC_CTX_CARRIER_CFG_INIT(X) X(nu_init, 0, 32) X(ref_radius, 32, 15) X(drop_thr, 48, 7) \
+    X(blk_min, 55, 8)
 #define NZC_CTX_CARRIER_STATE_PHASE(X) X(theta, 0, 32) X(nu, 32, 32)
 #define NZC_CTX_CARRIER_STATE_LOCK(X) \
     X(phi_prev, 0, 16) X(prev_valid, 16, 1) X(drop_count, 17, 4) X(score, 24, 8) X(lock, 32, 1) X(gear, 33, 3) \
-    X(low, 36, 1)
+    X(low, 36, 1) X(timing, 37, 1)
 #define NZC_CTX_CARRIER_STATE_HISTORY(X) X(d510_re, 0, 16) X(d511_re, 16, 16) X(d511_im, 32, 16)
 
 /* frame bank */

@@ -59,6 +59,7 @@ module nzc_carrier
     logic [31:0] nu_init;
     logic [14:0] ref_radius;
     logic [6:0] drop_thr;
+    logic [7:0] blk_min;
   } carrier_cfg_t;
 
   // stream
@@ -164,6 +165,7 @@ module nzc_carrier
   logic load_fresh_q;
   logic load_timing_lock_q;
   logic job_timing_lock_q;
+  logic job_fresh_q;
   nzc_mod_e load_mod_q;
   logic [2:0] load_issue_q;
   logic [2:0] load_rsp_q;
@@ -428,19 +430,21 @@ module nzc_carrier
 
   // block frequency estimate, lands 37 positions after the block's last symbol
   nzc_carrier_freq u_freq (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .clear     (load_start),
-      .sym_valid (cordic_valid),
-      .sym_angle (cordic_angle),
-      .lock      (lock_q),
-      .mod_order (mod_order),
-      .gear      (gear_q),
-      .cfg_blk_en(cfg_q.blk_en && job_timing_lock_q),
-      .cfg_kb    (cfg_q.kb),
-      .freq_valid(freq_valid),
-      .freq_value(freq_value),
-      .freq_used (freq_used)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (load_start),
+      .sym_valid  (cordic_valid),
+      .sym_angle  (cordic_angle),
+      .lock       (lock_q),
+      .timing_lock(job_timing_lock_q),
+      .mod_order  (mod_order),
+      .gear       (gear_q),
+      .cfg_blk_en (cfg_q.blk_en && !job_fresh_q),
+      .cfg_kb     (cfg_q.kb),
+      .cfg_min    (cfg_q.blk_min),
+      .freq_valid (freq_valid),
+      .freq_value (freq_value),
+      .freq_used  (freq_used)
   );
 
   // short-window lock metric, the drop marks the output fourteen positions after the window
@@ -542,7 +546,8 @@ module nzc_carrier
           lock_off: rsp_word.cfg_loop.lock_off,
           nu_init: cfg_q.nu_init,
           ref_radius: cfg_q.ref_radius,
-          drop_thr: cfg_q.drop_thr
+          drop_thr: cfg_q.drop_thr,
+          blk_min: cfg_q.blk_min
       };
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -556,6 +561,7 @@ module nzc_carrier
         cfg_q.nu_init <= rsp_word.cfg_init.nu_init;
         cfg_q.ref_radius <= rsp_word.cfg_init.ref_radius;
         cfg_q.drop_thr <= rsp_word.cfg_init.drop_thr;
+        cfg_q.blk_min <= rsp_word.cfg_init.blk_min;
       end
     end
   end
@@ -589,8 +595,8 @@ module nzc_carrier
       prev_valid_q <= ctx_carrier_rsp.dbe ? 1'b0 : rsp_word.state_lock.prev_valid;
       score_q <= ctx_carrier_rsp.dbe ? '0 : rsp_word.state_lock.score;
       lock_q <= ctx_carrier_rsp.dbe ? 1'b0 : rsp_word.state_lock.lock;
-      // the block estimate starts again from gear 0 until timing is locked
-      if (ctx_carrier_rsp.dbe || !load_timing_lock_q) begin
+      // the block estimate starts again from gear 0 where timing lock was lost
+      if (ctx_carrier_rsp.dbe || (rsp_word.state_lock.timing && !load_timing_lock_q)) begin
         gear_q <= '0;
       end else begin
         gear_q <= rsp_word.state_lock.gear > GearTop ? GearTop : rsp_word.state_lock.gear;
@@ -721,11 +727,13 @@ module nzc_carrier
       job_active_q <= 1'b0;
       job_carrier_q <= '0;
       job_timing_lock_q <= 1'b0;
+      job_fresh_q <= 1'b0;
       mod_q <= NZC_MOD_QPSK;
     end else if (load_start) begin
       job_active_q <= 1'b1;
       job_carrier_q <= load_carrier_q;
       job_timing_lock_q <= load_timing_lock_q;
+      job_fresh_q <= load_fresh_q;
       mod_q <= load_mod_q;
     end else if (capture_fire) begin
       job_active_q <= 1'b0;
@@ -756,6 +764,7 @@ module nzc_carrier
     if (capture_fire) begin
       save_word0_q.state_phase <= '{nu: nu_q, theta: theta_main_q + theta_corr_q};
       save_word1_q.state_lock <= '{
+          timing: job_timing_lock_q,
           low: drop_low,
           gear: gear_next,
           lock: lock_q,
