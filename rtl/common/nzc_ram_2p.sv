@@ -26,7 +26,7 @@ module nzc_ram_2p #(
     return ((DEPTH + tile_depth - 1) / tile_depth) * ((WIDTH + tile_width - 1) / tile_width);
   endfunction
 
-  // fewest macros, then least area
+  // least total area, then fewest macros
   function automatic int unsigned pick_macro();
     int unsigned best;
     int unsigned best_count;
@@ -35,7 +35,8 @@ module nzc_ram_2p #(
     best_count = tile_count(MacroDepth[0], MacroWidth[0]);
     for (int unsigned macro = 1; macro < Macros; macro++) begin
       count = tile_count(MacroDepth[macro], MacroWidth[macro]);
-      if (count < best_count || (count == best_count && MacroArea[macro] < MacroArea[best])) begin
+      if (count * MacroArea[macro] < best_count * MacroArea[best] ||
+          (count * MacroArea[macro] == best_count * MacroArea[best] && count < best_count)) begin
         best = macro;
         best_count = count;
       end

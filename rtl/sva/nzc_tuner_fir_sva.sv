@@ -1,30 +1,26 @@
 module nzc_tuner_fir_sva #(
-    localparam int unsigned ACC_W = 36,
-    localparam int unsigned OUT_SHIFT = 15,
-    localparam int unsigned DATA_W = 20
+    localparam int unsigned ACC_W  = 36,
+    localparam int unsigned DATA_W = 20,
+    localparam int unsigned STAGES = 7
 ) (
     input logic clk,
     input logic rst_n,
     input logic run,
+    input logic [STAGES-1:1] valid_q,
     input logic sum_valid,
-    input logic signed [ACC_W-1:0] sum_re_s6,
-    input logic signed [ACC_W-1:0] sum_im_s6
+    input logic signed [ACC_W-1:0] rounded
 );
 
-  localparam logic signed [ACC_W-1:0] ROUND = ACC_W'(1) <<< (OUT_SHIFT - 1);
   localparam logic signed [ACC_W-1:0] LIMIT = ACC_W'(1) <<< (DATA_W - 1);
 
-  logic signed [ACC_W-1:0] rounded_re;
-  logic signed [ACC_W-1:0] rounded_im;
-
-  assign rounded_re = (sum_re_s6 + ROUND) >>> OUT_SHIFT;
-  assign rounded_im = (sum_im_s6 + ROUND) >>> OUT_SHIFT;
+  // the rails share the products, so outputs are at least two run cycles apart
+  a_fir_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) !(valid_q[1] && valid_q[2]));
 
   // the fir output fits 20 bits without saturation
   a_fir_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-    run && sum_valid |-> rounded_re < LIMIT && rounded_re >= -LIMIT &&
-                          rounded_im < LIMIT && rounded_im >= -LIMIT);
+    run && sum_valid |-> rounded < LIMIT && rounded >= -LIMIT);
 
 endmodule
 
@@ -32,7 +28,7 @@ bind nzc_tuner_fir nzc_tuner_fir_sva u_nzc_tuner_fir_sva (
     .clk      (clk),
     .rst_n    (rst_n),
     .run      (run),
-    .sum_valid(valid_q[6]),
-    .sum_re_s6(sum_re_s6),
-    .sum_im_s6(sum_im_s6)
+    .valid_q  (valid_q),
+    .sum_valid(valid_q[5] || valid_q[6]),
+    .rounded  (rounded)
 );

@@ -69,20 +69,15 @@ module nzc_tuner_fir
 
   logic signed [PRE_W-1:0] pre_re_s1[PAIRS];
   logic signed [PRE_W-1:0] pre_im_s1[PAIRS];
-  logic signed [ACC_W-1:0] product_re[PAIRS];
-  logic signed [ACC_W-1:0] product_im[PAIRS];
-  logic signed [ACC_W-1:0] product_re_s2[PAIRS];
-  logic signed [ACC_W-1:0] product_im_s2[PAIRS];
-  logic signed [ACC_W-1:0] sum6_re_s3[6];
-  logic signed [ACC_W-1:0] sum6_im_s3[6];
-  logic signed [ACC_W-1:0] sum3_re_s4[3];
-  logic signed [ACC_W-1:0] sum3_im_s4[3];
-  logic signed [ACC_W-1:0] sum2_re_s5[2];
-  logic signed [ACC_W-1:0] sum2_im_s5[2];
-  logic signed [ACC_W-1:0] sum_re_s6;
-  logic signed [ACC_W-1:0] sum_im_s6;
-  logic signed [DATA_W-1:0] rounded_re;
-  logic signed [DATA_W-1:0] rounded_im;
+  logic signed [PRE_W-1:0] operand[PAIRS];
+  logic signed [ACC_W-1:0] product[PAIRS];
+  logic signed [ACC_W-1:0] product_s2[PAIRS];
+  logic signed [ACC_W-1:0] sum6_s3[6];
+  logic signed [ACC_W-1:0] sum3_s4[3];
+  logic signed [ACC_W-1:0] sum2_s5[2];
+  logic signed [ACC_W-1:0] sum;
+  logic signed [ACC_W-1:0] rounded;
+  logic signed [DATA_W-1:0] result_re_s6;
 
   // delay line, newest sample at index 0
   always_ff @(posedge clk) begin
@@ -157,84 +152,75 @@ module nzc_tuner_fir
     end
   end
 
+  // one product set for both rails: I in the cycle after the pre-add, Q in the cycle after that
+  always_comb begin
+    for (int t = 0; t < PAIRS; t++) begin
+      operand[t] = valid_q[1] ? pre_re_s1[t] : pre_im_s1[t];
+    end
+  end
+
   // shift-and-add products, each only as wide as its tap needs
   for (genvar t = 0; t < PAIRS; t++) begin : g_tap
     localparam int COEF = int'(NZC_TUNER_FIR[t]);
     localparam int unsigned TERM_W = PRE_W + $clog2(magnitude(COEF) + 1);
 
-    logic signed [TERM_W-1:0] term_re;
-    logic signed [TERM_W-1:0] term_im;
+    logic signed [TERM_W-1:0] term;
 
     always_comb begin
-      term_re = '0;
-      term_im = '0;
+      term = '0;
       for (int b = 0; b < COEF_BITS; b++) begin
         if (naf_digit(COEF, b) > 0) begin
-          term_re = term_re + (TERM_W'(pre_re_s1[t]) <<< b);
-          term_im = term_im + (TERM_W'(pre_im_s1[t]) <<< b);
+          term = term + (TERM_W'(operand[t]) <<< b);
         end else if (naf_digit(COEF, b) < 0) begin
-          term_re = term_re - (TERM_W'(pre_re_s1[t]) <<< b);
-          term_im = term_im - (TERM_W'(pre_im_s1[t]) <<< b);
+          term = term - (TERM_W'(operand[t]) <<< b);
         end
       end
     end
 
-    assign product_re[t] = ACC_W'(term_re);
-    assign product_im[t] = ACC_W'(term_im);
+    assign product[t] = ACC_W'(term);
   end
 
   always_ff @(posedge clk) begin
-    if (run && valid_q[1]) begin
-      for (int t = 0; t < PAIRS; t++) begin
-        product_re_s2[t] <= product_re[t];
-        product_im_s2[t] <= product_im[t];
-      end
+    if (run && (valid_q[1] || valid_q[2])) begin
+      for (int t = 0; t < PAIRS; t++) product_s2[t] <= product[t];
     end
   end
 
-  // adder tree
+  // adder tree, Q one cycle behind I
   always_ff @(posedge clk) begin
-    if (run && valid_q[2]) begin
-      for (int t = 0; t < 6; t++) begin
-        sum6_re_s3[t] <= product_re_s2[2*t] + product_re_s2[2*t+1];
-        sum6_im_s3[t] <= product_im_s2[2*t] + product_im_s2[2*t+1];
-      end
+    if (run && (valid_q[2] || valid_q[3])) begin
+      for (int t = 0; t < 6; t++) sum6_s3[t] <= product_s2[2*t] + product_s2[2*t+1];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (run && valid_q[3]) begin
-      for (int t = 0; t < 3; t++) begin
-        sum3_re_s4[t] <= sum6_re_s3[2*t] + sum6_re_s3[2*t+1];
-        sum3_im_s4[t] <= sum6_im_s3[2*t] + sum6_im_s3[2*t+1];
-      end
+    if (run && (valid_q[3] || valid_q[4])) begin
+      for (int t = 0; t < 3; t++) sum3_s4[t] <= sum6_s3[2*t] + sum6_s3[2*t+1];
     end
   end
 
+  // the rounding constant rides on the odd third so the last add is the rounded sum
   always_ff @(posedge clk) begin
-    if (run && valid_q[4]) begin
-      sum2_re_s5[0] <= sum3_re_s4[0] + sum3_re_s4[1];
-      sum2_im_s5[0] <= sum3_im_s4[0] + sum3_im_s4[1];
-      sum2_re_s5[1] <= sum3_re_s4[2];
-      sum2_im_s5[1] <= sum3_im_s4[2];
+    if (run && (valid_q[4] || valid_q[5])) begin
+      sum2_s5[0] <= sum3_s4[0] + sum3_s4[1];
+      sum2_s5[1] <= sum3_s4[2] + OUT_ROUND;
     end
   end
+
+  // range never exceeds 20 bits
+  assign sum = sum2_s5[0] + sum2_s5[1];
+  assign rounded = sum >>> OUT_SHIFT;
 
   always_ff @(posedge clk) begin
     if (run && valid_q[5]) begin
-      sum_re_s6 <= sum2_re_s5[0] + sum2_re_s5[1];
-      sum_im_s6 <= sum2_im_s5[0] + sum2_im_s5[1];
+      result_re_s6 <= DATA_W'(rounded);
     end
   end
 
-  // rounding, range never exceeds 20 bits
-  assign rounded_re = DATA_W'((sum_re_s6 + OUT_ROUND) >>> OUT_SHIFT);
-  assign rounded_im = DATA_W'((sum_im_s6 + OUT_ROUND) >>> OUT_SHIFT);
-
   always_ff @(posedge clk) begin
     if (run && valid_q[6]) begin
-      fir_hb_re_s7 <= rounded_re;
-      fir_hb_im_s7 <= rounded_im;
+      fir_hb_re_s7 <= result_re_s6;
+      fir_hb_im_s7 <= DATA_W'(rounded);
     end
   end
 

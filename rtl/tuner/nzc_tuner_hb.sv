@@ -38,6 +38,12 @@ module nzc_tuner_hb
   localparam int unsigned SLOT_W = 10;
   localparam logic [SLOT_W-1:0] SLOT_START = SLOT_W'(996);
   localparam int unsigned PIPE = 7;
+  localparam int unsigned KEPT_ODD = ODD_TAPS - 1;
+  localparam int unsigned KEPT_EVEN = EVEN_TAPS - 1;
+  localparam int unsigned LINE_W = (KEPT_ODD + KEPT_EVEN) * DATA_W;
+  localparam int unsigned LINE_DEPTH = 2 * STAGES;
+  localparam int unsigned LINE_ADDR_W = $clog2(LINE_DEPTH);
+  localparam int unsigned STAGE_ADDR_W = $clog2(STAGES);
 
   function automatic int unsigned magnitude(input int value);
     return (value < 0) ? -value : value;
@@ -78,11 +84,11 @@ module nzc_tuner_hb
     logic ovr;
   } tag_t;
 
-  // per-stage delay lines, never cleared: the fill count marks the entries written since the flush
-  logic signed [DATA_W-1:0] odd_re_q[STAGES][ODD_TAPS];
-  logic signed [DATA_W-1:0] odd_im_q[STAGES][ODD_TAPS];
-  logic signed [DATA_W-1:0] even_re_q[STAGES][EVEN_TAPS];
-  logic signed [DATA_W-1:0] even_im_q[STAGES][EVEN_TAPS];
+  // newest input pair of each stage, waiting for its slot
+  logic signed [DATA_W-1:0] odd_re_q[STAGES];
+  logic signed [DATA_W-1:0] odd_im_q[STAGES];
+  logic signed [DATA_W-1:0] even_re_q[STAGES];
+  logic signed [DATA_W-1:0] even_im_q[STAGES];
   logic [FILL_W-1:0] fill_q[STAGES];
   logic [STAGES-1:0] next_odd_q;
   logic [STAGES-1:0] pair_valid_q;
@@ -100,18 +106,37 @@ module nzc_tuner_hb
   logic [NZC_HB_W-1:0] stage_count;
   logic [SLOT_W-1:0] slot_q;
   logic [SLOT_W-2:0] slot_half;
+  logic [SLOT_W-2:0] next_half;
   logic slot_open;
   logic [STAGE_W-1:0] slot_stage;
+  logic [STAGE_ADDR_W-1:0] next_stage;
   logic [STAGES-1:0] slot_take;
 
   tag_t tag_q[1:PIPE];
   tag_t slot_tag;
 
   logic [FILL_W-1:0] slot_fill;
-  logic signed [DATA_W-1:0] odd_re[ODD_TAPS];
-  logic signed [DATA_W-1:0] odd_im[ODD_TAPS];
-  logic signed [DATA_W-1:0] centre_re;
-  logic signed [DATA_W-1:0] centre_im;
+  logic signed [DATA_W-1:0] slot_odd_re;
+  logic signed [DATA_W-1:0] slot_odd_im;
+  logic signed [DATA_W-1:0] slot_even_re;
+  logic signed [DATA_W-1:0] slot_even_im;
+  logic signed [DATA_W-1:0] held_odd_im_q;
+  logic signed [DATA_W-1:0] held_even_im_q;
+  logic [FILL_W-1:0] held_fill_q;
+
+  logic line_read;
+  logic [LINE_ADDR_W-1:0] line_read_addr;
+  logic [LINE_W-1:0] line_kept;
+  logic line_store;
+  logic [LINE_ADDR_W-1:0] line_store_addr;
+  logic [LINE_W-1:0] line_next;
+
+  logic merge_im;
+  logic [FILL_W-1:0] merge_fill;
+  logic [STAGE_ADDR_W-1:0] merge_stage;
+  logic signed [DATA_W-1:0] odd_tap[ODD_TAPS];
+  logic signed [DATA_W-1:0] even_tap[EVEN_TAPS];
+  logic signed [PRE_W-1:0] pre_sum[EVEN_TAPS];
   logic signed [PRE_W-1:0] pre_re_s1[EVEN_TAPS];
   logic signed [PRE_W-1:0] pre_im_s1[EVEN_TAPS];
   logic signed [DATA_W-1:0] centre_re_s1;
@@ -158,6 +183,16 @@ module nzc_tuner_hb
     slot_stage = '0;
     for (int i = STAGES - 1; i >= 0; i--) begin
       if (slot_half[i]) slot_stage = STAGE_W'(i);
+    end
+  end
+
+  // owner of the next even slot, whose kept line is read one cycle ahead
+  assign next_half = slot_half + 1'b1;
+
+  always_comb begin
+    next_stage = '0;
+    for (int i = STAGES - 1; i >= 0; i--) begin
+      if (next_half[i]) next_stage = STAGE_ADDR_W'(i);
     end
   end
 
@@ -217,24 +252,16 @@ module nzc_tuner_hb
     end
   end
 
-  // delay lines, newest at index 0
+  // newest pair of each stage
   always_ff @(posedge clk) begin
     for (int i = 0; i < STAGES; i++) begin
       if (run && line_write[i]) begin
         if (next_odd_q[i]) begin
-          odd_re_q[i][0] <= line_re[i];
-          odd_im_q[i][0] <= line_im[i];
-          for (int t = 1; t < ODD_TAPS; t++) begin
-            odd_re_q[i][t] <= odd_re_q[i][t-1];
-            odd_im_q[i][t] <= odd_im_q[i][t-1];
-          end
+          odd_re_q[i] <= line_re[i];
+          odd_im_q[i] <= line_im[i];
         end else begin
-          even_re_q[i][0] <= line_re[i];
-          even_im_q[i][0] <= line_im[i];
-          for (int t = 1; t < EVEN_TAPS; t++) begin
-            even_re_q[i][t] <= even_re_q[i][t-1];
-            even_im_q[i][t] <= even_im_q[i][t-1];
-          end
+          even_re_q[i] <= line_re[i];
+          even_im_q[i] <= line_im[i];
         end
       end
     end
@@ -264,47 +291,102 @@ module nzc_tuner_hb
     end
   end
 
-  // operand select, entries not written since the flush read as zero
+  // pair of the slot's stage, Q half held for the next cycle
   always_comb begin
     slot_fill = '0;
-    for (int t = 0; t < ODD_TAPS; t++) begin
-      odd_re[t] = '0;
-      odd_im[t] = '0;
-    end
-    centre_re = '0;
-    centre_im = '0;
+    slot_odd_re = '0;
+    slot_odd_im = '0;
+    slot_even_re = '0;
+    slot_even_im = '0;
     for (int i = 0; i < STAGES; i++) begin
       if (slot_take[i]) begin
         slot_fill = fill_q[i];
-        for (int t = 0; t < ODD_TAPS; t++) begin
-          odd_re[t] = odd_re_q[i][t];
-          odd_im[t] = odd_im_q[i][t];
-        end
-        centre_re = even_re_q[i][EVEN_TAPS-1];
-        centre_im = even_im_q[i][EVEN_TAPS-1];
+        slot_odd_re = odd_re_q[i];
+        slot_odd_im = odd_im_q[i];
+        slot_even_re = even_re_q[i];
+        slot_even_im = even_im_q[i];
       end
-    end
-    for (int t = 0; t < ODD_TAPS; t++) begin
-      if (slot_fill <= FILL_W'(t)) begin
-        odd_re[t] = '0;
-        odd_im[t] = '0;
-      end
-    end
-    if (slot_fill < FILL_W'(EVEN_TAPS)) begin
-      centre_re = '0;
-      centre_im = '0;
     end
   end
 
-  // symmetric pre-add of both rails
   always_ff @(posedge clk) begin
     if (run && slot_tag.valid) begin
-      for (int t = 0; t < EVEN_TAPS; t++) begin
-        pre_re_s1[t] <= PRE_W'(odd_re[t]) + PRE_W'(odd_re[ODD_TAPS-1-t]);
-        pre_im_s1[t] <= PRE_W'(odd_im[t]) + PRE_W'(odd_im[ODD_TAPS-1-t]);
-      end
-      centre_re_s1 <= centre_re;
-      centre_im_s1 <= centre_im;
+      held_odd_im_q  <= slot_odd_im;
+      held_even_im_q <= slot_even_im;
+      held_fill_q    <= slot_fill;
+    end
+  end
+
+  // kept lines, one word per stage and rail
+  // The I word is read in the run cycle before the slot and the Q word in the slot, and each is written
+  // back one cycle after its read, so a read and a write never meet on one word.
+  assign line_read = run;
+  assign line_read_addr = slot_q[0] ? {next_stage, 1'b0} : {STAGE_ADDR_W'(slot_stage), 1'b1};
+
+  assign merge_im = tag_q[1].valid;
+  assign merge_stage = merge_im ? STAGE_ADDR_W'(tag_q[1].stage) : STAGE_ADDR_W'(slot_tag.stage);
+  assign merge_fill = merge_im ? held_fill_q : slot_fill;
+  assign line_store = run && !flush && (slot_tag.valid || merge_im);
+  assign line_store_addr = {merge_stage, merge_im};
+
+  nzc_ram_2p #(
+      .DEPTH(LINE_DEPTH),
+      .WIDTH(LINE_W)
+  ) u_line (
+      .clk    (clk),
+      .wr_req (line_store),
+      .wr_addr(line_store_addr),
+      .wr_data(line_next),
+      .rd_req (line_read),
+      .rd_addr(line_read_addr),
+      .rd_data(line_kept)
+  );
+
+  // new pair in front of the kept line, entries not written since the flush read as zero
+  always_comb begin
+    odd_tap[0]  = merge_im ? held_odd_im_q : slot_odd_re;
+    even_tap[0] = merge_im ? held_even_im_q : slot_even_re;
+    for (int t = 1; t < ODD_TAPS; t++) begin
+      odd_tap[t] = line_kept[(t-1)*DATA_W+:DATA_W];
+    end
+    for (int t = 1; t < EVEN_TAPS; t++) begin
+      even_tap[t] = line_kept[(KEPT_ODD+t-1)*DATA_W+:DATA_W];
+    end
+    for (int t = 0; t < ODD_TAPS; t++) begin
+      if (merge_fill <= FILL_W'(t)) odd_tap[t] = '0;
+    end
+    for (int t = 0; t < EVEN_TAPS; t++) begin
+      if (merge_fill <= FILL_W'(t)) even_tap[t] = '0;
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < KEPT_ODD; t++) begin
+      line_next[t*DATA_W+:DATA_W] = odd_tap[t];
+    end
+    for (int t = 0; t < KEPT_EVEN; t++) begin
+      line_next[(KEPT_ODD+t)*DATA_W+:DATA_W] = even_tap[t];
+    end
+  end
+
+  // symmetric pre-add, I in the slot and Q in the cycle after
+  always_comb begin
+    for (int t = 0; t < EVEN_TAPS; t++) begin
+      pre_sum[t] = PRE_W'(odd_tap[t]) + PRE_W'(odd_tap[ODD_TAPS-1-t]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (run && slot_tag.valid) begin
+      pre_re_s1 <= pre_sum;
+      centre_re_s1 <= even_tap[EVEN_TAPS-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (run && merge_im) begin
+      pre_im_s1 <= pre_sum;
+      centre_im_s1 <= even_tap[EVEN_TAPS-1];
     end
   end
 

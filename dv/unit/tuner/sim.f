@@ -1,5 +1,7 @@
 rtl/nzc_pkg.sv
+rtl/common/nzc_ram_2p.sv
 -f rtl/tuner/nzc_tuner.f
+rtl/sva/nzc_ram_2p_sva.sv
 rtl/sva/nzc_tuner_sva.sv
 rtl/sva/nzc_tuner_hb_sva.sv
 rtl/sva/nzc_tuner_los_fir_sva.sv
