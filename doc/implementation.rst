@@ -5,7 +5,9 @@ The block is implemented with the stock OpenROAD flow on ASAP7 at one 450 MHz cl
 configuration (syn/config.mk) and one constraint file (syn/constraint.sdc) serve the whole block and every
 unit. The make variable ``NZC_UNIT`` selects the design (``top`` by default, or a unit name such as
 ``tuner``), its file list and its top-level parameters, and ``NZC_CARRIERS`` sets the carrier count (16 by
-default). Every build leaves out the equalizer (``NZC_HAS_EQ=0``). Runs are written to build/syn/.
+default). The parameters in syn/config.mk leave out the equalizer (``NZC_HAS_EQ=0``). A unit's parameter
+list ``NZC_PARAMS_<unit>`` can be set on the command line to synthesize the default build with the
+equalizer. Runs are written to build/syn/.
 
 .. list-table::
    :header-rows: 1
@@ -63,11 +65,11 @@ picoseconds.
      - +870.9
      - ``regs_ingest_clear`` to ``ovr_count_q`` (counter clear)
    * - nzc_tuner (one)
-     - 108,210
-     - 14,821
-     - none
-     - +422.1
-     - +422.1
+     - 79,254
+     - 10,992
+     - 7 fakeregfile_32x46
+     - +333.9
+     - +333.9
      - phase counter of the loss-of-signal filter through the coefficient select into a product
    * - nzc_ctx
      - 24,865
@@ -105,14 +107,59 @@ picoseconds.
      - +379.8
      - ``regs_dma_ring`` through ``u_alloc`` to the staging RAM write data
 
+Units of the default build
+--------------------------
+
+The default build has the equalizer (``NZC_HAS_EQ=1``), which adds the tap storage to the context and the
+equalizer registers to nzc_regs. Both units were synthesized at 16 carriers and the slow corner with
+
+.. code-block:: none
+
+   make -C syn synth NZC_UNIT=ctx "NZC_PARAMS_ctx=NZC_NUM_CARRIERS 16 NZC_HAS_EQ 1"
+   make -C syn synth NZC_UNIT=regs "NZC_PARAMS_regs=NZC_NUM_CARRIERS 16 NZC_HAS_EQ 1"
+
+Cell counts include macros. Area is in square micrometres and includes the macros listed. Slack is in
+picoseconds. Neither unit has a failing path, so no RTL change was needed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 10 11 17 10 12 28
+
+   * - unit
+     - cells
+     - area
+     - macros
+     - worst slack
+     - worst slack between registers
+     - worst path
+   * - nzc_ctx
+     - 28,691
+     - 37,651
+     - 10 fakeram7_2048x39
+     - +436.3
+     - +1,234.8
+     - ``engine_ctx_req_valid`` through the slot select and the SECDED encoder to ``ram_code_s1``
+   * - nzc_regs
+     - 71,165
+     - 10,166
+     - none
+     - +333.5
+     - +994.6
+     - ``tuner_regs_sat`` to ``sat_sum_s1`` (saturation sum)
+
+Against the build without the equalizer, nzc_ctx has two more context RAMs and 3,826 more cells, and
+nzc_regs has 28,603 more cells. The worst path of nzc_ctx is the same as without the equalizer. The worst
+path between registers of nzc_regs runs from ``access_index_q`` through the read multiplexer of the
+carrier registers to ``prdata``.
+
 Tuner area
 ----------
 
 The table gives one tuner at 16 carriers and the slow corner, each measured with ``make -C syn synth
-NZC_UNIT=tuner NZC_CARRIERS=16``. The first run is of the tuner with the extra halfband stage for loss
-of signal, the second of the tuner with the loss-of-signal filter, the halfband datapath shared by the
-two rails and the products of the halfband and decimating FIR formed as shifts and adds of each tap's
-non-adjacent form. Cells and area (square micrometres) are those of the flow's hierarchical statistics
+NZC_UNIT=tuner NZC_CARRIERS=16``. The first run is of the tuner with the halfband delay lines in flops and
+a product set for each rail in the decimating FIR. The second is of the tuner with the halfband delay
+lines in a register file and one product set shared by the two rails of the FIR. Cells and area (square
+micrometres, macros included at their library area) are those of the flow's hierarchical statistics
 (synth_stat.txt). Slack (picoseconds) is the worst setup slack of the endpoints inside each instance, as
 listed at the end of synth_timing_wc.rpt. Neither run has a negative slack.
 
@@ -128,83 +175,89 @@ listed at the end of synth_timing_wc.rpt. Neither run has a negative slack.
      - slack before
      - slack after
    * - nzc_tuner (own logic)
-     - 2,493
      - 2,789
-     - 380.1
+     - 2,789
      - 451.0
-     - +918.6
+     - 451.0
+     - +913.0
      - +913.0
    * - u_sincos0, u_sincos1
-     - 5,390, 5,311
      - 5,495, 5,390
-     - 631.5, 622.5
+     - 5,370, 5,390
      - 641.0, 631.5
-     - +951.2, +840.2
+     - 627.8, 631.5
      - +906.9, +951.2
+     - +990.1, +951.2
    * - u_mixer0, u_mixer1
-     - 7,790 each
      - 7,935 each
-     - 934.5 each
+     - 7,935 each
      - 958.4 each
-     - +709.1
+     - 958.4 each
+     - +736.9
      - +736.9
    * - u_fir
-     - 33,004
      - 25,714
-     - 4,326.7
+     - 16,839
      - 3,521.8
-     - +728.7
+     - 2,360.7
      - +910.4
+     - +920.3
    * - u_hb
-     - 38,774
      - 31,546
-     - 6,483.7
+     - 11,835
      - 4,830.2
-     - +893.8
+     - 1,625.1
      - +895.7
+     - +733.8
+   * - u_hb.u_line (new)
+     -
+     - 9
+     -
+     - 577.0
+     -
+     - 
    * - u_out_gain
      - 945
      - 945
      - 121.6
      - 121.6
-     - +1,443.5
      - +1,372.5
-   * - u_los_gain (removed)
-     - 945
-     -
-     - 121.6
-     -
-     - +1,443.5
-     -
-   * - u_los_fir (new)
-     -
+     - +1,372.3
+   * - u_los_fir
      - 15,623
-     -
+     - 15,411
      - 2,123.3
-     -
+     - 2,098.8
      - +422.1
+     - +333.9
    * - u_los
-     - 4,789
      - 4,838
-     - 577.5
+     - 4,796
      - 583.3
-     - +794.8
+     - 582.2
      - +870.7
+     - +969.6
    * - whole tuner
-     - 107,231
      - 108,210
-     - 15,134.2
+     - 79,254
      - 14,820.6
-     - +709.1
+     - 10,992.4
      - +422.1
+     - +333.9
 
-The halfband cascade lost a quarter of its area. It has one stage fewer (the loss-of-signal stage), one
-product set and adder tree instead of one a rail, sums of 37 bits instead of 38, and delay lines that
-the flush no longer clears. Its eight delay lines (5,760 flops) and their eight-way operand select now
-make up most of it. The decimating FIR lost 19% of its area through the shift-and-add products. The new
-loss-of-signal filter (four 17 by 16 multipliers and a 23-sample line) takes back most of what the two
-save, so a whole tuner is 2% smaller in area and has 1% more cells, and sixteen take about 1.73 M cells.
-The slack of the first run was taken from its netlist with the same per-instance report.
+The halfband cascade is now 11,844 cells and 2,202 square micrometres with its register file, against
+31,546 and 4,830. Of its former 5,760 line flops only the newest input pair of each stage (640 flops) and
+the Q half of the pair in flight (44 flops) remain. The older entries are seven fakeregfile_32x46 macros
+(``u_line``, 16 words of 320 bits), and the eight-way operand select has become the read address of the
+register file. The pre-add is also shared by the two rails. The decimating FIR lost a third of its cells
+because one set of shift-and-add products and one adder tree serve both rails. The RTL of the
+loss-of-signal filter did not change between the two runs, so the difference in its figures (its slack is
+the worst of the tuner in both) is the variation of the flow. A whole tuner is 27% smaller in cells and 26%
+in area, and sixteen take about 1.27 M cells and 175,900 square micrometres.
+
+The two-port RAM wrapper chooses the macro with the least total area and, among equal areas, the fewest
+macros. For the 16 by 320 array of the halfband this is seven fakeregfile_32x46 (577 square micrometres)
+instead of five fakeregfile_64x64. The staging RAM of nzc_dma keeps its fakeregfile_128x64 macros.
 
 Failing paths
 -------------
@@ -228,7 +281,7 @@ first fix, because the first report had hidden them behind the larger failure.
      - ``tuner_buf_valid`` (output)
      - -469.0
      - OR with ``init_flush_q`` into ``flush``, fan-out buffers, AND into the output. Fixed: every tuner
-       input is registered and the valid output comes from flops; worst slack then +709.1 (now +422.1,
+       input is registered and the valid output comes from flops; worst slack then +709.1 (now +333.9,
        see Tuner area).
    * - nzc_ctx
      - ``engine_ctx_req_valid`` (input)

@@ -151,8 +151,8 @@ not listed here were not measured yet (see the known issues).
 | DMA ring pointers never overtake, each record written once and in slot order (2 carriers, 4 slots) | proved by k-induction at depth 4 | `make formal` (`formal/nzc_dma_ring.sby`) |
 | frame-sync progress | proved (PDR), and bounded to depth 26 | `make formal` (`formal/nzc_frame.sby`) |
 | scheduler ownership, grant conditions and data-age order; every ready job granted within 26 cycles (4 carriers, reduced model) | bounded to depth 30 and 40 | `make formal` (`formal/nzc_sched.sby`, `nzc_sched_live.sby`) |
-| unit synthesis at the slow corner, 2,222 ps | ingest +226 ps, sched +244 ps, tuner +422 ps, dma +15 ps, ctx +433 ps, regs +238 ps, buf +11 ps (`doc/implementation.rst`) | `make -C syn synth NZC_UNIT=...` |
-| one tuner | 108,210 cells, 14,821 um² (before the shared halfband datapath, the shift-and-add products and the loss-of-signal filter 107,231 cells, 15,134 um²) | `make -C syn synth NZC_UNIT=tuner` |
+| unit synthesis at the slow corner, 2,222 ps | ingest +226 ps, sched +244 ps, tuner +334 ps, dma +15 ps, ctx +433 ps, regs +238 ps, buf +11 ps; with the equalizer ctx +436 ps, regs +334 ps (`doc/implementation.rst`) | `make -C syn synth NZC_UNIT=...` |
+| one tuner | 79,254 cells, 10,992 um² with 7 fakeregfile_32x46 (halfband lines in flops and a FIR product set for each rail 108,210 cells, 14,821 um²) | `make -C syn synth NZC_UNIT=tuner` |
 | one symbol engine without the equalizer, before the correlator was re-timed | 357,519 cells, 45,243 um², worst slack -381.6 ps in nzc_frame_corr (re-timed since, not synthesized again) | `make -C syn synth NZC_UNIT=engine` |
 | nzc_ingest layout, 16 carriers, without `HOLD_SLACK_MARGIN` | routed with no DRC violation; setup +98 ps (WC), +389 ps (BC); hold +50 ps (WC), -2 ps (BC) | `make -C syn route NZC_UNIT=ingest` |
 | mutants (36 one-line faults in `dv/mutants/table.tsv`) | 27 killed by their tests, 2 waived as equivalent with reasons, 7 surviving (known issues) | `make mutants` |
@@ -220,8 +220,6 @@ Targets not met or not run:
   been synthesized again since its correlator was re-timed. The nzc_ingest layout with the 20 ps hold
   margin stops in clock tree synthesis, where hold repair reaches the resizer's buffer limit. The
   gate-level test and the Icarus run from X were not run.
-- One tuner is 108,210 cells, so sixteen take about 1.73 M: the new loss-of-signal filter takes back most
-  of what the shared halfband datapath saved.
 - The scheduler proofs are bounded (depths 30 and 40) on a reduced model of 4 carriers; the wait bound of
   the specification (5,184 cycles for 16 carriers) is checked by a simulation assertion only.
 - Of the 44 cover points of the test plan only two are written as cover properties, so `make coverage`
