@@ -1051,17 +1051,48 @@ only when it has an equivalence proof ``dv/mutants/m<id>.sby`` that passes, or a
 two rows are waived. ``make mutants-formal`` runs the proofs alone.
 
 In ``make mutants`` 24 rows were killed by their unit folders, rows 8 and 16 are waived with the reasons in
-the table, and rows 3, 4, 14 and 26 survive (known issues). Row 25 had lost its line, which had moved from
-line 405 to 408 of nzc_carrier.sv; it follows the line now and is killed by dv/unit/carrier:acq_qpsk_1pct.
-Each killed row names the fastest of the runs that failed on it.
+the table, and rows 3, 4, 14 and 26 survived. Row 25 had lost its line, which had moved from line 405 to 408
+of nzc_carrier.sv; it follows the line now and is killed by dv/unit/carrier:acq_qpsk_1pct. Each killed row
+names the fastest of the runs that failed on it. Rows 4 and 5 left the table when the decimating FIR of the
+tuner came to share one product set between its rails: the adder-tree stage enable of row 4
+(``if (run && valid_q[4]) begin``) and the rounding of row 5 (``assign rounded_re = ...``) no longer exist.
 
 An equivalence proof is a SymbiYosys file with the placeholders ``@ROOT@`` (the repository) and ``@MUTANT@``
-(the mutated source, whose module the runner renames with the suffix ``_mutant``). It holds a miter of the
-original and the mutated module from reset with free inputs. The outputs that the mutated line can reach are
-compared only where the interface defines them (while the valid signal is high), so the miter must also
-show that the mutated register reaches no output it leaves out. eqy does not fit the four survivors
-(mutants 3, 4, 14 and 26): it assumes the matched signals equal and starts the registers of the mutated
-design from any state, while each of these mutants differs only before the first job load or only while the
-output is not valid. A miter of nzc_tuner for mutant 3, compared on the valid, epoch, gap and overrange
-outputs, was run with ``abc pdr`` and reached no result within 1,800 s, so no proof file is committed and
-the four rows stay known issues.
+(the mutated source, whose module the runner renames with the suffix ``_mutant``). Where the mutated module
+sits inside the unit, a line ``# unit: <file>`` names the file of the module that instantiates it, and
+``@MUTANT_UNIT@`` stands for a copy of that file in which the module and that instance carry the suffix.
+The proof holds a miter of the unit and its mutated copy (``formal/nzc_<unit>_m<id>_miter.sv``), both from
+reset with the same free inputs. Registers that reset does not set start alike in both copies, as two
+copies of one netlist would.
+
+eqy does not fit these mutants: it assumes the matched signals equal and starts the registers of the
+mutated design from any state, while each of them differs only before the first job load or only while an
+output is not valid. A plain miter with ``abc pdr`` reached no result within 1,800 s on nzc_tuner. The
+proofs are therefore k-induction (``smtbmc yices``) strengthened by lemmas in the miter. The lemmas state
+that every register outside the fan-out of the mutated register is equal in both copies and bound the
+difference inside it. The assertions compare the outputs in that fan-out while their valid signal is
+high. Outputs outside it are equal by construction, and a signal of the unit that the mutated register
+does not reach may be cut free in both copies and assumed equal, which removes its datapath from the
+proof. A mutant whose difference reaches a valid output fails the base case or the induction, as
+seeded faults in the fan-out showed for rows 3 and 26.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 24 68
+
+   * - row
+     - result
+     - proof
+   * - 3
+     - proved, k-induction depth 4
+     - ``dv/mutants/m3.sby`` on nzc_tuner. After a flush the mutated ``out_valid_s8`` is set, so the gap
+       and overrange flags are reloaded from stale values, but the gain stage holds no valid sample until
+       they are reloaded again. Compared: ``tuner_buf_valid`` always, and ``epoch``, ``gap`` and ``ovr``
+       of ``tuner_buf_sample`` while it is high.
+   * - 26
+     - proved, k-induction depth 4
+     - ``dv/mutants/m26.sby`` on nzc_carrier. ``freq_used`` differs only before the first job load, and
+       no state word 1 with a different gear is saved. The estimate enable of nzc_carrier_freq, which does
+       not depend on ``freq_used``, is cut free. Compared: the gear field of every saved state word 1, the
+       only output bits that ``gear_next`` reaches.
+

@@ -116,14 +116,29 @@ def prove_row(row):
     mutated = apply(row, (ROOT / row["file"]).read_text())
     if mutated is None:
         return False, "line no longer matches the table"
-    mutated, renamed = re.subn(r"^module(\s+)(\w+)", r"module\1\2_mutant", mutated, count=1, flags=re.M)
-    if not renamed:
+    module = re.search(r"^module\s+(\w+)", mutated, flags=re.M)
+    if module is None:
         return False, "no module in the mutated file"
+    mutated = re.sub(r"^module(\s+)(\w+)", r"module\1\2_mutant", mutated, count=1, flags=re.M)
     mutant_file = work / ("mutant_" + pathlib.Path(row["file"]).name)
     mutant_file.write_text(mutated)
     template = proof_file(row).read_text()
+    text = template.replace("@ROOT@", str(ROOT)).replace("@MUTANT@", str(mutant_file))
+    # a "# unit: <file>" line names the module that instantiates the mutated one; its copy, with the
+    # suffix on its own name and on that instance, takes the place of @MUTANT_UNIT@
+    unit = re.search(r"^#\s*unit:\s*(\S+)", template, flags=re.M)
+    if unit:
+        parent = (ROOT / unit.group(1)).read_text()
+        parent = re.sub(r"^module(\s+)(\w+)", r"module\1\2_mutant", parent, count=1, flags=re.M)
+        parent, placed = re.subn(r"^(\s*)" + module.group(1) + r"\b", r"\1" + module.group(1) + "_mutant",
+                                 parent, flags=re.M)
+        if not placed:
+            return False, f"{unit.group(1)} does not instantiate {module.group(1)}"
+        unit_file = work / ("mutant_" + pathlib.Path(unit.group(1)).name)
+        unit_file.write_text(parent)
+        text = text.replace("@MUTANT_UNIT@", str(unit_file))
     sby_file = work / proof_file(row).name
-    sby_file.write_text(template.replace("@ROOT@", str(ROOT)).replace("@MUTANT@", str(mutant_file)))
+    sby_file.write_text(text)
     results = []
     for task, mode, depth, engine in nzc_formal.plan(sby_file):
         results.append(nzc_formal.run_task(sby_file, task, mode, depth, engine, work / "sby", 1800))
