@@ -60,9 +60,11 @@ Mapping
 An array of DEPTH x WIDTH bits at most 4,096 becomes a flop array inside the wrapper. A larger array is
 tiled over one macro type, ceil(DEPTH / d) rows by ceil(WIDTH / w) columns of d x w macros. Address bits
 above the macro's own select the row, the unused high columns are written with zeros and never read, and a
-register of the row of the last read selects the output. The macro type is the one with the fewest tiles,
-and among those the least total area. More than 64 tiles, a DEPTH below 2 or a WIDTH of 0 stops
-elaboration with ``$error``.
+register of the row of the last read selects the output. ``nzc_ram_1p`` uses the macro type with the
+fewest tiles, and among those the least total area. ``nzc_ram_2p`` uses the type with the least total area,
+and among those the fewest tiles. For a shallow array the fewest tiles can cost much more area: a 16 x 320
+array takes seven 32 x 46 macros (715 um2) rather than five 64 x 64 (1,170 um2). More than 64 tiles, a
+DEPTH below 2 or a WIDTH of 0 stops elaboration with ``$error``.
 
 .. list-table:: Macros
    :header-rows: 1
