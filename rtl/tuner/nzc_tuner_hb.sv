@@ -318,8 +318,8 @@ module nzc_tuner_hb
   end
 
   // kept lines, one word per stage and rail
-  // The I word is read in the run cycle before the slot and the Q word in the slot, and each is written
-  // back one cycle after its read, so a read and a write never meet on one word.
+  // the I word is read in the run cycle before the slot and the Q word in the slot, and each is written
+  // back one cycle after its read, so a read and a write never meet on one word
   assign line_read = run;
   assign line_read_addr = slot_q[0] ? {next_stage, 1'b0} : {STAGE_ADDR_W'(slot_stage), 1'b1};
 
