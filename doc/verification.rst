@@ -1068,13 +1068,13 @@ copies of one netlist would.
 eqy does not fit these mutants: it assumes the matched signals equal and starts the registers of the
 mutated design from any state, while each of them differs only before the first job load or only while an
 output is not valid. A plain miter with ``abc pdr`` reached no result within 1,800 s on nzc_tuner. The
-proofs are therefore k-induction (``smtbmc yices``) strengthened by lemmas in the miter. The lemmas state
+proofs are therefore k-induction (``smtbmc``) strengthened by lemmas in the miter. The lemmas state
 that every register outside the fan-out of the mutated register is equal in both copies and bound the
 difference inside it. The assertions compare the outputs in that fan-out while their valid signal is
 high. Outputs outside it are equal by construction, and a signal of the unit that the mutated register
 does not reach may be cut free in both copies and assumed equal, which removes its datapath from the
 proof. A mutant whose difference reaches a valid output fails the base case or the induction, as
-seeded faults in the fan-out showed for rows 3 and 26.
+seeded faults in the fan-out showed for rows 3, 14 and 26.
 
 .. list-table::
    :header-rows: 1
@@ -1089,6 +1089,16 @@ seeded faults in the fan-out showed for rows 3 and 26.
        and overrange flags are reloaded from stale values, but the gain stage holds no valid sample until
        they are reloaded again. Compared: ``tuner_buf_valid`` always, and ``epoch``, ``gap`` and ``ovr``
        of ``tuner_buf_sample`` while it is high.
+   * - 14
+     - proved, k-induction depth 2
+     - ``dv/mutants/m14.sby`` on nzc_mf. The mutated pre-add loads in every run cycle, since a push comes
+       only in a run cycle, and the extra values reach only pipeline stages of the filter and of the gain
+       stage that hold no valid sample. The inputs of the filter and of the gain stage are cut free. The
+       product registers of both (filter products, gain products, squares for the power) are cut free as
+       well, and the miter keeps two products equal wherever their operands were equal, so the solver
+       never compares two multipliers. Compared: the write port of the gain stage into the lead buffer
+       (``write_en``, index, gain and saturation count always, samples while ``write_en`` is high), the
+       only way the filter output leaves the unit. ``smtbmc bitwuzla``, about one minute.
    * - 26
      - proved, k-induction depth 4
      - ``dv/mutants/m26.sby`` on nzc_carrier. ``freq_used`` differs only before the first job load, and

@@ -155,7 +155,7 @@ not listed here were not measured yet (see the known issues).
 | one tuner | 79,254 cells, 10,992 um² with 7 fakeregfile_32x46 (halfband lines in flops and a FIR product set for each rail 108,210 cells, 14,821 um²) | `make -C syn synth NZC_UNIT=tuner` |
 | one symbol engine without the equalizer, before the correlator was re-timed | 357,519 cells, 45,243 um², worst slack -381.6 ps in nzc_frame_corr (re-timed since, not synthesized again) | `make -C syn synth NZC_UNIT=engine` |
 | nzc_ingest layout, 16 carriers, without `HOLD_SLACK_MARGIN` | routed with no DRC violation; setup +98 ps (WC), +389 ps (BC); hold +50 ps (WC), -2 ps (BC) | `make -C syn route NZC_UNIT=ingest` |
-| mutants (34 one-line faults in `dv/mutants/table.tsv`) | 26 killed by their tests, 2 waived as equivalent with reasons, 2 surviving and proved equivalent by k-induction (3, 26), 4 surviving (known issues) | `make mutants`, `make mutants-formal` |
+| mutants (34 one-line faults in `dv/mutants/table.tsv`) | 26 killed by their tests, 2 waived as equivalent with reasons, 3 surviving and proved equivalent by k-induction (3, 14, 26), 3 surviving (known issues) | `make mutants`, `make mutants-formal` |
 
 ## Known issues
 
@@ -225,11 +225,10 @@ Targets not met or not run:
 - Of the 44 cover points of the test plan only two are written as cover properties, so `make coverage`
   fails every cover-point group (listed as known issues).
 - CI on two cores was not measured.
-- Mutants 14, 30, 34 and 36 survive (reasons in `dv/known_issues.txt`). Mutants 3 and 26 survive their
-  tests and are proved equivalent by miters with lemmas (`doc/verification.rst`, Mutants). Mutant 14 reads
-  as equivalent but has no proof. Mutant 34 writes outside an array, and mutant 30, killed before the
-  correlator was re-timed, reads outside one; neither is proved. Mutant 36 survives because no run
-  saturates the OQPSK timing error.
+- Mutants 30, 34 and 36 survive (reasons in `dv/known_issues.txt`). Mutants 3, 14 and 26 survive their
+  tests and are proved equivalent by miters with lemmas (`doc/verification.rst`, Mutants). Mutant 34
+  writes outside an array, and mutant 30, killed before the correlator was re-timed, reads outside one;
+  neither is proved. Mutant 36 survives because no run saturates the OQPSK timing error.
 - The unit tests of nzc_mf and nzc_ingest still use their own models (`dv/unit/mf/nzc_mf_model.c`,
   `dv/unit/ingest/nzc_ingest_ref.c`), which repeat the block model; the tuner, timing, carrier and frame
   unit tests call the block model.
