@@ -1044,7 +1044,7 @@ it adds no result while it costs the most time.
 Mutants
 -------
 
-dv/mutants/table.tsv holds the 30 one-line faults with the test that catches each one (a folder, or
+dv/mutants/table.tsv holds the 34 one-line faults with the test that catches each one (a folder, or
 ``folder:run`` for one run). ``make mutants`` applies each row to a copy of the tree, builds the folder's
 testbench once and runs the named test. A row passes when the test fails on it. A row that survives passes
 only when it has an equivalence proof ``dv/mutants/m<id>.sby`` that passes, or a written waiver, and at most
