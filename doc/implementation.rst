@@ -248,8 +248,9 @@ listed at the end of synth_timing_wc.rpt. Neither run has a negative slack.
 The halfband cascade is now 11,844 cells and 2,202 square micrometres with its register file, against
 31,546 and 4,830. Of its former 5,760 line flops only the newest input pair of each stage (640 flops) and
 the Q half of the pair in flight (44 flops) remain. The older entries are seven fakeregfile_32x46 macros
-(``u_line``, 16 words of 320 bits), and the eight-way operand select has become the read address of the
-register file. The pre-add is also shared by the two rails. The decimating FIR lost a third of its cells
+(``u_line``, 16 words of 320 bits). The eight-way operand select of 520 bits has become the read address
+of the register file and an eight-way select of the newest pairs (80 bits). The pre-add is also shared by
+the two rails. The decimating FIR lost a third of its cells
 because one set of shift-and-add products and one adder tree serve both rails. The RTL of the
 loss-of-signal filter did not change between the two runs, so the difference in its figures (its slack is
 the worst of the tuner in both) is the variation of the flow. A whole tuner is 27% smaller in cells and 26%
