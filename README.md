@@ -86,7 +86,7 @@ A failing check listed in `dv/known_issues.txt` is reported as KNOWN and does no
 | `make coverage` | merges the coverage that `make test COVERAGE=1` wrote and checks RTL lines and branches against 90% each and the test plan's cover points (`dv/coverage_exclusions.txt`, `dv/coverage_plan.txt`) |
 | `make formal` | every task of the SymbiYosys proofs in `formal/`, each passing only on a proof or a bounded pass at its stated depth |
 | `make mutants` | the active rows of `dv/mutants/table.tsv`, each applied to a copy, built once and run against its test; a survivor passes only with a passing equivalence proof or a waiver |
-| `make mutants-formal` | the equivalence proofs of surviving mutants alone (`dv/mutants/m<id>.sby`); none is written yet, so it fails |
+| `make mutants-formal` | the equivalence proofs of surviving mutants alone (`dv/mutants/m<id>.sby`, with their miters in `formal/`) |
 | `make synth`, `make pnr` | the OpenROAD flow on ASAP7 (outside CI) |
 | `make header` | regenerates `include/nzc_regs.h` |
 | `make acquisition` | 100 seeded acquisition trials through the whole chain of the C model (outside CI) |
@@ -169,11 +169,11 @@ not listed here were not measured yet (see the known issues).
 | DMA ring pointers never overtake, each record written once and in slot order (2 carriers, 4 slots) | proved by k-induction at depth 4 | `make formal` (`formal/nzc_dma_ring.sby`) |
 | frame-sync progress | proved (PDR), and bounded to depth 26 | `make formal` (`formal/nzc_frame.sby`) |
 | scheduler ownership, grant conditions and data-age order; every ready job granted within 26 cycles (4 carriers, reduced model) | bounded to depth 30 and 40 | `make formal` (`formal/nzc_sched.sby`, `nzc_sched_live.sby`) |
-| unit synthesis at the slow corner, 2,222 ps | ingest +226 ps, sched +244 ps, tuner +422 ps, dma +15 ps, ctx +433 ps, regs +238 ps, buf +11 ps (`doc/implementation.rst`) | `make -C syn synth NZC_UNIT=...` |
-| one tuner | 108,210 cells, 14,821 um² (before the shared halfband datapath, the shift-and-add products and the loss-of-signal filter 107,231 cells, 15,134 um²) | `make -C syn synth NZC_UNIT=tuner` |
+| unit synthesis at the slow corner, 2,222 ps | ingest +226 ps, sched +244 ps, tuner +334 ps, dma +15 ps, ctx +433 ps, regs +238 ps, buf +11 ps; with the equalizer ctx +436 ps, regs +334 ps (`doc/implementation.rst`) | `make -C syn synth NZC_UNIT=...` |
+| one tuner | 79,254 cells, 10,992 um² with 7 fakeregfile_32x46 (halfband lines in flops and a FIR product set for each rail 108,210 cells, 14,821 um²) | `make -C syn synth NZC_UNIT=tuner` |
 | one symbol engine without the equalizer, before the correlator was re-timed | 357,519 cells, 45,243 um², worst slack -381.6 ps in nzc_frame_corr (re-timed since, not synthesized again) | `make -C syn synth NZC_UNIT=engine` |
 | nzc_ingest layout, 16 carriers, without `HOLD_SLACK_MARGIN` | routed with no DRC violation; setup +98 ps (WC), +389 ps (BC); hold +50 ps (WC), -2 ps (BC) | `make -C syn route NZC_UNIT=ingest` |
-| mutants (36 one-line faults in `dv/mutants/table.tsv`) | 27 killed by their tests, 2 waived as equivalent with reasons, 7 surviving (known issues) | `make mutants` |
+| mutants (34 one-line faults in `dv/mutants/table.tsv`) | 26 killed by their tests, 2 waived as equivalent with reasons, 3 surviving and proved equivalent by k-induction (3, 14, 26), 3 surviving (known issues) | `make mutants`, `make mutants-formal` |
 
 ## Known issues
 
@@ -241,19 +241,15 @@ Targets not met or not run:
   been synthesized again since its correlator was re-timed. The nzc_ingest layout with the 20 ps hold
   margin stops in clock tree synthesis, where hold repair reaches the resizer's buffer limit. The
   gate-level test and the Icarus run from X were not run.
-- One tuner is 108,210 cells, so sixteen take about 1.73 M: the new loss-of-signal filter takes back most
-  of what the shared halfband datapath saved.
 - The scheduler proofs are bounded (depths 30 and 40) on a reduced model of 4 carriers; the wait bound of
   the specification (5,184 cycles for 16 carriers) is checked by a simulation assertion only.
 - CI on two cores was not run. From the processor time measured on the 8-core machine it is estimated at
   101 minutes (`doc/verification.rst`, Continuous integration), inside the 120-minute limit but not well
   inside it; `make formal` enters the estimate with an upper bound, and `make elab` with an earlier
   measurement.
-- Mutants 3, 4, 14, 26, 30, 34 and 36 survive (reasons in `dv/known_issues.txt`). Mutants 3, 4, 14 and 26
-  read as equivalent, but eqy cannot prove them, because each is invisible only from reset or only while
-  the output is not valid. Mutant 34 writes outside an array, and mutant 30, killed before the correlator
-  was re-timed, reads outside one; neither is proved. Mutant 36 survives because no run saturates the
-  OQPSK timing error.
-- Context words are still decoded by bit slices in the engine stages rather than through packed structs
-  shared with nzc_regs, and local parameters use two naming conventions.
+- Mutants 30, 34 and 36 survive (reasons in `dv/known_issues.txt`). Mutants 3, 14 and 26 survive their
+  tests and are proved equivalent by miters with lemmas (`doc/verification.rst`, Mutants). Mutant 34
+  writes outside an array, and mutant 30, killed before the correlator was re-timed, reads outside one;
+  neither is proved. Mutant 36 survives because no run saturates the OQPSK timing error.
+- Local parameters use two naming conventions.
 - The frame-sync proof was written after the first directed tests of nzc_frame, not before them.
