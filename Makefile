@@ -82,7 +82,7 @@ format:
 	verible-verilog-format --inplace $(wildcard rtl/*.sv rtl/*/*.sv)
 
 synth:
-	$(MAKE) -C syn synth
+	$(MAKE) -C syn units
 
 pnr:
 	$(MAKE) -C syn pnr

@@ -5,8 +5,8 @@ The block is implemented with the stock OpenROAD flow on ASAP7 at one 450 MHz cl
 configuration (syn/config.mk) and one constraint file (syn/constraint.sdc) serve the whole block and every
 unit. The make variable ``NZC_UNIT`` selects the design (``top`` by default, or a unit name such as
 ``tuner``), its file list and its top-level parameters, and ``NZC_CARRIERS`` sets the carrier count (16 by
-default). The parameters in syn/config.mk leave out the equalizer (``NZC_HAS_EQ=0``). A unit's parameter
-list ``NZC_PARAMS_<unit>`` can be set on the command line to synthesize the default build with the
+default). The parameters in syn/config.mk are those of the default build (``NZC_HAS_EQ=1``). A unit's
+parameter list ``NZC_PARAMS_<unit>`` can be set on the command line, for example to leave out the
 equalizer. Runs are written to build/syn/.
 
 .. list-table::
@@ -16,7 +16,10 @@ equalizer. Runs are written to build/syn/.
    * - command
      - function
    * - ``make synth``
-     - synthesizes the full-size block (16 carriers) and times it at the slow corner
+     - synthesizes the full-size block (16 carriers) one unit at a time (``NZC_SYNTH_UNITS``) and times
+       each unit at the slow corner
+   * - ``make -C syn synth``
+     - synthesizes the flat top level at full size (``NZC_UNIT=top``)
    * - ``make -C syn synth NZC_UNIT=<unit>``
      - synthesizes and times one unit at the slow corner
    * - ``make pnr``
@@ -42,7 +45,8 @@ endpoint.
 Unit synthesis
 --------------
 
-Measured with ``make -C syn synth NZC_UNIT=<unit>`` at ``NZC_CARRIERS=16`` and ``NZC_HAS_EQ=0``, slow corner.
+Measured with ``make -C syn synth NZC_UNIT=<unit>`` at ``NZC_CARRIERS=16`` and the slow corner, with
+``NZC_HAS_EQ=0`` for nzc_ctx and nzc_regs (their default-build figures follow in the next section).
 Cell counts include macros. Area is in square micrometres and includes the macros listed. Slack is in
 picoseconds.
 
@@ -151,6 +155,84 @@ Against the build without the equalizer, nzc_ctx has two more context RAMs and 3
 nzc_regs has 28,603 more cells. The worst path of nzc_ctx is the same as without the equalizer. The worst
 path between registers of nzc_regs runs from ``access_index_q`` through the read multiplexer of the
 carrier registers to ``prdata``.
+
+Full-size block
+---------------
+
+The flat top level at 16 carriers has about three million cells. The engine alone took 98 minutes to
+synthesize, so ``make synth`` synthesizes the block one unit at a time with the same configuration and
+constraints, and the flat top (``make -C syn synth``) was not run. The table sums the latest figure of each
+unit in the default build from the sections above and below. The top level's own logic (reset
+synchronizer and wiring) is not counted, and paths between units are covered only by each unit's input and
+output budgets of half a period.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 14 14 14 14
+
+   * - unit
+     - count
+     - cells each
+     - area each
+     - cells in all
+     - worst slack
+   * - nzc_ingest
+     - 1
+     - 15,142
+     - 2,009
+     - 15,142
+     - +226.5
+   * - nzc_tuner
+     - 16
+     - 79,254
+     - 10,992
+     - 1,268,064
+     - +333.9
+   * - nzc_buf
+     - 1
+     - 182,336
+     - 112,596
+     - 182,336
+     - +10.9
+   * - nzc_sched
+     - 1
+     - 15,189
+     - 2,176
+     - 15,189
+     - +244.3
+   * - nzc_ctx
+     - 1
+     - 28,691
+     - 37,651
+     - 28,691
+     - +436.3
+   * - nzc_regs
+     - 1
+     - 71,165
+     - 10,166
+     - 71,165
+     - +333.5
+   * - nzc_dma
+     - 1
+     - 61,626
+     - 19,038
+     - 61,626
+     - +15.2
+   * - nzc_engine
+     - 2
+     - 666,042
+     - 83,325
+     - 1,332,084
+     - +205.2
+   * - block
+     -
+     -
+     -
+     - 2,974,297
+     - +10.9
+
+The area of the block comes to 526,158 square micrometres, macros included. No unit has a negative slack
+at the slow corner.
 
 Tuner area
 ----------
@@ -514,8 +596,7 @@ Not run
 
 The following were not run:
 
-- ``make synth`` on the full-size block. The Verilator lint of the ``nzc_no_eq`` build still reported 13
-  warnings in the engine, so the block was not lint clean.
+- Synthesis of the flat top level at full size (``make -C syn synth``), for the run time given above.
 - ``make pnr`` on nzc_sched. Its layout was stopped during placement to leave room for unit synthesis.
 - Layout of nzc_regs. It has 42,461 cells at 16 carriers, above the 40,000-cell limit for a whole unit.
 - Layout of nzc_ctx (21,298 cells with eight macros). Its size allows it, but it was not run.

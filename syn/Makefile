@@ -7,6 +7,7 @@ NZC_CARRIERS ?= 16
 NUM_CORES ?= 3
 WORK ?= $(abspath ../build/syn)
 NZC_PNR_UNITS ?= ingest sched
+NZC_SYNTH_UNITS ?= ingest tuner buf sched ctx regs dma engine
 
 export TMPDIR = /tmp
 
@@ -16,13 +17,17 @@ NICKNAME = nzc_$(NZC_UNIT)_$(NZC_CARRIERS)c
 RESULTS = $(WORK)/results/asap7/$(NICKNAME)/base
 REPORTS = $(WORK)/reports/asap7/$(NICKNAME)/base
 
-.PHONY: synth pnr route
+.PHONY: synth units pnr route
 
 synth:
 	$(FLOW) synth
 	NZC_LIB_FILES="$$($(FLOW) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
 	NZC_NETLIST=$(RESULTS)/1_2_yosys.v NZC_DESIGN=nzc_$(NZC_UNIT) NZC_SDC=$(abspath constraint.sdc) \
 	sta -no_init -no_splash -exit synth_timing.tcl | grep -v 'Warning 1212' | tee $(REPORTS)/synth_timing_wc.rpt
+
+# the full-size block, one unit at a time with the same configuration and constraints
+units:
+	for unit in $(NZC_SYNTH_UNITS); do $(MAKE) synth NZC_UNIT=$$unit || exit 1; done
 
 pnr:
 	for unit in $(NZC_PNR_UNITS); do $(MAKE) route NZC_UNIT=$$unit || exit 1; done
