@@ -171,7 +171,8 @@ not listed here were not measured yet (see the known issues).
 | scheduler ownership, grant conditions and data-age order; every ready job granted within 26 cycles (4 carriers, reduced model) | bounded to depth 30 and 40 | `make formal` (`formal/nzc_sched.sby`, `nzc_sched_live.sby`) |
 | unit synthesis at the slow corner, 2,222 ps | ingest +226 ps, sched +244 ps, tuner +334 ps, dma +15 ps, ctx +433 ps, regs +238 ps, buf +11 ps; with the equalizer ctx +436 ps, regs +334 ps (`doc/implementation.rst`) | `make -C syn synth NZC_UNIT=...` |
 | one tuner | 79,254 cells, 10,992 um² with 7 fakeregfile_32x46 (halfband lines in flops and a FIR product set for each rail 108,210 cells, 14,821 um²) | `make -C syn synth NZC_UNIT=tuner` |
-| one symbol engine without the equalizer, before the correlator was re-timed | 357,519 cells, 45,243 um², worst slack -381.6 ps in nzc_frame_corr (re-timed since, not synthesized again) | `make -C syn synth NZC_UNIT=engine` |
+| one symbol engine of the default build (equalizer and OQPSK) | 666,042 cells, 83,325 um², worst slack +205 ps (nzc_frame) | `make -C syn synth NZC_UNIT=engine` |
+| the full-size block in the default build, summed unit by unit (16 tuners, 2 engines) | 2,974,297 cells, 526,158 um² with macros, worst slack +11 ps (nzc_buf); the flat top was not synthesized | `make synth` |
 | nzc_ingest layout, 16 carriers, without `HOLD_SLACK_MARGIN` | routed with no DRC violation; setup +98 ps (WC), +389 ps (BC); hold +50 ps (WC), -2 ps (BC) | `make -C syn route NZC_UNIT=ingest` |
 | mutants (34 one-line faults in `dv/mutants/table.tsv`) | 26 killed by their tests, 2 waived as equivalent with reasons, 3 surviving and proved equivalent by k-induction (3, 14, 26), 3 surviving (known issues) | `make mutants`, `make mutants-formal` |
 
@@ -237,10 +238,12 @@ Targets not met or not run:
   other beats, because for some starts frame lock needs the carrier tracked within about 1,800 symbols.
   The 6 dB case needs timing-loop settings of its own (KP 16000, KI 4096 with KI_SHIFT 10, LOCK_SHIFT 5);
   with the default KP 1000 and KI 16 the timing loop does not hold its sampling phase.
-- The engine with the equalizer and the full-size block have not been synthesized, and the engine has not
-  been synthesized again since its correlator was re-timed. The nzc_ingest layout with the 20 ps hold
-  margin stops in clock tree synthesis, where hold repair reaches the resizer's buffer limit. The
-  gate-level test and the Icarus run from X were not run.
+- The full-size block is synthesized one unit at a time, not as one flat netlist, so paths between units
+  are timed only against each unit's port budgets (`doc/implementation.rst`, Full-size block).
+- Layout misses its hold target on nzc_ingest after two runs: the best run routed with -2.0 ps of hold
+  slack at the fast corner, and the run with a 20 ps hold margin stops in clock tree synthesis, where
+  hold repair reaches the resizer's buffer limit. No other unit has a layout. The gate-level test and
+  the Icarus run from X were not run.
 - The scheduler proofs are bounded (depths 30 and 40) on a reduced model of 4 carriers; the wait bound of
   the specification (5,184 cycles for 16 carriers) is checked by a simulation assertion only.
 - CI on two cores was not run. From the processor time measured on the 8-core machine it is estimated at
