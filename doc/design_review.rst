@@ -132,7 +132,7 @@ the cases S1 to S6. Test names are ``dv/<unit|top>/<dir>:<run>`` entries of ``ma
        the wanted carrier disappears, and loss of signal is not reported reliably.
      - medium
      - Loss of signal is measured through a 23-tap low-pass filter whose coefficients software sets per carrier from the samples per symbol and roll-off. For two neighbours of roll-off 0.2, 6 dB stronger at 1.2 times the symbol rate, their power through the filter lies 57.9 dB (3 samples a symbol) to 39.2 dB (4 samples a symbol) below that of the wanted carrier.
-     - ``dv/unit/tuner:los_neighbours``, ``dv/unit/tuner:los_neighbours_near`` (both pass)
+     - ``dv/unit/tuner:los_neighbours``, ``dv/unit/tuner:los_neighbours_near`` and, at 3.5 samples a symbol through the top level, ``dv/top/load:los_neighbours`` (all pass)
 
 Equalizer, OQPSK, pilots and loss of signal
 -------------------------------------------
