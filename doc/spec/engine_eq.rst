@@ -95,12 +95,19 @@ in this order:
      run_nd = dd ? 0 : min(run_nd + 1, 255)
    if mode = CMA and DD_EN and run_dd >= DD_ON:   mode = DD, acq = 0
    else if mode = DD and run_nd >= DD_OFF:         mode = CMA
-   if mode = DD:   update with e = err and s = MU_DD if an error arrived for q and dd = 1
+   if mode = DD:   update with e = err and s = MU_DD if an error arrived for q and dd = 1,
+                   held if DD_GATE > 0 and |err.re| + |err.im| >= 2^(10 + DD_GATE)
    if mode = CMA:  update with e = e_cma(q) and s = MU_CMA if CMA_EN, q is odd and the job is not OQPSK
 
 dd is the carrier loop's lock flag that comes with the error. The switch to decision-directed updates
 therefore needs DD_ON consecutive locked symbols, and DD_OFF consecutive unlocked symbols return the
-stage to CMA. In DD mode a symbol with dd = 0 does not update the taps. On OQPSK the stage makes no CMA
+stage to CMA. In DD mode a symbol with dd = 0 does not update the taps. A held update leaves the taps
+unchanged and counts no clamp, but is an update in every other respect (its error power enters P). The
+hold keeps the taps away from decisions that cannot be right. The unique word and the pilots are BPSK
+symbols on the real axis, and nzc_carrier decides a QPSK symbol on a diagonal, so their error is about
+0.77 REF with a random imaginary sign. Left to update, the 64 symbols of a unique word turned the
+constellation by up to 30 degrees before the payload began (``dv/top/default:qpsk_two``), because the real
+axis is not a stable point of a QPSK decision-directed loop. On OQPSK the stage makes no CMA
 updates, so the taps stay where they were loaded (the centre tap for a new carrier) until DD mode starts,
 and the lock flag is counted at the I-rail slots only.
 
@@ -238,6 +245,10 @@ Bits not listed are reserved, written as zero and ignored.
      - [37]
      - 1 lets CMA update the taps
    * - 0
+     - DD_GATE
+     - [39:38]
+     - 0 updates on every error, n > 0 holds the updates with |e.re| + |e.im| >= 2^(10 + n)
+   * - 0
      - MU_DD
      - [44:40]
      - right shift of the decision-directed update
@@ -312,8 +323,10 @@ Unused bits of a state word are written as zero.
 Loop settings
 -------------
 
-The step sizes are the software's choice. With the AGC target at 2^26, CMA_R2 = 0x05000000,
-MU_CMA = 15, MU_DD = 16, DD_ON = 32, DD_OFF = 16 and REF = 8,000 in nzc_carrier, a 50 Msym/s QPSK
+The step sizes are the software's choice. DD_GATE = 2 holds errors beyond about half of REF = 8,000,
+which a QPSK symbol within 15 degrees of the real axis always has and a payload symbol at an Es/N0 of
+16 dB or more rarely has. With the AGC target at 2^26, CMA_R2 = 0x05000000,
+MU_CMA = 15, MU_DD = 16, DD_GATE = 2, DD_ON = 32, DD_OFF = 16 and REF = 8,000 in nzc_carrier, a 50 Msym/s QPSK
 carrier at an Es/N0 of 16 dB with echoes at T/2 (-6 dB, 180 degrees) and T (-6 dB, 0 degrees) delivers
 14 frames with 22 symbol errors in 14,336 payload symbols (1.5 x 10^-3) over 70 jobs, while the same
 jobs without the equalizer deliver no frame (``dv/top/engine_model_eq:multipath``). With MU_DD = 13 on
@@ -366,14 +379,15 @@ T/2 and T (the second carrier has none) at an Es/N0 of 20 dB.
      - QPSK, CMA only, 16 jobs
    * - dd
      - CMA, then DD once the lock flag has been set for 24 symbols, a 40-symbol gap in the lock flag that
-       returns the stage to CMA, 24 jobs; at least 1,000 updates in DD mode
+       returns the stage to CMA, 24 jobs, DD_GATE = 1; at least 1,000 updates in DD mode
    * - oqpsk_dd
      - OQPSK with per-rail errors at odd and even positions, no CMA updates, DD from symbol 100
    * - div_step
      - a step shift of 4 on the first carrier drives the tap energy over TAP_LIMIT: divergence, reset
        and CMA restart in every half, with eq_div and eq_acq compared; the second carrier keeps its taps
    * - div_channel
-     - DD tracking, then a change of the echoes at sample 2,400 drives the error power over ERR_LIMIT
+     - DD tracking with DD_GATE = 2, then a change of the echoes at sample 2,400 drives the error power
+       over ERR_LIMIT; at least 10 held updates
    * - clamp_bpsk_8psk
      - BPSK and 8PSK with step shifts of 1, which clamp taps and count the clamps
    * - swap_events

@@ -180,7 +180,7 @@ typedef struct {
 typedef struct {
     /* configuration */
     uint32_t cma_r2;
-    int mu_cma, cma_en, mu_dd, dd_en, div_en, dd_on, dd_off;
+    int mu_cma, cma_en, mu_dd, dd_en, div_en, dd_on, dd_off, dd_gate;
     uint32_t tap_limit, err_limit;
     int oqpsk;
     /* state */
@@ -194,7 +194,7 @@ typedef struct {
     uint8_t err_dd[NZC_JOB_OUTPUTS];
     int32_t delta[NZC_JOB_OUTPUTS][NZC_EQ_TAPS][2];
     uint8_t updated[NZC_JOB_OUTPUTS];
-    int updates_cma, updates_dd;
+    int updates_cma, updates_dd, holds;
     uint32_t power;
     int div_fired[2];
     int drop_low, drop_high;

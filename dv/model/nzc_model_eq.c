@@ -1,3 +1,4 @@
+#include <stdlib.h>
 #include <string.h>
 
 #include "nzc_model_engine.h"
@@ -62,6 +63,7 @@ void nzc_eq_begin(nzc_eq_t *eq, const nzc_eng_ctx_t *ctx, const nzc_token_t *tok
     eq->div_en = (int)nzc_eng_field(cfg[0], 46, 1);
     eq->dd_on = (int)nzc_eng_field(cfg[0], 48, 8);
     eq->dd_off = (int)nzc_eng_field(cfg[0], 56, 8);
+    eq->dd_gate = (int)nzc_eng_field(cfg[0], 38, 2);
     eq->tap_limit = (uint32_t)nzc_eng_field(cfg[1], 0, 32);
     eq->err_limit = (uint32_t)nzc_eng_field(cfg[1], 32, 32);
     eq->oqpsk = has_oqpsk && token->modulation == NZC_MOD_OQPSK;
@@ -111,6 +113,7 @@ static void eq_slot(nzc_eq_t *eq, int q)
     nzc_cplx_t e;
     int shift;
     int update = 0;
+    int hold = 0;
 
     if (!is_slot(eq, q)) return;
     if (q >= eq->drop_low && q <= eq->drop_high) return;
@@ -136,6 +139,8 @@ static void eq_slot(nzc_eq_t *eq, int q)
             e = eq->err[q];
             shift = eq->mu_dd;
             update = 1;
+            /* a large error marks a doubtful decision, such as a unique-word symbol taken as QPSK */
+            hold = eq->dd_gate && abs(e.re) + abs(e.im) >= (1 << (10 + eq->dd_gate));
         }
     } else if (eq->cma_en && (q & 1) && !eq->oqpsk) {
         e = eq->e_cma[q];
@@ -154,10 +159,11 @@ static void eq_slot(nzc_eq_t *eq, int q)
         /* a step beyond the tap range saturates the same way as the clamped one */
         d_re = d_re > (1 << 22) ? (1 << 22) : (d_re < -(1 << 22) ? -(1 << 22) : d_re);
         d_im = d_im > (1 << 22) ? (1 << 22) : (d_im < -(1 << 22) ? -(1 << 22) : d_im);
-        eq->delta[q][j][0] = (int32_t)d_re;
-        eq->delta[q][j][1] = (int32_t)d_im;
+        eq->delta[q][j][0] = hold ? 0 : (int32_t)d_re;
+        eq->delta[q][j][1] = hold ? 0 : (int32_t)d_im;
     }
     eq->updated[q] = 1;
+    eq->holds += hold;
     if (eq->mode) eq->updates_dd++;
     else eq->updates_cma++;
     if ((q % HALF_SPAN) < POWER_SPAN) {

@@ -29,6 +29,7 @@ extern "C" {
 #define EQ_MU_DD_SHIFT 40
 #define EQ_DD_EN_SHIFT 45
 #define EQ_DIV_EN_SHIFT 46
+#define EQ_DD_GATE_SHIFT 38
 #define EQ_DD_ON_SHIFT 48
 #define EQ_DD_OFF_SHIFT 56
 #define EQ_TAP_LIMIT_SHIFT 0
@@ -62,6 +63,7 @@ enum {
     EQ_DD_EN,
     EQ_MU_CMA,
     EQ_MU_DD,
+    EQ_DD_GATE,
     SETTINGS
 };
 
@@ -78,6 +80,8 @@ static const struct {
     /* the amplitude of the agc target of 2^26 */
     {"cfg_carrier_ref", 8000},
     {"cfg_eq_cma_en", 1},    {"cfg_eq_dd_en", 1},    {"cfg_eq_mu_cma", 15},  {"cfg_eq_mu_dd", 16},
+    /* decision-directed updates of |e.re| + |e.im| >= 4096, half the reference, leave the taps */
+    {"cfg_eq_dd_gate", 2},
 };
 
 typedef struct {
@@ -248,6 +252,7 @@ static void build(cfg_carrier_t *c)
                                   field((uint64_t)c->setting[EQ_CMA_EN], EQ_CMA_EN_SHIFT, 1) |
                                   field((uint64_t)c->setting[EQ_MU_DD], EQ_MU_DD_SHIFT, 5) |
                                   field((uint64_t)c->setting[EQ_DD_EN], EQ_DD_EN_SHIFT, 1) | field(1, EQ_DIV_EN_SHIFT, 1) |
+                                  field((uint64_t)c->setting[EQ_DD_GATE], EQ_DD_GATE_SHIFT, 2) |
                                   field(32, EQ_DD_ON_SHIFT, 8) | field(16, EQ_DD_OFF_SHIFT, 8);
     c->word[NZC_CTX_BANK_EQ][1] = field(0x01000000u, EQ_TAP_LIMIT_SHIFT, 32) | field(0xffffffffu, EQ_ERR_LIMIT_SHIFT, 32);
     carrier[CARRIER_REF_WORD] |= field((uint64_t)c->setting[CARRIER_REF], CARRIER_REF_SHIFT, CARRIER_REF_WIDTH);

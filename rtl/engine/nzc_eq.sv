@@ -62,6 +62,7 @@ module nzc_eq
     logic [4:0] mu_dd;
     logic dd_en;
     logic div_en;
+    logic [1:0] dd_gate;
     logic [7:0] dd_on;
     logic [7:0] dd_off;
     logic [31:0] tap_limit;
@@ -119,7 +120,14 @@ module nzc_eq
   logic arr_err_valid_q;
   logic arr_dd_q;
   nzc_cplx_t arr_err_q;
+  logic arr_hold_q;
   nzc_cplx_t arr_cma_q;
+  logic signed [16:0] err_wide_re;
+  logic signed [16:0] err_wide_im;
+  logic [16:0] err_abs_re;
+  logic [16:0] err_abs_im;
+  logic [17:0] err_sum;
+  logic err_doubtful;
   logic dd_counted;
   logic [7:0] run_dd_next;
   logic [7:0] run_nd_next;
@@ -330,12 +338,21 @@ module nzc_eq
     end
   end
 
+  // a large error marks a doubtful decision, such as a unique-word symbol taken as QPSK
+  assign err_wide_re = 17'(carrier_eq_err.err.re);
+  assign err_wide_im = 17'(carrier_eq_err.err.im);
+  assign err_abs_re = err_wide_re < 0 ? 17'(-err_wide_re) : 17'(err_wide_re);
+  assign err_abs_im = err_wide_im < 0 ? 17'(-err_wide_im) : 17'(err_wide_im);
+  assign err_sum = 18'(err_abs_re) + 18'(err_abs_im);
+  assign err_doubtful = cfg_q.dd_gate != 2'd0 && err_sum >= (18'(1) << (5'd10 + 5'(cfg_q.dd_gate)));
+
   always_ff @(posedge clk) begin
     if (arrive_slot) begin
       arr_pos_q <= arrive_tag.pos;
       arr_err_valid_q <= carrier_eq_err_valid;
       arr_dd_q <= carrier_eq_err.dd;
       arr_err_q <= carrier_eq_err.err;
+      arr_hold_q <= err_doubtful;
       arr_cma_q <= cma_err_q[CmaDelay];
     end
   end
@@ -361,6 +378,7 @@ module nzc_eq
       .clk           (clk),
       .rst_n         (rst_n),
       .slot_valid    (slot_valid),
+      .slot_hold     (update_dd && arr_hold_q),
       .slot_err      (update_dd ? arr_err_q : arr_cma_q),
       .slot_shift    (update_dd ? cfg_q.mu_dd : cfg_q.mu_cma),
       .slot_counted  (arr_pos_q[7:0] < 8'(PowerSpan)),
@@ -446,6 +464,7 @@ module nzc_eq
           mu_dd: staged_words[0][44:40],
           dd_en: staged_words[0][45],
           div_en: staged_words[0][46],
+          dd_gate: staged_words[0][39:38],
           dd_on: staged_words[0][55:48],
           dd_off: staged_words[0][63:56],
           tap_limit: staged_words[1][31:0],

@@ -6,6 +6,7 @@ module nzc_eq_update
     input  logic                                        clk,
     input  logic                                        rst_n,
     input  logic                                        slot_valid,
+    input  logic                                        slot_hold,
     input  nzc_cplx_t                                   slot_err,
     input  logic      [            4:0]                 slot_shift,
     input  logic                                        slot_counted,
@@ -30,6 +31,7 @@ module nzc_eq_update
 
   // stage 2: products
   logic valid2_q;
+  logic hold2_q;
   logic counted2_q;
   logic [4:0] shift2_q;
   nzc_cplx_t err2_q;
@@ -39,6 +41,7 @@ module nzc_eq_update
 
   // stage 3: sums
   logic valid3_q;
+  logic hold3_q;
   logic counted3_q;
   logic [4:0] shift3_q;
   logic signed [ProdW:0] grad_re_q[Taps];
@@ -47,6 +50,7 @@ module nzc_eq_update
 
   // stage 4: rounding half
   logic valid4_q;
+  logic hold4_q;
   logic counted4_q;
   logic [4:0] shift4_q;
   logic signed [SumW-1:0] half_value;
@@ -55,6 +59,7 @@ module nzc_eq_update
 
   // stage 5: shift and clamp
   logic valid5_q;
+  logic hold5_q;
   logic [4:0] shift5_q;
   logic signed [StepW-1:0] step_re_q[Taps];
   logic signed [StepW-1:0] step_im_q[Taps];
@@ -85,12 +90,13 @@ module nzc_eq_update
       valid3_q <= valid2_q;
       valid4_q <= valid3_q;
       valid5_q <= valid4_q;
-      valid6_q <= valid5_q;
+      valid6_q <= valid5_q && !hold5_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (slot_valid) begin
+      hold2_q <= slot_hold;
       counted2_q <= slot_counted;
       shift2_q <= slot_shift;
       err2_q <= slot_err;
@@ -103,8 +109,9 @@ module nzc_eq_update
   // error times the conjugate of the regressor
   always_ff @(posedge clk) begin
     if (valid2_q) begin
+      hold3_q <= hold2_q;
       counted3_q <= counted2_q;
-      shift3_q   <= shift2_q;
+      shift3_q <= shift2_q;
       for (int j = 0; j < Taps; j++) begin
         prod_q[j][0] <= err2_q.re * window2_q[j].re;
         prod_q[j][1] <= err2_q.im * window2_q[j].im;
@@ -118,8 +125,9 @@ module nzc_eq_update
 
   always_ff @(posedge clk) begin
     if (valid3_q) begin
+      hold4_q <= hold3_q;
       counted4_q <= counted3_q;
-      shift4_q   <= shift3_q;
+      shift4_q <= shift3_q;
       for (int j = 0; j < Taps; j++) begin
         grad_re_q[j] <= (ProdW + 1)'(prod_q[j][0]) + (ProdW + 1)'(prod_q[j][1]);
         grad_im_q[j] <= (ProdW + 1)'(prod_q[j][2]) - (ProdW + 1)'(prod_q[j][3]);
@@ -132,6 +140,7 @@ module nzc_eq_update
 
   always_ff @(posedge clk) begin
     if (valid4_q) begin
+      hold5_q  <= hold4_q;
       shift5_q <= shift4_q;
       for (int j = 0; j < Taps; j++) begin
         round_re_q[j] <= SumW'(grad_re_q[j]) + half_value;

@@ -332,9 +332,10 @@ static void build_context(carrier_t *c)
     timing[0] = (uint64_t)step | ((uint64_t)1000 << 32) | ((uint64_t)16 << 48);
     timing[1] = (uint64_t)0 | ((uint64_t)0 << 8) | ((uint64_t)4 << 16) | ((uint64_t)6 << 20) | ((uint64_t)1 << 24);
 
-    /* equalizer: cma from the centre tap, divergence on a tap energy of four */
+    /* equalizer: cma from the centre tap, divergence on a tap energy of four, dd updates with
+       |e.re| + |e.im| >= 4096 held */
     c->ctx.cfg[NZC_BANK_EQ][0] = (uint64_t)0x05000000u | ((uint64_t)15 << 32) | ((uint64_t)1 << 37) |
-                                 ((uint64_t)16 << 40) | ((uint64_t)1 << 45) | ((uint64_t)1 << 46) |
+                                 ((uint64_t)2 << 38) | ((uint64_t)16 << 40) | ((uint64_t)1 << 45) | ((uint64_t)1 << 46) |
                                  ((uint64_t)32 << 48) | ((uint64_t)16 << 56);
     c->ctx.cfg[NZC_BANK_EQ][1] = (uint64_t)0x01000000u | ((uint64_t)0xffffffffu << 32);
 

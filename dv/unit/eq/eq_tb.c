@@ -58,7 +58,8 @@ static long dd_start;
 static long dd_gap_start, dd_gap_end;
 static long symbols[CARRIERS];
 static long mismatches;
-static long outputs_checked, taps_checked, words_checked, updates_seen, divergences, acq_samples, dd_updates;
+static long outputs_checked, taps_checked, words_checked, updates_seen, divergences, acq_samples, dd_updates,
+    held_updates;
 static uint32_t sat_expected;
 static int resets;
 
@@ -164,6 +165,12 @@ static uint64_t cfg_word0(uint32_t r2, int mu_cma, int cma_en, int mu_dd, int dd
            ((uint64_t)dd_en << 45) | ((uint64_t)div_en << 46) | ((uint64_t)dd_on << 48) | ((uint64_t)dd_off << 56);
 }
 
+/* DD_GATE: decision-directed updates with |e.re| + |e.im| >= 2^(10 + gate) leave the taps */
+static uint64_t cfg_gate(int gate)
+{
+    return (uint64_t)gate << 38;
+}
+
 /* variants: 0 cma, 1 cma then dd with a lock gap, 2 oqpsk dd, 3 divergence by step size,
    4 divergence by a channel change, 5 bpsk and 8psk with clamped taps */
 int eqt_setup(int variant, int seed)
@@ -196,7 +203,8 @@ int eqt_setup(int variant, int seed)
         dd_start = 300;
         dd_gap_start = 900;
         dd_gap_end = 940;
-        for (int c = 0; c < CARRIERS; c++) ctx[c].cfg[NZC_BANK_EQ][0] = cfg_word0(25000000u, 14, 1, 12, 1, 0, 24, 16);
+        for (int c = 0; c < CARRIERS; c++)
+            ctx[c].cfg[NZC_BANK_EQ][0] = cfg_word0(25000000u, 14, 1, 12, 1, 0, 24, 16) | cfg_gate(1);
         break;
     case 2:
         dd_start = 100;
@@ -220,7 +228,7 @@ int eqt_setup(int variant, int seed)
         stim[0].change_echo[1][0] = -0.9;
         stim[0].change_echo[2][1] = 0.8;
         for (int c = 0; c < CARRIERS; c++) {
-            ctx[c].cfg[NZC_BANK_EQ][0] = cfg_word0(25000000u, 14, 1, 12, 1, 1, 24, 8);
+            ctx[c].cfg[NZC_BANK_EQ][0] = cfg_word0(25000000u, 14, 1, 12, 1, 1, 24, 8) | cfg_gate(2);
             ctx[c].cfg[NZC_BANK_EQ][1] = 0x08000000ull | (0x00200000ull << 32);
         }
         break;
@@ -282,6 +290,7 @@ void eqt_job(int slot, int carrier, int fresh, int lost, int close)
     nzc_eq_end(&model, state_out);
     updates_seen += model.updates_cma + model.updates_dd;
     dd_updates += model.updates_dd;
+    held_updates += model.holds;
     job->saturations = model.saturations;
     sat_expected += model.saturations;
     for (int w = 0; w < NZC_EQ_STATE_WORDS; w++) {
@@ -404,9 +413,9 @@ int eqt_finish(long long sat_seen)
         mismatches++;
     }
     printf("eq_tb: %ld outputs, %ld tap sets, %ld state words checked; %ld updates (%ld in DD mode), "
-           "%ld divergences, %ld acquisition samples, %u saturations\n",
-           outputs_checked, taps_checked, words_checked, updates_seen, dd_updates, divergences, acq_samples,
-           sat_expected);
+           "%ld held, %ld divergences, %ld acquisition samples, %u saturations\n",
+           outputs_checked, taps_checked, words_checked, updates_seen, dd_updates, held_updates, divergences,
+           acq_samples, sat_expected);
     return (int)mismatches;
 }
 
@@ -416,6 +425,7 @@ long long eqt_count(int what)
     case 0: return updates_seen;
     case 1: return dd_updates;
     case 2: return divergences;
+    case 4: return held_updates;
     default: return acq_samples;
     }
 }

@@ -441,6 +441,8 @@ module tb_eq;
       reason = $sformatf("only %0d divergences", eqt_count(2));
     else if ($value$plusargs("need_acq=%d", need) && eqt_count(3) < need)
       reason = $sformatf("only %0d acquisition samples", eqt_count(3));
+    else if ($value$plusargs("need_hold=%d", need) && eqt_count(4) < need)
+      reason = $sformatf("only %0d held DD updates", eqt_count(4));
     finish(reason == "", reason);
   end
 
