@@ -105,7 +105,24 @@ def apply(row, text):
 
 
 def proof_file(row):
-    return ROOT / "dv" / "mutants" / f"m{row['id']}.sby"
+    # an eqy proof where one is written, otherwise a SymbiYosys miter
+    eqy = ROOT / "dv" / "mutants" / f"m{row['id']}.eqy"
+    return eqy if eqy.exists() else ROOT / "dv" / "mutants" / f"m{row['id']}.sby"
+
+
+def run_eqy(eqy_file, timeout):
+    log = eqy_file.with_suffix(".log")
+    command = ["eqy", "-f", "-d", str(eqy_file.parent / "eqy"), eqy_file.name]
+    try:
+        with open(log, "w") as handle:
+            status = subprocess.run(command, cwd=eqy_file.parent, stdout=handle, stderr=subprocess.STDOUT,
+                                    timeout=timeout, env=dict(os.environ, TMPDIR="/tmp")).returncode
+    except subprocess.TimeoutExpired:
+        return False, f"eqy ran past {timeout} s"
+    partitions = log.read_text().count("Proved equivalence of partition")
+    if status != 0 or partitions == 0:
+        return False, f"eqy failed (status {status}, see {log})"
+    return True, f"eqy proved all {partitions} partitions equivalent"
 
 
 def prove_row(row):
@@ -124,6 +141,10 @@ def prove_row(row):
     template = proof_file(row).read_text()
     sby_file = work / proof_file(row).name
     sby_file.write_text(template.replace("@ROOT@", str(ROOT)).replace("@MUTANT@", str(mutant_file)))
+    if sby_file.suffix == ".eqy":
+        proved, text = run_eqy(sby_file, 1800)
+        return proved, ("proved equivalent by " + str(proof_file(row).relative_to(ROOT)) + ": " + text
+                        if proved else "proof failed: " + text)
     results = []
     for task, mode, depth, engine in nzc_formal.plan(sby_file):
         results.append(nzc_formal.run_task(sby_file, task, mode, depth, engine, work / "sby", 1800))
