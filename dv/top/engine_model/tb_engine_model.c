@@ -25,9 +25,12 @@ extern "C" {
                        (1 << NZC_FLAG_CTX_ERROR) | (1 << NZC_FLAG_LOS))
 
 /* symbol errors of the decoded payload against the transmitted one */
+#define SER_HELD 4
+
 typedef struct {
-    uint8_t bit[MAX_FRAME_BITS];
-    int bits;
+    uint8_t bit[SER_HELD][MAX_FRAME_BITS];
+    int bits[SER_HELD];
+    int held;
     int open;
     uint64_t symbols;
     uint64_t symbol_errors;
@@ -232,7 +235,8 @@ static int frame_bit(const char *hex, int i)
     return (value >> (3 - i % 4)) & 1;
 }
 
-/* payload decisions from the LLR entries; a frame is scored at its record */
+/* payload decisions from the LLR entries; a frame is scored at its record, which the frame stage holds
+   until the window after the frame's last symbol has closed, so the next frame's entries may come first */
 static void ser_feed(carrier_t *c, ser_t *ser, const nzc_entry_t *entry, int count)
 {
     for (int i = 0; i < count; i++) {
@@ -240,36 +244,47 @@ static void ser_feed(carrier_t *c, ser_t *ser, const nzc_entry_t *entry, int cou
         if (e->kind == NZC_OUT_LLR) {
             int n = (int)((e->data[0] >> 18) & 3);
             if ((e->data[0] >> 20) & 1) {
-                ser->bits = 0;
+                if (ser->open && ser->held + 1 < SER_HELD) ser->held++;
+                else if (ser->open) ser->unmatched++;
+                ser->bits[ser->held] = 0;
                 ser->open = 1;
             }
-            for (int k = 0; k < n && ser->open && ser->bits < MAX_FRAME_BITS; k++)
-                ser->bit[ser->bits++] = (uint8_t)((e->data[0] >> (6 * k + 5)) & 1);
+            for (int k = 0; k < n && ser->open && ser->bits[ser->held] < MAX_FRAME_BITS; k++)
+                ser->bit[ser->held][ser->bits[ser->held]++] = (uint8_t)((e->data[0] >> (6 * k + 5)) & 1);
         } else if (e->kind == NZC_OUT_REC_LO && ser->open) {
             uint16_t flags = (uint16_t)(e->data[0] & 0xffff);
             uint64_t stamp = ((uint64_t)e->data[1] >> 16) | ((uint64_t)e->data[2] << 16) |
                              ((uint64_t)(e->data[3] & 0xffff) << 48);
             int best = -1;
-            ser->open = 0;
+            /* the oldest frame whose record is outstanding */
+            int bits = ser->bits[0];
+            const uint8_t *bit = ser->bit[0];
+
             for (int f = 0; f < c->frame_count; f++) {
                 if (best < 0 || fabs(c->frame_uw[f] - (double)stamp) < fabs(c->frame_uw[best] - (double)stamp)) best = f;
             }
             if (best < 0 || fabs(c->frame_uw[best] - (double)stamp) > 8 * c->period ||
-                ser->bits != c->frame_length[best] * c->bits_per_symbol) {
+                bits != c->frame_length[best] * c->bits_per_symbol) {
                 ser->unmatched++;
-                continue;
-            }
-            if (flags & EXCUSED_FLAGS) continue;
-            for (int sym = 0; sym < c->frame_length[best]; sym++) {
-                int wrong = 0;
-                for (int b = 0; b < c->bits_per_symbol; b++) {
-                    int i_bit = sym * c->bits_per_symbol + b;
-                    wrong |= ser->bit[i_bit] != frame_bit(c->frame_bits[best], i_bit);
+            } else if (!(flags & EXCUSED_FLAGS)) {
+                for (int sym = 0; sym < c->frame_length[best]; sym++) {
+                    int wrong = 0;
+                    for (int b = 0; b < c->bits_per_symbol; b++) {
+                        int i_bit = sym * c->bits_per_symbol + b;
+                        wrong |= bit[i_bit] != frame_bit(c->frame_bits[best], i_bit);
+                    }
+                    ser->symbol_errors += (uint64_t)wrong;
                 }
-                ser->symbol_errors += (uint64_t)wrong;
+                ser->symbols += (uint64_t)c->frame_length[best];
+                ser->frames++;
             }
-            ser->symbols += (uint64_t)c->frame_length[best];
-            ser->frames++;
+            if (ser->held > 0) {
+                memmove(ser->bit[0], ser->bit[1], sizeof(ser->bit[0]) * (size_t)ser->held);
+                memmove(&ser->bits[0], &ser->bits[1], sizeof(ser->bits[0]) * (size_t)ser->held);
+                ser->held--;
+            } else {
+                ser->open = 0;
+            }
         }
     }
 }
@@ -986,7 +1001,6 @@ int em_ser_better(int c)
     rate_with = (double)with->symbol_errors / (double)with->symbols;
     rate_without = without->symbols ? (double)without->symbol_errors / (double)without->symbols : 1.0;
     return rate_with < rate_without;
-    return (int)errors;
 }
 
 #ifdef __cplusplus

@@ -86,7 +86,7 @@ A failing check listed in `dv/known_issues.txt` is reported as KNOWN and does no
 | `make coverage` | merges the coverage that `make test COVERAGE=1` wrote and checks RTL lines and branches against 90% each and the test plan's cover points (`dv/coverage_exclusions.txt`, `dv/coverage_plan.txt`) |
 | `make formal` | every task of the SymbiYosys proofs in `formal/`, each passing only on a proof or a bounded pass at its stated depth |
 | `make mutants` | the active rows of `dv/mutants/table.tsv`, each applied to a copy, built once and run against its test; a survivor passes only with a passing equivalence proof or a waiver |
-| `make mutants-formal` | the equivalence proofs of surviving mutants alone (`dv/mutants/m<id>.sby`); none is written yet, so it fails |
+| `make mutants-formal` | the equivalence proofs of surviving mutants alone (`dv/mutants/m<id>.eqy` for eqy, `m<id>.sby` for a SymbiYosys miter) |
 | `make synth`, `make pnr` | the OpenROAD flow on ASAP7 (outside CI) |
 | `make header` | regenerates `include/nzc_regs.h` |
 | `make acquisition` | 100 seeded acquisition trials through the whole chain of the C model (outside CI) |
@@ -124,7 +124,8 @@ not listed here were not measured yet (see the known issues).
 |---|---|---|
 | QPSK carrier end to end through the top level: 50 Msym/s, 2.25 samples a symbol (k = 1), 1% carrier offset, +100 ppm symbol clock, Es/N0 20 dB, beside a 3.2 Msym/s carrier at k = 5 | every engine output entry, job descriptor and AXI burst equal to the C model; 56 of 57 frames of the fast carrier error-free, its acquisition frame flagged ACQUIRE with 1 wrong bit of 2,048; both frames of the slow carrier error-free | `make test` (`dv/top/system:qpsk_two`) |
 | START right after reset with RAM models that return random data before the first write | same checks; the first two frames of the fast carrier flagged ACQUIRE with 4 and 1 wrong bits, the rest error-free | `make test` (`dv/top/system:start_after_reset`) |
-| the default build (equalizer and OQPSK) through the top level | every grant, descriptor, engine entry and burst equal to the C model in `commands`, `bus_error_a` and `own_job`; `qpsk_two` and `ctx_sbe` fail their payload check (known issues) | `make test` (`dv/top/default`, `dv/top/no_oqpsk`) |
+| the default build (equalizer and OQPSK) through the top level | every grant, descriptor, engine entry and burst equal to the C model in `qpsk_two` and `ctx_sbe`, where the 50 Msym/s carrier writes 56 and 22 error-free frames and one flagged frame each; `commands`, `bus_error_a` and `own_job` passed before the equalizer's update hold and were not run again | `make test` (`dv/top/default`, `dv/top/no_oqpsk`) |
+| two-ray channel (echoes at T/2 and T, -6 dB) on a 50 Msym/s QPSK carrier at Es/N0 16 dB, 70 jobs, engine level, equalizer against the C model without it on the same jobs | with the equalizer 12 symbol errors in 14,336 payload symbols (8.4 x 10^-4) in 14 frames, every one flagged ACQUIRE; without it no frame | `make test` (`dv/top/engine_model_eq:multipath`) |
 | equalizer unit: CMA, decision-directed LMS, OQPSK per-rail updates, divergence forced by a step setting and by a channel change, two carriers back to back, reset in mid-job | every output sample, event bit, tap, saved word and saturation count equal to the C model | `make test` (`dv/unit/eq`) |
 | equalizer bank budget | 28 accesses per engine per job boundary (2 configuration loads, 13 state loads, 13 saves), 56 for both engines within the 64-cycle swap | `doc/spec/engine_eq.rst`, checked by the bound checkers in `dv/unit/eq:swap_events` |
 | OQPSK carrier through the top level (engine model): 50 Msym/s, 2.25 samples a symbol, 1% offset, +100 ppm, Es/N0 20 dB, beside a 2 Msym/s QPSK carrier (-100 ppm) | every timing output, carrier output and engine entry equal to the C model; 26 frame records in 130 jobs, 20 of them without a flag | `make test` (`dv/top/engine_model:top_oqpsk_slow`) |
@@ -135,7 +136,8 @@ not listed here were not measured yet (see the known issues).
 | sixteen carriers at 360 Msym/s (BPSK, QPSK, OQPSK, 8PSK, 250 ksym/s to 50 Msym/s, +100 ppm), 560,000 cycles, bus stalls | no beat lost, no stream gap, no dropped job or frame, no late grant, every carrier granted; longest wait 941 cycles, high-water mark 1,528 samples; 1,717 grants, 365,290 entries and 3,724 bursts equal to the model; two buffers reached their threshold in the same cycle 3 times (cover point); payload check passes (the OQPSK carrier's frames are all flagged; see the known issues for one unflagged 8PSK frame) | `make test` (`dv/top/load:mix`) |
 | review mix of 7 carriers at 50 Msym/s and 9 at 1.111 Msym/s, 2.1 M cycles, scheduler unit | measured occupancy 90.0% over a 2^20-cycle window (the test shortens the 2^24 minimum through a parameter), longest wait 670 cycles | `make test` (`dv/unit/sched:r8`) |
 | channel events under full load (16 carriers, 360 Msym/s): loss of signal at 50 Msym/s, 45, 90 and 180 degree phase steps | loss of signal reported after 138 symbols (limit 512), timing unlock reported and flagged, frame lock again 2,641 symbols after the return (limit 4,096), one frame lost; every step flagged SLIP with the interrupt; no unflagged frame with wrong data after acquisition | `make test` (`dv/top/load:events`) |
-| loss of signal at 250 ksym/s (k = 8) | reported 119 symbols after the fade, limit 512 | `make test` (`dv/top/load:los_slow`) |
+| loss of signal at 250 ksym/s (k = 8) | reported 46 symbols after the fade, limit 512, and never with the carrier on the air | `make test` (`dv/top/load:los_slow`) |
+| loss of signal at 250 ksym/s (k = 8) between two neighbours 6 dB stronger at 1.2 times the symbol rate, roll-off 0.2 (review case S6) | reported 46 symbols after the fade, limit 512, and never with the carrier on the air | `make test` (`dv/top/load:los_neighbours`) |
 | loss of signal between two neighbours 6 dB stronger at +0.20 and -0.22 of the output rate, 4 samples a symbol, roll-off 0.2, tuner unit | asserted after 44.2 symbols, released after 107.2 symbols | `make test` (`dv/unit/tuner:los_neighbours_near`) |
 | loss of signal at k = 3, window 128 symbols, 2 samples a symbol, tuner unit | asserted after 216.4 symbols, released after 86.5 symbols | `make test` (`dv/unit/tuner:los`) |
 | sixteen carriers (one at 50 Msym/s, fifteen at 3.2 Msym/s) with single-bit context errors in state and configuration | every carrier bit-exact with the model, CTX_SBE equal to the errors injected, configuration words written back | `make test` (`dv/top/faults:ctx_sbe`, `dv/top/lean:ctx_sbe`) |
@@ -179,13 +181,6 @@ Features not complete:
 
 Tests that fail and stay in the suite (`dv/known_issues.txt`):
 
-- With the equalizer (`dv/top/default` and `dv/top/no_oqpsk`), `qpsk_two` and `ctx_sbe` write unflagged
-  frames with 1 of 2,048 wrong bits, the RTL equal to the model.
-- `dv/top/engine_model_eq:multipath` (two-ray echo at T/2 and T, -6 dB, equalizer against none): every
-  engine output equals the model, but since the frame stage's ACQUIRE rule and record hold were merged
-  none of the 14 records is matched to a transmitted frame by its timestamp, so neither symbol error rate
-  is measured and the comparison fails. Before that merge the run gave 22 symbol errors in 14,336 payload
-  symbols with the equalizer and no frame without it.
 - `dv/top/system:reset_traffic`: after the reset in traffic the 3.2 Msym/s carrier delivers three frames and
   none is error-free (the restart lands later in the stream since APB transfers have a wait state).
 - In `dv/top/load:mix` the 8PSK carrier at 30 Msym/s writes one unflagged frame with 1 of 3,072 wrong bits
@@ -200,9 +195,6 @@ Tests that fail and stay in the suite (`dv/known_issues.txt`):
   target 95), and the outcome of a trial changes with the beat at which the carrier starts.
   `dv/top/load:acquire_1`, `acquire_4` and `acquire_5` do not lock at the top level; `acquire_1` and
   `acquire_5` locked before APB transfers got a wait state, which moved the carrier's start.
-- `dv/top/load:los_neighbours`: the review case S6 at the top level (250 ksym/s at k = 8 between neighbours
-  6 dB stronger at 1.2 times the symbol rate) never reports loss of signal, although the tuner unit run
-  `dv/unit/tuner:los_neighbours_near` of the same case at 4 samples a symbol passes.
 - `dv/top/faults:ctx_dbe_cfg`: the configuration error, restart and cancel of the pending command are
   reached, but carriers 1 to 13 write no frame in the run, so the payload check has no error-free frame.
 - `dv/top/faults:ctx_reset_load`: in the reference run with every carrier on, carriers 1 to 15 write no
@@ -227,11 +219,11 @@ Targets not met or not run:
 - Of the 44 cover points of the test plan only two are written as cover properties, so `make coverage`
   fails every cover-point group (listed as known issues).
 - CI on two cores was not measured.
-- Mutants 3, 4, 14, 26, 30, 34 and 36 survive (reasons in `dv/known_issues.txt`). Mutants 3, 4, 14 and 26
+- Mutants 3, 4, 14, 26, 30 and 36 survive (reasons in `dv/known_issues.txt`). Mutants 3, 4, 14 and 26
   read as equivalent, but eqy cannot prove them, because each is invisible only from reset or only while
-  the output is not valid. Mutant 34 writes outside an array, and mutant 30, killed before the correlator
-  was re-timed, reads outside one; neither is proved. Mutant 36 survives because no run saturates the
-  OQPSK timing error.
+  the output is not valid. Mutant 30, killed before the correlator was re-timed, reads outside an array
+  and is not proved. Mutant 36 survives because no run saturates the OQPSK timing error. Mutant 34, which
+  writes outside an array, survives and is proved equivalent by eqy (`dv/mutants/m34.eqy`).
 - The unit tests of nzc_mf and nzc_ingest still use their own models (`dv/unit/mf/nzc_mf_model.c`,
   `dv/unit/ingest/nzc_ingest_ref.c`), which repeat the block model; the tuner, timing, carrier and frame
   unit tests call the block model.
