@@ -281,8 +281,7 @@ Every run starts from random initial state with assertions on.
        Software writes every symbol-domain word, reads it back and issues START right after reset. Every
        unit checker runs, the engine model runs every job, and every engine entry and every memory burst
        is compared bit for bit per carrier. At the end at least three frames of the fast carrier must
-       carry LLR signs equal to the transmitted payload, and no unflagged frame after the first error-free
-       one may differ
+       carry LLR signs equal to the transmitted payload, and no unflagged frame may differ
      - use case 1, build order
      - R6
    * - start_after_reset
@@ -514,14 +513,16 @@ Each shipped build has its own top-level folder, built once, whose ``sim.f`` rea
    * - los_slow
      - a QPSK carrier at 250 ksym/s (k = 8, 3.5 samples a symbol) that loses its signal at symbol 100 for
        2,000 symbols, beside a QPSK carrier at 50 Msym/s and 12 dB that keeps the DMA busy, over 560,000
-       cycles; TUNER_LOS assert 13 and release 19, half and 0.7 of the level of 27 that the tuner model
-       measures with the carrier present. Loss of signal reported within 512 symbols
+       cycles; TUNER_LOS assert 10 and release 14, half and 0.7 of the level of 20 that the carrier
+       gives through the loss-of-signal filter programmed for 3.5 samples a symbol and roll-off 0.2. Loss of
+       signal reported within 512 symbols of the fade and never while the carrier is on the air
      - use case 3
      - R7
    * - los_neighbours
      - the review case S6: the carriers of los_slow, the slow one between two QPSK carriers 6 dB stronger at
-       1.2 times the symbol rate (300 kHz); TUNER_LOS assert 22 and release 31 by the
-       same rule from a level of 45 (the slow carriers have roll-off 0.2). Loss of signal reported within 512 symbols
+       1.2 times the symbol rate (300 kHz), with the TUNER_LOS levels of los_slow. The filter holds the
+       neighbours to about 0.2 after the fade. Loss of signal reported within 512 symbols of the fade and
+       never while the carrier is on the air
      - use case 3
      - S6
 
@@ -545,13 +546,15 @@ dv/gen/nzc_events.py checks, for every watched carrier:
 
 * every loss-of-signal fade: STATUS.LOS or the LOS cause seen within the limit, counted in symbols from
   the fade to the poll that saw it;
+* no rise of STATUS.LOS while the carrier is on the air, that is outside a fade and the report limit after
+  its return;
 * with the unlock option, the TIMING_UNLOCK cause, STATUS.TIMING_LOCK low and a frame flagged
   TIMING_UNLOCK around the fade;
 * with a reacquisition limit, STATUS.FRAME_LOCK low after the fade and high again within the limit after
   the signal returns;
 * every phase step: a frame flagged SLIP at or after the step and the SLIP cause;
-* every unflagged frame after the first error-free one equal to the transmitted payload (saturation and
-  overrange flags do not excuse a frame);
+* every unflagged frame equal to the transmitted payload (saturation and overrange flags do not excuse a
+  frame);
 * at most one frame lost per event among the frames on the air between the first and the last record.
 
 While a cause is set the testbench also checks that ``irq`` is high, then clears the cause.
@@ -618,7 +621,7 @@ runs add.
        pending command
    * - R4
      - qpsk_two (partly), load:events
-     - no unflagged frame after acquisition differs from the transmitted payload; 45, 90 and 180 degree
+     - no unflagged frame differs from the transmitted payload; 45, 90 and 180 degree
        steps under full load flagged SLIP with the interrupt; steps after the last pilot and in frames
        without pilots are planned (phase_step_edges)
    * - R5
@@ -796,19 +799,19 @@ dv/top/system``. The loop settings of qpsk_two were chosen on its first seed. Wi
    * - top level, load:mix
      - fail, on the payload check only. The sixteen carriers over 560,000 cycles: no beat lost after the
        first ready cycle, no stream gap or global cause before the end of the stimulus, no dropped job or
-       frame, no late grant, every carrier granted (the 250 ksym/s carrier once). Longest wait 941 cycles,
-       high-water mark 1,528 samples (the 8PSK carrier at 30 Msym/s, 3.75 samples a symbol), no job past
-       576 cycles. 1,717 grants, 365,290 engine entries and 3,724 bursts compared with no mismatch.
-       ``threshold_same_cycle`` hit three times (carriers 2 and 6). This run was made before OQPSK was built
-       in nzc_carrier. With OQPSK built, the OQPSK carrier writes two frames with about half their bits
-       wrong, and the 8PSK carrier at 30 Msym/s writes one unflagged frame with one wrong bit of 3,072 after
-       three frames flagged SLIP.
+       frame, no late grant, every carrier granted. Longest wait 741 cycles, high-water mark 1,499 samples
+       (the 8PSK carrier at 30 Msym/s, 3.75 samples a symbol). 1,717 grants, 378,123 engine entries and
+       3,846 bursts compared with no mismatch. ``threshold_same_cycle`` hit three times (carriers 7 and 8).
+       The 8PSK carrier at 30 Msym/s slips by 45 degrees about every fifth frame, each slip caught at a
+       pilot and its frame flagged SLIP, and writes frame 12 unflagged with one wrong bit of 3,072 (symbol
+       382, no slip at the next check). Every other carrier's unflagged frames are error-free.
    * - top level, load:los_slow
-     - pass. Loss of signal reported 119 symbols after the fade; 242 grants, 55,153 entries and 534 bursts
+     - pass. Loss of signal reported 46 symbols after the fade; 242 grants, 55,170 entries and 534 bursts
        compared.
    * - top level, load:los_neighbours
-     - fail. Loss of signal is never reported: the tuner model measures 45 with the carrier present and
-       still 29 after the fade, above the assert level of 22.
+     - pass. Loss of signal reported 46 symbols after the fade. Its levels had been set from the level of
+       the whole output band (45), so the carrier alone read below the assert level through the programmed
+       filter, and loss of signal was reported 74 symbols after the start, with the carrier on the air.
    * - top level, load:events
      - pass. Carrier 0: loss of signal reported 138 symbols after the fade (STATUS polled every 256 cycles),
        timing unlock reported 772 symbols after it with a frame flagged TIMING_UNLOCK, frame lock again
@@ -1047,8 +1050,8 @@ Mutants
 dv/mutants/table.tsv holds the 30 one-line faults with the test that catches each one (a folder, or
 ``folder:run`` for one run). ``make mutants`` applies each row to a copy of the tree, builds the folder's
 testbench once and runs the named test. A row passes when the test fails on it. A row that survives passes
-only when it has an equivalence proof ``dv/mutants/m<id>.sby`` that passes, or a written waiver, and at most
-two rows are waived. ``make mutants-formal`` runs the proofs alone.
+only when it has an equivalence proof ``dv/mutants/m<id>.eqy`` or ``m<id>.sby`` that passes, or a written
+waiver, and at most two rows are waived. ``make mutants-formal`` runs the proofs alone.
 
 In ``make mutants`` 24 rows were killed by their unit folders, rows 8 and 16 are waived with the reasons in
 the table, and rows 3, 4, 14 and 26 survive (known issues). Row 25 had lost its line, which had moved from
@@ -1065,3 +1068,10 @@ design from any state, while each of these mutants differs only before the first
 output is not valid. A miter of nzc_tuner for mutant 3, compared on the valid, epoch, gap and overrange
 outputs, was run with ``abc pdr`` and reached no result within 1,800 s, so no proof file is committed and
 the four rows stay known issues.
+
+An eqy proof (``m<id>.eqy``) takes the same placeholders and passes when eqy proves every partition.
+Mutant 34 extends the tap-energy loop of nzc_eq_filter by one pass, which writes ``energy1_q[11]`` one past
+the array, so the write is dropped. ``dv/mutants/m34.eqy`` maps the memories of both versions to flops
+before the comparison, because the default memory pass packs the mutant's extra write into wider words
+and no register would then match by name. ``make mutants-formal`` proved all 187 partitions equivalent
+(in about ten minutes on the loaded machine); ``make mutants`` was not run.

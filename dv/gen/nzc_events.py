@@ -119,6 +119,16 @@ def check_carrier(index, report, log, ring, limits, last_beat):
                     problems.append(f"fade at symbol {at:.0f}: frame lock {latency:.0f} symbols after the return, "
                                     f"limit {limits.reacquire}")
 
+    # loss of signal while the carrier is on the air, allowing the report limit after each return
+    excused = [(beat_of(a), beat_of(b) + limits.los * period / 2.0) for a, b in silent]
+    previous = 0
+    for beat, status, _ in log:
+        rising = status & STATUS_LOS and not previous & STATUS_LOS
+        previous = status
+        if rising and not any(low <= beat <= high for low, high in excused):
+            problems.append(f"loss of signal reported at symbol {(2.0 * beat - start) / period:.0f} with the "
+                            "carrier on the air")
+
     # phase steps: a slip flagged on a frame at or after the step, and the interrupt
     for step in report["phase_steps"]:
         at = float(step["at"])
@@ -133,21 +143,14 @@ def check_carrier(index, report, log, ring, limits, last_beat):
             notes.append(f"phase step of {step['deg']} degrees at symbol {at:.0f}: frame {nearby[0]['frame']['sequence']}"
                          f" flagged SLIP, interrupt after {symbols_between(beat_of(at), irq, period):.0f} symbols")
 
-    # every unflagged frame after the first exact one carries the transmitted payload
-    exact_seen = False
+    # every unflagged frame carries the transmitted payload
     for r in ring:
         if "error" in r:
             problems.append(f"slot {r['slot']}: {r['error']}")
             continue
-        excused = r["flags"] & ~NOT_EXCUSING
-        if r["wrong"] == 0 and not excused:
-            exact_seen = True
-        if r["wrong"] and not excused:
-            text = f"slot {r['slot']} frame {r['frame']['sequence']} (flags {r['flags']:04x}): {r['wrong']} wrong bits"
-            if exact_seen:
-                problems.append("unflagged frame with wrong data: " + text)
-            else:
-                notes.append("acquisition: " + text)
+        if r["wrong"] and not r["flags"] & ~NOT_EXCUSING:
+            problems.append(f"unflagged frame with wrong data: slot {r['slot']} frame {r['frame']['sequence']} "
+                            f"(flags {r['flags']:04x}): {r['wrong']} wrong bits")
 
     # frames lost while the signal was on the air, between the first and the last record
     written = sorted({r["frame"]["sequence"] for r in ring if "frame" in r})

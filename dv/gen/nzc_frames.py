@@ -7,25 +7,11 @@ import os
 import struct
 import sys
 
-# record flags that excuse a frame from the payload comparison
-FLAG_DISC = 0
-FLAG_SLIP = 2
-FLAG_TRUNCATED = 4
-FLAG_CTX_ERROR = 5
-FLAG_LOS = 6
-FLAG_EQ_RESET = 8
-FLAG_CARRIER_DROP = 12
-FLAG_ACQUIRE = 13
-EXCUSED = (
-    (1 << FLAG_DISC)
-    | (1 << FLAG_SLIP)
-    | (1 << FLAG_TRUNCATED)
-    | (1 << FLAG_CTX_ERROR)
-    | (1 << FLAG_LOS)
-    | (1 << FLAG_EQ_RESET)
-    | (1 << FLAG_CARRIER_DROP)
-    | (1 << FLAG_ACQUIRE)
-)
+# every record flag excuses a frame from the payload comparison except input overrange and saturation,
+# which mark a frame without saying that its data is unreliable
+FLAG_OVR = 1
+FLAG_SATURATION = 11
+EXCUSED = 0xFFFF & ~((1 << FLAG_OVR) | (1 << FLAG_SATURATION))
 BITS_PER_SYMBOL = {"bpsk": 1, "qpsk": 2, "oqpsk": 2, "8psk": 3}
 
 
@@ -53,19 +39,15 @@ def decision_ok(llr, bit):
 
 
 def check_carrier(index, slots, report):
-    """Frames up to the first error-free one belong to acquisition and are listed, not failed."""
+    """Only the record's flags excuse a frame, so an unflagged frame must carry exactly the transmitted payload."""
     frames = report["frames"]
     bits_per_symbol = BITS_PER_SYMBOL[report["modulation"]]
     period = report["symbol_period_samples"]
     exact = 0
     excused = 0
     failures = []
-    acquisition = []
     offsets = []
     for slot in sorted(slots):
-        if exact == 0 and failures:
-            acquisition.extend(failures)
-            failures = []
         image = slots[slot]
         if len(image) < 32:
             failures.append(f"slot {slot}: {len(image)} bytes, no whole record")
@@ -76,16 +58,17 @@ def check_carrier(index, slots, report):
             continue
         frame = min(frames, key=lambda f: abs(f["uw_sample"] - timestamp))
         offset = timestamp - frame["uw_sample"]
-        if abs(offset) > 8 * period:
-            failures.append(f"slot {slot}: timestamp {timestamp} is {offset:.1f} samples from the nearest frame")
-            continue
+        matched = abs(offset) <= 8 * period
         expected = unpack_bits(frame["bits"], frame["payload_length"] * bits_per_symbol)
         llrs = image[32 : 32 + count]
-        whole = count == len(expected) and len(llrs) == count
+        whole = matched and count == len(expected) and len(llrs) == count
         wrong = [i for i, (llr, bit) in enumerate(zip(llrs, expected)) if not decision_ok(llr, bit)]
         # a flagged frame is never failed, and counts as error-free only where every decision matches
         if flags & EXCUSED and (not whole or wrong):
             excused += 1
+            continue
+        if not matched:
+            failures.append(f"slot {slot}: timestamp {timestamp} is {offset:.1f} samples from the nearest frame")
             continue
         if not whole:
             failures.append(
@@ -101,10 +84,7 @@ def check_carrier(index, slots, report):
             continue
         offsets.append(offset)
         exact += 1
-    if exact == 0:
-        failures = acquisition + failures
-        acquisition = []
-    return exact, excused, failures, acquisition, offsets
+    return exact, excused, failures, offsets
 
 
 def main(argv=None):
@@ -121,15 +101,10 @@ def main(argv=None):
     for index, ring in sorted(rings.items()):
         with open(os.path.join(args.out, f"{args.run}.carrier{index}.json")) as handle:
             report = json.load(handle)
-        exact, excused, failures, acquisition, offsets = check_carrier(index, ring["slots"], report)
+        exact, excused, failures, offsets = check_carrier(index, ring["slots"], report)
         need = args.min_frames if index == min(rings) else args.min_other
         spread = f", timestamp offsets {min(offsets):.1f} to {max(offsets):.1f} samples" if offsets else ""
-        print(
-            f"frames: carrier {index}: {exact} error-free, {excused} flagged, {len(acquisition)} in "
-            f"acquisition, {len(failures)} bad{spread}"
-        )
-        for text in acquisition[:5]:
-            print(f"frames: carrier {index}: acquisition: {text}")
+        print(f"frames: carrier {index}: {exact} error-free, {excused} flagged, {len(failures)} bad{spread}")
         for text in failures[:5]:
             print(f"frames: carrier {index}: {text}")
         if failures or exact < need:

@@ -133,7 +133,7 @@ not listed here were not measured yet (see the known issues).
 | pilot-aided phase: 90 and 180 degree steps (QPSK) and 45 degrees (8PSK) just before a pilot block | corrected once by one pilot block, no symbol error afterwards | `make test` (`dv/unit/carrier:pilot_step_qpsk_90`, `pilot_step_qpsk_180`, `pilot_step_8psk_45`) |
 | 8PSK with phase noise, same seed, with and without the pilot residual | 41 against 120 symbol errors in 1,920 symbols | `make test` (`dv/unit/carrier:pilot_noise_8psk`) |
 | review mix at full load: 7 QPSK carriers at 50 Msym/s (-100 ppm) and 9 at 1.111 Msym/s (+100 ppm), stalled AW and W, delayed and reordered B, 200,000 cycles | no beat lost, no stream gap, no dropped job or frame, no late grant; longest wait 1,465 cycles, high-water mark 1,290 samples; 591 grants, 129,693 engine entries and 1,251 bursts equal to the model | `make test` (`dv/top/load:review`) |
-| sixteen carriers at 360 Msym/s (BPSK, QPSK, OQPSK, 8PSK, 250 ksym/s to 50 Msym/s, +100 ppm), 560,000 cycles, bus stalls | no beat lost, no stream gap, no dropped job or frame, no late grant, every carrier granted; longest wait 941 cycles, high-water mark 1,528 samples; 1,717 grants, 365,290 entries and 3,724 bursts equal to the model; two buffers reached their threshold in the same cycle 3 times (cover point); payload check passes (the OQPSK carrier's frames are all flagged; see the known issues for one unflagged 8PSK frame) | `make test` (`dv/top/load:mix`) |
+| sixteen carriers at 360 Msym/s (BPSK, QPSK, OQPSK, 8PSK, 250 ksym/s to 50 Msym/s, +100 ppm), 560,000 cycles, bus stalls | no beat lost, no stream gap, no dropped job or frame, no late grant, every carrier granted; longest wait 741 cycles, high-water mark 1,499 samples; 1,717 grants, 378,123 entries and 3,846 bursts equal to the model; two buffers reached their threshold in the same cycle 3 times (cover point); payload check fails on one unflagged 8PSK frame (known issue) | `make test` (`dv/top/load:mix`) |
 | review mix of 7 carriers at 50 Msym/s and 9 at 1.111 Msym/s, 2.1 M cycles, scheduler unit | measured occupancy 90.0% over a 2^20-cycle window (the test shortens the 2^24 minimum through a parameter), longest wait 670 cycles | `make test` (`dv/unit/sched:r8`) |
 | channel events under full load (16 carriers, 360 Msym/s): loss of signal at 50 Msym/s, 45, 90 and 180 degree phase steps | loss of signal reported after 138 symbols (limit 512), timing unlock reported and flagged, frame lock again 2,641 symbols after the return (limit 4,096), one frame lost; every step flagged SLIP with the interrupt; no unflagged frame with wrong data after acquisition | `make test` (`dv/top/load:events`) |
 | loss of signal at 250 ksym/s (k = 8) | reported 46 symbols after the fade, limit 512, and never with the carrier on the air | `make test` (`dv/top/load:los_slow`) |
@@ -183,10 +183,11 @@ Tests that fail and stay in the suite (`dv/known_issues.txt`):
 
 - `dv/top/system:reset_traffic`: after the reset in traffic the 3.2 Msym/s carrier delivers three frames and
   none is error-free (the restart lands later in the stream since APB transfers have a wait state).
-- In `dv/top/load:mix` the 8PSK carrier at 30 Msym/s writes one unflagged frame with 1 of 3,072 wrong bits
-  after three frames flagged SLIP, the RTL equal to the model. The run passes, because the payload check
-  counts wrong frames before a carrier's first error-free frame as acquisition, so this frame is not
-  caught by it.
+- `dv/top/load:mix`: the 8PSK carrier at 30 Msym/s writes one unflagged frame with 1 of 3,072 wrong bits,
+  the RTL equal to the model. The carrier slips by 45 degrees about every fifth frame, and each slip is
+  caught at a pilot and flagged SLIP, but a phase excursion that returns without a slip is flagged by
+  nothing. The payload check counted wrong frames before a carrier's first error-free frame as
+  acquisition and so passed the run; it no longer does, since only a record's flags excuse a frame.
 - Symbol error rate is far from theory: `dv/top/load:ser_qpsk` (SER 0.25 at 8.2 dB, +7.3 dB) and `ser_8psk`
   (0.45 at 13.6 dB, +10.7 dB). The timing lock of the 50 Msym/s carrier at 2.25 samples a symbol and
   +100 ppm falls after about 2,300 symbols and returns after about 5,000 even at 20 dB, in the RTL and the
