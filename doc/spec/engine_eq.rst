@@ -330,7 +330,8 @@ MU_CMA = 15, MU_DD = 16, DD_GATE = 2, DD_ON = 32, DD_OFF = 16 and REF = 8,000 in
 carrier at an Es/N0 of 16 dB with echoes at T/2 (-6 dB, 180 degrees) and T (-6 dB, 0 degrees) delivers
 14 frames with 12 symbol errors in 14,336 payload symbols (8.4 x 10^-4) over 70 jobs, while the same
 jobs without the equalizer deliver no frame (``dv/top/engine_model_eq:multipath``). Every one of the 14
-frames is flagged ACQUIRE, because the equalized signal stays near the frame stage's LOCK_SNR of 10 dB. With MU_DD = 13 on
+frames is flagged ACQUIRE, because the SNR estimate of the frame stage reads 8.8 to 10.1 dB from job 12
+on, around its LOCK_SNR of 10 dB. With MU_DD = 13 on
 a channel with echo phases of 40 and -70 degrees the taps wandered in DD mode and the symbol error rate
 was 0.30. The centre tap and the carrier loop both turn the phase, and there is no leakage, so a large
 DD step lets the taps drift.
