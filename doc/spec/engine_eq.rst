@@ -426,5 +426,7 @@ compared with the model.
      - ``qpsk_two`` with a discontinuity, a context reset (fresh job), a loss-of-signal flag and close
        jobs, and register reads of the context store during the run
 
-On the channels without multipath these runs print a few more symbol errors with the equalizer than
-without it at the steps above (4 against 0 in 1,024 symbols of the second carrier in ``events_eq``).
+On the channels without multipath these runs print no more symbol errors with the equalizer than
+without it at the steps above (3 against 14 in 5,120 symbols of the first carrier in ``qpsk_two_eq``, 0
+against 0 in 1,024 symbols of the second carrier in ``events_eq``). Before DD updates were held they printed
+a few more (4 against 0 in ``events_eq``).

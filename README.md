@@ -174,8 +174,7 @@ Features not complete:
   the angle-difference detector on the realigned symbol).
 - A pilot block that straddles a job boundary is measured over its symbols in the job of its check only.
 - The equalizer's taps have no leakage, so in decision-directed mode a large step lets them drift in phase
-  against the carrier loop, and on a clean channel the equalizer adds a few symbol errors at the chosen
-  steps (4 against 0 in 1,024 symbols in `dv/top/engine_model_eq:events_eq`).
+  against the carrier loop.
 - The engine model has no context-lost job, so after a double-bit context error the faulted carrier's
   engine output is checked by the specification's rules and the payload check, not bit for bit.
 
