@@ -381,7 +381,7 @@ T/2 and T (the second carrier has none) at an Es/N0 of 20 dB.
      - QPSK, CMA only, 16 jobs
    * - dd
      - CMA, then DD once the lock flag has been set for 24 symbols, a 40-symbol gap in the lock flag that
-       returns the stage to CMA, 24 jobs, DD_GATE = 1; at least 1,000 updates in DD mode
+       returns the stage to CMA, 24 jobs, DD_GATE = 1; at least 1,000 updates in DD mode and 10 held
    * - oqpsk_dd
      - OQPSK with per-rail errors at odd and even positions, no CMA updates, DD from symbol 100
    * - div_step
