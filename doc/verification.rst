@@ -813,14 +813,16 @@ dv/top/system``. The loop settings of qpsk_two were chosen on its first seed. Wi
        the whole output band (45), so the carrier alone read below the assert level through the programmed
        filter, and loss of signal was reported 74 symbols after the start, with the carrier on the air.
    * - top level, load:events
-     - pass. Carrier 0: loss of signal reported 138 symbols after the fade (STATUS polled every 256 cycles),
-       timing unlock reported 772 symbols after it with a frame flagged TIMING_UNLOCK, frame lock again
-       2,641 symbols after the signal returned, one frame lost on the air. Phase steps: 45 degrees on the
-       8PSK carrier, 180 on the BPSK carrier, 90 and 180 on the QPSK carrier, each caught at the next pilot
-       or unique word with its frame flagged SLIP and the interrupt seen 353 to 468 symbols after the step.
-       No unflagged frame with wrong data after the first error-free frame; before it, the first frames of
-       carriers 0 and 2 carried 1 to 4 wrong bits unflagged. 439 grants, 86,848 entries and 873 bursts
-       compared; ``threshold_same_cycle`` hit twice. Carrier 1 (250 ksym/s) has no job within the run.
+     - fail, on one frame. Carrier 0: loss of signal reported 147 symbols after the fade (STATUS polled
+       every 256 cycles) and at no other time on the air, timing unlock reported 770 symbols after it with
+       a frame flagged TIMING_UNLOCK, frame lock again 2,629 symbols after the signal returned, one frame
+       lost on the air. Phase steps: 45 degrees on the 8PSK carrier, 180 on the BPSK carrier, 90 and 180
+       on the QPSK carrier, each caught at the next pilot or unique word with its frame flagged SLIP and
+       the interrupt seen 176 to 635 symbols after the step. The fourth frame of the 8PSK carrier
+       (carrier 2) is unflagged and has 15 wrong bits scattered over it, after three frames flagged
+       ACQUIRE, TIMING_UNLOCK or SLIP; every other unflagged frame is error-free. 438 grants, 88,174
+       entries and 879 bursts compared; ``threshold_same_cycle`` hit once. Carrier 1 (250 ksym/s)
+       has no job within the run.
    * - top level, load:ser_qpsk, load:ser_8psk
      - fail. QPSK at 8.2154 dB: 4,078 of 16,384 symbols wrong in the four whole frames written (SER 0.25,
        measured Es/N0 offset +7.3 dB); 8PSK at 13.5512 dB: 11,093 of 24,576 (SER 0.45, +10.7 dB), half

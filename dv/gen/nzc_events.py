@@ -119,8 +119,10 @@ def check_carrier(index, report, log, ring, limits, last_beat):
                     problems.append(f"fade at symbol {at:.0f}: frame lock {latency:.0f} symbols after the return, "
                                     f"limit {limits.reacquire}")
 
-    # loss of signal while the carrier is on the air, allowing the report limit after each return
+    # loss of signal while the carrier is on the air, allowing the report limit after each return and
+    # after the end of the stimulus
     excused = [(beat_of(a), beat_of(b) + limits.los * period / 2.0) for a, b in silent]
+    excused.append((last_beat, float("inf")))
     previous = 0
     for beat, status, _ in log:
         rising = status & STATUS_LOS and not previous & STATUS_LOS

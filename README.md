@@ -135,7 +135,7 @@ not listed here were not measured yet (see the known issues).
 | review mix at full load: 7 QPSK carriers at 50 Msym/s (-100 ppm) and 9 at 1.111 Msym/s (+100 ppm), stalled AW and W, delayed and reordered B, 200,000 cycles | no beat lost, no stream gap, no dropped job or frame, no late grant; longest wait 1,465 cycles, high-water mark 1,290 samples; 591 grants, 129,693 engine entries and 1,251 bursts equal to the model | `make test` (`dv/top/load:review`) |
 | sixteen carriers at 360 Msym/s (BPSK, QPSK, OQPSK, 8PSK, 250 ksym/s to 50 Msym/s, +100 ppm), 560,000 cycles, bus stalls | no beat lost, no stream gap, no dropped job or frame, no late grant, every carrier granted; longest wait 741 cycles, high-water mark 1,499 samples; 1,717 grants, 378,123 entries and 3,846 bursts equal to the model; two buffers reached their threshold in the same cycle 3 times (cover point); payload check fails on one unflagged 8PSK frame (known issue) | `make test` (`dv/top/load:mix`) |
 | review mix of 7 carriers at 50 Msym/s and 9 at 1.111 Msym/s, 2.1 M cycles, scheduler unit | measured occupancy 90.0% over a 2^20-cycle window (the test shortens the 2^24 minimum through a parameter), longest wait 670 cycles | `make test` (`dv/unit/sched:r8`) |
-| channel events under full load (16 carriers, 360 Msym/s): loss of signal at 50 Msym/s, 45, 90 and 180 degree phase steps | loss of signal reported after 138 symbols (limit 512), timing unlock reported and flagged, frame lock again 2,641 symbols after the return (limit 4,096), one frame lost; every step flagged SLIP with the interrupt; no unflagged frame with wrong data after acquisition | `make test` (`dv/top/load:events`) |
+| channel events under full load (16 carriers, 360 Msym/s): loss of signal at 50 Msym/s, 45, 90 and 180 degree phase steps | loss of signal reported after 147 symbols (limit 512), timing unlock reported and flagged, frame lock again 2,629 symbols after the return (limit 4,096), one frame lost; every step flagged SLIP with the interrupt; one unflagged frame with wrong data on the 8PSK carrier during acquisition (known issue) | `make test` (`dv/top/load:events`) |
 | loss of signal at 250 ksym/s (k = 8) | reported 46 symbols after the fade, limit 512, and never with the carrier on the air | `make test` (`dv/top/load:los_slow`) |
 | loss of signal at 250 ksym/s (k = 8) between two neighbours 6 dB stronger at 1.2 times the symbol rate, roll-off 0.2 (review case S6) | reported 46 symbols after the fade, limit 512, and never with the carrier on the air | `make test` (`dv/top/load:los_neighbours`) |
 | loss of signal between two neighbours 6 dB stronger at +0.20 and -0.22 of the output rate, 4 samples a symbol, roll-off 0.2, tuner unit | asserted after 44.2 symbols, released after 107.2 symbols | `make test` (`dv/unit/tuner:los_neighbours_near`) |
@@ -182,6 +182,10 @@ Tests that fail and stay in the suite (`dv/known_issues.txt`):
 
 - `dv/top/system:reset_traffic`: after the reset in traffic the 3.2 Msym/s carrier delivers three frames and
   none is error-free (the restart lands later in the stream since APB transfers have a wait state).
+- `dv/top/load:events`: the 8PSK carrier at 50 Msym/s writes its fourth frame unflagged with 15 wrong bits
+  scattered over it, while its loops still settle after frames flagged ACQUIRE, TIMING_UNLOCK and SLIP;
+  timing and carrier lock were already declared. The payload rule that excused wrong frames before a
+  carrier's first error-free frame had hidden it.
 - `dv/top/load:mix`: the 8PSK carrier at 30 Msym/s writes one unflagged frame with 1 of 3,072 wrong bits,
   the RTL equal to the model. The carrier slips by 45 degrees about every fifth frame, and each slip is
   caught at a pilot and flagged SLIP, but a phase excursion that returns without a slip is flagged by
