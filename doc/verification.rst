@@ -75,8 +75,8 @@ The testbench is built from plain classes, interfaces and modules. There is no U
    * - dv/gen/nzc_frames.py
      - reads the ring image that the testbench writes at the end of a run, finds the transmitted frame of
        every record by its unique-word timestamp and compares the sign of every LLR with the transmitted
-       payload bit. Frames flagged DISC, SLIP, TRUNCATED, CTX_ERROR, LOS, EQ_RESET, CARRIER_DROP or ACQUIRE
-       are counted, not compared.
+       payload bit. A frame with any flag other than OVR and SATURATION is counted, not compared, and
+       every other frame must match, the first frames of a carrier included.
    * - ``nzc_tb_load_cover`` (dv/tb/nzc_tb_load_cover.sv)
      - bound into ``nzc_buf`` by dv/tb/nzc_tb_load_binds.sv in the dv/top/load build. Its cover properties
        count the cycles in which ``buf_sched_ready`` rises for two carriers (``ready_same_cycle``) and those in
