@@ -124,7 +124,7 @@ not listed here were not measured yet (see the known issues).
 |---|---|---|
 | QPSK carrier end to end through the top level: 50 Msym/s, 2.25 samples a symbol (k = 1), 1% carrier offset, +100 ppm symbol clock, Es/N0 20 dB, beside a 3.2 Msym/s carrier at k = 5 | every engine output entry, job descriptor and AXI burst equal to the C model; 56 of 57 frames of the fast carrier error-free, its acquisition frame flagged ACQUIRE with 1 wrong bit of 2,048; both frames of the slow carrier error-free | `make test` (`dv/top/system:qpsk_two`) |
 | START right after reset with RAM models that return random data before the first write | same checks; the first two frames of the fast carrier flagged ACQUIRE with 4 and 1 wrong bits, the rest error-free | `make test` (`dv/top/system:start_after_reset`) |
-| the default build (equalizer and OQPSK) through the top level | every grant, descriptor, engine entry and burst equal to the C model in `qpsk_two` and `ctx_sbe`, where the 50 Msym/s carrier writes 56 and 22 error-free frames and one flagged frame each; `commands`, `bus_error_a` and `own_job` passed before the equalizer's update hold and were not run again | `make test` (`dv/top/default`, `dv/top/no_oqpsk`) |
+| the default build (equalizer and OQPSK) through the top level | every grant, descriptor, engine entry and burst equal to the C model in all five runs; in `qpsk_two` and `ctx_sbe` the 50 Msym/s carrier writes 56 and 22 error-free frames and one flagged frame each | `make test` (`dv/top/default`, `dv/top/no_oqpsk`) |
 | two-ray channel (echoes at T/2 and T, -6 dB) on a 50 Msym/s QPSK carrier at Es/N0 16 dB, 70 jobs, engine level, equalizer against the C model without it on the same jobs | with the equalizer 12 symbol errors in 14,336 payload symbols (8.4 x 10^-4) in 14 frames, every one flagged ACQUIRE; without it no frame | `make test` (`dv/top/engine_model_eq:multipath`) |
 | equalizer unit: CMA, decision-directed LMS, OQPSK per-rail updates, divergence forced by a step setting and by a channel change, two carriers back to back, reset in mid-job | every output sample, event bit, tap, saved word and saturation count equal to the C model | `make test` (`dv/unit/eq`) |
 | equalizer bank budget | 28 accesses per engine per job boundary (2 configuration loads, 13 state loads, 13 saves), 56 for both engines within the 64-cycle swap | `doc/spec/engine_eq.rst`, checked by the bound checkers in `dv/unit/eq:swap_events` |
