@@ -98,7 +98,7 @@ package nzc_ctx_word_pkg;
     logic        div_en;
     logic        dd_en;
     logic [4:0]  mu_dd;
-    logic [1:0]  reserved0;
+    logic [1:0]  dd_gate;
     logic        cma_en;
     logic [4:0]  mu_cma;
     logic [31:0] cma_r2;

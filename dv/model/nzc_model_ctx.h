@@ -32,7 +32,7 @@ extern "C" {
 /* eq bank. Rail 3w + k of tap word w is field rail<k>, with even rails real and odd rails imaginary.
    Sample 0 of line word i is x[-(2i+1)] and sample 1 is x[-(2i+2)]. */
 #define NZC_CTX_EQ_CFG_CMA(X) \
-    X(cma_r2, 0, 32) X(mu_cma, 32, 5) X(cma_en, 37, 1) X(mu_dd, 40, 5) X(dd_en, 45, 1) X(div_en, 46, 1) \
+    X(cma_r2, 0, 32) X(mu_cma, 32, 5) X(cma_en, 37, 1) X(dd_gate, 38, 2) X(mu_dd, 40, 5) X(dd_en, 45, 1) X(div_en, 46, 1) \
     X(dd_on, 48, 8) X(dd_off, 56, 8)
 #define NZC_CTX_EQ_CFG_LIMIT(X) X(tap_limit, 0, 32) X(err_limit, 32, 32)
 #define NZC_CTX_EQ_STATE_TAPS(X) X(rail0, 0, 21) X(rail1, 21, 21) X(rail2, 42, 21)

@@ -86,7 +86,7 @@ A failing check listed in `dv/known_issues.txt` is reported as KNOWN and does no
 | `make coverage` | merges the coverage that `make test COVERAGE=1` wrote and checks RTL lines and branches against 90% each and the test plan's cover points (`dv/coverage_exclusions.txt`, `dv/coverage_plan.txt`) |
 | `make formal` | every task of the SymbiYosys proofs in `formal/`, each passing only on a proof or a bounded pass at its stated depth |
 | `make mutants` | the active rows of `dv/mutants/table.tsv`, each applied to a copy, built once and run against its test; a survivor passes only with a passing equivalence proof or a waiver |
-| `make mutants-formal` | the equivalence proofs of surviving mutants alone (`dv/mutants/m<id>.sby`, with their miters in `formal/`) |
+| `make mutants-formal` | the equivalence proofs of surviving mutants alone (`dv/mutants/m<id>.eqy` for eqy, `m<id>.sby` for a SymbiYosys miter, with the miters in `formal/`) |
 | `make synth`, `make pnr` | the OpenROAD flow on ASAP7 (outside CI) |
 | `make header` | regenerates `include/nzc_regs.h` |
 | `make acquisition` | 100 seeded acquisition trials through the whole chain of the C model (outside CI) |
@@ -135,7 +135,8 @@ not listed here were not measured yet (see the known issues).
 | QPSK carrier end to end through the top level: 50 Msym/s, 2.25 samples a symbol (k = 1), 1% carrier offset, +100 ppm symbol clock, Es/N0 20 dB, beside a 3.2 Msym/s carrier at k = 5 | every engine output entry, job descriptor and AXI burst equal to the C model; 56 of 57 frames of the fast carrier error-free, its acquisition frame flagged ACQUIRE with 1 wrong bit of 2,048; both frames of the slow carrier error-free | `make test` (`dv/top/system:qpsk_two`) |
 | START right after reset with RAM models that return random data before the first write | same checks; the first two frames of the fast carrier flagged ACQUIRE with 4 and 1 wrong bits, the rest error-free | `make test` (`dv/top/system:start_after_reset`) |
 | reset of the block with a job running, a burst open and a B response waiting, then both carriers of the row above started again | ports quiet in reset, every register at its reset value after it, no burst before the restart; after the restart every engine entry, job and burst equal to the model, the 50 Msym/s carrier 88 of 89 frames error-free and the 3.2 Msym/s carrier 3 error-free frames after its acquisition frame | `make test` (`dv/top/system:reset_traffic`) |
-| the default build (equalizer and OQPSK) through the top level | every grant, descriptor, engine entry and burst equal to the C model in `commands`, `bus_error_a` and `own_job`; `qpsk_two` and `ctx_sbe` fail their payload check (known issues) | `make test` (`dv/top/default`, `dv/top/no_oqpsk`), `bus_error_a` and `own_job` by `make test-long` |
+| the default build (equalizer and OQPSK) through the top level | every grant, descriptor, engine entry and burst equal to the C model in all five runs; in `qpsk_two` and `ctx_sbe` the 50 Msym/s carrier writes 56 and 22 error-free frames and one flagged frame each | `make test` (`dv/top/default`, `dv/top/no_oqpsk`) |
+| two-ray channel (echoes at T/2 and T, -6 dB) on a 50 Msym/s QPSK carrier at Es/N0 16 dB, 70 jobs, engine level, equalizer against the C model without it on the same jobs | with the equalizer 12 symbol errors in 14,336 payload symbols (8.4 x 10^-4) in 14 frames, every one flagged ACQUIRE; without it no frame | `make test` (`dv/top/engine_model_eq:multipath`) |
 | equalizer unit: CMA, decision-directed LMS, OQPSK per-rail updates, divergence forced by a step setting and by a channel change, two carriers back to back, reset in mid-job | every output sample, event bit, tap, saved word and saturation count equal to the C model | `make test` (`dv/unit/eq`) |
 | equalizer bank budget | 28 accesses per engine per job boundary (2 configuration loads, 13 state loads, 13 saves), 56 for both engines within the 64-cycle swap | `doc/spec/engine_eq.rst`, checked by the bound checkers in `dv/unit/eq:swap_events` |
 | OQPSK carrier through the top level (engine model): 50 Msym/s, 2.25 samples a symbol, 1% offset, +100 ppm, Es/N0 20 dB, beside a 2 Msym/s QPSK carrier (-100 ppm) | every timing output, carrier output and engine entry equal to the C model; 26 frame records in 130 jobs, 20 of them without a flag | `make test` (`dv/top/engine_model:top_oqpsk_slow`) |
@@ -143,10 +144,11 @@ not listed here were not measured yet (see the known issues).
 | pilot-aided phase: 90 and 180 degree steps (QPSK) and 45 degrees (8PSK) just before a pilot block | corrected once by one pilot block, no symbol error afterwards | `make test` (`dv/unit/carrier:pilot_step_qpsk_90`, `pilot_step_qpsk_180`, `pilot_step_8psk_45`) |
 | 8PSK with phase noise, same seed, with and without the pilot residual | 41 against 120 symbol errors in 1,920 symbols | `make test` (`dv/unit/carrier:pilot_noise_8psk`) |
 | review mix at full load: 7 QPSK carriers at 50 Msym/s (-100 ppm) and 9 at 1.111 Msym/s (+100 ppm), stalled AW and W, delayed and reordered B, 200,000 cycles | no beat lost, no stream gap, no dropped job or frame, no late grant; longest wait 1,465 cycles, high-water mark 1,290 samples; 591 grants, 129,693 engine entries and 1,251 bursts equal to the model | `make test` (`dv/top/load:review`) |
-| sixteen carriers at 360 Msym/s (BPSK, QPSK, OQPSK, 8PSK, 250 ksym/s to 50 Msym/s, +100 ppm), 560,000 cycles, bus stalls | no beat lost, no stream gap, no dropped job or frame, no late grant, every carrier granted; longest wait 941 cycles, high-water mark 1,528 samples; 1,717 grants, 365,290 entries and 3,724 bursts equal to the model; two buffers reached their threshold in the same cycle 3 times (cover point); payload check passes (the OQPSK carrier's frames are all flagged; see the known issues for one unflagged 8PSK frame) | `make test` (`dv/top/load:mix`) |
+| sixteen carriers at 360 Msym/s (BPSK, QPSK, OQPSK, 8PSK, 250 ksym/s to 50 Msym/s, +100 ppm), 560,000 cycles, bus stalls | no beat lost, no stream gap, no dropped job or frame, no late grant, every carrier granted; longest wait 741 cycles, high-water mark 1,499 samples; 1,717 grants, 378,123 entries and 3,846 bursts equal to the model; two buffers reached their threshold in the same cycle 3 times (cover point); payload check fails on one unflagged 8PSK frame (known issue) | `make test` (`dv/top/load:mix`) |
 | review mix of 7 carriers at 50 Msym/s and 9 at 1.111 Msym/s, 2.1 M cycles, scheduler unit | measured occupancy 90.0% over a 2^20-cycle window (the test shortens the 2^24 minimum through a parameter), longest wait 670 cycles | `make test` (`dv/unit/sched:r8`) |
-| channel events under full load (16 carriers, 360 Msym/s): loss of signal at 50 Msym/s, 45, 90 and 180 degree phase steps | loss of signal reported after 138 symbols (limit 512), timing unlock reported and flagged, frame lock again 2,641 symbols after the return (limit 4,096), one frame lost; every step flagged SLIP with the interrupt; no unflagged frame with wrong data after acquisition | `make test` (`dv/top/load:events`) |
-| loss of signal at 250 ksym/s (k = 8) | reported 119 symbols after the fade, limit 512 | `make test` (`dv/top/load:los_slow`) |
+| channel events under full load (16 carriers, 360 Msym/s): loss of signal at 50 Msym/s, 45, 90 and 180 degree phase steps | loss of signal reported after 147 symbols (limit 512), timing unlock reported and flagged, frame lock again 2,629 symbols after the return (limit 4,096), one frame lost; every step flagged SLIP with the interrupt; one unflagged frame with wrong data on the 8PSK carrier during acquisition (known issue) | `make test` (`dv/top/load:events`) |
+| loss of signal at 250 ksym/s (k = 8) | reported 46 symbols after the fade, limit 512, and never with the carrier on the air | `make test` (`dv/top/load:los_slow`) |
+| loss of signal at 250 ksym/s (k = 8) between two neighbours 6 dB stronger at 1.2 times the symbol rate, roll-off 0.2 (review case S6) | reported 46 symbols after the fade, limit 512, and never with the carrier on the air | `make test` (`dv/top/load:los_neighbours`) |
 | loss of signal between two neighbours 6 dB stronger at +0.20 and -0.22 of the output rate, 4 samples a symbol, roll-off 0.2, tuner unit | asserted after 44.2 symbols, released after 107.2 symbols | `make test` (`dv/unit/tuner:los_neighbours_near`) |
 | loss of signal at k = 3, window 128 symbols, 2 samples a symbol, tuner unit | asserted after 216.4 symbols, released after 86.5 symbols | `make test` (`dv/unit/tuner:los`) |
 | sixteen carriers (one at 50 Msym/s, fifteen at 3.2 Msym/s) with single-bit context errors in state and configuration | every carrier bit-exact with the model, CTX_SBE equal to the errors injected, configuration words written back | `make test` (`dv/top/faults:ctx_sbe`), `make test-long` (`dv/top/lean:ctx_sbe`) |
@@ -191,24 +193,21 @@ Features not complete:
   the angle-difference detector on the realigned symbol).
 - A pilot block that straddles a job boundary is measured over its symbols in the job of its check only.
 - The equalizer's taps have no leakage, so in decision-directed mode a large step lets them drift in phase
-  against the carrier loop, and on a clean channel the equalizer adds a few symbol errors at the chosen
-  steps (4 against 0 in 1,024 symbols in `dv/top/engine_model_eq:events_eq`).
+  against the carrier loop.
 - The engine model has no context-lost job, so after a double-bit context error the faulted carrier's
   engine output is checked by the specification's rules and the payload check, not bit for bit.
 
 Tests that fail and stay in the suite (`dv/known_issues.txt`):
 
-- With the equalizer (`dv/top/default` and `dv/top/no_oqpsk`), `qpsk_two` and `ctx_sbe` write unflagged
-  frames with 1 of 2,048 wrong bits, the RTL equal to the model.
-- `dv/top/engine_model_eq:multipath` (two-ray echo at T/2 and T, -6 dB, equalizer against none): every
-  engine output equals the model, but since the frame stage's ACQUIRE rule and record hold were merged
-  none of the 14 records is matched to a transmitted frame by its timestamp, so neither symbol error rate
-  is measured and the comparison fails. Before that merge the run gave 22 symbol errors in 14,336 payload
-  symbols with the equalizer and no frame without it.
-- In `dv/top/load:mix` the 8PSK carrier at 30 Msym/s writes one unflagged frame with 1 of 3,072 wrong bits
-  after three frames flagged SLIP, the RTL equal to the model. The run passes, because the payload check
-  counts wrong frames before a carrier's first error-free frame as acquisition, so this frame is not
-  caught by it.
+- `dv/top/load:events`: the 8PSK carrier at 50 Msym/s writes its fourth frame unflagged with 15 wrong bits
+  scattered over it, while its loops still settle after frames flagged ACQUIRE, TIMING_UNLOCK and SLIP;
+  timing and carrier lock were already declared. The payload rule that excused wrong frames before a
+  carrier's first error-free frame had hidden it.
+- `dv/top/load:mix`: the 8PSK carrier at 30 Msym/s writes one unflagged frame with 1 of 3,072 wrong bits,
+  the RTL equal to the model. The carrier slips by 45 degrees about every fifth frame, and each slip is
+  caught at a pilot and flagged SLIP, but a phase excursion that returns without a slip is flagged by
+  nothing. The payload check counted wrong frames before a carrier's first error-free frame as
+  acquisition and so passed the run; it no longer does, since only a record's flags excuse a frame.
 - `dv/top/load:ser_8psk` misses its target: 1,851 of 24,576 symbols wrong at 13.6 dB (SER 7.5e-2,
   measured Es/N0 offset +3.2 dB, limit 0.3 dB), the RTL equal to the model. The timing loop tracks, and the
   last four frames alone give 183 of 16,384 (+0.13 dB). The errors come from two blocks: the carrier's
@@ -219,9 +218,6 @@ Tests that fail and stay in the suite (`dv/known_issues.txt`):
 - The testbench's default timing gains (KP = 1000, KI = 16, no shifts) damp the loop to about 0.1 at
   2.25 samples a symbol, so the timing lock of a +100 ppm carrier rings and can fall during the first jobs
   even at 20 dB. Only the symbol error rate scenarios set their own gains.
-- `dv/top/load:los_neighbours`: the review case S6 at the top level (250 ksym/s at k = 8 between neighbours
-  6 dB stronger at 1.2 times the symbol rate) never reports loss of signal, although the tuner unit run
-  `dv/unit/tuner:los_neighbours_near` of the same case at 4 samples a symbol passes.
 - `dv/top/faults:ctx_reset_load`: carrier 0's ring image is the same alone and with every carrier on, but
   in the reference run with every carrier on, two of the 3.2 Msym/s carriers write no error-free frame
   within the 4,096 symbols allowed for frame lock and the frame after them. Their frames are flagged
@@ -250,9 +246,9 @@ Targets not met or not run:
   101 minutes (`doc/verification.rst`, Continuous integration), inside the 120-minute limit but not well
   inside it; `make formal` enters the estimate with an upper bound, and `make elab` with an earlier
   measurement.
-- Mutants 30, 34 and 36 survive (reasons in `dv/known_issues.txt`). Mutants 3, 14 and 26 survive their
-  tests and are proved equivalent by miters with lemmas (`doc/verification.rst`, Mutants). Mutant 34
-  writes outside an array, and mutant 30, killed before the correlator was re-timed, reads outside one;
-  neither is proved. Mutant 36 survives because no run saturates the OQPSK timing error.
+- Mutants 30 and 36 survive (reasons in `dv/known_issues.txt`). Mutant 30, killed before the correlator
+  was re-timed, reads outside an array and is not proved; mutant 36 survives because no run saturates the
+  OQPSK timing error. Mutants 3, 14, 26 and 34 survive their tests and are proved equivalent, the first
+  three by miters with lemmas and 34 by eqy (`doc/verification.rst`, Mutants).
 - Local parameters use two naming conventions.
 - The frame-sync proof was written after the first directed tests of nzc_frame, not before them.
