@@ -607,10 +607,32 @@ shift with the rails swapped. d_(-2) and d_(-1) of a job are d_510 and d_511 of 
 job, kept in state word 2 (zero for a fresh job or a state word 2 read with a double-bit error). The
 latency of six cycles is kept: the output of position p leaves six cycles after position p entered.
 
-The phase detector, lock detector and loop filter work on o_p at odd p in place of z, with the QPSK
-constellation, so their corrections land as specified above, counted from the output position p.
-The block estimate uses the same angles. The error to the equalizer is formed per rail from d_p at its
-own instant (Error to the equalizer).
+The lock detector works on o_p at odd p in place of z with the QPSK rule, because the realigned
+symbol is a clean QPSK point once phase and timing are right. The phase error, the frequency error and
+the block estimate use a detector vector w_p instead, which takes each rail at its own instant and
+turns it onto the positive real axis by its own decision:
+
+.. code-block:: text
+
+   a  = d_(p-2),  b = d_(p-1)                                 (I centre, Q centre)
+   sa = a.re < 0 ? -1 : +1,  sb = b.im < 0 ? -1 : +1
+   w.re = (sa a.re + sb b.im) >>> 2
+   w.im = (sa a.im - sb b.re) >>> 2                           (exact, 16 bits signed)
+   phi  = angle of w                                          (Phase detector)
+
+phi replaces the symbol angle in e, fd, phi_prev and the block estimate, each with m = 1 and off = 0,
+so e and fd cover +-2^14. The lock detector keeps m = 2 and off = 8192 on the angle of o_p, and the
+pilot residual keeps the symmetry angle of the QPSK row. The corrections land as specified above,
+counted from the output position p. The error to the equalizer is formed per rail from d_p at its own
+instant (Error to the equalizer).
+
+On o_p, a phase error phi mixes the transition of the other rail into each rail (d_(p-2).im and
+d_(p-1).re carry the other rail half-way between its symbols), so the angle of the realigned symbol
+has almost no slope until the phase is nearly right. In w the same samples appear in quadrature to
+the rail's own symbol, where they add zero-mean self-noise instead, and w turns by phi at any phase
+error away from +-90 degrees. The binary rule makes 0 and 180 degrees the stable points of the PLL for
+given timing. 90 degrees is not stable, because the decisions of both rails then act on the other
+rail's transitions.
 
 Timing error and metric
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -640,7 +662,7 @@ equalizer and 74 + (p - 2) + 26 with it. In BPSK, QPSK and 8PSK jobs, and in eve
 OQPSK, the port is idle.
 
 Phase and timing are acquired together. The timing loop runs on the error of nzc_carrier from the first
-symbol of the first job, and the PLL, FLL, block estimate and lock detector work as for QPSK. A carrier
+symbol of the first job, and the PLL, FLL, block estimate and lock detector run on the angles above. A carrier
 phase wrong by about 90 degrees swaps the derotated rails, so each rail's centres fall at the other
 rail's instants and the timing error drives the sampling towards a half-symbol shift. For that reason
 nzc_frame tests the even positions (a half-symbol shift with the rails swapped) as well as the odd ones
@@ -648,9 +670,60 @@ at the unique word.
 
 In the top-level run ``dv/top/engine_model:top_oqpsk_slow`` (``make test``) an OQPSK carrier of
 50 Msym/s at 1% offset, +100 ppm and 20 dB gave 26 frame records in 130 jobs, 20 of them without a flag,
-with every output of nzc_timing and nzc_carrier equal to the C model. The unit tests of this stage
-lock OQPSK at 14 dB (1%) and 12 dB (-5%), but not at 10 dB within 16 jobs, and a noise-free carrier
-can settle on a false frequency (``acq_oqpsk_1pct`` and ``acq_oqpsk_40db`` fail).
+with every output of nzc_timing and nzc_carrier equal to the C model (measured before the detector
+vector was introduced). The unit tests of this stage run at exact symbol timing and compare every
+output with the C model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 36 30
+
+   * - unit test (``make test``)
+     - carrier and loop settings
+     - carrier lock
+   * - ``acq_oqpsk_1pct``
+     - 1%, 10 dB, FLL
+     - job 6 (limit 10)
+   * - ``acq_oqpsk_14db``, ``pullin_oqpsk_5pct``
+     - 1% at 14 dB, -5% at 12 dB, FLL
+     - jobs 1 and 7
+   * - ``acq_oqpsk_1pct_block``, ``pullin_oqpsk_5pct_block``
+     - 1% and 5%, 10 dB, block estimate
+     - jobs 2 and 3 (limits 10 and 12)
+   * - ``acq_oqpsk_40db_block``
+     - 0%, 40 dB, block estimate
+     - job 0
+   * - ``acq_oqpsk_40db``
+     - 0%, 40 dB, FLL
+     - none in 16 jobs (known issue)
+
+The angle-difference detector has no unbiased form on OQPSK. Far from lock the angle of w carries the
+other rail's transitions, and the unit stimulus, whose transition samples have the magnitude of a
+symbol, makes the wrapped differences lopsided. With the loops open, the C model read a mean fd of
+-568 at zero frequency error and -1,769 at +1% (655 expected). The block estimate sums unit vectors,
+which keeps the self-noise zero-mean, and is the setting to use for OQPSK. The C model of this stage
+alone, on the unit stimulus with seeds 1 to 12, locked within 16 jobs (20 at 5%) in these trials (the
+program that ran them is not in the tree):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - trials
+     - carrier lock
+     - latest lock, misses
+   * - 1%, 10 dB, block estimate
+     - 12 of 12
+     - job 14
+   * - 5%, 10 dB, block estimate
+     - 12 of 12
+     - job 11
+   * - -5%, 12 dB, block estimate
+     - 12 of 12
+     - job 9
+   * - 1%, 10 dB, FLL
+     - 10 of 12
+     - job 11, seeds 2 and 9 (seed 9 settled at -2.9%)
 
 State word 2 (saved and loaded only when NZC_HAS_OQPSK = 1) holds d_510.re in [15:0], d_511.re in
 [31:16] and d_511.im in [47:32]. It is written for every job, and zero when the job is not OQPSK.

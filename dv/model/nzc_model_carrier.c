@@ -274,6 +274,27 @@ static int32_t magnitude(int32_t value)
     return value < 0 ? -value : value;
 }
 
+/* offset-qpsk detector vector of the symbol output at odd position p: each rail at its own instant,
+   turned onto the positive real axis by its own decision */
+static nzc_cplx_t carrier_detector(const nzc_carrier_t *carrier, int p)
+{
+    nzc_cplx_t di = carrier_d(carrier, p - 2), dq = carrier_d(carrier, p - 1), w;
+    int32_t i_re = di.re < 0 ? -(int32_t)di.re : di.re;
+    int32_t i_im = di.re < 0 ? -(int32_t)di.im : di.im;
+    int32_t q_re = dq.im < 0 ? -(int32_t)dq.re : dq.re;
+    int32_t q_im = dq.im < 0 ? -(int32_t)dq.im : dq.im;
+    w.re = (int16_t)nzc_eng_asr(i_re + q_im, 2);
+    w.im = (int16_t)nzc_eng_asr(i_im - q_re, 2);
+    return w;
+}
+
+static int32_t phase_error(uint16_t phi, int m)
+{
+    uint32_t rho = (uint16_t)(phi - (m == 2 ? 8192u : 0u));
+    int32_t half = 1 << (15 - m);
+    return (int32_t)((rho + (uint32_t)half) % (1u << (16 - m))) - half;
+}
+
 /* offset-qpsk timing error and lock metric of the symbol output at odd position p, each rail at its
    own instants */
 static void carrier_timing_error(nzc_carrier_t *carrier, int p)
@@ -292,7 +313,6 @@ nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sam
 {
     nzc_cplx_t z;
     int m = order_bits(carrier->modulation);
-    uint32_t off = (m == 2) ? 8192 : 0;
 
     /* feedback found at the check ending at position n lands at n + 17 */
     if (fb && fb->valid) nzc_carrier_feedback(carrier, fb);
@@ -317,20 +337,24 @@ nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sam
     }
 
     if (position & 1) {
-        uint16_t phi = cordic_phase(z);
-        uint32_t rho = (uint16_t)(phi - off);
-        int32_t half = 1 << (15 - m);
-        int32_t e = (int32_t)((rho + (uint32_t)half) % (1u << (16 - m))) - half;
+        /* offset qpsk: the loops use the detector vector with the binary rule, the lock detector the
+           realigned symbol */
+        int oqpsk = carrier->modulation == NZC_MOD_OQPSK;
+        int ml = oqpsk ? 1 : m;
+        uint16_t phi_sym = cordic_phase(z);
+        uint16_t phi = oqpsk ? cordic_phase(carrier_detector(carrier, position)) : phi_sym;
+        int32_t e = phase_error(phi, ml);
+        int32_t e_sym = phase_error(phi_sym, m);
         int32_t fd = 0;
         if (carrier->prev_valid) {
-            uint16_t diff = (uint16_t)(((uint32_t)(uint16_t)(phi - carrier->phi_prev)) << m);
-            fd = (int32_t)nzc_eng_asr((int16_t)diff, m);
+            uint16_t diff = (uint16_t)(((uint32_t)(uint16_t)(phi - carrier->phi_prev)) << ml);
+            fd = (int32_t)nzc_eng_asr((int16_t)diff, ml);
         }
         carrier->phi_prev = phi;
         carrier->prev_valid = 1;
 
         int lock_before = carrier->lock;
-        int good = (e < 0 ? -e : e) < (1 << (14 - m));
+        int good = (e_sym < 0 ? -e_sym : e_sym) < (1 << (14 - m));
         carrier->score = good ? (carrier->score + 1 > 255 ? 255 : carrier->score + 1)
                               : (carrier->score - 2 < 0 ? 0 : carrier->score - 2);
         carrier->lock = carrier->lock ? (carrier->score >= carrier->lock_off) : (carrier->score >= carrier->lock_on);
@@ -356,7 +380,7 @@ nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sam
         carrier->land_df[slot] = df;
         carrier->land_dn[slot] = 1;
 
-        carrier_block(carrier, position >> 1, phi, m, lock_before);
+        carrier_block(carrier, position >> 1, phi, ml, lock_before);
     }
     carrier->lock_at[position] = (uint8_t)carrier->lock;
     carrier->carrier_drop = carrier->drop_at[position];

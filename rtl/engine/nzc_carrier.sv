@@ -99,9 +99,17 @@ module nzc_carrier
   logic [15:0] cordic_angle;
   logic [1:0] mod_order;
   logic [15:0] mod_offset;
+  logic [15:0] detect_angle;
+  logic loop_oqpsk;
+  logic [15:0] loop_angle;
+  logic [1:0] loop_order;
+  logic [15:0] loop_offset;
   logic [15:0] rho;
   logic [15:0] err_wrap;
   logic signed [15:0] err_now;
+  logic [15:0] sym_rho;
+  logic [15:0] sym_wrap;
+  logic signed [15:0] sym_err;
   logic signed [15:0] diff_scaled;
   logic signed [15:0] freq_now;
   logic signed [15:0] good_limit;
@@ -331,6 +339,7 @@ module nzc_carrier
         .load_word(load_init || ctx_carrier_rsp.dbe ? '0 : ctx_carrier_rsp.rdata[47:0]),
         .aligned_s6(out_s6),
         .save_word(oqpsk_save_word),
+        .detect_angle(detect_angle),
         .carrier_timing_fb_valid(carrier_timing_fb_valid),
         .carrier_timing_fb(carrier_timing_fb),
         .err_sat(sat_timing)
@@ -338,6 +347,7 @@ module nzc_carrier
   end else begin : g_no_oqpsk
     assign out_s6 = z_s6;
     assign oqpsk_save_word = '0;
+    assign detect_angle = '0;
     assign carrier_timing_fb_valid = 1'b0;
     assign carrier_timing_fb = '0;
     assign sat_timing = 1'b0;
@@ -399,13 +409,26 @@ module nzc_carrier
     endcase
   end
 
-  assign rho = cordic_angle - mod_offset;
-  assign err_wrap = rho + (16'd1 << (5'd15 - 5'(mod_order)));
+  // offset qpsk: the loops take the detector vector under the binary rule, the lock detector keeps the
+  // realigned symbol
+  assign loop_oqpsk = mod_q == NZC_MOD_OQPSK;
+  assign loop_angle = loop_oqpsk ? detect_angle : cordic_angle;
+  assign loop_order = loop_oqpsk ? 2'd1 : mod_order;
+  assign loop_offset = loop_oqpsk ? 16'd0 : mod_offset;
+
+  assign rho = loop_angle - loop_offset;
+  assign err_wrap = rho + (16'd1 << (5'd15 - 5'(loop_order)));
   assign err_now = $signed(
-      (err_wrap & ((16'd1 << (5'd16 - 5'(mod_order))) - 16'd1)) - (16'd1 << (5'd15 - 5'(mod_order)))
+      (err_wrap & ((16'd1 << (5'd16 - 5'(loop_order))) - 16'd1)) - (16'd1 << (5'd15 - 5'(loop_order)))
   );
-  assign diff_scaled = $signed((cordic_angle - phi_prev_q) << mod_order);
-  assign freq_now = prev_valid_q ? (diff_scaled >>> mod_order) : 16'sd0;
+  assign diff_scaled = $signed((loop_angle - phi_prev_q) << loop_order);
+  assign freq_now = prev_valid_q ? (diff_scaled >>> loop_order) : 16'sd0;
+
+  assign sym_rho = cordic_angle - mod_offset;
+  assign sym_wrap = sym_rho + (16'd1 << (5'd15 - 5'(mod_order)));
+  assign sym_err = $signed(
+      (sym_wrap & ((16'd1 << (5'd16 - 5'(mod_order))) - 16'd1)) - (16'd1 << (5'd15 - 5'(mod_order)))
+  );
   assign good_limit = $signed(16'd1 << (5'd14 - 5'(mod_order)));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -420,7 +443,7 @@ module nzc_carrier
     if (cordic_valid) begin
       err_s19  <= err_now;
       freq_s19 <= freq_now;
-      good_s19 <= (err_now < 0 ? -err_now : err_now) < good_limit;
+      good_s19 <= (sym_err < 0 ? -sym_err : sym_err) < good_limit;
     end
   end
 
@@ -430,9 +453,9 @@ module nzc_carrier
       .rst_n     (rst_n),
       .clear     (load_start),
       .sym_valid (cordic_valid),
-      .sym_angle (cordic_angle),
+      .sym_angle (loop_angle),
       .lock      (lock_q),
-      .mod_order (mod_order),
+      .mod_order (loop_order),
       .gear      (gear_q),
       .cfg_blk_en(cfg_q.blk_en && job_timing_lock_q),
       .cfg_kb    (cfg_q.kb),
@@ -599,7 +622,7 @@ module nzc_carrier
       theta_corr_q <= theta_corr_q + corr_inc_s21;
       nu_q <= nu_next;
       if (cordic_valid) begin
-        phi_prev_q   <= cordic_angle;
+        phi_prev_q   <= loop_angle;
         prev_valid_q <= 1'b1;
       end
       if (sym_s19) begin

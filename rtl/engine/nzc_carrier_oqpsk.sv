@@ -12,6 +12,7 @@ module nzc_carrier_oqpsk
     input  logic           [              47:0] load_word,
     output nzc_cplx_t                           aligned_s6,
     output logic           [NZC_CTX_WORD_W-1:0] save_word,
+    output logic           [              15:0] detect_angle,
     output logic                                carrier_timing_fb_valid,
     output nzc_timing_fb_t                      carrier_timing_fb,
     output logic                                err_sat
@@ -30,6 +31,16 @@ module nzc_carrier_oqpsk
   nzc_sample_t hist4_re_q;
   logic [PositionW-1:0] position_q;
   logic take;
+
+  // detector vector, each rail at its own instant
+  logic signed [NZC_SAMPLE_W:0] rail_i_re;
+  logic signed [NZC_SAMPLE_W:0] rail_i_im;
+  logic signed [NZC_SAMPLE_W:0] rail_q_re;
+  logic signed [NZC_SAMPLE_W:0] rail_q_im;
+  logic signed [NZC_SAMPLE_W+1:0] detect_re;
+  logic signed [NZC_SAMPLE_W+1:0] detect_im;
+  nzc_cplx_t detect_s6;
+  logic unused_detect_valid;
 
   // error and metric pipeline
   logic valid_s7;
@@ -79,6 +90,32 @@ module nzc_carrier_oqpsk
   end
 
   assign aligned_s6 = oqpsk ? '{re: hist2_q.re, im: hist1_q.im} : z_s6;
+
+  // detector vector of the next symbol output, formed at the Q centre from the I centre before it
+  assign rail_i_re = hist1_q.re < 0 ? -(NZC_SAMPLE_W + 1)'(hist1_q.re) : (NZC_SAMPLE_W + 1)'(hist1_q.re);
+  assign rail_i_im = hist1_q.re < 0 ? -(NZC_SAMPLE_W + 1)'(hist1_q.im) : (NZC_SAMPLE_W + 1)'(hist1_q.im);
+  assign rail_q_re = z_s6.im < 0 ? -(NZC_SAMPLE_W + 1)'(z_s6.re) : (NZC_SAMPLE_W + 1)'(z_s6.re);
+  assign rail_q_im = z_s6.im < 0 ? -(NZC_SAMPLE_W + 1)'(z_s6.im) : (NZC_SAMPLE_W + 1)'(z_s6.im);
+  assign detect_re = (NZC_SAMPLE_W + 2)'(rail_i_re) + (NZC_SAMPLE_W + 2)'(rail_q_im);
+  assign detect_im = (NZC_SAMPLE_W + 2)'(rail_i_im) - (NZC_SAMPLE_W + 2)'(rail_q_re);
+
+  always_ff @(posedge clk) begin
+    if (oqpsk && sample_valid_s6 && !sample_sym_s6) begin
+      detect_s6.re <= NZC_SAMPLE_W'(detect_re >>> 2);
+      detect_s6.im <= NZC_SAMPLE_W'(detect_im >>> 2);
+    end
+  end
+
+  // angle of the detector vector, in step with the angle of the realigned symbol
+  nzc_carrier_cordic u_detect_cordic (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (oqpsk && sample_valid_s6 && sample_sym_s6),
+      .in_sample(detect_s6),
+      .out_valid(unused_detect_valid),
+      .out_angle(detect_angle)
+  );
+
   assign save_word = oqpsk ? {16'd0, hist1_q.im, hist1_q.re, hist2_q.re} : '0;
 
   // stage 7: rail differences and the lock metric

@@ -120,6 +120,7 @@ module tb_carrier;
   int modulation;
   real offset;
   real esn0;
+  real amplitude;
   int jobs;
   int carriers;
   int fb_mode;
@@ -579,6 +580,7 @@ module tb_carrier;
     if (!$value$plusargs("mod=%d", modulation)) modulation = 1;
     if (!$value$plusargs("offset=%f", offset)) offset = 0.01;
     if (!$value$plusargs("esn0=%f", esn0)) esn0 = 10.0;
+    if (!$value$plusargs("amp=%f", amplitude)) amplitude = 8000.0;
     if (!$value$plusargs("jobs=%d", jobs)) jobs = 16;
     if (!$value$plusargs("carriers=%d", carriers)) carriers = 1;
     if (!$value$plusargs("fb=%d", fb_mode)) fb_mode = 0;
@@ -652,7 +654,7 @@ module tb_carrier;
     corrections = 0;
     // a comparison runs the same stimulus twice, on carrier 0 and then on carrier 1
     for (pass = 0; pass < (compare != 0 ? 2 : 1); pass++) begin
-      cs_init(seed, modulation, 8000.0, esn0, offset, 0.3);
+      cs_init(seed, modulation, amplitude, esn0, offset, 0.3);
       cs_phase_noise(phase_noise);
       for (int j = 0; j < jobs; j++) begin
         int c;

@@ -155,7 +155,7 @@ not listed here were not measured yet (see the known issues).
 | one tuner | 108,210 cells, 14,821 um² (before the shared halfband datapath, the shift-and-add products and the loss-of-signal filter 107,231 cells, 15,134 um²) | `make -C syn synth NZC_UNIT=tuner` |
 | one symbol engine without the equalizer, before the correlator was re-timed | 357,519 cells, 45,243 um², worst slack -381.6 ps in nzc_frame_corr (re-timed since, not synthesized again) | `make -C syn synth NZC_UNIT=engine` |
 | nzc_ingest layout, 16 carriers, without `HOLD_SLACK_MARGIN` | routed with no DRC violation; setup +98 ps (WC), +389 ps (BC); hold +50 ps (WC), -2 ps (BC) | `make -C syn route NZC_UNIT=ingest` |
-| mutants (36 one-line faults in `dv/mutants/table.tsv`) | 27 killed by their tests, 2 waived as equivalent with reasons, 7 surviving (known issues) | `make mutants` |
+| mutants (36 one-line faults in `dv/mutants/table.tsv`) | 27 killed by their tests, 2 waived as equivalent with reasons, 7 surviving (known issues); mutant 36 was killed since by `dv/unit/carrier:oqpsk_timing_sat` with the mutant applied by hand, and `make mutants` was not run again | `make mutants` |
 
 ## Known issues
 
@@ -167,9 +167,10 @@ Features not complete:
   `dv/top/engine_model:oqpsk_slow` and `oqpsk_steps` every frame record of the OQPSK carrier carries
   TIMING_UNLOCK and SLIP or UNCHECKED; the runs pass because they compare with the model, not with the
   payload.
-- OQPSK acquisition is slow: `dv/unit/carrier:acq_oqpsk_1pct` fails (no carrier lock within 16 jobs at
-  10 dB, where QPSK locks by job 5) and `dv/unit/carrier:acq_oqpsk_40db` fails (a false frequency lock of
-  the angle-difference detector on the realigned symbol).
+- OQPSK frequency acquisition with the FLL is unreliable: `dv/unit/carrier:acq_oqpsk_40db` fails (a
+  noise-free carrier at 0% drifts to about -4% from a start phase near 90 degrees), because the
+  angle-difference detector is biased on OQPSK. With the block estimate the same carrier locks in the
+  first job (`acq_oqpsk_40db_block`).
 - A pilot block that straddles a job boundary is measured over its symbols in the job of its check only.
 - The equalizer's taps have no leakage, so in decision-directed mode a large step lets them drift in phase
   against the carrier loop, and on a clean channel the equalizer adds a few symbol errors at the chosen
@@ -227,11 +228,10 @@ Targets not met or not run:
 - Of the 44 cover points of the test plan only two are written as cover properties, so `make coverage`
   fails every cover-point group (listed as known issues).
 - CI on two cores was not measured.
-- Mutants 3, 4, 14, 26, 30, 34 and 36 survive (reasons in `dv/known_issues.txt`). Mutants 3, 4, 14 and 26
+- Mutants 3, 4, 14, 26, 30 and 34 survive (reasons in `dv/known_issues.txt`). Mutants 3, 4, 14 and 26
   read as equivalent, but eqy cannot prove them, because each is invisible only from reset or only while
   the output is not valid. Mutant 34 writes outside an array, and mutant 30, killed before the correlator
-  was re-timed, reads outside one; neither is proved. Mutant 36 survives because no run saturates the
-  OQPSK timing error.
+  was re-timed, reads outside one; neither is proved.
 - The unit tests of nzc_mf and nzc_ingest still use their own models (`dv/unit/mf/nzc_mf_model.c`,
   `dv/unit/ingest/nzc_ingest_ref.c`), which repeat the block model; the tuner, timing, carrier and frame
   unit tests call the block model.
