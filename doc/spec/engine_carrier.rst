@@ -246,7 +246,9 @@ to theta so that it lands at position n + 17 (the feedback latency is fixed at 1
 multiple of the symmetry angle comes from r alone, and res is the fine phase left around it.
 nzc_frame itself turns the symbols at positions n + 1 to n + 16 by -45 r degrees, so the rotation
 takes effect at the next symbol after the check without a gap or an overlap. The pilot residual is
-not applied by nzc_frame to those 16 symbols. For BPSK, QPSK and OQPSK r is always even.
+not applied by nzc_frame to those 16 symbols. For BPSK, QPSK and OQPSK r is always even. On an OQPSK
+job, r = 2 and r = 6 toggle the rail swap instead of turning theta by a quarter turn (OQPSK, Rail
+swap).
 
 A feedback pulse whose carrier is not the carrier whose state the stage holds is ignored and is an
 assertion failure. Because the last possible feedback of a job (from a check at position 511) lands at
@@ -398,7 +400,7 @@ engine takes every conflict.
 
    * - field
      - value
-   * - theta, phi_prev, prev_valid, L, lock, gear, drop count, OQPSK history
+   * - theta, phi_prev, prev_valid, L, lock, gear, drop count, detect, OQPSK history, rail swap
      - 0
    * - low
      - 1
@@ -522,10 +524,18 @@ State words
      - low
      - [36]
      - the short-window metric of the last window was low
+   * - 1
+     - detect
+     - [37]
+     - phi_prev is an angle of the OQPSK detector vector (OQPSK section)
    * - 2
      - d_510.re, d_511.re, d_511.im
      - [47:0]
      - OQPSK history (OQPSK section), only when NZC_HAS_OQPSK = 1
+   * - 2
+     - s
+     - [48]
+     - OQPSK rail swap (OQPSK section), only when NZC_HAS_OQPSK = 1
 
 Unused bits of a state word are written as zero.
 
@@ -593,24 +603,32 @@ OQPSK
 
 On OQPSK the Q rail is delayed by half a symbol, so the I centre of a symbol is at an odd position and
 its Q centre at the even position after it. With d_p the derotated sample of position p (Derotation),
-the stage outputs, for OQPSK jobs and at every position p,
+the realigned pairing of position p is
 
 .. code-block:: text
 
    o_p = (d_(p-2).re, d_(p-1).im)
 
-At odd p, o_p is the realigned symbol, the I centre at p - 2 with the Q centre half a symbol later. At
-even p it is the half-symbol-shifted alignment, the I mid-symbol sample with the Q mid-symbol sample.
-nzc_frame reads the odd positions as symbols and uses the even ones, with the rails swapped, to test
-the other alignment at the unique word, because a 90-degree step on OQPSK settles as a half-symbol
-shift with the rails swapped. d_(-2) and d_(-1) of a job are d_510 and d_511 of the carrier's previous
-job, kept in state word 2 (zero for a fresh job or a state word 2 read with a double-bit error). The
-latency of six cycles is kept: the output of position p leaves six cycles after position p entered.
+At odd p, o_p is the realigned symbol, the I centre at p - 2 with the Q centre half a symbol later.
+d_(-2) and d_(-1) of a job are d_510 and d_511 of the carrier's previous job, kept in state word 2
+(zero for a fresh job or a state word 2 read with a double-bit error). The loops work on o_p and on
+the detector vector below, whatever the rail swap. The output to nzc_frame is o_p while the rail swap
+s is 0, and the pairing half a symbol later, turned by -90 degrees, while s is 1:
+
+.. code-block:: text
+
+   out_p = s ? (d_(p-1).im, sat16(-d_p.re)) : o_p
+
+A saturation of -d_p.re counts one in ``carrier_regs_sat``. The latency of six cycles is kept: the
+output of position p leaves six cycles after position p entered.
+
+Detectors
+~~~~~~~~~
 
 The lock detector works on o_p at odd p in place of z with the QPSK rule, because the realigned
-symbol is a clean QPSK point once phase and timing are right. The phase error, the frequency error and
-the block estimate use a detector vector w_p instead, which takes each rail at its own instant and
-turns it onto the positive real axis by its own decision:
+symbol is a clean QPSK point once phase and timing are right. The phase error and the block estimate
+use a detector vector w_p instead, which takes each rail at its own instant and turns it onto the
+positive real axis by its own decision:
 
 .. code-block:: text
 
@@ -618,21 +636,48 @@ turns it onto the positive real axis by its own decision:
    sa = a.re < 0 ? -1 : +1,  sb = b.im < 0 ? -1 : +1
    w.re = (sa a.re + sb b.im) >>> 2
    w.im = (sa a.im - sb b.re) >>> 2                           (exact, 16 bits signed)
-   phi  = angle of w                                          (Phase detector)
 
-phi replaces the symbol angle in e, fd, phi_prev and the block estimate, each with m = 1 and off = 0,
-so e and fd cover +-2^14. The lock detector keeps m = 2 and off = 8192 on the angle of o_p, and the
-pilot residual keeps the symmetry angle of the QPSK row. The corrections land as specified above,
-counted from the output position p. The error to the equalizer is formed per rail from d_p at its own
-instant (Error to the equalizer).
+The angle of w (Phase detector) replaces the symbol angle in e and in the block estimate, with m = 1
+and off = 0, so e covers +-2^14. The frequency detector fd uses the same angle and rule in a job whose
+token has timing_lock = 1, and the angle of o_p with the QPSK rule (m = 2, off = 8192) in a job with
+timing_lock = 0. phi_prev holds the angle that fd used, and state word 1 records which (detect). A
+job whose choice differs from the loaded detect takes prev_valid as 0, so fd never subtracts angles
+of the two kinds. The lock detector keeps m = 2 and off = 8192
+on the angle of o_p, and the pilot residual keeps the symmetry angle of the QPSK row. The corrections
+land as specified above, counted from the output position p. The error to the equalizer is formed per
+rail from d_p at its own instant (Error to the equalizer).
 
-On o_p, a phase error phi mixes the transition of the other rail into each rail (d_(p-2).im and
+On o_p, a phase error mixes the transition of the other rail into each rail (d_(p-2).im and
 d_(p-1).re carry the other rail half-way between its symbols), so the angle of the realigned symbol
 has almost no slope until the phase is nearly right. In w the same samples appear in quadrature to
-the rail's own symbol, where they add zero-mean self-noise instead, and w turns by phi at any phase
-error away from +-90 degrees. The binary rule makes 0 and 180 degrees the stable points of the PLL for
-given timing. 90 degrees is not stable, because the decisions of both rails then act on the other
-rail's transitions.
+the rail's own symbol, where they add zero-mean self-noise instead, and w turns with the phase error
+at any error away from +-90 degrees. The binary rule makes 0 and 180 degrees the stable points of the
+PLL for given timing. 90 degrees is not stable, because the decisions of both rails then act on the
+other rail's transitions. Before timing lock the rails are not at their centres and w is no better
+than o_p, and the angle-difference detector on o_p with the QPSK rule then pulls in more reliably
+through the whole chain (see below).
+
+Rail swap
+~~~~~~~~~
+
+A 90-degree step of an OQPSK carrier equals a half-symbol shift with the rails swapped. The loops can
+settle on it by moving the timing half a symbol, and then o_p is a clean point again, but it pairs the
+Q centre of one symbol with the I centre of the next, turned by +-90 degrees. nzc_frame finds this at
+the next unique word or pilot block as a rotation r of 2 or 6 (Feedback from nzc_frame). On an OQPSK
+job such a rotation toggles s and turns theta by the half turn that is left:
+
+.. code-block:: text
+
+   r = 2 or 6:  h = r[2] xor s_sent,  R = h 2^31 (+ the pilot residual),  s toggles at n + 17,
+                s_sent toggles at once
+   r = 4:       R = 2^31 (+ the pilot residual), s unchanged
+
+s_sent is s after every swap already sent, so two swaps in flight compose. The new s applies from the
+output of position n + 17 on, the position at which R lands, and toggles after the job's last position
+when n + 17 > 511, so the saved s includes it. The swapped output carries each symbol at the same odd
+position as before the swap, so the frame position is unchanged. A swap back to s = 0 moves the
+symbols one symbol later, and the frame is then lost and searched for again. s is saved in state word
+2 and is 0 in the initial state.
 
 Timing error and metric
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -661,17 +706,20 @@ centre p - 2 entered. In slot cycles of nzc_timing that is cycle 74 + (p - 2) + 
 equalizer and 74 + (p - 2) + 26 with it. In BPSK, QPSK and 8PSK jobs, and in every build without
 OQPSK, the port is idle.
 
+Acquisition
+~~~~~~~~~~~
+
 Phase and timing are acquired together. The timing loop runs on the error of nzc_carrier from the first
-symbol of the first job, and the PLL, FLL, block estimate and lock detector run on the angles above. A carrier
-phase wrong by about 90 degrees swaps the derotated rails, so each rail's centres fall at the other
-rail's instants and the timing error drives the sampling towards a half-symbol shift. For that reason
-nzc_frame tests the even positions (a half-symbol shift with the rails swapped) as well as the odd ones
-at the unique word.
+symbol of the first job, the FLL runs on the realigned symbol until the token reports timing lock, and
+the PLL on the detector vector from the start. A carrier phase wrong by about 90 degrees swaps the
+derotated rails, so each rail's centres fall at the other rail's instants and the timing error drives
+the sampling towards a half-symbol shift, which the rail swap corrects at the next unique word or pilot
+block.
 
 In the top-level run ``dv/top/engine_model:top_oqpsk_slow`` (``make test``) an OQPSK carrier of
-50 Msym/s at 1% offset, +100 ppm and 20 dB gave 26 frame records in 130 jobs, 20 of them without a flag,
-with every output of nzc_timing and nzc_carrier equal to the C model (measured before the detector
-vector was introduced). The unit tests of this stage run at exact symbol timing and compare every
+50 Msym/s at 1% offset, +100 ppm and 20 dB gave 27 frame records in 130 jobs, 23 of them without a flag,
+with every output of nzc_timing and nzc_carrier equal to the C model (26 and 20 with the realigned
+symbol for every loop). The unit tests of this stage run at exact symbol timing and compare every
 output with the C model.
 
 .. list-table::
@@ -681,29 +729,31 @@ output with the C model.
    * - unit test (``make test``)
      - carrier and loop settings
      - carrier lock
-   * - ``acq_oqpsk_1pct``
-     - 1%, 10 dB, FLL
-     - job 6 (limit 10)
-   * - ``acq_oqpsk_14db``, ``pullin_oqpsk_5pct``
-     - 1% at 14 dB, -5% at 12 dB, FLL
-     - jobs 1 and 7
+   * - ``acq_oqpsk_1pct``, ``acq_oqpsk_14db``
+     - 1%, 10 dB and 14 dB, FLL
+     - jobs 2 and 1 (limits 10 and 8)
+   * - ``pullin_oqpsk_5pct``
+     - -5%, 12 dB, FLL
+     - job 8 (limit 12)
+   * - ``acq_oqpsk_40db``
+     - 0%, 40 dB, FLL
+     - job 1 (limit 10)
    * - ``acq_oqpsk_1pct_block``, ``pullin_oqpsk_5pct_block``
      - 1% and 5%, 10 dB, block estimate
      - jobs 2 and 3 (limits 10 and 12)
    * - ``acq_oqpsk_40db_block``
      - 0%, 40 dB, block estimate
      - job 0
-   * - ``acq_oqpsk_40db``
-     - 0%, 40 dB, FLL
-     - none in 16 jobs (known issue)
 
-The angle-difference detector has no unbiased form on OQPSK. Far from lock the angle of w carries the
+The first job of each unit test has timing_lock = 0, so its FLL runs on the realigned symbol.
+
+Neither angle-difference detector is unbiased on OQPSK. Far from lock the angle of w carries the
 other rail's transitions, and the unit stimulus, whose transition samples have the magnitude of a
-symbol, makes the wrapped differences lopsided. With the loops open, the C model read a mean fd of
--568 at zero frequency error and -1,769 at +1% (655 expected). The block estimate sums unit vectors,
-which keeps the self-noise zero-mean, and is the setting to use for OQPSK. The C model of this stage
-alone, on the unit stimulus with seeds 1 to 12, locked within 16 jobs (20 at 5%) in these trials (the
-program that ran them is not in the tree):
+symbol, makes the wrapped differences lopsided. With the loops open and timing exact, the C model read
+a mean fd on w of -568 at zero frequency error and -1,769 at +1% (655 expected). The block estimate
+sums unit vectors, which keeps the self-noise zero-mean, but it runs only with timing locked, so on
+OQPSK it can only follow the FLL (BLK_EN and FLL_EN both 1), never replace it. The C model of this stage alone, on the unit stimulus at exact timing with seeds 1
+to 12, gave these results (the program that ran them is not in the tree):
 
 .. list-table::
    :header-rows: 1
@@ -712,21 +762,45 @@ program that ran them is not in the tree):
    * - trials
      - carrier lock
      - latest lock, misses
-   * - 1%, 10 dB, block estimate
+   * - 1%, 10 dB, block estimate, 16 jobs
      - 12 of 12
      - job 14
-   * - 5%, 10 dB, block estimate
+   * - 5%, 10 dB, block estimate, 20 jobs
      - 12 of 12
      - job 11
-   * - -5%, 12 dB, block estimate
+   * - -5%, 12 dB, block estimate, 20 jobs
      - 12 of 12
      - job 9
-   * - 1%, 10 dB, FLL
+   * - 1%, 10 dB, FLL, 16 jobs
      - 10 of 12
      - job 11, seeds 2 and 9 (seed 9 settled at -2.9%)
 
+Through the whole chain of the C model (ingest to nzc_frame, as run by ``make acquisition``, with a
+per-job trace and the carrier of ``engine_oqpsk.json`` alone: 50 Msym/s, 1%, +100 ppm, 20 dB, FLL),
+seeds 1 to 8 over 51 jobs each gave the results below. With the FLL on w before timing lock as well,
+six of the eight seeds never reached timing lock, and with the block estimate alone (FLL_EN = 0) none
+did, because the block estimate waits for timing lock and OQPSK timing lock needs the carrier phase.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - detectors
+     - jobs with timing lock
+     - jobs with frame lock
+     - jobs with a slip
+   * - realigned symbol for every loop (before)
+     - 181 of 408
+     - 293 of 408
+     - 101
+   * - detector vector, FLL on o_p until timing lock
+     - 311 of 408
+     - 314 of 408
+     - 22
+
 State word 2 (saved and loaded only when NZC_HAS_OQPSK = 1) holds d_510.re in [15:0], d_511.re in
-[31:16] and d_511.im in [47:32]. It is written for every job, and zero when the job is not OQPSK.
+[31:16], d_511.im in [47:32] and s in [48]. It is written for every job, and zero when the job is not
+OQPSK.
 
 Assertions
 ----------

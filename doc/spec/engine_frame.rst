@@ -133,7 +133,7 @@ correlator:
        pos = 0
        if found(CHECK_THR) on (C_I, C_Q):
          if best != 0: flags |= SLIP; feedback(best); slip event
-         check_release(0); open(0); state = LOCK; miss = 0
+         check_release(0); open(swap); state = LOCK; miss = 0    (swap: OQPSK section)
        else:
          check_release(UNCHECKED)
          if state == VERIFY or miss + 1 >= MAX_MISS: state = SEARCH; miss = 0; frame loss event
@@ -167,12 +167,32 @@ therefore flagged. Such frames are sent, not suppressed.
 OQPSK
 -----
 
-nzc_carrier delivers an OQPSK carrier at every position p as the pairing (Re d(p - 2), Im d(p - 1)) of its
-derotated samples, so the odd positions carry the realigned symbols, which this stage reads like QPSK
-symbols. The unique word and the pilots are BPSK on the I rail, as for every modulation. A 90-degree
-carrier step on OQPSK settles as a half-symbol shift with the rails swapped (design review finding E2),
-so the unique word would then appear on the even positions with the rails exchanged. That second
-alignment is not correlated yet, so such a step is not found as a slip.
+nzc_carrier delivers an OQPSK carrier at every odd position as a realigned symbol, which this stage
+reads like a QPSK symbol. The unique word and the pilots are BPSK on the I rail, as for every
+modulation. A 90-degree carrier step on OQPSK equals a half-symbol shift with the rails swapped, and
+the loops can settle on it by moving the timing half a symbol. The realigned symbols are then clean
+points again, but each pairs the Q centre of one symbol with the I centre of the next, so the unique
+word appears on the Q rail, turned by +90 or -90 degrees. The correlator finds it there as r = 2 or
+r = 6 at exactly the expected position, because the symbols keep their positions. The check handles
+it like any rotation (flag, feedback), and nzc_carrier takes r = 2 or 6 on OQPSK as a rail swap: from
+position n + 17 on it pairs each I centre with the Q centre half a symbol later again and turns the
+pair back (Carrier stage, Rail swap).
+
+The 16 symbols in flight (n + 1 to n + 16) are turned by -90 r / 2 degrees as for any rotation, which
+puts the I rail right but leaves the Q rail of the symbol before. At a unique word these are the first
+eight payload symbols of the frame that opens there, so on OQPSK a rotation of 2 or 6 found at a unique
+word outside SEARCH also flags that frame:
+
+.. code-block:: text
+
+   swap = (OQPSK job and best in {2, 6}) ? SLIP : 0
+
+At a pilot block the symbols in flight belong to the open frame, which is flagged already. In SEARCH
+the rotation resolves the ambiguity and the frame opened there is flagged ACQUIRE.
+
+A step that the loops absorb without moving the timing (back to 0 degrees, or to 180 degrees, which is
+found as r = 4 and handled like any slip) leaves wrong symbols while the phase turns. Those are
+caught by the short-window carrier lock metric of nzc_carrier (Stage events, carrier_drop).
 
 Stage events
 ------------

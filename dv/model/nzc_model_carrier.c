@@ -110,6 +110,7 @@ void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const ui
         carrier->theta = (uint32_t)nzc_eng_field(state[0], 0, 32);
         carrier->nu = (int32_t)nzc_eng_field(state[0], 32, 32);
     }
+    int prev_detect = 0;
     if (fresh || state1_lost) {
         carrier->drop_count = 0;
         carrier->drop_low = 1;
@@ -126,20 +127,27 @@ void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const ui
         carrier->score = (int)nzc_eng_field(state[1], 24, 8);
         carrier->lock = (int)nzc_eng_field(state[1], 32, 1);
         carrier->gear = (int)nzc_eng_field(state[1], 33, 3);
+        prev_detect = (int)nzc_eng_field(state[1], 37, 1);
         if (carrier->gear > NZC_GEAR_MAX) carrier->gear = NZC_GEAR_MAX;
     }
     /* offset-qpsk history d_510 and d_511 of the previous job */
     carrier->hist[0].re = carrier->hist[0].im = carrier->hist[1].re = carrier->hist[1].im = 0;
+    carrier->swap = 0;
     if (nzc_eng_build.has_oqpsk && !fresh && !state2_lost) {
         carrier->hist[0].re = (int16_t)nzc_eng_field(state[2], 0, 16);
         carrier->hist[1].re = (int16_t)nzc_eng_field(state[2], 16, 16);
         carrier->hist[1].im = (int16_t)nzc_eng_field(state[2], 32, 16);
+        carrier->swap = (int)nzc_eng_field(state[2], 48, 1);
     }
+    carrier->swap_target = carrier->swap;
     carrier->timing_fb_valid = 0;
     for (int q = 0; q < NZC_JOB_OUTPUTS + NZC_DROP_DELAY; q++) carrier->drop_at[q] = 0;
     carrier->carrier_drop = 0;
     carrier->timing_lock = token->timing_lock;
     if (!carrier->timing_lock) carrier->gear = 0;
+    /* an angle of the other offset-qpsk frequency detector is no previous angle */
+    carrier->fd_detect = carrier->modulation == NZC_MOD_OQPSK && carrier->timing_lock;
+    if (prev_detect != carrier->fd_detect) carrier->prev_valid = 0;
     carrier->block_used = 0;
     carrier->block_sr = 0;
     carrier->block_si = 0;
@@ -149,6 +157,7 @@ void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const ui
         carrier->land_df[q] = 0;
         carrier->land_dn[q] = 0;
         carrier->land_r[q] = 0;
+        carrier->land_swap[q] = 0;
     }
     carrier->position = 0;
     carrier->saturations = 0;
@@ -165,7 +174,16 @@ void nzc_carrier_begin(nzc_carrier_t *carrier, const nzc_eng_ctx_t *ctx, const n
 void nzc_carrier_feedback(nzc_carrier_t *carrier, const nzc_frame_fb_t *fb)
 {
     int slot = (fb->position + NZC_FB_LATENCY) % NZC_CARRIER_PENDING;
-    carrier->land_r[slot] += (uint32_t)(fb->rotation & 7) << 29;
+    if (carrier->modulation == NZC_MOD_OQPSK && (fb->rotation & 2)) {
+        /* a quarter turn of offset qpsk is a half-symbol shift with the rails swapped: toggle the
+           pairing and turn theta by the half turn that is left */
+        uint32_t half = ((uint32_t)(fb->rotation >> 2) ^ (uint32_t)carrier->swap_target) & 1;
+        carrier->land_r[slot] += half << 31;
+        carrier->land_swap[slot] ^= 1;
+        carrier->swap_target ^= 1;
+    } else {
+        carrier->land_r[slot] += (uint32_t)(fb->rotation & 7) << 29;
+    }
     if (fb->pilot && carrier->pilot_en) {
         /* residual around the rotation, within half the symmetry angle */
         uint32_t half = 1u << (15 - order_bits(carrier->modulation));
@@ -184,6 +202,8 @@ static void carrier_advance(nzc_carrier_t *carrier, int q)
         int64_t sum = (int64_t)carrier->nu + carrier->land_di[slot] + carrier->land_df[slot];
         carrier->nu = sat32(sum, &carrier->saturations);
     }
+    carrier->swap ^= carrier->land_swap[slot];
+    carrier->land_swap[slot] = 0;
     carrier->land_dp[slot] = 0;
     carrier->land_r[slot] = 0;
     carrier->land_di[slot] = 0;
@@ -311,7 +331,7 @@ static void carrier_timing_error(nzc_carrier_t *carrier, int p)
 
 nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sample, const nzc_frame_fb_t *fb)
 {
-    nzc_cplx_t z;
+    nzc_cplx_t z, out;
     int m = order_bits(carrier->modulation);
 
     /* feedback found at the check ending at position n lands at n + 17 */
@@ -330,27 +350,37 @@ nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sam
         carrier_eq_error(carrier, position, z, c, s);
     }
     carrier->d[position] = z;
+    out = z;
     if (carrier->modulation == NZC_MOD_OQPSK) {
         z.re = carrier_d(carrier, position - 2).re;
         z.im = carrier_d(carrier, position - 1).im;
+        out = z;
+        if (carrier->swap) {
+            out.re = carrier_d(carrier, position - 1).im;
+            out.im = nzc_eng_sat16(-(int64_t)carrier_d(carrier, position).re, &carrier->saturations);
+        }
         carrier_timing_error(carrier, position);
     }
 
     if (position & 1) {
-        /* offset qpsk: the loops use the detector vector with the binary rule, the lock detector the
-           realigned symbol */
+        /* offset qpsk: the phase error and the block estimate use the detector vector with the binary
+           rule, the lock detector the realigned symbol */
         int oqpsk = carrier->modulation == NZC_MOD_OQPSK;
         int ml = oqpsk ? 1 : m;
         uint16_t phi_sym = cordic_phase(z);
         uint16_t phi = oqpsk ? cordic_phase(carrier_detector(carrier, position)) : phi_sym;
         int32_t e = phase_error(phi, ml);
         int32_t e_sym = phase_error(phi_sym, m);
+        /* offset qpsk: before timing lock the rails are not at their centres, and the frequency
+           detector keeps the realigned symbol */
+        uint16_t phi_fd = carrier->fd_detect ? phi : phi_sym;
+        int mf = carrier->fd_detect ? ml : m;
         int32_t fd = 0;
         if (carrier->prev_valid) {
-            uint16_t diff = (uint16_t)(((uint32_t)(uint16_t)(phi - carrier->phi_prev)) << ml);
-            fd = (int32_t)nzc_eng_asr((int16_t)diff, ml);
+            uint16_t diff = (uint16_t)(((uint32_t)(uint16_t)(phi_fd - carrier->phi_prev)) << mf);
+            fd = (int32_t)nzc_eng_asr((int16_t)diff, mf);
         }
-        carrier->phi_prev = phi;
+        carrier->phi_prev = phi_fd;
         carrier->prev_valid = 1;
 
         int lock_before = carrier->lock;
@@ -384,7 +414,7 @@ nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sam
     }
     carrier->lock_at[position] = (uint8_t)carrier->lock;
     carrier->carrier_drop = carrier->drop_at[position];
-    return z;
+    return out;
 }
 
 void nzc_carrier_end(nzc_carrier_t *carrier, uint64_t carrier_state_out[3])
@@ -399,6 +429,8 @@ void nzc_carrier_end(nzc_carrier_t *carrier, uint64_t carrier_state_out[3])
             int64_t sum = (int64_t)carrier->nu + carrier->land_di[slot] + carrier->land_df[slot];
             carrier->nu = sat32(sum, &carrier->saturations);
         }
+        carrier->swap ^= carrier->land_swap[slot];
+        carrier->land_swap[slot] = 0;
         carrier->land_dp[slot] = 0;
         carrier->land_r[slot] = 0;
         carrier->land_dn[slot] = 0;
@@ -409,11 +441,11 @@ void nzc_carrier_end(nzc_carrier_t *carrier, uint64_t carrier_state_out[3])
     carrier_state_out[1] = (uint64_t)carrier->phi_prev | ((uint64_t)carrier->prev_valid << 16) |
                            ((uint64_t)(carrier->score & 0xff) << 24) | ((uint64_t)carrier->lock << 32) |
                            ((uint64_t)(carrier->gear & 7) << 33) | ((uint64_t)(carrier->drop_count & 15) << 17) |
-                           ((uint64_t)carrier->drop_low << 36);
+                           ((uint64_t)carrier->drop_low << 36) | ((uint64_t)carrier->fd_detect << 37);
     carrier_state_out[2] = 0;
     if (carrier->modulation == NZC_MOD_OQPSK) {
         nzc_cplx_t d510 = carrier_d(carrier, NZC_JOB_OUTPUTS - 2), d511 = carrier_d(carrier, NZC_JOB_OUTPUTS - 1);
         carrier_state_out[2] = (uint64_t)(uint16_t)d510.re | ((uint64_t)(uint16_t)d511.re << 16) |
-                               ((uint64_t)(uint16_t)d511.im << 32);
+                               ((uint64_t)(uint16_t)d511.im << 32) | ((uint64_t)(carrier->swap & 1) << 48);
     }
 }

@@ -132,6 +132,8 @@ typedef struct {
     int lock;
     /* block frequency estimate, run only with timing locked */
     int timing_lock;
+    /* offset qpsk: the frequency detector takes the detector vector (timing locked) */
+    int fd_detect;
     int gear;
     int block_used;
     int32_t block_sr, block_si;
@@ -155,6 +157,11 @@ typedef struct {
        the last position stepped */
     nzc_cplx_t d[NZC_JOB_OUTPUTS];
     nzc_cplx_t hist[2];
+    /* offset qpsk: output pairing shifted by half a symbol and turned by -90 degrees, as applied and
+       after every swap sent so far, and the swaps landing at position q */
+    int swap;
+    int swap_target;
+    uint8_t land_swap[NZC_CARRIER_PENDING];
     int timing_fb_valid;
     int16_t timing_fb_err;
     int32_t timing_fb_metric;

@@ -642,7 +642,9 @@ void nzc_frame_step_evt(nzc_frame_t *frame, int position, nzc_cplx_t z, int evt,
                     frame->status.slip = 1;
                 }
                 release_checked(frame, 0);
-                open_frame(frame, 0, n);
+                /* an offset-qpsk rail swap also reaches the first symbols of the next frame, which
+                   are turned but not shifted */
+                open_frame(frame, frame->token.modulation == NZC_MOD_OQPSK && (r & 2) ? 1u << NZC_FLAG_SLIP : 0, n);
                 frame->state = SYNC_LOCK;
                 frame->miss = 0;
             } else {

@@ -92,6 +92,11 @@ module nzc_carrier
   logic [3:0] drop_carry;
   logic drop_low;
   nzc_cplx_t out_s6;
+  nzc_cplx_t frame_s6;
+  logic swap_fb;
+  logic swap_target;
+  logic sat_swap;
+  logic [2:0] fb_turn;
   nzc_token_t token_q;
 
   // loops
@@ -104,6 +109,10 @@ module nzc_carrier
   logic [15:0] loop_angle;
   logic [1:0] loop_order;
   logic [15:0] loop_offset;
+  logic fd_detect;
+  logic load_fd_detect;
+  logic [15:0] fd_angle;
+  logic [1:0] fd_order;
   logic [15:0] rho;
   logic [15:0] err_wrap;
   logic signed [15:0] err_now;
@@ -317,7 +326,7 @@ module nzc_carrier
               eq_acq: ctl_q[5].evt.eq_acq,
               carrier_drop: ctl_q[5].evt.carrier_drop || drop_s20
           },
-          data: ctl_q[5].tok ? '0 : out_s6
+          data: ctl_q[5].tok ? '0 : frame_s6
       };
   assign carrier_frame_token = token_q;
 
@@ -336,8 +345,12 @@ module nzc_carrier
         .sample_sym_s6(ctl_q[5].sym),
         .z_s6(z_s6),
         .load_valid(load_init || rsp_state2),
-        .load_word(load_init || ctx_carrier_rsp.dbe ? '0 : ctx_carrier_rsp.rdata[47:0]),
+        .load_word(load_init || ctx_carrier_rsp.dbe ? '0 : ctx_carrier_rsp.rdata[48:0]),
+        .swap_fb(swap_fb),
         .aligned_s6(out_s6),
+        .frame_s6(frame_s6),
+        .swap_target(swap_target),
+        .swap_sat(sat_swap),
         .save_word(oqpsk_save_word),
         .detect_angle(detect_angle),
         .carrier_timing_fb_valid(carrier_timing_fb_valid),
@@ -346,7 +359,13 @@ module nzc_carrier
     );
   end else begin : g_no_oqpsk
     assign out_s6 = z_s6;
+    assign frame_s6 = z_s6;
+    assign swap_target = 1'b0;
+    assign sat_swap = 1'b0;
     assign oqpsk_save_word = '0;
+    // a swap only exists with the offset-qpsk path
+    logic unused_swap_fb;
+    assign unused_swap_fb = swap_fb;
     assign detect_angle = '0;
     assign carrier_timing_fb_valid = 1'b0;
     assign carrier_timing_fb = '0;
@@ -409,8 +428,8 @@ module nzc_carrier
     endcase
   end
 
-  // offset qpsk: the loops take the detector vector under the binary rule, the lock detector keeps the
-  // realigned symbol
+  // offset qpsk: the phase error and the block estimate take the detector vector under the binary
+  // rule, the lock detector keeps the realigned symbol
   assign loop_oqpsk = mod_q == NZC_MOD_OQPSK;
   assign loop_angle = loop_oqpsk ? detect_angle : cordic_angle;
   assign loop_order = loop_oqpsk ? 2'd1 : mod_order;
@@ -421,8 +440,14 @@ module nzc_carrier
   assign err_now = $signed(
       (err_wrap & ((16'd1 << (5'd16 - 5'(loop_order))) - 16'd1)) - (16'd1 << (5'd15 - 5'(loop_order)))
   );
-  assign diff_scaled = $signed((loop_angle - phi_prev_q) << loop_order);
-  assign freq_now = prev_valid_q ? (diff_scaled >>> loop_order) : 16'sd0;
+  // the frequency detector keeps the realigned symbol until timing is locked, because the detector
+  // vector assumes each rail at its centre
+  assign fd_detect = loop_oqpsk && job_timing_lock_q;
+  assign load_fd_detect = load_mod_q == NZC_MOD_OQPSK && load_timing_lock_q;
+  assign fd_angle = fd_detect ? detect_angle : cordic_angle;
+  assign fd_order = fd_detect ? 2'd1 : mod_order;
+  assign diff_scaled = $signed((fd_angle - phi_prev_q) << fd_order);
+  assign freq_now = prev_valid_q ? (diff_scaled >>> fd_order) : 16'sd0;
 
   assign sym_rho = cordic_angle - mod_offset;
   assign sym_wrap = sym_rho + (16'd1 << (5'd15 - 5'(mod_order)));
@@ -503,6 +528,12 @@ module nzc_carrier
   // pilot residual, wrapped to half the symmetry angle around the rotation found
   assign fb_pilot = frame_carrier_fb.pilot && cfg_q.pilot_en;
   assign fb_rotation = frame_carrier_fb.rotate ? frame_carrier_fb.rotation : 3'd0;
+
+  // offset qpsk: a quarter turn toggles the rail swap, and theta takes the half turn left over
+  assign swap_fb = frame_carrier_fb_valid && frame_carrier_fb.rotate && frame_carrier_fb.rotation[1]
+      && frame_carrier_fb.carrier == job_carrier_q && !capture_fire;
+  assign fb_turn = mod_q == NZC_MOD_OQPSK && fb_rotation[1] ? {fb_rotation[2] ^ swap_target, 2'b00}
+      : fb_rotation;
   assign pilot_half = 16'd1 << (5'd15 - 5'(mod_order));
   assign pilot_wrap = frame_carrier_fb.phase - {fb_rotation, 13'd0} + pilot_half;
   assign pilot_residual = $signed((pilot_wrap & ((pilot_half << 1) - 16'd1)) - pilot_half);
@@ -515,7 +546,7 @@ module nzc_carrier
     end else begin
       fb_valid_s1 <= frame_carrier_fb_valid && (frame_carrier_fb.rotate || fb_pilot)
           && frame_carrier_fb.carrier == job_carrier_q && !capture_fire;
-      fb_rotation_s1 <= fb_rotation;
+      fb_rotation_s1 <= fb_turn;
       pilot_term_s1 <= fb_pilot ? (32'(pilot_residual) <<< 16) >>> cfg_q.kpil : 32'sd0;
     end
   end
@@ -606,7 +637,9 @@ module nzc_carrier
       nu_q <= ctx_carrier_rsp.dbe ? cfg_q.nu_init : ctx_carrier_rsp.rdata[63:32];
     end else if (rsp_state1) begin
       phi_prev_q <= ctx_carrier_rsp.dbe ? '0 : ctx_carrier_rsp.rdata[15:0];
-      prev_valid_q <= ctx_carrier_rsp.dbe ? 1'b0 : ctx_carrier_rsp.rdata[16];
+      // an angle of the other offset-qpsk frequency detector is no previous angle
+      prev_valid_q <= ctx_carrier_rsp.dbe ? 1'b0
+          : ctx_carrier_rsp.rdata[16] && ctx_carrier_rsp.rdata[37] == load_fd_detect;
       score_q <= ctx_carrier_rsp.dbe ? '0 : ctx_carrier_rsp.rdata[31:24];
       lock_q <= ctx_carrier_rsp.dbe ? 1'b0 : ctx_carrier_rsp.rdata[32];
       // the block estimate starts again from gear 0 until timing is locked
@@ -622,7 +655,7 @@ module nzc_carrier
       theta_corr_q <= theta_corr_q + corr_inc_s21;
       nu_q <= nu_next;
       if (cordic_valid) begin
-        phi_prev_q   <= loop_angle;
+        phi_prev_q   <= fd_angle;
         prev_valid_q <= 1'b1;
       end
       if (sym_s19) begin
@@ -776,7 +809,16 @@ module nzc_carrier
     if (capture_fire) begin
       save_word0_q <= {nu_q, theta_main_q + theta_corr_q};
       save_word1_q <= {
-        27'd0, drop_low, gear_next, lock_q, score_q, 3'd0, drop_carry, prev_valid_q, phi_prev_q
+        26'd0,
+        fd_detect,
+        drop_low,
+        gear_next,
+        lock_q,
+        score_q,
+        3'd0,
+        drop_carry,
+        prev_valid_q,
+        phi_prev_q
       };
       save_word2_q <= oqpsk_save_word;
     end
@@ -840,7 +882,8 @@ module nzc_carrier
       carrier_regs_sat <= '0;
     end else begin
       carrier_regs_sat <= NZC_SAT_W'(sat_rot_s6[0]) + NZC_SAT_W'(sat_rot_s6[1]) + NZC_SAT_W'(nu_sat)
-          + NZC_SAT_W'(sat_err[0]) + NZC_SAT_W'(sat_err[1]) + NZC_SAT_W'(sat_timing);
+          + NZC_SAT_W'(sat_err[0]) + NZC_SAT_W'(sat_err[1]) + NZC_SAT_W'(sat_timing)
+          + NZC_SAT_W'(sat_swap);
     end
   end
 

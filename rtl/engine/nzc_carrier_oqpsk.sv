@@ -9,8 +9,12 @@ module nzc_carrier_oqpsk
     input  logic                                sample_sym_s6,
     input  nzc_cplx_t                           z_s6,
     input  logic                                load_valid,
-    input  logic           [              47:0] load_word,
+    input  logic           [              48:0] load_word,
+    input  logic                                swap_fb,
     output nzc_cplx_t                           aligned_s6,
+    output nzc_cplx_t                           frame_s6,
+    output logic                                swap_target,
+    output logic                                swap_sat,
     output logic           [NZC_CTX_WORD_W-1:0] save_word,
     output logic           [              15:0] detect_angle,
     output logic                                carrier_timing_fb_valid,
@@ -23,6 +27,7 @@ module nzc_carrier_oqpsk
   localparam logic [PositionW-1:0] LastError = 9'd487;
   localparam int unsigned FbDelay = 5;
   localparam int unsigned ProdW = 2 * NZC_SAMPLE_W + 1;
+  localparam int unsigned SwapDelay = 8;
 
   // derotated samples of the last four positions
   nzc_cplx_t hist1_q;
@@ -41,6 +46,11 @@ module nzc_carrier_oqpsk
   logic signed [NZC_SAMPLE_W+1:0] detect_im;
   nzc_cplx_t detect_s6;
   logic unused_detect_valid;
+
+  // rail swap of the output pairing
+  logic swap_q;
+  logic swap_target_q;
+  logic [SwapDelay-1:0] swap_pending_q;
 
   // error and metric pipeline
   logic valid_s7;
@@ -91,6 +101,35 @@ module nzc_carrier_oqpsk
 
   assign aligned_s6 = oqpsk ? '{re: hist2_q.re, im: hist1_q.im} : z_s6;
 
+  // a swap found at position n reaches the output of position n + 17, nine cycles after its pulse
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      swap_q <= 1'b0;
+      swap_target_q <= 1'b0;
+      swap_pending_q <= '0;
+    end else if (load_valid) begin
+      swap_q <= load_word[48];
+      swap_target_q <= load_word[48];
+      swap_pending_q <= '0;
+    end else begin
+      swap_pending_q <= {swap_pending_q[SwapDelay-2:0], oqpsk && swap_fb};
+      if (oqpsk && swap_fb) begin
+        swap_target_q <= !swap_target_q;
+      end
+      if (swap_pending_q[SwapDelay-1]) begin
+        swap_q <= !swap_q;
+      end
+    end
+  end
+
+  assign swap_target = swap_target_q;
+
+  // swapped pairing, the Q centre turned onto the I rail and the next I centre onto the Q rail
+  assign swap_sat = oqpsk && swap_q && sample_valid_s6 && z_s6.re == -16'sd32768;
+  assign frame_s6 = oqpsk && swap_q ?
+      '{re: hist1_q.im, im: swap_sat ? 16'sd32767 : -z_s6.re}
+      : aligned_s6;
+
   // detector vector of the next symbol output, formed at the Q centre from the I centre before it
   assign rail_i_re = hist1_q.re < 0 ? -(NZC_SAMPLE_W + 1)'(hist1_q.re) : (NZC_SAMPLE_W + 1)'(hist1_q.re);
   assign rail_i_im = hist1_q.re < 0 ? -(NZC_SAMPLE_W + 1)'(hist1_q.im) : (NZC_SAMPLE_W + 1)'(hist1_q.im);
@@ -116,7 +155,7 @@ module nzc_carrier_oqpsk
       .out_angle(detect_angle)
   );
 
-  assign save_word = oqpsk ? {16'd0, hist1_q.im, hist1_q.re, hist2_q.re} : '0;
+  assign save_word = oqpsk ? {15'd0, swap_q, hist1_q.im, hist1_q.re, hist2_q.re} : '0;
 
   // stage 7: rail differences and the lock metric
   assign take = oqpsk && sample_valid_s6 && sample_sym_s6 && position_q >= FirstError

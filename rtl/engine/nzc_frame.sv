@@ -121,6 +121,7 @@ module nzc_frame
   logic step_unchecked;
   logic step_open;
   logic step_open_flywheel;
+  logic step_open_slip;
   logic step_frame_loss;
   logic pilot_check;
   logic pilot_phase_valid;
@@ -492,10 +493,13 @@ module nzc_frame
   );
 
   assign stamp_event = step_open;
+
+  // an offset-qpsk rail swap at a unique word also reaches the first symbols of the frame it opens
+  assign step_open_slip = step_slip && step_fb_rot[1] && job_q.modulation == NZC_MOD_OQPSK;
   assign stamp_start = head_q == HEAD_CLOSE;
 
   // job head: wait for the previous tail, load, scale, close
-  assign load_start  = head_q == HEAD_WAIT && (!tail_run_q || tail_count_q >= TailLoad);
+  assign load_start = head_q == HEAD_WAIT && (!tail_run_q || tail_count_q >= TailLoad);
   assign scale_start = scale_kick_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -681,6 +685,7 @@ module nzc_frame
       .step_unchecked    (step_unchecked),
       .step_open         (step_open),
       .step_open_flywheel(step_open_flywheel),
+      .step_open_slip    (step_open_slip),
       .rot_sat           (rot_sat),
       .stamp_valid       (stamp_valid),
       .stamp_value       (stamp_value),

@@ -34,6 +34,7 @@ module nzc_frame_record
     input  logic                              step_unchecked,
     input  logic                              step_open,
     input  logic                              step_open_flywheel,
+    input  logic                              step_open_slip,
     input  logic         [               1:0] rot_sat,
     input  logic                              stamp_valid,
     input  logic         [              63:0] stamp_value,
@@ -282,6 +283,7 @@ module nzc_frame_record
           next_seq_q <= next_seq_q + 1'b1;
           rec_flags_q <= job_flag_bits;
           rec_flags_q[NZC_FLAG_FLYWHEEL] <= step_open_flywheel;
+          rec_flags_q[NZC_FLAG_SLIP] <= job_flag_bits[NZC_FLAG_SLIP] || step_open_slip;
           rec_flags_q[NZC_FLAG_ACQUIRE] <= job_flag_bits[NZC_FLAG_ACQUIRE] || sync_state == 2'd0;
         end else begin
           rec_flags_q <= flags_upd;

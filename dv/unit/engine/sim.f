@@ -9,6 +9,7 @@ rtl/engine/nzc_engine.sv
 -y rtl/engine
 rtl/sva/nzc_mf_sva.sv
 rtl/sva/nzc_timing_sva.sv
+rtl/sva/nzc_carrier_oqpsk_sva.sv
 rtl/sva/nzc_carrier_sva.sv
 rtl/sva/nzc_frame_sva.sv
 rtl/sva/nzc_engine_sva.sv

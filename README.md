@@ -127,7 +127,7 @@ not listed here were not measured yet (see the known issues).
 | the default build (equalizer and OQPSK) through the top level | every grant, descriptor, engine entry and burst equal to the C model in `commands`, `bus_error_a` and `own_job`; `qpsk_two` and `ctx_sbe` fail their payload check (known issues) | `make test` (`dv/top/default`, `dv/top/no_oqpsk`) |
 | equalizer unit: CMA, decision-directed LMS, OQPSK per-rail updates, divergence forced by a step setting and by a channel change, two carriers back to back, reset in mid-job | every output sample, event bit, tap, saved word and saturation count equal to the C model | `make test` (`dv/unit/eq`) |
 | equalizer bank budget | 28 accesses per engine per job boundary (2 configuration loads, 13 state loads, 13 saves), 56 for both engines within the 64-cycle swap | `doc/spec/engine_eq.rst`, checked by the bound checkers in `dv/unit/eq:swap_events` |
-| OQPSK carrier through the top level (engine model): 50 Msym/s, 2.25 samples a symbol, 1% offset, +100 ppm, Es/N0 20 dB, beside a 2 Msym/s QPSK carrier (-100 ppm) | every timing output, carrier output and engine entry equal to the C model; 26 frame records in 130 jobs, 20 of them without a flag | `make test` (`dv/top/engine_model:top_oqpsk_slow`) |
+| OQPSK carrier through the top level (engine model): 50 Msym/s, 2.25 samples a symbol, 1% offset, +100 ppm, Es/N0 20 dB, beside a 2 Msym/s QPSK carrier (-100 ppm) | every timing output, carrier output and engine entry equal to the C model; 27 frame records in 130 jobs, 23 of them without a flag | `make test` (`dv/top/engine_model:top_oqpsk_slow`) |
 | OQPSK timing at exactly 4.0 (-100 ppm) and 2.0 (+100 ppm) samples a symbol, 40 jobs each | timing lock held in 40 and 39 of 40 jobs, no symbol errors | `make test` (`dv/unit/timing:oqpsk_sps4_slow`, `oqpsk_sps2_fast`) |
 | pilot-aided phase: 90 and 180 degree steps (QPSK) and 45 degrees (8PSK) just before a pilot block | corrected once by one pilot block, no symbol error afterwards | `make test` (`dv/unit/carrier:pilot_step_qpsk_90`, `pilot_step_qpsk_180`, `pilot_step_8psk_45`) |
 | 8PSK with phase noise, same seed, with and without the pilot residual | 41 against 120 symbol errors in 1,920 symbols | `make test` (`dv/unit/carrier:pilot_noise_8psk`) |
@@ -167,10 +167,6 @@ Features not complete:
   `dv/top/engine_model:oqpsk_slow` and `oqpsk_steps` every frame record of the OQPSK carrier carries
   TIMING_UNLOCK and SLIP or UNCHECKED; the runs pass because they compare with the model, not with the
   payload.
-- OQPSK frequency acquisition with the FLL is unreliable: `dv/unit/carrier:acq_oqpsk_40db` fails (a
-  noise-free carrier at 0% drifts to about -4% from a start phase near 90 degrees), because the
-  angle-difference detector is biased on OQPSK. With the block estimate the same carrier locks in the
-  first job (`acq_oqpsk_40db_block`).
 - A pilot block that straddles a job boundary is measured over its symbols in the job of its check only.
 - The equalizer's taps have no leakage, so in decision-directed mode a large step lets them drift in phase
   against the carrier loop, and on a clean channel the equalizer adds a few symbol errors at the chosen
