@@ -95,7 +95,7 @@ the cases S1 to S6. Test names are ``dv/<unit|top>/<dir>:<run>`` entries of ``ma
      - high
      - For OQPSK the timing error is formed in nzc_carrier from derotated samples, as the I-rail error
        minus the Q-rail error, and fed back to nzc_timing with a fixed latency.
-     - ``dv/unit/carrier:oqpsk_errors``, ``pullin_oqpsk_5pct``, ``acq_oqpsk_14db``; ``dv/unit/timing:oqpsk_sps4_slow``, ``oqpsk_sps2_fast``; ``dv/top/engine_model:top_oqpsk_slow``. ``dv/unit/carrier:acq_oqpsk_1pct`` and ``acq_oqpsk_40db`` fail (known issues).
+     - ``dv/unit/carrier:oqpsk_errors``, ``pullin_oqpsk_5pct``, ``acq_oqpsk_14db``; ``dv/unit/timing:oqpsk_sps4_slow``, ``oqpsk_sps2_fast``; ``dv/top/engine_model:top_oqpsk_slow``; ``dv/unit/carrier:acq_oqpsk_1pct``, ``acq_oqpsk_40db`` and the ``*_block`` runs, which pass since the phase detector takes each rail at its own instant.
    * - S2
      - A slipped carrier's unique word ends on the last symbol of a job. nzc_frame finds the rotation after
        nzc_carrier has saved that carrier and loaded the next one, so the correction is lost or applied to
@@ -161,10 +161,14 @@ signal, and reported the five cases below. Each was fixed in the plan before the
      - An OQPSK carrier in lock takes a 90-degree step. The loops return to 0 degrees, go to 180 degrees or
        move timing by half a symbol with the rails swapped, and the frame is not flagged.
      - high
-     - The unique-word check also tests the half-symbol, rail-swapped alignment. A frame during which a
-       short-window carrier lock metric dropped is flagged CARRIER_DROP, its record held until the window
-       has closed.
-     - ``dv/unit/carrier:drop_qpsk_step``, ``drop_8psk_step``; ``dv/unit/frame:carrier_drop``; ``dv/top/engine_model:oqpsk_steps``. The rail-swapped unique-word check is not built (known issue).
+     - Once the timing has moved, the rail-swapped alignment lies on the symbol positions and the
+       unique-word and pilot checks find it as a rotation of 90 or 270 degrees. On OQPSK nzc_carrier
+       takes that rotation as a rail swap (the output pairing moves half a symbol and the rails swap from
+       the landing position on) instead of a quarter turn of the phase, and nzc_frame flags the held frame
+       and the frame it opens. The phase detector takes each rail at its own instant, so 90 degrees is no
+       stable point for given timing. A frame during which a short-window carrier lock metric dropped is
+       flagged CARRIER_DROP, its record held until the window has closed.
+     - ``dv/unit/carrier:drop_qpsk_step``, ``drop_8psk_step``, ``oqpsk_errors``; ``dv/unit/frame:carrier_drop``; ``dv/top/engine_model:oqpsk_steps``; ``dv/top/system:oqpsk_steps_1``, ``oqpsk_steps_2``, ``oqpsk_steps_3`` (every frame around a step flagged; one or two unflagged frames per run with 1 or 2 wrong bits away from the steps, known issue).
    * - E3
      - QPSK with pilots, a 90-degree step just before a pilot block. The pilot estimate applies -90 degrees
        and the slip correction another -90, so the phase alternates at every pilot.

@@ -672,7 +672,12 @@ job such a rotation toggles s and turns theta by the half turn that is left:
                 s_sent toggles at once
    r = 4:       R = 2^31 (+ the pilot residual), s unchanged
 
-s_sent is s after every swap already sent, so two swaps in flight compose. The new s applies from the
+s_sent is s after every swap already sent, so two swaps in flight compose. A half turn that lands
+at position q of an OQPSK job (r = 4 or 5, or h = 1) also turns the kept samples d_(q-4) to d_(q-1) by
+the one's complement (~re, ~im), so that the realigned symbol of position q + 1, whose I rail comes
+from d_(q-1), and the timing error and detector vector of the next symbols see one phase. Without it
+that symbol would keep its I rail from before the turn, one symbol after the 16 that nzc_frame turns.
+A half turn landing after the job's last position turns the saved d_510 and d_511. The new s applies from the
 output of position n + 17 on, the position at which R lands, and toggles after the job's last position
 when n + 17 > 511, so the saved s includes it. The swapped output carries each symbol at the same odd
 position as before the swap, so the frame position is unchanged. A swap back to s = 0 moves the
@@ -811,4 +816,6 @@ only, no sample while a load is outstanding, feedback only for the carrier held 
 capture, no capture while the previous write-back is unfinished, a saved report only for a carrier
 whose job ended in the stage and has not been reported yet, no block term in a cycle that
 carries a symbol's loop increment, an error to nzc_eq only twelve cycles after a sample entered, and
-OQPSK timing feedback only fourteen cycles after a sample entered.
+OQPSK timing feedback only fourteen cycles after a sample entered. The bound checker
+``nzc_carrier_oqpsk_sva`` checks that at most one rail swap is in flight and that the swap changes only
+at a load or when a swap pulse has run through its delay.

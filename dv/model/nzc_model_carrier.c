@@ -158,6 +158,7 @@ void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const ui
         carrier->land_dn[q] = 0;
         carrier->land_r[q] = 0;
         carrier->land_swap[q] = 0;
+        carrier->land_half[q] = 0;
     }
     carrier->position = 0;
     carrier->saturations = 0;
@@ -180,9 +181,11 @@ void nzc_carrier_feedback(nzc_carrier_t *carrier, const nzc_frame_fb_t *fb)
         uint32_t half = ((uint32_t)(fb->rotation >> 2) ^ (uint32_t)carrier->swap_target) & 1;
         carrier->land_r[slot] += half << 31;
         carrier->land_swap[slot] ^= 1;
+        carrier->land_half[slot] ^= (uint8_t)half;
         carrier->swap_target ^= 1;
     } else {
         carrier->land_r[slot] += (uint32_t)(fb->rotation & 7) << 29;
+        if (carrier->modulation == NZC_MOD_OQPSK) carrier->land_half[slot] ^= (uint8_t)((fb->rotation >> 2) & 1);
     }
     if (fb->pilot && carrier->pilot_en) {
         /* residual around the rotation, within half the symmetry angle */
@@ -193,10 +196,25 @@ void nzc_carrier_feedback(nzc_carrier_t *carrier, const nzc_frame_fb_t *fb)
     }
 }
 
+/* offset qpsk: a half turn landing at position q (always 17 or later) also turns the kept samples
+   d_(q-4) to d_(q-1), so that no later pairing mixes the two phases; the one's complement is used,
+   which never saturates */
+static void carrier_half(nzc_carrier_t *carrier, int q)
+{
+    int slot = q % NZC_CARRIER_PENDING;
+    if (!carrier->land_half[slot]) return;
+    carrier->land_half[slot] = 0;
+    for (int p = q - 4; p < q; p++) {
+        carrier->d[p].re = (int16_t)~carrier->d[p].re;
+        carrier->d[p].im = (int16_t)~carrier->d[p].im;
+    }
+}
+
 /* apply everything that lands at position q: theta_q = theta_(q-1) + nu_(q-1) + dP_q + R_q */
 static void carrier_advance(nzc_carrier_t *carrier, int q)
 {
     int slot = q % NZC_CARRIER_PENDING;
+    carrier_half(carrier, q);
     carrier->theta += (uint32_t)carrier->nu + carrier->land_dp[slot] + carrier->land_r[slot];
     if (carrier->land_dn[slot]) {
         int64_t sum = (int64_t)carrier->nu + carrier->land_di[slot] + carrier->land_df[slot];
@@ -417,6 +435,18 @@ nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sam
     return out;
 }
 
+/* a half turn landing after the job's last position turns the saved history */
+static void carrier_half_saved(nzc_carrier_t *carrier, int q)
+{
+    int slot = q % NZC_CARRIER_PENDING;
+    if (!carrier->land_half[slot]) return;
+    carrier->land_half[slot] = 0;
+    for (int p = NZC_JOB_OUTPUTS - 4; p < NZC_JOB_OUTPUTS; p++) {
+        carrier->d[p].re = (int16_t)~carrier->d[p].re;
+        carrier->d[p].im = (int16_t)~carrier->d[p].im;
+    }
+}
+
 void nzc_carrier_end(nzc_carrier_t *carrier, uint64_t carrier_state_out[3])
 {
     /* theta_save = theta_511 + nu_511 + late dP and R; nu_save = nu_511 with late dN applied in order */
@@ -431,6 +461,7 @@ void nzc_carrier_end(nzc_carrier_t *carrier, uint64_t carrier_state_out[3])
         }
         carrier->swap ^= carrier->land_swap[slot];
         carrier->land_swap[slot] = 0;
+        carrier_half_saved(carrier, q);
         carrier->land_dp[slot] = 0;
         carrier->land_r[slot] = 0;
         carrier->land_dn[slot] = 0;

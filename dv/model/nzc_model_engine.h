@@ -158,10 +158,11 @@ typedef struct {
     nzc_cplx_t d[NZC_JOB_OUTPUTS];
     nzc_cplx_t hist[2];
     /* offset qpsk: output pairing shifted by half a symbol and turned by -90 degrees, as applied and
-       after every swap sent so far, and the swaps landing at position q */
+       after every swap sent so far, and the swaps and half turns landing at position q */
     int swap;
     int swap_target;
     uint8_t land_swap[NZC_CARRIER_PENDING];
+    uint8_t land_half[NZC_CARRIER_PENDING];
     int timing_fb_valid;
     int16_t timing_fb_err;
     int32_t timing_fb_metric;

@@ -94,6 +94,7 @@ module nzc_carrier
   nzc_cplx_t out_s6;
   nzc_cplx_t frame_s6;
   logic swap_fb;
+  logic half_fb;
   logic swap_target;
   logic sat_swap;
   logic [2:0] fb_turn;
@@ -347,6 +348,7 @@ module nzc_carrier
         .load_valid(load_init || rsp_state2),
         .load_word(load_init || ctx_carrier_rsp.dbe ? '0 : ctx_carrier_rsp.rdata[48:0]),
         .swap_fb(swap_fb),
+        .half_fb(half_fb),
         .aligned_s6(out_s6),
         .frame_s6(frame_s6),
         .swap_target(swap_target),
@@ -364,8 +366,8 @@ module nzc_carrier
     assign sat_swap = 1'b0;
     assign oqpsk_save_word = '0;
     // a swap only exists with the offset-qpsk path
-    logic unused_swap_fb;
-    assign unused_swap_fb = swap_fb;
+    logic [1:0] unused_swap_fb;
+    assign unused_swap_fb = {swap_fb, half_fb};
     assign detect_angle = '0;
     assign carrier_timing_fb_valid = 1'b0;
     assign carrier_timing_fb = '0;
@@ -534,6 +536,8 @@ module nzc_carrier
       && frame_carrier_fb.carrier == job_carrier_q && !capture_fire;
   assign fb_turn = mod_q == NZC_MOD_OQPSK && fb_rotation[1] ? {fb_rotation[2] ^ swap_target, 2'b00}
       : fb_rotation;
+  assign half_fb = frame_carrier_fb_valid && frame_carrier_fb.rotate && fb_turn[2]
+      && frame_carrier_fb.carrier == job_carrier_q && !capture_fire;
   assign pilot_half = 16'd1 << (5'd15 - 5'(mod_order));
   assign pilot_wrap = frame_carrier_fb.phase - {fb_rotation, 13'd0} + pilot_half;
   assign pilot_residual = $signed((pilot_wrap & ((pilot_half << 1) - 16'd1)) - pilot_half);

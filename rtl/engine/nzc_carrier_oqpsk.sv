@@ -11,6 +11,7 @@ module nzc_carrier_oqpsk
     input  logic                                load_valid,
     input  logic           [              48:0] load_word,
     input  logic                                swap_fb,
+    input  logic                                half_fb,
     output nzc_cplx_t                           aligned_s6,
     output nzc_cplx_t                           frame_s6,
     output logic                                swap_target,
@@ -51,6 +52,8 @@ module nzc_carrier_oqpsk
   logic swap_q;
   logic swap_target_q;
   logic [SwapDelay-1:0] swap_pending_q;
+  logic [SwapDelay-1:0] half_pending_q;
+  logic half_land;
 
   // error and metric pipeline
   logic valid_s7;
@@ -74,7 +77,12 @@ module nzc_carrier_oqpsk
     return value < 0 ? (NZC_SAMPLE_W + 1)'(-(NZC_SAMPLE_W + 1)'(value)) : (NZC_SAMPLE_W + 1)'(value);
   endfunction
 
+  function automatic nzc_cplx_t flip(input nzc_cplx_t value);
+    return '{re: ~value.re, im: ~value.im};
+  endfunction
+
   // history, loaded with d_510 and d_511 of the carrier's previous job
+  // a half turn landing at the next position turns the kept samples with it, by one's complement
   always_ff @(posedge clk) begin
     if (load_valid) begin
       hist2_q.re <= load_word[15:0];
@@ -82,10 +90,15 @@ module nzc_carrier_oqpsk
       hist1_q.im <= load_word[47:32];
       hist2_q.im <= '0;
     end else if (sample_valid_s6) begin
-      hist1_q <= z_s6;
-      hist2_q <= hist1_q;
-      hist3_q <= hist2_q;
-      hist4_re_q <= hist3_q.re;
+      hist1_q <= half_land ? flip(z_s6) : z_s6;
+      hist2_q <= half_land ? flip(hist1_q) : hist1_q;
+      hist3_q <= half_land ? flip(hist2_q) : hist2_q;
+      hist4_re_q <= half_land ? ~hist3_q.re : hist3_q.re;
+    end else if (half_land) begin
+      hist1_q <= flip(hist1_q);
+      hist2_q <= flip(hist2_q);
+      hist3_q <= flip(hist3_q);
+      hist4_re_q <= ~hist4_re_q;
     end
   end
 
@@ -107,12 +120,15 @@ module nzc_carrier_oqpsk
       swap_q <= 1'b0;
       swap_target_q <= 1'b0;
       swap_pending_q <= '0;
+      half_pending_q <= '0;
     end else if (load_valid) begin
       swap_q <= load_word[48];
       swap_target_q <= load_word[48];
       swap_pending_q <= '0;
+      half_pending_q <= '0;
     end else begin
       swap_pending_q <= {swap_pending_q[SwapDelay-2:0], oqpsk && swap_fb};
+      half_pending_q <= {half_pending_q[SwapDelay-2:0], oqpsk && half_fb};
       if (oqpsk && swap_fb) begin
         swap_target_q <= !swap_target_q;
       end
@@ -123,6 +139,7 @@ module nzc_carrier_oqpsk
   end
 
   assign swap_target = swap_target_q;
+  assign half_land = half_pending_q[SwapDelay-1];
 
   // swapped pairing, the Q centre turned onto the I rail and the next I centre onto the Q rail
   assign swap_sat = oqpsk && swap_q && sample_valid_s6 && z_s6.re == -16'sd32768;

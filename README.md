@@ -161,12 +161,9 @@ not listed here were not measured yet (see the known issues).
 
 Features not complete:
 
-- nzc_frame does not test the half-symbol, rail-swapped alignment of OQPSK at the unique word (design
-  review finding E2), so a 90-degree step on an OQPSK carrier that the loops absorb as a half-symbol shift
-  is not found as a slip, and the OQPSK slip and ambiguity-after-slip cases are not tested. In
-  `dv/top/engine_model:oqpsk_slow` and `oqpsk_steps` every frame record of the OQPSK carrier carries
-  TIMING_UNLOCK and SLIP or UNCHECKED; the runs pass because they compare with the model, not with the
-  payload.
+- On OQPSK a swap back to the unswapped pairing (a second 90-degree step that the loops absorb the
+  other way) moves the symbols one symbol later, so the frame is lost and searched for again instead
+  of being corrected in place.
 - A pilot block that straddles a job boundary is measured over its symbols in the job of its check only.
 - The equalizer's taps have no leakage, so in decision-directed mode a large step lets them drift in phase
   against the carrier loop, and on a clean channel the equalizer adds a few symbol errors at the chosen
@@ -183,6 +180,14 @@ Tests that fail and stay in the suite (`dv/known_issues.txt`):
   none of the 14 records is matched to a transmitted frame by its timestamp, so neither symbol error rate
   is measured and the comparison fails. Before that merge the run gave 22 symbol errors in 14,336 payload
   symbols with the equalizer and no frame without it.
+- `dv/top/system:oqpsk_steps_1`, `oqpsk_steps_2` and `oqpsk_steps_3` (an OQPSK carrier at 1%, +100 ppm
+  and 20 dB with 90, 180 and -90 degree steps, each after a slip): every frame around a step is
+  flagged, and 13 to 15 frames per run are error-free, but one or two unflagged frames per run have 1 or
+  2 of 2,048 wrong bits, mostly in payload symbols 11 to 20, away from the steps. The RTL equals the
+  model. The cause is not confirmed: the errors follow the unique word by about the loop latency, and
+  while the unique word (BPSK on the I rail) passes, the Q rail is empty and the Q term of the detector
+  vector acts on the I rail's transitions. The same runs before the detector vector and the rail swap
+  gave no error-free frame.
 - `dv/top/system:reset_traffic`: after the reset in traffic the 3.2 Msym/s carrier delivers three frames and
   none is error-free (the restart lands later in the stream since APB transfers have a wait state).
 - In `dv/top/load:mix` the 8PSK carrier at 30 Msym/s writes one unflagged frame with 1 of 3,072 wrong bits
