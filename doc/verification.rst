@@ -315,6 +315,20 @@ Every run starts from random initial state with assertions on.
        delays of up to 300 cycles reordered between IDs
      - use case 1
      - R1, R2
+   * - oqpsk_1pct
+     - two OQPSK carriers, 25 Msym/s at +1% and +100 ppm and 20 Msym/s at -1% and -100 ppm, Es/N0 20 dB
+       (dv/tests/cases/top_oqpsk_1pct.json); model comparison and payload check, four error-free frames
+       required of each carrier
+     - use case 1
+     - 
+   * - oqpsk_steps_1 to oqpsk_steps_3
+     - one OQPSK carrier at 50 Msym/s, 1%, +100 ppm and 20 dB with steps of 90, 180, -90, 90 and 180
+       degrees every 5,000 symbols, each after the slip of the one before
+       (dv/tests/cases/top_oqpsk_steps.json), stimulus seeds 25 to 27; model comparison and payload check,
+       six error-free frames required, so every frame with wrong data must be flagged and the frames
+       after each correction must be right
+     - use case 3, OQPSK ambiguity after a slip, design review E2
+     - 
 
 System faults
 ~~~~~~~~~~~~~

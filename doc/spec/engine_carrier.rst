@@ -642,10 +642,10 @@ and off = 0, so e covers +-2^14. The frequency detector fd uses the same angle a
 token has timing_lock = 1, and the angle of o_p with the QPSK rule (m = 2, off = 8192) in a job with
 timing_lock = 0. phi_prev holds the angle that fd used, and state word 1 records which (detect). A
 job whose choice differs from the loaded detect takes prev_valid as 0, so fd never subtracts angles
-of the two kinds. The lock detector keeps m = 2 and off = 8192
-on the angle of o_p, and the pilot residual keeps the symmetry angle of the QPSK row. The corrections
-land as specified above, counted from the output position p. The error to the equalizer is formed per
-rail from d_p at its own instant (Error to the equalizer).
+of the two kinds. The lock detector keeps m = 2 and off = 8192 on the angle of o_p, and the pilot
+residual keeps the symmetry angle of the QPSK row. The corrections land as specified above, counted
+from the output position p. The error to the equalizer is formed per rail from d_p at its own instant
+(Error to the equalizer).
 
 On o_p, a phase error mixes the transition of the other rail into each rail (d_(p-2).im and
 d_(p-1).re carry the other rail half-way between its symbols), so the angle of the realigned symbol
@@ -670,19 +670,21 @@ job such a rotation toggles s and turns theta by the half turn that is left:
 
    r = 2 or 6:  h = r[2] xor s_sent,  R = h 2^31 (+ the pilot residual),  s toggles at n + 17,
                 s_sent toggles at once
-   r = 4:       R = 2^31 (+ the pilot residual), s unchanged
+   other r:     R = r 2^29 (+ the pilot residual), s unchanged         (r = 4 for OQPSK)
 
-s_sent is s after every swap already sent, so two swaps in flight compose. A half turn that lands
-at position q of an OQPSK job (r = 4 or 5, or h = 1) also turns the kept samples d_(q-4) to d_(q-1) by
-the one's complement (~re, ~im), so that the realigned symbol of position q + 1, whose I rail comes
-from d_(q-1), and the timing error and detector vector of the next symbols see one phase. Without it
-that symbol would keep its I rail from before the turn, one symbol after the 16 that nzc_frame turns.
-A half turn landing after the job's last position turns the saved d_510 and d_511. The new s applies from the
+s_sent is s after every swap already sent, so two swaps in flight compose. The new s applies from the
 output of position n + 17 on, the position at which R lands, and toggles after the job's last position
 when n + 17 > 511, so the saved s includes it. The swapped output carries each symbol at the same odd
 position as before the swap, so the frame position is unchanged. A swap back to s = 0 moves the
 symbols one symbol later, and the frame is then lost and searched for again. s is saved in state word
 2 and is 0 in the initial state.
+
+A half turn that lands at position q of an OQPSK job (r[2] = 1 without a swap, or h = 1) also turns
+the kept samples d_(q-4) to d_(q-1) by the one's complement (~re, ~im). The realigned symbol of
+position q + 1 takes its I rail from d_(q-1), one symbol after the 16 that nzc_frame turns, so without
+this it would keep the phase from before the turn, and the timing error and detector vector of the
+next symbols would mix the two phases. A half turn landing after the job's last position turns the
+saved d_510 and d_511. The one's complement is used because it never saturates.
 
 Timing error and metric
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -722,7 +724,7 @@ the sampling towards a half-symbol shift, which the rail swap corrects at the ne
 block.
 
 In the top-level run ``dv/top/engine_model:top_oqpsk_slow`` (``make test``) an OQPSK carrier of
-50 Msym/s at 1% offset, +100 ppm and 20 dB gave 27 frame records in 130 jobs, 23 of them without a flag,
+50 Msym/s at 1% offset, +100 ppm and 20 dB gave 27 frame records in 130 jobs, 21 of them without a flag,
 with every output of nzc_timing and nzc_carrier equal to the C model (26 and 20 with the realigned
 symbol for every loop). The unit tests of this stage run at exact symbol timing and compare every
 output with the C model.
@@ -757,8 +759,9 @@ other rail's transitions, and the unit stimulus, whose transition samples have t
 symbol, makes the wrapped differences lopsided. With the loops open and timing exact, the C model read
 a mean fd on w of -568 at zero frequency error and -1,769 at +1% (655 expected). The block estimate
 sums unit vectors, which keeps the self-noise zero-mean, but it runs only with timing locked, so on
-OQPSK it can only follow the FLL (BLK_EN and FLL_EN both 1), never replace it. The C model of this stage alone, on the unit stimulus at exact timing with seeds 1
-to 12, gave these results (the program that ran them is not in the tree):
+OQPSK it can only follow the FLL (BLK_EN and FLL_EN both 1), never replace it. The C model of this
+stage alone, on the unit stimulus at exact timing with every job taken as timing-locked and seeds 1 to
+12, gave these results (the program that ran them is not in the tree):
 
 .. list-table::
    :header-rows: 1
