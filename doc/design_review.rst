@@ -168,7 +168,7 @@ signal, and reported the five cases below. Each was fixed in the plan before the
        and the frame it opens. The phase detector takes each rail at its own instant, so 90 degrees is no
        stable point for given timing. A frame during which a short-window carrier lock metric dropped is
        flagged CARRIER_DROP, its record held until the window has closed.
-     - ``dv/unit/carrier:drop_qpsk_step``, ``drop_8psk_step``, ``oqpsk_errors``; ``dv/unit/frame:carrier_drop``; ``dv/top/engine_model:oqpsk_steps``; ``dv/top/system:oqpsk_steps_1``, ``oqpsk_steps_2``, ``oqpsk_steps_3`` (every frame around a step flagged; one or two unflagged frames per run with 1 or 2 wrong bits away from the steps, known issue).
+     - ``dv/unit/carrier:drop_qpsk_step``, ``drop_8psk_step``, ``oqpsk_errors``; ``dv/unit/frame:carrier_drop``; ``dv/top/engine_model:oqpsk_steps``; ``dv/top/system:oqpsk_steps_1``, ``oqpsk_steps_2``, ``oqpsk_steps_3`` (90, 180 and -90 degree steps after slips, payload check: every frame with wrong data flagged).
    * - E3
      - QPSK with pilots, a 90-degree step just before a pilot block. The pilot estimate applies -90 degrees
        and the slip correction another -90, so the phase alternates at every pilot.

@@ -634,8 +634,16 @@ positive real axis by its own decision:
 
    a  = d_(p-2),  b = d_(p-1)                                 (I centre, Q centre)
    sa = a.re < 0 ? -1 : +1,  sb = b.im < 0 ? -1 : +1
-   w.re = (sa a.re + sb b.im) >>> 2
-   w.im = (sa a.im - sb b.re) >>> 2                           (exact, 16 bits signed)
+   ua = not lk or 2 |a.re| >= |a.im|,  ub = not lk or 2 |b.im| >= |b.re|
+   w.re = ((ua ? sa a.re : 0) + (ub ? sb b.im : 0)) >>> 2
+   w.im = ((ua ? sa a.im : 0) - (ub ? sb b.re : 0)) >>> 2     (exact, 16 bits signed)
+
+lk is the lock flag after the lock-detector updates of every symbol centre up to position p - 15, and
+the flag as loaded for p < 15. While the carrier is locked, a rail whose own sample is below half its
+quadrature sample is left out. Such a rail carries no symbol, as the Q rail does while a unique word or
+a pilot block (BPSK on the I rail) passes, and its decision would only act on the other rail's
+transitions, which pushes the phase away from zero. Before lock both rails always count, because the
+test would also drop rails that a large phase error has turned away.
 
 The angle of w (Phase detector) replaces the symbol angle in e and in the block estimate, with m = 1
 and off = 0, so e covers +-2^14. The frequency detector fd uses the same angle and rule in a job whose
@@ -724,7 +732,7 @@ the sampling towards a half-symbol shift, which the rail swap corrects at the ne
 block.
 
 In the top-level run ``dv/top/engine_model:top_oqpsk_slow`` (``make test``) an OQPSK carrier of
-50 Msym/s at 1% offset, +100 ppm and 20 dB gave 27 frame records in 130 jobs, 21 of them without a flag,
+50 Msym/s at 1% offset, +100 ppm and 20 dB gave 27 frame records in 130 jobs, 20 of them without a flag,
 with every output of nzc_timing and nzc_carrier equal to the C model (26 and 20 with the realigned
 symbol for every loop). The unit tests of this stage run at exact symbol timing and compare every
 output with the C model.
@@ -785,7 +793,9 @@ stage alone, on the unit stimulus at exact timing with every job taken as timing
 
 Through the whole chain of the C model (ingest to nzc_frame, as run by ``make acquisition``, with a
 per-job trace and the carrier of ``engine_oqpsk.json`` alone: 50 Msym/s, 1%, +100 ppm, 20 dB, FLL),
-seeds 1 to 8 over 51 jobs each gave the results below. With the FLL on w before timing lock as well,
+seeds 1 to 8 over 51 jobs each gave the results below. Leaving out the empty rail costs some lock
+time here, but without it the top-level runs ``dv/top/system:oqpsk_1pct`` and ``oqpsk_steps_*`` wrote
+unflagged frames with 1 or 2 wrong bits a dozen symbols after a unique word, and with it they pass. With the FLL on w before timing lock as well,
 six of the eight seeds never reached timing lock, and with the block estimate alone (FLL_EN = 0) none
 did, because the block estimate waits for timing lock and OQPSK timing lock needs the carrier phase.
 
@@ -805,6 +815,10 @@ did, because the block estimate waits for timing lock and OQPSK timing lock need
      - 311 of 408
      - 314 of 408
      - 22
+   * - the same, rails without a symbol left out in lock (this specification)
+     - 276 of 408
+     - 306 of 408
+     - 28
 
 State word 2 (saved and loaded only when NZC_HAS_OQPSK = 1) holds d_510.re in [15:0], d_511.re in
 [31:16], d_511.im in [47:32] and s in [48]. It is written for every job, and zero when the job is not

@@ -321,6 +321,13 @@ static nzc_cplx_t carrier_detector(const nzc_carrier_t *carrier, int p)
     int32_t i_im = di.re < 0 ? -(int32_t)di.im : di.im;
     int32_t q_re = dq.im < 0 ? -(int32_t)dq.re : dq.re;
     int32_t q_im = dq.im < 0 ? -(int32_t)dq.im : dq.im;
+    /* a rail whose own sample is below half its quadrature sample carries no symbol (the q rail of a
+       unique word or pilot block) and is left out */
+    int use_i = 2 * (int32_t)(di.re < 0 ? -di.re : di.re) >= (di.im < 0 ? -(int32_t)di.im : di.im);
+    int use_q = 2 * (int32_t)(dq.im < 0 ? -dq.im : dq.im) >= (dq.re < 0 ? -(int32_t)dq.re : dq.re);
+    int locked = p - 15 >= 0 ? carrier->lock_at[p - 15] : carrier->lock_loaded;
+    if (locked && !use_i) i_re = i_im = 0;
+    if (locked && !use_q) q_re = q_im = 0;
     w.re = (int16_t)nzc_eng_asr(i_re + q_im, 2);
     w.im = (int16_t)nzc_eng_asr(i_im - q_re, 2);
     return w;

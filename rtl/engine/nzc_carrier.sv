@@ -349,6 +349,7 @@ module nzc_carrier
         .load_word(load_init || ctx_carrier_rsp.dbe ? '0 : ctx_carrier_rsp.rdata[48:0]),
         .swap_fb(swap_fb),
         .half_fb(half_fb),
+        .lock(lock_q),
         .aligned_s6(out_s6),
         .frame_s6(frame_s6),
         .swap_target(swap_target),

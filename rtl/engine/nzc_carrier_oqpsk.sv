@@ -12,6 +12,7 @@ module nzc_carrier_oqpsk
     input  logic           [              48:0] load_word,
     input  logic                                swap_fb,
     input  logic                                half_fb,
+    input  logic                                lock,
     output nzc_cplx_t                           aligned_s6,
     output nzc_cplx_t                           frame_s6,
     output logic                                swap_target,
@@ -152,8 +153,16 @@ module nzc_carrier_oqpsk
   assign rail_i_im = hist1_q.re < 0 ? -(NZC_SAMPLE_W + 1)'(hist1_q.im) : (NZC_SAMPLE_W + 1)'(hist1_q.im);
   assign rail_q_re = z_s6.im < 0 ? -(NZC_SAMPLE_W + 1)'(z_s6.re) : (NZC_SAMPLE_W + 1)'(z_s6.re);
   assign rail_q_im = z_s6.im < 0 ? -(NZC_SAMPLE_W + 1)'(z_s6.im) : (NZC_SAMPLE_W + 1)'(z_s6.im);
-  assign detect_re = (NZC_SAMPLE_W + 2)'(rail_i_re) + (NZC_SAMPLE_W + 2)'(rail_q_im);
-  assign detect_im = (NZC_SAMPLE_W + 2)'(rail_i_im) - (NZC_SAMPLE_W + 2)'(rail_q_re);
+  logic signed [NZC_SAMPLE_W:0] quad_i;
+  logic signed [NZC_SAMPLE_W:0] quad_q;
+  logic use_i;
+  logic use_q;
+  assign quad_i = hist1_q.im < 0 ? -(NZC_SAMPLE_W + 1)'(hist1_q.im) : (NZC_SAMPLE_W + 1)'(hist1_q.im);
+  assign quad_q = z_s6.re < 0 ? -(NZC_SAMPLE_W + 1)'(z_s6.re) : (NZC_SAMPLE_W + 1)'(z_s6.re);
+  assign use_i = !lock || {rail_i_re, 1'b0} >= {quad_i[NZC_SAMPLE_W], quad_i};
+  assign use_q = !lock || {rail_q_im, 1'b0} >= {quad_q[NZC_SAMPLE_W], quad_q};
+  assign detect_re = (use_i ? (NZC_SAMPLE_W + 2)'(rail_i_re) : '0) + (use_q ? (NZC_SAMPLE_W + 2)'(rail_q_im) : '0);
+  assign detect_im = (use_i ? (NZC_SAMPLE_W + 2)'(rail_i_im) : '0) - (use_q ? (NZC_SAMPLE_W + 2)'(rail_q_re) : '0);
 
   always_ff @(posedge clk) begin
     if (oqpsk && sample_valid_s6 && !sample_sym_s6) begin

@@ -127,9 +127,10 @@ not listed here were not measured yet (see the known issues).
 | the default build (equalizer and OQPSK) through the top level | every grant, descriptor, engine entry and burst equal to the C model in `commands`, `bus_error_a` and `own_job`; `qpsk_two` and `ctx_sbe` fail their payload check (known issues) | `make test` (`dv/top/default`, `dv/top/no_oqpsk`) |
 | equalizer unit: CMA, decision-directed LMS, OQPSK per-rail updates, divergence forced by a step setting and by a channel change, two carriers back to back, reset in mid-job | every output sample, event bit, tap, saved word and saturation count equal to the C model | `make test` (`dv/unit/eq`) |
 | equalizer bank budget | 28 accesses per engine per job boundary (2 configuration loads, 13 state loads, 13 saves), 56 for both engines within the 64-cycle swap | `doc/spec/engine_eq.rst`, checked by the bound checkers in `dv/unit/eq:swap_events` |
-| OQPSK carrier through the top level (engine model): 50 Msym/s, 2.25 samples a symbol, 1% offset, +100 ppm, Es/N0 20 dB, beside a 2 Msym/s QPSK carrier (-100 ppm) | every timing output, carrier output and engine entry equal to the C model; 27 frame records in 130 jobs, 21 of them without a flag | `make test` (`dv/top/engine_model:top_oqpsk_slow`) |
+| OQPSK carrier through the top level (engine model): 50 Msym/s, 2.25 samples a symbol, 1% offset, +100 ppm, Es/N0 20 dB, beside a 2 Msym/s QPSK carrier (-100 ppm) | every timing output, carrier output and engine entry equal to the C model; 27 frame records in 130 jobs, 20 of them without a flag | `make test` (`dv/top/engine_model:top_oqpsk_slow`) |
 | OQPSK carrier unit at exact timing: 1% at 10 and 14 dB, -5% at 12 dB and 0% at 40 dB with the FLL; 1%, 5% and 0% with the block estimate | carrier lock in jobs 2, 1, 8 and 1 with the FLL, 2, 3 and 0 with the block estimate; every output equal to the C model | `make test` (`dv/unit/carrier:acq_oqpsk_*`, `pullin_oqpsk_*`) |
-| OQPSK through the top level with 90, 180 and -90 degree steps, each after a slip (50 Msym/s, 1%, +100 ppm, 20 dB, 3 seeds) | every frame around a step flagged; 15, 13 and 14 error-free frames; 1, 2 and 2 unflagged frames with 1 or 2 wrong bits away from the steps (known issue) | `make test` (`dv/top/system:oqpsk_steps_1` to `oqpsk_steps_3`) |
+| OQPSK through the top level with 90, 180, -90, 90 and 180 degree steps, each after a slip (50 Msym/s, 1%, +100 ppm, 20 dB, 3 seeds) | every engine entry, descriptor and burst equal to the C model; every frame with wrong data flagged; 15, 13 and 16 error-free frames, 9, 10 and 10 flagged (before the detector vector and the rail swap: no error-free frame) | `make test` (`dv/top/system:oqpsk_steps_1` to `oqpsk_steps_3`) |
+| two OQPSK carriers through the top level, 25 Msym/s at +1% and +100 ppm and 20 Msym/s at -1% and -100 ppm, 20 dB | every engine entry, descriptor and burst equal to the C model; 12 and 8 error-free frames, 1 flagged each, no unflagged frame with wrong data | `make test` (`dv/top/system:oqpsk_1pct`) |
 | OQPSK timing at exactly 4.0 (-100 ppm) and 2.0 (+100 ppm) samples a symbol, 40 jobs each | timing lock held in 40 and 39 of 40 jobs, no symbol errors | `make test` (`dv/unit/timing:oqpsk_sps4_slow`, `oqpsk_sps2_fast`) |
 | pilot-aided phase: 90 and 180 degree steps (QPSK) and 45 degrees (8PSK) just before a pilot block | corrected once by one pilot block, no symbol error afterwards | `make test` (`dv/unit/carrier:pilot_step_qpsk_90`, `pilot_step_qpsk_180`, `pilot_step_8psk_45`) |
 | 8PSK with phase noise, same seed, with and without the pilot residual | 41 against 120 symbol errors in 1,920 symbols | `make test` (`dv/unit/carrier:pilot_noise_8psk`) |
@@ -182,16 +183,6 @@ Tests that fail and stay in the suite (`dv/known_issues.txt`):
   none of the 14 records is matched to a transmitted frame by its timestamp, so neither symbol error rate
   is measured and the comparison fails. Before that merge the run gave 22 symbol errors in 14,336 payload
   symbols with the equalizer and no frame without it.
-- OQPSK at the top level writes a few unflagged frames with 1 or 2 of 2,048 wrong bits, nearly all in
-  payload symbols 11 to 27, just after the unique word: `dv/top/system:oqpsk_1pct` (carriers at 25 and
-  20 Msym/s, +-1%, +-100 ppm, 20 dB: 9 and 6 error-free frames, 2 bad frames each) and
-  `oqpsk_steps_1`, `oqpsk_steps_2`, `oqpsk_steps_3` (50 Msym/s, 1%, +100 ppm, 20 dB, with 90, 180 and
-  -90 degree steps, each after a slip: every frame around a step flagged, 15, 13 and 14 error-free
-  frames, 1, 2 and 2 bad frames away from the steps). The RTL equals the model. The cause is not
-  confirmed: the errors follow the unique word by about the loop latency, and while the unique word
-  (BPSK on the I rail) passes, the Q rail is empty and the Q term of the detector vector acts on the I
-  rail's transitions. The step runs before the detector vector and the rail swap gave no error-free
-  frame.
 - `dv/top/system:reset_traffic`: after the reset in traffic the 3.2 Msym/s carrier delivers three frames and
   none is error-free (the restart lands later in the stream since APB transfers have a wait state).
 - In `dv/top/load:mix` the 8PSK carrier at 30 Msym/s writes one unflagged frame with 1 of 3,072 wrong bits
