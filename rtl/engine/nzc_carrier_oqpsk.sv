@@ -44,6 +44,10 @@ module nzc_carrier_oqpsk
   logic signed [NZC_SAMPLE_W:0] rail_i_im;
   logic signed [NZC_SAMPLE_W:0] rail_q_re;
   logic signed [NZC_SAMPLE_W:0] rail_q_im;
+  logic signed [NZC_SAMPLE_W:0] quad_i;
+  logic signed [NZC_SAMPLE_W:0] quad_q;
+  logic use_i;
+  logic use_q;
   logic signed [NZC_SAMPLE_W+1:0] detect_re;
   logic signed [NZC_SAMPLE_W+1:0] detect_im;
   nzc_cplx_t detect_s6;
@@ -153,10 +157,8 @@ module nzc_carrier_oqpsk
   assign rail_i_im = hist1_q.re < 0 ? -(NZC_SAMPLE_W + 1)'(hist1_q.im) : (NZC_SAMPLE_W + 1)'(hist1_q.im);
   assign rail_q_re = z_s6.im < 0 ? -(NZC_SAMPLE_W + 1)'(z_s6.re) : (NZC_SAMPLE_W + 1)'(z_s6.re);
   assign rail_q_im = z_s6.im < 0 ? -(NZC_SAMPLE_W + 1)'(z_s6.im) : (NZC_SAMPLE_W + 1)'(z_s6.im);
-  logic signed [NZC_SAMPLE_W:0] quad_i;
-  logic signed [NZC_SAMPLE_W:0] quad_q;
-  logic use_i;
-  logic use_q;
+
+  // in lock, a rail without a symbol (the Q rail of a unique word) is left out
   assign quad_i = hist1_q.im < 0 ? -(NZC_SAMPLE_W + 1)'(hist1_q.im) : (NZC_SAMPLE_W + 1)'(hist1_q.im);
   assign quad_q = z_s6.re < 0 ? -(NZC_SAMPLE_W + 1)'(z_s6.re) : (NZC_SAMPLE_W + 1)'(z_s6.re);
   assign use_i = !lock || {rail_i_re, 1'b0} >= {quad_i[NZC_SAMPLE_W], quad_i};
