@@ -172,7 +172,8 @@ package nzc_ctx_word_pkg;
   } nzc_carrier_state_phase_t;
 
   typedef struct packed {
-    logic [25:0] reserved1;
+    logic [24:0] reserved1;
+    logic        detect;
     logic        timing;
     logic        low;
     logic [2:0]  gear;
@@ -185,7 +186,8 @@ package nzc_ctx_word_pkg;
   } nzc_carrier_state_lock_t;
 
   typedef struct packed {
-    logic [15:0] reserved0;
+    logic [14:0] reserved0;
+    logic        swap;
     logic [15:0] d511_im;
     logic [15:0] d511_re;
     logic [15:0] d510_re;

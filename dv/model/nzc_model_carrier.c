@@ -116,6 +116,7 @@ void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const ui
         carrier->theta = (uint32_t)phase.theta;
         carrier->nu = (int32_t)(uint32_t)phase.nu;
     }
+    int prev_detect = 0;
     if (fresh || state1_lost) {
         carrier->drop_count = 0;
         carrier->drop_low = 1;
@@ -134,15 +135,19 @@ void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const ui
         carrier->lock = (int)lock.lock;
         carrier->gear = (int)lock.gear;
         carrier->timing_prev = (int)lock.timing;
+        prev_detect = (int)lock.detect;
         if (carrier->gear > NZC_GEAR_MAX) carrier->gear = NZC_GEAR_MAX;
     }
     /* offset-qpsk history d_510 and d_511 of the previous job */
     carrier->hist[0].re = carrier->hist[0].im = carrier->hist[1].re = carrier->hist[1].im = 0;
+    carrier->swap = 0;
     if (nzc_eng_build.has_oqpsk && !fresh && !state2_lost) {
         carrier->hist[0].re = (int16_t)history.d510_re;
         carrier->hist[1].re = (int16_t)history.d511_re;
         carrier->hist[1].im = (int16_t)history.d511_im;
+        carrier->swap = (int)history.swap;
     }
+    carrier->swap_target = carrier->swap;
     carrier->timing_fb_valid = 0;
     for (int q = 0; q < NZC_JOB_OUTPUTS + NZC_DROP_DELAY; q++) carrier->drop_at[q] = 0;
     carrier->carrier_drop = 0;
@@ -150,6 +155,9 @@ void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const ui
     carrier->fresh = fresh;
     carrier->timing_lock = token->timing_lock;
     if (carrier->timing_prev && !carrier->timing_lock) carrier->gear = 0;
+    /* an angle of the other offset-qpsk frequency detector is no previous angle */
+    carrier->fd_detect = carrier->modulation == NZC_MOD_OQPSK && carrier->timing_lock;
+    if (prev_detect != carrier->fd_detect) carrier->prev_valid = 0;
     carrier->block_used = 0;
     carrier->block_sr = 0;
     carrier->block_si = 0;
@@ -159,6 +167,8 @@ void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const ui
         carrier->land_df[q] = 0;
         carrier->land_dn[q] = 0;
         carrier->land_r[q] = 0;
+        carrier->land_swap[q] = 0;
+        carrier->land_half[q] = 0;
     }
     carrier->position = 0;
     carrier->saturations = 0;
@@ -175,7 +185,18 @@ void nzc_carrier_begin(nzc_carrier_t *carrier, const nzc_eng_ctx_t *ctx, const n
 void nzc_carrier_feedback(nzc_carrier_t *carrier, const nzc_frame_fb_t *fb)
 {
     int slot = (fb->position + NZC_FB_LATENCY) % NZC_CARRIER_PENDING;
-    carrier->land_r[slot] += (uint32_t)(fb->rotation & 7) << 29;
+    if (carrier->modulation == NZC_MOD_OQPSK && (fb->rotation & 2)) {
+        /* a quarter turn of offset qpsk is a half-symbol shift with the rails swapped: toggle the
+           pairing and turn theta by the half turn that is left */
+        uint32_t half = ((uint32_t)(fb->rotation >> 2) ^ (uint32_t)carrier->swap_target) & 1;
+        carrier->land_r[slot] += half << 31;
+        carrier->land_swap[slot] ^= 1;
+        carrier->land_half[slot] ^= (uint8_t)half;
+        carrier->swap_target ^= 1;
+    } else {
+        carrier->land_r[slot] += (uint32_t)(fb->rotation & 7) << 29;
+        if (carrier->modulation == NZC_MOD_OQPSK) carrier->land_half[slot] ^= (uint8_t)((fb->rotation >> 2) & 1);
+    }
     if (fb->pilot && carrier->pilot_en) {
         /* residual around the rotation, within half the symmetry angle */
         uint32_t half = 1u << (15 - order_bits(carrier->modulation));
@@ -185,15 +206,32 @@ void nzc_carrier_feedback(nzc_carrier_t *carrier, const nzc_frame_fb_t *fb)
     }
 }
 
+/* offset qpsk: a half turn landing at position q (always 17 or later) also turns the kept samples
+   d_(q-4) to d_(q-1), so that no later pairing mixes the two phases; the one's complement is used,
+   which never saturates */
+static void carrier_half(nzc_carrier_t *carrier, int q)
+{
+    int slot = q % NZC_CARRIER_PENDING;
+    if (!carrier->land_half[slot]) return;
+    carrier->land_half[slot] = 0;
+    for (int p = q - 4; p < q; p++) {
+        carrier->d[p].re = (int16_t)~carrier->d[p].re;
+        carrier->d[p].im = (int16_t)~carrier->d[p].im;
+    }
+}
+
 /* apply everything that lands at position q: theta_q = theta_(q-1) + nu_(q-1) + dP_q + R_q */
 static void carrier_advance(nzc_carrier_t *carrier, int q)
 {
     int slot = q % NZC_CARRIER_PENDING;
+    carrier_half(carrier, q);
     carrier->theta += (uint32_t)carrier->nu + carrier->land_dp[slot] + carrier->land_r[slot];
     if (carrier->land_dn[slot]) {
         int64_t sum = (int64_t)carrier->nu + carrier->land_di[slot] + carrier->land_df[slot];
         carrier->nu = sat32(sum, &carrier->saturations);
     }
+    carrier->swap ^= carrier->land_swap[slot];
+    carrier->land_swap[slot] = 0;
     carrier->land_dp[slot] = 0;
     carrier->land_r[slot] = 0;
     carrier->land_di[slot] = 0;
@@ -293,6 +331,34 @@ static int32_t magnitude(int32_t value)
     return value < 0 ? -value : value;
 }
 
+/* offset-qpsk detector vector of the symbol output at odd position p: each rail at its own instant,
+   turned onto the positive real axis by its own decision */
+static nzc_cplx_t carrier_detector(const nzc_carrier_t *carrier, int p)
+{
+    nzc_cplx_t di = carrier_d(carrier, p - 2), dq = carrier_d(carrier, p - 1), w;
+    int32_t i_re = di.re < 0 ? -(int32_t)di.re : di.re;
+    int32_t i_im = di.re < 0 ? -(int32_t)di.im : di.im;
+    int32_t q_re = dq.im < 0 ? -(int32_t)dq.re : dq.re;
+    int32_t q_im = dq.im < 0 ? -(int32_t)dq.im : dq.im;
+    /* a rail whose own sample is below half its quadrature sample carries no symbol (the q rail of a
+       unique word or pilot block) and is left out */
+    int use_i = 2 * (int32_t)(di.re < 0 ? -di.re : di.re) >= (di.im < 0 ? -(int32_t)di.im : di.im);
+    int use_q = 2 * (int32_t)(dq.im < 0 ? -dq.im : dq.im) >= (dq.re < 0 ? -(int32_t)dq.re : dq.re);
+    int locked = p - 15 >= 0 ? carrier->lock_at[p - 15] : carrier->lock_loaded;
+    if (locked && !use_i) i_re = i_im = 0;
+    if (locked && !use_q) q_re = q_im = 0;
+    w.re = (int16_t)nzc_eng_asr(i_re + q_im, 2);
+    w.im = (int16_t)nzc_eng_asr(i_im - q_re, 2);
+    return w;
+}
+
+static int32_t phase_error(uint16_t phi, int m)
+{
+    uint32_t rho = (uint16_t)(phi - (m == 2 ? 8192u : 0u));
+    int32_t half = 1 << (15 - m);
+    return (int32_t)((rho + (uint32_t)half) % (1u << (16 - m))) - half;
+}
+
 /* offset-qpsk timing error and lock metric of the symbol output at odd position p, each rail at its
    own instants */
 static void carrier_timing_error(nzc_carrier_t *carrier, int p)
@@ -309,9 +375,8 @@ static void carrier_timing_error(nzc_carrier_t *carrier, int p)
 
 nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sample, const nzc_frame_fb_t *fb)
 {
-    nzc_cplx_t z;
+    nzc_cplx_t z, out;
     int m = order_bits(carrier->modulation);
-    uint32_t off = (m == 2) ? 8192 : 0;
 
     /* feedback found at the check ending at position n lands at n + 17 */
     if (fb && fb->valid) nzc_carrier_feedback(carrier, fb);
@@ -329,27 +394,41 @@ nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sam
         carrier_eq_error(carrier, position, z, c, s);
     }
     carrier->d[position] = z;
+    out = z;
     if (carrier->modulation == NZC_MOD_OQPSK) {
         z.re = carrier_d(carrier, position - 2).re;
         z.im = carrier_d(carrier, position - 1).im;
+        out = z;
+        if (carrier->swap) {
+            out.re = carrier_d(carrier, position - 1).im;
+            out.im = nzc_eng_sat16(-(int64_t)carrier_d(carrier, position).re, &carrier->saturations);
+        }
         carrier_timing_error(carrier, position);
     }
 
     if (position & 1) {
-        uint16_t phi = cordic_phase(z);
-        uint32_t rho = (uint16_t)(phi - off);
-        int32_t half = 1 << (15 - m);
-        int32_t e = (int32_t)((rho + (uint32_t)half) % (1u << (16 - m))) - half;
+        /* offset qpsk: the phase error and the block estimate use the detector vector with the binary
+           rule, the lock detector the realigned symbol */
+        int oqpsk = carrier->modulation == NZC_MOD_OQPSK;
+        int ml = oqpsk ? 1 : m;
+        uint16_t phi_sym = cordic_phase(z);
+        uint16_t phi = oqpsk ? cordic_phase(carrier_detector(carrier, position)) : phi_sym;
+        int32_t e = phase_error(phi, ml);
+        int32_t e_sym = phase_error(phi_sym, m);
+        /* offset qpsk: before timing lock the rails are not at their centres, and the frequency
+           detector keeps the realigned symbol */
+        uint16_t phi_fd = carrier->fd_detect ? phi : phi_sym;
+        int mf = carrier->fd_detect ? ml : m;
         int32_t fd = 0;
         if (carrier->prev_valid) {
-            uint16_t diff = (uint16_t)(((uint32_t)(uint16_t)(phi - carrier->phi_prev)) << m);
-            fd = (int32_t)nzc_eng_asr((int16_t)diff, m);
+            uint16_t diff = (uint16_t)(((uint32_t)(uint16_t)(phi_fd - carrier->phi_prev)) << mf);
+            fd = (int32_t)nzc_eng_asr((int16_t)diff, mf);
         }
-        carrier->phi_prev = phi;
+        carrier->phi_prev = phi_fd;
         carrier->prev_valid = 1;
 
         int lock_before = carrier->lock;
-        int good = (e < 0 ? -e : e) < (1 << (14 - m));
+        int good = (e_sym < 0 ? -e_sym : e_sym) < (1 << (14 - m));
         carrier->score = good ? (carrier->score + 1 > 255 ? 255 : carrier->score + 1)
                               : (carrier->score - 2 < 0 ? 0 : carrier->score - 2);
         carrier->lock = carrier->lock ? (carrier->score >= carrier->lock_off) : (carrier->score >= carrier->lock_on);
@@ -375,11 +454,23 @@ nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sam
         carrier->land_df[slot] = df;
         carrier->land_dn[slot] = 1;
 
-        carrier_block(carrier, position >> 1, phi, m, lock_before);
+        carrier_block(carrier, position >> 1, phi, ml, lock_before);
     }
     carrier->lock_at[position] = (uint8_t)carrier->lock;
     carrier->carrier_drop = carrier->drop_at[position];
-    return z;
+    return out;
+}
+
+/* a half turn landing after the job's last position turns the saved history */
+static void carrier_half_saved(nzc_carrier_t *carrier, int q)
+{
+    int slot = q % NZC_CARRIER_PENDING;
+    if (!carrier->land_half[slot]) return;
+    carrier->land_half[slot] = 0;
+    for (int p = NZC_JOB_OUTPUTS - 4; p < NZC_JOB_OUTPUTS; p++) {
+        carrier->d[p].re = (int16_t)~carrier->d[p].re;
+        carrier->d[p].im = (int16_t)~carrier->d[p].im;
+    }
 }
 
 void nzc_carrier_end(nzc_carrier_t *carrier, uint64_t carrier_state_out[3])
@@ -394,6 +485,9 @@ void nzc_carrier_end(nzc_carrier_t *carrier, uint64_t carrier_state_out[3])
             int64_t sum = (int64_t)carrier->nu + carrier->land_di[slot] + carrier->land_df[slot];
             carrier->nu = sat32(sum, &carrier->saturations);
         }
+        carrier->swap ^= carrier->land_swap[slot];
+        carrier->land_swap[slot] = 0;
+        carrier_half_saved(carrier, q);
         carrier->land_dp[slot] = 0;
         carrier->land_r[slot] = 0;
         carrier->land_dn[slot] = 0;
@@ -409,7 +503,8 @@ void nzc_carrier_end(nzc_carrier_t *carrier, uint64_t carrier_state_out[3])
                                              .lock = (uint64_t)carrier->lock,
                                              .gear = (uint64_t)carrier->gear,
                                              .low = (uint64_t)carrier->drop_low,
-                                             .timing = (uint64_t)carrier->timing_lock};
+                                             .timing = (uint64_t)carrier->timing_lock,
+                                             .detect = (uint64_t)carrier->fd_detect};
         carrier_state_out[0] = nzc_ctx_carrier_state_phase_pack(&phase);
         carrier_state_out[1] = nzc_ctx_carrier_state_lock_pack(&lock);
     }
@@ -418,7 +513,8 @@ void nzc_carrier_end(nzc_carrier_t *carrier, uint64_t carrier_state_out[3])
         nzc_cplx_t d510 = carrier_d(carrier, NZC_JOB_OUTPUTS - 2), d511 = carrier_d(carrier, NZC_JOB_OUTPUTS - 1);
         nzc_ctx_carrier_state_history_t history = {.d510_re = (uint16_t)d510.re,
                                                    .d511_re = (uint16_t)d511.re,
-                                                   .d511_im = (uint16_t)d511.im};
+                                                   .d511_im = (uint16_t)d511.im,
+                                                   .swap = (uint64_t)(carrier->swap & 1)};
         carrier_state_out[2] = nzc_ctx_carrier_state_history_pack(&history);
     }
 }

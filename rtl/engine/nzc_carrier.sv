@@ -94,6 +94,12 @@ module nzc_carrier
   logic [3:0] drop_carry;
   logic drop_low;
   nzc_cplx_t out_s6;
+  nzc_cplx_t frame_s6;
+  logic swap_fb;
+  logic half_fb;
+  logic swap_target;
+  logic sat_swap;
+  logic [2:0] fb_turn;
   nzc_token_t token_q;
 
   // loops
@@ -101,9 +107,21 @@ module nzc_carrier
   logic [15:0] cordic_angle;
   logic [1:0] mod_order;
   logic [15:0] mod_offset;
+  logic [15:0] detect_angle;
+  logic loop_oqpsk;
+  logic [15:0] loop_angle;
+  logic [1:0] loop_order;
+  logic [15:0] loop_offset;
+  logic fd_detect;
+  logic load_fd_detect;
+  logic [15:0] fd_angle;
+  logic [1:0] fd_order;
   logic [15:0] rho;
   logic [15:0] err_wrap;
   logic signed [15:0] err_now;
+  logic [15:0] sym_rho;
+  logic [15:0] sym_wrap;
+  logic signed [15:0] sym_err;
   logic signed [15:0] diff_scaled;
   logic signed [15:0] freq_now;
   logic signed [15:0] good_limit;
@@ -313,7 +331,7 @@ module nzc_carrier
               eq_acq: ctl_q[5].evt.eq_acq,
               carrier_drop: ctl_q[5].evt.carrier_drop || drop_s20
           },
-          data: ctl_q[5].tok ? '0 : out_s6
+          data: ctl_q[5].tok ? '0 : frame_s6
       };
   assign carrier_frame_token = token_q;
 
@@ -333,15 +351,29 @@ module nzc_carrier
         .z_s6(z_s6),
         .load_valid(load_init || rsp_state2),
         .load_word(load_init || ctx_carrier_rsp.dbe ? '0 : ctx_carrier_rsp.rdata),
+        .swap_fb(swap_fb),
+        .half_fb(half_fb),
+        .lock(lock_q),
         .aligned_s6(out_s6),
+        .frame_s6(frame_s6),
+        .swap_target(swap_target),
+        .swap_sat(sat_swap),
         .save_word(oqpsk_save_word),
+        .detect_angle(detect_angle),
         .carrier_timing_fb_valid(carrier_timing_fb_valid),
         .carrier_timing_fb(carrier_timing_fb),
         .err_sat(sat_timing)
     );
   end else begin : g_no_oqpsk
     assign out_s6 = z_s6;
+    assign frame_s6 = z_s6;
+    assign swap_target = 1'b0;
+    assign sat_swap = 1'b0;
     assign oqpsk_save_word = '0;
+    // a swap only exists with the offset-qpsk path
+    logic [1:0] unused_swap_fb;
+    assign unused_swap_fb = {swap_fb, half_fb};
+    assign detect_angle = '0;
     assign carrier_timing_fb_valid = 1'b0;
     assign carrier_timing_fb = '0;
     assign sat_timing = 1'b0;
@@ -403,13 +435,32 @@ module nzc_carrier
     endcase
   end
 
-  assign rho = cordic_angle - mod_offset;
-  assign err_wrap = rho + (16'd1 << (5'd15 - 5'(mod_order)));
+  // offset qpsk: the phase error and the block estimate take the detector vector under the binary
+  // rule, the lock detector keeps the realigned symbol
+  assign loop_oqpsk = mod_q == NZC_MOD_OQPSK;
+  assign loop_angle = loop_oqpsk ? detect_angle : cordic_angle;
+  assign loop_order = loop_oqpsk ? 2'd1 : mod_order;
+  assign loop_offset = loop_oqpsk ? 16'd0 : mod_offset;
+
+  assign rho = loop_angle - loop_offset;
+  assign err_wrap = rho + (16'd1 << (5'd15 - 5'(loop_order)));
   assign err_now = $signed(
-      (err_wrap & ((16'd1 << (5'd16 - 5'(mod_order))) - 16'd1)) - (16'd1 << (5'd15 - 5'(mod_order)))
+      (err_wrap & ((16'd1 << (5'd16 - 5'(loop_order))) - 16'd1)) - (16'd1 << (5'd15 - 5'(loop_order)))
   );
-  assign diff_scaled = $signed((cordic_angle - phi_prev_q) << mod_order);
-  assign freq_now = prev_valid_q ? (diff_scaled >>> mod_order) : 16'sd0;
+  // the frequency detector keeps the realigned symbol until timing is locked, because the detector
+  // vector assumes each rail at its centre
+  assign fd_detect = loop_oqpsk && job_timing_lock_q;
+  assign load_fd_detect = load_mod_q == NZC_MOD_OQPSK && load_timing_lock_q;
+  assign fd_angle = fd_detect ? detect_angle : cordic_angle;
+  assign fd_order = fd_detect ? 2'd1 : mod_order;
+  assign diff_scaled = $signed((fd_angle - phi_prev_q) << fd_order);
+  assign freq_now = prev_valid_q ? (diff_scaled >>> fd_order) : 16'sd0;
+
+  assign sym_rho = cordic_angle - mod_offset;
+  assign sym_wrap = sym_rho + (16'd1 << (5'd15 - 5'(mod_order)));
+  assign sym_err = $signed(
+      (sym_wrap & ((16'd1 << (5'd16 - 5'(mod_order))) - 16'd1)) - (16'd1 << (5'd15 - 5'(mod_order)))
+  );
   assign good_limit = $signed(16'd1 << (5'd14 - 5'(mod_order)));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -424,7 +475,7 @@ module nzc_carrier
     if (cordic_valid) begin
       err_s19  <= err_now;
       freq_s19 <= freq_now;
-      good_s19 <= (err_now < 0 ? -err_now : err_now) < good_limit;
+      good_s19 <= (sym_err < 0 ? -sym_err : sym_err) < good_limit;
     end
   end
 
@@ -434,10 +485,10 @@ module nzc_carrier
       .rst_n      (rst_n),
       .clear      (load_start),
       .sym_valid  (cordic_valid),
-      .sym_angle  (cordic_angle),
+      .sym_angle  (loop_angle),
       .lock       (lock_q),
       .timing_lock(job_timing_lock_q),
-      .mod_order  (mod_order),
+      .mod_order  (loop_order),
       .gear       (gear_q),
       .cfg_blk_en (cfg_q.blk_en && !job_fresh_q),
       .cfg_kb     (cfg_q.kb),
@@ -486,6 +537,14 @@ module nzc_carrier
   // pilot residual, wrapped to half the symmetry angle around the rotation found
   assign fb_pilot = frame_carrier_fb.pilot && cfg_q.pilot_en;
   assign fb_rotation = frame_carrier_fb.rotate ? frame_carrier_fb.rotation : 3'd0;
+
+  // offset qpsk: a quarter turn toggles the rail swap, and theta takes the half turn left over
+  assign swap_fb = frame_carrier_fb_valid && frame_carrier_fb.rotate && frame_carrier_fb.rotation[1]
+      && frame_carrier_fb.carrier == job_carrier_q && !capture_fire;
+  assign fb_turn = mod_q == NZC_MOD_OQPSK && fb_rotation[1] ? {fb_rotation[2] ^ swap_target, 2'b00}
+      : fb_rotation;
+  assign half_fb = frame_carrier_fb_valid && frame_carrier_fb.rotate && fb_turn[2]
+      && frame_carrier_fb.carrier == job_carrier_q && !capture_fire;
   assign pilot_half = 16'd1 << (5'd15 - 5'(mod_order));
   assign pilot_wrap = frame_carrier_fb.phase - {fb_rotation, 13'd0} + pilot_half;
   assign pilot_residual = $signed((pilot_wrap & ((pilot_half << 1) - 16'd1)) - pilot_half);
@@ -498,7 +557,7 @@ module nzc_carrier
     end else begin
       fb_valid_s1 <= frame_carrier_fb_valid && (frame_carrier_fb.rotate || fb_pilot)
           && frame_carrier_fb.carrier == job_carrier_q && !capture_fire;
-      fb_rotation_s1 <= fb_rotation;
+      fb_rotation_s1 <= fb_turn;
       pilot_term_s1 <= fb_pilot ? (32'(pilot_residual) <<< 16) >>> cfg_q.kpil : 32'sd0;
     end
   end
@@ -592,7 +651,9 @@ module nzc_carrier
       nu_q <= ctx_carrier_rsp.dbe ? cfg_q.nu_init : rsp_word.state_phase.nu;
     end else if (rsp_state1) begin
       phi_prev_q <= ctx_carrier_rsp.dbe ? '0 : rsp_word.state_lock.phi_prev;
-      prev_valid_q <= ctx_carrier_rsp.dbe ? 1'b0 : rsp_word.state_lock.prev_valid;
+      // an angle of the other offset-qpsk frequency detector is no previous angle
+      prev_valid_q <= ctx_carrier_rsp.dbe ? 1'b0
+          : rsp_word.state_lock.prev_valid && rsp_word.state_lock.detect == load_fd_detect;
       score_q <= ctx_carrier_rsp.dbe ? '0 : rsp_word.state_lock.score;
       lock_q <= ctx_carrier_rsp.dbe ? 1'b0 : rsp_word.state_lock.lock;
       // the block estimate starts again from gear 0 where timing lock was lost
@@ -608,7 +669,7 @@ module nzc_carrier
       theta_corr_q <= theta_corr_q + corr_inc_s21;
       nu_q <= nu_next;
       if (cordic_valid) begin
-        phi_prev_q   <= cordic_angle;
+        phi_prev_q   <= fd_angle;
         prev_valid_q <= 1'b1;
       end
       if (sym_s19) begin
@@ -764,6 +825,7 @@ module nzc_carrier
     if (capture_fire) begin
       save_word0_q.state_phase <= '{nu: nu_q, theta: theta_main_q + theta_corr_q};
       save_word1_q.state_lock <= '{
+          detect: fd_detect,
           timing: job_timing_lock_q,
           low: drop_low,
           gear: gear_next,
@@ -836,7 +898,8 @@ module nzc_carrier
       carrier_regs_sat <= '0;
     end else begin
       carrier_regs_sat <= NZC_SAT_W'(sat_rot_s6[0]) + NZC_SAT_W'(sat_rot_s6[1]) + NZC_SAT_W'(nu_sat)
-          + NZC_SAT_W'(sat_err[0]) + NZC_SAT_W'(sat_err[1]) + NZC_SAT_W'(sat_timing);
+          + NZC_SAT_W'(sat_err[0]) + NZC_SAT_W'(sat_err[1]) + NZC_SAT_W'(sat_timing)
+          + NZC_SAT_W'(sat_swap);
     end
   end
 

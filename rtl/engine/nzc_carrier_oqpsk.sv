@@ -11,8 +11,15 @@ module nzc_carrier_oqpsk
     input  nzc_cplx_t                           z_s6,
     input  logic                                load_valid,
     input  logic           [NZC_CTX_WORD_W-1:0] load_word,
+    input  logic                                swap_fb,
+    input  logic                                half_fb,
+    input  logic                                lock,
     output nzc_cplx_t                           aligned_s6,
+    output nzc_cplx_t                           frame_s6,
+    output logic                                swap_target,
+    output logic                                swap_sat,
     output logic           [NZC_CTX_WORD_W-1:0] save_word,
+    output logic           [              15:0] detect_angle,
     output logic                                carrier_timing_fb_valid,
     output nzc_timing_fb_t                      carrier_timing_fb,
     output logic                                err_sat
@@ -23,6 +30,7 @@ module nzc_carrier_oqpsk
   localparam logic [PositionW-1:0] LastError = 9'd487;
   localparam int unsigned FbDelay = 5;
   localparam int unsigned ProdW = 2 * NZC_SAMPLE_W + 1;
+  localparam int unsigned SwapDelay = 8;
 
   // derotated samples of the last four positions
   nzc_cplx_t hist1_q;
@@ -36,6 +44,27 @@ module nzc_carrier_oqpsk
   nzc_carrier_state_history_t load_history;
   /* verilator lint_on UNUSEDSIGNAL */
   nzc_carrier_state_history_t save_history;
+
+  // detector vector, each rail at its own instant
+  logic signed [NZC_SAMPLE_W:0] rail_i_re;
+  logic signed [NZC_SAMPLE_W:0] rail_i_im;
+  logic signed [NZC_SAMPLE_W:0] rail_q_re;
+  logic signed [NZC_SAMPLE_W:0] rail_q_im;
+  logic signed [NZC_SAMPLE_W:0] quad_i;
+  logic signed [NZC_SAMPLE_W:0] quad_q;
+  logic use_i;
+  logic use_q;
+  logic signed [NZC_SAMPLE_W+1:0] detect_re;
+  logic signed [NZC_SAMPLE_W+1:0] detect_im;
+  nzc_cplx_t detect_s6;
+  logic unused_detect_valid;
+
+  // rail swap of the output pairing
+  logic swap_q;
+  logic swap_target_q;
+  logic [SwapDelay-1:0] swap_pending_q;
+  logic [SwapDelay-1:0] half_pending_q;
+  logic half_land;
 
   // error and metric pipeline
   logic valid_s7;
@@ -59,9 +88,14 @@ module nzc_carrier_oqpsk
     return value < 0 ? (NZC_SAMPLE_W + 1)'(-(NZC_SAMPLE_W + 1)'(value)) : (NZC_SAMPLE_W + 1)'(value);
   endfunction
 
+  function automatic nzc_cplx_t flip(input nzc_cplx_t value);
+    return '{re: ~value.re, im: ~value.im};
+  endfunction
+
   // history, loaded with d_510 and d_511 of the carrier's previous job
   assign load_history = nzc_carrier_state_history_t'(load_word);
 
+  // a half turn landing at the next position turns the kept samples with it, by one's complement
   always_ff @(posedge clk) begin
     if (load_valid) begin
       hist2_q.re <= load_history.d510_re;
@@ -69,10 +103,15 @@ module nzc_carrier_oqpsk
       hist1_q.im <= load_history.d511_im;
       hist2_q.im <= '0;
     end else if (sample_valid_s6) begin
-      hist1_q <= z_s6;
-      hist2_q <= hist1_q;
-      hist3_q <= hist2_q;
-      hist4_re_q <= hist3_q.re;
+      hist1_q <= half_land ? flip(z_s6) : z_s6;
+      hist2_q <= half_land ? flip(hist1_q) : hist1_q;
+      hist3_q <= half_land ? flip(hist2_q) : hist2_q;
+      hist4_re_q <= half_land ? ~hist3_q.re : hist3_q.re;
+    end else if (half_land) begin
+      hist1_q <= flip(hist1_q);
+      hist2_q <= flip(hist2_q);
+      hist3_q <= flip(hist3_q);
+      hist4_re_q <= ~hist4_re_q;
     end
   end
 
@@ -87,7 +126,73 @@ module nzc_carrier_oqpsk
   end
 
   assign aligned_s6 = oqpsk ? '{re: hist2_q.re, im: hist1_q.im} : z_s6;
+  // a swap found at position n reaches the output of position n + 17, nine cycles after its pulse
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      swap_q <= 1'b0;
+      swap_target_q <= 1'b0;
+      swap_pending_q <= '0;
+      half_pending_q <= '0;
+    end else if (load_valid) begin
+      swap_q <= load_history.swap;
+      swap_target_q <= load_history.swap;
+      swap_pending_q <= '0;
+      half_pending_q <= '0;
+    end else begin
+      swap_pending_q <= {swap_pending_q[SwapDelay-2:0], oqpsk && swap_fb};
+      half_pending_q <= {half_pending_q[SwapDelay-2:0], oqpsk && half_fb};
+      if (oqpsk && swap_fb) begin
+        swap_target_q <= !swap_target_q;
+      end
+      if (swap_pending_q[SwapDelay-1]) begin
+        swap_q <= !swap_q;
+      end
+    end
+  end
+
+  assign swap_target = swap_target_q;
+  assign half_land = half_pending_q[SwapDelay-1];
+
+  // swapped pairing, the Q centre turned onto the I rail and the next I centre onto the Q rail
+  assign swap_sat = oqpsk && swap_q && sample_valid_s6 && z_s6.re == -16'sd32768;
+  assign frame_s6 = oqpsk && swap_q ?
+      '{re: hist1_q.im, im: swap_sat ? 16'sd32767 : -z_s6.re}
+      : aligned_s6;
+
+  // detector vector of the next symbol output, formed at the Q centre from the I centre before it
+  assign rail_i_re = hist1_q.re < 0 ? -(NZC_SAMPLE_W + 1)'(hist1_q.re) : (NZC_SAMPLE_W + 1)'(hist1_q.re);
+  assign rail_i_im = hist1_q.re < 0 ? -(NZC_SAMPLE_W + 1)'(hist1_q.im) : (NZC_SAMPLE_W + 1)'(hist1_q.im);
+  assign rail_q_re = z_s6.im < 0 ? -(NZC_SAMPLE_W + 1)'(z_s6.re) : (NZC_SAMPLE_W + 1)'(z_s6.re);
+  assign rail_q_im = z_s6.im < 0 ? -(NZC_SAMPLE_W + 1)'(z_s6.im) : (NZC_SAMPLE_W + 1)'(z_s6.im);
+
+  // in lock, a rail without a symbol (the Q rail of a unique word) is left out
+  assign quad_i = hist1_q.im < 0 ? -(NZC_SAMPLE_W + 1)'(hist1_q.im) : (NZC_SAMPLE_W + 1)'(hist1_q.im);
+  assign quad_q = z_s6.re < 0 ? -(NZC_SAMPLE_W + 1)'(z_s6.re) : (NZC_SAMPLE_W + 1)'(z_s6.re);
+  assign use_i = !lock || {rail_i_re, 1'b0} >= {quad_i[NZC_SAMPLE_W], quad_i};
+  assign use_q = !lock || {rail_q_im, 1'b0} >= {quad_q[NZC_SAMPLE_W], quad_q};
+  assign detect_re = (use_i ? (NZC_SAMPLE_W + 2)'(rail_i_re) : '0) + (use_q ? (NZC_SAMPLE_W + 2)'(rail_q_im) : '0);
+  assign detect_im = (use_i ? (NZC_SAMPLE_W + 2)'(rail_i_im) : '0) - (use_q ? (NZC_SAMPLE_W + 2)'(rail_q_re) : '0);
+
+  always_ff @(posedge clk) begin
+    if (oqpsk && sample_valid_s6 && !sample_sym_s6) begin
+      detect_s6.re <= NZC_SAMPLE_W'(detect_re >>> 2);
+      detect_s6.im <= NZC_SAMPLE_W'(detect_im >>> 2);
+    end
+  end
+
+  // angle of the detector vector, in step with the angle of the realigned symbol
+  nzc_carrier_cordic u_detect_cordic (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (oqpsk && sample_valid_s6 && sample_sym_s6),
+      .in_sample(detect_s6),
+      .out_valid(unused_detect_valid),
+      .out_angle(detect_angle)
+  );
+
+
   assign save_history = '{
+          swap: swap_q,
           d511_im: hist1_q.im,
           d511_re: hist1_q.re,
           d510_re: hist2_q.re,

@@ -139,7 +139,10 @@ not listed here were not measured yet (see the known issues).
 | two-ray channel (echoes at T/2 and T, -6 dB) on a 50 Msym/s QPSK carrier at Es/N0 16 dB, 70 jobs, engine level, equalizer against the C model without it on the same jobs | with the equalizer 12 symbol errors in 14,336 payload symbols (8.4 x 10^-4) in 14 frames, every one flagged ACQUIRE; without it no frame | `make test` (`dv/top/engine_model_eq:multipath`) |
 | equalizer unit: CMA, decision-directed LMS, OQPSK per-rail updates, divergence forced by a step setting and by a channel change, two carriers back to back, reset in mid-job | every output sample, event bit, tap, saved word and saturation count equal to the C model | `make test` (`dv/unit/eq`) |
 | equalizer bank budget | 28 accesses per engine per job boundary (2 configuration loads, 13 state loads, 13 saves), 56 for both engines within the 64-cycle swap | `doc/spec/engine_eq.rst`, checked by the bound checkers in `dv/unit/eq:swap_events` |
-| OQPSK carrier through the top level (engine model): 50 Msym/s, 2.25 samples a symbol, 1% offset, +100 ppm, Es/N0 20 dB, beside a 2 Msym/s QPSK carrier (-100 ppm) | every timing output, carrier output and engine entry equal to the C model; 26 frame records in 130 jobs, 20 of them without a flag | `make test` (`dv/top/engine_model:top_oqpsk_slow`) |
+| OQPSK carrier through the top level (engine model): 50 Msym/s, 2.25 samples a symbol, 1% offset, +100 ppm, Es/N0 20 dB, beside a 2 Msym/s QPSK carrier (-100 ppm) | every timing output, carrier output and engine entry equal to the C model; 27 frame records in 130 jobs, 20 of them without a flag | `make test` (`dv/top/engine_model:top_oqpsk_slow`) |
+| OQPSK carrier unit at exact timing: 1% at 10 and 14 dB, -5% at 12 dB and 0% at 40 dB with the FLL; 1%, 5% and 0% with the block estimate | carrier lock in jobs 2, 1, 8 and 1 with the FLL, 2, 3 and 0 with the block estimate; every output equal to the C model | `make test` (`dv/unit/carrier:acq_oqpsk_*`, `pullin_oqpsk_*`) |
+| OQPSK through the top level with 90, 180, -90, 90 and 180 degree steps, each after a slip (50 Msym/s, 1%, +100 ppm, 20 dB, 3 seeds) | every engine entry, descriptor and burst equal to the C model; every frame with wrong data flagged; 15, 13 and 16 error-free frames, 9, 10 and 10 flagged (before the detector vector and the rail swap: no error-free frame) | `make test` (`dv/top/system:oqpsk_steps_1` to `oqpsk_steps_3`) |
+| two OQPSK carriers through the top level, 25 Msym/s at +1% and +100 ppm and 20 Msym/s at -1% and -100 ppm, 20 dB | every engine entry, descriptor and burst equal to the C model; 12 and 8 error-free frames, 1 flagged each, no unflagged frame with wrong data | `make test` (`dv/top/system:oqpsk_1pct`) |
 | OQPSK timing at exactly 4.0 (-100 ppm) and 2.0 (+100 ppm) samples a symbol, 40 jobs each | timing lock held in 40 and 39 of 40 jobs, no symbol errors | `make test` (`dv/unit/timing:oqpsk_sps4_slow`, `oqpsk_sps2_fast`) |
 | pilot-aided phase: 90 and 180 degree steps (QPSK) and 45 degrees (8PSK) just before a pilot block | corrected once by one pilot block, no symbol error afterwards | `make test` (`dv/unit/carrier:pilot_step_qpsk_90`, `pilot_step_qpsk_180`, `pilot_step_8psk_45`) |
 | 8PSK with phase noise, same seed, with and without the pilot residual | 41 against 120 symbol errors in 1,920 symbols | `make test` (`dv/unit/carrier:pilot_noise_8psk`) |
@@ -176,21 +179,15 @@ not listed here were not measured yet (see the known issues).
 | one symbol engine of the default build (equalizer and OQPSK) | 666,042 cells, 83,325 um², worst slack +205 ps (nzc_frame) | `make -C syn synth NZC_UNIT=engine` |
 | the full-size block in the default build, summed unit by unit (16 tuners, 2 engines) | 2,974,297 cells, 526,158 um² with macros, worst slack +11 ps (nzc_buf); the flat top was not synthesized | `make synth` |
 | nzc_ingest layout, 16 carriers, without `HOLD_SLACK_MARGIN` | routed with no DRC violation; setup +98 ps (WC), +389 ps (BC); hold +50 ps (WC), -2 ps (BC) | `make -C syn route NZC_UNIT=ingest` |
-| mutants (34 one-line faults in `dv/mutants/table.tsv`) | 26 killed by their tests, 2 waived as equivalent with reasons, 3 surviving and proved equivalent by k-induction (3, 14, 26), 3 surviving (known issues) | `make mutants`, `make mutants-formal` |
+| mutants (34 one-line faults in `dv/mutants/table.tsv`) | figures of the last full `make mutants` run are in `doc/verification.rst`; since then mutants 3, 14, 26 and 34 are proved equivalent and mutant 36 is killed by `dv/unit/carrier:oqpsk_timing_sat` (applied by hand); mutant 30 survives (known issue) | `make mutants`, `make mutants-formal` |
 
 ## Known issues
 
 Features not complete:
 
-- nzc_frame does not test the half-symbol, rail-swapped alignment of OQPSK at the unique word (design
-  review finding E2), so a 90-degree step on an OQPSK carrier that the loops absorb as a half-symbol shift
-  is not found as a slip, and the OQPSK slip and ambiguity-after-slip cases are not tested. In
-  `dv/top/engine_model:oqpsk_slow` and `oqpsk_steps` every frame record of the OQPSK carrier carries
-  TIMING_UNLOCK and SLIP or UNCHECKED; the runs pass because they compare with the model, not with the
-  payload.
-- OQPSK acquisition is slow: `dv/unit/carrier:acq_oqpsk_1pct` fails (no carrier lock within 16 jobs at
-  10 dB, where QPSK locks by job 5) and `dv/unit/carrier:acq_oqpsk_40db` fails (a false frequency lock of
-  the angle-difference detector on the realigned symbol).
+- On OQPSK a swap back to the unswapped pairing (a second 90-degree step that the loops absorb the
+  other way) moves the symbols one symbol later, so the frame is lost and searched for again instead
+  of being corrected in place.
 - A pilot block that straddles a job boundary is measured over its symbols in the job of its check only.
 - The equalizer's taps have no leakage, so in decision-directed mode a large step lets them drift in phase
   against the carrier loop.
@@ -246,9 +243,8 @@ Targets not met or not run:
   101 minutes (`doc/verification.rst`, Continuous integration), inside the 120-minute limit but not well
   inside it; `make formal` enters the estimate with an upper bound, and `make elab` with an earlier
   measurement.
-- Mutants 30 and 36 survive (reasons in `dv/known_issues.txt`). Mutant 30, killed before the correlator
-  was re-timed, reads outside an array and is not proved; mutant 36 survives because no run saturates the
-  OQPSK timing error. Mutants 3, 14, 26 and 34 survive their tests and are proved equivalent, the first
-  three by miters with lemmas and 34 by eqy (`doc/verification.rst`, Mutants).
+- Mutant 30 survives (reason in `dv/known_issues.txt`): killed before the correlator was re-timed, it
+  reads outside an array and is not proved. Mutants 3, 14, 26 and 34 survive their tests and are proved
+  equivalent, the first three by miters with lemmas and 34 by eqy (`doc/verification.rst`, Mutants).
 - Local parameters use two naming conventions.
 - The frame-sync proof was written after the first directed tests of nzc_frame, not before them.
