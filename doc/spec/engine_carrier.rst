@@ -790,58 +790,15 @@ other rail's transitions, and the unit stimulus, whose transition samples have t
 symbol, makes the wrapped differences lopsided. With the loops open and timing exact, the C model read
 a mean fd on w of -568 at zero frequency error and -1,769 at +1% (655 expected). The block estimate
 sums unit vectors, which keeps the self-noise zero-mean, but it runs only with timing locked, so on
-OQPSK it can only follow the FLL (BLK_EN and FLL_EN both 1), never replace it. The C model of this
-stage alone, on the unit stimulus at exact timing with every job taken as timing-locked and seeds 1 to
-12, gave these results (the program that ran them is not in the tree):
+OQPSK it can only follow the FLL (BLK_EN and FLL_EN both 1), never replace it.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 40
-
-   * - trials
-     - carrier lock
-     - latest lock, misses
-   * - 1%, 10 dB, block estimate, 16 jobs
-     - 12 of 12
-     - job 14
-   * - 5%, 10 dB, block estimate, 20 jobs
-     - 12 of 12
-     - job 11
-   * - -5%, 12 dB, block estimate, 20 jobs
-     - 12 of 12
-     - job 9
-   * - 1%, 10 dB, FLL, 16 jobs
-     - 10 of 12
-     - job 11, seeds 2 and 9 (seed 9 settled at -2.9%)
-
-Through the whole chain of the C model (ingest to nzc_frame, as run by ``make acquisition``, with a
-per-job trace and the carrier of ``engine_oqpsk.json`` alone: 50 Msym/s, 1%, +100 ppm, 20 dB, FLL),
-seeds 1 to 8 over 51 jobs each gave the results below. Leaving out the empty rail costs some lock
-time here, but without it the top-level runs ``dv/top/system:oqpsk_1pct`` and ``oqpsk_steps_*`` wrote
-unflagged frames with 1 or 2 wrong bits a dozen symbols after a unique word, and with it they pass. With the FLL on w before timing lock as well,
-six of the eight seeds never reached timing lock, and with the block estimate alone (FLL_EN = 0) none
-did, because the block estimate waits for timing lock and OQPSK timing lock needs the carrier phase.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 20 20
-
-   * - detectors
-     - jobs with timing lock
-     - jobs with frame lock
-     - jobs with a slip
-   * - realigned symbol for every loop (before)
-     - 181 of 408
-     - 293 of 408
-     - 101
-   * - detector vector, FLL on o_p until timing lock
-     - 311 of 408
-     - 314 of 408
-     - 22
-   * - the same, rails without a symbol left out in lock (this specification)
-     - 276 of 408
-     - 306 of 408
-     - 28
+Before timing lock the FLL therefore runs on the realigned symbol, whose detector does not need the
+timing, and it moves to the detector vector once the token reports timing lock. With the block estimate
+alone (FLL_EN = 0) an OQPSK carrier would not reach timing lock, because the block estimate waits for
+timing lock and OQPSK timing lock needs the carrier phase. In lock, a rail without a symbol (the Q rail
+of a unique word) is left out of the vector, so the BPSK unique word does not pull the phase; without
+this rule ``dv/top/system:oqpsk_1pct`` and ``oqpsk_steps_*`` wrote unflagged frames with wrong bits a
+few symbols after a unique word.
 
 State word 2 (saved and loaded only when NZC_HAS_OQPSK = 1) holds d_510.re in [15:0], d_511.re in
 [31:16], d_511.im in [47:32] and s in [48]. It is written for every job, and zero when the job is not
