@@ -787,8 +787,7 @@ The first job of each unit test has timing_lock = 0, so its FLL runs on the real
 
 Neither angle-difference detector is unbiased on OQPSK. Far from lock the angle of w carries the
 other rail's transitions, and the unit stimulus, whose transition samples have the magnitude of a
-symbol, makes the wrapped differences lopsided. With the loops open and timing exact, the C model read
-a mean fd on w of -568 at zero frequency error and -1,769 at +1% (655 expected). The block estimate
+symbol, makes the wrapped differences lopsided, so fd on w is biased even at exact timing. The block estimate
 sums unit vectors, which keeps the self-noise zero-mean, but it runs only with timing locked, so on
 OQPSK it can only follow the FLL (BLK_EN and FLL_EN both 1), never replace it.
 
