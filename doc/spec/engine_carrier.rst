@@ -788,13 +788,11 @@ The first job of each unit test has timing_lock = 0, so its FLL runs on the real
 Neither angle-difference detector is unbiased on OQPSK. Far from lock the angle of w carries the
 other rail's transitions, and the unit stimulus, whose transition samples have the magnitude of a
 symbol, makes the wrapped differences lopsided, so fd on w is biased even at exact timing. The block estimate
-sums unit vectors, which keeps the self-noise zero-mean, but it runs only with timing locked, so on
-OQPSK it can only follow the FLL (BLK_EN and FLL_EN both 1), never replace it.
+sums unit vectors, which keeps the self-noise zero-mean, and on OQPSK it runs beside the FLL (BLK_EN and
+FLL_EN both 1).
 
 Before timing lock the FLL therefore runs on the realigned symbol, whose detector does not need the
-timing, and it moves to the detector vector once the token reports timing lock. With the block estimate
-alone (FLL_EN = 0) an OQPSK carrier would not reach timing lock, because the block estimate waits for
-timing lock and OQPSK timing lock needs the carrier phase. In lock, a rail without a symbol (the Q rail
+timing, and it moves to the detector vector once the token reports timing lock. In lock, a rail without a symbol (the Q rail
 of a unique word) is left out of the vector, so the BPSK unique word does not pull the phase; without
 this rule ``dv/top/system:oqpsk_1pct`` and ``oqpsk_steps_*`` wrote unflagged frames with wrong bits a
 few symbols after a unique word.
