@@ -785,17 +785,17 @@ output with the C model.
 
 The first job of each unit test has timing_lock = 0, so its FLL runs on the realigned symbol.
 
-Neither angle-difference detector is unbiased on OQPSK. Far from lock the angle of w carries the
-other rail's transitions, and the unit stimulus, whose transition samples have the magnitude of a
-symbol, makes the wrapped differences lopsided, so fd on w is biased even at exact timing. The block estimate
-sums unit vectors, which keeps the self-noise zero-mean, and on OQPSK it runs beside the FLL (BLK_EN and
-FLL_EN both 1).
+Neither angle-difference detector is unbiased on OQPSK. Far from lock the angle of w carries the other
+rail's transitions, and the unit stimulus, whose transition samples have the magnitude of a symbol, makes
+the wrapped differences lopsided, so fd on w is biased even at exact timing. The block estimate sums unit
+vectors, which keeps the self-noise zero-mean, and on OQPSK it runs beside the FLL (BLK_EN and FLL_EN
+both 1).
 
 Before timing lock the FLL therefore runs on the realigned symbol, whose detector does not need the
-timing, and it moves to the detector vector once the token reports timing lock. In lock, a rail without a symbol (the Q rail
-of a unique word) is left out of the vector, so the BPSK unique word does not pull the phase; without
-this rule ``dv/top/system:oqpsk_1pct`` and ``oqpsk_steps_*`` wrote unflagged frames with wrong bits a
-few symbols after a unique word.
+timing, and it moves to the detector vector once the token reports timing lock. In lock, a rail without a
+symbol (the Q rail of a unique word) is left out of the vector, so the BPSK unique word does not pull the
+phase; without this rule ``dv/top/system:oqpsk_1pct`` and ``oqpsk_steps_*`` wrote unflagged frames with
+wrong bits a few symbols after a unique word.
 
 State word 2 (saved and loaded only when NZC_HAS_OQPSK = 1) holds d_510.re in [15:0], d_511.re in
 [31:16], d_511.im in [47:32] and s in [48]. It is written for every job, and zero when the job is not
