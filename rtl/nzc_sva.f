@@ -9,6 +9,7 @@ rtl/sva/nzc_dma_sva.sv
 rtl/sva/nzc_engine_sva.sv
 rtl/sva/nzc_eq_sva.sv
 rtl/sva/nzc_fifo_sva.sv
+rtl/sva/nzc_frame_corr_sva.sv
 rtl/sva/nzc_frame_sva.sv
 rtl/sva/nzc_ingest_sva.sv
 rtl/sva/nzc_mf_sva.sv

@@ -100,6 +100,25 @@ For a pair (X, Y) the rotation metric of r = 0 to 7 (units of 45 degrees) is
 All r are allowed for 8PSK and the even r for the other modulations. Rotation r means the known symbols
 arrived turned by +45 r degrees.
 
+Every detection threshold applies to these sign correlations. The rotation of a detection in SEARCH is
+best, because the position of the word is not known before it is found. The rotation acted on at a
+pilot or unique-word check instead comes from the angle of the block's soft sum (Known-block sums),
+because the signs of a rail that carries no component of the known symbols are noise. On 8PSK at
+rotation 0 the Q signs of a 32-symbol pilot block reach abs(P_Q) >= 14, which makes an odd r the best,
+in about 2% of blocks at any Es/N0. With A the symmetry angle of the allowed rotations (8192 for 8PSK,
+16384 for the other modulations, in units of 2^-16 turn), the rotation of an angle a is
+
+.. code-block:: text
+
+   u      = (a + A/2) mod 2^16
+   rot(a) = 0                       if (u mod A) < A/8 or (u mod A) >= 7A/8
+            (u div A) * (A / 8192)  otherwise
+
+so a rotation is taken only when the angle lies within 3A/8 of its nominal value (16.875 degrees for
+8PSK and 33.75 degrees for the other modulations). An angle within A/8 of a sector edge is read as no
+rotation. Such an angle means the block's phase error is large or the block is short and noisy, and the
+next check decides it.
+
 Frame synchronization
 ---------------------
 
@@ -122,7 +141,7 @@ correlator:
    PILOT:
      if pos + 1 < Lp: pos += 1
      else:
-       r = best if found(PILOT_THR) on (P_I, P_Q) else 0
+       r = rot(angle of PS) if found(PILOT_THR) on (P_I, P_Q) else 0
        if r != 0: flags |= SLIP; slip event
        pilot_feedback(r)
        pos = 0, ch = 0
@@ -132,7 +151,8 @@ correlator:
      else:
        pos = 0
        if found(CHECK_THR) on (C_I, C_Q):
-         if best != 0: flags |= SLIP; feedback(best); slip event
+         r = rot(angle of US)
+         if r != 0: flags |= SLIP; feedback(r); slip event
          check_release(0); open(0); state = LOCK; miss = 0
        else:
          check_release(UNCHECKED)
@@ -223,8 +243,8 @@ Feedback and symbols in flight
 feedback(r) for the check ending at symbol n drives ``frame_carrier_fb_valid`` in the cycle in which
 position n + 8 enters nzc_frame, with the job's carrier, rotate = 1, rotation = r, pilot = 0 and phase = 0.
 pilot_feedback(r) drives the same pulse at every pilot check, whether or not a rotation was found, with
-rotate = (r != 0), rotation = r, pilot = 1 and phase = the angle of the block's correlation sum (Pilot
-phase, below). nzc_carrier applies the residual wrap(phase - 8192 r) and the rotation r from position
+rotate = (r != 0), rotation = r, pilot = 1 and phase = the angle of the block's correlation sum (Known-block
+sums, below). nzc_carrier applies the residual wrap(phase - 8192 r) and the rotation r from position
 n + 17 on (Carrier stage, Feedback from nzc_frame), so a slip found at a pilot block is corrected once.
 When r is not 0, nzc_frame turns the symbols at positions n + 1 to n + 16 of the same job by -45 r
 degrees after the correlator and before everything else:
@@ -239,27 +259,34 @@ Saturations of z' count in ``frame_regs_sat`` and set the SATURATION flag of the
 synchronizer is not in SEARCH. All symbol processing after the correlator (LLRs and estimators) uses z'.
 The correlator history keeps the unturned signs.
 
-Pilot phase
------------
+Known-block sums
+----------------
 
-Every pilot symbol of the job (outside SEARCH, segment PILOT) adds its sample z as received, multiplied by
-the conjugate of its known symbol, to the block sum PS:
+Every pilot symbol of the job (outside SEARCH, segment PILOT) adds its sample z as received, multiplied
+by the conjugate of its known symbol, to the pilot sum PS, and every unique-word symbol of the job
+(outside SEARCH, segment UW) adds it to the unique-word sum US in the same way:
 
 .. code-block:: text
 
    k   = PW bit (Lp - 1 - pos)                           (the symbol's known bit)
    PS += k ? -z : z                                      (each rail, 23 bits signed, exact)
+   k   = UW bit (N - 1 - pos)
+   US += k ? -z : z                                      (each rail, 24 bits signed, exact)
 
-PS is zero at the start of every job and after every pilot check. At the check, phase is the angle of PS
-by the vectoring CORDIC of the carrier's phase detector (Carrier stage, Phase detector), the same eleven
-iterations and table, with x and y 25 bits signed. The angle is in units of 2^-16 turn and is about
-8192 r plus the residual phase of the block. A block that straddles a job boundary is summed over its
-symbols in the job of its check only, because PS is not part of the context.
+Both sums are zero at the start of every job, PS after every pilot check and US after every unique-word
+check. At a check, the angle of its sum is formed by the vectoring CORDIC of the carrier's phase detector
+(Carrier stage, Phase detector), the same eleven iterations and table, with x and y two bits wider than
+the sum. The angle is in units of 2^-16 turn and is about 8192 r plus the residual phase of the block.
+Both angles give the rotation of their check (Correlator), and the pilot angle is also the phase of the
+pilot feedback. A block that straddles a job boundary is summed over its symbols in the job of its
+check only, because the sums are not part of the context.
 
-The angle must leave with the check, 8 positions after the block's last symbol entered. The stage
-therefore accumulates the pilot symbols that the synchronizer has already stepped, and adds the last
-symbols of the block (at most four, whose known bits are PW[3:0]) as they enter, when the synchronizer
-state shows that the entering symbol ends a block. The CORDIC then runs two iterations a cycle.
+The angles must be ready at the check, 8 positions after the block's last symbol entered. The stage
+therefore accumulates the block symbols that the synchronizer has already stepped, and adds the last
+symbols of the block (at most four, whose known bits are PW[3:0] or UW[3:0]) as they enter, when the
+synchronizer state shows that the entering symbol ends a block. Each CORDIC then runs two iterations a
+cycle, and the rotation of an angle is read from its six most significant bits in the cycle of the
+check.
 
 LLRs
 ----
@@ -751,7 +778,7 @@ computation, no state response before the capture of the previous job, a single-
 before the job's closing step, context requests held stable until accepted, writes to state words 0 to 9
 only, single-cycle saved pulses, rotate set exactly when the fed-back rotation is not 0, a unique-word
 pulse only with a rotation and a phase only on a pilot pulse, a pilot angle ready in exactly the cycle of
-every pilot check, and the synchronizer's progress properties of the next section.
+every pilot check, a unique-word angle ready in exactly the cycle of every unique-word check, and the synchronizer's progress properties of the next section.
 
 Formal proof
 ------------

@@ -257,6 +257,7 @@ typedef struct {
     int turn_rotation;
     int turn_until;
     int64_t pilot_re, pilot_im;
+    int64_t uw_re, uw_im;
     int mid_evt;
     nzc_eng_status_t status;
     uint32_t saturations;

@@ -197,7 +197,7 @@ static void per_job(nzc_frame_t *frame)
     frame->snr = (uint16_t)nzc_eng_asr((log_q6(a2) - log_q6(n2)) * 3083 + 128, 8);
 }
 
-/* vectoring CORDIC of the pilot sum, as the phase detector of nzc_carrier */
+/* vectoring CORDIC of a known-block sum, as the phase detector of nzc_carrier */
 static uint16_t pilot_angle(int64_t re, int64_t im)
 {
     static const uint16_t step[11] = {8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10};
@@ -217,6 +217,16 @@ static uint16_t pilot_angle(int64_t re, int64_t im)
         }
     }
     return (uint16_t)a;
+}
+
+/* nearest allowed rotation to the angle of a known-block sum, 0 within A/8 of a sector edge */
+static int angle_rotation(const nzc_frame_t *frame, uint16_t angle)
+{
+    int sector = frame->token.modulation == NZC_MOD_8PSK ? 8192 : 16384;
+    int u = (angle + sector / 2) & 0xffff;
+    int inside = u % sector;
+    if (inside < sector / 8 || inside >= sector - sector / 8) return 0;
+    return (u / sector) * (sector / 8192);
 }
 
 static int popcount128(uint64_t lo, uint64_t hi)
@@ -348,6 +358,8 @@ void nzc_frame_begin_dbe(nzc_frame_t *frame, const nzc_eng_ctx_t *ctx, const nzc
     frame->turn_until = -1;
     frame->pilot_re = 0;
     frame->pilot_im = 0;
+    frame->uw_re = 0;
+    frame->uw_im = 0;
     frame->mid_evt = 0;
     frame->status.timing_unlock = !token->timing_lock && frame->prev_timing_lock && !token->fresh && !state_dbe;
 
@@ -554,6 +566,14 @@ void nzc_frame_step_evt(nzc_frame_t *frame, int position, nzc_cplx_t z, int evt,
         frame->pilot_im += negate ? -(int64_t)z.im : z.im;
     }
 
+    /* unique-word correlation sum, as for the pilots */
+    if (frame->state != SYNC_SEARCH && frame->seg == SEG_UW) {
+        int bit = frame->uw_len - 1 - frame->pos;
+        int negate = (int)((frame->uw[bit >> 6] >> (bit & 63)) & 1);
+        frame->uw_re += negate ? -(int64_t)z.re : z.re;
+        frame->uw_im += negate ? -(int64_t)z.im : z.im;
+    }
+
     /* correlator */
     frame->hi[1] = (frame->hi[1] << 1) | (frame->hi[0] >> 63);
     frame->hi[0] = (frame->hi[0] << 1) | (uint64_t)(z.re < 0);
@@ -610,7 +630,10 @@ void nzc_frame_step_evt(nzc_frame_t *frame, int position, nzc_cplx_t z, int evt,
             frame->pos++;
         } else {
             int r;
-            if (pilot_check(frame, frame->pilot_thr, &r) && r != 0) {
+            uint16_t angle = pilot_angle(frame->pilot_re, frame->pilot_im);
+            int found = pilot_check(frame, frame->pilot_thr, &r);
+            r = angle_rotation(frame, angle);
+            if (found && r != 0) {
                 frame->flags |= 1u << NZC_FLAG_SLIP;
                 feedback(frame, r, n, fb);
                 frame->status.slip = 1;
@@ -622,7 +645,7 @@ void nzc_frame_step_evt(nzc_frame_t *frame, int position, nzc_cplx_t z, int evt,
                 fb->rotate = 0;
             }
             fb->pilot = 1;
-            fb->phase = pilot_angle(frame->pilot_re, frame->pilot_im);
+            fb->phase = angle;
             frame->pilot_re = 0;
             frame->pilot_im = 0;
             frame->seg = (frame->pay == frame->payload_len) ? SEG_UW : SEG_DATA;
@@ -634,8 +657,12 @@ void nzc_frame_step_evt(nzc_frame_t *frame, int position, nzc_cplx_t z, int evt,
             frame->pos++;
         } else {
             int r;
+            int found = uw_check(frame, frame->check_thr, &r);
+            r = angle_rotation(frame, pilot_angle(frame->uw_re, frame->uw_im));
+            frame->uw_re = 0;
+            frame->uw_im = 0;
             frame->pos = 0;
-            if (uw_check(frame, frame->check_thr, &r)) {
+            if (found) {
                 if (r != 0) {
                     frame->flags |= 1u << NZC_FLAG_SLIP;
                     feedback(frame, r, n, fb);

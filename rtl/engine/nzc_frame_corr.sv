@@ -3,6 +3,8 @@ module nzc_frame_corr
 (
     input  logic              clk,
     input  logic              rst_n,
+    input  logic              job_token,
+    input  logic              close_step,
     input  logic              sym_valid,
     input  nzc_cplx_t         sym_sample,
     input  logic      [127:0] cfg_uw,
@@ -20,6 +22,16 @@ module nzc_frame_corr
     input  logic              count_clear,
     input  logic              count_load_valid,
     input  logic      [  7:0] count_load_data,
+    input  logic      [  1:0] sync_state,
+    input  logic      [  1:0] sync_seg,
+    input  logic      [  6:0] sync_pos,
+    input  logic              step_valid,
+    input  nzc_cplx_t         step_sample,
+    input  logic              pilot_phase_valid,
+    // the rotation reads only the top six bits of an angle
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic      [ 15:0] pilot_phase,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic      [127:0] hist_i,
     output logic      [127:0] hist_q,
     output logic      [  7:0] hist_count,
@@ -38,6 +50,7 @@ module nzc_frame_corr
   localparam int unsigned PilotGroups = 4;
   localparam int signed WeightEven = 181;
   localparam int signed WeightOdd = 128;
+  localparam logic [1:0] SegmentUw = 2'd0;
 
   typedef logic signed [9:0] corr_t;
   typedef logic signed [17:0] metric_t;
@@ -73,10 +86,16 @@ module nzc_frame_corr
   logic full_s6;
   logic [7:0] rotation_allowed;
   logic [7:0] uw_best;
-  logic [7:0] pilot_best;
   metric_t search_thr;
   metric_t check_thr;
   metric_t pilot_thr;
+  logic [2:0] uw_sign_rot_s7;
+  logic uw_phase_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [15:0] uw_phase;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [2:0] uw_soft_rot;
+  logic [2:0] pilot_soft_rot;
 
   function automatic logic [4:0] popcount16(input logic [15:0] bits);
     logic [4:0] total;
@@ -136,6 +155,21 @@ module nzc_frame_corr
       index = index | (onehot[r] ? 3'(r) : 3'd0);
     end
     return index;
+  endfunction
+
+  // nearest allowed rotation to the angle of a known-block sum. an angle within an eighth of a
+  // sector of its edge gives 0, because noise on a short or weak block can carry it across.
+  function automatic logic [2:0] angle_rotation(input logic [5:0] angle, input logic all_rotations);
+    logic [2:0] rotation;
+    logic near_edge;
+    if (all_rotations) begin
+      rotation  = angle[5:3] + 3'(angle[2]);
+      near_edge = angle[2:0] == 3'b100 || angle[2:0] == 3'b011;
+    end else begin
+      rotation  = {angle[5:4] + 2'(angle[3]), 1'b0};
+      near_edge = angle[3:1] == 3'b100 || angle[3:1] == 3'b011;
+    end
+    return near_edge ? 3'd0 : rotation;
   endfunction
 
   // any allowed metric at the threshold, which is the best metric at the threshold
@@ -279,7 +313,6 @@ module nzc_frame_corr
   // stage 7: decisions
   assign rotation_allowed = cfg_all_rotations ? 8'hff : 8'h55;
   assign uw_best = best_rotation(uw_metric_s6, rotation_allowed);
-  assign pilot_best = best_rotation(pilot_metric_s6, rotation_allowed);
   assign search_thr = metric_t'(cfg_search_thr) * metric_t'(WeightEven);
   assign check_thr = metric_t'(cfg_check_thr) * metric_t'(WeightEven);
   assign pilot_thr = metric_t'(cfg_pilot_thr) * metric_t'(WeightEven);
@@ -294,13 +327,41 @@ module nzc_frame_corr
 
   always_ff @(posedge clk) begin
     if (valid_s[5]) begin
-      corr_full_s7 <= full_s6;
+      corr_full_s7   <= full_s6;
       corr_search_s7 <= any_at(uw_metric_s6, rotation_allowed, search_thr);
-      corr_check_s7 <= any_at(uw_metric_s6, rotation_allowed, check_thr);
-      corr_uw_rot_s7 <= rotation_index(uw_best);
-      corr_pilot_s7 <= any_at(pilot_metric_s6, rotation_allowed, pilot_thr);
-      corr_pilot_rot_s7 <= rotation_index(pilot_best);
+      corr_check_s7  <= any_at(uw_metric_s6, rotation_allowed, check_thr);
+      uw_sign_rot_s7 <= rotation_index(uw_best);
+      corr_pilot_s7  <= any_at(pilot_metric_s6, rotation_allowed, pilot_thr);
     end
   end
+
+  // unique-word sum at an expected word, ready with its check
+  nzc_frame_pilot #(
+      .WordBits(UwBits),
+      .LenW    (8),
+      .Segment (SegmentUw)
+  ) u_uw_sum (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .job_token    (job_token),
+      .close_step   (close_step),
+      .sym_valid    (sym_valid),
+      .sym_sample   (sym_sample),
+      .cfg_known    (cfg_uw),
+      .cfg_known_len(cfg_uw_len),
+      .sync_state   (sync_state),
+      .sync_seg     (sync_seg),
+      .sync_pos     (sync_pos),
+      .step_valid   (step_valid),
+      .step_sample  (step_sample),
+      .phase_valid  (uw_phase_valid),
+      .phase        (uw_phase)
+  );
+
+  // rotation of a check from the soft sums, of a detection in search from the signs
+  assign uw_soft_rot = angle_rotation(uw_phase[15:10], cfg_all_rotations);
+  assign pilot_soft_rot = angle_rotation(pilot_phase[15:10], cfg_all_rotations);
+  assign corr_uw_rot_s7 = uw_phase_valid ? uw_soft_rot : uw_sign_rot_s7;
+  assign corr_pilot_rot_s7 = pilot_phase_valid ? pilot_soft_rot : 3'd0;
 
 endmodule

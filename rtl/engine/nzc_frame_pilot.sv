@@ -1,26 +1,31 @@
 module nzc_frame_pilot
   import nzc_pkg::*;
-(
-    input  logic             clk,
-    input  logic             rst_n,
-    input  logic             job_token,
-    input  logic             close_step,
-    input  logic             sym_valid,
-    input  nzc_cplx_t        sym_sample,
-    input  logic      [63:0] cfg_pilot,
-    input  logic      [ 6:0] cfg_pilot_len,
-    input  logic      [ 1:0] sync_state,
-    input  logic      [ 1:0] sync_seg,
-    input  logic      [ 6:0] sync_pos,
-    input  logic             step_valid,
-    input  nzc_cplx_t        step_sample,
-    output logic             phase_valid,
-    output logic      [15:0] phase
+#(
+    parameter int unsigned WordBits = 64,
+    parameter int unsigned LenW = 7,
+    parameter logic [1:0] Segment = 2'd2
+) (
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     job_token,
+    input  logic                     close_step,
+    input  logic                     sym_valid,
+    input  nzc_cplx_t                sym_sample,
+    input  logic      [WordBits-1:0] cfg_known,
+    input  logic      [    LenW-1:0] cfg_known_len,
+    input  logic      [         1:0] sync_state,
+    input  logic      [         1:0] sync_seg,
+    input  logic      [         6:0] sync_pos,
+    input  logic                     step_valid,
+    input  nzc_cplx_t                step_sample,
+    output logic                     phase_valid,
+    output logic      [        15:0] phase
 );
 
-  localparam int unsigned SumW = 23;
+  localparam int unsigned SumW = 17 + $clog2(WordBits);
+  localparam int unsigned BitW = $clog2(WordBits);
+  localparam int unsigned CountW = LenW + 1;
   localparam int unsigned Pending = 3;
-  localparam logic [1:0] SegPilot = 2'd2;
 
   typedef logic signed [SumW-1:0] sum_t;
 
@@ -33,16 +38,16 @@ module nzc_frame_pilot
   sum_t total_re_q;
   sum_t total_im_q;
   logic total_valid_q;
-  logic in_pilot;
+  logic in_block;
   logic block_last;
-  logic [5:0] step_bit;
+  logic [BitW-1:0] step_bit;
   logic step_sign;
 
   function automatic sum_t signed_term(input logic [15:0] value, input logic negate);
     return negate ? -sum_t'($signed(value)) : sum_t'($signed(value));
   endfunction
 
-  assign in_pilot = sync_state != 2'd0 && sync_seg == SegPilot;
+  assign in_block = sync_state != 2'd0 && sync_seg == Segment;
 
   // symbols entered but not yet stepped by the synchronizer, at most three after the first of a job
   always_ff @(posedge clk or negedge rst_n) begin
@@ -60,25 +65,25 @@ module nzc_frame_pilot
     end
   end
 
-  // the entering symbol closes a pilot block when the stepped symbols and the pending ones fill it
-  assign block_last = sym_valid && in_pilot
-      && {1'b0, sync_pos} + {6'd0, pending_q} + 8'd1 == {1'b0, cfg_pilot_len};
+  // the entering symbol closes a block when the stepped symbols and the pending ones fill it
+  assign block_last = sym_valid && in_block
+      && CountW'(sync_pos) + CountW'(pending_q) + 1'b1 == CountW'(cfg_known_len);
 
-  // the last symbols of the block, whose known bits are the pilot word's lowest bits
+  // the last symbols of the block, whose known bits are the word's lowest bits
   always_comb begin
-    late_re = signed_term(sym_sample.re, cfg_pilot[0]);
-    late_im = signed_term(sym_sample.im, cfg_pilot[0]);
+    late_re = signed_term(sym_sample.re, cfg_known[0]);
+    late_im = signed_term(sym_sample.im, cfg_known[0]);
     for (int j = 1; j <= int'(Pending); j++) begin
       if (j <= int'(pending_q)) begin
-        late_re = late_re + signed_term(recent_q[j-1].re, cfg_pilot[j]);
-        late_im = late_im + signed_term(recent_q[j-1].im, cfg_pilot[j]);
+        late_re = late_re + signed_term(recent_q[j-1].re, cfg_known[j]);
+        late_im = late_im + signed_term(recent_q[j-1].im, cfg_known[j]);
       end
     end
   end
 
-  // stepped pilot symbols of the job, bit Lp - 1 - pos of the pilot word
-  assign step_bit  = 6'(cfg_pilot_len - 7'd1 - sync_pos);
-  assign step_sign = cfg_pilot[step_bit];
+  // stepped symbols of the block in this job, bit len - 1 - pos of the word
+  assign step_bit  = BitW'(cfg_known_len - LenW'(1) - LenW'(sync_pos));
+  assign step_sign = cfg_known[step_bit];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -87,8 +92,8 @@ module nzc_frame_pilot
     end else if (close_step) begin
       early_re_q <= '0;
       early_im_q <= '0;
-    end else if (step_valid && in_pilot) begin
-      if (sync_pos + 7'd1 == cfg_pilot_len) begin
+    end else if (step_valid && in_block) begin
+      if (LenW'(sync_pos) + LenW'(1) == cfg_known_len) begin
         early_re_q <= '0;
         early_im_q <= '0;
       end else begin

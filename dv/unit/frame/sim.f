@@ -10,6 +10,7 @@ rtl/engine/nzc_frame_pilot.sv
 rtl/engine/nzc_frame_ctx.sv
 rtl/engine/nzc_frame_record.sv
 rtl/engine/nzc_frame.sv
+rtl/sva/nzc_frame_corr_sva.sv
 rtl/sva/nzc_frame_sva.sv
 dv/unit/frame/tb_frame.sv
 dv/model/nzc_model_mf.c
