@@ -105,19 +105,19 @@ best, because the position of the word is not known before it is found. The rota
 pilot or unique-word check instead comes from the angle of the block's soft sum (Known-block sums),
 because the signs of a rail that carries no component of the known symbols are noise. On 8PSK at
 rotation 0 the Q signs of a 32-symbol pilot block reach abs(P_Q) >= 14, which makes an odd r the best,
-in about 2% of blocks at any Es/N0. With A the symmetry angle of the allowed rotations (8192 for 8PSK,
-16384 for the other modulations, in units of 2^-16 turn), the rotation of an angle a is
+in about 2% of blocks at any Es/N0. With S the step of the allowed rotations (8192 for 8PSK and 16384
+for the other modulations, in units of 2^-16 turn), the rotation of an angle a is the nearest allowed
+one:
 
 .. code-block:: text
 
-   u      = (a + A/2) mod 2^16
-   rot(a) = 0                       if (u mod A) < A/8 or (u mod A) >= 7A/8
-            (u div A) * (A / 8192)  otherwise
+   rot(a) = (((a + S/2) mod 2^16) div S) * (S / 8192)
 
-so a rotation is taken only when the angle lies within 3A/8 of its nominal value (16.875 degrees for
-8PSK and 33.75 degrees for the other modulations). An angle within A/8 of a sector edge is read as no
-rotation. Such an angle means the block's phase error is large or the block is short and noisy, and the
-next check decides it.
+No band of angles near a sector edge is read as no rotation. The pilot residual of nzc_carrier is the
+angle less 8192 r, taken modulo the symmetry angle (Carrier stage, Feedback from nzc_frame), and the
+decision-directed loop settles on the nearest point, so with any other rotation the loops would complete
+the turn without a SLIP flag. The soft sum averages the noise of both rails over the block, so the angle
+is off by more than S/2 only when the phase of the block itself is.
 
 Frame synchronization
 ---------------------
@@ -285,7 +285,7 @@ The angles must be ready at the check, 8 positions after the block's last symbol
 therefore accumulates the block symbols that the synchronizer has already stepped, and adds the last
 symbols of the block (at most four, whose known bits are PW[3:0] or UW[3:0]) as they enter, when the
 synchronizer state shows that the entering symbol ends a block. Each CORDIC then runs two iterations a
-cycle, and the rotation of an angle is read from its six most significant bits in the cycle of the
+cycle, and the rotation of an angle is read from its four most significant bits in the cycle of the
 check.
 
 LLRs

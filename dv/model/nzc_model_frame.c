@@ -219,13 +219,11 @@ static uint16_t pilot_angle(int64_t re, int64_t im)
     return (uint16_t)a;
 }
 
-/* nearest allowed rotation to the angle of a known-block sum, 0 within A/8 of a sector edge */
+/* nearest allowed rotation to the angle of a known-block sum */
 static int angle_rotation(const nzc_frame_t *frame, uint16_t angle)
 {
     int sector = frame->token.modulation == NZC_MOD_8PSK ? 8192 : 16384;
     int u = (angle + sector / 2) & 0xffff;
-    int inside = u % sector;
-    if (inside < sector / 8 || inside >= sector - sector / 8) return 0;
     return (u / sector) * (sector / 8192);
 }
 

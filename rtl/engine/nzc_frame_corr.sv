@@ -28,7 +28,7 @@ module nzc_frame_corr
     input  logic              step_valid,
     input  nzc_cplx_t         step_sample,
     input  logic              pilot_phase_valid,
-    // the rotation reads only the top six bits of an angle
+    // the rotation reads only the top four bits of an angle
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic      [ 15:0] pilot_phase,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -157,19 +157,12 @@ module nzc_frame_corr
     return index;
   endfunction
 
-  // nearest allowed rotation to the angle of a known-block sum. an angle within an eighth of a
-  // sector of its edge gives 0, because noise on a short or weak block can carry it across.
-  function automatic logic [2:0] angle_rotation(input logic [5:0] angle, input logic all_rotations);
-    logic [2:0] rotation;
-    logic near_edge;
+  // nearest allowed rotation to the angle of a known-block sum
+  function automatic logic [2:0] angle_rotation(input logic [3:0] angle, input logic all_rotations);
     if (all_rotations) begin
-      rotation  = angle[5:3] + 3'(angle[2]);
-      near_edge = angle[2:0] == 3'b100 || angle[2:0] == 3'b011;
-    end else begin
-      rotation  = {angle[5:4] + 2'(angle[3]), 1'b0};
-      near_edge = angle[3:1] == 3'b100 || angle[3:1] == 3'b011;
+      return angle[3:1] + 3'(angle[0]);
     end
-    return near_edge ? 3'd0 : rotation;
+    return {angle[3:2] + 2'(angle[1]), 1'b0};
   endfunction
 
   // any allowed metric at the threshold, which is the best metric at the threshold
@@ -359,8 +352,8 @@ module nzc_frame_corr
   );
 
   // rotation of a check from the soft sums, of a detection in search from the signs
-  assign uw_soft_rot = angle_rotation(uw_phase[15:10], cfg_all_rotations);
-  assign pilot_soft_rot = angle_rotation(pilot_phase[15:10], cfg_all_rotations);
+  assign uw_soft_rot = angle_rotation(uw_phase[15:12], cfg_all_rotations);
+  assign pilot_soft_rot = angle_rotation(pilot_phase[15:12], cfg_all_rotations);
   assign corr_uw_rot_s7 = uw_phase_valid ? uw_soft_rot : uw_sign_rot_s7;
   assign corr_pilot_rot_s7 = pilot_phase_valid ? pilot_soft_rot : 3'd0;
 
