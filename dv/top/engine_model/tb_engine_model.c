@@ -25,14 +25,25 @@ extern "C" {
                        (1 << NZC_FLAG_CTX_ERROR) | (1 << NZC_FLAG_LOS))
 
 /* symbol errors of the decoded payload against the transmitted one */
+#define DONE_FRAMES 2
+
 typedef struct {
     uint8_t bit[MAX_FRAME_BITS];
     int bits;
     int open;
+    /* whole frames whose records have not arrived yet, oldest first */
+    uint8_t done_bit[DONE_FRAMES][MAX_FRAME_BITS];
+    int done_bits[DONE_FRAMES];
+    int done_count;
     uint64_t symbols;
     uint64_t symbol_errors;
     uint32_t frames;
     uint32_t unmatched;
+    /* after the first error-free unflagged frame: unflagged frames, their wrong symbols, and SLIP records */
+    int locked;
+    uint32_t clean_frames;
+    uint64_t clean_errors;
+    uint32_t late_slips;
 } ser_t;
 
 typedef struct {
@@ -232,7 +243,9 @@ static int frame_bit(const char *hex, int i)
     return (value >> (3 - i % 4)) & 1;
 }
 
-/* payload decisions from the LLR entries; a frame is scored at its record */
+/* payload decisions from the LLR entries. A record is sent once the next unique word has been checked and
+   its event windows have closed, so the next frame's LLR entries may come first: the records, one per frame
+   in order, are matched to the frames in the order of their first LLR entries. */
 static void ser_feed(carrier_t *c, ser_t *ser, const nzc_entry_t *entry, int count)
 {
     for (int i = 0; i < count; i++) {
@@ -240,36 +253,79 @@ static void ser_feed(carrier_t *c, ser_t *ser, const nzc_entry_t *entry, int cou
         if (e->kind == NZC_OUT_LLR) {
             int n = (int)((e->data[0] >> 18) & 3);
             if ((e->data[0] >> 20) & 1) {
+                if (ser->open) {
+                    if (ser->done_count == DONE_FRAMES) {
+                        memmove(ser->done_bit[0], ser->done_bit[1], sizeof(ser->done_bit[0]));
+                        ser->done_bits[0] = ser->done_bits[1];
+                        ser->done_count--;
+                        ser->unmatched++;
+                    }
+                    memcpy(ser->done_bit[ser->done_count], ser->bit, (size_t)ser->bits);
+                    ser->done_bits[ser->done_count++] = ser->bits;
+                }
                 ser->bits = 0;
                 ser->open = 1;
             }
             for (int k = 0; k < n && ser->open && ser->bits < MAX_FRAME_BITS; k++)
                 ser->bit[ser->bits++] = (uint8_t)((e->data[0] >> (6 * k + 5)) & 1);
-        } else if (e->kind == NZC_OUT_REC_LO && ser->open) {
+        } else if (e->kind == NZC_OUT_REC_LO && (ser->done_count > 0 || ser->open)) {
+            static uint8_t bit[MAX_FRAME_BITS];
+            int bits;
             uint16_t flags = (uint16_t)(e->data[0] & 0xffff);
             uint64_t stamp = ((uint64_t)e->data[1] >> 16) | ((uint64_t)e->data[2] << 16) |
                              ((uint64_t)(e->data[3] & 0xffff) << 48);
             int best = -1;
-            ser->open = 0;
+            if (ser->locked && ((flags >> NZC_FLAG_SLIP) & 1)) ser->late_slips++;
+            if (ser->done_count > 0) {
+                bits = ser->done_bits[0];
+                memcpy(bit, ser->done_bit[0], (size_t)bits);
+                memmove(ser->done_bit[0], ser->done_bit[1], sizeof(ser->done_bit[0]));
+                ser->done_bits[0] = ser->done_bits[1];
+                ser->done_count--;
+            } else {
+                bits = ser->bits;
+                memcpy(bit, ser->bit, (size_t)bits);
+                ser->open = 0;
+            }
             for (int f = 0; f < c->frame_count; f++) {
                 if (best < 0 || fabs(c->frame_uw[f] - (double)stamp) < fabs(c->frame_uw[best] - (double)stamp)) best = f;
             }
             if (best < 0 || fabs(c->frame_uw[best] - (double)stamp) > 8 * c->period ||
-                ser->bits != c->frame_length[best] * c->bits_per_symbol) {
+                bits != c->frame_length[best] * c->bits_per_symbol) {
+                if (ser->unmatched < 3)
+                    printf("engine_model: carrier %d record at %llu unmatched: %d bits, nearest frame %.1f samples away\n",
+                           c->index, (unsigned long long)stamp, bits,
+                           best < 0 ? 0.0 : (double)stamp - c->frame_uw[best]);
                 ser->unmatched++;
                 continue;
             }
             if (flags & EXCUSED_FLAGS) continue;
+            uint64_t errors_before = ser->symbol_errors;
+            int first_wrong = -1;
             for (int sym = 0; sym < c->frame_length[best]; sym++) {
                 int wrong = 0;
                 for (int b = 0; b < c->bits_per_symbol; b++) {
                     int i_bit = sym * c->bits_per_symbol + b;
-                    wrong |= ser->bit[i_bit] != frame_bit(c->frame_bits[best], i_bit);
+                    wrong |= bit[i_bit] != frame_bit(c->frame_bits[best], i_bit);
                 }
+                if (wrong && first_wrong < 0) first_wrong = sym;
                 ser->symbol_errors += (uint64_t)wrong;
             }
             ser->symbols += (uint64_t)c->frame_length[best];
             ser->frames++;
+            if (flags == 0) {
+                uint64_t wrong = ser->symbol_errors - errors_before;
+                if (wrong != 0)
+                    printf("engine_model: carrier %d unflagged frame %d has %llu wrong symbols, the first at payload "
+                           "symbol %d%s\n",
+                           c->index, best, (unsigned long long)wrong, first_wrong,
+                           ser->locked ? "" : " (before the first error-free frame)");
+                if (wrong == 0) ser->locked = 1;
+                if (ser->locked) {
+                    ser->clean_frames++;
+                    ser->clean_errors += wrong;
+                }
+            }
         }
     }
 }
@@ -973,6 +1029,21 @@ int em_finish(void)
     }
     printf("engine_model: %u mismatches\n", errors);
     return (int)errors;
+}
+
+/* a clean channel: from the first error-free unflagged frame on, no record flagged SLIP, no wrong symbol in
+   an unflagged frame, and at least min_frames unflagged frames */
+int em_clean(int min_frames)
+{
+    int failures = 0;
+    for (int i = 0; i < carrier_count; i++) {
+        const ser_t *ser = &carriers[i].ser[0];
+        printf("engine_model: carrier %d clean check: %u unflagged frames from the first error-free one, %llu wrong "
+               "symbols in them, %u records flagged SLIP\n",
+               i, ser->clean_frames, (unsigned long long)ser->clean_errors, ser->late_slips);
+        if (ser->late_slips != 0 || ser->clean_errors != 0 || ser->clean_frames < (uint32_t)min_frames) failures++;
+    }
+    return failures;
 }
 
 /* the equalizer must lower the symbol error rate of carrier c against the same run without it */

@@ -79,6 +79,7 @@ module tb_engine_model
   );
   import "DPI-C" function int em_finish();
   import "DPI-C" function int em_ser_better(input int carrier);
+  import "DPI-C" function int em_clean(input int min_frames);
 
   localparam int unsigned Carriers = NZC_MAX_CARRIERS;
   localparam int unsigned Engines = NZC_NUM_ENGINES;
@@ -582,6 +583,7 @@ module tb_engine_model
     int reset_job;
     int los_job;
     int ovr_job;
+    int clean_min;
 
     if ($test$plusargs("top")) wait (1'b0);
     if (!$value$plusargs("run=%s", run_name)) run_name = "engine_model";
@@ -600,6 +602,7 @@ module tb_engine_model
     if (!$value$plusargs("los_job=%d", los_job)) los_job = -1;
     if (!$value$plusargs("ovr_job=%d", ovr_job)) ovr_job = -1;
     if (!$value$plusargs("timeout=%d", cycle_limit)) cycle_limit = 400000;
+    if (!$value$plusargs("clean=%d", clean_min)) clean_min = -1;
     root = em_getenv("NZC_ROOT");
     if (root == "") root = "../../..";
     void'($value$plusargs("root=%s", root));
@@ -666,6 +669,8 @@ module tb_engine_model
     else if (errors != 0) finish(1'b0, $sformatf("%0d mismatches against the model", errors));
     else if ($test$plusargs("ser_better") && em_ser_better(0) == 0)
       finish(1'b0, "the equalizer did not lower the symbol error rate of carrier 0");
+    else if (clean_min >= 0 && em_clean(clean_min) != 0)
+      finish(1'b0, "a frame slipped after acquisition or an unflagged frame carries wrong symbols");
     else if (late_jobs != 0)
       finish(1'b0, $sformatf("%0d jobs sent JOB_END after the deadline", late_jobs));
     else finish(1'b1, "");
