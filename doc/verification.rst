@@ -836,11 +836,12 @@ dv/top/system``. The loop settings of qpsk_two were chosen on its first seed. Wi
        compared; ``threshold_same_cycle`` hit twice. Carrier 1 (250 ksym/s) has no job within the run.
    * - top level, load:ser_qpsk, load:ser_8psk
      - QPSK passes: 267 of 24,576 symbols wrong in the six whole frames after symbol 2,000 (SER 1.086e-2,
-       measured Es/N0 offset +0.098 dB), 39 to 51 errors in every frame. 8PSK fails: 1,851 of 24,576
-       (SER 7.5e-2, +3.2 dB). Its last four frames have 39 to 60 errors each (183 of 16,384, +0.13 dB). The
-       first pilot interval of the first frame has 569 errors while the carrier's frequency loop pulls in,
-       and the last pilot interval of the second frame 1,021 after a false 45 degree rotation at its pilot
-       check (flagged SLIP). Both runs use the timing gains of Loop settings (Symbol engine) with a tracking
+       measured Es/N0 offset +0.098 dB), 39 to 51 errors in every frame. 8PSK fails: 844 of 24,576
+       (SER 3.4e-2, +1.7 dB). The first pilot interval of the first frame has 569 errors while the
+       carrier's frequency loop pulls in, and frames 2 to 6 have 39 to 60 errors each (235 of 20,480, the
+       last four 183 of 16,384, +0.13 dB). No frame is flagged SLIP. Before the rotation of a check was
+       taken from the angle of its soft sum, a false 45 degree rotation at a pilot check of the second frame
+       added 1,021 errors (SER 7.5e-2, +3.2 dB). Both runs use the timing gains of Loop settings (Symbol engine) with a tracking
        set, and the RTL equals the model in both. With the testbench's default timing gains ser_qpsk gave
        SER 0.42 (+11.2 dB).
    * - top level, load:acquire_1 to acquire_5

@@ -148,7 +148,7 @@ not listed here were not measured yet (see the known issues).
 | interpolator at exactly 4.0 and 2.0 samples a symbol, symbol clock +/-100 ppm, 20,480 symbols | no symbol errors after job 10; advances of 3 and of 0 occur and stay bounded | `make test` (`dv/unit/timing:r5_*`, `dv/unit/engine:r5_*`) |
 | timing loop narrowed once locked (KP_TRACK 2, KI_TRACK 4) at 2.0 and 2.25 samples a symbol, +100 ppm, 14 dB, 80 jobs | every output equal to the model, no symbol errors after job 10, timing lock held in 78 and 71 jobs | `make test` (`dv/unit/timing:track_sps2_fast`, `track_sps225_fast`) |
 | uncoded QPSK at Es/N0 8.2154 dB (SER 1e-2 in theory), 50 Msym/s, 2.25 samples a symbol, 0.2% offset, +100 ppm, seed 7, every whole frame after symbol 2,000 | 267 of 24,576 symbols wrong (SER 1.086e-2), measured Es/N0 offset +0.098 dB, limit 0.3 dB | `make test` (`dv/top/load:ser_qpsk`) |
-| uncoded 8PSK at Es/N0 13.5512 dB, same carrier and checks | 1,851 of 24,576 wrong (SER 7.5e-2, +3.2 dB, not met); the last four frames 183 of 16,384 (+0.13 dB) | `make test` (`dv/top/load:ser_8psk`) |
+| uncoded 8PSK at Es/N0 13.5512 dB, same carrier and checks | 844 of 24,576 wrong (SER 3.4e-2, +1.7 dB, not met), 569 of them in the first pilot interval of the first frame; the last four frames 183 of 16,384 (+0.13 dB) | `make test` (`dv/top/load:ser_8psk`) |
 | new QPSK carrier at 50 Msym/s, Es/N0 6 dB, offset drawn from -5% to +5%, frame lock within 4,096 symbols, whole chain of the C model | 61 of 100 (seeds 1 to 100), target 95 (not met); misses printed | `make acquisition` |
 | RTL coverage over the unit and top-level runs (rtl/ without the checkers and memory models) | lines 98.3% (3,026 of 3,078), branches 98.0% (1,932 of 1,972), target 90% each; 2 of the 44 cover points of the test plan written (known issue) | `make test COVERAGE=1`, then `make coverage` |
 | DMA ring pointers never overtake, each record written once and in slot order (2 carriers, 4 slots) | proved by k-induction at depth 4 | `make formal` (`formal/nzc_dma_ring.sby`) |
@@ -195,13 +195,10 @@ Tests that fail and stay in the suite (`dv/known_issues.txt`):
   after three frames flagged SLIP, the RTL equal to the model. The run passes, because the payload check
   counts wrong frames before a carrier's first error-free frame as acquisition, so this frame is not
   caught by it.
-- `dv/top/load:ser_8psk` misses its target: 1,851 of 24,576 symbols wrong at 13.6 dB (SER 7.5e-2,
-  measured Es/N0 offset +3.2 dB, limit 0.3 dB), the RTL equal to the model. The timing loop tracks, and the
-  last four frames alone give 183 of 16,384 (+0.13 dB). The errors come from two blocks: the carrier's
-  frequency loop is still pulling in during the first block of the first frame (569 errors), and a pilot
-  check of the second frame turns the phase by a false 45 degrees (1,021 errors, flagged SLIP). nzc_frame
-  decides the rotation on hard signs, and on 8PSK the Q signs of a BPSK pilot on the real axis are noise,
-  so a 32-symbol pilot picks an odd rotation now and then at any Es/N0.
+- `dv/top/load:ser_8psk` misses its target: 844 of 24,576 symbols wrong at 13.6 dB (SER 3.4e-2, measured
+  Es/N0 offset +1.7 dB, limit 0.3 dB), the RTL equal to the model. The carrier's frequency loop is still
+  pulling in during the first pilot interval of the first frame (569 errors). Frames 2 to 6 give 235 of
+  20,480 (SER 1.15e-2) and the last four 183 of 16,384 (+0.13 dB), and no frame is flagged SLIP.
 - The testbench's default timing gains (KP = 1000, KI = 16, no shifts) damp the loop to about 0.1 at
   2.25 samples a symbol, so the timing lock of a +100 ppm carrier rings and can fall during the first jobs
   even at 20 dB. Only the symbol error rate scenarios set their own gains.
