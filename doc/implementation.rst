@@ -308,6 +308,11 @@ outputs. A Yosys and OpenSTA run of nzc_frame_corr alone, without buffering or s
 arrival on those endpoints against 4,631 ps before. The engine has not been synthesized again since, and
 the engine with the equalizer (``NZC_HAS_EQ=1``) and the full-size block have not been synthesized.
 
+The rotation of a pilot or unique-word check now comes from the angle register of its block-sum CORDIC,
+through a 3-bit increment and a select, into the synchronizer in the cycle of the check, in place of the
+registered sign-correlation choice. The unique word has its own block sum (24 bits a rail) and CORDIC
+(26-bit axes). Neither the path nor the area has been synthesized.
+
 nzc_buf area
 ------------
 
