@@ -96,20 +96,19 @@ For a pair (X, Y) the rotation metric of r = 0 to 7 (units of 45 degrees) is
    m_r = w_r * (cx X + cy Y),  w_r = 181 for even r, 128 for odd r
    best = the allowed r with the largest m_r, the lowest r on a tie
    found(THR) = m_best >= 181 * THR
-   best90 = the even r with the largest m_r, the lowest r on a tie
 
 All r are allowed for 8PSK and the even r for the other modulations. Rotation r means the known symbols
 arrived turned by +45 r degrees.
 
-Every detection threshold applies to these sign correlations. The rotation acted on at a pilot or
-unique-word check comes from the angle of the block's soft sum (Known-block sums) instead, because the
-signs of a rail that carries no component of the known symbols are noise. On 8PSK at rotation 0 the Q
-signs of a 32-symbol pilot block reach abs(P_Q) >= 14, which makes an odd r the best, in about 2% of
-blocks at any Es/N0. At high Es/N0 a phase error of a few degrees makes the Q signs agree with the I
-signs, so the sign correlations of a word turned by 45 degrees and of one turned by a few degrees are
-the same. A detection in SEARCH, whose position is not known before it is found, therefore takes best90,
-and on 8PSK a remaining turn of 45 degrees is found at the first check of the frame, which is flagged
-SLIP as well as ACQUIRE. With S the step of the allowed rotations (8192 for 8PSK and 16384
+Every detection threshold applies to these sign correlations. The rotation of a detection in SEARCH is
+best, because the position of the word is not known before it is found. The rotation acted on at a
+pilot or unique-word check instead comes from the angle of the block's soft sum (Known-block sums),
+because the signs of a rail that carries no component of the known symbols are noise. On 8PSK at
+rotation 0 the Q signs of a 32-symbol pilot block reach abs(P_Q) >= 14, which makes an odd r the best,
+in about 2% of blocks at any Es/N0. At high Es/N0 a phase error of a few degrees also makes the Q signs
+agree with the I signs, so on 8PSK a detection can take a word turned by a few degrees for one turned
+by 45 degrees. The first check of the frame then finds the turn and flags the frame SLIP as well as
+ACQUIRE. With S the step of the allowed rotations (8192 for 8PSK and 16384
 for the other modulations, in units of 2^-16 turn), the rotation of an angle a is the nearest allowed
 one:
 
@@ -136,7 +135,7 @@ correlator:
 
    SEARCH:
      if HC >= N and found(SEARCH_THR) on (C_I, C_Q):
-       r = best90; if r != 0: feedback(r)                    (ambiguity, no flag)
+       r = best; if r != 0: feedback(r)                      (ambiguity, no flag)
        open(ACQUIRE); state = VERIFY
    DATA:
      LLR entry, frame_start = (pay == 0); pay += 1; ch += 1

@@ -238,11 +238,12 @@ static void mask128(int n, uint64_t *lo, uint64_t *hi)
     *hi = n >= 128 ? ~UINT64_C(0) : (n > 64 ? ((UINT64_C(1) << (n - 64)) - 1) : 0);
 }
 
-/* best rotation of the pair (x, y) in steps of 45 step degrees, and its metric */
-static int best_rotation(int step, int x, int y, int *metric)
+/* best allowed rotation of the pair (x, y) and its metric */
+static int best_rotation(const nzc_frame_t *frame, int x, int y, int *metric)
 {
     static const int cx[8] = {1, 1, 0, -1, -1, -1, 0, 1};
     static const int cy[8] = {0, 1, 1, 1, 0, -1, -1, -1};
+    int step = frame->token.modulation == NZC_MOD_8PSK ? 1 : 2;
     int best = -1;
     int best_metric = 0;
     for (int r = 0; r < 8; r += step) {
@@ -263,20 +264,18 @@ static int uw_check(const nzc_frame_t *frame, int threshold, int *rotation)
     mask128(frame->uw_len, &mlo, &mhi);
     int ci = frame->uw_len - 2 * popcount128((frame->hi[0] ^ frame->uw[0]) & mlo, (frame->hi[1] ^ frame->uw[1]) & mhi);
     int cq = frame->uw_len - 2 * popcount128((frame->hq[0] ^ frame->uw[0]) & mlo, (frame->hq[1] ^ frame->uw[1]) & mhi);
-    int even_metric;
-    best_rotation(frame->token.modulation == NZC_MOD_8PSK ? 1 : 2, ci, cq, &metric);
-    *rotation = best_rotation(2, ci, cq, &even_metric);
+    *rotation = best_rotation(frame, ci, cq, &metric);
     return metric >= WEIGHT_EVEN * threshold;
 }
 
-static int pilot_check(const nzc_frame_t *frame, int threshold)
+static int pilot_check(const nzc_frame_t *frame, int threshold, int *rotation)
 {
     uint64_t mlo, mhi;
     int metric;
     mask128(frame->pilot_len, &mlo, &mhi);
     int pi = frame->pilot_len - 2 * __builtin_popcountll((frame->hi[0] ^ frame->pw) & mlo);
     int pq = frame->pilot_len - 2 * __builtin_popcountll((frame->hq[0] ^ frame->pw) & mlo);
-    best_rotation(frame->token.modulation == NZC_MOD_8PSK ? 1 : 2, pi, pq, &metric);
+    *rotation = best_rotation(frame, pi, pq, &metric);
     return metric >= WEIGHT_EVEN * threshold;
 }
 
@@ -630,7 +629,7 @@ void nzc_frame_step_evt(nzc_frame_t *frame, int position, nzc_cplx_t z, int evt,
         } else {
             int r;
             uint16_t angle = pilot_angle(frame->pilot_re, frame->pilot_im);
-            int found = pilot_check(frame, frame->pilot_thr);
+            int found = pilot_check(frame, frame->pilot_thr, &r);
             r = angle_rotation(frame, angle);
             if (found && r != 0) {
                 frame->flags |= 1u << NZC_FLAG_SLIP;

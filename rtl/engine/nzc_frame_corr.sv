@@ -51,7 +51,6 @@ module nzc_frame_corr
   localparam int signed WeightEven = 181;
   localparam int signed WeightOdd = 128;
   localparam logic [1:0] SegmentUw = 2'd0;
-  localparam logic [7:0] RotationsEven = 8'h55;
 
   typedef logic signed [9:0] corr_t;
   typedef logic signed [17:0] metric_t;
@@ -305,12 +304,8 @@ module nzc_frame_corr
   end
 
   // stage 7: decisions
-  assign rotation_allowed = cfg_all_rotations ? 8'hff : RotationsEven;
-
-  // a detection in search takes a multiple of 90 degrees, because the signs cannot tell an 8psk word
-  // turned by 45 degrees from one turned by a few. the first check of the frame finds the rest.
-  assign uw_best = best_rotation(uw_metric_s6, RotationsEven);
-
+  assign rotation_allowed = cfg_all_rotations ? 8'hff : 8'h55;
+  assign uw_best = best_rotation(uw_metric_s6, rotation_allowed);
   assign search_thr = metric_t'(cfg_search_thr) * metric_t'(WeightEven);
   assign check_thr = metric_t'(cfg_check_thr) * metric_t'(WeightEven);
   assign pilot_thr = metric_t'(cfg_pilot_thr) * metric_t'(WeightEven);
@@ -356,7 +351,7 @@ module nzc_frame_corr
       .phase        (uw_phase)
   );
 
-  // rotation of a check from the soft sums
+  // rotation of a check from the soft sums, of a detection in search from the signs
   assign uw_soft_rot = angle_rotation(uw_phase[15:12], cfg_all_rotations);
   assign pilot_soft_rot = angle_rotation(pilot_phase[15:12], cfg_all_rotations);
   assign corr_uw_rot_s7 = uw_phase_valid ? uw_soft_rot : uw_sign_rot_s7;

@@ -191,10 +191,16 @@ Tests that fail and stay in the suite (`dv/known_issues.txt`):
   symbols with the equalizer and no frame without it.
 - `dv/top/system:reset_traffic`: after the reset in traffic the 3.2 Msym/s carrier delivers three frames and
   none is error-free (the restart lands later in the stream since APB transfers have a wait state).
-- In `dv/top/load:mix` the 8PSK carrier at 30 Msym/s writes one unflagged frame with 1 of 3,072 wrong bits
-  after three frames flagged SLIP, the RTL equal to the model. The run passes, because the payload check
-  counts wrong frames before a carrier's first error-free frame as acquisition, so this frame is not
-  caught by it.
+- `dv/unit/frame:pilot_8psk_no_slip` (8PSK at 24 dB with a 10 degree phase offset and 32-symbol pilots)
+  flags its first frame SLIP: the detection in SEARCH takes the unique word for one turned by 45 degrees,
+  because both rails' sign correlations are full, and the first pilot check turns it back. The frame
+  carries ACQUIRE as well.
+- In `dv/top/load:mix` the 8PSK carrier at 30 Msym/s (carrier 14) writes frames 11 and 12 unflagged with
+  5 and 1 of 3,072 wrong bits after its first error-free frame 10, while its loops settle after
+  acquisition (frames 3 to 9 are flagged ACQUIRE and TIMING_UNLOCK), so the payload check fails. Before
+  the rotation of a check was taken from the angle of its soft sum, the 8PSK carriers of this run wrote
+  every second or third frame flagged SLIP with 256 wrong bits, and the one wrong unflagged frame came
+  before the first error-free one.
 - `dv/top/load:ser_8psk` misses its target: 844 of 24,576 symbols wrong at 13.6 dB (SER 3.4e-2, measured
   Es/N0 offset +1.7 dB, limit 0.3 dB), the RTL equal to the model. The carrier's frequency loop is still
   pulling in during the first pilot interval of the first frame (569 errors). Frames 2 to 6 give 235 of
