@@ -818,7 +818,9 @@ dv/top/system``. The loop settings of qpsk_two were chosen on its first seed. Wi
        ``threshold_same_cycle`` hit three times (carriers 2 and 6). This run was made before OQPSK was built
        in nzc_carrier. With OQPSK built, the OQPSK carrier writes two frames with about half their bits
        wrong, and the 8PSK carrier at 30 Msym/s writes one unflagged frame with one wrong bit of 3,072 after
-       three frames flagged SLIP.
+       three frames flagged SLIP. With the rotation of every check taken from its soft sum, the 8PSK
+       carriers 2, 10 and 14 flag SLIP only on frames that also carry ACQUIRE, and carrier 14 writes frames
+       11 and 12 unflagged with 5 and 1 wrong bits of 3,072 after its first error-free frame 10.
    * - top level, load:los_slow
      - pass. Loss of signal reported 119 symbols after the fade; 242 grants, 55,153 entries and 534 bursts
        compared.
