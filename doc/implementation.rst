@@ -458,6 +458,11 @@ metric, so stage 7 is one comparator deep with the same latency and outputs, and
 a symbol, so sharing its multipliers over the two cycles of a symbol could remove a large part of its 108,373
 cells; this was not tried.
 
+The rotation of a pilot or unique-word check now comes from the angle register of its block-sum CORDIC,
+through a 3-bit increment and a select, into the synchronizer in the cycle of the check, in place of the
+registered sign-correlation choice. The unique word has its own block sum (24 bits a rail) and CORDIC
+(26-bit axes). Neither the path nor the area has been synthesized.
+
 nzc_buf area
 ------------
 

@@ -591,6 +591,21 @@ dv/gen/nzc_events.py checks, for every watched carrier:
 
 While a cause is set the testbench also checks that ``irq`` is high, then clears the cause.
 
+Engine-level payload checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The engine-level testbench (dv/top/engine_model) decodes the LLR signs of every frame and matches each
+record to the transmitted frame whose unique word is nearest to its timestamp. Records are sent in frame
+order, but only after the next unique-word check and its event windows, so they are matched to the frames
+in the order of their first LLR entries. With ``+clean=N`` the run also requires, for every carrier, that
+from the first error-free unflagged frame on no record is flagged SLIP and no unflagged frame differs from
+the transmitted payload, and that at least N such unflagged frames were checked. The run pilots_8psk
+(dv/tests/cases/engine_8psk_pilots.json) applies this to two 8PSK carriers at Es/N0 20 dB with 1% offset
+and 100 ppm: 25 Msym/s with a 32-symbol unique word and 32-symbol pilot blocks every 256 symbols, also
+after the last chunk, and 12.5 Msym/s with a 48-symbol unique word and 16-symbol pilots. With the
+rotations of the checks decided on the sign correlations, the same run fails: of the records without
+ACQUIRE, 2 of 22 (25 Msym/s) and 7 of 11 (12.5 Msym/s) are flagged SLIP.
+
 .. list-table:: Planned runs
    :header-rows: 1
    :widths: 18 42 20 20
@@ -868,12 +883,15 @@ dv/top/system``. The loop settings of qpsk_two were chosen on its first seed. Wi
    * - top level, load:mix
      - fail, on the payload check only. The sixteen carriers over 560,000 cycles: no beat lost after the
        first ready cycle, no stream gap or global cause before the end of the stimulus, no dropped job or
-       frame, no late grant, every carrier granted. Longest wait 741 cycles, high-water mark 1,499 samples
-       (the 8PSK carrier at 30 Msym/s, 3.75 samples a symbol). 1,717 grants, 378,123 engine entries and
-       3,846 bursts compared with no mismatch. ``threshold_same_cycle`` hit three times (carriers 7 and 8).
-       The 8PSK carrier at 30 Msym/s slips by 45 degrees about every fifth frame, each slip caught at a
-       pilot and its frame flagged SLIP, and writes frame 12 unflagged with one wrong bit of 3,072 (symbol
-       382, no slip at the next check). Every other carrier's unflagged frames are error-free.
+       frame, no late grant, every carrier granted (the 250 ksym/s carrier once). Longest wait 941 cycles,
+       high-water mark 1,528 samples (the 8PSK carrier at 30 Msym/s, 3.75 samples a symbol), no job past
+       576 cycles. 1,717 grants, 365,290 engine entries and 3,724 bursts compared with no mismatch.
+       ``threshold_same_cycle`` hit three times (carriers 2 and 6). This run was made before OQPSK was built
+       in nzc_carrier. With OQPSK built, the OQPSK carrier writes two frames with about half their bits
+       wrong, and the 8PSK carrier at 30 Msym/s writes one unflagged frame with one wrong bit of 3,072 after
+       three frames flagged SLIP. With the rotation of every check taken from its soft sum, the 8PSK
+       carriers 2, 10 and 14 flag SLIP only on frames that also carry ACQUIRE, and carrier 14 writes frames
+       11 and 12 unflagged with 5 and 1 wrong bits of 3,072 after its first error-free frame 10.
    * - top level, load:los_slow
      - pass. Loss of signal reported 46 symbols after the fade; 242 grants, 55,170 entries and 534 bursts
        compared.
@@ -894,11 +912,12 @@ dv/top/system``. The loop settings of qpsk_two were chosen on its first seed. Wi
        has no job within the run.
    * - top level, load:ser_qpsk, load:ser_8psk
      - QPSK passes: 267 of 24,576 symbols wrong in the six whole frames after symbol 2,000 (SER 1.086e-2,
-       measured Es/N0 offset +0.098 dB), 39 to 51 errors in every frame. 8PSK fails: 1,851 of 24,576
-       (SER 7.5e-2, +3.2 dB). Its last four frames have 39 to 60 errors each (183 of 16,384, +0.13 dB). The
-       first pilot interval of the first frame has 569 errors while the carrier's frequency loop pulls in,
-       and the last pilot interval of the second frame 1,021 after a false 45 degree rotation at its pilot
-       check (flagged SLIP). Both runs use the timing gains of Loop settings (Symbol engine) with a tracking
+       measured Es/N0 offset +0.098 dB), 39 to 51 errors in every frame. 8PSK fails: 844 of 24,576
+       (SER 3.4e-2, +1.7 dB). The first pilot interval of the first frame has 569 errors while the
+       carrier's frequency loop pulls in, and frames 2 to 6 have 39 to 60 errors each (235 of 20,480, the
+       last four 183 of 16,384, +0.13 dB). No frame is flagged SLIP. Before the rotation of a check was
+       taken from the angle of its soft sum, a false 45 degree rotation at a pilot check of the second frame
+       added 1,021 errors (SER 7.5e-2, +3.2 dB). Both runs use the timing gains of Loop settings (Symbol engine) with a tracking
        set, and the RTL equals the model in both. With the testbench's default timing gains ser_qpsk gave
        SER 0.42 (+11.2 dB).
    * - top level, load:acquire_1 to acquire_5

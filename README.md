@@ -138,6 +138,8 @@ not listed here were not measured yet (see the known issues).
 | the default build (equalizer and OQPSK) through the top level | every grant, descriptor, engine entry and burst equal to the C model in all five runs; in `qpsk_two` and `ctx_sbe` the 50 Msym/s carrier writes 56 and 22 error-free frames and one flagged frame each | `make test` (`dv/top/default`, `dv/top/no_oqpsk`) |
 | two-ray channel (echoes at T/2 and T, -6 dB) on a 50 Msym/s QPSK carrier at Es/N0 16 dB, 70 jobs, engine level, equalizer against the C model without it on the same jobs | with the equalizer 12 symbol errors in 14,336 payload symbols (8.4 x 10^-4) in 14 frames, every one flagged ACQUIRE; without it no frame | `make test` (`dv/top/engine_model_eq:multipath`) |
 | equalizer unit: CMA, decision-directed LMS, OQPSK per-rail updates, divergence forced by a step setting and by a channel change, two carriers back to back, reset in mid-job | every output sample, event bit, tap, saved word and saturation count equal to the C model | `make test` (`dv/unit/eq`) |
+| two-ray echo (T/2 and T, -6 dB) at the engine level, equalizer against none | 22 of 14,336 payload symbols wrong with the equalizer over 14 matched frames; no frame matched without it | `make test` (`dv/top/engine_model_eq:multipath`) |
+| two 8PSK carriers at Es/N0 20 dB with pilot blocks (25 Msym/s with 32-symbol pilots, 12.5 Msym/s with 16-symbol pilots, 1% offset, 100 ppm), engine level | from the first error-free frame on, 20 and 11 unflagged frames with no wrong symbol and no record flagged SLIP; with the rotations of the checks taken from the sign correlations, 2 and 7 records after acquisition were flagged SLIP | `make test` (`dv/top/engine_model:pilots_8psk`) |
 | equalizer bank budget | 28 accesses per engine per job boundary (2 configuration loads, 13 state loads, 13 saves), 56 for both engines within the 64-cycle swap | `doc/spec/engine_eq.rst`, checked by the bound checkers in `dv/unit/eq:swap_events` |
 | OQPSK carrier through the top level (engine model): 50 Msym/s, 2.25 samples a symbol, 1% offset, +100 ppm, Es/N0 20 dB, beside a 2 Msym/s QPSK carrier (-100 ppm) | every timing output, carrier output and engine entry equal to the C model; 27 frame records in 130 jobs, 20 of them without a flag | `make test` (`dv/top/engine_model:top_oqpsk_slow`) |
 | OQPSK carrier unit at exact timing: 1% at 10 and 14 dB, -5% at 12 dB and 0% at 40 dB with the FLL; 1%, 5% and 0% with the block estimate | carrier lock in jobs 2, 1, 8 and 1 with the FLL, 2, 3 and 0 with the block estimate; every output equal to the C model | `make test` (`dv/unit/carrier:acq_oqpsk_*`, `pullin_oqpsk_*`) |
@@ -147,7 +149,7 @@ not listed here were not measured yet (see the known issues).
 | pilot-aided phase: 90 and 180 degree steps (QPSK) and 45 degrees (8PSK) just before a pilot block | corrected once by one pilot block, no symbol error afterwards | `make test` (`dv/unit/carrier:pilot_step_qpsk_90`, `pilot_step_qpsk_180`, `pilot_step_8psk_45`) |
 | 8PSK with phase noise, same seed, with and without the pilot residual | 41 against 120 symbol errors in 1,920 symbols | `make test` (`dv/unit/carrier:pilot_noise_8psk`) |
 | review mix at full load: 7 QPSK carriers at 50 Msym/s (-100 ppm) and 9 at 1.111 Msym/s (+100 ppm), stalled AW and W, delayed and reordered B, 200,000 cycles | no beat lost, no stream gap, no dropped job or frame, no late grant; longest wait 1,465 cycles, high-water mark 1,290 samples; 591 grants, 129,693 engine entries and 1,251 bursts equal to the model | `make test` (`dv/top/load:review`) |
-| sixteen carriers at 360 Msym/s (BPSK, QPSK, OQPSK, 8PSK, 250 ksym/s to 50 Msym/s, +100 ppm), 560,000 cycles, bus stalls | no beat lost, no stream gap, no dropped job or frame, no late grant, every carrier granted; longest wait 741 cycles, high-water mark 1,499 samples; 1,717 grants, 378,123 entries and 3,846 bursts equal to the model; two buffers reached their threshold in the same cycle 3 times (cover point); payload check fails on one unflagged 8PSK frame (known issue) | `make test` (`dv/top/load:mix`) |
+| sixteen carriers at 360 Msym/s (BPSK, QPSK, OQPSK, 8PSK, 250 ksym/s to 50 Msym/s, +100 ppm), 560,000 cycles, bus stalls | no beat lost, no stream gap, no dropped job or frame, no late grant, every carrier granted; longest wait 941 cycles, high-water mark 1,528 samples; 1,717 grants, 365,290 entries and 3,724 bursts equal to the model; two buffers reached their threshold in the same cycle 3 times (cover point); payload check fails on two unflagged frames of the 8PSK carrier at 30 Msym/s after acquisition (known issues; the OQPSK carrier's frames are all flagged) | `make test` (`dv/top/load:mix`) |
 | review mix of 7 carriers at 50 Msym/s and 9 at 1.111 Msym/s, 2.1 M cycles, scheduler unit | measured occupancy 90.0% over a 2^20-cycle window (the test shortens the 2^24 minimum through a parameter), longest wait 670 cycles | `make test` (`dv/unit/sched:r8`) |
 | channel events under full load (16 carriers, 360 Msym/s): loss of signal at 50 Msym/s, 45, 90 and 180 degree phase steps | loss of signal reported after 147 symbols (limit 512), timing unlock reported and flagged, frame lock again 2,629 symbols after the return (limit 4,096), one frame lost; every step flagged SLIP with the interrupt; one unflagged frame with wrong data on the 8PSK carrier during acquisition (known issue) | `make test` (`dv/top/load:events`) |
 | loss of signal at 250 ksym/s (k = 8) | reported 46 symbols after the fade, limit 512, and never with the carrier on the air | `make test` (`dv/top/load:los_slow`) |
@@ -167,7 +169,7 @@ not listed here were not measured yet (see the known issues).
 | interpolator at exactly 4.0 and 2.0 samples a symbol, symbol clock +/-100 ppm, 20,480 symbols | no symbol errors after job 10; advances of 3 and of 0 occur and stay bounded | `make test` (`dv/unit/timing:r5_*`, `dv/unit/engine:r5_*`) |
 | timing loop narrowed once locked (KP_TRACK 2, KI_TRACK 4) at 2.0 and 2.25 samples a symbol, +100 ppm, 14 dB, 80 jobs | every output equal to the model, no symbol errors after job 10, timing lock held in 78 and 71 jobs | `make test` (`dv/unit/timing:track_sps2_fast`, `track_sps225_fast`) |
 | uncoded QPSK at Es/N0 8.2154 dB (SER 1e-2 in theory), 50 Msym/s, 2.25 samples a symbol, 0.2% offset, +100 ppm, seed 7, every whole frame after symbol 2,000 | 267 of 24,576 symbols wrong (SER 1.086e-2), measured Es/N0 offset +0.098 dB, limit 0.3 dB | `make test` (`dv/top/load:ser_qpsk`) |
-| uncoded 8PSK at Es/N0 13.5512 dB, same carrier and checks | 1,851 of 24,576 wrong (SER 7.5e-2, +3.2 dB, not met); the last four frames 183 of 16,384 (+0.13 dB) | `make test` (`dv/top/load:ser_8psk`) |
+| uncoded 8PSK at Es/N0 13.5512 dB, same carrier and checks | 844 of 24,576 wrong (SER 3.4e-2, +1.7 dB, not met), 569 of them in the first pilot interval of the first frame; the last four frames 183 of 16,384 (+0.13 dB) | `make test` (`dv/top/load:ser_8psk`) |
 | new QPSK carrier at 50 Msym/s, Es/N0 6 dB, offset drawn from -5% to +5%, frame lock within 4,096 symbols, whole chain of the C model | 99 of 100 (seeds 1 to 100, start at beat 1,782), target 95; misses printed. Seeds 101 to 200 gave 97 and other start beats 94 to 99 (same program, run by hand) | `make acquisition` |
 | the first five of those trials through the RTL, START at beat 1,782 | frame lock with 9, 9, 9, 13 and 13 jobs granted, the jobs in which the model locks; every grant, entry and burst equal to the model | `make test` (`dv/top/load:acquire_1` to `acquire_5`) |
 | RTL coverage over the unit and top-level runs (rtl/ without the checkers and memory models) | lines 98.3% (3,026 of 3,078), branches 98.0% (1,932 of 1,972), target 90% each; all 44 cover points of the test plan hit | `make test COVERAGE=1`, then `make coverage` |
@@ -200,18 +202,20 @@ Tests that fail and stay in the suite (`dv/known_issues.txt`):
   scattered over it, while its loops still settle after frames flagged ACQUIRE, TIMING_UNLOCK and SLIP;
   timing and carrier lock were already declared. The payload rule that excused wrong frames before a
   carrier's first error-free frame had hidden it.
-- `dv/top/load:mix`: the 8PSK carrier at 30 Msym/s writes one unflagged frame with 1 of 3,072 wrong bits,
-  the RTL equal to the model. The carrier slips by 45 degrees about every fifth frame, and each slip is
-  caught at a pilot and flagged SLIP, but a phase excursion that returns without a slip is flagged by
-  nothing. The payload check counted wrong frames before a carrier's first error-free frame as
-  acquisition and so passed the run; it no longer does, since only a record's flags excuse a frame.
-- `dv/top/load:ser_8psk` misses its target: 1,851 of 24,576 symbols wrong at 13.6 dB (SER 7.5e-2,
-  measured Es/N0 offset +3.2 dB, limit 0.3 dB), the RTL equal to the model. The timing loop tracks, and the
-  last four frames alone give 183 of 16,384 (+0.13 dB). The errors come from two blocks: the carrier's
-  frequency loop is still pulling in during the first block of the first frame (569 errors), and a pilot
-  check of the second frame turns the phase by a false 45 degrees (1,021 errors, flagged SLIP). nzc_frame
-  decides the rotation on hard signs, and on 8PSK the Q signs of a BPSK pilot on the real axis are noise,
-  so a 32-symbol pilot picks an odd rotation now and then at any Es/N0.
+- `dv/unit/frame:pilot_8psk_no_slip` (8PSK at 24 dB with a 10 degree phase offset and 32-symbol pilots)
+  flags its first frame SLIP: the detection in SEARCH takes the unique word for one turned by 45 degrees,
+  because both rails' sign correlations are full, and the first pilot check turns it back. The frame
+  carries ACQUIRE as well.
+- In `dv/top/load:mix` the 8PSK carrier at 30 Msym/s (carrier 14) writes frames 11 and 12 unflagged with
+  5 and 1 of 3,072 wrong bits after its first error-free frame 10, while its loops settle after
+  acquisition (frames 3 to 9 are flagged ACQUIRE and TIMING_UNLOCK), so the payload check fails. Before
+  the rotation of a check was taken from the angle of its soft sum, the 8PSK carriers of this run wrote
+  every second or third frame flagged SLIP with 256 wrong bits, and the one wrong unflagged frame came
+  before the first error-free one.
+- `dv/top/load:ser_8psk` misses its target: 844 of 24,576 symbols wrong at 13.6 dB (SER 3.4e-2, measured
+  Es/N0 offset +1.7 dB, limit 0.3 dB), the RTL equal to the model. The carrier's frequency loop is still
+  pulling in during the first pilot interval of the first frame (569 errors). Frames 2 to 6 give 235 of
+  20,480 (SER 1.15e-2) and the last four 183 of 16,384 (+0.13 dB), and no frame is flagged SLIP.
 - The testbench's default timing gains (KP = 1000, KI = 16, no shifts) damp the loop to about 0.1 at
   2.25 samples a symbol, so the timing lock of a +100 ppm carrier rings and can fall during the first jobs
   even at 20 dB. Only the symbol error rate scenarios set their own gains.
