@@ -22,9 +22,9 @@ module nzc_dma_ring_fv
 );
 
   localparam int unsigned CARRIERS = 2;
-  localparam int unsigned Slots = 4;
-  localparam int unsigned TrackDepth = 4;
-  localparam int unsigned StageAddrW = 1 + 1 + NZC_DMA_BEAT_IDX_W;
+  localparam int unsigned SLOTS = 4;
+  localparam int unsigned TRACK_DEPTH = 4;
+  localparam int unsigned STAGE_ADDR_W = 1 + 1 + NZC_DMA_BEAT_IDX_W;
 
   logic rst_n;
   logic started_q = 1'b0;
@@ -42,7 +42,7 @@ module nzc_dma_ring_fv
   logic [CARRIERS-1:0] start_pulse;
 
   for (genvar c = 0; c < CARRIERS; c++) begin : g_carrier
-    assign ring[c] = '{base: '0, slots: NZC_RING_IDX_W'(Slots), stride: NZC_STRIDE_W'(1)};
+    assign ring[c] = '{base: '0, slots: NZC_RING_IDX_W'(SLOTS), stride: NZC_STRIDE_W'(1)};
 
     // software: reads committed slots, starts only an idle ring and rewinds its read index
     assign start_pulse[c] = start_request[c] && rd_q[c] == track_alloc_wr_idx[c] &&
@@ -56,7 +56,7 @@ module nzc_dma_ring_fv
         rd_q[c] <= '0;
       end else if (rd_step[c] && rd_q[c] != track_alloc_wr_idx[c] &&
                    !u_alloc.start_pending_q[c]) begin
-        rd_q[c] <= rd_q[c] == NZC_RING_IDX_W'(Slots - 1) ? '0 : rd_q[c] + 1'b1;
+        rd_q[c] <= rd_q[c] == NZC_RING_IDX_W'(SLOTS - 1) ? '0 : rd_q[c] + 1'b1;
       end
     end
   end
@@ -84,7 +84,7 @@ module nzc_dma_ring_fv
   logic alloc_track_apply_carrier;
   logic alloc_track_apply_start;
   logic alloc_axi_beat_valid;
-  logic [StageAddrW-1:0] alloc_axi_beat_addr;
+  logic [STAGE_ADDR_W-1:0] alloc_axi_beat_addr;
   logic [NZC_AXI_DATA_W-1:0] alloc_axi_beat_data;
   logic alloc_axi_desc_valid;
   nzc_dma_desc_t alloc_axi_desc;
@@ -132,7 +132,7 @@ module nzc_dma_ring_fv
 
   nzc_dma_track #(
       .NZC_NUM_CARRIERS(CARRIERS),
-      .TRACK_DEPTH     (TrackDepth)
+      .TRACK_DEPTH     (TRACK_DEPTH)
   ) u_track (
       .clk                      (clk),
       .rst_n                    (rst_n),
@@ -157,7 +157,7 @@ module nzc_dma_ring_fv
 
   nzc_dma_ring_sva #(
       .NZC_NUM_CARRIERS(CARRIERS),
-      .COUNT_W         ($clog2(TrackDepth + 1))
+      .COUNT_W         ($clog2(TRACK_DEPTH + 1))
   ) u_ring_sva (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -178,17 +178,17 @@ module nzc_dma_ring_fv
 
   // helper invariants that make the ring properties inductive
   for (genvar c = 0; c < CARRIERS; c++) begin : g_helper
-    localparam int unsigned IdxW = NZC_RING_IDX_W;
+    localparam int unsigned IDX_W = NZC_RING_IDX_W;
     logic [2:0] window_records;
     logic [2:0] slot_frames;
-    logic [IdxW+1:0] wait_expected;
-    logic [IdxW+1:0] cur_expected;
+    logic [IDX_W+1:0] wait_expected;
+    logic [IDX_W+1:0] cur_expected;
     logic wait_slot;
     logic cur_slot;
 
     always_comb begin
       window_records = '0;
-      for (int i = 0; i < TrackDepth; i++) begin
+      for (int i = 0; i < TRACK_DEPTH; i++) begin
         if (3'(i) < 3'(u_track.count_q[c]) && u_track.kind_q[c][2'(u_track.head_q[c]+2'(i))]) begin
           window_records = window_records + 1'b1;
         end
@@ -198,20 +198,20 @@ module nzc_dma_ring_fv
     assign wait_slot = u_alloc.state_q[c].wait_state == NZC_DMA_FRAME_SLOT;
     assign cur_slot = u_alloc.state_q[c].cur_state == NZC_DMA_FRAME_SLOT;
     assign slot_frames = 3'(wait_slot) + 3'(cur_slot);
-    assign wait_expected = ((IdxW + 2)'(track_alloc_wr_idx[c]) +
-        (IdxW + 2)'(u_track.records_q[c])) % (IdxW + 2)'(Slots);
-    assign cur_expected = ((IdxW + 2)'(track_alloc_wr_idx[c]) +
-        (IdxW + 2)'(u_track.records_q[c]) + (IdxW + 2)'(wait_slot)) % (IdxW + 2)'(Slots);
+    assign wait_expected = ((IDX_W + 2)'(track_alloc_wr_idx[c]) +
+        (IDX_W + 2)'(u_track.records_q[c])) % (IDX_W + 2)'(SLOTS);
+    assign cur_expected = ((IDX_W + 2)'(track_alloc_wr_idx[c]) +
+        (IDX_W + 2)'(u_track.records_q[c]) + (IDX_W + 2)'(wait_slot)) % (IDX_W + 2)'(SLOTS);
 
     always_comb begin
       if (rst_n) begin
-        assert (u_alloc.state_q[c].alloc < IdxW'(Slots));
-        assert (track_alloc_wr_idx[c] < IdxW'(Slots));
-        assert (rd_q[c] < IdxW'(Slots));
-        assert (u_track.count_q[c] <= 3'(TrackDepth));
+        assert (u_alloc.state_q[c].alloc < IDX_W'(SLOTS));
+        assert (track_alloc_wr_idx[c] < IDX_W'(SLOTS));
+        assert (rd_q[c] < IDX_W'(SLOTS));
+        assert (u_track.count_q[c] <= 3'(TRACK_DEPTH));
         assert (u_track.records_q[c] == window_records);
-        assert (u_ring_sva.g_carrier[c].inflight_q < (IdxW + 1)'(Slots));
-        assert ((IdxW + 1)'(u_track.records_q[c]) + (IdxW + 1)'(slot_frames) <=
+        assert (u_ring_sva.g_carrier[c].inflight_q < (IDX_W + 1)'(SLOTS));
+        assert ((IDX_W + 1)'(u_track.records_q[c]) + (IDX_W + 1)'(slot_frames) <=
                 u_ring_sva.g_carrier[c].inflight_q);
         assert (2'(u_alloc.state_q[c].cur_state) != 2'd3);
         assert (2'(u_alloc.state_q[c].wait_state) != 2'd3);
@@ -222,13 +222,13 @@ module nzc_dma_ring_fv
           assert (u_ring_sva.g_carrier[c].inflight_q == '0 && rd_q[c] == '0);
         end
         if (!track_alloc_halted[c]) begin
-          assert ((IdxW + 1)'(u_track.records_q[c]) + (IdxW + 1)'(slot_frames) ==
+          assert ((IDX_W + 1)'(u_track.records_q[c]) + (IDX_W + 1)'(slot_frames) ==
                   u_ring_sva.g_carrier[c].inflight_q);
           if (wait_slot) begin
-            assert ((IdxW + 2)'(u_alloc.state_q[c].wait_slot) == wait_expected);
+            assert ((IDX_W + 2)'(u_alloc.state_q[c].wait_slot) == wait_expected);
           end
           if (cur_slot) begin
-            assert ((IdxW + 2)'(u_alloc.state_q[c].cur_slot) == cur_expected);
+            assert ((IDX_W + 2)'(u_alloc.state_q[c].cur_slot) == cur_expected);
           end
         end
       end

@@ -135,10 +135,10 @@ module nzc_mf_m14_miter
 
   // products as free values: each copy's product holds outside run cycles, and two products are equal
   // when their operands were equal, which keeps the solver away from multiplier equivalence
-  localparam int unsigned Coefs = 21;
+  localparam int unsigned COEFS = 21;
 
   logic run_prev_q;
-  logic [1:0][1:0][Coefs-1:0] fir_equal_prev_q;
+  logic [1:0][1:0][COEFS-1:0] fir_equal_prev_q;
   logic [1:0][1:0] agc_equal_prev_q;
   logic [1:0][1:0] square_equal_prev_q;
 
@@ -146,7 +146,7 @@ module nzc_mf_m14_miter
     run_prev_q <= u_gold.run_q;
     for (int lane = 0; lane < 2; lane++) begin
       for (int rail = 0; rail < 2; rail++) begin
-        for (int j = 0; j < Coefs; j++) begin
+        for (int j = 0; j < COEFS; j++) begin
           fir_equal_prev_q[lane][rail][j] <= u_gold.run_q ?
               u_gold.u_fir.pre_q[lane][rail][j] == u_mutant.u_fir.pre_q[lane][rail][j] :
               u_gold.u_fir.prod_q[lane][rail][j] == u_mutant.u_fir.prod_q[lane][rail][j];
@@ -167,7 +167,7 @@ module nzc_mf_m14_miter
     if (started_q) begin
       for (int lane = 0; lane < 2; lane++) begin
         for (int rail = 0; rail < 2; rail++) begin
-          for (int j = 0; j < Coefs; j++) begin
+          for (int j = 0; j < COEFS; j++) begin
             if (fir_equal_prev_q[lane][rail][j]) begin
               assume (u_gold.u_fir.prod_q[lane][rail][j] == u_mutant.u_fir.prod_q[lane][rail][j]);
             end

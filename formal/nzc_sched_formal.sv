@@ -11,14 +11,14 @@ module nzc_sched_formal
     input logic [      NZC_AGE_W-1:0]                wait_bound
 );
 
-  localparam int unsigned Carriers = 4;
-  localparam int unsigned Engines = NZC_NUM_ENGINES;
-  localparam int unsigned Pipe = $clog2(Carriers) + 3;
-  localparam int unsigned Slot = 6;
-  localparam int unsigned ReleaseDelay = 2;
-  localparam int unsigned MaxLag = 8;
-  localparam int unsigned WaitLimit = `NZC_FORMAL_WAIT_LIMIT;
-  localparam int unsigned KeyW = 8;
+  localparam int unsigned CARRIERS = 4;
+  localparam int unsigned ENGINES = NZC_NUM_ENGINES;
+  localparam int unsigned PIPE = $clog2(CARRIERS) + 3;
+  localparam int unsigned SLOT = 6;
+  localparam int unsigned RELEASE_DELAY = 2;
+  localparam int unsigned MAX_LAG = 8;
+  localparam int unsigned WAIT_LIMIT = `NZC_FORMAL_WAIT_LIMIT;
+  localparam int unsigned KEY_W = 8;
 
   // reset in the first two cycles
   logic [1:0] init_q = 2'd0;
@@ -44,8 +44,8 @@ module nzc_sched_formal
   always_comb begin
     if (init_q != 2'd0) begin
       assume (ts_start == ts_start_q);
-      // keys are KeyW bits wide, so only the low bits of time and ages matter
-      assume (ts_start[NZC_AGE_W-1:KeyW] == '0);
+      // keys are KEY_W bits wide, so only the low bits of time and ages matter
+      assume (ts_start[NZC_AGE_W-1:KEY_W] == '0);
       assume (window_log2 == window_log2_q);
       assume (wait_bound == wait_bound_q);
     end
@@ -62,23 +62,23 @@ module nzc_sched_formal
   assign now = timestamp_q[NZC_AGE_W-1:0];
 
   // engines: one queued and one running job, fixed slot, release after the slot
-  logic [Engines-1:0] start;
-  logic [Engines-1:0] busy;
-  logic [Engines-1:0] release_valid;
-  logic [Engines-1:0][NZC_CARRIER_W-1:0] release_carrier;
-  logic [Engines-1:0] queued_q;
-  logic [Engines-1:0][NZC_CARRIER_W-1:0] queued_carrier_q;
-  logic [Engines-1:0] running_q;
-  logic [Engines-1:0][NZC_CARRIER_W-1:0] running_carrier_q;
-  logic [Engines-1:0][3:0] count_q;
-  logic [Engines-1:0][1:0] release_count_q;
-  logic [Engines-1:0][NZC_CARRIER_W-1:0] release_carrier_q;
+  logic [ENGINES-1:0] start;
+  logic [ENGINES-1:0] busy;
+  logic [ENGINES-1:0] release_valid;
+  logic [ENGINES-1:0][NZC_CARRIER_W-1:0] release_carrier;
+  logic [ENGINES-1:0] queued_q;
+  logic [ENGINES-1:0][NZC_CARRIER_W-1:0] queued_carrier_q;
+  logic [ENGINES-1:0] running_q;
+  logic [ENGINES-1:0][NZC_CARRIER_W-1:0] running_carrier_q;
+  logic [ENGINES-1:0][3:0] count_q;
+  logic [ENGINES-1:0][1:0] release_count_q;
+  logic [ENGINES-1:0][NZC_CARRIER_W-1:0] release_carrier_q;
 
   logic grant_valid;
   nzc_grant_t grant;
 
   always_comb begin
-    for (int unsigned engine = 0; engine < Engines; engine++) begin
+    for (int unsigned engine = 0; engine < ENGINES; engine++) begin
       start[engine] = queued_q[engine] && !running_q[engine];
       busy[engine] = running_q[engine];
       release_valid[engine] = release_count_q[engine] == 2'd1;
@@ -93,17 +93,17 @@ module nzc_sched_formal
       count_q <= '0;
       release_count_q <= '0;
     end else begin
-      for (int unsigned engine = 0; engine < Engines; engine++) begin
+      for (int unsigned engine = 0; engine < ENGINES; engine++) begin
         if (start[engine]) begin
           running_q[engine] <= 1'b1;
           running_carrier_q[engine] <= queued_carrier_q[engine];
-          count_q[engine] <= 4'(Slot);
+          count_q[engine] <= 4'(SLOT);
           queued_q[engine] <= 1'b0;
         end else if (running_q[engine]) begin
           count_q[engine] <= count_q[engine] - 4'd1;
           if (count_q[engine] == 4'd1) begin
             running_q[engine] <= 1'b0;
-            release_count_q[engine] <= 2'(ReleaseDelay);
+            release_count_q[engine] <= 2'(RELEASE_DELAY);
             release_carrier_q[engine] <= running_carrier_q[engine];
           end
         end
@@ -119,32 +119,32 @@ module nzc_sched_formal
   end
 
   // buffer behaviour
-  logic [Carriers-1:0] ready;
-  logic [Carriers-1:0] ready_q;
-  logic [Carriers-1:0][NZC_AGE_W-1:0] age_q;
-  logic [Carriers-1:0] granted_q;
+  logic [CARRIERS-1:0] ready;
+  logic [CARRIERS-1:0] ready_q;
+  logic [CARRIERS-1:0][NZC_AGE_W-1:0] age_q;
+  logic [CARRIERS-1:0] granted_q;
 
   assign ready = rst_n ? ready_in : '0;
 
   always_ff @(posedge clk) begin
     ready_q <= ready;
     age_q   <= age_in;
-    for (int unsigned carrier = 0; carrier < Carriers; carrier++) begin
+    for (int unsigned carrier = 0; carrier < CARRIERS; carrier++) begin
       granted_q[carrier] <= grant_valid && grant.carrier == NZC_CARRIER_W'(carrier);
     end
   end
 
   always_comb begin
-    for (int unsigned carrier = 0; carrier < Carriers; carrier++) begin
+    for (int unsigned carrier = 0; carrier < CARRIERS; carrier++) begin
       if (rst_n && init_q == 2'd3) begin
         // ready holds until its grant and falls in the cycle after it
         if (ready_q[carrier] && !granted_q[carrier]) assume (ready[carrier]);
         if (granted_q[carrier]) assume (!ready[carrier]);
-        // the age is stable while ready and at most MaxLag in the past when ready rises
+        // the age is stable while ready and at most MAX_LAG in the past when ready rises
         if (!(ready[carrier] && !ready_q[carrier])) assume (age_in[carrier] == age_q[carrier]);
-        assume (age_in[carrier][NZC_AGE_W-1:KeyW] == '0);
+        assume (age_in[carrier][NZC_AGE_W-1:KEY_W] == '0);
         if (ready[carrier] && !ready_q[carrier])
-          assume (KeyW'(now - age_in[carrier]) <= KeyW'(MaxLag));
+          assume (KEY_W'(now - age_in[carrier]) <= KEY_W'(MAX_LAG));
       end
     end
 `ifdef NZC_FORMAL_LIVE
@@ -155,16 +155,16 @@ module nzc_sched_formal
 
   nzc_sched_cfg_t cfg;
   nzc_sched_stat_t stat;
-  logic [Carriers-1:0][NZC_COUNT_W-1:0] jobs;
+  logic [CARRIERS-1:0][NZC_COUNT_W-1:0] jobs;
   logic overrun;
 
   assign cfg.window_log2 = window_log2;
   assign cfg.wait_bound  = wait_bound;
 
   nzc_sched #(
-      .NZC_NUM_CARRIERS    (Carriers),
+      .NZC_NUM_CARRIERS    (CARRIERS),
       .NZC_WINDOW_BASE_LOG2(2),
-      .NZC_KEY_W           (KeyW)
+      .NZC_KEY_W           (KEY_W)
   ) u_dut (
       .clk                         (clk),
       .rst_n                       (rst_n),
@@ -187,16 +187,16 @@ module nzc_sched_formal
   );
 
   // independent ownership, queue, eligibility and wait tracking
-  logic [Carriers-1:0] owner_valid_q;
-  logic [Carriers-1:0][NZC_ENGINE_W-1:0] owner_q;
-  logic [Engines-1:0] engine_queued_q;
-  logic [Carriers-1:0][3:0] eligible_run_q;
-  logic [Carriers-1:0][7:0] wait_q;
-  logic [Engines-1:0] room_ok_q;
-  logic [Carriers-1:0] grant_hit;
+  logic [CARRIERS-1:0] owner_valid_q;
+  logic [CARRIERS-1:0][NZC_ENGINE_W-1:0] owner_q;
+  logic [ENGINES-1:0] engine_queued_q;
+  logic [CARRIERS-1:0][3:0] eligible_run_q;
+  logic [CARRIERS-1:0][7:0] wait_q;
+  logic [ENGINES-1:0] room_ok_q;
+  logic [CARRIERS-1:0] grant_hit;
 
   always_comb begin
-    for (int unsigned carrier = 0; carrier < Carriers; carrier++) begin
+    for (int unsigned carrier = 0; carrier < CARRIERS; carrier++) begin
       grant_hit[carrier] = grant_valid && grant.carrier == NZC_CARRIER_W'(carrier);
     end
   end
@@ -209,13 +209,13 @@ module nzc_sched_formal
       wait_q <= '0;
       room_ok_q <= '0;
     end else begin
-      for (int unsigned engine = 0; engine < Engines; engine++) begin
+      for (int unsigned engine = 0; engine < ENGINES; engine++) begin
         room_ok_q[engine] <= room_in[engine] && ctx_ready_in;
         if (grant_valid && grant.engine == NZC_ENGINE_W'(engine)) engine_queued_q[engine] <= 1'b1;
         else if (start[engine]) engine_queued_q[engine] <= 1'b0;
       end
-      for (int unsigned carrier = 0; carrier < Carriers; carrier++) begin
-        for (int unsigned engine = 0; engine < Engines; engine++) begin
+      for (int unsigned carrier = 0; carrier < CARRIERS; carrier++) begin
+        for (int unsigned engine = 0; engine < ENGINES; engine++) begin
           if (release_valid[engine] && release_carrier[engine] == NZC_CARRIER_W'(carrier)
               && owner_q[carrier] == NZC_ENGINE_W'(engine)) begin
             owner_valid_q[carrier] <= 1'b0;
@@ -243,22 +243,22 @@ module nzc_sched_formal
   // properties
   always_comb begin
     if (rst_n) begin
-      for (int unsigned carrier = 0; carrier < Carriers; carrier++) begin
+      for (int unsigned carrier = 0; carrier < CARRIERS; carrier++) begin
         // a carrier is granted only when no engine owns it
         if (grant_hit[carrier]) assert (!owner_valid_q[carrier] && ready[carrier]);
 `ifdef NZC_FORMAL_LIVE
         // every ready job is granted within the bound
-        assert (wait_q[carrier] <= 8'(WaitLimit));
+        assert (wait_q[carrier] <= 8'(WAIT_LIMIT));
 `endif
         // grants follow data age
-        for (int unsigned other = 0; other < Carriers; other++) begin
-          if (other != carrier && grant_hit[carrier] && eligible_run_q[other] >= 4'(Pipe)) begin
-            assert ($signed(KeyW'(age_in[carrier] - age_in[other])) < 0 ||
+        for (int unsigned other = 0; other < CARRIERS; other++) begin
+          if (other != carrier && grant_hit[carrier] && eligible_run_q[other] >= 4'(PIPE)) begin
+            assert ($signed(KEY_W'(age_in[carrier] - age_in[other])) < 0 ||
                     (age_in[carrier] == age_in[other] && carrier < other));
           end
         end
       end
-      for (int unsigned engine = 0; engine < Engines; engine++) begin
+      for (int unsigned engine = 0; engine < ENGINES; engine++) begin
         if (grant_valid && grant.engine == NZC_ENGINE_W'(engine)) begin
           assert (!engine_queued_q[engine] && room_ok_q[engine]);
         end

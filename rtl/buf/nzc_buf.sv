@@ -40,17 +40,17 @@ module nzc_buf
     output logic          [NZC_NUM_CARRIERS-1:0] buf_regs_overflow
 );
 
-  localparam int unsigned Carriers = NZC_NUM_CARRIERS;
-  localparam int unsigned Engines = NZC_NUM_ENGINES;
+  localparam int unsigned CARRIERS = NZC_NUM_CARRIERS;
+  localparam int unsigned ENGINES = NZC_NUM_ENGINES;
 
   // engine read requests
-  logic [Engines-1:0] rd_valid_s1;
-  nzc_buf_rd_t [Engines-1:0] rd_s1;
-  logic [Engines-1:0] rd_valid_s2;
-  logic [Engines-1:0][NZC_CARRIER_W-1:0] rd_carrier_s2;
-  logic [Engines-1:0] rd_valid_s3;
-  logic [Engines-1:0][NZC_BUF_DATA_W-1:0] rd_data_s3;
-  logic [Carriers-1:0][NZC_BUF_DATA_W-1:0] lane_rd_data_s2;
+  logic [ENGINES-1:0] rd_valid_s1;
+  nzc_buf_rd_t [ENGINES-1:0] rd_s1;
+  logic [ENGINES-1:0] rd_valid_s2;
+  logic [ENGINES-1:0][NZC_CARRIER_W-1:0] rd_carrier_s2;
+  logic [ENGINES-1:0] rd_valid_s3;
+  logic [ENGINES-1:0][NZC_BUF_DATA_W-1:0] rd_data_s3;
+  logic [CARRIERS-1:0][NZC_BUF_DATA_W-1:0] lane_rd_data_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -65,7 +65,7 @@ module nzc_buf
   end
 
   always_ff @(posedge clk) begin
-    for (int unsigned engine = 0; engine < Engines; engine++) begin
+    for (int unsigned engine = 0; engine < ENGINES; engine++) begin
       if (engine_buf_rd_valid[engine]) begin
         rd_s1[engine] <= engine_buf_rd[engine];
       end
@@ -82,8 +82,8 @@ module nzc_buf
   assign buf_engine_rd_data  = rd_data_s3;
 
   // engine done reports, registered at the input because the ports arrive late in the cycle
-  logic [Engines-1:0] done_valid_s1;
-  nzc_buf_done_t [Engines-1:0] done_s1;
+  logic [ENGINES-1:0] done_valid_s1;
+  nzc_buf_done_t [ENGINES-1:0] done_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -94,7 +94,7 @@ module nzc_buf
   end
 
   always_ff @(posedge clk) begin
-    for (int unsigned engine = 0; engine < Engines; engine++) begin
+    for (int unsigned engine = 0; engine < ENGINES; engine++) begin
       if (engine_buf_done_valid[engine]) begin
         done_s1[engine] <= engine_buf_done[engine];
       end
@@ -102,13 +102,13 @@ module nzc_buf
   end
 
   // grant to descriptor, one register for both engines because a grant goes to one engine a cycle
-  nzc_job_t [Carriers-1:0] lane_job;
-  logic [Carriers-1:0] lane_grant;
-  logic [Engines-1:0] job_valid_q;
+  nzc_job_t [CARRIERS-1:0] lane_job;
+  logic [CARRIERS-1:0] lane_grant;
+  logic [ENGINES-1:0] job_valid_q;
   nzc_job_t job_q;
 
   always_comb begin
-    for (int unsigned carrier = 0; carrier < Carriers; carrier++) begin
+    for (int unsigned carrier = 0; carrier < CARRIERS; carrier++) begin
       lane_grant[carrier] = sched_all_grant_valid
           && sched_all_grant.carrier == NZC_CARRIER_W'(carrier);
     end
@@ -118,7 +118,7 @@ module nzc_buf
     if (!rst_n) begin
       job_valid_q <= '0;
     end else begin
-      for (int unsigned engine = 0; engine < Engines; engine++) begin
+      for (int unsigned engine = 0; engine < ENGINES; engine++) begin
         job_valid_q[engine] <= sched_all_grant_valid
             && sched_all_grant.engine == NZC_ENGINE_W'(engine);
       end
@@ -133,10 +133,10 @@ module nzc_buf
   end
 
   assign buf_engine_job_valid = job_valid_q;
-  assign buf_engine_job = {Engines{job_q}};
+  assign buf_engine_job = {ENGINES{job_q}};
 
   // lanes
-  for (genvar carrier = 0; carrier < Carriers; carrier++) begin : g_lane
+  for (genvar carrier = 0; carrier < CARRIERS; carrier++) begin : g_lane
     logic rd_hit_s1;
     logic [NZC_BUF_ADDR_W-1:0] rd_addr_s1;
     logic done_hit_s1;
@@ -145,7 +145,7 @@ module nzc_buf
     always_comb begin
       rd_hit_s1  = 1'b0;
       rd_addr_s1 = rd_s1[0].addr;
-      for (int engine = Engines - 1; engine >= 0; engine--) begin
+      for (int engine = ENGINES - 1; engine >= 0; engine--) begin
         if (rd_valid_s1[engine] && rd_s1[engine].carrier == NZC_CARRIER_W'(carrier)) begin
           rd_hit_s1  = 1'b1;
           rd_addr_s1 = rd_s1[engine].addr;
@@ -156,7 +156,7 @@ module nzc_buf
     always_comb begin
       done_hit_s1 = 1'b0;
       done_resume_s1 = done_s1[0].resume;
-      for (int engine = Engines - 1; engine >= 0; engine--) begin
+      for (int engine = ENGINES - 1; engine >= 0; engine--) begin
         if (done_valid_s1[engine] && done_s1[engine].carrier == NZC_CARRIER_W'(carrier)) begin
           done_hit_s1 = 1'b1;
           done_resume_s1 = done_s1[engine].resume;

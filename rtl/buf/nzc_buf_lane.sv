@@ -35,26 +35,26 @@ module nzc_buf_lane
     output logic          lane_regs_overflow
 );
 
-  localparam int unsigned Segments = 4;
-  localparam int unsigned SegW = 2;
-  localparam int unsigned CountW = 3;
-  localparam int unsigned OccW = NZC_BUF_IDX_W + 1;
-  localparam int unsigned ThresholdW = 12;
-  localparam int unsigned Blocks = 16;
-  localparam int unsigned BlockW = 4;
-  localparam int unsigned OffsetW = NZC_BUF_IDX_W - BlockW;
-  localparam int unsigned LaneW = 3;
-  localparam int unsigned SettleCycles = 3;
-  localparam int unsigned ProductW = NZC_STEP_W + 10;
-  localparam logic [OccW-1:0] Capacity = OccW'(NZC_BUF_SAMPLES);
-  localparam logic [NZC_BUF_IDX_W-1:0] HistoryIdx = NZC_BUF_IDX_W'(NZC_HISTORY);
+  localparam int unsigned SEGMENTS = 4;
+  localparam int unsigned SEG_W = 2;
+  localparam int unsigned COUNT_W = 3;
+  localparam int unsigned OCC_W = NZC_BUF_IDX_W + 1;
+  localparam int unsigned THRESHOLD_W = 12;
+  localparam int unsigned BLOCKS = 16;
+  localparam int unsigned BLOCK_W = 4;
+  localparam int unsigned OFFSET_W = NZC_BUF_IDX_W - BLOCK_W;
+  localparam int unsigned LANE_W = 3;
+  localparam int unsigned SETTLE_CYCLES = 3;
+  localparam int unsigned PRODUCT_W = NZC_STEP_W + 10;
+  localparam logic [OCC_W-1:0] CAPACITY = OCC_W'(NZC_BUF_SAMPLES);
+  localparam logic [NZC_BUF_IDX_W-1:0] HISTORY_IDX = NZC_BUF_IDX_W'(NZC_HISTORY);
 
   typedef struct packed {
     logic [NZC_BUF_IDX_W-1:0] start;
-    logic [OccW-1:0] length;
+    logic [OCC_W-1:0] length;
     logic [NZC_TS_W-1:0] base_ts;
     logic [NZC_HB_W-1:0] hb_count;
-    logic [ThresholdW-1:0] threshold;
+    logic [THRESHOLD_W-1:0] threshold;
     logic epoch;
     logic overflow;
     logic closed;
@@ -70,34 +70,34 @@ module nzc_buf_lane
 
   typedef struct packed {
     logic flag;
-    logic [OffsetW-1:0] first;
+    logic [OFFSET_W-1:0] first;
   } block_t;
 
   // configuration pipeline, the step is registered before the multiply because it arrives late
   logic [NZC_STEP_W-1:0] step_s1;
-  logic [  ProductW-1:0] product;
-  logic [  NZC_HB_W-1:0] hb_s1;
-  logic [ThresholdW-1:0] threshold_s2;
-  logic [  NZC_HB_W-1:0] hb_s2;
+  logic [PRODUCT_W-1:0] product;
+  logic [NZC_HB_W-1:0] hb_s1;
+  logic [THRESHOLD_W-1:0] threshold_s2;
+  logic [NZC_HB_W-1:0] hb_s2;
 
-  assign product = (ProductW'(step_s1) << 9) + (ProductW'(step_s1) << 3);
+  assign product = (PRODUCT_W'(step_s1) << 9) + (PRODUCT_W'(step_s1) << 3);
 
   always_ff @(posedge clk) begin
     step_s1 <= regs_lane_cfg.step;
     hb_s1 <= regs_lane_cfg.hb_count;
-    threshold_s2 <= ThresholdW'(product[ProductW-1:NZC_STEP_FRAC])
-        + ThresholdW'(|product[NZC_STEP_FRAC-1:0])
-        + ThresholdW'(NZC_HISTORY + NZC_LOOKAHEAD);
+    threshold_s2 <= THRESHOLD_W'(product[PRODUCT_W-1:NZC_STEP_FRAC])
+        + THRESHOLD_W'(|product[NZC_STEP_FRAC-1:0])
+        + THRESHOLD_W'(NZC_HISTORY + NZC_LOOKAHEAD);
     hb_s2 <= hb_s1;
   end
 
   // lane state
-  seg_t [Segments-1:0] seg_q;
-  logic [SegW-1:0] head_q;
-  logic [CountW-1:0] count_q;
+  seg_t [SEGMENTS-1:0] seg_q;
+  logic [SEG_W-1:0] head_q;
+  logic [COUNT_W-1:0] count_q;
   logic [NZC_BUF_IDX_W-1:0] widx_q;
-  logic [OccW-1:0] occ_q;
-  logic [OccW-1:0] high_water_q;
+  logic [OCC_W-1:0] occ_q;
+  logic [OCC_W-1:0] high_water_q;
   logic enable_q;
   logic pend_epoch_q;
   logic pend_overflow_q;
@@ -116,12 +116,12 @@ module nzc_buf_lane
   logic [NZC_AGE_W-1:0] age_q;
 
   seg_t head_seg;
-  logic [SegW-1:0] last_idx;
-  logic [SegW-1:0] next_idx;
+  logic [SEG_W-1:0] last_idx;
+  logic [SEG_W-1:0] next_idx;
 
   assign head_seg = seg_q[head_q];
-  assign last_idx = head_q + SegW'(count_q - CountW'(1));
-  assign next_idx = head_q + SegW'(count_q);
+  assign last_idx = head_q + SEG_W'(count_q - COUNT_W'(1));
+  assign next_idx = head_q + SEG_W'(count_q);
 
   // sample acceptance
   logic taken;
@@ -141,9 +141,9 @@ module nzc_buf_lane
   assign disc_here = tuner_lane_sample.gap || tuner_lane_sample.epoch || regs_lane_epoch;
   assign last_open = count_q != '0 && !seg_q[last_idx].closed;
   assign need_new = !last_open || disc_here;
-  assign reusable = count_q > CountW'(1) && !seg_q[last_idx].close && seg_q[last_idx].length < OccW'(seg_q[last_idx].threshold);
-  assign room_seg = !need_new || reusable || count_q < CountW'(Segments);
-  assign room_word = occ_q + OccW'(8) - OccW'(widx_q[LaneW-1:0]) <= Capacity;
+  assign reusable = count_q > COUNT_W'(1) && !seg_q[last_idx].close && seg_q[last_idx].length < OCC_W'(seg_q[last_idx].threshold);
+  assign room_seg = !need_new || reusable || count_q < COUNT_W'(SEGMENTS);
+  assign room_word = occ_q + OCC_W'(8) - OCC_W'(widx_q[LANE_W-1:0]) <= CAPACITY;
   assign write_en = taken && room_seg && room_word;
   assign drop_en = taken && !write_en;
   assign create_en = write_en && need_new && !reusable;
@@ -162,15 +162,15 @@ module nzc_buf_lane
   logic pop_en;
   logic done_en;
   logic [NZC_BUF_IDX_W-1:0] done_delta;
-  logic [SegW-1:0] head_after_pop;
-  logic [CountW-1:0] count_after_pop;
-  logic [SegW-1:0] stop_last_idx;
-  logic [OccW-1:0] pop_freed;
+  logic [SEG_W-1:0] head_after_pop;
+  logic [COUNT_W-1:0] count_after_pop;
+  logic [SEG_W-1:0] stop_last_idx;
+  logic [OCC_W-1:0] pop_freed;
   logic [NZC_BUF_IDX_W-1:0] ws_s1;
   logic [NZC_BUF_IDX_W-1:0] resume_s2;
 
   assign settled = settle_q == '0;
-  assign complete = head_seg.length >= OccW'(head_seg.threshold);
+  assign complete = head_seg.length >= OCC_W'(head_seg.threshold);
   assign judge_en = settled && !ready_q && chain_q == CHAIN_HAVE;
   assign form_ready = judge_en && complete;
   assign form_close = judge_en && !complete && head_seg.closed && head_seg.close;
@@ -180,15 +180,15 @@ module nzc_buf_lane
   assign pop_en = judge_pop || grant_close;
   assign done_en = engine_lane_done_valid && chain_q == CHAIN_WAIT;
   assign done_delta = engine_lane_done_resume - resume_s2;
-  assign head_after_pop = head_q + SegW'(pop_en);
-  assign count_after_pop = count_q - CountW'(pop_en);
-  assign stop_last_idx = head_after_pop + SegW'(count_after_pop - CountW'(1));
+  assign head_after_pop = head_q + SEG_W'(pop_en);
+  assign count_after_pop = count_q - COUNT_W'(pop_en);
+  assign stop_last_idx = head_after_pop + SEG_W'(count_after_pop - COUNT_W'(1));
 
   // samples from the window start up to the next record are freed with the head
   logic [NZC_BUF_IDX_W-1:0] pop_distance;
 
-  assign pop_distance = seg_q[head_q+SegW'(1)].start - ws_s1;
-  assign pop_freed = count_q == CountW'(1) ? occ_q : OccW'(pop_distance);
+  assign pop_distance = seg_q[head_q+SEG_W'(1)].start - ws_s1;
+  assign pop_freed = count_q == COUNT_W'(1) ? occ_q : OCC_W'(pop_distance);
 
   // new record
   seg_t new_seg;
@@ -196,7 +196,7 @@ module nzc_buf_lane
   always_comb begin
     new_seg = '0;
     new_seg.start = widx_q;
-    new_seg.length = OccW'(1);
+    new_seg.length = OCC_W'(1);
     new_seg.base_ts = ingest_lane_timestamp;
     new_seg.hb_count = hb_s2;
     new_seg.threshold = threshold_s2;
@@ -225,52 +225,52 @@ module nzc_buf_lane
   logic stop_remove;
 
   assign stop_create = stop_en && count_after_pop == '0;
-  assign stop_remove = stop_en && count_after_pop > CountW'(1) && !seg_q[stop_last_idx].close
-      && seg_q[stop_last_idx].length < OccW'(seg_q[stop_last_idx].threshold);
+  assign stop_remove = stop_en && count_after_pop > COUNT_W'(1) && !seg_q[stop_last_idx].close
+      && seg_q[stop_last_idx].length < OCC_W'(seg_q[stop_last_idx].threshold);
 
   // one length update for the last record and one for the head, shared by all records
-  logic [OccW-1:0] last_length_next;
-  logic [OccW-1:0] head_length_next;
+  logic [OCC_W-1:0] last_length_next;
+  logic [OCC_W-1:0] head_length_next;
 
-  assign last_length_next = seg_q[last_idx].length + OccW'(1)
-      - ((done_en && last_idx == head_q) ? OccW'(done_delta) : OccW'(0));
-  assign head_length_next = head_seg.length - OccW'(done_delta);
+  assign last_length_next = seg_q[last_idx].length + OCC_W'(1)
+      - ((done_en && last_idx == head_q) ? OCC_W'(done_delta) : OCC_W'(0));
+  assign head_length_next = head_seg.length - OCC_W'(done_delta);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seg_q <= '0;
     end else begin
-      for (int unsigned index = 0; index < Segments; index++) begin
+      for (int unsigned index = 0; index < SEGMENTS; index++) begin
         // length
-        if (write_en && !need_new && SegW'(index) == last_idx) begin
+        if (write_en && !need_new && SEG_W'(index) == last_idx) begin
           seg_q[index].length <= last_length_next;
-        end else if (done_en && SegW'(index) == head_q) begin
+        end else if (done_en && SEG_W'(index) == head_q) begin
           seg_q[index].length <= head_length_next;
         end
 
         // closing events
         if ((drop_en || regs_lane_epoch || (write_en && need_new) || stop_en)
-            && count_q != '0 && SegW'(index) == last_idx) begin
+            && count_q != '0 && SEG_W'(index) == last_idx) begin
           seg_q[index].closed <= 1'b1;
         end
 
         // stop marks
         if (stop_en && !stop_create && !stop_remove && count_after_pop != '0
-            && SegW'(index) == stop_last_idx) begin
+            && SEG_W'(index) == stop_last_idx) begin
           seg_q[index].close <= 1'b1;
         end
-        if (stop_remove && SegW'(index) == stop_last_idx - SegW'(1)) begin
+        if (stop_remove && SEG_W'(index) == stop_last_idx - SEG_W'(1)) begin
           seg_q[index].close <= 1'b1;
         end
-        if (stop_create && SegW'(index) == head_after_pop) begin
+        if (stop_create && SEG_W'(index) == head_after_pop) begin
           seg_q[index] <= stop_seg;
         end
 
         // segment start
-        if (create_en && SegW'(index) == next_idx) begin
+        if (create_en && SEG_W'(index) == next_idx) begin
           seg_q[index] <= new_seg;
         end
-        if (reuse_en && SegW'(index) == last_idx) begin
+        if (reuse_en && SEG_W'(index) == last_idx) begin
           seg_q[index] <= new_seg;
         end
       end
@@ -286,32 +286,32 @@ module nzc_buf_lane
         head_q <= head_after_pop;
       end
       if (pop_en || create_en || stop_create || stop_remove) begin
-        count_q <= count_after_pop + CountW'(create_en || stop_create) - CountW'(stop_remove);
+        count_q <= count_after_pop + COUNT_W'(create_en || stop_create) - COUNT_W'(stop_remove);
       end
     end
   end
 
   // write index and occupancy; the sample's enable arrives late, so every outcome is formed first
   // and the write selects one at the end
-  logic [OccW-1:0] occ_after_done;
-  logic [OccW-1:0] occ_kept;
-  logic [OccW-1:0] occ_emptied;
+  logic [OCC_W-1:0] occ_after_done;
+  logic [OCC_W-1:0] occ_kept;
+  logic [OCC_W-1:0] occ_emptied;
   logic reuse_last_two;
-  logic [OccW-1:0] occ_next;
+  logic [OCC_W-1:0] occ_next;
 
-  assign occ_after_done = done_en ? occ_q - OccW'(done_delta) : occ_q;
+  assign occ_after_done = done_en ? occ_q - OCC_W'(done_delta) : occ_q;
   assign occ_kept = pop_en ? occ_after_done - pop_freed : occ_after_done;
   assign occ_emptied = pop_en ? occ_after_done - occ_q : occ_after_done;
-  assign reuse_last_two = need_new && reusable && count_q == CountW'(2);
+  assign reuse_last_two = need_new && reusable && count_q == COUNT_W'(2);
 
   // a reuse with two records frees every sample when the head goes
   always_comb begin
     if (!write_en) begin
       occ_next = occ_kept;
     end else if (reuse_last_two) begin
-      occ_next = occ_emptied + OccW'(1);
+      occ_next = occ_emptied + OCC_W'(1);
     end else begin
-      occ_next = occ_kept + OccW'(1);
+      occ_next = occ_kept + OCC_W'(1);
     end
   end
 
@@ -432,7 +432,7 @@ module nzc_buf_lane
       end
 
       if (new_head || done_en) begin
-        settle_q <= 2'(SettleCycles);
+        settle_q <= 2'(SETTLE_CYCLES);
       end else if (!settled) begin
         settle_q <= settle_q - 2'd1;
       end
@@ -449,7 +449,7 @@ module nzc_buf_lane
   logic [NZC_SAMPLE_NUMBER_W-1:0] last_number_s1;
   logic [NZC_SAMPLE_NUMBER_W-1:0] sample_number_s1;
   logic [NZC_AGE_W-1:0] shifted_s2;
-  logic [BlockW-1:0] ws_block_s2;
+  logic [BLOCK_W-1:0] ws_block_s2;
   logic [NZC_BUF_IDX_W-1:0] we_s2;
   logic [NZC_AGE_W-1:0] age_s3;
   logic ovr_s3;
@@ -460,9 +460,9 @@ module nzc_buf_lane
     sample_number_s1 <= base_q + NZC_SAMPLE_NUMBER_W'(NZC_HISTORY);
     ws_s1 <= head_seg.start + base_q[NZC_BUF_IDX_W-1:0];
     shifted_s2 <= NZC_AGE_W'(last_number_s1) << (head_seg.hb_count + NZC_HB_W'(2));
-    ws_block_s2 <= ws_s1[NZC_BUF_IDX_W-1:OffsetW];
+    ws_block_s2 <= ws_s1[NZC_BUF_IDX_W-1:OFFSET_W];
     we_s2 <= ws_s1 + NZC_BUF_IDX_W'(head_seg.threshold) - NZC_BUF_IDX_W'(1);
-    resume_s2 <= ws_s1 + HistoryIdx;
+    resume_s2 <= ws_s1 + HISTORY_IDX;
     age_s3 <= head_seg.base_ts[NZC_AGE_W-1:0] + shifted_s2;
   end
 
@@ -477,13 +477,13 @@ module nzc_buf_lane
   end
 
   // flag maps
-  block_t [ Blocks-1:0] ovr_map_q;
-  block_t [ Blocks-1:0] los_map_q;
-  logic   [ BlockW-1:0] write_block;
-  logic   [OffsetW-1:0] write_offset;
+  block_t [  BLOCKS-1:0] ovr_map_q;
+  block_t [  BLOCKS-1:0] los_map_q;
+  logic   [ BLOCK_W-1:0] write_block;
+  logic   [OFFSET_W-1:0] write_offset;
 
-  assign write_block  = widx_q[NZC_BUF_IDX_W-1:OffsetW];
-  assign write_offset = widx_q[OffsetW-1:0];
+  assign write_block  = widx_q[NZC_BUF_IDX_W-1:OFFSET_W];
+  assign write_offset = widx_q[OFFSET_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -504,20 +504,20 @@ module nzc_buf_lane
     end
   end
 
-  logic [BlockW-1:0] window_first_block;
-  logic [BlockW-1:0] window_last_block;
-  logic [BlockW-1:0] window_span;
-  logic [Blocks-1:0] window_mask;
-  logic [Blocks-1:0] ovr_flags;
-  logic [Blocks-1:0] los_flags;
+  logic [BLOCK_W-1:0] window_first_block;
+  logic [BLOCK_W-1:0] window_last_block;
+  logic [BLOCK_W-1:0] window_span;
+  logic [ BLOCKS-1:0] window_mask;
+  logic [ BLOCKS-1:0] ovr_flags;
+  logic [ BLOCKS-1:0] los_flags;
 
   assign window_first_block = ws_block_s2;
-  assign window_last_block = we_s2[NZC_BUF_IDX_W-1:OffsetW];
+  assign window_last_block = we_s2[NZC_BUF_IDX_W-1:OFFSET_W];
   assign window_span = window_last_block - window_first_block;
 
   always_comb begin
-    for (int unsigned block = 0; block < Blocks; block++) begin
-      window_mask[block] = BlockW'(BlockW'(block) - window_first_block) < window_span;
+    for (int unsigned block = 0; block < BLOCKS; block++) begin
+      window_mask[block] = BLOCK_W'(BLOCK_W'(block) - window_first_block) < window_span;
       ovr_flags[block]   = ovr_map_q[block].flag;
       los_flags[block]   = los_map_q[block].flag;
     end
@@ -525,9 +525,9 @@ module nzc_buf_lane
 
   always_ff @(posedge clk) begin
     ovr_s3 <= |(ovr_flags & window_mask) || (ovr_map_q[window_last_block].flag
-        && ovr_map_q[window_last_block].first <= we_s2[OffsetW-1:0]);
+        && ovr_map_q[window_last_block].first <= we_s2[OFFSET_W-1:0]);
     los_s3 <= |(los_flags & window_mask) || (los_map_q[window_last_block].flag
-        && los_map_q[window_last_block].first <= we_s2[OffsetW-1:0]);
+        && los_map_q[window_last_block].first <= we_s2[OFFSET_W-1:0]);
   end
 
   // descriptor
@@ -567,8 +567,8 @@ module nzc_buf_lane
   logic ram_read;
   logic [NZC_BUF_DATA_W-1:0] pend_data_next;
 
-  assign word_done = write_en && widx_q[LaneW-1:0] == '1;
-  assign snapshot = grant_data && widx_q[LaneW-1:0] != '0;
+  assign word_done = write_en && widx_q[LANE_W-1:0] == '1;
+  assign snapshot = grant_data && widx_q[LANE_W-1:0] != '0;
   assign pend_load = word_done || snapshot;
   assign write_force = pend_valid_q && pend_load;
   assign ram_write = pend_valid_q && (!engine_lane_rd_valid_s1 || write_force);
@@ -577,12 +577,12 @@ module nzc_buf_lane
   assign pend_data_next = {tuner_lane_sample.smp, word_q};
 
   always_ff @(posedge clk) begin
-    if (write_en && widx_q[LaneW-1:0] != '1) begin
-      word_q[widx_q[LaneW-1:0]] <= tuner_lane_sample.smp;
+    if (write_en && widx_q[LANE_W-1:0] != '1) begin
+      word_q[widx_q[LANE_W-1:0]] <= tuner_lane_sample.smp;
     end
     if (pend_load) begin
       pend_data_q <= pend_data_next;
-      pend_addr_q <= widx_q[NZC_BUF_IDX_W-1:LaneW];
+      pend_addr_q <= widx_q[NZC_BUF_IDX_W-1:LANE_W];
     end
   end
 

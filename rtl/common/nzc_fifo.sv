@@ -13,15 +13,15 @@ module nzc_fifo #(
     output logic [$clog2(DEPTH+1)-1:0] fifo_count
 );
 
-  localparam int unsigned CountW = $clog2(DEPTH + 1);
-  localparam int unsigned PtrW = DEPTH > 1 ? $clog2(DEPTH) : 1;
-  localparam int unsigned FlopBits = 4096;
-  localparam logic [CountW-1:0] Full = CountW'(DEPTH);
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+  localparam int unsigned PTR_W = DEPTH > 1 ? $clog2(DEPTH) : 1;
+  localparam int unsigned FLOP_BITS = 4096;
+  localparam logic [COUNT_W-1:0] FULL = COUNT_W'(DEPTH);
 
   logic push_fire;
   logic pop_fire;
-  logic [CountW-1:0] count_q;
-  logic [CountW-1:0] count_next;
+  logic [COUNT_W-1:0] count_q;
+  logic [COUNT_W-1:0] count_next;
   logic push_ready_q;
 
   assign push_fire = push_valid && push_ready;
@@ -47,23 +47,23 @@ module nzc_fifo #(
       push_ready_q <= 1'b0;
     end else begin
       count_q <= count_next;
-      push_ready_q <= count_next != Full;
+      push_ready_q <= count_next != FULL;
     end
   end
 
   assign push_ready = push_ready_q;
   assign fifo_count = count_q;
 
-  if (DEPTH * WIDTH <= FlopBits) begin : g_flop
+  if (DEPTH * WIDTH <= FLOP_BITS) begin : g_flop
     logic [WIDTH-1:0] mem[DEPTH];
-    logic [PtrW-1:0] wr_ptr_q;
-    logic [PtrW-1:0] rd_ptr_q;
+    logic [PTR_W-1:0] wr_ptr_q;
+    logic [PTR_W-1:0] rd_ptr_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         wr_ptr_q <= '0;
       end else if (push_fire) begin
-        wr_ptr_q <= wr_ptr_q == PtrW'(DEPTH - 1) ? '0 : wr_ptr_q + 1'b1;
+        wr_ptr_q <= wr_ptr_q == PTR_W'(DEPTH - 1) ? '0 : wr_ptr_q + 1'b1;
       end
     end
 
@@ -71,7 +71,7 @@ module nzc_fifo #(
       if (!rst_n) begin
         rd_ptr_q <= '0;
       end else if (pop_fire) begin
-        rd_ptr_q <= rd_ptr_q == PtrW'(DEPTH - 1) ? '0 : rd_ptr_q + 1'b1;
+        rd_ptr_q <= rd_ptr_q == PTR_W'(DEPTH - 1) ? '0 : rd_ptr_q + 1'b1;
       end
     end
 
@@ -86,31 +86,31 @@ module nzc_fifo #(
   end else begin : g_ram
     // a word goes to the ram unless the ram is empty and nothing is in flight,
     // then it goes straight to the prefetch buffer
-    localparam int unsigned Prefetch = 3;
-    localparam int unsigned PfPtrW = 2;
-    localparam logic [PfPtrW-1:0] PfLast = PfPtrW'(Prefetch - 1);
+    localparam int unsigned PREFETCH = 3;
+    localparam int unsigned PF_PTR_W = 2;
+    localparam logic [PF_PTR_W-1:0] PF_LAST = PF_PTR_W'(PREFETCH - 1);
 
-    logic [PtrW-1:0] ram_wr_ptr_q;
-    logic [PtrW-1:0] ram_rd_ptr_q;
-    logic [CountW-1:0] ram_count_q;
+    logic [PTR_W-1:0] ram_wr_ptr_q;
+    logic [PTR_W-1:0] ram_rd_ptr_q;
+    logic [COUNT_W-1:0] ram_count_q;
     logic ram_wr;
     logic ram_rd;
     logic [WIDTH-1:0] ram_rd_data;
     logic inflight_q;
     logic bypass;
 
-    logic [WIDTH-1:0] pf_mem[Prefetch];
-    logic [PfPtrW-1:0] pf_wr_ptr_q;
-    logic [PfPtrW-1:0] pf_rd_ptr_q;
-    logic [PfPtrW-1:0] pf_count_q;
+    logic [WIDTH-1:0] pf_mem[PREFETCH];
+    logic [PF_PTR_W-1:0] pf_wr_ptr_q;
+    logic [PF_PTR_W-1:0] pf_rd_ptr_q;
+    logic [PF_PTR_W-1:0] pf_count_q;
     logic pf_wr;
     logic [WIDTH-1:0] pf_wr_data;
 
     assign bypass = push_fire && ram_count_q == '0 && !inflight_q &&
-        pf_count_q != PfPtrW'(Prefetch);
+        pf_count_q != PF_PTR_W'(PREFETCH);
     assign ram_wr = push_fire && !bypass;
     assign ram_rd = ram_count_q != '0 &&
-        {1'b0, pf_count_q} + {{PfPtrW{1'b0}}, inflight_q} < (PfPtrW + 1)'(Prefetch);
+        {1'b0, pf_count_q} + {{PF_PTR_W{1'b0}}, inflight_q} < (PF_PTR_W + 1)'(PREFETCH);
 
     nzc_ram_2p #(
         .DEPTH(DEPTH),
@@ -129,7 +129,7 @@ module nzc_fifo #(
       if (!rst_n) begin
         ram_wr_ptr_q <= '0;
       end else if (ram_wr) begin
-        ram_wr_ptr_q <= ram_wr_ptr_q == PtrW'(DEPTH - 1) ? '0 : ram_wr_ptr_q + 1'b1;
+        ram_wr_ptr_q <= ram_wr_ptr_q == PTR_W'(DEPTH - 1) ? '0 : ram_wr_ptr_q + 1'b1;
       end
     end
 
@@ -137,7 +137,7 @@ module nzc_fifo #(
       if (!rst_n) begin
         ram_rd_ptr_q <= '0;
       end else if (ram_rd) begin
-        ram_rd_ptr_q <= ram_rd_ptr_q == PtrW'(DEPTH - 1) ? '0 : ram_rd_ptr_q + 1'b1;
+        ram_rd_ptr_q <= ram_rd_ptr_q == PTR_W'(DEPTH - 1) ? '0 : ram_rd_ptr_q + 1'b1;
       end
     end
 
@@ -165,7 +165,7 @@ module nzc_fifo #(
       if (!rst_n) begin
         pf_wr_ptr_q <= '0;
       end else if (pf_wr) begin
-        pf_wr_ptr_q <= pf_wr_ptr_q == PfLast ? '0 : pf_wr_ptr_q + 1'b1;
+        pf_wr_ptr_q <= pf_wr_ptr_q == PF_LAST ? '0 : pf_wr_ptr_q + 1'b1;
       end
     end
 
@@ -173,7 +173,7 @@ module nzc_fifo #(
       if (!rst_n) begin
         pf_rd_ptr_q <= '0;
       end else if (pop_fire) begin
-        pf_rd_ptr_q <= pf_rd_ptr_q == PfLast ? '0 : pf_rd_ptr_q + 1'b1;
+        pf_rd_ptr_q <= pf_rd_ptr_q == PF_LAST ? '0 : pf_rd_ptr_q + 1'b1;
       end
     end
 

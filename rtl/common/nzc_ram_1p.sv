@@ -10,15 +10,15 @@ module nzc_ram_1p #(
     output logic [        WIDTH-1:0] ram_rdata
 );
 
-  localparam int unsigned AddrW = $clog2(DEPTH);
-  localparam int unsigned FlopBits = 4096;
-  localparam int unsigned MaxTiles = 64;
+  localparam int unsigned ADDR_W = $clog2(DEPTH);
+  localparam int unsigned FLOP_BITS = 4096;
+  localparam int unsigned MAX_TILES = 64;
 
   // macro table, area in units of 0.01 um2 from the platform LEF
-  localparam int unsigned Macros = 9;
-  localparam int unsigned MacroDepth[Macros] = '{256, 64, 2048, 256, 256, 128, 256, 256, 512};
-  localparam int unsigned MacroWidth[Macros] = '{256, 256, 39, 32, 34, 64, 128, 64, 8};
-  localparam int unsigned MacroArea[Macros] = '{
+  localparam int unsigned MACROS = 9;
+  localparam int unsigned MACRO_DEPTH[MACROS] = '{256, 64, 2048, 256, 256, 128, 256, 256, 512};
+  localparam int unsigned MACRO_WIDTH[MACROS] = '{256, 256, 39, 32, 34, 64, 128, 64, 8};
+  localparam int unsigned MACRO_AREA[MACROS] = '{
       279300,
       155610,
       338698,
@@ -41,10 +41,10 @@ module nzc_ram_1p #(
     int unsigned best_count;
     int unsigned count;
     best = 0;
-    best_count = tile_count(MacroDepth[0], MacroWidth[0]);
-    for (int unsigned macro = 1; macro < Macros; macro++) begin
-      count = tile_count(MacroDepth[macro], MacroWidth[macro]);
-      if (count < best_count || (count == best_count && MacroArea[macro] < MacroArea[best])) begin
+    best_count = tile_count(MACRO_DEPTH[0], MACRO_WIDTH[0]);
+    for (int unsigned macro = 1; macro < MACROS; macro++) begin
+      count = tile_count(MACRO_DEPTH[macro], MACRO_WIDTH[macro]);
+      if (count < best_count || (count == best_count && MACRO_AREA[macro] < MACRO_AREA[best])) begin
         best = macro;
         best_count = count;
       end
@@ -60,7 +60,7 @@ module nzc_ram_1p #(
     $error("nzc_ram_1p: unsupported size %0dx%0d", DEPTH, WIDTH);
   end
 
-  if (DEPTH * WIDTH <= FlopBits) begin : g_flop
+  if (DEPTH * WIDTH <= FLOP_BITS) begin : g_flop
     logic write_en;
     logic [WIDTH-1:0] mem[DEPTH];
     logic [WIDTH-1:0] rdata_q;
@@ -81,53 +81,53 @@ module nzc_ram_1p #(
 
     assign ram_rdata = rdata_q;
   end else begin : g_macro
-    localparam int unsigned Macro = pick_macro();
-    localparam int unsigned TileDepth = MacroDepth[Macro];
-    localparam int unsigned TileWidth = MacroWidth[Macro];
-    localparam int unsigned TileAddrW = $clog2(TileDepth);
-    localparam int unsigned Rows = (DEPTH + TileDepth - 1) / TileDepth;
-    localparam int unsigned Cols = (WIDTH + TileWidth - 1) / TileWidth;
-    localparam int unsigned RowW = Rows > 1 ? $clog2(Rows) : 1;
-    localparam int unsigned PadW = Cols * TileWidth;
+    localparam int unsigned MACRO = pick_macro();
+    localparam int unsigned TILE_DEPTH = MACRO_DEPTH[MACRO];
+    localparam int unsigned TILE_WIDTH = MACRO_WIDTH[MACRO];
+    localparam int unsigned TILE_ADDR_W = $clog2(TILE_DEPTH);
+    localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+    localparam int unsigned COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+    localparam int unsigned ROW_W = ROWS > 1 ? $clog2(ROWS) : 1;
+    localparam int unsigned PAD_W = COLS * TILE_WIDTH;
 
-    if (Rows * Cols > MaxTiles) begin : g_check
-      $error("nzc_ram_1p: %0dx%0d needs %0d macros", DEPTH, WIDTH, Rows * Cols);
+    if (ROWS * COLS > MAX_TILES) begin : g_check
+      $error("nzc_ram_1p: %0dx%0d needs %0d macros", DEPTH, WIDTH, ROWS * COLS);
     end
 
-    logic [TileAddrW-1:0] tile_addr;
-    logic [RowW-1:0] row_sel;
-    logic [RowW-1:0] row_q;
-    logic [PadW-1:0] wdata_pad;
+    logic [TILE_ADDR_W-1:0] tile_addr;
+    logic [ROW_W-1:0] row_sel;
+    logic [ROW_W-1:0] row_q;
+    logic [PAD_W-1:0] wdata_pad;
     // padding columns beyond WIDTH are never read
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [Rows-1:0][PadW-1:0] row_rdata;
+    logic [ROWS-1:0][PAD_W-1:0] row_rdata;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    if (Rows > 1) begin : g_rows
-      assign tile_addr = ram_addr[TileAddrW-1:0];
-      assign row_sel   = RowW'(ram_addr[AddrW-1:TileAddrW]);
+    if (ROWS > 1) begin : g_rows
+      assign tile_addr = ram_addr[TILE_ADDR_W-1:0];
+      assign row_sel   = ROW_W'(ram_addr[ADDR_W-1:TILE_ADDR_W]);
     end else begin : g_one_row
-      assign tile_addr = TileAddrW'(ram_addr);
+      assign tile_addr = TILE_ADDR_W'(ram_addr);
       assign row_sel   = '0;
     end
 
-    assign wdata_pad = PadW'(ram_wdata);
+    assign wdata_pad = PAD_W'(ram_wdata);
 
-    for (genvar row = 0; row < Rows; row++) begin : g_row
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
       logic tile_ce;
 
-      assign tile_ce = ram_req && row_sel == RowW'(row);
+      assign tile_ce = ram_req && row_sel == ROW_W'(row);
 
-      for (genvar col = 0; col < Cols; col++) begin : g_col
-        case (Macro)
+      for (genvar col = 0; col < COLS; col++) begin : g_col
+        case (MACRO)
           0: begin : g_tile
             fakeram7_256x256 u_macro (
                 .clk    (clk),
                 .ce_in  (tile_ce),
                 .we_in  (ram_we),
                 .addr_in(tile_addr),
-                .wd_in  (wdata_pad[col*TileWidth+:TileWidth]),
-                .rd_out (row_rdata[row][col*TileWidth+:TileWidth])
+                .wd_in  (wdata_pad[col*TILE_WIDTH+:TILE_WIDTH]),
+                .rd_out (row_rdata[row][col*TILE_WIDTH+:TILE_WIDTH])
             );
           end
           1: begin : g_tile
@@ -136,8 +136,8 @@ module nzc_ram_1p #(
                 .ce_in  (tile_ce),
                 .we_in  (ram_we),
                 .addr_in(tile_addr),
-                .wd_in  (wdata_pad[col*TileWidth+:TileWidth]),
-                .rd_out (row_rdata[row][col*TileWidth+:TileWidth])
+                .wd_in  (wdata_pad[col*TILE_WIDTH+:TILE_WIDTH]),
+                .rd_out (row_rdata[row][col*TILE_WIDTH+:TILE_WIDTH])
             );
           end
           2: begin : g_tile
@@ -146,8 +146,8 @@ module nzc_ram_1p #(
                 .ce_in  (tile_ce),
                 .we_in  (ram_we),
                 .addr_in(tile_addr),
-                .wd_in  (wdata_pad[col*TileWidth+:TileWidth]),
-                .rd_out (row_rdata[row][col*TileWidth+:TileWidth])
+                .wd_in  (wdata_pad[col*TILE_WIDTH+:TILE_WIDTH]),
+                .rd_out (row_rdata[row][col*TILE_WIDTH+:TILE_WIDTH])
             );
           end
           3: begin : g_tile
@@ -156,8 +156,8 @@ module nzc_ram_1p #(
                 .ce_in  (tile_ce),
                 .we_in  (ram_we),
                 .addr_in(tile_addr),
-                .wd_in  (wdata_pad[col*TileWidth+:TileWidth]),
-                .rd_out (row_rdata[row][col*TileWidth+:TileWidth])
+                .wd_in  (wdata_pad[col*TILE_WIDTH+:TILE_WIDTH]),
+                .rd_out (row_rdata[row][col*TILE_WIDTH+:TILE_WIDTH])
             );
           end
           4: begin : g_tile
@@ -166,8 +166,8 @@ module nzc_ram_1p #(
                 .ce_in  (tile_ce),
                 .we_in  (ram_we),
                 .addr_in(tile_addr),
-                .wd_in  (wdata_pad[col*TileWidth+:TileWidth]),
-                .rd_out (row_rdata[row][col*TileWidth+:TileWidth])
+                .wd_in  (wdata_pad[col*TILE_WIDTH+:TILE_WIDTH]),
+                .rd_out (row_rdata[row][col*TILE_WIDTH+:TILE_WIDTH])
             );
           end
           5: begin : g_tile
@@ -176,8 +176,8 @@ module nzc_ram_1p #(
                 .ce_in  (tile_ce),
                 .we_in  (ram_we),
                 .addr_in(tile_addr),
-                .wd_in  (wdata_pad[col*TileWidth+:TileWidth]),
-                .rd_out (row_rdata[row][col*TileWidth+:TileWidth])
+                .wd_in  (wdata_pad[col*TILE_WIDTH+:TILE_WIDTH]),
+                .rd_out (row_rdata[row][col*TILE_WIDTH+:TILE_WIDTH])
             );
           end
           6: begin : g_tile
@@ -186,8 +186,8 @@ module nzc_ram_1p #(
                 .ce_in  (tile_ce),
                 .we_in  (ram_we),
                 .addr_in(tile_addr),
-                .wd_in  (wdata_pad[col*TileWidth+:TileWidth]),
-                .rd_out (row_rdata[row][col*TileWidth+:TileWidth])
+                .wd_in  (wdata_pad[col*TILE_WIDTH+:TILE_WIDTH]),
+                .rd_out (row_rdata[row][col*TILE_WIDTH+:TILE_WIDTH])
             );
           end
           7: begin : g_tile
@@ -196,8 +196,8 @@ module nzc_ram_1p #(
                 .ce_in  (tile_ce),
                 .we_in  (ram_we),
                 .addr_in(tile_addr),
-                .wd_in  (wdata_pad[col*TileWidth+:TileWidth]),
-                .rd_out (row_rdata[row][col*TileWidth+:TileWidth])
+                .wd_in  (wdata_pad[col*TILE_WIDTH+:TILE_WIDTH]),
+                .rd_out (row_rdata[row][col*TILE_WIDTH+:TILE_WIDTH])
             );
           end
           default:
@@ -207,8 +207,8 @@ module nzc_ram_1p #(
                 .ce_in  (tile_ce),
                 .we_in  (ram_we),
                 .addr_in(tile_addr),
-                .wd_in  (wdata_pad[col*TileWidth+:TileWidth]),
-                .rd_out (row_rdata[row][col*TileWidth+:TileWidth])
+                .wd_in  (wdata_pad[col*TILE_WIDTH+:TILE_WIDTH]),
+                .rd_out (row_rdata[row][col*TILE_WIDTH+:TILE_WIDTH])
             );
           end
         endcase

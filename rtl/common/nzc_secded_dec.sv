@@ -8,7 +8,7 @@ module nzc_secded_dec
     output logic [NZC_SECDED_CHECK_W-1:0] dec_syndrome
 );
 
-  localparam nzc_secded_columns_t Columns = nzc_secded_columns();
+  localparam nzc_secded_columns_t COLUMNS = nzc_secded_columns();
 
   logic [NZC_SECDED_DATA_W-1:0] code_data;
   logic [NZC_SECDED_CHECK_W-1:0] code_check;
@@ -22,7 +22,7 @@ module nzc_secded_dec
 
   // data bit in error
   for (genvar bit_index = 0; bit_index < NZC_SECDED_DATA_W; bit_index++) begin : g_flip
-    assign data_flip[bit_index] = syndrome == Columns[bit_index];
+    assign data_flip[bit_index] = syndrome == COLUMNS[bit_index];
   end
 
   // check bit in error

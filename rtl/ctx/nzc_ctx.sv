@@ -38,27 +38,27 @@ module nzc_ctx
     output logic                                                    ctx_all_ready
 );
 
-  localparam int unsigned Carriers = NZC_NUM_CARRIERS;
-  localparam int unsigned Banks = NZC_CTX_BANKS;
-  localparam int unsigned IncW = 3;
-  localparam int unsigned IndexW = Carriers > 1 ? $clog2(Carriers) : 1;
+  localparam int unsigned CARRIERS = NZC_NUM_CARRIERS;
+  localparam int unsigned BANKS = NZC_CTX_BANKS;
+  localparam int unsigned INC_W = 3;
+  localparam int unsigned INDEX_W = CARRIERS > 1 ? $clog2(CARRIERS) : 1;
 
   // per-bank links
-  logic [Banks-1:0] bank_present;
-  logic [Banks-1:0] bank_init_done;
-  logic [Banks-1:0] bank_reg_start;
-  logic [Banks-1:0] bank_reg_done;
-  logic [Banks-1:0][31:0] bank_reg_rdata;
-  logic [Banks-1:0] bank_reg_err;
-  logic [Banks-1:0] bank_copy_done;
-  logic [Banks-1:0] bank_evt_valid;
-  logic [Banks-1:0][NZC_CARRIER_W-1:0] bank_evt_carrier;
-  logic [Banks-1:0] bank_evt_sbe;
-  logic [Banks-1:0] bank_evt_dbe;
-  logic [Banks-1:0] bank_evt_cfg_error;
-  logic [Banks-1:0] bank_evt_state_error;
+  logic [BANKS-1:0] bank_present;
+  logic [BANKS-1:0] bank_init_done;
+  logic [BANKS-1:0] bank_reg_start;
+  logic [BANKS-1:0] bank_reg_done;
+  logic [BANKS-1:0][31:0] bank_reg_rdata;
+  logic [BANKS-1:0] bank_reg_err;
+  logic [BANKS-1:0] bank_copy_done;
+  logic [BANKS-1:0] bank_evt_valid;
+  logic [BANKS-1:0][NZC_CARRIER_W-1:0] bank_evt_carrier;
+  logic [BANKS-1:0] bank_evt_sbe;
+  logic [BANKS-1:0] bank_evt_dbe;
+  logic [BANKS-1:0] bank_evt_cfg_error;
+  logic [BANKS-1:0] bank_evt_state_error;
 
-  logic [Carriers-1:0] select_q;
+  logic [CARRIERS-1:0] select_q;
   logic copy_start_q;
   logic copy_abort;
   logic [NZC_CARRIER_W-1:0] copy_carrier_q;
@@ -77,7 +77,7 @@ module nzc_ctx
   assign reg_accept = regs_ctx_req_valid && ctx_regs_req_ready;
   assign reg_bad = regs_ctx_req.word[4] || regs_ctx_req.bank > NZC_BANK_FRAME ||
       !bank_present[regs_ctx_req.bank];
-  assign reg_copy = !select_q[IndexW'(regs_ctx_req.carrier)];
+  assign reg_copy = !select_q[INDEX_W'(regs_ctx_req.carrier)];
 
   always_comb begin
     bank_reg_start = '0;
@@ -103,7 +103,7 @@ module nzc_ctx
   always_comb begin
     ctx_regs_rsp_valid = reg_bad_q || (|bank_reg_done);
     ctx_regs_rsp = '{rdata: '0, err: reg_bad_q};
-    for (int unsigned bank = 0; bank < Banks; bank++) begin
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
       if (bank_reg_done[bank]) begin
         ctx_regs_rsp = '{rdata: bank_reg_rdata[bank], err: bank_reg_err[bank]};
       end
@@ -111,7 +111,7 @@ module nzc_ctx
   end
 
   // banks
-  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     logic [NZC_NUM_ENGINES-1:0] engine_valid;
     nzc_ctx_req_t [NZC_NUM_ENGINES-1:0] engine_req;
     logic [NZC_NUM_ENGINES-1:0] engine_ready;
@@ -149,7 +149,7 @@ module nzc_ctx
       assign bank_present[bank] = 1'b1;
 
       nzc_ctx_bank #(
-          .NZC_NUM_CARRIERS(Carriers)
+          .NZC_NUM_CARRIERS(CARRIERS)
       ) u_bank (
           .clk                      (clk),
           .rst_n                    (rst_n),
@@ -190,14 +190,14 @@ module nzc_ctx
   assign ctx_all_ready = &bank_init_done;
 
   // ownership
-  logic [Carriers-1:0] owned_q;
-  logic [Carriers-1:0] grant_hit;
-  logic [Carriers-1:0] release_hit;
+  logic [CARRIERS-1:0] owned_q;
+  logic [CARRIERS-1:0] grant_hit;
+  logic [CARRIERS-1:0] release_hit;
 
   always_comb begin
     grant_hit   = '0;
     release_hit = '0;
-    for (int unsigned carrier = 0; carrier < Carriers; carrier++) begin
+    for (int unsigned carrier = 0; carrier < CARRIERS; carrier++) begin
       grant_hit[carrier] = sched_all_grant_valid &&
           sched_all_grant.carrier == NZC_CARRIER_W'(carrier);
       for (int unsigned engine = 0; engine < NZC_NUM_ENGINES; engine++) begin
@@ -218,13 +218,13 @@ module nzc_ctx
   end
 
   // job numbers, counted like the buffer's sequence numbers
-  logic [Carriers-1:0][NZC_JOB_SEQ_W-1:0] grants_q;
+  logic [CARRIERS-1:0][NZC_JOB_SEQ_W-1:0] grants_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       grants_q <= '0;
     end else begin
-      for (int unsigned carrier = 0; carrier < Carriers; carrier++) begin
+      for (int unsigned carrier = 0; carrier < CARRIERS; carrier++) begin
         if (grant_hit[carrier]) begin
           grants_q[carrier] <= grants_q[carrier] + NZC_JOB_SEQ_W'(1);
         end
@@ -233,13 +233,13 @@ module nzc_ctx
   end
 
   // flip
-  logic [Carriers-1:0] flipped_q;
-  logic [Carriers-1:0] copy_wait_q;
-  logic [Carriers-1:0] flip_event;
+  logic [CARRIERS-1:0] flipped_q;
+  logic [CARRIERS-1:0] copy_wait_q;
+  logic [CARRIERS-1:0] flip_event;
 
   // a release and a grant of the same carrier in one cycle hand over at that grant
   assign flip_event = regs_ctx_flip & ~flipped_q & ~(owned_q & ~release_hit) &
-      {Carriers{ctx_all_ready}};
+      {CARRIERS{ctx_all_ready}};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -253,19 +253,19 @@ module nzc_ctx
 
   // copy-back, one carrier at a time
   logic copy_active_q;
-  logic [Banks-1:0] copy_bank_done_q;
+  logic [BANKS-1:0] copy_bank_done_q;
   logic copy_all_done;
-  logic [Carriers-1:0] copy_ready;
+  logic [CARRIERS-1:0] copy_ready;
   logic [NZC_CARRIER_W-1:0] copy_pick;
 
   assign copy_ready = copy_wait_q & regs_ctx_flip;
-  assign copy_abort = copy_active_q && !regs_ctx_flip[IndexW'(copy_carrier_q)];
+  assign copy_abort = copy_active_q && !regs_ctx_flip[INDEX_W'(copy_carrier_q)];
   assign copy_all_done = copy_active_q && (&(copy_bank_done_q | bank_copy_done | ~bank_present));
-  assign copy_source = select_q[IndexW'(copy_carrier_q)];
+  assign copy_source = select_q[INDEX_W'(copy_carrier_q)];
 
   always_comb begin
     copy_pick = '0;
-    for (int carrier = Carriers - 1; carrier >= 0; carrier--) begin
+    for (int carrier = CARRIERS - 1; carrier >= 0; carrier--) begin
       if (copy_ready[carrier]) begin
         copy_pick = NZC_CARRIER_W'(carrier);
       end
@@ -290,8 +290,8 @@ module nzc_ctx
           copy_active_q <= 1'b0;
         end else if (copy_all_done) begin
           copy_active_q <= 1'b0;
-          copy_wait_q[IndexW'(copy_carrier_q)] <= 1'b0;
-          ctx_regs_flip_done[IndexW'(copy_carrier_q)] <= 1'b1;
+          copy_wait_q[INDEX_W'(copy_carrier_q)] <= 1'b0;
+          ctx_regs_flip_done[INDEX_W'(copy_carrier_q)] <= 1'b1;
         end
       end else if (|copy_ready) begin
         copy_active_q <= 1'b1;
@@ -303,12 +303,12 @@ module nzc_ctx
   end
 
   // error events
-  logic [Banks-1:0] evt_valid_q;
-  logic [Banks-1:0][NZC_CARRIER_W-1:0] evt_carrier_q;
-  logic [Banks-1:0] evt_sbe_q;
-  logic [Banks-1:0] evt_dbe_q;
-  logic [Banks-1:0] evt_cfg_error_q;
-  logic [Banks-1:0] evt_state_error_q;
+  logic [BANKS-1:0] evt_valid_q;
+  logic [BANKS-1:0][NZC_CARRIER_W-1:0] evt_carrier_q;
+  logic [BANKS-1:0] evt_sbe_q;
+  logic [BANKS-1:0] evt_dbe_q;
+  logic [BANKS-1:0] evt_cfg_error_q;
+  logic [BANKS-1:0] evt_state_error_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -329,9 +329,9 @@ module nzc_ctx
   end
 
   // per-carrier counts
-  for (genvar carrier = 0; carrier < Carriers; carrier++) begin : g_stat
-    logic [IncW-1:0] sbe_inc;
-    logic [IncW-1:0] dbe_inc;
+  for (genvar carrier = 0; carrier < CARRIERS; carrier++) begin : g_stat
+    logic [INC_W-1:0] sbe_inc;
+    logic [INC_W-1:0] dbe_inc;
     logic cfg_error_hit;
     logic state_error_hit;
     logic [NZC_COUNT_W:0] sbe_sum;
@@ -345,10 +345,10 @@ module nzc_ctx
       dbe_inc = '0;
       cfg_error_hit = 1'b0;
       state_error_hit = 1'b0;
-      for (int unsigned bank = 0; bank < Banks; bank++) begin
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
         if (evt_valid_q[bank] && evt_carrier_q[bank] == NZC_CARRIER_W'(carrier)) begin
-          sbe_inc = sbe_inc + IncW'(evt_sbe_q[bank]);
-          dbe_inc = dbe_inc + IncW'(evt_dbe_q[bank]);
+          sbe_inc = sbe_inc + INC_W'(evt_sbe_q[bank]);
+          dbe_inc = dbe_inc + INC_W'(evt_dbe_q[bank]);
           cfg_error_hit = cfg_error_hit || evt_cfg_error_q[bank];
           state_error_hit = state_error_hit || evt_state_error_q[bank];
         end

@@ -48,15 +48,15 @@ module nzc_ctx_bank
     output logic bank_ctrl_init_done
 );
 
-  localparam int unsigned CarrierWords = 2 * NZC_CTX_CFG_WORDS + NZC_CTX_STATE_WORDS;
-  localparam int unsigned Depth = NZC_NUM_CARRIERS * CarrierWords;
-  localparam int unsigned AddrW = $clog2(Depth);
-  localparam int unsigned Guard = NZC_JOB_SWAP;
-  localparam int unsigned GuardW = $clog2(Guard + 1);
-  localparam int unsigned DataW = NZC_CTX_WORD_W;
-  localparam int unsigned CodeW = NZC_CTX_CODE_W;
-  localparam logic [AddrW-1:0] LastAddr = AddrW'(Depth - 1);
-  localparam int unsigned IndexW = NZC_NUM_CARRIERS > 1 ? $clog2(NZC_NUM_CARRIERS) : 1;
+  localparam int unsigned CARRIER_WORDS = 2 * NZC_CTX_CFG_WORDS + NZC_CTX_STATE_WORDS;
+  localparam int unsigned DEPTH = NZC_NUM_CARRIERS * CARRIER_WORDS;
+  localparam int unsigned ADDR_W = $clog2(DEPTH);
+  localparam int unsigned GUARD = NZC_JOB_SWAP;
+  localparam int unsigned GUARD_W = $clog2(GUARD + 1);
+  localparam int unsigned DATA_W = NZC_CTX_WORD_W;
+  localparam int unsigned CODE_W = NZC_CTX_CODE_W;
+  localparam logic [ADDR_W-1:0] LAST_ADDR = ADDR_W'(DEPTH - 1);
+  localparam int unsigned INDEX_W = NZC_NUM_CARRIERS > 1 ? $clog2(NZC_NUM_CARRIERS) : 1;
 
   typedef enum logic [2:0] {
     SRC_ENGINE0 = 3'd0,
@@ -71,7 +71,7 @@ module nzc_ctx_bank
     src_e src;
     logic [NZC_CARRIER_W-1:0] carrier;
     logic cfg;
-    logic [AddrW-1:0] addr;
+    logic [ADDR_W-1:0] addr;
   } tag_t;
 
   typedef struct packed {
@@ -79,8 +79,8 @@ module nzc_ctx_bank
     logic write;
     logic [NZC_CARRIER_W-1:0] carrier;
     logic cfg;
-    logic [AddrW-1:0] addr;
-    logic [DataW-1:0] wdata;
+    logic [ADDR_W-1:0] addr;
+    logic [DATA_W-1:0] wdata;
   } engine_slot_t;
 
   typedef enum logic [1:0] {
@@ -97,14 +97,14 @@ module nzc_ctx_bank
     COPY_WRITE = 2'd3
   } copy_state_e;
 
-  function automatic logic [AddrW-1:0] word_addr(input logic [NZC_CARRIER_W-1:0] carrier,
-                                                 input logic [5:0] offset);
-    return AddrW'({carrier, offset});
+  function automatic logic [ADDR_W-1:0] word_addr(input logic [NZC_CARRIER_W-1:0] carrier,
+                                                  input logic [5:0] offset);
+    return ADDR_W'({carrier, offset});
   endfunction
 
   // initialization sweep
   logic init_active_q;
-  logic [AddrW-1:0] init_addr_q;
+  logic [ADDR_W-1:0] init_addr_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -112,7 +112,7 @@ module nzc_ctx_bank
       init_addr_q   <= '0;
     end else if (init_active_q) begin
       init_addr_q <= init_addr_q + 1'b1;
-      if (init_addr_q == LastAddr) begin
+      if (init_addr_q == LAST_ADDR) begin
         init_active_q <= 1'b0;
       end
     end
@@ -124,24 +124,24 @@ module nzc_ctx_bank
   reg_state_e reg_state_q;
   logic reg_write_q;
   logic [NZC_CARRIER_W-1:0] reg_carrier_q;
-  logic [AddrW-1:0] reg_addr_q;
+  logic [ADDR_W-1:0] reg_addr_q;
   logic reg_half_q;
   logic [31:0] reg_wdata_q;
   logic [3:0] reg_strb_q;
-  logic [DataW-1:0] reg_merged_q;
+  logic [DATA_W-1:0] reg_merged_q;
 
   copy_state_e copy_state_q;
   logic [NZC_CARRIER_W-1:0] copy_carrier_q;
   logic copy_source_q;
   logic [3:0] copy_word_q;
   logic [1:0] copy_wait_q;
-  logic [DataW-1:0] copy_data_q;
+  logic [DATA_W-1:0] copy_data_q;
 
   logic writeback_valid_q;
-  logic [AddrW-1:0] writeback_addr_q;
-  logic [DataW-1:0] writeback_data_q;
+  logic [ADDR_W-1:0] writeback_addr_q;
+  logic [DATA_W-1:0] writeback_data_q;
 
-  logic [GuardW-1:0] guard_q;
+  logic [GUARD_W-1:0] guard_q;
 
   // engine requests, taken in the acceptance cycle or held for the next free slot
   engine_slot_t [NZC_NUM_ENGINES-1:0] engine_live;
@@ -163,7 +163,7 @@ module nzc_ctx_bank
       if (req.region == NZC_CTX_STATE) begin
         offset = {1'b1, req.word};
       end else begin
-        offset = {1'b0, ctrl_bank_select[IndexW'(req.carrier)], req.word[3:0]};
+        offset = {1'b0, ctrl_bank_select[INDEX_W'(req.carrier)], req.word[3:0]};
       end
     end
 
@@ -203,7 +203,7 @@ module nzc_ctx_bank
   assign writeback_want = writeback_valid_q;
   assign copy_want = copy_state_q == COPY_READ || copy_state_q == COPY_WRITE;
   assign background_want = reg_want || writeback_want || copy_want;
-  assign guard_expired = guard_q == GuardW'(Guard) && background_want;
+  assign guard_expired = guard_q == GUARD_W'(GUARD) && background_want;
 
   // held requests go first and the older of two goes first, so no request waits behind a newer one
   assign engine_slot = !init_active_q && !guard_expired;
@@ -249,7 +249,7 @@ module nzc_ctx_bank
       guard_q <= '0;
     end else if (!background_want || reg_win || writeback_win || copy_win) begin
       guard_q <= '0;
-    end else if ((engine0_win || engine1_win) && guard_q != GuardW'(Guard)) begin
+    end else if ((engine0_win || engine1_win) && guard_q != GUARD_W'(GUARD)) begin
       guard_q <= guard_q + 1'b1;
     end
   end
@@ -257,10 +257,10 @@ module nzc_ctx_bank
   // slot request
   logic slot_valid;
   logic slot_write;
-  logic [AddrW-1:0] slot_addr;
-  logic [DataW-1:0] slot_data;
+  logic [ADDR_W-1:0] slot_addr;
+  logic [DATA_W-1:0] slot_data;
   tag_t slot_tag;
-  logic [CodeW-1:0] slot_code;
+  logic [CODE_W-1:0] slot_code;
   engine_slot_t engine_req;
 
   always_comb begin
@@ -328,10 +328,10 @@ module nzc_ctx_bank
   // ram access
   logic ram_valid_s1;
   logic ram_write_s1;
-  logic [AddrW-1:0] ram_addr_s1;
-  logic [CodeW-1:0] ram_code_s1;
+  logic [ADDR_W-1:0] ram_addr_s1;
+  logic [CODE_W-1:0] ram_code_s1;
   tag_t tag_s1;
-  logic [CodeW-1:0] ram_rdata;
+  logic [CODE_W-1:0] ram_rdata;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -351,8 +351,8 @@ module nzc_ctx_bank
   end
 
   nzc_ram_1p #(
-      .DEPTH(Depth),
-      .WIDTH(CodeW)
+      .DEPTH(DEPTH),
+      .WIDTH(CODE_W)
   ) u_ram (
       .clk      (clk),
       .ram_req  (ram_valid_s1),
@@ -365,7 +365,7 @@ module nzc_ctx_bank
   // decode
   logic read_valid_s2;
   tag_t tag_s2;
-  logic [DataW-1:0] dec_data;
+  logic [DATA_W-1:0] dec_data;
   logic dec_sbe;
   logic dec_dbe;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -396,7 +396,7 @@ module nzc_ctx_bank
 
   logic read_valid_s3;
   tag_t tag_s3;
-  logic [DataW-1:0] data_s3;
+  logic [DATA_W-1:0] data_s3;
   logic sbe_s3;
   logic dbe_s3;
 
@@ -442,7 +442,7 @@ module nzc_ctx_bank
   // register operation
   logic reg_data_s3;
   logic [31:0] reg_half_s3;
-  logic [DataW-1:0] reg_merge_s3;
+  logic [DATA_W-1:0] reg_merge_s3;
 
   assign reg_data_s3 = reg_state_q == REG_WAIT && read_valid_s3 && tag_s3.src == SRC_REG;
   assign reg_half_s3 = reg_half_q ? data_s3[63:32] : data_s3[31:0];
@@ -477,7 +477,7 @@ module nzc_ctx_bank
         REG_WAIT: begin
           if (reg_data_s3) begin
             bank_ctrl_reg_err <= dbe_s3;
-            if (reg_write_q || (sbe_s3 && !ctrl_bank_reg_flip[IndexW'(reg_carrier_q)])) begin
+            if (reg_write_q || (sbe_s3 && !ctrl_bank_reg_flip[INDEX_W'(reg_carrier_q)])) begin
               reg_state_q <= REG_WRITE;
             end else begin
               reg_state_q <= REG_IDLE;

@@ -77,8 +77,8 @@ module nzc_dma
 );
 
   localparam int unsigned CARRIERS = NZC_NUM_CARRIERS;
-  localparam int unsigned CarrierIdxW = CARRIERS > 1 ? $clog2(CARRIERS) : 1;
-  localparam int unsigned StageAddrW = CarrierIdxW + 1 + NZC_DMA_BEAT_IDX_W;
+  localparam int unsigned CARRIER_IDX_W = CARRIERS > 1 ? $clog2(CARRIERS) : 1;
+  localparam int unsigned STAGE_ADDR_W = CARRIER_IDX_W + 1 + NZC_DMA_BEAT_IDX_W;
 
   logic order_alloc_valid;
   nzc_eng_out_t order_alloc_entry;
@@ -89,11 +89,11 @@ module nzc_dma
   logic [CARRIERS-1:0] track_alloc_idle;
   logic [CARRIERS-1:0] track_alloc_full;
   logic alloc_track_apply_valid;
-  logic [CarrierIdxW-1:0] alloc_track_apply_carrier;
+  logic [CARRIER_IDX_W-1:0] alloc_track_apply_carrier;
   logic alloc_track_apply_start;
 
   logic alloc_axi_beat_valid;
-  logic [StageAddrW-1:0] alloc_axi_beat_addr;
+  logic [STAGE_ADDR_W-1:0] alloc_axi_beat_addr;
   logic [NZC_AXI_DATA_W-1:0] alloc_axi_beat_data;
   logic alloc_axi_desc_valid;
   logic axi_alloc_desc_ready;
@@ -102,7 +102,7 @@ module nzc_dma
   logic axi_alloc_rec_ready;
   nzc_dma_record_t alloc_axi_rec;
   logic axi_alloc_release_valid;
-  logic [CarrierIdxW-1:0] axi_alloc_release_carrier;
+  logic [CARRIER_IDX_W-1:0] axi_alloc_release_carrier;
   logic axi_alloc_release_bsel;
 
   logic [CARRIERS-1:0][NZC_COUNT_W-1:0] alloc_regs_dropped;

@@ -3,8 +3,8 @@ module nzc_dma_alloc
   import nzc_dma_pkg::*;
 #(
     parameter int unsigned NZC_NUM_CARRIERS = NZC_MAX_CARRIERS,
-    localparam int unsigned CarrierIdxW = NZC_NUM_CARRIERS > 1 ? $clog2(NZC_NUM_CARRIERS) : 1,
-    localparam int unsigned StageAddrW = CarrierIdxW + 1 + NZC_DMA_BEAT_IDX_W
+    localparam int unsigned CARRIER_IDX_W = NZC_NUM_CARRIERS > 1 ? $clog2(NZC_NUM_CARRIERS) : 1,
+    localparam int unsigned STAGE_ADDR_W = CARRIER_IDX_W + 1 + NZC_DMA_BEAT_IDX_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,38 +29,38 @@ module nzc_dma_alloc
     input  logic [NZC_NUM_CARRIERS-1:0]                     track_alloc_idle,
     input  logic [NZC_NUM_CARRIERS-1:0]                     track_alloc_full,
     output logic                                            alloc_track_apply_valid,
-    output logic [     CarrierIdxW-1:0]                     alloc_track_apply_carrier,
+    output logic [   CARRIER_IDX_W-1:0]                     alloc_track_apply_carrier,
     output logic                                            alloc_track_apply_start,
 
     // staging ram write
     output logic                      alloc_axi_beat_valid,
-    output logic [    StageAddrW-1:0] alloc_axi_beat_addr,
+    output logic [  STAGE_ADDR_W-1:0] alloc_axi_beat_addr,
     output logic [NZC_AXI_DATA_W-1:0] alloc_axi_beat_data,
 
     // bursts and records
-    output logic                              alloc_axi_desc_valid,
-    input  logic                              axi_alloc_desc_ready,
-    output nzc_dma_desc_t                     alloc_axi_desc,
-    output logic                              alloc_axi_rec_valid,
-    input  logic                              axi_alloc_rec_ready,
-    output nzc_dma_record_t                   alloc_axi_rec,
-    input  logic                              axi_alloc_release_valid,
-    input  logic            [CarrierIdxW-1:0] axi_alloc_release_carrier,
-    input  logic                              axi_alloc_release_bsel,
+    output logic                                alloc_axi_desc_valid,
+    input  logic                                axi_alloc_desc_ready,
+    output nzc_dma_desc_t                       alloc_axi_desc,
+    output logic                                alloc_axi_rec_valid,
+    input  logic                                axi_alloc_rec_ready,
+    output nzc_dma_record_t                     alloc_axi_rec,
+    input  logic                                axi_alloc_release_valid,
+    input  logic            [CARRIER_IDX_W-1:0] axi_alloc_release_carrier,
+    input  logic                                axi_alloc_release_bsel,
 
     // status
     output logic [NZC_NUM_CARRIERS-1:0][NZC_COUNT_W-1:0] alloc_regs_dropped
 );
 
   localparam int unsigned CARRIERS = NZC_NUM_CARRIERS;
-  localparam int unsigned OffW = NZC_DMA_OFF_W;
-  localparam int unsigned BeatW = NZC_DMA_BEAT_IDX_W;
-  localparam int unsigned DataW = NZC_AXI_DATA_W;
-  localparam int unsigned StrbW = NZC_AXI_STRB_W;
-  localparam logic [OffW-1:0] PayloadOffset = OffW'(NZC_DMA_PAYLOAD_OFFSET);
-  localparam logic [BeatW-1:0] FirstBeat = BeatW'(NZC_DMA_FIRST_BEAT);
-  localparam logic [BeatW-1:0] LastBeat = BeatW'(NZC_DMA_BLOCK_BEATS - 1);
-  localparam logic [NZC_COUNT_W-1:0] CountMax = '1;
+  localparam int unsigned OFF_W = NZC_DMA_OFF_W;
+  localparam int unsigned BEAT_W = NZC_DMA_BEAT_IDX_W;
+  localparam int unsigned DATA_W = NZC_AXI_DATA_W;
+  localparam int unsigned STRB_W = NZC_AXI_STRB_W;
+  localparam logic [OFF_W-1:0] PAYLOAD_OFFSET = OFF_W'(NZC_DMA_PAYLOAD_OFFSET);
+  localparam logic [BEAT_W-1:0] FIRST_BEAT = BEAT_W'(NZC_DMA_FIRST_BEAT);
+  localparam logic [BEAT_W-1:0] LAST_BEAT = BEAT_W'(NZC_DMA_BLOCK_BEATS - 1);
+  localparam logic [NZC_COUNT_W-1:0] COUNT_MAX = '1;
 
   // per-carrier frame and ring state
   typedef struct packed {
@@ -68,13 +68,13 @@ module nzc_dma_alloc
     nzc_dma_frame_e wait_state;
     logic [NZC_RING_IDX_W-1:0] cur_slot;
     logic [NZC_RING_IDX_W-1:0] wait_slot;
-    logic [OffW-1:0] off;
+    logic [OFF_W-1:0] off;
     logic bsel;
     logic [NZC_RING_IDX_W-1:0] alloc;
   } carrier_state_t;
 
   carrier_state_t [CARRIERS-1:0] state_q;
-  logic [CARRIERS-1:0][DataW-1:0] part_q;
+  logic [CARRIERS-1:0][DATA_W-1:0] part_q;
   logic [CARRIERS-1:0][1:0] busy_q;
   logic [CARRIERS-1:0] start_pending_q;
   logic [CARRIERS-1:0] restart_pending_q;
@@ -84,7 +84,7 @@ module nzc_dma_alloc
 
   // entry decode, job seq and padding are not needed here
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [CarrierIdxW-1:0] carrier;
+  logic [CARRIER_IDX_W-1:0] carrier;
   nzc_out_llr_t entry_llr;
   nzc_out_rec_hi_t entry_hi;
   carrier_state_t state;
@@ -93,9 +93,9 @@ module nzc_dma_alloc
   logic halted;
   nzc_dma_frame_e cur_eff;
   nzc_dma_frame_e wait_eff;
-  logic [OffW-1:0] slot_end;
+  logic [OFF_W-1:0] slot_end;
 
-  assign carrier = CarrierIdxW'(order_alloc_entry.carrier);
+  assign carrier = CARRIER_IDX_W'(order_alloc_entry.carrier);
   assign entry_llr = nzc_out_llr_t'(order_alloc_entry.data);
   assign entry_hi = nzc_out_rec_hi_t'(order_alloc_entry.data);
   assign state = state_q[carrier];
@@ -109,10 +109,10 @@ module nzc_dma_alloc
 
   // entry processing
   carrier_state_t state_next;
-  logic [DataW-1:0] part_next;
+  logic [DATA_W-1:0] part_next;
   logic beat_write;
-  logic [BeatW-1:0] beat_idx;
-  logic [DataW-1:0] beat_data;
+  logic [BEAT_W-1:0] beat_idx;
+  logic [DATA_W-1:0] beat_data;
   logic beat_bsel;
   logic desc_valid;
   nzc_dma_desc_t desc;
@@ -124,13 +124,13 @@ module nzc_dma_alloc
   logic rec_clear;
   logic lo_hold;
 
-  logic [OffW-1:0] place_off;
-  logic [DataW-1:0] place_part;
+  logic [OFF_W-1:0] place_off;
+  logic [DATA_W-1:0] place_part;
   logic place_bsel;
-  logic [OffW-1:0] room;
+  logic [OFF_W-1:0] room;
   logic [1:0] place_count;
-  logic [2*DataW-1:0] window;
-  logic [BeatW:0] place_end;
+  logic [2*DATA_W-1:0] window;
+  logic [BEAT_W:0] place_end;
   logic [NZC_RING_IDX_W-1:0] alloc_base;
   logic [NZC_RING_IDX_W-1:0] alloc_step;
   logic full;
@@ -140,7 +140,7 @@ module nzc_dma_alloc
     state_next = state;
     part_next = part_q[carrier];
     beat_write = 1'b0;
-    beat_idx = state.off[BeatW+3:4];
+    beat_idx = state.off[BEAT_W+3:4];
     beat_data = part_q[carrier];
     beat_bsel = state.bsel;
     desc_valid = 1'b0;
@@ -186,10 +186,10 @@ module nzc_dma_alloc
               beat_write = state.off[3:0] != '0;
               desc_valid = state.off[7:0] != '0;
               desc.slot = state.cur_slot;
-              desc.block = state.off[OffW-1:8];
-              desc.first_beat = state.off[OffW-1:8] == '0 ? FirstBeat : '0;
+              desc.block = state.off[OFF_W-1:8];
+              desc.first_beat = state.off[OFF_W-1:8] == '0 ? FIRST_BEAT : '0;
               desc.last_beat = state.off[3:0] == '0 ? beat_idx - 1'b1 : beat_idx;
-              desc.last_strb = state.off[3:0] == '0 ? '1 : StrbW'((32'd1 << state.off[3:0]) - 1);
+              desc.last_strb = state.off[3:0] == '0 ? '1 : STRB_W'((32'd1 << state.off[3:0]) - 1);
               place_bsel = desc_valid ? !state.bsel : state.bsel;
             end
           end
@@ -207,7 +207,7 @@ module nzc_dma_alloc
           end
           state_next.alloc = state_next.cur_state == NZC_DMA_FRAME_SLOT ? alloc_step : alloc_base;
           state_next.bsel = place_bsel;
-          place_off = PayloadOffset;
+          place_off = PAYLOAD_OFFSET;
           place_part = '0;
         end else begin
           place = cur_eff == NZC_DMA_FRAME_SLOT;
@@ -220,10 +220,10 @@ module nzc_dma_alloc
           beat_write = state.off[3:0] != '0;
           desc_valid = state.off[7:0] != '0;
           desc.slot = state.cur_slot;
-          desc.block = state.off[OffW-1:8];
-          desc.first_beat = state.off[OffW-1:8] == '0 ? FirstBeat : '0;
+          desc.block = state.off[OFF_W-1:8];
+          desc.first_beat = state.off[OFF_W-1:8] == '0 ? FIRST_BEAT : '0;
           desc.last_beat = state.off[3:0] == '0 ? beat_idx - 1'b1 : beat_idx;
-          desc.last_strb = state.off[3:0] == '0 ? '1 : StrbW'((32'd1 << state.off[3:0]) - 1);
+          desc.last_strb = state.off[3:0] == '0 ? '1 : STRB_W'((32'd1 << state.off[3:0]) - 1);
           state_next.bsel = desc_valid ? !state.bsel : state.bsel;
           state_next.off = '0;
         end
@@ -241,7 +241,7 @@ module nzc_dma_alloc
         end
         desc_valid = rec_valid;
         desc.record = 1'b1;
-        desc.last_beat = BeatW'(1);
+        desc.last_beat = BEAT_W'(1);
         desc.last_strb = '1;
         rec_clear = rec_valid;
         rec.frame_seq = rec_lo_q.frame_seq;
@@ -261,8 +261,8 @@ module nzc_dma_alloc
 
     // llr placement, clipped at the slot end
     room = slot_end - place_off;
-    place_count = room < OffW'(entry_llr.count) ? room[1:0] : entry_llr.count;
-    window = {{DataW{1'b0}}, place_part};
+    place_count = room < OFF_W'(entry_llr.count) ? room[1:0] : entry_llr.count;
+    window = {{DATA_W{1'b0}}, place_part};
     for (int unsigned llr = 0; llr < NZC_LLR_MAX; llr++) begin
       if (llr < place_count) begin
         window[(32'(place_off[3:0])+llr)*8+:8] = {
@@ -270,22 +270,22 @@ module nzc_dma_alloc
         };
       end
     end
-    place_end = {1'b0, place_off[3:0]} + (BeatW + 1)'(place_count);
+    place_end = {1'b0, place_off[3:0]} + (BEAT_W + 1)'(place_count);
     if (place) begin
-      state_next.off = place_off + OffW'(place_count);
+      state_next.off = place_off + OFF_W'(place_count);
       state_next.bsel = place_bsel;
-      part_next = place_end[BeatW] ? window[2*DataW-1:DataW] : window[DataW-1:0];
-      if (place_end[BeatW]) begin
+      part_next = place_end[BEAT_W] ? window[2*DATA_W-1:DATA_W] : window[DATA_W-1:0];
+      if (place_end[BEAT_W]) begin
         beat_write = 1'b1;
-        beat_idx   = place_off[BeatW+3:4];
-        beat_data  = window[DataW-1:0];
+        beat_idx   = place_off[BEAT_W+3:4];
+        beat_data  = window[DATA_W-1:0];
         beat_bsel  = place_bsel;
-        if (place_off[BeatW+3:4] == LastBeat) begin
+        if (place_off[BEAT_W+3:4] == LAST_BEAT) begin
           desc_valid = 1'b1;
           desc.slot = state_next.cur_slot;
-          desc.block = place_off[OffW-1:8];
-          desc.first_beat = place_off[OffW-1:8] == '0 ? FirstBeat : '0;
-          desc.last_beat = LastBeat;
+          desc.block = place_off[OFF_W-1:8];
+          desc.first_beat = place_off[OFF_W-1:8] == '0 ? FIRST_BEAT : '0;
+          desc.last_beat = LAST_BEAT;
           desc.last_strb = '1;
           desc.bsel = place_bsel;
           state_next.bsel = !place_bsel;
@@ -364,8 +364,8 @@ module nzc_dma_alloc
     logic apply_here;
     logic drop_here;
 
-    assign apply_here = fire && apply && carrier == CarrierIdxW'(c);
-    assign drop_here  = fire && drop && carrier == CarrierIdxW'(c);
+    assign apply_here = fire && apply && carrier == CARRIER_IDX_W'(c);
+    assign drop_here  = fire && drop && carrier == CARRIER_IDX_W'(c);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -389,10 +389,10 @@ module nzc_dma_alloc
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         rec_dropped_q[c] <= '0;
-      end else if (fire && carrier == CarrierIdxW'(c) && (rec_clear || drop)) begin
+      end else if (fire && carrier == CARRIER_IDX_W'(c) && (rec_clear || drop)) begin
         if (drop) begin
           rec_dropped_q[c] <= rec_clear ? NZC_COUNT_W'(1) :
-              rec_dropped_q[c] == CountMax ? CountMax : rec_dropped_q[c] + 1'b1;
+              rec_dropped_q[c] == COUNT_MAX ? COUNT_MAX : rec_dropped_q[c] + 1'b1;
         end else begin
           rec_dropped_q[c] <= '0;
         end
@@ -404,7 +404,7 @@ module nzc_dma_alloc
         stat_dropped_q[c] <= '0;
       end else if (regs_dma_clear) begin
         stat_dropped_q[c] <= '0;
-      end else if (drop_here && stat_dropped_q[c] != CountMax) begin
+      end else if (drop_here && stat_dropped_q[c] != COUNT_MAX) begin
         stat_dropped_q[c] <= stat_dropped_q[c] + 1'b1;
       end
     end

@@ -3,8 +3,8 @@ module nzc_dma_axi
   import nzc_dma_pkg::*;
 #(
     parameter int unsigned NZC_NUM_CARRIERS = NZC_MAX_CARRIERS,
-    localparam int unsigned CarrierIdxW = NZC_NUM_CARRIERS > 1 ? $clog2(NZC_NUM_CARRIERS) : 1,
-    localparam int unsigned StageAddrW = CarrierIdxW + 1 + NZC_DMA_BEAT_IDX_W
+    localparam int unsigned CARRIER_IDX_W = NZC_NUM_CARRIERS > 1 ? $clog2(NZC_NUM_CARRIERS) : 1,
+    localparam int unsigned STAGE_ADDR_W = CARRIER_IDX_W + 1 + NZC_DMA_BEAT_IDX_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -14,19 +14,19 @@ module nzc_dma_axi
 
     // staging ram write
     input logic                      alloc_axi_beat_valid,
-    input logic [    StageAddrW-1:0] alloc_axi_beat_addr,
+    input logic [  STAGE_ADDR_W-1:0] alloc_axi_beat_addr,
     input logic [NZC_AXI_DATA_W-1:0] alloc_axi_beat_data,
 
     // bursts and records
-    input  logic                              alloc_axi_desc_valid,
-    output logic                              axi_alloc_desc_ready,
-    input  nzc_dma_desc_t                     alloc_axi_desc,
-    input  logic                              alloc_axi_rec_valid,
-    output logic                              axi_alloc_rec_ready,
-    input  nzc_dma_record_t                   alloc_axi_rec,
-    output logic                              axi_alloc_release_valid,
-    output logic            [CarrierIdxW-1:0] axi_alloc_release_carrier,
-    output logic                              axi_alloc_release_bsel,
+    input  logic                                alloc_axi_desc_valid,
+    output logic                                axi_alloc_desc_ready,
+    input  nzc_dma_desc_t                       alloc_axi_desc,
+    input  logic                                alloc_axi_rec_valid,
+    output logic                                axi_alloc_rec_ready,
+    input  nzc_dma_record_t                     alloc_axi_rec,
+    output logic                                axi_alloc_release_valid,
+    output logic            [CARRIER_IDX_W-1:0] axi_alloc_release_carrier,
+    output logic                                axi_alloc_release_bsel,
 
     // axi write address
     output logic [  NZC_AXI_ID_W-1:0] m_axi_awid,
@@ -50,18 +50,18 @@ module nzc_dma_axi
 );
 
   localparam int unsigned CARRIERS = NZC_NUM_CARRIERS;
-  localparam int unsigned DataW = NZC_AXI_DATA_W;
-  localparam int unsigned StrbW = NZC_AXI_STRB_W;
-  localparam int unsigned BeatW = NZC_DMA_BEAT_IDX_W;
-  localparam int unsigned StageDepth = CARRIERS * 2 * NZC_DMA_BLOCK_BEATS;
-  localparam int unsigned ProductW = NZC_RING_IDX_W + NZC_STRIDE_W;
-  localparam int unsigned PageW = NZC_AXI_ADDR_W - 8;
-  localparam int unsigned DescDepth = 4;
-  localparam int unsigned RecDepth = 4;
-  localparam int unsigned WaitDepth = 4;
-  localparam int unsigned BeatDepth = 4;
-  localparam logic [1:0] BurstIncr = 2'b01;
-  localparam logic [2:0] Size16 = 3'd4;
+  localparam int unsigned DATA_W = NZC_AXI_DATA_W;
+  localparam int unsigned STRB_W = NZC_AXI_STRB_W;
+  localparam int unsigned BEAT_W = NZC_DMA_BEAT_IDX_W;
+  localparam int unsigned STAGE_DEPTH = CARRIERS * 2 * NZC_DMA_BLOCK_BEATS;
+  localparam int unsigned PRODUCT_W = NZC_RING_IDX_W + NZC_STRIDE_W;
+  localparam int unsigned PAGE_W = NZC_AXI_ADDR_W - 8;
+  localparam int unsigned DESC_DEPTH = 4;
+  localparam int unsigned REC_DEPTH = 4;
+  localparam int unsigned WAIT_DEPTH = 4;
+  localparam int unsigned BEAT_DEPTH = 4;
+  localparam logic [1:0] BURST_INCR = 2'b01;
+  localparam logic [2:0] SIZE16 = 3'd4;
 
   typedef struct packed {
     nzc_dma_desc_t desc;
@@ -69,28 +69,28 @@ module nzc_dma_axi
   } queued_t;
 
   typedef struct packed {
-    logic [CarrierIdxW-1:0] carrier;
+    logic [CARRIER_IDX_W-1:0] carrier;
     logic bsel;
     logic record;
-    logic [BeatW-1:0] first_beat;
-    logic [BeatW-1:0] last_beat;
-    logic [StrbW-1:0] last_strb;
+    logic [BEAT_W-1:0] first_beat;
+    logic [BEAT_W-1:0] last_beat;
+    logic [STRB_W-1:0] last_strb;
   } wjob_t;
 
   typedef struct packed {
-    logic [DataW-1:0] data;
-    logic [StrbW-1:0] strb;
+    logic [DATA_W-1:0] data;
+    logic [STRB_W-1:0] strb;
     logic last;
   } wbeat_t;
 
   // staging ram
   logic stage_rd;
-  logic [StageAddrW-1:0] stage_rd_addr;
-  logic [DataW-1:0] stage_rd_data;
+  logic [STAGE_ADDR_W-1:0] stage_rd_addr;
+  logic [DATA_W-1:0] stage_rd_data;
 
   nzc_ram_2p #(
-      .DEPTH(StageDepth),
-      .WIDTH(DataW)
+      .DEPTH(STAGE_DEPTH),
+      .WIDTH(DATA_W)
   ) u_stage (
       .clk    (clk),
       .wr_req (alloc_axi_beat_valid),
@@ -111,7 +111,7 @@ module nzc_dma_axi
 
   nzc_fifo #(
       .WIDTH($bits(queued_t)),
-      .DEPTH(DescDepth)
+      .DEPTH(DESC_DEPTH)
   ) u_desc (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -128,7 +128,7 @@ module nzc_dma_axi
 
   nzc_fifo #(
       .WIDTH($bits(nzc_dma_record_t)),
-      .DEPTH(RecDepth)
+      .DEPTH(REC_DEPTH)
   ) u_rec (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -147,15 +147,15 @@ module nzc_dma_axi
   logic sel_valid_q;
   queued_t sel_q;
   logic [NZC_STRIDE_W-1:0] sel_stride_q;
-  logic [PageW-1:0] sel_base_q;
+  logic [PAGE_W-1:0] sel_base_q;
   logic mul_valid_q;
   queued_t mul_q;
-  logic [ProductW-1:0] mul_product_q;
-  logic [PageW-1:0] mul_base_q;
+  logic [PRODUCT_W-1:0] mul_product_q;
+  logic [PAGE_W-1:0] mul_base_q;
   logic off_valid_q;
   queued_t off_q;
-  logic [ProductW-1:0] off_block_q;
-  logic [PageW-1:0] off_base_q;
+  logic [PRODUCT_W-1:0] off_block_q;
+  logic [PAGE_W-1:0] off_base_q;
   logic aw_valid_q;
   queued_t aw_q;
   logic [NZC_AXI_ADDR_W-1:0] aw_addr_q;
@@ -165,9 +165,9 @@ module nzc_dma_axi
   logic mul_load;
   logic sel_load;
   logic wait_push_ready;
-  logic [CarrierIdxW-1:0] desc_carrier;
+  logic [CARRIER_IDX_W-1:0] desc_carrier;
 
-  assign desc_carrier = CarrierIdxW'(desc_head.desc.carrier);
+  assign desc_carrier = CARRIER_IDX_W'(desc_head.desc.carrier);
 
   assign aw_fire = m_axi_awvalid && m_axi_awready;
   assign aw_load = off_valid_q && (!aw_valid_q || aw_fire);
@@ -220,7 +220,7 @@ module nzc_dma_axi
   always_ff @(posedge clk) begin
     if (off_load) begin
       off_q <= mul_q;
-      off_block_q <= mul_product_q + ProductW'(mul_q.desc.block);
+      off_block_q <= mul_product_q + PRODUCT_W'(mul_q.desc.block);
       off_base_q <= mul_base_q;
     end
   end
@@ -229,7 +229,7 @@ module nzc_dma_axi
   always_ff @(posedge clk) begin
     if (aw_load) begin
       aw_q <= off_q;
-      aw_addr_q <= {off_base_q + PageW'(off_block_q), off_q.desc.first_beat, 4'h0};
+      aw_addr_q <= {off_base_q + PAGE_W'(off_block_q), off_q.desc.first_beat, 4'h0};
     end
   end
 
@@ -237,8 +237,8 @@ module nzc_dma_axi
   assign m_axi_awid = aw_q.desc.carrier;
   assign m_axi_awaddr = aw_addr_q;
   assign m_axi_awlen = 8'(aw_q.desc.last_beat - aw_q.desc.first_beat);
-  assign m_axi_awsize = Size16;
-  assign m_axi_awburst = BurstIncr;
+  assign m_axi_awsize = SIZE16;
+  assign m_axi_awburst = BURST_INCR;
   assign m_axi_awlock = 1'b0;
   assign m_axi_awcache = aw_q.axi_cfg.awcache;
   assign m_axi_awprot = aw_q.axi_cfg.awprot;
@@ -251,7 +251,7 @@ module nzc_dma_axi
   wjob_t wjob;
 
   assign wait_push_data = '{
-          carrier: CarrierIdxW'(aw_q.desc.carrier),
+          carrier: CARRIER_IDX_W'(aw_q.desc.carrier),
           bsel: aw_q.desc.bsel,
           record: aw_q.desc.record,
           first_beat: aw_q.desc.first_beat,
@@ -261,7 +261,7 @@ module nzc_dma_axi
 
   nzc_fifo #(
       .WIDTH($bits(wjob_t)),
-      .DEPTH(WaitDepth)
+      .DEPTH(WAIT_DEPTH)
   ) u_wait (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -277,15 +277,15 @@ module nzc_dma_axi
   );
 
   // beat reads, one cycle ahead of the beat buffer
-  logic [BeatW-1:0] beat_q;
-  logic [BeatW-1:0] beat_idx;
+  logic [BEAT_W-1:0] beat_q;
+  logic [BEAT_W-1:0] beat_idx;
   logic beat_last;
   logic read_issue;
   logic read_valid_q;
   logic read_record_q;
   logic read_last_q;
-  logic [StrbW-1:0] read_strb_q;
-  logic [$clog2(BeatDepth+1)-1:0] beat_count;
+  logic [STRB_W-1:0] read_strb_q;
+  logic [$clog2(BEAT_DEPTH+1)-1:0] beat_count;
   wbeat_t beat_push_data;
   wbeat_t beat_head;
   logic beat_pop_valid;
@@ -297,7 +297,7 @@ module nzc_dma_axi
       beat_count
   )) {1'b0}}, read_valid_q}) < ($bits(
       beat_count
-  ) + 1)'(BeatDepth);
+  ) + 1)'(BEAT_DEPTH);
   assign wait_pop_ready = read_issue && beat_last;
   assign rec_pop_ready = read_issue && beat_last && wjob.record;
   assign stage_rd = read_issue && !wjob.record;
@@ -319,14 +319,14 @@ module nzc_dma_axi
     end
   end
 
-  logic [DataW-1:0] rec_beat_q;
+  logic [DATA_W-1:0] rec_beat_q;
 
   always_ff @(posedge clk) begin
     if (read_issue) begin
       read_record_q <= wjob.record;
       read_last_q <= beat_last;
       read_strb_q <= beat_last && !wjob.record ? wjob.last_strb : '1;
-      rec_beat_q <= beat_q[0] ? rec_head[2*DataW-1:DataW] : rec_head[DataW-1:0];
+      rec_beat_q <= beat_q[0] ? rec_head[2*DATA_W-1:DATA_W] : rec_head[DATA_W-1:0];
     end
   end
 
@@ -338,7 +338,7 @@ module nzc_dma_axi
 
   nzc_fifo #(
       .WIDTH($bits(wbeat_t)),
-      .DEPTH(BeatDepth)
+      .DEPTH(BEAT_DEPTH)
   ) u_beat (
       .clk       (clk),
       .rst_n     (rst_n),

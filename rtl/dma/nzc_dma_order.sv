@@ -17,18 +17,18 @@ module nzc_dma_order
 );
 
   localparam int unsigned CARRIERS = NZC_NUM_CARRIERS;
-  localparam int unsigned CarrierIdxW = CARRIERS > 1 ? $clog2(CARRIERS) : 1;
-  localparam int unsigned EntryW = $bits(nzc_eng_out_t);
-  localparam int unsigned CountW = $clog2(FIFO_DEPTH + 1);
-  localparam int unsigned RoomEntries = NZC_OUT_ROOM_JOBS * NZC_JOB_OUT_MAX;
-  localparam int unsigned RoomLimit = FIFO_DEPTH > RoomEntries ? FIFO_DEPTH - RoomEntries : 0;
-  localparam int unsigned SkidDepth = 2;
+  localparam int unsigned CARRIER_IDX_W = CARRIERS > 1 ? $clog2(CARRIERS) : 1;
+  localparam int unsigned ENTRY_W = $bits(nzc_eng_out_t);
+  localparam int unsigned COUNT_W = $clog2(FIFO_DEPTH + 1);
+  localparam int unsigned ROOM_ENTRIES = NZC_OUT_ROOM_JOBS * NZC_JOB_OUT_MAX;
+  localparam int unsigned ROOM_LIMIT = FIFO_DEPTH > ROOM_ENTRIES ? FIFO_DEPTH - ROOM_ENTRIES : 0;
+  localparam int unsigned SKID_DEPTH = 2;
 
   logic [NZC_NUM_ENGINES-1:0] fifo_push_ready;
   logic [NZC_NUM_ENGINES-1:0] fifo_pop_valid;
   logic [NZC_NUM_ENGINES-1:0] fifo_pop_ready;
   nzc_eng_out_t [NZC_NUM_ENGINES-1:0] fifo_head;
-  logic [NZC_NUM_ENGINES-1:0][CountW-1:0] fifo_count;
+  logic [NZC_NUM_ENGINES-1:0][COUNT_W-1:0] fifo_count;
   logic [NZC_NUM_ENGINES-1:0] room_q;
   logic [NZC_NUM_ENGINES-1:0] head_go;
 
@@ -45,10 +45,10 @@ module nzc_dma_order
 
   // engine fifos
   for (genvar engine = 0; engine < NZC_NUM_ENGINES; engine++) begin : g_fifo
-    logic [CarrierIdxW-1:0] head_carrier;
+    logic [CARRIER_IDX_W-1:0] head_carrier;
 
     nzc_fifo #(
-        .WIDTH(EntryW),
+        .WIDTH(ENTRY_W),
         .DEPTH(FIFO_DEPTH)
     ) u_fifo (
         .clk       (clk),
@@ -62,7 +62,7 @@ module nzc_dma_order
         .fifo_count(fifo_count[engine])
     );
 
-    assign head_carrier = CarrierIdxW'(fifo_head[engine].carrier);
+    assign head_carrier = CARRIER_IDX_W'(fifo_head[engine].carrier);
     assign head_go[engine] = fifo_pop_valid[engine] &&
         fifo_head[engine].seq == exp_seq_q[head_carrier];
 
@@ -70,7 +70,7 @@ module nzc_dma_order
       if (!rst_n) begin
         room_q[engine] <= 1'b0;
       end else begin
-        room_q[engine] <= fifo_count[engine] <= CountW'(RoomLimit);
+        room_q[engine] <= fifo_count[engine] <= COUNT_W'(ROOM_LIMIT);
       end
     end
   end
@@ -117,14 +117,14 @@ module nzc_dma_order
     if (!rst_n) begin
       exp_seq_q <= '0;
     end else if (select_fire && select_entry.kind == NZC_OUT_JOB_END) begin
-      exp_seq_q[CarrierIdxW'(select_entry.carrier)] <= select_entry.seq + 1'b1;
+      exp_seq_q[CARRIER_IDX_W'(select_entry.carrier)] <= select_entry.seq + 1'b1;
     end
   end
 
   // output skid
   nzc_fifo #(
-      .WIDTH(EntryW),
-      .DEPTH(SkidDepth)
+      .WIDTH(ENTRY_W),
+      .DEPTH(SKID_DEPTH)
   ) u_skid (
       .clk       (clk),
       .rst_n     (rst_n),

@@ -4,7 +4,7 @@ module nzc_dma_track
 #(
     parameter int unsigned NZC_NUM_CARRIERS = NZC_MAX_CARRIERS,
     parameter int unsigned TRACK_DEPTH = NZC_DMA_TRACK_DEPTH,
-    localparam int unsigned CarrierIdxW = NZC_NUM_CARRIERS > 1 ? $clog2(NZC_NUM_CARRIERS) : 1
+    localparam int unsigned CARRIER_IDX_W = NZC_NUM_CARRIERS > 1 ? $clog2(NZC_NUM_CARRIERS) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -14,7 +14,7 @@ module nzc_dma_track
     input logic [NZC_CARRIER_W-1:0] alloc_track_push_carrier,
     input logic                     alloc_track_push_record,
     input logic                     alloc_track_apply_valid,
-    input logic [  CarrierIdxW-1:0] alloc_track_apply_carrier,
+    input logic [CARRIER_IDX_W-1:0] alloc_track_apply_carrier,
     input logic                     alloc_track_apply_start,
 
     input nzc_ring_cfg_t [NZC_NUM_CARRIERS-1:0] regs_dma_ring,
@@ -38,9 +38,9 @@ module nzc_dma_track
 );
 
   localparam int unsigned CARRIERS = NZC_NUM_CARRIERS;
-  localparam int unsigned Depth = TRACK_DEPTH;
-  localparam int unsigned PtrW = $clog2(Depth);
-  localparam int unsigned CountW = $clog2(Depth + 1);
+  localparam int unsigned DEPTH = TRACK_DEPTH;
+  localparam int unsigned PTR_W = $clog2(DEPTH);
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
 
   logic bready_q;
   logic b_fire;
@@ -58,10 +58,10 @@ module nzc_dma_track
   assign b_fire = m_axi_bvalid && bready_q;
   assign b_error = m_axi_bresp[1];
 
-  logic [CARRIERS-1:0][Depth-1:0] kind_q;
-  logic [CARRIERS-1:0][PtrW-1:0] head_q;
-  logic [CARRIERS-1:0][CountW-1:0] count_q;
-  logic [CARRIERS-1:0][CountW-1:0] records_q;
+  logic [CARRIERS-1:0][DEPTH-1:0] kind_q;
+  logic [CARRIERS-1:0][PTR_W-1:0] head_q;
+  logic [CARRIERS-1:0][COUNT_W-1:0] count_q;
+  logic [CARRIERS-1:0][COUNT_W-1:0] records_q;
   logic [CARRIERS-1:0] halted_q;
   logic [CARRIERS-1:0][NZC_RING_IDX_W-1:0] wr_idx_q;
   logic [CARRIERS-1:0] error_q;
@@ -74,15 +74,15 @@ module nzc_dma_track
     logic pop_record;
     logic apply;
     logic commit;
-    logic [PtrW-1:0] tail;
+    logic [PTR_W-1:0] tail;
     logic [NZC_RING_IDX_W-1:0] wr_step;
 
     assign push = alloc_track_push_valid && alloc_track_push_carrier == NZC_CARRIER_W'(c);
     assign pop = b_fire && m_axi_bid == NZC_AXI_ID_W'(c) && count_q[c] != '0;
     assign pop_record = kind_q[c][head_q[c]];
-    assign apply = alloc_track_apply_valid && alloc_track_apply_carrier == CarrierIdxW'(c);
+    assign apply = alloc_track_apply_valid && alloc_track_apply_carrier == CARRIER_IDX_W'(c);
     assign commit = pop && pop_record && !b_error && !halted_q[c];
-    assign tail = head_q[c] + PtrW'(count_q[c]);
+    assign tail = head_q[c] + PTR_W'(count_q[c]);
     assign wr_step = wr_idx_q[c] + 1'b1 == regs_dma_ring[c].slots ? '0 : wr_idx_q[c] + 1'b1;
 
     // issue-order queue of burst kinds
@@ -142,7 +142,7 @@ module nzc_dma_track
 
     assign commit_vec[c] = commit;
     assign track_alloc_idle[c] = count_q[c] == '0;
-    assign track_alloc_full[c] = count_q[c] == CountW'(Depth);
+    assign track_alloc_full[c] = count_q[c] == COUNT_W'(DEPTH);
   end
 
   assign track_alloc_halted = halted_q;

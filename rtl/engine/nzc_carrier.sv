@@ -29,12 +29,12 @@ module nzc_carrier
     output logic           [    NZC_SAT_W-1:0] carrier_regs_sat
 );
 
-  localparam int unsigned Delay = 6;
-  localparam int unsigned CaptureCycle = 23;
-  localparam int unsigned CountW = 5;
-  localparam int unsigned StateWords = NZC_HAS_OQPSK ? 3 : 2;
-  localparam int unsigned LoadWords = 2 + StateWords;
-  localparam logic [2:0] GearTop = 3'd4;
+  localparam int unsigned DELAY = 6;
+  localparam int unsigned CAPTURE_CYCLE = 23;
+  localparam int unsigned COUNT_W = 5;
+  localparam int unsigned STATE_WORDS = NZC_HAS_OQPSK ? 3 : 2;
+  localparam int unsigned LOAD_WORDS = 2 + STATE_WORDS;
+  localparam logic [2:0] GEAR_TOP = 3'd4;
 
   typedef struct packed {
     logic valid;
@@ -65,7 +65,7 @@ module nzc_carrier
   // stream
   logic in_sample_en;
   logic in_token_en;
-  beat_ctl_t ctl_q[Delay];
+  beat_ctl_t ctl_q[DELAY];
   nzc_cplx_t sample_s1;
   nzc_cplx_t sample_s2;
   nzc_cplx_t sample_s3;
@@ -168,10 +168,10 @@ module nzc_carrier
   logic job_active_q;
   logic [NZC_CARRIER_W-1:0] job_carrier_q;
   logic capture_run_q;
-  logic [CountW-1:0] capture_count_q;
+  logic [COUNT_W-1:0] capture_count_q;
   logic capture_fire;
   logic close_run_q;
-  logic [CountW-1:0] close_count_q;
+  logic [COUNT_W-1:0] close_count_q;
   logic [NZC_CARRIER_W-1:0] close_carrier_q;
   logic close_fire;
   logic close_report_q;
@@ -216,7 +216,7 @@ module nzc_carrier
   // control delay line
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int i = 0; i < Delay; i++) begin
+      for (int i = 0; i < DELAY; i++) begin
         ctl_q[i] <= '0;
       end
     end else begin
@@ -227,7 +227,7 @@ module nzc_carrier
           sym: eq_carrier_sample.sym,
           evt: eq_carrier_sample.evt
       };
-      for (int i = 1; i < Delay; i++) begin
+      for (int i = 1; i < DELAY; i++) begin
         ctl_q[i] <= ctl_q[i-1];
       end
     end
@@ -660,7 +660,7 @@ module nzc_carrier
       if (ctx_carrier_rsp.dbe || (rsp_word.state_lock.timing && !load_timing_lock_q)) begin
         gear_q <= '0;
       end else begin
-        gear_q <= rsp_word.state_lock.gear > GearTop ? GearTop : rsp_word.state_lock.gear;
+        gear_q <= rsp_word.state_lock.gear > GEAR_TOP ? GEAR_TOP : rsp_word.state_lock.gear;
       end
     end else begin
       if (in_sample_en) begin
@@ -684,10 +684,10 @@ module nzc_carrier
   end
 
   // gear of the block estimate advances after every job that used it
-  assign gear_next = freq_used && gear_q != GearTop ? gear_q + 1'b1 : gear_q;
+  assign gear_next = freq_used && gear_q != GEAR_TOP ? gear_q + 1'b1 : gear_q;
 
   // capture of the finished job
-  assign capture_fire = capture_run_q && capture_count_q == CountW'(CaptureCycle - 1);
+  assign capture_fire = capture_run_q && capture_count_q == COUNT_W'(CAPTURE_CYCLE - 1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -704,7 +704,7 @@ module nzc_carrier
   end
 
   // close jobs touch no state and report saved after the same delay
-  assign close_fire = close_run_q && close_count_q == CountW'(CaptureCycle - 1);
+  assign close_fire = close_run_q && close_count_q == COUNT_W'(CAPTURE_CYCLE - 1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -731,7 +731,7 @@ module nzc_carrier
   end
 
   // loads: configuration 0 and 1, then state 0 and 1 unless fresh
-  assign load_count = load_fresh_q ? 3'd2 : 3'(LoadWords);
+  assign load_count = load_fresh_q ? 3'd2 : 3'(LOAD_WORDS);
   assign load_start = load_pending_q && !load_started_q && !capture_run_q;
   assign load_req   = load_started_q && load_issue_q < load_count;
 
@@ -802,7 +802,7 @@ module nzc_carrier
   end
 
   // saves of the captured state
-  assign save_last = save_issue_q == 2'(StateWords - 1);
+  assign save_last = save_issue_q == 2'(STATE_WORDS - 1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

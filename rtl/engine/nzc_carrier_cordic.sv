@@ -9,13 +9,13 @@ module nzc_carrier_cordic
     output logic      [15:0] out_angle
 );
 
-  localparam int unsigned Iterations = 11;
-  localparam int unsigned AxisW = 19;
-  localparam int unsigned AngleW = 16;
+  localparam int unsigned ITERATIONS = 11;
+  localparam int unsigned AXIS_W = 19;
+  localparam int unsigned ANGLE_W = 16;
 
-  typedef logic signed [AxisW-1:0] axis_t;
+  typedef logic signed [AXIS_W-1:0] axis_t;
 
-  function automatic logic [AngleW-1:0] atan_step(input int unsigned i);
+  function automatic logic [ANGLE_W-1:0] atan_step(input int unsigned i);
     case (i)
       0: atan_step = 16'd8192;
       1: atan_step = 16'd4836;
@@ -31,10 +31,10 @@ module nzc_carrier_cordic
     endcase
   endfunction
 
-  logic valid_q[Iterations+1];
-  axis_t x_q[Iterations+1];
-  axis_t y_q[Iterations+1];
-  logic [AngleW-1:0] angle_q[Iterations+1];
+  logic valid_q[ITERATIONS+1];
+  axis_t x_q[ITERATIONS+1];
+  axis_t y_q[ITERATIONS+1];
+  logic [ANGLE_W-1:0] angle_q[ITERATIONS+1];
 
   // half-plane fold
   always_ff @(posedge clk or negedge rst_n) begin
@@ -48,19 +48,19 @@ module nzc_carrier_cordic
   always_ff @(posedge clk) begin
     if (in_valid) begin
       if (in_sample.re < 0) begin
-        x_q[0] <= -AxisW'(in_sample.re);
-        y_q[0] <= -AxisW'(in_sample.im);
+        x_q[0] <= -AXIS_W'(in_sample.re);
+        y_q[0] <= -AXIS_W'(in_sample.im);
         angle_q[0] <= 16'd32768;
       end else begin
-        x_q[0] <= AxisW'(in_sample.re);
-        y_q[0] <= AxisW'(in_sample.im);
+        x_q[0] <= AXIS_W'(in_sample.re);
+        y_q[0] <= AXIS_W'(in_sample.im);
         angle_q[0] <= '0;
       end
     end
   end
 
   // vectoring iterations, one per stage
-  for (genvar i = 0; i < Iterations; i++) begin : g_iter
+  for (genvar i = 0; i < ITERATIONS; i++) begin : g_iter
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         valid_q[i+1] <= 1'b0;
@@ -71,7 +71,7 @@ module nzc_carrier_cordic
 
     always_ff @(posedge clk) begin
       if (valid_q[i]) begin
-        if (!y_q[i][AxisW-1]) begin
+        if (!y_q[i][AXIS_W-1]) begin
           x_q[i+1] <= x_q[i] + (y_q[i] >>> i);
           y_q[i+1] <= y_q[i] - (x_q[i] >>> i);
           angle_q[i+1] <= angle_q[i] + atan_step(i);
@@ -84,7 +84,7 @@ module nzc_carrier_cordic
     end
   end
 
-  assign out_valid = valid_q[Iterations];
-  assign out_angle = angle_q[Iterations];
+  assign out_valid = valid_q[ITERATIONS];
+  assign out_angle = angle_q[ITERATIONS];
 
 endmodule

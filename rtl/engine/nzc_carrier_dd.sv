@@ -18,8 +18,8 @@ module nzc_carrier_dd
     output logic        [              1:0] err_sat
 );
 
-  localparam logic [14:0] TanEighth = 15'd27146;
-  localparam logic [14:0] CosQuarter = 15'd23170;
+  localparam logic [14:0] TAN_EIGHTH = 15'd27146;
+  localparam logic [14:0] COS_QUARTER = 15'd23170;
 
   // rotation of the sample, carried to the decision
   logic [1:0] rot_valid_q;
@@ -103,7 +103,7 @@ module nzc_carrier_dd
     if (!rst_n) begin
       ref_diag_q <= '0;
     end else begin
-      ref_diag_q <= 15'((30'(cfg_ref) * 30'(CosQuarter) + 30'd16384) >> 15);
+      ref_diag_q <= 15'((30'(cfg_ref) * 30'(COS_QUARTER) + 30'd16384) >> 15);
     end
   end
 
@@ -125,8 +125,8 @@ module nzc_carrier_dd
       sin_s7 <= sin_s6;
       abs_re_s7 <= abs_re_s6;
       abs_im_s7 <= abs_im_s6;
-      tan_re_s7 <= 32'(abs_re_s6) * 32'(TanEighth);
-      tan_im_s7 <= 32'(abs_im_s6) * 32'(TanEighth);
+      tan_re_s7 <= 32'(abs_re_s6) * 32'(TAN_EIGHTH);
+      tan_im_s7 <= 32'(abs_im_s6) * 32'(TAN_EIGHTH);
     end
   end
 

@@ -17,7 +17,7 @@ module nzc_carrier_drop
     output logic       save_low
 );
 
-  localparam logic [5:0] WindowEnd = 6'd55;
+  localparam logic [5:0] WINDOW_END = 6'd55;
 
   logic [7:0] sym_index_q;
   logic [6:0] count_q;
@@ -27,7 +27,7 @@ module nzc_carrier_drop
   logic low_now;
 
   assign count_next = count_q + 7'(sym_good);
-  assign window_end = sym_index_q[5:0] == WindowEnd;
+  assign window_end = sym_index_q[5:0] == WINDOW_END;
   assign low_now = count_next < cfg_drop_thr;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -18,18 +18,18 @@ module nzc_carrier_freq
     output logic               freq_used
 );
 
-  localparam int unsigned HistDepth = 8;
-  localparam int unsigned CountW = 9;
-  localparam logic [CountW-1:0] BlockLast = 9'd239;
-  localparam int unsigned SumW = 24;
-  localparam int unsigned PowerW = 32;
-  localparam logic [2:0] GearLagTop = 3'd3;
+  localparam int unsigned HIST_DEPTH = 8;
+  localparam int unsigned COUNT_W = 9;
+  localparam logic [COUNT_W-1:0] BLOCK_LAST = 9'd239;
+  localparam int unsigned SUM_W = 24;
+  localparam int unsigned POWER_W = 32;
+  localparam logic [2:0] GEAR_LAG_TOP = 3'd3;
 
-  logic [15:0] hist_q[HistDepth];
-  logic [CountW-1:0] count_q;
+  logic [15:0] hist_q[HIST_DEPTH];
+  logic [COUNT_W-1:0] count_q;
   logic [1:0] lag_shift;
   logic settle_shift;
-  logic [CountW-1:0] lag;
+  logic [COUNT_W-1:0] lag;
   logic [15:0] lag_angle;
   logic [15:0] diff;
   logic [15:5] diff_s1;
@@ -38,8 +38,8 @@ module nzc_carrier_freq
   logic signed [15:0] sin_value;
   logic signed [15:0] cos_s3;
   logic signed [15:0] sin_s3;
-  logic signed [SumW-1:0] sum_re_q;
-  logic signed [SumW-1:0] sum_im_q;
+  logic signed [SUM_W-1:0] sum_re_q;
+  logic signed [SUM_W-1:0] sum_im_q;
   logic use_s1;
   logic use_s2;
   logic use_s3;
@@ -58,17 +58,17 @@ module nzc_carrier_freq
   logic [5:0] corr_shift;
   logic estimate_s5;
   logic estimate_s6;
-  logic signed [PowerW-1:0] wide_re;
-  logic signed [PowerW-1:0] wide_im;
-  logic [PowerW-1:0] square_re_s5;
-  logic [PowerW-1:0] square_im_s5;
-  logic [PowerW-1:0] power_s6;
+  logic signed [POWER_W-1:0] wide_re;
+  logic signed [POWER_W-1:0] wide_im;
+  logic [POWER_W-1:0] square_re_s5;
+  logic [POWER_W-1:0] square_im_s5;
+  logic [POWER_W-1:0] power_s6;
   logic power_ok;
 
   // lags 1, 2, 4, 8 and 8 for gears 0 to 4, gear 4 at half the gain
-  assign lag_shift = gear > GearLagTop ? 2'd3 : gear[1:0];
-  assign settle_shift = gear > GearLagTop;
-  assign lag = CountW'(1) << lag_shift;
+  assign lag_shift = gear > GEAR_LAG_TOP ? 2'd3 : gear[1:0];
+  assign settle_shift = gear > GEAR_LAG_TOP;
+  assign lag = COUNT_W'(1) << lag_shift;
   assign lag_angle = hist_q[3'((4'd1<<lag_shift)-4'd1)];
   assign diff = (sym_angle - lag_angle) << mod_order;
 
@@ -90,7 +90,7 @@ module nzc_carrier_freq
   always_ff @(posedge clk) begin
     if (sym_valid) begin
       hist_q[0] <= sym_angle;
-      for (int i = 1; i < HistDepth; i++) begin
+      for (int i = 1; i < HIST_DEPTH; i++) begin
         hist_q[i] <= hist_q[i-1];
       end
     end
@@ -103,8 +103,8 @@ module nzc_carrier_freq
       last_s1 <= 1'b0;
       lock_s1 <= 1'b0;
     end else begin
-      use_s1  <= sym_valid && count_q >= lag && count_q <= BlockLast;
-      last_s1 <= sym_valid && count_q == BlockLast;
+      use_s1  <= sym_valid && count_q >= lag && count_q <= BLOCK_LAST;
+      last_s1 <= sym_valid && count_q == BLOCK_LAST;
       lock_s1 <= lock;
     end
   end
@@ -172,8 +172,8 @@ module nzc_carrier_freq
         sum_re_q <= '0;
         sum_im_q <= '0;
       end else if (use_s3) begin
-        sum_re_q <= sum_re_q + SumW'(cos_s3);
-        sum_im_q <= sum_im_q + SumW'(sin_s3);
+        sum_re_q <= sum_re_q + SUM_W'(cos_s3);
+        sum_im_q <= sum_im_q + SUM_W'(sin_s3);
       end
       last_s4 <= last_s3;
       lock_s4 <= lock_s3;
@@ -181,7 +181,7 @@ module nzc_carrier_freq
   end
 
   // angle of the block sum, only while the loop is not locked
-  assign estimate_in = '{re: sum_re_q[SumW-1:8], im: sum_im_q[SumW-1:8]};
+  assign estimate_in = '{re: sum_re_q[SUM_W-1:8], im: sum_im_q[SUM_W-1:8]};
   assign estimate_en = last_s4 && cfg_blk_en && !lock_s4 && (estimate_in.re != '0
       || estimate_in.im != '0);
 
@@ -205,8 +205,8 @@ module nzc_carrier_freq
     end
   end
 
-  assign wide_re = PowerW'(estimate_in.re);
-  assign wide_im = PowerW'(estimate_in.im);
+  assign wide_re = POWER_W'(estimate_in.re);
+  assign wide_im = POWER_W'(estimate_in.im);
 
   always_ff @(posedge clk) begin
     if (estimate_en) begin

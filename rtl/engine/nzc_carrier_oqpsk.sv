@@ -25,19 +25,19 @@ module nzc_carrier_oqpsk
     output logic                                err_sat
 );
 
-  localparam int unsigned PositionW = 9;
-  localparam logic [PositionW-1:0] FirstError = 9'd3;
-  localparam logic [PositionW-1:0] LastError = 9'd487;
-  localparam int unsigned FbDelay = 5;
-  localparam int unsigned ProdW = 2 * NZC_SAMPLE_W + 1;
-  localparam int unsigned SwapDelay = 8;
+  localparam int unsigned POSITION_W = 9;
+  localparam logic [POSITION_W-1:0] FIRST_ERROR = 9'd3;
+  localparam logic [POSITION_W-1:0] LAST_ERROR = 9'd487;
+  localparam int unsigned FB_DELAY = 5;
+  localparam int unsigned PROD_W = 2 * NZC_SAMPLE_W + 1;
+  localparam int unsigned SWAP_DELAY = 8;
 
   // derotated samples of the last four positions
   nzc_cplx_t hist1_q;
   nzc_cplx_t hist2_q;
   nzc_cplx_t hist3_q;
   nzc_sample_t hist4_re_q;
-  logic [PositionW-1:0] position_q;
+  logic [POSITION_W-1:0] position_q;
   logic take;
   // reserved bits of the history word are not read
   /* verilator lint_off UNUSEDSIGNAL */
@@ -62,8 +62,8 @@ module nzc_carrier_oqpsk
   // rail swap of the output pairing
   logic swap_q;
   logic swap_target_q;
-  logic [SwapDelay-1:0] swap_pending_q;
-  logic [SwapDelay-1:0] half_pending_q;
+  logic [SWAP_DELAY-1:0] swap_pending_q;
+  logic [SWAP_DELAY-1:0] half_pending_q;
   logic half_land;
 
   // error and metric pipeline
@@ -74,15 +74,15 @@ module nzc_carrier_oqpsk
   nzc_sample_t mid_q_s7;
   logic signed [NZC_TIMING_METRIC_W-1:0] metric_s7;
   logic valid_s8;
-  logic signed [ProdW-1:0] prod_i_s8;
-  logic signed [ProdW-1:0] prod_q_s8;
+  logic signed [PROD_W-1:0] prod_i_s8;
+  logic signed [PROD_W-1:0] prod_q_s8;
   logic signed [NZC_TIMING_METRIC_W-1:0] metric_s8;
-  logic signed [ProdW-15:0] round_s8;
+  logic signed [PROD_W-15:0] round_s8;
   logic sat_s8;
   logic valid_s9;
   nzc_timing_fb_t fb_s9;
-  logic [FbDelay-1:0] fb_valid_q;
-  nzc_timing_fb_t fb_q[FbDelay];
+  logic [FB_DELAY-1:0] fb_valid_q;
+  nzc_timing_fb_t fb_q[FB_DELAY];
 
   function automatic logic [NZC_SAMPLE_W:0] magnitude(input nzc_sample_t value);
     return value < 0 ? (NZC_SAMPLE_W + 1)'(-(NZC_SAMPLE_W + 1)'(value)) : (NZC_SAMPLE_W + 1)'(value);
@@ -139,19 +139,19 @@ module nzc_carrier_oqpsk
       swap_pending_q <= '0;
       half_pending_q <= '0;
     end else begin
-      swap_pending_q <= {swap_pending_q[SwapDelay-2:0], oqpsk && swap_fb};
-      half_pending_q <= {half_pending_q[SwapDelay-2:0], oqpsk && half_fb};
+      swap_pending_q <= {swap_pending_q[SWAP_DELAY-2:0], oqpsk && swap_fb};
+      half_pending_q <= {half_pending_q[SWAP_DELAY-2:0], oqpsk && half_fb};
       if (oqpsk && swap_fb) begin
         swap_target_q <= !swap_target_q;
       end
-      if (swap_pending_q[SwapDelay-1]) begin
+      if (swap_pending_q[SWAP_DELAY-1]) begin
         swap_q <= !swap_q;
       end
     end
   end
 
   assign swap_target = swap_target_q;
-  assign half_land = half_pending_q[SwapDelay-1];
+  assign half_land = half_pending_q[SWAP_DELAY-1];
 
   // swapped pairing, the Q centre turned onto the I rail and the next I centre onto the Q rail
   assign swap_sat = oqpsk && swap_q && sample_valid_s6 && z_s6.re == -16'sd32768;
@@ -201,8 +201,8 @@ module nzc_carrier_oqpsk
   assign save_word = oqpsk ? NZC_CTX_WORD_W'(save_history) : '0;
 
   // stage 7: rail differences and the lock metric
-  assign take = oqpsk && sample_valid_s6 && sample_sym_s6 && position_q >= FirstError
-      && position_q <= LastError;
+  assign take = oqpsk && sample_valid_s6 && sample_sym_s6 && position_q >= FIRST_ERROR
+      && position_q <= LAST_ERROR;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -244,9 +244,9 @@ module nzc_carrier_oqpsk
   end
 
   // stage 9: rounded sum, saturated to the error format of nzc_timing
-  assign round_s8 = (ProdW - 14)'(((ProdW + 2)'(prod_i_s8) + (ProdW + 2)'(prod_q_s8)
-      + (ProdW + 2)'(1 << 15)) >>> 16);
-  assign sat_s8 = round_s8 > (ProdW - 14)'(32767) || round_s8 < -(ProdW - 14)'(32768);
+  assign round_s8 = (PROD_W - 14)'(((PROD_W + 2)'(prod_i_s8) + (PROD_W + 2)'(prod_q_s8)
+      + (PROD_W + 2)'(1 << 15)) >>> 16);
+  assign sat_s8 = round_s8 > (PROD_W - 14)'(32767) || round_s8 < -(PROD_W - 14)'(32768);
 
   always_ff @(posedge clk) begin
     if (valid_s8) begin
@@ -269,7 +269,7 @@ module nzc_carrier_oqpsk
     if (!rst_n) begin
       fb_valid_q <= '0;
     end else begin
-      fb_valid_q <= {fb_valid_q[FbDelay-2:0], valid_s9};
+      fb_valid_q <= {fb_valid_q[FB_DELAY-2:0], valid_s9};
     end
   end
 
@@ -277,14 +277,14 @@ module nzc_carrier_oqpsk
     if (valid_s9) begin
       fb_q[0] <= fb_s9;
     end
-    for (int stage = 1; stage < FbDelay; stage++) begin
+    for (int stage = 1; stage < FB_DELAY; stage++) begin
       if (fb_valid_q[stage-1]) begin
         fb_q[stage] <= fb_q[stage-1];
       end
     end
   end
 
-  assign carrier_timing_fb_valid = fb_valid_q[FbDelay-1];
-  assign carrier_timing_fb = fb_q[FbDelay-1];
+  assign carrier_timing_fb_valid = fb_valid_q[FB_DELAY-1];
+  assign carrier_timing_fb = fb_q[FB_DELAY-1];
 
 endmodule

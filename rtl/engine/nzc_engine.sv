@@ -43,21 +43,21 @@ module nzc_engine
     output logic            [NZC_SAT_SOURCES-1:0][NZC_SAT_W-1:0] engine_regs_sat
 );
 
-  localparam int unsigned LeadIdxW = 12;
-  localparam int unsigned SlotW = 10;
-  localparam int unsigned Carriers = NZC_MAX_CARRIERS;
-  localparam int unsigned Stages = 5;
-  localparam int unsigned StageMf = 0;
-  localparam int unsigned StageTiming = 1;
-  localparam int unsigned StageEq = 2;
-  localparam int unsigned StageCarrier = 3;
-  localparam int unsigned StageFrame = 4;
+  localparam int unsigned LEAD_IDX_W = 12;
+  localparam int unsigned SLOT_W = 10;
+  localparam int unsigned CARRIERS = NZC_MAX_CARRIERS;
+  localparam int unsigned STAGES = 5;
+  localparam int unsigned STAGE_MF = 0;
+  localparam int unsigned STAGE_TIMING = 1;
+  localparam int unsigned STAGE_EQ = 2;
+  localparam int unsigned STAGE_CARRIER = 3;
+  localparam int unsigned STAGE_FRAME = 4;
 
   // job queue and slot
   logic queue_valid_q;
   nzc_job_t queue_job_q;
   logic in_slot_q;
-  logic [SlotW-1:0] slot_q;
+  logic [SLOT_W-1:0] slot_q;
   logic start;
   logic mf_engine_fetch_done;
   logic timing_engine_fetch_done;
@@ -65,11 +65,11 @@ module nzc_engine
   // stage 1 to 2
   nzc_mod_e mf_timing_modulation;
   logic mf_timing_ctx_lost;
-  logic [LeadIdxW-1:0] timing_mf_index;
+  logic [LEAD_IDX_W-1:0] timing_mf_index;
   nzc_cplx_t [3:0] mf_timing_window;
   // read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [LeadIdxW-1:0] mf_timing_count;
+  logic [LEAD_IDX_W-1:0] mf_timing_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // stage 2 out
@@ -102,9 +102,9 @@ module nzc_engine
   logic [NZC_CARRIER_W-1:0] carrier_engine_saved_carrier;
   logic frame_engine_saved_valid;
   logic [NZC_CARRIER_W-1:0] frame_engine_saved_carrier;
-  logic [Stages-1:0][Carriers-1:0] saved_q;
-  logic [Carriers-1:0] saved_all;
-  logic [Carriers-1:0] release_pick;
+  logic [STAGES-1:0][CARRIERS-1:0] saved_q;
+  logic [CARRIERS-1:0] saved_all;
+  logic [CARRIERS-1:0] release_pick;
 
   // saturation
   logic [NZC_SAT_W-1:0] mf_regs_sat;
@@ -137,8 +137,8 @@ module nzc_engine
       slot_q <= '0;
     end else if (start) begin
       in_slot_q <= 1'b1;
-      slot_q <= SlotW'(1);
-    end else if (in_slot_q && slot_q == SlotW'(NZC_JOB_CYCLES - 1)) begin
+      slot_q <= SLOT_W'(1);
+    end else if (in_slot_q && slot_q == SLOT_W'(NZC_JOB_CYCLES - 1)) begin
       in_slot_q <= 1'b0;
     end else if (in_slot_q) begin
       slot_q <= slot_q + 1'b1;
@@ -150,7 +150,7 @@ module nzc_engine
 
   // stage 1
   nzc_mf #(
-      .LEAD_IDX_W(LeadIdxW)
+      .LEAD_IDX_W(LEAD_IDX_W)
   ) u_mf (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -180,7 +180,7 @@ module nzc_engine
   // stage 2
   nzc_timing #(
       .NZC_HAS_OQPSK(NZC_HAS_OQPSK),
-      .LEAD_IDX_W   (LeadIdxW)
+      .LEAD_IDX_W   (LEAD_IDX_W)
   ) u_timing (
       .clk                        (clk),
       .rst_n                      (rst_n),
@@ -299,8 +299,8 @@ module nzc_engine
   );
 
   // release once every stage has saved the carrier; without the equalizer its bit is not waited for
-  assign saved_all = saved_q[StageMf] & saved_q[StageTiming] & (saved_q[StageEq] | {Carriers{!NZC_HAS_EQ}})
-      & saved_q[StageCarrier] & saved_q[StageFrame];
+  assign saved_all = saved_q[STAGE_MF] & saved_q[STAGE_TIMING] & (saved_q[STAGE_EQ] | {CARRIERS{!NZC_HAS_EQ}})
+      & saved_q[STAGE_CARRIER] & saved_q[STAGE_FRAME];
   assign release_pick = saved_all & (~saved_all + 1'b1);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -310,30 +310,30 @@ module nzc_engine
       engine_sched_release_carrier <= '0;
     end else begin
       engine_sched_release_valid <= |saved_all;
-      for (int carrier = 0; carrier < Carriers; carrier++) begin
+      for (int carrier = 0; carrier < CARRIERS; carrier++) begin
         if (release_pick[carrier]) begin
           engine_sched_release_carrier <= NZC_CARRIER_W'(carrier);
         end
         if (release_pick[carrier]) begin
-          for (int stage = 0; stage < Stages; stage++) begin
+          for (int stage = 0; stage < STAGES; stage++) begin
             saved_q[stage][carrier] <= 1'b0;
           end
         end
       end
       if (mf_engine_saved_valid) begin
-        saved_q[StageMf][mf_engine_saved_carrier] <= 1'b1;
+        saved_q[STAGE_MF][mf_engine_saved_carrier] <= 1'b1;
       end
       if (timing_engine_saved_valid) begin
-        saved_q[StageTiming][timing_engine_saved_carrier] <= 1'b1;
+        saved_q[STAGE_TIMING][timing_engine_saved_carrier] <= 1'b1;
       end
       if (eq_engine_saved_valid) begin
-        saved_q[StageEq][eq_engine_saved_carrier] <= 1'b1;
+        saved_q[STAGE_EQ][eq_engine_saved_carrier] <= 1'b1;
       end
       if (carrier_engine_saved_valid) begin
-        saved_q[StageCarrier][carrier_engine_saved_carrier] <= 1'b1;
+        saved_q[STAGE_CARRIER][carrier_engine_saved_carrier] <= 1'b1;
       end
       if (frame_engine_saved_valid) begin
-        saved_q[StageFrame][frame_engine_saved_carrier] <= 1'b1;
+        saved_q[STAGE_FRAME][frame_engine_saved_carrier] <= 1'b1;
       end
     end
   end

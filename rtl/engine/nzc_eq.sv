@@ -24,24 +24,24 @@ module nzc_eq
     output logic         [    NZC_SAT_W-1:0] eq_regs_sat
 );
 
-  localparam int unsigned Taps = NZC_EQ_TAPS;
-  localparam int unsigned TapW = 21;
-  localparam int unsigned Line = 33;
-  localparam int unsigned OffsetW = 5;
-  localparam int unsigned PosW = 10;
-  localparam int unsigned CfgWords = 2;
-  localparam int unsigned StateWords = 13;
-  localparam int unsigned TagDepth = NZC_EQ_LATENCY + NZC_EQ_ERR_DELAY;
-  localparam int unsigned CaptureCycle = 17;
-  localparam int unsigned CheckStage = 6;
-  localparam int unsigned CmaStage = 9;
-  localparam int unsigned CmaDelay = 5;
-  localparam int unsigned LastSlot = NZC_JOB_OUTPUTS - NZC_EQ_ERR_DELAY - 1;
-  localparam int unsigned LateSlot = NZC_JOB_OUTPUTS - 1 - 2 * NZC_EQ_LATENCY - 2;
-  localparam int unsigned HalfSpan = 256;
-  localparam int unsigned PowerSpan = 224;
-  localparam int unsigned DropAfter = 8;
-  localparam logic [TapW-1:0] TapOne = TapW'(1 << 18);
+  localparam int unsigned TAPS = NZC_EQ_TAPS;
+  localparam int unsigned TAP_W = 21;
+  localparam int unsigned LINE = 33;
+  localparam int unsigned OFFSET_W = 5;
+  localparam int unsigned POS_W = 10;
+  localparam int unsigned CFG_WORDS = 2;
+  localparam int unsigned STATE_WORDS = 13;
+  localparam int unsigned TAG_DEPTH = NZC_EQ_LATENCY + NZC_EQ_ERR_DELAY;
+  localparam int unsigned CAPTURE_CYCLE = 17;
+  localparam int unsigned CHECK_STAGE = 6;
+  localparam int unsigned CMA_STAGE = 9;
+  localparam int unsigned CMA_DELAY = 5;
+  localparam int unsigned LAST_SLOT = NZC_JOB_OUTPUTS - NZC_EQ_ERR_DELAY - 1;
+  localparam int unsigned LATE_SLOT = NZC_JOB_OUTPUTS - 1 - 2 * NZC_EQ_LATENCY - 2;
+  localparam int unsigned HALF_SPAN = 256;
+  localparam int unsigned POWER_SPAN = 224;
+  localparam int unsigned DROP_AFTER = 8;
+  localparam logic [TAP_W-1:0] TAP_ONE = TAP_W'(1 << 18);
 
   typedef struct packed {
     logic valid;
@@ -53,7 +53,7 @@ module nzc_eq
 
   typedef struct packed {
     logic sample;
-    logic [PosW-1:0] pos;
+    logic [POS_W-1:0] pos;
   } tag_t;
 
   typedef struct packed {
@@ -75,8 +75,8 @@ module nzc_eq
   logic in_token_en;
   logic in_last_en;
   beat_ctl_t ctl_q[NZC_EQ_LATENCY-1];
-  tag_t tag_q[TagDepth];
-  logic [PosW-1:0] pos_q;
+  tag_t tag_q[TAG_DEPTH];
+  logic [POS_W-1:0] pos_q;
   nzc_token_t token_q;
   logic out_valid_q;
   nzc_stage_t out_q;
@@ -86,14 +86,14 @@ module nzc_eq
   nzc_cplx_t filter_sample;
   logic [1:0] filter_sat;
   logic [34:0] energy;
-  nzc_cplx_t [Taps-1:0] window;
-  nzc_cplx_t [Taps-2:0] line_head;
-  logic [OffsetW-1:0] window_offset;
-  logic [Taps-1:0][1:0][TapW-1:0] taps;
+  nzc_cplx_t [TAPS-1:0] window;
+  nzc_cplx_t [TAPS-2:0] line_head;
+  logic [OFFSET_W-1:0] window_offset;
+  logic [TAPS-1:0][1:0][TAP_W-1:0] taps;
   logic taps_set;
-  logic [Taps-1:0][1:0][TapW-1:0] taps_set_value;
-  logic [Taps-1:0][1:0][TapW-1:0] taps_centre;
-  logic [Taps-1:0][1:0][TapW-1:0] taps_staged;
+  logic [TAPS-1:0][1:0][TAP_W-1:0] taps_set_value;
+  logic [TAPS-1:0][1:0][TAP_W-1:0] taps_centre;
+  logic [TAPS-1:0][1:0][TAP_W-1:0] taps_staged;
   logic taps_clamped;
   logic power_valid;
   logic [23:0] power;
@@ -111,13 +111,13 @@ module nzc_eq
   logic signed [31:0] cma_round_im_q;
   logic signed [31:0] cma_shift_re;
   logic signed [31:0] cma_shift_im;
-  nzc_cplx_t cma_err_q[CmaDelay+1];
+  nzc_cplx_t cma_err_q[CMA_DELAY+1];
 
   // slots
   tag_t arrive_tag;
   logic arrive_slot;
   logic arr_valid_q;
-  logic [PosW-1:0] arr_pos_q;
+  logic [POS_W-1:0] arr_pos_q;
   logic arr_err_valid_q;
   logic arr_dd_q;
   nzc_cplx_t arr_err_q;
@@ -148,19 +148,19 @@ module nzc_eq
   logic [7:0] run_nd_q;
   logic [15:0] div_count_q;
   logic drop_active_q;
-  logic [PosW-1:0] drop_high_q;
+  logic [POS_W-1:0] drop_high_q;
 
   // divergence
   logic check;
   logic div_q;
   logic div_out_q;
-  logic [PosW-1:0] div_pos_q;
+  logic [POS_W-1:0] div_pos_q;
   logic [31:0] power_sum_q;
 
   // context
   logic activate;
-  nzc_eq_ctx_word_t [CfgWords+StateWords-1:0] staged_words;
-  nzc_cplx_t [Taps-2:0] staged_line;
+  nzc_eq_ctx_word_t [CFG_WORDS+STATE_WORDS-1:0] staged_words;
+  nzc_cplx_t [TAPS-2:0] staged_line;
   logic staged_initial;
   logic staged_oqpsk;
   // read by the bound checker only
@@ -170,9 +170,9 @@ module nzc_eq
   logic capture_run_q;
   logic [4:0] capture_count_q;
   logic capture_fire;
-  nzc_eq_ctx_word_t [StateWords-1:0] save_words;
-  logic [8*3*TapW-1:0] taps_flat;
-  logic [8*3*TapW-1:0] staged_flat;
+  nzc_eq_ctx_word_t [STATE_WORDS-1:0] save_words;
+  logic [8*3*TAP_W-1:0] taps_flat;
+  logic [8*3*TAP_W-1:0] staged_flat;
 
   // the error's carrier field is checked by the bound checker
   logic [NZC_CARRIER_W-1:0] unused_err_carrier;
@@ -215,12 +215,12 @@ module nzc_eq
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int i = 0; i < TagDepth; i++) begin
+      for (int i = 0; i < TAG_DEPTH; i++) begin
         tag_q[i] <= '0;
       end
     end else begin
       tag_q[0] <= '{sample : in_sample_en, pos: pos_q};
-      for (int i = 1; i < TagDepth; i++) begin
+      for (int i = 1; i < TAG_DEPTH; i++) begin
         tag_q[i] <= tag_q[i-1];
       end
     end
@@ -234,9 +234,9 @@ module nzc_eq
 
   // filter
   nzc_eq_filter #(
-      .TAP_W   (TapW),
-      .LINE    (Line),
-      .OFFSET_W(OffsetW)
+      .TAP_W   (TAP_W),
+      .LINE    (LINE),
+      .OFFSET_W(OFFSET_W)
   ) u_filter (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -283,40 +283,40 @@ module nzc_eq
 
   // cma error from the output, ready when the carrier's error would arrive
   always_ff @(posedge clk) begin
-    if (tag_q[CmaStage].sample) begin
+    if (tag_q[CMA_STAGE].sample) begin
       cma_square_q[0] <= 31'(out_q.data.re * out_q.data.re);
       cma_square_q[1] <= 31'(out_q.data.im * out_q.data.im);
       cma_y_q[0] <= out_q.data;
     end
-    if (tag_q[CmaStage+1].sample) begin
+    if (tag_q[CMA_STAGE+1].sample) begin
       cma_power_q <= 32'(cma_square_q[0]) + 32'(cma_square_q[1]);
       cma_y_q[1]  <= cma_y_q[0];
     end
-    if (tag_q[CmaStage+2].sample) begin
+    if (tag_q[CMA_STAGE+2].sample) begin
       cma_diff_q <= $signed({1'b0, cfg_q.cma_r2}) - $signed({1'b0, cma_power_q});
       cma_y_q[2] <= cma_y_q[1];
     end
-    if (tag_q[CmaStage+3].sample) begin
+    if (tag_q[CMA_STAGE+3].sample) begin
       cma_scale_q <= cma_diff_shift > 33'sd32767 ? 16'sd32767
           : (cma_diff_shift < -33'sd32768 ? -16'sd32768 : cma_diff_shift[15:0]);
       cma_y_q[3] <= cma_y_q[2];
     end
-    if (tag_q[CmaStage+4].sample) begin
+    if (tag_q[CMA_STAGE+4].sample) begin
       cma_prod_re_q <= cma_y_q[3].re * cma_scale_q;
       cma_prod_im_q <= cma_y_q[3].im * cma_scale_q;
     end
-    if (tag_q[CmaStage+5].sample) begin
+    if (tag_q[CMA_STAGE+5].sample) begin
       cma_round_re_q <= cma_prod_re_q + 32'sd16384;
       cma_round_im_q <= cma_prod_im_q + 32'sd16384;
     end
-    if (tag_q[CmaStage+6].sample) begin
+    if (tag_q[CMA_STAGE+6].sample) begin
       cma_err_q[0].re <= cma_shift_re > 32'sd32767 ? 16'sd32767
           : (cma_shift_re < -32'sd32768 ? -16'sd32768 : cma_shift_re[15:0]);
       cma_err_q[0].im <= cma_shift_im > 32'sd32767 ? 16'sd32767
           : (cma_shift_im < -32'sd32768 ? -16'sd32768 : cma_shift_im[15:0]);
     end
-    for (int i = 1; i <= CmaDelay; i++) begin
-      if (tag_q[CmaStage+6+i].sample) begin
+    for (int i = 1; i <= CMA_DELAY; i++) begin
+      if (tag_q[CMA_STAGE+6+i].sample) begin
         cma_err_q[i] <= cma_err_q[i-1];
       end
     end
@@ -327,8 +327,8 @@ module nzc_eq
   assign cma_shift_im = cma_round_im_q >>> 15;
 
   // slot arrival, twelve cycles after the sample left
-  assign arrive_tag = tag_q[TagDepth-1];
-  assign arrive_slot = arrive_tag.sample && arrive_tag.pos <= PosW'(LastSlot)
+  assign arrive_tag = tag_q[TAG_DEPTH-1];
+  assign arrive_slot = arrive_tag.sample && arrive_tag.pos <= POS_W'(LAST_SLOT)
       && (oqpsk_q || arrive_tag.pos[0])
       && !(drop_active_q && arrive_tag.pos <= drop_high_q) && !div_q;
 
@@ -355,7 +355,7 @@ module nzc_eq
       arr_dd_q <= carrier_eq_err.dd;
       arr_err_q <= carrier_eq_err.err;
       arr_hold_q <= err_doubtful;
-      arr_cma_q <= cma_err_q[CmaDelay];
+      arr_cma_q <= cma_err_q[CMA_DELAY];
     end
   end
 
@@ -371,11 +371,11 @@ module nzc_eq
   assign update_dd = mode_next && arr_err_valid_q && arr_dd_q;
   assign update_cma = !mode_next && cfg_q.cma_en && arr_pos_q[0] && !oqpsk_q;
   assign slot_valid = arr_valid_q && (update_dd || update_cma);
-  assign window_offset = arr_pos_q <= PosW'(LateSlot) ? OffsetW'(2 * NZC_EQ_LATENCY + 2)
-      : OffsetW'(PosW'(NZC_JOB_OUTPUTS - 1) - arr_pos_q);
+  assign window_offset = arr_pos_q <= POS_W'(LATE_SLOT) ? OFFSET_W'(2 * NZC_EQ_LATENCY + 2)
+      : OFFSET_W'(POS_W'(NZC_JOB_OUTPUTS - 1) - arr_pos_q);
 
   nzc_eq_update #(
-      .TAP_W(TapW)
+      .TAP_W(TAP_W)
   ) u_update (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -383,7 +383,7 @@ module nzc_eq
       .slot_hold     (update_dd && arr_hold_q),
       .slot_err      (update_dd ? arr_err_q : arr_cma_q),
       .slot_shift    (update_dd ? cfg_q.mu_dd : cfg_q.mu_cma),
-      .slot_counted  (arr_pos_q[7:0] < 8'(PowerSpan)),
+      .slot_counted  (arr_pos_q[7:0] < 8'(POWER_SPAN)),
       .slot_window   (window),
       .flush         (div_q),
       .taps_set      (taps_set),
@@ -395,7 +395,7 @@ module nzc_eq
   );
 
   // divergence checks at the ends of the two halves
-  assign check = tag_q[CheckStage].sample && tag_q[CheckStage].pos[7:0] == 8'(HalfSpan - 1);
+  assign check = tag_q[CHECK_STAGE].sample && tag_q[CHECK_STAGE].pos[7:0] == 8'(HALF_SPAN - 1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -406,7 +406,7 @@ module nzc_eq
       div_q <= check && cfg_q.div_en && (36'(energy) > {cfg_q.tap_limit, 4'd0}
           || power_sum_q > cfg_q.err_limit);
       if (check) begin
-        div_pos_q <= tag_q[CheckStage].pos;
+        div_pos_q <= tag_q[CHECK_STAGE].pos;
       end
       if (check || activate) begin
         power_sum_q <= '0;
@@ -427,11 +427,11 @@ module nzc_eq
       drop_active_q <= 1'b0;
       drop_high_q <= '0;
     end else if (activate) begin
-      mode_q <= !staged_initial && staged_words[CfgWords+7].state_mode.mode;
-      acq_q <= !staged_initial && staged_words[CfgWords+7].state_mode.acq;
-      run_dd_q <= staged_initial ? '0 : staged_words[CfgWords+7].state_mode.run_dd;
-      run_nd_q <= staged_initial ? '0 : staged_words[CfgWords+7].state_mode.run_nd;
-      div_count_q <= staged_initial ? '0 : staged_words[CfgWords+7].state_mode.div_count;
+      mode_q <= !staged_initial && staged_words[CFG_WORDS+7].state_mode.mode;
+      acq_q <= !staged_initial && staged_words[CFG_WORDS+7].state_mode.acq;
+      run_dd_q <= staged_initial ? '0 : staged_words[CFG_WORDS+7].state_mode.run_dd;
+      run_nd_q <= staged_initial ? '0 : staged_words[CFG_WORDS+7].state_mode.run_nd;
+      div_count_q <= staged_initial ? '0 : staged_words[CFG_WORDS+7].state_mode.div_count;
       drop_active_q <= 1'b0;
     end else if (div_q) begin
       mode_q <= 1'b0;
@@ -442,7 +442,7 @@ module nzc_eq
         div_count_q <= div_count_q + 1'b1;
       end
       drop_active_q <= 1'b1;
-      drop_high_q   <= div_pos_q + PosW'(DropAfter);
+      drop_high_q   <= div_pos_q + POS_W'(DROP_AFTER);
     end else if (arr_valid_q) begin
       mode_q   <= mode_next;
       run_dd_q <= run_dd_next;
@@ -479,18 +479,18 @@ module nzc_eq
   // taps: loaded at activation, centre after a divergence
   always_comb begin
     taps_centre = '0;
-    taps_centre[NZC_EQ_CENTRE][0] = TapOne;
+    taps_centre[NZC_EQ_CENTRE][0] = TAP_ONE;
     staged_flat = '0;
     for (int w = 0; w < 7; w++) begin
-      staged_flat[w*3*TapW+:3*TapW] = staged_words[CfgWords+w].state_taps.rail;
+      staged_flat[w*3*TAP_W+:3*TAP_W] = staged_words[CFG_WORDS+w].state_taps.rail;
     end
-    staged_flat[7*3*TapW+:TapW] = staged_words[CfgWords+7].state_mode.rail;
+    staged_flat[7*3*TAP_W+:TAP_W] = staged_words[CFG_WORDS+7].state_mode.rail;
     for (int i = 0; i < 5; i++) begin
-      staged_line[2*i+:2] = staged_words[CfgWords+8+i].state_line.sample;
+      staged_line[2*i+:2] = staged_words[CFG_WORDS+8+i].state_line.sample;
     end
-    for (int j = 0; j < Taps; j++) begin
-      taps_staged[j][0] = staged_flat[(2*j)*TapW+:TapW];
-      taps_staged[j][1] = staged_flat[(2*j+1)*TapW+:TapW];
+    for (int j = 0; j < TAPS; j++) begin
+      taps_staged[j][0] = staged_flat[(2*j)*TAP_W+:TAP_W];
+      taps_staged[j][1] = staged_flat[(2*j+1)*TAP_W+:TAP_W];
     end
   end
 
@@ -498,7 +498,7 @@ module nzc_eq
   assign taps_set_value = (div_q || staged_initial) ? taps_centre : taps_staged;
 
   // capture of the finished job once its last update has landed
-  assign capture_fire = capture_run_q && capture_count_q == 5'(CaptureCycle - 1);
+  assign capture_fire = capture_run_q && capture_count_q == 5'(CAPTURE_CYCLE - 1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -516,13 +516,13 @@ module nzc_eq
 
   always_comb begin
     taps_flat = '0;
-    for (int j = 0; j < Taps; j++) begin
-      taps_flat[(2*j)*TapW+:TapW]   = taps[j][0];
-      taps_flat[(2*j+1)*TapW+:TapW] = taps[j][1];
+    for (int j = 0; j < TAPS; j++) begin
+      taps_flat[(2*j)*TAP_W+:TAP_W]   = taps[j][0];
+      taps_flat[(2*j+1)*TAP_W+:TAP_W] = taps[j][1];
     end
     save_words = '0;
     for (int w = 0; w < 7; w++) begin
-      save_words[w].state_taps = '{rail: taps_flat[w*3*TapW+:3*TapW], default: '0};
+      save_words[w].state_taps = '{rail: taps_flat[w*3*TAP_W+:3*TAP_W], default: '0};
     end
     save_words[7].state_mode = '{
         div_count: div_count_q,
@@ -530,7 +530,7 @@ module nzc_eq
         run_dd: run_dd_q,
         acq: acq_q,
         mode: mode_q,
-        rail: taps_flat[7*3*TapW+:TapW],
+        rail: taps_flat[7*3*TAP_W+:TAP_W],
         default: '0
     };
     for (int i = 0; i < 5; i++) begin
@@ -540,9 +540,9 @@ module nzc_eq
 
   nzc_eq_ctx #(
       .NZC_HAS_OQPSK(NZC_HAS_OQPSK),
-      .CFG_WORDS    (CfgWords),
-      .STATE_WORDS  (StateWords),
-      .CLOSE_DELAY  (CaptureCycle)
+      .CFG_WORDS    (CFG_WORDS),
+      .STATE_WORDS  (STATE_WORDS),
+      .CLOSE_DELAY  (CAPTURE_CYCLE)
   ) u_ctx (
       .clk                    (clk),
       .rst_n                  (rst_n),

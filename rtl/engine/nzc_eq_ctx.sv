@@ -26,27 +26,27 @@ module nzc_eq_ctx
     output logic         [        NZC_CARRIER_W-1:0]                     eq_engine_saved_carrier
 );
 
-  localparam int unsigned LoadWords = CFG_WORDS + STATE_WORDS;
-  localparam int unsigned CountW = 4;
-  localparam int unsigned CloseW = 5;
+  localparam int unsigned LOAD_WORDS = CFG_WORDS + STATE_WORDS;
+  localparam int unsigned COUNT_W = 4;
+  localparam int unsigned CLOSE_W = 5;
 
   // loads into the staging set
   logic load_pending_q;
   logic [NZC_CARRIER_W-1:0] load_carrier_q;
   logic load_fresh_q;
   logic load_oqpsk_q;
-  logic [CountW-1:0] load_issue_q;
-  logic [CountW-1:0] load_rsp_q;
-  logic [CountW-1:0] load_count;
+  logic [COUNT_W-1:0] load_issue_q;
+  logic [COUNT_W-1:0] load_rsp_q;
+  logic [COUNT_W-1:0] load_count;
   logic load_lost_q;
   logic load_req;
   logic load_done;
-  logic [LoadWords-1:0][NZC_CTX_WORD_W-1:0] staged_q;
+  logic [LOAD_WORDS-1:0][NZC_CTX_WORD_W-1:0] staged_q;
 
   // saves of the working set
   logic busy_q;
   logic save_pending_q;
-  logic [CountW-1:0] save_issue_q;
+  logic [COUNT_W-1:0] save_issue_q;
   logic save_req;
   logic save_done;
   logic stall_save_q;
@@ -54,7 +54,7 @@ module nzc_eq_ctx
 
   // close jobs
   logic close_run_q;
-  logic [CloseW-1:0] close_count_q;
+  logic [CLOSE_W-1:0] close_count_q;
   logic [NZC_CARRIER_W-1:0] close_carrier_q;
   logic close_fire;
   logic close_report_q;
@@ -65,7 +65,7 @@ module nzc_eq_ctx
   assign unused_rsp_sbe = ctx_eq_rsp.sbe;
   assign unused_token_bits = {token.ctx_lost, token.timing_lock};
 
-  assign load_count = load_fresh_q ? CountW'(CFG_WORDS) : CountW'(LoadWords);
+  assign load_count = load_fresh_q ? COUNT_W'(CFG_WORDS) : COUNT_W'(LOAD_WORDS);
   assign load_req = load_pending_q && load_issue_q < load_count;
   assign load_done = load_pending_q && load_rsp_q == load_count;
   assign activate = load_done && !busy_q;
@@ -100,7 +100,7 @@ module nzc_eq_ctx
       load_lost_q <= 1'b0;
     end else if (ctx_eq_rsp_valid) begin
       load_rsp_q <= load_rsp_q + 1'b1;
-      if (ctx_eq_rsp.dbe && load_rsp_q >= CountW'(CFG_WORDS)) begin
+      if (ctx_eq_rsp.dbe && load_rsp_q >= COUNT_W'(CFG_WORDS)) begin
         load_lost_q <= 1'b1;
       end
     end
@@ -138,7 +138,7 @@ module nzc_eq_ctx
       save_issue_q   <= '0;
     end else if (save_req && req_fire) begin
       save_issue_q <= save_issue_q + 1'b1;
-      if (save_issue_q == CountW'(STATE_WORDS - 1)) begin
+      if (save_issue_q == COUNT_W'(STATE_WORDS - 1)) begin
         save_pending_q <= 1'b0;
       end
     end
@@ -148,7 +148,7 @@ module nzc_eq_ctx
   assign save_req = save_pending_q && (stall_save_q || !load_req);
   assign eq_ctx_req_valid = load_req || save_req;
   assign req_fire = eq_ctx_req_valid && ctx_eq_req_ready;
-  assign save_done = save_req && req_fire && save_issue_q == CountW'(STATE_WORDS - 1);
+  assign save_done = save_req && req_fire && save_issue_q == COUNT_W'(STATE_WORDS - 1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -163,9 +163,9 @@ module nzc_eq_ctx
     if (!save_req) begin
       eq_ctx_req.carrier = load_carrier_q;
       eq_ctx_req.write = 1'b0;
-      eq_ctx_req.region = load_issue_q < CountW'(CFG_WORDS) ? NZC_CTX_CFG : NZC_CTX_STATE;
-      eq_ctx_req.word = load_issue_q < CountW'(CFG_WORDS) ? NZC_CTX_WORD_IDX_W'(load_issue_q)
-          : NZC_CTX_WORD_IDX_W'(load_issue_q - CountW'(CFG_WORDS));
+      eq_ctx_req.region = load_issue_q < COUNT_W'(CFG_WORDS) ? NZC_CTX_CFG : NZC_CTX_STATE;
+      eq_ctx_req.word = load_issue_q < COUNT_W'(CFG_WORDS) ? NZC_CTX_WORD_IDX_W'(load_issue_q)
+          : NZC_CTX_WORD_IDX_W'(load_issue_q - COUNT_W'(CFG_WORDS));
     end else begin
       eq_ctx_req.carrier = active_carrier;
       eq_ctx_req.write = 1'b1;
@@ -176,7 +176,7 @@ module nzc_eq_ctx
   end
 
   // close jobs load and save nothing
-  assign close_fire = close_run_q && close_count_q == CloseW'(CLOSE_DELAY - 1);
+  assign close_fire = close_run_q && close_count_q == CLOSE_W'(CLOSE_DELAY - 1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -21,37 +21,37 @@ module nzc_eq_filter
     output logic        [           34:0]                 energy
 );
 
-  localparam int unsigned Taps = NZC_EQ_TAPS;
-  localparam int unsigned Stages = 9;
-  localparam int unsigned ProdW = 32;
-  localparam int unsigned AccW = 36;
-  localparam int unsigned TopW = TAP_W - 4;
-  localparam logic signed [TAP_W-1:0] TapRound = TAP_W'(16);
+  localparam int unsigned TAPS = NZC_EQ_TAPS;
+  localparam int unsigned STAGES = 9;
+  localparam int unsigned PROD_W = 32;
+  localparam int unsigned ACC_W = 36;
+  localparam int unsigned TOP_W = TAP_W - 4;
+  localparam logic signed [TAP_W-1:0] TAP_ROUND = TAP_W'(16);
 
-  logic [Stages-1:0] valid_q;
+  logic [STAGES-1:0] valid_q;
   nzc_cplx_t line_q[LINE];
-  nzc_cplx_t [Taps-1:0] tap16_q;
-  logic signed [ProdW-1:0] prod_q[Taps][4];
-  logic signed [ProdW:0] sum1_re_q[Taps];
-  logic signed [ProdW:0] sum1_im_q[Taps];
-  logic signed [ProdW+1:0] sum2_re_q[6];
-  logic signed [ProdW+1:0] sum2_im_q[6];
-  logic signed [ProdW+2:0] sum3_re_q[3];
-  logic signed [ProdW+2:0] sum3_im_q[3];
-  logic signed [AccW-1:0] sum4_re_q[2];
-  logic signed [AccW-1:0] sum4_im_q[2];
-  logic signed [AccW-1:0] acc_re_q;
-  logic signed [AccW-1:0] acc_im_q;
-  logic signed [AccW-1:0] round_re_q;
-  logic signed [AccW-1:0] round_im_q;
-  logic signed [AccW-1:0] shift_re;
-  logic signed [AccW-1:0] shift_im;
+  nzc_cplx_t [TAPS-1:0] tap16_q;
+  logic signed [PROD_W-1:0] prod_q[TAPS][4];
+  logic signed [PROD_W:0] sum1_re_q[TAPS];
+  logic signed [PROD_W:0] sum1_im_q[TAPS];
+  logic signed [PROD_W+1:0] sum2_re_q[6];
+  logic signed [PROD_W+1:0] sum2_im_q[6];
+  logic signed [PROD_W+2:0] sum3_re_q[3];
+  logic signed [PROD_W+2:0] sum3_im_q[3];
+  logic signed [ACC_W-1:0] sum4_re_q[2];
+  logic signed [ACC_W-1:0] sum4_im_q[2];
+  logic signed [ACC_W-1:0] acc_re_q;
+  logic signed [ACC_W-1:0] acc_im_q;
+  logic signed [ACC_W-1:0] round_re_q;
+  logic signed [ACC_W-1:0] round_im_q;
+  logic signed [ACC_W-1:0] shift_re;
+  logic signed [ACC_W-1:0] shift_im;
   logic sat_re;
   logic sat_im;
   nzc_cplx_t y_q;
   logic [1:0] sat_q;
-  logic [30:0] square_q[2*Taps];
-  logic [31:0] energy1_q[Taps];
+  logic [30:0] square_q[2*TAPS];
+  logic [31:0] energy1_q[TAPS];
   logic [32:0] energy2_q[6];
   logic [33:0] energy3_q[3];
   logic [34:0] energy4_q[2];
@@ -61,7 +61,7 @@ module nzc_eq_filter
     if (!rst_n) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[Stages-2:0], in_valid};
+      valid_q <= {valid_q[STAGES-2:0], in_valid};
     end
   end
 
@@ -73,36 +73,36 @@ module nzc_eq_filter
         line_q[i] <= line_q[i-1];
       end
     end else if (load_valid) begin
-      for (int i = 0; i < Taps - 1; i++) begin
+      for (int i = 0; i < TAPS - 1; i++) begin
         line_q[i] <= load_line[i];
       end
     end
   end
 
-  for (genvar j = 0; j < Taps; j++) begin : g_window
+  for (genvar j = 0; j < TAPS; j++) begin : g_window
     assign window[j] = line_q[32'(window_offset)+j];
   end
 
-  for (genvar j = 0; j < Taps - 1; j++) begin : g_head
+  for (genvar j = 0; j < TAPS - 1; j++) begin : g_head
     assign line_head[j] = line_q[j];
   end
 
   // rounded taps, one cycle behind the update registers
   always_ff @(posedge clk) begin
-    for (int j = 0; j < Taps; j++) begin
+    for (int j = 0; j < TAPS; j++) begin
       logic signed [TAP_W-5:0] rounded_re;
       logic signed [TAP_W-5:0] rounded_im;
-      rounded_re = TopW'(((TAP_W + 1)'($signed(taps[j][0])) + (TAP_W + 1)'(TapRound)) >>> 5);
-      rounded_im = TopW'(((TAP_W + 1)'($signed(taps[j][1])) + (TAP_W + 1)'(TapRound)) >>> 5);
-      tap16_q[j].re <= rounded_re > TopW'(32767) ? 16'sd32767 : rounded_re[15:0];
-      tap16_q[j].im <= rounded_im > TopW'(32767) ? 16'sd32767 : rounded_im[15:0];
+      rounded_re = TOP_W'(((TAP_W + 1)'($signed(taps[j][0])) + (TAP_W + 1)'(TAP_ROUND)) >>> 5);
+      rounded_im = TOP_W'(((TAP_W + 1)'($signed(taps[j][1])) + (TAP_W + 1)'(TAP_ROUND)) >>> 5);
+      tap16_q[j].re <= rounded_re > TOP_W'(32767) ? 16'sd32767 : rounded_re[15:0];
+      tap16_q[j].im <= rounded_im > TOP_W'(32767) ? 16'sd32767 : rounded_im[15:0];
     end
   end
 
   // products
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
-      for (int j = 0; j < Taps; j++) begin
+      for (int j = 0; j < TAPS; j++) begin
         prod_q[j][0] <= tap16_q[j].re * line_q[j].re;
         prod_q[j][1] <= tap16_q[j].im * line_q[j].im;
         prod_q[j][2] <= tap16_q[j].re * line_q[j].im;
@@ -114,9 +114,9 @@ module nzc_eq_filter
   // adder tree
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
-      for (int j = 0; j < Taps; j++) begin
-        sum1_re_q[j] <= (ProdW + 1)'(prod_q[j][0]) - (ProdW + 1)'(prod_q[j][1]);
-        sum1_im_q[j] <= (ProdW + 1)'(prod_q[j][2]) + (ProdW + 1)'(prod_q[j][3]);
+      for (int j = 0; j < TAPS; j++) begin
+        sum1_re_q[j] <= (PROD_W + 1)'(prod_q[j][0]) - (PROD_W + 1)'(prod_q[j][1]);
+        sum1_im_q[j] <= (PROD_W + 1)'(prod_q[j][2]) + (PROD_W + 1)'(prod_q[j][3]);
       end
     end
   end
@@ -124,29 +124,29 @@ module nzc_eq_filter
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
       for (int i = 0; i < 5; i++) begin
-        sum2_re_q[i] <= (ProdW + 2)'(sum1_re_q[2*i]) + (ProdW + 2)'(sum1_re_q[2*i+1]);
-        sum2_im_q[i] <= (ProdW + 2)'(sum1_im_q[2*i]) + (ProdW + 2)'(sum1_im_q[2*i+1]);
+        sum2_re_q[i] <= (PROD_W + 2)'(sum1_re_q[2*i]) + (PROD_W + 2)'(sum1_re_q[2*i+1]);
+        sum2_im_q[i] <= (PROD_W + 2)'(sum1_im_q[2*i]) + (PROD_W + 2)'(sum1_im_q[2*i+1]);
       end
-      sum2_re_q[5] <= (ProdW + 2)'(sum1_re_q[10]);
-      sum2_im_q[5] <= (ProdW + 2)'(sum1_im_q[10]);
+      sum2_re_q[5] <= (PROD_W + 2)'(sum1_re_q[10]);
+      sum2_im_q[5] <= (PROD_W + 2)'(sum1_im_q[10]);
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
       for (int i = 0; i < 3; i++) begin
-        sum3_re_q[i] <= (ProdW + 3)'(sum2_re_q[2*i]) + (ProdW + 3)'(sum2_re_q[2*i+1]);
-        sum3_im_q[i] <= (ProdW + 3)'(sum2_im_q[2*i]) + (ProdW + 3)'(sum2_im_q[2*i+1]);
+        sum3_re_q[i] <= (PROD_W + 3)'(sum2_re_q[2*i]) + (PROD_W + 3)'(sum2_re_q[2*i+1]);
+        sum3_im_q[i] <= (PROD_W + 3)'(sum2_im_q[2*i]) + (PROD_W + 3)'(sum2_im_q[2*i+1]);
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_q[4]) begin
-      sum4_re_q[0] <= AccW'(sum3_re_q[0]) + AccW'(sum3_re_q[1]);
-      sum4_im_q[0] <= AccW'(sum3_im_q[0]) + AccW'(sum3_im_q[1]);
-      sum4_re_q[1] <= AccW'(sum3_re_q[2]);
-      sum4_im_q[1] <= AccW'(sum3_im_q[2]);
+      sum4_re_q[0] <= ACC_W'(sum3_re_q[0]) + ACC_W'(sum3_re_q[1]);
+      sum4_im_q[0] <= ACC_W'(sum3_im_q[0]) + ACC_W'(sum3_im_q[1]);
+      sum4_re_q[1] <= ACC_W'(sum3_re_q[2]);
+      sum4_im_q[1] <= ACC_W'(sum3_im_q[2]);
     end
   end
 
@@ -160,15 +160,15 @@ module nzc_eq_filter
   // rounding, then shift and saturate
   always_ff @(posedge clk) begin
     if (valid_q[6]) begin
-      round_re_q <= acc_re_q + AccW'(4096);
-      round_im_q <= acc_im_q + AccW'(4096);
+      round_re_q <= acc_re_q + ACC_W'(4096);
+      round_im_q <= acc_im_q + ACC_W'(4096);
     end
   end
 
   assign shift_re = round_re_q >>> 13;
   assign shift_im = round_im_q >>> 13;
-  assign sat_re   = shift_re > AccW'(32767) || shift_re < -AccW'(32768);
-  assign sat_im   = shift_im > AccW'(32767) || shift_im < -AccW'(32768);
+  assign sat_re   = shift_re > ACC_W'(32767) || shift_re < -ACC_W'(32768);
+  assign sat_im   = shift_im > ACC_W'(32767) || shift_im < -ACC_W'(32768);
 
   always_ff @(posedge clk) begin
     if (valid_q[7]) begin
@@ -191,11 +191,11 @@ module nzc_eq_filter
 
   // tap energy of the rounded taps, six cycles behind them
   always_ff @(posedge clk) begin
-    for (int j = 0; j < Taps; j++) begin
+    for (int j = 0; j < TAPS; j++) begin
       square_q[2*j]   <= 31'($signed(tap16_q[j].re) * $signed(tap16_q[j].re));
       square_q[2*j+1] <= 31'($signed(tap16_q[j].im) * $signed(tap16_q[j].im));
     end
-    for (int j = 0; j < Taps; j++) begin
+    for (int j = 0; j < TAPS; j++) begin
       energy1_q[j] <= 32'(square_q[2*j]) + 32'(square_q[2*j+1]);
     end
     for (int i = 0; i < 5; i++) begin

@@ -20,14 +20,14 @@ module nzc_eq_update
     output logic      [           23:0]                 power
 );
 
-  localparam int unsigned Taps = NZC_EQ_TAPS;
-  localparam int unsigned ProdW = 32;
-  localparam int unsigned SumW = 34;
-  localparam int unsigned StepW = 23;
-  localparam logic signed [TAP_W:0] TapMax = (TAP_W + 1)'((1 << (TAP_W - 1)) - 1);
-  localparam logic signed [TAP_W:0] TapMin = -(TAP_W + 1)'(1 << (TAP_W - 1));
-  localparam logic signed [SumW-1:0] StepMax = SumW'((1 << (StepW - 1)) - 1);
-  localparam logic signed [SumW-1:0] StepMin = -SumW'(1 << (StepW - 1));
+  localparam int unsigned TAPS = NZC_EQ_TAPS;
+  localparam int unsigned PROD_W = 32;
+  localparam int unsigned SUM_W = 34;
+  localparam int unsigned STEP_W = 23;
+  localparam logic signed [TAP_W:0] TAP_MAX = (TAP_W + 1)'((1 << (TAP_W - 1)) - 1);
+  localparam logic signed [TAP_W:0] TAP_MIN = -(TAP_W + 1)'(1 << (TAP_W - 1));
+  localparam logic signed [SUM_W-1:0] STEP_MAX = SUM_W'((1 << (STEP_W - 1)) - 1);
+  localparam logic signed [SUM_W-1:0] STEP_MIN = -SUM_W'(1 << (STEP_W - 1));
 
   // stage 2: products
   logic valid2_q;
@@ -35,8 +35,8 @@ module nzc_eq_update
   logic counted2_q;
   logic [4:0] shift2_q;
   nzc_cplx_t err2_q;
-  nzc_cplx_t window2_q[Taps];
-  logic signed [ProdW-1:0] prod_q[Taps][4];
+  nzc_cplx_t window2_q[TAPS];
+  logic signed [PROD_W-1:0] prod_q[TAPS][4];
   logic [30:0] err_square_q[2];
 
   // stage 3: sums
@@ -44,8 +44,8 @@ module nzc_eq_update
   logic hold3_q;
   logic counted3_q;
   logic [4:0] shift3_q;
-  logic signed [ProdW:0] grad_re_q[Taps];
-  logic signed [ProdW:0] grad_im_q[Taps];
+  logic signed [PROD_W:0] grad_re_q[TAPS];
+  logic signed [PROD_W:0] grad_im_q[TAPS];
   logic [31:0] err_power_q;
 
   // stage 4: rounding half
@@ -53,24 +53,24 @@ module nzc_eq_update
   logic hold4_q;
   logic counted4_q;
   logic [4:0] shift4_q;
-  logic signed [SumW-1:0] half_value;
-  logic signed [SumW-1:0] round_re_q[Taps];
-  logic signed [SumW-1:0] round_im_q[Taps];
+  logic signed [SUM_W-1:0] half_value;
+  logic signed [SUM_W-1:0] round_re_q[TAPS];
+  logic signed [SUM_W-1:0] round_im_q[TAPS];
 
   // stage 5: shift and clamp
   logic valid5_q;
   logic hold5_q;
   logic [4:0] shift5_q;
-  logic signed [StepW-1:0] step_re_q[Taps];
-  logic signed [StepW-1:0] step_im_q[Taps];
+  logic signed [STEP_W-1:0] step_re_q[TAPS];
+  logic signed [STEP_W-1:0] step_im_q[TAPS];
 
   // stage 6: tap add
   logic valid6_q;
-  logic signed [TAP_W+2:0] next_re[Taps];
-  logic signed [TAP_W+2:0] next_im[Taps];
-  logic [Taps-1:0] clamp_re;
-  logic [Taps-1:0] clamp_im;
-  logic [Taps-1:0][1:0][TAP_W-1:0] taps_q;
+  logic signed [TAP_W+2:0] next_re[TAPS];
+  logic signed [TAP_W+2:0] next_im[TAPS];
+  logic [TAPS-1:0] clamp_re;
+  logic [TAPS-1:0] clamp_im;
+  logic [TAPS-1:0][1:0][TAP_W-1:0] taps_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -100,7 +100,7 @@ module nzc_eq_update
       counted2_q <= slot_counted;
       shift2_q <= slot_shift;
       err2_q <= slot_err;
-      for (int j = 0; j < Taps; j++) begin
+      for (int j = 0; j < TAPS; j++) begin
         window2_q[j] <= slot_window[j];
       end
     end
@@ -112,7 +112,7 @@ module nzc_eq_update
       hold3_q <= hold2_q;
       counted3_q <= counted2_q;
       shift3_q <= shift2_q;
-      for (int j = 0; j < Taps; j++) begin
+      for (int j = 0; j < TAPS; j++) begin
         prod_q[j][0] <= err2_q.re * window2_q[j].re;
         prod_q[j][1] <= err2_q.im * window2_q[j].im;
         prod_q[j][2] <= err2_q.im * window2_q[j].re;
@@ -128,23 +128,23 @@ module nzc_eq_update
       hold4_q <= hold3_q;
       counted4_q <= counted3_q;
       shift4_q <= shift3_q;
-      for (int j = 0; j < Taps; j++) begin
-        grad_re_q[j] <= (ProdW + 1)'(prod_q[j][0]) + (ProdW + 1)'(prod_q[j][1]);
-        grad_im_q[j] <= (ProdW + 1)'(prod_q[j][2]) - (ProdW + 1)'(prod_q[j][3]);
+      for (int j = 0; j < TAPS; j++) begin
+        grad_re_q[j] <= (PROD_W + 1)'(prod_q[j][0]) + (PROD_W + 1)'(prod_q[j][1]);
+        grad_im_q[j] <= (PROD_W + 1)'(prod_q[j][2]) - (PROD_W + 1)'(prod_q[j][3]);
       end
       err_power_q <= 32'(err_square_q[0]) + 32'(err_square_q[1]);
     end
   end
 
-  assign half_value = shift4_q == '0 ? '0 : SumW'(1) <<< (shift4_q - 5'd1);
+  assign half_value = shift4_q == '0 ? '0 : SUM_W'(1) <<< (shift4_q - 5'd1);
 
   always_ff @(posedge clk) begin
     if (valid4_q) begin
       hold5_q  <= hold4_q;
       shift5_q <= shift4_q;
-      for (int j = 0; j < Taps; j++) begin
-        round_re_q[j] <= SumW'(grad_re_q[j]) + half_value;
-        round_im_q[j] <= SumW'(grad_im_q[j]) + half_value;
+      for (int j = 0; j < TAPS; j++) begin
+        round_re_q[j] <= SUM_W'(grad_re_q[j]) + half_value;
+        round_im_q[j] <= SUM_W'(grad_im_q[j]) + half_value;
       end
     end
   end
@@ -157,25 +157,25 @@ module nzc_eq_update
   // the step is clamped to 23 bits, which saturates the tap and flags the clamp exactly as the full step would
   always_ff @(posedge clk) begin
     if (valid5_q) begin
-      for (int j = 0; j < Taps; j++) begin
-        logic signed [SumW-1:0] shifted_re;
-        logic signed [SumW-1:0] shifted_im;
+      for (int j = 0; j < TAPS; j++) begin
+        logic signed [SUM_W-1:0] shifted_re;
+        logic signed [SUM_W-1:0] shifted_im;
         shifted_re = round_re_q[j] >>> shift5_q;
         shifted_im = round_im_q[j] >>> shift5_q;
-        step_re_q[j] <= shifted_re > StepMax ? StepMax[StepW-1:0]
-            : (shifted_re < StepMin ? StepMin[StepW-1:0] : shifted_re[StepW-1:0]);
-        step_im_q[j] <= shifted_im > StepMax ? StepMax[StepW-1:0]
-            : (shifted_im < StepMin ? StepMin[StepW-1:0] : shifted_im[StepW-1:0]);
+        step_re_q[j] <= shifted_re > STEP_MAX ? STEP_MAX[STEP_W-1:0]
+            : (shifted_re < STEP_MIN ? STEP_MIN[STEP_W-1:0] : shifted_re[STEP_W-1:0]);
+        step_im_q[j] <= shifted_im > STEP_MAX ? STEP_MAX[STEP_W-1:0]
+            : (shifted_im < STEP_MIN ? STEP_MIN[STEP_W-1:0] : shifted_im[STEP_W-1:0]);
       end
     end
   end
 
   always_comb begin
-    for (int j = 0; j < Taps; j++) begin
+    for (int j = 0; j < TAPS; j++) begin
       next_re[j]  = (TAP_W + 3)'($signed(taps_q[j][0])) + (TAP_W + 3)'(step_re_q[j]);
       next_im[j]  = (TAP_W + 3)'($signed(taps_q[j][1])) + (TAP_W + 3)'(step_im_q[j]);
-      clamp_re[j] = next_re[j] > (TAP_W + 3)'(TapMax) || next_re[j] < (TAP_W + 3)'(TapMin);
-      clamp_im[j] = next_im[j] > (TAP_W + 3)'(TapMax) || next_im[j] < (TAP_W + 3)'(TapMin);
+      clamp_re[j] = next_re[j] > (TAP_W + 3)'(TAP_MAX) || next_re[j] < (TAP_W + 3)'(TAP_MIN);
+      clamp_im[j] = next_im[j] > (TAP_W + 3)'(TAP_MAX) || next_im[j] < (TAP_W + 3)'(TAP_MIN);
     end
   end
 
@@ -185,10 +185,10 @@ module nzc_eq_update
     end else if (taps_set) begin
       taps_q <= taps_set_value;
     end else if (valid6_q) begin
-      for (int j = 0; j < Taps; j++) begin
-        taps_q[j][0] <= clamp_re[j] ? (next_re[j] < 0 ? TapMin[TAP_W-1:0] : TapMax[TAP_W-1:0])
+      for (int j = 0; j < TAPS; j++) begin
+        taps_q[j][0] <= clamp_re[j] ? (next_re[j] < 0 ? TAP_MIN[TAP_W-1:0] : TAP_MAX[TAP_W-1:0])
             : next_re[j][TAP_W-1:0];
-        taps_q[j][1] <= clamp_im[j] ? (next_im[j] < 0 ? TapMin[TAP_W-1:0] : TapMax[TAP_W-1:0])
+        taps_q[j][1] <= clamp_im[j] ? (next_im[j] < 0 ? TAP_MIN[TAP_W-1:0] : TAP_MAX[TAP_W-1:0])
             : next_im[j][TAP_W-1:0];
       end
     end

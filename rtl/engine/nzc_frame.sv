@@ -23,14 +23,14 @@ module nzc_frame
     output logic            [    NZC_SAT_W-1:0] frame_regs_sat
 );
 
-  localparam int unsigned AlignStages = 8;
-  localparam int unsigned SaveWords = 10;
-  localparam int unsigned TailW = 5;
-  localparam logic [TailW-1:0] TailLoad = 5'd3;
-  localparam logic [TailW-1:0] TailEstimate = 5'd18;
-  localparam logic [TailW-1:0] TailCapture = 5'd19;
-  localparam logic [TailW-1:0] TailJobEnd = 5'd20;
-  localparam logic [9:0] RotateSpan = 10'd16;
+  localparam int unsigned ALIGN_STAGES = 8;
+  localparam int unsigned SAVE_WORDS = 10;
+  localparam int unsigned TAIL_W = 5;
+  localparam logic [TAIL_W-1:0] TAIL_LOAD = 5'd3;
+  localparam logic [TAIL_W-1:0] TAIL_ESTIMATE = 5'd18;
+  localparam logic [TAIL_W-1:0] TAIL_CAPTURE = 5'd19;
+  localparam logic [TAIL_W-1:0] TAIL_JOB_END = 5'd20;
+  localparam logic [9:0] ROTATE_SPAN = 10'd16;
 
   typedef enum logic [2:0] {
     HEAD_IDLE,
@@ -73,10 +73,10 @@ module nzc_frame
   logic [1:0] bits_per_symbol;
 
   // stream alignment
-  logic align_valid_q[AlignStages];
-  logic align_last_q[AlignStages];
-  logic [8:0] align_pos_q[AlignStages];
-  nzc_cplx_t align_data_q[AlignStages];
+  logic align_valid_q[ALIGN_STAGES];
+  logic align_last_q[ALIGN_STAGES];
+  logic [8:0] align_pos_q[ALIGN_STAGES];
+  nzc_cplx_t align_data_q[ALIGN_STAGES];
   logic [8:0] pos_q;
   logic in_sample;
   logic in_sym;
@@ -92,7 +92,7 @@ module nzc_frame
 
   nzc_stage_evt_t mid_evt_q;
   sym_evt_t sym_evt;
-  sym_evt_t align_evt_q[AlignStages];
+  sym_evt_t align_evt_q[ALIGN_STAGES];
   logic [63:0] cl_word_ts;
   logic [63:0] cl_word_info;
 
@@ -194,7 +194,7 @@ module nzc_frame
 
   // tail, status and output
   logic tail_run_q;
-  logic [TailW-1:0] tail_count_q;
+  logic [TAIL_W-1:0] tail_count_q;
   logic job_end_pending_q;
   logic job_end_sent_q;
   logic job_end_fire;
@@ -211,7 +211,7 @@ module nzc_frame
   nzc_frame_ctx_word_t rsp_data;
   logic save_hold;
   logic save_pending_q;
-  nzc_frame_ctx_word_t [SaveWords-1:0] state_word;
+  nzc_frame_ctx_word_t [SAVE_WORDS-1:0] state_word;
 
   // read data arrives corrected, so a single-bit error needs no action here
   logic unused_rsp_sbe;
@@ -251,14 +251,14 @@ module nzc_frame
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int i = 0; i < AlignStages; i++) begin
+      for (int i = 0; i < ALIGN_STAGES; i++) begin
         align_valid_q[i] <= 1'b0;
         align_last_q[i]  <= 1'b0;
       end
     end else begin
       align_valid_q[0] <= in_sym;
       align_last_q[0]  <= in_sample && carrier_frame_sample.last;
-      for (int i = 1; i < AlignStages; i++) begin
+      for (int i = 1; i < ALIGN_STAGES; i++) begin
         align_valid_q[i] <= align_valid_q[i-1];
         align_last_q[i]  <= align_last_q[i-1];
       end
@@ -269,7 +269,7 @@ module nzc_frame
     align_pos_q[0]  <= pos_q;
     align_data_q[0] <= carrier_frame_sample.data;
     align_evt_q[0]  <= sym_evt;
-    for (int i = 1; i < AlignStages; i++) begin
+    for (int i = 1; i < ALIGN_STAGES; i++) begin
       align_pos_q[i]  <= align_pos_q[i-1];
       align_data_q[i] <= align_data_q[i-1];
       align_evt_q[i]  <= align_evt_q[i-1];
@@ -440,7 +440,7 @@ module nzc_frame
       rot_active_q <= 1'b1;
       rot_r_q <= step_fb_rot;
       rot_first_q <= 10'(align_pos_q[6]) + 10'd1;
-      rot_last_q <= 10'(align_pos_q[6]) + RotateSpan;
+      rot_last_q <= 10'(align_pos_q[6]) + ROTATE_SPAN;
     end
   end
 
@@ -511,7 +511,7 @@ module nzc_frame
   assign stamp_start = head_q == HEAD_CLOSE;
 
   // job head: wait for the previous tail, load, scale, close
-  assign load_start = head_q == HEAD_WAIT && (!tail_run_q || tail_count_q >= TailLoad);
+  assign load_start = head_q == HEAD_WAIT && (!tail_run_q || tail_count_q >= TAIL_LOAD);
   assign scale_start = scale_kick_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -682,7 +682,7 @@ module nzc_frame
       .sync_force_init   (sync_force_init),
       .step_valid        (corr_valid_s7),
       .step_last         (corr_valid_s7 && align_last_q[6]),
-      .tail_free         (tail_run_q && tail_count_q >= TailCapture),
+      .tail_free         (tail_run_q && tail_count_q >= TAIL_CAPTURE),
       .sync_pos          (sync_pos),
       .cfg_uw_len        (cfg_q.uw_len),
       .ev_eq             (align_evt_q[6].eq),
@@ -747,7 +747,7 @@ module nzc_frame
         a_est_q <= '0;
         p_est_q <= '0;
         est_valid_q <= 1'b0;
-      end else if (tail_run_q && tail_count_q == TailEstimate && !job_close_q && !job_suppress_q) begin
+      end else if (tail_run_q && tail_count_q == TAIL_ESTIMATE && !job_close_q && !job_suppress_q) begin
         if (!est_valid_q) begin
           a_est_q <= sum_a_q[23:0];
           p_est_q <= sum_p_q;
@@ -782,11 +782,11 @@ module nzc_frame
     end else begin
       if (align_last_q[0] || (head_q == HEAD_CLOSE && job_close_q)) begin
         tail_run_q <= 1'b1;
-        tail_count_q <= job_close_q ? TailCapture : '0;
+        tail_count_q <= job_close_q ? TAIL_CAPTURE : '0;
         job_end_sent_q <= 1'b0;
         captured_q <= 1'b0;
       end else begin
-        if (tail_run_q && tail_count_q != TailJobEnd) begin
+        if (tail_run_q && tail_count_q != TAIL_JOB_END) begin
           tail_count_q <= tail_count_q + 1'b1;
         end
         if (capture_fire) begin
@@ -796,7 +796,7 @@ module nzc_frame
           tail_run_q <= 1'b0;
         end
       end
-      if (tail_run_q && tail_count_q == TailJobEnd && !job_end_sent_q && !job_end_pending_q) begin
+      if (tail_run_q && tail_count_q == TAIL_JOB_END && !job_end_sent_q && !job_end_pending_q) begin
         job_end_pending_q <= 1'b1;
       end else if (job_end_fire) begin
         job_end_pending_q <= 1'b0;
@@ -806,7 +806,7 @@ module nzc_frame
   end
 
   // one save register: a capture waits for the previous job's write-back
-  assign capture_wait = tail_run_q && tail_count_q >= TailCapture && !captured_q;
+  assign capture_wait = tail_run_q && tail_count_q >= TAIL_CAPTURE && !captured_q;
   assign capture_fire = capture_wait && !save_pending_q;
 
   // settings used after the next job's configuration has landed, kept per job
@@ -817,7 +817,7 @@ module nzc_frame
       lock_snr_q   <= '0;
     end else begin
       // taken at the earliest capture cycle, because a close job's capture can follow its JOB_END
-      if (tail_run_q && tail_count_q == TailCapture) begin
+      if (tail_run_q && tail_count_q == TAIL_CAPTURE) begin
         frame_lock_q <= sync_state[1];
       end
       if (head_q == HEAD_CLOSE) begin
@@ -901,7 +901,7 @@ module nzc_frame
   assign save_hold = head_q == HEAD_WAIT || head_q == HEAD_LOAD || head_q == HEAD_SCALE;
 
   nzc_frame_ctx #(
-      .SaveWords(SaveWords)
+      .SAVE_WORDS(SAVE_WORDS)
   ) u_ctx (
       .clk                       (clk),
       .rst_n                     (rst_n),

@@ -1,28 +1,28 @@
 module nzc_frame_cordic #(
-    parameter int unsigned InW = 23
+    parameter int unsigned IN_W = 23
 ) (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  logic                  in_valid,
-    input  logic signed [InW-1:0] in_re,
-    input  logic signed [InW-1:0] in_im,
-    output logic                  out_valid,
-    output logic        [   15:0] out_angle
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   in_valid,
+    input  logic signed [IN_W-1:0] in_re,
+    input  logic signed [IN_W-1:0] in_im,
+    output logic                   out_valid,
+    output logic        [    15:0] out_angle
 );
 
-  localparam int unsigned Stages = 6;
-  localparam int unsigned AxisW = InW + 2;
-  localparam int unsigned AngleW = 16;
+  localparam int unsigned STAGES = 6;
+  localparam int unsigned AXIS_W = IN_W + 2;
+  localparam int unsigned ANGLE_W = 16;
 
-  typedef logic signed [AxisW-1:0] axis_t;
+  typedef logic signed [AXIS_W-1:0] axis_t;
 
   typedef struct packed {
     axis_t x;
     axis_t y;
-    logic [AngleW-1:0] angle;
+    logic [ANGLE_W-1:0] angle;
   } vec_t;
 
-  function automatic logic [AngleW-1:0] atan_step(input int unsigned i);
+  function automatic logic [ANGLE_W-1:0] atan_step(input int unsigned i);
     case (i)
       0: atan_step = 16'd8192;
       1: atan_step = 16'd4836;
@@ -40,7 +40,7 @@ module nzc_frame_cordic #(
 
   function automatic vec_t rotate(input vec_t v, input int unsigned i);
     vec_t r;
-    if (!v.y[AxisW-1]) begin
+    if (!v.y[AXIS_W-1]) begin
       r.x = v.x + (v.y >>> i);
       r.y = v.y - (v.x >>> i);
       r.angle = v.angle + atan_step(i);
@@ -52,31 +52,31 @@ module nzc_frame_cordic #(
     return r;
   endfunction
 
-  logic valid_q[Stages];
-  vec_t vec_q  [Stages];
+  logic valid_q[STAGES];
+  vec_t vec_q  [STAGES];
   vec_t fold;
 
   // half-plane fold
   always_comb begin
     if (in_re < 0) begin
-      fold.x = -AxisW'(in_re);
-      fold.y = -AxisW'(in_im);
+      fold.x = -AXIS_W'(in_re);
+      fold.y = -AXIS_W'(in_im);
       fold.angle = 16'd32768;
     end else begin
-      fold.x = AxisW'(in_re);
-      fold.y = AxisW'(in_im);
+      fold.x = AXIS_W'(in_re);
+      fold.y = AXIS_W'(in_im);
       fold.angle = '0;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int s = 0; s < Stages; s++) begin
+      for (int s = 0; s < STAGES; s++) begin
         valid_q[s] <= 1'b0;
       end
     end else begin
       valid_q[0] <= in_valid;
-      for (int s = 1; s < Stages; s++) begin
+      for (int s = 1; s < STAGES; s++) begin
         valid_q[s] <= valid_q[s-1];
       end
     end
@@ -89,7 +89,7 @@ module nzc_frame_cordic #(
     end
   end
 
-  for (genvar s = 1; s < Stages; s++) begin : g_stage
+  for (genvar s = 1; s < STAGES; s++) begin : g_stage
     always_ff @(posedge clk) begin
       if (valid_q[s-1]) begin
         vec_q[s] <= rotate(rotate(vec_q[s-1], 2 * s - 1), 2 * s);
@@ -97,7 +97,7 @@ module nzc_frame_cordic #(
     end
   end
 
-  assign out_valid = valid_q[Stages-1];
-  assign out_angle = vec_q[Stages-1].angle;
+  assign out_valid = valid_q[STAGES-1];
+  assign out_angle = vec_q[STAGES-1].angle;
 
 endmodule

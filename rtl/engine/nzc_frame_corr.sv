@@ -44,13 +44,13 @@ module nzc_frame_corr
     output logic      [  2:0] corr_pilot_rot_s7
 );
 
-  localparam int unsigned UwBits = 128;
-  localparam int unsigned PilotBits = 64;
-  localparam int unsigned Groups = 8;
-  localparam int unsigned PilotGroups = 4;
-  localparam int signed WeightEven = 181;
-  localparam int signed WeightOdd = 128;
-  localparam logic [1:0] SegmentUw = 2'd0;
+  localparam int unsigned UW_BITS = 128;
+  localparam int unsigned PILOT_BITS = 64;
+  localparam int unsigned GROUPS = 8;
+  localparam int unsigned PILOT_GROUPS = 4;
+  localparam int signed WEIGHT_EVEN = 181;
+  localparam int signed WEIGHT_ODD = 128;
+  localparam logic [1:0] SEGMENT_UW = 2'd0;
 
   typedef logic signed [9:0] corr_t;
   typedef logic signed [17:0] metric_t;
@@ -66,10 +66,10 @@ module nzc_frame_corr
   logic [127:0] diff_q_s2;
   logic [63:0] pdiff_i_s2;
   logic [63:0] pdiff_q_s2;
-  logic [Groups-1:0][4:0] part_i_s3;
-  logic [Groups-1:0][4:0] part_q_s3;
-  logic [PilotGroups-1:0][4:0] ppart_i_s3;
-  logic [PilotGroups-1:0][4:0] ppart_q_s3;
+  logic [GROUPS-1:0][4:0] part_i_s3;
+  logic [GROUPS-1:0][4:0] part_q_s3;
+  logic [PILOT_GROUPS-1:0][4:0] ppart_i_s3;
+  logic [PILOT_GROUPS-1:0][4:0] ppart_q_s3;
   logic [7:0] ones_i_s4;
   logic [7:0] ones_q_s4;
   logic [6:0] pones_i_s4;
@@ -119,9 +119,9 @@ module nzc_frame_corr
       default: dot = 11'(x) - 11'(y);
     endcase
     if (r % 2 == 0) begin
-      return metric_t'(dot) * metric_t'(WeightEven);
+      return metric_t'(dot) * metric_t'(WEIGHT_EVEN);
     end
-    return metric_t'(dot) * metric_t'(WeightOdd);
+    return metric_t'(dot) * metric_t'(WEIGHT_ODD);
   endfunction
 
   // one-hot best allowed rotation, lowest index on a tie. every pair is compared at once so the
@@ -212,10 +212,10 @@ module nzc_frame_corr
   assign hist_count = count_q;
 
   always_comb begin
-    for (int j = 0; j < UwBits; j++) begin
+    for (int j = 0; j < UW_BITS; j++) begin
       uw_mask[j] = 8'(j) < cfg_uw_len;
     end
-    for (int j = 0; j < PilotBits; j++) begin
+    for (int j = 0; j < PILOT_BITS; j++) begin
       pilot_mask[j] = 7'(j) < cfg_pilot_len;
     end
   end
@@ -243,11 +243,11 @@ module nzc_frame_corr
   always_ff @(posedge clk) begin
     if (valid_s[1]) begin
       full_s3 <= full_s2;
-      for (int g = 0; g < Groups; g++) begin
+      for (int g = 0; g < GROUPS; g++) begin
         part_i_s3[g] <= popcount16(diff_i_s2[16*g+:16]);
         part_q_s3[g] <= popcount16(diff_q_s2[16*g+:16]);
       end
-      for (int g = 0; g < PilotGroups; g++) begin
+      for (int g = 0; g < PILOT_GROUPS; g++) begin
         ppart_i_s3[g] <= popcount16(pdiff_i_s2[16*g+:16]);
         ppart_q_s3[g] <= popcount16(pdiff_q_s2[16*g+:16]);
       end
@@ -265,11 +265,11 @@ module nzc_frame_corr
       sum_q  = '0;
       psum_i = '0;
       psum_q = '0;
-      for (int g = 0; g < Groups; g++) begin
+      for (int g = 0; g < GROUPS; g++) begin
         sum_i = sum_i + 8'(part_i_s3[g]);
         sum_q = sum_q + 8'(part_q_s3[g]);
       end
-      for (int g = 0; g < PilotGroups; g++) begin
+      for (int g = 0; g < PILOT_GROUPS; g++) begin
         psum_i = psum_i + 7'(ppart_i_s3[g]);
         psum_q = psum_q + 7'(ppart_q_s3[g]);
       end
@@ -306,9 +306,9 @@ module nzc_frame_corr
   // stage 7: decisions
   assign rotation_allowed = cfg_all_rotations ? 8'hff : 8'h55;
   assign uw_best = best_rotation(uw_metric_s6, rotation_allowed);
-  assign search_thr = metric_t'(cfg_search_thr) * metric_t'(WeightEven);
-  assign check_thr = metric_t'(cfg_check_thr) * metric_t'(WeightEven);
-  assign pilot_thr = metric_t'(cfg_pilot_thr) * metric_t'(WeightEven);
+  assign search_thr = metric_t'(cfg_search_thr) * metric_t'(WEIGHT_EVEN);
+  assign check_thr = metric_t'(cfg_check_thr) * metric_t'(WEIGHT_EVEN);
+  assign pilot_thr = metric_t'(cfg_pilot_thr) * metric_t'(WEIGHT_EVEN);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -330,9 +330,9 @@ module nzc_frame_corr
 
   // unique-word sum at an expected word, ready with its check
   nzc_frame_pilot #(
-      .WordBits(UwBits),
-      .LenW    (8),
-      .Segment (SegmentUw)
+      .WORD_BITS(UW_BITS),
+      .LEN_W    (8),
+      .SEGMENT  (SEGMENT_UW)
   ) u_uw_sum (
       .clk          (clk),
       .rst_n        (rst_n),

@@ -1,7 +1,7 @@
 module nzc_frame_ctx
   import nzc_pkg::*;
 #(
-    parameter int unsigned SaveWords = 10
+    parameter int unsigned SAVE_WORDS = 10
 ) (
     input  logic                                                 clk,
     input  logic                                                 rst_n,
@@ -13,7 +13,7 @@ module nzc_frame_ctx
     input  logic                                                 capture_fire,
     input  logic                                                 capture_wait,
     input  logic         [NZC_CARRIER_W-1:0]                     capture_carrier,
-    input  logic         [    SaveWords-1:0][NZC_CTX_WORD_W-1:0] state_word,
+    input  logic         [   SAVE_WORDS-1:0][NZC_CTX_WORD_W-1:0] state_word,
     output logic                                                 load_done,
     output logic                                                 rsp_fire,
     output logic         [              4:0]                     rsp_word,
@@ -26,18 +26,18 @@ module nzc_frame_ctx
     output logic         [NZC_CARRIER_W-1:0]                     frame_engine_saved_carrier
 );
 
-  localparam int unsigned LoadWords = 16;
-  localparam int unsigned IndexW = 5;
-  localparam logic [5:0] SaveDelay = 6'd40;
+  localparam int unsigned LOAD_WORDS = 16;
+  localparam int unsigned INDEX_W = 5;
+  localparam logic [5:0] SAVE_DELAY = 6'd40;
 
   logic load_active_q;
   logic [NZC_CARRIER_W-1:0] load_carrier_q;
-  logic [IndexW-1:0] load_issue_q;
-  logic [IndexW-1:0] load_rsp_q;
+  logic [INDEX_W-1:0] load_issue_q;
+  logic [INDEX_W-1:0] load_rsp_q;
   logic load_req;
   logic [3:0] save_issue_q;
   logic [NZC_CARRIER_W-1:0] save_carrier_q;
-  logic [SaveWords-1:0][NZC_CTX_WORD_W-1:0] save_words_q;
+  logic [SAVE_WORDS-1:0][NZC_CTX_WORD_W-1:0] save_words_q;
   logic [5:0] save_wait_q;
   logic save_req;
   logic stall_save_q;
@@ -45,7 +45,7 @@ module nzc_frame_ctx
   logic save_done;
 
   // load order: configuration while the previous job drains, state words after its capture
-  function automatic logic [4:0] load_word(input logic [IndexW-1:0] index);
+  function automatic logic [4:0] load_word(input logic [INDEX_W-1:0] index);
     case (index)
       5'd0: load_word = {1'b0, 4'd0};
       5'd1: load_word = {1'b0, 4'd1};
@@ -68,12 +68,12 @@ module nzc_frame_ctx
 
   // loads
   // a state word is requested only once its response lands after the previous job's capture
-  assign load_req = load_active_q && load_issue_q != IndexW'(LoadWords) && (!load_word(
+  assign load_req = load_active_q && load_issue_q != INDEX_W'(LOAD_WORDS) && (!load_word(
       load_issue_q
   ) [4] || !tail_run_q || captured_q);
   assign rsp_fire = ctx_frame_rsp_valid && load_active_q;
   assign rsp_word = load_word(load_rsp_q);
-  assign load_done = rsp_fire && load_rsp_q == IndexW'(LoadWords - 1);
+  assign load_done = rsp_fire && load_rsp_q == INDEX_W'(LOAD_WORDS - 1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -111,7 +111,7 @@ module nzc_frame_ctx
       save_carrier_q <= capture_carrier;
     end else if (save_req && req_fire) begin
       save_issue_q <= save_issue_q + 1'b1;
-      if (save_issue_q == 4'(SaveWords - 1)) begin
+      if (save_issue_q == 4'(SAVE_WORDS - 1)) begin
         save_pending_q <= 1'b0;
       end
     end
@@ -127,7 +127,7 @@ module nzc_frame_ctx
     if (!rst_n) begin
       save_wait_q <= '0;
     end else if (capture_fire) begin
-      save_wait_q <= SaveDelay;
+      save_wait_q <= SAVE_DELAY;
     end else if (save_wait_q != '0) begin
       save_wait_q <= save_wait_q - 1'b1;
     end
@@ -146,7 +146,7 @@ module nzc_frame_ctx
       && !load_active_q) || capture_wait)));
   assign frame_ctx_req_valid = load_req || save_req;
   assign req_fire = frame_ctx_req_valid && ctx_frame_req_ready;
-  assign save_done = save_req && req_fire && save_issue_q == 4'(SaveWords - 1);
+  assign save_done = save_req && req_fire && save_issue_q == 4'(SAVE_WORDS - 1);
 
   always_comb begin
     frame_ctx_req = '0;

@@ -24,8 +24,8 @@ module nzc_frame_llr
     output logic                hard_mismatch
 );
 
-  localparam int unsigned Stages = 12;
-  localparam logic signed [15:0] InvSqrt2 = 16'sd23170;
+  localparam int unsigned STAGES = 12;
+  localparam logic signed [15:0] INV_SQRT2 = 16'sd23170;
 
   typedef logic signed [17:0] metric_t;
 
@@ -35,7 +35,7 @@ module nzc_frame_llr
     logic frame_start;
   } side_t;
 
-  side_t side_q[Stages];
+  side_t side_q[STAGES];
   logic odd_r1;
   logic signed [16:0] w_re_r1;
   logic signed [16:0] w_im_r1;
@@ -99,12 +99,12 @@ module nzc_frame_llr
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int i = 0; i < Stages; i++) begin
+      for (int i = 0; i < STAGES; i++) begin
         side_q[i] <= '0;
       end
     end else begin
       side_q[0] <= '{valid: in_valid, payload: in_payload, frame_start: in_frame_start};
-      for (int i = 1; i < Stages; i++) begin
+      for (int i = 1; i < STAGES; i++) begin
         side_q[i] <= side_q[i-1];
       end
     end
@@ -141,8 +141,8 @@ module nzc_frame_llr
       odd_r2  <= odd_r1;
       w_re_r2 <= w_re_r1;
       w_im_r2 <= w_im_r1;
-      pa_r2   <= 34'(a_r1) * 34'(InvSqrt2);
-      pb_r2   <= 34'(b_r1) * 34'(InvSqrt2);
+      pa_r2   <= 34'(a_r1) * 34'(INV_SQRT2);
+      pb_r2   <= 34'(b_r1) * 34'(INV_SQRT2);
     end
   end
 
@@ -189,8 +189,8 @@ module nzc_frame_llr
   always_ff @(posedge clk) begin
     if (side_q[3].valid) begin
       z_l2 <= z_l1;
-      p1_l2 <= 33'(s1_l1) * 33'(InvSqrt2);
-      p3_l2 <= 33'(s3_l1) * 33'(InvSqrt2);
+      p1_l2 <= 33'(s1_l1) * 33'(INV_SQRT2);
+      p3_l2 <= 33'(s3_l1) * 33'(INV_SQRT2);
       power_l2 <= 24'((33'(re2_l1) + 33'(im2_l1)) >> 8);
     end
   end

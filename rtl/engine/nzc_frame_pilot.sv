@@ -1,36 +1,36 @@
 module nzc_frame_pilot
   import nzc_pkg::*;
 #(
-    parameter int unsigned WordBits = 64,
-    parameter int unsigned LenW = 7,
-    parameter logic [1:0] Segment = 2'd2
+    parameter int unsigned WORD_BITS = 64,
+    parameter int unsigned LEN_W = 7,
+    parameter logic [1:0] SEGMENT = 2'd2
 ) (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     job_token,
-    input  logic                     close_step,
-    input  logic                     sym_valid,
-    input  nzc_cplx_t                sym_sample,
-    input  logic      [WordBits-1:0] cfg_known,
-    input  logic      [    LenW-1:0] cfg_known_len,
-    input  logic      [         1:0] sync_state,
-    input  logic      [         1:0] sync_seg,
-    input  logic      [         6:0] sync_pos,
-    input  logic                     step_valid,
-    input  nzc_cplx_t                step_sample,
-    output logic                     phase_valid,
-    output logic      [        15:0] phase
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      job_token,
+    input  logic                      close_step,
+    input  logic                      sym_valid,
+    input  nzc_cplx_t                 sym_sample,
+    input  logic      [WORD_BITS-1:0] cfg_known,
+    input  logic      [    LEN_W-1:0] cfg_known_len,
+    input  logic      [          1:0] sync_state,
+    input  logic      [          1:0] sync_seg,
+    input  logic      [          6:0] sync_pos,
+    input  logic                      step_valid,
+    input  nzc_cplx_t                 step_sample,
+    output logic                      phase_valid,
+    output logic      [         15:0] phase
 );
 
-  localparam int unsigned SumW = 17 + $clog2(WordBits);
-  localparam int unsigned BitW = $clog2(WordBits);
-  localparam int unsigned CountW = LenW + 1;
-  localparam int unsigned Pending = 3;
+  localparam int unsigned SUM_W = 17 + $clog2(WORD_BITS);
+  localparam int unsigned BIT_W = $clog2(WORD_BITS);
+  localparam int unsigned COUNT_W = LEN_W + 1;
+  localparam int unsigned PENDING = 3;
 
-  typedef logic signed [SumW-1:0] sum_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
 
   logic [1:0] pending_q;
-  nzc_cplx_t [Pending-1:0] recent_q;
+  nzc_cplx_t [PENDING-1:0] recent_q;
   sum_t early_re_q;
   sum_t early_im_q;
   sum_t late_re;
@@ -40,14 +40,14 @@ module nzc_frame_pilot
   logic total_valid_q;
   logic in_block;
   logic block_last;
-  logic [BitW-1:0] step_bit;
+  logic [BIT_W-1:0] step_bit;
   logic step_sign;
 
   function automatic sum_t signed_term(input logic [15:0] value, input logic negate);
     return negate ? -sum_t'($signed(value)) : sum_t'($signed(value));
   endfunction
 
-  assign in_block = sync_state != 2'd0 && sync_seg == Segment;
+  assign in_block = sync_state != 2'd0 && sync_seg == SEGMENT;
 
   // symbols entered but not yet stepped by the synchronizer, at most three after the first of a job
   always_ff @(posedge clk or negedge rst_n) begin
@@ -58,22 +58,22 @@ module nzc_frame_pilot
       pending_q <= '0;
       recent_q  <= '0;
     end else if (sym_valid) begin
-      if (pending_q != 2'(Pending)) begin
+      if (pending_q != 2'(PENDING)) begin
         pending_q <= pending_q + 1'b1;
       end
-      recent_q <= {recent_q[Pending-2:0], sym_sample};
+      recent_q <= {recent_q[PENDING-2:0], sym_sample};
     end
   end
 
   // the entering symbol closes a block when the stepped symbols and the pending ones fill it
   assign block_last = sym_valid && in_block
-      && CountW'(sync_pos) + CountW'(pending_q) + 1'b1 == CountW'(cfg_known_len);
+      && COUNT_W'(sync_pos) + COUNT_W'(pending_q) + 1'b1 == COUNT_W'(cfg_known_len);
 
   // the last symbols of the block, whose known bits are the word's lowest bits
   always_comb begin
     late_re = signed_term(sym_sample.re, cfg_known[0]);
     late_im = signed_term(sym_sample.im, cfg_known[0]);
-    for (int j = 1; j <= int'(Pending); j++) begin
+    for (int j = 1; j <= int'(PENDING); j++) begin
       if (j <= int'(pending_q)) begin
         late_re = late_re + signed_term(recent_q[j-1].re, cfg_known[j]);
         late_im = late_im + signed_term(recent_q[j-1].im, cfg_known[j]);
@@ -82,7 +82,7 @@ module nzc_frame_pilot
   end
 
   // stepped symbols of the block in this job, bit len - 1 - pos of the word
-  assign step_bit  = BitW'(cfg_known_len - LenW'(1) - LenW'(sync_pos));
+  assign step_bit  = BIT_W'(cfg_known_len - LEN_W'(1) - LEN_W'(sync_pos));
   assign step_sign = cfg_known[step_bit];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -93,7 +93,7 @@ module nzc_frame_pilot
       early_re_q <= '0;
       early_im_q <= '0;
     end else if (step_valid && in_block) begin
-      if (LenW'(sync_pos) + LenW'(1) == cfg_known_len) begin
+      if (LEN_W'(sync_pos) + LEN_W'(1) == cfg_known_len) begin
         early_re_q <= '0;
         early_im_q <= '0;
       end else begin
@@ -120,7 +120,7 @@ module nzc_frame_pilot
   end
 
   nzc_frame_cordic #(
-      .InW(SumW)
+      .IN_W(SUM_W)
   ) u_cordic (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -63,10 +63,10 @@ module nzc_frame_record
     output nzc_eng_out_t                      frame_dma_out
 );
 
-  localparam int unsigned Window = NZC_EVT_WINDOW;
-  localparam int unsigned CountW = 18;
-  localparam logic [1:0] StateSearch = 2'd0;
-  localparam logic [1:0] SegUw = 2'd0;
+  localparam int unsigned WINDOW = NZC_EVT_WINDOW;
+  localparam int unsigned COUNT_W = 18;
+  localparam logic [1:0] STATE_SEARCH = 2'd0;
+  localparam logic [1:0] SEG_UW = 2'd0;
 
   typedef struct packed {
     logic [31:0] frame_seq;
@@ -81,7 +81,7 @@ module nzc_frame_record
     logic newer;
     logic [7:0] since;
     logic [15:0] flags;
-    logic [CountW-1:0] count;
+    logic [COUNT_W-1:0] count;
     logic [63:0] ts;
   } closing_t;
 
@@ -117,8 +117,8 @@ module nzc_frame_record
                                                input logic drop_mid, input logic [8:0] since);
     logic [15:0] f;
     f = '0;
-    f[NZC_FLAG_EQ_RESET] = eq && since <= (eq_mid ? 9'(Window) : 9'(Window - 1));
-    f[NZC_FLAG_CARRIER_DROP] = drop && since <= (drop_mid ? 9'(Window) : 9'(Window - 1));
+    f[NZC_FLAG_EQ_RESET] = eq && since <= (eq_mid ? 9'(WINDOW) : 9'(WINDOW - 1));
+    f[NZC_FLAG_CARRIER_DROP] = drop && since <= (drop_mid ? 9'(WINDOW) : 9'(WINDOW - 1));
     return f;
   endfunction
 
@@ -130,7 +130,7 @@ module nzc_frame_record
     open_events = window_flags(ev_eq, ev_eq_mid, ev_drop, ev_drop_mid, 9'd0);
     open_events[NZC_FLAG_EQ_RESET] = open_events[NZC_FLAG_EQ_RESET] || ev_acq;
     held_events = window_flags(ev_eq, ev_eq_mid, ev_drop, ev_drop_mid, 9'(sync_pos) + 9'd1);
-    cl_since_inc = cl_q.since > 8'(Window) ? 9'(cl_q.since) : 9'(cl_q.since) + 9'd1;
+    cl_since_inc = cl_q.since > 8'(WINDOW) ? 9'(cl_q.since) : 9'(cl_q.since) + 9'd1;
     cl_events = window_flags(ev_eq, ev_eq_mid, ev_drop, ev_drop_mid, cl_since_inc);
   end
 
@@ -143,10 +143,10 @@ module nzc_frame_record
         timestamp: rec_ts_q,
         llr_count: llr_count_now
     };
-    if (close_step && closing_job && !own_state_dbe_q && sync_state != StateSearch
+    if (close_step && closing_job && !own_state_dbe_q && sync_state != STATE_SEARCH
         && sync_pay != '0) begin
       close_push = 1'b1;
-      if (sync_seg == SegUw) begin
+      if (sync_seg == SEG_UW) begin
         close_data.flags[NZC_FLAG_UNCHECKED] = 1'b1;
       end else begin
         close_data.flags[NZC_FLAG_TRUNCATED] = 1'b1;
@@ -178,7 +178,7 @@ module nzc_frame_record
             newer: step_open,
             since: cfg_uw_len,
             flags: release_flags,
-            count: CountW'(llr_count_now),
+            count: COUNT_W'(llr_count_now),
             ts: rec_ts_q
         };
       end else if (cl_q.valid) begin
@@ -190,7 +190,7 @@ module nzc_frame_record
   end
 
   assign cl_push = close_step ? closing_job && !own_state_dbe_q && cl_q.valid
-      : step_last && cl_next.valid && cl_next.since >= 8'(Window);
+      : step_last && cl_next.valid && cl_next.since >= 8'(WINDOW);
 
   always_comb begin
     cl_data = '{
@@ -254,11 +254,11 @@ module nzc_frame_record
     flags_upd = rec_flags_q;
     if (step_slip && !step_release) begin
       flags_upd[NZC_FLAG_SLIP] = 1'b1;
-    end else if (rot_sat != '0 && sync_state != StateSearch) begin
+    end else if (rot_sat != '0 && sync_state != STATE_SEARCH) begin
       flags_upd[NZC_FLAG_SATURATION] = 1'b1;
     end
-    if (step_valid && sync_state != StateSearch) begin
-      flags_upd = flags_upd | (sync_seg == SegUw ? held_events : open_events);
+    if (step_valid && sync_state != STATE_SEARCH) begin
+      flags_upd = flags_upd | (sync_seg == SEG_UW ? held_events : open_events);
     end
   end
 
@@ -281,9 +281,9 @@ module nzc_frame_record
           next_seq_q <= '0;
           rec_flags_q <= '0;
           rec_ts_q <= '0;
-        end else if (!job_close_q && !job_disc && sync_state != StateSearch && sync_seg != SegUw) begin
+        end else if (!job_close_q && !job_disc && sync_state != STATE_SEARCH && sync_seg != SEG_UW) begin
           rec_flags_q <= rec_flags_q | job_flag_bits;
-        end else if (!job_close_q && !job_disc && sync_state != StateSearch) begin
+        end else if (!job_close_q && !job_disc && sync_state != STATE_SEARCH) begin
           // a held frame ended in the previous job, whose timing lock this token reports
           if (!job_timing_lock) begin
             rec_flags_q[NZC_FLAG_TIMING_UNLOCK] <= 1'b1;

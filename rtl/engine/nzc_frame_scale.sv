@@ -16,11 +16,11 @@ module nzc_frame_scale
     output logic            noise_var_sat
 );
 
-  localparam int unsigned Steps = 14;
-  localparam logic [15:0] GainBpsk = 16'd32768;
-  localparam logic [15:0] GainQpsk = 16'd23170;
-  localparam logic [15:0] Gain8psk = 16'd16384;
-  localparam logic [11:0] DbPerLog = 12'd3083;
+  localparam int unsigned STEPS = 14;
+  localparam logic [15:0] GAIN_BPSK = 16'd32768;
+  localparam logic [15:0] GAIN_QPSK = 16'd23170;
+  localparam logic [15:0] GAIN8PSK = 16'd16384;
+  localparam logic [11:0] DB_PER_LOG = 12'd3083;
 
   logic busy_q;
   logic [3:0] step_q;
@@ -70,7 +70,7 @@ module nzc_frame_scale
   assign log_arg = step_q == 4'd3 ? amp2_q : noise_q;
   assign log_exp = msb_index(34'(log_arg)) [4:0];
   assign log_idx = below_lead(log_arg, log_exp);
-  assign gain = modulation == NZC_MOD_BPSK ? GainBpsk : (modulation == NZC_MOD_8PSK ? Gain8psk : GainQpsk);
+  assign gain = modulation == NZC_MOD_BPSK ? GAIN_BPSK : (modulation == NZC_MOD_8PSK ? GAIN8PSK : GAIN_QPSK);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -84,7 +84,7 @@ module nzc_frame_scale
         step_q <= '0;
       end else if (busy_q) begin
         step_q <= step_q + 1'b1;
-        if (step_q == 4'(Steps - 1)) begin
+        if (step_q == 4'(STEPS - 1)) begin
           busy_q <= 1'b0;
           done   <= 1'b1;
         end
@@ -119,7 +119,7 @@ module nzc_frame_scale
         4'd9: q_exp_q <= msb_index(q_q);
         4'd10: begin
           scale <= q_exp_q > 6'd15 ? 16'(q_q >> (q_exp_q - 6'd15)) : q_q[15:0];
-          snr_prod_q <= 26'(log_amp_q - log_noise_q) * $signed({14'd0, DbPerLog});
+          snr_prod_q <= 26'(log_amp_q - log_noise_q) * $signed({14'd0, DB_PER_LOG});
         end
         4'd11: begin
           logic signed [8:0] frac_shift;

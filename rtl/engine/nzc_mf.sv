@@ -47,24 +47,24 @@ module nzc_mf
     output logic [    NZC_SAT_W-1:0] mf_regs_sat
 );
 
-  localparam int unsigned Coefs = 21;
-  localparam int unsigned CfgWords = 8;
-  localparam int unsigned CoefWords = 6;
-  localparam int unsigned LeadDepth = 32;
-  localparam int unsigned LeadPtrW = 5;
-  localparam int unsigned StageWords = 3;
-  localparam int unsigned StageSamples = StageWords * NZC_BUF_WORD_SAMPLES;
-  localparam int unsigned JobWords = 138;
-  localparam int unsigned LastReadCycle = NZC_JOB_CYCLES - 4;
-  localparam int unsigned AgcCopyCycle = 16;
-  localparam int unsigned GainW = 16;
-  localparam int unsigned PowerW = 32;
-  localparam int unsigned SlotW = 10;
-  localparam int unsigned TailW = 5;
-  localparam int unsigned IdxW = LEAD_IDX_W;
+  localparam int unsigned COEFS = 21;
+  localparam int unsigned CFG_WORDS = 8;
+  localparam int unsigned COEF_WORDS = 6;
+  localparam int unsigned LEAD_DEPTH = 32;
+  localparam int unsigned LEAD_PTR_W = 5;
+  localparam int unsigned STAGE_WORDS = 3;
+  localparam int unsigned STAGE_SAMPLES = STAGE_WORDS * NZC_BUF_WORD_SAMPLES;
+  localparam int unsigned JOB_WORDS = 138;
+  localparam int unsigned LAST_READ_CYCLE = NZC_JOB_CYCLES - 4;
+  localparam int unsigned AGC_COPY_CYCLE = 16;
+  localparam int unsigned GAIN_W = 16;
+  localparam int unsigned POWER_W = 32;
+  localparam int unsigned SLOT_W = 10;
+  localparam int unsigned TAIL_W = 5;
+  localparam int unsigned IDX_W = LEAD_IDX_W;
 
   typedef logic signed [NZC_SAMPLE_W-1:0] sample_t;
-  typedef logic signed [IdxW-1:0] idx_t;
+  typedef logic signed [IDX_W-1:0] idx_t;
 
   typedef enum logic [1:0] {
     NEXT_EMPTY,
@@ -83,10 +83,10 @@ module nzc_mf
   logic next_lost_q;
   logic next_agc_enable_q;
   logic [3:0] next_agc_step_shift_q;
-  logic [PowerW-1:0] next_agc_target_q;
-  logic [PowerW-1:0] next_tol_q;
-  logic [GainW-1:0] next_gain_q;
-  logic [Coefs-1:0][NZC_SAMPLE_W-1:0] next_coef_q;
+  logic [POWER_W-1:0] next_agc_target_q;
+  logic [POWER_W-1:0] next_tol_q;
+  logic [GAIN_W-1:0] next_gain_q;
+  logic [COEFS-1:0][NZC_SAMPLE_W-1:0] next_coef_q;
   logic [3:0] fetch_issued_q;
   logic [3:0] fetch_answered_q;
   logic [3:0] fetch_total;
@@ -95,9 +95,9 @@ module nzc_mf
 
   // slot
   logic in_slot_q;
-  logic [SlotW-1:0] slot_q;
+  logic [SLOT_W-1:0] slot_q;
   logic tail_q;
-  logic [TailW-1:0] tail_cycle_q;
+  logic [TAIL_W-1:0] tail_cycle_q;
   logic slot_end;
   logic agc_copy;
   logic agc_capture;
@@ -105,7 +105,7 @@ module nzc_mf
   // active job
   logic [NZC_CARRIER_W-1:0] job_carrier_q;
   logic job_close_q;
-  logic [Coefs-1:0][NZC_SAMPLE_W-1:0] coef_q;
+  logic [COEFS-1:0][NZC_SAMPLE_W-1:0] coef_q;
 
   // agc set owner
   logic [NZC_CARRIER_W-1:0] agc_carrier_q;
@@ -121,7 +121,7 @@ module nzc_mf
   logic rd_issue;
 
   // input staging
-  nzc_cplx_t [NZC_BUF_WORD_SAMPLES-1:0] stage_q[StageWords];
+  nzc_cplx_t [NZC_BUF_WORD_SAMPLES-1:0] stage_q[STAGE_WORDS];
   logic [1:0] stage_wr_q;
   logic [4:0] stage_rd_q;
   logic [4:0] staged_q;
@@ -144,9 +144,9 @@ module nzc_mf
   logic [3:0] fir_sat;
 
   // agc and lead fifo
-  logic [GainW-1:0] gain_q;
-  nzc_cplx_t lead_q[LeadDepth];
-  logic [IdxW-1:0] lead_count_q;
+  logic [GAIN_W-1:0] gain_q;
+  nzc_cplx_t lead_q[LEAD_DEPTH];
+  logic [IDX_W-1:0] lead_count_q;
   logic write_en;
   logic write_lane0;
   idx_t write_index;
@@ -155,12 +155,12 @@ module nzc_mf
 
   // write-back
   logic save_pending_q;
-  logic [GainW-1:0] save_gain_q;
+  logic [GAIN_W-1:0] save_gain_q;
   logic [NZC_CARRIER_W-1:0] save_carrier_q;
   logic req_free;
   logic fetch_want;
 
-  assign fetch_total = next_fresh_q ? 4'(CfgWords) : 4'(CfgWords + 1);
+  assign fetch_total = next_fresh_q ? 4'(CFG_WORDS) : 4'(CFG_WORDS + 1);
 
   // prefetch into the second set
   always_ff @(posedge clk or negedge rst_n) begin
@@ -226,18 +226,18 @@ module nzc_mf
         next_tol_q <= rsp_word.cfg_agc.agc_target >> rsp_word.cfg_agc.agc_tol_shift;
         next_gain_q <= rsp_word.cfg_agc.agc_init_gain;
       end
-      for (int word = 0; word < CoefWords - 1; word++) begin
+      for (int word = 0; word < COEF_WORDS - 1; word++) begin
         if (fetch_answered_q == 4'(word + 2)) begin
           for (int part = 0; part < NZC_CTX_WORD_COEFS; part++) begin
             next_coef_q[NZC_CTX_WORD_COEFS*word+part] <= rsp_word.cfg_coef.coef[part];
           end
         end
       end
-      if (fetch_answered_q == 4'(CoefWords + 1)) begin
-        next_coef_q[Coefs-1] <= rsp_word.cfg_centre.coef;
+      if (fetch_answered_q == 4'(COEF_WORDS + 1)) begin
+        next_coef_q[COEFS-1] <= rsp_word.cfg_centre.coef;
       end
       // a state word with a double-bit error leaves the initial gain
-      if (fetch_answered_q == 4'(CfgWords) && !ctx_mf_rsp.dbe && next_agc_enable_q) begin
+      if (fetch_answered_q == 4'(CFG_WORDS) && !ctx_mf_rsp.dbe && next_agc_enable_q) begin
         next_gain_q <= rsp_word.state_gain.gain;
       end
     end
@@ -248,9 +248,9 @@ module nzc_mf
   assign mf_timing_ctx_lost = next_lost_q;
 
   // slot and tail counters
-  assign slot_end = in_slot_q && slot_q == SlotW'(NZC_JOB_CYCLES - 1);
-  assign agc_copy = in_slot_q && slot_q == SlotW'(AgcCopyCycle);
-  assign agc_capture = tail_q && tail_cycle_q == TailW'(AgcCopyCycle);
+  assign slot_end = in_slot_q && slot_q == SLOT_W'(NZC_JOB_CYCLES - 1);
+  assign agc_copy = in_slot_q && slot_q == SLOT_W'(AGC_COPY_CYCLE);
+  assign agc_capture = tail_q && tail_cycle_q == TAIL_W'(AGC_COPY_CYCLE);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -261,7 +261,7 @@ module nzc_mf
     end else begin
       if (engine_mf_start) begin
         in_slot_q <= 1'b1;
-        slot_q <= SlotW'(1);
+        slot_q <= SLOT_W'(1);
       end else if (slot_end) begin
         in_slot_q <= 1'b0;
       end else if (in_slot_q) begin
@@ -313,8 +313,8 @@ module nzc_mf
   // buffer reads, never inside the last four cycles so none crosses a job
   assign rd_inflight = 2'(rd_flight_q[0]) + 2'(rd_flight_q[1]) + 2'(rd_flight_q[2]);
   assign rd_issue = in_slot_q && !job_close_q && !engine_mf_start &&
-      slot_q < SlotW'(LastReadCycle) && rd_words_q < 8'(JobWords) && rd_gap_q == 2'd3 &&
-      (7'(staged_q) + 7'(rd_inflight) * 7'd8 + 7'd8) <= 7'(StageSamples);
+      slot_q < SLOT_W'(LAST_READ_CYCLE) && rd_words_q < 8'(JOB_WORDS) && rd_gap_q == 2'd3 &&
+      (7'(staged_q) + 7'(rd_inflight) * 7'd8 + 7'd8) <= 7'(STAGE_SAMPLES);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -370,10 +370,10 @@ module nzc_mf
     end else begin
       staged_q <= staged_d;
       if (buf_mf_rd_valid) begin
-        stage_wr_q <= stage_wr_q == 2'(StageWords - 1) ? '0 : stage_wr_q + 1'b1;
+        stage_wr_q <= stage_wr_q == 2'(STAGE_WORDS - 1) ? '0 : stage_wr_q + 1'b1;
       end
       if (push) begin
-        stage_rd_q <= stage_rd_q == 5'(StageSamples - 2) ? '0 : stage_rd_q + 5'd2;
+        stage_rd_q <= stage_rd_q == 5'(STAGE_SAMPLES - 2) ? '0 : stage_rd_q + 5'd2;
       end
     end
   end
@@ -406,13 +406,13 @@ module nzc_mf
     end else begin
       run_q <= in_slot_q && !job_close_q &&
           (13'(lead_count_q) + (run_q ? 13'd2 : 13'd0) + 13'd2) <=
-          (13'(timing_mf_index) + 13'(LeadDepth));
+          (13'(timing_mf_index) + 13'(LEAD_DEPTH));
     end
   end
 
   nzc_mf_fir #(
-      .TAG_W(IdxW),
-      .COEFS(Coefs)
+      .TAG_W(IDX_W),
+      .COEFS(COEFS)
   ) u_fir (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -429,7 +429,7 @@ module nzc_mf
   );
 
   nzc_mf_agc #(
-      .IDX_W(IdxW)
+      .IDX_W(IDX_W)
   ) u_agc (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -458,7 +458,7 @@ module nzc_mf
     if (write_en) begin
       for (int lane = 0; lane < 2; lane++) begin
         if (lane == 1 || write_lane0) begin
-          lead_q[LeadPtrW'(write_index+idx_t'(lane))] <= write_sample[lane];
+          lead_q[LEAD_PTR_W'(write_index+idx_t'(lane))] <= write_sample[lane];
         end
       end
     end
@@ -470,12 +470,12 @@ module nzc_mf
     end else if (engine_mf_start) begin
       lead_count_q <= '0;
     end else if (write_en) begin
-      lead_count_q <= IdxW'(write_index + idx_t'(2));
+      lead_count_q <= IDX_W'(write_index + idx_t'(2));
     end
   end
 
   for (genvar tap = 0; tap < 4; tap++) begin : g_window
-    assign mf_timing_window[tap] = lead_q[LeadPtrW'(timing_mf_index+IdxW'(tap))];
+    assign mf_timing_window[tap] = lead_q[LEAD_PTR_W'(timing_mf_index+IDX_W'(tap))];
   end
 
   assign mf_timing_count = lead_count_q;
@@ -530,7 +530,7 @@ module nzc_mf
           mf_ctx_req.write <= 1'b0;
           mf_ctx_req.carrier <= next_carrier_q;
           mf_ctx_req.wdata <= '0;
-          if (fetch_issued_q < 4'(CfgWords)) begin
+          if (fetch_issued_q < 4'(CFG_WORDS)) begin
             mf_ctx_req.region <= NZC_CTX_CFG;
             mf_ctx_req.word   <= NZC_CTX_WORD_IDX_W'(fetch_issued_q);
           end else begin

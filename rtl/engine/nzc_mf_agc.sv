@@ -33,11 +33,11 @@ module nzc_mf_agc
     output logic        [NZC_SAMPLE_W-1:0] agc_mf_gain
 );
 
-  localparam int unsigned AgcSamples = 512;
-  localparam int unsigned AgcLatency = 32;
-  localparam int unsigned GainW = 16;
-  localparam int unsigned PowerW = 32;
-  localparam int unsigned BlockW = PowerW + 6;
+  localparam int unsigned AGC_SAMPLES = 512;
+  localparam int unsigned AGC_LATENCY = 32;
+  localparam int unsigned GAIN_W = 16;
+  localparam int unsigned POWER_W = 32;
+  localparam int unsigned BLOCK_W = POWER_W + 6;
 
   typedef logic signed [NZC_SAMPLE_W-1:0] sample_t;
   typedef logic signed [IDX_W-1:0] idx_t;
@@ -45,18 +45,18 @@ module nzc_mf_agc
   // settings
   logic agc_enable_q;
   logic [3:0] agc_step_shift_q;
-  logic [PowerW:0] agc_hi_q;
-  logic [PowerW-1:0] agc_lo_q;
+  logic [POWER_W:0] agc_hi_q;
+  logic [POWER_W-1:0] agc_lo_q;
 
   // gain stage
-  logic [GainW-1:0] gain_apply_q;
-  logic [GainW-1:0] gain_q;
+  logic [GAIN_W-1:0] gain_apply_q;
+  logic [GAIN_W-1:0] gain_q;
   logic switch_pending_q;
   idx_t switch_at_q;
-  logic [GainW-1:0] lane_gain[2];
+  logic [GAIN_W-1:0] lane_gain[2];
   logic m9_valid_q;
   idx_t m9_index_q;
-  logic signed [NZC_SAMPLE_W+GainW:0] m9_prod_q[2][2];
+  logic signed [NZC_SAMPLE_W+GAIN_W:0] m9_prod_q[2][2];
   logic [3:0] m9_msat_q;
   logic write_en;
   logic write_lane0;
@@ -70,17 +70,17 @@ module nzc_mf_agc
   logic [1:0] q2_valid_q;
   logic [1:0] q2_end_q;
   idx_t q2_index_q;
-  logic [PowerW-1:0] q2_power0_q;
-  logic [PowerW-1:0] q2_power1_q;
-  logic [PowerW:0] q2_pair_q;
-  logic [BlockW-1:0] block_acc_q;
+  logic [POWER_W-1:0] q2_power0_q;
+  logic [POWER_W-1:0] q2_power1_q;
+  logic [POWER_W:0] q2_pair_q;
+  logic [BLOCK_W-1:0] block_acc_q;
   logic q3_done_q;
-  logic [PowerW-1:0] q3_mean_q;
+  logic [POWER_W-1:0] q3_mean_q;
   idx_t q3_end_q;
   logic q4_done_q;
   logic q4_up_q;
   logic q4_down_q;
-  logic [GainW-1:0] q4_step_q;
+  logic [GAIN_W-1:0] q4_step_q;
   idx_t q4_end_q;
 
   always_ff @(posedge clk) begin
@@ -124,10 +124,10 @@ module nzc_mf_agc
   end
 
   // round by 10 and saturate
-  function automatic sample_t gain_round(input logic signed [NZC_SAMPLE_W+GainW:0] product,
+  function automatic sample_t gain_round(input logic signed [NZC_SAMPLE_W+GAIN_W:0] product,
                                          output logic hit);
-    logic signed [NZC_SAMPLE_W+GainW:0] rounded;
-    rounded = (product + (NZC_SAMPLE_W + GainW + 1)'(512)) >>> 10;
+    logic signed [NZC_SAMPLE_W+GAIN_W:0] rounded;
+    rounded = (product + (NZC_SAMPLE_W + GAIN_W + 1)'(512)) >>> 10;
     hit = 1'b1;
     if (rounded > 32767) begin
       return sample_t'(32767);
@@ -169,8 +169,8 @@ module nzc_mf_agc
       q3_done_q  <= 1'b0;
       q4_done_q  <= 1'b0;
     end else begin
-      q1_valid_q[0] <= write_en && write_lane0 && m9_index_q < idx_t'(AgcSamples);
-      q1_valid_q[1] <= write_en && (m9_index_q + idx_t'(1)) < idx_t'(AgcSamples);
+      q1_valid_q[0] <= write_en && write_lane0 && m9_index_q < idx_t'(AGC_SAMPLES);
+      q1_valid_q[1] <= write_en && (m9_index_q + idx_t'(1)) < idx_t'(AGC_SAMPLES);
       q2_valid_q <= q1_valid_q;
       q2_end_q[0] <= q1_valid_q[0] && q1_index_q[5:0] == 6'd63;
       q2_end_q[1] <= q1_valid_q[1] && q1_index_q[5:0] == 6'd62;
@@ -196,15 +196,15 @@ module nzc_mf_agc
     if (mf_agc_copy) begin
       block_acc_q <= '0;
     end else if (q2_end_q[0]) begin
-      q3_mean_q <= PowerW'((block_acc_q + BlockW'(q2_power0_q)) >> 6);
+      q3_mean_q <= POWER_W'((block_acc_q + BLOCK_W'(q2_power0_q)) >> 6);
       q3_end_q <= q2_index_q;
-      block_acc_q <= BlockW'(q2_power1_q);
+      block_acc_q <= BLOCK_W'(q2_power1_q);
     end else if (q2_end_q[1]) begin
-      q3_mean_q <= PowerW'((block_acc_q + BlockW'(q2_pair_q)) >> 6);
+      q3_mean_q <= POWER_W'((block_acc_q + BLOCK_W'(q2_pair_q)) >> 6);
       q3_end_q <= q2_index_q + idx_t'(1);
       block_acc_q <= '0;
     end else if (|q2_valid_q) begin
-      block_acc_q <= block_acc_q + BlockW'(q2_pair_q);
+      block_acc_q <= block_acc_q + BLOCK_W'(q2_pair_q);
     end
   end
 
@@ -212,7 +212,7 @@ module nzc_mf_agc
     if (q3_done_q) begin
       q4_up_q   <= q3_mean_q < agc_lo_q;
       q4_down_q <= {1'b0, q3_mean_q} > agc_hi_q;
-      q4_step_q <= (gain_q >> agc_step_shift_q) == '0 ? GainW'(1) : gain_q >> agc_step_shift_q;
+      q4_step_q <= (gain_q >> agc_step_shift_q) == '0 ? GAIN_W'(1) : gain_q >> agc_step_shift_q;
       q4_end_q  <= q3_end_q;
     end
   end
@@ -235,12 +235,12 @@ module nzc_mf_agc
       end
       if (q4_done_q && agc_enable_q) begin
         if (q4_down_q) begin
-          gain_q <= gain_q > q4_step_q ? gain_q - q4_step_q : GainW'(1);
+          gain_q <= gain_q > q4_step_q ? gain_q - q4_step_q : GAIN_W'(1);
         end else if (q4_up_q) begin
           gain_q <= {1'b0, gain_q} + {1'b0, q4_step_q} > 17'hffff ? '1 : gain_q + q4_step_q;
         end
         switch_pending_q <= 1'b1;
-        switch_at_q <= q4_end_q + idx_t'(AgcLatency + 1);
+        switch_at_q <= q4_end_q + idx_t'(AGC_LATENCY + 1);
       end
     end
   end

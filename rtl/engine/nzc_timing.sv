@@ -51,34 +51,34 @@ module nzc_timing
     output logic [    NZC_SAT_W-1:0] timing_regs_sat
 );
 
-  localparam int unsigned CfgWords = 2;
-  localparam int unsigned StateWords = 3;
-  localparam int unsigned SlotW = 10;
-  localparam int unsigned TailW = 6;
-  localparam int unsigned TokenCycle = 10;
-  localparam int unsigned CopyCycle = 48;
-  localparam int unsigned FirstCycle = NZC_JOB_SWAP;
-  localparam int unsigned LockCycle = 16;
-  localparam int unsigned MuW = 30;
-  localparam int unsigned StepW = NZC_STEP_W;
-  localparam int unsigned LoopW = 32;
-  localparam int unsigned AbsW = NZC_SAMPLE_W + 2;
-  localparam int unsigned SumAW = 26;
-  localparam int unsigned DiffAW = 27;
+  localparam int unsigned CFG_WORDS = 2;
+  localparam int unsigned STATE_WORDS = 3;
+  localparam int unsigned SLOT_W = 10;
+  localparam int unsigned TAIL_W = 6;
+  localparam int unsigned TOKEN_CYCLE = 10;
+  localparam int unsigned COPY_CYCLE = 48;
+  localparam int unsigned FIRST_CYCLE = NZC_JOB_SWAP;
+  localparam int unsigned LOCK_CYCLE = 16;
+  localparam int unsigned MU_W = 30;
+  localparam int unsigned STEP_W = NZC_STEP_W;
+  localparam int unsigned LOOP_W = 32;
+  localparam int unsigned ABS_W = NZC_SAMPLE_W + 2;
+  localparam int unsigned SUM_AW = 26;
+  localparam int unsigned DIFF_AW = 27;
   localparam int unsigned KW = 9;
-  localparam int unsigned ShiftW = 6;
-  localparam int unsigned TrackW = 3;
+  localparam int unsigned SHIFT_W = 6;
+  localparam int unsigned TRACK_W = 3;
 
   typedef logic signed [NZC_SAMPLE_W-1:0] sample_t;
-  typedef logic signed [LoopW-1:0] loop_t;
-  typedef logic signed [LoopW:0] loop_sum_t;
+  typedef logic signed [LOOP_W-1:0] loop_t;
+  typedef logic signed [LOOP_W:0] loop_sum_t;
 
   typedef struct packed {
-    logic [StepW-1:0] step;
+    logic [STEP_W-1:0] step;
     logic [15:0] kp;
     logic [15:0] ki;
-    logic [ShiftW-1:0] kp_shift;
-    logic [ShiftW-1:0] ki_shift;
+    logic [SHIFT_W-1:0] kp_shift;
+    logic [SHIFT_W-1:0] ki_shift;
     logic [3:0] lock_shift;
     logic [3:0] unlock_shift;
     logic loop_enable;
@@ -99,15 +99,15 @@ module nzc_timing
   logic next_lost_q;
   logic next_bad_q;
   loop_cfg_t next_cfg_q;
-  logic [TrackW-1:0] next_kp_track_q;
-  logic [TrackW-1:0] next_ki_track_q;
+  logic [TRACK_W-1:0] next_kp_track_q;
+  logic [TRACK_W-1:0] next_ki_track_q;
   loop_t next_lim_q;
-  logic [MuW-1:0] next_mu_q;
+  logic [MU_W-1:0] next_mu_q;
   logic next_lock_q;
   loop_t next_integ_q;
   loop_t next_v_q;
   nzc_cplx_t next_centre_q;
-  logic [StepW-1:0] next_step_q;
+  logic [STEP_W-1:0] next_step_q;
   logic [2:0] fetch_issued_q;
   logic [2:0] fetch_answered_q;
   logic [2:0] fetch_total;
@@ -117,9 +117,9 @@ module nzc_timing
 
   // slot
   logic in_slot_q;
-  logic [SlotW-1:0] slot_q;
+  logic [SLOT_W-1:0] slot_q;
   logic tail_q;
-  logic [TailW-1:0] tail_cycle_q;
+  logic [TAIL_W-1:0] tail_cycle_q;
   logic slot_end;
   logic loop_copy;
   logic loop_capture;
@@ -138,9 +138,9 @@ module nzc_timing
   // interpolator control
   logic run;
   logic [KW-1:0] out_index_q;
-  logic [MuW-1:0] mu_q;
+  logic [MU_W-1:0] mu_q;
   logic [LEAD_IDX_W-1:0] base_q;
-  logic [StepW-1:0] position_sum;
+  logic [STEP_W-1:0] position_sum;
 
   // interpolator and stream
   logic interp_valid;
@@ -152,7 +152,7 @@ module nzc_timing
 
   // timing loop
   nzc_cplx_t centre_q;
-  logic [StepW-1:0] step_q;
+  logic [STEP_W-1:0] step_q;
   loop_t integ_q;
   loop_t v_q;
   logic error_hit;
@@ -160,10 +160,10 @@ module nzc_timing
   // lock detector
   logic l1_valid_q;
   logic l1_centre_q;
-  logic [AbsW-1:0] l1_abs_q;
-  logic [SumAW-1:0] lock_sum_q;
-  logic signed [DiffAW-1:0] lock_diff_q;
-  logic [SumAW-1:0] lock_threshold_q;
+  logic [ABS_W-1:0] l1_abs_q;
+  logic [SUM_AW-1:0] lock_sum_q;
+  logic signed [DIFF_AW-1:0] lock_diff_q;
+  logic [SUM_AW-1:0] lock_threshold_q;
   logic lock_q;
   logic oqpsk_job;
   logic fb_accept;
@@ -174,7 +174,7 @@ module nzc_timing
   logic save_pending_q;
   logic [1:0] save_word_q;
   logic [NZC_CARRIER_W-1:0] save_carrier_q;
-  nzc_timing_ctx_word_t save_data_q[StateWords];
+  nzc_timing_ctx_word_t save_data_q[STATE_WORDS];
   logic req_free;
   logic fetch_want;
 
@@ -187,7 +187,7 @@ module nzc_timing
     return loop_t'(value);
   endfunction
 
-  assign fetch_total = next_fresh_q ? 3'(CfgWords) : 3'(CfgWords + StateWords);
+  assign fetch_total = next_fresh_q ? 3'(CFG_WORDS) : 3'(CFG_WORDS + STATE_WORDS);
   assign rsp_word = nzc_timing_ctx_word_t'(ctx_timing_rsp.rdata);
   assign rsp_low = loop_t'(rsp_word.state_filter.integral);
   assign rsp_high = loop_t'(rsp_word.state_filter.v);
@@ -219,7 +219,7 @@ module nzc_timing
             fetch_answered_q <= fetch_answered_q + 3'd1;
             if (ctx_timing_rsp.dbe) begin
               next_lost_q <= 1'b1;
-              if (fetch_answered_q >= 3'(CfgWords)) begin
+              if (fetch_answered_q >= 3'(CFG_WORDS)) begin
                 next_bad_q <= 1'b1;
               end
             end
@@ -261,8 +261,8 @@ module nzc_timing
           next_lim_q <= loop_t'(rsp_word.cfg_loop.step >> 6);
         end
         3'd1: begin
-          next_cfg_q.kp_shift <= ShiftW'(rsp_word.cfg_shift.kp_shift);
-          next_cfg_q.ki_shift <= ShiftW'(rsp_word.cfg_shift.ki_shift);
+          next_cfg_q.kp_shift <= SHIFT_W'(rsp_word.cfg_shift.kp_shift);
+          next_cfg_q.ki_shift <= SHIFT_W'(rsp_word.cfg_shift.ki_shift);
           next_kp_track_q <= rsp_word.cfg_shift.kp_track;
           next_ki_track_q <= rsp_word.cfg_shift.ki_track;
           next_cfg_q.lock_shift <= rsp_word.cfg_shift.lock_shift;
@@ -292,11 +292,11 @@ module nzc_timing
 
       // tracking gains for a job that starts locked
       if (next_lock_q && !next_bad_q) begin
-        next_cfg_q.kp_shift <= next_cfg_q.kp_shift + ShiftW'(next_kp_track_q);
-        next_cfg_q.ki_shift <= next_cfg_q.ki_shift + ShiftW'(next_ki_track_q);
+        next_cfg_q.kp_shift <= next_cfg_q.kp_shift + SHIFT_W'(next_kp_track_q);
+        next_cfg_q.ki_shift <= next_cfg_q.ki_shift + SHIFT_W'(next_ki_track_q);
       end
 
-      next_step_q <= next_cfg_q.step + (next_bad_q ? '0 : StepW'(next_v_q));
+      next_step_q <= next_cfg_q.step + (next_bad_q ? '0 : STEP_W'(next_v_q));
       if (next_bad_q) begin
         next_v_q <= '0;
       end
@@ -306,9 +306,9 @@ module nzc_timing
   assign timing_engine_fetch_done = next_state_q == NEXT_FULL;
 
   // slot and tail counters
-  assign slot_end = in_slot_q && slot_q == SlotW'(NZC_JOB_CYCLES - 1);
-  assign loop_copy = in_slot_q && slot_q == SlotW'(CopyCycle);
-  assign loop_capture = tail_q && tail_cycle_q == TailW'(CopyCycle);
+  assign slot_end = in_slot_q && slot_q == SLOT_W'(NZC_JOB_CYCLES - 1);
+  assign loop_copy = in_slot_q && slot_q == SLOT_W'(COPY_CYCLE);
+  assign loop_capture = tail_q && tail_cycle_q == TAIL_W'(COPY_CYCLE);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -322,7 +322,7 @@ module nzc_timing
     end else begin
       if (engine_timing_start) begin
         in_slot_q <= 1'b1;
-        slot_q <= SlotW'(1);
+        slot_q <= SLOT_W'(1);
         job_carrier_q <= next_job_q.carrier;
         job_resume_q <= next_job_q.resume;
         job_close_q <= next_job_q.flags.close;
@@ -354,7 +354,7 @@ module nzc_timing
       token_q.ctx_lost <= next_lost_q | mf_timing_ctx_lost;
       token_q.timing_lock <= next_lock_q & ~next_fresh_q & ~next_bad_q;
       token_pending_q <= 1'b1;
-    end else if (in_slot_q && slot_q == SlotW'(TokenCycle - 1)) begin
+    end else if (in_slot_q && slot_q == SLOT_W'(TOKEN_CYCLE - 1)) begin
       token_pending_q <= 1'b0;
     end
   end
@@ -384,7 +384,7 @@ module nzc_timing
   end
 
   // position: n advances by sum[31:30], mu keeps sum[29:0]
-  assign run = in_slot_q && !job_close_q && slot_q >= SlotW'(FirstCycle);
+  assign run = in_slot_q && !job_close_q && slot_q >= SLOT_W'(FIRST_CYCLE);
   assign position_sum = {2'b00, mu_q} + step_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -399,8 +399,8 @@ module nzc_timing
       mu_q <= next_mu_q;
     end else if (run) begin
       out_index_q <= out_index_q + 1'b1;
-      base_q <= base_q + LEAD_IDX_W'(position_sum[StepW-1:MuW]);
-      mu_q <= position_sum[MuW-1:0];
+      base_q <= base_q + LEAD_IDX_W'(position_sum[STEP_W-1:MU_W]);
+      mu_q <= position_sum[MU_W-1:0];
     end
   end
 
@@ -414,7 +414,7 @@ module nzc_timing
       .timing_interp_valid (run),
       .timing_interp_tag   ({out_index_q == KW'(NZC_JOB_OUTPUTS - 1), out_index_q[0]}),
       .timing_interp_window(mf_timing_window),
-      .timing_interp_mu    (mu_q[MuW-1-:16]),
+      .timing_interp_mu    (mu_q[MU_W-1-:16]),
       .interp_timing_valid (interp_valid),
       .interp_timing_tag   (interp_tag),
       .interp_timing_sample(interp_sample),
@@ -428,7 +428,7 @@ module nzc_timing
       timing_eq_sample <= '0;
     end else begin
       timing_eq_valid <= 1'b0;
-      if (token_pending_q && in_slot_q && slot_q == SlotW'(TokenCycle - 1)) begin
+      if (token_pending_q && in_slot_q && slot_q == SLOT_W'(TOKEN_CYCLE - 1)) begin
         timing_eq_valid <= 1'b1;
         timing_eq_sample.tok <= 1'b1;
         timing_eq_sample.last <= token_q.job.flags.close;
@@ -506,26 +506,26 @@ module nzc_timing
 
   always_ff @(posedge clk) begin
     l1_centre_q <= timing_eq_sample.sym;
-    l1_abs_q <= AbsW'(timing_eq_sample.data.re[NZC_SAMPLE_W-1] ?
-                      -(AbsW'(timing_eq_sample.data.re)) : AbsW'(timing_eq_sample.data.re)) +
-        AbsW'(timing_eq_sample.data.im[NZC_SAMPLE_W-1] ?
-              -(AbsW'(timing_eq_sample.data.im)) : AbsW'(timing_eq_sample.data.im));
+    l1_abs_q <= ABS_W'(timing_eq_sample.data.re[NZC_SAMPLE_W-1] ?
+                      -(ABS_W'(timing_eq_sample.data.re)) : ABS_W'(timing_eq_sample.data.re)) +
+        ABS_W'(timing_eq_sample.data.im[NZC_SAMPLE_W-1] ?
+              -(ABS_W'(timing_eq_sample.data.im)) : ABS_W'(timing_eq_sample.data.im));
     if (loop_copy) begin
       lock_sum_q  <= '0;
       lock_diff_q <= '0;
     end else begin
       if (l1_valid_q) begin
-        lock_sum_q <= lock_sum_q + SumAW'(l1_abs_q);
+        lock_sum_q <= lock_sum_q + SUM_AW'(l1_abs_q);
       end
       if (oqpsk_job) begin
         if (fb_metric_valid_q) begin
-          lock_diff_q <= lock_diff_q + DiffAW'(fb_metric_q);
+          lock_diff_q <= lock_diff_q + DIFF_AW'(fb_metric_q);
         end
       end else if (l1_valid_q) begin
-        lock_diff_q <= l1_centre_q ? lock_diff_q + DiffAW'(l1_abs_q) : lock_diff_q - DiffAW'(l1_abs_q);
+        lock_diff_q <= l1_centre_q ? lock_diff_q + DIFF_AW'(l1_abs_q) : lock_diff_q - DIFF_AW'(l1_abs_q);
       end
     end
-    if (tail_q && tail_cycle_q == TailW'(LockCycle - 1)) begin
+    if (tail_q && tail_cycle_q == TAIL_W'(LOCK_CYCLE - 1)) begin
       lock_threshold_q <= lock_sum_q >> (lock_q ? cfg_q.unlock_shift : cfg_q.lock_shift);
     end
   end
@@ -535,7 +535,7 @@ module nzc_timing
       lock_q <= 1'b0;
     end else if (loop_copy) begin
       lock_q <= next_lock_q;
-    end else if (tail_q && tail_cycle_q == TailW'(LockCycle) && loop_owes_q && !loop_close_q) begin
+    end else if (tail_q && tail_cycle_q == TAIL_W'(LOCK_CYCLE) && loop_owes_q && !loop_close_q) begin
       lock_q <= lock_diff_q > $signed({1'b0, lock_threshold_q});
     end
   end
@@ -567,7 +567,7 @@ module nzc_timing
       save_carrier_q <= loop_carrier_q;
     end else if (save_pending_q && req_free) begin
       save_word_q <= save_word_q + 1'b1;
-      if (save_word_q == 2'(StateWords - 1)) begin
+      if (save_word_q == 2'(STATE_WORDS - 1)) begin
         save_pending_q <= 1'b0;
       end
     end
@@ -607,12 +607,12 @@ module nzc_timing
           timing_ctx_req.write <= 1'b0;
           timing_ctx_req.carrier <= next_job_q.carrier;
           timing_ctx_req.wdata <= '0;
-          if (fetch_issued_q < 3'(CfgWords)) begin
+          if (fetch_issued_q < 3'(CFG_WORDS)) begin
             timing_ctx_req.region <= NZC_CTX_CFG;
             timing_ctx_req.word   <= NZC_CTX_WORD_IDX_W'(fetch_issued_q);
           end else begin
             timing_ctx_req.region <= NZC_CTX_STATE;
-            timing_ctx_req.word   <= NZC_CTX_WORD_IDX_W'(fetch_issued_q - 3'(CfgWords));
+            timing_ctx_req.word   <= NZC_CTX_WORD_IDX_W'(fetch_issued_q - 3'(CFG_WORDS));
           end
         end
       end
@@ -627,7 +627,7 @@ module nzc_timing
     end else begin
       timing_engine_saved_valid <= 1'b0;
       if (timing_ctx_req_valid && ctx_timing_req_ready && timing_ctx_req.write &&
-          timing_ctx_req.word == NZC_CTX_WORD_IDX_W'(StateWords - 1)) begin
+          timing_ctx_req.word == NZC_CTX_WORD_IDX_W'(STATE_WORDS - 1)) begin
         timing_engine_saved_valid   <= 1'b1;
         timing_engine_saved_carrier <= timing_ctx_req.carrier;
       end else if (loop_capture && loop_owes_q && loop_close_q) begin

@@ -15,42 +15,42 @@ module nzc_timing_interp
     output logic      [      1:0] interp_timing_sat
 );
 
-  localparam int unsigned Stages = 9;
-  localparam int unsigned Rails = 2;
-  localparam int unsigned MuW = 16;
-  localparam int unsigned DiffW = NZC_SAMPLE_W + 2;
-  localparam int unsigned CoefW = NZC_SAMPLE_W + 4;
-  localparam int unsigned SumW = NZC_SAMPLE_W + 6;
-  localparam int unsigned ProdW = SumW + MuW + 1;
+  localparam int unsigned STAGES = 9;
+  localparam int unsigned RAILS = 2;
+  localparam int unsigned MU_W = 16;
+  localparam int unsigned DIFF_W = NZC_SAMPLE_W + 2;
+  localparam int unsigned COEF_W = NZC_SAMPLE_W + 4;
+  localparam int unsigned SUM_W = NZC_SAMPLE_W + 6;
+  localparam int unsigned PROD_W = SUM_W + MU_W + 1;
 
   typedef logic signed [NZC_SAMPLE_W-1:0] sample_t;
-  typedef logic signed [DiffW-1:0] diff_t;
-  typedef logic signed [CoefW-1:0] coef_t;
-  typedef logic signed [SumW-1:0] sum_t;
-  typedef logic signed [ProdW-1:0] prod_t;
+  typedef logic signed [DIFF_W-1:0] diff_t;
+  typedef logic signed [COEF_W-1:0] coef_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [PROD_W-1:0] prod_t;
 
-  logic [Stages-1:0] valid_q;
-  logic [TAG_W-1:0] tag_q[Stages];
-  logic [MuW-1:0] mu_q[6];
-  sample_t y0_q[7][Rails];
+  logic [STAGES-1:0] valid_q;
+  logic [TAG_W-1:0] tag_q[STAGES];
+  logic [MU_W-1:0] mu_q[6];
+  sample_t y0_q[7][RAILS];
 
-  sample_t window[4][Rails];
-  diff_t rise_q[Rails];
-  diff_t ends_q[Rails];
-  diff_t step_q[Rails];
-  diff_t outer_q[Rails];
-  coef_t b1_q[Rails];
-  coef_t b2_q[Rails];
-  coef_t b3_q[Rails];
-  coef_t b1_hold_q[3][Rails];
-  coef_t b2_hold_q[Rails];
-  prod_t p3_q[Rails];
-  sum_t s2_q[Rails];
-  prod_t p2_q[Rails];
-  sum_t s1_q[Rails];
-  prod_t p1_q[Rails];
-  sum_t z_sum_q[Rails];
-  sample_t z_clamped[Rails];
+  sample_t window[4][RAILS];
+  diff_t rise_q[RAILS];
+  diff_t ends_q[RAILS];
+  diff_t step_q[RAILS];
+  diff_t outer_q[RAILS];
+  coef_t b1_q[RAILS];
+  coef_t b2_q[RAILS];
+  coef_t b3_q[RAILS];
+  coef_t b1_hold_q[3][RAILS];
+  coef_t b2_hold_q[RAILS];
+  prod_t p3_q[RAILS];
+  sum_t s2_q[RAILS];
+  prod_t p2_q[RAILS];
+  sum_t s1_q[RAILS];
+  prod_t p1_q[RAILS];
+  sum_t z_sum_q[RAILS];
+  sample_t z_clamped[RAILS];
   logic [1:0] z_hit;
 
   always_comb begin
@@ -62,7 +62,7 @@ module nzc_timing_interp
 
   // differences of the window (ym1, y0, y1, y2)
   always_ff @(posedge clk) begin
-    for (int rail = 0; rail < Rails; rail++) begin
+    for (int rail = 0; rail < RAILS; rail++) begin
       rise_q[rail]  <= diff_t'(window[2][rail]) - diff_t'(window[0][rail]);
       ends_q[rail]  <= diff_t'(window[3][rail]) - diff_t'(window[0][rail]);
       step_q[rail]  <= diff_t'(window[1][rail]) - diff_t'(window[2][rail]);
@@ -74,7 +74,7 @@ module nzc_timing_interp
 
   // farrow coefficients b1, b2, b3
   always_ff @(posedge clk) begin
-    for (int rail = 0; rail < Rails; rail++) begin
+    for (int rail = 0; rail < RAILS; rail++) begin
       b1_q[rail] <= coef_t'(rise_q[rail]);
       b3_q[rail] <= coef_t'(ends_q[rail]) + 3 * coef_t'(step_q[rail]);
       b2_q[rail] <= coef_t'(outer_q[rail]) - 4 * coef_t'(step_q[rail]) - coef_t'(y0_q[0][rail]);
@@ -83,7 +83,7 @@ module nzc_timing_interp
 
   // horner steps, each a product then a rounded add
   always_ff @(posedge clk) begin
-    for (int rail = 0; rail < Rails; rail++) begin
+    for (int rail = 0; rail < RAILS; rail++) begin
       p3_q[rail] <= prod_t'(b3_q[rail]) * prod_t'({1'b0, mu_q[1]});
       b2_hold_q[rail] <= b2_q[rail];
       b1_hold_q[0][rail] <= b1_q[rail];
@@ -106,7 +106,7 @@ module nzc_timing_interp
 
   // saturation
   always_comb begin
-    for (int rail = 0; rail < Rails; rail++) begin
+    for (int rail = 0; rail < RAILS; rail++) begin
       z_hit[rail] = 1'b0;
       z_clamped[rail] = sample_t'(z_sum_q[rail]);
       if (z_sum_q[rail] > sum_t'(32767)) begin
@@ -130,18 +130,18 @@ module nzc_timing_interp
     if (!rst_n) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[Stages-2:0], timing_interp_valid};
+      valid_q <= {valid_q[STAGES-2:0], timing_interp_valid};
     end
   end
 
   always_ff @(posedge clk) begin
     tag_q[0] <= timing_interp_tag;
-    for (int stage = 1; stage < Stages; stage++) begin
+    for (int stage = 1; stage < STAGES; stage++) begin
       tag_q[stage] <= tag_q[stage-1];
     end
   end
 
-  assign interp_timing_valid = valid_q[Stages-1];
-  assign interp_timing_tag   = tag_q[Stages-1];
+  assign interp_timing_valid = valid_q[STAGES-1];
+  assign interp_timing_tag   = tag_q[STAGES-1];
 
 endmodule

@@ -40,14 +40,14 @@ module nzc_timing_loop
     output logic                         loop_timing_hit
 );
 
-  localparam int unsigned StepW = NZC_STEP_W;
-  localparam int unsigned LoopW = 32;
-  localparam int unsigned ErrW = NZC_SAMPLE_W;
-  localparam int unsigned GardnerDelay = 2;
+  localparam int unsigned STEP_W = NZC_STEP_W;
+  localparam int unsigned LOOP_W = 32;
+  localparam int unsigned ERR_W = NZC_SAMPLE_W;
+  localparam int unsigned GARDNER_DELAY = 2;
 
-  typedef logic signed [LoopW-1:0] loop_t;
-  typedef logic signed [LoopW:0] loop_sum_t;
-  typedef logic signed [ErrW-1:0] err_t;
+  typedef logic signed [LOOP_W-1:0] loop_t;
+  typedef logic signed [LOOP_W:0] loop_sum_t;
+  typedef logic signed [ERR_W-1:0] err_t;
 
   // gardner detector
   nzc_cplx_t mid_q;
@@ -81,14 +81,14 @@ module nzc_timing_loop
   loop_sum_t p5_sum_q;
   logic p6_valid_q;
   logic p7_valid_q;
-  logic [StepW-1:0] p7_step_q;
-  logic [GardnerDelay-1:0] step_valid_q;
-  logic [StepW-1:0] step_delay_q[GardnerDelay];
+  logic [STEP_W-1:0] p7_step_q;
+  logic [GARDNER_DELAY-1:0] step_valid_q;
+  logic [STEP_W-1:0] step_delay_q[GARDNER_DELAY];
   loop_t integ_q;
   loop_t v_q;
 
   nzc_cplx_t centre_q;
-  logic [StepW-1:0] step_q;
+  logic [STEP_W-1:0] step_q;
 
   function automatic loop_t clamp_loop(input loop_sum_t value, input loop_t limit);
     if (value > loop_sum_t'(limit)) begin
@@ -205,7 +205,7 @@ module nzc_timing_loop
     p3_sum_q   <= loop_sum_t'(integ_q) + loop_sum_t'(p2_integ_q);
     p4_prop_q  <= p3_prop_q;
     p5_sum_q   <= loop_sum_t'(integ_q) + loop_sum_t'(p4_prop_q);
-    p7_step_q  <= timing_loop_step + StepW'(v_q);
+    p7_step_q  <= timing_loop_step + STEP_W'(v_q);
   end
 
   always_ff @(posedge clk) begin
@@ -227,19 +227,19 @@ module nzc_timing_loop
     if (!rst_n) begin
       step_valid_q <= '0;
     end else begin
-      step_valid_q <= {step_valid_q[GardnerDelay-2:0], p7_valid_q};
+      step_valid_q <= {step_valid_q[GARDNER_DELAY-2:0], p7_valid_q};
     end
   end
 
   always_ff @(posedge clk) begin
     step_delay_q[0] <= p7_step_q;
-    for (int stage = 1; stage < GardnerDelay; stage++) begin
+    for (int stage = 1; stage < GARDNER_DELAY; stage++) begin
       step_delay_q[stage] <= step_delay_q[stage-1];
     end
     if (timing_loop_copy) begin
       step_q <= timing_loop_next_step;
-    end else if (step_valid_q[GardnerDelay-1]) begin
-      step_q <= step_delay_q[GardnerDelay-1];
+    end else if (step_valid_q[GARDNER_DELAY-1]) begin
+      step_q <= step_delay_q[GARDNER_DELAY-1];
     end
   end
 

@@ -15,16 +15,16 @@ module nzc_ingest
     output logic             [      NZC_SAT_W-1:0] ingest_regs_sat
 );
 
-  localparam int unsigned Samples = NZC_BEAT_SAMPLES;
-  localparam int unsigned SampleW = NZC_SAMPLE_W;
-  localparam int unsigned PairW = SampleW + 1;
-  localparam int unsigned GroupW = SampleW + 3;
-  localparam int unsigned MagnitudeW = SampleW + 1;
-  localparam int unsigned DiffW = SampleW + 1;
-  localparam int unsigned TsHalfW = NZC_TS_W / 2;
-  localparam logic signed [SampleW-1:0] SampleMax = {1'b0, {(SampleW - 1) {1'b1}}};
-  localparam logic signed [SampleW-1:0] SampleMin = {1'b1, {(SampleW - 1) {1'b0}}};
-  localparam logic [NZC_COUNT_W-1:0] CountMax = '1;
+  localparam int unsigned SAMPLES = NZC_BEAT_SAMPLES;
+  localparam int unsigned SAMPLE_W = NZC_SAMPLE_W;
+  localparam int unsigned PAIR_W = SAMPLE_W + 1;
+  localparam int unsigned GROUP_W = SAMPLE_W + 3;
+  localparam int unsigned MAGNITUDE_W = SAMPLE_W + 1;
+  localparam int unsigned DIFF_W = SAMPLE_W + 1;
+  localparam int unsigned TS_HALF_W = NZC_TS_W / 2;
+  localparam logic signed [SAMPLE_W-1:0] SAMPLE_MAX = {1'b0, {(SAMPLE_W - 1) {1'b1}}};
+  localparam logic signed [SAMPLE_W-1:0] SAMPLE_MIN = {1'b1, {(SAMPLE_W - 1) {1'b0}}};
+  localparam logic [NZC_COUNT_W-1:0] COUNT_MAX = '1;
 
   typedef enum logic {
     RAIL_I = 1'b0,
@@ -51,7 +51,7 @@ module nzc_ingest
   logic valid_s1;
   logic gap_start_s1;
   logic [1:0] phase_s1;
-  nzc_cplx_t [Samples-1:0] smp_s1;
+  nzc_cplx_t [SAMPLES-1:0] smp_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -70,9 +70,9 @@ module nzc_ingest
   end
 
   always_ff @(posedge clk) begin
-    for (int index = 0; index < Samples; index++) begin
-      smp_s1[index].re <= s_axis_tvalid ? s_axis_tdata[32*index+:SampleW] : '0;
-      smp_s1[index].im <= s_axis_tvalid ? s_axis_tdata[32*index+SampleW+:SampleW] : '0;
+    for (int index = 0; index < SAMPLES; index++) begin
+      smp_s1[index].re <= s_axis_tvalid ? s_axis_tdata[32*index+:SAMPLE_W] : '0;
+      smp_s1[index].im <= s_axis_tvalid ? s_axis_tdata[32*index+SAMPLE_W+:SAMPLE_W] : '0;
     end
   end
 
@@ -80,9 +80,9 @@ module nzc_ingest
   logic valid_s2;
   logic gap_start_s2;
   logic [1:0] phase_s2;
-  nzc_cplx_t [Samples-1:0] smp_s2;
-  logic signed [PairW-1:0] pair_s2[2];
-  logic [MagnitudeW-1:0] magnitude_s2[Samples][2];
+  nzc_cplx_t [SAMPLES-1:0] smp_s2;
+  logic signed [PAIR_W-1:0] pair_s2[2];
+  logic [MAGNITUDE_W-1:0] magnitude_s2[SAMPLES][2];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -98,22 +98,22 @@ module nzc_ingest
 
   always_ff @(posedge clk) begin
     smp_s2 <= smp_s1;
-    pair_s2[RAIL_I] <= PairW'(smp_s1[0].re) + PairW'(smp_s1[1].re);
-    pair_s2[RAIL_Q] <= PairW'(smp_s1[0].im) + PairW'(smp_s1[1].im);
-    for (int index = 0; index < Samples; index++) begin
-      magnitude_s2[index][RAIL_I] <= smp_s1[index].re[SampleW-1] ?
-          MagnitudeW'(-MagnitudeW'(smp_s1[index].re)) : MagnitudeW'(smp_s1[index].re);
-      magnitude_s2[index][RAIL_Q] <= smp_s1[index].im[SampleW-1] ?
-          MagnitudeW'(-MagnitudeW'(smp_s1[index].im)) : MagnitudeW'(smp_s1[index].im);
+    pair_s2[RAIL_I] <= PAIR_W'(smp_s1[0].re) + PAIR_W'(smp_s1[1].re);
+    pair_s2[RAIL_Q] <= PAIR_W'(smp_s1[0].im) + PAIR_W'(smp_s1[1].im);
+    for (int index = 0; index < SAMPLES; index++) begin
+      magnitude_s2[index][RAIL_I] <= smp_s1[index].re[SAMPLE_W-1] ?
+          MAGNITUDE_W'(-MAGNITUDE_W'(smp_s1[index].re)) : MAGNITUDE_W'(smp_s1[index].re);
+      magnitude_s2[index][RAIL_Q] <= smp_s1[index].im[SAMPLE_W-1] ?
+          MAGNITUDE_W'(-MAGNITUDE_W'(smp_s1[index].im)) : MAGNITUDE_W'(smp_s1[index].im);
     end
   end
 
   // stage 3: group sums and overrange
   logic valid_s3;
   logic gap_start_s3;
-  logic [Samples-1:0] ovr_s3;
-  nzc_cplx_t [Samples-1:0] smp_s3;
-  logic signed [GroupW-1:0] group_sum_q[2];
+  logic [SAMPLES-1:0] ovr_s3;
+  nzc_cplx_t [SAMPLES-1:0] smp_s3;
+  logic signed [GROUP_W-1:0] group_sum_q[2];
   logic group_complete_q;
   logic group_complete_next;
   logic group_update_s3;
@@ -132,10 +132,10 @@ module nzc_ingest
       gap_start_s3 <= gap_start_s2;
       group_complete_q <= group_complete_next;
       group_update_s3 <= phase_s2 == 2'd3 && group_complete_next;
-      for (int index = 0; index < Samples; index++) begin
+      for (int index = 0; index < SAMPLES; index++) begin
         ovr_s3[index] <= valid_s2 &&
-            (magnitude_s2[index][RAIL_I] >= MagnitudeW'(cfg_q.ovr_level) ||
-             magnitude_s2[index][RAIL_Q] >= MagnitudeW'(cfg_q.ovr_level));
+            (magnitude_s2[index][RAIL_I] >= MAGNITUDE_W'(cfg_q.ovr_level) ||
+             magnitude_s2[index][RAIL_Q] >= MAGNITUDE_W'(cfg_q.ovr_level));
       end
     end
   end
@@ -143,12 +143,12 @@ module nzc_ingest
   always_ff @(posedge clk) begin
     smp_s3 <= smp_s2;
     for (int rail = 0; rail < 2; rail++) begin
-      group_sum_q[rail] <= (phase_s2 == 2'd0 ? '0 : group_sum_q[rail]) + GroupW'(pair_s2[rail]);
+      group_sum_q[rail] <= (phase_s2 == 2'd0 ? '0 : group_sum_q[rail]) + GROUP_W'(pair_s2[rail]);
     end
   end
 
   // dc estimate per rail
-  logic signed [SampleW-1:0] dc_estimate[2];
+  logic signed [SAMPLE_W-1:0] dc_estimate[2];
 
   for (genvar rail = 0; rail < 2; rail++) begin : g_dc
     nzc_ingest_dc u_dc (
@@ -164,8 +164,8 @@ module nzc_ingest
   // stages 4 to 6: wait for the loop
   logic [2:0] valid_dly_q;
   logic [2:0] gap_start_dly_q;
-  logic [Samples-1:0] ovr_dly_q[3];
-  nzc_cplx_t [Samples-1:0] smp_dly_q[3];
+  logic [SAMPLES-1:0] ovr_dly_q[3];
+  nzc_cplx_t [SAMPLES-1:0] smp_dly_q[3];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -191,11 +191,11 @@ module nzc_ingest
 
   // stage 7: correction and saturation
   logic valid_s6;
-  nzc_cplx_t [Samples-1:0] smp_s6;
-  logic signed [SampleW-1:0] value_s6[Samples][2];
-  logic signed [DiffW-1:0] corrected[Samples][2];
-  logic [Samples-1:0][1:0] saturated;
-  nzc_cplx_t [Samples-1:0] smp_next;
+  nzc_cplx_t [SAMPLES-1:0] smp_s6;
+  logic signed [SAMPLE_W-1:0] value_s6[SAMPLES][2];
+  logic signed [DIFF_W-1:0] corrected[SAMPLES][2];
+  logic [SAMPLES-1:0][1:0] saturated;
+  nzc_cplx_t [SAMPLES-1:0] smp_next;
   logic [NZC_SAT_W-1:0] sat_next;
 
   assign valid_s6 = valid_dly_q[2];
@@ -203,28 +203,28 @@ module nzc_ingest
 
   always_comb begin
     sat_next = '0;
-    for (int index = 0; index < Samples; index++) begin
+    for (int index = 0; index < SAMPLES; index++) begin
       value_s6[index][RAIL_I] = smp_s6[index].re;
       value_s6[index][RAIL_Q] = smp_s6[index].im;
       for (int rail = 0; rail < 2; rail++) begin
-        corrected[index][rail] = DiffW'(value_s6[index][rail]) - DiffW'(dc_estimate[rail]);
+        corrected[index][rail] = DIFF_W'(value_s6[index][rail]) - DIFF_W'(dc_estimate[rail]);
         saturated[index][rail] = cfg_q.dc_enable && valid_s6 &&
-            corrected[index][rail][DiffW-1] != corrected[index][rail][DiffW-2];
+            corrected[index][rail][DIFF_W-1] != corrected[index][rail][DIFF_W-2];
         sat_next += NZC_SAT_W'(saturated[index][rail]);
       end
     end
 
-    for (int index = 0; index < Samples; index++) begin
+    for (int index = 0; index < SAMPLES; index++) begin
       smp_next[index] = '0;
       if (valid_s6 && !cfg_q.dc_enable) begin
         smp_next[index] = smp_s6[index];
       end else if (valid_s6) begin
         smp_next[index].re = saturated[index][RAIL_I] ?
-            (corrected[index][RAIL_I][DiffW-1] ? SampleMin : SampleMax) :
-            corrected[index][RAIL_I][SampleW-1:0];
+            (corrected[index][RAIL_I][DIFF_W-1] ? SAMPLE_MIN : SAMPLE_MAX) :
+            corrected[index][RAIL_I][SAMPLE_W-1:0];
         smp_next[index].im = saturated[index][RAIL_Q] ?
-            (corrected[index][RAIL_Q][DiffW-1] ? SampleMin : SampleMax) :
-            corrected[index][RAIL_Q][SampleW-1:0];
+            (corrected[index][RAIL_Q][DIFF_W-1] ? SAMPLE_MIN : SAMPLE_MAX) :
+            corrected[index][RAIL_Q][SAMPLE_W-1:0];
       end
     end
   end
@@ -252,16 +252,16 @@ module nzc_ingest
   assign ingest_regs_sat   = sat_s7;
 
   // timestamp, split so that each half is one 32-bit add
-  logic [TsHalfW-1:0] ts_low_q;
-  logic [TsHalfW-1:0] ts_high_q;
+  logic [TS_HALF_W-1:0] ts_low_q;
+  logic [TS_HALF_W-1:0] ts_high_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ts_low_q  <= '0;
       ts_high_q <= '0;
     end else begin
-      ts_low_q <= ts_low_q + TsHalfW'(2);
-      if (ts_low_q == {{(TsHalfW - 1) {1'b1}}, 1'b0}) begin
+      ts_low_q <= ts_low_q + TS_HALF_W'(2);
+      if (ts_low_q == {{(TS_HALF_W - 1) {1'b1}}, 1'b0}) begin
         ts_high_q <= ts_high_q + 1'b1;
       end
     end
@@ -285,8 +285,8 @@ module nzc_ingest
       ovr_count_q <= '0;
       gap_count_q <= '0;
     end else begin
-      ovr_count_q <= ovr_count_next[NZC_COUNT_W] ? CountMax : ovr_count_next[NZC_COUNT_W-1:0];
-      gap_count_q <= gap_count_next[NZC_COUNT_W] ? CountMax : gap_count_next[NZC_COUNT_W-1:0];
+      ovr_count_q <= ovr_count_next[NZC_COUNT_W] ? COUNT_MAX : ovr_count_next[NZC_COUNT_W-1:0];
+      gap_count_q <= gap_count_next[NZC_COUNT_W] ? COUNT_MAX : gap_count_next[NZC_COUNT_W-1:0];
     end
   end
 

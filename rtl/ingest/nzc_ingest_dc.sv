@@ -12,25 +12,25 @@ module nzc_ingest_dc
 );
 
   // the estimate is in units of 2^-16, the group sum of eight samples in units of 1
-  localparam int unsigned FracW = 16;
-  localparam int unsigned EstimateW = NZC_SAMPLE_W + FracW;
-  localparam int unsigned DiffW = EstimateW + 1;
-  localparam int unsigned SumShift = FracW - 3;
+  localparam int unsigned FRAC_W = 16;
+  localparam int unsigned ESTIMATE_W = NZC_SAMPLE_W + FRAC_W;
+  localparam int unsigned DIFF_W = ESTIMATE_W + 1;
+  localparam int unsigned SUM_SHIFT = FRAC_W - 3;
 
-  logic signed [EstimateW-1:0] estimate_q;
-  logic signed [DiffW-1:0] diff_d;
-  logic signed [DiffW-1:0] diff_q;
-  logic signed [DiffW-1:0] step_q;
+  logic signed [ESTIMATE_W-1:0] estimate_q;
+  logic signed [DIFF_W-1:0] diff_d;
+  logic signed [DIFF_W-1:0] diff_q;
+  logic signed [DIFF_W-1:0] step_q;
   // the sum never leaves the estimate range, so its top bit is a copy of the sign
   /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [DiffW-1:0] estimate_next;
+  logic signed [DIFF_W-1:0] estimate_next;
   /* verilator lint_on UNUSEDSIGNAL */
   logic diff_update_q;
   logic step_update_q;
   logic signed [NZC_SAMPLE_W-1:0] dc_estimate_q;
 
   // difference to the group mean
-  assign diff_d = DiffW'(group_sum_s3) * DiffW'(2 ** SumShift) - DiffW'(estimate_q);
+  assign diff_d = DIFF_W'(group_sum_s3) * DIFF_W'(2 ** SUM_SHIFT) - DIFF_W'(estimate_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -55,13 +55,13 @@ module nzc_ingest_dc
     end
   end
 
-  assign estimate_next = DiffW'(estimate_q) + step_q;
+  assign estimate_next = DIFF_W'(estimate_q) + step_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       estimate_q <= '0;
     end else if (step_update_q) begin
-      estimate_q <= estimate_next[EstimateW-1:0];
+      estimate_q <= estimate_next[ESTIMATE_W-1:0];
     end
   end
 
@@ -70,7 +70,7 @@ module nzc_ingest_dc
     if (!rst_n) begin
       dc_estimate_q <= '0;
     end else begin
-      dc_estimate_q <= NZC_SAMPLE_W'((estimate_q + EstimateW'(2 ** (FracW - 1))) >>> FracW);
+      dc_estimate_q <= NZC_SAMPLE_W'((estimate_q + ESTIMATE_W'(2 ** (FRAC_W - 1))) >>> FRAC_W);
     end
   end
 

@@ -9,16 +9,16 @@ module nzc_ingest_power
     output logic      [     NZC_COUNT_W-1:0] power
 );
 
-  localparam int unsigned SquareW = 2 * NZC_SAMPLE_W - 1;
-  localparam int unsigned PairW = SquareW + 1;
-  localparam int unsigned BeatW = PairW + 1;
-  localparam int unsigned HalfW = 32;
-  localparam int unsigned SumW = 2 * HalfW;
-  localparam int unsigned WindowW = 32;
+  localparam int unsigned SQUARE_W = 2 * NZC_SAMPLE_W - 1;
+  localparam int unsigned PAIR_W = SQUARE_W + 1;
+  localparam int unsigned BEAT_W = PAIR_W + 1;
+  localparam int unsigned HALF_W = 32;
+  localparam int unsigned SUM_W = 2 * HALF_W;
+  localparam int unsigned WINDOW_W = 32;
 
   // squares
   logic valid_p1;
-  logic [SquareW-1:0] square_p1[2 * NZC_BEAT_SAMPLES];
+  logic [SQUARE_W-1:0] square_p1[2 * NZC_BEAT_SAMPLES];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -40,15 +40,15 @@ module nzc_ingest_power
 
     always_ff @(posedge clk) begin
       if (beat_valid) begin
-        square_p1[2*index]   <= re_square[SquareW-1:0];
-        square_p1[2*index+1] <= im_square[SquareW-1:0];
+        square_p1[2*index]   <= re_square[SQUARE_W-1:0];
+        square_p1[2*index+1] <= im_square[SQUARE_W-1:0];
       end
     end
   end
 
   // per-sample sums
   logic valid_p2;
-  logic [PairW-1:0] pair_p2[NZC_BEAT_SAMPLES];
+  logic [PAIR_W-1:0] pair_p2[NZC_BEAT_SAMPLES];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -61,7 +61,7 @@ module nzc_ingest_power
   for (genvar index = 0; index < NZC_BEAT_SAMPLES; index++) begin : g_pair
     always_ff @(posedge clk) begin
       if (valid_p1) begin
-        pair_p2[index] <= PairW'(square_p1[2*index]) + PairW'(square_p1[2*index+1]);
+        pair_p2[index] <= PAIR_W'(square_p1[2*index]) + PAIR_W'(square_p1[2*index+1]);
       end
     end
   end
@@ -71,12 +71,12 @@ module nzc_ingest_power
   logic first_p3;
   logic last_p3;
   logic [4:0] window_log2_p3;
-  logic [BeatW-1:0] beat_p3;
-  logic [WindowW-1:0] window_count_q;
-  logic [WindowW-1:0] window_mask;
+  logic [BEAT_W-1:0] beat_p3;
+  logic [WINDOW_W-1:0] window_count_q;
+  logic [WINDOW_W-1:0] window_mask;
   logic window_last;
 
-  assign window_mask = WindowW'((64'd1 << window_log2) - 64'd1);
+  assign window_mask = WINDOW_W'((64'd1 << window_log2) - 64'd1);
   assign window_last = (window_count_q & window_mask) == window_mask;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -99,13 +99,13 @@ module nzc_ingest_power
 
   always_ff @(posedge clk) begin
     if (valid_p2) begin
-      beat_p3 <= BeatW'(pair_p2[0]) + BeatW'(pair_p2[1]);
+      beat_p3 <= BEAT_W'(pair_p2[0]) + BEAT_W'(pair_p2[1]);
     end
   end
 
   // window sum, low half
-  logic [HalfW-1:0] sum_low_q;
-  logic [HalfW:0] sum_low_next;
+  logic [HALF_W-1:0] sum_low_q;
+  logic [HALF_W:0] sum_low_next;
   logic carry_p4;
   logic beat_high_p4;
   logic valid_p4;
@@ -113,7 +113,7 @@ module nzc_ingest_power
   logic last_p4;
   logic [4:0] window_log2_p4;
 
-  assign sum_low_next = (first_p3 ? '0 : {1'b0, sum_low_q}) + (HalfW + 1)'(beat_p3[HalfW-1:0]);
+  assign sum_low_next = (first_p3 ? '0 : {1'b0, sum_low_q}) + (HALF_W + 1)'(beat_p3[HALF_W-1:0]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -127,9 +127,9 @@ module nzc_ingest_power
     end else begin
       valid_p4 <= valid_p3;
       if (valid_p3) begin
-        sum_low_q <= sum_low_next[HalfW-1:0];
-        carry_p4 <= sum_low_next[HalfW];
-        beat_high_p4 <= beat_p3[BeatW-1];
+        sum_low_q <= sum_low_next[HALF_W-1:0];
+        carry_p4 <= sum_low_next[HALF_W];
+        beat_high_p4 <= beat_p3[BEAT_W-1];
         first_p4 <= first_p3;
         last_p4 <= last_p3;
         window_log2_p4 <= window_log2_p3;
@@ -138,13 +138,13 @@ module nzc_ingest_power
   end
 
   // window sum, high half, one cycle behind the low half
-  logic [HalfW-1:0] sum_high_q;
-  logic [HalfW-1:0] sum_high_next;
+  logic [HALF_W-1:0] sum_high_q;
+  logic [HALF_W-1:0] sum_high_next;
   logic total_valid_p5;
-  logic [SumW-1:0] total_p5;
+  logic [SUM_W-1:0] total_p5;
   logic [4:0] window_log2_p5;
 
-  assign sum_high_next = (first_p4 ? '0 : sum_high_q) + HalfW'(carry_p4) + HalfW'(beat_high_p4);
+  assign sum_high_next = (first_p4 ? '0 : sum_high_q) + HALF_W'(carry_p4) + HALF_W'(beat_high_p4);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -170,13 +170,13 @@ module nzc_ingest_power
 
   // mean, shifted by window_log2 + 1 in two steps
   logic [5:0] shift_p5;
-  logic [SumW-1:0] coarse_p6;
+  logic [SUM_W-1:0] coarse_p6;
   logic [2:0] fine_shift_p6;
   logic total_valid_p6;
   logic [NZC_COUNT_W-1:0] power_q;
   // the mean is at most 2^31, so the high bits are always zero
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [SumW-1:0] fine;
+  logic [SUM_W-1:0] fine;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign shift_p5 = 6'(window_log2_p5) + 6'd1;

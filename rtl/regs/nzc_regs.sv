@@ -78,14 +78,14 @@ module nzc_regs
     input  logic          [NZC_NUM_CARRIERS-1:0]                     dma_regs_frame
 );
 
-  localparam int unsigned Carriers = NZC_NUM_CARRIERS;
-  localparam int unsigned IndexW = Carriers > 1 ? $clog2(Carriers) : 1;
-  localparam int unsigned SatSumW = NZC_SAT_W + $clog2(NZC_MAX_CARRIERS + NZC_NUM_ENGINES + 1);
-  localparam logic [31:0] IngestReset = 32'h7fff_1081;
-  localparam logic [31:0] IngestMask = 32'hffff_1ff1;
-  localparam logic [31:0] WaitBoundReset = 32'd5184;
-  localparam logic [6:0] AxiReset = 7'h03;
-  localparam logic [31:0] BuildWord = {
+  localparam int unsigned CARRIERS = NZC_NUM_CARRIERS;
+  localparam int unsigned INDEX_W = CARRIERS > 1 ? $clog2(CARRIERS) : 1;
+  localparam int unsigned SAT_SUM_W = NZC_SAT_W + $clog2(NZC_MAX_CARRIERS + NZC_NUM_ENGINES + 1);
+  localparam logic [31:0] INGEST_RESET = 32'h7fff_1081;
+  localparam logic [31:0] INGEST_MASK = 32'hffff_1ff1;
+  localparam logic [31:0] WAIT_BOUND_RESET = 32'd5184;
+  localparam logic [6:0] AXI_RESET = 7'h03;
+  localparam logic [31:0] BUILD_WORD = {
     18'd0, 2'(NZC_NUM_ENGINES), 2'd0, NZC_HAS_OQPSK, NZC_HAS_EQ, 3'd0, 5'(NZC_NUM_CARRIERS)
   };
 
@@ -121,7 +121,7 @@ module nzc_regs
   assign window = paddr[15:11];
   assign decode_global = paddr[15:12] == 4'd0;
   assign decode_carrier = window - 5'd2;
-  assign decode_carrier_hit = !decode_global && decode_carrier < 5'(Carriers);
+  assign decode_carrier_hit = !decode_global && decode_carrier < 5'(CARRIERS);
   assign decode_ctx = decode_carrier_hit && paddr[10];
   assign decode_bank = paddr[9:7];
 
@@ -145,7 +145,7 @@ module nzc_regs
 
   // read data of flop registers, sampled in the first cycle of the access
   logic [31:0] global_rdata;
-  logic [Carriers-1:0][31:0] carrier_rdata;
+  logic [CARRIERS-1:0][31:0] carrier_rdata;
   logic [31:0] decode_rdata;
 
   always_comb begin
@@ -154,7 +154,7 @@ module nzc_regs
       if (decode_global) begin
         decode_rdata = global_rdata;
       end else if (decode_carrier_hit) begin
-        decode_rdata = carrier_rdata[IndexW'(decode_carrier)];
+        decode_rdata = carrier_rdata[INDEX_W'(decode_carrier)];
       end
     end
   end
@@ -164,7 +164,7 @@ module nzc_regs
   logic access_write_q;
   logic access_global_q;
   logic access_ctx_q;
-  logic [IndexW-1:0] access_carrier_q;
+  logic [INDEX_W-1:0] access_carrier_q;
   logic [9:0] access_index_q;
   logic [NZC_CTX_BANK_W-1:0] access_bank_q;
   logic [3:0] access_word_q;
@@ -185,8 +185,8 @@ module nzc_regs
   logic response_error_q;
   logic [31:0] response_rdata_q;
   logic commit_write_q;
-  logic [Carriers-1:0] carrier_refuse;
-  logic [Carriers-1:0] carrier_pending;
+  logic [CARRIERS-1:0] carrier_refuse;
+  logic [CARRIERS-1:0] carrier_pending;
 
   assign capture = psel && !setup_valid_q;
   assign access  = psel && penable && setup_valid_q;
@@ -226,7 +226,7 @@ module nzc_regs
       access_write_q <= pwrite;
       access_global_q <= decode_global;
       access_ctx_q <= decode_ctx;
-      access_carrier_q <= IndexW'(decode_carrier);
+      access_carrier_q <= INDEX_W'(decode_carrier);
       access_index_q <= decode_global ? paddr[11:2] : {2'd0, paddr[9:2]};
       access_error_q <= decode_error;
     end else if (response_q) begin
@@ -342,7 +342,7 @@ module nzc_regs
   logic clear_q;
   logic [1:0] irq_set;
   logic [1:0] irq_clear;
-  logic [Carriers-1:0] carrier_irq;
+  logic [CARRIERS-1:0] carrier_irq;
   logic [NZC_SAT_SOURCES-1:0][NZC_COUNT_W-1:0] sat_count_q;
 
   assign global_write = host_write && access_global_q;
@@ -359,10 +359,10 @@ module nzc_regs
     if (!rst_n) begin
       irq_raw_q <= '0;
       irq_enable_q <= '0;
-      ingest_cfg_q <= IngestReset;
+      ingest_cfg_q <= INGEST_RESET;
       sched_window_q <= '0;
-      wait_bound_q <= WaitBoundReset;
-      axi_cfg_q <= AxiReset;
+      wait_bound_q <= WAIT_BOUND_RESET;
+      axi_cfg_q <= AXI_RESET;
       timestamp_q <= '0;
       clear_q <= 1'b0;
     end else begin
@@ -374,7 +374,7 @@ module nzc_regs
             irq_enable_q <= 2'(merge(32'(irq_enable_q), access_wdata_q, access_strb_q));
           end
           NZC_G_INGEST_CFG: begin
-            ingest_cfg_q <= merge(ingest_cfg_q, access_wdata_q, access_strb_q) & IngestMask;
+            ingest_cfg_q <= merge(ingest_cfg_q, access_wdata_q, access_strb_q) & INGEST_MASK;
           end
           NZC_G_SCHED_CFG: begin
             sched_window_q <= 4'(merge(32'(sched_window_q), access_wdata_q, access_strb_q));
@@ -405,19 +405,19 @@ module nzc_regs
   assign regs_dma_axi_cfg = '{awcache: axi_cfg_q[3:0], awprot: axi_cfg_q[6:4]};
 
   // saturation counters, one per source
-  logic [NZC_SAT_SOURCES-1:0][SatSumW-1:0] sat_sum;
-  logic [NZC_SAT_SOURCES-1:0][SatSumW-1:0] sat_sum_s1;
+  logic [NZC_SAT_SOURCES-1:0][SAT_SUM_W-1:0] sat_sum;
+  logic [NZC_SAT_SOURCES-1:0][SAT_SUM_W-1:0] sat_sum_s1;
 
   always_comb begin
     for (int unsigned source = 0; source < NZC_SAT_SOURCES; source++) begin
       sat_sum[source] = '0;
       for (int unsigned engine = 0; engine < NZC_NUM_ENGINES; engine++) begin
-        sat_sum[source] = sat_sum[source] + SatSumW'(engine_regs_sat[engine][source]);
+        sat_sum[source] = sat_sum[source] + SAT_SUM_W'(engine_regs_sat[engine][source]);
       end
     end
-    sat_sum[NZC_SAT_INGEST] = sat_sum[NZC_SAT_INGEST] + SatSumW'(ingest_regs_sat);
-    for (int unsigned carrier = 0; carrier < Carriers; carrier++) begin
-      sat_sum[NZC_SAT_TUNER] = sat_sum[NZC_SAT_TUNER] + SatSumW'(tuner_regs_sat[carrier]);
+    sat_sum[NZC_SAT_INGEST] = sat_sum[NZC_SAT_INGEST] + SAT_SUM_W'(ingest_regs_sat);
+    for (int unsigned carrier = 0; carrier < CARRIERS; carrier++) begin
+      sat_sum[NZC_SAT_TUNER] = sat_sum[NZC_SAT_TUNER] + SAT_SUM_W'(tuner_regs_sat[carrier]);
     end
   end
 
@@ -452,7 +452,7 @@ module nzc_regs
     case (paddr[11:2])
       NZC_G_ID: global_rdata = NZC_ID;
       NZC_G_VERSION: global_rdata = NZC_VERSION;
-      NZC_G_BUILD: global_rdata = BuildWord;
+      NZC_G_BUILD: global_rdata = BUILD_WORD;
       NZC_G_IRQ_RAW: global_rdata = 32'(irq_raw_q);
       NZC_G_IRQ_ENABLE: global_rdata = 32'(irq_enable_q);
       NZC_G_IRQ_STATUS: begin
@@ -483,8 +483,8 @@ module nzc_regs
   end
 
   // carriers
-  logic [Carriers-1:0] carrier_write;
-  logic [Carriers-1:0] carrier_mod_valid;
+  logic [CARRIERS-1:0] carrier_write;
+  logic [CARRIERS-1:0] carrier_mod_valid;
 
   always_comb begin
     carrier_write = '0;
@@ -497,7 +497,7 @@ module nzc_regs
     end
   end
 
-  for (genvar carrier = 0; carrier < Carriers; carrier++) begin : g_carrier
+  for (genvar carrier = 0; carrier < CARRIERS; carrier++) begin : g_carrier
     logic status_valid;
     nzc_eng_status_t status;
 

@@ -51,16 +51,16 @@ module nzc_regs_carrier
     output logic carrier_host_irq
 );
 
-  localparam logic [NZC_STEP_W-1:0] StepMin = 32'h4000_0000;
-  localparam logic [NZC_STEP_W-1:0] StepMax = 32'h8000_0000;
-  localparam logic [NZC_HB_W-1:0] HbReset = 4'd1;
-  localparam logic [3:0] LosWindowReset = 4'd7;
-  localparam int unsigned LosCoefWords = NZC_LOS_COEFS / 2;
+  localparam logic [NZC_STEP_W-1:0] STEP_MIN = 32'h4000_0000;
+  localparam logic [NZC_STEP_W-1:0] STEP_MAX = 32'h8000_0000;
+  localparam logic [NZC_HB_W-1:0] HB_RESET = 4'd1;
+  localparam logic [3:0] LOS_WINDOW_RESET = 4'd7;
+  localparam int unsigned LOS_COEF_WORDS = NZC_LOS_COEFS / 2;
   // the reset filter passes the output unchanged: centre 1.0 in Q2.14, every other tap zero
-  localparam logic [NZC_LOS_COEFS-1:0][NZC_LOS_COEF_W-1:0] LosCoefReset = {
+  localparam logic [NZC_LOS_COEFS-1:0][NZC_LOS_COEF_W-1:0] LOS_COEF_RESET = {
     16'h4000, {(NZC_LOS_COEFS - 1) {16'h0000}}
   };
-  localparam int unsigned BaseLowW = 8;
+  localparam int unsigned BASE_LOW_W = 8;
 
   typedef struct packed {
     logic [NZC_NCO_W-1:0] freq;
@@ -71,7 +71,7 @@ module nzc_regs_carrier
     logic [NZC_LOS_LEVEL_W-1:0] los_release;
     logic [NZC_LOS_COEFS-1:0][NZC_LOS_COEF_W-1:0] los_coef;
     logic [NZC_STEP_W-1:0] step;
-    logic [NZC_AXI_ADDR_W-1:BaseLowW] base;
+    logic [NZC_AXI_ADDR_W-1:BASE_LOW_W] base;
     logic [NZC_RING_IDX_W-1:0] slots;
     logic [NZC_STRIDE_W-1:0] stride;
   } shadow_t;
@@ -116,7 +116,7 @@ module nzc_regs_carrier
 
   assign command = host_carrier_strb[0] ? nzc_cmd_e'(host_carrier_wdata[2:0]) : NZC_CMD_NONE;
   assign hb_ok   = shadow_q.hb_count != '0 && shadow_q.hb_count <= NZC_HB_W'(NZC_HB_MAX);
-  assign step_ok = shadow_q.step >= StepMin && shadow_q.step <= StepMax;
+  assign step_ok = shadow_q.step >= STEP_MIN && shadow_q.step <= STEP_MAX;
   assign ring_ok = shadow_q.slots >= NZC_RING_IDX_W'(2) && shadow_q.stride != '0;
   assign mod_ok  = mod_q <= 3'(NZC_MOD_8PSK) && (NZC_HAS_OQPSK || mod_q != 3'(NZC_MOD_OQPSK));
 
@@ -149,13 +149,13 @@ module nzc_regs_carrier
     if (!rst_n) begin
       shadow_q <= '{
           freq: '0,
-          hb_count: HbReset,
+          hb_count: HB_RESET,
           gain_shift: '0,
-          los_window_log2: LosWindowReset,
+          los_window_log2: LOS_WINDOW_RESET,
           los_assert: '0,
           los_release: '0,
-          los_coef: LosCoefReset,
-          step: StepMin,
+          los_coef: LOS_COEF_RESET,
+          step: STEP_MIN,
           base: '0,
           slots: '0,
           stride: '0
@@ -186,9 +186,9 @@ module nzc_regs_carrier
             shadow_q.step <= merge(shadow_q.step, host_carrier_wdata, host_carrier_strb);
           end
           NZC_C_DMA_BASE_LO: begin
-            shadow_q.base[31:BaseLowW] <= 24'(
-                merge({shadow_q.base[31:BaseLowW], 8'd0}, host_carrier_wdata, host_carrier_strb) >>
-                    BaseLowW);
+            shadow_q.base[31:BASE_LOW_W] <=
+                24'(merge({shadow_q.base[31:BASE_LOW_W], 8'd0}, host_carrier_wdata,
+                          host_carrier_strb) >> BASE_LOW_W);
           end
           NZC_C_DMA_BASE_HI: begin
             shadow_q.base[NZC_AXI_ADDR_W-1:32] <=
@@ -207,7 +207,7 @@ module nzc_regs_carrier
                 NZC_IRQ_CAUSES'(merge(32'(irq_enable_q), host_carrier_wdata, host_carrier_strb));
           end
           default: begin
-            for (int unsigned word = 0; word < LosCoefWords; word++) begin
+            for (int unsigned word = 0; word < LOS_COEF_WORDS; word++) begin
               if (host_carrier_wr_index == NZC_C_TUNER_LOS_COEF + 8'(word)) begin
                 shadow_q.los_coef[2*word+:2] <=
                     merge(shadow_q.los_coef[2*word+:2], host_carrier_wdata, host_carrier_strb);
@@ -232,14 +232,14 @@ module nzc_regs_carrier
       tuner_q <= '{
           enable: 1'b0,
           freq: '0,
-          hb_count: HbReset,
+          hb_count: HB_RESET,
           gain_shift: '0,
-          los_window_log2: LosWindowReset,
+          los_window_log2: LOS_WINDOW_RESET,
           los_assert: '0,
           los_release: '0,
-          los_coef: LosCoefReset
+          los_coef: LOS_COEF_RESET
       };
-      buf_q <= '{enable: 1'b0, hb_count: HbReset, step: StepMin};
+      buf_q <= '{enable: 1'b0, hb_count: HB_RESET, step: STEP_MIN};
       ring_q <= '0;
       pending_q <= 1'b0;
       flip_q <= 1'b0;
@@ -379,7 +379,7 @@ module nzc_regs_carrier
       end
       NZC_C_TUNER_LOS: carrier_host_rdata = {shadow_q.los_release, shadow_q.los_assert};
       NZC_C_BUF_STEP: carrier_host_rdata = shadow_q.step;
-      NZC_C_DMA_BASE_LO: carrier_host_rdata = {shadow_q.base[31:BaseLowW], 8'd0};
+      NZC_C_DMA_BASE_LO: carrier_host_rdata = {shadow_q.base[31:BASE_LOW_W], 8'd0};
       NZC_C_DMA_BASE_HI: carrier_host_rdata = 32'(shadow_q.base[NZC_AXI_ADDR_W-1:32]);
       NZC_C_DMA_RING: carrier_host_rdata = 32'({shadow_q.stride, shadow_q.slots});
       NZC_C_DMA_RD_IDX: carrier_host_rdata = 32'(rd_idx_q);
@@ -409,7 +409,7 @@ module nzc_regs_carrier
       NZC_C_IRQ_ENABLE: carrier_host_rdata = 32'(irq_enable_q);
       NZC_C_IRQ_STATUS: carrier_host_rdata = 32'(irq_raw_q & irq_enable_q);
       default: begin
-        for (int unsigned word = 0; word < LosCoefWords; word++) begin
+        for (int unsigned word = 0; word < LOS_COEF_WORDS; word++) begin
           if (host_carrier_rd_index == NZC_C_TUNER_LOS_COEF + 8'(word)) begin
             carrier_host_rdata = shadow_q.los_coef[2*word+:2];
           end

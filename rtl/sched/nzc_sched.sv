@@ -31,13 +31,13 @@ module nzc_sched
     output logic                                                    sched_regs_overrun
 );
 
-  localparam int unsigned Carriers = NZC_NUM_CARRIERS;
-  localparam int unsigned Engines = NZC_NUM_ENGINES;
-  localparam int unsigned Levels = Carriers > 1 ? $clog2(Carriers) : 1;
-  localparam int unsigned Leaves = 2 ** Levels;
-  localparam int unsigned RunW = 10;
-  localparam int unsigned WindowMaxLog2 = 31;
-  localparam logic [RunW-1:0] JobCycles = RunW'(NZC_JOB_CYCLES);
+  localparam int unsigned CARRIERS = NZC_NUM_CARRIERS;
+  localparam int unsigned ENGINES = NZC_NUM_ENGINES;
+  localparam int unsigned LEVELS = CARRIERS > 1 ? $clog2(CARRIERS) : 1;
+  localparam int unsigned LEAVES = 2 ** LEVELS;
+  localparam int unsigned RUN_W = 10;
+  localparam int unsigned WINDOW_MAX_LOG2 = 31;
+  localparam logic [RUN_W-1:0] JOB_CYCLES = RUN_W'(NZC_JOB_CYCLES);
 
   typedef struct packed {
     logic valid;
@@ -62,26 +62,26 @@ module nzc_sched
   assign now = timestamp[NZC_AGE_W-1:0];
 
   // ownership, per engine
-  logic [Engines-1:0][Carriers-1:0] own_q;
-  logic [Carriers-1:0] owned;
-  logic [Engines-1:0] queued_q;
+  logic [ENGINES-1:0][CARRIERS-1:0] own_q;
+  logic [CARRIERS-1:0] owned;
+  logic [ENGINES-1:0] queued_q;
 
   always_comb begin
     owned = '0;
-    for (int unsigned engine = 0; engine < Engines; engine++) begin
+    for (int unsigned engine = 0; engine < ENGINES; engine++) begin
       owned = owned | own_q[engine];
     end
   end
 
   // eligible jobs and their wait since the data became complete
-  cand_t [Leaves-1:0] leaf_s1;
+  cand_t [LEAVES-1:0] leaf_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       leaf_s1 <= '0;
     end else begin
-      for (int unsigned leaf = 0; leaf < Leaves; leaf++) begin
-        if (leaf < Carriers) begin
+      for (int unsigned leaf = 0; leaf < LEAVES; leaf++) begin
+        if (leaf < CARRIERS) begin
           leaf_s1[leaf].valid <= buf_sched_ready[leaf] && !owned[leaf];
           leaf_s1[leaf].key <= NZC_KEY_W'(now - buf_sched_age[leaf]);
           leaf_s1[leaf].carrier <= NZC_CARRIER_W'(leaf);
@@ -93,19 +93,19 @@ module nzc_sched
   end
 
   // oldest-first tree, one level a stage; the lower index wins a tie
-  cand_t [Levels:0][Leaves-1:0] tree;
+  cand_t [LEVELS:0][LEAVES-1:0] tree;
 
   assign tree[0] = leaf_s1;
 
-  for (genvar level = 1; level <= Levels; level++) begin : g_level
-    localparam int unsigned Nodes = Leaves >> level;
-    cand_t [Nodes-1:0] node_q;
+  for (genvar level = 1; level <= LEVELS; level++) begin : g_level
+    localparam int unsigned NODES = LEAVES >> level;
+    cand_t [NODES-1:0] node_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         node_q <= '0;
       end else begin
-        for (int unsigned node = 0; node < Nodes; node++) begin
+        for (int unsigned node = 0; node < NODES; node++) begin
           node_q[node] <= older(tree[level-1][2*node], tree[level-1][2*node+1]);
         end
       end
@@ -113,7 +113,7 @@ module nzc_sched
 
     always_comb begin
       tree[level] = '0;
-      tree[level][Nodes-1:0] = node_q;
+      tree[level][NODES-1:0] = node_q;
     end
   end
 
@@ -122,20 +122,20 @@ module nzc_sched
   logic [NZC_CARRIER_W-1:0] winner_carrier;
   logic [2**NZC_CARRIER_W-1:0] owned_pad;
   logic [2**NZC_CARRIER_W-1:0] ready_pad;
-  logic [Engines-1:0] engine_free;
+  logic [ENGINES-1:0] engine_free;
   logic [NZC_ENGINE_W-1:0] engine_pick;
   logic grant_fire;
   logic grant_valid_q;
   nzc_grant_t grant_q;
 
-  assign winner_valid = tree[Levels][0].valid;
-  assign winner_carrier = tree[Levels][0].carrier;
+  assign winner_valid = tree[LEVELS][0].valid;
+  assign winner_carrier = tree[LEVELS][0].carrier;
   assign owned_pad = (2 ** NZC_CARRIER_W)'(owned);
   assign ready_pad = (2 ** NZC_CARRIER_W)'(buf_sched_ready);
 
   always_comb begin
     engine_pick = '0;
-    for (int engine = Engines - 1; engine >= 0; engine--) begin
+    for (int engine = ENGINES - 1; engine >= 0; engine--) begin
       engine_free[engine] = !queued_q[engine] && dma_sched_room[engine] && ctx_all_ready;
       if (engine_free[engine]) begin
         engine_pick = NZC_ENGINE_W'(engine);
@@ -170,8 +170,8 @@ module nzc_sched
       own_q <= '0;
       queued_q <= '0;
     end else begin
-      for (int unsigned engine = 0; engine < Engines; engine++) begin
-        for (int unsigned carrier = 0; carrier < Carriers; carrier++) begin
+      for (int unsigned engine = 0; engine < ENGINES; engine++) begin
+        for (int unsigned carrier = 0; carrier < CARRIERS; carrier++) begin
           if (grant_fire && engine_pick == NZC_ENGINE_W'(engine)
               && winner_carrier == NZC_CARRIER_W'(carrier)) begin
             own_q[engine][carrier] <= 1'b1;
@@ -190,8 +190,8 @@ module nzc_sched
   end
 
   // wait from ready to grant
-  logic [Carriers-1:0] ready_q;
-  logic [Carriers-1:0][NZC_AGE_W-1:0] rise_q;
+  logic [CARRIERS-1:0] ready_q;
+  logic [CARRIERS-1:0][NZC_AGE_W-1:0] rise_q;
   logic [NZC_AGE_W-1:0] rise_s1;
   logic wait_valid_s2;
   logic [NZC_COUNT_W-1:0] wait_s2;
@@ -205,7 +205,7 @@ module nzc_sched
   end
 
   always_ff @(posedge clk) begin
-    for (int unsigned carrier = 0; carrier < Carriers; carrier++) begin
+    for (int unsigned carrier = 0; carrier < CARRIERS; carrier++) begin
       if (buf_sched_ready[carrier] && !ready_q[carrier]) begin
         rise_q[carrier] <= now;
       end
@@ -227,18 +227,18 @@ module nzc_sched
   end
 
   // long jobs: busy past one slot since the last start
-  logic [Engines-1:0][RunW-1:0] run_q;
-  logic [Engines-1:0] long_job;
+  logic [ENGINES-1:0][RUN_W-1:0] run_q;
+  logic [ENGINES-1:0] long_job;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_q <= '0;
     end else begin
-      for (int unsigned engine = 0; engine < Engines; engine++) begin
+      for (int unsigned engine = 0; engine < ENGINES; engine++) begin
         if (engine_sched_start[engine]) begin
-          run_q[engine] <= RunW'(1);
+          run_q[engine] <= RUN_W'(1);
         end else if (engine_sched_busy[engine] && run_q[engine] != '1) begin
-          run_q[engine] <= run_q[engine] + RunW'(1);
+          run_q[engine] <= run_q[engine] + RUN_W'(1);
         end else if (!engine_sched_busy[engine]) begin
           run_q[engine] <= '0;
         end
@@ -247,9 +247,9 @@ module nzc_sched
   end
 
   always_comb begin
-    for (int unsigned engine = 0; engine < Engines; engine++) begin
+    for (int unsigned engine = 0; engine < ENGINES; engine++) begin
       long_job[engine] = engine_sched_busy[engine] && !engine_sched_start[engine]
-          && run_q[engine] == JobCycles;
+          && run_q[engine] == JOB_CYCLES;
     end
   end
 
@@ -258,15 +258,15 @@ module nzc_sched
   logic [NZC_COUNT_W-1:0] longest_q;
   logic [NZC_COUNT_W-1:0] late_q;
   logic [NZC_COUNT_W-1:0] long_q;
-  logic [Carriers-1:0][NZC_COUNT_W-1:0] jobs_q;
+  logic [CARRIERS-1:0][NZC_COUNT_W-1:0] jobs_q;
   logic overrun_q;
-  logic [$clog2(Engines+1)-1:0] long_count;
+  logic [$clog2(ENGINES+1)-1:0] long_count;
 
   assign late_grant = wait_valid_s2 && wait_s2 > regs_sched_cfg.wait_bound;
 
   always_comb begin
     long_count = '0;
-    for (int unsigned engine = 0; engine < Engines; engine++) begin
+    for (int unsigned engine = 0; engine < ENGINES; engine++) begin
       long_count = long_count + long_job[engine];
     end
   end
@@ -295,7 +295,7 @@ module nzc_sched
         if (long_count != '0) begin
           long_q <= (long_q > ~NZC_COUNT_W'(long_count)) ? '1 : long_q + NZC_COUNT_W'(long_count);
         end
-        for (int unsigned carrier = 0; carrier < Carriers; carrier++) begin
+        for (int unsigned carrier = 0; carrier < CARRIERS; carrier++) begin
           if (grant_valid_q && grant_q.carrier == NZC_CARRIER_W'(carrier)
               && jobs_q[carrier] != '1) begin
             jobs_q[carrier] <= jobs_q[carrier] + NZC_COUNT_W'(1);
@@ -310,14 +310,14 @@ module nzc_sched
   logic [NZC_COUNT_W-1:0] window_last;
   logic [NZC_COUNT_W-1:0] window_pos_q;
   logic window_end;
-  logic [Engines-1:0][NZC_COUNT_W-1:0] busy_q;
-  logic [Engines-1:0][NZC_COUNT_W-1:0] busy_pub_q;
+  logic [ENGINES-1:0][NZC_COUNT_W-1:0] busy_q;
+  logic [ENGINES-1:0][NZC_COUNT_W-1:0] busy_pub_q;
   logic [NZC_COUNT_W-1:0] window_pub_q;
 
   always_comb begin
     window_log2 = 6'(NZC_WINDOW_BASE_LOG2) + 6'(regs_sched_cfg.window_log2);
-    if (window_log2 > 6'(WindowMaxLog2)) begin
-      window_log2 = 6'(WindowMaxLog2);
+    if (window_log2 > 6'(WINDOW_MAX_LOG2)) begin
+      window_log2 = 6'(WINDOW_MAX_LOG2);
     end
     window_last = (NZC_COUNT_W'(1) << window_log2) - NZC_COUNT_W'(1);
   end
@@ -340,7 +340,7 @@ module nzc_sched
       if (window_end) begin
         window_pub_q <= window_pos_q + NZC_COUNT_W'(1);
       end
-      for (int unsigned engine = 0; engine < Engines; engine++) begin
+      for (int unsigned engine = 0; engine < ENGINES; engine++) begin
         if (window_end) begin
           busy_pub_q[engine] <= busy_q[engine] + NZC_COUNT_W'(engine_sched_busy[engine]);
           busy_q[engine] <= '0;
@@ -352,7 +352,7 @@ module nzc_sched
   end
 
   always_comb begin
-    for (int unsigned engine = 0; engine < Engines; engine++) begin
+    for (int unsigned engine = 0; engine < ENGINES; engine++) begin
       sched_regs_stat.busy[engine] = busy_pub_q[engine];
     end
     sched_regs_stat.window_count = window_pub_q;

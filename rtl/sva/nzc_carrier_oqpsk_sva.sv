@@ -1,15 +1,15 @@
 module nzc_carrier_oqpsk_sva
   import nzc_pkg::*;
 #(
-    parameter int unsigned SwapDelay = 8
+    parameter int unsigned SWAP_DELAY = 8
 ) (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 oqpsk,
-    input logic                 load_valid,
-    input logic                 swap_fb,
-    input logic                 swap_q,
-    input logic [SwapDelay-1:0] swap_pending_q
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  oqpsk,
+    input logic                  load_valid,
+    input logic                  swap_fb,
+    input logic                  swap_q,
+    input logic [SWAP_DELAY-1:0] swap_pending_q
 );
 
   logic [2:0] armed_q;
@@ -33,13 +33,13 @@ module nzc_carrier_oqpsk_sva
   ) |-> $past(
       load_valid
   ) || $past(
-      swap_pending_q[SwapDelay-1]
+      swap_pending_q[SWAP_DELAY-1]
   ));
 
 endmodule
 
 bind nzc_carrier_oqpsk nzc_carrier_oqpsk_sva #(
-    .SwapDelay(SwapDelay)
+    .SWAP_DELAY(SWAP_DELAY)
 ) u_nzc_carrier_oqpsk_sva (
     .clk           (clk),
     .rst_n         (rst_n),

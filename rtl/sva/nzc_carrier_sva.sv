@@ -51,21 +51,21 @@ module nzc_carrier_sva
 
   // an equalizer error only for a sample that entered twelve cycles earlier, and the offset-qpsk
   // timing feedback fourteen cycles after its position
-  localparam int unsigned TimingFbDelay = 14;
-  logic [TimingFbDelay-1:0] entered_q;
+  localparam int unsigned TIMING_FB_DELAY = 14;
+  logic [TIMING_FB_DELAY-1:0] entered_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entered_q <= '0;
     end else begin
-      entered_q <= {entered_q[TimingFbDelay-2:0], eq_carrier_valid && !eq_carrier_sample.tok};
+      entered_q <= {entered_q[TIMING_FB_DELAY-2:0], eq_carrier_valid && !eq_carrier_sample.tok};
     end
   end
 
   assert property (@(posedge clk) disable iff (!rst_n || armed_q != 3'd7)
     carrier_eq_err_valid |-> entered_q[NZC_EQ_ERR_DELAY-1]);
   assert property (@(posedge clk) disable iff (!rst_n || armed_q != 3'd7)
-    carrier_timing_fb_valid |-> entered_q[TimingFbDelay-1]);
+    carrier_timing_fb_valid |-> entered_q[TIMING_FB_DELAY-1]);
 
   // context requests held until accepted
   assert property (@(posedge clk) disable iff (!rst_n || armed_q != 3'd7)

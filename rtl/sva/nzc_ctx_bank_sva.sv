@@ -18,7 +18,7 @@ module nzc_ctx_bank_sva (
     input logic [1:0] copy_state_q
 );
 
-  localparam int unsigned GuardLimit = 64;
+  localparam int unsigned GUARD_LIMIT = 64;
 
   // one slot a cycle
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
@@ -40,7 +40,7 @@ module nzc_ctx_bank_sva (
 
   // no background request waits longer than the guard while engines take the slot
   assert property (@(posedge clk) disable iff (!rst_n)
-      background_want && !init_active_q |-> ##[0:GuardLimit] (reg_win || writeback_win || copy_win
+      background_want && !init_active_q |-> ##[0:GUARD_LIMIT] (reg_win || writeback_win || copy_win
       || !background_want));
 
   // one register operation and one copy-back at a time

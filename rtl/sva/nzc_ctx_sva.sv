@@ -23,26 +23,26 @@ module nzc_ctx_sva
     input logic reg_busy_q
 );
 
-  localparam int unsigned Latency = NZC_CTX_RD_LATENCY;
-  localparam int unsigned MaxLatency = NZC_CTX_RD_LATENCY + 2;
-  localparam int unsigned CountW = 8;
+  localparam int unsigned LATENCY = NZC_CTX_RD_LATENCY;
+  localparam int unsigned MAX_LATENCY = NZC_CTX_RD_LATENCY + 2;
+  localparam int unsigned COUNT_W = 8;
 
   // engine ports
   for (genvar engine = 0; engine < NZC_NUM_ENGINES; engine++) begin : g_engine
     for (genvar bank = 0; bank < NZC_CTX_BANKS; bank++) begin : g_bank
       logic accept_read;
-      logic [CountW-1:0] accepted_q;
-      logic [CountW-1:0] answered_q;
-      logic [MaxLatency-2:0][CountW-1:0] accepted_past_q;
-      logic [CountW-1:0] answered_now;
-      logic [CountW-1:0] early_margin;
-      logic [CountW-1:0] late_margin;
+      logic [COUNT_W-1:0] accepted_q;
+      logic [COUNT_W-1:0] answered_q;
+      logic [MAX_LATENCY-2:0][COUNT_W-1:0] accepted_past_q;
+      logic [COUNT_W-1:0] answered_now;
+      logic [COUNT_W-1:0] early_margin;
+      logic [COUNT_W-1:0] late_margin;
 
       assign accept_read = engine_ctx_req_valid[engine][bank] &&
           ctx_engine_req_ready[engine][bank] && !engine_ctx_req[engine][bank].write;
-      assign answered_now = answered_q + CountW'(ctx_engine_rsp_valid[engine][bank]);
-      assign early_margin = accepted_past_q[Latency-2] - answered_q;
-      assign late_margin = answered_now - accepted_past_q[MaxLatency-2];
+      assign answered_now = answered_q + COUNT_W'(ctx_engine_rsp_valid[engine][bank]);
+      assign early_margin = accepted_past_q[LATENCY-2] - answered_q;
+      assign late_margin = answered_now - accepted_past_q[MAX_LATENCY-2];
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -50,9 +50,9 @@ module nzc_ctx_sva
           answered_q <= '0;
           accepted_past_q <= '0;
         end else begin
-          accepted_q <= accepted_q + CountW'(accept_read);
+          accepted_q <= accepted_q + COUNT_W'(accept_read);
           answered_q <= answered_now;
-          accepted_past_q <= {accepted_past_q[MaxLatency-3:0], accepted_q};
+          accepted_past_q <= {accepted_past_q[MAX_LATENCY-3:0], accepted_q};
         end
       end
 
@@ -66,9 +66,9 @@ module nzc_ctx_sva
       // every read is answered in order, three to five cycles after its acceptance
       assert property (@(posedge clk) disable iff (!rst_n)
           ctx_engine_rsp_valid[engine][bank] |->
-          early_margin != '0 && !early_margin[CountW-1]);
+          early_margin != '0 && !early_margin[COUNT_W-1]);
 
-      assert property (@(posedge clk) disable iff (!rst_n) !late_margin[CountW-1]);
+      assert property (@(posedge clk) disable iff (!rst_n) !late_margin[COUNT_W-1]);
 
       // ready never depends on valid
       assert property (@(posedge clk) disable iff (!rst_n)

@@ -43,7 +43,7 @@ module nzc_dma_sva
     input logic [NZC_NUM_CARRIERS-1:0] restart
 );
 
-  localparam int unsigned BeatBytes = NZC_AXI_DATA_W / 8;
+  localparam int unsigned BEAT_BYTES = NZC_AXI_DATA_W / 8;
 
   // high from the first rising edge out of reset on
   logic run_q;
@@ -119,7 +119,7 @@ module nzc_dma_sva
       m_axi_awqos == '0 && m_axi_awaddr[3:0] == '0);
   a_aw_4k :
   assert property (@(posedge clk) disable iff (!rst_n || !run_q)
-    m_axi_awvalid |-> 32'(m_axi_awaddr[11:0]) + (32'(m_axi_awlen) + 1) * BeatBytes <= 4096);
+    m_axi_awvalid |-> 32'(m_axi_awaddr[11:0]) + (32'(m_axi_awlen) + 1) * BEAT_BYTES <= 4096);
   a_aw_id :
   assert property (@(posedge clk) disable iff (!rst_n || !run_q)
     m_axi_awvalid |-> 32'(m_axi_awid) < NZC_NUM_CARRIERS);
@@ -162,12 +162,12 @@ module nzc_dma_sva
     entry_valid && entry_halted != '0 |-> entry_ready);
 
   // bursts whose last beat is sent and whose response is still owed, in W order
-  localparam int unsigned BWaitW = 6;
+  localparam int unsigned B_WAIT_W = 6;
 
   logic [NZC_AXI_ID_W-1:0] b_owed[$];
   logic [NZC_AXI_ID_W-1:0] aw_ids[$];
   logic b_out_of_order;
-  logic [BWaitW-1:0] b_wait_q;
+  logic [B_WAIT_W-1:0] b_wait_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

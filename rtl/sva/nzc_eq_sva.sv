@@ -25,9 +25,9 @@ module nzc_eq_sva
     input logic         [             34:0] energy
 );
 
-  localparam int unsigned Latency = NZC_EQ_LATENCY;
-  localparam int unsigned ErrDelay = NZC_EQ_ERR_DELAY;
-  localparam longint unsigned EnergyMax = 64'd22 << 30;
+  localparam int unsigned LATENCY = NZC_EQ_LATENCY;
+  localparam int unsigned ERR_DELAY = NZC_EQ_ERR_DELAY;
+  localparam longint unsigned ENERGY_MAX = 64'd22 << 30;
 
   logic [4:0] armed_q;
 
@@ -42,14 +42,14 @@ module nzc_eq_sva
   // stream: ten cycles, control bits kept
   assert property (@(posedge clk) disable iff (!rst_n || armed_q != 5'd31)
     eq_carrier_valid == $past(
-      timing_eq_valid, Latency
+      timing_eq_valid, LATENCY
   ));
   assert property (@(posedge clk) disable iff (!rst_n || armed_q != 5'd31)
     eq_carrier_valid |-> {eq_carrier_sample.tok, eq_carrier_sample.last, eq_carrier_sample.sym,
                           eq_carrier_sample.evt.carrier_drop} == $past(
       {timing_eq_sample.tok, timing_eq_sample.last, timing_eq_sample.sym,
        timing_eq_sample.evt.carrier_drop},
-      Latency
+      LATENCY
   ));
   assert property (@(posedge clk) disable iff (!rst_n || armed_q != 5'd31)
     eq_carrier_valid && eq_carrier_sample.tok |-> eq_carrier_sample.data == '0
@@ -84,18 +84,18 @@ module nzc_eq_sva
     timing_eq_valid && !timing_eq_sample.tok |-> busy && !load_pending);
 
   // an error only for the sample that left twelve cycles earlier, of the carrier held
-  logic [ErrDelay-1:0] left_q;
+  logic [ERR_DELAY-1:0] left_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       left_q <= '0;
     end else begin
-      left_q <= {left_q[ErrDelay-2:0], eq_carrier_valid && !eq_carrier_sample.tok};
+      left_q <= {left_q[ERR_DELAY-2:0], eq_carrier_valid && !eq_carrier_sample.tok};
     end
   end
 
   assert property (@(posedge clk) disable iff (!rst_n || armed_q != 5'd31)
-    carrier_eq_err_valid |-> left_q[ErrDelay-1]);
+    carrier_eq_err_valid |-> left_q[ERR_DELAY-1]);
   assert property (@(posedge clk) disable iff (!rst_n || armed_q != 5'd31)
     carrier_eq_err_valid |-> carrier_eq_err.carrier == active_carrier);
 
@@ -136,7 +136,7 @@ module nzc_eq_sva
   assert property (@(posedge clk) disable iff (!rst_n || armed_q != 5'd31)
     power_valid |-> 33'(power_sum_q) + 33'(power) < 33'h1_0000_0000);
   assert property (@(posedge clk) disable iff (!rst_n || armed_q != 5'd31)
-    64'(energy) <= EnergyMax);
+    64'(energy) <= ENERGY_MAX);
 
 endmodule
 

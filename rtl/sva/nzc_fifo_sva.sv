@@ -13,7 +13,7 @@ module nzc_fifo_sva #(
     input logic [$clog2(DEPTH+1)-1:0] fifo_count
 );
 
-  localparam int unsigned CountW = $clog2(DEPTH + 1);
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
 
   logic push_fire;
   logic pop_fire;
@@ -56,21 +56,21 @@ module nzc_fifo_sva #(
   assert property (@(posedge clk) rst_n && !run_q |-> !push_ready && !pop_valid && fifo_count == '0);
 
   // bounds
-  assert property (@(posedge clk) disable iff (!rst_n || !run_q) fifo_count <= CountW'(DEPTH));
-  assert property (@(posedge clk) disable iff (!rst_n || !run_q) fifo_count == CountW'(DEPTH) |-> !push_ready);
-  assert property (@(posedge clk) disable iff (!rst_n || !run_q) fifo_count != CountW'(DEPTH) |-> push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q) fifo_count <= COUNT_W'(DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q) fifo_count == COUNT_W'(DEPTH) |-> !push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q) fifo_count != COUNT_W'(DEPTH) |-> push_ready);
   assert property (@(posedge clk) disable iff (!rst_n || !run_q) fifo_count == '0 |-> !pop_valid);
 
   // accounting
   assert property (@(posedge clk) disable iff (!rst_n || !run_q) ##1 fifo_count == $past(
       fifo_count
-  ) + CountW'($past(
+  ) + COUNT_W'($past(
       push_fire
-  )) - CountW'($past(
+  )) - COUNT_W'($past(
       pop_fire
   )));
   assert property (@(posedge clk) disable iff (!rst_n || !run_q)
-    fifo_count == CountW'(expected_queue.size()));
+    fifo_count == COUNT_W'(expected_queue.size()));
 
   // order
   assert property (@(posedge clk) disable iff (!rst_n || !run_q) pop_valid |-> pop_data == expected_head);

@@ -51,8 +51,8 @@ module nzc_frame_sva
     input logic          [ 3:0] cfg_max_miss
 );
 
-  localparam logic [2:0] HeadRun = 3'd5;
-  localparam logic [2:0] HeadClose = 3'd4;
+  localparam logic [2:0] HEAD_RUN = 3'd5;
+  localparam logic [2:0] HEAD_CLOSE = 3'd4;
 
   logic [23:0] since_check_q;
   logic [23:0] check_bound;
@@ -96,7 +96,7 @@ module nzc_frame_sva
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       job_open_q <= 1'b0;
-    end else if (head_q == HeadClose) begin
+    end else if (head_q == HEAD_CLOSE) begin
       job_open_q <= 1'b1;
     end else if (frame_dma_valid && frame_dma_out.kind == NZC_OUT_JOB_END) begin
       job_open_q <= 1'b0;
@@ -121,7 +121,7 @@ module nzc_frame_sva
 
   // samples only after the job's loads and closing
   assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
-    carrier_frame_valid && !carrier_frame_sample.tok |-> head_q == HeadRun);
+    carrier_frame_valid && !carrier_frame_sample.tok |-> head_q == HEAD_RUN);
 
   // context requests held until accepted
   assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
@@ -155,14 +155,14 @@ module nzc_frame_sva
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n || !armed_q || head_q != HeadRun) since_check_q <= check_bound);
-  assert property (@(posedge clk) disable iff (!rst_n || !armed_q || head_q != HeadRun)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q || head_q != HEAD_RUN) since_check_q <= check_bound);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q || head_q != HEAD_RUN)
     sync_state == 2'd3 |-> sync_miss < cfg_max_miss);
-  assert property (@(posedge clk) disable iff (!rst_n || !armed_q || head_q != HeadRun)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q || head_q != HEAD_RUN)
     sync_state != 2'd0 && sync_seg == 2'd0 |-> 8'(sync_pos) < cfg_uw_len);
-  assert property (@(posedge clk) disable iff (!rst_n || !armed_q || head_q != HeadRun)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q || head_q != HEAD_RUN)
     sync_state != 2'd0 && sync_seg == 2'd2 |-> sync_pos < cfg_pilot_len);
-  assert property (@(posedge clk) disable iff (!rst_n || !armed_q || head_q != HeadRun)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q || head_q != HEAD_RUN)
     sync_state != 2'd0 |-> sync_pay <= cfg_payload_len);
   assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
     sync_free && corr_valid_s7 && sync_state == 2'd1 && step_release |=> sync_state != 2'd1);

@@ -34,7 +34,7 @@ module nzc_mf_sva
     end
   end
 
-  localparam int unsigned LeadDepth = 32;
+  localparam int unsigned LEAD_DEPTH = 32;
 
   // buffer port: one read in four cycles, data three cycles later
   a_read_spacing :
@@ -49,7 +49,7 @@ module nzc_mf_sva
   // lead fifo never overwrites the interpolator's window
   a_lead_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n || !run_q)
-      in_slot_q |-> (13'(lead_count_q) <= 13'(timing_mf_index) + 13'(LeadDepth)));
+      in_slot_q |-> (13'(lead_count_q) <= 13'(timing_mf_index) + 13'(LEAD_DEPTH)));
 
   // agc: a new gain is scheduled before its switch point reaches the gain stage
   a_gain_in_time :

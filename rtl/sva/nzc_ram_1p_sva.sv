@@ -7,13 +7,13 @@ module nzc_ram_1p_sva #(
     input logic [$clog2(DEPTH)-1:0] ram_addr
 );
 
-  localparam int unsigned AddrW = $clog2(DEPTH);
+  localparam int unsigned ADDR_W = $clog2(DEPTH);
 
   assert property (@(posedge clk) !$isunknown(ram_req));
   assert property (@(posedge clk) ram_req |-> !$isunknown({ram_we, ram_addr}));
 
-  if (DEPTH != 2 ** AddrW) begin : g_range
-    assert property (@(posedge clk) ram_req |-> ram_addr <= AddrW'(DEPTH - 1));
+  if (DEPTH != 2 ** ADDR_W) begin : g_range
+    assert property (@(posedge clk) ram_req |-> ram_addr <= ADDR_W'(DEPTH - 1));
   end
 
 endmodule

@@ -8,15 +8,15 @@ module nzc_ram_2p_sva #(
     input logic [$clog2(DEPTH)-1:0] rd_addr
 );
 
-  localparam int unsigned AddrW = $clog2(DEPTH);
+  localparam int unsigned ADDR_W = $clog2(DEPTH);
 
   assert property (@(posedge clk) !$isunknown({wr_req, rd_req}));
   assert property (@(posedge clk) wr_req |-> !$isunknown(wr_addr));
   assert property (@(posedge clk) rd_req |-> !$isunknown(rd_addr));
 
-  if (DEPTH != 2 ** AddrW) begin : g_range
-    assert property (@(posedge clk) wr_req |-> wr_addr <= AddrW'(DEPTH - 1));
-    assert property (@(posedge clk) rd_req |-> rd_addr <= AddrW'(DEPTH - 1));
+  if (DEPTH != 2 ** ADDR_W) begin : g_range
+    assert property (@(posedge clk) wr_req |-> wr_addr <= ADDR_W'(DEPTH - 1));
+    assert property (@(posedge clk) rd_req |-> rd_addr <= ADDR_W'(DEPTH - 1));
   end
 
   // the read result of a word written in the same cycle is undefined

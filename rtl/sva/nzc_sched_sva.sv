@@ -22,8 +22,8 @@ module nzc_sched_sva
     input logic                                                    wait_check
 );
 
-  localparam int unsigned Carriers = NZC_NUM_CARRIERS;
-  localparam int unsigned Engines = NZC_NUM_ENGINES;
+  localparam int unsigned CARRIERS = NZC_NUM_CARRIERS;
+  localparam int unsigned ENGINES = NZC_NUM_ENGINES;
 
   // the bound holds within the 90% budget; an overload test turns it off with +nzc_no_wait_bound
   bit wait_bound_en;
@@ -31,11 +31,11 @@ module nzc_sched_sva
   initial wait_bound_en = !$test$plusargs("nzc_no_wait_bound");
 
   // independent ownership and queue tracking
-  logic [Carriers-1:0] owner_valid;
-  logic [Carriers-1:0][NZC_ENGINE_W-1:0] owner;
-  logic [Engines-1:0] queued;
-  logic [Carriers-1:0][31:0] eligible_run;
-  logic [Carriers-1:0][31:0] wait_count;
+  logic [CARRIERS-1:0] owner_valid;
+  logic [CARRIERS-1:0][NZC_ENGINE_W-1:0] owner;
+  logic [ENGINES-1:0] queued;
+  logic [CARRIERS-1:0][31:0] eligible_run;
+  logic [CARRIERS-1:0][31:0] wait_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -45,8 +45,8 @@ module nzc_sched_sva
       eligible_run <= '0;
       wait_count <= '0;
     end else begin
-      for (int unsigned carrier = 0; carrier < Carriers; carrier++) begin
-        for (int unsigned engine = 0; engine < Engines; engine++) begin
+      for (int unsigned carrier = 0; carrier < CARRIERS; carrier++) begin
+        for (int unsigned engine = 0; engine < ENGINES; engine++) begin
           if (engine_sched_release_valid[engine]
               && engine_sched_release_carrier[engine] == NZC_CARRIER_W'(carrier)
               && owner_valid[carrier] && owner[carrier] == NZC_ENGINE_W'(engine)) begin
@@ -73,7 +73,7 @@ module nzc_sched_sva
           wait_count[carrier] <= '0;
         end
       end
-      for (int unsigned engine = 0; engine < Engines; engine++) begin
+      for (int unsigned engine = 0; engine < ENGINES; engine++) begin
         if (sched_all_grant_valid && sched_all_grant.engine == NZC_ENGINE_W'(engine)) begin
           queued[engine] <= 1'b1;
         end else if (engine_sched_start[engine]) begin
@@ -84,7 +84,7 @@ module nzc_sched_sva
   end
 
   // exclusive ownership
-  for (genvar carrier = 0; carrier < Carriers; carrier++) begin : g_carrier
+  for (genvar carrier = 0; carrier < CARRIERS; carrier++) begin : g_carrier
     assert property (@(posedge clk) disable iff (!rst_n) !(own_q[0][carrier] && own_q[1][carrier]));
     assert property (@(posedge clk) disable iff (!rst_n)
                      sched_all_grant_valid && sched_all_grant.carrier == NZC_CARRIER_W'(carrier)
@@ -95,7 +95,7 @@ module nzc_sched_sva
                      wait_check && wait_bound_en |-> wait_count[carrier] <= WAIT_LIMIT);
 
     // data-age order against every carrier eligible over the whole pipeline
-    for (genvar other = 0; other < Carriers; other++) begin : g_other
+    for (genvar other = 0; other < CARRIERS; other++) begin : g_other
       if (other != carrier) begin : g_pair
         assert property (@(posedge clk) disable iff (!rst_n)
                          sched_all_grant_valid && sched_all_grant.carrier == NZC_CARRIER_W'(carrier)
@@ -108,7 +108,7 @@ module nzc_sched_sva
   end
 
   // an engine gets a job only with no job queued, room in its FIFO and the store ready
-  for (genvar engine = 0; engine < Engines; engine++) begin : g_engine
+  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
     assert property (@(posedge clk) disable iff (!rst_n)
                      sched_all_grant_valid && sched_all_grant.engine == NZC_ENGINE_W'(engine)
                      |-> !queued[engine] && $past(
@@ -117,7 +117,7 @@ module nzc_sched_sva
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   sched_all_grant_valid |-> 32'(sched_all_grant.carrier) < Carriers);
+                   sched_all_grant_valid |-> 32'(sched_all_grant.carrier) < CARRIERS);
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(sched_all_grant_valid));
 
 endmodule

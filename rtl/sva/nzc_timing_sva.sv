@@ -33,7 +33,7 @@ module nzc_timing_sva
     end
   end
 
-  localparam logic [NZC_STEP_W-1:0] One = NZC_STEP_W'(1) << NZC_STEP_FRAC;
+  localparam logic [NZC_STEP_W-1:0] ONE = NZC_STEP_W'(1) << NZC_STEP_FRAC;
 
   logic [9:0] start_age_q;
   logic [9:0] start_age_prev_q;
@@ -56,10 +56,10 @@ module nzc_timing_sva
   assert property (@(posedge clk) disable iff (!rst_n || !run_q)
       run |-> integ_q <= lim_q && integ_q >= -lim_q);
   a_stuff_only_near_one :
-  assert property (@(posedge clk) disable iff (!rst_n || !run_q) run && advance == 2'd0 |-> step_low < One);
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q) run && advance == 2'd0 |-> step_low < ONE);
   a_skip_only_near_two :
   assert property (@(posedge clk) disable iff (!rst_n || !run_q)
-      run && advance == 2'd3 |-> step_high > 2 * One);
+      run && advance == 2'd3 |-> step_high > 2 * ONE);
 
   // start only with a prefetched set
   a_start_prefetched :
@@ -132,7 +132,7 @@ bind nzc_timing nzc_timing_sva u_timing_sva (
     .clk                     (clk),
     .rst_n                   (rst_n),
     .run                     (run),
-    .advance                 (position_sum[StepW-1:MuW]),
+    .advance                 (position_sum[STEP_W-1:MU_W]),
     .step_q                  (u_loop.step_q),
     .cfg_step                (cfg_q.step),
     .lim_q                   (lim_q),

@@ -81,11 +81,11 @@ module tb_engine_model
   import "DPI-C" function int em_ser_better(input int carrier);
   import "DPI-C" function int em_clean(input int min_frames);
 
-  localparam int unsigned Carriers = NZC_MAX_CARRIERS;
-  localparam int unsigned Engines = NZC_NUM_ENGINES;
-  localparam int unsigned Used = 2;
-  localparam time HalfPeriod = 1111ps;
-  localparam int unsigned DrainCycles = 2000;
+  localparam int unsigned CARRIERS = NZC_MAX_CARRIERS;
+  localparam int unsigned ENGINES = NZC_NUM_ENGINES;
+  localparam int unsigned USED = 2;
+  localparam time HALF_PERIOD = 1111ps;
+  localparam int unsigned DRAIN_CYCLES = 2000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -94,16 +94,16 @@ module tb_engine_model
   string run_name;
 
   initial begin
-    if (!$test$plusargs("top")) forever #(HalfPeriod) clk = ~clk;
+    if (!$test$plusargs("top")) forever #(HALF_PERIOD) clk = ~clk;
   end
   always @(posedge clk) cycle <= cycle + 1;
 
   // context store
-  logic [Engines-1:0][NZC_CTX_BANKS-1:0] engine_ctx_req_valid;
-  nzc_ctx_req_t [Engines-1:0][NZC_CTX_BANKS-1:0] engine_ctx_req;
-  logic [Engines-1:0][NZC_CTX_BANKS-1:0] ctx_engine_req_ready;
-  logic [Engines-1:0][NZC_CTX_BANKS-1:0] ctx_engine_rsp_valid;
-  nzc_ctx_rsp_t [Engines-1:0][NZC_CTX_BANKS-1:0] ctx_engine_rsp;
+  logic [ENGINES-1:0][NZC_CTX_BANKS-1:0] engine_ctx_req_valid;
+  nzc_ctx_req_t [ENGINES-1:0][NZC_CTX_BANKS-1:0] engine_ctx_req;
+  logic [ENGINES-1:0][NZC_CTX_BANKS-1:0] ctx_engine_req_ready;
+  logic [ENGINES-1:0][NZC_CTX_BANKS-1:0] ctx_engine_rsp_valid;
+  nzc_ctx_rsp_t [ENGINES-1:0][NZC_CTX_BANKS-1:0] ctx_engine_rsp;
   logic regs_ctx_req_valid;
   nzc_ctx_reg_req_t regs_ctx_req;
   logic ctx_regs_req_ready;
@@ -111,35 +111,35 @@ module tb_engine_model
   nzc_ctx_reg_rsp_t ctx_regs_rsp;
   logic sched_all_grant_valid;
   nzc_grant_t sched_all_grant;
-  logic [Engines-1:0] engine_sched_release_valid;
-  logic [Engines-1:0][NZC_CARRIER_W-1:0] engine_sched_release_carrier;
-  logic [Carriers-1:0] regs_ctx_flip;
-  logic [Carriers-1:0] ctx_regs_flip_done;
-  logic [Carriers-1:0] ctx_buf_reset;
-  logic [Carriers-1:0][NZC_JOB_SEQ_W-1:0] ctx_buf_reset_seq;
-  logic [Carriers-1:0] ctx_regs_cfg_error;
-  nzc_ctx_stat_t [Carriers-1:0] ctx_regs_stat;
+  logic [ENGINES-1:0] engine_sched_release_valid;
+  logic [ENGINES-1:0][NZC_CARRIER_W-1:0] engine_sched_release_carrier;
+  logic [CARRIERS-1:0] regs_ctx_flip;
+  logic [CARRIERS-1:0] ctx_regs_flip_done;
+  logic [CARRIERS-1:0] ctx_buf_reset;
+  logic [CARRIERS-1:0][NZC_JOB_SEQ_W-1:0] ctx_buf_reset_seq;
+  logic [CARRIERS-1:0] ctx_regs_cfg_error;
+  nzc_ctx_stat_t [CARRIERS-1:0] ctx_regs_stat;
   logic ctx_all_ready;
 
   // engines
-  logic [Engines-1:0] buf_engine_job_valid;
-  nzc_job_t [Engines-1:0] buf_engine_job;
-  logic [Engines-1:0] engine_sched_start;
-  logic [Engines-1:0] engine_sched_busy;
-  logic [Engines-1:0] engine_buf_rd_valid;
-  nzc_buf_rd_t [Engines-1:0] engine_buf_rd;
-  logic [Engines-1:0] buf_engine_rd_valid;
-  logic [Engines-1:0][NZC_BUF_DATA_W-1:0] buf_engine_rd_data;
-  logic [Engines-1:0] engine_buf_done_valid;
-  nzc_buf_done_t [Engines-1:0] engine_buf_done;
-  logic [Engines-1:0] engine_dma_valid;
-  nzc_eng_out_t [Engines-1:0] engine_dma_out;
-  logic [Engines-1:0] engine_regs_status_valid;
-  nzc_eng_status_t [Engines-1:0] engine_regs_status;
-  logic [Engines-1:0][NZC_SAT_SOURCES-1:0][NZC_SAT_W-1:0] engine_regs_sat;
+  logic [ENGINES-1:0] buf_engine_job_valid;
+  nzc_job_t [ENGINES-1:0] buf_engine_job;
+  logic [ENGINES-1:0] engine_sched_start;
+  logic [ENGINES-1:0] engine_sched_busy;
+  logic [ENGINES-1:0] engine_buf_rd_valid;
+  nzc_buf_rd_t [ENGINES-1:0] engine_buf_rd;
+  logic [ENGINES-1:0] buf_engine_rd_valid;
+  logic [ENGINES-1:0][NZC_BUF_DATA_W-1:0] buf_engine_rd_data;
+  logic [ENGINES-1:0] engine_buf_done_valid;
+  nzc_buf_done_t [ENGINES-1:0] engine_buf_done;
+  logic [ENGINES-1:0] engine_dma_valid;
+  nzc_eng_out_t [ENGINES-1:0] engine_dma_out;
+  logic [ENGINES-1:0] engine_regs_status_valid;
+  nzc_eng_status_t [ENGINES-1:0] engine_regs_status;
+  logic [ENGINES-1:0][NZC_SAT_SOURCES-1:0][NZC_SAT_W-1:0] engine_regs_sat;
 
   nzc_ctx #(
-      .NZC_NUM_CARRIERS(Carriers),
+      .NZC_NUM_CARRIERS(CARRIERS),
       .NZC_HAS_EQ      (NZC_HAS_EQ)
   ) u_ctx (
       .clk                         (clk),
@@ -167,7 +167,7 @@ module tb_engine_model
       .ctx_all_ready               (ctx_all_ready)
   );
 
-  for (genvar engine = 0; engine < Engines; engine++) begin : g_engine
+  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
     nzc_engine #(
         .NZC_HAS_EQ   (NZC_HAS_EQ),
         .NZC_HAS_OQPSK(1'b1)
@@ -203,10 +203,10 @@ module tb_engine_model
   tb_engine_model_top u_top ();
 
   // behavioural sample buffer: read data three cycles after the read
-  logic [Engines-1:0] read_valid_s1;
-  logic [Engines-1:0] read_valid_s2;
-  nzc_buf_rd_t [Engines-1:0] read_s1;
-  nzc_buf_rd_t [Engines-1:0] read_s2;
+  logic [ENGINES-1:0] read_valid_s1;
+  logic [ENGINES-1:0] read_valid_s2;
+  nzc_buf_rd_t [ENGINES-1:0] read_s1;
+  nzc_buf_rd_t [ENGINES-1:0] read_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -223,7 +223,7 @@ module tb_engine_model
   always_ff @(posedge clk) begin
     read_s1 <= engine_buf_rd;
     read_s2 <= read_s1;
-    for (int e = 0; e < Engines; e++) begin
+    for (int e = 0; e < ENGINES; e++) begin
       bit [NZC_BUF_DATA_W-1:0] word;
       if (read_valid_s2[e]) begin
         em_buf_word(int'(read_s2[e].carrier), int'(read_s2[e].addr), word);
@@ -236,17 +236,17 @@ module tb_engine_model
 
   // scheduler and job formation
   logic configured;
-  logic [Engines-1:0] queued;
-  logic [Used-1:0] owned;
-  logic [Used-1:0] resume_known;
-  logic [Used-1:0] exhausted;
-  logic [Used-1:0][7:0] last_seq;
+  logic [ENGINES-1:0] queued;
+  logic [USED-1:0] owned;
+  logic [USED-1:0] resume_known;
+  logic [USED-1:0] exhausted;
+  logic [USED-1:0][7:0] last_seq;
   logic pending_valid;
   logic [NZC_ENGINE_W-1:0] pending_engine;
   nzc_job_t pending_job;
   int unsigned priority_carrier;
   int unsigned jobs_granted;
-  int unsigned carrier_jobs[Used];
+  int unsigned carrier_jobs[USED];
   bit alternate;
   bit one_engine;
 
@@ -261,12 +261,12 @@ module tb_engine_model
       buf_engine_job_valid <= '0;
       priority_carrier <= 0;
       jobs_granted <= 0;
-      for (int c = 0; c < Used; c++) carrier_jobs[c] <= 0;
+      for (int c = 0; c < USED; c++) carrier_jobs[c] <= 0;
     end else begin
-      logic [Engines-1:0] queued_next;
-      logic [Used-1:0] owned_next;
-      logic [Used-1:0] known_next;
-      logic [Used-1:0] exhausted_next;
+      logic [ENGINES-1:0] queued_next;
+      logic [USED-1:0] owned_next;
+      logic [USED-1:0] known_next;
+      logic [USED-1:0] exhausted_next;
       logic granted;
       queued_next = queued;
       owned_next = owned;
@@ -282,16 +282,16 @@ module tb_engine_model
         buf_engine_job[pending_engine] <= pending_job;
       end
 
-      for (int e = 0; e < Engines; e++) begin
+      for (int e = 0; e < ENGINES; e++) begin
         if (engine_sched_start[e]) queued_next[e] = 1'b0;
         if (engine_sched_release_valid[e]) begin
-          if (engine_sched_release_carrier[e] >= Used || !owned_next[engine_sched_release_carrier[e]])
+          if (engine_sched_release_carrier[e] >= USED || !owned_next[engine_sched_release_carrier[e]])
             $error("release of carrier %0d that is not owned", engine_sched_release_carrier[e]);
           else owned_next[engine_sched_release_carrier[e]] = 1'b0;
           void'(em_release(e, int'(engine_sched_release_carrier[e])));
         end
         if (engine_buf_done_valid[e]) begin
-          if (engine_buf_done[e].carrier < Used) begin
+          if (engine_buf_done[e].carrier < USED) begin
             void'(em_done(
                 int'(engine_buf_done[e].carrier),
                 int'(engine_buf_done[e].resume),
@@ -303,13 +303,13 @@ module tb_engine_model
       end
 
       if (configured) begin
-        for (int e = 0; e < Engines; e++) begin
-          for (int step = 0; step < Used; step++) begin
+        for (int e = 0; e < ENGINES; e++) begin
+          for (int step = 0; step < USED; step++) begin
             int unsigned c;
-            c = (priority_carrier + step) % Used;
+            c = (priority_carrier + step) % USED;
             // alternating engines makes each engine swap between the carriers
             if (!granted && !queued_next[e] && !owned_next[c] && known_next[c] && !exhausted_next[c] &&
-                (!alternate || (carrier_jobs[c] + c) % Engines == e) && (!one_engine || e == 0)) begin
+                (!alternate || (carrier_jobs[c] + c) % ENGINES == e) && (!one_engine || e == 0)) begin
               int seq;
               int flags;
               int resume;
@@ -335,7 +335,7 @@ module tb_engine_model
                 pending_job.hb_count <= NZC_HB_W'(hb_count);
                 last_seq[c] <= 8'(seq);
                 carrier_jobs[c] <= carrier_jobs[c] + 1;
-                priority_carrier <= (c + 1) % Used;
+                priority_carrier <= (c + 1) % USED;
                 jobs_granted <= jobs_granted + 1;
               end else begin
                 exhausted_next[c] = 1'b1;
@@ -353,21 +353,21 @@ module tb_engine_model
   end
 
   // slot start of every job, for the output deadline
-  longint unsigned slot_start[Used][4];
+  longint unsigned slot_start[USED][4];
   int unsigned late_jobs;
   always @(posedge clk) begin
     if (rst_n) begin
-      for (int e = 0; e < Engines; e++) begin
-        if (engine_sched_start[e] && queued_carrier[e] < Used)
+      for (int e = 0; e < ENGINES; e++) begin
+        if (engine_sched_start[e] && queued_carrier[e] < USED)
           slot_start[queued_carrier[e]][queued_seq[e]%4] = cycle;
       end
     end
   end
 
-  logic [Engines-1:0][NZC_CARRIER_W-1:0] queued_carrier;
-  logic [Engines-1:0][7:0] queued_seq;
+  logic [ENGINES-1:0][NZC_CARRIER_W-1:0] queued_carrier;
+  logic [ENGINES-1:0][7:0] queued_seq;
   always @(posedge clk) begin
-    for (int e = 0; e < Engines; e++) begin
+    for (int e = 0; e < ENGINES; e++) begin
       if (buf_engine_job_valid[e]) begin
         queued_carrier[e] <= buf_engine_job[e].carrier;
         queued_seq[e] <= buf_engine_job[e].seq;
@@ -379,7 +379,7 @@ module tb_engine_model
   int unsigned entries_seen;
   always @(posedge clk) begin
     if (rst_n) begin
-      for (int e = 0; e < Engines; e++) begin
+      for (int e = 0; e < ENGINES; e++) begin
         if (engine_regs_status_valid[e]) begin
           nzc_eng_status_t s;
           s = engine_regs_status[e];
@@ -395,7 +395,7 @@ module tb_engine_model
               engine_dma_out[e].data
           ));
           // the last output of a job leaves less than 576 cycles after its slot ends
-          if (engine_dma_out[e].kind == NZC_OUT_JOB_END && engine_dma_out[e].carrier < Used &&
+          if (engine_dma_out[e].kind == NZC_OUT_JOB_END && engine_dma_out[e].carrier < USED &&
               cycle >= slot_start[engine_dma_out[e].carrier][engine_dma_out[e].seq%4] + 2 * NZC_JOB_CYCLES) begin
             $display(
                 "MISMATCH engine %0d carrier %0d job %0d: JOB_END %0d cycles after its slot start",
@@ -413,19 +413,19 @@ module tb_engine_model
   longint sat_total[NZC_SAT_SOURCES];
   always @(posedge clk) begin
     if (rst_n) begin
-      for (int e = 0; e < Engines; e++)
+      for (int e = 0; e < ENGINES; e++)
       for (int src = 0; src < NZC_SAT_SOURCES; src++)
       sat_total[src] += longint'(engine_regs_sat[e][src]);
     end
   end
 
   // stage streams at the ports of nzc_carrier: its input is the output of nzc_eq, or of nzc_timing without it
-  logic [Engines-1:0] probe_timing_valid;
-  nzc_stage_t [Engines-1:0] probe_timing_sample;
-  nzc_token_t [Engines-1:0] probe_timing_token;
-  logic [Engines-1:0] probe_carrier_valid;
-  nzc_stage_t [Engines-1:0] probe_carrier_sample;
-  nzc_token_t [Engines-1:0] probe_carrier_token;
+  logic [ENGINES-1:0] probe_timing_valid;
+  nzc_stage_t [ENGINES-1:0] probe_timing_sample;
+  nzc_token_t [ENGINES-1:0] probe_timing_token;
+  logic [ENGINES-1:0] probe_carrier_valid;
+  nzc_stage_t [ENGINES-1:0] probe_carrier_sample;
+  nzc_token_t [ENGINES-1:0] probe_carrier_token;
 
   assign probe_timing_valid[0]   = g_engine[0].u_engine.u_carrier.eq_carrier_valid;
   assign probe_timing_sample[0]  = g_engine[0].u_engine.u_carrier.eq_carrier_sample;
@@ -440,13 +440,13 @@ module tb_engine_model
   assign probe_carrier_sample[1] = g_engine[1].u_engine.u_carrier.carrier_frame_sample;
   assign probe_carrier_token[1]  = g_engine[1].u_engine.u_carrier.carrier_frame_token;
 
-  int stage_carrier[Engines][2];
-  int stage_seq[Engines][2];
-  int stage_index[Engines][2];
+  int stage_carrier[ENGINES][2];
+  int stage_seq[ENGINES][2];
+  int stage_index[ENGINES][2];
 
   always @(posedge clk) begin
     if (rst_n) begin
-      for (int e = 0; e < Engines; e++) begin
+      for (int e = 0; e < ENGINES; e++) begin
         for (int stage = 0; stage < 2; stage++) begin
           logic valid;
           nzc_stage_t sample;
@@ -519,7 +519,7 @@ module tb_engine_model
     nzc_bank_e banks[4];
     banks = '{NZC_BANK_MF, NZC_BANK_TIMING, NZC_BANK_CARRIER, NZC_BANK_FRAME};
     while (!traffic_stop) begin
-      reg_read($urandom_range(Carriers - 1), banks[$urandom_range(3)], $urandom_range(15),
+      reg_read($urandom_range(CARRIERS - 1), banks[$urandom_range(3)], $urandom_range(15),
                1'($urandom_range(1)));
       traffic_reads++;
       repeat ($urandom_range(3)) @(posedge clk);
@@ -630,7 +630,7 @@ module tb_engine_model
         run_name
     );
     if ($system(command) != 0) finish(1'b0, $sformatf("generator failed: %s", command));
-    if (em_setup(out_dir, run_name, gain0, gain1, jobs0, jobs1, variant, trace) < Used)
+    if (em_setup(out_dir, run_name, gain0, gain1, jobs0, jobs1, variant, trace) < USED)
       finish(1'b0, "stimulus or model setup failed");
     em_events(disc_job, reset_job, los_job, ovr_job, int'($test$plusargs("close")));
 
@@ -638,7 +638,7 @@ module tb_engine_model
     rst_n <= 1'b1;
     @(posedge clk);
     while (!ctx_all_ready) @(posedge clk);
-    for (int c = 0; c < Used; c++) program_carrier(c);
+    for (int c = 0; c < USED; c++) program_carrier(c);
     configured <= 1'b1;
     traffic_stop  = 1'b0;
     traffic_reads = 0;
@@ -649,7 +649,7 @@ module tb_engine_model
 
     // run until every job has been granted and the engines are idle
     idle = 0;
-    while (idle < DrainCycles) begin
+    while (idle < DRAIN_CYCLES) begin
       @(posedge clk);
       if (exhausted == '1 && queued == '0 && owned == '0 && engine_sched_busy == '0) idle++;
       else idle = 0;

@@ -66,22 +66,22 @@ module tb_engine_model_top;
   );
   import "DPI-C" function int em_finish();
 
-  localparam int unsigned Carriers = 4;
-  localparam int unsigned Used = 2;
-  localparam int unsigned Engines = NZC_NUM_ENGINES;
-  localparam time HalfPeriod = 1111ps;
-  localparam logic [15:0] CarrierBase = 16'h1000;
-  localparam logic [15:0] CarrierSpan = 16'h0800;
-  localparam logic [15:0] RegTunerFreq = 16'h000;
-  localparam logic [15:0] RegTunerCtrl = 16'h004;
-  localparam logic [15:0] RegBufStep = 16'h00c;
-  localparam logic [15:0] RegDmaBaseLo = 16'h010;
-  localparam logic [15:0] RegDmaBaseHi = 16'h014;
-  localparam logic [15:0] RegDmaRing = 16'h018;
-  localparam logic [15:0] RegCmd = 16'h020;
-  localparam logic [15:0] RegCtx = 16'h400;
-  localparam logic [2:0] CmdStart = 3'd1;
-  localparam logic [15:0] RegAxiCfg = 16'h070;
+  localparam int unsigned CARRIERS = 4;
+  localparam int unsigned USED = 2;
+  localparam int unsigned ENGINES = NZC_NUM_ENGINES;
+  localparam time HALF_PERIOD = 1111ps;
+  localparam logic [15:0] CARRIER_BASE = 16'h1000;
+  localparam logic [15:0] CARRIER_SPAN = 16'h0800;
+  localparam logic [15:0] REG_TUNER_FREQ = 16'h000;
+  localparam logic [15:0] REG_TUNER_CTRL = 16'h004;
+  localparam logic [15:0] REG_BUF_STEP = 16'h00c;
+  localparam logic [15:0] REG_DMA_BASE_LO = 16'h010;
+  localparam logic [15:0] REG_DMA_BASE_HI = 16'h014;
+  localparam logic [15:0] REG_DMA_RING = 16'h018;
+  localparam logic [15:0] REG_CMD = 16'h020;
+  localparam logic [15:0] REG_CTX = 16'h400;
+  localparam logic [2:0] CMD_START = 3'd1;
+  localparam logic [15:0] REG_AXI_CFG = 16'h070;
 
   bit active;
   logic clk = 1'b0;
@@ -91,7 +91,7 @@ module tb_engine_model_top;
 
   initial begin
     active = $test$plusargs("top");
-    if (active) forever #(HalfPeriod) clk = ~clk;
+    if (active) forever #(HALF_PERIOD) clk = ~clk;
   end
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -110,7 +110,7 @@ module tb_engine_model_top;
   logic irq;
 
   nzc_top #(
-      .NZC_NUM_CARRIERS(Carriers),
+      .NZC_NUM_CARRIERS(CARRIERS),
       .NZC_HAS_EQ      (1'b0),
       .NZC_HAS_OQPSK   (1'b1)
   ) dut (
@@ -170,27 +170,27 @@ module tb_engine_model_top;
   );
 
   // engine ports inside the top level
-  logic [Engines-1:0] job_valid;
-  nzc_job_t [Engines-1:0] job;
-  logic [Engines-1:0] read_valid;
-  nzc_buf_rd_t [Engines-1:0] read;
-  logic [Engines-1:0] data_valid;
-  logic [Engines-1:0][NZC_BUF_DATA_W-1:0] data;
-  logic [Engines-1:0] done_valid;
-  nzc_buf_done_t [Engines-1:0] done;
-  logic [Engines-1:0] out_valid;
-  nzc_eng_out_t [Engines-1:0] out;
-  logic [Engines-1:0] status_valid;
-  nzc_eng_status_t [Engines-1:0] status;
-  logic [Engines-1:0] release_valid;
-  logic [Engines-1:0][NZC_CARRIER_W-1:0] release_carrier;
-  logic [Engines-1:0][NZC_SAT_SOURCES-1:0][NZC_SAT_W-1:0] sat;
-  logic [Engines-1:0] start;
-  logic [Engines-1:0][1:0] stage_valid;
-  nzc_stage_t [Engines-1:0][1:0] stage_sample;
-  nzc_token_t [Engines-1:0][1:0] stage_token;
+  logic [ENGINES-1:0] job_valid;
+  nzc_job_t [ENGINES-1:0] job;
+  logic [ENGINES-1:0] read_valid;
+  nzc_buf_rd_t [ENGINES-1:0] read;
+  logic [ENGINES-1:0] data_valid;
+  logic [ENGINES-1:0][NZC_BUF_DATA_W-1:0] data;
+  logic [ENGINES-1:0] done_valid;
+  nzc_buf_done_t [ENGINES-1:0] done;
+  logic [ENGINES-1:0] out_valid;
+  nzc_eng_out_t [ENGINES-1:0] out;
+  logic [ENGINES-1:0] status_valid;
+  nzc_eng_status_t [ENGINES-1:0] status;
+  logic [ENGINES-1:0] release_valid;
+  logic [ENGINES-1:0][NZC_CARRIER_W-1:0] release_carrier;
+  logic [ENGINES-1:0][NZC_SAT_SOURCES-1:0][NZC_SAT_W-1:0] sat;
+  logic [ENGINES-1:0] start;
+  logic [ENGINES-1:0][1:0] stage_valid;
+  nzc_stage_t [ENGINES-1:0][1:0] stage_sample;
+  nzc_token_t [ENGINES-1:0][1:0] stage_token;
 
-  for (genvar e = 0; e < Engines; e++) begin : g_probe
+  for (genvar e = 0; e < ENGINES; e++) begin : g_probe
     assign job_valid[e] = dut.g_engine[e].u_engine.buf_engine_job_valid;
     assign job[e] = dut.g_engine[e].u_engine.buf_engine_job;
     assign read_valid[e] = dut.g_engine[e].u_engine.engine_buf_rd_valid;
@@ -216,11 +216,11 @@ module tb_engine_model_top;
   end
 
   // the read of a word is answered three cycles later with its data
-  nzc_buf_rd_t [Engines-1:0] read_s1;
-  nzc_buf_rd_t [Engines-1:0] read_s2;
-  nzc_buf_rd_t [Engines-1:0] read_s3;
-  int stage_carrier[Engines][2];
-  int stage_index[Engines][2];
+  nzc_buf_rd_t [ENGINES-1:0] read_s1;
+  nzc_buf_rd_t [ENGINES-1:0] read_s2;
+  nzc_buf_rd_t [ENGINES-1:0] read_s3;
+  int stage_carrier[ENGINES][2];
+  int stage_index[ENGINES][2];
   longint sat_total[NZC_SAT_SOURCES];
   int unsigned entries_seen;
   int unsigned jobs_seen;
@@ -228,7 +228,7 @@ module tb_engine_model_top;
 
   always @(posedge clk) begin
     if (active && rst_n) begin
-      for (int e = 0; e < Engines; e++) begin
+      for (int e = 0; e < ENGINES; e++) begin
         if (job_valid[e]) begin
           em_top_job(int'(job[e].carrier), int'(job[e].seq), int'(job[e].flags),
                      int'(job[e].resume), int'(job[e].sample_number), longint'(job[e].base_ts),
@@ -304,20 +304,20 @@ module tb_engine_model_top;
                                  int stride);
     logic [15:0] base;
     int words[5];
-    base  = CarrierBase + 16'(carrier) * CarrierSpan;
+    base  = CARRIER_BASE + 16'(carrier) * CARRIER_SPAN;
     words = '{8, 2, 0, 2, 6};
-    write(base + RegTunerFreq, nco_word);
-    write(base + RegTunerCtrl, 32'(hb_count) | (32'(gain_shift) << 4) | (32'h7 << 8));
-    write(base + RegBufStep, 32'(em_cfg_word(carrier, int'(NZC_BANK_TIMING), 0)));
-    write(base + RegDmaBaseLo, 32'h1000_0000 + 32'(carrier) * 32'h0100_0000);
-    write(base + RegDmaBaseHi, 32'h0);
-    write(base + RegDmaRing, 32'd1024 | (32'(stride) << 16));
+    write(base + REG_TUNER_FREQ, nco_word);
+    write(base + REG_TUNER_CTRL, 32'(hb_count) | (32'(gain_shift) << 4) | (32'h7 << 8));
+    write(base + REG_BUF_STEP, 32'(em_cfg_word(carrier, int'(NZC_BANK_TIMING), 0)));
+    write(base + REG_DMA_BASE_LO, 32'h1000_0000 + 32'(carrier) * 32'h0100_0000);
+    write(base + REG_DMA_BASE_HI, 32'h0);
+    write(base + REG_DMA_RING, 32'd1024 | (32'(stride) << 16));
     for (int bank = 0; bank < 5; bank++) begin
       for (int w = 0; w < words[bank]; w++) begin
         logic [63:0] value;
         value = 64'(em_cfg_word(carrier, bank, w));
-        write(base + RegCtx + 16'(bank * 'h80 + w * 8), value[31:0]);
-        write(base + RegCtx + 16'(bank * 'h80 + w * 8 + 4), value[63:32]);
+        write(base + REG_CTX + 16'(bank * 'h80 + w * 8), value[31:0]);
+        write(base + REG_CTX + 16'(bank * 'h80 + w * 8 + 4), value[63:32]);
       end
     end
 
@@ -329,8 +329,8 @@ module tb_engine_model_top;
         logic [31:0] high;
         bit err;
         value = 64'(em_cfg_word(carrier, bank, w));
-        regs.access(1'b0, base + RegCtx + 16'(bank * 'h80 + w * 8), '0, 4'h0, low, err);
-        regs.access(1'b0, base + RegCtx + 16'(bank * 'h80 + w * 8 + 4), '0, 4'h0, high, err);
+        regs.access(1'b0, base + REG_CTX + 16'(bank * 'h80 + w * 8), '0, 4'h0, low, err);
+        regs.access(1'b0, base + REG_CTX + 16'(bank * 'h80 + w * 8 + 4), '0, 4'h0, high, err);
         if ({high, low} != value)
           nzc_tb_report::error($sformatf(
                                "carrier %0d bank %0d word %0d reads %h, written %h",
@@ -344,7 +344,7 @@ module tb_engine_model_top;
                                ));
       end
     end
-    write(base + RegCmd, 32'(CmdStart));
+    write(base + REG_CMD, 32'(CMD_START));
   endtask
 
   initial begin
@@ -382,7 +382,7 @@ module tb_engine_model_top;
     out_dir = {out_dir, "/", run_name};
 
     adc = new(axis);
-    mem = new(axi, Carriers);
+    mem = new(axi, CARRIERS);
     regs = new(apb);
     regs.idle();
     for (int src = 0; src < NZC_SAT_SOURCES; src++) sat_total[src] = 0;
@@ -403,7 +403,7 @@ module tb_engine_model_top;
       nzc_tb_report::error($sformatf("generator failed: %s", command));
       nzc_tb_report::finish();
     end
-    if (em_setup(out_dir, run_name, gain[0], gain[1], 100000, 100000, variant, 0) < Used) begin
+    if (em_setup(out_dir, run_name, gain[0], gain[1], 100000, 100000, variant, 0) < USED) begin
       nzc_tb_report::error("model setup failed");
       nzc_tb_report::finish();
     end
@@ -416,13 +416,13 @@ module tb_engine_model_top;
       int index;
       string key;
       string value;
-      if ($sscanf(text, "carrier %d %s %s", index, key, value) == 3 && index < Used) begin
+      if ($sscanf(text, "carrier %d %s %s", index, key, value) == 3 && index < USED) begin
         if (key == "nco_word") void'($sscanf(value, "%h", nco[index]));
         if (key == "hb_count") void'($sscanf(value, "%d", hb[index]));
       end
     end
     if (fd != 0) $fclose(fd);
-    for (int c = 0; c < Used; c++) begin
+    for (int c = 0; c < USED; c++) begin
       logic [63:0] frame_word;
       frame_word = 64'(em_cfg_word(c, int'(NZC_BANK_FRAME), 3));
       stride[c]  = (32 + 3 * int'(frame_word[24:8]) + 255) / 256;
@@ -435,10 +435,10 @@ module tb_engine_model_top;
     repeat (8) @(posedge clk);
     @(negedge clk) rst_n <= 1'b1;
     repeat (4) @(posedge clk);
-    write(RegAxiCfg, 32'h0000_0003);
+    write(REG_AXI_CFG, 32'h0000_0003);
     mem.exp_cache = 4'h3;
     mem.exp_prot  = 3'h0;
-    for (int c = 0; c < Used; c++) program_carrier(c, nco[c], hb[c], gain[c], stride[c]);
+    for (int c = 0; c < USED; c++) program_carrier(c, nco[c], hb[c], gain[c], stride[c]);
     fork
       adc.run();
     join_none

@@ -2,11 +2,11 @@ module tb_buf;
   import nzc_pkg::*;
   import tb_buf_model_pkg::*;
 
-  localparam int unsigned Carriers = 16;
-  localparam int unsigned Engines = NZC_NUM_ENGINES;
-  localparam int unsigned Sides = 2;
-  localparam int unsigned WatchdogCycles = 2_000_000;
-  localparam logic [NZC_STEP_W-1:0] StepOne = 32'h4000_0000;
+  localparam int unsigned CARRIERS = 16;
+  localparam int unsigned ENGINES = NZC_NUM_ENGINES;
+  localparam int unsigned SIDES = 2;
+  localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
+  localparam logic [NZC_STEP_W-1:0] STEP_ONE = 32'h4000_0000;
 
   typedef enum {
     POLICY_OLDEST,
@@ -45,34 +45,34 @@ module tb_buf;
   int unsigned seed;
 
   // shared stimulus
-  logic [Carriers-1:0] tuner_valid;
-  nzc_tsmp_t [Carriers-1:0] tuner_sample;
-  logic [Carriers-1:0] tuner_los;
+  logic [CARRIERS-1:0] tuner_valid;
+  nzc_tsmp_t [CARRIERS-1:0] tuner_sample;
+  logic [CARRIERS-1:0] tuner_los;
   logic [NZC_TS_W-1:0] timestamp;
-  nzc_buf_cfg_t [Carriers-1:0] cfg;
-  logic [Carriers-1:0] epoch_pulse;
-  logic [Carriers-1:0] ctx_reset;
-  logic [Carriers-1:0][NZC_JOB_SEQ_W-1:0] ctx_seq;
+  nzc_buf_cfg_t [CARRIERS-1:0] cfg;
+  logic [CARRIERS-1:0] epoch_pulse;
+  logic [CARRIERS-1:0] ctx_reset;
+  logic [CARRIERS-1:0][NZC_JOB_SEQ_W-1:0] ctx_seq;
 
   // per side
-  logic [Sides-1:0][Carriers-1:0] ready;
-  logic [Sides-1:0][Carriers-1:0][NZC_AGE_W-1:0] age;
-  logic [Sides-1:0] grant_valid;
-  nzc_grant_t [Sides-1:0] grant;
-  logic [Sides-1:0][Engines-1:0] job_valid;
-  nzc_job_t [Sides-1:0][Engines-1:0] job;
-  logic [Sides-1:0][Engines-1:0] rd_valid;
-  nzc_buf_rd_t [Sides-1:0][Engines-1:0] rd;
-  logic [Sides-1:0][Engines-1:0] rd_data_valid;
-  logic [Sides-1:0][Engines-1:0][NZC_BUF_DATA_W-1:0] rd_data;
-  logic [Sides-1:0][Engines-1:0] done_valid;
-  nzc_buf_done_t [Sides-1:0][Engines-1:0] done;
-  nzc_buf_stat_t [Sides-1:0][Carriers-1:0] stat;
-  logic [Sides-1:0][Carriers-1:0] overflow;
+  logic [SIDES-1:0][CARRIERS-1:0] ready;
+  logic [SIDES-1:0][CARRIERS-1:0][NZC_AGE_W-1:0] age;
+  logic [SIDES-1:0] grant_valid;
+  nzc_grant_t [SIDES-1:0] grant;
+  logic [SIDES-1:0][ENGINES-1:0] job_valid;
+  nzc_job_t [SIDES-1:0][ENGINES-1:0] job;
+  logic [SIDES-1:0][ENGINES-1:0] rd_valid;
+  nzc_buf_rd_t [SIDES-1:0][ENGINES-1:0] rd;
+  logic [SIDES-1:0][ENGINES-1:0] rd_data_valid;
+  logic [SIDES-1:0][ENGINES-1:0][NZC_BUF_DATA_W-1:0] rd_data;
+  logic [SIDES-1:0][ENGINES-1:0] done_valid;
+  nzc_buf_done_t [SIDES-1:0][ENGINES-1:0] done;
+  nzc_buf_stat_t [SIDES-1:0][CARRIERS-1:0] stat;
+  logic [SIDES-1:0][CARRIERS-1:0] overflow;
 
-  for (genvar side = 0; side < Sides; side++) begin : g_side
+  for (genvar side = 0; side < SIDES; side++) begin : g_side
     nzc_buf #(
-        .NZC_NUM_CARRIERS(Carriers)
+        .NZC_NUM_CARRIERS(CARRIERS)
     ) u_dut (
         .clk                  (clk),
         .rst_n                (rst_n),
@@ -105,7 +105,7 @@ module tb_buf;
   // engine reads meeting a waiting word on one carrier's port
   int unsigned port_meets;
 
-  for (genvar c = 0; c < Carriers; c++) begin : g_meet
+  for (genvar c = 0; c < CARRIERS; c++) begin : g_meet
     always @(posedge clk) begin
       if (rst_n && g_side[0].u_dut.g_lane[c].u_lane.pend_valid_q
           && g_side[0].u_dut.g_lane[c].u_lane.engine_lane_rd_valid_s1) begin
@@ -115,29 +115,29 @@ module tb_buf;
   end
 
   // models and testbench state
-  buf_lane_model model[Sides][Carriers];
-  engine_job_s running[Sides][Engines];
-  engine_job_s queued[Sides][Engines];
-  nzc_job_t expected_job[Sides][Engines];
-  bit expect_job[Sides][Engines];
-  read_s reads[Sides][Engines][$];
-  nzc_job_t job_log[Sides][Carriers][$];
-  bit owned[Sides][Carriers];
-  longint unsigned release_at[Sides][Carriers];
-  bit blocked[Sides][Carriers];
-  int unsigned hold[Sides];
-  int unsigned hold_carrier0[Sides];
-  policy_e policy[Sides];
-  int unsigned grants[Sides];
+  buf_lane_model model[SIDES][CARRIERS];
+  engine_job_s running[SIDES][ENGINES];
+  engine_job_s queued[SIDES][ENGINES];
+  nzc_job_t expected_job[SIDES][ENGINES];
+  bit expect_job[SIDES][ENGINES];
+  read_s reads[SIDES][ENGINES][$];
+  nzc_job_t job_log[SIDES][CARRIERS][$];
+  bit owned[SIDES][CARRIERS];
+  longint unsigned release_at[SIDES][CARRIERS];
+  bit blocked[SIDES][CARRIERS];
+  int unsigned hold[SIDES];
+  int unsigned hold_carrier0[SIDES];
+  policy_e policy[SIDES];
+  int unsigned grants[SIDES];
 
   // tuner models
-  int unsigned hb[Carriers];
-  longint unsigned next_sample[Carriers];
-  int unsigned sample_count[Carriers];
-  bit gap_next[Carriers];
-  bit epoch_next[Carriers];
-  bit los_level[Carriers];
-  int unsigned ovr_burst[Carriers];
+  int unsigned hb[CARRIERS];
+  longint unsigned next_sample[CARRIERS];
+  int unsigned sample_count[CARRIERS];
+  bit gap_next[CARRIERS];
+  bit epoch_next[CARRIERS];
+  bit los_level[CARRIERS];
+  int unsigned ovr_burst[CARRIERS];
   bit random_reads;
   bit read_check_all;
   int unsigned read_checks;
@@ -160,8 +160,8 @@ module tb_buf;
   int unsigned cover_epoch_overflow;
   int unsigned cover_flagged_jobs;
   int unsigned cover_close_done;
-  longint unsigned stop_at[Carriers];
-  longint unsigned restart_at[Carriers];
+  longint unsigned stop_at[CARRIERS];
+  longint unsigned restart_at[CARRIERS];
 
   initial begin
     clk = 1'b0;
@@ -220,7 +220,7 @@ module tb_buf;
 
   // tuner outputs for this cycle
   function automatic void drive_tuners();
-    for (int unsigned c = 0; c < Carriers; c++) begin
+    for (int unsigned c = 0; c < CARRIERS; c++) begin
       tuner_valid[c] = 1'b0;
       tuner_sample[c] = '0;
       tuner_los[c] = los_level[c];
@@ -242,8 +242,8 @@ module tb_buf;
 
   // output checks against the models, before this cycle's inputs
   function automatic void check_outputs();
-    for (int unsigned side = 0; side < Sides; side++) begin
-      for (int unsigned c = 0; c < Carriers; c++) begin
+    for (int unsigned side = 0; side < SIDES; side++) begin
+      for (int unsigned c = 0; c < CARRIERS; c++) begin
         if (ready[side][c] !== 1'(model[side][c].ready)) begin
           fail($sformatf(
                "side %0d carrier %0d ready %0b, model %0b",
@@ -272,7 +272,7 @@ module tb_buf;
                ));
         end
       end
-      for (int unsigned e = 0; e < Engines; e++) begin
+      for (int unsigned e = 0; e < ENGINES; e++) begin
         if (job_valid[side][e] !== 1'(expect_job[side][e])) begin
           fail($sformatf("side %0d engine %0d job valid %0b", side, e, job_valid[side][e]));
         end else if (expect_job[side][e]) begin
@@ -299,8 +299,8 @@ module tb_buf;
 
   // read data three cycles after the request
   function automatic void check_reads();
-    for (int unsigned side = 0; side < Sides; side++) begin
-      for (int unsigned e = 0; e < Engines; e++) begin
+    for (int unsigned side = 0; side < SIDES; side++) begin
+      for (int unsigned e = 0; e < ENGINES; e++) begin
         bit due;
         due = reads[side][e].size() > 0 && reads[side][e][0].cycle + 3 == cycle;
         if (rd_data_valid[side][e] !== 1'(due)) begin
@@ -342,11 +342,11 @@ module tb_buf;
 
   // engines: one queued and one running job each
   function automatic void run_engines();
-    for (int unsigned side = 0; side < Sides; side++) begin
-      for (int unsigned c = 0; c < Carriers; c++) begin
+    for (int unsigned side = 0; side < SIDES; side++) begin
+      for (int unsigned c = 0; c < CARRIERS; c++) begin
         if (owned[side][c] && release_at[side][c] == cycle) owned[side][c] = 0;
       end
-      for (int unsigned e = 0; e < Engines; e++) begin
+      for (int unsigned e = 0; e < ENGINES; e++) begin
         rd_valid[side][e] = 1'b0;
         rd[side][e] = '0;
         done_valid[side][e] = 1'b0;
@@ -381,7 +381,7 @@ module tb_buf;
           if (cycle % 4 == 0 && $urandom_range(0, 3) != 0) begin
             read_s r;
             rd_valid[side][e] = 1'b1;
-            r.carrier = 2 * $urandom_range(0, Carriers / 2 - 1) + e;
+            r.carrier = 2 * $urandom_range(0, CARRIERS / 2 - 1) + e;
             r.addr = $urandom_range(0, NZC_BUF_WORDS - 1);
             r.cycle = cycle;
             r.check_all = 1;
@@ -416,7 +416,7 @@ module tb_buf;
 
   // grants: one a cycle, to an engine with no queued job
   function automatic void run_scheduler();
-    for (int unsigned side = 0; side < Sides; side++) begin
+    for (int unsigned side = 0; side < SIDES; side++) begin
       int best;
       int free_engine;
       int unsigned best_wait;
@@ -424,13 +424,13 @@ module tb_buf;
       grant_valid[side] = 1'b0;
       grant[side] = '0;
       free_engine = -1;
-      for (int e = Engines - 1; e >= 0; e--) begin
+      for (int e = ENGINES - 1; e >= 0; e--) begin
         if (!queued[side][e].valid) free_engine = e;
       end
       best = -1;
       best_wait = 0;
       count = 0;
-      for (int c = 0; c < Carriers; c++) begin
+      for (int c = 0; c < CARRIERS; c++) begin
         if (ready[side][c] && !owned[side][c] && !blocked[side][c]) begin
           int unsigned wait_time;
           wait_time = 32'(timestamp) - age[side][c];
@@ -463,8 +463,8 @@ module tb_buf;
   endfunction
 
   function automatic void step_models();
-    for (int unsigned side = 0; side < Sides; side++) begin
-      for (int unsigned c = 0; c < Carriers; c++) begin
+    for (int unsigned side = 0; side < SIDES; side++) begin
+      for (int unsigned c = 0; c < CARRIERS; c++) begin
         lane_in_s in;
         in.valid = tuner_valid[c];
         in.sample = tuner_sample[c];
@@ -475,7 +475,7 @@ module tb_buf;
         in.grant = grant_valid[side] && grant[side].carrier == NZC_CARRIER_W'(c);
         in.done_valid = 0;
         in.done_resume = 0;
-        for (int unsigned e = 0; e < Engines; e++) begin
+        for (int unsigned e = 0; e < ENGINES; e++) begin
           if (done_valid[side][e] && done[side][e].carrier == NZC_CARRIER_W'(c)) begin
             in.done_valid  = 1;
             in.done_resume = done[side][e].resume;
@@ -497,8 +497,8 @@ module tb_buf;
 
   // context reports reach the models before the grants of their cycle
   function automatic void apply_reports();
-    for (int unsigned side = 0; side < Sides; side++) begin
-      for (int unsigned c = 0; c < Carriers; c++) begin
+    for (int unsigned side = 0; side < SIDES; side++) begin
+      for (int unsigned c = 0; c < CARRIERS; c++) begin
         if (ctx_reset[c]) model[side][c].ctx_report(ctx_seq[c]);
       end
     end
@@ -512,11 +512,11 @@ module tb_buf;
     case (test)
       "disc": begin
         if (cycle % 9973 == 5000) begin
-          for (int unsigned c = 0; c < Carriers; c++) gap_next[c] = 1'b1;
+          for (int unsigned c = 0; c < CARRIERS; c++) gap_next[c] = 1'b1;
         end
         if ($urandom_range(0, 4999) == 0) begin
           int unsigned c;
-          c = $urandom_range(0, Carriers - 1);
+          c = $urandom_range(0, CARRIERS - 1);
           if (cfg[c].enable) begin
             if ($urandom_range(0, 2) == 0) stop_carrier(c);
             else start_carrier(c, hb[c], cfg[c].step, 37);
@@ -526,17 +526,17 @@ module tb_buf;
         end
         if ($urandom_range(0, 2999) == 0) begin
           int unsigned c;
-          c = $urandom_range(0, Carriers - 1);
+          c = $urandom_range(0, CARRIERS - 1);
           // one report per lost job, as the context store sends them
           if (!model[0][c].ctx_pending && !model[1][c].ctx_pending) begin
             ctx_reset[c] = 1'b1;
             ctx_seq[c] = NZC_JOB_SEQ_W'(lead_job(c));
           end
         end
-        if ($urandom_range(0, 999) == 0) ovr_burst[$urandom_range(0, Carriers-1)] = 20;
+        if ($urandom_range(0, 999) == 0) ovr_burst[$urandom_range(0, CARRIERS-1)] = 20;
         if ($urandom_range(0, 1999) == 0) begin
           int unsigned c;
-          c = $urandom_range(0, Carriers - 1);
+          c = $urandom_range(0, CARRIERS - 1);
           los_level[c] = !los_level[c];
         end
       end
@@ -584,13 +584,13 @@ module tb_buf;
         // hold the first job of carrier 0 that starts after cycle 8000
         hold_carrier0[0] = (cycle >= 8000 && cover_overflow_jobs == 0 && overflow_hold_armed) ? 25000 : 0;
         hold_carrier0[1] = hold_carrier0[0];
-        for (int e = 0; e < Engines; e++) begin
+        for (int e = 0; e < ENGINES; e++) begin
           if (running[0][e].valid && running[0][e].job.carrier == 0
               && running[0][e].end_cycle > cycle + 1000) begin
             overflow_hold_armed = 0;
           end
         end
-        for (int e = 0; e < Engines; e++) begin
+        for (int e = 0; e < ENGINES; e++) begin
           if (running[0][e].valid && running[0][e].job.carrier == 0 && overflow[0][0]) begin
             cover_overflow_running++;
           end
@@ -601,7 +601,7 @@ module tb_buf;
         // its close job is granted, carrier 2 stopped right after a release
         for (int unsigned c = 0; c < 2; c++) begin
           if (stop_at[c] == 0 && cycle > 20000 + 4000 * c) begin
-            for (int e = 0; e < Engines; e++) begin
+            for (int e = 0; e < ENGINES; e++) begin
               if (running[0][e].valid && !running[0][e].job.flags.close
                   && running[0][e].job.carrier == NZC_CARRIER_W'(c)
                   && cycle + 300 < running[0][e].end_cycle) begin
@@ -619,14 +619,14 @@ module tb_buf;
         end
       end
       "start_prime": begin
-        if (cycle >= 40 && cycle < 40 + Carriers * 97 && (cycle - 40) % 97 == 0) begin
+        if (cycle >= 40 && cycle < 40 + CARRIERS * 97 && (cycle - 40) % 97 == 0) begin
           int unsigned c;
           c = (cycle - 40) / 97;
-          start_carrier(c, 2 + c % 3, StepOne + 32'(c) * 32'h0400_0000, 30 + c);
+          start_carrier(c, 2 + c % 3, STEP_ONE + 32'(c) * 32'h0400_0000, 30 + c);
         end
-        if (cycle == 30000) start_carrier(3, 2, StepOne + 32'h2000_0000, 33);
+        if (cycle == 30000) start_carrier(3, 2, STEP_ONE + 32'h2000_0000, 33);
         if (cycle == 45000) stop_carrier(5);
-        if (cycle == 47000) start_carrier(5, 1, StepOne, 35);
+        if (cycle == 47000) start_carrier(5, 1, STEP_ONE, 35);
       end
       default: ;
     endcase
@@ -635,7 +635,7 @@ module tb_buf;
   function automatic void check_same_cycle();
     int unsigned words;
     words = 0;
-    for (int unsigned c = 0; c < Carriers; c++) begin
+    for (int unsigned c = 0; c < CARRIERS; c++) begin
       if (tuner_valid[c] && model[0][c].widx % 8 == 7) words++;
     end
     if (words > 1) cover_same_cycle++;
@@ -643,18 +643,18 @@ module tb_buf;
 
   function automatic void setup();
     int unsigned step_value;
-    for (int unsigned side = 0; side < Sides; side++) begin
+    for (int unsigned side = 0; side < SIDES; side++) begin
       hold[side] = 0;
       hold_carrier0[side] = 0;
       policy[side] = side == 0 ? POLICY_OLDEST : POLICY_RANDOM;
       grants[side] = 0;
-      for (int unsigned c = 0; c < Carriers; c++) begin
+      for (int unsigned c = 0; c < CARRIERS; c++) begin
         model[side][c] = new();
         owned[side][c] = 0;
         release_at[side][c] = 0;
         blocked[side][c] = 0;
       end
-      for (int unsigned e = 0; e < Engines; e++) begin
+      for (int unsigned e = 0; e < ENGINES; e++) begin
         running[side][e].valid = 0;
         queued[side][e].valid = 0;
         queued[side][e].filled = 0;
@@ -662,7 +662,7 @@ module tb_buf;
       end
     end
     cfg = '0;
-    for (int unsigned c = 0; c < Carriers; c++) begin
+    for (int unsigned c = 0; c < CARRIERS; c++) begin
       hb[c] = 1;
       next_sample[c] = 0;
       sample_count[c] = 0;
@@ -673,13 +673,13 @@ module tb_buf;
     end
     random_reads = 0;
     max_cycles   = 120_000;
-    if (!$value$plusargs("step=%d", step_value)) step_value = StepOne;
+    if (!$value$plusargs("step=%d", step_value)) step_value = STEP_ONE;
 
     // the mix loads two engines to about 90% at s = 1
     case (test)
       "form", "flags", "disc", "gap_running", "gap_pending", "ctx_seq", "overflow_idle",
           "overflow_running", "stop_running": begin
-        for (int unsigned c = 0; c < Carriers; c++) begin
+        for (int unsigned c = 0; c < CARRIERS; c++) begin
           int unsigned k;
           k = c < 2 ? 1 : c < 6 ? 2 : c < 12 ? 3 : 6;
           if (test != "form" && test != "flags") k = c < 2 ? 1 : c < 6 ? 3 : 4;
@@ -701,7 +701,7 @@ module tb_buf;
         end
       end
       "fill90": begin
-        for (int unsigned c = 0; c < Carriers; c++) begin
+        for (int unsigned c = 0; c < CARRIERS; c++) begin
           cfg[c].enable = 1'b1;
           cfg[c].hb_count = 2;
           cfg[c].step = 32'h5000_0000;
@@ -715,10 +715,10 @@ module tb_buf;
         max_cycles = 80_000;
       end
       "read_rate": begin
-        for (int unsigned c = 0; c < Carriers; c++) begin
+        for (int unsigned c = 0; c < CARRIERS; c++) begin
           cfg[c].enable = 1'b1;
           cfg[c].hb_count = 1;
-          cfg[c].step = StepOne;
+          cfg[c].step = STEP_ONE;
           hb[c] = 1;
           next_sample[c] = 8 + c % 4;
         end
@@ -737,7 +737,7 @@ module tb_buf;
     int unsigned min_jobs;
     jobs = 0;
     min_jobs = 1_000_000;
-    for (int unsigned c = 0; c < Carriers; c++) begin
+    for (int unsigned c = 0; c < CARRIERS; c++) begin
       int unsigned common;
       jobs += job_log[0][c].size();
       if (cfg[c].enable && job_log[0][c].size() < min_jobs) min_jobs = job_log[0][c].size();
@@ -777,7 +777,7 @@ module tb_buf;
         "coverage: disc %0d close %0d ctx %0d overflow %0d gap_running %0d gap_pending %0d overflow_running %0d same_cycle %0d",
         cover_disc_jobs, cover_close_jobs, cover_ctx_jobs, cover_overflow_jobs, cover_gap_running,
         cover_gap_pending, cover_overflow_running, cover_same_cycle);
-    for (int unsigned c = 0; c < Carriers; c++) begin
+    for (int unsigned c = 0; c < CARRIERS; c++) begin
       if (stat[0][c].dropped_jobs != 0 || c < 2) begin
         $display("carrier %0d: dropped %0d, high water %0d", c, stat[0][c].dropped_jobs,
                  stat[0][c].high_water);
@@ -788,7 +788,7 @@ module tb_buf;
     case (test)
       "form": begin
         // carriers 12 and up are slow (k = 6) and run one or two jobs
-        for (int unsigned c = 0; c < Carriers; c++) begin
+        for (int unsigned c = 0; c < CARRIERS; c++) begin
           if (job_log[0][c].size() < (c < 12 ? 4 : 1))
             fail($sformatf("carrier %0d ran too few jobs", c));
         end
@@ -804,7 +804,7 @@ module tb_buf;
         if (ctx_lost_job < 0 || ctx_lag == 0) fail("no report while side 1 lagged");
         else $display("report names job %0d of carrier 0, side 1 %0d jobs behind", ctx_lost_job,
                       ctx_lag);
-        for (int unsigned side = 0; side < Sides; side++) begin
+        for (int unsigned side = 0; side < SIDES; side++) begin
           for (int unsigned c = 0; c < 2; c++) begin
             int expected;
             int flagged;
@@ -844,7 +844,7 @@ module tb_buf;
       end
       "fill90": begin
         if (cover_same_cycle == 0) fail("buffers never filled in the same cycle");
-        for (int unsigned c = 0; c < Carriers; c++) begin
+        for (int unsigned c = 0; c < CARRIERS; c++) begin
           if (stat[0][c].dropped_jobs != 0) fail($sformatf("carrier %0d dropped at 90%% load", c));
         end
         if (min_jobs < 20) fail("too few jobs per carrier");
@@ -900,7 +900,7 @@ module tb_buf;
     cover_epoch_overflow = 0;
     cover_flagged_jobs = 0;
     cover_close_done = 0;
-    for (int unsigned c = 0; c < Carriers; c++) begin
+    for (int unsigned c = 0; c < CARRIERS; c++) begin
       stop_at[c] = 0;
       restart_at[c] = 0;
     end
@@ -921,7 +921,7 @@ module tb_buf;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
 
-    while (cycle < max_cycles && cycle < WatchdogCycles) begin
+    while (cycle < max_cycles && cycle < WATCHDOG_CYCLES) begin
       @(negedge clk);
       check_outputs();
       check_reads();
@@ -938,7 +938,7 @@ module tb_buf;
     end
 
     finish_checks();
-    if (cycle >= WatchdogCycles) fail("watchdog");
+    if (cycle >= WATCHDOG_CYCLES) fail("watchdog");
     if (errors == 0) $display("NZC_RESULT PASS %s", run_name);
     else $display("NZC_RESULT FAIL %s %0d errors", run_name, errors);
     $finish;

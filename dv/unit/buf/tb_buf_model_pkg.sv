@@ -1,9 +1,9 @@
 package tb_buf_model_pkg;
   import nzc_pkg::*;
 
-  localparam int unsigned Samples = 4096;
-  localparam int unsigned History = 48;
-  localparam int unsigned MaxSegments = 4;
+  localparam int unsigned SAMPLES = 4096;
+  localparam int unsigned HISTORY = 48;
+  localparam int unsigned MAX_SEGMENTS = 4;
 
   typedef struct {
     int unsigned start;
@@ -66,10 +66,10 @@ package tb_buf_model_pkg;
     bit ready;
     int unsigned age;
     nzc_buf_cfg_t cfg_hist[2];
-    logic [31:0] value[Samples];
-    bit ovr_flag[Samples];
-    bit los_flag[Samples];
-    bit written[Samples];
+    logic [31:0] value[SAMPLES];
+    bit ovr_flag[SAMPLES];
+    bit los_flag[SAMPLES];
+    bit written[SAMPLES];
     int unsigned writes;
     int unsigned jobs;
     int unsigned close_jobs;
@@ -100,7 +100,7 @@ package tb_buf_model_pkg;
       close_jobs = 0;
       cfg_hist[0] = '0;
       cfg_hist[1] = '0;
-      for (int i = 0; i < Samples; i++) begin
+      for (int i = 0; i < SAMPLES; i++) begin
         ovr_flag[i] = 0;
         los_flag[i] = 0;
         written[i]  = 0;
@@ -112,7 +112,7 @@ package tb_buf_model_pkg;
     endfunction
 
     function automatic int unsigned window_start();
-      return (segs[0].start + base) % Samples;
+      return (segs[0].start + base) % SAMPLES;
     endfunction
 
     // samples of a block written since its offset 0 was last written
@@ -127,7 +127,7 @@ package tb_buf_model_pkg;
       int unsigned block;
       bit flag;
       ws = window_start();
-      we = (ws + segs[0].threshold - 1) % Samples;
+      we = (ws + segs[0].threshold - 1) % SAMPLES;
       flag = 0;
       block = ws / 256;
       while (block != we / 256) begin
@@ -170,8 +170,8 @@ package tb_buf_model_pkg;
         job.flags.overflow = first && segs[0].overflow;
         job.flags.ovr = window_flag(0);
         job.flags.los = window_flag(1);
-        job.resume = NZC_BUF_IDX_W'((segs[0].start + base + History) % Samples);
-        job.sample_number = base + History;
+        job.resume = NZC_BUF_IDX_W'((segs[0].start + base + HISTORY) % SAMPLES);
+        job.sample_number = base + HISTORY;
         job.base_ts = segs[0].base_ts;
         job.hb_count = NZC_HB_W'(segs[0].hb);
       end
@@ -221,8 +221,8 @@ package tb_buf_model_pkg;
       need_new = !last_open || disc;
       reusable = size_before > 1 && !segs[size_before-1].close
           && segs[size_before-1].length < segs[size_before-1].threshold;
-      write = taken && (!need_new || reusable || size_before < MaxSegments)
-          && (occ + 8 - (widx % 8) <= Samples);
+      write = taken && (!need_new || reusable || size_before < MAX_SEGMENTS)
+          && (occ + 8 - (widx % 8) <= SAMPLES);
       drop = taken && !write;
       stop = enable_prev && !in.cfg.enable;
 
@@ -243,7 +243,7 @@ package tb_buf_model_pkg;
       // resume index from the engine, registered at the input
       delta = 0;
       if (done) begin
-        delta = (done_resume_s1 + Samples - (segs[0].start + base + History) % Samples) % Samples;
+        delta = (done_resume_s1 + SAMPLES - (segs[0].start + base + HISTORY) % SAMPLES) % SAMPLES;
         segs[0].length -= delta;
         base += delta;
       end
@@ -259,7 +259,7 @@ package tb_buf_model_pkg;
         if (size_before == 1 || (write && need_new && reusable && size_before == 2)) begin
           freed = occ_before;
         end else begin
-          freed = (segs[1].start + Samples - window_start()) % Samples;
+          freed = (segs[1].start + SAMPLES - window_start()) % SAMPLES;
         end
         void'(segs.pop_front());
       end
@@ -315,7 +315,7 @@ package tb_buf_model_pkg;
         ovr_flag[widx] = in.sample.ovr;
         los_flag[widx] = in.los;
         written[widx] = 1;
-        widx = (widx + 1) % Samples;
+        widx = (widx + 1) % SAMPLES;
         writes++;
       end
 

@@ -58,8 +58,8 @@ module tb_carrier;
   import "DPI-C" function real cs_symbol_im();
   import "DPI-C" function int cm_carrier_drop();
 
-  localparam int unsigned Carriers = 16;
-  localparam longint unsigned Watchdog = 3_000_000;
+  localparam int unsigned CARRIERS = 16;
+  localparam longint unsigned WATCHDOG = 3_000_000;
 
   logic clk;
   logic rst_n;
@@ -165,12 +165,12 @@ module tb_carrier;
   endtask
 
   // context store model of the CARRIER bank
-  logic [63:0] cfg_mem[Carriers][2];
-  logic [63:0] st_mem[Carriers][3];
-  logic dbe_mark[Carriers][3];
+  logic [63:0] cfg_mem[CARRIERS][2];
+  logic [63:0] st_mem[CARRIERS][3];
+  logic dbe_mark[CARRIERS][3];
   logic [2:0] rsp_pipe_valid;
   nzc_ctx_rsp_t rsp_pipe[3];
-  int save_count[Carriers];
+  int save_count[CARRIERS];
   int load_count;
 
   always_ff @(posedge clk) begin
@@ -342,9 +342,9 @@ module tb_carrier;
   end
 
   // saved reports
-  int saved_pulses[Carriers];
-  int saved_expected[Carriers];
-  logic [63:0] save_expect[Carriers][3];
+  int saved_pulses[CARRIERS];
+  int saved_expected[CARRIERS];
+  logic [63:0] save_expect[CARRIERS][3];
 
   always @(posedge clk) begin
     if (rst_n && carrier_engine_saved_valid) begin
@@ -354,7 +354,7 @@ module tb_carrier;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > Watchdog) fail("watchdog");
+    if (cycle > WATCHDOG) fail("watchdog");
   end
 
   task automatic drive_idle();
@@ -575,7 +575,7 @@ module tb_carrier;
     end
   end
 
-  int first_lock[Carriers];
+  int first_lock[CARRIERS];
 
   initial begin
     int seed;
@@ -629,7 +629,7 @@ module tb_carrier;
     eq_carrier_token = '0;
     frame_carrier_fb_valid = 1'b0;
     frame_carrier_fb = '0;
-    for (int c = 0; c < Carriers; c++) begin
+    for (int c = 0; c < CARRIERS; c++) begin
       cfg0 = 64'd6 | (64'd13 << 8) | (64'd9 << 16) | (64'd1 << 24) | (64'd1 << 25) | (64'd64 << 32)
           | (64'd16 << 40);
       // block frequency estimate in place of the symbol-rate detector

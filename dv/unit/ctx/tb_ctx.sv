@@ -1,15 +1,15 @@
 module tb_ctx;
   import nzc_pkg::*;
 
-  localparam int unsigned Carriers = 16;
-  localparam int unsigned Engines = NZC_NUM_ENGINES;
-  localparam int unsigned Banks = NZC_CTX_BANKS;
-  localparam int unsigned Latency = NZC_CTX_RD_LATENCY;
-  localparam int unsigned MaxLatency = NZC_CTX_RD_LATENCY + 2;
-  localparam int unsigned Words = Carriers * 64;
-  localparam int unsigned RegReadBound = 69;
-  localparam int unsigned RegWriteBound = 134;
-  localparam int unsigned Watchdog = 400000;
+  localparam int unsigned CARRIERS = 16;
+  localparam int unsigned ENGINES = NZC_NUM_ENGINES;
+  localparam int unsigned BANKS = NZC_CTX_BANKS;
+  localparam int unsigned LATENCY = NZC_CTX_RD_LATENCY;
+  localparam int unsigned MAX_LATENCY = NZC_CTX_RD_LATENCY + 2;
+  localparam int unsigned WORDS = CARRIERS * 64;
+  localparam int unsigned REG_READ_BOUND = 69;
+  localparam int unsigned REG_WRITE_BOUND = 134;
+  localparam int unsigned WATCHDOG = 400000;
 
   typedef struct {
     int unsigned accept;
@@ -28,11 +28,11 @@ module tb_ctx;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
 
-  logic [Engines-1:0][Banks-1:0] engine_ctx_req_valid;
-  nzc_ctx_req_t [Engines-1:0][Banks-1:0] engine_ctx_req;
-  logic [Engines-1:0][Banks-1:0] ctx_engine_req_ready;
-  logic [Engines-1:0][Banks-1:0] ctx_engine_rsp_valid;
-  nzc_ctx_rsp_t [Engines-1:0][Banks-1:0] ctx_engine_rsp;
+  logic [ENGINES-1:0][BANKS-1:0] engine_ctx_req_valid;
+  nzc_ctx_req_t [ENGINES-1:0][BANKS-1:0] engine_ctx_req;
+  logic [ENGINES-1:0][BANKS-1:0] ctx_engine_req_ready;
+  logic [ENGINES-1:0][BANKS-1:0] ctx_engine_rsp_valid;
+  nzc_ctx_rsp_t [ENGINES-1:0][BANKS-1:0] ctx_engine_rsp;
   logic regs_ctx_req_valid;
   nzc_ctx_reg_req_t regs_ctx_req;
   logic ctx_regs_req_ready;
@@ -40,19 +40,19 @@ module tb_ctx;
   nzc_ctx_reg_rsp_t ctx_regs_rsp;
   logic sched_all_grant_valid;
   nzc_grant_t sched_all_grant;
-  logic [Engines-1:0] engine_sched_release_valid;
-  logic [Engines-1:0][NZC_CARRIER_W-1:0] engine_sched_release_carrier;
-  logic [Carriers-1:0] regs_ctx_flip;
-  logic [Carriers-1:0] ctx_regs_flip_done;
-  logic [Carriers-1:0] ctx_buf_reset;
-  logic [Carriers-1:0][NZC_JOB_SEQ_W-1:0] ctx_buf_reset_seq;
-  logic [Carriers-1:0] ctx_regs_cfg_error;
-  nzc_ctx_stat_t [Carriers-1:0] ctx_regs_stat;
+  logic [ENGINES-1:0] engine_sched_release_valid;
+  logic [ENGINES-1:0][NZC_CARRIER_W-1:0] engine_sched_release_carrier;
+  logic [CARRIERS-1:0] regs_ctx_flip;
+  logic [CARRIERS-1:0] ctx_regs_flip_done;
+  logic [CARRIERS-1:0] ctx_buf_reset;
+  logic [CARRIERS-1:0][NZC_JOB_SEQ_W-1:0] ctx_buf_reset_seq;
+  logic [CARRIERS-1:0] ctx_regs_cfg_error;
+  nzc_ctx_stat_t [CARRIERS-1:0] ctx_regs_stat;
   logic regs_ctx_clear;
   logic ctx_all_ready;
 
   nzc_ctx #(
-    .NZC_NUM_CARRIERS(Carriers),
+    .NZC_NUM_CARRIERS(CARRIERS),
     .NZC_HAS_EQ      (1'b1)
   ) u_ctx (
     .clk                         (clk),
@@ -84,9 +84,9 @@ module tb_ctx;
   always #1 clk = !clk;
 
   // reference model of every word, by physical copy
-  logic [63:0] model_cfg[Banks][Carriers][2][16];
-  logic [63:0] model_state[Banks][Carriers][32];
-  bit model_select[Carriers];
+  logic [63:0] model_cfg[BANKS][CARRIERS][2][16];
+  logic [63:0] model_state[BANKS][CARRIERS][32];
+  bit model_select[CARRIERS];
 
   string run_name = "ctx";
   string test_name = "traffic";
@@ -95,24 +95,24 @@ module tb_ctx;
   int unsigned cycle;
 
   // driver state
-  drive_e drive_mode[Engines];
+  drive_e drive_mode[ENGINES];
   int idle_percent = 30;
   int write_percent = 40;
-  int carrier_lo[Engines];
-  int carrier_hi[Engines];
-  nzc_ctx_req_t script_q[Engines][Banks][$];
-  expect_t expect_q[Engines][Banks][$];
-  int unsigned accepted[Engines][Banks];
-  int unsigned last_accept[Engines][Banks];
-  int unsigned last_load_rsp[Engines][Banks];
-  bit rsp_sbe_seen[Engines][Banks];
-  bit rsp_dbe_seen[Engines][Banks];
+  int carrier_lo[ENGINES];
+  int carrier_hi[ENGINES];
+  nzc_ctx_req_t script_q[ENGINES][BANKS][$];
+  expect_t expect_q[ENGINES][BANKS][$];
+  int unsigned accepted[ENGINES][BANKS];
+  int unsigned last_accept[ENGINES][BANKS];
+  int unsigned last_load_rsp[ENGINES][BANKS];
+  bit rsp_sbe_seen[ENGINES][BANKS];
+  bit rsp_dbe_seen[ENGINES][BANKS];
   bit allow_errors;
-  bit latency_seen[MaxLatency+1];
-  int unsigned buf_reset_pulses[Carriers];
-  int unsigned grants_seen[Carriers];
-  int unsigned cfg_error_pulses[Carriers];
-  int unsigned flip_done_pulses[Carriers];
+  bit latency_seen[MAX_LATENCY+1];
+  int unsigned buf_reset_pulses[CARRIERS];
+  int unsigned grants_seen[CARRIERS];
+  int unsigned cfg_error_pulses[CARRIERS];
+  int unsigned flip_done_pulses[CARRIERS];
 
   task automatic fail(input string what);
     if (errors < 20) begin
@@ -122,8 +122,8 @@ module tb_ctx;
   endtask
 
   function automatic void model_clear();
-    for (int b = 0; b < Banks; b++) begin
-      for (int c = 0; c < Carriers; c++) begin
+    for (int b = 0; b < BANKS; b++) begin
+      for (int c = 0; c < CARRIERS; c++) begin
         for (int w = 0; w < 16; w++) begin
           model_cfg[b][c][0][w] = '0;
           model_cfg[b][c][1][w] = '0;
@@ -133,7 +133,7 @@ module tb_ctx;
         end
       end
     end
-    for (int c = 0; c < Carriers; c++) begin
+    for (int c = 0; c < CARRIERS; c++) begin
       model_select[c] = 1'b0;
       grants_seen[c]  = 0;
     end
@@ -160,8 +160,8 @@ module tb_ctx;
       engine_ctx_req_valid <= '0;
       engine_ctx_req <= '0;
     end else begin
-      for (int e = 0; e < Engines; e++) begin
-        for (int b = 0; b < Banks; b++) begin
+      for (int e = 0; e < ENGINES; e++) begin
+        for (int b = 0; b < BANKS; b++) begin
           bit take;
           nzc_ctx_req_t req;
           take = !engine_ctx_req_valid[e][b] || ctx_engine_req_ready[e][b];
@@ -213,8 +213,8 @@ module tb_ctx;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      for (int e = 0; e < Engines; e++) begin
-        for (int b = 0; b < Banks; b++) begin
+      for (int e = 0; e < ENGINES; e++) begin
+        for (int b = 0; b < BANKS; b++) begin
           if (ctx_engine_rsp_valid[e][b]) begin
             checks++;
             if (expect_q[e][b].size() == 0) begin
@@ -223,7 +223,7 @@ module tb_ctx;
               expect_t item;
               item = expect_q[e][b].pop_front();
               last_load_rsp[e][b] = cycle;
-              if (cycle - item.accept < Latency || cycle - item.accept > MaxLatency) begin
+              if (cycle - item.accept < LATENCY || cycle - item.accept > MAX_LATENCY) begin
                 fail($sformatf(
                      "engine %0d bank %0d: response at %0d, accepted at %0d", e, b, cycle,
                      item.accept));
@@ -254,12 +254,12 @@ module tb_ctx;
               end
             end
           end else if (expect_q[e][b].size() != 0 &&
-                       expect_q[e][b][0].accept + MaxLatency == cycle) begin
+                       expect_q[e][b][0].accept + MAX_LATENCY == cycle) begin
             fail($sformatf("engine %0d bank %0d: response missing", e, b));
           end
         end
       end
-      for (int c = 0; c < Carriers; c++) begin
+      for (int c = 0; c < CARRIERS; c++) begin
         buf_reset_pulses[c] += int'(ctx_buf_reset[c]);
         // the report names the carrier's last granted job
         if (ctx_buf_reset[c]) begin
@@ -280,7 +280,7 @@ module tb_ctx;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > Watchdog) begin
+    if (cycle > WATCHDOG) begin
       $display("NZC_RESULT FAIL %s watchdog", run_name);
       $finish;
     end
@@ -341,7 +341,7 @@ module tb_ctx;
            half ? word_value[63:32] : word_value[31:0]
            ));
     end
-    if (latency > (write ? RegWriteBound : RegReadBound)) begin
+    if (latency > (write ? REG_WRITE_BOUND : REG_READ_BOUND)) begin
       fail($sformatf("register access took %0d cycles", latency));
     end
     if (write) begin
@@ -362,8 +362,8 @@ module tb_ctx;
     do begin
       @(posedge clk);
       busy = 1'b0;
-      for (int e = 0; e < Engines; e++) begin
-        for (int b = 0; b < Banks; b++) begin
+      for (int e = 0; e < ENGINES; e++) begin
+        for (int b = 0; b < BANKS; b++) begin
           busy |= engine_ctx_req_valid[e][b] || expect_q[e][b].size() != 0 ||
               script_q[e][b].size() != 0;
         end
@@ -380,13 +380,13 @@ module tb_ctx;
     engine_sched_release_carrier <= '0;
     regs_ctx_flip <= '0;
     regs_ctx_clear <= 1'b0;
-    for (int e = 0; e < Engines; e++) begin
+    for (int e = 0; e < ENGINES; e++) begin
       drive_mode[e] = DRIVE_IDLE;
     end
     rst_n <= 1'b0;
     wait_cycles(3);
-    for (int e = 0; e < Engines; e++) begin
-      for (int b = 0; b < Banks; b++) begin
+    for (int e = 0; e < ENGINES; e++) begin
+      for (int b = 0; b < BANKS; b++) begin
         expect_q[e][b].delete();
         script_q[e][b].delete();
       end
@@ -400,15 +400,15 @@ module tb_ctx;
     start = cycle;
     while (!ctx_all_ready) begin
       @(posedge clk);
-      for (int e = 0; e < Engines; e++) begin
+      for (int e = 0; e < ENGINES; e++) begin
         if (!ctx_all_ready && (|ctx_engine_req_ready[e] || ctx_regs_req_ready)) begin
           fail("ready before the initialization sweep ended");
         end
       end
     end
     checks++;
-    if (cycle - start < Words) begin
-      fail($sformatf("ready after %0d cycles, the sweep needs %0d", cycle - start, Words));
+    if (cycle - start < WORDS) begin
+      fail($sformatf("ready after %0d cycles, the sweep needs %0d", cycle - start, WORDS));
     end
   endtask
 
@@ -429,7 +429,7 @@ module tb_ctx;
 
   // flip requests are dropped by this process in the cycle after the done pulse
   always @(posedge clk) begin
-    for (int c = 0; c < Carriers; c++) begin
+    for (int c = 0; c < CARRIERS; c++) begin
       if (ctx_regs_flip_done[c]) begin
         regs_ctx_flip[c] <= 1'b0;
       end
@@ -440,7 +440,7 @@ module tb_ctx;
   // new shadow equal to it
   function automatic void model_flip(input int carrier);
     model_select[carrier] = !model_select[carrier];
-    for (int b = 0; b < Banks; b++) begin
+    for (int b = 0; b < BANKS; b++) begin
       for (int w = 0; w < 16; w++) begin
         model_cfg[b][carrier][!model_select[carrier]][w] =
             model_cfg[b][carrier][model_select[carrier]][w];
@@ -463,7 +463,7 @@ module tb_ctx;
 
   // fill the shadow set of a carrier with a pattern
   task automatic write_shadow(input int carrier, input int seed);
-    for (int b = 0; b < Banks; b++) begin
+    for (int b = 0; b < BANKS; b++) begin
       for (int w = 0; w < 16; w++) begin
         for (int h = 0; h < 2; h++) begin
           reg_checked(1'b1, carrier, b, w, h[0], 32'(seed * 1000003 + b * 4099 + w * 131 + h),
@@ -474,7 +474,7 @@ module tb_ctx;
   endtask
 
   task automatic read_shadow_all(input int carrier);
-    for (int b = 0; b < Banks; b++) begin
+    for (int b = 0; b < BANKS; b++) begin
       for (int w = 0; w < 16; w++) begin
         for (int h = 0; h < 2; h++) begin
           reg_checked(1'b0, carrier, b, w, h[0], '0, '0);
@@ -485,7 +485,7 @@ module tb_ctx;
 
   // engine reads of every configuration word of a carrier, checked against the model
   task automatic engine_read_cfg(input int engine, input int carrier);
-    for (int b = 0; b < Banks; b++) begin
+    for (int b = 0; b < BANKS; b++) begin
       for (int w = 0; w < 16; w++) begin
         script_q[engine][b].push_back('{write: 1'b0, carrier: NZC_CARRIER_W'(carrier),
                                       region: NZC_CTX_CFG, word: 5'(w), wdata: '0});
@@ -601,8 +601,8 @@ module tb_ctx;
   task automatic test_init();
     // every word through the engines and the register port, on a second reset as well
     for (int pass = 0; pass < 2; pass++) begin
-      for (int c = 0; c < Carriers; c++) begin
-        for (int b = 0; b < Banks; b++) begin
+      for (int c = 0; c < CARRIERS; c++) begin
+        for (int b = 0; b < BANKS; b++) begin
           for (int w = 0; w < 32; w++) begin
             script_q[0][b].push_back('{write: 1'b0, carrier: NZC_CARRIER_W'(c),
                                      region: NZC_CTX_STATE, word: 5'(w), wdata: '0});
@@ -616,11 +616,11 @@ module tb_ctx;
       drive_mode[0] = DRIVE_SCRIPT;
       drive_mode[1] = DRIVE_SCRIPT;
       wait_engines_idle();
-      for (int c = 0; c < Carriers; c++) begin
+      for (int c = 0; c < CARRIERS; c++) begin
         read_shadow_all(c);
       end
       checks++;
-      if (ctx_regs_stat[0].sbe_count != 0 || ctx_regs_stat[Carriers-1].dbe_count != 0) begin
+      if (ctx_regs_stat[0].sbe_count != 0 || ctx_regs_stat[CARRIERS-1].dbe_count != 0) begin
         fail("errors counted after the sweep");
       end
       if (pass == 0) begin
@@ -643,8 +643,8 @@ module tb_ctx;
       int carrier;
       int bank;
       int word;
-      carrier = $urandom_range(Carriers - 1);
-      bank = $urandom_range(Banks - 1);
+      carrier = $urandom_range(CARRIERS - 1);
+      bank = $urandom_range(BANKS - 1);
       word = $urandom_range(15);
       if ($urandom_range(1) == 0) begin
         reg_checked(1'b1, carrier, bank, word, 1'($urandom_range(1)), $urandom, 4'($urandom_range(15
@@ -661,7 +661,7 @@ module tb_ctx;
     wait_engines_idle();
     // reads taken in their acceptance cycle and reads held for a slot
     checks++;
-    if (!latency_seen[Latency] || !latency_seen[Latency+1]) begin
+    if (!latency_seen[LATENCY] || !latency_seen[LATENCY+1]) begin
       fail("traffic did not answer reads both at once and from the hold register");
     end
     $display("read latencies seen: 3 %0d, 4 %0d, 5 %0d", latency_seen[3], latency_seen[4],
@@ -691,8 +691,8 @@ module tb_ctx;
     bit err;
     int unsigned latency;
     for (int round = 0; round < 4; round++) begin
-      for (int e = 0; e < Engines; e++) begin
-        for (int b = 0; b < Banks; b++) begin
+      for (int e = 0; e < ENGINES; e++) begin
+        for (int b = 0; b < BANKS; b++) begin
           int carrier;
           carrier = e * 8 + round;
           for (int w = 0; w < 8; w++) begin
@@ -719,7 +719,7 @@ module tb_ctx;
       fork
         begin
           wait_cycles(1);
-          reg_access(1'b0, 9, round % Banks, 3, 1'b0, '0, '0, rdata, err, latency);
+          reg_access(1'b0, 9, round % BANKS, 3, 1'b0, '0, '0, rdata, err, latency);
         end
       join_none
       wait_engines_idle();
@@ -730,7 +730,7 @@ module tb_ctx;
       end
       drive_mode[0] = DRIVE_IDLE;
       drive_mode[1] = DRIVE_IDLE;
-      for (int b = 0; b < Banks; b++) begin
+      for (int b = 0; b < BANKS; b++) begin
         checks++;
         if (last_accept[0][b] - start > 63 || last_accept[1][b] - start > 63) begin
           fail($sformatf(
@@ -742,7 +742,7 @@ module tb_ctx;
         end
       end
       checks++;
-      if (latency > RegReadBound) begin
+      if (latency > REG_READ_BOUND) begin
         fail($sformatf("register read behind the swap took %0d cycles", latency));
       end
       $display("swap round %0d: last accept engine 0 at %0d, engine 1 at %0d, register %0d", round,
@@ -764,14 +764,14 @@ module tb_ctx;
       int carrier;
       int bank;
       write = i % 2 == 1;
-      carrier = $urandom_range(Carriers - 1);
-      bank = $urandom_range(Banks - 1);
+      carrier = $urandom_range(CARRIERS - 1);
+      bank = $urandom_range(BANKS - 1);
       reg_access(write, carrier, bank, 5, 1'b1, 32'(i), 4'hf, rdata, err, latency);
       if (write) begin
         model_cfg[bank][carrier][!model_select[carrier]][5][63:32] = 32'(i);
       end
       checks++;
-      if (latency > (write ? RegWriteBound : RegReadBound)) begin
+      if (latency > (write ? REG_WRITE_BOUND : REG_READ_BOUND)) begin
         fail($sformatf(
              "register %s under saturation took %0d cycles", write ? "write" : "read", latency));
       end
@@ -865,7 +865,7 @@ module tb_ctx;
     wait_engines_idle();
     carrier_lo[0] = 0;
     carrier_lo[1] = 0;
-    for (int b = 0; b < Banks; b++) begin
+    for (int b = 0; b < BANKS; b++) begin
       for (int w = 0; w < 16; w++) begin
         logic [31:0] rdata;
         bit err;
@@ -969,7 +969,7 @@ module tb_ctx;
     wait_cycles(1);
     model_flip(7);
     wait_flip_done(7, 400);
-    for (int b = 0; b < Banks; b++) begin
+    for (int b = 0; b < BANKS; b++) begin
       addr = cfg_addr(7, model_select[7], 5);
       good = peek(b, addr);
       poke(b, addr, good ^ (72'd1 << (b * 13 + 2)));
@@ -1122,9 +1122,9 @@ module tb_ctx;
     void'($value$plusargs("run=%s", run_name));
     void'($value$plusargs("test=%s", test_name));
     carrier_lo[0] = 0;
-    carrier_hi[0] = Carriers - 1;
+    carrier_hi[0] = CARRIERS - 1;
     carrier_lo[1] = 0;
-    carrier_hi[1] = Carriers - 1;
+    carrier_hi[1] = CARRIERS - 1;
     do_reset();
     wait_ready();
     case (test_name)

@@ -9,7 +9,7 @@ module tb_dma;
 
   localparam int C = 16;
   localparam int E = NZC_NUM_ENGINES;
-  localparam int IdxW = NZC_RING_IDX_W;
+  localparam int IDX_W = NZC_RING_IDX_W;
 
   typedef enum int {
     FRAME_NONE,
@@ -51,7 +51,7 @@ module tb_dma;
   nzc_eng_out_t [E-1:0] engine_dma_out;
   logic [E-1:0] dma_sched_room;
   nzc_ring_cfg_t [C-1:0] regs_dma_ring;
-  logic [C-1:0][IdxW-1:0] regs_dma_rd_idx;
+  logic [C-1:0][IDX_W-1:0] regs_dma_rd_idx;
   logic [C-1:0] regs_dma_start;
   logic [C-1:0] regs_dma_restart;
   nzc_axi_cfg_t regs_dma_axi_cfg;
@@ -151,7 +151,7 @@ module tb_dma;
   // per-process drivers, one variable each
   logic drv_valid[E];
   nzc_eng_out_t drv_out[E];
-  logic [IdxW-1:0] drv_rd_idx[C];
+  logic [IDX_W-1:0] drv_rd_idx[C];
   logic drv_start[C];
   logic drv_restart[C];
 
@@ -402,7 +402,7 @@ module tb_dma;
         repeat (int'($urandom_range(consumer_min, consumer_max))) @(posedge clk);
         if (!consumer_paused[c] && int'(dma_regs_stat[c].wr_idx) != rd[c]) begin
           rd[c] = rd[c] + 1 == slots[c] ? 0 : rd[c] + 1;
-          drv_rd_idx[c] <= IdxW'(rd[c]);
+          drv_rd_idx[c] <= IDX_W'(rd[c]);
         end
       end
     end
@@ -1067,7 +1067,7 @@ module tb_dma;
           '(
           64'h10_0000_0000 + longint'(c) * 64'h10_0000 + longint'($urandom_range(0, 15)) * 256
           ),
-          slots: IdxW'(slots[c]),
+          slots: IDX_W'(slots[c]),
           stride: NZC_STRIDE_W'(stride[c])
       };
       drv_rd_idx[c] = '0;

@@ -38,8 +38,8 @@ module tb_engine_env
     input longint high
   );
 
-  localparam int unsigned MaxCarriers = 4;
-  localparam int unsigned Banks = NZC_CTX_BANKS;
+  localparam int unsigned MAX_CARRIERS = 4;
+  localparam int unsigned BANKS = NZC_CTX_BANKS;
 
   // engine
   logic job_valid;
@@ -54,11 +54,11 @@ module tb_engine_env
   logic [NZC_BUF_DATA_W-1:0] rd_data;
   logic done_valid;
   nzc_buf_done_t done;
-  logic [Banks-1:0] req_valid;
-  nzc_ctx_req_t [Banks-1:0] req;
-  logic [Banks-1:0] req_ready;
-  logic [Banks-1:0] rsp_valid;
-  nzc_ctx_rsp_t [Banks-1:0] rsp;
+  logic [BANKS-1:0] req_valid;
+  nzc_ctx_req_t [BANKS-1:0] req;
+  logic [BANKS-1:0] req_ready;
+  logic [BANKS-1:0] rsp_valid;
+  nzc_ctx_rsp_t [BANKS-1:0] rsp;
   logic dma_valid;
   nzc_eng_out_t dma_out;
   logic status_valid;
@@ -96,13 +96,13 @@ module tb_engine_env
   );
 
   // per-carrier settings
-  real sps[MaxCarriers] = '{4.0, 2.5, 3.0, 2.0};
-  longint resume_global[MaxCarriers];
-  logic owned[MaxCarriers];
-  logic need_fresh[MaxCarriers];
+  real sps[MAX_CARRIERS] = '{4.0, 2.5, 3.0, 2.0};
+  longint resume_global[MAX_CARRIERS];
+  logic owned[MAX_CARRIERS];
+  logic need_fresh[MAX_CARRIERS];
   int close_every;
-  int started[MaxCarriers];
-  int job_ends[MaxCarriers];
+  int started[MAX_CARRIERS];
+  int job_ends[MAX_CARRIERS];
   int next_carrier;
   logic queued;
   int busy_cycles;
@@ -142,19 +142,19 @@ module tb_engine_env
   assign rd_data = rd_pipe_data[2];
 
   // context store: one bank model per port
-  logic [63:0] cfg_mem[Banks][MaxCarriers][16];
-  logic [63:0] state_mem[Banks][MaxCarriers][32];
-  logic [Banks-1:0][2:0] bank_pipe_valid;
-  logic [63:0] bank_pipe_data[Banks][3];
+  logic [63:0] cfg_mem[BANKS][MAX_CARRIERS][16];
+  logic [63:0] state_mem[BANKS][MAX_CARRIERS][32];
+  logic [BANKS-1:0][2:0] bank_pipe_valid;
+  logic [63:0] bank_pipe_data[BANKS][3];
 
   // ready_percent 0 models the other engine instead: once every 576 cycles it holds each bank for
   // 22 cycles (its own saves and loads) at a random point, and wins every conflict
   int window_cycle;
-  int busy_start[Banks];
+  int busy_start[BANKS];
 
   always @(posedge clk) begin
     window_cycle <= window_cycle == NZC_JOB_CYCLES - 1 ? 0 : window_cycle + 1;
-    for (int bank = 0; bank < Banks; bank++) begin
+    for (int bank = 0; bank < BANKS; bank++) begin
       if (ready_percent != 0) begin
         req_ready[bank] <= ($urandom % 100) < ready_percent;
       end else begin
@@ -168,7 +168,7 @@ module tb_engine_env
     if (!rst_n) begin
       bank_pipe_valid <= '0;
     end else begin
-      for (int bank = 0; bank < Banks; bank++) begin
+      for (int bank = 0; bank < BANKS; bank++) begin
         bank_pipe_valid[bank] <= {
           bank_pipe_valid[bank][1:0], req_valid[bank] && req_ready[bank] && !req[bank].write
         };
@@ -196,7 +196,7 @@ module tb_engine_env
     end
   end
 
-  for (genvar bank = 0; bank < Banks; bank++) begin : g_rsp
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_rsp
     assign rsp_valid[bank] = bank_pipe_valid[bank][2];
     assign rsp[bank].rdata = bank_pipe_data[bank][2];
     assign rsp[bank].sbe   = 1'b0;
@@ -206,12 +206,12 @@ module tb_engine_env
   // configuration of every bank, state as the store leaves it after reset
   initial begin
     window_cycle = 0;
-    for (int bank = 0; bank < Banks; bank++) busy_start[bank] = 0;
+    for (int bank = 0; bank < BANKS; bank++) busy_start[bank] = 0;
     bank_errors  = 0;
     sched_errors = 0;
     if (!$value$plusargs("sps=%f", sps[0])) sps[0] = 4.0;
     if (!$value$plusargs("close=%d", close_every)) close_every = 0;
-    for (int c = 0; c < MaxCarriers; c++) begin
+    for (int c = 0; c < MAX_CARRIERS; c++) begin
       logic [31:0] step;
       step = 32'(longint'(sps[c] / 2.0 * 1073741824.0));
       resume_global[c] = 64 + 40 * c;
@@ -219,7 +219,7 @@ module tb_engine_env
       need_fresh[c] = 1'b0;
       started[c] = 0;
       job_ends[c] = 0;
-      for (int bank = 0; bank < Banks; bank++) begin
+      for (int bank = 0; bank < BANKS; bank++) begin
         for (int word = 0; word < 16; word++) cfg_mem[bank][c][word] = '0;
         for (int word = 0; word < 32; word++) state_mem[bank][c][word] = '0;
       end
@@ -297,10 +297,10 @@ module tb_engine_env
         owned[next_carrier] = 1'b1;
         started[next_carrier]++;
         queued_total <= queued_total + 1;
-        next_carrier <= (next_carrier + 1) % MaxCarriers;
+        next_carrier <= (next_carrier + 1) % MAX_CARRIERS;
       end else if (!CARRIERS[next_carrier] ||
                    (started[next_carrier] >= jobs_per_carrier && !queued)) begin
-        next_carrier <= (next_carrier + 1) % MaxCarriers;
+        next_carrier <= (next_carrier + 1) % MAX_CARRIERS;
       end
 
       if (done_valid) begin
@@ -346,7 +346,7 @@ module tb_engine_env
 
   always_comb begin
     finished = queued_total == total_jobs() && !queued;
-    for (int c = 0; c < MaxCarriers; c++) begin
+    for (int c = 0; c < MAX_CARRIERS; c++) begin
       if (CARRIERS[c] && (owned[c] || job_ends[c] != jobs_per_carrier)) finished = 1'b0;
     end
   end

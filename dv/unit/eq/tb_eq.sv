@@ -50,16 +50,16 @@ module tb_eq;
   import "DPI-C" function longint eqt_count(input int what);
   import "DPI-C" function void eqt_reset();
 
-  localparam int unsigned Carriers = 2;
-  localparam int unsigned ErrRing = 32;
-  localparam time HalfPeriod = 1111ps;
+  localparam int unsigned CARRIERS = 2;
+  localparam int unsigned ERR_RING = 32;
+  localparam time HALF_PERIOD = 1111ps;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   longint unsigned cycle = 0;
   string run_name;
 
-  always #(HalfPeriod) clk = ~clk;
+  always #(HALF_PERIOD) clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
 
   logic timing_eq_valid;
@@ -106,8 +106,8 @@ module tb_eq;
   int ready_percent;
 
   // context bank: configuration and state words, read data three cycles after acceptance
-  logic [63:0] cfg_mem[Carriers][2];
-  logic [63:0] state_mem[Carriers][32];
+  logic [63:0] cfg_mem[CARRIERS][2];
+  logic [63:0] state_mem[CARRIERS][32];
   logic [2:0] rsp_valid_q;
   logic [2:0][63:0] rsp_data_q;
   logic [2:0] rsp_dbe_q;
@@ -130,7 +130,7 @@ module tb_eq;
       data = 'x;
       dbe  = 1'b0;
       if (eq_ctx_req_valid && ctx_eq_req_ready) begin
-        if (eq_ctx_req.carrier >= Carriers) begin
+        if (eq_ctx_req.carrier >= CARRIERS) begin
           $display("MISMATCH request for carrier %0d", eq_ctx_req.carrier);
           errors++;
         end else if (eq_ctx_req.write) begin
@@ -187,7 +187,7 @@ module tb_eq;
     saved_fifo.delete();
     beats_in.delete();
     beat_cycle_in.delete();
-    for (int i = 0; i < ErrRing; i++) err_pending[i] = 1'b0;
+    for (int i = 0; i < ERR_RING; i++) err_pending[i] = 1'b0;
     eqt_reset();
     rst_n <= 1'b1;
     reset_done = 1'b1;
@@ -263,9 +263,9 @@ module tb_eq;
   end
 
   // output monitor: latency, control bits, data and events against the model
-  int err_slot[ErrRing];
-  int err_index[ErrRing];
-  bit err_pending[ErrRing];
+  int err_slot[ERR_RING];
+  int err_index[ERR_RING];
+  bit err_pending[ERR_RING];
 
   always @(posedge clk) begin
     if (rst_n && eq_carrier_valid) begin
@@ -298,9 +298,9 @@ module tb_eq;
         void'(eqt_check_out(out_slot, out_index, int'(eq_carrier_sample.data.re),
                             int'(eq_carrier_sample.data.im), int'(eq_carrier_sample.evt.eq_div),
                             int'(eq_carrier_sample.evt.eq_acq)));
-        err_slot[(cycle+NZC_EQ_ERR_DELAY)%ErrRing] = out_slot;
-        err_index[(cycle+NZC_EQ_ERR_DELAY)%ErrRing] = out_index;
-        err_pending[(cycle+NZC_EQ_ERR_DELAY)%ErrRing] = 1'b1;
+        err_slot[(cycle+NZC_EQ_ERR_DELAY)%ERR_RING] = out_slot;
+        err_index[(cycle+NZC_EQ_ERR_DELAY)%ERR_RING] = out_index;
+        err_pending[(cycle+NZC_EQ_ERR_DELAY)%ERR_RING] = 1'b1;
         out_index++;
       end
     end
@@ -309,7 +309,7 @@ module tb_eq;
   // decision-directed error of the sample that left twelve cycles earlier
   always @(posedge clk) begin
     int entry;
-    entry = int'((cycle + 1) % ErrRing);
+    entry = int'((cycle + 1) % ERR_RING);
     carrier_eq_err_valid <= 1'b0;
     carrier_eq_err <= '0;
     if (rst_n && err_pending[entry]) begin
@@ -360,7 +360,7 @@ module tb_eq;
     int close_job;
     int one_carrier;
     int model_errors;
-    int last_job[Carriers];
+    int last_job[CARRIERS];
     longint need;
     string reason;
 
@@ -383,8 +383,8 @@ module tb_eq;
     timing_eq_token = '0;
     carrier_eq_err_valid = 1'b0;
     carrier_eq_err = '0;
-    for (int i = 0; i < ErrRing; i++) err_pending[i] = 1'b0;
-    for (int c = 0; c < Carriers; c++) begin
+    for (int i = 0; i < ERR_RING; i++) err_pending[i] = 1'b0;
+    for (int c = 0; c < CARRIERS; c++) begin
       cfg_mem[c][0] = 64'(eqt_cfg(c, 0));
       cfg_mem[c][1] = 64'(eqt_cfg(c, 1));
       for (int w = 0; w < 32; w++) state_mem[c][w] = $urandom();
@@ -411,7 +411,7 @@ module tb_eq;
       if (reset_done && !after_reset) begin
         // the next token enters in the first cycle after the reset
         after_reset = 1'b1;
-        for (int c = 0; c < Carriers; c++) last_job[c] = -1;
+        for (int c = 0; c < CARRIERS; c++) last_job[c] = -1;
         sat_checked = 1'b0;
         continue;
       end
@@ -447,7 +447,7 @@ module tb_eq;
   end
 
   initial begin
-    #(longint'(HalfPeriod) * 2 * 3_000_000);
+    #(longint'(HALF_PERIOD) * 2 * 3_000_000);
     $display("NZC_RESULT FAIL %s watchdog", run_name);
     $finish;
   end

@@ -1,7 +1,7 @@
 module tb_fifo;
 
-  localparam int unsigned Lanes = 4;
-  localparam int unsigned WatchdogCycles = 100000;
+  localparam int unsigned LANES = 4;
+  localparam int unsigned WATCHDOG_CYCLES = 100000;
 
   logic clk;
   // the lanes sample the reset at the falling edge to check ready and valid in reset
@@ -11,12 +11,12 @@ module tb_fifo;
   int unsigned push_percent;
   int unsigned pop_percent;
   logic measure;
-  int lane_errors[Lanes];
-  int lane_full[Lanes];
-  int lane_empty[Lanes];
-  int lane_measured_cycles[Lanes];
-  int lane_measured_pops[Lanes];
-  int lane_pops[Lanes];
+  int lane_errors[LANES];
+  int lane_full[LANES];
+  int lane_empty[LANES];
+  int lane_measured_cycles[LANES];
+  int lane_measured_pops[LANES];
+  int lane_pops[LANES];
   string run_name = "fifo";
   int unsigned phase_cycles = 2000;
 
@@ -133,7 +133,7 @@ module tb_fifo;
     phase(0, 100, 600);
 
     failures = 0;
-    for (int lane = 0; lane < Lanes; lane++) begin
+    for (int lane = 0; lane < LANES; lane++) begin
       $display(
           "lane %0d: %0d pops, %0d full and %0d empty cycles, %0d pops in %0d streaming cycles",
           lane, lane_pops[lane], lane_full[lane], lane_empty[lane], lane_measured_pops[lane],
@@ -158,7 +158,7 @@ module tb_fifo;
 
   // watchdog
   initial begin
-    repeat (WatchdogCycles) @(posedge clk);
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
     $display("NZC_RESULT FAIL %s watchdog", run_name);
     $finish;
   end

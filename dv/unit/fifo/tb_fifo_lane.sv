@@ -15,7 +15,7 @@ module tb_fifo_lane #(
   output int          pops
 );
 
-  localparam int unsigned CountW = $clog2(DEPTH + 1);
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
 
   logic push_valid;
   logic push_ready;
@@ -23,7 +23,7 @@ module tb_fifo_lane #(
   logic pop_valid;
   logic pop_ready;
   logic [WIDTH-1:0] pop_data;
-  logic [CountW-1:0] fifo_count;
+  logic [COUNT_W-1:0] fifo_count;
 
   logic [WIDTH-1:0] model[$];
   logic reset_seen;

@@ -1,7 +1,7 @@
 module tb_frame;
   import nzc_pkg::*;
 
-  localparam int unsigned StateWords = 10;
+  localparam int unsigned STATE_WORDS = 10;
 
   import "DPI-C" function void fm_job_start(
     input int carrier,
@@ -19,7 +19,7 @@ module tb_frame;
     input int unsigned sample_number,
     input int hb,
     input longint unsigned cfg_words[6],
-    input longint unsigned state_words[StateWords],
+    input longint unsigned state_words[STATE_WORDS],
     input int cfg_dbe,
     input int state_dbe
   );
@@ -87,12 +87,12 @@ module tb_frame;
     input int b
   );
 
-  localparam int unsigned Carriers = 16;
-  localparam int unsigned StimCarriers = 4;
-  localparam longint unsigned Watchdog = 4_000_000;
-  localparam logic [63:0] UwLo = 64'hb6d3_a4f1_0e5c_9a37;
-  localparam logic [63:0] UwHi = 64'h5f21_c3e8_7d94_0b6a;
-  localparam logic [63:0] PilotWord = 64'h3c5a_96e1_d24b_7f08;
+  localparam int unsigned CARRIERS = 16;
+  localparam int unsigned STIM_CARRIERS = 4;
+  localparam longint unsigned WATCHDOG = 4_000_000;
+  localparam logic [63:0] UW_LO = 64'hb6d3_a4f1_0e5c_9a37;
+  localparam logic [63:0] UW_HI = 64'h5f21_c3e8_7d94_0b6a;
+  localparam logic [63:0] PILOT_WORD = 64'h3c5a_96e1_d24b_7f08;
 
   logic clk;
   logic rst_n;
@@ -210,16 +210,16 @@ module tb_frame;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > Watchdog) fail("watchdog");
+    if (cycle > WATCHDOG) fail("watchdog");
   end
 
   // context store model of the FRAME bank
-  logic [63:0] cfg_mem[Carriers][6];
-  logic [63:0] st_mem[Carriers][StateWords];
-  logic [StateWords-1:0] st_dbe[Carriers];
+  logic [63:0] cfg_mem[CARRIERS][6];
+  logic [63:0] st_mem[CARRIERS][STATE_WORDS];
+  logic [STATE_WORDS-1:0] st_dbe[CARRIERS];
   logic [2:0] rsp_valid_pipe;
   nzc_ctx_rsp_t rsp_pipe[3];
-  logic [63:0] save_expect[Carriers][StateWords];
+  logic [63:0] save_expect[CARRIERS][STATE_WORDS];
   int save_words_seen;
 
   // starve: the other engine takes the bank for that many cycles from the end of each job
@@ -247,7 +247,7 @@ module tb_frame;
         c = int'(frame_ctx_req.carrier);
         w = int'(frame_ctx_req.word);
         if (frame_ctx_req.write) begin
-          if (frame_ctx_req.region != NZC_CTX_STATE || w >= StateWords) fail("write outside the state words");
+          if (frame_ctx_req.region != NZC_CTX_STATE || w >= STATE_WORDS) fail("write outside the state words");
           if (frame_ctx_req.wdata != save_expect[c][w]) begin
             note($sformatf(
                  "carrier %0d state word %0d written %016x, expected %016x",
@@ -266,7 +266,7 @@ module tb_frame;
             if (w > 5) fail("configuration read past word 5");
             rsp_pipe[0] <= '{rdata: cfg_mem[c][w], sbe: 1'b0, dbe: 1'b0};
           end else begin
-            if (w >= StateWords) fail("state read past the last state word");
+            if (w >= STATE_WORDS) fail("state read past the last state word");
             rsp_pipe[0] <= '{
                 rdata: st_dbe[c][w] ? ~st_mem[c][w] : st_mem[c][w],
                 sbe: 1'b0,
@@ -282,8 +282,8 @@ module tb_frame;
   assign ctx_frame_rsp = rsp_pipe[2];
 
   // saved reports
-  int saved_pulses  [Carriers];
-  int saved_expected[Carriers];
+  int saved_pulses  [CARRIERS];
+  int saved_expected[CARRIERS];
 
   always @(posedge clk) begin
     if (rst_n && frame_engine_saved_valid) begin
@@ -371,10 +371,10 @@ module tb_frame;
   int records_seen;
   int truth_errors;
   int entries_checked;
-  int frame_errs[Carriers][$];
-  int frame_count[Carriers];
-  int frame_k[Carriers];
-  int frame_bad[Carriers];
+  int frame_errs[CARRIERS][$];
+  int frame_count[CARRIERS];
+  int frame_k[CARRIERS];
+  int frame_bad[CARRIERS];
 
   function automatic void check_job();
     int count;
@@ -474,7 +474,7 @@ module tb_frame;
             logic signed [5:0] v;
             v = e.llr[b];
             if (v == 0 || v > 31 || v < -31) fail("LLR outside 1 to 31 in magnitude");
-            want = fs_payload_bit(c % StimCarriers, frame_count[c] - 1, frame_k[c], b);
+            want = fs_payload_bit(c % STIM_CARRIERS, frame_count[c] - 1, frame_k[c], b);
             if (truth != 0 && want >= 0 && int'(v < 0) != want && frame_errs[c].size() != 0) begin
               frame_errs[c][frame_errs[c].size()-1]++;
             end
@@ -516,7 +516,7 @@ module tb_frame;
   function automatic void apply_corrections(input int c, input int p, input bit job_edge);
     for (int i = 0; i < pend_pos.size(); i++) begin
       if (pend_car[i] == c && (job_edge || pend_pos[i] <= p)) begin
-        fs_correct(c % StimCarriers, pend_rot[i]);
+        fs_correct(c % STIM_CARRIERS, pend_rot[i]);
         pend_pos.delete(i);
         pend_rot.delete(i);
         pend_car.delete(i);
@@ -526,7 +526,7 @@ module tb_frame;
   endfunction
 
   // stage events by the carrier's sample index since reset (symbol s is sample 2 s + 1)
-  longint sample_index[Carriers];
+  longint sample_index[CARRIERS];
   longint div_at[2];
   longint drop_at;
   longint acq_from;
@@ -548,7 +548,7 @@ module tb_frame;
                          input bit disc, input bit lost, input bit dbe);
     nzc_token_t token;
     longint unsigned cfg_words[6];
-    longint unsigned state_words[StateWords];
+    longint unsigned state_words[STATE_WORDS];
     int cfg_dbe;
     int state_dbe;
     int idle;
@@ -559,7 +559,7 @@ module tb_frame;
       while (saved_pulses[c] != saved_expected[c]) @(posedge clk);
     end
     saved_expected[c]++;
-    if (dbe) st_dbe[c] = StateWords'(32'h20);
+    if (dbe) st_dbe[c] = STATE_WORDS'(32'h20);
 
     token = '0;
     token.job.carrier = NZC_CARRIER_W'(c);
@@ -591,7 +591,7 @@ module tb_frame;
     end
     job_checked = 1'b0;
     for (int i = 0; i < 6; i++) cfg_words[i] = cfg_mem[c][i];
-    for (int i = 0; i < StateWords; i++) state_words[i] = st_mem[c][i];
+    for (int i = 0; i < STATE_WORDS; i++) state_words[i] = st_mem[c][i];
     cfg_dbe   = 0;
     state_dbe = int'(st_dbe[c]);
     fm_job_start(c, job, modulation, int'(fresh), int'(close), int'(disc), int'(lost),
@@ -605,7 +605,7 @@ module tb_frame;
       fm_job_end();
       status_queue.push_back(fm_status());
       sat_expected += fm_sat();
-      for (int i = 0; i < StateWords; i++) save_expect[c][i] = fm_state_word(i);
+      for (int i = 0; i < STATE_WORDS; i++) save_expect[c][i] = fm_state_word(i);
       for (int i = idle; i < 63; i++) drive_idle();
       return;
     end
@@ -617,7 +617,7 @@ module tb_frame;
       logic [31:0] stim;
       nzc_stage_evt_t evt;
       apply_corrections(c, p, 1'b0);
-      stim = fs_sample(c % StimCarriers, p & 1);
+      stim = fs_sample(c % STIM_CARRIERS, p & 1);
       evt = sample_events(sample_index[c]);
       sample_index[c]++;
       fm_sample(p, int'($signed(stim[31:16])), int'($signed(stim[15:0])), int'(evt));
@@ -628,7 +628,7 @@ module tb_frame;
     fm_job_end();
     status_queue.push_back(fm_status());
     sat_expected += fm_sat();
-    for (int i = 0; i < StateWords; i++) save_expect[c][i] = fm_state_word(i);
+    for (int i = 0; i < STATE_WORDS; i++) save_expect[c][i] = fm_state_word(i);
     // one assignment per time step: the next token or idle cycle replaces the last sample
     for (int i = 0; i < gap; i++) drive_idle();
   endtask
@@ -718,14 +718,14 @@ module tb_frame;
     cfg4 = 64'(uw_len * 13 / 16) | (64'(uw_len * 5 / 8) << 8) | (64'(pilot_len * 5 / 8) << 16)
         | (64'(max_miss) << 24) | (64'd2 << 28) | (64'd0 << 32);
     cfg5 = 64'h5555_5555 | (64'hffec << 32);
-    for (int c = 0; c < Carriers; c++) begin
-      cfg_mem[c][0] = UwLo;
-      cfg_mem[c][1] = UwHi;
-      cfg_mem[c][2] = PilotWord;
+    for (int c = 0; c < CARRIERS; c++) begin
+      cfg_mem[c][0] = UW_LO;
+      cfg_mem[c][1] = UW_HI;
+      cfg_mem[c][2] = PILOT_WORD;
       cfg_mem[c][3] = cfg3;
       cfg_mem[c][4] = cfg4 | (64'(lock_snr[c%2]) << 48);
       cfg_mem[c][5] = cfg5;
-      for (int w = 0; w < StateWords; w++) begin
+      for (int w = 0; w < STATE_WORDS; w++) begin
         st_mem[c][w] = '0;
         save_expect[c][w] = '0;
       end
@@ -736,9 +736,9 @@ module tb_frame;
       frame_count[c] = 0;
       frame_k[c] = 0;
     end
-    for (int c = 0; c < StimCarriers; c++) begin
+    for (int c = 0; c < STIM_CARRIERS; c++) begin
       fs_config(c, seed, modulation, uw_len, payload_len, pilot_len, pilot_spacing, after_last,
-                UwLo, UwHi, PilotWord, 8000.0, esn0 + esn0_step * real'(c), lead + 97 * c);
+                UW_LO, UW_HI, PILOT_WORD, 8000.0, esn0 + esn0_step * real'(c), lead + 97 * c);
       if (phase0 != 0.0) fs_phase_step(c, 0, phase0);
       for (int k = 0; k < slip_count; k++) begin
         fs_phase_step(c, longint'(slip_first + k * slip_period), slip_deg * real'(k + 1));

@@ -33,9 +33,9 @@ module tb_ingest;
     int clear
   );
 
-  localparam int unsigned WatchdogCycles = 400000;
-  localparam int unsigned Latency = 7;
-  localparam int unsigned PowerDelay = 7;
+  localparam int unsigned WATCHDOG_CYCLES = 400000;
+  localparam int unsigned LATENCY = 7;
+  localparam int unsigned POWER_DELAY = 7;
 
   logic clk;
   logic rst_n;
@@ -241,7 +241,7 @@ module tb_ingest;
       mask = (64'd1 << window_log2) - 1;
       if (power_index == longint'(mask + 1)) begin
         power_pending.push_back(32'(power_sum >> (window_log2 + 1)));
-        power_pending_cycle.push_back(cycle + longint'(PowerDelay));
+        power_pending_cycle.push_back(cycle + longint'(POWER_DELAY));
         power_sum   = 0;
         power_index = 0;
       end
@@ -421,8 +421,8 @@ module tb_ingest;
     @(negedge clk);
     #1;
     first_data = s_axis_tdata;
-    repeat (Latency) @(negedge clk);
-    first_ok = ingest_tuner_beat.gap == 1'b0 && ingest_all_timestamp == 64'(2 * Latency);
+    repeat (LATENCY) @(negedge clk);
+    first_ok = ingest_tuner_beat.gap == 1'b0 && ingest_all_timestamp == 64'(2 * LATENCY);
     for (int index = 0; index < NZC_BEAT_SAMPLES; index++) begin
       first_ok &= ingest_tuner_beat.smp[index].re == first_data[32*index+:16];
       first_ok &= ingest_tuner_beat.smp[index].im == first_data[32*index+16+:16];
@@ -570,7 +570,7 @@ module tb_ingest;
 
   // watchdog
   initial begin
-    repeat (WatchdogCycles) @(posedge clk);
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
     $display("NZC_RESULT FAIL %s watchdog", run_name);
     $finish;
   end

@@ -38,8 +38,8 @@ module tb_mf;
   import "DPI-C" function int mf_model_im(input int i);
   import "DPI-C" function int mf_model_gain();
 
-  localparam int unsigned MaxCarriers = 4;
-  localparam int unsigned Watchdog = 2_000_000;
+  localparam int unsigned MAX_CARRIERS = 4;
+  localparam int unsigned WATCHDOG = 2_000_000;
 
   logic clk;
   logic rst_n;
@@ -142,8 +142,8 @@ module tb_mf;
   assign rd_data = rd_pipe_data[2];
 
   // context bank model with optional double-bit errors on state reads
-  logic [63:0] cfg_mem[MaxCarriers][8];
-  logic [63:0] state_mem[MaxCarriers];
+  logic [63:0] cfg_mem[MAX_CARRIERS][8];
+  logic [63:0] state_mem[MAX_CARRIERS];
   logic [2:0] rsp_pipe_valid;
   logic [2:0] rsp_pipe_dbe;
   logic [63:0] rsp_pipe_data[3];
@@ -212,11 +212,11 @@ module tb_mf;
   expect_t pending_expect;
   expect_t current;
   logic current_valid;
-  int saved_expect[MaxCarriers][$];
-  logic owned[MaxCarriers];
-  int position[MaxCarriers];
-  logic need_fresh[MaxCarriers];
-  int job_count[MaxCarriers];
+  int saved_expect[MAX_CARRIERS][$];
+  logic owned[MAX_CARRIERS];
+  int position[MAX_CARRIERS];
+  logic need_fresh[MAX_CARRIERS];
+  int job_count[MAX_CARRIERS];
   int next_job;
   int idle;
   int busy;
@@ -414,7 +414,7 @@ module tb_mf;
   end
 
   initial begin
-    repeat (Watchdog) @(posedge clk);
+    repeat (WATCHDOG) @(posedge clk);
     $display("NZC_RESULT FAIL %s watchdog", run_name);
     $finish;
   end

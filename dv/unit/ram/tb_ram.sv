@@ -1,11 +1,11 @@
 module tb_ram;
 
-  localparam int unsigned Lanes = 6;
-  localparam int unsigned WatchdogCycles = 200000;
+  localparam int unsigned LANES = 6;
+  localparam int unsigned WATCHDOG_CYCLES = 200000;
 
   logic clk;
-  logic [Lanes-1:0] lane_done;
-  int lane_errors[Lanes];
+  logic [LANES-1:0] lane_done;
+  int lane_errors[LANES];
   string run_name = "ram";
 
   initial begin
@@ -114,7 +114,7 @@ module tb_ram;
     wait (&lane_done);
     flip_tests();
     total = 0;
-    for (int lane = 0; lane < Lanes; lane++) begin
+    for (int lane = 0; lane < LANES; lane++) begin
       total += lane_errors[lane];
     end
     $display("ram: %0d flop reads, %0d sbuf reads, %0d ctx reads checked", u_flop.reads_checked,
@@ -129,7 +129,7 @@ module tb_ram;
 
   // watchdog
   initial begin
-    repeat (WatchdogCycles) @(posedge clk);
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
     $display("NZC_RESULT FAIL %s watchdog", run_name);
     $finish;
   end

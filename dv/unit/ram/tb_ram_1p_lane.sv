@@ -8,11 +8,11 @@ module tb_ram_1p_lane #(
   output int   errors
 );
 
-  localparam int unsigned AddrW = $clog2(DEPTH);
+  localparam int unsigned ADDR_W = $clog2(DEPTH);
 
   logic ram_req;
   logic ram_we;
-  logic [AddrW-1:0] ram_addr;
+  logic [ADDR_W-1:0] ram_addr;
   logic [WIDTH-1:0] ram_wdata;
   logic [WIDTH-1:0] ram_rdata;
 
@@ -56,7 +56,7 @@ module tb_ram_1p_lane #(
     end
     ram_req = req;
     ram_we = we;
-    ram_addr = AddrW'(addr);
+    ram_addr = ADDR_W'(addr);
     ram_wdata = data;
     if (req && we) begin
       model[addr] = data;

@@ -8,13 +8,13 @@ module tb_ram_2p_lane #(
   output int   errors
 );
 
-  localparam int unsigned AddrW = $clog2(DEPTH);
+  localparam int unsigned ADDR_W = $clog2(DEPTH);
 
   logic wr_req;
-  logic [AddrW-1:0] wr_addr;
+  logic [ADDR_W-1:0] wr_addr;
   logic [WIDTH-1:0] wr_data;
   logic rd_req;
-  logic [AddrW-1:0] rd_addr;
+  logic [ADDR_W-1:0] rd_addr;
   logic [WIDTH-1:0] rd_data;
 
   logic [WIDTH-1:0] model[int unsigned];
@@ -59,10 +59,10 @@ module tb_ram_2p_lane #(
     end
     data = random_word();
     wr_req = write;
-    wr_addr = AddrW'(waddr);
+    wr_addr = ADDR_W'(waddr);
     wr_data = data;
     rd_req = read;
-    rd_addr = AddrW'(raddr);
+    rd_addr = ADDR_W'(raddr);
     if (read) begin
       expect_valid = model.exists(raddr);
       expect_data  = expect_valid ? model[raddr] : '0;

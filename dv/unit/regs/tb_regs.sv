@@ -16,20 +16,20 @@ module tb_regs;
   import "DPI-C" function int unsigned nzc_regs_mod_word();
   import "DPI-C" function int unsigned nzc_regs_cmd(input int which);
 
-  localparam int unsigned Carriers = 16;
-  localparam int unsigned Duts = 2;
-  localparam int unsigned Watchdog = 2000000;
+  localparam int unsigned CARRIERS = 16;
+  localparam int unsigned DUTS = 2;
+  localparam int unsigned WATCHDOG = 2000000;
 
   // access codes and scopes of the generated header
-  localparam int AccessRo = 0;
-  localparam int AccessRw = 1;
-  localparam int AccessWo = 2;
-  localparam int AccessW1c = 3;
-  localparam int AccessSh = 4;
-  localparam int AccessCmd = 5;
-  localparam int AccessCtx = 6;
-  localparam int ScopeGlobal = 0;
-  localparam int CondHasEq = 1;
+  localparam int ACCESS_RO = 0;
+  localparam int ACCESS_RW = 1;
+  localparam int ACCESS_WO = 2;
+  localparam int ACCESS_W1C = 3;
+  localparam int ACCESS_SH = 4;
+  localparam int ACCESS_CMD = 5;
+  localparam int ACCESS_CTX = 6;
+  localparam int SCOPE_GLOBAL = 0;
+  localparam int COND_HAS_EQ = 1;
 
   // register offsets used by the directed tests, taken from the header table by name
   int unsigned reg_offset[string];
@@ -50,58 +50,58 @@ module tb_regs;
   logic [31:0] prdata;
   logic pslverr;
 
-  logic [Duts-1:0] dut_psel;
-  logic [Duts-1:0] dut_pready;
-  logic [31:0] dut_prdata[Duts];
-  logic [Duts-1:0] dut_pslverr;
-  logic [Duts-1:0] irq;
-  logic [Duts-1:0] regs_all_clear;
-  nzc_ingest_cfg_t regs_ingest_cfg[Duts];
-  nzc_tuner_cfg_t [Carriers-1:0] regs_tuner_cfg[Duts];
-  logic [Carriers-1:0] regs_tuner_epoch[Duts];
-  nzc_buf_cfg_t [Carriers-1:0] regs_buf_cfg[Duts];
-  logic [Carriers-1:0] regs_buf_epoch[Duts];
-  nzc_sched_cfg_t regs_sched_cfg[Duts];
-  logic [Duts-1:0] regs_ctx_req_valid;
-  nzc_ctx_reg_req_t regs_ctx_req[Duts];
-  logic [Duts-1:0] ctx_regs_req_ready;
-  logic [Duts-1:0] ctx_regs_rsp_valid;
-  nzc_ctx_reg_rsp_t ctx_regs_rsp[Duts];
-  logic [Carriers-1:0] regs_ctx_flip[Duts];
-  logic [Carriers-1:0] ctx_regs_flip_done[Duts];
-  nzc_ring_cfg_t [Carriers-1:0] regs_dma_ring[Duts];
-  logic [Carriers-1:0][NZC_RING_IDX_W-1:0] regs_dma_rd_idx[Duts];
-  logic [Carriers-1:0] regs_dma_start[Duts];
-  logic [Carriers-1:0] regs_dma_restart[Duts];
-  nzc_axi_cfg_t regs_dma_axi_cfg[Duts];
+  logic [DUTS-1:0] dut_psel;
+  logic [DUTS-1:0] dut_pready;
+  logic [31:0] dut_prdata[DUTS];
+  logic [DUTS-1:0] dut_pslverr;
+  logic [DUTS-1:0] irq;
+  logic [DUTS-1:0] regs_all_clear;
+  nzc_ingest_cfg_t regs_ingest_cfg[DUTS];
+  nzc_tuner_cfg_t [CARRIERS-1:0] regs_tuner_cfg[DUTS];
+  logic [CARRIERS-1:0] regs_tuner_epoch[DUTS];
+  nzc_buf_cfg_t [CARRIERS-1:0] regs_buf_cfg[DUTS];
+  logic [CARRIERS-1:0] regs_buf_epoch[DUTS];
+  nzc_sched_cfg_t regs_sched_cfg[DUTS];
+  logic [DUTS-1:0] regs_ctx_req_valid;
+  nzc_ctx_reg_req_t regs_ctx_req[DUTS];
+  logic [DUTS-1:0] ctx_regs_req_ready;
+  logic [DUTS-1:0] ctx_regs_rsp_valid;
+  nzc_ctx_reg_rsp_t ctx_regs_rsp[DUTS];
+  logic [CARRIERS-1:0] regs_ctx_flip[DUTS];
+  logic [CARRIERS-1:0] ctx_regs_flip_done[DUTS];
+  nzc_ring_cfg_t [CARRIERS-1:0] regs_dma_ring[DUTS];
+  logic [CARRIERS-1:0][NZC_RING_IDX_W-1:0] regs_dma_rd_idx[DUTS];
+  logic [CARRIERS-1:0] regs_dma_start[DUTS];
+  logic [CARRIERS-1:0] regs_dma_restart[DUTS];
+  nzc_axi_cfg_t regs_dma_axi_cfg[DUTS];
 
   // unit status driven by the testbench
   nzc_ingest_stat_t ingest_regs_stat;
   logic ingest_regs_gap;
   logic [NZC_SAT_W-1:0] ingest_regs_sat;
   logic [NZC_TS_W-1:0] ingest_all_timestamp;
-  nzc_tuner_stat_t [Carriers-1:0] tuner_regs_stat;
-  logic [Carriers-1:0][NZC_SAT_W-1:0] tuner_regs_sat;
-  nzc_buf_stat_t [Carriers-1:0] buf_regs_stat;
-  logic [Carriers-1:0] buf_regs_overflow;
+  nzc_tuner_stat_t [CARRIERS-1:0] tuner_regs_stat;
+  logic [CARRIERS-1:0][NZC_SAT_W-1:0] tuner_regs_sat;
+  nzc_buf_stat_t [CARRIERS-1:0] buf_regs_stat;
+  logic [CARRIERS-1:0] buf_regs_overflow;
   nzc_sched_stat_t sched_regs_stat;
-  logic [Carriers-1:0][NZC_COUNT_W-1:0] sched_regs_jobs;
+  logic [CARRIERS-1:0][NZC_COUNT_W-1:0] sched_regs_jobs;
   logic sched_regs_overrun;
-  logic [Carriers-1:0] ctx_regs_cfg_error;
-  nzc_ctx_stat_t [Carriers-1:0] ctx_regs_stat;
+  logic [CARRIERS-1:0] ctx_regs_cfg_error;
+  nzc_ctx_stat_t [CARRIERS-1:0] ctx_regs_stat;
   logic ctx_all_ready;
   logic [NZC_NUM_ENGINES-1:0] engine_regs_status_valid;
   nzc_eng_status_t [NZC_NUM_ENGINES-1:0] engine_regs_status;
   logic [NZC_NUM_ENGINES-1:0][NZC_SAT_SOURCES-1:0][NZC_SAT_W-1:0] engine_regs_sat;
-  nzc_dma_stat_t [Carriers-1:0] dma_regs_stat;
-  logic [Carriers-1:0] dma_regs_error;
-  logic [Carriers-1:0] dma_regs_frame;
+  nzc_dma_stat_t [CARRIERS-1:0] dma_regs_stat;
+  logic [CARRIERS-1:0] dma_regs_error;
+  logic [CARRIERS-1:0] dma_regs_frame;
 
-  for (genvar dut = 0; dut < Duts; dut++) begin : g_dut
+  for (genvar dut = 0; dut < DUTS; dut++) begin : g_dut
     assign dut_psel[dut] = psel && dut_sel == dut;
 
     nzc_regs #(
-      .NZC_NUM_CARRIERS(Carriers),
+      .NZC_NUM_CARRIERS(CARRIERS),
       .NZC_HAS_EQ      (dut == 0),
       .NZC_HAS_OQPSK   (dut == 0)
     ) u_regs (
@@ -160,7 +160,7 @@ module tb_regs;
     );
 
     tb_regs_ctx #(
-      .Carriers(Carriers)
+      .CARRIERS(CARRIERS)
     ) u_ctx (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -186,10 +186,10 @@ module tb_regs;
   int checks;
   int unsigned cycle;
   int idle_max = 2;
-  int epoch_pulses[Duts][Carriers];
-  int start_pulses[Duts][Carriers];
-  int restart_pulses[Duts][Carriers];
-  int clear_pulses[Duts];
+  int epoch_pulses[DUTS][CARRIERS];
+  int start_pulses[DUTS][CARRIERS];
+  int restart_pulses[DUTS][CARRIERS];
+  int clear_pulses[DUTS];
   logic [63:0] write_timestamp;
   bit checks_dummy;
 
@@ -210,7 +210,7 @@ module tb_regs;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     ingest_all_timestamp <= ingest_all_timestamp + 2;
-    if (cycle > Watchdog) begin
+    if (cycle > WATCHDOG) begin
       $display("NZC_RESULT FAIL %s watchdog", run_name);
       $finish;
     end
@@ -218,7 +218,7 @@ module tb_regs;
 
   // apb protocol monitor and pulse counters
   always @(posedge clk) begin
-    for (int d = 0; d < Duts; d++) begin
+    for (int d = 0; d < DUTS; d++) begin
       if (dut_pready[d] && !(dut_psel[d] && penable)) begin
         fail($sformatf("dut %0d: pready outside an access phase", d));
       end
@@ -226,7 +226,7 @@ module tb_regs;
         fail($sformatf("dut %0d: pready in reset", d));
       end
       if (rst_n) begin
-        for (int c = 0; c < Carriers; c++) begin
+        for (int c = 0; c < CARRIERS; c++) begin
           epoch_pulses[d][c] += int'(regs_tuner_epoch[d][c]);
           start_pulses[d][c] += int'(regs_dma_start[d][c]);
           restart_pulses[d][c] += int'(regs_dma_restart[d][c]);
@@ -376,13 +376,13 @@ module tb_regs;
       for (int i = 0; i < count; i++) begin
         nzc_regs_entry(i, scope, offset, access, reset, mask, cond);
         carriers.delete();
-        if (scope == ScopeGlobal) begin
+        if (scope == SCOPE_GLOBAL) begin
           carriers.push_back(-1);
           described_global[offset/4] = 1'b1;
         end else begin
           carriers.push_back(0);
-          carriers.push_back($urandom_range(1, Carriers - 2));
-          carriers.push_back(Carriers - 1);
+          carriers.push_back($urandom_range(1, CARRIERS - 2));
+          carriers.push_back(CARRIERS - 1);
           described_carrier[offset/4] = 1'b1;
         end
         foreach (carriers[k]) begin
@@ -400,14 +400,14 @@ module tb_regs;
           end
           pattern = $urandom;
           case (access)
-            AccessRo: begin
+            ACCESS_RO: begin
               rd(addr, prior, err);
               wr(addr, ~prior, err);
               check(err, {what, ": write to a read-only register accepted"});
               rd(addr, data, err);
               check(!err && data === prior, {what, ": read-only register changed"});
             end
-            AccessRw, AccessSh, AccessCtx: begin
+            ACCESS_RW, ACCESS_SH, ACCESS_CTX: begin
               logic [ 3:0] strb;
               logic [31:0] merged;
               rd(addr, prior, err);
@@ -425,17 +425,17 @@ module tb_regs;
               expect_read(addr, merged & mask, {what, " after a strobed write"});
               wr(addr, prior, err);
             end
-            AccessW1c: begin
+            ACCESS_W1C: begin
               wr(addr, '1, err);
               check(!err, {what, ": write 1 to clear refused"});
               expect_read(addr, 32'(reset), what);
             end
-            AccessWo: begin
+            ACCESS_WO: begin
               wr(addr, '0, err);
               check(!err, {what, ": write refused"});
               expect_read(addr, '0, what);
             end
-            AccessCmd: begin
+            ACCESS_CMD: begin
               wr(addr, '0, err);
               check(err, {what, ": command NONE accepted"});
               expect_read(addr, '0, what);
@@ -467,7 +467,7 @@ module tb_regs;
         check(err, $sformatf("context offset %h not described but answered", index * 4));
       end
     end
-    rd(16'(nzc_regs_carrier_base(Carriers)), data, err);
+    rd(16'(nzc_regs_carrier_base(CARRIERS)), data, err);
     check(err, "carrier window beyond the last carrier answered");
 
     // the lean build refuses the EQ bank
@@ -476,7 +476,7 @@ module tb_regs;
     dut_sel = 1;
     for (int i = 0; i < count; i++) begin
       nzc_regs_entry(i, scope, offset, access, reset, mask, cond);
-      if (cond == CondHasEq && $urandom_range(7) == 0) begin
+      if (cond == COND_HAS_EQ && $urandom_range(7) == 0) begin
         rd(16'(nzc_regs_carrier_base(1) + offset), data, err);
         check(err, $sformatf("lean build answered %s", nzc_regs_name(i)));
       end
@@ -795,7 +795,7 @@ module tb_regs;
     end
     for (int n = 0; n < 200; n++) begin
       ingest_regs_sat <= 4'($urandom_range(15));
-      for (int c = 0; c < Carriers; c++) begin
+      for (int c = 0; c < CARRIERS; c++) begin
         tuner_regs_sat[c] <= 4'($urandom_range(3) == 0 ? $urandom_range(15) : 0);
       end
       for (int e = 0; e < NZC_NUM_ENGINES; e++) begin
@@ -805,7 +805,7 @@ module tb_regs;
       end
       @(posedge clk);
       expected[NZC_SAT_INGEST] += ingest_regs_sat;
-      for (int c = 0; c < Carriers; c++) begin
+      for (int c = 0; c < CARRIERS; c++) begin
         expected[NZC_SAT_TUNER] += tuner_regs_sat[c];
       end
       for (int e = 0; e < NZC_NUM_ENGINES; e++) begin
@@ -907,13 +907,13 @@ module tb_regs;
     for (int pass = 0; pass < 2; pass++) begin
       for (int i = 0; i < 64; i++) begin
         values[i] = $urandom;
-        wr(16'(nzc_regs_carrier_base(i % Carriers) + 32'h400 + i * 8), values[i], err);
+        wr(16'(nzc_regs_carrier_base(i % CARRIERS) + 32'h400 + i * 8), values[i], err);
         check(!err, "context write");
-        wr(16'(nzc_regs_carrier_base(i % Carriers)), values[i], err);
+        wr(16'(nzc_regs_carrier_base(i % CARRIERS)), values[i], err);
         check(!err, "flop write");
       end
       for (int i = 0; i < 64; i++) begin
-        expect_read(16'(nzc_regs_carrier_base(i % Carriers) + 32'h400 + i * 8), values[i],
+        expect_read(16'(nzc_regs_carrier_base(i % CARRIERS) + 32'h400 + i * 8), values[i],
                     "context word");
       end
       idle_max = 3;

@@ -1,7 +1,7 @@
 module tb_regs_ctx
   import nzc_pkg::*;
 #(
-  parameter int unsigned Carriers = 16
+  parameter int unsigned CARRIERS = 16
 ) (
   input  logic                            clk,
   input  logic                            rst_n,
@@ -10,12 +10,12 @@ module tb_regs_ctx
   output logic                            ctx_regs_req_ready,
   output logic                            ctx_regs_rsp_valid,
   output nzc_ctx_reg_rsp_t                ctx_regs_rsp,
-  input  logic             [Carriers-1:0] regs_ctx_flip,
-  output logic             [Carriers-1:0] ctx_regs_flip_done
+  input  logic             [CARRIERS-1:0] regs_ctx_flip,
+  output logic             [CARRIERS-1:0] ctx_regs_flip_done
 );
 
-  logic [63:0] shadow[Carriers][NZC_CTX_BANKS][16];
-  bit hold[Carriers];
+  logic [63:0] shadow[CARRIERS][NZC_CTX_BANKS][16];
+  bit hold[CARRIERS];
   int max_delay = 6;
   int flip_delay = 20;
   int requests;
@@ -23,11 +23,11 @@ module tb_regs_ctx
   bit busy;
   int countdown;
   nzc_ctx_reg_rsp_t pending_rsp;
-  int flip_count[Carriers];
-  int flips_seen[Carriers];
+  int flip_count[CARRIERS];
+  int flips_seen[CARRIERS];
 
   initial begin
-    for (int c = 0; c < Carriers; c++) begin
+    for (int c = 0; c < CARRIERS; c++) begin
       for (int b = 0; b < NZC_CTX_BANKS; b++) begin
         for (int w = 0; w < 16; w++) begin
           shadow[c][b][w] = '0;
@@ -80,12 +80,12 @@ module tb_regs_ctx
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx_regs_flip_done <= '0;
-      for (int c = 0; c < Carriers; c++) begin
+      for (int c = 0; c < CARRIERS; c++) begin
         flip_count[c] = 0;
       end
     end else begin
       ctx_regs_flip_done <= '0;
-      for (int c = 0; c < Carriers; c++) begin
+      for (int c = 0; c < CARRIERS; c++) begin
         if (!regs_ctx_flip[c] || ctx_regs_flip_done[c]) begin
           flip_count[c] = 0;
         end else if (!hold[c]) begin

@@ -1,12 +1,12 @@
 module tb_sched;
   import nzc_pkg::*;
 
-  localparam int unsigned Carriers = 16;
-  localparam int unsigned Engines = NZC_NUM_ENGINES;
-  localparam int unsigned Levels = $clog2(Carriers);
-  localparam int unsigned WindowBase = 10;
-  localparam int unsigned History = 8;
-  localparam longint unsigned WatchdogCycles = 4_000_000;
+  localparam int unsigned CARRIERS = 16;
+  localparam int unsigned ENGINES = NZC_NUM_ENGINES;
+  localparam int unsigned LEVELS = $clog2(CARRIERS);
+  localparam int unsigned WINDOW_BASE = 10;
+  localparam int unsigned HISTORY = 8;
+  localparam longint unsigned WATCHDOG_CYCLES = 4_000_000;
 
   logic clk;
   logic rst_n;
@@ -16,26 +16,26 @@ module tb_sched;
   int unsigned errors;
   longint unsigned max_cycles;
 
-  logic [Carriers-1:0] ready;
-  logic [Carriers-1:0][NZC_AGE_W-1:0] age;
+  logic [CARRIERS-1:0] ready;
+  logic [CARRIERS-1:0][NZC_AGE_W-1:0] age;
   logic [NZC_TS_W-1:0] timestamp;
-  logic [Engines-1:0] start;
-  logic [Engines-1:0] busy;
-  logic [Engines-1:0] release_valid;
-  logic [Engines-1:0][NZC_CARRIER_W-1:0] release_carrier;
-  logic [Engines-1:0] room;
+  logic [ENGINES-1:0] start;
+  logic [ENGINES-1:0] busy;
+  logic [ENGINES-1:0] release_valid;
+  logic [ENGINES-1:0][NZC_CARRIER_W-1:0] release_carrier;
+  logic [ENGINES-1:0] room;
   logic ctx_ready;
   nzc_sched_cfg_t cfg;
   logic clear;
   logic grant_valid;
   nzc_grant_t grant;
   nzc_sched_stat_t stat;
-  logic [Carriers-1:0][NZC_COUNT_W-1:0] jobs;
+  logic [CARRIERS-1:0][NZC_COUNT_W-1:0] jobs;
   logic overrun;
 
   nzc_sched #(
-      .NZC_NUM_CARRIERS    (Carriers),
-      .NZC_WINDOW_BASE_LOG2(WindowBase)
+      .NZC_NUM_CARRIERS    (CARRIERS),
+      .NZC_WINDOW_BASE_LOG2(WINDOW_BASE)
   ) u_dut (
       .clk                         (clk),
       .rst_n                       (rst_n),
@@ -63,46 +63,46 @@ module tb_sched;
   end
 
   // buffer side: one job per carrier at a time
-  longint unsigned next_data[Carriers];
-  longint unsigned period[Carriers];
-  int unsigned backlog[Carriers];
-  int unsigned max_backlog[Carriers];
-  bit in_flight[Carriers];
-  longint unsigned ready_at[Carriers];
-  bit active[Carriers];
-  bit drop_ready[Carriers];
+  longint unsigned next_data[CARRIERS];
+  longint unsigned period[CARRIERS];
+  int unsigned backlog[CARRIERS];
+  int unsigned max_backlog[CARRIERS];
+  bit in_flight[CARRIERS];
+  longint unsigned ready_at[CARRIERS];
+  bit active[CARRIERS];
+  bit drop_ready[CARRIERS];
 
   // engines
-  bit queued[Engines];
-  longint unsigned queued_at[Engines];
-  int unsigned queued_carrier[Engines];
-  bit running[Engines];
-  int unsigned running_carrier[Engines];
-  longint unsigned end_at[Engines];
+  bit queued[ENGINES];
+  longint unsigned queued_at[ENGINES];
+  int unsigned queued_carrier[ENGINES];
+  bit running[ENGINES];
+  int unsigned running_carrier[ENGINES];
+  longint unsigned end_at[ENGINES];
   int unsigned release_delay;
   int unsigned slot;
   int unsigned long_every;
-  longint unsigned pending_release_at[Engines][$];
-  int unsigned pending_release_carrier[Engines][$];
+  longint unsigned pending_release_at[ENGINES][$];
+  int unsigned pending_release_carrier[ENGINES][$];
 
   // grant-order model, written from the specification
-  bit snap_eligible[History][Carriers];
-  logic [NZC_AGE_W-1:0] snap_key[History][Carriers];
-  bit m_owned[Carriers];
-  bit m_queued[Engines];
+  bit snap_eligible[HISTORY][CARRIERS];
+  logic [NZC_AGE_W-1:0] snap_key[HISTORY][CARRIERS];
+  bit m_owned[CARRIERS];
+  bit m_queued[ENGINES];
   bit m_grant_valid;
   int unsigned m_grant_engine;
   int unsigned m_grant_carrier;
-  bit m_ready_prev[Carriers];
-  longint unsigned m_rise[Carriers];
-  longint unsigned m_jobs[Carriers];
+  bit m_ready_prev[CARRIERS];
+  longint unsigned m_rise[CARRIERS];
+  longint unsigned m_jobs[CARRIERS];
   longint unsigned m_longest;
   longint unsigned m_late;
   longint unsigned m_long;
-  int unsigned m_run[Engines];
+  int unsigned m_run[ENGINES];
   longint unsigned m_window_pos;
-  longint unsigned m_busy_count[Engines];
-  longint unsigned m_busy_pub[Engines];
+  longint unsigned m_busy_count[ENGINES];
+  longint unsigned m_busy_pub[ENGINES];
   longint unsigned m_window_pub;
   bit m_overrun;
   bit m_wait_pending;
@@ -154,7 +154,7 @@ module tb_sched;
            m_busy_pub[1]
            ));
     end
-    for (int unsigned c = 0; c < Carriers; c++) begin
+    for (int unsigned c = 0; c < CARRIERS; c++) begin
       if (jobs[c] !== 32'(m_jobs[c]))
         fail($sformatf("jobs[%0d] %0d, model %0d", c, jobs[c], m_jobs[c]));
     end
@@ -175,17 +175,17 @@ module tb_sched;
 
     now = timestamp[31:0];
 
-    // oldest eligible job of the snapshot taken Levels + 1 cycles ago
+    // oldest eligible job of the snapshot taken LEVELS + 1 cycles ago
     winner = -1;
     best = 0;
-    for (int c = 0; c < Carriers; c++) begin
-      if (snap_eligible[Levels][c] && (winner < 0 || snap_key[Levels][c] > best)) begin
+    for (int c = 0; c < CARRIERS; c++) begin
+      if (snap_eligible[LEVELS][c] && (winner < 0 || snap_key[LEVELS][c] > best)) begin
         winner = c;
-        best   = snap_key[Levels][c];
+        best   = snap_key[LEVELS][c];
       end
     end
     engine = -1;
-    for (int e = Engines - 1; e >= 0; e--) begin
+    for (int e = ENGINES - 1; e >= 0; e--) begin
       if (!m_queued[e] && room[e] && ctx_ready) engine = e;
     end
     fire = winner >= 0 && engine >= 0 && !m_owned[winner] && ready[winner];
@@ -206,7 +206,7 @@ module tb_sched;
       if (m_jobs[m_grant_carrier] != 32'hffff_ffff) m_jobs[m_grant_carrier]++;
     end
     long_job = 0;
-    for (int unsigned e = 0; e < Engines; e++) begin
+    for (int unsigned e = 0; e < ENGINES; e++) begin
       if (busy[e] && !start[e] && m_run[e] == NZC_JOB_CYCLES) begin
         long_job = 1;
         m_long++;
@@ -215,28 +215,28 @@ module tb_sched;
       else if (busy[e]) m_run[e]++;
       else m_run[e] = 0;
     end
-    window_log2 = WindowBase + cfg.window_log2;
+    window_log2 = WINDOW_BASE + cfg.window_log2;
     if (window_log2 > 31) window_log2 = 31;
     window_last = (64'd1 << window_log2) - 1;
     if (m_window_pos >= window_last) begin
       m_window_pub = m_window_pos + 1;
-      for (int unsigned e = 0; e < Engines; e++) begin
+      for (int unsigned e = 0; e < ENGINES; e++) begin
         m_busy_pub[e]   = m_busy_count[e] + busy[e];
         m_busy_count[e] = 0;
       end
       m_window_pos = 0;
     end else begin
       m_window_pos++;
-      for (int unsigned e = 0; e < Engines; e++) m_busy_count[e] += busy[e];
+      for (int unsigned e = 0; e < ENGINES; e++) m_busy_count[e] += busy[e];
     end
     if (clear) begin
       m_longest = 0;
       m_late = 0;
       m_long = 0;
-      for (int unsigned c = 0; c < Carriers; c++) m_jobs[c] = 0;
+      for (int unsigned c = 0; c < CARRIERS; c++) m_jobs[c] = 0;
       m_window_pos = 0;
       m_window_pub = 0;
-      for (int unsigned e = 0; e < Engines; e++) begin
+      for (int unsigned e = 0; e < ENGINES; e++) begin
         m_busy_count[e] = 0;
         m_busy_pub[e]   = 0;
       end
@@ -244,22 +244,22 @@ module tb_sched;
     m_overrun = late || long_job;
 
     // wait starts in the first cycle ready is high
-    for (int unsigned c = 0; c < Carriers; c++) begin
+    for (int unsigned c = 0; c < CARRIERS; c++) begin
       if (ready[c] && !m_ready_prev[c]) m_rise[c] = cycle;
       m_ready_prev[c] = ready[c];
     end
 
     // snapshot of this cycle, then ownership and queues
-    for (int h = History - 1; h > 0; h--) begin
+    for (int h = HISTORY - 1; h > 0; h--) begin
       snap_eligible[h] = snap_eligible[h-1];
       snap_key[h] = snap_key[h-1];
     end
-    for (int unsigned c = 0; c < Carriers; c++) begin
+    for (int unsigned c = 0; c < CARRIERS; c++) begin
       snap_eligible[0][c] = ready[c] && !m_owned[c];
       snap_key[0][c] = now - age[c];
     end
-    for (int unsigned e = 0; e < Engines; e++) begin
-      for (int unsigned c = 0; c < Carriers; c++) begin
+    for (int unsigned e = 0; e < ENGINES; e++) begin
+      for (int unsigned c = 0; c < CARRIERS; c++) begin
         if (release_valid[e] && release_carrier[e] == NZC_CARRIER_W'(c)) m_owned[c] = 0;
       end
       if (start[e]) m_queued[e] = 0;
@@ -277,7 +277,7 @@ module tb_sched;
 
   // the buffer offers the oldest unserved job of a carrier when it has none in flight
   function automatic void drive_buffer();
-    for (int unsigned c = 0; c < Carriers; c++) begin
+    for (int unsigned c = 0; c < CARRIERS; c++) begin
       if (!active[c]) continue;
       while (cycle >= next_data[c]) begin
         backlog[c]++;
@@ -302,7 +302,7 @@ module tb_sched;
   endfunction
 
   function automatic void run_engines();
-    for (int unsigned e = 0; e < Engines; e++) begin
+    for (int unsigned e = 0; e < ENGINES; e++) begin
       start[e] = 1'b0;
       release_valid[e] = 1'b0;
       release_carrier[e] = '0;
@@ -337,7 +337,7 @@ module tb_sched;
 
   function automatic void take_grant();
     // ready falls in the cycle after the grant
-    for (int unsigned c = 0; c < Carriers; c++) begin
+    for (int unsigned c = 0; c < CARRIERS; c++) begin
       if (drop_ready[c]) ready[c] = 1'b0;
       drop_ready[c] = 0;
     end
@@ -352,7 +352,7 @@ module tb_sched;
       queued[grant.engine] = 1;
       queued_at[grant.engine] = cycle;
       queued_carrier[grant.engine] = c;
-      for (int unsigned other = 0; other < Carriers; other++) begin
+      for (int unsigned other = 0; other < CARRIERS; other++) begin
         if (other != c && ready[other] && $signed(age[other] - age[c]) < 0) order_checks++;
         if (other != c && ready[other] && age[other] == age[c]) tie_grants++;
       end
@@ -363,7 +363,7 @@ module tb_sched;
     clear = 1'b0;
     case (test)
       "random", "ties": begin
-        for (int unsigned e = 0; e < Engines; e++) begin
+        for (int unsigned e = 0; e < ENGINES; e++) begin
           if ($urandom_range(0, 99) == 0) room[e] = !room[e];
           if (!room[e] && $urandom_range(0, 199) == 0) room[e] = 1'b1;
         end
@@ -388,7 +388,7 @@ module tb_sched;
     release_delay = 120;
     long_every = 0;
     max_cycles = 400_000;
-    for (int unsigned c = 0; c < Carriers; c++) begin
+    for (int unsigned c = 0; c < CARRIERS; c++) begin
       active[c] = 1;
       backlog[c] = 0;
       max_backlog[c] = 0;
@@ -401,12 +401,12 @@ module tb_sched;
       m_ready_prev[c] = 0;
       m_rise[c] = 0;
       m_jobs[c] = 0;
-      for (int h = 0; h < History; h++) begin
+      for (int h = 0; h < HISTORY; h++) begin
         snap_eligible[h][c] = 0;
         snap_key[h][c] = 0;
       end
     end
-    for (int unsigned e = 0; e < Engines; e++) begin
+    for (int unsigned e = 0; e < ENGINES; e++) begin
       queued[e] = 0;
       running[e] = 0;
       m_queued[e] = 0;
@@ -425,12 +425,12 @@ module tb_sched;
     case (test)
       "random", "ties": begin
         // random periods within the 90% budget
-        for (int unsigned c = 0; c < Carriers; c++) period[c] = 64'($urandom_range(5200, 30000));
+        for (int unsigned c = 0; c < CARRIERS; c++) period[c] = 64'($urandom_range(5200, 30000));
         long_every = 50;
       end
       "r8": begin
         // 7 carriers at 50 Msym/s and 9 at 1.111 Msym/s: 256 symbols a job
-        for (int unsigned c = 0; c < Carriers; c++) begin
+        for (int unsigned c = 0; c < CARRIERS; c++) begin
           period[c] = c < 7 ? 64'd2304 : 64'd103_680;
           next_data[c] = 64'($urandom_range(200, 3000)) +
               (c < 7 ? 0 : 64'($urandom_range(0, 100_000)));
@@ -440,13 +440,13 @@ module tb_sched;
         cfg.window_log2 = 4'd10;
       end
       "occupancy": begin
-        for (int unsigned c = 0; c < Carriers; c++) period[c] = 64'($urandom_range(3000, 30000));
+        for (int unsigned c = 0; c < CARRIERS; c++) period[c] = 64'($urandom_range(3000, 30000));
         cfg.window_log2 = 4'd3;
         max_cycles = 200_000;
       end
       "overrun": begin
         long_every = 20;
-        for (int unsigned c = 0; c < Carriers; c++) period[c] = 64'($urandom_range(4000, 6000));
+        for (int unsigned c = 0; c < CARRIERS; c++) period[c] = 64'($urandom_range(4000, 6000));
         max_cycles = 200_000;
       end
       default: begin
@@ -478,7 +478,7 @@ module tb_sched;
     rst_n = 1'b1;
 
     // the first cycle out of reset is model cycle 0
-    while (cycle < max_cycles && cycle < WatchdogCycles) begin
+    while (cycle < max_cycles && cycle < WATCHDOG_CYCLES) begin
       if (cycle != 0) @(negedge clk);
       check_outputs();
       take_grant();
@@ -494,13 +494,13 @@ module tb_sched;
     begin
       longint unsigned worst;
       worst = 0;
-      for (int unsigned c = 0; c < Carriers; c++)
+      for (int unsigned c = 0; c < CARRIERS; c++)
       if (max_backlog[c] > worst) worst = max_backlog[c];
       $display(
           "grants %0d, older jobs passed over at grant %0d, longest wait %0d, late %0d, long %0d, busy %0d/%0d of %0d, worst backlog %0d jobs",
           grants_seen, order_checks, stat.longest_wait, stat.late_grants, stat.long_jobs,
           stat.busy[0], stat.busy[1], stat.window_count, worst);
-      for (int unsigned c = 0; c < Carriers; c++) begin
+      for (int unsigned c = 0; c < CARRIERS; c++) begin
         if (test == "r8") begin
           $display("carrier %0d: jobs %0d, backlog max %0d", c, jobs[c], max_backlog[c]);
         end
@@ -512,7 +512,7 @@ module tb_sched;
           if (grants_seen < 200 || tie_grants < 20) fail("too few grants on tied ages");
         end
         "r8": begin
-          for (int unsigned c = 0; c < Carriers; c++) begin
+          for (int unsigned c = 0; c < CARRIERS; c++) begin
             // no starvation: every carrier keeps up with its own data
             if (max_backlog[c] > 4)
               fail($sformatf("carrier %0d fell %0d jobs behind", c, max_backlog[c]));
@@ -521,7 +521,7 @@ module tb_sched;
           if (stat.window_count == 0) fail("no occupancy window completed");
         end
         "occupancy": begin
-          if (stat.window_count != 32'd1 << (WindowBase + 3)) fail("window length");
+          if (stat.window_count != 32'd1 << (WINDOW_BASE + 3)) fail("window length");
           if (stat.busy[0] == 0 || stat.busy[1] == 0) fail("no busy cycles counted");
         end
         "overrun": begin
@@ -534,7 +534,7 @@ module tb_sched;
         default:  ;
       endcase
     end
-    if (cycle >= WatchdogCycles) fail("watchdog");
+    if (cycle >= WATCHDOG_CYCLES) fail("watchdog");
     if (errors == 0) $display("NZC_RESULT PASS %s", run_name);
     else $display("NZC_RESULT FAIL %s %0d errors", run_name, errors);
     $finish;

@@ -3,8 +3,8 @@ module tb_secded;
   import "DPI-C" function byte unsigned nzc_hsiao_check(longint unsigned data);
   import "DPI-C" function byte unsigned nzc_hsiao_syndrome(int index);
 
-  localparam int unsigned CodeW = 72;
-  localparam int unsigned RandomWords = 64;
+  localparam int unsigned CODE_W = 72;
+  localparam int unsigned RANDOM_WORDS = 64;
 
   logic [63:0] enc_data;
   logic [71:0] enc_code;
@@ -61,7 +61,7 @@ module tb_secded;
     end
 
     // every single-bit error
-    for (int first = 0; first < CodeW; first++) begin
+    for (int first = 0; first < CODE_W; first++) begin
       dec_code = code ^ (72'd1 << first);
       expected_syndrome = 8'(nzc_hsiao_syndrome(first));
       #1;
@@ -82,8 +82,8 @@ module tb_secded;
     end
 
     // every double-bit error
-    for (int first = 0; first < CodeW; first++) begin
-      for (int second = first + 1; second < CodeW; second++) begin
+    for (int first = 0; first < CODE_W; first++) begin
+      for (int second = first + 1; second < CODE_W; second++) begin
         dec_code = code ^ (72'd1 << first) ^ (72'd1 << second);
         expected_syndrome = 8'(nzc_hsiao_syndrome(first)) ^ 8'(nzc_hsiao_syndrome(second));
         #1;
@@ -113,7 +113,7 @@ module tb_secded;
     void'($value$plusargs("seed=%d", seed));
     words.push_back('0);
     words.push_back('1);
-    for (int index = 0; index < RandomWords; index++) begin
+    for (int index = 0; index < RANDOM_WORDS; index++) begin
       words.push_back({$urandom(seed + 2 * index), $urandom(seed + 2 * index + 1)});
     end
     foreach (words[index]) begin

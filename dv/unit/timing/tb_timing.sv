@@ -59,8 +59,8 @@ module tb_timing;
     input longint base
   );
 
-  localparam int unsigned MaxCarriers = 4;
-  localparam int unsigned Watchdog = 5_000_000;
+  localparam int unsigned MAX_CARRIERS = 4;
+  localparam int unsigned WATCHDOG = 5_000_000;
 
   logic clk;
   logic rst_n;
@@ -131,8 +131,8 @@ module tb_timing;
   // run parameters
   int jobs;
   int carriers;
-  real sps[MaxCarriers];
-  real ppm[MaxCarriers];
+  real sps[MAX_CARRIERS];
+  real ppm[MAX_CARRIERS];
   real esn0;
   int r5;
   int close_every;
@@ -141,8 +141,8 @@ module tb_timing;
   string run_name;
 
   // context bank model
-  logic [63:0] cfg_mem[MaxCarriers][2];
-  logic [63:0] state_mem[MaxCarriers][3];
+  logic [63:0] cfg_mem[MAX_CARRIERS][2];
+  logic [63:0] state_mem[MAX_CARRIERS][3];
   logic [2:0] rsp_pipe_valid;
   logic [2:0] rsp_pipe_dbe;
   logic inject_dbe;
@@ -208,11 +208,11 @@ module tb_timing;
   assign modulation = oqpsk != 0 ? NZC_MOD_OQPSK : NZC_MOD_QPSK;
 
   // offset-qpsk: the feedback of the I centre k arrives 16 cycles after output k
-  localparam int unsigned ErrDelay = 16;
+  localparam int unsigned ERR_DELAY = 16;
   logic err_valid;
   nzc_timing_fb_t err;
-  logic [ErrDelay-1:0] err_pipe_valid;
-  nzc_timing_fb_t err_pipe[ErrDelay];
+  logic [ERR_DELAY-1:0] err_pipe_valid;
+  nzc_timing_fb_t err_pipe[ERR_DELAY];
   int err_k;
 
   always @(posedge clk) begin
@@ -220,8 +220,8 @@ module tb_timing;
       err_pipe_valid <= '0;
       err_k <= 0;
     end else begin
-      err_pipe_valid <= {err_pipe_valid[ErrDelay-2:0], 1'b0};
-      for (int stage = 1; stage < ErrDelay; stage++) err_pipe[stage] <= err_pipe[stage-1];
+      err_pipe_valid <= {err_pipe_valid[ERR_DELAY-2:0], 1'b0};
+      for (int stage = 1; stage < ERR_DELAY; stage++) err_pipe[stage] <= err_pipe[stage-1];
       if (out_valid && out_sample.tok) begin
         err_k <= 0;
       end else if (out_valid && running.size() != 0) begin
@@ -238,8 +238,8 @@ module tb_timing;
     end
   end
 
-  assign err_valid = err_pipe_valid[ErrDelay-1];
-  assign err = err_pipe[ErrDelay-1];
+  assign err_valid = err_pipe_valid[ERR_DELAY-1];
+  assign err = err_pipe[ERR_DELAY-1];
   assign mf_lost = 1'b0;
 
   // engine slot emulation
@@ -277,11 +277,11 @@ module tb_timing;
   expect_t pending_expect;
   expect_t running[$];
   expect_t done_expect[$];
-  state_words_t saved_expect[MaxCarriers][$];
-  logic owned[MaxCarriers];
-  longint position[MaxCarriers];
-  logic need_fresh[MaxCarriers];
-  int job_count[MaxCarriers];
+  state_words_t saved_expect[MAX_CARRIERS][$];
+  logic owned[MAX_CARRIERS];
+  longint position[MAX_CARRIERS];
+  logic need_fresh[MAX_CARRIERS];
+  int job_count[MAX_CARRIERS];
   int adv_count[4];
   int total_errors;
   int lock_jobs;
@@ -546,7 +546,7 @@ module tb_timing;
 
   // watchdog
   initial begin
-    repeat (Watchdog) @(posedge clk);
+    repeat (WATCHDOG) @(posedge clk);
     $display("NZC_RESULT FAIL %s watchdog", run_name);
     $finish;
   end
