@@ -250,5 +250,4 @@ Targets not met or not run:
 - Mutant 30 survives (reason in `dv/known_issues.txt`): killed before the correlator was re-timed, it
   reads outside an array and is not proved. Mutants 3, 14, 26 and 34 survive their tests and are proved
   equivalent, the first three by miters with lemmas and 34 by eqy (`doc/verification.rst`, Mutants).
-- Local parameters use two naming conventions.
 - The frame-sync proof was written after the first directed tests of nzc_frame, not before them.
