@@ -195,6 +195,14 @@ Features not complete:
   against the carrier loop.
 - The engine model has no context-lost job, so after a double-bit context error the faulted carrier's
   engine output is checked by the specification's rules and the payload check, not bit for bit.
+- The carrier's decision-directed PLL and the equalizer's decision-directed update also run on
+  unique-word and pilot symbols, decided as points of the payload constellation. A BPSK symbol on the
+  real axis then gives a QPSK decision on a diagonal and a phase error of about 45 degrees of either
+  sign. The equalizer holds such updates (DD_GATE); the PLL takes them as jitter. The symbol positions
+  are known to nzc_frame only, and no feedback tells nzc_carrier which symbols are known.
+- In the engine-level testbench, records of a 50 Msym/s carrier with one halfband carry timestamps about
+  494 samples earlier than the testbench's expected first unique-word sample, so that testbench's
+  8PSK pilot run uses 25 Msym/s; whether the stamp or the expectation is wrong was not found.
 
 Tests that fail and stay in the suite (`dv/known_issues.txt`):
 
