@@ -17,6 +17,7 @@ VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wall", "-Wno-fatal",
     "--x-initial", "unique", "--x-assign", "unique", "-O2",
 ]
+LEVELS = ("O0", "O1", "O2")
 
 
 def optimization(level, make_jobs):
@@ -74,6 +75,16 @@ def expand(list_file, seen=None):
     return tokens
 
 
+def folder_level(test_dir):
+    # the first word of the folder's optimization file, O2 without one
+    path = test_dir / "optimization"
+    words = path.read_text().split() if path.exists() else []
+    level = words[0] if words else "O2"
+    if level not in LEVELS:
+        raise ValueError(f"{path.relative_to(ROOT)}: {level} is not one of {', '.join(LEVELS)}")
+    return level
+
+
 def run_timed(command, cwd, log, timeout=None, env=None):
     # wait4 gives the cpu time of the process tree, which stays meaningful on a loaded machine
     start = time.monotonic()
@@ -95,10 +106,11 @@ def run_timed(command, cwd, log, timeout=None, env=None):
 
 
 class Build:
-    def __init__(self, obj_dir, command):
+    def __init__(self, obj_dir, command, coverage):
         self.obj_dir = obj_dir
         self.command = command
         self.log = obj_dir / "build.log"
+        self.coverage = coverage
         self.status = None
         self.folders = []
 
@@ -167,22 +179,26 @@ class Suite:
     def plan(self, selections):
         builds = {}
         plan = []
-        extra = list(self.args.verilator_arg) + (COVERAGE_FLAGS if self.args.coverage else [])
         for test_dir, only in selections:
             runs = read_runs(test_dir, self.args.runs_file)
             if only:
                 runs = [run for run in runs if run[0] == only]
             if not runs:
                 continue
+
+            # a folder holding a file named nocoverage builds without coverage even under --coverage
+            coverage = self.args.coverage and not (test_dir / "nocoverage").exists()
+            extra = list(self.args.verilator_arg) + (COVERAGE_FLAGS if coverage else [])
+            level = self.args.opt or folder_level(test_dir)
             sources = expand("rtl/nzc_macros.f") + expand(str((test_dir / "sim.f").relative_to(ROOT)))
-            key = hashlib.sha1("\0".join(sources + extra).encode()).hexdigest()
+            key = hashlib.sha1("\0".join(sources + extra + [level]).encode()).hexdigest()
             name = f"{test_dir.parent.name}_{test_dir.name}"
             if key not in builds:
                 obj_dir = self.build_root / name
-                command = ["verilator", *VERILATOR_FLAGS, *optimization(self.args.opt, self.make_jobs()),
+                command = ["verilator", *VERILATOR_FLAGS, *optimization(level, self.make_jobs()),
                            *extra, "--Mdir", str(obj_dir), "-o", "sim",
                            "-f", "rtl/nzc_macros.f", "-f", str(test_dir / "sim.f")]
-                builds[key] = Build(obj_dir, command)
+                builds[key] = Build(obj_dir, command, coverage)
             build = builds[key]
             build.folders.append(test_dir)
             plan.append((test_dir, self.build_root / name, build, runs))
@@ -215,7 +231,7 @@ class Suite:
         run_dir.mkdir(parents=True, exist_ok=True)
         log = run_dir / f"{run_name}.log"
         seed = [] if any(arg.startswith("+verilator+seed+") for arg in plusargs) else ["+verilator+seed+1"]
-        coverage = [f"+verilator+coverage+file+{run_name}.cov.dat"] if self.args.coverage else []
+        coverage = [f"+verilator+coverage+file+{run_name}.cov.dat"] if build.coverage else []
         (run_dir / f"{run_name}.cov.dat").unlink(missing_ok=True)
         command = [str(build.obj_dir / "sim"), "+verilator+rand+reset+2", *seed, *coverage, *plusargs]
         env = dict(os.environ, NZC_BUILD=str(run_dir), NZC_ROOT=str(ROOT))
@@ -280,8 +296,8 @@ def main():
                         help="run list file in each folder, runs unless given")
     parser.add_argument("--coverage", action="store_true", help="line, branch and cover-point coverage")
     parser.add_argument("--verilator-arg", action="append", default=[])
-    parser.add_argument("--opt", default="O2", choices=["O0", "O1", "O2"],
-                        help="C++ optimization of the testbench build")
+    parser.add_argument("--opt", default="", choices=["", *LEVELS],
+                        help="C++ optimization of every testbench build, else the folder's optimization file or O2")
     parser.add_argument("--make-jobs", type=int, default=0,
                         help="compiler jobs of one build, from the core count and --jobs unless given")
     parser.add_argument("--stop-on-fail", action="store_true",
