@@ -915,13 +915,34 @@ check that cannot run counts as failed: a missing tool or file, a build error, a
 ``NZC_RESULT`` line, a crash, a wall-clock time-out and an undecided proof.
 
 CI must stay well inside 120 minutes on a machine of two cores. ``scripts/nzc_sim.py`` builds each
-testbench once per set of sources, so folders whose expanded ``sim.f`` lists the same files share one
-build. The no-equalizer folders dv/top/system, faults, reconfig and load (and load_long) bind the load
-cover checker alike and share one build, which the timing table shows as a single row naming the four
-folders. The runner keeps one worker per job, gives each testbench build the cores left over by the other
-workers (one compiler job each when ``JOBS`` equals the core count), builds the top-level testbenches
-first and schedules single runs rather than folders, longest first by the last timing table. It writes the
-wall-clock and processor time of every build and run to ``build/results/test_timing.tsv``.
+testbench once per set of sources and build options, so folders whose expanded ``sim.f`` lists the same
+files share one build. The no-equalizer folders dv/top/system, faults, reconfig and load (and load_long)
+bind the load cover checker alike and share one build, which the timing table shows as a single row naming
+the four folders. dv/top/default reads rtl/nzc.f, whose RTL holds the equalizer (NZC_HAS_EQ=1), so it keeps
+a build of its own. The runner keeps one worker per job, gives each testbench build the cores left over by
+the other workers (one compiler job each when ``JOBS`` equals the core count), builds the top-level
+testbenches first and schedules single runs rather than folders, longest first by the last timing table. It
+writes the wall-clock and processor time of every build and run to ``build/results/test_timing.tsv``.
+
+Build options
+~~~~~~~~~~~~~
+
+Two files in a test folder change its build. A file named ``nocoverage`` builds the folder without
+coverage under ``make test COVERAGE=1``, and a file named ``optimization`` builds it at the C++ level named
+by its first word (O0, O1 or O2) unless ``nzc_sim.py --opt`` sets one level for every build, as
+``make mutants`` does.
+
+Coverage is counted over the unit folders, dv/top/default and the no-equalizer folders. dv/top/lean,
+no_oqpsk, engine_model and engine_model_eq hold a ``nocoverage`` file. Their RTL is reached by the counted
+folders, and their builds are the largest that coverage does not need. dv/top/lean took 316 s of processor
+time to build without coverage and 542 s with it (two builds started together, two compiler jobs each, at
+a load average of 8 to 21).
+
+The unit folders whose runs took at most 3 s of processor time at ``-O2`` in the timing table hold an
+``optimization`` file that names O0: carrier, ctx, dma, eq, fifo, frame, ingest, mf, ram, regs, secded and
+timing. With coverage, dv/unit/regs took 43 s to build and 6 s to run at ``-O0`` against 92 s and 1 s at
+``-O2`` (two builds started together, one compiler job each). A folder whose runs grow past a few seconds
+should lose its ``optimization`` file.
 
 Long runs
 ~~~~~~~~~
@@ -953,6 +974,9 @@ one run in CI.
    * - dv/top/system:qpsk_single
      - ``qpsk_single_bus`` without the bus stalls
      - 50 s
+   * - dv/top/system:start_after_reset
+     - ``qpsk_two`` on another stimulus seed and another random initial state
+     - 141 s
    * - dv/top/faults:mix16
      - the sixteen carriers without a fault, run with every checker by the fault and reconfiguration runs
        and at full load by dv/top/load:mix
@@ -966,10 +990,14 @@ one run in CI.
    * - dv/top/default:bus_error_a, own_job; dv/top/no_oqpsk:bus_error_a, own_job
      - the runs of the same name in dv/top/faults and dv/top/reconfig, in the builds with the equalizer
      - 300 s
-   * - dv/top/lean:qpsk_two, ctx_sbe, bus_error_a, own_job
-     - ``system:qpsk_two``, ``faults:ctx_sbe``, ``faults:bus_error_a`` and ``reconfig:own_job`` in the build
-       without OQPSK, whose missing OQPSK path ``lean:commands`` checks
-     - 374 s
+   * - dv/top/lean:ctx_sbe, bus_error_a, own_job
+     - ``faults:ctx_sbe``, ``faults:bus_error_a`` and ``reconfig:own_job`` in the build without OQPSK,
+       whose missing OQPSK path ``lean:commands`` checks and whose traffic ``lean:qpsk_two`` runs in CI
+     - 226 s
+   * - dv/top/engine_model_eq:top_qpsk_two_eq
+     - ``engine_model:top_qpsk_two``, with the same plusargs and the same RTL, because
+       ``tb_engine_model_top`` instantiates ``nzc_top`` without the equalizer in both folders
+     - 43 s
 
 Mutant builds
 ~~~~~~~~~~~~~
@@ -986,9 +1014,9 @@ CI time on two cores
 ~~~~~~~~~~~~~~~~~~~~
 
 ``make test JOBS=3 COVERAGE=1`` was run once on the 8-core machine at a load average of 20 to 30 from
-other work, so its processor times are higher than on an idle machine. The figures below sum the
-processor time of every target, and the time on two cores assumes both cores busy throughout. CI on two
-cores itself was not run.
+other work, so its processor times are higher than on an idle machine. The figures below start from that
+table, change it by the ratios measured for each change, and add the measured processor time of the other
+targets. The time on two cores assumes both cores busy throughout. CI on two cores itself was not run.
 
 .. list-table::
    :header-rows: 1
@@ -1001,32 +1029,42 @@ cores itself was not run.
      - 88 s
      - measured
    * - ``make test``
-     - 8,346 s
-     - measured: 23 builds 5,618 s and 231 runs 4,430 s, less the second no-equalizer build (647 s) and
-       the 12 runs now in ``runs_long`` (1,055 s). Builds take 4,971 s (six top-level testbenches 3,793 s,
-       sixteen unit testbenches 1,178 s), top-level runs 3,124 s and unit runs 251 s
+     - 6,645 s
+     - the table: 23 builds 5,618 s and 231 runs 4,430 s, less the second no-equalizer build (647 s) and
+       the 12 runs moved to ``runs_long`` before (1,055 s), 8,346 s. Then 1,055 s less for the four
+       top-level builds without coverage (2,533 s, times the 0.58 measured on dv/top/lean), 408 s less for
+       the twelve unit builds at ``-O0`` (768 s, times the 0.47 measured on dv/unit/regs) and 60 s more for
+       their runs (measured at ``-O0``), 184 s less for start_after_reset and top_qpsk_two_eq, 148 s more for
+       lean:qpsk_two, and 262 s less for the 640 s of runs in the folders without coverage
+       (lean:qpsk_two took 88 s without coverage and 150 s with it)
    * - ``make coverage``
      - 4 s
      - measured
    * - ``make elab``
-     - 842 s
-     - an earlier measurement of 421 s for two of the four builds
+     - 476 s
+     - measured, 117 to 121 s for each of the four builds, two at a time, so no build dominates
    * - ``make formal``
-     - at most 1,440 s
-     - six tasks of at most 240 s each on the idle machine, one solver process per task
+     - 286 s
+     - measured (see Formal proofs)
    * - ``make mutants``
      - 1,450 s
      - 31 rows at ``-O0`` at 26 s each as measured, five at ``-O2`` at about 130 s each
    * - total
-     - 12,170 s
-     - 101 minutes on two cores, 25 minutes on eight
+     - 8,949 s
+     - 75 minutes on two cores, 19 minutes on eight
+
+The builds measured again at a load average of 8 to 21 took less processor time than in the table
+(dv/top/lean with coverage 542 s against 646 s, dv/unit/regs at ``-O2`` 92 s against 152 s), while
+lean:qpsk_two ran in the same time (150 s against 148 s). With the builds 16% shorter, as for dv/top/lean,
+the total comes to about 70 minutes on two cores.
 
 Coverage
 --------
 
-``make test COVERAGE=1`` builds every testbench with Verilator line, branch and user coverage
+``make test COVERAGE=1`` builds every testbench except those of the folders that hold a ``nocoverage``
+file (see Build options) with Verilator line, branch and user coverage
 (``--coverage-line --coverage-user``), and each run writes its own database, so the test runs and the
-coverage share one build. .ci/run sets ``COVERAGE=1`` together with ``full=yes``. ``make coverage`` merges
+coverage share one build. .ci/run sets ``COVERAGE=1``. ``make coverage`` merges
 the databases with ``verilator_coverage`` into ``build/coverage/merged.dat`` and counts the RTL under rtl/
 only, summed over the instances of a module. Verilator places line points in procedural blocks only, so a
 continuous assignment carries none. A source line counts as covered when a block that contains it was
@@ -1038,15 +1076,17 @@ Over the unit and top-level runs of ``make test COVERAGE=1``, ``make coverage`` 
 lines (3,026 of 3,078) and 98.0% of its branches (1,932 of 1,972), and every one of the 44 cover points of
 the test plan was hit. The lowest files are the RAM wrappers rtl/common/nzc_ram_1p.sv and nzc_ram_2p.sv,
 with 3 of 14 lines each. Without the runs that moved to ``runs_long`` the line and branch figures are the
-same.
+same. These figures were counted while dv/top/lean, no_oqpsk, engine_model and engine_model_eq were still
+built with coverage. ``make coverage`` has not been run since they were built without it.
 
 Formal proofs
 -------------
 
 ``make formal`` runs every task of every proof in formal/ and passes a task only on a proof or on a bounded
 pass at the depth its file states. A BMC or cover task without a depth, a time-out (``FORMAL_TIMEOUT``,
-1,800 s per task), an UNKNOWN or an ERROR fails. One run of ``make formal`` with two tasks at a time, on the
-8-core machine at a load average of 40 to 50, took 52 minutes and 7 minutes of processor time:
+1,800 s per task), an UNKNOWN or an ERROR fails. The tasks were timed on the 8-core machine at a load
+average of 10 to 21, nzc_dma_ring, nzc_dma_ring_cover and nzc_frame one task at a time and the two
+scheduler proofs two at a time, and took 286 s of processor time together:
 
 .. list-table::
    :header-rows: 1
@@ -1057,25 +1097,26 @@ pass at the depth its file states. A BMC or cover task without a depth, a time-o
      - wall-clock time
    * - nzc_dma_ring
      - proved by k-induction, depth 4
-     - 48 s
+     - 5 s
    * - nzc_dma_ring_cover
      - every cover reached within depth 24
-     - 194 s
+     - 13 s
    * - nzc_frame_bmc
-     - time-out at step 25 of 26
-     - 1,800 s
+     - bounded, depth 26
+     - 109 s
    * - nzc_frame_prove
      - proved, unbounded (abc pdr)
-     - 156 s
+     - 5 s
    * - nzc_sched
      - bounded, depth 30
-     - 1,261 s
+     - 44 s
    * - nzc_sched_live
      - bounded, depth 40
-     - 1,497 s
+     - 192 s
 
-The BMC task of nzc_frame checks the same properties as its PDR task, which proves them without a bound, so
-it adds no result while it costs the most time.
+Every depth is the one the README states. The BMC task of nzc_frame checks the same
+properties as its PDR task, which proves them without a bound. An earlier run at a load average of 40 to 50
+took 52 minutes, and nzc_frame_bmc timed out there at step 25 of 26.
 
 Mutants
 -------

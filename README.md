@@ -94,11 +94,20 @@ A failing check listed in `dv/known_issues.txt` is reported as KNOWN and does no
 
 The long runs pass and stay in the suite, but run only under `make test-long`, outside CI:
 `dv/unit/buf:disc_b`, `disc_c`, `dv/unit/fifo:phases_b`, `dv/unit/ram:patterns_b`,
-`dv/unit/secded:patterns_seed7`, `dv/top/system:qpsk_single`, `dv/top/faults:mix16`, `dv/top/reconfig:add_retune`, `dv/top/load:acquire_3`,
-`dv/top/default:bus_error_a`, `own_job`, `dv/top/no_oqpsk:bus_error_a`, `own_job` and
-`dv/top/lean:qpsk_two`, `ctx_sbe`, `bus_error_a`, `own_job`. Every requirement that the suite measures keeps
-at least one run in CI, and known failing runs stay in CI. `doc/verification.rst` gives the reasons and the
-CI time on two cores.
+`dv/unit/secded:patterns_seed7`, `dv/top/system:qpsk_single`, `start_after_reset`, `dv/top/faults:mix16`,
+`dv/top/reconfig:add_retune`, `dv/top/load:acquire_3`, `dv/top/default:bus_error_a`, `own_job`,
+`dv/top/no_oqpsk:bus_error_a`, `own_job`, `dv/top/lean:ctx_sbe`, `bus_error_a`, `own_job` and
+`dv/top/engine_model_eq:top_qpsk_two_eq`. Every requirement that the suite measures keeps at least one run
+in CI, and known failing runs stay in CI.
+
+Coverage is counted over the unit folders, `dv/top/default` and the no-equalizer folders (`system`, `faults`,
+`reconfig`, `load`). A folder that holds a file named `nocoverage` (`dv/top/lean`, `no_oqpsk`,
+`engine_model`, `engine_model_eq`) is built without coverage even under `COVERAGE=1`, which takes about 40%
+off its build time. A folder that holds a file named `optimization` is built at the level it names (O0 for
+the unit folders whose runs take a few seconds) unless `nzc_sim.py --opt` sets one for every build.
+`doc/verification.rst` gives the reasons and the CI time on two cores, estimated at about 75 minutes
+(19 on eight) from the processor times of `make test JOBS=3 COVERAGE=1` and the measurements
+listed there.
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Verible and the OpenROAD flow
 with the ASAP7 platform.
@@ -118,12 +127,14 @@ list.
 `dv/top/default`, `dv/top/no_oqpsk` and `dv/top/lean` hold the same five runs (commands, qpsk_two, ctx_sbe,
 bus_error_a, own_job): register commands including the refusal of an OQPSK carrier where the build has no
 OQPSK path, end-to-end traffic, context errors, a bus error and reprogramming during a carrier's own job.
-In CI each of these folders runs commands, and qpsk_two and ctx_sbe where they fail (known issues); the
+In CI each of these folders runs commands and qpsk_two, and ctx_sbe where it fails (known issues); the
 others repeat runs of the no-equalizer folders and run under `make test-long`.
 The full-load, event, fault and reconfiguration runs use `rtl/nzc_no_eq.f`, because the parts they exercise
-are the same in every build and each folder costs one more testbench build in CI. The equalizer's own
-cases (multipath, OQPSK, events, both engines) run at the engine level and through the top level in
-`dv/top/engine_model_eq`.
+are the same in every build and each folder costs one more testbench build in CI. `dv/top/default` cannot
+share that build, because its RTL is built with the equalizer. The equalizer's own cases (multipath, OQPSK,
+events, both engines) run at the engine level in `dv/top/engine_model_eq`. Its top-level run
+(`top_qpsk_two_eq`) repeats `dv/top/engine_model:top_qpsk_two`, because `tb_engine_model_top` instantiates
+`nzc_top` without the equalizer in both folders, so it runs under `make test-long`.
 
 ## Measured results
 
@@ -133,7 +144,7 @@ not listed here were not measured yet (see the known issues).
 | result | figure | measured by |
 |---|---|---|
 | QPSK carrier end to end through the top level: 50 Msym/s, 2.25 samples a symbol (k = 1), 1% carrier offset, +100 ppm symbol clock, Es/N0 20 dB, beside a 3.2 Msym/s carrier at k = 5 | every engine output entry, job descriptor and AXI burst equal to the C model; 56 of 57 frames of the fast carrier error-free, its acquisition frame flagged ACQUIRE with 1 wrong bit of 2,048; both frames of the slow carrier error-free | `make test` (`dv/top/system:qpsk_two`) |
-| START right after reset with RAM models that return random data before the first write | same checks; the first two frames of the fast carrier flagged ACQUIRE with 4 and 1 wrong bits, the rest error-free | `make test` (`dv/top/system:start_after_reset`) |
+| START right after reset with RAM models that return random data before the first write | same checks; the first two frames of the fast carrier flagged ACQUIRE with 4 and 1 wrong bits, the rest error-free | `make test-long` (`dv/top/system:start_after_reset`) |
 | reset of the block with a job running, a burst open and a B response waiting, then both carriers of the row above started again | ports quiet in reset, every register at its reset value after it, no burst before the restart; after the restart every engine entry, job and burst equal to the model, the 50 Msym/s carrier 88 of 89 frames error-free and the 3.2 Msym/s carrier 3 error-free frames after its acquisition frame | `make test` (`dv/top/system:reset_traffic`) |
 | the default build (equalizer and OQPSK) through the top level | every grant, descriptor, engine entry and burst equal to the C model in `commands`, `bus_error_a` and `own_job`; `qpsk_two` and `ctx_sbe` fail their payload check (known issues) | `make test` (`dv/top/default`, `dv/top/no_oqpsk`), `bus_error_a` and `own_job` by `make test-long` |
 | equalizer unit: CMA, decision-directed LMS, OQPSK per-rail updates, divergence forced by a step setting and by a channel change, two carriers back to back, reset in mid-job | every output sample, event bit, tap, saved word and saturation count equal to the C model | `make test` (`dv/unit/eq`) |
@@ -164,7 +175,7 @@ not listed here were not measured yet (see the known issues).
 | uncoded QPSK at Es/N0 8.2154 dB (SER 1e-2 in theory), 50 Msym/s, 2.25 samples a symbol, 0.2% offset, +100 ppm, seed 7, every whole frame after symbol 2,000 | 267 of 24,576 symbols wrong (SER 1.086e-2), measured Es/N0 offset +0.098 dB, limit 0.3 dB | `make test` (`dv/top/load:ser_qpsk`) |
 | uncoded 8PSK at Es/N0 13.5512 dB, same carrier and checks | 1,851 of 24,576 wrong (SER 7.5e-2, +3.2 dB, not met); the last four frames 183 of 16,384 (+0.13 dB) | `make test` (`dv/top/load:ser_8psk`) |
 | new QPSK carrier at 50 Msym/s, Es/N0 6 dB, offset drawn from -5% to +5%, frame lock within 4,096 symbols, whole chain of the C model | 61 of 100 (seeds 1 to 100), target 95 (not met); misses printed | `make acquisition` |
-| RTL coverage over the unit and top-level runs (rtl/ without the checkers and memory models) | lines 98.3% (3,026 of 3,078), branches 98.0% (1,932 of 1,972), target 90% each; all 44 cover points of the test plan hit | `make test COVERAGE=1`, then `make coverage` |
+| RTL coverage over the unit and top-level runs (rtl/ without the checkers and memory models), counted before four top-level folders were built without coverage (not measured since) | lines 98.3% (3,026 of 3,078), branches 98.0% (1,932 of 1,972), target 90% each; all 44 cover points of the test plan hit | `make test COVERAGE=1`, then `make coverage` |
 | DMA ring pointers never overtake, each record written once and in slot order (2 carriers, 4 slots) | proved by k-induction at depth 4 | `make formal` (`formal/nzc_dma_ring.sby`) |
 | frame-sync progress | proved (PDR), and bounded to depth 26 | `make formal` (`formal/nzc_frame.sby`) |
 | scheduler ownership, grant conditions and data-age order; every ready job granted within 26 cycles (4 carriers, reduced model) | bounded to depth 30 and 40 | `make formal` (`formal/nzc_sched.sby`, `nzc_sched_live.sby`) |
@@ -244,9 +255,9 @@ Targets not met or not run:
 - The scheduler proofs are bounded (depths 30 and 40) on a reduced model of 4 carriers; the wait bound of
   the specification (5,184 cycles for 16 carriers) is checked by a simulation assertion only.
 - CI on two cores was not run. From the processor time measured on the 8-core machine it is estimated at
-  101 minutes (`doc/verification.rst`, Continuous integration), inside the 120-minute limit but not well
-  inside it; `make formal` enters the estimate with an upper bound, and `make elab` with an earlier
-  measurement.
+  75 minutes (`doc/verification.rst`, Continuous integration), above the 60 to 70 minutes aimed at; the
+  `make test` part starts from a table measured under heavy load, and `make mutants` (1,450 s) is the
+  largest target after it.
 - Mutants 3, 4, 14, 26, 30, 34 and 36 survive (reasons in `dv/known_issues.txt`). Mutants 3, 4, 14 and 26
   read as equivalent, but eqy cannot prove them, because each is invisible only from reset or only while
   the output is not valid. Mutant 34 writes outside an array, and mutant 30, killed before the correlator
