@@ -1007,7 +1007,8 @@ Mutant builds
 in about a quarter of the time at ``-O0`` and run 4 to 25 times slower (dv/unit/ctx 33 s against 117 s of
 build processor time, dv/unit/sched:overrun 7.5 s against 0.3 s of run time), so a copy is built at
 ``-O0`` where the row's runs took at most 3 s of processor time in the last timing table, and at ``-O2``
-otherwise. Of the 36 rows, 31 build at ``-O0``. Rows 6, 14 and 22 took 47 s of wall-clock and 79 s of
+otherwise. A row whose folder holds an ``optimization`` file is built at the level that file names,
+because ``make test`` timed its runs at that level. Of the 36 rows, 31 build at ``-O0``. Rows 6, 14 and 22 took 47 s of wall-clock and 79 s of
 processor time together.
 
 CI time on two cores

@@ -156,6 +156,11 @@ def read_timing():
 
 
 def build_level(row, timing):
+    # a folder that make test builds at its own level is timed at that level, so its level wins
+    folder = ROOT / row["test"].partition(":")[0]
+    if (folder / "optimization").exists():
+        return nzc_sim.folder_level(folder)
+
     # at -O0 a unit testbench builds in a quarter of the time and runs 4 to 25 times slower, which pays
     # only for runs of a few seconds
     seconds = run_seconds(row["test"], timing)
