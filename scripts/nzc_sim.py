@@ -297,7 +297,8 @@ def main():
     parser.add_argument("--coverage", action="store_true", help="line, branch and cover-point coverage")
     parser.add_argument("--verilator-arg", action="append", default=[])
     parser.add_argument("--opt", default="", choices=["", *LEVELS],
-                        help="C++ optimization of every testbench build, else the folder's optimization file or O2")
+                        help="C++ optimization of every testbench build, else the folder's optimization "
+                             "file or O2")
     parser.add_argument("--make-jobs", type=int, default=0,
                         help="compiler jobs of one build, from the core count and --jobs unless given")
     parser.add_argument("--stop-on-fail", action="store_true",
