@@ -72,17 +72,17 @@ static const struct {
     const char *name;
     int value;
 } settings[SETTINGS] = {
-    {"cfg_agc_enable", 1},   {"cfg_agc_step_shift", 4}, {"cfg_timing_kp", 1000}, {"cfg_timing_ki", 16},
+    {"cfg_agc_enable", 1},   {"cfg_agc_step_shift", 4}, {"cfg_timing_kp", 16000}, {"cfg_timing_ki", 8},
     {"cfg_timing_kp_shift", 0}, {"cfg_timing_ki_shift", 0}, {"cfg_carrier_kp", 6},  {"cfg_carrier_ki", 13},
     {"cfg_carrier_kf", 9},   {"cfg_carrier_lock_on", 64}, {"cfg_carrier_lock_off", 16}, {"cfg_llr_frac", 2},
     {"cfg_carrier_fll_en", 1}, {"cfg_carrier_blk_en", 0}, {"cfg_carrier_kb", 0},
     /* negative: from the unique word length */
-    {"cfg_search_thr", -1},  {"cfg_check_thr", -1}, {"cfg_timing_lock_shift", 4},
+    {"cfg_search_thr", -1},  {"cfg_check_thr", -1}, {"cfg_timing_lock_shift", 5},
     /* the amplitude of the agc target of 2^26 */
     {"cfg_carrier_ref", 8000},
     {"cfg_eq_cma_en", 1},    {"cfg_eq_dd_en", 1},    {"cfg_eq_mu_cma", 15},  {"cfg_eq_mu_dd", 16},
     /* extra shifts of the timing gains once timing lock is held */
-    {"cfg_timing_kp_track", 0}, {"cfg_timing_ki_track", 0},
+    {"cfg_timing_kp_track", 1}, {"cfg_timing_ki_track", 1},
     {"cfg_carrier_blk_min", 0},
 };
 
