@@ -82,7 +82,7 @@ static const struct {
     {"cfg_carrier_ref", 8000},
     {"cfg_eq_cma_en", 1},    {"cfg_eq_dd_en", 1},    {"cfg_eq_mu_cma", 15},  {"cfg_eq_mu_dd", 16},
     /* extra shifts of the timing gains once timing lock is held */
-    {"cfg_timing_kp_track", 1}, {"cfg_timing_ki_track", 1},
+    {"cfg_timing_kp_track", 1}, {"cfg_timing_ki_track", 0},
     {"cfg_carrier_blk_min", 0},
 };
 

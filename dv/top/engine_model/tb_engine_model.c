@@ -331,7 +331,7 @@ static void build_context(carrier_t *c)
     /* timing: step, kp, ki, shifts, lock, tracking shifts */
     timing[0] = (uint64_t)step | ((uint64_t)16000 << 32) | ((uint64_t)8 << 48);
     timing[1] = (uint64_t)0 | ((uint64_t)0 << 8) | ((uint64_t)5 << 16) | ((uint64_t)6 << 20) | ((uint64_t)1 << 24) |
-                ((uint64_t)1 << 25) | ((uint64_t)1 << 28);
+                ((uint64_t)1 << 25);
 
     /* equalizer: cma from the centre tap, divergence on a tap energy of four */
     c->ctx.cfg[NZC_BANK_EQ][0] = (uint64_t)0x05000000u | ((uint64_t)15 << 32) | ((uint64_t)1 << 37) |
