@@ -110,7 +110,23 @@ def check_carrier(index, report, log, ring, limits, last_beat):
             lost = next((b for b, s, r in seen if not s & STATUS_FRAME_LOCK), None)
             again = next((b for b, s, r in seen if b >= back and s & STATUS_FRAME_LOCK and lost is not None and b > lost),
                          None)
-            if again is None:
+            if lost is None:
+                # the flywheel held frame lock across the fade, so the carrier is back with its first error-free
+                # frame after the return, counted to the end of that frame
+                ends = sorted(f["first_symbol"] for f in report["frames"])
+                good = next((r["frame"]["first_symbol"] for r in sorted(ring, key=lambda r: r["slot"])
+                             if "frame" in r and r["frame"]["first_symbol"] >= at + length and r["wrong"] == 0), None)
+                end = next((e for e in ends if good is not None and e > good), None)
+                if good is None or end is None:
+                    problems.append(f"fade at symbol {at:.0f}: frame lock held, but no error-free frame after the return")
+                else:
+                    latency = end - (at + length)
+                    notes.append(f"fade at symbol {at:.0f}: frame lock held, first error-free frame after the return "
+                                 f"ends {latency:.0f} symbols after it")
+                    if latency > limits.reacquire:
+                        problems.append(f"fade at symbol {at:.0f}: first error-free frame ends {latency:.0f} symbols "
+                                        f"after the return, limit {limits.reacquire}")
+            elif again is None:
                 problems.append(f"fade at symbol {at:.0f}: no frame lock after the signal returned")
             else:
                 latency = symbols_between(back, again, period)
