@@ -548,9 +548,10 @@ Es/N0 6 dB, offset drawn from -5% to +5% of the symbol rate, +100 ppm, 64-symbol
 payload, 16-symbol pilots every 256 symbols) and runs each through the ingest, tuner, buffer and engine
 functions of the C model (dv/top/load/nzc_acq.c), with the symbol-domain words of dv/tb/nzc_tb_cfg.c and
 every job granted as soon as the buffer offers it. A trial locks when the status of one of its first 16
-jobs reports frame lock. The loop settings are those of the carrier stage specification for 6 dB
-(KP 6, KI 13, FLL off, block estimate on with KB 1 and BLK_MIN 48, timing loop KP 16000, KI 4096 with
-KI_SHIFT 10 and LOCK_SHIFT 5, SEARCH_THR 52, CHECK_THR 40). Misses are printed with their offsets.
+jobs reports frame lock. The carrier and frame settings are those of the carrier stage specification for
+6 dB (KP 6, KI 13, FLL off, block estimate on with KB 1 and BLK_MIN 48, SEARCH_THR 52, CHECK_THR 40), and
+the timing loop has the testbench default, the recommended setting of Loop settings (Symbol engine).
+Misses are printed with their offsets.
 
 ``make load-long`` runs dv/top/load_long, which is not part of ``make test``: the review mix over
 16,850,000 cycles, so one occupancy window of 2^24 cycles completes and SCHED_BUSY0 and SCHED_BUSY1 are
@@ -566,7 +567,8 @@ dv/gen/nzc_events.py checks, for every watched carrier:
 * with the unlock option, the TIMING_UNLOCK cause, STATUS.TIMING_LOCK low and a frame flagged
   TIMING_UNLOCK around the fade;
 * with a reacquisition limit, STATUS.FRAME_LOCK low after the fade and high again within the limit after
-  the signal returns;
+  the signal returns. When the flywheel holds frame lock across the fade, the first error-free frame that
+  starts after the return must end within the limit instead;
 * every phase step: a frame flagged SLIP at or after the step and the SLIP cause;
 * every unflagged frame after the first error-free one equal to the transmitted payload (saturation and
   overrange flags do not excuse a frame);
@@ -751,22 +753,21 @@ and its PLL starts from the generator's phase and frequency, as a converged FLL 
        reset falls while the stream runs but no carrier is started, so no job, engine or DMA traffic is
        cut by it.
    * - top level, qpsk_two
-     - pass. 275 grants, job descriptors and scheduler decisions, 61,945 engine entries and 598 bursts
+     - pass. 275 grants, job descriptors and scheduler decisions, 61,954 engine entries and 598 bursts
        compared with no mismatch. Carrier 0 wrote 57 frames: the first, written during acquisition and
-       flagged ACQUIRE, has 13 wrong hard decisions of 2,048, and the other 56 are error-free. Carrier 1
-       wrote two error-free frames. Record timestamps lie 108.9 to 116.7 input samples (carrier 0) and
+       flagged ACQUIRE and SLIP, has 251 wrong hard decisions of 2,048, and the other 56 are error-free.
+       Carrier 1 wrote two error-free frames. Record timestamps lie 108.9 to 116.7 input samples (carrier 0) and
        1,414.3 to 1,510.3 (carrier 1) after the generator's unique-word instants.
    * - top level, start_after_reset
-     - pass. 275 grants and 61,946 engine entries compared with no mismatch and no job reading unwritten
-       history. Carrier 0: 57 error-free frames. Carrier 1: one frame in acquisition (flagged
-       TIMING_UNLOCK and ACQUIRE, 3 wrong hard decisions) and one error-free frame.
+     - pass. 275 grants and 61,955 engine entries compared with no mismatch and no job reading unwritten
+       history. Carrier 0: one frame in acquisition (flagged ACQUIRE, 1 wrong hard decision) and 56
+       error-free frames. Carrier 1: two error-free frames.
    * - top level, reset_traffic
      - pass. The reset fell at cycle 74,112, after one committed frame, with one job running, one burst open
        and one B response waiting. The NZC_ID read after the release was checked and 296 registers read their
-       reset values. Over the whole run 456 grants, 100,781 engine entries and 974 of the 975 bursts were
-       compared with no mismatch. After the restart carrier 0 wrote 89 frames, one flagged and 88 error-free,
-       and carrier 1 wrote its acquisition frame (flagged ACQUIRE, TIMING_UNLOCK and SLIP, 279 of 2,048 wrong
-       hard decisions) and three error-free frames. Over 800,000 cycles the run failed, since the stream ended
+       reset values. Over the whole run 456 grants, 102,833 engine entries and 994 bursts were compared
+       with no mismatch. After the restart carrier 0 wrote 89 frames, one flagged and 88 error-free, and
+       carrier 1 wrote four error-free frames. Over 800,000 cycles the run failed, since the stream ended
        before carrier 1 could write a frame after the acquisition time the requirements allow: its two frames
        were flagged with 630 and 655 wrong hard decisions. The generator draws the noise for the whole stream,
        so the longer stream is not the shorter one extended, and in it carrier 1 locked one frame earlier. The
@@ -782,13 +783,13 @@ and its PLL starts from the generator's phase and frequency, as a converged FLL 
        at 158,005); 197 grants and 264 bursts compared with no mismatch on any carrier, CTX_SBE equal to the
        errors injected, both configuration words written back. Carrier 0 wrote 22 error-free frames.
    * - top level, faults:ctx_dbe_state
-     - pass. Double-bit state errors on carrier 0 at cycle 71,786 and carrier 9 at 192,900; 243 grants and
-       341 bursts compared, a CTX_ERROR record and a ctx_reset job on both carriers, both still running.
-       Carrier 0 wrote 23 error-free frames, 2 flagged and, before the fault, 2 in acquisition.
+     - pass. Double-bit state errors on carrier 0 at cycle 71,857 and carrier 9 at 193,398; 242 grants and
+       345 bursts compared, a CTX_ERROR record and a ctx_reset job on both carriers, both still running.
+       Carrier 0 wrote 25 error-free frames and 2 flagged.
    * - top level, faults:bus_error_a and bus_error_b
-     - pass. Each halts carrier 0 twice; the halted carrier's bursts after each halt are left out, so 160 of
-       323 and 173 of 346 bursts are compared. DMA_RESTART written at once found one burst outstanding in
-       bus_error_a and none in bus_error_b. Carrier 0 wrote 20 and 24 error-free frames.
+     - pass. Each halts carrier 0 twice; the halted carrier's bursts after each halt are left out, so 187 of
+       350 bursts are compared in each. DMA_RESTART written at once found one burst outstanding in
+       bus_error_a and none in bus_error_b. Carrier 0 wrote 22 error-free frames in each.
    * - top level, reconfig:add_retune
      - pass. Carrier 5 started at cycle 40,802 and carrier 7 retuned at cycle 200,108; 242 grants and 354
        bursts compared with no mismatch, and carrier 0's 28 written slots equal to the reference run's.
@@ -865,23 +866,27 @@ dv/top/system``. The loop settings of qpsk_two were chosen on its first seed. Wi
      - fail. Loss of signal is never reported: the tuner model measures 45 with the carrier present and
        still 29 after the fade, above the assert level of 22.
    * - top level, load:events
-     - pass. Carrier 0: loss of signal reported 138 symbols after the fade (STATUS polled every 256 cycles),
-       timing unlock reported 772 symbols after it with a frame flagged TIMING_UNLOCK, frame lock again
-       2,641 symbols after the signal returned, one frame lost on the air. Phase steps: 45 degrees on the
-       8PSK carrier, 180 on the BPSK carrier, 90 and 180 on the QPSK carrier, each caught at the next pilot
-       or unique word with its frame flagged SLIP and the interrupt seen 353 to 468 symbols after the step.
-       No unflagged frame with wrong data after the first error-free frame; before it, the first frames of
-       carriers 0 and 2 carried 1 to 4 wrong bits unflagged. 439 grants, 86,848 entries and 873 bursts
-       compared; ``threshold_same_cycle`` hit twice. Carrier 1 (250 ksym/s) has no job within the run.
+     - pass. Carrier 0: loss of signal reported 146 symbols after the fade (STATUS polled every 256 cycles),
+       timing unlock reported 769 symbols after it with a frame flagged TIMING_UNLOCK. The flywheel held
+       frame lock across the fade, no frame was lost on the air, and the first error-free frame after the
+       return (flagged ACQUIRE) ended 2,360 symbols after it. With the earlier timing default (KP 1000,
+       KI 16) frame lock was lost and came again 2,641 symbols after the return. Phase steps: 45 degrees on
+       the 8PSK carrier, 180 on the BPSK carrier, 90 and 180 on the QPSK carrier, each caught at the next
+       pilot or unique word with its frame flagged SLIP and the interrupt seen 174 to 633 symbols after the
+       step. No unflagged frame with wrong data after the first error-free frame. 438 grants, 91,251 entries
+       and 913 bursts compared. Carrier 1 (250 ksym/s) has no job within the run.
    * - top level, load:ser_qpsk, load:ser_8psk
      - QPSK passes: 267 of 24,576 symbols wrong in the six whole frames after symbol 2,000 (SER 1.086e-2,
        measured Es/N0 offset +0.098 dB), 39 to 51 errors in every frame. 8PSK fails: 1,851 of 24,576
        (SER 7.5e-2, +3.2 dB). Its last four frames have 39 to 60 errors each (183 of 16,384, +0.13 dB). The
        first pilot interval of the first frame has 569 errors while the carrier's frequency loop pulls in,
        and the last pilot interval of the second frame 1,021 after a false 45 degree rotation at its pilot
-       check (flagged SLIP). Both runs use the timing gains of Loop settings (Symbol engine) with a tracking
-       set, and the RTL equals the model in both. With the testbench's default timing gains ser_qpsk gave
-       SER 0.42 (+11.2 dB).
+       check (flagged SLIP). Both runs keep a timing set of their own (KP 16000, KI 64, KP_TRACK 2,
+       KI_TRACK 4, LOCK_SHIFT 4), and the RTL equals the model in both. With the testbench's earlier default
+       (KP 1000, KI 16) ser_qpsk gave SER 0.42 (+11.2 dB), with its own set but LOCK_SHIFT 5 it gave 4,385
+       wrong (+5.8 dB), and with KP 16000, KI 8, KP_TRACK 1, KI_TRACK 1 and LOCK_SHIFT 5 it gave 1,293
+       wrong (+2.5 dB), 1,020 of them in one block after a slip. The recommended setting itself was not run
+       on these scenarios.
    * - top level, load:acquire_1 to acquire_5
      - START lands on stream beat 1,782. Every trial reports frame lock and passes, 1 to 3 with 9 jobs
        granted and 4 and 5 with 13. Every grant, entry and burst was equal to the model.
@@ -890,13 +895,49 @@ dv/top/system``. The loop settings of qpsk_two were chosen on its first seed. Wi
        second of CPU time for the sixteen carriers with every checker on), so no occupancy figure over the
        2^24-cycle window exists yet.
    * - ``make acquisition``
-     - 99 of 100 trials lock within 4,096 symbols, target 95. Miss: seed 42 (-0.02%). Seeds 101 to 200 gave
-       97, and starts at beats 300, 900, 1,709, 2,500, 3,300 and 4,100 gave 94 to 99 on either seed set
-       (the same program run by hand). Seeds 1 to 5 lock in the same jobs as ``dv/top/load:acquire_1`` to
+     - 98 of 100 trials lock within 4,096 symbols, target 95. Misses: seeds 53 (+2.06%) and 93 (-3.75%).
+       Seeds 101 to 200 gave 96, and starts at beats 300, 900, 1,709, 2,500, 3,300 and 4,100 gave 95 to 100
+       on either seed set (the same program run by hand). With the case's earlier timing set (KP 16000,
+       KI 4096 with KI_SHIFT 10, LOCK_SHIFT 5, no tracking shifts) the same trials gave 99, 97 and 94 to 99. Seeds 1 to 5 lock in the same jobs as ``dv/top/load:acquire_1`` to
        ``acquire_5`` (9, 9, 9, 13 and 13). Before the block estimate took its power check, with the estimate gated on
        timing lock and the timing loop at KP 1000 and KI 16, the target gave 26. With the carrier started
        at beat 0 or 1 the program's first job is not flagged fresh, so it loads a zero state and the AGC
        starts from a gain of 0; those starts are not comparable and are not used.
+
+The recommended timing setting (Loop settings, Symbol engine) was chosen with the program of
+``make acquisition``, run by hand with the timing lines of the trial configurations replaced. The table
+gives the trials of seeds 1 to 200 at beat 1,782 that reach frame lock within 4,096 symbols.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - KP, KI, KP_TRACK, KI_TRACK, LOCK_SHIFT
+     - damping acquiring
+     - trials locked of 200
+   * - 16000, 64, 2, 4, 4 (symbol error rate scenarios)
+     - 0.7
+     - 182, timing lock gained in 125
+   * - 16000, 64, 1, 2, 5
+     - 0.7
+     - 185
+   * - 16000, 64, 0, 0, 5
+     - 0.7
+     - 195
+   * - 16000, 4096 with KI_SHIFT 10, 0, 0, 5 (the acquisition case before)
+     - 3.0
+     - 196
+   * - 16000, 8, 1, 1, 5
+     - 2.1
+     - 195
+   * - 16000, 8, 1, 0, 5 (recommended)
+     - 2.1
+     - 194
+
+Over the seven start beats of the ``make acquisition`` row (1,400 trials) the recommended setting locked
+1,363 and the earlier acquisition set 1,357. Sets with KI_TRACK above 0 also lost timing lock again
+after the fade of ``dv/top/load:events`` in the same program, and the run failed its reacquisition
+check with KI_TRACK 1 (frame lock again 6,214 symbols after the return).
 
 The top-level runs were built and run with ``python3 scripts/nzc_sim.py --build <dir> --results <file>
 dv/top/system`` and ``dv/top/load`` (6 passed and 6 listed as known issues in dv/top/load). The loop settings of qpsk_two were chosen on its first seed. With the carrier loop at

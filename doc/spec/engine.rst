@@ -374,41 +374,54 @@ error, so the loop gains per symbol, in symbols of timing, are
 
    Kp = 2 KP D 2^-(30 + sp) / sps          Ki = 2 KI D 2^-(30 + si) / sps
 
-with D the detector slope and sps the samples a symbol. A KP_TRACK of 2 and a KI_TRACK of 4 divide the
-noise bandwidth by four and keep the damping.
+with D the detector slope and sps the samples a symbol. Tracking shifts of KP_TRACK = n and
+KI_TRACK = 2n divide the noise bandwidth by 2^n and keep the damping. KP_TRACK = 1 with KI_TRACK = 0
+halves Kp only, which nearly halves the bandwidth and the damping and doubles the rate at which the
+integrator takes over a frequency offset (time constant Kp / Ki in symbols).
 
 .. list-table::
    :header-rows: 1
    :widths: 34 33 33
 
    * - setting
-     - acquisition to tracking, 2.25 samples a symbol
+     - recommended, 2 to 4 samples a symbol
      - QPSK at exactly 2.0 and 4.0 samples a symbol
    * - AGC target
      - 2^26
      - 6 x 10^7
    * - KP, KP_SHIFT, KP_TRACK
-     - 16000, 0, 2
+     - 16000, 0, 1
      - 3000, 0, 0
    * - KI, KI_SHIFT, KI_TRACK
-     - 64, 0, 4
+     - 8, 0, 0
      - 4000, 10, 0
    * - LOCK_SHIFT, UNLOCK_SHIFT
-     - 4, 6
+     - 5, 6
      - 4, 6
    * - noise bandwidth Bn T
-     - 0.003 acquiring, 0.0007 tracking (8 dB)
+     - 0.0019 acquiring, 0.0011 tracking at 2.25 (6 dB)
      - 0.0007 at 2.0, 0.0005 at 4.0 (14 dB)
    * - damping
-     - 0.7 in both sets
+     - 1.9 acquiring, 0.94 tracking at 2.25 (6 dB), 0.7 to 2.2 over 2 to 4 samples a symbol
      - 0.56 at 2.0, 0.40 at 4.0
+
+The recommended setting is the default of the top-level and engine testbenches. From 2 to 4 samples a
+symbol the proportional gain alone holds the phase error of a symbol clock 100 ppm fast or slow below
+0.05 of a symbol, and the integrator takes the offset over with a time constant of 2,000 symbols while
+acquiring and 1,000 while tracking. LOCK_SHIFT = 5 lets timing lock be gained at an Es/N0 of 6 dB, where
+the lock metric of a loop on time often stays below S >> 4.
+
+The acquisition set is damped to about 2 rather than 0.7, because I carries over into the tracking set.
+At 6 dB a loop damped to 0.7 still holds a noisy integrator when timing lock is gained two or three jobs
+after START, and a tracking set with a smaller Ki corrects that error too slowly. The sampling phase
+walks off, timing lock is lost again and frame lock comes late. The same holds after a loss of signal,
+during which the integrator of the unlocked loop follows noise. The recommended setting therefore keeps
+KI small while acquiring and does not lower it while tracking.
 
 The second set acquires QPSK within about ten jobs and tracks a symbol clock 100 ppm fast or slow at
 exactly 2.0 and 4.0 samples a symbol without slips at an Es/N0 of 14 dB. Each of these four cases was run
 for 80 jobs (20,480 symbols) through the whole engine, with timing lock held from job 10 on and frame lock
-reached. The first set is the one of the symbol error rate runs of the top level. At an Es/N0 near 8 dB
-the self-noise and noise of the detector call for a narrow loop while tracking, but a loop that narrow
-pulls in 100 ppm too slowly, so the tracking set takes over only once timing lock is held.
+reached.
 
 Note that a loop damped far below 0.5 rings at its natural period and can lose timing lock on a
 100 ppm clock even at high Es/N0. KP = 1000 and KI = 16 with zero shifts at the AGC target of 2^26 and

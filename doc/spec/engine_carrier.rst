@@ -559,20 +559,21 @@ with 5% at 8 dB and 8PSK with 5% at 16 dB, each within 3,072 symbols, with the f
 the symbol rate of the offset. At 6 dB the angle-difference detector is too noisy for these gains.
 
 A new QPSK carrier at an Es/N0 of 6 dB uses the block estimate with KP = 6, KI = 13, FLL_EN = 0,
-BLK_EN = 1, KB = 1 and BLK_MIN = 48, and its timing loop needs settings of its own (Timing stage,
-Loop settings): KP = 16000, KI = 4096 with KI_SHIFT = 10, and LOCK_SHIFT = 5. The timing lock metric
-M / S of a loop on time is about 0.05 at 6 dB in the whole chain, below the 1 / 16 of LOCK_SHIFT = 4,
-so with that setting the flag seldom rises. With KP = 1000 and KI = 16 the timing loop is too slow to
-hold the sampling phase: its metric M / S is 0.05 to 0.09 at 30 dB, against about 0.14 for a loop on
-time, and at 6 dB many of its jobs give a block sum that is close to noise.
+BLK_EN = 1, KB = 1 and BLK_MIN = 48, with the recommended timing loop setting (Timing stage, Loop
+settings), whose LOCK_SHIFT is 5. The timing lock metric M / S of a loop on time is about 0.05 at 6 dB in
+the whole chain, below the 1 / 16 of LOCK_SHIFT = 4, so with that setting the flag seldom rises. With
+KP = 1000 and KI = 16 the timing loop is too slow to hold the sampling phase: its metric M / S is 0.05
+to 0.09 at 30 dB, against about 0.14 for a loop on time, and at 6 dB many of its jobs give a block sum
+that is close to noise.
 
 ``make acquisition`` runs the requirement through the whole chain of the block's C model (ingest,
 tuner, buffer, matched filter, AGC, timing loop, this stage and nzc_frame) on 100 seeded trials of the
 case ``top_acquire`` (50 Msym/s, 2.25 samples a symbol, roll-off 0.25, offset drawn from -5% to +5%,
 +100 ppm, unique word of 64 symbols, payload of 1,024, pilots of 16 every 256, SEARCH_THR 52 and
 CHECK_THR 40), with the carrier started at stream beat 1,782. A trial passes when the status of a job
-within the first 4,096 symbols reports frame lock. Seeds 101 to 200 and the other start beats were run
-with the same generator and program outside the make target.
+within the first 4,096 symbols reports frame lock. Seeds 101 to 200, the other start beats and the
+earlier timing setting of the case (second row) were run with the same generator and program outside
+the make target.
 
 .. list-table::
    :header-rows: 1
@@ -583,6 +584,10 @@ with the same generator and program outside the make target.
      - seeds 101 to 200
      - other start beats (300 to 4,100)
    * - as above
+     - 98
+     - 96
+     - 95 to 100
+   * - timing KP = 16000, KI = 4096 with KI_SHIFT = 10, no tracking shifts, LOCK_SHIFT = 5
      - 99
      - 97
      - 94 to 99
@@ -606,10 +611,11 @@ The unit tests ``block_qpsk_6db_min``, ``block_qpsk_6db_unlocked`` and ``block_o
 nzc_carrier (``make test``) run this gate at 6 dB: with and without timing lock the frequency ends
 within 0.5% of the offset, and with every symbol centre taken halfway between two symbols and no
 timing lock it stays within 0.2% of its initial value, where BLK_MIN = 0 lets it drift to -9%.
-In the engine test ``dv/top/engine_model:block_qpsk`` (``make test``, BLK_MIN = 48 and the timing
-loop at KP = 1000 and KI = 16) the 50 Msym/s carrier at +5% and 8 dB wrote 14 frame records in 61
-jobs, against 5 with the estimate gated on timing lock, and the 5 Msym/s carrier at -5% and 6 dB wrote
-none in 17 jobs either way.
+In the engine test ``dv/top/engine_model:block_qpsk`` (``make test``, BLK_MIN = 48) the 50 Msym/s
+carrier at +5% and 8 dB wrote 14 frame records in 61 jobs with the timing loop at KP = 1000 and KI = 16,
+against 5 with the estimate gated on timing lock, and the 5 Msym/s carrier at -5% and 6 dB wrote none in
+17 jobs either way. With the recommended timing setting the first carrier writes 14 records again and
+the second writes two.
 
 OQPSK
 -----
@@ -670,8 +676,9 @@ nzc_frame tests the even positions (a half-symbol shift with the rails swapped) 
 at the unique word.
 
 In the top-level run ``dv/top/engine_model:top_oqpsk_slow`` (``make test``) an OQPSK carrier of
-50 Msym/s at 1% offset, +100 ppm and 20 dB gave 26 frame records in 130 jobs, 20 of them without a flag,
-with every output of nzc_timing and nzc_carrier equal to the C model. The unit tests of this stage
+50 Msym/s at 1% offset, +100 ppm and 20 dB gave 28 frame records in 130 jobs, 9 of them without a flag
+and 11 flagged ACQUIRE only, with every output of nzc_timing and nzc_carrier equal to the C model. With
+the timing loop at KP = 1000 and KI = 16 the run gave 26 records, 20 of them without a flag. The unit tests of this stage
 lock OQPSK at 14 dB (1%) and 12 dB (-5%), but not at 10 dB within 16 jobs, and a noise-free carrier
 can settle on a false frequency (``acq_oqpsk_1pct`` and ``acq_oqpsk_40db`` fail).
 

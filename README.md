@@ -118,7 +118,7 @@ list.
 `dv/top/default`, `dv/top/no_oqpsk` and `dv/top/lean` hold the same five runs (commands, qpsk_two, ctx_sbe,
 bus_error_a, own_job): register commands including the refusal of an OQPSK carrier where the build has no
 OQPSK path, end-to-end traffic, context errors, a bus error and reprogramming during a carrier's own job.
-In CI each of these folders runs commands, and qpsk_two and ctx_sbe where they fail (known issues); the
+In CI each of these folders runs commands, qpsk_two and ctx_sbe (ctx_sbe fails, see the known issues); the
 others repeat runs of the no-equalizer folders and run under `make test-long`.
 The full-load, event, fault and reconfiguration runs use `rtl/nzc_no_eq.f`, because the parts they exercise
 are the same in every build and each folder costs one more testbench build in CI. The equalizer's own
@@ -132,20 +132,20 @@ not listed here were not measured yet (see the known issues).
 
 | result | figure | measured by |
 |---|---|---|
-| QPSK carrier end to end through the top level: 50 Msym/s, 2.25 samples a symbol (k = 1), 1% carrier offset, +100 ppm symbol clock, Es/N0 20 dB, beside a 3.2 Msym/s carrier at k = 5 | every engine output entry, job descriptor and AXI burst equal to the C model; 56 of 57 frames of the fast carrier error-free, its acquisition frame flagged ACQUIRE with 1 wrong bit of 2,048; both frames of the slow carrier error-free | `make test` (`dv/top/system:qpsk_two`) |
-| START right after reset with RAM models that return random data before the first write | same checks; the first two frames of the fast carrier flagged ACQUIRE with 4 and 1 wrong bits, the rest error-free | `make test` (`dv/top/system:start_after_reset`) |
-| reset of the block with a job running, a burst open and a B response waiting, then both carriers of the row above started again | ports quiet in reset, every register at its reset value after it, no burst before the restart; after the restart every engine entry, job and burst equal to the model, the 50 Msym/s carrier 88 of 89 frames error-free and the 3.2 Msym/s carrier 3 error-free frames after its acquisition frame | `make test` (`dv/top/system:reset_traffic`) |
-| the default build (equalizer and OQPSK) through the top level | every grant, descriptor, engine entry and burst equal to the C model in `commands`, `bus_error_a` and `own_job`; `qpsk_two` and `ctx_sbe` fail their payload check (known issues) | `make test` (`dv/top/default`, `dv/top/no_oqpsk`), `bus_error_a` and `own_job` by `make test-long` |
+| QPSK carrier end to end through the top level: 50 Msym/s, 2.25 samples a symbol (k = 1), 1% carrier offset, +100 ppm symbol clock, Es/N0 20 dB, beside a 3.2 Msym/s carrier at k = 5 | every engine output entry, job descriptor and AXI burst equal to the C model; 56 of 57 frames of the fast carrier error-free, its acquisition frame flagged ACQUIRE and SLIP with 251 wrong bits of 2,048; both frames of the slow carrier error-free | `make test` (`dv/top/system:qpsk_two`) |
+| START right after reset with RAM models that return random data before the first write | same checks; the first frame of the fast carrier flagged ACQUIRE with 1 wrong bit, the other 56 error-free | `make test` (`dv/top/system:start_after_reset`) |
+| reset of the block with a job running, a burst open and a B response waiting, then both carriers of the row above started again | ports quiet in reset, every register at its reset value after it, no burst before the restart; after the restart every engine entry, job and burst equal to the model, the 50 Msym/s carrier 88 of 89 frames error-free and the 3.2 Msym/s carrier 4 error-free frames | `make test` (`dv/top/system:reset_traffic`) |
+| the default build (equalizer and OQPSK) through the top level | every grant, descriptor, engine entry and burst equal to the C model in `commands`, `bus_error_a` and `own_job`; `qpsk_two` passes its payload check, `ctx_sbe` fails it (known issue) | `make test` (`dv/top/default`, `dv/top/no_oqpsk`), `bus_error_a` and `own_job` by `make test-long` |
 | equalizer unit: CMA, decision-directed LMS, OQPSK per-rail updates, divergence forced by a step setting and by a channel change, two carriers back to back, reset in mid-job | every output sample, event bit, tap, saved word and saturation count equal to the C model | `make test` (`dv/unit/eq`) |
 | equalizer bank budget | 28 accesses per engine per job boundary (2 configuration loads, 13 state loads, 13 saves), 56 for both engines within the 64-cycle swap | `doc/spec/engine_eq.rst`, checked by the bound checkers in `dv/unit/eq:swap_events` |
-| OQPSK carrier through the top level (engine model): 50 Msym/s, 2.25 samples a symbol, 1% offset, +100 ppm, Es/N0 20 dB, beside a 2 Msym/s QPSK carrier (-100 ppm) | every timing output, carrier output and engine entry equal to the C model; 26 frame records in 130 jobs, 20 of them without a flag | `make test` (`dv/top/engine_model:top_oqpsk_slow`) |
+| OQPSK carrier through the top level (engine model): 50 Msym/s, 2.25 samples a symbol, 1% offset, +100 ppm, Es/N0 20 dB, beside a 2 Msym/s QPSK carrier (-100 ppm) | every timing output, carrier output and engine entry equal to the C model; 28 frame records in 130 jobs, 9 of them without a flag and 11 flagged ACQUIRE only (26 and 20 with the earlier timing default KP 1000, KI 16) | `make test` (`dv/top/engine_model:top_oqpsk_slow`) |
 | OQPSK timing at exactly 4.0 (-100 ppm) and 2.0 (+100 ppm) samples a symbol, 40 jobs each | timing lock held in 40 and 39 of 40 jobs, no symbol errors | `make test` (`dv/unit/timing:oqpsk_sps4_slow`, `oqpsk_sps2_fast`) |
 | pilot-aided phase: 90 and 180 degree steps (QPSK) and 45 degrees (8PSK) just before a pilot block | corrected once by one pilot block, no symbol error afterwards | `make test` (`dv/unit/carrier:pilot_step_qpsk_90`, `pilot_step_qpsk_180`, `pilot_step_8psk_45`) |
 | 8PSK with phase noise, same seed, with and without the pilot residual | 41 against 120 symbol errors in 1,920 symbols | `make test` (`dv/unit/carrier:pilot_noise_8psk`) |
 | review mix at full load: 7 QPSK carriers at 50 Msym/s (-100 ppm) and 9 at 1.111 Msym/s (+100 ppm), stalled AW and W, delayed and reordered B, 200,000 cycles | no beat lost, no stream gap, no dropped job or frame, no late grant; longest wait 1,465 cycles, high-water mark 1,290 samples; 591 grants, 129,693 engine entries and 1,251 bursts equal to the model | `make test` (`dv/top/load:review`) |
 | sixteen carriers at 360 Msym/s (BPSK, QPSK, OQPSK, 8PSK, 250 ksym/s to 50 Msym/s, +100 ppm), 560,000 cycles, bus stalls | no beat lost, no stream gap, no dropped job or frame, no late grant, every carrier granted; longest wait 941 cycles, high-water mark 1,528 samples; 1,717 grants, 365,290 entries and 3,724 bursts equal to the model; two buffers reached their threshold in the same cycle 3 times (cover point); payload check passes (the OQPSK carrier's frames are all flagged; see the known issues for one unflagged 8PSK frame) | `make test` (`dv/top/load:mix`) |
 | review mix of 7 carriers at 50 Msym/s and 9 at 1.111 Msym/s, 2.1 M cycles, scheduler unit | measured occupancy 90.0% over a 2^20-cycle window (the test shortens the 2^24 minimum through a parameter), longest wait 670 cycles | `make test` (`dv/unit/sched:r8`) |
-| channel events under full load (16 carriers, 360 Msym/s): loss of signal at 50 Msym/s, 45, 90 and 180 degree phase steps | loss of signal reported after 138 symbols (limit 512), timing unlock reported and flagged, frame lock again 2,641 symbols after the return (limit 4,096), one frame lost; every step flagged SLIP with the interrupt; no unflagged frame with wrong data after acquisition | `make test` (`dv/top/load:events`) |
+| channel events under full load (16 carriers, 360 Msym/s): loss of signal at 50 Msym/s, 45, 90 and 180 degree phase steps | loss of signal reported after 146 symbols (limit 512), timing unlock reported and flagged, frame lock held across the fade and the first error-free frame after the return ended 2,360 symbols after it (limit 4,096), no frame lost; every step flagged SLIP with the interrupt; no unflagged frame with wrong data after acquisition | `make test` (`dv/top/load:events`) |
 | loss of signal at 250 ksym/s (k = 8) | reported 119 symbols after the fade, limit 512 | `make test` (`dv/top/load:los_slow`) |
 | loss of signal between two neighbours 6 dB stronger at +0.20 and -0.22 of the output rate, 4 samples a symbol, roll-off 0.2, tuner unit | asserted after 44.2 symbols, released after 107.2 symbols | `make test` (`dv/unit/tuner:los_neighbours_near`) |
 | loss of signal at k = 3, window 128 symbols, 2 samples a symbol, tuner unit | asserted after 216.4 symbols, released after 86.5 symbols | `make test` (`dv/unit/tuner:los`) |
@@ -163,7 +163,7 @@ not listed here were not measured yet (see the known issues).
 | timing loop narrowed once locked (KP_TRACK 2, KI_TRACK 4) at 2.0 and 2.25 samples a symbol, +100 ppm, 14 dB, 80 jobs | every output equal to the model, no symbol errors after job 10, timing lock held in 78 and 71 jobs | `make test` (`dv/unit/timing:track_sps2_fast`, `track_sps225_fast`) |
 | uncoded QPSK at Es/N0 8.2154 dB (SER 1e-2 in theory), 50 Msym/s, 2.25 samples a symbol, 0.2% offset, +100 ppm, seed 7, every whole frame after symbol 2,000 | 267 of 24,576 symbols wrong (SER 1.086e-2), measured Es/N0 offset +0.098 dB, limit 0.3 dB | `make test` (`dv/top/load:ser_qpsk`) |
 | uncoded 8PSK at Es/N0 13.5512 dB, same carrier and checks | 1,851 of 24,576 wrong (SER 7.5e-2, +3.2 dB, not met); the last four frames 183 of 16,384 (+0.13 dB) | `make test` (`dv/top/load:ser_8psk`) |
-| new QPSK carrier at 50 Msym/s, Es/N0 6 dB, offset drawn from -5% to +5%, frame lock within 4,096 symbols, whole chain of the C model | 99 of 100 (seeds 1 to 100, start at beat 1,782), target 95; misses printed. Seeds 101 to 200 gave 97 and other start beats 94 to 99 (same program, run by hand) | `make acquisition` |
+| new QPSK carrier at 50 Msym/s, Es/N0 6 dB, offset drawn from -5% to +5%, frame lock within 4,096 symbols, whole chain of the C model | 98 of 100 (seeds 1 to 100, start at beat 1,782, timing loop at the recommended setting), target 95; misses printed. Seeds 101 to 200 gave 96 and other start beats 95 to 100 (same program, run by hand) | `make acquisition` |
 | the first five of those trials through the RTL, START at beat 1,782 | frame lock with 9, 9, 9, 13 and 13 jobs granted, the jobs in which the model locks; every grant, entry and burst equal to the model | `make test` (`dv/top/load:acquire_1` to `acquire_5`) |
 | RTL coverage over the unit and top-level runs (rtl/ without the checkers and memory models) | lines 98.3% (3,026 of 3,078), branches 98.0% (1,932 of 1,972), target 90% each; all 44 cover points of the test plan hit | `make test COVERAGE=1`, then `make coverage` |
 | DMA ring pointers never overtake, each record written once and in slot order (2 carriers, 4 slots) | proved by k-induction at depth 4 | `make formal` (`formal/nzc_dma_ring.sby`) |
@@ -197,8 +197,8 @@ Features not complete:
 
 Tests that fail and stay in the suite (`dv/known_issues.txt`):
 
-- With the equalizer (`dv/top/default` and `dv/top/no_oqpsk`), `qpsk_two` and `ctx_sbe` write unflagged
-  frames with 1 of 2,048 wrong bits, the RTL equal to the model.
+- With the equalizer (`dv/top/default` and `dv/top/no_oqpsk`), `ctx_sbe` writes one unflagged frame with
+  1 of 2,048 wrong bits, the RTL equal to the model.
 - `dv/top/engine_model_eq:multipath` (two-ray echo at T/2 and T, -6 dB, equalizer against none): every
   engine output equals the model, but since the frame stage's ACQUIRE rule and record hold were merged
   none of the 14 records is matched to a transmitted frame by its timestamp, so neither symbol error rate
@@ -215,28 +215,22 @@ Tests that fail and stay in the suite (`dv/known_issues.txt`):
   check of the second frame turns the phase by a false 45 degrees (1,021 errors, flagged SLIP). nzc_frame
   decides the rotation on hard signs, and on 8PSK the Q signs of a BPSK pilot on the real axis are noise,
   so a 32-symbol pilot picks an odd rotation now and then at any Es/N0.
-- The testbench's default timing gains (KP = 1000, KI = 16, no shifts) damp the loop to about 0.1 at
-  2.25 samples a symbol, so the timing lock of a +100 ppm carrier rings and can fall during the first jobs
-  even at 20 dB. Only the symbol error rate scenarios set their own gains.
 - `dv/top/load:los_neighbours`: the review case S6 at the top level (250 ksym/s at k = 8 between neighbours
   6 dB stronger at 1.2 times the symbol rate) never reports loss of signal, although the tuner unit run
   `dv/unit/tuner:los_neighbours_near` of the same case at 4 samples a symbol passes.
-- `dv/top/faults:ctx_reset_load`: carrier 0's ring image is the same alone and with every carrier on, but
-  in the reference run with every carrier on, two of the 3.2 Msym/s carriers write no error-free frame
-  within the 4,096 symbols allowed for frame lock and the frame after them. Their frames are flagged
-  TIMING_UNLOCK and ACQUIRE, so the timing loop of a slow carrier can take longer than that to lock even
-  at 20 dB (the same dependence on the start beat is described in the results of
-  `dv/top/system:reset_traffic`).
 
 Targets not met or not run:
 
 - Occupancy over the 2^24-cycle window of the specification was not measured (`make load-long` needs
   hours); the 90.0% figure is over a 2^20-cycle window in the scheduler unit test.
-- Acquisition at 6 dB meets its target on the trials of `make acquisition` (99 of 100) with little
-  margin: the same program gives 97 of 100 on seeds 101 to 200 and 94 to 99 with the carrier started at
+- Acquisition at 6 dB meets its target on the trials of `make acquisition` (98 of 100) with little
+  margin: the same program gives 96 of 100 on seeds 101 to 200 and 95 to 100 with the carrier started at
   other beats, because for some starts frame lock needs the carrier tracked within about 1,800 symbols.
-  The 6 dB case needs timing-loop settings of its own (KP 16000, KI 4096 with KI_SHIFT 10, LOCK_SHIFT 5);
-  with the default KP 1000 and KI 16 the timing loop does not hold its sampling phase.
+- The recommended timing setting (KP 16000, KI 8, KP_TRACK 1, LOCK_SHIFT 5), which every top-level and
+  engine run uses unless its scenario sets its own, was chosen on QPSK. On the OQPSK carrier of
+  `dv/top/engine_model:top_oqpsk_slow`, whose timing error comes from nzc_carrier, it leaves 9 of 28
+  records unflagged, against 20 of 26 with the earlier default (KP 1000, KI 16). The symbol error rate
+  scenarios keep the set they were measured with (KP 16000, KI 64, KP_TRACK 2, KI_TRACK 4, LOCK_SHIFT 4).
 - The engine with the equalizer and the full-size block have not been synthesized, and the engine has not
   been synthesized again since its correlator was re-timed. The nzc_ingest layout with the 20 ps hold
   margin stops in clock tree synthesis, where hold repair reaches the resizer's buffer limit. The
