@@ -885,8 +885,8 @@ dv/top/system``. The loop settings of qpsk_two were chosen on its first seed. Wi
        KI_TRACK 4, LOCK_SHIFT 4), and the RTL equals the model in both. With the testbench's earlier default
        (KP 1000, KI 16) ser_qpsk gave SER 0.42 (+11.2 dB), with its own set but LOCK_SHIFT 5 it gave 4,385
        wrong (+5.8 dB), and with KP 16000, KI 8, KP_TRACK 1, KI_TRACK 1 and LOCK_SHIFT 5 it gave 1,293
-       wrong (+2.5 dB), 1,020 of them in one block after a slip. The recommended setting itself was not run
-       on these scenarios.
+       wrong (+2.5 dB), 1,020 of them in one block after a slip. With the recommended setting ser_qpsk gave
+       292 wrong (+0.21 dB) and ser_8psk 4,170 (+5.5 dB), so both scenarios keep their own set.
    * - top level, load:acquire_1 to acquire_5
      - START lands on stream beat 1,782. Every trial reports frame lock and passes, 1 to 3 with 9 jobs
        granted and 4 and 5 with 13. Every grant, entry and burst was equal to the model.

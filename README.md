@@ -230,7 +230,9 @@ Targets not met or not run:
   engine run uses unless its scenario sets its own, was chosen on QPSK. On the OQPSK carrier of
   `dv/top/engine_model:top_oqpsk_slow`, whose timing error comes from nzc_carrier, it leaves 9 of 28
   records unflagged, against 20 of 26 with the earlier default (KP 1000, KI 16). The symbol error rate
-  scenarios keep the set they were measured with (KP 16000, KI 64, KP_TRACK 2, KI_TRACK 4, LOCK_SHIFT 4).
+  scenarios keep the set they were measured with (KP 16000, KI 64, KP_TRACK 2, KI_TRACK 4, LOCK_SHIFT 4),
+  because with the recommended setting ser_qpsk measured +0.21 dB against +0.10 dB and ser_8psk
+  +5.5 dB against +3.2 dB.
 - The engine with the equalizer and the full-size block have not been synthesized, and the engine has not
   been synthesized again since its correlator was re-timed. The nzc_ingest layout with the 20 ps hold
   margin stops in clock tree synthesis, where hold repair reaches the resizer's buffer limit. The
