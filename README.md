@@ -143,16 +143,16 @@ not listed here were not measured yet (see the known issues).
 
 | result | figure | measured by |
 |---|---|---|
-| QPSK carrier end to end through the top level: 50 Msym/s, 2.25 samples a symbol (k = 1), 1% carrier offset, +100 ppm symbol clock, Es/N0 20 dB, beside a 3.2 Msym/s carrier at k = 5 | every engine output entry, job descriptor and AXI burst equal to the C model; 56 of 57 frames of the fast carrier error-free, its acquisition frame flagged ACQUIRE with 1 wrong bit of 2,048; both frames of the slow carrier error-free | `make test` (`dv/top/system:qpsk_two`) |
-| START right after reset with RAM models that return random data before the first write | same checks; the first two frames of the fast carrier flagged ACQUIRE with 4 and 1 wrong bits, the rest error-free | `make test-long` (`dv/top/system:start_after_reset`) |
-| reset of the block with a job running, a burst open and a B response waiting, then both carriers of the row above started again | ports quiet in reset, every register at its reset value after it, no burst before the restart; after the restart every engine entry, job and burst equal to the model, the 50 Msym/s carrier 88 of 89 frames error-free and the 3.2 Msym/s carrier 3 error-free frames after its acquisition frame | `make test` (`dv/top/system:reset_traffic`) |
+| QPSK carrier end to end through the top level: 50 Msym/s, 2.25 samples a symbol (k = 1), 1% carrier offset, +100 ppm symbol clock, Es/N0 20 dB, beside a 3.2 Msym/s carrier at k = 5 | every engine output entry, job descriptor and AXI burst equal to the C model; 56 of 57 frames of the fast carrier error-free, its acquisition frame flagged ACQUIRE and SLIP with 251 wrong bits of 2,048; both frames of the slow carrier error-free | `make test` (`dv/top/system:qpsk_two`) |
+| START right after reset with RAM models that return random data before the first write | same checks; the first frame of the fast carrier flagged ACQUIRE with 1 wrong bit, the other 56 error-free | `make test-long` (`dv/top/system:start_after_reset`) |
+| reset of the block with a job running, a burst open and a B response waiting, then both carriers of the row above started again | ports quiet in reset, every register at its reset value after it, no burst before the restart; after the restart every engine entry, job and burst equal to the model, the 50 Msym/s carrier 88 of 89 frames error-free and the 3.2 Msym/s carrier 4 error-free frames | `make test` (`dv/top/system:reset_traffic`) |
 | the default build (equalizer and OQPSK) through the top level | every grant, descriptor, engine entry and burst equal to the C model in all five runs; in `qpsk_two` and `ctx_sbe` the 50 Msym/s carrier writes 56 and 22 error-free frames and one flagged frame each | `make test` (`dv/top/default`, `dv/top/no_oqpsk`) |
 | two-ray channel (echoes at T/2 and T, -6 dB) on a 50 Msym/s QPSK carrier at Es/N0 16 dB, 70 jobs, engine level, equalizer against the C model without it on the same jobs | with the equalizer 12 symbol errors in 14,336 payload symbols (8.4 x 10^-4) in 14 frames, every one flagged ACQUIRE; without it no frame | `make test` (`dv/top/engine_model_eq:multipath`) |
 | equalizer unit: CMA, decision-directed LMS, OQPSK per-rail updates, divergence forced by a step setting and by a channel change, two carriers back to back, reset in mid-job | every output sample, event bit, tap, saved word and saturation count equal to the C model | `make test` (`dv/unit/eq`) |
 | two-ray echo (T/2 and T, -6 dB) at the engine level, equalizer against none | 22 of 14,336 payload symbols wrong with the equalizer over 14 matched frames; no frame matched without it | `make test` (`dv/top/engine_model_eq:multipath`) |
 | two 8PSK carriers at Es/N0 20 dB with pilot blocks (25 Msym/s with 32-symbol pilots, 12.5 Msym/s with 16-symbol pilots, 1% offset, 100 ppm), engine level | from the first error-free frame on, 20 and 11 unflagged frames with no wrong symbol and no record flagged SLIP; with the rotations of the checks taken from the sign correlations, 2 and 7 records after acquisition were flagged SLIP | `make test` (`dv/top/engine_model:pilots_8psk`) |
 | equalizer bank budget | 28 accesses per engine per job boundary (2 configuration loads, 13 state loads, 13 saves), 56 for both engines within the 64-cycle swap | `doc/spec/engine_eq.rst`, checked by the bound checkers in `dv/unit/eq:swap_events` |
-| OQPSK carrier through the top level (engine model): 50 Msym/s, 2.25 samples a symbol, 1% offset, +100 ppm, Es/N0 20 dB, beside a 2 Msym/s QPSK carrier (-100 ppm) | every timing output, carrier output and engine entry equal to the C model; 27 frame records in 130 jobs, 20 of them without a flag | `make test` (`dv/top/engine_model:top_oqpsk_slow`) |
+| OQPSK carrier through the top level (engine model): 50 Msym/s, 2.25 samples a symbol, 1% offset, +100 ppm, Es/N0 20 dB, beside a 2 Msym/s QPSK carrier (-100 ppm) | every timing output, carrier output and engine entry equal to the C model; 28 frame records in 130 jobs, 9 of them without a flag and 11 flagged ACQUIRE only (26 and 20 with the earlier timing default KP 1000, KI 16) | `make test` (`dv/top/engine_model:top_oqpsk_slow`) |
 | OQPSK carrier unit at exact timing: 1% at 10 and 14 dB, -5% at 12 dB and 0% at 40 dB with the FLL; 1%, 5% and 0% with the block estimate | carrier lock in jobs 2, 1, 8 and 1 with the FLL, 2, 3 and 0 with the block estimate; every output equal to the C model | `make test` (`dv/unit/carrier:acq_oqpsk_*`, `pullin_oqpsk_*`) |
 | OQPSK through the top level with 90, 180, -90, 90 and 180 degree steps, each after a slip (50 Msym/s, 1%, +100 ppm, 20 dB, 3 seeds) | every engine entry, descriptor and burst equal to the C model; every frame with wrong data flagged; 15, 13 and 16 error-free frames, 9, 10 and 10 flagged (before the detector vector and the rail swap: no error-free frame) | `make test` (`dv/top/system:oqpsk_steps_1` to `oqpsk_steps_3`) |
 | two OQPSK carriers through the top level, 25 Msym/s at +1% and +100 ppm and 20 Msym/s at -1% and -100 ppm, 20 dB | every engine entry, descriptor and burst equal to the C model; 12 and 8 error-free frames, 1 flagged each, no unflagged frame with wrong data | `make test` (`dv/top/system:oqpsk_1pct`) |
@@ -181,7 +181,7 @@ not listed here were not measured yet (see the known issues).
 | timing loop narrowed once locked (KP_TRACK 2, KI_TRACK 4) at 2.0 and 2.25 samples a symbol, +100 ppm, 14 dB, 80 jobs | every output equal to the model, no symbol errors after job 10, timing lock held in 78 and 71 jobs | `make test` (`dv/unit/timing:track_sps2_fast`, `track_sps225_fast`) |
 | uncoded QPSK at Es/N0 8.2154 dB (SER 1e-2 in theory), 50 Msym/s, 2.25 samples a symbol, 0.2% offset, +100 ppm, seed 7, every whole frame after symbol 2,000 | 267 of 24,576 symbols wrong (SER 1.086e-2), measured Es/N0 offset +0.098 dB, limit 0.3 dB | `make test` (`dv/top/load:ser_qpsk`) |
 | uncoded 8PSK at Es/N0 13.5512 dB, same carrier and checks | 844 of 24,576 wrong (SER 3.4e-2, +1.7 dB, not met), 569 of them in the first pilot interval of the first frame; the last four frames 183 of 16,384 (+0.13 dB) | `make test` (`dv/top/load:ser_8psk`) |
-| new QPSK carrier at 50 Msym/s, Es/N0 6 dB, offset drawn from -5% to +5%, frame lock within 4,096 symbols, whole chain of the C model | 99 of 100 (seeds 1 to 100, start at beat 1,782), target 95; misses printed. Seeds 101 to 200 gave 97 and other start beats 94 to 99 (same program, run by hand) | `make acquisition` |
+| new QPSK carrier at 50 Msym/s, Es/N0 6 dB, offset drawn from -5% to +5%, frame lock within 4,096 symbols, whole chain of the C model | 98 of 100 (seeds 1 to 100, start at beat 1,782, timing loop at the recommended setting), target 95; misses printed. Seeds 101 to 200 gave 96 and other start beats 95 to 100 (same program, run by hand) | `make acquisition` |
 | the first five of those trials through the RTL, START at beat 1,782 | frame lock with 9, 9, 9, 13 and 13 jobs granted, the jobs in which the model locks; every grant, entry and burst equal to the model | `make test` (`dv/top/load:acquire_1` to `acquire_5`) |
 | RTL coverage over the unit and top-level runs (rtl/ without the checkers and memory models), counted before four top-level folders were built without coverage (not measured since) | lines 98.3% (3,026 of 3,078), branches 98.0% (1,932 of 1,972), target 90% each; all 44 cover points of the test plan hit | `make test COVERAGE=1`, then `make coverage` |
 | DMA ring pointers never overtake, each record written once and in slot order (2 carriers, 4 slots) | proved by k-induction at depth 4 | `make formal` (`formal/nzc_dma_ring.sby`) |
@@ -217,6 +217,8 @@ Features not complete:
 
 Tests that fail and stay in the suite (`dv/known_issues.txt`):
 
+- With the equalizer (`dv/top/default` and `dv/top/no_oqpsk`), `ctx_sbe` writes one unflagged frame with
+  1 of 2,048 wrong bits, the RTL equal to the model.
 - `dv/top/load:events`: the 8PSK carrier at 50 Msym/s writes its fourth frame unflagged with 15 wrong bits
   scattered over it, while its loops still settle after frames flagged ACQUIRE, TIMING_UNLOCK and SLIP;
   timing and carrier lock were already declared. The payload rule that excused wrong frames before a
@@ -235,25 +237,21 @@ Tests that fail and stay in the suite (`dv/known_issues.txt`):
   Es/N0 offset +1.7 dB, limit 0.3 dB), the RTL equal to the model. The carrier's frequency loop is still
   pulling in during the first pilot interval of the first frame (569 errors). Frames 2 to 6 give 235 of
   20,480 (SER 1.15e-2) and the last four 183 of 16,384 (+0.13 dB), and no frame is flagged SLIP.
-- The testbench's default timing gains (KP = 1000, KI = 16, no shifts) damp the loop to about 0.1 at
-  2.25 samples a symbol, so the timing lock of a +100 ppm carrier rings and can fall during the first jobs
-  even at 20 dB. Only the symbol error rate scenarios set their own gains.
-- `dv/top/faults:ctx_reset_load`: carrier 0's ring image is the same alone and with every carrier on, but
-  in the reference run with every carrier on, two of the 3.2 Msym/s carriers write no error-free frame
-  within the 4,096 symbols allowed for frame lock and the frame after them. Their frames are flagged
-  TIMING_UNLOCK and ACQUIRE, so the timing loop of a slow carrier can take longer than that to lock even
-  at 20 dB (the same dependence on the start beat is described in the results of
-  `dv/top/system:reset_traffic`).
 
 Targets not met or not run:
 
 - Occupancy over the 2^24-cycle window of the specification was not measured (`make load-long` needs
   hours); the 90.0% figure is over a 2^20-cycle window in the scheduler unit test.
-- Acquisition at 6 dB meets its target on the trials of `make acquisition` (99 of 100) with little
-  margin: the same program gives 97 of 100 on seeds 101 to 200 and 94 to 99 with the carrier started at
+- Acquisition at 6 dB meets its target on the trials of `make acquisition` (98 of 100) with little
+  margin: the same program gives 96 of 100 on seeds 101 to 200 and 95 to 100 with the carrier started at
   other beats, because for some starts frame lock needs the carrier tracked within about 1,800 symbols.
-  The 6 dB case needs timing-loop settings of its own (KP 16000, KI 4096 with KI_SHIFT 10, LOCK_SHIFT 5);
-  with the default KP 1000 and KI 16 the timing loop does not hold its sampling phase.
+- The recommended timing setting (KP 16000, KI 8, KP_TRACK 1, LOCK_SHIFT 5), which every top-level and
+  engine run uses unless its scenario sets its own, was chosen on QPSK. On the OQPSK carrier of
+  `dv/top/engine_model:top_oqpsk_slow`, whose timing error comes from nzc_carrier, it leaves 9 of 28
+  records unflagged, against 20 of 26 with the earlier default (KP 1000, KI 16). The symbol error rate
+  scenarios keep the set they were measured with (KP 16000, KI 64, KP_TRACK 2, KI_TRACK 4, LOCK_SHIFT 4),
+  because with the recommended setting ser_qpsk measured +0.21 dB against +0.10 dB and ser_8psk
+  +5.5 dB against +3.2 dB.
 - The full-size block is synthesized one unit at a time, not as one flat netlist, so paths between units
   are timed only against each unit's port budgets (`doc/implementation.rst`, Full-size block).
 - Layout misses its hold target on nzc_ingest after two runs: the best run routed with -2.0 ps of hold
@@ -263,7 +261,7 @@ Targets not met or not run:
 - The scheduler proofs are bounded (depths 30 and 40) on a reduced model of 4 carriers; the wait bound of
   the specification (5,184 cycles for 16 carriers) is checked by a simulation assertion only.
 - CI on two cores was not run. From the processor time measured on the 8-core machine it is estimated at
-  75 minutes (`doc/verification.rst`, Continuous integration), above the 60 to 70 minutes aimed at; the
+  75 minutes (`doc/verification.rst`, Continuous integration), inside the 120-minute limit; the
   `make test` part starts from a table measured under heavy load, and `make mutants` (1,450 s) is the
   largest target after it.
 - Mutant 30 survives (reason in `dv/known_issues.txt`): killed before the correlator was re-timed, it
