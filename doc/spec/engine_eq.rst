@@ -403,10 +403,11 @@ T/2 and T (the second carrier has none) at an Es/N0 of 20 dB.
        fresh job and compared again (the saturation total is not compared in this run, because the model
        does not predict the count of the cut job)
 
-At the engine level the test ``dv/top/engine_model_eq`` runs the engine-model top test on the default
-build (both engines, the context store and the C model of the whole engine, decision-directed errors
-from nzc_carrier), with every carrier-input sample, LLR entry, record, status and saturation count
-compared with the model.
+At the engine level the test ``dv/top/engine_model_eq`` runs the engine testbench with the equalizer
+(both engines, the context store and the C model of the whole engine, decision-directed errors from
+nzc_carrier), with every carrier-input sample, LLR entry, record, status and saturation count compared
+with the model. Through the whole block, the default build with the equalizer is run by
+``dv/top/default``.
 
 .. list-table::
    :header-rows: 1
