@@ -882,17 +882,14 @@ dv/top/system``. The loop settings of qpsk_two were chosen on its first seed. Wi
        error-free frames each after at most one acquisition frame; the 1.111 Msym/s frames are longer than
        the run. ``threshold_same_cycle`` was not hit in this run.
    * - top level, load:mix
-     - fail, on the payload check only. The sixteen carriers over 560,000 cycles: no beat lost after the
-       first ready cycle, no stream gap or global cause before the end of the stimulus, no dropped job or
-       frame, no late grant, every carrier granted (the 250 ksym/s carrier once). Longest wait 941 cycles,
-       high-water mark 1,528 samples (the 8PSK carrier at 30 Msym/s, 3.75 samples a symbol), no job past
-       576 cycles. 1,717 grants, 365,290 engine entries and 3,724 bursts compared with no mismatch.
-       ``threshold_same_cycle`` hit three times (carriers 2 and 6). This run was made before OQPSK was built
-       in nzc_carrier. With OQPSK built, the OQPSK carrier writes two frames with about half their bits
-       wrong, and the 8PSK carrier at 30 Msym/s writes one unflagged frame with one wrong bit of 3,072 after
-       three frames flagged SLIP. With the rotation of every check taken from its soft sum, the 8PSK
-       carriers 2, 10 and 14 flag SLIP only on frames that also carry ACQUIRE, and carrier 14 writes frames
-       11 and 12 unflagged with 5 and 1 wrong bits of 3,072 after its first error-free frame 10.
+     - pass. The sixteen carriers over 560,000 cycles: no beat lost after the first ready cycle, no stream
+       gap or global cause before the end of the stimulus, no dropped job or frame, no late grant, every
+       carrier granted. Longest wait 741 cycles, high-water mark 1,499 samples (carrier 14, the 8PSK
+       carrier at 30 Msym/s, 3.75 samples a symbol). 1,717 grants, 383,247 engine entries and 3,904 bursts
+       compared with no mismatch. ``threshold_same_cycle`` hit 15 times. No carrier writes an unflagged
+       frame with wrong data. Before the rotation of a check was taken from the angle of its soft sum and
+       the testbench took the recommended timing setting, the 8PSK carriers wrote unflagged frames with 1
+       to 5 wrong bits.
    * - top level, load:los_slow
      - pass. Loss of signal reported 46 symbols after the fade; 242 grants, 55,170 entries and 534 bursts
        compared.
@@ -901,16 +898,14 @@ dv/top/system``. The loop settings of qpsk_two were chosen on its first seed. Wi
        the whole output band (45), so the carrier alone read below the assert level through the programmed
        filter, and loss of signal was reported 74 symbols after the start, with the carrier on the air.
    * - top level, load:events
-     - fail, on one frame. Carrier 0: loss of signal reported 147 symbols after the fade (STATUS polled
-       every 256 cycles) and at no other time on the air, timing unlock reported 770 symbols after it with
-       a frame flagged TIMING_UNLOCK, frame lock again 2,629 symbols after the signal returned, one frame
-       lost on the air. Phase steps: 45 degrees on the 8PSK carrier, 180 on the BPSK carrier, 90 and 180
-       on the QPSK carrier, each caught at the next pilot or unique word with its frame flagged SLIP and
-       the interrupt seen 176 to 635 symbols after the step. The fourth frame of the 8PSK carrier
-       (carrier 2) is unflagged and has 15 wrong bits scattered over it, after three frames flagged
-       ACQUIRE, TIMING_UNLOCK or SLIP; every other unflagged frame is error-free. 438 grants, 88,174
-       entries and 879 bursts compared; ``threshold_same_cycle`` hit once. Carrier 1 (250 ksym/s)
-       has no job within the run.
+     - pass. Carrier 0: loss of signal reported 142 symbols after the fade (STATUS polled every 256
+       cycles) and at no other time on the air, timing unlock reported 767 symbols after it with a frame
+       flagged TIMING_UNLOCK. The flywheel held frame lock across the fade, no frame was lost on the air,
+       and the first error-free frame after the return ended 2,360 symbols after it. Phase steps: 45
+       degrees on the 8PSK carrier, 180 on the BPSK carrier, 90 and 180 on the QPSK carrier, each caught
+       at the next pilot or unique word with its frame flagged SLIP and the interrupt seen 421 to 631
+       symbols after the step. Every unflagged frame equals the transmitted payload. 438 grants, 89,200
+       entries and 893 bursts compared. Carrier 1 (250 ksym/s) has no job within the run.
    * - top level, load:ser_qpsk, load:ser_8psk
      - QPSK passes: 267 of 24,576 symbols wrong in the six whole frames after symbol 2,000 (SER 1.086e-2,
        measured Es/N0 offset +0.098 dB), 39 to 51 errors in every frame. 8PSK fails: 844 of 24,576
