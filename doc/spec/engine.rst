@@ -418,6 +418,9 @@ walks off, timing lock is lost again and frame lock comes late. The same holds a
 during which the integrator of the unlocked loop follows noise. The recommended setting therefore keeps
 KI small while acquiring and does not lower it while tracking.
 
+OQPSK, whose timing error and lock metric come from nzc_carrier, was not part of the choice. Its step
+runs keep KP = 1000, KI = 16 and LOCK_SHIFT = 4 without tracking shifts, with which they were measured.
+
 The second set acquires QPSK within about ten jobs and tracks a symbol clock 100 ppm fast or slow at
 exactly 2.0 and 4.0 samples a symbol without slips at an Es/N0 of 14 dB. Each of these four cases was run
 for 80 jobs (20,480 symbols) through the whole engine, with timing lock held from job 10 on and frame lock
