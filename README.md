@@ -182,7 +182,7 @@ not listed here were not measured yet (see the known issues).
 | uncoded 8PSK at Es/N0 13.5512 dB, same carrier and checks | 844 of 24,576 wrong (SER 3.4e-2, +1.7 dB, not met), 569 of them in the first pilot interval of the first frame; the last four frames 183 of 16,384 (+0.13 dB) | `make test` (`dv/top/load:ser_8psk`) |
 | new QPSK carrier at 50 Msym/s, Es/N0 6 dB, offset drawn from -5% to +5%, frame lock within 4,096 symbols, whole chain of the C model | 98 of 100 (seeds 1 to 100, start at beat 1,782, timing loop at the recommended setting), target 95; misses printed. Seeds 101 to 200 gave 96 and other start beats 95 to 100 (same program, run by hand) | `make acquisition` |
 | the first five of those trials through the RTL, START at beat 1,782 | frame lock with 9, 9, 9, 13 and 13 jobs granted, the jobs in which the model locks; every grant, entry and burst equal to the model | `make test` (`dv/top/load:acquire_1` to `acquire_5`) |
-| RTL coverage over the unit and top-level runs (rtl/ without the checkers and memory models), counted before four top-level folders were built without coverage (not measured since) | lines 98.3% (3,026 of 3,078), branches 98.0% (1,932 of 1,972), target 90% each; all 44 cover points of the test plan hit | `make test COVERAGE=1`, then `make coverage` |
+| RTL coverage over the unit runs and the top-level runs built with coverage (rtl/ without the checkers and memory models) | lines 98.3% (3,067 of 3,119), branches 97.9% (2,004 of 2,048), target 90% each; all 44 cover points of the test plan hit | `make test COVERAGE=1`, then `make coverage` |
 | DMA ring pointers never overtake, each record written once and in slot order (2 carriers, 4 slots) | proved by k-induction at depth 4 | `make formal` (`formal/nzc_dma_ring.sby`) |
 | frame-sync progress | proved (PDR), and bounded to depth 26 | `make formal` (`formal/nzc_frame.sby`) |
 | scheduler ownership, grant conditions and data-age order; every ready job granted within 26 cycles (4 carriers, reduced model) | bounded to depth 30 and 40 | `make formal` (`formal/nzc_sched.sby`, `nzc_sched_live.sby`) |
