@@ -67,6 +67,7 @@ enum {
     TIMING_KI_TRACK,
     CARRIER_BLK_MIN,
     EQ_DD_GATE,
+    CARRIER_DROP_THR,
     SETTINGS
 };
 
@@ -88,6 +89,7 @@ static const struct {
     {"cfg_carrier_blk_min", 0},
     /* decision-directed updates of |e.re| + |e.im| >= 4096, half the reference, leave the taps */
     {"cfg_eq_dd_gate", 2},
+    {"cfg_carrier_drop_thr", 0},
 };
 
 typedef struct {
@@ -257,6 +259,8 @@ static void build(cfg_carrier_t *c)
         field((uint64_t)c->setting[CARRIER_BLK_MIN], NZC_CTX_CARRIER_BLK_MIN_SHIFT, NZC_CTX_CARRIER_BLK_MIN_WIDTH);
     carrier[NZC_CTX_CARRIER_LOCK_ON_WORD] |= field((uint64_t)c->setting[CARRIER_LOCK_ON], NZC_CTX_CARRIER_LOCK_ON_SHIFT, NZC_CTX_CARRIER_LOCK_ON_WIDTH);
     carrier[NZC_CTX_CARRIER_LOCK_OFF_WORD] |= field((uint64_t)c->setting[CARRIER_LOCK_OFF], NZC_CTX_CARRIER_LOCK_OFF_SHIFT, NZC_CTX_CARRIER_LOCK_OFF_WIDTH);
+    carrier[NZC_CTX_CARRIER_DROP_THR_WORD] |=
+        field((uint64_t)c->setting[CARRIER_DROP_THR], NZC_CTX_CARRIER_DROP_THR_SHIFT, NZC_CTX_CARRIER_DROP_THR_WIDTH);
 
     /* equalizer, cma from the centre tap with divergence checks */
     c->word[NZC_CTX_BANK_EQ][0] = field(0x05000000u, EQ_CMA_R2_SHIFT, 32) |
