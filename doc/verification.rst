@@ -882,17 +882,16 @@ dv/top/system``. The loop settings of qpsk_two were chosen on its first seed. Wi
        error-free frames each after at most one acquisition frame; the 1.111 Msym/s frames are longer than
        the run. ``threshold_same_cycle`` was not hit in this run.
    * - top level, load:mix
-     - fail, on the payload check only. The sixteen carriers over 560,000 cycles: no beat lost after the
-       first ready cycle, no stream gap or global cause before the end of the stimulus, no dropped job or
-       frame, no late grant, every carrier granted (the 250 ksym/s carrier once). Longest wait 941 cycles,
-       high-water mark 1,528 samples (the 8PSK carrier at 30 Msym/s, 3.75 samples a symbol), no job past
-       576 cycles. 1,717 grants, 365,290 engine entries and 3,724 bursts compared with no mismatch.
-       ``threshold_same_cycle`` hit three times (carriers 2 and 6). This run was made before OQPSK was built
-       in nzc_carrier. With OQPSK built, the OQPSK carrier writes two frames with about half their bits
-       wrong, and the 8PSK carrier at 30 Msym/s writes one unflagged frame with one wrong bit of 3,072 after
-       three frames flagged SLIP. With the rotation of every check taken from its soft sum, the 8PSK
-       carriers 2, 10 and 14 flag SLIP only on frames that also carry ACQUIRE, and carrier 14 writes frames
-       11 and 12 unflagged with 5 and 1 wrong bits of 3,072 after its first error-free frame 10.
+     - pass. The sixteen carriers over 560,000 cycles: no beat lost after the first ready cycle, no stream
+       gap or global cause before the end of the stimulus, no dropped job or frame, no late grant, every
+       carrier granted. Longest wait 741 cycles, high-water mark 1,499 samples (the 8PSK carrier at
+       30 Msym/s, 3.75 samples a symbol), no job past 576 cycles. 1,717 grants, 383,247 engine entries and
+       3,904 bursts compared with no mismatch. ``threshold_same_cycle`` hit 15 times. Every unflagged
+       frame equals the transmitted payload. The 8PSK carrier at 30 Msym/s writes 29 error-free frames
+       after one flagged SLIP and ACQUIRE. The OQPSK carrier at 10 Msym/s writes 8 frames, all flagged
+       ACQUIRE and TIMING_UNLOCK with about half their bits wrong, and the 250 ksym/s and 1 Msym/s carriers
+       write none within the run. Before the testbench took the recommended timing setting, carrier 14
+       wrote frames 11 and 12 unflagged with 5 and 1 wrong bits of 3,072.
    * - top level, load:los_slow
      - pass. Loss of signal reported 46 symbols after the fade; 242 grants, 55,170 entries and 534 bursts
        compared.
@@ -901,16 +900,16 @@ dv/top/system``. The loop settings of qpsk_two were chosen on its first seed. Wi
        the whole output band (45), so the carrier alone read below the assert level through the programmed
        filter, and loss of signal was reported 74 symbols after the start, with the carrier on the air.
    * - top level, load:events
-     - fail, on one frame. Carrier 0: loss of signal reported 147 symbols after the fade (STATUS polled
-       every 256 cycles) and at no other time on the air, timing unlock reported 770 symbols after it with
-       a frame flagged TIMING_UNLOCK, frame lock again 2,629 symbols after the signal returned, one frame
-       lost on the air. Phase steps: 45 degrees on the 8PSK carrier, 180 on the BPSK carrier, 90 and 180
-       on the QPSK carrier, each caught at the next pilot or unique word with its frame flagged SLIP and
-       the interrupt seen 176 to 635 symbols after the step. The fourth frame of the 8PSK carrier
-       (carrier 2) is unflagged and has 15 wrong bits scattered over it, after three frames flagged
-       ACQUIRE, TIMING_UNLOCK or SLIP; every other unflagged frame is error-free. 438 grants, 88,174
-       entries and 879 bursts compared; ``threshold_same_cycle`` hit once. Carrier 1 (250 ksym/s)
-       has no job within the run.
+     - pass. Carrier 0: loss of signal reported 142 symbols after the fade (STATUS polled every 256
+       cycles) and at no other time on the air, timing unlock reported 767 symbols after it with a frame
+       flagged TIMING_UNLOCK, frame lock held across the fade and the first error-free frame ending 2,360
+       symbols after the signal returned, no frame lost on the air. Phase steps: 45 degrees on the 8PSK
+       carrier, 180 on the BPSK carrier, 90 and 180 on the QPSK carrier, each caught at the next pilot or
+       unique word with its frame flagged SLIP and the interrupt seen 421 to 631 symbols after the step.
+       No unflagged frame has wrong data. 438 grants, 89,200 entries and 893 bursts compared;
+       ``threshold_same_cycle`` hit once. Carrier 1 (250 ksym/s) has no job within the run. Before the
+       testbench took the recommended timing setting, the fourth frame of the 8PSK carrier (carrier 2) was
+       unflagged with 15 wrong bits.
    * - top level, load:ser_qpsk, load:ser_8psk
      - QPSK passes: 267 of 24,576 symbols wrong in the six whole frames after symbol 2,000 (SER 1.086e-2,
        measured Es/N0 offset +0.098 dB), 39 to 51 errors in every frame. 8PSK fails: 844 of 24,576
@@ -972,6 +971,23 @@ Over the seven start beats of the ``make acquisition`` row (1,400 trials) the re
 1,363 and the earlier acquisition set 1,357. Sets with KI_TRACK above 0 also lost timing lock again
 after the fade of ``dv/top/load:events`` in the same program, and the run failed its reacquisition
 check with KI_TRACK 1 (frame lock again 6,214 symbols after the return).
+
+The short-window carrier lock metric is off in every testbench (DROP_THR = 0, the scenario key
+``cfg_carrier_drop_thr``). In a locked carrier on a Gaussian channel the count G of a window is binomial
+over 64 symbols, with the probability that the phase error lies within half the decision sector. That
+probability (computed by hand) exceeds 0.9999 at the Es/N0 of the full-load scenarios (QPSK at 20 dB,
+BPSK at 16 dB, 8PSK at 24 dB) and is about 0.72 for QPSK at 6 dB, so noise alone leaves G near 64 on
+these carriers. The lock detector decides unique-word and pilot symbols, which are BPSK on the real axis,
+as points of the payload constellation, however, and on QPSK and OQPSK every one of them counts as bad. A
+64-symbol unique word moves by 16 symbols against the window grid from one 1,136-symbol frame to the
+next, so at least every fourth frame has a window holding 56 or more of its symbols, and any DROP_THR
+above 8 flags error-free frames. Run by hand with the testbench default set to 48, ``dv/top/load:mix``
+flagged CARRIER_DROP on all 161 QPSK records and 36 of 39 OQPSK records, against 2 of 107 8PSK records
+and 1 of 56 BPSK records, which were flagged ACQUIRE as well. ``dv/top/load:events`` flagged 34 of 36
+QPSK records and all 6 OQPSK records. A frame with wrong bits is excused from the payload check by any
+such flag, so this setting would leave the QPSK and OQPSK payloads unchecked. With DROP_THR = 0 and the
+recommended timing setting, ``dv/top/load:mix``, ``dv/top/load:events`` and ``ctx_sbe`` in dv/top/default
+and dv/top/no_oqpsk write no unflagged frame with wrong bits, so none of them needs the metric.
 
 The top-level runs were built and run with ``python3 scripts/nzc_sim.py --build <dir> --results <file>
 dv/top/system`` and ``dv/top/load`` (6 passed and 6 listed as known issues in dv/top/load). The loop settings of qpsk_two were chosen on its first seed. With the carrier loop at

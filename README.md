@@ -127,8 +127,8 @@ list.
 `dv/top/default`, `dv/top/no_oqpsk` and `dv/top/lean` hold the same five runs (commands, qpsk_two, ctx_sbe,
 bus_error_a, own_job): register commands including the refusal of an OQPSK carrier where the build has no
 OQPSK path, end-to-end traffic, context errors, a bus error and reprogramming during a carrier's own job.
-In CI each of these folders runs commands and qpsk_two, and ctx_sbe where it fails (known issues); the
-others repeat runs of the no-equalizer folders and run under `make test-long`.
+In CI each of these folders runs commands and qpsk_two, and the two folders with the equalizer run ctx_sbe
+as well; the others repeat runs of the no-equalizer folders and run under `make test-long`.
 The full-load, event, fault and reconfiguration runs use `rtl/nzc_no_eq.f`, because the parts they exercise
 are the same in every build and each folder costs one more testbench build in CI. `dv/top/default` cannot
 share that build, because its RTL is built with the equalizer. The equalizer's own cases (multipath, OQPSK,
@@ -160,9 +160,9 @@ not listed here were not measured yet (see the known issues).
 | pilot-aided phase: 90 and 180 degree steps (QPSK) and 45 degrees (8PSK) just before a pilot block | corrected once by one pilot block, no symbol error afterwards | `make test` (`dv/unit/carrier:pilot_step_qpsk_90`, `pilot_step_qpsk_180`, `pilot_step_8psk_45`) |
 | 8PSK with phase noise, same seed, with and without the pilot residual | 41 against 120 symbol errors in 1,920 symbols | `make test` (`dv/unit/carrier:pilot_noise_8psk`) |
 | review mix at full load: 7 QPSK carriers at 50 Msym/s (-100 ppm) and 9 at 1.111 Msym/s (+100 ppm), stalled AW and W, delayed and reordered B, 200,000 cycles | no beat lost, no stream gap, no dropped job or frame, no late grant; longest wait 1,465 cycles, high-water mark 1,290 samples; 591 grants, 129,693 engine entries and 1,251 bursts equal to the model | `make test` (`dv/top/load:review`) |
-| sixteen carriers at 360 Msym/s (BPSK, QPSK, OQPSK, 8PSK, 250 ksym/s to 50 Msym/s, +100 ppm), 560,000 cycles, bus stalls | no beat lost, no stream gap, no dropped job or frame, no late grant, every carrier granted; longest wait 941 cycles, high-water mark 1,528 samples; 1,717 grants, 365,290 entries and 3,724 bursts equal to the model; two buffers reached their threshold in the same cycle 3 times (cover point); payload check fails on two unflagged frames of the 8PSK carrier at 30 Msym/s after acquisition (known issues; the OQPSK carrier's frames are all flagged) | `make test` (`dv/top/load:mix`) |
+| sixteen carriers at 360 Msym/s (BPSK, QPSK, OQPSK, 8PSK, 250 ksym/s to 50 Msym/s, +100 ppm), 560,000 cycles, bus stalls | no beat lost, no stream gap, no dropped job or frame, no late grant, every carrier granted; longest wait 741 cycles, high-water mark 1,499 samples; 1,717 grants, 383,247 entries and 3,904 bursts equal to the model; two buffers reached their threshold in the same cycle 15 times (cover point); every unflagged frame equal to the transmitted payload (the frames of the 10 Msym/s OQPSK carrier are all flagged) | `make test` (`dv/top/load:mix`) |
 | review mix of 7 carriers at 50 Msym/s and 9 at 1.111 Msym/s, 2.1 M cycles, scheduler unit | measured occupancy 90.0% over a 2^20-cycle window (the test shortens the 2^24 minimum through a parameter), longest wait 670 cycles | `make test` (`dv/unit/sched:r8`) |
-| channel events under full load (16 carriers, 360 Msym/s): loss of signal at 50 Msym/s, 45, 90 and 180 degree phase steps | loss of signal reported after 147 symbols (limit 512), timing unlock reported and flagged, frame lock again 2,629 symbols after the return (limit 4,096), one frame lost; every step flagged SLIP with the interrupt; one unflagged frame with wrong data on the 8PSK carrier during acquisition (known issue) | `make test` (`dv/top/load:events`) |
+| channel events under full load (16 carriers, 360 Msym/s): loss of signal at 50 Msym/s, 45, 90 and 180 degree phase steps | loss of signal reported after 142 symbols (limit 512), timing unlock reported and flagged, frame lock held and the first error-free frame ending 2,360 symbols after the return (limit 4,096), no frame lost; every step flagged SLIP with the interrupt; no unflagged frame with wrong data | `make test` (`dv/top/load:events`) |
 | loss of signal at 250 ksym/s (k = 8) | reported 46 symbols after the fade, limit 512, and never with the carrier on the air | `make test` (`dv/top/load:los_slow`) |
 | loss of signal at 250 ksym/s (k = 8) between two neighbours 6 dB stronger at 1.2 times the symbol rate, roll-off 0.2 (review case S6) | reported 46 symbols after the fade, limit 512, and never with the carrier on the air | `make test` (`dv/top/load:los_neighbours`) |
 | loss of signal between two neighbours 6 dB stronger at +0.20 and -0.22 of the output rate, 4 samples a symbol, roll-off 0.2, tuner unit | asserted after 44.2 symbols, released after 107.2 symbols | `make test` (`dv/unit/tuner:los_neighbours_near`) |
@@ -211,28 +211,21 @@ Features not complete:
   real axis then gives a QPSK decision on a diagonal and a phase error of about 45 degrees of either
   sign. The equalizer holds such updates (DD_GATE); the PLL takes them as jitter. The symbol positions
   are known to nzc_frame only, and no feedback tells nzc_carrier which symbols are known.
+- The short-window carrier lock metric counts those symbols as bad on QPSK and OQPSK carriers, so a
+  window holding a large part of a unique word goes low. With 64-symbol unique words any DROP_THR above 8
+  flags error-free frames (every QPSK record of `dv/top/load:mix` at DROP_THR = 48). Such a flag would
+  excuse any wrong frame of those carriers from the payload check, so the testbenches leave DROP_THR at 0
+  (see `doc/verification.rst`).
 - In the engine-level testbench, records of a 50 Msym/s carrier with one halfband carry timestamps about
   494 samples earlier than the testbench's expected first unique-word sample, so that testbench's
   8PSK pilot run uses 25 Msym/s; whether the stamp or the expectation is wrong was not found.
 
 Tests that fail and stay in the suite (`dv/known_issues.txt`):
 
-- With the equalizer (`dv/top/default` and `dv/top/no_oqpsk`), `ctx_sbe` writes one unflagged frame with
-  1 of 2,048 wrong bits, the RTL equal to the model.
-- `dv/top/load:events`: the 8PSK carrier at 50 Msym/s writes its fourth frame unflagged with 15 wrong bits
-  scattered over it, while its loops still settle after frames flagged ACQUIRE, TIMING_UNLOCK and SLIP;
-  timing and carrier lock were already declared. The payload rule that excused wrong frames before a
-  carrier's first error-free frame had hidden it.
 - `dv/unit/frame:pilot_8psk_no_slip` (8PSK at 24 dB with a 10 degree phase offset and 32-symbol pilots)
   flags its first frame SLIP: the detection in SEARCH takes the unique word for one turned by 45 degrees,
   because both rails' sign correlations are full, and the first pilot check turns it back. The frame
   carries ACQUIRE as well.
-- In `dv/top/load:mix` the 8PSK carrier at 30 Msym/s (carrier 14) writes frames 11 and 12 unflagged with
-  5 and 1 of 3,072 wrong bits after its first error-free frame 10, while its loops settle after
-  acquisition (frames 3 to 9 are flagged ACQUIRE and TIMING_UNLOCK), so the payload check fails. Before
-  the rotation of a check was taken from the angle of its soft sum, the 8PSK carriers of this run wrote
-  every second or third frame flagged SLIP with 256 wrong bits, and the one wrong unflagged frame came
-  before the first error-free one.
 - `dv/top/load:ser_8psk` misses its target: 844 of 24,576 symbols wrong at 13.6 dB (SER 3.4e-2, measured
   Es/N0 offset +1.7 dB, limit 0.3 dB), the RTL equal to the model. The carrier's frequency loop is still
   pulling in during the first pilot interval of the first frame (569 errors). Frames 2 to 6 give 235 of
