@@ -1149,6 +1149,10 @@ The builds measured again at a load average of 8 to 21 took less processor time 
 lean:qpsk_two ran in the same time (150 s against 148 s). With the builds 16% shorter, as for dv/top/lean,
 the total comes to about 70 minutes on two cores.
 
+A whole ``bash .ci/run`` on a clean clone on the 8-core machine, otherwise idle, took 1,316 s of wall time
+and 6,746 s of processor time (user and system): lint 50 s, test 737 s, coverage 2 s, elab 45 s, formal
+130 s and mutants 351 s of wall time. Spread over two cores that processor time is 56 minutes.
+
 Coverage
 --------
 
