@@ -7,7 +7,8 @@ JOBS ?= $(shell nproc 2>/dev/null || echo 2)
 BUILDS ?= nzc nzc_no_oqpsk nzc_no_eq nzc_lean
 UNIT_DIRS := $(sort $(dir $(wildcard dv/unit/*/runs)))
 LONG_DIRS := dv/top/load_long/
-TOP_DIRS := $(filter-out $(LONG_DIRS),$(sort $(dir $(wildcard dv/top/*/runs))))
+GATE_DIRS := dv/top/gate/
+TOP_DIRS := $(filter-out $(LONG_DIRS) $(GATE_DIRS),$(sort $(dir $(wildcard dv/top/*/runs))))
 VLT_INCLUDE := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)/include/vltstd
 ACQ_MODEL := $(addprefix dv/model/nzc_model_,ingest.c tuner.c buf.c mf.c timing.c eq.c carrier.c frame.c engine.c)
 FORMAL := $(sort $(wildcard formal/*.sby))
@@ -16,7 +17,7 @@ COVERAGE ?= 0
 FORMAL_TIMEOUT ?= 1800
 
 .PHONY: all ci lint test test-long unit top elab coverage formal mutants mutants-formal mutants-draw synth pnr \
-	header format acquisition load-long clean
+	header format acquisition load-long gate clean
 
 all: lint test elab
 
@@ -77,6 +78,11 @@ acquisition:
 
 load-long:
 	python3 scripts/nzc_sim.py --jobs 1 --timeout 30000 --results $(BUILD)/results/load_long.txt $(LONG_DIRS)
+
+# after make pnr or make synth: the scheduler's netlist from X in Icarus, then in a top-level run
+gate:
+	$(MAKE) -C syn gate NZC_UNIT=sched
+	python3 scripts/nzc_sim.py --jobs 1 --build $(BUILD)/sim --results $(BUILD)/results/gate.txt $(GATE_DIRS)
 
 format:
 	verible-verilog-format --inplace $(wildcard rtl/*.sv rtl/*/*.sv)

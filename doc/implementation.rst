@@ -596,6 +596,26 @@ of 50 ps against a clock that reaches the registers through the new clock tree, 
 repair. nzc_ingest therefore has no layout with the margin, and the hold requirement at BC is still not
 shown to be met.
 
+Gate level
+----------
+
+``make gate`` checks the synthesized netlist of nzc_sched (``1_2_yosys.v`` of ``make -C syn synth
+NZC_UNIT=sched`` at 16 carriers), so it runs after ``make synth`` or ``make pnr``. It has two steps.
+
+- Icarus Verilog runs the netlist with the cell models of the PDK, from X, under dv/gate/nzc_gate_sched_tb.sv.
+  The inputs are held idle, reset is asserted for four cycles and released, and every control output
+  (grant valid, overrun, statistics and job counts) must be known in reset and in each of the 64 cycles
+  after it. The grant itself is data and is checked only while its valid is asserted.
+- Yosys writes a functional copy of the netlist, with each cell's function read from the liberty files,
+  and the top-level run ``dv/top/gate:review`` uses it in place of the RTL scheduler. The run is
+  ``dv/top/load:review`` (the review mix of seven carriers at 50 Msym/s and nine at 1.111 Msym/s, memory
+  stalls and delayed responses) with every carrier compared with the C model. The scheduler's RTL
+  checker is left out of this build because it binds to signals inside the RTL module. The testbench
+  checkers on its ports stay in.
+
+Both steps passed on the netlist of the scheduler synthesized from this design (the top-level run took
+6.5 minutes against 44 s with the RTL). No other unit's netlist has been simulated.
+
 Not run
 -------
 
@@ -607,4 +627,4 @@ The following were not run:
 - Layout of nzc_ctx (21,298 cells with eight macros). Its size allows it, but it was not run.
 - Layout of nzc_tuner and nzc_buf, which are over the 40,000-cell limit at full size and were not run at a
   reduced size.
-- The gate-level test of a synthesized netlist and the run from X in Icarus.
+- The gate-level test and the run from X of any netlist but nzc_sched's (Gate level).

@@ -59,13 +59,11 @@ def expand(list_file, seen=None):
         return []
     seen.add(list_file)
     tokens = []
-    words = (ROOT / list_file).read_text().split()
+    lines = (ROOT / list_file).read_text().splitlines()
+    words = [word for line in lines for word in line.split("//")[0].split()]
     index = 0
     while index < len(words):
         word = words[index]
-        if word.startswith("//") or word.startswith("#"):
-            index += 1
-            continue
         if word == "-f" and index + 1 < len(words):
             tokens.extend(expand(words[index + 1], seen))
             index += 2

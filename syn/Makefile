@@ -17,7 +17,7 @@ NICKNAME = nzc_$(NZC_UNIT)_$(NZC_CARRIERS)c
 RESULTS = $(WORK)/results/asap7/$(NICKNAME)/base
 REPORTS = $(WORK)/reports/asap7/$(NICKNAME)/base
 
-.PHONY: synth units pnr route
+.PHONY: synth units pnr route gate
 
 synth:
 	$(FLOW) synth
@@ -37,3 +37,24 @@ route:
 	NZC_WC_LIB_FILES="$$($(FLOW) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
 	NZC_BC_LIB_FILES="$$($(FLOW) -s print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')" \
 	NZC_RESULTS=$(RESULTS) openroad -no_init -no_splash -exit pnr_timing.tcl | tee $(REPORTS)/pnr_timing.rpt
+
+# gate-level checks of a unit's synthesized netlist: Icarus from X with the PDK's cell models, then a
+# functional copy (cell functions read from the liberty files) that the Verilator top-level run in
+# dv/top/gate uses in place of the unit's RTL
+GATE = $(WORK)/gate
+CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
+
+gate:
+	mkdir -p $(GATE)
+	iverilog -g2012 -o $(GATE)/nzc_$(NZC_UNIT)_x ../rtl/nzc_pkg.sv $(CELL_MODELS) $(RESULTS)/1_2_yosys.v \
+		../dv/gate/nzc_gate_$(NZC_UNIT)_tb.sv
+	vvp -n $(GATE)/nzc_$(NZC_UNIT)_x | tee $(GATE)/nzc_$(NZC_UNIT)_x.log
+	grep -q '^PASS' $(GATE)/nzc_$(NZC_UNIT)_x.log
+	libs="$$($(FLOW) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p' | tr ' ' '\n' | grep asap7sc7p5t)"; \
+	yosys -q -p "$$(for lib in $$libs; do echo "read_liberty -ignore_miss_func $$lib;"; done) \
+		read_verilog $(RESULTS)/1_2_yosys.v; hierarchy -top nzc_$(NZC_UNIT); flatten; opt_clean; \
+		write_verilog -noattr $(GATE)/nzc_$(NZC_UNIT)_cells.v"
+	# the top level sets the carrier count, which must be the synthesized one
+	sed 's/^module nzc_$(NZC_UNIT)(/module nzc_$(NZC_UNIT) #(parameter int unsigned NZC_NUM_CARRIERS = $(NZC_CARRIERS)) (/' \
+		$(GATE)/nzc_$(NZC_UNIT)_cells.v > $(GATE)/nzc_$(NZC_UNIT)_gate.v
+	grep -q '^module nzc_$(NZC_UNIT) #' $(GATE)/nzc_$(NZC_UNIT)_gate.v

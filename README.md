@@ -90,6 +90,7 @@ A failing check listed in `dv/known_issues.txt` is reported as KNOWN and does no
 | `make synth`, `make pnr` | the OpenROAD flow on ASAP7 (outside CI) |
 | `make header` | regenerates `include/nzc_regs.h` |
 | `make acquisition` | 100 seeded acquisition trials through the whole chain of the C model (outside CI) |
+| `make gate` | after `make synth` or `make pnr`: the synthesized scheduler from X in Icarus, then in place of its RTL in the top-level run `dv/top/gate:review` (outside CI) |
 | `make load-long` | the review mix over one 2^24-cycle occupancy window at the top level (outside CI, hours) |
 
 The long runs pass and stay in the suite, but run only under `make test-long`, outside CI:
@@ -255,7 +256,7 @@ Targets not met or not run:
 - Layout misses its hold target on nzc_ingest after two runs: the best run routed with -2.0 ps of hold
   slack at the fast corner, and the run with a 20 ps hold margin stops in clock tree synthesis, where
   hold repair reaches the resizer's buffer limit. No other unit has a layout. The gate-level test and
-  the Icarus run from X were not run.
+  the Icarus run from X were run on the synthesized scheduler only (`make gate`), not on the block.
 - The scheduler proofs are bounded (depths 30 and 40) on a reduced model of 4 carriers; the wait bound of
   the specification (5,184 cycles for 16 carriers) is checked by a simulation assertion only.
 - CI on two cores was not run. On a clean clone on the 8-core machine `bash .ci/run` took 22 minutes and
