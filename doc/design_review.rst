@@ -66,7 +66,7 @@ the cases S1 to S6. Test names are ``dv/<unit|top>/<dir>:<run>`` entries of ``ma
      - high
      - Loss of signal is detected in each tuner from its output power over at most 128 symbols,
        independently of grants.
-     - ``dv/unit/tuner:los`` and ``dv/unit/tuner:los_neighbours`` (report latency in symbols); the full-load measurement at 50 Msym/s is not run yet
+     - ``dv/unit/tuner:los`` and ``dv/unit/tuner:los_neighbours`` (report latency in symbols); ``dv/top/load:events`` (a 50 Msym/s carrier fades out for 3,000 cycles under full load and must be reported within 512 symbols) and ``dv/top/load:los_slow`` (250 ksym/s)
    * - R8
      - Seven carriers at 50 Msym/s and nine at 1.111 Msym/s. Granting the oldest eligible carrier first
        delays carrier 6 a little at every burst of slow jobs until its buffer overflows, with no overrun
