@@ -285,6 +285,8 @@ module tb_timing;
   int adv_count[4];
   int total_errors;
   int lock_jobs;
+  int unlock_events;
+  bit lock_seen;
   int next_job;
   int idle;
   int sample_k;
@@ -319,7 +321,13 @@ module tb_timing;
     end
     if (carrier == 0) begin
       total_errors += tm_check_job(carrier, position[carrier]);
-      if (tm_model_lock(carrier) != 0) lock_jobs++;
+      if (tm_model_lock(carrier) != 0) begin
+        lock_jobs++;
+        lock_seen = 1'b1;
+      end else if (lock_seen) begin
+        unlock_events++;
+        lock_seen = 1'b0;
+      end
     end
     position[carrier] += longint'(tm_model_advance());
     e.done_resume = position[carrier][11:0];
@@ -519,8 +527,8 @@ module tb_timing;
     repeat (100) @(posedge clk);
 
     $display(
-      "adv0 %0d adv1 %0d adv2 %0d adv3 %0d symbol errors of carrier 0 after 10 jobs %0d locked jobs %0d",
-      adv_count[0], adv_count[1], adv_count[2], adv_count[3], total_errors, lock_jobs);
+      "adv0 %0d adv1 %0d adv2 %0d adv3 %0d symbol errors of carrier 0 after 10 jobs %0d locked jobs %0d unlocks %0d",
+      adv_count[0], adv_count[1], adv_count[2], adv_count[3], total_errors, lock_jobs, unlock_events);
     if (r5 != 0) begin
       if (total_errors != 0) begin
         $display("ERROR symbol errors after convergence: %0d", total_errors);
@@ -536,6 +544,11 @@ module tb_timing;
       end
       if (lock_jobs < jobs - 12) begin
         $display("ERROR timing lock held in only %0d jobs", lock_jobs);
+        failures++;
+      end
+      // the OQPSK lock metric comes from nzc_carrier and must not toggle once locked
+      if (oqpsk != 0 && unlock_events != 0) begin
+        $display("ERROR timing lock lost %0d times after it was first reached", unlock_events);
         failures++;
       end
     end
