@@ -616,13 +616,25 @@ NZC_UNIT=sched`` at 16 carriers), so it runs after ``make synth`` or ``make pnr`
 Both steps passed on the netlist of the scheduler synthesized from this design (the top-level run took
 6.5 minutes against 44 s with the RTL). No other unit's netlist has been simulated.
 
+nzc_sched was taken through the same flow twice with ``make -C syn route NZC_UNIT=sched`` (15,189 cells
+after synthesis), once with the configuration's ``HOLD_SLACK_MARGIN`` of 20 ps and once with it set to 0
+on the command line. Both runs stopped in clock tree synthesis with the same error as nzc_ingest
+(RSZ-0060, "Max buffer count reached"). Before repair, 2,992 endpoints (2,139 with no margin) failed hold,
+the worst at -183.0 ps on the reset pin of ``sched_all_grant_valid`` and most on the input registers
+``leaf_s1`` that take ``buf_sched_age``. Hold repair inserted 3,783 buffers (11.4% of the area) and left
+the worst endpoint at -54.3 ps. The cause is the constraint, not a path inside the unit: the 50 ps minimum
+input delay is taken against the ideal clock edge while the capturing registers see the propagated clock
+tree, so every input register must be delayed by the whole insertion delay. At the top level the
+launching registers sit on the same tree. A minimum input delay that includes the launching clock's
+latency (for example a source latency on the clock for the unit's ports) would state this, but it was not
+chosen, because it changes the port budget.
+
 Not run
 -------
 
 The following were not run:
 
 - Synthesis of the flat top level at full size (``make -C syn synth``), for the run time given above.
-- ``make pnr`` on nzc_sched. Its layout was stopped during placement to leave room for unit synthesis.
 - Layout of nzc_regs. It has 42,461 cells at 16 carriers, above the 40,000-cell limit for a whole unit.
 - Layout of nzc_ctx (21,298 cells with eight macros). Its size allows it, but it was not run.
 - Layout of nzc_tuner and nzc_buf, which are over the 40,000-cell limit at full size and were not run at a

@@ -260,7 +260,10 @@ Targets not met or not run:
   are timed only against each unit's port budgets (`doc/implementation.rst`, Full-size block).
 - Layout misses its hold target on nzc_ingest after two runs: the best run routed with -2.0 ps of hold
   slack at the fast corner, and the run with a 20 ps hold margin stops in clock tree synthesis, where
-  hold repair reaches the resizer's buffer limit. No other unit has a layout. The gate-level test and
+  hold repair reaches the resizer's buffer limit. Two layouts of nzc_sched (with and without the margin) stop
+  in clock tree synthesis at the same limit, with the worst hold at -54.3 ps on its input registers: the
+  50 ps minimum input delay is taken against the ideal clock while the registers see the clock tree
+  (`doc/implementation.rst`, Layout). No other unit has a layout. The gate-level test and
   the Icarus run from X were run on the synthesized scheduler only (`make gate`), not on the block.
 - The scheduler proofs are bounded (depths 30 and 40) on a reduced model of 4 carriers; the wait bound of
   the specification (5,184 cycles for 16 carriers) is checked by a simulation assertion only.
