@@ -109,6 +109,11 @@ package nzc_ctx_word_pkg;
     logic [31:0] tap_limit;
   } nzc_eq_cfg_limit_t;
 
+  typedef struct packed {
+    logic [59:0] reserved0;
+    logic [3:0]  leak;
+  } nzc_eq_cfg_leak_t;
+
   // rail 3w + k of tap word w, even rails real and odd rails imaginary
   typedef struct packed {
     logic reserved0;
@@ -131,6 +136,7 @@ package nzc_ctx_word_pkg;
   typedef union packed {
     nzc_eq_cfg_cma_t    cfg_cma;
     nzc_eq_cfg_limit_t  cfg_limit;
+    nzc_eq_cfg_leak_t   cfg_leak;
     nzc_eq_state_taps_t state_taps;
     nzc_eq_state_mode_t state_mode;
     nzc_eq_state_line_t state_line;

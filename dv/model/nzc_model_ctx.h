@@ -35,6 +35,7 @@ extern "C" {
     X(cma_r2, 0, 32) X(mu_cma, 32, 5) X(cma_en, 37, 1) X(dd_gate, 38, 2) X(mu_dd, 40, 5) X(dd_en, 45, 1) X(div_en, 46, 1) \
     X(dd_on, 48, 8) X(dd_off, 56, 8)
 #define NZC_CTX_EQ_CFG_LIMIT(X) X(tap_limit, 0, 32) X(err_limit, 32, 32)
+#define NZC_CTX_EQ_CFG_LEAK(X) X(leak, 0, 4)
 #define NZC_CTX_EQ_STATE_TAPS(X) X(rail0, 0, 21) X(rail1, 21, 21) X(rail2, 42, 21)
 #define NZC_CTX_EQ_STATE_MODE(X) \
     X(rail, 0, 21) X(mode, 21, 1) X(acq, 22, 1) X(run_dd, 23, 8) X(run_nd, 31, 8) X(div_count, 39, 16)
@@ -107,6 +108,7 @@ NZC_CTX_WORD(nzc_ctx_timing_state_filter, NZC_CTX_TIMING_STATE_FILTER)
 NZC_CTX_WORD(nzc_ctx_timing_state_centre, NZC_CTX_TIMING_STATE_CENTRE)
 NZC_CTX_WORD(nzc_ctx_eq_cfg_cma, NZC_CTX_EQ_CFG_CMA)
 NZC_CTX_WORD(nzc_ctx_eq_cfg_limit, NZC_CTX_EQ_CFG_LIMIT)
+NZC_CTX_WORD(nzc_ctx_eq_cfg_leak, NZC_CTX_EQ_CFG_LEAK)
 NZC_CTX_WORD(nzc_ctx_eq_state_taps, NZC_CTX_EQ_STATE_TAPS)
 NZC_CTX_WORD(nzc_ctx_eq_state_mode, NZC_CTX_EQ_STATE_MODE)
 NZC_CTX_WORD(nzc_ctx_eq_state_line, NZC_CTX_EQ_STATE_LINE)

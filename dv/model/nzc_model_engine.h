@@ -195,9 +195,12 @@ typedef struct {
     uint32_t cma_r2;
     int mu_cma, cma_en, mu_dd, dd_en, div_en, dd_on, dd_off, dd_gate;
     uint32_t tap_limit, err_limit;
+    int leak;
     int oqpsk;
     /* state */
     int32_t w[NZC_EQ_TAPS][2];
+    /* taps of the two previous positions, the source of the leak */
+    int32_t w_last[2][NZC_EQ_TAPS][2];
     int mode, acq, run_dd, run_nd, div_count;
     /* job */
     nzc_cplx_t x[NZC_EQ_HISTORY + NZC_JOB_OUTPUTS];

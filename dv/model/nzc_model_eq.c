@@ -32,10 +32,15 @@ static int32_t tap16(int32_t w)
     return f > 32767 ? 32767 : (int32_t)f;
 }
 
+static void centre_taps_of(int32_t w[NZC_EQ_TAPS][2])
+{
+    memset(w, 0, sizeof(int32_t) * NZC_EQ_TAPS * 2);
+    w[NZC_EQ_CENTRE][0] = TAP_ONE;
+}
+
 static void centre_taps(nzc_eq_t *eq)
 {
-    memset(eq->w, 0, sizeof(eq->w));
-    eq->w[NZC_EQ_CENTRE][0] = TAP_ONE;
+    centre_taps_of(eq->w);
 }
 
 static nzc_cplx_t sample_at(const nzc_eq_t *eq, int position)
@@ -61,6 +66,7 @@ void nzc_eq_begin(nzc_eq_t *eq, const nzc_eng_ctx_t *ctx, const nzc_token_t *tok
     const uint64_t *state = ctx->state[NZC_BANK_EQ];
     nzc_ctx_eq_cfg_cma_t cma = nzc_ctx_eq_cfg_cma_unpack(cfg[0]);
     nzc_ctx_eq_cfg_limit_t limit = nzc_ctx_eq_cfg_limit_unpack(cfg[1]);
+    nzc_ctx_eq_cfg_leak_t leak = nzc_ctx_eq_cfg_leak_unpack(cfg[2]);
 
     memset(eq, 0, sizeof(*eq));
     eq->cma_r2 = (uint32_t)cma.cma_r2;
@@ -74,6 +80,7 @@ void nzc_eq_begin(nzc_eq_t *eq, const nzc_eng_ctx_t *ctx, const nzc_token_t *tok
     eq->dd_gate = (int)cma.dd_gate;
     eq->tap_limit = (uint32_t)limit.tap_limit;
     eq->err_limit = (uint32_t)limit.err_limit;
+    eq->leak = (int)leak.leak;
     eq->oqpsk = has_oqpsk && token->modulation == NZC_MOD_OQPSK;
 
     if (token->fresh || lost) {
@@ -102,6 +109,8 @@ void nzc_eq_begin(nzc_eq_t *eq, const nzc_eng_ctx_t *ctx, const nzc_token_t *tok
             older->im = (int16_t)line.sample1_im;
         }
     }
+    memcpy(eq->w_last[0], eq->w, sizeof(eq->w));
+    memcpy(eq->w_last[1], eq->w, sizeof(eq->w));
     eq->drop_low = 1;
     eq->drop_high = 0;
     eq->time = 0;
@@ -115,11 +124,33 @@ void nzc_eq_error(nzc_eq_t *eq, int position, nzc_cplx_t err, int dd)
     eq->err_valid[position] = 1;
 }
 
-static void apply_delta(int32_t w[NZC_EQ_TAPS][2], const int32_t delta[NZC_EQ_TAPS][2], int *clamped)
+/* only the imaginary rail of the centre tap leaks */
+static int64_t leak_of(int32_t w, int leak, int j, int k)
+{
+    if (!leak || j != NZC_EQ_CENTRE || k != 1) return 0;
+    return nzc_eng_asr((int64_t)w + (1 << (leak - 1)), leak);
+}
+
+static void apply_delta(int32_t w[NZC_EQ_TAPS][2], const int32_t delta[NZC_EQ_TAPS][2],
+                        const int32_t source[NZC_EQ_TAPS][2], int leak, int *clamped)
 {
     for (int j = 0; j < NZC_EQ_TAPS; j++) {
-        for (int k = 0; k < 2; k++) w[j][k] = sat21((int64_t)w[j][k] + delta[j][k], clamped);
+        for (int k = 0; k < 2; k++)
+            w[j][k] = sat21((int64_t)w[j][k] + delta[j][k] - leak_of(source[j][k], leak, j, k), clamped);
     }
+}
+
+/* one position of the tap register: the update of slot t - 29, leaking from the taps of position t - 2 */
+static void tap_time(const nzc_eq_t *eq, int32_t w[NZC_EQ_TAPS][2], int32_t last[2][NZC_EQ_TAPS][2], int t,
+                     int reset, int *clamped)
+{
+    int q = t - NZC_EQ_UPDATE_LATENCY;
+
+    memcpy(last[1], last[0], sizeof(last[0]));
+    memcpy(last[0], w, sizeof(last[0]));
+    if (reset) centre_taps_of(w);
+    if (q >= 0 && q < NZC_JOB_OUTPUTS && eq->updated[q])
+        apply_delta(w, (const int32_t(*)[2])eq->delta[q], (const int32_t(*)[2])last[1], eq->leak, clamped);
 }
 
 /* slot q: lock flag count, mode rule, then at most one update */
@@ -177,7 +208,8 @@ static void eq_slot(nzc_eq_t *eq, int q)
         eq->delta[q][j][0] = hold ? 0 : (int32_t)d_re;
         eq->delta[q][j][1] = hold ? 0 : (int32_t)d_im;
     }
-    eq->updated[q] = 1;
+    /* a held update leaves the taps alone, leak included */
+    eq->updated[q] = !hold;
     eq->holds += hold;
     if (eq->mode) eq->updates_dd++;
     else eq->updates_cma++;
@@ -202,14 +234,13 @@ static uint64_t tap_energy(const int32_t w[NZC_EQ_TAPS][2])
 static void eq_decide(nzc_eq_t *eq, int half, int pd)
 {
     int32_t w[NZC_EQ_TAPS][2];
+    int32_t last[2][NZC_EQ_TAPS][2];
     int clamped = 0;
     uint64_t energy;
 
     memcpy(w, eq->w, sizeof(w));
-    for (int t = eq->time + 1; t <= pd; t++) {
-        int q = t - NZC_EQ_UPDATE_LATENCY;
-        if (q >= 0 && eq->updated[q]) apply_delta(w, (const int32_t(*)[2])eq->delta[q], &clamped);
-    }
+    memcpy(last, eq->w_last, sizeof(last));
+    for (int t = eq->time + 1; t <= pd; t++) tap_time(eq, w, last, t, 0, &clamped);
     energy = tap_energy(w);
     eq->div_fired[half] = eq->div_en && (energy > ((uint64_t)eq->tap_limit << 4) || eq->power > eq->err_limit);
     eq->power = 0;
@@ -222,18 +253,16 @@ static void eq_decide(nzc_eq_t *eq, int half, int pd)
 /* everything that happens at position time t, in the stage's order */
 static void eq_time(nzc_eq_t *eq, int t)
 {
-    int q = t - NZC_EQ_UPDATE_LATENCY;
     int clamped = 0;
+    int reset = 0;
 
     eq->time = t;
     for (int half = 0; half < 2; half++) {
         int pd = HALF_SPAN * half + HALF_SPAN - 1;
-        if (t == pd + DIV_RESET_AFTER && eq->div_fired[half]) centre_taps(eq);
+        if (t == pd + DIV_RESET_AFTER && eq->div_fired[half]) reset = 1;
     }
-    if (q >= 0 && q < NZC_JOB_OUTPUTS && eq->updated[q]) {
-        apply_delta(eq->w, (const int32_t(*)[2])eq->delta[q], &clamped);
-        eq->saturations += (uint32_t)clamped;
-    }
+    tap_time(eq, eq->w, eq->w_last, t, reset, &clamped);
+    eq->saturations += (uint32_t)clamped;
 
     for (int half = 0; half < 2; half++) {
         int pd = HALF_SPAN * half + HALF_SPAN - 1;

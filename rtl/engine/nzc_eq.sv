@@ -29,7 +29,7 @@ module nzc_eq
   localparam int unsigned LINE = 33;
   localparam int unsigned OFFSET_W = 5;
   localparam int unsigned POS_W = 10;
-  localparam int unsigned CFG_WORDS = 2;
+  localparam int unsigned CFG_WORDS = 3;
   localparam int unsigned STATE_WORDS = 13;
   localparam int unsigned TAG_DEPTH = NZC_EQ_LATENCY + NZC_EQ_ERR_DELAY;
   localparam int unsigned CAPTURE_CYCLE = 17;
@@ -68,6 +68,7 @@ module nzc_eq
     logic [7:0] dd_off;
     logic [31:0] tap_limit;
     logic [31:0] err_limit;
+    logic [3:0] leak;
   } eq_cfg_t;
 
   // stream
@@ -383,6 +384,7 @@ module nzc_eq
       .slot_hold     (update_dd && arr_hold_q),
       .slot_err      (update_dd ? arr_err_q : arr_cma_q),
       .slot_shift    (update_dd ? cfg_q.mu_dd : cfg_q.mu_cma),
+      .leak_shift    (cfg_q.leak),
       .slot_counted  (arr_pos_q[7:0] < 8'(POWER_SPAN)),
       .slot_window   (window),
       .flush         (div_q),
@@ -470,7 +472,8 @@ module nzc_eq
           dd_on: staged_words[0].cfg_cma.dd_on,
           dd_off: staged_words[0].cfg_cma.dd_off,
           tap_limit: staged_words[1].cfg_limit.tap_limit,
-          err_limit: staged_words[1].cfg_limit.err_limit
+          err_limit: staged_words[1].cfg_limit.err_limit,
+          leak: staged_words[2].cfg_leak.leak
       };
       oqpsk_q <= staged_oqpsk;
     end

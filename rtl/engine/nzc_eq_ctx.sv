@@ -27,7 +27,7 @@ module nzc_eq_ctx
 );
 
   localparam int unsigned LOAD_WORDS = CFG_WORDS + STATE_WORDS;
-  localparam int unsigned COUNT_W = 4;
+  localparam int unsigned COUNT_W = $clog2(LOAD_WORDS + 1);
   localparam int unsigned CLOSE_W = 5;
 
   // loads into the staging set

@@ -108,7 +108,7 @@ module nzc_eq_sva
     eq_ctx_req_valid && eq_ctx_req.write |-> eq_ctx_req.region == NZC_CTX_STATE
         && eq_ctx_req.word < 13);
   assert property (@(posedge clk) disable iff (!rst_n || armed_q != 5'd31)
-    eq_ctx_req_valid && !eq_ctx_req.write && eq_ctx_req.region == NZC_CTX_CFG |-> eq_ctx_req.word < 2);
+    eq_ctx_req_valid && !eq_ctx_req.write && eq_ctx_req.region == NZC_CTX_CFG |-> eq_ctx_req.word < 3);
 
   // a saved report only for a carrier whose job ended here and has not been reported
   logic [NZC_MAX_CARRIERS-1:0] owed_q;

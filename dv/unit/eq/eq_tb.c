@@ -31,6 +31,8 @@ typedef struct {
     long position;
     long change_at;
     double change_echo[3][2];
+    long step_at;
+    double step_re, step_im;
 } stim_t;
 
 typedef struct {
@@ -62,6 +64,16 @@ static long outputs_checked, taps_checked, words_checked, updates_seen, divergen
     held_updates;
 static uint32_t sat_expected;
 static int resets;
+
+/* carrier loop of the drift runs: PI loop on the decided phase, its error rotated back to the stage's output */
+static int loop_on;
+static double loop_kp, loop_ki;
+static double loop_phase[CARRIERS], loop_integral[CARRIERS];
+static int jobs_done[CARRIERS];
+static double centre_angle[CARRIERS], centre_angle_max[CARRIERS];
+static double job_error_power;
+static long job_errors;
+static int angle_from_job;
 
 static uint64_t next_random(uint64_t *state)
 {
@@ -118,6 +130,11 @@ static nzc_cplx_t stim_next(stim_t *s)
         out_re += s->echo[d][0] * s->clean_re[d] - s->echo[d][1] * s->clean_im[d];
         out_im += s->echo[d][0] * s->clean_im[d] + s->echo[d][1] * s->clean_re[d];
     }
+    if (s->step_at >= 0 && s->position >= s->step_at) {
+        double turned_re = out_re * s->step_re - out_im * s->step_im;
+        out_im = out_re * s->step_im + out_im * s->step_re;
+        out_re = turned_re;
+    }
     out_re = s->amplitude * out_re + s->sigma * gauss(&s->rng);
     out_im = s->amplitude * out_im + s->sigma * gauss(&s->rng);
     x.re = (int16_t)fmax(-32768.0, fmin(32767.0, lround(out_re)));
@@ -149,12 +166,20 @@ static void dd_error(int carrier, int modulation, int q, nzc_cplx_t y, nzc_cplx_
     } else if (q & 1) {
         int m = modulation == NZC_MOD_BPSK ? 2 : (modulation == NZC_MOD_8PSK ? 8 : 4);
         double offset = m == 4 ? M_PI / 4 : 0.0;
-        double angle = atan2(y.im, y.re) - offset;
+        double turn = loop_on ? loop_phase[carrier] : 0.0;
+        double angle = atan2(y.im, y.re) - turn - offset;
         double k = floor(angle * m / (2.0 * M_PI) + 0.5);
         double a = 2.0 * M_PI * k / m + offset;
-        err->re = clip16(dd_radius * cos(a) - y.re);
-        err->im = clip16(dd_radius * sin(a) - y.im);
+        err->re = clip16(dd_radius * cos(a + turn) - y.re);
+        err->im = clip16(dd_radius * sin(a + turn) - y.im);
         *valid = 1;
+        job_error_power += (double)err->re * err->re + (double)err->im * err->im;
+        job_errors++;
+        if (loop_on) {
+            double phase_error = angle + offset - a;
+            loop_integral[carrier] += loop_ki * phase_error;
+            loop_phase[carrier] += loop_kp * phase_error + loop_integral[carrier];
+        }
     }
     *dd = symbol >= dd_start && !(symbol >= dd_gap_start && symbol < dd_gap_end);
 }
@@ -178,6 +203,12 @@ static uint64_t cfg_word1(uint32_t tap_limit, uint32_t err_limit)
     return nzc_ctx_eq_cfg_limit_pack(&word);
 }
 
+static uint64_t cfg_word2(int leak)
+{
+    nzc_ctx_eq_cfg_leak_t word = {.leak = (uint64_t)leak};
+    return nzc_ctx_eq_cfg_leak_pack(&word);
+}
+
 /* DD_GATE: decision-directed updates with |e.re| + |e.im| >= 2^(10 + gate) leave the taps */
 static uint64_t cfg_gate(int gate)
 {
@@ -186,7 +217,8 @@ static uint64_t cfg_gate(int gate)
 }
 
 /* variants: 0 cma, 1 cma then dd with a lock gap, 2 oqpsk dd, 3 divergence by step size,
-   4 divergence by a channel change, 5 bpsk and 8psk with clamped taps */
+   4 divergence by a channel change, 5 bpsk and 8psk with clamped taps, 6 a phase step in DD mode with a
+   carrier loop, both carriers on the same channel */
 int eqt_setup(int variant, int seed)
 {
     static const double two_ray[3][2] = {{1.0, 0.0}, {0.0, 0.5}, {0.5, 0.0}};
@@ -197,6 +229,8 @@ int eqt_setup(int variant, int seed)
     dd_radius = 5000.0;
     dd_start = 1L << 40;
     dd_gap_start = dd_gap_end = -1;
+    loop_on = 0;
+    angle_from_job = 0;
     for (int c = 0; c < CARRIERS; c++) {
         stim_t *s = &stim[c];
         s->rng = 0x9e3779b97f4a7c15ull ^ ((uint64_t)(unsigned)(seed * 7 + c + 1) * 0x2545f4914f6cdd1dull);
@@ -205,7 +239,11 @@ int eqt_setup(int variant, int seed)
         s->sigma = 3500.0 * sqrt(0.5 * pow(10.0, -20.0 / 10.0));
         memcpy(s->echo, two_ray, sizeof(two_ray));
         s->change_at = -1;
+        s->step_at = -1;
         symbols[c] = 0;
+        loop_phase[c] = loop_integral[c] = 0.0;
+        jobs_done[c] = 0;
+        centre_angle[c] = centre_angle_max[c] = 0.0;
         ctx[c].cfg[NZC_BANK_EQ][0] = cfg_word0(25000000u, 14, 1, 14, 0, 0, 32, 16);
         ctx[c].cfg[NZC_BANK_EQ][1] = cfg_word1(0xffffffffu, 0xffffffffu);
     }
@@ -253,11 +291,41 @@ int eqt_setup(int variant, int seed)
         dd_start = 200;
         for (int c = 0; c < CARRIERS; c++) ctx[c].cfg[NZC_BANK_EQ][0] = cfg_word0(25000000u, 1, 1, 1, 1, 0, 24, 16);
         break;
+    case 6:
+        dd_start = 200;
+        loop_on = 1;
+        loop_kp = 1.0 / 64;
+        loop_ki = 1.0 / 8192;
+        angle_from_job = 12;
+        for (int c = 0; c < CARRIERS; c++) {
+            /* the same symbols and noise on both carriers, so the leak is the only difference */
+            stim[c].rng = stim[0].rng;
+            memcpy(stim[c].echo, two_ray, sizeof(two_ray));
+            stim[c].step_at = 2 * 1600;
+            stim[c].step_re = cos(40.0 * M_PI / 180.0);
+            stim[c].step_im = sin(40.0 * M_PI / 180.0);
+            ctx[c].cfg[NZC_BANK_EQ][0] = cfg_word0(25000000u, 14, 1, 12, 1, 0, 24, 16);
+        }
+        break;
     default:
         break;
     }
     printf("eq_tb: variant %d seed %d\n", variant, seed);
     return 0;
+}
+
+/* LEAK of one carrier, 0 turning the leak off */
+void eqt_leak(int carrier, int leak)
+{
+    if (carrier >= 0 && carrier < CARRIERS) ctx[carrier].cfg[NZC_BANK_EQ][2] = cfg_word2(leak);
+}
+
+/* centre tap phase in millidegrees, at the end of the carrier's last job (what 0) or the largest
+   magnitude at the end of its jobs from the variant's settling job on (what 1) */
+int eqt_centre_angle(int carrier, int what)
+{
+    if (carrier < 0 || carrier >= CARRIERS) return 0;
+    return (int)lround(1000.0 * (what ? centre_angle_max[carrier] : centre_angle[carrier]));
 }
 
 int eqt_modulation(int carrier)
@@ -286,6 +354,8 @@ void eqt_job(int slot, int carrier, int fresh, int lost, int close)
     token.modulation = stim[carrier].modulation;
     token.fresh = fresh;
     nzc_eq_begin(&model, &ctx[carrier], &token, has_oqpsk, lost);
+    job_error_power = 0.0;
+    job_errors = 0;
     for (int p = 0; p < NZC_JOB_OUTPUTS; p++) {
         int valid, dd;
         nzc_cplx_t err = {0, 0};
@@ -302,6 +372,17 @@ void eqt_job(int slot, int carrier, int fresh, int lost, int close)
         if (job->evt[p].eq_acq) acq_samples++;
     }
     nzc_eq_end(&model, state_out);
+    if (loop_on) {
+        int32_t w[NZC_EQ_TAPS][2];
+        nzc_eq_taps(&model, w);
+        centre_angle[carrier] = atan2(w[NZC_EQ_CENTRE][1], w[NZC_EQ_CENTRE][0]) * 180.0 / M_PI;
+        if (jobs_done[carrier] >= angle_from_job && fabs(centre_angle[carrier]) > centre_angle_max[carrier])
+            centre_angle_max[carrier] = fabs(centre_angle[carrier]);
+        printf("eq_tb: carrier %d job %d centre tap %.1f degrees, loop phase %.1f degrees, MER %.1f dB\n", carrier,
+               jobs_done[carrier], centre_angle[carrier], loop_phase[carrier] * 180.0 / M_PI,
+               10.0 * log10(dd_radius * dd_radius * job_errors / fmax(job_error_power, 1.0)));
+    }
+    jobs_done[carrier]++;
     updates_seen += model.updates_cma + model.updates_dd;
     dd_updates += model.updates_dd;
     held_updates += model.holds;

@@ -22,8 +22,8 @@ module tb_eq;
     input int p
   );
   import "DPI-C" function int eqt_error(
-    input int slot,
-    input int q,
+    input  int slot,
+    input  int q,
     output int valid,
     output int dd
   );
@@ -49,6 +49,14 @@ module tb_eq;
   import "DPI-C" function int eqt_finish(input longint sat_seen);
   import "DPI-C" function longint eqt_count(input int what);
   import "DPI-C" function void eqt_reset();
+  import "DPI-C" function void eqt_leak(
+    input int carrier,
+    input int leak
+  );
+  import "DPI-C" function int eqt_centre_angle(
+    input int carrier,
+    input int what
+  );
 
   localparam int unsigned CARRIERS = 2;
   localparam int unsigned ERR_RING = 32;
@@ -106,7 +114,7 @@ module tb_eq;
   int ready_percent;
 
   // context bank: configuration and state words, read data three cycles after acceptance
-  logic [63:0] cfg_mem[CARRIERS][2];
+  logic [63:0] cfg_mem[CARRIERS][3];
   logic [63:0] state_mem[CARRIERS][32];
   logic [2:0] rsp_valid_q;
   logic [2:0][63:0] rsp_data_q;
@@ -141,17 +149,15 @@ module tb_eq;
           void'(eqt_check_save(int'(eq_ctx_req.carrier), int'(eq_ctx_req.word), eq_ctx_req.wdata));
           state_mem[eq_ctx_req.carrier][eq_ctx_req.word] <= eq_ctx_req.wdata;
         end else if (eq_ctx_req.region == NZC_CTX_CFG) begin
-          data = eq_ctx_req.word < 2 ? cfg_mem[eq_ctx_req.carrier][eq_ctx_req.word[0]] : 64'd0;
+          data = eq_ctx_req.word < 3 ? cfg_mem[eq_ctx_req.carrier][eq_ctx_req.word[1:0]] : 64'd0;
         end else begin
           data = state_mem[eq_ctx_req.carrier][eq_ctx_req.word];
           dbe  = int'(eq_ctx_req.carrier) == dbe_carrier && eq_ctx_req.word == 5;
         end
       end
-      rsp_valid_q <= {
-        rsp_valid_q[1:0], eq_ctx_req_valid && ctx_eq_req_ready && !eq_ctx_req.write
-      };
-      rsp_data_q <= {rsp_data_q[1:0], data};
-      rsp_dbe_q <= {rsp_dbe_q[1:0], dbe};
+      rsp_valid_q <= {rsp_valid_q[1:0], eq_ctx_req_valid && ctx_eq_req_ready && !eq_ctx_req.write};
+      rsp_data_q  <= {rsp_data_q[1:0], data};
+      rsp_dbe_q   <= {rsp_dbe_q[1:0], dbe};
     end
   end
 
@@ -213,14 +219,14 @@ module tb_eq;
     token.job.flags.epoch = fresh[0];
     token.modulation = nzc_mod_e'(eqt_modulation(carrier));
     token.fresh = fresh[0];
-    timing_eq_valid <= 1'b1;
+    timing_eq_valid  <= 1'b1;
     timing_eq_sample <= '{tok: 1'b1, last: close[0], sym: 1'b0, evt: '0, data: '0};
-    timing_eq_token <= token;
+    timing_eq_token  <= token;
     out_slot_fifo.push_back(slot);
     if (!close) saved_fifo.push_back(carrier);
     else saved_fifo.push_back(-1 - carrier);
     @(posedge clk);
-    timing_eq_valid <= 1'b0;
+    timing_eq_valid  <= 1'b0;
     timing_eq_sample <= '0;
     repeat (NZC_JOB_SWAP - 1) @(posedge clk);
     if (!close) begin
@@ -250,7 +256,8 @@ module tb_eq;
   // input monitor: tap register against the model when each sample enters
   always @(posedge clk) begin
     if (rst_n && timing_eq_valid) begin
-      beats_in.push_back({29'd0, timing_eq_sample.tok, timing_eq_sample.last, timing_eq_sample.sym});
+      beats_in.push_back({29'd0, timing_eq_sample.tok, timing_eq_sample.last, timing_eq_sample.sym
+                         });
       beat_cycle_in.push_back(longint'(cycle));
       if (timing_eq_sample.tok) begin
         in_slot  = int'(timing_eq_token.job.seq);
@@ -295,9 +302,14 @@ module tb_eq;
           errors++;
         end
       end else begin
-        void'(eqt_check_out(out_slot, out_index, int'(eq_carrier_sample.data.re),
-                            int'(eq_carrier_sample.data.im), int'(eq_carrier_sample.evt.eq_div),
-                            int'(eq_carrier_sample.evt.eq_acq)));
+        void'(eqt_check_out(
+            out_slot,
+            out_index,
+            int'(eq_carrier_sample.data.re),
+            int'(eq_carrier_sample.data.im),
+            int'(eq_carrier_sample.evt.eq_div),
+            int'(eq_carrier_sample.evt.eq_acq)
+        ));
         err_slot[(cycle+NZC_EQ_ERR_DELAY)%ERR_RING] = out_slot;
         err_index[(cycle+NZC_EQ_ERR_DELAY)%ERR_RING] = out_index;
         err_pending[(cycle+NZC_EQ_ERR_DELAY)%ERR_RING] = 1'b1;
@@ -334,7 +346,8 @@ module tb_eq;
         expected = saved_fifo.size() != 0 ? saved_fifo.pop_front() : -100;
         if (expected >= 0 && int'(eq_engine_saved_carrier) == expected) begin
           void'(eqt_check_saved(expected));
-        end else if (expected < 0 && int'(eq_engine_saved_carrier) == -1 - expected) begin
+        end else
+        if (expected < 0 && int'(eq_engine_saved_carrier) == -1 - expected) begin
         end else begin
           $display("MISMATCH saved report for carrier %0d, expected %0d", eq_engine_saved_carrier,
                    expected);
@@ -362,6 +375,7 @@ module tb_eq;
     int model_errors;
     int last_job[CARRIERS];
     longint need;
+    int leak;
     string reason;
 
     if (!$value$plusargs("run=%s", run_name)) run_name = "eq";
@@ -377,6 +391,8 @@ module tb_eq;
     void'($value$plusargs("reset_at=%d", reset_at));
     one_carrier = $test$plusargs("one_carrier");
     void'(eqt_setup(variant, seed));
+    if ($value$plusargs("leak0=%d", leak)) eqt_leak(0, leak);
+    if ($value$plusargs("leak1=%d", leak)) eqt_leak(1, leak);
 
     timing_eq_valid = 1'b0;
     timing_eq_sample = '0;
@@ -385,8 +401,7 @@ module tb_eq;
     carrier_eq_err = '0;
     for (int i = 0; i < ERR_RING; i++) err_pending[i] = 1'b0;
     for (int c = 0; c < CARRIERS; c++) begin
-      cfg_mem[c][0] = 64'(eqt_cfg(c, 0));
-      cfg_mem[c][1] = 64'(eqt_cfg(c, 1));
+      for (int w = 0; w < 3; w++) cfg_mem[c][w] = 64'(eqt_cfg(c, w));
       for (int w = 0; w < 32; w++) state_mem[c][w] = $urandom();
       last_job[c] = -1;
     end
@@ -417,7 +432,7 @@ module tb_eq;
       end
       // a carrier never has two jobs in the stage before its write-back
       if (one_carrier || gap != 0 || j == jobs - 1) begin
-        timing_eq_valid <= 1'b0;
+        timing_eq_valid  <= 1'b0;
         timing_eq_sample <= '0;
         repeat (gap != 0 ? gap : 64) @(posedge clk);
       end
@@ -443,6 +458,13 @@ module tb_eq;
       reason = $sformatf("only %0d acquisition samples", eqt_count(3));
     else if ($value$plusargs("need_hold=%d", need) && eqt_count(4) < need)
       reason = $sformatf("only %0d held DD updates", eqt_count(4));
+    // centre tap phases in millidegrees: carrier 0 runs without the leak, carrier 1 with it
+    else if ($value$plusargs("need_drift=%d", need) && eqt_centre_angle(0, 1) < need)
+      reason = $sformatf(
+          "centre tap without leak turned by %0d mdeg at most", eqt_centre_angle(0, 1)
+      );
+    else if ($value$plusargs("max_angle=%d", need) && eqt_centre_angle(1, 1) > need)
+      reason = $sformatf("centre tap with leak turned by %0d mdeg", eqt_centre_angle(1, 1));
     finish(reason == "", reason);
   end
 
