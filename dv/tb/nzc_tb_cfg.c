@@ -34,6 +34,7 @@ extern "C" {
 #define EQ_DD_OFF_SHIFT 56
 #define EQ_TAP_LIMIT_SHIFT 0
 #define EQ_ERR_LIMIT_SHIFT 32
+#define EQ_LEAK_SHIFT 0
 #define CARRIER_REF_WORD 1
 #define CARRIER_REF_SHIFT 32
 #define CARRIER_REF_WIDTH 15
@@ -68,6 +69,7 @@ enum {
     CARRIER_BLK_MIN,
     EQ_DD_GATE,
     CARRIER_DROP_THR,
+    EQ_LEAK,
     SETTINGS
 };
 
@@ -90,6 +92,8 @@ static const struct {
     /* decision-directed updates of |e.re| + |e.im| >= 4096, half the reference, leave the taps */
     {"cfg_eq_dd_gate", 2},
     {"cfg_carrier_drop_thr", 0},
+    /* pulls the centre tap's phase to the real axis, 2^-10 an update */
+    {"cfg_eq_leak", 10},
 };
 
 typedef struct {
@@ -271,6 +275,7 @@ static void build(cfg_carrier_t *c)
                                   field((uint64_t)c->setting[EQ_DD_GATE], EQ_DD_GATE_SHIFT, 2) |
                                   field(32, EQ_DD_ON_SHIFT, 8) | field(16, EQ_DD_OFF_SHIFT, 8);
     c->word[NZC_CTX_BANK_EQ][1] = field(0x01000000u, EQ_TAP_LIMIT_SHIFT, 32) | field(0xffffffffu, EQ_ERR_LIMIT_SHIFT, 32);
+    c->word[NZC_CTX_BANK_EQ][2] = field((uint64_t)c->setting[EQ_LEAK], EQ_LEAK_SHIFT, 4);
     carrier[CARRIER_REF_WORD] |= field((uint64_t)c->setting[CARRIER_REF], CARRIER_REF_SHIFT, CARRIER_REF_WIDTH);
 
     los_coefficients(c->sps, c->rolloff, c->los_coef);

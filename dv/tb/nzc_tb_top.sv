@@ -368,7 +368,7 @@ module nzc_tb_top #(
 
   // symbol-domain words of the banks the engines read, into the shadow copy and the model
   localparam int unsigned CFG_BANKS = 5;
-  localparam int unsigned CFG_WORDS[CFG_BANKS] = '{8, 2, NZC_HAS_EQ ? 2 : 0, 2, 6};
+  localparam int unsigned CFG_WORDS[CFG_BANKS] = '{8, 2, NZC_HAS_EQ ? 3 : 0, 2, 6};
 
   task automatic write_context(int c);
     for (int b = 0; b < int'(CFG_BANKS); b++) begin

@@ -395,6 +395,8 @@ static void build_context(carrier_t *c)
                                  ((uint64_t)2 << 38) | ((uint64_t)16 << 40) | ((uint64_t)1 << 45) | ((uint64_t)1 << 46) |
                                  ((uint64_t)32 << 48) | ((uint64_t)16 << 56);
     c->ctx.cfg[NZC_BANK_EQ][1] = (uint64_t)0x01000000u | ((uint64_t)0xffffffffu << 32);
+    /* LEAK 10 pulls the centre tap's phase to the real axis */
+    c->ctx.cfg[NZC_BANK_EQ][2] = 10;
 
     /* carrier: kp 6, ki 13, kf 9, pll and fll on, lock 64 / 16 */
     carrier[0] = 6 | (13 << 8) | (9 << 16) | (1 << 24) | (1 << 25) | ((uint64_t)64 << 32) | ((uint64_t)16 << 40);

@@ -530,7 +530,7 @@ module tb_engine_model
     int words[5];
     nzc_bank_e banks[5];
     banks = '{NZC_BANK_MF, NZC_BANK_TIMING, NZC_BANK_EQ, NZC_BANK_CARRIER, NZC_BANK_FRAME};
-    words = '{8, 2, NZC_HAS_EQ ? 2 : 0, 2, 6};
+    words = '{8, 2, NZC_HAS_EQ ? 3 : 0, 2, 6};
     for (int b = 0; b < 5; b++) begin
       for (int w = 0; w < words[b]; w++) begin
         logic [63:0] value;
