@@ -231,7 +231,7 @@ is scaled so that its nominal complex RMS sits ``backoff_db`` below 32,768, then
        ``cfg_carrier_blk_en``, ``cfg_carrier_kb``, ``cfg_carrier_blk_min``, ``cfg_timing_lock_shift``, the
        unique-word thresholds ``cfg_search_thr`` and ``cfg_check_thr``, ``cfg_carrier_ref``, the equalizer's
        ``cfg_eq_cma_en``,
-       ``cfg_eq_dd_en``, ``cfg_eq_mu_cma`` and ``cfg_eq_mu_dd``, and ``cfg_tuner_los`` (TUNER_LOS, written
+       ``cfg_eq_dd_en``, ``cfg_eq_mu_cma``, ``cfg_eq_mu_dd`` and ``cfg_eq_leak``, and ``cfg_tuner_los`` (TUNER_LOS, written
        before START)
 
 ``--trials N`` writes N runs on consecutive seeds, named after the run and the seed, in one process.

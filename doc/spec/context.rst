@@ -168,11 +168,15 @@ parentheses.
    * - EQ
      - configuration 0
      - ``nzc_eq_cfg_cma_t``
-     - cma_r2, mu_cma, cma_en, mu_dd, dd_en, div_en, dd_on, dd_off
+     - cma_r2, mu_cma, cma_en, dd_gate, mu_dd, dd_en, div_en, dd_on, dd_off
    * - EQ
      - configuration 1
      - ``nzc_eq_cfg_limit_t``
      - tap_limit, err_limit
+   * - EQ
+     - configuration 2
+     - ``nzc_eq_cfg_leak_t``
+     - leak
    * - EQ
      - state 0 to 6
      - ``nzc_eq_state_taps_t``

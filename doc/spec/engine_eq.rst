@@ -5,8 +5,9 @@ nzc_eq is stage 3 of the symbol engine. It is an 11-tap complex FIR equalizer at
 between nzc_timing and nzc_carrier. The taps adapt by the constant modulus algorithm (CMA) during
 acquisition, from the equalizer's own symbol centres, and by decision-directed LMS once the carrier loop
 is locked, from the error that nzc_carrier returns. A bound on the tap energy and on the error power
-detects divergence, after which the taps return to a single centre tap and CMA starts again. The stage is
-present when NZC_HAS_EQ is 1. Every sample of the stream is filtered and passed on, so the stream format
+detects divergence, after which the taps return to a single centre tap and CMA starts again. A leak pulls
+the imaginary rail of the centre tap towards zero, so that the carrier loop holds the carrier phase and the
+taps do not turn with it. The stage is present when NZC_HAS_EQ is 1. Every sample of the stream is filtered and passed on, so the stream format
 and spacing are the same at the output as at the input.
 
 Ports
@@ -102,8 +103,8 @@ in this order:
 dd is the carrier loop's lock flag that comes with the error. The switch to decision-directed updates
 therefore needs DD_ON consecutive locked symbols, and DD_OFF consecutive unlocked symbols return the
 stage to CMA. In DD mode a symbol with dd = 0 does not update the taps. A held update leaves the taps
-unchanged and counts no clamp, but is an update in every other respect (its error power enters P). The
-hold keeps the taps away from decisions that cannot be right. The unique word and the pilots are BPSK
+unchanged (it does not leak either) and counts no clamp, but is an update in every other respect (its error
+power enters P). The hold keeps the taps away from decisions that cannot be right. The unique word and the pilots are BPSK
 symbols on the real axis, and nzc_carrier decides a QPSK symbol on a diagonal, so their error is about
 0.77 REF with a random imaginary sign. Left to update, the 64 symbols of a unique word turned the
 constellation by up to 30 degrees before the payload began (``dv/top/default:qpsk_two``), because the real
@@ -130,18 +131,33 @@ Tap update
 ----------
 
 An update with error e (16-bit signed rails) and step shift s changes every tap by the error times the
-conjugate of its regressor sample:
+conjugate of its regressor sample, and the imaginary rail of the centre tap also by its leak l:
 
 .. code-block:: text
 
    g_j.re  = e.re * x[q-j].re + e.im * x[q-j].im             (exact, 33 bits)
    g_j.im  = e.im * x[q-j].re - e.re * x[q-j].im
    d_j     = (g_j + h) >>> s,   h = 2^(s-1) for s > 0, h = 0 for s = 0
-   w_j'    = sat21(w_j + d_j)                                  (each rail)
+   l       = (v + 2^(LEAK-1)) >>> LEAK for LEAK > 0, l = 0 for LEAK = 0
+   w_j'    = sat21(w_j + d_j)                                  (each rail but w_4.im)
+   w_4.im' = sat21(w_4.im + d_4.im - l)
 
 sat21 clamps to -2^20 .. 2^20 - 1. An update in which any rail is clamped counts one in ``eq_regs_sat``.
-There is no leakage. The update of slot q is first used by output q + 29 (the update latency): output p
-uses the taps after every update of slots q <= p - 29.
+The update of slot q is first used by output q + 29 (the update latency): output p uses the taps after
+every update of slots q <= p - 29.
+
+v is w_4.im in the taps of output q + 27, that is after every update of slots up to q - 2. For BPSK, QPSK
+and 8PSK this is the value that the update changes. For OQPSK the update of slot q - 1, the other rail's,
+is not yet in v. Without a gradient the rail settles within 2^(LEAK-1) LSB of zero, because l rounds to 0
+below that (0.11 degrees of the centre tap at LEAK = 10).
+
+The leak removes the one direction in which nothing holds the taps. The error that nzc_carrier returns is
+the same when every tap is turned by an angle and the carrier loop's phase by the opposite angle, so in
+decision-directed mode the common phase of the taps wanders, faster with a larger step, and the carrier
+loop follows it. Pulling the centre tap towards the real axis hands the phase to the carrier loop, whose
+integrator always wins at low frequency, and leaves every other tap to the gradient. A leak of every tap
+towards zero was not chosen, because it also pulls the echo taps away from their solution and so costs
+equalization in proportion to LEAK over the step.
 
 Divergence
 ----------
@@ -176,7 +192,7 @@ The stage loads the configuration and state of a job into a second register set 
 on, and activates it once the loads have completed and the previous job has been saved. The previous
 job's last update lands in cycle 511 + 17, so its state is written back from that cycle on, straight
 from the working registers, which do not change until the activation. Loads are issued in word order,
-configuration words 0 and 1, then state words 0 to 12 (none when the job is fresh), one a cycle while
+configuration words 0 to 2, then state words 0 to 12 (none when the job is fresh), one a cycle while
 the bank is ready, and they take precedence over the saves of the previous job.
 ``eq_engine_saved_valid`` pulses with the carrier in the cycle after its last state write is accepted.
 A close job loads and saves nothing and reports saved 19 cycles after its token, or once the write-back
@@ -195,16 +211,16 @@ state. A configuration word with a double-bit error is used as read.
      - state saved
      - bank accesses
    * - EQ
-     - 2
+     - 3
      - 13 (0 when fresh)
      - 13 (0 for close)
-     - 28
+     - 29
 
-Both engines together need 56 bank cycles a job boundary. With back-to-back jobs on both engines and the
-tokens in the same cycle T, engine 0 issues its loads in cycles T + 1 to T + 15 and its saves in T + 17
-to T + 29. Engine 1 takes the remaining slots, T + 16 and T + 30 to T + 56, so it activates its new job
-in cycle T + 57, before the first sample at T + 64, and the bank is busy for 56 consecutive cycles, within
-the 64 that the register port's starvation guard allows.
+Both engines together need 58 bank cycles a job boundary. With back-to-back jobs on both engines and the
+tokens in the same cycle T, engine 0 issues its loads in cycles T + 1 to T + 16 and its saves in T + 17
+to T + 29. Engine 1 takes the remaining slots, T + 30 to T + 58, so it activates its new job in cycle
+T + 59, before the first sample at T + 64, and the bank is busy for 58 consecutive cycles, within the 64
+that the register port's starvation guard allows.
 
 .. list-table:: Initial state
    :header-rows: 1
@@ -276,6 +292,10 @@ Bits not listed are reserved, written as zero and ignored.
      - ERR_LIMIT
      - [63:32]
      - unsigned, bound of P
+   * - 2
+     - LEAK
+     - [3:0]
+     - 0 turns the leak off, n > 0 pulls the centre tap's imaginary rail towards zero by 2^-n an update
 
 State words
 -----------
@@ -325,16 +345,22 @@ Loop settings
 
 The step sizes are the software's choice. DD_GATE = 2 holds errors beyond about half of REF = 8,000,
 which a QPSK symbol within 15 degrees of the real axis always has and a payload symbol at an Es/N0 of
-16 dB or more rarely has. With the AGC target at 2^26, CMA_R2 = 0x05000000,
-MU_CMA = 15, MU_DD = 16, DD_GATE = 2, DD_ON = 32, DD_OFF = 16 and REF = 8,000 in nzc_carrier, a 50 Msym/s QPSK
-carrier at an Es/N0 of 16 dB with echoes at T/2 (-6 dB, 180 degrees) and T (-6 dB, 0 degrees) delivers
-14 frames with 12 symbol errors in 14,336 payload symbols (8.4 x 10^-4) over 70 jobs, while the same
-jobs without the equalizer deliver no frame (``dv/top/engine_model_eq:multipath``). Every one of the 14
-frames is flagged ACQUIRE, because the SNR estimate of the frame stage reads 8.8 to 10.1 dB from job 12
-on, around its LOCK_SNR of 10 dB. With MU_DD = 13 on
-a channel with echo phases of 40 and -70 degrees the taps wandered in DD mode and the symbol error rate
-was 0.30. The centre tap and the carrier loop both turn the phase, and there is no leakage, so a large
-DD step lets the taps drift.
+16 dB or more rarely has. LEAK = 10 pulls the centre tap's phase back with a time constant of 1,024
+updates (four jobs). With the AGC target at 2^26, CMA_R2 =
+0x05000000, MU_CMA = 15, MU_DD = 16, DD_GATE = 2, DD_ON = 32, DD_OFF = 16, LEAK = 10 and REF = 8,000 in
+nzc_carrier, a 50 Msym/s QPSK carrier at an Es/N0 of 16 dB with echoes at T/2 (-6 dB, 180 degrees) and
+T (-6 dB, 0 degrees) delivers 14 frames with 7 symbol errors in 14,336 payload symbols (4.9 x 10^-4)
+over 70 jobs, while the same jobs without the equalizer deliver no frame
+(``dv/top/engine_model_eq:multipath``). Every one of the 14 frames is flagged ACQUIRE, because the SNR
+estimate of the frame stage reads 8.8 to 10.1 dB from job 12 on, around its LOCK_SNR of 10 dB.
+
+The leak was measured at the unit level (``dv/unit/eq:drift_leak``). With MU_DD = 12 there, the centre
+tap's phase wandered to 4.2 degrees without the leak and stayed within 1.0 degree with LEAK = 10, at the
+same MER of 20.5 dB. The leak does not make a larger step usable. With MU_DD = 13 on a channel with echo
+phases of 40 and -70 degrees the taps wandered in DD mode and the symbol error rate was 0.30, and that
+case has not been run with the leak. At MU_DD = 16 the engine-level runs below print the same symbol
+error counts with LEAK = 10 as with LEAK = 0 (measured with the engine testbench's LEAK changed), so at
+that step the drift was too slow to cost symbols.
 
 Pipeline
 --------
@@ -342,10 +368,13 @@ Pipeline
 The filter takes one cycle for the delay line, one for the 44 products, five for the adder tree, one for
 the rounding add and one for the shift and saturation, and the output register makes ten. The update
 pipeline starts from the error port in cycle q + 22: the slot rules and the regressor select (q + 23),
-the products, the sums, the rounding add, the shift and the tap add (q + 28). The new taps are in the
-register from cycle q + 29, their rounded copy from q + 30, where they meet the products of output
-q + 29. Each stage
-holds one 16 by 16 multiply or one add of at most 36 bits and a select. The tap energy of a check is
+the products, the sums, the shift and clamp of the step, the leak and the tap add (q + 28). The rounding
+half h is not added. The step is truncated and the bit below its shift enters the tap add as its carry,
+which gives the same d_j with one add fewer. The leak stage reads v from the tap register, shifts it by
+LEAK and subtracts it from the step of w_4.im as its complement, with the inverted rounding bit as the
+carry. The new taps are in the register from cycle q + 29, their rounded copy from q + 30, where they meet
+the products of output q + 29. Each stage holds one 16 by 16 multiply or one add of at most 36 bits and a
+select. The tap energy of a check is
 summed in a tree of the same depth from the rounded taps of output p_d, and the check is decided in cycle
 p_d + 7, so the reset of the taps is written at the end of cycle p_d + 8.
 
@@ -402,6 +431,15 @@ T/2 and T (the second carrier has none) at an Es/N0 of 20 dB.
        reset is asserted, the next token in the first cycle after it, and every carrier restarted with a
        fresh job and compared again (the saturation total is not compared in this run, because the model
        does not predict the count of the cut job)
+   * - drift_leak
+     - both carriers on the same channel, symbols and noise, with a carrier loop in the testbench (PI, gains
+       2^-6 and 2^-13 a symbol) whose error is rotated back into the stage's output frame, MU_DD = 12, a
+       40 degree phase step at symbol 1,600 in DD mode, 200 jobs each; LEAK = 0 on the first carrier and
+       10 on the second. The centre tap's phase at the end of every job from job 12 on must stay within
+       2 degrees on the second carrier and must exceed 3 degrees at some job on the first
+   * - dd_leak, oqpsk_leak, div_channel_leak
+     - the runs dd, oqpsk_dd and div_channel with LEAK = 4 and 9, 5 and 11, 7 and 15 on the two carriers:
+       held updates, the OQPSK leak source and the reset after a divergence with the leak on
 
 At the engine level the test ``dv/top/engine_model_eq`` runs the engine testbench with the equalizer
 (both engines, the context store and the C model of the whole engine, decision-directed errors from
@@ -427,7 +465,7 @@ with the model. Through the whole block, the default build with the equalizer is
      - ``qpsk_two`` with a discontinuity, a context reset (fresh job), a loss-of-signal flag and close
        jobs, and register reads of the context store during the run
 
-On the channels without multipath these runs print no more symbol errors with the equalizer than
-without it at the steps above (3 against 14 in 5,120 symbols of the first carrier in ``qpsk_two_eq``, 0
-against 0 in 1,024 symbols of the second carrier in ``events_eq``). Before DD updates were held they printed
-a few more (4 against 0 in ``events_eq``).
+On the channels without multipath these runs print the following symbol errors with the equalizer and
+without it at the settings above. The first carrier of ``qpsk_two_eq`` has 0 in 4,096 symbols (4 matched
+frames) with it against 11 in 5,120 (5 frames) without it. The second carrier of ``events_eq`` has 3
+against 0 in 1,024 symbols, and the first 1 in 4,096 against 7 in 6,144.

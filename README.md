@@ -32,9 +32,9 @@ one interrupt line.
   and overruns.
 - Two symbol engines of five stages: 41-tap RRC matched filter with AGC; cubic Farrow interpolator with a
   Gardner detector, PI loop (narrowed once locked) and lock detector; 11-tap T/2 equalizer with CMA,
-  decision-directed LMS and divergence detection; carrier recovery (block frequency estimate with a
-  coherence check, FLL, decision-directed PLL, pilot-aided phase, ambiguity and slip correction, OQPSK rail
-  realignment with the OQPSK timing error and lock metric returned to the interpolator, a short-window lock-drop event);
+  decision-directed LMS, a leak of the centre tap's phase and divergence detection; carrier recovery
+  (block frequency estimate with a coherence check, FLL, decision-directed PLL, pilot-aided phase,
+  ambiguity and slip correction, OQPSK rail realignment with the OQPSK timing error and lock metric returned to the interpolator, a short-window lock-drop event);
   unique-word search, verify, lock and flywheel, SNR and noise estimation, and 6-bit max-log LLRs for BPSK,
   QPSK, OQPSK and 8PSK.
 - Frame records flagged for slips, loss of signal, timing unlock, equalizer resets and the windows around
@@ -147,10 +147,11 @@ not listed here were not measured yet (see the known issues).
 | START right after reset with RAM models that return random data before the first write | same checks; the first frame of the fast carrier flagged ACQUIRE with 1 wrong bit, the other 56 error-free | `make test-long` (`dv/top/system:start_after_reset`) |
 | reset of the block with a job running, a burst open and a B response waiting, then both carriers of the row above started again | ports quiet in reset, every register at its reset value after it, no burst before the restart; after the restart every engine entry, job and burst equal to the model, the 50 Msym/s carrier 88 of 89 frames error-free and the 3.2 Msym/s carrier 4 error-free frames | `make test` (`dv/top/system:reset_traffic`) |
 | the default build (equalizer and OQPSK) through the top level | every grant, descriptor, engine entry and burst equal to the C model in all five runs; in `qpsk_two` and `ctx_sbe` the 50 Msym/s carrier writes 56 and 22 error-free frames and one flagged frame each | `make test` (`dv/top/default`, `dv/top/no_oqpsk`) |
-| equalizer unit: CMA, decision-directed LMS, OQPSK per-rail updates, divergence forced by a step setting and by a channel change, two carriers back to back, reset in mid-job | every output sample, event bit, tap, saved word and saturation count equal to the C model | `make test` (`dv/unit/eq`) |
-| two-ray echo (T/2 and T, -6 dB) on a 50 Msym/s QPSK carrier at Es/N0 16 dB, 70 jobs, engine level, equalizer against the C model without it on the same jobs | 6 of 14,336 payload symbols wrong with the equalizer over 14 matched frames; no frame without it | `make test` (`dv/top/engine_model_eq:multipath`) |
+| equalizer unit: CMA, decision-directed LMS, OQPSK per-rail updates, divergence forced by a step setting and by a channel change, two carriers back to back, reset in mid-job, the leak on and off | every output sample, event bit, tap, saved word and saturation count equal to the C model | `make test` (`dv/unit/eq`) |
+| equalizer leak: two carriers with the same channel, symbols and noise, a carrier loop in the testbench, MU_DD = 12 and a 40 degree phase step in DD mode, 200 jobs each | the centre tap's phase reaches 4.2 degrees without the leak and stays within 1.0 degree with LEAK = 10, at the same MER | `make test` (`dv/unit/eq:drift_leak`) |
+| two-ray echo (T/2 and T, -6 dB) on a 50 Msym/s QPSK carrier at Es/N0 16 dB, 70 jobs, engine level, equalizer (LEAK = 10) against the C model without it on the same jobs | 7 of 14,336 payload symbols wrong with the equalizer over 14 matched frames; no frame without it | `make test` (`dv/top/engine_model_eq:multipath`) |
 | two 8PSK carriers at Es/N0 20 dB with pilot blocks (25 Msym/s with 32-symbol pilots, 12.5 Msym/s with 16-symbol pilots, 1% offset, 100 ppm), engine level | from the first error-free frame on, 20 and 11 unflagged frames with no wrong symbol and no record flagged SLIP; with the rotations of the checks taken from the sign correlations, 2 and 7 records after acquisition were flagged SLIP | `make test` (`dv/top/engine_model:pilots_8psk`) |
-| equalizer bank budget | 28 accesses per engine per job boundary (2 configuration loads, 13 state loads, 13 saves), 56 for both engines within the 64-cycle swap | `doc/spec/engine_eq.rst`, checked by the bound checkers in `dv/unit/eq:swap_events` |
+| equalizer bank budget | 29 accesses per engine per job boundary (3 configuration loads, 13 state loads, 13 saves), 58 for both engines within the 64-cycle swap | `doc/spec/engine_eq.rst`, checked by the bound checkers in `dv/unit/eq:swap_events` |
 | OQPSK carrier through the top level (engine model): 50 Msym/s, 2.25 samples a symbol, 1% offset, +100 ppm, Es/N0 20 dB, beside a 2 Msym/s QPSK carrier (-100 ppm) | every timing output, carrier output and engine entry equal to the C model; 27 frame records in 130 jobs, 11 of them without a flag and 14 flagged ACQUIRE only | `make test` (`dv/top/engine_model:top_oqpsk_slow`) |
 | OQPSK carrier unit at exact timing: 1% at 10 and 14 dB, -5% at 12 dB and 0% at 40 dB with the FLL; 1%, 5% and 0% with the block estimate | carrier lock in jobs 2, 1, 8 and 1 with the FLL, 2, 3 and 0 with the block estimate; every output equal to the C model | `make test` (`dv/unit/carrier:acq_oqpsk_*`, `pullin_oqpsk_*`) |
 | OQPSK through the top level with 90, 180, -90, 90 and 180 degree steps, each after a slip (50 Msym/s, 1%, +100 ppm, 20 dB, 3 seeds) | every engine entry, descriptor and burst equal to the C model; every frame with wrong data flagged; 15, 14 and 16 error-free frames, 9, 9 and 10 flagged (before the detector vector and the rail swap: no error-free frame) | `make test` (`dv/top/system:oqpsk_steps_1` to `oqpsk_steps_3`) |
@@ -201,8 +202,6 @@ Features not complete:
   other way) moves the symbols one symbol later, so the frame is lost and searched for again instead
   of being corrected in place.
 - A pilot block that straddles a job boundary is measured over its symbols in the job of its check only.
-- The equalizer's taps have no leakage, so in decision-directed mode a large step lets them drift in phase
-  against the carrier loop.
 - The engine model has no context-lost job, so after a double-bit context error the faulted carrier's
   engine output is checked by the specification's rules and the payload check, not bit for bit.
 - The carrier's decision-directed PLL and the equalizer's decision-directed update also run on
