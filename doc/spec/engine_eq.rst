@@ -155,9 +155,9 @@ The leak removes the one direction in which nothing holds the taps. The error th
 the same when every tap is turned by an angle and the carrier loop's phase by the opposite angle, so in
 decision-directed mode the common phase of the taps wanders, faster with a larger step, and the carrier
 loop follows it. Pulling the centre tap towards the real axis hands the phase to the carrier loop, whose
-integrator always wins at low frequency, and leaves every other tap to the gradient. A leak of every tap
-towards zero was not chosen, because it also pulls the echo taps away from their solution and so costs
-equalization in proportion to LEAK over the step.
+integrator has the higher gain at low frequency, and leaves every other tap to the gradient. A leak of
+every tap towards zero was not chosen, because it also pulls the echo taps away from their solution, by
+an amount that grows with the ratio of 2^-LEAK to the step.
 
 Divergence
 ----------
@@ -217,10 +217,10 @@ state. A configuration word with a double-bit error is used as read.
      - 29
 
 Both engines together need 58 bank cycles a job boundary. With back-to-back jobs on both engines and the
-tokens in the same cycle T, engine 0 issues its loads in cycles T + 1 to T + 16 and its saves in T + 17
-to T + 29. Engine 1 takes the remaining slots, T + 30 to T + 58, so it activates its new job in cycle
-T + 59, before the first sample at T + 64, and the bank is busy for 58 consecutive cycles, within the 64
-that the register port's starvation guard allows.
+tokens in the same cycle T, each engine has a request pending in every cycle from T + 1 until its last
+save, and the bank grants one request a cycle, so all 58 are served in cycles T + 1 to T + 58. The later
+engine activates its new job in cycle T + 59 at the latest, before the first sample at T + 64, and the bank
+is busy for at most 58 consecutive cycles, within the 64 that the register port's starvation guard allows.
 
 .. list-table:: Initial state
    :header-rows: 1
