@@ -22,8 +22,8 @@ module tb_eq;
     input int p
   );
   import "DPI-C" function int eqt_error(
-    input  int slot,
-    input  int q,
+    input int slot,
+    input int q,
     output int valid,
     output int dd
   );
@@ -155,9 +155,11 @@ module tb_eq;
           dbe  = int'(eq_ctx_req.carrier) == dbe_carrier && eq_ctx_req.word == 5;
         end
       end
-      rsp_valid_q <= {rsp_valid_q[1:0], eq_ctx_req_valid && ctx_eq_req_ready && !eq_ctx_req.write};
-      rsp_data_q  <= {rsp_data_q[1:0], data};
-      rsp_dbe_q   <= {rsp_dbe_q[1:0], dbe};
+      rsp_valid_q <= {
+        rsp_valid_q[1:0], eq_ctx_req_valid && ctx_eq_req_ready && !eq_ctx_req.write
+      };
+      rsp_data_q <= {rsp_data_q[1:0], data};
+      rsp_dbe_q <= {rsp_dbe_q[1:0], dbe};
     end
   end
 
@@ -219,14 +221,14 @@ module tb_eq;
     token.job.flags.epoch = fresh[0];
     token.modulation = nzc_mod_e'(eqt_modulation(carrier));
     token.fresh = fresh[0];
-    timing_eq_valid  <= 1'b1;
+    timing_eq_valid <= 1'b1;
     timing_eq_sample <= '{tok: 1'b1, last: close[0], sym: 1'b0, evt: '0, data: '0};
-    timing_eq_token  <= token;
+    timing_eq_token <= token;
     out_slot_fifo.push_back(slot);
     if (!close) saved_fifo.push_back(carrier);
     else saved_fifo.push_back(-1 - carrier);
     @(posedge clk);
-    timing_eq_valid  <= 1'b0;
+    timing_eq_valid <= 1'b0;
     timing_eq_sample <= '0;
     repeat (NZC_JOB_SWAP - 1) @(posedge clk);
     if (!close) begin
@@ -256,8 +258,7 @@ module tb_eq;
   // input monitor: tap register against the model when each sample enters
   always @(posedge clk) begin
     if (rst_n && timing_eq_valid) begin
-      beats_in.push_back({29'd0, timing_eq_sample.tok, timing_eq_sample.last, timing_eq_sample.sym
-                         });
+      beats_in.push_back({29'd0, timing_eq_sample.tok, timing_eq_sample.last, timing_eq_sample.sym});
       beat_cycle_in.push_back(longint'(cycle));
       if (timing_eq_sample.tok) begin
         in_slot  = int'(timing_eq_token.job.seq);
@@ -302,14 +303,9 @@ module tb_eq;
           errors++;
         end
       end else begin
-        void'(eqt_check_out(
-            out_slot,
-            out_index,
-            int'(eq_carrier_sample.data.re),
-            int'(eq_carrier_sample.data.im),
-            int'(eq_carrier_sample.evt.eq_div),
-            int'(eq_carrier_sample.evt.eq_acq)
-        ));
+        void'(eqt_check_out(out_slot, out_index, int'(eq_carrier_sample.data.re),
+                            int'(eq_carrier_sample.data.im), int'(eq_carrier_sample.evt.eq_div),
+                            int'(eq_carrier_sample.evt.eq_acq)));
         err_slot[(cycle+NZC_EQ_ERR_DELAY)%ERR_RING] = out_slot;
         err_index[(cycle+NZC_EQ_ERR_DELAY)%ERR_RING] = out_index;
         err_pending[(cycle+NZC_EQ_ERR_DELAY)%ERR_RING] = 1'b1;
@@ -346,8 +342,7 @@ module tb_eq;
         expected = saved_fifo.size() != 0 ? saved_fifo.pop_front() : -100;
         if (expected >= 0 && int'(eq_engine_saved_carrier) == expected) begin
           void'(eqt_check_saved(expected));
-        end else
-        if (expected < 0 && int'(eq_engine_saved_carrier) == -1 - expected) begin
+        end else if (expected < 0 && int'(eq_engine_saved_carrier) == -1 - expected) begin
         end else begin
           $display("MISMATCH saved report for carrier %0d, expected %0d", eq_engine_saved_carrier,
                    expected);
@@ -432,7 +427,7 @@ module tb_eq;
       end
       // a carrier never has two jobs in the stage before its write-back
       if (one_carrier || gap != 0 || j == jobs - 1) begin
-        timing_eq_valid  <= 1'b0;
+        timing_eq_valid <= 1'b0;
         timing_eq_sample <= '0;
         repeat (gap != 0 ? gap : 64) @(posedge clk);
       end
@@ -460,9 +455,7 @@ module tb_eq;
       reason = $sformatf("only %0d held DD updates", eqt_count(4));
     // centre tap phases in millidegrees: carrier 0 runs without the leak, carrier 1 with it
     else if ($value$plusargs("need_drift=%d", need) && eqt_centre_angle(0, 1) < need)
-      reason = $sformatf(
-          "centre tap without leak turned by %0d mdeg at most", eqt_centre_angle(0, 1)
-      );
+      reason = $sformatf("centre tap without leak turned by %0d mdeg at most", eqt_centre_angle(0, 1));
     else if ($value$plusargs("max_angle=%d", need) && eqt_centre_angle(1, 1) > need)
       reason = $sformatf("centre tap with leak turned by %0d mdeg", eqt_centre_angle(1, 1));
     finish(reason == "", reason);
