@@ -711,10 +711,16 @@ job such a rotation toggles s and turns theta by the half turn that is left:
 
 s_sent is s after every swap already sent, so two swaps in flight compose. The new s applies from the
 output of position n + 17 on, the position at which R lands, and toggles after the job's last position
-when n + 17 > 511, so the saved s includes it. The swapped output carries each symbol at the same odd
-position as before the swap, so the frame position is unchanged. A swap back to s = 0 moves the
-symbols one symbol later, and the frame is then lost and searched for again. s is saved in state word
-2 and is 0 in the initial state.
+when n + 17 > 511, so the saved s includes it. s is saved in state word 2 and is 0 in the initial
+state.
+
+The swapped output takes its I rail from the sample on which nzc_frame saw the known symbols, so a swap
+to s = 1 after the timing has moved keeps every symbol at its odd position. A swap back to s = 0 takes
+the I rail half a symbol earlier than that sample, because the unswapped pairing reaches no later
+sample within the latency of the stage, and so moves the symbols one symbol later. A swap found while
+the timing is still moving can instead be followed by a move of the symbols one symbol earlier. nzc_frame
+accepts the next unique word one symbol either side of its place and moves the frame there (Frame stage,
+OQPSK).
 
 A half turn that lands at position q of an OQPSK job (r[2] = 1 without a swap, or h = 1) also turns
 the kept samples d_(q-4) to d_(q-1) by the one's complement (~re, ~im). The realigned symbol of

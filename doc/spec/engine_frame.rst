@@ -153,7 +153,7 @@ correlator:
      if pos + 1 < N: pos += 1
      else:
        pos = 0
-       if found(CHECK_THR) on (C_I, C_Q):
+       if found(CHECK_THR) on (C_I, C_Q):                    (OQPSK: also one symbol away)
          r = rot(angle of US)
          if r != 0: flags |= SLIP; feedback(r); slip event
          check_release(0); open(swap); state = LOCK; miss = 0    (swap: OQPSK section)
@@ -167,7 +167,8 @@ correlator:
    release(f): send the record with flags | f (if its LLR count is not zero)
    check_release(f): move the record, with flags | f, into the closing slot (Stage events)
 
-The checks therefore look at exactly the expected position. A rotation found at a check is a slip and
+The checks therefore look at exactly the expected position, except that an OQPSK unique word is also
+accepted one symbol away (OQPSK). A rotation found at a check is a slip and
 is flagged on the frame whose symbols were decided since the last good check (the open frame at a pilot,
 the held frame at a unique word), then corrected from the next symbol on. In SEARCH a rotation resolves
 the ambiguity of the carrier loop and flags nothing. A slip is any rotation other than 0, so 8PSK slips
@@ -195,8 +196,8 @@ reads like a QPSK symbol. The unique word and the pilots are BPSK on the I rail,
 modulation. A 90-degree carrier step on OQPSK equals a half-symbol shift with the rails swapped, and
 the loops can settle on it by moving the timing half a symbol. The realigned symbols are then clean
 points again, but each pairs the Q centre of one symbol with the I centre of the next, so the unique
-word appears on the Q rail, turned by +90 or -90 degrees. The correlator finds it there as r = 2 or
-r = 6 at exactly the expected position, because the symbols keep their positions. The check handles
+word appears on the Q rail, turned by +90 or -90 degrees. Where the timing has moved before the
+check, the correlator finds it there as r = 2 or r = 6 at the expected position. The check handles
 it like any rotation (flag, feedback), and nzc_carrier takes r = 2 or 6 on OQPSK as a rail swap: from
 position n + 17 on it pairs each I centre with the Q centre half a symbol later again and turns the
 pair back (Carrier stage, Rail swap).
@@ -208,10 +209,51 @@ word outside SEARCH also flags that frame:
 
 .. code-block:: text
 
-   swap = (OQPSK job and best in {2, 6}) ? SLIP : 0
+   swap = (OQPSK job and (r in {2, 6} or (shift and r != 0))) ? SLIP : 0
 
 At a pilot block the symbols in flight belong to the open frame, which is flagged already. In SEARCH
 the rotation resolves the ambiguity and the frame opened there is flagged ACQUIRE.
+
+Word one symbol away
+~~~~~~~~~~~~~~~~~~~~
+
+A swap does not always keep the symbol positions. A swap back to the unswapped pairing takes the I
+centre half a symbol before the sample on which the word was seen, so the symbols arrive one symbol
+later. A swap found while the timing is still moving can also be followed by the rest of the
+half-symbol move in the direction opposite to the one the pairing assumes, and the symbols then arrive
+one symbol earlier. On an OQPSK job the unique-word check therefore also accepts the word one symbol
+before or after its expected last symbol, and moves the frame onto it in place:
+
+.. code-block:: text
+
+   UW, OQPSK job, symbol with pos = N - 2:
+     early = found(CHECK_THR) on (C_I, C_Q), er = best            (kept in the state)
+   UW, OQPSK job, symbol with pos = N - 1 and late = 0:
+     found(CHECK_THR):  check as above, r = rot(angle of US)
+     else early:        check as above with r = er, shift = 1, and this symbol is the first payload
+                        symbol of the frame opened here (LLR entry, pay = 1, ch = 1)
+     else:              late = 1, pos stays N - 1, no check in this symbol
+     early = 0
+   UW, OQPSK job, symbol with late = 1:
+     late = 0, check as above with r = best, shift = found(CHECK_THR)
+
+A check with shift = 1 flags the held frame SLIP, reports a slip event and opens the new frame with
+SLIP when r is not 0, because the first symbol of an early word is not turned. A late check that
+misses is a missed word as in any other state. The rotations of a shifted word come from the sign
+correlations, as in SEARCH, because the soft sum covers the expected symbols only. early, er and late
+are part of the state, so a word may end at a job boundary. A close, disc, fresh or lost-context job
+clears them. BPSK, QPSK and 8PSK jobs never set early or late.
+
+Since the frame is moved at the unique word, the payload of the held frame after the move of the
+symbols is wrong, and that frame carries SLIP. The pilot blocks between the move and the next unique
+word are read one symbol off, so their checks rarely find the block. A timing slip of more than one
+symbol is not covered, and the word is then missed and searched for again.
+
+The unit tests ``shift_oqpsk``, ``shift_late_job_end`` and ``shift_early_job_end`` of nzc_frame
+(``make test``) send one symbol twice or leave one out before a unique word of an OQPSK job, the last two
+with the word's expected last symbol at a job boundary, so that late and early are carried in the state.
+They compare every entry and state word with the C model and require exactly the frames that carry the
+move to be flagged SLIP.
 
 A step that the loops absorb without moving the timing (back to 0 degrees, or to 180 degrees, which is
 found as r = 4 and handled like any slip) leaves wrong symbols while the phase turns. Those are
@@ -754,6 +796,18 @@ of 45 to 70 percent.
      - prev_timing_lock
      - [53]
      - timing_lock of the carrier's previous job
+   * - 5
+     - early
+     - [54]
+     - OQPSK, the word was found one symbol before its expected end
+   * - 5
+     - er
+     - [57:55]
+     - rotation of that early word
+   * - 5
+     - late
+     - [58]
+     - OQPSK, the check waits one symbol after the expected end
    * - 6
      - NEXT_SEQ
      - [31:0]
@@ -794,21 +848,22 @@ of 45 to 70 percent.
 Assertions
 ----------
 
-The bound checker ``nzc_frame_sva`` checks: every LLR's sign equals its hard decision and its magnitude is
-1 to 31, one JOB_END per job as its last entry and no entry outside a job, REC_HI directly after REC_LO,
-no record pushed while one is waiting, status only with JOB_END, JOB_END only after the job's per-job
+The bound checker ``nzc_frame_sva`` checks: every LLR's sign equals its hard decision and its magnitude is 1
+to 31, one JOB_END per job as its last entry and no entry outside a job, REC_HI directly after REC_LO, no
+record pushed while one is waiting, status only with JOB_END, JOB_END only after the job's per-job
 computation, no state response before the capture of the previous job, a single-cycle capture, no sample
 before the job's closing step, context requests held stable until accepted, writes to state words 0 to 9
-only, single-cycle saved pulses, rotate set exactly when the fed-back rotation is not 0, a unique-word
-pulse only with a rotation and a phase only on a pilot pulse, a pilot angle ready in exactly the cycle of
-every pilot check, a unique-word angle ready in exactly the cycle of every unique-word check, and the synchronizer's progress properties of the next section.
+only, single-cycle saved pulses, rotate set exactly when the fed-back rotation is not 0, a unique-word pulse
+only with a rotation and a phase only on a pilot pulse, a pilot angle ready in exactly the cycle of every
+pilot check, a unique-word angle ready in exactly the cycle of every unique-word check at its expected
+position, and the synchronizer's progress properties of the next section.
 
 Formal proof
 ------------
 
-``formal/nzc_frame.sby`` checks the synchronizer (``nzc_frame_sync``) for every frame setting with N of 2
-to 4, P of 2 to 6, Lp of 0 to 2, PILOT_SPACING of 1 to 3 and MAX_MISS of 1 to 3, from reset, with free
-symbols, correlator results and job-start commands. It proves that while a frame is tracked a unique-word
+``formal/nzc_frame.sby`` checks the synchronizer (``nzc_frame_sync``) for every frame setting with N of 2 to
+4, P of 2 to 6, Lp of 0 to 2, PILOT_SPACING of 1 to 3 and MAX_MISS of 1 to 3, from reset, with free symbols,
+correlator results, modulation and job-start commands. It proves that while a frame is tracked a unique-word
 check follows within N + P + Lp (P + 1) + 1 symbols, that FLYWHEEL never holds MAX_MISS misses, that the
 position, payload count and segment stay inside the frame, that VERIFY ends at its first check and that
 SEARCH is left only through a detection. The task bmc is bounded at a depth of 26 cycles (reset and one
