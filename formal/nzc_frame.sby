@@ -1,6 +1,6 @@
 # progress of the frame synchronizer (nzc_frame_sync) for every frame setting with
 # uw_len 2..4, payload_len 2..6, pilot_len 0..2, pilot_spacing 1..3 and max_miss 1..3,
-# from reset, with free symbols, correlator results and job-start commands.
+# from reset, with free symbols, correlator results, modulation and job-start commands.
 # bmc: bounded, depth 26 (reset and one whole frame of the largest setting, 22 symbols)
 # prove: unbounded (abc pdr), same properties
 [tasks]
@@ -31,8 +31,10 @@ module nzc_frame_sync_formal (
   input logic        corr_search,
   input logic        corr_check,
   input logic [ 2:0] corr_uw_rot,
+  input logic [ 2:0] corr_uw_sign_rot,
   input logic        corr_pilot,
   input logic [ 2:0] corr_pilot_rot,
+  input logic        oqpsk,
   input logic        force_search,
   input logic        force_init,
   input logic [ 7:0] uw_len,
@@ -57,11 +59,15 @@ module nzc_frame_sync_formal (
   logic [12:0] sync_ch;
   logic [16:0] sync_pay;
   logic [3:0] sync_miss;
+  logic sync_early;
+  logic [2:0] sync_early_rot;
+  logic sync_late;
   logic step_payload;
   logic step_frame_start;
   logic step_fb;
   logic [2:0] step_fb_rot;
   logic step_slip;
+  logic step_shift;
   logic step_release;
   logic step_unchecked;
   logic step_open;
@@ -118,8 +124,10 @@ module nzc_frame_sync_formal (
     .corr_search         (corr_search),
     .corr_check          (corr_check),
     .corr_uw_rot         (corr_uw_rot),
+    .corr_uw_sign_rot    (corr_uw_sign_rot),
     .corr_pilot          (corr_pilot),
     .corr_pilot_rot      (corr_pilot_rot),
+    .oqpsk               (oqpsk),
     .cfg_uw_len          (uw_len_q),
     .cfg_payload_len     (payload_len_q),
     .cfg_pilot_len       (pilot_len_q),
@@ -133,6 +141,9 @@ module nzc_frame_sync_formal (
     .load_ch             (13'd0),
     .load_pay            (17'd0),
     .load_miss           (4'd0),
+    .load_early          (1'b0),
+    .load_early_rot      (3'd0),
+    .load_late           (1'b0),
     .force_search        (force_search),
     .force_init          (force_init),
     .sync_state          (sync_state),
@@ -141,11 +152,15 @@ module nzc_frame_sync_formal (
     .sync_ch             (sync_ch),
     .sync_pay            (sync_pay),
     .sync_miss           (sync_miss),
+    .sync_early          (sync_early),
+    .sync_early_rot      (sync_early_rot),
+    .sync_late           (sync_late),
     .step_payload        (step_payload),
     .step_frame_start    (step_frame_start),
     .step_fb             (step_fb),
     .step_fb_rot         (step_fb_rot),
     .step_slip           (step_slip),
+    .step_shift          (step_shift),
     .step_release        (step_release),
     .step_unchecked      (step_unchecked),
     .step_open           (step_open),

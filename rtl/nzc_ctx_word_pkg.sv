@@ -241,7 +241,10 @@ package nzc_ctx_word_pkg;
   } nzc_frame_state_estimate_t;
 
   typedef struct packed {
-    logic [9:0]  reserved0;
+    logic [4:0]  reserved0;
+    logic        late;
+    logic [2:0]  early_rot;
+    logic        early;
     logic        prev_timing_lock;
     logic [7:0]  hist_count;
     logic [3:0]  miss;

@@ -64,7 +64,7 @@ extern "C" {
 #define NZC_CTX_FRAME_STATE_ESTIMATE(X) X(a_est, 0, 24) X(p_est, 24, 32) X(est_valid, 56, 1)
 #define NZC_CTX_FRAME_STATE_SYNC(X) \
     X(state, 0, 2) X(seg, 2, 2) X(pos, 4, 7) X(ch, 11, 13) X(pay, 24, 17) X(miss, 41, 4) X(hist_count, 45, 8) \
-    X(prev_timing_lock, 53, 1)
+    X(prev_timing_lock, 53, 1) X(early, 54, 1) X(early_rot, 55, 3) X(late, 58, 1)
 #define NZC_CTX_FRAME_STATE_RECORD(X) X(next_seq, 0, 32) X(flags, 32, 16)
 #define NZC_CTX_FRAME_STATE_STAMP(X) X(ts, 0, 64)
 #define NZC_CTX_FRAME_STATE_CLOSING(X) X(flags, 0, 16) X(count, 16, 18) X(since, 34, 8) X(valid, 42, 1) X(newer, 43, 1)

@@ -251,6 +251,8 @@ typedef struct {
     uint32_t a_est, p_est;
     int est_valid;
     int state, seg, pos, ch, miss, hc, prev_timing_lock;
+    /* offset qpsk: the word found one symbol before its expected end, and a check one symbol after it */
+    int early, early_rot, late;
     uint32_t pay;
     uint32_t next_seq;
     uint16_t flags;

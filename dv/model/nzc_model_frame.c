@@ -157,6 +157,7 @@ static void init_state(nzc_frame_t *frame)
     frame->est_valid = 0;
     frame->state = frame->seg = frame->pos = frame->ch = frame->miss = frame->hc = 0;
     frame->prev_timing_lock = 0;
+    frame->early = frame->early_rot = frame->late = 0;
     frame->pay = 0;
     frame->next_seq = 0;
     frame->flags = 0;
@@ -339,6 +340,9 @@ void nzc_frame_begin_dbe(nzc_frame_t *frame, const nzc_eng_ctx_t *ctx, const nzc
     frame->miss = (int)sync.miss;
     frame->hc = (int)sync.hist_count;
     frame->prev_timing_lock = (int)sync.prev_timing_lock;
+    frame->early = (int)sync.early;
+    frame->early_rot = (int)sync.early_rot;
+    frame->late = (int)sync.late;
     frame->next_seq = (uint32_t)record.next_seq;
     frame->flags = (uint16_t)record.flags;
     frame->ts = nzc_ctx_frame_state_stamp_unpack(state[7]).ts;
@@ -391,9 +395,11 @@ void nzc_frame_begin_dbe(nzc_frame_t *frame, const nzc_eng_ctx_t *ctx, const nzc
         } else if (token->job.flags.close) {
             frame->state = SYNC_SEARCH;
             frame->miss = 0;
+            frame->early = frame->early_rot = frame->late = 0;
         } else if (disc) {
             frame->state = SYNC_SEARCH;
             frame->miss = 0;
+            frame->early = frame->early_rot = frame->late = 0;
             frame->hc = 0;
         } else if (open) {
             frame->flags |= job_flags(frame);
@@ -658,38 +664,70 @@ void nzc_frame_step_evt(nzc_frame_t *frame, int position, nzc_cplx_t z, int evt,
             frame->ch = 0;
         }
     } else {
-        if (frame->pos + 1 < frame->uw_len) {
+        int oqpsk = frame->token.modulation == NZC_MOD_OQPSK;
+        int r, found, early = 0, shifted = 0;
+        if (!frame->late && frame->pos + 1 < frame->uw_len) {
+            /* offset qpsk: after a rail swap the word can end one symbol early */
+            if (oqpsk && frame->pos + 2 == frame->uw_len) {
+                frame->early = uw_check(frame, frame->check_thr, &r);
+                frame->early_rot = frame->early ? r : 0;
+            }
             frame->pos++;
+            found = -1;
+        } else if (frame->late) {
+            found = uw_check(frame, frame->check_thr, &r);
+            shifted = found;
+            frame->late = 0;
         } else {
-            int r;
-            int found = uw_check(frame, frame->check_thr, &r);
+            found = uw_check(frame, frame->check_thr, &r);
             r = angle_rotation(frame, pilot_angle(frame->uw_re, frame->uw_im));
+            if (!found && frame->early) {
+                found = shifted = early = 1;
+                r = frame->early_rot;
+            } else if (!found && oqpsk) {
+                /* or one symbol late, so the miss waits for the next symbol */
+                frame->late = 1;
+                found = -1;
+            }
+            frame->early = 0;
+            frame->early_rot = 0;
+        }
+        if (found >= 0) {
             frame->uw_re = 0;
             frame->uw_im = 0;
             frame->pos = 0;
-            if (found) {
-                if (r != 0) {
-                    frame->flags |= 1u << NZC_FLAG_SLIP;
-                    feedback(frame, r, n, fb);
-                    frame->status.slip = 1;
-                }
-                release_checked(frame, 0);
-                /* an offset-qpsk rail swap also reaches the first symbols of the next frame, which
-                   are turned but not shifted */
-                open_frame(frame, frame->token.modulation == NZC_MOD_OQPSK && (r & 2) ? 1u << NZC_FLAG_SLIP : 0, n);
-                frame->state = SYNC_LOCK;
+        }
+        if (found > 0) {
+            if (r != 0) {
+                frame->flags |= 1u << NZC_FLAG_SLIP;
+                feedback(frame, r, n, fb);
+                frame->status.slip = 1;
+            }
+            if (shifted) {
+                frame->flags |= 1u << NZC_FLAG_SLIP;
+                frame->status.slip = 1;
+            }
+            release_checked(frame, 0);
+            /* an offset-qpsk rail swap also reaches the first symbols of the next frame, which
+               are turned but not shifted, and so does any rotation of a shifted word */
+            open_frame(frame, oqpsk && r != 0 && ((r & 2) || shifted) ? 1u << NZC_FLAG_SLIP : 0, n);
+            frame->state = SYNC_LOCK;
+            frame->miss = 0;
+            if (early) {
+                emit_llr(frame, re, im);
+                frame->pay++;
+                frame->ch++;
+            }
+        } else if (found == 0) {
+            release_checked(frame, 1u << NZC_FLAG_UNCHECKED);
+            if (frame->state == SYNC_VERIFY || frame->miss + 1 >= frame->max_miss) {
+                frame->state = SYNC_SEARCH;
                 frame->miss = 0;
+                frame->status.frame_loss = 1;
             } else {
-                release_checked(frame, 1u << NZC_FLAG_UNCHECKED);
-                if (frame->state == SYNC_VERIFY || frame->miss + 1 >= frame->max_miss) {
-                    frame->state = SYNC_SEARCH;
-                    frame->miss = 0;
-                    frame->status.frame_loss = 1;
-                } else {
-                    frame->miss++;
-                    open_frame(frame, 1u << NZC_FLAG_FLYWHEEL, n);
-                    frame->state = SYNC_FLYWHEEL;
-                }
+                frame->miss++;
+                open_frame(frame, 1u << NZC_FLAG_FLYWHEEL, n);
+                frame->state = SYNC_FLYWHEEL;
             }
         }
     }
@@ -743,7 +781,10 @@ void nzc_frame_end(nzc_frame_t *frame, uint64_t frame_state_out[NZC_FRAME_STATE_
                                            .pay = frame->pay,
                                            .miss = (uint64_t)frame->miss,
                                            .hist_count = (uint64_t)frame->hc,
-                                           .prev_timing_lock = (uint64_t)frame->prev_timing_lock};
+                                           .prev_timing_lock = (uint64_t)frame->prev_timing_lock,
+                                           .early = (uint64_t)frame->early,
+                                           .early_rot = (uint64_t)frame->early_rot,
+                                           .late = (uint64_t)frame->late};
         nzc_ctx_frame_state_record_t record = {.next_seq = frame->next_seq, .flags = frame->flags};
         nzc_ctx_frame_state_stamp_t stamp[2] = {{.ts = frame->ts}, {.ts = frame->cl_ts}};
         nzc_ctx_frame_state_closing_t closing = {.flags = frame->cl_flags,

@@ -105,6 +105,7 @@ module nzc_frame
   logic corr_search_s7;
   logic corr_check_s7;
   logic [2:0] corr_uw_rot_s7;
+  logic [2:0] corr_sign_rot_s7;
   logic corr_pilot_s7;
   logic [2:0] corr_pilot_rot_s7;
   logic [1:0] sync_state;
@@ -113,11 +114,15 @@ module nzc_frame
   logic [12:0] sync_ch;
   logic [16:0] sync_pay;
   logic [3:0] sync_miss;
+  logic sync_early;
+  logic [2:0] sync_early_rot;
+  logic sync_late;
   logic step_payload;
   logic step_frame_start;
   logic step_fb;
   logic [2:0] step_fb_rot;
   logic step_slip;
+  logic step_shift;
   logic step_release;
   logic step_unchecked;
   logic step_open;
@@ -323,6 +328,7 @@ module nzc_frame
       .sync_state       (sync_state),
       .sync_seg         (sync_seg),
       .sync_pos         (sync_pos),
+      .sync_late        (sync_late),
       .step_valid       (corr_valid_s7),
       .step_sample      (align_data_q[6]),
       .pilot_phase_valid(pilot_phase_valid),
@@ -335,6 +341,7 @@ module nzc_frame
       .corr_search_s7   (corr_search_s7),
       .corr_check_s7    (corr_check_s7),
       .corr_uw_rot_s7   (corr_uw_rot_s7),
+      .corr_sign_rot_s7 (corr_sign_rot_s7),
       .corr_pilot_s7    (corr_pilot_s7),
       .corr_pilot_rot_s7(corr_pilot_rot_s7)
   );
@@ -348,8 +355,10 @@ module nzc_frame
       .corr_search         (corr_search_s7),
       .corr_check          (corr_check_s7),
       .corr_uw_rot         (corr_uw_rot_s7),
+      .corr_uw_sign_rot    (corr_sign_rot_s7),
       .corr_pilot          (corr_pilot_s7),
       .corr_pilot_rot      (corr_pilot_rot_s7),
+      .oqpsk               (job_q.modulation == NZC_MOD_OQPSK),
       .cfg_uw_len          (cfg_q.uw_len),
       .cfg_payload_len     (cfg_q.payload_len),
       .cfg_pilot_len       (cfg_q.pilot_len),
@@ -363,6 +372,9 @@ module nzc_frame
       .load_ch             (rsp_data.state_sync.ch),
       .load_pay            (rsp_data.state_sync.pay),
       .load_miss           (rsp_data.state_sync.miss),
+      .load_early          (rsp_data.state_sync.early),
+      .load_early_rot      (rsp_data.state_sync.early_rot),
+      .load_late           (rsp_data.state_sync.late),
       .force_search        (sync_force_search),
       .force_init          (sync_force_init),
       .sync_state          (sync_state),
@@ -371,11 +383,15 @@ module nzc_frame
       .sync_ch             (sync_ch),
       .sync_pay            (sync_pay),
       .sync_miss           (sync_miss),
+      .sync_early          (sync_early),
+      .sync_early_rot      (sync_early_rot),
+      .sync_late           (sync_late),
       .step_payload        (step_payload),
       .step_frame_start    (step_frame_start),
       .step_fb             (step_fb),
       .step_fb_rot         (step_fb_rot),
       .step_slip           (step_slip),
+      .step_shift          (step_shift),
       .step_release        (step_release),
       .step_unchecked      (step_unchecked),
       .step_open           (step_open),
@@ -396,6 +412,7 @@ module nzc_frame
       .sync_state   (sync_state),
       .sync_seg     (sync_seg),
       .sync_pos     (sync_pos),
+      .sync_late    (1'b0),
       .step_valid   (corr_valid_s7),
       .step_sample  (align_data_q[6]),
       .phase_valid  (pilot_phase_valid),
@@ -506,8 +523,10 @@ module nzc_frame
 
   assign stamp_event = step_open;
 
-  // an offset-qpsk rail swap at a unique word also reaches the first symbols of the frame it opens
-  assign step_open_slip = step_slip && step_fb_rot[1] && job_q.modulation == NZC_MOD_OQPSK;
+  // an offset-qpsk rail swap at a unique word also reaches the first symbols of the frame it opens,
+  // and so does any rotation of a word found a symbol away from its place
+  assign step_open_slip = step_slip && step_fb && (step_fb_rot[1] || step_shift)
+      && job_q.modulation == NZC_MOD_OQPSK;
   assign stamp_start = head_q == HEAD_CLOSE;
 
   // job head: wait for the previous tail, load, scale, close
@@ -882,6 +901,9 @@ module nzc_frame
           default: '0
       };
   assign state_word[5].state_sync = '{
+          late: sync_late,
+          early_rot: sync_early_rot,
+          early: sync_early,
           prev_timing_lock: prev_timing_lock_q,
           hist_count: hist_count,
           miss: sync_miss,

@@ -25,6 +25,7 @@ module nzc_frame_corr
     input  logic      [  1:0] sync_state,
     input  logic      [  1:0] sync_seg,
     input  logic      [  6:0] sync_pos,
+    input  logic              sync_late,
     input  logic              step_valid,
     input  nzc_cplx_t         step_sample,
     input  logic              pilot_phase_valid,
@@ -40,6 +41,7 @@ module nzc_frame_corr
     output logic              corr_search_s7,
     output logic              corr_check_s7,
     output logic      [  2:0] corr_uw_rot_s7,
+    output logic      [  2:0] corr_sign_rot_s7,
     output logic              corr_pilot_s7,
     output logic      [  2:0] corr_pilot_rot_s7
 );
@@ -345,6 +347,7 @@ module nzc_frame_corr
       .sync_state   (sync_state),
       .sync_seg     (sync_seg),
       .sync_pos     (sync_pos),
+      .sync_late    (sync_late),
       .step_valid   (step_valid),
       .step_sample  (step_sample),
       .phase_valid  (uw_phase_valid),
@@ -355,6 +358,7 @@ module nzc_frame_corr
   assign uw_soft_rot = angle_rotation(uw_phase[15:12], cfg_all_rotations);
   assign pilot_soft_rot = angle_rotation(pilot_phase[15:12], cfg_all_rotations);
   assign corr_uw_rot_s7 = uw_phase_valid ? uw_soft_rot : uw_sign_rot_s7;
+  assign corr_sign_rot_s7 = uw_sign_rot_s7;
   assign corr_pilot_rot_s7 = pilot_phase_valid ? pilot_soft_rot : 3'd0;
 
 endmodule

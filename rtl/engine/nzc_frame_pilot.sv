@@ -16,6 +16,7 @@ module nzc_frame_pilot
     input  logic      [          1:0] sync_state,
     input  logic      [          1:0] sync_seg,
     input  logic      [          6:0] sync_pos,
+    input  logic                      sync_late,
     input  logic                      step_valid,
     input  nzc_cplx_t                 step_sample,
     output logic                      phase_valid,
@@ -65,8 +66,9 @@ module nzc_frame_pilot
     end
   end
 
-  // the entering symbol closes a block when the stepped symbols and the pending ones fill it
-  assign block_last = sym_valid && in_block
+  // the entering symbol closes a block when the stepped symbols and the pending ones fill it; the
+  // symbol after a late unique word would also match, as the first of a job
+  assign block_last = sym_valid && in_block && !sync_late
       && COUNT_W'(sync_pos) + COUNT_W'(pending_q) + 1'b1 == COUNT_W'(cfg_known_len);
 
   // the last symbols of the block, whose known bits are the word's lowest bits

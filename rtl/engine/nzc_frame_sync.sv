@@ -6,8 +6,10 @@ module nzc_frame_sync (
     input  logic        corr_search,
     input  logic        corr_check,
     input  logic [ 2:0] corr_uw_rot,
+    input  logic [ 2:0] corr_uw_sign_rot,
     input  logic        corr_pilot,
     input  logic [ 2:0] corr_pilot_rot,
+    input  logic        oqpsk,
     input  logic [ 7:0] cfg_uw_len,
     input  logic [16:0] cfg_payload_len,
     input  logic [ 6:0] cfg_pilot_len,
@@ -21,6 +23,9 @@ module nzc_frame_sync (
     input  logic [12:0] load_ch,
     input  logic [16:0] load_pay,
     input  logic [ 3:0] load_miss,
+    input  logic        load_early,
+    input  logic [ 2:0] load_early_rot,
+    input  logic        load_late,
     input  logic        force_search,
     input  logic        force_init,
     output logic [ 1:0] sync_state,
@@ -29,11 +34,15 @@ module nzc_frame_sync (
     output logic [12:0] sync_ch,
     output logic [16:0] sync_pay,
     output logic [ 3:0] sync_miss,
+    output logic        sync_early,
+    output logic [ 2:0] sync_early_rot,
+    output logic        sync_late,
     output logic        step_payload,
     output logic        step_frame_start,
     output logic        step_fb,
     output logic [ 2:0] step_fb_rot,
     output logic        step_slip,
+    output logic        step_shift,
     output logic        step_release,
     output logic        step_unchecked,
     output logic        step_open,
@@ -66,6 +75,16 @@ module nzc_frame_sync (
   logic [16:0] pay_next;
   logic [3:0] miss_q;
   logic [3:0] miss_next;
+  logic early_q;
+  logic early_next;
+  logic [2:0] early_rot_q;
+  logic [2:0] early_rot_next;
+  logic late_q;
+  logic late_next;
+  logic check_found;
+  logic check_early;
+  logic check_wait;
+  logic [2:0] check_rot;
   logic [16:0] pay_inc;
   logic [12:0] ch_inc;
   logic [7:0] pos_inc;
@@ -84,11 +103,19 @@ module nzc_frame_sync (
     ch_next = ch_q;
     pay_next = pay_q;
     miss_next = miss_q;
+    early_next = early_q;
+    early_rot_next = early_rot_q;
+    late_next = late_q;
+    check_found = 1'b0;
+    check_early = 1'b0;
+    check_wait = 1'b0;
+    check_rot = '0;
     step_payload = 1'b0;
     step_frame_start = 1'b0;
     step_fb = 1'b0;
     step_fb_rot = '0;
     step_slip = 1'b0;
+    step_shift = 1'b0;
     step_release = 1'b0;
     step_unchecked = 1'b0;
     step_open = 1'b0;
@@ -134,29 +161,55 @@ module nzc_frame_sync (
             end
           end
           default: begin
-            if (pos_inc < cfg_uw_len) begin
+            if (!late_q && pos_inc < cfg_uw_len) begin
               pos_next = pos_inc[6:0];
+              // offset qpsk: after a rail swap the word can end one symbol early
+              if (oqpsk && pos_inc + 8'd1 == cfg_uw_len) begin
+                early_next = corr_check;
+                early_rot_next = corr_check ? corr_uw_sign_rot : '0;
+              end
             end else begin
-              step_release = 1'b1;
-              pos_next = '0;
-              if (corr_check) begin
-                step_fb = corr_uw_rot != '0;
-                step_fb_rot = corr_uw_rot;
-                step_slip = corr_uw_rot != '0;
-                step_open = 1'b1;
-                state_next = LOCK;
-                miss_next = '0;
+              if (late_q) begin
+                check_found = corr_check;
+                check_rot   = corr_uw_sign_rot;
+                step_shift  = corr_check;
+              end else if (corr_check) begin
+                check_found = 1'b1;
+                check_rot   = corr_uw_rot;
+              end else if (early_q) begin
+                check_found = 1'b1;
+                check_early = 1'b1;
+                check_rot   = early_rot_q;
+                step_shift  = 1'b1;
               end else begin
-                step_unchecked = 1'b1;
-                if (state_q == VERIFY || {1'b0, miss_q} + 5'd1 >= {1'b0, cfg_max_miss}) begin
-                  state_next = SEARCH;
-                  miss_next = '0;
-                  step_frame_loss = 1'b1;
-                end else begin
-                  miss_next = miss_q + 1'b1;
+                // or one symbol late, so the miss waits for the next symbol
+                check_wait = oqpsk;
+              end
+              early_next = 1'b0;
+              early_rot_next = '0;
+              late_next = check_wait;
+              if (!check_wait) begin
+                step_release = 1'b1;
+                pos_next = '0;
+                if (check_found) begin
+                  step_fb = check_rot != '0;
+                  step_fb_rot = check_rot;
+                  step_slip = check_rot != '0 || step_shift;
                   step_open = 1'b1;
-                  step_open_flywheel = 1'b1;
-                  state_next = FLYWHEEL;
+                  state_next = LOCK;
+                  miss_next = '0;
+                end else begin
+                  step_unchecked = 1'b1;
+                  if (state_q == VERIFY || {1'b0, miss_q} + 5'd1 >= {1'b0, cfg_max_miss}) begin
+                    state_next = SEARCH;
+                    miss_next = '0;
+                    step_frame_loss = 1'b1;
+                  end else begin
+                    miss_next = miss_q + 1'b1;
+                    step_open = 1'b1;
+                    step_open_flywheel = 1'b1;
+                    state_next = FLYWHEEL;
+                  end
                 end
               end
             end
@@ -169,6 +222,13 @@ module nzc_frame_sync (
         ch_next  = '0;
         pos_next = '0;
       end
+      // a word found early leaves this symbol as the first of the payload
+      if (check_early) begin
+        step_payload = 1'b1;
+        step_frame_start = 1'b1;
+        pay_next = 17'd1;
+        ch_next = 13'd1;
+      end
     end
   end
 
@@ -180,6 +240,9 @@ module nzc_frame_sync (
       ch_q <= '0;
       pay_q <= '0;
       miss_q <= '0;
+      early_q <= 1'b0;
+      early_rot_q <= '0;
+      late_q <= 1'b0;
     end else if (load_valid) begin
       state_q <= sync_state_e'(load_state);
       seg_q <= sync_seg_e'(load_seg);
@@ -187,6 +250,9 @@ module nzc_frame_sync (
       ch_q <= load_ch;
       pay_q <= load_pay;
       miss_q <= load_miss;
+      early_q <= load_early;
+      early_rot_q <= load_early_rot;
+      late_q <= load_late;
     end else if (force_init) begin
       state_q <= SEARCH;
       seg_q <= SEG_UW;
@@ -194,9 +260,15 @@ module nzc_frame_sync (
       ch_q <= '0;
       pay_q <= '0;
       miss_q <= '0;
+      early_q <= 1'b0;
+      early_rot_q <= '0;
+      late_q <= 1'b0;
     end else if (force_search) begin
       state_q <= SEARCH;
-      miss_q  <= '0;
+      miss_q <= '0;
+      early_q <= 1'b0;
+      early_rot_q <= '0;
+      late_q <= 1'b0;
     end else begin
       state_q <= state_next;
       seg_q <= seg_next;
@@ -204,6 +276,9 @@ module nzc_frame_sync (
       ch_q <= ch_next;
       pay_q <= pay_next;
       miss_q <= miss_next;
+      early_q <= early_next;
+      early_rot_q <= early_rot_next;
+      late_q <= late_next;
     end
   end
 
@@ -213,5 +288,8 @@ module nzc_frame_sync (
   assign sync_ch = ch_q;
   assign sync_pay = pay_q;
   assign sync_miss = miss_q;
+  assign sync_early = early_q;
+  assign sync_early_rot = early_rot_q;
+  assign sync_late = late_q;
 
 endmodule

@@ -5,6 +5,7 @@ module nzc_frame_corr_sva (
     input logic [1:0] sync_state,
     input logic [1:0] sync_seg,
     input logic [6:0] sync_pos,
+    input logic       sync_late,
     input logic [7:0] cfg_uw_len,
     input logic       uw_phase_valid
 );
@@ -12,7 +13,7 @@ module nzc_frame_corr_sva (
   // the unique-word angle leaves with its check
   assert property (@(posedge clk) disable iff (!rst_n)
     uw_phase_valid == (step_valid && sync_state != 2'd0 && sync_seg == 2'd0
-        && {1'b0, sync_pos} + 8'd1 == cfg_uw_len));
+        && {1'b0, sync_pos} + 8'd1 == cfg_uw_len && !sync_late));
 
 endmodule
 
@@ -23,6 +24,7 @@ bind nzc_frame_corr nzc_frame_corr_sva u_nzc_frame_corr_sva (
     .sync_state    (sync_state),
     .sync_seg      (sync_seg),
     .sync_pos      (sync_pos),
+    .sync_late     (sync_late),
     .cfg_uw_len    (cfg_uw_len),
     .uw_phase_valid(uw_phase_valid)
 );
