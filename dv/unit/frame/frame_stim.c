@@ -31,6 +31,9 @@ typedef struct {
   int steps;
   int uw_break[MAX_EVENTS];
   int breaks;
+  long shift_at[MAX_EVENTS];
+  int shift_dir[MAX_EVENTS];
+  int shifts;
 } carrier_t;
 
 static carrier_t car[CARRIERS];
@@ -84,6 +87,17 @@ void fs_break_uw(int id, int frame) {
   if (c->breaks < MAX_EVENTS) c->uw_break[c->breaks++] = frame;
 }
 
+/* from symbol at on, the stream one symbol later (a symbol sent twice, dir 1) or earlier (a symbol left
+   out, dir -1), as an OQPSK rail swap leaves it */
+void fs_shift(int id, long at_symbol, int dir) {
+  carrier_t *c = &car[id];
+  if (c->shifts < MAX_EVENTS) {
+    c->shift_at[c->shifts] = at_symbol;
+    c->shift_dir[c->shifts] = dir;
+    c->shifts++;
+  }
+}
+
 void fs_correct(int id, int rotation) { car[id].correction += rotation / 8.0; }
 
 static int bit_of(uint64_t lo, uint64_t hi, int j) { return j < 64 ? (int)((lo >> j) & 1) : (int)((hi >> (j - 64)) & 1); }
@@ -111,8 +125,8 @@ static int broken(carrier_t *c, int frame) {
   return 0;
 }
 
-/* next transmitted symbol of the frame structure */
-static void draw_symbol(carrier_t *c) {
+/* next symbol of the frame structure */
+static void frame_symbol(carrier_t *c, double *out_re, double *out_im) {
   int m = c->mod == 0 ? 2 : (c->mod == 3 ? 8 : 4);
   double re, im;
   if (c->frame_symbol < 0) {
@@ -169,6 +183,20 @@ static void draw_symbol(carrier_t *c) {
       }
     }
   }
+  *out_re = re;
+  *out_im = im;
+}
+
+/* next transmitted symbol */
+static void draw_symbol(carrier_t *c) {
+  double re = c->next_re, im = c->next_im;
+  int repeat = 0;
+  for (int i = 0; i < c->shifts; i++) {
+    if (c->shift_at[i] != c->symbol) continue;
+    if (c->shift_dir[i] > 0) repeat = 1;
+    else frame_symbol(c, &re, &im);
+  }
+  if (!repeat) frame_symbol(c, &re, &im);
   for (int i = 0; i < c->steps; i++)
     if (c->step_at[i] == c->symbol) c->phase += c->step_deg[i] / 360.0;
   c->symbol++;

@@ -76,6 +76,11 @@ module tb_frame;
     input int id,
     input int rotation
   );
+  import "DPI-C" function void fs_shift(
+    input int id,
+    input longint at_symbol,
+    input int dir
+  );
   import "DPI-C" function int unsigned fs_sample(
     input int id,
     input int sym
@@ -157,6 +162,8 @@ module tb_frame;
   int slip_first;
   int slip_period;
   int break_frame;
+  int shift_late;
+  int shift_early;
   int break_count;
   int max_miss;
   int close_job;
@@ -655,6 +662,8 @@ module tb_frame;
     if (!$value$plusargs("slip_first=%d", slip_first)) slip_first = 2000;
     if (!$value$plusargs("slip_period=%d", slip_period)) slip_period = 1400;
     if (!$value$plusargs("break=%d", break_frame)) break_frame = -1;
+    if (!$value$plusargs("shift_late=%d", shift_late)) shift_late = -1;
+    if (!$value$plusargs("shift_early=%d", shift_early)) shift_early = -1;
     if (!$value$plusargs("breaks=%d", break_count)) break_count = 1;
     if (!$value$plusargs("max_miss=%d", max_miss)) max_miss = 3;
     if (!$value$plusargs("close_job=%d", close_job)) close_job = -1;
@@ -746,6 +755,8 @@ module tb_frame;
       if (break_frame >= 0) begin
         for (int k = 0; k < break_count; k++) fs_break_uw(c, break_frame + k);
       end
+      if (shift_late >= 0) fs_shift(c, longint'(shift_late), 1);
+      if (shift_early >= 0) fs_shift(c, longint'(shift_early), -1);
     end
 
     rst_n = 1'b0;
