@@ -44,7 +44,7 @@ def records(slots, report):
         _, _, _, flags, count, _, timestamp = struct.unpack_from("<IBBHIIQ", image, 0)
         frame = min(report["frames"], key=lambda f: abs(f["uw_sample"] - timestamp))
         if abs(timestamp - frame["uw_sample"]) > 8 * period:
-            out.append({"slot": slot, "error": f"timestamp {timestamp} matches no frame"})
+            out.append({"slot": slot, "flags": flags, "error": f"timestamp {timestamp} matches no frame"})
             continue
         width = nzc_frames.BITS_PER_SYMBOL[report["modulation"]]
         expected = nzc_frames.unpack_bits(frame["bits"], frame["payload_length"] * width)
@@ -161,10 +161,25 @@ def check_carrier(index, report, log, ring, limits, last_beat):
             notes.append(f"phase step of {step['deg']} degrees at symbol {at:.0f}: frame {nearby[0]['frame']['sequence']}"
                          f" flagged SLIP, interrupt after {symbols_between(beat_of(at), irq, period):.0f} symbols")
 
+    # frame lock, once reached, held through every phase step (a step corrected in place)
+    if limits.hold_lock:
+        locked = next((b for b, s, r in log if s & STATUS_FRAME_LOCK), None)
+        fell = next((b for b, s, r in log if locked is not None and b > locked and not s & STATUS_FRAME_LOCK), None)
+        if locked is None:
+            problems.append("frame lock never reached")
+        elif fell is not None:
+            problems.append(f"frame lock lost at symbol {(2.0 * fell - start) / period:.0f}")
+        else:
+            notes.append(f"frame lock held from symbol {(2.0 * locked - start) / period:.0f} on")
+
     # every unflagged frame carries the transmitted payload
     for r in ring:
         if "error" in r:
-            problems.append(f"slot {r['slot']}: {r['error']}")
+            # a flagged record is excused wherever it was stamped, as in nzc_frames.py
+            if r.get("flags", 0) & ~NOT_EXCUSING:
+                notes.append(f"slot {r['slot']} (flags {r['flags']:04x}): {r['error']}")
+            else:
+                problems.append(f"slot {r['slot']}: {r['error']}")
             continue
         if r["wrong"] and not r["flags"] & ~NOT_EXCUSING:
             problems.append(f"unflagged frame with wrong data: slot {r['slot']} frame {r['frame']['sequence']} "
@@ -196,6 +211,7 @@ def main(argv=None):
     parser.add_argument("--los", type=float, default=512, help="loss-of-signal report limit in symbols")
     parser.add_argument("--reacquire", type=float, default=0, help="frame lock limit after a return, 0 to skip")
     parser.add_argument("--unlock", action="store_true", help="a silent interval must report timing unlock")
+    parser.add_argument("--hold-lock", action="store_true", help="frame lock, once reached, must never fall")
     args = parser.parse_args(argv)
 
     rings = nzc_frames.read_rings(args.rings)

@@ -23,6 +23,8 @@ extern "C" {
 #define MAX_FRAME_BITS (4096 * 3)
 #define EXCUSED_FLAGS ((1 << NZC_FLAG_DISC) | (1 << NZC_FLAG_SLIP) | (1 << NZC_FLAG_TRUNCATED) | \
                        (1 << NZC_FLAG_CTX_ERROR) | (1 << NZC_FLAG_LOS))
+/* flags that mark a frame without excusing wrong data */
+#define MARK_FLAGS ((1 << NZC_FLAG_OVR) | (1 << NZC_FLAG_SATURATION))
 
 /* symbol errors of the decoded payload against the transmitted one */
 #define DONE_FRAMES 2
@@ -44,6 +46,9 @@ typedef struct {
     uint32_t clean_frames;
     uint64_t clean_errors;
     uint32_t late_slips;
+    /* frames with a matched record, and unflagged records with wrong symbols */
+    uint8_t matched[MAX_FRAMES];
+    uint32_t unflagged_wrong;
 } ser_t;
 
 typedef struct {
@@ -109,6 +114,10 @@ typedef struct {
     double frame_uw[MAX_FRAMES];
     int frame_length[MAX_FRAMES];
     char *frame_bits[MAX_FRAMES];
+    int phase_steps;
+    /* statuses with frame lock so far, and frame losses after the first */
+    int frame_locked;
+    uint32_t frame_losses;
     double period;
     int bits_per_symbol;
     nzc_eng_ctx_t shadow_ctx;
@@ -217,6 +226,10 @@ static void load_frames(carrier_t *c, const char *dir, const char *run)
     c->bits_per_symbol = 2;
     if (at && !strncmp(at + 15, "bpsk", 4)) c->bits_per_symbol = 1;
     if (at && !strncmp(at + 15, "8psk", 4)) c->bits_per_symbol = 3;
+    c->phase_steps = 0;
+    at = strstr(text, "\"phase_steps\": [");
+    for (const char *end = at ? strchr(at, ']') : NULL; at && (at = strstr(at, "\"deg\"")) != NULL && at < end; at++)
+        c->phase_steps++;
     at = strstr(text, "\"frames\": [");
     c->frame_count = 0;
     while (at && c->frame_count < MAX_FRAMES && (at = strstr(at, "\"uw_sample\": ")) != NULL) {
@@ -299,6 +312,7 @@ static void ser_feed(carrier_t *c, ser_t *ser, const nzc_entry_t *entry, int cou
                 ser->unmatched++;
                 continue;
             }
+            ser->matched[best] = 1;
             if (flags & EXCUSED_FLAGS) continue;
             uint64_t errors_before = ser->symbol_errors;
             int first_wrong = -1;
@@ -313,6 +327,7 @@ static void ser_feed(carrier_t *c, ser_t *ser, const nzc_entry_t *entry, int cou
             }
             ser->symbols += (uint64_t)c->frame_length[best];
             ser->frames++;
+            if (!(flags & ~MARK_FLAGS) && ser->symbol_errors != errors_before) ser->unflagged_wrong++;
             if (flags == 0) {
                 uint64_t wrong = ser->symbol_errors - errors_before;
                 if (wrong != 0)
@@ -854,6 +869,8 @@ int em_status(int carrier, int lock, int evt, int snr)
     int want_lock = (s->timing_lock << 2) | (s->carrier_lock << 1) | s->frame_lock;
     int want_evt = (s->slip << 5) | (s->timing_unlock << 4) | (s->frame_loss << 3) | (s->eq_reset << 2) |
                    (s->ctx_error << 1) | s->los;
+    if (c->frame_locked && s->frame_loss) c->frame_losses++;
+    c->frame_locked |= s->frame_lock;
     c->status_next++;
     c->status_count++;
     if (trace)
@@ -1048,6 +1065,29 @@ int em_clean(int min_frames)
                "symbols in them, %u records flagged SLIP\n",
                i, ser->clean_frames, (unsigned long long)ser->clean_errors, ser->late_slips);
         if (ser->late_slips != 0 || ser->clean_errors != 0 || ser->clean_frames < (uint32_t)min_frames) failures++;
+    }
+    return failures;
+}
+
+/* channel events: no unflagged frame with wrong symbols, at most one frame lost per phase step between the first
+   and the last frame with a record, and no return to the search once the frame was locked */
+int em_steps(void)
+{
+    int failures = 0;
+    for (int i = 0; i < carrier_count; i++) {
+        const carrier_t *c = &carriers[i];
+        const ser_t *ser = &c->ser[0];
+        int first = -1, last = -1, lost = 0;
+        for (int f = 0; f < c->frame_count; f++) {
+            if (!ser->matched[f]) continue;
+            if (first < 0) first = f;
+            last = f;
+        }
+        for (int f = first; f >= 0 && f <= last; f++) lost += !ser->matched[f];
+        printf("engine_model: carrier %d steps check: %d phase steps, frames %d to %d matched, %d lost, %u unflagged "
+               "with wrong symbols, %u frame losses after the first frame lock\n",
+               i, c->phase_steps, first, last, lost, ser->unflagged_wrong, c->frame_losses);
+        if (ser->unflagged_wrong != 0 || lost > c->phase_steps || c->frame_losses != 0) failures++;
     }
     return failures;
 }

@@ -80,6 +80,7 @@ module tb_engine_model
   import "DPI-C" function int em_finish();
   import "DPI-C" function int em_ser_better(input int carrier);
   import "DPI-C" function int em_clean(input int min_frames);
+  import "DPI-C" function int em_steps();
 
   localparam int unsigned CARRIERS = NZC_MAX_CARRIERS;
   localparam int unsigned ENGINES = NZC_NUM_ENGINES;
@@ -671,6 +672,8 @@ module tb_engine_model
       finish(1'b0, "the equalizer did not lower the symbol error rate of carrier 0");
     else if (clean_min >= 0 && em_clean(clean_min) != 0)
       finish(1'b0, "a frame slipped after acquisition or an unflagged frame carries wrong symbols");
+    else if ($test$plusargs("steps") && em_steps() != 0)
+      finish(1'b0, "a phase step lost the frame or left an unflagged frame with wrong symbols");
     else if (late_jobs != 0)
       finish(1'b0, $sformatf("%0d jobs sent JOB_END after the deadline", late_jobs));
     else finish(1'b1, "");
