@@ -165,10 +165,13 @@ signal, and reported the five cases below. Each was fixed in the plan before the
        unique-word and pilot checks find it as a rotation of 90 or 270 degrees. On OQPSK nzc_carrier
        takes that rotation as a rail swap (the output pairing moves half a symbol and the rails swap from
        the landing position on) instead of a quarter turn of the phase, and nzc_frame flags the held frame
-       and the frame it opens. The phase detector takes each rail at its own instant, so 90 degrees is no
-       stable point for given timing. A frame during which a short-window carrier lock metric dropped is
-       flagged CARRIER_DROP, its record held until the window has closed.
-     - ``dv/unit/carrier:drop_qpsk_step``, ``drop_8psk_step``, ``oqpsk_errors``; ``dv/unit/frame:carrier_drop``; ``dv/top/engine_model:oqpsk_steps``; ``dv/top/system:oqpsk_steps_1``, ``oqpsk_steps_2``, ``oqpsk_steps_3`` (90, 180 and -90 degree steps after slips, payload check: every frame with wrong data flagged).
+       and the frame it opens. A swap back to the unswapped pairing moves the symbols one symbol later, and
+       a swap found while the timing still moves can be followed by a move one symbol earlier, so on OQPSK
+       the unique-word check also accepts the word one symbol either side and moves the frame there in
+       place, with the held frame flagged SLIP. The phase detector takes each rail at its own instant, so
+       90 degrees is no stable point for given timing. A frame during which a short-window carrier lock
+       metric dropped is flagged CARRIER_DROP, its record held until the window has closed.
+     - ``dv/unit/carrier:drop_qpsk_step``, ``drop_8psk_step``, ``oqpsk_errors``; ``dv/unit/frame:carrier_drop``, ``shift_oqpsk``, ``shift_late_job_end``, ``shift_early_job_end``; ``dv/top/engine_model:oqpsk_steps``, ``oqpsk_quarter_back_1`` to ``3``, ``oqpsk_quarter_twice_1`` to ``3``; ``dv/top/system:oqpsk_steps_1``, ``oqpsk_steps_2``, ``oqpsk_steps_3`` (90, 180 and -90 degree steps after slips, payload check: every frame with wrong data flagged), ``oqpsk_quarter_back_1`` to ``3`` and ``oqpsk_quarter_twice_1`` to ``3`` (+90 then -90 and +90 then +90 degrees, frame lock held, at most one frame lost per step).
    * - E3
      - QPSK with pilots, a 90-degree step just before a pilot block. The pilot estimate applies -90 degrees
        and the slip correction another -90, so the phase alternates at every pilot.

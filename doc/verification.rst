@@ -337,6 +337,13 @@ Every run starts from random initial state with assertions on.
        after each correction must be right
      - use case 3, OQPSK ambiguity after a slip, design review E2
      - 
+   * - oqpsk_quarter_back_1 to 3, oqpsk_quarter_twice_1 to 3
+     - the carrier of oqpsk_steps with the recommended timing setting, a 90-degree step at symbol 6,000 and a
+       -90 or a second +90-degree step at symbol 12,000 (dv/tests/cases/top_oqpsk_quarter_back.json and
+       top_oqpsk_quarter_twice.json), stimulus seeds 61 to 63 each; model comparison, payload check with
+       four error-free frames, and the channel-event checks with the hold-lock option
+     - use case 3, OQPSK ambiguity after a slip, design review E2
+     - 
 
 System faults
 ~~~~~~~~~~~~~
@@ -587,8 +594,10 @@ dv/gen/nzc_events.py checks, for every watched carrier:
   the signal returns. When the flywheel holds frame lock across the fade, the first error-free frame that
   starts after the return must end within the limit instead;
 * every phase step: a frame flagged SLIP at or after the step and the SLIP cause;
+* with the hold-lock option, STATUS.FRAME_LOCK never low again once it was high, so every step was
+  corrected in place;
 * every unflagged frame equal to the transmitted payload (saturation and overrange flags do not excuse a
-  frame);
+  frame), and no unflagged record whose timestamp matches no transmitted frame;
 * at most one frame lost per event among the frames on the air between the first and the last record.
 
 While a cause is set the testbench also checks that ``irq`` is high, then clears the cause.
@@ -601,7 +610,14 @@ record to the transmitted frame whose unique word is nearest to its timestamp. R
 order, but only after the next unique-word check and its event windows, so they are matched to the frames
 in the order of their first LLR entries. With ``+clean=N`` the run also requires, for every carrier, that
 from the first error-free unflagged frame on no record is flagged SLIP and no unflagged frame differs from
-the transmitted payload, and that at least N such unflagged frames were checked. The run pilots_8psk
+the transmitted payload, and that at least N such unflagged frames were checked. With ``+steps`` the run
+requires, for every carrier, that no record without a flag other than SATURATION or OVR differs from the
+transmitted payload, that at most one frame per phase step of the carrier's scenario has no record
+between the first and the last frame with one, and that no job status reports a frame loss after the
+first status with frame lock. The runs oqpsk_quarter_back_1 to 3 and oqpsk_quarter_twice_1 to 3
+(dv/tests/cases/engine_oqpsk_quarter_back.json and engine_oqpsk_quarter_twice.json, stimulus seeds 31 to
+36) apply it to the carriers of oqpsk_steps with a 90-degree step at symbol 5,000 and a -90 or a second
++90-degree step at symbol 9,000, over 64 jobs of the OQPSK carrier. The run pilots_8psk
 (dv/tests/cases/engine_8psk_pilots.json) applies this to two 8PSK carriers at Es/N0 20 dB with 1% offset
 and 100 ppm: 25 Msym/s with a 32-symbol unique word and 32-symbol pilot blocks every 256 symbols, also
 after the last chunk, and 12.5 Msym/s with a 48-symbol unique word and 16-symbol pilots. With the

@@ -153,8 +153,11 @@ not listed here were not measured yet (see the known issues).
 | equalizer bank budget | 28 accesses per engine per job boundary (2 configuration loads, 13 state loads, 13 saves), 56 for both engines within the 64-cycle swap | `doc/spec/engine_eq.rst`, checked by the bound checkers in `dv/unit/eq:swap_events` |
 | OQPSK carrier through the top level (engine model): 50 Msym/s, 2.25 samples a symbol, 1% offset, +100 ppm, Es/N0 20 dB, beside a 2 Msym/s QPSK carrier (-100 ppm) | every timing output, carrier output and engine entry equal to the C model; 27 frame records in 130 jobs, 11 of them without a flag and 14 flagged ACQUIRE only | `make test` (`dv/top/engine_model:top_oqpsk_slow`) |
 | OQPSK carrier unit at exact timing: 1% at 10 and 14 dB, -5% at 12 dB and 0% at 40 dB with the FLL; 1%, 5% and 0% with the block estimate | carrier lock in jobs 2, 1, 8 and 1 with the FLL, 2, 3 and 0 with the block estimate; every output equal to the C model | `make test` (`dv/unit/carrier:acq_oqpsk_*`, `pullin_oqpsk_*`) |
-| OQPSK through the top level with 90, 180, -90, 90 and 180 degree steps, each after a slip (50 Msym/s, 1%, +100 ppm, 20 dB, 3 seeds) | every engine entry, descriptor and burst equal to the C model; every frame with wrong data flagged; 15, 14 and 16 error-free frames, 9, 9 and 10 flagged (before the detector vector and the rail swap: no error-free frame) | `make test` (`dv/top/system:oqpsk_steps_1` to `oqpsk_steps_3`) |
-| two OQPSK carriers through the top level, 25 Msym/s at +1% and +100 ppm and 20 Msym/s at -1% and -100 ppm, 20 dB | every engine entry, descriptor and burst equal to the C model; 12 and 8 error-free frames, 1 flagged each, no unflagged frame with wrong data | `make test` (`dv/top/system:oqpsk_1pct`) |
+| OQPSK through the top level with 90, 180, -90, 90 and 180 degree steps, each after a slip (50 Msym/s, 1%, +100 ppm, 20 dB, 3 seeds) | every engine entry, descriptor and burst equal to the C model; every frame with wrong data flagged; 14, 16 and 16 error-free frames, 12, 8 and 10 flagged (before the detector vector and the rail swap: no error-free frame) | `make test` (`dv/top/system:oqpsk_steps_1` to `oqpsk_steps_3`) |
+| OQPSK through the top level with a 90-degree step and then a -90 or a second +90-degree step 6,000 symbols later (50 Msym/s, 1%, +100 ppm, 20 dB, recommended timing setting, 3 seeds each) | every engine entry, descriptor and burst equal to the C model; frame lock held and no frame lost in all six runs; 10, 10 and 7 (back) and 8, 10 and 8 (twice) error-free frames of 15 or 16, no unflagged frame with wrong data; every step flagged SLIP with the interrupt except the -90-degree step of `oqpsk_quarter_back_2` (known issue) | `make test` (`dv/top/system:oqpsk_quarter_back_1` to `3`, `oqpsk_quarter_twice_1` to `3`) |
+| the same two steps at the engine level, 4,000 symbols apart, beside a 2 Msym/s QPSK carrier (3 seeds each) | every engine output equal to the C model; no frame lost and no frame loss after the first frame lock in all six runs; no unflagged frame with wrong symbols except one in `oqpsk_quarter_back_1` (known issue) | `make test` (`dv/top/engine_model:oqpsk_quarter_back_1` to `3`, `oqpsk_quarter_twice_1` to `3`) |
+| OQPSK symbol stream moved one symbol late or early before a unique word, frame unit, also with the word's end at a job boundary | every entry and state word equal to the C model; the frame moved in place, exactly the frames that carry the move flagged SLIP | `make test` (`dv/unit/frame:shift_oqpsk`, `shift_late_job_end`, `shift_early_job_end`) |
+| two OQPSK carriers through the top level, 25 Msym/s at +1% and +100 ppm and 20 Msym/s at -1% and -100 ppm, 20 dB | every engine entry, descriptor and burst equal to the C model; 13 and 9 error-free frames, none flagged, no unflagged frame with wrong data | `make test` (`dv/top/system:oqpsk_1pct`) |
 | OQPSK timing at exactly 4.0 (-100 ppm) and 2.0 (+100 ppm) samples a symbol, 40 jobs each | timing lock held in 40 and 39 of 40 jobs, no symbol errors | `make test` (`dv/unit/timing:oqpsk_sps4_slow`, `oqpsk_sps2_fast`) |
 | pilot-aided phase: 90 and 180 degree steps (QPSK) and 45 degrees (8PSK) just before a pilot block | corrected once by one pilot block, no symbol error afterwards | `make test` (`dv/unit/carrier:pilot_step_qpsk_90`, `pilot_step_qpsk_180`, `pilot_step_8psk_45`) |
 | 8PSK with phase noise, same seed, with and without the pilot residual | 41 against 120 symbol errors in 1,920 symbols | `make test` (`dv/unit/carrier:pilot_noise_8psk`) |
@@ -197,9 +200,6 @@ not listed here were not measured yet (see the known issues).
 
 Features not complete:
 
-- On OQPSK a swap back to the unswapped pairing (a second 90-degree step that the loops absorb the
-  other way) moves the symbols one symbol later, so the frame is lost and searched for again instead
-  of being corrected in place.
 - A pilot block that straddles a job boundary is measured over its symbols in the job of its check only.
 - The equalizer's taps have no leakage, so in decision-directed mode a large step lets them drift in phase
   against the carrier loop.
@@ -220,6 +220,18 @@ Features not complete:
   8PSK pilot run uses 25 Msym/s; whether the stamp or the expectation is wrong was not found.
 
 Tests that fail and stay in the suite (`dv/known_issues.txt`):
+
+- `dv/top/engine_model:oqpsk_quarter_back_1` (OQPSK, +90 then -90 degrees at 20 dB): the -90-degree step
+  comes 88 symbols before a unique word, the loops turn the phase back before the check, and the last
+  88 symbols of that frame carry 63 wrong symbols without a flag. The frame is kept in place, as
+  required, but such a step is caught only by the short-window carrier lock metric, which the
+  testbenches leave off (DROP_THR = 0).
+- `dv/top/system:oqpsk_quarter_back_2` (the same steps through the top level): the loops turn the phase
+  back after the -90-degree step before any check finds a rotation, so neither a SLIP flag nor the SLIP
+  interrupt follows the step, which the channel-event check requires of every step. The frame of the
+  step carries 125 wrong bits and the next one 6, both flagged ACQUIRE only, because the SNR of their
+  jobs fell below LOCK_SNR. Frame lock is held and no frame is lost. This is the case of the run
+  above, caught only by the short-window carrier lock metric.
 
 - `dv/unit/frame:pilot_8psk_no_slip` (8PSK at 24 dB with a 10 degree phase offset and 32-symbol pilots)
   flags its first frame SLIP: the detection in SEARCH takes the unique word for one turned by 45 degrees,
