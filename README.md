@@ -151,7 +151,7 @@ not listed here were not measured yet (see the known issues).
 | two-ray echo (T/2 and T, -6 dB) on a 50 Msym/s QPSK carrier at Es/N0 16 dB, 70 jobs, engine level, equalizer against the C model without it on the same jobs | 6 of 14,336 payload symbols wrong with the equalizer over 14 matched frames; no frame without it | `make test` (`dv/top/engine_model_eq:multipath`) |
 | two 8PSK carriers at Es/N0 20 dB with pilot blocks (25 Msym/s with 32-symbol pilots, 12.5 Msym/s with 16-symbol pilots, 1% offset, 100 ppm), engine level | from the first error-free frame on, 20 and 11 unflagged frames with no wrong symbol and no record flagged SLIP; with the rotations of the checks taken from the sign correlations, 2 and 7 records after acquisition were flagged SLIP | `make test` (`dv/top/engine_model:pilots_8psk`) |
 | equalizer bank budget | 28 accesses per engine per job boundary (2 configuration loads, 13 state loads, 13 saves), 56 for both engines within the 64-cycle swap | `doc/spec/engine_eq.rst`, checked by the bound checkers in `dv/unit/eq:swap_events` |
-| OQPSK carrier through the top level (engine model): 50 Msym/s, 2.25 samples a symbol, 1% offset, +100 ppm, Es/N0 20 dB, beside a 2 Msym/s QPSK carrier (-100 ppm) | every timing output, carrier output and engine entry equal to the C model; 27 frame records in 130 jobs, 11 of them without a flag and 14 flagged ACQUIRE only | `make test` (`dv/top/engine_model:top_oqpsk_slow`) |
+| OQPSK carrier through the top level (engine model): 50 Msym/s, 2.25 samples a symbol, 1% offset, +100 ppm, Es/N0 20 dB, beside a 2 Msym/s QPSK carrier (-100 ppm) | every timing output, carrier output and engine entry equal to the C model; 28 frame records in 130 jobs, 11 of them without a flag and 14 flagged ACQUIRE only | `make test` (`dv/top/engine_model:top_oqpsk_slow`) |
 | OQPSK carrier unit at exact timing: 1% at 10 and 14 dB, -5% at 12 dB and 0% at 40 dB with the FLL; 1%, 5% and 0% with the block estimate | carrier lock in jobs 2, 1, 8 and 1 with the FLL, 2, 3 and 0 with the block estimate; every output equal to the C model | `make test` (`dv/unit/carrier:acq_oqpsk_*`, `pullin_oqpsk_*`) |
 | OQPSK through the top level with 90, 180, -90, 90 and 180 degree steps, each after a slip (50 Msym/s, 1%, +100 ppm, 20 dB, 3 seeds) | every engine entry, descriptor and burst equal to the C model; every frame with wrong data flagged; 14, 16 and 16 error-free frames, 12, 8 and 10 flagged (before the detector vector and the rail swap: no error-free frame) | `make test` (`dv/top/system:oqpsk_steps_1` to `oqpsk_steps_3`) |
 | OQPSK through the top level with a 90-degree step and then a -90 or a second +90-degree step 6,000 symbols later (50 Msym/s, 1%, +100 ppm, 20 dB, recommended timing setting, 3 seeds each) | every engine entry, descriptor and burst equal to the C model; frame lock held and no frame lost in all six runs; 10, 10 and 7 (back) and 8, 10 and 8 (twice) error-free frames of 15 or 16, no unflagged frame with wrong data; every step flagged SLIP with the interrupt except the -90-degree step of `oqpsk_quarter_back_2` (known issue) | `make test` (`dv/top/system:oqpsk_quarter_back_1` to `3`, `oqpsk_quarter_twice_1` to `3`) |
@@ -256,8 +256,9 @@ Targets not met or not run:
   other beats, because for some starts frame lock needs the carrier tracked within about 1,800 symbols.
 - The recommended timing setting (KP 16000, KI 8, KP_TRACK 1, LOCK_SHIFT 5), which every top-level and
   engine run uses unless its scenario sets its own, was chosen on QPSK. On the OQPSK carrier of
-  `dv/top/engine_model:top_oqpsk_slow`, whose timing error comes from nzc_carrier, it leaves 11 of 27
-  records unflagged, against 20 of 26 with the earlier default (KP 1000, KI 16), and the OQPSK step runs
+  `dv/top/engine_model:top_oqpsk_slow`, whose timing error comes from nzc_carrier, it leaves 11 of 28
+  records unflagged, against 20 of 26 with the earlier default (KP 1000, KI 16, measured before the frame
+  stage accepted an OQPSK unique word one symbol away), and the OQPSK step runs
   `dv/top/system:oqpsk_steps_*` keep the earlier default in their case, with which they were measured. The symbol error rate
   scenarios keep the set they were measured with (KP 16000, KI 64, KP_TRACK 2, KI_TRACK 4, LOCK_SHIFT 4),
   because with the recommended setting ser_qpsk measured +0.21 dB against +0.10 dB and ser_8psk
