@@ -66,8 +66,8 @@ module nzc_frame_pilot
     end
   end
 
-  // the entering symbol closes a block when the stepped symbols and the pending ones fill it; the
-  // symbol after a late unique word would also match, as the first of a job
+  // the entering symbol closes a block when the stepped symbols and the pending ones fill it. The
+  // symbol after a late unique word would match too when it is the first of its job.
   assign block_last = sym_valid && in_block && !sync_late
       && COUNT_W'(sync_pos) + COUNT_W'(pending_q) + 1'b1 == COUNT_W'(cfg_known_len);
 
