@@ -235,9 +235,11 @@ Tests that fail and stay in the suite (`dv/known_issues.txt`):
   above, caught only by the short-window carrier lock metric.
 - `dv/top/system:oqpsk_fade` (an OQPSK carrier at 25 Msym/s, 1% offset, +100 ppm and 20 dB loses its
   signal for 1,500 symbols beside a QPSK carrier): loss of signal is reported after 222 symbols and the
-  timing unlock after 805, both flagged, but frame lock returns only 6,235 symbols after the signal
-  (limit 4,096) and two frames are lost with the one event. No unflagged frame is wrong. The cause was not
-  looked into.
+  timing unlock after 805, both flagged, and the flywheel holds frame lock through the fade, but the
+  first error-free frame after the return ends 4,860 symbols after it (limit 4,096). No frame is lost
+  and no unflagged frame is wrong. One record, flagged FLYWHEEL, SLIP and LOS, is stamped away from every
+  transmitted frame. Before the unique-word check accepted an OQPSK word one symbol away, frame lock
+  returned only 6,235 symbols after the signal and two frames were lost. The cause was not looked into.
 - `dv/unit/frame:pilot_8psk_no_slip` (8PSK at 24 dB with a 10 degree phase offset and 32-symbol pilots)
   flags its first frame SLIP: the detection in SEARCH takes the unique word for one turned by 45 degrees,
   because both rails' sign correlations are full, and the first pilot check turns it back. The frame
