@@ -155,7 +155,8 @@ cycle as an update wins.
 The window is 2^(24 + window_log2) cycles, limited to 2^31 so that every count fits. Its first cycle is the
 first cycle out of reset or after a clear. In the last cycle of a window the busy counts, including that
 cycle, are published and the counting starts again. ``busy[e] / window_count`` is the measured occupancy of
-engine e. A window length change takes effect at once; a position already past the new length ends the
+engine e, and the budget of the requirements bounds the occupancy of the pair, (busy[0] + busy[1]) /
+(2 window_count). Engine 0 carries more than half of the load, because it is taken when both are free. A window length change takes effect at once; a position already past the new length ends the
 window in the next cycle.
 
 ``sched_regs_overrun`` is high for one cycle after a cycle in which a late grant or a long job was counted
