@@ -463,6 +463,12 @@ through a 3-bit increment and a select, into the synchronizer in the cycle of th
 registered sign-correlation choice. The unique word has its own block sum (24 bits a rail) and CORDIC
 (26-bit axes). Neither the path nor the area has been synthesized.
 
+A detection in SEARCH takes its rotation from the angle of a window sum over the last eight symbols. The
+sum is kept in transposed form (seven 20-bit partial sums a rail, one add each per symbol) and has its own
+CORDIC (22-bit axes). The sign correlations now feed only the stronger-rail threshold compares, so the
+rotation metrics and the best-of-eight choice have left stages 6 and 7. This change has not been
+synthesized either.
+
 nzc_buf area
 ------------
 

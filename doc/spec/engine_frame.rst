@@ -88,29 +88,36 @@ Against the unique word UW (bit j: the UW symbol j places before its last symbol
    P_I = Lp - 2 popcount((HI[63:0] ^ PW) & mask(Lp))
    P_Q = Lp - 2 popcount((HQ[63:0] ^ PW) & mask(Lp))
 
-For a pair (X, Y) the rotation metric of r = 0 to 7 (units of 45 degrees) is
+A pair (X, Y) of sign correlations is found at a threshold when its stronger rail reaches it:
 
 .. code-block:: text
 
-   (cx, cy) for r = 0..7:  (1,0) (1,1) (0,1) (-1,1) (-1,0) (-1,-1) (0,-1) (1,-1)
-   m_r = w_r * (cx X + cy Y),  w_r = 181 for even r, 128 for odd r
-   best = the allowed r with the largest m_r, the lowest r on a tie
-   found(THR) = m_best >= 181 * THR
+   found(THR) = max(abs(X), abs(Y)) >= THR
 
-All r are allowed for 8PSK and the even r for the other modulations. Rotation r means the known symbols
-arrived turned by +45 r degrees.
+The rails are compared and never added. A block turned by 45 degrees carries the same symbols on both
+rails, so a sum of the rails would count every symbol twice, and a received word that agrees with the
+unique word in 25 of 32 signs on each rail would pass a threshold of 24. Every detection threshold
+applies to these sign correlations.
 
-Every detection threshold applies to these sign correlations. The rotation of a detection in SEARCH is
-best, because the position of the word is not known before it is found. The rotation acted on at a
-pilot or unique-word check instead comes from the angle of the block's soft sum (Known-block sums),
-because the signs of a rail that carries no component of the known symbols are noise. On 8PSK at
-rotation 0 the Q signs of a 32-symbol pilot block reach abs(P_Q) >= 14, which makes an odd r the best,
-in about 2% of blocks at any Es/N0. At high Es/N0 a phase error of a few degrees also makes the Q signs
-agree with the I signs, so on 8PSK a detection can take a word turned by a few degrees for one turned
-by 45 degrees. The first check of the frame then finds the turn and flags the frame SLIP as well as
-ACQUIRE. With S the step of the allowed rotations (8192 for 8PSK and 16384
-for the other modulations, in units of 2^-16 turn), the rotation of an angle a is the nearest allowed
-one:
+The rotation comes from the angle of a soft sum instead, because for any turn within a quadrant the
+signs of both rails agree with the known symbols, and the signs alone cannot tell a turn of 10 degrees
+from one of 45 degrees. A pilot or unique-word check uses the sum of its block (Known-block sums). A
+detection in SEARCH, where the position of the word is not known before it is found, uses the window
+sum WS of the last symbols of the job against the last bits of the unique word:
+
+.. code-block:: text
+
+   WS = sum for j = 0 .. min(8, J) - 1 of (UW bit j ? -z[n - j] : z[n - j])    (each rail, 20 bits signed)
+
+z[n - j] is the symbol j places before symbol n, as received, and J is the number of symbols of the job
+up to and including n. WS is formed for every symbol and its angle is formed as for the block sums, so
+it is ready when the synchronizer steps on the symbol. The window is not part of the context, so a word
+found at the start of a job takes its rotation from fewer symbols, at least from symbol n itself.
+
+All rotations are allowed for 8PSK and the multiples of 90 degrees for the other modulations. Rotation r
+means the known symbols arrived turned by +45 r degrees. With S the step of the allowed rotations (8192
+for 8PSK and 16384 for the other modulations, in units of 2^-16 turn), the rotation of an angle a is the
+nearest allowed one:
 
 .. code-block:: text
 
@@ -135,7 +142,7 @@ correlator:
 
    SEARCH:
      if HC >= N and found(SEARCH_THR) on (C_I, C_Q):
-       r = best; if r != 0: feedback(r)                      (ambiguity, no flag)
+       r = rot(angle of WS); if r != 0: feedback(r)          (ambiguity, no flag)
        open(ACQUIRE); state = VERIFY
    DATA:
      LLR entry, frame_start = (pay == 0); pay += 1; ch += 1
@@ -208,7 +215,7 @@ word outside SEARCH also flags that frame:
 
 .. code-block:: text
 
-   swap = (OQPSK job and best in {2, 6}) ? SLIP : 0
+   swap = (OQPSK job and r in {2, 6}) ? SLIP : 0
 
 At a pilot block the symbols in flight belong to the open frame, which is flagged already. In SEARCH
 the rotation resolves the ambiguity and the frame opened there is flagged ACQUIRE.
@@ -801,7 +808,9 @@ computation, no state response before the capture of the previous job, a single-
 before the job's closing step, context requests held stable until accepted, writes to state words 0 to 9
 only, single-cycle saved pulses, rotate set exactly when the fed-back rotation is not 0, a unique-word
 pulse only with a rotation and a phase only on a pilot pulse, a pilot angle ready in exactly the cycle of
-every pilot check, a unique-word angle ready in exactly the cycle of every unique-word check, and the synchronizer's progress properties of the next section.
+every pilot check, a unique-word angle ready in exactly the cycle of every unique-word check, a window
+angle ready in the cycle of every synchronizer step, and the synchronizer's progress properties of the
+next section.
 
 Formal proof
 ------------

@@ -235,7 +235,9 @@ typedef struct {
     uint16_t snr;
 } nzc_eng_status_t;
 
-/* frame stage */
+/* frame stage; the soft sum of a detection in SEARCH spans the job's last symbols */
+#define NZC_FRAME_SEARCH_WINDOW 8
+
 typedef struct {
     /* configuration */
     uint64_t uw[2];
@@ -271,6 +273,8 @@ typedef struct {
     int turn_until;
     int64_t pilot_re, pilot_im;
     int64_t uw_re, uw_im;
+    nzc_cplx_t recent[NZC_FRAME_SEARCH_WINDOW];
+    int recent_count;
     int mid_evt;
     nzc_eng_status_t status;
     uint32_t saturations;

@@ -7,8 +7,6 @@ enum { SYNC_SEARCH = 0, SYNC_VERIFY = 1, SYNC_LOCK = 2, SYNC_FLYWHEEL = 3 };
 enum { SEG_UW = 0, SEG_DATA = 1, SEG_PILOT = 2 };
 
 #define TURN_SPAN 16
-#define WEIGHT_EVEN 181
-#define WEIGHT_ODD 128
 #define HALF_SQRT2 23170
 
 static uint16_t recip_table[64];
@@ -238,45 +236,42 @@ static void mask128(int n, uint64_t *lo, uint64_t *hi)
     *hi = n >= 128 ? ~UINT64_C(0) : (n > 64 ? ((UINT64_C(1) << (n - 64)) - 1) : 0);
 }
 
-/* best allowed rotation of the pair (x, y) and its metric */
-static int best_rotation(const nzc_frame_t *frame, int x, int y, int *metric)
+/* the rails are compared and never added, because a turn of 45 degrees puts the same symbols on both */
+static int found(int x, int y, int threshold)
 {
-    static const int cx[8] = {1, 1, 0, -1, -1, -1, 0, 1};
-    static const int cy[8] = {0, 1, 1, 1, 0, -1, -1, -1};
-    int step = frame->token.modulation == NZC_MOD_8PSK ? 1 : 2;
-    int best = -1;
-    int best_metric = 0;
-    for (int r = 0; r < 8; r += step) {
-        int m = ((r & 1) ? WEIGHT_ODD : WEIGHT_EVEN) * (cx[r] * x + cy[r] * y);
-        if (best < 0 || m > best_metric) {
-            best = r;
-            best_metric = m;
-        }
-    }
-    *metric = best_metric;
-    return best;
+    int ax = x < 0 ? -x : x;
+    int ay = y < 0 ? -y : y;
+    return (ax > ay ? ax : ay) >= threshold;
 }
 
-static int uw_check(const nzc_frame_t *frame, int threshold, int *rotation)
+static int uw_check(const nzc_frame_t *frame, int threshold)
 {
     uint64_t mlo, mhi;
-    int metric;
     mask128(frame->uw_len, &mlo, &mhi);
     int ci = frame->uw_len - 2 * popcount128((frame->hi[0] ^ frame->uw[0]) & mlo, (frame->hi[1] ^ frame->uw[1]) & mhi);
     int cq = frame->uw_len - 2 * popcount128((frame->hq[0] ^ frame->uw[0]) & mlo, (frame->hq[1] ^ frame->uw[1]) & mhi);
-    *rotation = best_rotation(frame, ci, cq, &metric);
-    return metric >= WEIGHT_EVEN * threshold;
+    return found(ci, cq, threshold);
 }
 
-static int pilot_check(const nzc_frame_t *frame, int threshold, int *rotation)
+static int pilot_check(const nzc_frame_t *frame, int threshold)
 {
     uint64_t mlo, mhi;
-    int metric;
     mask128(frame->pilot_len, &mlo, &mhi);
     int pi = frame->pilot_len - 2 * __builtin_popcountll((frame->hi[0] ^ frame->pw) & mlo);
     int pq = frame->pilot_len - 2 * __builtin_popcountll((frame->hq[0] ^ frame->pw) & mlo);
-    *rotation = best_rotation(frame, pi, pq, &metric);
-    return metric >= WEIGHT_EVEN * threshold;
+    return found(pi, pq, threshold);
+}
+
+/* rotation of a detection in search, from the job's last symbols */
+static int search_rotation(const nzc_frame_t *frame)
+{
+    int64_t re = 0, im = 0;
+    for (int j = 0; j < frame->recent_count; j++) {
+        int negate = (int)((frame->uw[0] >> j) & 1);
+        re += negate ? -(int64_t)frame->recent[j].re : frame->recent[j].re;
+        im += negate ? -(int64_t)frame->recent[j].im : frame->recent[j].im;
+    }
+    return angle_rotation(frame, pilot_angle(re, im));
 }
 
 void nzc_frame_begin(nzc_frame_t *frame, const nzc_eng_ctx_t *ctx, const nzc_token_t *token, nzc_entry_t *out,
@@ -365,6 +360,7 @@ void nzc_frame_begin_dbe(nzc_frame_t *frame, const nzc_eng_ctx_t *ctx, const nzc
     frame->pilot_im = 0;
     frame->uw_re = 0;
     frame->uw_im = 0;
+    frame->recent_count = 0;
     frame->mid_evt = 0;
     frame->status.timing_unlock = !token->timing_lock && frame->prev_timing_lock && !token->fresh && !state_dbe;
 
@@ -579,6 +575,11 @@ void nzc_frame_step_evt(nzc_frame_t *frame, int position, nzc_cplx_t z, int evt,
         frame->uw_im += negate ? -(int64_t)z.im : z.im;
     }
 
+    /* search window, newest first */
+    memmove(&frame->recent[1], &frame->recent[0], (NZC_FRAME_SEARCH_WINDOW - 1) * sizeof(frame->recent[0]));
+    frame->recent[0] = z;
+    if (frame->recent_count < NZC_FRAME_SEARCH_WINDOW) frame->recent_count++;
+
     /* correlator */
     frame->hi[1] = (frame->hi[1] << 1) | (frame->hi[0] >> 63);
     frame->hi[0] = (frame->hi[0] << 1) | (uint64_t)(z.re < 0);
@@ -612,8 +613,8 @@ void nzc_frame_step_evt(nzc_frame_t *frame, int position, nzc_cplx_t z, int evt,
 
     /* synchronizer */
     if (frame->state == SYNC_SEARCH) {
-        int r;
-        if (frame->hc >= frame->uw_len && uw_check(frame, frame->search_thr, &r)) {
+        if (frame->hc >= frame->uw_len && uw_check(frame, frame->search_thr)) {
+            int r = search_rotation(frame);
             if (r != 0) feedback(frame, r, n, fb);
             open_frame(frame, 1u << NZC_FLAG_ACQUIRE, n);
             frame->state = SYNC_VERIFY;
@@ -634,11 +635,9 @@ void nzc_frame_step_evt(nzc_frame_t *frame, int position, nzc_cplx_t z, int evt,
         if (frame->pos + 1 < frame->pilot_len) {
             frame->pos++;
         } else {
-            int r;
             uint16_t angle = pilot_angle(frame->pilot_re, frame->pilot_im);
-            int found = pilot_check(frame, frame->pilot_thr, &r);
-            r = angle_rotation(frame, angle);
-            if (found && r != 0) {
+            int r = angle_rotation(frame, angle);
+            if (pilot_check(frame, frame->pilot_thr) && r != 0) {
                 frame->flags |= 1u << NZC_FLAG_SLIP;
                 feedback(frame, r, n, fb);
                 frame->status.slip = 1;
@@ -661,13 +660,11 @@ void nzc_frame_step_evt(nzc_frame_t *frame, int position, nzc_cplx_t z, int evt,
         if (frame->pos + 1 < frame->uw_len) {
             frame->pos++;
         } else {
-            int r;
-            int found = uw_check(frame, frame->check_thr, &r);
-            r = angle_rotation(frame, pilot_angle(frame->uw_re, frame->uw_im));
+            int r = angle_rotation(frame, pilot_angle(frame->uw_re, frame->uw_im));
             frame->uw_re = 0;
             frame->uw_im = 0;
             frame->pos = 0;
-            if (found) {
+            if (uw_check(frame, frame->check_thr)) {
                 if (r != 0) {
                     frame->flags |= 1u << NZC_FLAG_SLIP;
                     feedback(frame, r, n, fb);

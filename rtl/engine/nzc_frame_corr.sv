@@ -48,12 +48,13 @@ module nzc_frame_corr
   localparam int unsigned PILOT_BITS = 64;
   localparam int unsigned GROUPS = 8;
   localparam int unsigned PILOT_GROUPS = 4;
-  localparam int signed WEIGHT_EVEN = 181;
-  localparam int signed WEIGHT_ODD = 128;
   localparam logic [1:0] SEGMENT_UW = 2'd0;
+  localparam int unsigned WINDOW = 8;
+  localparam int unsigned WINDOW_W = 16 + $clog2(WINDOW) + 1;
 
   typedef logic signed [9:0] corr_t;
-  typedef logic signed [17:0] metric_t;
+  typedef logic [8:0] peak_t;
+  typedef logic signed [WINDOW_W-1:0] window_t;
 
   logic [127:0] hist_i_q;
   logic [127:0] hist_q_q;
@@ -78,24 +79,26 @@ module nzc_frame_corr
   corr_t c_q_s5;
   corr_t p_i_s5;
   corr_t p_q_s5;
-  metric_t [7:0] uw_metric_s6;
-  metric_t [7:0] pilot_metric_s6;
+  peak_t uw_peak_s6;
+  peak_t pilot_peak_s6;
   logic full_s3;
   logic full_s4;
   logic full_s5;
   logic full_s6;
-  logic [7:0] rotation_allowed;
-  logic [7:0] uw_best;
-  metric_t search_thr;
-  metric_t check_thr;
-  metric_t pilot_thr;
-  logic [2:0] uw_sign_rot_s7;
   logic uw_phase_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [15:0] uw_phase;
+  logic [15:0] search_phase;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [2:0] uw_soft_rot;
+  logic [2:0] search_soft_rot;
   logic [2:0] pilot_soft_rot;
+  window_t [WINDOW-1:1] window_re_q;
+  window_t [WINDOW-1:1] window_im_q;
+  window_t search_re_q;
+  window_t search_im_q;
+  logic search_valid_q;
+  logic search_phase_valid;
 
   function automatic logic [4:0] popcount16(input logic [15:0] bits);
     logic [4:0] total;
@@ -106,55 +109,12 @@ module nzc_frame_corr
     return total;
   endfunction
 
-  function automatic metric_t rotation_metric(input corr_t x, input corr_t y, input int unsigned r);
-    logic signed [10:0] dot;
-    case (r)
-      0: dot = 11'(x);
-      1: dot = 11'(x) + 11'(y);
-      2: dot = 11'(y);
-      3: dot = 11'(y) - 11'(x);
-      4: dot = -11'(x);
-      5: dot = -11'(x) - 11'(y);
-      6: dot = -11'(y);
-      default: dot = 11'(x) - 11'(y);
-    endcase
-    if (r % 2 == 0) begin
-      return metric_t'(dot) * metric_t'(WEIGHT_EVEN);
-    end
-    return metric_t'(dot) * metric_t'(WEIGHT_ODD);
+  function automatic peak_t magnitude(input corr_t value);
+    return value[9] ? peak_t'(-value) : peak_t'(value);
   endfunction
 
-  // one-hot best allowed rotation, lowest index on a tie. every pair is compared at once so the
-  // choice is one comparator and an AND deep instead of a chain of eight.
-  function automatic logic [7:0] best_rotation(input metric_t [7:0] metric,
-                                               input logic [7:0] allowed);
-    logic [7:0][7:0] greater;
-    logic [7:0] best;
-    for (int r = 0; r < 8; r++) begin
-      for (int j = 0; j < 8; j++) begin
-        greater[r][j] = metric[r] > metric[j];
-      end
-    end
-    for (int r = 0; r < 8; r++) begin
-      best[r] = allowed[r];
-      for (int j = 0; j < 8; j++) begin
-        if (j < r) begin
-          best[r] = best[r] & (!allowed[j] || greater[r][j]);
-        end else if (j > r) begin
-          best[r] = best[r] & (!allowed[j] || !greater[j][r]);
-        end
-      end
-    end
-    return best;
-  endfunction
-
-  function automatic logic [2:0] rotation_index(input logic [7:0] onehot);
-    logic [2:0] index;
-    index = '0;
-    for (int r = 0; r < 8; r++) begin
-      index = index | (onehot[r] ? 3'(r) : 3'd0);
-    end
-    return index;
+  function automatic window_t window_term(input logic [15:0] value, input logic negate);
+    return negate ? -window_t'($signed(value)) : window_t'($signed(value));
   endfunction
 
   // nearest allowed rotation to the angle of a known-block sum
@@ -163,17 +123,6 @@ module nzc_frame_corr
       return angle[3:1] + 3'(angle[0]);
     end
     return {angle[3:2] + 2'(angle[1]), 1'b0};
-  endfunction
-
-  // any allowed metric at the threshold, which is the best metric at the threshold
-  function automatic logic any_at(input metric_t [7:0] metric, input logic [7:0] allowed,
-                                  input metric_t threshold);
-    logic hit;
-    hit = 1'b0;
-    for (int r = 0; r < 8; r++) begin
-      hit = hit | (allowed[r] && metric[r] >= threshold);
-    end
-    return hit;
   endfunction
 
   // sign history
@@ -292,24 +241,24 @@ module nzc_frame_corr
     end
   end
 
-  // stage 6: rotation metrics
+  // stage 6: stronger rail
   always_ff @(posedge clk) begin
     if (valid_s[4]) begin
       full_s6 <= full_s5;
-      for (int r = 0; r < 8; r++) begin
-        uw_metric_s6[r] <= rotation_metric(c_i_s5, c_q_s5, r);
-        pilot_metric_s6[r] <= rotation_metric(p_i_s5, p_q_s5, r);
-      end
+      uw_peak_s6 <= magnitude(c_i_s5) > magnitude(c_q_s5) ? magnitude(c_i_s5) : magnitude(c_q_s5);
+      pilot_peak_s6 <= magnitude(
+          p_i_s5
+      ) > magnitude(
+          p_q_s5
+      ) ? magnitude(
+          p_i_s5
+      ) : magnitude(
+          p_q_s5
+      );
     end
   end
 
   // stage 7: decisions
-  assign rotation_allowed = cfg_all_rotations ? 8'hff : 8'h55;
-  assign uw_best = best_rotation(uw_metric_s6, rotation_allowed);
-  assign search_thr = metric_t'(cfg_search_thr) * metric_t'(WEIGHT_EVEN);
-  assign check_thr = metric_t'(cfg_check_thr) * metric_t'(WEIGHT_EVEN);
-  assign pilot_thr = metric_t'(cfg_pilot_thr) * metric_t'(WEIGHT_EVEN);
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       corr_valid_s7 <= 1'b0;
@@ -321,12 +270,57 @@ module nzc_frame_corr
   always_ff @(posedge clk) begin
     if (valid_s[5]) begin
       corr_full_s7   <= full_s6;
-      corr_search_s7 <= any_at(uw_metric_s6, rotation_allowed, search_thr);
-      corr_check_s7  <= any_at(uw_metric_s6, rotation_allowed, check_thr);
-      uw_sign_rot_s7 <= rotation_index(uw_best);
-      corr_pilot_s7  <= any_at(pilot_metric_s6, rotation_allowed, pilot_thr);
+      corr_search_s7 <= uw_peak_s6 >= peak_t'(cfg_search_thr);
+      corr_check_s7  <= uw_peak_s6 >= peak_t'(cfg_check_thr);
+      corr_pilot_s7  <= pilot_peak_s6 >= peak_t'(cfg_pilot_thr);
     end
   end
+
+  // soft sum of the job's last WINDOW symbols against the last bits of the unique word, one
+  // partial sum per coming symbol so each step is a single add
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_re_q <= '0;
+      window_im_q <= '0;
+    end else if (job_token) begin
+      window_re_q <= '0;
+      window_im_q <= '0;
+    end else if (sym_valid) begin
+      for (int j = 1; j < int'(WINDOW) - 1; j++) begin
+        window_re_q[j] <= window_re_q[j+1] + window_term(sym_sample.re, cfg_uw[j]);
+        window_im_q[j] <= window_im_q[j+1] + window_term(sym_sample.im, cfg_uw[j]);
+      end
+      window_re_q[WINDOW-1] <= window_term(sym_sample.re, cfg_uw[WINDOW-1]);
+      window_im_q[WINDOW-1] <= window_term(sym_sample.im, cfg_uw[WINDOW-1]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      search_valid_q <= 1'b0;
+    end else begin
+      search_valid_q <= sym_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sym_valid) begin
+      search_re_q <= window_re_q[1] + window_term(sym_sample.re, cfg_uw[0]);
+      search_im_q <= window_im_q[1] + window_term(sym_sample.im, cfg_uw[0]);
+    end
+  end
+
+  nzc_frame_cordic #(
+      .IN_W(WINDOW_W)
+  ) u_search_cordic (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (search_valid_q),
+      .in_re    (search_re_q),
+      .in_im    (search_im_q),
+      .out_valid(search_phase_valid),
+      .out_angle(search_phase)
+  );
 
   // unique-word sum at an expected word, ready with its check
   nzc_frame_pilot #(
@@ -351,10 +345,11 @@ module nzc_frame_corr
       .phase        (uw_phase)
   );
 
-  // rotation of a check from the soft sums, of a detection in search from the signs
+  // rotation of a check from its block sum, of a detection in search from the window sum
   assign uw_soft_rot = angle_rotation(uw_phase[15:12], cfg_all_rotations);
+  assign search_soft_rot = angle_rotation(search_phase[15:12], cfg_all_rotations);
   assign pilot_soft_rot = angle_rotation(pilot_phase[15:12], cfg_all_rotations);
-  assign corr_uw_rot_s7 = uw_phase_valid ? uw_soft_rot : uw_sign_rot_s7;
+  assign corr_uw_rot_s7 = uw_phase_valid ? uw_soft_rot : search_soft_rot;
   assign corr_pilot_rot_s7 = pilot_phase_valid ? pilot_soft_rot : 3'd0;
 
 endmodule

@@ -221,15 +221,6 @@ Features not complete:
 
 Tests that fail and stay in the suite (`dv/known_issues.txt`):
 
-- `dv/unit/frame:pilot_8psk_no_slip` (8PSK at 24 dB with a 10 degree phase offset and 32-symbol pilots)
-  flags its first frame SLIP: the detection in SEARCH takes the unique word for one turned by 45 degrees,
-  because both rails' sign correlations are full, and the first pilot check turns it back. The frame
-  carries ACQUIRE as well.
-- `dv/top/engine_model:pilots_8psk` (two 8PSK carriers with pilots at 20 dB): with the recommended timing
-  setting as the engine testbench's default, every record of the 25 Msym/s carrier is stamped about half
-  a frame from the transmitted unique words, so no frame is matched and the run's check has nothing to
-  compare; 24 of its 25 records are unflagged. The run passed with the earlier setting (KP 1000, KI 16,
-  LOCK_SHIFT 4). The cause was not found.
 - `dv/top/load:ser_8psk` misses its target: 844 of 24,576 symbols wrong at 13.6 dB (SER 3.4e-2, measured
   Es/N0 offset +1.7 dB, limit 0.3 dB), the RTL equal to the model. The carrier's frequency loop is still
   pulling in during the first pilot interval of the first frame (569 errors). Frames 2 to 6 give 235 of
