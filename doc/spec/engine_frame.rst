@@ -432,10 +432,25 @@ of the stamp toward minus infinity.
 
 The fractional interpolator position at the job start (below one filtered sample) and the timing loop's
 deviation from STEP within a job (below 0.1 filtered sample at 100 ppm) are not included. TS_OFFSET
-removes the constant delays: -20 for the group delay of the matched filter, and in builds with the
-equalizer a further 2 s (rounded), where s is the carrier's samples a symbol, for the equalizer's centre tap
-two symbols into its delay line. A unique word that started in
-an earlier job is stamped from the current job's descriptor, which is exact when the jobs belong to one
+removes the constant delays, so that the stamp is the input instant of the first unique-word symbol. In
+filtered samples they are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - delay
+     - filtered samples
+   * - tuner latency and filters, 2 L(k) - 1 + D(k) input periods (Tuner, Latency and timestamps)
+     - 13 for k = 1 to 3, 12 for k = 4 to 8 (to the nearest sample)
+   * - matched filter group delay
+     - 20
+   * - equalizer centre tap, two symbols into its delay line (builds with the equalizer)
+     - 2 s rounded, where s is the carrier's samples a symbol
+
+TS_OFFSET is the negated sum. The base_ts of a segment is taken when its sample 0 reaches the buffer,
+so without the tuner's share every stamp is late by about 13 filtered samples. A unique word that started
+in an earlier job is stamped from the current job's descriptor, which is exact when the jobs belong to one
 epoch, the only case in which the window can hold it.
 
 Job start and closing

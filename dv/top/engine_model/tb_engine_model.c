@@ -24,6 +24,9 @@ extern "C" {
 #define EXCUSED_FLAGS ((1 << NZC_FLAG_DISC) | (1 << NZC_FLAG_SLIP) | (1 << NZC_FLAG_TRUNCATED) | \
                        (1 << NZC_FLAG_CTX_ERROR) | (1 << NZC_FLAG_LOS))
 
+/* symbol periods between a record's stamp and its frame's unique word */
+#define STAMP_PERIODS 3
+
 /* symbol errors of the decoded payload against the transmitted one */
 #define DONE_FRAMES 2
 
@@ -44,6 +47,8 @@ typedef struct {
     uint32_t clean_frames;
     uint64_t clean_errors;
     uint32_t late_slips;
+    /* largest distance of a matched record's stamp from its unique word, in symbol periods */
+    double stamp_error;
 } ser_t;
 
 typedef struct {
@@ -290,7 +295,8 @@ static void ser_feed(carrier_t *c, ser_t *ser, const nzc_entry_t *entry, int cou
             for (int f = 0; f < c->frame_count; f++) {
                 if (best < 0 || fabs(c->frame_uw[f] - (double)stamp) < fabs(c->frame_uw[best] - (double)stamp)) best = f;
             }
-            if (best < 0 || fabs(c->frame_uw[best] - (double)stamp) > 8 * c->period ||
+            /* an offset-qpsk step can move the timing by half a symbol, hence more than one period */
+            if (best < 0 || fabs(c->frame_uw[best] - (double)stamp) > STAMP_PERIODS * c->period ||
                 bits != c->frame_length[best] * c->bits_per_symbol) {
                 if (ser->unmatched < 3)
                     printf("engine_model: carrier %d record at %llu unmatched: %d bits, nearest frame %.1f samples away\n",
@@ -299,6 +305,8 @@ static void ser_feed(carrier_t *c, ser_t *ser, const nzc_entry_t *entry, int cou
                 ser->unmatched++;
                 continue;
             }
+            if (fabs((double)stamp - c->frame_uw[best]) > ser->stamp_error * c->period)
+                ser->stamp_error = fabs((double)stamp - c->frame_uw[best]) / c->period;
             if (flags & EXCUSED_FLAGS) continue;
             uint64_t errors_before = ser->symbol_errors;
             int first_wrong = -1;
@@ -361,6 +369,16 @@ static void known_word(const char *bits, int length, uint64_t word[2])
     for (int j = 0; j < length; j++) {
         if (bits[length - 1 - j] == '1') word[j / 64] |= UINT64_C(1) << (j % 64);
     }
+}
+
+/* tuner latency and filter delay, 2 L(k) - 1 + D(k) input periods, in filtered samples */
+static long tuner_delay(int k)
+{
+    static const int latency[8] = {25, 35, 47, 55, 71, 103, 167, 295};
+    if (k < 1) k = 1;
+    if (k > 8) k = 8;
+    double periods = 2.0 * latency[k - 1] - 1.0 + 11.5 + 44.0 * ((1 << k) - 1);
+    return lround(periods / (double)(1 << (k + 2)));
 }
 
 static void build_context(carrier_t *c)
@@ -444,8 +462,8 @@ static void build_context(carrier_t *c)
     frame[4] = (uint64_t)(c->uw_length - 8) | ((uint64_t)(c->uw_length / 2) << 8) |
                ((uint64_t)(c->pilot_length * 3 / 4) << 16) | ((uint64_t)3 << 24) | ((uint64_t)2 << 28) |
                ((uint64_t)2 << 32) | ((uint64_t)(uint16_t)(10 * 256) << 48);
-    /* the equalizer's centre tap delays the stream by a further two symbols (Timestamp, TS_OFFSET) */
-    long ts_offset = -20 - (has_eq ? lround(2.0 * c->sps) : 0);
+    /* the tuner, the matched filter and the equalizer's centre tap delay the stream (Timestamp, TS_OFFSET) */
+    long ts_offset = -tuner_delay(c->hb_count) - 20 - (has_eq ? lround(2.0 * c->sps) : 0);
     frame[5] = (uint64_t)step | ((uint64_t)(uint16_t)(int16_t)ts_offset << 32);
     if (c->variant & 1) {
         frame[4] = (uint64_t)(c->uw_length * 3 / 4) | ((uint64_t)(c->uw_length / 4) << 8) |
@@ -1045,8 +1063,8 @@ int em_clean(int min_frames)
     for (int i = 0; i < carrier_count; i++) {
         const ser_t *ser = &carriers[i].ser[0];
         printf("engine_model: carrier %d clean check: %u unflagged frames from the first error-free one, %llu wrong "
-               "symbols in them, %u records flagged SLIP\n",
-               i, ser->clean_frames, (unsigned long long)ser->clean_errors, ser->late_slips);
+               "symbols in them, %u records flagged SLIP, stamps within %.2f symbol periods\n",
+               i, ser->clean_frames, (unsigned long long)ser->clean_errors, ser->late_slips, ser->stamp_error);
         if (ser->late_slips != 0 || ser->clean_errors != 0 || ser->clean_frames < (uint32_t)min_frames) failures++;
     }
     return failures;

@@ -149,7 +149,7 @@ not listed here were not measured yet (see the known issues).
 | the default build (equalizer and OQPSK) through the top level | every grant, descriptor, engine entry and burst equal to the C model in all five runs; in `qpsk_two` and `ctx_sbe` the 50 Msym/s carrier writes 56 and 22 error-free frames and one flagged frame each | `make test` (`dv/top/default`, `dv/top/no_oqpsk`) |
 | equalizer unit: CMA, decision-directed LMS, OQPSK per-rail updates, divergence forced by a step setting and by a channel change, two carriers back to back, reset in mid-job | every output sample, event bit, tap, saved word and saturation count equal to the C model | `make test` (`dv/unit/eq`) |
 | two-ray echo (T/2 and T, -6 dB) on a 50 Msym/s QPSK carrier at Es/N0 16 dB, 70 jobs, engine level, equalizer against the C model without it on the same jobs | 6 of 14,336 payload symbols wrong with the equalizer over 14 matched frames; no frame without it | `make test` (`dv/top/engine_model_eq:multipath`) |
-| two 8PSK carriers at Es/N0 20 dB with pilot blocks (25 Msym/s with 32-symbol pilots, 12.5 Msym/s with 16-symbol pilots, 1% offset, 100 ppm), engine level | from the first error-free frame on, 20 and 11 unflagged frames with no wrong symbol and no record flagged SLIP; with the rotations of the checks taken from the sign correlations, 2 and 7 records after acquisition were flagged SLIP | `make test` (`dv/top/engine_model:pilots_8psk`) |
+| two 8PSK carriers at Es/N0 20 dB with pilot blocks (50 Msym/s with 32-symbol pilots, 12.5 Msym/s with 16-symbol pilots, 1% offset, 100 ppm), engine level | from the first error-free frame on, 23 and 11 unflagged frames with no wrong symbol and no record flagged SLIP; every record stamped within 0.42 symbol of its unique word; with a detection that added both rails' sign correlations, the 50 Msym/s carrier was found on a pilot block and every record carried wrong data | `make test` (`dv/top/engine_model:pilots_8psk`) |
 | equalizer bank budget | 28 accesses per engine per job boundary (2 configuration loads, 13 state loads, 13 saves), 56 for both engines within the 64-cycle swap | `doc/spec/engine_eq.rst`, checked by the bound checkers in `dv/unit/eq:swap_events` |
 | OQPSK carrier through the top level (engine model): 50 Msym/s, 2.25 samples a symbol, 1% offset, +100 ppm, Es/N0 20 dB, beside a 2 Msym/s QPSK carrier (-100 ppm) | every timing output, carrier output and engine entry equal to the C model; 27 frame records in 130 jobs, 11 of them without a flag and 14 flagged ACQUIRE only | `make test` (`dv/top/engine_model:top_oqpsk_slow`) |
 | OQPSK carrier unit at exact timing: 1% at 10 and 14 dB, -5% at 12 dB and 0% at 40 dB with the FLL; 1%, 5% and 0% with the block estimate | carrier lock in jobs 2, 1, 8 and 1 with the FLL, 2, 3 and 0 with the block estimate; every output equal to the C model | `make test` (`dv/unit/carrier:acq_oqpsk_*`, `pullin_oqpsk_*`) |
@@ -215,9 +215,6 @@ Features not complete:
   flags error-free frames (every QPSK record of `dv/top/load:mix` at DROP_THR = 48). Such a flag would
   excuse any wrong frame of those carriers from the payload check, so the testbenches leave DROP_THR at 0
   (see `doc/verification.rst`).
-- In the engine-level testbench, records of a 50 Msym/s carrier with one halfband carry timestamps about
-  494 samples earlier than the testbench's expected first unique-word sample, so that testbench's
-  8PSK pilot run uses 25 Msym/s; whether the stamp or the expectation is wrong was not found.
 
 Tests that fail and stay in the suite (`dv/known_issues.txt`):
 
