@@ -792,8 +792,9 @@ and its PLL starts from the generator's phase and frequency, as a converged FLL 
      - pass. 275 grants, job descriptors and scheduler decisions, 61,954 engine entries and 598 bursts
        compared with no mismatch. Carrier 0 wrote 57 frames: the first, written during acquisition and
        flagged ACQUIRE and SLIP, has 251 wrong hard decisions of 2,048, and the other 56 are error-free.
-       Carrier 1 wrote two error-free frames. Record timestamps lie 108.9 to 116.7 input samples (carrier 0) and
-       1,414.3 to 1,510.3 (carrier 1) after the generator's unique-word instants.
+       Carrier 1 wrote two error-free frames. Record timestamps lie 108.5 to 116.3 input samples (carrier 0) and
+       1,405.3 to 1,437.3 (carrier 1) after the generator's unique-word instants, because this testbench's
+       TS_OFFSET leaves out the tuner's delay (Frame stage, Timestamp).
    * - top level, start_after_reset
      - pass. 275 grants and 61,955 engine entries compared with no mismatch and no job reading unwritten
        history. Carrier 0: one frame in acquisition (flagged ACQUIRE, 1 wrong hard decision) and 56
