@@ -90,6 +90,7 @@ A failing check listed in `dv/known_issues.txt` is reported as KNOWN and does no
 | `make synth`, `make pnr` | the OpenROAD flow on ASAP7 (outside CI) |
 | `make header` | regenerates `include/nzc_regs.h` |
 | `make acquisition` | 100 seeded acquisition trials through the whole chain of the C model (outside CI) |
+| `make gate` | after `make synth` or `make pnr`: the synthesized scheduler from X in Icarus, then in place of its RTL in the top-level run `dv/top/gate:review` (outside CI) |
 | `make load-long` | the review mix over one 2^24-cycle occupancy window at the top level (outside CI, hours) |
 
 The long runs pass and stay in the suite, but run only under `make test-long`, outside CI:
@@ -218,6 +219,11 @@ Features not complete:
 
 Tests that fail and stay in the suite (`dv/known_issues.txt`):
 
+- `dv/top/system:oqpsk_fade` (an OQPSK carrier at 25 Msym/s, 1% offset, +100 ppm and 20 dB loses its
+  signal for 1,500 symbols beside a QPSK carrier): loss of signal is reported after 222 symbols and the
+  timing unlock after 805, both flagged, but frame lock returns only 6,235 symbols after the signal
+  (limit 4,096) and two frames are lost with the one event. No unflagged frame is wrong. The cause was not
+  looked into.
 - `dv/top/load:ser_8psk` misses its target: 844 of 24,576 symbols wrong at 13.6 dB (SER 3.4e-2, measured
   Es/N0 offset +1.7 dB, limit 0.3 dB), the RTL equal to the model. The carrier's frequency loop is still
   pulling in during the first pilot interval of the first frame (569 errors). Frames 2 to 6 give 235 of
@@ -242,8 +248,11 @@ Targets not met or not run:
   are timed only against each unit's port budgets (`doc/implementation.rst`, Full-size block).
 - Layout misses its hold target on nzc_ingest after two runs: the best run routed with -2.0 ps of hold
   slack at the fast corner, and the run with a 20 ps hold margin stops in clock tree synthesis, where
-  hold repair reaches the resizer's buffer limit. No other unit has a layout. The gate-level test and
-  the Icarus run from X were not run.
+  hold repair reaches the resizer's buffer limit. Two layouts of nzc_sched (with and without the margin) stop
+  in clock tree synthesis at the same limit, with the worst hold at -54.3 ps on its input registers: the
+  50 ps minimum input delay is taken against the ideal clock while the registers see the clock tree
+  (`doc/implementation.rst`, Layout). No other unit has a layout. The gate-level test and
+  the Icarus run from X were run on the synthesized scheduler only (`make gate`), not on the block.
 - The scheduler proofs are bounded (depths 30 and 40) on a reduced model of 4 carriers; the wait bound of
   the specification (5,184 cycles for 16 carriers) is checked by a simulation assertion only.
 - CI on two cores was not run. On a clean clone on the 8-core machine `bash .ci/run` took 22 minutes and
