@@ -606,23 +606,28 @@ Engine-level payload checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The engine-level testbench (dv/top/engine_model) decodes the LLR signs of every frame and matches each
-record to the transmitted frame whose unique word is nearest to its timestamp. Records are sent in frame
-order, but only after the next unique-word check and its event windows, so they are matched to the frames
-in the order of their first LLR entries. With ``+clean=N`` the run also requires, for every carrier, that
-from the first error-free unflagged frame on no record is flagged SLIP and no unflagged frame differs from
-the transmitted payload, and that at least N such unflagged frames were checked. With ``+steps`` the run
-requires, for every carrier, that no record without a flag other than SATURATION or OVR differs from the
-transmitted payload, that at most one frame per phase step of the carrier's scenario has no record
-between the first and the last frame with one, and that no job status reports a frame loss after the
-first status with frame lock. The runs oqpsk_quarter_back_1 to 3 and oqpsk_quarter_twice_1 to 3
-(dv/tests/cases/engine_oqpsk_quarter_back.json and engine_oqpsk_quarter_twice.json, stimulus seeds 31 to
-36) apply it to the carriers of oqpsk_steps with a 90-degree step at symbol 5,000 and a -90 or a second
-+90-degree step at symbol 9,000, over 64 jobs of the OQPSK carrier. The run pilots_8psk
-(dv/tests/cases/engine_8psk_pilots.json) applies this to two 8PSK carriers at Es/N0 20 dB with 1% offset
-and 100 ppm: 25 Msym/s with a 32-symbol unique word and 32-symbol pilot blocks every 256 symbols, also
-after the last chunk, and 12.5 Msym/s with a 48-symbol unique word and 16-symbol pilots. With the
-rotations of the checks decided on the sign correlations, the same run fails: of the records without
-ACQUIRE, 2 of 22 (25 Msym/s) and 7 of 11 (12.5 Msym/s) are flagged SLIP.
+record to the transmitted frame whose unique word is nearest to its timestamp, within three symbol periods.
+It programs TS_OFFSET with every constant delay of the Timestamp section, the tuner's included. The
+tolerance allows for OQPSK steps, after which the timing can settle half a symbol away. Records are sent
+in frame order, but only after the next unique-word check and its event windows, so they are matched to
+the frames in the order of their first LLR entries. With ``+clean=N`` the run also requires, for every
+carrier, that from the first error-free unflagged frame on no record is flagged SLIP and no unflagged
+frame differs from the transmitted payload, and that at least N such unflagged frames were checked. With
+``+steps`` the run requires, for every carrier, that no record without a flag other than SATURATION or
+OVR differs from the transmitted payload, that at most one frame per phase step of the carrier's scenario
+has no record between the first and the last frame with one, and that no job status reports a frame loss
+after the first status with frame lock. The runs oqpsk_quarter_back_1 to 3 and oqpsk_quarter_twice_1 to
+3 (dv/tests/cases/engine_oqpsk_quarter_back.json and engine_oqpsk_quarter_twice.json, stimulus seeds 31
+to 36) apply it to the carriers of oqpsk_steps with a 90-degree step at symbol 5,000 and a -90 or a
+second +90-degree step at symbol 9,000, over 64 jobs of the OQPSK carrier. The run pilots_8psk
+(dv/tests/cases/engine_8psk_pilots.json) applies ``+clean`` to two 8PSK carriers at Es/N0 20 dB with 1%
+offset and 100 ppm: 50 Msym/s with a 32-symbol unique word and 32-symbol pilot blocks every 256 symbols,
+also after the last chunk, and 12.5 Msym/s with a 48-symbol unique word and 16-symbol pilots. With the
+earlier detection, which added both rails' sign correlations for an odd rotation, the 50 Msym/s carrier
+was found on a pilot block during acquisition and held there by the unique-word checks, so every record
+carried wrong data and almost all were unflagged. The run now finds every stamp within 0.42 symbol period
+of its unique word. Without the tuner's share of TS_OFFSET it fails, because every stamp lies 5.5 symbol
+periods late.
 
 .. list-table:: Planned runs
    :header-rows: 1
@@ -804,8 +809,9 @@ and its PLL starts from the generator's phase and frequency, as a converged FLL 
      - pass. 275 grants, job descriptors and scheduler decisions, 61,954 engine entries and 598 bursts
        compared with no mismatch. Carrier 0 wrote 57 frames: the first, written during acquisition and
        flagged ACQUIRE and SLIP, has 251 wrong hard decisions of 2,048, and the other 56 are error-free.
-       Carrier 1 wrote two error-free frames. Record timestamps lie 108.9 to 116.7 input samples (carrier 0) and
-       1,414.3 to 1,510.3 (carrier 1) after the generator's unique-word instants.
+       Carrier 1 wrote two error-free frames. Record timestamps lie 108.5 to 116.3 input samples (carrier 0) and
+       1,405.3 to 1,437.3 (carrier 1) after the generator's unique-word instants, because this testbench's
+       TS_OFFSET leaves out the tuner's delay (Frame stage, Timestamp).
    * - top level, start_after_reset
      - pass. 275 grants and 61,955 engine entries compared with no mismatch and no job reading unwritten
        history. Carrier 0: one frame in acquisition (flagged ACQUIRE, 1 wrong hard decision) and 56

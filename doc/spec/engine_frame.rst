@@ -88,29 +88,36 @@ Against the unique word UW (bit j: the UW symbol j places before its last symbol
    P_I = Lp - 2 popcount((HI[63:0] ^ PW) & mask(Lp))
    P_Q = Lp - 2 popcount((HQ[63:0] ^ PW) & mask(Lp))
 
-For a pair (X, Y) the rotation metric of r = 0 to 7 (units of 45 degrees) is
+A pair (X, Y) of sign correlations is found at a threshold when its stronger rail reaches it:
 
 .. code-block:: text
 
-   (cx, cy) for r = 0..7:  (1,0) (1,1) (0,1) (-1,1) (-1,0) (-1,-1) (0,-1) (1,-1)
-   m_r = w_r * (cx X + cy Y),  w_r = 181 for even r, 128 for odd r
-   best = the allowed r with the largest m_r, the lowest r on a tie
-   found(THR) = m_best >= 181 * THR
+   found(THR) = max(abs(X), abs(Y)) >= THR
 
-All r are allowed for 8PSK and the even r for the other modulations. Rotation r means the known symbols
-arrived turned by +45 r degrees.
+The rails are compared and never added. A block turned by 45 degrees carries the same symbols on both
+rails, so a sum of the rails would count every symbol twice, and a received word that agrees with the
+unique word in 25 of 32 signs on each rail would pass a threshold of 24. Every detection threshold
+applies to these sign correlations.
 
-Every detection threshold applies to these sign correlations. The rotation of a detection in SEARCH is
-best, because the position of the word is not known before it is found. The rotation acted on at a
-pilot or unique-word check instead comes from the angle of the block's soft sum (Known-block sums),
-because the signs of a rail that carries no component of the known symbols are noise. On 8PSK at
-rotation 0 the Q signs of a 32-symbol pilot block reach abs(P_Q) >= 14, which makes an odd r the best,
-in about 2% of blocks at any Es/N0. At high Es/N0 a phase error of a few degrees also makes the Q signs
-agree with the I signs, so on 8PSK a detection can take a word turned by a few degrees for one turned
-by 45 degrees. The first check of the frame then finds the turn and flags the frame SLIP as well as
-ACQUIRE. With S the step of the allowed rotations (8192 for 8PSK and 16384
-for the other modulations, in units of 2^-16 turn), the rotation of an angle a is the nearest allowed
-one:
+The rotation comes from the angle of a soft sum instead, because for any turn within a quadrant the
+signs of both rails agree with the known symbols, and the signs alone cannot tell a turn of 10 degrees
+from one of 45 degrees. A pilot or unique-word check uses the sum of its block (Known-block sums). A
+detection in SEARCH, where the position of the word is not known before it is found, uses the window
+sum WS of the last symbols of the job against the last bits of the unique word:
+
+.. code-block:: text
+
+   WS = sum for j = 0 .. min(8, J) - 1 of (UW bit j ? -z[n - j] : z[n - j])    (each rail, 20 bits signed)
+
+z[n - j] is the symbol j places before symbol n, as received, and J is the number of symbols of the job
+up to and including n. WS is formed for every symbol and its angle is formed as for the block sums, so
+it is ready when the synchronizer steps on the symbol. The window is not part of the context, so a word
+found at the start of a job takes its rotation from fewer symbols, at least from symbol n itself.
+
+All rotations are allowed for 8PSK and the multiples of 90 degrees for the other modulations. Rotation r
+means the known symbols arrived turned by +45 r degrees. With S the step of the allowed rotations (8192
+for 8PSK and 16384 for the other modulations, in units of 2^-16 turn), the rotation of an angle a is the
+nearest allowed one:
 
 .. code-block:: text
 
@@ -121,6 +128,17 @@ angle less 8192 r, taken modulo the symmetry angle (Carrier stage, Feedback from
 decision-directed loop settles on the nearest point, so with any other rotation the loops would complete
 the turn without a SLIP flag. The soft sum averages the noise of both rails over the block, so the angle
 is off by more than S/2 only when the phase of the block itself is.
+
+An OQPSK unique word found one symbol away from its place (OQPSK, Word one symbol away) has no block
+sum. It takes the sign rotation sr of (C_I, C_Q), the stronger rail and its sign, which is a multiple of
+90 degrees and is all that a rail swap needs. On a tie the lower rotation is taken:
+
+.. code-block:: text
+
+   sr = 0  if C_I >= 0 and abs(C_I) >= abs(C_Q)
+        2  else if C_Q >= 0 and abs(C_Q) >= abs(C_I)
+        4  else if abs(C_I) >= abs(C_Q)
+        6  otherwise
 
 Frame synchronization
 ---------------------
@@ -135,7 +153,7 @@ correlator:
 
    SEARCH:
      if HC >= N and found(SEARCH_THR) on (C_I, C_Q):
-       r = best; if r != 0: feedback(r)                      (ambiguity, no flag)
+       r = rot(angle of WS); if r != 0: feedback(r)          (ambiguity, no flag)
        open(ACQUIRE); state = VERIFY
    DATA:
      LLR entry, frame_start = (pay == 0); pay += 1; ch += 1
@@ -227,7 +245,7 @@ before or after its expected last symbol, and moves the frame onto it in place:
 .. code-block:: text
 
    UW, OQPSK job, symbol with pos = N - 2:
-     early = found(CHECK_THR) on (C_I, C_Q), er = best            (kept in the state)
+     early = found(CHECK_THR) on (C_I, C_Q), er = sr              (kept in the state)
    UW, OQPSK job, symbol with pos = N - 1 and late = 0:
      found(CHECK_THR):  check as above, r = rot(angle of US)
      else early:        check as above with r = er, shift = 1, and this symbol is the first payload
@@ -235,12 +253,12 @@ before or after its expected last symbol, and moves the frame onto it in place:
      else:              late = 1, pos stays N - 1, no check in this symbol
      early = 0
    UW, OQPSK job, symbol with late = 1:
-     late = 0, check as above with r = best, shift = found(CHECK_THR)
+     late = 0, check as above with r = sr, shift = found(CHECK_THR)
 
 A check with shift = 1 flags the held frame SLIP, reports a slip event and opens the new frame with
 SLIP when r is not 0, because the first symbol of an early word is not turned. A late check that
-misses is a missed word as in any other state. The rotations of a shifted word come from the sign
-correlations, as in SEARCH, because the soft sum covers the expected symbols only. early, er and late
+misses is a missed word as in any other state. The rotation of a shifted word is the sign rotation sr
+(Correlator), because the block sum covers the expected symbols only. early, er and late
 are part of the state, so a word may end at a job boundary. A close, disc, fresh or lost-context job
 clears them. BPSK, QPSK and 8PSK jobs never set early or late.
 
@@ -467,10 +485,25 @@ of the stamp toward minus infinity.
 
 The fractional interpolator position at the job start (below one filtered sample) and the timing loop's
 deviation from STEP within a job (below 0.1 filtered sample at 100 ppm) are not included. TS_OFFSET
-removes the constant delays: -20 for the group delay of the matched filter, and in builds with the
-equalizer a further 2 s (rounded), where s is the carrier's samples a symbol, for the equalizer's centre tap
-two symbols into its delay line. A unique word that started in
-an earlier job is stamped from the current job's descriptor, which is exact when the jobs belong to one
+removes the constant delays, so that the stamp is the input instant of the first unique-word symbol. In
+filtered samples they are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - delay
+     - filtered samples
+   * - tuner latency and filters, 2 L(k) - 1 + D(k) input periods (Tuner, Latency and timestamps)
+     - 13 for k = 1 to 3, 12 for k = 4 to 8 (to the nearest sample)
+   * - matched filter group delay
+     - 20
+   * - equalizer centre tap, two symbols into its delay line (builds with the equalizer)
+     - 2 s rounded, where s is the carrier's samples a symbol
+
+TS_OFFSET is the negated sum. The base_ts of a segment is taken when its sample 0 reaches the buffer,
+so without the tuner's share every stamp is late by about 13 filtered samples. A unique word that started
+in an earlier job is stamped from the current job's descriptor, which is exact when the jobs belong to one
 epoch, the only case in which the window can hold it.
 
 Job start and closing
@@ -856,7 +889,8 @@ before the job's closing step, context requests held stable until accepted, writ
 only, single-cycle saved pulses, rotate set exactly when the fed-back rotation is not 0, a unique-word pulse
 only with a rotation and a phase only on a pilot pulse, a pilot angle ready in exactly the cycle of every
 pilot check, a unique-word angle ready in exactly the cycle of every unique-word check at its expected
-position, and the synchronizer's progress properties of the next section.
+position, a window angle ready in the cycle of every synchronizer step, and the synchronizer's progress
+properties of the next section.
 
 Formal proof
 ------------

@@ -7,8 +7,6 @@ enum { SYNC_SEARCH = 0, SYNC_VERIFY = 1, SYNC_LOCK = 2, SYNC_FLYWHEEL = 3 };
 enum { SEG_UW = 0, SEG_DATA = 1, SEG_PILOT = 2 };
 
 #define TURN_SPAN 16
-#define WEIGHT_EVEN 181
-#define WEIGHT_ODD 128
 #define HALF_SQRT2 23170
 
 static uint16_t recip_table[64];
@@ -239,45 +237,60 @@ static void mask128(int n, uint64_t *lo, uint64_t *hi)
     *hi = n >= 128 ? ~UINT64_C(0) : (n > 64 ? ((UINT64_C(1) << (n - 64)) - 1) : 0);
 }
 
-/* best allowed rotation of the pair (x, y) and its metric */
-static int best_rotation(const nzc_frame_t *frame, int x, int y, int *metric)
+/* the rails are compared and never added, because a turn of 45 degrees puts the same symbols on both */
+static int found(int x, int y, int threshold)
 {
-    static const int cx[8] = {1, 1, 0, -1, -1, -1, 0, 1};
-    static const int cy[8] = {0, 1, 1, 1, 0, -1, -1, -1};
-    int step = frame->token.modulation == NZC_MOD_8PSK ? 1 : 2;
-    int best = -1;
-    int best_metric = 0;
-    for (int r = 0; r < 8; r += step) {
-        int m = ((r & 1) ? WEIGHT_ODD : WEIGHT_EVEN) * (cx[r] * x + cy[r] * y);
-        if (best < 0 || m > best_metric) {
-            best = r;
-            best_metric = m;
-        }
-    }
-    *metric = best_metric;
-    return best;
+    int ax = x < 0 ? -x : x;
+    int ay = y < 0 ? -y : y;
+    return (ax > ay ? ax : ay) >= threshold;
 }
 
-static int uw_check(const nzc_frame_t *frame, int threshold, int *rotation)
+static void uw_correlations(const nzc_frame_t *frame, int *ci, int *cq)
 {
     uint64_t mlo, mhi;
-    int metric;
     mask128(frame->uw_len, &mlo, &mhi);
-    int ci = frame->uw_len - 2 * popcount128((frame->hi[0] ^ frame->uw[0]) & mlo, (frame->hi[1] ^ frame->uw[1]) & mhi);
-    int cq = frame->uw_len - 2 * popcount128((frame->hq[0] ^ frame->uw[0]) & mlo, (frame->hq[1] ^ frame->uw[1]) & mhi);
-    *rotation = best_rotation(frame, ci, cq, &metric);
-    return metric >= WEIGHT_EVEN * threshold;
+    *ci = frame->uw_len - 2 * popcount128((frame->hi[0] ^ frame->uw[0]) & mlo, (frame->hi[1] ^ frame->uw[1]) & mhi);
+    *cq = frame->uw_len - 2 * popcount128((frame->hq[0] ^ frame->uw[0]) & mlo, (frame->hq[1] ^ frame->uw[1]) & mhi);
 }
 
-static int pilot_check(const nzc_frame_t *frame, int threshold, int *rotation)
+static int uw_check(const nzc_frame_t *frame, int threshold)
+{
+    int ci, cq;
+    uw_correlations(frame, &ci, &cq);
+    return found(ci, cq, threshold);
+}
+
+/* rotation of a word found a symbol away from its place, where no block sum exists */
+static int uw_sign_rotation(const nzc_frame_t *frame)
+{
+    int ci, cq;
+    uw_correlations(frame, &ci, &cq);
+    int ai = ci < 0 ? -ci : ci;
+    int aq = cq < 0 ? -cq : cq;
+    if (ci >= 0 && ai >= aq) return 0;
+    if (cq >= 0 && aq >= ai) return 2;
+    return ai >= aq ? 4 : 6;
+}
+
+static int pilot_check(const nzc_frame_t *frame, int threshold)
 {
     uint64_t mlo, mhi;
-    int metric;
     mask128(frame->pilot_len, &mlo, &mhi);
     int pi = frame->pilot_len - 2 * __builtin_popcountll((frame->hi[0] ^ frame->pw) & mlo);
     int pq = frame->pilot_len - 2 * __builtin_popcountll((frame->hq[0] ^ frame->pw) & mlo);
-    *rotation = best_rotation(frame, pi, pq, &metric);
-    return metric >= WEIGHT_EVEN * threshold;
+    return found(pi, pq, threshold);
+}
+
+/* rotation of a detection in search, from the job's last symbols */
+static int search_rotation(const nzc_frame_t *frame)
+{
+    int64_t re = 0, im = 0;
+    for (int j = 0; j < frame->recent_count; j++) {
+        int negate = (int)((frame->uw[0] >> j) & 1);
+        re += negate ? -(int64_t)frame->recent[j].re : frame->recent[j].re;
+        im += negate ? -(int64_t)frame->recent[j].im : frame->recent[j].im;
+    }
+    return angle_rotation(frame, pilot_angle(re, im));
 }
 
 void nzc_frame_begin(nzc_frame_t *frame, const nzc_eng_ctx_t *ctx, const nzc_token_t *token, nzc_entry_t *out,
@@ -369,6 +382,7 @@ void nzc_frame_begin_dbe(nzc_frame_t *frame, const nzc_eng_ctx_t *ctx, const nzc
     frame->pilot_im = 0;
     frame->uw_re = 0;
     frame->uw_im = 0;
+    frame->recent_count = 0;
     frame->mid_evt = 0;
     frame->status.timing_unlock = !token->timing_lock && frame->prev_timing_lock && !token->fresh && !state_dbe;
 
@@ -585,6 +599,11 @@ void nzc_frame_step_evt(nzc_frame_t *frame, int position, nzc_cplx_t z, int evt,
         frame->uw_im += negate ? -(int64_t)z.im : z.im;
     }
 
+    /* search window, newest first */
+    memmove(&frame->recent[1], &frame->recent[0], (NZC_FRAME_SEARCH_WINDOW - 1) * sizeof(frame->recent[0]));
+    frame->recent[0] = z;
+    if (frame->recent_count < NZC_FRAME_SEARCH_WINDOW) frame->recent_count++;
+
     /* correlator */
     frame->hi[1] = (frame->hi[1] << 1) | (frame->hi[0] >> 63);
     frame->hi[0] = (frame->hi[0] << 1) | (uint64_t)(z.re < 0);
@@ -618,8 +637,8 @@ void nzc_frame_step_evt(nzc_frame_t *frame, int position, nzc_cplx_t z, int evt,
 
     /* synchronizer */
     if (frame->state == SYNC_SEARCH) {
-        int r;
-        if (frame->hc >= frame->uw_len && uw_check(frame, frame->search_thr, &r)) {
+        if (frame->hc >= frame->uw_len && uw_check(frame, frame->search_thr)) {
+            int r = search_rotation(frame);
             if (r != 0) feedback(frame, r, n, fb);
             open_frame(frame, 1u << NZC_FLAG_ACQUIRE, n);
             frame->state = SYNC_VERIFY;
@@ -640,11 +659,9 @@ void nzc_frame_step_evt(nzc_frame_t *frame, int position, nzc_cplx_t z, int evt,
         if (frame->pos + 1 < frame->pilot_len) {
             frame->pos++;
         } else {
-            int r;
             uint16_t angle = pilot_angle(frame->pilot_re, frame->pilot_im);
-            int found = pilot_check(frame, frame->pilot_thr, &r);
-            r = angle_rotation(frame, angle);
-            if (found && r != 0) {
+            int r = angle_rotation(frame, angle);
+            if (pilot_check(frame, frame->pilot_thr) && r != 0) {
                 frame->flags |= 1u << NZC_FLAG_SLIP;
                 feedback(frame, r, n, fb);
                 frame->status.slip = 1;
@@ -665,39 +682,40 @@ void nzc_frame_step_evt(nzc_frame_t *frame, int position, nzc_cplx_t z, int evt,
         }
     } else {
         int oqpsk = frame->token.modulation == NZC_MOD_OQPSK;
-        int r, found, early = 0, shifted = 0;
+        int r = 0, hit, early = 0, shifted = 0;
         if (!frame->late && frame->pos + 1 < frame->uw_len) {
             /* offset qpsk: after a rail swap the word can end one symbol early */
             if (oqpsk && frame->pos + 2 == frame->uw_len) {
-                frame->early = uw_check(frame, frame->check_thr, &r);
-                frame->early_rot = frame->early ? r : 0;
+                frame->early = uw_check(frame, frame->check_thr);
+                frame->early_rot = frame->early ? uw_sign_rotation(frame) : 0;
             }
             frame->pos++;
-            found = -1;
+            hit = -1;
         } else if (frame->late) {
-            found = uw_check(frame, frame->check_thr, &r);
-            shifted = found;
+            hit = uw_check(frame, frame->check_thr);
+            r = uw_sign_rotation(frame);
+            shifted = hit;
             frame->late = 0;
         } else {
-            found = uw_check(frame, frame->check_thr, &r);
+            hit = uw_check(frame, frame->check_thr);
             r = angle_rotation(frame, pilot_angle(frame->uw_re, frame->uw_im));
-            if (!found && frame->early) {
-                found = shifted = early = 1;
+            if (!hit && frame->early) {
+                hit = shifted = early = 1;
                 r = frame->early_rot;
-            } else if (!found && oqpsk) {
+            } else if (!hit && oqpsk) {
                 /* or one symbol late, so the miss waits for the next symbol */
                 frame->late = 1;
-                found = -1;
+                hit = -1;
             }
             frame->early = 0;
             frame->early_rot = 0;
         }
-        if (found >= 0) {
+        if (hit >= 0) {
             frame->uw_re = 0;
             frame->uw_im = 0;
             frame->pos = 0;
         }
-        if (found > 0) {
+        if (hit > 0) {
             if (r != 0) {
                 frame->flags |= 1u << NZC_FLAG_SLIP;
                 feedback(frame, r, n, fb);
@@ -718,7 +736,7 @@ void nzc_frame_step_evt(nzc_frame_t *frame, int position, nzc_cplx_t z, int evt,
                 frame->pay++;
                 frame->ch++;
             }
-        } else if (found == 0) {
+        } else if (hit == 0) {
             release_checked(frame, 1u << NZC_FLAG_UNCHECKED);
             if (frame->state == SYNC_VERIFY || frame->miss + 1 >= frame->max_miss) {
                 frame->state = SYNC_SEARCH;

@@ -151,7 +151,7 @@ not listed here were not measured yet (see the known issues).
 | equalizer unit: CMA, decision-directed LMS, OQPSK per-rail updates, divergence forced by a step setting and by a channel change, two carriers back to back, reset in mid-job, the leak on and off | every output sample, event bit, tap, saved word and saturation count equal to the C model | `make test` (`dv/unit/eq`) |
 | equalizer leak: two carriers with the same channel, symbols and noise, a carrier loop in the testbench, MU_DD = 12 and a 40 degree phase step in DD mode, 200 jobs each | the centre tap's phase reaches 4.2 degrees without the leak and stays within 1.0 degree with LEAK = 10, at the same MER | `make test` (`dv/unit/eq:drift_leak`) |
 | two-ray echo (T/2 and T, -6 dB) on a 50 Msym/s QPSK carrier at Es/N0 16 dB, 70 jobs, engine level, equalizer (LEAK = 10) against the C model without it on the same jobs | 7 of 14,336 payload symbols wrong with the equalizer over 14 matched frames; no frame without it | `make test` (`dv/top/engine_model_eq:multipath`) |
-| two 8PSK carriers at Es/N0 20 dB with pilot blocks (25 Msym/s with 32-symbol pilots, 12.5 Msym/s with 16-symbol pilots, 1% offset, 100 ppm), engine level | from the first error-free frame on, 20 and 11 unflagged frames with no wrong symbol and no record flagged SLIP; with the rotations of the checks taken from the sign correlations, 2 and 7 records after acquisition were flagged SLIP | `make test` (`dv/top/engine_model:pilots_8psk`) |
+| two 8PSK carriers at Es/N0 20 dB with pilot blocks (50 Msym/s with 32-symbol pilots, 12.5 Msym/s with 16-symbol pilots, 1% offset, 100 ppm), engine level | from the first error-free frame on, 23 and 11 unflagged frames with no wrong symbol and no record flagged SLIP; every record stamped within 0.42 symbol of its unique word; with a detection that added both rails' sign correlations, the 50 Msym/s carrier was found on a pilot block and every record carried wrong data | `make test` (`dv/top/engine_model:pilots_8psk`) |
 | equalizer bank budget | 29 accesses per engine per job boundary (3 configuration loads, 13 state loads, 13 saves), 58 for both engines within the 64-cycle swap | `doc/spec/engine_eq.rst`, checked by the bound checkers in `dv/unit/eq:swap_events` |
 | OQPSK carrier through the top level (engine model): 50 Msym/s, 2.25 samples a symbol, 1% offset, +100 ppm, Es/N0 20 dB, beside a 2 Msym/s QPSK carrier (-100 ppm) | every timing output, carrier output and engine entry equal to the C model; 28 frame records in 130 jobs, 11 of them without a flag and 14 flagged ACQUIRE only | `make test` (`dv/top/engine_model:top_oqpsk_slow`) |
 | OQPSK carrier unit at exact timing: 1% at 10 and 14 dB, -5% at 12 dB and 0% at 40 dB with the FLL; 1%, 5% and 0% with the block estimate | carrier lock in jobs 2, 1, 8 and 1 with the FLL, 2, 3 and 0 with the block estimate; every output equal to the C model | `make test` (`dv/unit/carrier:acq_oqpsk_*`, `pullin_oqpsk_*`) |
@@ -159,7 +159,7 @@ not listed here were not measured yet (see the known issues).
 | OQPSK through the top level with a 90-degree step and then a -90 or a second +90-degree step 6,000 symbols later (50 Msym/s, 1%, +100 ppm, 20 dB, recommended timing setting, 3 seeds each) | every engine entry, descriptor and burst equal to the C model; frame lock held and no frame lost in all six runs; 10, 10 and 7 (back) and 8, 10 and 8 (twice) error-free frames of 15 or 16, no unflagged frame with wrong data; every step flagged SLIP with the interrupt except the -90-degree step of `oqpsk_quarter_back_2` (known issue) | `make test` (`dv/top/system:oqpsk_quarter_back_1` to `3`, `oqpsk_quarter_twice_1` to `3`) |
 | the same two steps at the engine level, 4,000 symbols apart, beside a 2 Msym/s QPSK carrier (3 seeds each) | every engine output equal to the C model; no frame lost and no frame loss after the first frame lock in all six runs; no unflagged frame with wrong symbols except one in `oqpsk_quarter_back_1` (known issue) | `make test` (`dv/top/engine_model:oqpsk_quarter_back_1` to `3`, `oqpsk_quarter_twice_1` to `3`) |
 | OQPSK symbol stream moved one symbol late or early before a unique word, frame unit, also with the word's end at a job boundary | every entry and state word equal to the C model; the frame moved in place, exactly the frames that carry the move flagged SLIP | `make test` (`dv/unit/frame:shift_oqpsk`, `shift_late_job_end`, `shift_early_job_end`) |
-| two OQPSK carriers through the top level, 25 Msym/s at +1% and +100 ppm and 20 Msym/s at -1% and -100 ppm, 20 dB | every engine entry, descriptor and burst equal to the C model; 13 and 9 error-free frames, none flagged, no unflagged frame with wrong data | `make test` (`dv/top/system:oqpsk_1pct`) |
+| two OQPSK carriers through the top level, 25 Msym/s at +1% and +100 ppm and 20 Msym/s at -1% and -100 ppm, 20 dB | every engine entry, descriptor and burst equal to the C model; 13 and 9 frames, every one error-free, the first two of each flagged ACQUIRE | `make test` (`dv/top/system:oqpsk_1pct`) |
 | OQPSK timing at exactly 4.0 (-100 ppm) and 2.0 (+100 ppm) samples a symbol, 40 jobs each | timing lock held in 40 and 39 of 40 jobs, no symbol errors | `make test` (`dv/unit/timing:oqpsk_sps4_slow`, `oqpsk_sps2_fast`) |
 | pilot-aided phase: 90 and 180 degree steps (QPSK) and 45 degrees (8PSK) just before a pilot block | corrected once by one pilot block, no symbol error afterwards | `make test` (`dv/unit/carrier:pilot_step_qpsk_90`, `pilot_step_qpsk_180`, `pilot_step_8psk_45`) |
 | 8PSK with phase noise, same seed, with and without the pilot residual | 41 against 120 symbol errors in 1,920 symbols | `make test` (`dv/unit/carrier:pilot_noise_8psk`) |
@@ -215,9 +215,6 @@ Features not complete:
   flags error-free frames (every QPSK record of `dv/top/load:mix` at DROP_THR = 48). Such a flag would
   excuse any wrong frame of those carriers from the payload check, so the testbenches leave DROP_THR at 0
   (see `doc/verification.rst`).
-- In the engine-level testbench, records of a 50 Msym/s carrier with one halfband carry timestamps about
-  494 samples earlier than the testbench's expected first unique-word sample, so that testbench's
-  8PSK pilot run uses 25 Msym/s; whether the stamp or the expectation is wrong was not found.
 
 Tests that fail and stay in the suite (`dv/known_issues.txt`):
 
@@ -239,15 +236,6 @@ Tests that fail and stay in the suite (`dv/known_issues.txt`):
   and no unflagged frame is wrong. One record, flagged FLYWHEEL, SLIP and LOS, is stamped away from every
   transmitted frame. Before the unique-word check accepted an OQPSK word one symbol away, frame lock
   returned only 6,235 symbols after the signal and two frames were lost. The cause was not looked into.
-- `dv/unit/frame:pilot_8psk_no_slip` (8PSK at 24 dB with a 10 degree phase offset and 32-symbol pilots)
-  flags its first frame SLIP: the detection in SEARCH takes the unique word for one turned by 45 degrees,
-  because both rails' sign correlations are full, and the first pilot check turns it back. The frame
-  carries ACQUIRE as well.
-- `dv/top/engine_model:pilots_8psk` (two 8PSK carriers with pilots at 20 dB): with the recommended timing
-  setting as the engine testbench's default, every record of the 25 Msym/s carrier is stamped about half
-  a frame from the transmitted unique words, so no frame is matched and the run's check has nothing to
-  compare; 24 of its 25 records are unflagged. The run passed with the earlier setting (KP 1000, KI 16,
-  LOCK_SHIFT 4). The cause was not found.
 - `dv/top/load:ser_8psk` misses its target: 844 of 24,576 symbols wrong at 13.6 dB (SER 3.4e-2, measured
   Es/N0 offset +1.7 dB, limit 0.3 dB), the RTL equal to the model. The carrier's frequency loop is still
   pulling in during the first pilot interval of the first frame (569 errors). Frames 2 to 6 give 235 of
