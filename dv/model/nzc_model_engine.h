@@ -330,6 +330,26 @@ typedef struct {
 int nzc_model_engine_job(nzc_eng_ctx_t *ctx, const nzc_job_t *job, const nzc_cplx_t buffer[NZC_BUF_SAMPLES],
                          nzc_eng_job_out_t *out);
 
+/* context words of one carrier that hold a double-bit error, and the bits in error of each configuration
+   word, which is used as read; a state mark clears when a save writes the word */
+typedef struct {
+    uint8_t cfg[NZC_CTX_BANKS][NZC_CTX_CFG_WORDS];
+    uint64_t cfg_error[NZC_CTX_BANKS][NZC_CTX_CFG_WORDS];
+    uint8_t state[NZC_CTX_BANKS][NZC_CTX_STATE_WORDS];
+} nzc_eng_dbe_t;
+
+/* what a job read with a double-bit error */
+typedef struct {
+    int lost;      /* token ctx_lost or a FRAME word: the frame stage closes and suppresses the job */
+    int state_dbe; /* any state word, so the store reports the job to the buffer */
+    int cfg_dbe;   /* any active configuration word */
+} nzc_eng_dbe_seen_t;
+
+/* as nzc_model_engine_job, with the carrier's damaged words; dbe may be NULL */
+int nzc_model_engine_job_dbe(nzc_eng_ctx_t *ctx, nzc_eng_dbe_t *dbe, const nzc_job_t *job,
+                             const nzc_cplx_t buffer[NZC_BUF_SAMPLES], nzc_eng_job_out_t *out,
+                             nzc_eng_dbe_seen_t *seen);
+
 /* build options of the modelled engine (NZC_HAS_EQ, NZC_HAS_OQPSK) */
 typedef struct {
     int has_eq;

@@ -41,6 +41,13 @@ typedef struct {
     int engine_resume;
     uint64_t engine_jobs;
     uint64_t engine_entries;
+
+    /* double-bit errors the testbench put in the carrier's context, the report to the buffer that the last
+       lost job owes, and the jobs that lost their context */
+    nzc_eng_dbe_t dbe;
+    int report_due;
+    uint8_t report_seq;
+    uint64_t lost_jobs;
 } nzc_carrier_model_t;
 
 static nzc_carrier_model_t *model;
@@ -270,17 +277,27 @@ int nzc_model_buf_cycle(int carrier, int enable, int hb_count, int step, int epo
     return written;
 }
 
-/* a context report counts for a grant in its own cycle, so the caller reports before it grants */
-void nzc_model_buf_ctx_pulse(int carrier, int seq)
-{
-    if (valid_carrier(carrier))
-        nzc_model_buf_ctx_reset(&model[carrier].buf, (uint8_t)seq);
-}
-
 static void engine_fail(const char *text)
 {
     engine_mismatches++;
     snprintf(engine_message, sizeof(engine_message), "%s", text);
+}
+
+/* the store's report of a state word read with a double-bit error, against the job the model lost; the
+   model has already passed its own report to the buffer at that job's grant */
+void nzc_model_buf_ctx_pulse(int carrier, int seq)
+{
+    nzc_carrier_model_t *m;
+    char text[200];
+    if (!valid_carrier(carrier))
+        return;
+    m = &model[carrier];
+    if (!m->report_due || m->report_seq != (uint8_t)seq) {
+        snprintf(text, sizeof(text), "ctx: carrier %d reports a state error in job %d, model %s %d", carrier,
+                 seq & 0xff, m->report_due ? "job" : "none after job", m->report_seq);
+        engine_fail(text);
+    }
+    m->report_due = 0;
 }
 
 /* the engine model runs a job at its grant on the buffer image of that cycle, which holds every sample the job
@@ -292,6 +309,7 @@ static void engine_run(int carrier, const nzc_job_t *job)
     nzc_eng_job_out_t *out;
     char text[256];
     static uint8_t written[NZC_BUF_SAMPLES];
+    nzc_eng_dbe_seen_t seen;
     for (int i = 0; i < NZC_BUF_SAMPLES; i++) {
         int valid;
         image[i] = nzc_model_buf_read(&m->buf, (uint16_t)i, &valid);
@@ -319,7 +337,21 @@ static void engine_run(int carrier, const nzc_job_t *job)
                  carrier, job->seq);
         engine_fail(text);
     }
-    nzc_model_engine_job(&m->ctx, job, image, out);
+    if (m->report_due) {
+        snprintf(text, sizeof(text), "ctx: carrier %d job %d granted before the report of job %d", carrier,
+                 job->seq, m->report_seq);
+        engine_fail(text);
+        m->report_due = 0;
+    }
+
+    nzc_model_engine_job_dbe(&m->ctx, &m->dbe, job, image, out, &seen);
+    if (seen.lost)
+        m->lost_jobs++;
+    if (seen.state_dbe) {
+        m->report_due = 1;
+        m->report_seq = job->seq;
+        nzc_model_buf_ctx_reset(&m->buf, job->seq);
+    }
     m->expect_valid[job->seq] = 1;
     m->expect_next[job->seq] = 0;
     m->engine_resume = job->flags.close ? -1 : (int)out->resume;
@@ -331,6 +363,37 @@ void nzc_model_ctx_cfg(int carrier, int bank, int word, long long value)
 {
     if (valid_carrier(carrier) && bank >= 0 && bank < NZC_CTX_BANKS && word >= 0 && word < NZC_CTX_CFG_WORDS)
         model[carrier].ctx.cfg[bank][word] = (uint64_t)value;
+}
+
+/* a double-bit error in an active configuration word (state 0) or a state word (state 1); error holds the
+   data bits in error */
+void nzc_model_ctx_damage(int carrier, int state, int bank, int word, long long error)
+{
+    nzc_eng_dbe_t *dbe;
+    if (!valid_carrier(carrier) || bank < 0 || bank >= NZC_CTX_BANKS || word < 0)
+        return;
+    dbe = &model[carrier].dbe;
+    if (state && word < NZC_CTX_STATE_WORDS) {
+        dbe->state[bank][word] = 1;
+    } else if (!state && word < NZC_CTX_CFG_WORDS) {
+        dbe->cfg[bank][word] = 1;
+        dbe->cfg_error[bank][word] = (uint64_t)error;
+    }
+}
+
+/* the store flipped the carrier's copy select: the damaged active words are now the shadow, which the
+   copy-back or software rewrites */
+void nzc_model_ctx_flip(int carrier)
+{
+    if (!valid_carrier(carrier))
+        return;
+    memset(model[carrier].dbe.cfg, 0, sizeof(model[carrier].dbe.cfg));
+    memset(model[carrier].dbe.cfg_error, 0, sizeof(model[carrier].dbe.cfg_error));
+}
+
+long long nzc_model_engine_lost_jobs(int carrier)
+{
+    return valid_carrier(carrier) ? (long long)model[carrier].lost_jobs : 0;
 }
 
 /* one engine output entry against the engine model; 0 when it matches */

@@ -141,6 +141,15 @@ package nzc_model_pkg;
   import "DPI-C" function longint nzc_model_engine_mismatches();
   import "DPI-C" function string nzc_model_engine_last();
   import "DPI-C" function longint nzc_model_engine_jobs(input int carrier);
+  import "DPI-C" function void nzc_model_ctx_damage(
+    input int carrier,
+    input int state,
+    input int bank,
+    input int word,
+    input longint error
+  );
+  import "DPI-C" function void nzc_model_ctx_flip(input int carrier);
+  import "DPI-C" function longint nzc_model_engine_lost_jobs(input int carrier);
 
   // scheduler
   import "DPI-C" function void nzc_model_sched_reset(input int carriers);

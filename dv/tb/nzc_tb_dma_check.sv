@@ -116,7 +116,7 @@ module nzc_tb_dma_check
       for (int e = 0; e < int'(NZC_NUM_ENGINES); e++) begin
         if (engine_dma_valid[e]) begin
           if (nzc_tb_probe::engine_exempt[engine_dma_out[e].carrier]) begin
-            // the model cannot follow a fault test's carrier, so its mismatches are kept apart
+            // the model cannot say which samples a full buffer drops, so its mismatches are kept apart
             longint prior;
             prior = nzc_model_engine_mismatches();
             void'(nzc_model_engine_entry(

@@ -702,6 +702,7 @@ module nzc_tb_top #(
   bit expect_dbe[NUM];
   bit expect_ctx_flag[NUM];
   bit expect_ctx_reset[NUM];
+  bit expect_lost[NUM];
   bit expect_overflow[NUM];
   longint unsigned event_cycle[NUM];
   int writeback_bank[$];
@@ -716,6 +717,12 @@ module nzc_tb_top #(
   bit flip_predicted[NUM];
   logic select_expected[NUM];
   int unsigned flips_predicted;
+
+  // a double-bit error put in a shadow word, which reaches the model when the copy becomes active
+  bit shadow_damaged[NUM];
+  int shadow_damage_bank[NUM];
+  int shadow_damage_word[NUM];
+  longint shadow_damage_error[NUM];
 
   function automatic int split(string text, byte separator, ref string parts[$]);
     int start;
@@ -812,6 +819,7 @@ module nzc_tb_top #(
           flip_predicted[c] = 1'b1;
           flips_predicted++;
           select_expected[c] = !dut.u_ctx.select_q[c];
+          nzc_model_ctx_flip(c);
           if (cfg_staged[c]) begin
             for (int b = 0; b < int'(CFG_BANKS); b++)
             for (int w = 0; w < 16; w++)
@@ -821,6 +829,10 @@ module nzc_tb_top #(
             end
             cfg_staged[c] = 1'b0;
             nzc_tb_report::note($sformatf("model: carrier %0d takes its new configuration", c));
+          end
+          if (shadow_damaged[c]) begin
+            nzc_model_ctx_damage(c, 0, shadow_damage_bank[c], shadow_damage_word[c], shadow_damage_error[c]);
+            shadow_damaged[c] = 1'b0;
           end
         end
       end
@@ -921,6 +933,15 @@ module nzc_tb_top #(
     ctx_poke(bank, addr, code);
   endtask
 
+  // data bits that flipped code bits change; the check bits above 63 change none
+  function automatic longint data_error(int first, int second);
+    longint error;
+    error = 0;
+    if (first < 64) error[first] = 1'b1;
+    if (second >= 0 && second < 64) error[second] = 1'b1;
+    return error;
+  endfunction
+
   function automatic int active_cfg_addr(int c, int word);
     return c * int'(CTX_WORDS_PER_CARRIER) + (dut.u_ctx.select_q[c] ? 16 : 0) + word;
   endfunction
@@ -1011,18 +1032,20 @@ module nzc_tb_top #(
       end
       "dbe_state": begin
         wait_release(item);
-        nzc_tb_probe::engine_exempt[c] = 1'b1;
         ctx_flip_bits(BANK_TIMING, state_addr(c, 0), 3, 40, 1'b0);
+        nzc_model_ctx_damage(c, 1, BANK_TIMING, 0, data_error(3, 40));
         expect_dbe[c] = 1'b1;
         expect_ctx_flag[c] = 1'b1;
         expect_ctx_reset[c] = 1'b1;
+        expect_lost[c] = 1'b1;
         event_cycle[c] = cycle;
       end
       "dbe_cfg": begin
         wait_release(item);
-        nzc_tb_probe::engine_exempt[c] = 1'b1;
         ctx_flip_bits(BANK_MF, active_cfg_addr(c, 2), 1, 33, 1'b0);
+        nzc_model_ctx_damage(c, 0, BANK_MF, 2, data_error(1, 33));
         expect_dbe[c] = 1'b1;
+        expect_lost[c] = 1'b1;
         wait_status(c, STATUS_CTX_ERROR, 1'b1, "CTX_ERROR after a configuration error");
         read_status(c, status);
         if (status[STATUS_RUNNING] || status[STATUS_PENDING])
@@ -1033,13 +1056,16 @@ module nzc_tb_top #(
       end
       "dbe_cfg_pending": begin
         wait_grant(item);
-        nzc_tb_probe::engine_exempt[c] = 1'b1;
         expect_write("NZC_C_CMD", c, 32'(NZC_CMD_UPDATE), 1'b0, "UPDATE in the carrier's own job");
         read_status(c, status);
         if (!status[STATUS_PENDING])
           nzc_tb_report::error($sformatf("carrier %0d: UPDATE not pending during its own job", c));
         expect_write("NZC_C_TUNER_FREQ", c, carrier[c].nco_word, 1'b1, "shadow write while pending");
         ctx_flip_bits(BANK_MF, shadow_cfg_addr(c, 2), 1, 33, 1'b0);
+        shadow_damage_bank[c] = int'(BANK_MF);
+        shadow_damage_word[c] = 2;
+        shadow_damage_error[c] = data_error(1, 33);
+        shadow_damaged[c] = 1'b1;
         expect_dbe[c] = 1'b1;
         wait_status(c, STATUS_CTX_ERROR, 1'b1, "CTX_ERROR with UPDATE pending");
         read_status(c, status);
@@ -1331,6 +1357,11 @@ module nzc_tb_top #(
         nzc_tb_report::error($sformatf("carrier %0d: %0d jobs flagged ctx_reset", c, ctx_reset_jobs[c]));
       if (expect_ctx_flag[c] && !record_flagged(c, FLAG_CTX_ERROR))
         nzc_tb_report::error($sformatf("carrier %0d: no record flagged CTX_ERROR", c));
+      if (expect_lost[c] && nzc_model_engine_lost_jobs(c) == 0)
+        nzc_tb_report::error($sformatf("carrier %0d: the engine model lost no job after the error", c));
+      else if (nzc_model_engine_lost_jobs(c) != 0)
+        nzc_tb_report::note($sformatf("carrier %0d: %0d jobs with a lost context, compared with the model", c,
+                                      nzc_model_engine_lost_jobs(c)));
       if (!expect_overflow[c]) begin
         read_reg("NZC_C_BUF_DROPPED", c, value);
         if (value != 0) nzc_tb_report::error($sformatf("carrier %0d: %0d overflow events", c, value));
