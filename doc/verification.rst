@@ -64,7 +64,9 @@ The testbench is built from plain classes, interfaces and modules. There is no U
      - in runs with events, the cycle of every flip of a carrier's configuration copy is predicted from the
        flip request, ownership and sweep rule of the context store specification and compared with the copy
        select of the store. A configuration staged for UPDATE enters the engine model at that flip, so the
-       job running at the command and the next one are both compared bit for bit
+       job running at the command and the next one are both compared bit for bit. The flip also ends the
+       model's double-bit marks on the old active copy, and a shadow word damaged by an event becomes a
+       marked active word
    * - reference run (``nzc_tb_top``)
      - a run with ``+reference_drop`` runs the same simulation again as ``<run>_reference`` without the named
        plusargs (and with those of ``+reference_add``), and compares the ring image of every carrier in
@@ -348,16 +350,23 @@ frame is written only at the unique word after the one it locks to. Most runs pl
 320,000 cycles of the stream (``+stimulus_cycles``), enough for their events, so only carrier 0 must have
 error-free frames (``+min_other=0``); every frame that is written is still compared. The runs whose checks
 need frames of the slow carriers play longer streams: mix16 and ctx_dbe_cfg all 600,000 cycles and
-ctx_reset_load 720,000. Every carrier runs through every unit checker,
-and every carrier that a fault does not touch is compared with the model chain bit for bit. For a carrier
-that a fault touches the test states what the model sees. A corrected error leaves the model untouched, so
-that carrier is compared bit for bit too. The model has no context-lost job and cannot say which sample a
-full buffer drops, so for an uncorrectable context error and for an overflow the carrier's engine output
-(and for an overflow its buffer) is left out of the model comparison from the fault on, and the rules of
-the specification are checked instead. The DMA model takes the RTL's engine output, so every burst of
-every carrier is still compared, up to a DMA halt of that carrier. Context errors are injected between
-clock edges by flipping bits of the code word in the RAM model of the bank, in the cycle in which the
-carrier's job is released, so the next job loads the word.
+ctx_reset_load 720,000. Every carrier runs through every unit checker and is compared with the model
+chain bit for bit, whether or not a fault touches it, except for an overflowing carrier. A corrected error
+leaves the model untouched. For an uncorrectable error the testbench tells the model which word it damaged
+and which data bits flipped (``nzc_model_ctx_damage``). The model keeps a damaged state word marked until
+a save writes it, and uses a damaged configuration word as read, bits in error included, until the
+carrier's copy select flips. A job that reads a marked word is run as the specification prescribes for a
+double-bit error (Symbol engine, Context swap, and Frame stage, Job start and closing), so its records,
+its JOB_END and its resume index are compared with the model like those of any other job. The model
+flags the carrier's next job ctx_reset itself, and the store's ``ctx_buf_reset`` report must name the job
+that the model lost before the carrier is granted again. The rules of the specification are checked as
+well. The model cannot say which sample a full buffer drops, so for an overflow the carrier's engine
+output and buffer are left out of the model comparison from the fault on, and only the rules are checked.
+The DMA model takes the RTL's engine output, so every burst of every carrier is still compared, up to a
+DMA halt of that carrier. Context errors are injected between clock edges by flipping bits of the code
+word in the RAM model of the bank, in the cycle in which the carrier's job is released, so the next job
+loads the word. A shadow word damaged while a command is pending reaches the model at the flip that makes
+it active.
 
 .. list-table::
    :header-rows: 1
@@ -384,9 +393,10 @@ engine output entry and AXI burst with the C model chain, as the system runs do.
    * - ctx_dbe_state
      - a double-bit error in TIMING state word 0 of carrier 0 after its 30th job and of carrier 9 after its
        5th. Those carriers keep running without CTX_ERROR status, CTX_DBE is counted, the CTX_ERROR cause is
-       set, a later descriptor carries ctx_reset (compared with the buffer model, which takes the
-       ``ctx_buf_reset`` pulse), a record is flagged CTX_ERROR and the carrier's later frames pass the
-       payload check
+       set, the job that read the word and every later job of the carrier are bit-exact with the model
+       (the lost job's CTX_ERROR record and the ctx_reset of the next descriptor included), the
+       ``ctx_buf_reset`` report names the lost job, a record is flagged CTX_ERROR and the carrier's later
+       frames pass the payload check
      - use case 4
    * - ctx_dbe_cfg
      - a double-bit error in MF configuration word 2 of carrier 0 (active copy) after its 30th job, and one
@@ -394,7 +404,8 @@ engine output entry and AXI burst with the C model chain, as the system runs do.
        cycle 150,000. Each carrier stops with
        CTX_ERROR and nothing pending, a shadow write is refused while the command pends and taken after the
        cancel, and software then rewrites the whole set and issues START, which clears CTX_ERROR and runs
-       the carrier again
+       the carrier again. The jobs that read the damaged word, with its bits in error, and the jobs after
+       the restart are bit-exact with the model
      - use case 4, R3
    * - ctx_reset_load
      - the double-bit state error of ctx_dbe_state on carrier 0 after its 40th job, with carrier 0 alone,
@@ -815,9 +826,10 @@ and its PLL starts from the generator's phase and frequency, as a converged FLL 
        at 158,005); 197 grants and 264 bursts compared with no mismatch on any carrier, CTX_SBE equal to the
        errors injected, both configuration words written back. Carrier 0 wrote 22 error-free frames.
    * - top level, faults:ctx_dbe_state
-     - pass. Double-bit state errors on carrier 0 at cycle 71,857 and carrier 9 at 193,398; 242 grants and
-       345 bursts compared, a CTX_ERROR record and a ctx_reset job on both carriers, both still running.
-       Carrier 0 wrote 25 error-free frames and 2 flagged.
+     - pass. Double-bit state errors on carrier 0 at cycle 71,857 and carrier 9 at 193,398; 242 grants,
+       38,081 engine entries and 345 bursts compared with no mismatch on any carrier, the lost job of each
+       faulted carrier included, a CTX_ERROR record and a ctx_reset job on both carriers, both still
+       running. Carrier 0 wrote 25 error-free frames and 2 flagged.
    * - top level, faults:bus_error_a and bus_error_b
      - pass. Each halts carrier 0 twice; the halted carrier's bursts after each halt are left out, so 187 of
        350 bursts are compared in each. DMA_RESTART written at once found one burst outstanding in
@@ -848,7 +860,9 @@ and its PLL starts from the generator's phase and frequency, as a converged FLL 
        error-free frames and one in acquisition).
    * - top level, faults:ctx_reset_load
      - pass. Carrier 0's ring images alone and with all sixteen carriers are equal, and the reference run's
-       payload check passes with the recommended timing setting. With the earlier setting (KP 1000, KI 16)
+       payload check passes with the recommended timing setting. Carrier 0, faulted at cycle 94,893, is
+       bit-exact with the model over 311 grants, 70,479 engine entries and 684 bursts, its one lost job
+       included, and wrote 66 error-free frames and 3 flagged. With the earlier setting (KP 1000, KI 16)
        carriers 1 and 2 of the reference run wrote no error-free frame within the stream.
    * - top level, faults:overflow
      - pass. Software first read a nonzero BUF_DROPPED of carrier 0 at cycle 121,859, and 20 overflow
@@ -863,7 +877,9 @@ and its PLL starts from the generator's phase and frequency, as a converged FLL 
    * - top level, faults:ctx_dbe_cfg
      - pass over all 600,000 cycles of the stream. The configuration error stopped carrier 0 (restarted at
        cycle 94,292) and the shadow error cancelled carrier 4's pending UPDATE (restarted at cycle 174,763);
-       491 grants and 886 bursts compared with the model. Carrier 1, the first carrier the payload check
+       491 grants, 95,938 engine entries and 906 bursts compared with the model with no mismatch. The model
+       ran two jobs of carrier 0 and one of carrier 4 with the damaged word, and their entries and resume
+       indices matched. Carrier 1, the first carrier the payload check
        requires, wrote one error-free frame after one flagged acquisition frame.
 
 The runs of dv/top/faults, dv/top/reconfig and dv/top/lean were built with the runner's Verilator flags

@@ -168,7 +168,8 @@ not listed here were not measured yet (see the known issues).
 | loss of signal at k = 3, window 128 symbols, 2 samples a symbol, tuner unit | asserted after 216.4 symbols, released after 86.5 symbols | `make test` (`dv/unit/tuner:los`) |
 | sixteen carriers (one at 50 Msym/s, fifteen at 3.2 Msym/s) with single-bit context errors in state and configuration | every carrier bit-exact with the model, CTX_SBE equal to the errors injected, configuration words written back | `make test` (`dv/top/faults:ctx_sbe`), `make test-long` (`dv/top/lean:ctx_sbe`) |
 | sixteen carriers at 2.275 engine loads against a capacity of 2.0 (carrier 0 at 50 Msym/s, fifteen at 27 Msym/s), eight stopped at cycle 200,000 | carrier 0, whose buffer holds the least time, overflows (20 events): whole jobs dropped, each followed by a job with disc and overflow set and a record flagged DISC and OVERFLOW, the OVERFLOW cause set; no other carrier overflows, each bit-exact with the model | `make test` (`dv/top/faults:overflow`) |
-| a double-bit error in a carrier's active configuration, and one in another carrier's shadow copy while UPDATE is pending in its own job, sixteen carriers | each carrier stops with CTX_ERROR and nothing pending, a shadow write is refused while the command pends and taken after the cancel, START after the rewrite runs the carrier again; every other carrier bit-exact with the model | `make test` (`dv/top/faults:ctx_dbe_cfg`) |
+| a double-bit error in TIMING state word 0 of two of sixteen carriers, and of one carrier alone against a run with all sixteen | the job that read the word closes its frame with CTX_ERROR and is suppressed, the next job carries ctx_reset, both carriers keep running; every carrier bit-exact with the model, the lost jobs included; the faulted carrier's slots equal alone and under load | `make test` (`dv/top/faults:ctx_dbe_state`, `ctx_reset_load`) |
+| a double-bit error in a carrier's active configuration, and one in another carrier's shadow copy while UPDATE is pending in its own job, sixteen carriers | each carrier stops with CTX_ERROR and nothing pending, a shadow write is refused while the command pends and taken after the cancel, START after the rewrite runs the carrier again; every carrier bit-exact with the model, the jobs that read the damaged word included | `make test` (`dv/top/faults:ctx_dbe_cfg`) |
 | a ring of four slots whose read index is held until two frames are dropped | both frames dropped whole and counted, the drop counts of the records around the full ring add up to 2, the ring moves on once the read index does; every burst equal to the model | `make test` (`dv/top/faults:ring_full`) |
 | SLVERR and DECERR on LLR and record bursts, DMA_RESTART after drain and at once | halt with status and interrupt, write index still while halted, first record after the restart counts the dropped frames; the other carriers bit-exact | `make test` (`dv/top/faults:bus_error_a`, `bus_error_b`), `make test-long` (`dv/top/lean:bus_error_a`) |
 | a carrier started, another retuned and another removed while the others run | every carrier bit-exact with the model; carrier 0's slots equal to a run without the commands | `make test` (`dv/top/reconfig:add_retune_remove`, `add_retune_remove_idle`), `make test-long` (`add_retune`) |
@@ -203,8 +204,6 @@ Features not complete:
 - A pilot block that straddles a job boundary is measured over its symbols in the job of its check only.
 - The equalizer's taps have no leakage, so in decision-directed mode a large step lets them drift in phase
   against the carrier loop.
-- The engine model has no context-lost job, so after a double-bit context error the faulted carrier's
-  engine output is checked by the specification's rules and the payload check, not bit for bit.
 - The carrier's decision-directed PLL and the equalizer's decision-directed update also run on
   unique-word and pilot symbols, decided as points of the payload constellation. A BPSK symbol on the
   real axis then gives a QPSK decision on a diagonal and a phase error of about 45 degrees of either
