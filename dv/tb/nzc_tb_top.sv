@@ -1360,7 +1360,7 @@ module nzc_tb_top #(
       if (expect_lost[c] && nzc_model_engine_lost_jobs(c) == 0)
         nzc_tb_report::error($sformatf("carrier %0d: the engine model lost no job after the error", c));
       else if (nzc_model_engine_lost_jobs(c) != 0)
-        nzc_tb_report::note($sformatf("carrier %0d: %0d jobs with a lost context, compared with the model", c,
+        nzc_tb_report::note($sformatf("carrier %0d: jobs with a lost context compared with the model: %0d", c,
                                       nzc_model_engine_lost_jobs(c)));
       if (!expect_overflow[c]) begin
         read_reg("NZC_C_BUF_DROPPED", c, value);
