@@ -407,6 +407,20 @@ engine output entry and AXI burst with the C model chain, as the system runs do.
        the carrier again. The jobs that read the damaged word, with its bits in error, and the jobs after
        the restart are bit-exact with the model
      - use case 4, R3
+   * - ctx_dbe_banks
+     - double-bit errors in CARRIER state word 1 of carrier 0 after its 30th job and of carrier 3 after its
+       6th, and in MF state word 0 of carrier 6 after its 6th (``dbe_word`` events). An error in a CARRIER
+       state word restarts that stage from its initial state and loses no context, so carriers 0 and 3
+       write no CTX_ERROR record and set no CTX_ERROR cause, while carrier 6 loses the context of one job
+       and sets it. Every carrier counts CTX_DBE, carries ctx_reset on a later descriptor, keeps running
+       and is bit-exact with the model
+     - use case 4
+   * - ctx_dbe_frame
+     - a double-bit error in FRAME state word 5 of carrier 0 after its 30th job, in frame lock. The job
+       that reads it sends no record, starts from the initial state and is suppressed, the next job
+       carries ctx_reset, and the carrier must reacquire with every entry bit-exact with the model and
+       its later frames passing the payload check
+     - use case 4
    * - ctx_reset_load
      - the double-bit state error of ctx_dbe_state on carrier 0 after its 40th job, with carrier 0 alone,
        against a reference run with all sixteen carriers started: carrier 0's ring image must be equal in
@@ -858,6 +872,16 @@ and its PLL starts from the generator's phase and frequency, as a converged FLL 
    * - top level, lean:qpsk_two, ctx_sbe, bus_error_a
      - pass, with the same counts as on rtl/nzc_no_eq.f (qpsk_two: 61,945 entries and 598 bursts, 56
        error-free frames and one in acquisition).
+   * - top level, faults:ctx_dbe_banks
+     - pass. Errors injected on carrier 0 at cycle 71,857, carrier 3 at 225,057 and carrier 6 at 227,126;
+       242 grants, 38,878 engine entries and 356 bursts compared with no mismatch, one lost job (carrier
+       6). Carrier 0 wrote 27 error-free frames and 1 flagged.
+   * - top level, faults:ctx_dbe_frame
+     - fails (known issue). The error is injected at cycle 71,853 and the DMA ring assertion on record
+       order fires at cycle 94,842, when the first record after the reacquisition reaches the DMA. The
+       open frame's LLRs were in a ring slot whose record the frame stage never sends, because a FRAME
+       state word read with a double-bit error sends no record. Every engine entry up to the stop equals
+       the model.
    * - top level, faults:ctx_reset_load
      - pass. Carrier 0's ring images alone and with all sixteen carriers are equal, and the reference run's
        payload check passes with the recommended timing setting. Carrier 0, faulted at cycle 94,893, is

@@ -658,6 +658,7 @@ module nzc_tb_top #(
 
   localparam int unsigned BANK_MF = 0;
   localparam int unsigned BANK_TIMING = 1;
+  localparam int unsigned BANK_CARRIER = 3;
   localparam int unsigned BANK_FRAME = 4;
   localparam int unsigned CTX_WORDS_PER_CARRIER = 64;
   localparam int unsigned CTX_STATE_OFFSET = 32;
@@ -700,6 +701,7 @@ module nzc_tb_top #(
   // expectations the events leave for the end of the run
   int unsigned expect_sbe[NUM];
   bit expect_dbe[NUM];
+  bit expect_cause[NUM];
   bit expect_ctx_flag[NUM];
   bit expect_ctx_reset[NUM];
   bit expect_lost[NUM];
@@ -1035,9 +1037,28 @@ module nzc_tb_top #(
         ctx_flip_bits(BANK_TIMING, state_addr(c, 0), 3, 40, 1'b0);
         nzc_model_ctx_damage(c, 1, BANK_TIMING, 0, data_error(3, 40));
         expect_dbe[c] = 1'b1;
+        expect_cause[c] = 1'b1;
         expect_ctx_flag[c] = 1'b1;
         expect_ctx_reset[c] = 1'b1;
         expect_lost[c] = 1'b1;
+        event_cycle[c] = cycle;
+      end
+      // value: bank in bits [11:8], state word in [7:0]; an error in a CARRIER state word restarts that stage
+      // only and loses no context, so it sets no CTX_ERROR cause
+      "dbe_word": begin
+        int bank;
+        int word;
+        bank = int'(item.value >> 8);
+        word = int'(item.value & 'hff);
+        wait_release(item);
+        ctx_flip_bits(bank, state_addr(c, word), 3, 40, 1'b0);
+        nzc_model_ctx_damage(c, 1, bank, word, data_error(3, 40));
+        expect_dbe[c] = 1'b1;
+        expect_ctx_reset[c] = 1'b1;
+        if (bank != int'(BANK_CARRIER)) begin
+          expect_cause[c] = 1'b1;
+          expect_lost[c]  = 1'b1;
+        end
         event_cycle[c] = cycle;
       end
       "dbe_cfg": begin
@@ -1045,6 +1066,7 @@ module nzc_tb_top #(
         ctx_flip_bits(BANK_MF, active_cfg_addr(c, 2), 1, 33, 1'b0);
         nzc_model_ctx_damage(c, 0, BANK_MF, 2, data_error(1, 33));
         expect_dbe[c] = 1'b1;
+        expect_cause[c] = 1'b1;
         expect_lost[c] = 1'b1;
         wait_status(c, STATUS_CTX_ERROR, 1'b1, "CTX_ERROR after a configuration error");
         read_status(c, status);
@@ -1067,6 +1089,7 @@ module nzc_tb_top #(
         shadow_damage_error[c] = data_error(1, 33);
         shadow_damaged[c] = 1'b1;
         expect_dbe[c] = 1'b1;
+        expect_cause[c] = 1'b1;
         wait_status(c, STATUS_CTX_ERROR, 1'b1, "CTX_ERROR with UPDATE pending");
         read_status(c, status);
         if (status[STATUS_RUNNING] || status[STATUS_PENDING])
@@ -1345,9 +1368,9 @@ module nzc_tb_top #(
         nzc_tb_report::error($sformatf("carrier %0d: CTX_DBE %0d, expected %s", c, value,
                                        expect_dbe[c] ? "some" : "none"));
       read_reg("NZC_C_IRQ_RAW", c, value);
-      if (value[IRQ_CTX_ERROR] != expect_dbe[c])
+      if (value[IRQ_CTX_ERROR] != expect_cause[c])
         nzc_tb_report::error($sformatf("carrier %0d: IRQ_RAW %h, CTX_ERROR cause expected %0d", c, value,
-                                       expect_dbe[c]));
+                                       expect_cause[c]));
       read_status(c, value);
       if (expect_ctx_reset[c] && !expect_overflow[c] && (!value[STATUS_RUNNING] || value[STATUS_CTX_ERROR]))
         nzc_tb_report::error($sformatf("carrier %0d: status %h after a state error", c, value));

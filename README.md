@@ -169,6 +169,7 @@ not listed here were not measured yet (see the known issues).
 | sixteen carriers (one at 50 Msym/s, fifteen at 3.2 Msym/s) with single-bit context errors in state and configuration | every carrier bit-exact with the model, CTX_SBE equal to the errors injected, configuration words written back | `make test` (`dv/top/faults:ctx_sbe`), `make test-long` (`dv/top/lean:ctx_sbe`) |
 | sixteen carriers at 2.275 engine loads against a capacity of 2.0 (carrier 0 at 50 Msym/s, fifteen at 27 Msym/s), eight stopped at cycle 200,000 | carrier 0, whose buffer holds the least time, overflows (20 events): whole jobs dropped, each followed by a job with disc and overflow set and a record flagged DISC and OVERFLOW, the OVERFLOW cause set; no other carrier overflows, each bit-exact with the model | `make test` (`dv/top/faults:overflow`) |
 | a double-bit error in TIMING state word 0 of two of sixteen carriers, and of one carrier alone against a run with all sixteen | the job that read the word closes its frame with CTX_ERROR and is suppressed, the next job carries ctx_reset, both carriers keep running; every carrier bit-exact with the model, the lost jobs included; the faulted carrier's slots equal alone and under load | `make test` (`dv/top/faults:ctx_dbe_state`, `ctx_reset_load`) |
+| double-bit errors in CARRIER state word 1 of two carriers and MF state word 0 of a third | the CARRIER errors restart that stage without a lost context, CTX_ERROR record or cause, the MF error loses one job's context; each next job carries ctx_reset; every carrier bit-exact with the model | `make test` (`dv/top/faults:ctx_dbe_banks`) |
 | a double-bit error in a carrier's active configuration, and one in another carrier's shadow copy while UPDATE is pending in its own job, sixteen carriers | each carrier stops with CTX_ERROR and nothing pending, a shadow write is refused while the command pends and taken after the cancel, START after the rewrite runs the carrier again; every carrier bit-exact with the model, the jobs that read the damaged word included | `make test` (`dv/top/faults:ctx_dbe_cfg`) |
 | a ring of four slots whose read index is held until two frames are dropped | both frames dropped whole and counted, the drop counts of the records around the full ring add up to 2, the ring moves on once the read index does; every burst equal to the model | `make test` (`dv/top/faults:ring_full`) |
 | SLVERR and DECERR on LLR and record bursts, DMA_RESTART after drain and at once | halt with status and interrupt, write index still while halted, first record after the restart counts the dropped frames; the other carriers bit-exact | `make test` (`dv/top/faults:bus_error_a`, `bus_error_b`), `make test-long` (`dv/top/lean:bus_error_a`) |
@@ -229,6 +230,11 @@ Tests that fail and stay in the suite (`dv/known_issues.txt`):
   a frame from the transmitted unique words, so no frame is matched and the run's check has nothing to
   compare; 24 of its 25 records are unflagged. The run passed with the earlier setting (KP 1000, KI 16,
   LOCK_SHIFT 4). The cause was not found.
+- `dv/top/faults:ctx_dbe_frame` (a double-bit error in FRAME state word 5 of a carrier in frame lock)
+  stops at the DMA ring assertion on record order. As the frame stage specifies, the job that reads the
+  word sends no record for the open frame, although that frame's LLRs are already in a ring slot, and the
+  DMA relies on every frame's record following its LLRs in frame order. The engine output equals the
+  model up to the stop.
 - `dv/top/load:ser_8psk` misses its target: 844 of 24,576 symbols wrong at 13.6 dB (SER 3.4e-2, measured
   Es/N0 offset +1.7 dB, limit 0.3 dB), the RTL equal to the model. The carrier's frequency loop is still
   pulling in during the first pilot interval of the first frame (569 errors). Frames 2 to 6 give 235 of
