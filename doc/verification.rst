@@ -1282,3 +1282,12 @@ the array, so the write is dropped. ``dv/mutants/m34.eqy`` maps the memories of 
 before the comparison, because the default memory pass packs the mutant's extra write into wider words
 and no register would then match by name. ``make mutants-formal`` proved all 187 partitions equivalent
 (in about ten minutes on the loaded machine); ``make mutants`` was not run.
+
+Mutant 30 extends the summing loop of the correlator's stage 4 by one pass, which reads ``part_i_s3[8]``
+and ``part_q_s3[8]`` past the packed arrays. The read is X in the language, so the mutant is not
+equivalent. Yosys folds a sum with an undefined term to an undefined value, and in its netlist of the
+mutant ``ones_i_s4``, ``ones_q_s4`` and the partial counts behind them are gone. Verilator puts a value
+drawn from the run's seed in place of the X (``--x-assign unique``). On seed 1, which every other run of
+dv/unit/frame uses, no run of the folder fails on the mutant. ``dv/unit/frame:uw_detect_qpsk_seed2``
+repeats uw_detect_qpsk on seed 2 and kills it, because the saturation count of nzc_frame was 10,908
+against the model's 10,268. The run passes on the design.
