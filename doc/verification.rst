@@ -1235,16 +1235,17 @@ The proof holds a miter of the unit and its mutated copy (``formal/nzc_<unit>_m<
 reset with the same free inputs. Registers that reset does not set start alike in both copies, as two
 copies of one netlist would.
 
-eqy does not fit these mutants: it assumes the matched signals equal and starts the registers of the
-mutated design from any state, while each of them differs only before the first job load or only while an
-output is not valid. A plain miter with ``abc pdr`` reached no result within 1,800 s on nzc_tuner. The
-proofs are therefore k-induction (``smtbmc``) strengthened by lemmas in the miter. The lemmas state
-that every register outside the fan-out of the mutated register is equal in both copies and bound the
-difference inside it. The assertions compare the outputs in that fan-out while their valid signal is
-high. Outputs outside it are equal by construction, and a signal of the unit that the mutated register
-does not reach may be cut free in both copies and assumed equal, which removes its datapath from the
-proof. A mutant whose difference reaches a valid output fails the base case or the induction, as
-seeded faults in the fan-out showed for rows 3, 14 and 26.
+eqy does not fit these mutants: it assumes the matched signals equal and starts the registers of the mutated
+design from any state, while each of them differs only before the first job load or only while an output is
+not valid. A plain miter with ``abc pdr`` reached no result within 1,800 s on nzc_tuner. The proofs are
+therefore k-induction (``smtbmc``) strengthened by lemmas in the miter. The lemmas state that every register
+outside the fan-out of the mutated register is equal in both copies and bound the difference inside it. The
+assertions compare the outputs in that fan-out while their valid signal is high. Where the fan-out is the
+whole unit (row 26), every output is compared in every cycle and every register but the mutated one is held
+equal. Outputs outside the fan-out are equal by construction, and a signal of the unit that the mutated
+register does not reach may be cut free in both copies and assumed equal, which removes its datapath from
+the proof. A mutant whose difference reaches a valid output fails the base case or the induction, as seeded
+faults in the fan-out showed for rows 3, 14 and 26.
 
 .. list-table::
    :header-rows: 1
@@ -1270,11 +1271,15 @@ seeded faults in the fan-out showed for rows 3, 14 and 26.
        (``write_en``, index, gain and saturation count always, samples while ``write_en`` is high), the
        only way the filter output leaves the unit. ``smtbmc bitwuzla``, about one minute.
    * - 26
-     - proved, k-induction depth 4
-     - ``dv/mutants/m26.sby`` on nzc_carrier. ``freq_used`` differs only before the first job load, and
-       no state word 1 with a different gear is saved. The estimate enable of nzc_carrier_freq, which does
-       not depend on ``freq_used``, is cut free. Compared: the gear field of every saved state word 1, the
-       only output bits that ``gear_next`` reaches.
+     - proved, k-induction depth 1
+     - ``dv/mutants/m26.sby`` on nzc_carrier. ``freq_used`` gates the block estimate into the frequency
+       integrator, so its fan-out is the whole carrier loop. Before the first job load the configuration
+       is the reset one, so the block estimate is off, its pipeline is empty and ``freq_used`` is read by
+       nothing. That load clears ``freq_used`` in both copies. The lemmas hold every other register equal
+       in both copies and a saved state word 1 equal while its save is pending. The sine tables and the
+       arrays are mapped to logic and flops, because a table memory would start from free contents in the
+       induction step. Nothing is cut. Compared: every output of nzc_carrier in every cycle.
+       ``smtbmc bitwuzla``, about two minutes.
 
 An eqy proof (``m<id>.eqy``) takes the same placeholders and passes when eqy proves every partition.
 Mutant 34 extends the tap-energy loop of nzc_eq_filter by one pass, which writes ``energy1_q[11]`` one past

@@ -14,6 +14,11 @@ module nzc_carrier_m26_miter
 );
 
   logic started_q = 1'b0;
+  logic loaded_q;
+  logic state_equal;
+  logic freq_state_equal;
+  logic dd_state_equal;
+  logic oqpsk_state_equal;
 
   logic gold_frame_valid;
   nzc_stage_t gold_frame_sample;
@@ -89,52 +94,277 @@ module nzc_carrier_m26_miter
       .carrier_engine_saved_carrier(mutant_engine_saved_carrier),
       .carrier_regs_sat            (mutant_regs_sat)
   );
-  // both copies start in reset
+
+  // both copies start in reset, from the same power-up state
   always_ff @(posedge clk) started_q <= 1'b1;
 
   always_comb begin
-    if (!started_q) assume (!rst_n);
-  end
-
-  // the block estimate does not depend on freq_used, so both copies form the same one
-  always_comb begin
-    assume (u_gold.u_freq.estimate_en == u_mutant.u_freq.estimate_en);
-  end
-
-  // the gear field of a saved state word 1, the only output bits in the fan-out of freq_used
-  always_comb begin
-    if (started_q && gold_ctx_req_valid && gold_ctx_req.write && gold_ctx_req.word == 1) begin
-      assert (gold_ctx_req.wdata[35:33] == mutant_ctx_req.wdata[35:33]);
+    if (!started_q) begin
+      assume (!rst_n);
+      assume (state_equal && freq_state_equal && dd_state_equal && oqpsk_state_equal);
+      assume (u_gold.save_word1_q == u_mutant.save_word1_q);
     end
   end
 
-  // lemmas: the job, load and save control is the same in both copies
+  // a job load has started since reset, which clears freq_used in both copies
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loaded_q <= 1'b0;
+    end else if (u_gold.load_start) begin
+      loaded_q <= 1'b1;
+    end
+  end
+
+  // every output
   always_comb begin
     if (started_q) begin
-      assert (u_gold.load_pending_q == u_mutant.load_pending_q);
-      assert (u_gold.load_started_q == u_mutant.load_started_q);
-      assert (u_gold.load_fresh_q == u_mutant.load_fresh_q);
-      assert (u_gold.load_timing_lock_q == u_mutant.load_timing_lock_q);
-      assert (u_gold.load_issue_q == u_mutant.load_issue_q);
-      assert (u_gold.load_rsp_q == u_mutant.load_rsp_q);
-      assert (u_gold.load_wait_q == u_mutant.load_wait_q);
-      assert (u_gold.job_active_q == u_mutant.job_active_q);
-      assert (u_gold.capture_run_q == u_mutant.capture_run_q);
-      assert (u_gold.capture_count_q == u_mutant.capture_count_q);
-      assert (u_gold.save_pending_q == u_mutant.save_pending_q);
-      assert (u_gold.save_issue_q == u_mutant.save_issue_q);
-      assert (u_gold.stall_save_q == u_mutant.stall_save_q);
-      assert (u_gold.gear_q == u_mutant.gear_q);
+      assert (gold_frame_valid == mutant_frame_valid);
+      assert (gold_frame_sample == mutant_frame_sample);
+      assert (gold_frame_token == mutant_frame_token);
+      assert (gold_eq_err_valid == mutant_eq_err_valid);
+      assert (gold_eq_err == mutant_eq_err);
+      assert (gold_timing_fb_valid == mutant_timing_fb_valid);
+      assert (gold_timing_fb == mutant_timing_fb);
+      assert (gold_ctx_req_valid == mutant_ctx_req_valid);
+      assert (gold_ctx_req == mutant_ctx_req);
+      assert (gold_engine_saved_valid == mutant_engine_saved_valid);
+      assert (gold_engine_saved_carrier == mutant_engine_saved_carrier);
+      assert (gold_regs_sat == mutant_regs_sat);
     end
   end
 
-  // lemmas: freq_used differs only before the first job load, and a differing word 1 is never saved
+  // lemmas: every register outside nzc_carrier_freq is the same in both copies, except a saved
+  // word 1 that will not be written
   always_comb begin
-    if (started_q) begin
-      assert (u_gold.u_freq.freq_used == u_mutant.u_freq.freq_used ||
-              (u_mutant.u_freq.freq_used && !u_gold.job_active_q && !u_gold.save_pending_q));
-      assert (u_gold.save_word1_q[35:33] == u_mutant.save_word1_q[35:33] || !u_gold.save_pending_q);
+    state_equal = 1'b1;
+    for (int i = 0; i < 6; i++) begin
+      state_equal &= u_gold.ctl_q[i] == u_mutant.ctl_q[i];
     end
+    state_equal &= u_gold.token_q == u_mutant.token_q;
+    state_equal &= u_gold.sample_s1 == u_mutant.sample_s1;
+    state_equal &= u_gold.theta_s1 == u_mutant.theta_s1;
+    state_equal &= u_gold.sample_s2 == u_mutant.sample_s2;
+    state_equal &= u_gold.idx_s2 == u_mutant.idx_s2;
+    state_equal &= u_gold.sample_s3 == u_mutant.sample_s3;
+    state_equal &= u_gold.cos_s3 == u_mutant.cos_s3;
+    state_equal &= u_gold.sin_s3 == u_mutant.sin_s3;
+    state_equal &= u_gold.prod_rc_s4 == u_mutant.prod_rc_s4;
+    state_equal &= u_gold.prod_is_s4 == u_mutant.prod_is_s4;
+    state_equal &= u_gold.prod_ic_s4 == u_mutant.prod_ic_s4;
+    state_equal &= u_gold.prod_rs_s4 == u_mutant.prod_rs_s4;
+    state_equal &= u_gold.sum_re_s5 == u_mutant.sum_re_s5;
+    state_equal &= u_gold.sum_im_s5 == u_mutant.sum_im_s5;
+    state_equal &= u_gold.sat_rot_s6 == u_mutant.sat_rot_s6;
+    state_equal &= u_gold.z_s6 == u_mutant.z_s6;
+    for (int i = 0; i < 12; i++) begin
+      state_equal &= u_gold.u_cordic.valid_q[i] == u_mutant.u_cordic.valid_q[i];
+      state_equal &= u_gold.u_cordic.x_q[i] == u_mutant.u_cordic.x_q[i];
+      state_equal &= u_gold.u_cordic.y_q[i] == u_mutant.u_cordic.y_q[i];
+      state_equal &= u_gold.u_cordic.angle_q[i] == u_mutant.u_cordic.angle_q[i];
+    end
+    state_equal &= u_gold.sym_s19 == u_mutant.sym_s19;
+    state_equal &= u_gold.err_s19 == u_mutant.err_s19;
+    state_equal &= u_gold.freq_s19 == u_mutant.freq_s19;
+    state_equal &= u_gold.good_s19 == u_mutant.good_s19;
+    state_equal &= u_gold.sym_s20 == u_mutant.sym_s20;
+    state_equal &= u_gold.dp_s20 == u_mutant.dp_s20;
+    state_equal &= u_gold.di_s20 == u_mutant.di_s20;
+    state_equal &= u_gold.df_s20 == u_mutant.df_s20;
+    state_equal &= u_gold.fb_valid_s1 == u_mutant.fb_valid_s1;
+    state_equal &= u_gold.fb_rotation_s1 == u_mutant.fb_rotation_s1;
+    state_equal &= u_gold.pilot_term_s1 == u_mutant.pilot_term_s1;
+    state_equal &= u_gold.corr_inc_s21 == u_mutant.corr_inc_s21;
+    state_equal &= u_gold.nu_inc_s21 == u_mutant.nu_inc_s21;
+    state_equal &= u_gold.cfg_q == u_mutant.cfg_q;
+    state_equal &= u_gold.theta_main_q == u_mutant.theta_main_q;
+    state_equal &= u_gold.theta_corr_q == u_mutant.theta_corr_q;
+    state_equal &= u_gold.nu_q == u_mutant.nu_q;
+    state_equal &= u_gold.phi_prev_q == u_mutant.phi_prev_q;
+    state_equal &= u_gold.prev_valid_q == u_mutant.prev_valid_q;
+    state_equal &= u_gold.score_q == u_mutant.score_q;
+    state_equal &= u_gold.lock_q == u_mutant.lock_q;
+    state_equal &= u_gold.gear_q == u_mutant.gear_q;
+    state_equal &= u_gold.u_drop.sym_index_q == u_mutant.u_drop.sym_index_q;
+    state_equal &= u_gold.u_drop.count_q == u_mutant.u_drop.count_q;
+    state_equal &= u_gold.u_drop.low_q == u_mutant.u_drop.low_q;
+    state_equal &= u_gold.u_drop.drop_pulse == u_mutant.u_drop.drop_pulse;
+    state_equal &= u_gold.capture_run_q == u_mutant.capture_run_q;
+    state_equal &= u_gold.capture_count_q == u_mutant.capture_count_q;
+    state_equal &= u_gold.close_run_q == u_mutant.close_run_q;
+    state_equal &= u_gold.close_count_q == u_mutant.close_count_q;
+    state_equal &= u_gold.close_carrier_q == u_mutant.close_carrier_q;
+    state_equal &= u_gold.close_report_q == u_mutant.close_report_q;
+    state_equal &= u_gold.load_pending_q == u_mutant.load_pending_q;
+    state_equal &= u_gold.load_started_q == u_mutant.load_started_q;
+    state_equal &= u_gold.load_carrier_q == u_mutant.load_carrier_q;
+    state_equal &= u_gold.load_fresh_q == u_mutant.load_fresh_q;
+    state_equal &= u_gold.load_timing_lock_q == u_mutant.load_timing_lock_q;
+    state_equal &= u_gold.load_mod_q == u_mutant.load_mod_q;
+    state_equal &= u_gold.load_issue_q == u_mutant.load_issue_q;
+    state_equal &= u_gold.load_rsp_q == u_mutant.load_rsp_q;
+    state_equal &= u_gold.load_wait_q == u_mutant.load_wait_q;
+    state_equal &= u_gold.job_active_q == u_mutant.job_active_q;
+    state_equal &= u_gold.job_carrier_q == u_mutant.job_carrier_q;
+    state_equal &= u_gold.job_timing_lock_q == u_mutant.job_timing_lock_q;
+    state_equal &= u_gold.job_fresh_q == u_mutant.job_fresh_q;
+    state_equal &= u_gold.mod_q == u_mutant.mod_q;
+    state_equal &= u_gold.save_pending_q == u_mutant.save_pending_q;
+    state_equal &= u_gold.save_carrier_q == u_mutant.save_carrier_q;
+    state_equal &= u_gold.save_issue_q == u_mutant.save_issue_q;
+    state_equal &= u_gold.save_word0_q == u_mutant.save_word0_q;
+    state_equal &= u_gold.save_word2_q == u_mutant.save_word2_q;
+    state_equal &= u_gold.stall_save_q == u_mutant.stall_save_q;
+    state_equal &= gold_engine_saved_valid == mutant_engine_saved_valid;
+    state_equal &= gold_engine_saved_carrier == mutant_engine_saved_carrier;
+    state_equal &= gold_regs_sat == mutant_regs_sat;
+  end
+
+  always_comb begin
+    dd_state_equal = 1'b1;
+    dd_state_equal &= u_gold.g_dd.u_dd.rot_valid_q == u_mutant.g_dd.u_dd.rot_valid_q;
+    dd_state_equal &= u_gold.g_dd.u_dd.cos_s4 == u_mutant.g_dd.u_dd.cos_s4;
+    dd_state_equal &= u_gold.g_dd.u_dd.sin_s4 == u_mutant.g_dd.u_dd.sin_s4;
+    dd_state_equal &= u_gold.g_dd.u_dd.cos_s5 == u_mutant.g_dd.u_dd.cos_s5;
+    dd_state_equal &= u_gold.g_dd.u_dd.sin_s5 == u_mutant.g_dd.u_dd.sin_s5;
+    dd_state_equal &= u_gold.g_dd.u_dd.cos_s6 == u_mutant.g_dd.u_dd.cos_s6;
+    dd_state_equal &= u_gold.g_dd.u_dd.sin_s6 == u_mutant.g_dd.u_dd.sin_s6;
+    dd_state_equal &= u_gold.g_dd.u_dd.ref_diag_q == u_mutant.g_dd.u_dd.ref_diag_q;
+    dd_state_equal &= u_gold.g_dd.u_dd.valid_s7 == u_mutant.g_dd.u_dd.valid_s7;
+    dd_state_equal &= u_gold.g_dd.u_dd.oqpsk_s7 == u_mutant.g_dd.u_dd.oqpsk_s7;
+    dd_state_equal &= u_gold.g_dd.u_dd.odd_s7 == u_mutant.g_dd.u_dd.odd_s7;
+    dd_state_equal &= u_gold.g_dd.u_dd.z_s7 == u_mutant.g_dd.u_dd.z_s7;
+    dd_state_equal &= u_gold.g_dd.u_dd.cos_s7 == u_mutant.g_dd.u_dd.cos_s7;
+    dd_state_equal &= u_gold.g_dd.u_dd.sin_s7 == u_mutant.g_dd.u_dd.sin_s7;
+    dd_state_equal &= u_gold.g_dd.u_dd.abs_re_s7 == u_mutant.g_dd.u_dd.abs_re_s7;
+    dd_state_equal &= u_gold.g_dd.u_dd.abs_im_s7 == u_mutant.g_dd.u_dd.abs_im_s7;
+    dd_state_equal &= u_gold.g_dd.u_dd.tan_re_s7 == u_mutant.g_dd.u_dd.tan_re_s7;
+    dd_state_equal &= u_gold.g_dd.u_dd.tan_im_s7 == u_mutant.g_dd.u_dd.tan_im_s7;
+    dd_state_equal &= u_gold.g_dd.u_dd.valid_s8 == u_mutant.g_dd.u_dd.valid_s8;
+    dd_state_equal &= u_gold.g_dd.u_dd.valid_s9 == u_mutant.g_dd.u_dd.valid_s9;
+    dd_state_equal &= u_gold.g_dd.u_dd.valid_s10 == u_mutant.g_dd.u_dd.valid_s10;
+    dd_state_equal &= u_gold.g_dd.u_dd.valid_s11 == u_mutant.g_dd.u_dd.valid_s11;
+    dd_state_equal &= u_gold.g_dd.u_dd.err_re_s8 == u_mutant.g_dd.u_dd.err_re_s8;
+    dd_state_equal &= u_gold.g_dd.u_dd.err_im_s8 == u_mutant.g_dd.u_dd.err_im_s8;
+    dd_state_equal &= u_gold.g_dd.u_dd.cos_s8 == u_mutant.g_dd.u_dd.cos_s8;
+    dd_state_equal &= u_gold.g_dd.u_dd.sin_s8 == u_mutant.g_dd.u_dd.sin_s8;
+    dd_state_equal &= u_gold.g_dd.u_dd.prod_rc_s9 == u_mutant.g_dd.u_dd.prod_rc_s9;
+    dd_state_equal &= u_gold.g_dd.u_dd.prod_is_s9 == u_mutant.g_dd.u_dd.prod_is_s9;
+    dd_state_equal &= u_gold.g_dd.u_dd.prod_ic_s9 == u_mutant.g_dd.u_dd.prod_ic_s9;
+    dd_state_equal &= u_gold.g_dd.u_dd.prod_rs_s9 == u_mutant.g_dd.u_dd.prod_rs_s9;
+    dd_state_equal &= u_gold.g_dd.u_dd.sum_re_s10 == u_mutant.g_dd.u_dd.sum_re_s10;
+    dd_state_equal &= u_gold.g_dd.u_dd.sum_im_s10 == u_mutant.g_dd.u_dd.sum_im_s10;
+    dd_state_equal &= u_gold.g_dd.u_dd.err_s11 == u_mutant.g_dd.u_dd.err_s11;
+    dd_state_equal &= u_gold.g_dd.u_dd.err_sat == u_mutant.g_dd.u_dd.err_sat;
+    dd_state_equal &= gold_eq_err_valid == mutant_eq_err_valid;
+    dd_state_equal &= gold_eq_err == mutant_eq_err;
+  end
+
+  always_comb begin
+    oqpsk_state_equal = 1'b1;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.hist1_q == u_mutant.g_oqpsk.u_oqpsk.hist1_q;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.hist2_q == u_mutant.g_oqpsk.u_oqpsk.hist2_q;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.hist3_q == u_mutant.g_oqpsk.u_oqpsk.hist3_q;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.hist4_re_q == u_mutant.g_oqpsk.u_oqpsk.hist4_re_q;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.position_q == u_mutant.g_oqpsk.u_oqpsk.position_q;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.swap_q == u_mutant.g_oqpsk.u_oqpsk.swap_q;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.swap_target_q == u_mutant.g_oqpsk.u_oqpsk.swap_target_q;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.swap_pending_q == u_mutant.g_oqpsk.u_oqpsk.swap_pending_q;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.half_pending_q == u_mutant.g_oqpsk.u_oqpsk.half_pending_q;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.detect_s6 == u_mutant.g_oqpsk.u_oqpsk.detect_s6;
+    for (int i = 0; i < 12; i++) begin
+      oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.u_detect_cordic.valid_q[i]
+          == u_mutant.g_oqpsk.u_oqpsk.u_detect_cordic.valid_q[i];
+      oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.u_detect_cordic.x_q[i]
+          == u_mutant.g_oqpsk.u_oqpsk.u_detect_cordic.x_q[i];
+      oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.u_detect_cordic.y_q[i]
+          == u_mutant.g_oqpsk.u_oqpsk.u_detect_cordic.y_q[i];
+      oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.u_detect_cordic.angle_q[i]
+          == u_mutant.g_oqpsk.u_oqpsk.u_detect_cordic.angle_q[i];
+    end
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.valid_s7 == u_mutant.g_oqpsk.u_oqpsk.valid_s7;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.valid_s8 == u_mutant.g_oqpsk.u_oqpsk.valid_s8;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.valid_s9 == u_mutant.g_oqpsk.u_oqpsk.valid_s9;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.diff_i_s7 == u_mutant.g_oqpsk.u_oqpsk.diff_i_s7;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.diff_q_s7 == u_mutant.g_oqpsk.u_oqpsk.diff_q_s7;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.mid_i_s7 == u_mutant.g_oqpsk.u_oqpsk.mid_i_s7;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.mid_q_s7 == u_mutant.g_oqpsk.u_oqpsk.mid_q_s7;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.metric_s7 == u_mutant.g_oqpsk.u_oqpsk.metric_s7;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.prod_i_s8 == u_mutant.g_oqpsk.u_oqpsk.prod_i_s8;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.prod_q_s8 == u_mutant.g_oqpsk.u_oqpsk.prod_q_s8;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.metric_s8 == u_mutant.g_oqpsk.u_oqpsk.metric_s8;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.fb_s9 == u_mutant.g_oqpsk.u_oqpsk.fb_s9;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.err_sat == u_mutant.g_oqpsk.u_oqpsk.err_sat;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.fb_valid_q == u_mutant.g_oqpsk.u_oqpsk.fb_valid_q;
+    for (int i = 0; i < 5; i++) begin
+      oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.fb_q[i] == u_mutant.g_oqpsk.u_oqpsk.fb_q[i];
+    end
+  end
+
+  // lemmas: nzc_carrier_freq is the same in both copies except freq_used
+  always_comb begin
+    freq_state_equal = 1'b1;
+    freq_state_equal &= u_gold.u_freq.count_q == u_mutant.u_freq.count_q;
+    for (int i = 0; i < 8; i++) begin
+      freq_state_equal &= u_gold.u_freq.hist_q[i] == u_mutant.u_freq.hist_q[i];
+    end
+    freq_state_equal &= u_gold.u_freq.use_s1 == u_mutant.u_freq.use_s1;
+    freq_state_equal &= u_gold.u_freq.last_s1 == u_mutant.u_freq.last_s1;
+    freq_state_equal &= u_gold.u_freq.lock_s1 == u_mutant.u_freq.lock_s1;
+    freq_state_equal &= u_gold.u_freq.diff_s1 == u_mutant.u_freq.diff_s1;
+    freq_state_equal &= u_gold.u_freq.use_s2 == u_mutant.u_freq.use_s2;
+    freq_state_equal &= u_gold.u_freq.last_s2 == u_mutant.u_freq.last_s2;
+    freq_state_equal &= u_gold.u_freq.lock_s2 == u_mutant.u_freq.lock_s2;
+    freq_state_equal &= u_gold.u_freq.idx_s2 == u_mutant.u_freq.idx_s2;
+    freq_state_equal &= u_gold.u_freq.use_s3 == u_mutant.u_freq.use_s3;
+    freq_state_equal &= u_gold.u_freq.last_s3 == u_mutant.u_freq.last_s3;
+    freq_state_equal &= u_gold.u_freq.lock_s3 == u_mutant.u_freq.lock_s3;
+    freq_state_equal &= u_gold.u_freq.cos_s3 == u_mutant.u_freq.cos_s3;
+    freq_state_equal &= u_gold.u_freq.sin_s3 == u_mutant.u_freq.sin_s3;
+    freq_state_equal &= u_gold.u_freq.sum_re_q == u_mutant.u_freq.sum_re_q;
+    freq_state_equal &= u_gold.u_freq.sum_im_q == u_mutant.u_freq.sum_im_q;
+    freq_state_equal &= u_gold.u_freq.last_s4 == u_mutant.u_freq.last_s4;
+    freq_state_equal &= u_gold.u_freq.lock_s4 == u_mutant.u_freq.lock_s4;
+    for (int i = 0; i < 12; i++) begin
+      freq_state_equal &= u_gold.u_freq.u_cordic.valid_q[i] == u_mutant.u_freq.u_cordic.valid_q[i];
+      freq_state_equal &= u_gold.u_freq.u_cordic.x_q[i] == u_mutant.u_freq.u_cordic.x_q[i];
+      freq_state_equal &= u_gold.u_freq.u_cordic.y_q[i] == u_mutant.u_freq.u_cordic.y_q[i];
+      freq_state_equal &= u_gold.u_freq.u_cordic.angle_q[i] == u_mutant.u_freq.u_cordic.angle_q[i];
+    end
+    freq_state_equal &= u_gold.u_freq.estimate_s5 == u_mutant.u_freq.estimate_s5;
+    freq_state_equal &= u_gold.u_freq.estimate_s6 == u_mutant.u_freq.estimate_s6;
+    freq_state_equal &= u_gold.u_freq.square_re_s5 == u_mutant.u_freq.square_re_s5;
+    freq_state_equal &= u_gold.u_freq.square_im_s5 == u_mutant.u_freq.square_im_s5;
+    freq_state_equal &= u_gold.u_freq.power_s6 == u_mutant.u_freq.power_s6;
+    freq_state_equal &= u_gold.u_freq.freq_valid == u_mutant.u_freq.freq_valid;
+    freq_state_equal &= u_gold.u_freq.freq_value == u_mutant.u_freq.freq_value;
+  end
+
+  always_comb begin
+    assert (state_equal);
+    assert (dd_state_equal);
+    assert (oqpsk_state_equal);
+    assert (freq_state_equal);
+  end
+
+  // lemmas: before the first load the configuration is the reset one, the block estimate is off and
+  // its pipeline is empty, so freq_used is read by nothing
+  always_comb begin
+    if (!loaded_q) begin
+      assert (u_gold.load_wait_q == '0);
+      assert (!u_gold.cfg_q.blk_en);
+      assert (!u_gold.u_freq.estimate_s5 && !u_gold.u_freq.estimate_s6);
+      for (int i = 0; i < 12; i++) begin
+        assert (!u_gold.u_freq.u_cordic.valid_q[i]);
+      end
+      assert (!u_gold.job_active_q);
+      assert (!u_gold.save_pending_q);
+    end
+  end
+
+  // lemmas: after it freq_used is the same, and saved word 1 differs only while no save is pending
+  always_comb begin
+    assert (!loaded_q || u_gold.u_freq.freq_used == u_mutant.u_freq.freq_used);
+    assert (!u_gold.save_pending_q || u_gold.save_word1_q == u_mutant.save_word1_q);
   end
 
 endmodule

@@ -191,7 +191,7 @@ not listed here were not measured yet (see the known issues).
 | one symbol engine of the default build (equalizer and OQPSK) | 666,042 cells, 83,325 um², worst slack +205 ps (nzc_frame) | `make -C syn synth NZC_UNIT=engine` |
 | the full-size block in the default build, summed unit by unit (16 tuners, 2 engines) | 2,974,297 cells, 526,158 um² with macros, worst slack +11 ps (nzc_buf); the flat top was not synthesized | `make synth` |
 | nzc_ingest layout, 16 carriers, without `HOLD_SLACK_MARGIN` | routed with no DRC violation; setup +98 ps (WC), +389 ps (BC); hold +50 ps (WC), -2 ps (BC) | `make -C syn route NZC_UNIT=ingest` |
-| mutants (34 one-line faults in `dv/mutants/table.tsv`) | 28 killed by their tests (30 by `dv/unit/frame:uw_detect_qpsk_seed2`, a run on another seed), 2 waived as equivalent with reasons (8, 16), 3 surviving and proved equivalent (3 and 14 by miters with lemmas, 34 by eqy), 1 surviving and not proved (26, known issue) | `make mutants` |
+| mutants (34 one-line faults in `dv/mutants/table.tsv`) | 28 killed by their tests (30 by `dv/unit/frame:uw_detect_qpsk_seed2`, a run on another seed), 2 waived as equivalent with reasons (8, 16), 4 surviving and proved equivalent (3, 14 and 26 by miters with lemmas, 34 by eqy) | `make mutants` |
 
 ## Known issues
 
@@ -261,8 +261,4 @@ Targets not met or not run:
 - CI on two cores was not run. On a clean clone on the 8-core machine `bash .ci/run` took 22 minutes and
   112 minutes of processor time (lint 50 s, test 737 s, coverage 2 s, elab 45 s, formal 130 s, mutants
   351 s), so about an hour is expected on two cores, inside the 120-minute limit.
-- Mutant 26 survives and is not proved (reason in `dv/known_issues.txt`). The miter proof of mutant 26
-  no longer closes since the block estimate's power check made freq_used gate the estimate's output.
-  Mutants 3, 14 and 34 survive their tests and are proved equivalent, the first two by miters with
-  lemmas and 34 by eqy (`doc/verification.rst`, Mutants).
 - The frame-sync proof was written after the first directed tests of nzc_frame, not before them.
