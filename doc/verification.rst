@@ -1296,3 +1296,7 @@ drawn from the run's seed in place of the X (``--x-assign unique``). On seed 1, 
 dv/unit/frame uses, no run of the folder fails on the mutant. ``dv/unit/frame:uw_detect_qpsk_seed2``
 repeats uw_detect_qpsk on seed 2 and kills it, because the saturation count of nzc_frame was 10,908
 against the model's 10,268. The run passes on the design.
+
+Rows 26 and 30 were last run alone (``scripts/nzc_mutants.py run --ids 26`` and ``--ids 30``). Row 26
+survived dv/unit/carrier and its proof passed in 145 s, and row 30 was killed. ``make mutants`` was not
+repeated after these changes.
