@@ -1200,14 +1200,21 @@ scheduler proofs two at a time, and took 286 s of processor time together:
    * - nzc_frame_prove
      - proved, unbounded (abc pdr)
      - 5 s
-   * - nzc_sched
+   * - nzc_sched_bmc
      - bounded, depth 30
-     - 44 s
-   * - nzc_sched_live
+     - 30 s
+   * - nzc_sched_own
+     - proved by k-induction, depth 3
+     - 2 s
+   * - nzc_sched_live_bmc
      - bounded, depth 40
-     - 192 s
+     - 72 s
+   * - nzc_sched_live_wait
+     - proved by k-induction, depth 30
+     - 68 s
 
-Every depth is the one the README states. The BMC task of nzc_frame checks the same
+The four scheduler tasks were timed later, one at a time (``scripts/nzc_formal.py --jobs 1``), after the
+induction tasks and their lemmas were added. Every depth is the one the README states. The BMC task of nzc_frame checks the same
 properties as its PDR task, which proves them without a bound. An earlier run at a load average of 40 to 50
 took 52 minutes, and nzc_frame_bmc timed out there at step 25 of 26.
 

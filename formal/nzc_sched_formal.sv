@@ -250,17 +250,110 @@ module nzc_sched_formal
         // every ready job is granted within the bound
         assert (wait_q[carrier] <= 8'(WAIT_LIMIT));
 `endif
-        // grants follow data age
+`ifndef NZC_FORMAL_INDUCTION
+        // grants follow data age, left to the bounded tasks because the lemmas below do not make it
+        // inductive
         for (int unsigned other = 0; other < CARRIERS; other++) begin
           if (other != carrier && grant_hit[carrier] && eligible_run_q[other] >= 4'(PIPE)) begin
             assert ($signed(KEY_W'(age_in[carrier] - age_in[other])) < 0 ||
                     (age_in[carrier] == age_in[other] && carrier < other));
           end
         end
+`endif
       end
       for (int unsigned engine = 0; engine < ENGINES; engine++) begin
         if (grant_valid && grant.engine == NZC_ENGINE_W'(engine)) begin
           assert (!engine_queued_q[engine] && room_ok_q[engine]);
+        end
+      end
+    end
+  end
+
+  // lemmas: the queued job of the scheduler and of the engine model
+  always_comb begin
+    if (rst_n) begin
+      for (int unsigned engine = 0; engine < ENGINES; engine++) begin
+        assert (u_dut.queued_q[engine] ==
+                (queued_q[engine] || (grant_valid && grant.engine == NZC_ENGINE_W'(engine))));
+        assert (!(queued_q[engine] && grant_valid && grant.engine == NZC_ENGINE_W'(engine)));
+        assert (engine_queued_q[engine] == queued_q[engine]);
+      end
+    end
+  end
+
+  // lemmas: a job lasts longer than its release delay, so a release is never overwritten
+  always_comb begin
+    if (rst_n) begin
+      for (int unsigned engine = 0; engine < ENGINES; engine++) begin
+        assert (!running_q[engine] || (count_q[engine] >= 4'd1 && count_q[engine] <= 4'(SLOT)));
+        assert (release_count_q[engine] <= 2'(RELEASE_DELAY));
+        assert (release_count_q[engine] != 2'(RELEASE_DELAY) || !running_q[engine]);
+        assert (release_count_q[engine] != 2'd1 || !running_q[engine] || count_q[engine] == 4'(SLOT));
+      end
+    end
+  end
+
+  // lemmas: an engine owns exactly the carriers of its grant in flight, queued, running and
+  // releasing jobs, and these are different carriers
+  always_comb begin
+    if (rst_n) begin
+      for (int unsigned engine = 0; engine < ENGINES; engine++) begin
+        assert (!queued_q[engine] || queued_carrier_q[engine] < NZC_CARRIER_W'(CARRIERS));
+        assert (!running_q[engine] || running_carrier_q[engine] < NZC_CARRIER_W'(CARRIERS));
+        assert (release_count_q[engine] == '0 || release_carrier_q[engine] < NZC_CARRIER_W'(CARRIERS));
+        assert (!queued_q[engine] || u_dut.own_q[engine][queued_carrier_q[engine]]);
+        assert (!running_q[engine] || u_dut.own_q[engine][running_carrier_q[engine]]);
+        assert (release_count_q[engine] == '0 || u_dut.own_q[engine][release_carrier_q[engine]]);
+        assert (!(queued_q[engine] && running_q[engine])
+                || queued_carrier_q[engine] != running_carrier_q[engine]);
+        assert (!(queued_q[engine] && release_count_q[engine] != '0)
+                || queued_carrier_q[engine] != release_carrier_q[engine]);
+        assert (!(running_q[engine] && release_count_q[engine] != '0)
+                || running_carrier_q[engine] != release_carrier_q[engine]);
+        if (grant_valid && grant.engine == NZC_ENGINE_W'(engine)) begin
+          assert (!running_q[engine] || grant.carrier != running_carrier_q[engine]);
+          assert (release_count_q[engine] == '0 || grant.carrier != release_carrier_q[engine]);
+        end
+        for (int unsigned carrier = 0; carrier < CARRIERS; carrier++) begin
+          if (u_dut.own_q[engine][carrier]) begin
+            assert ((queued_q[engine] && queued_carrier_q[engine] == NZC_CARRIER_W'(carrier))
+                    || (running_q[engine] && running_carrier_q[engine] == NZC_CARRIER_W'(carrier))
+                    || (release_count_q[engine] != '0
+                        && release_carrier_q[engine] == NZC_CARRIER_W'(carrier))
+                    || (grant_valid && grant.engine == NZC_ENGINE_W'(engine) && grant_hit[carrier]));
+          end
+        end
+      end
+      if (grant_valid) begin
+        assert (grant.carrier < NZC_CARRIER_W'(CARRIERS));
+        assert (u_dut.own_q[grant.engine][grant.carrier]);
+      end
+    end
+  end
+
+  // lemmas: the owner tracker follows the scheduler's ownership one cycle after the grant
+  always_comb begin
+    if (rst_n) begin
+      for (int unsigned carrier = 0; carrier < CARRIERS; carrier++) begin
+        for (int unsigned engine = 1; engine < ENGINES; engine++) begin
+          for (int unsigned other = 0; other < engine; other++) begin
+            assert (!(u_dut.own_q[engine][carrier] && u_dut.own_q[other][carrier]));
+          end
+        end
+        assert (owner_valid_q[carrier] == (u_dut.owned[carrier] && !grant_hit[carrier]));
+        assert (!owner_valid_q[carrier] || u_dut.own_q[owner_q[carrier]][carrier]);
+        assert (!grant_hit[carrier] || (ready_q[carrier] && !granted_q[carrier]));
+      end
+    end
+  end
+
+  // lemmas: a waiting carrier's key grows by two a cycle from at most MAX_LAG, so it never wraps
+  // within the wait bound
+  always_comb begin
+    if (rst_n) begin
+      for (int unsigned carrier = 0; carrier < CARRIERS; carrier++) begin
+        if (ready[carrier]) begin
+          assert (10'(KEY_W'(now - age_in[carrier])) <= 10'(MAX_LAG) + 10'(wait_q[carrier]) * 10'd2);
         end
       end
     end

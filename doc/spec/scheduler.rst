@@ -186,18 +186,38 @@ ready rises.
      - properties
      - engine
      - depth
-   * - ``nzc_sched``
+   * - ``nzc_sched`` (bmc)
      - a grant names a carrier no engine owns, and a ready one; an engine is granted only with no queued job
        and with room and store ready in the decision cycle; a grant never passes over a carrier that was
        eligible through the whole grant pipeline with an older data age (or the same age and a lower index)
      - abc bmc3
      - 30
-   * - ``nzc_sched_live``
+   * - ``nzc_sched`` (own)
+     - the first two properties of the bmc task, without a bound
+     - smtbmc, k-induction
+     - 3
+   * - ``nzc_sched_live`` (bmc)
      - with room and store ready held high, every ready job is granted within 26 cycles (three slots of 6
        cycles plus 8 cycles of pipeline, start and release latency); with a limit of 12 a counterexample
        appears at step 16, so the assumptions leave room for long waits
      - abc bmc3
      - 40
+   * - ``nzc_sched_live`` (wait)
+     - the wait bound of the bmc task and the first two properties of ``nzc_sched``, without a bound
+     - smtbmc, k-induction
+     - 30
+
+The induction tasks rest on these lemmas in the harness:
+
+- the queued flags of the scheduler and of the engine model agree
+- each engine owns exactly the carriers of its grant in flight and of its queued, running and releasing
+  jobs, and these are different carriers
+- no carrier is owned by two engines
+- the owner tracker of the harness follows the scheduler one cycle after the grant
+- a job lasts longer than its release delay, so a release is never overwritten
+- a waiting carrier's key is at most 8 plus twice its wait, so it does not wrap within the bound
+
+The data-age order is not inductive with these lemmas and stays bounded.
 
 Each property is also a concurrent assertion in the scheduler's checker module, which the unit tests run.
 There the bounded wait uses the bound above plus 256 cycles and does not count cycles in which an engine

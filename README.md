@@ -185,7 +185,7 @@ not listed here were not measured yet (see the known issues).
 | RTL coverage over the unit runs and the top-level runs built with coverage (rtl/ without the checkers and memory models) | lines 98.3% (3,067 of 3,119), branches 97.9% (2,004 of 2,048), target 90% each; all 44 cover points of the test plan hit | `make test COVERAGE=1`, then `make coverage` |
 | DMA ring pointers never overtake, each record written once and in slot order (2 carriers, 4 slots) | proved by k-induction at depth 4 | `make formal` (`formal/nzc_dma_ring.sby`) |
 | frame-sync progress | proved (PDR), and bounded to depth 26 | `make formal` (`formal/nzc_frame.sby`) |
-| scheduler ownership, grant conditions and data-age order; every ready job granted within 26 cycles (4 carriers, reduced model) | bounded to depth 30 and 40 | `make formal` (`formal/nzc_sched.sby`, `nzc_sched_live.sby`) |
+| scheduler ownership, grant conditions and data-age order; every ready job granted within 26 cycles (4 carriers, reduced model) | ownership and grant conditions proved (k-induction, depth 3), the 26-cycle wait proved (k-induction, depth 30); data-age order bounded to depth 30 and 40 | `make formal` (`formal/nzc_sched.sby`, `nzc_sched_live.sby`) |
 | unit synthesis at the slow corner, 2,222 ps | ingest +226 ps, sched +244 ps, tuner +334 ps, dma +15 ps, ctx +433 ps, regs +238 ps, buf +11 ps; with the equalizer ctx +436 ps, regs +334 ps (`doc/implementation.rst`) | `make -C syn synth NZC_UNIT=...` |
 | one tuner | 79,254 cells, 10,992 um² with 7 fakeregfile_32x46 (halfband lines in flops and a FIR product set for each rail 108,210 cells, 14,821 um²) | `make -C syn synth NZC_UNIT=tuner` |
 | one symbol engine of the default build (equalizer and OQPSK) | 666,042 cells, 83,325 um², worst slack +205 ps (nzc_frame) | `make -C syn synth NZC_UNIT=engine` |
@@ -256,8 +256,9 @@ Targets not met or not run:
   slack at the fast corner, and the run with a 20 ps hold margin stops in clock tree synthesis, where
   hold repair reaches the resizer's buffer limit. No other unit has a layout. The gate-level test and
   the Icarus run from X were not run.
-- The scheduler proofs are bounded (depths 30 and 40) on a reduced model of 4 carriers; the wait bound of
-  the specification (5,184 cycles for 16 carriers) is checked by a simulation assertion only.
+- The scheduler proofs run on a reduced model of 4 carriers, and its data-age order is bounded (depths
+  30 and 40). The wait bound of the specification (5,184 cycles for 16 carriers) is checked by a
+  simulation assertion only.
 - CI on two cores was not run. On a clean clone on the 8-core machine `bash .ci/run` took 22 minutes and
   112 minutes of processor time (lint 50 s, test 737 s, coverage 2 s, elab 45 s, formal 130 s, mutants
   351 s), so about an hour is expected on two cores, inside the 120-minute limit.
