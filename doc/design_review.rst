@@ -66,7 +66,7 @@ the cases S1 to S6. Test names are ``dv/<unit|top>/<dir>:<run>`` entries of ``ma
      - high
      - Loss of signal is detected in each tuner from its output power over at most 128 symbols,
        independently of grants.
-     - ``dv/unit/tuner:los`` and ``dv/unit/tuner:los_neighbours`` (report latency in symbols); the full-load measurement at 50 Msym/s is not run yet
+     - ``dv/unit/tuner:los`` and ``dv/unit/tuner:los_neighbours`` (report latency in symbols); ``dv/top/load:events`` (a 50 Msym/s carrier fades out for 3,000 cycles under full load and must be reported within 512 symbols) and ``dv/top/load:los_slow`` (250 ksym/s)
    * - R8
      - Seven carriers at 50 Msym/s and nine at 1.111 Msym/s. Granting the oldest eligible carrier first
        delays carrier 6 a little at every burst of slow jobs until its buffer overflows, with no overrun
@@ -182,7 +182,7 @@ signal, and reported the five cases below. Each was fixed in the plan before the
      - high
      - The OQPSK timing lock metric is formed in nzc_carrier from the derotated rails at their own instants
        and returned on the timing-error path.
-     - ``dv/unit/timing:oqpsk_sps4_slow``, ``oqpsk_sps2_fast`` (40 jobs each)
+     - ``dv/unit/timing:oqpsk_sps4_slow``, ``oqpsk_sps2_fast`` (80 jobs each, 20,480 symbols, at 14 dB: no loss of timing lock once it is reached); ``dv/top/system:oqpsk_fade`` (a real loss of timing on OQPSK after a fade is reported and flagged; the run fails its reacquisition limit and is a known issue)
    * - E5
      - A divergence at payload symbol 1,016 crosses the threshold at symbol 1,059, after the frame's record
        was released at 1,056, so the frame goes out unflagged.
