@@ -251,8 +251,9 @@ module nzc_sched_formal
         assert (wait_q[carrier] <= 8'(WAIT_LIMIT));
 `endif
 `ifndef NZC_FORMAL_INDUCTION
-        // grants follow data age, left to the bounded tasks because the lemmas below do not make it
-        // inductive
+        // grants follow data age
+        // The induction tasks leave this out. It needs the wait bound to keep keys from wrapping, and
+        // with it the proof takes about 20 minutes.
         for (int unsigned other = 0; other < CARRIERS; other++) begin
           if (other != carrier && grant_hit[carrier] && eligible_run_q[other] >= 4'(PIPE)) begin
             assert ($signed(KEY_W'(age_in[carrier] - age_in[other])) < 0 ||

@@ -217,7 +217,11 @@ The induction tasks rest on these lemmas in the harness:
 - a job lasts longer than its release delay, so a release is never overwritten
 - a waiting carrier's key is at most 8 plus twice its wait, so it does not wrap within the bound
 
-The data-age order is not inductive with these lemmas and stays bounded.
+When an engine may refuse jobs, a wait has no bound and an 8-bit key of the harness can wrap, so the
+data-age order is not inductive with these lemmas there. With room and store ready held high it is
+inductive, and the wait task with the order included passed at depth 30 when run by hand (sby with yices,
+induction step 4 minutes, base case 18 minutes). That is too long for ``make formal``, so the wait task
+leaves the order to the two bounded tasks.
 
 Each property is also a concurrent assertion in the scheduler's checker module, which the unit tests run.
 There the bounded wait uses the bound above plus 256 cycles and does not count cycles in which an engine
