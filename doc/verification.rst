@@ -1262,14 +1262,21 @@ scheduler proofs two at a time, and took 286 s of processor time together:
    * - nzc_frame_prove
      - proved, unbounded (abc pdr)
      - 5 s
-   * - nzc_sched
+   * - nzc_sched_bmc
      - bounded, depth 30
-     - 44 s
-   * - nzc_sched_live
+     - 30 s
+   * - nzc_sched_own
+     - proved by k-induction, depth 3
+     - 2 s
+   * - nzc_sched_live_bmc
      - bounded, depth 40
-     - 192 s
+     - 72 s
+   * - nzc_sched_live_wait
+     - proved by k-induction, depth 30
+     - 68 s
 
-Every depth is the one the README states. The BMC task of nzc_frame checks the same
+The four scheduler tasks were timed later, one at a time (``scripts/nzc_formal.py --jobs 1``), after the
+induction tasks and their lemmas were added. Every depth is the one the README states. The BMC task of nzc_frame checks the same
 properties as its PDR task, which proves them without a bound. An earlier run at a load average of 40 to 50
 took 52 minutes, and nzc_frame_bmc timed out there at step 25 of 26.
 
@@ -1297,16 +1304,17 @@ The proof holds a miter of the unit and its mutated copy (``formal/nzc_<unit>_m<
 reset with the same free inputs. Registers that reset does not set start alike in both copies, as two
 copies of one netlist would.
 
-eqy does not fit these mutants: it assumes the matched signals equal and starts the registers of the
-mutated design from any state, while each of them differs only before the first job load or only while an
-output is not valid. A plain miter with ``abc pdr`` reached no result within 1,800 s on nzc_tuner. The
-proofs are therefore k-induction (``smtbmc``) strengthened by lemmas in the miter. The lemmas state
-that every register outside the fan-out of the mutated register is equal in both copies and bound the
-difference inside it. The assertions compare the outputs in that fan-out while their valid signal is
-high. Outputs outside it are equal by construction, and a signal of the unit that the mutated register
-does not reach may be cut free in both copies and assumed equal, which removes its datapath from the
-proof. A mutant whose difference reaches a valid output fails the base case or the induction, as
-seeded faults in the fan-out showed for rows 3, 14 and 26.
+eqy does not fit these mutants: it assumes the matched signals equal and starts the registers of the mutated
+design from any state, while each of them differs only before the first job load or only while an output is
+not valid. A plain miter with ``abc pdr`` reached no result within 1,800 s on nzc_tuner. The proofs are
+therefore k-induction (``smtbmc``) strengthened by lemmas in the miter. The lemmas state that every register
+outside the fan-out of the mutated register is equal in both copies and bound the difference inside it. The
+assertions compare the outputs in that fan-out while their valid signal is high. Where the fan-out is the
+whole unit (row 26), every output is compared in every cycle and every register but the mutated one is held
+equal. Outputs outside the fan-out are equal by construction, and a signal of the unit that the mutated
+register does not reach may be cut free in both copies and assumed equal, which removes its datapath from
+the proof. A mutant whose difference reaches a valid output fails the base case or the induction, as seeded
+faults in the fan-out showed for rows 3, 14 and 26.
 
 .. list-table::
    :header-rows: 1
@@ -1332,11 +1340,15 @@ seeded faults in the fan-out showed for rows 3, 14 and 26.
        (``write_en``, index, gain and saturation count always, samples while ``write_en`` is high), the
        only way the filter output leaves the unit. ``smtbmc bitwuzla``, about one minute.
    * - 26
-     - proved, k-induction depth 4
-     - ``dv/mutants/m26.sby`` on nzc_carrier. ``freq_used`` differs only before the first job load, and
-       no state word 1 with a different gear is saved. The estimate enable of nzc_carrier_freq, which does
-       not depend on ``freq_used``, is cut free. Compared: the gear field of every saved state word 1, the
-       only output bits that ``gear_next`` reaches.
+     - proved, k-induction depth 1
+     - ``dv/mutants/m26.sby`` on nzc_carrier. ``freq_used`` gates the block estimate into the frequency
+       integrator, so its fan-out is the whole carrier loop. Before the first job load the configuration
+       is the reset one, so the block estimate is off, its pipeline is empty and ``freq_used`` is read by
+       nothing. That load clears ``freq_used`` in both copies. The lemmas hold every other register equal
+       in both copies and a saved state word 1 equal while its save is pending. The sine tables and the
+       arrays are mapped to logic and flops, because a table memory would start from free contents in the
+       induction step. Nothing is cut. Compared: every output of nzc_carrier in every cycle.
+       ``smtbmc bitwuzla``, about two minutes.
 
 An eqy proof (``m<id>.eqy``) takes the same placeholders and passes when eqy proves every partition.
 Mutant 34 extends the tap-energy loop of nzc_eq_filter by one pass, which writes ``energy1_q[11]`` one past
@@ -1344,3 +1356,16 @@ the array, so the write is dropped. ``dv/mutants/m34.eqy`` maps the memories of 
 before the comparison, because the default memory pass packs the mutant's extra write into wider words
 and no register would then match by name. ``make mutants-formal`` proved all 187 partitions equivalent
 (in about ten minutes on the loaded machine); ``make mutants`` was not run.
+
+Mutant 30 extends the summing loop of the correlator's stage 4 by one pass, which reads ``part_i_s3[8]``
+and ``part_q_s3[8]`` past the packed arrays. The read is X in the language, so the mutant is not
+equivalent. Yosys folds a sum with an undefined term to an undefined value, and in its netlist of the
+mutant ``ones_i_s4``, ``ones_q_s4`` and the partial counts behind them are gone. Verilator puts a value
+drawn from the run's seed in place of the X (``--x-assign unique``). On seed 1, which every other run of
+dv/unit/frame uses, no run of the folder fails on the mutant. ``dv/unit/frame:uw_detect_qpsk_seed2``
+repeats uw_detect_qpsk on seed 2 and kills it, because the saturation count of nzc_frame was 10,908
+against the model's 10,268. The run passes on the design.
+
+Rows 26 and 30 were last run alone (``scripts/nzc_mutants.py run --ids 26`` and ``--ids 30``). Row 26
+survived dv/unit/carrier and its proof passed in 145 s, and row 30 was killed. ``make mutants`` was not
+repeated after these changes.

@@ -192,13 +192,13 @@ not listed here were not measured yet (see the known issues).
 | RTL coverage over the unit runs and the top-level runs built with coverage (rtl/ without the checkers and memory models) | lines 98.3% (3,067 of 3,119), branches 97.9% (2,004 of 2,048), target 90% each; all 44 cover points of the test plan hit | `make test COVERAGE=1`, then `make coverage` |
 | DMA ring pointers never overtake, each record written once and in slot order (2 carriers, 4 slots) | proved by k-induction at depth 4 | `make formal` (`formal/nzc_dma_ring.sby`) |
 | frame-sync progress | proved (PDR), and bounded to depth 26 | `make formal` (`formal/nzc_frame.sby`) |
-| scheduler ownership, grant conditions and data-age order; every ready job granted within 26 cycles (4 carriers, reduced model) | bounded to depth 30 and 40 | `make formal` (`formal/nzc_sched.sby`, `nzc_sched_live.sby`) |
+| scheduler ownership, grant conditions and data-age order; every ready job granted within 26 cycles (4 carriers, reduced model) | ownership and grant conditions proved (k-induction, depth 3), the 26-cycle wait proved (k-induction, depth 30); data-age order bounded to depth 30 and 40 | `make formal` (`formal/nzc_sched.sby`, `nzc_sched_live.sby`) |
 | unit synthesis at the slow corner, 2,222 ps | ingest +226 ps, sched +244 ps, tuner +334 ps, dma +15 ps, ctx +433 ps, regs +238 ps, buf +11 ps; with the equalizer ctx +436 ps, regs +334 ps (`doc/implementation.rst`) | `make -C syn synth NZC_UNIT=...` |
 | one tuner | 79,254 cells, 10,992 um² with 7 fakeregfile_32x46 (halfband lines in flops and a FIR product set for each rail 108,210 cells, 14,821 um²) | `make -C syn synth NZC_UNIT=tuner` |
 | one symbol engine of the default build (equalizer and OQPSK) | 666,042 cells, 83,325 um², worst slack +205 ps (nzc_frame) | `make -C syn synth NZC_UNIT=engine` |
 | the full-size block in the default build, summed unit by unit (16 tuners, 2 engines) | 2,974,297 cells, 526,158 um² with macros, worst slack +11 ps (nzc_buf); the flat top was not synthesized | `make synth` |
 | nzc_ingest layout, 16 carriers, without `HOLD_SLACK_MARGIN` | routed with no DRC violation; setup +98 ps (WC), +389 ps (BC); hold +50 ps (WC), -2 ps (BC) | `make -C syn route NZC_UNIT=ingest` |
-| mutants (34 one-line faults in `dv/mutants/table.tsv`) | 27 killed by their tests, 2 waived as equivalent with reasons (8, 16), 3 surviving and proved equivalent (3 and 14 by miters with lemmas, 34 by eqy), 2 surviving and not proved (26 and 30, known issues) | `make mutants` |
+| mutants (34 one-line faults in `dv/mutants/table.tsv`) | 28 killed by their tests (30 by `dv/unit/frame:uw_detect_qpsk_seed2`, a run on another seed), 2 waived as equivalent with reasons (8, 16), 4 surviving and proved equivalent (3, 14 and 26 by miters with lemmas, 34 by eqy) | `make mutants` |
 
 ## Known issues
 
@@ -271,14 +271,10 @@ Targets not met or not run:
   50 ps minimum input delay is taken against the ideal clock while the registers see the clock tree
   (`doc/implementation.rst`, Layout). No other unit has a layout. The gate-level test and
   the Icarus run from X were run on the synthesized scheduler only (`make gate`), not on the block.
-- The scheduler proofs are bounded (depths 30 and 40) on a reduced model of 4 carriers; the wait bound of
-  the specification (5,184 cycles for 16 carriers) is checked by a simulation assertion only.
+- The scheduler proofs run on a reduced model of 4 carriers, and its data-age order is bounded (depths
+  30 and 40). The wait bound of the specification (5,184 cycles for 16 carriers) is checked by a
+  simulation assertion only.
 - CI on two cores was not run. On a clean clone on the 8-core machine `bash .ci/run` took 22 minutes and
   112 minutes of processor time (lint 50 s, test 737 s, coverage 2 s, elab 45 s, formal 130 s, mutants
   351 s), so about an hour is expected on two cores, inside the 120-minute limit.
-- Mutants 26 and 30 survive and are not proved (reasons in `dv/known_issues.txt`). Mutant 30, killed
-  before the correlator was re-timed, reads outside an array. The miter proof of mutant 26 no longer
-  closes since the block estimate's power check made freq_used gate the estimate's output. Mutants 3, 14
-  and 34 survive their tests and are proved equivalent, the first two by miters with lemmas and 34 by eqy
-  (`doc/verification.rst`, Mutants).
 - The frame-sync proof was written after the first directed tests of nzc_frame, not before them.
