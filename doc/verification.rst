@@ -1361,11 +1361,14 @@ Mutant 30 extends the summing loop of the correlator's stage 4 by one pass, whic
 and ``part_q_s3[8]`` past the packed arrays. The read is X in the language, so the mutant is not
 equivalent. Yosys folds a sum with an undefined term to an undefined value, and in its netlist of the
 mutant ``ones_i_s4``, ``ones_q_s4`` and the partial counts behind them are gone. Verilator puts a value
-drawn from the run's seed in place of the X (``--x-assign unique``). On seed 1, which every other run of
-dv/unit/frame uses, no run of the folder fails on the mutant. ``dv/unit/frame:uw_detect_qpsk_seed2``
-repeats uw_detect_qpsk on seed 2 and kills it, because the saturation count of nzc_frame was 10,908
-against the model's 10,268. The run passes on the design.
+drawn from the run's seed in place of the X (``--x-assign unique``), and the seed also draws the run's
+stimulus, so whether a run catches the mutant depends on both. On the present correlator
+``dv/unit/frame:uw_detect_qpsk`` (seed 1, the seed of every run in the folder) kills it: the saturation
+count of nzc_frame was 9,507 against the model's 8,607. Repeated by hand on seeds 1 to 10, the same run
+killed the mutant on nine seeds and missed it on seed 2. ``dv/unit/frame:uw_detect_qpsk_seed2``, which
+killed it on an earlier version of the correlator, stays in the suite and passes on the design. The kill
+depends on the value that Verilator gives the X, so a change of the correlator can lose it again.
 
 Rows 26 and 30 were last run alone (``scripts/nzc_mutants.py run --ids 26`` and ``--ids 30``). Row 26
-survived dv/unit/carrier and its proof passed in 145 s, and row 30 was killed. ``make mutants`` was not
+survived dv/unit/carrier and its proof passed in 145 s, and row 30 was killed by uw_detect_qpsk. ``make mutants`` was not
 repeated after these changes.

@@ -198,7 +198,7 @@ not listed here were not measured yet (see the known issues).
 | one symbol engine of the default build (equalizer and OQPSK) | 666,042 cells, 83,325 um², worst slack +205 ps (nzc_frame) | `make -C syn synth NZC_UNIT=engine` |
 | the full-size block in the default build, summed unit by unit (16 tuners, 2 engines) | 2,974,297 cells, 526,158 um² with macros, worst slack +11 ps (nzc_buf); the flat top was not synthesized | `make synth` |
 | nzc_ingest layout, 16 carriers, without `HOLD_SLACK_MARGIN` | routed with no DRC violation; setup +98 ps (WC), +389 ps (BC); hold +50 ps (WC), -2 ps (BC) | `make -C syn route NZC_UNIT=ingest` |
-| mutants (34 one-line faults in `dv/mutants/table.tsv`) | 28 killed by their tests (30 by `dv/unit/frame:uw_detect_qpsk_seed2`, a run on another seed), 2 waived as equivalent with reasons (8, 16), 4 surviving and proved equivalent (3, 14 and 26 by miters with lemmas, 34 by eqy) | `make mutants` |
+| mutants (34 one-line faults in `dv/mutants/table.tsv`) | 28 killed by their tests (30 only through the value Verilator gives an X read, see `doc/verification.rst`), 2 waived as equivalent with reasons (8, 16), 4 surviving and proved equivalent (3, 14 and 26 by miters with lemmas, 34 by eqy) | `make mutants` |
 
 ## Known issues
 
