@@ -80,7 +80,7 @@ the cases S1 to S6. Test names are ``dv/<unit|top>/<dir>:<run>`` entries of ``ma
      - medium
      - The aggregate is the sum of the actual symbol rates, clock offsets included. Occupancy is measured
        over at least 2\ :sup:`24` cycles.
-     - ``dv/unit/sched:occupancy``
+     - ``dv/unit/sched:occupancy``; ``make load-long`` (the review mix at the top level over one 2^24-cycle window: 89.93% for the pair of engines)
    * - R10
      - Two 32-bit adds take 2.2 ns of the 2.222 ns period at the slow corner, so two adds a stage cannot
        close timing.

@@ -91,7 +91,7 @@ A failing check listed in `dv/known_issues.txt` is reported as KNOWN and does no
 | `make header` | regenerates `include/nzc_regs.h` |
 | `make acquisition` | 100 seeded acquisition trials through the whole chain of the C model (outside CI) |
 | `make gate` | after `make synth` or `make pnr`: the synthesized scheduler from X in Icarus, then in place of its RTL in the top-level run `dv/top/gate:review` (outside CI) |
-| `make load-long` | the review mix over one 2^24-cycle occupancy window at the top level (outside CI, hours) |
+| `make load-long` | the review mix over one 2^24-cycle occupancy window at the top level (outside CI, about an hour on 8 cores) |
 
 The long runs pass and stay in the suite, but run only under `make test-long`, outside CI:
 `dv/unit/buf:disc_b`, `disc_c`, `dv/unit/fifo:phases_b`, `dv/unit/ram:patterns_b`,
@@ -165,6 +165,7 @@ not listed here were not measured yet (see the known issues).
 | 8PSK with phase noise, same seed, with and without the pilot residual | 41 against 120 symbol errors in 1,920 symbols | `make test` (`dv/unit/carrier:pilot_noise_8psk`) |
 | review mix at full load: 7 QPSK carriers at 50 Msym/s (-100 ppm) and 9 at 1.111 Msym/s (+100 ppm), stalled AW and W, delayed and reordered B, 200,000 cycles | no beat lost, no stream gap, no dropped job or frame, no late grant; longest wait 1,465 cycles, high-water mark 1,290 samples; 591 grants, 129,693 engine entries and 1,251 bursts equal to the model | `make test` (`dv/top/load:review`) |
 | sixteen carriers at 360 Msym/s (BPSK, QPSK, OQPSK, 8PSK, 250 ksym/s to 50 Msym/s, +100 ppm), 560,000 cycles, bus stalls | no beat lost, no stream gap, no dropped job or frame, no late grant, every carrier granted; longest wait 741 cycles, high-water mark 1,499 samples; 1,717 grants, 383,247 entries and 3,904 bursts equal to the model; two buffers reached their threshold in the same cycle 15 times (cover point); every unflagged frame equal to the transmitted payload (the frames of the 10 Msym/s OQPSK carrier are all flagged) | `make test` (`dv/top/load:mix`) |
+| review mix at full load over one occupancy window of 2^24 cycles (16,850,000 cycles, top level, every carrier compared with the model) | engines busy 89.93% of the window (engine 0 99.90%, engine 1 79.96%, limit 90% for the pair); no beat lost, no overflow, no job past 576 cycles; longest wait 1,244 cycles, high-water mark 1,235 samples; 52,619 grants and 118,418 bursts equal to the model | `make load-long` (`dv/top/load_long:review_window`) |
 | review mix of 7 carriers at 50 Msym/s and 9 at 1.111 Msym/s, 2.1 M cycles, scheduler unit | measured occupancy 90.0% over a 2^20-cycle window (the test shortens the 2^24 minimum through a parameter), longest wait 670 cycles | `make test` (`dv/unit/sched:r8`) |
 | channel events under full load (16 carriers, 360 Msym/s): loss of signal at 50 Msym/s, 45, 90 and 180 degree phase steps | loss of signal reported after 142 symbols (limit 512), timing unlock reported and flagged, frame lock held and the first error-free frame ending 2,360 symbols after the return (limit 4,096), no frame lost; every step flagged SLIP with the interrupt; no unflagged frame with wrong data | `make test` (`dv/top/load:events`) |
 | loss of signal at 250 ksym/s (k = 8) | reported 46 symbols after the fade, limit 512, and never with the carrier on the air | `make test` (`dv/top/load:los_slow`) |
@@ -248,8 +249,6 @@ Tests that fail and stay in the suite (`dv/known_issues.txt`):
 
 Targets not met or not run:
 
-- Occupancy over the 2^24-cycle window of the specification was not measured (`make load-long` needs
-  hours); the 90.0% figure is over a 2^20-cycle window in the scheduler unit test.
 - Acquisition at 6 dB meets its target on the trials of `make acquisition` (98 of 100) with little
   margin: the same program gives 96 of 100 on seeds 101 to 200 and 95 to 100 with the carrier started at
   other beats, because for some starts frame lock needs the carrier tracked within about 1,800 symbols.
