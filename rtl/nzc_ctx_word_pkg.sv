@@ -172,7 +172,8 @@ package nzc_ctx_word_pkg;
   } nzc_carrier_state_phase_t;
 
   typedef struct packed {
-    logic [24:0] reserved1;
+    logic [7:0]  known_span;
+    logic [16:0] known_gap;
     logic        detect;
     logic        timing;
     logic        low;

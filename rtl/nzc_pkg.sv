@@ -277,12 +277,17 @@ package nzc_pkg;
     logic timing_lock;
   } nzc_token_t;
 
+  localparam int unsigned NZC_KNOWN_GAP_W = 17;
+  localparam int unsigned NZC_KNOWN_SPAN_W = 8;
+
   typedef struct packed {
     logic [NZC_CARRIER_W-1:0] carrier;
     logic rotate;
     logic [2:0] rotation;
     logic pilot;
     logic [15:0] phase;
+    logic [NZC_KNOWN_GAP_W-1:0] gap;
+    logic [NZC_KNOWN_SPAN_W-1:0] span;
   } nzc_frame_fb_t;
 
   // equalizer
@@ -295,6 +300,7 @@ package nzc_pkg;
   typedef struct packed {
     logic [NZC_CARRIER_W-1:0] carrier;
     logic dd;
+    logic known;
     nzc_cplx_t err;
   } nzc_eq_err_t;
 

@@ -117,6 +117,11 @@ void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const ui
         carrier->nu = (int32_t)(uint32_t)phase.nu;
     }
     int prev_detect = 0;
+    carrier->known_gap = carrier->known_span = carrier->known_last = 0;
+    if (!fresh && !state1_lost && !token->job.flags.disc) {
+        carrier->known_gap = (int)lock.known_gap;
+        carrier->known_span = (int)lock.known_span;
+    }
     if (fresh || state1_lost) {
         carrier->drop_count = 0;
         carrier->drop_low = 1;
@@ -169,6 +174,7 @@ void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const ui
         carrier->land_r[q] = 0;
         carrier->land_swap[q] = 0;
         carrier->land_half[q] = 0;
+        carrier->land_known[q] = 0;
     }
     carrier->position = 0;
     carrier->saturations = 0;
@@ -185,6 +191,9 @@ void nzc_carrier_begin(nzc_carrier_t *carrier, const nzc_eng_ctx_t *ctx, const n
 void nzc_carrier_feedback(nzc_carrier_t *carrier, const nzc_frame_fb_t *fb)
 {
     int slot = (fb->position + NZC_FB_LATENCY) % NZC_CARRIER_PENDING;
+    carrier->land_known[slot] = 1;
+    carrier->land_gap[slot] = fb->gap;
+    carrier->land_span[slot] = fb->span;
     if (carrier->modulation == NZC_MOD_OQPSK && (fb->rotation & 2)) {
         /* a quarter turn of offset qpsk is a half-symbol shift with the rails swapped: toggle the
            pairing and turn theta by the half turn that is left */
@@ -220,11 +229,36 @@ static void carrier_half(nzc_carrier_t *carrier, int q)
     }
 }
 
+/* a span announced by nzc_frame replaces the countdown from the next symbol centre on */
+static void carrier_known_land(nzc_carrier_t *carrier, int q)
+{
+    int slot = q % NZC_CARRIER_PENDING;
+    if (!carrier->land_known[slot]) return;
+    carrier->land_known[slot] = 0;
+    carrier->known_gap = carrier->land_gap[slot];
+    carrier->known_span = carrier->land_span[slot];
+}
+
+/* known flag of the sample at position p: a symbol centre takes one step of the countdown, a mid
+   sample the flag of the symbol centre before it */
+static int carrier_known(nzc_carrier_t *carrier, int p)
+{
+    if (!(p & 1)) return carrier->known_last;
+    int known = carrier->known_gap == 0 && carrier->known_span != 0;
+    if (carrier->known_gap)
+        carrier->known_gap--;
+    else if (carrier->known_span)
+        carrier->known_span--;
+    carrier->known_last = known;
+    return known;
+}
+
 /* apply everything that lands at position q: theta_q = theta_(q-1) + nu_(q-1) + dP_q + R_q */
 static void carrier_advance(nzc_carrier_t *carrier, int q)
 {
     int slot = q % NZC_CARRIER_PENDING;
     carrier_half(carrier, q);
+    carrier_known_land(carrier, q);
     carrier->theta += (uint32_t)carrier->nu + carrier->land_dp[slot] + carrier->land_r[slot];
     if (carrier->land_dn[slot]) {
         int64_t sum = (int64_t)carrier->nu + carrier->land_di[slot] + carrier->land_df[slot];
@@ -280,7 +314,7 @@ static void carrier_block(nzc_carrier_t *carrier, int symbol, uint16_t phi, int 
 }
 
 /* error to the equalizer for the sample at position p, turned back by the phase that derotated it */
-static void carrier_eq_error(nzc_carrier_t *carrier, int position, nzc_cplx_t z, int64_t c, int64_t s)
+static void carrier_eq_error(nzc_carrier_t *carrier, int position, nzc_cplx_t z, int64_t c, int64_t s, int known)
 {
     int oqpsk = carrier->modulation == NZC_MOD_OQPSK;
     int32_t ref = carrier->ref;
@@ -318,6 +352,7 @@ static void carrier_eq_error(nzc_carrier_t *carrier, int position, nzc_cplx_t z,
     carrier->eq_err.re = nzc_eng_sat16(nzc_eng_asr(er * c - ei * s + (1 << 14), 15), &carrier->saturations);
     carrier->eq_err.im = nzc_eng_sat16(nzc_eng_asr(ei * c + er * s + (1 << 14), 15), &carrier->saturations);
     carrier->eq_err_dd = lag >= 0 ? carrier->lock_at[lag] : carrier->lock_loaded;
+    carrier->eq_err_known = known;
 }
 
 /* derotated sample of position p of the job, the saved history for p = -2 and -1 */
@@ -377,12 +412,14 @@ nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sam
 {
     nzc_cplx_t z, out;
     int m = order_bits(carrier->modulation);
+    int known;
 
     /* feedback found at the check ending at position n lands at n + 17 */
     if (fb && fb->valid) nzc_carrier_feedback(carrier, fb);
 
     if (position > 0) carrier_advance(carrier, position);
     carrier->position = position;
+    known = carrier_known(carrier, position);
 
     {
         uint32_t theta = carrier->theta;
@@ -391,7 +428,7 @@ nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sam
         int64_t s = table_sin(idx);
         z.re = nzc_eng_sat16(nzc_eng_asr(sample.re * c + sample.im * s + (1 << 14), 15), &carrier->saturations);
         z.im = nzc_eng_sat16(nzc_eng_asr(sample.im * c - sample.re * s + (1 << 14), 15), &carrier->saturations);
-        carrier_eq_error(carrier, position, z, c, s);
+        carrier_eq_error(carrier, position, z, c, s, known);
     }
     carrier->d[position] = z;
     out = z;
@@ -429,12 +466,17 @@ nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sam
 
         int lock_before = carrier->lock;
         int good = (e_sym < 0 ? -e_sym : e_sym) < (1 << (14 - m));
-        carrier->score = good ? (carrier->score + 1 > 255 ? 255 : carrier->score + 1)
-                              : (carrier->score - 2 < 0 ? 0 : carrier->score - 2);
-        carrier->lock = carrier->lock ? (carrier->score >= carrier->lock_off) : (carrier->score >= carrier->lock_on);
+        /* a unique-word or pilot symbol is no payload decision: the score holds and the window counts
+           it as good */
+        if (!known) {
+            carrier->score = good ? (carrier->score + 1 > 255 ? 255 : carrier->score + 1)
+                                  : (carrier->score - 2 < 0 ? 0 : carrier->score - 2);
+            carrier->lock =
+                carrier->lock ? (carrier->score >= carrier->lock_off) : (carrier->score >= carrier->lock_on);
+        }
 
         /* windows of 64 symbol centres ending at positions 128 b + 111 */
-        carrier->drop_count += good;
+        carrier->drop_count += good || known;
         if (((position >> 1) & (NZC_DROP_WINDOW - 1)) == NZC_DROP_WINDOW_END) {
             int low = carrier->drop_count < carrier->drop_thr;
             carrier->drop_at[position + NZC_DROP_DELAY] = low && !carrier->drop_low;
@@ -443,7 +485,7 @@ nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sam
         }
 
         int64_t dp = 0, di = 0, df = 0;
-        if (carrier->pll_en) {
+        if (carrier->pll_en && !known) {
             dp = nzc_eng_asr((int64_t)(int32_t)((uint32_t)e << 16), carrier->kp);
             di = nzc_eng_asr((int64_t)(int32_t)((uint32_t)e << 16), carrier->ki);
         }
@@ -488,6 +530,7 @@ void nzc_carrier_end(nzc_carrier_t *carrier, uint64_t carrier_state_out[3])
         carrier->swap ^= carrier->land_swap[slot];
         carrier->land_swap[slot] = 0;
         carrier_half_saved(carrier, q);
+        carrier_known_land(carrier, q);
         carrier->land_dp[slot] = 0;
         carrier->land_r[slot] = 0;
         carrier->land_dn[slot] = 0;
@@ -504,7 +547,9 @@ void nzc_carrier_end(nzc_carrier_t *carrier, uint64_t carrier_state_out[3])
                                              .gear = (uint64_t)carrier->gear,
                                              .low = (uint64_t)carrier->drop_low,
                                              .timing = (uint64_t)carrier->timing_lock,
-                                             .detect = (uint64_t)carrier->fd_detect};
+                                             .detect = (uint64_t)carrier->fd_detect,
+                                             .known_gap = (uint64_t)carrier->known_gap,
+                                             .known_span = (uint64_t)carrier->known_span};
         carrier_state_out[0] = nzc_ctx_carrier_state_phase_pack(&phase);
         carrier_state_out[1] = nzc_ctx_carrier_state_lock_pack(&lock);
     }

@@ -17,7 +17,7 @@ int nzc_model_engine_job(nzc_eng_ctx_t *ctx, const nzc_job_t *job, const nzc_cpl
     uint64_t carrier_state[NZC_CARRIER_STATE_WORDS];
     uint64_t eq_state[NZC_EQ_STATE_WORDS];
     uint64_t frame_state[NZC_FRAME_STATE_WORDS];
-    nzc_frame_fb_t fb = {0, 0, 0, 0, 0, 0, 0};
+    nzc_frame_fb_t fb = {0, 0, 0, 0, 0, 0, 0, 0, 0};
 
     memset(&token, 0, sizeof(token));
     token.job = *job;
@@ -47,7 +47,7 @@ int nzc_model_engine_job(nzc_eng_ctx_t *ctx, const nzc_job_t *job, const nzc_cpl
             if (carrier.timing_fb_valid)
                 nzc_timing_feedback(&timing, p - 2, carrier.timing_fb_err, carrier.timing_fb_metric);
             if (nzc_eng_build.has_eq && carrier.eq_err_valid)
-                nzc_eq_error(&eq, p, carrier.eq_err, carrier.eq_err_dd);
+                nzc_eq_error(&eq, p, carrier.eq_err, carrier.eq_err_dd, carrier.eq_err_known);
             out->symbols[p] = z;
             int stage_evt = (carrier.carrier_drop ? NZC_EVT_CARRIER_DROP : 0) | (evt.eq_acq ? NZC_EVT_EQ_ACQ : 0) |
                             (evt.eq_div ? NZC_EVT_EQ_DIV : 0);

@@ -104,6 +104,8 @@ typedef struct {
     int rotate;   /* rotation is not 0 */
     int pilot;    /* the check is a pilot block */
     int phase;    /* pilot block: angle of its correlation sum, 2^-16 turn */
+    int gap;      /* payload symbols before the next known span, counted from the landing */
+    int span;     /* known symbols of that span */
 } nzc_frame_fb_t;
 
 /* carrier stage, run one position at a time because of the feedback from nzc_frame */
@@ -121,6 +123,7 @@ typedef struct {
 #define NZC_DROP_WINDOW 64
 #define NZC_DROP_WINDOW_END 55
 #define NZC_DROP_DELAY 14
+#define NZC_KNOWN_LANDING_SYMBOLS 8
 typedef struct {
     int modulation;
     int kp, ki, kf, pll_en, fll_en, blk_en, kb, lock_on, lock_off, pilot_en, kpil;
@@ -157,6 +160,7 @@ typedef struct {
     /* decision-directed error of the last position stepped (builds with the equalizer) */
     int eq_err_valid;
     int eq_err_dd;
+    int eq_err_known;
     nzc_cplx_t eq_err;
     /* offset qpsk: derotated samples of the job, d_-2 and d_-1 from the state, and the timing error of
        the last position stepped */
@@ -178,6 +182,14 @@ typedef struct {
     int drop_low;
     uint8_t drop_at[NZC_JOB_OUTPUTS + NZC_DROP_DELAY];
     int carrier_drop;
+    /* unique-word and pilot spans announced by nzc_frame: countdown, the flag of the last symbol
+       centre, and the spans landing at position q */
+    int known_gap;
+    int known_span;
+    int known_last;
+    uint8_t land_known[NZC_CARRIER_PENDING];
+    int land_gap[NZC_CARRIER_PENDING];
+    int land_span[NZC_CARRIER_PENDING];
 } nzc_carrier_t;
 
 /* equalizer stage, run one position at a time because of the error returned by nzc_carrier */
@@ -205,6 +217,7 @@ typedef struct {
     nzc_cplx_t err[NZC_JOB_OUTPUTS];
     uint8_t err_valid[NZC_JOB_OUTPUTS];
     uint8_t err_dd[NZC_JOB_OUTPUTS];
+    uint8_t err_known[NZC_JOB_OUTPUTS];
     int32_t delta[NZC_JOB_OUTPUTS][NZC_EQ_TAPS][2];
     uint8_t updated[NZC_JOB_OUTPUTS];
     int updates_cma, updates_dd, holds;
@@ -292,7 +305,7 @@ void nzc_timing_feedback(nzc_timing_t *t, int k, int16_t err, int32_t metric);
 void nzc_timing_end(nzc_timing_t *t, uint64_t timing_state_out[3]);
 void nzc_eq_begin(nzc_eq_t *eq, const nzc_eng_ctx_t *ctx, const nzc_token_t *token, int has_oqpsk, int lost);
 nzc_cplx_t nzc_eq_step(nzc_eq_t *eq, int position, nzc_cplx_t sample, nzc_eq_evt_t *evt);
-void nzc_eq_error(nzc_eq_t *eq, int position, nzc_cplx_t err, int dd);
+void nzc_eq_error(nzc_eq_t *eq, int position, nzc_cplx_t err, int dd, int known);
 void nzc_eq_end(nzc_eq_t *eq, uint64_t eq_state_out[NZC_EQ_STATE_WORDS]);
 void nzc_eq_taps(const nzc_eq_t *eq, int32_t taps[NZC_EQ_TAPS][2]);
 void nzc_carrier_begin(nzc_carrier_t *carrier, const nzc_eng_ctx_t *ctx, const nzc_token_t *token);

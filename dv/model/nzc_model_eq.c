@@ -107,11 +107,12 @@ void nzc_eq_begin(nzc_eq_t *eq, const nzc_eng_ctx_t *ctx, const nzc_token_t *tok
     eq->time = 0;
 }
 
-void nzc_eq_error(nzc_eq_t *eq, int position, nzc_cplx_t err, int dd)
+void nzc_eq_error(nzc_eq_t *eq, int position, nzc_cplx_t err, int dd, int known)
 {
     if (position < 0 || position >= NZC_JOB_OUTPUTS) return;
     eq->err[position] = err;
     eq->err_dd[position] = (uint8_t)(dd != 0);
+    eq->err_known[position] = (uint8_t)(known != 0);
     eq->err_valid[position] = 1;
 }
 
@@ -154,8 +155,9 @@ static void eq_slot(nzc_eq_t *eq, int q)
             e = eq->err[q];
             shift = eq->mu_dd;
             update = 1;
-            /* a large error marks a doubtful decision, such as a unique-word symbol taken as QPSK */
-            hold = eq->dd_gate && abs(e.re) + abs(e.im) >= (1 << (10 + eq->dd_gate));
+            /* a known symbol is no payload decision, and a large error marks a doubtful one, such as a
+               symbol decided wrongly after a phase step */
+            hold = eq->err_known[q] || (eq->dd_gate && abs(e.re) + abs(e.im) >= (1 << (10 + eq->dd_gate)));
         }
     } else if (eq->cma_en && (q & 1) && !eq->oqpsk) {
         e = eq->e_cma[q];

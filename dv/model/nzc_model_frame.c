@@ -417,8 +417,52 @@ static void feedback(nzc_frame_t *frame, int rotation, int n, nzc_frame_fb_t *fb
     fb->rotate = rotation != 0;
     fb->pilot = 0;
     fb->phase = 0;
+    fb->gap = 0;
+    fb->span = 0;
     frame->turn_rotation = rotation;
     frame->turn_until = n + TURN_SPAN;
+}
+
+/* every check sends the next known span once the frame is locked (LOCK or FLYWHEEL after the check),
+   counted from the first symbol centre after the landing at n + 17 or the end of the job */
+static void announce(nzc_frame_t *frame, int n, int uw_end, nzc_frame_fb_t *fb)
+{
+    int gap, span, passed, left;
+    int pilots = frame->pilot_len > 0;
+    int last_span = frame->uw_len + (pilots && frame->pilot_after_last ? frame->pilot_len : 0);
+    uint32_t remaining = uw_end ? frame->payload_len : frame->payload_len - frame->pay;
+
+    if (!fb->valid) {
+        fb->valid = 1;
+        fb->carrier = frame->token.job.carrier;
+        fb->rotation = 0;
+        fb->position = n;
+        fb->rotate = 0;
+        fb->pilot = 0;
+        fb->phase = 0;
+    }
+    fb->gap = 0;
+    fb->span = 0;
+    if (frame->state != SYNC_LOCK && frame->state != SYNC_FLYWHEEL) return;
+    if (remaining == 0) {
+        gap = 0;
+        span = frame->uw_len;
+    } else if (pilots && remaining > (uint32_t)frame->pilot_spacing) {
+        gap = frame->pilot_spacing;
+        span = frame->pilot_len;
+    } else {
+        gap = (int)remaining;
+        span = last_span;
+    }
+    passed = (NZC_JOB_OUTPUTS - 1 - n) >> 1;
+    if (passed > NZC_KNOWN_LANDING_SYMBOLS) passed = NZC_KNOWN_LANDING_SYMBOLS;
+    left = gap - passed;
+    if (left >= 0) {
+        fb->gap = left;
+        fb->span = span;
+    } else {
+        fb->span = (span + left) & 0xff;
+    }
 }
 
 static int16_t half_turn(int64_t x, nzc_frame_t *frame, int *saturated)
@@ -656,6 +700,7 @@ void nzc_frame_step_evt(nzc_frame_t *frame, int position, nzc_cplx_t z, int evt,
             frame->seg = (frame->pay == frame->payload_len) ? SEG_UW : SEG_DATA;
             frame->pos = 0;
             frame->ch = 0;
+            announce(frame, n, 0, fb);
         }
     } else {
         if (frame->pos + 1 < frame->uw_len) {
@@ -691,6 +736,7 @@ void nzc_frame_step_evt(nzc_frame_t *frame, int position, nzc_cplx_t z, int evt,
                     frame->state = SYNC_FLYWHEEL;
                 }
             }
+            announce(frame, n, 1, fb);
         }
     }
 

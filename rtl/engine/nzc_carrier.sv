@@ -35,12 +35,14 @@ module nzc_carrier
   localparam int unsigned STATE_WORDS = NZC_HAS_OQPSK ? 3 : 2;
   localparam int unsigned LOAD_WORDS = 2 + STATE_WORDS;
   localparam logic [2:0] GEAR_TOP = 3'd4;
+  localparam int unsigned CORDIC_STAGES = 12;
 
   typedef struct packed {
     logic valid;
     logic tok;
     logic last;
     logic sym;
+    logic known;
     nzc_stage_evt_t evt;
   } beat_ctl_t;
 
@@ -101,6 +103,11 @@ module nzc_carrier
   logic sat_swap;
   logic [2:0] fb_turn;
   nzc_token_t token_q;
+  logic in_known;
+  logic [NZC_KNOWN_GAP_W-1:0] known_gap;
+  logic [NZC_KNOWN_SPAN_W-1:0] known_span;
+  logic [CORDIC_STAGES-1:0] known_pipe_q;
+  logic known_s19;
 
   // loops
   logic cordic_valid;
@@ -181,6 +188,7 @@ module nzc_carrier
   logic load_start;
   logic [NZC_CARRIER_W-1:0] load_carrier_q;
   logic load_fresh_q;
+  logic load_disc_q;
   logic load_timing_lock_q;
   logic job_timing_lock_q;
   logic job_fresh_q;
@@ -225,6 +233,7 @@ module nzc_carrier
           tok: eq_carrier_sample.tok,
           last: eq_carrier_sample.last,
           sym: eq_carrier_sample.sym,
+          known: in_sample_en && in_known,
           evt: eq_carrier_sample.evt
       };
       for (int i = 1; i < DELAY; i++) begin
@@ -389,6 +398,7 @@ module nzc_carrier
         .sin_s3              (sin_s3),
         .sample_valid_s6     (ctl_q[5].valid && !ctl_q[5].tok),
         .sample_sym_s6       (ctl_q[5].sym),
+        .sample_known_s6     (ctl_q[5].known),
         .z_s6                (z_s6),
         .modulation          (mod_q),
         .cfg_ref             (cfg_q.ref_radius),
@@ -463,6 +473,15 @@ module nzc_carrier
   );
   assign good_limit = $signed(16'd1 << (5'd14 - 5'(mod_order)));
 
+  // known symbols beside the angle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      known_pipe_q <= '0;
+    end else begin
+      known_pipe_q <= {known_pipe_q[CORDIC_STAGES-2:0], ctl_q[5].known};
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sym_s19 <= 1'b0;
@@ -473,6 +492,7 @@ module nzc_carrier
 
   always_ff @(posedge clk) begin
     if (cordic_valid) begin
+      known_s19 <= known_pipe_q[CORDIC_STAGES-1];
       err_s19  <= err_now;
       freq_s19 <= freq_now;
       good_s19 <= (sym_err < 0 ? -sym_err : sym_err) < good_limit;
@@ -509,11 +529,31 @@ module nzc_carrier
       .load_carry  (rsp_word.state_lock.drop_count),
       .load_low    (rsp_word.state_lock.low),
       .sym_valid   (sym_s19),
-      .sym_good    (good_s19),
+      .sym_good    (good_s19 || known_s19),
       .cfg_drop_thr(cfg_q.drop_thr),
       .drop_pulse  (drop_s20),
       .save_carry  (drop_carry),
       .save_low    (drop_low)
+  );
+
+  // unique-word and pilot spans announced by nzc_frame
+  nzc_carrier_known u_known (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .job_start   (load_start),
+      .load_init   (load_init),
+      .load_state  (rsp_state1),
+      .load_clear  (ctx_carrier_rsp.dbe || load_disc_q),
+      .load_gap    (rsp_word.state_lock.known_gap),
+      .load_span   (rsp_word.state_lock.known_span),
+      .fb_valid    (frame_carrier_fb_valid && frame_carrier_fb.carrier == job_carrier_q && !capture_fire),
+      .fb_gap      (frame_carrier_fb.gap),
+      .fb_span     (frame_carrier_fb.span),
+      .sample_valid(in_sample_en),
+      .sample_sym  (eq_carrier_sample.sym),
+      .sample_known(in_known),
+      .save_gap    (known_gap),
+      .save_span   (known_span)
   );
 
   // stage 20: loop filter terms
@@ -527,8 +567,8 @@ module nzc_carrier
 
   always_ff @(posedge clk) begin
     if (sym_s19) begin
-      dp_s20 <= cfg_q.pll_en ? (32'(err_s19) <<< 16) >>> cfg_q.kp : 32'sd0;
-      di_s20 <= cfg_q.pll_en ? (32'(err_s19) <<< 16) >>> cfg_q.ki : 32'sd0;
+      dp_s20 <= cfg_q.pll_en && !known_s19 ? (32'(err_s19) <<< 16) >>> cfg_q.kp : 32'sd0;
+      di_s20 <= cfg_q.pll_en && !known_s19 ? (32'(err_s19) <<< 16) >>> cfg_q.ki : 32'sd0;
       df_s20 <= (cfg_q.fll_en && !lock_q) ? (32'(freq_s19) <<< 16) >>> cfg_q.kf : 32'sd0;
     end
   end
@@ -672,7 +712,7 @@ module nzc_carrier
         phi_prev_q   <= fd_angle;
         prev_valid_q <= 1'b1;
       end
-      if (sym_s19) begin
+      if (sym_s19 && !known_s19) begin
         score_q <= score_next;
         if (!lock_q && score_next >= cfg_q.lock_on) begin
           lock_q <= 1'b1;
@@ -741,6 +781,7 @@ module nzc_carrier
       load_started_q <= 1'b0;
       load_carrier_q <= '0;
       load_fresh_q <= 1'b0;
+      load_disc_q <= 1'b0;
       load_timing_lock_q <= 1'b0;
       load_mod_q <= NZC_MOD_QPSK;
       load_issue_q <= '0;
@@ -749,6 +790,7 @@ module nzc_carrier
       load_started_q <= 1'b0;
       load_carrier_q <= eq_carrier_token.job.carrier;
       load_fresh_q <= eq_carrier_token.fresh;
+      load_disc_q <= eq_carrier_token.job.flags.disc;
       load_timing_lock_q <= eq_carrier_token.timing_lock;
       load_mod_q <= !NZC_HAS_OQPSK && eq_carrier_token.modulation == NZC_MOD_OQPSK ? NZC_MOD_QPSK
           : eq_carrier_token.modulation;
@@ -825,6 +867,8 @@ module nzc_carrier
     if (capture_fire) begin
       save_word0_q.state_phase <= '{nu: nu_q, theta: theta_main_q + theta_corr_q};
       save_word1_q.state_lock <= '{
+          known_span: known_span,
+          known_gap: known_gap,
           detect: fd_detect,
           timing: job_timing_lock_q,
           low: drop_low,

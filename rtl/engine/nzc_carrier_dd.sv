@@ -8,6 +8,7 @@ module nzc_carrier_dd
     input  logic signed [             15:0] sin_s3,
     input  logic                            sample_valid_s6,
     input  logic                            sample_sym_s6,
+    input  logic                            sample_known_s6,
     input  nzc_cplx_t                       z_s6,
     input  nzc_mod_e                        modulation,
     input  logic        [             14:0] cfg_ref,
@@ -39,6 +40,11 @@ module nzc_carrier_dd
   logic valid_s7;
   logic oqpsk_s7;
   logic odd_s7;
+  logic known_s7;
+  logic known_s8;
+  logic known_s9;
+  logic known_s10;
+  logic known_s11;
   nzc_cplx_t z_s7;
   logic signed [15:0] cos_s7;
   logic signed [15:0] sin_s7;
@@ -120,6 +126,7 @@ module nzc_carrier_dd
     if (take_s6) begin
       oqpsk_s7 <= oqpsk;
       odd_s7 <= sample_sym_s6;
+      known_s7 <= sample_known_s6;
       z_s7 <= z_s6;
       cos_s7 <= cos_s6;
       sin_s7 <= sin_s6;
@@ -166,6 +173,7 @@ module nzc_carrier_dd
 
   always_ff @(posedge clk) begin
     if (valid_s7) begin
+      known_s8 <= known_s7;
       err_re_s8 <= err_re;
       err_im_s8 <= err_im;
       cos_s8 <= cos_s7;
@@ -176,6 +184,7 @@ module nzc_carrier_dd
   // stage 9 and 10: turn back by the applied phase
   always_ff @(posedge clk) begin
     if (valid_s8) begin
+      known_s9 <= known_s8;
       prod_rc_s9 <= err_re_s8 * cos_s8;
       prod_is_s9 <= err_im_s8 * sin_s8;
       prod_ic_s9 <= err_im_s8 * cos_s8;
@@ -185,6 +194,7 @@ module nzc_carrier_dd
 
   always_ff @(posedge clk) begin
     if (valid_s9) begin
+      known_s10 <= known_s9;
       sum_re_s10 <= 19'((34'(prod_rc_s9) - 34'(prod_is_s9) + 34'sd16384) >>> 15);
       sum_im_s10 <= 19'((34'(prod_ic_s9) + 34'(prod_rs_s9) + 34'sd16384) >>> 15);
     end
@@ -196,6 +206,7 @@ module nzc_carrier_dd
 
   always_ff @(posedge clk) begin
     if (valid_s10) begin
+      known_s11 <= known_s10;
       err_s11.re <= sat_re ? (sum_re_s10 < 0 ? -16'sd32768 : 16'sd32767) : sum_re_s10[15:0];
       err_s11.im <= sat_im ? (sum_im_s10 < 0 ? -16'sd32768 : 16'sd32767) : sum_im_s10[15:0];
     end
@@ -220,7 +231,7 @@ module nzc_carrier_dd
 
   always_ff @(posedge clk) begin
     if (valid_s11) begin
-      carrier_eq_err <= '{carrier: carrier, dd: lock, err: err_s11};
+      carrier_eq_err <= '{carrier: carrier, dd: lock, known: known_s11, err: err_s11};
     end
   end
 

@@ -340,7 +340,7 @@ module nzc_eq
     end
   end
 
-  // a large error marks a doubtful decision, such as a unique-word symbol taken as QPSK
+  // a large error marks a doubtful decision, such as a symbol decided wrongly after a phase step
   assign err_wide_re = 17'(carrier_eq_err.err.re);
   assign err_wide_im = 17'(carrier_eq_err.err.im);
   assign err_abs_re = err_wide_re < 0 ? 17'(-err_wide_re) : 17'(err_wide_re);
@@ -354,7 +354,7 @@ module nzc_eq
       arr_err_valid_q <= carrier_eq_err_valid;
       arr_dd_q <= carrier_eq_err.dd;
       arr_err_q <= carrier_eq_err.err;
-      arr_hold_q <= err_doubtful;
+      arr_hold_q <= err_doubtful || carrier_eq_err.known;
       arr_cma_q <= cma_err_q[CMA_DELAY];
     end
   end

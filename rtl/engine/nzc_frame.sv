@@ -124,6 +124,9 @@ module nzc_frame
   logic step_open_flywheel;
   logic step_open_slip;
   logic step_frame_loss;
+  logic step_check;
+  logic [NZC_KNOWN_GAP_W-1:0] step_gap;
+  logic [NZC_KNOWN_SPAN_W-1:0] step_span;
   logic pilot_check;
   logic pilot_phase_valid;
   logic [15:0] pilot_phase;
@@ -344,6 +347,7 @@ module nzc_frame
       .clk                 (clk),
       .rst_n               (rst_n),
       .step_valid          (corr_valid_s7),
+      .step_position       (align_pos_q[6]),
       .corr_full           (corr_full_s7),
       .corr_search         (corr_search_s7),
       .corr_check          (corr_check_s7),
@@ -380,7 +384,10 @@ module nzc_frame
       .step_unchecked      (step_unchecked),
       .step_open           (step_open),
       .step_open_flywheel  (step_open_flywheel),
-      .step_frame_loss     (step_frame_loss)
+      .step_frame_loss     (step_frame_loss),
+      .step_check          (step_check),
+      .step_gap            (step_gap),
+      .step_span           (step_span)
   );
 
   // phase of every pilot block
@@ -413,14 +420,16 @@ module nzc_frame
       payload_s8 <= 1'b0;
       frame_start_s8 <= 1'b0;
     end else begin
-      frame_carrier_fb_valid <= step_fb || pilot_check;
-      if (step_fb || pilot_check) begin
+      frame_carrier_fb_valid <= step_fb || step_check;
+      if (step_fb || step_check) begin
         frame_carrier_fb <= '{
             carrier: job_q.job.carrier,
             rotate: step_fb,
             rotation: step_fb ? step_fb_rot : 3'd0,
             pilot: pilot_check,
-            phase: pilot_check ? pilot_phase : 16'd0
+            phase: pilot_check ? pilot_phase : 16'd0,
+            gap: step_gap,
+            span: step_span
         };
       end
       payload_s8 <= step_payload;

@@ -1,7 +1,10 @@
-module nzc_frame_sync (
+module nzc_frame_sync
+  import nzc_pkg::*;
+(
     input  logic        clk,
     input  logic        rst_n,
     input  logic        step_valid,
+    input  logic [ 8:0] step_position,
     input  logic        corr_full,
     input  logic        corr_search,
     input  logic        corr_check,
@@ -38,8 +41,14 @@ module nzc_frame_sync (
     output logic        step_unchecked,
     output logic        step_open,
     output logic        step_open_flywheel,
-    output logic        step_frame_loss
+    output logic        step_frame_loss,
+    output logic        step_check,
+    output logic [NZC_KNOWN_GAP_W-1:0] step_gap,
+    output logic [NZC_KNOWN_SPAN_W-1:0] step_span
 );
+
+  localparam logic [8:0] LAST_POSITION = 9'd511;
+  localparam logic [3:0] LANDING_SYMBOLS = 4'd8;
 
   typedef enum logic [1:0] {
     SEARCH   = 2'd0,
@@ -70,6 +79,18 @@ module nzc_frame_sync (
   logic [12:0] ch_inc;
   logic [7:0] pos_inc;
   logic pilots_on;
+  logic uw_end;
+  logic [16:0] remaining_q;
+  logic [NZC_KNOWN_GAP_W-1:0] pilot_gap_q;
+  logic [NZC_KNOWN_SPAN_W-1:0] pilot_span_q;
+  logic [NZC_KNOWN_GAP_W-1:0] uw_gap_q;
+  logic [NZC_KNOWN_SPAN_W-1:0] uw_span_q;
+  logic [NZC_KNOWN_SPAN_W-1:0] last_span;
+  logic [8:0] tail_symbols;
+  logic [3:0] passed;
+  logic [NZC_KNOWN_GAP_W-1:0] next_gap;
+  logic [NZC_KNOWN_SPAN_W-1:0] next_span;
+  logic [NZC_KNOWN_GAP_W:0] gap_left;
 
   assign pay_inc = pay_q + 1'b1;
   assign ch_inc = ch_q + 1'b1;
@@ -94,6 +115,8 @@ module nzc_frame_sync (
     step_open = 1'b0;
     step_open_flywheel = 1'b0;
     step_frame_loss = 1'b0;
+    step_check = 1'b0;
+    uw_end = 1'b0;
 
     if (step_valid) begin
       if (state_q == SEARCH) begin
@@ -123,6 +146,7 @@ module nzc_frame_sync (
             if (pos_inc < {1'b0, cfg_pilot_len}) begin
               pos_next = pos_inc[6:0];
             end else begin
+              step_check = 1'b1;
               if (corr_pilot && corr_pilot_rot != '0) begin
                 step_fb = 1'b1;
                 step_fb_rot = corr_pilot_rot;
@@ -138,6 +162,8 @@ module nzc_frame_sync (
               pos_next = pos_inc[6:0];
             end else begin
               step_release = 1'b1;
+              step_check = 1'b1;
+              uw_end = 1'b1;
               pos_next = '0;
               if (corr_check) begin
                 step_fb = corr_uw_rot != '0;
@@ -204,6 +230,58 @@ module nzc_frame_sync (
       ch_q <= ch_next;
       pay_q <= pay_next;
       miss_q <= miss_next;
+    end
+  end
+
+  // next known span after a check, from values that are steady for a block before it
+  assign last_span = cfg_uw_len + (pilots_on && cfg_pilot_after_last ? {1'b0, cfg_pilot_len} : '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      remaining_q <= '0;
+      pilot_gap_q <= '0;
+      pilot_span_q <= '0;
+      uw_gap_q <= '0;
+      uw_span_q <= '0;
+    end else begin
+      remaining_q <= cfg_payload_len - pay_q;
+      if (remaining_q == '0) begin
+        pilot_gap_q  <= '0;
+        pilot_span_q <= cfg_uw_len;
+      end else if (pilots_on && remaining_q > 17'(cfg_pilot_spacing)) begin
+        pilot_gap_q  <= 17'(cfg_pilot_spacing);
+        pilot_span_q <= {1'b0, cfg_pilot_len};
+      end else begin
+        pilot_gap_q  <= remaining_q;
+        pilot_span_q <= last_span;
+      end
+      if (pilots_on && cfg_payload_len > 17'(cfg_pilot_spacing)) begin
+        uw_gap_q  <= 17'(cfg_pilot_spacing);
+        uw_span_q <= {1'b0, cfg_pilot_len};
+      end else begin
+        uw_gap_q  <= cfg_payload_len;
+        uw_span_q <= last_span;
+      end
+    end
+  end
+
+  // symbol centres that nzc_carrier takes before the span lands, fewer at the end of the job
+  assign tail_symbols = (LAST_POSITION - step_position) >> 1;
+  assign passed = tail_symbols < 9'(LANDING_SYMBOLS) ? tail_symbols[3:0] : LANDING_SYMBOLS;
+  assign next_gap = uw_end ? uw_gap_q : pilot_gap_q;
+  assign next_span = uw_end ? uw_span_q : pilot_span_q;
+  assign gap_left = {1'b0, next_gap} - (NZC_KNOWN_GAP_W + 1)'(passed);
+
+  always_comb begin
+    step_gap  = '0;
+    step_span = '0;
+    if (state_next == LOCK || state_next == FLYWHEEL) begin
+      if (!gap_left[NZC_KNOWN_GAP_W]) begin
+        step_gap  = gap_left[NZC_KNOWN_GAP_W-1:0];
+        step_span = next_span;
+      end else begin
+        step_span = next_span + gap_left[NZC_KNOWN_SPAN_W-1:0];
+      end
     end
   end
 

@@ -133,11 +133,11 @@ module nzc_frame_sva
         && frame_ctx_req.word < 10);
   assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
     frame_engine_saved_valid |=> !frame_engine_saved_valid);
-  // a unique word feeds back only a rotation, a pilot block always its phase
+  // a unique word feeds back its rotation and the next span, a pilot block its phase as well
   assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
     frame_carrier_fb_valid |-> frame_carrier_fb.rotate == (frame_carrier_fb.rotation != '0)
-        && (frame_carrier_fb.pilot || frame_carrier_fb.rotate)
-        && (frame_carrier_fb.pilot || frame_carrier_fb.phase == '0));
+        && (frame_carrier_fb.pilot || frame_carrier_fb.phase == '0)
+        && (frame_carrier_fb.span != '0 || frame_carrier_fb.gap == '0));
   assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
     pilot_phase_valid == pilot_check);
 

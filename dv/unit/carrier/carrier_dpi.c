@@ -44,7 +44,7 @@ void cm_carrier_job_start(int modulation, int fresh, int timing_lock, uint64_t c
 }
 
 /* the check ending at position n; handed to the model before position n + 1 */
-void cm_carrier_feedback(int n, int rotate, int rotation, int pilot, int phase)
+void cm_carrier_feedback(int n, int rotate, int rotation, int pilot, int phase, int gap, int span)
 {
     nzc_frame_fb_t *fb = &fb_pending[fb_count++];
     memset(fb, 0, sizeof(*fb));
@@ -53,6 +53,8 @@ void cm_carrier_feedback(int n, int rotate, int rotation, int pilot, int phase)
     fb->position = n;
     fb->pilot = pilot;
     fb->phase = phase;
+    fb->gap = gap;
+    fb->span = span;
 }
 
 uint32_t cm_carrier_sample(int p, int re, int im, int sym)
@@ -67,9 +69,10 @@ uint32_t cm_carrier_sample(int p, int re, int im, int sym)
 }
 
 /* error to the equalizer for the sample just stepped; returns its valid bit */
-int cm_carrier_eq_err(int *dd, int *re, int *im)
+int cm_carrier_eq_err(int *dd, int *known, int *re, int *im)
 {
     *dd = carrier.eq_err_dd;
+    *known = carrier.eq_err_known;
     *re = carrier.eq_err.re;
     *im = carrier.eq_err.im;
     return carrier.eq_err_valid;

@@ -6,6 +6,7 @@ rtl/engine/nzc_carrier_freq.sv
 rtl/engine/nzc_carrier_dd.sv
 rtl/engine/nzc_carrier_oqpsk.sv
 rtl/engine/nzc_carrier_drop.sv
+rtl/engine/nzc_carrier_known.sv
 rtl/engine/nzc_carrier.sv
 rtl/sva/nzc_carrier_oqpsk_sva.sv
 rtl/sva/nzc_carrier_sva.sv

@@ -19,7 +19,9 @@ module tb_carrier;
     input int rotate,
     input int rotation,
     input int pilot,
-    input int phase
+    input int phase,
+    input int gap,
+    input int span
   );
   import "DPI-C" function int unsigned cm_carrier_sample(
     input int p,
@@ -40,6 +42,7 @@ module tb_carrier;
   );
   import "DPI-C" function int cm_carrier_eq_err(
     output int dd,
+    output int known,
     output int re,
     output int im
   );
@@ -375,6 +378,7 @@ module tb_carrier;
     nzc_frame_fb_t fb_word[$];
     int k;
     int err_dd;
+    int err_known;
     nzc_stage_evt_t in_evt;
     real corr_re;
     real corr_im;
@@ -449,10 +453,12 @@ module tb_carrier;
           rotate: fb_mode == 1 || fb_r[i] != 0,
           rotation: 3'(fb_r[i]),
           pilot: fb_mode == 2,
-          phase: 16'($urandom)
+          phase: 16'($urandom),
+          gap: fb_mode == 1 ? NZC_KNOWN_GAP_W'($urandom % 300) : '0,
+          span: fb_mode == 1 ? NZC_KNOWN_SPAN_W'($urandom % 100) : '0
       });
       cm_carrier_feedback(fb_n[i], int'(fb_word[i].rotate), fb_r[i], int'(fb_word[i].pilot),
-                          int'(fb_word[i].phase));
+                          int'(fb_word[i].phase), int'(fb_word[i].gap), int'(fb_word[i].span));
     end
 
     for (int i = 0; i < 63; i++) drive_idle();
@@ -467,10 +473,11 @@ module tb_carrier;
       // off time: every symbol centre carries the sample halfway between two symbols
       stim = cs_sample(offtime != 0 ? !(p & 1) : p & 1);
       want = cm_carrier_sample(p, int'($signed(stim[31:16])), int'($signed(stim[15:0])), p & 1);
-      if (cm_carrier_eq_err(err_dd, err_re, err_im) != 0) begin
+      if (cm_carrier_eq_err(err_dd, err_known, err_re, err_im) != 0) begin
         err_expect_queue.push_back('{
             carrier: NZC_CARRIER_W'(c),
             dd: err_dd[0],
+            known: err_known[0],
             err: {16'(err_re), 16'(err_im)}
         });
         err_position_queue.push_back(p);
@@ -511,9 +518,11 @@ module tb_carrier;
               rotate: r != 0,
               rotation: 3'(r),
               pilot: 1'b1,
-              phase: 16'(phase)
+              phase: 16'(phase),
+              gap: '0,
+              span: '0
           });
-          cm_carrier_feedback(p, int'(r != 0), r, 1, phase);
+          cm_carrier_feedback(p, int'(r != 0), r, 1, phase, 0, 0);
           corr_re = 0.0;
           corr_im = 0.0;
           last_check = p;

@@ -42,6 +42,7 @@ typedef struct {
     nzc_cplx_t err[NZC_JOB_OUTPUTS];
     uint8_t err_valid[NZC_JOB_OUTPUTS];
     uint8_t err_dd[NZC_JOB_OUTPUTS];
+    uint8_t err_known[NZC_JOB_OUTPUTS];
     int32_t taps[NZC_JOB_OUTPUTS][NZC_EQ_TAPS][2];
     uint32_t saturations;
 } job_t;
@@ -297,7 +298,9 @@ void eqt_job(int slot, int carrier, int fresh, int lost, int close)
         job->err[p] = err;
         job->err_valid[p] = (uint8_t)valid;
         job->err_dd[p] = (uint8_t)dd;
-        if (valid) nzc_eq_error(&model, p, err, dd);
+        /* the last 8 of every 128 symbols stand for a known span, whose updates are held */
+        job->err_known[p] = (uint8_t)(((p >> 1) & 127) >= 120);
+        if (valid) nzc_eq_error(&model, p, err, dd, job->err_known[p]);
         if (job->evt[p].eq_div) divergences++;
         if (job->evt[p].eq_acq) acq_samples++;
     }
@@ -320,11 +323,12 @@ int eqt_sample(int slot, int p)
     return (int)(((uint32_t)(uint16_t)x.re << 16) | (uint16_t)x.im);
 }
 
-int eqt_error(int slot, int q, int *valid, int *dd)
+int eqt_error(int slot, int q, int *valid, int *dd, int *known)
 {
     const job_t *job = &jobs[slot & (JOB_SLOTS - 1)];
     *valid = job->err_valid[q];
     *dd = job->err_dd[q];
+    *known = job->err_known[q];
     return (int)(((uint32_t)(uint16_t)job->err[q].re << 16) | (uint16_t)job->err[q].im);
 }
 

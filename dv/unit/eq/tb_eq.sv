@@ -25,7 +25,8 @@ module tb_eq;
     input int slot,
     input int q,
     output int valid,
-    output int dd
+    output int dd,
+    output int known
   );
   import "DPI-C" function int eqt_check_out(
     input int slot,
@@ -315,11 +316,13 @@ module tb_eq;
     if (rst_n && err_pending[entry]) begin
       int valid;
       int dd;
+      int known;
       int packed_err;
-      packed_err = eqt_error(err_slot[entry], err_index[entry], valid, dd);
+      packed_err = eqt_error(err_slot[entry], err_index[entry], valid, dd, known);
       carrier_eq_err_valid <= valid != 0;
       carrier_eq_err.carrier <= NZC_CARRIER_W'(slot_carrier[err_slot[entry]%8]);
       carrier_eq_err.dd <= dd != 0;
+      carrier_eq_err.known <= known != 0;
       carrier_eq_err.err <= '{re: packed_err[31:16], im: packed_err[15:0]};
       err_pending[entry] = 1'b0;
     end

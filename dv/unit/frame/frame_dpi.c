@@ -76,6 +76,8 @@ int fm_fb_pos(int i) { return fb_list[i].position; }
 int fm_fb_rot(int i) { return fb_list[i].rotation; }
 int fm_fb_pilot(int i) { return fb_list[i].pilot; }
 int fm_fb_phase(int i) { return fb_list[i].phase; }
+int fm_fb_gap(int i) { return fb_list[i].gap; }
+int fm_fb_span(int i) { return fb_list[i].span; }
 
 /* {carrier[28:25], timing_lock, carrier_lock, frame_lock, slip, timing_unlock, frame_loss, eq_reset,
    ctx_error, los, snr[15:0]}, the layout of nzc_eng_status_t */

@@ -44,6 +44,8 @@ module tb_frame;
   import "DPI-C" function int fm_fb_rot(input int i);
   import "DPI-C" function int fm_fb_pilot(input int i);
   import "DPI-C" function int fm_fb_phase(input int i);
+  import "DPI-C" function int fm_fb_gap(input int i);
+  import "DPI-C" function int fm_fb_span(input int i);
   import "DPI-C" function int unsigned fm_status();
   import "DPI-C" function longint unsigned fm_state_word(input int i);
   import "DPI-C" function int fm_sat();
@@ -321,17 +323,24 @@ module tb_frame;
               || frame_carrier_fb.rotate != (frame_carrier_fb.rotation != '0)
               || fm_fb_pilot(fb_seen) != int'(frame_carrier_fb.pilot)
               || fm_fb_phase(fb_seen) != int'(frame_carrier_fb.phase)
+              || fm_fb_gap(fb_seen) != int'(frame_carrier_fb.gap)
+              || fm_fb_span(fb_seen) != int'(frame_carrier_fb.span)
               || int'(frame_carrier_fb.carrier) != fb_carrier) begin
             note($sformatf(
-                 "feedback at %0d rotation %0d pilot %0d phase %0d, model %0d rotation %0d pilot %0d phase %0d",
+                 {"feedback at %0d rotation %0d pilot %0d phase %0d span %0d+%0d, model %0d rotation %0d",
+                  " pilot %0d phase %0d span %0d+%0d"},
                  n,
                  frame_carrier_fb.rotation,
                  frame_carrier_fb.pilot,
                  frame_carrier_fb.phase,
+                 frame_carrier_fb.gap,
+                 frame_carrier_fb.span,
                  fm_fb_pos(fb_seen),
                  fm_fb_rot(fb_seen),
                  fm_fb_pilot(fb_seen),
-                 fm_fb_phase(fb_seen)
+                 fm_fb_phase(fb_seen),
+                 fm_fb_gap(fb_seen),
+                 fm_fb_span(fb_seen)
                  ));
           end
         end
