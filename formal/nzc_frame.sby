@@ -150,7 +150,11 @@ module nzc_frame_sync_formal (
     .step_unchecked      (step_unchecked),
     .step_open           (step_open),
     .step_open_flywheel  (step_open_flywheel),
-    .step_frame_loss     (step_frame_loss)
+    .step_frame_loss     (step_frame_loss),
+    .step_position       (9'd0),
+    .step_check          (),
+    .step_gap            (),
+    .step_span           ()
   );
 
   // symbols since the last unique-word check while a frame is tracked

@@ -29,7 +29,7 @@ Ports
      - the same stream, derotated, six cycles later
    * - ``frame_carrier_fb_valid``, ``frame_carrier_fb``
      - in
-     - rotation and pilot phase measured by nzc_frame, tagged with its carrier
+     - rotation, pilot phase and next known span from nzc_frame, tagged with its carrier
    * - ``carrier_timing_fb_valid``, ``carrier_timing_fb``
      - out
      - OQPSK timing error and lock metric for nzc_timing, tagged with the carrier (OQPSK builds)
@@ -136,13 +136,15 @@ QPSK, +-25% for BPSK and +-6.25% for 8PSK.
 Lock detector
 -------------
 
-A score L (0 to 255) and a lock flag follow every symbol centre, in this order:
+A score L (0 to 255) and a lock flag follow every payload symbol centre, in this order:
 
 .. code-block:: text
 
    good = |e| < 2^(14-m)                                   (inside half of the decision sector)
    L'   = good ? min(L + 1, 255) : max(L - 2, 0)
    lock' = lock ? (L' >= LOCK_OFF) : (L' >= LOCK_ON)
+
+At a known symbol centre (Known symbols) L and lock keep their values.
 
 Loop filter
 -----------
@@ -151,14 +153,14 @@ For every symbol centre, with lock as it stood before the symbol's own update:
 
 .. code-block:: text
 
-   dP = PLL_EN ? (sext32(e) << 16) >>> KP : 0
-   dI = PLL_EN ? (sext32(e) << 16) >>> KI : 0
+   dP = PLL_EN and not known ? (sext32(e) << 16) >>> KP : 0
+   dI = PLL_EN and not known ? (sext32(e) << 16) >>> KI : 0
    dF = (FLL_EN and not lock) ? (sext32(fd) << 16) >>> KF : 0
    nu' = sat32(nu + dI + dF)                               (34-bit sum, clamped to 32 bits signed)
 
-nu is the frequency in units of 2^-32 turn per T/2 sample. A clamp of nu counts one in
-``carrier_regs_sat``. The FLL therefore runs until the lock detector declares lock and resumes when the
-lock is lost, and the PLL runs throughout.
+nu is the frequency in units of 2^-32 turn per T/2 sample and known is the flag of the symbol centre
+(Known symbols). A clamp of nu counts one in ``carrier_regs_sat``. The FLL therefore runs until the
+lock detector declares lock and resumes when the lock is lost, and the PLL runs on every payload symbol.
 
 Block frequency estimate
 ------------------------
@@ -239,8 +241,9 @@ so theta_save is the phase of the carrier's next sample and every symbol of the 
 Feedback from nzc_frame
 -----------------------
 
-``frame_carrier_fb`` carries the carrier, rotate, a rotation r of 0 to 7 units of 45 degrees, pilot
-and phase. nzc_frame sends it for the unique word or pilot check whose last symbol is at position n,
+``frame_carrier_fb`` carries the carrier, rotate, a rotation r of 0 to 7 units of 45 degrees, pilot,
+phase, gap and span. nzc_frame sends it for the unique word or pilot check whose last symbol is at
+position n,
 with ``frame_carrier_fb_valid`` high in the cycle in which position n + 14 enters nzc_carrier. r means
 that nzc_frame saw the known symbols turned by +45 r degrees, and rotate is 1 when r is not 0 (r is
 taken as 0 when rotate is 0). For every pilot block nzc_frame sends the pulse with pilot = 1, even
@@ -262,8 +265,8 @@ not applied by nzc_frame to those 16 symbols. For BPSK, QPSK and OQPSK r is alwa
 job, r = 2 and r = 6 toggle the rail swap instead of turning theta by a quarter turn (OQPSK, Rail
 swap).
 
-A feedback pulse whose carrier is not the carrier whose state the stage holds is ignored and is an
-assertion failure. Because the last possible feedback of a job (from a check at position 511) lands at
+gap and span announce the next known symbols (Known symbols). A feedback pulse whose carrier is not the
+carrier whose state the stage holds is ignored and is an assertion failure. Because the last possible feedback of a job (from a check at position 511) lands at
 position 528, before the capture below, a correction found at the end of a job is always saved with the
 carrier it belongs to and never reaches the next carrier.
 
@@ -277,12 +280,41 @@ With KPIL = 0 the block's whole residual is removed at once, and a larger KPIL a
 blocks as a first-order loop at the pilot rate. The term changes theta only and never nu, so it does
 not disturb the frequency integrator.
 
-The decision-directed PLL keeps running on every symbol, payload, pilots and unique word alike. It
-tracks phase noise and residual frequency at the symbol rate between pilot blocks, which are too
-sparse to follow them, while the pilot term removes what the PLL cannot see: a phase that has settled
-on a wrong point of the constellation after a step or a slip, and any bias of the decision-directed
-detector. A unique-word or pilot symbol on the real axis pulls a QPSK decision to the nearer diagonal,
-which adds jitter but no bias.
+The decision-directed PLL tracks phase noise and residual frequency at the symbol rate between pilot
+blocks, which are too sparse to follow them, while the pilot term removes what the PLL cannot see: a
+phase that has settled on a wrong point of the constellation after a step or a slip, and any bias of
+the decision-directed detector.
+
+Known symbols
+-------------
+
+Unique-word and pilot symbols are BPSK points on the real axis. Decided as payload points they give a
+QPSK or OQPSK carrier a phase error of about 45 degrees of either sign and count as bad in the lock
+detector, so the stage leaves them out of its decision-directed paths once nzc_frame knows where they
+fall. Every feedback pulse carries gap (17 bits) and span (8 bits), the number of payload symbols before
+the next known span and the number of known symbols in it, both counted from the first symbol centre
+after the pulse lands (position n + 17, or the job's end when n + 17 > 511). The stage keeps a
+countdown (G, K) in its state:
+
+.. code-block:: text
+
+   feedback landing at q:        G = gap, K = span            (before the symbol centre after q)
+   every symbol centre:          known = (G == 0 and K != 0)
+                                 if G != 0: G -= 1  elif K != 0: K -= 1
+   mid sample (even p):          known = known of the symbol centre p - 1 (0 at p = 0)
+
+The landing replaces the countdown whatever it held, and a pulse with gap = span = 0 clears it. The
+countdown is 0 in the initial state, and a job whose token has the disc flag, or whose state word 1
+was read with a double-bit error, loads it as 0, because frame sync searches again after a
+discontinuity. A known symbol centre makes no dP or dI (Loop filter), leaves L and lock (Lock
+detector), counts as good in the short-window metric (Carrier drop) and carries known = 1 in its error
+to the equalizer (Error to the equalizer). The frequency detector, the FLL and the block estimate take
+every symbol as before. nzc_frame sends spans only while its frame position is known (Frame stage,
+Feedback and symbols in flight), so before frame lock every symbol is a payload symbol.
+
+Holding the PLL on a known span, rather than running it on a data-aided error, keeps the ownership of
+the phase that the rotation feedback relies on: a unique word that arrives turned by a slip leaves theta
+alone until the rotation r lands, so the slip is corrected once.
 
 The unit tests ``pilot_step_*`` and ``pilot_noise_8psk`` of nzc_carrier (``make test``) stand in for
 nzc_frame with pilot blocks of 16 symbol centres ending at positions 127, 255, 383 and 511, correlated
@@ -297,14 +329,14 @@ Carrier drop
 ------------
 
 A short-window lock metric marks the places where the carrier loop loses track, so that nzc_frame can
-flag the frames around them. It counts the good symbols of the lock detector (Lock detector) in windows
-of 64 symbol centres. Window b of a job (b = 0 to 3) ends at the symbol centre at position 128 b + 111
+flag the frames around them. It counts the bad payload symbols of the lock detector (Lock detector) in
+windows of 64 symbol centres, written here as the count G of symbol centres that are good or known. Window b of a job (b = 0 to 3) ends at the symbol centre at position 128 b + 111
 and holds the centres at positions 128 b - 15 to 128 b + 111, so window 0 takes its first 8 centres
 (positions 497 to 511) from the carrier's previous job.
 
 .. code-block:: text
 
-   G    = number of good symbols in the window
+   G    = number of symbol centres in the window that are good or known
    low' = G < DROP_THR
    drop = low' and not low                    (at the window's last centre)
    low  = low'
@@ -314,7 +346,15 @@ after the window's last centre, when drop is 1, and passes the event bits of the
 otherwise (an input carrier_drop is kept). The window covered by a drop flagged at output position q is
 therefore the 64 symbol centres ending at position q - 14. low is 1 in the initial state, so the
 acquisition of a new carrier raises no drop, and DROP_THR = 0 turns the metric off. The count of the
-last 8 centres of a job and low are part of the state.
+last 8 centres of a job and low are part of the state. A window that holds a whole unique word counts
+only its payload symbols against the threshold, so with DROP_THR = T a window is low when more than
+64 - T of its payload symbols are bad.
+
+DROP_THR = 40 is the recommended setting and the default of the top-level and engine testbenches. A
+window is then low with more than 24 bad payload symbols. On a QPSK carrier in track about 16% of the
+symbols are bad at an Es/N0 of 8 dB and 3% at 12 dB, and on 8PSK at 13.5 dB about 19%, so a clean
+window reaches 25 bad symbols very rarely. A phase disturbance that the loop takes about 48 symbols to
+absorb puts at least 24 bad symbols into one window however it falls against the window grid.
 
 Error to the equalizer
 ----------------------
@@ -322,7 +362,8 @@ Error to the equalizer
 In builds with the equalizer (NZC_HAS_EQ = 1) the stage returns a decision-directed error to nzc_eq
 for the samples at which a decision is taken. ``carrier_eq_err_valid`` is high in exactly the cycle
 twelve cycles (NZC_EQ_ERR_DELAY) after the sample at position p entered the stage, and
-``carrier_eq_err`` then carries the job's carrier, dd and err for that sample. nzc_eq pairs the error
+``carrier_eq_err`` then carries the job's carrier, dd, known and err for that sample, known being
+the flag of the sample (Known symbols). nzc_eq pairs the error
 with the regressor of the sample it names.
 
 .. list-table::
@@ -412,7 +453,8 @@ engine takes every conflict.
 
    * - field
      - value
-   * - theta, phi_prev, prev_valid, L, lock, gear, timing, drop count, detect, OQPSK history, rail swap
+   * - theta, phi_prev, prev_valid, L, lock, gear, timing, drop count, detect, known gap, known span,
+       OQPSK history, rail swap
      - 0
    * - low
      - 1
@@ -549,6 +591,14 @@ State words
      - detect
      - [38]
      - phi_prev is an angle of the OQPSK detector vector (OQPSK section)
+   * - 1
+     - known gap
+     - [55:39]
+     - G of the known-symbol countdown (Known symbols)
+   * - 1
+     - known span
+     - [63:56]
+     - K of the known-symbol countdown
    * - 2
      - d_510.re, d_511.re, d_511.im
      - [47:0]

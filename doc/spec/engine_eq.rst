@@ -96,18 +96,21 @@ in this order:
    if mode = CMA and DD_EN and run_dd >= DD_ON:   mode = DD, acq = 0
    else if mode = DD and run_nd >= DD_OFF:         mode = CMA
    if mode = DD:   update with e = err and s = MU_DD if an error arrived for q and dd = 1,
-                   held if DD_GATE > 0 and |err.re| + |err.im| >= 2^(10 + DD_GATE)
+                   held if known = 1 or (DD_GATE > 0 and |err.re| + |err.im| >= 2^(10 + DD_GATE))
    if mode = CMA:  update with e = e_cma(q) and s = MU_CMA if CMA_EN, q is odd and the job is not OQPSK
 
-dd is the carrier loop's lock flag that comes with the error. The switch to decision-directed updates
-therefore needs DD_ON consecutive locked symbols, and DD_OFF consecutive unlocked symbols return the
-stage to CMA. In DD mode a symbol with dd = 0 does not update the taps. A held update leaves the taps
+dd is the carrier loop's lock flag that comes with the error, and known marks a unique-word or pilot
+symbol that nzc_frame has announced (Carrier stage, Known symbols). The switch to decision-directed
+updates therefore needs DD_ON consecutive locked symbols, and DD_OFF consecutive unlocked symbols return
+the stage to CMA. In DD mode a symbol with dd = 0 does not update the taps. A held update leaves the taps
 unchanged and counts no clamp, but is an update in every other respect (its error power enters P). The
 hold keeps the taps away from decisions that cannot be right. The unique word and the pilots are BPSK
 symbols on the real axis, and nzc_carrier decides a QPSK symbol on a diagonal, so their error is about
 0.77 REF with a random imaginary sign. Left to update, the 64 symbols of a unique word turned the
 constellation by up to 30 degrees before the payload began (``dv/top/default:qpsk_two``), because the real
-axis is not a stable point of a QPSK decision-directed loop. On OQPSK the stage makes no CMA
+axis is not a stable point of a QPSK decision-directed loop. Once the frame is locked such symbols carry
+known = 1. Before frame lock, and after a phase step until the slip is corrected at the next check,
+payload decisions can be wrong as well, and DD_GATE holds their large errors, so the gate stays. On OQPSK the stage makes no CMA
 updates, so the taps stay where they were loaded (the centre tap for a new carrier) until DD mode starts,
 and the lock flag is counted at the I-rail slots only.
 
@@ -324,8 +327,8 @@ Loop settings
 -------------
 
 The step sizes are the software's choice. DD_GATE = 2 holds errors beyond about half of REF = 8,000,
-which a QPSK symbol within 15 degrees of the real axis always has and a payload symbol at an Es/N0 of
-16 dB or more rarely has. With the AGC target at 2^26, CMA_R2 = 0x05000000,
+which a QPSK symbol within 15 degrees of the real axis, or 45 degrees or more off its point, always has
+and a payload symbol at an Es/N0 of 16 dB or more rarely has. With the AGC target at 2^26, CMA_R2 = 0x05000000,
 MU_CMA = 15, MU_DD = 16, DD_GATE = 2, DD_ON = 32, DD_OFF = 16 and REF = 8,000 in nzc_carrier, a 50 Msym/s QPSK
 carrier at an Es/N0 of 16 dB with echoes at T/2 (-6 dB, 180 degrees) and T (-6 dB, 0 degrees) delivers
 14 frames with 12 symbol errors in 14,336 payload symbols (8.4 x 10^-4) over 70 jobs, while the same

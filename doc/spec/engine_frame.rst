@@ -23,7 +23,7 @@ Ports
      - derotated stage stream with its event bits (Stage events), and the token sideband
    * - ``frame_carrier_fb_valid``, ``frame_carrier_fb``
      - out
-     - rotation found at a check, tagged with the carrier
+     - rotation found at a check and the next known span, tagged with the carrier
    * - ``frame_ctx_req_valid``, ``frame_ctx_req``, ``ctx_frame_req_ready``
      - out, out, in
      - requests on the FRAME bank
@@ -149,6 +149,7 @@ correlator:
        pilot_feedback(r)
        pos = 0, ch = 0
        if pay == P: seg = UW else seg = DATA
+       span_feedback
    UW:
      if pos + 1 < N: pos += 1
      else:
@@ -161,6 +162,7 @@ correlator:
          check_release(UNCHECKED)
          if state == VERIFY or miss + 1 >= MAX_MISS: state = SEARCH; miss = 0; frame loss event
          else: miss += 1; open(FLYWHEEL); state = FLYWHEEL
+       span_feedback
 
    open(f):    seq = NEXT_SEQ; NEXT_SEQ += 1; flags = f | job flags; ts = stamp(n);
                pay = 0; ch = 0; seg = DATA
@@ -267,7 +269,31 @@ feedback(r) for the check ending at symbol n drives ``frame_carrier_fb_valid`` i
 position n + 8 enters nzc_frame, with the job's carrier, rotate = 1, rotation = r, pilot = 0 and phase = 0.
 pilot_feedback(r) drives the same pulse at every pilot check, whether or not a rotation was found, with
 rotate = (r != 0), rotation = r, pilot = 1 and phase = the angle of the block's correlation sum (Known-block
-sums, below). nzc_carrier applies the residual wrap(phase - 8192 r) and the rotation r from position
+sums, below). span_feedback drives the pulse at every unique-word check as well, with rotate = 0,
+rotation = 0, pilot = 0 and phase = 0 where the check sent no feedback(r), so that every pilot and
+unique-word check outside SEARCH sends exactly one pulse. A detection in SEARCH sends gap = span = 0.
+
+At a check, gap and span of the pulse name the next known span, the symbols that nzc_carrier leaves
+out of its decision-directed paths (Carrier stage, Known symbols). They are counted from the first
+symbol after the pulse lands, 8 symbols after n, or the first symbol of the next job when fewer than
+8 symbols of the job follow n. With the state, pay and seg as they stand after the check:
+
+.. code-block:: text
+
+   R    = P - pay                                          (payload symbols still to come)
+   if seg == UW after a pilot check:             D = 0,            S = N
+   elif Lp > 0 and R > PILOT_SPACING:            D = PILOT_SPACING, S = Lp
+   else:                                         D = R,            S = N + (Lp > 0 and PILOT_AFTER_LAST ? Lp : 0)
+   k    = min(8, (511 - n) / 2)                            (symbols of the job after n before the landing)
+   gap  = max(D - k, 0),  span = S - max(k - D, 0)
+   gap  = span = 0 unless the state after the check is LOCK or FLYWHEEL
+
+D is the number of payload symbols between the check and the next known symbol, and S the length of the
+span that follows. A pilot block after the last chunk and the unique word behind it are one span, so the
+pilot check in between finds the carrier already inside it and sends the rest of the unique word.
+Before frame lock (SEARCH and VERIFY) and after a frame loss no span is sent, and the carrier takes
+every symbol as a payload symbol. A span that starts less than k symbols after the check (a last chunk
+shorter than 8 symbols) is shortened by the symbols that the carrier has already taken as payload. nzc_carrier applies the residual wrap(phase - 8192 r) and the rotation r from position
 n + 17 on (Carrier stage, Feedback from nzc_frame), so a slip found at a pilot block is corrected once.
 When r is not 0, nzc_frame turns the symbols at positions n + 1 to n + 16 of the same job by -45 r
 degrees after the correlator and before everything else:

@@ -11,6 +11,7 @@ import sys
 # which mark a frame without saying that its data is unreliable
 FLAG_OVR = 1
 FLAG_SATURATION = 11
+FLAG_CARRIER_DROP = 12
 EXCUSED = 0xFFFF & ~((1 << FLAG_OVR) | (1 << FLAG_SATURATION))
 BITS_PER_SYMBOL = {"bpsk": 1, "qpsk": 2, "oqpsk": 2, "8psk": 3}
 
@@ -45,6 +46,8 @@ def check_carrier(index, slots, report):
     period = report["symbol_period_samples"]
     exact = 0
     excused = 0
+    drops = 0
+    false_drops = []
     failures = []
     offsets = []
     for slot in sorted(slots):
@@ -63,6 +66,11 @@ def check_carrier(index, slots, report):
         llrs = image[32 : 32 + count]
         whole = matched and count == len(expected) and len(llrs) == count
         wrong = [i for i, (llr, bit) in enumerate(zip(llrs, expected)) if not decision_ok(llr, bit)]
+        # a drop of the carrier lock metric is the only reason given for an error-free frame
+        if flags & (1 << FLAG_CARRIER_DROP):
+            drops += 1
+            if whole and not wrong and flags & EXCUSED == 1 << FLAG_CARRIER_DROP:
+                false_drops.append(f"slot {slot} frame {frame['sequence']}: error-free and flagged CARRIER_DROP only")
         # a flagged frame is never failed, and counts as error-free only where every decision matches
         if flags & EXCUSED and (not whole or wrong):
             excused += 1
@@ -84,7 +92,7 @@ def check_carrier(index, slots, report):
             continue
         offsets.append(offset)
         exact += 1
-    return exact, excused, failures, offsets
+    return exact, excused, failures, offsets, drops, false_drops
 
 
 def main(argv=None):
@@ -94,21 +102,31 @@ def main(argv=None):
     parser.add_argument("--run", required=True)
     parser.add_argument("--min-frames", type=int, default=3, help="error-free frames required on the first carrier")
     parser.add_argument("--min-other", type=int, default=1, help="error-free frames required on the others")
+    parser.add_argument("--require-drop", action="store_true", help="at least one frame flagged CARRIER_DROP")
     args = parser.parse_args(argv)
 
     rings = read_rings(args.rings)
     status = 0
+    drops_seen = 0
     for index, ring in sorted(rings.items()):
         with open(os.path.join(args.out, f"{args.run}.carrier{index}.json")) as handle:
             report = json.load(handle)
-        exact, excused, failures, offsets = check_carrier(index, ring["slots"], report)
+        exact, excused, failures, offsets, drops, false_drops = check_carrier(index, ring["slots"], report)
         need = args.min_frames if index == min(rings) else args.min_other
         spread = f", timestamp offsets {min(offsets):.1f} to {max(offsets):.1f} samples" if offsets else ""
-        print(f"frames: carrier {index}: {exact} error-free, {excused} flagged, {len(failures)} bad{spread}")
-        for text in failures[:5]:
+        print(
+            f"frames: carrier {index}: {exact} error-free, {excused} flagged, {len(failures)} bad, "
+            f"{drops} flagged CARRIER_DROP{spread}"
+        )
+        for text in (failures + false_drops)[:5]:
             print(f"frames: carrier {index}: {text}")
-        if failures or exact < need:
+        # a run with a channel disturbance may flag error-free frames around it
+        if failures or (false_drops and not args.require_drop) or exact < need:
             status = 1
+        drops_seen += drops
+    if args.require_drop and drops_seen == 0:
+        print("frames: no frame flagged CARRIER_DROP")
+        status = 1
     return status
 
 

@@ -89,7 +89,8 @@ static const struct {
     {"cfg_carrier_blk_min", 0},
     /* decision-directed updates of |e.re| + |e.im| >= 4096, half the reference, leave the taps */
     {"cfg_eq_dd_gate", 2},
-    {"cfg_carrier_drop_thr", 0},
+    /* a window of 64 symbol centres with more than 24 bad payload symbols is low */
+    {"cfg_carrier_drop_thr", 40},
 };
 
 typedef struct {

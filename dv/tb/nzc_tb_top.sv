@@ -482,6 +482,7 @@ module nzc_tb_top #(
     );
     if ($value$plusargs("min_other=%d", min_other))
       command = $sformatf("%s --min-other %0d", command, min_other);
+    if ($test$plusargs("require_drop")) command = {command, " --require-drop"};
     status = $system(command);
     if (status != 0)
       nzc_tb_report::error($sformatf("frames: payload check failed (%0d): %s", status, command));

@@ -493,9 +493,9 @@ module nzc_carrier
   always_ff @(posedge clk) begin
     if (cordic_valid) begin
       known_s19 <= known_pipe_q[CORDIC_STAGES-1];
-      err_s19  <= err_now;
-      freq_s19 <= freq_now;
-      good_s19 <= (sym_err < 0 ? -sym_err : sym_err) < good_limit;
+      err_s19   <= err_now;
+      freq_s19  <= freq_now;
+      good_s19  <= (sym_err < 0 ? -sym_err : sym_err) < good_limit;
     end
   end
 
@@ -538,22 +538,22 @@ module nzc_carrier
 
   // unique-word and pilot spans announced by nzc_frame
   nzc_carrier_known u_known (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .job_start   (load_start),
-      .load_init   (load_init),
-      .load_state  (rsp_state1),
-      .load_clear  (ctx_carrier_rsp.dbe || load_disc_q),
-      .load_gap    (rsp_word.state_lock.known_gap),
-      .load_span   (rsp_word.state_lock.known_span),
+      .clk(clk),
+      .rst_n(rst_n),
+      .job_start(load_start),
+      .load_init(load_init),
+      .load_state(rsp_state1),
+      .load_clear(ctx_carrier_rsp.dbe || load_disc_q),
+      .load_gap(rsp_word.state_lock.known_gap),
+      .load_span(rsp_word.state_lock.known_span),
       .fb_valid    (frame_carrier_fb_valid && frame_carrier_fb.carrier == job_carrier_q && !capture_fire),
-      .fb_gap      (frame_carrier_fb.gap),
-      .fb_span     (frame_carrier_fb.span),
+      .fb_gap(frame_carrier_fb.gap),
+      .fb_span(frame_carrier_fb.span),
       .sample_valid(in_sample_en),
-      .sample_sym  (eq_carrier_sample.sym),
+      .sample_sym(eq_carrier_sample.sym),
       .sample_known(in_known),
-      .save_gap    (known_gap),
-      .save_span   (known_span)
+      .save_gap(known_gap),
+      .save_span(known_span)
   );
 
   // stage 20: loop filter terms

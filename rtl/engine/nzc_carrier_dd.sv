@@ -184,7 +184,7 @@ module nzc_carrier_dd
   // stage 9 and 10: turn back by the applied phase
   always_ff @(posedge clk) begin
     if (valid_s8) begin
-      known_s9 <= known_s8;
+      known_s9   <= known_s8;
       prod_rc_s9 <= err_re_s8 * cos_s8;
       prod_is_s9 <= err_im_s8 * sin_s8;
       prod_ic_s9 <= err_im_s8 * cos_s8;
@@ -194,7 +194,7 @@ module nzc_carrier_dd
 
   always_ff @(posedge clk) begin
     if (valid_s9) begin
-      known_s10 <= known_s9;
+      known_s10  <= known_s9;
       sum_re_s10 <= 19'((34'(prod_rc_s9) - 34'(prod_is_s9) + 34'sd16384) >>> 15);
       sum_im_s10 <= 19'((34'(prod_ic_s9) + 34'(prod_rs_s9) + 34'sd16384) >>> 15);
     end
@@ -206,7 +206,7 @@ module nzc_carrier_dd
 
   always_ff @(posedge clk) begin
     if (valid_s10) begin
-      known_s11 <= known_s10;
+      known_s11  <= known_s10;
       err_s11.re <= sat_re ? (sum_re_s10 < 0 ? -16'sd32768 : 16'sd32767) : sum_re_s10[15:0];
       err_s11.im <= sat_im ? (sum_im_s10 < 0 ? -16'sd32768 : 16'sd32767) : sum_im_s10[15:0];
     end

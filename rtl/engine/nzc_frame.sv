@@ -343,7 +343,10 @@ module nzc_frame
   );
 
   // frame synchronizer
-  nzc_frame_sync u_sync (
+  nzc_frame_sync #(
+      .GAP_W (NZC_KNOWN_GAP_W),
+      .SPAN_W(NZC_KNOWN_SPAN_W)
+  ) u_sync (
       .clk                 (clk),
       .rst_n               (rst_n),
       .step_valid          (corr_valid_s7),

@@ -1,50 +1,51 @@
-module nzc_frame_sync
-  import nzc_pkg::*;
-(
-    input  logic        clk,
-    input  logic        rst_n,
-    input  logic        step_valid,
-    input  logic [ 8:0] step_position,
-    input  logic        corr_full,
-    input  logic        corr_search,
-    input  logic        corr_check,
-    input  logic [ 2:0] corr_uw_rot,
-    input  logic        corr_pilot,
-    input  logic [ 2:0] corr_pilot_rot,
-    input  logic [ 7:0] cfg_uw_len,
-    input  logic [16:0] cfg_payload_len,
-    input  logic [ 6:0] cfg_pilot_len,
-    input  logic [12:0] cfg_pilot_spacing,
-    input  logic        cfg_pilot_after_last,
-    input  logic [ 3:0] cfg_max_miss,
-    input  logic        load_valid,
-    input  logic [ 1:0] load_state,
-    input  logic [ 1:0] load_seg,
-    input  logic [ 6:0] load_pos,
-    input  logic [12:0] load_ch,
-    input  logic [16:0] load_pay,
-    input  logic [ 3:0] load_miss,
-    input  logic        force_search,
-    input  logic        force_init,
-    output logic [ 1:0] sync_state,
-    output logic [ 1:0] sync_seg,
-    output logic [ 6:0] sync_pos,
-    output logic [12:0] sync_ch,
-    output logic [16:0] sync_pay,
-    output logic [ 3:0] sync_miss,
-    output logic        step_payload,
-    output logic        step_frame_start,
-    output logic        step_fb,
-    output logic [ 2:0] step_fb_rot,
-    output logic        step_slip,
-    output logic        step_release,
-    output logic        step_unchecked,
-    output logic        step_open,
-    output logic        step_open_flywheel,
-    output logic        step_frame_loss,
-    output logic        step_check,
-    output logic [NZC_KNOWN_GAP_W-1:0] step_gap,
-    output logic [NZC_KNOWN_SPAN_W-1:0] step_span
+module nzc_frame_sync #(
+    parameter int unsigned GAP_W  = 17,
+    parameter int unsigned SPAN_W = 8
+) (
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              step_valid,
+    input  logic [       8:0] step_position,
+    input  logic              corr_full,
+    input  logic              corr_search,
+    input  logic              corr_check,
+    input  logic [       2:0] corr_uw_rot,
+    input  logic              corr_pilot,
+    input  logic [       2:0] corr_pilot_rot,
+    input  logic [       7:0] cfg_uw_len,
+    input  logic [      16:0] cfg_payload_len,
+    input  logic [       6:0] cfg_pilot_len,
+    input  logic [      12:0] cfg_pilot_spacing,
+    input  logic              cfg_pilot_after_last,
+    input  logic [       3:0] cfg_max_miss,
+    input  logic              load_valid,
+    input  logic [       1:0] load_state,
+    input  logic [       1:0] load_seg,
+    input  logic [       6:0] load_pos,
+    input  logic [      12:0] load_ch,
+    input  logic [      16:0] load_pay,
+    input  logic [       3:0] load_miss,
+    input  logic              force_search,
+    input  logic              force_init,
+    output logic [       1:0] sync_state,
+    output logic [       1:0] sync_seg,
+    output logic [       6:0] sync_pos,
+    output logic [      12:0] sync_ch,
+    output logic [      16:0] sync_pay,
+    output logic [       3:0] sync_miss,
+    output logic              step_payload,
+    output logic              step_frame_start,
+    output logic              step_fb,
+    output logic [       2:0] step_fb_rot,
+    output logic              step_slip,
+    output logic              step_release,
+    output logic              step_unchecked,
+    output logic              step_open,
+    output logic              step_open_flywheel,
+    output logic              step_frame_loss,
+    output logic              step_check,
+    output logic [ GAP_W-1:0] step_gap,
+    output logic [SPAN_W-1:0] step_span
 );
 
   localparam logic [8:0] LAST_POSITION = 9'd511;
@@ -81,16 +82,16 @@ module nzc_frame_sync
   logic pilots_on;
   logic uw_end;
   logic [16:0] remaining_q;
-  logic [NZC_KNOWN_GAP_W-1:0] pilot_gap_q;
-  logic [NZC_KNOWN_SPAN_W-1:0] pilot_span_q;
-  logic [NZC_KNOWN_GAP_W-1:0] uw_gap_q;
-  logic [NZC_KNOWN_SPAN_W-1:0] uw_span_q;
-  logic [NZC_KNOWN_SPAN_W-1:0] last_span;
+  logic [GAP_W-1:0] pilot_gap_q;
+  logic [SPAN_W-1:0] pilot_span_q;
+  logic [GAP_W-1:0] uw_gap_q;
+  logic [SPAN_W-1:0] uw_span_q;
+  logic [SPAN_W-1:0] last_span;
   logic [8:0] tail_symbols;
   logic [3:0] passed;
-  logic [NZC_KNOWN_GAP_W-1:0] next_gap;
-  logic [NZC_KNOWN_SPAN_W-1:0] next_span;
-  logic [NZC_KNOWN_GAP_W:0] gap_left;
+  logic [GAP_W-1:0] next_gap;
+  logic [SPAN_W-1:0] next_span;
+  logic [GAP_W:0] gap_left;
 
   assign pay_inc = pay_q + 1'b1;
   assign ch_inc = ch_q + 1'b1;
@@ -270,17 +271,17 @@ module nzc_frame_sync
   assign passed = tail_symbols < 9'(LANDING_SYMBOLS) ? tail_symbols[3:0] : LANDING_SYMBOLS;
   assign next_gap = uw_end ? uw_gap_q : pilot_gap_q;
   assign next_span = uw_end ? uw_span_q : pilot_span_q;
-  assign gap_left = {1'b0, next_gap} - (NZC_KNOWN_GAP_W + 1)'(passed);
+  assign gap_left = {1'b0, next_gap} - (GAP_W + 1)'(passed);
 
   always_comb begin
     step_gap  = '0;
     step_span = '0;
     if (state_next == LOCK || state_next == FLYWHEEL) begin
-      if (!gap_left[NZC_KNOWN_GAP_W]) begin
-        step_gap  = gap_left[NZC_KNOWN_GAP_W-1:0];
+      if (!gap_left[GAP_W]) begin
+        step_gap  = gap_left[GAP_W-1:0];
         step_span = next_span;
       end else begin
-        step_span = next_span + gap_left[NZC_KNOWN_SPAN_W-1:0];
+        step_span = next_span + gap_left[SPAN_W-1:0];
       end
     end
   end

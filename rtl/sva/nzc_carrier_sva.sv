@@ -49,6 +49,10 @@ module nzc_carrier_sva
       {eq_carrier_sample.tok, eq_carrier_sample.last, eq_carrier_sample.sym}, 6
   ));
 
+  // a known span lands between symbol centres, so no symbol meets the reload of the countdown
+  assert property (@(posedge clk) disable iff (!rst_n || armed_q != 3'd7)
+    frame_carrier_fb_valid |-> ##3 !(eq_carrier_valid && !eq_carrier_sample.tok && eq_carrier_sample.sym));
+
   // an equalizer error only for a sample that entered twelve cycles earlier, and the offset-qpsk
   // timing feedback fourteen cycles after its position
   localparam int unsigned TIMING_FB_DELAY = 14;
