@@ -309,8 +309,9 @@ was read with a double-bit error, loads it as 0, because frame sync searches aga
 discontinuity. A known symbol centre makes no dP or dI (Loop filter), leaves L and lock (Lock
 detector), counts as good in the short-window metric (Carrier drop) and carries known = 1 in its error
 to the equalizer (Error to the equalizer). The frequency detector, the FLL and the block estimate take
-every symbol as before. nzc_frame sends spans only while its frame position is known (Frame stage,
-Feedback and symbols in flight), so before frame lock every symbol is a payload symbol.
+every symbol as before. nzc_frame sends spans only while it holds a frame position, from the detection
+of a unique word on (Frame stage, Feedback and symbols in flight), so in SEARCH every symbol is a payload
+symbol.
 
 Holding the PLL on a known span, rather than running it on a data-aided error, keeps the ownership of
 the phase that the rotation feedback relies on: a unique word that arrives turned by a slip leaves theta

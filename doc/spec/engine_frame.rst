@@ -136,7 +136,7 @@ correlator:
    SEARCH:
      if HC >= N and found(SEARCH_THR) on (C_I, C_Q):
        r = best; if r != 0: feedback(r)                      (ambiguity, no flag)
-       open(ACQUIRE); state = VERIFY
+       open(ACQUIRE); state = VERIFY; span_feedback
    DATA:
      LLR entry, frame_start = (pay == 0); pay += 1; ch += 1
      if pay == P:     if Lp > 0 and PILOT_AFTER_LAST: seg = PILOT, pos = 0 else seg = UW, pos = 0
@@ -269,14 +269,15 @@ feedback(r) for the check ending at symbol n drives ``frame_carrier_fb_valid`` i
 position n + 8 enters nzc_frame, with the job's carrier, rotate = 1, rotation = r, pilot = 0 and phase = 0.
 pilot_feedback(r) drives the same pulse at every pilot check, whether or not a rotation was found, with
 rotate = (r != 0), rotation = r, pilot = 1 and phase = the angle of the block's correlation sum (Known-block
-sums, below). span_feedback drives the pulse at every unique-word check as well, with rotate = 0,
-rotation = 0, pilot = 0 and phase = 0 where the check sent no feedback(r), so that every pilot and
-unique-word check outside SEARCH sends exactly one pulse. A detection in SEARCH sends gap = span = 0.
+sums, below). span_feedback drives the pulse at every detection and unique-word check as well, with
+rotate = 0, rotation = 0, pilot = 0 and phase = 0 where no feedback(r) was sent, so that every
+detection, pilot check and unique-word check sends exactly one pulse.
 
 At a check, gap and span of the pulse name the next known span, the symbols that nzc_carrier leaves
 out of its decision-directed paths (Carrier stage, Known symbols). They are counted from the first
 symbol after the pulse lands, 8 symbols after n, or the first symbol of the next job when fewer than
-8 symbols of the job follow n. With the state, pay and seg as they stand after the check:
+8 symbols of the job follow n. With the state, pay and seg as they stand after the detection or
+check:
 
 .. code-block:: text
 
@@ -286,13 +287,16 @@ symbol after the pulse lands, 8 symbols after n, or the first symbol of the next
    else:                                         D = R,            S = N + (Lp > 0 and PILOT_AFTER_LAST ? Lp : 0)
    k    = min(8, (511 - n) / 2)                            (symbols of the job after n before the landing)
    gap  = max(D - k, 0),  span = S - max(k - D, 0)
-   gap  = span = 0 unless the state after the check is LOCK or FLYWHEEL
+   gap  = span = 0 when the state after the check is SEARCH
 
 D is the number of payload symbols between the check and the next known symbol, and S the length of the
 span that follows. A pilot block after the last chunk and the unique word behind it are one span, so the
 pilot check in between finds the carrier already inside it and sends the rest of the unique word.
-Before frame lock (SEARCH and VERIFY) and after a frame loss no span is sent, and the carrier takes
-every symbol as a payload symbol. A span that starts less than k symbols after the check (a last chunk
+In SEARCH and after a frame loss no span is sent, and the carrier takes every symbol as a payload
+symbol. Spans are sent from the detection on, before the check that confirms frame lock, because the
+unique word of that check would otherwise count as 64 bad symbols and drop the short-window metric on
+the first frame after lock. A false detection announces spans for at most one frame, until its check
+fails. A span that starts less than k symbols after the check (a last chunk
 shorter than 8 symbols) is shortened by the symbols that the carrier has already taken as payload. nzc_carrier applies the residual wrap(phase - 8192 r) and the rotation r from position
 n + 17 on (Carrier stage, Feedback from nzc_frame), so a slip found at a pilot block is corrected once.
 When r is not 0, nzc_frame turns the symbols at positions n + 1 to n + 16 of the same job by -45 r

@@ -423,8 +423,9 @@ static void feedback(nzc_frame_t *frame, int rotation, int n, nzc_frame_fb_t *fb
     frame->turn_until = n + TURN_SPAN;
 }
 
-/* every check sends the next known span once the frame is locked (LOCK or FLYWHEEL after the check),
-   counted from the first symbol centre after the landing at n + 17 or the end of the job */
+/* every detection and check sends the next known span while the frame position is held (any state
+   but SEARCH after it), counted from the first symbol centre after the landing at n + 17 or the end
+   of the job */
 static void announce(nzc_frame_t *frame, int n, int uw_end, nzc_frame_fb_t *fb)
 {
     int gap, span, passed, left;
@@ -443,7 +444,7 @@ static void announce(nzc_frame_t *frame, int n, int uw_end, nzc_frame_fb_t *fb)
     }
     fb->gap = 0;
     fb->span = 0;
-    if (frame->state != SYNC_LOCK && frame->state != SYNC_FLYWHEEL) return;
+    if (frame->state == SYNC_SEARCH) return;
     if (remaining == 0) {
         gap = 0;
         span = frame->uw_len;
@@ -661,6 +662,7 @@ void nzc_frame_step_evt(nzc_frame_t *frame, int position, nzc_cplx_t z, int evt,
             if (r != 0) feedback(frame, r, n, fb);
             open_frame(frame, 1u << NZC_FLAG_ACQUIRE, n);
             frame->state = SYNC_VERIFY;
+            announce(frame, n, 1, fb);
         }
     } else if (frame->seg == SEG_DATA) {
         emit_llr(frame, re, im);

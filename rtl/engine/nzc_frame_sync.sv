@@ -122,6 +122,8 @@ module nzc_frame_sync #(
     if (step_valid) begin
       if (state_q == SEARCH) begin
         if (corr_full && corr_search) begin
+          step_check = 1'b1;
+          uw_end = 1'b1;
           step_fb = corr_uw_rot != '0;
           step_fb_rot = corr_uw_rot;
           step_open = 1'b1;
@@ -276,7 +278,7 @@ module nzc_frame_sync #(
   always_comb begin
     step_gap  = '0;
     step_span = '0;
-    if (state_next == LOCK || state_next == FLYWHEEL) begin
+    if (state_next != SEARCH) begin
       if (!gap_left[GAP_W]) begin
         step_gap  = gap_left[GAP_W-1:0];
         step_span = next_span;
