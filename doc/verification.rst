@@ -882,11 +882,13 @@ dv/top/system``. The loop settings of qpsk_two were chosen on its first seed. Wi
      - pass. The sixteen carriers over 560,000 cycles: no beat lost after the first ready cycle, no stream
        gap or global cause before the end of the stimulus, no dropped job or frame, no late grant, every
        carrier granted. Longest wait 741 cycles, high-water mark 1,499 samples (the 8PSK carrier at
-       30 Msym/s, 3.75 samples a symbol), no job past 576 cycles. 1,717 grants, 383,247 engine entries and
-       3,904 bursts compared with no mismatch. ``threshold_same_cycle`` hit 15 times. Every unflagged
-       frame equals the transmitted payload. The 8PSK carrier at 30 Msym/s writes 29 error-free frames
-       after one flagged SLIP and ACQUIRE. The OQPSK carrier at 10 Msym/s writes 8 frames, all flagged
-       ACQUIRE and TIMING_UNLOCK with about half their bits wrong, and the 250 ksym/s and 1 Msym/s carriers
+       30 Msym/s, 3.75 samples a symbol), no job past 576 cycles. 1,717 grants, 382,222 engine entries and
+       3,894 bursts compared with no mismatch. ``threshold_same_cycle`` hit 13 times. Every unflagged
+       frame equals the transmitted payload, and no error-free frame is flagged CARRIER_DROP alone
+       (DROP_THR = 40). The 8PSK carrier at 30 Msym/s writes 29 error-free frames after one flagged SLIP
+       and ACQUIRE. The OQPSK carrier at 10 Msym/s writes 6 error-free frames after one flagged SLIP,
+       UNCHECKED, TIMING_UNLOCK and ACQUIRE (before nzc_carrier held its loops on known symbols, all 8 of
+       its frames were flagged with about half their bits wrong), and the 250 ksym/s and 1 Msym/s carriers
        write none within the run. Before the testbench took the recommended timing setting, carrier 14
        wrote frames 11 and 12 unflagged with 5 and 1 wrong bits of 3,072.
    * - top level, load:los_slow
@@ -899,20 +901,22 @@ dv/top/system``. The loop settings of qpsk_two were chosen on its first seed. Wi
    * - top level, load:events
      - pass. Carrier 0: loss of signal reported 142 symbols after the fade (STATUS polled every 256
        cycles) and at no other time on the air, timing unlock reported 767 symbols after it with a frame
-       flagged TIMING_UNLOCK, frame lock held across the fade and the first error-free frame ending 2,360
+       flagged TIMING_UNLOCK, frame lock held across the fade and the first error-free frame ending 1,224
        symbols after the signal returned, no frame lost on the air. Phase steps: 45 degrees on the 8PSK
        carrier, 180 on the BPSK carrier, 90 and 180 on the QPSK carrier, each caught at the next pilot or
        unique word with its frame flagged SLIP and the interrupt seen 421 to 631 symbols after the step.
-       No unflagged frame has wrong data. 438 grants, 89,200 entries and 893 bursts compared;
-       ``threshold_same_cycle`` hit once. Carrier 1 (250 ksym/s) has no job within the run. Before the
+       No unflagged frame has wrong data. 438 grants, 88,632 entries and 889 bursts compared;
+       ``threshold_same_cycle`` hit once. DROP_THR = 40 (earlier 0, with 89,200 entries, 893 bursts and
+       the first error-free frame 2,360 symbols after the return). Carrier 1 (250 ksym/s) has no job within the run. Before the
        testbench took the recommended timing setting, the fourth frame of the 8PSK carrier (carrier 2) was
        unflagged with 15 wrong bits.
    * - top level, load:ser_qpsk, load:ser_8psk
-     - QPSK passes: 267 of 24,576 symbols wrong in the six whole frames after symbol 2,000 (SER 1.086e-2,
-       measured Es/N0 offset +0.098 dB), 39 to 51 errors in every frame. 8PSK fails: 844 of 24,576
-       (SER 3.4e-2, +1.7 dB). The first pilot interval of the first frame has 569 errors while the
-       carrier's frequency loop pulls in, and frames 2 to 6 have 39 to 60 errors each (235 of 20,480, the
-       last four 183 of 16,384, +0.13 dB). No frame is flagged SLIP. Before the rotation of a check was
+     - QPSK passes: 259 of 24,576 symbols wrong in the six whole frames after symbol 2,000 (SER 1.054e-2,
+       measured Es/N0 offset +0.062 dB), 37 to 49 errors in every frame. 8PSK fails: 846 of 24,576
+       (SER 3.4e-2, +1.71 dB). The first pilot interval of the first frame has 569 errors while the
+       carrier's frequency loop pulls in, and frames 2 to 6 have 38 to 61 errors each (237 of 20,480, the
+       last four 183 of 16,384, +0.13 dB). Before nzc_carrier held its loops on the known symbols the
+       figures were 267 (+0.098 dB) and 844 (+1.7 dB). No frame is flagged SLIP. Before the rotation of a check was
        taken from the angle of its soft sum, a false 45 degree rotation at a pilot check of the second frame
        added 1,021 errors (SER 7.5e-2, +3.2 dB). Both runs use the timing gains of Loop settings (Symbol engine) with a tracking
        set, and the RTL equals the model in both. With the testbench's default timing gains ser_qpsk gave
@@ -969,22 +973,33 @@ Over the seven start beats of the ``make acquisition`` row (1,400 trials) the re
 after the fade of ``dv/top/load:events`` in the same program, and the run failed its reacquisition
 check with KI_TRACK 1 (frame lock again 6,214 symbols after the return).
 
-The short-window carrier lock metric is off in every testbench (DROP_THR = 0, the scenario key
-``cfg_carrier_drop_thr``). In a locked carrier on a Gaussian channel the count G of a window is binomial
-over 64 symbols, with the probability that the phase error lies within half the decision sector. That
-probability (computed by hand) exceeds 0.9999 at the Es/N0 of the full-load scenarios (QPSK at 20 dB,
-BPSK at 16 dB, 8PSK at 24 dB) and is about 0.72 for QPSK at 6 dB, so noise alone leaves G near 64 on
-these carriers. The lock detector decides unique-word and pilot symbols, which are BPSK on the real axis,
-as points of the payload constellation, however, and on QPSK and OQPSK every one of them counts as bad. A
-64-symbol unique word moves by 16 symbols against the window grid from one 1,136-symbol frame to the
-next, so at least every fourth frame has a window holding 56 or more of its symbols, and any DROP_THR
-above 8 flags error-free frames. Run by hand with the testbench default set to 48, ``dv/top/load:mix``
-flagged CARRIER_DROP on all 161 QPSK records and 36 of 39 OQPSK records, against 2 of 107 8PSK records
-and 1 of 56 BPSK records, which were flagged ACQUIRE as well. ``dv/top/load:events`` flagged 34 of 36
-QPSK records and all 6 OQPSK records. A frame with wrong bits is excused from the payload check by any
-such flag, so this setting would leave the QPSK and OQPSK payloads unchecked. With DROP_THR = 0 and the
-recommended timing setting, ``dv/top/load:mix``, ``dv/top/load:events`` and ``ctx_sbe`` in dv/top/default
-and dv/top/no_oqpsk write no unflagged frame with wrong bits, so none of them needs the metric.
+The short-window carrier lock metric runs at DROP_THR = 40 in every top-level and engine testbench (the
+scenario key ``cfg_carrier_drop_thr``). In a locked carrier on a Gaussian channel the number of bad
+payload symbols in a window is binomial, with the probability that the phase error lies outside half the
+decision sector. That probability (computed by hand) is below 10^-4 at the Es/N0 of the full-load
+scenarios (QPSK at 20 dB, BPSK at 16 dB, 8PSK at 24 dB), about 0.16 for QPSK at 8.2 dB and 0.28 for QPSK
+at 6 dB, so more than 24 bad symbols in 64 is rare even at the Es/N0 of the symbol error rate runs.
+Unique-word and pilot symbols do not count, because nzc_frame announces them to nzc_carrier from the
+detection of a unique word on. Before that feedback existed every unique-word symbol of a QPSK or OQPSK
+carrier counted as bad, and at DROP_THR = 48 ``dv/top/load:mix`` flagged CARRIER_DROP on all 161 QPSK
+records, so the testbenches kept the metric off.
+
+The payload check (``dv/gen/nzc_frames.py``) fails a run in which a whole, error-free frame carries
+CARRIER_DROP as its only excusing flag. ``dv/top/load:mix`` and the nine runs of ``dv/top/system`` pass
+it. In mix, CARRIER_DROP is set on the first frame after acquisition of most carriers (at most two
+frames each), always together with ACQUIRE, because the unique word of the detection itself is still
+counted. ``dv/top/load:events`` has no payload check. Its records flagged CARRIER_DROP (listed by hand
+from the ring image) all carry ACQUIRE as well. ``dv/top/load:ser_qpsk`` has no record flagged
+CARRIER_DROP, and in ``dv/top/load:ser_8psk`` the last frame is flagged CARRIER_DROP alone with 61
+wrong symbols of 4,096.
+
+``dv/top/load:drop_step`` needs the metric. A 44 degree step inside a payload of a QPSK carrier at
+20 dB lies just short of a decision boundary, so the loop turns back to 0 degrees without a slip, and
+the symbols decided while it turns are wrong. No other flag marks that frame, and the run requires a
+frame with wrong data whose only excusing flag is CARRIER_DROP. ``dv/top/load:drop_fade`` fades the same
+carrier by 20 dB for 48 symbols. Its frame gets 16 wrong bits and is flagged ACQUIRE through the SNR
+estimate of the next job, and the metric does not drop, so no window of 64 held more than 24 bad
+symbols.
 
 The top-level runs were built and run with ``python3 scripts/nzc_sim.py --build <dir> --results <file>
 dv/top/system`` and ``dv/top/load``. The loop settings of qpsk_two were chosen on its first seed. With the carrier loop at

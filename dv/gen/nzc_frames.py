@@ -66,11 +66,13 @@ def check_carrier(index, slots, report):
         llrs = image[32 : 32 + count]
         whole = matched and count == len(expected) and len(llrs) == count
         wrong = [i for i, (llr, bit) in enumerate(zip(llrs, expected)) if not decision_ok(llr, bit)]
-        # a drop of the carrier lock metric is the only reason given for an error-free frame
-        if flags & (1 << FLAG_CARRIER_DROP):
-            drops += 1
-            if whole and not wrong and flags & EXCUSED == 1 << FLAG_CARRIER_DROP:
+        # frames whose only excusing flag is CARRIER_DROP: wrong data caught by the drop alone, or a clean
+        # frame flagged for nothing
+        if flags & EXCUSED == 1 << FLAG_CARRIER_DROP:
+            if whole and not wrong:
                 false_drops.append(f"slot {slot} frame {frame['sequence']}: error-free and flagged CARRIER_DROP only")
+            elif whole:
+                drops += 1
         # a flagged frame is never failed, and counts as error-free only where every decision matches
         if flags & EXCUSED and (not whole or wrong):
             excused += 1
@@ -102,7 +104,9 @@ def main(argv=None):
     parser.add_argument("--run", required=True)
     parser.add_argument("--min-frames", type=int, default=3, help="error-free frames required on the first carrier")
     parser.add_argument("--min-other", type=int, default=1, help="error-free frames required on the others")
-    parser.add_argument("--require-drop", action="store_true", help="at least one frame flagged CARRIER_DROP")
+    parser.add_argument(
+        "--require-drop", action="store_true", help="a frame with wrong data excused by CARRIER_DROP alone"
+    )
     args = parser.parse_args(argv)
 
     rings = read_rings(args.rings)
@@ -116,7 +120,7 @@ def main(argv=None):
         spread = f", timestamp offsets {min(offsets):.1f} to {max(offsets):.1f} samples" if offsets else ""
         print(
             f"frames: carrier {index}: {exact} error-free, {excused} flagged, {len(failures)} bad, "
-            f"{drops} flagged CARRIER_DROP{spread}"
+            f"{drops} caught by CARRIER_DROP alone{spread}"
         )
         for text in (failures + false_drops)[:5]:
             print(f"frames: carrier {index}: {text}")
@@ -125,7 +129,7 @@ def main(argv=None):
             status = 1
         drops_seen += drops
     if args.require_drop and drops_seen == 0:
-        print("frames: no frame flagged CARRIER_DROP")
+        print("frames: no frame with wrong data flagged CARRIER_DROP alone")
         status = 1
     return status
 

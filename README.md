@@ -159,9 +159,9 @@ not listed here were not measured yet (see the known issues).
 | pilot-aided phase: 90 and 180 degree steps (QPSK) and 45 degrees (8PSK) just before a pilot block | corrected once by one pilot block, no symbol error afterwards | `make test` (`dv/unit/carrier:pilot_step_qpsk_90`, `pilot_step_qpsk_180`, `pilot_step_8psk_45`) |
 | 8PSK with phase noise, same seed, with and without the pilot residual | 41 against 120 symbol errors in 1,920 symbols | `make test` (`dv/unit/carrier:pilot_noise_8psk`) |
 | review mix at full load: 7 QPSK carriers at 50 Msym/s (-100 ppm) and 9 at 1.111 Msym/s (+100 ppm), stalled AW and W, delayed and reordered B, 200,000 cycles | no beat lost, no stream gap, no dropped job or frame, no late grant; longest wait 1,465 cycles, high-water mark 1,290 samples; 591 grants, 129,693 engine entries and 1,251 bursts equal to the model | `make test` (`dv/top/load:review`) |
-| sixteen carriers at 360 Msym/s (BPSK, QPSK, OQPSK, 8PSK, 250 ksym/s to 50 Msym/s, +100 ppm), 560,000 cycles, bus stalls | no beat lost, no stream gap, no dropped job or frame, no late grant, every carrier granted; longest wait 741 cycles, high-water mark 1,499 samples; 1,717 grants, 383,247 entries and 3,904 bursts equal to the model; two buffers reached their threshold in the same cycle 15 times (cover point); every unflagged frame equal to the transmitted payload (the frames of the 10 Msym/s OQPSK carrier are all flagged) | `make test` (`dv/top/load:mix`) |
+| sixteen carriers at 360 Msym/s (BPSK, QPSK, OQPSK, 8PSK, 250 ksym/s to 50 Msym/s, +100 ppm), 560,000 cycles, bus stalls | no beat lost, no stream gap, no dropped job or frame, no late grant, every carrier granted; longest wait 741 cycles, high-water mark 1,499 samples; 1,717 grants, 382,222 entries and 3,894 bursts equal to the model; two buffers reached their threshold in the same cycle 13 times (cover point); every unflagged frame equal to the transmitted payload, and no error-free frame flagged CARRIER_DROP alone (DROP_THR = 40) | `make test` (`dv/top/load:mix`) |
 | review mix of 7 carriers at 50 Msym/s and 9 at 1.111 Msym/s, 2.1 M cycles, scheduler unit | measured occupancy 90.0% over a 2^20-cycle window (the test shortens the 2^24 minimum through a parameter), longest wait 670 cycles | `make test` (`dv/unit/sched:r8`) |
-| channel events under full load (16 carriers, 360 Msym/s): loss of signal at 50 Msym/s, 45, 90 and 180 degree phase steps | loss of signal reported after 142 symbols (limit 512), timing unlock reported and flagged, frame lock held and the first error-free frame ending 2,360 symbols after the return (limit 4,096), no frame lost; every step flagged SLIP with the interrupt; no unflagged frame with wrong data | `make test` (`dv/top/load:events`) |
+| channel events under full load (16 carriers, 360 Msym/s): loss of signal at 50 Msym/s, 45, 90 and 180 degree phase steps | loss of signal reported after 142 symbols (limit 512), timing unlock reported and flagged, frame lock held and the first error-free frame ending 1,224 symbols after the return (limit 4,096), no frame lost; every step flagged SLIP with the interrupt; no unflagged frame with wrong data | `make test` (`dv/top/load:events`) |
 | loss of signal at 250 ksym/s (k = 8) | reported 46 symbols after the fade, limit 512, and never with the carrier on the air | `make test` (`dv/top/load:los_slow`) |
 | loss of signal at 250 ksym/s (k = 8) between two neighbours 6 dB stronger at 1.2 times the symbol rate, roll-off 0.2 (review case S6) | reported 46 symbols after the fade, limit 512, and never with the carrier on the air | `make test` (`dv/top/load:los_neighbours`) |
 | loss of signal between two neighbours 6 dB stronger at +0.20 and -0.22 of the output rate, 4 samples a symbol, roll-off 0.2, tuner unit | asserted after 44.2 symbols, released after 107.2 symbols | `make test` (`dv/unit/tuner:los_neighbours_near`) |
@@ -178,8 +178,9 @@ not listed here were not measured yet (see the known issues).
 | tuner spurious-free range | 95.1 to 101.6 dBc at the output, NCO 92.9 and 109.3 dBc, target 70 dBc | `make test` (`dv/unit/tuner:tone`, `nco`) |
 | interpolator at exactly 4.0 and 2.0 samples a symbol, symbol clock +/-100 ppm, 20,480 symbols | no symbol errors after job 10; advances of 3 and of 0 occur and stay bounded | `make test` (`dv/unit/timing:r5_*`, `dv/unit/engine:r5_*`) |
 | timing loop narrowed once locked (KP_TRACK 2, KI_TRACK 4) at 2.0 and 2.25 samples a symbol, +100 ppm, 14 dB, 80 jobs | every output equal to the model, no symbol errors after job 10, timing lock held in 78 and 71 jobs | `make test` (`dv/unit/timing:track_sps2_fast`, `track_sps225_fast`) |
-| uncoded QPSK at Es/N0 8.2154 dB (SER 1e-2 in theory), 50 Msym/s, 2.25 samples a symbol, 0.2% offset, +100 ppm, seed 7, every whole frame after symbol 2,000 | 267 of 24,576 symbols wrong (SER 1.086e-2), measured Es/N0 offset +0.098 dB, limit 0.3 dB | `make test` (`dv/top/load:ser_qpsk`) |
-| uncoded 8PSK at Es/N0 13.5512 dB, same carrier and checks | 844 of 24,576 wrong (SER 3.4e-2, +1.7 dB, not met), 569 of them in the first pilot interval of the first frame; the last four frames 183 of 16,384 (+0.13 dB) | `make test` (`dv/top/load:ser_8psk`) |
+| uncoded QPSK at Es/N0 8.2154 dB (SER 1e-2 in theory), 50 Msym/s, 2.25 samples a symbol, 0.2% offset, +100 ppm, seed 7, every whole frame after symbol 2,000 | 259 of 24,576 symbols wrong (SER 1.054e-2), measured Es/N0 offset +0.062 dB, limit 0.3 dB | `make test` (`dv/top/load:ser_qpsk`) |
+| uncoded 8PSK at Es/N0 13.5512 dB, same carrier and checks | 846 of 24,576 wrong (SER 3.4e-2, +1.71 dB, not met), 569 of them in the first pilot interval of the first frame; the last four frames 183 of 16,384 (+0.13 dB) | `make test` (`dv/top/load:ser_8psk`) |
+| a 44-degree phase step inside a payload of a 50 Msym/s QPSK carrier at Es/N0 20 dB, which the loop absorbs without a slip, with the short-window carrier lock metric at DROP_THR = 40 | the frame with the wrong symbols flagged CARRIER_DROP and nothing else; no error-free frame flagged by the metric alone | `make test` (`dv/top/load:drop_step`) |
 | new QPSK carrier at 50 Msym/s, Es/N0 6 dB, offset drawn from -5% to +5%, frame lock within 4,096 symbols, whole chain of the C model | 98 of 100 (seeds 1 to 100, start at beat 1,782, timing loop at the recommended setting), target 95; misses printed. Seeds 101 to 200 gave 96 and other start beats 95 to 100 (same program, run by hand) | `make acquisition` |
 | the first five of those trials through the RTL, START at beat 1,782 | frame lock with 9, 9, 9, 13 and 13 jobs granted, the jobs in which the model locks; every grant, entry and burst equal to the model | `make test` (`dv/top/load:acquire_1` to `acquire_5`) |
 | RTL coverage over the unit runs and the top-level runs built with coverage (rtl/ without the checkers and memory models) | lines 98.3% (3,067 of 3,119), branches 97.9% (2,004 of 2,048), target 90% each; all 44 cover points of the test plan hit | `make test COVERAGE=1`, then `make coverage` |
@@ -205,16 +206,6 @@ Features not complete:
   against the carrier loop.
 - The engine model has no context-lost job, so after a double-bit context error the faulted carrier's
   engine output is checked by the specification's rules and the payload check, not bit for bit.
-- The carrier's decision-directed PLL and the equalizer's decision-directed update also run on
-  unique-word and pilot symbols, decided as points of the payload constellation. A BPSK symbol on the
-  real axis then gives a QPSK decision on a diagonal and a phase error of about 45 degrees of either
-  sign. The equalizer holds such updates (DD_GATE); the PLL takes them as jitter. The symbol positions
-  are known to nzc_frame only, and no feedback tells nzc_carrier which symbols are known.
-- The short-window carrier lock metric counts those symbols as bad on QPSK and OQPSK carriers, so a
-  window holding a large part of a unique word goes low. With 64-symbol unique words any DROP_THR above 8
-  flags error-free frames (every QPSK record of `dv/top/load:mix` at DROP_THR = 48). Such a flag would
-  excuse any wrong frame of those carriers from the payload check, so the testbenches leave DROP_THR at 0
-  (see `doc/verification.rst`).
 - In the engine-level testbench, records of a 50 Msym/s carrier with one halfband carry timestamps about
   494 samples earlier than the testbench's expected first unique-word sample, so that testbench's
   8PSK pilot run uses 25 Msym/s; whether the stamp or the expectation is wrong was not found.
@@ -230,10 +221,10 @@ Tests that fail and stay in the suite (`dv/known_issues.txt`):
   a frame from the transmitted unique words, so no frame is matched and the run's check has nothing to
   compare; 24 of its 25 records are unflagged. The run passed with the earlier setting (KP 1000, KI 16,
   LOCK_SHIFT 4). The cause was not found.
-- `dv/top/load:ser_8psk` misses its target: 844 of 24,576 symbols wrong at 13.6 dB (SER 3.4e-2, measured
-  Es/N0 offset +1.7 dB, limit 0.3 dB), the RTL equal to the model. The carrier's frequency loop is still
-  pulling in during the first pilot interval of the first frame (569 errors). Frames 2 to 6 give 235 of
-  20,480 (SER 1.15e-2) and the last four 183 of 16,384 (+0.13 dB), and no frame is flagged SLIP.
+- `dv/top/load:ser_8psk` misses its target: 846 of 24,576 symbols wrong at 13.6 dB (SER 3.4e-2, measured
+  Es/N0 offset +1.71 dB, limit 0.3 dB), the RTL equal to the model. The carrier's frequency loop is still
+  pulling in during the first pilot interval of the first frame (569 errors). Frames 2 to 6 give 237 of
+  20,480 (SER 1.16e-2) and the last four 183 of 16,384 (+0.13 dB), and no frame is flagged SLIP.
 
 Targets not met or not run:
 
