@@ -550,6 +550,17 @@ Each shipped build has its own top-level folder, built once, whose ``sim.f`` rea
        signal reported within 512 symbols of the fade and never while the carrier is on the air
      - use case 3
      - R7
+   * - drop_step
+     - a QPSK carrier at 50 Msym/s and 20 dB (0.4% offset, 100 ppm) with a 44 degree phase step at symbol
+       9,300, inside a payload, over 200,000 cycles, DROP_THR = 40. Payload check, and a frame with wrong
+       data whose only excusing flag is CARRIER_DROP is required
+     - use case 3
+     - E2
+   * - drop_fade
+     - the carrier of drop_step without the step, faded by 20 dB for symbols 9,300 to 9,347. Payload check
+       (no error-free frame flagged CARRIER_DROP alone)
+     - use case 3
+     - E2
    * - los_neighbours
      - the review case S6: the carriers of los_slow, the slow one between two QPSK carriers 6 dB stronger at
        1.2 times the symbol rate (300 kHz), with the TUNER_LOS levels of los_slow. The filter holds the

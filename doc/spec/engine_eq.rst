@@ -371,7 +371,8 @@ sample with its event bits, the tap register in the cycle each sample enters (so
 checked at the position where it must first apply), every state word written back, the saved reports and
 the saturation count. The decision-directed error is formed from the model's output with the ideal
 carrier phase and driven twelve cycles after each output sample, also for samples 500 to 511, which the
-stage must ignore. The stimulus is a PSK stream at two samples a symbol through a channel with echoes at
+stage must ignore. The errors of the last 8 of every 128 symbols carry known = 1, as a known span
+would, and their updates must be held. The stimulus is a PSK stream at two samples a symbol through a channel with echoes at
 T/2 and T (the second carrier has none) at an Es/N0 of 20 dB.
 
 .. list-table::
