@@ -144,7 +144,7 @@ A score L (0 to 255) and a lock flag follow every payload symbol centre, in this
    L'   = good ? min(L + 1, 255) : max(L - 2, 0)
    lock' = lock ? (L' >= LOCK_OFF) : (L' >= LOCK_ON)
 
-At a known symbol centre (Known symbols) L and lock keep their values.
+At a known symbol centre (Known symbols) of a job that is not OQPSK, L and lock keep their values.
 
 Loop filter
 -----------
@@ -153,13 +153,13 @@ For every symbol centre, with lock as it stood before the symbol's own update:
 
 .. code-block:: text
 
-   dP = PLL_EN and not known ? (sext32(e) << 16) >>> KP : 0
-   dI = PLL_EN and not known ? (sext32(e) << 16) >>> KI : 0
+   dP = PLL_EN and (not known or OQPSK) ? (sext32(e) << 16) >>> KP : 0
+   dI = PLL_EN and (not known or OQPSK) ? (sext32(e) << 16) >>> KI : 0
    dF = (FLL_EN and not lock) ? (sext32(fd) << 16) >>> KF : 0
    nu' = sat32(nu + dI + dF)                               (34-bit sum, clamped to 32 bits signed)
 
-nu is the frequency in units of 2^-32 turn per T/2 sample and known is the flag of the symbol centre
-(Known symbols). A clamp of nu counts one in ``carrier_regs_sat``. The FLL therefore runs until the
+nu is the frequency in units of 2^-32 turn per T/2 sample, known is the flag of the symbol centre
+(Known symbols) and OQPSK is 1 in an OQPSK job. A clamp of nu counts one in ``carrier_regs_sat``. The FLL therefore runs until the
 lock detector declares lock and resumes when the lock is lost, and the PLL runs on every payload symbol.
 
 Block frequency estimate
@@ -306,16 +306,21 @@ countdown (G, K) in its state:
 The landing replaces the countdown whatever it held, and a pulse with gap = span = 0 clears it. The
 countdown is 0 in the initial state, and a job whose token has the disc flag, or whose state word 1
 was read with a double-bit error, loads it as 0, because frame sync searches again after a
-discontinuity. A known symbol centre makes no dP or dI (Loop filter), leaves L and lock (Lock
-detector), counts as good in the short-window metric (Carrier drop) and carries known = 1 in its error
-to the equalizer (Error to the equalizer). The frequency detector, the FLL and the block estimate take
+discontinuity. A known symbol centre makes no dP or dI and leaves L and lock, except on OQPSK (Loop
+filter, Lock detector). It counts as good in the short-window metric (Carrier drop) and carries
+known = 1 in its error to the equalizer (Error to the equalizer) in every job. The frequency detector, the FLL and the block estimate take
 every symbol as before. nzc_frame sends spans only while it holds a frame position, from the detection
 of a unique word on (Frame stage, Feedback and symbols in flight), so in SEARCH every symbol is a payload
 symbol.
 
 Holding the PLL on a known span, rather than running it on a data-aided error, keeps the ownership of
 the phase that the rotation feedback relies on: a unique word that arrives turned by a slip leaves theta
-alone until the rotation r lands, so the slip is corrected once.
+alone until the rotation r lands, so the slip is corrected once. OQPSK is the exception, and its PLL and
+lock detector take known symbols as before. Its detector vector already takes a known symbol by the I
+rail alone once the carrier is locked (OQPSK, Detectors), which is the BPSK decision of that symbol, and
+the hold cost frames after phase steps: ``dv/top/system:oqpsk_steps_1`` to ``oqpsk_steps_3`` wrote 9, 8
+and 8 error-free frames with the PLL and the score held, 15, 12 and 12 with the score alone held, and
+15, 14 and 16 with neither.
 
 The unit tests ``pilot_step_*`` and ``pilot_noise_8psk`` of nzc_carrier (``make test``) stand in for
 nzc_frame with pilot blocks of 16 symbol centres ending at positions 127, 255, 383 and 511, correlated
@@ -865,7 +870,8 @@ with the same control bits, context requests held stable until accepted, writes 
 only, no sample while a load is outstanding, feedback only for the carrier held and only before its
 capture, no capture while the previous write-back is unfinished, a saved report only for a carrier
 whose job ended in the stage and has not been reported yet, no block term in a cycle that
-carries a symbol's loop increment, an error to nzc_eq only twelve cycles after a sample entered, and
-OQPSK timing feedback only fourteen cycles after a sample entered. The bound checker
+carries a symbol's loop increment, an error to nzc_eq only twelve cycles after a sample entered,
+OQPSK timing feedback only fourteen cycles after a sample entered, and no symbol centre entering three
+cycles after a feedback pulse, the cycle in which its known span reloads the countdown. The bound checker
 ``nzc_carrier_oqpsk_sva`` checks that at most one rail swap is in flight and that the swap changes only
 at a load or when a swap pulse has run through its delay.

@@ -47,7 +47,8 @@ def check_carrier(index, slots, report):
     exact = 0
     excused = 0
     drops = 0
-    false_drops = []
+    drop_only = []
+    clean = {}
     failures = []
     offsets = []
     for slot in sorted(slots):
@@ -66,11 +67,12 @@ def check_carrier(index, slots, report):
         llrs = image[32 : 32 + count]
         whole = matched and count == len(expected) and len(llrs) == count
         wrong = [i for i, (llr, bit) in enumerate(zip(llrs, expected)) if not decision_ok(llr, bit)]
+        clean[frame["sequence"]] = whole and not wrong
         # frames whose only excusing flag is CARRIER_DROP: wrong data caught by the drop alone, or a clean
-        # frame flagged for nothing
+        # frame, which is a false alarm unless the window reached it from a damaged neighbour
         if flags & EXCUSED == 1 << FLAG_CARRIER_DROP:
             if whole and not wrong:
-                false_drops.append(f"slot {slot} frame {frame['sequence']}: error-free and flagged CARRIER_DROP only")
+                drop_only.append((frame["sequence"], f"slot {slot} frame {frame['sequence']}"))
             elif whole:
                 drops += 1
         # a flagged frame is never failed, and counts as error-free only where every decision matches
@@ -94,6 +96,11 @@ def check_carrier(index, slots, report):
             continue
         offsets.append(offset)
         exact += 1
+    false_drops = [
+        f"{name}: error-free and flagged CARRIER_DROP only, both neighbours error-free"
+        for sequence, name in drop_only
+        if clean.get(sequence - 1, False) and clean.get(sequence + 1, False)
+    ]
     return exact, excused, failures, offsets, drops, false_drops
 
 

@@ -466,9 +466,9 @@ nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sam
 
         int lock_before = carrier->lock;
         int good = (e_sym < 0 ? -e_sym : e_sym) < (1 << (14 - m));
-        /* a unique-word or pilot symbol is no payload decision: the score holds and the window counts
-           it as good */
-        if (!known) {
+        /* a unique-word or pilot symbol is no payload decision: the score holds (offset qpsk excepted)
+           and the window counts it as good */
+        if (!known || oqpsk) {
             carrier->score = good ? (carrier->score + 1 > 255 ? 255 : carrier->score + 1)
                                   : (carrier->score - 2 < 0 ? 0 : carrier->score - 2);
             carrier->lock =
@@ -485,7 +485,8 @@ nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sam
         }
 
         int64_t dp = 0, di = 0, df = 0;
-        if (carrier->pll_en && !known) {
+        /* offset qpsk keeps its update, the detector vector taking a known symbol by its I rail alone */
+        if (carrier->pll_en && (!known || oqpsk)) {
             dp = nzc_eng_asr((int64_t)(int32_t)((uint32_t)e << 16), carrier->kp);
             di = nzc_eng_asr((int64_t)(int32_t)((uint32_t)e << 16), carrier->ki);
         }

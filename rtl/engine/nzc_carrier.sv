@@ -567,8 +567,9 @@ module nzc_carrier
 
   always_ff @(posedge clk) begin
     if (sym_s19) begin
-      dp_s20 <= cfg_q.pll_en && !known_s19 ? (32'(err_s19) <<< 16) >>> cfg_q.kp : 32'sd0;
-      di_s20 <= cfg_q.pll_en && !known_s19 ? (32'(err_s19) <<< 16) >>> cfg_q.ki : 32'sd0;
+      // offset qpsk keeps its loops on a known symbol, which the detector vector takes by its I rail
+      dp_s20 <= cfg_q.pll_en && (!known_s19 || loop_oqpsk) ? (32'(err_s19) <<< 16) >>> cfg_q.kp : 32'sd0;
+      di_s20 <= cfg_q.pll_en && (!known_s19 || loop_oqpsk) ? (32'(err_s19) <<< 16) >>> cfg_q.ki : 32'sd0;
       df_s20 <= (cfg_q.fll_en && !lock_q) ? (32'(freq_s19) <<< 16) >>> cfg_q.kf : 32'sd0;
     end
   end
@@ -712,7 +713,7 @@ module nzc_carrier
         phi_prev_q   <= fd_angle;
         prev_valid_q <= 1'b1;
       end
-      if (sym_s19 && !known_s19) begin
+      if (sym_s19 && (!known_s19 || loop_oqpsk)) begin
         score_q <= score_next;
         if (!lock_q && score_next >= cfg_q.lock_on) begin
           lock_q <= 1'b1;
