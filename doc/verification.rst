@@ -893,14 +893,13 @@ dv/top/system``. The loop settings of qpsk_two were chosen on its first seed. Wi
      - pass. The sixteen carriers over 560,000 cycles: no beat lost after the first ready cycle, no stream
        gap or global cause before the end of the stimulus, no dropped job or frame, no late grant, every
        carrier granted. Longest wait 741 cycles, high-water mark 1,499 samples (the 8PSK carrier at
-       30 Msym/s, 3.75 samples a symbol), no job past 576 cycles. 1,717 grants, 382,222 engine entries and
-       3,894 bursts compared with no mismatch. ``threshold_same_cycle`` hit 13 times. Every unflagged
+       30 Msym/s, 3.75 samples a symbol), no job past 576 cycles. 1,717 grants, 383,247 engine entries and
+       3,904 bursts compared with no mismatch. ``threshold_same_cycle`` hit 15 times. Every unflagged
        frame equals the transmitted payload, and no error-free frame is flagged CARRIER_DROP alone
        (DROP_THR = 40). The 8PSK carrier at 30 Msym/s writes 29 error-free frames after one flagged SLIP
-       and ACQUIRE. The OQPSK carrier at 10 Msym/s writes 6 error-free frames after one flagged SLIP,
-       UNCHECKED, TIMING_UNLOCK and ACQUIRE (before nzc_carrier held its loops on known symbols, all 8 of
-       its frames were flagged with about half their bits wrong), and the 250 ksym/s and 1 Msym/s carriers
-       write none within the run. Before the testbench took the recommended timing setting, carrier 14
+       and ACQUIRE. The OQPSK carrier at 10 Msym/s writes 8 frames, all flagged ACQUIRE and TIMING_UNLOCK
+       with about half their bits wrong, and the 250 ksym/s and 1 Msym/s carriers write none within the
+       run. Before the testbench took the recommended timing setting, carrier 14
        wrote frames 11 and 12 unflagged with 5 and 1 wrong bits of 3,072.
    * - top level, load:los_slow
      - pass. Loss of signal reported 46 symbols after the fade; 242 grants, 55,170 entries and 534 bursts
@@ -916,9 +915,10 @@ dv/top/system``. The loop settings of qpsk_two were chosen on its first seed. Wi
        symbols after the signal returned, no frame lost on the air. Phase steps: 45 degrees on the 8PSK
        carrier, 180 on the BPSK carrier, 90 and 180 on the QPSK carrier, each caught at the next pilot or
        unique word with its frame flagged SLIP and the interrupt seen 421 to 631 symbols after the step.
-       No unflagged frame has wrong data. 438 grants, 88,632 entries and 889 bursts compared;
-       ``threshold_same_cycle`` hit once. DROP_THR = 40 (earlier 0, with 89,200 entries, 893 bursts and
-       the first error-free frame 2,360 symbols after the return). Carrier 1 (250 ksym/s) has no job within the run. Before the
+       No unflagged frame has wrong data. 438 grants, 89,200 entries and 893 bursts compared;
+       ``threshold_same_cycle`` hit once. DROP_THR = 40, and every record flagged CARRIER_DROP is flagged
+       ACQUIRE as well. Before nzc_carrier held its loops on known symbols, the first error-free frame
+       of carrier 0 ended 2,360 symbols after the return. Carrier 1 (250 ksym/s) has no job within the run. Before the
        testbench took the recommended timing setting, the fourth frame of the 8PSK carrier (carrier 2) was
        unflagged with 15 wrong bits.
    * - top level, load:ser_qpsk, load:ser_8psk
@@ -997,10 +997,11 @@ records, so the testbenches kept the metric off.
 
 The payload check (``dv/gen/nzc_frames.py``) fails a run in which a whole, error-free frame carries
 CARRIER_DROP as its only excusing flag. ``dv/top/load:mix`` and the nine runs of ``dv/top/system`` pass
-it. In mix, CARRIER_DROP is set on the first frame after acquisition of most carriers (at most two
-frames each), always together with ACQUIRE, because the unique word of the detection itself is still
-counted. ``dv/top/load:events`` has no payload check. Its records flagged CARRIER_DROP (listed by hand
-from the ring image) all carry ACQUIRE as well. ``dv/top/load:ser_qpsk`` has no record flagged
+it. In mix, 15 records carry CARRIER_DROP, all of them ACQUIRE as well: the first frame after
+acquisition, because the unique word of the detection itself is still counted, and the frames of the
+OQPSK carrier at 10 Msym/s, which never locks within the run. ``dv/top/load:events`` has no payload
+check. Its 11 records flagged CARRIER_DROP (listed by hand from the ring image) carry ACQUIRE as well,
+and so do those of the OQPSK runs of ``dv/top/system``. ``dv/top/load:ser_qpsk`` has no record flagged
 CARRIER_DROP, and in ``dv/top/load:ser_8psk`` the last frame is flagged CARRIER_DROP alone with 61
 wrong symbols of 4,096.
 

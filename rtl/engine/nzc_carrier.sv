@@ -108,6 +108,9 @@ module nzc_carrier
   logic [NZC_KNOWN_SPAN_W-1:0] known_span;
   logic [CORDIC_STAGES-1:0] known_pipe_q;
   logic known_s19;
+  logic decide_s19;
+  logic known_fb_valid;
+  logic known_clear;
 
   // loops
   logic cordic_valid;
@@ -537,16 +540,20 @@ module nzc_carrier
   );
 
   // unique-word and pilot spans announced by nzc_frame
+  assign known_fb_valid = frame_carrier_fb_valid && frame_carrier_fb.carrier == job_carrier_q
+      && !capture_fire;
+  assign known_clear = ctx_carrier_rsp.dbe || load_disc_q;
+
   nzc_carrier_known u_known (
       .clk(clk),
       .rst_n(rst_n),
       .job_start(load_start),
       .load_init(load_init),
       .load_state(rsp_state1),
-      .load_clear(ctx_carrier_rsp.dbe || load_disc_q),
+      .load_clear(known_clear),
       .load_gap(rsp_word.state_lock.known_gap),
       .load_span(rsp_word.state_lock.known_span),
-      .fb_valid    (frame_carrier_fb_valid && frame_carrier_fb.carrier == job_carrier_q && !capture_fire),
+      .fb_valid(known_fb_valid),
       .fb_gap(frame_carrier_fb.gap),
       .fb_span(frame_carrier_fb.span),
       .sample_valid(in_sample_en),
@@ -557,6 +564,9 @@ module nzc_carrier
   );
 
   // stage 20: loop filter terms
+  // offset qpsk keeps its loops on a known symbol, which the detector vector takes by its I rail
+  assign decide_s19 = !known_s19 || loop_oqpsk;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sym_s20 <= 1'b0;
@@ -567,9 +577,8 @@ module nzc_carrier
 
   always_ff @(posedge clk) begin
     if (sym_s19) begin
-      // offset qpsk keeps its loops on a known symbol, which the detector vector takes by its I rail
-      dp_s20 <= cfg_q.pll_en && (!known_s19 || loop_oqpsk) ? (32'(err_s19) <<< 16) >>> cfg_q.kp : 32'sd0;
-      di_s20 <= cfg_q.pll_en && (!known_s19 || loop_oqpsk) ? (32'(err_s19) <<< 16) >>> cfg_q.ki : 32'sd0;
+      dp_s20 <= cfg_q.pll_en && decide_s19 ? (32'(err_s19) <<< 16) >>> cfg_q.kp : 32'sd0;
+      di_s20 <= cfg_q.pll_en && decide_s19 ? (32'(err_s19) <<< 16) >>> cfg_q.ki : 32'sd0;
       df_s20 <= (cfg_q.fll_en && !lock_q) ? (32'(freq_s19) <<< 16) >>> cfg_q.kf : 32'sd0;
     end
   end
@@ -713,7 +722,7 @@ module nzc_carrier
         phi_prev_q   <= fd_angle;
         prev_valid_q <= 1'b1;
       end
-      if (sym_s19 && (!known_s19 || loop_oqpsk)) begin
+      if (sym_s19 && decide_s19) begin
         score_q <= score_next;
         if (!lock_q && score_next >= cfg_q.lock_on) begin
           lock_q <= 1'b1;
