@@ -169,8 +169,9 @@ signal, and reported the five cases below. Each was fixed in the plan before the
        stable point for given timing. A frame during which a short-window carrier lock metric dropped is
        flagged CARRIER_DROP, its record held until the window has closed. The metric counts bad payload
        symbols only, because nzc_frame tells nzc_carrier where the unique words and pilot blocks fall once
-       the frame is locked, so it runs at DROP_THR = 40 in every testbench without flagging clean frames.
-     - ``dv/unit/carrier:drop_qpsk_step``, ``drop_8psk_step``, ``oqpsk_errors``; ``dv/unit/frame:carrier_drop``; ``dv/top/engine_model:oqpsk_steps``; ``dv/top/system:oqpsk_steps_1``, ``oqpsk_steps_2``, ``oqpsk_steps_3`` (90, 180 and -90 degree steps after slips, payload check: every frame with wrong data flagged); ``dv/top/load:drop_step`` (a 40-degree step inside a QPSK payload at 12 dB that the loop absorbs without a slip: the frame is flagged CARRIER_DROP); ``dv/top/load:mix``, ``events`` and ``dv/top/system`` (no error-free frame flagged by the drop alone).
+       a unique word is found, so it runs at DROP_THR = 40 in every testbench without flagging clean
+       frames.
+     - ``dv/unit/carrier:drop_qpsk_step``, ``drop_8psk_step``, ``oqpsk_errors``; ``dv/unit/frame:carrier_drop``; ``dv/top/engine_model:oqpsk_steps``; ``dv/top/system:oqpsk_steps_1``, ``oqpsk_steps_2``, ``oqpsk_steps_3`` (90, 180 and -90 degree steps after slips, payload check: every frame with wrong data flagged); ``dv/top/load:drop_step`` (a 40-degree step inside a QPSK payload at 12 dB that the loop absorbs without a slip: the frame is flagged CARRIER_DROP); ``dv/top/load:mix`` and ``dv/top/system`` (payload check: no error-free frame flagged by the drop alone).
    * - E3
      - QPSK with pilots, a 90-degree step just before a pilot block. The pilot estimate applies -90 degrees
        and the slip correction another -90, so the phase alternates at every pilot.
