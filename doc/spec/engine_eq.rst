@@ -331,7 +331,7 @@ which a QPSK symbol within 15 degrees of the real axis, or 45 degrees or more of
 and a payload symbol at an Es/N0 of 16 dB or more rarely has. With the AGC target at 2^26, CMA_R2 = 0x05000000,
 MU_CMA = 15, MU_DD = 16, DD_GATE = 2, DD_ON = 32, DD_OFF = 16 and REF = 8,000 in nzc_carrier, a 50 Msym/s QPSK
 carrier at an Es/N0 of 16 dB with echoes at T/2 (-6 dB, 180 degrees) and T (-6 dB, 0 degrees) delivers
-14 frames with 12 symbol errors in 14,336 payload symbols (8.4 x 10^-4) over 70 jobs, while the same
+14 frames with 2 symbol errors in 14,336 payload symbols (1.4 x 10^-4) over 70 jobs, while the same
 jobs without the equalizer deliver no frame (``dv/top/engine_model_eq:multipath``). Every one of the 14
 frames is flagged ACQUIRE, because the SNR estimate of the frame stage reads 8.8 to 10.1 dB from job 12
 on, around its LOCK_SNR of 10 dB. With MU_DD = 13 on

@@ -33,7 +33,8 @@ one interrupt line.
 - Two symbol engines of five stages: 41-tap RRC matched filter with AGC; cubic Farrow interpolator with a
   Gardner detector, PI loop (narrowed once locked) and lock detector; 11-tap T/2 equalizer with CMA,
   decision-directed LMS and divergence detection; carrier recovery (block frequency estimate with a
-  coherence check, FLL, decision-directed PLL, pilot-aided phase, ambiguity and slip correction, OQPSK rail
+  coherence check, FLL, decision-directed PLL held on the unique-word and pilot symbols that the frame stage
+  announces, pilot-aided phase, ambiguity and slip correction, OQPSK rail
   realignment with the OQPSK timing error and lock metric returned to the interpolator, a short-window lock-drop event);
   unique-word search, verify, lock and flywheel, SNR and noise estimation, and 6-bit max-log LLRs for BPSK,
   QPSK, OQPSK and 8PSK.
@@ -148,7 +149,7 @@ not listed here were not measured yet (see the known issues).
 | reset of the block with a job running, a burst open and a B response waiting, then both carriers of the row above started again | ports quiet in reset, every register at its reset value after it, no burst before the restart; after the restart every engine entry, job and burst equal to the model, the 50 Msym/s carrier 88 of 89 frames error-free and the 3.2 Msym/s carrier 4 error-free frames | `make test` (`dv/top/system:reset_traffic`) |
 | the default build (equalizer and OQPSK) through the top level | every grant, descriptor, engine entry and burst equal to the C model in all five runs; in `qpsk_two` and `ctx_sbe` the 50 Msym/s carrier writes 56 and 22 error-free frames and one flagged frame each | `make test` (`dv/top/default`, `dv/top/no_oqpsk`) |
 | equalizer unit: CMA, decision-directed LMS, OQPSK per-rail updates, divergence forced by a step setting and by a channel change, two carriers back to back, reset in mid-job | every output sample, event bit, tap, saved word and saturation count equal to the C model | `make test` (`dv/unit/eq`) |
-| two-ray echo (T/2 and T, -6 dB) on a 50 Msym/s QPSK carrier at Es/N0 16 dB, 70 jobs, engine level, equalizer against the C model without it on the same jobs | 6 of 14,336 payload symbols wrong with the equalizer over 14 matched frames; no frame without it | `make test` (`dv/top/engine_model_eq:multipath`) |
+| two-ray echo (T/2 and T, -6 dB) on a 50 Msym/s QPSK carrier at Es/N0 16 dB, 70 jobs, engine level, equalizer against the C model without it on the same jobs | 2 of 14,336 payload symbols wrong with the equalizer over 14 matched frames (6 before the unique-word and pilot symbols were held out of the decision-directed updates); no frame without it | `make test` (`dv/top/engine_model_eq:multipath`) |
 | two 8PSK carriers at Es/N0 20 dB with pilot blocks (25 Msym/s with 32-symbol pilots, 12.5 Msym/s with 16-symbol pilots, 1% offset, 100 ppm), engine level | from the first error-free frame on, 20 and 11 unflagged frames with no wrong symbol and no record flagged SLIP; with the rotations of the checks taken from the sign correlations, 2 and 7 records after acquisition were flagged SLIP | `make test` (`dv/top/engine_model:pilots_8psk`) |
 | equalizer bank budget | 28 accesses per engine per job boundary (2 configuration loads, 13 state loads, 13 saves), 56 for both engines within the 64-cycle swap | `doc/spec/engine_eq.rst`, checked by the bound checkers in `dv/unit/eq:swap_events` |
 | OQPSK carrier through the top level (engine model): 50 Msym/s, 2.25 samples a symbol, 1% offset, +100 ppm, Es/N0 20 dB, beside a 2 Msym/s QPSK carrier (-100 ppm) | every timing output, carrier output and engine entry equal to the C model; 27 frame records in 130 jobs, 11 of them without a flag and 14 flagged ACQUIRE only | `make test` (`dv/top/engine_model:top_oqpsk_slow`) |
