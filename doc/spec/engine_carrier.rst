@@ -285,6 +285,15 @@ blocks, which are too sparse to follow them, while the pilot term removes what t
 phase that has settled on a wrong point of the constellation after a step or a slip, and any bias of
 the decision-directed detector.
 
+The unit tests ``pilot_step_*`` and ``pilot_noise_8psk`` of nzc_carrier (``make test``) stand in for
+nzc_frame with pilot blocks of 16 symbol centres ending at positions 127, 255, 383 and 511, correlated
+against the transmitted symbols on the model's output, and compare every output with the C model. A
+90 or 180 degree step of a QPSK carrier (14 dB) and a 45 degree step of an 8PSK carrier (20 dB), 12
+symbols before a pilot block, are corrected by that block alone, with no symbol error in the following
+three jobs. On an 8PSK carrier at 20 dB with a random-walk phase noise of 1.0 degree rms per T/2 sample,
+the same stimulus gave 120 symbol errors in 1,920 without the pilot residual (rotations only) and 41
+with it (KPIL = 1).
+
 Known symbols
 -------------
 
@@ -308,28 +317,24 @@ countdown is 0 in the initial state, and a job whose token has the disc flag, or
 was read with a double-bit error, loads it as 0, because frame sync searches again after a
 discontinuity. A known symbol centre makes no dP or dI and leaves L and lock, except on OQPSK (Loop
 filter, Lock detector). It counts as good in the short-window metric (Carrier drop) and carries
-known = 1 in its error to the equalizer (Error to the equalizer) in every job. The frequency detector, the FLL and the block estimate take
-every symbol as before. nzc_frame sends spans only while it holds a frame position, from the detection
-of a unique word on (Frame stage, Feedback and symbols in flight), so in SEARCH every symbol is a payload
-symbol.
+known = 1 in its error to the equalizer (Error to the equalizer) in every job. The frequency detector,
+the FLL and the block estimate take every symbol as before. nzc_frame sends spans only while it holds a
+frame position, from the detection of a unique word on (Frame stage, Feedback and symbols in flight), so
+in SEARCH every symbol is a payload symbol.
 
 Holding the PLL on a known span, rather than running it on a data-aided error, keeps the ownership of
 the phase that the rotation feedback relies on: a unique word that arrives turned by a slip leaves theta
 alone until the rotation r lands, so the slip is corrected once. OQPSK is the exception, and its PLL and
 lock detector take known symbols as before. Its detector vector already takes a known symbol by the I
 rail alone once the carrier is locked (OQPSK, Detectors), which is the BPSK decision of that symbol, and
-the hold cost frames after phase steps: ``dv/top/system:oqpsk_steps_1`` to ``oqpsk_steps_3`` wrote 9, 8
-and 8 error-free frames with the PLL and the score held, 15, 12 and 12 with the score alone held, and
-15, 14 and 16 with neither.
+the hold cost frames after phase steps. With variants of the RTL and the model run by hand,
+``dv/top/system:oqpsk_steps_1`` to ``oqpsk_steps_3`` wrote 9, 8 and 8 error-free frames with the PLL
+and the score held, 15, 12 and 12 with the score alone held, and 15, 14 and 16 with neither.
 
-The unit tests ``pilot_step_*`` and ``pilot_noise_8psk`` of nzc_carrier (``make test``) stand in for
-nzc_frame with pilot blocks of 16 symbol centres ending at positions 127, 255, 383 and 511, correlated
-against the transmitted symbols on the model's output, and compare every output with the C model. A
-90 or 180 degree step of a QPSK carrier (14 dB) and a 45 degree step of an 8PSK carrier (20 dB), 12
-symbols before a pilot block, are corrected by that block alone, with no symbol error in the following
-three jobs. On an 8PSK carrier at 20 dB with a random-walk phase noise of 1.0 degree rms per T/2 sample,
-the same stimulus gave 120 symbol errors in 1,920 without the pilot residual (rotations only) and 41
-with it (KPIL = 1).
+The unit tests of this stage whose feedback is synthetic (``feedback_rotations``, ``swap_carriers``,
+``block_swap_carriers`` and ``oqpsk_errors``) give every pulse a random gap of 0 to 299 and span of 0 to
+99, so the countdown crosses job boundaries, fresh jobs, close jobs and state words read with a
+double-bit error, and every output, error to the equalizer and saved word is compared with the C model.
 
 Carrier drop
 ------------
