@@ -705,6 +705,11 @@ runs add.
    * - R10
      - none
      - synthesis timing report
+   * - E2
+     - load:drop_step, load:drop_fade, load:mix, system:oqpsk_steps_1 to oqpsk_steps_3
+     - a frame with wrong data that only the short-window carrier lock metric flags (DROP_THR = 40), a fade
+       flagged by the SNR estimate, and no error-free frame flagged by the metric alone under full load and
+       through OQPSK steps
    * - S3
      - reconfig:own_job
      - RETUNE during the carrier's own job; the records that close the old configuration are flagged
