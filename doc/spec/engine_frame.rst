@@ -829,9 +829,10 @@ The bound checker ``nzc_frame_sva`` checks: every LLR's sign equals its hard dec
 no record pushed while one is waiting, status only with JOB_END, JOB_END only after the job's per-job
 computation, no state response before the capture of the previous job, a single-cycle capture, no sample
 before the job's closing step, context requests held stable until accepted, writes to state words 0 to 9
-only, single-cycle saved pulses, rotate set exactly when the fed-back rotation is not 0, a unique-word
-pulse only with a rotation and a phase only on a pilot pulse, a pilot angle ready in exactly the cycle of
-every pilot check, a unique-word angle ready in exactly the cycle of every unique-word check, and the synchronizer's progress properties of the next section.
+only, single-cycle saved pulses, rotate set exactly when the fed-back rotation is not 0, a phase only on
+a pilot pulse, a gap only with a span, a pilot angle ready in exactly the cycle of every pilot check, a
+unique-word angle ready in exactly the cycle of every unique-word check, and the synchronizer's progress
+properties of the next section.
 
 Formal proof
 ------------
