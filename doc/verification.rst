@@ -889,10 +889,11 @@ and run one at a time with the plusargs of their runs files (the runner's ``+ver
 dv/top/system``. The loop settings of qpsk_two were chosen on its first seed. With the carrier loop at
    * - top level, load:review
      - pass. No beat lost after the first ready cycle, no stream gap or global cause before the end of the
-       stimulus, no dropped job or frame, no late grant, every carrier granted. Longest wait 1,465 cycles,
-       high-water mark 1,290 samples (a 1.111 Msym/s carrier), no job past 576 cycles. 591 grants, 129,693
-       engine entries and 1,251 bursts compared with no mismatch. The 50 Msym/s carriers wrote 16 to 18
-       error-free frames each after at most one acquisition frame; the 1.111 Msym/s frames are longer than
+       stimulus, no dropped job or frame, no late grant, every carrier granted. Longest wait 977 cycles,
+       high-water mark 1,168 samples (carrier 13, at 50 Msym/s), no job past 576 cycles. 588 grants,
+       130,521 engine entries and 1,258 bursts compared with no mismatch (the earlier record of this run
+       gave 1,465, 1,290, 591, 129,693 and 1,251). The 50 Msym/s carriers wrote 17 or 18 error-free
+       frames each after at most one flagged acquisition frame; the 1.111 Msym/s frames are longer than
        the run. ``threshold_same_cycle`` was not hit in this run.
    * - top level, load:mix
      - pass. The sixteen carriers over 560,000 cycles: no beat lost after the first ready cycle, no stream
