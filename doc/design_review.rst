@@ -170,8 +170,11 @@ signal, and reported the five cases below. Each was fixed in the plan before the
        the unique-word check also accepts the word one symbol either side and moves the frame there in
        place, with the held frame flagged SLIP. The phase detector takes each rail at its own instant, so
        90 degrees is no stable point for given timing. A frame during which a short-window carrier lock
-       metric dropped is flagged CARRIER_DROP, its record held until the window has closed.
-     - ``dv/unit/carrier:drop_qpsk_step``, ``drop_8psk_step``, ``oqpsk_errors``; ``dv/unit/frame:carrier_drop``, ``shift_oqpsk``, ``shift_late_job_end``, ``shift_early_job_end``; ``dv/top/engine_model:oqpsk_steps``, ``oqpsk_quarter_back_1`` to ``3``, ``oqpsk_quarter_twice_1`` to ``3``; ``dv/top/system:oqpsk_steps_1``, ``oqpsk_steps_2``, ``oqpsk_steps_3`` (90, 180 and -90 degree steps after slips, payload check: every frame with wrong data flagged), ``oqpsk_quarter_back_1`` to ``3`` and ``oqpsk_quarter_twice_1`` to ``3`` (+90 then -90 and +90 then +90 degrees, frame lock held, at most one frame lost per step).
+       metric dropped is flagged CARRIER_DROP, its record held until the window has closed. The metric
+       counts bad payload symbols only, because nzc_frame tells nzc_carrier where the unique words and
+       pilot blocks fall once a unique word is found, also after a move, so it runs at DROP_THR = 40 in
+       every testbench without flagging clean frames.
+     - ``dv/unit/carrier:drop_qpsk_step``, ``drop_8psk_step``, ``oqpsk_errors``; ``dv/unit/frame:carrier_drop``, ``shift_oqpsk``, ``shift_late_job_end``, ``shift_early_job_end``; ``dv/top/engine_model:oqpsk_steps``, ``oqpsk_quarter_back_1`` to ``3``, ``oqpsk_quarter_twice_1`` to ``3``; ``dv/top/system:oqpsk_steps_1``, ``oqpsk_steps_2``, ``oqpsk_steps_3`` (90, 180 and -90 degree steps after slips, payload check: every frame with wrong data flagged), ``oqpsk_quarter_back_1`` to ``3`` and ``oqpsk_quarter_twice_1`` to ``3`` (+90 then -90 and +90 then +90 degrees, frame lock held, at most one frame lost per step); ``dv/top/load:drop_step`` (a 44-degree step inside a QPSK payload at 20 dB that the loop absorbs without a slip: the frame is flagged CARRIER_DROP); ``dv/top/load:mix`` and ``dv/top/system`` (payload check: no error-free frame flagged by the drop alone).
    * - E3
      - QPSK with pilots, a 90-degree step just before a pilot block. The pilot estimate applies -90 degrees
        and the slip correction another -90, so the phase alternates at every pilot.

@@ -166,6 +166,15 @@ module nzc_carrier_m26_miter
     state_equal &= u_gold.err_s19 == u_mutant.err_s19;
     state_equal &= u_gold.freq_s19 == u_mutant.freq_s19;
     state_equal &= u_gold.good_s19 == u_mutant.good_s19;
+    state_equal &= u_gold.known_pipe_q == u_mutant.known_pipe_q;
+    state_equal &= u_gold.known_s19 == u_mutant.known_s19;
+    state_equal &= u_gold.load_disc_q == u_mutant.load_disc_q;
+    for (int i = 0; i < 3; i++) begin
+      state_equal &= u_gold.u_known.fb_q[i] == u_mutant.u_known.fb_q[i];
+    end
+    state_equal &= u_gold.u_known.gap_q == u_mutant.u_known.gap_q;
+    state_equal &= u_gold.u_known.span_q == u_mutant.u_known.span_q;
+    state_equal &= u_gold.u_known.last_known_q == u_mutant.u_known.last_known_q;
     state_equal &= u_gold.sym_s20 == u_mutant.sym_s20;
     state_equal &= u_gold.dp_s20 == u_mutant.dp_s20;
     state_equal &= u_gold.di_s20 == u_mutant.di_s20;
@@ -254,6 +263,11 @@ module nzc_carrier_m26_miter
     dd_state_equal &= u_gold.g_dd.u_dd.sum_re_s10 == u_mutant.g_dd.u_dd.sum_re_s10;
     dd_state_equal &= u_gold.g_dd.u_dd.sum_im_s10 == u_mutant.g_dd.u_dd.sum_im_s10;
     dd_state_equal &= u_gold.g_dd.u_dd.err_s11 == u_mutant.g_dd.u_dd.err_s11;
+    dd_state_equal &= u_gold.g_dd.u_dd.known_s7 == u_mutant.g_dd.u_dd.known_s7;
+    dd_state_equal &= u_gold.g_dd.u_dd.known_s8 == u_mutant.g_dd.u_dd.known_s8;
+    dd_state_equal &= u_gold.g_dd.u_dd.known_s9 == u_mutant.g_dd.u_dd.known_s9;
+    dd_state_equal &= u_gold.g_dd.u_dd.known_s10 == u_mutant.g_dd.u_dd.known_s10;
+    dd_state_equal &= u_gold.g_dd.u_dd.known_s11 == u_mutant.g_dd.u_dd.known_s11;
     dd_state_equal &= u_gold.g_dd.u_dd.err_sat == u_mutant.g_dd.u_dd.err_sat;
     dd_state_equal &= gold_eq_err_valid == mutant_eq_err_valid;
     dd_state_equal &= gold_eq_err == mutant_eq_err;

@@ -97,20 +97,23 @@ in this order:
    if mode = CMA and DD_EN and run_dd >= DD_ON:   mode = DD, acq = 0
    else if mode = DD and run_nd >= DD_OFF:         mode = CMA
    if mode = DD:   update with e = err and s = MU_DD if an error arrived for q and dd = 1,
-                   held if DD_GATE > 0 and |err.re| + |err.im| >= 2^(10 + DD_GATE)
+                   held if known = 1 or (DD_GATE > 0 and |err.re| + |err.im| >= 2^(10 + DD_GATE))
    if mode = CMA:  update with e = e_cma(q) and s = MU_CMA if CMA_EN, q is odd and the job is not OQPSK
 
-dd is the carrier loop's lock flag that comes with the error. The switch to decision-directed updates
-therefore needs DD_ON consecutive locked symbols, and DD_OFF consecutive unlocked symbols return the
-stage to CMA. In DD mode a symbol with dd = 0 does not update the taps. A held update leaves the taps
-unchanged (it does not leak either) and counts no clamp, but is an update in every other respect (its error
-power enters P). The hold keeps the taps away from decisions that cannot be right. The unique word and the pilots are BPSK
-symbols on the real axis, and nzc_carrier decides a QPSK symbol on a diagonal, so their error is about
-0.77 REF with a random imaginary sign. Left to update, the 64 symbols of a unique word turned the
-constellation by up to 30 degrees before the payload began (``dv/top/default:qpsk_two``), because the real
-axis is not a stable point of a QPSK decision-directed loop. On OQPSK the stage makes no CMA
-updates, so the taps stay where they were loaded (the centre tap for a new carrier) until DD mode starts,
-and the lock flag is counted at the I-rail slots only.
+dd is the carrier loop's lock flag that comes with the error, and known marks a unique-word or pilot
+symbol that nzc_frame has announced (Carrier stage, Known symbols). The switch to decision-directed
+updates therefore needs DD_ON consecutive locked symbols, and DD_OFF consecutive unlocked symbols return
+the stage to CMA. In DD mode a symbol with dd = 0 does not update the taps. A held update leaves the taps
+unchanged (it does not leak either) and counts no clamp, but is an update in every other respect (its
+error power enters P). The hold keeps the taps away from decisions that cannot be right. The unique word
+and the pilots are BPSK symbols on the real axis, and nzc_carrier decides a QPSK symbol on a diagonal, so
+their error is about 0.77 REF with a random imaginary sign. Left to update, the 64 symbols of a unique
+word turned the constellation by up to 30 degrees before the payload began (``dv/top/default:qpsk_two``),
+because the real axis is not a stable point of a QPSK decision-directed loop. From the detection of a
+unique word on, such symbols carry known = 1. Before frame lock, and after a phase step until the slip is
+corrected at the next check, payload decisions can be wrong as well, and DD_GATE holds their large errors,
+so the gate stays. On OQPSK the stage makes no CMA updates, so the taps stay where they were loaded (the
+centre tap for a new carrier) until DD mode starts, and the lock flag is counted at the I-rail slots only.
 
 CMA error
 ---------
@@ -344,15 +347,15 @@ Loop settings
 -------------
 
 The step sizes are the software's choice. DD_GATE = 2 holds errors beyond about half of REF = 8,000,
-which a QPSK symbol within 15 degrees of the real axis always has and a payload symbol at an Es/N0 of
-16 dB or more rarely has. LEAK = 10 pulls the centre tap's phase back with a time constant of 1,024
-updates (four jobs). With the AGC target at 2^26, CMA_R2 =
-0x05000000, MU_CMA = 15, MU_DD = 16, DD_GATE = 2, DD_ON = 32, DD_OFF = 16, LEAK = 10 and REF = 8,000 in
-nzc_carrier, a 50 Msym/s QPSK carrier at an Es/N0 of 16 dB with echoes at T/2 (-6 dB, 180 degrees) and
-T (-6 dB, 0 degrees) delivers 14 frames with 7 symbol errors in 14,336 payload symbols (4.9 x 10^-4)
-over 70 jobs, while the same jobs without the equalizer deliver no frame
-(``dv/top/engine_model_eq:multipath``). Every one of the 14 frames is flagged ACQUIRE, because the SNR
-estimate of the frame stage reads 8.8 to 10.1 dB from job 12 on, around its LOCK_SNR of 10 dB.
+which a QPSK symbol within 15 degrees of the real axis, or 45 degrees or more off its point, always has
+and a payload symbol at an Es/N0 of 16 dB or more rarely has. LEAK = 10 pulls the centre tap's phase back
+with a time constant of 1,024 updates (four jobs). With the AGC target at 2^26, CMA_R2 = 0x05000000,
+MU_CMA = 15, MU_DD = 16, DD_GATE = 2, DD_ON = 32, DD_OFF = 16, LEAK = 10 and REF = 8,000 in nzc_carrier,
+a 50 Msym/s QPSK carrier at an Es/N0 of 16 dB with echoes at T/2 (-6 dB, 180 degrees) and T (-6 dB,
+0 degrees) delivers 14 frames with 2 symbol errors in 14,336 payload symbols (1.4 x 10^-4) over 70 jobs,
+while the same jobs without the equalizer deliver no frame (``dv/top/engine_model_eq:multipath``). Every
+one of the 14 frames is flagged ACQUIRE, because the SNR estimate of the frame stage reads 8.8 to 10.1 dB
+from job 12 on, around its LOCK_SNR of 10 dB.
 
 The leak was measured at the unit level (``dv/unit/eq:drift_leak``). With MU_DD = 12 there, the centre
 tap's phase wandered to 4.2 degrees without the leak and stayed within 1.0 degree with LEAK = 10, at the
@@ -397,7 +400,8 @@ sample with its event bits, the tap register in the cycle each sample enters (so
 checked at the position where it must first apply), every state word written back, the saved reports and
 the saturation count. The decision-directed error is formed from the model's output with the ideal
 carrier phase and driven twelve cycles after each output sample, also for samples 500 to 511, which the
-stage must ignore. The stimulus is a PSK stream at two samples a symbol through a channel with echoes at
+stage must ignore. The errors of the last 8 of every 128 symbols carry known = 1, as a known span
+would, and their updates must be held. The stimulus is a PSK stream at two samples a symbol through a channel with echoes at
 T/2 and T (the second carrier has none) at an Es/N0 of 20 dB.
 
 .. list-table::
@@ -466,6 +470,6 @@ with the model. Through the whole block, the default build with the equalizer is
        jobs, and register reads of the context store during the run
 
 On the channels without multipath these runs print the following symbol errors with the equalizer and
-without it at the settings above. The first carrier of ``qpsk_two_eq`` has 0 in 4,096 symbols (4 matched
-frames) with it against 11 in 5,120 (5 frames) without it. The second carrier of ``events_eq`` has 3
-against 0 in 1,024 symbols, and the first 1 in 4,096 against 7 in 6,144.
+without it at the settings above. The first carrier of ``qpsk_two_eq`` has 0 in 5,120 symbols (5 matched
+frames) with it and without it. The second carrier of ``events_eq`` has 3 against 0 in 1,024 symbols,
+and the first 0 against 1 in 6,144.

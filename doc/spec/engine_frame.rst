@@ -23,7 +23,7 @@ Ports
      - derotated stage stream with its event bits (Stage events), and the token sideband
    * - ``frame_carrier_fb_valid``, ``frame_carrier_fb``
      - out
-     - rotation found at a check, tagged with the carrier
+     - rotation found at a check and the next known span, tagged with the carrier
    * - ``frame_ctx_req_valid``, ``frame_ctx_req``, ``ctx_frame_req_ready``
      - out, out, in
      - requests on the FRAME bank
@@ -154,7 +154,7 @@ correlator:
    SEARCH:
      if HC >= N and found(SEARCH_THR) on (C_I, C_Q):
        r = rot(angle of WS); if r != 0: feedback(r)          (ambiguity, no flag)
-       open(ACQUIRE); state = VERIFY
+       open(ACQUIRE); state = VERIFY; span_feedback
    DATA:
      LLR entry, frame_start = (pay == 0); pay += 1; ch += 1
      if pay == P:     if Lp > 0 and PILOT_AFTER_LAST: seg = PILOT, pos = 0 else seg = UW, pos = 0
@@ -167,6 +167,7 @@ correlator:
        pilot_feedback(r)
        pos = 0, ch = 0
        if pay == P: seg = UW else seg = DATA
+       span_feedback
    UW:
      if pos + 1 < N: pos += 1
      else:
@@ -179,6 +180,7 @@ correlator:
          check_release(UNCHECKED)
          if state == VERIFY or miss + 1 >= MAX_MISS: state = SEARCH; miss = 0; frame loss event
          else: miss += 1; open(FLYWHEEL); state = FLYWHEEL
+       span_feedback
 
    open(f):    seq = NEXT_SEQ; NEXT_SEQ += 1; flags = f | job flags; ts = stamp(n);
                pay = 0; ch = 0; seg = DATA
@@ -262,6 +264,12 @@ misses is a missed word as in any other state. The rotation of a shifted word is
 are part of the state, so a word may end at a job boundary. A close, disc, fresh or lost-context job
 clears them. BPSK, QPSK and 8PSK jobs never set early or late.
 
+The span feedback follows the moved frame. A word found early sends its span from the check at the
+expected last symbol, one payload symbol shorter (Feedback and symbols in flight). A symbol that waits
+for a late word sends no pulse, and the late check sends the span of a frame that opens after it, as
+any check does. The span announced before the move covers the expected positions of the word, so around
+a move one symbol of the word is taken as payload and one payload symbol as known.
+
 Since the frame is moved at the unique word, the payload of the held frame after the move of the
 symbols is wrong, and that frame carries SLIP. The pilot blocks between the move and the next unique
 word are read one symbol off, so their checks rarely find the block. A timing slip of more than one
@@ -327,7 +335,37 @@ feedback(r) for the check ending at symbol n drives ``frame_carrier_fb_valid`` i
 position n + 8 enters nzc_frame, with the job's carrier, rotate = 1, rotation = r, pilot = 0 and phase = 0.
 pilot_feedback(r) drives the same pulse at every pilot check, whether or not a rotation was found, with
 rotate = (r != 0), rotation = r, pilot = 1 and phase = the angle of the block's correlation sum (Known-block
-sums, below). nzc_carrier applies the residual wrap(phase - 8192 r) and the rotation r from position
+sums, below). span_feedback drives the pulse at every detection and unique-word check as well, with
+rotate = 0, rotation = 0, pilot = 0 and phase = 0 where no feedback(r) was sent, so that every
+detection, pilot check and unique-word check sends exactly one pulse.
+
+At a check, gap and span of the pulse name the next known span, the symbols that nzc_carrier leaves
+out of its decision-directed paths (Carrier stage, Known symbols). They are counted from the first
+symbol after the pulse lands, 8 symbols after n, or the first symbol of the next job when fewer than
+8 symbols of the job follow n. With the state, pay, ch and seg as they stand after the detection or
+check:
+
+.. code-block:: text
+
+   R    = P - pay                                          (payload symbols still to come)
+   if seg == UW after a pilot check:             D = 0,            S = N
+   elif Lp > 0 and R > PILOT_SPACING - ch:       D = PILOT_SPACING - ch, S = Lp
+   else:                                         D = R,            S = N + (Lp > 0 and PILOT_AFTER_LAST ? Lp : 0)
+   k    = min(8, (511 - n) / 2)                            (symbols of the job after n before the landing)
+   gap  = max(D - k, 0),  span = S - max(k - D, 0)
+   gap  = span = 0 when the state after the check is SEARCH
+
+D is the number of payload symbols between the check and the next known symbol, and S the length of the
+span that follows. pay and ch are 0 after a unique-word check, except after an OQPSK word found one
+symbol early (OQPSK, Word one symbol away). The check symbol is then the first payload symbol of the new
+frame (pay = ch = 1), so D is one less and the span describes the frame as moved. A pilot block after the last chunk and the unique word behind it are one span, so the
+pilot check in between finds the carrier already inside it and sends the rest of the unique word.
+In SEARCH and after a frame loss no span is sent, and the carrier takes every symbol as a payload
+symbol. Spans are sent from the detection on, before the check that confirms frame lock, because the
+unique word of that check would otherwise count as 64 bad symbols and drop the short-window metric on
+the first frame after lock. A false detection announces spans for at most one frame, until its check
+fails. A span that starts less than k symbols after the check (a last chunk
+shorter than 8 symbols) is shortened by the symbols that the carrier has already taken as payload. nzc_carrier applies the residual wrap(phase - 8192 r) and the rotation r from position
 n + 17 on (Carrier stage, Feedback from nzc_frame), so a slip found at a pilot block is corrected once.
 When r is not 0, nzc_frame turns the symbols at positions n + 1 to n + 16 of the same job by -45 r
 degrees after the correlator and before everything else:
@@ -886,10 +924,10 @@ to 31, one JOB_END per job as its last entry and no entry outside a job, REC_HI 
 record pushed while one is waiting, status only with JOB_END, JOB_END only after the job's per-job
 computation, no state response before the capture of the previous job, a single-cycle capture, no sample
 before the job's closing step, context requests held stable until accepted, writes to state words 0 to 9
-only, single-cycle saved pulses, rotate set exactly when the fed-back rotation is not 0, a unique-word pulse
-only with a rotation and a phase only on a pilot pulse, a pilot angle ready in exactly the cycle of every
-pilot check, a unique-word angle ready in exactly the cycle of every unique-word check at its expected
-position, a window angle ready in the cycle of every synchronizer step, and the synchronizer's progress
+only, single-cycle saved pulses, rotate set exactly when the fed-back rotation is not 0, a phase only on
+a pilot pulse, a gap only with a span, a pilot angle ready in exactly the cycle of every pilot check, a
+unique-word angle ready in exactly the cycle of every unique-word check at its expected position, a window
+angle ready in the cycle of every synchronizer step, and the synchronizer's progress
 properties of the next section.
 
 Formal proof

@@ -437,8 +437,53 @@ static void feedback(nzc_frame_t *frame, int rotation, int n, nzc_frame_fb_t *fb
     fb->rotate = rotation != 0;
     fb->pilot = 0;
     fb->phase = 0;
+    fb->gap = 0;
+    fb->span = 0;
     frame->turn_rotation = rotation;
     frame->turn_until = n + TURN_SPAN;
+}
+
+/* every detection and check sends the next known span while the frame position is held (any state
+   but SEARCH after it), counted from the first symbol centre after the landing at n + 17 or the end
+   of the job; taken counts payload symbols of the new frame already at or before n */
+static void announce(nzc_frame_t *frame, int n, int uw_end, int taken, nzc_frame_fb_t *fb)
+{
+    int gap, span, passed, left;
+    int pilots = frame->pilot_len > 0;
+    int last_span = frame->uw_len + (pilots && frame->pilot_after_last ? frame->pilot_len : 0);
+    uint32_t remaining = uw_end ? frame->payload_len : frame->payload_len - frame->pay;
+
+    if (!fb->valid) {
+        fb->valid = 1;
+        fb->carrier = frame->token.job.carrier;
+        fb->rotation = 0;
+        fb->position = n;
+        fb->rotate = 0;
+        fb->pilot = 0;
+        fb->phase = 0;
+    }
+    fb->gap = 0;
+    fb->span = 0;
+    if (frame->state == SYNC_SEARCH) return;
+    if (remaining == 0) {
+        gap = 0;
+        span = frame->uw_len;
+    } else if (pilots && remaining > (uint32_t)frame->pilot_spacing) {
+        gap = frame->pilot_spacing;
+        span = frame->pilot_len;
+    } else {
+        gap = (int)remaining;
+        span = last_span;
+    }
+    passed = (NZC_JOB_OUTPUTS - 1 - n) >> 1;
+    if (passed > NZC_KNOWN_LANDING_SYMBOLS) passed = NZC_KNOWN_LANDING_SYMBOLS;
+    left = gap - taken - passed;
+    if (left >= 0) {
+        fb->gap = left;
+        fb->span = span;
+    } else {
+        fb->span = (span + left) & 0xff;
+    }
 }
 
 static int16_t half_turn(int64_t x, nzc_frame_t *frame, int *saturated)
@@ -642,6 +687,7 @@ void nzc_frame_step_evt(nzc_frame_t *frame, int position, nzc_cplx_t z, int evt,
             if (r != 0) feedback(frame, r, n, fb);
             open_frame(frame, 1u << NZC_FLAG_ACQUIRE, n);
             frame->state = SYNC_VERIFY;
+            announce(frame, n, 1, 0, fb);
         }
     } else if (frame->seg == SEG_DATA) {
         emit_llr(frame, re, im);
@@ -679,6 +725,7 @@ void nzc_frame_step_evt(nzc_frame_t *frame, int position, nzc_cplx_t z, int evt,
             frame->seg = (frame->pay == frame->payload_len) ? SEG_UW : SEG_DATA;
             frame->pos = 0;
             frame->ch = 0;
+            announce(frame, n, 0, 0, fb);
         }
     } else {
         int oqpsk = frame->token.modulation == NZC_MOD_OQPSK;
@@ -748,6 +795,7 @@ void nzc_frame_step_evt(nzc_frame_t *frame, int position, nzc_cplx_t z, int evt,
                 frame->state = SYNC_FLYWHEEL;
             }
         }
+        if (hit >= 0) announce(frame, n, 1, early, fb);
     }
 
     estimate(frame, re, im);

@@ -468,6 +468,9 @@ static void build_context(carrier_t *c)
     /* reference radius of the decision-directed error, read only in builds with the equalizer */
     carrier[1] |= (uint64_t)8000 << 32;
 
+    /* DROP_THR 40: a window of 64 symbol centres with more than 24 bad payload symbols is low */
+    carrier[1] |= (uint64_t)40 << 48;
+
     /* frame */
     known_word(c->uw, c->uw_length, uw);
     known_word(c->pilot_length ? c->pilot : "", c->pilot_length, pw);

@@ -33,8 +33,10 @@ one interrupt line.
 - Two symbol engines of five stages: 41-tap RRC matched filter with AGC; cubic Farrow interpolator with a
   Gardner detector, PI loop (narrowed once locked) and lock detector; 11-tap T/2 equalizer with CMA,
   decision-directed LMS, a leak of the centre tap's phase and divergence detection; carrier recovery
-  (block frequency estimate with a coherence check, FLL, decision-directed PLL, pilot-aided phase,
-  ambiguity and slip correction, OQPSK rail realignment with the OQPSK timing error and lock metric returned to the interpolator, a short-window lock-drop event);
+  (block frequency estimate with a coherence check, FLL, decision-directed PLL held on the unique-word and
+  pilot symbols that the frame stage announces, pilot-aided phase, ambiguity and slip correction, OQPSK
+  rail realignment with the OQPSK timing error and lock metric returned to the interpolator, a
+  short-window lock-drop event);
   unique-word search, verify, lock and flywheel, SNR and noise estimation, and 6-bit max-log LLRs for BPSK,
   QPSK, OQPSK and 8PSK.
 - Frame records flagged for slips, loss of signal, timing unlock, equalizer resets and the windows around
@@ -150,24 +152,24 @@ not listed here were not measured yet (see the known issues).
 | the default build (equalizer and OQPSK) through the top level | every grant, descriptor, engine entry and burst equal to the C model in all five runs; in `qpsk_two` and `ctx_sbe` the 50 Msym/s carrier writes 56 and 22 error-free frames and one flagged frame each | `make test` (`dv/top/default`, `dv/top/no_oqpsk`) |
 | equalizer unit: CMA, decision-directed LMS, OQPSK per-rail updates, divergence forced by a step setting and by a channel change, two carriers back to back, reset in mid-job, the leak on and off | every output sample, event bit, tap, saved word and saturation count equal to the C model | `make test` (`dv/unit/eq`) |
 | equalizer leak: two carriers with the same channel, symbols and noise, a carrier loop in the testbench, MU_DD = 12 and a 40 degree phase step in DD mode, 200 jobs each | the centre tap's phase reaches 4.2 degrees without the leak and stays within 1.0 degree with LEAK = 10, at the same MER | `make test` (`dv/unit/eq:drift_leak`) |
-| two-ray echo (T/2 and T, -6 dB) on a 50 Msym/s QPSK carrier at Es/N0 16 dB, 70 jobs, engine level, equalizer (LEAK = 10) against the C model without it on the same jobs | 7 of 14,336 payload symbols wrong with the equalizer over 14 matched frames; no frame without it | `make test` (`dv/top/engine_model_eq:multipath`) |
+| two-ray echo (T/2 and T, -6 dB) on a 50 Msym/s QPSK carrier at Es/N0 16 dB, 70 jobs, engine level, equalizer (LEAK = 10, unique-word and pilot symbols held out of its decision-directed updates) against the C model without it on the same jobs | 2 of 14,336 payload symbols wrong with the equalizer over 14 matched frames (7 with the leak alone, 6 before the leak and the hold); no frame without it | `make test` (`dv/top/engine_model_eq:multipath`) |
 | two 8PSK carriers at Es/N0 20 dB with pilot blocks (50 Msym/s with 32-symbol pilots, 12.5 Msym/s with 16-symbol pilots, 1% offset, 100 ppm), engine level | from the first error-free frame on, 23 and 11 unflagged frames with no wrong symbol and no record flagged SLIP; every record stamped within 0.42 symbol of its unique word; with a detection that added both rails' sign correlations, the 50 Msym/s carrier was found on a pilot block and every record carried wrong data | `make test` (`dv/top/engine_model:pilots_8psk`) |
 | equalizer bank budget | 29 accesses per engine per job boundary (3 configuration loads, 13 state loads, 13 saves), 58 for both engines within the 64-cycle swap | `doc/spec/engine_eq.rst`, checked by the bound checkers in `dv/unit/eq:swap_events` |
-| OQPSK carrier through the top level (engine model): 50 Msym/s, 2.25 samples a symbol, 1% offset, +100 ppm, Es/N0 20 dB, beside a 2 Msym/s QPSK carrier (-100 ppm) | every timing output, carrier output and engine entry equal to the C model; 28 frame records in 130 jobs, 11 of them without a flag and 14 flagged ACQUIRE only | `make test` (`dv/top/engine_model:top_oqpsk_slow`) |
+| OQPSK carrier through the top level (engine model): 50 Msym/s, 2.25 samples a symbol, 1% offset, +100 ppm, Es/N0 20 dB, beside a 2 Msym/s QPSK carrier (-100 ppm) | every timing output, carrier output and engine entry equal to the C model; 28 frame records in 130 jobs, 11 of them without a flag, 11 flagged ACQUIRE only and 3 ACQUIRE and CARRIER_DROP only | `make test` (`dv/top/engine_model:top_oqpsk_slow`) |
 | OQPSK carrier unit at exact timing: 1% at 10 and 14 dB, -5% at 12 dB and 0% at 40 dB with the FLL; 1%, 5% and 0% with the block estimate | carrier lock in jobs 2, 1, 8 and 1 with the FLL, 2, 3 and 0 with the block estimate; every output equal to the C model | `make test` (`dv/unit/carrier:acq_oqpsk_*`, `pullin_oqpsk_*`) |
 | OQPSK through the top level with 90, 180, -90, 90 and 180 degree steps, each after a slip (50 Msym/s, 1%, +100 ppm, 20 dB, 3 seeds) | every engine entry, descriptor and burst equal to the C model; every frame with wrong data flagged; 14, 16 and 16 error-free frames, 12, 8 and 10 flagged (before the detector vector and the rail swap: no error-free frame) | `make test` (`dv/top/system:oqpsk_steps_1` to `oqpsk_steps_3`) |
 | OQPSK through the top level with a 90-degree step and then a -90 or a second +90-degree step 6,000 symbols later (50 Msym/s, 1%, +100 ppm, 20 dB, recommended timing setting, 3 seeds each) | every engine entry, descriptor and burst equal to the C model; frame lock held and no frame lost in all six runs; 10, 10 and 7 (back) and 8, 10 and 8 (twice) error-free frames of 15 or 16, no unflagged frame with wrong data; every step flagged SLIP with the interrupt except the -90-degree step of `oqpsk_quarter_back_2` (known issue) | `make test` (`dv/top/system:oqpsk_quarter_back_1` to `3`, `oqpsk_quarter_twice_1` to `3`) |
-| the same two steps at the engine level, 4,000 symbols apart, beside a 2 Msym/s QPSK carrier (3 seeds each) | every engine output equal to the C model; no frame lost and no frame loss after the first frame lock in all six runs; no unflagged frame with wrong symbols except one in `oqpsk_quarter_back_1` (known issue) | `make test` (`dv/top/engine_model:oqpsk_quarter_back_1` to `3`, `oqpsk_quarter_twice_1` to `3`) |
+| the same two steps at the engine level, 4,000 symbols apart, beside a 2 Msym/s QPSK carrier (3 seeds each) | every engine output equal to the C model; no frame lost and no frame loss after the first frame lock in all six runs; no unflagged frame with wrong symbols; in `oqpsk_quarter_back_1` the -90-degree step, 88 symbols before a unique word, leaves 63 wrong symbols in a frame that only CARRIER_DROP flags (DROP_THR = 40) | `make test` (`dv/top/engine_model:oqpsk_quarter_back_1` to `3`, `oqpsk_quarter_twice_1` to `3`) |
 | OQPSK symbol stream moved one symbol late or early before a unique word, frame unit, also with the word's end at a job boundary | every entry and state word equal to the C model; the frame moved in place, exactly the frames that carry the move flagged SLIP | `make test` (`dv/unit/frame:shift_oqpsk`, `shift_late_job_end`, `shift_early_job_end`) |
-| two OQPSK carriers through the top level, 25 Msym/s at +1% and +100 ppm and 20 Msym/s at -1% and -100 ppm, 20 dB | every engine entry, descriptor and burst equal to the C model; 13 and 9 frames, every one error-free, the first two of each flagged ACQUIRE | `make test` (`dv/top/system:oqpsk_1pct`) |
+| two OQPSK carriers through the top level, 25 Msym/s at +1% and +100 ppm and 20 Msym/s at -1% and -100 ppm, 20 dB | every engine entry, descriptor and burst equal to the C model; 13 and 9 frames, every one error-free, the first two of each flagged ACQUIRE (the first of the 20 Msym/s carrier CARRIER_DROP as well) | `make test` (`dv/top/system:oqpsk_1pct`) |
 | OQPSK timing at exactly 4.0 (-100 ppm) and 2.0 (+100 ppm) samples a symbol, 40 jobs each | timing lock held in 40 and 39 of 40 jobs, no symbol errors | `make test` (`dv/unit/timing:oqpsk_sps4_slow`, `oqpsk_sps2_fast`) |
 | pilot-aided phase: 90 and 180 degree steps (QPSK) and 45 degrees (8PSK) just before a pilot block | corrected once by one pilot block, no symbol error afterwards | `make test` (`dv/unit/carrier:pilot_step_qpsk_90`, `pilot_step_qpsk_180`, `pilot_step_8psk_45`) |
 | 8PSK with phase noise, same seed, with and without the pilot residual | 41 against 120 symbol errors in 1,920 symbols | `make test` (`dv/unit/carrier:pilot_noise_8psk`) |
-| review mix at full load: 7 QPSK carriers at 50 Msym/s (-100 ppm) and 9 at 1.111 Msym/s (+100 ppm), stalled AW and W, delayed and reordered B, 200,000 cycles | no beat lost, no stream gap, no dropped job or frame, no late grant; longest wait 1,465 cycles, high-water mark 1,290 samples; 591 grants, 129,693 engine entries and 1,251 bursts equal to the model | `make test` (`dv/top/load:review`) |
-| sixteen carriers at 360 Msym/s (BPSK, QPSK, OQPSK, 8PSK, 250 ksym/s to 50 Msym/s, +100 ppm), 560,000 cycles, bus stalls | no beat lost, no stream gap, no dropped job or frame, no late grant, every carrier granted; longest wait 741 cycles, high-water mark 1,499 samples; 1,717 grants, 383,247 entries and 3,904 bursts equal to the model; two buffers reached their threshold in the same cycle 15 times (cover point); every unflagged frame equal to the transmitted payload (the frames of the 10 Msym/s OQPSK carrier are all flagged) | `make test` (`dv/top/load:mix`) |
-| review mix at full load over one occupancy window of 2^24 cycles (16,850,000 cycles, top level, every carrier compared with the model) | engines busy 89.93% of the window (engine 0 99.90%, engine 1 79.96%, limit 90% for the pair); no beat lost, no overflow, no job past 576 cycles; longest wait 1,244 cycles, high-water mark 1,235 samples; 52,619 grants and 118,418 bursts equal to the model | `make load-long` (`dv/top/load_long:review_window`) |
+| review mix at full load: 7 QPSK carriers at 50 Msym/s (-100 ppm) and 9 at 1.111 Msym/s (+100 ppm), stalled AW and W, delayed and reordered B, 200,000 cycles | no beat lost, no stream gap, no dropped job or frame, no late grant; longest wait 977 cycles, high-water mark 1,168 samples; 588 grants, 130,521 engine entries and 1,258 bursts equal to the model | `make test` (`dv/top/load:review`) |
+| sixteen carriers at 360 Msym/s (BPSK, QPSK, OQPSK, 8PSK, 250 ksym/s to 50 Msym/s, +100 ppm), 560,000 cycles, bus stalls | no beat lost, no stream gap, no dropped job or frame, no late grant, every carrier granted; longest wait 741 cycles, high-water mark 1,499 samples; 1,717 grants, 383,247 entries and 3,904 bursts equal to the model; two buffers reached their threshold in the same cycle 15 times (cover point); every unflagged frame equal to the transmitted payload (the frames of the 10 Msym/s OQPSK carrier are all flagged), and no error-free frame flagged CARRIER_DROP alone (DROP_THR = 40) | `make test` (`dv/top/load:mix`) |
+| review mix at full load over one occupancy window of 2^24 cycles (16,850,000 cycles, top level, every carrier compared with the model) | engines busy 89.93% of the window (engine 0 99.90%, engine 1 79.96%, limit 90% for the pair); no beat lost, no overflow, no job past 576 cycles; longest wait 1,244 cycles, high-water mark 1,235 samples; 52,619 grants and 118,418 bursts equal to the model (measured before the carrier held its loops on known symbols, not run since) | `make load-long` (`dv/top/load_long:review_window`) |
 | review mix of 7 carriers at 50 Msym/s and 9 at 1.111 Msym/s, 2.1 M cycles, scheduler unit | measured occupancy 90.0% over a 2^20-cycle window (the test shortens the 2^24 minimum through a parameter), longest wait 670 cycles | `make test` (`dv/unit/sched:r8`) |
-| channel events under full load (16 carriers, 360 Msym/s): loss of signal at 50 Msym/s, 45, 90 and 180 degree phase steps | loss of signal reported after 142 symbols (limit 512), timing unlock reported and flagged, frame lock held and the first error-free frame ending 2,360 symbols after the return (limit 4,096), no frame lost; every step flagged SLIP with the interrupt; no unflagged frame with wrong data | `make test` (`dv/top/load:events`) |
+| channel events under full load (16 carriers, 360 Msym/s): loss of signal at 50 Msym/s, 45, 90 and 180 degree phase steps | loss of signal reported after 142 symbols (limit 512), timing unlock reported and flagged, frame lock held and the first error-free frame ending 1,224 symbols after the return (limit 4,096), no frame lost; every step flagged SLIP with the interrupt; no unflagged frame with wrong data | `make test` (`dv/top/load:events`) |
 | loss of signal at 250 ksym/s (k = 8) | reported 46 symbols after the fade, limit 512, and never with the carrier on the air | `make test` (`dv/top/load:los_slow`) |
 | loss of signal at 250 ksym/s (k = 8) between two neighbours 6 dB stronger at 1.2 times the symbol rate, roll-off 0.2 (review case S6) | reported 46 symbols after the fade, limit 512, and never with the carrier on the air | `make test` (`dv/top/load:los_neighbours`) |
 | loss of signal between two neighbours 6 dB stronger at +0.20 and -0.22 of the output rate, 4 samples a symbol, roll-off 0.2, tuner unit | asserted after 44.2 symbols, released after 107.2 symbols | `make test` (`dv/unit/tuner:los_neighbours_near`) |
@@ -186,8 +188,9 @@ not listed here were not measured yet (see the known issues).
 | tuner spurious-free range | 95.1 to 101.6 dBc at the output, NCO 92.9 and 109.3 dBc, target 70 dBc | `make test` (`dv/unit/tuner:tone`, `nco`) |
 | interpolator at exactly 4.0 and 2.0 samples a symbol, symbol clock +/-100 ppm, 20,480 symbols | no symbol errors after job 10; advances of 3 and of 0 occur and stay bounded | `make test` (`dv/unit/timing:r5_*`, `dv/unit/engine:r5_*`) |
 | timing loop narrowed once locked (KP_TRACK 2, KI_TRACK 4) at 2.0 and 2.25 samples a symbol, +100 ppm, 14 dB, 80 jobs | every output equal to the model, no symbol errors after job 10, timing lock held in 78 and 71 jobs | `make test` (`dv/unit/timing:track_sps2_fast`, `track_sps225_fast`) |
-| uncoded QPSK at Es/N0 8.2154 dB (SER 1e-2 in theory), 50 Msym/s, 2.25 samples a symbol, 0.2% offset, +100 ppm, seed 7, every whole frame after symbol 2,000 | 267 of 24,576 symbols wrong (SER 1.086e-2), measured Es/N0 offset +0.098 dB, limit 0.3 dB | `make test` (`dv/top/load:ser_qpsk`) |
-| uncoded 8PSK at Es/N0 13.5512 dB, same carrier and checks | 844 of 24,576 wrong (SER 3.4e-2, +1.7 dB, not met), 569 of them in the first pilot interval of the first frame; the last four frames 183 of 16,384 (+0.13 dB) | `make test` (`dv/top/load:ser_8psk`) |
+| uncoded QPSK at Es/N0 8.2154 dB (SER 1e-2 in theory), 50 Msym/s, 2.25 samples a symbol, 0.2% offset, +100 ppm, seed 7, every whole frame after symbol 2,000 | 259 of 24,576 symbols wrong (SER 1.054e-2), measured Es/N0 offset +0.062 dB, limit 0.3 dB | `make test` (`dv/top/load:ser_qpsk`) |
+| uncoded 8PSK at Es/N0 13.5512 dB, same carrier and checks | 846 of 24,576 wrong (SER 3.4e-2, +1.71 dB, not met), 569 of them in the first pilot interval of the first frame; the last four frames 183 of 16,384 (+0.13 dB) | `make test` (`dv/top/load:ser_8psk`) |
+| a 44-degree phase step inside a payload of a 50 Msym/s QPSK carrier at Es/N0 20 dB, which the loop absorbs without a slip, with the short-window carrier lock metric at DROP_THR = 40 | the frame with the wrong symbols flagged CARRIER_DROP and nothing else; no error-free frame flagged by the metric alone | `make test` (`dv/top/load:drop_step`) |
 | new QPSK carrier at 50 Msym/s, Es/N0 6 dB, offset drawn from -5% to +5%, frame lock within 4,096 symbols, whole chain of the C model | 98 of 100 (seeds 1 to 100, start at beat 1,782, timing loop at the recommended setting), target 95; misses printed. Seeds 101 to 200 gave 96 and other start beats 95 to 100 (same program, run by hand) | `make acquisition` |
 | the first five of those trials through the RTL, START at beat 1,782 | frame lock with 9, 9, 9, 13 and 13 jobs granted, the jobs in which the model locks; every grant, entry and burst equal to the model | `make test` (`dv/top/load:acquire_1` to `acquire_5`) |
 | RTL coverage over the unit runs and the top-level runs built with coverage (rtl/ without the checkers and memory models) | lines 98.3% (3,067 of 3,119), branches 97.9% (2,004 of 2,048), target 90% each; all 44 cover points of the test plan hit | `make test COVERAGE=1`, then `make coverage` |
@@ -206,46 +209,32 @@ not listed here were not measured yet (see the known issues).
 Features not complete:
 
 - A pilot block that straddles a job boundary is measured over its symbols in the job of its check only.
-- The carrier's decision-directed PLL and the equalizer's decision-directed update also run on
-  unique-word and pilot symbols, decided as points of the payload constellation. A BPSK symbol on the
-  real axis then gives a QPSK decision on a diagonal and a phase error of about 45 degrees of either
-  sign. The equalizer holds such updates (DD_GATE); the PLL takes them as jitter. The symbol positions
-  are known to nzc_frame only, and no feedback tells nzc_carrier which symbols are known.
-- The short-window carrier lock metric counts those symbols as bad on QPSK and OQPSK carriers, so a
-  window holding a large part of a unique word goes low. With 64-symbol unique words any DROP_THR above 8
-  flags error-free frames (every QPSK record of `dv/top/load:mix` at DROP_THR = 48). Such a flag would
-  excuse any wrong frame of those carriers from the payload check, so the testbenches leave DROP_THR at 0
-  (see `doc/verification.rst`).
 
 Tests that fail and stay in the suite (`dv/known_issues.txt`):
 
-- `dv/top/engine_model:oqpsk_quarter_back_1` (OQPSK, +90 then -90 degrees at 20 dB): the -90-degree step
-  comes 88 symbols before a unique word, the loops turn the phase back before the check, and the last
-  88 symbols of that frame carry 63 wrong symbols without a flag. The frame is kept in place, as
-  required, but such a step is caught only by the short-window carrier lock metric, which the
-  testbenches leave off (DROP_THR = 0).
-- `dv/top/system:oqpsk_quarter_back_2` (the same steps through the top level): the loops turn the phase
-  back after the -90-degree step before any check finds a rotation, so neither a SLIP flag nor the SLIP
-  interrupt follows the step, which the channel-event check requires of every step. The frame of the
-  step carries 125 wrong bits and the next one 6, both flagged ACQUIRE only, because the SNR of their
-  jobs fell below LOCK_SNR. Frame lock is held and no frame is lost. This is the case of the run
-  above, caught only by the short-window carrier lock metric.
+- `dv/top/system:oqpsk_quarter_back_2` (OQPSK, +90 then -90 degrees at 20 dB, through the top level): the
+  loops turn the phase back after the -90-degree step before any check finds a rotation, so neither a SLIP
+  flag nor the SLIP interrupt follows the step, which the channel-event check requires of every step. The
+  frame of the step carries 125 wrong bits and is flagged ACQUIRE and CARRIER_DROP, and the next one
+  carries 6 and is flagged ACQUIRE only, because the SNR of their jobs fell below LOCK_SNR. The payload
+  check therefore passes. Frame lock is held and no frame is lost.
 - `dv/top/system:oqpsk_fade` (an OQPSK carrier at 25 Msym/s, 1% offset, +100 ppm and 20 dB loses its
   signal for 1,500 symbols beside a QPSK carrier): loss of signal is reported after 222 symbols and the
   timing unlock after 805, both flagged, and the flywheel holds frame lock through the fade, but the
   first error-free frame after the return ends 4,860 symbols after it (limit 4,096). No frame is lost
-  and no unflagged frame is wrong. One record, flagged FLYWHEEL, SLIP and LOS, is stamped away from every
-  transmitted frame. Before the unique-word check accepted an OQPSK word one symbol away, frame lock
-  returned only 6,235 symbols after the signal and two frames were lost. The cause was not looked into.
+  and no unflagged frame is wrong. One record, flagged FLYWHEEL, SLIP, LOS, TIMING_UNLOCK, ACQUIRE and
+  CARRIER_DROP, is stamped away from every transmitted frame. Before the unique-word check accepted an
+  OQPSK word one symbol away, frame lock returned only 6,235 symbols after the signal and two frames
+  were lost. The cause was not looked into.
 - `dv/top/faults:ctx_dbe_frame` (a double-bit error in FRAME state word 5 of a carrier in frame lock)
   stops at the DMA ring assertion on record order. As the frame stage specifies, the job that reads the
   word sends no record for the open frame, although that frame's LLRs are already in a ring slot, and the
   DMA relies on every frame's record following its LLRs in frame order. The engine output equals the
   model up to the stop.
-- `dv/top/load:ser_8psk` misses its target: 844 of 24,576 symbols wrong at 13.6 dB (SER 3.4e-2, measured
-  Es/N0 offset +1.7 dB, limit 0.3 dB), the RTL equal to the model. The carrier's frequency loop is still
-  pulling in during the first pilot interval of the first frame (569 errors). Frames 2 to 6 give 235 of
-  20,480 (SER 1.15e-2) and the last four 183 of 16,384 (+0.13 dB), and no frame is flagged SLIP.
+- `dv/top/load:ser_8psk` misses its target: 846 of 24,576 symbols wrong at 13.6 dB (SER 3.4e-2, measured
+  Es/N0 offset +1.71 dB, limit 0.3 dB), the RTL equal to the model. The carrier's frequency loop is still
+  pulling in during the first pilot interval of the first frame (569 errors). Frames 2 to 6 give 237 of
+  20,480 (SER 1.16e-2) and the last four 183 of 16,384 (+0.13 dB), and no frame is flagged SLIP.
 
 Targets not met or not run:
 
