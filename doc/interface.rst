@@ -196,7 +196,9 @@ where. The frame sequence numbers give the position, because they count dropped 
      - the frame was closed before its last payload symbol
    * - 5
      - CTX_ERROR
-     - a double-bit context error hit the carrier during the frame; its remaining LLRs were suppressed
+     - a double-bit context error hit the carrier during the frame and its remaining LLRs were
+       suppressed. Record fields held in a damaged word of the frame stage read as zero, and the LLR
+       count reads 0 when the frame's position was in that word
    * - 6
      - LOS
      - loss of signal was reported during the frame
@@ -258,6 +260,10 @@ Where requests meet
    * - STOP while a frame is open or a record is held
      - the engine closes the frame (TRUNCATED) and sends the held record (UNCHECKED) before the carrier
        stops, so the ring never waits for a record that cannot come
+   * - a double-bit error in the frame stage's own state and an open or held frame
+     - the engine closes every frame of the carrier that holds a ring slot (CTX_ERROR, and TRUNCATED when
+       its position was lost), so the ring never waits for a record that cannot come. A record sent for a
+       frame that did not exist is discarded by the DMA
    * - a bus error and later writes of the same carrier
      - W beats of addresses already issued are still sent; the carrier's further output is discarded
        until DMA_RESTART, which takes effect at its next frame start once its responses have drained

@@ -65,7 +65,9 @@ scheduler:
 * A frame's first LLR entry has ``frame_start`` set. LLR entries carry 1 to 3 LLRs, ``llr[0]`` first.
 * A frame's record is REC_LO followed by REC_HI of the same carrier in the next cycle. Records of a
   carrier come in frame order, after the frame's last LLR entry, and the record of frame F arrives before
-  the first LLR entry of frame F+2.
+  the first LLR entry of frame F+2. A record may also arrive when no frame of the carrier is waiting for
+  one. The frame stage sends such a record after a state word read with a double-bit error, when it
+  cannot tell whether a frame was open (Frame stage, Lost FRAME state).
 * A job's last output leaves the engine less than 576 cycles after the job's slot at the engine input
   ends.
 
@@ -152,7 +154,8 @@ carrier is not halted. It is discarded otherwise.
 A record belongs to the waiting frame when there is one, otherwise to the current frame. At REC_LO, when
 the record belongs to the current frame and that frame is SLOT, its payload tail is written. At REC_HI the
 record is written when its frame is SLOT and the carrier is not halted, and discarded otherwise. The frame
-then becomes NONE.
+then becomes NONE. A record that finds both frames NONE is discarded and changes neither the indices nor
+the record drop counter.
 
 While a carrier is halted every SLOT frame of it is handled as DROP.
 

@@ -257,8 +257,8 @@ For every symbol, before the synchronizer steps on it:
 The closing step of a close, disc, fresh or lost-context job sends the slot's record as it is, before the
 record of the loaded frame, because the stream is interrupted and no later window applies. In the
 other row of the closing table the slot's record gets TIMING_UNLOCK and ACQUIRE under the same
-conditions as a held record. A FRAME state word read with a double-bit error sends nothing, as for the
-other records.
+conditions as a held record. A job that reads a FRAME state word with a double-bit error sends the
+slot's record by the rules of Lost FRAME state.
 
 Feedback and symbols in flight
 ------------------------------
@@ -446,7 +446,8 @@ and whether a record is sent, and a record that is sent gets the flags of every 
      - record of the loaded state (if any)
      - then
    * - FRAME state word read with a double-bit error
-     - none, because the loaded state cannot be trusted
+     - the closing slot's and the loaded frame's, built from the words that read correctly (Lost FRAME
+       state)
      - initial state, the job is suppressed
    * - context lost
      - sent with UNCHECKED if held, TRUNCATED if open, plus CTX_ERROR
@@ -478,15 +479,54 @@ seg, pos, ch and pay is used before the next detection, which opens a new frame.
 
 The context is lost when the token has ctx_lost, or when a FRAME configuration or state word of the job
 reads with a double-bit error. A configuration word with a double-bit error is used as read, and a state
-word with one is not loaded. A record is sent only when its LLR count is not zero, because the DMA places
-a record at the frame of its first LLR entry. A suppressed job updates no state: no correlator
-shift, no synchronizer step, no LLRs and no estimator update. A close job has no samples, so it also
-updates no estimator. After reset every context word is zero, so an unused carrier loads SEARCH and has
-nothing to close.
+word with one is not loaded and its fields count as zero. A record is sent only when its LLR count is not
+zero, because the DMA places a record at the frame of its first LLR entry. Lost FRAME state gives the one
+exception. A suppressed job updates no state: no correlator shift, no synchronizer step, no LLRs and no
+estimator update. A close job has no samples, so it also updates no estimator. After reset every context
+word is zero, so an unused carrier loads SEARCH and has nothing to close.
 
 The closing step of every job waits until its per-job computation has finished, so its records and its
 status carry the SNR (and NOISE_VAR) computed from its own loaded estimator word, and its carrier lock is
 known when the job flags are ORed in.
+
+Lost FRAME state
+----------------
+
+The DMA has placed the LLRs of every frame that is open, held or in the closing slot in a ring slot, and
+it waits for their records in frame order. A job that reads a FRAME state word with a double-bit error
+therefore still closes these frames. Its closing step builds the records from the state words that read
+correctly and takes every field of a damaged word as zero. It sends at most two records, in this order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 30 24
+
+   * - record
+     - sent when
+     - fields
+     - flags added
+   * - closing slot
+     - closing valid is 1, or word 9 is damaged
+     - seq NEXT_SEQ - 1 - newer, the slot's flags, ts and count
+     - CTX_ERROR when word 6, 8 or 9 is damaged
+   * - loaded frame, word 5 damaged
+     - always
+     - seq NEXT_SEQ - 1, flags and ts of words 6 and 7, llr_count 0
+     - CTX_ERROR, TRUNCATED
+   * - loaded frame, word 5 read correctly
+     - the state is not SEARCH and the LLR count is not zero
+     - as for any record
+     - CTX_ERROR, and UNCHECKED if held or TRUNCATED if open
+
+A record with TRUNCATED also gets DISC when the job has flags.disc. The closing slot's record with word 9
+damaged and the loaded frame's record with word 5 damaged are sent whatever their LLR count, because that
+word alone says whether the frame exists. A record that finds no frame of its carrier at the DMA is
+discarded there (DMA, Frames). With word 9 damaged and the slot empty, the closing slot's record therefore
+closes the open or held frame, and the loaded frame's record is discarded. Every frame of the carrier that
+holds a ring slot thus gets exactly one record, in frame order, and a frame whose record is built from a
+damaged word carries CTX_ERROR. A damaged word 5 leaves the frame's LLR count unknown, so the record
+reports 0 and the slot's LLRs count as lost. The job then starts from the initial state and is suppressed,
+as for any lost context.
 
 Records
 -------
@@ -514,8 +554,9 @@ A record is two entries, REC_LO then REC_HI in the next cycle:
 
 FLYWHEEL marks a frame opened at a missed unique word, SLIP a frame with a phase slip, UNCHECKED a frame
 whose final phase check never happened, TRUNCATED a frame closed before its last payload symbol, CTX_ERROR
-a frame closed by a lost context, SATURATION a frame with a saturated rotation and ACQUIRE a frame not
-wholly covered by carrier and frame lock (Frame synchronization). DISC, LOS, OVR, OVERFLOW and
+a frame closed by a lost context or whose record was built from a damaged state word, SATURATION a frame
+with a saturated rotation and ACQUIRE a frame not wholly covered by carrier and frame lock (Frame
+synchronization). DISC, LOS, OVR, OVERFLOW and
 TIMING_UNLOCK copy the job flags. EQ_RESET and CARRIER_DROP come from the stage events.
 
 A record sent at the end of a job is not flagged by that job's own timing or SNR decision, because the

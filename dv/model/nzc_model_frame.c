@@ -70,11 +70,10 @@ static void emit(nzc_frame_t *frame, int kind, const uint32_t data[4])
     memcpy(entry->data, data, sizeof(entry->data));
 }
 
-static void send_record(nzc_frame_t *frame, uint32_t seq, uint16_t flags, uint64_t ts, uint32_t count)
+static void emit_record(nzc_frame_t *frame, uint32_t seq, uint16_t flags, uint64_t ts, uint32_t count)
 {
     uint32_t lo[4] = {0, 0, 0, 0};
     uint32_t hi[4] = {0, 0, 0, 0};
-    if (count == 0) return;
     put_bits(lo, 0, 16, flags);
     put_bits(lo, 16, 32, seq);
     put_bits(lo, 48, 64, ts);
@@ -84,6 +83,11 @@ static void send_record(nzc_frame_t *frame, uint32_t seq, uint16_t flags, uint64
     put_bits(hi, 40, 32, count);
     emit(frame, NZC_OUT_REC_LO, lo);
     emit(frame, NZC_OUT_REC_HI, hi);
+}
+
+static void send_record(nzc_frame_t *frame, uint32_t seq, uint16_t flags, uint64_t ts, uint32_t count)
+{
+    if (count != 0) emit_record(frame, seq, flags, ts, count);
 }
 
 static void release(nzc_frame_t *frame, uint16_t extra)
@@ -116,6 +120,27 @@ static void release_checked(nzc_frame_t *frame, uint16_t extra)
     frame->cl_flags = (uint16_t)(frame->flags | extra);
     frame->cl_count = count;
     frame->cl_ts = frame->ts;
+}
+
+/* a damaged word may hide a frame that the DMA holds open, so its record is sent whatever the count, and
+   the DMA discards a record that finds no open frame */
+static void close_lost_state(nzc_frame_t *frame, int state_dbe, int disc)
+{
+    uint16_t lost = 1u << NZC_FLAG_CTX_ERROR;
+    uint16_t truncated = (uint16_t)((1u << NZC_FLAG_TRUNCATED) | (disc ? (1u << NZC_FLAG_DISC) : 0));
+    uint32_t count = frame->pay * (uint32_t)bits_per_symbol(frame->token.modulation);
+    uint32_t seq = frame->next_seq - 1;
+
+    if (frame->cl_valid || (state_dbe & (1 << 9)))
+        emit_record(frame, seq - (uint32_t)frame->cl_newer,
+                    (uint16_t)(frame->cl_flags | ((state_dbe & 0x340) ? lost : 0)), frame->cl_ts, frame->cl_count);
+
+    if (state_dbe & (1 << 5))
+        emit_record(frame, seq, (uint16_t)(frame->flags | lost | truncated), frame->ts, 0);
+    else if (frame->state != SYNC_SEARCH && frame->seg == SEG_UW)
+        send_record(frame, seq, (uint16_t)(frame->flags | lost | (1u << NZC_FLAG_UNCHECKED)), frame->ts, count);
+    else if (frame->state != SYNC_SEARCH)
+        send_record(frame, seq, (uint16_t)(frame->flags | lost | truncated), frame->ts, count);
 }
 
 static uint16_t job_flags(const nzc_frame_t *frame)
@@ -352,6 +377,22 @@ void nzc_frame_begin_dbe(nzc_frame_t *frame, const nzc_eng_ctx_t *ctx, const nzc
         frame->a_est = frame->p_est = 0;
         frame->est_valid = 0;
     }
+    if (state_dbe & (1 << 5)) {
+        frame->state = frame->seg = frame->pos = frame->ch = frame->miss = frame->hc = 0;
+        frame->pay = 0;
+        frame->prev_timing_lock = 0;
+    }
+    if (state_dbe & (1 << 6)) {
+        frame->next_seq = 0;
+        frame->flags = 0;
+    }
+    if (state_dbe & (1 << 7)) frame->ts = 0;
+    if (state_dbe & (1 << 8)) frame->cl_ts = 0;
+    if (state_dbe & (1 << 9)) {
+        frame->cl_flags = 0;
+        frame->cl_count = 0;
+        frame->cl_d = frame->cl_valid = frame->cl_newer = 0;
+    }
 
     /* scale, snr and noise from the estimator word as loaded */
     per_job(frame);
@@ -377,10 +418,14 @@ void nzc_frame_begin_dbe(nzc_frame_t *frame, const nzc_eng_ctx_t *ctx, const nzc
         int disc = token->job.flags.disc;
         int closing = lost || token->fresh || token->job.flags.close || disc;
         uint16_t extra = lost ? (uint16_t)(1u << NZC_FLAG_CTX_ERROR) : 0;
-        if (closing && !state_dbe) send_closing(frame);
-        if (closing && held) release(frame, extra | (1u << NZC_FLAG_UNCHECKED));
-        if (closing && open)
-            release(frame, extra | (1u << NZC_FLAG_TRUNCATED) | (disc ? (1u << NZC_FLAG_DISC) : 0));
+        if (state_dbe) {
+            close_lost_state(frame, state_dbe, disc);
+        } else {
+            if (closing) send_closing(frame);
+            if (closing && held) release(frame, extra | (1u << NZC_FLAG_UNCHECKED));
+            if (closing && open)
+                release(frame, extra | (1u << NZC_FLAG_TRUNCATED) | (disc ? (1u << NZC_FLAG_DISC) : 0));
+        }
         if (tracking && (disc || lost)) frame->status.frame_loss = 1;
         if (lost) {
             init_state(frame);

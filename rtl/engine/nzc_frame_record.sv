@@ -111,6 +111,12 @@ module nzc_frame_record
   logic [15:0] flags_upd;
   logic [15:0] release_flags;
   logic [31:0] next_seq_next;
+  logic sync_word_dbe_q;
+  logic record_word_dbe_q;
+  logic closing_ts_dbe_q;
+  logic closing_info_dbe_q;
+  logic closing_lost;
+  logic loaded_unknown;
 
   // an event window covers the symbols up to 127 before it, 128 when it was seen on a mid sample
   function automatic logic [15:0] window_flags(input logic eq, input logic eq_mid, input logic drop,
@@ -134,6 +140,34 @@ module nzc_frame_record
     cl_events = window_flags(ev_eq, ev_eq_mid, ev_drop, ev_drop_mid, cl_since_inc);
   end
 
+  // state words read with a double-bit error
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sync_word_dbe_q <= 1'b0;
+      record_word_dbe_q <= 1'b0;
+      closing_ts_dbe_q <= 1'b0;
+      closing_info_dbe_q <= 1'b0;
+    end else if (rsp_fire) begin
+      if (rsp_word == 5'h15) begin
+        sync_word_dbe_q <= rsp_dbe;
+      end
+      if (rsp_word == 5'h16) begin
+        record_word_dbe_q <= rsp_dbe;
+      end
+      if (rsp_word == 5'h18) begin
+        closing_ts_dbe_q <= rsp_dbe;
+      end
+      if (rsp_word == 5'h19) begin
+        closing_info_dbe_q <= rsp_dbe;
+      end
+    end
+  end
+
+  // with the sync word damaged the loaded record is sent without a count, because only that word says
+  // whether a frame is open. The DMA discards a record that finds no frame of its carrier.
+  assign loaded_unknown = own_state_dbe_q && sync_word_dbe_q;
+  assign closing_lost = own_state_dbe_q && (record_word_dbe_q || closing_ts_dbe_q || closing_info_dbe_q);
+
   // records of the loaded state at the closing step: the checked frame first, then the open or held one
   always_comb begin
     close_push = 1'b0;
@@ -141,12 +175,12 @@ module nzc_frame_record
         frame_seq: next_seq_q - 1'b1,
         flags: rec_flags_q,
         timestamp: rec_ts_q,
-        llr_count: llr_count_now
+        llr_count: loaded_unknown ? '0 : llr_count_now
     };
-    if (close_step && closing_job && !own_state_dbe_q && sync_state != STATE_SEARCH
-        && sync_pay != '0) begin
+    if (close_step && closing_job
+        && (loaded_unknown || (sync_state != STATE_SEARCH && sync_pay != '0))) begin
       close_push = 1'b1;
-      if (sync_seg == SEG_UW) begin
+      if (sync_seg == SEG_UW && !loaded_unknown) begin
         close_data.flags[NZC_FLAG_UNCHECKED] = 1'b1;
       end else begin
         close_data.flags[NZC_FLAG_TRUNCATED] = 1'b1;
@@ -189,7 +223,7 @@ module nzc_frame_record
     end
   end
 
-  assign cl_push = close_step ? closing_job && !own_state_dbe_q && cl_q.valid
+  assign cl_push = close_step ? closing_job && (cl_q.valid || (own_state_dbe_q && closing_info_dbe_q))
       : step_last && cl_next.valid && cl_next.since >= 8'(WINDOW);
 
   always_comb begin
@@ -202,6 +236,7 @@ module nzc_frame_record
     if (close_step) begin
       cl_data.frame_seq = next_seq_q - 32'd1 - 32'(cl_q.newer);
       cl_data.flags = cl_q.flags;
+      cl_data.flags[NZC_FLAG_CTX_ERROR] = cl_q.flags[NZC_FLAG_CTX_ERROR] || closing_lost;
       cl_data.timestamp = cl_q.ts;
       cl_data.llr_count = 32'(cl_q.count);
     end
@@ -212,9 +247,9 @@ module nzc_frame_record
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cl_q <= '0;
-    end else if (rsp_fire && !rsp_dbe && rsp_word == 5'h18) begin
+    end else if (rsp_fire && rsp_word == 5'h18) begin
       cl_q.ts <= rsp_data.state_stamp.ts;
-    end else if (rsp_fire && !rsp_dbe && rsp_word == 5'h19) begin
+    end else if (rsp_fire && rsp_word == 5'h19) begin
       cl_q.flags <= rsp_data.state_closing.flags;
       cl_q.count <= rsp_data.state_closing.count;
       cl_q.since <= rsp_data.state_closing.since;
@@ -235,8 +270,8 @@ module nzc_frame_record
     end
   end
 
-  // context words of the record and the closing slot
-  assign rsp_data = nzc_frame_ctx_word_t'(rsp_rdata);
+  // context words of the record and the closing slot, a damaged word read as zero
+  assign rsp_data = rsp_dbe ? '0 : nzc_frame_ctx_word_t'(rsp_rdata);
   assign closing_ts = '{ts: cl_q.ts};
   assign closing_info = '{
           newer: cl_q.newer,
@@ -269,12 +304,12 @@ module nzc_frame_record
       rec_ts_q <= '0;
       prev_timing_lock_q <= 1'b0;
     end else begin
-      if (rsp_fire && !rsp_dbe && rsp_word == 5'h16) begin
+      if (rsp_fire && rsp_word == 5'h16) begin
         next_seq_q  <= rsp_data.state_record.next_seq;
         rec_flags_q <= rsp_data.state_record.flags;
-      end else if (rsp_fire && !rsp_dbe && rsp_word == 5'h17) begin
+      end else if (rsp_fire && rsp_word == 5'h17) begin
         rec_ts_q <= rsp_data.state_stamp.ts;
-      end else if (rsp_fire && !rsp_dbe && rsp_word == 5'h15) begin
+      end else if (rsp_fire && rsp_word == 5'h15) begin
         prev_timing_lock_q <= rsp_data.state_sync.prev_timing_lock;
       end else if (close_step) begin
         if (sync_force_init) begin
