@@ -417,9 +417,11 @@ engine output entry and AXI burst with the C model chain, as the system runs do.
      - use case 4
    * - ctx_dbe_frame
      - a double-bit error in FRAME state word 5 of carrier 0 after its 30th job, in frame lock. The job
-       that reads it sends no record, starts from the initial state and is suppressed, the next job
-       carries ctx_reset, and the carrier must reacquire with every entry bit-exact with the model and
-       its later frames passing the payload check
+       that reads it closes the open frame with a record flagged CTX_ERROR and TRUNCATED (Frame stage,
+       Lost FRAME state), starts from the initial state and is suppressed, and the next job carries
+       ctx_reset. The carrier must reacquire with every entry bit-exact with the model, the DMA's
+       record-order assertion holding, a record flagged CTX_ERROR in the ring and its later frames passing
+       the payload check
      - use case 4
    * - ctx_reset_load
      - the double-bit state error of ctx_dbe_state on carrier 0 after its 40th job, with carrier 0 alone,
@@ -720,8 +722,10 @@ runs add.
      - none
      - synthesis timing report
    * - S3
-     - reconfig:own_job
-     - RETUNE during the carrier's own job; the records that close the old configuration are flagged
+     - reconfig:own_job, faults:ctx_dbe_frame
+     - RETUNE during the carrier's own job, with the records that close the old configuration flagged.
+       A double-bit error in the frame stage's own state while a frame is open, which the stage closes
+       with a CTX_ERROR record built from the words it still trusts, with the DMA's record order holding
    * - S5
      - faults:ctx_reset_load
      - the output of a carrier with a double-bit state error does not depend on the other carriers' load

@@ -1059,6 +1059,10 @@ module nzc_tb_top #(
           expect_cause[c] = 1'b1;
           expect_lost[c]  = 1'b1;
         end
+        // every run that damages a FRAME state word does it in frame lock, so a frame is open
+        if (bank == int'(BANK_FRAME)) begin
+          expect_ctx_flag[c] = 1'b1;
+        end
         event_cycle[c] = cycle;
       end
       "dbe_cfg": begin

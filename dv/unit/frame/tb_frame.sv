@@ -164,6 +164,7 @@ module tb_frame;
   int lost_job;
   int disc_job;
   int dbe_job;
+  int dbe_words;
   int ready_pct;
   int truth;
   int min_frames;
@@ -559,7 +560,7 @@ module tb_frame;
       while (saved_pulses[c] != saved_expected[c]) @(posedge clk);
     end
     saved_expected[c]++;
-    if (dbe) st_dbe[c] = STATE_WORDS'(32'h20);
+    if (dbe) st_dbe[c] = STATE_WORDS'(dbe_words);
 
     token = '0;
     token.job.carrier = NZC_CARRIER_W'(c);
@@ -662,6 +663,7 @@ module tb_frame;
     if (!$value$plusargs("lost_job=%d", lost_job)) lost_job = -1;
     if (!$value$plusargs("disc_job=%d", disc_job)) disc_job = -1;
     if (!$value$plusargs("dbe_job=%d", dbe_job)) dbe_job = -1;
+    if (!$value$plusargs("dbe_words=%h", dbe_words)) dbe_words = 'h20;
     if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 100;
     if (!$value$plusargs("truth=%d", truth)) truth = 1;
     if (!$value$plusargs("min_frames=%d", min_frames)) min_frames = 1;

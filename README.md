@@ -230,11 +230,6 @@ Tests that fail and stay in the suite (`dv/known_issues.txt`):
   a frame from the transmitted unique words, so no frame is matched and the run's check has nothing to
   compare; 24 of its 25 records are unflagged. The run passed with the earlier setting (KP 1000, KI 16,
   LOCK_SHIFT 4). The cause was not found.
-- `dv/top/faults:ctx_dbe_frame` (a double-bit error in FRAME state word 5 of a carrier in frame lock)
-  stops at the DMA ring assertion on record order. As the frame stage specifies, the job that reads the
-  word sends no record for the open frame, although that frame's LLRs are already in a ring slot, and the
-  DMA relies on every frame's record following its LLRs in frame order. The engine output equals the
-  model up to the stop.
 - `dv/top/load:ser_8psk` misses its target: 844 of 24,576 symbols wrong at 13.6 dB (SER 3.4e-2, measured
   Es/N0 offset +1.7 dB, limit 0.3 dB), the RTL equal to the model. The carrier's frequency loop is still
   pulling in during the first pilot interval of the first frame (569 errors). Frames 2 to 6 give 235 of
