@@ -881,11 +881,9 @@ and its PLL starts from the generator's phase and frequency, as a converged FLL 
        242 grants, 38,878 engine entries and 356 bursts compared with no mismatch, one lost job (carrier
        6). Carrier 0 wrote 27 error-free frames and 1 flagged.
    * - top level, faults:ctx_dbe_frame
-     - fails (known issue). The error is injected at cycle 71,853 and the DMA ring assertion on record
-       order fires at cycle 94,842, when the first record after the reacquisition reaches the DMA. The
-       open frame's LLRs were in a ring slot whose record the frame stage never sends, because a FRAME
-       state word read with a double-bit error sends no record. Every engine entry up to the stop equals
-       the model.
+     - pass. The error is injected at cycle 71,853. 160 grants, 20,019 engine entries and 185 bursts
+       compared with no mismatch, one lost job, and a record flagged CTX_ERROR in the ring. Carrier 0
+       wrote 15 error-free frames and 2 flagged.
    * - top level, faults:ctx_reset_load
      - pass. Carrier 0's ring images alone and with all sixteen carriers are equal, and the reference run's
        payload check passes with the recommended timing setting. Carrier 0, faulted at cycle 94,893, is
