@@ -66,8 +66,8 @@ scheduler:
 * A frame's record is REC_LO followed by REC_HI of the same carrier in the next cycle. Records of a
   carrier come in frame order, after the frame's last LLR entry, and the record of frame F arrives before
   the first LLR entry of frame F+2. A record may also arrive when no frame of the carrier is waiting for
-  one. The frame stage sends such a record after a state word read with a double-bit error, when it
-  cannot tell whether a frame was open (Frame stage, Lost FRAME state).
+  one. The frame stage sends such a record after a FRAME state word read with a double-bit error, when
+  it cannot tell whether a frame was open (Frame stage, Lost FRAME state).
 * A job's last output leaves the engine less than 576 cycles after the job's slot at the engine input
   ends.
 

@@ -130,10 +130,12 @@ static void close_lost_state(nzc_frame_t *frame, int state_dbe, int disc)
     uint16_t truncated = (uint16_t)((1u << NZC_FLAG_TRUNCATED) | (disc ? (1u << NZC_FLAG_DISC) : 0));
     uint32_t count = frame->pay * (uint32_t)bits_per_symbol(frame->token.modulation);
     uint32_t seq = frame->next_seq - 1;
+    int closing_words = (1 << 6) | (1 << 8) | (1 << 9);
 
     if (frame->cl_valid || (state_dbe & (1 << 9)))
         emit_record(frame, seq - (uint32_t)frame->cl_newer,
-                    (uint16_t)(frame->cl_flags | ((state_dbe & 0x340) ? lost : 0)), frame->cl_ts, frame->cl_count);
+                    (uint16_t)(frame->cl_flags | ((state_dbe & closing_words) ? lost : 0)), frame->cl_ts,
+                    frame->cl_count);
 
     if (state_dbe & (1 << 5))
         emit_record(frame, seq, (uint16_t)(frame->flags | lost | truncated), frame->ts, 0);
