@@ -424,9 +424,11 @@ engine output entry and AXI burst with the C model chain, as the system runs do.
      - use case 4
    * - ctx_dbe_frame
      - a double-bit error in FRAME state word 5 of carrier 0 after its 30th job, in frame lock. The job
-       that reads it sends no record, starts from the initial state and is suppressed, the next job
-       carries ctx_reset, and the carrier must reacquire with every entry bit-exact with the model and
-       its later frames passing the payload check
+       that reads it closes the open frame with a record flagged CTX_ERROR and TRUNCATED (Frame stage,
+       Lost FRAME state), starts from the initial state and is suppressed, and the next job carries
+       ctx_reset. The carrier must reacquire with every entry bit-exact with the model, the DMA's
+       record-order assertion holding, a record flagged CTX_ERROR in the ring and its later frames passing
+       the payload check
      - use case 4
    * - ctx_reset_load
      - the double-bit state error of ctx_dbe_state on carrier 0 after its 40th job, with carrier 0 alone,
@@ -758,8 +760,10 @@ runs add.
        flagged by the SNR estimate, and no error-free frame flagged by the metric alone under full load and
        through OQPSK steps
    * - S3
-     - reconfig:own_job
-     - RETUNE during the carrier's own job; the records that close the old configuration are flagged
+     - reconfig:own_job, faults:ctx_dbe_frame
+     - RETUNE during the carrier's own job, with the records that close the old configuration flagged.
+       A double-bit error in the frame stage's own state while a frame is open, which the stage closes
+       with a CTX_ERROR record built from the words it still trusts, with the DMA's record order holding
    * - S5
      - faults:ctx_reset_load
      - the output of a carrier with a double-bit state error does not depend on the other carriers' load
@@ -916,11 +920,9 @@ and its PLL starts from the generator's phase and frequency, as a converged FLL 
        242 grants, 38,878 engine entries and 356 bursts compared with no mismatch, one lost job (carrier
        6). Carrier 0 wrote 27 error-free frames and 1 flagged.
    * - top level, faults:ctx_dbe_frame
-     - fails (known issue). The error is injected at cycle 71,853 and the DMA ring assertion on record
-       order fires at cycle 94,842, when the first record after the reacquisition reaches the DMA. The
-       open frame's LLRs were in a ring slot whose record the frame stage never sends, because a FRAME
-       state word read with a double-bit error sends no record. Every engine entry up to the stop equals
-       the model.
+     - pass. The error is injected at cycle 71,853. 160 grants, 20,019 engine entries and 185 bursts
+       compared with no mismatch, one lost job, and a record flagged CTX_ERROR in the ring. Carrier 0
+       wrote 15 error-free frames and 2 flagged.
    * - top level, faults:ctx_reset_load
      - pass. Carrier 0's ring images alone and with all sixteen carriers are equal, and the reference run's
        payload check passes with the recommended timing setting. Carrier 0, faulted at cycle 94,893, is

@@ -226,11 +226,6 @@ Tests that fail and stay in the suite (`dv/known_issues.txt`):
   CARRIER_DROP, is stamped away from every transmitted frame. Before the unique-word check accepted an
   OQPSK word one symbol away, frame lock returned only 6,235 symbols after the signal and two frames
   were lost. The cause was not looked into.
-- `dv/top/faults:ctx_dbe_frame` (a double-bit error in FRAME state word 5 of a carrier in frame lock)
-  stops at the DMA ring assertion on record order. As the frame stage specifies, the job that reads the
-  word sends no record for the open frame, although that frame's LLRs are already in a ring slot, and the
-  DMA relies on every frame's record following its LLRs in frame order. The engine output equals the
-  model up to the stop.
 - `dv/top/load:ser_8psk` misses its target: 846 of 24,576 symbols wrong at 13.6 dB (SER 3.4e-2, measured
   Es/N0 offset +1.71 dB, limit 0.3 dB), the RTL equal to the model. The carrier's frequency loop is still
   pulling in during the first pilot interval of the first frame (569 errors). Frames 2 to 6 give 237 of
