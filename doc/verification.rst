@@ -1256,6 +1256,13 @@ A whole ``bash .ci/run`` on a clean clone on the 8-core machine, otherwise idle,
 and 6,746 s of processor time (user and system): lint 50 s, test 737 s, coverage 2 s, elab 45 s, formal
 130 s and mutants 351 s of wall time. Spread over two cores that processor time is 56 minutes.
 
+After the known-symbol feedback, the OQPSK frame move, the equalizer leak and the new fault and event runs
+were added, the same run on a clean clone took 25 minutes of wall time on the 8-core machine (lint 62 s,
+test 822 s, coverage 3 s, elab 54 s, formal 115 s, mutants 450 s), with 318 checks passed and none failed.
+The test runs and builds alone used 92 minutes of processor time (build/results/test_timing.tsv), so a
+two-core machine is expected to need about 75 to 85 minutes for the whole run, inside the 120-minute limit
+but above the half-hour aim. The processor time of the whole run was not measured this time.
+
 Coverage
 --------
 

@@ -257,7 +257,8 @@ Targets not met or not run:
 - The scheduler proofs run on a reduced model of 4 carriers, and its data-age order is bounded (depths
   30 and 40). The wait bound of the specification (5,184 cycles for 16 carriers) is checked by a
   simulation assertion only.
-- CI on two cores was not run. On a clean clone on the 8-core machine `bash .ci/run` took 22 minutes and
-  112 minutes of processor time (lint 50 s, test 737 s, coverage 2 s, elab 45 s, formal 130 s, mutants
-  351 s), so about an hour is expected on two cores, inside the 120-minute limit.
+- CI on two cores was not run. On a clean clone on the 8-core machine `bash .ci/run` took 25 minutes
+  (lint 62 s, test 822 s, coverage 3 s, elab 54 s, formal 115 s, mutants 450 s), and its test runs and
+  builds used 92 minutes of processor time, so about 75 to 85 minutes are expected on two cores, inside
+  the 120-minute limit but above the half-hour aim (`doc/verification.rst`, CI time on two cores).
 - The frame-sync proof was written after the first directed tests of nzc_frame, not before them.
