@@ -279,6 +279,12 @@ package nzc_ctx_word_pkg;
     logic [15:0] flags;
   } nzc_frame_state_closing_t;
 
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [23:0] im;
+    logic [23:0] re;
+  } nzc_frame_state_block_t;
+
   typedef union packed {
     nzc_frame_cfg_pattern_t    cfg_pattern;
     nzc_frame_cfg_length_t     cfg_length;
@@ -290,6 +296,7 @@ package nzc_ctx_word_pkg;
     nzc_frame_state_record_t   state_record;
     nzc_frame_state_stamp_t    state_stamp;
     nzc_frame_state_closing_t  state_closing;
+    nzc_frame_state_block_t    state_block;
   } nzc_frame_ctx_word_t;
 
 endpackage

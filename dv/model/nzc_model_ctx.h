@@ -69,6 +69,7 @@ extern "C" {
 #define NZC_CTX_FRAME_STATE_RECORD(X) X(next_seq, 0, 32) X(flags, 32, 16)
 #define NZC_CTX_FRAME_STATE_STAMP(X) X(ts, 0, 64)
 #define NZC_CTX_FRAME_STATE_CLOSING(X) X(flags, 0, 16) X(count, 16, 18) X(since, 34, 8) X(valid, 42, 1) X(newer, 43, 1)
+#define NZC_CTX_FRAME_STATE_BLOCK(X) X(re, 0, 24) X(im, 24, 24)
 
 static inline uint64_t nzc_ctx_mask(int width) { return width >= 64 ? ~UINT64_C(0) : (UINT64_C(1) << width) - 1; }
 
@@ -127,6 +128,7 @@ NZC_CTX_WORD(nzc_ctx_frame_state_sync, NZC_CTX_FRAME_STATE_SYNC)
 NZC_CTX_WORD(nzc_ctx_frame_state_record, NZC_CTX_FRAME_STATE_RECORD)
 NZC_CTX_WORD(nzc_ctx_frame_state_stamp, NZC_CTX_FRAME_STATE_STAMP)
 NZC_CTX_WORD(nzc_ctx_frame_state_closing, NZC_CTX_FRAME_STATE_CLOSING)
+NZC_CTX_WORD(nzc_ctx_frame_state_block, NZC_CTX_FRAME_STATE_BLOCK)
 
 #ifdef __cplusplus
 }

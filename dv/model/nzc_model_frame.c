@@ -338,6 +338,7 @@ void nzc_frame_begin_dbe(nzc_frame_t *frame, const nzc_eng_ctx_t *ctx, const nzc
     nzc_ctx_frame_state_sync_t sync = nzc_ctx_frame_state_sync_unpack(state[5]);
     nzc_ctx_frame_state_record_t record = nzc_ctx_frame_state_record_unpack(state[6]);
     nzc_ctx_frame_state_closing_t closing = nzc_ctx_frame_state_closing_unpack(state[9]);
+    nzc_ctx_frame_state_block_t block = nzc_ctx_frame_state_block_unpack(state[10]);
 
     tables_init();
     frame->token = *token;
@@ -471,6 +472,19 @@ void nzc_frame_begin_dbe(nzc_frame_t *frame, const nzc_eng_ctx_t *ctx, const nzc
         if (!closing && frame->cl_valid) {
             if (!token->timing_lock) frame->cl_flags |= 1u << NZC_FLAG_TIMING_UNLOCK;
             frame->cl_flags |= job_flags(frame) & (1u << NZC_FLAG_ACQUIRE);
+        }
+
+        /* the block in progress goes on with the sum of its symbols in earlier jobs */
+        if (!closing && frame->state != SYNC_SEARCH && !frame->late) {
+            int64_t re = nzc_eng_sext(block.re, 24);
+            int64_t im = nzc_eng_sext(block.im, 24);
+            if (frame->seg == SEG_PILOT) {
+                frame->pilot_re = re;
+                frame->pilot_im = im;
+            } else if (frame->seg == SEG_UW) {
+                frame->uw_re = re;
+                frame->uw_im = im;
+            }
         }
     }
 }
@@ -905,6 +919,14 @@ void nzc_frame_end(nzc_frame_t *frame, uint64_t frame_state_out[NZC_FRAME_STATE_
                                                  .since = (uint64_t)frame->cl_d,
                                                  .valid = (uint64_t)frame->cl_valid,
                                                  .newer = (uint64_t)frame->cl_newer};
+        nzc_ctx_frame_state_block_t block = {0, 0};
+        if (frame->state != SYNC_SEARCH && !frame->late && frame->seg == SEG_PILOT) {
+            block.re = (uint64_t)frame->pilot_re & 0xffffff;
+            block.im = (uint64_t)frame->pilot_im & 0xffffff;
+        } else if (frame->state != SYNC_SEARCH && !frame->late && frame->seg == SEG_UW) {
+            block.re = (uint64_t)frame->uw_re & 0xffffff;
+            block.im = (uint64_t)frame->uw_im & 0xffffff;
+        }
         for (int w = 0; w < 4; w++) frame_state_out[w] = nzc_ctx_frame_state_history_pack(&history[w]);
         frame_state_out[4] = nzc_ctx_frame_state_estimate_pack(&estimate);
         frame_state_out[5] = nzc_ctx_frame_state_sync_pack(&sync);
@@ -912,5 +934,6 @@ void nzc_frame_end(nzc_frame_t *frame, uint64_t frame_state_out[NZC_FRAME_STATE_
         frame_state_out[7] = nzc_ctx_frame_state_stamp_pack(&stamp[0]);
         frame_state_out[8] = nzc_ctx_frame_state_stamp_pack(&stamp[1]);
         frame_state_out[9] = nzc_ctx_frame_state_closing_pack(&closing);
+        frame_state_out[10] = nzc_ctx_frame_state_block_pack(&block);
     }
 }

@@ -24,7 +24,7 @@ module nzc_frame
 );
 
   localparam int unsigned ALIGN_STAGES = 8;
-  localparam int unsigned SAVE_WORDS = 10;
+  localparam int unsigned SAVE_WORDS = 11;
   localparam int unsigned TAIL_W = 5;
   localparam logic [TAIL_W-1:0] TAIL_LOAD = 5'd3;
   localparam logic [TAIL_W-1:0] TAIL_ESTIMATE = 5'd18;
@@ -216,6 +216,11 @@ module nzc_frame
   logic load_done;
   logic rsp_fire;
   logic [4:0] rsp_word;
+  logic block_load;
+  logic [23:0] pilot_part_re;
+  logic [23:0] pilot_part_im;
+  logic [23:0] uw_part_re;
+  logic [23:0] uw_part_im;
   nzc_frame_ctx_word_t rsp_data;
   logic save_hold;
   logic save_pending_q;
@@ -307,46 +312,52 @@ module nzc_frame
 
   // unique-word and pilot correlator
   nzc_frame_corr u_corr (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .job_token        (carrier_frame_valid && carrier_frame_sample.tok),
-      .close_step       (head_q == HEAD_CLOSE),
-      .sym_valid        (in_sym),
-      .sym_sample       (carrier_frame_sample.data),
-      .cfg_uw           (cfg_q.uw),
-      .cfg_pilot        (cfg_q.pilot),
-      .cfg_uw_len       (cfg_q.uw_len),
-      .cfg_pilot_len    (cfg_q.pilot_len),
-      .cfg_search_thr   (cfg_q.search_thr),
-      .cfg_check_thr    (cfg_q.check_thr),
-      .cfg_pilot_thr    (cfg_q.pilot_thr),
-      .cfg_all_rotations(job_q.modulation == NZC_MOD_8PSK),
-      .hist_load_valid  (hist_load_valid),
-      .hist_load_word   (hist_load_word),
-      .hist_load_data   (rsp_data.state_history.signs),
-      .hist_zero        (hist_zero),
-      .count_clear      (count_clear),
-      .count_load_valid (count_load_valid),
-      .count_load_data  (rsp_data.state_sync.hist_count),
-      .sync_state       (sync_state),
-      .sync_seg         (sync_seg),
-      .sync_pos         (sync_pos),
-      .sync_late        (sync_late),
-      .step_valid       (corr_valid_s7),
-      .step_sample      (align_data_q[6]),
-      .pilot_phase_valid(pilot_phase_valid),
-      .pilot_phase      (pilot_phase),
-      .hist_i           (hist_i),
-      .hist_q           (hist_q),
-      .hist_count       (hist_count),
-      .corr_valid_s7    (corr_valid_s7),
-      .corr_full_s7     (corr_full_s7),
-      .corr_search_s7   (corr_search_s7),
-      .corr_check_s7    (corr_check_s7),
-      .corr_uw_rot_s7   (corr_uw_rot_s7),
-      .corr_sign_rot_s7 (corr_sign_rot_s7),
-      .corr_pilot_s7    (corr_pilot_s7),
-      .corr_pilot_rot_s7(corr_pilot_rot_s7)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .job_token         (carrier_frame_valid && carrier_frame_sample.tok),
+      .close_step        (head_q == HEAD_CLOSE),
+      .sym_valid         (in_sym),
+      .sym_sample        (carrier_frame_sample.data),
+      .cfg_uw            (cfg_q.uw),
+      .cfg_pilot         (cfg_q.pilot),
+      .cfg_uw_len        (cfg_q.uw_len),
+      .cfg_pilot_len     (cfg_q.pilot_len),
+      .cfg_search_thr    (cfg_q.search_thr),
+      .cfg_check_thr     (cfg_q.check_thr),
+      .cfg_pilot_thr     (cfg_q.pilot_thr),
+      .cfg_all_rotations (job_q.modulation == NZC_MOD_8PSK),
+      .hist_load_valid   (hist_load_valid),
+      .hist_load_word    (hist_load_word),
+      .hist_load_data    (rsp_data.state_history.signs),
+      .hist_zero         (hist_zero),
+      .count_clear       (count_clear),
+      .count_load_valid  (count_load_valid),
+      .count_load_data   (rsp_data.state_sync.hist_count),
+      .sync_state        (sync_state),
+      .sync_seg          (sync_seg),
+      .sync_pos          (sync_pos),
+      .sync_late         (sync_late),
+      .step_valid        (corr_valid_s7),
+      .step_sample       (align_data_q[6]),
+      .uw_part_load_valid(block_load),
+      .uw_part_load_re   (rsp_data.state_block.re),
+      .uw_part_load_im   (rsp_data.state_block.im),
+      .uw_part_clear     (sync_force_init || sync_force_search),
+      .uw_part_re        (uw_part_re),
+      .uw_part_im        (uw_part_im),
+      .pilot_phase_valid (pilot_phase_valid),
+      .pilot_phase       (pilot_phase),
+      .hist_i            (hist_i),
+      .hist_q            (hist_q),
+      .hist_count        (hist_count),
+      .corr_valid_s7     (corr_valid_s7),
+      .corr_full_s7      (corr_full_s7),
+      .corr_search_s7    (corr_search_s7),
+      .corr_check_s7     (corr_check_s7),
+      .corr_uw_rot_s7    (corr_uw_rot_s7),
+      .corr_sign_rot_s7  (corr_sign_rot_s7),
+      .corr_pilot_s7     (corr_pilot_s7),
+      .corr_pilot_rot_s7 (corr_pilot_rot_s7)
   );
 
   // frame synchronizer
@@ -411,22 +422,28 @@ module nzc_frame
 
   // phase of every pilot block
   nzc_frame_pilot u_pilot (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .job_token    (carrier_frame_valid && carrier_frame_sample.tok),
-      .close_step   (head_q == HEAD_CLOSE),
-      .sym_valid    (in_sym),
-      .sym_sample   (carrier_frame_sample.data),
-      .cfg_known    (cfg_q.pilot),
-      .cfg_known_len(cfg_q.pilot_len),
-      .sync_state   (sync_state),
-      .sync_seg     (sync_seg),
-      .sync_pos     (sync_pos),
-      .sync_late    (1'b0),
-      .step_valid   (corr_valid_s7),
-      .step_sample  (align_data_q[6]),
-      .phase_valid  (pilot_phase_valid),
-      .phase        (pilot_phase)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .job_token      (carrier_frame_valid && carrier_frame_sample.tok),
+      .close_step     (head_q == HEAD_CLOSE),
+      .sym_valid      (in_sym),
+      .sym_sample     (carrier_frame_sample.data),
+      .cfg_known      (cfg_q.pilot),
+      .cfg_known_len  (cfg_q.pilot_len),
+      .sync_state     (sync_state),
+      .sync_seg       (sync_seg),
+      .sync_pos       (sync_pos),
+      .sync_late      (1'b0),
+      .step_valid     (corr_valid_s7),
+      .step_sample    (align_data_q[6]),
+      .part_load_valid(block_load),
+      .part_load_re   (rsp_data.state_block.re),
+      .part_load_im   (rsp_data.state_block.im),
+      .part_clear     (sync_force_init || sync_force_search),
+      .part_re        (pilot_part_re),
+      .part_im        (pilot_part_im),
+      .phase_valid    (pilot_phase_valid),
+      .phase          (pilot_phase)
   );
 
   assign pilot_check = corr_valid_s7 && sync_state != 2'd0 && sync_seg == 2'd2
@@ -600,6 +617,7 @@ module nzc_frame
     hist_load_word = '0;
     count_load_valid = 1'b0;
     sync_load = 1'b0;
+    block_load = 1'b0;
     // a state word with a double-bit error is not used, the job closes into the initial state
     if (rsp_fire && !ctx_frame_rsp.dbe) begin
       case (rsp_word)
@@ -610,6 +628,9 @@ module nzc_frame
         5'h15: begin
           count_load_valid = 1'b1;
           sync_load = 1'b1;
+        end
+        5'h1a: begin
+          block_load = 1'b1;
         end
         default: begin
         end
@@ -930,6 +951,12 @@ module nzc_frame
   assign state_word[7].state_stamp = '{ts: rec_ts_q};
   assign state_word[8] = nzc_frame_ctx_word_t'(cl_word_ts);
   assign state_word[9] = nzc_frame_ctx_word_t'(cl_word_info);
+  // at most one block is open, so the other sum reads zero
+  assign state_word[10].state_block = '{
+          im: pilot_part_im | uw_part_im,
+          re: pilot_part_re | uw_part_re,
+          default: '0
+      };
 
   // context loads and write-back
   assign save_hold = head_q == HEAD_WAIT || head_q == HEAD_LOAD || head_q == HEAD_SCALE;

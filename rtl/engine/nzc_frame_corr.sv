@@ -28,6 +28,12 @@ module nzc_frame_corr
     input  logic              sync_late,
     input  logic              step_valid,
     input  nzc_cplx_t         step_sample,
+    input  logic              uw_part_load_valid,
+    input  logic      [ 23:0] uw_part_load_re,
+    input  logic      [ 23:0] uw_part_load_im,
+    input  logic              uw_part_clear,
+    output logic      [ 23:0] uw_part_re,
+    output logic      [ 23:0] uw_part_im,
     input  logic              pilot_phase_valid,
     // the rotation reads only the top four bits of an angle
     /* verilator lint_off UNUSEDSIGNAL */
@@ -348,22 +354,28 @@ module nzc_frame_corr
       .LEN_W    (8),
       .SEGMENT  (SEGMENT_UW)
   ) u_uw_sum (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .job_token    (job_token),
-      .close_step   (close_step),
-      .sym_valid    (sym_valid),
-      .sym_sample   (sym_sample),
-      .cfg_known    (cfg_uw),
-      .cfg_known_len(cfg_uw_len),
-      .sync_state   (sync_state),
-      .sync_seg     (sync_seg),
-      .sync_pos     (sync_pos),
-      .sync_late    (sync_late),
-      .step_valid   (step_valid),
-      .step_sample  (step_sample),
-      .phase_valid  (uw_phase_valid),
-      .phase        (uw_phase)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .job_token      (job_token),
+      .close_step     (close_step),
+      .sym_valid      (sym_valid),
+      .sym_sample     (sym_sample),
+      .cfg_known      (cfg_uw),
+      .cfg_known_len  (cfg_uw_len),
+      .sync_state     (sync_state),
+      .sync_seg       (sync_seg),
+      .sync_pos       (sync_pos),
+      .sync_late      (sync_late),
+      .step_valid     (step_valid),
+      .step_sample    (step_sample),
+      .part_load_valid(uw_part_load_valid),
+      .part_load_re   (uw_part_load_re),
+      .part_load_im   (uw_part_load_im),
+      .part_clear     (uw_part_clear),
+      .part_re        (uw_part_re),
+      .part_im        (uw_part_im),
+      .phase_valid    (uw_phase_valid),
+      .phase          (uw_phase)
   );
 
   // rotation of a check from its block sum, of a detection in search from the window sum, and of an

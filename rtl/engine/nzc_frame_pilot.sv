@@ -3,7 +3,8 @@ module nzc_frame_pilot
 #(
     parameter int unsigned WORD_BITS = 64,
     parameter int unsigned LEN_W = 7,
-    parameter logic [1:0] SEGMENT = 2'd2
+    parameter logic [1:0] SEGMENT = 2'd2,
+    parameter int unsigned PART_W = 24
 ) (
     input  logic                      clk,
     input  logic                      rst_n,
@@ -19,6 +20,15 @@ module nzc_frame_pilot
     input  logic                      sync_late,
     input  logic                      step_valid,
     input  nzc_cplx_t                 step_sample,
+    input  logic                      part_load_valid,
+    // a pilot sum is one bit narrower than the saved field
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic      [   PART_W-1:0] part_load_re,
+    input  logic      [   PART_W-1:0] part_load_im,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                      part_clear,
+    output logic      [   PART_W-1:0] part_re,
+    output logic      [   PART_W-1:0] part_im,
     output logic                      phase_valid,
     output logic      [         15:0] phase
 );
@@ -40,6 +50,7 @@ module nzc_frame_pilot
   sum_t total_im_q;
   logic total_valid_q;
   logic in_block;
+  logic part_open;
   logic block_last;
   logic [BIT_W-1:0] step_bit;
   logic step_sign;
@@ -87,11 +98,15 @@ module nzc_frame_pilot
   assign step_bit  = BIT_W'(cfg_known_len - LEN_W'(1) - LEN_W'(sync_pos));
   assign step_sign = cfg_known[step_bit];
 
+  // a block open at the job boundary resumes from its saved sum, which a closing step discards
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       early_re_q <= '0;
       early_im_q <= '0;
-    end else if (close_step) begin
+    end else if (part_load_valid) begin
+      early_re_q <= part_open ? sum_t'($signed(part_load_re)) : '0;
+      early_im_q <= part_open ? sum_t'($signed(part_load_im)) : '0;
+    end else if (close_step && part_clear) begin
       early_re_q <= '0;
       early_im_q <= '0;
     end else if (step_valid && in_block) begin
@@ -104,6 +119,10 @@ module nzc_frame_pilot
       end
     end
   end
+
+  assign part_open = in_block && !sync_late;
+  assign part_re   = part_open ? PART_W'(early_re_q) : '0;
+  assign part_im   = part_open ? PART_W'(early_im_q) : '0;
 
   // block sum, then its angle in time for the feedback of the check
   always_ff @(posedge clk or negedge rst_n) begin
