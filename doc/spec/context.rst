@@ -250,6 +250,10 @@ parentheses.
      - state 9
      - ``nzc_frame_state_closing_t``
      - flags, count, since (d), valid, newer, all of the closing slot
+   * - FRAME
+     - state 10
+     - ``nzc_frame_state_block_t``
+     - re, im (block re, block im)
 
 Pipeline and latency
 --------------------
@@ -482,9 +486,9 @@ The stages need less than this budget. Their counts, from the engine specificati
      - 12
    * - FRAME
      - 6
-     - 10
-     - 10
-     - 52
+     - 11
+     - 11
+     - 56
 
 The EQ stage exceeds the 12 state words per job that the store is sized for, but its 28 accesses per
 engine and job stay within the 32 slots, and both engines together need 56 of the 64 (Equalizer stage,

@@ -394,13 +394,17 @@ by the conjugate of its known symbol, to the pilot sum PS, and every unique-word
    k   = UW bit (N - 1 - pos)
    US += k ? -z : z                                      (each rail, 24 bits signed, exact)
 
-Both sums are zero at the start of every job, PS after every pilot check and US after every unique-word
-check. At a check, the angle of its sum is formed by the vectoring CORDIC of the carrier's phase detector
+PS is cleared after every pilot check and US after every unique-word check. A block may straddle any
+number of job boundaries, so the sum of the block that is open at the end of a job is saved in state word
+10 and the block is summed over all its symbols. The saved sum is PS when the synchronizer is outside
+SEARCH in segment PILOT, US when it is outside SEARCH in segment UW with late at 0, and zero otherwise
+(PS sign-extended to 24 bits). A job starts with both sums at zero, and the sum of the loaded segment
+then takes the saved value, under the same conditions, when the job has no close, disc, fresh or lost
+context. A closing step leaves the synchronizer in SEARCH, so its job starts from zero. At a check, the angle of its sum is formed by the vectoring CORDIC of the carrier's phase detector
 (Carrier stage, Phase detector), the same eleven iterations and table, with x and y two bits wider than
 the sum. The angle is in units of 2^-16 turn and is about 8192 r plus the residual phase of the block.
 Both angles give the rotation of their check (Correlator), and the pilot angle is also the phase of the
-pilot feedback. A block that straddles a job boundary is summed over its symbols in the job of its
-check only, because the sums are not part of the context.
+pilot feedback.
 
 The angles must be ready at the check, 8 positions after the block's last symbol entered. The stage
 therefore accumulates the block symbols that the synchronizer has already stepped, and adds the last
@@ -740,7 +744,7 @@ state write is accepted.
 
 The loads of the next job are issued one a cycle while the bank is ready, from 5 cycles after the previous
 job's last sample on, in this order: configuration words 0, 1, 2, 3, 5 and 4, then state words 4, 0, 1, 2,
-3, 5, 6, 7, 8 and 9. A state word is not requested before the previous job's capture, so every state response
+3, 5, 6, 7, 8, 9 and 10. A state word is not requested before the previous job's capture, so every state response
 lands after it. Every configuration response lands after the last use of the word by the correlator,
 synchronizer and stamp of the previous job. EST_SHIFT and LOCK_SNR are used later, by the estimator
 update and by the status at the JOB_END, so both are kept per job from the closing step on. A fresh job
@@ -759,9 +763,9 @@ when state word 4 arrives and takes 15 cycles.
      - bank accesses
    * - FRAME
      - 6
-     - 10
-     - 10
-     - 26
+     - 11
+     - 11
+     - 28
 
 With back-to-back jobs the configuration loads are issued from cycle 4 of the 63 idle cycles in front of
 the first sample and the state loads from cycle 18. Engine 1 waits for up to 26 accesses of engine 0.
@@ -956,6 +960,14 @@ of 45 to 70 percent.
      - closing newer
      - [43]
      - a frame has been opened since, so its seq is NEXT_SEQ - 2 (else NEXT_SEQ - 1)
+   * - 10
+     - block re
+     - [23:0]
+     - signed, real part of the saved sum of the open pilot block or unique word (Known-block sums)
+   * - 10
+     - block im
+     - [47:24]
+     - signed, its imaginary part
 
 Assertions
 ----------
@@ -964,7 +976,7 @@ The bound checker ``nzc_frame_sva`` checks: every LLR's sign equals its hard dec
 to 31, one JOB_END per job as its last entry and no entry outside a job, REC_HI directly after REC_LO, no
 record pushed while one is waiting, status only with JOB_END, JOB_END only after the job's per-job
 computation, no state response before the capture of the previous job, a single-cycle capture, no sample
-before the job's closing step, context requests held stable until accepted, writes to state words 0 to 9
+before the job's closing step, context requests held stable until accepted, writes to state words 0 to 10
 only, single-cycle saved pulses, rotate set exactly when the fed-back rotation is not 0, a phase only on
 a pilot pulse, a gap only with a span, a pilot angle ready in exactly the cycle of every pilot check, a
 unique-word angle ready in exactly the cycle of every unique-word check at its expected position, a window

@@ -190,6 +190,13 @@ module tb_frame;
   real pilot_phase_tol;
   int pilot_pulses;
   int min_pilot_pulses;
+  int pilot_sum_tol;
+  int min_straddles;
+  int straddles;
+  int sym_job[CARRIERS][$];
+  int sym_pos[CARRIERS][$];
+  int sym_re[CARRIERS][$];
+  int sym_im[CARRIERS][$];
   real esn0_step;
   logic [15:0] lock_snr[2];
   int expect_lock_diff;
@@ -301,6 +308,45 @@ module tb_frame;
     end
   end
 
+  // the angle of a pilot block summed over all its symbols, job boundary or not, with atan2 in place
+  // of the CORDIC
+  function automatic void check_pilot_sum(input int c, input int n, input logic [15:0] phase);
+    int last;
+    real sum_re;
+    real sum_im;
+    int expected;
+    int diff;
+    last = -1;
+    for (int i = sym_pos[c].size() - 1; i >= 0; i--) begin
+      if (sym_pos[c][i] == n) begin
+        last = i;
+        break;
+      end
+    end
+    if (last < pilot_len - 1) begin
+      note($sformatf("pilot block ending at %0d not in the symbol history", n));
+      return;
+    end
+    sum_re = 0.0;
+    sum_im = 0.0;
+    for (int j = 0; j < pilot_len; j++) begin
+      if (PILOT_WORD[j]) begin
+        sum_re -= real'(sym_re[c][last-j]);
+        sum_im -= real'(sym_im[c][last-j]);
+      end else begin
+        sum_re += real'(sym_re[c][last-j]);
+        sum_im += real'(sym_im[c][last-j]);
+      end
+    end
+    expected = int'($atan2(sum_im, sum_re) * 65536.0 / (2.0 * 3.14159265358979));
+    diff = int'(16'(int'(phase) - expected));
+    if (diff >= 32768) diff -= 65536;
+    if (diff > pilot_sum_tol || diff < -pilot_sum_tol) begin
+      note($sformatf("pilot phase %0d at %0d, whole block gives %0d", phase, n, expected));
+    end
+    if (sym_job[c][last-pilot_len+1] != sym_job[c][last]) straddles++;
+  endfunction
+
   // feedback against the model, and the carrier's correction
   longint unsigned base_cycle;
   bit first_pending;
@@ -356,6 +402,7 @@ module tb_frame;
           logic signed [15:0] residual;
           residual = $signed(frame_carrier_fb.phase - {frame_carrier_fb.rotation, 13'd0});
           pilot_pulses++;
+          if (pilot_sum_tol > 0) check_pilot_sum(fb_carrier, n, frame_carrier_fb.phase);
           // against the channel phase left after the rotations the testbench applied
           if (pilot_phase_tol > 0 && (real'(residual) * 360.0 / 65536.0 > pilot_phase_deg + pilot_phase_tol
               || real'(residual) * 360.0 / 65536.0 < pilot_phase_deg - pilot_phase_tol)) begin
@@ -638,6 +685,18 @@ module tb_frame;
       evt = sample_events(sample_index[c]);
       sample_index[c]++;
       fm_sample(p, int'($signed(stim[31:16])), int'($signed(stim[15:0])), int'(evt));
+      if (p[0]) begin
+        sym_job[c].push_back(job);
+        sym_pos[c].push_back(p);
+        sym_re[c].push_back(int'($signed(stim[31:16])));
+        sym_im[c].push_back(int'($signed(stim[15:0])));
+        if (sym_job[c].size() > 256) begin
+          void'(sym_job[c].pop_front());
+          void'(sym_pos[c].pop_front());
+          void'(sym_re[c].pop_front());
+          void'(sym_im[c].pop_front());
+        end
+      end
       carrier_frame_valid  <= 1'b1;
       carrier_frame_sample <= '{tok: 1'b0, last: p == 511, sym: p[0], evt: evt, data: stim};
       @(posedge clk);
@@ -702,9 +761,12 @@ module tb_frame;
     if (!$value$plusargs("expect_eq_events=%d", expect_eq_events)) expect_eq_events = -1;
     eq_events = 0;
     if (!$value$plusargs("min_pilot_pulses=%d", min_pilot_pulses)) min_pilot_pulses = 0;
+    if (!$value$plusargs("pilot_sum_tol=%d", pilot_sum_tol)) pilot_sum_tol = 0;
+    if (!$value$plusargs("min_straddles=%d", min_straddles)) min_straddles = 0;
     // the residual a pilot must measure is the starting channel phase, within +-22.5 degrees
     pilot_phase_deg = phase0;
     pilot_pulses = 0;
+    straddles = 0;
     unlock_events = 0;
     if (!$value$plusargs("starve=%d", starve)) starve = 0;
     starve_left = 0;
@@ -814,6 +876,10 @@ module tb_frame;
       fail($sformatf("no record carries flag %0d", expect_flag));
     if (expect_eq_events >= 0 && eq_events != expect_eq_events) begin
       fail($sformatf("%0d statuses report eq_reset, expected %0d", eq_events, expect_eq_events));
+    end
+    if (straddles < min_straddles) begin
+      fail($sformatf("%0d pilot blocks straddle a job boundary, expected at least %0d", straddles,
+                     min_straddles));
     end
     if (pilot_pulses < min_pilot_pulses) begin
       fail($sformatf("%0d pilot feedback pulses, expected at least %0d", pilot_pulses, min_pilot_pulses));

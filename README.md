@@ -206,10 +206,6 @@ not listed here were not measured yet (see the known issues).
 
 ## Known issues
 
-Features not complete:
-
-- A pilot block that straddles a job boundary is measured over its symbols in the job of its check only.
-
 Tests that fail and stay in the suite (`dv/known_issues.txt`):
 
 - `dv/top/system:oqpsk_quarter_back_2` (OQPSK, +90 then -90 degrees at 20 dB, through the top level): the
