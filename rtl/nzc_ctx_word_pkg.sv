@@ -241,14 +241,15 @@ package nzc_ctx_word_pkg;
   typedef struct packed {logic [63:0] signs;} nzc_frame_state_history_t;
 
   typedef struct packed {
-    logic [6:0]  reserved0;
+    logic [6:0]  block_im_high;
     logic        est_valid;
     logic [31:0] p_est;
     logic [23:0] a_est;
   } nzc_frame_state_estimate_t;
 
   typedef struct packed {
-    logic [4:0]  reserved0;
+    logic [1:0]  reserved0;
+    logic [2:0]  block_re_high;
     logic        late;
     logic [2:0]  early_rot;
     logic        early;
@@ -263,7 +264,7 @@ package nzc_ctx_word_pkg;
   } nzc_frame_state_sync_t;
 
   typedef struct packed {
-    logic [15:0] reserved0;
+    logic [15:0] block_im_low;
     logic [15:0] flags;
     logic [31:0] next_seq;
   } nzc_frame_state_record_t;
@@ -271,19 +272,13 @@ package nzc_ctx_word_pkg;
   typedef struct packed {logic [NZC_TS_W-1:0] ts;} nzc_frame_state_stamp_t;
 
   typedef struct packed {
-    logic [19:0] reserved0;
+    logic [19:0] block_re_low;
     logic        newer;
     logic        valid;
     logic [7:0]  since;
     logic [17:0] count;
     logic [15:0] flags;
   } nzc_frame_state_closing_t;
-
-  typedef struct packed {
-    logic [15:0] reserved0;
-    logic [23:0] im;
-    logic [23:0] re;
-  } nzc_frame_state_block_t;
 
   typedef union packed {
     nzc_frame_cfg_pattern_t    cfg_pattern;
@@ -296,7 +291,6 @@ package nzc_ctx_word_pkg;
     nzc_frame_state_record_t   state_record;
     nzc_frame_state_stamp_t    state_stamp;
     nzc_frame_state_closing_t  state_closing;
-    nzc_frame_state_block_t    state_block;
   } nzc_frame_ctx_word_t;
 
 endpackage

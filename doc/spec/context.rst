@@ -233,15 +233,16 @@ parentheses.
    * - FRAME
      - state 4
      - ``nzc_frame_state_estimate_t``
-     - a_est, p_est, est_valid
+     - a_est, p_est, est_valid, block_im_high (block im bits 16 to 22)
    * - FRAME
      - state 5
      - ``nzc_frame_state_sync_t``
-     - state, seg, pos, ch, pay, miss, hist_count (HC), prev_timing_lock
+     - state, seg, pos, ch, pay, miss, hist_count (HC), prev_timing_lock, early, early_rot, late,
+       block_re_high (block re bits 20 to 22)
    * - FRAME
      - state 6
      - ``nzc_frame_state_record_t``
-     - next_seq, flags
+     - next_seq, flags, block_im_low (block im bits 0 to 15)
    * - FRAME
      - state 7 and 8
      - ``nzc_frame_state_stamp_t``
@@ -249,11 +250,8 @@ parentheses.
    * - FRAME
      - state 9
      - ``nzc_frame_state_closing_t``
-     - flags, count, since (d), valid, newer, all of the closing slot
-   * - FRAME
-     - state 10
-     - ``nzc_frame_state_block_t``
-     - re, im (block re, block im)
+     - flags, count, since (d), valid, newer, all of the closing slot, and block_re_low (block re bits 0
+       to 19)
 
 Pipeline and latency
 --------------------
@@ -486,9 +484,9 @@ The stages need less than this budget. Their counts, from the engine specificati
      - 12
    * - FRAME
      - 6
-     - 11
-     - 11
-     - 56
+     - 10
+     - 10
+     - 52
 
 The EQ stage exceeds the 12 state words per job that the store is sized for, but its 28 accesses per
 engine and job stay within the 32 slots, and both engines together need 56 of the 64 (Equalizer stage,

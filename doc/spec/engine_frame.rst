@@ -395,12 +395,15 @@ by the conjugate of its known symbol, to the pilot sum PS, and every unique-word
    US += k ? -z : z                                      (each rail, 24 bits signed, exact)
 
 PS is cleared after every pilot check and US after every unique-word check. A block may straddle any
-number of job boundaries, so the sum of the block that is open at the end of a job is saved in state word
-10 and the block is summed over all its symbols. The saved sum is PS when the synchronizer is outside
-SEARCH in segment PILOT, US when it is outside SEARCH in segment UW with late at 0, and zero otherwise
-(PS sign-extended to 24 bits). A job starts with both sums at zero, and the sum of the loaded segment
-then takes the saved value, under the same conditions, when the job has no close, disc, fresh or lost
-context. A closing step leaves the synchronizer in SEARCH, so its job starts from zero. At a check, the angle of its sum is formed by the vectoring CORDIC of the carrier's phase detector
+number of job boundaries, so the sum of the block that is open at the end of a job is saved in the state
+(block re and block im) and the block is summed over all its symbols. The saved sum is PS when the
+synchronizer is outside SEARCH in segment PILOT, US when it is outside SEARCH in segment UW with late at 0,
+and zero otherwise. An open block has at most 127 symbols behind it, so 23 bits signed hold its sum
+exactly. A job starts with both sums at zero, and the sum of the loaded segment then takes the saved
+value, under the same conditions, when the job has no close, disc, fresh or lost context. A closing step
+leaves the synchronizer in SEARCH, so its job starts from zero.
+
+At a check, the angle of its sum is formed by the vectoring CORDIC of the carrier's phase detector
 (Carrier stage, Phase detector), the same eleven iterations and table, with x and y two bits wider than
 the sum. The angle is in units of 2^-16 turn and is about 8192 r plus the residual phase of the block.
 Both angles give the rotation of their check (Correlator), and the pilot angle is also the phase of the
@@ -744,7 +747,7 @@ state write is accepted.
 
 The loads of the next job are issued one a cycle while the bank is ready, from 5 cycles after the previous
 job's last sample on, in this order: configuration words 0, 1, 2, 3, 5 and 4, then state words 4, 0, 1, 2,
-3, 5, 6, 7, 8, 9 and 10. A state word is not requested before the previous job's capture, so every state response
+3, 5, 6, 7, 8 and 9. A state word is not requested before the previous job's capture, so every state response
 lands after it. Every configuration response lands after the last use of the word by the correlator,
 synchronizer and stamp of the previous job. EST_SHIFT and LOCK_SNR are used later, by the estimator
 update and by the status at the JOB_END, so both are kept per job from the closing step on. A fresh job
@@ -763,9 +766,9 @@ when state word 4 arrives and takes 15 cycles.
      - bank accesses
    * - FRAME
      - 6
-     - 11
-     - 11
-     - 28
+     - 10
+     - 10
+     - 26
 
 With back-to-back jobs the configuration loads are issued from cycle 4 of the 63 idle cycles in front of
 the first sample and the state loads from cycle 18. Engine 1 waits for up to 26 accesses of engine 0.
@@ -880,6 +883,10 @@ of 45 to 70 percent.
      - EST_VALID
      - [56]
      - the estimators hold a value
+   * - 4
+     - block im
+     - [63:57]
+     - bits 16 to 22 of the imaginary part of the saved block sum (Known-block sums)
    * - 5
      - state
      - [1:0]
@@ -924,6 +931,10 @@ of 45 to 70 percent.
      - late
      - [58]
      - OQPSK, the check waits one symbol after the expected end
+   * - 5
+     - block re
+     - [61:59]
+     - bits 20 to 22 of the real part of the saved block sum, signed 23 bits in all
    * - 6
      - NEXT_SEQ
      - [31:0]
@@ -932,6 +943,10 @@ of 45 to 70 percent.
      - flags
      - [47:32]
      - flags of the record
+   * - 6
+     - block im
+     - [63:48]
+     - bits 0 to 15 of the imaginary part of the saved block sum, signed 23 bits in all
    * - 7
      - ts
      - [63:0]
@@ -960,14 +975,10 @@ of 45 to 70 percent.
      - closing newer
      - [43]
      - a frame has been opened since, so its seq is NEXT_SEQ - 2 (else NEXT_SEQ - 1)
-   * - 10
+   * - 9
      - block re
-     - [23:0]
-     - signed, real part of the saved sum of the open pilot block or unique word (Known-block sums)
-   * - 10
-     - block im
-     - [47:24]
-     - signed, its imaginary part
+     - [63:44]
+     - bits 0 to 19 of the real part of the saved block sum
 
 Assertions
 ----------
@@ -976,7 +987,7 @@ The bound checker ``nzc_frame_sva`` checks: every LLR's sign equals its hard dec
 to 31, one JOB_END per job as its last entry and no entry outside a job, REC_HI directly after REC_LO, no
 record pushed while one is waiting, status only with JOB_END, JOB_END only after the job's per-job
 computation, no state response before the capture of the previous job, a single-cycle capture, no sample
-before the job's closing step, context requests held stable until accepted, writes to state words 0 to 10
+before the job's closing step, context requests held stable until accepted, writes to state words 0 to 9
 only, single-cycle saved pulses, rotate set exactly when the fed-back rotation is not 0, a phase only on
 a pilot pulse, a gap only with a span, a pilot angle ready in exactly the cycle of every pilot check, a
 unique-word angle ready in exactly the cycle of every unique-word check at its expected position, a window

@@ -62,14 +62,13 @@ extern "C" {
     X(llr_frac, 32, 4) X(lock_snr, 48, 16)
 #define NZC_CTX_FRAME_CFG_STAMP(X) X(step, 0, 32) X(ts_offset, 32, 16)
 #define NZC_CTX_FRAME_STATE_HISTORY(X) X(signs, 0, 64)
-#define NZC_CTX_FRAME_STATE_ESTIMATE(X) X(a_est, 0, 24) X(p_est, 24, 32) X(est_valid, 56, 1)
+#define NZC_CTX_FRAME_STATE_ESTIMATE(X) X(a_est, 0, 24) X(p_est, 24, 32) X(est_valid, 56, 1) X(block_im_high, 57, 7)
 #define NZC_CTX_FRAME_STATE_SYNC(X) \
     X(state, 0, 2) X(seg, 2, 2) X(pos, 4, 7) X(ch, 11, 13) X(pay, 24, 17) X(miss, 41, 4) X(hist_count, 45, 8) \
-    X(prev_timing_lock, 53, 1) X(early, 54, 1) X(early_rot, 55, 3) X(late, 58, 1)
-#define NZC_CTX_FRAME_STATE_RECORD(X) X(next_seq, 0, 32) X(flags, 32, 16)
+    X(prev_timing_lock, 53, 1) X(early, 54, 1) X(early_rot, 55, 3) X(late, 58, 1) X(block_re_high, 59, 3)
+#define NZC_CTX_FRAME_STATE_RECORD(X) X(next_seq, 0, 32) X(flags, 32, 16) X(block_im_low, 48, 16)
 #define NZC_CTX_FRAME_STATE_STAMP(X) X(ts, 0, 64)
-#define NZC_CTX_FRAME_STATE_CLOSING(X) X(flags, 0, 16) X(count, 16, 18) X(since, 34, 8) X(valid, 42, 1) X(newer, 43, 1)
-#define NZC_CTX_FRAME_STATE_BLOCK(X) X(re, 0, 24) X(im, 24, 24)
+#define NZC_CTX_FRAME_STATE_CLOSING(X) X(flags, 0, 16) X(count, 16, 18) X(since, 34, 8) X(valid, 42, 1) X(newer, 43, 1) X(block_re_low, 44, 20)
 
 static inline uint64_t nzc_ctx_mask(int width) { return width >= 64 ? ~UINT64_C(0) : (UINT64_C(1) << width) - 1; }
 
@@ -128,7 +127,6 @@ NZC_CTX_WORD(nzc_ctx_frame_state_sync, NZC_CTX_FRAME_STATE_SYNC)
 NZC_CTX_WORD(nzc_ctx_frame_state_record, NZC_CTX_FRAME_STATE_RECORD)
 NZC_CTX_WORD(nzc_ctx_frame_state_stamp, NZC_CTX_FRAME_STATE_STAMP)
 NZC_CTX_WORD(nzc_ctx_frame_state_closing, NZC_CTX_FRAME_STATE_CLOSING)
-NZC_CTX_WORD(nzc_ctx_frame_state_block, NZC_CTX_FRAME_STATE_BLOCK)
 
 #ifdef __cplusplus
 }

@@ -20,7 +20,7 @@ enum { NZC_MOD_BPSK = 0, NZC_MOD_QPSK = 1, NZC_MOD_OQPSK = 2, NZC_MOD_8PSK = 3 }
 #define NZC_JOB_OUT_MAX 264
 #define NZC_MF_READ_WORDS 138
 #define NZC_MF_OUTPUTS 1050
-#define NZC_FRAME_STATE_WORDS 11
+#define NZC_FRAME_STATE_WORDS 10
 #define NZC_EVT_WINDOW 128
 
 /* stage event bits of a sample (nzc_stage_evt_t) */

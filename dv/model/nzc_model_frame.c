@@ -338,7 +338,8 @@ void nzc_frame_begin_dbe(nzc_frame_t *frame, const nzc_eng_ctx_t *ctx, const nzc
     nzc_ctx_frame_state_sync_t sync = nzc_ctx_frame_state_sync_unpack(state[5]);
     nzc_ctx_frame_state_record_t record = nzc_ctx_frame_state_record_unpack(state[6]);
     nzc_ctx_frame_state_closing_t closing = nzc_ctx_frame_state_closing_unpack(state[9]);
-    nzc_ctx_frame_state_block_t block = nzc_ctx_frame_state_block_unpack(state[10]);
+    int64_t block_re = nzc_eng_sext((sync.block_re_high << 20) | closing.block_re_low, 23);
+    int64_t block_im = nzc_eng_sext((estimate.block_im_high << 16) | record.block_im_low, 23);
 
     tables_init();
     frame->token = *token;
@@ -476,14 +477,12 @@ void nzc_frame_begin_dbe(nzc_frame_t *frame, const nzc_eng_ctx_t *ctx, const nzc
 
         /* the block in progress goes on with the sum of its symbols in earlier jobs */
         if (!closing && frame->state != SYNC_SEARCH && !frame->late) {
-            int64_t re = nzc_eng_sext(block.re, 24);
-            int64_t im = nzc_eng_sext(block.im, 24);
             if (frame->seg == SEG_PILOT) {
-                frame->pilot_re = re;
-                frame->pilot_im = im;
+                frame->pilot_re = block_re;
+                frame->pilot_im = block_im;
             } else if (frame->seg == SEG_UW) {
-                frame->uw_re = re;
-                frame->uw_im = im;
+                frame->uw_re = block_re;
+                frame->uw_im = block_im;
             }
         }
     }
@@ -894,13 +893,23 @@ void nzc_frame_end(nzc_frame_t *frame, uint64_t frame_state_out[NZC_FRAME_STATE_
     emit(frame, NZC_OUT_JOB_END, zero);
 
     {
+        /* the sum of the open block, 23 bits a rail, split over the spare fields */
+        uint64_t block_re = 0, block_im = 0;
+        if (frame->state != SYNC_SEARCH && !frame->late && frame->seg == SEG_PILOT) {
+            block_re = (uint64_t)frame->pilot_re & 0x7fffff;
+            block_im = (uint64_t)frame->pilot_im & 0x7fffff;
+        } else if (frame->state != SYNC_SEARCH && !frame->late && frame->seg == SEG_UW) {
+            block_re = (uint64_t)frame->uw_re & 0x7fffff;
+            block_im = (uint64_t)frame->uw_im & 0x7fffff;
+        }
         nzc_ctx_frame_state_history_t history[4] = {{.signs = frame->hi[0]},
                                                     {.signs = frame->hi[1]},
                                                     {.signs = frame->hq[0]},
                                                     {.signs = frame->hq[1]}};
         nzc_ctx_frame_state_estimate_t estimate = {.a_est = frame->a_est,
                                                    .p_est = frame->p_est,
-                                                   .est_valid = (uint64_t)frame->est_valid};
+                                                   .est_valid = (uint64_t)frame->est_valid,
+                                                   .block_im_high = block_im >> 16};
         nzc_ctx_frame_state_sync_t sync = {.state = (uint64_t)frame->state,
                                            .seg = (uint64_t)frame->seg,
                                            .pos = (uint64_t)frame->pos,
@@ -911,22 +920,17 @@ void nzc_frame_end(nzc_frame_t *frame, uint64_t frame_state_out[NZC_FRAME_STATE_
                                            .prev_timing_lock = (uint64_t)frame->prev_timing_lock,
                                            .early = (uint64_t)frame->early,
                                            .early_rot = (uint64_t)frame->early_rot,
-                                           .late = (uint64_t)frame->late};
-        nzc_ctx_frame_state_record_t record = {.next_seq = frame->next_seq, .flags = frame->flags};
+                                           .late = (uint64_t)frame->late,
+                                           .block_re_high = block_re >> 20};
+        nzc_ctx_frame_state_record_t record = {
+            .next_seq = frame->next_seq, .flags = frame->flags, .block_im_low = block_im & 0xffff};
         nzc_ctx_frame_state_stamp_t stamp[2] = {{.ts = frame->ts}, {.ts = frame->cl_ts}};
         nzc_ctx_frame_state_closing_t closing = {.flags = frame->cl_flags,
                                                  .count = frame->cl_count,
                                                  .since = (uint64_t)frame->cl_d,
                                                  .valid = (uint64_t)frame->cl_valid,
-                                                 .newer = (uint64_t)frame->cl_newer};
-        nzc_ctx_frame_state_block_t block = {0, 0};
-        if (frame->state != SYNC_SEARCH && !frame->late && frame->seg == SEG_PILOT) {
-            block.re = (uint64_t)frame->pilot_re & 0xffffff;
-            block.im = (uint64_t)frame->pilot_im & 0xffffff;
-        } else if (frame->state != SYNC_SEARCH && !frame->late && frame->seg == SEG_UW) {
-            block.re = (uint64_t)frame->uw_re & 0xffffff;
-            block.im = (uint64_t)frame->uw_im & 0xffffff;
-        }
+                                                 .newer = (uint64_t)frame->cl_newer,
+                                                 .block_re_low = block_re & 0xfffff};
         for (int w = 0; w < 4; w++) frame_state_out[w] = nzc_ctx_frame_state_history_pack(&history[w]);
         frame_state_out[4] = nzc_ctx_frame_state_estimate_pack(&estimate);
         frame_state_out[5] = nzc_ctx_frame_state_sync_pack(&sync);
@@ -934,6 +938,5 @@ void nzc_frame_end(nzc_frame_t *frame, uint64_t frame_state_out[NZC_FRAME_STATE_
         frame_state_out[7] = nzc_ctx_frame_state_stamp_pack(&stamp[0]);
         frame_state_out[8] = nzc_ctx_frame_state_stamp_pack(&stamp[1]);
         frame_state_out[9] = nzc_ctx_frame_state_closing_pack(&closing);
-        frame_state_out[10] = nzc_ctx_frame_state_block_pack(&block);
     }
 }

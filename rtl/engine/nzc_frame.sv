@@ -24,7 +24,7 @@ module nzc_frame
 );
 
   localparam int unsigned ALIGN_STAGES = 8;
-  localparam int unsigned SAVE_WORDS = 11;
+  localparam int unsigned SAVE_WORDS = 10;
   localparam int unsigned TAIL_W = 5;
   localparam logic [TAIL_W-1:0] TAIL_LOAD = 5'd3;
   localparam logic [TAIL_W-1:0] TAIL_ESTIMATE = 5'd18;
@@ -217,10 +217,18 @@ module nzc_frame
   logic rsp_fire;
   logic [4:0] rsp_word;
   logic block_load;
-  logic [23:0] pilot_part_re;
-  logic [23:0] pilot_part_im;
-  logic [23:0] uw_part_re;
-  logic [23:0] uw_part_im;
+  logic [22:0] pilot_part_re;
+  logic [22:0] pilot_part_im;
+  logic [22:0] uw_part_re;
+  logic [22:0] uw_part_im;
+  logic [22:0] block_re;
+  logic [22:0] block_im;
+  logic [22:0] block_load_re;
+  logic [22:0] block_load_im;
+  logic [2:0] block_re_high_q;
+  logic [6:0] block_im_high_q;
+  logic [15:0] block_im_low_q;
+  nzc_frame_state_closing_t closing_word;
   nzc_frame_ctx_word_t rsp_data;
   logic save_hold;
   logic save_pending_q;
@@ -340,8 +348,8 @@ module nzc_frame
       .step_valid        (corr_valid_s7),
       .step_sample       (align_data_q[6]),
       .uw_part_load_valid(block_load),
-      .uw_part_load_re   (rsp_data.state_block.re),
-      .uw_part_load_im   (rsp_data.state_block.im),
+      .uw_part_load_re   (block_load_re),
+      .uw_part_load_im   (block_load_im),
       .uw_part_clear     (sync_force_init || sync_force_search),
       .uw_part_re        (uw_part_re),
       .uw_part_im        (uw_part_im),
@@ -437,8 +445,8 @@ module nzc_frame
       .step_valid     (corr_valid_s7),
       .step_sample    (align_data_q[6]),
       .part_load_valid(block_load),
-      .part_load_re   (rsp_data.state_block.re),
-      .part_load_im   (rsp_data.state_block.im),
+      .part_load_re   (block_load_re),
+      .part_load_im   (block_load_im),
       .part_clear     (sync_force_init || sync_force_search),
       .part_re        (pilot_part_re),
       .part_im        (pilot_part_im),
@@ -617,7 +625,6 @@ module nzc_frame
     hist_load_word = '0;
     count_load_valid = 1'b0;
     sync_load = 1'b0;
-    block_load = 1'b0;
     // a state word with a double-bit error is not used, the job closes into the initial state
     if (rsp_fire && !ctx_frame_rsp.dbe) begin
       case (rsp_word)
@@ -629,14 +636,34 @@ module nzc_frame
           count_load_valid = 1'b1;
           sync_load = 1'b1;
         end
-        5'h1a: begin
-          block_load = 1'b1;
-        end
         default: begin
         end
       endcase
     end
   end
+
+  // saved block sum, split over the spare fields of state words 4, 5, 6 and 9
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_re_high_q <= '0;
+      block_im_high_q <= '0;
+      block_im_low_q  <= '0;
+    end else if (rsp_fire) begin
+      if (rsp_word == 5'h14) begin
+        block_im_high_q <= rsp_data.state_estimate.block_im_high;
+      end
+      if (rsp_word == 5'h15) begin
+        block_re_high_q <= rsp_data.state_sync.block_re_high;
+      end
+      if (rsp_word == 5'h16) begin
+        block_im_low_q <= rsp_data.state_record.block_im_low;
+      end
+    end
+  end
+
+  assign block_load = rsp_fire && !ctx_frame_rsp.dbe && rsp_word == 5'h19;
+  assign block_load_re = {block_re_high_q, rsp_data.state_closing.block_re_low};
+  assign block_load_im = {block_im_high_q, block_im_low_q};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -923,17 +950,23 @@ module nzc_frame
   end
 
   // capture and write-back
+  // at most one block is open, so the other sum reads zero
+  assign block_re = pilot_part_re | uw_part_re;
+  assign block_im = pilot_part_im | uw_part_im;
+
   assign state_word[0].state_history = '{signs: hist_i[63:0]};
   assign state_word[1].state_history = '{signs: hist_i[127:64]};
   assign state_word[2].state_history = '{signs: hist_q[63:0]};
   assign state_word[3].state_history = '{signs: hist_q[127:64]};
   assign state_word[4].state_estimate = '{
+          block_im_high: block_im[22:16],
           est_valid: est_valid_q,
           p_est: p_est_q,
           a_est: a_est_q,
           default: '0
       };
   assign state_word[5].state_sync = '{
+          block_re_high: block_re[22:20],
           late: sync_late,
           early_rot: sync_early_rot,
           early: sync_early,
@@ -947,16 +980,20 @@ module nzc_frame
           state: sync_state,
           default: '0
       };
-  assign state_word[6].state_record = '{flags: rec_flags_q, next_seq: next_seq_q, default: '0};
+  assign state_word[6].state_record = '{
+          block_im_low: block_im[15:0],
+          flags: rec_flags_q,
+          next_seq: next_seq_q
+      };
   assign state_word[7].state_stamp = '{ts: rec_ts_q};
   assign state_word[8] = nzc_frame_ctx_word_t'(cl_word_ts);
-  assign state_word[9] = nzc_frame_ctx_word_t'(cl_word_info);
-  // at most one block is open, so the other sum reads zero
-  assign state_word[10].state_block = '{
-          im: pilot_part_im | uw_part_im,
-          re: pilot_part_re | uw_part_re,
-          default: '0
-      };
+
+  always_comb begin
+    closing_word = nzc_frame_state_closing_t'(cl_word_info);
+    closing_word.block_re_low = block_re[19:0];
+  end
+
+  assign state_word[9].state_closing = closing_word;
 
   // context loads and write-back
   assign save_hold = head_q == HEAD_WAIT || head_q == HEAD_LOAD || head_q == HEAD_SCALE;

@@ -29,11 +29,11 @@ module nzc_frame_corr
     input  logic              step_valid,
     input  nzc_cplx_t         step_sample,
     input  logic              uw_part_load_valid,
-    input  logic      [ 23:0] uw_part_load_re,
-    input  logic      [ 23:0] uw_part_load_im,
+    input  logic      [ 22:0] uw_part_load_re,
+    input  logic      [ 22:0] uw_part_load_im,
     input  logic              uw_part_clear,
-    output logic      [ 23:0] uw_part_re,
-    output logic      [ 23:0] uw_part_im,
+    output logic      [ 22:0] uw_part_re,
+    output logic      [ 22:0] uw_part_im,
     input  logic              pilot_phase_valid,
     // the rotation reads only the top four bits of an angle
     /* verilator lint_off UNUSEDSIGNAL */

@@ -1,7 +1,7 @@
 module nzc_frame_ctx
   import nzc_pkg::*;
 #(
-    parameter int unsigned SAVE_WORDS = 11
+    parameter int unsigned SAVE_WORDS = 10
 ) (
     input  logic                                                 clk,
     input  logic                                                 rst_n,
@@ -26,7 +26,7 @@ module nzc_frame_ctx
     output logic         [NZC_CARRIER_W-1:0]                     frame_engine_saved_carrier
 );
 
-  localparam int unsigned LOAD_WORDS = 17;
+  localparam int unsigned LOAD_WORDS = 16;
   localparam int unsigned INDEX_W = 5;
   localparam logic [5:0] SAVE_DELAY = 6'd40;
 
@@ -62,8 +62,7 @@ module nzc_frame_ctx
       5'd12: load_word = {1'b1, 4'd6};
       5'd13: load_word = {1'b1, 4'd7};
       5'd14: load_word = {1'b1, 4'd8};
-      5'd15: load_word = {1'b1, 4'd9};
-      default: load_word = {1'b1, 4'd10};
+      default: load_word = {1'b1, 4'd9};
     endcase
   endfunction
 

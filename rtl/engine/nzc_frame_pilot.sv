@@ -4,7 +4,7 @@ module nzc_frame_pilot
     parameter int unsigned WORD_BITS = 64,
     parameter int unsigned LEN_W = 7,
     parameter logic [1:0] SEGMENT = 2'd2,
-    parameter int unsigned PART_W = 24
+    parameter int unsigned PART_W = 23
 ) (
     input  logic                      clk,
     input  logic                      rst_n,
@@ -21,11 +21,8 @@ module nzc_frame_pilot
     input  logic                      step_valid,
     input  nzc_cplx_t                 step_sample,
     input  logic                      part_load_valid,
-    // a pilot sum is one bit narrower than the saved field
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic      [   PART_W-1:0] part_load_re,
     input  logic      [   PART_W-1:0] part_load_im,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                      part_clear,
     output logic      [   PART_W-1:0] part_re,
     output logic      [   PART_W-1:0] part_im,

@@ -130,7 +130,7 @@ module nzc_frame_sva
   ));
   assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
     frame_ctx_req_valid && frame_ctx_req.write |-> frame_ctx_req.region == NZC_CTX_STATE
-        && frame_ctx_req.word < 11);
+        && frame_ctx_req.word < 10);
   assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
     frame_engine_saved_valid |=> !frame_engine_saved_valid);
   // a unique word feeds back its rotation and the next span, a pilot block its phase as well

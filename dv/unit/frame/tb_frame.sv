@@ -1,7 +1,7 @@
 module tb_frame;
   import nzc_pkg::*;
 
-  localparam int unsigned STATE_WORDS = 11;
+  localparam int unsigned STATE_WORDS = 10;
 
   import "DPI-C" function void fm_job_start(
     input int carrier,

@@ -163,6 +163,7 @@ not listed here were not measured yet (see the known issues).
 | OQPSK symbol stream moved one symbol late or early before a unique word, frame unit, also with the word's end at a job boundary | every entry and state word equal to the C model; the frame moved in place, exactly the frames that carry the move flagged SLIP | `make test` (`dv/unit/frame:shift_oqpsk`, `shift_late_job_end`, `shift_early_job_end`) |
 | two OQPSK carriers through the top level, 25 Msym/s at +1% and +100 ppm and 20 Msym/s at -1% and -100 ppm, 20 dB | every engine entry, descriptor and burst equal to the C model; 13 and 9 frames, every one error-free, the first two of each flagged ACQUIRE (the first of the 20 Msym/s carrier CARRIER_DROP as well) | `make test` (`dv/top/system:oqpsk_1pct`) |
 | OQPSK timing at exactly 4.0 (-100 ppm) and 2.0 (+100 ppm) samples a symbol, 40 jobs each | timing lock held in 40 and 39 of 40 jobs, no symbol errors | `make test` (`dv/unit/timing:oqpsk_sps4_slow`, `oqpsk_sps2_fast`) |
+| QPSK at Es/N0 8 dB with 32-symbol pilot blocks and unique words that straddle job boundaries, frame unit | every entry, feedback and state word equal to the C model; every pilot phase within 32 (2^-16 turn) of the atan2 of its whole block's sum, straddling blocks included | `make test` (`dv/unit/frame:pilot_straddle`) |
 | pilot-aided phase: 90 and 180 degree steps (QPSK) and 45 degrees (8PSK) just before a pilot block | corrected once by one pilot block, no symbol error afterwards | `make test` (`dv/unit/carrier:pilot_step_qpsk_90`, `pilot_step_qpsk_180`, `pilot_step_8psk_45`) |
 | 8PSK with phase noise, same seed, with and without the pilot residual | 41 against 120 symbol errors in 1,920 symbols | `make test` (`dv/unit/carrier:pilot_noise_8psk`) |
 | review mix at full load: 7 QPSK carriers at 50 Msym/s (-100 ppm) and 9 at 1.111 Msym/s (+100 ppm), stalled AW and W, delayed and reordered B, 200,000 cycles | no beat lost, no stream gap, no dropped job or frame, no late grant; longest wait 977 cycles, high-water mark 1,168 samples; 588 grants, 130,521 engine entries and 1,258 bursts equal to the model | `make test` (`dv/top/load:review`) |
