@@ -222,7 +222,14 @@ Tests that fail and stay in the suite (`dv/known_issues.txt`):
   and no unflagged frame is wrong. One record, flagged FLYWHEEL, SLIP, LOS, TIMING_UNLOCK, ACQUIRE and
   CARRIER_DROP, is stamped away from every transmitted frame. Before the unique-word check accepted an
   OQPSK word one symbol away, frame lock returned only 6,235 symbols after the signal and two frames
-  were lost. The cause was not looked into.
+  were lost. Traced in the C model: the AGC overshoots about five times for four jobs after the return,
+  the OQPSK timing lock comes back one job after it while the carrier is still unlocked, and in every job
+  with timing lock and no carrier lock the FLL runs on the detector vector, which is biased so far from
+  carrier lock, and pushes the frequency away (by 0.8% of the symbol rate in one job). A rule that keeps
+  the FLL on the realigned symbol until the carrier has locked passed this run (2,588 symbols) but broke
+  `dv/unit/carrier:acq_oqpsk_14db` and `dv/top/engine_model:oqpsk_quarter_back_1`, because a first
+  acquisition with timing already locked needs the detector vector, and the saved state has no room for
+  the bit that tells the two cases apart. It was not kept.
 - `dv/top/load:ser_8psk` misses its target: 846 of 24,576 symbols wrong at 13.6 dB (SER 3.4e-2, measured
   Es/N0 offset +1.71 dB, limit 0.3 dB), the RTL equal to the model. The carrier's frequency loop is still
   pulling in during the first pilot interval of the first frame (569 errors). Frames 2 to 6 give 237 of
