@@ -16,6 +16,10 @@ module nzc_frame_sva
     input nzc_frame_fb_t        frame_carrier_fb,
     input logic                 pilot_phase_valid,
     input logic                 pilot_check,
+    input logic          [22:0] pilot_part_re,
+    input logic          [22:0] pilot_part_im,
+    input logic          [22:0] uw_part_re,
+    input logic          [22:0] uw_part_im,
     input logic          [ 2:0] head_q,
     input logic                 llr_valid,
     input nzc_out_llr_t         llr_entry,
@@ -171,6 +175,10 @@ module nzc_frame_sva
       corr_valid_s7 && corr_full_s7 && corr_search_s7 && step_open
   ));
 
+  // the saved block sum is the OR of the two, so one of them must be zero
+  assert property (@(posedge clk) disable iff (!rst_n)
+    {pilot_part_re, pilot_part_im} == '0 || {uw_part_re, uw_part_im} == '0);
+
 endmodule
 
 bind nzc_frame nzc_frame_sva u_nzc_frame_sva (
@@ -189,6 +197,10 @@ bind nzc_frame nzc_frame_sva u_nzc_frame_sva (
     .frame_carrier_fb        (frame_carrier_fb),
     .pilot_phase_valid       (pilot_phase_valid),
     .pilot_check             (pilot_check),
+    .pilot_part_re           (pilot_part_re),
+    .pilot_part_im           (pilot_part_im),
+    .uw_part_re              (uw_part_re),
+    .uw_part_im              (uw_part_im),
     .head_q                  (head_q),
     .llr_valid               (llr_valid),
     .llr_entry               (llr_entry),

@@ -224,8 +224,8 @@ Tests that fail and stay in the suite (`dv/known_issues.txt`):
   OQPSK word one symbol away, frame lock returned only 6,235 symbols after the signal and two frames
   were lost. Traced in the C model: the AGC overshoots about five times for four jobs after the return,
   the OQPSK timing lock comes back one job after it while the carrier is still unlocked, and in every job
-  with timing lock and no carrier lock the FLL runs on the detector vector, which is biased so far from
-  carrier lock, and pushes the frequency away (by 0.8% of the symbol rate in one job). A rule that keeps
+  with timing lock and no carrier lock the FLL runs on the detector vector, which is biased while the
+  carrier is far from lock, and pushes the frequency away (by 0.8% of the symbol rate in one job). A rule that keeps
   the FLL on the realigned symbol until the carrier has locked passed this run (2,588 symbols) but broke
   `dv/unit/carrier:acq_oqpsk_14db` and `dv/top/engine_model:oqpsk_quarter_back_1`, because a first
   acquisition with timing already locked needs the detector vector, and the saved state has no room for
