@@ -1011,7 +1011,7 @@ dv/top/system``. The loop settings of qpsk_two were chosen on its first seed. Wi
        engine 0 99.90% and engine 1 79.96%. No beat was lost after reset, no buffer overflowed and no job
        ran past 576 cycles; longest wait 1,244 cycles, high-water mark 1,235 samples (carrier 15); 52,619
        grants and jobs, 12,204,582 DMA entries and 118,418 bursts equal to the model. Two buffers reached
-       their threshold in the same cycle at least twice. The run took about an hour on the 8-core machine.
+       their threshold in the same cycle at least twice. The run took about an hour on the 8-core machine, and a second run with the known-symbol feedback in gave the same figures.
        A first run checked each engine against 90% and failed on engine 0, which carries more than half of
        the load because it is taken when both engines are free, so the check was changed to the pair.
    * - ``make acquisition``

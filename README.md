@@ -168,7 +168,7 @@ not listed here were not measured yet (see the known issues).
 | 8PSK with phase noise, same seed, with and without the pilot residual | 41 against 120 symbol errors in 1,920 symbols | `make test` (`dv/unit/carrier:pilot_noise_8psk`) |
 | review mix at full load: 7 QPSK carriers at 50 Msym/s (-100 ppm) and 9 at 1.111 Msym/s (+100 ppm), stalled AW and W, delayed and reordered B, 200,000 cycles | no beat lost, no stream gap, no dropped job or frame, no late grant; longest wait 977 cycles, high-water mark 1,168 samples; 588 grants, 130,521 engine entries and 1,258 bursts equal to the model | `make test` (`dv/top/load:review`) |
 | sixteen carriers at 360 Msym/s (BPSK, QPSK, OQPSK, 8PSK, 250 ksym/s to 50 Msym/s, +100 ppm), 560,000 cycles, bus stalls | no beat lost, no stream gap, no dropped job or frame, no late grant, every carrier granted; longest wait 741 cycles, high-water mark 1,499 samples; 1,717 grants, 383,247 entries and 3,904 bursts equal to the model; two buffers reached their threshold in the same cycle 15 times (cover point); every unflagged frame equal to the transmitted payload (the frames of the 10 Msym/s OQPSK carrier are all flagged), and no error-free frame flagged CARRIER_DROP alone (DROP_THR = 40) | `make test` (`dv/top/load:mix`) |
-| review mix at full load over one occupancy window of 2^24 cycles (16,850,000 cycles, top level, every carrier compared with the model) | engines busy 89.93% of the window (engine 0 99.90%, engine 1 79.96%, limit 90% for the pair); no beat lost, no overflow, no job past 576 cycles; longest wait 1,244 cycles, high-water mark 1,235 samples; 52,619 grants and 118,418 bursts equal to the model (measured before the carrier held its loops on known symbols, not run since) | `make load-long` (`dv/top/load_long:review_window`) |
+| review mix at full load over one occupancy window of 2^24 cycles (16,850,000 cycles, top level, every carrier compared with the model) | engines busy 89.93% of the window (engine 0 99.90%, engine 1 79.96%, limit 90% for the pair); no beat lost, no overflow, no job past 576 cycles; longest wait 1,244 cycles, high-water mark 1,235 samples; 52,619 grants and 118,418 bursts equal to the model (run again with the known-symbol feedback in, same figures; not run since the pilot sums were carried across job boundaries) | `make load-long` (`dv/top/load_long:review_window`) |
 | review mix of 7 carriers at 50 Msym/s and 9 at 1.111 Msym/s, 2.1 M cycles, scheduler unit | measured occupancy 90.0% over a 2^20-cycle window (the test shortens the 2^24 minimum through a parameter), longest wait 670 cycles | `make test` (`dv/unit/sched:r8`) |
 | channel events under full load (16 carriers, 360 Msym/s): loss of signal at 50 Msym/s, 45, 90 and 180 degree phase steps | loss of signal reported after 142 symbols (limit 512), timing unlock reported and flagged, frame lock held and the first error-free frame ending 1,224 symbols after the return (limit 4,096), no frame lost; every step flagged SLIP with the interrupt; no unflagged frame with wrong data | `make test` (`dv/top/load:events`) |
 | loss of signal at 250 ksym/s (k = 8) | reported 46 symbols after the fade, limit 512, and never with the carrier on the air | `make test` (`dv/top/load:los_slow`) |
