@@ -1338,8 +1338,8 @@ only when it has an equivalence proof ``dv/mutants/m<id>.eqy`` or ``m<id>.sby`` 
 waiver, and at most two rows are waived. ``make mutants-formal`` runs the proofs alone.
 
 In ``make mutants`` 24 rows were killed by their unit folders, rows 8 and 16 are waived with the reasons in
-the table, and rows 3, 4, 14 and 26 survived. Row 25 had lost its line, which had moved from line 405 to 408
-of nzc_carrier.sv; it follows the line now and is killed by dv/unit/carrier:acq_qpsk_1pct. Each killed row
+the table, and rows 3, 4, 14 and 26 survived. Row 25 follows its line, which moved within nzc_carrier.sv and
+then to nzc_carrier_job.sv, and is killed by dv/unit/carrier:acq_qpsk_1pct. Each killed row
 names the fastest of the runs that failed on it. Rows 4 and 5 left the table when the decimating FIR of the
 tuner came to share one product set between its rails: the adder-tree stage enable of row 4
 (``if (run && valid_q[4]) begin``) and the rounding of row 5 (``assign rounded_re = ...``) no longer exist.

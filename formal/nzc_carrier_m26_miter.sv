@@ -102,7 +102,7 @@ module nzc_carrier_m26_miter
     if (!started_q) begin
       assume (!rst_n);
       assume (state_equal && freq_state_equal && dd_state_equal && oqpsk_state_equal);
-      assume (u_gold.save_word1_q == u_mutant.save_word1_q);
+      assume (u_gold.u_job.save_word1_q == u_mutant.u_job.save_word1_q);
     end
   end
 
@@ -110,7 +110,7 @@ module nzc_carrier_m26_miter
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       loaded_q <= 1'b0;
-    end else if (u_gold.load_start) begin
+    end else if (u_gold.u_job.load_start) begin
       loaded_q <= 1'b1;
     end
   end
@@ -138,91 +138,91 @@ module nzc_carrier_m26_miter
   always_comb begin
     state_equal = 1'b1;
     for (int i = 0; i < 6; i++) begin
-      state_equal &= u_gold.ctl_q[i] == u_mutant.ctl_q[i];
+      state_equal &= u_gold.u_rotate.ctl_q[i] == u_mutant.u_rotate.ctl_q[i];
     end
     state_equal &= u_gold.token_q == u_mutant.token_q;
-    state_equal &= u_gold.sample_s1 == u_mutant.sample_s1;
-    state_equal &= u_gold.theta_s1 == u_mutant.theta_s1;
-    state_equal &= u_gold.sample_s2 == u_mutant.sample_s2;
-    state_equal &= u_gold.idx_s2 == u_mutant.idx_s2;
-    state_equal &= u_gold.sample_s3 == u_mutant.sample_s3;
-    state_equal &= u_gold.cos_s3 == u_mutant.cos_s3;
-    state_equal &= u_gold.sin_s3 == u_mutant.sin_s3;
-    state_equal &= u_gold.prod_rc_s4 == u_mutant.prod_rc_s4;
-    state_equal &= u_gold.prod_is_s4 == u_mutant.prod_is_s4;
-    state_equal &= u_gold.prod_ic_s4 == u_mutant.prod_ic_s4;
-    state_equal &= u_gold.prod_rs_s4 == u_mutant.prod_rs_s4;
-    state_equal &= u_gold.sum_re_s5 == u_mutant.sum_re_s5;
-    state_equal &= u_gold.sum_im_s5 == u_mutant.sum_im_s5;
-    state_equal &= u_gold.sat_rot_s6 == u_mutant.sat_rot_s6;
-    state_equal &= u_gold.z_s6 == u_mutant.z_s6;
+    state_equal &= u_gold.u_rotate.sample_s1 == u_mutant.u_rotate.sample_s1;
+    state_equal &= u_gold.u_rotate.theta_s1 == u_mutant.u_rotate.theta_s1;
+    state_equal &= u_gold.u_rotate.sample_s2 == u_mutant.u_rotate.sample_s2;
+    state_equal &= u_gold.u_rotate.idx_s2 == u_mutant.u_rotate.idx_s2;
+    state_equal &= u_gold.u_rotate.sample_s3 == u_mutant.u_rotate.sample_s3;
+    state_equal &= u_gold.u_rotate.cos_s3 == u_mutant.u_rotate.cos_s3;
+    state_equal &= u_gold.u_rotate.sin_s3 == u_mutant.u_rotate.sin_s3;
+    state_equal &= u_gold.u_rotate.prod_rc_s4 == u_mutant.u_rotate.prod_rc_s4;
+    state_equal &= u_gold.u_rotate.prod_is_s4 == u_mutant.u_rotate.prod_is_s4;
+    state_equal &= u_gold.u_rotate.prod_ic_s4 == u_mutant.u_rotate.prod_ic_s4;
+    state_equal &= u_gold.u_rotate.prod_rs_s4 == u_mutant.u_rotate.prod_rs_s4;
+    state_equal &= u_gold.u_rotate.sum_re_s5 == u_mutant.u_rotate.sum_re_s5;
+    state_equal &= u_gold.u_rotate.sum_im_s5 == u_mutant.u_rotate.sum_im_s5;
+    state_equal &= u_gold.u_rotate.sat_s6 == u_mutant.u_rotate.sat_s6;
+    state_equal &= u_gold.u_rotate.z_s6 == u_mutant.u_rotate.z_s6;
     for (int i = 0; i < 12; i++) begin
       state_equal &= u_gold.u_cordic.valid_q[i] == u_mutant.u_cordic.valid_q[i];
       state_equal &= u_gold.u_cordic.x_q[i] == u_mutant.u_cordic.x_q[i];
       state_equal &= u_gold.u_cordic.y_q[i] == u_mutant.u_cordic.y_q[i];
       state_equal &= u_gold.u_cordic.angle_q[i] == u_mutant.u_cordic.angle_q[i];
     end
-    state_equal &= u_gold.sym_s19 == u_mutant.sym_s19;
-    state_equal &= u_gold.err_s19 == u_mutant.err_s19;
-    state_equal &= u_gold.freq_s19 == u_mutant.freq_s19;
-    state_equal &= u_gold.good_s19 == u_mutant.good_s19;
-    state_equal &= u_gold.known_pipe_q == u_mutant.known_pipe_q;
-    state_equal &= u_gold.known_s19 == u_mutant.known_s19;
-    state_equal &= u_gold.load_disc_q == u_mutant.load_disc_q;
+    state_equal &= u_gold.u_loop.sym_s19 == u_mutant.u_loop.sym_s19;
+    state_equal &= u_gold.u_loop.err_s19 == u_mutant.u_loop.err_s19;
+    state_equal &= u_gold.u_loop.freq_s19 == u_mutant.u_loop.freq_s19;
+    state_equal &= u_gold.u_loop.good_s19 == u_mutant.u_loop.good_s19;
+    state_equal &= u_gold.u_loop.known_pipe_q == u_mutant.u_loop.known_pipe_q;
+    state_equal &= u_gold.u_loop.known_s19 == u_mutant.u_loop.known_s19;
+    state_equal &= u_gold.u_job.load_disc_q == u_mutant.u_job.load_disc_q;
     for (int i = 0; i < 3; i++) begin
       state_equal &= u_gold.u_known.fb_q[i] == u_mutant.u_known.fb_q[i];
     end
     state_equal &= u_gold.u_known.gap_q == u_mutant.u_known.gap_q;
     state_equal &= u_gold.u_known.span_q == u_mutant.u_known.span_q;
     state_equal &= u_gold.u_known.last_known_q == u_mutant.u_known.last_known_q;
-    state_equal &= u_gold.sym_s20 == u_mutant.sym_s20;
-    state_equal &= u_gold.dp_s20 == u_mutant.dp_s20;
-    state_equal &= u_gold.di_s20 == u_mutant.di_s20;
-    state_equal &= u_gold.df_s20 == u_mutant.df_s20;
-    state_equal &= u_gold.fb_valid_s1 == u_mutant.fb_valid_s1;
-    state_equal &= u_gold.fb_rotation_s1 == u_mutant.fb_rotation_s1;
-    state_equal &= u_gold.pilot_term_s1 == u_mutant.pilot_term_s1;
-    state_equal &= u_gold.corr_inc_s21 == u_mutant.corr_inc_s21;
-    state_equal &= u_gold.nu_inc_s21 == u_mutant.nu_inc_s21;
-    state_equal &= u_gold.cfg_q == u_mutant.cfg_q;
-    state_equal &= u_gold.theta_main_q == u_mutant.theta_main_q;
-    state_equal &= u_gold.theta_corr_q == u_mutant.theta_corr_q;
-    state_equal &= u_gold.nu_q == u_mutant.nu_q;
-    state_equal &= u_gold.phi_prev_q == u_mutant.phi_prev_q;
-    state_equal &= u_gold.prev_valid_q == u_mutant.prev_valid_q;
-    state_equal &= u_gold.score_q == u_mutant.score_q;
-    state_equal &= u_gold.lock_q == u_mutant.lock_q;
-    state_equal &= u_gold.gear_q == u_mutant.gear_q;
+    state_equal &= u_gold.u_loop.sym_s20 == u_mutant.u_loop.sym_s20;
+    state_equal &= u_gold.u_loop.dp_s20 == u_mutant.u_loop.dp_s20;
+    state_equal &= u_gold.u_loop.di_s20 == u_mutant.u_loop.di_s20;
+    state_equal &= u_gold.u_loop.df_s20 == u_mutant.u_loop.df_s20;
+    state_equal &= u_gold.u_loop.fb_valid_s1 == u_mutant.u_loop.fb_valid_s1;
+    state_equal &= u_gold.u_loop.fb_rotation_s1 == u_mutant.u_loop.fb_rotation_s1;
+    state_equal &= u_gold.u_loop.pilot_term_s1 == u_mutant.u_loop.pilot_term_s1;
+    state_equal &= u_gold.u_loop.corr_inc_s21 == u_mutant.u_loop.corr_inc_s21;
+    state_equal &= u_gold.u_loop.nu_inc_s21 == u_mutant.u_loop.nu_inc_s21;
+    state_equal &= u_gold.u_loop.cfg_q == u_mutant.u_loop.cfg_q;
+    state_equal &= u_gold.u_loop.theta_main_q == u_mutant.u_loop.theta_main_q;
+    state_equal &= u_gold.u_loop.theta_corr_q == u_mutant.u_loop.theta_corr_q;
+    state_equal &= u_gold.u_loop.nu_q == u_mutant.u_loop.nu_q;
+    state_equal &= u_gold.u_loop.phi_prev_q == u_mutant.u_loop.phi_prev_q;
+    state_equal &= u_gold.u_loop.prev_valid_q == u_mutant.u_loop.prev_valid_q;
+    state_equal &= u_gold.u_loop.score_q == u_mutant.u_loop.score_q;
+    state_equal &= u_gold.u_loop.lock_q == u_mutant.u_loop.lock_q;
+    state_equal &= u_gold.u_loop.gear_q == u_mutant.u_loop.gear_q;
     state_equal &= u_gold.u_drop.sym_index_q == u_mutant.u_drop.sym_index_q;
     state_equal &= u_gold.u_drop.count_q == u_mutant.u_drop.count_q;
     state_equal &= u_gold.u_drop.low_q == u_mutant.u_drop.low_q;
     state_equal &= u_gold.u_drop.drop_pulse == u_mutant.u_drop.drop_pulse;
-    state_equal &= u_gold.capture_run_q == u_mutant.capture_run_q;
-    state_equal &= u_gold.capture_count_q == u_mutant.capture_count_q;
-    state_equal &= u_gold.close_run_q == u_mutant.close_run_q;
-    state_equal &= u_gold.close_count_q == u_mutant.close_count_q;
-    state_equal &= u_gold.close_carrier_q == u_mutant.close_carrier_q;
-    state_equal &= u_gold.close_report_q == u_mutant.close_report_q;
-    state_equal &= u_gold.load_pending_q == u_mutant.load_pending_q;
-    state_equal &= u_gold.load_started_q == u_mutant.load_started_q;
-    state_equal &= u_gold.load_carrier_q == u_mutant.load_carrier_q;
-    state_equal &= u_gold.load_fresh_q == u_mutant.load_fresh_q;
-    state_equal &= u_gold.load_timing_lock_q == u_mutant.load_timing_lock_q;
-    state_equal &= u_gold.load_mod_q == u_mutant.load_mod_q;
-    state_equal &= u_gold.load_issue_q == u_mutant.load_issue_q;
-    state_equal &= u_gold.load_rsp_q == u_mutant.load_rsp_q;
-    state_equal &= u_gold.load_wait_q == u_mutant.load_wait_q;
-    state_equal &= u_gold.job_active_q == u_mutant.job_active_q;
-    state_equal &= u_gold.job_carrier_q == u_mutant.job_carrier_q;
-    state_equal &= u_gold.job_timing_lock_q == u_mutant.job_timing_lock_q;
-    state_equal &= u_gold.job_fresh_q == u_mutant.job_fresh_q;
-    state_equal &= u_gold.mod_q == u_mutant.mod_q;
-    state_equal &= u_gold.save_pending_q == u_mutant.save_pending_q;
-    state_equal &= u_gold.save_carrier_q == u_mutant.save_carrier_q;
-    state_equal &= u_gold.save_issue_q == u_mutant.save_issue_q;
-    state_equal &= u_gold.save_word0_q == u_mutant.save_word0_q;
-    state_equal &= u_gold.save_word2_q == u_mutant.save_word2_q;
-    state_equal &= u_gold.stall_save_q == u_mutant.stall_save_q;
+    state_equal &= u_gold.u_job.capture_run_q == u_mutant.u_job.capture_run_q;
+    state_equal &= u_gold.u_job.capture_count_q == u_mutant.u_job.capture_count_q;
+    state_equal &= u_gold.u_job.close_run_q == u_mutant.u_job.close_run_q;
+    state_equal &= u_gold.u_job.close_count_q == u_mutant.u_job.close_count_q;
+    state_equal &= u_gold.u_job.close_carrier_q == u_mutant.u_job.close_carrier_q;
+    state_equal &= u_gold.u_job.close_report_q == u_mutant.u_job.close_report_q;
+    state_equal &= u_gold.u_job.load_pending_q == u_mutant.u_job.load_pending_q;
+    state_equal &= u_gold.u_job.load_started_q == u_mutant.u_job.load_started_q;
+    state_equal &= u_gold.u_job.load_carrier_q == u_mutant.u_job.load_carrier_q;
+    state_equal &= u_gold.u_job.load_fresh_q == u_mutant.u_job.load_fresh_q;
+    state_equal &= u_gold.u_job.load_timing_lock_q == u_mutant.u_job.load_timing_lock_q;
+    state_equal &= u_gold.u_job.load_mod_q == u_mutant.u_job.load_mod_q;
+    state_equal &= u_gold.u_job.load_issue_q == u_mutant.u_job.load_issue_q;
+    state_equal &= u_gold.u_job.load_rsp_q == u_mutant.u_job.load_rsp_q;
+    state_equal &= u_gold.u_job.load_wait_q == u_mutant.u_job.load_wait_q;
+    state_equal &= u_gold.u_job.job_active_q == u_mutant.u_job.job_active_q;
+    state_equal &= u_gold.u_job.job_carrier_q == u_mutant.u_job.job_carrier_q;
+    state_equal &= u_gold.u_job.job_timing_lock_q == u_mutant.u_job.job_timing_lock_q;
+    state_equal &= u_gold.u_job.job_fresh_q == u_mutant.u_job.job_fresh_q;
+    state_equal &= u_gold.u_job.mod_q == u_mutant.u_job.mod_q;
+    state_equal &= u_gold.u_job.save_pending_q == u_mutant.u_job.save_pending_q;
+    state_equal &= u_gold.u_job.save_carrier_q == u_mutant.u_job.save_carrier_q;
+    state_equal &= u_gold.u_job.save_issue_q == u_mutant.u_job.save_issue_q;
+    state_equal &= u_gold.u_job.save_word0_q == u_mutant.u_job.save_word0_q;
+    state_equal &= u_gold.u_job.save_word2_q == u_mutant.u_job.save_word2_q;
+    state_equal &= u_gold.u_job.stall_save_q == u_mutant.u_job.stall_save_q;
     state_equal &= gold_engine_saved_valid == mutant_engine_saved_valid;
     state_equal &= gold_engine_saved_carrier == mutant_engine_saved_carrier;
     state_equal &= gold_regs_sat == mutant_regs_sat;
@@ -364,21 +364,21 @@ module nzc_carrier_m26_miter
   // its pipeline is empty, so freq_used is read by nothing
   always_comb begin
     if (!loaded_q) begin
-      assert (u_gold.load_wait_q == '0);
-      assert (!u_gold.cfg_q.blk_en);
+      assert (u_gold.u_job.load_wait_q == '0);
+      assert (!u_gold.u_loop.cfg_q.blk_en);
       assert (!u_gold.u_freq.estimate_s5 && !u_gold.u_freq.estimate_s6);
       for (int i = 0; i < 12; i++) begin
         assert (!u_gold.u_freq.u_cordic.valid_q[i]);
       end
-      assert (!u_gold.job_active_q);
-      assert (!u_gold.save_pending_q);
+      assert (!u_gold.u_job.job_active_q);
+      assert (!u_gold.u_job.save_pending_q);
     end
   end
 
   // lemmas: after it freq_used is the same, and saved word 1 differs only while no save is pending
   always_comb begin
     assert (!loaded_q || u_gold.u_freq.freq_used == u_mutant.u_freq.freq_used);
-    assert (!u_gold.save_pending_q || u_gold.save_word1_q == u_mutant.save_word1_q);
+    assert (!u_gold.u_job.save_pending_q || u_gold.u_job.save_word1_q == u_mutant.u_job.save_word1_q);
   end
 
 endmodule

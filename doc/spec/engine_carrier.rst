@@ -50,6 +50,49 @@ Ports
      - out
      - values saturated this cycle
 
+Structure
+---------
+
+nzc_carrier holds the stage's submodules and the saturation count. Each submodule sits in a file of its
+own under rtl/engine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 14 58
+
+   * - module
+     - stages
+     - contents
+   * - ``nzc_carrier_rotate``
+     - 1 to 6
+     - control delay line, table index, sine and cosine (``nzc_carrier_sincos``), products, rounding and
+       saturation of the derotated sample
+   * - ``nzc_carrier_oqpsk``
+     - 6 to 18
+     - OQPSK rail realignment, rail swap, detector vector and timing error (OQPSK builds)
+   * - ``nzc_carrier_dd``
+     - 3 to 12
+     - decision-directed error to nzc_eq (builds with the equalizer)
+   * - ``nzc_carrier_cordic``
+     - 7 to 18
+     - angle of the symbol centre
+   * - ``nzc_carrier_loop``
+     - 19 to 21
+     - phase and frequency detectors, lock detector, loop filter, feedback from nzc_frame, phase and
+       frequency accumulators, configuration registers
+   * - ``nzc_carrier_freq``
+     - 19 onwards
+     - block frequency estimate and its gear
+   * - ``nzc_carrier_drop``
+     - 19 and 20
+     - short-window lock metric and the carrier_drop event
+   * - ``nzc_carrier_known``
+     - input
+     - countdown to the next known span announced by nzc_frame
+   * - ``nzc_carrier_job``
+     - none
+     - job capture, close jobs, context loads and saves, and the saved report
+
 Stream and latency
 ------------------
 

@@ -139,13 +139,13 @@ bind nzc_carrier nzc_carrier_sva u_nzc_carrier_sva (
     .carrier_engine_saved_valid  (carrier_engine_saved_valid),
     .carrier_engine_saved_carrier(carrier_engine_saved_carrier),
     .eq_carrier_token            (eq_carrier_token),
-    .capture_fire                (capture_fire),
-    .job_active_q                (job_active_q),
-    .job_carrier_q               (job_carrier_q),
-    .load_pending_q              (load_pending_q),
-    .load_wait_q                 (load_wait_q),
-    .capture_run_q               (capture_run_q),
-    .save_pending_q              (save_pending_q),
-    .sym_s20                     (sym_s20),
-    .freq_valid                  (freq_valid)
+    .capture_fire                (u_job.capture_fire),
+    .job_active_q                (u_job.job_active_q),
+    .job_carrier_q               (u_job.job_carrier_q),
+    .load_pending_q              (u_job.load_pending_q),
+    .load_wait_q                 (u_job.load_wait_q),
+    .capture_run_q               (u_job.capture_run_q),
+    .save_pending_q              (u_job.save_pending_q),
+    .sym_s20                     (u_loop.sym_s20),
+    .freq_valid                  (freq_loop_valid)
 );

@@ -7,6 +7,9 @@ rtl/engine/nzc_carrier_dd.sv
 rtl/engine/nzc_carrier_oqpsk.sv
 rtl/engine/nzc_carrier_drop.sv
 rtl/engine/nzc_carrier_known.sv
+rtl/engine/nzc_carrier_rotate.sv
+rtl/engine/nzc_carrier_loop.sv
+rtl/engine/nzc_carrier_job.sv
 rtl/engine/nzc_carrier.sv
 rtl/sva/nzc_carrier_oqpsk_sva.sv
 rtl/sva/nzc_carrier_sva.sv

@@ -1,0 +1,386 @@
+module nzc_carrier_loop
+  import nzc_pkg::*;
+  import nzc_ctx_word_pkg::*;
+#(
+    parameter int unsigned CORDIC_STAGES = 12
+) (
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  nzc_mod_e                                  modulation,
+    input  logic                  [NZC_CARRIER_W-1:0] carrier,
+    input  logic                                      timing_lock,
+    input  nzc_mod_e                                  load_modulation,
+    input  logic                                      load_timing_lock,
+    input  logic                                      load_init,
+    input  logic                                      load_cfg0,
+    input  logic                                      load_cfg1,
+    input  logic                                      load_state0,
+    input  logic                                      load_state1,
+    input  logic                                      load_lost,
+    input  nzc_carrier_ctx_word_t                     load_word,
+    input  logic                                      capture,
+    input  logic                                      sample_valid,
+    input  logic                                      known_s6,
+    input  logic                                      sym_valid,
+    input  logic                  [             15:0] sym_angle,
+    input  logic                  [             15:0] detect_angle,
+    input  logic                                      fb_valid,
+    input  nzc_frame_fb_t                             fb,
+    input  logic                                      swap_target,
+    input  logic                                      freq_valid,
+    input  logic signed           [             31:0] freq_value,
+    input  logic                                      freq_used,
+    output logic                  [             31:0] theta,
+    output logic signed           [             31:0] nu,
+    output logic                  [             15:0] phi_prev,
+    output logic                                      prev_valid,
+    output logic                  [              7:0] score,
+    output logic                                      lock,
+    output logic                  [              2:0] gear,
+    output logic                  [              2:0] gear_next,
+    output logic                                      fd_detect,
+    output logic                  [             15:0] loop_angle,
+    output logic                  [              1:0] loop_order,
+    output logic                                      sym_s19,
+    output logic                                      sym_good_s19,
+    output logic                                      swap_fb,
+    output logic                                      half_fb,
+    output logic                                      nu_sat,
+    output logic                                      cfg_blk_en,
+    output logic                  [              4:0] cfg_kb,
+    output logic                  [              7:0] cfg_blk_min,
+    output logic                  [             14:0] cfg_ref_radius,
+    output logic                  [              6:0] cfg_drop_thr
+);
+
+  localparam logic [2:0] GEAR_TOP = 3'd4;
+
+  typedef struct packed {
+    logic [4:0] kp;
+    logic [4:0] ki;
+    logic [4:0] kf;
+    logic pll_en;
+    logic fll_en;
+    logic blk_en;
+    logic pilot_en;
+    logic [4:0] kpil;
+    logic [4:0] kb;
+    logic [7:0] lock_on;
+    logic [7:0] lock_off;
+    logic [31:0] nu_init;
+    logic [14:0] ref_radius;
+    logic [6:0] drop_thr;
+    logic [7:0] blk_min;
+  } carrier_cfg_t;
+
+  logic [1:0] mod_order;
+  logic [15:0] mod_offset;
+  logic loop_oqpsk;
+  logic [15:0] loop_offset;
+  logic load_fd_detect;
+  logic [15:0] fd_angle;
+  logic [1:0] fd_order;
+  logic [15:0] rho;
+  logic [15:0] err_wrap;
+  logic signed [15:0] err_now;
+  logic [15:0] sym_rho;
+  logic [15:0] sym_wrap;
+  logic signed [15:0] sym_err;
+  logic signed [15:0] diff_scaled;
+  logic signed [15:0] freq_now;
+  logic signed [15:0] good_limit;
+  logic [CORDIC_STAGES-1:0] known_pipe_q;
+  logic known_s19;
+  logic decide_s19;
+  logic signed [15:0] err_s19;
+  logic signed [15:0] freq_s19;
+  logic good_s19;
+  logic sym_s20;
+  logic signed [31:0] dp_s20;
+  logic signed [31:0] di_s20;
+  logic signed [31:0] df_s20;
+  logic signed [31:0] corr_inc_s21;
+  logic signed [32:0] nu_inc_s21;
+  logic signed [33:0] nu_sum;
+  logic signed [31:0] nu_next;
+  logic fb_valid_s1;
+  logic [2:0] fb_rotation_s1;
+  logic fb_pilot;
+  logic [2:0] fb_rotation;
+  logic [2:0] fb_turn;
+  logic fb_here;
+  logic [15:0] pilot_half;
+  logic [15:0] pilot_wrap;
+  logic signed [15:0] pilot_residual;
+  logic signed [31:0] pilot_term_s1;
+  logic [31:0] theta_main_q;
+  logic [31:0] theta_corr_q;
+  logic signed [31:0] nu_q;
+  logic [15:0] phi_prev_q;
+  logic prev_valid_q;
+  logic [7:0] score_q;
+  logic lock_q;
+  logic [8:0] score_up;
+  logic [8:0] score_down;
+  logic [7:0] score_next;
+  carrier_cfg_t cfg_q;
+  carrier_cfg_t cfg_from_rsp;
+  logic [2:0] gear_q;
+
+  // stage 19: phase and frequency detectors
+  always_comb begin
+    case (modulation)
+      NZC_MOD_BPSK: begin
+        mod_order  = 2'd1;
+        mod_offset = 16'd0;
+      end
+      NZC_MOD_8PSK: begin
+        mod_order  = 2'd3;
+        mod_offset = 16'd0;
+      end
+      default: begin
+        mod_order  = 2'd2;
+        mod_offset = 16'd8192;
+      end
+    endcase
+  end
+
+  // offset qpsk: the phase error and the block estimate take the detector vector under the binary
+  // rule, the lock detector keeps the realigned symbol
+  assign loop_oqpsk = modulation == NZC_MOD_OQPSK;
+  assign loop_angle = loop_oqpsk ? detect_angle : sym_angle;
+  assign loop_order = loop_oqpsk ? 2'd1 : mod_order;
+  assign loop_offset = loop_oqpsk ? 16'd0 : mod_offset;
+
+  assign rho = loop_angle - loop_offset;
+  assign err_wrap = rho + (16'd1 << (5'd15 - 5'(loop_order)));
+  assign err_now = $signed(
+      (err_wrap & ((16'd1 << (5'd16 - 5'(loop_order))) - 16'd1)) - (16'd1 << (5'd15 - 5'(loop_order)))
+  );
+  // the frequency detector keeps the realigned symbol until timing is locked, because the detector
+  // vector assumes each rail at its centre
+  assign fd_detect = loop_oqpsk && timing_lock;
+  assign load_fd_detect = load_modulation == NZC_MOD_OQPSK && load_timing_lock;
+  assign fd_angle = fd_detect ? detect_angle : sym_angle;
+  assign fd_order = fd_detect ? 2'd1 : mod_order;
+  assign diff_scaled = $signed((fd_angle - phi_prev_q) << fd_order);
+  assign freq_now = prev_valid_q ? (diff_scaled >>> fd_order) : 16'sd0;
+
+  assign sym_rho = sym_angle - mod_offset;
+  assign sym_wrap = sym_rho + (16'd1 << (5'd15 - 5'(mod_order)));
+  assign sym_err = $signed(
+      (sym_wrap & ((16'd1 << (5'd16 - 5'(mod_order))) - 16'd1)) - (16'd1 << (5'd15 - 5'(mod_order)))
+  );
+  assign good_limit = $signed(16'd1 << (5'd14 - 5'(mod_order)));
+
+  // known symbols beside the angle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      known_pipe_q <= '0;
+    end else begin
+      known_pipe_q <= {known_pipe_q[CORDIC_STAGES-2:0], known_s6};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sym_s19 <= 1'b0;
+    end else begin
+      sym_s19 <= sym_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sym_valid) begin
+      known_s19 <= known_pipe_q[CORDIC_STAGES-1];
+      err_s19   <= err_now;
+      freq_s19  <= freq_now;
+      good_s19  <= (sym_err < 0 ? -sym_err : sym_err) < good_limit;
+    end
+  end
+
+  assign sym_good_s19 = good_s19 || known_s19;
+
+  // stage 20: loop filter terms
+  // offset qpsk keeps its loops on a known symbol, which the detector vector takes by its I rail
+  assign decide_s19   = !known_s19 || loop_oqpsk;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sym_s20 <= 1'b0;
+    end else begin
+      sym_s20 <= sym_s19;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sym_s19) begin
+      dp_s20 <= cfg_q.pll_en && decide_s19 ? (32'(err_s19) <<< 16) >>> cfg_q.kp : 32'sd0;
+      di_s20 <= cfg_q.pll_en && decide_s19 ? (32'(err_s19) <<< 16) >>> cfg_q.ki : 32'sd0;
+      df_s20 <= (cfg_q.fll_en && !lock_q) ? (32'(freq_s19) <<< 16) >>> cfg_q.kf : 32'sd0;
+    end
+  end
+
+  // stage 21: increments, then the accumulators
+  // pilot residual, wrapped to half the symmetry angle around the rotation found
+  assign fb_here = fb_valid && fb.carrier == carrier && !capture;
+  assign fb_pilot = fb.pilot && cfg_q.pilot_en;
+  assign fb_rotation = fb.rotate ? fb.rotation : 3'd0;
+
+  // offset qpsk: a quarter turn toggles the rail swap, and theta takes the half turn left over
+  assign swap_fb = fb_here && fb.rotate && fb.rotation[1];
+  assign fb_turn = modulation == NZC_MOD_OQPSK && fb_rotation[1] ? {fb_rotation[2] ^ swap_target, 2'b00}
+      : fb_rotation;
+  assign half_fb = fb_here && fb.rotate && fb_turn[2];
+  assign pilot_half = 16'd1 << (5'd15 - 5'(mod_order));
+  assign pilot_wrap = fb.phase - {fb_rotation, 13'd0} + pilot_half;
+  assign pilot_residual = $signed((pilot_wrap & ((pilot_half << 1) - 16'd1)) - pilot_half);
+
+  // the known span is counted in nzc_carrier_known
+  logic [NZC_KNOWN_GAP_W+NZC_KNOWN_SPAN_W-1:0] unused_fb_span;
+  assign unused_fb_span = {fb.gap, fb.span};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fb_valid_s1 <= 1'b0;
+      fb_rotation_s1 <= '0;
+      pilot_term_s1 <= '0;
+    end else begin
+      fb_valid_s1 <= fb_here && (fb.rotate || fb_pilot);
+      fb_rotation_s1 <= fb_turn;
+      pilot_term_s1 <= fb_pilot ? (32'(pilot_residual) <<< 16) >>> cfg_q.kpil : 32'sd0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corr_inc_s21 <= '0;
+      nu_inc_s21   <= '0;
+    end else begin
+      corr_inc_s21 <= (sym_s20 ? dp_s20 : '0)
+          + (fb_valid_s1 ? {fb_rotation_s1, 29'd0} + pilot_term_s1 : '0);
+      // symbol terms land at odd positions and the block estimate at an even one
+      nu_inc_s21 <= sym_s20 ? 33'(di_s20) + 33'(df_s20) : (freq_valid ? 33'(freq_value) : 33'sd0);
+    end
+  end
+
+  assign nu_sum = 34'(nu_q) + 34'(nu_inc_s21);
+  assign nu_sat = nu_sum > 34'sh7fff_ffff || nu_sum < -34'sh8000_0000;
+  assign nu_next = nu_sat ? (nu_sum < 0 ? 32'sh8000_0000 : 32'sh7fff_ffff) : nu_sum[31:0];
+
+  // lock detector
+  assign score_up = 9'(score_q) + 9'd1;
+  assign score_down = 9'(score_q) - 9'd2;
+  assign score_next = good_s19 ? (score_up[8] ? 8'd255 : score_up[7:0])
+                               : (score_down[8] ? 8'd0 : score_down[7:0]);
+
+  // configuration
+  assign cfg_from_rsp = '{
+          kp: load_word.cfg_loop.kp,
+          ki: load_word.cfg_loop.ki,
+          kf: load_word.cfg_loop.kf,
+          pll_en: load_word.cfg_loop.pll_en,
+          fll_en: load_word.cfg_loop.fll_en,
+          blk_en: load_word.cfg_loop.blk_en,
+          pilot_en: load_word.cfg_loop.pilot_en,
+          kpil: load_word.cfg_loop.kpil,
+          kb: load_word.cfg_loop.kb,
+          lock_on: load_word.cfg_loop.lock_on,
+          lock_off: load_word.cfg_loop.lock_off,
+          nu_init: cfg_q.nu_init,
+          ref_radius: cfg_q.ref_radius,
+          drop_thr: cfg_q.drop_thr,
+          blk_min: cfg_q.blk_min
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_q <= '0;
+    end else begin
+      if (load_cfg0) begin
+        cfg_q <= cfg_from_rsp;
+      end
+      if (load_cfg1) begin
+        cfg_q.nu_init <= load_word.cfg_init.nu_init;
+        cfg_q.ref_radius <= load_word.cfg_init.ref_radius;
+        cfg_q.drop_thr <= load_word.cfg_init.drop_thr;
+        cfg_q.blk_min <= load_word.cfg_init.blk_min;
+      end
+    end
+  end
+
+  // loop state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      theta_main_q <= '0;
+      theta_corr_q <= '0;
+      nu_q <= '0;
+      phi_prev_q <= '0;
+      prev_valid_q <= 1'b0;
+      score_q <= '0;
+      lock_q <= 1'b0;
+      gear_q <= '0;
+    end else if (load_init) begin
+      theta_main_q <= '0;
+      theta_corr_q <= '0;
+      nu_q <= load_word.cfg_init.nu_init;
+      phi_prev_q <= '0;
+      prev_valid_q <= 1'b0;
+      score_q <= '0;
+      lock_q <= 1'b0;
+      gear_q <= '0;
+    end else if (load_state0) begin
+      theta_main_q <= load_lost ? '0 : load_word.state_phase.theta;
+      theta_corr_q <= '0;
+      nu_q <= load_lost ? cfg_q.nu_init : load_word.state_phase.nu;
+    end else if (load_state1) begin
+      phi_prev_q <= load_lost ? '0 : load_word.state_lock.phi_prev;
+      // an angle of the other offset-qpsk frequency detector is no previous angle
+      prev_valid_q <= load_lost ? 1'b0
+          : load_word.state_lock.prev_valid && load_word.state_lock.detect == load_fd_detect;
+      score_q <= load_lost ? '0 : load_word.state_lock.score;
+      lock_q <= load_lost ? 1'b0 : load_word.state_lock.lock;
+      // the block estimate starts again from gear 0 where timing lock was lost
+      if (load_lost || (load_word.state_lock.timing && !load_timing_lock)) begin
+        gear_q <= '0;
+      end else begin
+        gear_q <= load_word.state_lock.gear > GEAR_TOP ? GEAR_TOP : load_word.state_lock.gear;
+      end
+    end else begin
+      if (sample_valid) begin
+        theta_main_q <= theta_main_q + nu_q;
+      end
+      theta_corr_q <= theta_corr_q + corr_inc_s21;
+      nu_q <= nu_next;
+      if (sym_valid) begin
+        phi_prev_q   <= fd_angle;
+        prev_valid_q <= 1'b1;
+      end
+      if (sym_s19 && decide_s19) begin
+        score_q <= score_next;
+        if (!lock_q && score_next >= cfg_q.lock_on) begin
+          lock_q <= 1'b1;
+        end else if (lock_q && score_next < cfg_q.lock_off) begin
+          lock_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // gear of the block estimate advances after every job that used it
+  assign gear_next = freq_used && gear_q != GEAR_TOP ? gear_q + 1'b1 : gear_q;
+
+  assign theta = theta_main_q + theta_corr_q;
+  assign nu = nu_q;
+  assign phi_prev = phi_prev_q;
+  assign prev_valid = prev_valid_q;
+  assign score = score_q;
+  assign lock = lock_q;
+  assign gear = gear_q;
+  assign cfg_blk_en = cfg_q.blk_en;
+  assign cfg_kb = cfg_q.kb;
+  assign cfg_blk_min = cfg_q.blk_min;
+  assign cfg_ref_radius = cfg_q.ref_radius;
+  assign cfg_drop_thr = cfg_q.drop_thr;
+
+endmodule
