@@ -46,6 +46,50 @@ Ports
 Only symbol centres (sym = 1) are processed. Positions p = 0 to 511 are the sample indices of the job, so
 the symbols of a job are the odd positions. Symbol n below is the symbol at position n.
 
+Modules
+-------
+
+nzc_frame is built from the modules below. Every module sits directly under nzc_frame unless the table
+names its parent. The package nzc_frame_pkg holds the types and tail cycle numbers that they share.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - module
+     - function
+   * - nzc_frame_align
+     - sample position in the job, the seven-cycle alignment of the symbol stream to the synchronizer
+       step, and the events of a mid sample carried to the next symbol
+   * - nzc_frame_head
+     - job head (wait for the previous tail, load, scale, closing step), configuration words, decoding
+       of state responses, the saved block sum and the job start actions
+   * - nzc_frame_corr
+     - sign history, unique-word correlator with the angle of its window (nzc_frame_cordic), and the
+       unique-word block sum (an nzc_frame_pilot instance)
+   * - nzc_frame_sync
+     - frame synchronizer (SEARCH, VERIFY, LOCK, FLYWHEEL)
+   * - nzc_frame_pilot
+     - pilot block sum and its angle (nzc_frame_cordic)
+   * - nzc_frame_feedback
+     - rotation and pilot feedback to nzc_carrier, and the rotation of the symbols in flight
+   * - nzc_frame_llr
+     - derotation, amplitude and power measures, and the LLRs
+   * - nzc_frame_scale
+     - per-job LLR scale, SNR and noise variance, from the tables of nzc_frame_tables
+   * - nzc_frame_stamp
+     - timestamp of the first unique-word symbol
+   * - nzc_frame_record
+     - record holding, the closing slot and the output entries
+   * - nzc_frame_estimate
+     - amplitude and power estimators
+   * - nzc_frame_tail
+     - job tail (estimator update, JOB_END, capture), job status and the saturation count
+   * - nzc_frame_save
+     - packing of the ten state words that are written back
+   * - nzc_frame_ctx
+     - FRAME bank requests for the loads and the write-back
+
 Frame format
 ------------
 

@@ -16,6 +16,7 @@ rtl/engine/nzc_carrier_oqpsk.sv
 rtl/engine/nzc_carrier_drop.sv
 rtl/engine/nzc_carrier_known.sv
 rtl/engine/nzc_carrier.sv
+rtl/engine/nzc_frame_pkg.sv
 rtl/engine/nzc_frame_tables.sv
 rtl/engine/nzc_frame_corr.sv
 rtl/engine/nzc_frame_sync.sv
@@ -26,5 +27,11 @@ rtl/engine/nzc_frame_pilot.sv
 rtl/engine/nzc_frame_stamp.sv
 rtl/engine/nzc_frame_ctx.sv
 rtl/engine/nzc_frame_record.sv
+rtl/engine/nzc_frame_align.sv
+rtl/engine/nzc_frame_head.sv
+rtl/engine/nzc_frame_feedback.sv
+rtl/engine/nzc_frame_estimate.sv
+rtl/engine/nzc_frame_tail.sv
+rtl/engine/nzc_frame_save.sv
 rtl/engine/nzc_frame.sv
 rtl/engine/nzc_engine.sv

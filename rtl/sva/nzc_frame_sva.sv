@@ -213,7 +213,7 @@ bind nzc_frame nzc_frame_sva u_nzc_frame_sva (
     .tail_run_q              (tail_run_q),
     .captured_q              (captured_q),
     .payload_s8              (payload_s8),
-    .sym_s8                  (align_valid_q[7]),
+    .sym_s8                  (sym_valid_s8),
     .scale_ready_q           (scale_ready_q),
     .corr_valid_s7           (corr_valid_s7),
     .corr_full_s7            (corr_full_s7),

@@ -1,5 +1,6 @@
 rtl/nzc_pkg.sv
 rtl/nzc_ctx_word_pkg.sv
+rtl/engine/nzc_frame_pkg.sv
 rtl/engine/nzc_mf_fir.sv
 rtl/engine/nzc_mf_agc.sv
 rtl/engine/nzc_mf.sv
