@@ -233,8 +233,8 @@ is scaled so that its nominal complex RMS sits ``backoff_db`` below 32,768, then
        ``cfg_carrier_blk_en``, ``cfg_carrier_kb``, ``cfg_carrier_blk_min``, ``cfg_timing_lock_shift``, the
        unique-word thresholds ``cfg_search_thr`` and ``cfg_check_thr``, ``cfg_carrier_ref``, the equalizer's
        ``cfg_eq_cma_en``,
-       ``cfg_eq_dd_en``, ``cfg_eq_mu_cma``, ``cfg_eq_mu_dd`` and ``cfg_eq_leak``, and ``cfg_tuner_los`` (TUNER_LOS, written
-       before START)
+       ``cfg_eq_dd_en``, ``cfg_eq_mu_cma``, ``cfg_eq_mu_dd`` and ``cfg_eq_leak``, the carrier lock threshold
+       ``cfg_lock_snr`` (LOCK_SNR, in 2^-8 dB) and ``cfg_tuner_los`` (TUNER_LOS, written before START)
 
 ``--trials N`` writes N runs on consecutive seeds, named after the run and the seed, in one process.
 
@@ -248,11 +248,21 @@ and decimates a generated stream, applies the matched filter and either samples 
 instants or tracks with a Gardner detector, cubic interpolator and PI loop followed by a decision-directed
 PLL that is data-aided on unique words and pilots. ``check`` prints the symbol error rate against theory and
 the loop's phase error variance against the linear estimate Bn T / (Es/N0).
-``rings`` reads the ring image of a top-level run and counts symbol errors from the LLR signs of every
-whole frame whose unique word starts after a given symbol, flagged frames included. A symbol is wrong when
-any of its bits has the wrong sign or a zero LLR. It prints the measured rate, the theory at the carrier's
-Es/N0 and the measured Es/N0 offset (the implementation loss), and fails when fewer than 20,000 symbols were
-counted or the offset is larger than the limit.
+``rings`` measures the symbol error rate of a top-level run from its ring image.
+
+Symbol error rate
+~~~~~~~~~~~~~~~~~
+
+QPSK and 8PSK are measured by one rule. The records of a carrier are taken in timestamp order. Counting
+starts at the first frame whose record carries neither ACQUIRE nor TIMING_UNLOCK, the first frame that the
+block itself reports as wholly covered by timing, carrier and frame lock (Frame stage, Frame
+synchronization). That frame and every later whole frame are counted, flagged frames included, and a frame
+whose record does not match a transmitted frame or whose LLR count differs from the payload is left out. A
+symbol is wrong when any of its bits has the wrong sign or a zero LLR. A point is a fixed scenario on a
+fixed seed, and it needs at least 20,000 counted symbols. ``rings`` prints the errors of every whole frame
+by pilot interval, marking the frames before the first frame in lock, and for each point the measured rate,
+the theory at the carrier's Es/N0 and the measured Es/N0 offset (the implementation loss). The point fails
+when fewer symbols were counted or the offset is larger than 0.3 dB.
 
 Tests
 -----
@@ -566,8 +576,10 @@ Each shipped build has its own top-level folder, built once, whose ``sim.f`` rea
      - R4, R7
    * - ser_qpsk, ser_8psk
      - the scenarios top_ser_qpsk and top_ser_8psk (50 Msym/s, roll-off 0.2, 0.2% offset, 100 ppm, at the
-       Es/N0 of SER 1e-2 from theory) over 300,000 cycles on seed 7. Symbol error rate of every whole frame
-       after the first 2,000 symbols, at least 20,000 symbols, within 0.3 dB of theory
+       Es/N0 of SER 1e-2 from theory) over 350,000 cycles on seed 7, with the equalizer on, as in every
+       carrier of the default build. The QPSK carrier sets LOCK_SNR to 6 dB, because at the testbench's
+       10 dB every frame of a carrier at 8.2 dB is flagged ACQUIRE. Symbol error rate by the rule of Theory
+       (Symbol error rate)
      - use case 1
      - 
    * - acquire_1 to acquire_5

@@ -14,6 +14,11 @@ import nzc_gen  # noqa: E402
 
 ORDER = {"bpsk": 2, "qpsk": 4, "oqpsk": 4, "8psk": 8}
 
+# record flags of a frame that timing, carrier and frame lock do not wholly cover
+FLAG_TIMING_UNLOCK = 7
+FLAG_ACQUIRE = 13
+LOCK_FLAGS = (1 << FLAG_TIMING_UNLOCK) | (1 << FLAG_ACQUIRE)
+
 
 def qfunc(x):
     return 0.5 * special.erfc(x / math.sqrt(2))
@@ -278,8 +283,8 @@ def check_run(directory, run, index, mode, skip):
     return record, symbols, errors, ser, jitter
 
 
-def ring_ser(rings_path, directory, run, skip):
-    # symbol errors of every whole frame in the ring image, from the LLR signs
+def ring_ser(rings_path, directory, run):
+    # symbol errors from the LLR signs of every whole frame from the first frame recorded in lock on
     import nzc_frames
 
     rows = []
@@ -288,36 +293,41 @@ def ring_ser(rings_path, directory, run, skip):
             record = json.load(handle)
         width = nzc_frames.BITS_PER_SYMBOL[record["modulation"]]
         period = record["symbol_period_samples"]
+        records = []
+        for image in ring["slots"].values():
+            if len(image) >= 32:
+                records.append((struct.unpack_from("<IBBHIIQ", image, 0), image))
+        records.sort(key=lambda item: item[0][6])
         symbols = errors = frames = flagged = skipped = 0
-        for slot in sorted(ring["slots"]):
-            image = ring["slots"][slot]
-            if len(image) < 32:
-                continue
-            _, _, _, flags, count, _, timestamp = struct.unpack_from("<IBBHIIQ", image, 0)
+        first = None
+        for (_, _, _, flags, count, _, timestamp), image in records:
             frame = min(record["frames"], key=lambda f: abs(f["uw_sample"] - timestamp))
-            if abs(timestamp - frame["uw_sample"]) > 8 * period or frame["first_symbol"] < skip:
-                skipped += 1
-                continue
             expected = nzc_frames.unpack_bits(frame["bits"], frame["payload_length"] * width)
             llrs = image[32 : 32 + count]
-            if count != len(expected) or len(llrs) != count:
+            if abs(timestamp - frame["uw_sample"]) > 8 * period or count != len(expected) or len(llrs) != count:
                 skipped += 1
                 continue
             wrong = [(llr >= 0x80) != (bit == 1) or llr == 0 for llr, bit in zip(llrs, expected)]
             frame_errors = sum(any(wrong[k : k + width]) for k in range(0, count, width))
-            errors += frame_errors
             # errors per pilot interval show where a frame went wrong
             spacing = width * (record["pilot_spacing"] or frame["payload_length"])
-            blocks = [sum(any(wrong[k : k + width]) for k in range(first, min(first + spacing, count), width))
-                      for first in range(0, count, spacing)]
+            blocks = [sum(any(wrong[k : k + width]) for k in range(start, min(start + spacing, count), width))
+                      for start in range(0, count, spacing)]
+            counted = first is not None or not flags & LOCK_FLAGS
             print(
                 f"ser: carrier {index} frame at symbol {frame['first_symbol']} flags 0x{flags:04x}: "
-                f"{frame_errors}/{count // width}, by pilot interval {blocks}"
+                f"{frame_errors}/{count // width}, by pilot interval {blocks}{'' if counted else ', before lock'}"
             )
+            if not counted:
+                skipped += 1
+                continue
+            if first is None:
+                first = frame["first_symbol"]
+            errors += frame_errors
             symbols += count // width
             frames += 1
             flagged += 1 if flags & nzc_frames.EXCUSED else 0
-        rows.append((index, record, symbols, errors, frames, flagged, skipped))
+        rows.append((index, record, symbols, errors, frames, flagged, skipped, first))
     return rows
 
 
@@ -341,16 +351,13 @@ def main(argv=None):
     rings.add_argument("image")
     rings.add_argument("--out", required=True, help="generator output directory")
     rings.add_argument("--run", required=True)
-    rings.add_argument("--skip", type=int, default=0, help="frames starting before this symbol are left out")
     rings.add_argument("--min-symbols", type=int, default=20000)
     rings.add_argument("--limit-db", type=float, default=0.3)
     args = parser.parse_args(argv)
 
     if args.command == "rings":
         status = 0
-        for index, record, symbols, errors, frames, flagged, skipped in ring_ser(
-            args.image, args.out, args.run, args.skip
-        ):
+        for index, record, symbols, errors, frames, flagged, skipped, first in ring_ser(args.image, args.out, args.run):
             esn0 = float(record["esn0_db"])
             ser = errors / symbols if symbols else float("nan")
             theory = float(ser_theory(record["modulation"], esn0))
@@ -358,7 +365,7 @@ def main(argv=None):
             print(
                 f"ser: carrier {index} {record['modulation']} Es/N0 {esn0} dB: {errors}/{symbols} SER {ser:.4e} "
                 f"theory {theory:.4e}, measured Es/N0 offset {loss:+.3f} dB (limit {args.limit_db}); "
-                f"{frames} frames ({flagged} flagged), {skipped} left out"
+                f"{frames} frames from symbol {first} ({flagged} flagged), {skipped} left out"
             )
             if symbols < args.min_symbols or not abs(loss) <= args.limit_db:
                 status = 1

@@ -70,6 +70,7 @@ enum {
     EQ_DD_GATE,
     CARRIER_DROP_THR,
     EQ_LEAK,
+    FRAME_LOCK_SNR,
     SETTINGS
 };
 
@@ -95,6 +96,8 @@ static const struct {
     {"cfg_carrier_drop_thr", 40},
     /* pulls the centre tap's phase to the real axis, 2^-10 an update */
     {"cfg_eq_leak", 10},
+    /* carrier lock of the status from an snr of 10 db, in 2^-8 db */
+    {"cfg_lock_snr", 10 * 256},
 };
 
 typedef struct {
@@ -307,7 +310,8 @@ static void build(cfg_carrier_t *c)
     frame[NZC_CTX_FRAME_MAX_MISS_WORD] |= field(3, NZC_CTX_FRAME_MAX_MISS_SHIFT, NZC_CTX_FRAME_MAX_MISS_WIDTH);
     frame[NZC_CTX_FRAME_EST_SHIFT_WORD] |= field(2, NZC_CTX_FRAME_EST_SHIFT_SHIFT, NZC_CTX_FRAME_EST_SHIFT_WIDTH);
     frame[NZC_CTX_FRAME_LLR_FRAC_WORD] |= field((uint64_t)c->setting[LLR_FRAC], NZC_CTX_FRAME_LLR_FRAC_SHIFT, NZC_CTX_FRAME_LLR_FRAC_WIDTH);
-    frame[NZC_CTX_FRAME_LOCK_SNR_WORD] |= field(10 * 256, NZC_CTX_FRAME_LOCK_SNR_SHIFT, NZC_CTX_FRAME_LOCK_SNR_WIDTH);
+    frame[NZC_CTX_FRAME_LOCK_SNR_WORD] |=
+        field((uint16_t)(int16_t)c->setting[FRAME_LOCK_SNR], NZC_CTX_FRAME_LOCK_SNR_SHIFT, NZC_CTX_FRAME_LOCK_SNR_WIDTH);
     frame[NZC_CTX_FRAME_STEP_WORD] |= field(step, NZC_CTX_FRAME_STEP_SHIFT, NZC_CTX_FRAME_STEP_WIDTH);
     frame[NZC_CTX_FRAME_TS_OFFSET_WORD] |=
         field((uint16_t)(int16_t)ts_offset, NZC_CTX_FRAME_TS_OFFSET_SHIFT, NZC_CTX_FRAME_TS_OFFSET_WIDTH);

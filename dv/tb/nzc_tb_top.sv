@@ -1911,18 +1911,18 @@ module nzc_tb_top #(
     string image;
     string command;
     string limit;
-    int unsigned skip;
+    int unsigned min_symbols;
     int status;
-    if (!$value$plusargs("ser=%d", skip)) return;
+    if (!$value$plusargs("ser=%d", min_symbols)) return;
     if (!$value$plusargs("ser_limit=%s", limit)) limit = "0.3";
     image = write_rings();
     command = $sformatf(
-        "python3 %s/dv/gen/nzc_theory.py rings %s --out %s --run %s --skip %0d --limit-db %s",
+        "python3 %s/dv/gen/nzc_theory.py rings %s --out %s --run %s --min-symbols %0d --limit-db %s",
         root,
         image,
         out_dir,
         run_name,
-        skip,
+        min_symbols,
         limit
     );
     status = $system(command);
