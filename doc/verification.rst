@@ -574,12 +574,12 @@ Each shipped build has its own top-level folder, built once, whose ``sim.f`` rea
        symbols, a reacquisition limit of 4,096 symbols and timing unlock required
      - use case 3
      - R4, R7
-   * - ser_qpsk, ser_8psk
+   * - ser_qpsk, ser_8psk, ser_8psk_1pct
      - the scenarios top_ser_qpsk and top_ser_8psk (50 Msym/s, roll-off 0.2, 0.2% offset, 100 ppm, at the
-       Es/N0 of SER 1e-2 from theory) over 350,000 cycles on seed 7, with the equalizer on, as in every
-       carrier of the default build. The QPSK carrier sets LOCK_SNR to 6 dB, because at the testbench's
-       10 dB every frame of a carrier at 8.2 dB is flagged ACQUIRE. Symbol error rate by the rule of Theory
-       (Symbol error rate)
+       Es/N0 of SER 1e-2 from theory) and top_ser_8psk_1pct (the same at 1% offset) over 350,000 cycles on
+       seed 7, with the equalizer on, as in every carrier of the default build. The QPSK carrier sets LOCK_SNR
+       to 6 dB, because at the testbench's 10 dB every frame of a carrier at 8.2 dB is flagged ACQUIRE.
+       Symbol error rate by the rule of Theory (Symbol error rate)
      - use case 1
      - 
    * - acquire_1 to acquire_5
@@ -1004,17 +1004,18 @@ dv/top/system``. The loop settings of qpsk_two were chosen on its first seed. Wi
        of carrier 0 ended 2,360 symbols after the return. Carrier 1 (250 ksym/s) has no job within the run. Before the
        testbench took the recommended timing setting, the fourth frame of the 8PSK carrier (carrier 2) was
        unflagged with 15 wrong bits.
-   * - top level, load:ser_qpsk, load:ser_8psk
-     - QPSK passes: 259 of 24,576 symbols wrong in the six whole frames after symbol 2,000 (SER 1.054e-2,
-       measured Es/N0 offset +0.062 dB), 37 to 49 errors in every frame. 8PSK fails: 846 of 24,576
-       (SER 3.4e-2, +1.71 dB). The first pilot interval of the first frame has 569 errors while the
-       carrier's frequency loop pulls in, and frames 2 to 6 have 38 to 61 errors each (237 of 20,480, the
-       last four 183 of 16,384, +0.13 dB). Before nzc_carrier held its loops on the known symbols the
-       figures were 267 (+0.098 dB) and 844 (+1.7 dB). No frame is flagged SLIP. Before the rotation of a check was
-       taken from the angle of its soft sum, a false 45 degree rotation at a pilot check of the second frame
-       added 1,021 errors (SER 7.5e-2, +3.2 dB). Both runs use the timing gains of Loop settings (Symbol engine) with a tracking
-       set, and the RTL equals the model in both. With the testbench's default timing gains ser_qpsk gave
-       SER 0.42 (+11.2 dB).
+   * - top level, load:ser_qpsk, load:ser_8psk, load:ser_8psk_1pct
+     - All three pass, each counting seven whole frames (28,672 symbols) from the frame at symbol 8,512,
+       the first recorded in lock. QPSK has 349 wrong symbols (SER 1.217e-2, measured Es/N0 offset
+       +0.236 dB), 8PSK 340 (1.186e-2, +0.203 dB) and 8PSK at 1% offset 355 (1.238e-2, +0.256 dB), with 36
+       to 66 errors a frame. The frame at symbol 4,256 is the first that the frame search finds and carries
+       ACQUIRE, with 46, 53 and 45 errors, so both 8PSK carriers are pulled in within the first frame by
+       the block estimate (Carrier stage, Loop settings). No frame is flagged SLIP. Every entry, grant and
+       burst equals the model. Both scenarios use the timing gains of Loop settings (Symbol engine) with a
+       tracking set. With the testbench's default timing gains ser_qpsk gave SER 0.42 (+11.2 dB). Under the
+       earlier rule (whole frames after symbol 2,000, no equalizer, 300,000 cycles) and with the FLL on
+       8PSK, QPSK gave +0.062 dB and 8PSK +1.71 dB, 569 of its 846 errors falling in the first pilot
+       interval of the first counted frame while the FLL still pulled in.
    * - top level, load:acquire_1 to acquire_5
      - START lands on stream beat 1,782. Every trial reports frame lock and passes, 1 to 3 with 9 jobs
        granted and 4 and 5 with 13. Every grant, entry and burst was equal to the model.
@@ -1089,9 +1090,9 @@ it. In mix, 14 records carry CARRIER_DROP, all of them ACQUIRE as well: the firs
 acquisition, because the unique word of the detection itself is still counted, and the frames of the
 OQPSK carrier at 10 Msym/s, which never locks within the run. ``dv/top/load:events`` has no payload
 check. Its 10 records flagged CARRIER_DROP (listed by hand from the ring image) carry ACQUIRE as well,
-and so do those of the OQPSK runs of ``dv/top/system``. ``dv/top/load:ser_qpsk`` has no record flagged
-CARRIER_DROP, and in ``dv/top/load:ser_8psk`` the last frame is flagged CARRIER_DROP alone with 61
-wrong symbols of 4,096.
+and so do those of the OQPSK runs of ``dv/top/system``. ``dv/top/load:ser_qpsk`` and ``ser_8psk_1pct``
+have no record flagged CARRIER_DROP, and in ``dv/top/load:ser_8psk`` the last frame is flagged
+CARRIER_DROP alone with 48 wrong symbols of 4,096.
 
 ``dv/top/load:drop_step`` needs the metric. A 44 degree step inside a payload of a QPSK carrier at
 20 dB lies just short of a decision boundary, so the loop turns back to 0 degrees without a slip, and

@@ -630,6 +630,54 @@ the unit tests lock QPSK with an offset of 1% of the symbol rate and of +-5% at 
 with 5% at 8 dB and 8PSK with 5% at 16 dB, each within 3,072 symbols, with the frequency within 0.2% of
 the symbol rate of the offset. At 6 dB the angle-difference detector is too noisy for these gains.
 
+An 8PSK carrier uses the block estimate in place of the FLL, with FLL_EN = 0, BLK_EN = 1, KB = 1 and
+BLK_MIN = 48 beside the gains above, and the top-level testbench takes this setting for every 8PSK carrier
+that does not set these fields. The angle-difference detector multiplies the phase difference by 8, so at
+the Es/N0 of a symbol error rate of 1e-2 (13.6 dB) most of its output is wrapped noise. With KF = 9 the
+frequency then wanders by up to 0.4% of the symbol rate for thousands of symbols, and a smaller gain is
+too slow for an offset of 1%. The block estimate takes one angle from a sum of 240 unit vectors, whose
+power at that Es/N0 is far above BLK_MIN, and its gears reach the lag of 8 symbols in the fifth job.
+
+The whole chain of the C model with the equalizer was run by hand on seeds 1 to 12 of the case
+``top_ser_8psk`` at three offsets over 130,000 cycles, with the carrier started at stream beat 1,782, by a
+variant of the program of ``make acquisition`` that writes out the symbols of this stage. Their hard
+decisions were counted against the transmitted frames, each pilot interval at the best multiple of 45
+degrees. The first frame takes about 16 jobs. A trial counts as pulled in when the second frame (symbols
+4,256 to 8,511), the first whose unique word the frame search can find after a pull-in during the first
+frame, has at most 100 symbol errors, against 41 in theory.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - setting
+     - offset 0.2%
+     - offset 1%
+     - offset -1%
+   * - FLL, KF = 9
+     - 5, lock in job 22
+     - 5, job 18
+     - 4, job 29
+   * - FLL, KF = 10
+     - 11, job 14
+     - 6, job 17
+     - 6, job 17
+   * - FLL, KF = 11
+     - 10, job 12
+     - 2, job 24
+     - 0, job 26
+   * - FLL, KF = 13
+     - 5, job 20
+     - 0, no lock in 14,000 symbols
+     - 0, no lock in 14,000 symbols
+   * - block estimate
+     - 12, job 7 (at most 10)
+     - 12, job 7 (at most 12)
+     - 12, job 6 (at most 11)
+
+Each cell gives the trials pulled in out of 12 and the median job in which the lock flag first rose, a trial
+without lock counting as the latest.
+
 A new QPSK carrier at an Es/N0 of 6 dB uses the block estimate with KP = 6, KI = 13, FLL_EN = 0,
 BLK_EN = 1, KB = 1 and BLK_MIN = 48, with the recommended timing loop setting (Timing stage, Loop
 settings), whose LOCK_SHIFT is 5. The timing lock metric M / S of a loop on time is about 0.05 at 6 dB in

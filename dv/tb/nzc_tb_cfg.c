@@ -100,6 +100,18 @@ static const struct {
     {"cfg_lock_snr", 10 * 256},
 };
 
+/* 8psk takes the block estimate in place of the fll, whose angle-difference detector wanders by 0.4% of the
+   symbol rate at an es/n0 of 13.6 db */
+static const struct {
+    int setting;
+    int value;
+} settings_8psk[] = {
+    {CARRIER_FLL_EN, 0},
+    {CARRIER_BLK_EN, 1},
+    {CARRIER_KB, 1},
+    {CARRIER_BLK_MIN, 48},
+};
+
 typedef struct {
     int present;
     int modulation;
@@ -113,6 +125,7 @@ typedef struct {
     int payload_length;
     int pilot_after_last;
     int setting[SETTINGS];
+    int given[SETTINGS];
     uint64_t word[CFG_BANKS][CFG_WORDS];
     int16_t los_coef[LOS_COEFS];
 } cfg_carrier_t;
@@ -344,8 +357,10 @@ int nzc_tb_cfg_load(const char *path)
                 c->setting[i] = settings[i].value;
         c->present = 1;
         for (int i = 0; i < SETTINGS; i++)
-            if (!strcmp(key, settings[i].name))
+            if (!strcmp(key, settings[i].name)) {
                 c->setting[i] = atoi(value);
+                c->given[i] = 1;
+            }
         if (!strcmp(key, "modulation"))
             c->modulation = modulation_code(value);
         else if (!strcmp(key, "samples_per_symbol"))
@@ -371,6 +386,10 @@ int nzc_tb_cfg_load(const char *path)
     for (int i = 0; i < CFG_CARRIERS; i++) {
         if (!cfg[i].present)
             continue;
+        if (cfg[i].modulation == modulation_code("8psk"))
+            for (size_t j = 0; j < sizeof(settings_8psk) / sizeof(settings_8psk[0]); j++)
+                if (!cfg[i].given[settings_8psk[j].setting])
+                    cfg[i].setting[settings_8psk[j].setting] = settings_8psk[j].value;
         build(&cfg[i]);
         count++;
     }
