@@ -357,7 +357,8 @@ def main(argv=None):
 
     if args.command == "rings":
         status = 0
-        for index, record, symbols, errors, frames, flagged, skipped, first in ring_ser(args.image, args.out, args.run):
+        rows = ring_ser(args.image, args.out, args.run)
+        for index, record, symbols, errors, frames, flagged, skipped, first in rows:
             esn0 = float(record["esn0_db"])
             ser = errors / symbols if symbols else float("nan")
             theory = float(ser_theory(record["modulation"], esn0))
