@@ -70,6 +70,7 @@ enum {
     EQ_DD_GATE,
     CARRIER_DROP_THR,
     EQ_LEAK,
+    FRAME_LOCK_SNR,
     SETTINGS
 };
 
@@ -95,6 +96,20 @@ static const struct {
     {"cfg_carrier_drop_thr", 40},
     /* pulls the centre tap's phase to the real axis, 2^-10 an update */
     {"cfg_eq_leak", 10},
+    /* carrier lock of the status from an snr of 10 db, in 2^-8 db */
+    {"cfg_lock_snr", 10 * 256},
+};
+
+/* 8psk takes the block estimate in place of the fll, whose angle-difference detector wanders by 0.4% of the
+   symbol rate at an es/n0 of 13.6 db */
+static const struct {
+    int setting;
+    int value;
+} settings_8psk[] = {
+    {CARRIER_FLL_EN, 0},
+    {CARRIER_BLK_EN, 1},
+    {CARRIER_KB, 1},
+    {CARRIER_BLK_MIN, 48},
 };
 
 typedef struct {
@@ -110,6 +125,7 @@ typedef struct {
     int payload_length;
     int pilot_after_last;
     int setting[SETTINGS];
+    int given[SETTINGS];
     uint64_t word[CFG_BANKS][CFG_WORDS];
     int16_t los_coef[LOS_COEFS];
 } cfg_carrier_t;
@@ -307,7 +323,8 @@ static void build(cfg_carrier_t *c)
     frame[NZC_CTX_FRAME_MAX_MISS_WORD] |= field(3, NZC_CTX_FRAME_MAX_MISS_SHIFT, NZC_CTX_FRAME_MAX_MISS_WIDTH);
     frame[NZC_CTX_FRAME_EST_SHIFT_WORD] |= field(2, NZC_CTX_FRAME_EST_SHIFT_SHIFT, NZC_CTX_FRAME_EST_SHIFT_WIDTH);
     frame[NZC_CTX_FRAME_LLR_FRAC_WORD] |= field((uint64_t)c->setting[LLR_FRAC], NZC_CTX_FRAME_LLR_FRAC_SHIFT, NZC_CTX_FRAME_LLR_FRAC_WIDTH);
-    frame[NZC_CTX_FRAME_LOCK_SNR_WORD] |= field(10 * 256, NZC_CTX_FRAME_LOCK_SNR_SHIFT, NZC_CTX_FRAME_LOCK_SNR_WIDTH);
+    frame[NZC_CTX_FRAME_LOCK_SNR_WORD] |=
+        field((uint16_t)(int16_t)c->setting[FRAME_LOCK_SNR], NZC_CTX_FRAME_LOCK_SNR_SHIFT, NZC_CTX_FRAME_LOCK_SNR_WIDTH);
     frame[NZC_CTX_FRAME_STEP_WORD] |= field(step, NZC_CTX_FRAME_STEP_SHIFT, NZC_CTX_FRAME_STEP_WIDTH);
     frame[NZC_CTX_FRAME_TS_OFFSET_WORD] |=
         field((uint16_t)(int16_t)ts_offset, NZC_CTX_FRAME_TS_OFFSET_SHIFT, NZC_CTX_FRAME_TS_OFFSET_WIDTH);
@@ -340,8 +357,10 @@ int nzc_tb_cfg_load(const char *path)
                 c->setting[i] = settings[i].value;
         c->present = 1;
         for (int i = 0; i < SETTINGS; i++)
-            if (!strcmp(key, settings[i].name))
+            if (!strcmp(key, settings[i].name)) {
                 c->setting[i] = atoi(value);
+                c->given[i] = 1;
+            }
         if (!strcmp(key, "modulation"))
             c->modulation = modulation_code(value);
         else if (!strcmp(key, "samples_per_symbol"))
@@ -367,6 +386,10 @@ int nzc_tb_cfg_load(const char *path)
     for (int i = 0; i < CFG_CARRIERS; i++) {
         if (!cfg[i].present)
             continue;
+        if (cfg[i].modulation == modulation_code("8psk"))
+            for (size_t j = 0; j < sizeof(settings_8psk) / sizeof(settings_8psk[0]); j++)
+                if (!cfg[i].given[settings_8psk[j].setting])
+                    cfg[i].setting[settings_8psk[j].setting] = settings_8psk[j].value;
         build(&cfg[i]);
         count++;
     }
