@@ -143,7 +143,8 @@ class Carrier:
         self.power_db = float(spec.get("power_db", 0.0))
         self.fades = spec.get("fades", [])
         self.phase_steps = spec.get("phase_steps", [])
-        # multipath: echoes of the carrier, each a delay in symbols, a level in dB and a phase
+        # multipath: echoes of the carrier, each a delay in symbols, a level in dB, a phase and optionally
+        # the symbols from and until which it is present
         self.echoes = spec.get("echoes", [])
 
         self.start_cycle = int(spec.get("start_cycle", 0))
@@ -298,10 +299,12 @@ def carrier_waveform(carrier, samples, noise_power):
     symbols, frames = carrier.build_frames(max(needed, 1))
 
     baseband = shape(carrier, symbols, times)
+    symbol_time = (times - carrier.start_time) / carrier.symbol_period
     for echo in carrier.echoes:
         gain = 10 ** (float(echo["db"]) / 20) * np.exp(1j * float(echo.get("phase_deg", 0.0)) * np.pi / 180)
-        baseband += gain * shape(carrier, symbols, times - float(echo["delay"]) * carrier.symbol_period)
-    symbol_time = (times - carrier.start_time) / carrier.symbol_period
+        # an echo with "at" or "until" is present only from or before that symbol, for a channel change
+        present = (symbol_time >= float(echo.get("at", -np.inf))) & (symbol_time < float(echo.get("until", np.inf)))
+        baseband += gain * present * shape(carrier, symbols, times - float(echo["delay"]) * carrier.symbol_period)
     baseband *= event_profile(carrier.fades, symbol_time, "gain")
     rotation = event_profile(carrier.phase_steps, symbol_time, "phase")
     if carrier.phase_noise > 0:

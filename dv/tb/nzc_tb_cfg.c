@@ -70,6 +70,8 @@ enum {
     EQ_DD_GATE,
     CARRIER_DROP_THR,
     EQ_LEAK,
+    EQ_TAP_LIMIT,
+    EQ_ERR_LIMIT,
     SETTINGS
 };
 
@@ -95,6 +97,8 @@ static const struct {
     {"cfg_carrier_drop_thr", 40},
     /* pulls the centre tap's phase to the real axis, 2^-10 an update */
     {"cfg_eq_leak", 10},
+    /* divergence bounds; -1 is read as 0xffffffff, so the error power alone never fires */
+    {"cfg_eq_tap_limit", 0x01000000}, {"cfg_eq_err_limit", -1},
 };
 
 typedef struct {
@@ -275,7 +279,8 @@ static void build(cfg_carrier_t *c)
                                   field((uint64_t)c->setting[EQ_DD_EN], EQ_DD_EN_SHIFT, 1) | field(1, EQ_DIV_EN_SHIFT, 1) |
                                   field((uint64_t)c->setting[EQ_DD_GATE], EQ_DD_GATE_SHIFT, 2) |
                                   field(32, EQ_DD_ON_SHIFT, 8) | field(16, EQ_DD_OFF_SHIFT, 8);
-    c->word[NZC_CTX_BANK_EQ][1] = field(0x01000000u, EQ_TAP_LIMIT_SHIFT, 32) | field(0xffffffffu, EQ_ERR_LIMIT_SHIFT, 32);
+    c->word[NZC_CTX_BANK_EQ][1] = field((uint32_t)c->setting[EQ_TAP_LIMIT], EQ_TAP_LIMIT_SHIFT, 32) |
+                                  field((uint32_t)c->setting[EQ_ERR_LIMIT], EQ_ERR_LIMIT_SHIFT, 32);
     c->word[NZC_CTX_BANK_EQ][2] = field((uint64_t)c->setting[EQ_LEAK], EQ_LEAK_SHIFT, 4);
     carrier[CARRIER_REF_WORD] |= field((uint64_t)c->setting[CARRIER_REF], CARRIER_REF_SHIFT, CARRIER_REF_WIDTH);
 
