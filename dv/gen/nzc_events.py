@@ -16,8 +16,10 @@ STATUS_FRAME_LOCK = 1 << 5
 IRQ_LOS = 1 << 1
 IRQ_SLIP = 1 << 2
 IRQ_TIMING_UNLOCK = 1 << 3
+IRQ_EQ_RESET = 1 << 5
 FLAG_SLIP = 1 << 2
 FLAG_TIMING_UNLOCK = 1 << 7
+FLAG_EQ_RESET = 1 << 8
 # saturation and input overrange mark a frame but do not excuse wrong data
 NOT_EXCUSING = (1 << 1) | (1 << 11)
 
@@ -161,6 +163,50 @@ def check_carrier(index, report, log, ring, limits, last_beat):
             notes.append(f"phase step of {step['deg']} degrees at symbol {at:.0f}: frame {nearby[0]['frame']['sequence']}"
                          f" flagged SLIP, interrupt after {symbols_between(beat_of(at), irq, period):.0f} symbols")
 
+    # channel changes that make the equalizer diverge: the interrupt, EQ_RESET on the frame of the change and
+    # the next, every frame from there to the last EQ_RESET frame flagged or lost, then an error-free frame
+    changes = sorted({float(e["at"]) for e in report.get("echoes", []) if "at" in e}) if limits.eq_change else []
+    for at in changes:
+        irq = next((b for b, s, r in log if b >= beat_of(at) and r & IRQ_EQ_RESET), None)
+        starts = sorted(frame_symbols.values())
+        first = max((f for f in starts if f <= at), default=None)
+        by_start = {f["first_symbol"]: f["sequence"] for f in report["frames"]}
+        hit = by_start.get(first)
+        flagged = {r["frame"]["sequence"]: r["flags"] for r in ring if "frame" in r}
+        if irq is None:
+            problems.append(f"channel change at symbol {at:.0f}: no EQ_RESET interrupt")
+        else:
+            notes.append(f"channel change at symbol {at:.0f}: EQ_RESET interrupt after "
+                         f"{symbols_between(beat_of(at), irq, period):.0f} symbols")
+        if hit is None:
+            problems.append(f"channel change at symbol {at:.0f}: no transmitted frame holds it")
+            continue
+        reset = [q for q, flags in flagged.items() if flags & FLAG_EQ_RESET and q >= hit]
+        last = max(reset, default=hit + 1)
+        for sequence in range(hit, max(last, hit + 1) + 1):
+            if sequence in flagged and not flagged[sequence] & FLAG_EQ_RESET:
+                problems.append(f"channel change at symbol {at:.0f}: frame {sequence} (flags "
+                                f"{flagged[sequence]:04x}) not flagged EQ_RESET")
+        missing = [q for q in (hit, hit + 1) if q not in flagged]
+        notes.append(f"channel change at symbol {at:.0f} in frame {hit} (payload symbol "
+                     f"{at - first - len(report['uw']):.0f}): frames {hit} to {last} flagged "
+                     f"EQ_RESET or lost, not written: {missing or 'none'}")
+        early = [q for q, flags in flagged.items() if flags & FLAG_EQ_RESET and q < hit]
+        if early:
+            notes.append(f"EQ_RESET on frames before the change: {early}")
+        clean = [r for r in ring if "frame" in r and r["frame"]["sequence"] > last and r["wrong"] == 0
+                 and not r["flags"] & ~NOT_EXCUSING]
+        if not clean:
+            problems.append(f"channel change at symbol {at:.0f}: no unflagged error-free frame after frame {last}")
+        else:
+            good = min(clean, key=lambda r: r["frame"]["sequence"])["frame"]
+            latency = frame_symbols.get(good["sequence"] + 1, good["first_symbol"]) - at
+            notes.append(f"channel change at symbol {at:.0f}: first unflagged error-free frame {good['sequence']} "
+                         f"ends {latency:.0f} symbols after it")
+            if limits.reacquire and latency > limits.reacquire:
+                problems.append(f"channel change at symbol {at:.0f}: first unflagged error-free frame ends "
+                                f"{latency:.0f} symbols after it, limit {limits.reacquire}")
+
     # frame lock, once reached, held through every phase step (a step corrected in place)
     if limits.hold_lock:
         locked = next((b for b, s, r in log if s & STATUS_FRAME_LOCK), None)
@@ -195,7 +241,7 @@ def check_carrier(index, report, log, ring, limits, last_beat):
             on_air = all(end <= a or first >= b for a, b in silent)
             if sequence not in written and on_air:
                 lost.append(sequence)
-    allowed = len(silent) + len(report["phase_steps"])
+    allowed = len(silent) + len(report["phase_steps"]) + len(changes)
     notes.append(f"{len(written)} frames written, frames lost on the air: {lost or 'none'}")
     if len(lost) > allowed:
         problems.append(f"{len(lost)} frames lost on the air with {allowed} events")
@@ -212,6 +258,8 @@ def main(argv=None):
     parser.add_argument("--reacquire", type=float, default=0, help="frame lock limit after a return, 0 to skip")
     parser.add_argument("--unlock", action="store_true", help="a silent interval must report timing unlock")
     parser.add_argument("--hold-lock", action="store_true", help="frame lock, once reached, must never fall")
+    parser.add_argument("--eq-change", action="store_true",
+                        help="every echo that starts at a symbol must make the equalizer diverge and recover")
     args = parser.parse_args(argv)
 
     rings = nzc_frames.read_rings(args.rings)

@@ -10,6 +10,8 @@ dv/tb/nzc_tb_buf_check.sv
 dv/tb/nzc_tb_dma_check.sv
 dv/tb/nzc_tb_sched_check.sv
 dv/tb/nzc_tb_binds.sv
+dv/tb/nzc_tb_swap_check.sv
+dv/tb/nzc_tb_swap_binds.sv
 dv/tb/nzc_tb_top.sv
 dv/tb/nzc_tb_regs.c
 dv/tb/nzc_tb_cfg.c

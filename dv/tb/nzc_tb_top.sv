@@ -1594,6 +1594,30 @@ module nzc_tb_top #(
     nzc_tb_report::count("reference");
   endfunction
 
+  // payload symbol errors of one carrier against the reference run, which has its equalizer off
+  function automatic void check_equalizer();
+    string command;
+    string theirs_path;
+    int unsigned carrier_index;
+    int status;
+    if (!reference_wanted || !$value$plusargs("eq_compare=%d", carrier_index)) return;
+    theirs_path = join_path(join_path(nzc_model_getenv("NZC_BUILD") == "" ? "." : nzc_model_getenv("NZC_BUILD"),
+                                      {run_name, "_reference"}), {run_name, "_reference.image"});
+    command = $sformatf(
+        "python3 %s/dv/gen/nzc_eq_compare.py %s %s --out %s --run %s --carrier %0d",
+        root,
+        join_path(out_dir, {run_name, ".image"}),
+        theirs_path,
+        out_dir,
+        run_name,
+        carrier_index
+    );
+    status = $system(command);
+    if (status != 0)
+      nzc_tb_report::error($sformatf("equalizer: comparison failed (%0d): %s", status, command));
+    else nzc_tb_report::count("equalizer");
+  endfunction
+
   // PSLVERR and pending rules of the commands, from the first cycle after each reset
   task automatic reset_pulse(int unsigned length);
     @(negedge clk) rst_n <= 1'b0;
@@ -1804,7 +1828,7 @@ module nzc_tb_top #(
   endtask
 
   // status and interrupt causes of the watched carriers, logged on every change against the stream beat
-  localparam logic [31:0] WATCH_CAUSES = 32'h01e;
+  localparam logic [31:0] WATCH_CAUSES = 32'h03e;
   localparam int unsigned WATCH_PERIOD = 256;
 
   int watch_fd;
@@ -2071,6 +2095,7 @@ module nzc_tb_top #(
                                ));
         check_frames();
         compare_reference();
+        check_equalizer();
         check_ser();
         check_lock();
         check_events();
