@@ -641,6 +641,66 @@ dv/gen/nzc_events.py checks, for every watched carrier:
 
 While a cause is set the testbench also checks that ``irq`` is high, then clears the cause.
 
+Equalizer at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+dv/top/equalizer runs the default build, in which both engines hold nzc_eq, with the testbench of
+dv/top/default, so the two folders share one build. Every carrier starts with CMA and DD enabled and the
+settings of Loop settings (Equalizer stage). As in every top-level run, each engine entry and memory burst
+is compared with the C model per carrier, so the carriers beside the one under test are checked bit for
+bit throughout.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 64 20
+
+   * - run
+     - stimulus and checks
+     - requirement
+   * - echo
+     - QPSK at 50 Msym/s, 1% offset, +100 ppm and Es/N0 16 dB with echoes at T/2 (-6 dB, 180 degrees) and T
+       (-6 dB, 0 degrees), beside 8PSK at 20 Msym/s, QPSK at 3.2 Msym/s and BPSK at 10 Msym/s
+       (dv/tests/cases/top_eq_echo.json), 200,000 beats. The testbench then runs the same stimulus again
+       with CMA_EN and DD_EN at 0 on the echo carrier (top_eq_echo_off.json), which leaves the centre tap
+       alone. The rings of carriers 1 and 3 must be equal in both runs, and dv/gen/nzc_eq_compare.py counts
+       the wrong payload symbols of carrier 0 in each. A transmitted frame that a run did not deliver counts
+       every symbol as wrong. The run fails unless the equalizer lowers that count
+     - use case 1
+   * - diverge
+     - QPSK at 50 Msym/s and Es/N0 20 dB with a 32-symbol unique word, a 1,024-symbol payload and no pilots,
+       and an echo at T/2 of -6 dB whose phase changes from 180 to 0 degrees at payload symbol 1,016 of
+       frame 6, beside two other carriers (top_eq_diverge.json). ERR_LIMIT is 10,000,000. On stimulus
+       seed 71 the C model's error power reached 4,750,000 in a half job that holds a unique word and
+       19,400,000 in the half of the change. The channel-event checks with the
+       ``--eq-change`` option require the EQ_RESET cause after the change, frames 6 and 7 flagged EQ_RESET
+       or lost, every frame from there to the last EQ_RESET frame flagged, and an unflagged error-free frame
+       within 4,096 symbols of the change
+     - use case 3, design review E5
+   * - load_mix
+     - the sixteen carriers of load:mix at 360 Msym/s with the equalizer on in every one and the same bus
+       stalls: no input beat lost, no overflow, no dropped frame, no job past 576 cycles, every carrier
+       granted, and every context swap within 64 cycles
+     - use case 1
+   * - qpsk_fade, 8psk_fade
+     - the fade of system:oqpsk_fade (loss of signal for 1,500 symbols from symbol 5,000) on a QPSK carrier
+       at Es/N0 20 dB and on an 8PSK carrier at 24 dB, each at 25 Msym/s beside a 20 Msym/s QPSK carrier
+       (top_qpsk_fade.json and top_8psk_fade.json), with the checks of oqpsk_fade: loss of signal reported
+       within 512 symbols, timing unlock reported and flagged, and frame lock again within 4,096 symbols of
+       the return
+     - use case 3
+
+The runs_long file repeats echo, diverge and the fades on other stimulus seeds and holds load_mix_window,
+the mix of load_mix over 16,850,000 beats, so that one occupancy window of 2^24 cycles completes. Its sum
+of SCHED_BUSY0 and SCHED_BUSY1 must be at most 90% of twice the window.
+
+The swap checker (dv/tb/nzc_tb_swap_check.sv) is bound to nzc_ctx in every top-level build and checks only
+in runs given ``+swap_check``. For each engine and bank it takes the requests of one job boundary as one
+burst, ended by 16 cycles without a request, since the boundaries of one engine are at least 576 cycles
+apart. A burst lasts from its first request to the acceptance of its last, and a request still pending 64
+cycles after the first one of its burst fails the run. The bank of a stage whose first request comes after
+its token is measured from that request, so the figure can be shorter than the stage's swap. At the end
+the longest burst of each engine on each bank is printed. ``+swap_limit=N`` lowers the bound.
+
 Engine-level payload checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -764,6 +824,11 @@ runs add.
      - RETUNE during the carrier's own job, with the records that close the old configuration flagged.
        A double-bit error in the frame stage's own state while a frame is open, which the stage closes
        with a CTX_ERROR record built from the words it still trusts, with the DMA's record order holding
+   * - E5
+     - equalizer:diverge
+     - divergence forced at payload symbol 1,016 of a frame with a 32-symbol unique word and a 1,024-symbol
+       payload, detected after the frame's last symbol: that frame and the next flagged EQ_RESET, with
+       every record compared with the model
    * - S5
      - faults:ctx_reset_load
      - the output of a carrier with a double-bit state error does not depend on the other carriers' load
@@ -972,6 +1037,36 @@ dv/top/system``. The loop settings of qpsk_two were chosen on its first seed. Wi
        with about half their bits wrong, and the 250 ksym/s and 1 Msym/s carriers write none within the
        run. Before the testbench took the recommended timing setting, carrier 14
        wrote frames 11 and 12 unflagged with 5 and 1 wrong bits of 3,072.
+   * - top level, equalizer:echo
+     - pass. With the equalizer carrier 0 delivered all 18 frames between its first and last record, with
+       236 wrong payload symbols of 18,432, all in the first frame (flagged ACQUIRE, SLIP and TIMING_UNLOCK
+       during acquisition). The other 17 frames are error-free and flagged ACQUIRE, as at the engine level.
+       The reference run of the same stimulus with the equalizer off delivered 16 of the 18 frames, all
+       flagged, with 12,075 wrong symbols of 16,384 (14,123 of 18,432 with the two missing frames counted
+       as wrong). The rings of carriers 1 and 3 were equal in both runs. 140 grants, 28,713 engine entries
+       and 290 bursts of the first run, and every entry of the reference run, were equal to the model.
+   * - top level, equalizer:diverge
+     - pass. The EQ_RESET cause was seen 369 symbols after the change, at the first status poll after the
+       job that detected it. Frame 6, which holds the change, was written with one wrong bit and flagged
+       EQ_RESET, and frame 7 was flagged EQ_RESET and ACQUIRE. Frame 8, which ends 2,120 symbols after the
+       change, and every later frame are unflagged and error-free. No frame was lost. 92 grants, 20,045
+       engine entries and 209 bursts were equal to the model.
+   * - top level, equalizer:load_mix
+     - pass. No beat lost, no overflow, no dropped job or frame, no job past 576 cycles, every carrier
+       granted. Longest wait 506 cycles, high-water mark 1,427 samples (carrier 14). 1,715 grants,
+       384,565 engine entries and 3,913 bursts were equal to the model. The longest swaps of engines 0 and
+       1 were 15 and 18 cycles on the MF bank, 20 and 21 on TIMING, 56 and 57 on EQ, 14 and 15 on CARRIER
+       and 39 and 38 on FRAME. As in load:mix, the OQPSK carrier at 10 Msym/s writes 8 frames, all
+       flagged and with wrong data, and the 250 ksym/s and 1 Msym/s carriers write none within the run.
+       No occupancy window completes in 560,000 cycles.
+   * - top level, equalizer:qpsk_fade, equalizer:8psk_fade
+     - pass. Loss of signal was reported 236 symbols after the fade and timing unlock after 804 on both
+       carriers, and both flagged TIMING_UNLOCK. Frame lock returned 2,886 symbols after the signal on the
+       QPSK carrier and 3,920 on the 8PSK carrier, against 4,096. The QPSK carrier lost no frame. The 8PSK
+       carrier lost frame 7, which the allowance of one frame per event covers. On both carriers the
+       equalizer diverged during the silence, so the frames around it are also flagged EQ_RESET, and the
+       frames after the return are flagged ACQUIRE while the SNR estimate recovers. Every unflagged frame is
+       error-free, and 95 grants and every entry and burst of each run were equal to the model.
    * - top level, load:los_slow
      - pass. Loss of signal reported 46 symbols after the fade; 242 grants, 55,170 entries and 534 bursts
        compared.
