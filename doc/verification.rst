@@ -819,16 +819,16 @@ runs add.
      - a frame with wrong data that only the short-window carrier lock metric flags (DROP_THR = 40), a fade
        flagged by the SNR estimate, and no error-free frame flagged by the metric alone under full load and
        through OQPSK steps
+   * - E5
+     - equalizer:diverge
+     - a channel change at payload symbol 1,016 of a frame with a 32-symbol unique word and a 1,024-symbol
+       payload makes the equalizer diverge. That frame, which carries a wrong bit, and the next are flagged
+       EQ_RESET, and every record is compared with the model
    * - S3
      - reconfig:own_job, faults:ctx_dbe_frame
      - RETUNE during the carrier's own job, with the records that close the old configuration flagged.
        A double-bit error in the frame stage's own state while a frame is open, which the stage closes
        with a CTX_ERROR record built from the words it still trusts, with the DMA's record order holding
-   * - E5
-     - equalizer:diverge
-     - divergence forced at payload symbol 1,016 of a frame with a 32-symbol unique word and a 1,024-symbol
-       payload, detected after the frame's last symbol: that frame and the next flagged EQ_RESET, with
-       every record compared with the model
    * - S5
      - faults:ctx_reset_load
      - the output of a carrier with a double-bit state error does not depend on the other carriers' load
