@@ -691,7 +691,8 @@ bit throughout.
 
 The runs_long file repeats echo, diverge and the fades on other stimulus seeds and holds load_mix_window,
 the mix of load_mix over 16,850,000 beats, so that one occupancy window of 2^24 cycles completes. Its sum
-of SCHED_BUSY0 and SCHED_BUSY1 must be at most 90% of twice the window.
+of SCHED_BUSY0 and SCHED_BUSY1 must be at most 90% of twice the window. load_mix_window has not been run
+to completion, so engine occupancy with the equalizer on is not yet measured.
 
 The swap checker (dv/tb/nzc_tb_swap_check.sv) is bound to nzc_ctx in every top-level build and checks only
 in runs given ``+swap_check``. For each engine and bank it takes the requests of one job boundary as one
