@@ -700,7 +700,9 @@ burst, ended by 16 cycles without a request, since the boundaries of one engine 
 apart. A burst lasts from its first request to the acceptance of its last, and a request still pending 64
 cycles after the first one of its burst fails the run. The bank of a stage whose first request comes after
 its token is measured from that request, so the figure can be shorter than the stage's swap. At the end
-the longest burst of each engine on each bank is printed. ``+swap_limit=N`` lowers the bound.
+the longest burst of each engine on each bank is printed. ``+swap_limit=N`` lowers the bound. With
+``+swap_limit=20`` the diverge run fails on the EQ bank of engine 0, whose swaps take up to 29 cycles in
+that run.
 
 Engine-level payload checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1068,6 +1070,13 @@ dv/top/system``. The loop settings of qpsk_two were chosen on its first seed. Wi
        equalizer diverged during the silence, so the frames around it are also flagged EQ_RESET, and the
        frames after the return are flagged ACQUIRE while the SNR estimate recovers. Every unflagged frame is
        error-free, and 95 grants and every entry and burst of each run were equal to the model.
+   * - top level, equalizer runs_long
+     - echo_2, diverge_2, diverge_3, qpsk_fade_2 and 8psk_fade_2 pass (run with the testbench binary and
+       the plusargs of the runs_long file). echo_2 has 251 wrong payload symbols of 18,432 with the
+       equalizer, 247 in the first frame and one in each of four frames flagged ACQUIRE, against 13,191
+       without it. In diverge_2 the frame of the change has no wrong bit and is still flagged EQ_RESET.
+       Frame lock returned 3,920 symbols after the signal on the QPSK carrier of qpsk_fade_2, which lost
+       frame 7, and 2,887 on the 8PSK carrier of 8psk_fade_2.
    * - top level, load:los_slow
      - pass. Loss of signal reported 46 symbols after the fade; 242 grants, 55,170 entries and 534 bursts
        compared.

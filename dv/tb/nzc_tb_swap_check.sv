@@ -26,8 +26,13 @@ module nzc_tb_swap_check
   longint unsigned swap_count[NZC_NUM_ENGINES][NZC_CTX_BANKS];
   int unsigned swap_longest[NZC_NUM_ENGINES][NZC_CTX_BANKS];
   bit enabled;
+  int unsigned limit;
 
-  initial enabled = $test$plusargs("swap_check");
+  // +swap_limit lowers the bound, to show that the assertion fires
+  initial begin
+    enabled = $test$plusargs("swap_check");
+    if (!$value$plusargs("swap_limit=%d", limit)) limit = SWAP_LIMIT;
+  end
 
   // burst tracking
   always_ff @(posedge clk or negedge rst_n) begin
@@ -74,7 +79,7 @@ module nzc_tb_swap_check
   for (genvar e = 0; e < NZC_NUM_ENGINES; e++) begin : gen_engine
     for (genvar b = 0; b < NZC_CTX_BANKS; b++) begin : gen_bank
       assert property (@(posedge clk) disable iff (!rst_n || !enabled)
-          engine_ctx_req_valid[e][b] && swap_open[e][b] |-> swap_span[e][b] < span_t'(SWAP_LIMIT))
+          engine_ctx_req_valid[e][b] && swap_open[e][b] |-> swap_span[e][b] < span_t'(limit))
       else
         nzc_tb_report::error($sformatf(
                              "swap: engine %0d bank %0d still requesting %0d cycles into its swap",
@@ -99,7 +104,7 @@ module nzc_tb_swap_check
                             swap_longest[1][b],
                             swap_count[0][b],
                             swap_count[1][b],
-                            SWAP_LIMIT
+                            limit
                             ));
       end
       if (nzc_tb_report::count_of("swap") == 0) nzc_tb_report::error("swap: no swap measured");
