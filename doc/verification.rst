@@ -689,7 +689,9 @@ bit throughout.
        the return
      - use case 3
 
-The runs_long file repeats echo, diverge and the fades on other stimulus seeds and holds load_mix_window,
+The five runs share the build of dv/top/default and took 460 s of processor time together in the timing
+table (load_mix 171 s, echo 113 s with its reference run). The runs_long file repeats echo, diverge and
+the fades on other stimulus seeds and holds load_mix_window,
 the mix of load_mix over 16,850,000 beats, so that one occupancy window of 2^24 cycles completes. Its sum
 of SCHED_BUSY0 and SCHED_BUSY1 must be at most 90% of twice the window. load_mix_window has not been run
 to completion, so engine occupancy with the equalizer on is not yet measured.

@@ -18,7 +18,7 @@ module nzc_tb_swap_check
 
   // A swap is one burst of requests of an engine on a bank, closed by SWAP_GAP idle cycles. Boundaries of
   // one engine are at least 576 cycles apart, so the loads and saves of a boundary always fall in one burst.
-  logic  [NZC_NUM_ENGINES-1:0][NZC_CTX_BANKS-1:0] swap_open;
+  logic [NZC_NUM_ENGINES-1:0][NZC_CTX_BANKS-1:0] swap_open;
   span_t [NZC_NUM_ENGINES-1:0][NZC_CTX_BANKS-1:0] swap_span;
   span_t [NZC_NUM_ENGINES-1:0][NZC_CTX_BANKS-1:0] swap_idle;
   span_t [NZC_NUM_ENGINES-1:0][NZC_CTX_BANKS-1:0] swap_last;
@@ -68,7 +68,8 @@ module nzc_tb_swap_check
           if (swap_open[e][b] && !engine_ctx_req_valid[e][b] &&
               swap_idle[e][b] == span_t'(SWAP_GAP - 1)) begin
             swap_count[e][b]++;
-            if (int'(swap_last[e][b]) > swap_longest[e][b]) swap_longest[e][b] = int'(swap_last[e][b]);
+            if (int'(swap_last[e][b]) > swap_longest[e][b])
+              swap_longest[e][b] = int'(swap_last[e][b]);
             if (enabled) nzc_tb_report::count("swap");
           end
         end
