@@ -71,6 +71,8 @@ enum {
     CARRIER_DROP_THR,
     EQ_LEAK,
     FRAME_LOCK_SNR,
+    EQ_TAP_LIMIT,
+    EQ_ERR_LIMIT,
     SETTINGS
 };
 
@@ -98,6 +100,8 @@ static const struct {
     {"cfg_eq_leak", 10},
     /* carrier lock of the status from an snr of 10 db, in 2^-8 db */
     {"cfg_lock_snr", 10 * 256},
+    /* divergence bounds; -1 is read as 0xffffffff, so the error power alone never fires */
+    {"cfg_eq_tap_limit", 0x01000000}, {"cfg_eq_err_limit", -1},
 };
 
 /* 8psk takes the block estimate in place of the fll, whose angle-difference detector wanders by 0.4% of the
@@ -291,7 +295,8 @@ static void build(cfg_carrier_t *c)
                                   field((uint64_t)c->setting[EQ_DD_EN], EQ_DD_EN_SHIFT, 1) | field(1, EQ_DIV_EN_SHIFT, 1) |
                                   field((uint64_t)c->setting[EQ_DD_GATE], EQ_DD_GATE_SHIFT, 2) |
                                   field(32, EQ_DD_ON_SHIFT, 8) | field(16, EQ_DD_OFF_SHIFT, 8);
-    c->word[NZC_CTX_BANK_EQ][1] = field(0x01000000u, EQ_TAP_LIMIT_SHIFT, 32) | field(0xffffffffu, EQ_ERR_LIMIT_SHIFT, 32);
+    c->word[NZC_CTX_BANK_EQ][1] = field((uint32_t)c->setting[EQ_TAP_LIMIT], EQ_TAP_LIMIT_SHIFT, 32) |
+                                  field((uint32_t)c->setting[EQ_ERR_LIMIT], EQ_ERR_LIMIT_SHIFT, 32);
     c->word[NZC_CTX_BANK_EQ][2] = field((uint64_t)c->setting[EQ_LEAK], EQ_LEAK_SHIFT, 4);
     carrier[CARRIER_REF_WORD] |= field((uint64_t)c->setting[CARRIER_REF], CARRIER_REF_SHIFT, CARRIER_REF_WIDTH);
 
