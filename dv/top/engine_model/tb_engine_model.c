@@ -137,6 +137,7 @@ static uint64_t model_sat[NZC_CTX_BANKS];
 static uint32_t cases_printed;
 static int trace;
 static int has_eq;
+static int eq_adapt = 1;
 
 /* events on carrier 0, by job count; close jobs on every carrier */
 static struct {
@@ -431,6 +432,9 @@ static void build_context(carrier_t *c)
     /* LEAK 10 pulls the centre tap's phase to the real axis */
     c->ctx.cfg[NZC_BANK_EQ][2] = 10;
 
+    /* without CMA_EN, DD_EN and DIV_EN the taps stay at the centre tap, a delay of four samples */
+    if (!eq_adapt) c->ctx.cfg[NZC_BANK_EQ][0] &= ~(((uint64_t)1 << 37) | ((uint64_t)1 << 45) | ((uint64_t)1 << 46));
+
     /* carrier: kp 6, ki 13, kf 9, pll and fll on, lock 64 / 16 */
     carrier[0] = 6 | (13 << 8) | (9 << 16) | (1 << 24) | (1 << 25) | ((uint64_t)64 << 32) | ((uint64_t)16 << 40);
     carrier[1] = 0;
@@ -613,9 +617,10 @@ int em_setup(const char *dir, const char *run, int gain0, int gain1, int max_job
     return carrier_count;
 }
 
-void em_build(int build_has_eq)
+void em_build(int build_has_eq, int adapt)
 {
     has_eq = build_has_eq;
+    eq_adapt = adapt;
     nzc_eng_build.has_eq = has_eq;
     nzc_eng_build.has_oqpsk = 1;
 }
@@ -699,7 +704,7 @@ int em_job(int carrier, int *seq, int *flags, int *resume, int *sample_number, l
     nzc_model_engine_job(&c->ctx, &job, c->image, c->expected[slot]);
     for (int b = 0; b < NZC_CTX_BANKS; b++) model_sat[b] += c->expected[slot]->sat[b];
     ser_feed(c, &c->ser[0], c->expected[slot]->entry, c->expected[slot]->count);
-    if (has_eq) {
+    if (has_eq && eq_adapt) {
         nzc_eng_build.has_eq = 0;
         nzc_model_engine_job(&c->shadow_ctx, &job, c->image, c->shadow);
         nzc_eng_build.has_eq = 1;
@@ -1048,11 +1053,11 @@ int em_finish(void)
                "entries %u timing samples %u carrier samples %u\n",
                i, c->jobs, c->jobs_checked, c->engine_jobs[0], c->engine_jobs[1], c->status_count, c->records,
                c->llr_entries, c->stage_samples[0], c->stage_samples[1]);
-        for (int path = 0; path < (has_eq ? 2 : 1); path++) {
+        for (int path = 0; path < (has_eq && eq_adapt ? 2 : 1); path++) {
             const ser_t *ser = &c->ser[path];
             printf("engine_model: carrier %d %s: symbol error rate %.6f (%llu of %llu symbols in %u frames, %u "
                    "frames unmatched)\n",
-                   i, path == 0 ? (has_eq ? "with the equalizer" : "this build") : "without the equalizer (model)",
+                   i, path == 0 ? (has_eq && eq_adapt ? "with the equalizer" : "this build") : "without the equalizer (model)",
                    ser->symbols ? (double)ser->symbol_errors / (double)ser->symbols : 1.0,
                    (unsigned long long)ser->symbol_errors, (unsigned long long)ser->symbols, ser->frames,
                    ser->unmatched);

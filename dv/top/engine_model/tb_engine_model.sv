@@ -1,11 +1,14 @@
 module tb_engine_model
   import nzc_pkg::*;
 #(
-    parameter bit NZC_HAS_EQ = 1'b0
+    parameter bit NZC_HAS_EQ = 1'b1
 );
 
   import "DPI-C" function string em_getenv(input string name);
-  import "DPI-C" function void em_build(input int has_eq);
+  import "DPI-C" function void em_build(
+    input int has_eq,
+    input int adapt
+  );
   import "DPI-C" function int em_setup(
     input string dir,
     input string run,
@@ -201,7 +204,7 @@ module tb_engine_model
   end
 
   // the same comparison around the whole nzc_top, selected with +top
-  tb_engine_model_top u_top ();
+  tb_engine_model_top #(.NZC_HAS_EQ(NZC_HAS_EQ)) u_top ();
 
   // behavioural sample buffer: read data three cycles after the read
   logic [ENGINES-1:0] read_valid_s1;
@@ -620,7 +623,7 @@ module tb_engine_model
     entries_seen = 0;
     late_jobs = 0;
 
-    em_build(int'(NZC_HAS_EQ));
+    em_build(int'(NZC_HAS_EQ), int'(!$test$plusargs("eq_off")));
     command = $sformatf(
         "python3 %s/dv/gen/nzc_gen.py %s/dv/tests/cases/%s.json --seed %0d --out %s --run %s",
         root,

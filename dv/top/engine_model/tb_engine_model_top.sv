@@ -1,8 +1,15 @@
-module tb_engine_model_top;
+module tb_engine_model_top
   import nzc_pkg::*;
   import nzc_tb_pkg::*;
+#(
+    parameter bit NZC_HAS_EQ = 1'b1
+);
 
   import "DPI-C" function string em_getenv(input string name);
+  import "DPI-C" function void em_build(
+    input int has_eq,
+    input int adapt
+  );
   import "DPI-C" function int em_setup(
     input string dir,
     input string run,
@@ -111,7 +118,7 @@ module tb_engine_model_top;
 
   nzc_top #(
       .NZC_NUM_CARRIERS(CARRIERS),
-      .NZC_HAS_EQ      (1'b0),
+      .NZC_HAS_EQ      (NZC_HAS_EQ),
       .NZC_HAS_OQPSK   (1'b1)
   ) dut (
       .clk          (clk),
@@ -305,7 +312,7 @@ module tb_engine_model_top;
     logic [15:0] base;
     int words[5];
     base  = CARRIER_BASE + 16'(carrier) * CARRIER_SPAN;
-    words = '{8, 2, 0, 2, 6};
+    words = '{8, 2, NZC_HAS_EQ ? 3 : 0, 2, 6};
     write(base + REG_TUNER_FREQ, nco_word);
     write(base + REG_TUNER_CTRL, 32'(hb_count) | (32'(gain_shift) << 4) | (32'h7 << 8));
     write(base + REG_BUF_STEP, 32'(em_cfg_word(carrier, int'(NZC_BANK_TIMING), 0)));
@@ -403,6 +410,7 @@ module tb_engine_model_top;
       nzc_tb_report::error($sformatf("generator failed: %s", command));
       nzc_tb_report::finish();
     end
+    em_build(int'(NZC_HAS_EQ), int'(!$test$plusargs("eq_off")));
     if (em_setup(out_dir, run_name, gain[0], gain[1], 100000, 100000, variant, 0) < USED) begin
       nzc_tb_report::error("model setup failed");
       nzc_tb_report::finish();
@@ -454,6 +462,7 @@ module tb_engine_model_top;
     $display("engine_model: %0d jobs and %0d entries seen at the engine ports", jobs_seen,
              entries_seen);
     void'(em_sat(int'(NZC_BANK_TIMING), sat_total[NZC_SAT_TIMING]));
+    if (NZC_HAS_EQ) void'(em_sat(int'(NZC_BANK_EQ), sat_total[NZC_SAT_EQ]));
     void'(em_sat(int'(NZC_BANK_CARRIER), sat_total[NZC_SAT_CARRIER]));
     void'(em_sat(int'(NZC_BANK_FRAME), sat_total[NZC_SAT_FRAME]));
     errors = em_finish();

@@ -15,4 +15,3 @@ dv/model/nzc_model_eq.c
 dv/model/nzc_model_engine.c
 dv/model/nzc_model_tuner.c
 --top-module tb_engine_model
--GNZC_HAS_EQ=1
