@@ -30,39 +30,61 @@ require() {
 }
 
 macro_libs=$(ls "${FLOW_HOME:-/opt/orfs/flow}"/platforms/asap7/lib/NLDM/fake*.lib 2>/dev/null | tr '\n' ' ')
+jobs=${JOBS:-$(nproc 2>/dev/null || echo 2)}
+
+# one background check per build, at most $jobs at a time, verdicts in build order
+run_all() {
+  local step=$1
+  shift
+  local pids=()
+  for build in "$@"; do
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+      wait -n
+    done
+    "$step" "$build" &
+    pids+=("$!")
+  done
+  local index=0
+  for build in "$@"; do
+    wait "${pids[$index]}"
+    local status=$?
+    if [ "$mode" = lint ]; then
+      verdict "$build:verilator" $((status & 1)) "$out/$build.verilator.log"
+      verdict "$build:slang" $((status & 2)) "$out/$build.slang.log"
+    else
+      verdict "$build:yosys" "$status" "$out/$build.yosys.log"
+    fi
+    index=$((index + 1))
+  done
+}
+
+lint_build() {
+  local status=0
+  verilator --lint-only -Wall -f rtl/nzc_macros.f -f "rtl/$1.f" -f rtl/nzc_sva.f \
+    rtl/nzc_lint.vlt --top-module nzc_top >"$out/$1.verilator.log" 2>&1 || status=1
+  slang -Werror -f rtl/nzc_macros.f -f "rtl/$1.f" -f rtl/nzc_sva.f --top nzc_top \
+    >"$out/$1.slang.log" 2>&1 || status=$((status | 2))
+  return $status
+}
+
+elab_build() {
+  local step="read_slang -f rtl/$1.f --top nzc_top; hierarchy -check -top nzc_top; proc; "
+  step+="flatten; opt_clean; check -assert; "
+  step+="select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr"
+  timeout 1800 yosys -q -l "$out/$1.yosys.log" -p "$liberty$step" >/dev/null 2>&1
+}
 
 case $mode in
   lint)
     require verilator slang
-    for build in "$@"; do
-      log=$out/$build.verilator.log
-      verilator --lint-only -Wall -f rtl/nzc_macros.f -f "rtl/$build.f" -f rtl/nzc_sva.f \
-        rtl/nzc_lint.vlt --top-module nzc_top >"$log" 2>&1
-      verdict "$build:verilator" $? "$log"
-      log=$out/$build.slang.log
-      slang -Werror -f rtl/nzc_macros.f -f "rtl/$build.f" -f rtl/nzc_sva.f --top nzc_top >"$log" 2>&1
-      verdict "$build:slang" $? "$log"
-    done
+    run_all lint_build "$@"
     ;;
   elab)
     require yosys
     [ -n "$macro_libs" ] || { echo "FAIL  elab: ASAP7 macro libraries not found"; exit 1; }
-    script=""
-    pids=()
-    for lib in $macro_libs; do script+="read_liberty -lib $lib; "; done
-    for build in "$@"; do
-      step="read_slang -f rtl/$build.f --top nzc_top; hierarchy -check -top nzc_top; proc; "
-      step+="flatten; opt_clean; check -assert; "
-      step+="select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr"
-      timeout 1800 yosys -q -l "$out/$build.yosys.log" -p "$script$step" >/dev/null 2>&1 &
-      pids+=("$!")
-    done
-    index=0
-    for build in "$@"; do
-      wait "${pids[$index]}"
-      verdict "$build:yosys" $? "$out/$build.yosys.log"
-      index=$((index + 1))
-    done
+    liberty=""
+    for lib in $macro_libs; do liberty+="read_liberty -lib $lib; "; done
+    run_all elab_build "$@"
     ;;
   *)
     echo "usage: $0 lint|elab BUILD..."
