@@ -9,6 +9,7 @@ UNIT_DIRS := $(sort $(dir $(wildcard dv/unit/*/runs)))
 LONG_DIRS := dv/top/load_long/
 GATE_DIRS := dv/top/gate/
 TOP_DIRS := $(filter-out $(LONG_DIRS) $(GATE_DIRS),$(sort $(dir $(wildcard dv/top/*/runs))))
+LONG_RUN_DIRS := $(filter-out $(LONG_DIRS) $(GATE_DIRS),$(sort $(dir $(wildcard dv/unit/*/runs_long dv/top/*/runs_long))))
 VLT_INCLUDE := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)/include/vltstd
 ACQ_MODEL := $(addprefix dv/model/nzc_model_,ingest.c tuner.c buf.c mf.c timing.c eq.c carrier.c frame.c engine.c)
 FORMAL := $(sort $(wildcard formal/*.sby))
@@ -25,11 +26,11 @@ ci: lint test elab mutants
 
 lint:
 	@mkdir -p $(BUILD)/results
-	@scripts/nzc_check.sh lint $(BUILDS) | tee $(BUILD)/results/lint.txt
+	@JOBS=$(JOBS) scripts/nzc_check.sh lint $(BUILDS) | tee $(BUILD)/results/lint.txt
 
 elab:
 	@mkdir -p $(BUILD)/results
-	@scripts/nzc_check.sh elab $(BUILDS) | tee $(BUILD)/results/elab.txt
+	@JOBS=$(JOBS) scripts/nzc_check.sh elab $(BUILDS) | tee $(BUILD)/results/elab.txt
 
 # make test COVERAGE=1 builds with coverage, so make coverage only merges what the runs wrote
 test:
@@ -39,7 +40,7 @@ test:
 test-long:
 	python3 scripts/nzc_sim.py --jobs $(JOBS) --build $(BUILD)/sim $(if $(filter 1,$(COVERAGE)),--coverage) \
 		--runs-file runs_long --timing $(BUILD)/results/test_long_timing.tsv \
-		--results $(BUILD)/results/test_long.txt $(UNIT_DIRS) $(TOP_DIRS)
+		--results $(BUILD)/results/test_long.txt $(LONG_RUN_DIRS)
 
 unit:
 	python3 scripts/nzc_sim.py --jobs $(UNIT_JOBS) --build $(BUILD)/sim --results $(BUILD)/results/unit_$(UNIT).txt \
