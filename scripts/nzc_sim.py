@@ -74,10 +74,11 @@ def expand(list_file, seen=None):
 
 
 def folder_level(test_dir):
-    # the first word of the folder's optimization file, O2 without one
+    # the first word of the folder's optimization file; without one, O1 for the top-level testbenches,
+    # whose builds at -O2 took 60% more processor time than at -O1, and O2 for the rest
     path = test_dir / "optimization"
     words = path.read_text().split() if path.exists() else []
-    level = words[0] if words else "O2"
+    level = words[0] if words else ("O1" if test_dir.parent.name == "top" else "O2")
     if level not in LEVELS:
         raise ValueError(f"{path.relative_to(ROOT)}: {level} is not one of {', '.join(LEVELS)}")
     return level
