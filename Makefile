@@ -32,13 +32,16 @@ elab:
 	@mkdir -p $(BUILD)/results
 	@JOBS=$(JOBS) scripts/nzc_check.sh elab $(BUILDS) | tee $(BUILD)/results/elab.txt
 
-# make test COVERAGE=1 builds with coverage, so make coverage only merges what the runs wrote
+# make test COVERAGE=1 builds with coverage, so make coverage only merges what the runs wrote; the
+# top-level testbenches count cover points only, because line coverage slows their runs by a sixth
 test:
 	python3 scripts/nzc_sim.py --jobs $(JOBS) --build $(BUILD)/sim $(if $(filter 1,$(COVERAGE)),--coverage) \
+		--cover-points-only dv/top \
 		--timing $(BUILD)/results/test_timing.tsv --results $(BUILD)/results/test.txt $(UNIT_DIRS) $(TOP_DIRS)
 
 test-long:
 	python3 scripts/nzc_sim.py --jobs $(JOBS) --build $(BUILD)/sim $(if $(filter 1,$(COVERAGE)),--coverage) \
+		--cover-points-only dv/top \
 		--runs-file runs_long --timing $(BUILD)/results/test_long_timing.tsv \
 		--results $(BUILD)/results/test_long.txt $(LONG_RUN_DIRS)
 

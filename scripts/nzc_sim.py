@@ -25,6 +25,7 @@ def optimization(level, make_jobs):
     # level; at -O2 the coverage constructors of the system testbench took most of its build time
     return ["-MAKEFLAGS", f"OPT_FAST=-{level} OPT_GLOBAL=-{level}", "-j", str(make_jobs)]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+COVER_POINT_FLAGS = ["--coverage-user"]
 RESULT = re.compile(r"^NZC_RESULT (PASS|FAIL) (\S+)(.*)$")
 
 
@@ -187,7 +188,9 @@ class Suite:
 
             # a folder holding a file named nocoverage builds without coverage even under --coverage
             coverage = self.args.coverage and not (test_dir / "nocoverage").exists()
-            extra = list(self.args.verilator_arg) + (COVERAGE_FLAGS if coverage else [])
+            points_only = any(test_dir.is_relative_to(ROOT / folder) for folder in self.args.cover_points_only)
+            kinds = COVER_POINT_FLAGS if points_only else COVERAGE_FLAGS
+            extra = list(self.args.verilator_arg) + (kinds if coverage else [])
             level = self.args.opt or folder_level(test_dir)
             sources = expand("rtl/nzc_macros.f") + expand(str((test_dir / "sim.f").relative_to(ROOT)))
             key = hashlib.sha1("\0".join(sources + extra + [level]).encode()).hexdigest()
@@ -294,6 +297,8 @@ def main():
     parser.add_argument("--runs-file", action="append", default=[],
                         help="run list file in each folder, runs unless given")
     parser.add_argument("--coverage", action="store_true", help="line, branch and cover-point coverage")
+    parser.add_argument("--cover-points-only", action="append", default=[], metavar="FOLDER",
+                        help="under --coverage, build the test folders inside FOLDER with cover points only")
     parser.add_argument("--verilator-arg", action="append", default=[])
     parser.add_argument("--opt", default="", choices=["", *LEVELS],
                         help="C++ optimization of every testbench build, else the folder's optimization "
