@@ -29,6 +29,11 @@ COVER_POINT_FLAGS = ["--coverage-user"]
 RESULT = re.compile(r"^NZC_RESULT (PASS|FAIL) (\S+)(.*)$")
 
 
+def core_count():
+    # the cores this process may use, which taskset can make fewer than the machine has
+    return len(os.sched_getaffinity(0)) or 2
+
+
 def known_issues():
     table = {}
     path = ROOT / "dv" / "known_issues.txt"
@@ -210,7 +215,7 @@ class Suite:
         # the compiler jobs of one build share the cores with the other workers
         if self.args.make_jobs > 0:
             return self.args.make_jobs
-        cores = os.cpu_count() or 2
+        cores = core_count()
         return max(1, min(4, cores // max(1, self.args.jobs)))
 
     def run_build(self, build, followers):
@@ -290,7 +295,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("dirs", nargs="+", help="test folder, or folder:run for one run")
     parser.add_argument("--build", default="build/sim")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=core_count())
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--results", default="build/results/test.txt")
     parser.add_argument("--timing", default="", help="timing table written after the run")
