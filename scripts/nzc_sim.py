@@ -25,7 +25,13 @@ def optimization(level, make_jobs):
     # level; at -O2 the coverage constructors of the system testbench took most of its build time
     return ["-MAKEFLAGS", f"OPT_FAST=-{level} OPT_GLOBAL=-{level}", "-j", str(make_jobs)]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+COVER_POINT_FLAGS = ["--coverage-user"]
 RESULT = re.compile(r"^NZC_RESULT (PASS|FAIL) (\S+)(.*)$")
+
+
+def core_count():
+    # the cores this process may use, which taskset can make fewer than the machine has
+    return len(os.sched_getaffinity(0)) or 2
 
 
 def known_issues():
@@ -74,10 +80,11 @@ def expand(list_file, seen=None):
 
 
 def folder_level(test_dir):
-    # the first word of the folder's optimization file, O2 without one
+    # the first word of the folder's optimization file; without one, O1 for the top-level testbenches,
+    # whose builds at -O2 took 60% more processor time than at -O1, and O2 for the rest
     path = test_dir / "optimization"
     words = path.read_text().split() if path.exists() else []
-    level = words[0] if words else "O2"
+    level = words[0] if words else ("O1" if test_dir.parent.name == "top" else "O2")
     if level not in LEVELS:
         raise ValueError(f"{path.relative_to(ROOT)}: {level} is not one of {', '.join(LEVELS)}")
     return level
@@ -186,7 +193,9 @@ class Suite:
 
             # a folder holding a file named nocoverage builds without coverage even under --coverage
             coverage = self.args.coverage and not (test_dir / "nocoverage").exists()
-            extra = list(self.args.verilator_arg) + (COVERAGE_FLAGS if coverage else [])
+            points_only = any(test_dir.is_relative_to(ROOT / folder) for folder in self.args.cover_points_only)
+            kinds = COVER_POINT_FLAGS if points_only else COVERAGE_FLAGS
+            extra = list(self.args.verilator_arg) + (kinds if coverage else [])
             level = self.args.opt or folder_level(test_dir)
             sources = expand("rtl/nzc_macros.f") + expand(str((test_dir / "sim.f").relative_to(ROOT)))
             key = hashlib.sha1("\0".join(sources + extra + [level]).encode()).hexdigest()
@@ -206,7 +215,7 @@ class Suite:
         # the compiler jobs of one build share the cores with the other workers
         if self.args.make_jobs > 0:
             return self.args.make_jobs
-        cores = os.cpu_count() or 2
+        cores = core_count()
         return max(1, min(4, cores // max(1, self.args.jobs)))
 
     def run_build(self, build, followers):
@@ -286,13 +295,15 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("dirs", nargs="+", help="test folder, or folder:run for one run")
     parser.add_argument("--build", default="build/sim")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=core_count())
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--results", default="build/results/test.txt")
     parser.add_argument("--timing", default="", help="timing table written after the run")
     parser.add_argument("--runs-file", action="append", default=[],
                         help="run list file in each folder, runs unless given")
     parser.add_argument("--coverage", action="store_true", help="line, branch and cover-point coverage")
+    parser.add_argument("--cover-points-only", action="append", default=[], metavar="FOLDER",
+                        help="under --coverage, build the test folders inside FOLDER with cover points only")
     parser.add_argument("--verilator-arg", action="append", default=[])
     parser.add_argument("--opt", default="", choices=["", *LEVELS],
                         help="C++ optimization of every testbench build, else the folder's optimization "
