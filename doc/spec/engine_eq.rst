@@ -99,6 +99,7 @@ in this order:
    if mode = DD:   update with e = err and s = MU_DD if an error arrived for q and dd = 1,
                    held if known = 1 or (DD_GATE > 0 and |err.re| + |err.im| >= 2^(10 + DD_GATE))
    if mode = CMA:  update with e = e_cma(q) and s = MU_CMA if CMA_EN, q is odd and the job is not OQPSK
+   for OQPSK:      no update unless q mod 4 is 1 or 2
 
 dd is the carrier loop's lock flag that comes with the error, and known marks a unique-word or pilot
 symbol that nzc_frame has announced (Carrier stage, Known symbols). The switch to decision-directed
@@ -114,6 +115,13 @@ unique word on, such symbols carry known = 1. Before frame lock, and after a pha
 corrected at the next check, payload decisions can be wrong as well, and DD_GATE holds their large errors,
 so the gate stays. On OQPSK the stage makes no CMA updates, so the taps stay where they were loaded (the
 centre tap for a new carrier) until DD mode starts, and the lock flag is counted at the I-rail slots only.
+
+An OQPSK symbol updates one rail. The I-rail error of q = 4k + 1 and the Q-rail error of q = 4k + 2
+update the taps, and the errors of q = 4k + 3 and 4k + 4 count the lock flag and run the mode rule only.
+An update takes the update multipliers for two cycles, so the stage makes at most one update every two
+positions. Each rail is still paired with its own regressor, so the updates do not pull the taps away from
+a flat channel, and the rails alternate, so neither is favoured. A Q-rail update starts one position late
+and is treated as the update of position q + 1 (its update position) in every rule that follows.
 
 CMA error
 ---------
@@ -146,12 +154,13 @@ conjugate of its regressor sample, and the imaginary rail of the centre tap also
    w_4.im' = sat21(w_4.im + d_4.im - l)
 
 sat21 clamps to -2^20 .. 2^20 - 1. An update in which any rail is clamped counts one in ``eq_regs_sat``.
-The update of slot q is first used by output q + 29 (the update latency): output p uses the taps after
-every update of slots q <= p - 29.
+The update of update position u is first used by output u + 29 (the update latency): output p uses the
+taps after every update of update positions u <= p - 29. The update position is the slot q itself, except
+for an OQPSK Q-rail slot, where it is q + 1.
 
-v is w_4.im in the taps of output q + 27, that is after every update of slots up to q - 2. For BPSK, QPSK
-and 8PSK this is the value that the update changes. For OQPSK the update of slot q - 1, the other rail's,
-is not yet in v. Without a gradient the rail settles within 2^(LEAK-1) LSB of zero, because l rounds to 0
+v is w_4.im in the taps of output u + 27, that is after every update of update positions up to u - 2.
+Because updates are at least two positions apart, this is the value that the update changes, for every
+modulation. Without a gradient the rail settles within 2^(LEAK-1) LSB of zero, because l rounds to 0
 below that (0.11 degrees of the centre tap at LEAK = 10).
 
 The leak removes the one direction in which nothing holds the taps. The error that nzc_carrier returns is
@@ -180,7 +189,8 @@ symbols arrive after the check. P starts at 0 in every half. When div is 1:
 
 * output p_d carries ``evt.eq_div``;
 * the outputs from p_d + 9 on use the centre tap, with the updates of later slots on top;
-* the slots p_d - 20 to p_d + 8 are dropped: they neither count the lock flag nor update the taps;
+* the slots p_d - 20 to p_d + 8 are dropped: they neither count the lock flag nor update the taps, and
+  an update whose update position lies in that range is dropped as well (the Q-rail slot p_d - 21);
 * mode = CMA, run_dd = run_nd = 0, acq = 1, and DIV_COUNT is incremented (it stays at 65535).
 
 ``evt.eq_acq`` is the acq flag of output p: set from output p_d on after a divergence, and cleared by the
@@ -371,15 +381,22 @@ Pipeline
 The filter takes one cycle for the delay line, one for the 44 products, five for the adder tree, one for
 the rounding add and one for the shift and saturation, and the output register makes ten. The update
 pipeline starts from the error port in cycle q + 22: the slot rules and the regressor select (q + 23),
-the products, the sums, the shift and clamp of the step, the leak and the tap add (q + 28). The rounding
-half h is not added. The step is truncated and the bit below its shift enters the tap add as its carry,
-which gives the same d_j with one add fewer. The leak stage reads v from the tap register, shifts it by
-LEAK and subtracts it from the step of w_4.im as its complement, with the inverted rounding bit as the
-carry. The new taps are in the register from cycle q + 29, their rounded copy from q + 30, where they meet
-the products of output q + 29. Each stage holds one 16 by 16 multiply or one add of at most 36 bits and a
-select. The tap energy of a check is
-summed in a tree of the same depth from the rounded taps of output p_d, and the check is decided in cycle
-p_d + 7, so the reset of the taps is written at the end of cycle p_d + 8.
+then for update position u the products, the sums, the shift and clamp of the step, the leak and the tap
+add (u + 28). The update shares 22 multipliers over two cycles. The first cycle (u + 24) forms
+e.im x.re and e.re x.im for every tap, the second (u + 25) forms e.re x.re and e.im x.im with the error
+rails swapped in their operand register, and one adder per tap takes the difference and then the sum, so
+the imaginary half of the gradient runs one stage ahead of the real half through the sums and the shift.
+The imaginary step passes the leak stage, and the real step goes from the shift straight to the tap add,
+which adds both rails in cycle u + 28. An OQPSK Q-rail slot waits one cycle in a holding register and
+takes its regressor one entry deeper in the delay line (34 entries), so it runs as the slot of position
+u = q + 1. The rounding half h is not added. The step is truncated and the bit below its shift enters
+the tap add as its carry, which gives the same d_j with one add fewer. The leak stage reads v from the
+tap register, shifts it by LEAK and subtracts it from the step of w_4.im as its complement, with the
+inverted rounding bit as the carry. The new taps are in the register from cycle u + 29, their rounded copy
+from u + 30, where they meet the products of output u + 29. Each stage holds one 16 by 16 multiply or one
+add of at most 36 bits and a select. The tap energy of a check is summed in a tree of the same depth from
+the rounded taps of output p_d, and the check is decided in cycle p_d + 7, so the reset of the taps is
+written at the end of cycle p_d + 8.
 
 Assertions
 ----------
@@ -388,7 +405,8 @@ The bound checker ``nzc_eq_sva`` checks: exactly ten cycles from every input bea
 with the same control bits, exactly 512 samples after an ordinary token and none after a close token,
 context requests held stable until accepted, writes to state words 0 to 12 only, no sample before the
 job's context is active, an error only twelve cycles after an output sample, a saved report only for a
-carrier whose job ended in the stage, and no wrap of the error power and tap energy sums.
+carrier whose job ended in the stage, no wrap of the error power and tap energy sums, no update started
+in two consecutive cycles, and no update arriving in the cycle in which a late Q-rail update starts.
 
 Verification
 ------------
@@ -441,6 +459,9 @@ T/2 and T (the second carrier has none) at an Es/N0 of 20 dB.
        40 degree phase step at symbol 1,600 in DD mode, 200 jobs each; LEAK = 0 on the first carrier and
        10 on the second. The centre tap's phase at the end of every job from job 12 on must stay within
        2 degrees on the second carrier and must exceed 3 degrees at some job on the first
+   * - oqpsk_div
+     - the channel change and settings of div_channel on OQPSK, DD from symbol 100 and ERR_LIMIT =
+       0x00100000: divergences in DD mode, including the dropped late Q-rail update of slot p_d - 21
    * - dd_leak, oqpsk_leak, div_channel_leak
      - the runs dd, oqpsk_dd and div_channel with LEAK = 4 and 9, 5 and 11, 7 and 15 on the two carriers:
        held updates, the OQPSK leak source and the reset after a divergence with the leak on

@@ -60,6 +60,16 @@ static int is_slot(const nzc_eq_t *eq, int q)
     return eq->oqpsk || (q & 1);
 }
 
+/* the position whose update latency an update of slot q takes, or -1 when slot q makes no update:
+   offset-qpsk updates the I rail at 4k + 1 and the Q rail at 4k + 2, the latter one position late */
+static int update_position(const nzc_eq_t *eq, int q)
+{
+    if (!eq->oqpsk) return q;
+    if ((q & 3) == 1) return q;
+    if ((q & 3) == 2) return q + 1;
+    return -1;
+}
+
 void nzc_eq_begin(nzc_eq_t *eq, const nzc_eng_ctx_t *ctx, const nzc_token_t *token, int has_oqpsk, int lost)
 {
     const uint64_t *cfg = ctx->cfg[NZC_BANK_EQ];
@@ -161,6 +171,7 @@ static void eq_slot(nzc_eq_t *eq, int q)
     int shift;
     int update = 0;
     int hold = 0;
+    int v;
 
     if (!is_slot(eq, q)) return;
     if (q >= eq->drop_low && q <= eq->drop_high) return;
@@ -195,7 +206,8 @@ static void eq_slot(nzc_eq_t *eq, int q)
         shift = eq->mu_cma;
         update = 1;
     }
-    if (!update) return;
+    v = update_position(eq, q);
+    if (!update || v < 0) return;
 
     for (int j = 0; j < NZC_EQ_TAPS; j++) {
         nzc_cplx_t x = sample_at(eq, q - j);
@@ -207,11 +219,11 @@ static void eq_slot(nzc_eq_t *eq, int q)
         /* a step beyond the tap range saturates the same way as the clamped one */
         d_re = d_re > (1 << 22) ? (1 << 22) : (d_re < -(1 << 22) ? -(1 << 22) : d_re);
         d_im = d_im > (1 << 22) ? (1 << 22) : (d_im < -(1 << 22) ? -(1 << 22) : d_im);
-        eq->delta[q][j][0] = hold ? 0 : (int32_t)d_re;
-        eq->delta[q][j][1] = hold ? 0 : (int32_t)d_im;
+        eq->delta[v][j][0] = hold ? 0 : (int32_t)d_re;
+        eq->delta[v][j][1] = hold ? 0 : (int32_t)d_im;
     }
     /* a held update leaves the taps alone, leak included */
-    eq->updated[q] = !hold;
+    eq->updated[v] = !hold;
     eq->holds += hold;
     if (eq->mode) eq->updates_dd++;
     else eq->updates_cma++;
@@ -249,6 +261,8 @@ static void eq_decide(nzc_eq_t *eq, int half, int pd)
     if (eq->div_fired[half]) {
         eq->drop_low = pd - DIV_DROP_BEFORE;
         eq->drop_high = pd + DIV_DROP_AFTER;
+        /* a late update of an earlier slot can fall in the dropped positions */
+        for (int v = eq->drop_low; v <= eq->drop_high && v < NZC_JOB_OUTPUTS; v++) eq->updated[v] = 0;
     }
 }
 

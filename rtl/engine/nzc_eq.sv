@@ -26,7 +26,7 @@ module nzc_eq
 
   localparam int unsigned TAPS = NZC_EQ_TAPS;
   localparam int unsigned TAP_W = 21;
-  localparam int unsigned LINE = 33;
+  localparam int unsigned LINE = 34;
   localparam int unsigned OFFSET_W = 5;
   localparam int unsigned POS_W = 10;
   localparam int unsigned CFG_WORDS = 3;
@@ -55,6 +55,14 @@ module nzc_eq
     logic sample;
     logic [POS_W-1:0] pos;
   } tag_t;
+
+  typedef struct packed {
+    logic hold;
+    nzc_cplx_t err;
+    logic [4:0] shift;
+    logic counted;
+    logic [OFFSET_W-1:0] offset;
+  } update_slot_t;
 
   typedef struct packed {
     logic [31:0] cma_r2;
@@ -138,7 +146,16 @@ module nzc_eq
   logic mode_next;
   logic update_dd;
   logic update_cma;
+  logic slot_rail;
+  logic slot_update;
+  logic slot_late;
   logic slot_valid;
+  logic [OFFSET_W-1:0] arrive_offset;
+  update_slot_t slot_arrive;
+  update_slot_t slot_delayed;
+  update_slot_t slot_next;
+  logic late_valid_q;
+  update_slot_t late_q;
 
   // working set
   eq_cfg_t cfg_q;
@@ -371,9 +388,49 @@ module nzc_eq
   assign mode_next = switch_dd || (mode_q && !switch_cma);
   assign update_dd = mode_next && arr_err_valid_q && arr_dd_q;
   assign update_cma = !mode_next && cfg_q.cma_en && arr_pos_q[0] && !oqpsk_q;
-  assign slot_valid = arr_valid_q && (update_dd || update_cma);
-  assign window_offset = arr_pos_q <= POS_W'(LATE_SLOT) ? OFFSET_W'(2 * NZC_EQ_LATENCY + 2)
+
+  // an offset-qpsk symbol updates one rail, the I rail at positions 4k + 1 and the Q rail at 4k + 2
+  // the Q-rail update starts a cycle late, because an update takes the multipliers for two cycles
+  assign slot_rail = !oqpsk_q || arr_pos_q[1:0] == 2'b01 || arr_pos_q[1:0] == 2'b10;
+  assign slot_update = arr_valid_q && (update_dd || update_cma) && slot_rail;
+  assign slot_late = slot_update && oqpsk_q && arr_pos_q[1:0] == 2'b10;
+
+  assign arrive_offset = arr_pos_q <= POS_W'(LATE_SLOT) ? OFFSET_W'(2 * NZC_EQ_LATENCY + 2)
       : OFFSET_W'(POS_W'(NZC_JOB_OUTPUTS - 1) - arr_pos_q);
+  assign slot_arrive = '{
+          hold: update_dd && arr_hold_q,
+          err: update_dd ? arr_err_q : arr_cma_q,
+          shift: update_dd ? cfg_q.mu_dd : cfg_q.mu_cma,
+          counted: arr_pos_q[7:0] < 8'(POWER_SPAN),
+          offset: arrive_offset
+      };
+
+  // the late window sits one entry deeper in the delay line, until the job's last sample has entered
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_valid_q <= 1'b0;
+    end else if (div_q) begin
+      late_valid_q <= 1'b0;
+    end else begin
+      late_valid_q <= slot_late;
+    end
+  end
+
+  always_comb begin
+    slot_delayed = slot_arrive;
+    slot_delayed.offset = arr_pos_q < POS_W'(LATE_SLOT) ? OFFSET_W'(2 * NZC_EQ_LATENCY + 3)
+        : OFFSET_W'(POS_W'(NZC_JOB_OUTPUTS - 1) - arr_pos_q);
+  end
+
+  always_ff @(posedge clk) begin
+    if (slot_late) begin
+      late_q <= slot_delayed;
+    end
+  end
+
+  assign slot_valid = (slot_update && !slot_late) || late_valid_q;
+  assign slot_next = late_valid_q ? late_q : slot_arrive;
+  assign window_offset = slot_next.offset;
 
   nzc_eq_update #(
       .TAP_W(TAP_W)
@@ -381,11 +438,11 @@ module nzc_eq
       .clk           (clk),
       .rst_n         (rst_n),
       .slot_valid    (slot_valid),
-      .slot_hold     (update_dd && arr_hold_q),
-      .slot_err      (update_dd ? arr_err_q : arr_cma_q),
-      .slot_shift    (update_dd ? cfg_q.mu_dd : cfg_q.mu_cma),
+      .slot_hold     (slot_next.hold),
+      .slot_err      (slot_next.err),
+      .slot_shift    (slot_next.shift),
       .leak_shift    (cfg_q.leak),
-      .slot_counted  (arr_pos_q[7:0] < 8'(POWER_SPAN)),
+      .slot_counted  (slot_next.counted),
       .slot_window   (window),
       .flush         (div_q),
       .taps_set      (taps_set),

@@ -32,50 +32,53 @@ module nzc_eq_update
   localparam logic signed [SUM_W-1:0] STEP_MAX = SUM_W'((1 << (STEP_W - 1)) - 1);
   localparam logic signed [SUM_W-1:0] STEP_MIN = -SUM_W'(1 << (STEP_W - 1));
 
-  // stage 2: products
-  logic valid2_q;
+  // every slot takes two cycles: the imaginary gradient first, then the real one
+  typedef struct packed {
+    logic imag_part;
+    logic real_part;
+  } phase_t;
+
+  // stage 2: operands
+  phase_t phase2_q;
   logic hold2_q;
   logic counted2_q;
   logic [4:0] shift2_q;
-  nzc_cplx_t err2_q;
+  logic signed [15:0] operand_q[2];
   nzc_cplx_t window2_q[TAPS];
-  logic signed [PROD_W-1:0] prod_q[TAPS][4];
   logic [30:0] err_square_q[2];
 
-  // stage 3: sums
-  logic valid3_q;
+  // stage 3: products
+  phase_t phase3_q;
   logic hold3_q;
   logic counted3_q;
   logic [4:0] shift3_q;
-  logic signed [PROD_W:0] grad_re_q[TAPS];
-  logic signed [PROD_W:0] grad_im_q[TAPS];
+  logic signed [PROD_W-1:0] prod_q[TAPS][2];
   logic [31:0] err_power_q;
 
-  // stage 4: shift and clamp
-  logic valid4_q;
+  // stage 4: sums
+  phase_t phase4_q;
   logic hold4_q;
   logic counted4_q;
   logic [4:0] shift4_q;
+  logic signed [PROD_W:0] grad_q[TAPS];
 
-  // stage 5: leak
-  logic valid5_q;
+  // stage 5: shift and clamp
+  phase_t phase5_q;
   logic hold5_q;
-  logic signed [STEP_W-1:0] step_re_q[TAPS];
-  logic signed [STEP_W-1:0] step_im_q[TAPS];
-  logic [TAPS-1:0] round_re_q;
-  logic [TAPS-1:0] round_im_q;
+  logic signed [STEP_W-1:0] step_q[TAPS];
+  logic [TAPS-1:0] round_q;
+
+  // stage 6: leak on the imaginary steps
   logic leak_on;
   logic [TAP_W-1:0] leak_value;
   logic leak_round;
   logic [DELTA_W-1:0] leak_operand;
   logic leak_carry;
-
-  // stage 6: tap add
-  logic valid6_q;
-  logic signed [DELTA_W-1:0] delta_re_q[TAPS];
   logic signed [DELTA_W-1:0] delta_im_q[TAPS];
-  logic [TAPS-1:0] carry_re_q;
   logic [TAPS-1:0] carry_im_q;
+
+  // tap add, with the real steps straight from stage 5
+  logic tap_add;
   logic signed [NEXT_W-1:0] next_re[TAPS];
   logic signed [NEXT_W-1:0] next_im[TAPS];
   logic [TAPS-1:0] clamp_re;
@@ -84,89 +87,88 @@ module nzc_eq_update
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid2_q <= 1'b0;
-      valid3_q <= 1'b0;
-      valid4_q <= 1'b0;
-      valid5_q <= 1'b0;
-      valid6_q <= 1'b0;
+      phase2_q <= '0;
+      phase3_q <= '0;
+      phase4_q <= '0;
+      phase5_q <= '0;
     end else if (flush) begin
-      valid2_q <= 1'b0;
-      valid3_q <= 1'b0;
-      valid4_q <= 1'b0;
-      valid5_q <= 1'b0;
-      valid6_q <= 1'b0;
+      phase2_q <= '0;
+      phase3_q <= '0;
+      phase4_q <= '0;
+      phase5_q <= '0;
     end else begin
-      valid2_q <= slot_valid;
-      valid3_q <= valid2_q;
-      valid4_q <= valid3_q;
-      valid5_q <= valid4_q;
-      valid6_q <= valid5_q && !hold5_q;
+      phase2_q <= '{imag_part: slot_valid, real_part: phase2_q.imag_part};
+      phase3_q <= phase2_q;
+      phase4_q <= phase3_q;
+      phase5_q <= phase4_q;
     end
   end
 
+  // the imaginary phase multiplies (e.im, e.re) by (x.re, x.im), the real phase swaps the error rails
   always_ff @(posedge clk) begin
     if (slot_valid) begin
       hold2_q <= slot_hold;
       counted2_q <= slot_counted;
       shift2_q <= slot_shift;
-      err2_q <= slot_err;
+      operand_q[0] <= slot_err.im;
+      operand_q[1] <= slot_err.re;
       for (int j = 0; j < TAPS; j++) begin
         window2_q[j] <= slot_window[j];
       end
+    end else if (phase2_q.imag_part) begin
+      operand_q[0] <= operand_q[1];
+      operand_q[1] <= operand_q[0];
     end
   end
 
-  // error times the conjugate of the regressor
+  // error times the conjugate of the regressor, one rail of the gradient a cycle
   always_ff @(posedge clk) begin
-    if (valid2_q) begin
+    if (phase2_q.imag_part || phase2_q.real_part) begin
       hold3_q <= hold2_q;
       counted3_q <= counted2_q;
       shift3_q <= shift2_q;
       for (int j = 0; j < TAPS; j++) begin
-        prod_q[j][0] <= err2_q.re * window2_q[j].re;
-        prod_q[j][1] <= err2_q.im * window2_q[j].im;
-        prod_q[j][2] <= err2_q.im * window2_q[j].re;
-        prod_q[j][3] <= err2_q.re * window2_q[j].im;
+        prod_q[j][0] <= operand_q[0] * window2_q[j].re;
+        prod_q[j][1] <= operand_q[1] * window2_q[j].im;
       end
-      err_square_q[0] <= 31'(err2_q.re * err2_q.re);
-      err_square_q[1] <= 31'(err2_q.im * err2_q.im);
+    end
+    if (phase2_q.imag_part) begin
+      err_square_q[0] <= 31'(operand_q[1] * operand_q[1]);
+      err_square_q[1] <= 31'(operand_q[0] * operand_q[0]);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid3_q) begin
+    if (phase3_q.imag_part || phase3_q.real_part) begin
       hold4_q <= hold3_q;
       counted4_q <= counted3_q;
       shift4_q <= shift3_q;
       for (int j = 0; j < TAPS; j++) begin
-        grad_re_q[j] <= (PROD_W + 1)'(prod_q[j][0]) + (PROD_W + 1)'(prod_q[j][1]);
-        grad_im_q[j] <= (PROD_W + 1)'(prod_q[j][2]) - (PROD_W + 1)'(prod_q[j][3]);
+        grad_q[j] <= phase3_q.imag_part ? (PROD_W + 1)'(prod_q[j][0]) - (PROD_W + 1)'(prod_q[j][1])
+            : (PROD_W + 1)'(prod_q[j][0]) + (PROD_W + 1)'(prod_q[j][1]);
       end
+    end
+    if (phase3_q.imag_part) begin
       err_power_q <= 32'(err_square_q[0]) + 32'(err_square_q[1]);
     end
   end
 
   logic [7:0] unused_power_low;
   assign unused_power_low = err_power_q[7:0];
-  assign power_valid = valid4_q && counted4_q;
+  assign power_valid = phase4_q.imag_part && counted4_q;
   assign power = err_power_q[31:8];
 
   // the step is clamped to 23 bits, which saturates the tap and flags the clamp exactly as the full step would
   // the rounding half is added as the bit below the shift, the carry into the tap add
   always_ff @(posedge clk) begin
-    if (valid4_q) begin
+    if (phase4_q.imag_part || phase4_q.real_part) begin
       hold5_q <= hold4_q;
       for (int j = 0; j < TAPS; j++) begin
-        logic signed [PROD_W:0] shifted_re;
-        logic signed [PROD_W:0] shifted_im;
-        shifted_re = grad_re_q[j] >>> shift4_q;
-        shifted_im = grad_im_q[j] >>> shift4_q;
-        step_re_q[j] <= shifted_re > (PROD_W + 1)'(STEP_MAX) ? STEP_MAX[STEP_W-1:0]
-            : (shifted_re < (PROD_W + 1)'(STEP_MIN) ? STEP_MIN[STEP_W-1:0] : shifted_re[STEP_W-1:0]);
-        step_im_q[j] <= shifted_im > (PROD_W + 1)'(STEP_MAX) ? STEP_MAX[STEP_W-1:0]
-            : (shifted_im < (PROD_W + 1)'(STEP_MIN) ? STEP_MIN[STEP_W-1:0] : shifted_im[STEP_W-1:0]);
-        round_re_q[j] <= shift4_q != '0 && grad_re_q[j][6'(shift4_q)-6'd1];
-        round_im_q[j] <= shift4_q != '0 && grad_im_q[j][6'(shift4_q)-6'd1];
+        logic signed [PROD_W:0] shifted;
+        shifted = grad_q[j] >>> shift4_q;
+        step_q[j] <= shifted > (PROD_W + 1)'(STEP_MAX) ? STEP_MAX[STEP_W-1:0]
+            : (shifted < (PROD_W + 1)'(STEP_MIN) ? STEP_MIN[STEP_W-1:0] : shifted[STEP_W-1:0]);
+        round_q[j] <= shift4_q != '0 && grad_q[j][6'(shift4_q)-6'd1];
       end
     end
   end
@@ -181,20 +183,20 @@ module nzc_eq_update
   assign leak_carry = leak_on && !leak_round;
 
   always_ff @(posedge clk) begin
-    if (valid5_q) begin
+    if (phase5_q.imag_part) begin
       for (int j = 0; j < TAPS; j++) begin
-        delta_re_q[j] <= DELTA_W'(step_re_q[j]);
-        delta_im_q[j] <= DELTA_W'(step_im_q[j]);
+        delta_im_q[j] <= DELTA_W'(step_q[j]);
       end
-      delta_im_q[NZC_EQ_CENTRE] <= DELTA_W'(step_im_q[NZC_EQ_CENTRE]) + leak_operand + DELTA_W'(leak_carry);
-      carry_re_q <= round_re_q;
-      carry_im_q <= round_im_q;
+      delta_im_q[NZC_EQ_CENTRE] <= DELTA_W'(step_q[NZC_EQ_CENTRE]) + leak_operand + DELTA_W'(leak_carry);
+      carry_im_q <= round_q;
     end
   end
 
+  assign tap_add = phase5_q.real_part && !hold5_q;
+
   always_comb begin
     for (int j = 0; j < TAPS; j++) begin
-      next_re[j] = NEXT_W'($signed(taps_q[j][0])) + NEXT_W'(delta_re_q[j]) + NEXT_W'(carry_re_q[j]);
+      next_re[j] = NEXT_W'($signed(taps_q[j][0])) + NEXT_W'(step_q[j]) + NEXT_W'(round_q[j]);
       next_im[j] = NEXT_W'($signed(taps_q[j][1])) + NEXT_W'(delta_im_q[j]) + NEXT_W'(carry_im_q[j]);
       clamp_re[j] = next_re[j] > NEXT_W'(TAP_MAX) || next_re[j] < NEXT_W'(TAP_MIN);
       clamp_im[j] = next_im[j] > NEXT_W'(TAP_MAX) || next_im[j] < NEXT_W'(TAP_MIN);
@@ -206,7 +208,7 @@ module nzc_eq_update
       taps_q <= '0;
     end else if (taps_set) begin
       taps_q <= taps_set_value;
-    end else if (valid6_q) begin
+    end else if (tap_add) begin
       for (int j = 0; j < TAPS; j++) begin
         taps_q[j][0] <= clamp_re[j] ? (next_re[j] < 0 ? TAP_MIN[TAP_W-1:0] : TAP_MAX[TAP_W-1:0])
             : next_re[j][TAP_W-1:0];
@@ -220,7 +222,7 @@ module nzc_eq_update
     if (!rst_n) begin
       taps_clamped <= 1'b0;
     end else begin
-      taps_clamped <= valid6_q && !taps_set && (|clamp_re || |clamp_im);
+      taps_clamped <= tap_add && !taps_set && (|clamp_re || |clamp_im);
     end
   end
 

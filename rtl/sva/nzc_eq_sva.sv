@@ -22,7 +22,11 @@ module nzc_eq_sva
     input logic                             power_valid,
     input logic         [             23:0] power,
     input logic         [             31:0] power_sum_q,
-    input logic         [             34:0] energy
+    input logic         [             34:0] energy,
+    input logic                             slot_valid,
+    input logic                             slot_update,
+    input logic                             slot_late,
+    input logic                             late_valid_q
 );
 
   localparam int unsigned LATENCY = NZC_EQ_LATENCY;
@@ -138,6 +142,11 @@ module nzc_eq_sva
   assert property (@(posedge clk) disable iff (!rst_n || armed_q != 5'd31)
     64'(energy) <= ENERGY_MAX);
 
+  // an update holds the shared multipliers for two cycles
+  assert property (@(posedge clk) disable iff (!rst_n || armed_q != 5'd31) slot_valid |=> !slot_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || armed_q != 5'd31)
+    late_valid_q |-> !(slot_update && !slot_late));
+
 endmodule
 
 bind nzc_eq nzc_eq_sva u_nzc_eq_sva (
@@ -162,5 +171,9 @@ bind nzc_eq nzc_eq_sva u_nzc_eq_sva (
     .power_valid            (power_valid),
     .power                  (power),
     .power_sum_q            (power_sum_q),
-    .energy                 (energy)
+    .energy                 (energy),
+    .slot_valid             (slot_valid),
+    .slot_update            (slot_update),
+    .slot_late              (slot_late),
+    .late_valid_q           (late_valid_q)
 );

@@ -219,7 +219,7 @@ static uint64_t cfg_gate(int gate)
 
 /* variants: 0 cma, 1 cma then dd with a lock gap, 2 oqpsk dd, 3 divergence by step size,
    4 divergence by a channel change, 5 bpsk and 8psk with clamped taps, 6 a phase step in DD mode with a
-   carrier loop, both carriers on the same channel */
+   carrier loop, both carriers on the same channel, 7 oqpsk dd and divergence by a channel change */
 int eqt_setup(int variant, int seed)
 {
     static const double two_ray[3][2] = {{1.0, 0.0}, {0.0, 0.5}, {0.5, 0.0}};
@@ -306,6 +306,18 @@ int eqt_setup(int variant, int seed)
             stim[c].step_re = cos(40.0 * M_PI / 180.0);
             stim[c].step_im = sin(40.0 * M_PI / 180.0);
             ctx[c].cfg[NZC_BANK_EQ][0] = cfg_word0(25000000u, 14, 1, 12, 1, 0, 24, 16);
+        }
+        break;
+    case 7:
+        dd_start = 100;
+        stim[0].change_at = 2400;
+        stim[0].change_echo[0][0] = 0.3;
+        stim[0].change_echo[1][0] = -0.9;
+        stim[0].change_echo[2][1] = 0.8;
+        for (int c = 0; c < CARRIERS; c++) {
+            stim[c].modulation = NZC_MOD_OQPSK;
+            ctx[c].cfg[NZC_BANK_EQ][0] = cfg_word0(25000000u, 14, 1, 12, 1, 1, 24, 8) | cfg_gate(2);
+            ctx[c].cfg[NZC_BANK_EQ][1] = cfg_word1(0x08000000u, 0x00100000u);
         }
         break;
     default:
