@@ -342,6 +342,54 @@ The two-port RAM wrapper chooses the macro with the least total area and, among 
 macros. For the 16 by 320 array of the halfband this is seven fakeregfile_32x46 (577 square micrometres)
 instead of five fakeregfile_64x64. The staging RAM of nzc_dma keeps its fakeregfile_128x64 macros.
 
+Equalizer update area
+---------------------
+
+The tap update of nzc_eq shares 22 multipliers over two cycles (Equalizer stage, Pipeline), where it
+had 44. The table gives nzc_eq_update synthesized alone as the top, with the flow settings of
+syn/config.mk and its file list on the command line, once on the RTL before that change and once after
+it:
+
+.. code-block:: text
+
+   make -C syn synth NZC_UNIT=eq_update NUM_CORES=2 "NZC_UNIT_FILES_eq_update=$(realpath rtl/nzc_pkg.sv \
+       rtl/nzc_ctx_word_pkg.sv rtl/engine/nzc_eq_filter.sv rtl/engine/nzc_eq_update.sv \
+       rtl/engine/nzc_eq_ctx.sv rtl/engine/nzc_eq.sv)"
+
+Cells and area (square micrometres) are those of synth_stat.txt. Slack (picoseconds) is the worst
+register-to-register slack of synth_timing_wc.rpt.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - nzc_eq_update
+     - before
+     - after
+     - change
+   * - cells
+     - 105,660
+     - 60,900
+     - -42.4%
+   * - area
+     - 12,892.2
+     - 7,397.2
+     - -42.6%
+   * - flops (DFFHQx4 and DFFASRHQNx1)
+     - 4,147
+     - 2,552
+     - -38.5%
+   * - worst register-to-register slack
+     - +492.5
+     - +485.5
+     -
+
+The worst path of either run starts at the ``leak_shift`` input, which the unit run gives half a period
+like every input, and ends at the leak add of the centre tap (-223.5 before, -151.0 after). Inside
+nzc_eq that input comes straight from the configuration register. The change also adds 45 flops of the
+late-slot register and one 32-bit entry of the delay line to nzc_eq, outside nzc_eq_update. Neither nzc_eq
+nor the engine was synthesized again, so the engine row of the table above is from before the change.
+
 Failing paths
 -------------
 
