@@ -608,7 +608,7 @@ module nzc_frame
       .frame_regs_sat         (frame_regs_sat)
   );
 
-  // capture and write-back
+  // state words for the write-back
   nzc_frame_save #(
       .SAVE_WORDS(SAVE_WORDS)
   ) u_save (
