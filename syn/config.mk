@@ -1,6 +1,7 @@
 NZC_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 NZC_CARRIERS ?= 16
 NZC_UNIT ?= top
+NZC_MODULE ?= nzc_$(NZC_UNIT)
 
 # file lists, with nested -f lists expanded and -G lines dropped
 nzc_expand = $(foreach line,$(shell sed -e 's/^-f  */-f:/' -e '/^-G/d' -e '/^\/\//d' $(1)), \
@@ -24,15 +25,16 @@ NZC_PARAMS_buf = NZC_NUM_CARRIERS $(NZC_CARRIERS)
 NZC_PARAMS_sched = NZC_NUM_CARRIERS $(NZC_CARRIERS)
 NZC_PARAMS_dma = NZC_NUM_CARRIERS $(NZC_CARRIERS)
 
-export DESIGN_NAME = nzc_$(NZC_UNIT)
-export DESIGN_NICKNAME = nzc_$(NZC_UNIT)_$(NZC_CARRIERS)c
+# a stage of a unit (NZC_MODULE) is built from the unit's files with its own defaults
+export DESIGN_NAME = $(NZC_MODULE)
+export DESIGN_NICKNAME = $(NZC_MODULE)_$(NZC_CARRIERS)c
 export PLATFORM = asap7
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
 export VERILOG_FILES = $(strip $(NZC_UNIT_FILES_$(NZC_UNIT)))
-export VERILOG_TOP_PARAMS = $(NZC_PARAMS_$(NZC_UNIT))
+export VERILOG_TOP_PARAMS = $(if $(filter nzc_$(NZC_UNIT),$(NZC_MODULE)),$(NZC_PARAMS_$(NZC_UNIT)))
 export SDC_FILE = $(NZC_ROOT)/syn/constraint.sdc
 
 # every macro the RAM wrappers can choose
@@ -51,8 +53,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE =
-# hold is repaired before detailed routing on estimated wires, and the extracted fast corner came out up to
-# 2 ps short on nzc_ingest without a margin
-export HOLD_SLACK_MARGIN = 20
+# hold is repaired before detailed routing on estimated wires, and the extracted fast corner came out 2 ps
+# short on nzc_ingest without a margin, so 5 ps is kept. a larger margin runs into the resizer's limit of one
+# hold buffer for every five cells (RSZ-0060), because with the 50 ps hold uncertainty most paths between
+# registers lie within 20 ps of their limit. on the clock tree of nzc_sched, hold repair inserts 520 buffers
+# with no margin, 1,867 with 5 ps and stops at the limit with 20 ps.
+export HOLD_SLACK_MARGIN = 5
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
