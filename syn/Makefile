@@ -3,17 +3,26 @@ SHELL := /bin/bash
 
 FLOW_HOME ?= /opt/orfs/flow
 NZC_UNIT ?= top
+NZC_MODULE ?= nzc_$(NZC_UNIT)
 NZC_CARRIERS ?= 16
 NUM_CORES ?= 3
 WORK ?= $(abspath ../build/syn)
-NZC_PNR_UNITS ?= ingest sched
+
+# one layout per entry, as unit:module:carriers. units under 40,000 cells are laid out whole at 16
+# carriers, nzc_buf, nzc_regs and nzc_dma with fewer carriers, and nzc_tuner and nzc_engine stage by stage.
+# nzc_mf, nzc_eq and nzc_frame have no size parameter and are too large for one layout, so they are left out.
+NZC_PNR_RUNS ?= sched:nzc_sched:16 ingest:nzc_ingest:16 ctx:nzc_ctx:16 regs:nzc_regs:4 dma:nzc_dma:4 \
+	buf:nzc_buf:2 \
+	tuner:nzc_tuner_nco:16 tuner:nzc_tuner_sincos:16 tuner:nzc_tuner_mixer:16 tuner:nzc_tuner_fir:16 \
+	tuner:nzc_tuner_hb:16 tuner:nzc_tuner_gain:16 tuner:nzc_tuner_los_fir:16 tuner:nzc_tuner_los:16 \
+	engine:nzc_timing:16 engine:nzc_carrier:16
 NZC_SYNTH_UNITS ?= ingest tuner buf sched ctx regs dma engine
 
 export TMPDIR = /tmp
 
 FLOW = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath config.mk) WORK_HOME=$(WORK) \
-	NZC_UNIT=$(NZC_UNIT) NZC_CARRIERS=$(NZC_CARRIERS) NUM_CORES=$(NUM_CORES)
-NICKNAME = nzc_$(NZC_UNIT)_$(NZC_CARRIERS)c
+	NZC_UNIT=$(NZC_UNIT) NZC_MODULE=$(NZC_MODULE) NZC_CARRIERS=$(NZC_CARRIERS) NUM_CORES=$(NUM_CORES)
+NICKNAME = $(NZC_MODULE)_$(NZC_CARRIERS)c
 RESULTS = $(WORK)/results/asap7/$(NICKNAME)/base
 REPORTS = $(WORK)/reports/asap7/$(NICKNAME)/base
 
@@ -30,7 +39,11 @@ units:
 	for unit in $(NZC_SYNTH_UNITS); do $(MAKE) synth NZC_UNIT=$$unit || exit 1; done
 
 pnr:
-	for unit in $(NZC_PNR_UNITS); do $(MAKE) route NZC_UNIT=$$unit || exit 1; done
+	for run in $(NZC_PNR_RUNS); do \
+		IFS=: read -r unit module carriers <<< "$$run"; \
+		$(MAKE) route NZC_UNIT=$$unit NZC_MODULE=$$module NZC_CARRIERS=$$carriers || exit 1; \
+	done
+	python3 ../scripts/nzc_pnr_report.py --work $(WORK) $(NZC_PNR_RUNS)
 
 route:
 	$(FLOW) finish

@@ -1,0 +1,121 @@
+#!/usr/bin/env python3
+"""Write the layout results of make pnr into the table of doc/implementation.rst."""
+
+import argparse
+import pathlib
+import re
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+HEADING = "Layout results"
+COLUMNS = [
+    ("design", 20),
+    ("carriers", 8),
+    ("nets routed", 12),
+    ("DRC", 6),
+    ("setup WC", 9),
+    ("setup BC", 9),
+    ("hold WC", 9),
+    ("hold BC", 9),
+    ("area", 9),
+    ("utilization", 9),
+]
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_report(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    return path.read_text()
+
+
+def find(pattern, text, path):
+    match = re.search(pattern, text, re.MULTILINE)
+    if match is None:
+        raise ReportError(f"no '{pattern}' in {path}")
+    return match
+
+
+def layout_row(work, module, carriers):
+    reports = work / "reports" / "asap7" / f"{module}_{carriers}c" / "base"
+
+    timing_path = reports / "pnr_timing.rpt"
+    timing = read_report(timing_path)
+    nets = find(r"^summary nets (\d+) routed (\d+)$", timing, timing_path)
+    slack = {}
+    for check in ("setup", "hold"):
+        for corner in ("WC", "BC"):
+            found = find(rf"^summary {check} {corner} (\S+)$", timing, timing_path)
+            slack[check, corner] = float(found.group(1))
+    area = find(r"^Design area ([\d.]+) \S+ ([\d.]+)% utilization", timing, timing_path)
+
+    # the router writes one violation record per line that starts with the violation type
+    drc_path = reports / "5_route_drc.rpt"
+    drc = read_report(drc_path)
+    violations = len(re.findall(r"^\s*violation type:", drc, re.MULTILINE))
+
+    return [
+        module,
+        str(carriers),
+        f"{int(nets.group(2)):,} of {int(nets.group(1)):,}",
+        str(violations),
+        f"{slack['setup', 'WC']:+.1f}",
+        f"{slack['setup', 'BC']:+.1f}",
+        f"{slack['hold', 'WC']:+.1f}",
+        f"{slack['hold', 'BC']:+.1f}",
+        f"{float(area.group(1)):,.0f}",
+        f"{float(area.group(2)):.0f}%",
+    ]
+
+
+def list_table(rows):
+    widths = " ".join(str(width) for _, width in COLUMNS)
+    lines = [".. list-table::", "   :header-rows: 1", f"   :widths: {widths}", ""]
+    for row in [[name for name, _ in COLUMNS]] + rows:
+        lines.append(f"   * - {row[0]}")
+        lines.extend(f"     - {cell}" for cell in row[1:])
+    return lines
+
+
+def replace_table(doc_path, table):
+    lines = doc_path.read_text().splitlines()
+    try:
+        heading = lines.index(HEADING)
+    except ValueError:
+        raise ReportError(f"no section '{HEADING}' in {doc_path}") from None
+    start = next((i for i in range(heading, len(lines)) if lines[i] == ".. list-table::"), None)
+    if start is None:
+        raise ReportError(f"no table in section '{HEADING}' of {doc_path}")
+    end = start + 1
+    while end < len(lines) and (lines[end] == "" or lines[end].startswith("   ")):
+        end += 1
+    while lines[end - 1] == "":
+        end -= 1
+    lines[start:end] = table
+    doc_path.write_text("\n".join(lines) + "\n")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--work", type=pathlib.Path, default=ROOT / "build" / "syn")
+    parser.add_argument("--doc", type=pathlib.Path, default=ROOT / "doc" / "implementation.rst")
+    parser.add_argument("runs", nargs="+", help="unit:module:carriers, as in NZC_PNR_RUNS")
+    args = parser.parse_args()
+
+    try:
+        rows = []
+        for run in args.runs:
+            _, module, carriers = run.split(":")
+            rows.append(layout_row(args.work, module, int(carriers)))
+        replace_table(args.doc, list_table(rows))
+    except ReportError as error:
+        print(f"nzc_pnr_report: {error}", file=sys.stderr)
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
