@@ -31,7 +31,7 @@ REPORTS = $(WORK)/reports/asap7/$(NICKNAME)/base
 synth:
 	$(FLOW) synth
 	NZC_LIB_FILES="$$($(FLOW) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
-	NZC_NETLIST=$(RESULTS)/1_2_yosys.v NZC_DESIGN=nzc_$(NZC_UNIT) NZC_SDC=$(abspath constraint.sdc) \
+	NZC_NETLIST=$(RESULTS)/1_2_yosys.v NZC_DESIGN=$(NZC_MODULE) NZC_SDC=$(abspath constraint.sdc) \
 	sta -no_init -no_splash -exit synth_timing.tcl | grep -v 'Warning 1212' | tee $(REPORTS)/synth_timing_wc.rpt
 
 # the full-size block, one unit at a time with the same configuration and constraints
