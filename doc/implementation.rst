@@ -23,19 +23,45 @@ equalizer. Runs are written to build/syn/.
    * - ``make -C syn synth NZC_UNIT=<unit>``
      - synthesizes and times one unit at the slow corner
    * - ``make pnr``
-     - takes each unit in ``NZC_PNR_UNITS`` through placement, clock tree, routing and the final report,
-       then times the routed unit at both corners
+     - takes each entry of ``NZC_PNR_RUNS`` through placement, clock tree, routing and the final report,
+       times the routed design at both corners and writes the table of Layout results
    * - ``make -C syn route NZC_UNIT=<unit>``
-     - the same for one unit
+     - the same for one unit, or for one stage of it with ``NZC_MODULE=<module>``
 
 Constraints
 -----------
 
-Every input and output carries a maximum delay of half the period and a minimum delay of 50 ps, so a
-combinational path from an input to an output of one unit has no budget. A unit's ``rst_n`` comes from
-the reset synchronizer flop at the top, so its maximum input delay is a quarter period. At the top level
-``rst_n`` reaches only that synchronizer and is a false path. Clock uncertainty is 50 ps. Timing is at the
-slow corner (``WC``, SS libraries) for synthesis and at both ``WC`` and ``BC`` (FF libraries) after routing.
+Every input and output carries a maximum delay of half the period, so a combinational path from an input
+to an output of one unit has no budget. A unit's ``rst_n`` comes from the reset synchronizer flop at the
+top, so its maximum input delay is a quarter period. At the top level ``rst_n`` reaches only that
+synchronizer and is a false path. Clock uncertainty is 50 ps for both setup and hold. Timing is at the slow
+corner (``WC``, SS libraries) for synthesis and at both ``WC`` and ``BC`` (FF libraries) after routing.
+
+Port delays are taken against the ideal clock edge, while after clock tree synthesis a unit's registers
+see the propagated clock. The register that launches an input of a unit, or captures an output, sits in a
+neighbouring unit on the same clock tree. The minimum delays at a unit's ports therefore include the
+insertion delay of the tree, which is set to 120 ps. It is the smallest insertion delay of the nzc_sched
+clock tree at the fast corner (see Layout). The ports of the top level model drivers and receivers outside
+the block and keep the bare 50 ps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - ports
+     - minimum input delay
+     - minimum output delay
+   * - a unit or stage (every port, ``rst_n`` included)
+     - 170 ps
+     - -70 ps
+   * - the top level
+     - 50 ps
+     - 50 ps
+
+A minimum output delay of -70 ps requires an output to hold its value until 70 ps after the ideal edge,
+which is 50 ps before the receiving register of the neighbour sees the clock. The insertion delay is that
+of the fast corner, so at the slow corner, where the smallest insertion delay of the same tree is 191.1 ps,
+the input registers are given more hold repair than the tree needs.
 
 Synthesis times the netlist with an ideal clock before placement, when the resets are not yet buffered. The
 report (synth_timing_wc.rpt in the run's report folder) therefore covers data pins only: flop data inputs,
@@ -560,47 +586,201 @@ record bookkeeping, the flag maps and the data age pipeline.
 Layout
 ------
 
-Measured on nzc_ingest at ``NZC_CARRIERS=16``, the first unit in ``NZC_PNR_UNITS``, with ``make -C syn route
-NZC_UNIT=ingest``. The run used the configuration above without ``HOLD_SLACK_MARGIN``. Routing and the final
-report of the flow were followed by syn/pnr_timing.tcl, which reads the extracted parasitics and times each
-corner alone. Slack is in picoseconds.
+``make pnr`` lays out each entry of ``NZC_PNR_RUNS`` in turn with ``make -C syn route``, from the same
+configuration and constraints as synthesis. A unit with fewer than 40,000 cells after synthesis is laid out
+whole at 16 carriers. nzc_regs, nzc_dma and nzc_buf are laid out with fewer carriers through
+``NZC_NUM_CARRIERS``, which repeats their per-carrier logic and RAMs without changing it. nzc_tuner and
+nzc_engine are laid out stage by stage (``NZC_MODULE``), each stage with its own parameter defaults. After
+the flow's final report, syn/pnr_timing.tcl reads the extracted parasitics and times each corner alone, and
+scripts/nzc_pnr_report.py writes the table of Layout results from the reports of every entry. Cell counts
+are those after synthesis and include macros. The counts of the tuner and engine stages are taken from
+the synthesis of the whole unit (Tuner area and Engine synthesis), except nzc_tuner_nco, which was
+synthesized alone. The status is that of the entries run with ``make -C syn route``, one at a time on
+two cores.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 24 16 16 44
 
-   * - quantity
-     - nzc_ingest
-   * - standard cells (without fill and tap cells)
-     - 17,248
-   * - cell area
-     - 2,191 um² (2,214 um² with tap cells, 44% utilization)
-   * - router DRC violations
-     - 0
-   * - antenna violations
-     - 0
-   * - setup slack at WC
-     - +98.3 (``regs_ingest_clear`` to ``ovr_count_q``)
-   * - setup slack at BC
-     - +388.8
-   * - hold slack at WC
-     - +50.4
-   * - hold slack at BC
-     - -2.0 (21 endpoints between -0.1 and -2.0, for example ``pair_s2`` to ``group_sum_q``)
-   * - recovery and removal slack (WC, BC)
-     - +995.1 and +82.0, +1,329.7 and +25.3
+   * - design
+     - size
+     - cells
+     - status
+   * - nzc_sched
+     - 16 carriers
+     - 15,189
+     - Clock tree synthesis and global routing finished without RSZ-0060 and with 1,883 hold buffers
+       (1,867 after the clock tree, 16 after global routing). After global routing the worst setup slack
+       is +249.9 and the worst hold slack +5.2 over both corners, at 47% utilization. Detailed routing
+       had not finished.
+   * - nzc_ingest
+     - 16 carriers
+     - 15,142
+     - not run
+   * - nzc_ctx
+     - 16 carriers
+     - 28,691
+     - not run
+   * - nzc_regs
+     - 4 carriers
+     - 20,395
+     - not run
+   * - nzc_dma
+     - 4 carriers
+     - 34,683
+     - not run
+   * - nzc_buf
+     - 2 carriers
+     - 24,470
+     - not run
+   * - nzc_tuner_nco
+     - whole stage
+     - 1,233
+     - not run
+   * - nzc_tuner_sincos
+     - whole stage
+     - 5,390
+     - not run
+   * - nzc_tuner_mixer
+     - whole stage
+     - 7,935
+     - not run
+   * - nzc_tuner_fir
+     - whole stage
+     - 16,839
+     - not run
+   * - nzc_tuner_hb
+     - whole stage
+     - 11,835
+     - not run
+   * - nzc_tuner_gain
+     - whole stage
+     - 945
+     - not run
+   * - nzc_tuner_los_fir
+     - whole stage
+     - 15,411
+     - not run
+   * - nzc_tuner_los
+     - whole stage
+     - 4,796
+     - not run
+   * - nzc_timing
+     - whole stage
+     - 33,895
+     - not run
+   * - nzc_carrier
+     - whole stage
+     - 52,056
+     - not run (see Not laid out)
 
-The hold violations at BC come from hold repair before detailed routing, which works on estimated wires.
-The configuration now sets ``HOLD_SLACK_MARGIN`` to 20 ps for this reason.
+Clock tree and hold repair
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The layout was run again with the margin, with the same command. It stopped in clock tree synthesis
-(4_1_cts): after the clock tree was built, hold repair found 1,658 endpoints below the margin, the worst at
--211.0 ps against it, on the input registers ``cfg_q`` that take ``regs_ingest_cfg``. It inserted 3,266 hold
-buffers, which reached the resizer's buffer limit (RSZ-0060, "Max buffer count reached") with the worst
-endpoint still at -16.0 ps, and the flow ended with that error. The input paths carry a minimum input delay
-of 50 ps against a clock that reaches the registers through the new clock tree, so they need most of that
-repair. nzc_ingest therefore has no layout with the margin, and the hold requirement at BC is still not
-shown to be met.
+The clock tree of nzc_sched drives 2,598 sinks through three or four levels of buffers. Its insertion
+delay, from ``report_clock_latency`` on the tree after clock tree synthesis with placement parasitics, is
+given below in picoseconds for the rising edge. The smallest value at the fast corner sets the insertion
+delay of the constraints.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - corner
+     - smallest
+     - largest
+     - skew
+   * - WC
+     - 191.1
+     - 227.8
+     - 36.8
+   * - BC
+     - 121.0
+     - 149.7
+     - 28.7
+
+Before this model the minimum delay of every port was 50 ps against the ideal edge, and hold repair had to
+delay each input register by the whole tree. With a hold margin of 20 ps, both nzc_ingest and nzc_sched
+stopped in clock tree synthesis at the resizer's buffer limit (RSZ-0060, one hold buffer for every five
+cells). Without a margin, nzc_ingest was routed with no DRC violation, setup slack of +98.3 (WC) and
++388.8 (BC) and hold slack of +50.4 (WC) and -2.0 (BC), because hold had been repaired on estimated wires.
+With the insertion delay in the port delays, the remaining hold repair of nzc_sched is on paths between
+its own registers. Most of those lie within 20 ps of their limit, because the 50 ps clock uncertainty also
+applies to hold, so the number of hold buffers grows quickly with the margin. The table gives the repair of the tree above with the present
+constraints (``repair_timing -hold`` with the margin shown).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - hold margin
+     - endpoints below it
+     - hold buffers
+     - result
+   * - 0 ps
+     - 511
+     - 520
+     - met
+   * - 5 ps
+     - 1,592
+     - 1,867
+     - met
+   * - 10 ps
+     - 1,991
+     - 2,669
+     - met
+   * - 20 ps
+     - 2,323
+     - 3,782
+     - buffer limit (RSZ-0060)
+
+syn/config.mk therefore sets ``HOLD_SLACK_MARGIN`` to 5 ps, which still covers the 2 ps by which the
+extracted fast corner fell short of the repair on estimated wires.
+
+Layout results
+~~~~~~~~~~~~~~
+
+Written by ``python3 scripts/nzc_pnr_report.py`` from pnr_timing.rpt and 5_route_drc.rpt of each layout.
+Nets routed counts the signal nets with at least two pins. Slack is the worst of every path group in
+picoseconds, recovery and removal included. Area is the standard cell and macro area in square
+micrometres, and utilization is that of the core. No layout of the present configuration had finished
+routing when this table was written, so it has no rows yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - design
+
+Not laid out
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - design
+     - cells
+     - reason
+   * - nzc_top
+     - about 3 million
+     - The flat block is about fifty times the largest layout this machine can hold (about 60,000 cells
+       in 24 GB).
+   * - nzc_mf
+     - 231,304
+     - Nearly four times that limit, and the matched filter has no parameter that reduces its size.
+   * - nzc_eq
+     - 270,499
+     - More than four times that limit, and the equalizer has no parameter that reduces its size.
+   * - nzc_frame
+     - 77,392
+     - Above that limit, and the frame stage has no parameter that reduces its size.
+   * - nzc_carrier
+     - 52,056
+     - Within that limit and listed in ``NZC_PNR_RUNS``, but above the 30,000 cells kept to while the
+       machine was shared with other builds, so it was not run.
+
+The own logic of nzc_tuner (2,789 cells) and of nzc_engine, outside their stages, is not a module of its
+own and is not laid out apart from its unit.
 
 Gate level
 ----------
@@ -641,8 +821,5 @@ Not run
 The following were not run:
 
 - Synthesis of the flat top level at full size (``make -C syn synth``), for the run time given above.
-- Layout of nzc_regs. It has 42,461 cells at 16 carriers, above the 40,000-cell limit for a whole unit.
-- Layout of nzc_ctx (21,298 cells with eight macros). Its size allows it, but it was not run.
-- Layout of nzc_tuner and nzc_buf, which are over the 40,000-cell limit at full size and were not run at a
-  reduced size.
+- The layouts listed under Layout as not run, and those of the designs in Not laid out.
 - The gate-level test and the run from X of any netlist but nzc_sched's (Gate level).
