@@ -702,12 +702,12 @@ delay of the constraints.
 Before this model the minimum delay of every port was 50 ps against the ideal edge, and hold repair had to
 delay each input register by the whole tree. With a hold margin of 20 ps, both nzc_ingest and nzc_sched
 stopped in clock tree synthesis at the resizer's buffer limit (RSZ-0060, one hold buffer for every five
-cells). Without a margin, nzc_ingest was routed with no DRC violation, setup slack of +98.3 (WC) and
-+388.8 (BC) and hold slack of +50.4 (WC) and -2.0 (BC), because hold had been repaired on estimated wires.
-With the insertion delay in the port delays, the remaining hold repair of nzc_sched is on paths between
-its own registers. Most of those lie within 20 ps of their limit, because the 50 ps clock uncertainty also
-applies to hold, so the number of hold buffers grows quickly with the margin. The table gives the repair of the tree above with the present
-constraints (``repair_timing -hold`` with the margin shown).
+cells). Without a margin, nzc_ingest was routed with no DRC violation, setup slack of +98.3 (WC) and +388.8
+(BC) and hold slack of +50.4 (WC) and -2.0 (BC), because hold had been repaired on estimated wires. With the
+insertion delay in the port delays, the remaining hold repair of nzc_sched is on paths between its own
+registers. Most of those lie within 20 ps of their limit, because the 50 ps clock uncertainty also applies
+to hold, so the number of hold buffers grows quickly with the margin. The table gives the repair of the tree
+above with the present constraints (``repair_timing -hold`` with the margin shown).
 
 .. list-table::
    :header-rows: 1
