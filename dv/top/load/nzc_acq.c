@@ -6,6 +6,7 @@
 #include "../../model/nzc_model.h"
 #include "../../model/nzc_model_engine.h"
 
+void nzc_tb_cfg_build(int has_eq);
 int nzc_tb_cfg_load(const char *path);
 long long nzc_tb_cfg_word(int carrier, int bank, int word);
 
@@ -168,6 +169,11 @@ int main(int argc, char **argv)
     required = atoi(argv[6]);
     start_beat = argc > 7 ? strtoull(argv[7], NULL, 0) : 0;
     job_limit = limit_symbols / JOB_SYMBOLS;
+
+    /* the default build, equalizer and OQPSK in */
+    nzc_eng_build.has_eq = 1;
+    nzc_eng_build.has_oqpsk = 1;
+    nzc_tb_cfg_build(1);
 
     for (int seed = first; seed < first + trials; seed++) {
         trial_cfg_t t;
