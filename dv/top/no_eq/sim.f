@@ -1,3 +1,3 @@
--f rtl/nzc.f
+-f rtl/nzc_no_eq.f
 -f rtl/nzc_sva.f
 -f dv/tb/nzc_tb_top.f
