@@ -85,7 +85,7 @@ The testbench is built from plain classes, interfaces and modules. There is no U
        payload bit. A frame with any flag other than OVR and SATURATION is counted, not compared, and
        every other frame must match, the first frames of a carrier included.
    * - ``nzc_tb_load_cover`` (dv/tb/nzc_tb_load_cover.sv)
-     - bound into ``nzc_buf`` by dv/tb/nzc_tb_load_binds.sv in the no-equalizer top-level build. Its cover
+     - bound into ``nzc_buf`` by dv/tb/nzc_tb_load_binds.sv in the default top-level build. Its cover
        properties count the cycles in which ``buf_sched_ready`` rises for two carriers (``ready_same_cycle``) and those in
        which two of the rising carriers also have equal data ages, so both buffers reached their job
        threshold in the same cycle (``threshold_same_cycle``).
@@ -275,7 +275,7 @@ Every run starts from random initial state with assertions on.
        that must complete with the ID and no PSLVERR, ``irq`` low and no burst with no carrier started;
        ingest checker on every beat. At the end every RW, SH, W1C and context register of the global
        window and of carriers 0 and 15, and ID and VERSION, are read and compared with the reset values of
-       the register header (the EQ bank is left out in this build)
+       the register header (the context words of the EQ bank are left out)
      - interface, Reset
      - 
    * - reset_mid
@@ -336,14 +336,15 @@ Every run starts from random initial state with assertions on.
        degrees every 5,000 symbols, each after the slip of the one before
        (dv/tests/cases/top_oqpsk_steps.json), stimulus seeds 25 to 27; model comparison and payload check,
        six error-free frames required, so every frame with wrong data must be flagged and the frames
-       after each correction must be right
+       after each correction must be right. oqpsk_steps_2 and 3 are in ``runs_long``
      - use case 3, OQPSK ambiguity after a slip, design review E2
      - 
    * - oqpsk_quarter_back_1 to 3, oqpsk_quarter_twice_1 to 3
      - the carrier of oqpsk_steps with the recommended timing setting, a 90-degree step at symbol 6,000 and a
        -90 or a second +90-degree step at symbol 12,000 (dv/tests/cases/top_oqpsk_quarter_back.json and
        top_oqpsk_quarter_twice.json), stimulus seeds 61 to 63 each; model comparison, payload check with
-       four error-free frames, and the channel-event checks with the hold-lock option
+       four error-free frames, and the channel-event checks with the hold-lock option.
+       oqpsk_quarter_twice_1 and 2 are in ``runs_long``
      - use case 3, OQPSK ambiguity after a slip, design review E2
      - 
 
@@ -353,7 +354,7 @@ System faults
 The runs in dv/top/faults inject the faults of use case 4 into a stream of sixteen carriers
 (dv/tests/cases/top_mix16.json): QPSK at 50 Msym/s (k = 1) as carrier 0 and fifteen QPSK carriers at
 3.2 Msym/s (k = 5), all at Es/N0 20 dB. A slow carrier's frame takes about 160,000 cycles, and its first
-frame is written only at the unique word after the one it locks to. Most runs play the first 220,000 to
+frame is written only at the unique word after the one it locks to. Most runs play the first 150,000 to
 320,000 cycles of the stream (``+stimulus_cycles``), enough for their events, so only carrier 0 must have
 error-free frames (``+min_other=0``); every frame that is written is still compared. The runs whose checks
 need frames of the slow carriers play longer streams: mix16 and ctx_dbe_cfg all 600,000 cycles and
@@ -378,14 +379,6 @@ it active.
 .. list-table::
    :header-rows: 1
    :widths: 16 64 20
-The runs of dv/top/load use the testbench of the system, fault and reconfiguration runs, in which the
-load cover checker is bound as well, so the four folders share one build. Each run
-programs every carrier of its scenario through the registers and compares every grant, job descriptor,
-engine output entry and AXI burst with the C model chain, as the system runs do.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 18 42 20 20
 
    * - run
      - stimulus and checks
@@ -510,31 +503,20 @@ The runs in dv/top/reconfig use the same sixteen carriers.
        build without it
      - use case 2, use case 5
 
-Builds
-~~~~~~
+Full load, channel events and acquisition
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each shipped build has its own top-level folder, built once, whose ``sim.f`` reads that build's file list.
+The runs of dv/top/load use the testbench of the system, fault and reconfiguration runs. Each run
+programs every carrier of its scenario through the registers and compares every grant, job descriptor,
+engine output entry and AXI burst with the C model chain, as the system runs do.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 22 60
+   :widths: 18 42 20 20
 
-   * - folder
-     - file list
-     - runs
-   * - dv/top/system, dv/top/faults, dv/top/reconfig
-     - rtl/nzc_no_eq.f
-     - every run above
-   * - dv/top/lean
-     - rtl/nzc_lean.f
-     - commands (OQPSK refused), qpsk_two, ctx_sbe, bus_error_a and own_job. The other runs exercise no
-       logic that differs between the two builds without the equalizer, so they are left to the no_eq
-       folders to keep the CI time down. qpsk_two, ctx_sbe, bus_error_a and own_job repeat runs of those
-       folders and are in ``runs_long``
-   * - dv/top/default, dv/top/no_oqpsk
-     - rtl/nzc.f, rtl/nzc_no_oqpsk.f
-     - the runs of dv/top/lean, with the engine model running the equalizer stage and, in
-       dv/top/no_oqpsk, OQPSK processed as QPSK. bus_error_a and own_job are in ``runs_long``
+   * - run
+     - stimulus and checks
+     - requirement
      - review
    * - mix
      - sixteen carriers summing to 360 Msym/s of actual symbol rate: BPSK, QPSK, OQPSK and 8PSK from
@@ -573,7 +555,7 @@ Each shipped build has its own top-level folder, built once, whose ``sim.f`` rea
    * - acquire_1 to acquire_5
      - the first five trials of ``make acquisition`` (top_acquire, seeds 1 to 5) through the RTL. STATUS and
        JOBS of the carrier are polled every 256 cycles from START, and frame lock must be reported with at
-       most 16 jobs (4,096 symbols) granted
+       most 16 jobs (4,096 symbols) granted. acquire_1 runs in CI and the other four in ``runs_long``
      - use case 2
      - 
    * - los_slow
@@ -617,6 +599,44 @@ Misses are printed with their offsets.
 16,850,000 cycles, so one occupancy window of 2^24 cycles completes. SCHED_BUSY0 and SCHED_BUSY1 are read
 against SCHED_WINDOW_COUNT, and their sum must be at most 90% of twice the window, the occupancy of the pair
 that the budget bounds (Scheduler, Statistics). Each engine's figure is printed.
+
+Builds
+~~~~~~
+
+The system, load, fault and reconfiguration folders run the default build (rtl/nzc.f), with the
+equalizer and OQPSK. Their ``sim.f`` files are identical, so the four folders and dv/top/load_long share
+one build, and the load cover checker is bound in all of them. The testbench programs the equalizer of
+every carrier from the scenario's settings (CMA and decision-directed updates on, LEAK 10, unless a
+scenario says otherwise), takes the equalizer's centre tap into TS_OFFSET and runs the engine model with
+the equalizer stage. No scenario of these folders turns the equalizer off. Each reduced build has a
+folder of its own, built once, which holds the use case 5 subset: the OQPSK commands (commands), traffic
+(qpsk_two), a context error (ctx_sbe), a bus error (bus_error_a) and reprogramming during a carrier's own
+job (own_job).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - folder
+     - file list
+     - runs
+   * - dv/top/system, load, load_long, faults, reconfig
+     - rtl/nzc.f
+     - every run above
+   * - dv/top/lean
+     - rtl/nzc_lean.f
+     - the subset in ``runs``, so it is run by ``make test``. commands checks that OQPSK is refused. The
+       five runs pass and took 349 s of processor time, and the build 737 s without coverage
+   * - dv/top/no_eq
+     - rtl/nzc_no_eq.f
+     - the subset in ``runs_long``, run by ``make test-long``. commands checks that OQPSK is taken
+   * - dv/top/no_oqpsk
+     - rtl/nzc_no_oqpsk.f
+     - the subset in ``runs_long``, run by ``make test-long``. commands checks that OQPSK is refused
+
+The default and lean builds between them take both values of NZC_HAS_EQ and NZC_HAS_OQPSK, so CI runs
+these two, and all four builds are linted and elaborated in CI. The ``runs`` files of dv/top/no_eq and
+dv/top/no_oqpsk hold only a comment, so that ``make test-long`` finds the folders.
 
 Channel events
 ~~~~~~~~~~~~~~
@@ -1096,6 +1116,76 @@ first 25 symbols after the unique word, with model and RTL in agreement. With KP
 also 8 and 16, or 7 and 16) every frame after acquisition was error-free on seed 31 and, over 160,000
 cycles, on seeds 33 and 34.
 
+Default build
+~~~~~~~~~~~~~
+
+The system, load, fault and reconfiguration runs were moved from rtl/nzc_no_eq.f to rtl/nzc.f and run
+once each with ``python3 scripts/nzc_sim.py --jobs 2 --make-jobs 1 --build build/sim dv/top/reconfig
+dv/top/system dv/top/faults dv/top/load``, without coverage. 36 runs passed and 7 failed. In every run,
+failing ones included, every grant, job descriptor, engine entry and burst was equal to the model, so
+each failure is an outcome of the equalizer's behaviour that the model shares, not a mismatch. Every
+failure is listed in dv/known_issues.txt. The processor times of these runs, which the Long runs table
+quotes, were measured at a load average of 13 to 17 on the 8-core machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - runs
+     - result on rtl/nzc.f
+   * - system:qpsk_two, reset_traffic
+     - pass. The 50 Msym/s carrier wrote 56 error-free frames and 1 flagged in qpsk_two and 89 and 1 in
+       reset_traffic, and the 3.2 Msym/s carrier 2 and 3 error-free frames
+   * - system:oqpsk_1pct, oqpsk_steps_1 to 3
+     - pass, with 12 and 9 error-free frames in oqpsk_1pct and 14, 18 and 16 in oqpsk_steps_1 to 3
+   * - system:oqpsk_quarter_back_1 and 2, oqpsk_quarter_twice_1 and 2
+     - pass, each step flagged SLIP with the interrupt 353 to 879 symbols after it and frame lock held.
+       oqpsk_quarter_back_2, which fails without the equalizer, passes
+   * - system:oqpsk_quarter_back_3, oqpsk_quarter_twice_3
+     - fail. On stimulus seed 63 the timing loop unlocks after the first 90-degree step and never locks
+       again, and every later frame has about half its bits wrong and is flagged (no EQ_RESET). Only 1
+       error-free frame is written against 4 required, and frame lock is lost. The same stimulus with the
+       decision-directed tap updates off (``cfg_eq_dd_en`` 0, run once by hand) wrote 7 error-free frames
+       and held frame lock, so those updates after the step cause the loss
+   * - system:oqpsk_fade
+     - fail, as without the equalizer, now with the first error-free frame 5,996 symbols after the return
+       (limit 4,096), no TIMING_UNLOCK cause, and 1 error-free frame of the OQPSK carrier against 2
+       required
+   * - faults, every run
+     - pass. Carrier 0 wrote 27 error-free frames and 1 flagged in ctx_dbe_banks (27 and 1 without the
+       equalizer), 16 and 1 in ctx_dbe_frame (15 and 2) and 68 and 1 in ctx_reset_load (66 and 3).
+       overflow compared 1,146 grants and 2,413 bursts
+   * - reconfig, every run
+     - pass
+   * - load:review
+     - pass. Longest wait 1,723 cycles, high-water mark 1,366 samples, no job past 576 cycles, so the EQ
+       bank's save and load fit the swap at full load
+   * - load:mix
+     - fail on the ``threshold_same_cycle`` cover point alone. Every other full-load check passes (longest
+       wait 506 cycles, high-water mark 1,427 samples, no job past 576 cycles). The EQ bank adds three
+       context words per carrier to the programming before START, so the carriers start at stream beat
+       15,602 and no two buffers of this scenario reach their threshold in the same cycle
+   * - load:events
+     - fail. Carrier 0 loses 2 frames after its fade (limit 1). The equalizer detects a divergence during
+       the fade, the flywheel does not hold frame lock, and lock returns 3,914 symbols after the return.
+       Loss of signal is reported after 155 symbols and every phase step is flagged SLIP
+   * - load:ser_qpsk, ser_8psk
+     - fail. The first counted frame (symbol 4,256) is still in acquisition, so the rates are 1.14e-1
+       (+4.33 dB) and 1.87e-1 (+5.82 dB). The later frames of ser_qpsk give 236 wrong symbols of 20,480
+   * - load:acquire_1, 2, 4, 5
+     - pass, each with frame lock after 9 jobs. START lands on stream beat 1,908
+   * - load:los_slow, los_neighbours, drop_step, drop_fade
+     - pass. Loss of signal reported after 46 symbols in both loss-of-signal runs
+   * - the ``runs_long`` runs of these folders
+     - pass (system:qpsk_single and start_after_reset, faults:mix16, reconfig:add_retune, load:acquire_3),
+       and so do the trimmed ctx_sbe, own_job and ring_full
+
+``make acquisition`` runs the trials with the equalizer in. With START at beat 1,782, 98 of 100 trials
+locked (seeds 24 and 38 missed), and with START at beat 1,908, where the default build's testbench issues
+it, 98 of 100 locked (seeds 15 and 31 missed), with the first five trials locking in jobs 9, 13, 9, 9
+and 13. The trial program grants every job as soon as the buffer offers it, so its job boundaries can
+differ from the testbench's, and seeds 2 and 5 lock four jobs later than in the RTL runs.
+
 Continuous integration
 ----------------------
 
@@ -1109,10 +1199,9 @@ check that cannot run counts as failed: a missing tool or file, a build error, a
 
 CI must stay well inside 120 minutes on a machine of two cores. ``scripts/nzc_sim.py`` builds each
 testbench once per set of sources and build options, so folders whose expanded ``sim.f`` lists the same
-files share one build. The no-equalizer folders dv/top/system, faults, reconfig and load (and load_long)
-bind the load cover checker alike and share one build, which the timing table shows as a single row naming
-the four folders. dv/top/default reads rtl/nzc.f, whose RTL holds the equalizer (NZC_HAS_EQ=1), so it keeps
-a build of its own. The runner keeps one worker per job, gives each testbench build the cores left over by
+files share one build. The folders dv/top/system, faults, reconfig and load (and load_long) read the
+default build and bind the load cover checker alike, so they share one build, which the timing table shows
+as a single row naming the four folders. The runner keeps one worker per job, gives each testbench build the cores left over by
 the other workers (one compiler job each when ``JOBS`` equals the core count), builds the top-level
 testbenches first and schedules single runs rather than folders, longest first by the last timing table. It
 writes the wall-clock and processor time of every build and run to ``build/results/test_timing.tsv``.
@@ -1125,9 +1214,10 @@ coverage under ``make test COVERAGE=1``, and a file named ``optimization`` build
 by its first word (O0, O1 or O2) unless ``nzc_sim.py --opt`` sets one level for every build, as
 ``make mutants`` does.
 
-Coverage is counted over the unit folders, dv/top/default and the no-equalizer folders. dv/top/lean,
-no_oqpsk, engine_model and engine_model_eq hold a ``nocoverage`` file. Their RTL is reached by the counted
-folders, and their builds are the largest that coverage does not need. dv/top/lean took 316 s of processor
+Coverage is counted over the unit folders, the four folders of the default build and dv/top/lean, the
+only build in CI that elaborates the NZC_HAS_EQ=0 and NZC_HAS_OQPSK=0 arms. dv/top/no_eq, no_oqpsk,
+engine_model and engine_model_eq hold a ``nocoverage`` file. Their RTL is reached by the counted folders,
+and their builds are the largest that coverage does not need. dv/top/lean took 316 s of processor
 time to build without coverage and 542 s with it (two builds started together, two compiler jobs each, at
 a load average of 8 to 21).
 
@@ -1166,27 +1256,29 @@ one run in CI.
      - 
    * - dv/top/system:qpsk_single
      - ``qpsk_single_bus`` without the bus stalls
-     - 50 s
+     - 58 s
    * - dv/top/system:start_after_reset
      - ``qpsk_two`` on another stimulus seed and another random initial state
-     - 141 s
+     - 172 s
    * - dv/top/faults:mix16
      - the sixteen carriers without a fault, run with every checker by the fault and reconfiguration runs
        and at full load by dv/top/load:mix
-     - 149 s
+     - 168 s
    * - dv/top/reconfig:add_retune
      - ``add_retune_remove`` without the STOP, on a third seed
-     - 168 s
-   * - dv/top/load:acquire_3
-     - ``acquire_2`` on stimulus seed 3
-     - 14 s
-   * - dv/top/default:bus_error_a, own_job; dv/top/no_oqpsk:bus_error_a, own_job
-     - the runs of the same name in dv/top/faults and dv/top/reconfig, in the builds with the equalizer
-     - 300 s
-   * - dv/top/lean:ctx_sbe, bus_error_a, own_job
-     - ``faults:ctx_sbe``, ``faults:bus_error_a`` and ``reconfig:own_job`` in the build without OQPSK,
-       whose missing OQPSK path ``lean:commands`` checks and whose traffic ``lean:qpsk_two`` runs in CI
-     - 226 s
+     - 198 s
+   * - dv/top/load:acquire_2 to acquire_5
+     - ``acquire_1`` on stimulus seeds 2 to 5
+     - 61 s
+   * - dv/top/system:oqpsk_steps_2, oqpsk_steps_3
+     - ``oqpsk_steps_1`` on stimulus seeds 26 and 27
+     - 142 s
+   * - dv/top/system:oqpsk_quarter_twice_1, oqpsk_quarter_twice_2
+     - ``oqpsk_quarter_twice_3`` on stimulus seeds 61 and 62
+     - 106 s
+   * - dv/top/no_eq and dv/top/no_oqpsk: commands, qpsk_two, ctx_sbe, bus_error_a, own_job
+     - the use case 5 subset of dv/top/lean in the builds without the equalizer and without OQPSK
+     - 349 s for each build, as measured for the same five runs on dv/top/lean
    * - dv/top/engine_model_eq:top_qpsk_two_eq
      - ``engine_model:top_qpsk_two``, with the same plusargs and the same RTL, because
        ``tb_engine_model_top`` instantiates ``nzc_top`` without the equalizer in both folders

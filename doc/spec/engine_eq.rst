@@ -108,7 +108,7 @@ unchanged (it does not leak either) and counts no clamp, but is an update in eve
 error power enters P). The hold keeps the taps away from decisions that cannot be right. The unique word
 and the pilots are BPSK symbols on the real axis, and nzc_carrier decides a QPSK symbol on a diagonal, so
 their error is about 0.77 REF with a random imaginary sign. Left to update, the 64 symbols of a unique
-word turned the constellation by up to 30 degrees before the payload began (``dv/top/default:qpsk_two``),
+word turned the constellation by up to 30 degrees before the payload began (``dv/top/system:qpsk_two``),
 because the real axis is not a stable point of a QPSK decision-directed loop. From the detection of a
 unique word on, such symbols carry known = 1. Before frame lock, and after a phase step until the slip is
 corrected at the next check, payload decisions can be wrong as well, and DD_GATE holds their large errors,
@@ -448,8 +448,8 @@ T/2 and T (the second carrier has none) at an Es/N0 of 20 dB.
 At the engine level the test ``dv/top/engine_model_eq`` runs the engine testbench with the equalizer
 (both engines, the context store and the C model of the whole engine, decision-directed errors from
 nzc_carrier), with every carrier-input sample, LLR entry, record, status and saturation count compared
-with the model. Through the whole block, the default build with the equalizer is run by
-``dv/top/default``.
+with the model. Through the whole block, the default build with the equalizer is run by the system,
+load, fault and reconfiguration folders of dv/top.
 
 .. list-table::
    :header-rows: 1
