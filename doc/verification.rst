@@ -1168,7 +1168,10 @@ quotes, were measured at a load average of 13 to 17 on the 8-core machine.
    * - load:events
      - fail. Carrier 0 loses 2 frames after its fade (limit 1). The equalizer detects a divergence during
        the fade, the flywheel does not hold frame lock, and lock returns 3,914 symbols after the return.
-       Loss of signal is reported after 155 symbols and every phase step is flagged SLIP
+       Loss of signal is reported after 155 symbols and every phase step is flagged SLIP. Run once by
+       hand on the same stimulus, carrier 0 fails the same way with the decision-directed updates off,
+       and passes with CMA off as well (1 frame lost, lock 2,667 symbols after the return), so the CMA
+       updates during and after the fade delay reacquisition
    * - load:ser_qpsk, ser_8psk
      - fail. The first counted frame (symbol 4,256) is still in acquisition, so the rates are 1.14e-1
        (+4.33 dB) and 1.87e-1 (+5.82 dB). The later frames of ser_qpsk give 236 wrong symbols of 20,480
