@@ -629,7 +629,8 @@ job (own_job).
        five runs pass and took 349 s of processor time, and the build 737 s without coverage
    * - dv/top/no_eq
      - rtl/nzc_no_eq.f
-     - the subset in ``runs_long``, run by ``make test-long``. commands checks that OQPSK is taken
+     - the subset in ``runs_long``, run by ``make test-long``. commands checks that OQPSK is taken. The
+       five runs pass and took 345 s of processor time, and the build 642 s
    * - dv/top/no_oqpsk
      - rtl/nzc_no_oqpsk.f
      - the subset in ``runs_long``, run by ``make test-long``. commands checks that OQPSK is refused
@@ -1281,7 +1282,7 @@ one run in CI.
      - 106 s
    * - dv/top/no_eq and dv/top/no_oqpsk: commands, qpsk_two, ctx_sbe, bus_error_a, own_job
      - the use case 5 subset of dv/top/lean in the builds without the equalizer and without OQPSK
-     - 349 s for each build, as measured for the same five runs on dv/top/lean
+     - 345 s on dv/top/no_eq, and about as much on dv/top/no_oqpsk (349 s on dv/top/lean)
    * - dv/top/engine_model_eq:top_qpsk_two_eq
      - ``engine_model:top_qpsk_two``, with the same plusargs and the same RTL, because
        ``tb_engine_model_top`` instantiates ``nzc_top`` without the equalizer in both folders
