@@ -633,7 +633,8 @@ job (own_job).
        five runs pass and took 345 s of processor time, and the build 642 s
    * - dv/top/no_oqpsk
      - rtl/nzc_no_oqpsk.f
-     - the subset in ``runs_long``, run by ``make test-long``. commands checks that OQPSK is refused
+     - the subset in ``runs_long``, run by ``make test-long``. commands checks that OQPSK is refused. The
+       five runs pass and took 326 s of processor time, and the build 688 s
 
 The default and lean builds between them take both values of NZC_HAS_EQ and NZC_HAS_OQPSK, so CI runs
 these two, and all four builds are linted and elaborated in CI. The ``runs`` files of dv/top/no_eq and
@@ -1282,7 +1283,7 @@ one run in CI.
      - 106 s
    * - dv/top/no_eq and dv/top/no_oqpsk: commands, qpsk_two, ctx_sbe, bus_error_a, own_job
      - the use case 5 subset of dv/top/lean in the builds without the equalizer and without OQPSK
-     - 345 s on dv/top/no_eq, and about as much on dv/top/no_oqpsk (349 s on dv/top/lean)
+     - 345 s on dv/top/no_eq and 326 s on dv/top/no_oqpsk
    * - dv/top/engine_model_eq:top_qpsk_two_eq
      - ``engine_model:top_qpsk_two``, with the same plusargs and the same RTL, because
        ``tb_engine_model_top`` instantiates ``nzc_top`` without the equalizer in both folders
