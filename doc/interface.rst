@@ -187,7 +187,8 @@ where. The frame sequence numbers give the position, because they count dropped 
      - an overranged input sample reached the frame's symbols
    * - 2
      - SLIP
-     - a phase rotation was found at the unique word or pilot that checked this frame and was corrected
+     - a phase rotation was found at the unique word or pilot that checked this frame and was corrected,
+       or the carrier loop of an OQPSK carrier turned by a quarter turn on its own during the frame
    * - 3
      - UNCHECKED
      - the frame was closed without the next unique word's phase check (STOP, RETUNE, flywheel miss)

@@ -194,7 +194,10 @@ package nzc_ctx_word_pkg;
   } nzc_carrier_state_lock_t;
 
   typedef struct packed {
-    logic [14:0] reserved0;
+    logic [4:0]  reserved0;
+    logic        slip_pending;
+    logic        slip_locked;
+    logic [7:0]  slip_carry;
     logic        swap;
     logic [15:0] d511_im;
     logic [15:0] d511_re;

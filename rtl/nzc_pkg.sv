@@ -247,6 +247,7 @@ package nzc_pkg;
 
   // engine stage stream
   typedef struct packed {
+    logic carrier_slip;
     logic eq_div;
     logic eq_acq;
     logic carrier_drop;

@@ -86,6 +86,9 @@ own under rtl/engine.
    * - ``nzc_carrier_drop``
      - 19 and 20
      - short-window lock metric and the carrier_drop event
+   * - ``nzc_carrier_slip``
+     - 20 to 23
+     - movement of the loop phase and the carrier_slip event (OQPSK builds)
    * - ``nzc_carrier_known``
      - input
      - countdown to the next known span announced by nzc_frame
@@ -99,9 +102,10 @@ Stream and latency
 Every beat at the input (token or sample) leaves the output exactly six cycles later with the same tok,
 last and sym bits and the same token sideband. Sample data is replaced by the derotated sample (on
 OQPSK by the realigned pairing of the OQPSK section), the event bits pass through with carrier_drop
-added (Carrier drop), and a token beat carries zero data. Positions p = 0 to 511 below are the sample indices of the job, so sym = 1
-exactly at odd p (Symbol engine, Stage stream). Because the samples of a job arrive in consecutive cycles,
-a latency in positions is also a latency in cycles.
+and carrier_slip added (Carrier drop, Cycle slips), and a token beat carries zero data. Positions p = 0
+to 511 below are the sample indices of the job, so sym = 1 exactly at odd p (Symbol engine, Stage
+stream). Because the samples of a job arrive in consecutive cycles, a latency in positions is also a
+latency in cycles.
 
 Derotation
 ----------
@@ -666,6 +670,18 @@ State words
      - s
      - [48]
      - OQPSK rail swap (OQPSK section), only when NZC_HAS_OQPSK = 1
+   * - 2
+     - slip carry
+     - [56:49]
+     - signed, movement of the job's last slip window in 2^-8 turn (Cycle slips)
+   * - 2
+     - slip locked
+     - [57]
+     - lock flag at the start of the job's last slip window
+   * - 2
+     - slip pending
+     - [58]
+     - a slip found after the job's last position, reported in the carrier's next job
 
 Unused bits of a state word are written as zero.
 
@@ -932,9 +948,44 @@ symbol (the Q rail of a unique word) is left out of the vector, so the BPSK uniq
 phase; without this rule ``dv/top/system:oqpsk_1pct`` and ``oqpsk_steps_*`` wrote unflagged frames with
 wrong bits a few symbols after a unique word.
 
+Cycle slips
+~~~~~~~~~~~
+
+On BPSK, QPSK and 8PSK every stable point of the PLL is a constellation point, so a slip of the loop
+leaves the carrier turned, and the next unique word or pilot check finds the rotation and flags SLIP.
+On OQPSK the binary rule makes only 0 and 180 degrees stable, and the timing loop can move half a
+symbol, so the loops can turn the carrier by a quarter turn and back without any check seeing a
+rotation. The stage therefore measures the movement of the loop's own phase on OQPSK jobs and reports
+a large one as a slip. The movement leaves out the feedback rotations, which nzc_frame has flagged
+already, and the nominal frequency. Windows of 128 symbol centres are used, symbol centres i = 0 to 127
+and 128 to 255 of the job. With dP, dI and dF of each symbol centre (Loop filter):
+
+.. code-block:: text
+
+   at the window's first centre:   F = 0, V = 0, start = lock
+   every centre of the window:     F = sat32(F + dI + dF),  V = (V + dP + 2 F) mod 2^32
+   at the window's last centre:    a = V[31:24] (signed, 2^-8 turn),  b = a + carry
+                                   slip = (start and |a| >= 36) or (locked and |b| >= 48)
+                                   carry = slip ? 0 : a,  locked = start
+
+lock is the flag as it stood before the centre's own update. 36 and 48 are 51 and 68 degrees. A clamp of
+F counts one in ``carrier_regs_sat``. carry and locked belong to the window before, also across a job
+boundary, so a slip split between two windows is found, and a slip is not reported twice by the pair
+that follows it. The stage sets ``evt.carrier_slip`` on the output sample at position 272, seventeen
+positions after symbol centre 127, when the first window of the job finds a slip. A slip found by the
+second window sets slip pending, and the stage then sets ``evt.carrier_slip`` on the output sample at
+position 1 of the carrier's next job. nzc_frame flags the open or held frame SLIP and reports the slip
+event (Frame stage, Stage events). BPSK, QPSK and 8PSK jobs measure nothing and save carry, locked and
+pending as 0. A pending slip is reported in the next job whatever its modulation.
+
+The thresholds were set on the C model of the whole chain, run outside the make targets on the
+stimulus of the cases ``top_oqpsk_quarter_back`` (seeds 61 to 63) and ``top_oqpsk_1pct`` (seeds 24
+and 25) with the carrier started at stream beat 1,782. The window of the -90-degree step gave a = -45
+to -48, and the windows of locked tracking away from the steps stayed within |a| <= 25 and |b| <= 28.
+
 State word 2 (saved and loaded only when NZC_HAS_OQPSK = 1) holds d_510.re in [15:0], d_511.re in
-[31:16], d_511.im in [47:32] and s in [48]. It is written for every job, and zero when the job is not
-OQPSK.
+[31:16], d_511.im in [47:32], s in [48] and the slip fields in [58:49]. It is written for every job, and
+zero when the job is not OQPSK.
 
 Assertions
 ----------
@@ -945,7 +996,7 @@ only, no sample while a load is outstanding, feedback only for the carrier held 
 capture, no capture while the previous write-back is unfinished, a saved report only for a carrier
 whose job ended in the stage and has not been reported yet, no block term in a cycle that
 carries a symbol's loop increment, an error to nzc_eq only twelve cycles after a sample entered,
-OQPSK timing feedback only fourteen cycles after a sample entered, and no symbol centre entering three
-cycles after a feedback pulse, the cycle in which its known span reloads the countdown. The bound checker
-``nzc_carrier_oqpsk_sva`` checks that at most one rail swap is in flight and that the swap changes only
+OQPSK timing feedback only fourteen cycles after a sample entered, a slip event only on a sample, and
+no symbol centre entering three cycles after a feedback pulse, the cycle in which its known span
+reloads the countdown. The bound checker ``nzc_carrier_oqpsk_sva`` checks that at most one rail swap is in flight and that the swap changes only
 at a load or when a swap pulse has run through its delay.

@@ -48,8 +48,8 @@ Stream and latency
 Every beat at the input (token or sample) leaves the output exactly NZC_EQ_LATENCY = 10 cycles later with
 the same tok, last and sym bits and the same token sideband. A token beat carries zero data. Sample data
 is replaced by the filter output, and the event bits ``evt.eq_div`` and ``evt.eq_acq`` are set by the
-stage (below) while ``evt.carrier_drop`` is passed through. Positions p = 0 to 511 are the sample indices
-of the job. Because the samples of a job arrive in consecutive cycles, a latency in positions is also a
+stage (below) while ``evt.carrier_drop`` and ``evt.carrier_slip`` are passed through. Positions p = 0
+to 511 are the sample indices of the job. Because the samples of a job arrive in consecutive cycles, a latency in positions is also a
 latency in cycles, and position p + k below names the cycle k cycles after sample p entered the stage,
 also beyond position 511.
 

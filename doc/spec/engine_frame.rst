@@ -283,16 +283,19 @@ move to be flagged SLIP.
 
 A step that the loops absorb without moving the timing (back to 0 degrees, or to 180 degrees, which is
 found as r = 4 and handled like any slip) leaves wrong symbols while the phase turns. Those are
-caught by the short-window carrier lock metric of nzc_carrier (Stage events, carrier_drop).
+caught by the short-window carrier lock metric of nzc_carrier (Stage events, carrier_drop). On an OQPSK
+carrier nzc_carrier also reports a large turn of its own loops as a slip (Carrier stage, Cycle slips),
+which flags the frame SLIP (Stage events).
 
 Stage events
 ------------
 
-Every sample of the stage stream carries three event bits (``nzc_stage_evt_t``). eq_div marks the sample
+Every sample of the stage stream carries four event bits (``nzc_stage_evt_t``). eq_div marks the sample
 at which nzc_eq detected a divergence over the NZC_EVT_WINDOW = 128 symbols ending there, eq_acq every
-sample while nzc_eq runs CMA after a divergence, and carrier_drop the sample at which the short-window
-lock metric of nzc_carrier (at most 128 symbols ending there) dropped. The bits reach nzc_frame at a
-fixed latency with their sample, so the rules below are applied by position. In the NZC_HAS_EQ = 0 build
+sample while nzc_eq runs CMA after a divergence, carrier_drop the sample at which the short-window
+lock metric of nzc_carrier (at most 128 symbols ending there) dropped, and carrier_slip the sample at
+which nzc_carrier found a cycle slip of its own loops (Carrier stage, Cycle slips). The bits reach
+nzc_frame at a fixed latency with their sample, so the rules below are applied by position. In the NZC_HAS_EQ = 0 build
 eq_div and eq_acq are always 0.
 
 A frame's symbols are its payload and pilot symbols. A frame is flagged EQ_RESET when one of its symbols
@@ -321,6 +324,8 @@ For every symbol, before the synchronizer steps on it:
    open frame (not SEARCH, segment DATA or PILOT):   any eq_div or carrier_drop window, or eq_acq, flags it
    held frame (not SEARCH, segment UW):              a window flags it when reach >= pos + 1
    closing slot (valid):                             d = min(d + 1, 129); a window flags it when reach >= d
+   carrier_slip on k or the mid sample before it:    the open or held frame (not SEARCH) gets SLIP, and
+                                                     the job's status reports a slip event
 
 The closing step of a close, disc, fresh or lost-context job sends the slot's record as it is, before the
 record of the loaded frame, because the stream is interrupted and no later window applies. In the

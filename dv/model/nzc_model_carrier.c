@@ -1,4 +1,5 @@
 #include <math.h>
+#include <stdlib.h>
 
 #include "nzc_model_engine.h"
 
@@ -148,12 +149,24 @@ void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const ui
     /* offset-qpsk history d_510 and d_511 of the previous job */
     carrier->hist[0].re = carrier->hist[0].im = carrier->hist[1].re = carrier->hist[1].im = 0;
     carrier->swap = 0;
+    carrier->slip_carry = carrier->slip_locked = carrier->slip_pending = 0;
     if (nzc_eng_build.has_oqpsk && !fresh && !state2_lost) {
         carrier->hist[0].re = (int16_t)history.d510_re;
         carrier->hist[1].re = (int16_t)history.d511_re;
         carrier->hist[1].im = (int16_t)history.d511_im;
         carrier->swap = (int)history.swap;
+        carrier->slip_carry = (int)(int8_t)(uint8_t)history.slip_carry;
+        carrier->slip_locked = (int)history.slip_locked;
+        carrier->slip_pending = (int)history.slip_pending;
     }
+    carrier->slip_freq = 0;
+    carrier->slip_move = 0;
+    carrier->slip_locked_now = 0;
+    for (int q = 0; q < NZC_JOB_OUTPUTS + NZC_SLIP_DELAY; q++) carrier->slip_at[q] = 0;
+    carrier->carrier_slip = 0;
+    /* a slip found after the previous job's last position marks the first symbol centre */
+    carrier->slip_at[1] = (uint8_t)carrier->slip_pending;
+    carrier->slip_pending = 0;
     carrier->swap_target = carrier->swap;
     carrier->timing_fb_valid = 0;
     for (int q = 0; q < NZC_JOB_OUTPUTS + NZC_DROP_DELAY; q++) carrier->drop_at[q] = 0;
@@ -413,6 +426,33 @@ static void carrier_timing_error(nzc_carrier_t *carrier, int p)
     carrier->timing_fb_metric = magnitude(d2.re) - magnitude(d3.re) + magnitude(d1.im) - magnitude(d2.im);
 }
 
+/* offset qpsk: the loop's own phase movement, from its phase and frequency terms, over windows of 128
+   symbol centres, in 2^-8 turn. A movement of NZC_SLIP_MOVE_THR over a window that started locked, or of
+   NZC_SLIP_PAIR_THR over it and the window before, which started locked, is a slip. */
+static void carrier_slip(nzc_carrier_t *carrier, int position, int64_t dp, int64_t di, int64_t df, int lock_before)
+{
+    int symbol = position >> 1;
+    if ((symbol & (NZC_SLIP_WINDOW - 1)) == 0) {
+        carrier->slip_freq = 0;
+        carrier->slip_move = 0;
+        carrier->slip_locked_now = lock_before;
+    }
+    carrier->slip_freq = sat32((int64_t)carrier->slip_freq + di + df, &carrier->saturations);
+    carrier->slip_move += (uint32_t)dp + 2u * (uint32_t)carrier->slip_freq;
+    if ((symbol & (NZC_SLIP_WINDOW - 1)) != NZC_SLIP_WINDOW - 1) return;
+    int move = (int8_t)(uint8_t)(carrier->slip_move >> 24);
+    int pair = move + carrier->slip_carry;
+    int slip = (carrier->slip_locked_now && abs(move) >= NZC_SLIP_MOVE_THR) ||
+               (carrier->slip_locked && abs(pair) >= NZC_SLIP_PAIR_THR);
+    carrier->slip_carry = slip ? 0 : move;
+    carrier->slip_locked = carrier->slip_locked_now;
+    if (!slip) return;
+    if (position + NZC_SLIP_DELAY < NZC_JOB_OUTPUTS)
+        carrier->slip_at[position + NZC_SLIP_DELAY] = 1;
+    else
+        carrier->slip_pending = 1;
+}
+
 nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sample, const nzc_frame_fb_t *fb)
 {
     nzc_cplx_t z, out;
@@ -504,9 +544,11 @@ nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sam
         carrier->land_dn[slot] = 1;
 
         carrier_block(carrier, position >> 1, phi, ml, lock_before);
+        if (oqpsk) carrier_slip(carrier, position, dp, di, df, lock_before);
     }
     carrier->lock_at[position] = (uint8_t)carrier->lock;
     carrier->carrier_drop = carrier->drop_at[position];
+    carrier->carrier_slip = carrier->slip_at[position];
     return out;
 }
 
@@ -567,7 +609,10 @@ void nzc_carrier_end(nzc_carrier_t *carrier, uint64_t carrier_state_out[3])
         nzc_ctx_carrier_state_history_t history = {.d510_re = (uint16_t)d510.re,
                                                    .d511_re = (uint16_t)d511.re,
                                                    .d511_im = (uint16_t)d511.im,
-                                                   .swap = (uint64_t)(carrier->swap & 1)};
+                                                   .swap = (uint64_t)(carrier->swap & 1),
+                                                   .slip_carry = (uint64_t)(uint8_t)carrier->slip_carry,
+                                                   .slip_locked = (uint64_t)carrier->slip_locked,
+                                                   .slip_pending = (uint64_t)carrier->slip_pending};
         carrier_state_out[2] = nzc_ctx_carrier_state_history_pack(&history);
     }
 }

@@ -114,7 +114,7 @@ int nzc_model_engine_job_dbe(nzc_eng_ctx_t *ctx, nzc_eng_dbe_t *dbe, const nzc_j
                 nzc_eq_error(&eq, p, carrier.eq_err, carrier.eq_err_dd, carrier.eq_err_known);
             out->symbols[p] = z;
             int stage_evt = (carrier.carrier_drop ? NZC_EVT_CARRIER_DROP : 0) | (evt.eq_acq ? NZC_EVT_EQ_ACQ : 0) |
-                            (evt.eq_div ? NZC_EVT_EQ_DIV : 0);
+                            (evt.eq_div ? NZC_EVT_EQ_DIV : 0) | (carrier.carrier_slip ? NZC_EVT_CARRIER_SLIP : 0);
             nzc_frame_step_evt(&frame, p, z, stage_evt, &fb);
         }
         /* a check ending at position 511 still lands at 528, before the capture, so it is saved */

@@ -24,7 +24,7 @@ enum { NZC_MOD_BPSK = 0, NZC_MOD_QPSK = 1, NZC_MOD_OQPSK = 2, NZC_MOD_8PSK = 3 }
 #define NZC_EVT_WINDOW 128
 
 /* stage event bits of a sample (nzc_stage_evt_t) */
-enum { NZC_EVT_CARRIER_DROP = 1, NZC_EVT_EQ_ACQ = 2, NZC_EVT_EQ_DIV = 4 };
+enum { NZC_EVT_CARRIER_DROP = 1, NZC_EVT_EQ_ACQ = 2, NZC_EVT_EQ_DIV = 4, NZC_EVT_CARRIER_SLIP = 8 };
 
 enum {
     NZC_FLAG_DISC = 0,
@@ -124,6 +124,10 @@ typedef struct {
 #define NZC_DROP_WINDOW_END 55
 #define NZC_DROP_DELAY 14
 #define NZC_KNOWN_LANDING_SYMBOLS 8
+#define NZC_SLIP_WINDOW 128
+#define NZC_SLIP_MOVE_THR 36
+#define NZC_SLIP_PAIR_THR 48
+#define NZC_SLIP_DELAY 17
 typedef struct {
     int modulation;
     int kp, ki, kf, pll_en, fll_en, blk_en, kb, lock_on, lock_off, pilot_en, kpil;
@@ -183,6 +187,17 @@ typedef struct {
     int drop_low;
     uint8_t drop_at[NZC_JOB_OUTPUTS + NZC_DROP_DELAY];
     int carrier_drop;
+    /* offset qpsk: the loop's own phase movement in the current window, the movement of the previous
+       window in 2^-8 turn, the lock at the start of both, and a slip found after the last position of
+       the previous job */
+    int32_t slip_freq;
+    uint32_t slip_move;
+    int slip_locked_now;
+    int slip_carry;
+    int slip_locked;
+    int slip_pending;
+    uint8_t slip_at[NZC_JOB_OUTPUTS + NZC_SLIP_DELAY];
+    int carrier_slip;
     /* unique-word and pilot spans announced by nzc_frame: countdown, the flag of the last symbol
        centre, and the spans landing at position q */
     int known_gap;

@@ -82,6 +82,14 @@ module nzc_carrier
   logic [1:0] loop_freq_order;
   logic loop_drop_sym_s19;
   logic loop_drop_good_s19;
+  logic loop_slip_valid_s20;
+  logic signed [31:0] loop_slip_dp_s20;
+  logic signed [31:0] loop_slip_di_s20;
+  logic signed [31:0] loop_slip_df_s20;
+  logic loop_slip_lock_s20;
+  logic slip_frame_event;
+  logic slip_freq_sat;
+  nzc_carrier_state_history_t job_save_history;
   logic loop_oqpsk_swap;
   logic loop_oqpsk_half;
   logic loop_nu_sat;
@@ -160,7 +168,8 @@ module nzc_carrier
           evt: '{
               eq_div: rotate_evt_s6.eq_div,
               eq_acq: rotate_evt_s6.eq_acq,
-              carrier_drop: rotate_evt_s6.carrier_drop || drop_frame_event_s20
+              carrier_drop: rotate_evt_s6.carrier_drop || drop_frame_event_s20,
+              carrier_slip: rotate_evt_s6.carrier_slip || slip_frame_event
           },
           data: rotate_tok_s6 ? '0 : oqpsk_frame_sample_s6
       };
@@ -191,6 +200,48 @@ module nzc_carrier
         .carrier_timing_fb(carrier_timing_fb),
         .err_sat(oqpsk_timing_sat)
     );
+
+    // cycle slips made by the loops
+    logic slip_load_clear;
+    nzc_carrier_state_history_t slip_history;
+    logic [7:0] slip_carry;
+    logic slip_locked;
+    logic slip_pending;
+
+    assign slip_load_clear = job_load_init || ctx_carrier_rsp.dbe;
+
+    nzc_carrier_slip u_slip (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .job_start      (job_start),
+        .oqpsk          (job_modulation == NZC_MOD_OQPSK),
+        .load_valid     (job_load_init || job_load_state2),
+        .load_carry     (slip_load_clear ? '0 : rsp_word.state_history.slip_carry),
+        .load_locked    (!slip_load_clear && rsp_word.state_history.slip_locked),
+        .load_pending   (!slip_load_clear && rsp_word.state_history.slip_pending),
+        .sym_valid      (loop_slip_valid_s20),
+        .sym_dp         (loop_slip_dp_s20),
+        .sym_di         (loop_slip_di_s20),
+        .sym_df         (loop_slip_df_s20),
+        .sym_lock       (loop_slip_lock_s20),
+        .sample_valid_s6(rotate_sample_s6),
+        .sample_sym_s6  (rotate_sym_s6),
+        .slip_pulse     (slip_frame_event),
+        .save_carry     (slip_carry),
+        .save_locked    (slip_locked),
+        .save_pending   (slip_pending),
+        .freq_sat       (slip_freq_sat)
+    );
+
+    // the slip fields sit in bits that the realignment leaves at zero
+    assign slip_history = '{
+            slip_pending: slip_pending,
+            slip_locked: slip_locked,
+            slip_carry: slip_carry,
+            default: '0
+        };
+    assign job_save_history = nzc_carrier_state_history_t'(oqpsk_job_history
+        | NZC_CTX_WORD_W'(slip_history));
   end else begin : g_no_oqpsk
     assign oqpsk_cordic_sample_s6 = rotate_z_s6;
     assign oqpsk_frame_sample_s6 = rotate_z_s6;
@@ -204,6 +255,13 @@ module nzc_carrier
     assign carrier_timing_fb_valid = 1'b0;
     assign carrier_timing_fb = '0;
     assign oqpsk_timing_sat = 1'b0;
+    assign job_save_history = '0;
+    assign slip_frame_event = 1'b0;
+    assign slip_freq_sat = 1'b0;
+    // the slip detector only serves offset qpsk
+    logic unused_slip;
+    assign unused_slip = ^{loop_slip_valid_s20, loop_slip_dp_s20, loop_slip_di_s20, loop_slip_df_s20,
+                           loop_slip_lock_s20, oqpsk_job_history};
   end
 
   // decision-directed error to the equalizer, twelve cycles after the sample
@@ -291,6 +349,11 @@ module nzc_carrier
       .loop_order      (loop_freq_order),
       .sym_s19         (loop_drop_sym_s19),
       .sym_good_s19    (loop_drop_good_s19),
+      .slip_valid_s20  (loop_slip_valid_s20),
+      .slip_dp_s20     (loop_slip_dp_s20),
+      .slip_di_s20     (loop_slip_di_s20),
+      .slip_df_s20     (loop_slip_df_s20),
+      .slip_lock_s20   (loop_slip_lock_s20),
       .swap_fb         (loop_oqpsk_swap),
       .half_fb         (loop_oqpsk_half),
       .nu_sat          (loop_nu_sat),
@@ -411,7 +474,7 @@ module nzc_carrier
       .load_state2                 (job_load_state2),
       .save_phase                  (job_save_phase),
       .save_lock                   (job_save_lock),
-      .save_history                (oqpsk_job_history)
+      .save_history                (job_save_history)
   );
 
   // saturation count
@@ -421,7 +484,7 @@ module nzc_carrier
     end else begin
       carrier_regs_sat <= NZC_SAT_W'(rotate_sat_s6[0]) + NZC_SAT_W'(rotate_sat_s6[1])
           + NZC_SAT_W'(loop_nu_sat) + NZC_SAT_W'(dd_sat[0]) + NZC_SAT_W'(dd_sat[1])
-          + NZC_SAT_W'(oqpsk_timing_sat) + NZC_SAT_W'(oqpsk_swap_sat);
+          + NZC_SAT_W'(oqpsk_timing_sat) + NZC_SAT_W'(oqpsk_swap_sat) + NZC_SAT_W'(slip_freq_sat);
     end
   end
 

@@ -44,6 +44,11 @@ module nzc_carrier_loop
     output logic                  [              1:0] loop_order,
     output logic                                      sym_s19,
     output logic                                      sym_good_s19,
+    output logic                                      slip_valid_s20,
+    output logic signed           [             31:0] slip_dp_s20,
+    output logic signed           [             31:0] slip_di_s20,
+    output logic signed           [             31:0] slip_df_s20,
+    output logic                                      slip_lock_s20,
     output logic                                      swap_fb,
     output logic                                      half_fb,
     output logic                                      nu_sat,
@@ -97,6 +102,7 @@ module nzc_carrier_loop
   logic signed [15:0] freq_s19;
   logic good_s19;
   logic sym_s20;
+  logic lock_s20;
   logic signed [31:0] dp_s20;
   logic signed [31:0] di_s20;
   logic signed [31:0] df_s20;
@@ -222,9 +228,10 @@ module nzc_carrier_loop
 
   always_ff @(posedge clk) begin
     if (sym_s19) begin
-      dp_s20 <= cfg_q.pll_en && decide_s19 ? (32'(err_s19) <<< 16) >>> cfg_q.kp : 32'sd0;
-      di_s20 <= cfg_q.pll_en && decide_s19 ? (32'(err_s19) <<< 16) >>> cfg_q.ki : 32'sd0;
-      df_s20 <= (cfg_q.fll_en && !lock_q) ? (32'(freq_s19) <<< 16) >>> cfg_q.kf : 32'sd0;
+      lock_s20 <= lock_q;
+      dp_s20   <= cfg_q.pll_en && decide_s19 ? (32'(err_s19) <<< 16) >>> cfg_q.kp : 32'sd0;
+      di_s20   <= cfg_q.pll_en && decide_s19 ? (32'(err_s19) <<< 16) >>> cfg_q.ki : 32'sd0;
+      df_s20   <= (cfg_q.fll_en && !lock_q) ? (32'(freq_s19) <<< 16) >>> cfg_q.kf : 32'sd0;
     end
   end
 
@@ -389,6 +396,11 @@ module nzc_carrier_loop
   assign lock = lock_q;
   assign acquired = acquired_q;
   assign gear = gear_q;
+  assign slip_valid_s20 = sym_s20;
+  assign slip_dp_s20 = dp_s20;
+  assign slip_di_s20 = di_s20;
+  assign slip_df_s20 = df_s20;
+  assign slip_lock_s20 = lock_s20;
   assign cfg_blk_en = cfg_q.blk_en;
   assign cfg_kb = cfg_q.kb;
   assign cfg_blk_min = cfg_q.blk_min;

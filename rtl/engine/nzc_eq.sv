@@ -49,6 +49,7 @@ module nzc_eq
     logic last;
     logic sym;
     logic carrier_drop;
+    logic carrier_slip;
   } beat_ctl_t;
 
   typedef struct packed {
@@ -195,7 +196,8 @@ module nzc_eq
           tok: timing_eq_sample.tok,
           last: timing_eq_sample.last,
           sym: timing_eq_sample.sym,
-          carrier_drop: timing_eq_sample.evt.carrier_drop
+          carrier_drop: timing_eq_sample.evt.carrier_drop,
+          carrier_slip: timing_eq_sample.evt.carrier_slip
       };
       for (int i = 1; i < NZC_EQ_LATENCY - 1; i++) begin
         ctl_q[i] <= ctl_q[i-1];
@@ -272,6 +274,7 @@ module nzc_eq
       out_q.last <= ctl_q[NZC_EQ_LATENCY-2].last;
       out_q.sym <= ctl_q[NZC_EQ_LATENCY-2].sym;
       out_q.evt.carrier_drop <= ctl_q[NZC_EQ_LATENCY-2].carrier_drop;
+      out_q.evt.carrier_slip <= ctl_q[NZC_EQ_LATENCY-2].carrier_slip;
       out_q.evt.eq_div <= filter_valid && div_out_q;
       out_q.evt.eq_acq <= filter_valid && acq_q;
       out_q.data <= filter_valid ? filter_sample : '0;

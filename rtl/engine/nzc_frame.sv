@@ -88,6 +88,7 @@ module nzc_frame
     logic drop;
     logic drop_mid;
     logic acq;
+    logic slip;
   } sym_evt_t;
 
   nzc_stage_evt_t mid_evt_q;
@@ -315,7 +316,8 @@ module nzc_frame
           eq_mid: mid_evt_q.eq_div,
           drop: carrier_frame_sample.evt.carrier_drop || mid_evt_q.carrier_drop,
           drop_mid: mid_evt_q.carrier_drop,
-          acq: carrier_frame_sample.evt.eq_acq || mid_evt_q.eq_acq
+          acq: carrier_frame_sample.evt.eq_acq || mid_evt_q.eq_acq,
+          slip: carrier_frame_sample.evt.carrier_slip || mid_evt_q.carrier_slip
       };
 
   // unique-word and pilot correlator
@@ -769,6 +771,7 @@ module nzc_frame
       .ev_drop           (align_evt_q[6].drop),
       .ev_drop_mid       (align_evt_q[6].drop_mid),
       .ev_acq            (align_evt_q[6].acq),
+      .ev_slip           (align_evt_q[6].slip),
       .step_release      (step_release),
       .step_slip         (step_slip),
       .step_unchecked    (step_unchecked),
@@ -919,7 +922,7 @@ module nzc_frame
       evt_q.frame_loss <= (job_lost_q || job_q.job.flags.disc) && sync_state != 2'd0
           && !own_state_dbe_q;
     end else begin
-      if (step_slip) begin
+      if (step_slip || (corr_valid_s7 && align_evt_q[6].slip)) begin
         evt_q.slip <= 1'b1;
       end
       if (step_frame_loss) begin

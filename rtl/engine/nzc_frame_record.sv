@@ -30,6 +30,7 @@ module nzc_frame_record
     input  logic                              ev_drop,
     input  logic                              ev_drop_mid,
     input  logic                              ev_acq,
+    input  logic                              ev_slip,
     input  logic                              step_release,
     input  logic                              step_slip,
     input  logic                              step_unchecked,
@@ -135,7 +136,9 @@ module nzc_frame_record
   always_comb begin
     open_events = window_flags(ev_eq, ev_eq_mid, ev_drop, ev_drop_mid, 9'd0);
     open_events[NZC_FLAG_EQ_RESET] = open_events[NZC_FLAG_EQ_RESET] || ev_acq;
+    open_events[NZC_FLAG_SLIP] = ev_slip;
     held_events = window_flags(ev_eq, ev_eq_mid, ev_drop, ev_drop_mid, 9'(sync_pos) + 9'd1);
+    held_events[NZC_FLAG_SLIP] = ev_slip;
     cl_since_inc = cl_q.since > 8'(WINDOW) ? 9'(cl_q.since) : 9'(cl_q.since) + 9'd1;
     cl_events = window_flags(ev_eq, ev_eq_mid, ev_drop, ev_drop_mid, cl_since_inc);
   end

@@ -25,7 +25,9 @@ module nzc_carrier_sva
     input logic                              capture_run_q,
     input logic                              save_pending_q,
     input logic                              sym_s20,
-    input logic                              freq_valid
+    input logic                              freq_valid,
+    input logic                              slip_event,
+    input logic                              sample_s6
 );
 
   logic [2:0] armed_q;
@@ -117,6 +119,9 @@ module nzc_carrier_sva
     carrier_engine_saved_valid |-> owed_q[carrier_engine_saved_carrier]);
 
 
+  // the carrier's own slip event only on a sample
+  assert property (@(posedge clk) disable iff (!rst_n || armed_q != 3'd7) slip_event |-> sample_s6);
+
   // the block frequency step never meets a symbol's loop increment
   assert property (@(posedge clk) disable iff (!rst_n || armed_q != 3'd7) freq_valid |-> !sym_s20);
 
@@ -147,5 +152,7 @@ bind nzc_carrier nzc_carrier_sva u_nzc_carrier_sva (
     .capture_run_q               (u_job.capture_run_q),
     .save_pending_q              (u_job.save_pending_q),
     .sym_s20                     (u_loop.sym_s20),
-    .freq_valid                  (freq_loop_valid)
+    .freq_valid                  (freq_loop_valid),
+    .slip_event                  (slip_frame_event),
+    .sample_s6                   (rotate_sample_s6)
 );

@@ -60,6 +60,7 @@ module tb_carrier;
   import "DPI-C" function real cs_symbol_re();
   import "DPI-C" function real cs_symbol_im();
   import "DPI-C" function int cm_carrier_drop();
+  import "DPI-C" function int cm_carrier_slip();
 
   localparam int unsigned CARRIERS = 16;
   localparam longint unsigned WATCHDOG = 3_000_000;
@@ -137,6 +138,7 @@ module tb_carrier;
   int kpil;
   int step_job;
   real step_deg;
+  int slip_expect;
   real phase_noise;
   int compare;
   int pass;
@@ -229,7 +231,9 @@ module tb_carrier;
   logic [2:0] expect_ctl_queue[$];
   nzc_stage_evt_t expect_evt_queue[$];
   logic passed_drop_queue[$];
+  logic passed_slip_queue[$];
   int drops_seen;
+  int slips_seen;
   int sat_expected;
   int sat_seen;
 
@@ -241,6 +245,7 @@ module tb_carrier;
         logic [ 2:0] ctl;
         nzc_stage_evt_t evt;
         logic passed_drop;
+        logic passed_slip;
         if (expect_queue.size() == 0) fail("unexpected output beat");
         want = expect_queue.pop_front();
         ctl  = expect_ctl_queue.pop_front();
@@ -250,6 +255,8 @@ module tb_carrier;
         end
         passed_drop = passed_drop_queue.pop_front();
         if (carrier_frame_sample.evt.carrier_drop && !passed_drop) drops_seen++;
+        passed_slip = passed_slip_queue.pop_front();
+        if (carrier_frame_sample.evt.carrier_slip && !passed_slip) slips_seen++;
         if ({carrier_frame_sample.tok, carrier_frame_sample.last, carrier_frame_sample.sym} != ctl) begin
           fail($sformatf(
                "control bits %b, expected %b",
@@ -536,16 +543,18 @@ module tb_carrier;
         });
         tfb_position_queue.push_back(p);
       end
-      // events of earlier stages pass, and the carrier adds its drop
-      in_evt = ($urandom % 50 == 0) ? 3'($urandom) : 3'd0;
+      // events of earlier stages pass, and the carrier adds its drop and slip
+      in_evt = ($urandom % 50 == 0) ? 4'($urandom) : 4'd0;
       out_evt = in_evt;
       out_evt.carrier_drop = in_evt.carrier_drop || cm_carrier_drop() != 0;
+      out_evt.carrier_slip = in_evt.carrier_slip || cm_carrier_slip() != 0;
       eq_carrier_valid  <= 1'b1;
       eq_carrier_sample <= '{tok: 1'b0, last: p == 511, sym: p[0], evt: in_evt, data: stim};
       expect_queue.push_back(want);
       expect_ctl_queue.push_back({1'b0, p == 511, p[0] == 1'b1});
       expect_evt_queue.push_back(out_evt);
       passed_drop_queue.push_back(in_evt.carrier_drop);
+      passed_slip_queue.push_back(in_evt.carrier_slip);
       if (job_in_pass == step_job && p == 200) cs_phase_step(step_deg);
       frame_carrier_fb_valid <= k < fb_n.size() && p == fb_n[k] + 14;
       if (k < fb_n.size()) begin
@@ -608,6 +617,7 @@ module tb_carrier;
     if (!$value$plusargs("unlock_job=%d", unlock_job)) unlock_job = -100;
     if (!$value$plusargs("step_job=%d", step_job)) step_job = -1;
     if (!$value$plusargs("step_deg=%f", step_deg)) step_deg = 0.0;
+    if (!$value$plusargs("slip=%d", slip_expect)) slip_expect = -1;
     if (!$value$plusargs("phase_noise=%f", phase_noise)) phase_noise = 0.0;
     if (!$value$plusargs("compare=%d", compare)) compare = 0;
     if (!$value$plusargs("kpil=%d", kpil)) kpil = 0;
@@ -620,6 +630,7 @@ module tb_carrier;
 
     errors = 0;
     drops_seen = 0;
+    slips_seen = 0;
     checks = 0;
     err_errors = 0;
     tfb_errors = 0;
@@ -704,6 +715,10 @@ module tb_carrier;
     if (tfb_expect_queue.size() != 0) fail("missing timing feedback");
     // a phase step of a locked carrier must show as a drop of the short-window metric
     if (step_job >= 0 && fb_mode != 3 && drops_seen == 0) fail("no carrier drop after the phase step");
+    // +slip=1: the loops' own turn after the step is reported, +slip=0: no slip is reported
+    if (slip_expect == 1 && slips_seen == 0) fail("no slip reported after the phase step");
+    if (slip_expect == 0 && slips_seen != 0) fail($sformatf("%0d slips reported", slips_seen));
+    if (slip_expect >= 0) $display("slips reported: %0d", slips_seen);
     if (fb_mode == 3) begin
       $display("symbol errors %0d of %0d without and %0d of %0d with the pilot residual, %0d corrections",
                ser_errors[0], ser_count[0], ser_errors[1], ser_count[1], corrections);

@@ -593,6 +593,7 @@ module tb_frame;
   longint sample_index[CARRIERS];
   longint div_at[2];
   longint drop_at;
+  longint slip_at;
   longint acq_from;
   longint acq_len;
   int expect_eq_events;
@@ -604,6 +605,7 @@ module tb_frame;
     evt.eq_div = g == div_at[0] || g == div_at[1];
     evt.eq_acq = g >= acq_from && g < acq_from + acq_len;
     evt.carrier_drop = g == drop_at;
+    evt.carrier_slip = g == slip_at;
     return evt;
   endfunction
 
@@ -756,6 +758,7 @@ module tb_frame;
     if (!$value$plusargs("div_at=%d", div_at[0])) div_at[0] = -1;
     if (!$value$plusargs("div_at2=%d", div_at[1])) div_at[1] = -1;
     if (!$value$plusargs("drop_at=%d", drop_at)) drop_at = -1;
+    if (!$value$plusargs("slip_at=%d", slip_at)) slip_at = -1;
     if (!$value$plusargs("acq_from=%d", acq_from)) acq_from = -1;
     if (!$value$plusargs("acq_len=%d", acq_len)) acq_len = 0;
     if (!$value$plusargs("expect_eq_events=%d", expect_eq_events)) expect_eq_events = -1;

@@ -1,0 +1,153 @@
+module nzc_carrier_slip
+  import nzc_pkg::*;
+(
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               job_start,
+    input  logic               oqpsk,
+    input  logic               load_valid,
+    input  logic        [ 7:0] load_carry,
+    input  logic               load_locked,
+    input  logic               load_pending,
+    input  logic               sym_valid,
+    input  logic signed [31:0] sym_dp,
+    input  logic signed [31:0] sym_di,
+    input  logic signed [31:0] sym_df,
+    input  logic               sym_lock,
+    input  logic               sample_valid_s6,
+    input  logic               sample_sym_s6,
+    output logic               slip_pulse,
+    output logic        [ 7:0] save_carry,
+    output logic               save_locked,
+    output logic               save_pending,
+    output logic               freq_sat
+);
+
+  localparam logic [6:0] WINDOW_LAST = 7'd127;
+  localparam logic signed [8:0] MOVE_THR = 9'sd36;
+  localparam logic signed [8:0] PAIR_THR = 9'sd48;
+
+  logic [7:0] sym_index_q;
+  logic window_first;
+  logic signed [31:0] freq_base;
+  logic signed [33:0] freq_sum;
+  logic signed [31:0] freq_next;
+  logic signed [31:0] freq_q;
+  logic valid_s1;
+  logic first_s1;
+  logic last_s1;
+  logic upper_s1;
+  logic signed [31:0] dp_s1;
+  logic signed [31:0] freq_s1;
+  logic [31:0] move_q;
+  logic end_s2;
+  logic upper_s2;
+  logic locked_now_q;
+  logic signed [7:0] move_turn;
+  logic signed [8:0] move_abs;
+  logic signed [8:0] pair;
+  logic signed [8:0] pair_abs;
+  logic slip_now;
+  logic signed [7:0] carry_q;
+  logic locked_q;
+  logic pending_q;
+  logic pulse_q;
+  logic first_out_q;
+
+  // frequency term since the window start
+  assign window_first = sym_index_q[6:0] == '0;
+  assign freq_base = window_first ? 32'sd0 : freq_q;
+  assign freq_sum = 34'(freq_base) + 34'(sym_di) + 34'(sym_df);
+  assign freq_sat = sym_valid && oqpsk && (freq_sum > 34'sh7fff_ffff || freq_sum < -34'sh8000_0000);
+  assign freq_next = freq_sum > 34'sh7fff_ffff ? 32'sh7fff_ffff
+      : (freq_sum < -34'sh8000_0000 ? 32'sh8000_0000 : freq_sum[31:0]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sym_index_q <= '0;
+      valid_s1 <= 1'b0;
+    end else begin
+      if (job_start) begin
+        sym_index_q <= '0;
+      end else if (sym_valid) begin
+        sym_index_q <= sym_index_q + 1'b1;
+      end
+      valid_s1 <= sym_valid && oqpsk;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sym_valid && oqpsk) begin
+      freq_q <= freq_next;
+      freq_s1 <= freq_next;
+      dp_s1 <= sym_dp;
+      first_s1 <= window_first;
+      last_s1 <= sym_index_q[6:0] == WINDOW_LAST;
+      upper_s1 <= sym_index_q[7];
+    end
+  end
+
+  // phase movement, wrapping like the phase itself
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      move_q   <= '0;
+      end_s2   <= 1'b0;
+      upper_s2 <= 1'b0;
+    end else begin
+      if (valid_s1) begin
+        move_q <= (first_s1 ? 32'd0 : move_q) + 32'(dp_s1) + (32'(freq_s1) << 1);
+      end
+      end_s2   <= valid_s1 && last_s1;
+      upper_s2 <= upper_s1;
+    end
+  end
+
+  // window decision
+  assign move_turn = move_q[31:24];
+  assign move_abs = move_turn < 0 ? -9'(move_turn) : 9'(move_turn);
+  assign pair = 9'(move_turn) + 9'(carry_q);
+  assign pair_abs = pair < 0 ? -pair : pair;
+  assign slip_now = (locked_now_q && move_abs >= MOVE_THR) || (locked_q && pair_abs >= PAIR_THR);
+
+  // a slip found after the job's last position marks the first symbol of the carrier's next job
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      locked_now_q <= 1'b0;
+      carry_q <= '0;
+      locked_q <= 1'b0;
+      pending_q <= 1'b0;
+      pulse_q <= 1'b0;
+      first_out_q <= 1'b0;
+    end else begin
+      pulse_q <= 1'b0;
+      if (load_valid) begin
+        carry_q   <= load_carry;
+        locked_q  <= load_locked;
+        pending_q <= load_pending;
+      end else if (end_s2) begin
+        carry_q  <= slip_now ? '0 : move_turn;
+        locked_q <= locked_now_q;
+        if (slip_now && upper_s2) begin
+          pending_q <= 1'b1;
+        end
+        pulse_q <= slip_now && !upper_s2;
+      end else if (first_out_q && sample_valid_s6 && sample_sym_s6) begin
+        pending_q <= 1'b0;
+      end
+      if (sym_valid && oqpsk && window_first) begin
+        locked_now_q <= sym_lock;
+      end
+      if (job_start) begin
+        first_out_q <= 1'b1;
+      end else if (sample_valid_s6 && sample_sym_s6) begin
+        first_out_q <= 1'b0;
+      end
+    end
+  end
+
+  assign slip_pulse   = pulse_q || (first_out_q && pending_q && sample_valid_s6 && sample_sym_s6);
+  assign save_carry   = oqpsk ? carry_q : '0;
+  assign save_locked  = oqpsk && locked_q;
+  assign save_pending = oqpsk && pending_q;
+
+endmodule
