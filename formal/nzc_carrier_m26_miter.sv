@@ -219,8 +219,6 @@ module nzc_carrier_m26_miter
     state_equal &= u_gold.u_job.job_carrier_q == u_mutant.u_job.job_carrier_q;
     state_equal &= u_gold.u_job.job_timing_lock_q == u_mutant.u_job.job_timing_lock_q;
     state_equal &= u_gold.u_job.job_fresh_q == u_mutant.u_job.job_fresh_q;
-    state_equal &= u_gold.u_job.job_hold_q == u_mutant.u_job.job_hold_q;
-    state_equal &= u_gold.u_job.load_los_q == u_mutant.u_job.load_los_q;
     state_equal &= u_gold.u_job.mod_q == u_mutant.u_job.mod_q;
     state_equal &= u_gold.u_job.save_pending_q == u_mutant.u_job.save_pending_q;
     state_equal &= u_gold.u_job.save_carrier_q == u_mutant.u_job.save_carrier_q;

@@ -201,17 +201,13 @@ For every symbol centre, with lock as it stood before the symbol's own update:
 .. code-block:: text
 
    dP = PLL_EN and (not known or OQPSK) ? (sext32(e) << 16) >>> KP : 0
-   dI = PLL_EN and (not known or OQPSK) and not los ? (sext32(e) << 16) >>> KI : 0
-   dF = (FLL_EN and not lock and not los) ? (sext32(fd) << 16) >>> KF : 0
+   dI = PLL_EN and (not known or OQPSK) ? (sext32(e) << 16) >>> KI : 0
+   dF = (FLL_EN and not lock) ? (sext32(fd) << 16) >>> KF : 0
    nu' = sat32(nu + dI + dF)                               (34-bit sum, clamped to 32 bits signed)
 
 nu is the frequency in units of 2^-32 turn per T/2 sample, known is the flag of the symbol centre
-(Known symbols), OQPSK is 1 in an OQPSK job and los is the loss-of-signal flag of the job's token
-(flags.los). A clamp of nu counts one in ``carrier_regs_sat``. The FLL therefore runs until the
+(Known symbols) and OQPSK is 1 in an OQPSK job. A clamp of nu counts one in ``carrier_regs_sat``. The FLL therefore runs until the
 lock detector declares lock and resumes when the lock is lost, and the PLL runs on every payload symbol.
-In a job with loss of signal the frequency holds, because the loops would otherwise take it from
-noise. Without this rule the FLL of ``dv/top/system:oqpsk_fade`` moved nu by more than 1% of the
-symbol rate during the fade, and frame lock returned 6,250 symbols after the signal.
 
 Block frequency estimate
 ------------------------
@@ -235,7 +231,7 @@ centre i of the job (Phase detector).
      xr = SR >>> 8,  xi = SI >>> 8                             (16 bits signed)
      P   = xr^2 + xi^2                                         (32 bits unsigned)
      Pmin = timing_lock ? BLK_MIN << 16 : BLK_MIN << 18
-     if BLK_EN and not fresh and not los and not lock and (xr, xi) != (0, 0) and P >= Pmin:
+     if BLK_EN and not fresh and not lock and (xr, xi) != (0, 0) and P >= Pmin:
        a    = angle of (xr, xi) by the CORDIC of Phase detector, read as signed 16 bits
        dB   = (sext32(a) << 16) >>> (m + s + h + KB)
        used = 1

@@ -173,7 +173,6 @@ void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const ui
     carrier->carrier_drop = 0;
     /* the gear restarts at a loss of timing lock, the job token's flag falling from the previous job's */
     carrier->fresh = fresh;
-    carrier->hold = (int)token->job.flags.los;
     carrier->timing_lock = token->timing_lock;
     if (carrier->timing_prev && !carrier->timing_lock) carrier->gear = 0;
     /* offset qpsk: a carrier that has been locked before and lost its lock reacquires on the
@@ -317,7 +316,7 @@ static void carrier_block(nzc_carrier_t *carrier, int symbol, uint16_t phi, int 
         /* without timing lock the sum must be twice as long to count */
         uint32_t power = (uint32_t)(xr * xr) + (uint32_t)(xi * xi);
         uint32_t power_min = (uint32_t)carrier->blk_min << (carrier->timing_lock ? 16 : 18);
-        if (carrier->blk_en && !carrier->fresh && !carrier->hold && !lock_before && (xr != 0 || xi != 0) && power >= power_min) {
+        if (carrier->blk_en && !carrier->fresh && !lock_before && (xr != 0 || xi != 0) && power >= power_min) {
             nzc_cplx_t x;
             x.re = (int16_t)xr;
             x.im = (int16_t)xi;
@@ -538,8 +537,6 @@ nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sam
             di = nzc_eng_asr((int64_t)(int32_t)((uint32_t)e << 16), carrier->ki);
         }
         if (carrier->fll_en && !lock_before) df = nzc_eng_asr((int64_t)(int32_t)((uint32_t)fd << 16), carrier->kf);
-        /* a job with loss of signal keeps the frequency, which the loops would otherwise take from noise */
-        if (carrier->hold) di = df = 0;
         int slot = (position + NZC_CARRIER_LATENCY) % NZC_CARRIER_PENDING;
         carrier->land_dp[slot] += (uint32_t)dp;
         carrier->land_di[slot] = di;

@@ -145,8 +145,6 @@ typedef struct {
     int timing_lock;
     int timing_prev;
     int acquired;
-    /* loss of signal reported for the job: the frequency holds */
-    int hold;
     /* offset qpsk: the frequency detector takes the detector vector (timing locked) */
     int fd_detect;
     int gear;

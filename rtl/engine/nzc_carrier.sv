@@ -109,7 +109,6 @@ module nzc_carrier
   nzc_mod_e job_modulation;
   logic job_timing_lock;
   logic job_fresh;
-  logic job_hold;
   nzc_mod_e job_load_modulation;
   logic job_load_timing_lock;
   logic job_load_disc;
@@ -315,7 +314,6 @@ module nzc_carrier
       .modulation      (job_modulation),
       .carrier         (job_carrier),
       .timing_lock     (job_timing_lock),
-      .hold            (job_hold),
       .load_modulation (job_load_modulation),
       .load_timing_lock(job_load_timing_lock),
       .load_init       (job_load_init),
@@ -377,7 +375,7 @@ module nzc_carrier
       .timing_lock(job_timing_lock),
       .mod_order  (loop_freq_order),
       .gear       (loop_freq_gear),
-      .cfg_blk_en (loop_freq_blk_en && !job_fresh && !job_hold),
+      .cfg_blk_en (loop_freq_blk_en && !job_fresh),
       .cfg_kb     (loop_freq_kb),
       .cfg_min    (loop_freq_blk_min),
       .freq_valid (freq_loop_valid),
@@ -465,7 +463,6 @@ module nzc_carrier
       .job_modulation              (job_modulation),
       .job_timing_lock             (job_timing_lock),
       .job_fresh                   (job_fresh),
-      .job_hold                    (job_hold),
       .load_modulation             (job_load_modulation),
       .load_timing_lock            (job_load_timing_lock),
       .load_disc                   (job_load_disc),

@@ -9,7 +9,6 @@ module nzc_carrier_loop
     input  nzc_mod_e                                  modulation,
     input  logic                  [NZC_CARRIER_W-1:0] carrier,
     input  logic                                      timing_lock,
-    input  logic                                      hold,
     input  nzc_mod_e                                  load_modulation,
     input  logic                                      load_timing_lock,
     input  logic                                      load_init,
@@ -231,8 +230,8 @@ module nzc_carrier_loop
     if (sym_s19) begin
       lock_s20 <= lock_q;
       dp_s20   <= cfg_q.pll_en && decide_s19 ? (32'(err_s19) <<< 16) >>> cfg_q.kp : 32'sd0;
-      di_s20   <= cfg_q.pll_en && decide_s19 && !hold ? (32'(err_s19) <<< 16) >>> cfg_q.ki : 32'sd0;
-      df_s20   <= cfg_q.fll_en && !lock_q && !hold ? (32'(freq_s19) <<< 16) >>> cfg_q.kf : 32'sd0;
+      di_s20   <= cfg_q.pll_en && decide_s19 ? (32'(err_s19) <<< 16) >>> cfg_q.ki : 32'sd0;
+      df_s20   <= (cfg_q.fll_en && !lock_q) ? (32'(freq_s19) <<< 16) >>> cfg_q.kf : 32'sd0;
     end
   end
 

@@ -12,8 +12,7 @@ module tb_carrier;
     input longint unsigned st2,
     input int st0_dbe,
     input int st1_dbe,
-    input int st2_dbe,
-    input int los
+    input int st2_dbe
   );
   import "DPI-C" function void cm_carrier_feedback(
     input int n,
@@ -140,8 +139,6 @@ module tb_carrier;
   int step_job;
   real step_deg;
   int slip_expect;
-  int los_job;
-  int los_jobs;
   real phase_noise;
   int compare;
   int pass;
@@ -416,7 +413,6 @@ module tb_carrier;
     token.job.seq = 8'(job);
     token.job.flags.close = close;
     token.job.flags.epoch = fresh;
-    token.job.flags.los = job >= los_job && job < los_job + los_jobs;
     token.modulation = nzc_mod_e'(modulation);
     token.fresh = fresh;
     // timing is locked from the second job of a carrier on, except in the unlock jobs
@@ -440,7 +436,7 @@ module tb_carrier;
 
     cm_carrier_job_start(modulation, int'(fresh), int'(token.timing_lock), cfg_mem[c][0], cfg_mem[c][1], st_mem[c][0],
                          st_mem[c][1], st_mem[c][2], int'(dbe_mark[c][0]), int'(dbe_mark[c][1]),
-                         int'(dbe_mark[c][2]), int'(token.job.flags.los));
+                         int'(dbe_mark[c][2]));
 
     // rotations at a mid-job check and at the last symbol
     if (fb_mode == 1) begin
@@ -622,8 +618,6 @@ module tb_carrier;
     if (!$value$plusargs("step_job=%d", step_job)) step_job = -1;
     if (!$value$plusargs("step_deg=%f", step_deg)) step_deg = 0.0;
     if (!$value$plusargs("slip=%d", slip_expect)) slip_expect = -1;
-    if (!$value$plusargs("los_job=%d", los_job)) los_job = -1;
-    if (!$value$plusargs("los_jobs=%d", los_jobs)) los_jobs = 0;
     if (!$value$plusargs("phase_noise=%f", phase_noise)) phase_noise = 0.0;
     if (!$value$plusargs("compare=%d", compare)) compare = 0;
     if (!$value$plusargs("kpil=%d", kpil)) kpil = 0;
