@@ -193,8 +193,6 @@ module nzc_carrier_m26_miter
     state_equal &= u_gold.u_loop.score_q == u_mutant.u_loop.score_q;
     state_equal &= u_gold.u_loop.lock_q == u_mutant.u_loop.lock_q;
     state_equal &= u_gold.u_loop.lock_s20 == u_mutant.u_loop.lock_s20;
-    state_equal &= u_gold.u_loop.acquired_q == u_mutant.u_loop.acquired_q;
-    state_equal &= u_gold.u_loop.reacquire_q == u_mutant.u_loop.reacquire_q;
     state_equal &= u_gold.u_loop.gear_q == u_mutant.u_loop.gear_q;
     state_equal &= u_gold.u_drop.sym_index_q == u_mutant.u_drop.sym_index_q;
     state_equal &= u_gold.u_drop.count_q == u_mutant.u_drop.count_q;

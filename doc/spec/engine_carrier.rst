@@ -627,10 +627,6 @@ State words
      - [20:17]
      - good symbols among the job's last 8 symbol centres
    * - 1
-     - acquired
-     - [21]
-     - the lock flag has been 1 since the carrier's initial state
-   * - 1
      - L
      - [31:24]
      - lock score
@@ -801,18 +797,9 @@ test would also drop rails that a large phase error has turned away.
 
 The angle of w (Phase detector) replaces the symbol angle in e and in the block estimate, with m = 1
 and off = 0, so e covers +-2^14. The frequency detector fd uses the same angle and rule in a job whose
-token has timing_lock = 1, unless the job reacquires, and the angle of o_p with the QPSK rule (m = 2,
-off = 8192) otherwise. A job reacquires when its loaded state has acquired = 1 and lock = 0, that is
-when the carrier has been locked before and has lost the lock since:
-
-.. code-block:: text
-
-   detect = OQPSK job and timing_lock and not (acquired and not lock)        (loaded acquired and lock)
-   acquired' = acquired or lock'                                             (at every lock update)
-
-acquired is 0 in the initial state and after state word 1 is read with a double-bit error. phi_prev
-holds the angle that fd used, and state word 1 records which (detect). A job whose choice
-differs from the loaded detect takes prev_valid as 0, so fd never subtracts angles
+token has timing_lock = 1, and the angle of o_p with the QPSK rule (m = 2, off = 8192) in a job with
+timing_lock = 0. phi_prev holds the angle that fd used, and state word 1 records which (detect). A
+job whose choice differs from the loaded detect takes prev_valid as 0, so fd never subtracts angles
 of the two kinds. The lock detector keeps m = 2 and off = 8192 on the angle of o_p, and the pilot
 residual keeps the symmetry angle of the QPSK row. The corrections land as specified above, counted
 from the output position p. The error to the equalizer is formed per rail from d_p at its own instant
@@ -937,13 +924,7 @@ vectors, which keeps the self-noise zero-mean, and on OQPSK it runs beside the F
 both 1).
 
 Before timing lock the FLL therefore runs on the realigned symbol, whose detector does not need the
-timing, and it moves to the detector vector once the token reports timing lock. A first acquisition
-with timing already locked needs the detector vector, as in ``acq_oqpsk_14db`` and
-``dv/top/engine_model:oqpsk_quarter_back_1``. A carrier that returns from a fade does not. The AGC
-then overshoots for a few jobs and the OQPSK timing lock comes back before the carrier lock, and fd
-on the biased detector vector pushed the frequency away, by 0.8% of the symbol rate in one job of
-``dv/top/system:oqpsk_fade``. The acquired bit tells the two cases apart, so a reacquiring job keeps
-the FLL on the realigned symbol until the carrier has locked again. In lock, a rail without a
+timing, and it moves to the detector vector once the token reports timing lock. In lock, a rail without a
 symbol (the Q rail of a unique word) is left out of the vector, so the BPSK unique word does not pull the
 phase; without this rule ``dv/top/system:oqpsk_1pct`` and ``oqpsk_steps_*`` wrote unflagged frames with
 wrong bits a few symbols after a unique word.
@@ -982,6 +963,12 @@ The thresholds were set on the C model of the whole chain, run outside the make 
 stimulus of the cases ``top_oqpsk_quarter_back`` (seeds 61 to 63) and ``top_oqpsk_1pct`` (seeds 24
 and 25) with the carrier started at stream beat 1,782. The window of the -90-degree step gave a = -45
 to -48, and the windows of locked tracking away from the steps stayed within |a| <= 25 and |b| <= 28.
+
+The unit tests ``slip_oqpsk_90`` and ``slip_oqpsk_neg90`` of this stage (``make test``) turn a locked
+OQPSK carrier by +90 and -90 degrees at exact symbol timing and require a slip event, which the first
+reports from both windows, one of them after its job. ``slip_oqpsk_clean`` (10 dB) and
+``slip_oqpsk_clean_14db`` require none. ``dv/unit/frame:carrier_slip`` and ``carrier_slip_mid`` place
+the event on a symbol centre and on a mid sample and compare every record and status with the C model.
 
 State word 2 (saved and loaded only when NZC_HAS_OQPSK = 1) holds d_510.re in [15:0], d_511.re in
 [31:16], d_511.im in [47:32], s in [48] and the slip fields in [58:49]. It is written for every job, and

@@ -132,7 +132,6 @@ void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const ui
         carrier->lock = 0;
         carrier->gear = 0;
         carrier->timing_prev = 0;
-        carrier->acquired = 0;
     } else {
         carrier->drop_count = (int)lock.drop_count;
         carrier->drop_low = (int)lock.low;
@@ -142,7 +141,6 @@ void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const ui
         carrier->lock = (int)lock.lock;
         carrier->gear = (int)lock.gear;
         carrier->timing_prev = (int)lock.timing;
-        carrier->acquired = (int)lock.acquired;
         prev_detect = (int)lock.detect;
         if (carrier->gear > NZC_GEAR_MAX) carrier->gear = NZC_GEAR_MAX;
     }
@@ -175,11 +173,8 @@ void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const ui
     carrier->fresh = fresh;
     carrier->timing_lock = token->timing_lock;
     if (carrier->timing_prev && !carrier->timing_lock) carrier->gear = 0;
-    /* offset qpsk: a carrier that has been locked before and lost its lock reacquires on the
-       realigned symbol, because the detector vector is biased far from lock */
-    carrier->fd_detect = carrier->modulation == NZC_MOD_OQPSK && carrier->timing_lock &&
-                         !(carrier->acquired && !carrier->lock);
     /* an angle of the other offset-qpsk frequency detector is no previous angle */
+    carrier->fd_detect = carrier->modulation == NZC_MOD_OQPSK && carrier->timing_lock;
     if (prev_detect != carrier->fd_detect) carrier->prev_valid = 0;
     carrier->block_used = 0;
     carrier->block_sr = 0;
@@ -518,7 +513,6 @@ nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sam
                                   : (carrier->score - 2 < 0 ? 0 : carrier->score - 2);
             carrier->lock =
                 carrier->lock ? (carrier->score >= carrier->lock_off) : (carrier->score >= carrier->lock_on);
-            carrier->acquired |= carrier->lock;
         }
 
         /* windows of 64 symbol centres ending at positions 128 b + 111 */
@@ -591,7 +585,6 @@ void nzc_carrier_end(nzc_carrier_t *carrier, uint64_t carrier_state_out[3])
         nzc_ctx_carrier_state_lock_t lock = {.phi_prev = carrier->phi_prev,
                                              .prev_valid = (uint64_t)carrier->prev_valid,
                                              .drop_count = (uint64_t)carrier->drop_count,
-                                             .acquired = (uint64_t)carrier->acquired,
                                              .score = (uint64_t)carrier->score,
                                              .lock = (uint64_t)carrier->lock,
                                              .gear = (uint64_t)carrier->gear,

@@ -144,7 +144,6 @@ typedef struct {
     int fresh;
     int timing_lock;
     int timing_prev;
-    int acquired;
     /* offset qpsk: the frequency detector takes the detector vector (timing locked) */
     int fd_detect;
     int gear;

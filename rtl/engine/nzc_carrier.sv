@@ -74,7 +74,6 @@ module nzc_carrier
   logic loop_job_prev_valid;
   logic [7:0] loop_job_score;
   logic loop_lock;
-  logic loop_job_acquired;
   logic [2:0] loop_freq_gear;
   logic [2:0] loop_job_gear_next;
   logic loop_job_detect;
@@ -341,7 +340,6 @@ module nzc_carrier
       .prev_valid      (loop_job_prev_valid),
       .score           (loop_job_score),
       .lock            (loop_lock),
-      .acquired        (loop_job_acquired),
       .gear            (loop_freq_gear),
       .gear_next       (loop_job_gear_next),
       .fd_detect       (loop_job_detect),
@@ -436,7 +434,6 @@ module nzc_carrier
           gear: loop_job_gear_next,
           lock: loop_lock,
           score: loop_job_score,
-          acquired: loop_job_acquired,
           drop_count: drop_job_carry,
           prev_valid: loop_job_prev_valid,
           phi_prev: loop_job_phi_prev,

@@ -36,7 +36,6 @@ module nzc_carrier_loop
     output logic                                      prev_valid,
     output logic                  [              7:0] score,
     output logic                                      lock,
-    output logic                                      acquired,
     output logic                  [              2:0] gear,
     output logic                  [              2:0] gear_next,
     output logic                                      fd_detect,
@@ -127,10 +126,6 @@ module nzc_carrier_loop
   logic prev_valid_q;
   logic [7:0] score_q;
   logic lock_q;
-  logic lock_next;
-  logic acquired_q;
-  logic reacquire_q;
-  logic load_reacquire;
   logic [8:0] score_up;
   logic [8:0] score_down;
   logic [7:0] score_next;
@@ -169,11 +164,9 @@ module nzc_carrier_loop
       (err_wrap & ((16'd1 << (5'd16 - 5'(loop_order))) - 16'd1)) - (16'd1 << (5'd15 - 5'(loop_order)))
   );
   // the frequency detector keeps the realigned symbol until timing is locked, because the detector
-  // vector assumes each rail at its centre, and while a carrier that was locked before reacquires,
-  // because the vector is biased far from lock
-  assign load_reacquire = load_word.state_lock.acquired && !load_word.state_lock.lock;
-  assign fd_detect = loop_oqpsk && timing_lock && !reacquire_q;
-  assign load_fd_detect = load_modulation == NZC_MOD_OQPSK && load_timing_lock && !load_reacquire;
+  // vector assumes each rail at its centre
+  assign fd_detect = loop_oqpsk && timing_lock;
+  assign load_fd_detect = load_modulation == NZC_MOD_OQPSK && load_timing_lock;
   assign fd_angle = fd_detect ? detect_angle : sym_angle;
   assign fd_order = fd_detect ? 2'd1 : mod_order;
   assign diff_scaled = $signed((fd_angle - phi_prev_q) << fd_order);
@@ -287,7 +280,6 @@ module nzc_carrier_loop
   assign score_down = 9'(score_q) - 9'd2;
   assign score_next = good_s19 ? (score_up[8] ? 8'd255 : score_up[7:0])
                                : (score_down[8] ? 8'd0 : score_down[7:0]);
-  assign lock_next = lock_q ? score_next >= cfg_q.lock_off : score_next >= cfg_q.lock_on;
 
   // configuration
   assign cfg_from_rsp = '{
@@ -334,8 +326,6 @@ module nzc_carrier_loop
       prev_valid_q <= 1'b0;
       score_q <= '0;
       lock_q <= 1'b0;
-      acquired_q <= 1'b0;
-      reacquire_q <= 1'b0;
       gear_q <= '0;
     end else if (load_init) begin
       theta_main_q <= '0;
@@ -345,8 +335,6 @@ module nzc_carrier_loop
       prev_valid_q <= 1'b0;
       score_q <= '0;
       lock_q <= 1'b0;
-      acquired_q <= 1'b0;
-      reacquire_q <= 1'b0;
       gear_q <= '0;
     end else if (load_state0) begin
       theta_main_q <= load_lost ? '0 : load_word.state_phase.theta;
@@ -359,8 +347,6 @@ module nzc_carrier_loop
           : load_word.state_lock.prev_valid && load_word.state_lock.detect == load_fd_detect;
       score_q <= load_lost ? '0 : load_word.state_lock.score;
       lock_q <= load_lost ? 1'b0 : load_word.state_lock.lock;
-      acquired_q <= load_lost ? 1'b0 : load_word.state_lock.acquired;
-      reacquire_q <= load_lost ? 1'b0 : load_reacquire;
       // the block estimate starts again from gear 0 where timing lock was lost
       if (load_lost || (load_word.state_lock.timing && !load_timing_lock)) begin
         gear_q <= '0;
@@ -379,8 +365,11 @@ module nzc_carrier_loop
       end
       if (sym_s19 && decide_s19) begin
         score_q <= score_next;
-        lock_q <= lock_next;
-        acquired_q <= acquired_q || lock_next;
+        if (!lock_q && score_next >= cfg_q.lock_on) begin
+          lock_q <= 1'b1;
+        end else if (lock_q && score_next < cfg_q.lock_off) begin
+          lock_q <= 1'b0;
+        end
       end
     end
   end
@@ -394,7 +383,6 @@ module nzc_carrier_loop
   assign prev_valid = prev_valid_q;
   assign score = score_q;
   assign lock = lock_q;
-  assign acquired = acquired_q;
   assign gear = gear_q;
   assign slip_valid_s20 = sym_s20;
   assign slip_dp_s20 = dp_s20;
