@@ -82,6 +82,7 @@ module nzc_frame
   logic step_fb;
   logic [2:0] step_fb_rot;
   logic step_slip;
+  logic status_slip;
   logic step_shift;
   logic step_release;
   logic step_unchecked;
@@ -478,6 +479,9 @@ module nzc_frame
       && job_q.modulation == NZC_MOD_OQPSK;
   assign stamp_start = close_step;
 
+  // a quarter turn found by the carrier stage also reaches the job status
+  assign status_slip = step_slip || (corr_valid_s7 && sym_evt_s7.slip);
+
 
   // record holding and output entries
   nzc_frame_record u_record (
@@ -509,6 +513,7 @@ module nzc_frame
       .ev_drop           (sym_evt_s7.drop),
       .ev_drop_mid       (sym_evt_s7.drop_mid),
       .ev_acq            (sym_evt_s7.acq),
+      .ev_slip           (sym_evt_s7.slip),
       .step_release      (step_release),
       .step_slip         (step_slip),
       .step_unchecked    (step_unchecked),
@@ -585,7 +590,7 @@ module nzc_frame
       .prev_timing_lock_q     (prev_timing_lock_q),
       .sync_state             (sync_state),
       .cfg_lock_snr           (cfg_q.lock_snr),
-      .step_slip              (step_slip),
+      .step_slip              (status_slip),
       .step_frame_loss        (step_frame_loss),
       .sample_eq_reset        (sample_eq_reset),
       .save_pending_q         (save_pending_q),

@@ -92,7 +92,8 @@ module nzc_frame_align
           eq_mid: mid_evt_q.eq_div,
           drop: carrier_frame_sample.evt.carrier_drop || mid_evt_q.carrier_drop,
           drop_mid: mid_evt_q.carrier_drop,
-          acq: carrier_frame_sample.evt.eq_acq || mid_evt_q.eq_acq
+          acq: carrier_frame_sample.evt.eq_acq || mid_evt_q.eq_acq,
+          slip: carrier_frame_sample.evt.carrier_slip || mid_evt_q.carrier_slip
       };
 
   // taps of the alignment line

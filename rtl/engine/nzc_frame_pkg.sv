@@ -41,6 +41,7 @@ package nzc_frame_pkg;
     logic drop;
     logic drop_mid;
     logic acq;
+    logic slip;
   } nzc_frame_sym_evt_t;
 
 endpackage
