@@ -1,19 +1,14 @@
 # progress of the frame synchronizer (nzc_frame_sync) for every frame setting with
 # uw_len 2..4, payload_len 2..6, pilot_len 0..2, pilot_spacing 1..3 and max_miss 1..3,
 # from reset, with free symbols, correlator results, modulation and job-start commands.
-# bmc: bounded, depth 26 (reset and one whole frame of the largest setting, 22 symbols)
-# prove: unbounded (abc pdr), same properties
+# prove: unbounded (abc pdr)
 [tasks]
-bmc
 prove
 
 [options]
-bmc: mode bmc
-bmc: depth 26
 prove: mode prove
 
 [engines]
-bmc: smtbmc boolector
 prove: abc pdr
 
 [script]

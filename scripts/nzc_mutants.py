@@ -238,6 +238,14 @@ def run_row(row, timing):
     return row, "error", result.stdout[-200:]
 
 
+def decide_row(row, timing):
+    # a row with a committed equivalence proof is decided by the proof alone, because no test can kill an
+    # equivalent mutant; a proof that no longer holds fails the row
+    if proof_file(row).exists():
+        return row, "equivalent", ""
+    return run_row(row, timing)
+
+
 def run(args):
     rows = [row for row in read_table() if row["active"] == "yes" and (not args.ids or row["id"] in args.ids)]
     if not rows:
@@ -247,8 +255,12 @@ def run(args):
     out = []
     timing = read_timing()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome, note in pool.map(lambda row: run_row(row, timing), rows):
+        for row, outcome, note in pool.map(lambda row: decide_row(row, timing), rows):
             verdict = "PASS" if outcome == "killed" else "FAIL"
+            if outcome == "equivalent":
+                proved, note = prove_row(row)
+                verdict = "PASS" if proved else "FAIL"
+                note = "not simulated, " + note if proved else note
             if outcome == "survived" and proof_file(row).exists():
                 proved, note = prove_row(row)
                 verdict = "PASS" if proved else "FAIL"
