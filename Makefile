@@ -77,8 +77,8 @@ acquisition:
 		--out $(BUILD)/acquisition --run acq > $(BUILD)/acquisition/generate.log
 	gcc -O2 -std=gnu99 -I$(VLT_INCLUDE) -o $(BUILD)/acquisition/nzc_acq dv/top/load/nzc_acq.c \
 		dv/tb/nzc_tb_cfg.c $(ACQ_MODEL) -lm
-	# the carrier starts at stream beat 1782, where the top-level testbench issues START
-	$(BUILD)/acquisition/nzc_acq $(BUILD)/acquisition acq 1 100 4096 95 1782
+	# the carrier starts at stream beat 1908, where the top-level testbench of the default build issues START
+	$(BUILD)/acquisition/nzc_acq $(BUILD)/acquisition acq 1 100 4096 95 1908
 
 load-long:
 	python3 scripts/nzc_sim.py --jobs 1 --timeout 30000 --results $(BUILD)/results/load_long.txt $(LONG_DIRS)

@@ -474,24 +474,25 @@ The stages need less than this budget. Their counts, from the engine specificati
      - 3
      - 16
    * - EQ
-     - 2
+     - 3
      - 13
      - 13
-     - 56
+     - 58
    * - CARRIER
      - 2
-     - 2
-     - 2
-     - 12
+     - 3
+     - 3
+     - 16
    * - FRAME
      - 6
      - 10
      - 10
      - 52
 
-The EQ stage exceeds the 12 state words per job that the store is sized for, but its 28 accesses per
-engine and job stay within the 32 slots, and both engines together need 56 of the 64 (Equalizer stage,
-Context swap).
+The EQ stage exceeds the 12 state words per job that the store is sized for, but its 29 accesses per
+engine and job stay within the 32 slots, and both engines together need 58 of the 64 (Equalizer stage,
+Context swap). The CARRIER counts are those of a build with OQPSK; without it the stage loads and saves
+two state words.
 
 Verification
 ------------
