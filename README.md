@@ -95,49 +95,43 @@ A failing check listed in `dv/known_issues.txt` is reported as KNOWN and does no
 | `make gate` | after `make synth` or `make pnr`: the synthesized scheduler from X in Icarus, then in place of its RTL in the top-level run `dv/top/gate:review` (outside CI) |
 | `make load-long` | the review mix over one 2^24-cycle occupancy window at the top level (outside CI, about an hour on 8 cores) |
 
-The long runs pass and stay in the suite, but run only under `make test-long`, outside CI:
-`dv/unit/buf:disc_b`, `disc_c`, `dv/unit/fifo:phases_b`, `dv/unit/ram:patterns_b`,
-`dv/unit/secded:patterns_seed7`, `dv/top/system:qpsk_single`, `start_after_reset`, `dv/top/faults:mix16`,
-`dv/top/reconfig:add_retune`, `dv/top/load:acquire_3`, `dv/top/default:bus_error_a`, `own_job`,
-`dv/top/no_oqpsk:bus_error_a`, `own_job`, `dv/top/lean:ctx_sbe`, `bus_error_a`, `own_job` and
-`dv/top/engine_model_eq:top_qpsk_two_eq`. Every requirement that the suite measures keeps at least one run
-in CI, and known failing runs stay in CI.
+The runs in the `runs_long` files pass and stay in the suite, but run only under `make test-long`, outside
+CI: repeats on other seeds, longer windows, the subsets of the no-equalizer and no-OQPSK builds, and cases
+whose requirement another CI run covers. `doc/verification.rst` (Long runs) lists each with what it
+repeats. Every requirement that the suite measures keeps at least one run in CI, and known failing runs
+stay in CI.
 
-Coverage is counted over the unit folders, `dv/top/default` and the no-equalizer folders (`system`, `faults`,
-`reconfig`, `load`). A folder that holds a file named `nocoverage` (`dv/top/lean`, `no_oqpsk`,
-`engine_model`, `engine_model_eq`) is built without coverage even under `COVERAGE=1`, which takes about 40%
-off its build time. A folder that holds a file named `optimization` is built at the level it names (O0 for
-the unit folders whose runs take a few seconds) unless `nzc_sim.py --opt` sets one for every build.
-`doc/verification.rst` gives the reasons and the CI time on two cores, estimated at about 75 minutes
-(19 on eight) from the processor times of `make test JOBS=3 COVERAGE=1` and the measurements
-listed there.
+Lines and branches are counted over the unit folders. The top-level testbenches count the test plan's cover
+points only (`--coverage-user`), which keeps their runs about a sixth faster, and are built at `-O1`. A
+folder that holds a file named `nocoverage` is built without coverage even under `COVERAGE=1`, and a
+folder that holds a file named `optimization` is built at the level it names. `make lint` and `make elab`
+check all four shipped builds in CI; `make test` builds the default build's testbench once for every
+top-level folder that reads it, the lean build's once, and the engine testbench once.
+
+CI_TIME_PLACEHOLDER
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Verible and the OpenROAD flow
 with the ASAP7 platform.
 
 ## Builds
 
-Every shipped build has its own top-level test folder, built once, whose `sim.f` reads that build's file
-list.
+The default build is the product, and the top-level use cases run on it. Each reduced build keeps the
+subset of use case 5: register commands including the refusal of an OQPSK carrier where the build has no
+OQPSK path, end-to-end traffic, a context error, a bus error and reprogramming during a carrier's own job.
+The default and lean builds between them take every branch of both build parameters, so the lean subset runs
+in CI and the no-equalizer and no-OQPSK subsets under `make test-long`.
 
 | file list | parameters | top-level folders |
 |---|---|---|
-| `rtl/nzc.f` | defaults (equalizer and OQPSK) | `dv/top/default`, `dv/top/engine_model_eq` |
-| `rtl/nzc_no_oqpsk.f` | NZC_HAS_OQPSK=0 | `dv/top/no_oqpsk` |
-| `rtl/nzc_no_eq.f` | NZC_HAS_EQ=0 | `dv/top/system`, `dv/top/engine_model`, `dv/top/faults`, `dv/top/reconfig`, `dv/top/load` |
-| `rtl/nzc_lean.f` | NZC_HAS_EQ=0, NZC_HAS_OQPSK=0 | `dv/top/lean` |
+| `rtl/nzc.f` | defaults (equalizer and OQPSK) | `dv/top/system`, `faults`, `reconfig`, `load`, `equalizer`, `engine_model`, `engine_model_eq` (`make test`), `load_long` (`make load-long`), `gate` (`make gate`) |
+| `rtl/nzc_no_oqpsk.f` | NZC_HAS_OQPSK=0 | `dv/top/no_oqpsk` (`make test-long`) |
+| `rtl/nzc_no_eq.f` | NZC_HAS_EQ=0 | `dv/top/no_eq`, `engine_model_no_eq` (`make test-long`) |
+| `rtl/nzc_lean.f` | NZC_HAS_EQ=0, NZC_HAS_OQPSK=0 | `dv/top/lean` (`make test`) |
 
-`dv/top/default`, `dv/top/no_oqpsk` and `dv/top/lean` hold the same five runs (commands, qpsk_two, ctx_sbe,
-bus_error_a, own_job): register commands including the refusal of an OQPSK carrier where the build has no
-OQPSK path, end-to-end traffic, context errors, a bus error and reprogramming during a carrier's own job.
-In CI each of these folders runs commands and qpsk_two, and the two folders with the equalizer run ctx_sbe
-as well; the others repeat runs of the no-equalizer folders and run under `make test-long`.
-The full-load, event, fault and reconfiguration runs use `rtl/nzc_no_eq.f`, because the parts they exercise
-are the same in every build and each folder costs one more testbench build in CI. `dv/top/default` cannot
-share that build, because its RTL is built with the equalizer. The equalizer's own cases (multipath, OQPSK,
-events, both engines) run at the engine level in `dv/top/engine_model_eq`. Its top-level run
-(`top_qpsk_two_eq`) repeats `dv/top/engine_model:top_qpsk_two`, because `tb_engine_model_top` instantiates
-`nzc_top` without the equalizer in both folders, so it runs under `make test-long`.
+Every carrier of the default-build runs has the equalizer on (CMA and decision-directed updates, LEAK 10)
+unless its case says otherwise. The engine-level runs of `dv/top/engine_model` turn its adaptation off
+(`+eq_off`), so the taps stay at the centre tap and the stage is a fixed delay, and `dv/top/equalizer:8psk_fade`
+keeps the FLL of the earlier 8PSK setting (see the known issues).
 
 ## Measured results
 
