@@ -195,4 +195,73 @@ signal, and reported the five cases below. Each was fixed in the plan before the
      - high
      - Every frame overlapping the detection window is flagged EQ_RESET, and every frame until decision-directed
        mode resumes. A record is held until the window covering its last symbol has closed.
-     - ``dv/unit/frame:eq_div_end``, ``eq_div_end_acq``, ``eq_div_next``, ``eq_acq_frame``; ``dv/unit/eq:div_step``, ``div_channel``
+     - ``dv/unit/frame:eq_div_end``, ``eq_div_end_acq``, ``eq_div_next``, ``eq_acq_frame``; ``dv/unit/eq:div_step``, ``div_channel``; ``dv/top/equalizer:diverge`` (a channel change at payload symbol 1,016 through nzc_top: that frame and the next flagged EQ_RESET, no frame lost, the other carriers bit-exact)
+
+Shared equalizer update, OQPSK slip detection and 8PSK acquisition
+------------------------------------------------------------------
+
+Three later changes altered the plan: the equalizer update shares its multipliers over two cycles, so an
+OQPSK symbol updates one rail (the I rail at positions 4k + 1, the Q rail at 4k + 2); nzc_carrier reports
+a quarter turn that the OQPSK loops make on their own from the loop phase's movement over 128-symbol
+windows; and 8PSK carriers acquire with the block frequency estimate instead of the FLL. A reviewer who had
+no part in them read the requirements, the plan and the changed specification sections. No fault was shown
+in the equalizer rules: the delayed-LMS pairing of each rail with its own regressor, the dropped slots
+around a divergence, the discard of errors after the token and the bank budget of 58 cycles were worked
+through, and case E1 still holds because each rail keeps its own regressor. The cases below were shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 7 30 25
+
+   * - case
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - U1
+     - An 8PSK carrier with the block estimate loses its signal for many jobs. A block sum of noise passes
+       BLK_MIN in about 4% of jobs and raises the gear, only a fall of timing lock resets the gear, and
+       after the return each estimate reads the residual modulo the gear's range, so the carrier can stay a
+       multiple of that range off and never reacquire.
+     - high
+     - None yet. Holding the frequency and the block estimate in jobs flagged LOS was tried and did not
+       bring frame lock back. Listed in the known issues.
+     - ``dv/top/equalizer:8psk_fade_block`` (fails, known issue); ``dv/top/equalizer:8psk_fade`` passes
+       with the FLL
+   * - U2
+     - A quarter turn whose response of about 60 symbols straddles two windows moves each window about
+       -22 and -24 (2^-8 turn), below the one-window threshold of 36, and the pair about -46, below the
+       pair threshold of 48, so the slip is not reported.
+     - medium
+     - None yet. A pair threshold of 36 or less (clean pairs stay within 28), or sliding spans of two
+       64-symbol halves, is the proposed change. Listed in the known issues.
+     - none yet
+   * - U3
+     - The loops turn +90 degrees and back within one window, with no unique word or pilot between. The
+       window measures only the net movement, so nothing is reported, and the symbols in between are
+       decided on swapped rails.
+     - medium
+     - None yet. Testing the excursion of the movement within a window (its maximum less its minimum)
+       instead of its end value is the proposed change. Listed in the known issues.
+     - none yet
+   * - U4
+     - A stream gap on a locked OQPSK carrier. The carrier keeps lock and its loop state while the true
+       phase after the gap is random, so the first window can move 51 degrees or more and report a slip
+       that no frame carries.
+     - low
+     - None yet. Listed in the known issues.
+     - none yet
+   * - U5
+     - The trials behind the block-estimate setting counted a carrier as pulled in with up to 100 errors in
+       its second frame, 2.4 times theory, which does not show the 0.3 dB target at 1% offset.
+     - low
+     - The setting is measured against the symbol error rate target itself at 0.2% and 1% offset.
+     - ``dv/top/load:ser_8psk``, ``ser_8psk_1pct``
+   * - U6
+     - The context store's budget table gave the EQ bank 2 configuration loads (56 accesses for both
+       engines) and the CARRIER bank 2 state words, against 3 and 3 in the stage specifications.
+     - low
+     - The table gives 58 and 16 accesses for both engines.
+     - ``dv/unit/eq:swap_events``; ``dv/top/equalizer:load_mix`` (longest swap of each engine at full load
+       with the equalizer, asserted within 64 cycles)
+

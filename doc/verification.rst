@@ -720,10 +720,16 @@ bit throughout.
        at Es/N0 20 dB and on an 8PSK carrier at 24 dB, each at 25 Msym/s beside a 20 Msym/s QPSK carrier
        (top_qpsk_fade.json and top_8psk_fade.json), with the checks of oqpsk_fade: loss of signal reported
        within 512 symbols, timing unlock reported and flagged, and frame lock again within 4,096 symbols of
-       the return
+       the return. The 8PSK carrier of 8psk_fade keeps the FLL (FLL_EN 1, BLK_EN 0), the setting with which
+       the run was written, because with the block estimate that 8PSK carriers now take it does not regain
+       frame lock
+     - use case 3
+   * - 8psk_fade_block
+     - 8psk_fade with the block frequency estimate of the recommended 8PSK setting (top_8psk_fade_block.json);
+       it fails and is a known issue (design review U1)
      - use case 3
 
-The five runs share the build of dv/top/default and took 460 s of processor time together in the timing
+The six runs share the build of the other default-build folders and took 460 s of processor time together in the timing
 table (load_mix 171 s, echo 113 s with its reference run). The runs_long file repeats echo, diverge and
 the fades on other stimulus seeds and holds load_mix_window,
 the mix of load_mix over 16,850,000 beats, so that one occupancy window of 2^24 cycles completes. Its sum
@@ -1437,6 +1443,36 @@ one run in CI.
    * - dv/top/engine_model_no_eq:oqpsk_quarter_back_2
      - ``engine_model:oqpsk_quarter_back_1`` and ``_3`` on seed 32, in the build without the equalizer
      - 11 s
+   * - dv/top/system:qpsk_two, oqpsk_1pct, oqpsk_quarter_back_1
+     - end-to-end QPSK and OQPSK traffic, which every fault, reconfiguration and load run carries in CI
+       (``dv/top/lean:qpsk_two`` runs the same case), and the quarter-step case of ``oqpsk_quarter_back_2``
+       on another seed
+     - 127 s, 70 s and 46 s
+   * - dv/top/faults:ctx_reset_load, bus_error_b
+     - a double-bit error in TIMING state (``ctx_dbe_state``) compared with a run of the faulted carrier
+       alone, and ``bus_error_a`` with the two error responses swapped between LLR and record bursts
+     - 433 s and 107 s
+   * - dv/top/reconfig:add_retune_remove_idle
+     - ``add_retune_remove`` with the STOP between two jobs of the carrier (review case R3, also covered
+       by dv/unit/regs:restart)
+     - 161 s
+   * - dv/top/load:los_slow, drop_fade
+     - loss of signal at 250 ksym/s, which ``los_neighbours`` reports at the same rate between two stronger
+       neighbours, and the drop metric over a fade, which ``drop_step`` requires
+     - 128 s and 53 s
+   * - dv/top/engine_model:top_qpsk_two, top_mixed, top_block_qpsk
+     - top-level runs of the engine testbench, whose cases the default-build folders run through the
+       top-level testbench
+     - 65 s, 34 s and 62 s
+   * - dv/top/engine_model:mixed_one_engine, limits_one_engine, block_one_engine,
+       oqpsk_quarter_twice_1, oqpsk_quarter_twice_2
+     - ``mixed_8psk_bpsk``, ``limits`` and ``block_qpsk`` on one engine, and ``oqpsk_quarter_twice_3`` on
+       seeds 34 and 35
+     - 
+   * - dv/top/no_eq:oqpsk_quarter_back_3, oqpsk_quarter_twice_3, events, mix
+     - the runs that passed on the build without the equalizer and fail on the default build (known
+       issues), kept on that build
+     - 
 
 Mutant builds
 ~~~~~~~~~~~~~
@@ -1453,8 +1489,9 @@ took 47 s of wall-clock and 79 s of processor time together.
 Every row that a run kills names the shortest run that kills it, found by running its whole folder on the
 mutant: rows 31 and 32 name dv/unit/eq:cma, where an assertion of the equalizer checker fires, row 33
 eq:div_step, row 35 carrier:acq_oqpsk_1pct and row 36 carrier:oqpsk_timing_sat, the only run of its folder
-that fails on it. The surviving rows (3, 8, 14, 16, 26 and 34) keep their whole folder, because no run kills
-them.
+that fails on it. A row with a committed equivalence proof (3, 14, 26 and 34) is decided by its proof
+alone and not simulated, because no test can kill an equivalent mutant, and a proof that no longer holds
+fails the row. The waived rows (8 and 16) keep their whole folder, because no run kills them.
 
 CI time on two cores
 ~~~~~~~~~~~~~~~~~~~~
@@ -1556,9 +1593,6 @@ scheduler proofs two at a time, and took 286 s of processor time together:
    * - nzc_dma_ring_cover
      - every cover reached within depth 24
      - 13 s
-   * - nzc_frame_bmc
-     - bounded, depth 26
-     - 109 s
    * - nzc_frame_prove
      - proved, unbounded (abc pdr)
      - 5 s
@@ -1576,9 +1610,9 @@ scheduler proofs two at a time, and took 286 s of processor time together:
      - 68 s
 
 The four scheduler tasks were timed later, one at a time (``scripts/nzc_formal.py --jobs 1``), after the
-induction tasks and their lemmas were added. Every depth is the one the README states. The BMC task of nzc_frame checks the same
-properties as its PDR task, which proves them without a bound. An earlier run at a load average of 40 to 50
-took 52 minutes, and nzc_frame_bmc timed out there at step 25 of 26.
+induction tasks and their lemmas were added. Every depth is the one the README states. nzc_frame had a BMC task of depth 26
+beside its PDR task, which proves the same properties without a bound. It took 551 s of the 891 s of
+``make formal JOBS=2`` on a loaded machine, against 26 s for the proof, so it was taken out of the file.
 
 Mutants
 -------

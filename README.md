@@ -136,15 +136,24 @@ keeps the FLL of the earlier 8PSK setting (see the known issues).
 ## Measured results
 
 Every figure below was measured by the make target named beside it, on the tests and settings given. Targets
-not listed here were not measured yet (see the known issues).
+not listed here were not measured yet (see the known issues). The suites of `dv/top/system`, `faults`,
+`reconfig` and `load` now run on the default build with the equalizer on. Rows that name those folders and
+do not say "default build" give the figures measured on the build without the equalizer, before the move.
+On the default build the same runs pass under `make test` or `make test-long`, except the known issues,
+with every grant, descriptor, engine entry and burst equal to the C model; their frame counts were not
+tabulated again.
 
 | result | figure | measured by |
 |---|---|---|
-| QPSK carrier end to end through the top level: 50 Msym/s, 2.25 samples a symbol (k = 1), 1% carrier offset, +100 ppm symbol clock, Es/N0 20 dB, beside a 3.2 Msym/s carrier at k = 5 | every engine output entry, job descriptor and AXI burst equal to the C model; 56 of 57 frames of the fast carrier error-free, its acquisition frame flagged ACQUIRE and SLIP with 251 wrong bits of 2,048; both frames of the slow carrier error-free | `make test` (`dv/top/system:qpsk_two`) |
+| QPSK carrier end to end through the top level: 50 Msym/s, 2.25 samples a symbol (k = 1), 1% carrier offset, +100 ppm symbol clock, Es/N0 20 dB, beside a 3.2 Msym/s carrier at k = 5 | every engine output entry, job descriptor and AXI burst equal to the C model; 56 of 57 frames of the fast carrier error-free, its acquisition frame flagged ACQUIRE and SLIP with 251 wrong bits of 2,048; both frames of the slow carrier error-free | `make test-long` (`dv/top/system:qpsk_two`), `make test` (`dv/top/lean:qpsk_two`) |
 | START right after reset with RAM models that return random data before the first write | same checks; the first frame of the fast carrier flagged ACQUIRE with 1 wrong bit, the other 56 error-free | `make test-long` (`dv/top/system:start_after_reset`) |
 | reset of the block with a job running, a burst open and a B response waiting, then both carriers of the row above started again | ports quiet in reset, every register at its reset value after it, no burst before the restart; after the restart every engine entry, job and burst equal to the model, the 50 Msym/s carrier 88 of 89 frames error-free and the 3.2 Msym/s carrier 4 error-free frames | `make test` (`dv/top/system:reset_traffic`) |
-| the default build (equalizer and OQPSK) through the top level | every grant, descriptor, engine entry and burst equal to the C model in all five runs; in `qpsk_two` and `ctx_sbe` the 50 Msym/s carrier writes 56 and 22 error-free frames and one flagged frame each | `make test` (`dv/top/default`, `dv/top/no_oqpsk`) |
-| equalizer unit: CMA, decision-directed LMS, OQPSK per-rail updates, divergence forced by a step setting and by a channel change, two carriers back to back, reset in mid-job, the leak on and off | every output sample, event bit, tap, saved word and saturation count equal to the C model | `make test` (`dv/unit/eq`) |
+| reduced builds, use case 5 subset (commands with the OQPSK refusal, qpsk_two, ctx_sbe, bus_error_a, own_job) | all five pass on the lean, no-equalizer and no-OQPSK builds, every grant, descriptor, engine entry and burst equal to the C model | `make test` (`dv/top/lean`), `make test-long` (`dv/top/no_eq`, `dv/top/no_oqpsk`) |
+| two-ray echo (T/2 at -6 dB and 180 degrees, T at -6 dB) on a 50 Msym/s QPSK carrier at Es/N0 16 dB beside three other carriers, default build through nzc_top | with the equalizer 236 wrong payload symbols of 18,432, all in the first frame, which is flagged; the same stimulus with the equalizer off 14,123 of 18,432 wrong (12,075 of 16,384 in the 16 frames delivered); the other carriers' rings identical, every entry equal to the model | `make test` (`dv/top/equalizer:echo`) |
+| equalizer divergence from a channel change at payload symbol 1,016 of a frame (review case E5), default build through nzc_top | EQ_RESET cause 369 symbols after the change; that frame (1 wrong bit) and the next flagged EQ_RESET; the first unflagged error-free frame ends 2,120 symbols after the change; no frame lost; the other carriers bit-exact with the model | `make test` (`dv/top/equalizer:diverge`) |
+| sixteen carriers at 360 Msym/s with the equalizer on in every carrier, 560,000 cycles, default build | no beat lost, no overflow, no job past 576 cycles; every context swap of both engines within 64 cycles (asserted), longest 56 and 57 cycles on the EQ bank; occupancy over a 2^24-cycle window not measured | `make test` (`dv/top/equalizer:load_mix`) |
+| loss of signal for 1,500 symbols on a QPSK (20 Msym/s) and an 8PSK (25 Msym/s, FLL) carrier, 1% offset, 100 ppm, default build | loss of signal reported after 236 symbols and timing unlock after 804; frame lock again 2,886 (QPSK) and 3,920 (8PSK) symbols after the return, limit 4,096; no unflagged frame with wrong data | `make test` (`dv/top/equalizer:qpsk_fade`, `8psk_fade`) |
+| equalizer unit: CMA, decision-directed LMS, OQPSK updates of one rail a symbol (I and Q alternating), divergence forced by a step setting and by a channel change, two carriers back to back, reset in mid-job, the leak on and off | every output sample, event bit, tap, saved word and saturation count equal to the C model | `make test` (`dv/unit/eq`) |
 | equalizer leak: two carriers with the same channel, symbols and noise, a carrier loop in the testbench, MU_DD = 12 and a 40 degree phase step in DD mode, 200 jobs each | the centre tap's phase reaches 4.2 degrees without the leak and stays within 1.0 degree with LEAK = 10, at the same MER | `make test` (`dv/unit/eq:drift_leak`) |
 | two-ray echo (T/2 and T, -6 dB) on a 50 Msym/s QPSK carrier at Es/N0 16 dB, 70 jobs, engine level, equalizer (LEAK = 10, unique-word and pilot symbols held out of its decision-directed updates) against the C model without it on the same jobs | 2 of 14,336 payload symbols wrong with the equalizer over 14 matched frames (7 with the leak alone, 6 before the leak and the hold); no frame without it | `make test` (`dv/top/engine_model_eq:multipath`) |
 | two 8PSK carriers at Es/N0 20 dB with pilot blocks (50 Msym/s with 32-symbol pilots, 12.5 Msym/s with 16-symbol pilots, 1% offset, 100 ppm), engine level | from the first error-free frame on, 23 and 11 unflagged frames with no wrong symbol and no record flagged SLIP; every record stamped within 0.42 symbol of its unique word; with a detection that added both rails' sign correlations, the 50 Msym/s carrier was found on a pilot block and every record carried wrong data | `make test` (`dv/top/engine_model:pilots_8psk`) |
@@ -152,88 +161,105 @@ not listed here were not measured yet (see the known issues).
 | OQPSK carrier through the top level (engine model): 50 Msym/s, 2.25 samples a symbol, 1% offset, +100 ppm, Es/N0 20 dB, beside a 2 Msym/s QPSK carrier (-100 ppm) | every timing output, carrier output and engine entry equal to the C model; 28 frame records in 130 jobs, 11 of them without a flag, 11 flagged ACQUIRE only and 3 ACQUIRE and CARRIER_DROP only | `make test` (`dv/top/engine_model:top_oqpsk_slow`) |
 | OQPSK carrier unit at exact timing: 1% at 10 and 14 dB, -5% at 12 dB and 0% at 40 dB with the FLL; 1%, 5% and 0% with the block estimate | carrier lock in jobs 2, 1, 8 and 1 with the FLL, 2, 3 and 0 with the block estimate; every output equal to the C model | `make test` (`dv/unit/carrier:acq_oqpsk_*`, `pullin_oqpsk_*`) |
 | OQPSK through the top level with 90, 180, -90, 90 and 180 degree steps, each after a slip (50 Msym/s, 1%, +100 ppm, 20 dB, 3 seeds) | every engine entry, descriptor and burst equal to the C model; every frame with wrong data flagged; 14, 16 and 16 error-free frames, 12, 8 and 10 flagged (before the detector vector and the rail swap: no error-free frame) | `make test` (`dv/top/system:oqpsk_steps_1` to `oqpsk_steps_3`) |
-| OQPSK through the top level with a 90-degree step and then a -90 or a second +90-degree step 6,000 symbols later (50 Msym/s, 1%, +100 ppm, 20 dB, recommended timing setting, 3 seeds each) | every engine entry, descriptor and burst equal to the C model; frame lock held and no frame lost in all six runs; 10, 10 and 7 (back) and 8, 10 and 8 (twice) error-free frames of 15 or 16, no unflagged frame with wrong data; every step flagged SLIP with the interrupt except the -90-degree step of `oqpsk_quarter_back_2` (known issue) | `make test` (`dv/top/system:oqpsk_quarter_back_1` to `3`, `oqpsk_quarter_twice_1` to `3`) |
+| OQPSK through the top level with a 90-degree step and then a -90 or a second +90-degree step 6,000 symbols later (50 Msym/s, 1%, +100 ppm, 20 dB, recommended timing setting, 3 seeds each) | every engine entry, descriptor and burst equal to the C model; frame lock held and no frame lost in all six runs; 10, 10 and 7 (back) and 8, 10 and 8 (twice) error-free frames of 15 or 16, no unflagged frame with wrong data; every step flagged SLIP with the interrupt except the -90-degree step of `oqpsk_quarter_back_2`. On the default build with the slip detector of nzc_carrier, `oqpsk_quarter_back_2` passes with that step flagged SLIP (interrupt 616 symbols after it), and the seed-63 runs are known issues | `make test` (`dv/top/system:oqpsk_quarter_back_2`, `3`, `oqpsk_quarter_twice_3`), `make test-long` (`oqpsk_quarter_back_1`, `oqpsk_quarter_twice_1`, `2`) |
 | the same two steps at the engine level, 4,000 symbols apart, beside a 2 Msym/s QPSK carrier (3 seeds each) | every engine output equal to the C model; no frame lost and no frame loss after the first frame lock in all six runs; no unflagged frame with wrong symbols; in `oqpsk_quarter_back_1` the -90-degree step, 88 symbols before a unique word, leaves 63 wrong symbols in a frame that only CARRIER_DROP flags (DROP_THR = 40) | `make test` (`dv/top/engine_model:oqpsk_quarter_back_1` to `3`, `oqpsk_quarter_twice_1` to `3`) |
 | OQPSK symbol stream moved one symbol late or early before a unique word, frame unit, also with the word's end at a job boundary | every entry and state word equal to the C model; the frame moved in place, exactly the frames that carry the move flagged SLIP | `make test` (`dv/unit/frame:shift_oqpsk`, `shift_late_job_end`, `shift_early_job_end`) |
-| two OQPSK carriers through the top level, 25 Msym/s at +1% and +100 ppm and 20 Msym/s at -1% and -100 ppm, 20 dB | every engine entry, descriptor and burst equal to the C model; 13 and 9 frames, every one error-free, the first two of each flagged ACQUIRE (the first of the 20 Msym/s carrier CARRIER_DROP as well) | `make test` (`dv/top/system:oqpsk_1pct`) |
+| two OQPSK carriers through the top level, 25 Msym/s at +1% and +100 ppm and 20 Msym/s at -1% and -100 ppm, 20 dB | every engine entry, descriptor and burst equal to the C model; 13 and 9 frames, every one error-free, the first two of each flagged ACQUIRE (the first of the 20 Msym/s carrier CARRIER_DROP as well) | `make test-long` (`dv/top/system:oqpsk_1pct`) |
 | OQPSK timing at exactly 4.0 (-100 ppm) and 2.0 (+100 ppm) samples a symbol, 40 jobs each | timing lock held in 40 and 39 of 40 jobs, no symbol errors | `make test` (`dv/unit/timing:oqpsk_sps4_slow`, `oqpsk_sps2_fast`) |
 | QPSK at Es/N0 8 dB with 32-symbol pilot blocks and unique words that straddle job boundaries, frame unit | every entry, feedback and state word equal to the C model; every pilot phase within 32 (2^-16 turn) of the atan2 of its whole block's sum, straddling blocks included | `make test` (`dv/unit/frame:pilot_straddle`) |
 | pilot-aided phase: 90 and 180 degree steps (QPSK) and 45 degrees (8PSK) just before a pilot block | corrected once by one pilot block, no symbol error afterwards | `make test` (`dv/unit/carrier:pilot_step_qpsk_90`, `pilot_step_qpsk_180`, `pilot_step_8psk_45`) |
 | 8PSK with phase noise, same seed, with and without the pilot residual | 41 against 120 symbol errors in 1,920 symbols | `make test` (`dv/unit/carrier:pilot_noise_8psk`) |
-| review mix at full load: 7 QPSK carriers at 50 Msym/s (-100 ppm) and 9 at 1.111 Msym/s (+100 ppm), stalled AW and W, delayed and reordered B, 200,000 cycles | no beat lost, no stream gap, no dropped job or frame, no late grant; longest wait 977 cycles, high-water mark 1,168 samples; 588 grants, 130,521 engine entries and 1,258 bursts equal to the model | `make test` (`dv/top/load:review`) |
-| sixteen carriers at 360 Msym/s (BPSK, QPSK, OQPSK, 8PSK, 250 ksym/s to 50 Msym/s, +100 ppm), 560,000 cycles, bus stalls | no beat lost, no stream gap, no dropped job or frame, no late grant, every carrier granted; longest wait 741 cycles, high-water mark 1,499 samples; 1,717 grants, 383,247 entries and 3,904 bursts equal to the model; two buffers reached their threshold in the same cycle 15 times (cover point); every unflagged frame equal to the transmitted payload (the frames of the 10 Msym/s OQPSK carrier are all flagged), and no error-free frame flagged CARRIER_DROP alone (DROP_THR = 40) | `make test` (`dv/top/load:mix`) |
+| review mix at full load: 7 QPSK carriers at 50 Msym/s (-100 ppm) and 9 at 1.111 Msym/s (+100 ppm), stalled AW and W, delayed and reordered B, 200,000 cycles | no beat lost, no stream gap, no dropped job or frame, no late grant; longest wait 977 cycles, high-water mark 1,168 samples; 588 grants, 130,521 engine entries and 1,258 bursts equal to the model. On the default build: longest wait 1,723 cycles, high-water mark 1,366 samples, no job past 576 cycles | `make test` (`dv/top/load:review`) |
+| sixteen carriers at 360 Msym/s (BPSK, QPSK, OQPSK, 8PSK, 250 ksym/s to 50 Msym/s, +100 ppm), 560,000 cycles, bus stalls | no beat lost, no stream gap, no dropped job or frame, no late grant, every carrier granted; longest wait 741 cycles, high-water mark 1,499 samples; 1,717 grants, 383,247 entries and 3,904 bursts equal to the model; two buffers reached their threshold in the same cycle 15 times (cover point); every unflagged frame equal to the transmitted payload (the frames of the 10 Msym/s OQPSK carrier are all flagged), and no error-free frame flagged CARRIER_DROP alone (DROP_THR = 40). On the default build every check but the same-cycle cover point passes (known issue) | `make test` (`dv/top/load:mix`) |
 | review mix at full load over one occupancy window of 2^24 cycles (16,850,000 cycles, top level, every carrier compared with the model) | engines busy 89.93% of the window (engine 0 99.90%, engine 1 79.96%, limit 90% for the pair); no beat lost, no overflow, no job past 576 cycles; longest wait 1,244 cycles, high-water mark 1,235 samples; 52,619 grants and 118,418 bursts equal to the model (run again with the known-symbol feedback in, same figures; not run since the pilot sums were carried across job boundaries) | `make load-long` (`dv/top/load_long:review_window`) |
 | review mix of 7 carriers at 50 Msym/s and 9 at 1.111 Msym/s, 2.1 M cycles, scheduler unit | measured occupancy 90.0% over a 2^20-cycle window (the test shortens the 2^24 minimum through a parameter), longest wait 670 cycles | `make test` (`dv/unit/sched:r8`) |
-| channel events under full load (16 carriers, 360 Msym/s): loss of signal at 50 Msym/s, 45, 90 and 180 degree phase steps | loss of signal reported after 142 symbols (limit 512), timing unlock reported and flagged, frame lock held and the first error-free frame ending 1,224 symbols after the return (limit 4,096), no frame lost; every step flagged SLIP with the interrupt; no unflagged frame with wrong data | `make test` (`dv/top/load:events`) |
-| loss of signal at 250 ksym/s (k = 8) | reported 46 symbols after the fade, limit 512, and never with the carrier on the air | `make test` (`dv/top/load:los_slow`) |
+| channel events under full load (16 carriers, 360 Msym/s): loss of signal at 50 Msym/s, 45, 90 and 180 degree phase steps | loss of signal reported after 142 symbols (limit 512), timing unlock reported and flagged, frame lock held and the first error-free frame ending 1,224 symbols after the return (limit 4,096), no frame lost; every step flagged SLIP with the interrupt; no unflagged frame with wrong data. On the default build the 50 Msym/s carrier loses two frames after the return (known issue) | `make test` (`dv/top/load:events`) |
+| loss of signal at 250 ksym/s (k = 8) | reported 46 symbols after the fade, limit 512, and never with the carrier on the air | `make test-long` (`dv/top/load:los_slow`) |
 | loss of signal at 250 ksym/s (k = 8) between two neighbours 6 dB stronger at 1.2 times the symbol rate, roll-off 0.2 (review case S6) | reported 46 symbols after the fade, limit 512, and never with the carrier on the air | `make test` (`dv/top/load:los_neighbours`) |
 | loss of signal between two neighbours 6 dB stronger at +0.20 and -0.22 of the output rate, 4 samples a symbol, roll-off 0.2, tuner unit | asserted after 44.2 symbols, released after 107.2 symbols | `make test` (`dv/unit/tuner:los_neighbours_near`) |
 | loss of signal at k = 3, window 128 symbols, 2 samples a symbol, tuner unit | asserted after 216.4 symbols, released after 86.5 symbols | `make test` (`dv/unit/tuner:los`) |
 | sixteen carriers (one at 50 Msym/s, fifteen at 3.2 Msym/s) with single-bit context errors in state and configuration | every carrier bit-exact with the model, CTX_SBE equal to the errors injected, configuration words written back | `make test` (`dv/top/faults:ctx_sbe`), `make test-long` (`dv/top/lean:ctx_sbe`) |
 | sixteen carriers at 2.275 engine loads against a capacity of 2.0 (carrier 0 at 50 Msym/s, fifteen at 27 Msym/s), eight stopped at cycle 200,000 | carrier 0, whose buffer holds the least time, overflows (20 events): whole jobs dropped, each followed by a job with disc and overflow set and a record flagged DISC and OVERFLOW, the OVERFLOW cause set; no other carrier overflows, each bit-exact with the model | `make test` (`dv/top/faults:overflow`) |
-| a double-bit error in TIMING state word 0 of two of sixteen carriers, and of one carrier alone against a run with all sixteen | the job that read the word closes its frame with CTX_ERROR and is suppressed, the next job carries ctx_reset, both carriers keep running; every carrier bit-exact with the model, the lost jobs included; the faulted carrier's slots equal alone and under load | `make test` (`dv/top/faults:ctx_dbe_state`, `ctx_reset_load`) |
+| a double-bit error in TIMING state word 0 of two of sixteen carriers, and of one carrier alone against a run with all sixteen | the job that read the word closes its frame with CTX_ERROR and is suppressed, the next job carries ctx_reset, both carriers keep running; every carrier bit-exact with the model, the lost jobs included; the faulted carrier's slots equal alone and under load | `make test` (`dv/top/faults:ctx_dbe_state`), `make test-long` (`ctx_reset_load`) |
 | double-bit errors in CARRIER state word 1 of two carriers and MF state word 0 of a third | the CARRIER errors restart that stage without a lost context, CTX_ERROR record or cause, the MF error loses one job's context; each next job carries ctx_reset; every carrier bit-exact with the model | `make test` (`dv/top/faults:ctx_dbe_banks`) |
 | a double-bit error in a carrier's active configuration, and one in another carrier's shadow copy while UPDATE is pending in its own job, sixteen carriers | each carrier stops with CTX_ERROR and nothing pending, a shadow write is refused while the command pends and taken after the cancel, START after the rewrite runs the carrier again; every carrier bit-exact with the model, the jobs that read the damaged word included | `make test` (`dv/top/faults:ctx_dbe_cfg`) |
 | a ring of four slots whose read index is held until two frames are dropped | both frames dropped whole and counted, the drop counts of the records around the full ring add up to 2, the ring moves on once the read index does; every burst equal to the model | `make test` (`dv/top/faults:ring_full`) |
-| SLVERR and DECERR on LLR and record bursts, DMA_RESTART after drain and at once | halt with status and interrupt, write index still while halted, first record after the restart counts the dropped frames; the other carriers bit-exact | `make test` (`dv/top/faults:bus_error_a`, `bus_error_b`), `make test-long` (`dv/top/lean:bus_error_a`) |
-| a carrier started, another retuned and another removed while the others run | every carrier bit-exact with the model; carrier 0's slots equal to a run without the commands | `make test` (`dv/top/reconfig:add_retune_remove`, `add_retune_remove_idle`), `make test-long` (`add_retune`) |
-| UPDATE and RETUNE during the carrier's own job | pending until the release, the running job bit-exact with the old set and the next with the new, closing record flagged | `make test` (`dv/top/reconfig:own_job`), `make test-long` (`dv/top/lean:own_job`) |
+| SLVERR and DECERR on LLR and record bursts, DMA_RESTART after drain and at once | halt with status and interrupt, write index still while halted, first record after the restart counts the dropped frames; the other carriers bit-exact | `make test` (`dv/top/faults:bus_error_a`, `dv/top/lean:bus_error_a`), `make test-long` (`dv/top/faults:bus_error_b`) |
+| a carrier started, another retuned and another removed while the others run | every carrier bit-exact with the model; carrier 0's slots equal to a run without the commands | `make test` (`dv/top/reconfig:add_retune_remove`), `make test-long` (`add_retune_remove_idle`, `add_retune`) |
+| UPDATE and RETUNE during the carrier's own job | pending until the release, the running job bit-exact with the old set and the next with the new, closing record flagged | `make test` (`dv/top/reconfig:own_job`, `dv/top/lean:own_job`) |
 | commands in the first cycle after reset and while pending, OQPSK carrier | PSLVERR as specified; OQPSK refused on the builds without OQPSK | `make test` (`dv/top/reconfig:commands`, `dv/top/lean:commands`) |
 | tuner alias rejection into a 2 samples a symbol, roll-off 0.35 passband | 71.3 dB (k = 1) to 67.6 dB (k = 7, 8), target 60 dB | `make test` (`dv/unit/tuner:tone`) |
 | tuner spurious-free range | 95.1 to 101.6 dBc at the output, NCO 92.9 and 109.3 dBc, target 70 dBc | `make test` (`dv/unit/tuner:tone`, `nco`) |
 | interpolator at exactly 4.0 and 2.0 samples a symbol, symbol clock +/-100 ppm, 20,480 symbols | no symbol errors after job 10; advances of 3 and of 0 occur and stay bounded | `make test` (`dv/unit/timing:r5_*`, `dv/unit/engine:r5_*`) |
 | timing loop narrowed once locked (KP_TRACK 2, KI_TRACK 4) at 2.0 and 2.25 samples a symbol, +100 ppm, 14 dB, 80 jobs | every output equal to the model, no symbol errors after job 10, timing lock held in 78 and 71 jobs | `make test` (`dv/unit/timing:track_sps2_fast`, `track_sps225_fast`) |
-| uncoded QPSK at Es/N0 8.2154 dB (SER 1e-2 in theory), 50 Msym/s, 2.25 samples a symbol, 0.2% offset, +100 ppm, seed 7, every whole frame after symbol 2,000 | 259 of 24,576 symbols wrong (SER 1.054e-2), measured Es/N0 offset +0.062 dB, limit 0.3 dB | `make test` (`dv/top/load:ser_qpsk`) |
-| uncoded 8PSK at Es/N0 13.5512 dB, same carrier and checks | 846 of 24,576 wrong (SER 3.4e-2, +1.71 dB, not met), 569 of them in the first pilot interval of the first frame; the last four frames 183 of 16,384 (+0.13 dB) | `make test` (`dv/top/load:ser_8psk`) |
+| uncoded QPSK at Es/N0 8.2154 dB (SER 1e-2 in theory), 50 Msym/s, 2.25 samples a symbol, 0.2% offset, +100 ppm, seed 7, default build with the equalizer on, counted by the rule of `doc/verification.rst` (Theory, Symbol error rate): whole frames from the first frame recorded in lock, at least 20,000 symbols | 349 of 28,672 symbols wrong (SER 1.217e-2), measured Es/N0 offset +0.236 dB, limit 0.3 dB | `make test` (`dv/top/load:ser_qpsk`) |
+| uncoded 8PSK at Es/N0 13.5512 dB, same carrier and rule, acquired with the block frequency estimate | 340 of 28,672 wrong (SER 1.186e-2), +0.203 dB; pulled in within its first frame (counting starts with the second frame found, at symbol 8,512) | `make test` (`dv/top/load:ser_8psk`) |
+| the same 8PSK carrier at 1% offset | 355 of 28,672 wrong (SER 1.238e-2), +0.256 dB | `make test` (`dv/top/load:ser_8psk_1pct`) |
 | a 44-degree phase step inside a payload of a 50 Msym/s QPSK carrier at Es/N0 20 dB, which the loop absorbs without a slip, with the short-window carrier lock metric at DROP_THR = 40 | the frame with the wrong symbols flagged CARRIER_DROP and nothing else; no error-free frame flagged by the metric alone | `make test` (`dv/top/load:drop_step`) |
-| new QPSK carrier at 50 Msym/s, Es/N0 6 dB, offset drawn from -5% to +5%, frame lock within 4,096 symbols, whole chain of the C model | 98 of 100 (seeds 1 to 100, start at beat 1,782, timing loop at the recommended setting), target 95; misses printed. Seeds 101 to 200 gave 96 and other start beats 95 to 100 (same program, run by hand) | `make acquisition` |
-| the first five of those trials through the RTL, START at beat 1,782 | frame lock with 9, 9, 9, 13 and 13 jobs granted, the jobs in which the model locks; every grant, entry and burst equal to the model | `make test` (`dv/top/load:acquire_1` to `acquire_5`) |
+| new QPSK carrier at 50 Msym/s, Es/N0 6 dB, offset drawn from -5% to +5%, frame lock within 4,096 symbols, whole chain of the C model with the equalizer and OQPSK in, as in the default build | 98 of 100 (seeds 1 to 100, start at beat 1,908, seeds 15 and 31 miss), target 95; misses printed | `make acquisition` |
+| the first of those trials through the RTL, START at beat 1,908 | frame lock with 9 jobs granted; every grant, entry and burst equal to the model | `make test` (`dv/top/load:acquire_1`), `make test-long` (`acquire_2` to `acquire_5`) |
 | RTL coverage over the unit runs and the top-level runs built with coverage (rtl/ without the checkers and memory models) | lines 98.3% (3,067 of 3,119), branches 97.9% (2,004 of 2,048), target 90% each; all 44 cover points of the test plan hit | `make test COVERAGE=1`, then `make coverage` |
 | DMA ring pointers never overtake, each record written once and in slot order (2 carriers, 4 slots) | proved by k-induction at depth 4 | `make formal` (`formal/nzc_dma_ring.sby`) |
-| frame-sync progress | proved (PDR), and bounded to depth 26 | `make formal` (`formal/nzc_frame.sby`) |
+| frame-sync progress | proved (PDR) | `make formal` (`formal/nzc_frame.sby`) |
 | scheduler ownership, grant conditions and data-age order; every ready job granted within 26 cycles (4 carriers, reduced model) | ownership and grant conditions proved (k-induction, depth 3), the 26-cycle wait proved (k-induction, depth 30); data-age order bounded to depth 30 and 40 | `make formal` (`formal/nzc_sched.sby`, `nzc_sched_live.sby`) |
 | unit synthesis at the slow corner, 2,222 ps | ingest +226 ps, sched +244 ps, tuner +334 ps, dma +15 ps, ctx +433 ps, regs +238 ps, buf +11 ps; with the equalizer ctx +436 ps, regs +334 ps (`doc/implementation.rst`) | `make -C syn synth NZC_UNIT=...` |
 | one tuner | 79,254 cells, 10,992 um² with 7 fakeregfile_32x46 (halfband lines in flops and a FIR product set for each rail 108,210 cells, 14,821 um²) | `make -C syn synth NZC_UNIT=tuner` |
-| one symbol engine of the default build (equalizer and OQPSK) | 666,042 cells, 83,325 um², worst slack +205 ps (nzc_frame) | `make -C syn synth NZC_UNIT=engine` |
+| one symbol engine of the default build (equalizer and OQPSK), before the equalizer update shared its multipliers | 666,042 cells, 83,325 um², worst slack +205 ps (nzc_frame) | `make -C syn synth NZC_UNIT=engine` |
+| equalizer update alone, before and after sharing its multipliers over two cycles | 105,660 and 60,900 cells, 12,892 and 7,397 um², register-to-register slack +492.5 and +485.5 ps | `make -C syn synth NZC_UNIT=eq_update` with `NZC_UNIT_FILES_eq_update` given (`doc/implementation.rst`) |
 | the full-size block in the default build, summed unit by unit (16 tuners, 2 engines) | 2,974,297 cells, 526,158 um² with macros, worst slack +11 ps (nzc_buf); the flat top was not synthesized | `make synth` |
-| nzc_ingest layout, 16 carriers, without `HOLD_SLACK_MARGIN` | routed with no DRC violation; setup +98 ps (WC), +389 ps (BC); hold +50 ps (WC), -2 ps (BC) | `make -C syn route NZC_UNIT=ingest` |
+| nzc_ingest layout, 16 carriers, without `HOLD_SLACK_MARGIN`, with the earlier constraints (50 ps minimum port delays against the ideal clock) | routed with no DRC violation; setup +98 ps (WC), +389 ps (BC); hold +50 ps (WC), -2 ps (BC) | `make -C syn route NZC_UNIT=ingest` |
+LAYOUT_PLACEHOLDER
 | mutants (34 one-line faults in `dv/mutants/table.tsv`) | 28 killed by their tests (30 only through the value Verilator gives an X read, see `doc/verification.rst`), 2 waived as equivalent with reasons (8, 16), 4 surviving and proved equivalent (3, 14 and 26 by miters with lemmas, 34 by eqy) | `make mutants` |
 
 ## Known issues
 
-Tests that fail and stay in the suite (`dv/known_issues.txt`):
+Tests that fail and stay in the suite (`dv/known_issues.txt`). Every one matches the C model bit for bit;
+the failures are behaviour of the design, not mismatches.
 
-- `dv/top/system:oqpsk_quarter_back_2` (OQPSK, +90 then -90 degrees at 20 dB, through the top level): the
-  loops turn the phase back after the -90-degree step before any check finds a rotation, so neither a SLIP
-  flag nor the SLIP interrupt follows the step, which the channel-event check requires of every step. The
-  frame of the step carries 125 wrong bits and is flagged ACQUIRE and CARRIER_DROP, and the next one
-  carries 6 and is flagged ACQUIRE only, because the SNR of their jobs fell below LOCK_SNR. The payload
-  check therefore passes. Frame lock is held and no frame is lost.
 - `dv/top/system:oqpsk_fade` (an OQPSK carrier at 25 Msym/s, 1% offset, +100 ppm and 20 dB loses its
-  signal for 1,500 symbols beside a QPSK carrier): loss of signal is reported after 222 symbols and the
-  timing unlock after 805, both flagged, and the flywheel holds frame lock through the fade, but the
-  first error-free frame after the return ends 4,860 symbols after it (limit 4,096). No frame is lost
-  and no unflagged frame is wrong. One record, flagged FLYWHEEL, SLIP, LOS, TIMING_UNLOCK, ACQUIRE and
-  CARRIER_DROP, is stamped away from every transmitted frame. Before the unique-word check accepted an
-  OQPSK word one symbol away, frame lock returned only 6,235 symbols after the signal and two frames
-  were lost. Traced in the C model: the AGC overshoots about five times for four jobs after the return,
-  the OQPSK timing lock comes back one job after it while the carrier is still unlocked, and in every job
-  with timing lock and no carrier lock the FLL runs on the detector vector, which is biased while the
-  carrier is far from lock, and pushes the frequency away (by 0.8% of the symbol rate in one job). A rule that keeps
-  the FLL on the realigned symbol until the carrier has locked passed this run (2,588 symbols) but broke
-  `dv/unit/carrier:acq_oqpsk_14db` and `dv/top/engine_model:oqpsk_quarter_back_1`, because a first
-  acquisition with timing already locked needs the detector vector, and the saved state has no room for
-  the bit that tells the two cases apart. It was not kept.
-- `dv/top/load:ser_8psk` misses its target: 846 of 24,576 symbols wrong at 13.6 dB (SER 3.4e-2, measured
-  Es/N0 offset +1.71 dB, limit 0.3 dB), the RTL equal to the model. The carrier's frequency loop is still
-  pulling in during the first pilot interval of the first frame (569 errors). Frames 2 to 6 give 237 of
-  20,480 (SER 1.16e-2) and the last four 183 of 16,384 (+0.13 dB), and no frame is flagged SLIP.
+  signal for 1,500 symbols beside a QPSK carrier, default build): frame lock is held, but the first
+  error-free frame after the return ends 5,996 symbols after it (limit 4,096), and no timing unlock
+  interrupt is raised. Traced in the C model of the chain: during the loss of signal the FLL takes its
+  frequency from noise (from 1.00% to 2.16% of the symbol rate), and after the return it runs on the
+  realigned symbol without timing lock for about 19 jobs. Two attempts missed and were taken out: keeping
+  the FLL on the realigned symbol while a carrier that had locked before reacquires (a bit in CARRIER
+  state word 1) gave frame lock 6,250 symbols after the return with four frames lost and broke
+  `dv/top/engine_model:oqpsk_quarter_back_1`, and holding the frequency in jobs flagged LOS gave no frame
+  lock after the return.
+- `dv/top/system:oqpsk_quarter_back_3` and `oqpsk_quarter_twice_3` (stimulus seed 63, default build):
+  after the first 90-degree step the timing loop unlocks and does not lock again, and only one of four
+  required error-free frames is written; frame lock is lost and three frames with it. The same stimulus
+  passes on the build without the equalizer and on the default build with the decision-directed tap
+  updates off, so the tap updates after the step cause the loss.
+- `dv/top/load:events` (default build): the 50 Msym/s carrier that loses its signal for 3,000 symbols
+  loses two frames after the return (limit 1), with lock back 3,914 symbols after it. The equalizer's CMA
+  updates during and after the fade delay reacquisition: with CMA and decision-directed updates off on
+  the same stimulus the carrier loses one frame and locks after 2,667 symbols.
+- `dv/top/load:mix` (default build): every full-load check passes, but no two buffers reach their
+  threshold in the same cycle, so the cover point of that corner case is not hit in this run. The three
+  equalizer configuration words written for each carrier before START move the start times.
+- `dv/top/equalizer:8psk_fade_block`: the 8PSK fade with the block frequency estimate that 8PSK carriers
+  now take does not regain frame lock after the signal returns (review case U1: a block sum of noise raises
+  the gear, which only a fall of timing lock resets, and the estimate then reads the residual modulo the
+  gear's range). The same fade with the FLL (`8psk_fade`) passes. Holding the frequency and the estimate in
+  jobs flagged LOS did not help.
+
+Weaknesses found by review and not yet covered by a failing run (`doc/design_review.rst`, U2 to U4): the
+OQPSK slip detector misses a quarter turn whose response straddles two windows with about equal halves, and
+a turn that returns within one window, and can report a slip after a stream gap on a locked OQPSK carrier.
 
 Targets not met or not run:
 
 - Acquisition at 6 dB meets its target on the trials of `make acquisition` (98 of 100) with little
-  margin: the same program gives 96 of 100 on seeds 101 to 200 and 95 to 100 with the carrier started at
-  other beats, because for some starts frame lock needs the carrier tracked within about 1,800 symbols.
+  margin: before the trials took the equalizer in, the same program gave 96 of 100 on seeds 101 to 200
+  and 95 to 100 with the carrier started at other beats.
+- The symbol error rate targets are met with little margin on the default build (+0.236 dB for QPSK and
+  +0.256 dB for 8PSK at 1% against 0.3 dB), each on one seed.
+- Engine occupancy at full load with the equalizer on every carrier was not measured over a 2^24-cycle
+  window (`dv/top/equalizer:load_mix_window`, about 2.5 hours); the 89.93% of `make load-long` was measured
+  before the suites moved to the default build.
+- The OQPSK equalizer update adapts at half its earlier rate, because the shared multipliers make one
+  update every two samples (review cases of the shared update found no fault).
 - The recommended timing setting (KP 16000, KI 8, KP_TRACK 1, LOCK_SHIFT 5), which every top-level and
   engine run uses unless its scenario sets its own, was chosen on QPSK. On the OQPSK carrier of
   `dv/top/engine_model:top_oqpsk_slow`, whose timing error comes from nzc_carrier, it leaves 11 of 28
@@ -245,18 +271,9 @@ Targets not met or not run:
   +5.5 dB against +3.2 dB.
 - The full-size block is synthesized one unit at a time, not as one flat netlist, so paths between units
   are timed only against each unit's port budgets (`doc/implementation.rst`, Full-size block).
-- Layout misses its hold target on nzc_ingest after two runs: the best run routed with -2.0 ps of hold
-  slack at the fast corner, and the run with a 20 ps hold margin stops in clock tree synthesis, where
-  hold repair reaches the resizer's buffer limit. Two layouts of nzc_sched (with and without the margin) stop
-  in clock tree synthesis at the same limit, with the worst hold at -54.3 ps on its input registers: the
-  50 ps minimum input delay is taken against the ideal clock while the registers see the clock tree
-  (`doc/implementation.rst`, Layout). No other unit has a layout. The gate-level test and
-  the Icarus run from X were run on the synthesized scheduler only (`make gate`), not on the block.
+LAYOUT_KNOWN_PLACEHOLDER
 - The scheduler proofs run on a reduced model of 4 carriers, and its data-age order is bounded (depths
   30 and 40). The wait bound of the specification (5,184 cycles for 16 carriers) is checked by a
   simulation assertion only.
-- CI on two cores was not run. On a clean clone on the 8-core machine `bash .ci/run` took 25 minutes
-  (lint 62 s, test 822 s, coverage 3 s, elab 54 s, formal 115 s, mutants 450 s), and its test runs and
-  builds used 92 minutes of processor time, so about 75 to 85 minutes are expected on two cores, inside
-  the 120-minute limit but above the half-hour aim (`doc/verification.rst`, CI time on two cores).
+CI_KNOWN_PLACEHOLDER
 - The frame-sync proof was written after the first directed tests of nzc_frame, not before them.
