@@ -795,6 +795,8 @@ periods late.
      - fades to loss of signal at 50 Msym/s under full load, report latency in symbols; 90 and 180 degree
        steps after the last pilot and in frames without pilots; no unflagged frame differs from the
        transmitted data
+     - use case 3
+     - R4, R7
    * - retune, start_stop
      - START, RETUNE, UPDATE and STOP during traffic and during the carrier's own job; STOP then START in
        the same slot; other carriers bit-identical to a run without the change
@@ -877,7 +879,6 @@ runs add.
    * - S5
      - faults:ctx_reset_load
      - the output of a carrier with a double-bit state error does not depend on the other carriers' load
-   * - S1, S2, S4, S6
    * - S1 to S5
      - none
      - unit tests only; qpsk_two runs the frame feedback path of S2 on every unique word and pilot
@@ -1061,7 +1062,14 @@ The runs of dv/top/faults, dv/top/reconfig and dv/top/lean were built with the r
 and run one at a time with the plusargs of their runs files (the runner's ``+verilator+rand+reset+2
 +verilator+seed+1`` included). The other top-level runs were built and run with
 ``python3 scripts/nzc_sim.py --build <dir> --results <file>
-dv/top/system``. The loop settings of qpsk_two were chosen on its first seed. With the carrier loop at
+dv/top/system``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - run
+     - result
    * - top level, load:review
      - pass. No beat lost after the first ready cycle, no stream gap or global cause before the end of the
        stimulus, no dropped job or frame, no late grant, every carrier granted. Longest wait 977 cycles,
