@@ -539,7 +539,12 @@ engine output entry and AXI burst with the C model chain, as the system runs do.
        OVERFLOW cause on any carrier, every carrier granted; ``s_axis_tready`` never falls and no beat is
        lost after the first ready cycle; longest wait, high-water mark and long jobs reported; the
        ``threshold_same_cycle`` cover point must be hit; frames of the first carrier checked against the
-       payload
+       payload. Carriers 0 and 15 (QPSK at 50 Msym/s) are started with ``+start_aligned=0,15``. The
+       testbench follows the data ages of carrier 0 and holds the START of carrier 15 until the tuner
+       sample of carrier 0 at which a later job of carrier 0 is predicted to begin (576 samples a job).
+       The two tuners then sample on one grid, and the first job of carrier 15 reaches its threshold in
+       the same cycle as that job of carrier 0. Without this the EQ bank words written before each START
+       move the start beats so that no two buffers of the scenario reach their threshold together
      - use case 1
      - R8
    * - review
@@ -1065,16 +1070,18 @@ dv/top/system``. The loop settings of qpsk_two were chosen on its first seed. Wi
        frames each after at most one flagged acquisition frame; the 1.111 Msym/s frames are longer than
        the run. ``threshold_same_cycle`` was not hit in this run.
    * - top level, load:mix
-     - pass. The sixteen carriers over 560,000 cycles: no beat lost after the first ready cycle, no stream
-       gap or global cause before the end of the stimulus, no dropped job or frame, no late grant, every
-       carrier granted. Longest wait 741 cycles, high-water mark 1,499 samples (the 8PSK carrier at
-       30 Msym/s, 3.75 samples a symbol), no job past 576 cycles. 1,717 grants, 383,247 engine entries and
-       3,904 bursts compared with no mismatch. ``threshold_same_cycle`` hit 15 times. Every unflagged
-       frame equals the transmitted payload, and no error-free frame is flagged CARRIER_DROP alone
-       (DROP_THR = 40). The 8PSK carrier at 30 Msym/s writes 29 error-free frames after one flagged SLIP
-       and ACQUIRE. The OQPSK carrier at 10 Msym/s writes 8 frames, all flagged ACQUIRE and TIMING_UNLOCK
-       with about half their bits wrong, and the 250 ksym/s and 1 Msym/s carriers write none within the
-       run. Before the testbench took the recommended timing setting, carrier 14
+     - pass on the default build. The sixteen carriers over 560,000 cycles, started by stream beat
+       15,724: no beat lost after the first ready cycle, no stream gap or global cause before the end of
+       the stimulus, no dropped job or frame, no late grant, every carrier granted. Longest wait
+       613 cycles, high-water mark 1,427 samples (carrier 14, the 8PSK carrier at 30 Msym/s), no job past
+       576 cycles. 1,715 grants, 382,529 engine entries and 3,893 bursts compared with no mismatch.
+       Carrier 15 started 13,816 cycles (3,454 tuner samples) after carrier 0, and
+       ``threshold_same_cycle`` hit 139 times, always by carriers 0 and 15. Every unflagged frame equals
+       the transmitted payload, and no error-free frame is flagged CARRIER_DROP alone (DROP_THR = 40).
+       Carriers 0 and 15 write 52 and 51 error-free frames. The 8PSK carrier at 30 Msym/s writes 30
+       error-free frames, the OQPSK carrier at 10 Msym/s writes 1 error-free and 6 flagged frames, and
+       the 250 ksym/s and 1 Msym/s carriers write none within the run.
+       Before the testbench took the recommended timing setting, carrier 14
        wrote frames 11 and 12 unflagged with 5 and 1 wrong bits of 3,072.
    * - top level, equalizer:echo
      - pass. With the equalizer carrier 0 delivered all 18 frames between its first and last record, with

@@ -407,9 +407,63 @@ module nzc_tb_top #(
     end
   endtask
 
+  // +start_aligned=A,B times the START of B so that B's first job completes in the same cycle as a job
+  // of A. The jobs of A are followed through their data ages, and the job boundary of A that B's first
+  // sample meets is predicted at the nominal job span, so it can miss by a sample when A's timing loop
+  // resumes one sample early in between.
+  bit start_aligned;
+  int unsigned aligned_first;
+  int unsigned aligned_second;
+  longint unsigned aligned_start_cycle;
+  longint unsigned aligned_write_cycles;
+  int unsigned aligned_jobs;
+  logic [31:0] aligned_age_first;
+  logic [31:0] aligned_age_last;
+
+  task automatic watch_aligned();
+    bit ready_q;
+    ready_q = 1'b0;
+    forever begin
+      @(negedge clk);
+      if (dut.buf_sched_ready[aligned_first] && !ready_q) begin
+        if (aligned_jobs == 0) aligned_age_first = 32'(dut.buf_sched_age[aligned_first]);
+        aligned_age_last = 32'(dut.buf_sched_age[aligned_first]);
+        aligned_jobs++;
+      end
+      ready_q = dut.buf_sched_ready[aligned_first];
+    end
+  endtask
+
+  // one tuner sample of A is 2^(k+1) cycles and two timestamp units a cycle
+  task automatic wait_aligned_start(int c);
+    int unsigned first;
+    longint unsigned period;
+    longint unsigned span;
+    longint unsigned target;
+    first = aligned_first;
+    if (carrier[c].hb_count != carrier[first].hb_count ||
+        carrier[c].samples_per_symbol != carrier[first].samples_per_symbol) begin
+      nzc_tb_report::error($sformatf("start_aligned: carriers %0d and %0d differ in k or samples per symbol",
+                                     first, c));
+      return;
+    end
+    if (!started[first]) begin
+      nzc_tb_report::error($sformatf("start_aligned: carrier %0d starts before carrier %0d", c, first));
+      return;
+    end
+    period = longint'(1) << (carrier[first].hb_count + 1);
+    span = longint'($rtoi(256.0 * carrier[first].samples_per_symbol + 0.5));
+    while (aligned_jobs == 0) @(negedge clk);
+
+    target = aligned_start_cycle + longint'((aligned_age_last - aligned_age_first) >> 1);
+    do target += span * period; while (target < cycle + aligned_write_cycles + 1);
+    wait_cycle(target - aligned_write_cycles);
+  endtask
+
   // sample-domain settings, ring, symbol-domain words and start
   task automatic start_carrier(int c);
     longint unsigned bytes;
+    longint unsigned write_started;
     logic [31:0] step;
     bytes = 32 + longint'(carrier[c].payload_max) * carrier[c].bits_per_symbol;
     ring_stride[c] = int'((bytes + 255) / 256);
@@ -435,8 +489,23 @@ module nzc_tb_top #(
     write_reg("NZC_C_DMA_RING", c, 32'(ring_slots[c]) | (32'(ring_stride[c]) << 16));
     write_context(c);
     check_context(c);
+    if (start_aligned && c == int'(aligned_second)) wait_aligned_start(c);
+    write_started = cycle;
     write_reg("NZC_C_CMD", c, 32'(NZC_CMD_START));
     started[c] = 1'b1;
+
+    // started on the grid of the first carrier of the pair
+    if (start_aligned && c == int'(aligned_first)) begin
+      aligned_start_cycle  = cycle;
+      aligned_write_cycles = cycle - write_started;
+    end
+    if (start_aligned && c == int'(aligned_second))
+      nzc_tb_report::note($sformatf(
+                          "start_aligned: carrier %0d started %0d cycles after carrier %0d",
+                          c,
+                          cycle - aligned_start_cycle,
+                          aligned_first
+                          ));
   endtask
 
   // software side of the rings: consume every committed slot
@@ -754,6 +823,8 @@ module nzc_tb_top #(
     if ($value$plusargs("frames_skip=%h", mask))
       for (int c = 0; c < int'(NUM); c++) frames_skip[c] = mask[c];
     if (pair("ring", first, second) && first < NUM) ring_slots_set[first] = second;
+    start_aligned = pair("start_aligned", aligned_first, aligned_second) && aligned_first < NUM &&
+        aligned_second < NUM && aligned_first != aligned_second;
     if ($value$plusargs("events=%s", text)) begin
       void'(split(text, ",", items));
       foreach (items[i]) begin
@@ -2057,6 +2128,10 @@ module nzc_tb_top #(
         if (case_name != "" && read_config(join_path(out_dir, {run_name, ".cfg"}))) begin
           if (nzc_tb_cfg_load(join_path(out_dir, {run_name, ".cfg"})) == 0)
             nzc_tb_report::error("cannot build the symbol-domain settings");
+          if (start_aligned)
+            fork
+              watch_aligned();
+            join_none
           for (int c = 0; c < int'(NUM); c++)
           if (carrier[c].active && carriers_on[c]) start_carrier(c);
         end
