@@ -440,6 +440,7 @@ module nzc_tb_top #(
     longint unsigned period;
     longint unsigned span;
     longint unsigned target;
+    logic [31:0] ahead;
     first = aligned_first;
     if (carrier[c].hb_count != carrier[first].hb_count ||
         carrier[c].samples_per_symbol != carrier[first].samples_per_symbol) begin
@@ -455,7 +456,9 @@ module nzc_tb_top #(
     span = longint'($rtoi(256.0 * carrier[first].samples_per_symbol + 0.5));
     while (aligned_jobs == 0) @(negedge clk);
 
-    target = aligned_start_cycle + longint'((aligned_age_last - aligned_age_first) >> 1);
+    // ages wrap at 2^32, so the distance is taken in 32 bits
+    ahead = aligned_age_last - aligned_age_first;
+    target = aligned_start_cycle + longint'(ahead >> 1);
     do target += span * period; while (target < cycle + aligned_write_cycles + 1);
     wait_cycle(target - aligned_write_cycles);
   endtask
