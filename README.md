@@ -170,7 +170,7 @@ tabulated again.
 | pilot-aided phase: 90 and 180 degree steps (QPSK) and 45 degrees (8PSK) just before a pilot block | corrected once by one pilot block, no symbol error afterwards | `make test` (`dv/unit/carrier:pilot_step_qpsk_90`, `pilot_step_qpsk_180`, `pilot_step_8psk_45`) |
 | 8PSK with phase noise, same seed, with and without the pilot residual | 41 against 120 symbol errors in 1,920 symbols | `make test` (`dv/unit/carrier:pilot_noise_8psk`) |
 | review mix at full load: 7 QPSK carriers at 50 Msym/s (-100 ppm) and 9 at 1.111 Msym/s (+100 ppm), stalled AW and W, delayed and reordered B, 200,000 cycles | no beat lost, no stream gap, no dropped job or frame, no late grant; longest wait 977 cycles, high-water mark 1,168 samples; 588 grants, 130,521 engine entries and 1,258 bursts equal to the model. On the default build: longest wait 1,723 cycles, high-water mark 1,366 samples, no job past 576 cycles | `make test` (`dv/top/load:review`) |
-| sixteen carriers at 360 Msym/s (BPSK, QPSK, OQPSK, 8PSK, 250 ksym/s to 50 Msym/s, +100 ppm), 560,000 cycles, bus stalls | no beat lost, no stream gap, no dropped job or frame, no late grant, every carrier granted; longest wait 741 cycles, high-water mark 1,499 samples; 1,717 grants, 383,247 entries and 3,904 bursts equal to the model; two buffers reached their threshold in the same cycle 15 times (cover point); every unflagged frame equal to the transmitted payload (the frames of the 10 Msym/s OQPSK carrier are all flagged), and no error-free frame flagged CARRIER_DROP alone (DROP_THR = 40). On the default build every check but the same-cycle cover point passes (known issue) | `make test` (`dv/top/load:mix`) |
+| sixteen carriers at 360 Msym/s (BPSK, QPSK, OQPSK, 8PSK, 250 ksym/s to 50 Msym/s, +100 ppm), 560,000 cycles, bus stalls | no beat lost, no stream gap, no dropped job or frame, no late grant, every carrier granted; longest wait 741 cycles, high-water mark 1,499 samples; 1,717 grants, 383,247 entries and 3,904 bursts equal to the model; two buffers reached their threshold in the same cycle 15 times (cover point); every unflagged frame equal to the transmitted payload (the frames of the 10 Msym/s OQPSK carrier are all flagged), and no error-free frame flagged CARRIER_DROP alone (DROP_THR = 40). On the default build, with carrier 15 started on carrier 0's sample grid (`+start_aligned=0,15`): longest wait 613 cycles, high-water mark 1,427 samples, 1,715 grants, 382,529 entries and 3,893 bursts equal to the model, the same-cycle cover point hit 139 times, no bad frame | `make test` (`dv/top/load:mix`) |
 | review mix at full load over one occupancy window of 2^24 cycles (16,850,000 cycles, top level, every carrier compared with the model) | engines busy 89.93% of the window (engine 0 99.90%, engine 1 79.96%, limit 90% for the pair); no beat lost, no overflow, no job past 576 cycles; longest wait 1,244 cycles, high-water mark 1,235 samples; 52,619 grants and 118,418 bursts equal to the model (run again with the known-symbol feedback in, same figures; not run since the pilot sums were carried across job boundaries) | `make load-long` (`dv/top/load_long:review_window`) |
 | review mix of 7 carriers at 50 Msym/s and 9 at 1.111 Msym/s, 2.1 M cycles, scheduler unit | measured occupancy 90.0% over a 2^20-cycle window (the test shortens the 2^24 minimum through a parameter), longest wait 670 cycles | `make test` (`dv/unit/sched:r8`) |
 | channel events under full load (16 carriers, 360 Msym/s): loss of signal at 50 Msym/s, 45, 90 and 180 degree phase steps | loss of signal reported after 142 symbols (limit 512), timing unlock reported and flagged, frame lock held and the first error-free frame ending 1,224 symbols after the return (limit 4,096), no frame lost; every step flagged SLIP with the interrupt; no unflagged frame with wrong data. On the default build the 50 Msym/s carrier loses two frames after the return (known issue) | `make test` (`dv/top/load:events`) |
@@ -234,10 +234,10 @@ the failures are behaviour of the design, not mismatches.
 - `dv/top/load:events` (default build): the 50 Msym/s carrier that loses its signal for 3,000 symbols
   loses two frames after the return (limit 1), with lock back 3,914 symbols after it. The equalizer's CMA
   updates during and after the fade delay reacquisition: with CMA and decision-directed updates off on
-  the same stimulus the carrier loses one frame and locks after 2,667 symbols.
-- `dv/top/load:mix` (default build): every full-load check passes, but no two buffers reach their
-  threshold in the same cycle, so the cover point of that corner case is not hit in this run. The three
-  equalizer configuration words written for each carrier before START move the start times.
+  the same stimulus the carrier loses one frame and locks after 2,667 symbols. Holding the tap updates and
+  the divergence check in jobs flagged LOS was tried: no frame was lost, but lock returned 4,942 symbols
+  after the signal because the equalizer diverged after the return from the held taps, and
+  `system:oqpsk_fade` lost three frames, so it was not kept.
 - `dv/top/equalizer:8psk_fade_block`: the 8PSK fade with the block frequency estimate that 8PSK carriers
   now take does not regain frame lock after the signal returns (review case U1: a block sum of noise raises
   the gear, which only a fall of timing lock resets, and the estimate then reads the residual modulo the
