@@ -791,13 +791,36 @@ Layout results
 Written by ``python3 scripts/nzc_pnr_report.py`` from pnr_timing.rpt and 5_route_drc.rpt of each layout.
 Nets routed counts the signal nets with at least two pins. Slack is the worst of every path group in
 picoseconds, recovery and removal included. Area is the standard cell and macro area in square
-micrometres, and utilization is that of the core. No layout of the present configuration had finished
-routing when this table was written, so it has no rows yet.
+micrometres, and utilization is that of the core. Only nzc_sched has been laid out with the present
+configuration (``make -C syn route NZC_UNIT=sched NUM_CORES=4``, 50 minutes of wall time on the 8-core
+machine beside other work, 6.5 GB at its peak). It routes every net with no DRC violation and meets setup
+at both corners and hold at WC, but misses hold at BC by 1.2 ps, so the 5 ps margin on estimated wires
+did not cover the extracted fast corner. The other runs of ``NZC_PNR_RUNS`` were not run.
 
 .. list-table::
    :header-rows: 1
+   :widths: 20 8 12 6 9 9 9 9 9 9
 
    * - design
+     - carriers
+     - nets routed
+     - DRC
+     - setup WC
+     - setup BC
+     - hold WC
+     - hold BC
+     - area
+     - utilization
+   * - nzc_sched
+     - 16
+     - 20,462 of 20,462
+     - 0
+     - +254.8
+     - +689.9
+     - +29.9
+     - -1.2
+     - 2,562
+     - 47%
 
 Not laid out
 ~~~~~~~~~~~~

@@ -208,7 +208,7 @@ tabulated again.
 | equalizer update alone, before and after sharing its multipliers over two cycles | 105,660 and 60,900 cells, 12,892 and 7,397 um², register-to-register slack +492.5 and +485.5 ps | `make -C syn synth NZC_UNIT=eq_update` with `NZC_UNIT_FILES_eq_update` given (`doc/implementation.rst`) |
 | the full-size block in the default build, summed unit by unit (16 tuners, 2 engines) | 2,974,297 cells, 526,158 um² with macros, worst slack +11 ps (nzc_buf); the flat top was not synthesized | `make synth` |
 | nzc_ingest layout, 16 carriers, without `HOLD_SLACK_MARGIN`, with the earlier constraints (50 ps minimum port delays against the ideal clock) | routed with no DRC violation; setup +98 ps (WC), +389 ps (BC); hold +50 ps (WC), -2 ps (BC) | `make -C syn route NZC_UNIT=ingest` |
-LAYOUT_PLACEHOLDER
+| nzc_sched layout, 16 carriers, the present constraints (the clock tree's 120 ps insertion delay in the unit's minimum port delays, 5 ps hold margin) | 20,462 of 20,462 nets routed, no DRC violation; setup +254.8 ps (WC), +689.9 ps (BC); hold +29.9 ps (WC), -1.2 ps (BC, not met); 2,562 um², 47% utilization; no RSZ-0060 in clock tree synthesis | `make -C syn route NZC_UNIT=sched` (`doc/implementation.rst`, Layout results) |
 | mutants (34 one-line faults in `dv/mutants/table.tsv`) | 28 killed by their tests (30 only through the value Verilator gives an X read, see `doc/verification.rst`), 2 waived as equivalent with reasons (8, 16), 4 surviving and proved equivalent (3, 14 and 26 by miters with lemmas, 34 by eqy) | `make mutants` |
 
 ## Known issues
@@ -271,7 +271,13 @@ Targets not met or not run:
   +5.5 dB against +3.2 dB.
 - The full-size block is synthesized one unit at a time, not as one flat netlist, so paths between units
   are timed only against each unit's port budgets (`doc/implementation.rst`, Full-size block).
-LAYOUT_KNOWN_PLACEHOLDER
+- Layout: only nzc_sched has a layout with the present constraints. It routes with no DRC violation and
+  clock tree synthesis no longer stops at the resizer's buffer limit, but hold at the fast corner misses by
+  1.2 ps after one run with the 5 ps margin. nzc_ingest was laid out only with the earlier constraints
+  (-2.0 ps of hold at BC). The other units and engine and tuner stages of `make pnr` were not laid out;
+  nzc_mf (231,304 cells), nzc_eq (270,499) and nzc_frame (77,392) are too large for this machine at full
+  size and have no size parameter (`doc/implementation.rst`, Layout). The gate-level test and the Icarus
+  run from X were run on the synthesized scheduler only (`make gate`), not on the block.
 - The scheduler proofs run on a reduced model of 4 carriers, and its data-age order is bounded (depths
   30 and 40). The wait bound of the specification (5,184 cycles for 16 carriers) is checked by a
   simulation assertion only.
