@@ -1511,61 +1511,42 @@ fails the row. The waived rows (8 and 16) keep their whole folder, because no ru
 CI time on two cores
 ~~~~~~~~~~~~~~~~~~~~
 
-``make test JOBS=3 COVERAGE=1`` was run once on the 8-core machine at a load average of 20 to 30 from
-other work, so its processor times are higher than on an idle machine. The figures below start from that
-table, change it by the ratios measured for each change, and add the measured processor time of the other
-targets. The time on two cores assumes both cores busy throughout. CI on two cores itself was not run.
+``HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run`` was run on a clean clone on the 8-core machine, with the
+other cores lightly loaded. Every target but ``make mutants`` comes from that run. ``make mutants`` of the
+same commit was timed on its own pair of cores (``taskset -c 6,7``, ``JOBS=2``) while the run was still in
+``make test``, to have its figure before the run reached it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 16 62
+   :widths: 30 20 20
 
    * - target
+     - wall-clock time
      - processor time
-     - source
    * - ``make lint``
-     - 88 s
-     - measured
+     - 57 s
+     - 112 s
    * - ``make test``
-     - 6,645 s
-     - the table: 23 builds 5,618 s and 231 runs 4,430 s, less the second no-equalizer build (647 s) and
-       the 12 runs moved to ``runs_long`` before (1,055 s), 8,346 s. Then 1,055 s less for the four
-       top-level builds without coverage (2,533 s, times the 0.58 measured on dv/top/lean), 408 s less for
-       the twelve unit builds at ``-O0`` (768 s, times the 0.47 measured on dv/unit/regs) and 60 s more for
-       their runs (measured at ``-O0``), 184 s less for start_after_reset and top_qpsk_two_eq, 148 s more for
-       lean:qpsk_two, and 262 s less for the 640 s of runs in the folders without coverage
-       (lean:qpsk_two took 88 s without coverage and 150 s with it)
+     - 3,602 s
+     - 7,158 s
    * - ``make coverage``
-     - 4 s
-     - measured
+     - 3 s
+     - 3 s
    * - ``make elab``
-     - 476 s
-     - measured, 117 to 121 s for each of the four builds, two at a time, so no build dominates
+     - 212 s
+     - 417 s
    * - ``make formal``
-     - 286 s
-     - measured (see Formal proofs)
+     - 323 s
+     - 607 s
    * - ``make mutants``
-     - 1,450 s
-     - 31 rows at ``-O0`` at 26 s each as measured, five at ``-O2`` at about 130 s each
-   * - total
-     - 8,949 s
-     - 75 minutes on two cores, 19 minutes on eight
+     - 1,294 s
+     - 2,149 s
 
-The builds measured again at a load average of 8 to 21 took less processor time than in the table
-(dv/top/lean with coverage 542 s against 646 s, dv/unit/regs at ``-O2`` 92 s against 152 s), while
-lean:qpsk_two ran in the same time (150 s against 148 s). With the builds 16% shorter, as for dv/top/lean,
-the total comes to about 70 minutes on two cores.
-
-A whole ``bash .ci/run`` on a clean clone on the 8-core machine, otherwise idle, took 1,316 s of wall time
-and 6,746 s of processor time (user and system): lint 50 s, test 737 s, coverage 2 s, elab 45 s, formal
-130 s and mutants 351 s of wall time. Spread over two cores that processor time is 56 minutes.
-
-After the known-symbol feedback, the OQPSK frame move, the equalizer leak and the new fault and event runs
-were added, the same run on a clean clone took 25 minutes of wall time on the 8-core machine (lint 62 s,
-test 822 s, coverage 3 s, elab 54 s, formal 115 s, mutants 450 s), with 318 checks passed and none failed.
-The test runs and builds alone used 92 minutes of processor time (build/results/test_timing.tsv), so a
-two-core machine is expected to need about 75 to 85 minutes for the whole run, inside the 120-minute limit
-but above the half-hour aim. The processor time of the whole run was not measured this time.
+The 19 builds of ``make test`` took 2,050 s of processor time: the default build's testbench 326 s, the
+lean build's 302 s, the engine testbench 217 s and the 16 unit testbenches 1,205 s. The top-level runs
+took most of the rest. The whole run therefore needs about 92 minutes on two cores, above the
+target of 60 minutes. Earlier, before the top-level suites moved to the default
+build and these cuts were made, a run on three cores had not finished ``make test`` after 55 minutes.
 
 Coverage
 --------

@@ -108,7 +108,24 @@ folder that holds a file named `optimization` is built at the level it names. `m
 check all four shipped builds in CI; `make test` builds the default build's testbench once for every
 top-level folder that reads it, the lean build's once, and the engine testbench once.
 
-CI_TIME_PLACEHOLDER
+CI time on two cores, measured by `HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run` on a clean clone on the
+8-core machine with the other cores lightly loaded (wall-clock time, processor time in brackets):
+
+| target | two cores |
+|---|---|
+| `make lint` | 57 s (112 s) |
+| `make test` (with coverage) | 3,602 s (7,158 s): 19 builds 2,050 s and 243 runs |
+| `make coverage` | 3 s |
+| `make elab` | 212 s (417 s) |
+| `make formal` | 323 s (607 s) |
+| `make mutants` | 1,294 s (2,149 s) |
+| whole run | about 92 minutes, against a target of 60 (not met, see the known issues) |
+
+`make mutants` was timed on its own pair of cores of the same commit (`taskset -c 6,7`, `JOBS=2`) while the
+sequential run was still in `make test`, to have its figure before the sequential run reached it; the other
+targets come from the sequential run. The slowest single pieces are the default build's
+testbench (326 s), `dv/top/system:reset_traffic` (311 s), `dv/top/lean` (302 s) and
+`dv/top/equalizer:load_mix` (246 s).
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Verible and the OpenROAD flow
 with the ASAP7 platform.
@@ -161,7 +178,7 @@ tabulated again.
 | OQPSK carrier through the top level (engine model): 50 Msym/s, 2.25 samples a symbol, 1% offset, +100 ppm, Es/N0 20 dB, beside a 2 Msym/s QPSK carrier (-100 ppm) | every timing output, carrier output and engine entry equal to the C model; 28 frame records in 130 jobs, 11 of them without a flag, 11 flagged ACQUIRE only and 3 ACQUIRE and CARRIER_DROP only | `make test` (`dv/top/engine_model:top_oqpsk_slow`) |
 | OQPSK carrier unit at exact timing: 1% at 10 and 14 dB, -5% at 12 dB and 0% at 40 dB with the FLL; 1%, 5% and 0% with the block estimate | carrier lock in jobs 2, 1, 8 and 1 with the FLL, 2, 3 and 0 with the block estimate; every output equal to the C model | `make test` (`dv/unit/carrier:acq_oqpsk_*`, `pullin_oqpsk_*`) |
 | OQPSK through the top level with 90, 180, -90, 90 and 180 degree steps, each after a slip (50 Msym/s, 1%, +100 ppm, 20 dB, 3 seeds) | every engine entry, descriptor and burst equal to the C model; every frame with wrong data flagged; 14, 16 and 16 error-free frames, 12, 8 and 10 flagged (before the detector vector and the rail swap: no error-free frame) | `make test` (`dv/top/system:oqpsk_steps_1` to `oqpsk_steps_3`) |
-| OQPSK through the top level with a 90-degree step and then a -90 or a second +90-degree step 6,000 symbols later (50 Msym/s, 1%, +100 ppm, 20 dB, recommended timing setting, 3 seeds each) | every engine entry, descriptor and burst equal to the C model; frame lock held and no frame lost in all six runs; 10, 10 and 7 (back) and 8, 10 and 8 (twice) error-free frames of 15 or 16, no unflagged frame with wrong data; every step flagged SLIP with the interrupt except the -90-degree step of `oqpsk_quarter_back_2`. On the default build with the slip detector of nzc_carrier, `oqpsk_quarter_back_2` passes with that step flagged SLIP (interrupt 616 symbols after it), and the seed-63 runs are known issues | `make test` (`dv/top/system:oqpsk_quarter_back_2`, `3`, `oqpsk_quarter_twice_3`), `make test-long` (`oqpsk_quarter_back_1`, `oqpsk_quarter_twice_1`, `2`) |
+| OQPSK through the top level with a 90-degree step and then a -90 or a second +90-degree step 6,000 symbols later (50 Msym/s, 1%, +100 ppm, 20 dB, recommended timing setting, 3 seeds each) | every engine entry, descriptor and burst equal to the C model; frame lock held and no frame lost in all six runs; 10, 10 and 7 (back) and 8, 10 and 8 (twice) error-free frames of 15 or 16, no unflagged frame with wrong data; every step flagged SLIP with the interrupt except the -90-degree step of `oqpsk_quarter_back_2`. On the default build with the slip detector of nzc_carrier, `oqpsk_quarter_back_2` passes with that step flagged SLIP (interrupt 616 symbols after it), and `oqpsk_quarter_back_3` is a known issue | `make test` (`dv/top/system:oqpsk_quarter_back_2`, `3`, `oqpsk_quarter_twice_3`), `make test-long` (`oqpsk_quarter_back_1`, `oqpsk_quarter_twice_1`, `2`) |
 | the same two steps at the engine level, 4,000 symbols apart, beside a 2 Msym/s QPSK carrier (3 seeds each) | every engine output equal to the C model; no frame lost and no frame loss after the first frame lock in all six runs; no unflagged frame with wrong symbols; in `oqpsk_quarter_back_1` the -90-degree step, 88 symbols before a unique word, leaves 63 wrong symbols in a frame that only CARRIER_DROP flags (DROP_THR = 40) | `make test` (`dv/top/engine_model:oqpsk_quarter_back_1` to `3`, `oqpsk_quarter_twice_1` to `3`) |
 | OQPSK symbol stream moved one symbol late or early before a unique word, frame unit, also with the word's end at a job boundary | every entry and state word equal to the C model; the frame moved in place, exactly the frames that carry the move flagged SLIP | `make test` (`dv/unit/frame:shift_oqpsk`, `shift_late_job_end`, `shift_early_job_end`) |
 | two OQPSK carriers through the top level, 25 Msym/s at +1% and +100 ppm and 20 Msym/s at -1% and -100 ppm, 20 dB | every engine entry, descriptor and burst equal to the C model; 13 and 9 frames, every one error-free, the first two of each flagged ACQUIRE (the first of the 20 Msym/s carrier CARRIER_DROP as well) | `make test-long` (`dv/top/system:oqpsk_1pct`) |
@@ -198,7 +215,7 @@ tabulated again.
 | a 44-degree phase step inside a payload of a 50 Msym/s QPSK carrier at Es/N0 20 dB, which the loop absorbs without a slip, with the short-window carrier lock metric at DROP_THR = 40 | the frame with the wrong symbols flagged CARRIER_DROP and nothing else; no error-free frame flagged by the metric alone | `make test` (`dv/top/load:drop_step`) |
 | new QPSK carrier at 50 Msym/s, Es/N0 6 dB, offset drawn from -5% to +5%, frame lock within 4,096 symbols, whole chain of the C model with the equalizer and OQPSK in, as in the default build | 98 of 100 (seeds 1 to 100, start at beat 1,908, seeds 15 and 31 miss), target 95; misses printed | `make acquisition` |
 | the first of those trials through the RTL, START at beat 1,908 | frame lock with 9 jobs granted; every grant, entry and burst equal to the model | `make test` (`dv/top/load:acquire_1`), `make test-long` (`acquire_2` to `acquire_5`) |
-| RTL coverage over the unit runs and the top-level runs built with coverage (rtl/ without the checkers and memory models) | lines 98.3% (3,067 of 3,119), branches 97.9% (2,004 of 2,048), target 90% each; all 44 cover points of the test plan hit | `make test COVERAGE=1`, then `make coverage` |
+| RTL coverage: lines and branches over the unit runs, cover points over the unit and top-level runs (rtl/ without the checkers and memory models) | lines 98.4% (3,171 of 3,223), branches 97.4% (2,114 of 2,170), target 90% each; all 44 cover points of the test plan hit | `make test COVERAGE=1`, then `make coverage` |
 | DMA ring pointers never overtake, each record written once and in slot order (2 carriers, 4 slots) | proved by k-induction at depth 4 | `make formal` (`formal/nzc_dma_ring.sby`) |
 | frame-sync progress | proved (PDR) | `make formal` (`formal/nzc_frame.sby`) |
 | scheduler ownership, grant conditions and data-age order; every ready job granted within 26 cycles (4 carriers, reduced model) | ownership and grant conditions proved (k-induction, depth 3), the 26-cycle wait proved (k-induction, depth 30); data-age order bounded to depth 30 and 40 | `make formal` (`formal/nzc_sched.sby`, `nzc_sched_live.sby`) |
@@ -209,7 +226,7 @@ tabulated again.
 | the full-size block in the default build, summed unit by unit (16 tuners, 2 engines) | 2,974,297 cells, 526,158 um² with macros, worst slack +11 ps (nzc_buf); the flat top was not synthesized | `make synth` |
 | nzc_ingest layout, 16 carriers, without `HOLD_SLACK_MARGIN`, with the earlier constraints (50 ps minimum port delays against the ideal clock) | routed with no DRC violation; setup +98 ps (WC), +389 ps (BC); hold +50 ps (WC), -2 ps (BC) | `make -C syn route NZC_UNIT=ingest` |
 | nzc_sched layout, 16 carriers, the present constraints (the clock tree's 120 ps insertion delay in the unit's minimum port delays, 5 ps hold margin) | 20,462 of 20,462 nets routed, no DRC violation; setup +254.8 ps (WC), +689.9 ps (BC); hold +29.9 ps (WC), -1.2 ps (BC, not met); 2,562 um², 47% utilization; no RSZ-0060 in clock tree synthesis | `make -C syn route NZC_UNIT=sched` (`doc/implementation.rst`, Layout results) |
-| mutants (34 one-line faults in `dv/mutants/table.tsv`) | 28 killed by their tests (30 only through the value Verilator gives an X read, see `doc/verification.rst`), 2 waived as equivalent with reasons (8, 16), 4 surviving and proved equivalent (3, 14 and 26 by miters with lemmas, 34 by eqy) | `make mutants` |
+| mutants (34 one-line faults in `dv/mutants/table.tsv`) | 28 killed by their tests (30 only through the value Verilator gives an X read, see `doc/verification.rst`), 2 waived as equivalent with reasons (8, 16), 4 proved equivalent and decided by their proofs without simulation (3, 14 and 26 by miters with lemmas, 34 by eqy) | `make mutants` |
 
 ## Known issues
 
@@ -226,11 +243,12 @@ the failures are behaviour of the design, not mismatches.
   state word 1) gave frame lock 6,250 symbols after the return with four frames lost and broke
   `dv/top/engine_model:oqpsk_quarter_back_1`, and holding the frequency in jobs flagged LOS gave no frame
   lock after the return.
-- `dv/top/system:oqpsk_quarter_back_3` and `oqpsk_quarter_twice_3` (stimulus seed 63, default build):
-  after the first 90-degree step the timing loop unlocks and does not lock again, and only one of four
-  required error-free frames is written; frame lock is lost and three frames with it. The same stimulus
-  passes on the build without the equalizer and on the default build with the decision-directed tap
-  updates off, so the tap updates after the step cause the loss.
+- `dv/top/system:oqpsk_quarter_back_3` (stimulus seed 63, default build): after the 90-degree step the
+  timing loop unlocks and does not lock again, and only one of four required error-free frames is written;
+  frame lock is lost and three frames with it. The same stimulus passes on the build without the equalizer
+  and on the default build with the decision-directed tap updates off, so the tap updates after the step
+  cause the loss. `oqpsk_quarter_twice_3`, which failed the same way before the slip detector of
+  nzc_carrier was merged, passes.
 - `dv/top/load:events` (default build): the 50 Msym/s carrier that loses its signal for 3,000 symbols
   loses two frames after the return (limit 1), with lock back 3,914 symbols after it. The equalizer's CMA
   updates during and after the fade delay reacquisition: with CMA and decision-directed updates off on
@@ -281,5 +299,8 @@ Targets not met or not run:
 - The scheduler proofs run on a reduced model of 4 carriers, and its data-age order is bounded (depths
   30 and 40). The wait bound of the specification (5,184 cycles for 16 carriers) is checked by a
   simulation assertion only.
-CI_KNOWN_PLACEHOLDER
+- CI on two cores takes about 92 minutes against a target of 60 minutes and the half-hour aim, after two rounds of cuts (one testbench build per shipped build in CI, `-O1`
+  top-level builds, cover points only at the top level, repeats in `runs_long`, mutants on their fastest
+  killing runs or their proofs). `make test` alone takes an hour; most of it is the top-level runs of the
+  default build with the equalizer in every carrier.
 - The frame-sync proof was written after the first directed tests of nzc_frame, not before them.
