@@ -261,13 +261,10 @@ def run(args):
                 proved, note = prove_row(row)
                 verdict = "PASS" if proved else "FAIL"
                 note = "not simulated, " + note if proved else note
-            if outcome == "survived" and proof_file(row).exists():
-                proved, note = prove_row(row)
-                verdict = "PASS" if proved else "FAIL"
             if outcome == "survived" and row.get("waiver"):
                 verdict = "PASS"
                 note = f"waived: {row['waiver']}"
-            if verdict == "FAIL" and outcome == "survived" and f"mutant:{row['id']}" in known:
+            if verdict == "FAIL" and outcome in ("survived", "equivalent") and f"mutant:{row['id']}" in known:
                 verdict = "KNOWN"
                 note = known[f"mutant:{row['id']}"]
             out.append(f"{verdict:5} mutant:{row['id']} {row['file']}:{row['line']} {outcome} {note}".rstrip())
