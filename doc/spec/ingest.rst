@@ -103,8 +103,8 @@ R_j with j = max(0, floor((t - 6) / 4)).
 Overrange
 ---------
 
-Sample i of a valid beat is overrange when |I| >= ``ovr_level`` or |Q| >= ``ovr_level``, with the
-magnitudes taken of the input values before DC removal as unsigned 17-bit numbers (|-32768| = 32768) and
+Sample i of a valid beat is overrange when ``|I| >= ovr_level`` or ``|Q| >= ovr_level``, with the
+magnitudes taken of the input values before DC removal as unsigned 17-bit numbers (``|-32768| = 32768``) and
 ``ovr_level`` unsigned. It sets ``ovr[i]`` of the beat. An ``ovr_level`` of zero marks every sample of
 every valid beat.
 
