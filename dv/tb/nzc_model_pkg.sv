@@ -181,6 +181,7 @@ package nzc_model_pkg;
     input int bank,
     input int word
   );
+  import "DPI-C" function int nzc_tb_cfg_ts_offset(input int carrier);
   import "DPI-C" function int nzc_tb_cfg_los_coef(
     input int carrier,
     input int index

@@ -107,6 +107,7 @@ module nzc_tb_buf_check
         end else begin
           expected_job[e]   = nzc_job_t'(descriptor);
           expected_valid[e] = 1'b1;
+          if (nzc_tb_probe::log_jobs) nzc_tb_probe::granted.push_back(expected_job[e]);
           jobs++;
           nzc_tb_report::count("buf");
         end

@@ -408,6 +408,13 @@ long long nzc_tb_cfg_word(int carrier, int bank, int word)
     return (long long)cfg[carrier].word[bank][word];
 }
 
+/* the frame stage's TS_OFFSET, in filtered samples */
+int nzc_tb_cfg_ts_offset(int carrier)
+{
+    uint64_t word = (uint64_t)nzc_tb_cfg_word(carrier, NZC_CTX_BANK_FRAME, NZC_CTX_FRAME_TS_OFFSET_WORD);
+    return (int)(int16_t)(uint16_t)(word >> NZC_CTX_FRAME_TS_OFFSET_SHIFT);
+}
+
 /* TUNER_LOS_COEF0..5, even coefficient low; the reset values pass the samples unchanged */
 int nzc_tb_cfg_los_coef(int carrier, int index)
 {

@@ -56,6 +56,10 @@ package nzc_tb_pkg;
     static bit engine_exempt[16];
     static bit buf_exempt[16];
     static longint unsigned exempt_mismatches = 0;
+
+    // model descriptors of granted jobs, kept while a run logs its watched carriers
+    static bit log_jobs = 1'b0;
+    static nzc_job_t granted[$];
   endclass
 
   // adc and link model

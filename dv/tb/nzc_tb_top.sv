@@ -1928,6 +1928,8 @@ module nzc_tb_top #(
     logic [31:0] raw;
     bit line_high;
     watch_fd = $fopen(join_path(out_dir, {run_name, ".events"}), "w");
+    foreach (adc.gap_start[i]) $fdisplay(watch_fd, "gap %0d %0d", adc.gap_start[i], adc.gap_length[i]);
+    nzc_tb_probe::log_jobs = 1'b1;
     pause_rings();
     for (int c = 0; c < int'(NUM); c++) begin
       last[c] = '1;
@@ -1954,6 +1956,19 @@ module nzc_tb_top #(
         last[c] = status[c];
       end
       resume_rings();
+
+      // stamp of each job's position 0, in the time base of the frame records
+      while (nzc_tb_probe::granted.size() != 0) begin
+        nzc_job_t job;
+        longint stamp;
+        job = nzc_tb_probe::granted.pop_front();
+        if (!watched[job.carrier] || job.flags.close) continue;
+        stamp = longint'(job.base_ts) + ((longint'(job.sample_number) +
+                                          longint'(nzc_tb_cfg_ts_offset(int'(job.carrier)))) <<
+                                         (job.hb_count + 2));
+        $fdisplay(watch_fd, "job carrier %0d seq %0d disc %0d stamp %0d", job.carrier, job.seq,
+                  job.flags.disc, stamp);
+      end
       $fflush(watch_fd);
     end
   endtask
