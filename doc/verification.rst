@@ -357,6 +357,38 @@ Every run starts from random initial state with assertions on.
        oqpsk_quarter_twice_1 and 2 are in ``runs_long``
      - use case 3, OQPSK ambiguity after a slip, design review E2
      - 
+   * - oqpsk_quarter_split
+     - oqpsk_quarter_back on stimulus seed 64 with the -90-degree step moved from symbol 12,000 to 12,040
+       (dv/tests/cases/top_oqpsk_quarter_split.json), 46 symbols into slip window 0 of job 46
+       (``--last-step-at 36 56``). In the C model, run by hand with the movement of every slip window
+       printed, the step at symbol 12,000 (6 symbols into that window) moved the loop phase by -47 (2^-8
+       turn) inside the window and reached half of it 82 symbols after the step, so the step at 12,040
+       splits its response between windows 0 and 1 (-28 and -31, each below the one-window threshold of 36).
+       Checks as oqpsk_quarter_back: model comparison, payload check with four error-free frames, each step
+       flagged SLIP with the SLIP cause, and the hold-lock option
+     - use case 3; interface, Record flags (SLIP)
+     - U2
+   * - oqpsk_quarter_return
+     - the carrier of oqpsk_quarter_back on stimulus seed 62 with a 90-degree step at symbol 6,110 and a
+       -90-degree step at symbol 6,170 (dv/tests/cases/top_oqpsk_quarter_return.json). Both steps lie in slip
+       window 0 of job 23, 3 and 63 symbols into it, and no unique-word or pilot symbol follows the first step
+       in that window (``--one-window 60``), so the 60 symbols between the steps are decided turned by 90
+       degrees and no check sees them. Model comparison, payload check with four error-free frames, and the
+       channel-event checks with the hold-lock option, so each step needs a frame flagged SLIP and the SLIP
+       cause. It fails and is a known issue
+     - use case 3; interface, Record flags (SLIP)
+     - U3
+   * - oqpsk_gap
+     - the carrier of oqpsk_quarter_back with no phase step (top_oqpsk_gap.json), stimulus seed 62, and a
+       stream gap of 199 beats from beat 76,500, at payload symbol 484 of frame 7 with the carrier locked.
+       The job after the gap resumes 119.1 symbols later than a continuous stream would, a carrier phase jump
+       of 68.8 degrees at the 1% offset with the symbol timing 0.12 symbol from its old phase. Model
+       comparison, payload check with four error-free frames, and the channel-event checks with a
+       reacquisition limit of 4,096 symbols and the slip-carried option: frame 7 flagged DISC, frame lock
+       again within the limit of the end of the gap, at most one frame lost, and no SLIP cause that no frame
+       carries. It fails and is a known issue
+     - use case 3; interface, Record flags (DISC, SLIP)
+     - U4
 
 System faults
 ~~~~~~~~~~~~~
@@ -674,11 +706,28 @@ dv/gen/nzc_events.py checks, for every watched carrier:
 * every phase step: a frame flagged SLIP at or after the step and the SLIP cause;
 * with the hold-lock option, STATUS.FRAME_LOCK never low again once it was high, so every step was
   corrected in place;
+* every stream gap that the testbench drives: the frame that the gap fell in written and flagged DISC, and,
+  with a reacquisition limit, frame lock again within the limit of the end of the gap;
+* with the slip-carried option, every SLIP cause carried by a record flagged SLIP whose frame was open,
+  closing unique word included, between three jobs and one job duration before the poll that saw the cause;
 * every unflagged frame equal to the transmitted payload (saturation and overrange flags do not excuse a
   frame), and no unflagged record whose timestamp matches no transmitted frame;
-* at most one frame lost per event among the frames on the air between the first and the last record.
+* at most one frame lost per event (fade, phase step, channel change or stream gap) among the frames on
+  the air between the first and the last record.
 
 While a cause is set the testbench also checks that ``irq`` is high, then clears the cause.
+
+The testbench also writes, for every job of a watched carrier, the stamp of position 0 computed from the
+model's job descriptor as nzc_frame computes stamp(n) (Frame stage, Timestamp). The median offset of the
+records from the unique words they matched removes the delays that TS_OFFSET leaves in both, so each job's
+symbol centre 0 is placed on the transmitted symbols to within about one symbol. The script prints the job,
+the slip window of nzc_carrier (Carrier stage, Cycle slips) and the symbols into that window of every phase
+step and stream gap. For a gap it also prints how much later than a continuous stream the job after it
+resumes and the carrier phase jump that this gives at the scenario's offset. Two options fail a run whose
+stimulus no longer falls where it was placed: ``--last-step-at FIRST LAST`` requires the last phase step
+FIRST to LAST symbols into its slip window, and ``--one-window TAIL`` requires every phase step in one
+slip window, at least TAIL symbols before its end, with no unique-word or pilot symbol from the first step
+to the end of that window.
 
 Equalizer at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
