@@ -708,8 +708,9 @@ dv/gen/nzc_events.py checks, for every watched carrier:
   corrected in place;
 * every stream gap that the testbench drives: the frame that the gap fell in written and flagged DISC, and,
   with a reacquisition limit, frame lock again within the limit of the end of the gap;
-* with the slip-carried option, every SLIP cause carried by a record flagged SLIP whose frame was open,
-  closing unique word included, between three jobs and one job duration before the poll that saw the cause;
+* with the slip-carried option, every SLIP cause carried by a record flagged SLIP whose frame had opened
+  at least one job duration (576 cycles) before the poll that saw the cause and was still open, closing
+  unique word included, within three jobs of that poll;
 * every unflagged frame equal to the transmitted payload (saturation and overrange flags do not excuse a
   frame), and no unflagged record whose timestamp matches no transmitted frame;
 * at most one frame lost per event (fade, phase step, channel change or stream gap) among the frames on
