@@ -204,7 +204,7 @@ parentheses.
    * - CARRIER
      - state 1
      - ``nzc_carrier_state_lock_t``
-     - phi_prev, prev_valid, drop_count (drop count), score (L), lock, gear, low, timing, detect,
+     - phi_prev, prev_valid, drop_count (drop count), recover, score (L), lock, gear, low, timing, detect,
        known_gap and known_span (G and K of the known-symbol countdown)
    * - CARRIER
      - state 2

@@ -259,6 +259,40 @@ carrier's previous job had timing_lock = 1, that is after every loss of timing l
 sampling may have slipped and a narrow lag could alias the new residual. The timing flag of the job is
 saved in state word 1 for that comparison. A loss of the carrier lock does not return the gear to 0.
 
+Loss of signal holds the block estimate. A job whose token carries the LOS flag applies no block term,
+and so does a job of a carrier that is recovering from a loss of signal when any of its samples enters
+the stage with eq_div or eq_acq set (Frame stage, Stage events). After such a job the gear is 0. The
+recover bit of state word 1 is set by a job flagged LOS and cleared by the first job that ends with the
+lock flag set:
+
+.. code-block:: text
+
+   hold     = LOS or (recover and eq)      (eq: a sample of the job carries eq_div or eq_acq)
+   hold:      no block term, g' = 0        (in place of the rule above)
+   recover' = (recover or LOS) and not lock               (lock at the end of the job)
+
+The rule covers a fade on an 8PSK carrier with the recommended setting below. With timing lock the
+power check passes BLK_MIN << 16, which a sum of noise reaches in about 45% of jobs at BLK_MIN = 48, so
+an estimate taken during the fade can move nu by several percent of the symbol rate and raise the gear.
+When the signal returns, the equalizer has diverged on the noise and reacquires with CMA for several
+jobs. In that time the block sums of the C model of the whole chain had the power of a clean signal
+but read residuals of about 1% that the carrier did not have, while in the build without the
+equalizer the same sums read the true residual. Estimates taken on the way up the gears then left nu
+a multiple of 1 / (M L) from the carrier, where the estimate at lag 8 reads zero and the lock flag
+never rises. In ``dv/top/equalizer:8psk_fade_block`` nu settled at -0.56% of the symbol rate against
+an offset of 1%. Holding nu in the jobs flagged LOS alone was not enough, because the estimates during
+the reacquisition did the same. The carrier frequency does not change over a fade, so the nu held from
+before it is right after it, and the PLL locks once the equalizer output is clean. A carrier that has
+not lost its signal never holds, so acquisition is unchanged.
+
+Run by hand on the C model of the whole chain, on seeds 28 to 35 of that case with the carrier started
+at stream beats 1,908 and 2,811, the carrier locked again in all 16 trials, 31 to 38 jobs after its
+start against the return of the signal in job 26, and without the hold in 7. The
+unit test ``los_8psk_block`` (``make test``) turns the signal off for six jobs flagged LOS of an 8PSK
+carrier at 24 dB, then marks four jobs eq_acq while the stimulus runs 1% of the symbol rate slower,
+and requires lock within four jobs after them, with nu within 0.2% of the offset and every output
+and saved word equal to the C model. Without the hold it does not lock again.
+
 Loop latency
 ------------
 
@@ -512,7 +546,7 @@ engine takes every conflict.
 
    * - field
      - value
-   * - theta, phi_prev, prev_valid, L, lock, gear, timing, drop count, detect, known gap, known span,
+   * - theta, phi_prev, prev_valid, L, lock, gear, recover, timing, drop count, detect, known gap, known span,
        OQPSK history, rail swap
      - 0
    * - low
@@ -626,6 +660,10 @@ State words
      - drop count
      - [20:17]
      - good symbols among the job's last 8 symbol centres
+   * - 1
+     - recover
+     - [21]
+     - the carrier is recovering from a loss of signal (Block frequency estimate)
    * - 1
      - L
      - [31:24]

@@ -132,6 +132,7 @@ void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const ui
         carrier->lock = 0;
         carrier->gear = 0;
         carrier->timing_prev = 0;
+        carrier->recover = 0;
     } else {
         carrier->drop_count = (int)lock.drop_count;
         carrier->drop_low = (int)lock.low;
@@ -141,6 +142,7 @@ void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const ui
         carrier->lock = (int)lock.lock;
         carrier->gear = (int)lock.gear;
         carrier->timing_prev = (int)lock.timing;
+        carrier->recover = (int)lock.recover;
         prev_detect = (int)lock.detect;
         if (carrier->gear > NZC_GEAR_MAX) carrier->gear = NZC_GEAR_MAX;
     }
@@ -176,6 +178,8 @@ void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const ui
     /* an angle of the other offset-qpsk frequency detector is no previous angle */
     carrier->fd_detect = carrier->modulation == NZC_MOD_OQPSK && carrier->timing_lock;
     if (prev_detect != carrier->fd_detect) carrier->prev_valid = 0;
+    carrier->los = token->job.flags.los;
+    carrier->eq_event = 0;
     carrier->block_used = 0;
     carrier->block_sr = 0;
     carrier->block_si = 0;
@@ -448,6 +452,11 @@ static void carrier_slip(nzc_carrier_t *carrier, int position, int64_t dp, int64
         carrier->slip_pending = 1;
 }
 
+void nzc_carrier_eq_event(nzc_carrier_t *carrier, int eq_div, int eq_acq)
+{
+    if (eq_div || eq_acq) carrier->eq_event = 1;
+}
+
 nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sample, const nzc_frame_fb_t *fb)
 {
     nzc_cplx_t z, out;
@@ -563,6 +572,15 @@ void nzc_carrier_end(nzc_carrier_t *carrier, uint64_t carrier_state_out[3])
     /* theta_save = theta_511 + nu_511 + late dP and R; nu_save = nu_511 with late dN applied in order */
     uint32_t theta = carrier->theta + (uint32_t)carrier->nu;
     int last = carrier->position;
+    /* a job flagged LOS, or one of a recovering carrier that the equalizer marks, drops its block term
+       and restarts the gear */
+    int hold = carrier->los || (carrier->recover && carrier->eq_event);
+    if (hold && carrier->block_used) {
+        int slot = NZC_BLOCK_LANDING % NZC_CARRIER_PENDING;
+        carrier->land_di[slot] = 0;
+        carrier->land_dn[slot] = 0;
+        carrier->block_used = 0;
+    }
     for (int q = last + 1; q <= last + NZC_CARRIER_LATENCY + 1; q++) {
         int slot = q % NZC_CARRIER_PENDING;
         theta += carrier->land_dp[slot] + carrier->land_r[slot];
@@ -580,11 +598,14 @@ void nzc_carrier_end(nzc_carrier_t *carrier, uint64_t carrier_state_out[3])
     }
     carrier->theta = theta;
     if (carrier->block_used && carrier->gear < NZC_GEAR_MAX) carrier->gear++;
+    if (hold) carrier->gear = 0;
+    carrier->recover = (carrier->recover || carrier->los) && !carrier->lock;
     {
         nzc_ctx_carrier_state_phase_t phase = {.theta = carrier->theta, .nu = (uint32_t)carrier->nu};
         nzc_ctx_carrier_state_lock_t lock = {.phi_prev = carrier->phi_prev,
                                              .prev_valid = (uint64_t)carrier->prev_valid,
                                              .drop_count = (uint64_t)carrier->drop_count,
+                                             .recover = (uint64_t)carrier->recover,
                                              .score = (uint64_t)carrier->score,
                                              .lock = (uint64_t)carrier->lock,
                                              .gear = (uint64_t)carrier->gear,

@@ -107,6 +107,7 @@ int nzc_model_engine_job_dbe(nzc_eng_ctx_t *ctx, nzc_eng_dbe_t *dbe, const nzc_j
             if (nzc_eng_build.has_eq) y = nzc_eq_step(&eq, p, y, &evt);
             out->eq[p] = y;
             out->eq_evt[p] = evt;
+            nzc_carrier_eq_event(&carrier, evt.eq_div, evt.eq_acq);
             nzc_cplx_t z = nzc_carrier_step(&carrier, p, y, &fb);
             if (carrier.timing_fb_valid)
                 nzc_timing_feedback(&timing, p - 2, carrier.timing_fb_err, carrier.timing_fb_metric);

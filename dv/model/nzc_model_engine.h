@@ -148,6 +148,11 @@ typedef struct {
     int fd_detect;
     int gear;
     int block_used;
+    /* loss of signal: no block term in a job flagged LOS, nor, until the loop locks again, in a job that
+       the equalizer marks as reacquiring */
+    int los;
+    int recover;
+    int eq_event;
     int32_t block_sr, block_si;
     uint16_t block_phi[NZC_BLOCK_SYMBOLS];
     /* corrections landing at position q (index q mod NZC_CARRIER_PENDING) */
@@ -337,6 +342,8 @@ void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const ui
                       const uint64_t state[3], const int state_lost[3]);
 void nzc_carrier_feedback(nzc_carrier_t *carrier, const nzc_frame_fb_t *fb);
 nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sample, const nzc_frame_fb_t *fb);
+/* the eq_div and eq_acq bits of a sample of the job, before or after its step */
+void nzc_carrier_eq_event(nzc_carrier_t *carrier, int eq_div, int eq_acq);
 void nzc_carrier_end(nzc_carrier_t *carrier, uint64_t carrier_state_out[3]);
 void nzc_frame_begin(nzc_frame_t *frame, const nzc_eng_ctx_t *ctx, const nzc_token_t *token, nzc_entry_t *out,
                      int out_max);

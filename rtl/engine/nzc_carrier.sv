@@ -76,6 +76,7 @@ module nzc_carrier
   logic loop_lock;
   logic [2:0] loop_freq_gear;
   logic [2:0] loop_job_gear_next;
+  logic loop_job_recover;
   logic loop_job_detect;
   logic [15:0] loop_freq_angle;
   logic [1:0] loop_freq_order;
@@ -108,6 +109,7 @@ module nzc_carrier
   nzc_mod_e job_modulation;
   logic job_timing_lock;
   logic job_fresh;
+  logic job_los;
   nzc_mod_e job_load_modulation;
   logic job_load_timing_lock;
   logic job_load_disc;
@@ -313,6 +315,7 @@ module nzc_carrier
       .modulation      (job_modulation),
       .carrier         (job_carrier),
       .timing_lock     (job_timing_lock),
+      .los             (job_los),
       .load_modulation (job_load_modulation),
       .load_timing_lock(job_load_timing_lock),
       .load_init       (job_load_init),
@@ -324,6 +327,7 @@ module nzc_carrier
       .load_word       (rsp_word),
       .capture         (job_capture),
       .sample_valid    (in_sample_en),
+      .sample_eq_event (eq_carrier_sample.evt.eq_div || eq_carrier_sample.evt.eq_acq),
       .known_s6        (rotate_known_s6),
       .sym_valid       (cordic_loop_valid),
       .sym_angle       (cordic_loop_angle),
@@ -342,6 +346,7 @@ module nzc_carrier
       .lock            (loop_lock),
       .gear            (loop_freq_gear),
       .gear_next       (loop_job_gear_next),
+      .recover_next    (loop_job_recover),
       .fd_detect       (loop_job_detect),
       .loop_angle      (loop_freq_angle),
       .loop_order      (loop_freq_order),
@@ -434,6 +439,7 @@ module nzc_carrier
           gear: loop_job_gear_next,
           lock: loop_lock,
           score: loop_job_score,
+          recover: loop_job_recover,
           drop_count: drop_job_carry,
           prev_valid: loop_job_prev_valid,
           phi_prev: loop_job_phi_prev,
@@ -460,6 +466,7 @@ module nzc_carrier
       .job_modulation              (job_modulation),
       .job_timing_lock             (job_timing_lock),
       .job_fresh                   (job_fresh),
+      .job_los                     (job_los),
       .load_modulation             (job_load_modulation),
       .load_timing_lock            (job_load_timing_lock),
       .load_disc                   (job_load_disc),

@@ -21,6 +21,7 @@ module nzc_carrier_job
     output nzc_mod_e                                      job_modulation,
     output logic                                          job_timing_lock,
     output logic                                          job_fresh,
+    output logic                                          job_los,
     output nzc_mod_e                                      load_modulation,
     output logic                                          load_timing_lock,
     output logic                                          load_disc,
@@ -58,8 +59,10 @@ module nzc_carrier_job
   logic load_fresh_q;
   logic load_disc_q;
   logic load_timing_lock_q;
+  logic load_los_q;
   logic job_timing_lock_q;
   logic job_fresh_q;
+  logic job_los_q;
   nzc_mod_e load_mod_q;
   nzc_mod_e mod_q;
   logic [2:0] load_issue_q;
@@ -145,6 +148,7 @@ module nzc_carrier_job
       load_fresh_q <= 1'b0;
       load_disc_q <= 1'b0;
       load_timing_lock_q <= 1'b0;
+      load_los_q <= 1'b0;
       load_mod_q <= NZC_MOD_QPSK;
       load_issue_q <= '0;
     end else if (token_valid && !token.job.flags.close) begin
@@ -154,6 +158,7 @@ module nzc_carrier_job
       load_fresh_q <= token.fresh;
       load_disc_q <= token.job.flags.disc;
       load_timing_lock_q <= token.timing_lock;
+      load_los_q <= token.job.flags.los;
       load_mod_q <= !NZC_HAS_OQPSK && token.modulation == NZC_MOD_OQPSK ? NZC_MOD_QPSK
           : token.modulation;
       load_issue_q <= '0;
@@ -201,12 +206,14 @@ module nzc_carrier_job
       job_carrier_q <= '0;
       job_timing_lock_q <= 1'b0;
       job_fresh_q <= 1'b0;
+      job_los_q <= 1'b0;
       mod_q <= NZC_MOD_QPSK;
     end else if (load_start) begin
       job_active_q <= 1'b1;
       job_carrier_q <= load_carrier_q;
       job_timing_lock_q <= load_timing_lock_q;
       job_fresh_q <= load_fresh_q;
+      job_los_q <= load_los_q;
       mod_q <= load_mod_q;
     end else if (capture_fire) begin
       job_active_q <= 1'b0;
@@ -299,6 +306,7 @@ module nzc_carrier_job
   assign job_modulation = mod_q;
   assign job_timing_lock = job_timing_lock_q;
   assign job_fresh = job_fresh_q;
+  assign job_los = job_los_q;
   assign load_modulation = load_mod_q;
   assign load_timing_lock = load_timing_lock_q;
   assign load_disc = load_disc_q;

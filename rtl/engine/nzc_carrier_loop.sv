@@ -9,6 +9,7 @@ module nzc_carrier_loop
     input  nzc_mod_e                                  modulation,
     input  logic                  [NZC_CARRIER_W-1:0] carrier,
     input  logic                                      timing_lock,
+    input  logic                                      los,
     input  nzc_mod_e                                  load_modulation,
     input  logic                                      load_timing_lock,
     input  logic                                      load_init,
@@ -20,6 +21,7 @@ module nzc_carrier_loop
     input  nzc_carrier_ctx_word_t                     load_word,
     input  logic                                      capture,
     input  logic                                      sample_valid,
+    input  logic                                      sample_eq_event,
     input  logic                                      known_s6,
     input  logic                                      sym_valid,
     input  logic                  [             15:0] sym_angle,
@@ -38,6 +40,7 @@ module nzc_carrier_loop
     output logic                                      lock,
     output logic                  [              2:0] gear,
     output logic                  [              2:0] gear_next,
+    output logic                                      recover_next,
     output logic                                      fd_detect,
     output logic                  [             15:0] loop_angle,
     output logic                  [              1:0] loop_order,
@@ -132,6 +135,10 @@ module nzc_carrier_loop
   carrier_cfg_t cfg_q;
   carrier_cfg_t cfg_from_rsp;
   logic [2:0] gear_q;
+  logic recover_q;
+  logic eq_event_q;
+  logic block_hold;
+  logic freq_apply;
 
   // stage 19: phase and frequency detectors
   always_comb begin
@@ -267,7 +274,7 @@ module nzc_carrier_loop
       corr_inc_s21 <= (sym_s20 ? dp_s20 : '0)
           + (fb_valid_s1 ? {fb_rotation_s1, 29'd0} + pilot_term_s1 : '0);
       // symbol terms land at odd positions and the block estimate at an even one
-      nu_inc_s21 <= sym_s20 ? 33'(di_s20) + 33'(df_s20) : (freq_valid ? 33'(freq_value) : 33'sd0);
+      nu_inc_s21 <= sym_s20 ? 33'(di_s20) + 33'(df_s20) : (freq_apply ? 33'(freq_value) : 33'sd0);
     end
   end
 
@@ -327,6 +334,7 @@ module nzc_carrier_loop
       score_q <= '0;
       lock_q <= 1'b0;
       gear_q <= '0;
+      recover_q <= 1'b0;
     end else if (load_init) begin
       theta_main_q <= '0;
       theta_corr_q <= '0;
@@ -336,6 +344,7 @@ module nzc_carrier_loop
       score_q <= '0;
       lock_q <= 1'b0;
       gear_q <= '0;
+      recover_q <= 1'b0;
     end else if (load_state0) begin
       theta_main_q <= load_lost ? '0 : load_word.state_phase.theta;
       theta_corr_q <= '0;
@@ -347,6 +356,7 @@ module nzc_carrier_loop
           : load_word.state_lock.prev_valid && load_word.state_lock.detect == load_fd_detect;
       score_q <= load_lost ? '0 : load_word.state_lock.score;
       lock_q <= load_lost ? 1'b0 : load_word.state_lock.lock;
+      recover_q <= !load_lost && load_word.state_lock.recover;
       // the block estimate starts again from gear 0 where timing lock was lost
       if (load_lost || (load_word.state_lock.timing && !load_timing_lock)) begin
         gear_q <= '0;
@@ -374,8 +384,25 @@ module nzc_carrier_loop
     end
   end
 
+  // equalizer reacquiring somewhere in the job, cleared by the loads in front of the next one
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eq_event_q <= 1'b0;
+    end else if (load_init || load_state1) begin
+      eq_event_q <= 1'b0;
+    end else if (sample_valid && sample_eq_event) begin
+      eq_event_q <= 1'b1;
+    end
+  end
+
+  // After a loss of signal the equalizer's reacquisition turns its output, and a block sum then
+  // reads a false frequency with full power. Such jobs keep nu until the loop locks again.
+  assign block_hold = los || (recover_q && eq_event_q);
+  assign freq_apply = freq_valid && !block_hold;
+
   // gear of the block estimate advances after every job that used it
-  assign gear_next = freq_used && gear_q != GEAR_TOP ? gear_q + 1'b1 : gear_q;
+  assign gear_next = block_hold ? '0 : (freq_used && gear_q != GEAR_TOP ? gear_q + 1'b1 : gear_q);
+  assign recover_next = (recover_q || los) && !lock_q;
 
   assign theta = theta_main_q + theta_corr_q;
   assign nu = nu_q;

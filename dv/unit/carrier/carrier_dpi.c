@@ -26,7 +26,7 @@ static void feedback_until(int position)
 }
 
 void cm_carrier_job_start(int modulation, int fresh, int timing_lock, uint64_t cfg0, uint64_t cfg1, uint64_t st0,
-                          uint64_t st1, uint64_t st2, int st0_dbe, int st1_dbe, int st2_dbe)
+                          uint64_t st1, uint64_t st2, int st0_dbe, int st1_dbe, int st2_dbe, int los)
 {
     nzc_token_t token;
     uint64_t cfg[2] = {cfg0, cfg1};
@@ -37,6 +37,7 @@ void cm_carrier_job_start(int modulation, int fresh, int timing_lock, uint64_t c
     token.modulation = modulation;
     token.fresh = fresh;
     token.timing_lock = timing_lock;
+    token.job.flags.los = (uint8_t)los;
     nzc_eng_build.has_eq = 1;
     nzc_eng_build.has_oqpsk = 1;
     nzc_carrier_load(&carrier, &token, cfg, state, lost);
@@ -67,6 +68,9 @@ uint32_t cm_carrier_sample(int p, int re, int im, int sym)
     z = nzc_carrier_step(&carrier, p, y, NULL);
     return ((uint32_t)(uint16_t)z.re << 16) | (uint16_t)z.im;
 }
+
+/* event bits of the equalizer on the sample just stepped */
+void cm_carrier_eq_event(int eq_div, int eq_acq) { nzc_carrier_eq_event(&carrier, eq_div, eq_acq); }
 
 /* error to the equalizer for the sample just stepped; returns its valid bit */
 int cm_carrier_eq_err(int *dd, int *known, int *re, int *im)

@@ -10,6 +10,7 @@ static int stim_mod;
 static double stim_amp, stim_sigma, stim_freq, stim_phase;
 static double next_re, next_im, prev_re, prev_im;
 static double stim_noise_deg;
+static double stim_on;
 
 static uint64_t next_random(void) {
   rng_state ^= rng_state << 13;
@@ -42,10 +43,17 @@ void cs_init(int seed, int modulation, double amplitude, double esn0_db, double 
   stim_phase = phase;
   next_re = next_im = prev_re = prev_im = 0.0;
   stim_noise_deg = 0.0;
+  stim_on = 1.0;
   draw_symbol();
 }
 
 void cs_phase_step(double degrees) { stim_phase += degrees / 360.0; }
+
+/* signal on or off (loss of signal), the noise stays */
+void cs_signal(int on) { stim_on = on ? 1.0 : 0.0; }
+
+/* carrier frequency in cycles per symbol */
+void cs_frequency(double freq) { stim_freq = freq; }
 
 /* phase noise: a random walk of the carrier phase, rms degrees per T/2 sample */
 void cs_phase_noise(double rms_degrees) { stim_noise_deg = rms_degrees; }
@@ -72,8 +80,8 @@ uint32_t cs_sample(int sym) {
     im = stim_mod == 2 ? 0.5 * (prev_im + next_im) : next_im;
   }
   double c = cos(2.0 * M_PI * stim_phase), s = sin(2.0 * M_PI * stim_phase);
-  double yr = stim_amp * (re * c - im * s) + stim_sigma * gauss();
-  double yi = stim_amp * (re * s + im * c) + stim_sigma * gauss();
+  double yr = stim_on * stim_amp * (re * c - im * s) + stim_sigma * gauss();
+  double yi = stim_on * stim_amp * (re * s + im * c) + stim_sigma * gauss();
   stim_phase += stim_freq / 2.0 + (stim_noise_deg > 0.0 ? stim_noise_deg / 360.0 * gauss() : 0.0);
   stim_phase -= floor(stim_phase);
   return ((uint32_t)(uint16_t)clip16(yr) << 16) | (uint16_t)clip16(yi);

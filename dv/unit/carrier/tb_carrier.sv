@@ -12,7 +12,8 @@ module tb_carrier;
     input longint unsigned st2,
     input int st0_dbe,
     input int st1_dbe,
-    input int st2_dbe
+    input int st2_dbe,
+    input int los
   );
   import "DPI-C" function void cm_carrier_feedback(
     input int n,
@@ -59,6 +60,12 @@ module tb_carrier;
   import "DPI-C" function void cs_phase_noise(input real rms_degrees);
   import "DPI-C" function real cs_symbol_re();
   import "DPI-C" function real cs_symbol_im();
+  import "DPI-C" function void cm_carrier_eq_event(
+    input int eq_div,
+    input int eq_acq
+  );
+  import "DPI-C" function void cs_signal(input int on);
+  import "DPI-C" function void cs_frequency(input real freq);
   import "DPI-C" function int cm_carrier_drop();
   import "DPI-C" function int cm_carrier_slip();
 
@@ -152,6 +159,12 @@ module tb_carrier;
   int offtime;
   int unlocked;
   real hold_tol;
+  int los_job;
+  int los_jobs;
+  int acq_jobs;
+  real acq_offset;
+  int relock_jobs;
+  int relock_at;
   int errors;
   int checks;
   int save_errors;
@@ -417,6 +430,13 @@ module tb_carrier;
     token.fresh = fresh;
     // timing is locked from the second job of a carrier on, except in the unlock jobs
     token.timing_lock = !fresh && unlocked == 0 && !(job >= unlock_job && job < unlock_job + carriers);
+    // loss of signal: the signal is off in the jobs flagged LOS, and in the jobs after them every
+    // sample carries eq_acq while the stimulus turns at an extra rate, which stands in for the
+    // output of a reacquiring equalizer
+    token.job.flags.los = los_job >= 0 && job_in_pass >= los_job && job_in_pass < los_job + los_jobs;
+    cs_signal(!token.job.flags.los);
+    cs_frequency(los_job >= 0 && job_in_pass >= los_job + los_jobs && job_in_pass < los_job + los_jobs + acq_jobs
+                 ? offset + acq_offset : offset);
     saved_expected[c]++;
 
     eq_carrier_valid  <= 1'b1;
@@ -436,7 +456,7 @@ module tb_carrier;
 
     cm_carrier_job_start(modulation, int'(fresh), int'(token.timing_lock), cfg_mem[c][0], cfg_mem[c][1], st_mem[c][0],
                          st_mem[c][1], st_mem[c][2], int'(dbe_mark[c][0]), int'(dbe_mark[c][1]),
-                         int'(dbe_mark[c][2]));
+                         int'(dbe_mark[c][2]), int'(token.job.flags.los));
 
     // rotations at a mid-job check and at the last symbol
     if (fb_mode == 1) begin
@@ -545,6 +565,10 @@ module tb_carrier;
       end
       // events of earlier stages pass, and the carrier adds its drop and slip
       in_evt = ($urandom % 50 == 0) ? 4'($urandom) : 4'd0;
+      if (los_job >= 0 && job_in_pass >= los_job + los_jobs && job_in_pass < los_job + los_jobs + acq_jobs) begin
+        in_evt.eq_acq = 1'b1;
+      end
+      cm_carrier_eq_event(int'(in_evt.eq_div), int'(in_evt.eq_acq));
       out_evt = in_evt;
       out_evt.carrier_drop = in_evt.carrier_drop || cm_carrier_drop() != 0;
       out_evt.carrier_slip = in_evt.carrier_slip || cm_carrier_slip() != 0;
@@ -627,6 +651,12 @@ module tb_carrier;
     if (!$value$plusargs("offtime=%d", offtime)) offtime = 0;
     if (!$value$plusargs("unlocked=%d", unlocked)) unlocked = 0;
     if (!$value$plusargs("hold_tol=%f", hold_tol)) hold_tol = 0.0;
+    if (!$value$plusargs("los_job=%d", los_job)) los_job = -1;
+    if (!$value$plusargs("los_jobs=%d", los_jobs)) los_jobs = 0;
+    if (!$value$plusargs("acq_jobs=%d", acq_jobs)) acq_jobs = 0;
+    if (!$value$plusargs("acq_offset=%f", acq_offset)) acq_offset = 0.0;
+    if (!$value$plusargs("relock=%d", relock_jobs)) relock_jobs = -1;
+    relock_at = -1;
 
     errors = 0;
     drops_seen = 0;
@@ -693,6 +723,9 @@ module tb_carrier;
         run_job(pass * jobs + j, c, compare != 0 ? j == 0 : (j < carriers || j == fresh_job),
                 j == close_job, j == dbe_job);
         if (first_lock[c] < 0 && save_expect[c][1][32] && j != close_job) first_lock[c] = j;
+        if (relock_at < 0 && los_job >= 0 && j >= los_job + los_jobs + acq_jobs && save_expect[c][1][32]) begin
+          relock_at = j;
+        end
       end
     end
     drive_idle();
@@ -751,6 +784,20 @@ module tb_carrier;
                        hold_tol));
       end
       $display("frequency %0.5f of the symbol rate after %0d jobs", 2.0 * nu / 4294967296.0, jobs);
+    end
+    // lock again within the given number of jobs after the equalizer's reacquisition, at the offset
+    if (relock_jobs >= 0) begin
+      real nu;
+      nu = real'($signed(st_mem[0][0][63:32]));
+      if (relock_at < 0 || relock_at > los_job + los_jobs + acq_jobs + relock_jobs) begin
+        fail($sformatf("no lock again by job %0d (lock again %0d)", los_job + los_jobs + acq_jobs + relock_jobs,
+                       relock_at));
+      end
+      if ((nu - nu_true) > 0.002 * 2147483648.0 || (nu_true - nu) > 0.002 * 2147483648.0) begin
+        fail($sformatf("frequency %f, expected %f", nu, nu_true));
+      end
+      $display("lock again after job %0d, frequency %0.5f of the symbol rate", relock_at,
+               2.0 * nu / 4294967296.0);
     end
     if (lock_job >= 0) begin
       real nu;
