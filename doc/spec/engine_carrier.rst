@@ -1029,32 +1029,51 @@ and 128 to 255 of the job. With dP, dI and dF of each symbol centre (Loop filter
 
 .. code-block:: text
 
-   at the window's first centre:   F = 0, V = 0, start = lock
+   at the window's first centre:   F = 0, V = 0, H = 0, L = 0, start = lock
    every centre of the window:     F = sat32(F + dI + dF),  V = (V + dP + 2 F) mod 2^32
-   at the window's last centre:    a = V[31:24] (signed, 2^-8 turn),  b = a + carry
-                                   slip = (start and |a| >= 36) or (locked and |b| >= 48)
-                                   carry = slip ? 0 : a,  locked = start
+                                   u = V[31:24] (signed, 2^-8 turn),  H = max(H, u),  L = min(L, u)
+   at the window's last centre:    x = H - L
+                                   y = max(0, carry + H) - min(0, carry + L)
+                                   slip = (start and x >= 36) or (locked and y >= 40)
+                                   carry = slip ? 0 : u,  locked = start
 
-lock is the flag as it stood before the centre's own update. 36 and 48 are 51 and 68 degrees. A clamp of
-F counts one in ``carrier_regs_sat``. carry and locked belong to the window before, also across a job
-boundary, so a slip split between two windows is found, and a slip is not reported twice by the pair
-that follows it. The stage sets ``evt.carrier_slip`` on the output sample at position 272, seventeen
-positions after symbol centre 127, when the first window of the job finds a slip. A slip found by the
-second window sets slip pending, and the stage then sets ``evt.carrier_slip`` on the output sample at
-position 1 of the carrier's next job. nzc_frame flags the open or held frame SLIP and reports the slip
-event (Frame stage, Stage events). BPSK, QPSK and 8PSK jobs measure nothing and save carry, locked and
-pending as 0. A pending slip is reported in the next job whatever its modulation.
+lock is the flag as it stood before the centre's own update. x is the excursion of the movement over
+the window, the window's start counting as 0, and y is the excursion over the window and the one
+before, which enters by its end value carry. 36 and 40 are 51 and 56 degrees. A clamp of F counts one
+in ``carrier_regs_sat``. carry and locked belong to the window before, also across a job boundary, so a
+slip split between two windows is found, and a slip is not reported twice by the pair that follows it.
+The stage sets ``evt.carrier_slip`` on the output sample at position 272, seventeen positions after
+symbol centre 127, when the first window of the job finds a slip. A slip found by the second window
+sets slip pending, and the stage then sets ``evt.carrier_slip`` on the output sample at position 1 of
+the carrier's next job. nzc_frame flags the open or held frame SLIP and reports the slip event (Frame
+stage, Stage events). BPSK, QPSK and 8PSK jobs measure nothing and save carry, locked and pending as 0.
+A pending slip is reported in the next job whatever its modulation.
 
-The thresholds were set on the C model of the whole chain, run outside the make targets on the
-stimulus of the cases ``top_oqpsk_quarter_back`` (seeds 61 to 63) and ``top_oqpsk_1pct`` (seeds 24
-and 25) with the carrier started at stream beat 1,782. The window of the -90-degree step gave a = -45
-to -48, and the windows of locked tracking away from the steps stayed within |a| <= 25 and |b| <= 28.
+The excursion finds a turn that returns within one window, which leaves u near 0 at the window's end.
+The pair threshold finds a quarter turn whose movement of about 46 splits into two windows of about 23,
+which a test of the end values against 36 and of their sum against 48 missed.
+
+The thresholds were checked on the C model of the whole chain, run by hand outside the make targets on
+the cases ``top_oqpsk_quarter_back`` and ``top_oqpsk_quarter_twice`` (seeds 61 to 63) and
+``top_oqpsk_1pct`` (seeds 24 and 25), with the carrier started at stream beats 1,908 and 2,811. From
+symbol 3,000 on and outside the 3,000 symbols after each step, the locked windows gave x <= 22 and
+y <= 26, except after the second step of seed 61, where the loops keep moving and the end-value rule
+also reported slips. Against the end-value rule the excursion rule reported ten more slips in the 16
+runs, each within 900 symbols after a step or in that stretch of seed 61. On the stimulus of the unit
+tests at 10 dB and 1% offset with the gains of Loop settings (30 seeds of 28 jobs) the end-value rule
+reported 6 slips and the excursion rule 7, the one more in the job in which the loop first locked.
 
 The unit tests ``slip_oqpsk_90`` and ``slip_oqpsk_neg90`` of this stage (``make test``) turn a locked
 OQPSK carrier by +90 and -90 degrees at exact symbol timing and require a slip event, which the first
 reports from both windows, one of them after its job. ``slip_oqpsk_clean`` (10 dB) and
-``slip_oqpsk_clean_14db`` require none. ``dv/unit/frame:carrier_slip`` and ``carrier_slip_mid`` place
-the event on a symbol centre and on a mid sample and compare every record and status with the C model.
+``slip_oqpsk_clean_14db`` require none. Three tests at 40 dB with KP = 4 and KI = 16, gains at which the
+loop follows the stimulus phase closely, turn the carrier slowly and require a slip event, where the
+end-value rule reports none on the same stimulus: ``slip_oqpsk_straddle`` turns it by 64 degrees over
+60 symbols across the boundary of the job's two windows, ``slip_oqpsk_straddle_job`` the same across
+the job boundary, and ``slip_oqpsk_return`` by 60 degrees over 20 symbols and back 50 symbols later,
+within one window. ``slip_oqpsk_clean_fast`` requires none at those gains without a turn.
+``dv/unit/frame:carrier_slip`` and ``carrier_slip_mid`` place the event on a symbol centre and on a mid
+sample and compare every record and status with the C model.
 
 State word 2 (saved and loaded only when NZC_HAS_OQPSK = 1) holds d_510.re in [15:0], d_511.re in
 [31:16], d_511.im in [47:32], s in [48] and the slip fields in [58:49]. It is written for every job, and

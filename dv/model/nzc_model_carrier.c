@@ -161,6 +161,7 @@ void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const ui
     }
     carrier->slip_freq = 0;
     carrier->slip_move = 0;
+    carrier->slip_high = carrier->slip_low = 0;
     carrier->slip_locked_now = 0;
     for (int q = 0; q < NZC_JOB_OUTPUTS + NZC_SLIP_DELAY; q++) carrier->slip_at[q] = 0;
     carrier->carrier_slip = 0;
@@ -426,23 +427,30 @@ static void carrier_timing_error(nzc_carrier_t *carrier, int p)
 }
 
 /* offset qpsk: the loop's own phase movement, from its phase and frequency terms, over windows of 128
-   symbol centres, in 2^-8 turn. A movement of NZC_SLIP_MOVE_THR over a window that started locked, or of
-   NZC_SLIP_PAIR_THR over it and the window before, which started locked, is a slip. */
+   symbol centres, in 2^-8 turn. An excursion of the movement (its maximum less its minimum, the start
+   counting as 0) of NZC_SLIP_MOVE_THR over a window that started locked, or of NZC_SLIP_PAIR_THR over it
+   and the window before, which started locked, is a slip. The window before enters by its end value. */
 static void carrier_slip(nzc_carrier_t *carrier, int position, int64_t dp, int64_t di, int64_t df, int lock_before)
 {
     int symbol = position >> 1;
     if ((symbol & (NZC_SLIP_WINDOW - 1)) == 0) {
         carrier->slip_freq = 0;
         carrier->slip_move = 0;
+        carrier->slip_high = 0;
+        carrier->slip_low = 0;
         carrier->slip_locked_now = lock_before;
     }
     carrier->slip_freq = sat32((int64_t)carrier->slip_freq + di + df, &carrier->saturations);
     carrier->slip_move += (uint32_t)dp + 2u * (uint32_t)carrier->slip_freq;
-    if ((symbol & (NZC_SLIP_WINDOW - 1)) != NZC_SLIP_WINDOW - 1) return;
     int move = (int8_t)(uint8_t)(carrier->slip_move >> 24);
-    int pair = move + carrier->slip_carry;
-    int slip = (carrier->slip_locked_now && abs(move) >= NZC_SLIP_MOVE_THR) ||
-               (carrier->slip_locked && abs(pair) >= NZC_SLIP_PAIR_THR);
+    if (move > carrier->slip_high) carrier->slip_high = move;
+    if (move < carrier->slip_low) carrier->slip_low = move;
+    if ((symbol & (NZC_SLIP_WINDOW - 1)) != NZC_SLIP_WINDOW - 1) return;
+    int carry = carrier->slip_carry;
+    int pair_high = carry + carrier->slip_high > 0 ? carry + carrier->slip_high : 0;
+    int pair_low = carry + carrier->slip_low < 0 ? carry + carrier->slip_low : 0;
+    int slip = (carrier->slip_locked_now && carrier->slip_high - carrier->slip_low >= NZC_SLIP_MOVE_THR) ||
+               (carrier->slip_locked && pair_high - pair_low >= NZC_SLIP_PAIR_THR);
     carrier->slip_carry = slip ? 0 : move;
     carrier->slip_locked = carrier->slip_locked_now;
     if (!slip) return;

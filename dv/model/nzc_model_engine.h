@@ -126,7 +126,7 @@ typedef struct {
 #define NZC_KNOWN_LANDING_SYMBOLS 8
 #define NZC_SLIP_WINDOW 128
 #define NZC_SLIP_MOVE_THR 36
-#define NZC_SLIP_PAIR_THR 48
+#define NZC_SLIP_PAIR_THR 40
 #define NZC_SLIP_DELAY 17
 typedef struct {
     int modulation;
@@ -191,11 +191,13 @@ typedef struct {
     int drop_low;
     uint8_t drop_at[NZC_JOB_OUTPUTS + NZC_DROP_DELAY];
     int carrier_drop;
-    /* offset qpsk: the loop's own phase movement in the current window, the movement of the previous
-       window in 2^-8 turn, the lock at the start of both, and a slip found after the last position of
-       the previous job */
+    /* offset qpsk: the loop's own phase movement in the current window and its extremes, the movement of
+       the previous window in 2^-8 turn, the lock at the start of both, and a slip found after the last
+       position of the previous job */
     int32_t slip_freq;
     uint32_t slip_move;
+    int slip_high;
+    int slip_low;
     int slip_locked_now;
     int slip_carry;
     int slip_locked;

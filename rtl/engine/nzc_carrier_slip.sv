@@ -24,8 +24,8 @@ module nzc_carrier_slip
 );
 
   localparam logic [6:0] WINDOW_LAST = 7'd127;
-  localparam logic signed [8:0] MOVE_THR = 9'sd36;
-  localparam logic signed [8:0] PAIR_THR = 9'sd48;
+  localparam logic signed [9:0] MOVE_THR = 10'sd36;
+  localparam logic signed [9:0] PAIR_THR = 10'sd40;
 
   logic [7:0] sym_index_q;
   logic window_first;
@@ -40,13 +40,24 @@ module nzc_carrier_slip
   logic signed [31:0] dp_s1;
   logic signed [31:0] freq_s1;
   logic [31:0] move_q;
+  logic valid_s2;
+  logic first_s2;
   logic end_s2;
   logic upper_s2;
   logic locked_now_q;
   logic signed [7:0] move_turn;
-  logic signed [8:0] move_abs;
-  logic signed [8:0] pair;
-  logic signed [8:0] pair_abs;
+  logic signed [7:0] high_q;
+  logic signed [7:0] low_q;
+  logic signed [7:0] high_base;
+  logic signed [7:0] low_base;
+  logic signed [7:0] high_now;
+  logic signed [7:0] low_now;
+  logic signed [9:0] swing;
+  logic signed [8:0] pair_high_sum;
+  logic signed [8:0] pair_low_sum;
+  logic signed [8:0] pair_high;
+  logic signed [8:0] pair_low;
+  logic signed [9:0] pair_swing;
   logic slip_now;
   logic signed [7:0] carry_q;
   logic locked_q;
@@ -91,23 +102,47 @@ module nzc_carrier_slip
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       move_q   <= '0;
+      valid_s2 <= 1'b0;
+      first_s2 <= 1'b0;
       end_s2   <= 1'b0;
       upper_s2 <= 1'b0;
     end else begin
       if (valid_s1) begin
         move_q <= (first_s1 ? 32'd0 : move_q) + 32'(dp_s1) + (32'(freq_s1) << 1);
       end
+      valid_s2 <= valid_s1;
+      first_s2 <= first_s1;
       end_s2   <= valid_s1 && last_s1;
       upper_s2 <= upper_s1;
     end
   end
 
-  // window decision
+  // extremes of the movement, the window start counting as zero
   assign move_turn = move_q[31:24];
-  assign move_abs = move_turn < 0 ? -9'(move_turn) : 9'(move_turn);
-  assign pair = 9'(move_turn) + 9'(carry_q);
-  assign pair_abs = pair < 0 ? -pair : pair;
-  assign slip_now = (locked_now_q && move_abs >= MOVE_THR) || (locked_q && pair_abs >= PAIR_THR);
+  assign high_base = first_s2 ? 8'sd0 : high_q;
+  assign low_base = first_s2 ? 8'sd0 : low_q;
+  assign high_now = move_turn > high_base ? move_turn : high_base;
+  assign low_now = move_turn < low_base ? move_turn : low_base;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      high_q <= '0;
+      low_q  <= '0;
+    end else if (valid_s2) begin
+      high_q <= high_now;
+      low_q  <= low_now;
+    end
+  end
+
+  // window decision: the excursion of the window, and of the pair with the window before, which
+  // enters by its end value
+  assign swing = 10'(high_now) - 10'(low_now);
+  assign pair_high_sum = 9'(carry_q) + 9'(high_now);
+  assign pair_low_sum = 9'(carry_q) + 9'(low_now);
+  assign pair_high = pair_high_sum > 0 ? pair_high_sum : 9'sd0;
+  assign pair_low = pair_low_sum < 0 ? pair_low_sum : 9'sd0;
+  assign pair_swing = 10'(pair_high) - 10'(pair_low);
+  assign slip_now = (locked_now_q && swing >= MOVE_THR) || (locked_q && pair_swing >= PAIR_THR);
 
   // a slip found after the job's last position marks the first symbol of the carrier's next job
   always_ff @(posedge clk or negedge rst_n) begin

@@ -11,6 +11,8 @@ static double stim_amp, stim_sigma, stim_freq, stim_phase;
 static double next_re, next_im, prev_re, prev_im;
 static double stim_noise_deg;
 static double stim_on;
+static double stim_ramp_step;
+static int stim_ramp_left;
 
 static uint64_t next_random(void) {
   rng_state ^= rng_state << 13;
@@ -44,10 +46,17 @@ void cs_init(int seed, int modulation, double amplitude, double esn0_db, double 
   next_re = next_im = prev_re = prev_im = 0.0;
   stim_noise_deg = 0.0;
   stim_on = 1.0;
+  stim_ramp_left = 0;
   draw_symbol();
 }
 
 void cs_phase_step(double degrees) { stim_phase += degrees / 360.0; }
+
+/* a phase change spread evenly over the next T/2 samples */
+void cs_phase_ramp(double degrees, int samples) {
+  stim_ramp_step = degrees / 360.0 / samples;
+  stim_ramp_left = samples;
+}
 
 /* signal on or off (loss of signal), the noise stays */
 void cs_signal(int on) { stim_on = on ? 1.0 : 0.0; }
@@ -83,6 +92,10 @@ uint32_t cs_sample(int sym) {
   double yr = stim_on * stim_amp * (re * c - im * s) + stim_sigma * gauss();
   double yi = stim_on * stim_amp * (re * s + im * c) + stim_sigma * gauss();
   stim_phase += stim_freq / 2.0 + (stim_noise_deg > 0.0 ? stim_noise_deg / 360.0 * gauss() : 0.0);
+  if (stim_ramp_left > 0) {
+    stim_phase += stim_ramp_step;
+    stim_ramp_left--;
+  }
   stim_phase -= floor(stim_phase);
   return ((uint32_t)(uint16_t)clip16(yr) << 16) | (uint16_t)clip16(yi);
 }

@@ -65,6 +65,10 @@ module tb_carrier;
     input int eq_acq
   );
   import "DPI-C" function void cs_signal(input int on);
+  import "DPI-C" function void cs_phase_ramp(
+    input real degrees,
+    input int  samples
+  );
   import "DPI-C" function void cs_frequency(input real freq);
   import "DPI-C" function int cm_carrier_drop();
   import "DPI-C" function int cm_carrier_slip();
@@ -165,6 +169,13 @@ module tb_carrier;
   real acq_offset;
   int relock_jobs;
   int relock_at;
+  int kp;
+  int ki;
+  int ramp_job;
+  int ramp_pos;
+  int back_pos;
+  real ramp_deg;
+  int ramp_len;
   int errors;
   int checks;
   int save_errors;
@@ -580,6 +591,9 @@ module tb_carrier;
       passed_drop_queue.push_back(in_evt.carrier_drop);
       passed_slip_queue.push_back(in_evt.carrier_slip);
       if (job_in_pass == step_job && p == 200) cs_phase_step(step_deg);
+      // a turn spread over ramp_len samples, and the same turn back from back_pos
+      if (job_in_pass == ramp_job && p == ramp_pos) cs_phase_ramp(ramp_deg, ramp_len);
+      if (job_in_pass == ramp_job && p == back_pos) cs_phase_ramp(-ramp_deg, ramp_len);
       frame_carrier_fb_valid <= k < fb_n.size() && p == fb_n[k] + 14;
       if (k < fb_n.size()) begin
         frame_carrier_fb <= fb_word[k];
@@ -656,6 +670,13 @@ module tb_carrier;
     if (!$value$plusargs("acq_jobs=%d", acq_jobs)) acq_jobs = 0;
     if (!$value$plusargs("acq_offset=%f", acq_offset)) acq_offset = 0.0;
     if (!$value$plusargs("relock=%d", relock_jobs)) relock_jobs = -1;
+    if (!$value$plusargs("kp=%d", kp)) kp = 6;
+    if (!$value$plusargs("ki=%d", ki)) ki = 13;
+    if (!$value$plusargs("ramp_job=%d", ramp_job)) ramp_job = -1;
+    if (!$value$plusargs("ramp_pos=%d", ramp_pos)) ramp_pos = -1;
+    if (!$value$plusargs("back_pos=%d", back_pos)) back_pos = -1;
+    if (!$value$plusargs("ramp_deg=%f", ramp_deg)) ramp_deg = 0.0;
+    if (!$value$plusargs("ramp_len=%d", ramp_len)) ramp_len = 1;
     relock_at = -1;
 
     errors = 0;
@@ -680,7 +701,7 @@ module tb_carrier;
     frame_carrier_fb_valid = 1'b0;
     frame_carrier_fb = '0;
     for (int c = 0; c < CARRIERS; c++) begin
-      cfg0 = 64'd6 | (64'd13 << 8) | (64'd9 << 16) | (64'd1 << 24) | (64'd1 << 25) | (64'd64 << 32)
+      cfg0 = 64'(kp) | (64'(ki) << 8) | (64'd9 << 16) | (64'd1 << 24) | (64'd1 << 25) | (64'd64 << 32)
           | (64'd16 << 40);
       // block frequency estimate in place of the symbol-rate detector
       if (block_mode != 0) cfg0 = cfg0 & ~(64'd1 << 25) | (64'd1 << 26) | (64'd1 << 48);
