@@ -726,12 +726,12 @@ bit throughout.
        (top_qpsk_fade.json and top_8psk_fade.json), with the checks of oqpsk_fade: loss of signal reported
        within 512 symbols, timing unlock reported and flagged, and frame lock again within 4,096 symbols of
        the return. The 8PSK carrier of 8psk_fade keeps the FLL (FLL_EN 1, BLK_EN 0), the setting with which
-       the run was written, because with the block estimate that 8PSK carriers now take it does not regain
-       frame lock
+       the run was written
      - use case 3
    * - 8psk_fade_block
-     - 8psk_fade with the block frequency estimate of the recommended 8PSK setting (top_8psk_fade_block.json);
-       it fails and is a known issue (design review U1)
+     - 8psk_fade with the block frequency estimate of the recommended 8PSK setting (top_8psk_fade_block.json),
+       which holds the estimate through the loss of signal and the equalizer's reacquisition after it
+       (design review U1)
      - use case 3
 
 The six runs share the build of the other default-build folders and took 460 s of processor time together in the timing

@@ -279,7 +279,7 @@ jobs. In that time the block sums of the C model of the whole chain had the powe
 but read residuals of about 1% that the carrier did not have, while in the build without the
 equalizer the same sums read the true residual. Estimates taken on the way up the gears then left nu
 a multiple of 1 / (M L) from the carrier, where the estimate at lag 8 reads zero and the lock flag
-never rises. In ``dv/top/equalizer:8psk_fade_block`` nu settled at -0.56% of the symbol rate against
+never rises. Without the hold, nu settled in ``dv/top/equalizer:8psk_fade_block`` at -0.56% of the symbol rate against
 an offset of 1%. Holding nu in the jobs flagged LOS alone was not enough, because the estimates during
 the reacquisition did the same. The carrier frequency does not change over a fade, so the nu held from
 before it is right after it, and the PLL locks once the equalizer output is clean. A carrier that has
@@ -291,7 +291,9 @@ start against the return of the signal in job 26, and without the hold in 7. The
 unit test ``los_8psk_block`` (``make test``) turns the signal off for six jobs flagged LOS of an 8PSK
 carrier at 24 dB, then marks four jobs eq_acq while the stimulus runs 1% of the symbol rate slower,
 and requires lock within four jobs after them, with nu within 0.2% of the offset and every output
-and saved word equal to the C model. Without the hold it does not lock again.
+and saved word equal to the C model. Without the hold it does not lock again. Through the top level,
+``dv/top/equalizer:8psk_fade_block`` (``make test``) regains frame lock 3,920 symbols after the signal
+returns (limit 4,096), with one frame lost and no unflagged frame carrying wrong data.
 
 Loop latency
 ------------
