@@ -194,6 +194,8 @@ module nzc_carrier_m26_miter
     state_equal &= u_gold.u_loop.lock_q == u_mutant.u_loop.lock_q;
     state_equal &= u_gold.u_loop.lock_s20 == u_mutant.u_loop.lock_s20;
     state_equal &= u_gold.u_loop.gear_q == u_mutant.u_loop.gear_q;
+    state_equal &= u_gold.u_loop.recover_q == u_mutant.u_loop.recover_q;
+    state_equal &= u_gold.u_loop.eq_event_q == u_mutant.u_loop.eq_event_q;
     state_equal &= u_gold.u_drop.sym_index_q == u_mutant.u_drop.sym_index_q;
     state_equal &= u_gold.u_drop.count_q == u_mutant.u_drop.count_q;
     state_equal &= u_gold.u_drop.low_q == u_mutant.u_drop.low_q;
@@ -209,6 +211,7 @@ module nzc_carrier_m26_miter
     state_equal &= u_gold.u_job.load_carrier_q == u_mutant.u_job.load_carrier_q;
     state_equal &= u_gold.u_job.load_fresh_q == u_mutant.u_job.load_fresh_q;
     state_equal &= u_gold.u_job.load_timing_lock_q == u_mutant.u_job.load_timing_lock_q;
+    state_equal &= u_gold.u_job.load_los_q == u_mutant.u_job.load_los_q;
     state_equal &= u_gold.u_job.load_mod_q == u_mutant.u_job.load_mod_q;
     state_equal &= u_gold.u_job.load_issue_q == u_mutant.u_job.load_issue_q;
     state_equal &= u_gold.u_job.load_rsp_q == u_mutant.u_job.load_rsp_q;
@@ -216,6 +219,7 @@ module nzc_carrier_m26_miter
     state_equal &= u_gold.u_job.job_active_q == u_mutant.u_job.job_active_q;
     state_equal &= u_gold.u_job.job_carrier_q == u_mutant.u_job.job_carrier_q;
     state_equal &= u_gold.u_job.job_timing_lock_q == u_mutant.u_job.job_timing_lock_q;
+    state_equal &= u_gold.u_job.job_los_q == u_mutant.u_job.job_los_q;
     state_equal &= u_gold.u_job.job_fresh_q == u_mutant.u_job.job_fresh_q;
     state_equal &= u_gold.u_job.mod_q == u_mutant.u_job.mod_q;
     state_equal &= u_gold.u_job.save_pending_q == u_mutant.u_job.save_pending_q;
@@ -291,6 +295,10 @@ module nzc_carrier_m26_miter
     oqpsk_state_equal &= u_gold.g_oqpsk.u_slip.dp_s1 == u_mutant.g_oqpsk.u_slip.dp_s1;
     oqpsk_state_equal &= u_gold.g_oqpsk.u_slip.freq_s1 == u_mutant.g_oqpsk.u_slip.freq_s1;
     oqpsk_state_equal &= u_gold.g_oqpsk.u_slip.move_q == u_mutant.g_oqpsk.u_slip.move_q;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_slip.valid_s2 == u_mutant.g_oqpsk.u_slip.valid_s2;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_slip.first_s2 == u_mutant.g_oqpsk.u_slip.first_s2;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_slip.high_q == u_mutant.g_oqpsk.u_slip.high_q;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_slip.low_q == u_mutant.g_oqpsk.u_slip.low_q;
     oqpsk_state_equal &= u_gold.g_oqpsk.u_slip.end_s2 == u_mutant.g_oqpsk.u_slip.end_s2;
     oqpsk_state_equal &= u_gold.g_oqpsk.u_slip.upper_s2 == u_mutant.g_oqpsk.u_slip.upper_s2;
     oqpsk_state_equal &= u_gold.g_oqpsk.u_slip.locked_now_q == u_mutant.g_oqpsk.u_slip.locked_now_q;

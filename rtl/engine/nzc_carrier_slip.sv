@@ -120,9 +120,9 @@ module nzc_carrier_slip
   // extremes of the movement, the window start counting as zero
   assign move_turn = move_q[31:24];
   assign high_base = first_s2 ? 8'sd0 : high_q;
-  assign low_base = first_s2 ? 8'sd0 : low_q;
-  assign high_now = move_turn > high_base ? move_turn : high_base;
-  assign low_now = move_turn < low_base ? move_turn : low_base;
+  assign low_base  = first_s2 ? 8'sd0 : low_q;
+  assign high_now  = move_turn > high_base ? move_turn : high_base;
+  assign low_now   = move_turn < low_base ? move_turn : low_base;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
