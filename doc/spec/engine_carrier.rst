@@ -271,29 +271,29 @@ lock flag set:
    hold:      no block term, g' = 0        (in place of the rule above)
    recover' = (recover or LOS) and not lock               (lock at the end of the job)
 
-The rule covers a fade on an 8PSK carrier with the recommended setting below. With timing lock the
-power check passes BLK_MIN << 16, which a sum of noise reaches in about 45% of jobs at BLK_MIN = 48, so
-an estimate taken during the fade can move nu by several percent of the symbol rate and raise the gear.
-When the signal returns, the equalizer has diverged on the noise and reacquires with CMA for several
-jobs. In that time the block sums of the C model of the whole chain had the power of a clean signal
-but read residuals of about 1% that the carrier did not have, while in the build without the
-equalizer the same sums read the true residual. Estimates taken on the way up the gears then left nu
-a multiple of 1 / (M L) from the carrier, where the estimate at lag 8 reads zero and the lock flag
-never rises. Without the hold, nu settled in ``dv/top/equalizer:8psk_fade_block`` at -0.56% of the symbol rate against
-an offset of 1%. Holding nu in the jobs flagged LOS alone was not enough, because the estimates during
-the reacquisition did the same. The carrier frequency does not change over a fade, so the nu held from
-before it is right after it, and the PLL locks once the equalizer output is clean. A carrier that has
-not lost its signal never holds, so acquisition is unchanged.
+The rule covers a fade on an 8PSK carrier with the recommended setting below. With timing lock the power
+check passes BLK_MIN << 16, which a sum of noise reaches in about 45% of jobs at BLK_MIN = 48, so an
+estimate taken during the fade can move nu by several percent of the symbol rate and raise the gear. When
+the signal returns, the equalizer has diverged on the noise and reacquires with CMA for several jobs. In
+that time the block sums of the C model of the whole chain had the power of a clean signal but read
+residuals of about 1% that the carrier did not have, while in the build without the equalizer the same
+sums read the true residual. Estimates taken on the way up the gears then left nu a multiple of 1 / (M L)
+from the carrier, where the estimate at lag 8 reads zero and the lock flag never rises. Without the hold,
+nu settled in ``dv/top/equalizer:8psk_fade_block`` at -0.56% of the symbol rate against an offset of 1%.
+Holding nu in the jobs flagged LOS alone was not enough, because the estimates during the reacquisition
+did the same. The carrier frequency does not change over a fade, so the nu held from before it is right
+after it, and the PLL locks once the equalizer output is clean. A carrier that has not lost its signal
+never holds, so acquisition is unchanged.
 
-Run by hand on the C model of the whole chain, on seeds 28 to 35 of that case with the carrier started
-at stream beats 1,908 and 2,811, the carrier locked again in all 16 trials, 31 to 38 jobs after its
-start against the return of the signal in job 26, and without the hold in 7. The
-unit test ``los_8psk_block`` (``make test``) turns the signal off for six jobs flagged LOS of an 8PSK
-carrier at 24 dB, then marks four jobs eq_acq while the stimulus runs 1% of the symbol rate slower,
-and requires lock within four jobs after them, with nu within 0.2% of the offset and every output
-and saved word equal to the C model. Without the hold it does not lock again. Through the top level,
-``dv/top/equalizer:8psk_fade_block`` (``make test``) regains frame lock 3,920 symbols after the signal
-returns (limit 4,096), with one frame lost and no unflagged frame carrying wrong data.
+Run by hand on the C model of the whole chain, on seeds 28 to 35 of that case with the carrier started at
+stream beats 1,908 and 2,811, the carrier locked again in all 16 trials, 31 to 38 jobs after its start
+against the return of the signal in job 26, and without the hold in 7. The unit test ``los_8psk_block``
+(``make test``) turns the signal off for six jobs flagged LOS of an 8PSK carrier at 24 dB, then marks
+four jobs eq_acq while the stimulus runs 1% of the symbol rate slower, and requires lock within four jobs
+after them, with nu within 0.2% of the offset and every output and saved word equal to the C model.
+Without the hold it does not lock again. Through the top level, ``dv/top/equalizer:8psk_fade_block``
+(``make test``) regains frame lock 3,920 symbols after the signal returns (limit 4,096), with one frame
+lost and no unflagged frame carrying wrong data.
 
 Loop latency
 ------------
