@@ -132,6 +132,7 @@ void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const ui
         carrier->lock = 0;
         carrier->gear = 0;
         carrier->timing_prev = 0;
+        carrier->recover = 0;
     } else {
         carrier->drop_count = (int)lock.drop_count;
         carrier->drop_low = (int)lock.low;
@@ -141,6 +142,7 @@ void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const ui
         carrier->lock = (int)lock.lock;
         carrier->gear = (int)lock.gear;
         carrier->timing_prev = (int)lock.timing;
+        carrier->recover = (int)lock.recover;
         prev_detect = (int)lock.detect;
         if (carrier->gear > NZC_GEAR_MAX) carrier->gear = NZC_GEAR_MAX;
     }
@@ -159,6 +161,7 @@ void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const ui
     }
     carrier->slip_freq = 0;
     carrier->slip_move = 0;
+    carrier->slip_high = carrier->slip_low = 0;
     carrier->slip_locked_now = 0;
     for (int q = 0; q < NZC_JOB_OUTPUTS + NZC_SLIP_DELAY; q++) carrier->slip_at[q] = 0;
     carrier->carrier_slip = 0;
@@ -176,6 +179,8 @@ void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const ui
     /* an angle of the other offset-qpsk frequency detector is no previous angle */
     carrier->fd_detect = carrier->modulation == NZC_MOD_OQPSK && carrier->timing_lock;
     if (prev_detect != carrier->fd_detect) carrier->prev_valid = 0;
+    carrier->los = token->job.flags.los;
+    carrier->eq_event = 0;
     carrier->block_used = 0;
     carrier->block_sr = 0;
     carrier->block_si = 0;
@@ -422,23 +427,30 @@ static void carrier_timing_error(nzc_carrier_t *carrier, int p)
 }
 
 /* offset qpsk: the loop's own phase movement, from its phase and frequency terms, over windows of 128
-   symbol centres, in 2^-8 turn. A movement of NZC_SLIP_MOVE_THR over a window that started locked, or of
-   NZC_SLIP_PAIR_THR over it and the window before, which started locked, is a slip. */
+   symbol centres, in 2^-8 turn. An excursion of the movement (its maximum less its minimum, the start
+   counting as 0) of NZC_SLIP_MOVE_THR over a window that started locked, or of NZC_SLIP_PAIR_THR over it
+   and the window before, which started locked, is a slip. The window before enters by its end value. */
 static void carrier_slip(nzc_carrier_t *carrier, int position, int64_t dp, int64_t di, int64_t df, int lock_before)
 {
     int symbol = position >> 1;
     if ((symbol & (NZC_SLIP_WINDOW - 1)) == 0) {
         carrier->slip_freq = 0;
         carrier->slip_move = 0;
+        carrier->slip_high = 0;
+        carrier->slip_low = 0;
         carrier->slip_locked_now = lock_before;
     }
     carrier->slip_freq = sat32((int64_t)carrier->slip_freq + di + df, &carrier->saturations);
     carrier->slip_move += (uint32_t)dp + 2u * (uint32_t)carrier->slip_freq;
-    if ((symbol & (NZC_SLIP_WINDOW - 1)) != NZC_SLIP_WINDOW - 1) return;
     int move = (int8_t)(uint8_t)(carrier->slip_move >> 24);
-    int pair = move + carrier->slip_carry;
-    int slip = (carrier->slip_locked_now && abs(move) >= NZC_SLIP_MOVE_THR) ||
-               (carrier->slip_locked && abs(pair) >= NZC_SLIP_PAIR_THR);
+    if (move > carrier->slip_high) carrier->slip_high = move;
+    if (move < carrier->slip_low) carrier->slip_low = move;
+    if ((symbol & (NZC_SLIP_WINDOW - 1)) != NZC_SLIP_WINDOW - 1) return;
+    int carry = carrier->slip_carry;
+    int pair_high = carry + carrier->slip_high > 0 ? carry + carrier->slip_high : 0;
+    int pair_low = carry + carrier->slip_low < 0 ? carry + carrier->slip_low : 0;
+    int slip = (carrier->slip_locked_now && carrier->slip_high - carrier->slip_low >= NZC_SLIP_MOVE_THR) ||
+               (carrier->slip_locked && pair_high - pair_low >= NZC_SLIP_PAIR_THR);
     carrier->slip_carry = slip ? 0 : move;
     carrier->slip_locked = carrier->slip_locked_now;
     if (!slip) return;
@@ -446,6 +458,11 @@ static void carrier_slip(nzc_carrier_t *carrier, int position, int64_t dp, int64
         carrier->slip_at[position + NZC_SLIP_DELAY] = 1;
     else
         carrier->slip_pending = 1;
+}
+
+void nzc_carrier_eq_event(nzc_carrier_t *carrier, int eq_div, int eq_acq)
+{
+    if (eq_div || eq_acq) carrier->eq_event = 1;
 }
 
 nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sample, const nzc_frame_fb_t *fb)
@@ -563,6 +580,15 @@ void nzc_carrier_end(nzc_carrier_t *carrier, uint64_t carrier_state_out[3])
     /* theta_save = theta_511 + nu_511 + late dP and R; nu_save = nu_511 with late dN applied in order */
     uint32_t theta = carrier->theta + (uint32_t)carrier->nu;
     int last = carrier->position;
+    /* a job flagged LOS, or one of a recovering carrier that the equalizer marks, drops its block term
+       and restarts the gear */
+    int hold = carrier->los || (carrier->recover && carrier->eq_event);
+    if (hold && carrier->block_used) {
+        int slot = NZC_BLOCK_LANDING % NZC_CARRIER_PENDING;
+        carrier->land_di[slot] = 0;
+        carrier->land_dn[slot] = 0;
+        carrier->block_used = 0;
+    }
     for (int q = last + 1; q <= last + NZC_CARRIER_LATENCY + 1; q++) {
         int slot = q % NZC_CARRIER_PENDING;
         theta += carrier->land_dp[slot] + carrier->land_r[slot];
@@ -580,11 +606,14 @@ void nzc_carrier_end(nzc_carrier_t *carrier, uint64_t carrier_state_out[3])
     }
     carrier->theta = theta;
     if (carrier->block_used && carrier->gear < NZC_GEAR_MAX) carrier->gear++;
+    if (hold) carrier->gear = 0;
+    carrier->recover = (carrier->recover || carrier->los) && !carrier->lock;
     {
         nzc_ctx_carrier_state_phase_t phase = {.theta = carrier->theta, .nu = (uint32_t)carrier->nu};
         nzc_ctx_carrier_state_lock_t lock = {.phi_prev = carrier->phi_prev,
                                              .prev_valid = (uint64_t)carrier->prev_valid,
                                              .drop_count = (uint64_t)carrier->drop_count,
+                                             .recover = (uint64_t)carrier->recover,
                                              .score = (uint64_t)carrier->score,
                                              .lock = (uint64_t)carrier->lock,
                                              .gear = (uint64_t)carrier->gear,
