@@ -369,7 +369,11 @@ For every symbol, before the synchronizer steps on it:
    held frame (not SEARCH, segment UW):              a window flags it when reach >= pos + 1
    closing slot (valid):                             d = min(d + 1, 129); a window flags it when reach >= d
    carrier_slip on k or the mid sample before it:    the open or held frame (not SEARCH) gets SLIP, and
-                                                     the job's status reports a slip event
+                                                     the job's status reports a slip event; in SEARCH
+                                                     the bit is ignored
+
+A carrier_slip bit that arrives while the synchronizer is in SEARCH raises no slip event, because no frame
+can carry it and the unique-word check that ends the search finds the rotation anyway.
 
 The closing step of a close, disc, fresh or lost-context job sends the slot's record as it is, before the
 record of the loaded frame, because the stream is interrupted and no later window applies. In the

@@ -663,9 +663,10 @@ static void symbol_events(nzc_frame_t *frame, int evt)
     /* the held frame ended pos + 1 symbols before k */
     if (frame->state != SYNC_SEARCH && frame->seg == SEG_UW)
         frame->flags |= window_flags(eq_reach, drop_reach, frame->pos + 1);
-    /* a slip found by the carrier loop flags the open or the held frame and reports a slip event */
-    if (any & NZC_EVT_CARRIER_SLIP) {
-        if (frame->state != SYNC_SEARCH) frame->flags |= 1u << NZC_FLAG_SLIP;
+    /* a slip found by the carrier loop flags the open or the held frame and reports a slip event;
+       in SEARCH no frame carries it and it is dropped */
+    if ((any & NZC_EVT_CARRIER_SLIP) && frame->state != SYNC_SEARCH) {
+        frame->flags |= 1u << NZC_FLAG_SLIP;
         frame->status.slip = 1;
     }
     /* the checked frame ended cl_d symbols before k */

@@ -25,6 +25,7 @@ module nzc_frame
 );
 
   localparam int unsigned SAVE_WORDS = 10;
+  localparam logic [1:0] STATE_SEARCH = 2'd0;
 
   // job registers
   nzc_frame_head_e head_q;
@@ -479,8 +480,9 @@ module nzc_frame
       && job_q.modulation == NZC_MOD_OQPSK;
   assign stamp_start = close_step;
 
-  // a quarter turn found by the carrier stage also reaches the job status
-  assign status_slip = step_slip || (corr_valid_s7 && sym_evt_s7.slip);
+  // a quarter turn found by the carrier stage reaches the status only where a frame carries it
+  assign status_slip = step_slip
+      || (corr_valid_s7 && sym_evt_s7.slip && sync_state != STATE_SEARCH);
 
 
   // record holding and output entries
