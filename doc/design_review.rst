@@ -224,33 +224,40 @@ through, and case E1 still holds because each rail keeps its own regressor. The 
        after the return each estimate reads the residual modulo the gear's range, so the carrier can stay a
        multiple of that range off and never reacquire.
      - high
-     - None yet. Holding the frequency and the block estimate in jobs flagged LOS was tried and did not
-       bring frame lock back. Listed in the known issues.
-     - ``dv/top/equalizer:8psk_fade_block`` (fails, known issue); ``dv/top/equalizer:8psk_fade`` passes
-       with the FLL
+     - A job flagged LOS applies no block term, restarts the gear and sets a recover bit (CARRIER state
+       word 1), which the first job that ends in lock clears. While it is set, a job whose samples carry
+       eq_div or eq_acq also applies no block term and restarts the gear, because the block sums taken
+       while the equalizer reacquires after the fade read false residuals at full power.
+     - ``dv/unit/carrier:los_8psk_block``; ``dv/top/equalizer:8psk_fade_block`` (frame lock again 3,920
+       symbols after the return, one frame lost, every affected frame flagged)
    * - U2
      - A quarter turn whose response of about 60 symbols straddles two windows moves each window about
        -22 and -24 (2^-8 turn), below the one-window threshold of 36, and the pair about -46, below the
        pair threshold of 48, so the slip is not reported.
      - medium
-     - None yet. A pair threshold of 36 or less (clean pairs stay within 28), or sliding spans of two
-       64-symbol halves, is the proposed change. Listed in the known issues.
-     - none yet
+     - The pair test takes the excursion over the window and the one before it (entered by its end value)
+       against 40. Through the top level the responses to a quarter step lasted 120 to 250 symbols and
+       summed to 47 or more, so a split step was caught by the earlier rule as well.
+     - ``dv/unit/carrier:slip_oqpsk_straddle``, ``slip_oqpsk_straddle_job``;
+       ``dv/top/system:oqpsk_quarter_split`` (step 46 symbols into a window, SLIP flag and interrupt)
    * - U3
      - The loops turn +90 degrees and back within one window, with no unique word or pilot between. The
        window measures only the net movement, so nothing is reported, and the symbols in between are
        decided on swapped rails.
      - medium
-     - None yet. Testing the excursion of the movement within a window (its maximum less its minimum)
-       instead of its end value is the proposed change. Listed in the known issues.
-     - none yet
+     - Each window tests its excursion (highest less lowest point of the movement, the start counting as
+       0) against 36. Through the top level a +90 and a -90-degree step 60 symbols apart moved the loops by
+       at most 22 degrees, so no slip is found there and the frame is flagged CARRIER_DROP only. Listed in
+       the known issues.
+     - ``dv/unit/carrier:slip_oqpsk_return``; ``dv/top/system:oqpsk_quarter_return`` (fails, known issue)
    * - U4
      - A stream gap on a locked OQPSK carrier. The carrier keeps lock and its loop state while the true
        phase after the gap is random, so the first window can move 51 degrees or more and report a slip
        that no frame carries.
      - low
-     - None yet. Listed in the known issues.
-     - none yet
+     - nzc_frame ignores a slip found by nzc_carrier while frame sync is in SEARCH, because no frame can
+       carry it and the unique-word check that ends the search resolves the rotation.
+     - ``dv/top/system:oqpsk_gap`` (every SLIP cause carried by a frame flagged SLIP)
    * - U5
      - The trials behind the block-estimate setting counted a carrier as pulled in with up to 100 errors in
        its second frame, 2.4 times theory, which does not show the 0.3 dB target at 1% offset.
