@@ -285,7 +285,8 @@ Every run starts from random initial state with assertions on.
        that must complete with the ID and no PSLVERR, ``irq`` low and no burst with no carrier started;
        ingest checker on every beat. At the end every RW, SH, W1C and context register of the global
        window and of carriers 0 and 15, and ID and VERSION, are read and compared with the reset values of
-       the register header (the context words of the EQ bank are left out)
+       the register header. The context words of the EQ bank read zero in builds with the equalizer and
+       get PSLVERR in builds without it
      - interface, Reset
      - 
    * - reset_mid

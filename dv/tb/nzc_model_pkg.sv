@@ -202,6 +202,7 @@ package nzc_model_pkg;
     output int reset,
     output int mask
   );
+  import "DPI-C" function int nzc_tb_reg_needs_eq(input int row);
   import "DPI-C" function int nzc_tb_ctx_addr(
     input int carrier,
     input int bank,

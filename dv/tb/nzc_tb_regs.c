@@ -14,9 +14,11 @@ typedef struct {
     unsigned access;
     unsigned reset;
     unsigned mask;
+    unsigned condition;
 } nzc_tb_reg_t;
 
-#define NZC_TB_REG_ROW(name, scope, offset, access, reset, mask, condition) {#name, scope, offset, access, reset, mask},
+#define NZC_TB_REG_ROW(name, scope, offset, access, reset, mask, condition) \
+    {#name, scope, offset, access, reset, mask, condition},
 
 static const nzc_tb_reg_t registers[] = {NZC_REGS_TABLE(NZC_TB_REG_ROW)};
 
@@ -68,6 +70,14 @@ int nzc_tb_reg_row(int row, int carrier, int *addr, int *access, int *reset, int
     *reset = (int)reg->reset;
     *mask = (int)reg->mask;
     return (int)reg->scope;
+}
+
+/* 1 when the row is mapped only in builds with the equalizer */
+int nzc_tb_reg_needs_eq(int row)
+{
+    if (row < 0 || row >= nzc_tb_reg_count())
+        return 0;
+    return registers[row].condition == NZC_COND_HAS_EQ;
 }
 
 int nzc_tb_ctx_addr(int carrier, int bank, int word, int half)

@@ -614,8 +614,12 @@ module nzc_tb_top #(
   task automatic check_reset_values();
     int carriers[2];
     int checked;
+    int eq_words;
+    int unmapped;
     carriers = '{0, int'(NUM) - 1};
     checked  = 0;
+    eq_words = 0;
+    unmapped = 0;
     for (int row = 0; row < nzc_tb_reg_count(); row++) begin
       string name;
       int addr;
@@ -630,10 +634,24 @@ module nzc_tb_top #(
         if (scope == 0 && i != 0) continue;
         if (access == ACCESS_WO || access == ACCESS_CMD) continue;
         if (access == ACCESS_RO && name != "NZC_ID" && name != "NZC_VERSION") continue;
-        if (name.len() > 10 && name.substr(0, 8) == "NZC_C_CTX" && name.substr(10, 11) == "EQ")
+
+        // the equalizer bank is unmapped in builds without it
+        if (nzc_tb_reg_needs_eq(row) != 0 && !NZC_HAS_EQ) begin
+          bit err;
+          regs.read(addr[NZC_APB_ADDR_W-1:0], data, err);
+          unmapped++;
+          if (!err)
+            nzc_tb_report::error($sformatf(
+                                 "regs: %s of carrier %0d is unmapped but read without PSLVERR",
+                                 name,
+                                 carriers[i]
+                                 ));
           continue;
+        end
+
         regs.read_ok(addr[NZC_APB_ADDR_W-1:0], data);
         checked++;
+        if (nzc_tb_reg_needs_eq(row) != 0) eq_words++;
         if ((data & mask) != (reset & mask))
           nzc_tb_report::error($sformatf(
                                "regs: %s of carrier %0d reads %h after reset, expected %h",
@@ -644,7 +662,13 @@ module nzc_tb_top #(
                                ));
       end
     end
-    nzc_tb_report::note($sformatf("regs: %0d reset values read", checked));
+    nzc_tb_report::note($sformatf(
+                        "regs: %0d reset values read, %0d of them equalizer words, %0d unmapped equalizer words refused",
+                        checked,
+                        eq_words,
+                        unmapped
+                        ));
+    if (NZC_HAS_EQ && eq_words == 0) nzc_tb_report::error("regs: no equalizer word read after reset");
     nzc_tb_report::count("reset_values");
   endtask
 
