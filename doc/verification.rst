@@ -83,7 +83,12 @@ The testbench is built from plain classes, interfaces and modules. There is no U
      - reads the ring image that the testbench writes at the end of a run, finds the transmitted frame of
        every record by its unique-word timestamp and compares the sign of every LLR with the transmitted
        payload bit. A frame with any flag other than OVR and SATURATION is counted, not compared, and
-       every other frame must match, the first frames of a carrier included.
+       every other frame must match, the first frames of a carrier included. The stamp of every unflagged
+       record, and of every flagged record whose LLR signs all match, must lie within the bounds of the
+       Timestamp section (Frame stage) of the input sample at which the generator placed the first symbol
+       of its unique word, the carrier's timing offset and clock offset included, unless the record
+       carries TIMING_UNLOCK or CTX_ERROR. dv/gen/nzc_events.py applies the same check to the
+       carriers it watches. The testbench programs TS_OFFSET by the rule of that section.
    * - ``nzc_tb_load_cover`` (dv/tb/nzc_tb_load_cover.sv)
      - bound into ``nzc_buf`` by dv/tb/nzc_tb_load_binds.sv in the default top-level build. Its cover
        properties count the cycles in which ``buf_sched_ready`` rises for two carriers (``ready_same_cycle``) and those in
@@ -107,9 +112,9 @@ after it is not matched to anything issued before it. Nothing is expected of mem
 of the block. Beats already taken stay written, but the testbench discards its memory image when it asserts
 the reset, so the frame check sees only frames written after the restart. The model of every unit returns to
 its state after initialization at the same time. The block counts timestamps from the first beat it takes
-after its last reset, so the ring image shifts record timestamps by the number of stream samples between
-the first beat after the first reset and the first beat after the last reset, which keeps them in the
-generator's time base.
+after its last reset and stamps the beat taken in cycle c at 2 (c + 7), so the ring image adds twice the
+stimulus file index of that first beat and subtracts 14, which puts record timestamps in the generator's
+time base.
 
 Reference model
 ---------------

@@ -577,10 +577,10 @@ sample_number is 32 bits unsigned and TS_OFFSET 16 bits signed. Their sum is for
 shift, so a negative sum moves B back in time. The shift by 28 - k is arithmetic, which rounds the offset
 of the stamp toward minus infinity.
 
-The fractional interpolator position at the job start (below one filtered sample) and the timing loop's
-deviation from STEP within a job (below 0.1 filtered sample at 100 ppm) are not included. TS_OFFSET
-removes the constant delays, so that the stamp is the input instant of the first unique-word symbol. In
-filtered samples they are:
+Stamps are in the time base of ``ingest_all_timestamp``, in which the beat taken in cycle c after reset
+is at 2 (c + 7), because the ingest stage labels a beat when it leaves (Ingest, Beats and timing).
+TS_OFFSET removes the constant delays, so that the stamp is the input instant of the first unique-word
+symbol. In filtered samples they are:
 
 .. list-table::
    :header-rows: 1
@@ -589,16 +589,57 @@ filtered samples they are:
    * - delay
      - filtered samples
    * - tuner latency and filters, 2 L(k) - 1 + D(k) input periods (Tuner, Latency and timestamps)
-     - 13 for k = 1 to 3, 12 for k = 4 to 8 (to the nearest sample)
+     - (2 L(k) - 1 + D(k)) / 2^(k+2), which is 13.06, 13.28, 12.89, 12.20, 11.85, 11.67, 11.59 and 11.54
+       for k = 1 to 8
    * - matched filter group delay
      - 20
    * - equalizer centre tap, two symbols into its delay line (builds with the equalizer)
-     - 2 s rounded, where s is the carrier's samples a symbol
+     - 2 s, where s is the carrier's samples a symbol
+   * - OQPSK realignment, which takes a symbol's I centre two positions before the symbol (Carrier stage,
+       OQPSK)
+     - s
 
-TS_OFFSET is the negated sum. The base_ts of a segment is taken when its sample 0 reaches the buffer,
-so without the tuner's share every stamp is late by about 13 filtered samples. A unique word that started
-in an earlier job is stamped from the current job's descriptor, which is exact when the jobs belong to one
-epoch, the only case in which the window can hold it.
+TS_OFFSET is the negated sum, rounded to the nearest integer. The base_ts of a segment is taken when its
+sample 0 reaches the buffer, so without the tuner's share every stamp is late by about 13 filtered
+samples. A unique word that started in an earlier job is stamped from the current job's descriptor, which
+is exact when the jobs belong to one epoch, the only case in which the window can hold it.
+
+The stamp follows the nominal interpolator positions from the job's resume sample, so it leaves out the
+fractional position at the job start and the timing loop's deviation from STEP. With TS_OFFSET set as
+above, the stamp of a frame received under timing lock (no TIMING_UNLOCK flag) lies within the bounds
+below of the input instant of the word's first symbol. f = 2^(k+2) input
+periods is one filtered sample and T is the symbol period.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - source
+     - early by up to
+     - late by up to
+   * - fractional interpolator position at the job start
+     - f
+     - 0
+   * - rounding of TS_OFFSET
+     - f / 2
+     - f / 2
+   * - deviation of the timing loop from STEP over a job at 100 ppm
+     - f / 10
+     - f / 10
+   * - rounding of the stamp toward minus infinity
+     - 1 input period
+     - 0
+   * - phase error of the locked timing loop
+     - T / 8
+     - T / 8
+   * - OQPSK whose loops took a quarter-turn step by moving the timing half a symbol (OQPSK)
+     - T / 2
+     - T / 2
+   * - multipath channel, whose paths the timing can settle between
+     - the lead of the earliest path
+     - the delay of the latest path
+
+The bounds add up. A CTX_ERROR record can carry a zero stamp (Lost FRAME state).
 
 Job start and closing
 ---------------------

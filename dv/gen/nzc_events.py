@@ -54,7 +54,8 @@ def records(slots, report):
         wrong = sum((llr >= 0x80) != (bit == 1) or llr == 0 for llr, bit in zip(llrs, expected))
         if count != len(expected) or len(llrs) != count:
             wrong += abs(len(expected) - len(llrs)) + 1
-        out.append({"slot": slot, "frame": frame, "flags": flags, "wrong": wrong, "count": count})
+        out.append({"slot": slot, "frame": frame, "flags": flags, "wrong": wrong, "count": count,
+                    "offset": timestamp - frame["uw_sample"]})
     return out
 
 
@@ -230,6 +231,18 @@ def check_carrier(index, report, log, ring, limits, last_beat):
         if r["wrong"] and not r["flags"] & ~NOT_EXCUSING:
             problems.append(f"unflagged frame with wrong data: slot {r['slot']} frame {r['frame']['sequence']} "
                             f"(flags {r['flags']:04x}): {r['wrong']} wrong bits")
+
+    # stamps against the unique words' input instants
+    low, high = nzc_frames.stamp_window(report)
+    stamps = [r for r in ring if "frame" in r and nzc_frames.stamp_checked(r["flags"], not r["wrong"])]
+    for r in stamps:
+        if not low <= r["offset"] <= high:
+            problems.append(f"slot {r['slot']} frame {r['frame']['sequence']} (flags {r['flags']:04x}): timestamp "
+                            f"{r['offset']:.1f} samples from the unique word, outside {low:.1f} to {high:.1f}")
+    if stamps:
+        offsets = [r["offset"] / period for r in stamps]
+        notes.append(f"{len(stamps)} stamps checked at {min(offsets):.3f} to {max(offsets):.3f} symbol periods "
+                     f"(tolerance {low / period:.3f} to {high / period:.3f})")
 
     # frames lost while the signal was on the air, between the first and the last record
     written = sorted({r["frame"]["sequence"] for r in ring if "frame" in r})

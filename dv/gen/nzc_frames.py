@@ -10,10 +10,40 @@ import sys
 # every record flag excuses a frame from the payload comparison except input overrange and saturation,
 # which mark a frame without saying that its data is unreliable
 FLAG_OVR = 1
+FLAG_CTX_ERROR = 5
+FLAG_TIMING_UNLOCK = 7
 FLAG_SATURATION = 11
 FLAG_CARRIER_DROP = 12
 EXCUSED = 0xFFFF & ~((1 << FLAG_OVR) | (1 << FLAG_SATURATION))
+# the stamp tolerance holds under timing lock, and a context error can zero the field
+STAMP_UNCHECKED = (1 << FLAG_CTX_ERROR) | (1 << FLAG_TIMING_UNLOCK)
 BITS_PER_SYMBOL = {"bpsk": 1, "qpsk": 2, "oqpsk": 2, "8psk": 3}
+
+
+def stamp_checked(flags, clean):
+    """Every record of a frame received under timing lock carries its word's instant, an unflagged one always."""
+    return not flags & STAMP_UNCHECKED and (not flags & EXCUSED or clean)
+
+
+def stamp_window(report):
+    """Lowest and highest stamp less the unique word's input instant, in input samples (Frame stage, Timestamp)."""
+    filtered = 2 ** (report["hb_count"] + 2)
+    period = report["symbol_period_samples"]
+    # job-start fraction (stamp early only), rounding of TS_OFFSET, loop deviation within a job
+    low = -(1.0 + 0.5 + 0.1) * filtered - 1.0
+    high = (0.5 + 0.1) * filtered
+    # phase error of the locked timing loop
+    low -= period / 8
+    high += period / 8
+    # an oqpsk carrier whose loops absorbed a quarter turn by moving the timing half a symbol
+    if report["modulation"] == "oqpsk":
+        low -= period / 2
+        high += period / 2
+    # the timing can settle anywhere between the channel's paths
+    delays = [float(echo["delay"]) for echo in report.get("echoes", [])]
+    high += max(delays + [0.0]) * period
+    low += min(delays + [0.0]) * period
+    return low, high
 
 
 def read_rings(path):
@@ -51,6 +81,8 @@ def check_carrier(index, slots, report):
     clean = {}
     failures = []
     offsets = []
+    stamps = []
+    low, high = stamp_window(report)
     for slot in sorted(slots):
         image = slots[slot]
         if len(image) < 32:
@@ -68,6 +100,13 @@ def check_carrier(index, slots, report):
         whole = matched and count == len(expected) and len(llrs) == count
         wrong = [i for i, (llr, bit) in enumerate(zip(llrs, expected)) if not decision_ok(llr, bit)]
         clean[frame["sequence"]] = whole and not wrong
+        if stamp_checked(flags, whole and not wrong):
+            stamps.append(offset)
+            if not low <= offset <= high:
+                failures.append(
+                    f"slot {slot} frame {frame['sequence']} (flags {flags:04x}): timestamp {timestamp} is "
+                    f"{offset:.1f} samples from the unique word, outside {low:.1f} to {high:.1f}"
+                )
         # frames whose only excusing flag is CARRIER_DROP: wrong data caught by the drop alone, or a clean
         # frame, which is a false alarm unless the window reached it from a damaged neighbour
         if flags & EXCUSED == 1 << FLAG_CARRIER_DROP:
@@ -101,7 +140,7 @@ def check_carrier(index, slots, report):
         for sequence, name in drop_only
         if clean.get(sequence - 1, False) and clean.get(sequence + 1, False)
     ]
-    return exact, excused, failures, offsets, drops, false_drops
+    return exact, excused, failures, offsets, drops, false_drops, stamps
 
 
 def main(argv=None):
@@ -122,9 +161,16 @@ def main(argv=None):
     for index, ring in sorted(rings.items()):
         with open(os.path.join(args.out, f"{args.run}.carrier{index}.json")) as handle:
             report = json.load(handle)
-        exact, excused, failures, offsets, drops, false_drops = check_carrier(index, ring["slots"], report)
+        exact, excused, failures, offsets, drops, false_drops, stamps = check_carrier(index, ring["slots"], report)
         need = args.min_frames if index == min(rings) else args.min_other
         spread = f", timestamp offsets {min(offsets):.1f} to {max(offsets):.1f} samples" if offsets else ""
+        low, high = stamp_window(report)
+        period = report["symbol_period_samples"]
+        if stamps:
+            spread += (
+                f", {len(stamps)} stamps checked at {min(stamps) / period:.3f} to {max(stamps) / period:.3f} "
+                f"symbol periods (tolerance {low / period:.3f} to {high / period:.3f})"
+            )
         print(
             f"frames: carrier {index}: {exact} error-free, {excused} flagged, {len(failures)} bad, "
             f"{drops} caught by CARRIER_DROP alone{spread}"

@@ -119,6 +119,7 @@ static const struct {
 typedef struct {
     int present;
     int modulation;
+    int hb_count;
     double sps;
     double rolloff;
     int uw_length;
@@ -225,6 +226,23 @@ static void known_word(const char *bits, int length, uint64_t word[2])
     }
 }
 
+/* constant delays from the input to the frame stage, in filtered samples (Frame stage, Timestamp) */
+static double stamp_delay(const cfg_carrier_t *c)
+{
+    static const int latency[8] = {25, 35, 47, 55, 71, 103, 167, 295};
+    int k = c->hb_count < 1 ? 1 : c->hb_count > 8 ? 8 : c->hb_count;
+    double tuner = (2.0 * latency[k - 1] - 1.0 + 11.5 + 44.0 * ((1 << k) - 1)) / (double)(1 << (k + 2));
+    double delay = tuner + 20.0;
+
+    if (build_has_eq)
+        delay += 2.0 * c->sps;
+
+    /* the realigned oqpsk symbol takes its i rail two positions back */
+    if (c->modulation == modulation_code("oqpsk"))
+        delay += c->sps;
+    return delay;
+}
+
 static void build(cfg_carrier_t *c)
 {
     int16_t coef[MF_HALF + 1];
@@ -235,8 +253,7 @@ static void build(cfg_carrier_t *c)
     uint64_t step = (uint64_t)llround(c->sps / 2.0 * 1073741824.0);
     uint64_t uw[2];
     uint64_t pw[2];
-    /* the matched filter's group delay, and the equalizer's centre tap two symbols later */
-    long ts_offset = -20 - (build_has_eq ? lround(2.0 * c->sps) : 0);
+    long ts_offset = -lround(stamp_delay(c));
 
     memset(c->word, 0, sizeof(c->word));
 
@@ -368,6 +385,8 @@ int nzc_tb_cfg_load(const char *path)
             }
         if (!strcmp(key, "modulation"))
             c->modulation = modulation_code(value);
+        else if (!strcmp(key, "hb_count"))
+            c->hb_count = atoi(value);
         else if (!strcmp(key, "samples_per_symbol"))
             c->sps = atof(value);
         else if (!strcmp(key, "rolloff"))
