@@ -607,8 +607,8 @@ is exact when the jobs belong to one epoch, the only case in which the window ca
 The stamp follows the nominal interpolator positions from the job's resume sample, so it leaves out the
 fractional position at the job start and the timing loop's deviation from STEP. With TS_OFFSET set as
 above, the stamp of a frame received under timing lock (no TIMING_UNLOCK flag) lies within the bounds
-below of the input instant of the word's first symbol. f = 2^(k+2) input
-periods is one filtered sample and T is the symbol period.
+below of the input instant of the word's first symbol. f = 2^(k+2) input periods is one filtered sample
+and T is the symbol period.
 
 .. list-table::
    :header-rows: 1
@@ -629,7 +629,7 @@ periods is one filtered sample and T is the symbol period.
    * - rounding of the stamp toward minus infinity
      - 1 input period
      - 0
-   * - phase error of the locked timing loop
+   * - phase error allowed for the locked timing loop
      - T / 8
      - T / 8
    * - OQPSK whose loops took a quarter-turn step by moving the timing half a symbol (OQPSK)
