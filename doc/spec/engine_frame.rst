@@ -632,7 +632,8 @@ and T is the symbol period.
    * - phase error allowed for the locked timing loop
      - T / 8
      - T / 8
-   * - OQPSK whose loops took a quarter-turn step by moving the timing half a symbol (OQPSK)
+   * - OQPSK carrier whose loops settled half a symbol away with the rails swapped, after a quarter-turn
+       ambiguity or step (OQPSK)
      - T / 2
      - T / 2
    * - multipath channel, whose paths the timing can settle between

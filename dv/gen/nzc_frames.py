@@ -35,7 +35,7 @@ def stamp_window(report):
     # phase error of the locked timing loop
     low -= period / 8
     high += period / 8
-    # an oqpsk carrier whose loops absorbed a quarter turn by moving the timing half a symbol
+    # an oqpsk carrier whose loops settled half a symbol away with the rails swapped
     if report["modulation"] == "oqpsk":
         low -= period / 2
         high += period / 2
