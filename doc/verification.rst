@@ -970,26 +970,33 @@ and its PLL starts from the generator's phase and frequency, as a converged FLL 
        variance 5.4e-4 to 5.9e-4 rad^2 against 4.4e-4
    * - top level, reset_start and reset_mid
      - pass. The read of NZC_ID in the first cycle after each reset returns the ID without PSLVERR, the first
-       beat is taken in the first ready cycle, and 284 registers read their reset values. In reset_mid the
-       reset falls while the stream runs but no carrier is started, so no job, engine or DMA traffic is
-       cut by it.
+       beat is taken in the first ready cycle, and 360 registers read their reset values, 64 of them the
+       EQ bank words of carriers 0 and 15. In reset_mid the reset falls while the stream runs but no
+       carrier is started, so no job, engine or DMA traffic is cut by it. The lean build, run by hand with
+       the plusargs of reset_start, reads 296 registers at their reset values and gets PSLVERR on all 64
+       EQ bank addresses.
    * - top level, qpsk_two
-     - pass. 275 grants, job descriptors and scheduler decisions, 61,954 engine entries and 598 bursts
+     - pass. 275 grants, job descriptors and scheduler decisions, 61,966 engine entries and 598 bursts
        compared with no mismatch. Carrier 0 wrote 57 frames: the first, written during acquisition and
-       flagged ACQUIRE and SLIP, has 251 wrong hard decisions of 2,048, and the other 56 are error-free.
-       Carrier 1 wrote two error-free frames. Record timestamps lie 108.5 to 116.3 input samples (carrier 0) and
-       1,405.3 to 1,437.3 (carrier 1) after the generator's unique-word instants, because this testbench's
-       TS_OFFSET leaves out the tuner's delay (Frame stage, Timestamp).
+       flagged ACQUIRE and SLIP, has wrong hard decisions, and the other 56 are error-free. Carrier 1 wrote
+       two error-free frames. Every stamp of the 58 error-free frames lies within the bounds of the
+       Timestamp section (Frame stage): -11.3 to -3.5 input samples from the generator's unique-word
+       instant on carrier 0 (-0.63 to -0.19 symbol periods, bounds -16.0 to 7.0) and -22.7 to 9.3 on
+       carrier 1 (-0.08 to 0.03, bounds -241.0 to 112.0). The check fails on the same ring image with every
+       stamp moved late by the tuner's share of TS_OFFSET (13 and 12 filtered samples), which puts the
+       stamps 5.2 to 5.6 symbol periods late.
    * - top level, start_after_reset
      - pass. 275 grants and 61,955 engine entries compared with no mismatch and no job reading unwritten
        history. Carrier 0: one frame in acquisition (flagged ACQUIRE, 1 wrong hard decision) and 56
        error-free frames. Carrier 1: two error-free frames.
    * - top level, reset_traffic
-     - pass. The reset fell at cycle 74,112, after one committed frame, with one job running, one burst open
-       and one B response waiting. The NZC_ID read after the release was checked and 296 registers read their
-       reset values. Over the whole run 456 grants, 102,833 engine entries and 994 bursts were compared
-       with no mismatch. After the restart carrier 0 wrote 89 frames, one flagged and 88 error-free, and
-       carrier 1 wrote four error-free frames. Over 800,000 cycles the run failed, since the stream ended
+     - pass. The reset fell at cycle 65,033, after two committed frames, with one job running, one burst
+       open and one B response waiting. The NZC_ID read after the release was checked and 360 registers,
+       the 64 EQ bank words among them, read their reset values. Over the whole run 456 grants, 104,019
+       engine entries and 1,005 bursts were compared with no mismatch. After the restart carrier 0 wrote
+       89 error-free frames and one flagged frame with wrong data, and carrier 1 wrote four error-free
+       frames. Their stamps lie -0.63 to -0.20 and -0.14 to -0.02 symbol periods from the unique words,
+       so the time base holds across the reset. Over 800,000 cycles the run failed, since the stream ended
        before carrier 1 could write a frame after the acquisition time the requirements allow: its two frames
        were flagged with 630 and 655 wrong hard decisions. The generator draws the noise for the whole stream,
        so the longer stream is not the shorter one extended, and in it carrier 1 locked one frame earlier. The
@@ -1036,7 +1043,8 @@ and its PLL starts from the generator's phase and frequency, as a converged FLL 
      - pass, as reconfig:own_job.
    * - top level, lean:qpsk_two, ctx_sbe, bus_error_a
      - pass, with the same counts as on rtl/nzc_no_eq.f (qpsk_two: 61,945 entries and 598 bursts, 56
-       error-free frames and one in acquisition).
+       error-free frames and one in acquisition). The stamps of lean:qpsk_two lie -0.42 to 0.02 (carrier
+       0) and -0.51 to -0.39 (carrier 1) symbol periods from the unique words.
    * - top level, faults:ctx_dbe_banks
      - pass. Errors injected on carrier 0 at cycle 71,857, carrier 3 at 225,057 and carrier 6 at 227,126;
        242 grants, 38,878 engine entries and 356 bursts compared with no mismatch, one lost job (carrier
@@ -1098,6 +1106,10 @@ dv/top/system``.
        Carrier 15 started 13,816 cycles (3,454 tuner samples) after carrier 0, and
        ``threshold_same_cycle`` hit 139 times, always by carriers 0 and 15. Every unflagged frame equals
        the transmitted payload, and no error-free frame is flagged CARRIER_DROP alone (DROP_THR = 40).
+       The stamps of the 345 error-free frames of 14 carriers lie within their bounds (Frame stage,
+       Timestamp), -0.65 to -0.03 symbol periods from the unique words on the twelve carriers that are not
+       OQPSK. The two OQPSK carriers stamp -0.68 to -0.39 (carrier 3) and -0.59 (carrier 13), about half a
+       symbol earlier than their constant delays predict, which their bound allows for a rail swap.
        Carriers 0 and 15 write 52 and 51 error-free frames. The 8PSK carrier at 30 Msym/s writes 30
        error-free frames, the OQPSK carrier at 10 Msym/s writes 1 error-free and 6 flagged frames, and
        the 250 ksym/s and 1 Msym/s carriers write none within the run.
@@ -1286,7 +1298,10 @@ quotes, were measured at a load average of 13 to 17 on the 8-core machine.
      - pass. The 50 Msym/s carrier wrote 56 error-free frames and 1 flagged in qpsk_two and 89 and 1 in
        reset_traffic, and the 3.2 Msym/s carrier 2 and 3 error-free frames
    * - system:oqpsk_1pct, oqpsk_steps_1 to 3
-     - pass, with 12 and 9 error-free frames in oqpsk_1pct and 14, 18 and 16 in oqpsk_steps_1 to 3
+     - pass, with 12 and 9 error-free frames in oqpsk_1pct and 14, 18 and 16 in oqpsk_steps_1 to 3. With the
+       timestamp check, oqpsk_steps_1 writes 16 error-free frames, and the 15 stamps checked lie -0.46 to
+       -0.08 symbol periods from the unique words. Without the OQPSK realignment in TS_OFFSET they would
+       lie one symbol later
    * - system:oqpsk_quarter_back_1 and 2, oqpsk_quarter_twice_1 and 2
      - pass, each step flagged SLIP with the interrupt 353 to 879 symbols after it and frame lock held.
        oqpsk_quarter_back_2, which fails without the equalizer, passes
