@@ -762,7 +762,8 @@ Engine-level payload checks
 
 The engine-level testbench (dv/top/engine_model) decodes the LLR signs of every frame and matches each
 record to the transmitted frame whose unique word is nearest to its timestamp, within three symbol periods.
-It programs TS_OFFSET with every constant delay of the Timestamp section, the tuner's included. The
+It programs TS_OFFSET with every constant delay of the Timestamp section, the tuner's and the OQPSK
+realignment included. The
 tolerance allows for OQPSK steps, after which the timing can settle half a symbol away. Records are sent
 in frame order, but only after the next unique-word check and its event windows, so they are matched to
 the frames in the order of their first LLR entries. With ``+clean=N`` the run also requires, for every
@@ -780,8 +781,8 @@ offset and 100 ppm: 50 Msym/s with a 32-symbol unique word and 32-symbol pilot b
 also after the last chunk, and 12.5 Msym/s with a 48-symbol unique word and 16-symbol pilots. With the
 earlier detection, which added both rails' sign correlations for an odd rotation, the 50 Msym/s carrier
 was found on a pilot block during acquisition and held there by the unique-word checks, so every record
-carried wrong data and almost all were unflagged. The run now finds every stamp within 0.42 symbol period
-of its unique word. Without the tuner's share of TS_OFFSET it fails, because every stamp lies 5.5 symbol
+carried wrong data and almost all were unflagged. The run now finds every stamp within 0.63 symbol period
+of its unique word on the 50 Msym/s carrier and within 0.20 on the 12.5 Msym/s carrier. Without the tuner's share of TS_OFFSET it fails, because every stamp lies 5.5 symbol
 periods late.
 
 .. list-table:: Planned runs

@@ -388,13 +388,13 @@ static void known_word(const char *bits, int length, uint64_t word[2])
 }
 
 /* tuner latency and filter delay, 2 L(k) - 1 + D(k) input periods, in filtered samples */
-static long tuner_delay(int k)
+static double tuner_delay(int k)
 {
     static const int latency[8] = {25, 35, 47, 55, 71, 103, 167, 295};
     if (k < 1) k = 1;
     if (k > 8) k = 8;
     double periods = 2.0 * latency[k - 1] - 1.0 + 11.5 + 44.0 * ((1 << k) - 1);
-    return lround(periods / (double)(1 << (k + 2)));
+    return periods / (double)(1 << (k + 2));
 }
 
 static void build_context(carrier_t *c)
@@ -486,8 +486,10 @@ static void build_context(carrier_t *c)
     frame[4] = (uint64_t)(c->uw_length - 8) | ((uint64_t)(c->uw_length / 2) << 8) |
                ((uint64_t)(c->pilot_length * 3 / 4) << 16) | ((uint64_t)3 << 24) | ((uint64_t)2 << 28) |
                ((uint64_t)2 << 32) | ((uint64_t)(uint16_t)(10 * 256) << 48);
-    /* the tuner, the matched filter and the equalizer's centre tap delay the stream (Timestamp, TS_OFFSET) */
-    long ts_offset = -tuner_delay(c->hb_count) - 20 - (has_eq ? lround(2.0 * c->sps) : 0);
+    /* the tuner, the matched filter, the equalizer's centre tap and the oqpsk realignment delay the stream
+       (Timestamp, TS_OFFSET) */
+    long ts_offset = -lround(tuner_delay(c->hb_count) + 20.0 + (has_eq ? 2.0 * c->sps : 0.0) +
+                             (c->modulation == NZC_MOD_OQPSK ? c->sps : 0.0));
     frame[5] = (uint64_t)step | ((uint64_t)(uint16_t)(int16_t)ts_offset << 32);
     if (c->variant & 1) {
         frame[4] = (uint64_t)(c->uw_length * 3 / 4) | ((uint64_t)(c->uw_length / 4) << 8) |
