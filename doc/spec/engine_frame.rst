@@ -636,9 +636,10 @@ and T is the symbol period.
        ambiguity or step (OQPSK)
      - T / 2
      - T / 2
-   * - multipath channel, whose paths the timing can settle between
-     - the lead of the earliest path
-     - the delay of the latest path
+   * - multipath channel, over whose span of paths the timing loop and the equalizer can place the
+       symbol
+     - the span
+     - the span
 
 The bounds add up. A CTX_ERROR record can carry a zero stamp (Lost FRAME state).
 

@@ -39,11 +39,9 @@ def stamp_window(report):
     if report["modulation"] == "oqpsk":
         low -= period / 2
         high += period / 2
-    # the timing can settle anywhere between the channel's paths
-    delays = [float(echo["delay"]) for echo in report.get("echoes", [])]
-    high += max(delays + [0.0]) * period
-    low += min(delays + [0.0]) * period
-    return low, high
+    # the timing loop and the equalizer can take the symbol anywhere over the span of the channel's paths
+    span = max([abs(float(echo["delay"])) for echo in report.get("echoes", [])] + [0.0]) * period
+    return low - span, high + span
 
 
 def read_rings(path):
