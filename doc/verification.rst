@@ -1172,7 +1172,11 @@ dv/top/system``.
        ACQUIRE as well. Before nzc_carrier held its loops on known symbols, the first error-free frame
        of carrier 0 ended 2,360 symbols after the return. Carrier 1 (250 ksym/s) has no job within the run. Before the
        testbench took the recommended timing setting, the fourth frame of the 8PSK carrier (carrier 2) was
-       unflagged with 15 wrong bits.
+       unflagged with 15 wrong bits. The timestamp check fails this run on the default build (a known
+       issue): carriers 2, 8 and 15 stamp -0.63 to -0.16 symbol periods from their unique words, but
+       carrier 0 stamps its three error-free frames after the fade 0.43 to 0.76 symbol periods late,
+       outside its bound of +0.39. Run by hand on the same stimulus with carrier 0's CMA and
+       decision-directed updates off, its stamps lie -0.59 to -0.24.
    * - top level, load:ser_qpsk, load:ser_8psk, load:ser_8psk_1pct
      - All three pass, each counting seven whole frames (28,672 symbols) from the frame at symbol 8,512,
        the first recorded in lock. QPSK has 349 wrong symbols (SER 1.217e-2, measured Es/N0 offset
