@@ -588,16 +588,20 @@ module nzc_tb_top #(
     return image;
   endfunction
 
-  // record timestamps as sample indices of the stimulus file. the block counts from the first beat it
+  // block timestamps as sample indices of the stimulus file. the block counts from the first beat it
   // took after its last reset and stamps the beat taken in cycle c at 2 (c + INGEST_LATENCY)
   localparam longint unsigned RECORD_TS_OFFSET = 16;
   localparam longint unsigned INGEST_LATENCY = 7;
 
+  function automatic logic [63:0] stream_time(logic [63:0] stamp);
+    if (origin_beat.size() == 0) return stamp;
+    return stamp + 2 * origin_beat[$] - 2 * INGEST_LATENCY;
+  endfunction
+
   function automatic logic [63:0] record_timestamp(longint unsigned base);
     logic [63:0] value;
     for (int b = 0; b < 8; b++) value[8*b+:8] = mem.peek(base + RECORD_TS_OFFSET + 64'(b));
-    if (origin_beat.size() == 0) return value;
-    return value + 2 * origin_beat[$] - 2 * INGEST_LATENCY;
+    return stream_time(value);
   endfunction
 
   // slots the dma committed, from the write index the ring consumer last read
