@@ -1145,7 +1145,12 @@ dv/top/system``.
        carrier lost frame 7, which the allowance of one frame per event covers. On both carriers the
        equalizer diverged during the silence, so the frames around it are also flagged EQ_RESET, and the
        frames after the return are flagged ACQUIRE while the SNR estimate recovers. Every unflagged frame is
-       error-free, and 95 grants and every entry and burst of each run were equal to the model.
+       error-free, and 95 grants and every entry and burst of each run were equal to the model. Both runs
+       fail the timestamp check (known issues). The error-free frames after the return are stamped 0.65
+       to 0.98 symbol periods late on the QPSK carrier and -1.35 to -1.13 on the 8PSK carrier, about one
+       symbol away from the carriers' stamps before the fade and outside the bound of -0.86 to +0.39. Run
+       by hand on the stimulus of qpsk_fade with the QPSK carrier's CMA and decision-directed updates off,
+       the run passes with every stamp at -0.48 to -0.02.
    * - top level, equalizer runs_long
      - echo_2, diverge_2, diverge_3, qpsk_fade_2 and 8psk_fade_2 pass (run with the testbench binary and
        the plusargs of the runs_long file). echo_2 has 251 wrong payload symbols of 18,432 with the
