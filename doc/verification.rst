@@ -986,6 +986,18 @@ and its PLL starts from the generator's phase and frequency, as a converged FLL 
        carrier 1 (-0.08 to 0.03, bounds -241.0 to 112.0). The check fails on the same ring image with every
        stamp moved late by the tuner's share of TS_OFFSET (13 and 12 filtered samples), which puts the
        stamps 5.2 to 5.6 symbol periods late.
+   * - top level, timestamp check
+     - on the default build, these runs pass with every checked stamp inside its bound: system:qpsk_two
+       (runs_long), reset_traffic, qpsk_single_bus, oqpsk_steps_1, oqpsk_quarter_back_2 and
+       oqpsk_quarter_twice_3; load:mix, review, drop_step, acquire_1 and los_neighbours; equalizer:echo,
+       diverge and load_mix; faults:ctx_sbe, ctx_dbe_state, ctx_dbe_frame, ctx_dbe_banks, bus_error_a,
+       ring_full and overflow; reconfig:add_retune_remove. On the lean build every run of dv/top/lean
+       passes. Carriers that are not OQPSK stamp -0.65 to +0.19 symbol periods from their unique words,
+       OQPSK carriers -1.03 to -0.08, the rail swap included. load:events, equalizer:qpsk_fade and
+       equalizer:8psk_fade fail it after their fades (known issues). system:oqpsk_quarter_back_3 and
+       oqpsk_fade fail as listed before, with their checked stamps inside the bounds. The other top-level
+       runs, the builds without the equalizer or without OQPSK and the engine-level runs_long were not run
+       with the check.
    * - top level, start_after_reset
      - pass. 275 grants and 61,955 engine entries compared with no mismatch and no job reading unwritten
        history. Carrier 0: one frame in acquisition (flagged ACQUIRE, 1 wrong hard decision) and 56
