@@ -992,8 +992,9 @@ and its PLL starts from the generator's phase and frequency, as a converged FLL 
        oqpsk_quarter_twice_3; load:mix, review, drop_step, acquire_1 and los_neighbours; equalizer:echo,
        diverge and load_mix; faults:ctx_sbe, ctx_dbe_state, ctx_dbe_frame, ctx_dbe_banks, bus_error_a,
        ring_full and overflow; reconfig:add_retune_remove. On the lean build every run of dv/top/lean
-       passes. Carriers that are not OQPSK stamp -0.65 to +0.19 symbol periods from their unique words,
-       OQPSK carriers -1.03 to -0.08, the rail swap included. load:events, equalizer:qpsk_fade and
+       passes. Carriers that are not OQPSK stamp -0.66 to +0.22 symbol periods from their unique words,
+       the echo carriers of echo and diverge -0.83 to -0.10, and OQPSK carriers -1.03 to -0.08, the rail
+       swap included. load:events, equalizer:qpsk_fade and
        equalizer:8psk_fade fail it after their fades (known issues). system:oqpsk_quarter_back_3 and
        oqpsk_fade fail as listed before, with their checked stamps inside the bounds. The other top-level
        runs, the builds without the equalizer or without OQPSK and the engine-level runs_long were not run
