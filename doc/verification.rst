@@ -83,7 +83,12 @@ The testbench is built from plain classes, interfaces and modules. There is no U
      - reads the ring image that the testbench writes at the end of a run, finds the transmitted frame of
        every record by its unique-word timestamp and compares the sign of every LLR with the transmitted
        payload bit. A frame with any flag other than OVR and SATURATION is counted, not compared, and
-       every other frame must match, the first frames of a carrier included.
+       every other frame must match, the first frames of a carrier included. The stamp of every unflagged
+       record, and of every flagged record whose LLR signs all match, must lie within the bounds of the
+       Timestamp section (Frame stage) of the input sample at which the generator placed the first symbol
+       of its unique word, the carrier's timing offset and clock offset included, unless the record
+       carries TIMING_UNLOCK or CTX_ERROR. dv/gen/nzc_events.py applies the same check to the
+       carriers it watches. The testbench programs TS_OFFSET by the rule of that section.
    * - ``nzc_tb_load_cover`` (dv/tb/nzc_tb_load_cover.sv)
      - bound into ``nzc_buf`` by dv/tb/nzc_tb_load_binds.sv in the default top-level build. Its cover
        properties count the cycles in which ``buf_sched_ready`` rises for two carriers (``ready_same_cycle``) and those in
@@ -107,9 +112,9 @@ after it is not matched to anything issued before it. Nothing is expected of mem
 of the block. Beats already taken stay written, but the testbench discards its memory image when it asserts
 the reset, so the frame check sees only frames written after the restart. The model of every unit returns to
 its state after initialization at the same time. The block counts timestamps from the first beat it takes
-after its last reset, so the ring image shifts record timestamps by the number of stream samples between
-the first beat after the first reset and the first beat after the last reset, which keeps them in the
-generator's time base.
+after its last reset and stamps the beat taken in cycle c at 2 (c + 7), so the ring image adds twice the
+stimulus file index of that first beat and subtracts 14, which puts record timestamps in the generator's
+time base.
 
 Reference model
 ---------------
@@ -285,7 +290,8 @@ Every run starts from random initial state with assertions on.
        that must complete with the ID and no PSLVERR, ``irq`` low and no burst with no carrier started;
        ingest checker on every beat. At the end every RW, SH, W1C and context register of the global
        window and of carriers 0 and 15, and ID and VERSION, are read and compared with the reset values of
-       the register header (the context words of the EQ bank are left out)
+       the register header. The context words of the EQ bank read zero in builds with the equalizer and
+       get PSLVERR in builds without it
      - interface, Reset
      - 
    * - reset_mid
@@ -806,7 +812,8 @@ Engine-level payload checks
 
 The engine-level testbench (dv/top/engine_model) decodes the LLR signs of every frame and matches each
 record to the transmitted frame whose unique word is nearest to its timestamp, within three symbol periods.
-It programs TS_OFFSET with every constant delay of the Timestamp section, the tuner's included. The
+It programs TS_OFFSET with every constant delay of the Timestamp section, the tuner's and the OQPSK
+realignment included. The
 tolerance allows for OQPSK steps, after which the timing can settle half a symbol away. Records are sent
 in frame order, but only after the next unique-word check and its event windows, so they are matched to
 the frames in the order of their first LLR entries. With ``+clean=N`` the run also requires, for every
@@ -824,8 +831,8 @@ offset and 100 ppm: 50 Msym/s with a 32-symbol unique word and 32-symbol pilot b
 also after the last chunk, and 12.5 Msym/s with a 48-symbol unique word and 16-symbol pilots. With the
 earlier detection, which added both rails' sign correlations for an odd rotation, the 50 Msym/s carrier
 was found on a pilot block during acquisition and held there by the unique-word checks, so every record
-carried wrong data and almost all were unflagged. The run now finds every stamp within 0.42 symbol period
-of its unique word. Without the tuner's share of TS_OFFSET it fails, because every stamp lies 5.5 symbol
+carried wrong data and almost all were unflagged. The run now finds every stamp within 0.63 symbol period
+of its unique word on the 50 Msym/s carrier and within 0.20 on the 12.5 Msym/s carrier. Without the tuner's share of TS_OFFSET it fails, because every stamp lies 5.5 symbol
 periods late.
 
 .. list-table:: Planned runs
@@ -1014,26 +1021,46 @@ and its PLL starts from the generator's phase and frequency, as a converged FLL 
        variance 5.4e-4 to 5.9e-4 rad^2 against 4.4e-4
    * - top level, reset_start and reset_mid
      - pass. The read of NZC_ID in the first cycle after each reset returns the ID without PSLVERR, the first
-       beat is taken in the first ready cycle, and 284 registers read their reset values. In reset_mid the
-       reset falls while the stream runs but no carrier is started, so no job, engine or DMA traffic is
-       cut by it.
+       beat is taken in the first ready cycle, and 360 registers read their reset values, 64 of them the
+       EQ bank words of carriers 0 and 15. In reset_mid the reset falls while the stream runs but no
+       carrier is started, so no job, engine or DMA traffic is cut by it. The lean build, run by hand with
+       the plusargs of reset_start, reads 296 registers at their reset values and gets PSLVERR on all 64
+       EQ bank addresses.
    * - top level, qpsk_two
-     - pass. 275 grants, job descriptors and scheduler decisions, 61,954 engine entries and 598 bursts
+     - pass. 275 grants, job descriptors and scheduler decisions, 61,966 engine entries and 598 bursts
        compared with no mismatch. Carrier 0 wrote 57 frames: the first, written during acquisition and
-       flagged ACQUIRE and SLIP, has 251 wrong hard decisions of 2,048, and the other 56 are error-free.
-       Carrier 1 wrote two error-free frames. Record timestamps lie 108.5 to 116.3 input samples (carrier 0) and
-       1,405.3 to 1,437.3 (carrier 1) after the generator's unique-word instants, because this testbench's
-       TS_OFFSET leaves out the tuner's delay (Frame stage, Timestamp).
+       flagged ACQUIRE and SLIP, has wrong hard decisions, and the other 56 are error-free. Carrier 1 wrote
+       two error-free frames. Every stamp of the 58 error-free frames lies within the bounds of the
+       Timestamp section (Frame stage): -11.3 to -3.5 input samples from the generator's unique-word
+       instant on carrier 0 (-0.63 to -0.19 symbol periods, bounds -16.0 to 7.0) and -22.7 to 9.3 on
+       carrier 1 (-0.08 to 0.03, bounds -241.0 to 112.0). The check fails on the same ring image with every
+       stamp moved late by the tuner's share of TS_OFFSET (13 and 12 filtered samples), which puts the
+       stamps 5.2 to 5.6 symbol periods late.
+   * - top level, timestamp check
+     - on the default build, these runs pass with every checked stamp inside its bound: system:qpsk_two
+       (runs_long), reset_traffic, qpsk_single_bus, oqpsk_steps_1, oqpsk_quarter_back_2 and
+       oqpsk_quarter_twice_3; load:mix, review, drop_step, acquire_1 and los_neighbours; equalizer:echo,
+       diverge and load_mix; faults:ctx_sbe, ctx_dbe_state, ctx_dbe_frame, ctx_dbe_banks, bus_error_a,
+       ring_full and overflow; reconfig:add_retune_remove. On the lean build every run of dv/top/lean
+       passes. Carriers that are not OQPSK stamp -0.66 to +0.22 symbol periods from their unique words,
+       the echo carriers of echo and diverge -0.83 to -0.10, and OQPSK carriers -1.03 to -0.08, the rail
+       swap included. load:events, equalizer:qpsk_fade and
+       equalizer:8psk_fade fail it after their fades (known issues). system:oqpsk_quarter_back_3 and
+       oqpsk_fade fail as listed before, with their checked stamps inside the bounds. The other top-level
+       runs, the builds without the equalizer or without OQPSK and the engine-level runs_long were not run
+       with the check.
    * - top level, start_after_reset
      - pass. 275 grants and 61,955 engine entries compared with no mismatch and no job reading unwritten
        history. Carrier 0: one frame in acquisition (flagged ACQUIRE, 1 wrong hard decision) and 56
        error-free frames. Carrier 1: two error-free frames.
    * - top level, reset_traffic
-     - pass. The reset fell at cycle 74,112, after one committed frame, with one job running, one burst open
-       and one B response waiting. The NZC_ID read after the release was checked and 296 registers read their
-       reset values. Over the whole run 456 grants, 102,833 engine entries and 994 bursts were compared
-       with no mismatch. After the restart carrier 0 wrote 89 frames, one flagged and 88 error-free, and
-       carrier 1 wrote four error-free frames. Over 800,000 cycles the run failed, since the stream ended
+     - pass. The reset fell at cycle 65,033, after two committed frames, with one job running, one burst
+       open and one B response waiting. The NZC_ID read after the release was checked and 360 registers,
+       the 64 EQ bank words among them, read their reset values. Over the whole run 456 grants, 104,019
+       engine entries and 1,005 bursts were compared with no mismatch. After the restart carrier 0 wrote
+       89 error-free frames and one flagged frame with wrong data, and carrier 1 wrote four error-free
+       frames. Their stamps lie -0.63 to -0.20 and -0.14 to -0.02 symbol periods from the unique words,
+       so the time base holds across the reset. Over 800,000 cycles the run failed, since the stream ended
        before carrier 1 could write a frame after the acquisition time the requirements allow: its two frames
        were flagged with 630 and 655 wrong hard decisions. The generator draws the noise for the whole stream,
        so the longer stream is not the shorter one extended, and in it carrier 1 locked one frame earlier. The
@@ -1080,7 +1107,8 @@ and its PLL starts from the generator's phase and frequency, as a converged FLL 
      - pass, as reconfig:own_job.
    * - top level, lean:qpsk_two, ctx_sbe, bus_error_a
      - pass, with the same counts as on rtl/nzc_no_eq.f (qpsk_two: 61,945 entries and 598 bursts, 56
-       error-free frames and one in acquisition).
+       error-free frames and one in acquisition). The stamps of lean:qpsk_two lie -0.42 to 0.02 (carrier
+       0) and -0.51 to -0.39 (carrier 1) symbol periods from the unique words.
    * - top level, faults:ctx_dbe_banks
      - pass. Errors injected on carrier 0 at cycle 71,857, carrier 3 at 225,057 and carrier 6 at 227,126;
        242 grants, 38,878 engine entries and 356 bursts compared with no mismatch, one lost job (carrier
@@ -1142,6 +1170,10 @@ dv/top/system``.
        Carrier 15 started 13,816 cycles (3,454 tuner samples) after carrier 0, and
        ``threshold_same_cycle`` hit 139 times, always by carriers 0 and 15. Every unflagged frame equals
        the transmitted payload, and no error-free frame is flagged CARRIER_DROP alone (DROP_THR = 40).
+       The stamps of the 345 error-free frames of 14 carriers lie within their bounds (Frame stage,
+       Timestamp), -0.65 to -0.03 symbol periods from the unique words on the twelve carriers that are not
+       OQPSK. The two OQPSK carriers stamp -0.68 to -0.39 (carrier 3) and -0.59 (carrier 13), about half a
+       symbol earlier than their constant delays predict, which their bound allows for a rail swap.
        Carriers 0 and 15 write 52 and 51 error-free frames. The 8PSK carrier at 30 Msym/s writes 30
        error-free frames, the OQPSK carrier at 10 Msym/s writes 1 error-free and 6 flagged frames, and
        the 250 ksym/s and 1 Msym/s carriers write none within the run.
@@ -1176,7 +1208,12 @@ dv/top/system``.
        carrier lost frame 7, which the allowance of one frame per event covers. On both carriers the
        equalizer diverged during the silence, so the frames around it are also flagged EQ_RESET, and the
        frames after the return are flagged ACQUIRE while the SNR estimate recovers. Every unflagged frame is
-       error-free, and 95 grants and every entry and burst of each run were equal to the model.
+       error-free, and 95 grants and every entry and burst of each run were equal to the model. Both runs
+       fail the timestamp check (known issues). The error-free frames after the return are stamped 0.65
+       to 0.98 symbol periods late on the QPSK carrier and -1.35 to -1.13 on the 8PSK carrier, about one
+       symbol away from the carriers' stamps before the fade and outside the bound of -0.86 to +0.39. Run
+       by hand on the stimulus of qpsk_fade with the QPSK carrier's CMA and decision-directed updates off,
+       the run passes with every stamp at -0.48 to -0.02.
    * - top level, equalizer runs_long
      - echo_2, diverge_2, diverge_3, qpsk_fade_2 and 8psk_fade_2 pass (run with the testbench binary and
        the plusargs of the runs_long file). echo_2 has 251 wrong payload symbols of 18,432 with the
@@ -1203,7 +1240,11 @@ dv/top/system``.
        ACQUIRE as well. Before nzc_carrier held its loops on known symbols, the first error-free frame
        of carrier 0 ended 2,360 symbols after the return. Carrier 1 (250 ksym/s) has no job within the run. Before the
        testbench took the recommended timing setting, the fourth frame of the 8PSK carrier (carrier 2) was
-       unflagged with 15 wrong bits.
+       unflagged with 15 wrong bits. The timestamp check fails this run on the default build (a known
+       issue): carriers 2, 8 and 15 stamp -0.63 to -0.16 symbol periods from their unique words, but
+       carrier 0 stamps its three error-free frames after the fade 0.43 to 0.76 symbol periods late,
+       outside its bound of +0.39. Run by hand on the same stimulus with carrier 0's CMA and
+       decision-directed updates off, its stamps lie -0.59 to -0.24.
    * - top level, load:ser_qpsk, load:ser_8psk, load:ser_8psk_1pct
      - All three pass, each counting seven whole frames (28,672 symbols) from the frame at symbol 8,512,
        the first recorded in lock. QPSK has 349 wrong symbols (SER 1.217e-2, measured Es/N0 offset
@@ -1330,7 +1371,10 @@ quotes, were measured at a load average of 13 to 17 on the 8-core machine.
      - pass. The 50 Msym/s carrier wrote 56 error-free frames and 1 flagged in qpsk_two and 89 and 1 in
        reset_traffic, and the 3.2 Msym/s carrier 2 and 3 error-free frames
    * - system:oqpsk_1pct, oqpsk_steps_1 to 3
-     - pass, with 12 and 9 error-free frames in oqpsk_1pct and 14, 18 and 16 in oqpsk_steps_1 to 3
+     - pass, with 12 and 9 error-free frames in oqpsk_1pct and 14, 18 and 16 in oqpsk_steps_1 to 3. With the
+       timestamp check, oqpsk_steps_1 writes 16 error-free frames, and the 15 stamps checked lie -0.46 to
+       -0.08 symbol periods from the unique words. Without the OQPSK realignment in TS_OFFSET they would
+       lie one symbol later
    * - system:oqpsk_quarter_back_1 and 2, oqpsk_quarter_twice_1 and 2
      - pass, each step flagged SLIP with the interrupt 353 to 879 symbols after it and frame lock held.
        oqpsk_quarter_back_2, which fails without the equalizer, passes

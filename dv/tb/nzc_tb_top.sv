@@ -588,17 +588,20 @@ module nzc_tb_top #(
     return image;
   endfunction
 
-  // record timestamps in the stream's time base: the block counts from the first beat it took after
-  // its last reset, and the first reset's origin is kept so every run is compared the same way
+  // block timestamps as sample indices of the stimulus file. the block counts from the first beat it
+  // took after its last reset and stamps the beat taken in cycle c at 2 (c + INGEST_LATENCY)
   localparam longint unsigned RECORD_TS_OFFSET = 16;
+  localparam longint unsigned INGEST_LATENCY = 7;
+
+  function automatic logic [63:0] stream_time(logic [63:0] stamp);
+    if (origin_beat.size() == 0) return stamp;
+    return stamp + 2 * origin_beat[$] - 2 * INGEST_LATENCY;
+  endfunction
 
   function automatic logic [63:0] record_timestamp(longint unsigned base);
     logic [63:0] value;
-    longint unsigned shift;
     for (int b = 0; b < 8; b++) value[8*b+:8] = mem.peek(base + RECORD_TS_OFFSET + 64'(b));
-    shift = 0;
-    if (origin_beat.size() > 1) shift = 2 * (origin_beat[$] - origin_beat[0]);
-    return value + shift;
+    return stream_time(value);
   endfunction
 
   // slots the dma committed, from the write index the ring consumer last read
@@ -614,8 +617,12 @@ module nzc_tb_top #(
   task automatic check_reset_values();
     int carriers[2];
     int checked;
+    int eq_words;
+    int unmapped;
     carriers = '{0, int'(NUM) - 1};
     checked  = 0;
+    eq_words = 0;
+    unmapped = 0;
     for (int row = 0; row < nzc_tb_reg_count(); row++) begin
       string name;
       int addr;
@@ -630,10 +637,24 @@ module nzc_tb_top #(
         if (scope == 0 && i != 0) continue;
         if (access == ACCESS_WO || access == ACCESS_CMD) continue;
         if (access == ACCESS_RO && name != "NZC_ID" && name != "NZC_VERSION") continue;
-        if (name.len() > 10 && name.substr(0, 8) == "NZC_C_CTX" && name.substr(10, 11) == "EQ")
+
+        // the equalizer bank is unmapped in builds without it
+        if (nzc_tb_reg_needs_eq(row) != 0 && !NZC_HAS_EQ) begin
+          bit err;
+          regs.read(addr[NZC_APB_ADDR_W-1:0], data, err);
+          unmapped++;
+          if (!err)
+            nzc_tb_report::error($sformatf(
+                                 "regs: %s of carrier %0d is unmapped but read without PSLVERR",
+                                 name,
+                                 carriers[i]
+                                 ));
           continue;
+        end
+
         regs.read_ok(addr[NZC_APB_ADDR_W-1:0], data);
         checked++;
+        if (nzc_tb_reg_needs_eq(row) != 0) eq_words++;
         if ((data & mask) != (reset & mask))
           nzc_tb_report::error($sformatf(
                                "regs: %s of carrier %0d reads %h after reset, expected %h",
@@ -644,7 +665,13 @@ module nzc_tb_top #(
                                ));
       end
     end
-    nzc_tb_report::note($sformatf("regs: %0d reset values read", checked));
+    nzc_tb_report::note($sformatf(
+                        "regs: %0d reset values read, %0d of them equalizer words, %0d unmapped equalizer words refused",
+                        checked,
+                        eq_words,
+                        unmapped
+                        ));
+    if (NZC_HAS_EQ && eq_words == 0) nzc_tb_report::error("regs: no equalizer word read after reset");
     nzc_tb_report::count("reset_values");
   endtask
 
@@ -1963,9 +1990,8 @@ module nzc_tb_top #(
         longint stamp;
         job = nzc_tb_probe::granted.pop_front();
         if (!watched[job.carrier] || job.flags.close) continue;
-        stamp = longint'(job.base_ts) + ((longint'(job.sample_number) +
-                                          longint'(nzc_tb_cfg_ts_offset(int'(job.carrier)))) <<
-                                         (job.hb_count + 2));
+        stamp = longint'(stream_time(job.base_ts + ((64'(job.sample_number) +
+            64'(nzc_tb_cfg_ts_offset(int'(job.carrier)))) << (job.hb_count + 2))));
         $fdisplay(watch_fd, "job carrier %0d seq %0d disc %0d stamp %0d", job.carrier, job.seq,
                   job.flags.disc, stamp);
       end
