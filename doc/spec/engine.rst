@@ -259,6 +259,13 @@ still use the old gain and block b + 1 is partly measured with it. The state sav
 of the job is the gain after block 7. With AGC_ENABLE = 0 the gain is AGC_INIT_GAIN throughout, and that is
 what is saved.
 
+A job whose flags carry loss of signal (flags.los) holds the gain. It runs with the loaded gain throughout,
+no block changes it, and the loaded gain is saved. Measured on the noise of a fade, the gain would end about
+ten times too high for a carrier at an Es/N0 of 20 dB, so the first jobs after the signal returns would
+reach the loops saturated. The hold keeps the gain of the last job before the loss was reported.
+``dv/unit/mf:los_hold`` flags 30% of the jobs that are neither fresh nor close, and each of them must
+write back the gain its carrier wrote before.
+
 Saturations of m and z are counted in ``engine_regs_sat[NZC_SAT_MF]``, per rail, for every sample written
 to the lead FIFO. A lead sample that is filtered again by the next job is counted again.
 

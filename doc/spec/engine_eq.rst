@@ -86,8 +86,8 @@ errors of samples 500 to 511 are discarded in every case. With back-to-back jobs
 the token of the next job has left the stage, and discarding them whatever the spacing keeps a job's taps
 independent of the scheduling. An error in a cycle that is not a slot of the current job is ignored.
 
-The slots are processed one at a time in position order. For slot q, unless it is dropped (Divergence),
-in this order:
+The slots are processed one at a time in position order. For slot q, unless it is dropped (Divergence)
+or the job carries loss of signal (Loss of signal), in this order:
 
 .. code-block:: text
 
@@ -197,6 +197,26 @@ symbols arrive after the check. P starts at 0 in every half. When div is 1:
 switch to DD mode of slot q from output q + 15 on. nzc_frame turns ``eq_div`` into the job status
 eq_reset and flags every frame that overlaps the 128 symbols ending at it, and every frame with an
 ``eq_acq`` symbol (Frame stage). A fresh job starts with acq = 0.
+
+Loss of signal
+--------------
+
+A job whose flags carry loss of signal (flags.los) starts from the centre tap in CMA mode. At its
+activation the taps are set to the initial taps, mode = CMA and run_dd = run_nd = 0, while acq, DIV_COUNT
+and the delay line are loaded as saved. No slot of the job is processed, so the lock flag is not counted,
+no update is made and the error power stays 0, and neither divergence check fires. The filter runs on the
+centre tap and passes the noise through with a delay of NZC_EQ_CENTRE samples. The taps therefore stay at
+the centre tap for as long as the jobs are flagged, and the first job after the return restarts CMA from it,
+with DD mode following after DD_ON locked symbols as at the start of a carrier.
+
+The nzc_mf gain is held in the same jobs (Symbol engine, AGC). CMA on noise drives the taps to a filter
+that fits no channel, and the taps of the last job before the fade need not fit the channel after it, so
+the stage starts again from the centre. The gain hold is what shortens reacquisition, because a gain taken
+on noise saturates the first jobs after the return. Carrier 0 of ``dv/top/load:events`` (QPSK at
+50 Msym/s, 3,000 symbols without signal) lost two frames after the return and regained frame lock 3,914
+symbols after it with neither hold. With the taps held and the gain adapting it lost no frame but regained
+frame lock only 4,942 symbols after the return. With both holds it loses one frame and regains frame lock
+2,668 symbols after the return.
 
 Context swap
 ------------
@@ -462,6 +482,13 @@ T/2 and T (the second carrier has none) at an Es/N0 of 20 dB.
    * - oqpsk_div
      - the channel change and settings of div_channel on OQPSK, DD from symbol 100 and ERR_LIMIT =
        0x00100000: divergences in DD mode, including the dropped late Q-rail update of slot p_d - 21
+   * - los_restart
+     - the run dd with jobs 10, 12 and 14 of the first carrier flagged LOS: the tap register must hold the
+       centre tap at every sample of those jobs and at the first sample of the carrier's next job, and the
+       errors driven during them must be ignored
+   * - oqpsk_los, div_los
+     - the same on the OQPSK stimulus of oqpsk_dd (jobs 6 and 8) and on the stimulus of div_step (jobs 4
+       and 6), where no divergence may fire in a flagged job
    * - dd_leak, oqpsk_leak, div_channel_leak
      - the runs dd, oqpsk_dd and div_channel with LEAK = 4 and 9, 5 and 11, 7 and 15 on the two carriers:
        held updates, the OQPSK leak source and the reset after a divergence with the leak on

@@ -224,6 +224,8 @@ typedef struct {
     uint32_t tap_limit, err_limit;
     int leak;
     int oqpsk;
+    /* job flagged with loss of signal */
+    int los;
     /* state */
     int32_t w[NZC_EQ_TAPS][2];
     /* taps of the two previous positions, the source of the leak */

@@ -92,6 +92,7 @@ void nzc_eq_begin(nzc_eq_t *eq, const nzc_eng_ctx_t *ctx, const nzc_token_t *tok
     eq->err_limit = (uint32_t)limit.err_limit;
     eq->leak = (int)leak.leak;
     eq->oqpsk = has_oqpsk && token->modulation == NZC_MOD_OQPSK;
+    eq->los = token->job.flags.los;
 
     if (token->fresh || lost) {
         centre_taps(eq);
@@ -118,6 +119,13 @@ void nzc_eq_begin(nzc_eq_t *eq, const nzc_eng_ctx_t *ctx, const nzc_token_t *tok
             older->re = (int16_t)line.sample1_re;
             older->im = (int16_t)line.sample1_im;
         }
+    }
+    /* loss of signal: centre tap and CMA, acq, count and delay line as loaded */
+    if (eq->los) {
+        centre_taps(eq);
+        eq->mode = 0;
+        eq->run_dd = 0;
+        eq->run_nd = 0;
     }
     memcpy(eq->w_last[0], eq->w, sizeof(eq->w));
     memcpy(eq->w_last[1], eq->w, sizeof(eq->w));
@@ -173,7 +181,7 @@ static void eq_slot(nzc_eq_t *eq, int q)
     int hold = 0;
     int v;
 
-    if (!is_slot(eq, q)) return;
+    if (!is_slot(eq, q) || eq->los) return;
     if (q >= eq->drop_low && q <= eq->drop_high) return;
 
     if (eq->err_valid[q] && (q & 1)) {
@@ -256,7 +264,7 @@ static void eq_decide(nzc_eq_t *eq, int half, int pd)
     memcpy(last, eq->w_last, sizeof(last));
     for (int t = eq->time + 1; t <= pd; t++) tap_time(eq, w, last, t, 0, &clamped);
     energy = tap_energy(w);
-    eq->div_fired[half] = eq->div_en && (energy > ((uint64_t)eq->tap_limit << 4) || eq->power > eq->err_limit);
+    eq->div_fired[half] = eq->div_en && !eq->los && (energy > ((uint64_t)eq->tap_limit << 4) || eq->power > eq->err_limit);
     eq->power = 0;
     if (eq->div_fired[half]) {
         eq->drop_low = pd - DIV_DROP_BEFORE;

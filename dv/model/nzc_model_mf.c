@@ -55,6 +55,8 @@ void nzc_mf(const nzc_eng_ctx_t *ctx, const nzc_token_t *token, const nzc_cplx_t
     int step_shift = (int)agc.agc_step_shift;
     int tol_shift = (int)agc.agc_tol_shift;
     int enable = (int)agc.agc_enable;
+    /* a job with loss of signal holds the gain it loaded */
+    int hold = token->job.flags.los;
     uint16_t resume = token->job.resume;
     uint32_t gain;
     uint32_t pending_gain = 0;
@@ -110,7 +112,7 @@ void nzc_mf(const nzc_eng_ctx_t *ctx, const nzc_token_t *token, const nzc_cplx_t
                     next = (current > d) ? current - d : 1;
                 else if (mean < lo)
                     next = (current + d > 65535) ? 65535 : current + d;
-                if (enable) {
+                if (enable && !hold) {
                     pending_gain = next;
                     pending_at = i + 1 + AGC_LATENCY;
                 }

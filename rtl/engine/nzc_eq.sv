@@ -161,6 +161,7 @@ module nzc_eq
   // working set
   eq_cfg_t cfg_q;
   logic oqpsk_q;
+  logic los_q;
   logic mode_q;
   logic acq_q;
   logic [7:0] run_dd_q;
@@ -182,6 +183,7 @@ module nzc_eq
   nzc_cplx_t [TAPS-2:0] staged_line;
   logic staged_initial;
   logic staged_oqpsk;
+  logic staged_los;
   // read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NZC_CARRIER_W-1:0] active_carrier;
@@ -351,7 +353,7 @@ module nzc_eq
   assign arrive_tag = tag_q[TAG_DEPTH-1];
   assign arrive_slot = arrive_tag.sample && arrive_tag.pos <= POS_W'(LAST_SLOT)
       && (oqpsk_q || arrive_tag.pos[0])
-      && !(drop_active_q && arrive_tag.pos <= drop_high_q) && !div_q;
+      && !(drop_active_q && arrive_tag.pos <= drop_high_q) && !div_q && !los_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -465,7 +467,7 @@ module nzc_eq
       div_pos_q <= '0;
       power_sum_q <= '0;
     end else begin
-      div_q <= check && cfg_q.div_en && (36'(energy) > {cfg_q.tap_limit, 4'd0}
+      div_q <= check && cfg_q.div_en && !los_q && (36'(energy) > {cfg_q.tap_limit, 4'd0}
           || power_sum_q > cfg_q.err_limit);
       if (check) begin
         div_pos_q <= tag_q[CHECK_STAGE].pos;
@@ -489,10 +491,10 @@ module nzc_eq
       drop_active_q <= 1'b0;
       drop_high_q <= '0;
     end else if (activate) begin
-      mode_q <= !staged_initial && staged_words[CFG_WORDS+7].state_mode.mode;
+      mode_q <= !staged_initial && !staged_los && staged_words[CFG_WORDS+7].state_mode.mode;
       acq_q <= !staged_initial && staged_words[CFG_WORDS+7].state_mode.acq;
-      run_dd_q <= staged_initial ? '0 : staged_words[CFG_WORDS+7].state_mode.run_dd;
-      run_nd_q <= staged_initial ? '0 : staged_words[CFG_WORDS+7].state_mode.run_nd;
+      run_dd_q <= (staged_initial || staged_los) ? '0 : staged_words[CFG_WORDS+7].state_mode.run_dd;
+      run_nd_q <= (staged_initial || staged_los) ? '0 : staged_words[CFG_WORDS+7].state_mode.run_nd;
       div_count_q <= staged_initial ? '0 : staged_words[CFG_WORDS+7].state_mode.div_count;
       drop_active_q <= 1'b0;
     end else if (div_q) begin
@@ -520,6 +522,7 @@ module nzc_eq
     if (!rst_n) begin
       cfg_q   <= '0;
       oqpsk_q <= 1'b0;
+      los_q   <= 1'b0;
     end else if (activate) begin
       cfg_q <= '{
           cma_r2: staged_words[0].cfg_cma.cma_r2,
@@ -536,10 +539,11 @@ module nzc_eq
           leak: staged_words[2].cfg_leak.leak
       };
       oqpsk_q <= staged_oqpsk;
+      los_q <= staged_los;
     end
   end
 
-  // taps: loaded at activation, centre after a divergence
+  // taps: loaded at activation, centre after a divergence and in a job with loss of signal
   always_comb begin
     taps_centre = '0;
     taps_centre[NZC_EQ_CENTRE][0] = TAP_ONE;
@@ -558,7 +562,7 @@ module nzc_eq
   end
 
   assign taps_set = activate || div_q;
-  assign taps_set_value = (div_q || staged_initial) ? taps_centre : taps_staged;
+  assign taps_set_value = (div_q || staged_initial || staged_los) ? taps_centre : taps_staged;
 
   // capture of the finished job once its last update has landed
   assign capture_fire = capture_run_q && capture_count_q == 5'(CAPTURE_CYCLE - 1);
@@ -617,6 +621,7 @@ module nzc_eq
       .staged_words           (staged_words),
       .staged_initial         (staged_initial),
       .staged_oqpsk           (staged_oqpsk),
+      .staged_los             (staged_los),
       .active_carrier         (active_carrier),
       .eq_ctx_req_valid       (eq_ctx_req_valid),
       .eq_ctx_req             (eq_ctx_req),

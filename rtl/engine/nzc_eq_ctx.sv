@@ -16,6 +16,7 @@ module nzc_eq_ctx
     output logic         [CFG_WORDS+STATE_WORDS-1:0][NZC_CTX_WORD_W-1:0] staged_words,
     output logic                                                         staged_initial,
     output logic                                                         staged_oqpsk,
+    output logic                                                         staged_los,
     output logic         [        NZC_CARRIER_W-1:0]                     active_carrier,
     output logic                                                         eq_ctx_req_valid,
     output nzc_ctx_req_t                                                 eq_ctx_req,
@@ -35,6 +36,7 @@ module nzc_eq_ctx
   logic [NZC_CARRIER_W-1:0] load_carrier_q;
   logic load_fresh_q;
   logic load_oqpsk_q;
+  logic load_los_q;
   logic [COUNT_W-1:0] load_issue_q;
   logic [COUNT_W-1:0] load_rsp_q;
   logic [COUNT_W-1:0] load_count;
@@ -76,12 +78,14 @@ module nzc_eq_ctx
       load_carrier_q <= '0;
       load_fresh_q   <= 1'b0;
       load_oqpsk_q   <= 1'b0;
+      load_los_q     <= 1'b0;
       load_issue_q   <= '0;
     end else if (token_valid && !token.job.flags.close) begin
       load_pending_q <= 1'b1;
       load_carrier_q <= token.job.carrier;
       load_fresh_q   <= token.fresh;
       load_oqpsk_q   <= NZC_HAS_OQPSK && token.modulation == NZC_MOD_OQPSK;
+      load_los_q     <= token.job.flags.los;
       load_issue_q   <= '0;
     end else if (activate) begin
       load_pending_q <= 1'b0;
@@ -115,6 +119,7 @@ module nzc_eq_ctx
   assign staged_words   = staged_q;
   assign staged_initial = load_fresh_q || load_lost_q;
   assign staged_oqpsk   = load_oqpsk_q;
+  assign staged_los     = load_los_q;
 
   // working set: held from activation until its saves are issued
   always_ff @(posedge clk or negedge rst_n) begin

@@ -81,6 +81,7 @@ module nzc_mf
   logic next_fresh_q;
   nzc_mod_e next_modulation_q;
   logic next_lost_q;
+  logic next_los_q;
   logic next_agc_enable_q;
   logic [3:0] next_agc_step_shift_q;
   logic [POWER_W-1:0] next_agc_target_q;
@@ -171,6 +172,7 @@ module nzc_mf
       next_close_q <= 1'b0;
       next_fresh_q <= 1'b0;
       next_lost_q <= 1'b0;
+      next_los_q <= 1'b0;
       fetch_answered_q <= '0;
     end else begin
       unique case (next_state_q)
@@ -182,6 +184,7 @@ module nzc_mf
             next_close_q <= engine_mf_fetch_job.flags.close;
             next_fresh_q <= engine_mf_fetch_job.flags.epoch | engine_mf_fetch_job.flags.ctx_reset;
             next_lost_q <= 1'b0;
+            next_los_q <= engine_mf_fetch_job.flags.los;
             fetch_answered_q <= '0;
           end
         end
@@ -437,6 +440,7 @@ module nzc_mf
       .mf_agc_run       (run_q),
       .mf_agc_copy      (agc_copy),
       .mf_agc_enable    (next_agc_enable_q),
+      .mf_agc_hold      (next_los_q),
       .mf_agc_step_shift(next_agc_step_shift_q),
       .mf_agc_target    (next_agc_target_q),
       .mf_agc_tolerance (next_tol_q),

@@ -13,6 +13,7 @@ module nzc_mf_agc
 
     // settings of the next job, taken at the copy
     input logic                    mf_agc_enable,
+    input logic                    mf_agc_hold,
     input logic [             3:0] mf_agc_step_shift,
     input logic [            31:0] mf_agc_target,
     input logic [            31:0] mf_agc_tolerance,
@@ -44,6 +45,7 @@ module nzc_mf_agc
 
   // settings
   logic agc_enable_q;
+  logic agc_hold_q;
   logic [3:0] agc_step_shift_q;
   logic [POWER_W:0] agc_hi_q;
   logic [POWER_W-1:0] agc_lo_q;
@@ -86,6 +88,7 @@ module nzc_mf_agc
   always_ff @(posedge clk) begin
     if (mf_agc_copy) begin
       agc_enable_q <= mf_agc_enable;
+      agc_hold_q <= mf_agc_hold;
       agc_step_shift_q <= mf_agc_step_shift;
       agc_hi_q <= {1'b0, mf_agc_target} + {1'b0, mf_agc_tolerance};
       agc_lo_q <= mf_agc_target - mf_agc_tolerance;
@@ -233,7 +236,8 @@ module nzc_mf_agc
         gain_apply_q <= gain_q;
         switch_pending_q <= 1'b0;
       end
-      if (q4_done_q && agc_enable_q) begin
+      // a job with loss of signal keeps the gain it loaded
+      if (q4_done_q && agc_enable_q && !agc_hold_q) begin
         if (q4_down_q) begin
           gain_q <= gain_q > q4_step_q ? gain_q - q4_step_q : GAIN_W'(1);
         end else if (q4_up_q) begin

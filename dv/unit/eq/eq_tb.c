@@ -352,7 +352,7 @@ long long eqt_cfg(int carrier, int word)
 }
 
 /* run the model over one job when its token enters the stage */
-void eqt_job(int slot, int carrier, int fresh, int lost, int close)
+void eqt_job(int slot, int carrier, int fresh, int lost, int close, int los)
 {
     job_t *job = &jobs[slot & (JOB_SLOTS - 1)];
     nzc_token_t token;
@@ -366,6 +366,7 @@ void eqt_job(int slot, int carrier, int fresh, int lost, int close)
     token.job.carrier = (uint8_t)carrier;
     token.modulation = stim[carrier].modulation;
     token.fresh = fresh;
+    token.job.flags.los = (uint8_t)(los != 0);
     nzc_eq_begin(&model, &ctx[carrier], &token, has_oqpsk, lost);
     job_error_power = 0.0;
     job_errors = 0;

@@ -15,7 +15,8 @@ module tb_eq;
     input int carrier,
     input int fresh,
     input int lost,
-    input int close
+    input int close,
+    input int los
   );
   import "DPI-C" function int eqt_sample(
     input int slot,
@@ -212,7 +213,7 @@ module tb_eq;
     end
   end
 
-  task automatic drive_job(int slot, int carrier, int fresh, int close);
+  task automatic drive_job(int slot, int carrier, int fresh, int close, int los);
     nzc_token_t token;
     token = '0;
     slot_carrier[slot%8] = carrier;
@@ -220,6 +221,7 @@ module tb_eq;
     token.job.seq = 8'(slot);
     token.job.flags.close = close[0];
     token.job.flags.epoch = fresh[0];
+    token.job.flags.los = los[0];
     token.modulation = nzc_mod_e'(eqt_modulation(carrier));
     token.fresh = fresh[0];
     timing_eq_valid <= 1'b1;
@@ -264,12 +266,36 @@ module tb_eq;
       if (timing_eq_sample.tok) begin
         in_slot  = int'(timing_eq_token.job.seq);
         in_index = 0;
+        in_los   = timing_eq_token.job.flags.los;
       end else begin
         void'(eqt_check_taps(in_slot, in_index, u_dut.u_update.taps_q));
+        // a job with loss of signal runs on the centre tap, and the next job of its carrier starts there
+        if (in_los || (in_index == 0 && restart_pending[slot_carrier[in_slot%8]])) begin
+          if (u_dut.u_update.taps_q != centre_taps()) begin
+            $display("MISMATCH carrier %0d taps off the centre tap at position %0d after loss of signal",
+                     slot_carrier[in_slot%8], in_index);
+            errors++;
+          end
+          if (in_los) los_samples++;
+          else restarts_checked++;
+        end
+        if (in_index == 0) restart_pending[slot_carrier[in_slot%8]] = in_los;
         in_index++;
       end
     end
   end
+
+  bit in_los;
+  bit restart_pending[8];
+  int los_samples = 0;
+  int restarts_checked = 0;
+
+  function automatic logic [NZC_EQ_TAPS-1:0][1:0][20:0] centre_taps();
+    logic [NZC_EQ_TAPS-1:0][1:0][20:0] taps;
+    taps = '0;
+    taps[NZC_EQ_CENTRE][0] = 21'(1 << 18);
+    return taps;
+  endfunction
 
   // output monitor: latency, control bits, data and events against the model
   int err_slot[ERR_RING];
@@ -369,6 +395,8 @@ module tb_eq;
     int fresh_job;
     int dbe_job;
     int close_job;
+    int los_from;
+    int los_to;
     int one_carrier;
     int model_errors;
     int last_job[CARRIERS];
@@ -387,6 +415,8 @@ module tb_eq;
     if (!$value$plusargs("close_job=%d", close_job)) close_job = -1;
     void'($value$plusargs("reset_job=%d", reset_job));
     void'($value$plusargs("reset_at=%d", reset_at));
+    if (!$value$plusargs("los_from=%d", los_from)) los_from = -1;
+    if (!$value$plusargs("los_to=%d", los_to)) los_to = -1;
     one_carrier = $test$plusargs("one_carrier");
     void'(eqt_setup(variant, seed));
     if ($value$plusargs("leak0=%d", leak)) eqt_leak(0, leak);
@@ -413,14 +443,17 @@ module tb_eq;
       int fresh;
       int close;
       int lost;
+      int los;
       carrier = one_carrier ? 0 : j % 2;
       fresh = last_job[carrier] < 0 || j == fresh_job;
       close = j == close_job;
       lost = j == dbe_job && !fresh;
       dbe_carrier = lost ? carrier : -1;
-      eqt_job(j, carrier, fresh, lost, close);
+      // loss of signal on the first carrier only, so the second keeps adapting beside it
+      los = carrier == 0 && j >= los_from && j <= los_to;
+      eqt_job(j, carrier, fresh, lost, close, los);
       if (!close) last_job[carrier] = j;
-      drive_job(j, carrier, fresh, close);
+      drive_job(j, carrier, fresh, close, los);
       if (reset_done && !after_reset) begin
         // the next token enters in the first cycle after the reset
         after_reset = 1'b1;
@@ -448,6 +481,8 @@ module tb_eq;
       );
     else if (errors != 0 || model_errors != 0)
       reason = $sformatf("%0d mismatches against the model", errors + model_errors);
+    else if (los_from >= 0 && (los_samples == 0 || restarts_checked == 0))
+      reason = $sformatf("%0d samples with loss of signal, %0d restarts checked", los_samples, restarts_checked);
     else if ($value$plusargs("need_dd=%d", need) && eqt_count(1) < need)
       reason = $sformatf("only %0d DD updates", eqt_count(1));
     else if ($value$plusargs("need_div=%d", need) && eqt_count(2) < need)

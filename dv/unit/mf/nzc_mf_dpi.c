@@ -77,7 +77,7 @@ int mf_model_buffer_im(int carrier, int index) { return buffer[carrier][index & 
 void mf_model_cfg(int carrier, int word, uint64_t value) { ctx[carrier].cfg[NZC_BANK_MF][word] = value; }
 
 /* one job of the block model; the saved gain becomes the carrier's state for its next job */
-int mf_model_job(int carrier, int resume, int fresh, int lost) {
+int mf_model_job(int carrier, int resume, int fresh, int lost, int los) {
   nzc_token_t token;
   uint64_t saved;
 
@@ -87,6 +87,7 @@ int mf_model_job(int carrier, int resume, int fresh, int lost) {
   token.modulation = carrier % 4;
   token.fresh = fresh;
   token.ctx_lost = lost;
+  token.job.flags.los = (uint8_t)(los != 0);
   nzc_mf(&ctx[carrier], &token, buffer[carrier], &saved, &job_out);
   ctx[carrier].state[NZC_BANK_MF][0] = saved;
   final_gain = (uint32_t)saved & 0xffff;

@@ -32,7 +32,8 @@ module tb_mf;
     input int carrier,
     input int resume,
     input int fresh,
-    input int lost
+    input int lost,
+    input int los
   );
   import "DPI-C" function int mf_model_re(input int i);
   import "DPI-C" function int mf_model_im(input int i);
@@ -107,6 +108,11 @@ module tb_mf;
   int carriers;
   int ready_percent;
   int dbe_percent;
+  int los_percent;
+  // loss-of-signal jobs whose write-back must repeat the gain the carrier wrote before
+  bit hold_expect[MAX_CARRIERS][$];
+  logic [15:0] last_written[MAX_CARRIERS];
+  int holds_checked = 0;
   real step_scale;
   int worst;
   int failures;
@@ -148,6 +154,7 @@ module tb_mf;
   logic [2:0] rsp_pipe_dbe;
   logic [63:0] rsp_pipe_data[3];
   logic inject_dbe;
+  logic inject_los;
 
   always_ff @(posedge clk) begin
     req_ready <= ($urandom % 100) < ready_percent;
@@ -280,24 +287,27 @@ module tb_mf;
           need_fresh[carrier] = close;
           job_count[carrier]++;
           inject_dbe = ($urandom % 100) < dbe_percent && !fresh;
+          inject_los = !fresh && !close && ($urandom % 100) < los_percent;
           e.carrier = carrier;
           e.fresh = fresh;
           e.close = close;
           e.lost = inject_dbe;
           e.resume = position[carrier];
           if (!close) begin
-            e.count = mf_model_job(carrier, e.resume, int'(fresh), int'(inject_dbe));
+            e.count = mf_model_job(carrier, e.resume, int'(fresh), int'(inject_dbe), int'(inject_los));
             for (int i = 0; i < e.count; i++) begin
               e.re[i] = mf_model_re(i);
               e.im[i] = mf_model_im(i);
             end
             saved_expect[carrier].push_back(mf_model_gain());
+            hold_expect[carrier].push_back(inject_los && !inject_dbe);
           end
           pending_expect = e;
           queue_job <= '0;
           queue_job.carrier <= NZC_CARRIER_W'(carrier);
           queue_job.flags.epoch <= fresh;
           queue_job.flags.close <= close;
+          queue_job.flags.los <= inject_los;
           queue_job.resume <= 12'(e.resume);
           queue_valid <= 1'b1;
           owned[carrier] = 1'b1;
@@ -360,6 +370,15 @@ module tb_mf;
             $display("ERROR carrier %0d gain %h exp %h", c, state_mem[c], g);
             failures++;
           end
+          if (hold_expect[c].pop_front()) begin
+            holds_checked++;
+            if (state_mem[c][15:0] != last_written[c]) begin
+              $display("ERROR carrier %0d gain %h after loss of signal, %h before", c, state_mem[c][15:0],
+                       last_written[c]);
+              failures++;
+            end
+          end
+          last_written[c] = state_mem[c][15:0];
         end
         owned[c] = 1'b0;
       end
@@ -373,6 +392,7 @@ module tb_mf;
     if (!$value$plusargs("carriers=%d", carriers)) carriers = 2;
     if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 70;
     if (!$value$plusargs("dbe=%d", dbe_percent)) dbe_percent = 0;
+    if (!$value$plusargs("los=%d", los_percent)) los_percent = 0;
     if (!$value$plusargs("step=%f", step_scale)) step_scale = 1.5;
     if (!$value$plusargs("worst=%d", worst)) worst = 0;
 
@@ -407,7 +427,8 @@ module tb_mf;
       "windows checked %0d, least lead at slot cycle 64 %0d, least spare samples beyond the window %0d",
       checked, min_lead, min_margin);
     $display("saved gains away from the initial gain %0d", gain_moves);
-    if (checked == 0 || gain_moves == 0) failures++;
+    if (los_percent != 0) $display("gains held through loss of signal %0d", holds_checked);
+    if (checked == 0 || gain_moves == 0 || (los_percent != 0 && holds_checked == 0)) failures++;
     if (failures == 0) $display("NZC_RESULT PASS %s", run_name);
     else $display("NZC_RESULT FAIL %s %0d mismatches", run_name, failures);
     $finish;
