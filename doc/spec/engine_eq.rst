@@ -296,7 +296,7 @@ Bits not listed are reserved, written as zero and ignored.
    * - 0
      - DD_GATE
      - [39:38]
-     - 0 updates on every error, n > 0 holds the updates with |e.re| + |e.im| >= 2^(10 + n)
+     - 0 updates on every error, n > 0 holds the updates with ``|e.re| + |e.im| >= 2^(10 + n)``
    * - 0
      - MU_DD
      - [44:40]
