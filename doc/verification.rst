@@ -726,12 +726,12 @@ bit throughout.
        (top_qpsk_fade.json and top_8psk_fade.json), with the checks of oqpsk_fade: loss of signal reported
        within 512 symbols, timing unlock reported and flagged, and frame lock again within 4,096 symbols of
        the return. The 8PSK carrier of 8psk_fade keeps the FLL (FLL_EN 1, BLK_EN 0), the setting with which
-       the run was written, because with the block estimate that 8PSK carriers now take it does not regain
-       frame lock
+       the run was written
      - use case 3
    * - 8psk_fade_block
-     - 8psk_fade with the block frequency estimate of the recommended 8PSK setting (top_8psk_fade_block.json);
-       it fails and is a known issue (design review U1)
+     - 8psk_fade with the block frequency estimate of the recommended 8PSK setting (top_8psk_fade_block.json),
+       which passes since the AGC gain and the equalizer taps are held in jobs with loss of signal (design
+       review U1)
      - use case 3
 
 The six runs share the build of the other default-build folders and took 460 s of processor time together in the timing
@@ -1289,7 +1289,10 @@ quotes, were measured at a load average of 13 to 17 on the 8-core machine.
        again, and every later frame has about half its bits wrong and is flagged (no EQ_RESET). Only 1
        error-free frame is written against 4 required, and frame lock is lost. The same stimulus with the
        decision-directed tap updates off (``cfg_eq_dd_en`` 0, run once by hand) wrote 7 error-free frames
-       and held frame lock, so those updates after the step cause the loss
+       and held frame lock. Traced later in the C model of the chain, the step unlocks the timing loop
+       with the updates on and off alike, and over 21 start beats of four OQPSK step stimuli the updates
+       off or the equalizer left out pass fewer runs than the default build, so the updates do not cause
+       the loss (dv/known_issues.txt)
    * - system:oqpsk_fade
      - fail, as without the equalizer, now with the first error-free frame 5,996 symbols after the return
        (limit 4,096), no TIMING_UNLOCK cause, and 1 error-free frame of the OQPSK carrier against 2
@@ -1331,6 +1334,31 @@ locked (seeds 24 and 38 missed), and with START at beat 1,908, where the default
 it, 98 of 100 locked (seeds 15 and 31 missed), with the first five trials locking in jobs 9, 13, 9, 9
 and 13. The trial program grants every job as soon as the buffer offers it, so its job boundaries can
 differ from the testbench's, and seeds 2 and 5 lock four jobs later than in the RTL runs.
+
+Loss of signal on the default build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The AGC gain and the equalizer taps are held in jobs flagged LOS (Symbol engine, AGC, and Equalizer stage,
+Loss of signal). The runs below were made with ``python3 scripts/nzc_sim.py --jobs 2 --make-jobs 1 --build
+build/sim dv/top/system dv/top/equalizer dv/top/load`` after the change. 23 runs passed, and
+system:oqpsk_quarter_back_3 failed as before (known issue).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - run
+     - carrier with loss of signal
+   * - load:events
+     - pass. Carrier 0 loses frame 8 and regains frame lock 2,668 symbols after the return (before the
+       change 2 frames and 3,914 symbols). Loss of signal is reported after 155 symbols and timing unlock
+       after 811
+   * - system:oqpsk_fade
+     - pass. Frame lock held, first error-free frame after the return ending 3,724 symbols after it (before
+       5,996), timing unlock reported after 804 symbols
+   * - equalizer:qpsk_fade, 8psk_fade, 8psk_fade_block
+     - pass. Frame lock held, the first error-free frame after the return ending 1,452, 2,588 and 1,452
+       symbols after it. 8psk_fade_block did not regain frame lock before the change
 
 Continuous integration
 ----------------------
