@@ -1290,9 +1290,9 @@ quotes, were measured at a load average of 13 to 17 on the 8-core machine.
        error-free frame is written against 4 required, and frame lock is lost. The same stimulus with the
        decision-directed tap updates off (``cfg_eq_dd_en`` 0, run once by hand) wrote 7 error-free frames
        and held frame lock. Traced later in the C model of the chain, the step unlocks the timing loop
-       with the updates on and off alike, and over 21 start beats of four OQPSK step stimuli the updates
-       off or the equalizer left out pass fewer runs than the default build, so the updates do not cause
-       the loss (dv/known_issues.txt)
+       with the updates on and off alike, and over 21 start beats of twelve OQPSK step stimuli the checks
+       of this run pass on 218 of 252 with the updates and on 186 without them, so the updates do not
+       cause the loss (dv/known_issues.txt)
    * - system:oqpsk_fade
      - fail, as without the equalizer, now with the first error-free frame 5,996 symbols after the return
        (limit 4,096), no TIMING_UNLOCK cause, and 1 error-free frame of the OQPSK carrier against 2
@@ -1340,8 +1340,13 @@ Loss of signal on the default build
 
 The AGC gain and the equalizer taps are held in jobs flagged LOS (Symbol engine, AGC, and Equalizer stage,
 Loss of signal). The runs below were made with ``python3 scripts/nzc_sim.py --jobs 2 --make-jobs 1 --build
-build/sim dv/top/system dv/top/equalizer dv/top/load`` after the change. 23 runs passed, and
-system:oqpsk_quarter_back_3 failed as before (known issue).
+build/sim dv/top/system dv/top/equalizer dv/top/load`` after the change, and the runs_long runs named
+below with ``--runs-file runs_long``. system:oqpsk_quarter_back_3 failed as before. The runs_long runs
+system:oqpsk_quarter_back_1 and oqpsk_quarter_twice_1 failed as well. No job of those three runs carries
+LOS, the C model of the chain gives them the same records with and without the holds, and they are
+listed in dv/known_issues.txt. The other OQPSK runs of runs_long (oqpsk_steps_2 and 3,
+oqpsk_quarter_twice_2 and oqpsk_1pct) passed, and so did dv/unit/eq, dv/unit/mf, dv/unit/engine,
+dv/top/engine_model, dv/top/engine_model_eq with its runs_long run, dv/top/no_eq:events (runs_long, the AGC hold alone) and ``make lint``.
 
 .. list-table::
    :header-rows: 1
@@ -1359,6 +1364,8 @@ system:oqpsk_quarter_back_3 failed as before (known issue).
    * - equalizer:qpsk_fade, 8psk_fade, 8psk_fade_block
      - pass. Frame lock held, the first error-free frame after the return ending 1,452, 2,588 and 1,452
        symbols after it. 8psk_fade_block did not regain frame lock before the change
+   * - equalizer:qpsk_fade_2, 8psk_fade_2, load:los_slow, drop_fade, los_neighbours, drop_step
+     - pass (qpsk_fade_2: first error-free frame 2,588 symbols after the return)
 
 Continuous integration
 ----------------------
