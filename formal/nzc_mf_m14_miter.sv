@@ -127,6 +127,7 @@ module nzc_mf_m14_miter
       assume (u_gold.u_agc.q4_step_q == u_mutant.u_agc.q4_step_q);
       assume (u_gold.u_agc.q4_end_q == u_mutant.u_agc.q4_end_q);
       assume (u_gold.u_agc.agc_enable_q == u_mutant.u_agc.agc_enable_q);
+      assume (u_gold.u_agc.agc_hold_q == u_mutant.u_agc.agc_hold_q);
       assume (u_gold.u_agc.agc_step_shift_q == u_mutant.u_agc.agc_step_shift_q);
       assume (u_gold.u_agc.agc_hi_q == u_mutant.u_agc.agc_hi_q);
       assume (u_gold.u_agc.agc_lo_q == u_mutant.u_agc.agc_lo_q);
@@ -193,6 +194,7 @@ module nzc_mf_m14_miter
     assume (u_gold.coef_q == u_mutant.coef_q);
     assume (u_gold.agc_copy == u_mutant.agc_copy);
     assume (u_gold.next_agc_enable_q == u_mutant.next_agc_enable_q);
+    assume (u_gold.next_los_q == u_mutant.next_los_q);
     assume (u_gold.next_agc_step_shift_q == u_mutant.next_agc_step_shift_q);
     assume (u_gold.next_agc_target_q == u_mutant.next_agc_target_q);
     assume (u_gold.next_tol_q == u_mutant.next_tol_q);
@@ -258,6 +260,7 @@ module nzc_mf_m14_miter
       assert (u_gold.u_agc.switch_pending_q == u_mutant.u_agc.switch_pending_q);
       assert (u_gold.u_agc.switch_at_q == u_mutant.u_agc.switch_at_q);
       assert (u_gold.u_agc.agc_enable_q == u_mutant.u_agc.agc_enable_q);
+      assert (u_gold.u_agc.agc_hold_q == u_mutant.u_agc.agc_hold_q);
       assert (u_gold.u_agc.agc_step_shift_q == u_mutant.u_agc.agc_step_shift_q);
       assert (u_gold.u_agc.agc_hi_q == u_mutant.u_agc.agc_hi_q);
       assert (u_gold.u_agc.agc_lo_q == u_mutant.u_agc.agc_lo_q);
