@@ -148,7 +148,8 @@ in CI and the no-equalizer and no-OQPSK subsets under `make test-long`.
 Every carrier of the default-build runs has the equalizer on (CMA and decision-directed updates, LEAK 10)
 unless its case says otherwise. The engine-level runs of `dv/top/engine_model` turn its adaptation off
 (`+eq_off`), so the taps stay at the centre tap and the stage is a fixed delay, and `dv/top/equalizer:8psk_fade`
-keeps the FLL of the earlier 8PSK setting (see the known issues).
+keeps the FLL of the earlier 8PSK setting, with which it was written (`8psk_fade_block` runs the same fade
+with the block estimate).
 
 ## Measured results
 
@@ -168,8 +169,11 @@ tabulated again.
 | reduced builds, use case 5 subset (commands with the OQPSK refusal, qpsk_two, ctx_sbe, bus_error_a, own_job) | all five pass on the lean, no-equalizer and no-OQPSK builds, every grant, descriptor, engine entry and burst equal to the C model | `make test` (`dv/top/lean`), `make test-long` (`dv/top/no_eq`, `dv/top/no_oqpsk`) |
 | two-ray echo (T/2 at -6 dB and 180 degrees, T at -6 dB) on a 50 Msym/s QPSK carrier at Es/N0 16 dB beside three other carriers, default build through nzc_top | with the equalizer 236 wrong payload symbols of 18,432, all in the first frame, which is flagged; the same stimulus with the equalizer off 14,123 of 18,432 wrong (12,075 of 16,384 in the 16 frames delivered); the other carriers' rings identical, every entry equal to the model | `make test` (`dv/top/equalizer:echo`) |
 | equalizer divergence from a channel change at payload symbol 1,016 of a frame (review case E5), default build through nzc_top | EQ_RESET cause 369 symbols after the change; that frame (1 wrong bit) and the next flagged EQ_RESET; the first unflagged error-free frame ends 2,120 symbols after the change; no frame lost; the other carriers bit-exact with the model | `make test` (`dv/top/equalizer:diverge`) |
-| sixteen carriers at 360 Msym/s with the equalizer on in every carrier, 560,000 cycles, default build | no beat lost, no overflow, no job past 576 cycles; every context swap of both engines within 64 cycles (asserted), longest 56 and 57 cycles on the EQ bank; occupancy over a 2^24-cycle window not measured | `make test` (`dv/top/equalizer:load_mix`) |
-| loss of signal for 1,500 symbols on a QPSK (20 Msym/s) and an 8PSK (25 Msym/s, FLL) carrier, 1% offset, 100 ppm, default build | loss of signal reported after 236 symbols and timing unlock after 804; frame lock again 2,886 (QPSK) and 3,920 (8PSK) symbols after the return, limit 4,096; no unflagged frame with wrong data | `make test` (`dv/top/equalizer:qpsk_fade`, `8psk_fade`) |
+| sixteen carriers at 360 Msym/s with the equalizer on in every carrier, 560,000 cycles, default build | no beat lost, no overflow, no job past 576 cycles; every context swap of both engines within 64 cycles (asserted), longest 56 and 57 cycles on the EQ bank | `make test` (`dv/top/equalizer:load_mix`) |
+| the same mix over one occupancy window of 2^24 cycles (16,850,000 cycles), default build, every carrier compared with the model | engines busy 89.93% of the window (engine 0 95.42%, engine 1 84.44%, limit 90% for the pair); no beat lost, no overflow, no job past 576 cycles; longest wait 839 cycles, high-water mark 1,450 samples; longest context swap 59 cycles (EQ bank, limit 64); 52,622 grants and 124,851 bursts equal to the model; run before the AGC and equalizer holds for loss of signal, which no job of this mix has | `make test-long` (`dv/top/equalizer:load_mix_window`, 7,499 s) |
+| loss of signal for 1,500 symbols on a QPSK (20 Msym/s) and an 8PSK (25 Msym/s) carrier, 1% offset, 100 ppm, default build | loss of signal reported after 236 symbols and timing unlock after 804; frame lock held and the first error-free frame ending 1,452 (QPSK), 2,588 (8PSK with the FLL) and 1,452 (8PSK with the block estimate) symbols after the return, limit 4,096; no frame lost, no unflagged frame with wrong data | `make test` (`dv/top/equalizer:qpsk_fade`, `8psk_fade`, `8psk_fade_block`) |
+| the same fade on an OQPSK carrier (25 Msym/s, 1%, +100 ppm, 20 dB) beside a QPSK carrier, default build | loss of signal after 237 symbols, timing unlock after 804; frame lock held, first error-free frame ending 3,724 symbols after the return (limit 4,096), no frame lost | `make test` (`dv/top/system:oqpsk_fade`) |
+| loss of signal in the engine units: the AGC gain and the equalizer held in jobs flagged LOS (the taps at the centre tap, CMA restarted after the return), and the 8PSK block estimate with its gear restarted | every output, tap and saved word equal to the C model, with checks of the held gain and taps that do not use the model | `make test` (`dv/unit/mf:los_hold`, `dv/unit/eq:los_restart`, `oqpsk_los`, `div_los`, `dv/unit/carrier:los_8psk_block`) |
 | equalizer unit: CMA, decision-directed LMS, OQPSK updates of one rail a symbol (I and Q alternating), divergence forced by a step setting and by a channel change, two carriers back to back, reset in mid-job, the leak on and off | every output sample, event bit, tap, saved word and saturation count equal to the C model | `make test` (`dv/unit/eq`) |
 | equalizer leak: two carriers with the same channel, symbols and noise, a carrier loop in the testbench, MU_DD = 12 and a 40 degree phase step in DD mode, 200 jobs each | the centre tap's phase reaches 4.2 degrees without the leak and stays within 1.0 degree with LEAK = 10, at the same MER | `make test` (`dv/unit/eq:drift_leak`) |
 | two-ray echo (T/2 and T, -6 dB) on a 50 Msym/s QPSK carrier at Es/N0 16 dB, 70 jobs, engine level, equalizer (LEAK = 10, unique-word and pilot symbols held out of its decision-directed updates) against the C model without it on the same jobs | 2 of 14,336 payload symbols wrong with the equalizer over 14 matched frames (7 with the leak alone, 6 before the leak and the hold); no frame without it | `make test` (`dv/top/engine_model_eq:multipath`) |
@@ -178,7 +182,11 @@ tabulated again.
 | OQPSK carrier through the top level (engine model): 50 Msym/s, 2.25 samples a symbol, 1% offset, +100 ppm, Es/N0 20 dB, beside a 2 Msym/s QPSK carrier (-100 ppm) | every timing output, carrier output and engine entry equal to the C model; 28 frame records in 130 jobs, 11 of them without a flag, 11 flagged ACQUIRE only and 3 ACQUIRE and CARRIER_DROP only | `make test` (`dv/top/engine_model:top_oqpsk_slow`) |
 | OQPSK carrier unit at exact timing: 1% at 10 and 14 dB, -5% at 12 dB and 0% at 40 dB with the FLL; 1%, 5% and 0% with the block estimate | carrier lock in jobs 2, 1, 8 and 1 with the FLL, 2, 3 and 0 with the block estimate; every output equal to the C model | `make test` (`dv/unit/carrier:acq_oqpsk_*`, `pullin_oqpsk_*`) |
 | OQPSK through the top level with 90, 180, -90, 90 and 180 degree steps, each after a slip (50 Msym/s, 1%, +100 ppm, 20 dB, 3 seeds) | every engine entry, descriptor and burst equal to the C model; every frame with wrong data flagged; 14, 16 and 16 error-free frames, 12, 8 and 10 flagged (before the detector vector and the rail swap: no error-free frame) | `make test` (`dv/top/system:oqpsk_steps_1` to `oqpsk_steps_3`) |
-| OQPSK through the top level with a 90-degree step and then a -90 or a second +90-degree step 6,000 symbols later (50 Msym/s, 1%, +100 ppm, 20 dB, recommended timing setting, 3 seeds each) | every engine entry, descriptor and burst equal to the C model; frame lock held and no frame lost in all six runs; 10, 10 and 7 (back) and 8, 10 and 8 (twice) error-free frames of 15 or 16, no unflagged frame with wrong data; every step flagged SLIP with the interrupt except the -90-degree step of `oqpsk_quarter_back_2`. On the default build with the slip detector of nzc_carrier, `oqpsk_quarter_back_2` passes with that step flagged SLIP (interrupt 616 symbols after it), and `oqpsk_quarter_back_3` is a known issue | `make test` (`dv/top/system:oqpsk_quarter_back_2`, `3`, `oqpsk_quarter_twice_3`), `make test-long` (`oqpsk_quarter_back_1`, `oqpsk_quarter_twice_1`, `2`) |
+| OQPSK through the top level with a 90-degree step and then a -90 or a second +90-degree step 6,000 symbols later (50 Msym/s, 1%, +100 ppm, 20 dB, recommended timing setting, 3 seeds each) | every engine entry, descriptor and burst equal to the C model; frame lock held and no frame lost in all six runs; 10, 10 and 7 (back) and 8, 10 and 8 (twice) error-free frames of 15 or 16, no unflagged frame with wrong data; every step flagged SLIP with the interrupt except the -90-degree step of `oqpsk_quarter_back_2`. On the default build with the slip detector of nzc_carrier, `oqpsk_quarter_back_2` passes with that step flagged SLIP (interrupt 616 symbols after it), and `oqpsk_quarter_back_3` and, on seed 61, `oqpsk_quarter_back_1` and `oqpsk_quarter_twice_1` are known issues | `make test` (`dv/top/system:oqpsk_quarter_back_2`, `3`, `oqpsk_quarter_twice_3`), `make test-long` (`oqpsk_quarter_back_1`, `oqpsk_quarter_twice_1`, `2`) |
+| OQPSK slip detector through the top level, default build: a -90-degree step 46 symbols into a slip window, so that the response falls in two windows (seed 64), and a stream gap of 199 beats on a locked carrier (seed 62) | the step flagged SLIP with the interrupt 575 symbols after it, frame lock held, 14 error-free frames; after the gap the frame flagged DISC, frame lock again 1,910 symbols later, no frame lost, and every SLIP cause carried by a frame flagged SLIP | `make test` (`dv/top/system:oqpsk_quarter_split`, `oqpsk_gap`) |
+| OQPSK slip detector, carrier unit at 40 dB with fast loops (KP 4, KI 16): a 64-degree turn across the window boundary and across the job boundary, and a 60-degree turn and back within one window | a slip event in each, none without a turn, every output equal to the C model | `make test` (`dv/unit/carrier:slip_oqpsk_straddle`, `slip_oqpsk_straddle_job`, `slip_oqpsk_return`, `slip_oqpsk_clean_fast`) |
+| record timestamps against the generator's unique-word instants, within the bounds of the frame stage specification (Timestamp) | within bounds on every record checked, for example -0.53 to -0.16 symbol periods on oqpsk_quarter_split and -0.42 to -0.05 on the QPSK carrier of oqpsk_fade | `make test` (every top-level run of `dv/top/system`, `load`, `equalizer`, `faults`, `reconfig` and `lean` that scores frames) |
+| register values after reset, the equalizer's context words included | 360 registers read, 64 of them equalizer words, each at its reset value | `make test` (`dv/top/system:reset_start`, `reset_mid`, `reset_traffic`) |
 | the same two steps at the engine level, 4,000 symbols apart, beside a 2 Msym/s QPSK carrier (3 seeds each) | every engine output equal to the C model; no frame lost and no frame loss after the first frame lock in all six runs; no unflagged frame with wrong symbols; in `oqpsk_quarter_back_1` the -90-degree step, 88 symbols before a unique word, leaves 63 wrong symbols in a frame that only CARRIER_DROP flags (DROP_THR = 40) | `make test` (`dv/top/engine_model:oqpsk_quarter_back_1` to `3`, `oqpsk_quarter_twice_1` to `3`) |
 | OQPSK symbol stream moved one symbol late or early before a unique word, frame unit, also with the word's end at a job boundary | every entry and state word equal to the C model; the frame moved in place, exactly the frames that carry the move flagged SLIP | `make test` (`dv/unit/frame:shift_oqpsk`, `shift_late_job_end`, `shift_early_job_end`) |
 | two OQPSK carriers through the top level, 25 Msym/s at +1% and +100 ppm and 20 Msym/s at -1% and -100 ppm, 20 dB | every engine entry, descriptor and burst equal to the C model; 13 and 9 frames, every one error-free, the first two of each flagged ACQUIRE (the first of the 20 Msym/s carrier CARRIER_DROP as well) | `make test-long` (`dv/top/system:oqpsk_1pct`) |
@@ -190,7 +198,7 @@ tabulated again.
 | sixteen carriers at 360 Msym/s (BPSK, QPSK, OQPSK, 8PSK, 250 ksym/s to 50 Msym/s, +100 ppm), 560,000 cycles, bus stalls | no beat lost, no stream gap, no dropped job or frame, no late grant, every carrier granted; longest wait 741 cycles, high-water mark 1,499 samples; 1,717 grants, 383,247 entries and 3,904 bursts equal to the model; two buffers reached their threshold in the same cycle 15 times (cover point); every unflagged frame equal to the transmitted payload (the frames of the 10 Msym/s OQPSK carrier are all flagged), and no error-free frame flagged CARRIER_DROP alone (DROP_THR = 40). On the default build, with carrier 15 started on carrier 0's sample grid (`+start_aligned=0,15`): longest wait 613 cycles, high-water mark 1,427 samples, 1,715 grants, 382,529 entries and 3,893 bursts equal to the model, the same-cycle cover point hit 139 times, no bad frame | `make test` (`dv/top/load:mix`) |
 | review mix at full load over one occupancy window of 2^24 cycles (16,850,000 cycles, top level, every carrier compared with the model) | engines busy 89.93% of the window (engine 0 99.90%, engine 1 79.96%, limit 90% for the pair); no beat lost, no overflow, no job past 576 cycles; longest wait 1,244 cycles, high-water mark 1,235 samples; 52,619 grants and 118,418 bursts equal to the model (run again with the known-symbol feedback in, same figures; not run since the pilot sums were carried across job boundaries) | `make load-long` (`dv/top/load_long:review_window`) |
 | review mix of 7 carriers at 50 Msym/s and 9 at 1.111 Msym/s, 2.1 M cycles, scheduler unit | measured occupancy 90.0% over a 2^20-cycle window (the test shortens the 2^24 minimum through a parameter), longest wait 670 cycles | `make test` (`dv/unit/sched:r8`) |
-| channel events under full load (16 carriers, 360 Msym/s): loss of signal at 50 Msym/s, 45, 90 and 180 degree phase steps | loss of signal reported after 142 symbols (limit 512), timing unlock reported and flagged, frame lock held and the first error-free frame ending 1,224 symbols after the return (limit 4,096), no frame lost; every step flagged SLIP with the interrupt; no unflagged frame with wrong data. On the default build the 50 Msym/s carrier loses two frames after the return (known issue) | `make test` (`dv/top/load:events`) |
+| channel events under full load (16 carriers, 360 Msym/s): loss of signal at 50 Msym/s, 45, 90 and 180 degree phase steps | loss of signal reported after 142 symbols (limit 512), timing unlock reported and flagged, frame lock held and the first error-free frame ending 1,224 symbols after the return (limit 4,096), no frame lost; every step flagged SLIP with the interrupt; no unflagged frame with wrong data. On the default build: loss of signal after 155 symbols, timing unlock after 811, one frame lost, frame lock again 2,668 symbols after the return, every step flagged SLIP with the interrupt | `make test` (`dv/top/load:events`) |
 | loss of signal at 250 ksym/s (k = 8) | reported 46 symbols after the fade, limit 512, and never with the carrier on the air | `make test-long` (`dv/top/load:los_slow`) |
 | loss of signal at 250 ksym/s (k = 8) between two neighbours 6 dB stronger at 1.2 times the symbol rate, roll-off 0.2 (review case S6) | reported 46 symbols after the fade, limit 512, and never with the carrier on the air | `make test` (`dv/top/load:los_neighbours`) |
 | loss of signal between two neighbours 6 dB stronger at +0.20 and -0.22 of the output rate, 4 samples a symbol, roll-off 0.2, tuner unit | asserted after 44.2 symbols, released after 107.2 symbols | `make test` (`dv/unit/tuner:los_neighbours_near`) |
@@ -233,38 +241,23 @@ tabulated again.
 Tests that fail and stay in the suite (`dv/known_issues.txt`). Every one matches the C model bit for bit;
 the failures are behaviour of the design, not mismatches.
 
-- `dv/top/system:oqpsk_fade` (an OQPSK carrier at 25 Msym/s, 1% offset, +100 ppm and 20 dB loses its
-  signal for 1,500 symbols beside a QPSK carrier, default build): frame lock is held, but the first
-  error-free frame after the return ends 5,996 symbols after it (limit 4,096), and no timing unlock
-  interrupt is raised. Traced in the C model of the chain: during the loss of signal the FLL takes its
-  frequency from noise (from 1.00% to 2.16% of the symbol rate), and after the return it runs on the
-  realigned symbol without timing lock for about 19 jobs. Two attempts missed and were taken out: keeping
-  the FLL on the realigned symbol while a carrier that had locked before reacquires (a bit in CARRIER
-  state word 1) gave frame lock 6,250 symbols after the return with four frames lost and broke
-  `dv/top/engine_model:oqpsk_quarter_back_1`, and holding the frequency in jobs flagged LOS gave no frame
-  lock after the return.
 - `dv/top/system:oqpsk_quarter_back_3` (stimulus seed 63, default build): after the 90-degree step the
-  timing loop unlocks and does not lock again, and only one of four required error-free frames is written;
-  frame lock is lost and three frames with it. The same stimulus passes on the build without the equalizer
-  and on the default build with the decision-directed tap updates off, so the tap updates after the step
-  cause the loss. `oqpsk_quarter_twice_3`, which failed the same way before the slip detector of
-  nzc_carrier was merged, passes.
-- `dv/top/load:events` (default build): the 50 Msym/s carrier that loses its signal for 3,000 symbols
-  loses two frames after the return (limit 1), with lock back 3,914 symbols after it. The equalizer's CMA
-  updates during and after the fade delay reacquisition: with CMA and decision-directed updates off on
-  the same stimulus the carrier loses one frame and locks after 2,667 symbols. Holding the tap updates and
-  the divergence check in jobs flagged LOS was tried: no frame was lost, but lock returned 4,942 symbols
-  after the signal because the equalizer diverged after the return from the held taps, and
-  `system:oqpsk_fade` lost three frames, so it was not kept.
-- `dv/top/equalizer:8psk_fade_block`: the 8PSK fade with the block frequency estimate that 8PSK carriers
-  now take does not regain frame lock after the signal returns (review case U1: a block sum of noise raises
-  the gear, which only a fall of timing lock resets, and the estimate then reads the residual modulo the
-  gear's range). The same fade with the FLL (`8psk_fade`) passes. Holding the frequency and the estimate in
-  jobs flagged LOS did not help.
-
-Weaknesses found by review and not yet covered by a failing run (`doc/design_review.rst`, U2 to U4): the
-OQPSK slip detector misses a quarter turn whose response straddles two windows with about equal halves, and
-a turn that returns within one window, and can report a slip after a stream gap on a locked OQPSK carrier.
+  FLL walks the carrier frequency from 1.0% to 1.8% of the symbol rate, the timing loop unlocks and does
+  not lock again, and three of four required error-free frames are written; frame lock is lost and three
+  frames with it. Traced in the C model of the chain: with the decision-directed tap updates off the
+  frequency returns within three jobs, but over 252 start beats of twelve OQPSK step stimuli the model
+  passes 218 with the updates and 186 without, so the updates are not the cause in general and the
+  carrier loop is. Two equalizer rules (leaving DD mode on many large errors, with and without a tap
+  reset) were tried in the model and left out.
+- `dv/top/system:oqpsk_quarter_back_1` and `oqpsk_quarter_twice_1` (stimulus seed 61, `make test-long`):
+  frame lock is lost at symbol 10,579, after the first 90-degree step, and two frames with it, the same
+  way as `oqpsk_quarter_back_3`. Both runs share their first 12,000 symbols. They passed on the build
+  without the equalizer and were moved to `runs_long` with the other repeats; they fail on the default
+  build with and without the loss-of-signal holds.
+- `dv/top/system:oqpsk_quarter_return` (design review U3): a 90-degree step and a -90-degree step 60
+  symbols later, inside one slip window, get no SLIP flag. The frame that holds them is flagged
+  CARRIER_DROP and ACQUIRE, so no unflagged frame is wrong. The loops followed the steps by at most 22
+  degrees, so there was no quarter turn of the loops for the detector to find.
 
 Targets not met or not run:
 
@@ -273,9 +266,6 @@ Targets not met or not run:
   and 95 to 100 with the carrier started at other beats.
 - The symbol error rate targets are met with little margin on the default build (+0.236 dB for QPSK and
   +0.256 dB for 8PSK at 1% against 0.3 dB), each on one seed.
-- Engine occupancy at full load with the equalizer on every carrier was not measured over a 2^24-cycle
-  window (`dv/top/equalizer:load_mix_window`, about 2.5 hours); the 89.93% of `make load-long` was measured
-  before the suites moved to the default build.
 - The OQPSK equalizer update adapts at half its earlier rate, because the shared multipliers make one
   update every two samples (review cases of the shared update found no fault).
 - The recommended timing setting (KP 16000, KI 8, KP_TRACK 1, LOCK_SHIFT 5), which every top-level and
