@@ -227,9 +227,12 @@ through, and case E1 still holds because each rail keeps its own regressor. The 
      - A job flagged LOS applies no block term, restarts the gear and sets a recover bit (CARRIER state
        word 1), which the first job that ends in lock clears. While it is set, a job whose samples carry
        eq_div or eq_acq also applies no block term and restarts the gear, because the block sums taken
-       while the equalizer reacquires after the fade read false residuals at full power.
-     - ``dv/unit/carrier:los_8psk_block``; ``dv/top/equalizer:8psk_fade_block`` (frame lock again 3,920
-       symbols after the return, one frame lost, every affected frame flagged)
+       while the equalizer reacquires after the fade read false residuals at full power. In the same jobs
+       the AGC keeps its gain and the equalizer restarts from the centre tap in CMA mode, so the
+       reacquisition after the return starts from the settings held before the fade.
+     - ``dv/unit/carrier:los_8psk_block``, ``dv/unit/eq:los_restart``, ``dv/unit/mf:los_hold``;
+       ``dv/top/equalizer:8psk_fade_block`` (first error-free frame 1,452 symbols after the return, no
+       frame lost)
    * - U2
      - A quarter turn whose response of about 60 symbols straddles two windows moves each window about
        -22 and -24 (2^-8 turn), below the one-window threshold of 36, and the pair about -46, below the
