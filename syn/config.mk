@@ -54,10 +54,11 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE =
 # hold is repaired before detailed routing on estimated wires, and the extracted fast corner came out 2 ps
-# short on nzc_ingest without a margin, so 5 ps is kept. a larger margin runs into the resizer's limit of one
-# hold buffer for every five cells (RSZ-0060), because with the 50 ps hold uncertainty most paths between
-# registers lie within 20 ps of their limit. on the clock tree of nzc_sched, hold repair inserts 520 buffers
-# with no margin, 1,867 with 5 ps and stops at the limit with 20 ps.
-export HOLD_SLACK_MARGIN = 5
+# short on nzc_ingest without a margin and 1.2 ps short on nzc_sched with 5 ps, so 10 ps is kept. a larger
+# margin runs into the resizer's limit of one hold buffer for every five cells (RSZ-0060), because with the
+# 50 ps hold uncertainty most paths between registers lie within 20 ps of their limit. on the clock tree of
+# nzc_sched, hold repair inserts 520 buffers with no margin, 1,867 with 5 ps, 2,669 with 10 ps and stops at
+# the limit with 20 ps.
+export HOLD_SLACK_MARGIN = 10
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
