@@ -92,7 +92,7 @@ format:
 	verible-verilog-format --inplace $(wildcard rtl/*.sv rtl/*/*.sv)
 
 synth:
-	$(MAKE) -C syn units
+	$(MAKE) -C syn units block
 
 pnr:
 	$(MAKE) -C syn pnr

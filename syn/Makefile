@@ -26,7 +26,7 @@ NICKNAME = $(NZC_MODULE)_$(NZC_CARRIERS)c
 RESULTS = $(WORK)/results/asap7/$(NICKNAME)/base
 REPORTS = $(WORK)/reports/asap7/$(NICKNAME)/base
 
-.PHONY: synth units pnr route gate
+.PHONY: synth units block pnr route gate
 
 synth:
 	$(FLOW) synth
@@ -37,6 +37,27 @@ synth:
 # the full-size block, one unit at a time with the same configuration and constraints
 units:
 	for unit in $(NZC_SYNTH_UNITS); do $(MAKE) synth NZC_UNIT=$$unit || exit 1; done
+
+# the top's own logic with every unit as a black box, linked with the netlists of the last units run into
+# one netlist of the block, which is timed for setup at the slow corner and for hold at the fast one
+BLOCK = $(WORK)/block
+BLOCK_FLOW = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath config.mk) WORK_HOME=$(BLOCK) NZC_UNIT=top \
+	NZC_MODULE=nzc_top NZC_CARRIERS=$(NZC_CARRIERS) NUM_CORES=$(NUM_CORES)
+BLOCK_RESULTS = $(BLOCK)/results/asap7/nzc_top_$(NZC_CARRIERS)c/base
+BLOCK_REPORTS = $(BLOCK)/reports/asap7/nzc_top_$(NZC_CARRIERS)c/base
+BLOCK_TIMING = NZC_NETLIST=$(BLOCK_RESULTS)/nzc_block.v NZC_SDC=$(abspath constraint.sdc) \
+	sta -no_init -no_splash -exit block_timing.tcl | grep -v 'Warning 1212'
+
+block:
+	$(BLOCK_FLOW) NZC_BLACKBOXES="$(NZC_SYNTH_UNITS:%=nzc_%)" $(BLOCK_RESULTS)/1_2_yosys.v
+	NZC_LIB_FILES="$$($(BLOCK_FLOW) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+	NZC_UNIT_NETLISTS="$(foreach unit,$(NZC_SYNTH_UNITS),nzc_$(unit)=$(WORK)/results/asap7/nzc_$(unit)_$(NZC_CARRIERS)c/base/1_2_yosys.v)" \
+	NZC_GLUE=$(BLOCK_RESULTS)/1_2_yosys.v NZC_BLOCK_NETLIST=$(BLOCK_RESULTS)/nzc_block.v \
+	NZC_BLOCK_STAT=$(BLOCK_REPORTS)/block_stat.txt yosys -q -l $(BLOCK_REPORTS)/block_link.log -c block_link.tcl
+	NZC_LIB_FILES="$$($(BLOCK_FLOW) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" NZC_DELAY=max \
+	$(BLOCK_TIMING) | tee $(BLOCK_REPORTS)/block_timing_wc.rpt
+	NZC_LIB_FILES="$$($(BLOCK_FLOW) -s print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')" NZC_DELAY=min \
+	$(BLOCK_TIMING) | tee $(BLOCK_REPORTS)/block_timing_bc.rpt
 
 pnr:
 	for run in $(NZC_PNR_RUNS); do \

@@ -37,6 +37,14 @@ export VERILOG_FILES = $(strip $(NZC_UNIT_FILES_$(NZC_UNIT)))
 export VERILOG_TOP_PARAMS = $(if $(filter nzc_$(NZC_UNIT),$(NZC_MODULE)),$(NZC_PARAMS_$(NZC_UNIT)))
 export SDC_FILE = $(NZC_ROOT)/syn/constraint.sdc
 
+# the reset synchronizer keeps its instance at the top, because the constraints find the top level by it.
+# the linked block synthesizes the top with its units as black boxes (NZC_BLACKBOXES).
+export SYNTH_KEEP_MODULES = $(if $(filter nzc_top,$(NZC_MODULE)),nzc_rst_sync$$nzc_top.u_rst_sync)
+export SYNTH_BLACKBOXES = $(NZC_BLACKBOXES)
+ifneq ($(NZC_BLACKBOXES),)
+export SYNTH_MINIMUM_KEEP_SIZE =
+endif
+
 # every macro the RAM wrappers can choose
 NZC_MACROS = $(basename $(notdir $(wildcard $(NZC_ROOT)/rtl/macros/*.sv)))
 export ADDITIONAL_LEFS = $(foreach macro,$(NZC_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
