@@ -39,7 +39,8 @@ units:
 	for unit in $(NZC_SYNTH_UNITS); do $(MAKE) synth NZC_UNIT=$$unit || exit 1; done
 
 # the top's own logic with every unit as a black box, linked with the netlists of the last units run into
-# one netlist of the block, which is timed for setup at the slow corner and for hold at the fast one
+# one netlist of the block, which is timed for setup at the slow corner and for hold at the fast one. units
+# listed in NZC_BLOCK_OPEN are left as black boxes, so the paths to and from them are not timed.
 BLOCK = $(WORK)/block
 BLOCK_FLOW = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath config.mk) WORK_HOME=$(BLOCK) NZC_UNIT=top \
 	NZC_MODULE=nzc_top NZC_CARRIERS=$(NZC_CARRIERS) NUM_CORES=$(NUM_CORES)
@@ -50,9 +51,10 @@ BLOCK_TIMING = NZC_NETLIST=$(BLOCK_RESULTS)/nzc_block.v NZC_SDC=$(abspath constr
 
 block:
 	$(BLOCK_FLOW) NZC_BLACKBOXES="$(NZC_SYNTH_UNITS:%=nzc_%)" $(BLOCK_RESULTS)/1_2_yosys.v
+	mkdir -p $(BLOCK_REPORTS)
 	NZC_LIB_FILES="$$($(BLOCK_FLOW) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
-	NZC_UNIT_NETLISTS="$(foreach unit,$(NZC_SYNTH_UNITS),nzc_$(unit)=$(WORK)/results/asap7/nzc_$(unit)_$(NZC_CARRIERS)c/base/1_2_yosys.v)" \
-	NZC_GLUE=$(BLOCK_RESULTS)/1_2_yosys.v NZC_BLOCK_NETLIST=$(BLOCK_RESULTS)/nzc_block.v \
+	NZC_UNIT_NETLISTS="$(foreach unit,$(filter-out $(NZC_BLOCK_OPEN),$(NZC_SYNTH_UNITS)),nzc_$(unit)=$(WORK)/results/asap7/nzc_$(unit)_$(NZC_CARRIERS)c/base/1_2_yosys.v)" \
+	NZC_BLOCK_OPEN="$(NZC_BLOCK_OPEN)" NZC_GLUE=$(BLOCK_RESULTS)/1_2_yosys.v NZC_BLOCK_NETLIST=$(BLOCK_RESULTS)/nzc_block.v \
 	NZC_BLOCK_STAT=$(BLOCK_REPORTS)/block_stat.txt yosys -q -l $(BLOCK_REPORTS)/block_link.log -c block_link.tcl
 	NZC_LIB_FILES="$$($(BLOCK_FLOW) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" NZC_DELAY=max \
 	$(BLOCK_TIMING) | tee $(BLOCK_REPORTS)/block_timing_wc.rpt

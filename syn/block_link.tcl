@@ -29,12 +29,19 @@ foreach {match name} [regexp -all -inline {parameter \\(\S+)} $text] {
   setparam -unset $name nzc_top/t:nzc_*
 }
 
-# a unit synthesized with other parameters than the top's shows up as a port of another width
-set log [tee -s result.string hierarchy -check -top nzc_top]
+# a unit synthesized with other parameters than the top's shows up as a port of another width. units
+# named in NZC_BLOCK_OPEN have no netlist yet and stay black boxes.
+if {$::env(NZC_BLOCK_OPEN) eq ""} {
+  set log [tee -s result.string hierarchy -check -top nzc_top]
+} else {
+  set log [tee -s result.string hierarchy -top nzc_top]
+}
 if {[regexp {Resizing cell port[^\n]*} $log mismatch]} {
   error "unit port width differs from the top: $mismatch"
 }
-check -assert
+if {$::env(NZC_BLOCK_OPEN) eq ""} {
+  check -assert
+}
 
 tee -o $::env(NZC_BLOCK_STAT) stat -top nzc_top {*}$stat_args
 write_verilog -noattr $::env(NZC_BLOCK_NETLIST)
