@@ -16,8 +16,11 @@ equalizer. Runs are written to build/syn/.
    * - command
      - function
    * - ``make synth``
-     - synthesizes the full-size block (16 carriers) one unit at a time (``NZC_SYNTH_UNITS``) and times
-       each unit at the slow corner
+     - synthesizes the full-size block (16 carriers) one unit at a time (``NZC_SYNTH_UNITS``), times each
+       unit at the slow corner, then links and times the block as one netlist (``make -C syn block``)
+   * - ``make -C syn block``
+     - synthesizes the top level's own logic with the units as black boxes, links it with the unit
+       netlists of the last ``make -C syn units`` and times the linked netlist at both corners
    * - ``make -C syn synth``
      - synthesizes the flat top level at full size (``NZC_UNIT=top``)
    * - ``make -C syn synth NZC_UNIT=<unit>``
@@ -34,8 +37,9 @@ Constraints
 Every input and output carries a maximum delay of half the period, so a combinational path from an input
 to an output of one unit has no budget. A unit's ``rst_n`` comes from the reset synchronizer flop at the
 top, so its maximum input delay is a quarter period. At the top level ``rst_n`` reaches only that
-synchronizer and is a false path. Clock uncertainty is 50 ps for both setup and hold. Timing is at the slow
-corner (``WC``, SS libraries) for synthesis and at both ``WC`` and ``BC`` (FF libraries) after routing.
+synchronizer and is a false path. Clock uncertainty is 50 ps for both setup and hold. A unit's synthesis is
+timed at the slow corner (``WC``, SS libraries). The linked block and every routed design are timed at both
+``WC`` and ``BC`` (FF libraries).
 
 Port delays are taken against the ideal clock edge, while after clock tree synthesis a unit's registers
 see the propagated clock. The register that launches an input of a unit, or captures an output, sits in a
@@ -185,80 +189,133 @@ carrier registers to ``prdata``.
 Full-size block
 ---------------
 
-The flat top level at 16 carriers has about three million cells. The engine alone took 98 minutes to
-synthesize, so ``make synth`` synthesizes the block one unit at a time with the same configuration and
-constraints, and the flat top (``make -C syn synth``) was not run. The table sums the latest figure of each
-unit in the default build from the sections above and below. The top level's own logic (reset
-synchronizer and wiring) is not counted, and paths between units are covered only by each unit's input and
-output budgets of half a period.
+``make synth`` synthesizes the units of ``NZC_SYNTH_UNITS`` one at a time and then runs ``make -C syn
+block``, which puts the block together again as one netlist of the default build at 16 carriers
+(``NZC_HAS_EQ=1``, ``NZC_HAS_OQPSK=1``). The top level is synthesized with every unit left as a black box,
+which leaves its own logic: the reset synchronizer and the wiring between the units. The unit netlists are
+then linked under it. The RAM wrappers, the common modules and the parameterized copies that yosys names
+are found in several units under one name, so every module below a unit's top is renamed with the unit's
+name as a prefix and each name keeps exactly one definition. The link stops if a unit's ports differ in
+width from the instance in the top, which is how a unit synthesized with other parameters shows up.
+Reports are written to build/syn/block/reports (block_stat.txt, block_timing_wc.rpt and
+block_timing_bc.rpt).
+
+The linked netlist is timed in OpenSTA with syn/constraint.sdc, which takes its top-level branch because
+the netlist contains the reset synchronizer. Before layout the clock is ideal and resets are not buffered,
+so setup is checked at the slow corner and hold at the fast corner, on flop data pins, macro inputs and the
+block's outputs. The reset synchronizer drives the reset of every unit through one net, which is buffered
+only in layout, so its paths are listed on their own and left out of the figures. A path between units
+starts at a flop or macro of one top-level instance and ends in another, and its delay is the full path,
+with no port budget.
+
+The figures below are from ``make -C syn block NZC_BLOCK_OPEN=engine`` after ``make -C syn units`` with
+the other seven units. The synthesis of the engine on the present RTL was stopped after 125 minutes, in the
+technology mapping of nzc_eq and before that of nzc_mf and nzc_timing, to leave memory for the timing
+run. The two engines are therefore black boxes in the linked netlist, and the paths to and from them (jobs,
+buffer reads, context requests and responses, engine output and status) are not timed. Slack is in
+picoseconds, setup at ``WC`` and hold at ``BC``. A path inside an instance starts and ends in it, and a path
+to other instances starts in it and ends in another one. For the tuners the figure is the worst of the
+sixteen.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 10 14 14 14 14
+   :widths: 20 7 11 12 20 12 18
 
-   * - unit
+   * - instance
      - count
      - cells each
-     - area each
-     - cells in all
-     - worst slack
+     - setup inside
+     - setup to other instances
+     - hold inside
+     - hold to other instances
+   * - top level's own logic
+     - 1
+     - 5
+     - see below
+     - see below
+     - see below
+     - see below
    * - nzc_ingest
      - 1
      - 15,142
-     - 2,009
-     - 15,142
-     - +226.5
+     - +791.1
+     - +896.4 (to nzc_sched)
+     - -21.7
+     - +7.6
    * - nzc_tuner
      - 16
      - 79,254
-     - 10,992
-     - 1,268,064
      - +333.9
+     - +1,210.5 (to nzc_buf)
+     - -24.6
+     - +1.7
    * - nzc_buf
      - 1
      - 182,336
-     - 112,596
-     - 182,336
-     - +10.9
+     - +626.9
+     - +1,350.3 (to nzc_sched)
+     - -48.6
+     - -10.0
    * - nzc_sched
      - 1
      - 15,189
-     - 2,176
-     - 15,189
-     - +244.3
+     - +1,140.2
+     - +912.1 (to nzc_buf)
+     - -16.3
+     - -7.3
    * - nzc_ctx
      - 1
      - 28,691
-     - 37,651
-     - 28,691
-     - +436.3
+     - +1,234.8
+     - +891.4 (to nzc_buf)
+     - -52.0
+     - -10.7
    * - nzc_regs
      - 1
-     - 71,165
-     - 10,166
-     - 71,165
-     - +333.5
+     - 71,162
+     - +990.7
+     - +1,012.4 (to nzc_dma)
+     - -12.9
+     - -17.4
    * - nzc_dma
      - 1
-     - 61,626
-     - 19,038
-     - 61,626
-     - +15.2
+     - 61,757
+     - +379.8
+     - +1,540.3 (to nzc_regs)
+     - -16.6
+     - -7.2
    * - nzc_engine
      - 2
-     - 666,042
-     - 83,325
-     - 1,332,084
-     - +205.2
-   * - block
-     -
-     -
-     -
-     - 2,974,297
-     - +10.9
+     - not linked
+     - not timed
+     - not timed
+     - not timed
+     - not timed
 
-The area of the block comes to 526,158 square micrometres, macros included. No unit has a negative slack
-at the slow corner.
+Without the engines the linked netlist has 1,642,348 cells and 359,573 square micrometres, macros
+included. The top level's own logic is the reset synchronizer (two flops, two inverters and a tie cell),
+and the rest of the top is wiring.
+
+No endpoint fails setup at the slow corner (0 of 329,970). The worst path between instances (+891.4) starts
+at ``grants_q`` of nzc_ctx and runs through ``ctx_buf_reset_seq`` and the context flag of a buffer lane
+into the job register ``buf_engine_job`` of nzc_buf. The worst path from the block's inputs (+387.9) runs from ``paddr``
+to the read data register of nzc_regs, and the worst path to its outputs (+701.7) from the beat FIFO of
+nzc_dma to ``m_axi_wdata``. The paths inside a unit come within 10 ps of the unit's own run, except in
+nzc_ingest (+791.1 against +870.9), where ``ingest_tuner_beat`` also drives the inputs of the sixteen
+tuners. Every path between these units has more than 890 ps of slack, so none needs a change in the RTL.
+
+At the fast corner 41,415 of the 329,970 endpoints fail hold, the worst at -52.0 from ``ram_code_s1``
+of nzc_ctx into the write data of a context RAM macro. With an ideal clock, a path between registers with
+little or no logic meets hold only if its clock-to-output delay exceeds the 50 ps uncertainty and the hold
+time of the capturing cell, so register chains and flops that feed a macro directly fail. Hold is repaired
+in layout after clock tree synthesis (Layout), so these paths are not faults of the RTL. The paths between
+instances fail by at most 17.4, from a carrier configuration register of nzc_regs into the input register
+of its tuner, and the block's inputs by 10.0 (``s_axis_tvalid``).
+
+The reset synchronizer drives the reset of the whole block through one inverter before layout, so its
+paths come out at -103,123.9 at the slow corner (to ``s_axis_tready``, which is held low in reset) and carry
+no information. Its own hold path, from the first flop to the second, has -15.7. In the unit runs every
+unit's ``rst_n`` is timed as an input with a quarter period.
 
 Tuner area
 ----------
@@ -891,6 +948,10 @@ Not run
 
 The following were not run:
 
-- Synthesis of the flat top level at full size (``make -C syn synth``), for the run time given above.
+- Synthesis of the flat top level at full size (``make -C syn synth``), because the engine alone takes over
+  two hours.
+- Synthesis of the engine on the present RTL, and so the linked block with the engines (``make -C syn
+  block`` without ``NZC_BLOCK_OPEN``) and the engine's cell count after the multiplier sharing of the
+  equalizer update (Full-size block).
 - The layouts listed under Layout as not run, and those of the designs in Not laid out.
 - The gate-level test and the run from X of any netlist but nzc_sched's (Gate level).
