@@ -232,6 +232,7 @@ tabulated again.
 | one symbol engine of the default build (equalizer and OQPSK), before the equalizer update shared its multipliers | 666,042 cells, 83,325 um², worst slack +205 ps (nzc_frame) | `make -C syn synth NZC_UNIT=engine` |
 | equalizer update alone, before and after sharing its multipliers over two cycles | 105,660 and 60,900 cells, 12,892 and 7,397 um², register-to-register slack +492.5 and +485.5 ps | `make -C syn synth NZC_UNIT=eq_update` with `NZC_UNIT_FILES_eq_update` given (`doc/implementation.rst`) |
 | the full-size block in the default build, summed unit by unit (16 tuners, 2 engines) | 2,974,297 cells, 526,158 um² with macros, worst slack +11 ps (nzc_buf); the flat top was not synthesized | `make synth` |
+| the unit netlists of the default build at 16 carriers linked under the top's own logic into one netlist, the two engines left as black boxes | 1,642,348 cells, 359,573 um²; setup met at the slow corner on all 329,970 endpoints, worst path between units +891.4 ps (nzc_ctx into nzc_buf); hold at the fast corner before layout (ideal clock, 50 ps uncertainty) short on 41,415 endpoints, worst -52.0 ps inside a unit and -17.4 ps between units, which layout's hold repair is to clear | `make -C syn block NZC_BLOCK_OPEN=engine` after `make -C syn units` (`doc/implementation.rst`, Full-size block) |
 | nzc_ingest layout, 16 carriers, without `HOLD_SLACK_MARGIN`, with the earlier constraints (50 ps minimum port delays against the ideal clock) | routed with no DRC violation; setup +98 ps (WC), +389 ps (BC); hold +50 ps (WC), -2 ps (BC) | `make -C syn route NZC_UNIT=ingest` |
 | nzc_sched layout, 16 carriers, the present constraints (the clock tree's 120 ps insertion delay in the unit's minimum port delays, 5 ps hold margin) | 20,462 of 20,462 nets routed, no DRC violation; setup +254.8 ps (WC), +689.9 ps (BC); hold +29.9 ps (WC), -1.2 ps (BC, not met); 2,562 um², 47% utilization; no RSZ-0060 in clock tree synthesis | `make -C syn route NZC_UNIT=sched` (`doc/implementation.rst`, Layout results) |
 | mutants (34 one-line faults in `dv/mutants/table.tsv`) | 28 killed by their tests (30 only through the value Verilator gives an X read, see `doc/verification.rst`), 2 waived as equivalent with reasons (8, 16), 4 proved equivalent and decided by their proofs without simulation (3, 14 and 26 by miters with lemmas, 34 by eqy) | `make mutants` |
@@ -277,8 +278,11 @@ Targets not met or not run:
   scenarios keep the set they were measured with (KP 16000, KI 64, KP_TRACK 2, KI_TRACK 4, LOCK_SHIFT 4),
   because with the recommended setting ser_qpsk measured +0.21 dB against +0.10 dB and ser_8psk
   +5.5 dB against +3.2 dB.
-- The full-size block is synthesized one unit at a time, not as one flat netlist, so paths between units
-  are timed only against each unit's port budgets (`doc/implementation.rst`, Full-size block).
+- The full-size block is timed as one linked netlist without the engines: the engine of the present RTL
+  was not synthesized to completion on this machine (stopped after 125 minutes, with nzc_mf and
+  nzc_timing not yet mapped, while layouts and test builds shared the machine), so the paths to and from
+  the engines are still timed only against their port budgets, and the engine's cell count after the
+  equalizer update's sharing is not measured (`doc/implementation.rst`, Full-size block).
 - Layout: only nzc_sched has a layout with the present constraints. It routes with no DRC violation and
   clock tree synthesis no longer stops at the resizer's buffer limit, but hold at the fast corner misses by
   1.2 ps after one run with the 5 ps margin. nzc_ingest was laid out only with the earlier constraints
