@@ -17,6 +17,13 @@ NZC_PNR_RUNS ?= sched:nzc_sched:16 ingest:nzc_ingest:16 ctx:nzc_ctx:16 regs:nzc_
 	tuner:nzc_tuner_hb:16 tuner:nzc_tuner_gain:16 tuner:nzc_tuner_los_fir:16 tuner:nzc_tuner_los:16 \
 	engine:nzc_timing:16 engine:nzc_carrier:16
 NZC_SYNTH_UNITS ?= ingest tuner buf sched ctx regs dma engine
+# gate-level runs as unit:module, every unit whole and the engine stage by stage, and the units whose
+# functional copies replace their RTL in dv/top/gate
+NZC_GATE_RUNS ?= ingest:nzc_ingest tuner:nzc_tuner buf:nzc_buf sched:nzc_sched ctx:nzc_ctx regs:nzc_regs \
+	dma:nzc_dma engine:nzc_mf engine:nzc_timing engine:nzc_eq engine:nzc_carrier engine:nzc_frame
+NZC_GATE_COPIES ?= ingest:nzc_ingest tuner:nzc_tuner buf:nzc_buf sched:nzc_sched ctx:nzc_ctx regs:nzc_regs \
+	dma:nzc_dma
+GATE_SUMMARY ?= $(WORK)/gate/summary.txt
 
 export TMPDIR = /tmp
 
@@ -26,7 +33,7 @@ NICKNAME = $(NZC_MODULE)_$(NZC_CARRIERS)c
 RESULTS = $(WORK)/results/asap7/$(NICKNAME)/base
 REPORTS = $(WORK)/reports/asap7/$(NICKNAME)/base
 
-.PHONY: synth units pnr route gate
+.PHONY: synth units pnr route gates gate gate-x gate-copy
 
 synth:
 	$(FLOW) synth
@@ -51,23 +58,73 @@ route:
 	NZC_BC_LIB_FILES="$$($(FLOW) -s print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')" \
 	NZC_RESULTS=$(RESULTS) openroad -no_init -no_splash -exit pnr_timing.tcl | tee $(REPORTS)/pnr_timing.rpt
 
-# gate-level checks of a unit's synthesized netlist: Icarus from X with the PDK's cell models, then a
-# functional copy (cell functions read from the liberty files) that the Verilator top-level run in
-# dv/top/gate uses in place of the unit's RTL
+# gate-level checks of a unit's or a stage's synthesized netlist: Icarus from X with the PDK's cell models,
+# then a functional copy (cell functions read from the liberty files) that the Verilator top-level run in
+# dv/top/gate uses in place of the RTL
 GATE = $(WORK)/gate
+GATE_NAME = $(patsubst nzc_%,%,$(NZC_MODULE))
 CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
+MACRO_MODELS = $(wildcard ../rtl/macros/*.sv)
+GATE_MODELS = $(addprefix ../dv/gate/nzc_gate_,ctx_model.sv buf_model.sv stage_model.sv)
 
-gate:
+# parameters with which the top level or the engine instantiates each module, all at their default-build
+# values. the copy takes them so that it elaborates there, and stops elaboration on any other value.
+GATE_PARAMS_nzc_buf = NZC_NUM_CARRIERS
+GATE_PARAMS_nzc_sched = NZC_NUM_CARRIERS
+GATE_PARAMS_nzc_dma = NZC_NUM_CARRIERS
+GATE_PARAMS_nzc_ctx = NZC_NUM_CARRIERS NZC_HAS_EQ
+GATE_PARAMS_nzc_regs = NZC_NUM_CARRIERS NZC_HAS_EQ NZC_HAS_OQPSK
+GATE_PARAMS_nzc_mf = LEAD_IDX_W
+GATE_PARAMS_nzc_timing = NZC_HAS_OQPSK LEAD_IDX_W
+GATE_PARAMS_nzc_eq = NZC_HAS_OQPSK
+GATE_PARAMS_nzc_carrier = NZC_HAS_EQ NZC_HAS_OQPSK
+GATE_VALUE_NZC_NUM_CARRIERS = $(NZC_CARRIERS)
+GATE_VALUE_NZC_HAS_EQ = 1
+GATE_VALUE_NZC_HAS_OQPSK = 1
+GATE_VALUE_LEAD_IDX_W = 12
+GATE_PARAMS = $(foreach param,$(GATE_PARAMS_$(NZC_MODULE)),$(param)=$(GATE_VALUE_$(param)))
+comma := ,
+space := $(subst ,, )
+GATE_HEADER = $(subst |, ,$(subst $(space),$(comma)$(space),$(foreach param,$(GATE_PARAMS),parameter|int|unsigned|$(param))))
+GATE_CHECK = $(foreach param,$(GATE_PARAMS),$(subst =, != ,$(param)) ||) 0
+GATE_SED = -e '/^module $(NZC_MODULE)(/s/(/ \#($(GATE_HEADER)) (/' \
+	-e '$$s/^endmodule/  if ($(GATE_CHECK)) begin : g_synthesized\n    $$error("parameters differ from the synthesized netlist");\n  end\nendmodule/'
+
+# every run from X and every copy, each netlist synthesized first where it is missing; every step is
+# attempted, one line a step goes to the summary, and the target fails if any step did
+gates:
+	mkdir -p $(GATE) $(dir $(GATE_SUMMARY))
+	: > $(GATE_SUMMARY)
+	status=0; \
+	for run in $(addprefix x:,$(NZC_GATE_RUNS)) $(addprefix copy:,$(NZC_GATE_COPIES)); do \
+		IFS=: read -r step unit module <<< "$$run"; \
+		netlist=$(WORK)/results/asap7/$${module}_$(NZC_CARRIERS)c/base/1_2_yosys.v; \
+		if { [ -f $$netlist ] || $(MAKE) synth NZC_UNIT=$$unit NZC_MODULE=$$module; } && \
+			$(MAKE) gate-$$step NZC_UNIT=$$unit NZC_MODULE=$$module; then \
+			detail=$$([ $$step = copy ] || grep -h '^PASS' $(GATE)/$${module}_x.log); \
+			echo "PASS $$step $$module $$detail" >> $(GATE_SUMMARY); \
+		else \
+			echo "FAIL $$step $$module" >> $(GATE_SUMMARY); \
+			status=1; \
+		fi; \
+	done; \
+	cat $(GATE_SUMMARY); \
+	exit $$status
+
+gate: gate-x gate-copy
+
+gate-x:
 	mkdir -p $(GATE)
-	iverilog -g2012 -o $(GATE)/nzc_$(NZC_UNIT)_x ../rtl/nzc_pkg.sv $(CELL_MODELS) $(RESULTS)/1_2_yosys.v \
-		../dv/gate/nzc_gate_$(NZC_UNIT)_tb.sv
-	vvp -n $(GATE)/nzc_$(NZC_UNIT)_x | tee $(GATE)/nzc_$(NZC_UNIT)_x.log
-	grep -q '^PASS' $(GATE)/nzc_$(NZC_UNIT)_x.log
+	iverilog -g2012 -s nzc_gate_$(GATE_NAME)_tb -o $(GATE)/$(NZC_MODULE)_x ../rtl/nzc_pkg.sv $(MACRO_MODELS) \
+		$(CELL_MODELS) $(RESULTS)/1_2_yosys.v $(GATE_MODELS) ../dv/gate/nzc_gate_$(GATE_NAME)_tb.sv
+	vvp -n $(GATE)/$(NZC_MODULE)_x | tee $(GATE)/$(NZC_MODULE)_x.log
+	grep -q '^PASS' $(GATE)/$(NZC_MODULE)_x.log
+
+gate-copy:
+	mkdir -p $(GATE)
 	libs="$$($(FLOW) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p' | tr ' ' '\n' | grep asap7sc7p5t)"; \
 	yosys -q -p "$$(for lib in $$libs; do echo "read_liberty -ignore_miss_func $$lib;"; done) \
-		read_verilog $(RESULTS)/1_2_yosys.v; hierarchy -top nzc_$(NZC_UNIT); flatten; opt_clean; \
-		write_verilog -noattr $(GATE)/nzc_$(NZC_UNIT)_cells.v"
-	# the top level sets the carrier count, which must be the synthesized one
-	sed 's/^module nzc_$(NZC_UNIT)(/module nzc_$(NZC_UNIT) #(parameter int unsigned NZC_NUM_CARRIERS = $(NZC_CARRIERS)) (/' \
-		$(GATE)/nzc_$(NZC_UNIT)_cells.v > $(GATE)/nzc_$(NZC_UNIT)_gate.v
-	grep -q '^module nzc_$(NZC_UNIT) #' $(GATE)/nzc_$(NZC_UNIT)_gate.v
+		read_verilog $(RESULTS)/1_2_yosys.v; hierarchy -top $(NZC_MODULE); flatten; opt_clean; splitnets; \
+		write_verilog -noattr $(GATE)/$(NZC_MODULE)_cells.v"
+	sed $(if $(GATE_PARAMS),$(GATE_SED),-e '') $(GATE)/$(NZC_MODULE)_cells.v > $(GATE)/$(NZC_MODULE)_gate.v
+	grep -q '^module $(NZC_MODULE)\b' $(GATE)/$(NZC_MODULE)_gate.v

@@ -59,12 +59,15 @@ module nzc_gate_sched_tb;
     dma_sched_room = '1;
     ctx_all_ready = 1'b1;
     regs_sched_cfg = '0;
+    regs_sched_cfg.window_log2 = 4'd1;
+    regs_sched_cfg.wait_bound = NZC_AGE_W'(5184);
     regs_sched_clear = 1'b0;
   end
 
   always #1111 clk = ~clk;
 
   int unsigned errors = 0;
+  int unsigned grants = 0;
 
   task automatic check_known(input string phase, input int unsigned cycle);
     // the grant is data and is checked only with its valid
@@ -85,22 +88,42 @@ module nzc_gate_sched_tb;
     end
   endtask
 
+  // the job of carrier 3 is ready in the first cycle after reset and must be granted once
+  always @(posedge clk) begin
+    if (rst_n && sched_all_grant_valid === 1'b1) begin
+      grants++;
+      if (sched_all_grant.carrier !== NZC_CARRIER_W'(3)) begin
+        errors++;
+        $display("ERROR: grant of carrier %0d, not 3", sched_all_grant.carrier);
+      end
+      buf_sched_ready[3] <= 1'b0;
+    end
+  end
+
   initial begin
     @(posedge clk);
     #1;
     check_known("in reset", 0);
     repeat (RESET_CYCLES) @(posedge clk);
-    #500 rst_n = 1'b1;
+    #500;
+    rst_n = 1'b1;
+    buf_sched_ready[3] = 1'b1;
+    buf_sched_age[3] = NZC_AGE_W'(1);
     for (int unsigned cycle = 1; cycle <= CHECK_CYCLES; cycle++) begin
       @(posedge clk);
       #1;
       check_known("after reset", cycle);
     end
+    if (grants != 1) begin
+      errors++;
+      $display("ERROR: %0d grants of the job that was ready after reset, not 1", grants);
+    end
     if (errors == 0)
       $display(
-          "PASS: every control output known in reset and for %0d cycles after it", CHECK_CYCLES
+          "PASS: control outputs known in reset and for %0d cycles after it, one grant",
+          CHECK_CYCLES
       );
-    else $display("FAIL: %0d cycles with unknown control outputs", errors);
+    else $display("FAIL: %0d errors", errors);
     $finish;
   end
 endmodule
