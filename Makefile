@@ -83,10 +83,16 @@ acquisition:
 load-long:
 	python3 scripts/nzc_sim.py --jobs 1 --timeout 30000 --results $(BUILD)/results/load_long.txt $(LONG_DIRS)
 
-# after make pnr or make synth: the scheduler's netlist from X in Icarus, then in a top-level run
+# every unit's netlist, and the engine's stage by stage, from X in Icarus (each synthesized first where its
+# netlist is missing), then the top-level run with the units outside the engine as functional copies.
+# both parts always run, and the target fails if either did
 gate:
-	$(MAKE) -C syn gate NZC_UNIT=sched
-	python3 scripts/nzc_sim.py --jobs 1 --build $(BUILD)/sim --results $(BUILD)/results/gate.txt $(GATE_DIRS)
+	@mkdir -p $(BUILD)/results
+	status=0; \
+	$(MAKE) -C syn gates GATE_SUMMARY=$(abspath $(BUILD)/results/gate_x.txt) || status=1; \
+	python3 scripts/nzc_sim.py --jobs 1 --make-jobs 2 --timeout 14400 --build $(BUILD)/sim \
+		--results $(BUILD)/results/gate.txt $(GATE_DIRS) || status=1; \
+	exit $$status
 
 format:
 	verible-verilog-format --inplace $(wildcard rtl/*.sv rtl/*/*.sv)

@@ -21,8 +21,7 @@ NZC_SYNTH_UNITS ?= ingest tuner buf sched ctx regs dma engine
 # functional copies replace their RTL in dv/top/gate
 NZC_GATE_RUNS ?= ingest:nzc_ingest tuner:nzc_tuner buf:nzc_buf sched:nzc_sched ctx:nzc_ctx regs:nzc_regs \
 	dma:nzc_dma engine:nzc_mf engine:nzc_timing engine:nzc_eq engine:nzc_carrier engine:nzc_frame
-NZC_GATE_COPIES ?= ingest:nzc_ingest tuner:nzc_tuner buf:nzc_buf sched:nzc_sched ctx:nzc_ctx regs:nzc_regs \
-	dma:nzc_dma
+NZC_GATE_COPIES ?= ingest:nzc_ingest sched:nzc_sched ctx:nzc_ctx regs:nzc_regs dma:nzc_dma
 GATE_SUMMARY ?= $(WORK)/gate/summary.txt
 
 export TMPDIR = /tmp
@@ -124,7 +123,9 @@ gate-copy:
 	mkdir -p $(GATE)
 	libs="$$($(FLOW) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p' | tr ' ' '\n' | grep asap7sc7p5t)"; \
 	yosys -q -p "$$(for lib in $$libs; do echo "read_liberty -ignore_miss_func $$lib;"; done) \
-		read_verilog $(RESULTS)/1_2_yosys.v; hierarchy -top $(NZC_MODULE); flatten; opt_clean; splitnets; \
+		read_verilog $(RESULTS)/1_2_yosys.v; hierarchy -top $(NZC_MODULE); setattr -mod -unset keep_hierarchy; flatten; opt_clean; splitnets; \
 		write_verilog -noattr $(GATE)/$(NZC_MODULE)_cells.v"
 	sed $(if $(GATE_PARAMS),$(GATE_SED),-e '') $(GATE)/$(NZC_MODULE)_cells.v > $(GATE)/$(NZC_MODULE)_gate.v
+	# one flat module, so the top level sees no submodule of the netlist
+	test "$$(grep -c '^module' $(GATE)/$(NZC_MODULE)_gate.v)" = 1
 	grep -q '^module $(NZC_MODULE)\b' $(GATE)/$(NZC_MODULE)_gate.v

@@ -880,12 +880,12 @@ module nzc_tb_top #(
       // the copy select of the last cycle against the flip the context store rule predicted
       for (int c = 0; c < int'(NUM); c++) begin
         if (flip_predicted[c]) begin
-          if (events.size() != 0 && dut.u_ctx.select_q[c] !== select_expected[c])
+          if (events.size() != 0 && ctx_select(c) !== select_expected[c])
             nzc_tb_report::error($sformatf("ctx: carrier %0d did not flip where predicted", c));
           flip_predicted[c] = 1'b0;
-        end else if (events.size() != 0 && dut.u_ctx.select_q[c] !== select_expected[c])
+        end else if (events.size() != 0 && ctx_select(c) !== select_expected[c])
           nzc_tb_report::error($sformatf("ctx: carrier %0d flipped where no flip was predicted", c));
-        select_expected[c] = dut.u_ctx.select_q[c];
+        select_expected[c] = ctx_select(c);
       end
 
       // a flip request of a carrier not owned (or released now) flips at the end of this cycle
@@ -895,7 +895,7 @@ module nzc_tb_top #(
           flip_taken[c] = 1'b1;
           flip_predicted[c] = 1'b1;
           flips_predicted++;
-          select_expected[c] = !dut.u_ctx.select_q[c];
+          select_expected[c] = !ctx_select(c);
           nzc_model_ctx_flip(c);
           if (cfg_staged[c]) begin
             for (int b = 0; b < int'(CFG_BANKS); b++)
@@ -939,8 +939,22 @@ module nzc_tb_top #(
     end
   end
 
+  // the context store's internal state, which a synthesized copy of it does not keep by name
+  function automatic logic ctx_select(int c);
+`ifdef NZC_GATE_CTX
+    if (events.size() != 0) nzc_tb_report::error("events need the RTL context store");
+    return 1'b0;
+`else
+    return dut.u_ctx.select_q[c];
+`endif
+  endfunction
+
   // code words of the context banks the no-equalizer builds have, bits [38:0] and [71:39]
   function automatic logic [71:0] ctx_peek(int bank, int addr);
+`ifdef NZC_GATE_CTX
+    nzc_tb_report::error("context faults need the RTL context store");
+    return '0;
+`else
     logic [77:0] both;
     case (bank)
       0:
@@ -965,9 +979,13 @@ module nzc_tb_top #(
       };
     endcase
     return both[71:0];
+`endif
   endfunction
 
   task automatic ctx_poke(int bank, int addr, logic [71:0] code);
+`ifdef NZC_GATE_CTX
+    nzc_tb_report::error("context faults need the RTL context store");
+`else
     case (bank)
       0: begin
         dut.u_ctx.g_bank[0].g_present.u_bank.u_ram.g_macro.g_row[0].g_col[0].g_tile.u_macro.mem[addr]
@@ -994,6 +1012,7 @@ module nzc_tb_top #(
             = 39'(code[71:39]);
       end
     endcase
+`endif
   endtask
 
   // flips code bits of one context word, between clock edges
@@ -1020,11 +1039,11 @@ module nzc_tb_top #(
   endfunction
 
   function automatic int active_cfg_addr(int c, int word);
-    return c * int'(CTX_WORDS_PER_CARRIER) + (dut.u_ctx.select_q[c] ? 16 : 0) + word;
+    return c * int'(CTX_WORDS_PER_CARRIER) + (ctx_select(c) ? 16 : 0) + word;
   endfunction
 
   function automatic int shadow_cfg_addr(int c, int word);
-    return c * int'(CTX_WORDS_PER_CARRIER) + (dut.u_ctx.select_q[c] ? 0 : 16) + word;
+    return c * int'(CTX_WORDS_PER_CARRIER) + (ctx_select(c) ? 0 : 16) + word;
   endfunction
 
   function automatic int state_addr(int c, int word);
