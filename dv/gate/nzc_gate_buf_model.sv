@@ -16,13 +16,11 @@ module nzc_gate_buf_model
   logic [NZC_BUF_RD_LATENCY-1:0][NZC_BUF_ADDR_W-1:0] addr_q;
   logic [NZC_BUF_DATA_W-1:0] word;
 
-  always_comb begin
-    for (int lane = 0; lane < int'(NZC_BUF_WORD_SAMPLES); lane++) begin
-      word[lane*2*NZC_SAMPLE_W+:2*NZC_SAMPLE_W] = {
-        16'(((addr_q[NZC_BUF_RD_LATENCY-1] * 8 + lane) % 16) * 1024 - 8192),
-        16'(((addr_q[NZC_BUF_RD_LATENCY-1] * 8 + lane + 4) % 16) * 1024 - 8192)
-      };
-    end
+  for (genvar lane = 0; lane < NZC_BUF_WORD_SAMPLES; lane++) begin : g_lane
+    assign word[lane*2*NZC_SAMPLE_W+:2*NZC_SAMPLE_W] = {
+      16'(((addr_q[NZC_BUF_RD_LATENCY-1] * 8 + lane) % 16) * 1024 - 8192),
+      16'(((addr_q[NZC_BUF_RD_LATENCY-1] * 8 + lane + 4) % 16) * 1024 - 8192)
+    };
   end
 
   assign rsp_valid = pending_q[NZC_BUF_RD_LATENCY-1];

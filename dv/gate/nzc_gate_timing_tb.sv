@@ -73,11 +73,9 @@ module nzc_gate_timing_tb;
   );
 
   // the lead fifo as a tone of filtered samples, four from the read index on
-  always_comb begin
-    for (int tap = 0; tap < 4; tap++) begin
-      mf_timing_window[tap].re = 16'(((int'(timing_mf_index) + tap) % 8) * 2048 - 7168);
-      mf_timing_window[tap].im = 16'(((int'(timing_mf_index) + tap + 2) % 8) * 2048 - 7168);
-    end
+  for (genvar tap = 0; tap < 4; tap++) begin : g_window
+    assign mf_timing_window[tap].re = 16'(((int'(timing_mf_index) + tap) % 8) * 2048 - 7168);
+    assign mf_timing_window[tap].im = 16'(((int'(timing_mf_index) + tap + 2) % 8) * 2048 - 7168);
   end
 
   initial begin
