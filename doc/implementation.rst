@@ -27,6 +27,9 @@ equalizer. Runs are written to build/syn/.
        times the routed design at both corners and writes the table of Layout results
    * - ``make -C syn route NZC_UNIT=<unit>``
      - the same for one unit, or for one stage of it with ``NZC_MODULE=<module>``
+   * - ``make gate``
+     - runs every unit's netlist, and each engine stage's, from X in Icarus, then a top-level run with
+       functional copies of five units in place of their RTL (Gate level)
 
 Constraints
 -----------
@@ -853,26 +856,6 @@ Not laid out
 The own logic of nzc_tuner (2,789 cells) and of nzc_engine, outside their stages, is not a module of its
 own and is not laid out apart from its unit.
 
-Gate level
-----------
-
-``make gate`` checks the synthesized netlist of nzc_sched (``1_2_yosys.v`` of ``make -C syn synth
-NZC_UNIT=sched`` at 16 carriers), so it runs after ``make synth`` or ``make pnr``. It has two steps.
-
-- Icarus Verilog runs the netlist with the cell models of the PDK, from X, under dv/gate/nzc_gate_sched_tb.sv.
-  The inputs are held idle, reset is asserted for four cycles and released, and every control output
-  (grant valid, overrun, statistics and job counts) must be known in reset and in each of the 64 cycles
-  after it. The grant itself is data and is checked only while its valid is asserted.
-- Yosys writes a functional copy of the netlist, with each cell's function read from the liberty files,
-  and the top-level run ``dv/top/gate:review`` uses it in place of the RTL scheduler. The run is
-  ``dv/top/load:review`` (the review mix of seven carriers at 50 Msym/s and nine at 1.111 Msym/s, memory
-  stalls and delayed responses) with every carrier compared with the C model. The scheduler's RTL
-  checker is left out of this build because it binds to signals inside the RTL module. The testbench
-  checkers on its ports stay in.
-
-Both steps passed on the netlist of the scheduler synthesized from this design (the top-level run took
-6.5 minutes against 44 s with the RTL). No other unit's netlist has been simulated.
-
 nzc_sched was taken through the same flow twice with ``make -C syn route NZC_UNIT=sched`` (15,189 cells
 after synthesis), once with the configuration's ``HOLD_SLACK_MARGIN`` of 20 ps and once with it set to 0
 on the command line. Both runs stopped in clock tree synthesis with the same error as nzc_ingest
@@ -886,6 +869,201 @@ launching registers sit on the same tree. A minimum input delay that includes th
 latency (for example a source latency on the clock for the unit's ports) would state this, but it was not
 chosen, because it changes the port budget.
 
+Gate level
+----------
+
+``make gate`` checks the synthesized netlist (``1_2_yosys.v``, 16 carriers, default build parameters) of
+every unit, and of the engine stage by stage, since the whole engine (666,042 cells) is too large for
+Icarus. A netlist that is missing is synthesized first (``make -C syn synth NZC_UNIT=engine
+NZC_MODULE=nzc_mf`` for a stage). The target has two parts, both of which always run, and it fails if
+either fails or cannot run.
+
+- ``make -C syn gates`` runs each netlist from X in Icarus Verilog with the cell models of the PDK and the
+  macro models of rtl/macros, under its testbench dv/gate/nzc_gate_<unit>_tb.sv, and writes one verdict
+  line a netlist to build/results/gate_x.txt. Reset is held for four cycles. An access or a job starts in
+  the first cycle after reset, and the testbench checks that it completes as specified, with small models
+  of a context bank, of the sample buffer's read port and of the stage stream (dv/gate/nzc_gate_*_model.sv)
+  in place of the neighbours. The control outputs of the table must be known in reset and in every
+  cycle of the check. A data output is checked only while its valid is asserted, and sample values are
+  not checked.
+- Yosys writes a flat functional copy of each netlist in ``NZC_GATE_COPIES``, with each cell's function
+  read from the liberty files, and the top-level run ``dv/top/gate:review`` uses the copies in place of the
+  RTL (Top-level run, below).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 26 44 18
+
+   * - netlist
+     - started in the first cycle after reset
+     - control outputs
+     - checked until
+   * - nzc_ingest
+     - a beat every cycle, one gap; every beat must be taken
+     - ``s_axis_tready``, gap and overrange flags of the beat, timestamp, statistics, gap pulse,
+       saturation count
+     - cycle 64
+   * - nzc_tuner
+     - START (epoch with enable); samples must follow, only the first with the epoch flag
+     - output valid, flags of a valid sample, loss of signal, statistics, saturation count
+     - cycle 600
+   * - nzc_buf
+     - START of carrier 2, one sample every four cycles; the job must be offered after exactly the
+       threshold of 571 samples, granted with the epoch flag and resume index 48, and one read answered
+     - ready (age with it), descriptor valid (descriptor with it), read valid, statistics, overflow
+     - cycle 2,600
+   * - nzc_sched
+     - a ready job of carrier 3; exactly one grant, to carrier 3
+     - grant valid (grant with it), statistics, job counts, overrun
+     - cycle 64
+   * - nzc_ctx
+     - a register-port write, held through the initialization sweep, then its read back and an engine
+       read that must report no code error
+     - request readies, response valids (responses with them), register port ready and response,
+       flip done, buffer resets and their sequence numbers, configuration errors, statistics,
+       ``ctx_all_ready``
+     - cycle 1,600
+   * - nzc_regs
+     - an APB read of ID; then BUILD, and IRQ_ENABLE written and read back, against the reset values of
+       the register map
+     - ``pready``, ``pslverr``, ``irq``, read data while ``pready`` completes an access, clear, every
+       configuration output, context request valid (request with it), flips, DMA starts and restarts
+     - 64 cycles after the accesses
+   * - nzc_dma
+     - START of carrier 0; a job of one frame of 12 LLRs follows from the second cycle; every burst
+       must lie in the ring and the frame must be committed (write index 1)
+     - ``dma_sched_room``, statistics, error and frame pulses, AWVALID (address with it), WVALID (WLAST
+       and WSTRB with it), BREADY, ARVALID, RREADY
+     - cycle 400
+   * - nzc_mf
+     - a fresh job queued; the slot starts when the prefetch is done, buffer words must be read and the
+       carrier saved once
+     - fetch done, ``ctx_lost``, buffer read valid (read with it), context request valid (request with
+       it), lead count, saved valid (carrier with it), saturation count
+     - cycle 1,400
+   * - nzc_timing
+     - a fresh job queued; one token of the job, 512 samples with ``last`` on the 512th, one resume
+       report and one save
+     - fetch done, lead index, context request, stream valid (flags with it, token with a token), resume
+       report, saved valid, saturation count
+     - cycle 1,400
+   * - nzc_eq
+     - the token of a fresh QPSK job, then 512 samples; one token and 512 samples out, one save
+     - stream valid (flags and token with it), context request, saved valid, saturation count
+     - cycle 1,400
+   * - nzc_carrier
+     - as nzc_eq; one token, one last sample and one save
+     - stream valid (flags and token with it), equalizer error valid and timing feedback valid (their
+       carrier and mode bits with them), context request, saved valid, saturation count
+     - cycle 1,400
+   * - nzc_frame
+     - as nzc_eq; one job end to the DMA, one status and one save
+     - carrier feedback valid (carrier, rotate and pilot bits with it), context request, DMA valid (kind,
+       carrier and sequence with it), saved valid, status valid (carrier, locks and events with it),
+       saturation count
+     - cycle 1,400
+
+The output FIFOs of nzc_dma take no entry in the first cycle after reset, because their push ready is a
+flop that resets low. An engine cannot send one then, since no job is granted before the context store has
+been swept, so the job of the DMA testbench starts in the second cycle.
+
+The table gives the runs of ``make -C syn gates`` on this design. Cells are those of the synthesized
+netlist, macros included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 74
+
+   * - netlist
+     - cells
+     - from X
+   * - nzc_ingest
+     - 15,142
+     - pass
+   * - nzc_tuner
+     - 79,254
+     - fail, see below
+   * - nzc_buf
+     - 182,336
+     - pass
+   * - nzc_sched
+     - 15,189
+     - pass
+   * - nzc_ctx
+     - 28,691
+     - pass
+   * - nzc_regs
+     - 71,162
+     - pass
+   * - nzc_dma
+     - 61,757
+     - pass
+   * - nzc_mf
+     - 231,304
+     - MF_RESULT
+   * - nzc_timing
+     - 33,505
+     - pass
+   * - nzc_eq
+     - 270,499
+     - EQ_RESULT
+   * - nzc_carrier
+     - 66,732
+     - pass
+   * - nzc_frame
+     - FRAME_CELLS
+     - FRAME_RESULT
+
+nzc_tuner leaves reset with every control output known, but its saturation count turns unknown in the
+cycle of the first result of the loss-of-signal filter (cycle 44), and ``los`` and ``power`` when the
+first window closes (cycle 72). The Q rail of the filter output is unknown because bit 35 of
+``acc_im_q`` in nzc_tuner_los_fir never becomes known. The accumulator has no reset, and in the netlist
+the next value of that bit is formed by gates that take the bit itself as an input even in the cycle in
+which ``pair_first_q`` replaces the sum, so an unknown value keeps itself. This is X pessimism of the
+gates, since the RTL never reads the old value in that cycle. Forming the sum as ``pair_first_q ? pair : acc + pair`` was
+synthesized and run, and the Q rail stayed unknown, so the RTL was kept. Putting ``acc_re_q`` and
+``acc_im_q`` under the reset would remove the unknown start value.
+
+nzc_buf failed at first. ``buf_sched_ready`` of the started carrier turned unknown at cycle 2,052, when
+bit 10 of the segment length did. The registered done reports (``done_s1``) have no reset and hold X
+until the first report, the resume index of carrier c defaulted to that of engine 0 when no report
+matched, and the netlist of the length update, which subtracts the resume distance only under
+``done_en``, let the unknown distance through. The resume index now defaults to zero, which changes no
+RTL value, since it is used only with a matching report. With that change the netlist passes, and so do
+the unit tests of dv/unit/buf.
+
+Top-level run
+~~~~~~~~~~~~~
+
+dv/top/gate:review is ``dv/top/load:review`` on the default build (rtl/nzc.f): the review mix of seven
+carriers at 50 Msym/s and nine at 1.111 Msym/s, memory stalls and delayed responses, with every carrier
+compared with the C model. The functional copies come first in dv/top/gate/sim.f, so Verilator keeps them
+and drops the RTL modules of the same names. Each copy takes the parameters of its instance and stops
+elaboration if one differs from the synthesized value. The RTL checkers of the copied units are left out,
+because they bind to signals inside the RTL, and the testbench checkers on their ports stay in. The
+testbench's own look into the context store (the copy select and the code words that fault runs flip) is
+compiled out with ``NZC_GATE_CTX``, and a run that would need it fails.
+
+The run used the functional copies of nzc_ingest, nzc_sched, nzc_ctx, nzc_regs and nzc_dma, and it
+passed: every carrier matched the C model (583 grants, 583 jobs and 1,244 bursts compared by the port
+checkers). It took 513 s of wall-clock time (342 s of processor time). The
+build took 2,438 s (1,730 s of processor time, one compiler job) and 5.6 GB in Verilator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - unit
+     - in dv/top/gate:review
+   * - nzc_ingest, nzc_sched, nzc_ctx, nzc_regs, nzc_dma
+     - functional copy of the netlist
+   * - nzc_tuner, nzc_buf
+     - RTL. Their copies would add 261,590 cells to the 191,941 of the five copies, whose build already
+       needed 5.6 GB, and the machine had 5 to 8 GB free beside the layouts
+   * - nzc_engine (both engines)
+     - RTL. Its stages add up to about 666,000 cells, more than three times the five copies, and the
+       netlists of nzc_mf and nzc_eq were not synthesized in the time available
+
 Not run
 -------
 
@@ -893,4 +1071,6 @@ The following were not run:
 
 - Synthesis of the flat top level at full size (``make -C syn synth``), for the run time given above.
 - The layouts listed under Layout as not run, and those of the designs in Not laid out.
-- The gate-level test and the run from X of any netlist but nzc_sched's (Gate level).
+- The runs from X of nzc_mf and nzc_eq, whose netlists were not synthesized in the time available.
+  ``make gate`` synthesizes a missing netlist before its run.
+- The top-level gate run with copies of nzc_tuner, nzc_buf or the engine stages (Gate level).

@@ -657,6 +657,12 @@ The default and lean builds between them take both values of NZC_HAS_EQ and NZC_
 these two, and all four builds are linted and elaborated in CI. The ``runs`` files of dv/top/no_eq and
 dv/top/no_oqpsk hold only a comment, so that ``make test-long`` finds the folders.
 
+dv/top/gate also reads rtl/nzc.f, with flat functional copies of the synthesized nzc_ingest, nzc_sched,
+nzc_ctx, nzc_regs and nzc_dma in place of their RTL, and runs ``review`` of dv/top/load. It is run by
+``make gate`` outside CI, after every netlist has been run from X in Icarus under its testbench in
+dv/gate. The document Implementation, section Gate level, gives the checks, the results and the units
+that stay RTL.
+
 Channel events
 ~~~~~~~~~~~~~~
 

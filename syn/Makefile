@@ -101,7 +101,7 @@ gates:
 		if { [ -f $$netlist ] || $(MAKE) synth NZC_UNIT=$$unit NZC_MODULE=$$module; } && \
 			$(MAKE) gate-$$step NZC_UNIT=$$unit NZC_MODULE=$$module; then \
 			detail=$$([ $$step = copy ] || grep -h '^PASS' $(GATE)/$${module}_x.log); \
-			echo "PASS $$step $$module $$detail" >> $(GATE_SUMMARY); \
+			echo "PASS $$step $$module $$detail" | sed 's/ *$$//' >> $(GATE_SUMMARY); \
 		else \
 			echo "FAIL $$step $$module" >> $(GATE_SUMMARY); \
 			status=1; \

@@ -155,7 +155,7 @@ module nzc_buf
 
     always_comb begin
       done_hit_s1 = 1'b0;
-      done_resume_s1 = done_s1[0].resume;
+      done_resume_s1 = '0;
       for (int engine = ENGINES - 1; engine >= 0; engine--) begin
         if (done_valid_s1[engine] && done_s1[engine].carrier == NZC_CARRIER_W'(carrier)) begin
           done_hit_s1 = 1'b1;
