@@ -908,8 +908,9 @@ either fails or cannot run.
      - output valid, flags of a valid sample, loss of signal, statistics, saturation count
      - cycle 600
    * - nzc_buf
-     - START of carrier 2, one sample every four cycles; the job must be offered after exactly the
-       threshold of 571 samples, granted with the epoch flag and resume index 48, and one read answered
+     - START of carrier 2, one sample every four cycles; the job must be offered when the threshold of
+       571 samples has been written, and carry the epoch flag and resume index 48 when granted, and one
+       read must be answered
      - ready (age with it), descriptor valid (descriptor with it), read valid, statistics, overflow
      - cycle 2,600
    * - nzc_sched
@@ -967,8 +968,9 @@ The output FIFOs of nzc_dma take no entry in the first cycle after reset, becaus
 flop that resets low. An engine cannot send one then, since no job is granted before the context store has
 been swept, so the job of the DMA testbench starts in the second cycle.
 
-The table gives the runs of ``make -C syn gates`` on this design. Cells are those of the synthesized
-netlist, macros included.
+The table gives the runs from X on this design, each made with ``make -C syn gate-x``, the step that
+``make -C syn gates`` repeats for every netlist. Cells are those of the synthesized netlist, macros
+included.
 
 .. list-table::
    :header-rows: 1
@@ -984,7 +986,7 @@ netlist, macros included.
      - 79,254
      - fail, see below
    * - nzc_buf
-     - 182,336
+     - 182,208
      - pass
    * - nzc_sched
      - 15,189
@@ -999,8 +1001,8 @@ netlist, macros included.
      - 61,757
      - pass
    * - nzc_mf
-     - 231,304
-     - MF_RESULT
+     - not synthesized
+     - not run
    * - nzc_timing
      - 33,505
      - pass
@@ -1011,8 +1013,8 @@ netlist, macros included.
      - 66,732
      - pass
    * - nzc_frame
-     - FRAME_CELLS
-     - FRAME_RESULT
+     - 96,760
+     - pass
 
 nzc_tuner leaves reset with every control output known, but its saturation count turns unknown in the
 cycle of the first result of the loss-of-signal filter (cycle 44), and ``los`` and ``power`` when the
@@ -1058,7 +1060,7 @@ build took 2,438 s (1,730 s of processor time, one compiler job) and 5.6 GB in V
    * - nzc_ingest, nzc_sched, nzc_ctx, nzc_regs, nzc_dma
      - functional copy of the netlist
    * - nzc_tuner, nzc_buf
-     - RTL. Their copies would add 261,590 cells to the 191,941 of the five copies, whose build already
+     - RTL. Their copies would add 261,462 cells to the 191,941 of the five copies, whose build already
        needed 5.6 GB, and the machine had 5 to 8 GB free beside the layouts
    * - nzc_engine (both engines)
      - RTL. Its stages add up to about 666,000 cells, more than three times the five copies, and the
