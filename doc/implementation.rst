@@ -1061,7 +1061,7 @@ build took 2,438 s (1,730 s of processor time, one compiler job) and 5.6 GB in V
      - functional copy of the netlist
    * - nzc_tuner, nzc_buf
      - RTL. Their copies would add 261,462 cells to the 191,941 of the five copies, whose build already
-       needed 5.6 GB, and the machine had 5 to 8 GB free beside the layouts
+       needed 5.6 GB, and the machine had 4 to 9 GB available beside the layouts
    * - nzc_engine (both engines)
      - RTL. Its stages add up to about 666,000 cells, more than three times the five copies, and the
        netlists of nzc_mf and nzc_eq were not synthesized in the time available
