@@ -1007,8 +1007,8 @@ included.
      - 33,505
      - pass
    * - nzc_eq
-     - 270,499
-     - EQ_RESULT
+     - not synthesized
+     - not run
    * - nzc_carrier
      - 66,732
      - pass
