@@ -92,7 +92,7 @@ A failing check listed in `dv/known_issues.txt` is reported as KNOWN and does no
 | `make synth`, `make pnr` | the OpenROAD flow on ASAP7 (outside CI) |
 | `make header` | regenerates `include/nzc_regs.h` |
 | `make acquisition` | 100 seeded acquisition trials through the whole chain of the C model (outside CI) |
-| `make gate` | after `make synth` or `make pnr`: the synthesized scheduler from X in Icarus, then in place of its RTL in the top-level run `dv/top/gate:review` (outside CI) |
+| `make gate` | every unit's and every engine stage's netlist from X in Icarus with the PDK's cell models (a missing netlist is synthesized first), then the top-level run `dv/top/gate:review` of the default build with the netlists of nzc_ingest, nzc_sched, nzc_ctx, nzc_regs and nzc_dma in place of their RTL (outside CI) |
 | `make load-long` | the review mix over one 2^24-cycle occupancy window at the top level (outside CI, about an hour on 8 cores) |
 
 The runs in the `runs_long` files pass and stay in the suite, but run only under `make test-long`, outside
