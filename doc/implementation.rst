@@ -717,10 +717,9 @@ two cores.
    * - nzc_sched
      - 16 carriers
      - 15,189
-     - Clock tree synthesis and global routing finished without RSZ-0060 and with 1,883 hold buffers
-       (1,867 after the clock tree, 16 after global routing). After global routing the worst setup slack
-       is +249.9 and the worst hold slack +5.2 over both corners, at 47% utilization. Detailed routing
-       had not finished.
+     - Routed with no DRC violation, setup and hold met at both corners (Layout results). The first run,
+       with a 5 ps hold margin, missed hold at BC by 1.2 ps. The second, with 10 ps, inserted 2,669 hold
+       buffers in clock tree synthesis.
    * - nzc_ingest
      - 16 carriers
      - 15,142
@@ -728,7 +727,8 @@ two cores.
    * - nzc_ctx
      - 16 carriers
      - 28,691
-     - not run
+     - Stopped in clock tree synthesis at the resizer's buffer limit (RSZ-0060) after 7,760 hold buffers,
+       with 5,953 endpoints below the 10 ps margin and setup not fully repaired (first attempt).
    * - nzc_regs
      - 4 carriers
      - 20,395
@@ -744,11 +744,11 @@ two cores.
    * - nzc_tuner_nco
      - whole stage
      - 1,233
-     - not run
+     - Routed with no DRC violation, setup and hold met at both corners (Layout results).
    * - nzc_tuner_sincos
      - whole stage
      - 5,390
-     - not run
+     - started, not finished
    * - nzc_tuner_mixer
      - whole stage
      - 7,935
@@ -776,7 +776,8 @@ two cores.
    * - nzc_timing
      - whole stage
      - 33,895
-     - not run
+     - Detailed routing of the first run was stopped by the kernel at 7.9 GB, when the machine ran out of
+       memory beside other jobs. The run was resumed from global routing and had not finished.
    * - nzc_carrier
      - whole stage
      - 52,056
@@ -842,8 +843,8 @@ above with the present constraints (``repair_timing -hold`` with the margin show
      - 3,782
      - buffer limit (RSZ-0060)
 
-syn/config.mk therefore sets ``HOLD_SLACK_MARGIN`` to 5 ps, which still covers the 2 ps by which the
-extracted fast corner fell short of the repair on estimated wires.
+With 5 ps the routed nzc_sched fell 1.2 ps short of hold at the extracted fast corner, so syn/config.mk
+sets ``HOLD_SLACK_MARGIN`` to 10 ps, with which it meets hold at both corners (Layout results).
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -851,11 +852,11 @@ Layout results
 Written by ``python3 scripts/nzc_pnr_report.py`` from pnr_timing.rpt and 5_route_drc.rpt of each layout.
 Nets routed counts the signal nets with at least two pins. Slack is the worst of every path group in
 picoseconds, recovery and removal included. Area is the standard cell and macro area in square
-micrometres, and utilization is that of the core. Only nzc_sched has been laid out with the present
-configuration (``make -C syn route NZC_UNIT=sched NUM_CORES=4``, 50 minutes of wall time on the 8-core
-machine beside other work, 6.5 GB at its peak). It routes every net with no DRC violation and meets setup
-at both corners and hold at WC, but misses hold at BC by 1.2 ps, so the 5 ps margin on estimated wires
-did not cover the extracted fast corner. The other runs of ``NZC_PNR_RUNS`` were not run.
+micrometres, and utilization is that of the core. The rows are the entries of ``NZC_PNR_RUNS`` that
+finished with the present configuration (``make -C syn route`` with ``NUM_CORES=3``, two layouts at a time
+on the 8-core machine beside test builds). Both route every net with no DRC violation and meet setup and
+hold at both corners. nzc_sched took 2 hours 29 minutes of wall time. The status of the other entries is
+given in the table at the start of this section.
 
 .. list-table::
    :header-rows: 1
@@ -873,14 +874,24 @@ did not cover the extracted fast corner. The other runs of ``NZC_PNR_RUNS`` were
      - utilization
    * - nzc_sched
      - 16
-     - 20,462 of 20,462
+     - 21,254 of 21,254
      - 0
-     - +254.8
-     - +689.9
-     - +29.9
-     - -1.2
-     - 2,562
-     - 47%
+     - +254.4
+     - +689.6
+     - +37.0
+     - +4.6
+     - 2,620
+     - 48%
+   * - nzc_tuner_nco
+     - 16
+     - 1,400 of 1,400
+     - 0
+     - +409.3
+     - +741.9
+     - +30.3
+     - +7.8
+     - 163
+     - 44%
 
 Not laid out
 ~~~~~~~~~~~~
