@@ -703,8 +703,8 @@ the flow's final report, syn/pnr_timing.tcl reads the extracted parasitics and t
 scripts/nzc_pnr_report.py writes the table of Layout results from the reports of every entry. Cell counts
 are those after synthesis and include macros. The counts of the tuner and engine stages are taken from
 the synthesis of the whole unit (Tuner area and Engine synthesis), except nzc_tuner_nco, which was
-synthesized alone. The status is that of the entries run with ``make -C syn route``, one at a time on
-two cores.
+synthesized alone. The status is that of the entries run with ``make -C syn route`` in the present
+configuration.
 
 .. list-table::
    :header-rows: 1
