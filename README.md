@@ -234,7 +234,9 @@ tabulated again.
 | the full-size block in the default build, summed unit by unit (16 tuners, 2 engines) | 2,974,297 cells, 526,158 um² with macros, worst slack +11 ps (nzc_buf); the flat top was not synthesized | `make synth` |
 | the unit netlists of the default build at 16 carriers linked under the top's own logic into one netlist, the two engines left as black boxes | 1,642,348 cells, 359,573 um²; setup met at the slow corner on all 329,970 endpoints, worst path between units +891.4 ps (nzc_ctx into nzc_buf); hold at the fast corner before layout (ideal clock, 50 ps uncertainty) short on 41,415 endpoints, worst -52.0 ps inside a unit and -17.4 ps between units, which layout's hold repair is to clear | `make -C syn block NZC_BLOCK_OPEN=engine` after `make -C syn units` (`doc/implementation.rst`, Full-size block) |
 | nzc_ingest layout, 16 carriers, without `HOLD_SLACK_MARGIN`, with the earlier constraints (50 ps minimum port delays against the ideal clock) | routed with no DRC violation; setup +98 ps (WC), +389 ps (BC); hold +50 ps (WC), -2 ps (BC) | `make -C syn route NZC_UNIT=ingest` |
-| nzc_sched layout, 16 carriers, the present constraints (the clock tree's 120 ps insertion delay in the unit's minimum port delays, 5 ps hold margin) | 20,462 of 20,462 nets routed, no DRC violation; setup +254.8 ps (WC), +689.9 ps (BC); hold +29.9 ps (WC), -1.2 ps (BC, not met); 2,562 um², 47% utilization; no RSZ-0060 in clock tree synthesis | `make -C syn route NZC_UNIT=sched` (`doc/implementation.rst`, Layout results) |
+| nzc_sched layout, 16 carriers, the present constraints (the clock tree's 120 ps insertion delay in the unit's minimum port delays, 10 ps hold margin) | 21,254 of 21,254 nets routed, no DRC violation; setup +254.4 ps (WC), +689.6 ps (BC); hold +37.0 ps (WC), +4.6 ps (BC); 2,620 um², 48% utilization (with a 5 ps margin hold at BC was -1.2 ps) | `make -C syn route NZC_UNIT=sched` (`doc/implementation.rst`, Layout results) |
+| nzc_tuner_nco layout, the same constraints | 1,400 of 1,400 nets routed, no DRC violation; setup +409.3 ps (WC), +741.9 ps (BC); hold +30.3 ps (WC), +7.8 ps (BC); 163 um², 44% utilization | `make -C syn route NZC_UNIT=tuner NZC_MODULE=nzc_tuner_nco` |
+| gate-level runs from X in Icarus with the PDK's cell models, 16 carriers, default build | 9 of 12 netlists leave reset with every control output known and complete the access or job started in the first cycle after it; nzc_tuner fails (known issue), nzc_mf and nzc_eq not run; `dv/top/gate:review` with the netlists of nzc_ingest, nzc_sched, nzc_ctx, nzc_regs and nzc_dma passes, 583 grants, 583 jobs and 1,244 bursts equal to the model | `make gate` (run part by part: `make -C syn gate-x` for each netlist, then `dv/top/gate:review`) |
 | mutants (34 one-line faults in `dv/mutants/table.tsv`) | 28 killed by their tests (30 only through the value Verilator gives an X read, see `doc/verification.rst`), 2 waived as equivalent with reasons (8, 16), 4 proved equivalent and decided by their proofs without simulation (3, 14 and 26 by miters with lemmas, 34 by eqy) | `make mutants` |
 
 ## Known issues
@@ -283,13 +285,20 @@ Targets not met or not run:
   nzc_timing not yet mapped, while layouts and test builds shared the machine), so the paths to and from
   the engines are still timed only against their port budgets, and the engine's cell count after the
   equalizer update's sharing is not measured (`doc/implementation.rst`, Full-size block).
-- Layout: only nzc_sched has a layout with the present constraints. It routes with no DRC violation and
-  clock tree synthesis no longer stops at the resizer's buffer limit, but hold at the fast corner misses by
-  1.2 ps after one run with the 5 ps margin. nzc_ingest was laid out only with the earlier constraints
-  (-2.0 ps of hold at BC). The other units and engine and tuner stages of `make pnr` were not laid out;
-  nzc_mf (231,304 cells), nzc_eq (270,499) and nzc_frame (77,392) are too large for this machine at full
-  size and have no size parameter (`doc/implementation.rst`, Layout). The gate-level test and the Icarus
-  run from X were run on the synthesized scheduler only (`make gate`), not on the block.
+- Layout: of the entries of `make pnr`, nzc_sched (16 carriers) and nzc_tuner_nco route every net with no
+  DRC violation and meet setup and hold at both corners with the 10 ps hold margin (the second attempt
+  for nzc_sched, whose first, with 5 ps, missed hold at BC by 1.2 ps). nzc_ctx stops in clock tree
+  synthesis at the resizer's buffer limit (RSZ-0060, first attempt). The detailed routing of nzc_timing
+  was stopped when the machine ran out of memory and was resumed without finishing, and the other tuner
+  stages, nzc_ingest, nzc_regs, nzc_buf, nzc_dma and nzc_carrier were not laid out in the time
+  available. nzc_mf (231,304 cells), nzc_eq (270,499) and nzc_frame (77,392) are too large for this
+  machine at full size and have no size parameter (`doc/implementation.rst`, Layout).
+- Gate level (`make gate`, run part by part): the netlists of nzc_ingest, nzc_sched, nzc_ctx, nzc_regs,
+  nzc_dma, nzc_buf, nzc_timing, nzc_carrier and nzc_frame leave reset from X in Icarus with every control
+  output known; the nzc_tuner netlist does not (its saturation count and loss-of-signal outputs stay
+  unknown, listed as `gate:nzc_tuner` in `dv/known_issues.txt`), and nzc_mf and nzc_eq were not
+  synthesized in time. The top-level gate run passes with the netlists of five units; nzc_tuner, nzc_buf
+  and the engine stay RTL there for lack of memory beside the layouts.
 - The scheduler proofs run on a reduced model of 4 carriers, and its data-age order is bounded (depths
   30 and 40). The wait bound of the specification (5,184 cycles for 16 carriers) is checked by a
   simulation assertion only.
