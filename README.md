@@ -244,14 +244,15 @@ tabulated again.
 Tests that fail and stay in the suite (`dv/known_issues.txt`). Every one matches the C model bit for bit;
 the failures are behaviour of the design, not mismatches.
 
-- `dv/top/system:oqpsk_quarter_back_3` (stimulus seed 63, default build): after the 90-degree step the
-  FLL walks the carrier frequency from 1.0% to 1.8% of the symbol rate, the timing loop unlocks and does
-  not lock again, and three of four required error-free frames are written; frame lock is lost and three
-  frames with it. Traced in the C model of the chain: with the decision-directed tap updates off the
-  frequency returns within three jobs, but over 252 start beats of twelve OQPSK step stimuli the model
-  passes 218 with the updates and 186 without, so the updates are not the cause in general and the
-  carrier loop is. Two equalizer rules (leaving DD mode on many large errors, with and without a tap
-  reset) were tried in the model and left out.
+- `dv/top/system:oqpsk_quarter_back_3` (stimulus seed 63, default build): three of four required
+  error-free frames are written, and frame lock is lost at symbol 13,900 with frames 2 and 12. Traced in
+  the C model of the chain: the 90-degree step drops the carrier lock while the jobs keep timing lock, so
+  the FLL runs again on the angle change of the OQPSK detector vector, which reads a false frequency
+  while the timing loop moves half a symbol towards the swapped rails; nu walks from 1.0% to as much as
+  3.3% of the symbol rate and the timing loop unlocks. Two carrier rules were tried and left out:
+  stopping the FLL at timing lock on OQPSK (six carrier unit runs failed), and keeping it off once the
+  carrier has locked with timing lock until timing lock is lost (this run, `oqpsk_quarter_back_1` and
+  `oqpsk_quarter_twice_1` passed, but `oqpsk_quarter_twice_3`, which passes today, lost frame lock).
 - `dv/top/system:oqpsk_quarter_back_1` and `oqpsk_quarter_twice_1` (stimulus seed 61, `make test-long`):
   frame lock is lost at symbol 10,579, after the first 90-degree step, and two frames with it, the same
   way as `oqpsk_quarter_back_3`. Both runs share their first 12,000 symbols. They passed on the build
