@@ -748,11 +748,11 @@ configuration.
    * - nzc_tuner_sincos
      - whole stage
      - 5,390
-     - started, not finished
+     - Routed with no DRC violation, setup and hold met at both corners (Layout results).
    * - nzc_tuner_mixer
      - whole stage
      - 7,935
-     - not run
+     - started, not finished
    * - nzc_tuner_fir
      - whole stage
      - 16,839
@@ -854,7 +854,7 @@ Nets routed counts the signal nets with at least two pins. Slack is the worst of
 picoseconds, recovery and removal included. Area is the standard cell and macro area in square
 micrometres, and utilization is that of the core. The rows are the entries of ``NZC_PNR_RUNS`` that
 finished with the present configuration (``make -C syn route`` with ``NUM_CORES=3``, two layouts at a time
-on the 8-core machine beside test builds). Both route every net with no DRC violation and meet setup and
+on the 8-core machine beside test builds). All three route every net with no DRC violation and meet setup and
 hold at both corners. nzc_sched took 2 hours 29 minutes of wall time. The status of the other entries is
 given in the table at the start of this section.
 
@@ -892,6 +892,16 @@ given in the table at the start of this section.
      - +7.8
      - 163
      - 44%
+   * - nzc_tuner_sincos
+     - 16
+     - 5,304 of 5,304
+     - 0
+     - +152.2
+     - +645.5
+     - +69.8
+     - +3.7
+     - 643
+     - 41%
 
 Not laid out
 ~~~~~~~~~~~~
