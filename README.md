@@ -287,14 +287,14 @@ Targets not met or not run:
   nzc_timing not yet mapped, while layouts and test builds shared the machine), so the paths to and from
   the engines are still timed only against their port budgets, and the engine's cell count after the
   equalizer update's sharing is not measured (`doc/implementation.rst`, Full-size block).
-- Layout: of the entries of `make pnr`, nzc_sched (16 carriers), nzc_tuner_nco and nzc_tuner_sincos route every net with no
-  DRC violation and meet setup and hold at both corners with the 10 ps hold margin (the second attempt
-  for nzc_sched, whose first, with 5 ps, missed hold at BC by 1.2 ps). nzc_ctx stops in clock tree
-  synthesis at the resizer's buffer limit (RSZ-0060, first attempt). The detailed routing of nzc_timing
+- Layout: of the entries of `make pnr`, nzc_sched (16 carriers), nzc_tuner_nco and nzc_tuner_sincos route
+  every net with no DRC violation and meet setup and hold at both corners with the 10 ps hold margin (the
+  second attempt for nzc_sched, whose first, with 5 ps, missed hold at BC by 1.2 ps). nzc_ctx stops in clock
+  tree synthesis at the resizer's buffer limit (RSZ-0060, first attempt). The detailed routing of nzc_timing
   was stopped when the machine ran out of memory and was resumed without finishing, and the other tuner
-  stages (nzc_tuner_mixer started), nzc_ingest, nzc_regs, nzc_buf, nzc_dma and nzc_carrier were not laid out in the time
-  available. nzc_mf (231,304 cells), nzc_eq (270,499) and nzc_frame (77,392) are too large for this
-  machine at full size and have no size parameter (`doc/implementation.rst`, Layout).
+  stages (nzc_tuner_mixer started), nzc_ingest, nzc_regs, nzc_buf, nzc_dma and nzc_carrier were not laid out
+  in the time available. nzc_mf (231,304 cells), nzc_eq (270,499) and nzc_frame (77,392) are too large for
+  this machine at full size and have no size parameter (`doc/implementation.rst`, Layout).
 - Gate level (`make gate`, run part by part): the netlists of nzc_ingest, nzc_sched, nzc_ctx, nzc_regs,
   nzc_dma, nzc_buf, nzc_timing, nzc_carrier and nzc_frame leave reset from X in Icarus with every control
   output known; the nzc_tuner netlist does not (its saturation count and loss-of-signal outputs stay
