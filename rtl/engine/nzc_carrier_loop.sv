@@ -395,8 +395,8 @@ module nzc_carrier_loop
     end
   end
 
-  // After a loss of signal the equalizer's reacquisition turns its output, and a block sum then
-  // reads a false frequency with full power. Such jobs keep nu until the loop locks again.
+  // after a loss of signal the equalizer's reacquisition turns its output, and a block sum then
+  // reads a false frequency with full power, so such jobs keep nu until the loop locks again
   assign block_hold = los || (recover_q && eq_event_q);
   assign freq_apply = freq_valid && !block_hold;
 
