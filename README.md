@@ -304,8 +304,11 @@ Targets not met or not run:
 - The scheduler proofs run on a reduced model of 4 carriers, and its data-age order is bounded (depths
   30 and 40). The wait bound of the specification (5,184 cycles for 16 carriers) is checked by a
   simulation assertion only.
-- CI on two cores takes about 92 minutes against a target of 60 minutes and the half-hour aim, after two
-  rounds of cuts (one testbench build per shipped build in CI, `-O1` top-level builds, cover points only at the top level, repeats in `runs_long`, mutants on their fastest
-  killing runs or their proofs). `make test` alone takes an hour; most of it is the top-level runs of the
-  default build with the equalizer in every carrier.
+- CI on two cores took about 92 minutes against a target of 60 minutes and the half-hour aim, after two
+  rounds of cuts (one testbench build per shipped build in CI, `-O1` top-level builds, cover points only
+  at the top level, repeats in `runs_long`, mutants on their fastest killing runs or their proofs).
+  `make test` alone takes an hour; most of it is the top-level runs of the default build with the
+  equalizer in every carrier. Since that measurement the runs added to `make test` raised its processor
+  time from 7,158 s to 7,810 s (measured on six cores), which adds about five minutes on two cores; the
+  two-core run was not measured again.
 - The frame-sync proof was written after the first directed tests of nzc_frame, not before them.
