@@ -223,7 +223,7 @@ tabulated again.
 | a 44-degree phase step inside a payload of a 50 Msym/s QPSK carrier at Es/N0 20 dB, which the loop absorbs without a slip, with the short-window carrier lock metric at DROP_THR = 40 | the frame with the wrong symbols flagged CARRIER_DROP and nothing else; no error-free frame flagged by the metric alone | `make test` (`dv/top/load:drop_step`) |
 | new QPSK carrier at 50 Msym/s, Es/N0 6 dB, offset drawn from -5% to +5%, frame lock within 4,096 symbols, whole chain of the C model with the equalizer and OQPSK in, as in the default build | 98 of 100 (seeds 1 to 100, start at beat 1,908, seeds 15 and 31 miss), target 95; misses printed | `make acquisition` |
 | the first of those trials through the RTL, START at beat 1,908 | frame lock with 9 jobs granted; every grant, entry and burst equal to the model | `make test` (`dv/top/load:acquire_1`), `make test-long` (`acquire_2` to `acquire_5`) |
-| RTL coverage: lines and branches over the unit runs, cover points over the unit and top-level runs (rtl/ without the checkers and memory models) | lines 98.4% (3,171 of 3,223), branches 97.4% (2,114 of 2,170), target 90% each; all 44 cover points of the test plan hit | `make test COVERAGE=1`, then `make coverage` |
+| RTL coverage: lines and branches over the unit runs, cover points over the unit and top-level runs (rtl/ without the checkers and memory models) | lines 98.4% (3,190 of 3,242), branches 97.4% (2,128 of 2,184), target 90% each; all 44 cover points of the test plan hit | `make test COVERAGE=1`, then `make coverage` |
 | DMA ring pointers never overtake, each record written once and in slot order (2 carriers, 4 slots) | proved by k-induction at depth 4 | `make formal` (`formal/nzc_dma_ring.sby`) |
 | frame-sync progress | proved (PDR) | `make formal` (`formal/nzc_frame.sby`) |
 | scheduler ownership, grant conditions and data-age order; every ready job granted within 26 cycles (4 carriers, reduced model) | ownership and grant conditions proved (k-induction, depth 3), the 26-cycle wait proved (k-induction, depth 30); data-age order bounded to depth 30 and 40 | `make formal` (`formal/nzc_sched.sby`, `nzc_sched_live.sby`) |
