@@ -392,7 +392,8 @@ Every run starts from random initial state with assertions on.
        comparison, payload check with four error-free frames, and the channel-event checks with a
        reacquisition limit of 4,096 symbols and the slip-carried option: frame 7 flagged DISC, frame lock
        again within the limit of the end of the gap, at most one frame lost, and no SLIP cause that no frame
-       carries. It fails and is a known issue
+       carries. It failed with a SLIP cause at symbol 9,151 while frame sync searched, and passes since
+       nzc_frame ignores a slip in SEARCH (frame lock again 1,910 symbols after the gap, no frame lost)
      - use case 3; interface, Record flags (DISC, SLIP)
      - U4
 
@@ -1050,11 +1051,11 @@ and its PLL starts from the generator's phase and frequency, as a converged FLL 
        ring_full and overflow; reconfig:add_retune_remove. On the lean build every run of dv/top/lean
        passes. Carriers that are not OQPSK stamp -0.66 to +0.22 symbol periods from their unique words,
        the echo carriers of echo and diverge -0.83 to -0.10, and OQPSK carriers -1.03 to -0.08, the rail
-       swap included. load:events, equalizer:qpsk_fade and
-       equalizer:8psk_fade fail it after their fades (known issues). system:oqpsk_quarter_back_3 and
-       oqpsk_fade fail as listed before, with their checked stamps inside the bounds. The other top-level
-       runs, the builds without the equalizer or without OQPSK and the engine-level runs_long were not run
-       with the check.
+       swap included. load:events, equalizer:qpsk_fade and equalizer:8psk_fade failed it after their fades
+       until the equalizer restarted from the centre tap after a loss of signal, and now pass it. In the
+       last make test every run that scores frames passed the check, and the two failing runs of the known
+       issues fail for their listed reasons with their stamps inside the bounds. The builds without the
+       equalizer or without OQPSK and the runs_long files were not run with the check.
    * - top level, start_after_reset
      - pass. 275 grants and 61,955 engine entries compared with no mismatch and no job reading unwritten
        history. Carrier 0: one frame in acquisition (flagged ACQUIRE, 1 wrong hard decision) and 56
@@ -1214,12 +1215,13 @@ dv/top/system``.
        carrier lost frame 7, which the allowance of one frame per event covers. On both carriers the
        equalizer diverged during the silence, so the frames around it are also flagged EQ_RESET, and the
        frames after the return are flagged ACQUIRE while the SNR estimate recovers. Every unflagged frame is
-       error-free, and 95 grants and every entry and burst of each run were equal to the model. Both runs
-       fail the timestamp check (known issues). The error-free frames after the return are stamped 0.65
-       to 0.98 symbol periods late on the QPSK carrier and -1.35 to -1.13 on the 8PSK carrier, about one
-       symbol away from the carriers' stamps before the fade and outside the bound of -0.86 to +0.39. Run
-       by hand on the stimulus of qpsk_fade with the QPSK carrier's CMA and decision-directed updates off,
-       the run passes with every stamp at -0.48 to -0.02.
+       error-free, and 95 grants and every entry and burst of each run were equal to the model. With the
+       timestamp check both runs first failed: the error-free frames after the return were stamped about one
+       symbol away from the stamps before the fade (0.65 to 0.98 symbol periods late on the QPSK carrier,
+       1.13 to 1.35 early on the 8PSK carrier), because the equalizer had converged on a shifted tap after
+       the silence. Since the AGC gain and the taps are held in jobs with loss of signal and CMA restarts
+       from the centre tap, both pass with their stamps inside the bounds, and the first error-free frame
+       ends 1,452 (QPSK) and 2,588 (8PSK) symbols after the return, with no frame lost.
    * - top level, equalizer runs_long
      - echo_2, diverge_2, diverge_3, qpsk_fade_2 and 8psk_fade_2 pass (run with the testbench binary and
        the plusargs of the runs_long file). echo_2 has 251 wrong payload symbols of 18,432 with the
