@@ -752,7 +752,8 @@ configuration.
    * - nzc_tuner_mixer
      - whole stage
      - 7,935
-     - started, not finished
+     - Routed with no DRC violation, but setup at WC misses by 182.3 ps and hold at BC by 0.2 ps (first
+       attempt, Layout results).
    * - nzc_tuner_fir
      - whole stage
      - 16,839
@@ -854,8 +855,14 @@ Nets routed counts the signal nets with at least two pins. Slack is the worst of
 picoseconds, recovery and removal included. Area is the standard cell and macro area in square
 micrometres, and utilization is that of the core. The rows are the entries of ``NZC_PNR_RUNS`` that
 finished with the present configuration (``make -C syn route`` with ``NUM_CORES=3``, two layouts at a time
-on the 8-core machine beside test builds). All three route every net with no DRC violation and meet setup and
-hold at both corners. nzc_sched took 2 hours 29 minutes of wall time. The status of the other entries is
+on the 8-core machine beside test builds). All four route every net with no DRC violation. nzc_sched,
+nzc_tuner_nco and nzc_tuner_sincos meet setup and hold at both corners. nzc_tuner_mixer misses setup at WC
+by 182.3 ps on the path from its input ``sincos_mixer_sin`` through the sine product to ``re_sin_s1``: the
+input arrives with the port budget of half a period and the 16 by 16 product follows in the same cycle. In
+the tuner the input comes from a register of nzc_tuner_sincos, so the path has nearly a whole period
+there, but a stage laid out alone is held to the budget. A register at the mixer's inputs in the RTL
+would meet the budget at the cost of one cycle of tuner latency, which the C model would have to follow.
+It has not been made. Hold at BC misses by 0.2 ps. nzc_sched took 2 hours 29 minutes of wall time. The status of the other entries is
 given in the table at the start of this section.
 
 .. list-table::
@@ -902,6 +909,16 @@ given in the table at the start of this section.
      - +3.7
      - 643
      - 41%
+   * - nzc_tuner_mixer
+     - 16
+     - 10,424 of 10,424
+     - 0
+     - -182.3
+     - +491.1
+     - +63.8
+     - -0.2
+     - 1,183
+     - 50%
 
 Not laid out
 ~~~~~~~~~~~~

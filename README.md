@@ -237,6 +237,7 @@ tabulated again.
 | nzc_sched layout, 16 carriers, the present constraints (the clock tree's 120 ps insertion delay in the unit's minimum port delays, 10 ps hold margin) | 21,254 of 21,254 nets routed, no DRC violation; setup +254.4 ps (WC), +689.6 ps (BC); hold +37.0 ps (WC), +4.6 ps (BC); 2,620 um², 48% utilization (with a 5 ps margin hold at BC was -1.2 ps) | `make -C syn route NZC_UNIT=sched` (`doc/implementation.rst`, Layout results) |
 | nzc_tuner_nco layout, the same constraints | 1,400 of 1,400 nets routed, no DRC violation; setup +409.3 ps (WC), +741.9 ps (BC); hold +30.3 ps (WC), +7.8 ps (BC); 163 um², 44% utilization | `make -C syn route NZC_UNIT=tuner NZC_MODULE=nzc_tuner_nco` |
 | nzc_tuner_sincos layout, the same constraints | 5,304 of 5,304 nets routed, no DRC violation; setup +152.2 ps (WC), +645.5 ps (BC); hold +69.8 ps (WC), +3.7 ps (BC) | `make -C syn route NZC_UNIT=tuner NZC_MODULE=nzc_tuner_sincos` |
+| nzc_tuner_mixer layout, the same constraints (first attempt) | 10,424 of 10,424 nets routed, no DRC violation; setup -182.3 ps (WC, not met: the sine input's half-period port budget followed by the 16 by 16 product in the same cycle), +491.1 ps (BC); hold +63.8 ps (WC), -0.2 ps (BC, not met); 1,183 um², 50% utilization | `make -C syn route NZC_UNIT=tuner NZC_MODULE=nzc_tuner_mixer` |
 | gate-level runs from X in Icarus with the PDK's cell models, 16 carriers, default build | 9 of 12 netlists leave reset with every control output known and complete the access or job started in the first cycle after it; nzc_tuner fails (known issue), nzc_mf and nzc_eq not run; `dv/top/gate:review` with the netlists of nzc_ingest, nzc_sched, nzc_ctx, nzc_regs and nzc_dma passes, 583 grants, 583 jobs and 1,244 bursts equal to the model | `make gate` (run part by part: `make -C syn gate-x` for each netlist, then `dv/top/gate:review`) |
 | mutants (34 one-line faults in `dv/mutants/table.tsv`) | 28 killed by their tests (30 only through the value Verilator gives an X read, see `doc/verification.rst`), 2 waived as equivalent with reasons (8, 16), 4 proved equivalent and decided by their proofs without simulation (3, 14 and 26 by miters with lemmas, 34 by eqy) | `make mutants` |
 
@@ -287,12 +288,16 @@ Targets not met or not run:
   nzc_timing not yet mapped, while layouts and test builds shared the machine), so the paths to and from
   the engines are still timed only against their port budgets, and the engine's cell count after the
   equalizer update's sharing is not measured (`doc/implementation.rst`, Full-size block).
+- The nzc_tuner_mixer layout routes with no DRC violation but misses setup at WC by 182.3 ps and hold at BC
+  by 0.2 ps (first attempt): its sine input is given the port budget of half a period and the product
+  follows in the same cycle, while in the tuner that input comes from a register of nzc_tuner_sincos; a
+  register at the mixer's inputs is the RTL fix, not made.
 - Layout: of the entries of `make pnr`, nzc_sched (16 carriers), nzc_tuner_nco and nzc_tuner_sincos route
   every net with no DRC violation and meet setup and hold at both corners with the 10 ps hold margin (the
   second attempt for nzc_sched, whose first, with 5 ps, missed hold at BC by 1.2 ps). nzc_ctx stops in clock
   tree synthesis at the resizer's buffer limit (RSZ-0060, first attempt). The detailed routing of nzc_timing
   was stopped when the machine ran out of memory and was resumed without finishing, and the other tuner
-  stages (nzc_tuner_mixer started), nzc_ingest, nzc_regs, nzc_buf, nzc_dma and nzc_carrier were not laid out
+  stages, nzc_ingest, nzc_regs, nzc_buf, nzc_dma and nzc_carrier were not laid out
   in the time available. nzc_mf (231,304 cells), nzc_eq (270,499) and nzc_frame (77,392) are too large for
   this machine at full size and have no size parameter (`doc/implementation.rst`, Layout).
 - Gate level (`make gate`, run part by part): the netlists of nzc_ingest, nzc_sched, nzc_ctx, nzc_regs,
