@@ -44,31 +44,35 @@ synchronizer and is a false path. Clock uncertainty is 50 ps for both setup and 
 timed at the slow corner (``WC``, SS libraries). The linked block and every routed design are timed at both
 ``WC`` and ``BC`` (FF libraries).
 
-Port delays are taken against the ideal clock edge, while after clock tree synthesis a unit's registers
-see the propagated clock. The register that launches an input of a unit, or captures an output, sits in a
-neighbouring unit on the same clock tree. The minimum delays at a unit's ports therefore include the
-insertion delay of the tree, which is set to 120 ps. It is the smallest insertion delay of the nzc_sched
-clock tree at the fast corner (see Layout). The ports of the top level model drivers and receivers outside
-the block and keep the bare 50 ps.
+The register that launches an input of a unit, or captures an output, sits in a neighbouring unit on
+the same clock tree and sees the clock about as late as the unit's own registers. The port delays of a unit
+are therefore taken against the clock at one of its own registers (``-reference_pin``, the first register
+of the netlist). Before clock tree synthesis this is the ideal edge, and after it the propagated clock at
+that register, at each corner. The ports of the top level model drivers and receivers outside the block and
+keep the ideal edge. Tree depths differ from unit to unit. In the clock tree synthesis of ``make pnr`` the
+register tree of nzc_ctx is seven to eight buffers deep among its RAM macros, against three to four in
+nzc_sched, so no single insertion delay fits both.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 40 20 20 20
 
    * - ports
-     - minimum input delay
-     - minimum output delay
-   * - a unit or stage (every port, ``rst_n`` included)
-     - 170 ps
-     - -70 ps
+     - reference
+     - minimum delay
+     - maximum delay
+   * - a unit or stage, inputs and outputs
+     - a register of the unit
+     - 50 ps
+     - 1,111 ps
+   * - a unit or stage, ``rst_n``
+     - a register of the unit
+     - 50 ps
+     - 555.5 ps
    * - the top level
+     - ideal clock
      - 50 ps
-     - 50 ps
-
-A minimum output delay of -70 ps requires an output to hold its value until 70 ps after the ideal edge,
-which is 50 ps before the receiving register of the neighbour sees the clock. The insertion delay is that
-of the fast corner, so at the slow corner, where the smallest insertion delay of the same tree is 191.1 ps,
-the input registers are given more hold repair than the tree needs.
+     - 1,111 ps (``rst_n`` is a false path)
 
 Synthesis times the netlist with an ideal clock before placement, when the resets are not yet buffered. The
 report (synth_timing_wc.rpt in the run's report folder) therefore covers data pins only: flop data inputs,
