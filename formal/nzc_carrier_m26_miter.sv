@@ -202,10 +202,10 @@ module nzc_carrier_m26_miter
     state_equal &= u_gold.u_drop.drop_pulse == u_mutant.u_drop.drop_pulse;
     state_equal &= u_gold.u_job.capture_run_q == u_mutant.u_job.capture_run_q;
     state_equal &= u_gold.u_job.capture_count_q == u_mutant.u_job.capture_count_q;
-    state_equal &= u_gold.u_job.close_run_q == u_mutant.u_job.close_run_q;
-    state_equal &= u_gold.u_job.close_count_q == u_mutant.u_job.close_count_q;
-    state_equal &= u_gold.u_job.close_carrier_q == u_mutant.u_job.close_carrier_q;
-    state_equal &= u_gold.u_job.close_report_q == u_mutant.u_job.close_report_q;
+    state_equal &= u_gold.u_job.u_close.run_q == u_mutant.u_job.u_close.run_q;
+    state_equal &= u_gold.u_job.u_close.count_q == u_mutant.u_job.u_close.count_q;
+    state_equal &= u_gold.u_job.u_close.carrier_q == u_mutant.u_job.u_close.carrier_q;
+    state_equal &= u_gold.u_job.u_close.report_q == u_mutant.u_job.u_close.report_q;
     state_equal &= u_gold.u_job.load_pending_q == u_mutant.u_job.load_pending_q;
     state_equal &= u_gold.u_job.load_started_q == u_mutant.u_job.load_started_q;
     state_equal &= u_gold.u_job.load_carrier_q == u_mutant.u_job.load_carrier_q;

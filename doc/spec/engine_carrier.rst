@@ -94,7 +94,8 @@ own under rtl/engine.
      - countdown to the next known span announced by nzc_frame
    * - ``nzc_carrier_job``
      - none
-     - job capture, close jobs, context loads and saves, and the saved report
+     - job capture, close jobs (``nzc_engine_close``, shared with nzc_eq), context loads and saves, and
+       the saved report
 
 Stream and latency
 ------------------

@@ -46,12 +46,8 @@ module nzc_carrier_job
   logic capture_run_q;
   logic [COUNT_W-1:0] capture_count_q;
   logic capture_fire;
-  logic close_run_q;
-  logic [COUNT_W-1:0] close_count_q;
-  logic [NZC_CARRIER_W-1:0] close_carrier_q;
-  logic close_fire;
-  logic close_report_q;
   logic close_report_fire;
+  logic [NZC_CARRIER_W-1:0] close_carrier;
   logic load_pending_q;
   logic load_started_q;
   logic load_start;
@@ -109,31 +105,17 @@ module nzc_carrier_job
   end
 
   // close jobs touch no state and report saved after the same delay
-  assign close_fire = close_run_q && close_count_q == COUNT_W'(CAPTURE_CYCLE - 1);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      close_run_q <= 1'b0;
-      close_count_q <= '0;
-      close_carrier_q <= '0;
-      close_report_q <= 1'b0;
-    end else begin
-      if (token_valid && token.job.flags.close) begin
-        close_run_q <= 1'b1;
-        close_count_q <= '0;
-        close_carrier_q <= token.job.carrier;
-      end else if (close_fire) begin
-        close_run_q <= 1'b0;
-      end else if (close_run_q) begin
-        close_count_q <= close_count_q + 1'b1;
-      end
-      if (close_fire) begin
-        close_report_q <= 1'b1;
-      end else if (close_report_fire) begin
-        close_report_q <= 1'b0;
-      end
-    end
-  end
+  nzc_engine_close #(
+      .DELAY(CAPTURE_CYCLE)
+  ) u_close (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (token_valid && token.job.flags.close),
+      .start_carrier (token.job.carrier),
+      .report_busy   (save_done || save_pending_q),
+      .report_valid  (close_report_fire),
+      .report_carrier(close_carrier)
+  );
 
   // loads: configuration 0 and 1, then state 0 and 1 unless fresh
   assign load_count = load_fresh_q ? 3'd2 : 3'(LOAD_WORDS);
@@ -284,8 +266,6 @@ module nzc_carrier_job
   end
 
   // saved report, the close report waits for a free cycle
-  assign close_report_fire = close_report_q && !save_done && !save_pending_q;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       carrier_engine_saved_valid   <= 1'b0;
@@ -295,7 +275,7 @@ module nzc_carrier_job
       if (save_done) begin
         carrier_engine_saved_carrier <= save_carrier_q;
       end else if (close_report_fire) begin
-        carrier_engine_saved_carrier <= close_carrier_q;
+        carrier_engine_saved_carrier <= close_carrier;
       end
     end
   end

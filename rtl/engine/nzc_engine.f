@@ -6,6 +6,7 @@ rtl/engine/nzc_timing_loop.sv
 rtl/engine/nzc_timing.sv
 rtl/engine/nzc_eq_filter.sv
 rtl/engine/nzc_eq_update.sv
+rtl/engine/nzc_engine_close.sv
 rtl/engine/nzc_eq_ctx.sv
 rtl/engine/nzc_eq.sv
 rtl/engine/nzc_carrier_sincos.sv

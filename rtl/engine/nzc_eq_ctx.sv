@@ -29,7 +29,6 @@ module nzc_eq_ctx
 
   localparam int unsigned LOAD_WORDS = CFG_WORDS + STATE_WORDS;
   localparam int unsigned COUNT_W = $clog2(LOAD_WORDS + 1);
-  localparam int unsigned CLOSE_W = 5;
 
   // loads into the staging set
   logic load_pending_q;
@@ -55,12 +54,8 @@ module nzc_eq_ctx
   logic req_fire;
 
   // close jobs
-  logic close_run_q;
-  logic [CLOSE_W-1:0] close_count_q;
-  logic [NZC_CARRIER_W-1:0] close_carrier_q;
-  logic close_fire;
-  logic close_report_q;
   logic close_report_fire;
+  logic [NZC_CARRIER_W-1:0] close_carrier;
 
   logic unused_rsp_sbe;
   logic [1:0] unused_token_bits;
@@ -181,33 +176,17 @@ module nzc_eq_ctx
   end
 
   // close jobs load and save nothing
-  assign close_fire = close_run_q && close_count_q == CLOSE_W'(CLOSE_DELAY - 1);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      close_run_q <= 1'b0;
-      close_count_q <= '0;
-      close_carrier_q <= '0;
-      close_report_q <= 1'b0;
-    end else begin
-      if (token_valid && token.job.flags.close) begin
-        close_run_q <= 1'b1;
-        close_count_q <= '0;
-        close_carrier_q <= token.job.carrier;
-      end else if (close_fire) begin
-        close_run_q <= 1'b0;
-      end else if (close_run_q) begin
-        close_count_q <= close_count_q + 1'b1;
-      end
-      if (close_fire) begin
-        close_report_q <= 1'b1;
-      end else if (close_report_fire) begin
-        close_report_q <= 1'b0;
-      end
-    end
-  end
-
-  assign close_report_fire = close_report_q && !save_done && !save_pending_q;
+  nzc_engine_close #(
+      .DELAY(CLOSE_DELAY)
+  ) u_close (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (token_valid && token.job.flags.close),
+      .start_carrier (token.job.carrier),
+      .report_busy   (save_done || save_pending_q),
+      .report_valid  (close_report_fire),
+      .report_carrier(close_carrier)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -218,7 +197,7 @@ module nzc_eq_ctx
       if (save_done) begin
         eq_engine_saved_carrier <= active_carrier;
       end else if (close_report_fire) begin
-        eq_engine_saved_carrier <= close_carrier_q;
+        eq_engine_saved_carrier <= close_carrier;
       end
     end
   end

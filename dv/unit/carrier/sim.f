@@ -10,6 +10,7 @@ rtl/engine/nzc_carrier_known.sv
 rtl/engine/nzc_carrier_rotate.sv
 rtl/engine/nzc_carrier_loop.sv
 rtl/engine/nzc_carrier_slip.sv
+rtl/engine/nzc_engine_close.sv
 rtl/engine/nzc_carrier_job.sv
 rtl/engine/nzc_carrier.sv
 rtl/sva/nzc_carrier_oqpsk_sva.sv
