@@ -446,8 +446,9 @@ it:
        rtl/nzc_ctx_word_pkg.sv rtl/engine/nzc_eq_filter.sv rtl/engine/nzc_eq_update.sv \
        rtl/engine/nzc_eq_ctx.sv rtl/engine/nzc_eq.sv)"
 
-Cells and area (square micrometres) are those of synth_stat.txt. Slack (picoseconds) is the worst
-register-to-register slack of synth_timing_wc.rpt.
+The close-job counter of nzc_eq_ctx has since moved into rtl/engine/nzc_engine_close.sv, which must be
+added to the list to run the command on the present RTL. Cells and area (square micrometres) are those of
+synth_stat.txt. Slack (picoseconds) is the worst register-to-register slack of synth_timing_wc.rpt.
 
 .. list-table::
    :header-rows: 1
