@@ -251,15 +251,19 @@ the failures are behaviour of the design, not mismatches.
   the C model of the chain: the 90-degree step drops the carrier lock while the jobs keep timing lock, so
   the FLL runs again on the angle change of the OQPSK detector vector, which reads a false frequency
   while the timing loop moves half a symbol towards the swapped rails; nu walks from 1.0% to as much as
-  3.3% of the symbol rate and the timing loop unlocks. Two carrier rules were tried and left out:
-  stopping the FLL at timing lock on OQPSK (six carrier unit runs failed), and keeping it off once the
-  carrier has locked with timing lock until timing lock is lost (this run, `oqpsk_quarter_back_1` and
-  `oqpsk_quarter_twice_1` passed, but `oqpsk_quarter_twice_3`, which passes today, lost frame lock).
+  3.3% of the symbol rate and the timing loop unlocks. Four carrier rules were tried and left out:
+  stopping the FLL at timing lock (six carrier unit runs failed), keeping it off once locked until timing
+  lock is lost (`oqpsk_quarter_twice_3` lost frame lock), taking the frequency detector from the realigned
+  symbol in every job (three carrier unit runs failed), and holding the FLL and block terms after a
+  detected slip until lock or loss of timing lock. The last made `oqpsk_quarter_back_1` and
+  `oqpsk_quarter_twice_1` pass, but this run and `oqpsk_quarter_twice_3` then lost frame lock at symbol
+  10,579.
 - `dv/top/system:oqpsk_quarter_back_1` and `oqpsk_quarter_twice_1` (stimulus seed 61, `make test-long`):
   frame lock is lost at symbol 10,579, after the first 90-degree step, and two frames with it, the same
   way as `oqpsk_quarter_back_3`. Both runs share their first 12,000 symbols. They passed on the build
   without the equalizer and were moved to `runs_long` with the other repeats; they fail on the default
-  build with and without the loss-of-signal holds.
+  build with and without the loss-of-signal holds. The last rule tried for `oqpsk_quarter_back_3` made both
+  pass.
 - `dv/top/system:oqpsk_quarter_return` (design review U3): a 90-degree step and a -90-degree step 60
   symbols later, inside one slip window, get no SLIP flag. The frame that holds them is flagged
   CARRIER_DROP and ACQUIRE, so no unflagged frame is wrong. The loops followed the steps by at most 22
