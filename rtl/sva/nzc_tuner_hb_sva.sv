@@ -12,8 +12,13 @@ module nzc_tuner_hb_sva
     input logic [STAGES-1:0] next_odd_q,
     input logic [STAGES-1:0] pair_valid_q,
     input logic [STAGES-1:0] slot_take,
-    input logic [FILL_W-1:0] fill_q[STAGES]
+    input logic [FILL_W-1:0] fill_q[STAGES],
+    input logic line_store,
+    input logic line_clear
 );
+
+  a_clear_before_store :
+  assert property (@(posedge clk) disable iff (!rst_n) !(line_store && line_clear));
 
   a_one_slot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(slot_take));
@@ -47,5 +52,7 @@ bind nzc_tuner_hb nzc_tuner_hb_sva u_nzc_tuner_hb_sva (
     .next_odd_q  (next_odd_q),
     .pair_valid_q(pair_valid_q),
     .slot_take   (slot_take),
-    .fill_q      (fill_q)
+    .fill_q      (fill_q),
+    .line_store  (line_store),
+    .line_clear  (line_clear)
 );

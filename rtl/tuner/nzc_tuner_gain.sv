@@ -47,8 +47,13 @@ module nzc_tuner_gain
   end
 
   // gain shift
-  always_ff @(posedge clk) begin
-    if (run && hb_gain_valid) begin
+  // reset, because the netlist merges the valid select of the saturation count into the compare, and an
+  // unknown start value would leak out of a run from X
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shifted_re_s1 <= '0;
+      shifted_im_s1 <= '0;
+    end else if (run && hb_gain_valid) begin
       shifted_re_s1 <= SHIFTED_W'(hb_gain_re) <<< regs_gain_shift;
       shifted_im_s1 <= SHIFTED_W'(hb_gain_im) <<< regs_gain_shift;
     end

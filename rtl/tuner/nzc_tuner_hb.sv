@@ -124,6 +124,11 @@ module nzc_tuner_hb
   logic signed [DATA_W-1:0] held_even_im_q;
   logic [FILL_W-1:0] held_fill_q;
 
+  logic [LINE_ADDR_W:0] clear_q;
+  logic line_clear;
+  logic line_wr_req;
+  logic [LINE_ADDR_W-1:0] line_wr_addr;
+  logic [LINE_W-1:0] line_wr_data;
   logic line_read;
   logic [LINE_ADDR_W-1:0] line_read_addr;
   logic [LINE_W-1:0] line_kept;
@@ -253,15 +258,27 @@ module nzc_tuner_hb
   end
 
   // newest pair of each stage
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < STAGES; i++) begin
-      if (run && line_write[i]) begin
-        if (next_odd_q[i]) begin
-          odd_re_q[i] <= line_re[i];
-          odd_im_q[i] <= line_im[i];
-        end else begin
-          even_re_q[i] <= line_re[i];
-          even_im_q[i] <= line_im[i];
+  // the pair, held, pre-add and centre registers are reset although every value is written before it is
+  // used, because the netlist merges their selects into the adders, and an unknown start value in a
+  // stage or rail that is not selected would pass into the selected sum of a run from X
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < STAGES; i++) begin
+        odd_re_q[i]  <= '0;
+        odd_im_q[i]  <= '0;
+        even_re_q[i] <= '0;
+        even_im_q[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < STAGES; i++) begin
+        if (run && line_write[i]) begin
+          if (next_odd_q[i]) begin
+            odd_re_q[i] <= line_re[i];
+            odd_im_q[i] <= line_im[i];
+          end else begin
+            even_re_q[i] <= line_re[i];
+            even_im_q[i] <= line_im[i];
+          end
         end
       end
     end
@@ -309,8 +326,12 @@ module nzc_tuner_hb
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (run && slot_tag.valid) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_odd_im_q  <= '0;
+      held_even_im_q <= '0;
+      held_fill_q    <= '0;
+    end else if (run && slot_tag.valid) begin
       held_odd_im_q  <= slot_odd_im;
       held_even_im_q <= slot_even_im;
       held_fill_q    <= slot_fill;
@@ -329,14 +350,30 @@ module nzc_tuner_hb
   assign line_store = run && !flush && (slot_tag.valid || merge_im);
   assign line_store_addr = {merge_stage, merge_im};
 
+  // zero every word once after reset, so no read of the line is unknown in a netlist started from X. the
+  // sweep ends before the first fir output can reach a slot, so it never meets a store
+  assign line_clear = !clear_q[LINE_ADDR_W];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_q <= '0;
+    end else if (line_clear) begin
+      clear_q <= clear_q + 1'b1;
+    end
+  end
+
+  assign line_wr_req  = line_store || line_clear;
+  assign line_wr_addr = line_clear ? clear_q[LINE_ADDR_W-1:0] : line_store_addr;
+  assign line_wr_data = line_clear ? '0 : line_next;
+
   nzc_ram_2p #(
       .DEPTH(LINE_DEPTH),
       .WIDTH(LINE_W)
   ) u_line (
       .clk    (clk),
-      .wr_req (line_store),
-      .wr_addr(line_store_addr),
-      .wr_data(line_next),
+      .wr_req (line_wr_req),
+      .wr_addr(line_wr_addr),
+      .wr_data(line_wr_data),
       .rd_req (line_read),
       .rd_addr(line_read_addr),
       .rd_data(line_kept)
@@ -376,15 +413,21 @@ module nzc_tuner_hb
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (run && slot_tag.valid) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pre_re_s1 <= '{default: '0};
+      centre_re_s1 <= '0;
+    end else if (run && slot_tag.valid) begin
       pre_re_s1 <= pre_sum;
       centre_re_s1 <= even_tap[EVEN_TAPS-1];
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (run && merge_im) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pre_im_s1 <= '{default: '0};
+      centre_im_s1 <= '0;
+    end else if (run && merge_im) begin
       pre_im_s1 <= pre_sum;
       centre_im_s1 <= even_tap[EVEN_TAPS-1];
     end
@@ -454,6 +497,13 @@ module nzc_tuner_hb
   always_ff @(posedge clk) begin
     if (run && tag_q[5].valid) begin
       result_re_s7 <= result;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sat_re_q <= 1'b0;
+    end else if (run && tag_q[5].valid) begin
       sat_re_q <= result_sat;
     end
   end

@@ -45,15 +45,23 @@ module nzc_tuner_los
   assign window_length = COUNT_W'(1) << window_log2;
 
   // squares
-  always_ff @(posedge clk) begin
-    if (run && fir_los_valid) begin
+  // the data registers are reset, because the window sum and the hysteresis take them only under a
+  // valid, and the netlist merges that select into the logic, so an unknown start value would leak out
+  // of a run from X
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      square_re_s1 <= '0;
+      square_im_s1 <= '0;
+    end else if (run && fir_los_valid) begin
       square_re_s1 <= SQUARE_W'(fir_los_sample.re * fir_los_sample.re);
       square_im_s1 <= SQUARE_W'(fir_los_sample.im * fir_los_sample.im);
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (run && valid_s1) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      energy_s2 <= '0;
+    end else if (run && valid_s1) begin
       energy_s2 <= square_re_s1 + square_im_s1;
     end
   end
@@ -62,16 +70,20 @@ module nzc_tuner_los
   assign window_close = (count_q + 1'b1) >= window_length;
   assign acc_next = acc_q + SUM_W'(energy_s2);
 
-  always_ff @(posedge clk) begin
-    if (run && valid_s2 && window_close) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_s3 <= '0;
+    end else if (run && valid_s2 && window_close) begin
       sum_s3 <= acc_next;
     end
   end
 
   assign level_full = sum_s3 >> (POWER_SHIFT + 32'(window_log2));
 
-  always_ff @(posedge clk) begin
-    if (run && close_s3) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_s4 <= '0;
+    end else if (run && close_s3) begin
       level_s4 <= (level_full > LEVEL_MAX) ? NZC_LOS_LEVEL_W'(LEVEL_MAX) :
           NZC_LOS_LEVEL_W'(level_full);
     end

@@ -175,8 +175,13 @@ module nzc_tuner_los_fir
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (run && pair_valid_q) begin
+  // reset, although every sum starts from zero, because the gates of the first-pair select read the
+  // old sum, and an unknown start value would never clear in the netlist
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_re_q <= '0;
+      acc_im_q <= '0;
+    end else if (run && pair_valid_q) begin
       acc_re_q <= (pair_first_q ? '0 : acc_re_q) + ACC_W'(pair_re_q);
       acc_im_q <= (pair_first_q ? '0 : acc_im_q) + ACC_W'(pair_im_q);
     end
