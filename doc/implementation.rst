@@ -428,6 +428,51 @@ loss-of-signal filter did not change between the two runs, so the difference in 
 the worst of the tuner in both) is the variation of the flow. A whole tuner is 27% smaller in cells and 26%
 in area, and sixteen take about 1.27 M cells and 175,900 square micrometres.
 
+The resets that the run from X needs (Gate level) were measured with the same command. The table gives
+the instances that changed, against the second run above. The register file ``u_hb.u_line`` did not change.
+The whole tuner is 80,513 cells and 11,135.1 square micrometres, against 79,254 and 10,992.4, and no
+instance has a negative slack.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 13 13 13 13 13 13
+
+   * - instance
+     - cells before
+     - cells after
+     - area before
+     - area after
+     - slack before
+     - slack after
+   * - u_hb
+     - 11,835
+     - 12,395
+     - 1,625.1
+     - 1,691.6
+     - +733.8
+     - +689.4
+   * - u_out_gain
+     - 945
+     - 818
+     - 121.6
+     - 107.9
+     - +1,372.3
+     - +1,400.7
+   * - u_los_fir
+     - 15,411
+     - 15,982
+     - 2,098.8
+     - 2,159.9
+     - +333.9
+     - +488.8
+   * - u_los
+     - 4,796
+     - 5,051
+     - 582.2
+     - 610.8
+     - +969.6
+     - +893.6
+
 The two-port RAM wrapper chooses the macro with the least total area and, among equal areas, the fewest
 macros. For the 16 by 320 array of the halfband this is seven fakeregfile_32x46 (577 square micrometres)
 instead of five fakeregfile_64x64. The staging RAM of nzc_dma keeps its fakeregfile_128x64 macros.
@@ -1082,8 +1127,8 @@ included.
      - 15,142
      - pass
    * - nzc_tuner
-     - 79,254
-     - fail, see below
+     - 80,513
+     - pass
    * - nzc_buf
      - 182,208
      - pass
@@ -1115,15 +1160,23 @@ included.
      - 96,760
      - pass
 
-nzc_tuner leaves reset with every control output known, but its saturation count turns unknown in the
-cycle of the first result of the loss-of-signal filter (cycle 44), and ``los`` and ``power`` when the
-first window closes (cycle 72). The Q rail of the filter output is unknown because bit 35 of
-``acc_im_q`` in nzc_tuner_los_fir never becomes known. The accumulator has no reset, and in the netlist
-the next value of that bit is formed by gates that take the bit itself as an input even in the cycle in
-which ``pair_first_q`` replaces the sum, so an unknown value keeps itself. This is X pessimism of the
-gates, since the RTL never reads the old value in that cycle. Forming the sum as ``pair_first_q ? pair : acc + pair`` was
-synthesized and run, and the Q rail stayed unknown, so the RTL was kept. Putting ``acc_re_q`` and
-``acc_im_q`` under the reset would remove the unknown start value.
+nzc_tuner failed at first. Its control outputs were known out of reset, but the saturation count turned
+unknown at the first result of the loss-of-signal filter (cycle 44), and ``los`` and ``power`` when the
+first window closed (cycle 72). Bit 35 of ``acc_im_q`` in nzc_tuner_los_fir, which had no reset, was
+formed by gates that read the bit itself even in the cycle in which ``pair_first_q`` replaces the sum,
+so its unknown start value never cleared. With the accumulator under reset the next netlist failed
+elsewhere, from cycle 27: the halfband's fill mask, which zeroes the entries of a register-file word
+that were not written since the flush, had been merged into the pre-add adders, so a word never written
+since reset read as X into a valid sum. The halfband netlist of that run differed from the one before,
+although its RTL had not changed. Both are X pessimism of the gates, because the RTL never uses those
+values, but they can only be removed at their sources. The halfband now writes zeros to its register
+file once after reset (the document Tuner, section Halfband cascade), and every data register
+that a valid, stage or rail select chooses in a cycle in which it could still hold its start value is
+reset: the halfband's newest pairs, held Q half, pre-add and centre registers and ``sat_re_q``, the gain
+stage's shifted sample, the loss-of-signal filter's accumulator, and the squares, energy, window sum and
+level of the detector. This adds 1,259 cells, and the synthesized netlist passes, and so do the unit
+tests of dv/unit/tuner and the top-level runs ``dv/top/system:qpsk_single_bus`` and
+``dv/top/load:events``.
 
 nzc_buf failed at first. ``buf_sched_ready`` of the started carrier turned unknown at cycle 2,052, when
 bit 10 of the segment length did. The registered done reports (``done_s1``) have no reset and hold X
