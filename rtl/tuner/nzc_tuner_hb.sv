@@ -104,6 +104,7 @@ module nzc_tuner_hb
   logic line_ovr[STAGES];
 
   logic [NZC_HB_W-1:0] stage_count;
+  logic [STAGE_W-1:0] last_stage_q;
   logic [SLOT_W-1:0] slot_q;
   logic [SLOT_W-2:0] slot_half;
   logic [SLOT_W-2:0] next_half;
@@ -524,7 +525,18 @@ module nzc_tuner_hb
     end
   end
 
-  assign hb_out_valid_s7 = tag_q[PIPE].valid && (tag_q[PIPE].stage == STAGE_W'(stage_count - 1'b1));
+  // the last stage is taken from a register, so the output valid does not depend on hb_count in the same
+  // cycle. the count changes only with a flush, which empties the pipeline, and the gain stage drops the
+  // output of the flush cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_stage_q <= '0;
+    end else begin
+      last_stage_q <= STAGE_W'(stage_count - 1'b1);
+    end
+  end
+
+  assign hb_out_valid_s7 = tag_q[PIPE].valid && (tag_q[PIPE].stage == last_stage_q);
   assign hb_out_gap_s7 = tag_q[PIPE].gap;
   assign hb_out_ovr_s7 = tag_q[PIPE].ovr;
   assign hb_out_re_s7 = result_re_s7;
