@@ -84,7 +84,7 @@ load-long:
 	python3 scripts/nzc_sim.py --jobs 1 --timeout 30000 --results $(BUILD)/results/load_long.txt $(LONG_DIRS)
 
 # every unit's netlist, and the engine's stage by stage, from X in Icarus (each synthesized first where its
-# netlist is missing), then the top-level run with the units outside the engine as functional copies.
+# netlist is missing), then the top-level run with the units of NZC_GATE_COPIES as functional copies.
 # both parts always run, and the target fails if either did
 gate:
 	@mkdir -p $(BUILD)/results

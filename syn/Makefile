@@ -21,7 +21,7 @@ NZC_SYNTH_UNITS ?= ingest tuner buf sched ctx regs dma engine
 # functional copies replace their RTL in dv/top/gate
 NZC_GATE_RUNS ?= ingest:nzc_ingest tuner:nzc_tuner buf:nzc_buf sched:nzc_sched ctx:nzc_ctx regs:nzc_regs \
 	dma:nzc_dma engine:nzc_mf engine:nzc_timing engine:nzc_eq engine:nzc_carrier engine:nzc_frame
-NZC_GATE_COPIES ?= ingest:nzc_ingest sched:nzc_sched ctx:nzc_ctx regs:nzc_regs dma:nzc_dma
+NZC_GATE_COPIES ?= ingest:nzc_ingest buf:nzc_buf sched:nzc_sched ctx:nzc_ctx regs:nzc_regs dma:nzc_dma
 GATE_SUMMARY ?= $(WORK)/gate/summary.txt
 
 export TMPDIR = /tmp
