@@ -32,7 +32,7 @@ equalizer. Runs are written to build/syn/.
      - the same for one unit, or for one stage of it with ``NZC_MODULE=<module>``
    * - ``make gate``
      - runs every unit's netlist, and each engine stage's, from X in Icarus, then a top-level run with
-       functional copies of five units in place of their RTL (Gate level)
+       functional copies of the units in ``NZC_GATE_COPIES`` in place of their RTL (Gate level)
 
 Constraints
 -----------
@@ -987,7 +987,7 @@ either fails or cannot run.
   not checked.
 - Yosys writes a flat functional copy of each netlist in ``NZC_GATE_COPIES``, with each cell's function
   read from the liberty files, and the top-level run ``dv/top/gate:review`` uses the copies in place of the
-  RTL (Top-level run, below).
+  RTL (Verification, Gate level).
 
 .. list-table::
    :header-rows: 1
@@ -1136,34 +1136,8 @@ the unit tests of dv/unit/buf.
 Top-level run
 ~~~~~~~~~~~~~
 
-dv/top/gate:review is ``dv/top/load:review`` on the default build (rtl/nzc.f): the review mix of seven
-carriers at 50 Msym/s and nine at 1.111 Msym/s, memory stalls and delayed responses, with every carrier
-compared with the C model. The functional copies come first in dv/top/gate/sim.f, so Verilator keeps them
-and drops the RTL modules of the same names. Each copy takes the parameters of its instance and stops
-elaboration if one differs from the synthesized value. The RTL checkers of the copied units are left out,
-because they bind to signals inside the RTL, and the testbench checkers on their ports stay in. The
-testbench's own look into the context store (the copy select and the code words that fault runs flip) is
-compiled out with ``NZC_GATE_CTX``, and a run that would need it fails.
-
-The run used the functional copies of nzc_ingest, nzc_sched, nzc_ctx, nzc_regs and nzc_dma, and it
-passed: every carrier matched the C model (583 grants, 583 jobs and 1,244 bursts compared by the port
-checkers). It took 513 s of wall-clock time (342 s of processor time). The
-build took 2,438 s (1,730 s of processor time, one compiler job) and 5.6 GB in Verilator.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
-
-   * - unit
-     - in dv/top/gate:review
-   * - nzc_ingest, nzc_sched, nzc_ctx, nzc_regs, nzc_dma
-     - functional copy of the netlist
-   * - nzc_tuner, nzc_buf
-     - RTL. Their copies would add 261,462 cells to the 191,941 of the five copies, whose build already
-       needed 5.6 GB, and the machine had 4 to 9 GB available beside the layouts
-   * - nzc_engine (both engines)
-     - RTL. Its stages add up to about 666,000 cells, more than three times the five copies, and the
-       netlists of nzc_mf and nzc_eq were not synthesized in the time available
+The top-level run ``dv/top/gate:review`` with functional copies in place of the RTL, the units it copies
+and its figures are described in the document Verification, section Gate level.
 
 Not run
 -------
@@ -1178,4 +1152,4 @@ The following were not run:
 - The layouts listed under Layout as not run, and those of the designs in Not laid out.
 - The runs from X of nzc_mf and nzc_eq, whose netlists were not synthesized in the time available.
   ``make gate`` synthesizes a missing netlist before its run.
-- The top-level gate run with copies of nzc_tuner, nzc_buf or the engine stages (Gate level).
+- The top-level gate run with copies of nzc_tuner or the engine stages (Verification, Gate level).

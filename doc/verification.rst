@@ -696,11 +696,10 @@ The default and lean builds between them take both values of NZC_HAS_EQ and NZC_
 these two, and all four builds are linted and elaborated in CI. The ``runs`` files of dv/top/no_eq and
 dv/top/no_oqpsk hold only a comment, so that ``make test-long`` finds the folders.
 
-dv/top/gate also reads rtl/nzc.f, with flat functional copies of the synthesized nzc_ingest, nzc_sched,
-nzc_ctx, nzc_regs and nzc_dma in place of their RTL, and runs ``review`` of dv/top/load. It is run by
-``make gate`` outside CI, after every netlist has been run from X in Icarus under its testbench in
-dv/gate. The document Implementation, section Gate level, gives the checks, the results and the units
-that stay RTL.
+dv/top/gate also reads rtl/nzc.f, with flat functional copies of synthesized units in place of their RTL,
+and runs ``review`` of dv/top/load. It is run by ``make gate`` outside CI, after every netlist has been
+run from X in Icarus under its testbench in dv/gate (Implementation, Gate level). Gate level, below, gives
+the units copied, the units that stay RTL and the results.
 
 Channel events
 ~~~~~~~~~~~~~~
@@ -1625,6 +1624,77 @@ one run in CI.
      - the runs that passed on the build without the equalizer and fail on the default build (known
        issues), kept on that build
      - 
+
+Gate level
+~~~~~~~~~~
+
+``dv/top/gate:review`` is ``dv/top/load:review`` on the default build (rtl/nzc.f): the review mix of seven
+carriers at 50 Msym/s and nine at 1.111 Msym/s, memory stalls and delayed responses, with every carrier
+compared with the C model. The units listed in ``NZC_GATE_COPIES`` (syn/Makefile) are replaced by flat
+functional copies of their synthesized netlists (16 carriers), which ``make -C syn gate-copy`` writes with
+each cell's function read from the liberty files. The copies come first in dv/top/gate/sim.f, so
+Verilator keeps them and drops the RTL modules of the same names. Each copy takes the parameters of its
+instance and stops elaboration if one differs from the synthesized value. RTL checkers that bind to
+signals inside a copied unit are left out, while the testbench checkers and the port checker of nzc_buf,
+which bind to ports, stay in. The testbench's look into the context store (the copy select and the code
+words that fault runs flip) is compiled out with ``NZC_GATE_CTX``, and a run that would need it fails.
+
+``make gate`` runs the netlists from X first and then this run, and it fails if either part fails or
+cannot run. A copy whose netlist is missing is synthesized first. The build is made as ``make gate``
+makes it (``scripts/nzc_sim.py --jobs 1 --make-jobs 2``, ``-O1``), without coverage.
+
+Units were added one step at a time, and each build was measured with ``/usr/bin/time -v`` before the
+next unit was added. Verilator stays resident while the compiler jobs that it starts run, so the memory
+of a build is that of Verilator and the compiler jobs together. The machine had 8 cores and 24 GB, and it
+ran layouts and syntheses beside the builds at a load average of 13 to 17.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 18 12 18 14
+
+   * - functional copies
+     - cells
+     - build, wall-clock (processor)
+     - peak memory, Verilator (build)
+     - run, wall-clock (processor)
+     - result
+   * - nzc_ingest, nzc_sched, nzc_ctx, nzc_regs, nzc_dma
+     - 191,941
+     - 2,438 s (1,730 s), one compiler job
+     - 5.6 GB (not measured)
+     - 513 s (342 s)
+     - pass
+   * - the five above and nzc_buf
+     - 374,149
+     - 1,018 s (1,003 s) in Verilator, then 2,153 s to compile with two compiler jobs, 3,171 s in all
+     - 10.8 GB (14.0 GB)
+     - 596 s (580 s)
+     - pass
+
+With nzc_buf added, Verilator wrote the model in 1,018 s and 10.8 GB. The compiler jobs then raised the
+build to 14.0 GB, and the build was stopped at that point because the machine had 230 MB left beside the
+layouts. The make command that Verilator had started went on after Verilator ended and completed the
+compile, and the run was started as scripts/nzc_sim.py starts it. It passed with no assertion and no
+watchdog, and every carrier matched the C model (583 grants, 583 jobs, 1,244 bursts and 129,075 ring entries
+compared by the port checkers). A build of this set by ``make gate`` therefore needs about 14 GB, which the
+machine has only while no layout runs. Verilating and compiling in two steps would bring the peak down to
+that of Verilator alone, but nzc_sim.py was not changed. The first row comes from an earlier run and was not
+repeated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - unit
+     - in dv/top/gate:review
+   * - nzc_ingest, nzc_buf, nzc_sched, nzc_ctx, nzc_regs, nzc_dma
+     - functional copy of the netlist
+   * - nzc_tuner
+     - RTL. The build with nzc_buf already needed 14.0 GB, more than the machine had beside the layouts, so
+       the copy of nzc_tuner (79,254 cells, one module for the sixteen instances) was not added
+   * - nzc_engine (both engines)
+     - RTL. Its stages add up to about 666,000 cells, more than the six copies together, and would be added
+       after nzc_tuner
 
 Mutant builds
 ~~~~~~~~~~~~~
