@@ -17,6 +17,7 @@ NZC_PNR_RUNS ?= sched:nzc_sched:16 ingest:nzc_ingest:16 ctx:nzc_ctx:16 regs:nzc_
 	tuner:nzc_tuner_hb:16 tuner:nzc_tuner_gain:16 tuner:nzc_tuner_los_fir:16 tuner:nzc_tuner_los:16 \
 	engine:nzc_timing:16 engine:nzc_carrier:16
 NZC_SYNTH_UNITS ?= ingest tuner buf sched ctx regs dma engine
+NZC_ENGINE_STAGES ?= nzc_mf nzc_timing nzc_eq nzc_carrier nzc_frame
 # gate-level runs as unit:module, every unit whole and the engine stage by stage, and the units whose
 # functional copies replace their RTL in dv/top/gate
 NZC_GATE_RUNS ?= ingest:nzc_ingest tuner:nzc_tuner buf:nzc_buf sched:nzc_sched ctx:nzc_ctx regs:nzc_regs \
@@ -32,7 +33,7 @@ NICKNAME = $(NZC_MODULE)_$(NZC_CARRIERS)c
 RESULTS = $(WORK)/results/asap7/$(NICKNAME)/base
 REPORTS = $(WORK)/reports/asap7/$(NICKNAME)/base
 
-.PHONY: synth units block pnr route gates gate gate-x gate-copy
+.PHONY: synth units engine block pnr route gates gate gate-x gate-copy
 
 synth:
 	$(FLOW) synth
@@ -40,9 +41,33 @@ synth:
 	NZC_NETLIST=$(RESULTS)/1_2_yosys.v NZC_DESIGN=$(NZC_MODULE) NZC_SDC=$(abspath constraint.sdc) \
 	sta -no_init -no_splash -exit synth_timing.tcl | grep -v 'Warning 1212' | tee $(REPORTS)/synth_timing_wc.rpt
 
-# the full-size block, one unit at a time with the same configuration and constraints
+# the full-size block, one unit at a time with the same configuration and constraints, the engine stage by
+# stage
 units:
-	for unit in $(NZC_SYNTH_UNITS); do $(MAKE) synth NZC_UNIT=$$unit || exit 1; done
+	for unit in $(NZC_SYNTH_UNITS); do \
+		if [ $$unit = engine ]; then $(MAKE) engine || exit 1; else $(MAKE) synth NZC_UNIT=$$unit || exit 1; fi; \
+	done
+
+# the engine's own logic with its stages as black boxes, linked with the stage netlists in the same way as
+# the block, then timed at the slow corner with the constraints of a unit
+ENGINE = $(WORK)/engine
+ENGINE_FLOW = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath config.mk) WORK_HOME=$(ENGINE) NZC_UNIT=engine \
+	NZC_MODULE=nzc_engine NZC_CARRIERS=$(NZC_CARRIERS) NUM_CORES=$(NUM_CORES)
+ENGINE_RESULTS = $(ENGINE)/results/asap7/nzc_engine_$(NZC_CARRIERS)c/base
+ENGINE_REPORTS = $(ENGINE)/reports/asap7/nzc_engine_$(NZC_CARRIERS)c/base
+NETLIST_engine = $(ENGINE_RESULTS)/nzc_engine.v
+
+engine:
+	for stage in $(NZC_ENGINE_STAGES); do $(MAKE) synth NZC_UNIT=engine NZC_MODULE=$$stage || exit 1; done
+	$(ENGINE_FLOW) NZC_BLACKBOXES="$(NZC_ENGINE_STAGES)" $(ENGINE_RESULTS)/1_2_yosys.v
+	mkdir -p $(ENGINE_REPORTS)
+	NZC_LIB_FILES="$$($(ENGINE_FLOW) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" NZC_LINK_TOP=nzc_engine \
+	NZC_UNIT_NETLISTS="$(foreach stage,$(NZC_ENGINE_STAGES),$(stage)=$(WORK)/results/asap7/$(stage)_$(NZC_CARRIERS)c/base/1_2_yosys.v)" \
+	NZC_BLOCK_OPEN= NZC_GLUE=$(ENGINE_RESULTS)/1_2_yosys.v NZC_BLOCK_NETLIST=$(NETLIST_engine) \
+	NZC_BLOCK_STAT=$(ENGINE_REPORTS)/engine_stat.txt yosys -q -l $(ENGINE_REPORTS)/engine_link.log -c block_link.tcl
+	NZC_LIB_FILES="$$($(ENGINE_FLOW) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" NZC_DELAY=max \
+	NZC_DESIGN=nzc_engine NZC_PAIRS='*' NZC_NETLIST=$(NETLIST_engine) NZC_SDC=$(abspath constraint.sdc) \
+	sta -no_init -no_splash -exit block_timing.tcl | grep -v 'Warning 1212' | tee $(ENGINE_REPORTS)/engine_timing_wc.rpt
 
 # the top's own logic with every unit as a black box, linked with the netlists of the last units run into
 # one netlist of the block, which is timed for setup at the slow corner and for hold at the fast one. units
@@ -52,15 +77,15 @@ BLOCK_FLOW = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath config.mk) WORK_HOM
 	NZC_MODULE=nzc_top NZC_CARRIERS=$(NZC_CARRIERS) NUM_CORES=$(NUM_CORES)
 BLOCK_RESULTS = $(BLOCK)/results/asap7/nzc_top_$(NZC_CARRIERS)c/base
 BLOCK_REPORTS = $(BLOCK)/reports/asap7/nzc_top_$(NZC_CARRIERS)c/base
-BLOCK_TIMING = NZC_NETLIST=$(BLOCK_RESULTS)/nzc_block.v NZC_SDC=$(abspath constraint.sdc) \
+BLOCK_TIMING = NZC_DESIGN=nzc_top NZC_PAIRS='*u_engine*' NZC_NETLIST=$(BLOCK_RESULTS)/nzc_block.v NZC_SDC=$(abspath constraint.sdc) \
 	sta -no_init -no_splash -exit block_timing.tcl | grep -v 'Warning 1212'
 
 block:
 	$(BLOCK_FLOW) NZC_BLACKBOXES="$(NZC_SYNTH_UNITS:%=nzc_%)" $(BLOCK_RESULTS)/1_2_yosys.v
 	mkdir -p $(BLOCK_REPORTS)
 	NZC_LIB_FILES="$$($(BLOCK_FLOW) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
-	NZC_UNIT_NETLISTS="$(foreach unit,$(filter-out $(NZC_BLOCK_OPEN),$(NZC_SYNTH_UNITS)),nzc_$(unit)=$(WORK)/results/asap7/nzc_$(unit)_$(NZC_CARRIERS)c/base/1_2_yosys.v)" \
-	NZC_BLOCK_OPEN="$(NZC_BLOCK_OPEN)" NZC_GLUE=$(BLOCK_RESULTS)/1_2_yosys.v NZC_BLOCK_NETLIST=$(BLOCK_RESULTS)/nzc_block.v \
+	NZC_UNIT_NETLISTS="$(foreach unit,$(filter-out $(NZC_BLOCK_OPEN),$(NZC_SYNTH_UNITS)),nzc_$(unit)=$(or $(NETLIST_$(unit)),$(WORK)/results/asap7/nzc_$(unit)_$(NZC_CARRIERS)c/base/1_2_yosys.v))" \
+	NZC_LINK_TOP=nzc_top NZC_BLOCK_OPEN="$(NZC_BLOCK_OPEN)" NZC_GLUE=$(BLOCK_RESULTS)/1_2_yosys.v NZC_BLOCK_NETLIST=$(BLOCK_RESULTS)/nzc_block.v \
 	NZC_BLOCK_STAT=$(BLOCK_REPORTS)/block_stat.txt yosys -q -l $(BLOCK_REPORTS)/block_link.log -c block_link.tcl
 	NZC_LIB_FILES="$$($(BLOCK_FLOW) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" NZC_DELAY=max \
 	$(BLOCK_TIMING) | tee $(BLOCK_REPORTS)/block_timing_wc.rpt

@@ -1,4 +1,5 @@
 yosys -import
+set link_top $::env(NZC_LINK_TOP)
 
 set stat_args {}
 foreach lib $::env(NZC_LIB_FILES) {
@@ -24,17 +25,17 @@ foreach entry $::env(NZC_UNIT_NETLISTS) {
 
 # the top's own logic, in which every unit is a black box that still carries its parameters
 read_verilog $::env(NZC_GLUE)
-set text [tee -q -s result.string dump nzc_top/t:nzc_*]
+set text [tee -q -s result.string dump $link_top/t:nzc_*]
 foreach {match name} [regexp -all -inline {parameter \\(\S+)} $text] {
-  setparam -unset $name nzc_top/t:nzc_*
+  setparam -unset $name $link_top/t:nzc_*
 }
 
 # a unit synthesized with other parameters than the top's shows up as a port of another width. units
 # named in NZC_BLOCK_OPEN have no netlist yet and stay black boxes.
 if {$::env(NZC_BLOCK_OPEN) eq ""} {
-  set log [tee -s result.string hierarchy -check -top nzc_top]
+  set log [tee -s result.string hierarchy -check -top $link_top]
 } else {
-  set log [tee -s result.string hierarchy -top nzc_top]
+  set log [tee -s result.string hierarchy -top $link_top]
 }
 if {[regexp {Resizing cell port[^\n]*} $log mismatch]} {
   error "unit port width differs from the top: $mismatch"
@@ -43,5 +44,5 @@ if {$::env(NZC_BLOCK_OPEN) eq ""} {
   check -assert
 }
 
-tee -o $::env(NZC_BLOCK_STAT) stat -top nzc_top {*}$stat_args
+tee -o $::env(NZC_BLOCK_STAT) stat -top $link_top {*}$stat_args
 write_verilog -noattr $::env(NZC_BLOCK_NETLIST)

@@ -2,7 +2,7 @@ foreach lib $::env(NZC_LIB_FILES) {
   read_liberty $lib
 }
 read_verilog $::env(NZC_NETLIST)
-link_design nzc_top
+link_design $::env(NZC_DESIGN)
 read_sdc $::env(NZC_SDC)
 
 # ideal clock and unbuffered resets before placement, so only data pins are timed: setup at the slow
@@ -46,10 +46,12 @@ proc describe {paths} {
 }
 
 # the reset synchronizer drives the reset of every unit through one net, which is buffered only in layout.
-# its paths are listed apart and left out of everything below.
-set reset_starts [dict get $starts u_rst_sync]
-dict unset starts u_rst_sync
-puts "reset   [format %-22s u_rst_sync] [describe [find_timing_paths -path_delay $delay -from $reset_starts]]"
+# its paths are listed apart and left out of everything below. the engine alone has no synchronizer.
+if {[dict exists $starts u_rst_sync]} {
+  set reset_starts [dict get $starts u_rst_sync]
+  dict unset starts u_rst_sync
+  puts "reset   [format %-22s u_rst_sync] [describe [find_timing_paths -path_delay $delay -from $reset_starts]]"
+}
 set timed_starts [concat {*}[dict values $starts] $inputs]
 
 # worst path overall, then the failing endpoints
@@ -82,6 +84,21 @@ foreach unit [lsort [dict keys $starts]] {
     if {$worst_between eq "" || $slack < [lindex $worst_between 0]} {
       set worst_between [list $slack [get_property [lindex $paths 0] startpoint] \
         [get_property [lindex $paths 0] endpoint]]
+    }
+  }
+}
+
+# every pair of instances of which one matches NZC_PAIRS, in both directions, where a path joins them
+if {[info exists ::env(NZC_PAIRS)] && $::env(NZC_PAIRS) ne ""} {
+  foreach unit [lsort [dict keys $starts]] {
+    foreach name [lsort [dict keys $ends]] {
+      if {$name eq $unit || !([string match $::env(NZC_PAIRS) $unit] || [string match $::env(NZC_PAIRS) $name])} {
+        continue
+      }
+      set paths [find_timing_paths -path_delay $delay -from [dict get $starts $unit] -to [dict get $ends $name]]
+      if {[llength $paths] > 0} {
+        puts "pair    [format %-22s $unit] [format %-22s $name] [describe $paths]"
+      }
     }
   }
 }

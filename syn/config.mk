@@ -25,7 +25,14 @@ NZC_PARAMS_buf = NZC_NUM_CARRIERS $(NZC_CARRIERS)
 NZC_PARAMS_sched = NZC_NUM_CARRIERS $(NZC_CARRIERS)
 NZC_PARAMS_dma = NZC_NUM_CARRIERS $(NZC_CARRIERS)
 
-# a stage of a unit (NZC_MODULE) is built from the unit's files with its own defaults
+# a stage of the engine takes the values with which nzc_engine instantiates it in the default build
+NZC_PARAMS_nzc_mf = LEAD_IDX_W 12
+NZC_PARAMS_nzc_timing = NZC_HAS_OQPSK 1 LEAD_IDX_W 12
+NZC_PARAMS_nzc_eq = NZC_HAS_OQPSK 1
+NZC_PARAMS_nzc_carrier = NZC_HAS_EQ 1 NZC_HAS_OQPSK 1
+
+# a stage of a unit (NZC_MODULE) is built from the unit's files, with the values of NZC_PARAMS_<module>
+# where they are listed and its own defaults otherwise
 export DESIGN_NAME = $(NZC_MODULE)
 export DESIGN_NICKNAME = $(NZC_MODULE)_$(NZC_CARRIERS)c
 export PLATFORM = asap7
@@ -34,7 +41,7 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
 export VERILOG_FILES = $(strip $(NZC_UNIT_FILES_$(NZC_UNIT)))
-export VERILOG_TOP_PARAMS = $(if $(filter nzc_$(NZC_UNIT),$(NZC_MODULE)),$(NZC_PARAMS_$(NZC_UNIT)))
+export VERILOG_TOP_PARAMS = $(if $(filter nzc_$(NZC_UNIT),$(NZC_MODULE)),$(NZC_PARAMS_$(NZC_UNIT)),$(NZC_PARAMS_$(NZC_MODULE)))
 export SDC_FILE = $(NZC_ROOT)/syn/constraint.sdc
 
 # the reset synchronizer keeps its instance at the top, because the constraints find the top level by it.
