@@ -112,7 +112,7 @@ GATE = $(WORK)/gate
 GATE_NAME = $(patsubst nzc_%,%,$(NZC_MODULE))
 CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
 MACRO_MODELS = $(wildcard ../rtl/macros/*.sv)
-GATE_MODELS = $(addprefix ../dv/gate/nzc_gate_,ctx_model.sv buf_model.sv stage_model.sv)
+GATE_MODELS = $(addprefix ../dv/gate/nzc_gate_,pkg.sv reset.sv ctx_model.sv buf_model.sv stage_model.sv)
 
 # parameters with which the top level or the engine instantiates each module, all at their default-build
 # values. the copy takes them so that it elaborates there, and stops elaboration on any other value.

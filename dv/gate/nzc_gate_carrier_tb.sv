@@ -1,7 +1,7 @@
 module nzc_gate_carrier_tb;
   import nzc_pkg::*;
+  import nzc_gate_pkg::*;
 
-  localparam int unsigned RESET_CYCLES = 4;
   localparam int unsigned CHECK_CYCLES = 1400;
 
   logic clk;
@@ -74,13 +74,14 @@ module nzc_gate_carrier_tb;
   );
 
   initial begin
-    clk = 1'b0;
-    rst_n = 1'b0;
     frame_carrier_fb_valid = 1'b0;
     frame_carrier_fb = '0;
   end
 
-  always #1111 clk = ~clk;
+  nzc_gate_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   int unsigned errors = 0;
   int unsigned tokens = 0;
@@ -130,9 +131,10 @@ module nzc_gate_carrier_tb;
     if (rst_n) begin
       if (carrier_frame_valid === 1'b1 && carrier_frame_sample.tok === 1'b1) begin
         tokens++;
-        if (carrier_frame_token.job.carrier !== NZC_CARRIER_W'(5)) begin
+        if (carrier_frame_token.job.carrier !== NZC_CARRIER_W'(GATE_CARRIER)) begin
           errors++;
-          $display("ERROR: token of carrier %0d, not 5", carrier_frame_token.job.carrier);
+          $display("ERROR: token of carrier %0d, not %0d", carrier_frame_token.job.carrier,
+                   GATE_CARRIER);
         end
       end else if (carrier_frame_valid === 1'b1) begin
         samples++;
@@ -140,9 +142,9 @@ module nzc_gate_carrier_tb;
       end
       if (carrier_engine_saved_valid === 1'b1) begin
         saved++;
-        if (carrier_engine_saved_carrier !== NZC_CARRIER_W'(5)) begin
+        if (carrier_engine_saved_carrier !== NZC_CARRIER_W'(GATE_CARRIER)) begin
           errors++;
-          $display("ERROR: carrier %0d saved, not 5", carrier_engine_saved_carrier);
+          $display("ERROR: carrier %0d saved, not %0d", carrier_engine_saved_carrier, GATE_CARRIER);
         end
       end
     end
@@ -152,9 +154,7 @@ module nzc_gate_carrier_tb;
     @(posedge clk);
     #1;
     check_known("in reset", 0);
-    repeat (RESET_CYCLES) @(posedge clk);
-    #500;
-    rst_n = 1'b1;
+    @(posedge rst_n);
     for (int unsigned cycle = 1; cycle <= CHECK_CYCLES; cycle++) begin
       @(posedge clk);
       #1;

@@ -1,7 +1,7 @@
 module nzc_gate_eq_tb;
   import nzc_pkg::*;
+  import nzc_gate_pkg::*;
 
-  localparam int unsigned RESET_CYCLES = 4;
   localparam int unsigned CHECK_CYCLES = 1400;
 
   logic clk;
@@ -66,13 +66,14 @@ module nzc_gate_eq_tb;
   );
 
   initial begin
-    clk = 1'b0;
-    rst_n = 1'b0;
     carrier_eq_err_valid = 1'b0;
     carrier_eq_err = '0;
   end
 
-  always #1111 clk = ~clk;
+  nzc_gate_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   int unsigned errors = 0;
   int unsigned tokens = 0;
@@ -109,18 +110,19 @@ module nzc_gate_eq_tb;
     if (rst_n) begin
       if (eq_carrier_valid === 1'b1 && eq_carrier_sample.tok === 1'b1) begin
         tokens++;
-        if (eq_carrier_token.job.carrier !== NZC_CARRIER_W'(5)) begin
+        if (eq_carrier_token.job.carrier !== NZC_CARRIER_W'(GATE_CARRIER)) begin
           errors++;
-          $display("ERROR: token of carrier %0d, not 5", eq_carrier_token.job.carrier);
+          $display("ERROR: token of carrier %0d, not %0d", eq_carrier_token.job.carrier,
+                   GATE_CARRIER);
         end
       end else if (eq_carrier_valid === 1'b1) begin
         samples++;
       end
       if (eq_engine_saved_valid === 1'b1) begin
         saved++;
-        if (eq_engine_saved_carrier !== NZC_CARRIER_W'(5)) begin
+        if (eq_engine_saved_carrier !== NZC_CARRIER_W'(GATE_CARRIER)) begin
           errors++;
-          $display("ERROR: carrier %0d saved, not 5", eq_engine_saved_carrier);
+          $display("ERROR: carrier %0d saved, not %0d", eq_engine_saved_carrier, GATE_CARRIER);
         end
       end
     end
@@ -130,9 +132,7 @@ module nzc_gate_eq_tb;
     @(posedge clk);
     #1;
     check_known("in reset", 0);
-    repeat (RESET_CYCLES) @(posedge clk);
-    #500;
-    rst_n = 1'b1;
+    @(posedge rst_n);
     for (int unsigned cycle = 1; cycle <= CHECK_CYCLES; cycle++) begin
       @(posedge clk);
       #1;

@@ -1,7 +1,7 @@
 module nzc_gate_frame_tb;
   import nzc_pkg::*;
+  import nzc_gate_pkg::*;
 
-  localparam int unsigned RESET_CYCLES = 4;
   localparam int unsigned CHECK_CYCLES = 1400;
 
   logic clk;
@@ -67,12 +67,10 @@ module nzc_gate_frame_tb;
       .token (carrier_frame_token)
   );
 
-  initial begin
-    clk   = 1'b0;
-    rst_n = 1'b0;
-  end
-
-  always #1111 clk = ~clk;
+  nzc_gate_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   int unsigned errors = 0;
   int unsigned job_ends = 0;
@@ -118,17 +116,17 @@ module nzc_gate_frame_tb;
     if (rst_n) begin
       if (frame_dma_valid === 1'b1 && frame_dma_out.kind === NZC_OUT_JOB_END) begin
         job_ends++;
-        if (frame_dma_out.carrier !== NZC_CARRIER_W'(5)) begin
+        if (frame_dma_out.carrier !== NZC_CARRIER_W'(GATE_CARRIER)) begin
           errors++;
-          $display("ERROR: job end of carrier %0d, not 5", frame_dma_out.carrier);
+          $display("ERROR: job end of carrier %0d, not %0d", frame_dma_out.carrier, GATE_CARRIER);
         end
       end
       if (frame_regs_status_valid === 1'b1) statuses++;
       if (frame_engine_saved_valid === 1'b1) begin
         saved++;
-        if (frame_engine_saved_carrier !== NZC_CARRIER_W'(5)) begin
+        if (frame_engine_saved_carrier !== NZC_CARRIER_W'(GATE_CARRIER)) begin
           errors++;
-          $display("ERROR: carrier %0d saved, not 5", frame_engine_saved_carrier);
+          $display("ERROR: carrier %0d saved, not %0d", frame_engine_saved_carrier, GATE_CARRIER);
         end
       end
     end
@@ -138,9 +136,7 @@ module nzc_gate_frame_tb;
     @(posedge clk);
     #1;
     check_known("in reset", 0);
-    repeat (RESET_CYCLES) @(posedge clk);
-    #500;
-    rst_n = 1'b1;
+    @(posedge rst_n);
     for (int unsigned cycle = 1; cycle <= CHECK_CYCLES; cycle++) begin
       @(posedge clk);
       #1;

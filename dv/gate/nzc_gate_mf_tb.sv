@@ -1,8 +1,8 @@
 module nzc_gate_mf_tb;
   import nzc_pkg::*;
+  import nzc_gate_pkg::*;
 
   localparam int unsigned LEAD_IDX_W = 12;
-  localparam int unsigned RESET_CYCLES = 4;
   localparam int unsigned CHECK_CYCLES = 1400;
 
   logic clk;
@@ -80,15 +80,16 @@ module nzc_gate_mf_tb;
   );
 
   initial begin
-    clk = 1'b0;
-    rst_n = 1'b0;
     engine_mf_fetch_valid = 1'b0;
     engine_mf_fetch_job = '0;
     engine_mf_start = 1'b0;
     timing_mf_index = '0;
   end
 
-  always #1111 clk = ~clk;
+  nzc_gate_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   int unsigned errors = 0;
   int unsigned starts = 0;
@@ -139,9 +140,9 @@ module nzc_gate_mf_tb;
         timing_mf_index <= timing_mf_index + 1'b1;
       if (mf_engine_saved_valid === 1'b1) begin
         saved++;
-        if (mf_engine_saved_carrier !== NZC_CARRIER_W'(5)) begin
+        if (mf_engine_saved_carrier !== NZC_CARRIER_W'(GATE_CARRIER)) begin
           errors++;
-          $display("ERROR: carrier %0d saved, not 5", mf_engine_saved_carrier);
+          $display("ERROR: carrier %0d saved, not %0d", mf_engine_saved_carrier, GATE_CARRIER);
         end
       end
     end
@@ -151,18 +152,11 @@ module nzc_gate_mf_tb;
     @(posedge clk);
     #1;
     check_known("in reset", 0);
-    repeat (RESET_CYCLES) @(posedge clk);
-    #500;
-    rst_n = 1'b1;
+    @(posedge rst_n);
 
-    // a fresh job of carrier 5 is queued in the first cycle after reset
+    // a fresh job is queued in the first cycle after reset
     engine_mf_fetch_valid = 1'b1;
-    engine_mf_fetch_job.carrier = NZC_CARRIER_W'(5);
-    engine_mf_fetch_job.flags.epoch = 1'b1;
-    engine_mf_fetch_job.flags.disc = 1'b1;
-    engine_mf_fetch_job.resume = NZC_BUF_IDX_W'(NZC_HISTORY);
-    engine_mf_fetch_job.sample_number = NZC_SAMPLE_NUMBER_W'(NZC_HISTORY);
-    engine_mf_fetch_job.hb_count = NZC_HB_W'(1);
+    engine_mf_fetch_job   = fresh_job();
     for (int unsigned cycle = 1; cycle <= CHECK_CYCLES; cycle++) begin
       @(posedge clk);
       #1;

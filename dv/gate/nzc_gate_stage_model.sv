@@ -1,5 +1,6 @@
 module nzc_gate_stage_model
   import nzc_pkg::*;
+  import nzc_gate_pkg::*;
 (
     input  logic       clk,
     input  logic       rst_n,
@@ -8,7 +9,7 @@ module nzc_gate_stage_model
     output nzc_token_t token
 );
 
-  // one fresh QPSK job of carrier 5 as the stage before sends it: its token in the first cycle after
+  // one fresh QPSK job as the stage before sends it: its token in the first cycle after
   // reset, 63 idle cycles, then 512 samples of a tone
   localparam int unsigned FIRST_SAMPLE = NZC_JOB_SWAP;
   localparam int unsigned LAST_SAMPLE = NZC_JOB_SWAP + NZC_JOB_OUTPUTS - 1;
@@ -32,12 +33,7 @@ module nzc_gate_stage_model
     sample.data.re = (cycle_q == 0) ? 16'sd0 : (index[2] ? 16'sd5000 : -16'sd5000);
     sample.data.im = (cycle_q == 0) ? 16'sd0 : (index[3] ? 16'sd5000 : -16'sd5000);
     token = '0;
-    token.job.carrier = NZC_CARRIER_W'(5);
-    token.job.flags.epoch = 1'b1;
-    token.job.flags.disc = 1'b1;
-    token.job.resume = NZC_BUF_IDX_W'(NZC_HISTORY);
-    token.job.sample_number = NZC_SAMPLE_NUMBER_W'(NZC_HISTORY);
-    token.job.hb_count = NZC_HB_W'(1);
+    token.job = fresh_job();
     token.modulation = NZC_MOD_QPSK;
     token.fresh = 1'b1;
   end

@@ -1,8 +1,8 @@
 module nzc_gate_timing_tb;
   import nzc_pkg::*;
+  import nzc_gate_pkg::*;
 
   localparam int unsigned LEAD_IDX_W = 12;
-  localparam int unsigned RESET_CYCLES = 4;
   localparam int unsigned CHECK_CYCLES = 1400;
 
   logic clk;
@@ -79,8 +79,6 @@ module nzc_gate_timing_tb;
   end
 
   initial begin
-    clk = 1'b0;
-    rst_n = 1'b0;
     engine_timing_fetch_valid = 1'b0;
     engine_timing_fetch_job = '0;
     engine_timing_start = 1'b0;
@@ -90,7 +88,10 @@ module nzc_gate_timing_tb;
     carrier_timing_fb = '0;
   end
 
-  always #1111 clk = ~clk;
+  nzc_gate_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   int unsigned errors = 0;
   int unsigned starts = 0;
@@ -145,7 +146,7 @@ module nzc_gate_timing_tb;
       end
       if (timing_eq_valid === 1'b1 && timing_eq_sample.tok === 1'b1) begin
         tokens++;
-        if (timing_eq_token.job.carrier !== NZC_CARRIER_W'(5) || timing_eq_token.fresh !== 1'b1) begin
+        if (timing_eq_token.job.carrier !== NZC_CARRIER_W'(GATE_CARRIER) || timing_eq_token.fresh !== 1'b1) begin
           errors++;
           $display("ERROR: token of carrier %0d, fresh %b", timing_eq_token.job.carrier,
                    timing_eq_token.fresh);
@@ -160,9 +161,9 @@ module nzc_gate_timing_tb;
       if (timing_buf_done_valid === 1'b1) dones++;
       if (timing_engine_saved_valid === 1'b1) begin
         saved++;
-        if (timing_engine_saved_carrier !== NZC_CARRIER_W'(5)) begin
+        if (timing_engine_saved_carrier !== NZC_CARRIER_W'(GATE_CARRIER)) begin
           errors++;
-          $display("ERROR: carrier %0d saved, not 5", timing_engine_saved_carrier);
+          $display("ERROR: carrier %0d saved, not %0d", timing_engine_saved_carrier, GATE_CARRIER);
         end
       end
     end
@@ -172,18 +173,11 @@ module nzc_gate_timing_tb;
     @(posedge clk);
     #1;
     check_known("in reset", 0);
-    repeat (RESET_CYCLES) @(posedge clk);
-    #500;
-    rst_n = 1'b1;
+    @(posedge rst_n);
 
-    // a fresh job of carrier 5 is queued in the first cycle after reset
+    // a fresh job is queued in the first cycle after reset
     engine_timing_fetch_valid = 1'b1;
-    engine_timing_fetch_job.carrier = NZC_CARRIER_W'(5);
-    engine_timing_fetch_job.flags.epoch = 1'b1;
-    engine_timing_fetch_job.flags.disc = 1'b1;
-    engine_timing_fetch_job.resume = NZC_BUF_IDX_W'(NZC_HISTORY);
-    engine_timing_fetch_job.sample_number = NZC_SAMPLE_NUMBER_W'(NZC_HISTORY);
-    engine_timing_fetch_job.hb_count = NZC_HB_W'(1);
+    engine_timing_fetch_job   = fresh_job();
     for (int unsigned cycle = 1; cycle <= CHECK_CYCLES; cycle++) begin
       @(posedge clk);
       #1;
