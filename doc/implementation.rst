@@ -16,15 +16,19 @@ equalizer. Runs are written to build/syn/.
    * - command
      - function
    * - ``make synth``
-     - synthesizes the full-size block (16 carriers) one unit at a time (``NZC_SYNTH_UNITS``), times each
-       unit at the slow corner, then links and times the block as one netlist (``make -C syn block``)
+     - synthesizes the full-size block (16 carriers) one unit at a time (``NZC_SYNTH_UNITS``) and the
+       engine stage by stage (``make -C syn engine``), times each unit and stage at the slow corner, then
+       links and times the block as one netlist (``make -C syn block``)
+   * - ``make -C syn engine``
+     - synthesizes each engine stage of ``NZC_ENGINE_STAGES`` and the engine's own logic with the stages as
+       black boxes, links them into one engine netlist and times it at the slow corner
    * - ``make -C syn block``
      - synthesizes the top level's own logic with the units as black boxes, links it with the unit
        netlists of the last ``make -C syn units`` and times the linked netlist at both corners
    * - ``make -C syn synth``
      - synthesizes the flat top level at full size (``NZC_UNIT=top``)
    * - ``make -C syn synth NZC_UNIT=<unit>``
-     - synthesizes and times one unit at the slow corner
+     - synthesizes and times one unit at the slow corner, or one stage of it with ``NZC_MODULE=<module>``
    * - ``make pnr``
      - takes each entry of ``NZC_PNR_RUNS`` through placement, clock tree, routing and the final report,
        times the routed design at both corners and writes the table of Layout results
@@ -207,6 +211,15 @@ width from the instance in the top, which is how a unit synthesized with other p
 Reports are written to build/syn/block/reports (block_stat.txt, block_timing_wc.rpt and
 block_timing_bc.rpt).
 
+The engine is too large to synthesize as one design in reasonable time, so ``make -C syn engine`` builds
+it in the same way one level down. Each of the five stages is synthesized as its own design
+(``NZC_MODULE``) with the parameter values that nzc_engine gives its instance in the default build
+(``NZC_PARAMS_<module>`` in syn/config.mk). The engine's own logic (the job queue, the slot counter and
+the release of saved carriers) is synthesized with the stages as black boxes, and the stage netlists are
+linked under it by syn/block_link.tcl with the same renaming and port-width check. The linked engine
+netlist (build/syn/engine/results) is timed at the slow corner with the constraints of a unit, and it is
+the engine netlist that the block links, twice.
+
 The linked netlist is timed in OpenSTA with syn/constraint.sdc, which takes its top-level branch because
 the netlist contains the reset synchronizer. Before layout the clock is ideal and resets are not buffered,
 so setup is checked at the slow corner and hold at the fast corner, on flop data pins, macro inputs and the
@@ -214,6 +227,13 @@ block's outputs. The reset synchronizer drives the reset of every unit through o
 only in layout, so its paths are listed on their own and left out of the figures. A path between units
 starts at a flop or macro of one top-level instance and ends in another, and its delay is the full path,
 with no port budget.
+
+``make -C syn engine`` was run on the present RTL. The five stage netlists of Engine synthesis and the
+engine's own logic (901 cells, 144 square micrometres) link into one engine netlist of 649,228 cells and
+81,418 square micrometres, against 666,042 cells for the earlier synthesis of the whole engine as one
+design. Its timing at the slow corner (engine_timing_wc.rpt) is given under Engine synthesis. The units
+outside the engine were not synthesized again on the present RTL in the time available, so the block has
+not yet been linked and timed with the engines inside.
 
 The figures below are from ``make -C syn block NZC_BLOCK_OPEN=engine`` after ``make -C syn units`` with
 the other seven units. The synthesis of the engine on the present RTL was stopped after 125 minutes, in the
@@ -539,6 +559,119 @@ first fix, because the first report had hidden them behind the larger failure.
 
 Engine synthesis
 ----------------
+
+The engine is synthesized stage by stage. Each stage was run with ``make -C syn synth NZC_UNIT=engine
+NZC_MODULE=<stage>`` on the present RTL, with the parameter values of its instance in the default build,
+and timed alone with the constraints of a unit. Cells and area (square micrometres) are those of
+synth_stat.txt. Slack (picoseconds, slow corner) is that of synth_timing_wc.rpt: the worst endpoint, the
+worst path between registers and the worst endpoint inside each instance of the stage.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 11 10 11 11 43
+
+   * - stage
+     - cells
+     - area
+     - worst slack
+     - between registers
+     - instances (cells, worst slack)
+   * - nzc_mf
+     - 227,397
+     - 28,808
+     - -472.7
+     - +312.3
+     - u_fir 191,839, +350.0; u_agc 17,373, +312.3
+   * - nzc_timing
+     - 33,505
+     - 4,439
+     - +244.7
+     - +268.3
+     - u_interp 16,402, +244.7; u_loop 10,153, +268.3
+   * - nzc_eq
+     - 223,654
+     - 27,706
+     - +296.6
+     - +484.5
+     - u_filter 144,420, +504.3; u_update 60,695, +484.5; u_ctx 5,434, +640.0
+   * - nzc_carrier
+     - 67,151
+     - 8,348
+     - +150.3
+     - +700.1
+     - u_dd 12,361, +700.1; u_rotate 8,981, +790.8; u_oqpsk 7,634, +629.2; u_freq 5,544, +854.3;
+       u_loop 4,429, +546.2
+   * - nzc_frame
+     - 96,625
+     - 11,973
+     - -429.2
+     - +438.0
+     - u_llr 20,016, +438.0; u_corr 10,450, -429.2; u_scale 10,548, +682.0; u_pilot 3,534, -350.6;
+       u_stamp 6,920, +732.6
+
+Two stages fail their own timing, both on paths that start at a stage input and therefore carry half a
+period of port budget. In nzc_mf every failing endpoint is an output of the filter window
+(``mf_timing_window``). The window is read from the lead FIFO through ``timing_mf_index``, so the path
+runs from an input to an output of the stage and gets the budget twice (-472.7). In the engine the index
+comes from ``base_q`` of nzc_timing and the window goes into its interpolator, so the path is timed whole
+in the linked engine.
+
+In nzc_frame the 50 failing endpoints listed are the block sums of the unique word (``u_corr/u_uw_sum``)
+and of the pilot blocks (``u_pilot``), ``total_re_q`` and ``total_im_q``. The sample from
+``carrier_frame_sample`` is rotated by the known symbol and added into the 24-bit sum in the cycle in which
+it arrives, about 1,470 ps of logic (-429.2). nzc_carrier does not register that output. Its worst path
+(+150.3, about 910 ps of logic) runs from ``u_rotate/z_s6`` through the OQPSK rail select of
+``u_oqpsk`` to ``carrier_frame_sample``. The two halves together exceed the period, and the linked engine
+below confirms that the path between the stages fails. It is a fault of the RTL. A register on the sample,
+at the output of nzc_carrier or at the input of the block sums, would split the path, but it moves every
+block sum and its rotation one cycle later, and the frame synchronizer and the C model would have to
+follow. The change has not been made.
+
+``make -C syn engine`` links the stages and the engine's own logic into one netlist (649,228 cells,
+81,418 square micrometres) and times it at the slow corner with the constraints of a unit
+(engine_timing_wc.rpt in build/syn/engine/reports). 17 of 48,114 endpoints fail setup, all on the path
+above: from ``u_carrier/u_rotate/z_s6`` through the OQPSK rail select into ``total_im_q`` of
+``u_frame/u_corr/u_uw_sum`` (worst -210.8) and of ``u_frame/u_pilot`` (worst -151.5). The window path of
+nzc_mf that fails alone has +1,001.9 in the engine, from ``lead_q`` through the window select into
+``u_interp``. A path inside an instance starts and ends in it, and a path leaving it ends in another
+instance of the engine. Every other pair of instances joined by a path has more than 1,000 ps. The
+engine's own ports keep the unit budget of half a period: the worst path from an input has +335.8
+(``ctx_engine_rsp`` into nzc_timing) and the worst to an output +484.2 (nzc_frame to ``engine_ctx_req``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 18 42
+
+   * - instance
+     - setup inside
+     - setup leaving
+     - worst path leaving
+   * - own logic
+     - +1,682.3
+     - +1,464.4
+     - ``queue_valid_q`` into the input register of the filter of nzc_mf
+   * - u_mf
+     - +312.3
+     - +1,001.9
+     - the lead FIFO (``lead_q``) through the window select into the interpolator of nzc_timing
+   * - u_timing
+     - +268.3
+     - +1,474.3
+     - the state register into the input register of the filter of nzc_mf
+   * - g_eq.u_eq
+     - +484.5
+     - +1,667.2
+     - ``eq_carrier_valid`` into the carrier loop
+   * - u_carrier
+     - +700.1
+     - -210.8
+     - ``u_rotate/z_s6`` into the unique-word block sum of nzc_frame
+   * - u_frame
+     - +438.0
+     - +1,538.8
+     - the frame feedback register into the pilot term of the carrier loop
+
+The earlier run below synthesized the whole engine as one design.
 
 ``make -C syn synth NZC_UNIT=engine "NZC_PARAMS_engine=NZC_HAS_EQ 1"`` synthesized one symbol engine of the
 default build, with the equalizer and OQPSK. The RTL was that of the five-stage engine before the timing
@@ -1069,7 +1202,9 @@ been swept, so the job of the DMA testbench starts in the second cycle.
 
 The table gives the runs from X on this design, each made with ``make -C syn gate-x``, the step that
 ``make -C syn gates`` repeats for every netlist. Cells are those of the synthesized netlist, macros
-included.
+included. The rows of the engine stages are from the stage netlists of Engine synthesis. Their
+testbenches share the clock and reset sequence (dv/gate/nzc_gate_reset.sv) and the descriptor of the
+fresh job (``fresh_job`` in dv/gate/nzc_gate_pkg.sv).
 
 .. list-table::
    :header-rows: 1
@@ -1100,19 +1235,19 @@ included.
      - 61,757
      - pass
    * - nzc_mf
-     - not synthesized
-     - not run
+     - 227,397
+     - pass
    * - nzc_timing
      - 33,505
      - pass
    * - nzc_eq
-     - not synthesized
-     - not run
+     - 223,654
+     - pass
    * - nzc_carrier
-     - 66,732
+     - 67,151
      - pass
    * - nzc_frame
-     - 96,760
+     - 96,625
      - pass
 
 nzc_tuner leaves reset with every control output known, but its saturation count turns unknown in the
@@ -1162,20 +1297,17 @@ build took 2,438 s (1,730 s of processor time, one compiler job) and 5.6 GB in V
      - RTL. Their copies would add 261,462 cells to the 191,941 of the five copies, whose build already
        needed 5.6 GB, and the machine had 4 to 9 GB available beside the layouts
    * - nzc_engine (both engines)
-     - RTL. Its stages add up to about 666,000 cells, more than three times the five copies, and the
-       netlists of nzc_mf and nzc_eq were not synthesized in the time available
+     - RTL. Its stage netlists add up to about 650,000 cells, more than three times the five copies
 
 Not run
 -------
 
 The following were not run:
 
-- Synthesis of the flat top level at full size (``make -C syn synth``), because the engine alone takes over
-  two hours.
-- Synthesis of the engine on the present RTL, and so the linked block with the engines (``make -C syn
-  block`` without ``NZC_BLOCK_OPEN``) and the engine's cell count after the multiplier sharing of the
-  equalizer update (Full-size block).
+- Synthesis of the flat top level at full size (``make -C syn synth``), because the engine alone took over
+  two hours as one design.
+- Synthesis of the units outside the engine on the present RTL, and so the linked block with the engines
+  (``make synth``, Full-size block). The tables of Unit synthesis and Units of the default build are from
+  earlier runs, and nzc_regs and nzc_dma have changed since.
 - The layouts listed under Layout as not run, and those of the designs in Not laid out.
-- The runs from X of nzc_mf and nzc_eq, whose netlists were not synthesized in the time available.
-  ``make gate`` synthesizes a missing netlist before its run.
 - The top-level gate run with copies of nzc_tuner, nzc_buf or the engine stages (Gate level).
