@@ -92,7 +92,7 @@ A failing check listed in `dv/known_issues.txt` is reported as KNOWN and does no
 | `make synth`, `make pnr` | the OpenROAD flow on ASAP7 (outside CI) |
 | `make header` | regenerates `include/nzc_regs.h` |
 | `make acquisition` | 100 seeded acquisition trials through the whole chain of the C model (outside CI) |
-| `make gate` | every unit's and every engine stage's netlist from X in Icarus with the PDK's cell models (a missing netlist is synthesized first), then the top-level run `dv/top/gate:review` of the default build with the netlists of nzc_ingest, nzc_sched, nzc_ctx, nzc_regs and nzc_dma in place of their RTL (outside CI) |
+| `make gate` | every unit's and every engine stage's netlist from X in Icarus with the PDK's cell models (a missing netlist is synthesized first), then the top-level run `dv/top/gate:review` of the default build with the netlists of nzc_ingest, nzc_buf, nzc_sched, nzc_ctx, nzc_regs and nzc_dma in place of their RTL (outside CI; the top-level build needs about 14 GB) |
 | `make load-long` | the review mix over one 2^24-cycle occupancy window at the top level (outside CI, about an hour on 8 cores) |
 
 The runs in the `runs_long` files pass and stay in the suite, but run only under `make test-long`, outside
@@ -229,7 +229,7 @@ tabulated again.
 | scheduler ownership, grant conditions and data-age order; every ready job granted within 26 cycles (4 carriers, reduced model) | ownership and grant conditions proved (k-induction, depth 3), the 26-cycle wait proved (k-induction, depth 30); data-age order bounded to depth 30 and 40 | `make formal` (`formal/nzc_sched.sby`, `nzc_sched_live.sby`) |
 | unit synthesis at the slow corner, 2,222 ps | ingest +226 ps, sched +244 ps, tuner +334 ps, dma +15 ps, ctx +433 ps, regs +238 ps, buf +11 ps; with the equalizer ctx +436 ps, regs +334 ps (`doc/implementation.rst`) | `make -C syn synth NZC_UNIT=...` |
 | one tuner | 79,254 cells, 10,992 um² with 7 fakeregfile_32x46 (halfband lines in flops and a FIR product set for each rail 108,210 cells, 14,821 um²) | `make -C syn synth NZC_UNIT=tuner` |
-| one symbol engine of the default build (equalizer and OQPSK), before the equalizer update shared its multipliers | 666,042 cells, 83,325 um², worst slack +205 ps (nzc_frame) | `make -C syn synth NZC_UNIT=engine` |
+| one symbol engine of the default build (equalizer and OQPSK), synthesized stage by stage and linked | 649,228 cells, 81,418 um² (nzc_mf 227,397, nzc_eq 223,654, nzc_frame 96,625, nzc_carrier 67,151, nzc_timing 33,505, own logic 901); setup at the slow corner fails on 17 of 48,114 endpoints, worst -210.8 ps, from the OQPSK output of nzc_carrier into the block sums of nzc_frame (known issue); every other pair of instances above +1,000 ps | `make -C syn engine` (`doc/implementation.rst`, Engine synthesis) |
 | equalizer update alone, before and after sharing its multipliers over two cycles | 105,660 and 60,900 cells, 12,892 and 7,397 um², register-to-register slack +492.5 and +485.5 ps | `make -C syn synth NZC_UNIT=eq_update` with `NZC_UNIT_FILES_eq_update` given (`doc/implementation.rst`) |
 | the full-size block in the default build, summed unit by unit (16 tuners, 2 engines) | 2,974,297 cells, 526,158 um² with macros, worst slack +11 ps (nzc_buf); the flat top was not synthesized | `make synth` |
 | the unit netlists of the default build at 16 carriers linked under the top's own logic into one netlist, the two engines left as black boxes | 1,642,348 cells, 359,573 um²; setup met at the slow corner on all 329,970 endpoints, worst path between units +891.4 ps (nzc_ctx into nzc_buf); hold at the fast corner before layout (ideal clock, 50 ps uncertainty) short on 41,415 endpoints, worst -52.0 ps inside a unit and -17.4 ps between units, which layout's hold repair is to clear | `make -C syn block NZC_BLOCK_OPEN=engine` after `make -C syn units` (`doc/implementation.rst`, Full-size block) |
@@ -238,7 +238,8 @@ tabulated again.
 | nzc_tuner_nco layout, the same constraints | 1,400 of 1,400 nets routed, no DRC violation; setup +409.3 ps (WC), +741.9 ps (BC); hold +30.3 ps (WC), +7.8 ps (BC); 163 um², 44% utilization | `make -C syn route NZC_UNIT=tuner NZC_MODULE=nzc_tuner_nco` |
 | nzc_tuner_sincos layout, the same constraints | 5,304 of 5,304 nets routed, no DRC violation; setup +152.2 ps (WC), +645.5 ps (BC); hold +69.8 ps (WC), +3.7 ps (BC) | `make -C syn route NZC_UNIT=tuner NZC_MODULE=nzc_tuner_sincos` |
 | nzc_tuner_mixer layout, the same constraints (first attempt) | 10,424 of 10,424 nets routed, no DRC violation; setup -182.3 ps (WC, not met: the sine input's half-period port budget followed by the 16 by 16 product in the same cycle), +491.1 ps (BC); hold +63.8 ps (WC), -0.2 ps (BC, not met); 1,183 um², 50% utilization | `make -C syn route NZC_UNIT=tuner NZC_MODULE=nzc_tuner_mixer` |
-| gate-level runs from X in Icarus with the PDK's cell models, 16 carriers, default build | 9 of 12 netlists leave reset with every control output known and complete the access or job started in the first cycle after it; nzc_tuner fails (known issue), nzc_mf and nzc_eq not run; `dv/top/gate:review` with the netlists of nzc_ingest, nzc_sched, nzc_ctx, nzc_regs and nzc_dma passes, 583 grants, 583 jobs and 1,244 bursts equal to the model | `make gate` (run part by part: `make -C syn gate-x` for each netlist, then `dv/top/gate:review`) |
+| gate-level runs from X in Icarus with the PDK's cell models, 16 carriers, default build | every one of the 12 netlists (7 units, 5 engine stages) leaves reset with every control output known and completes the access or job started in the first cycle after it; nzc_tuner with the resets added for it, nzc_mf and nzc_eq for the first time, the other units on the netlists of earlier RTL | `make -C syn gate-x` for each netlist (`doc/implementation.rst`, Gate level) |
+| the top-level run with functional copies of six unit netlists (nzc_ingest, nzc_buf, nzc_sched, nzc_ctx, nzc_regs, nzc_dma) in place of their RTL | `dv/top/gate:review` passes: 583 grants, 583 jobs, 1,244 bursts and 129,075 ring entries equal to the model; build 3,171 s, 10.8 GB in Verilator and 14.0 GB with two compiler jobs; run 596 s | `make gate` (built and run part by part, `doc/verification.rst`, Gate level) |
 | mutants (34 one-line faults in `dv/mutants/table.tsv`) | 28 killed by their tests (30 only through the value Verilator gives an X read, see `doc/verification.rst`), 2 waived as equivalent with reasons (8, 16), 4 proved equivalent and decided by their proofs without simulation (3, 14 and 26 by miters with lemmas, 34 by eqy) | `make mutants` |
 
 ## Known issues
@@ -287,11 +288,13 @@ Targets not met or not run:
   scenarios keep the set they were measured with (KP 16000, KI 64, KP_TRACK 2, KI_TRACK 4, LOCK_SHIFT 4),
   because with the recommended setting ser_qpsk measured +0.21 dB against +0.10 dB and ser_8psk
   +5.5 dB against +3.2 dB.
-- The full-size block is timed as one linked netlist without the engines: the engine of the present RTL
-  was not synthesized to completion on this machine (stopped after 125 minutes, with nzc_mf and
-  nzc_timing not yet mapped, while layouts and test builds shared the machine), so the paths to and from
-  the engines are still timed only against their port budgets, and the engine's cell count after the
-  equalizer update's sharing is not measured (`doc/implementation.rst`, Full-size block).
+- Setup of the engine linked from its stage netlists fails at WC by up to 210.8 ps on 17 endpoints
+  (`make -C syn engine`): the OQPSK rail select of nzc_carrier drives `carrier_frame_sample` without a
+  register, and nzc_frame adds the sample into its pilot and unique-word block sums in the same cycle. A
+  register on the sample splits the path, but it delays the block sums by one cycle, which the frame
+  synchronizer, its feedback to nzc_carrier and the C model must follow. Not made. The linked block with
+  the engines inside is not timed yet, because the units outside the engine were not synthesized again on
+  the present RTL, and the figures of the linked block without the engines are from earlier RTL.
 - The nzc_tuner_mixer layout routes with no DRC violation but misses setup at WC by 182.3 ps and hold at BC
   by 0.2 ps (first attempt): its sine input is given the port budget of half a period and the product
   follows in the same cycle, while in the tuner that input comes from a register of nzc_tuner_sincos; a
@@ -304,12 +307,12 @@ Targets not met or not run:
   stages, nzc_ingest, nzc_regs, nzc_buf, nzc_dma and nzc_carrier were not laid out
   in the time available. nzc_mf (231,304 cells), nzc_eq (270,499) and nzc_frame (77,392) are too large for
   this machine at full size and have no size parameter (`doc/implementation.rst`, Layout).
-- Gate level (`make gate`, run part by part): the netlists of nzc_ingest, nzc_sched, nzc_ctx, nzc_regs,
-  nzc_dma, nzc_buf, nzc_timing, nzc_carrier and nzc_frame leave reset from X in Icarus with every control
-  output known; the nzc_tuner netlist does not (its saturation count and loss-of-signal outputs stay
-  unknown, listed as `gate:nzc_tuner` in `dv/known_issues.txt`), and nzc_mf and nzc_eq were not
-  synthesized in time. The top-level gate run passes with the netlists of five units; nzc_tuner, nzc_buf
-  and the engine stay RTL there for lack of memory beside the layouts.
+- Gate level (`make gate`, run part by part, not end to end): every one of the 12 netlists leaves reset
+  from X in Icarus with every control output known, but those of nzc_ingest, nzc_sched, nzc_ctx,
+  nzc_regs, nzc_dma, nzc_buf, nzc_timing, nzc_carrier and nzc_frame were last run on the netlists of
+  earlier RTL. The top-level gate run passes with the copies of six units. nzc_tuner and the engine stay
+  RTL there, because the build with six copies already needs about 14 GB, and a build with the tuner's
+  copy alone passed 10 GB in Verilator before it was stopped for memory.
 - The scheduler proofs run on a reduced model of 4 carriers, and its data-age order is bounded (depths
   30 and 40). The wait bound of the specification (5,184 cycles for 16 carriers) is checked by a
   simulation assertion only.
