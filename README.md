@@ -238,7 +238,7 @@ tabulated again.
 | nzc_tuner_nco layout, the same constraints | 1,400 of 1,400 nets routed, no DRC violation; setup +409.3 ps (WC), +741.9 ps (BC); hold +30.3 ps (WC), +7.8 ps (BC); 163 um², 44% utilization | `make -C syn route NZC_UNIT=tuner NZC_MODULE=nzc_tuner_nco` |
 | nzc_tuner_sincos layout, the same constraints | 5,304 of 5,304 nets routed, no DRC violation; setup +152.2 ps (WC), +645.5 ps (BC); hold +69.8 ps (WC), +3.7 ps (BC) | `make -C syn route NZC_UNIT=tuner NZC_MODULE=nzc_tuner_sincos` |
 | nzc_tuner_mixer layout, the same constraints (first attempt) | 10,424 of 10,424 nets routed, no DRC violation; setup -182.3 ps (WC, not met: the sine input's half-period port budget followed by the 16 by 16 product in the same cycle), +491.1 ps (BC); hold +63.8 ps (WC), -0.2 ps (BC, not met); 1,183 um², 50% utilization | `make -C syn route NZC_UNIT=tuner NZC_MODULE=nzc_tuner_mixer` |
-| gate-level runs from X in Icarus with the PDK's cell models, 16 carriers, default build | every one of the 12 netlists (7 units, 5 engine stages) leaves reset with every control output known and completes the access or job started in the first cycle after it; nzc_tuner with the resets added for it, nzc_mf and nzc_eq for the first time, the other units on the netlists of earlier RTL | `make -C syn gate-x` for each netlist (`doc/implementation.rst`, Gate level) |
+| gate-level runs from X in Icarus with the PDK's cell models, 16 carriers, default build | every one of the 12 netlists (7 units, 5 engine stages) leaves reset with every control output known and completes the access or job started in the first cycle after it; nzc_tuner with the resets added for it, nzc_mf and nzc_eq for the first time, the six other units on the netlists of earlier RTL | `make -C syn gate-x` for each netlist (`doc/implementation.rst`, Gate level) |
 | the top-level run with functional copies of six unit netlists (nzc_ingest, nzc_buf, nzc_sched, nzc_ctx, nzc_regs, nzc_dma) in place of their RTL | `dv/top/gate:review` passes: 583 grants, 583 jobs, 1,244 bursts and 129,075 ring entries equal to the model; build 3,171 s, 10.8 GB in Verilator and 14.0 GB with two compiler jobs; run 596 s | `make gate` (built and run part by part, `doc/verification.rst`, Gate level) |
 | mutants (34 one-line faults in `dv/mutants/table.tsv`) | 28 killed by their tests (30 only through the value Verilator gives an X read, see `doc/verification.rst`), 2 waived as equivalent with reasons (8, 16), 4 proved equivalent and decided by their proofs without simulation (3, 14 and 26 by miters with lemmas, 34 by eqy) | `make mutants` |
 
@@ -308,9 +308,9 @@ Targets not met or not run:
   in the time available. nzc_mf (231,304 cells), nzc_eq (270,499) and nzc_frame (77,392) are too large for
   this machine at full size and have no size parameter (`doc/implementation.rst`, Layout).
 - Gate level (`make gate`, run part by part, not end to end): every one of the 12 netlists leaves reset
-  from X in Icarus with every control output known, but those of nzc_ingest, nzc_sched, nzc_ctx,
-  nzc_regs, nzc_dma, nzc_buf, nzc_timing, nzc_carrier and nzc_frame were last run on the netlists of
-  earlier RTL. The top-level gate run passes with the copies of six units. nzc_tuner and the engine stay
+  from X in Icarus with every control output known. The runs of the six units other than nzc_tuner were
+  not repeated on the present RTL, and those of nzc_carrier and nzc_eq were run before their close-job
+  counter moved into a shared module, which changes no behaviour. The top-level gate run passes with the copies of six units. nzc_tuner and the engine stay
   RTL there, because the build with six copies already needs about 14 GB, and a build with the tuner's
   copy alone passed 10 GB in Verilator before it was stopped for memory.
 - The scheduler proofs run on a reduced model of 4 carriers, and its data-age order is bounded (depths
