@@ -14,8 +14,8 @@ module nzc_tuner_sva
     input logic tuner_buf_los,
     input logic tuner_regs_los,
     input logic [NZC_SAT_W-1:0] tuner_regs_sat,
-    input logic signed [NZC_SAMPLE_W-1:0] sincos_mixer_cos_s4[NZC_BEAT_SAMPLES],
-    input logic signed [NZC_SAMPLE_W-1:0] sincos_mixer_sin_s4[NZC_BEAT_SAMPLES]
+    input logic signed [NZC_SAMPLE_W-1:0] sincos_mixer_cos_s3[NZC_BEAT_SAMPLES],
+    input logic signed [NZC_SAMPLE_W-1:0] sincos_mixer_sin_s3[NZC_BEAT_SAMPLES]
 );
 
   localparam int unsigned GAP_W = NZC_HB_MAX + 3;
@@ -69,7 +69,7 @@ module nzc_tuner_sva
   for (genvar lane = 0; lane < NZC_BEAT_SAMPLES; lane++) begin : g_lane
     a_nco_range :
     assert property (@(posedge clk) disable iff (!rst_n)
-      sincos_mixer_cos_s4[lane] != -16'sd32768 && sincos_mixer_sin_s4[lane] != -16'sd32768);
+      sincos_mixer_cos_s3[lane] != -16'sd32768 && sincos_mixer_sin_s3[lane] != -16'sd32768);
   end
 
   c_epoch_output :
@@ -119,6 +119,6 @@ bind nzc_tuner nzc_tuner_sva u_nzc_tuner_sva (
     .tuner_buf_los      (tuner_buf_los),
     .tuner_regs_los     (tuner_regs_stat.los),
     .tuner_regs_sat     (tuner_regs_sat),
-    .sincos_mixer_cos_s4(sincos_mixer_cos_s4),
-    .sincos_mixer_sin_s4(sincos_mixer_sin_s4)
+    .sincos_mixer_cos_s3(sincos_mixer_cos_s3),
+    .sincos_mixer_sin_s3(sincos_mixer_sin_s3)
 );

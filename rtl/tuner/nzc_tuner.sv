@@ -36,12 +36,12 @@ module nzc_tuner
   logic beat_odd;
 
   beat_tag_t beat_tag_q[1:BEAT_DELAY];
-  nzc_cplx_t [NZC_BEAT_SAMPLES-1:0] beat_smp_q[1:BEAT_DELAY-2];
+  nzc_cplx_t [NZC_BEAT_SAMPLES-1:0] beat_smp_q[1:BEAT_DELAY-3];
 
   logic [NZC_NCO_W-9:0] nco_sincos_phase0_s1;
   logic [NZC_NCO_W-9:0] nco_sincos_phase1_s1;
-  logic signed [NZC_SAMPLE_W-1:0] sincos_mixer_cos_s4[NZC_BEAT_SAMPLES];
-  logic signed [NZC_SAMPLE_W-1:0] sincos_mixer_sin_s4[NZC_BEAT_SAMPLES];
+  logic signed [NZC_SAMPLE_W-1:0] sincos_mixer_cos_s3[NZC_BEAT_SAMPLES];
+  logic signed [NZC_SAMPLE_W-1:0] sincos_mixer_sin_s3[NZC_BEAT_SAMPLES];
   logic signed [MIX_W-1:0] mixer_fir_re_s6[NZC_BEAT_SAMPLES];
   logic signed [MIX_W-1:0] mixer_fir_im_s6[NZC_BEAT_SAMPLES];
 
@@ -133,7 +133,7 @@ module nzc_tuner
   always_ff @(posedge clk) begin
     if (run) begin
       beat_smp_q[1] <= beat_q.smp;
-      for (int p = 2; p <= BEAT_DELAY - 2; p++) beat_smp_q[p] <= beat_smp_q[p-1];
+      for (int p = 2; p <= BEAT_DELAY - 3; p++) beat_smp_q[p] <= beat_smp_q[p-1];
     end
   end
 
@@ -152,37 +152,37 @@ module nzc_tuner
       .clk                (clk),
       .run                (run),
       .nco_sincos_phase   (nco_sincos_phase0_s1),
-      .sincos_mixer_cos_s3(sincos_mixer_cos_s4[0]),
-      .sincos_mixer_sin_s3(sincos_mixer_sin_s4[0])
+      .sincos_mixer_cos_s2(sincos_mixer_cos_s3[0]),
+      .sincos_mixer_sin_s2(sincos_mixer_sin_s3[0])
   );
 
   nzc_tuner_sincos u_sincos1 (
       .clk                (clk),
       .run                (run),
       .nco_sincos_phase   (nco_sincos_phase1_s1),
-      .sincos_mixer_cos_s3(sincos_mixer_cos_s4[1]),
-      .sincos_mixer_sin_s3(sincos_mixer_sin_s4[1])
+      .sincos_mixer_cos_s2(sincos_mixer_cos_s3[1]),
+      .sincos_mixer_sin_s2(sincos_mixer_sin_s3[1])
   );
 
   // mixers
   nzc_tuner_mixer u_mixer0 (
       .clk              (clk),
       .run              (run),
-      .beat_mixer_sample(beat_smp_q[BEAT_DELAY-2][0]),
-      .sincos_mixer_cos (sincos_mixer_cos_s4[0]),
-      .sincos_mixer_sin (sincos_mixer_sin_s4[0]),
-      .mixer_fir_re_s2  (mixer_fir_re_s6[0]),
-      .mixer_fir_im_s2  (mixer_fir_im_s6[0])
+      .beat_mixer_sample(beat_smp_q[BEAT_DELAY-3][0]),
+      .sincos_mixer_cos (sincos_mixer_cos_s3[0]),
+      .sincos_mixer_sin (sincos_mixer_sin_s3[0]),
+      .mixer_fir_re_s3  (mixer_fir_re_s6[0]),
+      .mixer_fir_im_s3  (mixer_fir_im_s6[0])
   );
 
   nzc_tuner_mixer u_mixer1 (
       .clk              (clk),
       .run              (run),
-      .beat_mixer_sample(beat_smp_q[BEAT_DELAY-2][1]),
-      .sincos_mixer_cos (sincos_mixer_cos_s4[1]),
-      .sincos_mixer_sin (sincos_mixer_sin_s4[1]),
-      .mixer_fir_re_s2  (mixer_fir_re_s6[1]),
-      .mixer_fir_im_s2  (mixer_fir_im_s6[1])
+      .beat_mixer_sample(beat_smp_q[BEAT_DELAY-3][1]),
+      .sincos_mixer_cos (sincos_mixer_cos_s3[1]),
+      .sincos_mixer_sin (sincos_mixer_sin_s3[1]),
+      .mixer_fir_re_s3  (mixer_fir_re_s6[1]),
+      .mixer_fir_im_s3  (mixer_fir_im_s6[1])
   );
 
   // decimate by 4

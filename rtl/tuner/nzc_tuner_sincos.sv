@@ -7,8 +7,8 @@ module nzc_tuner_sincos
     input  logic                        clk,
     input  logic                        run,
     input  logic        [PHASE_W-8-1:0] nco_sincos_phase,
-    output logic signed [    AMP_W-1:0] sincos_mixer_cos_s3,
-    output logic signed [    AMP_W-1:0] sincos_mixer_sin_s3
+    output logic signed [    AMP_W-1:0] sincos_mixer_cos_s2,
+    output logic signed [    AMP_W-1:0] sincos_mixer_sin_s2
 );
 
   localparam int unsigned INDEX_W = 8;
@@ -72,12 +72,8 @@ module nzc_tuner_sincos
     end
   end
 
-  // correction
-  always_ff @(posedge clk) begin
-    if (run) begin
-      sincos_mixer_sin_s3 <= sin_coarse_s2 + AMP_W'(sin_step_s2 >>> TAYLOR_SHIFT);
-      sincos_mixer_cos_s3 <= cos_coarse_s2 - AMP_W'(cos_step_s2 >>> TAYLOR_SHIFT);
-    end
-  end
+  // correction, registered in the mixer
+  assign sincos_mixer_sin_s2 = sin_coarse_s2 + AMP_W'(sin_step_s2 >>> TAYLOR_SHIFT);
+  assign sincos_mixer_cos_s2 = cos_coarse_s2 - AMP_W'(cos_step_s2 >>> TAYLOR_SHIFT);
 
 endmodule

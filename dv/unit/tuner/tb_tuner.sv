@@ -502,22 +502,22 @@ module tb_tuner;
       step(1'b1);
       // lane i of beat b carries phase (2b + i) * freq
       for (int c = 1; c < 4096 + 8; c++) begin
-        if (run_cycle >= 5) begin
+        if (run_cycle >= 4) begin
           for (int lane = 0; lane < 2; lane++) begin
             int unsigned phase;
             logic signed [15:0] dut_cos;
             logic signed [15:0] dut_sin;
-            phase = 32'(2 * (run_cycle - 5) + lane) * words[w];
+            phase = 32'(2 * (run_cycle - 4) + lane) * words[w];
             nzc_tuner_model_sincos(phase, cos_model, sin_model);
-            dut_cos = (lane == 0) ? u_dut.u_sincos0.sincos_mixer_cos_s3 :
-                u_dut.u_sincos1.sincos_mixer_cos_s3;
-            dut_sin = (lane == 0) ? u_dut.u_sincos0.sincos_mixer_sin_s3 :
-                u_dut.u_sincos1.sincos_mixer_sin_s3;
+            dut_cos = (lane == 0) ? u_dut.u_sincos0.sincos_mixer_cos_s2 :
+                u_dut.u_sincos1.sincos_mixer_cos_s2;
+            dut_sin = (lane == 0) ? u_dut.u_sincos0.sincos_mixer_sin_s2 :
+                u_dut.u_sincos1.sincos_mixer_sin_s2;
             if (dut_cos != 16'(cos_model) || dut_sin != 16'(sin_model)) begin
               fail($sformatf(
                    "nco lane %0d beat %0d: %0d %0d, model %0d %0d",
                    lane,
-                   run_cycle - 5,
+                   run_cycle - 4,
                    dut_cos,
                    dut_sin,
                    cos_model,
