@@ -706,8 +706,8 @@ nzc_engine are laid out stage by stage (``NZC_MODULE``), each stage with its own
 the flow's final report, syn/pnr_timing.tcl reads the extracted parasitics and times each corner alone, and
 scripts/nzc_pnr_report.py writes the table of Layout results from the reports of every entry. Cell counts
 are those after synthesis and include macros. The counts of the tuner and engine stages are taken from
-the synthesis of the whole unit (Tuner area and Engine synthesis), except nzc_tuner_nco, which was
-synthesized alone. The status is that of the entries run with ``make -C syn route`` in the present
+the synthesis of the whole unit (Tuner area and Engine synthesis), except nzc_tuner_nco, nzc_tuner_sincos
+and nzc_tuner_mixer, which were synthesized alone. The status is that of the entries run with ``make -C syn route`` in the present
 configuration.
 
 .. list-table::
@@ -755,9 +755,9 @@ configuration.
      - Routed with no DRC violation, setup and hold met at both corners (Layout results).
    * - nzc_tuner_mixer
      - whole stage
-     - 7,935
-     - Routed with no DRC violation, but setup at WC misses by 182.3 ps and hold at BC by 0.2 ps (first
-       attempt, Layout results).
+     - 8,079
+     - Routed with no DRC violation, setup and hold met at both corners (Layout results). The first
+       attempt, with the products formed straight from the input ports, missed setup at WC by 182.3 ps.
    * - nzc_tuner_fir
      - whole stage
      - 16,839
@@ -859,15 +859,18 @@ Nets routed counts the signal nets with at least two pins. Slack is the worst of
 picoseconds, recovery and removal included. Area is the standard cell and macro area in square
 micrometres, and utilization is that of the core. The rows are the entries of ``NZC_PNR_RUNS`` that
 finished with the present configuration (``make -C syn route`` with ``NUM_CORES=3``, two layouts at a time
-on the 8-core machine beside test builds). All four route every net with no DRC violation. nzc_sched,
-nzc_tuner_nco and nzc_tuner_sincos meet setup and hold at both corners. nzc_tuner_mixer misses setup at WC
-by 182.3 ps on the path from its input ``sincos_mixer_sin`` through the sine product to ``re_sin_s1``: the
-input arrives with the port budget of half a period and the 16 by 16 product follows in the same cycle. In
-the tuner the input comes from a register of nzc_tuner_sincos, so the path has nearly a whole period
-there, but a stage laid out alone is held to the budget. A register at the mixer's inputs in the RTL
-would meet the budget at the cost of one cycle of tuner latency, which the C model would have to follow.
-It has not been made. Hold at BC misses by 0.2 ps. nzc_sched took 2 hours 29 minutes of wall time. The status of the other entries is
-given in the table at the start of this section.
+on the 8-core machine beside test builds). All four route every net with no DRC violation and meet setup
+and hold at both corners. nzc_sched took 2 hours 29 minutes of wall time. The status of the other entries
+is given in the table at the start of this section.
+
+The first layout of nzc_tuner_mixer missed setup at WC by 182.3 ps (and hold at BC by 0.2 ps) on the path
+from its input ``sincos_mixer_sin`` through the sine product to its register. The input arrives with the
+port budget of half a period, and a 16 by 16 product does not fit in the other half. The mixer now
+registers the sample, cosine and sine at its inputs and forms the products in the next cycle. The last
+register of nzc_tuner_sincos was removed to keep the tuner latency, so the Taylor correction (a 16-bit add
+behind the product registers) drives its outputs, and the tuner takes the sample one stage earlier. The
+row of nzc_tuner_mixer is the layout of this RTL, run with ``NUM_CORES=2``. The row of nzc_tuner_sincos is
+from the RTL before the change.
 
 .. list-table::
    :header-rows: 1
@@ -915,14 +918,14 @@ given in the table at the start of this section.
      - 41%
    * - nzc_tuner_mixer
      - 16
-     - 10,424 of 10,424
+     - 8,008 of 8,008
      - 0
-     - -182.3
-     - +491.1
-     - +63.8
-     - -0.2
-     - 1,183
-     - 50%
+     - +495.9
+     - +807.8
+     - +41.8
+     - +11.8
+     - 998
+     - 41%
 
 Not laid out
 ~~~~~~~~~~~~
