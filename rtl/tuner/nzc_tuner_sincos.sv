@@ -18,17 +18,33 @@ module nzc_tuner_sincos
   localparam int unsigned PRODUCT_W = AMP_W + ANGLE_W;
   localparam int unsigned TAYLOR_SHIFT = 21;
   localparam logic signed [PRODUCT_W-1:0] TAYLOR_ROUND = PRODUCT_W'(1) <<< (TAYLOR_SHIFT - 1);
+  localparam int unsigned SCALE_W = 17;
+  localparam int unsigned SCALE_SPLIT_HIGH = 14;
+  localparam int unsigned SCALE_SPLIT_LOW = 6;
+  localparam logic [SCALE_W-1:0] SCALE = SCALE_W'(NZC_TUNER_TAYLOR_SCALE);
+  localparam logic [SCALE_W-1:0] SCALE_BELOW_HIGH = (SCALE_W'(1) << SCALE_SPLIT_HIGH) - SCALE_W'(1);
+  localparam logic [SCALE_W-1:0] SCALE_BELOW_MID = (SCALE_W'(1) << SCALE_SPLIT_LOW) - SCALE_W'(1);
+  localparam logic [SCALE_W-1:0] SCALE_HIGH = SCALE & ~SCALE_BELOW_HIGH;
+  localparam logic [SCALE_W-1:0] SCALE_MID = SCALE & SCALE_BELOW_HIGH & ~SCALE_BELOW_MID;
+  localparam logic [SCALE_W-1:0] SCALE_LOW = SCALE & SCALE_BELOW_MID;
+  localparam int unsigned ANGLE_FULL_W = OFFSET_W + SCALE_W + 1;
 
   logic [INDEX_W-1:0] sin_index;
   logic [INDEX_W-1:0] cos_index;
   logic signed [OFFSET_W-1:0] offset;
-  logic signed [OFFSET_W+17:0] angle_full;
+  logic signed [ANGLE_FULL_W-1:0] angle_high;
+  logic signed [ANGLE_FULL_W-1:0] angle_mid;
+  logic signed [ANGLE_FULL_W-1:0] angle_low;
+  logic signed [ANGLE_FULL_W-1:0] angle_full;
+  logic signed [ANGLE_W-1:0] angle;
   logic signed [AMP_W-1:0] sin_table;
   logic signed [AMP_W-1:0] cos_table;
 
   logic signed [AMP_W-1:0] sin_coarse_s1;
   logic signed [AMP_W-1:0] cos_coarse_s1;
-  logic signed [ANGLE_W-1:0] angle_s1;
+  logic signed [ANGLE_FULL_W-1:0] angle_high_s1;
+  logic signed [ANGLE_FULL_W-1:0] angle_mid_s1;
+  logic signed [ANGLE_FULL_W-1:0] angle_low_s1;
   logic signed [AMP_W-1:0] sin_coarse_s2;
   logic signed [AMP_W-1:0] cos_coarse_s2;
   logic signed [PRODUCT_W-1:0] sin_step_s2;
@@ -49,7 +65,9 @@ module nzc_tuner_sincos
   assign sin_index = nco_sincos_phase[TOP_W-1:OFFSET_W] + INDEX_W'(nco_sincos_phase[OFFSET_W-1]);
   assign cos_index = sin_index + 8'd64;
   assign offset = nco_sincos_phase[OFFSET_W-1:0];
-  assign angle_full = offset * $signed({1'b0, 17'(NZC_TUNER_TAYLOR_SCALE)});
+  assign angle_high = offset * $signed({1'b0, SCALE_HIGH});
+  assign angle_mid = offset * $signed({1'b0, SCALE_MID});
+  assign angle_low = offset * $signed({1'b0, SCALE_LOW});
   assign sin_table = wave(sin_index);
   assign cos_table = wave(cos_index);
 
@@ -58,17 +76,24 @@ module nzc_tuner_sincos
     if (run) begin
       sin_coarse_s1 <= sin_table;
       cos_coarse_s1 <= cos_table;
-      angle_s1 <= ANGLE_W'(angle_full >>> 16);
+      angle_high_s1 <= angle_high;
+      angle_mid_s1  <= angle_mid;
+      angle_low_s1  <= angle_low;
     end
   end
+
+  // the angle's partial products are added behind the input register, because the whole constant
+  // product does not fit behind the port budget of half a period
+  assign angle_full = angle_high_s1 + angle_mid_s1 + angle_low_s1;
+  assign angle = ANGLE_W'(angle_full >>> 16);
 
   // taylor products, rounding constant folded in
   always_ff @(posedge clk) begin
     if (run) begin
       sin_coarse_s2 <= sin_coarse_s1;
       cos_coarse_s2 <= cos_coarse_s1;
-      sin_step_s2   <= cos_coarse_s1 * angle_s1 + TAYLOR_ROUND;
-      cos_step_s2   <= sin_coarse_s1 * angle_s1 + TAYLOR_ROUND;
+      sin_step_s2   <= cos_coarse_s1 * angle + TAYLOR_ROUND;
+      cos_step_s2   <= sin_coarse_s1 * angle + TAYLOR_ROUND;
     end
   end
 
