@@ -751,8 +751,9 @@ configuration.
      - Routed with no DRC violation, setup and hold met at both corners (Layout results).
    * - nzc_tuner_sincos
      - whole stage
-     - 5,390
-     - Routed with no DRC violation, setup and hold met at both corners (Layout results).
+     - 6,012
+     - Before the split of the Taylor angle, routed with no DRC violation, setup and hold met at both
+       corners (Layout results). The layout of the present RTL was started and not finished.
    * - nzc_tuner_mixer
      - whole stage
      - 8,079
@@ -868,9 +869,16 @@ from its input ``sincos_mixer_sin`` through the sine product to its register. Th
 port budget of half a period, and a 16 by 16 product does not fit in the other half. The mixer now
 registers the sample, cosine and sine at its inputs and forms the products in the next cycle. The last
 register of nzc_tuner_sincos was removed to keep the tuner latency, so the Taylor correction (a 16-bit add
-behind the product registers) drives its outputs, and the tuner takes the sample one stage earlier. The
-row of nzc_tuner_mixer is the layout of this RTL, run with ``NUM_CORES=2``. The row of nzc_tuner_sincos is
-from the RTL before the change.
+behind the product registers) drives its outputs, and the tuner takes the sample one stage earlier.
+
+With the port delays taken against a register's clock, nzc_tuner_sincos missed setup at WC by 100.4 ps in
+synthesis and by 100.6 ps after global routing, on the path from its input ``nco_sincos_phase`` through the
+constant product of the Taylor angle to its register. The constant is now split into three groups of
+bits, each group's product of at most two terms is registered at the input, and the three are added in
+the next cycle ahead of the Taylor products. The tuner latency does not change. The row of
+nzc_tuner_mixer is the layout of the present RTL, run with ``NUM_CORES=2``. The row of nzc_tuner_sincos is
+from the RTL and port delays before both changes. The layout of the present nzc_tuner_sincos was not
+finished in the time available.
 
 .. list-table::
    :header-rows: 1
