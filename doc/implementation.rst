@@ -752,8 +752,8 @@ configuration.
    * - nzc_tuner_sincos
      - whole stage
      - 6,012
-     - Before the split of the Taylor angle, routed with no DRC violation, setup and hold met at both
-       corners (Layout results). The layout of the present RTL was started and not finished.
+     - Routed with no DRC violation, setup and hold met at both corners (Layout results). Before the
+       split of the Taylor angle, setup at WC missed by 100.6 ps after global routing.
    * - nzc_tuner_mixer
      - whole stage
      - 8,079
@@ -875,10 +875,9 @@ With the port delays taken against a register's clock, nzc_tuner_sincos missed s
 synthesis and by 100.6 ps after global routing, on the path from its input ``nco_sincos_phase`` through the
 constant product of the Taylor angle to its register. The constant is now split into three groups of
 bits, each group's product of at most two terms is registered at the input, and the three are added in
-the next cycle ahead of the Taylor products. The tuner latency does not change. The row of
-nzc_tuner_mixer is the layout of the present RTL, run with ``NUM_CORES=2``. The row of nzc_tuner_sincos is
-from the RTL and port delays before both changes. The layout of the present nzc_tuner_sincos was not
-finished in the time available.
+the next cycle ahead of the Taylor products. The tuner latency does not change. The rows of
+nzc_tuner_sincos and nzc_tuner_mixer are the layouts of the present RTL, run with ``NUM_CORES=2``, one at
+a time.
 
 .. list-table::
    :header-rows: 1
@@ -916,13 +915,13 @@ finished in the time available.
      - 44%
    * - nzc_tuner_sincos
      - 16
-     - 5,304 of 5,304
+     - 5,865 of 5,865
      - 0
-     - +152.2
-     - +645.5
-     - +69.8
-     - +3.7
-     - 643
+     - +210.1
+     - +670.5
+     - +54.9
+     - +9.1
+     - 712
      - 41%
    * - nzc_tuner_mixer
      - 16
