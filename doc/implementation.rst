@@ -884,10 +884,10 @@ whole at 16 carriers. nzc_regs, nzc_dma and nzc_buf are laid out with fewer carr
 nzc_engine are laid out stage by stage (``NZC_MODULE``), each stage with its own parameter defaults. After
 the flow's final report, syn/pnr_timing.tcl reads the extracted parasitics and times each corner alone, and
 scripts/nzc_pnr_report.py writes the table of Layout results from the reports of every entry. Cell counts
-are those after synthesis and include macros. The counts of the tuner and engine stages are taken from
-the synthesis of the whole unit (Tuner area and Engine synthesis), except nzc_tuner_nco, nzc_tuner_sincos
-and nzc_tuner_mixer, which were synthesized alone. The status is that of the entries run with ``make -C syn route`` in the present
-configuration.
+include macros. Those of the designs run with the present RTL are from their own synthesis in the flow
+(synth_stat.txt). The others come from the synthesis of the whole unit (Tuner area) or of the engine's
+stages (Engine synthesis), or from earlier unit runs. The status is that of the entries run with ``make -C
+syn route`` in the present configuration and constraints.
 
 .. list-table::
    :header-rows: 1
@@ -900,18 +900,23 @@ configuration.
    * - nzc_sched
      - 16 carriers
      - 15,189
-     - Routed with no DRC violation, setup and hold met at both corners (Layout results). The first run,
-       with a 5 ps hold margin, missed hold at BC by 1.2 ps. The second, with 10 ps, inserted 2,669 hold
-       buffers in clock tree synthesis.
+     - Routed with no DRC violation, setup and hold met at both corners (Layout results). Clock tree
+       synthesis inserted 2,038 hold buffers.
    * - nzc_ingest
      - 16 carriers
      - 15,142
-     - not run
+     - Routed with no DRC violation and setup met at both corners, but hold at BC missed by 0.6 ps,
+       because hold is repaired on estimated wires before detailed routing (Layout results). An earlier
+       run, with the port delays against the ideal edge and no hold margin, missed hold at BC by 2.0 ps.
    * - nzc_ctx
      - 16 carriers
      - 28,691
-     - Stopped in clock tree synthesis at the resizer's buffer limit (RSZ-0060) after 7,760 hold buffers,
-       with 5,953 endpoints below the 10 ps margin and setup not fully repaired (first attempt).
+     - Second attempt: clock tree synthesis met hold with 4,822 hold buffers (2,970 endpoints below the
+       10 ps margin), and the repair after global routing met setup and hold with 2,558 more. Detailed
+       routing was stopped by the kernel at 14.1 GB, 20% into its first pass, when the machine ran out of
+       memory beside two other layouts and the CI run. The first attempt, with the port delays against a
+       fixed insertion delay of 120 ps, stopped in clock tree synthesis at the resizer's buffer limit
+       (RSZ-0060) after 7,760 hold buffers (Clock tree and hold repair).
    * - nzc_regs
      - 4 carriers
      - 20,395
@@ -944,92 +949,54 @@ configuration.
      - not run
    * - nzc_tuner_hb
      - whole stage
-     - 11,835
-     - not run
+     - 12,095
+     - The first attempt was stopped before clock tree synthesis on a path from an input to an output
+       (Layout results). The second, with the last stage taken from a register, had not finished
+       detailed routing when these results were taken.
    * - nzc_tuner_gain
      - whole stage
-     - 945
-     - not run
+     - 818
+     - Routed with no DRC violation, setup and hold met at both corners (Layout results).
    * - nzc_tuner_los_fir
      - whole stage
      - 15,411
      - not run
    * - nzc_tuner_los
      - whole stage
-     - 4,796
-     - not run
+     - 5,051
+     - Routed with no DRC violation and hold met at both corners, but setup at WC missed by 52.0 ps on the
+       path from the input ``fir_los_sample`` through the square to ``square_re_s1`` (first attempt,
+       Layout results).
    * - nzc_timing
      - whole stage
-     - 33,895
-     - Detailed routing of the first run was stopped by the kernel at 7.9 GB, when the machine ran out of
-       memory beside other jobs. The run was resumed from global routing and had not finished.
+     - 33,505
+     - Not run with the present constraints. The detailed routing of an earlier run was stopped by the
+       kernel at 7.9 GB, when the machine ran out of memory beside other jobs.
    * - nzc_carrier
      - whole stage
-     - 52,056
-     - not run (see Not laid out)
+     - 67,151
+     - not run
 
 Clock tree and hold repair
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The clock tree of nzc_sched drives 2,598 sinks through three or four levels of buffers. Its insertion
-delay, from ``report_clock_latency`` on the tree after clock tree synthesis with placement parasitics, is
-given below in picoseconds for the rising edge. The smallest value at the fast corner sets the insertion
-delay of the constraints.
+Hold is repaired by the flow after clock tree synthesis and again after global routing, with
+``HOLD_SLACK_MARGIN`` of 10 ps. The 50 ps clock uncertainty also applies to hold, so most paths between
+registers with little logic lie within 20 ps of their limit, and the number of hold buffers grows quickly
+with the margin. On nzc_sched, with the port delays of an earlier model, repair inserted 520 hold buffers
+with no margin, 1,867 with 5 ps (the routed layout then missed hold at BC by 1.2 ps), 2,669 with 10 ps and
+stopped at the resizer's limit of one hold buffer for every five cells (RSZ-0060) with 20 ps.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 25 25 25 25
-
-   * - corner
-     - smallest
-     - largest
-     - skew
-   * - WC
-     - 191.1
-     - 227.8
-     - 36.8
-   * - BC
-     - 121.0
-     - 149.7
-     - 28.7
-
-Before this model the minimum delay of every port was 50 ps against the ideal edge, and hold repair had to
-delay each input register by the whole tree. With a hold margin of 20 ps, both nzc_ingest and nzc_sched
-stopped in clock tree synthesis at the resizer's buffer limit (RSZ-0060, one hold buffer for every five
-cells). Without a margin, nzc_ingest was routed with no DRC violation, setup slack of +98.3 (WC) and +388.8
-(BC) and hold slack of +50.4 (WC) and -2.0 (BC), because hold had been repaired on estimated wires. With the
-insertion delay in the port delays, the remaining hold repair of nzc_sched is on paths between its own
-registers. Most of those lie within 20 ps of their limit, because the 50 ps clock uncertainty also applies
-to hold, so the number of hold buffers grows quickly with the margin. The table gives the repair of the tree
-above with the present constraints (``repair_timing -hold`` with the margin shown).
-
-.. list-table::
-   :header-rows: 1
-   :widths: 25 25 25 25
-
-   * - hold margin
-     - endpoints below it
-     - hold buffers
-     - result
-   * - 0 ps
-     - 511
-     - 520
-     - met
-   * - 5 ps
-     - 1,592
-     - 1,867
-     - met
-   * - 10 ps
-     - 1,991
-     - 2,669
-     - met
-   * - 20 ps
-     - 2,323
-     - 3,782
-     - buffer limit (RSZ-0060)
-
-With 5 ps the routed nzc_sched fell 1.2 ps short of hold at the extracted fast corner, so syn/config.mk
-sets ``HOLD_SLACK_MARGIN`` to 10 ps, with which it meets hold at both corners (Layout results).
+The port delays of a unit were first taken against the ideal edge with a fixed insertion delay of 120 ps in
+the minimum delays, the smallest latency of the nzc_sched tree at the fast corner. That fits a shallow
+tree only. The register tree of nzc_ctx is seven to eight buffers deep among its RAM macros. Before repair
+its worst register was 585 ps short of hold at WC (``reg_wdata_q`` of a context bank, an input register),
+so hold repair had to delay the input registers by most of the tree, and clock tree synthesis stopped at
+RSZ-0060 after 7,760 hold buffers with the input registers ``hold_q`` still 507 ps short. With the port
+delays taken against the clock at one of the unit's own registers (Constraints), clock tree synthesis of
+nzc_ctx met hold with 4,822 buffers. In the routed nzc_sched the clock
+reaches its registers between 90.6 ps (BC) and 187.7 ps (WC) after the edge at the clock port
+(``report_clock_latency``).
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -1038,10 +1005,11 @@ Written by ``python3 scripts/nzc_pnr_report.py`` from pnr_timing.rpt and 5_route
 Nets routed counts the signal nets with at least two pins. Slack is the worst of every path group in
 picoseconds, recovery and removal included. Area is the standard cell and macro area in square
 micrometres, and utilization is that of the core. The rows are the entries of ``NZC_PNR_RUNS`` that
-finished with the present configuration (``make -C syn route`` with ``NUM_CORES=3``, two layouts at a time
-on the 8-core machine beside test builds). All four route every net with no DRC violation and meet setup
-and hold at both corners. nzc_sched took 2 hours 29 minutes of wall time. The status of the other entries
-is given in the table at the start of this section.
+finished with the present RTL, configuration and constraints, run with ``NUM_CORES=2`` and up to three
+layouts at a time on the 8-core machine beside test builds. Every row routes every net with no DRC
+violation. nzc_ingest misses hold at BC by 0.6 ps and nzc_tuner_los misses setup at WC by 52.0 ps, and the
+others meet setup and hold at both corners. The status of the other entries is given in the table at the
+start of this section.
 
 The first layout of nzc_tuner_mixer missed setup at WC by 182.3 ps (and hold at BC by 0.2 ps) on the path
 from its input ``sincos_mixer_sin`` through the sine product to its register. The input arrives with the
@@ -1054,9 +1022,19 @@ With the port delays taken against a register's clock, nzc_tuner_sincos missed s
 synthesis and by 100.6 ps after global routing, on the path from its input ``nco_sincos_phase`` through the
 constant product of the Taylor angle to its register. The constant is now split into three groups of
 bits, each group's product of at most two terms is registered at the input, and the three are added in
-the next cycle ahead of the Taylor products. The tuner latency does not change. The rows of
-nzc_tuner_sincos and nzc_tuner_mixer are the layouts of the present RTL, run with ``NUM_CORES=2``, one at
-a time.
+the next cycle ahead of the Taylor products. The tuner latency does not change.
+
+The first layout of nzc_tuner_hb was stopped before clock tree synthesis. Its output valid was decoded
+from the input ``hb_count`` in the same cycle, a path from an input to an output that has no budget, and
+it missed setup at WC by 319.0 ps after placement. The halfband now takes its last stage from a register.
+The count changes only with a flush, which empties the pipeline, and the gain stage drops the output of the
+flush cycle, so no output changes.
+
+nzc_tuner_los squares its input sample in the cycle in which it arrives, the same case as the first
+mixer: the sample comes with the port budget of half a period, and the 16 by 16 square does not fit in the
+other half. In the tuner the input is a register of nzc_tuner_los_fir. Moving that register to the input
+of nzc_tuner_los, as was done between the sine and cosine stage and the mixer, would meet the budget
+without changing the tuner's latency. It has not been made.
 
 .. list-table::
    :header-rows: 1
@@ -1074,24 +1052,34 @@ a time.
      - utilization
    * - nzc_sched
      - 16
-     - 21,254 of 21,254
+     - 20,626 of 20,626
      - 0
-     - +254.4
-     - +689.6
-     - +37.0
-     - +4.6
-     - 2,620
+     - +106.8
+     - +612.4
+     - +27.2
+     - +3.4
+     - 2,575
      - 48%
+   * - nzc_ingest
+     - 16
+     - 17,002 of 17,002
+     - 0
+     - +89.7
+     - +454.0
+     - +21.9
+     - -0.6
+     - 2,195
+     - 44%
    * - nzc_tuner_nco
      - 16
-     - 1,400 of 1,400
+     - 1,332 of 1,332
      - 0
-     - +409.3
-     - +741.9
-     - +30.3
-     - +7.8
-     - 163
-     - 44%
+     - +310.2
+     - +694.2
+     - +26.0
+     - +8.0
+     - 158
+     - 43%
    * - nzc_tuner_sincos
      - 16
      - 5,865 of 5,865
@@ -1112,6 +1100,26 @@ a time.
      - +11.8
      - 998
      - 41%
+   * - nzc_tuner_gain
+     - 16
+     - 1,092 of 1,092
+     - 0
+     - +465.0
+     - +799.5
+     - +22.3
+     - +6.0
+     - 127
+     - 48%
+   * - nzc_tuner_los
+     - 16
+     - 6,612 of 6,612
+     - 0
+     - -52.0
+     - +537.5
+     - +17.8
+     - +6.3
+     - 747
+     - 49%
 
 Not laid out
 ~~~~~~~~~~~~
@@ -1128,34 +1136,17 @@ Not laid out
      - The flat block is about fifty times the largest layout this machine can hold (about 60,000 cells
        in 24 GB).
    * - nzc_mf
-     - 231,304
+     - 227,397
      - Nearly four times that limit, and the matched filter has no parameter that reduces its size.
    * - nzc_eq
-     - 270,499
-     - More than four times that limit, and the equalizer has no parameter that reduces its size.
+     - 223,654
+     - Nearly four times that limit, and the equalizer has no parameter that reduces its size.
    * - nzc_frame
-     - 77,392
+     - 96,625
      - Above that limit, and the frame stage has no parameter that reduces its size.
-   * - nzc_carrier
-     - 52,056
-     - Within that limit and listed in ``NZC_PNR_RUNS``, but above the 30,000 cells kept to while the
-       machine was shared with other builds, so it was not run.
 
 The own logic of nzc_tuner (2,789 cells) and of nzc_engine, outside their stages, is not a module of its
 own and is not laid out apart from its unit.
-
-nzc_sched was taken through the same flow twice with ``make -C syn route NZC_UNIT=sched`` (15,189 cells
-after synthesis), once with the configuration's ``HOLD_SLACK_MARGIN`` of 20 ps and once with it set to 0
-on the command line. Both runs stopped in clock tree synthesis with the same error as nzc_ingest
-(RSZ-0060, "Max buffer count reached"). Before repair, 2,992 endpoints (2,139 with no margin) failed hold,
-the worst at -183.0 ps on the reset pin of ``sched_all_grant_valid`` and most on the input registers
-``leaf_s1`` that take ``buf_sched_age``. Hold repair inserted 3,783 buffers (11.4% of the area) and left
-the worst endpoint at -54.3 ps. The cause is the constraint, not a path inside the unit: the 50 ps minimum
-input delay is taken against the ideal clock edge while the capturing registers see the propagated clock
-tree, so every input register must be delayed by the whole insertion delay. At the top level the
-launching registers sit on the same tree. A minimum input delay that includes the launching clock's
-latency (for example a source latency on the clock for the unit's ports) would state this, but it was not
-chosen, because it changes the port budget.
 
 Gate level
 ----------

@@ -1769,8 +1769,8 @@ entered, and each ``if``, ``else``, ``else if`` and conditional-operator arm is 
 are reported per file in ``build/coverage/report.txt`` (misses in ``missed.txt``) and checked in total
 against 90% each. Every exclusion is listed with its reason in dv/coverage_exclusions.txt.
 
-Over the unit and top-level runs of ``make test COVERAGE=1``, ``make coverage`` counted 98.3% of the RTL
-lines (3,067 of 3,119) and 97.9% of its branches (2,004 of 2,048), and every one of the 44 cover points of
+Over the unit and top-level runs of ``make test COVERAGE=1``, ``make coverage`` counted 98.4% of the RTL
+lines (3,218 of 3,270) and 97.4% of its branches (2,134 of 2,190), and every one of the 44 cover points of
 the test plan was hit. dv/top/lean, no_oqpsk, engine_model and engine_model_eq are built without coverage
 and do not count.
 

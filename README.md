@@ -223,7 +223,7 @@ tabulated again.
 | a 44-degree phase step inside a payload of a 50 Msym/s QPSK carrier at Es/N0 20 dB, which the loop absorbs without a slip, with the short-window carrier lock metric at DROP_THR = 40 | the frame with the wrong symbols flagged CARRIER_DROP and nothing else; no error-free frame flagged by the metric alone | `make test` (`dv/top/load:drop_step`) |
 | new QPSK carrier at 50 Msym/s, Es/N0 6 dB, offset drawn from -5% to +5%, frame lock within 4,096 symbols, whole chain of the C model with the equalizer and OQPSK in, as in the default build | 98 of 100 (seeds 1 to 100, start at beat 1,908, seeds 15 and 31 miss), target 95; misses printed | `make acquisition` |
 | the first of those trials through the RTL, START at beat 1,908 | frame lock with 9 jobs granted; every grant, entry and burst equal to the model | `make test` (`dv/top/load:acquire_1`), `make test-long` (`acquire_2` to `acquire_5`) |
-| RTL coverage: lines and branches over the unit runs, cover points over the unit and top-level runs (rtl/ without the checkers and memory models) | lines 98.4% (3,190 of 3,242), branches 97.4% (2,128 of 2,184), target 90% each; all 44 cover points of the test plan hit | `make test COVERAGE=1`, then `make coverage` |
+| RTL coverage: lines and branches over the unit runs, cover points over the unit and top-level runs (rtl/ without the checkers and memory models) | lines 98.4% (3,218 of 3,270), branches 97.4% (2,134 of 2,190), target 90% each; all 44 cover points of the test plan hit | `make test COVERAGE=1`, then `make coverage` |
 | DMA ring pointers never overtake, each record written once and in slot order (2 carriers, 4 slots) | proved by k-induction at depth 4 | `make formal` (`formal/nzc_dma_ring.sby`) |
 | frame-sync progress | proved (PDR) | `make formal` (`formal/nzc_frame.sby`) |
 | scheduler ownership, grant conditions and data-age order; every ready job granted within 26 cycles (4 carriers, reduced model) | ownership and grant conditions proved (k-induction, depth 3), the 26-cycle wait proved (k-induction, depth 30); data-age order bounded to depth 30 and 40 | `make formal` (`formal/nzc_sched.sby`, `nzc_sched_live.sby`) |
@@ -231,13 +231,15 @@ tabulated again.
 | one tuner | 79,254 cells, 10,992 um² with 7 fakeregfile_32x46 (halfband lines in flops and a FIR product set for each rail 108,210 cells, 14,821 um²) | `make -C syn synth NZC_UNIT=tuner` |
 | one symbol engine of the default build (equalizer and OQPSK), synthesized stage by stage and linked | 649,228 cells, 81,418 um² (nzc_mf 227,397, nzc_eq 223,654, nzc_frame 96,625, nzc_carrier 67,151, nzc_timing 33,505, own logic 901); setup at the slow corner fails on 17 of 48,114 endpoints, worst -210.8 ps, from the OQPSK output of nzc_carrier into the block sums of nzc_frame (known issue); every other pair of instances above +1,000 ps | `make -C syn engine` (`doc/implementation.rst`, Engine synthesis) |
 | equalizer update alone, before and after sharing its multipliers over two cycles | 105,660 and 60,900 cells, 12,892 and 7,397 um², register-to-register slack +492.5 and +485.5 ps | `make -C syn synth NZC_UNIT=eq_update` with `NZC_UNIT_FILES_eq_update` given (`doc/implementation.rst`) |
-| the full-size block in the default build, summed unit by unit (16 tuners, 2 engines) | 2,974,297 cells, 526,158 um² with macros, worst slack +11 ps (nzc_buf); the flat top was not synthesized | `make synth` |
-| the unit netlists of the default build at 16 carriers linked under the top's own logic into one netlist, the two engines left as black boxes | 1,642,348 cells, 359,573 um²; setup met at the slow corner on all 329,970 endpoints, worst path between units +891.4 ps (nzc_ctx into nzc_buf); hold at the fast corner before layout (ideal clock, 50 ps uncertainty) short on 41,415 endpoints, worst -52.0 ps inside a unit and -17.4 ps between units, which layout's hold repair is to clear | `make -C syn block NZC_BLOCK_OPEN=engine` after `make -C syn units` (`doc/implementation.rst`, Full-size block) |
-| nzc_ingest layout, 16 carriers, without `HOLD_SLACK_MARGIN`, with the earlier constraints (50 ps minimum port delays against the ideal clock) | routed with no DRC violation; setup +98 ps (WC), +389 ps (BC); hold +50 ps (WC), -2 ps (BC) | `make -C syn route NZC_UNIT=ingest` |
-| nzc_sched layout, 16 carriers, the present constraints (the clock tree's 120 ps insertion delay in the unit's minimum port delays, 10 ps hold margin) | 21,254 of 21,254 nets routed, no DRC violation; setup +254.4 ps (WC), +689.6 ps (BC); hold +37.0 ps (WC), +4.6 ps (BC); 2,620 um², 48% utilization (with a 5 ps margin hold at BC was -1.2 ps) | `make -C syn route NZC_UNIT=sched` (`doc/implementation.rst`, Layout results) |
-| nzc_tuner_nco layout, the same constraints | 1,400 of 1,400 nets routed, no DRC violation; setup +409.3 ps (WC), +741.9 ps (BC); hold +30.3 ps (WC), +7.8 ps (BC); 163 um², 44% utilization | `make -C syn route NZC_UNIT=tuner NZC_MODULE=nzc_tuner_nco` |
-| nzc_tuner_sincos layout, the same constraints | 5,304 of 5,304 nets routed, no DRC violation; setup +152.2 ps (WC), +645.5 ps (BC); hold +69.8 ps (WC), +3.7 ps (BC) | `make -C syn route NZC_UNIT=tuner NZC_MODULE=nzc_tuner_sincos` |
-| nzc_tuner_mixer layout, the same constraints (first attempt) | 10,424 of 10,424 nets routed, no DRC violation; setup -182.3 ps (WC, not met: the sine input's half-period port budget followed by the 16 by 16 product in the same cycle), +491.1 ps (BC); hold +63.8 ps (WC), -0.2 ps (BC, not met); 1,183 um², 50% utilization | `make -C syn route NZC_UNIT=tuner NZC_MODULE=nzc_tuner_mixer` |
+| the full-size block in the default build, summed unit by unit (16 tuners, 2 engines), on earlier RTL | 2,974,297 cells, 526,158 um² with macros, worst slack +11 ps (nzc_buf); the flat top was not synthesized | `make synth` |
+| the unit netlists of the default build at 16 carriers linked under the top's own logic into one netlist, the two engines left as black boxes, on earlier RTL | 1,642,348 cells, 359,573 um²; setup met at the slow corner on all 329,970 endpoints, worst path between units +891.4 ps (nzc_ctx into nzc_buf); hold at the fast corner before layout (ideal clock, 50 ps uncertainty) short on 41,415 endpoints, worst -52.0 ps inside a unit and -17.4 ps between units, which layout's hold repair is to clear | `make -C syn block NZC_BLOCK_OPEN=engine` after `make -C syn units` (`doc/implementation.rst`, Full-size block) |
+| nzc_sched layout, 16 carriers, the present constraints (port delays against the clock at a register of the unit, 10 ps hold margin) | 20,626 of 20,626 nets routed, no DRC violation; setup +106.8 ps (WC), +612.4 ps (BC); hold +27.2 ps (WC), +3.4 ps (BC); 2,575 um², 48% utilization | `make -C syn route NZC_UNIT=sched` (`doc/implementation.rst`, Layout results) |
+| nzc_tuner_nco layout, the same constraints | 1,332 of 1,332 nets routed, no DRC violation; setup +310.2 ps (WC), +694.2 ps (BC); hold +26.0 ps (WC), +8.0 ps (BC); 158 um², 43% utilization | `make -C syn route NZC_UNIT=tuner NZC_MODULE=nzc_tuner_nco` |
+| nzc_tuner_sincos layout, the same constraints | 5,865 of 5,865 nets routed, no DRC violation; setup +210.1 ps (WC), +670.5 ps (BC); hold +54.9 ps (WC), +9.1 ps (BC); 712 um², 41% utilization | `make -C syn route NZC_UNIT=tuner NZC_MODULE=nzc_tuner_sincos` |
+| nzc_tuner_mixer layout, the same constraints | 8,008 of 8,008 nets routed, no DRC violation; setup +495.9 ps (WC), +807.8 ps (BC); hold +41.8 ps (WC), +11.8 ps (BC); 998 um², 41% utilization | `make -C syn route NZC_UNIT=tuner NZC_MODULE=nzc_tuner_mixer` |
+| nzc_tuner_gain layout, the same constraints | 1,092 of 1,092 nets routed, no DRC violation; setup +465.0 ps (WC), +799.5 ps (BC); hold +22.3 ps (WC), +6.0 ps (BC); 127 um², 48% utilization | `make -C syn route NZC_UNIT=tuner NZC_MODULE=nzc_tuner_gain` |
+| nzc_ingest layout, the same constraints | 17,002 of 17,002 nets routed, no DRC violation; setup +89.7 ps (WC), +454.0 ps (BC); hold +21.9 ps (WC), -0.6 ps (BC, not met); 2,195 um², 44% utilization | `make -C syn route NZC_UNIT=ingest` |
+| nzc_tuner_los layout, the same constraints (first attempt) | 6,612 of 6,612 nets routed, no DRC violation; setup -52.0 ps (WC, not met: the square of the input sample behind the port budget), +537.5 ps (BC); hold +17.8 ps (WC), +6.3 ps (BC); 747 um², 49% utilization | `make -C syn route NZC_UNIT=tuner NZC_MODULE=nzc_tuner_los` |
 | gate-level runs from X in Icarus with the PDK's cell models, 16 carriers, default build | every one of the 12 netlists (7 units, 5 engine stages) leaves reset with every control output known and completes the access or job started in the first cycle after it; nzc_tuner with the resets added for it, nzc_mf and nzc_eq for the first time, the six other units on the netlists of earlier RTL | `make -C syn gate-x` for each netlist (`doc/implementation.rst`, Gate level) |
 | the top-level run with functional copies of six unit netlists (nzc_ingest, nzc_buf, nzc_sched, nzc_ctx, nzc_regs, nzc_dma) in place of their RTL | `dv/top/gate:review` passes: 583 grants, 583 jobs, 1,244 bursts and 129,075 ring entries equal to the model; build 3,171 s, 10.8 GB in Verilator and 14.0 GB with two compiler jobs; run 596 s | `make gate` (built and run part by part, `doc/verification.rst`, Gate level) |
 | mutants (34 one-line faults in `dv/mutants/table.tsv`) | 28 killed by their tests (30 only through the value Verilator gives an X read, see `doc/verification.rst`), 2 waived as equivalent with reasons (8, 16), 4 proved equivalent and decided by their proofs without simulation (3, 14 and 26 by miters with lemmas, 34 by eqy) | `make mutants` |
@@ -295,18 +297,20 @@ Targets not met or not run:
   synchronizer, its feedback to nzc_carrier and the C model must follow. Not made. The linked block with
   the engines inside is not timed yet, because the units outside the engine were not synthesized again on
   the present RTL, and the figures of the linked block without the engines are from earlier RTL.
-- The nzc_tuner_mixer layout routes with no DRC violation but misses setup at WC by 182.3 ps and hold at BC
-  by 0.2 ps (first attempt): its sine input is given the port budget of half a period and the product
-  follows in the same cycle, while in the tuner that input comes from a register of nzc_tuner_sincos; a
-  register at the mixer's inputs is the RTL fix, not made.
-- Layout: of the entries of `make pnr`, nzc_sched (16 carriers), nzc_tuner_nco and nzc_tuner_sincos route
-  every net with no DRC violation and meet setup and hold at both corners with the 10 ps hold margin (the
-  second attempt for nzc_sched, whose first, with 5 ps, missed hold at BC by 1.2 ps). nzc_ctx stops in clock
-  tree synthesis at the resizer's buffer limit (RSZ-0060, first attempt). The detailed routing of nzc_timing
-  was stopped when the machine ran out of memory and was resumed without finishing, and the other tuner
-  stages, nzc_ingest, nzc_regs, nzc_buf, nzc_dma and nzc_carrier were not laid out
-  in the time available. nzc_mf (231,304 cells), nzc_eq (270,499) and nzc_frame (77,392) are too large for
-  this machine at full size and have no size parameter (`doc/implementation.rst`, Layout).
+- Layout (`make pnr`, run entry by entry): with the present constraints nzc_sched, nzc_tuner_nco,
+  nzc_tuner_sincos, nzc_tuner_mixer and nzc_tuner_gain route every net with no DRC violation and meet setup
+  and hold at both corners. nzc_ingest misses hold at BC by 0.6 ps (second attempt; the first, with the
+  earlier constraints and no hold margin, by 2.0 ps), because hold is repaired on estimated wires before
+  detailed routing. nzc_tuner_los misses setup at WC by 52.0 ps (first attempt): it squares its input in
+  the cycle in which it arrives, behind the port budget of half a period; moving the output register of
+  nzc_tuner_los_fir to its input, as between the sine stage and the mixer, is the fix, not made.
+  nzc_ctx now passes clock tree synthesis and global routing with hold met (second attempt; the first
+  stopped at the resizer's buffer limit), but its detailed routing was stopped by the kernel at 14.1 GB
+  when memory ran out beside other layouts. The second attempt of nzc_tuner_hb (the first had a path from
+  an input to an output) had not finished. nzc_tuner_fir, nzc_tuner_los_fir, nzc_regs, nzc_buf, nzc_dma,
+  nzc_timing and nzc_carrier were not laid out with the present constraints. nzc_mf
+  (227,397 cells), nzc_eq (223,654) and nzc_frame (96,625) are too large for this machine at full size and
+  have no size parameter (`doc/implementation.rst`, Layout).
 - Gate level (`make gate`, run part by part, not end to end): every one of the 12 netlists leaves reset
   from X in Icarus with every control output known. The runs of the six units other than nzc_tuner were
   not repeated on the present RTL, and those of nzc_carrier and nzc_eq were run before their close-job
@@ -320,7 +324,8 @@ Targets not met or not run:
   rounds of cuts (one testbench build per shipped build in CI, `-O1` top-level builds, cover points only
   at the top level, repeats in `runs_long`, mutants on their fastest killing runs or their proofs).
   `make test` alone takes an hour; most of it is the top-level runs of the default build with the
-  equalizer in every carrier. Since that measurement the runs added to `make test` raised its processor
-  time from 7,158 s to 7,810 s (measured on six cores), which adds about five minutes on two cores; the
-  two-core run was not measured again.
+  equalizer in every carrier. The two-core run was not measured again. The latest `.ci/run` on a clean
+  clone with an empty HOME, on eight cores beside three layouts, passed in 37 minutes with 9,155 s of
+  processor time over its six targets (`make test` 6,689 s), against about 10,450 s in the two-core
+  measurement.
 - The frame-sync proof was written after the first directed tests of nzc_frame, not before them.
