@@ -228,7 +228,7 @@ tabulated again.
 | frame-sync progress | proved (PDR) | `make formal` (`formal/nzc_frame.sby`) |
 | scheduler ownership, grant conditions and data-age order; every ready job granted within 26 cycles (4 carriers, reduced model) | ownership and grant conditions proved (k-induction, depth 3), the 26-cycle wait proved (k-induction, depth 30); data-age order bounded to depth 30 and 40 | `make formal` (`formal/nzc_sched.sby`, `nzc_sched_live.sby`) |
 | unit synthesis at the slow corner, 2,222 ps | ingest +226 ps, sched +244 ps, tuner +334 ps, dma +15 ps, ctx +433 ps, regs +238 ps, buf +11 ps; with the equalizer ctx +436 ps, regs +334 ps (`doc/implementation.rst`) | `make -C syn synth NZC_UNIT=...` |
-| one tuner | 79,254 cells, 10,992 um² with 7 fakeregfile_32x46 (halfband lines in flops and a FIR product set for each rail 108,210 cells, 14,821 um²) | `make -C syn synth NZC_UNIT=tuner` |
+| one tuner | 80,513 cells, 11,135 um² with 7 fakeregfile_32x46, with the resets that its netlist needs to leave reset known from X (79,254 cells and 10,992 um² before them; halfband lines in flops and a FIR product set for each rail 108,210 cells, 14,821 um²) | `make -C syn synth NZC_UNIT=tuner` |
 | one symbol engine of the default build (equalizer and OQPSK), synthesized stage by stage and linked | 649,228 cells, 81,418 um² (nzc_mf 227,397, nzc_eq 223,654, nzc_frame 96,625, nzc_carrier 67,151, nzc_timing 33,505, own logic 901); setup at the slow corner fails on 17 of 48,114 endpoints, worst -210.8 ps, from the OQPSK output of nzc_carrier into the block sums of nzc_frame (known issue); every other pair of instances above +1,000 ps | `make -C syn engine` (`doc/implementation.rst`, Engine synthesis) |
 | equalizer update alone, before and after sharing its multipliers over two cycles | 105,660 and 60,900 cells, 12,892 and 7,397 um², register-to-register slack +492.5 and +485.5 ps | `make -C syn synth NZC_UNIT=eq_update` with `NZC_UNIT_FILES_eq_update` given (`doc/implementation.rst`) |
 | the full-size block in the default build, summed unit by unit (16 tuners, 2 engines), on earlier RTL | 2,974,297 cells, 526,158 um² with macros, worst slack +11 ps (nzc_buf); the flat top was not synthesized | `make synth` |
@@ -314,9 +314,10 @@ Targets not met or not run:
 - Gate level (`make gate`, run part by part, not end to end): every one of the 12 netlists leaves reset
   from X in Icarus with every control output known. The runs of the six units other than nzc_tuner were
   not repeated on the present RTL, and those of nzc_carrier and nzc_eq were run before their close-job
-  counter moved into a shared module, which changes no behaviour. The top-level gate run passes with the copies of six units. nzc_tuner and the engine stay
-  RTL there, because the build with six copies already needs about 14 GB, and a build with the tuner's
-  copy alone passed 10 GB in Verilator before it was stopped for memory.
+  counter moved into a shared module, which changes no behaviour. The top-level gate run passes with the
+  copies of six units. nzc_tuner and the engine stay RTL there, because the build with six copies already
+  needs about 14 GB, and a build with the tuner's copy alone passed 10 GB in Verilator before it was
+  stopped for memory.
 - The scheduler proofs run on a reduced model of 4 carriers, and its data-age order is bounded (depths
   30 and 40). The wait bound of the specification (5,184 cycles for 16 carriers) is checked by a
   simulation assertion only.
