@@ -990,13 +990,12 @@ stopped at the resizer's limit of one hold buffer for every five cells (RSZ-0060
 The port delays of a unit were first taken against the ideal edge with a fixed insertion delay of 120 ps in
 the minimum delays, the smallest latency of the nzc_sched tree at the fast corner. That fits a shallow
 tree only. The register tree of nzc_ctx is seven to eight buffers deep among its RAM macros. Before repair
-its worst register was 585 ps short of hold at WC (``reg_wdata_q`` of a context bank, an input register),
-so hold repair had to delay the input registers by most of the tree, and clock tree synthesis stopped at
+its worst register was 585 ps short of hold (``reg_wdata_q`` of a context bank, an input register), so
+hold repair had to delay the input registers by most of the tree, and clock tree synthesis stopped at
 RSZ-0060 after 7,760 hold buffers with the input registers ``hold_q`` still 507 ps short. With the port
 delays taken against the clock at one of the unit's own registers (Constraints), clock tree synthesis of
-nzc_ctx met hold with 4,822 buffers. In the routed nzc_sched the clock
-reaches its registers between 90.6 ps (BC) and 187.7 ps (WC) after the edge at the clock port
-(``report_clock_latency``).
+nzc_ctx met hold with 4,822 buffers. In the routed nzc_sched the clock reaches its registers between
+90.6 ps (BC) and 187.7 ps (WC) after the edge at the clock port (``report_clock_latency``).
 
 Layout results
 ~~~~~~~~~~~~~~
