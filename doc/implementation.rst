@@ -950,9 +950,10 @@ syn route`` in the present configuration and constraints.
    * - nzc_tuner_hb
      - whole stage
      - 12,095
-     - The first attempt was stopped before clock tree synthesis on a path from an input to an output
-       (Layout results). The second, with the last stage taken from a register, had not finished
-       detailed routing when these results were taken.
+     - Routed with no DRC violation and hold met at both corners, but setup at WC missed by 11.3 ps on
+       the path from the input ``hb_count`` through the stage-count decode into the pre-add register
+       ``pre_re_s1`` (second attempt, Layout results). The first attempt was stopped before clock tree
+       synthesis on a path from an input to an output.
    * - nzc_tuner_gain
      - whole stage
      - 818
@@ -1006,8 +1007,8 @@ picoseconds, recovery and removal included. Area is the standard cell and macro 
 micrometres, and utilization is that of the core. The rows are the entries of ``NZC_PNR_RUNS`` that
 finished with the present RTL, configuration and constraints, run with ``NUM_CORES=2`` and up to three
 layouts at a time on the 8-core machine beside test builds. Every row routes every net with no DRC
-violation. nzc_ingest misses hold at BC by 0.6 ps and nzc_tuner_los misses setup at WC by 52.0 ps, and the
-others meet setup and hold at both corners. The status of the other entries is given in the table at the
+violation. nzc_ingest misses hold at BC by 0.6 ps, nzc_tuner_hb misses setup at WC by 11.3 ps and
+nzc_tuner_los by 52.0 ps, and the others meet setup and hold at both corners. The status of the other entries is given in the table at the
 start of this section.
 
 The first layout of nzc_tuner_mixer missed setup at WC by 182.3 ps (and hold at BC by 0.2 ps) on the path
@@ -1027,7 +1028,10 @@ The first layout of nzc_tuner_hb was stopped before clock tree synthesis. Its ou
 from the input ``hb_count`` in the same cycle, a path from an input to an output that has no budget, and
 it missed setup at WC by 319.0 ps after placement. The halfband now takes its last stage from a register.
 The count changes only with a flush, which empties the pipeline, and the gain stage drops the output of the
-flush cycle, so no output changes.
+flush cycle, so no output changes. The second layout misses setup at WC by 11.3 ps on the path from
+``hb_count`` through the decode of the clamped stage count and the fill mask into ``pre_re_s1``. Taking the
+clamped count itself from a register, in the same way, would leave the input only a register to reach. It
+has not been made.
 
 nzc_tuner_los squares its input sample in the cycle in which it arrives, the same case as the first
 mixer: the sample comes with the port budget of half a period, and the 16 by 16 square does not fit in the
@@ -1099,6 +1103,16 @@ without changing the tuner's latency. It has not been made.
      - +11.8
      - 998
      - 41%
+   * - nzc_tuner_hb
+     - 16
+     - 15,134 of 15,134
+     - 0
+     - -11.3
+     - +558.5
+     - +22.7
+     - +5.8
+     - 2,614
+     - 44%
    * - nzc_tuner_gain
      - 16
      - 1,092 of 1,092

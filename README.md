@@ -239,6 +239,7 @@ tabulated again.
 | nzc_tuner_mixer layout, the same constraints | 8,008 of 8,008 nets routed, no DRC violation; setup +495.9 ps (WC), +807.8 ps (BC); hold +41.8 ps (WC), +11.8 ps (BC); 998 um², 41% utilization | `make -C syn route NZC_UNIT=tuner NZC_MODULE=nzc_tuner_mixer` |
 | nzc_tuner_gain layout, the same constraints | 1,092 of 1,092 nets routed, no DRC violation; setup +465.0 ps (WC), +799.5 ps (BC); hold +22.3 ps (WC), +6.0 ps (BC); 127 um², 48% utilization | `make -C syn route NZC_UNIT=tuner NZC_MODULE=nzc_tuner_gain` |
 | nzc_ingest layout, the same constraints | 17,002 of 17,002 nets routed, no DRC violation; setup +89.7 ps (WC), +454.0 ps (BC); hold +21.9 ps (WC), -0.6 ps (BC, not met); 2,195 um², 44% utilization | `make -C syn route NZC_UNIT=ingest` |
+| nzc_tuner_hb layout, the same constraints (second attempt) | 15,134 of 15,134 nets routed, no DRC violation; setup -11.3 ps (WC, not met: `hb_count` through the stage-count decode into the pre-add register), +558.5 ps (BC); hold +22.7 ps (WC), +5.8 ps (BC); 2,614 um², 44% utilization | `make -C syn route NZC_UNIT=tuner NZC_MODULE=nzc_tuner_hb` |
 | nzc_tuner_los layout, the same constraints (first attempt) | 6,612 of 6,612 nets routed, no DRC violation; setup -52.0 ps (WC, not met: the square of the input sample behind the port budget), +537.5 ps (BC); hold +17.8 ps (WC), +6.3 ps (BC); 747 um², 49% utilization | `make -C syn route NZC_UNIT=tuner NZC_MODULE=nzc_tuner_los` |
 | gate-level runs from X in Icarus with the PDK's cell models, 16 carriers, default build | every one of the 12 netlists (7 units, 5 engine stages) leaves reset with every control output known and completes the access or job started in the first cycle after it; nzc_tuner with the resets added for it, nzc_mf and nzc_eq for the first time, the six other units on the netlists of earlier RTL | `make -C syn gate-x` for each netlist (`doc/implementation.rst`, Gate level) |
 | the top-level run with functional copies of six unit netlists (nzc_ingest, nzc_buf, nzc_sched, nzc_ctx, nzc_regs, nzc_dma) in place of their RTL | `dv/top/gate:review` passes: 583 grants, 583 jobs, 1,244 bursts and 129,075 ring entries equal to the model; build 3,171 s, 10.8 GB in Verilator and 14.0 GB with two compiler jobs; run 596 s | `make gate` (built and run part by part, `doc/verification.rst`, Gate level) |
@@ -306,8 +307,9 @@ Targets not met or not run:
   nzc_tuner_los_fir to its input, as between the sine stage and the mixer, is the fix, not made.
   nzc_ctx now passes clock tree synthesis and global routing with hold met (second attempt; the first
   stopped at the resizer's buffer limit), but its detailed routing was stopped by the kernel at 14.1 GB
-  when memory ran out beside other layouts. The second attempt of nzc_tuner_hb (the first had a path from
-  an input to an output) had not finished. nzc_tuner_fir, nzc_tuner_los_fir, nzc_regs, nzc_buf, nzc_dma,
+  when memory ran out beside other layouts. nzc_tuner_hb misses setup at WC by 11.3 ps (second attempt;
+  the first had a path from an input to an output): the input `hb_count` still reaches the pre-add
+  register through the clamped stage count, which a register would take off the path, not made. nzc_tuner_fir, nzc_tuner_los_fir, nzc_regs, nzc_buf, nzc_dma,
   nzc_timing and nzc_carrier were not laid out with the present constraints. nzc_mf
   (227,397 cells), nzc_eq (223,654) and nzc_frame (96,625) are too large for this machine at full size and
   have no size parameter (`doc/implementation.rst`, Layout).
