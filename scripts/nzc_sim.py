@@ -27,6 +27,8 @@ def optimization(level, make_jobs):
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 COVER_POINT_FLAGS = ["--coverage-user"]
 RESULT = re.compile(r"^NZC_RESULT (PASS|FAIL) (\S+)(.*)$")
+ERROR = re.compile(r"^NZC_ERROR \S+ (.*)$")
+KNOWN_ISSUES = "dv/known_issues.txt"
 
 
 def core_count():
@@ -34,15 +36,35 @@ def core_count():
     return len(os.sched_getaffinity(0)) or 2
 
 
-def known_issues():
+def known_failures(path=None):
+    # run, then the checks it is expected to fail (comma-separated), then the reason
     table = {}
-    path = ROOT / "dv" / "known_issues.txt"
+    path = ROOT / (path or KNOWN_ISSUES)
     if path.exists():
         for line in path.read_text().splitlines():
             if line.strip() and not line.startswith("#"):
-                key, _, reason = line.partition(" ")
-                table[key] = reason.strip()
+                fields = line.split(None, 2)
+                checks = frozenset(fields[1].split(",")) if len(fields) > 1 else frozenset()
+                table[fields[0]] = (checks, fields[2].strip() if len(fields) > 2 else "")
     return table
+
+
+def known_issues():
+    return {key: reason for key, (_, reason) in known_failures().items()}
+
+
+def check_name(reason):
+    # the check is named by the text before the first colon of its message
+    name, colon, _ = reason.strip().partition(":")
+    return name.strip() if colon else reason.strip()
+
+
+def failed_checks(text, result_reason):
+    # the checks a run reports as failed, from its NZC_ERROR lines, or else from its verdict line
+    names = {check_name(m.group(1)) for m in map(ERROR.match, text.splitlines()) if m}
+    if not names and result_reason.strip():
+        names = {check_name(re.sub(r"\s*\(\d+ errors\)$", "", result_reason))}
+    return frozenset(names)
 
 
 def read_runs(test_dir, names):
@@ -132,7 +154,7 @@ class Suite:
         self.timing = []
         self.order = 0
         self.previous = self.read_previous()
-        self.known = known_issues()
+        self.known = known_failures(args.known_issues)
         self.stopped = threading.Event()
 
     def read_previous(self):
@@ -230,10 +252,10 @@ class Suite:
     def run_one(self, test_dir, run_dir, build, run_name, plusargs):
         key = f"{test_dir.relative_to(ROOT)}:{run_name}"
         if build.status != 0:
-            self.verdicts[key] = (False, f"build failed, see {build.log.relative_to(ROOT)}")
+            self.verdicts[key] = (False, f"build failed, see {build.log.relative_to(ROOT)}", None)
             return
         if self.stopped.is_set():
-            self.verdicts[key] = (False, "not run, an earlier run failed")
+            self.verdicts[key] = (False, "not run, an earlier run failed", None)
             return
         run_dir.mkdir(parents=True, exist_ok=True)
         log = run_dir / f"{run_name}.log"
@@ -246,18 +268,26 @@ class Suite:
         self.record(("run", key, wall, cpu))
         log_name = log.relative_to(ROOT)
         if status is None:
-            self.verdicts[key] = (False, f"wall-clock time-out after {self.args.timeout} s ({log_name})")
+            self.verdicts[key] = (False, f"wall-clock time-out after {self.args.timeout} s ({log_name})", None)
             return
-        verdicts = [m for m in map(RESULT.match, log.read_text(errors="replace").splitlines()) if m]
+        text = log.read_text(errors="replace")
+        verdicts = [m for m in map(RESULT.match, text.splitlines()) if m]
         if len(verdicts) != 1 or verdicts[0].group(2) != run_name:
-            self.verdicts[key] = (False, f"{len(verdicts)} result lines (exit {status}) ({log_name})")
+            self.verdicts[key] = (False, f"{len(verdicts)} result lines (exit {status}) ({log_name})", None)
         elif verdicts[0].group(1) != "PASS" or status != 0:
             reason = verdicts[0].group(3).strip() or f"exit {status}"
-            self.verdicts[key] = (False, f"{reason} ({log_name})")
+            # only a run that ended on its own verdict line names the checks it failed
+            checks = failed_checks(text, reason) if verdicts[0].group(1) == "FAIL" and status == 0 else None
+            self.verdicts[key] = (False, f"{reason} ({log_name})", checks)
         else:
-            self.verdicts[key] = (True, "")
-        if self.args.stop_on_fail and not self.verdicts[key][0] and key not in self.known:
+            self.verdicts[key] = (True, "", None)
+        if self.args.stop_on_fail and not self.verdicts[key][0] and not self.expected(key):
             self.stopped.set()
+
+    def expected(self, key):
+        # a listed run that fails exactly the checks listed for it
+        _, _, checks = self.verdicts.get(key, (False, "", None))
+        return key in self.known and checks is not None and checks == self.known[key][0]
 
     def execute(self, selections):
         builds, plan = self.plan(selections)
@@ -310,6 +340,8 @@ def main():
                              "file or O2")
     parser.add_argument("--make-jobs", type=int, default=0,
                         help="compiler jobs of one build, from the core count and --jobs unless given")
+    parser.add_argument("--known-issues", default=KNOWN_ISSUES,
+                        help="list of failing runs, each with the checks it fails and the reason")
     parser.add_argument("--stop-on-fail", action="store_true",
                         help="skip the runs still queued once a run fails that is not a known issue")
     args = parser.parse_args()
@@ -333,13 +365,13 @@ def main():
     for test_dir, _, _, runs in plan:
         for run_name, _ in runs:
             key = f"{test_dir.relative_to(ROOT)}:{run_name}"
-            ok, reason = suite.verdicts.get(key, (False, "not run"))
+            ok, reason, _ = suite.verdicts.get(key, (False, "not run", None))
             rows.append((key, ok, reason))
     for test_dir, only in selections:
         if only and not any(row[0] == f"{test_dir.relative_to(ROOT)}:{only}" for row in rows):
             rows.append((f"{test_dir.relative_to(ROOT)}:{only}", False, "no such run"))
 
-    known = known_issues()
+    known = suite.known
     results = ROOT / args.results
     results.parent.mkdir(parents=True, exist_ok=True)
     passed = failed = listed = 0
@@ -348,10 +380,16 @@ def main():
             if ok:
                 verdict = "PASS"
                 passed += 1
-            elif key in known:
+            elif suite.expected(key):
                 verdict = "KNOWN"
                 listed += 1
-                reason = f"{known[key]}: {reason}"
+                reason = f"{known[key][1].rstrip('.')}: {reason}"
+            elif key in known:
+                verdict = "FAIL"
+                failed += 1
+                _, _, checks = suite.verdicts.get(key, (False, "", None))
+                found = f"failed {','.join(sorted(checks))}" if checks is not None else "ended without its verdict"
+                reason = f"listed as failing {','.join(sorted(known[key][0]))}, {found}: {reason}"
             else:
                 verdict = "FAIL"
                 failed += 1
