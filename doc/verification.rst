@@ -43,7 +43,8 @@ The testbench is built from plain classes, interfaces and modules. There is no U
    * - ``nzc_tb_watchdog``
      - fails the run after a cycle limit or a programmable number of cycles without progress.
    * - ``nzc_tb_report``
-     - collects errors and prints exactly one ``NZC_RESULT`` line per run.
+     - prints an ``NZC_ERROR`` line for every error, most of them starting with the name of their check and
+       a colon (``frames:``, ``events:``, ``load:``), and exactly one ``NZC_RESULT`` line per run.
    * - ``nzc_tb_ingest_check``, ``nzc_tb_tuner_check``, ``nzc_tb_buf_check``, ``nzc_tb_sched_check``,
        ``nzc_tb_dma_check``
      - bound into ``nzc_ingest``, every ``nzc_tuner``, ``nzc_buf``, ``nzc_sched`` and ``nzc_dma`` by
@@ -360,7 +361,7 @@ Every run starts from random initial state with assertions on.
        -90 or a second +90-degree step at symbol 12,000 (dv/tests/cases/top_oqpsk_quarter_back.json and
        top_oqpsk_quarter_twice.json), stimulus seeds 61 to 63 each; model comparison, payload check with
        four error-free frames, and the channel-event checks with the hold-lock option.
-       oqpsk_quarter_twice_1 and 2 are in ``runs_long``
+       oqpsk_quarter_back_1 and oqpsk_quarter_twice_1 and 2 are in ``runs_long``
      - use case 3, OQPSK ambiguity after a slip, design review E2
      - 
    * - oqpsk_quarter_split
@@ -381,7 +382,7 @@ Every run starts from random initial state with assertions on.
        in that window (``--one-window 60``), so the 60 symbols between the steps are decided turned by 90
        degrees and no check sees them. Model comparison, payload check with four error-free frames, and the
        channel-event checks with the hold-lock option, so each step needs a frame flagged SLIP and the SLIP
-       cause. It fails and is a known issue
+       cause. It fails (Known failing runs)
      - use case 3; interface, Record flags (SLIP)
      - U3
    * - oqpsk_gap
@@ -392,8 +393,7 @@ Every run starts from random initial state with assertions on.
        comparison, payload check with four error-free frames, and the channel-event checks with a
        reacquisition limit of 4,096 symbols and the slip-carried option: frame 7 flagged DISC, frame lock
        again within the limit of the end of the gap, at most one frame lost, and no SLIP cause that no frame
-       carries. It failed with a SLIP cause at symbol 9,151 while frame sync searched, and passes since
-       nzc_frame ignores a slip in SEARCH (frame lock again 1,910 symbols after the gap, no frame lost)
+       carries. nzc_frame ignores a slip found in SEARCH, so the search after the gap raises no SLIP cause
      - use case 3; interface, Record flags (DISC, SLIP)
      - U4
 
@@ -681,16 +681,13 @@ job (own_job).
      - every run above
    * - dv/top/lean
      - rtl/nzc_lean.f
-     - the subset in ``runs``, so it is run by ``make test``. commands checks that OQPSK is refused. The
-       five runs pass and took 349 s of processor time, and the build 737 s without coverage
+     - the subset in ``runs``, so it is run by ``make test``. commands checks that OQPSK is refused
    * - dv/top/no_eq
      - rtl/nzc_no_eq.f
-     - the subset in ``runs_long``, run by ``make test-long``. commands checks that OQPSK is taken. The
-       five runs pass and took 345 s of processor time, and the build 642 s
+     - the subset in ``runs_long``, run by ``make test-long``. commands checks that OQPSK is taken
    * - dv/top/no_oqpsk
      - rtl/nzc_no_oqpsk.f
-     - the subset in ``runs_long``, run by ``make test-long``. commands checks that OQPSK is refused. The
-       five runs pass and took 326 s of processor time, and the build 688 s
+     - the subset in ``runs_long``, run by ``make test-long``. commands checks that OQPSK is refused
 
 The default and lean builds between them take both values of NZC_HAS_EQ and NZC_HAS_OQPSK, so CI runs
 these two, and all four builds are linted and elaborated in CI. The ``runs`` files of dv/top/no_eq and
@@ -745,8 +742,8 @@ to the end of that window.
 Equalizer at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-dv/top/equalizer runs the default build, in which both engines hold nzc_eq, with the testbench of
-dv/top/default, so the two folders share one build. Every carrier starts with CMA and DD enabled and the
+dv/top/equalizer runs the default build, in which both engines hold nzc_eq, with the testbench of the
+other default-build folders, with which it shares one build. Every carrier starts with CMA and DD enabled and the
 settings of Loop settings (Equalizer stage). As in every top-level run, each engine entry and memory burst
 is compared with the C model per carrier, so the carriers beside the one under test are checked bit for
 bit throughout.
@@ -787,8 +784,7 @@ bit throughout.
        at Es/N0 20 dB and on an 8PSK carrier at 24 dB, each at 25 Msym/s beside a 20 Msym/s QPSK carrier
        (top_qpsk_fade.json and top_8psk_fade.json), with the checks of oqpsk_fade: loss of signal reported
        within 512 symbols, timing unlock reported and flagged, and frame lock again within 4,096 symbols of
-       the return. The 8PSK carrier of 8psk_fade keeps the FLL (FLL_EN 1, BLK_EN 0), the setting with which
-       the run was written
+       the return. The 8PSK carrier of 8psk_fade keeps the FLL (FLL_EN 1, BLK_EN 0)
      - use case 3
    * - 8psk_fade_block
      - 8psk_fade with the block frequency estimate of the recommended 8PSK setting (top_8psk_fade_block.json),
@@ -796,12 +792,11 @@ bit throughout.
        whose AGC gain and equalizer taps are held in the jobs with loss of signal (design review U1)
      - use case 3
 
-The six runs share the build of the other default-build folders and took 460 s of processor time together in the timing
-table (load_mix 171 s, echo 113 s with its reference run). The runs_long file repeats echo, diverge and
-the fades on other stimulus seeds and holds load_mix_window,
-the mix of load_mix over 16,850,000 beats, so that one occupancy window of 2^24 cycles completes. Its sum
-of SCHED_BUSY0 and SCHED_BUSY1 must be at most 90% of twice the window. load_mix_window has not been run
-to completion, so engine occupancy with the equalizer on is not yet measured.
+The six runs took 460 s of processor time together in the timing table (load_mix 171 s, echo 113 s with
+its reference run). The runs_long file repeats echo, diverge and the fades on other stimulus seeds and
+holds load_mix_window, the mix of load_mix over 16,850,000 beats, so that one occupancy window of 2^24
+cycles completes. Its sum of SCHED_BUSY0 and SCHED_BUSY1 must be at most 90% of twice the window.
+load_mix_window was not run on the present RTL.
 
 The swap checker (dv/tb/nzc_tb_swap_check.sv) is bound to nzc_ctx in every top-level build and checks only
 in runs given ``+swap_check``. For each engine and bank it takes the requests of one job boundary as one
@@ -834,12 +829,10 @@ to 36) apply it to the carriers of oqpsk_steps with a 90-degree step at symbol 5
 second +90-degree step at symbol 9,000, over 64 jobs of the OQPSK carrier. The run pilots_8psk
 (dv/tests/cases/engine_8psk_pilots.json) applies ``+clean`` to two 8PSK carriers at Es/N0 20 dB with 1%
 offset and 100 ppm: 50 Msym/s with a 32-symbol unique word and 32-symbol pilot blocks every 256 symbols,
-also after the last chunk, and 12.5 Msym/s with a 48-symbol unique word and 16-symbol pilots. With the
-earlier detection, which added both rails' sign correlations for an odd rotation, the 50 Msym/s carrier
-was found on a pilot block during acquisition and held there by the unique-word checks, so every record
-carried wrong data and almost all were unflagged. The run now finds every stamp within 0.63 symbol period
-of its unique word on the 50 Msym/s carrier and within 0.20 on the 12.5 Msym/s carrier. Without the tuner's share of TS_OFFSET it fails, because every stamp lies 5.5 symbol
-periods late.
+also after the last chunk, and 12.5 Msym/s with a 48-symbol unique word and 16-symbol pilots. A detection
+that adds both rails' sign correlations for an odd rotation is not used, because it finds the 50 Msym/s
+carrier on a pilot block during acquisition. Without the tuner's share of TS_OFFSET the run fails, because
+every stamp lies 5.5 symbol periods late.
 
 .. list-table:: Planned runs
    :header-rows: 1
@@ -1025,269 +1018,534 @@ and its PLL starts from the generator's phase and frequency, as a converged FLL 
    * - 8PSK, tracking loops
      - 0.25, 0.07, 0.14 dB on seeds 7, 11 and 12; on seed 13 the PLL slips and the SER is 0.21. Phase error
        variance 5.4e-4 to 5.9e-4 rad^2 against 4.4e-4
-   * - top level, reset_start and reset_mid
-     - pass. The read of NZC_ID in the first cycle after each reset returns the ID without PSLVERR, the first
-       beat is taken in the first ready cycle, and 360 registers read their reset values, 64 of them the
-       EQ bank words of carriers 0 and 15. In reset_mid the reset falls while the stream runs but no
-       carrier is started, so no job, engine or DMA traffic is cut by it. The lean build, run by hand with
-       the plusargs of reset_start, reads 296 registers at their reset values and gets PSLVERR on all 64
-       EQ bank addresses.
-   * - top level, qpsk_two
-     - pass. 275 grants, job descriptors and scheduler decisions, 61,966 engine entries and 598 bursts
-       compared with no mismatch. Carrier 0 wrote 57 frames: the first, written during acquisition and
-       flagged ACQUIRE and SLIP, has wrong hard decisions, and the other 56 are error-free. Carrier 1 wrote
-       two error-free frames. Every stamp of the 58 error-free frames lies within the bounds of the
-       Timestamp section (Frame stage): -11.3 to -3.5 input samples from the generator's unique-word
-       instant on carrier 0 (-0.63 to -0.19 symbol periods, bounds -16.0 to 7.0) and -22.7 to 9.3 on
-       carrier 1 (-0.08 to 0.03, bounds -241.0 to 112.0). The check fails on the same ring image with every
-       stamp moved late by the tuner's share of TS_OFFSET (13 and 12 filtered samples), which puts the
-       stamps 5.2 to 5.6 symbol periods late.
-   * - top level, timestamp check
-     - on the default build, these runs pass with every checked stamp inside its bound: system:qpsk_two
-       (runs_long), reset_traffic, qpsk_single_bus, oqpsk_steps_1, oqpsk_quarter_back_2 and
-       oqpsk_quarter_twice_3; load:mix, review, drop_step, acquire_1 and los_neighbours; equalizer:echo,
-       diverge and load_mix; faults:ctx_sbe, ctx_dbe_state, ctx_dbe_frame, ctx_dbe_banks, bus_error_a,
-       ring_full and overflow; reconfig:add_retune_remove. On the lean build every run of dv/top/lean
-       passes. Carriers that are not OQPSK stamp -0.66 to +0.22 symbol periods from their unique words,
-       the echo carriers of echo and diverge -0.83 to -0.10, and OQPSK carriers -1.03 to -0.08, the rail
-       swap included. load:events, equalizer:qpsk_fade and equalizer:8psk_fade failed it after their fades
-       until the equalizer restarted from the centre tap after a loss of signal, and now pass it. In the
-       last make test every run that scores frames passed the check, and the two failing runs of the known
-       issues fail for their listed reasons with their stamps inside the bounds. The builds without the
-       equalizer or without OQPSK and the runs_long files were not run with the check.
-   * - top level, start_after_reset
-     - pass. 275 grants and 61,955 engine entries compared with no mismatch and no job reading unwritten
-       history. Carrier 0: one frame in acquisition (flagged ACQUIRE, 1 wrong hard decision) and 56
-       error-free frames. Carrier 1: two error-free frames.
-   * - top level, reset_traffic
-     - pass. The reset fell at cycle 65,033, after two committed frames, with one job running, one burst
-       open and one B response waiting. The NZC_ID read after the release was checked and 360 registers,
-       the 64 EQ bank words among them, read their reset values. Over the whole run 456 grants, 104,019
-       engine entries and 1,005 bursts were compared with no mismatch. After the restart carrier 0 wrote
-       89 error-free frames and one flagged frame with wrong data, and carrier 1 wrote four error-free
-       frames. Their stamps lie -0.63 to -0.20 and -0.14 to -0.02 symbol periods from the unique words,
-       so the time base holds across the reset. Over 800,000 cycles the run failed, since the stream ended
-       before carrier 1 could write a frame after the acquisition time the requirements allow: its two frames
-       were flagged with 630 and 655 wrong hard decisions. The generator draws the noise for the whole stream,
-       so the longer stream is not the shorter one extended, and in it carrier 1 locked one frame earlier. The
-       time carrier 1 takes to lock depends on the beat of its START. In the same stream without a reset, with
-       carrier 1 started by an ``add`` event, it locked at its first unique word when started at cycle 80,000,
-       but started at cycle 100,000 it reached timing lock only about 1,800 symbols later, lost it again and
-       never reported carrier lock in the 800,000 cycles.
-   * - top level, qpsk_single and qpsk_single_bus
-     - pass. 17 grants, 2,079 and 2,080 engine entries and 18 bursts compared per run. The 10 Msym/s frames
-       are longer than the run, so no frame payload is compared.
-   * - top level, faults:ctx_sbe
-     - pass. Four single-bit errors (carrier 0 at cycles 49,213 and 94,818, carrier 6 at 118,538, carrier 11
-       at 158,005); 197 grants and 264 bursts compared with no mismatch on any carrier, CTX_SBE equal to the
-       errors injected, both configuration words written back. Carrier 0 wrote 22 error-free frames.
-   * - top level, faults:ctx_dbe_state
-     - pass. Double-bit state errors on carrier 0 at cycle 71,857 and carrier 9 at 193,398; 242 grants,
-       38,081 engine entries and 345 bursts compared with no mismatch on any carrier, the lost job of each
-       faulted carrier included, a CTX_ERROR record and a ctx_reset job on both carriers, both still
-       running. Carrier 0 wrote 25 error-free frames and 2 flagged.
-   * - top level, faults:bus_error_a and bus_error_b
-     - pass. Each halts carrier 0 twice; the halted carrier's bursts after each halt are left out, so 187 of
-       350 bursts are compared in each. DMA_RESTART written at once found one burst outstanding in
-       bus_error_a and none in bus_error_b. Carrier 0 wrote 22 error-free frames in each.
-   * - top level, reconfig:add_retune
-     - pass. Carrier 5 started at cycle 40,802 and carrier 7 retuned at cycle 200,108; 242 grants and 354
-       bursts compared with no mismatch, and carrier 0's 28 written slots equal to the reference run's.
-   * - top level, system:reset_mid, qpsk_single_bus, reset_traffic
-     - pass again on the testbench with the event, reference and APB-sharing additions (built from
-       dv/top/reconfig/sim.f, the same file list).
-   * - top level, faults:ring_full
-     - pass. Carrier 0's ring of four slots filled and two frames were dropped and counted. The first drop
-       came before the record of the last slot filled (slot 2) arrived, so that record counts 1, and the
-       record of the first slot after software moved the read index (slot 3) counts the other (checked at
-       cycle 115,815); 195 bursts compared with the model.
-   * - top level, reconfig:own_job
-     - pass. The model took carrier 0's new LLR scale at the flip after the job that was running at UPDATE
-       (cycle 81,144), and every entry before and after is bit-exact; RETUNE at cycle 166,230 during the
-       next own job, a closing record flagged; 197 grants and 270 bursts compared. The payload is not
-       compared in this run (``+min_frames=0``), because carrier 0 reacquires after the RETUNE.
-   * - top level, reconfig:commands and lean:commands
-     - pass. 24 command and shadow-write outcomes each; the OQPSK carrier's START, RETUNE and UPDATE are
-       taken on rtl/nzc_no_eq.f and refused on rtl/nzc_lean.f.
-   * - top level, lean:own_job
-     - pass, as reconfig:own_job.
-   * - top level, lean:qpsk_two, ctx_sbe, bus_error_a
-     - pass, with the same counts as on rtl/nzc_no_eq.f (qpsk_two: 61,945 entries and 598 bursts, 56
-       error-free frames and one in acquisition). The stamps of lean:qpsk_two lie -0.42 to 0.02 (carrier
-       0) and -0.51 to -0.39 (carrier 1) symbol periods from the unique words.
-   * - top level, faults:ctx_dbe_banks
-     - pass. Errors injected on carrier 0 at cycle 71,857, carrier 3 at 225,057 and carrier 6 at 227,126;
-       242 grants, 38,878 engine entries and 356 bursts compared with no mismatch, one lost job (carrier
-       6). Carrier 0 wrote 27 error-free frames and 1 flagged.
-   * - top level, faults:ctx_dbe_frame
-     - pass. The error is injected at cycle 71,853. 160 grants, 20,019 engine entries and 185 bursts
-       compared with no mismatch, one lost job, and a record flagged CTX_ERROR in the ring. Carrier 0
-       wrote 15 error-free frames and 2 flagged.
-   * - top level, faults:ctx_reset_load
-     - pass. Carrier 0's ring images alone and with all sixteen carriers are equal, and the reference run's
-       payload check passes with the recommended timing setting. Carrier 0, faulted at cycle 94,893, is
-       bit-exact with the model over 311 grants, 70,479 engine entries and 684 bursts, its one lost job
-       included, and wrote 66 error-free frames and 3 flagged. With the earlier setting (KP 1000, KI 16)
-       carriers 1 and 2 of the reference run wrote no error-free frame within the stream.
-   * - top level, faults:overflow
-     - pass. Software first read a nonzero BUF_DROPPED of carrier 0 at cycle 121,859, and 20 overflow
-       events were counted by the end, each followed by a job with disc and overflow set and a record
-       flagged DISC and OVERFLOW. No other carrier overflowed; 1,147 grants and 2,392 bursts compared with
-       the model, and carriers 1 to 15 wrote 5 to 19 error-free frames each.
-   * - top level, faults:mix16
-     - pass. 499 grants and 938 bursts compared with the model, one beat lost before the first ready
-       cycle and none after it. Carrier 0 wrote 57 error-free frames. Of the 3.2 Msym/s carriers, which
-       the run does not require to have error-free frames, fourteen wrote one or two, and carrier 1 wrote
-       only one frame, flagged.
-   * - top level, faults:ctx_dbe_cfg
-     - pass over all 600,000 cycles of the stream. The configuration error stopped carrier 0 (restarted at
-       cycle 94,292) and the shadow error cancelled carrier 4's pending UPDATE (restarted at cycle 174,763);
-       491 grants, 95,938 engine entries and 906 bursts compared with the model with no mismatch. The model
-       ran two jobs of carrier 0 and one of carrier 4 with the damaged word, and their entries and resume
-       indices matched. Carrier 1, the first carrier the payload check
-       requires, wrote one error-free frame after one flagged acquisition frame.
 
-The runs of dv/top/faults, dv/top/reconfig and dv/top/lean were built with the runner's Verilator flags
-and run one at a time with the plusargs of their runs files (the runner's ``+verilator+rand+reset+2
-+verilator+seed+1`` included). The other top-level runs were built and run with
-``python3 scripts/nzc_sim.py --build <dir> --results <file>
-dv/top/system``.
+Every top-level run below runs the default build (rtl/nzc.f) unless its row names another build, and
+in each of them every grant, job descriptor, engine output entry and AXI burst was equal to the C model.
+A run is named by its folder in dv/top or dv/unit and its name in the folder's ``runs`` or ``runs_long``
+file. Where a row gives "pass" alone, the run's own checks are its result.
 
-.. list-table::
+.. list-table:: Reset and end-to-end traffic
    :header-rows: 1
-   :widths: 30 70
+   :widths: 20 30 34 16
 
    * - run
+     - case
      - result
-   * - top level, load:review
-     - pass. No beat lost after the first ready cycle, no stream gap or global cause before the end of the
-       stimulus, no dropped job or frame, no late grant, every carrier granted. Longest wait 977 cycles,
-       high-water mark 1,168 samples (carrier 13, at 50 Msym/s), no job past 576 cycles. 588 grants,
-       130,521 engine entries and 1,258 bursts compared with no mismatch (the earlier record of this run
-       gave 1,465, 1,290, 591, 129,693 and 1,251). The 50 Msym/s carriers wrote 17 or 18 error-free
-       frames each after at most one flagged acquisition frame; the 1.111 Msym/s frames are longer than
-       the run. ``threshold_same_cycle`` was not hit in this run.
-   * - top level, load:mix
-     - pass on the default build. The sixteen carriers over 560,000 cycles, started by stream beat
-       15,724: no beat lost after the first ready cycle, no stream gap or global cause before the end of
-       the stimulus, no dropped job or frame, no late grant, every carrier granted. Longest wait
-       613 cycles, high-water mark 1,427 samples (carrier 14, the 8PSK carrier at 30 Msym/s), no job past
-       576 cycles. 1,715 grants, 382,529 engine entries and 3,893 bursts compared with no mismatch.
-       Carrier 15 started 13,816 cycles (3,454 tuner samples) after carrier 0, and
-       ``threshold_same_cycle`` hit 139 times, always by carriers 0 and 15. Every unflagged frame equals
-       the transmitted payload, and no error-free frame is flagged CARRIER_DROP alone (DROP_THR = 40).
-       The stamps of the 345 error-free frames of 14 carriers lie within their bounds (Frame stage,
-       Timestamp), -0.65 to -0.03 symbol periods from the unique words on the twelve carriers that are not
-       OQPSK. The two OQPSK carriers stamp -0.68 to -0.39 (carrier 3) and -0.59 (carrier 13), about half a
-       symbol earlier than their constant delays predict, which their bound allows for a rail swap.
-       Carriers 0 and 15 write 52 and 51 error-free frames. The 8PSK carrier at 30 Msym/s writes 30
-       error-free frames, the OQPSK carrier at 10 Msym/s writes 1 error-free and 6 flagged frames, and
-       the 250 ksym/s and 1 Msym/s carriers write none within the run.
-       Before the testbench took the recommended timing setting, carrier 14
-       wrote frames 11 and 12 unflagged with 5 and 1 wrong bits of 3,072.
-   * - top level, equalizer:echo
-     - pass. With the equalizer carrier 0 delivered all 18 frames between its first and last record, with
-       236 wrong payload symbols of 18,432, all in the first frame (flagged ACQUIRE, SLIP and TIMING_UNLOCK
-       during acquisition). The other 17 frames are error-free and flagged ACQUIRE, as at the engine level.
-       The reference run of the same stimulus with the equalizer off delivered 16 of the 18 frames, all
-       flagged, with 12,075 wrong symbols of 16,384 (14,123 of 18,432 with the two missing frames counted
-       as wrong). The rings of carriers 1 and 3 were equal in both runs. 140 grants, 28,713 engine entries
-       and 290 bursts of the first run, and every entry of the reference run, were equal to the model.
-   * - top level, equalizer:diverge
-     - pass. The EQ_RESET cause was seen 369 symbols after the change, at the first status poll after the
-       job that detected it. Frame 6, which holds the change, was written with one wrong bit and flagged
-       EQ_RESET, and frame 7 was flagged EQ_RESET and ACQUIRE. Frame 8, which ends 2,120 symbols after the
-       change, and every later frame are unflagged and error-free. No frame was lost. 92 grants, 20,045
-       engine entries and 209 bursts were equal to the model.
-   * - top level, equalizer:load_mix
-     - pass. No beat lost, no overflow, no dropped job or frame, no job past 576 cycles, every carrier
-       granted. Longest wait 506 cycles, high-water mark 1,427 samples (carrier 14). 1,715 grants,
-       384,565 engine entries and 3,913 bursts were equal to the model. The longest swaps of engines 0 and
-       1 were 15 and 18 cycles on the MF bank, 20 and 21 on TIMING, 56 and 57 on EQ, 14 and 15 on CARRIER
-       and 39 and 38 on FRAME. As in load:mix, the OQPSK carrier at 10 Msym/s writes 8 frames, all
-       flagged and with wrong data, and the 250 ksym/s and 1 Msym/s carriers write none within the run.
-       No occupancy window completes in 560,000 cycles.
-   * - top level, equalizer:qpsk_fade, equalizer:8psk_fade
-     - pass. Loss of signal was reported 236 symbols after the fade and timing unlock after 804 on both
-       carriers, and both flagged TIMING_UNLOCK. Frame lock returned 2,886 symbols after the signal on the
-       QPSK carrier and 3,920 on the 8PSK carrier, against 4,096. The QPSK carrier lost no frame. The 8PSK
-       carrier lost frame 7, which the allowance of one frame per event covers. On both carriers the
-       equalizer diverged during the silence, so the frames around it are also flagged EQ_RESET, and the
-       frames after the return are flagged ACQUIRE while the SNR estimate recovers. Every unflagged frame is
-       error-free, and 95 grants and every entry and burst of each run were equal to the model. With the
-       timestamp check both runs first failed: the error-free frames after the return were stamped about one
-       symbol away from the stamps before the fade (0.65 to 0.98 symbol periods late on the QPSK carrier,
-       1.13 to 1.35 early on the 8PSK carrier), because the equalizer had converged on a shifted tap after
-       the silence. Since the AGC gain and the taps are held in jobs with loss of signal and CMA restarts
-       from the centre tap, both pass with their stamps inside the bounds, and the first error-free frame
-       ends 1,452 (QPSK) and 2,588 (8PSK) symbols after the return, with no frame lost.
-   * - top level, equalizer runs_long
-     - echo_2, diverge_2, diverge_3, qpsk_fade_2 and 8psk_fade_2 pass (run with the testbench binary and
-       the plusargs of the runs_long file). echo_2 has 251 wrong payload symbols of 18,432 with the
-       equalizer, 247 in the first frame and one in each of four frames flagged ACQUIRE, against 13,191
-       without it. In diverge_2 the frame of the change has no wrong bit and is still flagged EQ_RESET.
-       Frame lock returned 3,920 symbols after the signal on the QPSK carrier of qpsk_fade_2, which lost
-       frame 7, and 2,887 on the 8PSK carrier of 8psk_fade_2.
-   * - top level, load:los_slow
-     - pass. Loss of signal reported 46 symbols after the fade; 242 grants, 55,170 entries and 534 bursts
-       compared.
-   * - top level, load:los_neighbours
-     - pass. Loss of signal reported 46 symbols after the fade. Its levels had been set from the level of
-       the whole output band (45), so the carrier alone read below the assert level through the programmed
-       filter, and loss of signal was reported 74 symbols after the start, with the carrier on the air.
-   * - top level, load:events
-     - pass. Carrier 0: loss of signal reported 142 symbols after the fade (STATUS polled every 256
-       cycles) and at no other time on the air, timing unlock reported 767 symbols after it with a frame
-       flagged TIMING_UNLOCK, frame lock held across the fade and the first error-free frame ending 1,224
-       symbols after the signal returned, no frame lost on the air. Phase steps: 45 degrees on the 8PSK
-       carrier, 180 on the BPSK carrier, 90 and 180 on the QPSK carrier, each caught at the next pilot or
-       unique word with its frame flagged SLIP and the interrupt seen 421 to 631 symbols after the step.
-       No unflagged frame has wrong data. 438 grants, 89,200 entries and 893 bursts compared;
-       ``threshold_same_cycle`` hit once. DROP_THR = 40, and every record flagged CARRIER_DROP is flagged
-       ACQUIRE as well. Before nzc_carrier held its loops on known symbols, the first error-free frame
-       of carrier 0 ended 2,360 symbols after the return. Carrier 1 (250 ksym/s) has no job within the run. Before the
-       testbench took the recommended timing setting, the fourth frame of the 8PSK carrier (carrier 2) was
-       unflagged with 15 wrong bits. The timestamp check fails this run on the default build (a known
-       issue): carriers 2, 8 and 15 stamp -0.63 to -0.16 symbol periods from their unique words, but
-       carrier 0 stamps its three error-free frames after the fade 0.43 to 0.76 symbol periods late,
-       outside its bound of +0.39. Run by hand on the same stimulus with carrier 0's CMA and
-       decision-directed updates off, its stamps lie -0.59 to -0.24.
-   * - top level, load:ser_qpsk, load:ser_8psk, load:ser_8psk_1pct
-     - All three pass, each counting seven whole frames (28,672 symbols) from the frame at symbol 8,512,
-       the first recorded in lock. QPSK has 349 wrong symbols (SER 1.217e-2, measured Es/N0 offset
-       +0.236 dB), 8PSK 340 (1.186e-2, +0.203 dB) and 8PSK at 1% offset 355 (1.238e-2, +0.256 dB), with 36
-       to 66 errors a frame. The frame at symbol 4,256 is the first that the frame search finds and carries
-       ACQUIRE, with 46, 53 and 45 errors, so both 8PSK carriers are pulled in within the first frame by
-       the block estimate (Carrier stage, Loop settings). No frame is flagged SLIP. Every entry, grant and
-       burst equals the model. Both scenarios use the timing gains of Loop settings (Symbol engine) with a
-       tracking set. With the testbench's default timing gains ser_qpsk gave SER 0.42 (+11.2 dB). Under the
-       earlier rule (whole frames after symbol 2,000, no equalizer, 300,000 cycles) and with the FLL on
-       8PSK, QPSK gave +0.062 dB and 8PSK +1.71 dB, 569 of its 846 errors falling in the first pilot
-       interval of the first counted frame while the FLL still pulled in.
-   * - top level, load:acquire_1 to acquire_5
-     - START lands on stream beat 1,782. Every trial reports frame lock and passes, 1 to 3 with 9 jobs
-       granted and 4 and 5 with 13. Every grant, entry and burst was equal to the model.
-   * - ``make load-long``
-     - passes. Over the 2^24-cycle window the engines were busy 30,174,803 of 33,554,432 cycles (89.93%),
-       engine 0 99.90% and engine 1 79.96%. No beat was lost after reset, no buffer overflowed and no job
-       ran past 576 cycles; longest wait 1,244 cycles, high-water mark 1,235 samples (carrier 15); 52,619
-       grants and jobs, 12,204,582 DMA entries and 118,418 bursts equal to the model. Two buffers reached
-       their threshold in the same cycle at least twice. The run took about an hour on the 8-core machine, and a second run with the known-symbol feedback in gave the same figures.
-       A first run checked each engine against 90% and failed on engine 0, which carries more than half of
-       the load because it is taken when both engines are free, so the check was changed to the pair.
-   * - ``make acquisition``
-     - 98 of 100 trials lock within 4,096 symbols, target 95. Misses: seeds 53 (+2.06%) and 93 (-3.75%).
-       Seeds 101 to 200 gave 96, and starts at beats 300, 900, 1,709, 2,500, 3,300 and 4,100 gave 95 to 100
-       on either seed set (the same program run by hand). With the case's earlier timing set (KP 16000,
-       KI 4096 with KI_SHIFT 10, LOCK_SHIFT 5, no tracking shifts) the same trials gave 99, 97 and 94 to 99. Seeds 1 to 5 lock in the same jobs as ``dv/top/load:acquire_1`` to
-       ``acquire_5`` (9, 9, 9, 13 and 13). Before the block estimate took its power check, with the estimate gated on
-       timing lock and the timing loop at KP 1000 and KI 16, the target gave 26. With the carrier started
-       at beat 0 or 1 the program's first job is not flagged fresh, so it loads a zero state and the AGC
-       starts from a gain of 0; those starts are not comparable and are not used.
+     - measured by
+   * - system:reset_start, reset_mid, reset_traffic
+     - resets at the start, in mid-traffic and with a job, a burst and a B response open
+     - Ports quiet in reset, NZC_ID read without PSLVERR in the first cycle after each reset, the first beat
+       taken in the first ready cycle. 360 registers read at their reset values, 64 of them EQ bank words
+     - ``make test``
+   * - reset_start on rtl/nzc_lean.f
+     - the plusargs of system:reset_start, run by hand
+     - 296 registers at their reset values, PSLVERR on all 64 EQ bank addresses
+     - lean testbench
+   * - system:reset_traffic
+     - the carriers of qpsk_two, reset in mid-traffic
+     - No burst before software starts both carriers again. Then 89 error-free frames and 1 flagged on the 50
+       Msym/s carrier and 3 error-free frames on the 3.2 Msym/s carrier
+     - ``make test``
+   * - system:qpsk_two
+     - QPSK at 50 Msym/s (k = 1) and 3.2 Msym/s (k = 5), 1% offset, 100 ppm, Es/N0 20 dB
+     - 56 error-free frames and 1 flagged acquisition frame on the fast carrier, 2 error-free frames on the
+       slow one
+     - ``make test-long``
+   * - lean:qpsk_two
+     - the same on rtl/nzc_lean.f
+     - 61,945 engine entries and 598 bursts equal to the model. 56 error-free frames and one in acquisition.
+       Stamps -0.42 to 0.02 (carrier 0) and -0.51 to -0.39 (carrier 1) symbol periods from the unique words
+     - ``make test``
+   * - system:start_after_reset
+     - START right after reset, RAM models that return random data before the first write
+     - Every engine entry equal to the model, no job reading unwritten filter history
+     - ``make test-long``
+   * - system:qpsk_single_bus, qpsk_single
+     - QPSK at 10 Msym/s with and without AW and W stalls and reordered B responses
+     - pass
+     - ``make test``, ``make test-long``
+   * - every top-level run that scores frames
+     - record stamps against the generator's unique-word instants, bounds of the Timestamp section (Frame
+       stage)
+     - -0.66 to +0.22 symbol periods on carriers that are not OQPSK, -0.83 to -0.10 on the echo carriers and
+       -1.03 to -0.08 on OQPSK carriers, the rail swap included. The known failing runs stamp inside the
+       bounds. The reduced builds and the runs_long files were not run with this check
+     - ``make test``
+
+.. list-table:: System faults
+   :header-rows: 1
+   :widths: 20 30 34 16
+
+   * - run
+     - case
+     - result
+     - measured by
+   * - faults:ctx_sbe, lean:ctx_sbe
+     - single-bit errors in state and configuration words of sixteen carriers
+     - Every carrier bit-exact, CTX_SBE equal to the errors injected, configuration words written back
+     - ``make test``
+   * - faults:ctx_dbe_state
+     - a double-bit error in TIMING state word 0 of two of sixteen carriers
+     - The job that read the word closes its frame with CTX_ERROR and is suppressed, and the next job carries
+       ctx_reset. Both carriers keep running, and every carrier is bit-exact, the lost jobs included
+     - ``make test``
+   * - faults:ctx_reset_load
+     - that error on carrier 0 alone against a run with all sixteen
+     - The faulted carrier's slots equal in both runs. Carrier 0 writes 68 error-free frames and 1 flagged
+     - ``make test-long``
+   * - faults:ctx_dbe_banks
+     - double-bit errors in CARRIER state word 1 of two carriers and MF state word 0 of a third
+     - The CARRIER errors restart that stage without a lost context or CTX_ERROR, and the MF error loses one
+       job's context. Each next job carries ctx_reset. Carrier 0 writes 27 error-free frames and 1 flagged
+     - ``make test``
+   * - faults:ctx_dbe_frame
+     - a double-bit error in FRAME state word 5 in frame lock
+     - Record flagged CTX_ERROR and TRUNCATED, reacquisition bit-exact. Carrier 0 writes 16 error-free frames
+       and 1 flagged
+     - ``make test``
+   * - faults:ctx_dbe_cfg
+     - double-bit errors in one carrier's active configuration and in another's shadow copy with UPDATE
+       pending in its own job
+     - Each carrier stops with CTX_ERROR and nothing pending. A shadow write is refused while the command
+       pends and taken after the cancel, and START after the rewrite runs the carrier again. Bit-exact
+       throughout
+     - ``make test``
+   * - faults:overflow
+     - sixteen carriers at 2.275 engine loads against a capacity of 2.0, eight stopped at cycle 200,000
+     - Carrier 0 drops whole jobs, each followed by a job with disc and overflow set and a record flagged DISC
+       and OVERFLOW, and sets the OVERFLOW cause. No other carrier overflows. 1,146 grants and 2,413 bursts
+       equal to the model
+     - ``make test``
+   * - faults:ring_full
+     - a ring of four slots whose read index is held until two frames are dropped
+     - Both frames dropped whole and counted, the drop counts of the records around the full ring adding up to
+       2. The ring moves on with the read index
+     - ``make test``
+   * - faults:bus_error_a, lean:bus_error_a, faults:bus_error_b
+     - SLVERR and DECERR on LLR and record bursts, DMA_RESTART after drain and at once
+     - Halt with status and interrupt, write index still while halted, first record after the restart counting
+       the dropped frames. The other carriers bit-exact
+     - ``make test``, ``make test-long`` (bus_error_b)
+   * - faults:mix16
+     - the sixteen carriers without a fault
+     - pass
+     - ``make test-long``
+
+.. list-table:: Reconfiguration
+   :header-rows: 1
+   :widths: 20 30 34 16
+
+   * - run
+     - case
+     - result
+     - measured by
+   * - reconfig:add_retune_remove
+     - a carrier started, another retuned and another removed while the others run
+     - Every carrier bit-exact, carrier 0's slots equal to a run without the commands
+     - ``make test``
+   * - reconfig:add_retune_remove_idle, add_retune
+     - the STOP between two jobs, and no STOP on a third seed
+     - pass
+     - ``make test-long``
+   * - reconfig:own_job, lean:own_job
+     - UPDATE and RETUNE during the carrier's own job
+     - Pending until the release, the running job bit-exact with the old set and the next with the new, a
+       closing record flagged
+     - ``make test``
+   * - reconfig:commands, lean:commands
+     - commands in the first cycle after reset and while pending
+     - 24 outcomes each, PSLVERR as specified. OQPSK taken on the default build and refused on the lean build
+     - ``make test``
+
+.. list-table:: Full load
+   :header-rows: 1
+   :widths: 20 30 34 16
+
+   * - run
+     - case
+     - result
+     - measured by
+   * - load:mix
+     - sixteen carriers at 360 Msym/s (BPSK, QPSK, OQPSK and 8PSK, 250 ksym/s at k = 8 to 50 Msym/s, +100
+       ppm), 560,000 cycles, bus stalls, carrier 15 started on carrier 0's sample grid
+     - No beat lost, stream gap, dropped job or frame or late grant, every carrier granted. Longest wait 613
+       cycles, high-water mark 1,427 samples, no job past 576 cycles. 1,715 grants, 382,529 entries and 3,893
+       bursts equal to the model. ``threshold_same_cycle`` hit 139 times. Every unflagged frame equal to the
+       payload, no error-free frame flagged CARRIER_DROP alone (DROP_THR = 40)
+     - ``make test``
+   * - load:review
+     - 7 QPSK carriers at 50 Msym/s and 9 at 1.111 Msym/s, stalled AW and W, delayed and reordered B, 200,000
+       cycles
+     - No beat lost, dropped job or frame or late grant. Longest wait 1,723 cycles, high-water mark 1,366
+       samples, no job past 576 cycles
+     - ``make test``
+   * - equalizer:load_mix
+     - the carriers of load:mix with the equalizer adapting in every one
+     - No beat lost, overflow, dropped job or frame, no job past 576 cycles. Longest wait 506 cycles,
+       high-water mark 1,427 samples. 1,715 grants, 384,565 entries and 3,913 bursts equal to the model.
+       Longest context swaps of engines 0 and 1 are 56 and 57 cycles on the EQ bank (limit 64), 15 and 18 on
+       MF, 20 and 21 on TIMING, 14 and 15 on CARRIER and 39 and 38 on FRAME
+     - ``make test``
+   * - sched:r8
+     - the review mix at the scheduler unit, 2.1 M cycles, a 2^20-cycle window set by a parameter
+     - Occupancy 90.0%, longest wait 670 cycles
+     - ``make test``
+   * - load_long:review_window, equalizer:load_mix_window
+     - one occupancy window of 2^24 cycles
+     - not run on the present RTL
+     - ``make load-long``, ``make test-long``
+
+.. list-table:: Channel events and loss of signal
+   :header-rows: 1
+   :widths: 20 30 34 16
+
+   * - run
+     - case
+     - result
+     - measured by
+   * - load:events
+     - sixteen carriers at full load, loss of signal at 50 Msym/s, 45, 90 and 180 degree steps
+     - Loss of signal after 155 symbols, timing unlock after 811, one frame lost, frame lock again 2,668
+       symbols after the return. Every step flagged SLIP with the interrupt. No unflagged frame with wrong
+       data
+     - ``make test``
+   * - equalizer:qpsk_fade, 8psk_fade, 8psk_fade_block
+     - loss of signal for 1,500 symbols at 25 Msym/s, 1% offset, 100 ppm
+     - Loss of signal after 236 symbols, timing unlock after 804. Frame lock held, the first error-free frame
+       ending 1,452 (QPSK), 2,588 (8PSK with the FLL) and 1,452 (8PSK with the block estimate) symbols after
+       the return. No frame lost
+     - ``make test``
+   * - equalizer:qpsk_fade_2
+     - qpsk_fade on another seed
+     - First error-free frame 2,588 symbols after the return
+     - ``make test-long``
+   * - system:oqpsk_fade
+     - the same fade on an OQPSK carrier beside a QPSK carrier
+     - Loss of signal after 237 symbols, timing unlock after 804. Frame lock held, first error-free frame
+       3,724 symbols after the return, no frame lost
+     - ``make test``
+   * - load:los_neighbours, load:los_slow
+     - 250 ksym/s at k = 8, with and without two neighbours 6 dB stronger at 1.2 times the symbol rate (review
+       case S6)
+     - Reported 46 symbols after the fade and never on the air
+     - ``make test``, ``make test-long`` (los_slow)
+   * - tuner:los_neighbours_near
+     - neighbours 6 dB stronger at +0.20 and -0.22 of the output rate
+     - Asserted after 44.2 symbols, released after 107.2
+     - ``make test``
+   * - tuner:los
+     - k = 3, window 128 symbols, 2 samples a symbol
+     - Asserted after 216.4 symbols, released after 86.5
+     - ``make test``
+   * - mf:los_hold, eq:los_restart, oqpsk_los, div_los, carrier:los_8psk_block
+     - AGC gain and equalizer held in jobs flagged LOS, CMA and the 8PSK block estimate restarted
+     - Every output, tap and saved word equal to the model, the held gain and taps checked without the model
+     - ``make test``
+   * - load:drop_step
+     - a 44 degree step that the loop absorbs without a slip
+     - The frame with wrong symbols flagged CARRIER_DROP alone, no error-free frame flagged by the metric
+       alone
+     - ``make test``
+   * - load:drop_fade
+     - a 20 dB fade for 48 symbols
+     - The frame flagged ACQUIRE through the SNR estimate, the metric not dropping
+     - ``make test-long``
+
+.. list-table:: OQPSK and phase steps
+   :header-rows: 1
+   :widths: 20 30 34 16
+
+   * - run
+     - case
+     - result
+     - measured by
+   * - system:oqpsk_steps_1
+     - 90, 180, -90, 90 and 180 degree steps at 50 Msym/s, 1%, +100 ppm, 20 dB
+     - Every frame with wrong data flagged. 16 error-free frames, the 15 stamps checked -0.46 to -0.08 symbol
+       periods from the unique words
+     - ``make test``
+   * - system:oqpsk_steps_2, oqpsk_steps_3
+     - seeds 26 and 27
+     - 18 and 16 error-free frames
+     - ``make test-long``
+   * - system:oqpsk_quarter_back_2, oqpsk_quarter_twice_3
+     - a 90-degree step, then a -90 or a second +90-degree step 6,000 symbols later
+     - Every step flagged SLIP with the interrupt (616 symbols after the -90-degree step of
+       oqpsk_quarter_back_2), frame lock held
+     - ``make test``
+   * - system:oqpsk_quarter_twice_2
+     - the same on seed 62
+     - pass
+     - ``make test-long``
+   * - system:oqpsk_quarter_back_3, oqpsk_quarter_return, oqpsk_quarter_back_1, oqpsk_quarter_twice_1
+     -
+     - fail (Known failing runs)
+     - ``make test``, ``make test-long`` (the last two)
+   * - system:oqpsk_quarter_split
+     - a -90-degree step 46 symbols into a slip window
+     - Flagged SLIP with the interrupt 575 symbols after it, frame lock held, 14 error-free frames
+     - ``make test``
+   * - system:oqpsk_gap
+     - a stream gap of 199 beats on a locked carrier
+     - The frame flagged DISC, frame lock again 1,910 symbols later, no frame lost, every SLIP cause carried
+       by a frame flagged SLIP
+     - ``make test``
+   * - system:oqpsk_1pct
+     - two OQPSK carriers, 25 Msym/s at +1% and 20 Msym/s at -1%
+     - 12 and 9 error-free frames
+     - ``make test-long``
+   * - engine_model:oqpsk_quarter_back_1 to 3, oqpsk_quarter_twice_1 to 3
+     - the two steps 4,000 symbols apart at the engine level, equalizer off
+     - No frame lost after the first frame lock, no unflagged frame with wrong symbols. In
+       oqpsk_quarter_back_1 the -90-degree step, 88 symbols before a unique word, leaves 63 wrong symbols in a
+       frame that only CARRIER_DROP flags
+     - ``make test``
+   * - engine_model:top_oqpsk_slow
+     - OQPSK at 50 Msym/s beside QPSK at 2 Msym/s
+     - 28 records in 130 jobs, 11 without a flag, 11 flagged ACQUIRE only, 3 flagged ACQUIRE and CARRIER_DROP
+       only
+     - ``make test``
+   * - carrier:acq_oqpsk_*, pullin_oqpsk_*
+     - OQPSK at exact timing, 1% at 10 and 14 dB, -5% at 12 dB and 0% at 40 dB
+     - Carrier lock in jobs 2, 1, 8 and 1 with the FLL, and 2, 3 and 0 with the block estimate
+     - ``make test``
+   * - carrier:slip_oqpsk_straddle, slip_oqpsk_straddle_job, slip_oqpsk_return, slip_oqpsk_clean_fast
+     - 64-degree turns across the window and job boundaries, a 60-degree turn and back in one window, 40 dB
+     - A slip event in each, none without a turn
+     - ``make test``
+   * - frame:shift_oqpsk, shift_late_job_end, shift_early_job_end
+     - the symbol stream one symbol late or early before a unique word, also at a job boundary
+     - The frame moved in place, exactly the frames that carry the move flagged SLIP
+     - ``make test``
+   * - timing:oqpsk_sps4_slow, oqpsk_sps2_fast
+     - OQPSK at 4.0 (-100 ppm) and 2.0 (+100 ppm) samples a symbol, 40 jobs
+     - Timing lock held in 40 and 39 jobs, no symbol errors
+     - ``make test``
+   * - carrier:pilot_step_qpsk_90, pilot_step_qpsk_180, pilot_step_8psk_45
+     - steps just before a pilot block
+     - Corrected once by one pilot block, no symbol error afterwards
+     - ``make test``
+   * - carrier:pilot_noise_8psk
+     - 8PSK with phase noise, with and without the pilot residual
+     - 41 against 120 symbol errors in 1,920
+     - ``make test``
+   * - frame:pilot_straddle
+     - QPSK at 8 dB, pilot blocks and unique words straddling job boundaries
+     - Every pilot phase within 32 (2^-16 turn) of the atan2 of its whole block's sum
+     - ``make test``
+   * - engine_model:pilots_8psk
+     - two 8PSK carriers with pilot blocks at 20 dB
+     - 23 and 11 unflagged frames with no wrong symbol and no record flagged SLIP. Every stamp within 0.63
+       symbol period of its unique word at 50 Msym/s and within 0.20 at 12.5 Msym/s
+     - ``make test``
+
+.. list-table:: Equalizer
+   :header-rows: 1
+   :widths: 20 30 34 16
+
+   * - run
+     - case
+     - result
+     - measured by
+   * - equalizer:echo
+     - echoes at T/2 (-6 dB, 180 degrees) and T (-6 dB) on QPSK at 50 Msym/s and 16 dB beside three carriers
+     - 236 wrong payload symbols of 18,432 with the equalizer, all in the flagged first frame, against 14,123
+       with it off (12,075 of 16,384 in the 16 frames delivered). The other carriers' rings identical
+     - ``make test``
+   * - equalizer:echo_2
+     - echo on another seed
+     - 251 wrong of 18,432 with the equalizer, 13,191 without
+     - ``make test-long``
+   * - equalizer:diverge
+     - a channel change at payload symbol 1,016 (review case E5)
+     - EQ_RESET 369 symbols after the change. That frame (1 wrong bit) and the next flagged EQ_RESET, the
+       first unflagged error-free frame ending 2,120 symbols after the change, no frame lost
+     - ``make test``
+   * - eq
+     - CMA, decision-directed LMS, OQPSK updates, divergence, two carriers back to back, reset in mid-job,
+       leak on and off
+     - Every output, event bit, tap, saved word and saturation count equal to the model
+     - ``make test``
+   * - eq:drift_leak
+     - a 40 degree phase step in DD mode, 200 jobs
+     - Centre-tap phase 4.2 degrees without the leak and within 1.0 degree with LEAK = 10, at the same MER
+     - ``make test``
+   * - eq:swap_events
+     - the EQ bank budget
+     - 29 accesses per engine per job boundary, 58 for both engines within the 64-cycle swap
+     - ``make test``
+   * - engine_model_eq:multipath
+     - echoes at T/2 and T at the engine level, 70 jobs
+     - 2 of 14,336 payload symbols wrong over 14 matched frames with the equalizer, no matched frame without
+       it
+     - ``make test``
+
+.. list-table:: Symbol error rate, tuner and timing
+   :header-rows: 1
+   :widths: 20 30 34 16
+
+   * - run
+     - case
+     - result
+     - measured by
+   * - load:ser_qpsk
+     - QPSK at Es/N0 8.2154 dB, 50 Msym/s, 0.2% offset, +100 ppm, seed 7, rule of Theory (Symbol error rate)
+     - 349 of 28,672 symbols wrong (SER 1.217e-2), +0.236 dB against the limit of 0.3 dB
+     - ``make test``
+   * - load:ser_8psk
+     - 8PSK at 13.5512 dB, block frequency estimate
+     - 340 of 28,672 (1.186e-2), +0.203 dB, pulled in within the first frame
+     - ``make test``
+   * - load:ser_8psk_1pct
+     - the same at 1% offset
+     - 355 of 28,672 (1.238e-2), +0.256 dB
+     - ``make test``
+   * - tuner:tone
+     - alias rejection into a 2 samples a symbol, roll-off 0.35 passband, and spurious-free range
+     - 71.3 dB (k = 1) to 67.6 dB (k = 7, 8), target 60 dB. 95.1 to 101.6 dBc at the output, target 70 dBc
+     - ``make test``
+   * - tuner:nco
+     - NCO spurious-free range
+     - 92.9 and 109.3 dBc
+     - ``make test``
+   * - timing:r5_*, engine:r5_*
+     - exactly 4.0 and 2.0 samples a symbol, +/-100 ppm, 20,480 symbols
+     - No symbol errors after job 10, advances of 3 and 0 occurring and staying bounded
+     - ``make test``
+   * - timing:track_sps2_fast, track_sps225_fast
+     - KP_TRACK 2 and KI_TRACK 4 at 2.0 and 2.25 samples a symbol, +100 ppm, 14 dB, 80 jobs
+     - No symbol errors after job 10, timing lock held in 78 and 71 jobs
+     - ``make test``
+
+.. list-table:: Acquisition
+   :header-rows: 1
+   :widths: 20 30 34 16
+
+   * - run
+     - case
+     - result
+     - measured by
+   * - top_acquire, 100 trials
+     - QPSK at 50 Msym/s and 6 dB, offset drawn from -5% to +5%, the chain of the C model with the equalizer
+       and OQPSK
+     - 98 of 100 lock within 4,096 symbols with START at beat 1,908 (seeds 15 and 31 miss) and 98 of 100 at
+       beat 1,782 (seeds 24 and 38 miss), target 95
+     - ``make acquisition``
+   * - load:acquire_1
+     - the first trial through the RTL, START at beat 1,908
+     - Frame lock after 9 jobs
+     - ``make test``
+   * - load:acquire_2 to acquire_5
+     - trials 2 to 5
+     - pass, acquire_2, 4 and 5 with frame lock after 9 jobs
+     - ``make test-long``
+
+.. list-table:: Reduced builds
+   :header-rows: 1
+   :widths: 20 30 34 16
+
+   * - run
+     - case
+     - result
+     - measured by
+   * - lean
+     - commands, qpsk_two, ctx_sbe, bus_error_a and own_job
+     - All five pass in 349 s of processor time, build 737 s without coverage
+     - ``make test``
+   * - no_eq
+     - the same subset
+     - All five pass in 345 s, build 642 s
+     - ``make test-long``
+   * - no_oqpsk
+     - the same subset
+     - All five pass in 326 s, build 688 s
+     - ``make test-long``
+
+.. list-table:: Synthesis, layout and gate level
+   :header-rows: 1
+   :widths: 20 30 34 16
+
+   * - run
+     - case
+     - result
+     - measured by
+   * - nzc_engine
+     - one engine of the default build, synthesized stage by stage and linked
+     - 649,228 cells, 81,418 um^2 (nzc_mf 227,397, nzc_eq 223,654, nzc_frame 96,625, nzc_carrier 67,151,
+       nzc_timing 33,505, own logic 901). Setup at the slow corner fails on 17 of 48,114 endpoints, worst
+       -210.8 ps, from the OQPSK output of nzc_carrier into the block sums of nzc_frame. Every other pair of
+       instances above +1,000 ps
+     - ``make -C syn engine``
+   * - nzc_tuner
+     - one tuner with the resets its netlist needs to leave reset known from X
+     - 80,513 cells, 11,135 um^2 with 7 fakeregfile_32x46. Halfband lines in flops and a FIR product set for
+       each rail would take 108,210 cells and 14,821 um^2
+     - ``make -C syn synth NZC_UNIT=tuner``
+   * - nzc_eq update
+     - multipliers shared over two cycles
+     - 60,900 cells, 7,397 um^2, register-to-register slack +485.5 ps, against 105,660 cells and 12,892 um^2
+       unshared
+     - ``make -C syn synth NZC_UNIT=eq_update``
+   * - nzc_sched
+     - layout, 16 carriers, the present constraints
+     - 20,626 nets routed, no DRC violation. Setup +106.8 ps (WC) and +612.4 ps (BC), hold +27.2 ps (WC) and
+       +3.4 ps (BC). 2,575 um^2, 48% utilization
+     - ``make -C syn route NZC_UNIT=sched``
+   * - nzc_tuner_nco
+     - layout
+     - 1,332 nets routed, no DRC violation. Setup +310.2 and +694.2 ps, hold +26.0 and +8.0 ps (WC and BC).
+       158 um^2, 43%
+     - ``make -C syn route NZC_UNIT=tuner NZC_MODULE=nzc_tuner_nco``
+   * - nzc_tuner_sincos
+     - layout
+     - 5,865 nets routed, no DRC violation. Setup +210.1 and +670.5 ps, hold +54.9 and +9.1 ps. 712 um^2, 41%
+     - the same with ``NZC_MODULE=nzc_tuner_sincos``
+   * - nzc_tuner_mixer
+     - layout
+     - 8,008 nets routed, no DRC violation. Setup +495.9 and +807.8 ps, hold +41.8 and +11.8 ps. 998 um^2, 41%
+     - ``NZC_MODULE=nzc_tuner_mixer``
+   * - nzc_tuner_gain
+     - layout
+     - 1,092 nets routed, no DRC violation. Setup +465.0 and +799.5 ps, hold +22.3 and +6.0 ps. 127 um^2, 48%
+     - ``NZC_MODULE=nzc_tuner_gain``
+   * - nzc_ingest
+     - layout
+     - 17,002 nets routed, no DRC violation. Setup +89.7 and +454.0 ps, hold +21.9 ps at WC and -0.6 ps at BC
+       (not met). 2,195 um^2, 44%
+     - ``make -C syn route NZC_UNIT=ingest``
+   * - nzc_tuner_hb
+     - layout
+     - 15,134 nets routed, no DRC violation. Setup -11.3 ps at WC (not met, ``hb_count`` through the
+       stage-count decode into the pre-add register) and +558.5 ps at BC, hold +22.7 and +5.8 ps. 2,614 um^2,
+       44%
+     - ``NZC_MODULE=nzc_tuner_hb``
+   * - nzc_tuner_los
+     - layout
+     - 6,612 nets routed, no DRC violation. Setup -52.0 ps at WC (not met, the square of the input sample
+       behind the port budget) and +537.5 ps at BC, hold +17.8 and +6.3 ps. 747 um^2, 49%
+     - ``NZC_MODULE=nzc_tuner_los``
+   * - nzc_ctx
+     - layout
+     - Clock tree synthesis and global routing with hold met. Detailed routing stopped by the kernel at 14.1
+       GB when memory ran out beside other layouts
+     - ``make -C syn route NZC_UNIT=ctx``
+   * - nzc_tuner, nzc_mf, nzc_timing, nzc_frame
+     - netlist from X in Icarus with the PDK's cell models
+     - Each leaves reset with every control output known and completes the access or job started in the first
+       cycle after it. The other eight netlists were not run on the present RTL
+     - ``make -C syn gate-x`` for each netlist
+   * - gate:review
+     - functional copies of the netlists of nzc_ingest, nzc_buf, nzc_sched, nzc_ctx, nzc_regs and nzc_dma
+     - 583 grants, 583 jobs, 1,244 bursts and 129,075 ring entries equal to the model. Build 3,171 s, 10.8 GB
+       in Verilator and 14.0 GB with two compiler jobs, run 596 s
+     - ``make gate``
+
+Loop settings and the drop metric
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The recommended timing setting (Loop settings, Symbol engine) was chosen with the program of
-``make acquisition``, run by hand with the timing lines of the trial configurations replaced. The table
-gives the trials of seeds 1 to 200 at beat 1,782 that reach frame lock within 4,096 symbols.
+``make acquisition``, run by hand with the timing lines of the trial configurations replaced. The table gives
+the trials of seeds 1 to 200 at beat 1,782 that reach frame lock within 4,096 symbols.
 
 .. list-table::
    :header-rows: 1
@@ -1305,7 +1563,7 @@ gives the trials of seeds 1 to 200 at beat 1,782 that reach frame lock within 4,
    * - 16000, 64, 0, 0, 5
      - 0.7
      - 195
-   * - 16000, 4096 with KI_SHIFT 10, 0, 0, 5 (the acquisition case before)
+   * - 16000, 4096 with KI_SHIFT 10, 0, 0, 5
      - 3.0
      - 196
    * - 16000, 8, 1, 1, 5
@@ -1315,158 +1573,126 @@ gives the trials of seeds 1 to 200 at beat 1,782 that reach frame lock within 4,
      - 2.1
      - 194
 
-Over the seven start beats of the ``make acquisition`` row (1,400 trials) the recommended setting locked
-1,363 and the earlier acquisition set 1,357. Sets with KI_TRACK above 0 also lost timing lock again
-after the fade of ``dv/top/load:events`` in the same program, and the run failed its reacquisition
-check with KI_TRACK 1 (frame lock again 6,214 symbols after the return).
+Over the start beats 300, 900, 1,709, 1,782, 2,500, 3,300 and 4,100 (1,400 trials) the recommended setting
+locked 1,363 and the set with KI_SHIFT 10 locked 1,357. Sets with KI_TRACK above 0 also lost timing lock again
+after the fade of ``dv/top/load:events`` in the same program, and the run failed its reacquisition check with
+KI_TRACK 1 (frame lock again 6,214 symbols after the return).
 
 The short-window carrier lock metric runs at DROP_THR = 40 in every top-level and engine testbench (the
-scenario key ``cfg_carrier_drop_thr`` at the top level, the carrier configuration of
-``tb_engine_model.c`` at the engine level). In a locked carrier on a Gaussian channel the number of bad
-payload symbols in a window is binomial, with the probability that the phase error lies outside half the
-decision sector. That probability (computed by hand) is below 10^-4 at the Es/N0 of the full-load
-scenarios (QPSK at 20 dB, BPSK at 16 dB, 8PSK at 24 dB), about 0.16 for QPSK at 8.2 dB and 0.28 for QPSK
-at 6 dB, so more than 24 bad symbols in 64 is rare even at the Es/N0 of the symbol error rate runs.
-Unique-word and pilot symbols do not count, because nzc_frame announces them to nzc_carrier from the
-detection of a unique word on. Before that feedback existed every unique-word symbol of a QPSK or OQPSK
-carrier counted as bad, and at DROP_THR = 48 ``dv/top/load:mix`` flagged CARRIER_DROP on all 161 QPSK
-records, so the testbenches kept the metric off.
+scenario key ``cfg_carrier_drop_thr`` at the top level, the carrier configuration of ``tb_engine_model.c`` at
+the engine level). In a locked carrier on a Gaussian channel the number of bad payload symbols in a window is
+binomial, with the probability that the phase error lies outside half the decision sector. That probability
+(computed by hand) is below 10^-4 at the Es/N0 of the full-load scenarios (QPSK at 20 dB, BPSK at 16 dB, 8PSK
+at 24 dB), about 0.16 for QPSK at 8.2 dB and 0.28 for QPSK at 6 dB, so more than 24 bad symbols in 64 is rare
+even at the Es/N0 of the symbol error rate runs. Unique-word and pilot symbols do not count, because nzc_frame
+announces them to nzc_carrier from the detection of a unique word on.
 
 The payload check (``dv/gen/nzc_frames.py``) fails a run in which a whole, error-free frame carries
-CARRIER_DROP as its only excusing flag. ``dv/top/load:mix`` and the sixteen runs of ``dv/top/system`` pass
-it. In mix, 14 records carry CARRIER_DROP, all of them ACQUIRE as well: the first frame after
-acquisition, because the unique word of the detection itself is still counted, and the frames of the
-OQPSK carrier at 10 Msym/s, which never locks within the run. ``dv/top/load:events`` has no payload
-check. Its 10 records flagged CARRIER_DROP (listed by hand from the ring image) carry ACQUIRE as well,
-and so do those of the OQPSK runs of ``dv/top/system``. ``dv/top/load:ser_qpsk`` and ``ser_8psk_1pct``
-have no record flagged CARRIER_DROP, and in ``dv/top/load:ser_8psk`` the last frame is flagged
-CARRIER_DROP alone with 48 wrong symbols of 4,096.
+CARRIER_DROP as its only excusing flag. ``dv/top/load:events`` has no payload check.
 
-``dv/top/load:drop_step`` needs the metric. A 44 degree step inside a payload of a QPSK carrier at
-20 dB lies just short of a decision boundary, so the loop turns back to 0 degrees without a slip, and
-the symbols decided while it turns are wrong. No other flag marks that frame, and the run requires a
-frame with wrong data whose only excusing flag is CARRIER_DROP. ``dv/top/load:drop_fade`` fades the same
-carrier by 20 dB for 48 symbols. Its frame gets 16 wrong bits and is flagged ACQUIRE through the SNR
-estimate of the next job, and the metric does not drop, so no window of 64 held more than 24 bad
-symbols.
+``dv/top/load:drop_step`` needs the metric. A 44 degree step inside a payload of a QPSK carrier at 20 dB lies
+just short of a decision boundary, so the loop turns back to 0 degrees without a slip, and the symbols decided
+while it turns are wrong. No other flag marks that frame, and the run requires a frame with wrong data whose
+only excusing flag is CARRIER_DROP. ``dv/top/load:drop_fade`` fades the same carrier by 20 dB for 48 symbols.
+Its frame gets 16 wrong bits and is flagged ACQUIRE through the SNR estimate of the next job, and the metric
+does not drop, so no window of 64 held more than 24 bad symbols.
 
-The top-level runs were built and run with ``python3 scripts/nzc_sim.py --build <dir> --results <file>
-dv/top/system`` and ``dv/top/load``. The loop settings of qpsk_two were chosen on its first seed. With the carrier loop at
-KP = 6 and KI = 13, two frames after acquisition carried two and three wrong hard decisions within the
-first 25 symbols after the unique word, with model and RTL in agreement. With KP = 7 and KI = 15 (and
-also 8 and 16, or 7 and 16) every frame after acquisition was error-free on seed 31 and, over 160,000
-cycles, on seeds 33 and 34.
+Known failing runs
+------------------
 
-Default build
-~~~~~~~~~~~~~
+Four runs of dv/top/system fail and stay in the suite. dv/known_issues.txt lists each with the checks it
+fails, named as the prefixes of its ``NZC_ERROR`` lines (``frames`` for the payload check of
+dv/gen/nzc_frames.py, ``events`` for the channel-event check of dv/gen/nzc_events.py), and a one-line reason.
+``scripts/nzc_sim.py`` reports such a run KNOWN only when it ends on its own ``NZC_RESULT FAIL`` line with a
+zero exit status and the set of checks its ``NZC_ERROR`` lines name equals the listed set. A listed run that
+fails another check, more or fewer checks, crashes, times out or does not build is reported FAIL. A run that
+prints no ``NZC_ERROR`` line is named by the reason of its verdict line. In every one of the four runs each
+grant, job descriptor, engine entry and burst equals the C model, so the failures are behaviour that the model
+shares.
 
-The system, load, fault and reconfiguration runs were moved from rtl/nzc_no_eq.f to rtl/nzc.f and run
-once each with ``python3 scripts/nzc_sim.py --jobs 2 --make-jobs 1 --build build/sim dv/top/reconfig
-dv/top/system dv/top/faults dv/top/load``, without coverage. 36 runs passed and 7 failed. In every run,
-failing ones included, every grant, job descriptor, engine entry and burst was equal to the model, so
-each failure is an outcome of the equalizer's behaviour that the model shares, not a mismatch. Every
-failure is listed in dv/known_issues.txt. The processor times of these runs, which the Long runs table
-quotes, were measured at a load average of 13 to 17 on the 8-core machine.
-
-.. list-table::
+.. list-table:: Known failing runs
    :header-rows: 1
-   :widths: 30 70
-
-   * - runs
-     - result on rtl/nzc.f
-   * - system:qpsk_two, reset_traffic
-     - pass. The 50 Msym/s carrier wrote 56 error-free frames and 1 flagged in qpsk_two and 89 and 1 in
-       reset_traffic, and the 3.2 Msym/s carrier 2 and 3 error-free frames
-   * - system:oqpsk_1pct, oqpsk_steps_1 to 3
-     - pass, with 12 and 9 error-free frames in oqpsk_1pct and 14, 18 and 16 in oqpsk_steps_1 to 3. With the
-       timestamp check, oqpsk_steps_1 writes 16 error-free frames, and the 15 stamps checked lie -0.46 to
-       -0.08 symbol periods from the unique words. Without the OQPSK realignment in TS_OFFSET they would
-       lie one symbol later
-   * - system:oqpsk_quarter_back_1 and 2, oqpsk_quarter_twice_1 and 2
-     - pass, each step flagged SLIP with the interrupt 353 to 879 symbols after it and frame lock held.
-       oqpsk_quarter_back_2, which fails without the equalizer, passes
-   * - system:oqpsk_quarter_back_3, oqpsk_quarter_twice_3
-     - fail. On stimulus seed 63 the timing loop unlocks after the first 90-degree step and never locks
-       again, and every later frame has about half its bits wrong and is flagged (no EQ_RESET). Only 1
-       error-free frame is written against 4 required, and frame lock is lost. The same stimulus with the
-       decision-directed tap updates off (``cfg_eq_dd_en`` 0, run once by hand) wrote 7 error-free frames
-       and held frame lock. Traced later in the C model of the chain, the step unlocks the timing loop
-       with the updates on and off alike, and over 21 start beats of twelve OQPSK step stimuli the checks
-       of this run pass on 218 of 252 with the updates and on 186 without them, so the updates do not
-       cause the loss (dv/known_issues.txt)
-   * - system:oqpsk_fade
-     - fail, as without the equalizer, now with the first error-free frame 5,996 symbols after the return
-       (limit 4,096), no TIMING_UNLOCK cause, and 1 error-free frame of the OQPSK carrier against 2
-       required
-   * - faults, every run
-     - pass. Carrier 0 wrote 27 error-free frames and 1 flagged in ctx_dbe_banks (27 and 1 without the
-       equalizer), 16 and 1 in ctx_dbe_frame (15 and 2) and 68 and 1 in ctx_reset_load (66 and 3).
-       overflow compared 1,146 grants and 2,413 bursts
-   * - reconfig, every run
-     - pass
-   * - load:review
-     - pass. Longest wait 1,723 cycles, high-water mark 1,366 samples, no job past 576 cycles, so the EQ
-       bank's save and load fit the swap at full load
-   * - load:mix
-     - fail on the ``threshold_same_cycle`` cover point alone. Every other full-load check passes (longest
-       wait 506 cycles, high-water mark 1,427 samples, no job past 576 cycles). The EQ bank adds three
-       context words per carrier to the programming before START, so the carriers start at stream beat
-       15,602 and no two buffers of this scenario reach their threshold in the same cycle
-   * - load:events
-     - fail. Carrier 0 loses 2 frames after its fade (limit 1). The equalizer detects a divergence during
-       the fade, the flywheel does not hold frame lock, and lock returns 3,914 symbols after the return.
-       Loss of signal is reported after 155 symbols and every phase step is flagged SLIP. Run once by
-       hand on the same stimulus, carrier 0 fails the same way with the decision-directed updates off,
-       and passes with CMA off as well (1 frame lost, lock 2,667 symbols after the return), so the CMA
-       updates during and after the fade delay reacquisition
-   * - load:ser_qpsk, ser_8psk
-     - fail. The first counted frame (symbol 4,256) is still in acquisition, so the rates are 1.14e-1
-       (+4.33 dB) and 1.87e-1 (+5.82 dB). The later frames of ser_qpsk give 236 wrong symbols of 20,480
-   * - load:acquire_1, 2, 4, 5
-     - pass, each with frame lock after 9 jobs. START lands on stream beat 1,908
-   * - load:los_slow, los_neighbours, drop_step, drop_fade
-     - pass. Loss of signal reported after 46 symbols in both loss-of-signal runs
-   * - the ``runs_long`` runs of these folders
-     - pass (system:qpsk_single and start_after_reset, faults:mix16, reconfig:add_retune, load:acquire_3),
-       and so do the trimmed ctx_sbe, own_job and ring_full
-
-``make acquisition`` runs the trials with the equalizer in. With START at beat 1,782, 98 of 100 trials
-locked (seeds 24 and 38 missed), and with START at beat 1,908, where the default build's testbench issues
-it, 98 of 100 locked (seeds 15 and 31 missed), with the first five trials locking in jobs 9, 13, 9, 9
-and 13. The trial program grants every job as soon as the buffer offers it, so its job boundaries can
-differ from the testbench's, and seeds 2 and 5 lock four jobs later than in the RTL runs.
-
-Loss of signal on the default build
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The AGC gain and the equalizer taps are held in jobs flagged LOS (Symbol engine, AGC, and Equalizer stage,
-Loss of signal). The runs below were made with ``python3 scripts/nzc_sim.py --jobs 2 --make-jobs 1 --build
-build/sim dv/top/system dv/top/equalizer dv/top/load`` after the change, and the runs_long runs named
-below with ``--runs-file runs_long``. system:oqpsk_quarter_back_3 failed as before. The runs_long runs
-system:oqpsk_quarter_back_1 and oqpsk_quarter_twice_1 failed as well. No job of those three runs carries
-LOS, the C model of the chain gives them the same records with and without the holds, and they are
-listed in dv/known_issues.txt. The other OQPSK runs of runs_long (oqpsk_steps_2 and 3,
-oqpsk_quarter_twice_2 and oqpsk_1pct) passed, and so did dv/unit/eq, dv/unit/mf, dv/unit/engine,
-dv/top/engine_model, dv/top/engine_model_eq with its runs_long run, dv/top/no_eq:events (runs_long, the AGC hold alone) and ``make lint``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
+   :widths: 26 14 60
 
    * - run
-     - carrier with loss of signal
-   * - load:events
-     - pass. Carrier 0 loses frame 8 and regains frame lock 2,668 symbols after the return (before the
-       change 2 frames and 3,914 symbols). Loss of signal is reported after 155 symbols and timing unlock
-       after 811
-   * - system:oqpsk_fade
-     - pass. Frame lock held, first error-free frame after the return ending 3,724 symbols after it (before
-       5,996), timing unlock reported after 804 symbols
-   * - equalizer:qpsk_fade, 8psk_fade, 8psk_fade_block
-     - pass. Frame lock held, the first error-free frame after the return ending 1,452, 2,588 and 1,452
-       symbols after it. 8psk_fade_block did not regain frame lock before the change
-   * - equalizer:qpsk_fade_2, 8psk_fade_2, load:los_slow, drop_fade, los_neighbours, drop_step
-     - pass (qpsk_fade_2: first error-free frame 2,588 symbols after the return)
+     - checks failed
+     - outcome
+   * - oqpsk_quarter_return (stimulus seed 62)
+     - events
+     - The 90-degree step at symbol 6,110 and the -90-degree step at 6,170 get no SLIP flag and no SLIP cause.
+       Frame 5, which holds them, is flagged CARRIER_DROP and ACQUIRE, so no unflagged frame is wrong, and
+       frame lock is held from symbol 3,647 on. 9 error-free frames
+   * - oqpsk_quarter_back_3 (stimulus seed 63)
+     - frames, events
+     - 3 error-free frames against the 4 required, frames 2 and 12 lost, frame lock lost at symbol 13,900
+   * - oqpsk_quarter_back_1 (stimulus seed 61, ``runs_long``)
+     - events
+     - 7 error-free frames, frame 9 lost, frame lock lost at symbol 10,579
+   * - oqpsk_quarter_twice_1 (stimulus seed 61, ``runs_long``)
+     - frames, events
+     - 2 error-free frames against the 4 required, frame 9 lost, frame lock lost at symbol 10,579
+
+The outcomes were printed by ``python3 scripts/nzc_sim.py --jobs 2 --runs-file runs --runs-file runs_long`` on
+the four runs, which reported all four KNOWN. The same command with ``--known-issues`` pointing at a copy of
+the list that names ``frames`` for oqpsk_quarter_return and ``events`` alone for oqpsk_quarter_back_3 reported
+both FAIL.
+
+Two steps in one slip window
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In oqpsk_quarter_return both steps lie in slip window 0 of job 23, 3 and 63 symbols into it, with no
+unique-word or pilot symbol after the first step in that window. The C model, run by hand with the slip
+windows printed, moved the loop phase by at most 22 degrees and back (-16 and +15 in 2^-8 turn over windows 0
+and 1 of job 23). The slip detector compares the excursion of one window with 36 and that of a window and the
+one before it with 40, so it finds nothing. Design review U3 describes loops that make the quarter turn
+themselves and return, and that case does not occur on this stimulus.
+
+Timing loss after an OQPSK quarter step
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cause of the other three failures is the carrier loop. The 90-degree step at symbol 6,000 drops the
+carrier lock while the job tokens keep timing lock, so the FLL runs again on the angle difference of the OQPSK
+detector vector. That difference reads a false frequency while the timing loop moves half a symbol towards the
+swapped rails. In the C model of the chain (ingest to frame) with the carrier started at stream beat 1,918, nu
+walks from 1.0% to between 1.8% and 3.3% of the symbol rate within five jobs on seed 63, and the timing loop
+unlocks and does not relock. On seed 61 nu reaches 2.2% within four jobs of the step while the timing loop is
+still locked, and the timing loop unlocks after it. No job of these runs is flagged LOS. The chain program
+started at any beat from 1,895 to 1,935 has the job grid of the RTL run, but its first record already differs
+in the SLIP flag, so its traces are of the same stimulus and not of the same run. oqpsk_quarter_twice_1 shares
+its first 12,000 symbols with oqpsk_quarter_back_1.
+
+Four carrier rules were tried in the C model and the RTL and left out. The trials are the C model of the chain
+over start beats 1,900 to 2,020 in steps of 6 on the quarter_back seeds 61 to 71 and the quarter_twice seeds
+61 to 63, 294 in all, and the rows compare each rule with the design on the same trials.
+
+.. list-table:: Carrier rules tried
+   :header-rows: 1
+   :widths: 30 70
+
+   * - rule
+     - result
+   * - the FLL stopped at timing lock on OQPSK
+     - 263 of 294 trials pass against 246, but dv/unit/carrier:acq_oqpsk_14db, pullin_oqpsk_5pct,
+       slip_oqpsk_clean and slip_oqpsk_clean_14db no longer lock, and slip_oqpsk_90 and slip_oqpsk_neg90
+       report no slip
+   * - the FLL kept off from a lock with timing lock until timing lock is lost
+     - 254 of 294. Every dv/unit/carrier run passes, and oqpsk_quarter_back_1, oqpsk_quarter_back_3 and
+       oqpsk_quarter_twice_1 pass, but oqpsk_quarter_twice_3 loses frame lock at symbol 16,201 after its
+       second step
+   * - the frequency detector taken from the realigned symbol in every job
+     - at beat 1,918 the model chain still walks nu to 2.1%, and dv/unit/carrier:acq_oqpsk_14db,
+       slip_oqpsk_neg90 and slip_oqpsk_90 fail
+   * - dF and the block term stopped from the job after a slip that the slip detector finds until the carrier
+       locks again or timing lock is lost
+     - 260 of 294 against 249, and 109 of 126 against 105 on seeds 61 to 63. dv/unit/carrier, dv/unit/engine
+       and ``make lint`` pass, and oqpsk_quarter_back_1 (9 error-free frames) and oqpsk_quarter_twice_1 (4)
+       pass. In oqpsk_quarter_back_3 timing lock is reported lost at symbol 6,997, back at 7,231 and lost
+       again from 7,493 to 11,074, and frame lock falls at symbol 10,579 with frames 2 and 9 lost and 7
+       error-free frames. oqpsk_quarter_twice_3, whose first 12,000 symbols are the same, fails the same way
+
+The decision-directed tap updates of the equalizer are not the cause in general. Over 21 start beats of twelve
+step stimuli the model passed 218 of 252 trials with them and 186 of 252 without them, and two equalizer rules
+tried in the model were left out.
 
 Continuous integration
 ----------------------
@@ -1475,15 +1701,15 @@ Continuous integration
 are on the path, and runs ``make lint``, ``make test`` (built with coverage), ``make coverage``,
 ``make elab``, ``make formal`` and ``make mutants`` with the job count set to the core count (``nproc``).
 Each target writes one verdict line per check to ``build/results/<target>.txt`` (PASS, FAIL, or KNOWN for a
-failing check listed in dv/known_issues.txt), and the script ends with the line ``N passed, N failed``. A
+listed run that fails exactly its listed checks, see Known failing runs), and the script ends with the line ``N passed, N failed``. A
 check that cannot run counts as failed: a missing tool or file, a build error, a run without exactly one
 ``NZC_RESULT`` line, a crash, a wall-clock time-out and an undecided proof.
 
 CI must finish within 60 minutes on a machine of two cores and aims at 30. ``scripts/nzc_sim.py`` builds
 each testbench once per set of sources and build options, so folders whose expanded ``sim.f`` lists the
 same files share one build, which the timing table shows as one row naming every folder. The folders
-dv/top/system, faults, reconfig, load, load_long and equalizer read the default build and share one build. The runner keeps
-one worker per job, gives each testbench build the cores left over by the other workers (one compiler job
+dv/top/system, faults, reconfig, load, load_long and equalizer read the default build and share one build.
+The runner keeps one worker per job, gives each testbench build the cores left over by the other workers (one compiler job
 each when ``JOBS`` equals the core count), builds the top-level testbenches first and schedules single runs
 rather than folders, longest first by the last timing table. It writes the wall-clock and processor time of
 every build and run to ``build/results/test_timing.tsv``. ``make lint`` and ``make elab`` check up to
@@ -1493,11 +1719,11 @@ dv/top/engine_model and dv/top/engine_model_eq share one build of the engine tes
 (NZC_HAS_EQ=1 in both ``tb_engine_model`` and the ``nzc_top`` of its ``+top`` mode). The runs of
 engine_model pass ``+eq_off``, which clears CMA_EN, DD_EN and DIV_EN in the configuration that the model
 writes, so the taps stay at the centre tap and the stage only delays the stream by NZC_EQ_CENTRE samples.
-The model applies the same delay, and TS_OFFSET allows for it. One run failed its checks in that build:
-``oqpsk_quarter_back_2`` matched the model in every output but lost two frames and reported two frame losses
-after lock, against one allowed per step. It runs under ``make test-long`` in dv/top/engine_model_no_eq, a
-build without the equalizer, where it passes, and the other five quarter-step runs cover the case in CI.
-The two builds took 524 s of processor time, and the shared one 261 s.
+The model applies the same delay, and TS_OFFSET allows for it. ``oqpsk_quarter_back_2`` runs under
+``make test-long`` in dv/top/engine_model_no_eq, a build without the equalizer, because in the shared build
+it matches the model in every output but loses two frames and reports two frame losses after lock, against
+one allowed per step. The other five quarter-step runs cover the case in CI. The shared build takes 261 s
+of processor time, against 524 s for two builds.
 
 Build options
 ~~~~~~~~~~~~~
@@ -1509,24 +1735,23 @@ by its first word (O0, O1 or O2) unless ``nzc_sim.py --opt`` sets one level for 
 ``-O2``.
 
 The top-level testbenches are built at ``-O1`` because their builds are the largest part of ``make test``
-and their runs are not slower for it. Built with coverage, dv/top/default took 398 s of processor time to
-build at ``-O1`` and 640 s at ``-O2``, and its qpsk_two run took 240 s and 269 s. These builds were
+and their runs are not slower for it. Built with coverage, the default build's top-level testbench took
+398 s of processor time to build at ``-O1`` and 640 s at ``-O2``, and its qpsk_two run took 240 s and 269 s. These builds were
 started at a load average of 13 to 18 on the 8-core machine, two compiler jobs each.
 
 Lines and branches are counted over the unit folders, and the cover points over the unit folders and every
 top-level folder without a ``nocoverage`` file. ``make test`` passes ``--cover-points-only dv/top``, so
 under ``COVERAGE=1`` the top-level testbenches are built with ``--coverage-user`` alone. Line coverage made
-the top-level runs about a sixth slower without making the builds dearer: dv/top/default:ctx_sbe took
-174 s of processor time with line and cover-point coverage and 149 s with cover points alone (both at
-``-O2``, run side by side), and the two builds took 640 s and 657 s. The unit folders alone reach 98.4% of
-the RTL lines (3,144 of 3,196) and 97.4% of its branches (2,071 of 2,126), so the top-level runs are not
-needed for the 90% target. Two files are not counted as a result, nzc_top.sv and nzc_rst_sync.sv, which
+the top-level runs about a sixth slower without making the builds dearer. ctx_sbe on the default build's
+testbench took 174 s of processor time with line and cover-point coverage and 149 s with cover points alone
+(both at ``-O2``, run side by side), and the two builds took 640 s and 657 s. The unit folders alone reach
+the line and branch figures of Coverage, so the top-level runs are not needed for the 90% target. Two files are not counted as a result, nzc_top.sv and nzc_rst_sync.sv, which
 no unit folder builds and which hold one line point between them. The buffer points ``record_reused`` and
 ``seq_wrap`` and the bus point ``error_decerr`` are hit only at the top level.
 
 dv/top/no_eq, no_oqpsk, engine_model and engine_model_eq hold a ``nocoverage`` file. dv/top/lean counts its
-cover points, because it is the only build in CI that elaborates the NZC_HAS_EQ=0 and NZC_HAS_OQPSK=0 arms. Their RTL is reached by
-the counted folders, and their builds are the largest that coverage does not need. dv/top/lean took 316 s
+cover points, because it is the only build in CI that elaborates the NZC_HAS_EQ=0 and NZC_HAS_OQPSK=0
+arms. Their RTL is reached by the counted folders, and their builds are the largest that coverage does not need. dv/top/lean took 316 s
 of processor time to build without coverage and 542 s with it (two builds started together, two compiler
 jobs each, at a load average of 8 to 21).
 
@@ -1540,9 +1765,9 @@ Long runs
 ~~~~~~~~~
 
 Runs that repeat a case on another seed, in another build or over a longer window are listed in a
-folder's ``runs_long`` file and run by ``make test-long``, outside CI. They pass and stay in the suite.
-Known failing runs stay in the ``runs`` files, and every requirement that the suite measures keeps at least
-one run in CI.
+folder's ``runs_long`` file and run by ``make test-long``, outside CI, and stay in the suite. They pass
+except oqpsk_quarter_back_1 and oqpsk_quarter_twice_1 of dv/top/system (Known failing runs), whose failure
+oqpsk_quarter_back_3 shows in CI. Every requirement that the suite measures keeps at least one run in CI.
 
 .. list-table::
    :header-rows: 1
@@ -1583,7 +1808,7 @@ one run in CI.
      - ``oqpsk_steps_1`` on stimulus seeds 26 and 27
      - 142 s
    * - dv/top/system:oqpsk_quarter_twice_1, oqpsk_quarter_twice_2
-     - ``oqpsk_quarter_twice_3`` on stimulus seeds 61 and 62
+     - ``oqpsk_quarter_twice_3`` on stimulus seeds 61 and 62 (oqpsk_quarter_twice_1 fails)
      - 106 s
    * - dv/top/no_eq and dv/top/no_oqpsk: commands, qpsk_two, ctx_sbe, bus_error_a, own_job
      - the use case 5 subset of dv/top/lean in the builds without the equalizer and without OQPSK
@@ -1621,8 +1846,7 @@ one run in CI.
        seeds 34 and 35
      - 
    * - dv/top/no_eq:oqpsk_quarter_back_3, oqpsk_quarter_twice_3, events, mix
-     - the runs that passed on the build without the equalizer and fail on the default build (known
-       issues), kept on that build
+     - the runs of dv/top/system and dv/top/load of those names in the build without the equalizer
      - 
 
 Gate level
@@ -1643,10 +1867,9 @@ words that fault runs flip) is compiled out with ``NZC_GATE_CTX``, and a run tha
 cannot run. A copy whose netlist is missing is synthesized first. The build is made as ``make gate``
 makes it (``scripts/nzc_sim.py --jobs 1 --make-jobs 2``, ``-O1``), without coverage.
 
-Units were added one step at a time, and each build was measured with ``/usr/bin/time -v`` before the
-next unit was added. Verilator stays resident while the compiler jobs that it starts run, so the memory
+The build was measured with ``/usr/bin/time -v``. Verilator stays resident while the compiler jobs that it starts run, so the memory
 of a build is that of Verilator and the compiler jobs together. The machine had 8 cores and 24 GB, and it
-ran layouts and syntheses beside the builds at a load average of 13 to 17.
+ran layouts and syntheses beside the build at a load average of 13 to 17.
 
 .. list-table::
    :header-rows: 1
@@ -1658,13 +1881,7 @@ ran layouts and syntheses beside the builds at a load average of 13 to 17.
      - peak memory, Verilator (build)
      - run, wall-clock (processor)
      - result
-   * - nzc_ingest, nzc_sched, nzc_ctx, nzc_regs, nzc_dma
-     - 191,941
-     - 2,438 s (1,730 s), one compiler job
-     - 5.6 GB (not measured)
-     - 513 s (342 s)
-     - pass
-   * - the five above and nzc_buf
+   * - nzc_ingest, nzc_buf, nzc_sched, nzc_ctx, nzc_regs, nzc_dma
      - 374,149
      - 1,018 s (1,003 s) in Verilator, then 2,153 s to compile with two compiler jobs, 3,171 s in all
      - 10.8 GB (14.0 GB)
@@ -1678,8 +1895,7 @@ compile, and the run was started as scripts/nzc_sim.py starts it. It passed with
 watchdog, and every carrier matched the C model (583 grants, 583 jobs, 1,244 bursts and 129,075 ring entries
 compared by the port checkers). A build of this set by ``make gate`` therefore needs about 14 GB, which the
 machine has only while no layout runs. Verilating and compiling in two steps would bring the peak down to
-that of Verilator alone, but nzc_sim.py was not changed. The first row comes from an earlier run and was not
-repeated.
+that of Verilator alone, but nzc_sim.py does not do so.
 
 .. list-table::
    :header-rows: 1
@@ -1691,7 +1907,7 @@ repeated.
      - functional copy of the netlist
    * - nzc_tuner
      - RTL. The build with nzc_buf already needed 14.0 GB, more than the machine had beside the layouts, so
-       the copy of nzc_tuner (79,254 cells, one module for the sixteen instances) was not added
+       the copy of nzc_tuner (one module for the sixteen instances) was not added
    * - nzc_engine (both engines)
      - RTL. Its stages add up to about 666,000 cells, more than the six copies together, and would be added
        after nzc_tuner
@@ -1720,8 +1936,8 @@ CI time on two cores
 
 ``HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run`` was run on a clean clone on the 8-core machine, with the
 other cores lightly loaded. Every target but ``make mutants`` comes from that run. ``make mutants`` of the
-same commit was timed on its own pair of cores (``taskset -c 6,7``, ``JOBS=2``) while the run was still in
-``make test``, to have its figure before the run reached it.
+same commit was timed on its own pair of cores (``taskset -c 6,7``, ``JOBS=2``) while that run was in
+``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -1751,9 +1967,13 @@ same commit was timed on its own pair of cores (``taskset -c 6,7``, ``JOBS=2``) 
 
 The 19 builds of ``make test`` took 2,050 s of processor time: the default build's testbench 326 s, the
 lean build's 302 s, the engine testbench 217 s and the 16 unit testbenches 1,205 s. The top-level runs
-took most of the rest. The whole run therefore needs about 92 minutes on two cores, above the
-target of 60 minutes. Earlier, before the top-level suites moved to the default
-build and these cuts were made, a run on three cores had not finished ``make test`` after 55 minutes.
+took most of the rest. The whole run therefore needs about 92 minutes on two cores, above the limit of
+60 minutes. The slowest single pieces are the default build's testbench (326 s),
+``dv/top/system:reset_traffic`` (311 s), the lean build's testbench (302 s) and ``dv/top/equalizer:load_mix`` (246 s).
+
+The latest ``.ci/run`` on a clean clone with an empty HOME, on eight cores beside three layouts, passed in
+37 minutes with 9,155 s of processor time over its six targets (``make test`` 6,689 s), against about
+10,450 s in the two-core run.
 
 Coverage
 --------
@@ -1780,8 +2000,7 @@ Formal proofs
 ``make formal`` runs every task of every proof in formal/ and passes a task only on a proof or on a bounded
 pass at the depth its file states. A BMC or cover task without a depth, a time-out (``FORMAL_TIMEOUT``,
 1,800 s per task), an UNKNOWN or an ERROR fails. The tasks were timed on the 8-core machine at a load
-average of 10 to 21, nzc_dma_ring, nzc_dma_ring_cover and nzc_frame one task at a time and the two
-scheduler proofs two at a time, and took 286 s of processor time together:
+average of 10 to 21, one task at a time:
 
 .. list-table::
    :header-rows: 1
@@ -1812,10 +2031,8 @@ scheduler proofs two at a time, and took 286 s of processor time together:
      - proved by k-induction, depth 30
      - 68 s
 
-The four scheduler tasks were timed later, one at a time (``scripts/nzc_formal.py --jobs 1``), after the
-induction tasks and their lemmas were added. Every depth is the one the README states. nzc_frame had a BMC task of depth 26
-beside its PDR task, which proves the same properties without a bound. It took 551 s of the 891 s of
-``make formal JOBS=2`` on a loaded machine, against 26 s for the proof, so it was taken out of the file.
+nzc_frame has no BMC task beside its PDR task, because a BMC of depth 26 proves nothing more and took
+551 s of ``make formal JOBS=2`` on a loaded machine, against 26 s for the proof.
 
 Mutants
 -------
@@ -1826,12 +2043,11 @@ testbench once and runs the named test. A row passes when the test fails on it. 
 only when it has an equivalence proof ``dv/mutants/m<id>.eqy`` or ``m<id>.sby`` that passes, or a written
 waiver, and at most two rows are waived. ``make mutants-formal`` runs the proofs alone.
 
-In ``make mutants`` 24 rows were killed by their unit folders, rows 8 and 16 are waived with the reasons in
-the table, and rows 3, 4, 14 and 26 survived. Row 25 follows its line, which moved within nzc_carrier.sv and
-then to nzc_carrier_job.sv, and is killed by dv/unit/carrier:acq_qpsk_1pct. Each killed row
-names the fastest of the runs that failed on it. Rows 4 and 5 left the table when the decimating FIR of the
-tuner came to share one product set between its rails: the adder-tree stage enable of row 4
-(``if (run && valid_q[4]) begin``) and the rounding of row 5 (``assign rounded_re = ...``) no longer exist.
+In ``make mutants`` 28 rows are killed by their tests, row 30 only through the value that Verilator gives
+an X read (below). Rows 8 and 16 are waived with the reasons in the table, and rows 3, 14, 26 and 34 are
+decided by their equivalence proofs without simulation. Row 25, in nzc_carrier_job.sv, is killed by
+dv/unit/carrier:acq_qpsk_1pct. Each killed row names the fastest of the runs that
+failed on it.
 
 An equivalence proof is a SymbiYosys file with the placeholders ``@ROOT@`` (the repository) and ``@MUTANT@``
 (the mutated source, whose module the runner renames with the suffix ``_mutant``). Where the mutated module
@@ -1892,20 +2108,18 @@ Mutant 34 extends the tap-energy loop of nzc_eq_filter by one pass, which writes
 the array, so the write is dropped. ``dv/mutants/m34.eqy`` maps the memories of both versions to flops
 before the comparison, because the default memory pass packs the mutant's extra write into wider words
 and no register would then match by name. ``make mutants-formal`` proved all 187 partitions equivalent
-(in about ten minutes on the loaded machine); ``make mutants`` was not run.
+(in about ten minutes on the loaded machine).
 
 Mutant 30 extends the summing loop of the correlator's stage 4 by one pass, which reads ``part_i_s3[8]``
 and ``part_q_s3[8]`` past the packed arrays. The read is X in the language, so the mutant is not
 equivalent. Yosys folds a sum with an undefined term to an undefined value, and in its netlist of the
 mutant ``ones_i_s4``, ``ones_q_s4`` and the partial counts behind them are gone. Verilator puts a value
 drawn from the run's seed in place of the X (``--x-assign unique``), and the seed also draws the run's
-stimulus, so whether a run catches the mutant depends on both. On the present correlator
-``dv/unit/frame:uw_detect_qpsk`` (seed 1, the seed of every run in the folder) kills it: the saturation
+stimulus, so whether a run catches the mutant depends on both. ``dv/unit/frame:uw_detect_qpsk`` (seed 1, the seed of every run in the folder) kills it: the saturation
 count of nzc_frame was 9,507 against the model's 8,607. Repeated by hand on seeds 1 to 10, the same run
-killed the mutant on nine seeds and missed it on seed 2. ``dv/unit/frame:uw_detect_qpsk_seed2``, which
-killed it on an earlier version of the correlator, stays in the suite and passes on the design. The kill
+killed the mutant on nine seeds and missed it on seed 2. ``dv/unit/frame:uw_detect_qpsk_seed2`` stays in
+the suite and passes on the design. The kill
 depends on the value that Verilator gives the X, so a change of the correlator can lose it again.
 
-Rows 26 and 30 were last run alone (``scripts/nzc_mutants.py run --ids 26`` and ``--ids 30``). Row 26
-survived dv/unit/carrier and its proof passed in 145 s, and row 30 was killed by uw_detect_qpsk. ``make mutants`` was not
-repeated after these changes.
+Run alone (``scripts/nzc_mutants.py run --ids 26`` and ``--ids 30``), row 26 survives dv/unit/carrier and
+its proof passes in 145 s, and row 30 is killed by uw_detect_qpsk.
