@@ -1543,40 +1543,13 @@ file. Where a row gives "pass" alone, the run's own checks are its result.
 Loop settings and the drop metric
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The recommended timing setting (Loop settings, Symbol engine) was chosen with the program of
-``make acquisition``, run by hand with the timing lines of the trial configurations replaced. The table gives
-the trials of seeds 1 to 200 at beat 1,782 that reach frame lock within 4,096 symbols.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 20 30
-
-   * - KP, KI, KP_TRACK, KI_TRACK, LOCK_SHIFT
-     - damping acquiring
-     - trials locked of 200
-   * - 16000, 64, 2, 4, 4 (symbol error rate scenarios)
-     - 0.7
-     - 182, timing lock gained in 125
-   * - 16000, 64, 1, 2, 5
-     - 0.7
-     - 185
-   * - 16000, 64, 0, 0, 5
-     - 0.7
-     - 195
-   * - 16000, 4096 with KI_SHIFT 10, 0, 0, 5
-     - 3.0
-     - 196
-   * - 16000, 8, 1, 1, 5
-     - 2.1
-     - 195
-   * - 16000, 8, 1, 0, 5 (recommended)
-     - 2.1
-     - 194
-
-Over the start beats 300, 900, 1,709, 1,782, 2,500, 3,300 and 4,100 (1,400 trials) the recommended setting
-locked 1,363 and the set with KI_SHIFT 10 locked 1,357. Sets with KI_TRACK above 0 also lost timing lock again
-after the fade of ``dv/top/load:events`` in the same program, and the run failed its reacquisition check with
-KI_TRACK 1 (frame lock again 6,214 symbols after the return).
+The recommended timing setting (Loop settings, Symbol engine), KP 16000, KI 8, KP_TRACK 1, KI_TRACK 0 and
+LOCK_SHIFT 5, was chosen with the program of ``make acquisition`` run by hand with the timing lines of the
+trial configurations replaced. It locked 194 of the 200 trials of seeds 1 to 200 at beat 1,782 and 1,363 of
+1,400 over the start beats 300, 900, 1,709, 1,782, 2,500, 3,300 and 4,100, against 196 and 1,357 for KI 4096
+with KI_SHIFT 10 and no tracking shifts. The set of the symbol error rate scenarios (KP 16000, KI 64, KP_TRACK
+2, KI_TRACK 4, LOCK_SHIFT 4) locked 182 of the 200, and sets with KI_TRACK above 0 lost timing lock again
+after the fade of ``dv/top/load:events`` in the same program, so they are not recommended.
 
 The short-window carrier lock metric runs at DROP_THR = 40 in every top-level and engine testbench (the
 scenario key ``cfg_carrier_drop_thr`` at the top level, the carrier configuration of ``tb_engine_model.c`` at
