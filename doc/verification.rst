@@ -1574,12 +1574,14 @@ Known failing runs
 ------------------
 
 Four runs of dv/top/system fail and stay in the suite. dv/known_issues.txt lists each with the checks it
-fails, named as the prefixes of its ``NZC_ERROR`` lines (``frames`` for the payload check of
-dv/gen/nzc_frames.py, ``events`` for the channel-event check of dv/gen/nzc_events.py), and a one-line reason.
-``scripts/nzc_sim.py`` reports such a run KNOWN only when it ends on its own ``NZC_RESULT FAIL`` line with a
-zero exit status and the set of checks its ``NZC_ERROR`` lines name equals the listed set. A listed run that
-fails another check, more or fewer checks, crashes, times out or does not build is reported FAIL. A run that
-prints no ``NZC_ERROR`` line is named by the reason of its verdict line. In every one of the four runs each
+fails and a one-line reason. A check is named by the prefix of its ``NZC_ERROR`` line, and the two checking
+scripts name their parts as well: dv/gen/nzc_frames.py prints ``FAIL bad``, ``drop`` or ``count`` for its
+payload check and dv/gen/nzc_events.py prints ``FAIL lock``, ``slip``, ``los``, ``reacquire`` and the others
+for its channel-event check, so a failed part is named ``frames.count`` or ``events.lock``.
+``scripts/nzc_sim.py`` reports a listed run KNOWN only when it ends on its own ``NZC_RESULT FAIL`` line with a
+zero exit status and the set of checks it names equals the listed set. A listed run that fails another check
+or another part of a script, more or fewer of them, crashes, times out or does not build is reported FAIL. A
+run that prints no ``NZC_ERROR`` line is named by the reason of its verdict line. In every one of the four runs each
 grant, job descriptor, engine entry and burst equals the C model, so the failures are behaviour that the model
 shares.
 

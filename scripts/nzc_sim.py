@@ -28,6 +28,7 @@ COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 COVER_POINT_FLAGS = ["--coverage-user"]
 RESULT = re.compile(r"^NZC_RESULT (PASS|FAIL) (\S+)(.*)$")
 ERROR = re.compile(r"^NZC_ERROR \S+ (.*)$")
+SUBCHECK = re.compile(r"^(\w+): (?:carrier \d+: )?FAIL (\w+): ")
 KNOWN_ISSUES = "dv/known_issues.txt"
 
 
@@ -60,11 +61,15 @@ def check_name(reason):
 
 
 def failed_checks(text, result_reason):
-    # the checks a run reports as failed, from its NZC_ERROR lines, or else from its verdict line
-    names = {check_name(m.group(1)) for m in map(ERROR.match, text.splitlines()) if m}
+    # the checks a run reports as failed, from its NZC_ERROR lines, or else from its verdict line. a
+    # checking script that names the parts it failed (events.lock, frames.count) is named by those parts
+    lines = text.splitlines()
+    names = {check_name(m.group(1)) for m in map(ERROR.match, lines) if m}
     if not names and result_reason.strip():
         names = {check_name(re.sub(r"\s*\(\d+ errors\)$", "", result_reason))}
-    return frozenset(names)
+    parts = {(m.group(1), f"{m.group(1)}.{m.group(2)}") for m in map(SUBCHECK.match, lines) if m}
+    named = {script for script, _ in parts}
+    return frozenset({name for name in names if name not in named} | {part for script, part in parts if script in names})
 
 
 def read_runs(test_dir, names):

@@ -137,7 +137,7 @@ def check_carrier(index, report, log, ring, limits, last_beat, jobs=(), gaps=())
         fall, back = beat_of(at), beat_of(at + length)
         seen = [(b, s, r) for b, s, r in log if b >= fall]
         if last_beat < back + limits.reacquire * period / 2.0:
-            problems.append(f"{what} at symbol {at:.0f}: the stimulus ends before the reacquisition limit")
+            problems.append(f"reacquire: {what} at symbol {at:.0f}: the stimulus ends before the reacquisition limit")
             return
         lost = next((b for b, s, r in seen if not s & STATUS_FRAME_LOCK), None)
         again = next((b for b, s, r in seen if b >= back and s & STATUS_FRAME_LOCK and lost is not None and b > lost),
@@ -148,21 +148,21 @@ def check_carrier(index, report, log, ring, limits, last_beat, jobs=(), gaps=())
                          if "frame" in r and r["frame"]["first_symbol"] >= at + length and r["wrong"] == 0), None)
             end = next((e for e in ends if good is not None and e > good), None)
             if good is None or end is None:
-                problems.append(f"{what} at symbol {at:.0f}: frame lock held, but no error-free frame after the return")
+                problems.append(f"reacquire: {what} at symbol {at:.0f}: frame lock held, but no error-free frame after the return")
             else:
                 latency = end - (at + length)
                 notes.append(f"{what} at symbol {at:.0f}: frame lock held, first error-free frame after the return "
                              f"ends {latency:.0f} symbols after it")
                 if latency > limits.reacquire:
-                    problems.append(f"{what} at symbol {at:.0f}: first error-free frame ends {latency:.0f} symbols "
+                    problems.append(f"reacquire: {what} at symbol {at:.0f}: first error-free frame ends {latency:.0f} symbols "
                                     f"after the return, limit {limits.reacquire}")
         elif again is None:
-            problems.append(f"{what} at symbol {at:.0f}: no frame lock after the signal returned")
+            problems.append(f"reacquire: {what} at symbol {at:.0f}: no frame lock after the signal returned")
         else:
             latency = symbols_between(back, again, period)
             notes.append(f"{what} at symbol {at:.0f}: frame lock again {latency:.0f} symbols after the return")
             if latency > limits.reacquire:
-                problems.append(f"{what} at symbol {at:.0f}: frame lock {latency:.0f} symbols after the return, "
+                problems.append(f"reacquire: {what} at symbol {at:.0f}: frame lock {latency:.0f} symbols after the return, "
                                 f"limit {limits.reacquire}")
 
     # loss of signal, timing unlock and reacquisition per silent interval
@@ -176,12 +176,12 @@ def check_carrier(index, report, log, ring, limits, last_beat, jobs=(), gaps=())
         seen = [(b, s, r) for b, s, r in log if b >= fall]
         los = next((b for b, s, r in seen if s & STATUS_LOS or r & IRQ_LOS), None)
         if los is None:
-            problems.append(f"fade at symbol {at:.0f}: loss of signal never reported")
+            problems.append(f"los: fade at symbol {at:.0f}: loss of signal never reported")
         else:
             latency = symbols_between(fall, los, period)
             notes.append(f"fade at symbol {at:.0f}: loss of signal reported after {latency:.0f} symbols")
             if latency > limits.los:
-                problems.append(f"fade at symbol {at:.0f}: loss of signal after {latency:.0f} symbols, limit {limits.los}")
+                problems.append(f"los: fade at symbol {at:.0f}: loss of signal after {latency:.0f} symbols, limit {limits.los}")
         if limits.unlock:
             unlock = next((b for b, s, r in seen if r & IRQ_TIMING_UNLOCK), None)
             status_low = any(not s & STATUS_TIMING_LOCK for b, s, r in seen if b < back)
@@ -192,7 +192,7 @@ def check_carrier(index, report, log, ring, limits, last_beat, jobs=(), gaps=())
             )
             if unlock is None or not status_low or not flagged:
                 problems.append(
-                    f"fade at symbol {at:.0f}: timing unlock interrupt {unlock is not None}, status low "
+                    f"unlock: fade at symbol {at:.0f}: timing unlock interrupt {unlock is not None}, status low "
                     f"{status_low}, frame flagged {flagged}"
                 )
             else:
@@ -210,7 +210,7 @@ def check_carrier(index, report, log, ring, limits, last_beat, jobs=(), gaps=())
         rising = status & STATUS_LOS and not previous & STATUS_LOS
         previous = status
         if rising and not any(low <= beat <= high for low, high in excused):
-            problems.append(f"loss of signal reported at symbol {(2.0 * beat - start) / period:.0f} with the "
+            problems.append(f"los: loss of signal reported at symbol {(2.0 * beat - start) / period:.0f} with the "
                             "carrier on the air")
 
     def near_step(r, at):
@@ -223,7 +223,7 @@ def check_carrier(index, report, log, ring, limits, last_beat, jobs=(), gaps=())
         nearby = [r for r in ring if "frame" in r and r["flags"] & FLAG_SLIP and near_step(r, at)]
         irq = next((b for b, s, r in log if b >= beat_of(at) and r & IRQ_SLIP), None)
         if not nearby or irq is None:
-            problems.append(f"phase step of {step['deg']} degrees at symbol {at:.0f}: slip flagged {bool(nearby)}, "
+            problems.append(f"slip: phase step of {step['deg']} degrees at symbol {at:.0f}: slip flagged {bool(nearby)}, "
                             f"interrupt {irq is not None}")
         else:
             notes.append(f"phase step of {step['deg']} degrees at symbol {at:.0f}: frame {nearby[0]['frame']['sequence']}"
@@ -237,23 +237,23 @@ def check_carrier(index, report, log, ring, limits, last_beat, jobs=(), gaps=())
         if place is not None:
             notes.append(f"phase step of {step['deg']} degrees at symbol {at:.0f}: {window_text(place)}")
         elif centres:
-            problems.append(f"phase step at symbol {at:.0f}: no logged job holds it")
+            problems.append(f"slip: phase step at symbol {at:.0f}: no logged job holds it")
     if (limits.last_step_at or limits.one_window is not None) and not centres:
-        problems.append("no job stamps or records to place the phase steps against the slip windows")
+        problems.append("slip: no job stamps or records to place the phase steps against the slip windows")
     elif limits.last_step_at and steps and places[steps.index(max(steps))] is not None:
         first, last = limits.last_step_at
         into = places[steps.index(max(steps))][2]
         if not first <= into <= last:
-            problems.append(f"last phase step {into:.1f} symbols into its slip window, not {first:.0f} to {last:.0f}")
+            problems.append(f"slip: last phase step {into:.1f} symbols into its slip window, not {first:.0f} to {last:.0f}")
     elif limits.one_window is not None and steps and None not in places:
         windows = {(place[0]["seq"], place[1]) for place in places}
         last = places[steps.index(max(steps))]
         end = last[0]["centre"] + SLIP_WINDOW * (last[1] + 1)
         inside = [span for span in known_spans(report) if span[0] < end and span[1] > min(steps)]
         if len(windows) != 1 or end - max(steps) < limits.one_window:
-            problems.append(f"phase steps not in one slip window with {limits.one_window:.0f} symbols after the last")
+            problems.append(f"slip: phase steps not in one slip window with {limits.one_window:.0f} symbols after the last")
         elif inside:
-            problems.append(f"known symbols {inside[0][0]} to {inside[0][1] - 1} between the first step and the end "
+            problems.append(f"slip: known symbols {inside[0][0]} to {inside[0][1] - 1} between the first step and the end "
                             "of its slip window")
         else:
             notes.append(f"phase steps in one slip window, {end - max(steps):.1f} symbols after the last, no unique "
@@ -273,7 +273,7 @@ def check_carrier(index, report, log, ring, limits, last_beat, jobs=(), gaps=())
                        frame_symbols.get(f["sequence"] + 1, f["first_symbol"]) + len(report["uw"])
                        >= seen_at - 3 * JOB_CENTRES]
             if not carried:
-                problems.append(f"SLIP cause at symbol {seen_at:.0f} that no frame flagged SLIP carries")
+                problems.append(f"slip: SLIP cause at symbol {seen_at:.0f} that no frame flagged SLIP carries")
             else:
                 notes.append(f"SLIP cause at symbol {seen_at:.0f}, frame {carried[-1]['sequence']} flagged SLIP")
 
@@ -299,9 +299,9 @@ def check_carrier(index, report, log, ring, limits, last_beat, jobs=(), gaps=())
                          f"window 0 covers symbols {after['centre']:.1f} to {after['centre'] + SLIP_WINDOW - 1:.1f}")
         written = [r for r in ring if "frame" in r and hit is not None and r["frame"]["sequence"] == hit["sequence"]]
         if hit is None or not written:
-            problems.append(f"{text}: the frame it fell in was not written")
+            problems.append(f"disc: {text}: the frame it fell in was not written")
         elif not written[0]["flags"] & FLAG_DISC:
-            problems.append(f"{text}: frame {hit['sequence']} (flags {written[0]['flags']:04x}) not flagged DISC")
+            problems.append(f"disc: {text}: frame {hit['sequence']} (flags {written[0]['flags']:04x}) not flagged DISC")
         if limits.reacquire:
             reacquisition("stream gap", at, span)
 
@@ -316,18 +316,18 @@ def check_carrier(index, report, log, ring, limits, last_beat, jobs=(), gaps=())
         hit = by_start.get(first)
         flagged = {r["frame"]["sequence"]: r["flags"] for r in ring if "frame" in r}
         if irq is None:
-            problems.append(f"channel change at symbol {at:.0f}: no EQ_RESET interrupt")
+            problems.append(f"eq: channel change at symbol {at:.0f}: no EQ_RESET interrupt")
         else:
             notes.append(f"channel change at symbol {at:.0f}: EQ_RESET interrupt after "
                          f"{symbols_between(beat_of(at), irq, period):.0f} symbols")
         if hit is None:
-            problems.append(f"channel change at symbol {at:.0f}: no transmitted frame holds it")
+            problems.append(f"eq: channel change at symbol {at:.0f}: no transmitted frame holds it")
             continue
         reset = [q for q, flags in flagged.items() if flags & FLAG_EQ_RESET and q >= hit]
         last = max(reset, default=hit + 1)
         for sequence in range(hit, max(last, hit + 1) + 1):
             if sequence in flagged and not flagged[sequence] & FLAG_EQ_RESET:
-                problems.append(f"channel change at symbol {at:.0f}: frame {sequence} (flags "
+                problems.append(f"eq: channel change at symbol {at:.0f}: frame {sequence} (flags "
                                 f"{flagged[sequence]:04x}) not flagged EQ_RESET")
         missing = [q for q in (hit, hit + 1) if q not in flagged]
         notes.append(f"channel change at symbol {at:.0f} in frame {hit} (payload symbol "
@@ -339,14 +339,14 @@ def check_carrier(index, report, log, ring, limits, last_beat, jobs=(), gaps=())
         clean = [r for r in ring if "frame" in r and r["frame"]["sequence"] > last and r["wrong"] == 0
                  and not r["flags"] & ~NOT_EXCUSING]
         if not clean:
-            problems.append(f"channel change at symbol {at:.0f}: no unflagged error-free frame after frame {last}")
+            problems.append(f"eq: channel change at symbol {at:.0f}: no unflagged error-free frame after frame {last}")
         else:
             good = min(clean, key=lambda r: r["frame"]["sequence"])["frame"]
             latency = frame_symbols.get(good["sequence"] + 1, good["first_symbol"]) - at
             notes.append(f"channel change at symbol {at:.0f}: first unflagged error-free frame {good['sequence']} "
                          f"ends {latency:.0f} symbols after it")
             if limits.reacquire and latency > limits.reacquire:
-                problems.append(f"channel change at symbol {at:.0f}: first unflagged error-free frame ends "
+                problems.append(f"eq: channel change at symbol {at:.0f}: first unflagged error-free frame ends "
                                 f"{latency:.0f} symbols after it, limit {limits.reacquire}")
 
     # frame lock, once reached, held through every phase step (a step corrected in place)
@@ -354,9 +354,9 @@ def check_carrier(index, report, log, ring, limits, last_beat, jobs=(), gaps=())
         locked = next((b for b, s, r in log if s & STATUS_FRAME_LOCK), None)
         fell = next((b for b, s, r in log if locked is not None and b > locked and not s & STATUS_FRAME_LOCK), None)
         if locked is None:
-            problems.append("frame lock never reached")
+            problems.append("lock: frame lock never reached")
         elif fell is not None:
-            problems.append(f"frame lock lost at symbol {(2.0 * fell - start) / period:.0f}")
+            problems.append(f"lock: frame lock lost at symbol {(2.0 * fell - start) / period:.0f}")
         else:
             notes.append(f"frame lock held from symbol {(2.0 * locked - start) / period:.0f} on")
 
@@ -367,10 +367,10 @@ def check_carrier(index, report, log, ring, limits, last_beat, jobs=(), gaps=())
             if r.get("flags", 0) & ~NOT_EXCUSING:
                 notes.append(f"slot {r['slot']} (flags {r['flags']:04x}): {r['error']}")
             else:
-                problems.append(f"slot {r['slot']}: {r['error']}")
+                problems.append(f"record: slot {r['slot']}: {r['error']}")
             continue
         if r["wrong"] and not r["flags"] & ~NOT_EXCUSING:
-            problems.append(f"unflagged frame with wrong data: slot {r['slot']} frame {r['frame']['sequence']} "
+            problems.append(f"unflagged: unflagged frame with wrong data: slot {r['slot']} frame {r['frame']['sequence']} "
                             f"(flags {r['flags']:04x}): {r['wrong']} wrong bits")
 
     # stamps against the unique words' input instants
@@ -378,7 +378,7 @@ def check_carrier(index, report, log, ring, limits, last_beat, jobs=(), gaps=())
     stamps = [r for r in ring if "frame" in r and nzc_frames.stamp_checked(r["flags"], not r["wrong"])]
     for r in stamps:
         if not low <= r["offset"] <= high:
-            problems.append(f"slot {r['slot']} frame {r['frame']['sequence']} (flags {r['flags']:04x}): timestamp "
+            problems.append(f"stamp: slot {r['slot']} frame {r['frame']['sequence']} (flags {r['flags']:04x}): timestamp "
                             f"{r['offset']:.1f} samples from the unique word, outside {low:.1f} to {high:.1f}")
     if stamps:
         offsets = [r["offset"] / period for r in stamps]
@@ -398,7 +398,7 @@ def check_carrier(index, report, log, ring, limits, last_beat, jobs=(), gaps=())
     allowed = len(silent) + len(report["phase_steps"]) + len(changes) + len(gaps)
     notes.append(f"{len(written)} frames written, frames lost on the air: {lost or 'none'}")
     if len(lost) > allowed:
-        problems.append(f"{len(lost)} frames lost on the air with {allowed} events")
+        problems.append(f"lost: {len(lost)} frames lost on the air with {allowed} events")
     return problems, notes
 
 
@@ -441,7 +441,7 @@ def main(argv=None):
         if problems:
             status = 1
     if not log:
-        print("events: no carrier watched")
+        print("events: FAIL watch: no carrier watched")
         status = 1
     return status
 

@@ -176,11 +176,20 @@ def main(argv=None):
         for text in (failures + false_drops)[:5]:
             print(f"frames: carrier {index}: {text}")
         # a run with a channel disturbance may flag error-free frames around it
-        if failures or (false_drops and not args.require_drop) or exact < need:
+        problems = []
+        if failures:
+            problems.append(f"bad: {len(failures)} frames with wrong data or a wrong length or timestamp")
+        if false_drops and not args.require_drop:
+            problems.append(f"drop: {len(false_drops)} error-free frames flagged CARRIER_DROP alone")
+        if exact < need:
+            problems.append(f"count: {exact} error-free frames, {need} required")
+        for text in problems:
+            print(f"frames: carrier {index}: FAIL {text}")
+        if problems:
             status = 1
         drops_seen += drops
     if args.require_drop and drops_seen == 0:
-        print("frames: no frame with wrong data flagged CARRIER_DROP alone")
+        print("frames: FAIL drop: no frame with wrong data flagged CARRIER_DROP alone")
         status = 1
     return status
 
