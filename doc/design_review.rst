@@ -188,7 +188,7 @@ signal, and reported the five cases below. Each was fixed in the plan before the
      - high
      - The OQPSK timing lock metric is formed in nzc_carrier from the derotated rails at their own instants
        and returned on the timing-error path.
-     - ``dv/unit/timing:oqpsk_sps4_slow``, ``oqpsk_sps2_fast`` (80 jobs each, 20,480 symbols, at 14 dB: no loss of timing lock once it is reached); ``dv/top/system:oqpsk_fade`` (a real loss of timing on OQPSK after a fade is reported and flagged; the run fails its reacquisition limit and is a known issue)
+     - ``dv/unit/timing:oqpsk_sps4_slow``, ``oqpsk_sps2_fast`` (80 jobs each, 20,480 symbols, at 14 dB: no loss of timing lock once it is reached); ``dv/top/system:oqpsk_fade`` (a real loss of timing on OQPSK after a fade is reported and flagged, and the carrier reacquires within its limit)
    * - E5
      - A divergence at payload symbol 1,016 crosses the threshold at symbol 1,059, after the frame's record
        was released at 1,056, so the frame goes out unflagged.

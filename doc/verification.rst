@@ -1573,7 +1573,7 @@ does not drop, so no window of 64 held more than 24 bad symbols.
 Known failing runs
 ------------------
 
-Four runs of dv/top/system fail and stay in the suite. dv/known_issues.txt lists each with the checks it
+Four runs of dv/top/system and one of dv/top/engine_model fail and stay in the suite. dv/known_issues.txt lists each with the checks it
 fails and a one-line reason. A check is named by the prefix of its ``NZC_ERROR`` line, and the two checking
 scripts name their parts as well: dv/gen/nzc_frames.py prints ``FAIL bad``, ``drop`` or ``count`` for its
 payload check and dv/gen/nzc_events.py prints ``FAIL lock``, ``slip``, ``los``, ``reacquire`` and the others
@@ -1581,9 +1581,9 @@ for its channel-event check, so a failed part is named ``frames.count`` or ``eve
 ``scripts/nzc_sim.py`` reports a listed run KNOWN only when it ends on its own ``NZC_RESULT FAIL`` line with a
 zero exit status and the set of checks it names equals the listed set. A listed run that fails another check
 or another part of a script, more or fewer of them, crashes, times out or does not build is reported FAIL. A
-run that prints no ``NZC_ERROR`` line is named by the reason of its verdict line. In every one of the four runs each
-grant, job descriptor, engine entry and burst equals the C model, so the failures are behaviour that the model
-shares.
+run that prints no ``NZC_ERROR`` line is named by the text before the first colon of its verdict line
+(``steps`` for the phase-step check of the engine testbench). In every one of the five runs each grant, job
+descriptor, engine entry and burst equals the C model, so the failures are behaviour that the model shares.
 
 .. list-table:: Known failing runs
    :header-rows: 1
@@ -1593,24 +1593,27 @@ shares.
      - checks failed
      - outcome
    * - oqpsk_quarter_return (stimulus seed 62)
-     - events
+     - events.slip
      - The 90-degree step at symbol 6,110 and the -90-degree step at 6,170 get no SLIP flag and no SLIP cause.
        Frame 5, which holds them, is flagged CARRIER_DROP and ACQUIRE, so no unflagged frame is wrong, and
        frame lock is held from symbol 3,647 on. 9 error-free frames
    * - oqpsk_quarter_back_3 (stimulus seed 63)
-     - frames, events
+     - frames.count, events.lock
      - 3 error-free frames against the 4 required, frames 2 and 12 lost, frame lock lost at symbol 13,900
    * - oqpsk_quarter_back_1 (stimulus seed 61, ``runs_long``)
-     - events
+     - events.lock
      - 7 error-free frames, frame 9 lost, frame lock lost at symbol 10,579
    * - oqpsk_quarter_twice_1 (stimulus seed 61, ``runs_long``)
-     - frames, events
+     - frames.count, events.lock
      - 2 error-free frames against the 4 required, frame 9 lost, frame lock lost at symbol 10,579
+   * - engine_model:oqpsk_quarter_back_2 (seed 32, engine testbench with the equalizer held)
+     - steps
+     - every output equal to the model, frames 1 to 13 matched, 2 frames lost and 2 frame losses after the
+       first frame lock, against one allowed per step
 
-The outcomes were printed by ``python3 scripts/nzc_sim.py --jobs 2 --runs-file runs --runs-file runs_long`` on
-the four runs, which reported all four KNOWN. The same command with ``--known-issues`` pointing at a copy of
-the list that names ``frames`` for oqpsk_quarter_return and ``events`` alone for oqpsk_quarter_back_3 reported
-both FAIL.
+The outcomes were printed by ``python3 scripts/nzc_sim.py --runs-file runs --runs-file runs_long`` on the
+five runs, which reported all five KNOWN. The same command with ``--known-issues`` pointing at a copy of the
+list that names ``events.lock`` for oqpsk_quarter_return reported it FAIL.
 
 Two steps in one slip window
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1694,10 +1697,10 @@ dv/top/engine_model and dv/top/engine_model_eq share one build of the engine tes
 (NZC_HAS_EQ=1 in both ``tb_engine_model`` and the ``nzc_top`` of its ``+top`` mode). The runs of
 engine_model pass ``+eq_off``, which clears CMA_EN, DD_EN and DIV_EN in the configuration that the model
 writes, so the taps stay at the centre tap and the stage only delays the stream by NZC_EQ_CENTRE samples.
-The model applies the same delay, and TS_OFFSET allows for it. ``oqpsk_quarter_back_2`` runs under
-``make test-long`` in dv/top/engine_model_no_eq, a build without the equalizer, because in the shared build
-it matches the model in every output but loses two frames and reports two frame losses after lock, against
-one allowed per step. The other five quarter-step runs cover the case in CI. The shared build takes 261 s
+The model applies the same delay, and TS_OFFSET allows for it. ``oqpsk_quarter_back_2`` matches the model in
+every output in the shared build but loses two frames after frame lock, against one allowed per step, and is
+a known failing run there. It passes in dv/top/engine_model_no_eq, the build without the equalizer, under
+``make test-long``. The shared build takes 261 s
 of processor time, against 524 s for two builds.
 
 Build options

@@ -669,16 +669,16 @@ module tb_engine_model
     void'(em_sat(int'(NZC_BANK_CARRIER), sat_total[NZC_SAT_CARRIER]));
     void'(em_sat(int'(NZC_BANK_FRAME), sat_total[NZC_SAT_FRAME]));
     errors = em_finish();
-    if (jobs_granted == 0) finish(1'b0, "no job was granted");
-    else if (errors != 0) finish(1'b0, $sformatf("%0d mismatches against the model", errors));
+    if (jobs_granted == 0) finish(1'b0, "grants: no job was granted");
+    else if (errors != 0) finish(1'b0, $sformatf("model: %0d mismatches against the model", errors));
     else if ($test$plusargs("ser_better") && em_ser_better(0) == 0)
-      finish(1'b0, "the equalizer did not lower the symbol error rate of carrier 0");
+      finish(1'b0, "ser: the equalizer did not lower the symbol error rate of carrier 0");
     else if (clean_min >= 0 && em_clean(clean_min) != 0)
-      finish(1'b0, "a frame slipped after acquisition or an unflagged frame carries wrong symbols");
+      finish(1'b0, "clean: a frame slipped after acquisition or an unflagged frame carries wrong symbols");
     else if ($test$plusargs("steps") && em_steps() != 0)
-      finish(1'b0, "a phase step lost the frame or left an unflagged frame with wrong symbols");
+      finish(1'b0, "steps: a phase step lost the frame or left an unflagged frame with wrong symbols");
     else if (late_jobs != 0)
-      finish(1'b0, $sformatf("%0d jobs sent JOB_END after the deadline", late_jobs));
+      finish(1'b0, $sformatf("deadline: %0d jobs sent JOB_END after the deadline", late_jobs));
     else finish(1'b1, "");
   end
 
