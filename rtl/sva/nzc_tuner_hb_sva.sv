@@ -12,6 +12,9 @@ module nzc_tuner_hb_sva
     input logic [STAGES-1:0] next_odd_q,
     input logic [STAGES-1:0] pair_valid_q,
     input logic [STAGES-1:0] slot_take,
+    input logic [STAGES-1:0] stage_used,
+    input logic [STAGES-1:0] stage_used_q,
+    input logic result_valid,
     input logic [FILL_W-1:0] fill_q[STAGES],
     input logic line_store,
     input logic line_clear
@@ -22,6 +25,12 @@ module nzc_tuner_hb_sva
 
   a_one_slot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(slot_take));
+
+  // the registered stage decode lags hb_count by a cycle, so it may differ from the count only while
+  // no pair waits for a slot and no result leaves the datapath
+  a_decode_current :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    stage_used_q != stage_used |-> pair_valid_q == '0 && !result_valid);
 
   for (genvar i = 0; i < STAGES; i++) begin : g_stage
     // the schedule takes every pair before the next input of the stage lands
@@ -52,6 +61,9 @@ bind nzc_tuner_hb nzc_tuner_hb_sva u_nzc_tuner_hb_sva (
     .next_odd_q  (next_odd_q),
     .pair_valid_q(pair_valid_q),
     .slot_take   (slot_take),
+    .stage_used  (stage_used),
+    .stage_used_q(stage_used_q),
+    .result_valid(tag_q[PIPE].valid),
     .fill_q      (fill_q),
     .line_store  (line_store),
     .line_clear  (line_clear)

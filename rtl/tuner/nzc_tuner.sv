@@ -243,16 +243,16 @@ module nzc_tuner
 
   // loss of signal, measured through a filter matched to the carrier
   nzc_tuner_los_fir u_los_fir (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .run             (run),
-      .flush           (flush),
-      .regs_los_coef   (cfg_q.los_coef),
-      .out_fir_valid   (tuner_buf_valid),
-      .out_fir_sample  (gain_out_sample),
-      .fir_los_valid_q (fir_los_valid),
-      .fir_los_sample_q(fir_los_sample),
-      .fir_sat_count_q (fir_sat_count)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .run              (run),
+      .flush            (flush),
+      .regs_los_coef    (cfg_q.los_coef),
+      .out_fir_valid    (tuner_buf_valid),
+      .out_fir_sample   (gain_out_sample),
+      .fir_los_valid_s5 (fir_los_valid),
+      .fir_los_sample_s5(fir_los_sample),
+      .fir_sat_count_q  (fir_sat_count)
   );
 
   nzc_tuner_los u_los (

@@ -104,6 +104,8 @@ module nzc_tuner_hb
   logic line_ovr[STAGES];
 
   logic [NZC_HB_W-1:0] stage_count;
+  logic [STAGES-1:0] stage_used;
+  logic [STAGES-1:0] stage_used_q;
   logic [STAGE_W-1:0] last_stage_q;
   logic [SLOT_W-1:0] slot_q;
   logic [SLOT_W-2:0] slot_half;
@@ -164,6 +166,26 @@ module nzc_tuner_hb
   assign stage_count = (hb_count == '0) ? NZC_HB_W'(1) :
                        (hb_count > NZC_HB_W'(NZC_HB_MAX)) ? NZC_HB_W'(NZC_HB_MAX) : hb_count;
 
+  always_comb begin
+    for (int i = 0; i < STAGES; i++) begin
+      stage_used[i] = STAGE_W'(i) < STAGE_W'(stage_count);
+    end
+  end
+
+  // the stage decode and the last stage are taken from registers, so hb_count reaches only a register
+  // and the output valid does not follow it in the same cycle. the count changes only with a flush,
+  // which empties the pipeline, so no pair or result reads the old decode in the cycle after, and the
+  // gain stage drops the output of the flush cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_used_q <= STAGES'(1);
+      last_stage_q <= '0;
+    end else begin
+      stage_used_q <= stage_used;
+      last_stage_q <= STAGE_W'(stage_count - 1'b1);
+    end
+  end
+
   // line inputs: fir into stage 0, results of stage i into stage i+1
   always_comb begin
     line_write[0] = fir_hb_valid;
@@ -173,7 +195,7 @@ module nzc_tuner_hb
     line_ovr[0] = fir_hb_ovr;
     for (int i = 1; i < STAGES; i++) begin
       line_write[i] = tag_q[PIPE].valid && (tag_q[PIPE].stage == STAGE_W'(i - 1)) &&
-                      (STAGE_W'(i) < STAGE_W'(stage_count));
+                      stage_used_q[i];
       line_re[i] = result_re_s7;
       line_im[i] = result_im_s7;
       line_gap[i] = tag_q[PIPE].gap;
@@ -204,8 +226,7 @@ module nzc_tuner_hb
 
   always_comb begin
     for (int i = 0; i < STAGES; i++) begin
-      slot_take[i] = slot_open && (slot_stage == STAGE_W'(i)) && pair_valid_q[i] &&
-                     (STAGE_W'(i) < STAGE_W'(stage_count));
+      slot_take[i] = slot_open && (slot_stage == STAGE_W'(i)) && pair_valid_q[i] && stage_used_q[i];
     end
   end
 
@@ -522,17 +543,6 @@ module nzc_tuner_hb
       hb_sat_count_s7 <= '0;
     end else if (run) begin
       hb_sat_count_s7 <= tag_q[6].valid ? 2'(sat_re_q) + 2'(result_sat) : 2'd0;
-    end
-  end
-
-  // the last stage is taken from a register, so the output valid does not depend on hb_count in the same
-  // cycle. the count changes only with a flush, which empties the pipeline, and the gain stage drops the
-  // output of the flush cycle
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_stage_q <= '0;
-    end else begin
-      last_stage_q <= STAGE_W'(stage_count - 1'b1);
     end
   end
 

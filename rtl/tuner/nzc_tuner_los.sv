@@ -32,17 +32,27 @@ module nzc_tuner_los
 
   logic valid_s1;
   logic valid_s2;
-  logic close_s3;
+  logic valid_s3;
   logic close_s4;
-  logic [SQUARE_W-1:0] square_re_s1;
-  logic [SQUARE_W-1:0] square_im_s1;
-  logic [ENERGY_W-1:0] energy_s2;
-  logic [SUM_W-1:0] sum_s3;
-  logic [NZC_LOS_LEVEL_W-1:0] level_s4;
+  logic close_s5;
+  nzc_cplx_t sample_s1;
+  logic [SQUARE_W-1:0] square_re_s2;
+  logic [SQUARE_W-1:0] square_im_s2;
+  logic [ENERGY_W-1:0] energy_s3;
+  logic [SUM_W-1:0] sum_s4;
+  logic [NZC_LOS_LEVEL_W-1:0] level_s5;
 
   assign window_log2 = (regs_los_window_log2 > 4'(WINDOW_MAX_LOG2)) ? 4'(WINDOW_MAX_LOG2) :
                        regs_los_window_log2;
   assign window_length = COUNT_W'(1) << window_log2;
+
+  // the sample is registered before the squares, because a square does not fit behind the port
+  // budget of half a period
+  always_ff @(posedge clk) begin
+    if (run && fir_los_valid) begin
+      sample_s1 <= fir_los_sample;
+    end
+  end
 
   // squares
   // the data registers are reset, because the window sum and the hysteresis take them only under a
@@ -50,41 +60,41 @@ module nzc_tuner_los
   // of a run from X
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      square_re_s1 <= '0;
-      square_im_s1 <= '0;
-    end else if (run && fir_los_valid) begin
-      square_re_s1 <= SQUARE_W'(fir_los_sample.re * fir_los_sample.re);
-      square_im_s1 <= SQUARE_W'(fir_los_sample.im * fir_los_sample.im);
+      square_re_s2 <= '0;
+      square_im_s2 <= '0;
+    end else if (run && valid_s1) begin
+      square_re_s2 <= SQUARE_W'(sample_s1.re * sample_s1.re);
+      square_im_s2 <= SQUARE_W'(sample_s1.im * sample_s1.im);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      energy_s2 <= '0;
-    end else if (run && valid_s1) begin
-      energy_s2 <= square_re_s1 + square_im_s1;
+      energy_s3 <= '0;
+    end else if (run && valid_s2) begin
+      energy_s3 <= square_re_s2 + square_im_s2;
     end
   end
 
   // window sum
   assign window_close = (count_q + 1'b1) >= window_length;
-  assign acc_next = acc_q + SUM_W'(energy_s2);
+  assign acc_next = acc_q + SUM_W'(energy_s3);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sum_s3 <= '0;
-    end else if (run && valid_s2 && window_close) begin
-      sum_s3 <= acc_next;
+      sum_s4 <= '0;
+    end else if (run && valid_s3 && window_close) begin
+      sum_s4 <= acc_next;
     end
   end
 
-  assign level_full = sum_s3 >> (POWER_SHIFT + 32'(window_log2));
+  assign level_full = sum_s4 >> (POWER_SHIFT + 32'(window_log2));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      level_s4 <= '0;
-    end else if (run && close_s3) begin
-      level_s4 <= (level_full > LEVEL_MAX) ? NZC_LOS_LEVEL_W'(LEVEL_MAX) :
+      level_s5 <= '0;
+    end else if (run && close_s4) begin
+      level_s5 <= (level_full > LEVEL_MAX) ? NZC_LOS_LEVEL_W'(LEVEL_MAX) :
           NZC_LOS_LEVEL_W'(level_full);
     end
   end
@@ -93,8 +103,9 @@ module nzc_tuner_los
     if (!rst_n) begin
       valid_s1 <= 1'b0;
       valid_s2 <= 1'b0;
-      close_s3 <= 1'b0;
+      valid_s3 <= 1'b0;
       close_s4 <= 1'b0;
+      close_s5 <= 1'b0;
       count_q <= '0;
       acc_q <= '0;
       los_out_level_q <= 1'b0;
@@ -102,8 +113,9 @@ module nzc_tuner_los
     end else if (flush) begin
       valid_s1 <= 1'b0;
       valid_s2 <= 1'b0;
-      close_s3 <= 1'b0;
+      valid_s3 <= 1'b0;
       close_s4 <= 1'b0;
+      close_s5 <= 1'b0;
       count_q <= '0;
       acc_q <= '0;
       los_out_level_q <= 1'b0;
@@ -111,18 +123,19 @@ module nzc_tuner_los
     end else if (run) begin
       valid_s1 <= fir_los_valid;
       valid_s2 <= valid_s1;
-      close_s3 <= valid_s2 && window_close;
-      close_s4 <= close_s3;
-      if (valid_s2) begin
+      valid_s3 <= valid_s2;
+      close_s4 <= valid_s3 && window_close;
+      close_s5 <= close_s4;
+      if (valid_s3) begin
         count_q <= window_close ? '0 : count_q + 1'b1;
         acc_q   <= window_close ? '0 : acc_next;
       end
       // hysteresis
-      if (close_s4) begin
-        los_out_power_q <= level_s4;
-        if (!los_out_level_q && (level_s4 < regs_los_assert)) begin
+      if (close_s5) begin
+        los_out_power_q <= level_s5;
+        if (!los_out_level_q && (level_s5 < regs_los_assert)) begin
           los_out_level_q <= 1'b1;
-        end else if (los_out_level_q && (level_s4 >= regs_los_release)) begin
+        end else if (los_out_level_q && (level_s5 >= regs_los_release)) begin
           los_out_level_q <= 1'b0;
         end
       end

@@ -8,8 +8,8 @@ module nzc_tuner_los_fir
     input  logic      [NZC_LOS_COEFS-1:0][NZC_LOS_COEF_W-1:0] regs_los_coef,
     input  logic                                              out_fir_valid,
     input  nzc_cplx_t                                         out_fir_sample,
-    output logic                                              fir_los_valid_q,
-    output nzc_cplx_t                                         fir_los_sample_q,
+    output logic                                              fir_los_valid_s5,
+    output nzc_cplx_t                                         fir_los_sample_s5,
     output logic      [              1:0]                     fir_sat_count_q
 );
 
@@ -74,7 +74,6 @@ module nzc_tuner_los_fir
       pair_first_q <= 1'b0;
       pair_last_q <= 1'b0;
       acc_done_q <= 1'b0;
-      fir_los_valid_q <= 1'b0;
     end else if (flush) begin
       second_q <= 1'b0;
       start_q <= 1'b0;
@@ -87,7 +86,6 @@ module nzc_tuner_los_fir
       pair_first_q <= 1'b0;
       pair_last_q <= 1'b0;
       acc_done_q <= 1'b0;
-      fir_los_valid_q <= 1'b0;
     end else if (run) begin
       if (take) second_q <= !second_q;
       start_q <= take && second_q;
@@ -105,7 +103,6 @@ module nzc_tuner_los_fir
       pair_first_q <= product_first_q;
       pair_last_q <= product_last_q;
       acc_done_q <= pair_valid_q && pair_last_q;
-      fir_los_valid_q <= acc_done_q;
     end
   end
 
@@ -193,16 +190,14 @@ module nzc_tuner_los_fir
   assign sat_re = rounded_re > SAMPLE_MAX || rounded_re < SAMPLE_MIN;
   assign sat_im = rounded_im > SAMPLE_MAX || rounded_im < SAMPLE_MIN;
 
-  always_ff @(posedge clk) begin
-    if (run && acc_done_q) begin
-      fir_los_sample_q.re <= (rounded_re > SAMPLE_MAX) ? NZC_SAMPLE_W'(SAMPLE_MAX) :
-                             (rounded_re < SAMPLE_MIN) ? NZC_SAMPLE_W'(SAMPLE_MIN) :
-                             NZC_SAMPLE_W'(rounded_re);
-      fir_los_sample_q.im <= (rounded_im > SAMPLE_MAX) ? NZC_SAMPLE_W'(SAMPLE_MAX) :
-                             (rounded_im < SAMPLE_MIN) ? NZC_SAMPLE_W'(SAMPLE_MIN) :
-                             NZC_SAMPLE_W'(rounded_im);
-    end
-  end
+  // result, registered in nzc_tuner_los
+  assign fir_los_valid_s5 = acc_done_q;
+  assign fir_los_sample_s5.re = (rounded_re > SAMPLE_MAX) ? NZC_SAMPLE_W'(SAMPLE_MAX) :
+                                (rounded_re < SAMPLE_MIN) ? NZC_SAMPLE_W'(SAMPLE_MIN) :
+                                NZC_SAMPLE_W'(rounded_re);
+  assign fir_los_sample_s5.im = (rounded_im > SAMPLE_MAX) ? NZC_SAMPLE_W'(SAMPLE_MAX) :
+                                (rounded_im < SAMPLE_MIN) ? NZC_SAMPLE_W'(SAMPLE_MIN) :
+                                NZC_SAMPLE_W'(rounded_im);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
