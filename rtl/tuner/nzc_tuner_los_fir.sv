@@ -44,6 +44,7 @@ module nzc_tuner_los_fir
   logic signed [NZC_SAMPLE_W-1:0] line_im_q[TAPS];
   logic signed [PRE_W-1:0] pre_re_q[NZC_LOS_COEFS];
   logic signed [PRE_W-1:0] pre_im_q[NZC_LOS_COEFS];
+  logic [NZC_LOS_COEFS-1:0][NZC_LOS_COEF_W-1:0] los_coef_q;
   logic signed [NZC_LOS_COEF_W-1:0] coef[LANES];
   logic signed [PRE_W-1:0] operand_re[LANES];
   logic signed [PRE_W-1:0] operand_im[LANES];
@@ -140,6 +141,15 @@ module nzc_tuner_los_fir
     end
   end
 
+  // the coefficients are registered before the products, because a product does not fit behind the
+  // port budget of half a period. they change only with a flush, and the first product of the epoch
+  // comes many cycles later, so the copy is never a cycle behind when it is read
+  always_ff @(posedge clk) begin
+    if (run) begin
+      los_coef_q <= regs_los_coef;
+    end
+  end
+
   // two coefficients a phase and rail
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -148,7 +158,7 @@ module nzc_tuner_los_fir
       operand_im[lane] = '0;
       for (int p = 0; p < PHASES; p++) begin
         if (phase_q == PHASE_W'(p)) begin
-          coef[lane] = $signed(regs_los_coef[LANES*p+lane]);
+          coef[lane] = $signed(los_coef_q[LANES*p+lane]);
           operand_re[lane] = pre_re_q[LANES*p+lane];
           operand_im[lane] = pre_im_q[LANES*p+lane];
         end
