@@ -949,11 +949,8 @@ syn route`` in the present configuration and constraints.
      - not run
    * - nzc_tuner_hb
      - whole stage
-     - 12,095
-     - Routed with no DRC violation and hold met at both corners, but setup at WC missed by 11.3 ps on
-       the path from the input ``hb_count`` through the stage-count decode into the pre-add register
-       ``pre_re_s1`` (second attempt, Layout results). The first attempt was stopped before clock tree
-       synthesis on a path from an input to an output.
+     - 12,494
+     - Routed with no DRC violation, setup and hold met at both corners (Layout results).
    * - nzc_tuner_gain
      - whole stage
      - 818
@@ -964,10 +961,8 @@ syn route`` in the present configuration and constraints.
      - not run
    * - nzc_tuner_los
      - whole stage
-     - 5,051
-     - Routed with no DRC violation and hold met at both corners, but setup at WC missed by 52.0 ps on the
-       path from the input ``fir_los_sample`` through the square to ``square_re_s1`` (first attempt,
-       Layout results).
+     - 4,986
+     - Routed with no DRC violation, setup and hold met at both corners (Layout results).
    * - nzc_timing
      - whole stage
      - 33,505
@@ -1007,9 +1002,8 @@ picoseconds, recovery and removal included. Area is the standard cell and macro 
 micrometres, and utilization is that of the core. The rows are the entries of ``NZC_PNR_RUNS`` that
 finished with the present RTL, configuration and constraints, run with ``NUM_CORES=2`` and up to three
 layouts at a time on the 8-core machine beside test builds. Every row routes every net with no DRC
-violation. nzc_ingest misses hold at BC by 0.6 ps, nzc_tuner_hb misses setup at WC by 11.3 ps and
-nzc_tuner_los by 52.0 ps, and the others meet setup and hold at both corners. The status of the other entries is given in the table at the
-start of this section.
+violation. nzc_ingest misses hold at BC by 0.6 ps, and the others meet setup and hold at both corners.
+The status of the other entries is given in the table at the start of this section.
 
 The first layout of nzc_tuner_mixer missed setup at WC by 182.3 ps (and hold at BC by 0.2 ps) on the path
 from its input ``sincos_mixer_sin`` through the sine product to its register. The input arrives with the
@@ -1024,20 +1018,24 @@ constant product of the Taylor angle to its register. The constant is now split 
 bits, each group's product of at most two terms is registered at the input, and the three are added in
 the next cycle ahead of the Taylor products. The tuner latency does not change.
 
-The first layout of nzc_tuner_hb was stopped before clock tree synthesis. Its output valid was decoded
-from the input ``hb_count`` in the same cycle, a path from an input to an output that has no budget, and
-it missed setup at WC by 319.0 ps after placement. The halfband now takes its last stage from a register.
-The count changes only with a flush, which empties the pipeline, and the gain stage drops the output of the
-flush cycle, so no output changes. The second layout misses setup at WC by 11.3 ps on the path from
-``hb_count`` through the decode of the clamped stage count and the fill mask into ``pre_re_s1``. Taking the
-clamped count itself from a register, in the same way, would leave the input only a register to reach. It
-has not been made.
+nzc_tuner_hb takes the decode of the stages in use and its last stage from registers, so the input
+``hb_count`` reaches only these registers and no output follows it in the same cycle. The count changes
+only together with a flush. No pair waits for a slot and no result leaves the datapath in the cycle after
+the flush, so none reads the decode of the previous count (asserted in the stage's checker), and the gain
+stage drops the output of the flush cycle. The worst path at WC runs from the input ``run`` to the
+enables of the newest input pairs.
 
-nzc_tuner_los squares its input sample in the cycle in which it arrives, the same case as the first
-mixer: the sample comes with the port budget of half a period, and the 16 by 16 square does not fit in the
-other half. In the tuner the input is a register of nzc_tuner_los_fir. Moving that register to the input
-of nzc_tuner_los, as was done between the sine and cosine stage and the mixer, would meet the budget
-without changing the tuner's latency. It has not been made.
+nzc_tuner_los registers its input sample and squares it in the next cycle, because the sample arrives
+with the port budget of half a period and a 16 by 16 square does not fit in the other half.
+nzc_tuner_los_fir drives its rounded and saturated sum from the accumulator without a register, so the
+path keeps one register between the two stages and the latency given in the tuner specification. The
+worst path of nzc_tuner_los at WC runs from the input ``regs_los_window_log2`` through the window-close
+compare to the window sum ``acc_q``.
+
+nzc_tuner_los_fir copies its coefficients into a register in every run cycle and its products read the
+copy, because a product behind the input ports does not fit in half a period either. The coefficients
+change only with a flush, and the first product of an epoch follows many cycles later, so every product
+reads the current set (asserted in the stage's checker).
 
 .. list-table::
    :header-rows: 1
@@ -1105,13 +1103,13 @@ without changing the tuner's latency. It has not been made.
      - 41%
    * - nzc_tuner_hb
      - 16
-     - 15,134 of 15,134
+     - 15,282 of 15,282
      - 0
-     - -11.3
-     - +558.5
-     - +22.7
-     - +5.8
-     - 2,614
+     - +265.2
+     - +670.7
+     - +33.4
+     - +4.5
+     - 2,635
      - 44%
    * - nzc_tuner_gain
      - 16
@@ -1125,14 +1123,14 @@ without changing the tuner's latency. It has not been made.
      - 48%
    * - nzc_tuner_los
      - 16
-     - 6,612 of 6,612
+     - 5,302 of 5,302
      - 0
-     - -52.0
-     - +537.5
-     - +17.8
-     - +6.3
-     - 747
-     - 49%
+     - +113.1
+     - +622.5
+     - +32.5
+     - +4.8
+     - 639
+     - 42%
 
 Not laid out
 ~~~~~~~~~~~~
