@@ -213,6 +213,25 @@ package nzc_ctx_word_pkg;
   } nzc_carrier_ctx_word_t;
 
   // frame bank
+  // load index of a frame word, the state region bit above the word number
+  localparam int unsigned NZC_FRAME_WORD_W = 5;
+  localparam logic [NZC_FRAME_WORD_W-1:0] NZC_FRAME_CFG_UW_LOW = 5'h00;
+  localparam logic [NZC_FRAME_WORD_W-1:0] NZC_FRAME_CFG_UW_HIGH = 5'h01;
+  localparam logic [NZC_FRAME_WORD_W-1:0] NZC_FRAME_CFG_PILOT = 5'h02;
+  localparam logic [NZC_FRAME_WORD_W-1:0] NZC_FRAME_CFG_LENGTH = 5'h03;
+  localparam logic [NZC_FRAME_WORD_W-1:0] NZC_FRAME_CFG_THRESHOLD = 5'h04;
+  localparam logic [NZC_FRAME_WORD_W-1:0] NZC_FRAME_CFG_STAMP = 5'h05;
+  localparam logic [NZC_FRAME_WORD_W-1:0] NZC_FRAME_STATE_HISTORY_I_LOW = 5'h10;
+  localparam logic [NZC_FRAME_WORD_W-1:0] NZC_FRAME_STATE_HISTORY_I_HIGH = 5'h11;
+  localparam logic [NZC_FRAME_WORD_W-1:0] NZC_FRAME_STATE_HISTORY_Q_LOW = 5'h12;
+  localparam logic [NZC_FRAME_WORD_W-1:0] NZC_FRAME_STATE_HISTORY_Q_HIGH = 5'h13;
+  localparam logic [NZC_FRAME_WORD_W-1:0] NZC_FRAME_STATE_ESTIMATE = 5'h14;
+  localparam logic [NZC_FRAME_WORD_W-1:0] NZC_FRAME_STATE_SYNC = 5'h15;
+  localparam logic [NZC_FRAME_WORD_W-1:0] NZC_FRAME_STATE_RECORD = 5'h16;
+  localparam logic [NZC_FRAME_WORD_W-1:0] NZC_FRAME_STATE_STAMP = 5'h17;
+  localparam logic [NZC_FRAME_WORD_W-1:0] NZC_FRAME_STATE_CLOSING_STAMP = 5'h18;
+  localparam logic [NZC_FRAME_WORD_W-1:0] NZC_FRAME_STATE_CLOSING = 5'h19;
+
   typedef struct packed {logic [63:0] pattern;} nzc_frame_cfg_pattern_t;
 
   typedef struct packed {

@@ -162,7 +162,7 @@ module nzc_frame
   logic load_start;
   logic load_done;
   logic rsp_fire;
-  logic [4:0] rsp_word;
+  logic [NZC_FRAME_WORD_W-1:0] rsp_word;
   logic block_load;
   logic [22:0] pilot_part_re;
   logic [22:0] pilot_part_im;
@@ -556,7 +556,7 @@ module nzc_frame
       .close_step     (close_step),
       .sync_force_init(sync_force_init),
       .cfg_est_shift  (cfg_q.est_shift),
-      .load_valid     (rsp_fire && rsp_word == 5'h14),
+      .load_valid     (rsp_fire && rsp_word == NZC_FRAME_STATE_ESTIMATE),
       .load_dbe       (ctx_frame_rsp.dbe),
       .load_a_est     (rsp_data.state_estimate.a_est),
       .load_p_est     (rsp_data.state_estimate.p_est),

@@ -1,29 +1,30 @@
 module nzc_frame_ctx
   import nzc_pkg::*;
+  import nzc_ctx_word_pkg::*;
 #(
     parameter int unsigned SAVE_WORDS = 10
 ) (
-    input  logic                                                 clk,
-    input  logic                                                 rst_n,
-    input  logic                                                 load_start,
-    input  logic         [NZC_CARRIER_W-1:0]                     load_carrier,
-    input  logic                                                 save_hold,
-    input  logic                                                 tail_run_q,
-    input  logic                                                 captured_q,
-    input  logic                                                 capture_fire,
-    input  logic                                                 capture_wait,
-    input  logic         [NZC_CARRIER_W-1:0]                     capture_carrier,
-    input  logic         [   SAVE_WORDS-1:0][NZC_CTX_WORD_W-1:0] state_word,
-    output logic                                                 load_done,
-    output logic                                                 rsp_fire,
-    output logic         [              4:0]                     rsp_word,
-    output logic                                                 save_pending_q,
-    output logic                                                 frame_ctx_req_valid,
-    output nzc_ctx_req_t                                         frame_ctx_req,
-    input  logic                                                 ctx_frame_req_ready,
-    input  logic                                                 ctx_frame_rsp_valid,
-    output logic                                                 frame_engine_saved_valid,
-    output logic         [NZC_CARRIER_W-1:0]                     frame_engine_saved_carrier
+    input  logic                                                    clk,
+    input  logic                                                    rst_n,
+    input  logic                                                    load_start,
+    input  logic         [   NZC_CARRIER_W-1:0]                     load_carrier,
+    input  logic                                                    save_hold,
+    input  logic                                                    tail_run_q,
+    input  logic                                                    captured_q,
+    input  logic                                                    capture_fire,
+    input  logic                                                    capture_wait,
+    input  logic         [   NZC_CARRIER_W-1:0]                     capture_carrier,
+    input  logic         [      SAVE_WORDS-1:0][NZC_CTX_WORD_W-1:0] state_word,
+    output logic                                                    load_done,
+    output logic                                                    rsp_fire,
+    output logic         [NZC_FRAME_WORD_W-1:0]                     rsp_word,
+    output logic                                                    save_pending_q,
+    output logic                                                    frame_ctx_req_valid,
+    output nzc_ctx_req_t                                            frame_ctx_req,
+    input  logic                                                    ctx_frame_req_ready,
+    input  logic                                                    ctx_frame_rsp_valid,
+    output logic                                                    frame_engine_saved_valid,
+    output logic         [   NZC_CARRIER_W-1:0]                     frame_engine_saved_carrier
 );
 
   localparam int unsigned LOAD_WORDS = 16;
@@ -45,24 +46,24 @@ module nzc_frame_ctx
   logic save_done;
 
   // load order: configuration while the previous job drains, state words after its capture
-  function automatic logic [4:0] load_word(input logic [INDEX_W-1:0] index);
+  function automatic logic [NZC_FRAME_WORD_W-1:0] load_word(input logic [INDEX_W-1:0] index);
     case (index)
-      5'd0: load_word = {1'b0, 4'd0};
-      5'd1: load_word = {1'b0, 4'd1};
-      5'd2: load_word = {1'b0, 4'd2};
-      5'd3: load_word = {1'b0, 4'd3};
-      5'd4: load_word = {1'b0, 4'd5};
-      5'd5: load_word = {1'b0, 4'd4};
-      5'd6: load_word = {1'b1, 4'd4};
-      5'd7: load_word = {1'b1, 4'd0};
-      5'd8: load_word = {1'b1, 4'd1};
-      5'd9: load_word = {1'b1, 4'd2};
-      5'd10: load_word = {1'b1, 4'd3};
-      5'd11: load_word = {1'b1, 4'd5};
-      5'd12: load_word = {1'b1, 4'd6};
-      5'd13: load_word = {1'b1, 4'd7};
-      5'd14: load_word = {1'b1, 4'd8};
-      default: load_word = {1'b1, 4'd9};
+      5'd0: load_word = NZC_FRAME_CFG_UW_LOW;
+      5'd1: load_word = NZC_FRAME_CFG_UW_HIGH;
+      5'd2: load_word = NZC_FRAME_CFG_PILOT;
+      5'd3: load_word = NZC_FRAME_CFG_LENGTH;
+      5'd4: load_word = NZC_FRAME_CFG_STAMP;
+      5'd5: load_word = NZC_FRAME_CFG_THRESHOLD;
+      5'd6: load_word = NZC_FRAME_STATE_ESTIMATE;
+      5'd7: load_word = NZC_FRAME_STATE_HISTORY_I_LOW;
+      5'd8: load_word = NZC_FRAME_STATE_HISTORY_I_HIGH;
+      5'd9: load_word = NZC_FRAME_STATE_HISTORY_Q_LOW;
+      5'd10: load_word = NZC_FRAME_STATE_HISTORY_Q_HIGH;
+      5'd11: load_word = NZC_FRAME_STATE_SYNC;
+      5'd12: load_word = NZC_FRAME_STATE_RECORD;
+      5'd13: load_word = NZC_FRAME_STATE_STAMP;
+      5'd14: load_word = NZC_FRAME_STATE_CLOSING_STAMP;
+      default: load_word = NZC_FRAME_STATE_CLOSING;
     endcase
   endfunction
 

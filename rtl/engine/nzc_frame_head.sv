@@ -3,46 +3,46 @@ module nzc_frame_head
   import nzc_ctx_word_pkg::*;
   import nzc_frame_pkg::*;
 (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  logic                                 job_token,
-    input  nzc_token_t                           carrier_frame_token,
-    input  logic                                 tail_run_q,
-    input  logic                                 tail_load_ready,
-    input  logic                                 load_done,
-    input  logic                                 rsp_fire,
-    input  logic            [               4:0] rsp_word,
-    input  logic            [NZC_CTX_WORD_W-1:0] rsp_rdata,
-    input  logic                                 rsp_dbe,
-    input  logic                                 scale_done,
-    input  logic            [              15:0] snr_value,
-    output nzc_frame_head_e                      head_q,
-    output logic                                 close_step,
-    output logic                                 load_start,
-    output logic                                 save_hold,
-    output logic                                 scale_start,
-    output logic                                 scale_ready_q,
-    output logic            [ NZC_CARRIER_W-1:0] pend_carrier,
-    output nzc_mod_e                             pend_modulation,
-    output nzc_token_t                           job_q,
-    output nzc_frame_cfg_t                       cfg_q,
-    output logic                                 own_state_dbe_q,
-    output logic                                 job_lost_q,
-    output logic                                 job_close_q,
-    output logic                                 job_suppress_q,
-    output logic            [               1:0] bits_per_symbol,
-    output logic            [              15:0] job_flag_bits,
-    output logic                                 sync_load,
-    output logic                                 sync_force_init,
-    output logic                                 sync_force_search,
-    output logic                                 hist_load_valid,
-    output logic            [               1:0] hist_load_word,
-    output logic                                 hist_zero,
-    output logic                                 count_clear,
-    output logic                                 count_load_valid,
-    output logic                                 block_load,
-    output logic            [              22:0] block_load_re,
-    output logic            [              22:0] block_load_im
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   job_token,
+    input  nzc_token_t                             carrier_frame_token,
+    input  logic                                   tail_run_q,
+    input  logic                                   tail_load_ready,
+    input  logic                                   load_done,
+    input  logic                                   rsp_fire,
+    input  logic            [NZC_FRAME_WORD_W-1:0] rsp_word,
+    input  logic            [  NZC_CTX_WORD_W-1:0] rsp_rdata,
+    input  logic                                   rsp_dbe,
+    input  logic                                   scale_done,
+    input  logic            [                15:0] snr_value,
+    output nzc_frame_head_e                        head_q,
+    output logic                                   close_step,
+    output logic                                   load_start,
+    output logic                                   save_hold,
+    output logic                                   scale_start,
+    output logic                                   scale_ready_q,
+    output logic            [   NZC_CARRIER_W-1:0] pend_carrier,
+    output nzc_mod_e                               pend_modulation,
+    output nzc_token_t                             job_q,
+    output nzc_frame_cfg_t                         cfg_q,
+    output logic                                   own_state_dbe_q,
+    output logic                                   job_lost_q,
+    output logic                                   job_close_q,
+    output logic                                   job_suppress_q,
+    output logic            [                 1:0] bits_per_symbol,
+    output logic            [                15:0] job_flag_bits,
+    output logic                                   sync_load,
+    output logic                                   sync_force_init,
+    output logic                                   sync_force_search,
+    output logic                                   hist_load_valid,
+    output logic            [                 1:0] hist_load_word,
+    output logic                                   hist_zero,
+    output logic                                   count_clear,
+    output logic                                   count_load_valid,
+    output logic                                   block_load,
+    output logic            [                22:0] block_load_re,
+    output logic            [                22:0] block_load_im
 );
 
   nzc_token_t pend_q;
@@ -76,7 +76,7 @@ module nzc_frame_head
       scale_ready_q <= 1'b0;
       scale_kick_q <= 1'b0;
     end else begin
-      scale_kick_q <= rsp_fire && rsp_word == 5'h14;
+      scale_kick_q <= rsp_fire && rsp_word == NZC_FRAME_STATE_ESTIMATE;
       if (job_token) begin
         pend_q <= carrier_frame_token;
       end
@@ -126,11 +126,12 @@ module nzc_frame_head
     // a state word with a double-bit error is not used, the job closes into the initial state
     if (rsp_fire && !rsp_dbe) begin
       case (rsp_word)
-        5'h10, 5'h11, 5'h12, 5'h13: begin
+        NZC_FRAME_STATE_HISTORY_I_LOW, NZC_FRAME_STATE_HISTORY_I_HIGH,
+        NZC_FRAME_STATE_HISTORY_Q_LOW, NZC_FRAME_STATE_HISTORY_Q_HIGH: begin
           hist_load_valid = 1'b1;
           hist_load_word  = rsp_word[1:0];
         end
-        5'h15: begin
+        NZC_FRAME_STATE_SYNC: begin
           count_load_valid = 1'b1;
           sync_load = 1'b1;
         end
@@ -147,19 +148,19 @@ module nzc_frame_head
       block_im_high_q <= '0;
       block_im_low_q  <= '0;
     end else if (rsp_fire) begin
-      if (rsp_word == 5'h14) begin
+      if (rsp_word == NZC_FRAME_STATE_ESTIMATE) begin
         block_im_high_q <= rsp_data.state_estimate.block_im_high;
       end
-      if (rsp_word == 5'h15) begin
+      if (rsp_word == NZC_FRAME_STATE_SYNC) begin
         block_re_high_q <= rsp_data.state_sync.block_re_high;
       end
-      if (rsp_word == 5'h16) begin
+      if (rsp_word == NZC_FRAME_STATE_RECORD) begin
         block_im_low_q <= rsp_data.state_record.block_im_low;
       end
     end
   end
 
-  assign block_load = rsp_fire && !rsp_dbe && rsp_word == 5'h19;
+  assign block_load = rsp_fire && !rsp_dbe && rsp_word == NZC_FRAME_STATE_CLOSING;
   assign block_load_re = {block_re_high_q, rsp_data.state_closing.block_re_low};
   assign block_load_im = {block_im_high_q, block_im_low_q};
 
@@ -183,17 +184,17 @@ module nzc_frame_head
           end
         end
         case (rsp_word)
-          5'h00: cfg_q.uw[63:0] <= rsp_data.cfg_pattern.pattern;
-          5'h01: cfg_q.uw[127:64] <= rsp_data.cfg_pattern.pattern;
-          5'h02: cfg_q.pilot <= rsp_data.cfg_pattern.pattern;
-          5'h03: begin
+          NZC_FRAME_CFG_UW_LOW:  cfg_q.uw[63:0] <= rsp_data.cfg_pattern.pattern;
+          NZC_FRAME_CFG_UW_HIGH: cfg_q.uw[127:64] <= rsp_data.cfg_pattern.pattern;
+          NZC_FRAME_CFG_PILOT:   cfg_q.pilot <= rsp_data.cfg_pattern.pattern;
+          NZC_FRAME_CFG_LENGTH: begin
             cfg_q.uw_len <= rsp_data.cfg_length.uw_len;
             cfg_q.payload_len <= rsp_data.cfg_length.payload_len;
             cfg_q.pilot_len <= rsp_data.cfg_length.pilot_len;
             cfg_q.pilot_spacing <= rsp_data.cfg_length.pilot_spacing;
             cfg_q.pilot_after_last <= rsp_data.cfg_length.pilot_after_last;
           end
-          5'h04: begin
+          NZC_FRAME_CFG_THRESHOLD: begin
             cfg_q.search_thr <= rsp_data.cfg_threshold.search_thr;
             cfg_q.check_thr  <= rsp_data.cfg_threshold.check_thr;
             cfg_q.pilot_thr  <= rsp_data.cfg_threshold.pilot_thr;
@@ -202,7 +203,7 @@ module nzc_frame_head
             cfg_q.llr_frac   <= rsp_data.cfg_threshold.llr_frac;
             cfg_q.lock_snr   <= rsp_data.cfg_threshold.lock_snr;
           end
-          5'h05: begin
+          NZC_FRAME_CFG_STAMP: begin
             cfg_q.step <= rsp_data.cfg_stamp.step;
             cfg_q.ts_offset <= rsp_data.cfg_stamp.ts_offset;
           end

@@ -2,66 +2,66 @@ module nzc_frame_record
   import nzc_pkg::*;
   import nzc_ctx_word_pkg::*;
 (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic                              close_step,
-    input  logic                              job_close_q,
-    input  logic                              job_fresh,
-    input  logic                              job_lost_q,
-    input  logic                              job_disc,
-    input  logic                              job_timing_lock,
-    input  nzc_mod_e                          job_modulation,
-    input  logic         [ NZC_CARRIER_W-1:0] job_carrier,
-    input  logic         [               7:0] job_seq,
-    input  logic         [              15:0] job_flag_bits,
-    input  logic                              own_state_dbe_q,
-    input  logic         [               1:0] bits_per_symbol,
-    input  logic         [               1:0] sync_state,
-    input  logic         [               1:0] sync_seg,
-    input  logic         [              16:0] sync_pay,
-    input  logic                              sync_force_init,
-    input  logic                              step_valid,
-    input  logic                              step_last,
-    input  logic                              tail_free,
-    input  logic         [               6:0] sync_pos,
-    input  logic         [               7:0] cfg_uw_len,
-    input  logic                              ev_eq,
-    input  logic                              ev_eq_mid,
-    input  logic                              ev_drop,
-    input  logic                              ev_drop_mid,
-    input  logic                              ev_acq,
-    input  logic                              ev_slip,
-    input  logic                              step_release,
-    input  logic                              step_slip,
-    input  logic                              step_unchecked,
-    input  logic                              step_open,
-    input  logic                              step_open_flywheel,
-    input  logic                              step_open_slip,
-    input  logic         [               1:0] rot_sat,
-    input  logic                              stamp_valid,
-    input  logic         [              63:0] stamp_value,
-    input  logic                              rsp_fire,
-    input  logic         [               4:0] rsp_word,
-    input  logic         [NZC_CTX_WORD_W-1:0] rsp_rdata,
-    input  logic                              rsp_dbe,
-    input  logic                              llr_valid,
-    input  nzc_out_llr_t                      llr_entry,
-    input  logic                              llr_next,
-    input  logic                              scale_ready_q,
-    input  logic                              job_end_pending_q,
-    input  logic         [              15:0] snr_value,
-    input  logic         [              15:0] noise_var_value,
-    output logic                              rq_push,
-    output logic                              rq_valid_q,
-    output logic         [              31:0] next_seq_q,
-    output logic         [              15:0] rec_flags_q,
-    output logic         [              63:0] rec_ts_q,
-    output logic         [              63:0] cl_word_ts,
-    output logic         [              63:0] cl_word_info,
-    output logic                              prev_timing_lock_q,
-    output logic                              job_end_fire,
-    output logic                              frame_dma_valid,
-    output nzc_eng_out_t                      frame_dma_out
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                close_step,
+    input  logic                                job_close_q,
+    input  logic                                job_fresh,
+    input  logic                                job_lost_q,
+    input  logic                                job_disc,
+    input  logic                                job_timing_lock,
+    input  nzc_mod_e                            job_modulation,
+    input  logic         [   NZC_CARRIER_W-1:0] job_carrier,
+    input  logic         [                 7:0] job_seq,
+    input  logic         [                15:0] job_flag_bits,
+    input  logic                                own_state_dbe_q,
+    input  logic         [                 1:0] bits_per_symbol,
+    input  logic         [                 1:0] sync_state,
+    input  logic         [                 1:0] sync_seg,
+    input  logic         [                16:0] sync_pay,
+    input  logic                                sync_force_init,
+    input  logic                                step_valid,
+    input  logic                                step_last,
+    input  logic                                tail_free,
+    input  logic         [                 6:0] sync_pos,
+    input  logic         [                 7:0] cfg_uw_len,
+    input  logic                                ev_eq,
+    input  logic                                ev_eq_mid,
+    input  logic                                ev_drop,
+    input  logic                                ev_drop_mid,
+    input  logic                                ev_acq,
+    input  logic                                ev_slip,
+    input  logic                                step_release,
+    input  logic                                step_slip,
+    input  logic                                step_unchecked,
+    input  logic                                step_open,
+    input  logic                                step_open_flywheel,
+    input  logic                                step_open_slip,
+    input  logic         [                 1:0] rot_sat,
+    input  logic                                stamp_valid,
+    input  logic         [                63:0] stamp_value,
+    input  logic                                rsp_fire,
+    input  logic         [NZC_FRAME_WORD_W-1:0] rsp_word,
+    input  logic         [  NZC_CTX_WORD_W-1:0] rsp_rdata,
+    input  logic                                rsp_dbe,
+    input  logic                                llr_valid,
+    input  nzc_out_llr_t                        llr_entry,
+    input  logic                                llr_next,
+    input  logic                                scale_ready_q,
+    input  logic                                job_end_pending_q,
+    input  logic         [                15:0] snr_value,
+    input  logic         [                15:0] noise_var_value,
+    output logic                                rq_push,
+    output logic                                rq_valid_q,
+    output logic         [                31:0] next_seq_q,
+    output logic         [                15:0] rec_flags_q,
+    output logic         [                63:0] rec_ts_q,
+    output logic         [                63:0] cl_word_ts,
+    output logic         [                63:0] cl_word_info,
+    output logic                                prev_timing_lock_q,
+    output logic                                job_end_fire,
+    output logic                                frame_dma_valid,
+    output nzc_eng_out_t                        frame_dma_out
 );
 
   localparam int unsigned WINDOW = NZC_EVT_WINDOW;
@@ -151,16 +151,16 @@ module nzc_frame_record
       closing_ts_dbe_q <= 1'b0;
       closing_info_dbe_q <= 1'b0;
     end else if (rsp_fire) begin
-      if (rsp_word == 5'h15) begin
+      if (rsp_word == NZC_FRAME_STATE_SYNC) begin
         sync_word_dbe_q <= rsp_dbe;
       end
-      if (rsp_word == 5'h16) begin
+      if (rsp_word == NZC_FRAME_STATE_RECORD) begin
         record_word_dbe_q <= rsp_dbe;
       end
-      if (rsp_word == 5'h18) begin
+      if (rsp_word == NZC_FRAME_STATE_CLOSING_STAMP) begin
         closing_ts_dbe_q <= rsp_dbe;
       end
-      if (rsp_word == 5'h19) begin
+      if (rsp_word == NZC_FRAME_STATE_CLOSING) begin
         closing_info_dbe_q <= rsp_dbe;
       end
     end
@@ -250,9 +250,9 @@ module nzc_frame_record
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cl_q <= '0;
-    end else if (rsp_fire && rsp_word == 5'h18) begin
+    end else if (rsp_fire && rsp_word == NZC_FRAME_STATE_CLOSING_STAMP) begin
       cl_q.ts <= rsp_data.state_stamp.ts;
-    end else if (rsp_fire && rsp_word == 5'h19) begin
+    end else if (rsp_fire && rsp_word == NZC_FRAME_STATE_CLOSING) begin
       cl_q.flags <= rsp_data.state_closing.flags;
       cl_q.count <= rsp_data.state_closing.count;
       cl_q.since <= rsp_data.state_closing.since;
@@ -307,12 +307,12 @@ module nzc_frame_record
       rec_ts_q <= '0;
       prev_timing_lock_q <= 1'b0;
     end else begin
-      if (rsp_fire && rsp_word == 5'h16) begin
+      if (rsp_fire && rsp_word == NZC_FRAME_STATE_RECORD) begin
         next_seq_q  <= rsp_data.state_record.next_seq;
         rec_flags_q <= rsp_data.state_record.flags;
-      end else if (rsp_fire && rsp_word == 5'h17) begin
+      end else if (rsp_fire && rsp_word == NZC_FRAME_STATE_STAMP) begin
         rec_ts_q <= rsp_data.state_stamp.ts;
-      end else if (rsp_fire && rsp_word == 5'h15) begin
+      end else if (rsp_fire && rsp_word == NZC_FRAME_STATE_SYNC) begin
         prev_timing_lock_q <= rsp_data.state_sync.prev_timing_lock;
       end else if (close_step) begin
         if (sync_force_init) begin
