@@ -141,6 +141,8 @@ module nzc_carrier_m26_miter
       state_equal &= u_gold.u_rotate.ctl_q[i] == u_mutant.u_rotate.ctl_q[i];
     end
     state_equal &= u_gold.token_q == u_mutant.token_q;
+    state_equal &= u_gold.carrier_frame_valid == u_mutant.carrier_frame_valid;
+    state_equal &= u_gold.carrier_frame_sample == u_mutant.carrier_frame_sample;
     state_equal &= u_gold.u_rotate.sample_s1 == u_mutant.u_rotate.sample_s1;
     state_equal &= u_gold.u_rotate.theta_s1 == u_mutant.u_rotate.theta_s1;
     state_equal &= u_gold.u_rotate.sample_s2 == u_mutant.u_rotate.sample_s2;
@@ -169,7 +171,7 @@ module nzc_carrier_m26_miter
     state_equal &= u_gold.u_loop.known_pipe_q == u_mutant.u_loop.known_pipe_q;
     state_equal &= u_gold.u_loop.known_s19 == u_mutant.u_loop.known_s19;
     state_equal &= u_gold.u_job.load_disc_q == u_mutant.u_job.load_disc_q;
-    for (int i = 0; i < 3; i++) begin
+    for (int i = 0; i < 2; i++) begin
       state_equal &= u_gold.u_known.fb_q[i] == u_mutant.u_known.fb_q[i];
     end
     state_equal &= u_gold.u_known.gap_q == u_mutant.u_known.gap_q;

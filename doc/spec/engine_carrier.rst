@@ -26,7 +26,7 @@ Ports
      - stage stream and token sideband (Symbol engine, Stage stream)
    * - ``carrier_frame_valid``, ``carrier_frame_sample``, ``carrier_frame_token``
      - out
-     - the same stream, derotated, six cycles later
+     - the same stream, derotated, seven cycles later
    * - ``frame_carrier_fb_valid``, ``frame_carrier_fb``
      - in
      - rotation, pilot phase and next known span from nzc_frame, tagged with its carrier
@@ -53,8 +53,8 @@ Ports
 Structure
 ---------
 
-nzc_carrier holds the stage's submodules and the saturation count. Each submodule sits in a file of its
-own under rtl/engine.
+nzc_carrier holds the stage's submodules, the output register (stage 7) and the saturation count. Each
+submodule sits in a file of its own under rtl/engine.
 
 .. list-table::
    :header-rows: 1
@@ -100,7 +100,7 @@ own under rtl/engine.
 Stream and latency
 ------------------
 
-Every beat at the input (token or sample) leaves the output exactly six cycles later with the same tok,
+Every beat at the input (token or sample) leaves the output exactly seven cycles later with the same tok,
 last and sym bits and the same token sideband. Sample data is replaced by the derotated sample (on
 OQPSK by the realigned pairing of the OQPSK section), the event bits pass through with carrier_drop
 and carrier_slip added (Carrier drop, Cycle slips), and a token beat carries zero data. Positions p = 0
@@ -328,7 +328,7 @@ Feedback from nzc_frame
 ``frame_carrier_fb`` carries the carrier, rotate, a rotation r of 0 to 7 units of 45 degrees, pilot,
 phase, gap and span. nzc_frame sends it for the unique word or pilot check whose last symbol is at
 position n,
-with ``frame_carrier_fb_valid`` high in the cycle in which position n + 14 enters nzc_carrier. r means
+with ``frame_carrier_fb_valid`` high in the cycle in which position n + 15 enters nzc_carrier. r means
 that nzc_frame saw the known symbols turned by +45 r degrees, and rotate is 1 when r is not 0 (r is
 taken as 0 when rotate is 0). For every pilot block nzc_frame sends the pulse with pilot = 1, even
 when r is 0, and phase is then the angle of the block's correlation sum (the sum over the block of z
@@ -341,8 +341,10 @@ times the conjugate of the known symbol) in 2^-16 turn. The carrier adds
    res = ((phase - 8192 r + A/2) mod A) - A/2     (signed, |res| <= A/2)
    R  = (r << 29) + (pilot and PILOT_EN ? (sext32(res) << 16) >>> KPIL : 0)     (mod 2^32)
 
-to theta so that it lands at position n + 17 (the feedback latency is fixed at 17 positions). The
-multiple of the symmetry angle comes from r alone, and res is the fine phase left around it.
+to theta so that it lands at position n + 17 (the feedback latency is fixed at 17 positions). R is
+registered in the cycle after the pulse and added to theta in the next, ahead of the symbol terms, so it
+is in the phase when position n + 17 enters. The multiple of the symmetry angle comes from r alone, and
+res is the fine phase left around it.
 nzc_frame itself turns the symbols at positions n + 1 to n + 16 by -45 r degrees, so the rotation
 takes effect at the next symbol after the check without a gap or an overlap. The pilot residual is
 not applied by nzc_frame to those 16 symbols. For BPSK, QPSK and OQPSK r is always even. On an OQPSK
@@ -858,8 +860,8 @@ s is 0, and the pairing half a symbol later, turned by -90 degrees, while s is 1
 
    out_p = s ? (d_(p-1).im, sat16(-d_p.re)) : o_p
 
-A saturation of -d_p.re counts one in ``carrier_regs_sat``. The latency of six cycles is kept: the
-output of position p leaves six cycles after position p entered.
+A saturation of -d_p.re counts one in ``carrier_regs_sat``. The latency of seven cycles is kept: the
+output of position p leaves seven cycles after position p entered.
 
 Detectors
 ~~~~~~~~~
@@ -1085,13 +1087,13 @@ zero when the job is not OQPSK.
 Assertions
 ----------
 
-The bound checker ``nzc_carrier_sva`` checks: exactly six cycles from every input beat to its output beat
+The bound checker ``nzc_carrier_sva`` checks: exactly seven cycles from every input beat to its output beat
 with the same control bits, context requests held stable until accepted, writes to state words 0 to 2
 only, no sample while a load is outstanding, feedback only for the carrier held and only before its
 capture, no capture while the previous write-back is unfinished, a saved report only for a carrier
 whose job ended in the stage and has not been reported yet, no block term in a cycle that
 carries a symbol's loop increment, an error to nzc_eq only twelve cycles after a sample entered,
 OQPSK timing feedback only fourteen cycles after a sample entered, a slip event only on a sample, and
-no symbol centre entering three cycles after a feedback pulse, the cycle in which its known span
+no symbol centre entering two cycles after a feedback pulse, the cycle in which its known span
 reloads the countdown. The bound checker ``nzc_carrier_oqpsk_sva`` checks that at most one rail swap is in flight and that the swap changes only
 at a load or when a swap pulse has run through its delay.

@@ -51,6 +51,7 @@ module nzc_carrier
   logic rotate_sample_s6;
   nzc_cplx_t oqpsk_cordic_sample_s6;
   nzc_cplx_t oqpsk_frame_sample_s6;
+  nzc_stage_t frame_sample_s6;
   logic [1:0] dd_sat;
   logic oqpsk_timing_sat;
   logic oqpsk_swap_sat;
@@ -161,8 +162,7 @@ module nzc_carrier
 
   assign rotate_sample_s6 = rotate_valid_s6 && !rotate_tok_s6;
 
-  assign carrier_frame_valid = rotate_valid_s6;
-  assign carrier_frame_sample = '{
+  assign frame_sample_s6 = '{
           tok: rotate_tok_s6,
           last: rotate_last_s6,
           sym: rotate_sym_s6,
@@ -174,6 +174,20 @@ module nzc_carrier
           },
           data: rotate_tok_s6 ? '0 : oqpsk_frame_sample_s6
       };
+
+  // stage 7: output register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      carrier_frame_valid  <= 1'b0;
+      carrier_frame_sample <= '0;
+    end else begin
+      carrier_frame_valid <= rotate_valid_s6;
+      if (rotate_valid_s6) begin
+        carrier_frame_sample <= frame_sample_s6;
+      end
+    end
+  end
+
   assign carrier_frame_token = token_q;
 
   // offset-qpsk realignment and the timing error returned to nzc_timing

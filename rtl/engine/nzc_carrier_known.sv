@@ -19,7 +19,7 @@ module nzc_carrier_known
     output logic [NZC_KNOWN_SPAN_W-1:0] save_span
 );
 
-  localparam int unsigned FB_STAGES = 3;
+  localparam int unsigned FB_STAGES = 2;
 
   typedef struct packed {
     logic valid;
@@ -33,7 +33,7 @@ module nzc_carrier_known
   logic last_known_q;
   logic sym_known;
 
-  // the span lands with the rotation, three cycles after the pulse
+  // the span lands with the rotation, two cycles after the pulse
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int i = 0; i < FB_STAGES; i++) begin

@@ -122,6 +122,7 @@ module nzc_carrier_loop
   logic [15:0] pilot_wrap;
   logic signed [15:0] pilot_residual;
   logic signed [31:0] pilot_term_s1;
+  logic [31:0] fb_inc_s1;
   logic [31:0] theta_main_q;
   logic [31:0] theta_corr_q;
   logic signed [31:0] nu_q;
@@ -266,15 +267,18 @@ module nzc_carrier_loop
     end
   end
 
+  // the feedback goes straight into the phase, one cycle ahead of the symbol terms, because its pulse
+  // leaves nzc_frame behind the output register of this stage
+  assign fb_inc_s1 = fb_valid_s1 ? {fb_rotation_s1, 29'd0} + pilot_term_s1 : '0;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       corr_inc_s21 <= '0;
       nu_inc_s21   <= '0;
     end else begin
-      corr_inc_s21 <= (sym_s20 ? dp_s20 : '0)
-          + (fb_valid_s1 ? {fb_rotation_s1, 29'd0} + pilot_term_s1 : '0);
+      corr_inc_s21 <= sym_s20 ? dp_s20 : '0;
       // symbol terms land at odd positions and the block estimate at an even one
-      nu_inc_s21 <= sym_s20 ? 33'(di_s20) + 33'(df_s20) : (freq_apply ? 33'(freq_value) : 33'sd0);
+      nu_inc_s21   <= sym_s20 ? 33'(di_s20) + 33'(df_s20) : (freq_apply ? 33'(freq_value) : 33'sd0);
     end
   end
 
@@ -367,7 +371,7 @@ module nzc_carrier_loop
       if (sample_valid) begin
         theta_main_q <= theta_main_q + nu_q;
       end
-      theta_corr_q <= theta_corr_q + corr_inc_s21;
+      theta_corr_q <= theta_corr_q + corr_inc_s21 + fb_inc_s1;
       nu_q <= nu_next;
       if (sym_valid) begin
         phi_prev_q   <= fd_angle;

@@ -30,7 +30,7 @@ module nzc_carrier_oqpsk
   localparam logic [POSITION_W-1:0] LAST_ERROR = 9'd487;
   localparam int unsigned FB_DELAY = 5;
   localparam int unsigned PROD_W = 2 * NZC_SAMPLE_W + 1;
-  localparam int unsigned SWAP_DELAY = 8;
+  localparam int unsigned SWAP_DELAY = 7;
 
   // derotated samples of the last four positions
   nzc_cplx_t hist1_q;
@@ -126,7 +126,7 @@ module nzc_carrier_oqpsk
   end
 
   assign aligned_s6 = oqpsk ? '{re: hist2_q.re, im: hist1_q.im} : z_s6;
-  // a swap found at position n reaches the output of position n + 17, nine cycles after its pulse
+  // a swap found at position n reaches the output of position n + 17, eight cycles after its pulse
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       swap_q <= 1'b0;

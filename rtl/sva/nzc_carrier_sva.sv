@@ -40,20 +40,20 @@ module nzc_carrier_sva
     end
   end
 
-  // stream: six cycles, control bits kept
+  // stream: seven cycles, control bits kept
   assert property (@(posedge clk) disable iff (!rst_n || armed_q != 3'd7)
     carrier_frame_valid == $past(
-      eq_carrier_valid, 6
+      eq_carrier_valid, 7
   ));
   assert property (@(posedge clk) disable iff (!rst_n || armed_q != 3'd7)
     carrier_frame_valid |-> {carrier_frame_sample.tok, carrier_frame_sample.last, carrier_frame_sample.sym}
         == $past(
-      {eq_carrier_sample.tok, eq_carrier_sample.last, eq_carrier_sample.sym}, 6
+      {eq_carrier_sample.tok, eq_carrier_sample.last, eq_carrier_sample.sym}, 7
   ));
 
   // a known span lands between symbol centres, so no symbol meets the reload of the countdown
   assert property (@(posedge clk) disable iff (!rst_n || armed_q != 3'd7)
-    frame_carrier_fb_valid |-> ##3 !(eq_carrier_valid && !eq_carrier_sample.tok && eq_carrier_sample.sym));
+    frame_carrier_fb_valid |-> ##2 !(eq_carrier_valid && !eq_carrier_sample.tok && eq_carrier_sample.sym));
 
   // an equalizer error only for a sample that entered twelve cycles earlier, and the offset-qpsk
   // timing feedback fourteen cycles after its position

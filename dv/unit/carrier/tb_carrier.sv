@@ -594,21 +594,21 @@ module tb_carrier;
       // a turn spread over ramp_len samples, and the same turn back from back_pos
       if (job_in_pass == ramp_job && p == ramp_pos) cs_phase_ramp(ramp_deg, ramp_len);
       if (job_in_pass == ramp_job && p == back_pos) cs_phase_ramp(-ramp_deg, ramp_len);
-      frame_carrier_fb_valid <= k < fb_n.size() && p == fb_n[k] + 14;
+      frame_carrier_fb_valid <= k < fb_n.size() && p == fb_n[k] + 15;
       if (k < fb_n.size()) begin
         frame_carrier_fb <= fb_word[k];
       end
-      if (k < fb_n.size() && p == fb_n[k] + 14) k++;
+      if (k < fb_n.size() && p == fb_n[k] + 15) k++;
       @(posedge clk);
     end
     // feedback of a check at the job's last symbols arrives after the token has passed, one
     // assignment per signal and time step, so the next token replaces the last sample
     for (int q = 512; k < fb_n.size(); q++) begin
       eq_carrier_valid <= 1'b0;
-      frame_carrier_fb_valid <= q == fb_n[k] + 14;
+      frame_carrier_fb_valid <= q == fb_n[k] + 15;
       frame_carrier_fb <= fb_word[k];
       @(posedge clk);
-      if (q == fb_n[k] + 14) k++;
+      if (q == fb_n[k] + 15) k++;
     end
     frame_carrier_fb_valid <= 1'b0;
     cm_carrier_job_end(511, st0, st1, st2);
