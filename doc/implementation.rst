@@ -229,8 +229,8 @@ starts at a flop or macro of one top-level instance and ends in another, and its
 with no port budget.
 
 ``make -C syn engine`` was run on the present RTL. The five stage netlists of Engine synthesis and the
-engine's own logic (901 cells, 144 square micrometres) link into one engine netlist of 649,228 cells and
-81,418 square micrometres, against 666,042 cells for the earlier synthesis of the whole engine as one
+engine's own logic (901 cells, 144 square micrometres) link into one engine netlist of 648,294 cells and
+81,295 square micrometres, against 666,042 cells for the earlier synthesis of the whole engine as one
 design. Its timing at the slow corner (engine_timing_wc.rpt) is given under Engine synthesis. The units
 outside the engine were not synthesized again on the present RTL in the time available, so the block has
 not yet been linked and timed with the engines inside.
@@ -635,18 +635,18 @@ worst path between registers and the worst endpoint inside each instance of the 
      - +268.3
      - u_interp 16,402, +244.7; u_loop 10,153, +268.3
    * - nzc_eq
-     - 223,654
-     - 27,706
-     - +296.6
-     - +484.5
-     - u_filter 144,420, +504.3; u_update 60,695, +484.5; u_ctx 5,434, +640.0
+     - 223,799
+     - 27,673
+     - +242.7
+     - +499.4
+     - u_filter 144,476, +499.4; u_update 61,119, +523.8; u_ctx 5,231, +653.4
    * - nzc_carrier
-     - 67,151
-     - 8,348
-     - +150.3
-     - +700.1
-     - u_dd 12,361, +700.1; u_rotate 8,981, +790.8; u_oqpsk 7,634, +629.2; u_freq 5,544, +854.3;
-       u_loop 4,429, +546.2
+     - 66,072
+     - 8,258
+     - +487.5
+     - +644.5
+     - u_dd 12,090, +759.4; u_rotate 8,981, +790.8; u_oqpsk 7,418, +644.5; u_freq 5,544, +854.3;
+       u_loop 4,148, +487.5
    * - nzc_frame
      - 96,625
      - 11,973
@@ -665,24 +665,23 @@ in the linked engine.
 In nzc_frame the 50 failing endpoints listed are the block sums of the unique word (``u_corr/u_uw_sum``)
 and of the pilot blocks (``u_pilot``), ``total_re_q`` and ``total_im_q``. The sample from
 ``carrier_frame_sample`` is rotated by the known symbol and added into the 24-bit sum in the cycle in which
-it arrives, about 1,470 ps of logic (-429.2). nzc_carrier does not register that output. Its worst path
-(+150.3, about 910 ps of logic) runs from ``u_rotate/z_s6`` through the OQPSK rail select of
-``u_oqpsk`` to ``carrier_frame_sample``. The two halves together exceed the period, and the linked engine
-below confirms that the path between the stages fails. It is a fault of the RTL. A register on the sample,
-at the output of nzc_carrier or at the input of the block sums, would split the path, but it moves every
-block sum and its rotation one cycle later, and the frame synchronizer and the C model would have to
-follow. The change has not been made.
+it arrives, about 1,470 ps of logic, which does not fit behind the input budget (-429.2). nzc_carrier
+drives that port from its output register (stage 7). The path into that register, from ``u_rotate/z_s6``
+through the OQPSK rail select, has about 920 ps of logic and +1,217.4 in the carrier netlist (OpenSTA on
+the stage netlist with the same constraints). In the engine the block sums therefore start at a flop and
+are timed whole.
 
-``make -C syn engine`` links the stages and the engine's own logic into one netlist (649,228 cells,
-81,418 square micrometres) and times it at the slow corner with the constraints of a unit
-(engine_timing_wc.rpt in build/syn/engine/reports). 17 of 48,114 endpoints fail setup, all on the path
-above: from ``u_carrier/u_rotate/z_s6`` through the OQPSK rail select into ``total_im_q`` of
-``u_frame/u_corr/u_uw_sum`` (worst -210.8) and of ``u_frame/u_pilot`` (worst -151.5). The window path of
-nzc_mf that fails alone has +1,001.9 in the engine, from ``lead_q`` through the window select into
-``u_interp``. A path inside an instance starts and ends in it, and a path leaving it ends in another
-instance of the engine. Every other pair of instances joined by a path has more than 1,000 ps. The
-engine's own ports keep the unit budget of half a period: the worst path from an input has +335.8
-(``ctx_engine_rsp`` into nzc_timing) and the worst to an output +484.2 (nzc_frame to ``engine_ctx_req``).
+``make -C syn engine`` links the stages and the engine's own logic into one netlist (648,294 cells, 81,295
+square micrometres) and times it at the slow corner with the constraints of a unit (engine_timing_wc.rpt in
+build/syn/engine/reports). None of its 48,150 endpoints fails setup. The worst slack is +268.3, inside
+nzc_timing from ``loop_modulation_q`` into the loop integrator (``u_loop/p1_integ_q``), the same path as in
+the stage alone. The worst path between instances has +520.8, from the output register of nzc_carrier
+(``carrier_frame_sample``) into ``total_re_q`` of ``u_frame/u_corr/u_uw_sum``. The window path of nzc_mf
+that fails alone has +1,001.9 in the engine, from ``lead_q`` through the window select into ``u_interp``. A
+path inside an instance starts and ends in it, and a path leaving it ends in another instance of the
+engine. Every other pair of instances joined by a path has more than 1,000 ps. The engine's own ports keep
+the unit budget of half a period: the worst path from an input has +335.8 (``ctx_engine_rsp`` into
+nzc_timing) and the worst to an output +484.2 (nzc_frame to ``engine_ctx_req``).
 
 .. list-table::
    :header-rows: 1
@@ -705,16 +704,16 @@ engine's own ports keep the unit budget of half a period: the worst path from an
      - +1,474.3
      - the state register into the input register of the filter of nzc_mf
    * - g_eq.u_eq
-     - +484.5
-     - +1,667.2
+     - +499.4
+     - +1,684.6
      - ``eq_carrier_valid`` into the carrier loop
    * - u_carrier
-     - +700.1
-     - -210.8
-     - ``u_rotate/z_s6`` into the unique-word block sum of nzc_frame
+     - +644.5
+     - +520.8
+     - the output register (``carrier_frame_sample``) into the unique-word block sum of nzc_frame
    * - u_frame
      - +438.0
-     - +1,538.8
+     - +1,580.6
      - the frame feedback register into the pilot term of the carrier loop
 
 The earlier run below synthesized the whole engine as one design.
@@ -975,7 +974,7 @@ syn route`` in the present configuration and constraints.
        kernel at 7.9 GB, when the machine ran out of memory beside other jobs.
    * - nzc_carrier
      - whole stage
-     - 67,151
+     - 66,072
      - not run
 
 Clock tree and hold repair
@@ -1152,7 +1151,7 @@ Not laid out
      - 227,397
      - Nearly four times that limit, and the matched filter has no parameter that reduces its size.
    * - nzc_eq
-     - 223,654
+     - 223,799
      - Nearly four times that limit, and the equalizer has no parameter that reduces its size.
    * - nzc_frame
      - 96,625
@@ -1304,7 +1303,7 @@ fresh job (``fresh_job`` in dv/gate/nzc_gate_pkg.sv).
      - 223,654
      - pass
    * - nzc_carrier
-     - 67,151
+     - 66,072
      - pass
    * - nzc_frame
      - 96,625
