@@ -957,8 +957,9 @@ syn route`` in the present configuration and constraints.
      - Routed with no DRC violation, setup and hold met at both corners (Layout results).
    * - nzc_tuner_los_fir
      - whole stage
-     - 15,411
-     - not run
+     - 16,217
+     - Routed with no DRC violation, setup and hold met at both corners (Layout results). Hold at BC
+       has 0.3 ps of slack, on the shift of the filter's delay line.
    * - nzc_tuner_los
      - whole stage
      - 4,986
@@ -1035,7 +1036,8 @@ compare to the window sum ``acc_q``.
 nzc_tuner_los_fir copies its coefficients into a register in every run cycle and its products read the
 copy, because a product behind the input ports does not fit in half a period either. The coefficients
 change only with a flush, and the first product of an epoch follows many cycles later, so every product
-reads the current set (asserted in the stage's checker).
+reads the current set (asserted in the stage's checker). Its worst path at WC runs from the phase
+counter through the coefficient and operand select to the product registers.
 
 .. list-table::
    :header-rows: 1
@@ -1121,6 +1123,16 @@ reads the current set (asserted in the stage's checker).
      - +6.0
      - 127
      - 48%
+   * - nzc_tuner_los_fir
+     - 16
+     - 19,076 of 19,076
+     - 0
+     - +143.6
+     - +657.8
+     - +17.7
+     - +0.3
+     - 2,466
+     - 45%
    * - nzc_tuner_los
      - 16
      - 5,302 of 5,302
