@@ -1,28 +1,31 @@
 module nzc_eq_filter
   import nzc_pkg::*;
 #(
+    parameter int unsigned TAPS = NZC_EQ_TAPS,
     parameter int unsigned TAP_W = 21,
     parameter int unsigned LINE = 33,
     parameter int unsigned OFFSET_W = 5
 ) (
-    input  logic                                          clk,
-    input  logic                                          rst_n,
-    input  logic                                          in_valid,
-    input  nzc_cplx_t                                     in_sample,
-    input  logic                                          load_valid,
-    input  nzc_cplx_t   [NZC_EQ_TAPS-2:0]                 load_line,
-    input  logic signed [NZC_EQ_TAPS-1:0][1:0][TAP_W-1:0] taps,
-    input  logic        [   OFFSET_W-1:0]                 window_offset,
-    output nzc_cplx_t   [NZC_EQ_TAPS-1:0]                 window,
-    output nzc_cplx_t   [NZC_EQ_TAPS-2:0]                 line_head,
-    output logic                                          out_valid,
-    output nzc_cplx_t                                     out_sample,
-    output logic        [            1:0]                 out_sat,
-    output logic        [           34:0]                 energy
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    input  logic                                       in_valid,
+    input  nzc_cplx_t                                  in_sample,
+    input  logic                                       load_valid,
+    input  nzc_cplx_t   [    TAPS-2:0]                 load_line,
+    input  logic signed [    TAPS-1:0][1:0][TAP_W-1:0] taps,
+    input  logic        [OFFSET_W-1:0]                 window_offset,
+    output nzc_cplx_t   [    TAPS-1:0]                 window,
+    output nzc_cplx_t   [    TAPS-2:0]                 line_head,
+    output logic                                       out_valid,
+    output nzc_cplx_t                                  out_sample,
+    output logic        [         1:0]                 out_sat,
+    output logic        [        34:0]                 energy
 );
 
-  localparam int unsigned TAPS = NZC_EQ_TAPS;
   localparam int unsigned STAGES = 9;
+  localparam int unsigned LEVEL2 = (TAPS + 1) / 2;
+  localparam int unsigned LEVEL3 = (LEVEL2 + 1) / 2;
+  localparam int unsigned LEVEL4 = (LEVEL3 + 1) / 2;
   localparam int unsigned PROD_W = 32;
   localparam int unsigned ACC_W = 36;
   localparam int unsigned TOP_W = TAP_W - 4;
@@ -34,12 +37,12 @@ module nzc_eq_filter
   logic signed [PROD_W-1:0] prod_q[TAPS][4];
   logic signed [PROD_W:0] sum1_re_q[TAPS];
   logic signed [PROD_W:0] sum1_im_q[TAPS];
-  logic signed [PROD_W+1:0] sum2_re_q[6];
-  logic signed [PROD_W+1:0] sum2_im_q[6];
-  logic signed [PROD_W+2:0] sum3_re_q[3];
-  logic signed [PROD_W+2:0] sum3_im_q[3];
-  logic signed [ACC_W-1:0] sum4_re_q[2];
-  logic signed [ACC_W-1:0] sum4_im_q[2];
+  logic signed [PROD_W+1:0] sum2_re_q[LEVEL2];
+  logic signed [PROD_W+1:0] sum2_im_q[LEVEL2];
+  logic signed [PROD_W+2:0] sum3_re_q[LEVEL3];
+  logic signed [PROD_W+2:0] sum3_im_q[LEVEL3];
+  logic signed [ACC_W-1:0] sum4_re_q[LEVEL4];
+  logic signed [ACC_W-1:0] sum4_im_q[LEVEL4];
   logic signed [ACC_W-1:0] acc_re_q;
   logic signed [ACC_W-1:0] acc_im_q;
   logic signed [ACC_W-1:0] round_re_q;
@@ -52,10 +55,15 @@ module nzc_eq_filter
   logic [1:0] sat_q;
   logic [30:0] square_q[2*TAPS];
   logic [31:0] energy1_q[TAPS];
-  logic [32:0] energy2_q[6];
-  logic [33:0] energy3_q[3];
-  logic [34:0] energy4_q[2];
+  logic [32:0] energy2_q[LEVEL2];
+  logic [33:0] energy3_q[LEVEL3];
+  logic [34:0] energy4_q[LEVEL4];
   logic [34:0] energy5_q;
+
+  // four adder levels keep the latency, and the 35-bit energy holds 15 taps at full scale
+  if (TAPS < 2 || TAPS > 15 || TAPS > LINE) begin : g_check
+    $error("nzc_eq_filter: unsupported tap count %0d", TAPS);
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -121,39 +129,58 @@ module nzc_eq_filter
     end
   end
 
+  // pairs at every level, an odd last term passes
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
-      for (int i = 0; i < 5; i++) begin
-        sum2_re_q[i] <= (PROD_W + 2)'(sum1_re_q[2*i]) + (PROD_W + 2)'(sum1_re_q[2*i+1]);
-        sum2_im_q[i] <= (PROD_W + 2)'(sum1_im_q[2*i]) + (PROD_W + 2)'(sum1_im_q[2*i+1]);
+      for (int i = 0; i < LEVEL2; i++) begin
+        if (2 * i + 1 < TAPS) begin
+          sum2_re_q[i] <= (PROD_W + 2)'(sum1_re_q[2*i]) + (PROD_W + 2)'(sum1_re_q[2*i+1]);
+          sum2_im_q[i] <= (PROD_W + 2)'(sum1_im_q[2*i]) + (PROD_W + 2)'(sum1_im_q[2*i+1]);
+        end else begin
+          sum2_re_q[i] <= (PROD_W + 2)'(sum1_re_q[2*i]);
+          sum2_im_q[i] <= (PROD_W + 2)'(sum1_im_q[2*i]);
+        end
       end
-      sum2_re_q[5] <= (PROD_W + 2)'(sum1_re_q[10]);
-      sum2_im_q[5] <= (PROD_W + 2)'(sum1_im_q[10]);
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
-      for (int i = 0; i < 3; i++) begin
-        sum3_re_q[i] <= (PROD_W + 3)'(sum2_re_q[2*i]) + (PROD_W + 3)'(sum2_re_q[2*i+1]);
-        sum3_im_q[i] <= (PROD_W + 3)'(sum2_im_q[2*i]) + (PROD_W + 3)'(sum2_im_q[2*i+1]);
+      for (int i = 0; i < LEVEL3; i++) begin
+        if (2 * i + 1 < LEVEL2) begin
+          sum3_re_q[i] <= (PROD_W + 3)'(sum2_re_q[2*i]) + (PROD_W + 3)'(sum2_re_q[2*i+1]);
+          sum3_im_q[i] <= (PROD_W + 3)'(sum2_im_q[2*i]) + (PROD_W + 3)'(sum2_im_q[2*i+1]);
+        end else begin
+          sum3_re_q[i] <= (PROD_W + 3)'(sum2_re_q[2*i]);
+          sum3_im_q[i] <= (PROD_W + 3)'(sum2_im_q[2*i]);
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_q[4]) begin
-      sum4_re_q[0] <= ACC_W'(sum3_re_q[0]) + ACC_W'(sum3_re_q[1]);
-      sum4_im_q[0] <= ACC_W'(sum3_im_q[0]) + ACC_W'(sum3_im_q[1]);
-      sum4_re_q[1] <= ACC_W'(sum3_re_q[2]);
-      sum4_im_q[1] <= ACC_W'(sum3_im_q[2]);
+      for (int i = 0; i < LEVEL4; i++) begin
+        if (2 * i + 1 < LEVEL3) begin
+          sum4_re_q[i] <= ACC_W'(sum3_re_q[2*i]) + ACC_W'(sum3_re_q[2*i+1]);
+          sum4_im_q[i] <= ACC_W'(sum3_im_q[2*i]) + ACC_W'(sum3_im_q[2*i+1]);
+        end else begin
+          sum4_re_q[i] <= ACC_W'(sum3_re_q[2*i]);
+          sum4_im_q[i] <= ACC_W'(sum3_im_q[2*i]);
+        end
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_q[5]) begin
-      acc_re_q <= sum4_re_q[0] + sum4_re_q[1];
-      acc_im_q <= sum4_im_q[0] + sum4_im_q[1];
+      if (LEVEL4 > 1) begin
+        acc_re_q <= sum4_re_q[0] + sum4_re_q[LEVEL4-1];
+        acc_im_q <= sum4_im_q[0] + sum4_im_q[LEVEL4-1];
+      end else begin
+        acc_re_q <= sum4_re_q[0];
+        acc_im_q <= sum4_im_q[0];
+      end
     end
   end
 
@@ -198,16 +225,32 @@ module nzc_eq_filter
     for (int j = 0; j < TAPS; j++) begin
       energy1_q[j] <= 32'(square_q[2*j]) + 32'(square_q[2*j+1]);
     end
-    for (int i = 0; i < 5; i++) begin
-      energy2_q[i] <= 33'(energy1_q[2*i]) + 33'(energy1_q[2*i+1]);
+    for (int i = 0; i < LEVEL2; i++) begin
+      if (2 * i + 1 < TAPS) begin
+        energy2_q[i] <= 33'(energy1_q[2*i]) + 33'(energy1_q[2*i+1]);
+      end else begin
+        energy2_q[i] <= 33'(energy1_q[2*i]);
+      end
     end
-    energy2_q[5] <= 33'(energy1_q[10]);
-    for (int i = 0; i < 3; i++) begin
-      energy3_q[i] <= 34'(energy2_q[2*i]) + 34'(energy2_q[2*i+1]);
+    for (int i = 0; i < LEVEL3; i++) begin
+      if (2 * i + 1 < LEVEL2) begin
+        energy3_q[i] <= 34'(energy2_q[2*i]) + 34'(energy2_q[2*i+1]);
+      end else begin
+        energy3_q[i] <= 34'(energy2_q[2*i]);
+      end
     end
-    energy4_q[0] <= 35'(energy3_q[0]) + 35'(energy3_q[1]);
-    energy4_q[1] <= 35'(energy3_q[2]);
-    energy5_q <= energy4_q[0] + energy4_q[1];
+    for (int i = 0; i < LEVEL4; i++) begin
+      if (2 * i + 1 < LEVEL3) begin
+        energy4_q[i] <= 35'(energy3_q[2*i]) + 35'(energy3_q[2*i+1]);
+      end else begin
+        energy4_q[i] <= 35'(energy3_q[2*i]);
+      end
+    end
+    if (LEVEL4 > 1) begin
+      energy5_q <= energy4_q[0] + energy4_q[LEVEL4-1];
+    end else begin
+      energy5_q <= energy4_q[0];
+    end
   end
 
   assign energy = energy5_q;

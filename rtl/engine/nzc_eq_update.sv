@@ -1,27 +1,27 @@
 module nzc_eq_update
   import nzc_pkg::*;
 #(
+    parameter int unsigned TAPS  = NZC_EQ_TAPS,
     parameter int unsigned TAP_W = 21
 ) (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
-    input  logic                                        slot_valid,
-    input  logic                                        slot_hold,
-    input  nzc_cplx_t                                   slot_err,
-    input  logic      [            4:0]                 slot_shift,
-    input  logic      [            3:0]                 leak_shift,
-    input  logic                                        slot_counted,
-    input  nzc_cplx_t [NZC_EQ_TAPS-1:0]                 slot_window,
-    input  logic                                        flush,
-    input  logic                                        taps_set,
-    input  logic      [NZC_EQ_TAPS-1:0][1:0][TAP_W-1:0] taps_set_value,
-    output logic      [NZC_EQ_TAPS-1:0][1:0][TAP_W-1:0] taps,
-    output logic                                        taps_clamped,
-    output logic                                        power_valid,
-    output logic      [           23:0]                 power
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 slot_valid,
+    input  logic                                 slot_hold,
+    input  nzc_cplx_t                            slot_err,
+    input  logic      [     4:0]                 slot_shift,
+    input  logic      [     3:0]                 leak_shift,
+    input  logic                                 slot_counted,
+    input  nzc_cplx_t [TAPS-1:0]                 slot_window,
+    input  logic                                 flush,
+    input  logic                                 taps_set,
+    input  logic      [TAPS-1:0][1:0][TAP_W-1:0] taps_set_value,
+    output logic      [TAPS-1:0][1:0][TAP_W-1:0] taps,
+    output logic                                 taps_clamped,
+    output logic                                 power_valid,
+    output logic      [    23:0]                 power
 );
 
-  localparam int unsigned TAPS = NZC_EQ_TAPS;
   localparam int unsigned PROD_W = 32;
   localparam int unsigned SUM_W = 34;
   localparam int unsigned STEP_W = 23;
@@ -84,6 +84,11 @@ module nzc_eq_update
   logic [TAPS-1:0] clamp_re;
   logic [TAPS-1:0] clamp_im;
   logic [TAPS-1:0][1:0][TAP_W-1:0] taps_q;
+
+  // the leak acts on the centre tap
+  if (TAPS <= NZC_EQ_CENTRE) begin : g_check
+    $error("nzc_eq_update: unsupported tap count %0d", TAPS);
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
