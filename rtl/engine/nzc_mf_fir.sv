@@ -27,10 +27,10 @@ module nzc_mf_fir
   localparam int unsigned STAGES = 8;
   localparam int unsigned LANES = 2;
   localparam int unsigned RAILS = 2;
-  localparam int unsigned L1 = 11;
-  localparam int unsigned L2 = 6;
-  localparam int unsigned L3 = 3;
-  localparam int unsigned L4 = 2;
+  localparam int unsigned L1 = (COEFS + 1) / 2;
+  localparam int unsigned L2 = (L1 + 1) / 2;
+  localparam int unsigned L3 = (L2 + 1) / 2;
+  localparam int unsigned L4 = (L3 + 1) / 2;
 
   typedef logic signed [NZC_SAMPLE_W-1:0] sample_t;
   typedef logic signed [PRE_W-1:0] pre_t;
@@ -51,6 +51,11 @@ module nzc_mf_fir
 
   logic [STAGES-1:0] valid_q;
   logic [TAG_W-1:0] tag_q[STAGES];
+
+  // five adder levels keep the latency
+  if (COEFS < 2 || COEFS > 32) begin : g_check
+    $error("nzc_mf_fir: unsupported coefficient count %0d", COEFS);
+  end
 
   // new line contents with the pushed pair
   always_comb begin
@@ -101,21 +106,40 @@ module nzc_mf_fir
     if (mf_fir_run) begin
       for (int lane = 0; lane < LANES; lane++) begin
         for (int rail = 0; rail < RAILS; rail++) begin
-          for (int k = 0; k < L1 - 1; k++) begin
-            sum1_q[lane][rail][k] <= acc_t'(prod_q[lane][rail][2*k]) +
-                                     acc_t'(prod_q[lane][rail][2*k+1]);
+          for (int k = 0; k < L1; k++) begin
+            if (2 * k + 1 < COEFS) begin
+              sum1_q[lane][rail][k] <= acc_t'(prod_q[lane][rail][2*k]) +
+                                       acc_t'(prod_q[lane][rail][2*k+1]);
+            end else begin
+              sum1_q[lane][rail][k] <= acc_t'(prod_q[lane][rail][2*k]);
+            end
           end
-          sum1_q[lane][rail][L1-1] <= acc_t'(prod_q[lane][rail][COEFS-1]);
-          for (int k = 0; k < L2 - 1; k++) begin
-            sum2_q[lane][rail][k] <= sum1_q[lane][rail][2*k] + sum1_q[lane][rail][2*k+1];
+          for (int k = 0; k < L2; k++) begin
+            if (2 * k + 1 < L1) begin
+              sum2_q[lane][rail][k] <= sum1_q[lane][rail][2*k] + sum1_q[lane][rail][2*k+1];
+            end else begin
+              sum2_q[lane][rail][k] <= sum1_q[lane][rail][2*k];
+            end
           end
-          sum2_q[lane][rail][L2-1] <= sum1_q[lane][rail][L1-1];
           for (int k = 0; k < L3; k++) begin
-            sum3_q[lane][rail][k] <= sum2_q[lane][rail][2*k] + sum2_q[lane][rail][2*k+1];
+            if (2 * k + 1 < L2) begin
+              sum3_q[lane][rail][k] <= sum2_q[lane][rail][2*k] + sum2_q[lane][rail][2*k+1];
+            end else begin
+              sum3_q[lane][rail][k] <= sum2_q[lane][rail][2*k];
+            end
           end
-          sum4_q[lane][rail][0] <= sum3_q[lane][rail][0] + sum3_q[lane][rail][1];
-          sum4_q[lane][rail][1] <= sum3_q[lane][rail][2];
-          sum5_q[lane][rail] <= sum4_q[lane][rail][0] + sum4_q[lane][rail][1];
+          for (int k = 0; k < L4; k++) begin
+            if (2 * k + 1 < L3) begin
+              sum4_q[lane][rail][k] <= sum3_q[lane][rail][2*k] + sum3_q[lane][rail][2*k+1];
+            end else begin
+              sum4_q[lane][rail][k] <= sum3_q[lane][rail][2*k];
+            end
+          end
+          if (L4 > 1) begin
+            sum5_q[lane][rail] <= sum4_q[lane][rail][0] + sum4_q[lane][rail][L4-1];
+          end else begin
+            sum5_q[lane][rail] <= sum4_q[lane][rail][0];
+          end
         end
       end
     end
