@@ -31,6 +31,15 @@ NZC_PARAMS_nzc_timing = NZC_HAS_OQPSK 1 LEAD_IDX_W 12
 NZC_PARAMS_nzc_eq = NZC_HAS_OQPSK 1
 NZC_PARAMS_nzc_carrier = NZC_HAS_EQ 1 NZC_HAS_OQPSK 1
 
+# modules of a stage laid out on their own take the values of their instance in the default build
+NZC_PARAMS_nzc_eq_ctx = NZC_HAS_OQPSK 1 CFG_WORDS 3 STATE_WORDS 13 CLOSE_DELAY 17
+
+# reduced tap and coefficient counts, for layout only. the product keeps the full sizes, which exceed the
+# memory of this machine in one layout.
+NZC_PARAMS_nzc_mf_fir = TAG_W 12 COEFS 3
+NZC_PARAMS_nzc_eq_filter = LINE 34 TAPS 2
+NZC_PARAMS_nzc_eq_update = TAPS 5
+
 # a stage of a unit (NZC_MODULE) is built from the unit's files, with the values of NZC_PARAMS_<module>
 # where they are listed and its own defaults otherwise
 export DESIGN_NAME = $(NZC_MODULE)
