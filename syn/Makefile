@@ -12,6 +12,7 @@ WORK ?= $(abspath ../build/syn)
 # carriers, nzc_buf, nzc_regs and nzc_dma with fewer carriers, and nzc_tuner and nzc_engine stage by stage.
 # nzc_mf, nzc_eq and nzc_frame are too large for one layout and are laid out module by module, the two
 # filters and the tap update with the reduced counts of config.mk. nzc_frame_save has no clock.
+# nzc_frame_align is last, because its clock tree synthesis stops at the resizer's hold buffer limit.
 NZC_PNR_RUNS ?= sched:nzc_sched:16 ingest:nzc_ingest:16 ctx:nzc_ctx:16 regs:nzc_regs:4 dma:nzc_dma:4 \
 	buf:nzc_buf:2 \
 	tuner:nzc_tuner_nco:16 tuner:nzc_tuner_sincos:16 tuner:nzc_tuner_mixer:16 tuner:nzc_tuner_fir:16 \
@@ -20,10 +21,10 @@ NZC_PNR_RUNS ?= sched:nzc_sched:16 ingest:nzc_ingest:16 ctx:nzc_ctx:16 regs:nzc_
 	engine:nzc_timing:16 \
 	engine:nzc_eq_filter:16 engine:nzc_eq_update:16 engine:nzc_eq_ctx:16 \
 	engine:nzc_carrier:16 \
-	engine:nzc_frame_align:16 engine:nzc_frame_head:16 engine:nzc_frame_corr:16 engine:nzc_frame_sync:16 \
-	engine:nzc_frame_pilot:16 engine:nzc_frame_feedback:16 engine:nzc_frame_llr:16 engine:nzc_frame_scale:16 \
-	engine:nzc_frame_stamp:16 engine:nzc_frame_record:16 engine:nzc_frame_estimate:16 \
-	engine:nzc_frame_tail:16 engine:nzc_frame_ctx:16
+	engine:nzc_frame_head:16 engine:nzc_frame_corr:16 engine:nzc_frame_sync:16 engine:nzc_frame_pilot:16 \
+	engine:nzc_frame_feedback:16 engine:nzc_frame_llr:16 engine:nzc_frame_scale:16 engine:nzc_frame_stamp:16 \
+	engine:nzc_frame_record:16 engine:nzc_frame_estimate:16 engine:nzc_frame_tail:16 engine:nzc_frame_ctx:16 \
+	engine:nzc_frame_align:16
 NZC_SYNTH_UNITS ?= ingest tuner buf sched ctx regs dma engine
 NZC_ENGINE_STAGES ?= nzc_mf nzc_timing nzc_eq nzc_carrier nzc_frame
 # gate-level runs as unit:module, every unit whole and the engine stage by stage, and the units whose

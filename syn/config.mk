@@ -34,6 +34,11 @@ NZC_PARAMS_nzc_carrier = NZC_HAS_EQ 1 NZC_HAS_OQPSK 1
 # modules of a stage laid out on their own take the values of their instance in the default build
 NZC_PARAMS_nzc_eq_ctx = NZC_HAS_OQPSK 1 CFG_WORDS 3 STATE_WORDS 13 CLOSE_DELAY 17
 
+# the 2,154 ports of nzc_eq_ctx need more pin positions than the edge of a die at 40% utilization holds
+ifeq ($(NZC_MODULE),nzc_eq_ctx)
+export override CORE_UTILIZATION = 25
+endif
+
 # reduced tap and coefficient counts, for layout only. the product keeps the full sizes, which exceed the
 # memory of this machine in one layout.
 NZC_PARAMS_nzc_mf_fir = TAG_W 12 COEFS 3
