@@ -74,6 +74,9 @@ A fresh job starts with a zero delay line and the centre tap w_4 = 1.0 (2^18 on 
 other rail 0). The content delay of the centre tap is NZC_EQ_CENTRE = 4 samples, two symbols, so the sym
 parity of the stream is kept.
 
+The tap count of nzc_eq_filter and nzc_eq_update is a parameter (``TAPS``) so that they can be laid out at
+a reduced size, and the stage always instantiates them with the 11 taps of NZC_EQ_TAPS.
+
 Adaptation slots
 ----------------
 
