@@ -1039,6 +1039,14 @@ other half. In the tuner the input is a register of nzc_tuner_los_fir. Moving th
 of nzc_tuner_los, as was done between the sine and cosine stage and the mixer, would meet the budget
 without changing the tuner's latency. It has not been made.
 
+nzc_mf_fir is laid out with 3 coefficients (``COEFS``). The modules of nzc_mf, nzc_eq and nzc_frame miss
+setup on a path from an input port, which carries half a period under the constraints of a unit. In
+nzc_mf_fir the path runs from ``mf_fir_coef`` into the product registers ``prod_q``. In nzc_eq_ctx
+(``save_words`` to ``eq_ctx_req``), nzc_frame_sync (``cfg_uw_len`` to ``step_span``), nzc_frame_feedback
+(``sym_pos_s8`` to ``rot_apply``) and nzc_frame_tail (``job_close_q`` to ``tail_estimate``) it runs from
+an input to an output and has no budget. Inside their stages these paths continue into neighbouring
+modules and are timed whole with the stage.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 8 12 6 9 9 9 9 9 9
@@ -1133,6 +1141,56 @@ without changing the tuner's latency. It has not been made.
      - +6.3
      - 747
      - 49%
+   * - nzc_mf_fir
+     - 16
+     - 35,241 of 35,241
+     - 0
+     - -352.7
+     - +382.0
+     - +32.7
+     - +4.6
+     - 4,210
+     - 47%
+   * - nzc_eq_ctx
+     - 16
+     - 9,085 of 9,085
+     - 0
+     - -335.1
+     - -185.5
+     - +29.9
+     - +7.7
+     - 1,046
+     - 34%
+   * - nzc_frame_sync
+     - 16
+     - 1,979 of 1,979
+     - 0
+     - -867.6
+     - -427.4
+     - +28.1
+     - +6.5
+     - 214
+     - 50%
+   * - nzc_frame_feedback
+     - 16
+     - 860 of 860
+     - 0
+     - -339.1
+     - -183.0
+     - +22.6
+     - +6.2
+     - 90
+     - 60%
+   * - nzc_frame_tail
+     - 16
+     - 658 of 658
+     - 0
+     - -212.6
+     - -122.8
+     - +24.0
+     - +7.7
+     - 70
+     - 59%
 
 Not laid out
 ~~~~~~~~~~~~
@@ -1150,16 +1208,29 @@ Not laid out
        in 24 GB).
    * - nzc_mf
      - 227,397
-     - Nearly four times that limit, and the matched filter has no parameter that reduces its size.
+     - Nearly four times that limit as one design. Its modules are entries of their own, nzc_mf_fir with
+       3 of its 21 coefficients (``COEFS``, 28,156 cells against 191,839) and nzc_mf_agc at full size
+       (17,135 cells). The own logic of the stage is not a module.
    * - nzc_eq
      - 223,654
-     - Nearly four times that limit, and the equalizer has no parameter that reduces its size.
+     - Nearly four times that limit as one design. Its modules are entries of their own, nzc_eq_filter
+       with 2 of its 11 taps (``TAPS``, 31,988 cells against 144,420), nzc_eq_update with 5 (30,464
+       against 60,695) and nzc_eq_ctx at full size (5,368 cells, on a die at 25% utilization for its
+       2,154 ports). The own logic of the stage synthesizes to 13,279 cells with those three as black
+       boxes, but the flow does not lay out a design that contains black boxes.
    * - nzc_frame
      - 96,625
-     - Above that limit, and the frame stage has no parameter that reduces its size.
+     - Above that limit as one design. Every module is an entry of its own at full size, nzc_frame_corr
+       with its CORDIC and unique-word sum and nzc_frame_scale with its tables. nzc_frame_save has no
+       clock, and the own logic of the stage is not a module.
 
 The own logic of nzc_tuner (2,789 cells) and of nzc_engine, outside their stages, is not a module of its
 own and is not laid out apart from its unit.
+
+The modules of nzc_mf, nzc_eq and nzc_frame are timed with the constraints of a unit, so every port
+carries half a period. Inside the stage most of those ports are driven by a register of the stage or of a
+neighbouring module, or drive one. In synthesis every one of these modules misses setup at WC on a path
+from an input, and between registers every one meets it with at least +454.1 ps (nzc_frame_llr).
 
 Gate level
 ----------
