@@ -39,8 +39,20 @@ def find(pattern, text, path):
     return match
 
 
+def check_order(paths):
+    # a layout that stopped part way leaves the reports of the one before, which must not be taken
+    for path in paths:
+        if not path.is_file():
+            raise ReportError(f"missing {path}")
+    for earlier, later in zip(paths, paths[1:]):
+        if earlier.stat().st_mtime > later.stat().st_mtime:
+            raise ReportError(f"{later} is older than {earlier}, so it is not from the last layout")
+
+
 def layout_row(work, module, carriers):
-    reports = work / "reports" / "asap7" / f"{module}_{carriers}c" / "base"
+    run = pathlib.Path("asap7") / f"{module}_{carriers}c" / "base"
+    reports = work / "reports" / run
+    results = work / "results" / run
 
     timing_path = reports / "pnr_timing.rpt"
     timing = read_report(timing_path)
@@ -55,6 +67,7 @@ def layout_row(work, module, carriers):
     # the router writes one violation record per line that starts with the violation type
     drc_path = reports / "5_route_drc.rpt"
     drc = read_report(drc_path)
+    check_order([results / "1_2_yosys.v", drc_path, results / "6_final.odb", timing_path])
     violations = len(re.findall(r"^\s*violation type:", drc, re.MULTILINE))
 
     return [
