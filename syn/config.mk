@@ -68,12 +68,19 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE =
-# hold is repaired before detailed routing on estimated wires, and the extracted fast corner came out 2 ps
-# short on nzc_ingest without a margin and 1.2 ps short on nzc_sched with 5 ps, so 10 ps is kept. a larger
-# margin runs into the resizer's limit of one hold buffer for every five cells (RSZ-0060), because with the
-# 50 ps hold uncertainty most paths between registers lie within 20 ps of their limit. on the clock tree of
-# nzc_sched, hold repair inserts 520 buffers with no margin, 1,867 with 5 ps, 2,669 with 10 ps and stops at
-# the limit with 20 ps.
-export HOLD_SLACK_MARGIN = 10
+# hold is repaired before detailed routing on estimated wires, and the extracted fast corner came out 1.2 ps
+# short on nzc_sched with 5 ps, so 10 ps is kept. a larger margin runs into the resizer's limit of one hold
+# buffer for every five cells (RSZ-0060), because with the 50 ps hold uncertainty most paths between
+# registers lie within 20 ps of their limit. on the clock tree of nzc_sched, hold repair inserts 520 buffers
+# with no margin, 1,867 with 5 ps, 2,669 with 10 ps and stops at the limit with 20 ps.
+NZC_HOLD_MARGIN = 10
+
+# nzc_ingest came out 0.6 ps short at the fast corner with 10 ps, on the bypass from the sample delay line
+# into the beat register (one AO21). the routed clock tree reverses a skew of 3.6 ps between those two
+# registers into one of 5.2 ps, so 15 ps is used there. it has 1,427 hold buffers at 10 ps, well below the
+# limit.
+NZC_HOLD_MARGIN_nzc_ingest = 15
+export HOLD_SLACK_MARGIN = $(or $(NZC_HOLD_MARGIN_$(NZC_MODULE)),$(NZC_HOLD_MARGIN))
+
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
