@@ -8,8 +8,8 @@ module nzc_tuner_los_fir
     input  logic      [NZC_LOS_COEFS-1:0][NZC_LOS_COEF_W-1:0] regs_los_coef,
     input  logic                                              out_fir_valid,
     input  nzc_cplx_t                                         out_fir_sample,
-    output logic                                              fir_los_valid_q,
-    output nzc_cplx_t                                         fir_los_sample_q,
+    output logic                                              fir_los_valid_s5,
+    output nzc_cplx_t                                         fir_los_sample_s5,
     output logic      [              1:0]                     fir_sat_count_q
 );
 
@@ -44,6 +44,7 @@ module nzc_tuner_los_fir
   logic signed [NZC_SAMPLE_W-1:0] line_im_q[TAPS];
   logic signed [PRE_W-1:0] pre_re_q[NZC_LOS_COEFS];
   logic signed [PRE_W-1:0] pre_im_q[NZC_LOS_COEFS];
+  logic [NZC_LOS_COEFS-1:0][NZC_LOS_COEF_W-1:0] los_coef_q;
   logic signed [NZC_LOS_COEF_W-1:0] coef[LANES];
   logic signed [PRE_W-1:0] operand_re[LANES];
   logic signed [PRE_W-1:0] operand_im[LANES];
@@ -74,7 +75,6 @@ module nzc_tuner_los_fir
       pair_first_q <= 1'b0;
       pair_last_q <= 1'b0;
       acc_done_q <= 1'b0;
-      fir_los_valid_q <= 1'b0;
     end else if (flush) begin
       second_q <= 1'b0;
       start_q <= 1'b0;
@@ -87,7 +87,6 @@ module nzc_tuner_los_fir
       pair_first_q <= 1'b0;
       pair_last_q <= 1'b0;
       acc_done_q <= 1'b0;
-      fir_los_valid_q <= 1'b0;
     end else if (run) begin
       if (take) second_q <= !second_q;
       start_q <= take && second_q;
@@ -105,7 +104,6 @@ module nzc_tuner_los_fir
       pair_first_q <= product_first_q;
       pair_last_q <= product_last_q;
       acc_done_q <= pair_valid_q && pair_last_q;
-      fir_los_valid_q <= acc_done_q;
     end
   end
 
@@ -143,6 +141,15 @@ module nzc_tuner_los_fir
     end
   end
 
+  // the coefficients are registered before the products, because a product does not fit behind the
+  // port budget of half a period. they change only with a flush, and the first product of the epoch
+  // comes many cycles later, so the copy is never a cycle behind when it is read
+  always_ff @(posedge clk) begin
+    if (run) begin
+      los_coef_q <= regs_los_coef;
+    end
+  end
+
   // two coefficients a phase and rail
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -151,7 +158,7 @@ module nzc_tuner_los_fir
       operand_im[lane] = '0;
       for (int p = 0; p < PHASES; p++) begin
         if (phase_q == PHASE_W'(p)) begin
-          coef[lane] = $signed(regs_los_coef[LANES*p+lane]);
+          coef[lane] = $signed(los_coef_q[LANES*p+lane]);
           operand_re[lane] = pre_re_q[LANES*p+lane];
           operand_im[lane] = pre_im_q[LANES*p+lane];
         end
@@ -193,16 +200,14 @@ module nzc_tuner_los_fir
   assign sat_re = rounded_re > SAMPLE_MAX || rounded_re < SAMPLE_MIN;
   assign sat_im = rounded_im > SAMPLE_MAX || rounded_im < SAMPLE_MIN;
 
-  always_ff @(posedge clk) begin
-    if (run && acc_done_q) begin
-      fir_los_sample_q.re <= (rounded_re > SAMPLE_MAX) ? NZC_SAMPLE_W'(SAMPLE_MAX) :
-                             (rounded_re < SAMPLE_MIN) ? NZC_SAMPLE_W'(SAMPLE_MIN) :
-                             NZC_SAMPLE_W'(rounded_re);
-      fir_los_sample_q.im <= (rounded_im > SAMPLE_MAX) ? NZC_SAMPLE_W'(SAMPLE_MAX) :
-                             (rounded_im < SAMPLE_MIN) ? NZC_SAMPLE_W'(SAMPLE_MIN) :
-                             NZC_SAMPLE_W'(rounded_im);
-    end
-  end
+  // result, registered in nzc_tuner_los
+  assign fir_los_valid_s5 = acc_done_q;
+  assign fir_los_sample_s5.re = (rounded_re > SAMPLE_MAX) ? NZC_SAMPLE_W'(SAMPLE_MAX) :
+                                (rounded_re < SAMPLE_MIN) ? NZC_SAMPLE_W'(SAMPLE_MIN) :
+                                NZC_SAMPLE_W'(rounded_re);
+  assign fir_los_sample_s5.im = (rounded_im > SAMPLE_MAX) ? NZC_SAMPLE_W'(SAMPLE_MAX) :
+                                (rounded_im < SAMPLE_MIN) ? NZC_SAMPLE_W'(SAMPLE_MIN) :
+                                NZC_SAMPLE_W'(rounded_im);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
