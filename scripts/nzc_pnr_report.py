@@ -49,8 +49,12 @@ def check_order(paths):
             raise ReportError(f"{later} is older than {earlier}, so it is not from the last layout")
 
 
-def layout_row(work, module, carriers):
+def layout_row(works, module, carriers):
+    # an entry laid out in several build folders is taken from the one with the newest timing report
     run = pathlib.Path("asap7") / f"{module}_{carriers}c" / "base"
+    found = [work for work in works if (work / "reports" / run / "pnr_timing.rpt").is_file()]
+    work = max(found, key=lambda work: (work / "reports" / run / "pnr_timing.rpt").stat().st_mtime,
+               default=works[0])
     reports = work / "reports" / run
     results = work / "results" / run
 
@@ -113,16 +117,18 @@ def replace_table(doc_path, table):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--work", type=pathlib.Path, default=ROOT / "build" / "syn")
+    parser.add_argument("--work", type=pathlib.Path, action="append",
+                        help="build folder of the flow, repeated where entries were laid out in several")
     parser.add_argument("--doc", type=pathlib.Path, default=ROOT / "doc" / "implementation.rst")
     parser.add_argument("runs", nargs="+", help="unit:module:carriers, as in NZC_PNR_RUNS")
     args = parser.parse_args()
+    works = args.work or [ROOT / "build" / "syn"]
 
     try:
         rows = []
         for run in args.runs:
             _, module, carriers = run.split(":")
-            rows.append(layout_row(args.work, module, int(carriers)))
+            rows.append(layout_row(works, module, int(carriers)))
         replace_table(args.doc, list_table(rows))
     except ReportError as error:
         print(f"nzc_pnr_report: {error}", file=sys.stderr)
