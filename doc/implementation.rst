@@ -86,10 +86,10 @@ endpoint.
 Unit synthesis
 --------------
 
-Measured with ``make -C syn synth NZC_UNIT=<unit>`` at ``NZC_CARRIERS=16`` and the slow corner, with
-``NZC_HAS_EQ=0`` for nzc_ctx and nzc_regs (their default-build figures follow in the next section).
-Cell counts include macros. Area is in square micrometres and includes the macros listed. Slack is in
-picoseconds.
+Measured with ``make -C syn synth NZC_UNIT=<unit>`` at 16 carriers and the slow corner, with the
+parameters of the default build in syn/config.mk (``NZC_HAS_EQ=1`` for nzc_ctx and nzc_regs). Cell counts
+include macros. Area is in square micrometres and includes the macros listed. Slack is in picoseconds.
+No unit has a failing endpoint.
 
 .. list-table::
    :header-rows: 1
@@ -110,25 +110,26 @@ picoseconds.
      - +870.9
      - ``regs_ingest_clear`` to ``ovr_count_q`` (counter clear)
    * - nzc_tuner (one)
-     - 79,254
-     - 10,992
+     - 81,701
+     - 11,342
      - 7 fakeregfile_32x46
-     - +333.9
-     - +333.9
-     - phase counter of the loss-of-signal filter through the coefficient select into a product
+     - +453.2
+     - +453.2
+     - ``angle_mid_s1`` of a sine and cosine stage through the sum of the Taylor angle and its product
+       to ``sin_step_s2``
    * - nzc_ctx
-     - 24,865
-     - 30,373
-     - 8 fakeram7_2048x39
-     - +433.0
-     - +1,279.9
+     - 28,691
+     - 37,651
+     - 10 fakeram7_2048x39
+     - +436.3
+     - +1,234.8
      - ``engine_ctx_req_valid`` through the slot select and the SECDED encoder to ``ram_code_s1``
    * - nzc_regs
-     - 42,562
-     - 5,810
+     - 71,162
+     - 10,163
      - none
-     - +238.4
-     - +987.9
+     - +241.0
+     - +991.5
      - ``tuner_regs_sat`` to ``sat_sum_s1`` (saturation sum)
    * - nzc_sched
      - 15,189
@@ -138,64 +139,37 @@ picoseconds.
      - +1,149.4
      - ``engine_sched_start`` to ``long_q``
    * - nzc_buf
-     - 182,336
-     - 112,596
+     - 182,208
+     - 112,594
      - 32 fakeram7_256x256
      - +10.9
-     - +626.9
-     - ``ctx_buf_reset_seq`` through the context flag of a lane and the descriptor select to ``job_q``
+     - +672.2
+     - ``ctx_buf_reset_seq`` through the context flag of a lane and the descriptor select to
+       ``buf_engine_job``
    * - nzc_dma
-     - 61,626
-     - 19,038
+     - 61,757
+     - 19,099
      - 40 fakeregfile_128x64
      - +15.2
      - +379.8
      - ``regs_dma_ring`` through ``u_alloc`` to the staging RAM write data
 
+The worst path between registers of nzc_regs runs from ``access_index_q`` through the read multiplexer of
+the carrier registers to ``prdata``, and that of nzc_buf from the registered done report ``done_valid_s1``
+to the occupancy ``occ_q`` of a lane.
+
 Units of the default build
 --------------------------
 
 The default build has the equalizer (``NZC_HAS_EQ=1``), which adds the tap storage to the context and the
-equalizer registers to nzc_regs. Both units were synthesized at 16 carriers and the slow corner with
+equalizer registers to nzc_regs, so the table above is of that build. A unit can be synthesized without
+the equalizer by setting its parameter list on the command line, for example
 
 .. code-block:: none
 
-   make -C syn synth NZC_UNIT=ctx "NZC_PARAMS_ctx=NZC_NUM_CARRIERS 16 NZC_HAS_EQ 1"
-   make -C syn synth NZC_UNIT=regs "NZC_PARAMS_regs=NZC_NUM_CARRIERS 16 NZC_HAS_EQ 1"
+   make -C syn synth NZC_UNIT=ctx "NZC_PARAMS_ctx=NZC_NUM_CARRIERS 16 NZC_HAS_EQ 0"
 
-Cell counts include macros. Area is in square micrometres and includes the macros listed. Slack is in
-picoseconds. Neither unit has a failing path, so no RTL change was needed.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 12 10 11 17 10 12 28
-
-   * - unit
-     - cells
-     - area
-     - macros
-     - worst slack
-     - worst slack between registers
-     - worst path
-   * - nzc_ctx
-     - 28,691
-     - 37,651
-     - 10 fakeram7_2048x39
-     - +436.3
-     - +1,234.8
-     - ``engine_ctx_req_valid`` through the slot select and the SECDED encoder to ``ram_code_s1``
-   * - nzc_regs
-     - 71,165
-     - 10,166
-     - none
-     - +333.5
-     - +994.6
-     - ``tuner_regs_sat`` to ``sat_sum_s1`` (saturation sum)
-
-Against the build without the equalizer, nzc_ctx has two more context RAMs and 3,826 more cells, and
-nzc_regs has 28,603 more cells. The worst path of nzc_ctx is the same as without the equalizer. The worst
-path between registers of nzc_regs runs from ``access_index_q`` through the read multiplexer of the
-carrier registers to ``prdata``.
+This build was not synthesized on the present RTL.
 
 Full-size block
 ---------------
@@ -347,151 +321,69 @@ unit's ``rst_n`` is timed as an input with a quarter period.
 Tuner area
 ----------
 
-The table gives one tuner at 16 carriers and the slow corner, each measured with ``make -C syn synth
-NZC_UNIT=tuner NZC_CARRIERS=16``. The first run is of the tuner with the halfband delay lines in flops and
-a product set for each rail in the decimating FIR. The second is of the tuner with the halfband delay
-lines in a register file and one product set shared by the two rails of the FIR. Cells and area (square
-micrometres, macros included at their library area) are those of the flow's hierarchical statistics
-(synth_stat.txt). Slack (picoseconds) is the worst setup slack of the endpoints inside each instance, as
-listed at the end of synth_timing_wc.rpt. Neither run has a negative slack.
+The table gives one tuner at 16 carriers and the slow corner, measured with ``make -C syn synth
+NZC_UNIT=tuner``. Cells and area (square micrometres, macros included at their library area) are those of
+the flow's hierarchical statistics (synth_stat.txt). Slack (picoseconds) is the worst setup slack of the
+endpoints inside each instance, as listed at the end of synth_timing_wc.rpt, and the register file
+``u_hb.u_line`` is counted in ``u_hb``. No instance has a negative slack.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 13 13 13 13 13 13
+   :widths: 34 22 22 22
 
    * - instance
-     - cells before
-     - cells after
-     - area before
-     - area after
-     - slack before
-     - slack after
+     - cells
+     - area
+     - worst slack
    * - nzc_tuner (own logic)
-     - 2,789
-     - 2,789
-     - 451.0
-     - 451.0
+     - 2,689
+     - 426.9
      - +913.0
-     - +913.0
-   * - u_sincos0, u_sincos1
-     - 5,495, 5,390
-     - 5,370, 5,390
-     - 641.0, 631.5
-     - 627.8, 631.5
-     - +906.9, +951.2
-     - +990.1, +951.2
+   * - u_sincos0
+     - 6,036
+     - 703.6
+     - +453.2
+   * - u_sincos1
+     - 5,831
+     - 686.3
+     - +475.5
    * - u_mixer0, u_mixer1
-     - 7,935 each
-     - 7,935 each
-     - 958.4 each
-     - 958.4 each
-     - +736.9
-     - +736.9
+     - 8,079 each
+     - 989.6 each
+     - +720.7
    * - u_fir
-     - 25,714
      - 16,839
-     - 3,521.8
      - 2,360.7
-     - +910.4
      - +920.3
    * - u_hb
-     - 31,546
-     - 11,835
-     - 4,830.2
-     - 1,625.1
-     - +895.7
-     - +733.8
-   * - u_hb.u_line (new)
-     -
+     - 12,359
+     - 1,690.9
+     - +611.8
+   * - u_hb.u_line
      - 9
-     -
      - 577.0
      -
-     - 
    * - u_out_gain
-     - 945
-     - 945
-     - 121.6
-     - 121.6
-     - +1,372.5
-     - +1,372.3
-   * - u_los_fir
-     - 15,623
-     - 15,411
-     - 2,123.3
-     - 2,098.8
-     - +422.1
-     - +333.9
-   * - u_los
-     - 4,838
-     - 4,796
-     - 583.3
-     - 582.2
-     - +870.7
-     - +969.6
-   * - whole tuner
-     - 108,210
-     - 79,254
-     - 14,820.6
-     - 10,992.4
-     - +422.1
-     - +333.9
-
-The halfband cascade is now 11,844 cells and 2,202 square micrometres with its register file, against
-31,546 and 4,830. Of its former 5,760 line flops only the newest input pair of each stage (640 flops) and
-the Q half of the pair in flight (44 flops) remain. The older entries are seven fakeregfile_32x46 macros
-(``u_line``, 16 words of 320 bits). The eight-way operand select of 520 bits has become the read address
-of the register file and an eight-way select of the newest pairs (80 bits). The pre-add is also shared by
-the two rails. The decimating FIR lost a third of its cells
-because one set of shift-and-add products and one adder tree serve both rails. The RTL of the
-loss-of-signal filter did not change between the two runs, so the difference in its figures (its slack is
-the worst of the tuner in both) is the variation of the flow. A whole tuner is 27% smaller in cells and 26%
-in area, and sixteen take about 1.27 M cells and 175,900 square micrometres.
-
-The resets that the run from X needs (Gate level) were measured with the same command. The table gives
-the instances that changed, against the second run above. The register file ``u_hb.u_line`` did not change.
-The whole tuner is 80,513 cells and 11,135.1 square micrometres, against 79,254 and 10,992.4, and no
-instance has a negative slack.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 13 13 13 13 13 13
-
-   * - instance
-     - cells before
-     - cells after
-     - area before
-     - area after
-     - slack before
-     - slack after
-   * - u_hb
-     - 11,835
-     - 12,395
-     - 1,625.1
-     - 1,691.6
-     - +733.8
-     - +689.4
-   * - u_out_gain
-     - 945
      - 818
-     - 121.6
      - 107.9
-     - +1,372.3
-     - +1,400.7
+     - +1,370.6
    * - u_los_fir
-     - 15,411
-     - 15,982
-     - 2,098.8
-     - 2,159.9
-     - +333.9
-     - +488.8
+     - 15,976
+     - 2,199.1
+     - +494.5
    * - u_los
-     - 4,796
-     - 5,051
-     - 582.2
+     - 4,986
      - 610.8
-     - +969.6
-     - +893.6
+     - +755.8
+   * - whole tuner
+     - 81,701
+     - 11,342.4
+     - +453.2
+
+The halfband cascade keeps the older entries of its delay lines in seven fakeregfile_32x46 macros
+(``u_line``, 16 words of 320 bits), and only the newest input pair of each stage and the Q half of the
+pair in flight in flops. The decimating FIR has one set of shift-and-add products and one adder tree for
+both rails. Sixteen tuners take about 1.31 million cells and 181,500 square micrometres.
 
 The two-port RAM wrapper chooses the macro with the least total area and, among equal areas, the fewest
 macros. For the 16 by 320 array of the halfband this is seven fakeregfile_32x46 (577 square micrometres)
@@ -568,7 +460,7 @@ first fix, because the first report had hidden them behind the larger failure.
      - ``tuner_buf_valid`` (output)
      - -469.0
      - OR with ``init_flush_q`` into ``flush``, fan-out buffers, AND into the output. Fixed: every tuner
-       input is registered and the valid output comes from flops; worst slack then +709.1 (now +333.9,
+       input is registered and the valid output comes from flops; worst slack then +709.1 (now +453.2,
        see Tuner area).
    * - nzc_ctx
      - ``engine_ctx_req_valid`` (input)
@@ -881,13 +773,11 @@ Layout
 configuration and constraints as synthesis. A unit with fewer than 40,000 cells after synthesis is laid out
 whole at 16 carriers. nzc_regs, nzc_dma and nzc_buf are laid out with fewer carriers through
 ``NZC_NUM_CARRIERS``, which repeats their per-carrier logic and RAMs without changing it. nzc_tuner and
-nzc_engine are laid out stage by stage (``NZC_MODULE``), each stage with its own parameter defaults. After
-the flow's final report, syn/pnr_timing.tcl reads the extracted parasitics and times each corner alone, and
-scripts/nzc_pnr_report.py writes the table of Layout results from the reports of every entry. Cell counts
-include macros. Those of the designs run with the present RTL are from their own synthesis in the flow
-(synth_stat.txt). The others come from the synthesis of the whole unit (Tuner area) or of the engine's
-stages (Engine synthesis), or from earlier unit runs. The status is that of the entries run with ``make -C
-syn route`` in the present configuration and constraints.
+nzc_engine are laid out stage by stage (``NZC_MODULE``), an engine stage with the parameters of its
+instance and a tuner stage with its own defaults. After the flow's final report, syn/pnr_timing.tcl reads
+the extracted parasitics and times each corner alone, and scripts/nzc_pnr_report.py writes the table of
+Layout results from the reports of every entry. Cell counts include macros and are those of the design's
+synthesis in the flow (synth_stat.txt), or of Engine synthesis for the engine stages.
 
 .. list-table::
    :header-rows: 1
@@ -900,49 +790,47 @@ syn route`` in the present configuration and constraints.
    * - nzc_sched
      - 16 carriers
      - 15,189
-     - Routed with no DRC violation, setup and hold met at both corners (Layout results). Clock tree
-       synthesis inserted 2,038 hold buffers.
+     - Not in Layout results, because its reports are not among those the table is written from. Its
+       layout with the present RTL and constraints routed with no DRC violation and met setup and hold at
+       both corners (hold at BC +3.4 ps).
    * - nzc_ingest
      - 16 carriers
      - 15,142
-     - Routed with no DRC violation and setup met at both corners, but hold at BC missed by 0.6 ps,
-       because hold is repaired on estimated wires before detailed routing (Layout results). An earlier
-       run, with the port delays against the ideal edge and no hold margin, missed hold at BC by 2.0 ps.
+     - Routed with no DRC violation, setup and hold met at both corners (Layout results), with a hold
+       margin of 15 ps (Clock tree and hold repair).
    * - nzc_ctx
      - 16 carriers
      - 28,691
-     - Second attempt: clock tree synthesis met hold with 4,822 hold buffers (2,970 endpoints below the
-       10 ps margin), and the repair after global routing met setup and hold with 2,558 more. Detailed
-       routing was stopped by the kernel at 14.1 GB, 20% into its first pass, when the machine ran out of
-       memory beside two other layouts and the CI run. The first attempt, with the port delays against a
-       fixed insertion delay of 120 ps, stopped in clock tree synthesis at the resizer's buffer limit
-       (RSZ-0060) after 7,760 hold buffers (Clock tree and hold repair).
+     - Not run. Clock tree synthesis meets hold with 4,822 hold buffers and the repair after global
+       routing adds 2,558, but detailed routing needs more than 14 GB and must have the machine to
+       itself.
    * - nzc_regs
      - 4 carriers
      - 20,395
-     - not run
+     - Routed with no DRC violation, setup and hold met at both corners (Layout results). Clock tree
+       synthesis inserted 3,717 hold buffers, close to the resizer's limit of about 4,080.
    * - nzc_dma
      - 4 carriers
      - 34,683
      - not run
    * - nzc_buf
      - 2 carriers
-     - 24,470
+     - 24,442
      - not run
    * - nzc_tuner_nco
      - whole stage
      - 1,233
-     - Routed with no DRC violation, setup and hold met at both corners (Layout results).
+     - Not in Layout results, because its reports are not among those the table is written from. Its
+       layout with the present RTL and constraints routed with no DRC violation and met setup and hold at
+       both corners (hold at BC +8.0 ps).
    * - nzc_tuner_sincos
      - whole stage
      - 6,012
-     - Routed with no DRC violation, setup and hold met at both corners (Layout results). Before the
-       split of the Taylor angle, setup at WC missed by 100.6 ps after global routing.
+     - As nzc_tuner_nco (hold at BC +9.1 ps).
    * - nzc_tuner_mixer
      - whole stage
      - 8,079
-     - Routed with no DRC violation, setup and hold met at both corners (Layout results). The first
-       attempt, with the products formed straight from the input ports, missed setup at WC by 182.3 ps.
+     - As nzc_tuner_nco (hold at BC +11.8 ps).
    * - nzc_tuner_fir
      - whole stage
      - 16,839
@@ -954,11 +842,11 @@ syn route`` in the present configuration and constraints.
    * - nzc_tuner_gain
      - whole stage
      - 818
-     - Routed with no DRC violation, setup and hold met at both corners (Layout results).
+     - As nzc_tuner_nco (hold at BC +6.0 ps).
    * - nzc_tuner_los_fir
      - whole stage
-     - 15,411
-     - not run
+     - 16,217
+     - Routed with no DRC violation, setup and hold met at both corners (Layout results).
    * - nzc_tuner_los
      - whole stage
      - 4,986
@@ -966,57 +854,60 @@ syn route`` in the present configuration and constraints.
    * - nzc_timing
      - whole stage
      - 33,505
-     - Not run with the present constraints. The detailed routing of an earlier run was stopped by the
-       kernel at 7.9 GB, when the machine ran out of memory beside other jobs.
+     - not run
    * - nzc_carrier
      - whole stage
-     - 67,151
+     - 66,072
      - not run
 
 Clock tree and hold repair
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Hold is repaired by the flow after clock tree synthesis and again after global routing, with
-``HOLD_SLACK_MARGIN`` of 10 ps. The 50 ps clock uncertainty also applies to hold, so most paths between
-registers with little logic lie within 20 ps of their limit, and the number of hold buffers grows quickly
-with the margin. On nzc_sched, with the port delays of an earlier model, repair inserted 520 hold buffers
-with no margin, 1,867 with 5 ps (the routed layout then missed hold at BC by 1.2 ps), 2,669 with 10 ps and
-stopped at the resizer's limit of one hold buffer for every five cells (RSZ-0060) with 20 ps.
+Hold is repaired by the flow after clock tree synthesis and again after global routing, both times on
+estimated parasitics, with a margin (``HOLD_SLACK_MARGIN``) of 10 ps, or 15 ps for nzc_ingest. The 50 ps
+clock uncertainty also applies to hold, so most paths between registers with little logic lie within
+20 ps of their limit, and the number of hold buffers grows quickly with the margin. The resizer stops at
+one hold buffer for every five cells (RSZ-0060). On nzc_sched, with the port delays of an earlier model,
+repair inserted 520 hold buffers with no margin, 1,867 with 5 ps (the routed layout then missed hold at BC
+by 1.2 ps), 2,669 with 10 ps and stopped at that limit with 20 ps. A larger margin is therefore given only
+to the unit that needs it.
 
-The port delays of a unit were first taken against the ideal edge with a fixed insertion delay of 120 ps in
-the minimum delays, the smallest latency of the nzc_sched tree at the fast corner. That fits a shallow
-tree only. The register tree of nzc_ctx is seven to eight buffers deep among its RAM macros. Before repair
-its worst register was 585 ps short of hold (``reg_wdata_q`` of a context bank, an input register), so
-hold repair had to delay the input registers by most of the tree, and clock tree synthesis stopped at
-RSZ-0060 after 7,760 hold buffers with the input registers ``hold_q`` still 507 ps short. With the port
-delays taken against the clock at one of the unit's own registers (Constraints), clock tree synthesis of
-nzc_ctx met hold with 4,822 buffers. In the routed nzc_sched the clock reaches its registers between
-90.6 ps (BC) and 187.7 ps (WC) after the edge at the clock port (``report_clock_latency``).
+The routed clock tree can differ from the estimate by several picoseconds between two registers. In
+nzc_ingest with 10 ps, the bypass of the DC correction from the sample delay line (``smp_dly_q``) into
+the beat register (``ingest_tuner_beat``, one AO21 between them) had +10.1 ps at BC on the wires
+estimated after global routing, and -0.6 ps after extraction. On the estimate the launching register saw
+the clock 3.6 ps after the capturing one, and after routing 5.2 ps before it, while the data path changed
+by less than 2 ps. Twelve paths of the same kind came out below 5 ps. The path is a register and one gate
+because the correction can be switched off, and the shortfall comes from the clock tree, so no change in
+the RTL would remove it. With 15 ps, clock tree synthesis of nzc_ingest inserts 1,845 hold buffers instead
+of 1,427, about 60% of the limit, and the routed layout meets hold at BC with +8.3 ps.
+
+The port delays of a unit are taken against the clock at one of its own registers (Constraints), because
+the register tree of nzc_ctx is seven to eight buffers deep among its RAM macros. With a fixed insertion
+delay of 120 ps in the minimum delays instead, its input registers were 585 ps short of hold before
+repair, and clock tree synthesis stopped at RSZ-0060 after 7,760 hold buffers.
 
 Layout results
 ~~~~~~~~~~~~~~
 
-Written by ``python3 scripts/nzc_pnr_report.py`` from pnr_timing.rpt and 5_route_drc.rpt of each layout.
-Nets routed counts the signal nets with at least two pins. Slack is the worst of every path group in
-picoseconds, recovery and removal included. Area is the standard cell and macro area in square
-micrometres, and utilization is that of the core. The rows are the entries of ``NZC_PNR_RUNS`` that
-finished with the present RTL, configuration and constraints, run with ``NUM_CORES=2`` and up to three
-layouts at a time on the 8-core machine beside test builds. Every row routes every net with no DRC
-violation. nzc_ingest misses hold at BC by 0.6 ps, and the others meet setup and hold at both corners.
-The status of the other entries is given in the table at the start of this section.
+Written by ``python3 scripts/nzc_pnr_report.py`` from pnr_timing.rpt and 5_route_drc.rpt of each layout. The
+script stops if a report or one of its figures is missing, or if a report is older than the netlist or the
+routed database of its layout. Nets routed counts the signal nets with at least two pins. Slack is the worst
+of every path group in picoseconds, recovery and removal included. Area is the standard cell and macro area in
+square micrometres, and utilization is that of the core. The rows are the entries of ``NZC_PNR_RUNS`` laid out
+with the present RTL, configuration and constraints, with ``NUM_CORES=2`` or 3 beside other layouts and test
+builds on the 8-core machine. Every row routes every net with no DRC violation and meets setup and hold at
+both corners. The worst setup path of nzc_regs at WC (+47.8) runs from the input ``paddr`` through the address
+decode to the read data register ``access_rdata_q``, and that of nzc_ingest (+94.2) from the input
+``regs_ingest_clear`` to the overrange counter ``ovr_count_q``.
 
-The first layout of nzc_tuner_mixer missed setup at WC by 182.3 ps (and hold at BC by 0.2 ps) on the path
-from its input ``sincos_mixer_sin`` through the sine product to its register. The input arrives with the
-port budget of half a period, and a 16 by 16 product does not fit in the other half. The mixer now
-registers the sample, cosine and sine at its inputs and forms the products in the next cycle. The last
-register of nzc_tuner_sincos was removed to keep the tuner latency, so the Taylor correction (a 16-bit add
-behind the product registers) drives its outputs, and the tuner takes the sample one stage earlier.
-
-With the port delays taken against a register's clock, nzc_tuner_sincos missed setup at WC by 100.4 ps in
-synthesis and by 100.6 ps after global routing, on the path from its input ``nco_sincos_phase`` through the
-constant product of the Taylor angle to its register. The constant is now split into three groups of
-bits, each group's product of at most two terms is registered at the input, and the three are added in
-the next cycle ahead of the Taylor products. The tuner latency does not change.
+nzc_tuner_mixer registers the sample, cosine and sine at its inputs and forms the products in the next
+cycle, because the inputs arrive with the port budget of half a period and a 16 by 16 product does not
+fit in the other half. nzc_tuner_sincos has no output register, so the Taylor correction (a 16-bit add
+behind the product registers) drives its outputs and the tuner keeps its latency. For the same reason
+nzc_tuner_sincos splits the constant of the Taylor angle into three groups of bits, registers the product
+of each group (at most two terms) at its input and adds the three in the next cycle ahead of the Taylor
+products.
 
 nzc_tuner_hb takes the decode of the stages in use and its last stage from registers, so the input
 ``hb_count`` reaches only these registers and no output follows it in the same cycle. The count changes
@@ -1051,56 +942,26 @@ reads the current set (asserted in the stage's checker).
      - hold BC
      - area
      - utilization
-   * - nzc_sched
-     - 16
-     - 20,626 of 20,626
-     - 0
-     - +106.8
-     - +612.4
-     - +27.2
-     - +3.4
-     - 2,575
-     - 48%
    * - nzc_ingest
      - 16
-     - 17,002 of 17,002
+     - 17,422 of 17,422
      - 0
-     - +89.7
-     - +454.0
-     - +21.9
-     - -0.6
-     - 2,195
+     - +94.2
+     - +453.8
+     - +34.0
+     - +8.3
+     - 2,225
      - 44%
-   * - nzc_tuner_nco
-     - 16
-     - 1,332 of 1,332
+   * - nzc_regs
+     - 4
+     - 31,579 of 31,579
      - 0
-     - +310.2
-     - +694.2
-     - +26.0
-     - +8.0
-     - 158
-     - 43%
-   * - nzc_tuner_sincos
-     - 16
-     - 5,865 of 5,865
-     - 0
-     - +210.1
-     - +670.5
-     - +54.9
-     - +9.1
-     - 712
-     - 41%
-   * - nzc_tuner_mixer
-     - 16
-     - 8,008 of 8,008
-     - 0
-     - +495.9
-     - +807.8
-     - +41.8
-     - +11.8
-     - 998
-     - 41%
+     - +47.8
+     - +375.7
+     - +22.3
+     - +4.8
+     - 3,651
+     - 50%
    * - nzc_tuner_hb
      - 16
      - 15,282 of 15,282
@@ -1111,16 +972,16 @@ reads the current set (asserted in the stage's checker).
      - +4.5
      - 2,635
      - 44%
-   * - nzc_tuner_gain
+   * - nzc_tuner_los_fir
      - 16
-     - 1,092 of 1,092
+     - 19,076 of 19,076
      - 0
-     - +465.0
-     - +799.5
-     - +22.3
-     - +6.0
-     - 127
-     - 48%
+     - +143.6
+     - +657.8
+     - +17.7
+     - +0.3
+     - 2,466
+     - 45%
    * - nzc_tuner_los
      - 16
      - 5,302 of 5,302
@@ -1144,19 +1005,19 @@ Not laid out
      - reason
    * - nzc_top
      - about 3 million
-     - The flat block is about fifty times the largest layout this machine can hold (about 60,000 cells
-       in 24 GB).
+     - The flat block is about fifty times the largest layout this machine can hold (about 60,000 cells,
+       which take 18 GB).
    * - nzc_mf
      - 227,397
      - Nearly four times that limit, and the matched filter has no parameter that reduces its size.
    * - nzc_eq
-     - 223,654
+     - 223,799
      - Nearly four times that limit, and the equalizer has no parameter that reduces its size.
    * - nzc_frame
      - 96,625
      - Above that limit, and the frame stage has no parameter that reduces its size.
 
-The own logic of nzc_tuner (2,789 cells) and of nzc_engine, outside their stages, is not a module of its
+The own logic of nzc_tuner (2,689 cells) and of nzc_engine, outside their stages, is not a module of its
 own and is not laid out apart from its unit.
 
 Gate level
