@@ -527,18 +527,18 @@ worst path between registers and the worst endpoint inside each instance of the 
      - +268.3
      - u_interp 16,402, +244.7; u_loop 10,153, +268.3
    * - nzc_eq
-     - 223,654
-     - 27,706
-     - +296.6
-     - +484.5
-     - u_filter 144,420, +504.3; u_update 60,695, +484.5; u_ctx 5,434, +640.0
+     - 223,799
+     - 27,673
+     - +242.7
+     - +499.4
+     - u_filter 144,476, +499.4; u_update 61,119, +523.8; u_ctx 5,231, +653.4
    * - nzc_carrier
-     - 67,151
-     - 8,348
-     - +150.3
-     - +700.1
-     - u_dd 12,361, +700.1; u_rotate 8,981, +790.8; u_oqpsk 7,634, +629.2; u_freq 5,544, +854.3;
-       u_loop 4,429, +546.2
+     - 66,072
+     - 8,258
+     - +487.5
+     - +644.5
+     - u_dd 12,090, +759.4; u_rotate 8,981, +790.8; u_oqpsk 7,418, +644.5; u_freq 5,544, +854.3;
+       u_loop 4,148, +487.5
    * - nzc_frame
      - 96,625
      - 11,973
@@ -557,24 +557,19 @@ in the linked engine.
 In nzc_frame the 50 failing endpoints listed are the block sums of the unique word (``u_corr/u_uw_sum``)
 and of the pilot blocks (``u_pilot``), ``total_re_q`` and ``total_im_q``. The sample from
 ``carrier_frame_sample`` is rotated by the known symbol and added into the 24-bit sum in the cycle in which
-it arrives, about 1,470 ps of logic (-429.2). nzc_carrier does not register that output. Its worst path
-(+150.3, about 910 ps of logic) runs from ``u_rotate/z_s6`` through the OQPSK rail select of
-``u_oqpsk`` to ``carrier_frame_sample``. The two halves together exceed the period, and the linked engine
-below confirms that the path between the stages fails. It is a fault of the RTL. A register on the sample,
-at the output of nzc_carrier or at the input of the block sums, would split the path, but it moves every
-block sum and its rotation one cycle later, and the frame synchronizer and the C model would have to
-follow. The change has not been made.
+it arrives, about 1,470 ps of logic (-429.2). In the engine that input comes from the output register of
+nzc_carrier, so the path has the whole period.
 
-``make -C syn engine`` links the stages and the engine's own logic into one netlist (649,228 cells,
-81,418 square micrometres) and times it at the slow corner with the constraints of a unit
-(engine_timing_wc.rpt in build/syn/engine/reports). 17 of 48,114 endpoints fail setup, all on the path
-above: from ``u_carrier/u_rotate/z_s6`` through the OQPSK rail select into ``total_im_q`` of
-``u_frame/u_corr/u_uw_sum`` (worst -210.8) and of ``u_frame/u_pilot`` (worst -151.5). The window path of
+``make -C syn engine`` links the stages and the engine's own logic (896 cells, 144 square micrometres) into
+one netlist (648,294 cells, 81,295 square micrometres) and times it at the slow corner with the
+constraints of a unit (engine_timing_wc.rpt in build/syn/engine/reports). No endpoint of the 48,150 fails
+setup. The worst path (+268.3) stays inside nzc_timing, from ``loop_modulation_q`` into the loop
+integrator. The path from nzc_carrier into the block sums of nzc_frame has +520.8, and the window path of
 nzc_mf that fails alone has +1,001.9 in the engine, from ``lead_q`` through the window select into
 ``u_interp``. A path inside an instance starts and ends in it, and a path leaving it ends in another
-instance of the engine. Every other pair of instances joined by a path has more than 1,000 ps. The
-engine's own ports keep the unit budget of half a period: the worst path from an input has +335.8
-(``ctx_engine_rsp`` into nzc_timing) and the worst to an output +484.2 (nzc_frame to ``engine_ctx_req``).
+instance of the engine. The engine's own ports keep the unit budget of half a period: the worst path from
+an input has +335.8 (``ctx_engine_rsp`` into nzc_timing) and the worst to an output +484.2 (nzc_frame to
+``engine_ctx_req``).
 
 .. list-table::
    :header-rows: 1
@@ -597,16 +592,16 @@ engine's own ports keep the unit budget of half a period: the worst path from an
      - +1,474.3
      - the state register into the input register of the filter of nzc_mf
    * - g_eq.u_eq
-     - +484.5
-     - +1,667.2
+     - +499.4
+     - +1,684.6
      - ``eq_carrier_valid`` into the carrier loop
    * - u_carrier
-     - +700.1
-     - -210.8
-     - ``u_rotate/z_s6`` into the unique-word block sum of nzc_frame
+     - +644.5
+     - +520.8
+     - the output register ``carrier_frame_sample`` into the unique-word block sum of nzc_frame
    * - u_frame
      - +438.0
-     - +1,538.8
+     - +1,580.6
      - the frame feedback register into the pilot term of the carrier loop
 
 The earlier run below synthesized the whole engine as one design.
@@ -808,7 +803,8 @@ synthesis in the flow (synth_stat.txt), or of Engine synthesis for the engine st
      - 4 carriers
      - 20,395
      - Routed with no DRC violation, setup and hold met at both corners (Layout results). Clock tree
-       synthesis inserted 3,717 hold buffers, close to the resizer's limit of about 4,080.
+       synthesis inserted 3,717 hold buffers, one for every 5.5 cells, close to the resizer's limit of
+       one for every five.
    * - nzc_dma
      - 4 carriers
      - 34,683
