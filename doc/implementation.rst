@@ -202,121 +202,42 @@ only in layout, so its paths are listed on their own and left out of the figures
 starts at a flop or macro of one top-level instance and ends in another, and its delay is the full path,
 with no port budget.
 
-``make -C syn engine`` was run on the present RTL. The five stage netlists of Engine synthesis and the
-engine's own logic (901 cells, 144 square micrometres) link into one engine netlist of 649,228 cells and
-81,418 square micrometres, against 666,042 cells for the earlier synthesis of the whole engine as one
-design. Its timing at the slow corner (engine_timing_wc.rpt) is given under Engine synthesis. The units
-outside the engine were not synthesized again on the present RTL in the time available, so the block has
-not yet been linked and timed with the engines inside.
+``make -C syn block`` links the unit netlists of Unit synthesis and the engine netlist of Engine synthesis
+into one netlist of the default build with both engines inside (``NZC_BLOCK_OPEN`` empty). It has
+2,977,958 cells and 527,762 square micrometres, macros included. The top level's own logic is the reset
+synchronizer (two flops, two inverters and a tie cell), and the rest of the top is wiring. The netlists of
+nzc_ingest, nzc_buf, nzc_sched, nzc_ctx, nzc_regs and nzc_dma were synthesized before the frame word
+indices were added to nzc_ctx_word_pkg, which adds constants used only by nzc_frame.
 
-The figures below are from ``make -C syn block NZC_BLOCK_OPEN=engine`` after ``make -C syn units`` with
-the other seven units. The synthesis of the engine on the present RTL was stopped after 125 minutes, in the
-technology mapping of nzc_eq and before that of nzc_mf and nzc_timing, to leave memory for the timing
-run. The two engines are therefore black boxes in the linked netlist, and the paths to and from them (jobs,
-buffer reads, context requests and responses, engine output and status) are not timed. Slack is in
-picoseconds, setup at ``WC`` and hold at ``BC``. A path inside an instance starts and ends in it, and a path
-to other instances starts in it and ends in another one. For the tuners the figure is the worst of the
-sixteen.
+No endpoint fails setup at the slow corner (0 of 470,104). Slack is in picoseconds. A path inside an
+instance starts and ends in it, and a path to other instances starts in it and ends in another one. For
+the tuners the figure is the worst of the sixteen.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 7 11 12 20 12 18
+   :widths: 24 10 16 50
 
    * - instance
      - count
-     - cells each
      - setup inside
      - setup to other instances
-     - hold inside
-     - hold to other instances
-   * - top level's own logic
-     - 1
-     - 5
-     - see below
-     - see below
-     - see below
-     - see below
-   * - nzc_ingest
-     - 1
-     - 15,142
-     - +791.1
-     - +896.4 (to nzc_sched)
-     - -21.7
-     - +7.6
    * - nzc_tuner
      - 16
-     - 79,254
-     - +333.9
-     - +1,210.5 (to nzc_buf)
-     - -24.6
-     - +1.7
-   * - nzc_buf
-     - 1
-     - 182,336
-     - +626.9
-     - +1,350.3 (to nzc_sched)
-     - -48.6
-     - -10.0
-   * - nzc_sched
-     - 1
-     - 15,189
-     - +1,140.2
-     - +912.1 (to nzc_buf)
-     - -16.3
-     - -7.3
-   * - nzc_ctx
-     - 1
-     - 28,691
-     - +1,234.8
-     - +891.4 (to nzc_buf)
-     - -52.0
-     - -10.7
-   * - nzc_regs
-     - 1
-     - 71,162
-     - +990.7
-     - +1,012.4 (to nzc_dma)
-     - -12.9
-     - -17.4
-   * - nzc_dma
-     - 1
-     - 61,757
-     - +379.8
-     - +1,540.3 (to nzc_regs)
-     - -16.6
-     - -7.2
+     - +453.2
+     - +1,210.5, ``epoch_pending_q`` into the occupancy ``occ_q`` of its buffer lane
    * - nzc_engine
      - 2
-     - not linked
-     - not timed
-     - not timed
-     - not timed
-     - not timed
+     - +268.3
+     - +1,052.7, the tail counter of nzc_frame into ``ram_code_s1`` of a context bank
 
-Without the engines the linked netlist has 1,642,348 cells and 359,573 square micrometres, macros
-included. The top level's own logic is the reset synchronizer (two flops, two inverters and a tie cell),
-and the rest of the top is wiring.
-
-No endpoint fails setup at the slow corner (0 of 329,970). The worst path between instances (+891.4) starts
-at ``grants_q`` of nzc_ctx and runs through ``ctx_buf_reset_seq`` and the context flag of a buffer lane
-into the job register ``buf_engine_job`` of nzc_buf. The worst path from the block's inputs (+387.9) runs from ``paddr``
-to the read data register of nzc_regs, and the worst path to its outputs (+701.7) from the beat FIFO of
-nzc_dma to ``m_axi_wdata``. The paths inside a unit come within 10 ps of the unit's own run, except in
-nzc_ingest (+791.1 against +870.9), where ``ingest_tuner_beat`` also drives the inputs of the sixteen
-tuners. Every path between these units has more than 890 ps of slack, so none needs a change in the RTL.
-
-At the fast corner 41,415 of the 329,970 endpoints fail hold, the worst at -52.0 from ``ram_code_s1``
-of nzc_ctx into the write data of a context RAM macro. With an ideal clock, a path between registers with
-little or no logic meets hold only if its clock-to-output delay exceeds the 50 ps uncertainty and the hold
-time of the capturing cell, so register chains and flops that feed a macro directly fail. Hold is repaired
-in layout after clock tree synthesis (Layout), so these paths are not faults of the RTL. The paths between
-instances fail by at most 17.4, from a carrier configuration register of nzc_regs into the input register
-of its tuner, and the block's inputs by 10.0 (``s_axis_tvalid``).
+The paths inside the engines and the tuners have the slack of their own runs. The worst path inside the
+block is that of the engines, from ``loop_modulation_q`` into the loop integrator of nzc_timing. The
+figures of the other instances, and the hold check of the linked netlist at the fast corner
+(block_timing_bc.rpt), are not given here.
 
 The reset synchronizer drives the reset of the whole block through one inverter before layout, so its
-paths come out at -103,123.9 at the slow corner (to ``s_axis_tready``, which is held low in reset) and carry
-no information. Its own hold path, from the first flop to the second, has -15.7. In the unit runs every
-unit's ``rst_n`` is timed as an input with a quarter period.
+paths come out at -160,122.3 at the slow corner (to ``s_axis_tready``, which is held low in reset) and
+carry no information. In the unit runs every unit's ``rst_n`` is timed as an input with a quarter period.
 
 Tuner area
 ----------
