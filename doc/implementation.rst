@@ -86,10 +86,10 @@ endpoint.
 Unit synthesis
 --------------
 
-Measured with ``make -C syn synth NZC_UNIT=<unit>`` at ``NZC_CARRIERS=16`` and the slow corner, with
-``NZC_HAS_EQ=0`` for nzc_ctx and nzc_regs (their default-build figures follow in the next section).
-Cell counts include macros. Area is in square micrometres and includes the macros listed. Slack is in
-picoseconds.
+Measured with ``make -C syn synth NZC_UNIT=<unit>`` at 16 carriers and the slow corner, with the
+parameters of the default build in syn/config.mk (``NZC_HAS_EQ=1`` for nzc_ctx and nzc_regs). Cell counts
+include macros. Area is in square micrometres and includes the macros listed. Slack is in picoseconds.
+No unit has a failing endpoint.
 
 .. list-table::
    :header-rows: 1
@@ -110,25 +110,26 @@ picoseconds.
      - +870.9
      - ``regs_ingest_clear`` to ``ovr_count_q`` (counter clear)
    * - nzc_tuner (one)
-     - 79,254
-     - 10,992
+     - 81,701
+     - 11,342
      - 7 fakeregfile_32x46
-     - +333.9
-     - +333.9
-     - phase counter of the loss-of-signal filter through the coefficient select into a product
+     - +453.2
+     - +453.2
+     - ``angle_mid_s1`` of a sine and cosine stage through the sum of the Taylor angle and its product
+       to ``sin_step_s2``
    * - nzc_ctx
-     - 24,865
-     - 30,373
-     - 8 fakeram7_2048x39
-     - +433.0
-     - +1,279.9
+     - 28,691
+     - 37,651
+     - 10 fakeram7_2048x39
+     - +436.3
+     - +1,234.8
      - ``engine_ctx_req_valid`` through the slot select and the SECDED encoder to ``ram_code_s1``
    * - nzc_regs
-     - 42,562
-     - 5,810
+     - 71,162
+     - 10,163
      - none
-     - +238.4
-     - +987.9
+     - +241.0
+     - +991.5
      - ``tuner_regs_sat`` to ``sat_sum_s1`` (saturation sum)
    * - nzc_sched
      - 15,189
@@ -138,64 +139,37 @@ picoseconds.
      - +1,149.4
      - ``engine_sched_start`` to ``long_q``
    * - nzc_buf
-     - 182,336
-     - 112,596
+     - 182,208
+     - 112,594
      - 32 fakeram7_256x256
      - +10.9
-     - +626.9
-     - ``ctx_buf_reset_seq`` through the context flag of a lane and the descriptor select to ``job_q``
+     - +672.2
+     - ``ctx_buf_reset_seq`` through the context flag of a lane and the descriptor select to
+       ``buf_engine_job``
    * - nzc_dma
-     - 61,626
-     - 19,038
+     - 61,757
+     - 19,099
      - 40 fakeregfile_128x64
      - +15.2
      - +379.8
      - ``regs_dma_ring`` through ``u_alloc`` to the staging RAM write data
 
+The worst path between registers of nzc_regs runs from ``access_index_q`` through the read multiplexer of
+the carrier registers to ``prdata``, and that of nzc_buf from the registered done report ``done_valid_s1``
+to the occupancy ``occ_q`` of a lane.
+
 Units of the default build
 --------------------------
 
 The default build has the equalizer (``NZC_HAS_EQ=1``), which adds the tap storage to the context and the
-equalizer registers to nzc_regs. Both units were synthesized at 16 carriers and the slow corner with
+equalizer registers to nzc_regs, so the table above is of that build. A unit can be synthesized without
+the equalizer by setting its parameter list on the command line, for example
 
 .. code-block:: none
 
-   make -C syn synth NZC_UNIT=ctx "NZC_PARAMS_ctx=NZC_NUM_CARRIERS 16 NZC_HAS_EQ 1"
-   make -C syn synth NZC_UNIT=regs "NZC_PARAMS_regs=NZC_NUM_CARRIERS 16 NZC_HAS_EQ 1"
+   make -C syn synth NZC_UNIT=ctx "NZC_PARAMS_ctx=NZC_NUM_CARRIERS 16 NZC_HAS_EQ 0"
 
-Cell counts include macros. Area is in square micrometres and includes the macros listed. Slack is in
-picoseconds. Neither unit has a failing path, so no RTL change was needed.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 12 10 11 17 10 12 28
-
-   * - unit
-     - cells
-     - area
-     - macros
-     - worst slack
-     - worst slack between registers
-     - worst path
-   * - nzc_ctx
-     - 28,691
-     - 37,651
-     - 10 fakeram7_2048x39
-     - +436.3
-     - +1,234.8
-     - ``engine_ctx_req_valid`` through the slot select and the SECDED encoder to ``ram_code_s1``
-   * - nzc_regs
-     - 71,165
-     - 10,166
-     - none
-     - +333.5
-     - +994.6
-     - ``tuner_regs_sat`` to ``sat_sum_s1`` (saturation sum)
-
-Against the build without the equalizer, nzc_ctx has two more context RAMs and 3,826 more cells, and
-nzc_regs has 28,603 more cells. The worst path of nzc_ctx is the same as without the equalizer. The worst
-path between registers of nzc_regs runs from ``access_index_q`` through the read multiplexer of the
-carrier registers to ``prdata``.
+This build was not synthesized on the present RTL.
 
 Full-size block
 ---------------
@@ -228,270 +202,109 @@ only in layout, so its paths are listed on their own and left out of the figures
 starts at a flop or macro of one top-level instance and ends in another, and its delay is the full path,
 with no port budget.
 
-``make -C syn engine`` was run on the present RTL. The five stage netlists of Engine synthesis and the
-engine's own logic (901 cells, 144 square micrometres) link into one engine netlist of 648,294 cells and
-81,295 square micrometres, against 666,042 cells for the earlier synthesis of the whole engine as one
-design. Its timing at the slow corner (engine_timing_wc.rpt) is given under Engine synthesis. The units
-outside the engine were not synthesized again on the present RTL in the time available, so the block has
-not yet been linked and timed with the engines inside.
+``make -C syn block`` links the unit netlists of Unit synthesis and the engine netlist of Engine synthesis
+into one netlist of the default build with both engines inside (``NZC_BLOCK_OPEN`` empty). It has
+2,977,958 cells and 527,762 square micrometres, macros included. The top level's own logic is the reset
+synchronizer (two flops, two inverters and a tie cell), and the rest of the top is wiring. The netlists of
+nzc_ingest, nzc_buf, nzc_sched, nzc_ctx, nzc_regs and nzc_dma were synthesized before the frame word
+indices were added to nzc_ctx_word_pkg, which adds constants used only by nzc_frame.
 
-The figures below are from ``make -C syn block NZC_BLOCK_OPEN=engine`` after ``make -C syn units`` with
-the other seven units. The synthesis of the engine on the present RTL was stopped after 125 minutes, in the
-technology mapping of nzc_eq and before that of nzc_mf and nzc_timing, to leave memory for the timing
-run. The two engines are therefore black boxes in the linked netlist, and the paths to and from them (jobs,
-buffer reads, context requests and responses, engine output and status) are not timed. Slack is in
-picoseconds, setup at ``WC`` and hold at ``BC``. A path inside an instance starts and ends in it, and a path
-to other instances starts in it and ends in another one. For the tuners the figure is the worst of the
-sixteen.
+No endpoint fails setup at the slow corner (0 of 470,104). Slack is in picoseconds. A path inside an
+instance starts and ends in it, and a path to other instances starts in it and ends in another one. For
+the tuners the figure is the worst of the sixteen.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 7 11 12 20 12 18
+   :widths: 24 10 16 50
 
    * - instance
      - count
-     - cells each
      - setup inside
      - setup to other instances
-     - hold inside
-     - hold to other instances
-   * - top level's own logic
-     - 1
-     - 5
-     - see below
-     - see below
-     - see below
-     - see below
-   * - nzc_ingest
-     - 1
-     - 15,142
-     - +791.1
-     - +896.4 (to nzc_sched)
-     - -21.7
-     - +7.6
    * - nzc_tuner
      - 16
-     - 79,254
-     - +333.9
-     - +1,210.5 (to nzc_buf)
-     - -24.6
-     - +1.7
-   * - nzc_buf
-     - 1
-     - 182,336
-     - +626.9
-     - +1,350.3 (to nzc_sched)
-     - -48.6
-     - -10.0
-   * - nzc_sched
-     - 1
-     - 15,189
-     - +1,140.2
-     - +912.1 (to nzc_buf)
-     - -16.3
-     - -7.3
-   * - nzc_ctx
-     - 1
-     - 28,691
-     - +1,234.8
-     - +891.4 (to nzc_buf)
-     - -52.0
-     - -10.7
-   * - nzc_regs
-     - 1
-     - 71,162
-     - +990.7
-     - +1,012.4 (to nzc_dma)
-     - -12.9
-     - -17.4
-   * - nzc_dma
-     - 1
-     - 61,757
-     - +379.8
-     - +1,540.3 (to nzc_regs)
-     - -16.6
-     - -7.2
+     - +453.2
+     - +1,210.5, ``epoch_pending_q`` into the occupancy ``occ_q`` of its buffer lane
    * - nzc_engine
      - 2
-     - not linked
-     - not timed
-     - not timed
-     - not timed
-     - not timed
+     - +268.3
+     - +1,052.7, the tail counter of nzc_frame into ``ram_code_s1`` of a context bank
 
-Without the engines the linked netlist has 1,642,348 cells and 359,573 square micrometres, macros
-included. The top level's own logic is the reset synchronizer (two flops, two inverters and a tie cell),
-and the rest of the top is wiring.
-
-No endpoint fails setup at the slow corner (0 of 329,970). The worst path between instances (+891.4) starts
-at ``grants_q`` of nzc_ctx and runs through ``ctx_buf_reset_seq`` and the context flag of a buffer lane
-into the job register ``buf_engine_job`` of nzc_buf. The worst path from the block's inputs (+387.9) runs from ``paddr``
-to the read data register of nzc_regs, and the worst path to its outputs (+701.7) from the beat FIFO of
-nzc_dma to ``m_axi_wdata``. The paths inside a unit come within 10 ps of the unit's own run, except in
-nzc_ingest (+791.1 against +870.9), where ``ingest_tuner_beat`` also drives the inputs of the sixteen
-tuners. Every path between these units has more than 890 ps of slack, so none needs a change in the RTL.
-
-At the fast corner 41,415 of the 329,970 endpoints fail hold, the worst at -52.0 from ``ram_code_s1``
-of nzc_ctx into the write data of a context RAM macro. With an ideal clock, a path between registers with
-little or no logic meets hold only if its clock-to-output delay exceeds the 50 ps uncertainty and the hold
-time of the capturing cell, so register chains and flops that feed a macro directly fail. Hold is repaired
-in layout after clock tree synthesis (Layout), so these paths are not faults of the RTL. The paths between
-instances fail by at most 17.4, from a carrier configuration register of nzc_regs into the input register
-of its tuner, and the block's inputs by 10.0 (``s_axis_tvalid``).
+The paths inside the engines and the tuners have the slack of their own runs. The worst path inside the
+block is that of the engines, from ``loop_modulation_q`` into the loop integrator of nzc_timing. The
+figures of the other instances, and the hold check of the linked netlist at the fast corner
+(block_timing_bc.rpt), are not given here.
 
 The reset synchronizer drives the reset of the whole block through one inverter before layout, so its
-paths come out at -103,123.9 at the slow corner (to ``s_axis_tready``, which is held low in reset) and carry
-no information. Its own hold path, from the first flop to the second, has -15.7. In the unit runs every
-unit's ``rst_n`` is timed as an input with a quarter period.
+paths come out at -160,122.3 at the slow corner (to ``s_axis_tready``, which is held low in reset) and
+carry no information. In the unit runs every unit's ``rst_n`` is timed as an input with a quarter period.
 
 Tuner area
 ----------
 
-The table gives one tuner at 16 carriers and the slow corner, each measured with ``make -C syn synth
-NZC_UNIT=tuner NZC_CARRIERS=16``. The first run is of the tuner with the halfband delay lines in flops and
-a product set for each rail in the decimating FIR. The second is of the tuner with the halfband delay
-lines in a register file and one product set shared by the two rails of the FIR. Cells and area (square
-micrometres, macros included at their library area) are those of the flow's hierarchical statistics
-(synth_stat.txt). Slack (picoseconds) is the worst setup slack of the endpoints inside each instance, as
-listed at the end of synth_timing_wc.rpt. Neither run has a negative slack.
+The table gives one tuner at 16 carriers and the slow corner, measured with ``make -C syn synth
+NZC_UNIT=tuner``. Cells and area (square micrometres, macros included at their library area) are those of
+the flow's hierarchical statistics (synth_stat.txt). Slack (picoseconds) is the worst setup slack of the
+endpoints inside each instance, as listed at the end of synth_timing_wc.rpt, and the register file
+``u_hb.u_line`` is counted in ``u_hb``. No instance has a negative slack.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 13 13 13 13 13 13
+   :widths: 34 22 22 22
 
    * - instance
-     - cells before
-     - cells after
-     - area before
-     - area after
-     - slack before
-     - slack after
+     - cells
+     - area
+     - worst slack
    * - nzc_tuner (own logic)
-     - 2,789
-     - 2,789
-     - 451.0
-     - 451.0
+     - 2,689
+     - 426.9
      - +913.0
-     - +913.0
-   * - u_sincos0, u_sincos1
-     - 5,495, 5,390
-     - 5,370, 5,390
-     - 641.0, 631.5
-     - 627.8, 631.5
-     - +906.9, +951.2
-     - +990.1, +951.2
+   * - u_sincos0
+     - 6,036
+     - 703.6
+     - +453.2
+   * - u_sincos1
+     - 5,831
+     - 686.3
+     - +475.5
    * - u_mixer0, u_mixer1
-     - 7,935 each
-     - 7,935 each
-     - 958.4 each
-     - 958.4 each
-     - +736.9
-     - +736.9
+     - 8,079 each
+     - 989.6 each
+     - +720.7
    * - u_fir
-     - 25,714
      - 16,839
-     - 3,521.8
      - 2,360.7
-     - +910.4
      - +920.3
    * - u_hb
-     - 31,546
-     - 11,835
-     - 4,830.2
-     - 1,625.1
-     - +895.7
-     - +733.8
-   * - u_hb.u_line (new)
-     -
+     - 12,359
+     - 1,690.9
+     - +611.8
+   * - u_hb.u_line
      - 9
-     -
      - 577.0
      -
-     - 
    * - u_out_gain
-     - 945
-     - 945
-     - 121.6
-     - 121.6
-     - +1,372.5
-     - +1,372.3
-   * - u_los_fir
-     - 15,623
-     - 15,411
-     - 2,123.3
-     - 2,098.8
-     - +422.1
-     - +333.9
-   * - u_los
-     - 4,838
-     - 4,796
-     - 583.3
-     - 582.2
-     - +870.7
-     - +969.6
-   * - whole tuner
-     - 108,210
-     - 79,254
-     - 14,820.6
-     - 10,992.4
-     - +422.1
-     - +333.9
-
-The halfband cascade is now 11,844 cells and 2,202 square micrometres with its register file, against
-31,546 and 4,830. Of its former 5,760 line flops only the newest input pair of each stage (640 flops) and
-the Q half of the pair in flight (44 flops) remain. The older entries are seven fakeregfile_32x46 macros
-(``u_line``, 16 words of 320 bits). The eight-way operand select of 520 bits has become the read address
-of the register file and an eight-way select of the newest pairs (80 bits). The pre-add is also shared by
-the two rails. The decimating FIR lost a third of its cells
-because one set of shift-and-add products and one adder tree serve both rails. The RTL of the
-loss-of-signal filter did not change between the two runs, so the difference in its figures (its slack is
-the worst of the tuner in both) is the variation of the flow. A whole tuner is 27% smaller in cells and 26%
-in area, and sixteen take about 1.27 M cells and 175,900 square micrometres.
-
-The resets that the run from X needs (Gate level) were measured with the same command. The table gives
-the instances that changed, against the second run above. The register file ``u_hb.u_line`` did not change.
-The whole tuner is 80,513 cells and 11,135.1 square micrometres, against 79,254 and 10,992.4, and no
-instance has a negative slack.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 13 13 13 13 13 13
-
-   * - instance
-     - cells before
-     - cells after
-     - area before
-     - area after
-     - slack before
-     - slack after
-   * - u_hb
-     - 11,835
-     - 12,395
-     - 1,625.1
-     - 1,691.6
-     - +733.8
-     - +689.4
-   * - u_out_gain
-     - 945
      - 818
-     - 121.6
      - 107.9
-     - +1,372.3
-     - +1,400.7
+     - +1,370.6
    * - u_los_fir
-     - 15,411
-     - 15,982
-     - 2,098.8
-     - 2,159.9
-     - +333.9
-     - +488.8
+     - 15,976
+     - 2,199.1
+     - +494.5
    * - u_los
-     - 4,796
-     - 5,051
-     - 582.2
+     - 4,986
      - 610.8
-     - +969.6
-     - +893.6
+     - +755.8
+   * - whole tuner
+     - 81,701
+     - 11,342.4
+     - +453.2
+
+The halfband cascade keeps the older entries of its delay lines in seven fakeregfile_32x46 macros
+(``u_line``, 16 words of 320 bits), and only the newest input pair of each stage and the Q half of the
+pair in flight in flops. The decimating FIR has one set of shift-and-add products and one adder tree for
+both rails. Sixteen tuners take about 1.31 million cells and 181,500 square micrometres.
 
 The two-port RAM wrapper chooses the macro with the least total area and, among equal areas, the fewest
 macros. For the 16 by 320 array of the halfband this is seven fakeregfile_32x46 (577 square micrometres)
@@ -568,7 +381,7 @@ first fix, because the first report had hidden them behind the larger failure.
      - ``tuner_buf_valid`` (output)
      - -469.0
      - OR with ``init_flush_q`` into ``flush``, fan-out buffers, AND into the output. Fixed: every tuner
-       input is registered and the valid output comes from flops; worst slack then +709.1 (now +333.9,
+       input is registered and the valid output comes from flops; worst slack then +709.1 (now +453.2,
        see Tuner area).
    * - nzc_ctx
      - ``engine_ctx_req_valid`` (input)
@@ -665,23 +478,19 @@ in the linked engine.
 In nzc_frame the 50 failing endpoints listed are the block sums of the unique word (``u_corr/u_uw_sum``)
 and of the pilot blocks (``u_pilot``), ``total_re_q`` and ``total_im_q``. The sample from
 ``carrier_frame_sample`` is rotated by the known symbol and added into the 24-bit sum in the cycle in which
-it arrives, about 1,470 ps of logic, which does not fit behind the input budget (-429.2). nzc_carrier
-drives that port from its output register (stage 7). The path into that register, from ``u_rotate/z_s6``
-through the OQPSK rail select, has about 920 ps of logic and +1,217.4 in the carrier netlist (OpenSTA on
-the stage netlist with the same constraints). In the engine the block sums therefore start at a flop and
-are timed whole.
+it arrives, about 1,470 ps of logic (-429.2). In the engine that input comes from the output register of
+nzc_carrier, so the path has the whole period.
 
-``make -C syn engine`` links the stages and the engine's own logic into one netlist (648,294 cells, 81,295
-square micrometres) and times it at the slow corner with the constraints of a unit (engine_timing_wc.rpt in
-build/syn/engine/reports). None of its 48,150 endpoints fails setup. The worst slack is +268.3, inside
-nzc_timing from ``loop_modulation_q`` into the loop integrator (``u_loop/p1_integ_q``), the same path as in
-the stage alone. The worst path between instances has +520.8, from the output register of nzc_carrier
-(``carrier_frame_sample``) into ``total_re_q`` of ``u_frame/u_corr/u_uw_sum``. The window path of nzc_mf
-that fails alone has +1,001.9 in the engine, from ``lead_q`` through the window select into ``u_interp``. A
-path inside an instance starts and ends in it, and a path leaving it ends in another instance of the
-engine. Every other pair of instances joined by a path has more than 1,000 ps. The engine's own ports keep
-the unit budget of half a period: the worst path from an input has +335.8 (``ctx_engine_rsp`` into
-nzc_timing) and the worst to an output +484.2 (nzc_frame to ``engine_ctx_req``).
+``make -C syn engine`` links the stages and the engine's own logic (896 cells, 144 square micrometres) into
+one netlist (648,294 cells, 81,295 square micrometres) and times it at the slow corner with the
+constraints of a unit (engine_timing_wc.rpt in build/syn/engine/reports). No endpoint of the 48,150 fails
+setup. The worst path (+268.3) stays inside nzc_timing, from ``loop_modulation_q`` into the loop
+integrator. The path from nzc_carrier into the block sums of nzc_frame has +520.8, and the window path of
+nzc_mf that fails alone has +1,001.9 in the engine, from ``lead_q`` through the window select into
+``u_interp``. A path inside an instance starts and ends in it, and a path leaving it ends in another
+instance of the engine. The engine's own ports keep the unit budget of half a period: the worst path from
+an input has +335.8 (``ctx_engine_rsp`` into nzc_timing) and the worst to an output +484.2 (nzc_frame to
+``engine_ctx_req``).
 
 .. list-table::
    :header-rows: 1
@@ -710,7 +519,7 @@ nzc_timing) and the worst to an output +484.2 (nzc_frame to ``engine_ctx_req``).
    * - u_carrier
      - +644.5
      - +520.8
-     - the output register (``carrier_frame_sample``) into the unique-word block sum of nzc_frame
+     - the output register ``carrier_frame_sample`` into the unique-word block sum of nzc_frame
    * - u_frame
      - +438.0
      - +1,580.6
@@ -880,13 +689,11 @@ Layout
 configuration and constraints as synthesis. A unit with fewer than 40,000 cells after synthesis is laid out
 whole at 16 carriers. nzc_regs, nzc_dma and nzc_buf are laid out with fewer carriers through
 ``NZC_NUM_CARRIERS``, which repeats their per-carrier logic and RAMs without changing it. nzc_tuner and
-nzc_engine are laid out stage by stage (``NZC_MODULE``), each stage with its own parameter defaults. After
-the flow's final report, syn/pnr_timing.tcl reads the extracted parasitics and times each corner alone, and
-scripts/nzc_pnr_report.py writes the table of Layout results from the reports of every entry. Cell counts
-include macros. Those of the designs run with the present RTL are from their own synthesis in the flow
-(synth_stat.txt). The others come from the synthesis of the whole unit (Tuner area) or of the engine's
-stages (Engine synthesis), or from earlier unit runs. The status is that of the entries run with ``make -C
-syn route`` in the present configuration and constraints.
+nzc_engine are laid out stage by stage (``NZC_MODULE``), an engine stage with the parameters of its
+instance and a tuner stage with its own defaults. After the flow's final report, syn/pnr_timing.tcl reads
+the extracted parasitics and times each corner alone, and scripts/nzc_pnr_report.py writes the table of
+Layout results from the reports of every entry. Cell counts include macros and are those of the design's
+synthesis in the flow (synth_stat.txt), or of Engine synthesis for the engine stages.
 
 .. list-table::
    :header-rows: 1
@@ -899,49 +706,48 @@ syn route`` in the present configuration and constraints.
    * - nzc_sched
      - 16 carriers
      - 15,189
-     - Routed with no DRC violation, setup and hold met at both corners (Layout results). Clock tree
-       synthesis inserted 2,038 hold buffers.
+     - Not in Layout results, because its reports are not among those the table is written from. Its
+       layout with the present RTL and constraints routed with no DRC violation and met setup and hold at
+       both corners (hold at BC +3.4 ps).
    * - nzc_ingest
      - 16 carriers
      - 15,142
-     - Routed with no DRC violation and setup met at both corners, but hold at BC missed by 0.6 ps,
-       because hold is repaired on estimated wires before detailed routing (Layout results). An earlier
-       run, with the port delays against the ideal edge and no hold margin, missed hold at BC by 2.0 ps.
+     - Routed with no DRC violation, setup and hold met at both corners (Layout results), with a hold
+       margin of 15 ps (Clock tree and hold repair).
    * - nzc_ctx
      - 16 carriers
      - 28,691
-     - Second attempt: clock tree synthesis met hold with 4,822 hold buffers (2,970 endpoints below the
-       10 ps margin), and the repair after global routing met setup and hold with 2,558 more. Detailed
-       routing was stopped by the kernel at 14.1 GB, 20% into its first pass, when the machine ran out of
-       memory beside two other layouts and the CI run. The first attempt, with the port delays against a
-       fixed insertion delay of 120 ps, stopped in clock tree synthesis at the resizer's buffer limit
-       (RSZ-0060) after 7,760 hold buffers (Clock tree and hold repair).
+     - Not run. Clock tree synthesis meets hold with 4,822 hold buffers and the repair after global
+       routing adds 2,558, but detailed routing needs more than 14 GB and must have the machine to
+       itself.
    * - nzc_regs
      - 4 carriers
      - 20,395
-     - not run
+     - Routed with no DRC violation, setup and hold met at both corners (Layout results). Clock tree
+       synthesis inserted 3,717 hold buffers, one for every 5.5 cells, close to the resizer's limit of
+       one for every five.
    * - nzc_dma
      - 4 carriers
      - 34,683
      - not run
    * - nzc_buf
      - 2 carriers
-     - 24,470
+     - 24,442
      - not run
    * - nzc_tuner_nco
      - whole stage
      - 1,233
-     - Routed with no DRC violation, setup and hold met at both corners (Layout results).
+     - Not in Layout results, because its reports are not among those the table is written from. Its
+       layout with the present RTL and constraints routed with no DRC violation and met setup and hold at
+       both corners (hold at BC +8.0 ps).
    * - nzc_tuner_sincos
      - whole stage
      - 6,012
-     - Routed with no DRC violation, setup and hold met at both corners (Layout results). Before the
-       split of the Taylor angle, setup at WC missed by 100.6 ps after global routing.
+     - As nzc_tuner_nco (hold at BC +9.1 ps).
    * - nzc_tuner_mixer
      - whole stage
      - 8,079
-     - Routed with no DRC violation, setup and hold met at both corners (Layout results). The first
-       attempt, with the products formed straight from the input ports, missed setup at WC by 182.3 ps.
+     - As nzc_tuner_nco (hold at BC +11.8 ps).
    * - nzc_tuner_fir
      - whole stage
      - 16,839
@@ -953,12 +759,11 @@ syn route`` in the present configuration and constraints.
    * - nzc_tuner_gain
      - whole stage
      - 818
-     - Routed with no DRC violation, setup and hold met at both corners (Layout results).
+     - As nzc_tuner_nco (hold at BC +6.0 ps).
    * - nzc_tuner_los_fir
      - whole stage
      - 16,217
-     - Routed with no DRC violation, setup and hold met at both corners (Layout results). Hold at BC
-       has 0.3 ps of slack, on the shift of the filter's delay line.
+     - Routed with no DRC violation, setup and hold met at both corners (Layout results).
    * - nzc_tuner_los
      - whole stage
      - 4,986
@@ -966,8 +771,7 @@ syn route`` in the present configuration and constraints.
    * - nzc_timing
      - whole stage
      - 33,505
-     - Not run with the present constraints. The detailed routing of an earlier run was stopped by the
-       kernel at 7.9 GB, when the machine ran out of memory beside other jobs.
+     - not run
    * - nzc_carrier
      - whole stage
      - 66,072
@@ -976,47 +780,51 @@ syn route`` in the present configuration and constraints.
 Clock tree and hold repair
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Hold is repaired by the flow after clock tree synthesis and again after global routing, with
-``HOLD_SLACK_MARGIN`` of 10 ps. The 50 ps clock uncertainty also applies to hold, so most paths between
-registers with little logic lie within 20 ps of their limit, and the number of hold buffers grows quickly
-with the margin. On nzc_sched, with the port delays of an earlier model, repair inserted 520 hold buffers
-with no margin, 1,867 with 5 ps (the routed layout then missed hold at BC by 1.2 ps), 2,669 with 10 ps and
-stopped at the resizer's limit of one hold buffer for every five cells (RSZ-0060) with 20 ps.
+Hold is repaired by the flow after clock tree synthesis and again after global routing, both times on
+estimated parasitics, with a margin (``HOLD_SLACK_MARGIN``) of 10 ps, or 15 ps for nzc_ingest. The 50 ps
+clock uncertainty also applies to hold, so most paths between registers with little logic lie within
+20 ps of their limit, and the number of hold buffers grows quickly with the margin. The resizer stops at
+one hold buffer for every five cells (RSZ-0060). On nzc_sched, with the port delays of an earlier model,
+repair inserted 520 hold buffers with no margin, 1,867 with 5 ps (the routed layout then missed hold at BC
+by 1.2 ps), 2,669 with 10 ps and stopped at that limit with 20 ps. A larger margin is therefore given only
+to the unit that needs it.
 
-The port delays of a unit were first taken against the ideal edge with a fixed insertion delay of 120 ps in
-the minimum delays, the smallest latency of the nzc_sched tree at the fast corner. That fits a shallow
-tree only. The register tree of nzc_ctx is seven to eight buffers deep among its RAM macros. Before repair
-its worst register was 585 ps short of hold (``reg_wdata_q`` of a context bank, an input register), so
-hold repair had to delay the input registers by most of the tree, and clock tree synthesis stopped at
-RSZ-0060 after 7,760 hold buffers with the input registers ``hold_q`` still 507 ps short. With the port
-delays taken against the clock at one of the unit's own registers (Constraints), clock tree synthesis of
-nzc_ctx met hold with 4,822 buffers. In the routed nzc_sched the clock reaches its registers between
-90.6 ps (BC) and 187.7 ps (WC) after the edge at the clock port (``report_clock_latency``).
+The routed clock tree can differ from the estimate by several picoseconds between two registers. In
+nzc_ingest with 10 ps, the bypass of the DC correction from the sample delay line (``smp_dly_q``) into
+the beat register (``ingest_tuner_beat``, one AO21 between them) had +10.1 ps at BC on the wires
+estimated after global routing, and -0.6 ps after extraction. On the estimate the launching register saw
+the clock 3.6 ps after the capturing one, and after routing 5.2 ps before it, while the data path changed
+by less than 2 ps. Twelve paths of the same kind came out below 5 ps. The path is a register and one gate
+because the correction can be switched off, and the shortfall comes from the clock tree, so no change in
+the RTL would remove it. With 15 ps, clock tree synthesis of nzc_ingest inserts 1,845 hold buffers instead
+of 1,427, about 60% of the limit, and the routed layout meets hold at BC with +8.3 ps.
+
+The port delays of a unit are taken against the clock at one of its own registers (Constraints), because
+the register tree of nzc_ctx is seven to eight buffers deep among its RAM macros. With a fixed insertion
+delay of 120 ps in the minimum delays instead, its input registers were 585 ps short of hold before
+repair, and clock tree synthesis stopped at RSZ-0060 after 7,760 hold buffers.
 
 Layout results
 ~~~~~~~~~~~~~~
 
-Written by ``python3 scripts/nzc_pnr_report.py`` from pnr_timing.rpt and 5_route_drc.rpt of each layout.
-Nets routed counts the signal nets with at least two pins. Slack is the worst of every path group in
-picoseconds, recovery and removal included. Area is the standard cell and macro area in square
-micrometres, and utilization is that of the core. The rows are the entries of ``NZC_PNR_RUNS`` that
-finished with the present RTL, configuration and constraints, run with ``NUM_CORES=2`` and up to three
-layouts at a time on the 8-core machine beside test builds. Every row routes every net with no DRC
-violation. nzc_ingest misses hold at BC by 0.6 ps, and the others meet setup and hold at both corners.
-The status of the other entries is given in the table at the start of this section.
+Written by ``python3 scripts/nzc_pnr_report.py`` from pnr_timing.rpt and 5_route_drc.rpt of each layout. The
+script stops if a report or one of its figures is missing, or if a report is older than the netlist or the
+routed database of its layout. Nets routed counts the signal nets with at least two pins. Slack is the worst
+of every path group in picoseconds, recovery and removal included. Area is the standard cell and macro area in
+square micrometres, and utilization is that of the core. The rows are the entries of ``NZC_PNR_RUNS`` laid out
+with the present RTL, configuration and constraints, with ``NUM_CORES=2`` or 3 beside other layouts and test
+builds on the 8-core machine. Every row routes every net with no DRC violation and meets setup and hold at
+both corners. The worst setup path of nzc_regs at WC (+47.8) runs from the input ``paddr`` through the address
+decode to the read data register ``access_rdata_q``, and that of nzc_ingest (+94.2) from the input
+``regs_ingest_clear`` to the overrange counter ``ovr_count_q``.
 
-The first layout of nzc_tuner_mixer missed setup at WC by 182.3 ps (and hold at BC by 0.2 ps) on the path
-from its input ``sincos_mixer_sin`` through the sine product to its register. The input arrives with the
-port budget of half a period, and a 16 by 16 product does not fit in the other half. The mixer now
-registers the sample, cosine and sine at its inputs and forms the products in the next cycle. The last
-register of nzc_tuner_sincos was removed to keep the tuner latency, so the Taylor correction (a 16-bit add
-behind the product registers) drives its outputs, and the tuner takes the sample one stage earlier.
-
-With the port delays taken against a register's clock, nzc_tuner_sincos missed setup at WC by 100.4 ps in
-synthesis and by 100.6 ps after global routing, on the path from its input ``nco_sincos_phase`` through the
-constant product of the Taylor angle to its register. The constant is now split into three groups of
-bits, each group's product of at most two terms is registered at the input, and the three are added in
-the next cycle ahead of the Taylor products. The tuner latency does not change.
+nzc_tuner_mixer registers the sample, cosine and sine at its inputs and forms the products in the next
+cycle, because the inputs arrive with the port budget of half a period and a 16 by 16 product does not
+fit in the other half. nzc_tuner_sincos has no output register, so the Taylor correction (a 16-bit add
+behind the product registers) drives its outputs and the tuner keeps its latency. For the same reason
+nzc_tuner_sincos splits the constant of the Taylor angle into three groups of bits, registers the product
+of each group (at most two terms) at its input and adds the three in the next cycle ahead of the Taylor
+products.
 
 nzc_tuner_hb takes the decode of the stages in use and its last stage from registers, so the input
 ``hb_count`` reaches only these registers and no output follows it in the same cycle. The count changes
@@ -1060,56 +868,26 @@ modules and are timed whole with the stage.
      - hold BC
      - area
      - utilization
-   * - nzc_sched
-     - 16
-     - 20,626 of 20,626
-     - 0
-     - +106.8
-     - +612.4
-     - +27.2
-     - +3.4
-     - 2,575
-     - 48%
    * - nzc_ingest
      - 16
-     - 17,002 of 17,002
+     - 17,422 of 17,422
      - 0
-     - +89.7
-     - +454.0
-     - +21.9
-     - -0.6
-     - 2,195
+     - +94.2
+     - +453.8
+     - +34.0
+     - +8.3
+     - 2,225
      - 44%
-   * - nzc_tuner_nco
-     - 16
-     - 1,332 of 1,332
+   * - nzc_regs
+     - 4
+     - 31,579 of 31,579
      - 0
-     - +310.2
-     - +694.2
-     - +26.0
-     - +8.0
-     - 158
-     - 43%
-   * - nzc_tuner_sincos
-     - 16
-     - 5,865 of 5,865
-     - 0
-     - +210.1
-     - +670.5
-     - +54.9
-     - +9.1
-     - 712
-     - 41%
-   * - nzc_tuner_mixer
-     - 16
-     - 8,008 of 8,008
-     - 0
-     - +495.9
-     - +807.8
-     - +41.8
-     - +11.8
-     - 998
-     - 41%
+     - +47.8
+     - +375.7
+     - +22.3
+     - +4.8
+     - 3,651
+     - 50%
    * - nzc_tuner_hb
      - 16
      - 15,282 of 15,282
@@ -1120,16 +898,6 @@ modules and are timed whole with the stage.
      - +4.5
      - 2,635
      - 44%
-   * - nzc_tuner_gain
-     - 16
-     - 1,092 of 1,092
-     - 0
-     - +465.0
-     - +799.5
-     - +22.3
-     - +6.0
-     - 127
-     - 48%
    * - nzc_tuner_los_fir
      - 16
      - 19,076 of 19,076
@@ -1213,8 +981,8 @@ Not laid out
      - reason
    * - nzc_top
      - about 3 million
-     - The flat block is about fifty times the largest layout this machine can hold (about 60,000 cells
-       in 24 GB).
+     - The flat block is about fifty times the largest layout this machine can hold (about 60,000 cells,
+       which take 18 GB).
    * - nzc_mf
      - 227,397
      - Nearly four times that limit as one design. Its modules are entries of their own, nzc_mf_fir with
@@ -1222,18 +990,14 @@ Not laid out
        (17,135 cells). The own logic of the stage is not a module.
    * - nzc_eq
      - 223,799
-     - Nearly four times that limit as one design. Its modules are entries of their own, nzc_eq_filter
-       with 2 of its 11 taps (``TAPS``, 31,988 cells against 144,476), nzc_eq_update with 5 (30,464
-       against 61,119) and nzc_eq_ctx at full size (5,368 cells, on a die at 25% utilization for its
-       2,154 ports). The own logic of the stage synthesizes to 13,279 cells with those three as black
-       boxes, but the flow does not lay out a design that contains black boxes.
+     - Nearly four times that limit, and the equalizer has no parameter that reduces its size.
    * - nzc_frame
      - 96,625
      - Above that limit as one design. Every module is an entry of its own at full size, nzc_frame_corr
        with its CORDIC and unique-word sum and nzc_frame_scale with its tables. nzc_frame_save has no
        clock, and the own logic of the stage is not a module.
 
-The own logic of nzc_tuner (2,789 cells) and of nzc_engine, outside their stages, is not a module of its
+The own logic of nzc_tuner (2,689 cells) and of nzc_engine, outside their stages, is not a module of its
 own and is not laid out apart from its unit.
 
 The modules of nzc_mf, nzc_eq and nzc_frame are timed with the constraints of a unit, so every port
