@@ -776,6 +776,42 @@ synthesis in the flow (synth_stat.txt), or of Engine synthesis for the engine st
      - whole stage
      - 66,072
      - not run
+   * - nzc_mf_fir
+     - 3 of 21 coefficient pairs
+     - 28,156
+     - Routed with no DRC violation and hold met, setup at WC -352.7 from the input ``mf_fir_coef`` into the
+       products (Input paths of stage modules).
+   * - nzc_mf_agc
+     - whole module
+     - 17,135
+     - not run (synthesis -542.4 from the input ``mf_agc_index``)
+   * - nzc_eq_filter
+     - 2 of 11 taps
+     - 31,988
+     - not run
+   * - nzc_eq_update
+     - 5 of 11 taps
+     - 30,464
+     - not run
+   * - nzc_eq_ctx
+     - whole module
+     - 5,368
+     - Routed with no DRC violation and hold met, setup at WC -335.1 and at BC -185.5 from the input
+       ``save_words`` to the output ``eq_ctx_req``.
+   * - nzc_frame_sync, nzc_frame_feedback, nzc_frame_tail
+     - whole modules
+     - 1,401, 396, 330
+     - Routed with no DRC violation and hold met, setup at WC -867.6, -339.1 and -212.6 on paths from an
+       input to an output (``cfg_uw_len`` to ``step_span``, ``sym_pos_s8`` to ``rot_apply``,
+       ``job_close_q`` to ``tail_estimate``).
+   * - nzc_frame_align
+     - whole module
+     - 566
+     - Clock tree synthesis stopped at the resizer's limit of hold buffers (RSZ-0060) after 176 buffers.
+   * - nzc_frame_llr, scale, pilot, corr, stamp, record, ctx, head, estimate
+     - whole modules
+     - 20,128 to 2,387
+     - not run
 
 Clock tree and hold repair
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -813,10 +849,22 @@ routed database of its layout. Nets routed counts the signal nets with at least 
 of every path group in picoseconds, recovery and removal included. Area is the standard cell and macro area in
 square micrometres, and utilization is that of the core. The rows are the entries of ``NZC_PNR_RUNS`` laid out
 with the present RTL, configuration and constraints, with ``NUM_CORES=2`` or 3 beside other layouts and test
-builds on the 8-core machine. Every row routes every net with no DRC violation and meets setup and hold at
-both corners. The worst setup path of nzc_regs at WC (+47.8) runs from the input ``paddr`` through the address
+builds on the 8-core machine. Every row routes every net with no DRC violation. Every row of a unit or a
+tuner stage meets setup and hold at both corners. The worst setup path of nzc_regs at WC (+47.8) runs from the input ``paddr`` through the address
 decode to the read data register ``access_rdata_q``, and that of nzc_ingest (+94.2) from the input
 ``regs_ingest_clear`` to the overrange counter ``ovr_count_q``.
+
+Input paths of stage modules
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+nzc_mf_fir is laid out with 3 coefficient pairs (``COEFS``). The modules of nzc_mf, nzc_eq and nzc_frame
+laid out alone miss setup on a path from an input port, which carries half a period under the constraints
+of a unit. In nzc_mf_fir the path runs from ``mf_fir_coef`` into the product registers ``prod_q``. In
+nzc_eq_ctx (``save_words`` to ``eq_ctx_req``), nzc_frame_sync (``cfg_uw_len`` to ``step_span``),
+nzc_frame_feedback (``sym_pos_s8`` to ``rot_apply``) and nzc_frame_tail (``job_close_q`` to
+``tail_estimate``) it runs from an input to an output and has no budget at all. Inside their stages these
+paths start and end at registers of neighbouring modules and are timed whole with the stage (Engine
+synthesis), where they meet setup.
 
 nzc_tuner_mixer registers the sample, cosine and sine at its inputs and forms the products in the next
 cycle, because the inputs arrive with the port budget of half a period and a 16 by 16 product does not
