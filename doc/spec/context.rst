@@ -204,8 +204,8 @@ parentheses.
    * - CARRIER
      - state 1
      - ``nzc_carrier_state_lock_t``
-     - phi_prev, prev_valid, drop_count (drop count), recover, score (L), lock, gear, low, timing, detect,
-       known_gap and known_span (G and K of the known-symbol countdown)
+     - phi_prev, prev_valid, drop_count (drop count), recover, framed, held, score (L), lock, gear, low,
+       timing, detect, known_gap and known_span (G and K of the known-symbol countdown)
    * - CARRIER
      - state 2
      - ``nzc_carrier_state_history_t``

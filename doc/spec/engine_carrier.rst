@@ -78,8 +78,8 @@ own under rtl/engine.
      - angle of the symbol centre
    * - ``nzc_carrier_loop``
      - 19 to 21
-     - phase and frequency detectors, lock detector, loop filter, feedback from nzc_frame, phase and
-       frequency accumulators, configuration registers
+     - phase and frequency detectors, lock detector, frequency hold, loop filter, feedback from nzc_frame,
+       phase and frequency accumulators, configuration registers
    * - ``nzc_carrier_freq``
      - 19 onwards
      - block frequency estimate and its gear
@@ -91,7 +91,7 @@ own under rtl/engine.
      - movement of the loop phase and the carrier_slip event (OQPSK builds)
    * - ``nzc_carrier_known``
      - input
-     - countdown to the next known span announced by nzc_frame
+     - countdown to the next known span announced by nzc_frame, and framed (Frequency hold)
    * - ``nzc_carrier_job``
      - none
      - job capture, close jobs (``nzc_engine_close``, shared with nzc_eq), context loads and saves, and
@@ -203,12 +203,14 @@ For every symbol centre, with lock as it stood before the symbol's own update:
 
    dP = PLL_EN and (not known or OQPSK) ? (sext32(e) << 16) >>> KP : 0
    dI = PLL_EN and (not known or OQPSK) ? (sext32(e) << 16) >>> KI : 0
-   dF = (FLL_EN and not lock) ? (sext32(fd) << 16) >>> KF : 0
+   dF = (FLL_EN and not lock and not held) ? (sext32(fd) << 16) >>> KF : 0
    nu' = sat32(nu + dI + dF)                               (34-bit sum, clamped to 32 bits signed)
 
 nu is the frequency in units of 2^-32 turn per T/2 sample, known is the flag of the symbol centre
-(Known symbols) and OQPSK is 1 in an OQPSK job. A clamp of nu counts one in ``carrier_regs_sat``. The FLL therefore runs until the
-lock detector declares lock and resumes when the lock is lost, and the PLL runs on every payload symbol.
+(Known symbols), held is the frequency hold as it stood before the symbol's own update (Frequency hold)
+and OQPSK is 1 in an OQPSK job. A clamp of nu counts one in ``carrier_regs_sat``. The FLL therefore runs
+until the lock detector declares lock and resumes when the lock is lost, unless the carrier was locked
+while nzc_frame held its frame position, and the PLL runs on every payload symbol.
 
 Block frequency estimate
 ------------------------
@@ -232,12 +234,12 @@ centre i of the job (Phase detector).
      xr = SR >>> 8,  xi = SI >>> 8                             (16 bits signed)
      P   = xr^2 + xi^2                                         (32 bits unsigned)
      Pmin = timing_lock ? BLK_MIN << 16 : BLK_MIN << 18
-     if BLK_EN and not fresh and not lock and (xr, xi) != (0, 0) and P >= Pmin:
+     if BLK_EN and not fresh and not lock and not held and (xr, xi) != (0, 0) and P >= Pmin:
        a    = angle of (xr, xi) by the CORDIC of Phase detector, read as signed 16 bits
        dB   = (sext32(a) << 16) >>> (m + s + h + KB)
        used = 1
 
-lock is the flag as it stood before the update of symbol centre 239, timing_lock is the flag of the
+lock and held are the flags as they stood before the update of symbol centre 239, timing_lock is the flag of the
 job's token and fresh is the token's fresh bit. Both phi_i and phi_(i-L) belong to the job, so the
 estimator holds nothing across jobs except g and the timing flag below. dB is the residual rotation
 per symbol divided by M and L, so KB = 1 moves nu by the whole residual and KB = 2 by half of it. The
@@ -421,6 +423,102 @@ The unit tests of this stage whose feedback is synthetic (``feedback_rotations``
 99, so the countdown crosses job boundaries, fresh jobs, close jobs and state words read with a
 double-bit error, and every output, error to the equalizer and saved word is compared with the C model.
 
+Frequency hold
+--------------
+
+A phase step or a cycle slip leaves the frequency of the carrier as it was. A carrier that has locked
+while nzc_frame holds its frame position therefore does not acquire the frequency again when its lock
+flag falls. The FLL and the block estimate stay off, and nu moves only by the PLL's integral term, until
+nzc_frame searches again. This holds for every modulation.
+
+The stage learns the frame state from the gap and span fields of ``frame_carrier_fb``, which land with
+the countdown 17 positions after the check (Feedback from nzc_frame, Known symbols). nzc_frame announces
+a known span at every detection, pilot check and unique-word check while it holds a frame position, and
+the check that returns it to SEARCH sends gap = span = 0 (Frame stage, Feedback and symbols in flight).
+No other signal of nzc_frame is needed. Two bits of state word 1 carry the rule, framed beside the
+countdown and held beside the lock flag:
+
+.. code-block:: text
+
+   feedback landing at q:        framed = (gap != 0 or span != 0)          (with G and K)
+   every symbol centre:          f = framed                                 (carried with known)
+   loop, every symbol centre:    held' = f and (held or lock)
+
+lock and held are the flags as they stood before the symbol's own update, the values that the loop filter
+and the block estimate use. held therefore rises at the first symbol centre that finds the carrier locked
+under a held frame position, and falls at the first symbol centre after a landing with gap = span = 0.
+f travels with the symbol centre from the countdown to the loop filter, exactly as known does, so the
+rule adds no timing of its own to the feedback path. framed and held are 0 in the initial state. A job
+whose token has the disc or the ctx_lost flag, or whose state word 1 was read with a double-bit error,
+loads both as 0, because nzc_frame searches again after each of them (Frame stage, Job start and
+closing). A feedback landing after the job's last position sets framed before the save, as it sets the
+countdown.
+
+Frame sync therefore returns the frequency to the FLL and the block estimate after START and after a
+context reset (fresh jobs), after a stream discontinuity, after the flywheel runs out, and after a loss of
+signal that outlasts the flywheel, which ends in the same failed check. Over a loss of signal shorter than
+the flywheel the carrier keeps held, and the frequency from before the fade is used after it, as the hold
+of the block estimate intends (Block frequency estimate). A carrier whose lock flag has not risen since
+frame sync was found is not held, so acquisition is unchanged. At 6 dB, where the lock flag seldom rises,
+the block estimate runs at gear 4 as before. A FRAME word read with a double-bit error also returns
+nzc_frame to SEARCH (Frame stage, Lost FRAME state) without a sign on the token. held then stays set until
+the detection that follows sends a span again, and the carrier keeps the frequency of its last lock.
+
+The hold exists for OQPSK, although the rule applies to every modulation. A 90-degree step of an OQPSK
+carrier drops the carrier lock while the job tokens keep timing lock, and the timing loop moves half a
+symbol towards the swapped rails (OQPSK, Rail swap). Without the hold the FLL ran again on the angle
+difference of the detector vector, which reads a false frequency during that move, walked nu to 2 to 3%
+of the symbol rate within a few jobs, and the timing loop unlocked. On the quarter-step trials below,
+clearing held and framed at a loss of timing lock passed 269 trials, clearing them in every job without
+timing lock 270, clearing held at every symbol centre without timing lock 258, and stopping the PLL's
+integral term as well while held and unlocked 184, against 277 with the rule. The integral term is what
+follows the carrier while the lock flag is down.
+
+The rule was checked on the C model of the whole chain of the default build (ingest to nzc_frame with
+the equalizer and OQPSK), run by hand outside the make targets. A variant of the program of
+``make acquisition`` runs the whole stimulus, passes the engine entries through the DMA model, and writes
+the ring and the job statuses for ``dv/gen/nzc_frames.py`` and ``dv/gen/nzc_events.py``, which apply the
+checks of the corresponding system runs. Only carrier 0 of each stimulus is demodulated. The quarter-step trials were started at stream beats 1,900 to
+2,020 in steps of 6 and the fade trials at 1,900 to 2,020 in steps of 20. The long fades are the fade
+cases with the loss of signal lengthened from 1,500 to 5,000 symbols, beyond the three missed unique
+words of the flywheel.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 24 18 18
+
+   * - stimuli
+     - checks
+     - without the hold
+     - with the hold
+   * - ``top_oqpsk_quarter_back`` seeds 61 to 71, ``top_oqpsk_quarter_twice`` seeds 61 to 63
+     - quarter-step runs
+     - 247 of 294
+     - 277 of 294
+   * - ``top_oqpsk_fade`` seeds 28 to 35
+     - fade runs
+     - 39 of 56
+     - 48 of 56
+   * - ``top_oqpsk_fade``, long fade
+     - fade runs
+     - 26 of 56
+     - 40 of 56
+   * - ``top_qpsk_fade``, ``top_8psk_fade`` and ``top_8psk_fade_block``, seeds 28 to 35, each with
+       the fade and the long fade
+     - fade runs
+     - 56 of 56 each
+     - 56 of 56 each
+
+The checks of the quarter-step runs require four error-free frames, frame lock held from its first
+status on, every step flagged SLIP with its interrupt, no unflagged frame with wrong data and at most one
+frame lost per step. The fade runs require two error-free frames, loss of signal reported within 512
+symbols and never on the air, timing unlock reported and flagged, frame lock or an error-free frame
+within 4,096 symbols of the return, and no unflagged frame with wrong data. With the hold, 40
+quarter-step trials passed that failed without it and 10 failed that passed without it. Of those 10, 6
+wrote fewer than four error-free frames (2 of them also lost frame lock late in the run), 1 lost frame
+lock between its steps, 1 did not flag its first step SLIP, and 2 wrote one unflagged frame with wrong
+data (7 and 1 of 2,048 bits), which no trial did without the hold. ``make acquisition`` locked 98 of 100 trials with the hold, as without it.
+
 Carrier drop
 ------------
 
@@ -549,8 +647,8 @@ engine takes every conflict.
 
    * - field
      - value
-   * - theta, phi_prev, prev_valid, L, lock, gear, recover, timing, drop count, detect, known gap, known span,
-       OQPSK history, rail swap
+   * - theta, phi_prev, prev_valid, L, lock, gear, recover, framed, held, timing, drop count, detect, known
+       gap, known span, OQPSK history, rail swap
      - 0
    * - low
      - 1
@@ -589,11 +687,11 @@ Bits not listed are reserved, written as zero and ignored.
    * - 0
      - FLL_EN
      - [25]
-     - 1 lets fd update nu while the loop is not locked
+     - 1 lets fd update nu while the loop is neither locked nor held (Frequency hold)
    * - 0
      - BLK_EN
      - [26]
-     - 1 lets the block estimate update nu while the loop is not locked
+     - 1 lets the block estimate update nu while the loop is neither locked nor held
    * - 0
      - PILOT_EN
      - [27]
@@ -667,6 +765,14 @@ State words
      - recover
      - [21]
      - the carrier is recovering from a loss of signal (Block frequency estimate)
+   * - 1
+     - framed
+     - [22]
+     - the last span landed announced a held frame position (Frequency hold)
+   * - 1
+     - held
+     - [23]
+     - the carrier locked under a held frame position, FLL and block estimate off
    * - 1
      - L
      - [31:24]
@@ -1090,7 +1196,7 @@ with the same control bits, context requests held stable until accepted, writes 
 only, no sample while a load is outstanding, feedback only for the carrier held and only before its
 capture, no capture while the previous write-back is unfinished, a saved report only for a carrier
 whose job ended in the stage and has not been reported yet, no block term in a cycle that
-carries a symbol's loop increment, an error to nzc_eq only twelve cycles after a sample entered,
+carries a symbol's loop increment, no FLL increment and no block term while held is set, an error to nzc_eq only twelve cycles after a sample entered,
 OQPSK timing feedback only fourteen cycles after a sample entered, a slip event only on a sample, and
 no symbol centre entering three cycles after a feedback pulse, the cycle in which its known span
 reloads the countdown. The bound checker ``nzc_carrier_oqpsk_sva`` checks that at most one rail swap is in flight and that the swap changes only

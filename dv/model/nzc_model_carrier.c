@@ -119,9 +119,15 @@ void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const ui
     }
     int prev_detect = 0;
     carrier->known_gap = carrier->known_span = carrier->known_last = 0;
+    carrier->framed = carrier->framed_last = carrier->held = 0;
     if (!fresh && !state1_lost && !token->job.flags.disc) {
         carrier->known_gap = (int)lock.known_gap;
         carrier->known_span = (int)lock.known_span;
+    }
+    /* nzc_frame searches again after a discontinuity and after a context error */
+    if (!fresh && !state1_lost && !token->job.flags.disc && !token->ctx_lost) {
+        carrier->framed = (int)lock.framed;
+        carrier->held = (int)lock.held;
     }
     if (fresh || state1_lost) {
         carrier->drop_count = 0;
@@ -255,6 +261,7 @@ static void carrier_known_land(nzc_carrier_t *carrier, int q)
     carrier->land_known[slot] = 0;
     carrier->known_gap = carrier->land_gap[slot];
     carrier->known_span = carrier->land_span[slot];
+    carrier->framed = carrier->known_gap != 0 || carrier->known_span != 0;
 }
 
 /* known flag of the sample at position p: a symbol centre takes one step of the countdown, a mid
@@ -268,6 +275,7 @@ static int carrier_known(nzc_carrier_t *carrier, int p)
     else if (carrier->known_span)
         carrier->known_span--;
     carrier->known_last = known;
+    carrier->framed_last = carrier->framed;
     return known;
 }
 
@@ -292,7 +300,8 @@ static void carrier_advance(nzc_carrier_t *carrier, int q)
 }
 
 /* block frequency estimate over symbol centres 0 to 239, one term landing at position 516 */
-static void carrier_block(nzc_carrier_t *carrier, int symbol, uint16_t phi, int m, int lock_before)
+static void carrier_block(nzc_carrier_t *carrier, int symbol, uint16_t phi, int m, int lock_before,
+                          int held_before)
 {
     /* the last gear keeps the longest lag at half the gain */
     int shift = carrier->gear;
@@ -316,7 +325,8 @@ static void carrier_block(nzc_carrier_t *carrier, int symbol, uint16_t phi, int 
         /* without timing lock the sum must be twice as long to count */
         uint32_t power = (uint32_t)(xr * xr) + (uint32_t)(xi * xi);
         uint32_t power_min = (uint32_t)carrier->blk_min << (carrier->timing_lock ? 16 : 18);
-        if (carrier->blk_en && !carrier->fresh && !lock_before && (xr != 0 || xi != 0) && power >= power_min) {
+        if (carrier->blk_en && !carrier->fresh && !lock_before && !held_before && (xr != 0 || xi != 0) &&
+            power >= power_min) {
             nzc_cplx_t x;
             x.re = (int16_t)xr;
             x.im = (int16_t)xi;
@@ -522,6 +532,10 @@ nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sam
         carrier->prev_valid = 1;
 
         int lock_before = carrier->lock;
+        int held_before = carrier->held;
+        /* frequency hold: locked under a held frame position */
+        carrier->held = carrier->framed_last && (carrier->held || lock_before);
+
         int good = (e_sym < 0 ? -e_sym : e_sym) < (1 << (14 - m));
         /* a unique-word or pilot symbol is no payload decision: the score holds (offset qpsk excepted)
            and the window counts it as good */
@@ -547,14 +561,17 @@ nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sam
             dp = nzc_eng_asr((int64_t)(int32_t)((uint32_t)e << 16), carrier->kp);
             di = nzc_eng_asr((int64_t)(int32_t)((uint32_t)e << 16), carrier->ki);
         }
-        if (carrier->fll_en && !lock_before) df = nzc_eng_asr((int64_t)(int32_t)((uint32_t)fd << 16), carrier->kf);
+        /* the frequency does not jump with the phase, so a carrier that has locked under a held frame
+           position leaves nu to the PLL until nzc_frame searches again */
+        if (carrier->fll_en && !lock_before && !held_before)
+            df = nzc_eng_asr((int64_t)(int32_t)((uint32_t)fd << 16), carrier->kf);
         int slot = (position + NZC_CARRIER_LATENCY) % NZC_CARRIER_PENDING;
         carrier->land_dp[slot] += (uint32_t)dp;
         carrier->land_di[slot] = di;
         carrier->land_df[slot] = df;
         carrier->land_dn[slot] = 1;
 
-        carrier_block(carrier, position >> 1, phi, ml, lock_before);
+        carrier_block(carrier, position >> 1, phi, ml, lock_before, held_before);
         if (oqpsk) carrier_slip(carrier, position, dp, di, df, lock_before);
     }
     carrier->lock_at[position] = (uint8_t)carrier->lock;
@@ -614,6 +631,8 @@ void nzc_carrier_end(nzc_carrier_t *carrier, uint64_t carrier_state_out[3])
                                              .prev_valid = (uint64_t)carrier->prev_valid,
                                              .drop_count = (uint64_t)carrier->drop_count,
                                              .recover = (uint64_t)carrier->recover,
+                                             .framed = (uint64_t)carrier->framed,
+                                             .held = (uint64_t)carrier->held,
                                              .score = (uint64_t)carrier->score,
                                              .lock = (uint64_t)carrier->lock,
                                              .gear = (uint64_t)carrier->gear,

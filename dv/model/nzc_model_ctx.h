@@ -49,7 +49,8 @@ extern "C" {
     X(blk_min, 55, 8)
 #define NZC_CTX_CARRIER_STATE_PHASE(X) X(theta, 0, 32) X(nu, 32, 32)
 #define NZC_CTX_CARRIER_STATE_LOCK(X) \
-    X(phi_prev, 0, 16) X(prev_valid, 16, 1) X(drop_count, 17, 4) X(recover, 21, 1) X(score, 24, 8) X(lock, 32, 1) X(gear, 33, 3) \
+    X(phi_prev, 0, 16) X(prev_valid, 16, 1) X(drop_count, 17, 4) X(recover, 21, 1) X(framed, 22, 1) X(held, 23, 1) \
+    X(score, 24, 8) X(lock, 32, 1) X(gear, 33, 3) \
     X(low, 36, 1) X(timing, 37, 1) X(detect, 38, 1) X(known_gap, 39, 17) X(known_span, 56, 8)
 #define NZC_CTX_CARRIER_STATE_HISTORY(X) X(d510_re, 0, 16) X(d511_re, 16, 16) X(d511_im, 32, 16) X(swap, 48, 1) \
     X(slip_carry, 49, 8) X(slip_locked, 57, 1) X(slip_pending, 58, 1)

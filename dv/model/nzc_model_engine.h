@@ -140,6 +140,8 @@ typedef struct {
     int prev_valid;
     int score;
     int lock;
+    /* locked under a held frame position: no FLL or block term until nzc_frame searches again */
+    int held;
     /* block frequency estimate, none in a fresh job; gear restarts where timing lock was lost */
     int fresh;
     int timing_lock;
@@ -209,6 +211,9 @@ typedef struct {
     int known_gap;
     int known_span;
     int known_last;
+    /* the last span landed announced a held frame position, and the flag of the last symbol centre */
+    int framed;
+    int framed_last;
     uint8_t land_known[NZC_CARRIER_PENDING];
     int land_gap[NZC_CARRIER_PENDING];
     int land_span[NZC_CARRIER_PENDING];
