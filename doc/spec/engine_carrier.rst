@@ -475,13 +475,15 @@ integral term as well while held and unlocked 184, against 277 with the rule. Th
 follows the carrier while the lock flag is down.
 
 The rule was checked on the C model of the whole chain of the default build (ingest to nzc_frame with
-the equalizer and OQPSK), run by hand outside the make targets. A variant of the program of
-``make acquisition`` runs the whole stimulus, passes the engine entries through the DMA model, and writes
-the ring and the job statuses for ``dv/gen/nzc_frames.py`` and ``dv/gen/nzc_events.py``, which apply the
-checks of the corresponding system runs. Only carrier 0 of each stimulus is demodulated. The quarter-step trials were started at stream beats 1,900 to
-2,020 in steps of 6 and the fade trials at 1,900 to 2,020 in steps of 20. The long fades are the fade
-cases with the loss of signal lengthened from 1,500 to 5,000 symbols, beyond the three missed unique
-words of the flywheel.
+the equalizer and OQPSK) by ``scripts/nzc_chain_sweep.py``, which is not part of the make targets. Its
+program ``dv/top/load/nzc_chain.c`` runs carrier 0 of a stimulus from a given start beat to the end,
+grants every job as soon as the buffer offers it, passes the engine entries through the DMA model and
+writes the ring and the job statuses for ``dv/gen/nzc_frames.py`` and ``dv/gen/nzc_events.py``, which
+apply the checks of the corresponding system runs. The quarter-step trials were started at stream beats
+1,900 to 2,020 in steps of 6 and the fade trials at 1,900 to 2,020 in steps of 20
+(``--checks fade --beats 1900:2020:20``). The long fades are the fade cases with the loss of signal
+lengthened from 1,500 to 5,000 symbols and the stimulus to 323,000 cycles, so the flywheel runs out after
+its three missed unique words.
 
 .. list-table::
    :header-rows: 1
@@ -517,7 +519,8 @@ within 4,096 symbols of the return, and no unflagged frame with wrong data. With
 quarter-step trials passed that failed without it and 10 failed that passed without it. Of those 10, 6
 wrote fewer than four error-free frames (2 of them also lost frame lock late in the run), 1 lost frame
 lock between its steps, 1 did not flag its first step SLIP, and 2 wrote one unflagged frame with wrong
-data (7 and 1 of 2,048 bits), which no trial did without the hold. ``make acquisition`` locked 98 of 100 trials with the hold, as without it.
+data (7 and 1 of 2,048 bits), which no trial did without the hold. ``make acquisition`` locked 98 of
+100 trials with the hold, as without it.
 
 Carrier drop
 ------------
@@ -1196,7 +1199,8 @@ with the same control bits, context requests held stable until accepted, writes 
 only, no sample while a load is outstanding, feedback only for the carrier held and only before its
 capture, no capture while the previous write-back is unfinished, a saved report only for a carrier
 whose job ended in the stage and has not been reported yet, no block term in a cycle that
-carries a symbol's loop increment, no FLL increment and no block term while held is set, an error to nzc_eq only twelve cycles after a sample entered,
+carries a symbol's loop increment, no FLL increment and no block term while held is set, an error to
+nzc_eq only twelve cycles after a sample entered,
 OQPSK timing feedback only fourteen cycles after a sample entered, a slip event only on a sample, and
 no symbol centre entering three cycles after a feedback pulse, the cycle in which its known span
 reloads the countdown. The bound checker ``nzc_carrier_oqpsk_sva`` checks that at most one rail swap is in flight and that the swap changes only
