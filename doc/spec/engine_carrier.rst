@@ -420,8 +420,9 @@ and the score held, 15, 12 and 12 with the score alone held, and 15, 14 and 16 w
 
 The unit tests of this stage whose feedback is synthetic (``feedback_rotations``, ``swap_carriers``,
 ``block_swap_carriers`` and ``oqpsk_errors``) give every pulse a random gap of 0 to 299 and span of 0 to
-99, so the countdown crosses job boundaries, fresh jobs, close jobs and state words read with a
-double-bit error, and every output, error to the equalizer and saved word is compared with the C model.
+99, except that one pulse in six has gap = span = 0 as after a failed check, so the countdown and framed
+(Frequency hold) cross job boundaries, fresh jobs, close jobs and state words read with a double-bit
+error, and every output, error to the equalizer and saved word is compared with the C model.
 
 Frequency hold
 --------------

@@ -486,14 +486,17 @@ module tb_carrier;
       fb_r.push_back((job % 2) * 4);
     end
     foreach (fb_n[i]) begin
+      // one synthetic pulse in six announces no span, as nzc_frame does when it returns to SEARCH
+      bit search;
+      search = $urandom % 6 == 0;
       fb_word.push_back('{
           carrier: NZC_CARRIER_W'(c),
           rotate: fb_mode == 1 || fb_r[i] != 0,
           rotation: 3'(fb_r[i]),
           pilot: fb_mode == 2,
           phase: 16'($urandom),
-          gap: fb_mode == 1 ? NZC_KNOWN_GAP_W'($urandom % 300) : '0,
-          span: fb_mode == 1 ? NZC_KNOWN_SPAN_W'($urandom % 100) : '0
+          gap: fb_mode == 1 && !search ? NZC_KNOWN_GAP_W'($urandom % 300) : '0,
+          span: fb_mode == 1 && !search ? NZC_KNOWN_SPAN_W'($urandom % 100) : '0
       });
       cm_carrier_feedback(fb_n[i], int'(fb_word[i].rotate), fb_r[i], int'(fb_word[i].pilot),
                           int'(fb_word[i].phase), int'(fb_word[i].gap), int'(fb_word[i].span));
