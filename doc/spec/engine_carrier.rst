@@ -498,6 +498,10 @@ its three missed unique words.
      - quarter-step runs
      - 247 of 294
      - 277 of 294
+   * - ``top_oqpsk_quarter_back`` seeds 72 to 81, ``top_oqpsk_quarter_twice`` seeds 64 to 67
+     - quarter-step runs
+     - 233 of 294
+     - 273 of 294
    * - ``top_oqpsk_fade`` seeds 28 to 35
      - fade runs
      - 39 of 56
@@ -516,11 +520,12 @@ The checks of the quarter-step runs require four error-free frames, frame lock h
 status on, every step flagged SLIP with its interrupt, no unflagged frame with wrong data and at most one
 frame lost per step. The fade runs require two error-free frames, loss of signal reported within 512
 symbols and never on the air, timing unlock reported and flagged, frame lock or an error-free frame
-within 4,096 symbols of the return, and no unflagged frame with wrong data. With the hold, 40
-quarter-step trials passed that failed without it and 10 failed that passed without it. Of those 10, 6
-wrote fewer than four error-free frames (2 of them also lost frame lock late in the run), 1 lost frame
-lock between its steps, 1 did not flag its first step SLIP, and 2 wrote one unflagged frame with wrong
-data (7 and 1 of 2,048 bits), which no trial did without the hold. ``make acquisition`` locked 98 of
+within 4,096 symbols of the return, and no unflagged frame with wrong data. On the first
+quarter-step row, 40 trials passed with the hold that failed without it and 10 failed that passed
+without it. Of those 10, 6 wrote fewer than four error-free frames (2 of them also lost frame lock late
+in the run), 1 lost frame lock between its steps, 1 did not flag its first step SLIP, and 2 wrote one
+unflagged frame with wrong data (7 and 1 of 2,048 bits), which no trial of that row did without the hold.
+On the second row, 2 trials wrote an unflagged frame with wrong data with the hold and 2 without it. ``make acquisition`` locked 98 of
 100 trials with the hold, as without it.
 
 Carrier drop
