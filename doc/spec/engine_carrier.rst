@@ -462,8 +462,8 @@ the flywheel the carrier keeps held, and the frequency from before the fade is u
 of the block estimate intends (Block frequency estimate). A carrier whose lock flag has not risen since
 frame sync was found is not held, so acquisition is unchanged. At 6 dB, where the lock flag seldom rises,
 the block estimate runs at gear 4 as before. A FRAME word read with a double-bit error also returns
-nzc_frame to SEARCH (Frame stage, Lost FRAME state) without a sign on the token. held then stays set until
-the detection that follows sends a span again, and the carrier keeps the frequency of its last lock.
+nzc_frame to SEARCH (Frame stage, Lost FRAME state) without a sign on the token. held then stays set through
+that search and after the next detection, and the carrier keeps the frequency of its last lock.
 
 The hold exists for OQPSK, although the rule applies to every modulation. A 90-degree step of an OQPSK
 carrier drops the carrier lock while the job tokens keep timing lock, and the timing loop moves half a
