@@ -64,6 +64,10 @@ module nzc_carrier
   logic [NZC_KNOWN_SPAN_W-1:0] known_job_span;
   logic known_fb_valid;
   logic known_clear;
+  logic known_rotate_framed;
+  logic rotate_loop_framed_s6;
+  logic known_job_framed;
+  logic frame_search;
 
   // loops
   logic cordic_loop_valid;
@@ -74,6 +78,7 @@ module nzc_carrier
   logic loop_job_prev_valid;
   logic [7:0] loop_job_score;
   logic loop_lock;
+  logic loop_held;
   logic [2:0] loop_freq_gear;
   logic [2:0] loop_job_gear_next;
   logic loop_job_recover;
@@ -113,6 +118,7 @@ module nzc_carrier
   nzc_mod_e job_load_modulation;
   logic job_load_timing_lock;
   logic job_load_disc;
+  logic job_load_ctx_lost;
   logic job_load_init;
   logic job_load_cfg0;
   logic job_load_cfg1;
@@ -145,12 +151,14 @@ module nzc_carrier
       .in_valid    (eq_carrier_valid),
       .in_sample   (eq_carrier_sample),
       .in_known    (in_known),
+      .in_framed   (known_rotate_framed),
       .theta       (loop_rotate_theta),
       .valid_s6    (rotate_valid_s6),
       .tok_s6      (rotate_tok_s6),
       .last_s6     (rotate_last_s6),
       .sym_s6      (rotate_sym_s6),
       .known_s6    (rotate_known_s6),
+      .framed_s6   (rotate_loop_framed_s6),
       .evt_s6      (rotate_evt_s6),
       .rot_valid_s3(rotate_dd_valid_s3),
       .cos_s3      (rotate_dd_cos_s3),
@@ -324,11 +332,13 @@ module nzc_carrier
       .load_state0     (job_load_state0),
       .load_state1     (job_load_state1),
       .load_lost       (ctx_carrier_rsp.dbe),
+      .load_search     (frame_search),
       .load_word       (rsp_word),
       .capture         (job_capture),
       .sample_valid    (in_sample_en),
       .sample_eq_event (eq_carrier_sample.evt.eq_div || eq_carrier_sample.evt.eq_acq),
       .known_s6        (rotate_known_s6),
+      .framed_s6       (rotate_loop_framed_s6),
       .sym_valid       (cordic_loop_valid),
       .sym_angle       (cordic_loop_angle),
       .detect_angle    (oqpsk_loop_angle),
@@ -344,6 +354,7 @@ module nzc_carrier
       .prev_valid      (loop_job_prev_valid),
       .score           (loop_job_score),
       .lock            (loop_lock),
+      .held            (loop_held),
       .gear            (loop_freq_gear),
       .gear_next       (loop_job_gear_next),
       .recover_next    (loop_job_recover),
@@ -375,6 +386,7 @@ module nzc_carrier
       .sym_valid  (cordic_loop_valid),
       .sym_angle  (loop_freq_angle),
       .lock       (loop_lock),
+      .held       (loop_held),
       .timing_lock(job_timing_lock),
       .mod_order  (loop_freq_order),
       .gear       (loop_freq_gear),
@@ -408,6 +420,7 @@ module nzc_carrier
   assign known_fb_valid = frame_carrier_fb_valid && frame_carrier_fb.carrier == job_carrier
       && !job_capture;
   assign known_clear = ctx_carrier_rsp.dbe || job_load_disc;
+  assign frame_search = job_load_disc || job_load_ctx_lost;
 
   nzc_carrier_known u_known (
       .clk(clk),
@@ -418,14 +431,17 @@ module nzc_carrier
       .load_clear(known_clear),
       .load_gap(rsp_word.state_lock.known_gap),
       .load_span(rsp_word.state_lock.known_span),
+      .load_framed(!known_clear && !job_load_ctx_lost && rsp_word.state_lock.framed),
       .fb_valid(known_fb_valid),
       .fb_gap(frame_carrier_fb.gap),
       .fb_span(frame_carrier_fb.span),
       .sample_valid(in_sample_en),
       .sample_sym(eq_carrier_sample.sym),
       .sample_known(in_known),
+      .sample_framed(known_rotate_framed),
       .save_gap(known_job_gap),
-      .save_span(known_job_span)
+      .save_span(known_job_span),
+      .save_framed(known_job_framed)
   );
 
   // job control and context traffic
@@ -439,6 +455,8 @@ module nzc_carrier
           gear: loop_job_gear_next,
           lock: loop_lock,
           score: loop_job_score,
+          held: loop_held,
+          framed: known_job_framed,
           recover: loop_job_recover,
           drop_count: drop_job_carry,
           prev_valid: loop_job_prev_valid,
@@ -470,6 +488,7 @@ module nzc_carrier
       .load_modulation             (job_load_modulation),
       .load_timing_lock            (job_load_timing_lock),
       .load_disc                   (job_load_disc),
+      .load_ctx_lost               (job_load_ctx_lost),
       .load_init                   (job_load_init),
       .load_cfg0                   (job_load_cfg0),
       .load_cfg1                   (job_load_cfg1),

@@ -7,6 +7,7 @@ module nzc_carrier_freq
     input  logic               sym_valid,
     input  logic        [15:0] sym_angle,
     input  logic               lock,
+    input  logic               held,
     input  logic               timing_lock,
     input  logic        [ 1:0] mod_order,
     input  logic        [ 2:0] gear,
@@ -48,9 +49,13 @@ module nzc_carrier_freq
   logic last_s3;
   logic last_s4;
   logic lock_s1;
+  logic held_s1;
   logic lock_s2;
+  logic held_s2;
   logic lock_s3;
+  logic held_s3;
   logic lock_s4;
+  logic held_s4;
   logic estimate_en;
   nzc_cplx_t estimate_in;
   logic angle_valid;
@@ -102,10 +107,12 @@ module nzc_carrier_freq
       use_s1  <= 1'b0;
       last_s1 <= 1'b0;
       lock_s1 <= 1'b0;
+      held_s1 <= 1'b0;
     end else begin
       use_s1  <= sym_valid && count_q >= lag && count_q <= BLOCK_LAST;
       last_s1 <= sym_valid && count_q == BLOCK_LAST;
       lock_s1 <= lock;
+      held_s1 <= held;
     end
   end
 
@@ -121,10 +128,12 @@ module nzc_carrier_freq
       use_s2  <= 1'b0;
       last_s2 <= 1'b0;
       lock_s2 <= 1'b0;
+      held_s2 <= 1'b0;
     end else begin
       use_s2  <= use_s1;
       last_s2 <= last_s1;
       lock_s2 <= lock_s1;
+      held_s2 <= held_s1;
     end
   end
 
@@ -146,10 +155,12 @@ module nzc_carrier_freq
       use_s3  <= 1'b0;
       last_s3 <= 1'b0;
       lock_s3 <= 1'b0;
+      held_s3 <= 1'b0;
     end else begin
       use_s3  <= use_s2;
       last_s3 <= last_s2;
       lock_s3 <= lock_s2;
+      held_s3 <= held_s2;
     end
   end
 
@@ -167,6 +178,7 @@ module nzc_carrier_freq
       sum_im_q <= '0;
       last_s4  <= 1'b0;
       lock_s4  <= 1'b0;
+      held_s4  <= 1'b0;
     end else begin
       if (clear) begin
         sum_re_q <= '0;
@@ -177,12 +189,13 @@ module nzc_carrier_freq
       end
       last_s4 <= last_s3;
       lock_s4 <= lock_s3;
+      held_s4 <= held_s3;
     end
   end
 
-  // angle of the block sum, only while the loop is not locked
+  // angle of the block sum, only while the loop is neither locked nor held
   assign estimate_in = '{re: sum_re_q[SUM_W-1:8], im: sum_im_q[SUM_W-1:8]};
-  assign estimate_en = last_s4 && cfg_blk_en && !lock_s4 && (estimate_in.re != '0
+  assign estimate_en = last_s4 && cfg_blk_en && !lock_s4 && !held_s4 && (estimate_in.re != '0
       || estimate_in.im != '0);
 
   nzc_carrier_cordic u_cordic (

@@ -25,6 +25,7 @@ module nzc_carrier_job
     output nzc_mod_e                                      load_modulation,
     output logic                                          load_timing_lock,
     output logic                                          load_disc,
+    output logic                                          load_ctx_lost,
     output logic                                          load_init,
     output logic                                          load_cfg0,
     output logic                                          load_cfg1,
@@ -54,6 +55,7 @@ module nzc_carrier_job
   logic [NZC_CARRIER_W-1:0] load_carrier_q;
   logic load_fresh_q;
   logic load_disc_q;
+  logic load_ctx_lost_q;
   logic load_timing_lock_q;
   logic load_los_q;
   logic job_timing_lock_q;
@@ -82,10 +84,6 @@ module nzc_carrier_job
   logic save_req;
   logic stall_save_q;
   logic req_fire;
-
-  // a lost context is seen in the response, not in the token
-  logic unused_ctx_lost;
-  assign unused_ctx_lost = token.ctx_lost;
 
   // capture of the finished job
   assign capture_fire = capture_run_q && capture_count_q == COUNT_W'(CAPTURE_CYCLE - 1);
@@ -129,6 +127,7 @@ module nzc_carrier_job
       load_carrier_q <= '0;
       load_fresh_q <= 1'b0;
       load_disc_q <= 1'b0;
+      load_ctx_lost_q <= 1'b0;
       load_timing_lock_q <= 1'b0;
       load_los_q <= 1'b0;
       load_mod_q <= NZC_MOD_QPSK;
@@ -139,6 +138,7 @@ module nzc_carrier_job
       load_carrier_q <= token.job.carrier;
       load_fresh_q <= token.fresh;
       load_disc_q <= token.job.flags.disc;
+      load_ctx_lost_q <= token.ctx_lost;
       load_timing_lock_q <= token.timing_lock;
       load_los_q <= token.job.flags.los;
       load_mod_q <= !NZC_HAS_OQPSK && token.modulation == NZC_MOD_OQPSK ? NZC_MOD_QPSK
@@ -290,6 +290,7 @@ module nzc_carrier_job
   assign load_modulation = load_mod_q;
   assign load_timing_lock = load_timing_lock_q;
   assign load_disc = load_disc_q;
+  assign load_ctx_lost = load_ctx_lost_q;
   assign load_cfg0 = rsp_cfg0;
   assign load_cfg1 = rsp_cfg1;
   assign load_state0 = rsp_state0;

@@ -9,14 +9,17 @@ module nzc_carrier_known
     input  logic                        load_clear,
     input  logic [ NZC_KNOWN_GAP_W-1:0] load_gap,
     input  logic [NZC_KNOWN_SPAN_W-1:0] load_span,
+    input  logic                        load_framed,
     input  logic                        fb_valid,
     input  logic [ NZC_KNOWN_GAP_W-1:0] fb_gap,
     input  logic [NZC_KNOWN_SPAN_W-1:0] fb_span,
     input  logic                        sample_valid,
     input  logic                        sample_sym,
     output logic                        sample_known,
+    output logic                        sample_framed,
     output logic [ NZC_KNOWN_GAP_W-1:0] save_gap,
-    output logic [NZC_KNOWN_SPAN_W-1:0] save_span
+    output logic [NZC_KNOWN_SPAN_W-1:0] save_span,
+    output logic                        save_framed
 );
 
   localparam int unsigned FB_STAGES = 3;
@@ -30,6 +33,7 @@ module nzc_carrier_known
   span_fb_t fb_q[FB_STAGES];
   logic [NZC_KNOWN_GAP_W-1:0] gap_q;
   logic [NZC_KNOWN_SPAN_W-1:0] span_q;
+  logic framed_q;
   logic last_known_q;
   logic sym_known;
 
@@ -72,6 +76,19 @@ module nzc_carrier_known
     end
   end
 
+  // frame position held by nzc_frame, as announced by the last span landed
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      framed_q <= 1'b0;
+    end else if (load_init) begin
+      framed_q <= 1'b0;
+    end else if (load_state) begin
+      framed_q <= load_framed;
+    end else if (fb_q[FB_STAGES-1].valid) begin
+      framed_q <= fb_q[FB_STAGES-1].gap != '0 || fb_q[FB_STAGES-1].span != '0;
+    end
+  end
+
   // a mid sample takes the flag of the symbol centre before it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -84,7 +101,9 @@ module nzc_carrier_known
   end
 
   assign sample_known = sample_sym ? sym_known : last_known_q;
+  assign sample_framed = framed_q;
   assign save_gap = gap_q;
   assign save_span = span_q;
+  assign save_framed = framed_q;
 
 endmodule

@@ -18,11 +18,13 @@ module nzc_carrier_loop
     input  logic                                      load_state0,
     input  logic                                      load_state1,
     input  logic                                      load_lost,
+    input  logic                                      load_search,
     input  nzc_carrier_ctx_word_t                     load_word,
     input  logic                                      capture,
     input  logic                                      sample_valid,
     input  logic                                      sample_eq_event,
     input  logic                                      known_s6,
+    input  logic                                      framed_s6,
     input  logic                                      sym_valid,
     input  logic                  [             15:0] sym_angle,
     input  logic                  [             15:0] detect_angle,
@@ -38,6 +40,7 @@ module nzc_carrier_loop
     output logic                                      prev_valid,
     output logic                  [              7:0] score,
     output logic                                      lock,
+    output logic                                      held,
     output logic                  [              2:0] gear,
     output logic                  [              2:0] gear_next,
     output logic                                      recover_next,
@@ -98,7 +101,9 @@ module nzc_carrier_loop
   logic signed [15:0] freq_now;
   logic signed [15:0] good_limit;
   logic [CORDIC_STAGES-1:0] known_pipe_q;
+  logic [CORDIC_STAGES-1:0] framed_pipe_q;
   logic known_s19;
+  logic framed_s19;
   logic decide_s19;
   logic signed [15:0] err_s19;
   logic signed [15:0] freq_s19;
@@ -129,6 +134,7 @@ module nzc_carrier_loop
   logic prev_valid_q;
   logic [7:0] score_q;
   logic lock_q;
+  logic held_q;
   logic [8:0] score_up;
   logic [8:0] score_down;
   logic [7:0] score_next;
@@ -186,12 +192,14 @@ module nzc_carrier_loop
   );
   assign good_limit = $signed(16'd1 << (5'd14 - 5'(mod_order)));
 
-  // known symbols beside the angle
+  // known symbols and frame position beside the angle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      known_pipe_q <= '0;
+      known_pipe_q  <= '0;
+      framed_pipe_q <= '0;
     end else begin
-      known_pipe_q <= {known_pipe_q[CORDIC_STAGES-2:0], known_s6};
+      known_pipe_q  <= {known_pipe_q[CORDIC_STAGES-2:0], known_s6};
+      framed_pipe_q <= {framed_pipe_q[CORDIC_STAGES-2:0], framed_s6};
     end
   end
 
@@ -206,9 +214,10 @@ module nzc_carrier_loop
   always_ff @(posedge clk) begin
     if (sym_valid) begin
       known_s19 <= known_pipe_q[CORDIC_STAGES-1];
-      err_s19   <= err_now;
-      freq_s19  <= freq_now;
-      good_s19  <= (sym_err < 0 ? -sym_err : sym_err) < good_limit;
+      framed_s19 <= framed_pipe_q[CORDIC_STAGES-1];
+      err_s19 <= err_now;
+      freq_s19 <= freq_now;
+      good_s19 <= (sym_err < 0 ? -sym_err : sym_err) < good_limit;
     end
   end
 
@@ -229,9 +238,9 @@ module nzc_carrier_loop
   always_ff @(posedge clk) begin
     if (sym_s19) begin
       lock_s20 <= lock_q;
-      dp_s20   <= cfg_q.pll_en && decide_s19 ? (32'(err_s19) <<< 16) >>> cfg_q.kp : 32'sd0;
-      di_s20   <= cfg_q.pll_en && decide_s19 ? (32'(err_s19) <<< 16) >>> cfg_q.ki : 32'sd0;
-      df_s20   <= (cfg_q.fll_en && !lock_q) ? (32'(freq_s19) <<< 16) >>> cfg_q.kf : 32'sd0;
+      dp_s20 <= cfg_q.pll_en && decide_s19 ? (32'(err_s19) <<< 16) >>> cfg_q.kp : 32'sd0;
+      di_s20 <= cfg_q.pll_en && decide_s19 ? (32'(err_s19) <<< 16) >>> cfg_q.ki : 32'sd0;
+      df_s20 <= (cfg_q.fll_en && !lock_q && !held_q) ? (32'(freq_s19) <<< 16) >>> cfg_q.kf : 32'sd0;
     end
   end
 
@@ -333,6 +342,7 @@ module nzc_carrier_loop
       prev_valid_q <= 1'b0;
       score_q <= '0;
       lock_q <= 1'b0;
+      held_q <= 1'b0;
       gear_q <= '0;
       recover_q <= 1'b0;
     end else if (load_init) begin
@@ -343,6 +353,7 @@ module nzc_carrier_loop
       prev_valid_q <= 1'b0;
       score_q <= '0;
       lock_q <= 1'b0;
+      held_q <= 1'b0;
       gear_q <= '0;
       recover_q <= 1'b0;
     end else if (load_state0) begin
@@ -356,6 +367,8 @@ module nzc_carrier_loop
           : load_word.state_lock.prev_valid && load_word.state_lock.detect == load_fd_detect;
       score_q <= load_lost ? '0 : load_word.state_lock.score;
       lock_q <= load_lost ? 1'b0 : load_word.state_lock.lock;
+      // nzc_frame searches again after a discontinuity or a lost context
+      held_q <= !load_lost && !load_search && load_word.state_lock.held;
       recover_q <= !load_lost && load_word.state_lock.recover;
       // the block estimate starts again from gear 0 where timing lock was lost
       if (load_lost || (load_word.state_lock.timing && !load_timing_lock)) begin
@@ -372,6 +385,10 @@ module nzc_carrier_loop
       if (sym_valid) begin
         phi_prev_q   <= fd_angle;
         prev_valid_q <= 1'b1;
+      end
+      // frequency hold, from the lock and hold before this symbol
+      if (sym_s19) begin
+        held_q <= framed_s19 && (held_q || lock_q);
       end
       if (sym_s19 && decide_s19) begin
         score_q <= score_next;
@@ -410,6 +427,7 @@ module nzc_carrier_loop
   assign prev_valid = prev_valid_q;
   assign score = score_q;
   assign lock = lock_q;
+  assign held = held_q;
   assign gear = gear_q;
   assign slip_valid_s20 = sym_s20;
   assign slip_dp_s20 = dp_s20;

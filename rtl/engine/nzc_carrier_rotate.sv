@@ -8,12 +8,14 @@ module nzc_carrier_rotate
     input  logic                  in_valid,
     input  nzc_stage_t            in_sample,
     input  logic                  in_known,
+    input  logic                  in_framed,
     input  logic           [31:0] theta,
     output logic                  valid_s6,
     output logic                  tok_s6,
     output logic                  last_s6,
     output logic                  sym_s6,
     output logic                  known_s6,
+    output logic                  framed_s6,
     output nzc_stage_evt_t        evt_s6,
     output logic                  rot_valid_s3,
     output logic signed    [15:0] cos_s3,
@@ -28,6 +30,7 @@ module nzc_carrier_rotate
     logic last;
     logic sym;
     logic known;
+    logic framed;
     nzc_stage_evt_t evt;
   } beat_ctl_t;
 
@@ -67,6 +70,7 @@ module nzc_carrier_rotate
           last: in_sample.last,
           sym: in_sample.sym,
           known: in_sample_en && in_known,
+          framed: in_sample_en && in_framed,
           evt: in_sample.evt
       };
       for (int i = 1; i < DELAY; i++) begin
@@ -159,6 +163,7 @@ module nzc_carrier_rotate
   assign last_s6 = ctl_q[DELAY-1].last;
   assign sym_s6 = ctl_q[DELAY-1].sym;
   assign known_s6 = ctl_q[DELAY-1].known;
+  assign framed_s6 = ctl_q[DELAY-1].framed;
   assign evt_s6 = ctl_q[DELAY-1].evt;
   assign rot_valid_s3 = ctl_q[2].valid && !ctl_q[2].tok;
 

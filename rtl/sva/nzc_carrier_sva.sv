@@ -27,8 +27,20 @@ module nzc_carrier_sva
     input logic                              sym_s20,
     input logic                              freq_valid,
     input logic                              slip_event,
-    input logic                              sample_s6
+    input logic                              sample_s6,
+    input logic                              known_framed_q,
+    input logic                              sym_s19,
+    input logic                              framed_s19,
+    input logic                              lock_q,
+    input logic                              held_q,
+    input logic                              load_state1,
+    input logic signed   [             31:0] df_s20,
+    input logic                              block_sym_valid,
+    input logic          [              8:0] block_count_q
 );
+
+  localparam logic [8:0] BLOCK_LAST = 9'd239;
+  localparam int unsigned HOLD_DELAY = 20;
 
   logic [2:0] armed_q;
 
@@ -125,6 +137,33 @@ module nzc_carrier_sva
   // the block frequency step never meets a symbol's loop increment
   assert property (@(posedge clk) disable iff (!rst_n || armed_q != 3'd7) freq_valid |-> !sym_s20);
 
+  // frequency hold: rises only on a locked symbol centre under a held frame position or from a
+  // loaded word, and falls at the first symbol centre that enters without one
+  assert property (@(posedge clk) disable iff (!rst_n || armed_q != 3'd7) $rose(
+      held_q
+  ) |-> $past(
+      (sym_s19 && framed_s19 && lock_q) || load_state1
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n || armed_q != 3'd7)
+    eq_carrier_valid && !eq_carrier_sample.tok && eq_carrier_sample.sym && !known_framed_q
+        |-> ##HOLD_DELAY !held_q);
+
+  // no FLL increment and no block term while held
+  logic block_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_held_q <= 1'b0;
+    end else if (block_sym_valid && block_count_q == BLOCK_LAST) begin
+      block_held_q <= held_q;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || armed_q != 3'd7)
+    sym_s19 && held_q |=> df_s20 == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || armed_q != 3'd7)
+    freq_valid |-> !block_held_q);
+
 endmodule
 
 bind nzc_carrier nzc_carrier_sva u_nzc_carrier_sva (
@@ -154,5 +193,14 @@ bind nzc_carrier nzc_carrier_sva u_nzc_carrier_sva (
     .sym_s20                     (u_loop.sym_s20),
     .freq_valid                  (freq_loop_valid),
     .slip_event                  (slip_frame_event),
-    .sample_s6                   (rotate_sample_s6)
+    .sample_s6                   (rotate_sample_s6),
+    .known_framed_q              (u_known.framed_q),
+    .sym_s19                     (u_loop.sym_s19),
+    .framed_s19                  (u_loop.framed_s19),
+    .lock_q                      (u_loop.lock_q),
+    .held_q                      (u_loop.held_q),
+    .load_state1                 (job_load_state1),
+    .df_s20                      (u_loop.df_s20),
+    .block_sym_valid             (cordic_loop_valid),
+    .block_count_q               (u_freq.count_q)
 );
