@@ -26,7 +26,8 @@ static void feedback_until(int position)
 }
 
 void cm_carrier_job_start(int modulation, int fresh, int timing_lock, uint64_t cfg0, uint64_t cfg1, uint64_t st0,
-                          uint64_t st1, uint64_t st2, int st0_dbe, int st1_dbe, int st2_dbe, int los)
+                          uint64_t st1, uint64_t st2, int st0_dbe, int st1_dbe, int st2_dbe, int los,
+                          int disc, int ctx_lost)
 {
     nzc_token_t token;
     uint64_t cfg[2] = {cfg0, cfg1};
@@ -38,6 +39,8 @@ void cm_carrier_job_start(int modulation, int fresh, int timing_lock, uint64_t c
     token.fresh = fresh;
     token.timing_lock = timing_lock;
     token.job.flags.los = (uint8_t)los;
+    token.job.flags.disc = (uint8_t)disc;
+    token.ctx_lost = (uint8_t)ctx_lost;
     nzc_eng_build.has_eq = 1;
     nzc_eng_build.has_oqpsk = 1;
     nzc_carrier_load(&carrier, &token, cfg, state, lost);

@@ -13,7 +13,9 @@ module tb_carrier;
     input int st0_dbe,
     input int st1_dbe,
     input int st2_dbe,
-    input int los
+    input int los,
+    input int disc,
+    input int ctx_lost
   );
   import "DPI-C" function void cm_carrier_feedback(
     input int n,
@@ -140,6 +142,9 @@ module tb_carrier;
   int carriers;
   int fb_mode;
   int dbe_job;
+  int disc_job;
+  int lost_job;
+  int held_cleared;
   int close_job;
   int fresh_job;
   int ready_pct;
@@ -445,6 +450,10 @@ module tb_carrier;
     // sample carries eq_acq while the stimulus turns at an extra rate, which stands in for the
     // output of a reacquiring equalizer
     token.job.flags.los = los_job >= 0 && job_in_pass >= los_job && job_in_pass < los_job + los_jobs;
+    // a discontinuity or a lost context sends nzc_frame back to SEARCH, which clears the hold
+    token.job.flags.disc = job_in_pass == disc_job;
+    token.ctx_lost = job_in_pass == lost_job;
+    if ((token.job.flags.disc || token.ctx_lost) && !fresh && st_mem[c][1][23]) held_cleared++;
     cs_signal(!token.job.flags.los);
     cs_frequency(los_job >= 0 && job_in_pass >= los_job + los_jobs && job_in_pass < los_job + los_jobs + acq_jobs
                  ? offset + acq_offset : offset);
@@ -467,7 +476,8 @@ module tb_carrier;
 
     cm_carrier_job_start(modulation, int'(fresh), int'(token.timing_lock), cfg_mem[c][0], cfg_mem[c][1], st_mem[c][0],
                          st_mem[c][1], st_mem[c][2], int'(dbe_mark[c][0]), int'(dbe_mark[c][1]),
-                         int'(dbe_mark[c][2]), int'(token.job.flags.los));
+                         int'(dbe_mark[c][2]), int'(token.job.flags.los), int'(token.job.flags.disc),
+                         int'(token.ctx_lost));
 
     // rotations at a mid-job check and at the last symbol
     if (fb_mode == 1) begin
@@ -649,6 +659,8 @@ module tb_carrier;
     if (!$value$plusargs("carriers=%d", carriers)) carriers = 1;
     if (!$value$plusargs("fb=%d", fb_mode)) fb_mode = 0;
     if (!$value$plusargs("dbe_job=%d", dbe_job)) dbe_job = -1;
+    if (!$value$plusargs("disc_job=%d", disc_job)) disc_job = -1;
+    if (!$value$plusargs("lost_job=%d", lost_job)) lost_job = -1;
     if (!$value$plusargs("close_job=%d", close_job)) close_job = -1;
     if (!$value$plusargs("fresh_job=%d", fresh_job)) fresh_job = -1;
     if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 100;
@@ -694,6 +706,7 @@ module tb_carrier;
     entry_position = 0;
     save_errors = 0;
     save_checks = 0;
+    held_cleared = 0;
     cycle = 0;
     sat_expected = 0;
     sat_seen = 0;
@@ -770,6 +783,10 @@ module tb_carrier;
     if (err_errors != 0) fail($sformatf("%0d of %0d equalizer errors differ", err_errors, err_checks));
     if (err_checks == 0) fail("no equalizer error checked");
     if (tfb_expect_queue.size() != 0) fail("missing timing feedback");
+    // both flagged jobs must find a saved hold to clear
+    if (held_cleared != int'(disc_job >= 0) + int'(lost_job >= 0)) begin
+      fail($sformatf("%0d flagged jobs loaded a saved hold", held_cleared));
+    end
     // a phase step of a locked carrier must show as a drop of the short-window metric
     if (step_job >= 0 && fb_mode != 3 && drops_seen == 0) fail("no carrier drop after the phase step");
     // +slip=1: the loops' own turn after the step is reported, +slip=0: no slip is reported
