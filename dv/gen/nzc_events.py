@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Check a top-level run's channel events against the generator's fades and phase steps."""
+"""Check a top-level run's channel events against the generator's fades, phase steps and frequency steps."""
 
 import argparse
 import json
@@ -395,8 +395,25 @@ def check_carrier(index, report, log, ring, limits, last_beat, jobs=(), gaps=())
             on_air = all(end <= a or first >= b for a, b in silent)
             if sequence not in written and on_air:
                 lost.append(sequence)
-    allowed = len(silent) + len(report["phase_steps"]) + len(changes) + len(gaps)
+    frequency_steps = report.get("frequency_steps", [])
+    allowed = len(silent) + len(report["phase_steps"]) + len(frequency_steps) + len(changes) + len(gaps)
     notes.append(f"{len(written)} frames written, frames lost on the air: {lost or 'none'}")
+
+    # frequency steps: from the frame holding the step to the last record, at most one frame lost or with
+    # wrong data per step, so a carrier that never follows the new frequency fails
+    wrong = {r["frame"]["sequence"] for r in ring if "frame" in r and r["wrong"]}
+    for step in frequency_steps:
+        at = float(step["at"])
+        hit = next((f["sequence"] for f in reversed(frames_by_start) if f["first_symbol"] <= at), None)
+        if hit is None or not written or written[-1] < hit:
+            problems.append(f"frequency step of {step['fraction']} at symbol {at:.0f}: no frame written after it")
+            continue
+        damaged = [q for q in range(hit, written[-1] + 1) if q in lost or q in wrong]
+        notes.append(f"frequency step of {step['fraction']} at symbol {at:.0f} in frame {hit}: frames lost or "
+                     f"with wrong data from there: {damaged or 'none'}")
+        if len(damaged) > 1:
+            problems.append(f"frequency step of {step['fraction']} at symbol {at:.0f}: {len(damaged)} frames lost "
+                            "or with wrong data after it")
     if len(lost) > allowed:
         problems.append(f"{len(lost)} frames lost on the air with {allowed} events")
     return problems, notes

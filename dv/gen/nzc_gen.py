@@ -143,6 +143,8 @@ class Carrier:
         self.power_db = float(spec.get("power_db", 0.0))
         self.fades = spec.get("fades", [])
         self.phase_steps = spec.get("phase_steps", [])
+        # carrier frequency steps, each a change of the offset by a fraction of the symbol rate from a symbol on
+        self.frequency_steps = spec.get("frequency_steps", [])
         # multipath: echoes of the carrier, each a delay in symbols, a level in dB, a phase and optionally
         # the symbols from and until which it is present
         self.echoes = spec.get("echoes", [])
@@ -307,6 +309,11 @@ def carrier_waveform(carrier, samples, noise_power):
         baseband += gain * present * shape(carrier, symbols, times - float(echo["delay"]) * carrier.symbol_period)
     baseband *= event_profile(carrier.fades, symbol_time, "gain")
     rotation = event_profile(carrier.phase_steps, symbol_time, "phase")
+    for step in carrier.frequency_steps:
+        # turns per transmitted symbol, the clock offset included
+        turns = float(step["fraction"]) * carrier.symbol_rate * carrier.symbol_period
+        late = np.maximum(symbol_time - float(step["at"]), 0.0)
+        rotation += 2 * np.pi * turns * late
     if carrier.phase_noise > 0:
         step_var = carrier.phase_noise * factor * carrier.symbol_rate / SAMPLE_RATE
         rotation += np.cumsum(carrier.rng.normal(0, math.sqrt(step_var), slow))
@@ -481,6 +488,8 @@ def generate(scenario, seed, out_dir, run, binary):
             "echoes": c.echoes,
             "frames": frames,
         }
+        if c.frequency_steps:
+            entry["frequency_steps"] = c.frequency_steps
         summary["carriers"].append(entry)
         with open(os.path.join(out_dir, f"{run}.carrier{c.index}.json"), "w") as handle:
             json.dump(entry, handle)
