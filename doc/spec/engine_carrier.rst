@@ -209,8 +209,8 @@ For every symbol centre, with lock as it stood before the symbol's own update:
 nu is the frequency in units of 2^-32 turn per T/2 sample, known is the flag of the symbol centre
 (Known symbols), held is the frequency hold as it stood before the symbol's own update (Frequency hold)
 and OQPSK is 1 in an OQPSK job. A clamp of nu counts one in ``carrier_regs_sat``. The FLL therefore runs
-until the lock detector declares lock and resumes when the lock is lost, unless the carrier was locked
-while nzc_frame held its frame position, and the PLL runs on every payload symbol.
+until the lock detector declares lock and resumes when the lock is lost, unless an OQPSK carrier was
+locked while nzc_frame held its frame position, and the PLL runs on every payload symbol.
 
 Block frequency estimate
 ------------------------
@@ -427,106 +427,72 @@ error, and every output, error to the equalizer and saved word is compared with 
 Frequency hold
 --------------
 
-A phase step or a cycle slip leaves the frequency of the carrier as it was. A carrier that has locked
-while nzc_frame holds its frame position therefore does not acquire the frequency again when its lock
-flag falls. The FLL and the block estimate stay off, and nu moves only by the PLL's integral term, until
-nzc_frame searches again. This holds for every modulation.
+A phase step or a cycle slip leaves the frequency of the carrier as it was. An OQPSK carrier that has
+locked while nzc_frame holds its frame position therefore does not acquire the frequency again when its
+lock flag falls. The FLL and the block estimate stay off, and nu moves only by the PLL's integral term,
+until nzc_frame searches again or three jobs in a row end with the lock flag down.
+
+The hold is needed because a 90-degree step of an OQPSK carrier drops the carrier lock while the job
+tokens keep timing lock, and the timing loop moves half a symbol towards the swapped rails (OQPSK, Rail
+swap). An FLL running during that move reads a false frequency from the detector vector and walked nu to
+2 to 3% of the symbol rate within a few jobs, after which the timing loop unlocked. BPSK, QPSK and 8PSK
+carriers read the true frequency after a step and never hold, because there the hold gave no gain, and
+even with the count below it made a real frequency step cost more than one frame.
 
 The stage learns the frame state from the gap and span fields of ``frame_carrier_fb``, which land with
 the countdown 17 positions after the check (Feedback from nzc_frame, Known symbols). nzc_frame announces
 a known span at every detection, pilot check and unique-word check while it holds a frame position, and
 the check that returns it to SEARCH sends gap = span = 0 (Frame stage, Feedback and symbols in flight).
-No other signal of nzc_frame is needed. Two bits of state word 1 carry the rule, framed beside the
-countdown and held beside the lock flag:
+No other signal of nzc_frame is needed. framed and held sit in state word 1, beside the countdown and the
+lock flag, and the hold count c in state word 2:
 
 .. code-block:: text
 
    feedback landing at q:        framed = (gap != 0 or span != 0)          (with G and K)
    every symbol centre:          f = framed                                 (carried with known)
-   loop, every symbol centre:    held' = f and (held or lock)
+   loop, every symbol centre:    held' = OQPSK and f and (held or lock)
+   job capture, not LOS:         c' = (held and not lock) ? c + 1 : 0
+                                 c' = 3:  held' = 0, c' = 0
+   job capture, LOS:             c' = c
 
-lock and held are the flags as they stood before the symbol's own update, the values that the loop filter
-and the block estimate use. held therefore rises at the first symbol centre that finds the carrier locked
-under a held frame position, and falls at the first symbol centre after a landing with gap = span = 0.
-f travels with the symbol centre from the countdown to the loop filter, exactly as known does, so the
-rule adds no timing of its own to the feedback path. framed and held are 0 in the initial state. A job
-whose token has the disc or the ctx_lost flag, or whose state word 1 was read with a double-bit error,
-loads both as 0, because nzc_frame searches again after each of them (Frame stage, Job start and
-closing). A feedback landing after the job's last position sets framed before the save, as it sets the
-countdown.
+lock and held at a symbol centre are the flags as they stood before the symbol's own update, the values
+that the loop filter and the block estimate use. held therefore rises at the first symbol centre that
+finds the carrier locked under a held frame position, and falls at the first symbol centre after a landing
+with gap = span = 0. f travels with the symbol centre from the countdown to the loop filter, exactly as
+known does, so the rule adds no timing of its own to the feedback path. At the job capture, held and lock
+are the values to be saved, after the job's last symbol centre and every landing, and LOS is the flag of
+the job's token. A job that ends with held set and the lock flag down counts one, a job that ends locked or
+not held restarts the count, and the third such job in a row saves held as 0. A job flagged LOS neither
+counts nor restarts the count, so the hold lasts through a fade. c is a 2-bit field (0 to 2).
+
+framed, held and c are 0 in the initial state. A job whose token has the disc or the ctx_lost flag, or
+whose state word 1 was read with a double-bit error, loads framed and held as 0, because nzc_frame
+searches again after each of them (Frame stage, Job start and closing). c is loaded from state word 2 only
+when held is loaded as 1, and as 0 otherwise or when word 2 was read with a double-bit error. A feedback
+landing after the job's last position sets framed before the save, as it sets the countdown. A build
+without OQPSK processes an OQPSK job as QPSK, so held stays 0 and the count needs no state.
 
 Frame sync therefore returns the frequency to the FLL and the block estimate after START and after a
 context reset (fresh jobs), after a stream discontinuity, after the flywheel runs out, and after a loss of
 signal that outlasts the flywheel, which ends in the same failed check. Over a loss of signal shorter than
-the flywheel the carrier keeps held, and the frequency from before the fade is used after it, as the hold
-of the block estimate intends (Block frequency estimate). A carrier whose lock flag has not risen since
-frame sync was found is not held, so acquisition is unchanged. At 6 dB, where the lock flag seldom rises,
-the block estimate runs at gear 4 as before. A FRAME word read with a double-bit error also returns
-nzc_frame to SEARCH (Frame stage, Lost FRAME state) without a sign on the token. held then stays set through
-that search and after the next detection, and the carrier keeps the frequency of its last lock.
+the flywheel the carrier keeps held through the jobs flagged LOS, and the frequency from before the fade
+is used after it, as the hold of the block estimate intends (Block frequency estimate). A carrier whose lock flag has not risen since
+frame sync was found is not held, so acquisition is unchanged. A FRAME or CARRIER state word read with a
+double-bit error pulses ``ctx_buf_reset`` (Context store, Error handling), so the carrier's next job is fresh
+and loads framed, held and c as 0 and nu as NU_INIT (Symbol engine, Context swap). Only the damaged job itself
+keeps held.
 
-The hold exists for OQPSK, although the rule applies to every modulation. A 90-degree step of an OQPSK
-carrier drops the carrier lock while the job tokens keep timing lock, and the timing loop moves half a
-symbol towards the swapped rails (OQPSK, Rail swap). Without the hold the FLL ran again on the angle
-difference of the detector vector, which reads a false frequency during that move, walked nu to 2 to 3%
-of the symbol rate within a few jobs, and the timing loop unlocked. On the quarter-step trials below,
-clearing held and framed at a loss of timing lock passed 269 trials, clearing them in every job without
-timing lock 270, clearing held at every symbol centre without timing lock 258, and stopping the PLL's
-integral term as well while held and unlocked 184, against 277 with the rule. The integral term is what
-follows the carrier while the lock flag is down.
-
-The rule was checked on the C model of the whole chain of the default build (ingest to nzc_frame with
-the equalizer and OQPSK) by ``scripts/nzc_chain_sweep.py``, which is not part of the make targets. Its
-program ``dv/top/load/nzc_chain.c`` runs carrier 0 of a stimulus from a given start beat to the end,
-grants every job as soon as the buffer offers it, passes the engine entries through the DMA model and
-writes the ring and the job statuses for ``dv/gen/nzc_frames.py`` and ``dv/gen/nzc_events.py``, which
-apply the checks of the corresponding system runs. The quarter-step trials were started at stream beats
-1,900 to 2,020 in steps of 6 and the fade trials at 1,900 to 2,020 in steps of 20
-(``--checks fade --beats 1900:2020:20``). The long fades are the fade cases with the loss of signal
-lengthened from 1,500 to 5,000 symbols and the stimulus to 323,000 cycles, so the flywheel runs out after
-its three missed unique words.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 24 18 18
-
-   * - stimuli
-     - checks
-     - without the hold
-     - with the hold
-   * - ``top_oqpsk_quarter_back`` seeds 61 to 71, ``top_oqpsk_quarter_twice`` seeds 61 to 63
-     - quarter-step runs
-     - 247 of 294
-     - 277 of 294
-   * - ``top_oqpsk_quarter_back`` seeds 72 to 81, ``top_oqpsk_quarter_twice`` seeds 64 to 67
-     - quarter-step runs
-     - 233 of 294
-     - 273 of 294
-   * - ``top_oqpsk_fade`` seeds 28 to 35
-     - fade runs
-     - 39 of 56
-     - 48 of 56
-   * - ``top_oqpsk_fade``, long fade
-     - fade runs
-     - 26 of 56
-     - 40 of 56
-   * - ``top_qpsk_fade``, ``top_8psk_fade`` and ``top_8psk_fade_block``, seeds 28 to 35, each with
-       the fade and the long fade
-     - fade runs
-     - 56 of 56 each
-     - 56 of 56 each
-
-The checks of the quarter-step runs require four error-free frames, frame lock held from its first
-status on, every step flagged SLIP with its interrupt, no unflagged frame with wrong data and at most one
-frame lost per step. The fade runs require two error-free frames, loss of signal reported within 512
-symbols and never on the air, timing unlock reported and flagged, frame lock or an error-free frame
-within 4,096 symbols of the return, and no unflagged frame with wrong data. On the first
-quarter-step row, 40 trials passed with the hold that failed without it and 10 failed that passed
-without it. Of those 10, 6 wrote fewer than four error-free frames (2 of them also lost frame lock late
-in the run), 1 lost frame lock between its steps, 1 did not flag its first step SLIP, and 2 wrote one
-unflagged frame with wrong data (7 and 1 of 2,048 bits), which no trial of that row did without the hold.
-On the second row, 2 trials wrote an unflagged frame with wrong data with the hold and 2 without it. ``make acquisition`` locked 98 of
-100 trials with the hold, as without it.
+With the lock flag down throughout, the count ends the hold 513 to 768 symbol centres after the flag fell,
+depending on where in its job it fell. That is less than the 1,136 symbols of a frame of 1,024 payload
+symbols. Until then nu is moved only by the PLL's integral term. On the C model of the whole
+chain with the hold and no count (``top_oqpsk_freq_step`` at 20 dB, seeds 1 to 4, seven start beats each),
+the lock flag of an OQPSK carrier came back 150 to 1,831 symbol centres after a frequency step of 0.2% of
+the symbol rate in 24 of the 26 trials held at the step. After a step of 0.3% it came back 1,302 symbol
+centres or more later in 13 of 20 such trials, and in the other 7 nzc_frame lost the frame first. A step
+larger than about 0.2% therefore costs up to 768 symbols before the FLL and the block estimate run again.
+In the quarter-step trials with the hold and no count, 216 of the 578 intervals in which a held carrier
+had its lock flag down lasted more than 512 symbol centres, so the count gives up part of the hold's gain
+there. The sweeps and the variants tried are in Verification, Frequency hold.
 
 Carrier drop
 ------------
@@ -657,7 +623,7 @@ engine takes every conflict.
    * - field
      - value
    * - theta, phi_prev, prev_valid, L, lock, gear, recover, framed, held, timing, drop count, detect, known
-       gap, known span, OQPSK history, rail swap
+       gap, known span, OQPSK history, rail swap, hold count
      - 0
    * - low
      - 1
@@ -781,7 +747,7 @@ State words
    * - 1
      - held
      - [23]
-     - the carrier locked under a held frame position, FLL and block estimate off
+     - an OQPSK carrier locked under a held frame position, FLL and block estimate off
    * - 1
      - L
      - [31:24]
@@ -834,6 +800,10 @@ State words
      - slip pending
      - [58]
      - a slip found after the job's last position, reported in the carrier's next job
+   * - 2
+     - hold count
+     - [60:59]
+     - c, jobs in a row that ended held with the lock flag down, 0 to 2 (Frequency hold)
 
 Unused bits of a state word are written as zero.
 
@@ -1194,8 +1164,8 @@ within one window. ``slip_oqpsk_clean_fast`` requires none at those gains withou
 sample and compare every record and status with the C model.
 
 State word 2 (saved and loaded only when NZC_HAS_OQPSK = 1) holds d_510.re in [15:0], d_511.re in
-[31:16], d_511.im in [47:32], s in [48] and the slip fields in [58:49]. It is written for every job, and
-zero when the job is not OQPSK.
+[31:16], d_511.im in [47:32], s in [48], the slip fields in [58:49] and the hold count in [60:59]
+(Frequency hold). It is written for every job, and zero when the job is not OQPSK.
 
 Assertions
 ----------

@@ -119,7 +119,7 @@ void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const ui
     }
     int prev_detect = 0;
     carrier->known_gap = carrier->known_span = carrier->known_last = 0;
-    carrier->framed = carrier->framed_last = carrier->held = 0;
+    carrier->framed = carrier->framed_last = carrier->held = carrier->hold_count = 0;
     if (!fresh && !state1_lost && !token->job.flags.disc) {
         carrier->known_gap = (int)lock.known_gap;
         carrier->known_span = (int)lock.known_span;
@@ -164,6 +164,7 @@ void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const ui
         carrier->slip_carry = (int)(int8_t)(uint8_t)history.slip_carry;
         carrier->slip_locked = (int)history.slip_locked;
         carrier->slip_pending = (int)history.slip_pending;
+        if (carrier->held) carrier->hold_count = (int)history.hold_count;
     }
     carrier->slip_freq = 0;
     carrier->slip_move = 0;
@@ -533,8 +534,8 @@ nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sam
 
         int lock_before = carrier->lock;
         int held_before = carrier->held;
-        /* frequency hold: locked under a held frame position */
-        carrier->held = carrier->framed_last && (carrier->held || lock_before);
+        /* frequency hold of offset qpsk: locked under a held frame position */
+        carrier->held = NZC_HOLD_JOBS > 0 && oqpsk && carrier->framed_last && (carrier->held || lock_before);
 
         int good = (e_sym < 0 ? -e_sym : e_sym) < (1 << (14 - m));
         /* a unique-word or pilot symbol is no payload decision: the score holds (offset qpsk excepted)
@@ -625,6 +626,12 @@ void nzc_carrier_end(nzc_carrier_t *carrier, uint64_t carrier_state_out[3])
     if (carrier->block_used && carrier->gear < NZC_GEAR_MAX) carrier->gear++;
     if (hold) carrier->gear = 0;
     carrier->recover = (carrier->recover || carrier->los) && !carrier->lock;
+    /* a real frequency step keeps the lock flag down while nzc_frame holds on, so the hold ends after
+       NZC_HOLD_JOBS jobs that end unlocked. A job flagged LOS neither counts nor restarts the count */
+    if (!carrier->los) {
+        carrier->hold_count = carrier->held && !carrier->lock ? carrier->hold_count + 1 : 0;
+        if (carrier->hold_count == NZC_HOLD_JOBS) carrier->held = carrier->hold_count = 0;
+    }
     {
         nzc_ctx_carrier_state_phase_t phase = {.theta = carrier->theta, .nu = (uint32_t)carrier->nu};
         nzc_ctx_carrier_state_lock_t lock = {.phi_prev = carrier->phi_prev,
@@ -653,7 +660,8 @@ void nzc_carrier_end(nzc_carrier_t *carrier, uint64_t carrier_state_out[3])
                                                    .swap = (uint64_t)(carrier->swap & 1),
                                                    .slip_carry = (uint64_t)(uint8_t)carrier->slip_carry,
                                                    .slip_locked = (uint64_t)carrier->slip_locked,
-                                                   .slip_pending = (uint64_t)carrier->slip_pending};
+                                                   .slip_pending = (uint64_t)carrier->slip_pending,
+                                                   .hold_count = (uint64_t)carrier->hold_count};
         carrier_state_out[2] = nzc_ctx_carrier_state_history_pack(&history);
     }
 }

@@ -115,6 +115,10 @@ typedef struct {
 #define NZC_BLOCK_SYMBOLS 240
 #define NZC_BLOCK_LANDING 516
 #define NZC_GEAR_MAX 4
+/* jobs ending unlocked that end the frequency hold, 0 for no hold (a build option of the chain sweep) */
+#ifndef NZC_HOLD_JOBS
+#define NZC_HOLD_JOBS 3
+#endif
 #define NZC_GEAR_LAG_MAX 3
 #define NZC_EQ_ERR_LOCK_LAG 9
 #define NZC_OQPSK_FIRST_ERROR 3
@@ -140,8 +144,10 @@ typedef struct {
     int prev_valid;
     int score;
     int lock;
-    /* locked under a held frame position: no FLL or block term until nzc_frame searches again */
+    /* offset qpsk locked under a held frame position: no FLL or block term until nzc_frame searches
+       again or NZC_HOLD_JOBS jobs in a row end unlocked */
     int held;
+    int hold_count;
     /* block frequency estimate, none in a fresh job; gear restarts where timing lock was lost */
     int fresh;
     int timing_lock;
