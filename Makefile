@@ -18,7 +18,7 @@ COVERAGE ?= 0
 FORMAL_TIMEOUT ?= 1800
 
 .PHONY: all ci lint test test-long unit top elab coverage formal mutants mutants-formal mutants-draw synth pnr \
-	header format acquisition load-long gate clean
+	header format acquisition chain-sweep load-long gate clean
 
 all: lint test elab
 
@@ -79,6 +79,24 @@ acquisition:
 		dv/tb/nzc_tb_cfg.c $(ACQ_MODEL) -lm
 	# the carrier starts at stream beat 1908, where the top-level testbench of the default build issues START
 	$(BUILD)/acquisition/nzc_acq $(BUILD)/acquisition acq 1 100 4096 95 1908
+
+# the C model of the chain over seeds and start beats, with the frequency hold and without it (-DNZC_HOLD_JOBS=0)
+# usage: scripts/nzc_chain_sweep.py CASE.json:FIRST-LAST ... [--checks steps|fade] [--beats FIRST:LAST:STEP]
+#        [--hold-jobs N] [--out DIR] [--jobs N]
+CHAIN_CASES := dv/tests/cases
+CHAIN_QUARTER := $(CHAIN_CASES)/top_oqpsk_quarter_back.json:61-71 $(CHAIN_CASES)/top_oqpsk_quarter_twice.json:61-63
+CHAIN_FADES := $(foreach case,oqpsk_fade oqpsk_fade_long qpsk_fade qpsk_fade_long 8psk_fade 8psk_fade_long \
+	8psk_fade_block 8psk_fade_block_long,$(CHAIN_CASES)/top_$(case).json:28-35)
+CHAIN_STEPS := $(foreach case,qpsk 8psk oqpsk,$(CHAIN_CASES)/top_$(case)_freq_step.json:1-4)
+
+chain-sweep:
+	@mkdir -p $(BUILD)/results
+	for hold in "" "--hold-jobs 0"; do \
+		python3 scripts/nzc_chain_sweep.py $(CHAIN_QUARTER) --out $(BUILD)/chain_sweep $$hold; \
+		python3 scripts/nzc_chain_sweep.py $(CHAIN_FADES) --checks fade --beats 1900:2020:20 \
+			--out $(BUILD)/chain_sweep $$hold; \
+		python3 scripts/nzc_chain_sweep.py $(CHAIN_STEPS) --beats 1900:2020:20 --out $(BUILD)/chain_sweep $$hold; \
+	done | tee $(BUILD)/results/chain_sweep.txt
 
 load-long:
 	python3 scripts/nzc_sim.py --jobs 1 --timeout 30000 --results $(BUILD)/results/load_long.txt $(LONG_DIRS)

@@ -275,3 +275,63 @@ through, and case E1 still holds because each rail keeps its own regressor. The 
      - ``dv/unit/eq:swap_events``; ``dv/top/equalizer:load_mix`` (longest swap of each engine at full load
        with the equalizer, asserted within 64 cycles)
 
+
+Frequency hold
+--------------
+
+A later change keeps the FLL and the block estimate of nzc_carrier off once the carrier has locked while
+nzc_frame holds its frame position (Carrier stage, Frequency hold). A reviewer read that section and ran
+the C model of the whole chain with and without the hold, making a frequency step out of phase steps
+because the generator had none. A short fade, a fade that outlasts the flywheel, a loss of signal in the
+first frame, a false detection, START, STOP, RETUNE, a lost context and phase steps of QPSK and 8PSK were
+worked through without a fault. The cases below were shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 7 30 25
+
+   * - case
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - F1
+     - A carrier frequency step while frame sync holds. The unique-word checks still pass on a carrier that
+       turns by less than a half turn over the word, so nzc_frame never searches and held is never
+       released. With a step of 0.5% of the symbol rate on QPSK at 20 dB, and of 0.3% on 8PSK at 24 dB,
+       every frame after the step carried wrong data, against one frame without the hold.
+     - high
+     - The hold applies to OQPSK alone, and it ends at the capture of the third job in a row that ends
+       held with the lock flag down (a 2-bit count in CARRIER state word 2, jobs flagged LOS not
+       counted). A count short enough for the QPSK step gave up most of the OQPSK quarter-step gain.
+     - ``dv/top/equalizer:qpsk_freq_step`` and ``8psk_freq_step`` (runs_long, at most one frame lost or
+       with wrong data from the frame of the step on); ``make chain-sweep`` (``top_qpsk_freq_step`` and
+       ``top_8psk_freq_step``, seeds 1 to 4, 28 of 28 trials each). A unit test of nzc_carrier with a
+       frequency step under synthetic spans was not written.
+   * - F2
+     - The PLL's integral term is the only frequency path while held, and its pull range was not given.
+       A symbol-rate model of the loop filter (KP = 6, KI = 13, FLL off, 5 seeds) pulled in QPSK steps of
+       up to 0.4% at 10 dB in every seed and failed at 0.5% in 4, and pulled in 8PSK steps of 0.2% at
+       16 dB in 4 and failed at 0.25% in 4.
+     - low
+     - Frequency hold gives the range of OQPSK while held, measured on the C model of the chain with the
+       hold and no count (0.2% of the symbol rate at 20 dB relocked in 24 of 26 trials, 0.3% took 1,302
+       symbol centres or more), and the 768 symbols that a larger step costs with the count.
+     - ``make chain-sweep`` (``top_oqpsk_freq_step``, 0.2% at 20 dB, 3 of 28 trials pass with the count
+       and 0 without the hold; the OQPSK loops lose 2 to 8 frames after the step either way)
+   * - F3
+     - Lost FRAME state. The section said that held stays set through the search that follows a FRAME state
+       word read with a double-bit error. That error pulses ``ctx_buf_reset``, so the carrier's next job is
+       fresh and loads held, framed and nu as in the initial state.
+     - low
+     - The paragraph is corrected. The rule is unchanged.
+     - A fault-injection run with a double-bit error in a FRAME state word that compares CARRIER state
+       word 1 and nu of the next job with the C model: not run.
+   * - F4
+     - On the first quarter-step row of the sweep, 2 of 294 trials wrote one unflagged frame with wrong
+       data (7 and 1 of 2,048 bits) with the hold and none without it.
+     - low
+     - None for the rule. On the second row 2 trials did so with the hold and 2 without it, and one of
+       them falls before the first step, so the difference is not shown to come from the hold.
+     - The sweep logs of ``make chain-sweep`` name the seeds and start beats (Verification, Frequency
+       hold). A rerun with the slip excursions and drop counts traced around the wrong bits: not run.

@@ -219,6 +219,9 @@ is scaled so that its nominal complex RMS sits ``backoff_db`` below 32,768, then
      - phase variance per symbol in rad^2
    * - ``fades``, ``phase_steps``
      - lists of events at symbol times
+   * - ``frequency_steps``
+     - list of carrier frequency steps, each a change ``fraction`` of the offset in units of the symbol
+       rate from symbol ``at`` on
    * - ``echoes``
      - multipath: copies of the carrier, each with a ``delay`` in symbols, a level ``db`` and a
        ``phase_deg``
@@ -716,6 +719,8 @@ dv/gen/nzc_events.py checks, for every watched carrier:
   the signal returns. When the flywheel holds frame lock across the fade, the first error-free frame that
   starts after the return must end within the limit instead;
 * every phase step: a frame flagged SLIP at or after the step and the SLIP cause;
+* every frequency step: at most one frame lost or with wrong data, flagged or not, from the frame that
+  holds the step to the last record;
 * with the hold-lock option, STATUS.FRAME_LOCK never low again once it was high, so every step was
   corrected in place;
 * every stream gap that the testbench drives: the frame that the gap fell in written and flagged DISC, and,
@@ -725,8 +730,8 @@ dv/gen/nzc_events.py checks, for every watched carrier:
   unique word included, within three jobs of that poll;
 * every unflagged frame equal to the transmitted payload (saturation and overrange flags do not excuse a
   frame), and no unflagged record whose timestamp matches no transmitted frame;
-* at most one frame lost per event (fade, phase step, channel change or stream gap) among the frames on
-  the air between the first and the last record.
+* at most one frame lost per event (fade, phase step, frequency step, channel change or stream gap) among
+  the frames on the air between the first and the last record.
 
 While a cause is set the testbench also checks that ``irq`` is high, then clears the cause.
 
@@ -1468,6 +1473,134 @@ dv/top/engine_model, dv/top/engine_model_eq with its runs_long run, dv/top/no_eq
    * - equalizer:qpsk_fade_2, 8psk_fade_2, load:los_slow, drop_fade, los_neighbours, drop_step
      - pass (qpsk_fade_2: first error-free frame 2,588 symbols after the return)
 
+Frequency hold
+~~~~~~~~~~~~~~
+
+The frequency hold of nzc_carrier (Carrier stage, Frequency hold) was measured on the C model of the whole
+chain of the default build (ingest to nzc_frame, with the equalizer and OQPSK) by ``make chain-sweep``,
+outside CI. Its program ``dv/top/load/nzc_chain.c`` runs carrier 0 of a stimulus from a given start beat to
+the end, grants every job as soon as the buffer offers it, passes the engine entries through the DMA model
+and writes the ring and the job statuses. ``scripts/nzc_chain_sweep.py`` generates the seeds, runs the
+start beats in up to four processes and applies ``dv/gen/nzc_frames.py`` and ``dv/gen/nzc_events.py``
+with the limits of the system runs, and with ``--hold-jobs 0`` it builds the model without the hold. The
+quarter-step trials start at stream beats 1,900 to 2,020 in steps of 6, the others at 1,900 to 2,020 in
+steps of 20. The long fades (``top_*_fade_long``) lengthen the loss of signal from 1,500 to 5,000 symbols,
+so the flywheel runs out after three missed unique words. The frequency steps (``top_*_freq_step``) change
+the carrier frequency at symbol 6,000, 320 symbols into frame 5.
+
+The quarter-step checks require four error-free frames, frame lock held from its first status on, every
+phase step flagged SLIP with its interrupt, no unflagged frame with wrong data and the frame limits of
+Channel events. The fade checks require two error-free frames, loss of signal reported within 512 symbols
+and never on the air, timing unlock reported and flagged, frame lock or an error-free frame within 4,096
+symbols of the return, and no unflagged frame with wrong data. The column of the hold without the count
+was measured by the same program on a build of the model with the rule as it stood before the count,
+which held every modulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 14 16 18 16
+
+   * - stimuli
+     - checks
+     - without the hold
+     - hold without the count
+     - with the count
+   * - ``top_oqpsk_quarter_back`` seeds 61 to 71, ``top_oqpsk_quarter_twice`` seeds 61 to 63
+     - quarter-step
+     - 247 of 294
+     - 277 of 294
+     - 271 of 294
+   * - ``top_oqpsk_quarter_back`` seeds 72 to 81, ``top_oqpsk_quarter_twice`` seeds 64 to 67
+     - quarter-step
+     - 233 of 294
+     - 273 of 294
+     - 267 of 294
+   * - ``top_oqpsk_fade`` seeds 28 to 35
+     - fade
+     - 39 of 56
+     - 48 of 56
+     - 48 of 56
+   * - ``top_oqpsk_fade_long`` seeds 28 to 35
+     - fade
+     - 26 of 56
+     - 40 of 56
+     - 40 of 56
+   * - ``top_qpsk_fade``, ``top_8psk_fade`` and ``top_8psk_fade_block``, seeds 28 to 35, each also long
+     - fade
+     - 56 of 56 each
+     - 56 of 56 each
+     - 56 of 56 each
+   * - ``top_qpsk_freq_step`` seeds 1 to 4, 0.5% of the symbol rate at 20 dB
+     - quarter-step
+     - 28 of 28
+     - 0 of 28
+     - 28 of 28
+   * - ``top_8psk_freq_step`` seeds 1 to 4, 0.3% at 24 dB
+     - quarter-step
+     - 28 of 28
+     - 0 of 28
+     - 28 of 28
+   * - ``top_oqpsk_freq_step`` seeds 1 to 4, 0.2% at 20 dB
+     - quarter-step
+     - 0 of 28
+     - 3 of 28
+     - 3 of 28
+
+``make acquisition`` locked 98 of 100 trials with the count, as before. In every QPSK and 8PSK frequency
+step trial only frame 5 was lost or had wrong data. The OQPSK frequency step fails with and without the
+hold. With the count, 25 of its 28 trials lost or damaged 2 to 8 frames, and without the hold every trial
+did. The OQPSK loops at 20 dB do not follow a frequency step of 0.2% within one frame, and the cause has not
+been traced. The hold does not fix it, and that stimulus is not part of the suite.
+
+In the first quarter-step row, 2 trials with the count (``top_oqpsk_quarter_back`` seed 64 at beat 1,924
+and seed 66 at beat 2,002) wrote one unflagged frame with 7 and 1 wrong bits of 2,048, as with the hold
+before the count, and none did without the hold. In the second row, 2 trials did with the count and 2
+without it. One of them (seed 75 at beat 1,978) is the same in both, in frame 4 before the first step.
+``top_oqpsk_quarter_twice`` seed 66 repeats the first 12,000 symbols of ``top_oqpsk_quarter_back`` seed 66.
+That leaves 3 events against 2 in 588 trials, which does not show that the rule causes them.
+
+The rules below were tried on the same program and left out. Against 277 for the hold without the count
+on the first quarter-step row, clearing held and framed at a loss of timing lock passed 269 trials,
+clearing them in every job without timing lock 270, clearing held at every symbol centre without timing
+lock 258, and stopping the PLL's integral term as well while held and unlocked 184. The count was tried as
+follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 18 20 22
+
+   * - count
+     - first quarter-step row
+     - OQPSK fade and long fade
+     - QPSK frequency step, count in every modulation
+   * - 1 job, jobs flagged LOS counted
+     - 263 of 294
+     - not run
+     - not run
+   * - 2 jobs, jobs flagged LOS counted
+     - 271 of 294
+     - 38 and 32 of 56
+     - 2 of 28
+   * - 3 jobs, jobs flagged LOS counted
+     - 271 of 294
+     - 43 and 36 of 56
+     - 0 of 28
+   * - 4 jobs, jobs flagged LOS counted
+     - 271 of 294
+     - 40 and 36 of 56
+     - 0 of 28
+   * - 3 jobs, jobs flagged LOS not counted (the rule)
+     - 271 of 294
+     - 48 and 40 of 56
+     - 28 of 28 with the rule, which holds OQPSK only
+   * - at the ends of the 64-symbol windows of the drop metric, 2, 3, 4, 6, 8 and 12 windows
+     - 256, 268, 262, 266, 272 and 279 of 294
+     - not run
+     - 28, 24, 13, 11, 0 and 0 of 28
+
+A count short enough for a QPSK frequency step gives up most of the quarter-step gain, so the hold is kept
+for OQPSK alone, where a frequency step fails with or without the hold.
+
 Continuous integration
 ----------------------
 
@@ -1624,6 +1757,10 @@ one run in CI.
      - the runs that passed on the build without the equalizer and fail on the default build (known
        issues), kept on that build
      - 
+   * - dv/top/equalizer:qpsk_freq_step, 8psk_freq_step
+     - seed 1 of the frequency-step cases of ``make chain-sweep`` (Frequency hold) through the top-level
+       testbench
+     - 42 s and 41 s of wall time
 
 Gate level
 ~~~~~~~~~~

@@ -23,12 +23,13 @@ CHECKS = {
 }
 
 
-def build(out):
+def build(out, hold_jobs):
     include = subprocess.run(["verilator", "--getenv", "VERILATOR_ROOT"], capture_output=True, text=True,
                              check=True).stdout.strip()
-    binary = out / "nzc_chain"
+    binary = out / ("nzc_chain" if hold_jobs is None else f"nzc_chain_hold{hold_jobs}")
     sources = [str(ROOT / "dv" / "model" / f"nzc_model_{name}.c") for name in MODEL]
-    subprocess.run(["gcc", "-O2", "-std=gnu99", f"-I{include}/include/vltstd", "-o", str(binary),
+    option = [] if hold_jobs is None else [f"-DNZC_HOLD_JOBS={hold_jobs}"]
+    subprocess.run(["gcc", "-O2", "-std=gnu99", f"-I{include}/include/vltstd", "-o", str(binary)] + option + [
                     str(ROOT / "dv" / "top" / "load" / "nzc_chain.c"), str(ROOT / "dv" / "tb" / "nzc_tb_cfg.c")]
                    + sources + ["-lm"], check=True)
     return binary
@@ -44,8 +45,8 @@ def generate(case, first, last, out, prefix):
 
 
 def trial(binary, out, run, beat, checks):
-    rings = out / f"{run}_{beat}.rings"
-    events = out / f"{run}_{beat}.events"
+    rings = out / f"{run}_{beat}_{binary.name}.rings"
+    events = out / f"{run}_{beat}_{binary.name}.events"
     subprocess.run([str(binary), str(out), run, str(beat), str(rings), str(events)], check=True)
     text = io.StringIO()
     with contextlib.redirect_stdout(text):
@@ -63,34 +64,43 @@ def main(argv=None):
     parser.add_argument("--beats", default="1900:2020:6", help="first:last:step of the carrier's start beat")
     parser.add_argument("--out", default="build/chain")
     parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--hold-jobs", type=int,
+                        help="build the model with this bound of the frequency hold in jobs, 0 for no hold")
     args = parser.parse_args(argv)
 
     out = pathlib.Path(args.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
-    binary = build(out)
+    binary = build(out, args.hold_jobs)
     first_beat, last_beat, step = (int(field) for field in args.beats.split(":"))
     work = []
+    cases = {}
     for item in args.cases:
         case, seeds = item.rsplit(":", 1)
         first, last = (int(field) for field in seeds.split("-"))
         prefix = pathlib.Path(case).stem + "_"
         generate(pathlib.Path(case).resolve(), first, last, out, prefix)
-        work += [(f"{prefix}{seed}", beat) for seed in range(first, last + 1)
-                 for beat in range(first_beat, last_beat + 1, step)]
+        runs = [f"{prefix}{seed}" for seed in range(first, last + 1)]
+        cases.update({run: pathlib.Path(case).stem for run in runs})
+        work += [(run, beat) for run in runs for beat in range(first_beat, last_beat + 1, step)]
 
     # each trial checks in its own process, because the checkers print to stdout
     with concurrent.futures.ProcessPoolExecutor(args.jobs) as pool:
         results = list(pool.map(trial, [binary] * len(work), [out] * len(work), [run for run, _ in work],
                                 [beat for _, beat in work], [CHECKS[args.checks]] * len(work)))
     by_run = {}
-    with open(out / "sweep.txt", "w") as log:
+    case, seeds = args.cases[0].rsplit(":", 1)
+    with open(out / f"sweep_{binary.name}_{pathlib.Path(case).stem}_{seeds}.txt", "w") as log:
         for run, beat, passed, text in results:
             by_run.setdefault(run, []).append(passed)
             log.write(f"== {run} beat {beat}: {'pass' if passed else 'FAIL'}\n{text}")
+    by_case = {}
     for run, passed in by_run.items():
         print(f"chain: {run}: {sum(passed)} of {len(passed)} start beats pass")
+        by_case.setdefault(cases[run], []).extend(passed)
+    for case, passed in by_case.items():
+        print(f"chain: {binary.name}: {case}: {sum(passed)} of {len(passed)} trials pass")
     total = sum(passed for _, _, passed, _ in results)
-    print(f"chain: {total} of {len(results)} trials pass")
+    print(f"chain: {binary.name}: {total} of {len(results)} trials pass")
     return 0
 
 
