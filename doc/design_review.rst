@@ -306,8 +306,9 @@ worked through without a fault. The cases below were shown.
        counted). A count short enough for the QPSK step gave up most of the OQPSK quarter-step gain.
      - ``dv/top/equalizer:qpsk_freq_step`` and ``8psk_freq_step`` (runs_long, at most one frame lost or
        with wrong data from the frame of the step on); ``make chain-sweep`` (``top_qpsk_freq_step`` and
-       ``top_8psk_freq_step``, seeds 1 to 4, 28 of 28 trials each). A unit test of nzc_carrier with a
-       frequency step under synthetic spans was not written.
+       ``top_8psk_freq_step``, seeds 1 to 4, 28 of 28 trials each); ``dv/unit/carrier:hold_oqpsk_freq_step``
+       (an OQPSK step of 0.5% under synthetic spans, the hold ended by the count; fails until the RTL keeps
+       the count, known issue)
    * - F2
      - The PLL's integral term is the only frequency path while held, and its pull range was not given.
        A symbol-rate model of the loop filter (KP = 6, KI = 13, FLL off, 5 seeds) pulled in QPSK steps of

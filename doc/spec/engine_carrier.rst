@@ -494,6 +494,12 @@ In the quarter-step trials with the hold and no count, 216 of the 578 intervals 
 had its lock flag down lasted more than 512 symbol centres, so the count gives up part of the hold's gain
 there. The sweeps and the variants tried are in Verification, Frequency hold.
 
+The unit test ``hold_oqpsk_freq_step`` (``make test``) announces a known span in every job of an OQPSK
+carrier at 14 dB, so the frame position is held throughout, and steps the carrier frequency by 0.5% of
+the symbol rate at job 10. It requires held set before the step, the hold ended at the capture of the
+third job in a row that ends unlocked, lock again within six jobs after that with nu within 0.2% of the
+new offset, and every output and saved word equal to the C model.
+
 Carrier drop
 ------------
 

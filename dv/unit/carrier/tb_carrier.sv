@@ -169,6 +169,11 @@ module tb_carrier;
   real acq_offset;
   int relock_jobs;
   int relock_at;
+  int freq_step_job;
+  real freq_step;
+  bit held_before_step;
+  int unlock_at;
+  int hold_end_at;
   int kp;
   int ki;
   int ramp_job;
@@ -446,8 +451,9 @@ module tb_carrier;
     // output of a reacquiring equalizer
     token.job.flags.los = los_job >= 0 && job_in_pass >= los_job && job_in_pass < los_job + los_jobs;
     cs_signal(!token.job.flags.los);
-    cs_frequency(los_job >= 0 && job_in_pass >= los_job + los_jobs && job_in_pass < los_job + los_jobs + acq_jobs
-                 ? offset + acq_offset : offset);
+    cs_frequency((los_job >= 0 && job_in_pass >= los_job + los_jobs && job_in_pass < los_job + los_jobs + acq_jobs
+                  ? offset + acq_offset : offset)
+                 + (freq_step_job >= 0 && job_in_pass >= freq_step_job ? freq_step : 0.0));
     saved_expected[c]++;
 
     eq_carrier_valid  <= 1'b1;
@@ -485,18 +491,25 @@ module tb_carrier;
       fb_n.push_back(511);
       fb_r.push_back((job % 2) * 4);
     end
+    // a unique-word check without rotation in every job, so the frame position is held throughout
+    if (fb_mode == 4) begin
+      fb_n.push_back(255);
+      fb_r.push_back(0);
+    end
     foreach (fb_n[i]) begin
       // one synthetic pulse in six announces no span, as nzc_frame does when it returns to SEARCH
       bit search;
+      bit spans;
       search = $urandom % 6 == 0;
+      spans = (fb_mode == 1 && !search) || fb_mode == 4;
       fb_word.push_back('{
           carrier: NZC_CARRIER_W'(c),
           rotate: fb_mode == 1 || fb_r[i] != 0,
           rotation: 3'(fb_r[i]),
           pilot: fb_mode == 2,
           phase: 16'($urandom),
-          gap: fb_mode == 1 && !search ? NZC_KNOWN_GAP_W'($urandom % 300) : '0,
-          span: fb_mode == 1 && !search ? NZC_KNOWN_SPAN_W'($urandom % 100) : '0
+          gap: spans ? NZC_KNOWN_GAP_W'(fb_mode == 4 ? 1 + $urandom % 299 : $urandom % 300) : '0,
+          span: spans ? NZC_KNOWN_SPAN_W'(fb_mode == 4 ? 1 + $urandom % 99 : $urandom % 100) : '0
       });
       cm_carrier_feedback(fb_n[i], int'(fb_word[i].rotate), fb_r[i], int'(fb_word[i].pilot),
                           int'(fb_word[i].phase), int'(fb_word[i].gap), int'(fb_word[i].span));
@@ -673,6 +686,8 @@ module tb_carrier;
     if (!$value$plusargs("acq_jobs=%d", acq_jobs)) acq_jobs = 0;
     if (!$value$plusargs("acq_offset=%f", acq_offset)) acq_offset = 0.0;
     if (!$value$plusargs("relock=%d", relock_jobs)) relock_jobs = -1;
+    if (!$value$plusargs("freq_step_job=%d", freq_step_job)) freq_step_job = -1;
+    if (!$value$plusargs("freq_step=%f", freq_step)) freq_step = 0.0;
     if (!$value$plusargs("kp=%d", kp)) kp = 6;
     if (!$value$plusargs("ki=%d", ki)) ki = 13;
     if (!$value$plusargs("ramp_job=%d", ramp_job)) ramp_job = -1;
@@ -681,6 +696,9 @@ module tb_carrier;
     if (!$value$plusargs("ramp_deg=%f", ramp_deg)) ramp_deg = 0.0;
     if (!$value$plusargs("ramp_len=%d", ramp_len)) ramp_len = 1;
     relock_at = -1;
+    held_before_step = 1'b0;
+    unlock_at = -1;
+    hold_end_at = -1;
 
     errors = 0;
     drops_seen = 0;
@@ -750,6 +768,12 @@ module tb_carrier;
         if (relock_at < 0 && los_job >= 0 && j >= los_job + los_jobs + acq_jobs && save_expect[c][1][32]) begin
           relock_at = j;
         end
+        // frequency step: the hold set before it, the first job after it that ends unlocked, the end of
+        // the hold, and the lock after that end
+        if (freq_step_job >= 0 && j == freq_step_job - 1) held_before_step = save_expect[c][1][23];
+        if (freq_step_job >= 0 && j >= freq_step_job && unlock_at < 0 && !save_expect[c][1][32]) unlock_at = j;
+        if (freq_step_job >= 0 && j >= freq_step_job && hold_end_at < 0 && !save_expect[c][1][23]) hold_end_at = j;
+        if (relock_at < 0 && hold_end_at >= 0 && j > hold_end_at && save_expect[c][1][32]) relock_at = j;
       end
     end
     drive_idle();
@@ -809,13 +833,25 @@ module tb_carrier;
       end
       $display("frequency %0.5f of the symbol rate after %0d jobs", 2.0 * nu / 4294967296.0, jobs);
     end
-    // lock again within the given number of jobs after the equalizer's reacquisition, at the offset
+    // a frequency step under a held frame position: the hold armed before the step, and ended at the
+    // capture of the third job in a row that ends unlocked
+    if (freq_step_job >= 0) begin
+      if (!held_before_step) fail("no frequency hold before the step");
+      if (unlock_at < 0 || hold_end_at != unlock_at + 2) begin
+        fail($sformatf("frequency hold ended after job %0d, first job unlocked %0d", hold_end_at, unlock_at));
+      end
+      $display("first job unlocked %0d, frequency hold ended after job %0d", unlock_at, hold_end_at);
+      nu_true = (offset + freq_step) / 2.0 * 4294967296.0;
+    end
+    // lock again within the given number of jobs after the equalizer's reacquisition or the end of the
+    // frequency hold, at the offset
     if (relock_jobs >= 0) begin
       real nu;
+      int from;
+      from = freq_step_job >= 0 ? hold_end_at : los_job + los_jobs + acq_jobs;
       nu = real'($signed(st_mem[0][0][63:32]));
-      if (relock_at < 0 || relock_at > los_job + los_jobs + acq_jobs + relock_jobs) begin
-        fail($sformatf("no lock again by job %0d (lock again %0d)", los_job + los_jobs + acq_jobs + relock_jobs,
-                       relock_at));
+      if (relock_at < 0 || relock_at > from + relock_jobs) begin
+        fail($sformatf("no lock again by job %0d (lock again %0d)", from + relock_jobs, relock_at));
       end
       if ((nu - nu_true) > 0.002 * 2147483648.0 || (nu_true - nu) > 0.002 * 2147483648.0) begin
         fail($sformatf("frequency %f, expected %f", nu, nu_true));
