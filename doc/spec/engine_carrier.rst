@@ -472,15 +472,15 @@ when held is loaded as 1, and as 0 otherwise or when word 2 was read with a doub
 landing after the job's last position sets framed before the save, as it sets the countdown. A build
 without OQPSK processes an OQPSK job as QPSK, so held stays 0 and the count needs no state.
 
-Frame sync therefore returns the frequency to the FLL and the block estimate after START and after a
-context reset (fresh jobs), after a stream discontinuity, after the flywheel runs out, and after a loss of
-signal that outlasts the flywheel, which ends in the same failed check. Over a loss of signal shorter than
-the flywheel the carrier keeps held through the jobs flagged LOS, and the frequency from before the fade
-is used after it, as the hold of the block estimate intends (Block frequency estimate). A carrier whose lock flag has not risen since
-frame sync was found is not held, so acquisition is unchanged. A FRAME or CARRIER state word read with a
-double-bit error pulses ``ctx_buf_reset`` (Context store, Error handling), so the carrier's next job is fresh
-and loads framed, held and c as 0 and nu as NU_INIT (Symbol engine, Context swap). Only the damaged job itself
-keeps held.
+Frame sync therefore returns the frequency to the FLL and the block estimate after START and after a context
+reset (fresh jobs), after a stream discontinuity, after the flywheel runs out, and after a loss of signal
+that outlasts the flywheel, which ends in the same failed check. Over a loss of signal shorter than the
+flywheel the carrier keeps held through the jobs flagged LOS, and the frequency from before the fade is used
+after it, as the hold of the block estimate intends (Block frequency estimate). A carrier whose lock flag
+has not risen since frame sync was found is not held, so acquisition is unchanged. A FRAME or CARRIER state
+word read with a double-bit error pulses ``ctx_buf_reset`` (Context store, Error handling), so the carrier's
+next job is fresh and loads framed, held and c as 0 and nu as NU_INIT (Symbol engine, Context swap). Only
+the damaged job itself keeps held.
 
 With the lock flag down throughout, the count ends the hold 513 to 768 symbol centres after the flag fell,
 depending on where in its job it fell. That is less than the 1,136 symbols of a frame of 1,024 payload
