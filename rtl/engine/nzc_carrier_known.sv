@@ -22,7 +22,7 @@ module nzc_carrier_known
     output logic                        save_framed
 );
 
-  localparam int unsigned FB_STAGES = 3;
+  localparam int unsigned FB_STAGES = 2;
 
   typedef struct packed {
     logic valid;
@@ -37,7 +37,7 @@ module nzc_carrier_known
   logic last_known_q;
   logic sym_known;
 
-  // the span lands with the rotation, three cycles after the pulse
+  // the span lands with the rotation, two cycles after the pulse
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int i = 0; i < FB_STAGES; i++) begin
