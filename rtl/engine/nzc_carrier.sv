@@ -80,6 +80,8 @@ module nzc_carrier
   logic [7:0] loop_job_score;
   logic loop_lock;
   logic loop_held;
+  logic loop_job_held;
+  logic [1:0] loop_job_hold_count;
   logic [2:0] loop_freq_gear;
   logic [2:0] loop_job_gear_next;
   logic loop_job_recover;
@@ -256,8 +258,9 @@ module nzc_carrier
         .freq_sat       (slip_freq_sat)
     );
 
-    // the slip fields sit in bits that the realignment leaves at zero
+    // the slip fields and the hold count sit in bits that the realignment leaves at zero
     assign slip_history = '{
+            hold_count: loop_job_hold_count,
             slip_pending: slip_pending,
             slip_locked: slip_locked,
             slip_carry: slip_carry,
@@ -272,8 +275,8 @@ module nzc_carrier
     assign oqpsk_swap_sat = 1'b0;
     assign oqpsk_job_history = '0;
     // a swap and the third state word only exist with the offset-qpsk path
-    logic [2:0] unused_swap_fb;
-    assign unused_swap_fb = {loop_oqpsk_swap, loop_oqpsk_half, job_load_state2};
+    logic [3:0] unused_swap_fb;
+    assign unused_swap_fb = {loop_oqpsk_swap, loop_oqpsk_half, loop_job_hold_count};
     assign oqpsk_loop_angle = '0;
     assign carrier_timing_fb_valid = 1'b0;
     assign carrier_timing_fb = '0;
@@ -330,7 +333,8 @@ module nzc_carrier
 
   // stages 19 to 21: detectors, loop filter and accumulators
   nzc_carrier_loop #(
-      .CORDIC_STAGES(CORDIC_STAGES)
+      .CORDIC_STAGES(CORDIC_STAGES),
+      .NZC_HAS_OQPSK(NZC_HAS_OQPSK)
   ) u_loop (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -345,6 +349,7 @@ module nzc_carrier
       .load_cfg1       (job_load_cfg1),
       .load_state0     (job_load_state0),
       .load_state1     (job_load_state1),
+      .load_state2     (job_load_state2),
       .load_lost       (ctx_carrier_rsp.dbe),
       .load_search     (frame_search),
       .load_word       (rsp_word),
@@ -369,6 +374,8 @@ module nzc_carrier
       .score           (loop_job_score),
       .lock            (loop_lock),
       .held            (loop_held),
+      .held_save       (loop_job_held),
+      .hold_count_save (loop_job_hold_count),
       .gear            (loop_freq_gear),
       .gear_next       (loop_job_gear_next),
       .recover_next    (loop_job_recover),
@@ -469,7 +476,7 @@ module nzc_carrier
           gear: loop_job_gear_next,
           lock: loop_lock,
           score: loop_job_score,
-          held: loop_held,
+          held: loop_job_held,
           framed: known_job_framed,
           recover: loop_job_recover,
           drop_count: drop_job_carry,

@@ -2,7 +2,8 @@ module nzc_carrier_loop
   import nzc_pkg::*;
   import nzc_ctx_word_pkg::*;
 #(
-    parameter int unsigned CORDIC_STAGES = 12
+    parameter int unsigned CORDIC_STAGES = 12,
+    parameter bit NZC_HAS_OQPSK = 1'b1
 ) (
     input  logic                                      clk,
     input  logic                                      rst_n,
@@ -17,6 +18,7 @@ module nzc_carrier_loop
     input  logic                                      load_cfg1,
     input  logic                                      load_state0,
     input  logic                                      load_state1,
+    input  logic                                      load_state2,
     input  logic                                      load_lost,
     input  logic                                      load_search,
     input  nzc_carrier_ctx_word_t                     load_word,
@@ -41,6 +43,8 @@ module nzc_carrier_loop
     output logic                  [              7:0] score,
     output logic                                      lock,
     output logic                                      held,
+    output logic                                      held_save,
+    output logic                  [              1:0] hold_count_save,
     output logic                  [              2:0] gear,
     output logic                  [              2:0] gear_next,
     output logic                                      recover_next,
@@ -65,6 +69,8 @@ module nzc_carrier_loop
 );
 
   localparam logic [2:0] GEAR_TOP = 3'd4;
+  localparam int unsigned HOLD_COUNT_W = 2;
+  localparam logic [HOLD_COUNT_W-1:0] HOLD_LAST = HOLD_COUNT_W'(2);
 
   typedef struct packed {
     logic [4:0] kp;
@@ -136,6 +142,10 @@ module nzc_carrier_loop
   logic [7:0] score_q;
   logic lock_q;
   logic held_q;
+  logic [HOLD_COUNT_W-1:0] hold_count_q;
+  logic [HOLD_COUNT_W-1:0] hold_count_next;
+  logic hold_unlocked;
+  logic hold_end;
   logic [8:0] score_up;
   logic [8:0] score_down;
   logic [7:0] score_next;
@@ -390,9 +400,11 @@ module nzc_carrier_loop
         phi_prev_q   <= fd_angle;
         prev_valid_q <= 1'b1;
       end
-      // frequency hold, from the lock and hold before this symbol
-      if (sym_s19) begin
-        held_q <= framed_s19 && (held_q || lock_q);
+      // frequency hold of offset qpsk, from the lock and hold before this symbol
+      if (capture) begin
+        held_q <= held_save;
+      end else if (sym_s19) begin
+        held_q <= loop_oqpsk && framed_s19 && (held_q || lock_q);
       end
       if (sym_s19 && decide_s19) begin
         score_q <= score_next;
@@ -404,6 +416,42 @@ module nzc_carrier_loop
       end
     end
   end
+
+  // hold count at the capture, kept through a job with loss of signal
+  assign hold_unlocked = held_q && !lock_q;
+  assign hold_end = !los && hold_unlocked && hold_count_q == HOLD_LAST;
+  assign held_save = held_q && !hold_end;
+
+  always_comb begin
+    if (los) begin
+      hold_count_next = hold_count_q;
+    end else if (hold_unlocked && !hold_end) begin
+      hold_count_next = hold_count_q + 1'b1;
+    end else begin
+      hold_count_next = '0;
+    end
+  end
+
+  // the count is saved in state word 2, so only the offset-qpsk path keeps it
+  if (NZC_HAS_OQPSK) begin : g_hold_count
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        hold_count_q <= '0;
+      end else if (load_init || load_state1) begin
+        hold_count_q <= '0;
+      end else if (load_state2) begin
+        hold_count_q <= held_q && !load_lost ? load_word.state_history.hold_count : '0;
+      end else if (capture) begin
+        hold_count_q <= hold_count_next;
+      end
+    end
+  end else begin : g_no_hold_count
+    assign hold_count_q = '0;
+    logic unused_hold_load;
+    assign unused_hold_load = load_state2;
+  end
+
+  assign hold_count_save = loop_oqpsk ? hold_count_next : '0;
 
   // equalizer reacquiring somewhere in the job, cleared by the loads in front of the next one
   always_ff @(posedge clk or negedge rst_n) begin

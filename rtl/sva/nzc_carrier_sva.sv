@@ -1,5 +1,6 @@
 module nzc_carrier_sva
   import nzc_pkg::*;
+  import nzc_ctx_word_pkg::*;
 (
     input logic                              clk,
     input logic                              rst_n,
@@ -33,6 +34,9 @@ module nzc_carrier_sva
     input logic                              framed_s19,
     input logic                              lock_q,
     input logic                              held_q,
+    input logic          [              1:0] hold_count_q,
+    input logic                              loop_oqpsk,
+    input logic                              job_los_q,
     input logic                              load_state1,
     input logic signed   [             31:0] df_s20,
     input logic                              block_sym_valid,
@@ -41,6 +45,8 @@ module nzc_carrier_sva
 
   localparam logic [8:0] BLOCK_LAST = 9'd239;
   localparam int unsigned HOLD_DELAY = 20;
+  localparam logic [1:0] HOLD_LAST = 2'd2;
+  localparam logic [1:0] HOLD_JOBS = 2'd3;
 
   logic [2:0] armed_q;
 
@@ -142,8 +148,10 @@ module nzc_carrier_sva
   assert property (@(posedge clk) disable iff (!rst_n || armed_q != 3'd7) $rose(
       held_q
   ) |-> $past(
-      (sym_s19 && framed_s19 && lock_q) || load_state1
+      (sym_s19 && framed_s19 && lock_q && loop_oqpsk) || load_state1
   ));
+  assert property (@(posedge clk) disable iff (!rst_n || armed_q != 3'd7)
+    sym_s19 && !loop_oqpsk |=> !held_q);
   assert property (@(posedge clk) disable iff (!rst_n || armed_q != 3'd7)
     eq_carrier_valid && !eq_carrier_sample.tok && eq_carrier_sample.sym && !known_framed_q
         |-> ##HOLD_DELAY !held_q);
@@ -163,6 +171,28 @@ module nzc_carrier_sva
     sym_s19 && held_q |=> df_s20 == '0);
   assert property (@(posedge clk) disable iff (!rst_n || armed_q != 3'd7)
     freq_valid |-> !block_held_q);
+
+  // hold count: the third job in a row ending held and unlocked ends the hold, a job with loss of
+  // signal keeps the count, and a count of three is never kept or saved
+  logic [NZC_CTX_WORD_W-1:0] save_wdata;
+  nzc_carrier_ctx_word_t save_word;
+
+  assign save_wdata = carrier_ctx_req.wdata;
+  assign save_word  = nzc_carrier_ctx_word_t'(save_wdata);
+
+  assert property (@(posedge clk) disable iff (!rst_n || armed_q != 3'd7) hold_count_q != HOLD_JOBS);
+  assert property (@(posedge clk) disable iff (!rst_n || armed_q != 3'd7)
+    capture_fire && !job_los_q && held_q && !lock_q && hold_count_q == HOLD_LAST |=> !held_q
+        && hold_count_q == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || armed_q != 3'd7)
+    capture_fire && !job_los_q && !(held_q && !lock_q) |=> hold_count_q == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || armed_q != 3'd7)
+    capture_fire && job_los_q |=> $stable(
+      hold_count_q
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n || armed_q != 3'd7)
+    carrier_ctx_req_valid && carrier_ctx_req.write && carrier_ctx_req.word == 2
+        |-> save_word.state_history.hold_count != HOLD_JOBS);
 
 endmodule
 
@@ -199,6 +229,9 @@ bind nzc_carrier nzc_carrier_sva u_nzc_carrier_sva (
     .framed_s19                  (u_loop.framed_s19),
     .lock_q                      (u_loop.lock_q),
     .held_q                      (u_loop.held_q),
+    .hold_count_q                (u_loop.hold_count_q),
+    .loop_oqpsk                  (u_loop.loop_oqpsk),
+    .job_los_q                   (u_job.job_los_q),
     .load_state1                 (job_load_state1),
     .df_s20                      (u_loop.df_s20),
     .block_sym_valid             (cordic_loop_valid),
