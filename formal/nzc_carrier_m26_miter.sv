@@ -170,13 +170,17 @@ module nzc_carrier_m26_miter
     state_equal &= u_gold.u_loop.good_s19 == u_mutant.u_loop.good_s19;
     state_equal &= u_gold.u_loop.known_pipe_q == u_mutant.u_loop.known_pipe_q;
     state_equal &= u_gold.u_loop.known_s19 == u_mutant.u_loop.known_s19;
+    state_equal &= u_gold.u_loop.framed_pipe_q == u_mutant.u_loop.framed_pipe_q;
+    state_equal &= u_gold.u_loop.framed_s19 == u_mutant.u_loop.framed_s19;
     state_equal &= u_gold.u_job.load_disc_q == u_mutant.u_job.load_disc_q;
+    state_equal &= u_gold.u_job.load_ctx_lost_q == u_mutant.u_job.load_ctx_lost_q;
     for (int i = 0; i < 2; i++) begin
       state_equal &= u_gold.u_known.fb_q[i] == u_mutant.u_known.fb_q[i];
     end
     state_equal &= u_gold.u_known.gap_q == u_mutant.u_known.gap_q;
     state_equal &= u_gold.u_known.span_q == u_mutant.u_known.span_q;
     state_equal &= u_gold.u_known.last_known_q == u_mutant.u_known.last_known_q;
+    state_equal &= u_gold.u_known.framed_q == u_mutant.u_known.framed_q;
     state_equal &= u_gold.u_loop.sym_s20 == u_mutant.u_loop.sym_s20;
     state_equal &= u_gold.u_loop.dp_s20 == u_mutant.u_loop.dp_s20;
     state_equal &= u_gold.u_loop.di_s20 == u_mutant.u_loop.di_s20;
@@ -195,6 +199,8 @@ module nzc_carrier_m26_miter
     state_equal &= u_gold.u_loop.score_q == u_mutant.u_loop.score_q;
     state_equal &= u_gold.u_loop.lock_q == u_mutant.u_loop.lock_q;
     state_equal &= u_gold.u_loop.lock_s20 == u_mutant.u_loop.lock_s20;
+    state_equal &= u_gold.u_loop.held_q == u_mutant.u_loop.held_q;
+    state_equal &= u_gold.u_loop.hold_count_q == u_mutant.u_loop.hold_count_q;
     state_equal &= u_gold.u_loop.gear_q == u_mutant.u_loop.gear_q;
     state_equal &= u_gold.u_loop.recover_q == u_mutant.u_loop.recover_q;
     state_equal &= u_gold.u_loop.eq_event_q == u_mutant.u_loop.eq_event_q;
@@ -366,6 +372,10 @@ module nzc_carrier_m26_miter
     freq_state_equal &= u_gold.u_freq.sum_im_q == u_mutant.u_freq.sum_im_q;
     freq_state_equal &= u_gold.u_freq.last_s4 == u_mutant.u_freq.last_s4;
     freq_state_equal &= u_gold.u_freq.lock_s4 == u_mutant.u_freq.lock_s4;
+    freq_state_equal &= u_gold.u_freq.held_s1 == u_mutant.u_freq.held_s1;
+    freq_state_equal &= u_gold.u_freq.held_s2 == u_mutant.u_freq.held_s2;
+    freq_state_equal &= u_gold.u_freq.held_s3 == u_mutant.u_freq.held_s3;
+    freq_state_equal &= u_gold.u_freq.held_s4 == u_mutant.u_freq.held_s4;
     for (int i = 0; i < 12; i++) begin
       freq_state_equal &= u_gold.u_freq.u_cordic.valid_q[i] == u_mutant.u_freq.u_cordic.valid_q[i];
       freq_state_equal &= u_gold.u_freq.u_cordic.x_q[i] == u_mutant.u_freq.u_cordic.x_q[i];
