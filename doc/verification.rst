@@ -1702,35 +1702,41 @@ which held every modulation.
 
 .. list-table::
    :header-rows: 1
-   :widths: 36 14 16 18 16
+   :widths: 32 12 14 14 14 14
 
    * - stimuli
      - checks
      - without the hold
      - hold without the count
-     - with the count
+     - count of three jobs
+     - count of two jobs
    * - ``top_oqpsk_quarter_back`` seeds 61 to 71, ``top_oqpsk_quarter_twice`` seeds 61 to 63
      - quarter-step
      - 247 of 294
      - 277 of 294
+     - 271 of 294
      - 271 of 294
    * - ``top_oqpsk_quarter_back`` seeds 72 to 81, ``top_oqpsk_quarter_twice`` seeds 64 to 67
      - quarter-step
      - 233 of 294
      - 273 of 294
      - 267 of 294
+     - 266 of 294
    * - ``top_oqpsk_fade`` seeds 28 to 35
      - fade
      - 39 of 56
      - 48 of 56
      - 48 of 56
+     - 50 of 56
    * - ``top_oqpsk_fade_long`` seeds 28 to 35
      - fade
      - 26 of 56
      - 40 of 56
      - 40 of 56
+     - 39 of 56
    * - ``top_qpsk_fade``, ``top_8psk_fade`` and ``top_8psk_fade_block``, seeds 28 to 35, each also long
      - fade
+     - 56 of 56 each
      - 56 of 56 each
      - 56 of 56 each
      - 56 of 56 each
@@ -1739,20 +1745,26 @@ which held every modulation.
      - 28 of 28
      - 0 of 28
      - 28 of 28
+     - 28 of 28
    * - ``top_8psk_freq_step`` seeds 1 to 4, 0.3% at 24 dB
      - quarter-step
      - 28 of 28
      - 0 of 28
+     - 28 of 28
      - 28 of 28
    * - ``top_oqpsk_freq_step`` seeds 1 to 4, 0.2% at 20 dB
      - quarter-step
      - 0 of 28
      - 3 of 28
      - 3 of 28
+     - 2 of 28
 
-``make acquisition`` locked 98 of 100 trials with the count, as before. In every QPSK and 8PSK frequency
+``make acquisition`` locked 98 of 100 trials with the count of three jobs, as before; its QPSK carrier
+never holds. The rule ends the hold after two jobs, because that gives the quarter-step trials what three
+give and shortens the cost of a real frequency step, and because with three jobs the engine-level run
+``dv/top/engine_model:oqpsk_quarter_twice_3`` returned to the search once after frame lock. In every QPSK and 8PSK frequency
 step trial only frame 5 was lost or had wrong data. The OQPSK frequency step fails with and without the
-hold. With the count, 25 of its 28 trials lost or damaged 2 to 8 frames, and without the hold every trial
+hold. With the count of three jobs, 25 of its 28 trials lost or damaged 2 to 8 frames, and without the hold every trial
 did. The OQPSK loops at 20 dB do not follow a frequency step of 0.2% within one frame, and the cause has not
 been traced. The hold does not fix it, and that stimulus is not part of the suite.
 
@@ -1761,7 +1773,8 @@ and seed 66 at beat 2,002) wrote one unflagged frame with 7 and 1 wrong bits of 
 before the count, and none did without the hold. In the second row, 2 trials did with the count and 2
 without it. One of them (seed 75 at beat 1,978) is the same in both, in frame 4 before the first step.
 ``top_oqpsk_quarter_twice`` seed 66 repeats the first 12,000 symbols of ``top_oqpsk_quarter_back`` seed 66.
-That leaves 3 events against 2 in 588 trials, which does not show that the rule causes them.
+That leaves 3 events against 2 in 588 trials, which does not show that the rule causes them. With the
+count of two jobs, 4 trials of the two rows wrote one unflagged frame with 1 to 7 wrong bits.
 
 The rules below were tried on the same program and left out. Against 277 for the hold without the count
 on the first quarter-step row, clearing held and framed at a loss of timing lock passed 269 trials,

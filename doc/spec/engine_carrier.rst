@@ -432,7 +432,7 @@ Frequency hold
 A phase step or a cycle slip leaves the frequency of the carrier as it was. An OQPSK carrier that has
 locked while nzc_frame holds its frame position therefore does not acquire the frequency again when its
 lock flag falls. The FLL and the block estimate stay off, and nu moves only by the PLL's integral term,
-until nzc_frame searches again or three jobs in a row end with the lock flag down.
+until nzc_frame searches again or two jobs in a row end with the lock flag down.
 
 The hold is needed because a 90-degree step of an OQPSK carrier drops the carrier lock while the job
 tokens keep timing lock, and the timing loop moves half a symbol towards the swapped rails (OQPSK, Rail
@@ -454,7 +454,7 @@ lock flag, and the hold count c in state word 2:
    every symbol centre:          f = framed                                 (carried with known)
    loop, every symbol centre:    held' = OQPSK and f and (held or lock)
    job capture, not LOS:         c' = (held and not lock) ? c + 1 : 0
-                                 c' = 3:  held' = 0, c' = 0
+                                 c' = 2:  held' = 0, c' = 0
    job capture, LOS:             c' = c
 
 lock and held at a symbol centre are the flags as they stood before the symbol's own update, the values
@@ -464,8 +464,9 @@ with gap = span = 0. f travels with the symbol centre from the countdown to the 
 known does, so the rule adds no timing of its own to the feedback path. At the job capture, held and lock
 are the values to be saved, after the job's last symbol centre and every landing, and LOS is the flag of
 the job's token. A job that ends with held set and the lock flag down counts one, a job that ends locked or
-not held restarts the count, and the third such job in a row saves held as 0. A job flagged LOS neither
-counts nor restarts the count, so the hold lasts through a fade. c is a 2-bit field (0 to 2).
+not held restarts the count, and the second such job in a row saves held as 0. A job flagged LOS neither
+counts nor restarts the count, so the hold lasts through a fade. c is a 2-bit field and takes the values
+0 and 1.
 
 framed, held and c are 0 in the initial state. A job whose token has the disc or the ctx_lost flag, or
 whose state word 1 was read with a double-bit error, loads framed and held as 0, because nzc_frame
@@ -484,14 +485,14 @@ word read with a double-bit error pulses ``ctx_buf_reset`` (Context store, Error
 next job is fresh and loads framed, held and c as 0 and nu as NU_INIT (Symbol engine, Context swap). Only
 the damaged job itself keeps held.
 
-With the lock flag down throughout, the count ends the hold 513 to 768 symbol centres after the flag fell,
+With the lock flag down throughout, the count ends the hold 257 to 512 symbol centres after the flag fell,
 depending on where in its job it fell. That is less than the 1,136 symbols of a frame of 1,024 payload
 symbols. Until then nu is moved only by the PLL's integral term. On the C model of the whole
 chain with the hold and no count (``top_oqpsk_freq_step`` at 20 dB, seeds 1 to 4, seven start beats each),
 the lock flag of an OQPSK carrier came back 150 to 1,831 symbol centres after a frequency step of 0.2% of
 the symbol rate in 24 of the 26 trials held at the step. After a step of 0.3% it came back 1,302 symbol
 centres or more later in 13 of 20 such trials, and in the other 7 nzc_frame lost the frame first. A step
-larger than about 0.2% therefore costs up to 768 symbols before the FLL and the block estimate run again.
+larger than about 0.2% therefore costs up to 512 symbols before the FLL and the block estimate run again.
 In the quarter-step trials with the hold and no count, 216 of the 578 intervals in which a held carrier
 had its lock flag down lasted more than 512 symbol centres, so the count gives up part of the hold's gain
 there. The sweeps and the variants tried are in Verification, Frequency hold.
@@ -499,7 +500,7 @@ there. The sweeps and the variants tried are in Verification, Frequency hold.
 The unit test ``hold_oqpsk_freq_step`` (``make test``) announces a known span in every job of an OQPSK
 carrier at 14 dB, so the frame position is held throughout, and steps the carrier frequency by 0.5% of
 the symbol rate at job 10. It requires held set before the step, the hold ended at the capture of the
-third job in a row that ends unlocked, lock again within six jobs after that with nu within 0.2% of the
+second job in a row that ends unlocked, lock again within six jobs after that with nu within 0.2% of the
 new offset, and every output and saved word equal to the C model.
 
 Carrier drop
@@ -1187,5 +1188,8 @@ carries a symbol's loop increment, no FLL increment and no block term while held
 nzc_eq only twelve cycles after a sample entered,
 OQPSK timing feedback only fourteen cycles after a sample entered, a slip event only on a sample, and
 no symbol centre entering two cycles after a feedback pulse, the cycle in which its known span
-reloads the countdown. The bound checker ``nzc_carrier_oqpsk_sva`` checks that at most one rail swap is in flight and that the swap changes only
-at a load or when a swap pulse has run through its delay.
+reloads the countdown. For the frequency hold it checks that held rises only at a locked symbol centre of
+an OQPSK job under a held frame position or at a load, that a symbol centre without a held frame position
+or of another modulation clears it, and that the hold count never reaches 2 and follows the capture rule.
+The bound checker ``nzc_carrier_oqpsk_sva`` checks that at most one rail swap is in flight and that the
+swap changes only at a load or when a swap pulse has run through its delay.

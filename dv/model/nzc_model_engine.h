@@ -117,7 +117,7 @@ typedef struct {
 #define NZC_GEAR_MAX 4
 /* jobs ending unlocked that end the frequency hold, 0 for no hold (a build option of the chain sweep) */
 #ifndef NZC_HOLD_JOBS
-#define NZC_HOLD_JOBS 3
+#define NZC_HOLD_JOBS 2
 #endif
 #define NZC_GEAR_LAG_MAX 3
 #define NZC_EQ_ERR_LOCK_LAG 9

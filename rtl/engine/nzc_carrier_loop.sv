@@ -70,7 +70,7 @@ module nzc_carrier_loop
 
   localparam logic [2:0] GEAR_TOP = 3'd4;
   localparam int unsigned HOLD_COUNT_W = 2;
-  localparam logic [HOLD_COUNT_W-1:0] HOLD_LAST = HOLD_COUNT_W'(2);
+  localparam logic [HOLD_COUNT_W-1:0] HOLD_LAST = HOLD_COUNT_W'(1);
 
   typedef struct packed {
     logic [4:0] kp;

@@ -45,8 +45,8 @@ module nzc_carrier_sva
 
   localparam logic [8:0] BLOCK_LAST = 9'd239;
   localparam int unsigned HOLD_DELAY = 20;
-  localparam logic [1:0] HOLD_LAST = 2'd2;
-  localparam logic [1:0] HOLD_JOBS = 2'd3;
+  localparam logic [1:0] HOLD_LAST = 2'd1;
+  localparam logic [1:0] HOLD_JOBS = 2'd2;
 
   logic [2:0] armed_q;
 
@@ -172,8 +172,8 @@ module nzc_carrier_sva
   assert property (@(posedge clk) disable iff (!rst_n || armed_q != 3'd7)
     freq_valid |-> !block_held_q);
 
-  // hold count: the third job in a row ending held and unlocked ends the hold, a job with loss of
-  // signal keeps the count, and a count of three is never kept or saved
+  // hold count: the second job in a row ending held and unlocked ends the hold, a job with loss of
+  // signal keeps the count, and a count of two is never kept or saved
   logic [NZC_CTX_WORD_W-1:0] save_wdata;
   nzc_carrier_ctx_word_t save_word;
 

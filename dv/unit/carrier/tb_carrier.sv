@@ -851,10 +851,10 @@ module tb_carrier;
       $display("frequency %0.5f of the symbol rate after %0d jobs", 2.0 * nu / 4294967296.0, jobs);
     end
     // a frequency step under a held frame position: the hold armed before the step, and ended at the
-    // capture of the third job in a row that ends unlocked
+    // capture of the second job in a row that ends unlocked
     if (freq_step_job >= 0) begin
       if (!held_before_step) fail("no frequency hold before the step");
-      if (unlock_at < 0 || hold_end_at != unlock_at + 2) begin
+      if (unlock_at < 0 || hold_end_at != unlock_at + 1) begin
         fail($sformatf("frequency hold ended after job %0d, first job unlocked %0d", hold_end_at, unlock_at));
       end
       $display("first job unlocked %0d, frequency hold ended after job %0d", unlock_at, hold_end_at);
