@@ -204,13 +204,13 @@ parentheses.
    * - CARRIER
      - state 1
      - ``nzc_carrier_state_lock_t``
-     - phi_prev, prev_valid, drop_count (drop count), recover, score (L), lock, gear, low, timing, detect,
-       known_gap and known_span (G and K of the known-symbol countdown)
+     - phi_prev, prev_valid, drop_count (drop count), recover, framed, held, score (L), lock, gear, low,
+       timing, detect, known_gap and known_span (G and K of the known-symbol countdown)
    * - CARRIER
      - state 2
      - ``nzc_carrier_state_history_t``
      - d510_re, d511_re, d511_im (d_510.re, d_511.re, d_511.im), swap (s), slip_carry, slip_locked,
-       slip_pending (Cycle slips)
+       slip_pending (Cycle slips), hold_count (c of Frequency hold)
    * - FRAME
      - configuration 0 to 2
      - ``nzc_frame_cfg_pattern_t``

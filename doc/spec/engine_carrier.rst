@@ -78,8 +78,8 @@ submodule sits in a file of its own under rtl/engine.
      - angle of the symbol centre
    * - ``nzc_carrier_loop``
      - 19 to 21
-     - phase and frequency detectors, lock detector, loop filter, feedback from nzc_frame, phase and
-       frequency accumulators, configuration registers
+     - phase and frequency detectors, lock detector, frequency hold, loop filter, feedback from nzc_frame,
+       phase and frequency accumulators, configuration registers
    * - ``nzc_carrier_freq``
      - 19 onwards
      - block frequency estimate and its gear
@@ -91,7 +91,7 @@ submodule sits in a file of its own under rtl/engine.
      - movement of the loop phase and the carrier_slip event (OQPSK builds)
    * - ``nzc_carrier_known``
      - input
-     - countdown to the next known span announced by nzc_frame
+     - countdown to the next known span announced by nzc_frame, and framed (Frequency hold)
    * - ``nzc_carrier_job``
      - none
      - job capture, close jobs (``nzc_engine_close``, shared with nzc_eq), context loads and saves, and
@@ -203,12 +203,14 @@ For every symbol centre, with lock as it stood before the symbol's own update:
 
    dP = PLL_EN and (not known or OQPSK) ? (sext32(e) << 16) >>> KP : 0
    dI = PLL_EN and (not known or OQPSK) ? (sext32(e) << 16) >>> KI : 0
-   dF = (FLL_EN and not lock) ? (sext32(fd) << 16) >>> KF : 0
+   dF = (FLL_EN and not lock and not held) ? (sext32(fd) << 16) >>> KF : 0
    nu' = sat32(nu + dI + dF)                               (34-bit sum, clamped to 32 bits signed)
 
 nu is the frequency in units of 2^-32 turn per T/2 sample, known is the flag of the symbol centre
-(Known symbols) and OQPSK is 1 in an OQPSK job. A clamp of nu counts one in ``carrier_regs_sat``. The FLL therefore runs until the
-lock detector declares lock and resumes when the lock is lost, and the PLL runs on every payload symbol.
+(Known symbols), held is the frequency hold as it stood before the symbol's own update (Frequency hold)
+and OQPSK is 1 in an OQPSK job. A clamp of nu counts one in ``carrier_regs_sat``. The FLL therefore runs
+until the lock detector declares lock and resumes when the lock is lost, unless an OQPSK carrier was
+locked while nzc_frame held its frame position, and the PLL runs on every payload symbol.
 
 Block frequency estimate
 ------------------------
@@ -232,12 +234,12 @@ centre i of the job (Phase detector).
      xr = SR >>> 8,  xi = SI >>> 8                             (16 bits signed)
      P   = xr^2 + xi^2                                         (32 bits unsigned)
      Pmin = timing_lock ? BLK_MIN << 16 : BLK_MIN << 18
-     if BLK_EN and not fresh and not lock and (xr, xi) != (0, 0) and P >= Pmin:
+     if BLK_EN and not fresh and not lock and not held and (xr, xi) != (0, 0) and P >= Pmin:
        a    = angle of (xr, xi) by the CORDIC of Phase detector, read as signed 16 bits
        dB   = (sext32(a) << 16) >>> (m + s + h + KB)
        used = 1
 
-lock is the flag as it stood before the update of symbol centre 239, timing_lock is the flag of the
+lock and held are the flags as they stood before the update of symbol centre 239, timing_lock is the flag of the
 job's token and fresh is the token's fresh bit. Both phi_i and phi_(i-L) belong to the job, so the
 estimator holds nothing across jobs except g and the timing flag below. dB is the residual rotation
 per symbol divided by M and L, so KB = 1 moves nu by the whole residual and KB = 2 by half of it. The
@@ -420,8 +422,86 @@ and the score held, 15, 12 and 12 with the score alone held, and 15, 14 and 16 w
 
 The unit tests of this stage whose feedback is synthetic (``feedback_rotations``, ``swap_carriers``,
 ``block_swap_carriers`` and ``oqpsk_errors``) give every pulse a random gap of 0 to 299 and span of 0 to
-99, so the countdown crosses job boundaries, fresh jobs, close jobs and state words read with a
-double-bit error, and every output, error to the equalizer and saved word is compared with the C model.
+99, except that one pulse in six has gap = span = 0 as after a failed check, so the countdown and framed
+(Frequency hold) cross job boundaries, fresh jobs, close jobs and state words read with a double-bit
+error, and every output, error to the equalizer and saved word is compared with the C model.
+
+Frequency hold
+--------------
+
+A phase step or a cycle slip leaves the frequency of the carrier as it was. An OQPSK carrier that has
+locked while nzc_frame holds its frame position therefore does not acquire the frequency again when its
+lock flag falls. The FLL and the block estimate stay off, and nu moves only by the PLL's integral term,
+until nzc_frame searches again or two jobs in a row end with the lock flag down.
+
+The hold is needed because a 90-degree step of an OQPSK carrier drops the carrier lock while the job
+tokens keep timing lock, and the timing loop moves half a symbol towards the swapped rails (OQPSK, Rail
+swap). An FLL running during that move reads a false frequency from the detector vector and walked nu to
+2 to 3% of the symbol rate within a few jobs, after which the timing loop unlocked. BPSK, QPSK and 8PSK
+carriers read the true frequency after a step and never hold, because there the hold gave no gain, and
+even with the count below it made a real frequency step cost more than one frame.
+
+The stage learns the frame state from the gap and span fields of ``frame_carrier_fb``, which land with
+the countdown 17 positions after the check (Feedback from nzc_frame, Known symbols). nzc_frame announces
+a known span at every detection, pilot check and unique-word check while it holds a frame position, and
+the check that returns it to SEARCH sends gap = span = 0 (Frame stage, Feedback and symbols in flight).
+No other signal of nzc_frame is needed. framed and held sit in state word 1, beside the countdown and the
+lock flag, and the hold count c in state word 2:
+
+.. code-block:: text
+
+   feedback landing at q:        framed = (gap != 0 or span != 0)          (with G and K)
+   every symbol centre:          f = framed                                 (carried with known)
+   loop, every symbol centre:    held' = OQPSK and f and (held or lock)
+   job capture, not LOS:         c' = (held and not lock) ? c + 1 : 0
+                                 c' = 2:  held' = 0, c' = 0
+   job capture, LOS:             c' = c
+
+lock and held at a symbol centre are the flags as they stood before the symbol's own update, the values
+that the loop filter and the block estimate use. held therefore rises at the first symbol centre that
+finds the carrier locked under a held frame position, and falls at the first symbol centre after a landing
+with gap = span = 0. f travels with the symbol centre from the countdown to the loop filter, exactly as
+known does, so the rule adds no timing of its own to the feedback path. At the job capture, held and lock
+are the values to be saved, after the job's last symbol centre and every landing, and LOS is the flag of
+the job's token. A job that ends with held set and the lock flag down counts one, a job that ends locked or
+not held restarts the count, and the second such job in a row saves held as 0. A job flagged LOS neither
+counts nor restarts the count, so the hold lasts through a fade. c is a 2-bit field and takes the values
+0 and 1.
+
+framed, held and c are 0 in the initial state. A job whose token has the disc or the ctx_lost flag, or
+whose state word 1 was read with a double-bit error, loads framed and held as 0, because nzc_frame
+searches again after each of them (Frame stage, Job start and closing). c is loaded from state word 2 only
+when held is loaded as 1, and as 0 otherwise or when word 2 was read with a double-bit error. A feedback
+landing after the job's last position sets framed before the save, as it sets the countdown. A build
+without OQPSK processes an OQPSK job as QPSK, so held stays 0 and the count needs no state.
+
+Frame sync therefore returns the frequency to the FLL and the block estimate after START and after a context
+reset (fresh jobs), after a stream discontinuity, after the flywheel runs out, and after a loss of signal
+that outlasts the flywheel, which ends in the same failed check. Over a loss of signal shorter than the
+flywheel the carrier keeps held through the jobs flagged LOS, and the frequency from before the fade is used
+after it, as the hold of the block estimate intends (Block frequency estimate). A carrier whose lock flag
+has not risen since frame sync was found is not held, so acquisition is unchanged. A FRAME or CARRIER state
+word read with a double-bit error pulses ``ctx_buf_reset`` (Context store, Error handling), so the carrier's
+next job is fresh and loads framed, held and c as 0 and nu as NU_INIT (Symbol engine, Context swap). Only
+the damaged job itself keeps held.
+
+With the lock flag down throughout, the count ends the hold 257 to 512 symbol centres after the flag fell,
+depending on where in its job it fell. That is less than the 1,136 symbols of a frame of 1,024 payload
+symbols. Until then nu is moved only by the PLL's integral term. On the C model of the whole
+chain with the hold and no count (``top_oqpsk_freq_step`` at 20 dB, seeds 1 to 4, seven start beats each),
+the lock flag of an OQPSK carrier came back 150 to 1,831 symbol centres after a frequency step of 0.2% of
+the symbol rate in 24 of the 26 trials held at the step. After a step of 0.3% it came back 1,302 symbol
+centres or more later in 13 of 20 such trials, and in the other 7 nzc_frame lost the frame first. A step
+larger than about 0.2% therefore costs up to 512 symbols before the FLL and the block estimate run again.
+In the quarter-step trials with the hold and no count, 216 of the 578 intervals in which a held carrier
+had its lock flag down lasted more than 512 symbol centres, so the count gives up part of the hold's gain
+there. The sweeps and the variants tried are in Verification, Frequency hold.
+
+The unit test ``hold_oqpsk_freq_step`` (``make test``) announces a known span in every job of an OQPSK
+carrier at 14 dB, so the frame position is held throughout, and steps the carrier frequency by 0.5% of
+the symbol rate at job 10. It requires held set before the step, the hold ended at the capture of the
+second job in a row that ends unlocked, lock again within six jobs after that with nu within 0.2% of the
+new offset, and every output and saved word equal to the C model.
 
 Carrier drop
 ------------
@@ -551,8 +631,8 @@ engine takes every conflict.
 
    * - field
      - value
-   * - theta, phi_prev, prev_valid, L, lock, gear, recover, timing, drop count, detect, known gap, known span,
-       OQPSK history, rail swap
+   * - theta, phi_prev, prev_valid, L, lock, gear, recover, framed, held, timing, drop count, detect, known
+       gap, known span, OQPSK history, rail swap, hold count
      - 0
    * - low
      - 1
@@ -591,11 +671,11 @@ Bits not listed are reserved, written as zero and ignored.
    * - 0
      - FLL_EN
      - [25]
-     - 1 lets fd update nu while the loop is not locked
+     - 1 lets fd update nu while the loop is neither locked nor held (Frequency hold)
    * - 0
      - BLK_EN
      - [26]
-     - 1 lets the block estimate update nu while the loop is not locked
+     - 1 lets the block estimate update nu while the loop is neither locked nor held
    * - 0
      - PILOT_EN
      - [27]
@@ -670,6 +750,14 @@ State words
      - [21]
      - the carrier is recovering from a loss of signal (Block frequency estimate)
    * - 1
+     - framed
+     - [22]
+     - the last span landed announced a held frame position (Frequency hold)
+   * - 1
+     - held
+     - [23]
+     - an OQPSK carrier locked under a held frame position, FLL and block estimate off
+   * - 1
      - L
      - [31:24]
      - lock score
@@ -721,6 +809,10 @@ State words
      - slip pending
      - [58]
      - a slip found after the job's last position, reported in the carrier's next job
+   * - 2
+     - hold count
+     - [60:59]
+     - c, jobs in a row that ended held with the lock flag down, 0 to 2 (Frequency hold)
 
 Unused bits of a state word are written as zero.
 
@@ -1081,8 +1173,8 @@ within one window. ``slip_oqpsk_clean_fast`` requires none at those gains withou
 sample and compare every record and status with the C model.
 
 State word 2 (saved and loaded only when NZC_HAS_OQPSK = 1) holds d_510.re in [15:0], d_511.re in
-[31:16], d_511.im in [47:32], s in [48] and the slip fields in [58:49]. It is written for every job, and
-zero when the job is not OQPSK.
+[31:16], d_511.im in [47:32], s in [48], the slip fields in [58:49] and the hold count in [60:59]
+(Frequency hold). It is written for every job, and zero when the job is not OQPSK.
 
 Assertions
 ----------
@@ -1092,8 +1184,12 @@ with the same control bits, context requests held stable until accepted, writes 
 only, no sample while a load is outstanding, feedback only for the carrier held and only before its
 capture, no capture while the previous write-back is unfinished, a saved report only for a carrier
 whose job ended in the stage and has not been reported yet, no block term in a cycle that
-carries a symbol's loop increment, an error to nzc_eq only twelve cycles after a sample entered,
+carries a symbol's loop increment, no FLL increment and no block term while held is set, an error to
+nzc_eq only twelve cycles after a sample entered,
 OQPSK timing feedback only fourteen cycles after a sample entered, a slip event only on a sample, and
 no symbol centre entering two cycles after a feedback pulse, the cycle in which its known span
-reloads the countdown. The bound checker ``nzc_carrier_oqpsk_sva`` checks that at most one rail swap is in flight and that the swap changes only
-at a load or when a swap pulse has run through its delay.
+reloads the countdown. For the frequency hold it checks that held rises only at a locked symbol centre of
+an OQPSK job under a held frame position or at a load, that a symbol centre without a held frame position
+or of another modulation clears it, and that the hold count never reaches 2 and follows the capture rule.
+The bound checker ``nzc_carrier_oqpsk_sva`` checks that at most one rail swap is in flight and that the
+swap changes only at a load or when a swap pulse has run through its delay.

@@ -2,7 +2,8 @@ module nzc_carrier_loop
   import nzc_pkg::*;
   import nzc_ctx_word_pkg::*;
 #(
-    parameter int unsigned CORDIC_STAGES = 12
+    parameter int unsigned CORDIC_STAGES = 12,
+    parameter bit NZC_HAS_OQPSK = 1'b1
 ) (
     input  logic                                      clk,
     input  logic                                      rst_n,
@@ -17,12 +18,15 @@ module nzc_carrier_loop
     input  logic                                      load_cfg1,
     input  logic                                      load_state0,
     input  logic                                      load_state1,
+    input  logic                                      load_state2,
     input  logic                                      load_lost,
+    input  logic                                      load_search,
     input  nzc_carrier_ctx_word_t                     load_word,
     input  logic                                      capture,
     input  logic                                      sample_valid,
     input  logic                                      sample_eq_event,
     input  logic                                      known_s6,
+    input  logic                                      framed_s6,
     input  logic                                      sym_valid,
     input  logic                  [             15:0] sym_angle,
     input  logic                  [             15:0] detect_angle,
@@ -38,6 +42,9 @@ module nzc_carrier_loop
     output logic                                      prev_valid,
     output logic                  [              7:0] score,
     output logic                                      lock,
+    output logic                                      held,
+    output logic                                      held_save,
+    output logic                  [              1:0] hold_count_save,
     output logic                  [              2:0] gear,
     output logic                  [              2:0] gear_next,
     output logic                                      recover_next,
@@ -62,6 +69,8 @@ module nzc_carrier_loop
 );
 
   localparam logic [2:0] GEAR_TOP = 3'd4;
+  localparam int unsigned HOLD_COUNT_W = 2;
+  localparam logic [HOLD_COUNT_W-1:0] HOLD_LAST = HOLD_COUNT_W'(1);
 
   typedef struct packed {
     logic [4:0] kp;
@@ -98,7 +107,9 @@ module nzc_carrier_loop
   logic signed [15:0] freq_now;
   logic signed [15:0] good_limit;
   logic [CORDIC_STAGES-1:0] known_pipe_q;
+  logic [CORDIC_STAGES-1:0] framed_pipe_q;
   logic known_s19;
+  logic framed_s19;
   logic decide_s19;
   logic signed [15:0] err_s19;
   logic signed [15:0] freq_s19;
@@ -130,6 +141,11 @@ module nzc_carrier_loop
   logic prev_valid_q;
   logic [7:0] score_q;
   logic lock_q;
+  logic held_q;
+  logic [HOLD_COUNT_W-1:0] hold_count_q;
+  logic [HOLD_COUNT_W-1:0] hold_count_next;
+  logic hold_unlocked;
+  logic hold_end;
   logic [8:0] score_up;
   logic [8:0] score_down;
   logic [7:0] score_next;
@@ -187,12 +203,14 @@ module nzc_carrier_loop
   );
   assign good_limit = $signed(16'd1 << (5'd14 - 5'(mod_order)));
 
-  // known symbols beside the angle
+  // known symbols and frame position beside the angle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      known_pipe_q <= '0;
+      known_pipe_q  <= '0;
+      framed_pipe_q <= '0;
     end else begin
-      known_pipe_q <= {known_pipe_q[CORDIC_STAGES-2:0], known_s6};
+      known_pipe_q  <= {known_pipe_q[CORDIC_STAGES-2:0], known_s6};
+      framed_pipe_q <= {framed_pipe_q[CORDIC_STAGES-2:0], framed_s6};
     end
   end
 
@@ -207,9 +225,10 @@ module nzc_carrier_loop
   always_ff @(posedge clk) begin
     if (sym_valid) begin
       known_s19 <= known_pipe_q[CORDIC_STAGES-1];
-      err_s19   <= err_now;
-      freq_s19  <= freq_now;
-      good_s19  <= (sym_err < 0 ? -sym_err : sym_err) < good_limit;
+      framed_s19 <= framed_pipe_q[CORDIC_STAGES-1];
+      err_s19 <= err_now;
+      freq_s19 <= freq_now;
+      good_s19 <= (sym_err < 0 ? -sym_err : sym_err) < good_limit;
     end
   end
 
@@ -230,9 +249,9 @@ module nzc_carrier_loop
   always_ff @(posedge clk) begin
     if (sym_s19) begin
       lock_s20 <= lock_q;
-      dp_s20   <= cfg_q.pll_en && decide_s19 ? (32'(err_s19) <<< 16) >>> cfg_q.kp : 32'sd0;
-      di_s20   <= cfg_q.pll_en && decide_s19 ? (32'(err_s19) <<< 16) >>> cfg_q.ki : 32'sd0;
-      df_s20   <= (cfg_q.fll_en && !lock_q) ? (32'(freq_s19) <<< 16) >>> cfg_q.kf : 32'sd0;
+      dp_s20 <= cfg_q.pll_en && decide_s19 ? (32'(err_s19) <<< 16) >>> cfg_q.kp : 32'sd0;
+      di_s20 <= cfg_q.pll_en && decide_s19 ? (32'(err_s19) <<< 16) >>> cfg_q.ki : 32'sd0;
+      df_s20 <= (cfg_q.fll_en && !lock_q && !held_q) ? (32'(freq_s19) <<< 16) >>> cfg_q.kf : 32'sd0;
     end
   end
 
@@ -337,6 +356,7 @@ module nzc_carrier_loop
       prev_valid_q <= 1'b0;
       score_q <= '0;
       lock_q <= 1'b0;
+      held_q <= 1'b0;
       gear_q <= '0;
       recover_q <= 1'b0;
     end else if (load_init) begin
@@ -347,6 +367,7 @@ module nzc_carrier_loop
       prev_valid_q <= 1'b0;
       score_q <= '0;
       lock_q <= 1'b0;
+      held_q <= 1'b0;
       gear_q <= '0;
       recover_q <= 1'b0;
     end else if (load_state0) begin
@@ -360,6 +381,8 @@ module nzc_carrier_loop
           : load_word.state_lock.prev_valid && load_word.state_lock.detect == load_fd_detect;
       score_q <= load_lost ? '0 : load_word.state_lock.score;
       lock_q <= load_lost ? 1'b0 : load_word.state_lock.lock;
+      // nzc_frame searches again after a discontinuity or a lost context
+      held_q <= !load_lost && !load_search && load_word.state_lock.held;
       recover_q <= !load_lost && load_word.state_lock.recover;
       // the block estimate starts again from gear 0 where timing lock was lost
       if (load_lost || (load_word.state_lock.timing && !load_timing_lock)) begin
@@ -377,6 +400,12 @@ module nzc_carrier_loop
         phi_prev_q   <= fd_angle;
         prev_valid_q <= 1'b1;
       end
+      // frequency hold of offset qpsk, from the lock and hold before this symbol
+      if (capture) begin
+        held_q <= held_save;
+      end else if (sym_s19) begin
+        held_q <= loop_oqpsk && framed_s19 && (held_q || lock_q);
+      end
       if (sym_s19 && decide_s19) begin
         score_q <= score_next;
         if (!lock_q && score_next >= cfg_q.lock_on) begin
@@ -387,6 +416,42 @@ module nzc_carrier_loop
       end
     end
   end
+
+  // hold count at the capture, kept through a job with loss of signal
+  assign hold_unlocked = held_q && !lock_q;
+  assign hold_end = !los && hold_unlocked && hold_count_q == HOLD_LAST;
+  assign held_save = held_q && !hold_end;
+
+  always_comb begin
+    if (los) begin
+      hold_count_next = hold_count_q;
+    end else if (hold_unlocked && !hold_end) begin
+      hold_count_next = hold_count_q + 1'b1;
+    end else begin
+      hold_count_next = '0;
+    end
+  end
+
+  // the count is saved in state word 2, so only the offset-qpsk path keeps it
+  if (NZC_HAS_OQPSK) begin : g_hold_count
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        hold_count_q <= '0;
+      end else if (load_init || load_state1) begin
+        hold_count_q <= '0;
+      end else if (load_state2) begin
+        hold_count_q <= held_q && !load_lost ? load_word.state_history.hold_count : '0;
+      end else if (capture) begin
+        hold_count_q <= hold_count_next;
+      end
+    end
+  end else begin : g_no_hold_count
+    assign hold_count_q = '0;
+    logic unused_hold_load;
+    assign unused_hold_load = load_state2;
+  end
+
+  assign hold_count_save = loop_oqpsk ? hold_count_next : '0;
 
   // equalizer reacquiring somewhere in the job, cleared by the loads in front of the next one
   always_ff @(posedge clk or negedge rst_n) begin
@@ -414,6 +479,7 @@ module nzc_carrier_loop
   assign prev_valid = prev_valid_q;
   assign score = score_q;
   assign lock = lock_q;
+  assign held = held_q;
   assign gear = gear_q;
   assign slip_valid_s20 = sym_s20;
   assign slip_dp_s20 = dp_s20;
