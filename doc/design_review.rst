@@ -301,14 +301,13 @@ worked through without a fault. The cases below were shown.
        released. With a step of 0.5% of the symbol rate on QPSK at 20 dB, and of 0.3% on 8PSK at 24 dB,
        every frame after the step carried wrong data, against one frame without the hold.
      - high
-     - The hold applies to OQPSK alone, and it ends at the capture of the third job in a row that ends
+     - The hold applies to OQPSK alone, and it ends at the capture of the second job in a row that ends
        held with the lock flag down (a 2-bit count in CARRIER state word 2, jobs flagged LOS not
        counted). A count short enough for the QPSK step gave up most of the OQPSK quarter-step gain.
      - ``dv/top/equalizer:qpsk_freq_step`` and ``8psk_freq_step`` (runs_long, at most one frame lost or
        with wrong data from the frame of the step on); ``make chain-sweep`` (``top_qpsk_freq_step`` and
        ``top_8psk_freq_step``, seeds 1 to 4, 28 of 28 trials each); ``dv/unit/carrier:hold_oqpsk_freq_step``
-       (an OQPSK step of 0.5% under synthetic spans, the hold ended by the count; fails until the RTL keeps
-       the count, known issue)
+       (an OQPSK step of 0.5% under synthetic spans, the hold ended by the count)
    * - F2
      - The PLL's integral term is the only frequency path while held, and its pull range was not given.
        A symbol-rate model of the loop filter (KP = 6, KI = 13, FLL off, 5 seeds) pulled in QPSK steps of

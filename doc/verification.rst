@@ -1282,10 +1282,18 @@ file. Where a row gives "pass" alone, the run's own checks are its result.
      - the same on seed 62
      - pass
      - ``make test-long``
-   * - system:oqpsk_quarter_back_3, oqpsk_quarter_return, oqpsk_quarter_back_1, oqpsk_quarter_twice_1
+   * - system:oqpsk_quarter_back_3
+     - a 90-degree step, then a -90-degree step, on seed 63
+     - Every step flagged SLIP, frame lock held from symbol 4,929, frame 2 lost, 8 error-free frames
+     - ``make test``
+   * - system:oqpsk_quarter_back_1, oqpsk_quarter_twice_1
+     - the same two cases on seed 61
+     - pass, 8 and 9 error-free frames, no frame lost
+     - ``make test-long``
+   * - system:oqpsk_quarter_return
      -
      - fail (Known failing runs)
-     - ``make test``, ``make test-long`` (the last two)
+     - ``make test``
    * - system:oqpsk_quarter_split
      - a -90-degree step 46 symbols into a slip window
      - Flagged SLIP with the interrupt 575 symbols after it, frame lock held, 14 error-free frames
@@ -1578,17 +1586,17 @@ does not drop, so no window of 64 held more than 24 bad symbols.
 Known failing runs
 ------------------
 
-Four runs of dv/top/system and one of dv/top/engine_model fail and stay in the suite. dv/known_issues.txt lists each with the checks it
+One run of dv/top/system fails and stays in the suite. dv/known_issues.txt lists it with the checks it
 fails and a one-line reason. A check is named by the prefix of its ``NZC_ERROR`` line, and the two checking
 scripts name their parts as well: dv/gen/nzc_frames.py prints ``FAIL bad``, ``drop`` or ``count`` for its
 payload check and dv/gen/nzc_events.py prints ``FAIL lock``, ``slip``, ``los``, ``reacquire`` and the others
-for its channel-event check, so a failed part is named ``frames.count`` or ``events.lock``.
+for its channel-event check, so a failed part is named ``frames.count`` or ``events.slip``.
 ``scripts/nzc_sim.py`` reports a listed run KNOWN only when it ends on its own ``NZC_RESULT FAIL`` line with a
 zero exit status and the set of checks it names equals the listed set. A listed run that fails another check
 or another part of a script, more or fewer of them, crashes, times out or does not build is reported FAIL. A
 run that prints no ``NZC_ERROR`` line is named by the text before the first colon of its verdict line
-(``steps`` for the phase-step check of the engine testbench). In every one of the five runs each grant, job
-descriptor, engine entry and burst equals the C model, so the failures are behaviour that the model shares.
+(``steps`` for the phase-step check of the engine testbench). In the listed run each grant, job descriptor,
+engine entry and burst equals the C model, so the failure is behaviour that the model shares.
 
 .. list-table:: Known failing runs
    :header-rows: 1
@@ -1602,23 +1610,10 @@ descriptor, engine entry and burst equals the C model, so the failures are behav
      - The 90-degree step at symbol 6,110 and the -90-degree step at 6,170 get no SLIP flag and no SLIP cause.
        Frame 5, which holds them, is flagged CARRIER_DROP and ACQUIRE, so no unflagged frame is wrong, and
        frame lock is held from symbol 3,647 on. 9 error-free frames
-   * - oqpsk_quarter_back_3 (stimulus seed 63)
-     - frames.count, events.lock
-     - 3 error-free frames against the 4 required, frames 2 and 12 lost, frame lock lost at symbol 13,900
-   * - oqpsk_quarter_back_1 (stimulus seed 61, ``runs_long``)
-     - events.lock
-     - 7 error-free frames, frame 9 lost, frame lock lost at symbol 10,579
-   * - oqpsk_quarter_twice_1 (stimulus seed 61, ``runs_long``)
-     - frames.count, events.lock
-     - 2 error-free frames against the 4 required, frame 9 lost, frame lock lost at symbol 10,579
-   * - engine_model:oqpsk_quarter_back_2 (seed 32, engine testbench with the equalizer held)
-     - steps
-     - every output equal to the model, frames 1 to 13 matched, 2 frames lost and 2 frame losses after the
-       first frame lock, against one allowed per step
 
-The outcomes were printed by ``python3 scripts/nzc_sim.py --runs-file runs --runs-file runs_long`` on the
-five runs, which reported all five KNOWN. The same command with ``--known-issues`` pointing at a copy of the
-list that names ``events.lock`` for oqpsk_quarter_return reported it FAIL.
+The outcome was printed by ``python3 scripts/nzc_sim.py`` on the run, which reported it KNOWN. The same
+command with ``--known-issues`` pointing at a copy of the list that names ``events.lock`` for it reported
+it FAIL.
 
 Two steps in one slip window
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1630,57 +1625,14 @@ and 1 of job 23). The slip detector compares the excursion of one window with 36
 one before it with 40, so it finds nothing. Design review U3 describes loops that make the quarter turn
 themselves and return, and that case does not occur on this stimulus.
 
-Timing loss after an OQPSK quarter step
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The cause of the other three failures is the carrier loop. The 90-degree step at symbol 6,000 drops the
-carrier lock while the job tokens keep timing lock, so the FLL runs again on the angle difference of the OQPSK
-detector vector. That difference reads a false frequency while the timing loop moves half a symbol towards the
-swapped rails. In the C model of the chain (ingest to frame) with the carrier started at stream beat 1,918, nu
-walks from 1.0% to between 1.8% and 3.3% of the symbol rate within five jobs on seed 63, and the timing loop
-unlocks and does not relock. On seed 61 nu reaches 2.2% within four jobs of the step while the timing loop is
-still locked, and the timing loop unlocks after it. No job of these runs is flagged LOS. The chain program
-started at any beat from 1,895 to 1,935 has the job grid of the RTL run, but its first record already differs
-in the SLIP flag, so its traces are of the same stimulus and not of the same run. oqpsk_quarter_twice_1 shares
-its first 12,000 symbols with oqpsk_quarter_back_1.
-
-Four carrier rules were tried in the C model and the RTL and left out. The trials are the C model of the chain
-over start beats 1,900 to 2,020 in steps of 6 on the quarter_back seeds 61 to 71 and the quarter_twice seeds
-61 to 63, 294 in all, and the rows compare each rule with the design on the same trials.
-
-.. list-table:: Carrier rules tried
-   :header-rows: 1
-   :widths: 30 70
-
-   * - rule
-     - result
-   * - the FLL stopped at timing lock on OQPSK
-     - 263 of 294 trials pass against 246, but dv/unit/carrier:acq_oqpsk_14db, pullin_oqpsk_5pct,
-       slip_oqpsk_clean and slip_oqpsk_clean_14db no longer lock, and slip_oqpsk_90 and slip_oqpsk_neg90
-       report no slip
-   * - the FLL kept off from a lock with timing lock until timing lock is lost
-     - 254 of 294. Every dv/unit/carrier run passes, and oqpsk_quarter_back_1, oqpsk_quarter_back_3 and
-       oqpsk_quarter_twice_1 pass, but oqpsk_quarter_twice_3 loses frame lock at symbol 16,201 after its
-       second step
-   * - the frequency detector taken from the realigned symbol in every job
-     - at beat 1,918 the model chain still walks nu to 2.1%, and dv/unit/carrier:acq_oqpsk_14db,
-       slip_oqpsk_neg90 and slip_oqpsk_90 fail
-   * - dF and the block term stopped from the job after a slip that the slip detector finds until the carrier
-       locks again or timing lock is lost
-     - 260 of 294 against 249, and 109 of 126 against 105 on seeds 61 to 63. dv/unit/carrier, dv/unit/engine
-       and ``make lint`` pass, and oqpsk_quarter_back_1 (9 error-free frames) and oqpsk_quarter_twice_1 (4)
-       pass. In oqpsk_quarter_back_3 timing lock is reported lost at symbol 6,997, back at 7,231 and lost
-       again from 7,493 to 11,074, and frame lock falls at symbol 10,579 with frames 2 and 9 lost and 7
-       error-free frames. oqpsk_quarter_twice_3, whose first 12,000 symbols are the same, fails the same way
-
-The decision-directed tap updates of the equalizer are not the cause in general. Over 21 start beats of twelve
-step stimuli the model passed 218 of 252 trials with them and 186 of 252 without them, and two equalizer rules
-tried in the model were left out.
-
 Frequency hold
 ~~~~~~~~~~~~~~
 
-The frequency hold of nzc_carrier (Carrier stage, Frequency hold) was measured on the C model of the whole
+The frequency hold of nzc_carrier (Carrier stage, Frequency hold) keeps the FLL from reading a false
+frequency after a 90-degree step of an OQPSK carrier. Four earlier rules each broke another run and were
+left out: the FLL stopped at timing lock, the FLL kept off from a lock until timing lock is lost, the
+frequency detector taken from the realigned symbol, and the FLL stopped after a slip that the slip
+detector finds. The hold was measured on the C model of the whole
 chain of the default build (ingest to nzc_frame, with the equalizer and OQPSK) by ``make chain-sweep``,
 outside CI. Its program ``dv/top/load/nzc_chain.c`` runs carrier 0 of a stimulus from a given start beat to
 the end, grants every job as soon as the buffer offers it, passes the engine entries through the DMA model
@@ -1843,10 +1795,8 @@ dv/top/engine_model and dv/top/engine_model_eq share one build of the engine tes
 (NZC_HAS_EQ=1 in both ``tb_engine_model`` and the ``nzc_top`` of its ``+top`` mode). The runs of
 engine_model pass ``+eq_off``, which clears CMA_EN, DD_EN and DIV_EN in the configuration that the model
 writes, so the taps stay at the centre tap and the stage only delays the stream by NZC_EQ_CENTRE samples.
-The model applies the same delay, and TS_OFFSET allows for it. ``oqpsk_quarter_back_2`` matches the model in
-every output in the shared build but loses two frames after frame lock, against one allowed per step, and is
-a known failing run there. It passes in dv/top/engine_model_no_eq, the build without the equalizer, under
-``make test-long``. The shared build takes 261 s
+The model applies the same delay, and TS_OFFSET allows for it. ``oqpsk_quarter_back_2`` runs in the shared
+build and, under ``make test-long``, in dv/top/engine_model_no_eq, the build without the equalizer. The shared build takes 261 s
 of processor time, against 524 s for two builds.
 
 Build options
@@ -1889,9 +1839,7 @@ Long runs
 ~~~~~~~~~
 
 Runs that repeat a case on another seed, in another build or over a longer window are listed in a
-folder's ``runs_long`` file and run by ``make test-long``, outside CI, and stay in the suite. They pass
-except oqpsk_quarter_back_1 and oqpsk_quarter_twice_1 of dv/top/system (Known failing runs), whose failure
-oqpsk_quarter_back_3 shows in CI. Every requirement that the suite measures keeps at least one run in CI.
+folder's ``runs_long`` file and run by ``make test-long``, outside CI, and stay in the suite. They pass. Every requirement that the suite measures keeps at least one run in CI.
 
 .. list-table::
    :header-rows: 1
