@@ -102,10 +102,10 @@ The results of single runs are in the document Verification, section Results.
 | new QPSK carrier at 6 dB and up to 5% offset locked within 4,096 symbols in 95 of 100 trials | 98 of 100 (seeds 1 to 100, START at beat 1,908) | yes | `make acquisition` |
 | loss of signal reported within 512 symbols | 155 to 237 symbols at 25 and 50 Msym/s, 46 symbols at 250 ksym/s | yes | `make test` (`load:events`, `equalizer:qpsk_fade`, `system:oqpsk_fade`, `load:los_neighbours`) |
 | reacquisition within 4,096 symbols of the signal's return | 1,452 to 3,724 symbols | yes | `make test` (`equalizer:qpsk_fade`, `8psk_fade`, `load:events`, `system:oqpsk_fade`) |
-| 90 and 180 degree steps caught at the next UW or pilot, flagged and corrected | every step flagged SLIP under full load and through OQPSK steps, two opposite steps in one slip window not flagged | no | `make test` (`load:events`, `system:oqpsk_steps_1`, `oqpsk_quarter_return`) |
+| 90 and 180 degree steps caught at the next UW or pilot, flagged and corrected | every step flagged SLIP under full load and in every OQPSK step run; two opposite steps 60 symbols apart in one slip window not flagged | no | `make test` (`load:events`, `system:oqpsk_steps_1`, `oqpsk_quarter_back_3`, `oqpsk_quarter_return`) |
 | equalizer divergence resets the taps and restarts CMA | EQ_RESET 369 symbols after a channel change, no frame lost | yes | `make test` (`dv/top/equalizer:diverge`, `dv/unit/eq`) |
 | timing lock loss reported | 804 to 811 symbols after a fade | yes | `make test` (`equalizer:qpsk_fade`, `load:events`) |
-| at most one frame lost per event, every affected frame flagged, no unflagged wrong frame | held in every run except after a 90-degree OQPSK step on seeds 61 and 63 | no | `make test`, `make test-long` |
+| at most one frame lost per event, every affected frame flagged, no unflagged wrong frame | held in every top-level run; in the C model of the chain 23 of 294 OQPSK quarter-step trials fail, and 4 of 588 write one unflagged frame with 1 to 7 wrong bits | no | `make test`, `make test-long`, `make chain-sweep` |
 | single-bit context errors corrected and counted | CTX_SBE equal to the errors injected, words written back | yes | `make test` (`dv/top/faults:ctx_sbe`) |
 | double-bit error resets only its carrier | state and configuration words of every bank | yes | `make test` (`faults:ctx_dbe_state`, `ctx_dbe_banks`, `ctx_dbe_cfg`, `ctx_dbe_frame`) |
 | buffer overflow drops whole jobs with a flag | every dropped job followed by a record flagged DISC and OVERFLOW | yes | `make test` (`dv/top/faults:overflow`) |
@@ -129,45 +129,42 @@ The results of single runs are in the document Verification, section Results.
 | 30 mutants | 28 of 34 rows killed (row 30 only through the value Verilator gives an X read), 4 proved equivalent, 2 waived | yes | `make mutants` |
 | lint and elaboration | the four builds | yes | `make lint`, `make elab` |
 | CI within 60 minutes on two cores, aim 30 | about 92 minutes (37 minutes on eight cores) | no | `taskset -c 0,1 bash .ci/run` |
-| full-size block synthesized and timed at 450 MHz | not synthesized on the present RTL, and one engine misses setup at WC by 210.8 ps | no | `make synth`, `make -C syn engine` |
-| every unit or stage routed, no DRC, no negative setup or hold slack at WC and BC | 5 of 19 units and stages routed with every slack met, 3 routed with a miss, nzc_ctx stopped in detailed routing, 10 not laid out | no | `make pnr` |
+| full-size block synthesized and timed at 450 MHz | 2,977,958 cells, 527,762 um²; no endpoint fails setup at WC (0 of 470,104), worst +268.3 ps inside the engines; hold at BC before layout not measured | partly | `make synth` (`make -C syn units engine block`) |
+| every unit or stage routed, no DRC, no negative setup or hold slack at WC and BC | 10 of 34 entries routed with every slack met, 5 stage modules routed with a setup miss on a port path, nzc_frame_align stopped in clock tree synthesis, 18 not laid out | no | `make pnr` |
 | netlist started from X leaves reset known | nzc_tuner, nzc_mf, nzc_timing and nzc_frame on the present RTL, the other eight netlists not re-run | partly | `make gate` |
 | one top-level test on the netlist | `dv/top/gate:review` with six unit netlists, nzc_tuner and the engines in RTL | yes | `make gate` |
 
 ## Known issues
 
-Failing runs (`dv/known_issues.txt`), each matching the C model bit for bit:
+Failing run (`dv/known_issues.txt`), matching the C model bit for bit:
 
-- `dv/top/system:oqpsk_quarter_return` fails its channel-event check because two opposite 90-degree steps
-  60 symbols apart get no SLIP flag, as the carrier loop follows them by at most 22 degrees.
-- `dv/top/system:oqpsk_quarter_back_3` fails its payload and channel-event checks because the 90-degree step
-  drops carrier lock and the FLL, reading a false frequency from the OQPSK detector, pulls the timing loop
-  out of lock.
-- `dv/top/system:oqpsk_quarter_back_1` and `oqpsk_quarter_twice_1` (`make test-long`) fail the same way
-  on stimulus seed 61.
+- `dv/top/system:oqpsk_quarter_return` fails its channel-event check (`events.slip`) because two opposite
+  90-degree steps 60 symbols apart get no SLIP flag, as the carrier loop follows them by at most 22 degrees.
 
 Targets not met or not measured:
 
+- In the C model of the chain (`make chain-sweep`), 23 of 294 OQPSK quarter-step trials still lose frames
+  or frame lock, and 4 of 588 write one unflagged frame with 1 to 7 wrong bits (2 without the
+  frequency hold), because neither the slip detector nor the drop metric sees the short disturbance.
+- An OQPSK frequency step of 0.2% of the symbol rate at 20 dB loses 2 to 8 frames in 26 of 28 chain
+  trials, because the OQPSK loops do not follow it within one frame; the cause is not traced and the case
+  is not in the suite.
+- The SER runs and the OQPSK step runs use loop settings of their own, because the recommended setting of
+  the specification was chosen on QPSK and measured +5.5 dB on `ser_8psk`.
 - Engine occupancy over a 2^24-cycle window was not measured on the present RTL, because its two runs
   (one and two hours) are outside CI and were not repeated.
-- The full-size block was not synthesized on the present RTL, because the units outside the engine were
-  not synthesized again.
-- The engine misses setup at WC by 210.8 ps, because the OQPSK rail select of nzc_carrier feeds the block
-  sums of nzc_frame without a register, and a register there would delay the frame synchronizer by a cycle.
-- nzc_ingest misses hold at BC by 0.6 ps, because hold is repaired on estimated wires before detailed
-  routing.
-- nzc_tuner_los misses setup at WC by 52.0 ps, because it squares its input in the cycle in which it
-  arrives.
-- nzc_tuner_hb misses setup at WC by 11.3 ps, because `hb_count` reaches the pre-add register through the
-  stage-count decode.
-- The detailed routing of nzc_ctx stopped when memory ran out at 14.1 GB beside other layouts.
-- nzc_tuner_fir, nzc_tuner_los_fir, nzc_regs, nzc_buf, nzc_dma, nzc_timing and nzc_carrier were not laid
-  out with the present constraints.
-- nzc_mf, nzc_eq and nzc_frame were not laid out, because they are too large for this machine and have no
-  size parameter.
-- Eight of the twelve netlists were not run again from X on the present RTL.
-- nzc_tuner and the engines stay RTL in the top-level gate run, because the build with six unit netlists
-  already needs 14 GB.
+- Hold of the linked full-size block at BC before layout was not measured, because its timing run did not
+  finish in the time available.
+- Stage modules of nzc_mf, nzc_eq and nzc_frame laid out alone miss setup at WC on paths from an input port
+  (nzc_mf_fir -352.7 ps, nzc_eq_ctx -335.1 ps, nzc_frame_sync -867.6 ps, nzc_frame_feedback -339.1 ps,
+  nzc_frame_tail -212.6 ps), because the unit constraints give a module port half a period; inside the
+  linked engine the same paths meet setup.
+- nzc_frame_align stopped in clock tree synthesis at the resizer's limit of hold buffers.
+- nzc_ctx, nzc_dma, nzc_buf, nzc_tuner_fir, nzc_timing, nzc_carrier, nzc_mf_agc, nzc_eq_filter,
+  nzc_eq_update and nine nzc_frame modules were not laid out, because each layout takes 30 to 90 minutes
+  alone on this machine and nzc_ctx needs more than 14 GB.
+- Five of the twelve netlists were not run from X on the present RTL, and the top-level gate run keeps
+  nzc_tuner and the engines in RTL, because the build with six unit netlists already needs 14 GB.
 - No check looks for arithmetic wraps as such, and saturation counts are compared with the C model.
 - The scheduler proofs use a 4-carrier model, so the 16-carrier wait bound is checked in simulation only.
-- CI takes about 92 minutes on two cores against 60, mostly in the top-level runs of the default build.
+- CI takes about 77 minutes on two cores against 60, mostly in the top-level runs of the default build.
