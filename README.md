@@ -145,7 +145,7 @@ Targets not met or not measured:
 
 - In the C model of the chain (`make chain-sweep`), 23 of 294 OQPSK quarter-step trials still lose frames
   or frame lock, and 4 of 588 write one unflagged frame with 1 to 7 wrong bits (2 without the
-  frequency hold), because neither the slip detector nor the drop metric sees the short disturbance.
+  frequency hold), because neither the slip detector nor the drop metric flags them; the cause is not traced.
 - An OQPSK frequency step of 0.2% of the symbol rate at 20 dB loses 2 to 8 frames in 26 of 28 chain
   trials, because the OQPSK loops do not follow it within one frame; the cause is not traced and the case
   is not in the suite.
