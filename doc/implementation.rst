@@ -229,11 +229,36 @@ the tuners the figure is the worst of the sixteen.
      - 2
      - +268.3
      - +1,052.7, the tail counter of nzc_frame into ``ram_code_s1`` of a context bank
+   * - nzc_ingest
+     - 1
+     - +791.1
+     - +896.4, the timestamp ``ts_low_q`` into the scheduler's leaf register
+   * - nzc_buf
+     - 1
+     - +672.2
+     - +1,350.3, a lane's data age into the scheduler's leaf register
+   * - nzc_sched
+     - 1
+     - +1,140.2
+     - +912.1, the grant valid into the occupancy ``occ_q`` of a buffer lane
+   * - nzc_ctx
+     - 1
+     - +1,234.8
+     - +891.4, ``grants_q`` into the job register of nzc_buf
+   * - nzc_regs
+     - 1
+     - +990.7
+     - +1,012.4, a ring register into the write-data stage of nzc_dma
+   * - nzc_dma
+     - 1
+     - +379.8
+     - +1,540.3, the dropped-frame count into the read data of nzc_regs
 
 The paths inside the engines and the tuners have the slack of their own runs. The worst path inside the
-block is that of the engines, from ``loop_modulation_q`` into the loop integrator of nzc_timing. The
-figures of the other instances, and the hold check of the linked netlist at the fast corner
-(block_timing_bc.rpt), are not given here.
+block is that of the engines, from ``loop_modulation_q`` into the loop integrator of nzc_timing, and the
+worst path between instances (+891.4) runs from nzc_ctx into nzc_buf. The units outside the engines and
+tuners have more slack in the block than alone, because their ports no longer carry the budget of half a
+period.
 
 The reset synchronizer drives the reset of the whole block through one inverter before layout, so its
 paths come out at -160,122.3 at the slow corner (to ``s_axis_tready``, which is held low in reset) and
