@@ -129,7 +129,7 @@ The results of single runs are in the document Verification, section Results.
 | 30 mutants | 28 of 34 rows killed (row 30 only through the value Verilator gives an X read), 4 proved equivalent, 2 waived | yes | `make mutants` |
 | lint and elaboration | the four builds | yes | `make lint`, `make elab` |
 | CI within 60 minutes on two cores, aim 30 | about 92 minutes (37 minutes on eight cores) | no | `taskset -c 0,1 bash .ci/run` |
-| full-size block synthesized and timed at 450 MHz | 2,977,958 cells, 527,762 um²; no endpoint fails setup at WC (0 of 470,104), worst +268.3 ps inside the engines; hold at BC before layout not measured | partly | `make synth` (`make -C syn units engine block`) |
+| full-size block synthesized and timed at 450 MHz | 2,977,958 cells, 527,762 um²; no endpoint fails setup at WC (0 of 470,104), worst +268.3 ps inside the engines and +891.4 ps between units; hold at BC before layout not measured | partly | `make synth` (`make -C syn units engine block`) |
 | every unit or stage routed, no DRC, no negative setup or hold slack at WC and BC | 10 of 34 entries routed with every slack met, 5 stage modules routed with a setup miss on a port path, nzc_frame_align stopped in clock tree synthesis, 18 not laid out | no | `make pnr` |
 | netlist started from X leaves reset known | nzc_tuner, nzc_mf, nzc_timing and nzc_frame on the present RTL, the other eight netlists not re-run | partly | `make gate` |
 | one top-level test on the netlist | `dv/top/gate:review` with six unit netlists, nzc_tuner and the engines in RTL | yes | `make gate` |
