@@ -1266,8 +1266,7 @@ The following were not run:
 
 - Synthesis of the flat top level at full size (``make -C syn synth``), because the engine alone took over
   two hours as one design.
-- Synthesis of the units outside the engine on the present RTL, and so the linked block with the engines
-  (``make synth``, Full-size block). The tables of Unit synthesis and Units of the default build are from
-  earlier runs, and nzc_regs and nzc_dma have changed since.
+- The hold check of the linked block at the fast corner (block_timing_bc.rpt of ``make -C syn block``),
+  which had not finished when these figures were written.
 - The layouts listed under Layout as not run, and those of the designs in Not laid out.
 - The top-level gate run with copies of nzc_tuner or the engine stages (Verification, Gate level).
