@@ -5,48 +5,13 @@
 
 #include "../../model/nzc_model.h"
 #include "../../model/nzc_model_engine.h"
+#include "nzc_chain_front.h"
 
 void nzc_tb_cfg_build(int has_eq);
 int nzc_tb_cfg_load(const char *path);
 long long nzc_tb_cfg_word(int carrier, int bank, int word);
 
 #define JOB_SYMBOLS 256
-#define INGEST_CFG_RESET 0x7fff1081u
-#define TUNER_LOS_WINDOW 7
-
-typedef struct {
-    uint32_t nco_word;
-    int hb_count;
-    double sps;
-    double offset;
-    double symbol_rate;
-} trial_cfg_t;
-
-static int read_cfg(const char *path, trial_cfg_t *t)
-{
-    FILE *file = fopen(path, "r");
-    char line[512];
-    char key[64];
-    char value[256];
-    int index;
-    if (!file)
-        return 0;
-    memset(t, 0, sizeof(*t));
-    while (fgets(line, sizeof(line), file)) {
-        if (sscanf(line, "carrier %d %63s %255s", &index, key, value) != 3 || index != 0)
-            continue;
-        if (!strcmp(key, "nco_word"))
-            t->nco_word = (uint32_t)strtoul(value, NULL, 16);
-        else if (!strcmp(key, "hb_count"))
-            t->hb_count = atoi(value);
-        else if (!strcmp(key, "samples_per_symbol"))
-            t->sps = atof(value);
-        else if (!strcmp(key, "symbol_rate"))
-            t->symbol_rate = atof(value);
-    }
-    fclose(file);
-    return t->hb_count > 0;
-}
 
 /* the carrier offset the generator drew, from its carrier report */
 static double read_offset(const char *path)
@@ -67,7 +32,7 @@ static double read_offset(const char *path)
 /* ingest, tuner, buffer and engine models of one carrier over a beat file; jobs are granted as soon as the
    buffer offers them. Returns the number of the job (from 1) whose status first reports frame lock, 0 if
    none within the job limit. */
-static int run_trial(const char *beats_path, const trial_cfg_t *t, nzc_eng_ctx_t *ctx, int job_limit,
+static int run_trial(const char *beats_path, const nzc_front_cfg_t *t, nzc_eng_ctx_t *ctx, int job_limit,
                      uint64_t start_beat)
 {
     static nzc_ingest_t ingest;
@@ -75,7 +40,7 @@ static int run_trial(const char *beats_path, const trial_cfg_t *t, nzc_eng_ctx_t
     static nzc_buf_t buffer;
     static nzc_eng_job_out_t out;
     static nzc_cplx_t image[NZC_BUF_SAMPLES];
-    nzc_ingest_cfg_t ingest_cfg = {1, 8, 16, 0x7fff};
+    nzc_ingest_cfg_t ingest_cfg;
     nzc_tuner_cfg_t tuner_cfg;
     nzc_buf_cfg_t buf_cfg;
     FILE *file = fopen(beats_path, "rb");
@@ -86,18 +51,8 @@ static int run_trial(const char *beats_path, const trial_cfg_t *t, nzc_eng_ctx_t
     if (!file)
         return -1;
 
-    ingest_cfg.dc_enable = (int)(INGEST_CFG_RESET & 1);
-    ingest_cfg.dc_shift = (int)((INGEST_CFG_RESET >> 4) & 15);
-    ingest_cfg.power_window_log2 = (int)((INGEST_CFG_RESET >> 8) & 31);
-    ingest_cfg.ovr_level = (uint16_t)(INGEST_CFG_RESET >> 16);
-    memset(&tuner_cfg, 0, sizeof(tuner_cfg));
+    nzc_front_setup(t, 0, &ingest_cfg, &tuner_cfg, &buf_cfg);
     tuner_cfg.enable = 1;
-    tuner_cfg.freq = t->nco_word;
-    tuner_cfg.hb_count = t->hb_count;
-    tuner_cfg.los_window_log2 = TUNER_LOS_WINDOW;
-    buf_cfg.enable = 1;
-    buf_cfg.hb_count = t->hb_count;
-    buf_cfg.step = (uint32_t)llround(t->sps / 2.0 * 1073741824.0);
 
     nzc_model_ingest_reset(&ingest);
     nzc_model_tuner_reset(&tuner);
@@ -176,11 +131,11 @@ int main(int argc, char **argv)
     nzc_tb_cfg_build(1);
 
     for (int seed = first; seed < first + trials; seed++) {
-        trial_cfg_t t;
+        nzc_front_cfg_t t;
         int lock_job;
         double offset;
         snprintf(path, sizeof(path), "%s/%s%d.cfg", dir, prefix, seed);
-        if (!read_cfg(path, &t) || nzc_tb_cfg_load(path) == 0) {
+        if (!nzc_front_read(path, &t) || nzc_tb_cfg_load(path) == 0) {
             printf("acquisition: seed %d: cannot read %s\n", seed, path);
             return 1;
         }

@@ -5,15 +5,12 @@
 
 #include "../../model/nzc_model.h"
 #include "../../model/nzc_model_engine.h"
+#include "nzc_chain_front.h"
 
 void nzc_tb_cfg_build(int has_eq);
 int nzc_tb_cfg_load(const char *path);
-int nzc_tb_cfg_los_coef(int carrier, int index);
 long long nzc_tb_cfg_word(int carrier, int bank, int word);
 
-#define INGEST_CFG_RESET 0x7fff1081u
-#define TUNER_LOS_WINDOW 7
-#define TUNER_LOS_COEF_WORDS 6
 #define RING_SLOTS 256
 #define SLOT_BYTES_MAX (16 * 256)
 #define RECORD_BYTES 32
@@ -30,49 +27,9 @@ long long nzc_tb_cfg_word(int carrier, int bank, int word);
 #define IRQ_TIMING_UNLOCK 0x08u
 #define IRQ_EQ_RESET 0x20u
 
-typedef struct {
-    uint32_t nco_word;
-    uint32_t tuner_los;
-    int hb_count;
-    double sps;
-    int payload_max;
-    int bits_per_symbol;
-} chain_cfg_t;
 
 static uint8_t ring[RING_SLOTS][SLOT_BYTES_MAX];
 static uint8_t ring_written[RING_SLOTS];
-
-static int read_cfg(const char *path, chain_cfg_t *t)
-{
-    FILE *file = fopen(path, "r");
-    char line[512];
-    char key[64];
-    char value[256];
-    int index;
-    if (!file)
-        return 0;
-    memset(t, 0, sizeof(*t));
-    t->payload_max = 1024;
-    t->bits_per_symbol = 2;
-    while (fgets(line, sizeof(line), file)) {
-        if (sscanf(line, "carrier %d %63s %255s", &index, key, value) != 3 || index != 0)
-            continue;
-        if (!strcmp(key, "nco_word"))
-            t->nco_word = (uint32_t)strtoul(value, NULL, 16);
-        else if (!strcmp(key, "hb_count"))
-            t->hb_count = atoi(value);
-        else if (!strcmp(key, "samples_per_symbol"))
-            t->sps = atof(value);
-        else if (!strcmp(key, "payload_max"))
-            t->payload_max = atoi(value);
-        else if (!strcmp(key, "bits_per_symbol"))
-            t->bits_per_symbol = atoi(value);
-        else if (!strcmp(key, "cfg_tuner_los"))
-            t->tuner_los = (uint32_t)strtoul(value, NULL, 16);
-    }
-    fclose(file);
-    return t->hb_count > 0;
-}
 
 /* ring slots of the bursts waiting at the DMA model; only a slot whose record was written counts */
 static void drain_bursts(nzc_dma_t *dma, int slot_bytes)
@@ -126,10 +83,10 @@ int main(int argc, char **argv)
     static nzc_dma_t dma;
     static nzc_eng_job_out_t out;
     static nzc_cplx_t image[NZC_BUF_SAMPLES];
-    nzc_ingest_cfg_t ingest_cfg = {1, 8, 16, 0x7fff};
+    nzc_ingest_cfg_t ingest_cfg;
     nzc_tuner_cfg_t tuner_cfg;
     nzc_buf_cfg_t buf_cfg;
-    chain_cfg_t t;
+    nzc_front_cfg_t t;
     char path[1024];
     FILE *beats;
     FILE *events;
@@ -151,7 +108,7 @@ int main(int argc, char **argv)
     nzc_tb_cfg_build(1);
 
     snprintf(path, sizeof(path), "%s/%s.cfg", argv[1], argv[2]);
-    if (!read_cfg(path, &t) || nzc_tb_cfg_load(path) == 0) {
+    if (!nzc_front_read(path, &t) || nzc_tb_cfg_load(path) == 0) {
         fprintf(stderr, "chain: cannot read %s\n", path);
         return 1;
     }
@@ -164,26 +121,7 @@ int main(int argc, char **argv)
         return 1;
     }
 
-    ingest_cfg.dc_enable = (int)(INGEST_CFG_RESET & 1);
-    ingest_cfg.dc_shift = (int)((INGEST_CFG_RESET >> 4) & 15);
-    ingest_cfg.power_window_log2 = (int)((INGEST_CFG_RESET >> 8) & 31);
-    ingest_cfg.ovr_level = (uint16_t)(INGEST_CFG_RESET >> 16);
-    memset(&tuner_cfg, 0, sizeof(tuner_cfg));
-    tuner_cfg.freq = t.nco_word;
-    tuner_cfg.hb_count = t.hb_count;
-    tuner_cfg.los_window_log2 = TUNER_LOS_WINDOW;
-    if (t.tuner_los) {
-        tuner_cfg.los_assert = (uint16_t)(t.tuner_los & 0xffffu);
-        tuner_cfg.los_release = (uint16_t)(t.tuner_los >> 16);
-        for (int word = 0; word < TUNER_LOS_COEF_WORDS; word++) {
-            uint32_t pair = (uint32_t)nzc_tb_cfg_los_coef(0, word);
-            tuner_cfg.los_coef[2 * word] = (int16_t)(pair & 0xffffu);
-            tuner_cfg.los_coef[2 * word + 1] = (int16_t)(pair >> 16);
-        }
-    }
-    buf_cfg.enable = 1;
-    buf_cfg.hb_count = t.hb_count;
-    buf_cfg.step = (uint32_t)llround(t.sps / 2.0 * 1073741824.0);
+    nzc_front_setup(&t, 1, &ingest_cfg, &tuner_cfg, &buf_cfg);
 
     /* ring slots as the testbench sizes them */
     stride = (RECORD_BYTES + t.payload_max * t.bits_per_symbol + 255) / 256;
