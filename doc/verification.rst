@@ -2047,9 +2047,11 @@ took most of the rest. The whole run therefore needs about 92 minutes on two cor
 60 minutes. The slowest single pieces are the default build's testbench (326 s),
 ``dv/top/system:reset_traffic`` (311 s), the lean build's testbench (302 s) and ``dv/top/equalizer:load_mix`` (246 s).
 
-The latest ``.ci/run`` on a clean clone with an empty HOME, on eight cores beside three layouts, passed in
-37 minutes with 9,155 s of processor time over its six targets (``make test`` 6,689 s), against about
-10,450 s in the two-core run.
+The latest ``.ci/run`` on a clean clone with an empty HOME, on eight cores beside synthesis and gate-level
+runs, passed 323 checks in 22 minutes with 5,898 s of processor time over its six targets (lint 66 s,
+``make test`` 4,109 s for 263 runs and one known failing run, coverage 2 s, elab 260 s, formal 281 s,
+mutants 1,180 s), against about 10,450 s in the two-core run above. The two-core time was not measured
+again.
 
 Coverage
 --------
@@ -2066,7 +2068,7 @@ are reported per file in ``build/coverage/report.txt`` (misses in ``missed.txt``
 against 90% each. Every exclusion is listed with its reason in dv/coverage_exclusions.txt.
 
 Over the unit and top-level runs of ``make test COVERAGE=1``, ``make coverage`` counted 98.4% of the RTL
-lines (3,218 of 3,270) and 97.4% of its branches (2,134 of 2,190), and every one of the 44 cover points of
+lines (3,235 of 3,287) and 97.2% of its branches (2,174 of 2,236), and every one of the 44 cover points of
 the test plan was hit. dv/top/lean, no_oqpsk, engine_model and engine_model_eq are built without coverage
 and do not count.
 

@@ -125,10 +125,10 @@ The results of single runs are in the document Verification, section Results.
 | OQPSK ambiguity after a slip | three seeds | yes | `make test` (`system:oqpsk_steps_1`), `make test-long` (`oqpsk_steps_2`, `3`) |
 | two buffers filling in the same cycle at 90% load | 139 times | yes | `make test` (`dv/top/load:mix`) |
 | reprogramming a carrier during its own job | old set until the release, new set after it | yes | `make test` (`dv/top/reconfig:own_job`) |
-| coverage of 90% lines and branches and the cover points | lines 98.4%, branches 97.4%, all 44 cover points | yes | `make test COVERAGE=1`, `make coverage` |
+| coverage of 90% lines and branches and the cover points | lines 98.4%, branches 97.2%, all 44 cover points | yes | `make test COVERAGE=1`, `make coverage` |
 | 30 mutants | 28 of 34 rows killed (row 30 only through the value Verilator gives an X read), 4 proved equivalent, 2 waived | yes | `make mutants` |
 | lint and elaboration | the four builds | yes | `make lint`, `make elab` |
-| CI within 60 minutes on two cores, aim 30 | about 92 minutes (37 minutes on eight cores) | no | `taskset -c 0,1 bash .ci/run` |
+| CI within 60 minutes on two cores, aim 30 | 22 minutes on eight cores beside synthesis runs (5,898 s of processor time); not measured again on two cores, where the last measurement took about 92 minutes | no | `bash .ci/run`, `taskset -c 0,1 bash .ci/run` |
 | full-size block synthesized and timed at 450 MHz | 2,977,958 cells, 527,762 um²; no endpoint fails setup at WC (0 of 470,104), worst +268.3 ps inside the engines and +891.4 ps between units; hold at BC before layout not measured | partly | `make synth` (`make -C syn units engine block`) |
 | every unit or stage routed, no DRC, no negative setup or hold slack at WC and BC | 10 of 34 entries routed with every slack met, 5 stage modules routed with a setup miss on a port path, nzc_frame_align stopped in clock tree synthesis, 18 not laid out | no | `make pnr` |
 | netlist started from X leaves reset known | nzc_tuner, nzc_mf, nzc_timing and nzc_frame on the present RTL, the other eight netlists not re-run | partly | `make gate` |
@@ -167,4 +167,5 @@ Targets not met or not measured:
   nzc_tuner and the engines in RTL, because the build with six unit netlists already needs 14 GB.
 - No check looks for arithmetic wraps as such, and saturation counts are compared with the C model.
 - The scheduler proofs use a 4-carrier model, so the 16-carrier wait bound is checked in simulation only.
-- CI takes about 77 minutes on two cores against 60, mostly in the top-level runs of the default build.
+- CI was last measured on two cores at about 92 minutes against 60, mostly in the top-level runs of the default
+  build; the present run on eight cores needed 5,898 s of processor time, so it was not measured again.
