@@ -260,6 +260,15 @@ worst path between instances (+891.4) runs from nzc_ctx into nzc_buf. The units 
 tuners have more slack in the block than alone, because their ports no longer carry the budget of half a
 period.
 
+Hold was checked at the fast corner on the same netlist (block_timing_bc.rpt), with an ideal clock and the
+50 ps uncertainty, before any hold repair. 53,759 of the 470,104 endpoints fail. The worst path inside an
+instance (-52.0) runs from a register of a context bank into the write data of its RAM macro, and the worst
+inside a tuner (-30.7) and an engine (-19.2) are of the same kind or between neighbouring flops. The worst
+path between instances has -10.7, from ``ctx_regs_flip_done`` of nzc_ctx into nzc_regs, and the worst from
+an input -10.0 (``s_axis_tvalid``). These are the paths that the flow's hold repair buffers after clock tree
+synthesis, which every unit laid out so far meets with its hold margin (Clock tree and hold repair). The
+block as one netlist is not laid out, so its hold after repair is not measured.
+
 The reset synchronizer drives the reset of the whole block through one inverter before layout, so its
 paths come out at -160,122.3 at the slow corner (to ``s_axis_tready``, which is held low in reset) and
 carry no information. In the unit runs every unit's ``rst_n`` is timed as an input with a quarter period.
@@ -1266,7 +1275,6 @@ The following were not run:
 
 - Synthesis of the flat top level at full size (``make -C syn synth``), because the engine alone took over
   two hours as one design.
-- The hold check of the linked block at the fast corner (block_timing_bc.rpt of ``make -C syn block``),
-  which had not finished when these figures were written.
+- Hold of the linked block after repair, because the block as one netlist is not laid out.
 - The layouts listed under Layout as not run, and those of the designs in Not laid out.
 - The top-level gate run with copies of nzc_tuner or the engine stages (Verification, Gate level).

@@ -129,7 +129,7 @@ The results of single runs are in the document Verification, section Results.
 | 30 mutants | 28 of 34 rows killed (row 30 only through the value Verilator gives an X read), 4 proved equivalent, 2 waived | yes | `make mutants` |
 | lint and elaboration | the four builds | yes | `make lint`, `make elab` |
 | CI within 60 minutes on two cores, aim 30 | 22 minutes on eight cores beside synthesis runs (5,898 s of processor time); not measured again on two cores, where the last measurement took about 92 minutes | no | `bash .ci/run`, `taskset -c 0,1 bash .ci/run` |
-| full-size block synthesized and timed at 450 MHz | 2,977,958 cells, 527,762 um²; no endpoint fails setup at WC (0 of 470,104), worst +268.3 ps inside the engines and +891.4 ps between units; hold at BC before layout not measured | partly | `make synth` (`make -C syn units engine block`) |
+| full-size block synthesized and timed at 450 MHz | 2,977,958 cells, 527,762 um²; no endpoint fails setup at WC (0 of 470,104), worst +268.3 ps inside the engines and +891.4 ps between units; hold at BC before repair fails on 53,759 endpoints, worst -52.0 ps, which layout repairs unit by unit | partly | `make synth` (`make -C syn units engine block`) |
 | every unit or stage routed, no DRC, no negative setup or hold slack at WC and BC | 10 of 34 entries routed with every slack met, 5 stage modules routed with a setup miss on a port path, nzc_frame_align stopped in clock tree synthesis, 18 not laid out | no | `make pnr` |
 | netlist started from X leaves reset known | nzc_tuner, nzc_mf, nzc_timing and nzc_frame on the present RTL, the other eight netlists not re-run | partly | `make gate` |
 | one top-level test on the netlist | `dv/top/gate:review` with six unit netlists, nzc_tuner and the engines in RTL | yes | `make gate` |
@@ -153,8 +153,9 @@ Targets not met or not measured:
   the specification was chosen on QPSK and measured +5.5 dB on `ser_8psk`.
 - Engine occupancy over a 2^24-cycle window was not measured on the present RTL, because its two runs
   (one and two hours) are outside CI and were not repeated.
-- Hold of the linked full-size block at BC before layout was not measured, because its timing run did not
-  finish in the time available.
+- The linked full-size block fails hold at BC before repair on 53,759 of 470,104 endpoints (worst -52.0 ps
+  inside nzc_ctx, -10.7 ps between units), because hold is repaired only in layout, which the block as one
+  netlist does not get.
 - Stage modules of nzc_mf, nzc_eq and nzc_frame laid out alone miss setup at WC on paths from an input port
   (nzc_mf_fir -352.7 ps, nzc_eq_ctx -335.1 ps, nzc_frame_sync -867.6 ps, nzc_frame_feedback -339.1 ps,
   nzc_frame_tail -212.6 ps), because the unit constraints give a module port half a period; inside the
