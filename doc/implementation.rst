@@ -1186,8 +1186,9 @@ The output FIFOs of nzc_dma take no entry in the first cycle after reset, becaus
 flop that resets low. An engine cannot send one then, since no job is granted before the context store has
 been swept, so the job of the DMA testbench starts in the second cycle.
 
-The table gives the runs from X on this design, each made with ``make -C syn gate-x``, the step that
-``make -C syn gates`` repeats for every netlist. Cells are those of the synthesized netlist, macros
+The table gives the runs from X on the present RTL, each made with ``make -C syn gate-x`` one after the
+other on the netlists of Unit synthesis and Engine synthesis, the step that ``make -C syn gates`` repeats
+for every netlist. ``make gate`` itself was not run in one go. Cells are those of the synthesized netlist, macros
 included. The rows of the engine stages are from the stage netlists of Engine synthesis. Their
 testbenches share the clock and reset sequence (dv/gate/nzc_gate_reset.sv) and the descriptor of the
 fresh job (``fresh_job`` in dv/gate/nzc_gate_pkg.sv).
@@ -1203,7 +1204,7 @@ fresh job (``fresh_job`` in dv/gate/nzc_gate_pkg.sv).
      - 15,142
      - pass
    * - nzc_tuner
-     - 80,513
+     - 81,701
      - pass
    * - nzc_buf
      - 182,208
@@ -1227,10 +1228,10 @@ fresh job (``fresh_job`` in dv/gate/nzc_gate_pkg.sv).
      - 33,505
      - pass
    * - nzc_eq
-     - 223,654
+     - 223,799
      - pass
    * - nzc_carrier
-     - 66,072
+     - 66,822
      - pass
    * - nzc_frame
      - 96,625

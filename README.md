@@ -131,7 +131,7 @@ The results of single runs are in the document Verification, section Results.
 | CI within 60 minutes on two cores, aim 30 | 22 minutes on eight cores beside synthesis runs (5,898 s of processor time); not measured again on two cores, where the last measurement took about 92 minutes | no | `bash .ci/run`, `taskset -c 0,1 bash .ci/run` |
 | full-size block synthesized and timed at 450 MHz | 2,977,958 cells, 527,762 um²; no endpoint fails setup at WC (0 of 470,104), worst +268.3 ps inside the engines and +891.4 ps between units; hold at BC before repair fails on 53,759 endpoints, worst -52.0 ps, which layout repairs unit by unit | partly | `make synth` (`make -C syn units engine block`) |
 | every unit or stage routed, no DRC, no negative setup or hold slack at WC and BC | 10 of 34 entries routed with every slack met, 5 stage modules routed with a setup miss on a port path, nzc_frame_align stopped in clock tree synthesis, 18 not laid out | no | `make pnr` |
-| netlist started from X leaves reset known | nzc_tuner, nzc_mf, nzc_timing and nzc_frame on the present RTL, the other eight netlists not re-run | partly | `make gate` |
+| netlist started from X leaves reset known | all 12 netlists (7 units, 5 engine stages) on the present RTL, each run alone, not in one `make gate` | yes | `make -C syn gate-x` for each netlist |
 | one top-level test on the netlist | `dv/top/gate:review` with six unit netlists, nzc_tuner and the engines in RTL | yes | `make gate` |
 
 ## Known issues
@@ -164,8 +164,9 @@ Targets not met or not measured:
 - nzc_ctx, nzc_dma, nzc_buf, nzc_tuner_fir, nzc_timing, nzc_carrier, nzc_mf_agc, nzc_eq_filter,
   nzc_eq_update and nine nzc_frame modules were not laid out, because each layout takes 30 to 90 minutes
   alone on this machine and nzc_ctx needs more than 14 GB.
-- Five of the twelve netlists were not run from X on the present RTL, and the top-level gate run keeps
-  nzc_tuner and the engines in RTL, because the build with six unit netlists already needs 14 GB.
+- `make gate` was not run in one go on the present RTL (its runs from X were run one by one), and its
+  top-level run keeps nzc_tuner and the engines in RTL, because the build with six unit netlists already
+  needs 14 GB.
 - No check looks for arithmetic wraps as such, and saturation counts are compared with the C model.
 - The scheduler proofs use a 4-carrier model, so the 16-carrier wait bound is checked in simulation only.
 - CI was last measured on two cores at about 92 minutes against 60, mostly in the top-level runs of the default
