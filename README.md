@@ -132,7 +132,7 @@ The results of single runs are in the document Verification, section Results.
 | full-size block synthesized and timed at 450 MHz | 2,977,958 cells, 527,762 um²; no endpoint fails setup at WC (0 of 470,104), worst +268.3 ps inside the engines and +891.4 ps between units; hold at BC before repair fails on 53,759 endpoints, worst -52.0 ps, which layout repairs unit by unit | partly | `make synth` (`make -C syn units engine block`) |
 | every unit or stage routed, no DRC, no negative setup or hold slack at WC and BC | 10 of 34 entries routed with every slack met, 5 stage modules routed with a setup miss on a port path, nzc_frame_align stopped in clock tree synthesis, 18 not laid out | no | `make pnr` |
 | netlist started from X leaves reset known | all 12 netlists (7 units, 5 engine stages) on the present RTL, each run alone, not in one `make gate` | yes | `make -C syn gate-x` for each netlist |
-| one top-level test on the netlist | `dv/top/gate:review` with six unit netlists, nzc_tuner and the engines in RTL | yes | `make gate` |
+| one top-level test on the netlist | `dv/top/gate:review` with six unit netlists, nzc_tuner and the engines in RTL, passed before the tuner and carrier changes of the present RTL and not repeated since | partly | `make gate` |
 
 ## Known issues
 
