@@ -30,7 +30,7 @@ one interrupt line.
 - Two symbol engines of five stages: a 41-tap RRC matched filter with AGC, a cubic Farrow interpolator with
   a Gardner loop, an 11-tap T/2 equalizer (CMA, decision-directed LMS, divergence detection), carrier
   recovery (block frequency estimate, FLL, PLL aided by known symbols, slip correction, OQPSK rail
-  realignment), and unique-word search and flywheel with SNR estimation and 6-bit LLRs for BPSK, QPSK,
+  realignment and a frequency hold through OQPSK phase steps), and unique-word search and flywheel with SNR estimation and 6-bit LLRs for BPSK, QPSK,
   OQPSK and 8PSK.
 - Frame records flagged for slips, loss of signal, timing unlock, equalizer resets, carrier lock drops,
   acquisition, context errors, overflow and saturation.
@@ -169,5 +169,6 @@ Targets not met or not measured:
   needs 14 GB.
 - No check looks for arithmetic wraps as such, and saturation counts are compared with the C model.
 - The scheduler proofs use a 4-carrier model, so the 16-carrier wait bound is checked in simulation only.
-- CI was last measured on two cores at about 92 minutes against 60, mostly in the top-level runs of the default
-  build; the present run on eight cores needed 5,898 s of processor time, so it was not measured again.
+- CI took about 92 minutes on two cores against 60 at its last two-core measurement, mostly in the
+  top-level runs of the default build. It was not measured again on two cores; the present run on eight
+  cores needed 5,898 s of processor time against about 10,450 s then.
