@@ -30,8 +30,8 @@ one interrupt line.
 - Two symbol engines of five stages: a 41-tap RRC matched filter with AGC, a cubic Farrow interpolator with
   a Gardner loop, an 11-tap T/2 equalizer (CMA, decision-directed LMS, divergence detection), carrier
   recovery (block frequency estimate, FLL, PLL aided by known symbols, slip correction, OQPSK rail
-  realignment and a frequency hold through OQPSK phase steps), and unique-word search and flywheel with SNR estimation and 6-bit LLRs for BPSK, QPSK,
-  OQPSK and 8PSK.
+  realignment and a frequency hold through OQPSK phase steps), and unique-word search and flywheel with
+  SNR estimation and 6-bit LLRs for BPSK, QPSK, OQPSK and 8PSK.
 - Frame records flagged for slips, loss of signal, timing unlock, equalizer resets, carrier lock drops,
   acquisition, context errors, overflow and saturation.
 - A context store banked by engine stage with SECDED on every word and shadow configuration copies
