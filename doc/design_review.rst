@@ -316,8 +316,8 @@ worked through without a fault. The cases below were shown.
      - low
      - Frequency hold gives the range of OQPSK while held, measured on the C model of the chain with the
        hold and no count (0.2% of the symbol rate at 20 dB relocked in 24 of 26 trials, 0.3% took 1,302
-       symbol centres or more), and the 768 symbols that a larger step costs with the count.
-     - ``make chain-sweep`` (``top_oqpsk_freq_step``, 0.2% at 20 dB, 3 of 28 trials pass with the count
+       symbol centres or more), and the 512 symbols that a larger step costs with the count.
+     - ``make chain-sweep`` (``top_oqpsk_freq_step``, 0.2% at 20 dB, 2 of 28 trials pass with the count
        and 0 without the hold; the OQPSK loops lose 2 to 8 frames after the step either way)
    * - F3
      - Lost FRAME state. The section said that held stays set through the search that follows a FRAME state
