@@ -1758,10 +1758,14 @@ follows.
      - 271 of 294
      - 40 and 36 of 56
      - 0 of 28
-   * - 3 jobs, jobs flagged LOS not counted (the rule)
+   * - 3 jobs, jobs flagged LOS not counted
      - 271 of 294
      - 48 and 40 of 56
-     - 28 of 28 with the rule, which holds OQPSK only
+     - 28 of 28 with the hold on OQPSK only
+   * - 2 jobs, jobs flagged LOS not counted (the rule)
+     - 271 of 294
+     - 50 and 39 of 56
+     - 28 of 28 with the hold on OQPSK only
    * - at the ends of the 64-symbol windows of the drop metric, 2, 3, 4, 6, 8 and 12 windows
      - 256, 268, 262, 266, 272 and 279 of 294
      - not run
