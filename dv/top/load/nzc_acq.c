@@ -35,14 +35,9 @@ static double read_offset(const char *path)
 static int run_trial(const char *beats_path, const nzc_front_cfg_t *t, nzc_eng_ctx_t *ctx, int job_limit,
                      uint64_t start_beat)
 {
-    static nzc_ingest_t ingest;
-    static nzc_tuner_t tuner;
-    static nzc_buf_t buffer;
+    static nzc_front_t front;
     static nzc_eng_job_out_t out;
     static nzc_cplx_t image[NZC_BUF_SAMPLES];
-    nzc_ingest_cfg_t ingest_cfg;
-    nzc_tuner_cfg_t tuner_cfg;
-    nzc_buf_cfg_t buf_cfg;
     FILE *file = fopen(beats_path, "rb");
     uint64_t raw;
     uint64_t cycle = 0;
@@ -51,38 +46,20 @@ static int run_trial(const char *beats_path, const nzc_front_cfg_t *t, nzc_eng_c
     if (!file)
         return -1;
 
-    nzc_front_setup(t, 0, &ingest_cfg, &tuner_cfg, &buf_cfg);
-    tuner_cfg.enable = 1;
-
-    nzc_model_ingest_reset(&ingest);
-    nzc_model_tuner_reset(&tuner);
-    nzc_model_buf_reset(&buffer, 0);
+    nzc_front_reset(&front, t, 0);
     memset(ctx->state, 0, sizeof(ctx->state));
 
     while (fread(&raw, sizeof(raw), 1, file) == 1 && jobs < job_limit && !lock_job) {
-        nzc_ingest_out_t beat;
-        nzc_tsmp_t sample;
         nzc_job_t job;
-        nzc_model_ingest(&ingest, &ingest_cfg, 0, 1, raw, &beat);
-        if (cycle == start_beat) {
-            nzc_model_buf_epoch(&buffer);
-            nzc_model_buf_enable(&buffer, 1, beat.timestamp);
-        }
-        memset(&sample, 0, sizeof(sample));
-        tuner_cfg.enable = cycle >= start_beat;
-        if (nzc_model_tuner(&tuner, &tuner_cfg, cycle == start_beat, &beat.beat, &sample) && tuner_cfg.enable)
-            nzc_model_buf_sample(&buffer, &buf_cfg, &sample, tuner.report_los, beat.timestamp);
-        while (jobs < job_limit && !lock_job && nzc_model_buf_ready(&buffer, &job)) {
-            if (nzc_model_buf_grant(&buffer, &job) < 0)
+        nzc_front_beat(&front, raw, cycle, start_beat);
+        while (jobs < job_limit && !lock_job && nzc_model_buf_ready(&front.buffer, &job)) {
+            if (nzc_model_buf_grant(&front.buffer, &job) < 0)
                 break;
-            for (int i = 0; i < NZC_BUF_SAMPLES; i++) {
-                int valid;
-                image[i] = nzc_model_buf_read(&buffer, (uint16_t)i, &valid);
-            }
+            nzc_front_image(&front, image);
             nzc_model_engine_job(ctx, &job, image, &out);
             jobs++;
             if (!job.flags.close)
-                nzc_model_buf_done(&buffer, out.resume);
+                nzc_model_buf_done(&front.buffer, out.resume);
             if (getenv("NZC_ACQ_TRACE"))
                 printf("  job %d: timing %d carrier %d frame %d slip %d loss %d snr %d\n", jobs, out.status.timing_lock,
                        out.status.carrier_lock, out.status.frame_lock, out.status.slip, out.status.frame_loss,

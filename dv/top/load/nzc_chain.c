@@ -77,15 +77,10 @@ static void write_rings(const char *path, int stride, int committed)
 int main(int argc, char **argv)
 {
     static nzc_eng_ctx_t ctx;
-    static nzc_ingest_t ingest;
-    static nzc_tuner_t tuner;
-    static nzc_buf_t buffer;
+    static nzc_front_t front;
     static nzc_dma_t dma;
     static nzc_eng_job_out_t out;
     static nzc_cplx_t image[NZC_BUF_SAMPLES];
-    nzc_ingest_cfg_t ingest_cfg;
-    nzc_tuner_cfg_t tuner_cfg;
-    nzc_buf_cfg_t buf_cfg;
     nzc_front_cfg_t t;
     char path[1024];
     FILE *beats;
@@ -121,17 +116,13 @@ int main(int argc, char **argv)
         return 1;
     }
 
-    nzc_front_setup(&t, 1, &ingest_cfg, &tuner_cfg, &buf_cfg);
-
     /* ring slots as the testbench sizes them */
     stride = (RECORD_BYTES + t.payload_max * t.bits_per_symbol + 255) / 256;
     if (stride * 256 > SLOT_BYTES_MAX) {
         fprintf(stderr, "chain: frames of %d bytes do not fit a slot\n", stride * 256);
         return 1;
     }
-    nzc_model_ingest_reset(&ingest);
-    nzc_model_tuner_reset(&tuner);
-    nzc_model_buf_reset(&buffer, 0);
+    nzc_front_reset(&front, &t, 1);
     nzc_model_dma_reset(&dma, 0);
     nzc_model_dma_config(&dma, 0, RING_SLOTS, (uint16_t)stride);
     nzc_model_dma_start(&dma);
@@ -146,31 +137,18 @@ int main(int argc, char **argv)
 
     /* every job is granted as soon as the buffer offers it */
     while (fread(&raw, sizeof(raw), 1, beats) == 1) {
-        nzc_ingest_out_t beat;
-        nzc_tsmp_t sample;
         nzc_job_t job;
-        nzc_model_ingest(&ingest, &ingest_cfg, 0, 1, raw, &beat);
-        if (cycle == start_beat) {
-            nzc_model_buf_epoch(&buffer);
-            nzc_model_buf_enable(&buffer, 1, beat.timestamp);
-        }
-        memset(&sample, 0, sizeof(sample));
-        tuner_cfg.enable = cycle >= start_beat;
-        if (nzc_model_tuner(&tuner, &tuner_cfg, cycle == start_beat, &beat.beat, &sample) && tuner_cfg.enable)
-            nzc_model_buf_sample(&buffer, &buf_cfg, &sample, tuner.report_los, beat.timestamp);
-        while (nzc_model_buf_ready(&buffer, &job)) {
+        nzc_front_beat(&front, raw, cycle, start_beat);
+        while (nzc_model_buf_ready(&front.buffer, &job)) {
             const nzc_eng_status_t *status = &out.status;
             unsigned status_bits;
             unsigned irq_bits;
-            if (nzc_model_buf_grant(&buffer, &job) < 0)
+            if (nzc_model_buf_grant(&front.buffer, &job) < 0)
                 break;
-            for (int i = 0; i < NZC_BUF_SAMPLES; i++) {
-                int valid;
-                image[i] = nzc_model_buf_read(&buffer, (uint16_t)i, &valid);
-            }
+            nzc_front_image(&front, image);
             nzc_model_engine_job(&ctx, &job, image, &out);
             if (!job.flags.close)
-                nzc_model_buf_done(&buffer, out.resume);
+                nzc_model_buf_done(&front.buffer, out.resume);
             for (int i = 0; i < out.count; i++) {
                 nzc_model_dma(&dma, &out.entry[i]);
                 drain_bursts(&dma, stride * 256);

@@ -59,11 +59,22 @@ static int nzc_front_read(const char *path, nzc_front_cfg_t *t)
     return t->hb_count > 0;
 }
 
-/* ingest at its reset settings, the tuner and the buffer of carrier 0; the loss-of-signal filter is set up
-   only where the caller asks for it and the file gives it */
-static void nzc_front_setup(const nzc_front_cfg_t *t, int with_los, nzc_ingest_cfg_t *ingest_cfg,
-                            nzc_tuner_cfg_t *tuner_cfg, nzc_buf_cfg_t *buf_cfg)
+/* the ingest, tuner and buffer models of carrier 0 with their settings */
+typedef struct {
+    nzc_ingest_t ingest;
+    nzc_tuner_t tuner;
+    nzc_buf_t buffer;
+    nzc_ingest_cfg_t ingest_cfg;
+    nzc_tuner_cfg_t tuner_cfg;
+    nzc_buf_cfg_t buf_cfg;
+} nzc_front_t;
+
+static void nzc_front_settings(nzc_front_t *front, const nzc_front_cfg_t *t, int with_los)
 {
+    nzc_ingest_cfg_t *ingest_cfg = &front->ingest_cfg;
+    nzc_tuner_cfg_t *tuner_cfg = &front->tuner_cfg;
+    nzc_buf_cfg_t *buf_cfg = &front->buf_cfg;
+
     ingest_cfg->dc_enable = (int)(INGEST_CFG_RESET & 1);
     ingest_cfg->dc_shift = (int)((INGEST_CFG_RESET >> 4) & 15);
     ingest_cfg->power_window_log2 = (int)((INGEST_CFG_RESET >> 8) & 31);
@@ -84,6 +95,43 @@ static void nzc_front_setup(const nzc_front_cfg_t *t, int with_los, nzc_ingest_c
     buf_cfg->enable = 1;
     buf_cfg->hb_count = t->hb_count;
     buf_cfg->step = (uint32_t)llround(t->sps / 2.0 * 1073741824.0);
+}
+
+/* ingest at its reset settings, the tuner and the buffer of carrier 0 from reset; the loss-of-signal filter
+   is set up only where the caller asks for it and the file gives it */
+static void nzc_front_reset(nzc_front_t *front, const nzc_front_cfg_t *t, int with_los)
+{
+    nzc_front_settings(front, t, with_los);
+    nzc_model_ingest_reset(&front->ingest);
+    nzc_model_tuner_reset(&front->tuner);
+    nzc_model_buf_reset(&front->buffer, 0);
+}
+
+/* one stream beat; the carrier starts with a new epoch at start_beat, and from then on its tuner samples
+   go to the buffer */
+static void nzc_front_beat(nzc_front_t *front, uint64_t raw, uint64_t cycle, uint64_t start_beat)
+{
+    nzc_ingest_out_t beat;
+    nzc_tsmp_t sample;
+    nzc_model_ingest(&front->ingest, &front->ingest_cfg, 0, 1, raw, &beat);
+    if (cycle == start_beat) {
+        nzc_model_buf_epoch(&front->buffer);
+        nzc_model_buf_enable(&front->buffer, 1, beat.timestamp);
+    }
+    memset(&sample, 0, sizeof(sample));
+    front->tuner_cfg.enable = cycle >= start_beat;
+    if (nzc_model_tuner(&front->tuner, &front->tuner_cfg, cycle == start_beat, &beat.beat, &sample) &&
+        front->tuner_cfg.enable)
+        nzc_model_buf_sample(&front->buffer, &front->buf_cfg, &sample, front->tuner.report_los, beat.timestamp);
+}
+
+/* the samples of the job just granted */
+static void nzc_front_image(nzc_front_t *front, nzc_cplx_t *image)
+{
+    for (int i = 0; i < NZC_BUF_SAMPLES; i++) {
+        int valid;
+        image[i] = nzc_model_buf_read(&front->buffer, (uint16_t)i, &valid);
+    }
 }
 
 #endif
