@@ -554,6 +554,14 @@ module tb_engine_model
     return {a, "/", b};
   endfunction
 
+  // every failed check is printed, so that a listed run is matched against all of them
+  string first_failure = "";
+
+  task automatic check_failed(string reason);
+    $display("NZC_ERROR %0t %s", $time, reason);
+    if (first_failure == "") first_failure = reason;
+  endtask
+
   task automatic finish(bit pass, string reason);
     if (pass) $display("NZC_RESULT PASS %s", run_name);
     else $display("NZC_RESULT FAIL %s %s", run_name, reason);
@@ -669,17 +677,19 @@ module tb_engine_model
     void'(em_sat(int'(NZC_BANK_CARRIER), sat_total[NZC_SAT_CARRIER]));
     void'(em_sat(int'(NZC_BANK_FRAME), sat_total[NZC_SAT_FRAME]));
     errors = em_finish();
-    if (jobs_granted == 0) finish(1'b0, "grants: no job was granted");
-    else if (errors != 0) finish(1'b0, $sformatf("model: %0d mismatches against the model", errors));
-    else if ($test$plusargs("ser_better") && em_ser_better(0) == 0)
-      finish(1'b0, "ser: the equalizer did not lower the symbol error rate of carrier 0");
-    else if (clean_min >= 0 && em_clean(clean_min) != 0)
-      finish(1'b0, "clean: a frame slipped after acquisition or an unflagged frame carries wrong symbols");
-    else if ($test$plusargs("steps") && em_steps() != 0)
-      finish(1'b0, "steps: a phase step lost the frame or left an unflagged frame with wrong symbols");
-    else if (late_jobs != 0)
-      finish(1'b0, $sformatf("deadline: %0d jobs sent JOB_END after the deadline", late_jobs));
-    else finish(1'b1, "");
+    if (jobs_granted == 0) check_failed("grants: no job was granted");
+    if (errors != 0) check_failed($sformatf("model: %0d mismatches against the model", errors));
+    if ($test$plusargs("ser_better") && em_ser_better(0) == 0)
+      check_failed("ser: the equalizer did not lower the symbol error rate of carrier 0");
+    if (clean_min >= 0 && em_clean(clean_min) != 0)
+      check_failed(
+          "clean: a frame slipped after acquisition or an unflagged frame carries wrong symbols");
+    if ($test$plusargs("steps") && em_steps() != 0)
+      check_failed(
+          "steps: a phase step lost the frame or left an unflagged frame with wrong symbols");
+    if (late_jobs != 0)
+      check_failed($sformatf("deadline: %0d jobs sent JOB_END after the deadline", late_jobs));
+    finish(first_failure == "", first_failure);
   end
 
 endmodule
