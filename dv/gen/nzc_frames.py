@@ -7,6 +7,11 @@ import os
 import struct
 import sys
 
+from scipy.stats import binom
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import nzc_theory  # noqa: E402
+
 # every record flag excuses a frame from the payload comparison except input overrange and saturation,
 # which mark a frame without saying that its data is unreliable
 FLAG_OVR = 1
@@ -18,6 +23,10 @@ EXCUSED = 0xFFFF & ~((1 << FLAG_OVR) | (1 << FLAG_SATURATION))
 # the stamp tolerance holds under timing lock, and a context error can zero the field
 STAMP_UNCHECKED = (1 << FLAG_CTX_ERROR) | (1 << FLAG_TIMING_UNLOCK)
 BITS_PER_SYMBOL = {"bpsk": 1, "qpsk": 2, "oqpsk": 2, "8psk": 3}
+# --channel-errors: a frame may hold the symbol errors that a binomial at twice the theoretical symbol error
+# rate exceeds with at most this probability
+CHANNEL_RATE_FACTOR = 2.0
+CHANNEL_TAIL = 1e-6
 
 
 def stamp_checked(flags, clean):
@@ -67,8 +76,17 @@ def decision_ok(llr, bit):
     return (llr >= 0x80) == (bit == 1) and llr != 0
 
 
-def check_carrier(index, slots, report):
-    """Only the record's flags excuse a frame, so an unflagged frame must carry exactly the transmitted payload."""
+def channel_limit(report, symbols):
+    """Symbol errors of a frame of this many payload symbols that the carrier's Es/N0 explains."""
+    if report.get("esn0_db") is None:
+        return 0
+    rate = CHANNEL_RATE_FACTOR * float(nzc_theory.ser_theory(report["modulation"], float(report["esn0_db"])))
+    return int(binom.isf(CHANNEL_TAIL, symbols, min(rate, 1.0)))
+
+
+def check_carrier(index, slots, report, channel=False):
+    """Only the record's flags excuse a frame, so an unflagged frame must carry exactly the transmitted payload,
+    or under channel no more symbol errors than channel_limit allows."""
     frames = report["frames"]
     bits_per_symbol = BITS_PER_SYMBOL[report["modulation"]]
     period = report["symbol_period_samples"]
@@ -80,6 +98,7 @@ def check_carrier(index, slots, report):
     failures = []
     offsets = []
     stamps = []
+    unflagged = []
     low, high = stamp_window(report)
     for slot in sorted(slots):
         image = slots[slot]
@@ -97,6 +116,8 @@ def check_carrier(index, slots, report):
         llrs = image[32 : 32 + count]
         whole = matched and count == len(expected) and len(llrs) == count
         wrong = [i for i, (llr, bit) in enumerate(zip(llrs, expected)) if not decision_ok(llr, bit)]
+        errors = len({i // bits_per_symbol for i in wrong})
+        limit = channel_limit(report, frame["payload_length"]) if channel else 0
         clean[frame["sequence"]] = whole and not wrong
         if stamp_checked(flags, whole and not wrong):
             stamps.append(offset)
@@ -125,12 +146,14 @@ def check_carrier(index, slots, report):
                 f"{len(expected)} bits sent"
             )
             continue
-        if wrong:
+        if errors > limit:
             failures.append(
                 f"slot {slot} frame {frame['sequence']} (flags {flags:04x}): {len(wrong)} of {count} hard "
-                f"decisions differ, first at bit {wrong[0]}"
+                f"decisions differ, first at bit {wrong[0]}, {errors} symbol errors, {limit} allowed"
             )
             continue
+        if not flags & EXCUSED and low <= offset <= high:
+            unflagged.append((frame["uw_sample"], frame["sequence"], errors))
         offsets.append(offset)
         exact += 1
     false_drops = [
@@ -138,7 +161,7 @@ def check_carrier(index, slots, report):
         for sequence, name in drop_only
         if clean.get(sequence - 1, False) and clean.get(sequence + 1, False)
     ]
-    return exact, excused, failures, offsets, drops, false_drops, stamps
+    return exact, excused, failures, offsets, drops, false_drops, stamps, sorted(unflagged)
 
 
 def main(argv=None):
@@ -151,6 +174,21 @@ def main(argv=None):
     parser.add_argument(
         "--require-drop", action="store_true", help="a frame with wrong data excused by CARRIER_DROP alone"
     )
+    parser.add_argument(
+        "--channel-errors",
+        action="store_true",
+        help="count an unflagged frame as correct with up to K symbol errors, K being the count that a binomial "
+        "over its payload symbols at twice the theoretical symbol error rate of the carrier's Es/N0 exceeds "
+        "with a probability of at most 1e-6 (45 of 1,024 symbols at a rate of 1e-2, 0 for QPSK at 20 dB)",
+    )
+    parser.add_argument(
+        "--first-within",
+        type=int,
+        metavar="SYMBOLS",
+        help="the first carrier must write a correct unflagged frame whose unique word starts within SYMBOLS "
+        "symbol periods of its START",
+    )
+    parser.add_argument("--start-beat", type=int, default=0, help="stream beat of the first carrier's START")
     args = parser.parse_args(argv)
 
     rings = read_rings(args.rings)
@@ -159,7 +197,9 @@ def main(argv=None):
     for index, ring in sorted(rings.items()):
         with open(os.path.join(args.out, f"{args.run}.carrier{index}.json")) as handle:
             report = json.load(handle)
-        exact, excused, failures, offsets, drops, false_drops, stamps = check_carrier(index, ring["slots"], report)
+        exact, excused, failures, offsets, drops, false_drops, stamps, unflagged = check_carrier(
+            index, ring["slots"], report, args.channel_errors
+        )
         need = args.min_frames if index == min(rings) else args.min_other
         spread = f", timestamp offsets {min(offsets):.1f} to {max(offsets):.1f} samples" if offsets else ""
         low, high = stamp_window(report)
@@ -169,8 +209,9 @@ def main(argv=None):
                 f", {len(stamps)} stamps checked at {min(stamps) / period:.3f} to {max(stamps) / period:.3f} "
                 f"symbol periods (tolerance {low / period:.3f} to {high / period:.3f})"
             )
+        kind = "correct" if args.channel_errors else "error-free"
         print(
-            f"frames: carrier {index}: {exact} error-free, {excused} flagged, {len(failures)} bad, "
+            f"frames: carrier {index}: {exact} {kind}, {excused} flagged, {len(failures)} bad, "
             f"{drops} caught by CARRIER_DROP alone{spread}"
         )
         for text in (failures + false_drops)[:5]:
@@ -182,7 +223,19 @@ def main(argv=None):
         if false_drops and not args.require_drop:
             problems.append(f"drop: {len(false_drops)} error-free frames flagged CARRIER_DROP alone")
         if exact < need:
-            problems.append(f"count: {exact} error-free frames, {need} required")
+            problems.append(f"count: {exact} {kind} frames, {need} required")
+        if args.first_within is not None and index == min(rings):
+            if unflagged:
+                sample, sequence, errors = unflagged[0]
+                after = (sample - 2 * args.start_beat) / period
+                print(
+                    f"frames: carrier {index}: first correct unflagged frame {sequence}, {errors} symbol errors, "
+                    f"unique word {after:.0f} symbols after START"
+                )
+                if after > args.first_within:
+                    problems.append(f"first: frame {sequence} starts {after:.0f} symbols after START, {args.first_within} allowed")
+            else:
+                problems.append("first: no correct unflagged frame")
         for text in problems:
             print(f"frames: carrier {index}: FAIL {text}")
         if problems:

@@ -302,6 +302,8 @@ module nzc_tb_top #(
 
   // carriers software started, and the ring settings and consumption a test may change
   bit started[NUM];
+  // stream beat at which the START write of each carrier completed
+  longint unsigned start_beat[NUM];
   bit carriers_on[NUM];
   int unsigned ring_slots_set[NUM];
   bit ring_hold[NUM];
@@ -496,6 +498,7 @@ module nzc_tb_top #(
     write_started = cycle;
     write_reg("NZC_C_CMD", c, 32'(NZC_CMD_START));
     started[c] = 1'b1;
+    start_beat[c] = adc.cycle;
 
     // started on the grid of the first carrier of the pair
     if (start_aligned && c == int'(aligned_first)) begin
@@ -541,6 +544,7 @@ module nzc_tb_top #(
     int status;
     int unsigned min_frames;
     int unsigned min_other;
+    int unsigned first_symbols;
     if (!$value$plusargs("min_frames=%d", min_frames)) min_frames = 0;
     if (min_frames == 0) return;
     image = write_rings();
@@ -555,6 +559,16 @@ module nzc_tb_top #(
     if ($value$plusargs("min_other=%d", min_other))
       command = $sformatf("%s --min-other %0d", command, min_other);
     if ($test$plusargs("require_drop")) command = {command, " --require-drop"};
+    if ($test$plusargs("channel_errors")) command = {command, " --channel-errors"};
+
+    // the first carrier of the ring image, as the script takes it
+    if ($value$plusargs("first_frame=%d", first_symbols))
+      for (int c = 0; c < int'(NUM); c++) begin
+        if (!carrier[c].active || !started[c] || frames_skip[c]) continue;
+        command = $sformatf("%s --first-within %0d --start-beat %0d", command, first_symbols,
+                            start_beat[c]);
+        break;
+      end
     status = $system(command);
     if (status != 0)
       nzc_tb_report::error($sformatf("frames: payload check failed (%0d): %s", status, command));
