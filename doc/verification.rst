@@ -90,6 +90,15 @@ The testbench is built from plain classes, interfaces and modules. There is no U
        of its unique word, the carrier's timing offset and clock offset included, unless the record
        carries TIMING_UNLOCK or CTX_ERROR. dv/gen/nzc_events.py applies the same check to the
        carriers it watches. The testbench programs TS_OFFSET by the rule of that section.
+       With ``+channel_errors`` (``--channel-errors``) an unflagged frame is correct when its record
+       matches a transmitted frame, holds the whole payload, carries a stamp within those bounds and has
+       at most K symbol errors. K is the count that a binomial over the frame's payload symbols at twice
+       the theoretical symbol error rate of the carrier's Es/N0 exceeds with a probability of at most
+       1e-6: 45 of 1,024 symbols at a rate of 1e-2 (mean 20.5), and 0 for QPSK at 20 dB. A wrong
+       ambiguity or a frame misplaced by one symbol leaves about half or more of the symbols wrong.
+       ``+first_frame=N`` (``--first-within N``) requires of the first carrier a correct unflagged frame
+       whose unique word begins at most N symbol periods after the stream beat at which the carrier's
+       START write completed
    * - ``nzc_tb_load_cover`` (dv/tb/nzc_tb_load_cover.sv)
      - bound into ``nzc_buf`` by dv/tb/nzc_tb_load_binds.sv in the default top-level build. Its cover
        properties count the cycles in which ``buf_sched_ready`` rises for two carriers (``ready_same_cycle``) and those in
@@ -364,7 +373,8 @@ Every run starts from random initial state with assertions on.
        -90 or a second +90-degree step at symbol 12,000 (dv/tests/cases/top_oqpsk_quarter_back.json and
        top_oqpsk_quarter_twice.json), stimulus seeds 61 to 63 each; model comparison, payload check with
        four error-free frames, and the channel-event checks with the hold-lock option.
-       oqpsk_quarter_back_1 and oqpsk_quarter_twice_1 and 2 are in ``runs_long``
+       oqpsk_quarter_back_1 and oqpsk_quarter_twice_2 and 3 are in ``runs_long``, so CI runs one
+       quarter-step run of each seed
      - use case 3, OQPSK ambiguity after a slip, design review E2
      - 
    * - oqpsk_quarter_split
@@ -399,6 +409,19 @@ Every run starts from random initial state with assertions on.
        carries. nzc_frame ignores a slip found in SEARCH, so the search after the gap raises no SLIP cause
      - use case 3; interface, Record flags (DISC, SLIP)
      - U4
+   * - acquire_bpsk, acquire_qpsk, acquire_oqpsk, acquire_8psk
+     - a new carrier of each modulation at 50 Msym/s (k = 1), roll-off 0.25, 1% offset and +100 ppm, at
+       the Es/N0 of a symbol error rate of 1e-2 from theory (4.3232, 8.2154, 8.2154 and 13.5512 dB), with
+       a 64-symbol unique word, a 1,024-symbol payload and 16-symbol pilots every 256 symbols
+       (dv/tests/cases/top_acquire_<modulation>.json), stimulus seeds 91 to 94, over 60,000 beats. The
+       signal is on the input from the first beat, and the START write completes at beat 1,908. The loop
+       and frame settings are the testbench defaults for the modulation, with no ``cfg_`` key in the case.
+       Model comparison, frame lock reported with at most 16 jobs (4,096 symbols) granted, and the payload check
+       with the channel-error rule and a first correct unflagged frame whose unique word begins within
+       4,096 symbols of START (``+channel_errors +first_frame=4096``). acquire_bpsk, acquire_qpsk and
+       acquire_oqpsk fail (Known failing runs)
+     - use case 2
+     - 
 
 System faults
 ~~~~~~~~~~~~~
@@ -1273,22 +1296,31 @@ file. Where a row gives "pass" alone, the run's own checks are its result.
      - seeds 26 and 27
      - 18 and 16 error-free frames
      - ``make test-long``
-   * - system:oqpsk_quarter_back_2, oqpsk_quarter_twice_3
-     - a 90-degree step, then a -90 or a second +90-degree step 6,000 symbols later
-     - Every step flagged SLIP with the interrupt (616 symbols after the -90-degree step of
-       oqpsk_quarter_back_2), frame lock held
+   * - system:oqpsk_quarter_back_2
+     - a 90-degree step, then a -90-degree step 6,000 symbols later, on seed 62
+     - Every step flagged SLIP with the interrupt (616 symbols after the -90-degree step), frame lock held
+       from symbol 7,229, 9 error-free frames
      - ``make test``
    * - system:oqpsk_quarter_twice_2
-     - the same on seed 62
+     - a 90-degree step, then a second one 6,000 symbols later, on seed 62
      - pass
      - ``make test-long``
    * - system:oqpsk_quarter_back_3
      - a 90-degree step, then a -90-degree step, on seed 63
      - Every step flagged SLIP, frame lock held from symbol 4,929, frame 2 lost, 8 error-free frames
      - ``make test``
-   * - system:oqpsk_quarter_back_1, oqpsk_quarter_twice_1
-     - the same two cases on seed 61
-     - pass, 8 and 9 error-free frames, no frame lost
+   * - system:oqpsk_quarter_twice_3
+     - the two 90-degree steps on seed 63
+     - Every step flagged SLIP, frame lock held from symbol 4,929, frame 2 lost, 6 error-free frames
+     - ``make test-long``
+   * - system:oqpsk_quarter_twice_1
+     - the two 90-degree steps on seed 61
+     - Every step flagged SLIP with the interrupt (472 and 354 symbols after the steps), frame lock held
+       from symbol 3,648, no frame lost, 10 error-free frames
+     - ``make test``
+   * - system:oqpsk_quarter_back_1
+     - a 90-degree step, then a -90-degree step, on seed 61
+     - pass, 9 error-free frames, no frame lost
      - ``make test-long``
    * - system:oqpsk_quarter_return
      -
@@ -1312,7 +1344,7 @@ file. Where a row gives "pass" alone, the run's own checks are its result.
      - No frame lost after the first frame lock, no unflagged frame with wrong symbols. In
        oqpsk_quarter_back_1 the -90-degree step, 88 symbols before a unique word, leaves 63 wrong symbols in a
        frame that only CARRIER_DROP flags
-     - ``make test``
+     - ``make test`` (back_1, twice_3), ``make test-long``
    * - engine_model:top_oqpsk_slow
      - OQPSK at 50 Msym/s beside QPSK at 2 Msym/s
      - 28 records in 130 jobs, 11 without a flag, 11 flagged ACQUIRE only, 3 flagged ACQUIRE and CARRIER_DROP
@@ -1452,6 +1484,19 @@ file. Where a row gives "pass" alone, the run's own checks are its result.
      - trials 2 to 5
      - pass, acquire_2, 4 and 5 with frame lock after 9 jobs
      - ``make test-long``
+   * - system:acquire_8psk
+     - a new 8PSK carrier at 13.5512 dB, 1% offset and +100 ppm, START at beat 1,908, testbench defaults
+     - Frame lock after 9 jobs. Frame 1 flagged ACQUIRE and CARRIER_DROP, then 3 correct unflagged frames
+       with 12, 12 and 19 symbol errors (45 allowed), the first of them 2,060 symbols after START
+     - ``make test``
+   * - system:acquire_bpsk, acquire_qpsk
+     - the same for BPSK at 4.3232 dB and QPSK at 8.2154 dB
+     - fail (Known failing runs). Frame lock after 9 jobs, every frame flagged ACQUIRE
+     - ``make test``
+   * - system:acquire_oqpsk
+     - the same for OQPSK at 8.2154 dB
+     - fail (Known failing runs). No frame lock
+     - ``make test``
 
 .. list-table:: Reduced builds
    :header-rows: 1
@@ -1586,11 +1631,11 @@ does not drop, so no window of 64 held more than 24 bad symbols.
 Known failing runs
 ------------------
 
-One run of dv/top/system fails and stays in the suite. dv/known_issues.txt lists it with the checks it
+Four runs of dv/top/system fail and stay in the suite. dv/known_issues.txt lists each with the checks it
 fails and a one-line reason. A check is named by the prefix of its ``NZC_ERROR`` line, and the two checking
-scripts name their parts as well: dv/gen/nzc_frames.py prints ``FAIL bad``, ``drop`` or ``count`` for its
-payload check and dv/gen/nzc_events.py prints ``FAIL lock``, ``slip``, ``los``, ``reacquire`` and the others
-for its channel-event check, so a failed part is named ``frames.count`` or ``events.slip``.
+scripts name their parts as well: dv/gen/nzc_frames.py prints ``FAIL bad``, ``drop``, ``count`` or
+``first`` for its payload check and dv/gen/nzc_events.py prints ``FAIL lock``, ``slip``, ``los``,
+``reacquire`` and the others for its channel-event check, so a failed part is named ``frames.count`` or ``events.slip``.
 ``scripts/nzc_sim.py`` reports a listed run KNOWN only when it ends on its own ``NZC_RESULT FAIL`` line with a
 zero exit status and the set of checks it names equals the listed set. A listed run that fails another check
 or another part of a script, more or fewer of them, crashes, times out or does not build is reported FAIL. A
@@ -1610,10 +1655,29 @@ engine entry and burst equals the C model, so the failure is behaviour that the 
      - The 90-degree step at symbol 6,110 and the -90-degree step at 6,170 get no SLIP flag and no SLIP cause.
        Frame 5, which holds them, is flagged CARRIER_DROP and ACQUIRE, so no unflagged frame is wrong, and
        frame lock is held from symbol 3,647 on. 9 error-free frames
+   * - acquire_bpsk (stimulus seed 91)
+     - frames.count, frames.first
+     - Frame lock after 9 jobs. The four records (frames 1 to 4, unique words 925 to 4,333 symbols after
+       START) hold 19, 15, 6 and 7 symbol errors of 1,024, within the limit of 45, and every one is flagged
+       ACQUIRE. Frames 2 to 4 were opened at a confirmed unique word, so the flag comes from a job SNR below
+       the testbench's LOCK_SNR of 10 dB, above the carrier's 4.3 dB. A repeat of the run by hand with
+       ``+watch=0`` logged TIMING_LOCK from beat 12,132 and FRAME_LOCK from beat 23,660, and CARRIER_LOCK
+       never
+   * - acquire_qpsk (stimulus seed 92)
+     - frames.count, frames.first
+     - As acquire_bpsk at 8.2154 dB: frame lock after 9 jobs, CARRIER_LOCK never set, frame 1 flagged
+       ACQUIRE and SLIP with 232 symbol errors, frames 2 to 4 flagged ACQUIRE alone with 10, 15 and 10
+       symbol errors. The symbol error rate runs set LOCK_SNR to 6 dB for this reason (Full load, channel
+       events and acquisition)
+   * - acquire_oqpsk (stimulus seed 93)
+     - acquire, frames.count, frames.first
+     - No frame lock in the 60,000 beats. With ``+watch=0`` TIMING_LOCK was logged from beat 19,206 to
+       21,305 only, and CARRIER_LOCK never. The only record, frame 2 (2,060 symbols after START), is flagged
+       SLIP, UNCHECKED, TIMING_UNLOCK, CARRIER_DROP and ACQUIRE and holds 704 symbol errors of 1,024
 
-The outcome was printed by ``python3 scripts/nzc_sim.py`` on the run, which reported it KNOWN. The same
-command with ``--known-issues`` pointing at a copy of the list that names ``events.lock`` for it reported
-it FAIL.
+The outcomes were printed by ``python3 scripts/nzc_sim.py`` on the runs, which reported each of them KNOWN.
+For oqpsk_quarter_return the same command with ``--known-issues`` pointing at a copy of the list that names
+``events.lock`` for it reported it FAIL.
 
 Two steps in one slip window
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1883,9 +1947,9 @@ folder's ``runs_long`` file and run by ``make test-long``, outside CI, and stay 
    * - dv/top/system:oqpsk_steps_2, oqpsk_steps_3
      - ``oqpsk_steps_1`` on stimulus seeds 26 and 27
      - 142 s
-   * - dv/top/system:oqpsk_quarter_twice_1, oqpsk_quarter_twice_2
-     - ``oqpsk_quarter_twice_3`` on stimulus seeds 61 and 62 (oqpsk_quarter_twice_1 fails)
-     - 106 s
+   * - dv/top/system:oqpsk_quarter_twice_2, oqpsk_quarter_twice_3
+     - ``oqpsk_quarter_twice_1`` on stimulus seeds 62 and 63. CI runs seed 63 in ``oqpsk_quarter_back_3``
+     - 64 s
    * - dv/top/no_eq and dv/top/no_oqpsk: commands, qpsk_two, ctx_sbe, bus_error_a, own_job
      - the use case 5 subset of dv/top/lean in the builds without the equalizer and without OQPSK
      - 345 s on dv/top/no_eq and 326 s on dv/top/no_oqpsk
@@ -1917,10 +1981,10 @@ folder's ``runs_long`` file and run by ``make test-long``, outside CI, and stay 
        top-level testbench
      - 65 s, 34 s and 62 s
    * - dv/top/engine_model:mixed_one_engine, limits_one_engine, block_one_engine,
-       oqpsk_quarter_twice_1, oqpsk_quarter_twice_2
-     - ``mixed_8psk_bpsk``, ``limits`` and ``block_qpsk`` on one engine, and ``oqpsk_quarter_twice_3`` on
-       seeds 34 and 35
-     - 
+       oqpsk_quarter_twice_1, oqpsk_quarter_twice_2, oqpsk_quarter_back_2, oqpsk_quarter_back_3
+     - ``mixed_8psk_bpsk``, ``limits`` and ``block_qpsk`` on one engine, ``oqpsk_quarter_twice_3`` on
+       seeds 34 and 35, and ``oqpsk_quarter_back_1`` on seeds 32 and 33
+     - 9.4 s for oqpsk_quarter_back_2 and 3
    * - dv/top/no_eq:oqpsk_quarter_back_3, oqpsk_quarter_twice_3, events, mix
      - the runs of dv/top/system and dv/top/load of those names in the build without the equalizer
      - 
@@ -2056,6 +2120,18 @@ runs, passed 323 checks in 22 minutes with 5,898 s of processor time over its si
 ``make test`` 4,109 s for 263 runs and one known failing run, coverage 2 s, elab 260 s, formal 281 s,
 mutants 1,180 s), against about 10,450 s in the two-core run above. The two-core time was not measured
 again.
+
+The acquisition runs acquire_bpsk to acquire_8psk of dv/top/system took 63.6 s of processor time together
+and oqpsk_quarter_twice_1 took 42.9 s, timed by ``nzc_sim.py`` in a build with cover points as
+``make test COVERAGE=1`` builds it, two runs at a time (50.3 s and 36.1 s without coverage). Repeats were
+moved to ``runs_long`` for them: dv/top/system:oqpsk_quarter_twice_3 (42.1 s, its seed 63 stays in CI in
+oqpsk_quarter_back_3) and dv/top/engine_model:oqpsk_quarter_back_2 and 3 (9.4 s together, repeats of
+oqpsk_quarter_back_1 on other seeds). CI therefore takes about 55 s of processor time more, about 28 s on
+two cores, because no further top-level run in CI repeats both the case and the checks of another. The
+top-level testbenches count cover points only, so moving their runs cannot change line or branch
+coverage. Run with ``--coverage --cover-points-only dv/top``, the 16 runs of dv/top/system hit 28 of the
+build's 64 cover points, and every one of the 18 that oqpsk_quarter_twice_3 hits is among them. The
+engine testbench is built without coverage.
 
 Coverage
 --------
