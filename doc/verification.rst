@@ -237,13 +237,16 @@ is scaled so that its nominal complex RMS sits ``backoff_db`` below 32,768, then
    * - ``start_cycle``, ``stop_cycle``
      - when the carrier is on the air
    * - ``cfg_...``
-     - settings passed to the testbench as they are: loop gains and shifts, the timing loop's tracking
-       shifts ``cfg_timing_kp_track`` and ``cfg_timing_ki_track``, ``cfg_carrier_fll_en``,
-       ``cfg_carrier_blk_en``, ``cfg_carrier_kb``, ``cfg_carrier_blk_min``, ``cfg_timing_lock_shift``, the
-       unique-word thresholds ``cfg_search_thr`` and ``cfg_check_thr``, ``cfg_carrier_ref``, the equalizer's
-       ``cfg_eq_cma_en``,
-       ``cfg_eq_dd_en``, ``cfg_eq_mu_cma``, ``cfg_eq_mu_dd`` and ``cfg_eq_leak``, the carrier lock threshold
-       ``cfg_lock_snr`` (LOCK_SNR, in 2^-8 dB) and ``cfg_tuner_los`` (TUNER_LOS, written before START)
+     - settings passed to the testbench as they are, in place of the recommended setting of the carrier's
+       modulation (Loop settings, Symbol engine): loop gains and shifts, the timing loop's tracking shifts
+       ``cfg_timing_kp_track`` and ``cfg_timing_ki_track``, ``cfg_carrier_fll_en``, ``cfg_carrier_blk_en``,
+       ``cfg_carrier_kb``, ``cfg_carrier_blk_min``, ``cfg_timing_lock_shift``, ``cfg_timing_unlock_shift``,
+       the unique-word thresholds ``cfg_search_thr`` and ``cfg_check_thr``, ``cfg_carrier_ref``, the
+       equalizer's ``cfg_eq_cma_en``, ``cfg_eq_dd_en``, ``cfg_eq_mu_cma``, ``cfg_eq_mu_dd`` and
+       ``cfg_eq_leak``, the carrier lock threshold ``cfg_lock_snr`` (LOCK_SNR, in 2^-8 dB) and
+       ``cfg_tuner_los`` (TUNER_LOS, written before START)
+   * - ``comment``
+     - the reason for a ``cfg_`` loop value outside the recommended setting, read by no program
 
 ``--trials N`` writes N runs on consecutive seeds, named after the run and the seed, in one process.
 
@@ -606,9 +609,8 @@ engine output entry and AXI burst with the C model chain, as the system runs do.
    * - ser_qpsk, ser_8psk, ser_8psk_1pct
      - the scenarios top_ser_qpsk and top_ser_8psk (50 Msym/s, roll-off 0.2, 0.2% offset, 100 ppm, at the
        Es/N0 of SER 1e-2 from theory) and top_ser_8psk_1pct (the same at 1% offset) over 350,000 cycles on
-       seed 7, with the equalizer on, as in every carrier of the default build. The QPSK carrier sets LOCK_SNR
-       to 6 dB, because at the testbench's 10 dB every frame of a carrier at 8.2 dB is flagged ACQUIRE.
-       Symbol error rate by the rule of Theory (Symbol error rate)
+       seed 7, with the equalizer on, as in every carrier of the default build, and with the recommended loop
+       setting of the modulation. Symbol error rate by the rule of Theory (Symbol error rate)
      - use case 1
      - 
    * - acquire_1 to acquire_5
@@ -649,10 +651,8 @@ Es/N0 6 dB, offset drawn from -5% to +5% of the symbol rate, +100 ppm, 64-symbol
 payload, 16-symbol pilots every 256 symbols) and runs each through the ingest, tuner, buffer and engine
 functions of the C model (dv/top/load/nzc_acq.c), with the symbol-domain words of dv/tb/nzc_tb_cfg.c and
 every job granted as soon as the buffer offers it. A trial locks when the status of one of its first 16
-jobs reports frame lock. The carrier and frame settings are those of the carrier stage specification for
-6 dB (KP 6, KI 13, FLL off, block estimate on with KB 1 and BLK_MIN 48, SEARCH_THR 52, CHECK_THR 40), and
-the timing loop has the testbench default, the recommended setting of Loop settings (Symbol engine).
-Misses are printed with their offsets.
+jobs reports frame lock. The case sets no loop value, so every loop runs the recommended QPSK setting
+of Loop settings (Symbol engine), the testbench default. Misses are printed with their offsets.
 
 ``make load-long`` runs dv/top/load_long, which is not part of ``make test``: the review mix over
 16,850,000 cycles, so one occupancy window of 2^24 cycles completes. SCHED_BUSY0 and SCHED_BUSY1 are read
@@ -748,10 +748,10 @@ Equalizer at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 dv/top/equalizer runs the default build, in which both engines hold nzc_eq, with the testbench of the
-other default-build folders, with which it shares one build. Every carrier starts with CMA and DD enabled and the
-settings of Loop settings (Equalizer stage). As in every top-level run, each engine entry and memory burst
-is compared with the C model per carrier, so the carriers beside the one under test are checked bit for
-bit throughout.
+other default-build folders, with which it shares one build. Every carrier starts with CMA and DD enabled and
+the recommended settings of Loop settings (Symbol engine). As in every top-level run, each engine entry and
+memory burst is compared with the C model per carrier, so the carriers beside the one under test are
+checked bit for bit throughout.
 
 .. list-table::
    :header-rows: 1
@@ -763,7 +763,10 @@ bit throughout.
    * - echo
      - QPSK at 50 Msym/s, 1% offset, +100 ppm and Es/N0 16 dB with echoes at T/2 (-6 dB, 180 degrees) and T
        (-6 dB, 0 degrees), beside 8PSK at 20 Msym/s, QPSK at 3.2 Msym/s and BPSK at 10 Msym/s
-       (dv/tests/cases/top_eq_echo.json), 200,000 beats. The testbench then runs the same stimulus again
+       (dv/tests/cases/top_eq_echo.json), 200,000 beats. The echo carrier sets LOCK_SNR to 10 dB, because
+       the equalized channel leaves about 2 x 10^-4 of its symbols wrong, so frames with one wrong symbol
+       are common, and its SNR estimate of 9 to 10 dB flags them ACQUIRE only above the recommended 4 dB
+       (echo_2 failed the payload check with 4 dB). The testbench then runs the same stimulus again
        with CMA_EN and DD_EN at 0 on the echo carrier (top_eq_echo_off.json), which leaves the centre tap
        alone. The rings of carriers 1 and 3 must be equal in both runs, and dv/gen/nzc_eq_compare.py counts
        the wrong payload symbols of carrier 0 in each. A transmitted frame that a run did not deliver counts
@@ -1556,13 +1559,163 @@ file. Where a row gives "pass" alone, the run's own checks are its result.
 Loop settings and the drop metric
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The recommended timing setting (Loop settings, Symbol engine), KP 16000, KI 8, KP_TRACK 1, KI_TRACK 0 and
-LOCK_SHIFT 5, was chosen with the program of ``make acquisition`` run by hand with the timing lines of the
-trial configurations replaced. It locked 194 of the 200 trials of seeds 1 to 200 at beat 1,782 and 1,363 of
-1,400 over the start beats 300, 900, 1,709, 1,782, 2,500, 3,300 and 4,100, against 196 and 1,357 for KI 4096
-with KI_SHIFT 10 and no tracking shifts. The set of the symbol error rate scenarios (KP 16000, KI 64, KP_TRACK
-2, KI_TRACK 4, LOCK_SHIFT 4) locked 182 of the 200, and sets with KI_TRACK above 0 lost timing lock again
-after the fade of ``dv/top/load:events`` in the same program, so they are not recommended.
+The recommended setting (Loop settings, Symbol engine) was chosen on the C model of the whole chain of the
+default build: the program of ``make acquisition`` for the 100 trials of top_acquire, and
+``dv/top/load/nzc_chain.c`` with the symbol error rule of Theory for the three symbol error rate cases over
+350,000 cycles on seed 7, each at the start beats 1,908, 1,950, 2,000 and 2,100. The loop values of each
+trial's configuration were replaced by hand, with the carrier, equalizer and frame values of the table and
+LOCK_SNR at 6 dB for QPSK. The timing rows below differ in KI and the tracking shifts only (KP 16000,
+LOCK_SHIFT 5). The symbol error columns give the mean loss of the four start beats in dB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - KI, KP_TRACK, KI_TRACK
+     - ``make acquisition``
+     - top_ser_8psk
+     - top_ser_8psk_1pct
+     - top_ser_qpsk
+   * - 8, 1, 0 (the earlier setting)
+     - 98 of 100
+     - +0.30
+     - not run
+     - not run
+   * - 8, 2, 0
+     - 95
+     - +0.19
+     - not run
+     - +0.25
+   * - 8, 2, 1
+     - 97
+     - +0.18
+     - +0.26
+     - +0.26
+   * - 8, 3, 2
+     - 95
+     - +0.16
+     - +0.25
+     - +0.19
+   * - 8, 3, 3
+     - 93
+     - +0.16
+     - +0.25
+     - +0.19
+   * - 64, 2, 4 (the earlier symbol error rate cases, with LOCK_SHIFT 4 there)
+     - 75
+     - +0.19
+     - not run
+     - not run
+   * - 2, 2, 0
+     - 96
+     - +0.18
+     - +0.27
+     - +0.21
+   * - 4, 2, 0
+     - 97
+     - +0.18
+     - +0.25
+     - +0.24
+   * - 4, 2, 1 (recommended)
+     - 97
+     - +0.18
+     - +0.26
+     - +0.22
+   * - 4, 3, 1
+     - 96
+     - +0.16
+     - +0.25
+     - +0.22
+   * - 4, 3, 2
+     - 94
+     - +0.15
+     - +0.24
+     - +0.21
+
+KI 4 with KP_TRACK 2 and KI_TRACK 1 keeps the tracking damping near 0.9, where KP_TRACK 3 with KI_TRACK 1
+lowers it to about 0.5. The 8PSK losses at 1% offset are set by the carrier loop, not by the timing gears.
+The fade of carrier 0 of ``dv/top/load:events``, which lost timing lock again with KI_TRACK above 0 and KI 64,
+passed its channel-event checks at the start beats 1,900, 1,908, 1,940, 1,980 and 2,020 in the same
+program with the recommended setting.
+
+At exactly 2.0 and 4.0 samples a symbol (QPSK at 28.125 and 14.0625 Msym/s with k = 2, 0.2% offset,
++100 and -100 ppm, 14 dB, 20,480 symbols) the recommended setting passed the quarter-step checks of
+``make chain-sweep`` (at least four error-free frames, frame lock held from its first report, no unflagged
+frame with wrong data) in all 16 trials of seeds 1 and 2 at the start beats 1,908 and 2,500.
+
+New carriers at the Es/N0 of a symbol error rate of 10^-2 were run through the same chain program on
+cases of the form of top_acquire with one carrier at 50 Msym/s, 1% offset, +100 ppm, roll-off 0.25, unique
+word of 64, payload of 1,024 and pilots of 16 every 256, at 4.3232 dB (BPSK), 8.2154 dB (QPSK and OQPSK)
+and 13.5512 dB (8PSK), with the recommended setting. A trial passes when frame lock is reported and the
+first unflagged frame ends within 4,096 symbols of the start, whole, at its unique word and with at most 45
+wrong symbols of 1,024 (the count that a binomial with twice the theoretical rate exceeds with probability
+10^-6).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - modulation
+     - start beat 1,908, seeds 1 to 30
+     - start beats 1,908 to 10,868 in steps of 1,280, seeds 1 to 6
+     - frame lock within 4,096 symbols, all trials
+   * - BPSK
+     - 27
+     - 47 of 48
+     - 78 of 78
+   * - QPSK
+     - 24
+     - 48 of 48
+     - 78 of 78
+   * - 8PSK
+     - 29
+     - 47 of 48
+     - 78 of 78
+   * - OQPSK
+     - OQPSK_A
+     - OQPSK_B
+     - OQPSK_C
+
+At the start beat 1,908 the unique words end 989, 2,125 and 3,261 symbols after the start, so a trial
+passes only when the search finds the first of them, within four jobs. Most misses found the second
+one, and their first unflagged frame, with no more errors than the channel explains, ended 4,333 symbols
+after the start. OQPSK_TEXT
+
+For OQPSK the chain was run with the quarter-step checks on ``top_oqpsk_quarter_back`` seeds 61 to 71 and
+``top_oqpsk_quarter_twice`` seeds 61 to 63, with the fade checks on ``top_oqpsk_fade`` seeds 28 to 35 and
+with the quarter-step checks on the phase steps of ``top_oqpsk_steps`` seeds 25 to 27, each at the start
+beats 1,900, 1,948 (1,960 for the last two) and 1,996 (2,020), with the carrier and frame values of the
+table for OQPSK.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - timing KP, KI, KP_TRACK, KI_TRACK, LOCK_SHIFT
+     - quarter steps
+     - fades
+     - phase steps
+   * - 16000, 4, 2, 1, 5 (recommended)
+     - 41 of 42
+     - 19 of 24
+     - 8 of 9
+   * - 16000, 8, 1, 0, 5 (the earlier setting)
+     - 37
+     - 21
+     - 8
+   * - 4000, 16, 0, 0, 4
+     - 37
+     - 20
+     - 8
+   * - 1000, 16, 0, 0, 4 (the earlier case top_oqpsk_steps)
+     - 36
+     - 14
+     - 6
+
+The nine OQPSK runs of ``dv/top/engine_model`` (``oqpsk_slow``, ``top_oqpsk_slow``, ``oqpsk_steps``, the
+three ``oqpsk_quarter_back`` and the three ``oqpsk_quarter_twice`` runs) passed with the first three sets
+and LOCK_SNR at 10 dB. With KP 1000 ``oqpsk_quarter_back_1`` and ``oqpsk_quarter_twice_1`` failed, and with
+LOCK_SNR at 4 dB up to three of the nine failed with each set.
 
 The short-window carrier lock metric runs at DROP_THR = 40 in every top-level and engine testbench (the
 scenario key ``cfg_carrier_drop_thr`` at the top level, the carrier configuration of ``tb_engine_model.c`` at
@@ -1580,8 +1733,10 @@ CARRIER_DROP as its only excusing flag. ``dv/top/load:events`` has no payload ch
 just short of a decision boundary, so the loop turns back to 0 degrees without a slip, and the symbols decided
 while it turns are wrong. No other flag marks that frame, and the run requires a frame with wrong data whose
 only excusing flag is CARRIER_DROP. ``dv/top/load:drop_fade`` fades the same carrier by 20 dB for 48 symbols.
-Its frame gets 16 wrong bits and is flagged ACQUIRE through the SNR estimate of the next job, and the metric
-does not drop, so no window of 64 held more than 24 bad symbols.
+Its frame gets 16 wrong bits and is flagged ACQUIRE through the SNR estimate of the next job, which reads
+about 9.5 dB against 11 to 13 dB around it, and the metric does not drop, so no window of 64 held more than
+24 bad symbols. The case therefore sets LOCK_SNR to 10 dB. With the recommended 4 dB of QPSK the frame was
+unflagged and the payload check failed.
 
 Known failing runs
 ------------------

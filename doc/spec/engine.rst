@@ -382,60 +382,133 @@ error, so the loop gains per symbol, in symbols of timing, are
    Kp = 2 KP D 2^-(30 + sp) / sps          Ki = 2 KI D 2^-(30 + si) / sps
 
 with D the detector slope and sps the samples a symbol. Tracking shifts of KP_TRACK = n and
-KI_TRACK = 2n divide the noise bandwidth by 2^n and keep the damping. KP_TRACK = 1 with KI_TRACK = 0
-halves Kp only, which nearly halves the bandwidth and the damping and doubles the rate at which the
-integrator takes over a frequency offset (time constant Kp / Ki in symbols).
+KI_TRACK = 2n divide the noise bandwidth by 2^n and keep the damping.
 
-.. list-table::
+The table gives the recommended setting of every loop of the engine, one set per modulation, which
+serves from 2 to 4 samples a symbol at every symbol rate. It is the default of the top-level testbench, the engine
+testbench and the C-model chain programs, so every top-level run uses it unless its case names another
+value and says why. The Loop settings sections of the carrier and equalizer stages refer to it. N is the
+unique word length and Lp the pilot block length.
+
+.. list-table:: Recommended loop settings
    :header-rows: 1
-   :widths: 34 33 33
+   :widths: 28 18 18 18 18
 
    * - setting
-     - recommended, 2 to 4 samples a symbol
-     - QPSK at exactly 2.0 and 4.0 samples a symbol
-   * - AGC target
-     - 2^26
-     - 6 x 10^7
-   * - KP, KP_SHIFT, KP_TRACK
-     - 16000, 0, 1
-     - 3000, 0, 0
-   * - KI, KI_SHIFT, KI_TRACK
-     - 8, 0, 0
-     - 4000, 10, 0
+     - BPSK
+     - QPSK
+     - OQPSK
+     - 8PSK
+   * - AGC_TARGET, AGC_STEP_SHIFT, AGC_TOL_SHIFT
+     - 2^26, 4, 3
+     - 2^26, 4, 3
+     - 2^26, 4, 3
+     - 2^26, 4, 3
+   * - timing KP, KP_SHIFT, KP_TRACK
+     - 16000, 0, 2
+     - 16000, 0, 2
+     - 16000, 0, 2
+     - 16000, 0, 2
+   * - timing KI, KI_SHIFT, KI_TRACK
+     - 4, 0, 1
+     - 4, 0, 1
+     - 4, 0, 1
+     - 4, 0, 1
    * - LOCK_SHIFT, UNLOCK_SHIFT
      - 5, 6
-     - 4, 6
-   * - noise bandwidth Bn T
-     - 0.0019 acquiring, 0.0011 tracking at 2.25 (6 dB)
-     - 0.0007 at 2.0, 0.0005 at 4.0 (14 dB)
-   * - damping
-     - 1.9 acquiring, 0.94 tracking at 2.25 (6 dB), 0.7 to 2.2 over 2 to 4 samples a symbol
-     - 0.56 at 2.0, 0.40 at 4.0
+     - 5, 6
+     - 5, 6
+     - 5, 6
+   * - carrier KP, KI, KF
+     - 6, 13, 9
+     - 6, 13, 9
+     - 6, 13, 9
+     - 6, 13, 9
+   * - FLL_EN, BLK_EN, KB, BLK_MIN
+     - 0, 1, 1, 48
+     - 0, 1, 1, 48
+     - 1, 0, 0, 0
+     - 0, 1, 1, 48
+   * - LOCK_ON, LOCK_OFF, DROP_THR, REF
+     - 64, 16, 40, 8,000
+     - 64, 16, 40, 8,000
+     - 64, 16, 40, 8,000
+     - 64, 16, 40, 8,000
+   * - CMA_R2, MU_CMA, MU_DD
+     - 0x05000000, 15, 16
+     - 0x05000000, 15, 16
+     - 0x05000000, 15, 16
+     - 0x05000000, 15, 16
+   * - DD_GATE, DD_ON, DD_OFF, LEAK
+     - 2, 32, 16, 10
+     - 2, 32, 16, 10
+     - 2, 32, 16, 10
+     - 2, 32, 16, 10
+   * - SEARCH_THR, CHECK_THR, PILOT_THR
+     - N - 8, N / 2, 3 Lp / 4
+     - N - 8, N / 2, 3 Lp / 4
+     - N - 8, N / 2, 3 Lp / 4
+     - N - 8, N / 2, 3 Lp / 4
+   * - MAX_MISS, EST_SHIFT
+     - 3, 2
+     - 3, 2
+     - 3, 2
+     - 3, 2
+   * - LOCK_SNR
+     - 0 dB
+     - 4 dB
+     - 10 dB
+     - 9 dB
 
-The recommended setting is the default of the top-level and engine testbenches. From 2 to 4 samples a
-symbol the proportional gain alone holds the phase error of a symbol clock 100 ppm fast or slow below
-0.05 of a symbol, and the integrator takes the offset over with a time constant of 2,000 symbols while
-acquiring and 1,000 while tracking. LOCK_SHIFT = 5 lets timing lock be gained at an Es/N0 of 6 dB, where
-the lock metric of a loop on time often stays below S >> 4.
+The timing loop of BPSK, QPSK and 8PSK has a noise bandwidth Bn T of 0.0018 and a damping of 2.7 while
+acquiring and 0.00057 and 0.94 while tracking, at 2.25 samples a symbol and an Es/N0 of 6 dB. The damping
+scales with 1 / sqrt(sps), so it lies between 0.7 and 1.0 in tracking from 2 to 4 samples a symbol. The
+proportional gain alone holds the phase error of a symbol clock 100 ppm fast or slow below 0.05 of a
+symbol while acquiring, and the integrator takes the offset over with a time constant Kp / Ki of 4,000
+symbols, 2,000 while tracking. The set needs no split by samples a symbol. At exactly 2.0 and 4.0
+samples a symbol, where the interpolator phase walks slowly through an integer, it holds timing and frame
+lock on a symbol clock 100 ppm fast or slow (Verification, Loop settings and the drop metric).
 
-The acquisition set is damped to about 2 rather than 0.7, because I carries over into the tracking set.
-At 6 dB a loop damped to 0.7 still holds a noisy integrator when timing lock is gained two or three jobs
-after START, and a tracking set with a smaller Ki corrects that error too slowly. The sampling phase
-walks off, timing lock is lost again and frame lock comes late. The same holds after a loss of signal,
-during which the integrator of the unlocked loop follows noise. The recommended setting therefore keeps
-KI small while acquiring and does not lower it while tracking.
+The unusual values have these reasons:
 
-OQPSK, whose timing error and lock metric come from nzc_carrier, was not part of the choice. Its step
-runs keep KP = 1000, KI = 16 and LOCK_SHIFT = 4 without tracking shifts, with which they were measured.
+* The acquisition set is damped to about 2.7 rather than 0.7, because I carries over into the tracking
+  set. At 6 dB a loop damped to 0.7 still holds a noisy integrator when timing lock is gained two or three
+  jobs after START, and the sampling phase walks off again. KI = 4 keeps that integrator quiet. 97 of
+  the 100 trials of ``make acquisition`` lock with it, and 75 with KI = 64 and KI_TRACK = 4.
+* KP_TRACK = 2 with KI_TRACK = 1 narrows the tracking loop by about 3 and keeps its damping near 1. With
+  the wider tracking set KP_TRACK = 1 and KI_TRACK = 0 the 8PSK carrier at a symbol error rate of 10^-2
+  loses 0.30 dB against theory, and 0.18 dB with this one. Narrower gears (KP_TRACK = 3) lock only 93 to
+  95 of the acquisition trials.
+* LOCK_SHIFT = 5 lets timing lock be gained at an Es/N0 of 6 dB, where the lock metric of a loop on time
+  often stays below S >> 4.
+* OQPSK forms its timing error and lock metric in nzc_carrier from derotated samples (OQPSK below), whose
+  gain differs from that of the Gardner detector. The same set still passed the quarter-step, phase-step
+  and fade checks of the C-model chain at least as often as the slower sets tried for OQPSK (KP = 1000 or
+  4000 with KI = 16 and no tracking shifts), and every OQPSK run of the engine testbench.
+* BPSK, QPSK and 8PSK take the block frequency estimate instead of the FLL, because the angle-difference
+  detector is too noisy at the Es/N0 of a symbol error rate of 10^-2 (Carrier stage, Loop settings). OQPSK
+  keeps the FLL, because on OQPSK a block sum formed before timing lock can pass BLK_MIN and move nu to
+  an alias (about 12% of the symbol rate in a trial at 8.2 dB).
+* LOCK_SNR of BPSK, QPSK and 8PSK lies about 4 dB below the Es/N0 of a symbol error rate of 10^-2
+  (4.3, 8.2 and 13.6 dB). The SNR estimate of the frame stage is decision-directed and smoothed over
+  about four jobs, so it reads up to 1 dB low at that Es/N0 and still rises during the first frames after
+  the carrier locks. A higher threshold flags those frames ACQUIRE and delays the first unflagged frame
+  by a frame. Gaussian noise alone reads about -3 dB on BPSK and 2.4 dB on QPSK. The threshold does not
+  flag a short fade of a strong carrier. A QPSK carrier at 20 dB reads 11 to 13 dB and dips to about
+  9.5 dB in the job after a 48-symbol fade of 20 dB, so a link that runs far above the Es/N0 of 10^-2 and
+  needs such frames flagged sets LOCK_SNR higher. ``dv/top/load:drop_fade`` sets 10 dB for that reason,
+  and ``dv/top/equalizer:echo`` because its equalized channel at 16 dB leaves a wrong symbol in many
+  frames, which its SNR estimate of 9 to 10 dB flags only at that threshold.
+* OQPSK keeps LOCK_SNR at 10 dB. At 4 dB up to three of the nine OQPSK runs of ``dv/top/engine_model``
+  wrote unflagged frames with wrong symbols after a quarter step, where the dip of the SNR estimate flags
+  ACQUIRE at 10 dB. An OQPSK carrier at the Es/N0 of a symbol error rate of 10^-2 is not served by the
+  engine (Verification, Loop settings and the drop metric), so a lower threshold gains nothing there.
+* SEARCH_THR = N - 8 and CHECK_THR = N / 2 lock 97 of the 100 trials of ``make acquisition`` at 6 dB, as
+  do the 52 and 40 that its case set before for N = 64.
 
-The second set acquires QPSK within about ten jobs and tracks a symbol clock 100 ppm fast or slow at
-exactly 2.0 and 4.0 samples a symbol without slips at an Es/N0 of 14 dB. Each of these four cases was run
-for 80 jobs (20,480 symbols) through the whole engine, with timing lock held from job 10 on and frame lock
-reached.
-
-Note that a loop damped far below 0.5 rings at its natural period and can lose timing lock on a
-100 ppm clock even at high Es/N0. KP = 1000 and KI = 16 with zero shifts at the AGC target of 2^26 and
-2.25 samples a symbol give a damping of about 0.1.
+A loop damped far below 0.5 rings at its natural period and can lose timing lock on a 100 ppm clock even
+at high Es/N0. KP = 1000 and KI = 16 with zero shifts give a damping of about 0.1 on QPSK at the AGC target
+of 2^26 and 2.25 samples a symbol.
 
 OQPSK
 -----

@@ -379,16 +379,14 @@ Unused bits of a state word are written as zero.
 Loop settings
 -------------
 
-The step sizes are the software's choice. DD_GATE = 2 holds errors beyond about half of REF = 8,000,
-which a QPSK symbol within 15 degrees of the real axis, or 45 degrees or more off its point, always has
-and a payload symbol at an Es/N0 of 16 dB or more rarely has. LEAK = 10 pulls the centre tap's phase back
-with a time constant of 1,024 updates (four jobs). With the AGC target at 2^26, CMA_R2 = 0x05000000,
-MU_CMA = 15, MU_DD = 16, DD_GATE = 2, DD_ON = 32, DD_OFF = 16, LEAK = 10 and REF = 8,000 in nzc_carrier,
-a 50 Msym/s QPSK carrier at an Es/N0 of 16 dB with echoes at T/2 (-6 dB, 180 degrees) and T (-6 dB,
-0 degrees) delivers 14 frames with 2 symbol errors in 14,336 payload symbols (1.4 x 10^-4) over 70 jobs,
-while the same jobs without the equalizer deliver no frame (``dv/top/engine_model_eq:multipath``). Every
-one of the 14 frames is flagged ACQUIRE, because the SNR estimate of the frame stage reads 8.8 to 10.1 dB
-from job 12 on, around its LOCK_SNR of 10 dB.
+The recommended step sizes, gates and leak are those of Loop settings (Symbol engine). DD_GATE = 2
+holds errors beyond about half of REF = 8,000, which a QPSK symbol within 15 degrees of the real axis, or
+45 degrees or more off its point, always has and a payload symbol at an Es/N0 of 16 dB or more rarely
+has. LEAK = 10 pulls the centre tap's phase back with a time constant of 1,024 updates (four jobs). With
+the recommended setting a 50 Msym/s QPSK carrier at an Es/N0 of 16 dB with echoes at T/2 (-6 dB, 180 degrees) and T (-6 dB, 0 degrees) delivers 14 frames with
+3 symbol errors in 14,336 payload symbols (2.1 x 10^-4) over 70 jobs, 13 of them unflagged, while the C
+model of the same jobs without the equalizer delivers 4 frames with 266 wrong symbols in 4,096
+(``dv/top/engine_model_eq:multipath``).
 
 The leak was measured at the unit level (``dv/unit/eq:drift_leak``). With MU_DD = 12 there, the centre
 tap's phase wandered to 4.2 degrees without the leak and stayed within 1.0 degree with LEAK = 10, at the

@@ -39,7 +39,8 @@ extern "C" {
 #define CARRIER_REF_SHIFT 32
 #define CARRIER_REF_WIDTH 15
 
-/* loop and agc settings a scenario may choose, with the values used otherwise */
+/* loop and agc settings a scenario may choose, with the values used otherwise; settings_modulation replaces
+   the loop values that differ by modulation */
 enum {
     AGC_ENABLE,
     AGC_STEP_SHIFT,
@@ -73,6 +74,7 @@ enum {
     FRAME_LOCK_SNR,
     EQ_TAP_LIMIT,
     EQ_ERR_LIMIT,
+    TIMING_UNLOCK_SHIFT,
     SETTINGS
 };
 
@@ -80,40 +82,43 @@ static const struct {
     const char *name;
     int value;
 } settings[SETTINGS] = {
-    {"cfg_agc_enable", 1},   {"cfg_agc_step_shift", 4}, {"cfg_timing_kp", 16000}, {"cfg_timing_ki", 8},
+    {"cfg_agc_enable", 1},   {"cfg_agc_step_shift", 4}, {"cfg_timing_kp", 16000}, {"cfg_timing_ki", 4},
     {"cfg_timing_kp_shift", 0}, {"cfg_timing_ki_shift", 0}, {"cfg_carrier_kp", 6},  {"cfg_carrier_ki", 13},
     {"cfg_carrier_kf", 9},   {"cfg_carrier_lock_on", 64}, {"cfg_carrier_lock_off", 16}, {"cfg_llr_frac", 2},
-    {"cfg_carrier_fll_en", 1}, {"cfg_carrier_blk_en", 0}, {"cfg_carrier_kb", 0},
+    {"cfg_carrier_fll_en", 0}, {"cfg_carrier_blk_en", 1}, {"cfg_carrier_kb", 1},
     /* negative: from the unique word length */
     {"cfg_search_thr", -1},  {"cfg_check_thr", -1}, {"cfg_timing_lock_shift", 5},
     /* the amplitude of the agc target of 2^26 */
     {"cfg_carrier_ref", 8000},
     {"cfg_eq_cma_en", 1},    {"cfg_eq_dd_en", 1},    {"cfg_eq_mu_cma", 15},  {"cfg_eq_mu_dd", 16},
     /* extra shifts of the timing gains once timing lock is held */
-    {"cfg_timing_kp_track", 1}, {"cfg_timing_ki_track", 0},
-    {"cfg_carrier_blk_min", 0},
+    {"cfg_timing_kp_track", 2}, {"cfg_timing_ki_track", 1},
+    {"cfg_carrier_blk_min", 48},
     /* decision-directed updates of |e.re| + |e.im| >= 4096, half the reference, leave the taps */
     {"cfg_eq_dd_gate", 2},
     /* a window of 64 symbol centres with more than 24 bad payload symbols is low */
     {"cfg_carrier_drop_thr", 40},
     /* pulls the centre tap's phase to the real axis, 2^-10 an update */
     {"cfg_eq_leak", 10},
-    /* carrier lock of the status from an snr of 10 db, in 2^-8 db */
-    {"cfg_lock_snr", 10 * 256},
+    /* carrier lock of the status from an snr of 4 db, in 2^-8 db */
+    {"cfg_lock_snr", 4 * 256},
     /* divergence bounds; -1 is read as 0xffffffff, so the error power alone never fires */
     {"cfg_eq_tap_limit", 0x01000000}, {"cfg_eq_err_limit", -1},
+    {"cfg_timing_unlock_shift", 6},
 };
 
-/* 8psk takes the block estimate in place of the fll, whose angle-difference detector wanders by 0.4% of the
-   symbol rate at an es/n0 of 13.6 db */
+/* the recommended settings that differ by modulation, in the order bpsk, qpsk, oqpsk, 8psk (Symbol engine, Loop
+   settings). oqpsk keeps the fll, because a block sum taken before timing lock can move nu to an alias there */
 static const struct {
     int setting;
-    int value;
-} settings_8psk[] = {
-    {CARRIER_FLL_EN, 0},
-    {CARRIER_BLK_EN, 1},
-    {CARRIER_KB, 1},
-    {CARRIER_BLK_MIN, 48},
+    int value[4];
+} settings_modulation[] = {
+    {CARRIER_FLL_EN, {0, 0, 1, 0}},
+    {CARRIER_BLK_EN, {1, 1, 0, 1}},
+    {CARRIER_KB, {1, 1, 0, 1}},
+    {CARRIER_BLK_MIN, {48, 48, 0, 48}},
+    /* about 4 db below the es/n0 of a 1e-2 symbol error rate, because the snr estimate lags the pull-in */
+    {FRAME_LOCK_SNR, {0, 4 * 256, 10 * 256, 9 * 256}},
 };
 
 typedef struct {
@@ -280,7 +285,7 @@ static void build(cfg_carrier_t *c)
     timing[NZC_CTX_TIMING_LOCK_SHIFT_WORD] |=
         field((uint64_t)c->setting[TIMING_LOCK_SHIFT], NZC_CTX_TIMING_LOCK_SHIFT_SHIFT, NZC_CTX_TIMING_LOCK_SHIFT_WIDTH);
     timing[NZC_CTX_TIMING_UNLOCK_SHIFT_WORD] |=
-        field(6, NZC_CTX_TIMING_UNLOCK_SHIFT_SHIFT, NZC_CTX_TIMING_UNLOCK_SHIFT_WIDTH);
+        field((uint64_t)c->setting[TIMING_UNLOCK_SHIFT], NZC_CTX_TIMING_UNLOCK_SHIFT_SHIFT, NZC_CTX_TIMING_UNLOCK_SHIFT_WIDTH);
     timing[NZC_CTX_TIMING_LOOP_ENABLE_WORD] |= field(1, NZC_CTX_TIMING_LOOP_ENABLE_SHIFT, NZC_CTX_TIMING_LOOP_ENABLE_WIDTH);
     timing[NZC_CTX_TIMING_KP_TRACK_WORD] |=
         field((uint64_t)c->setting[TIMING_KP_TRACK], NZC_CTX_TIMING_KP_TRACK_SHIFT, NZC_CTX_TIMING_KP_TRACK_WIDTH);
@@ -410,10 +415,9 @@ int nzc_tb_cfg_load(const char *path)
     for (int i = 0; i < CFG_CARRIERS; i++) {
         if (!cfg[i].present)
             continue;
-        if (cfg[i].modulation == modulation_code("8psk"))
-            for (size_t j = 0; j < sizeof(settings_8psk) / sizeof(settings_8psk[0]); j++)
-                if (!cfg[i].given[settings_8psk[j].setting])
-                    cfg[i].setting[settings_8psk[j].setting] = settings_8psk[j].value;
+        for (size_t j = 0; j < sizeof(settings_modulation) / sizeof(settings_modulation[0]); j++)
+            if (!cfg[i].given[settings_modulation[j].setting])
+                cfg[i].setting[settings_modulation[j].setting] = settings_modulation[j].value[cfg[i].modulation];
         build(&cfg[i]);
         count++;
     }

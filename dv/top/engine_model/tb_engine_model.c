@@ -397,6 +397,20 @@ static double tuner_delay(int k)
     return periods / (double)(1 << (k + 2));
 }
 
+/* the loop settings that differ by modulation (Symbol engine, Loop settings), in the order bpsk, qpsk, oqpsk,
+   8psk: the block estimate or the fll, and LOCK_SNR */
+typedef struct {
+    int block;
+    int lock_snr;
+} loop_setting_t;
+
+static const loop_setting_t loop_settings[4] = {
+    {1, 0},
+    {1, 4 * 256},
+    {0, 10 * 256},
+    {1, 9 * 256},
+};
+
 static void build_context(carrier_t *c)
 {
     int16_t coef[MF_HALF + 1];
@@ -407,6 +421,10 @@ static void build_context(carrier_t *c)
     uint32_t step = (uint32_t)llround(c->sps / 2.0 * (double)(1u << 30));
     uint64_t uw[2];
     uint64_t pw[2];
+    const loop_setting_t *loop = &loop_settings[c->modulation == NZC_MOD_BPSK    ? 0
+                                                : c->modulation == NZC_MOD_OQPSK ? 2
+                                                : c->modulation == NZC_MOD_8PSK  ? 3
+                                                                                 : 1];
 
     memset(&c->ctx, 0, sizeof(c->ctx));
     rrc_taps(c, coef);
@@ -419,9 +437,9 @@ static void build_context(carrier_t *c)
     mf[7] = (uint16_t)coef[20];
 
     /* timing: step, kp, ki, shifts, lock, tracking shifts */
-    timing[0] = (uint64_t)step | ((uint64_t)16000 << 32) | ((uint64_t)8 << 48);
+    timing[0] = (uint64_t)step | ((uint64_t)16000 << 32) | ((uint64_t)4 << 48);
     timing[1] = (uint64_t)0 | ((uint64_t)0 << 8) | ((uint64_t)5 << 16) | ((uint64_t)6 << 20) | ((uint64_t)1 << 24) |
-                ((uint64_t)1 << 25);
+                ((uint64_t)2 << 25) | ((uint64_t)1 << 28);
 
     /* equalizer: cma from the centre tap, divergence on a tap energy of four, dd updates with
        |e.re| + |e.im| >= 4096 held */
@@ -435,9 +453,15 @@ static void build_context(carrier_t *c)
     /* without CMA_EN, DD_EN and DIV_EN the taps stay at the centre tap, a delay of four samples */
     if (!eq_adapt) c->ctx.cfg[NZC_BANK_EQ][0] &= ~(((uint64_t)1 << 37) | ((uint64_t)1 << 45) | ((uint64_t)1 << 46));
 
-    /* carrier: kp 6, ki 13, kf 9, pll and fll on, lock 64 / 16 */
-    carrier[0] = 6 | (13 << 8) | (9 << 16) | (1 << 24) | (1 << 25) | ((uint64_t)64 << 32) | ((uint64_t)16 << 40);
+    /* carrier: kp 6, ki 13, kf 9, pll on, lock 64 / 16, and the fll or the block estimate with BLK_MIN 48 */
+    carrier[0] = 6 | (13 << 8) | (9 << 16) | (1 << 24) | ((uint64_t)64 << 32) | ((uint64_t)16 << 40);
     carrier[1] = 0;
+    if (loop->block) {
+        carrier[0] |= (1 << 26) | ((uint64_t)1 << 48);
+        carrier[1] |= (uint64_t)48 << 55;
+    } else {
+        carrier[0] |= 1 << 25;
+    }
 
     /* the variant turns the agc off, uses the loop shifts and NU_INIT instead of the fll, and other frame settings */
     if (c->variant & 1) {
@@ -485,7 +509,7 @@ static void build_context(carrier_t *c)
                ((uint64_t)c->pilot_spacing << 32) | ((uint64_t)c->pilot_after_last << 45);
     frame[4] = (uint64_t)(c->uw_length - 8) | ((uint64_t)(c->uw_length / 2) << 8) |
                ((uint64_t)(c->pilot_length * 3 / 4) << 16) | ((uint64_t)3 << 24) | ((uint64_t)2 << 28) |
-               ((uint64_t)2 << 32) | ((uint64_t)(uint16_t)(10 * 256) << 48);
+               ((uint64_t)2 << 32) | ((uint64_t)(uint16_t)loop->lock_snr << 48);
     /* the tuner, the matched filter, the equalizer's centre tap and the oqpsk realignment delay the stream
        (Timestamp, TS_OFFSET) */
     long ts_offset = -lround(tuner_delay(c->hb_count) + 20.0 + (has_eq ? 2.0 * c->sps : 0.0) +

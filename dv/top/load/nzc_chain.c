@@ -12,7 +12,7 @@ int nzc_tb_cfg_load(const char *path);
 long long nzc_tb_cfg_word(int carrier, int bank, int word);
 
 #define RING_SLOTS 256
-#define SLOT_BYTES_MAX (16 * 256)
+#define SLOT_BYTES_MAX (64 * 256)
 #define RECORD_BYTES 32
 #define RECORD_TS_OFFSET 16
 /* the testbench stamps a record at the stream sample of its beat, without the ingest latency */
@@ -165,10 +165,11 @@ int main(int argc, char **argv)
                     nzc_ctx_carrier_state_phase_unpack(ctx.state[NZC_BANK_CARRIER][0]);
                 nzc_ctx_carrier_state_lock_t lock = nzc_ctx_carrier_state_lock_unpack(ctx.state[NZC_BANK_CARRIER][1]);
                 printf("beat %llu: timing %d frame %d slip %d loss %d nu %+.4f%% lock %d score %d gear %d framed %d "
-                       "held %d\n",
+                       "held %d snr %+.2f\n",
                        (unsigned long long)cycle, status->timing_lock, status->frame_lock, status->slip,
                        status->frame_loss, (double)(int32_t)(uint32_t)phase.nu / 4294967296.0 * 200.0,
-                       (int)lock.lock, (int)lock.score, (int)lock.gear, (int)lock.framed, (int)lock.held);
+                       (int)lock.lock, (int)lock.score, (int)lock.gear, (int)lock.framed, (int)lock.held,
+                       (int16_t)status->snr / 256.0);
             }
         }
         cycle++;
