@@ -1051,8 +1051,8 @@ file. Where a row gives "pass" alone, the run's own checks are its result.
      - lean testbench
    * - system:reset_traffic
      - the carriers of qpsk_two, reset in mid-traffic
-     - No burst before software starts both carriers again. Then 89 error-free frames and 1 flagged on the 50
-       Msym/s carrier and 3 error-free frames on the 3.2 Msym/s carrier
+     - No burst before software starts both carriers again. Then 88 error-free frames and 1 flagged on the 50
+       Msym/s carrier and 4 error-free frames on the 3.2 Msym/s carrier
      - ``make test``
    * - system:qpsk_two
      - QPSK at 50 Msym/s (k = 1) and 3.2 Msym/s (k = 5), 1% offset, 100 ppm, Es/N0 20 dB
@@ -1392,8 +1392,8 @@ file. Where a row gives "pass" alone, the run's own checks are its result.
      - ``make test``
    * - engine_model_eq:multipath
      - echoes at T/2 and T at the engine level, 70 jobs
-     - 2 of 14,336 payload symbols wrong over 14 matched frames with the equalizer, no matched frame without
-       it
+     - 3 of 14,336 payload symbols wrong over 14 matched frames with the equalizer, 13 of them unflagged, and
+       266 of 4,096 over 4 matched frames of the model without it
      - ``make test``
 
 .. list-table:: Symbol error rate, tuner and timing
@@ -1406,15 +1406,15 @@ file. Where a row gives "pass" alone, the run's own checks are its result.
      - measured by
    * - load:ser_qpsk
      - QPSK at Es/N0 8.2154 dB, 50 Msym/s, 0.2% offset, +100 ppm, seed 7, rule of Theory (Symbol error rate)
-     - 349 of 28,672 symbols wrong (SER 1.217e-2), +0.236 dB against the limit of 0.3 dB
+     - 347 of 28,672 symbols wrong (SER 1.210e-2), +0.229 dB against the limit of 0.3 dB
      - ``make test``
    * - load:ser_8psk
      - 8PSK at 13.5512 dB, block frequency estimate
-     - 340 of 28,672 (1.186e-2), +0.203 dB, pulled in within the first frame
+     - 339 of 28,672 (1.182e-2), +0.199 dB, pulled in within the first frame
      - ``make test``
    * - load:ser_8psk_1pct
      - the same at 1% offset
-     - 355 of 28,672 (1.238e-2), +0.256 dB
+     - 349 of 28,672 (1.217e-2), +0.235 dB
      - ``make test``
    * - tuner:tone
      - alias rejection into a 2 samples a symbol, roll-off 0.35 passband, and spurious-free range
@@ -1444,8 +1444,9 @@ file. Where a row gives "pass" alone, the run's own checks are its result.
    * - top_acquire, 100 trials
      - QPSK at 50 Msym/s and 6 dB, offset drawn from -5% to +5%, the chain of the C model with the equalizer
        and OQPSK
-     - 98 of 100 lock within 4,096 symbols with START at beat 1,908 (seeds 15 and 31 miss) and 98 of 100 at
-       beat 1,782 (seeds 24 and 38 miss), target 95
+     - 97 of 100 lock within 4,096 symbols with START at beat 1,908 (seeds 27, 31 and 99 miss) and 99 of 100
+       at beat 1,782 (seed 81 misses), target 95. 97 of seeds 101 to 200 at beat 1,908, and 92 to 95 of
+       seeds 1 to 100 at each of the start beats 300, 900, 1,709, 2,500, 3,300 and 4,100 (run by hand)
      - ``make acquisition``
    * - load:acquire_1
      - the first trial through the RTL, START at beat 1,908
@@ -1453,7 +1454,7 @@ file. Where a row gives "pass" alone, the run's own checks are its result.
      - ``make test``
    * - load:acquire_2 to acquire_5
      - trials 2 to 5
-     - pass, acquire_2, 4 and 5 with frame lock after 9 jobs
+     - pass, acquire_3, 4 and 5 with frame lock after 9 jobs and acquire_2 after 13
      - ``make test-long``
 
 .. list-table:: Reduced builds
@@ -1634,9 +1635,9 @@ LOCK_SHIFT 5). The symbol error columns give the mean loss of the four start bea
 
 KI 4 with KP_TRACK 2 and KI_TRACK 1 keeps the tracking damping near 0.9, where KP_TRACK 3 with KI_TRACK 1
 lowers it to about 0.5. The 8PSK losses at 1% offset are set by the carrier loop, not by the timing gears.
-The fade of carrier 0 of ``dv/top/load:events``, which lost timing lock again with KI_TRACK above 0 and KI 64,
-passed its channel-event checks at the start beats 1,900, 1,908, 1,940, 1,980 and 2,020 in the same
-program with the recommended setting.
+Sets with KI_TRACK above 0 had lost timing lock again after the fade of carrier 0 of
+``dv/top/load:events`` when KI was 64. With the recommended setting that carrier passed the channel-event
+checks of the fade runs at the start beats 1,900, 1,908, 1,940, 1,980 and 2,020 in the same program.
 
 At exactly 2.0 and 4.0 samples a symbol (QPSK at 28.125 and 14.0625 Msym/s with k = 2, 0.2% offset,
 +100 and -100 ppm, 14 dB, 20,480 symbols) the recommended setting passed the quarter-step checks of
@@ -1672,14 +1673,23 @@ wrong symbols of 1,024 (the count that a binomial with twice the theoretical rat
      - 47 of 48
      - 78 of 78
    * - OQPSK
-     - OQPSK_A
-     - OQPSK_B
-     - OQPSK_C
+     - 0
+     - 0 of 48
+     - 23 of 78
 
 At the start beat 1,908 the unique words end 989, 2,125 and 3,261 symbols after the start, so a trial
 passes only when the search finds the first of them, within four jobs. Most misses found the second
 one, and their first unflagged frame, with no more errors than the channel explains, ended 4,333 symbols
-after the start. OQPSK_TEXT
+after the start.
+
+OQPSK at 8.2 dB is not served. The chain loses 2.7 dB against theory on OQPSK at 12 dB (top_ser_qpsk with
+OQPSK at 12 dB, seed 7, start beats 1,908 and 2,500, counted with LOCK_SNR at 4 dB), and at 8.2 dB it
+records no frame under timing and carrier lock in 350,000 cycles. The timing loop takes its error from
+nzc_carrier, which needs the carrier, and the FLL wanders by up to 1% of the symbol rate at that Es/N0.
+Two rounds of other settings on 24 trials each (timing KP 1000, 2000 and 4000 with KI 16, LOCK_SHIFT 4 to
+6 with UNLOCK_SHIFT 6 to 8, KF 8 and 10, carrier KP and KI of 5 and 11 and of 7 and 15, the block estimate
+in place of the FLL and beside it, LOCK_ON 32) reached frame lock within 4,096 symbols in at most 10 trials
+and an unflagged frame with correct data in at most one.
 
 For OQPSK the chain was run with the quarter-step checks on ``top_oqpsk_quarter_back`` seeds 61 to 71 and
 ``top_oqpsk_quarter_twice`` seeds 61 to 63, with the fade checks on ``top_oqpsk_fade`` seeds 28 to 35 and
@@ -1822,25 +1832,25 @@ which held every modulation.
      - 247 of 294
      - 277 of 294
      - 271 of 294
-     - 271 of 294
+     - 277 of 294
    * - ``top_oqpsk_quarter_back`` seeds 72 to 81, ``top_oqpsk_quarter_twice`` seeds 64 to 67
      - quarter-step
      - 233 of 294
      - 273 of 294
      - 267 of 294
-     - 266 of 294
+     - 263 of 294
    * - ``top_oqpsk_fade`` seeds 28 to 35
      - fade
      - 39 of 56
      - 48 of 56
      - 48 of 56
-     - 50 of 56
+     - 44 of 56
    * - ``top_oqpsk_fade_long`` seeds 28 to 35
      - fade
      - 26 of 56
      - 40 of 56
      - 40 of 56
-     - 39 of 56
+     - 38 of 56
    * - ``top_qpsk_fade``, ``top_8psk_fade`` and ``top_8psk_fade_block``, seeds 28 to 35, each also long
      - fade
      - 56 of 56 each
@@ -1864,7 +1874,12 @@ which held every modulation.
      - 0 of 28
      - 3 of 28
      - 3 of 28
-     - 2 of 28
+     - 9 of 28
+
+The column of the count of two jobs, the present rule, was measured with the recommended loop setting
+(Loop settings, Symbol engine) by ``scripts/nzc_chain_sweep.py`` with two processes, and the other columns
+with the earlier one (the FLL on QPSK, timing KI 8, KP_TRACK 1 and KI_TRACK 0). ``top_8psk_fade`` keeps the
+FLL in its case in every column.
 
 ``make acquisition`` locked 98 of 100 trials with the count of three jobs, as before; its QPSK carrier
 never holds. The rule ends the hold after two jobs, because that gives the quarter-step trials what three

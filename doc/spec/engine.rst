@@ -477,14 +477,14 @@ The unusual values have these reasons:
   the 100 trials of ``make acquisition`` lock with it, and 75 with KI = 64 and KI_TRACK = 4.
 * KP_TRACK = 2 with KI_TRACK = 1 narrows the tracking loop by about 3 and keeps its damping near 1. With
   the wider tracking set KP_TRACK = 1 and KI_TRACK = 0 the 8PSK carrier at a symbol error rate of 10^-2
-  loses 0.30 dB against theory, and 0.18 dB with this one. Narrower gears (KP_TRACK = 3) lock only 93 to
-  95 of the acquisition trials.
+  loses 0.30 dB against theory, and 0.18 dB with this one. Narrower gears (KP_TRACK = 3) lock 93 to 96 of
+  the acquisition trials.
 * LOCK_SHIFT = 5 lets timing lock be gained at an Es/N0 of 6 dB, where the lock metric of a loop on time
   often stays below S >> 4.
 * OQPSK forms its timing error and lock metric in nzc_carrier from derotated samples (OQPSK below), whose
-  gain differs from that of the Gardner detector. The same set still passed the quarter-step, phase-step
-  and fade checks of the C-model chain at least as often as the slower sets tried for OQPSK (KP = 1000 or
-  4000 with KI = 16 and no tracking shifts), and every OQPSK run of the engine testbench.
+  gain differs from that of the Gardner detector. The same set still passed more quarter-step checks of
+  the C-model chain than the slower sets tried for OQPSK (KP = 1000 or 4000 with KI = 16 and no tracking
+  shifts) and about as many fade and phase-step checks, and every OQPSK run of the engine testbench.
 * BPSK, QPSK and 8PSK take the block frequency estimate instead of the FLL, because the angle-difference
   detector is too noisy at the Es/N0 of a symbol error rate of 10^-2 (Carrier stage, Loop settings). OQPSK
   keeps the FLL, because on OQPSK a block sum formed before timing lock can pass BLK_MIN and move nu to

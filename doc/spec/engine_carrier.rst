@@ -820,17 +820,20 @@ Loop settings
 -------------
 
 The recommended values are those of Loop settings (Symbol engine). With KP = 6, KI = 13, KF = 9,
-LOCK_ON = 64 and LOCK_OFF = 16 the unit tests lock QPSK with an offset of 1% of the symbol rate and of +-5% at an Es/N0 of 10 dB, BPSK
-with 5% at 8 dB and 8PSK with 5% at 16 dB, each within 3,072 symbols, with the frequency within 0.2% of
-the symbol rate of the offset. At 6 dB the angle-difference detector is too noisy for these gains.
+LOCK_ON = 64 and LOCK_OFF = 16 the unit tests lock QPSK with an offset of 1% of the symbol rate and of
++-5% at an Es/N0 of 10 dB, BPSK with 5% at 8 dB and 8PSK with 5% at 16 dB, each within 3,072 symbols,
+with the frequency within 0.2% of the symbol rate of the offset. At 6 dB the angle-difference detector
+is too noisy for these gains.
 
 BPSK, QPSK and 8PSK carriers use the block estimate in place of the FLL, with FLL_EN = 0, BLK_EN = 1,
 KB = 1 and BLK_MIN = 48 beside the gains above. On 8PSK the angle-difference detector multiplies the
-phase difference by 8, so at
-the Es/N0 of a symbol error rate of 1e-2 (13.6 dB) most of its output is wrapped noise. With KF = 9 the
-frequency then wanders by up to 0.4% of the symbol rate for thousands of symbols, and a smaller gain is
-too slow for an offset of 1%. The block estimate takes one angle from a sum of 240 unit vectors, whose
-power at that Es/N0 is far above BLK_MIN, and its gears reach the lag of 8 symbols in the fifth job.
+phase difference by 8, so at the Es/N0 of a symbol error rate of 1e-2 (13.6 dB) most of its output is
+wrapped noise. With KF = 9 the frequency then wanders by up to 0.4% of the symbol rate for thousands of
+symbols, and a smaller gain is too slow for an offset of 1%. The block estimate takes one angle from a sum
+of 240 unit vectors, whose power at that Es/N0 is far above BLK_MIN, and its gears reach the lag of 8
+symbols in the fifth job. A new QPSK carrier at 8.2 dB, its Es/N0 of a symbol error rate of 1e-2, wrote
+no unflagged frame within 4,096 symbols in 9 of 12 trials of the whole chain with the FLL, most of them
+flagged SLIP, and wrote one in 8 of 8 with the block estimate (the earlier timing setting in both). BPSK at 4.3 dB did well with either and takes the block estimate like the others.
 
 The whole chain of the C model with the equalizer was run by hand on seeds 1 to 12 of the case
 ``top_ser_8psk`` at three offsets over 130,000 cycles, with the carrier started at stream beat 1,782, by a
@@ -898,7 +901,7 @@ other rows were run with the same generator and program outside the make target.
    * - recommended
      - 97
      - 97
-     - OTHERBEATS
+     - 92 to 99
    * - timing KI = 8, KP_TRACK = 1, KI_TRACK = 0, SEARCH_THR 52 and CHECK_THR 40, start at beat 1,782
      - 98
      - 96
