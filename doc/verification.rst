@@ -418,11 +418,12 @@ Every run starts from random initial state with assertions on.
        a 64-symbol unique word, a 1,024-symbol payload and 16-symbol pilots every 256 symbols
        (dv/tests/cases/top_acquire_<modulation>.json), stimulus seeds 91 to 94, over 60,000 beats. The
        signal is on the input from the first beat, and the START write completes at beat 1,908. The loop
-       and frame settings are the testbench defaults for the modulation, with no ``cfg_`` key in the case.
+       and frame settings are the recommended setting of the modulation (Symbol engine, Loop settings),
+       which the testbench takes by default, with no ``cfg_`` key in the case.
        Model comparison, frame lock reported with at most 16 jobs (4,096 symbols) granted, and the payload check
        with the channel-error rule and a first correct unflagged frame whose unique word begins within
-       4,096 symbols of START (``+channel_errors +first_frame=4096``). acquire_bpsk, acquire_qpsk and
-       acquire_oqpsk fail (Known failing runs)
+       4,096 symbols of START (``+channel_errors +first_frame=4096``). acquire_oqpsk fails (Known
+       failing runs)
      - use case 2
      - 
 
@@ -1488,18 +1489,24 @@ file. Where a row gives "pass" alone, the run's own checks are its result.
      - trials 2 to 5
      - pass, acquire_3, 4 and 5 with frame lock after 9 jobs and acquire_2 after 13
      - ``make test-long``
-   * - system:acquire_8psk
-     - a new 8PSK carrier at 13.5512 dB, 1% offset and +100 ppm, START at beat 1,908, testbench defaults
-     - Frame lock after 9 jobs. Frame 1 flagged ACQUIRE and CARRIER_DROP, then 3 correct unflagged frames
-       with 12, 12 and 19 symbol errors (45 allowed), the first of them 2,060 symbols after START
+   * - system:acquire_bpsk
+     - a new BPSK carrier at 4.3232 dB, 1% offset and +100 ppm, START at beat 1,908, recommended setting
+     - Frame lock after 9 jobs. Frame 1 flagged, then 3 correct unflagged frames, the first with 14 symbol
+       errors (45 allowed) 2,061 symbols after START
      - ``make test``
-   * - system:acquire_bpsk, acquire_qpsk
-     - the same for BPSK at 4.3232 dB and QPSK at 8.2154 dB
-     - fail (Known failing runs). Frame lock after 9 jobs, every frame flagged ACQUIRE
+   * - system:acquire_qpsk
+     - the same for QPSK at 8.2154 dB
+     - Frame lock after 9 jobs. Frame 1 flagged, then 3 correct unflagged frames, the first with 12 symbol
+       errors 2,060 symbols after START
+     - ``make test``
+   * - system:acquire_8psk
+     - the same for 8PSK at 13.5512 dB
+     - Frame lock after 9 jobs. Frame 1 flagged, then 3 correct unflagged frames, the first with 12 symbol
+       errors 2,060 symbols after START
      - ``make test``
    * - system:acquire_oqpsk
      - the same for OQPSK at 8.2154 dB
-     - fail (Known failing runs). No frame lock
+     - fail (Known failing runs). Frame lock after 13 jobs, every frame flagged
      - ``make test``
 
 .. list-table:: Reduced builds
@@ -1796,7 +1803,7 @@ unflagged and the payload check failed.
 Known failing runs
 ------------------
 
-Four runs of dv/top/system fail and stay in the suite. dv/known_issues.txt lists each with the checks it
+Two runs of dv/top/system fail and stay in the suite. dv/known_issues.txt lists each with the checks it
 fails and a one-line reason. A check is named by the prefix of its ``NZC_ERROR`` line, and the two checking
 scripts name their parts as well: dv/gen/nzc_frames.py prints ``FAIL bad``, ``drop``, ``count`` or
 ``first`` for its payload check and dv/gen/nzc_events.py prints ``FAIL lock``, ``slip``, ``los``,
@@ -1820,25 +1827,12 @@ engine entry and burst equals the C model, so the failure is behaviour that the 
      - The 90-degree step at symbol 6,110 and the -90-degree step at 6,170 get no SLIP flag and no SLIP cause.
        Frame 5, which holds them, is flagged CARRIER_DROP and ACQUIRE, so no unflagged frame is wrong, and
        frame lock is held from symbol 3,647 on. 9 error-free frames
-   * - acquire_bpsk (stimulus seed 91)
-     - frames.count, frames.first
-     - Frame lock after 9 jobs. The four records (frames 1 to 4, unique words 925 to 4,333 symbols after
-       START) hold 19, 15, 6 and 7 symbol errors of 1,024, within the limit of 45, and every one is flagged
-       ACQUIRE. Frames 2 to 4 were opened at a confirmed unique word, so the flag comes from a job SNR below
-       the testbench's LOCK_SNR of 10 dB, above the carrier's 4.3 dB. A repeat of the run by hand with
-       ``+watch=0`` logged TIMING_LOCK from beat 12,132 and FRAME_LOCK from beat 23,660, and CARRIER_LOCK
-       never
-   * - acquire_qpsk (stimulus seed 92)
-     - frames.count, frames.first
-     - As acquire_bpsk at 8.2154 dB: frame lock after 9 jobs, CARRIER_LOCK never set, frame 1 flagged
-       ACQUIRE and SLIP with 232 symbol errors, frames 2 to 4 flagged ACQUIRE alone with 10, 15 and 10
-       symbol errors. The symbol error rate runs set LOCK_SNR to 6 dB for this reason (Full load, channel
-       events and acquisition)
    * - acquire_oqpsk (stimulus seed 93)
-     - acquire, frames.count, frames.first
-     - No frame lock in the 60,000 beats. With ``+watch=0`` TIMING_LOCK was logged from beat 19,206 to
-       21,305 only, and CARRIER_LOCK never. The only record, frame 2 (2,060 symbols after START), is flagged
-       SLIP, UNCHECKED, TIMING_UNLOCK, CARRIER_DROP and ACQUIRE and holds 704 symbol errors of 1,024
+     - frames.count, frames.first
+     - Frame lock after 13 jobs. The three records are flagged SLIP, TIMING_UNLOCK, CARRIER_DROP and
+       ACQUIRE, with an SNR estimate of 3.7 to 3.9 dB. In the C model of the chain no OQPSK carrier at
+       this Es/N0 writes a frame under lock with any of the settings tried (Loop settings and the drop
+       metric)
 
 The outcomes were printed by ``python3 scripts/nzc_sim.py`` on the runs, which reported each of them KNOWN.
 For oqpsk_quarter_return the same command with ``--known-issues`` pointing at a copy of the list that names
