@@ -97,8 +97,7 @@ def list_table(rows):
     return lines
 
 
-def replace_table(doc_path, table):
-    lines = doc_path.read_text().splitlines()
+def find_table(lines, doc_path):
     try:
         heading = lines.index(HEADING)
     except ValueError:
@@ -111,7 +110,28 @@ def replace_table(doc_path, table):
         end += 1
     while lines[end - 1] == "":
         end -= 1
-    lines[start:end] = table
+    return start, end
+
+
+def table_rows(lines):
+    rows = []
+    for line in lines:
+        if line.startswith("   * - "):
+            rows.append([line[len("   * - "):]])
+        elif line.startswith("     - ") and rows:
+            rows[-1].append(line[len("     - "):])
+    return rows[1:]
+
+
+def replace_table(doc_path, rows, update, drop):
+    lines = doc_path.read_text().splitlines()
+    start, end = find_table(lines, doc_path)
+    if update:
+        # rows of other designs stay in place, and a design laid out again takes its new row
+        new = {row[0]: row for row in rows}
+        kept = [new.pop(row[0], row) for row in table_rows(lines[start:end]) if row[0] not in drop]
+        rows = kept + [row for row in rows if row[0] in new]
+    lines[start:end] = list_table(rows)
     doc_path.write_text("\n".join(lines) + "\n")
 
 
@@ -120,6 +140,10 @@ def main():
     parser.add_argument("--work", type=pathlib.Path, action="append",
                         help="build folder of the flow, repeated where entries were laid out in several")
     parser.add_argument("--doc", type=pathlib.Path, default=ROOT / "doc" / "implementation.rst")
+    parser.add_argument("--update", action="store_true",
+                        help="replace only the rows of the given entries and keep the others")
+    parser.add_argument("--drop", action="append", default=[],
+                        help="with --update, a design whose row is removed, repeated for several")
     parser.add_argument("runs", nargs="+", help="unit:module:carriers, as in NZC_PNR_RUNS")
     args = parser.parse_args()
     works = args.work or [ROOT / "build" / "syn"]
@@ -129,7 +153,7 @@ def main():
         for run in args.runs:
             _, module, carriers = run.split(":")
             rows.append(layout_row(works, module, int(carriers)))
-        replace_table(args.doc, list_table(rows))
+        replace_table(args.doc, rows, args.update, set(args.drop))
     except ReportError as error:
         print(f"nzc_pnr_report: {error}", file=sys.stderr)
         return 1

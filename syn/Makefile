@@ -10,8 +10,9 @@ WORK ?= $(abspath ../build/syn)
 
 # one layout per entry, as unit:module:carriers. units under 40,000 cells are laid out whole at 16
 # carriers, nzc_buf, nzc_regs and nzc_dma with fewer carriers, and nzc_tuner and nzc_engine stage by stage.
-# nzc_mf, nzc_eq and nzc_frame are too large for one layout and are laid out module by module, the two
-# filters and the tap update with the reduced counts of config.mk. nzc_frame_save has no clock.
+# nzc_mf, nzc_eq, nzc_carrier and nzc_frame are too large for one layout and are laid out module by
+# module, the two filters and the tap update with the reduced counts of config.mk. nzc_frame_save has no
+# clock.
 # nzc_frame_align is last, because its clock tree synthesis stops at the resizer's hold buffer limit.
 NZC_PNR_RUNS ?= sched:nzc_sched:16 ingest:nzc_ingest:16 ctx:nzc_ctx:16 regs:nzc_regs:4 dma:nzc_dma:4 \
 	buf:nzc_buf:2 \
@@ -20,7 +21,9 @@ NZC_PNR_RUNS ?= sched:nzc_sched:16 ingest:nzc_ingest:16 ctx:nzc_ctx:16 regs:nzc_
 	engine:nzc_mf_fir:16 engine:nzc_mf_agc:16 \
 	engine:nzc_timing:16 \
 	engine:nzc_eq_filter:16 engine:nzc_eq_update:16 engine:nzc_eq_ctx:16 \
-	engine:nzc_carrier:16 \
+	engine:nzc_carrier_sincos:16 engine:nzc_carrier_cordic:16 engine:nzc_carrier_freq:16 engine:nzc_carrier_dd:16 \
+	engine:nzc_carrier_oqpsk:16 engine:nzc_carrier_drop:16 engine:nzc_carrier_known:16 \
+	engine:nzc_carrier_rotate:16 engine:nzc_carrier_loop:16 engine:nzc_carrier_slip:16 engine:nzc_carrier_job:16 \
 	engine:nzc_frame_head:16 engine:nzc_frame_corr:16 engine:nzc_frame_sync:16 engine:nzc_frame_pilot:16 \
 	engine:nzc_frame_feedback:16 engine:nzc_frame_llr:16 engine:nzc_frame_scale:16 engine:nzc_frame_stamp:16 \
 	engine:nzc_frame_record:16 engine:nzc_frame_estimate:16 engine:nzc_frame_tail:16 engine:nzc_frame_ctx:16 \
@@ -36,18 +39,26 @@ GATE_SUMMARY ?= $(WORK)/gate/summary.txt
 
 export TMPDIR = /tmp
 
-FLOW = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath config.mk) WORK_HOME=$(WORK) \
-	NZC_UNIT=$(NZC_UNIT) NZC_MODULE=$(NZC_MODULE) NZC_CARRIERS=$(NZC_CARRIERS) NUM_CORES=$(NUM_CORES)
 NICKNAME = $(NZC_MODULE)_$(NZC_CARRIERS)c
 RESULTS = $(WORK)/results/asap7/$(NICKNAME)/base
 REPORTS = $(WORK)/reports/asap7/$(NICKNAME)/base
 
-.PHONY: synth units engine block pnr route gates gate gate-x gate-copy
+# a module of an engine stage takes the port delays of its instances in the stage's netlist
+NZC_BUDGET_STAGES ?= nzc_mf nzc_eq nzc_carrier nzc_frame
+NZC_STAGE = $(if $(filter engine,$(NZC_UNIT)),$(firstword $(foreach stage,$(NZC_BUDGET_STAGES),$(if $(filter $(stage)_%,$(NZC_MODULE)),$(stage)))))
+BUDGET = $(if $(NZC_STAGE),$(WORK)/budget/$(NICKNAME).sdc)
+STAGE_NETLIST = $(WORK)/results/asap7/$(NZC_STAGE)_$(NZC_CARRIERS)c/base/1_2_yosys.v
 
-synth:
+FLOW = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath config.mk) WORK_HOME=$(WORK) \
+	NZC_UNIT=$(NZC_UNIT) NZC_MODULE=$(NZC_MODULE) NZC_CARRIERS=$(NZC_CARRIERS) NUM_CORES=$(NUM_CORES) \
+	NZC_BUDGET=$(BUDGET)
+
+.PHONY: synth units engine block pnr route budget gates gate gate-x gate-copy
+
+synth: budget
 	$(FLOW) synth
 	NZC_LIB_FILES="$$($(FLOW) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
-	NZC_NETLIST=$(RESULTS)/1_2_yosys.v NZC_DESIGN=$(NZC_MODULE) NZC_SDC=$(abspath constraint.sdc) \
+	NZC_NETLIST=$(RESULTS)/1_2_yosys.v NZC_DESIGN=$(NZC_MODULE) NZC_SDC=$(abspath constraint.sdc) NZC_BUDGET=$(BUDGET) \
 	sta -no_init -no_splash -exit synth_timing.tcl | grep -v 'Warning 1212' | tee $(REPORTS)/synth_timing_wc.rpt
 
 # the full-size block, one unit at a time with the same configuration and constraints, the engine stage by
@@ -108,11 +119,28 @@ pnr:
 	done
 	python3 ../scripts/nzc_pnr_report.py --work $(WORK) $(NZC_PNR_RUNS)
 
-route:
+route: budget
 	$(FLOW) finish
 	NZC_WC_LIB_FILES="$$($(FLOW) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
 	NZC_BC_LIB_FILES="$$($(FLOW) -s print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')" \
 	NZC_RESULTS=$(RESULTS) openroad -no_init -no_splash -exit pnr_timing.tcl | tee $(REPORTS)/pnr_timing.rpt
+
+# the budget of a module is written before its flow starts, which reads it with the constraints. the stage
+# is synthesized first where its netlist is missing. a new budget does not restart a flow that
+# has already passed synthesis, so its results must be removed for it to take a new budget.
+budget:
+ifneq ($(NZC_STAGE),)
+	[ -f $(STAGE_NETLIST) ] || $(MAKE) synth NZC_UNIT=engine NZC_MODULE=$(NZC_STAGE)
+	mkdir -p $(dir $(BUDGET))
+	for corner in WC BC; do \
+		delay=$$([ $$corner = WC ] && echo max || echo min); \
+		NZC_LIB_FILES="$$($(FLOW) -s print-$${corner}_LIB_FILES | sed -n "s/^$${corner}_LIB_FILES: //p")" \
+		NZC_NETLIST=$(STAGE_NETLIST) NZC_DESIGN=$(NZC_STAGE) NZC_SDC=$(abspath constraint.sdc) \
+		NZC_BUDGET_MODULE=$(NZC_MODULE) NZC_DELAY=$$delay NZC_BUDGET_OUT=$(BUDGET).$$delay \
+		sta -no_init -no_splash -exit module_budget.tcl | grep -v 'Warning 1212'; \
+	done
+	cat $(BUDGET).max $(BUDGET).min > $(BUDGET)
+endif
 
 # gate-level checks of a unit's or a stage's synthesized netlist: Icarus from X with the PDK's cell models,
 # then a functional copy (cell functions read from the liberty files) that the Verilator top-level run in

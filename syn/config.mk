@@ -33,6 +33,9 @@ NZC_PARAMS_nzc_carrier = NZC_HAS_EQ 1 NZC_HAS_OQPSK 1
 
 # modules of a stage laid out on their own take the values of their instance in the default build
 NZC_PARAMS_nzc_eq_ctx = NZC_HAS_OQPSK 1 CFG_WORDS 3 STATE_WORDS 13 CLOSE_DELAY 17
+NZC_PARAMS_nzc_carrier_rotate = DELAY 6
+NZC_PARAMS_nzc_carrier_loop = CORDIC_STAGES 12 NZC_HAS_OQPSK 1
+NZC_PARAMS_nzc_carrier_job = NZC_HAS_OQPSK 1
 
 # the 2,154 ports of nzc_eq_ctx need more pin positions than the edge of a die at 40% utilization holds
 ifeq ($(NZC_MODULE),nzc_eq_ctx)
@@ -57,10 +60,18 @@ export SYNTH_HIERARCHICAL = 1
 export VERILOG_FILES = $(strip $(NZC_UNIT_FILES_$(NZC_UNIT)))
 export VERILOG_TOP_PARAMS = $(if $(filter nzc_$(NZC_UNIT),$(NZC_MODULE)),$(NZC_PARAMS_$(NZC_UNIT)),$(NZC_PARAMS_$(NZC_MODULE)))
 export SDC_FILE = $(NZC_ROOT)/syn/constraint.sdc
+export NZC_BUDGET ?=
 
 # the reset synchronizer keeps its instance at the top, because the constraints find the top level by it.
-# the linked block synthesizes the top with its units as black boxes (NZC_BLACKBOXES).
-export SYNTH_KEEP_MODULES = $(if $(filter nzc_top,$(NZC_MODULE)),nzc_rst_sync$$nzc_top.u_rst_sync)
+# a stage keeps every module that is laid out alone, so that its ports can be timed in the stage for their
+# budgets. those listed here are below the flow's minimum keep size. the linked block synthesizes the top
+# with its units as black boxes (NZC_BLACKBOXES).
+NZC_KEEP_nzc_top = nzc_rst_sync$$nzc_top.u_rst_sync
+NZC_KEEP_nzc_frame = nzc_frame_align$$nzc_frame.u_align nzc_frame_feedback$$nzc_frame.u_feedback \
+	nzc_frame_tail$$nzc_frame.u_tail
+NZC_KEEP_nzc_carrier = nzc_carrier_drop$$nzc_carrier.u_drop nzc_carrier_known$$nzc_carrier.u_known \
+	nzc_carrier_job$$nzc_carrier.u_job
+export SYNTH_KEEP_MODULES = $(NZC_KEEP_$(NZC_MODULE))
 export SYNTH_BLACKBOXES = $(NZC_BLACKBOXES)
 ifneq ($(NZC_BLACKBOXES),)
 export SYNTH_MINIMUM_KEEP_SIZE =
