@@ -43,8 +43,9 @@ export override CORE_UTILIZATION = 25
 endif
 
 # reduced tap and coefficient counts, for layout only. the product keeps the full sizes, which exceed the
-# memory of this machine in one layout.
-NZC_PARAMS_nzc_mf_fir = TAG_W 12 COEFS 3
+# memory of this machine in one layout. the matched filter has 2 coefficients, because its layout with 3
+# (28,156 cells) took more than an hour.
+NZC_PARAMS_nzc_mf_fir = TAG_W 12 COEFS 2
 NZC_PARAMS_nzc_eq_filter = LINE 34 TAPS 2
 NZC_PARAMS_nzc_eq_update = TAPS 5
 

@@ -79,29 +79,45 @@ proc port_time {pin prefix delay} {
   return [list $arrival $required]
 }
 
-# the path through a port bit is cut where half its slack lies on either side, so the two modules that
-# share the bit are given budgets that add up to the stage's own. a failing path keeps the stage's
-# arrival and requirement, so no budget is looser than the stage.
+# setup: half the slack of the worst path through a port bit is split evenly between its two sides and
+# half in proportion to their delays, the latter by stretching the path to the period. a module that the
+# path only passes through keeps a share, and so does the short side of a port. hold: the bit is placed
+# halfway through the slack. either way two modules that share a bit get budgets that add up to no more
+# than the stage's own, and a failing path keeps the stage's arrival and requirement, so no budget is
+# looser than the stage.
+set available [expr {$period - $uncertainty}]
 set budget [dict create]
 foreach instance $instances {
   set prefix [get_full_name $instance]
   foreach pin [get_pins $prefix/*] {
-    set port [regsub {\[\d+\]$} [lindex [split [get_full_name $pin] "/"] end] ""]
+    set port [lindex [split [get_full_name $pin] "/"] end]
     if {$port in {clk rst_n}} {
       continue
     }
     set direction [get_property $pin direction]
     lassign [port_time $pin $prefix $delay] arrival required
-    if {$arrival eq "" && $required eq ""} {
+
+    # an input with no timed driver keeps the delays of a unit. an output that nothing in the stage
+    # times is given the whole period for setup and the unit's delay for hold.
+    if {$direction eq "input" && $arrival eq ""} {
       continue
     }
-    if {$arrival eq ""} {
+    if {$direction eq "output" && $required eq "" && $delay eq "min"} {
+      continue
+    }
+    if {$direction eq "output" && $required eq ""} {
+      set cut $available
+    } elseif {$arrival eq ""} {
       set cut $required
     } elseif {$required eq ""} {
       set cut $arrival
     } elseif {$delay eq "max"} {
-      set cut [expr {$direction eq "input" ? max($arrival, ($arrival + $required) / 2.0) \
-        : min($required, ($arrival + $required) / 2.0)}]
+      if {$required >= $arrival} {
+        set stretched [expr {$arrival * $available / ($available - $required + $arrival)}]
+        set cut [expr {(($arrival + $required) / 2.0 + $stretched) / 2.0}]
+      } else {
+        set cut [expr {$direction eq "input" ? $arrival : $required}]
+      }
     } else {
       set cut [expr {$direction eq "input" ? min($arrival, ($arrival + $required) / 2.0) \
         : max($required, ($arrival + $required) / 2.0)}]
@@ -122,12 +138,23 @@ foreach instance $instances {
   }
 }
 
+# one delay a bit. a module laid out with fewer taps than in the stage has only the low bits of a bus.
 set file [open $::env(NZC_BUDGET_OUT) w]
-puts $file "# $delay delays of the ports of $module in $::env(NZC_DESIGN), halfway through the slack of each port"
-dict for {key value} $budget {
-  lassign $key direction port
+puts $file "# $delay delays of the ports of $module, from their timing in $::env(NZC_DESIGN)"
+foreach direction {input output} {
   set command [expr {$direction eq "input" ? "set_input_delay" : "set_output_delay"}]
-  puts $file [format "%s -clock clk {*}\$port_clock -%s %.1f \[get_ports {%s}\]" $command $delay $value $port]
+  puts $file "foreach {budget_bit budget_delay} {"
+  dict for {key value} $budget {
+    if {[lindex $key 0] eq $direction} {
+      puts $file [format "  {%s} %.1f" [lindex $key 1] $value]
+    }
+  }
+  puts $file "} {"
+  puts $file "  set budget_port \[get_ports -quiet \$budget_bit\]"
+  puts $file "  if {\$budget_port ne \"\"} {"
+  puts $file "    $command -clock clk {*}\$port_clock -$delay \$budget_delay \$budget_port"
+  puts $file "  }"
+  puts $file "}"
 }
 close $file
-puts "module_budget: $module, [llength $instances] instances, [dict size $budget] ports, $delay delays"
+puts "module_budget: $module, [llength $instances] instances, [dict size $budget] port bits, $delay delays"
