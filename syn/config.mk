@@ -106,6 +106,11 @@ NZC_HOLD_MARGIN = 10
 # registers into one of 5.2 ps, so 15 ps is used there. it has 1,427 hold buffers at 10 ps, well below the
 # limit.
 NZC_HOLD_MARGIN_nzc_ingest = 15
+
+# nzc_carrier_known registers most of its inputs directly, and their earliest arrival in the stage lies
+# within the hold uncertainty. with 10 ps, clock tree synthesis stopped at the resizer's limit after 126
+# hold buffers in its 368 cells.
+NZC_HOLD_MARGIN_nzc_carrier_known = 5
 export HOLD_SLACK_MARGIN = $(or $(NZC_HOLD_MARGIN_$(NZC_MODULE)),$(NZC_HOLD_MARGIN))
 
 export CORE_UTILIZATION = 40

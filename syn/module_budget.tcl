@@ -97,16 +97,13 @@ foreach instance $instances {
     set direction [get_property $pin direction]
     lassign [port_time $pin $prefix $delay] arrival required
 
-    # an input with no timed driver keeps the delays of a unit. an output that nothing in the stage
-    # times is given the whole period for setup and the unit's delay for hold.
-    if {$direction eq "input" && $arrival eq ""} {
-      continue
-    }
-    if {$direction eq "output" && $required eq "" && $delay eq "min"} {
-      continue
-    }
-    if {$direction eq "output" && $required eq ""} {
-      set cut $available
+    # a bit that no path of the stage times, such as a constant input or an unused output, is taken to
+    # meet a register right at the port, so its delays are the unit's minimum delay
+    if {($direction eq "input" && $arrival eq "") || ($direction eq "output" && $required eq "")} {
+      set cut [expr {$direction eq "input" ? $::io_min : $available - $::io_min}]
+      if {$delay eq "min"} {
+        set cut [expr {$direction eq "input" ? $::io_min : $uncertainty - $::io_min}]
+      }
     } elseif {$arrival eq ""} {
       set cut $required
     } elseif {$required eq ""} {
