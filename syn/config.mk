@@ -107,10 +107,12 @@ NZC_HOLD_MARGIN = 10
 # limit.
 NZC_HOLD_MARGIN_nzc_ingest = 15
 
-# nzc_carrier_known registers most of its inputs directly, and their earliest arrival in the stage lies
-# within the hold uncertainty. with 10 ps, clock tree synthesis stopped at the resizer's limit after 126
-# hold buffers in its 368 cells.
+# nzc_carrier_known and nzc_frame_head register most of their inputs directly, and the earliest arrival
+# of those inputs in the stage lies within the hold uncertainty. with 10 ps, clock tree synthesis stopped
+# at the resizer's limit after 126 hold buffers in the 368 cells of nzc_carrier_known, and after 883 in
+# the 2,726 of nzc_frame_head, where 658 endpoints missed by at most 9.3 ps.
 NZC_HOLD_MARGIN_nzc_carrier_known = 5
+NZC_HOLD_MARGIN_nzc_frame_head = 5
 export HOLD_SLACK_MARGIN = $(or $(NZC_HOLD_MARGIN_$(NZC_MODULE)),$(NZC_HOLD_MARGIN))
 
 export CORE_UTILIZATION = 40
