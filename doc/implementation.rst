@@ -77,6 +77,40 @@ nzc_sched, so no single insertion delay fits both.
      - ideal clock
      - 50 ps
      - 1,111 ps (``rst_n`` is a false path)
+   * - a module of an engine stage laid out alone, inputs and outputs
+     - a register of the module
+     - from the stage at ``BC``
+     - from the stage at ``WC``
+
+A module of nzc_mf, nzc_eq, nzc_carrier or nzc_frame that is laid out alone takes the delays of its ports
+in its stage instead of half a period, because most of its ports are driven by a register of a
+neighbouring module, or drive one, and that neighbour's share of the period is rarely half. Before the
+module's flow, ``make -C syn route`` times the stage's synthesized netlist in OpenSTA with the constraints
+of a stage, and syn/module_budget.tcl writes the delays to build/syn/budget/<module>_16c.sdc, which
+syn/constraint.sdc sources (``NZC_BUDGET``). The stage is synthesized first if its netlist is missing.
+
+For each port bit of an instance, the arrival is that of the net's driver and the requirement that of the
+loads on the far side of the port. The maximum delay comes from the latest arrival and the earliest
+requirement at ``WC``. Half the slack of the worst path through the bit is split evenly between the two
+sides of the port, and the other half in proportion to their delays, which is where the bit lies when the
+path is stretched to the period less the clock uncertainty. A module that the path only passes through
+then keeps a share of the slack, which an even split leaves at zero, and the short side of a port keeps
+at least a quarter of it, which a split by delay alone does not. The minimum delay is placed
+halfway between the earliest arrival and the latest hold requirement at ``BC``. Either way, the two
+modules that share a net are given budgets that add up to no more than the period. Where the stage misses
+setup or hold on the path, the stage's own arrival or requirement is kept, so no budget is looser than the
+stage. Each port bit has its own delays, the worst over every instance of the module. An output's maximum
+delay is the period less the clock uncertainty and its required time, and its minimum delay is the
+uncertainty less its hold requirement. ``rst_n`` keeps the delays of a unit. A bit that no path of the
+stage times, such as an input tied to a constant or an output that nothing reads, is taken to meet a
+register at the port and has 50 ps as both its minimum and maximum delay. A module without a clock
+(nzc_carrier_sincos) is timed against a virtual clock.
+
+The stage netlist must contain every module laid out alone. nzc_frame_align, nzc_frame_feedback,
+nzc_frame_tail, nzc_carrier_drop, nzc_carrier_known and nzc_carrier_job are below the flow's minimum
+keep size, so their stages keep them by name (``SYNTH_KEEP_MODULES``). A flow that has already passed
+synthesis keeps the budget it read, so a module's results must be removed before it is laid out against a
+new stage netlist.
 
 Synthesis times the netlist with an ideal clock before placement, when the resets are not yet buffered. The
 report (synth_timing_wc.rpt in the run's report folder) therefore covers data pins only: flop data inputs,
@@ -722,12 +756,15 @@ Layout
 ``make pnr`` lays out each entry of ``NZC_PNR_RUNS`` in turn with ``make -C syn route``, from the same
 configuration and constraints as synthesis. A unit with fewer than 40,000 cells after synthesis is laid out
 whole at 16 carriers. nzc_regs, nzc_dma and nzc_buf are laid out with fewer carriers through
-``NZC_NUM_CARRIERS``, which repeats their per-carrier logic and RAMs without changing it. nzc_tuner and
-nzc_engine are laid out stage by stage (``NZC_MODULE``), an engine stage with the parameters of its
-instance and a tuner stage with its own defaults. After the flow's final report, syn/pnr_timing.tcl reads
-the extracted parasitics and times each corner alone, and scripts/nzc_pnr_report.py writes the table of
-Layout results from the reports of every entry. Cell counts include macros and are those of the design's
-synthesis in the flow (synth_stat.txt), or of Engine synthesis for the engine stages.
+``NZC_NUM_CARRIERS``, which repeats their per-carrier logic and RAMs without changing it. nzc_tuner is
+laid out stage by stage (``NZC_MODULE``) with the stages' own defaults. nzc_timing is laid out whole, and
+the other stages of nzc_engine module by module with the port budgets of Constraints. A module takes the
+parameters of its instance in the default build, apart from the reduced counts of nzc_mf_fir,
+nzc_eq_filter and nzc_eq_update. After the flow's final report, syn/pnr_timing.tcl reads the extracted
+parasitics and times each corner alone, and scripts/nzc_pnr_report.py writes the table of Layout results
+from the reports of every entry. Cell counts include macros and are those of the design's synthesis in the
+flow (synth_stat.txt), of Engine synthesis for the engine stages, and of the module's instance in its
+synthesized stage for an engine stage module that was not run.
 
 .. list-table::
    :header-rows: 1
@@ -806,19 +843,14 @@ synthesis in the flow (synth_stat.txt), or of Engine synthesis for the engine st
      - whole stage
      - 33,505
      - not run
-   * - nzc_carrier
-     - whole stage
-     - 66,072
-     - not run
    * - nzc_mf_fir
-     - 3 of 21 coefficient pairs
-     - 28,156
-     - Routed with no DRC violation and hold met, setup at WC -352.7 from the input ``mf_fir_coef`` into the
-       products (Input paths of stage modules).
+     - 2 of 21 coefficients
+     - 18,373
+     - Routed with no DRC violation, setup and hold met at both corners (Layout results).
    * - nzc_mf_agc
      - whole module
-     - 17,135
-     - not run (synthesis -542.4 from the input ``mf_agc_index``)
+     - 17,373
+     - not run
    * - nzc_eq_filter
      - 2 of 11 taps
      - 31,988
@@ -830,22 +862,107 @@ synthesis in the flow (synth_stat.txt), or of Engine synthesis for the engine st
    * - nzc_eq_ctx
      - whole module
      - 5,368
-     - Routed with no DRC violation and hold met, setup at WC -335.1 and at BC -185.5 from the input
-       ``save_words`` to the output ``eq_ctx_req``.
-   * - nzc_frame_sync, nzc_frame_feedback, nzc_frame_tail
-     - whole modules
-     - 1,401, 396, 330
-     - Routed with no DRC violation and hold met, setup at WC -867.6, -339.1 and -212.6 on paths from an
-       input to an output (``cfg_uw_len`` to ``step_span``, ``sym_pos_s8`` to ``rot_apply``,
-       ``job_close_q`` to ``tail_estimate``).
+     - Routed with no DRC violation, setup at WC -17.3 (Engine stage modules).
+   * - nzc_carrier_sincos
+     - whole module
+     - 2,498
+     - Routed with no DRC violation, setup and hold met at both corners (Layout results). A table with no
+       clock, timed against a virtual clock.
+   * - nzc_carrier_cordic
+     - whole module
+     - 6,584
+     - not run
+   * - nzc_carrier_freq
+     - whole module
+     - 14,340
+     - not run
+   * - nzc_carrier_dd
+     - whole module
+     - 12,090
+     - not run
+   * - nzc_carrier_oqpsk
+     - whole module
+     - 14,002
+     - not run
+   * - nzc_carrier_drop
+     - whole module
+     - 153
+     - Routed with no DRC violation, setup and hold met at both corners (Layout results).
+   * - nzc_carrier_known
+     - whole module
+     - 368
+     - Routed with no DRC violation, setup and hold met at both corners (Layout results). Hold margin 5 ps.
+   * - nzc_carrier_rotate
+     - whole module
+     - 11,424
+     - not run
+   * - nzc_carrier_loop
+     - whole module
+     - 4,269
+     - not run
+   * - nzc_carrier_slip
+     - whole module
+     - 1,991
+     - Routed with no DRC violation, setup and hold met at both corners (Layout results).
+   * - nzc_carrier_job
+     - whole module
+     - 1,297
+     - Routed with no DRC violation, setup and hold met at both corners (Layout results).
+   * - nzc_frame_head
+     - whole module
+     - 2,726
+     - Routed with no DRC violation and hold met with a hold margin of 5 ps, setup at WC -16.1 (Engine stage
+       modules).
+   * - nzc_frame_corr
+     - whole module
+     - 31,068
+     - not run (its unique-word sum inherits the failing path of the stage)
+   * - nzc_frame_sync
+     - whole module
+     - 1,401
+     - Routed with no DRC violation, setup and hold met at both corners (Layout results).
+   * - nzc_frame_pilot
+     - whole module
+     - 12,773
+     - not run (its block sums inherit the failing path of the stage)
+   * - nzc_frame_feedback
+     - whole module
+     - 396
+     - Routed with no DRC violation, setup and hold met at both corners (Layout results).
+   * - nzc_frame_llr
+     - whole module
+     - 20,335
+     - not run
+   * - nzc_frame_scale
+     - whole module
+     - 10,847
+     - not run
+   * - nzc_frame_stamp
+     - whole module
+     - 6,920
+     - not run
+   * - nzc_frame_record
+     - whole module
+     - 3,707
+     - not run
+   * - nzc_frame_estimate
+     - whole module
+     - 2,387
+     - Routed with no DRC violation, setup and hold met at both corners (Layout results).
+   * - nzc_frame_tail
+     - whole module
+     - 330
+     - Routed with no DRC violation, setup and hold met at both corners (Layout results).
+   * - nzc_frame_ctx
+     - whole module
+     - 3,652
+     - Routed with no DRC violation and hold met, setup at WC -22.4 with port buffers. Not in Layout results,
+       since it is laid out again without them (Engine stage modules).
    * - nzc_frame_align
      - whole module
      - 566
-     - Clock tree synthesis stopped at the resizer's limit of hold buffers (RSZ-0060) after 176 buffers.
-   * - nzc_frame_llr, scale, pilot, corr, stamp, record, ctx, head, estimate
-     - whole modules
-     - 20,128 to 2,387
-     - not run
+     - Clock tree synthesis stops at the resizer's limit of hold buffers (RSZ-0060) after 180, with 407
+       endpoints of its delay line failing hold (Engine stage modules).
 
 Clock tree and hold repair
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -883,58 +1000,13 @@ routed database of its layout. Nets routed counts the signal nets with at least 
 of every path group in picoseconds, recovery and removal included. Area is the standard cell and macro area in
 square micrometres, and utilization is that of the core. The rows are the entries of ``NZC_PNR_RUNS`` laid out
 with the present RTL, configuration and constraints, with ``NUM_CORES=2`` or 3 beside other layouts and test
-builds on the 8-core machine. Every row routes every net with no DRC violation. Every row of a unit or a
-tuner stage meets setup and hold at both corners. The worst setup path of nzc_regs at WC (+47.8) runs from the input ``paddr`` through the address
+builds on the 8-core machine. With ``--update`` the script replaces the rows of the entries it is given
+and keeps the others, which is how the rows of the engine stage modules were written. Every row routes
+every net with no DRC violation. Every row of a unit or a tuner stage meets setup and hold at both
+corners, and the rows of engine stage modules are discussed under Engine stage modules. The worst setup
+path of nzc_regs at WC (+47.8) runs from the input ``paddr`` through the address
 decode to the read data register ``access_rdata_q``, and that of nzc_ingest (+94.2) from the input
 ``regs_ingest_clear`` to the overrange counter ``ovr_count_q``.
-
-Input paths of stage modules
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^
-
-nzc_mf_fir is laid out with 3 coefficient pairs (``COEFS``). The modules of nzc_mf, nzc_eq and nzc_frame
-laid out alone miss setup on a path from an input port, which carries half a period under the constraints
-of a unit. In nzc_mf_fir the path runs from ``mf_fir_coef`` into the product registers ``prod_q``. In
-nzc_eq_ctx (``save_words`` to ``eq_ctx_req``), nzc_frame_sync (``cfg_uw_len`` to ``step_span``),
-nzc_frame_feedback (``sym_pos_s8`` to ``rot_apply``) and nzc_frame_tail (``job_close_q`` to
-``tail_estimate``) it runs from an input to an output and has no budget at all. Inside their stages these
-paths start and end at registers of neighbouring modules and are timed whole with the stage (Engine
-synthesis), where they meet setup.
-
-nzc_tuner_mixer registers the sample, cosine and sine at its inputs and forms the products in the next
-cycle, because the inputs arrive with the port budget of half a period and a 16 by 16 product does not
-fit in the other half. nzc_tuner_sincos has no output register, so the Taylor correction (a 16-bit add
-behind the product registers) drives its outputs and the tuner keeps its latency. For the same reason
-nzc_tuner_sincos splits the constant of the Taylor angle into three groups of bits, registers the product
-of each group (at most two terms) at its input and adds the three in the next cycle ahead of the Taylor
-products.
-
-nzc_tuner_hb takes the decode of the stages in use and its last stage from registers, so the input
-``hb_count`` reaches only these registers and no output follows it in the same cycle. The count changes
-only together with a flush. No pair waits for a slot and no result leaves the datapath in the cycle after
-the flush, so none reads the decode of the previous count (asserted in the stage's checker), and the gain
-stage drops the output of the flush cycle. The worst path at WC runs from the input ``run`` to the
-enables of the newest input pairs.
-
-nzc_tuner_los registers its input sample and squares it in the next cycle, because the sample arrives
-with the port budget of half a period and a 16 by 16 square does not fit in the other half.
-nzc_tuner_los_fir drives its rounded and saturated sum from the accumulator without a register, so the
-path keeps one register between the two stages and the latency given in the tuner specification. The
-worst path of nzc_tuner_los at WC runs from the input ``regs_los_window_log2`` through the window-close
-compare to the window sum ``acc_q``.
-
-nzc_tuner_los_fir copies its coefficients into a register in every run cycle and its products read the
-copy, because a product behind the input ports does not fit in half a period either. The coefficients
-change only with a flush, and the first product of an epoch follows many cycles later, so every product
-reads the current set (asserted in the stage's checker). Its worst path at WC runs from the phase
-counter through the coefficient and operand select to the product registers.
-
-nzc_mf_fir is laid out with 3 coefficients (``COEFS``). The modules of nzc_mf, nzc_eq and nzc_frame miss
-setup on a path from an input port, which carries half a period under the constraints of a unit. In
-nzc_mf_fir the path runs from ``mf_fir_coef`` into the product registers ``prod_q``. In nzc_eq_ctx
-(``save_words`` to ``eq_ctx_req``), nzc_frame_sync (``cfg_uw_len`` to ``step_span``), nzc_frame_feedback
-(``sym_pos_s8`` to ``rot_apply``) and nzc_frame_tail (``job_close_q`` to ``tail_estimate``) it runs from
-an input to an output and has no budget. Inside their stages these paths continue into neighbouring
-modules and are timed whole with the stage.
 
 .. list-table::
    :header-rows: 1
@@ -1002,54 +1074,200 @@ modules and are timed whole with the stage.
      - 42%
    * - nzc_mf_fir
      - 16
-     - 35,241 of 35,241
+     - 18,646 of 18,646
      - 0
-     - -352.7
-     - +382.0
-     - +32.7
-     - +4.6
-     - 4,210
-     - 47%
+     - +76.4
+     - +153.4
+     - +25.6
+     - +6.8
+     - 2,402
+     - 41%
    * - nzc_eq_ctx
      - 16
-     - 9,085 of 9,085
+     - 9,134 of 9,134
      - 0
-     - -335.1
-     - -185.5
-     - +29.9
-     - +7.7
-     - 1,046
+     - -17.3
+     - +125.9
+     - +28.0
+     - +7.4
+     - 1,025
      - 34%
    * - nzc_frame_sync
      - 16
-     - 1,979 of 1,979
+     - 1,849 of 1,849
      - 0
-     - -867.6
-     - -427.4
-     - +28.1
-     - +6.5
-     - 214
-     - 50%
+     - +71.4
+     - +264.9
+     - +23.4
+     - +5.4
+     - 201
+     - 47%
    * - nzc_frame_feedback
      - 16
-     - 860 of 860
+     - 837 of 837
      - 0
-     - -339.1
-     - -183.0
-     - +22.6
-     - +6.2
-     - 90
-     - 60%
+     - +53.1
+     - +221.2
+     - +26.3
+     - +8.6
+     - 87
+     - 59%
    * - nzc_frame_tail
      - 16
-     - 658 of 658
+     - 671 of 671
      - 0
-     - -212.6
-     - -122.8
-     - +24.0
-     - +7.7
+     - +130.8
+     - +233.8
+     - +19.9
+     - +7.9
      - 70
      - 59%
+   * - nzc_carrier_sincos
+     - 16
+     - 2,311 of 2,311
+     - 0
+     - +72.4
+     - +521.4
+     - +96.1
+     - +9.5
+     - 247
+     - 40%
+   * - nzc_carrier_drop
+     - 16
+     - 211 of 211
+     - 0
+     - +193.3
+     - +290.1
+     - +19.7
+     - +9.5
+     - 22
+     - 51%
+   * - nzc_carrier_known
+     - 16
+     - 713 of 713
+     - 0
+     - +111.7
+     - +172.8
+     - +13.8
+     - +2.5
+     - 78
+     - 57%
+   * - nzc_carrier_slip
+     - 16
+     - 2,362 of 2,362
+     - 0
+     - +101.1
+     - +191.2
+     - +16.6
+     - +8.2
+     - 277
+     - 45%
+   * - nzc_carrier_job
+     - 16
+     - 2,042 of 2,042
+     - 0
+     - +36.9
+     - +108.7
+     - +22.7
+     - +5.5
+     - 233
+     - 51%
+   * - nzc_frame_estimate
+     - 16
+     - 2,690 of 2,690
+     - 0
+     - +106.2
+     - +245.6
+     - +28.3
+     - +3.8
+     - 311
+     - 43%
+   * - nzc_frame_head
+     - 16
+     - 5,123 of 5,123
+     - 0
+     - -16.1
+     - +7.0
+     - +9.4
+     - +2.2
+     - 574
+     - 56%
+
+Engine stage modules
+^^^^^^^^^^^^^^^^^^^^
+
+The modules of nzc_mf, nzc_eq, nzc_carrier and nzc_frame are laid out with the port budgets of their
+stages (Constraints), nzc_mf_fir with 2 of its 21 coefficients. With half a period on every port, the
+earlier layouts of nzc_mf_fir (3 coefficients), nzc_eq_ctx, nzc_frame_sync, nzc_frame_feedback and
+nzc_frame_tail routed with no DRC violation but missed setup at WC on paths from an input, by -352.7,
+-335.1, -867.6, -339.1 and -212.6 ps. With the budgets, nzc_mf_fir, nzc_frame_sync, nzc_frame_feedback
+and nzc_frame_tail meet setup and hold at both corners (Layout results). nzc_eq_ctx misses setup at WC
+by -17.3 ps on the path from the input ``save_words`` through the word select to the output
+``eq_ctx_req``, which is an output of the stage and carries half a period there. The select is
+combinational, so the module keeps only its share of the slack of the whole path, and the input and
+output buffers of its own layout use it up. A register on the request would remove the path from the
+module, but it changes the timing of the request, and it was not made. nzc_frame_ctx misses setup at WC
+by -22.4 ps for the same reason, on one AND gate from the input ``ctx_frame_rsp_valid``, which is an
+input of the stage with half a period, to the output ``rsp_fire``, and nzc_frame_head by -16.1 ps on a
+feed-through from the input ``rsp_rdata`` to the output ``block_load_re``, which has no cell in the stage.
+No budget includes the port buffers that the flow adds to a module laid out alone, 40 to 55 ps on these
+paths. nzc_frame_ctx is therefore laid out a second time without port buffers (``DONT_BUFFER_PORTS``),
+since its ports are internal nets in the stage.
+
+The minimum delays come from the earliest arrival at ``BC`` in the stage, where the clock is still
+ideal. A register of a neighbouring module launches within the 50 ps hold uncertainty, so an input that
+reaches a register directly needs a hold buffer in the module's own layout, as it would in the stage.
+nzc_carrier_known and nzc_frame_head register most of their inputs. With a hold margin of 10 ps, clock
+tree synthesis stopped at the resizer's limit (RSZ-0060) after 126 hold buffers in the 368 cells of
+nzc_carrier_known, and after 883 in the 2,726 cells of nzc_frame_head, where 658 endpoints missed by at
+most 9.3 ps. Both are laid out with a margin of 5 ps (``NZC_HOLD_MARGIN_<module>`` in syn/config.mk), and
+nzc_carrier_known then meets hold at ``BC`` with +2.5 ps and nzc_frame_head with +2.2 ps.
+
+nzc_frame_align delays the symbol by eight registers with no logic between them (``align_data_q``), the
+first fed from the input port. Every bit of every stage misses hold by up to 26.7 ps before repair,
+margin included, so clock tree synthesis finds 407 failing endpoints in a design of 566 cells and stops at the resizer's
+limit after 180 hold buffers, with the budgets as with half a period. In the stage the same buffers are a
+small share of the cells. A hold margin does not reduce the count, since every endpoint needs a buffer,
+so nzc_frame_align needs a change in the RTL, such as a delay line that keeps its entries in place and
+selects the outputs, to be laid out alone. The change was not made.
+
+The synthesized nzc_frame misses setup in the block sums of nzc_frame_pilot (-350.6 ps) and of the
+unique-word sum in nzc_frame_corr (-429.2 ps). The paths start at the stage input
+``carrier_frame_sample``, which carries half a period, and reach the sums through nzc_frame_align
+without a register. nzc_carrier drives that input from a register, so in the engine the paths have most
+of the period. Since no budget is looser than the stage, the ports of nzc_frame_align, nzc_frame_pilot
+and nzc_frame_corr on these paths keep the stage's failing arrival and requirement.
+
+Input paths of tuner stages
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+nzc_tuner_mixer registers the sample, cosine and sine at its inputs and forms the products in the next
+cycle, because the inputs arrive with the port budget of half a period and a 16 by 16 product does not
+fit in the other half. nzc_tuner_sincos has no output register, so the Taylor correction (a 16-bit add
+behind the product registers) drives its outputs and the tuner keeps its latency. For the same reason
+nzc_tuner_sincos splits the constant of the Taylor angle into three groups of bits, registers the product
+of each group (at most two terms) at its input and adds the three in the next cycle ahead of the Taylor
+products.
+
+nzc_tuner_hb takes the decode of the stages in use and its last stage from registers, so the input
+``hb_count`` reaches only these registers and no output follows it in the same cycle. The count changes
+only together with a flush. No pair waits for a slot and no result leaves the datapath in the cycle after
+the flush, so none reads the decode of the previous count (asserted in the stage's checker), and the gain
+stage drops the output of the flush cycle. The worst path at WC runs from the input ``run`` to the
+enables of the newest input pairs.
+
+nzc_tuner_los registers its input sample and squares it in the next cycle, because the sample arrives
+with the port budget of half a period and a 16 by 16 square does not fit in the other half.
+nzc_tuner_los_fir drives its rounded and saturated sum from the accumulator without a register, so the
+path keeps one register between the two stages and the latency given in the tuner specification. The
+worst path of nzc_tuner_los at WC runs from the input ``regs_los_window_log2`` through the window-close
+compare to the window sum ``acc_q``.
+
+nzc_tuner_los_fir copies its coefficients into a register in every run cycle and its products read the
+copy, because a product behind the input ports does not fit in half a period either. The coefficients
+change only with a flush, and the first product of an epoch follows many cycles later, so every product
+reads the current set (asserted in the stage's checker). Its worst path at WC runs from the phase
+counter through the coefficient and operand select to the product registers.
 
 Not laid out
 ~~~~~~~~~~~~
@@ -1068,24 +1286,89 @@ Not laid out
    * - nzc_mf
      - 227,397
      - Nearly four times that limit as one design. Its modules are entries of their own, nzc_mf_fir with
-       3 of its 21 coefficients (``COEFS``, 28,156 cells against 191,839) and nzc_mf_agc at full size
-       (17,135 cells). The own logic of the stage is not a module.
+       2 of its 21 coefficients (``COEFS``, 18,373 cells against 191,839) and nzc_mf_agc at full size
+       (17,373 cells). The own logic of the stage (18,185 cells) is not a module.
    * - nzc_eq
      - 223,799
-     - Nearly four times that limit, and the equalizer has no parameter that reduces its size.
+     - Nearly four times that limit. Its modules are entries of their own, nzc_eq_filter with 2 of its 11
+       taps and nzc_eq_update with 5 (``TAPS``), and nzc_eq_ctx at full size. The own logic of the stage
+       (12,973 cells) is not a module.
+   * - nzc_carrier
+     - 66,745
+     - Above that limit as one design. Every module is an entry of its own at full size, with the
+       parameters of its instance. The own logic of the stage (782 cells), which holds the token and
+       output registers, the feedback match and the saturation count, is not a module. It is covered by
+       the timing of the stage's synthesis (Engine synthesis) and by the stage's run from X (Gate level).
    * - nzc_frame
-     - 96,625
+     - 97,271
      - Above that limit as one design. Every module is an entry of its own at full size, nzc_frame_corr
        with its CORDIC and unique-word sum and nzc_frame_scale with its tables. nzc_frame_save has no
-       clock, and the own logic of the stage is not a module.
+       clock, and the own logic of the stage (64 cells) is not a module.
 
 The own logic of nzc_tuner (2,689 cells) and of nzc_engine, outside their stages, is not a module of its
 own and is not laid out apart from its unit.
 
-The modules of nzc_mf, nzc_eq and nzc_frame are timed with the constraints of a unit, so every port
-carries half a period. Inside the stage most of those ports are driven by a register of the stage or of a
-neighbouring module, or drive one. In synthesis every one of these modules misses setup at WC on a path
-from an input, and between registers every one meets it with at least +454.1 ps (nzc_frame_llr).
+The entries of the engine stage modules in the table below were not laid out with the present budgets.
+The layouts ran from the smallest entry up, one or two at a time beside other layouts on the machine, and
+had not reached these. Their cells are those of their instances in the synthesized stage, submodules
+included, or for the equalizer modules those of their own synthesis with the reduced tap counts.
+nzc_frame_align is laid out but stops in clock tree synthesis (Engine stage modules).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - entry
+     - cells
+     - reason
+   * - nzc_frame_corr
+     - 31,068
+     - not reached, and its unique-word sum inherits the failing path of the stage
+   * - nzc_eq_filter
+     - 31,988
+     - not reached (2 of 11 taps)
+   * - nzc_eq_update
+     - 30,464
+     - not reached (5 of 11 taps)
+   * - nzc_frame_llr
+     - 20,335
+     - not reached
+   * - nzc_mf_agc
+     - 17,373
+     - not reached
+   * - nzc_carrier_freq
+     - 14,340
+     - not reached
+   * - nzc_carrier_oqpsk
+     - 14,002
+     - not reached
+   * - nzc_frame_pilot
+     - 12,773
+     - not reached, and its block sums inherit the failing path of the stage
+   * - nzc_carrier_dd
+     - 12,090
+     - not reached
+   * - nzc_carrier_rotate
+     - 11,424
+     - not reached
+   * - nzc_frame_scale
+     - 10,847
+     - not reached
+   * - nzc_frame_stamp
+     - 6,920
+     - not reached
+   * - nzc_carrier_cordic
+     - 6,584
+     - not reached (the largest of its three instances)
+   * - nzc_carrier_loop
+     - 4,269
+     - not reached
+   * - nzc_frame_record
+     - 3,707
+     - not reached
+   * - nzc_frame_align
+     - 566
+     - clock tree synthesis stops at the resizer's limit of hold buffers (RSZ-0060)
 
 Gate level
 ----------
