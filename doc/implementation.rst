@@ -956,8 +956,8 @@ synthesized stage for an engine stage module that was not run.
    * - nzc_frame_ctx
      - whole module
      - 3,652
-     - Routed with no DRC violation and hold met, setup at WC -22.4 with port buffers. Not in Layout results,
-       since it is laid out again without them (Engine stage modules).
+     - Routed with no DRC violation and hold met, setup at WC -22.4 with port buffers. Not in Layout
+       results (Engine stage modules).
    * - nzc_frame_align
      - whole module
      - 566
@@ -1211,8 +1211,10 @@ by -22.4 ps for the same reason, on one AND gate from the input ``ctx_frame_rsp_
 input of the stage with half a period, to the output ``rsp_fire``, and nzc_frame_head by -16.1 ps on a
 feed-through from the input ``rsp_rdata`` to the output ``block_load_re``, which has no cell in the stage.
 No budget includes the port buffers that the flow adds to a module laid out alone, 40 to 55 ps on these
-paths. nzc_frame_ctx is therefore laid out a second time without port buffers (``DONT_BUFFER_PORTS``),
-since its ports are internal nets in the stage.
+paths. A second layout of nzc_frame_ctx without port buffers (``DONT_BUFFER_PORTS``) stopped in clock
+tree synthesis at the resizer's limit after 755 hold buffers, because the input buffers had also given
+the hold paths from its inputs their delay, so nzc_frame_ctx keeps -22.4 ps with port buffers as its best
+figure. Its reports were overwritten by the second layout, so it has no row in Layout results.
 
 The minimum delays come from the earliest arrival at ``BC`` in the stage, where the clock is still
 ideal. A register of a neighbouring module launches within the 50 ps hold uncertainty, so an input that

@@ -42,12 +42,6 @@ ifeq ($(NZC_MODULE),nzc_eq_ctx)
 export override CORE_UTILIZATION = 25
 endif
 
-# nzc_frame_ctx passes a stage input through one gate to an output. in the stage these are internal nets,
-# and the input and output buffers of a layout of its own took 43 ps of a share that is smaller.
-ifeq ($(NZC_MODULE),nzc_frame_ctx)
-export DONT_BUFFER_PORTS = 1
-endif
-
 # reduced tap and coefficient counts, for layout only. the product keeps the full sizes, which exceed the
 # memory of this machine in one layout. the matched filter has 2 coefficients, because its layout with 3
 # (28,156 cells) took more than an hour.
