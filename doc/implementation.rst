@@ -1192,6 +1192,36 @@ decode to the read data register ``access_rdata_q``, and that of nzc_ingest (+94
      - +2.2
      - 574
      - 56%
+   * - nzc_tuner_fir
+     - 16
+     - 16,898 of 16,898
+     - 0
+     - +290.4
+     - +685.8
+     - +41.3
+     - +8.2
+     - 2,461
+     - 41%
+   * - nzc_timing
+     - 16
+     - 36,568 of 36,568
+     - 0
+     - +118.3
+     - +623.6
+     - +30.1
+     - +3.0
+     - 4,758
+     - 43%
+   * - nzc_dma
+     - 4
+     - 46,502 of 46,502
+     - 0
+     - -19.1
+     - +510.0
+     - +18.2
+     - +0.5
+     - 14,963
+     - 42%
 
 Engine stage modules
 ^^^^^^^^^^^^^^^^^^^^

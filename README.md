@@ -136,19 +136,31 @@ The results of single runs are in the document Verification, section Results.
 
 ## Known issues
 
-Failing run (`dv/known_issues.txt`), matching the C model bit for bit:
+Failing runs (`dv/known_issues.txt`), matching the C model bit for bit:
 
 - `dv/top/system:oqpsk_quarter_return` fails its channel-event check (`events.slip`) because two opposite
   90-degree steps 60 symbols apart get no SLIP flag, as the carrier loop follows them by at most 22 degrees.
+- `dv/top/system:acquire_oqpsk` fails `frames.count` and `frames.first` because a new OQPSK carrier at the
+  Es/N0 of a 1e-2 symbol error rate (8.2 dB) reaches frame lock but flags every frame, as its timing and
+  carrier loops do not hold lock there with any setting tried (best in the C model of the chain: frame
+  lock in 23 of 78 trials, no correct unflagged frame).
 
 Targets not met or not measured:
 
-- In the C model of the chain (`make chain-sweep`), 23 of 294 OQPSK quarter-step trials still lose frames
-  or frame lock, and 4 of 588 write one unflagged frame with 1 to 7 wrong bits (2 without the
-  frequency hold), because neither the slip detector nor the drop metric flags them; the cause is not traced.
-- An OQPSK frequency step of 0.2% of the symbol rate at 20 dB loses 2 to 8 frames in 26 of 28 chain
-  trials, because the OQPSK loops do not follow it within one frame; the cause is not traced and the case
-  is not in the suite.
+- In the C model of the chain (`make chain-sweep`), 17 of 294 OQPSK quarter-step trials still lose frames
+  or frame lock, 12 of 56 OQPSK fades (18 of 56 long fades) fail a fade check, and 4 of 588 quarter-step
+  trials write one unflagged frame with 1 to 7 wrong bits, because neither the slip detector nor the drop
+  metric flags them; the cause is not traced.
+- An OQPSK frequency step of 0.2% of the symbol rate at 20 dB fails the chain checks in 19 of 28 trials,
+  because the OQPSK loops do not follow it within one frame; the case is not in the suite.
+- OQPSK demodulates 2.7 dB worse than theory at 12 dB in the C model, because its timing error and lock
+  metric come from the carrier stage's derotated samples; OQPSK has no SER target.
+- The recommended LOCK_SNR of QPSK (4 dB, needed to flag no frame of a new carrier at the Es/N0 of a 1e-2
+  symbol error rate) leaves a damaged frame after a 48-symbol fade of a 20 dB carrier, and single wrong
+  bits behind an equalized echo at 16 dB, unflagged, so `load:drop_fade` and `equalizer:echo` set 10 dB, as
+  the specification advises for links far above that Es/N0.
+- `dv/top/engine_model:top_oqpsk_slow` writes no record for its OQPSK carrier (14,889 carrier saturations)
+  and passes on the model comparison alone, so that run checks no OQPSK data; the cause is not traced.
 - Engine occupancy over a 2^24-cycle window was not measured on the present RTL, because its two runs
   (one and two hours) are outside CI and were not repeated.
 - The linked full-size block fails hold at BC before repair on 53,759 of 470,104 endpoints (worst -52.0 ps
