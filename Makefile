@@ -39,8 +39,9 @@ test:
 		--cover-points-only dv/top \
 		--timing $(BUILD)/results/test_timing.tsv --results $(BUILD)/results/test.txt $(UNIT_DIRS) $(TOP_DIRS)
 
+# the long runs include the 2^24-cycle occupancy window of dv/top/equalizer, which takes one to two hours
 test-long:
-	python3 scripts/nzc_sim.py --jobs $(JOBS) --build $(BUILD)/sim $(if $(filter 1,$(COVERAGE)),--coverage) \
+	python3 scripts/nzc_sim.py --jobs $(JOBS) --timeout 30000 --build $(BUILD)/sim $(if $(filter 1,$(COVERAGE)),--coverage) \
 		--cover-points-only dv/top \
 		--runs-file runs_long --timing $(BUILD)/results/test_long_timing.tsv \
 		--results $(BUILD)/results/test_long.txt $(LONG_RUN_DIRS)
