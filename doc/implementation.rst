@@ -1002,8 +1002,16 @@ square micrometres, and utilization is that of the core. The rows are the entrie
 with the present RTL, configuration and constraints, with ``NUM_CORES=2`` or 3 beside other layouts and test
 builds on the 8-core machine. With ``--update`` the script replaces the rows of the entries it is given
 and keeps the others, which is how the rows of the engine stage modules were written. Every row routes
-every net with no DRC violation. Every row of a unit or a tuner stage meets setup and hold at both
-corners, and the rows of engine stage modules are discussed under Engine stage modules. The worst setup
+every net with no DRC violation. Every row of a tuner stage meets setup and hold at both corners, and so
+does every unit but two, both laid out once. nzc_dma at 4 carriers misses setup at WC by 19.1 ps on the
+path from the input ``regs_dma_ring`` through the frame allocation of ``u_alloc`` into the write data of
+the staging RAM. The input carries half a period, the allocation takes about 900 ps, and the clock reaches
+the RAM macro 100 ps earlier than the register the port delays refer to. A register on the ring
+configuration inside nzc_dma is the candidate fix. nzc_buf at 2 carriers misses hold at BC by 27.3 ps
+from the pending-data register ``pend_data_q`` into the write data of its fakeram7_256x256 macro, whose
+hold time is 50 ps and whose clock arrives 30 ps after that of the register. The hold buffers were placed
+on estimated wires before detailed routing. The rows of engine stage modules are discussed under Engine
+stage modules. The worst setup
 path of nzc_regs at WC (+47.8) runs from the input ``paddr`` through the address
 decode to the read data register ``access_rdata_q``, and that of nzc_ingest (+94.2) from the input
 ``regs_ingest_clear`` to the overrange counter ``ovr_count_q``.
@@ -1222,6 +1230,76 @@ decode to the read data register ``access_rdata_q``, and that of nzc_ingest (+94
      - +0.5
      - 14,963
      - 42%
+   * - nzc_carrier_loop
+     - 16
+     - 5,333 of 5,333
+     - 0
+     - -7.8
+     - +67.2
+     - +14.5
+     - +5.8
+     - 645
+     - 46%
+   * - nzc_carrier_cordic
+     - 16
+     - 6,125 of 6,125
+     - 0
+     - +318.4
+     - +389.8
+     - +29.0
+     - +8.4
+     - 810
+     - 41%
+   * - nzc_frame_record
+     - 16
+     - 5,054 of 5,054
+     - 0
+     - -1.4
+     - +26.5
+     - +4.0
+     - -4.6
+     - 567
+     - 47%
+   * - nzc_frame_stamp
+     - 16
+     - 6,885 of 6,885
+     - 0
+     - +275.8
+     - +537.0
+     - +31.6
+     - +7.4
+     - 829
+     - 41%
+   * - nzc_frame_scale
+     - 16
+     - 10,198 of 10,198
+     - 0
+     - +155.8
+     - +229.4
+     - +42.2
+     - +8.4
+     - 1,223
+     - 41%
+   * - nzc_buf
+     - 2
+     - 33,977 of 33,977
+     - 0
+     - +23.1
+     - +590.3
+     - +10.0
+     - -27.3
+     - 15,320
+     - 42%
+   * - nzc_carrier_rotate
+     - 16
+     - 11,549 of 11,549
+     - 0
+     - +132.5
+     - +227.1
+     - +21.3
+     - +6.1
+     - 1,398
+     - 41%
 
 Engine stage modules
 ^^^^^^^^^^^^^^^^^^^^
@@ -1245,6 +1323,10 @@ paths. A second layout of nzc_frame_ctx without port buffers (``DONT_BUFFER_PORT
 tree synthesis at the resizer's limit after 755 hold buffers, because the input buffers had also given
 the hold paths from its inputs their delay, so nzc_frame_ctx keeps -22.4 ps with port buffers as its best
 figure. Its reports were overwritten by the second layout, so it has no row in Layout results.
+nzc_carrier_loop misses setup at WC by -7.8 ps on the feed-through from the input ``fb`` to the output
+``swap_fb``, and nzc_frame_record misses setup at WC by -1.4 ps from the input ``llr_next`` to the output
+``frame_dma_out`` and hold at BC by -4.6 ps from the input ``job_carrier`` to the same output, for the
+same reason. Each was laid out once.
 
 The minimum delays come from the earliest arrival at ``BC`` in the stage, where the clock is still
 ideal. A register of a neighbouring module launches within the 50 ps hold uncertainty, so an input that
@@ -1315,6 +1397,12 @@ Not laid out
      - about 3 million
      - The flat block is about fifty times the largest layout this machine can hold (about 60,000 cells,
        which take 18 GB).
+   * - nzc_ctx
+     - 28,691
+     - Under the limit in cells, but its ten fakeram7_2048x39 macros widen the die, and its detailed
+       routing reached 14 GB before it was stopped beside other layouts. nzc_dma at 4 carriers (34,683
+       cells) peaked at 16.3 GB. It was not run alone, because the machine (23 GB) was shared with the
+       other layouts and the test runs.
    * - nzc_mf
      - 227,397
      - Nearly four times that limit as one design. Its modules are entries of their own, nzc_mf_fir with
@@ -1379,24 +1467,6 @@ nzc_frame_align is laid out but stops in clock tree synthesis (Engine stage modu
      - not reached, and its block sums inherit the failing path of the stage
    * - nzc_carrier_dd
      - 12,090
-     - not reached
-   * - nzc_carrier_rotate
-     - 11,424
-     - not reached
-   * - nzc_frame_scale
-     - 10,847
-     - not reached
-   * - nzc_frame_stamp
-     - 6,920
-     - not reached
-   * - nzc_carrier_cordic
-     - 6,584
-     - not reached (the largest of its three instances)
-   * - nzc_carrier_loop
-     - 4,269
-     - not reached
-   * - nzc_frame_record
-     - 3,707
      - not reached
    * - nzc_frame_align
      - 566

@@ -1810,9 +1810,9 @@ scripts name their parts as well: dv/gen/nzc_frames.py prints ``FAIL bad``, ``dr
 ``reacquire`` and the others for its channel-event check, so a failed part is named ``frames.count`` or ``events.slip``.
 ``scripts/nzc_sim.py`` reports a listed run KNOWN only when it ends on its own ``NZC_RESULT FAIL`` line with a
 zero exit status and the set of checks it names equals the listed set. A listed run that fails another check
-or another part of a script, more or fewer of them, crashes, times out or does not build is reported FAIL. A
-run that prints no ``NZC_ERROR`` line is named by the text before the first colon of its verdict line
-(``steps`` for the phase-step check of the engine testbench). In the listed run each grant, job descriptor,
+or another part of a script, more or fewer of them, crashes, times out or does not build is reported FAIL. The
+engine testbench prints an ``NZC_ERROR`` line for every check it fails (``steps`` for its phase-step
+check), and a run that prints none is named by the text before the first colon of its verdict line. In the listed run each grant, job descriptor,
 engine entry and burst equals the C model, so the failure is behaviour that the model shares.
 
 .. list-table:: Known failing runs
@@ -2242,10 +2242,9 @@ fails the row. The waived rows (8 and 16) keep their whole folder, because no ru
 CI time on two cores
 ~~~~~~~~~~~~~~~~~~~~
 
-``HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run`` was run on a clean clone on the 8-core machine, with the
-other cores lightly loaded. Every target but ``make mutants`` comes from that run. ``make mutants`` of the
-same commit was timed on its own pair of cores (``taskset -c 6,7``, ``JOBS=2``) while that run was in
-``make test``.
+``HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run`` was run on a clean clone on the 8-core machine, with
+layouts running on the other six cores. It passed 324 checks in 50 minutes (3,007 s in the six targets
+and the rest in the package installation), with 5,671 s of processor time.
 
 .. list-table::
    :header-rows: 1
@@ -2255,35 +2254,27 @@ same commit was timed on its own pair of cores (``taskset -c 6,7``, ``JOBS=2``) 
      - wall-clock time
      - processor time
    * - ``make lint``
-     - 57 s
-     - 112 s
+     - 47 s
+     - 63 s
    * - ``make test``
-     - 3,602 s
-     - 7,158 s
+     - 2,030 s
+     - 4,035 s
    * - ``make coverage``
-     - 3 s
-     - 3 s
+     - 1 s
+     - 1 s
    * - ``make elab``
-     - 212 s
-     - 417 s
+     - 97 s
+     - 192 s
    * - ``make formal``
-     - 323 s
-     - 607 s
+     - 146 s
+     - 268 s
    * - ``make mutants``
-     - 1,294 s
-     - 2,149 s
+     - 686 s
+     - 1,112 s
 
-The 19 builds of ``make test`` took 2,050 s of processor time: the default build's testbench 326 s, the
-lean build's 302 s, the engine testbench 217 s and the 16 unit testbenches 1,205 s. The top-level runs
-took most of the rest. The whole run therefore needs about 92 minutes on two cores, above the limit of
-60 minutes. The slowest single pieces are the default build's testbench (326 s),
-``dv/top/system:reset_traffic`` (311 s), the lean build's testbench (302 s) and ``dv/top/equalizer:load_mix`` (246 s).
-
-The latest ``.ci/run`` on a clean clone with an empty HOME, on eight cores beside synthesis and gate-level
-runs, passed 323 checks in 22 minutes with 5,898 s of processor time over its six targets (lint 66 s,
-``make test`` 4,109 s for 263 runs and one known failing run, coverage 2 s, elab 260 s, formal 281 s,
-mutants 1,180 s), against about 10,450 s in the two-core run above. The two-core time was not measured
-again.
+``make test`` ran 264 runs, two of them known failing runs reported KNOWN. The same commit on five cores
+(``taskset -c 0-4``) beside layouts passed the same 324 checks in 26 minutes with 5,936 s of processor
+time.
 
 The acquisition runs acquire_bpsk to acquire_8psk of dv/top/system took 63.6 s of processor time together
 and oqpsk_quarter_twice_1 took 42.9 s, timed by ``nzc_sim.py`` in a build with cover points as

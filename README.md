@@ -40,6 +40,8 @@ one interrupt line.
   and halts a carrier on SLVERR or DECERR until DMA_RESTART.
 - APB4 registers with the commands START, STOP, RETUNE, UPDATE and DMA_RESTART, status, counters and one
   level interrupt.
+- One recommended loop setting per modulation in the specification, used by every top-level run whose
+  case gives no reason for another value.
 - Build parameters NZC_HAS_EQ and NZC_HAS_OQPSK, with four shipped builds.
 
 The specification is in `doc/` (start at `doc/index.rst`), the register header is `include/nzc_regs.h`
@@ -128,9 +130,9 @@ The results of single runs are in the document Verification, section Results.
 | coverage of 90% lines and branches and the cover points | lines 98.4%, branches 97.2%, all 44 cover points | yes | `make test COVERAGE=1`, `make coverage` |
 | 30 mutants | 28 of 34 rows killed (row 30 only through the value Verilator gives an X read), 4 proved equivalent, 2 waived | yes | `make mutants` |
 | lint and elaboration | the four builds | yes | `make lint`, `make elab` |
-| CI within 60 minutes on two cores, aim 30 | 22 minutes on eight cores beside synthesis runs (5,898 s of processor time); not measured again on two cores, where the last measurement took about 92 minutes | no | `bash .ci/run`, `taskset -c 0,1 bash .ci/run` |
+| CI within 60 minutes on two cores, aim 30 | 50 minutes on two cores of a clean clone with an empty HOME (5,671 s of processor time), 26 minutes on five; the aim of 30 minutes on two cores is not reached | yes | `taskset -c 0,1 bash .ci/run` |
 | full-size block synthesized and timed at 450 MHz | 2,977,958 cells, 527,762 um²; no endpoint fails setup at WC (0 of 470,104), worst +268.3 ps inside the engines and +891.4 ps between units; hold at BC before repair fails on 53,759 endpoints, worst -52.0 ps, which layout repairs unit by unit | partly | `make synth` (`make -C syn units engine block`) |
-| every unit or stage routed, no DRC, no negative setup or hold slack at WC and BC | 10 of 34 entries routed with every slack met, 5 stage modules routed with a setup miss on a port path, nzc_frame_align stopped in clock tree synthesis, 18 not laid out | no | `make pnr` |
+| every unit or stage routed, no DRC, no negative setup or hold slack at WC and BC | of 44 entries (units, tuner stages, engine stage modules; sizes in the document Implementation, Layout results): 26 met, 7 routed with no DRC but a miss of 1.4 to 27.3 ps, nzc_frame_align stopped in clock tree synthesis, 10 not laid out | no | `make pnr` |
 | netlist started from X leaves reset known | all 12 netlists (7 units, 5 engine stages) on the present RTL, each run alone, not in one `make gate` | yes | `make -C syn gate-x` for each netlist |
 | one top-level test on the netlist | `dv/top/gate:review` with six unit netlists, nzc_tuner and the engines in RTL, passed before the tuner and carrier changes of the present RTL and not repeated since | partly | `make gate` |
 
@@ -166,19 +168,23 @@ Targets not met or not measured:
 - The linked full-size block fails hold at BC before repair on 53,759 of 470,104 endpoints (worst -52.0 ps
   inside nzc_ctx, -10.7 ps between units), because hold is repaired only in layout, which the block as one
   netlist does not get.
-- Stage modules of nzc_mf, nzc_eq and nzc_frame laid out alone miss setup at WC on paths from an input port
-  (nzc_mf_fir -352.7 ps, nzc_eq_ctx -335.1 ps, nzc_frame_sync -867.6 ps, nzc_frame_feedback -339.1 ps,
-  nzc_frame_tail -212.6 ps), because the unit constraints give a module port half a period; inside the
-  linked engine the same paths meet setup.
-- nzc_frame_align stopped in clock tree synthesis at the resizer's limit of hold buffers.
-- nzc_ctx, nzc_dma, nzc_buf, nzc_tuner_fir, nzc_timing, nzc_carrier, nzc_mf_agc, nzc_eq_filter,
-  nzc_eq_update and nine nzc_frame modules were not laid out, because each layout takes 30 to 90 minutes
-  alone on this machine and nzc_ctx needs more than 14 GB.
+- Laid out alone, nzc_dma at 4 carriers misses setup at WC by 19.1 ps on the path from the ring
+  configuration input through the frame allocation into the AXI staging RAM, because that input carries
+  half a period of port budget; a register on the ring configuration is the candidate fix. nzc_buf at 2
+  carriers misses hold at BC by 27.3 ps into the write data of its SRAM macro (50 ps macro hold time).
+  Each was laid out once.
+- Engine stage modules laid out with the port budgets of their stages miss on paths that only pass
+  through them (nzc_eq_ctx -17.3 ps, nzc_frame_ctx -22.4 ps and nzc_frame_head -16.1 ps after two
+  attempts, nzc_carrier_loop -7.8 ps and nzc_frame_record -1.4 ps setup and -4.6 ps hold after one),
+  because the port buffers of a module's own layout cost more than its share of the slack.
+- nzc_frame_align stops in clock tree synthesis at the resizer's limit of hold buffers, because every bit
+  of its 8-register delay line needs one; a delay line that keeps its entries in place would avoid it.
+- nzc_ctx (28,691 cells), nzc_mf_agc, nzc_eq_filter, nzc_eq_update, nzc_carrier_freq, nzc_carrier_dd,
+  nzc_carrier_oqpsk, nzc_frame_corr, nzc_frame_pilot and nzc_frame_llr were not laid out, because each
+  takes 30 to 90 minutes and nzc_ctx needs more than 14 GB, on a machine shared with other layouts and
+  the tests.
 - `make gate` was not run in one go on the present RTL (its runs from X were run one by one), and its
   top-level run keeps nzc_tuner and the engines in RTL, because the build with six unit netlists already
   needs 14 GB.
 - No check looks for arithmetic wraps as such, and saturation counts are compared with the C model.
 - The scheduler proofs use a 4-carrier model, so the 16-carrier wait bound is checked in simulation only.
-- CI took about 92 minutes on two cores against 60 at its last two-core measurement, mostly in the
-  top-level runs of the default build. It was not measured again on two cores; the present run on eight
-  cores needed 5,898 s of processor time against about 10,450 s then.
