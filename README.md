@@ -155,10 +155,10 @@ Targets not met or not measured:
   metric flags them; the cause is not traced.
 - An OQPSK frequency step of 0.2% of the symbol rate at 20 dB fails the chain checks in 19 of 28 trials,
   because the OQPSK loops do not follow it within one frame; the case is not in the suite.
-- OQPSK demodulates 2.7 dB worse than theory at 12 dB in the C model, because its timing error and lock
-  metric come from the carrier stage's derotated samples; OQPSK has no SER target.
-- The recommended LOCK_SNR of QPSK (4 dB, needed to flag no frame of a new carrier at the Es/N0 of a 1e-2
-  symbol error rate) leaves a damaged frame after a 48-symbol fade of a 20 dB carrier, and single wrong
+- OQPSK demodulates 2.7 dB worse than theory at 12 dB in the C model; OQPSK has no SER target and the
+  cause is not traced.
+- The recommended LOCK_SNR of QPSK (4 dB, low enough for a new carrier at the Es/N0 of a 1e-2 symbol
+  error rate to write unflagged frames) leaves a damaged frame after a 48-symbol fade of a 20 dB carrier, and single wrong
   bits behind an equalized echo at 16 dB, unflagged, so `load:drop_fade` and `equalizer:echo` set 10 dB, as
   the specification advises for links far above that Es/N0.
 - `dv/top/engine_model:top_oqpsk_slow` writes no record for its OQPSK carrier (14,889 carrier saturations)
