@@ -1300,6 +1300,16 @@ decode to the read data register ``access_rdata_q``, and that of nzc_ingest (+94
      - +6.1
      - 1,398
      - 41%
+   * - nzc_carrier_dd
+     - 16
+     - 12,366 of 12,366
+     - 0
+     - +232.3
+     - +304.3
+     - +23.0
+     - +8.9
+     - 1,559
+     - 41%
 
 Engine stage modules
 ^^^^^^^^^^^^^^^^^^^^
@@ -1465,9 +1475,6 @@ nzc_frame_align is laid out but stops in clock tree synthesis (Engine stage modu
    * - nzc_frame_pilot
      - 12,773
      - not reached, and its block sums inherit the failing path of the stage
-   * - nzc_carrier_dd
-     - 12,090
-     - not reached
    * - nzc_frame_align
      - 566
      - clock tree synthesis stops at the resizer's limit of hold buffers (RSZ-0060)
