@@ -426,6 +426,15 @@ Every run starts from random initial state with assertions on.
        failing runs)
      - use case 2
      - 
+   * - qpsk_static
+     - a new QPSK carrier at 50 Msym/s and 20 dB exactly on its NCO frequency of +0.25 of the input rate,
+       with no offset and no symbol clock error, sent at a carrier phase of 45 degrees
+       (dv/tests/cases/top_qpsk_static.json), stimulus seed 95, over 80,000 beats. The tuner adds a
+       multiple of 90 degrees, so the constellation stays on the axes before derotation, where a timing lock
+       metric that depends on the angle reads about zero. START at beat 1,908 and the checks of
+       acquire_qpsk with three correct frames, so a carrier whose frames are all flagged TIMING_UNLOCK fails
+     - use cases 1 and 3
+     - 
 
 System faults
 ~~~~~~~~~~~~~
@@ -1463,7 +1472,12 @@ file. Where a row gives "pass" alone, the run's own checks are its result.
      - ``make test``
    * - timing:track_sps2_fast, track_sps225_fast
      - KP_TRACK 2 and KI_TRACK 4 at 2.0 and 2.25 samples a symbol, +100 ppm, 14 dB, 80 jobs
-     - No symbol errors after job 10, timing lock held in 78 and 71 jobs
+     - No symbol errors after job 10, timing lock held in 80 and 74 jobs
+     - ``make test``
+   * - timing:qpsk_phase0, qpsk_phase45
+     - QPSK at 2.25 samples a symbol and 20 dB with no clock error, at a static carrier phase of 0 and 45
+       degrees, LOCK_SHIFT 5 and UNLOCK_SHIFT 6, 24 jobs
+     - Timing lock from job 3 in both and never lost, no symbol errors after job 10
      - ``make test``
 
 .. list-table:: Acquisition
@@ -1503,6 +1517,11 @@ file. Where a row gives "pass" alone, the run's own checks are its result.
      - the same for 8PSK at 13.5512 dB
      - Frame lock after 9 jobs. Frame 1 flagged, then 3 correct unflagged frames, the first with 12 symbol
        errors 2,060 symbols after START
+     - ``make test``
+   * - system:qpsk_static
+     - QPSK at 20 dB on the NCO frequency, static carrier phase of 45 degrees
+     - Frame lock after 9 jobs. Frame 1 flagged ACQUIRE, then 5 correct unflagged frames, the first with
+       no symbol error 2,061 symbols after START
      - ``make test``
    * - system:acquire_oqpsk
      - the same for OQPSK at 8.2154 dB

@@ -358,12 +358,19 @@ neither the step nor the phase. With KP_TRACK = KI_TRACK = 0 both sets are equal
 Lock detector
 -------------
 
-Over the 512 outputs of a job nzc_timing accumulates a_k = abs(z_k.re) + abs(z_k.im) (17 bits) into
+Over the 512 outputs of a job nzc_timing accumulates an estimate a_k of the magnitude of z_k. With x the
+larger and y the smaller of abs(z_k.re) and abs(z_k.im):
 
 .. code-block:: text
 
-   S = sum of a_k over all k                               (unsigned, 26 bits)
-   M = sum of a_k over odd k  -  sum of a_k over even k    (signed, 27 bits)
+   a_k = x - (x >> 3) + (y >> 1)   when 4 y > x,  else a_k = x      (unsigned, 16 bits)
+   S   = sum of a_k over all k                                       (unsigned, 26 bits)
+   M   = sum of a_k over odd k  -  sum of a_k over even k            (signed, 27 bits)
+
+a_k lies within -3.0% and +0.8% of the magnitude at every angle. The samples are not derotated at this
+stage, so the metric must not depend on the carrier phase. The rail sum abs(re) + abs(im) is not
+invariant: a QPSK loop on time would read M / S = 0.14 with the points on the diagonals and about 0 with
+them on the axes.
 
 At the end of the job the lock flag L becomes 1 when L = 0 and M > (S >> LOCK_SHIFT), and 0 when L = 1 and
 M <= (S >> UNLOCK_SHIFT); otherwise it keeps its value. UNLOCK_SHIFT is normally larger than LOCK_SHIFT,
@@ -479,8 +486,11 @@ The unusual values have these reasons:
   the wider tracking set KP_TRACK = 1 and KI_TRACK = 0 the 8PSK carrier at a symbol error rate of 10^-2
   loses 0.30 dB against theory, and 0.18 dB with this one. Narrower gears (KP_TRACK = 3) lock 93 to 96 of
   the acquisition trials.
-* LOCK_SHIFT = 5 lets timing lock be gained at an Es/N0 of 6 dB, where the lock metric of a loop on time
-  often stays below S >> 4.
+* LOCK_SHIFT = 5 lets timing lock be gained at an Es/N0 of 6 dB, where the lock metric of a QPSK loop on
+  time is about 0.05 and often stays below S >> 4. At roll-off 0.25 and 20 dB M / S is about 0.13 on BPSK
+  and 0.08 on QPSK and 8PSK, and at the Es/N0 of a symbol error rate of 10^-2 it is 0.06 on BPSK and QPSK
+  and 0.075 on 8PSK. Against the exact magnitude the estimate moves M / S by at most 0.006 over the static
+  carrier phase, on QPSK at 20 dB.
 * OQPSK forms its timing error and lock metric in nzc_carrier from derotated samples (OQPSK below), whose
   gain differs from that of the Gardner detector. The same set still passed more quarter-step checks of
   the C-model chain than the slower sets tried for OQPSK (KP = 1000 or 4000 with KI = 16 and no tracking
@@ -518,8 +528,9 @@ symbol apart and their contributions cancel. In builds with OQPSK (NZC_HAS_OQPSK
 therefore forms the timing error and the lock metric of OQPSK jobs from derotated samples, each rail at
 its own instants, and returns them on ``carrier_timing_fb_valid`` and ``carrier_timing_fb`` (Carrier
 stage, OQPSK). For an OQPSK job nzc_timing ignores its own detector, feeds the PI loop with these errors
-in order of arrival, and replaces M of the lock detector by the sum of the metrics it has taken. S is
-formed as for the other modulations.
+in order of arrival, and replaces M of the lock detector by the sum of the metrics it has taken. Because
+those metrics are sums of rail magnitudes, S of an OQPSK job is the sum of abs(z_k.re) + abs(z_k.im)
+(17 bits) over all k.
 
 The error of the symbol whose I centre is output k (k = 1, 3, ..., 485) arrives in slot cycle
 74 + k + 16 without the equalizer and 74 + k + 26 with it (NZC_EQ_LATENCY = 10), and its v' is first

@@ -878,9 +878,9 @@ without lock counting as the latest.
 A new QPSK carrier at an Es/N0 of 6 dB takes the block estimate of the recommended setting, with the
 recommended timing loop, whose LOCK_SHIFT is 5. The timing lock metric M / S of a loop on time is about
 0.05 at 6 dB in the whole chain, below the 1 / 16 of LOCK_SHIFT = 4, so with that setting the flag seldom
-rises. With KP = 1000 and KI = 16 the timing loop is too slow to hold the sampling phase: its metric M / S
-is 0.05 to 0.09 at 30 dB, against about 0.14 for a loop on time, and at 6 dB many of its jobs give a block
-sum that is close to noise.
+rises. With KP = 1000 and KI = 16 the timing loop is too slow to hold the sampling phase: over jobs 9 to 16
+of 12 trials of ``top_acquire`` at 30 dB its mean M / S is -0.03 to 0.08, against 0.08 to 0.09 for the
+recommended loop, and at 6 dB many of its jobs give a block sum that is close to noise.
 
 ``make acquisition`` runs the requirement through the whole chain of the block's C model (ingest,
 tuner, buffer, matched filter, AGC, timing loop, this stage and nzc_frame) on 100 seeded trials of the

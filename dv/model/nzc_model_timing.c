@@ -26,6 +26,16 @@ static int32_t absolute(int32_t value)
     return value < 0 ? -value : value;
 }
 
+/* larger rail plus a share of the smaller, within -3.0% and +0.8% of |z| at every angle */
+static int32_t magnitude(nzc_cplx_t z)
+{
+    int32_t x = absolute(z.re);
+    int32_t y = absolute(z.im);
+    int32_t high = x > y ? x : y;
+    int32_t low = x > y ? y : x;
+    return 4 * low > high ? high - (high >> 3) + (low >> 1) : high;
+}
+
 void nzc_timing_begin(nzc_timing_t *t, const nzc_eng_ctx_t *ctx, const nzc_token_t *token, const nzc_mf_out_t *in,
                       nzc_timing_out_t *out)
 {
@@ -127,8 +137,9 @@ nzc_cplx_t nzc_timing_step(nzc_timing_t *t, int k)
     z.im = interp_rail(w[0].im, w[1].im, w[2].im, w[3].im, u, &out->saturations);
     out->z[k] = z;
 
-    int32_t a = absolute(z.re) + absolute(z.im);
-    t->sum_all += a;
+    /* offset qpsk keeps the rail sum for S, its M comes from nzc_carrier */
+    int32_t a = magnitude(z);
+    t->sum_all += t->oqpsk ? absolute(z.re) + absolute(z.im) : a;
     if (k & 1)
         t->sum_odd += a;
     else

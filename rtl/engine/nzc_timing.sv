@@ -158,8 +158,10 @@ module nzc_timing
   logic error_hit;
 
   // lock detector
+  logic magnitude_valid;
+  logic magnitude_centre;
+  logic [NZC_SAMPLE_W-1:0] magnitude_value;
   logic l1_valid_q;
-  logic l1_centre_q;
   logic [ABS_W-1:0] l1_abs_q;
   logic [SUM_AW-1:0] lock_sum_q;
   logic signed [DIFF_AW-1:0] lock_diff_q;
@@ -496,6 +498,17 @@ module nzc_timing
   end
 
   // lock detector over the job's outputs, on offset qpsk with the carrier's metric
+  nzc_timing_magnitude u_magnitude (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .timing_magnitude_valid (timing_eq_valid && !timing_eq_sample.tok),
+      .timing_magnitude_centre(timing_eq_sample.sym),
+      .timing_magnitude_sample(timing_eq_sample.data),
+      .magnitude_timing_valid (magnitude_valid),
+      .magnitude_timing_centre(magnitude_centre),
+      .magnitude_timing_value (magnitude_value)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       l1_valid_q <= 1'b0;
@@ -504,26 +517,30 @@ module nzc_timing
     end
   end
 
+  // rail sum of the offset-qpsk S
   always_ff @(posedge clk) begin
-    l1_centre_q <= timing_eq_sample.sym;
     l1_abs_q <= ABS_W'(timing_eq_sample.data.re[NZC_SAMPLE_W-1] ?
                       -(ABS_W'(timing_eq_sample.data.re)) : ABS_W'(timing_eq_sample.data.re)) +
         ABS_W'(timing_eq_sample.data.im[NZC_SAMPLE_W-1] ?
               -(ABS_W'(timing_eq_sample.data.im)) : ABS_W'(timing_eq_sample.data.im));
+  end
+
+  // the magnitude arrives by tail cycle 13, ahead of the threshold in cycle 15
+  always_ff @(posedge clk) begin
     if (loop_copy) begin
       lock_sum_q  <= '0;
       lock_diff_q <= '0;
-    end else begin
+    end else if (oqpsk_job) begin
       if (l1_valid_q) begin
         lock_sum_q <= lock_sum_q + SUM_AW'(l1_abs_q);
       end
-      if (oqpsk_job) begin
-        if (fb_metric_valid_q) begin
-          lock_diff_q <= lock_diff_q + DIFF_AW'(fb_metric_q);
-        end
-      end else if (l1_valid_q) begin
-        lock_diff_q <= l1_centre_q ? lock_diff_q + DIFF_AW'(l1_abs_q) : lock_diff_q - DIFF_AW'(l1_abs_q);
+      if (fb_metric_valid_q) begin
+        lock_diff_q <= lock_diff_q + DIFF_AW'(fb_metric_q);
       end
+    end else if (magnitude_valid) begin
+      lock_sum_q <= lock_sum_q + SUM_AW'(magnitude_value);
+      lock_diff_q <= magnitude_centre ? lock_diff_q + DIFF_AW'(magnitude_value) :
+          lock_diff_q - DIFF_AW'(magnitude_value);
     end
     if (tail_q && tail_cycle_q == TAIL_W'(LOCK_CYCLE - 1)) begin
       lock_threshold_q <= lock_sum_q >> (lock_q ? cfg_q.unlock_shift : cfg_q.lock_shift);

@@ -17,6 +17,9 @@ module nzc_timing_sva
     input logic                          timing_eq_last,
     input logic                          timing_eq_sym,
     input logic                          timing_buf_done_valid,
+    input logic                          tail_q,
+    input logic         [           5:0] tail_cycle_q,
+    input logic                          magnitude_valid,
     input logic                          timing_ctx_req_valid,
     input nzc_ctx_req_t                  timing_ctx_req,
     input logic                          ctx_timing_req_ready
@@ -119,6 +122,11 @@ module nzc_timing_sva
   assert property (@(posedge clk) disable iff (!rst_n || !run_q)
       timing_buf_done_valid |-> start_age_q == 10'd577 || start_age_prev_q == 10'd577);
 
+  // every magnitude of the job is summed before the lock threshold is taken in tail cycle 15
+  a_lock_sum_complete :
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q)
+      tail_q && tail_cycle_q >= 6'd15 |-> !magnitude_valid);
+
   // context request held until accepted
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n || !run_q)
@@ -145,6 +153,9 @@ bind nzc_timing nzc_timing_sva u_timing_sva (
     .timing_eq_last          (timing_eq_sample.last),
     .timing_eq_sym           (timing_eq_sample.sym),
     .timing_buf_done_valid   (timing_buf_done_valid),
+    .tail_q                  (tail_q),
+    .tail_cycle_q            (tail_cycle_q),
+    .magnitude_valid         (magnitude_valid),
     .timing_ctx_req_valid    (timing_ctx_req_valid),
     .timing_ctx_req          (timing_ctx_req),
     .ctx_timing_req_ready    (ctx_timing_req_ready)

@@ -6,6 +6,7 @@ rtl/engine/nzc_mf_agc.sv
 rtl/engine/nzc_mf.sv
 rtl/engine/nzc_timing_interp.sv
 rtl/engine/nzc_timing_loop.sv
+rtl/engine/nzc_timing_magnitude.sv
 rtl/engine/nzc_timing.sv
 rtl/engine/nzc_engine.sv
 -y rtl/engine

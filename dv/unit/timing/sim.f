@@ -2,6 +2,7 @@ rtl/nzc_pkg.sv
 rtl/nzc_ctx_word_pkg.sv
 rtl/engine/nzc_timing_interp.sv
 rtl/engine/nzc_timing_loop.sv
+rtl/engine/nzc_timing_magnitude.sv
 rtl/engine/nzc_timing.sv
 rtl/sva/nzc_timing_sva.sv
 dv/unit/timing/tb_timing.sv

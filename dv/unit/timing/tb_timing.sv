@@ -42,6 +42,7 @@ module tb_timing;
     input real amplitude,
     input real esn0_db,
     input real phase,
+    input real rotation,
     input int  symbols,
     input int  seed,
     input int  offset
@@ -134,6 +135,8 @@ module tb_timing;
   real sps[MAX_CARRIERS];
   real ppm[MAX_CARRIERS];
   real esn0;
+  real rotation;
+  int lock_by;
   int r5;
   int close_every;
   int ready_percent;
@@ -286,6 +289,8 @@ module tb_timing;
   int total_errors;
   int lock_jobs;
   int unlock_events;
+  int model_jobs;
+  int first_lock_job;
   bit lock_seen;
   int next_job;
   int idle;
@@ -321,8 +326,10 @@ module tb_timing;
     end
     if (carrier == 0) begin
       total_errors += tm_check_job(carrier, position[carrier]);
+      model_jobs++;
       if (tm_model_lock(carrier) != 0) begin
         lock_jobs++;
+        if (first_lock_job == 0) first_lock_job = model_jobs;
         lock_seen = 1'b1;
       end else if (lock_seen) begin
         unlock_events++;
@@ -476,13 +483,15 @@ module tb_timing;
     if (!$value$plusargs("jobs=%d", jobs)) jobs = 20;
     if (!$value$plusargs("carriers=%d", carriers)) carriers = 2;
     if (!$value$plusargs("esn0=%f", esn0)) esn0 = 25.0;
+    if (!$value$plusargs("carrier_phase=%f", rotation)) rotation = 0.0;
+    if (!$value$plusargs("lock_by=%d", lock_by)) lock_by = 0;
     if (!$value$plusargs("r5=%d", r5)) r5 = 0;
     if (!$value$plusargs("close=%d", close_every)) close_every = 0;
     if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 70;
     if (!$value$plusargs("dbe=%d", dbe_percent)) dbe_percent = 0;
     if (!$value$plusargs("oqpsk=%d", oqpsk)) oqpsk = 0;
-    if (!$value$plusargs("lock_shift=%d", lock_shift)) lock_shift = 3;
-    if (!$value$plusargs("unlock_shift=%d", unlock_shift)) unlock_shift = 4;
+    if (!$value$plusargs("lock_shift=%d", lock_shift)) lock_shift = 5;
+    if (!$value$plusargs("unlock_shift=%d", unlock_shift)) unlock_shift = 6;
     if (!$value$plusargs("kp_track=%d", kp_track)) kp_track = 0;
     if (!$value$plusargs("ki_track=%d", ki_track)) ki_track = 0;
     inject_dbe = 1'b0;
@@ -499,8 +508,8 @@ module tb_timing;
       logic [31:0] step;
       int symbols;
       symbols = (jobs / carriers + 2) * 256 + 64;
-      tm_gen_stream(c, sps[c], ppm[c], 8000.0, c == 0 ? esn0 : 20.0, 0.3 + 0.17 * c, symbols,
-                    17 + c, oqpsk);
+      tm_gen_stream(c, sps[c], ppm[c], 8000.0, c == 0 ? esn0 : 20.0, 0.3 + 0.17 * c,
+                    c == 0 ? rotation : 0.0, symbols, 17 + c, oqpsk);
       step = 32'($rtoi(sps[c] / 2.0 * 1073741824.0 + 0.5));
       cfg_mem[c][0] = {16'd4000, 16'd3000, step};
       cfg_mem[c][1] = {33'd0, 3'(ki_track), 3'(kp_track), 1'b1, 4'(unlock_shift), 4'(lock_shift), 3'd0,
@@ -527,8 +536,21 @@ module tb_timing;
     repeat (100) @(posedge clk);
 
     $display(
-      "adv0 %0d adv1 %0d adv2 %0d adv3 %0d symbol errors of carrier 0 after 10 jobs %0d locked jobs %0d unlocks %0d",
-      adv_count[0], adv_count[1], adv_count[2], adv_count[3], total_errors, lock_jobs, unlock_events);
+      "adv0 %0d adv1 %0d adv2 %0d adv3 %0d symbol errors of carrier 0 after 10 jobs %0d locked jobs %0d unlocks %0d first lock job %0d",
+      adv_count[0], adv_count[1], adv_count[2], adv_count[3], total_errors, lock_jobs, unlock_events,
+      first_lock_job);
+
+    // timing lock of carrier 0 from job lock_by on, and never lost
+    if (lock_by != 0) begin
+      if (first_lock_job == 0 || first_lock_job > lock_by) begin
+        $display("ERROR timing lock first decided in job %0d, %0d allowed", first_lock_job, lock_by);
+        failures++;
+      end
+      if (unlock_events != 0) begin
+        $display("ERROR timing lock lost %0d times after it was first reached", unlock_events);
+        failures++;
+      end
+    end
     if (r5 != 0) begin
       if (total_errors != 0) begin
         $display("ERROR symbol errors after convergence: %0d", total_errors);

@@ -171,18 +171,25 @@ static int8_t *symbols_re[MAX_CARRIERS];
 static int8_t *symbols_im[MAX_CARRIERS];
 static long symbol_count[MAX_CARRIERS];
 
+static double gen_rotation[MAX_CARRIERS];
+
 /* sps filtered samples per symbol nominal, symbol clock off by ppm, Es/N0 in dB (>= 99 for none); offset
-   delays the Q rail by half a symbol (OQPSK) */
+   delays the Q rail by half a symbol (OQPSK); the signal is turned by a static carrier phase of rotation
+   degrees, where 0 puts the QPSK points on the diagonals */
 void tm_gen_stream(int carrier, double sps, double ppm, double amplitude, double esn0_db,
-                   double phase, int symbols, int seed, int offset) {
+                   double phase, double rotation, int symbols, int seed, int offset) {
   const int span = 16;
   const double beta = 0.25;
   double period = sps / (1.0 + ppm * 1e-6);
   long length = (long)(symbols * period);
   double sigma = esn0_db >= 99.0 ? 0.0 : amplitude * sqrt(0.5 * pow(10.0, -esn0_db / 10.0));
 
+  double turn_re = cos(rotation * M_PI / 180.0);
+  double turn_im = sin(rotation * M_PI / 180.0);
+
   gen_period[carrier] = period;
   gen_phase[carrier] = phase;
+  gen_rotation[carrier] = rotation;
   checked_jobs[carrier] = 0;
   rng_state = 0x9e3779b97f4a7c15ull ^ (uint64_t)seed * 0x100000001b3ull;
   free(stream[carrier].re);
@@ -210,8 +217,10 @@ void tm_gen_stream(int carrier, double sps, double ppm, double amplitude, double
       re += h * symbols_re[carrier][m];
       im += (offset ? raised_cosine(t - m - 0.5, beta) : h) * symbols_im[carrier][m];
     }
-    re = re * amplitude / sqrt(2.0) + sigma * gauss();
-    im = im * amplitude / sqrt(2.0) + sigma * gauss();
+    double turned_re = re * turn_re - im * turn_im;
+    double turned_im = re * turn_im + im * turn_re;
+    re = turned_re * amplitude / sqrt(2.0) + sigma * gauss();
+    im = turned_im * amplitude / sqrt(2.0) + sigma * gauss();
     stream[carrier].re[i] = (int16_t)sat16(llround(re));
     stream[carrier].im[i] = (int16_t)sat16(llround(im));
   }
@@ -227,17 +236,22 @@ int tm_gen_symbol_im(int carrier, int m) {
   return m >= 0 && m < symbol_count[carrier] ? symbols_im[carrier][m] : 0;
 }
 
-/* symbol decisions of the last job's centres against the transmitted symbols, after 10 jobs */
+/* symbol decisions of the last job's centres, turned back by the carrier phase, against the transmitted
+   symbols, after 10 jobs */
 int tm_check_job(int carrier, long long base) {
   int errors = 0;
   if (checked_jobs[carrier]++ < 10) return 0;
   int oqpsk = modulation[carrier] == NZC_MOD_OQPSK;
+  double back_re = cos(gen_rotation[carrier] * M_PI / 180.0);
+  double back_im = -sin(gen_rotation[carrier] * M_PI / 180.0);
   /* on offset qpsk the Q centre is the output after the I centre */
   for (int k = 1; k < NZC_JOB_OUTPUTS - oqpsk; k += 2) {
     double g = (double)(base + out_n[k]) + out_mu[k] / 1073741824.0;
     long m = lround(g / gen_period[carrier] - gen_phase[carrier]);
-    int re = job_out.z[k].re > 0 ? 1 : -1;
-    int im = job_out.z[k + oqpsk].im > 0 ? 1 : -1;
+    double z_re = job_out.z[k].re;
+    double z_im = job_out.z[k + oqpsk].im;
+    int re = z_re * back_re - z_im * back_im > 0.0 ? 1 : -1;
+    int im = z_re * back_im + z_im * back_re > 0.0 ? 1 : -1;
     if (re != tm_gen_symbol_re(carrier, m) || im != tm_gen_symbol_im(carrier, m)) errors++;
   }
   return errors;
