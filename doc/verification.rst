@@ -252,10 +252,11 @@ is scaled so that its nominal complex RMS sits ``backoff_db`` below 32,768, then
        ``cfg_carrier_kb``, ``cfg_carrier_blk_min``, ``cfg_timing_lock_shift``, ``cfg_timing_unlock_shift``,
        the unique-word thresholds ``cfg_search_thr`` and ``cfg_check_thr``, ``cfg_carrier_ref``, the
        equalizer's ``cfg_eq_cma_en``, ``cfg_eq_dd_en``, ``cfg_eq_mu_cma``, ``cfg_eq_mu_dd`` and
-       ``cfg_eq_leak``, the carrier lock threshold ``cfg_lock_snr`` (LOCK_SNR, in 2^-8 dB) and
-       ``cfg_tuner_los`` (TUNER_LOS, written before START)
+       ``cfg_eq_leak``, the carrier lock threshold ``cfg_lock_snr`` (LOCK_SNR, in 2^-8 dB),
+       ``cfg_agc_init_gain`` (AGC_INIT_GAIN, UQ6.10, 1,024 unless given), ``cfg_tuner_los`` (TUNER_LOS,
+       written before START) and ``cfg_tuner_gain_shift`` (the gain shift of TUNER_CTRL, 0 unless given)
    * - ``comment``
-     - the reason for a ``cfg_`` loop value outside the recommended setting, read by no program
+     - the reason for a ``cfg_`` value outside the recommended setting, read by no program
 
 ``--trials N`` writes N runs on consecutive seeds, named after the run and the seed, in one process.
 

@@ -75,6 +75,7 @@ enum {
     EQ_TAP_LIMIT,
     EQ_ERR_LIMIT,
     TIMING_UNLOCK_SHIFT,
+    AGC_INIT_GAIN,
     SETTINGS
 };
 
@@ -105,6 +106,8 @@ static const struct {
     /* divergence bounds; -1 is read as 0xffffffff, so the error power alone never fires */
     {"cfg_eq_tap_limit", 0x01000000}, {"cfg_eq_err_limit", -1},
     {"cfg_timing_unlock_shift", 6},
+    /* uq6.10, 1.0 */
+    {"cfg_agc_init_gain", 1024},
 };
 
 /* the recommended settings that differ by modulation, in the order bpsk, qpsk, oqpsk, 8psk (Symbol engine, Loop
@@ -266,7 +269,7 @@ static void build(cfg_carrier_t *c)
     rrc_coefficients(c->sps, c->rolloff, coef);
     mf[NZC_CTX_MF_MODULATION_WORD] |= field((uint64_t)c->modulation, NZC_CTX_MF_MODULATION_SHIFT, NZC_CTX_MF_MODULATION_WIDTH);
     mf[NZC_CTX_MF_AGC_TARGET_WORD] |= field(UINT64_C(1) << 26, NZC_CTX_MF_AGC_TARGET_SHIFT, NZC_CTX_MF_AGC_TARGET_WIDTH);
-    mf[NZC_CTX_MF_AGC_INIT_GAIN_WORD] |= field(1024, NZC_CTX_MF_AGC_INIT_GAIN_SHIFT, NZC_CTX_MF_AGC_INIT_GAIN_WIDTH);
+    mf[NZC_CTX_MF_AGC_INIT_GAIN_WORD] |= field((uint64_t)c->setting[AGC_INIT_GAIN], NZC_CTX_MF_AGC_INIT_GAIN_SHIFT, NZC_CTX_MF_AGC_INIT_GAIN_WIDTH);
     mf[NZC_CTX_MF_AGC_STEP_SHIFT_WORD] |= field((uint64_t)c->setting[AGC_STEP_SHIFT], NZC_CTX_MF_AGC_STEP_SHIFT_SHIFT, NZC_CTX_MF_AGC_STEP_SHIFT_WIDTH);
     mf[NZC_CTX_MF_AGC_TOL_SHIFT_WORD] |= field(3, NZC_CTX_MF_AGC_TOL_SHIFT_SHIFT, NZC_CTX_MF_AGC_TOL_SHIFT_WIDTH);
     mf[NZC_CTX_MF_AGC_ENABLE_WORD] |= field((uint64_t)c->setting[AGC_ENABLE], NZC_CTX_MF_AGC_ENABLE_SHIFT, NZC_CTX_MF_AGC_ENABLE_WIDTH);

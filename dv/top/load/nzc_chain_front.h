@@ -18,6 +18,7 @@ int nzc_tb_cfg_los_coef(int carrier, int index);
 typedef struct {
     uint32_t nco_word;
     uint32_t tuner_los;
+    int gain_shift;
     int hb_count;
     double sps;
     double symbol_rate;
@@ -54,6 +55,8 @@ static int nzc_front_read(const char *path, nzc_front_cfg_t *t)
             t->bits_per_symbol = atoi(value);
         else if (!strcmp(key, "cfg_tuner_los"))
             t->tuner_los = (uint32_t)strtoul(value, NULL, 16);
+        else if (!strcmp(key, "cfg_tuner_gain_shift"))
+            t->gain_shift = atoi(value);
     }
     fclose(file);
     return t->hb_count > 0;
@@ -82,6 +85,7 @@ static void nzc_front_settings(nzc_front_t *front, const nzc_front_cfg_t *t, int
     memset(tuner_cfg, 0, sizeof(*tuner_cfg));
     tuner_cfg->freq = t->nco_word;
     tuner_cfg->hb_count = t->hb_count;
+    tuner_cfg->gain_shift = t->gain_shift;
     tuner_cfg->los_window_log2 = TUNER_LOS_WINDOW;
     if (with_los && t->tuner_los) {
         tuner_cfg->los_assert = (uint16_t)(t->tuner_los & 0xffffu);
