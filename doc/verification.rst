@@ -824,11 +824,18 @@ checked bit for bit throughout.
        which holds the estimate through the loss of signal and the equalizer's reacquisition after it, and
        whose AGC gain and equalizer taps are held in the jobs with loss of signal (design review U1)
      - use case 3
+   * - level
+     - QPSK at 50 Msym/s, BPSK at 45 Msym/s and 8PSK at 45 Msym/s, each at Es/N0 22 dB with about 4,000 at
+       the input and TUNER_CTRL gain shift 2, so that the tuner output starts 6 dB above the AGC target with
+       AGC_INIT_GAIN 1.0 (top_eq_level.json), 120,000 beats. At least three error-free frames on every
+       carrier, each with its timestamp within the bounds of Frame stage, Timestamp, which a delay moved off
+       the centre tap exceeds
+     - use case 1
 
-The six runs took 460 s of processor time together in the timing table (load_mix 171 s, echo 113 s with
-its reference run). The runs_long file repeats echo, diverge and the fades on other stimulus seeds and
-holds load_mix_window, the mix of load_mix over 16,850,000 beats, so that one occupancy window of 2^24
-cycles completes. Its sum of SCHED_BUSY0 and SCHED_BUSY1 must be at most 90% of twice the window.
+The six runs before level took 460 s of processor time together in the timing table (load_mix 171 s, echo
+113 s with its reference run). The runs_long file repeats echo, diverge and the fades on other stimulus
+seeds and holds load_mix_window, the mix of load_mix over 16,850,000 beats, so that one occupancy window
+of 2^24 cycles completes. Its sum of SCHED_BUSY0 and SCHED_BUSY1 must be at most 90% of twice the window.
 load_mix_window was not run on the present RTL.
 
 The swap checker (dv/tb/nzc_tb_swap_check.sv) is bound to nzc_ctx in every top-level build and checks only
@@ -1426,7 +1433,7 @@ file. Where a row gives "pass" alone, the run's own checks are its result.
      - ``make test``
    * - engine_model_eq:multipath
      - echoes at T/2 and T at the engine level, 70 jobs
-     - 3 of 14,336 payload symbols wrong over 14 matched frames with the equalizer, 13 of them unflagged, and
+     - 2 of 14,336 payload symbols wrong over 14 matched frames with the equalizer, 13 of them unflagged, and
        266 of 4,096 over 4 matched frames of the model without it
      - ``make test``
 
@@ -1478,9 +1485,10 @@ file. Where a row gives "pass" alone, the run's own checks are its result.
    * - top_acquire, 100 trials
      - QPSK at 50 Msym/s and 6 dB, offset drawn from -5% to +5%, the chain of the C model with the equalizer
        and OQPSK
-     - 97 of 100 lock within 4,096 symbols with START at beat 1,908 (seeds 27, 31 and 99 miss) and 99 of 100
-       at beat 1,782 (seed 81 misses), target 95. 97 of seeds 101 to 200 at beat 1,908, and 92 to 95 of
-       seeds 1 to 100 at each of the start beats 300, 900, 1,709, 2,500, 3,300 and 4,100 (run by hand)
+     - 96 of 100 lock within 4,096 symbols with START at beat 1,908 (seeds 15, 31, 82 and 99 miss) and 96 of
+       100 at beat 1,782 (seeds 24, 41, 73 and 81 miss), target 95. 95 of seeds 101 to 200 at beat 1,908,
+       and 92 to 96 of seeds 1 to 100 at each of the start beats 300, 900, 1,709, 2,500, 3,300 and 4,100
+       (run by hand)
      - ``make acquisition``
    * - load:acquire_1
      - the first trial through the RTL, START at beat 1,908

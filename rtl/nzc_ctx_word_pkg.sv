@@ -121,7 +121,8 @@ package nzc_ctx_word_pkg;
   } nzc_eq_state_taps_t;
 
   typedef struct packed {
-    logic [8:0]                reserved0;
+    logic [7:0]                reserved0;
+    logic                      level;
     logic [15:0]               div_count;
     logic [7:0]                run_nd;
     logic [7:0]                run_dd;

@@ -184,7 +184,7 @@ parentheses.
    * - EQ
      - state 7
      - ``nzc_eq_state_mode_t``
-     - rail (taps, rail 21), mode, acq, run_dd, run_nd, div_count
+     - rail (taps, rail 21), mode, acq, run_dd, run_nd, div_count, level
    * - EQ
      - state 8 to 12
      - ``nzc_eq_state_line_t``

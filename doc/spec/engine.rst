@@ -503,8 +503,8 @@ The unusual values have these reasons:
   wrote unflagged frames with wrong symbols after a quarter step, where the dip of the SNR estimate flags
   ACQUIRE at 10 dB. An OQPSK carrier at the Es/N0 of a symbol error rate of 10^-2 is not served by the
   engine (Verification, Loop settings and the drop metric), so a lower threshold gains nothing there.
-* SEARCH_THR = N - 8 and CHECK_THR = N / 2 lock 97 of the 100 trials of ``make acquisition`` at 6 dB, as
-  do the 52 and 40 that its case set before for N = 64.
+* SEARCH_THR = N - 8 and CHECK_THR = N / 2 lock 96 of the 100 trials of ``make acquisition`` at 6 dB, and
+  the 52 and 40 that its case set before for N = 64 lock 97.
 
 A loop damped far below 0.5 rings at its natural period and can lose timing lock on a 100 ppm clock even
 at high Es/N0. KP = 1000 and KI = 16 with zero shifts give a damping of about 0.1 on QPSK at the AGC target

@@ -3,8 +3,8 @@ Equalizer stage
 
 nzc_eq is stage 3 of the symbol engine. It is an 11-tap complex FIR equalizer at two samples a symbol
 between nzc_timing and nzc_carrier. The taps adapt by the constant modulus algorithm (CMA) during
-acquisition, from the equalizer's own symbol centres, and by decision-directed LMS once the carrier loop
-is locked, from the error that nzc_carrier returns. A bound on the tap energy and on the error power
+acquisition, from the equalizer's own symbol centres, while the input level suits the CMA modulus, and by
+decision-directed LMS once the carrier loop is locked, from the error that nzc_carrier returns. A bound on the tap energy and on the error power
 detects divergence, after which the taps return to a single centre tap and CMA starts again. A leak pulls
 the imaginary rail of the centre tap towards zero, so that the carrier loop holds the carrier phase and the
 taps do not turn with it. The stage is present when NZC_HAS_EQ is 1. Every sample of the stream is filtered and passed on, so the stream format
@@ -101,10 +101,12 @@ or the job carries loss of signal (Loss of signal), in this order:
    else if mode = DD and run_nd >= DD_OFF:         mode = CMA
    if mode = DD:   update with e = err and s = MU_DD if an error arrived for q and dd = 1,
                    held if known = 1 or (DD_GATE > 0 and |err.re| + |err.im| >= 2^(10 + DD_GATE))
-   if mode = CMA:  update with e = e_cma(q) and s = MU_CMA if CMA_EN, q is odd and the job is not OQPSK
+   if mode = CMA:  update with e = e_cma(q) and s = MU_CMA if CMA_EN, ok(q) = 1, q is odd and the job is
+                   not OQPSK
    for OQPSK:      no update unless q mod 4 is 1 or 2
 
-dd is the carrier loop's lock flag that comes with the error, and known marks a unique-word or pilot
+ok(q) is the level flag of the quarter before slot q (Input level). dd is the carrier loop's lock flag that
+comes with the error, and known marks a unique-word or pilot
 symbol that nzc_frame has announced (Carrier stage, Known symbols). The switch to decision-directed
 updates therefore needs DD_ON consecutive locked symbols, and DD_OFF consecutive unlocked symbols return
 the stage to CMA. In DD mode a symbol with dd = 0 does not update the taps. A held update leaves the taps
@@ -140,6 +142,28 @@ The CMA error of slot q is formed from the stage's own output y = y[q], a symbol
    e.im    = sat16((y.im * k + 2^14) >>> 15)
 
 Saturations of k and e clip the error and are not counted.
+
+Input level
+-----------
+
+CMA updates wait while the input is too strong for the CMA error. The stage sums the input power at the
+symbol centres over each quarter of the job, positions 128b to 128b + 127 (b = 0 to 3):
+
+.. code-block:: text
+
+   L_b   = sum over odd p of the quarter of ((x[p].re^2 + x[p].im^2) >> 6)     (unsigned, 32 bits)
+   ok_b  = L_b <= CMA_R2 + (CMA_R2 >> 1)
+
+A slot q of quarter b = q >> 7 takes ok(q) = ok_(b-1). For b = 0 this is the flag of the last quarter of the
+carrier's previous job (state word 7), which is 0 in the initial state, so the first quarter of a new carrier
+makes no CMA update. The level is measured in every job, also in a job with loss of signal or without CMA.
+
+The AGC moves its gain by at most 1/16 a block (Symbol engine, AGC), so a carrier that starts several dB
+above the AGC target reaches the stage too strong for a job or more. At 6 dB above it, k saturates on most
+symbols, and CMA updates move the main energy of the taps away from the centre tap to a filter with another
+delay, which decision-directed mode then keeps. With the recommended settings L_b settles near 0.83
+CMA_R2, so the bound lies about 2.6 dB above the settled level. Below it the CMA error stays small, so a
+carrier that starts weak needs no wait.
 
 Tap update
 ----------
@@ -268,7 +292,7 @@ is busy for at most 58 consecutive cycles, within the 64 that the register port'
      - w_4 = 2^18 + 0j, every other tap 0
    * - delay line
      - 0
-   * - mode, acq, run_dd, run_nd, DIV_COUNT
+   * - mode, acq, run_dd, run_nd, DIV_COUNT, level
      - 0 (CMA)
 
 Configuration words
@@ -369,6 +393,10 @@ State words
      - DIV_COUNT
      - [54:39]
      - divergences of the carrier, saturating
+   * - 7
+     - level
+     - [55]
+     - ok of the job's last quarter
    * - 8 to 12
      - delay line
      - [31:0], [63:32]
@@ -384,7 +412,7 @@ holds errors beyond about half of REF = 8,000, which a QPSK symbol within 15 deg
 45 degrees or more off its point, always has and a payload symbol at an Es/N0 of 16 dB or more rarely
 has. LEAK = 10 pulls the centre tap's phase back with a time constant of 1,024 updates (four jobs). With
 the recommended setting a 50 Msym/s QPSK carrier at an Es/N0 of 16 dB with echoes at T/2 (-6 dB, 180 degrees) and T (-6 dB, 0 degrees) delivers 14 frames with
-3 symbol errors in 14,336 payload symbols (2.1 x 10^-4) over 70 jobs, 13 of them unflagged, while the C
+2 symbol errors in 14,336 payload symbols (1.4 x 10^-4) over 70 jobs, 13 of them unflagged, while the C
 model of the same jobs without the equalizer delivers 4 frames with 266 wrong symbols in 4,096
 (``dv/top/engine_model_eq:multipath``).
 
@@ -403,18 +431,20 @@ The filter takes one cycle for the delay line, one for the 44 products, five for
 the rounding add and one for the shift and saturation, and the output register makes ten. The update
 pipeline starts from the error port in cycle q + 22: the slot rules and the regressor select (q + 23),
 then for update position u the products, the sums, the shift and clamp of the step, the leak and the tap
-add (u + 28). The update shares 22 multipliers over two cycles. The first cycle (u + 24) forms
-e.im x.re and e.re x.im for every tap, the second (u + 25) forms e.re x.re and e.im x.im with the error
-rails swapped in their operand register, and one adder per tap takes the difference and then the sum, so
-the imaginary half of the gradient runs one stage ahead of the real half through the sums and the shift.
-The imaginary step passes the leak stage, and the real step goes from the shift straight to the tap add,
-which adds both rails in cycle u + 28. An OQPSK Q-rail slot waits one cycle in a holding register and
-takes its regressor one entry deeper in the delay line (34 entries), so it runs as the slot of position
-u = q + 1. The rounding half h is not added. The step is truncated and the bit below its shift enters
-the tap add as its carry, which gives the same d_j with one add fewer. The leak stage reads v from the
-tap register, shifts it by LEAK and subtracts it from the step of w_4.im as its complement, with the
-inverted rounding bit as the carry. The new taps are in the register from cycle u + 29, their rounded copy
-from u + 30, where they meet the products of output u + 29. Each stage holds one 16 by 16 multiply or one
+add (u + 28). The update shares 22 multipliers over two cycles. The first cycle (u + 24) forms e.im x.re
+and e.re x.im for every tap, the second (u + 25) forms e.re x.re and e.im x.im with the error rails
+swapped in their operand register, and one adder per tap takes the difference and then the sum, so the
+imaginary half of the gradient runs one stage ahead of the real half through the sums and the shift. The
+imaginary step passes the leak stage, and the real step goes from the shift straight to the tap add, which
+adds both rails in cycle u + 28. An OQPSK Q-rail slot waits one cycle in a holding register and takes its
+regressor one entry deeper in the delay line (34 entries), so it runs as the slot of position u = q + 1.
+The rounding half h is not added. The step is truncated and the bit below its shift enters the tap add as
+its carry, which gives the same d_j with one add fewer. The leak stage reads v from the tap register,
+shifts it by LEAK and subtracts it from the step of w_4.im as its complement, with the inverted rounding
+bit as the carry. The new taps are in the register from cycle u + 29, their rounded copy from u + 30,
+where they meet the products of output u + 29. The level sum takes four cycles from the input (squares,
+their sum, the accumulation and the comparison), and the slot rules read the flag of each quarter from a
+register of its own, which the next job's activation clears. Each stage holds one 16 by 16 multiply or one
 add of at most 36 bits and a select. The tap energy of a check is summed in a tree of the same depth from
 the rounded taps of output p_d, and the check is decided in cycle p_d + 7, so the reset of the taps is
 written at the end of cycle p_d + 8.
@@ -426,7 +456,7 @@ The bound checker ``nzc_eq_sva`` checks: exactly ten cycles from every input bea
 with the same control bits, exactly 512 samples after an ordinary token and none after a close token,
 context requests held stable until accepted, writes to state words 0 to 12 only, no sample before the
 job's context is active, an error only twelve cycles after an output sample, a saved report only for a
-carrier whose job ended in the stage, no wrap of the error power and tap energy sums, no update started
+carrier whose job ended in the stage, no wrap of the error power, tap energy and input level sums, no update started
 in two consecutive cycles, and no update arriving in the cycle in which a late Q-rail update starts.
 
 Verification
@@ -487,6 +517,10 @@ T/2 and T (the second carrier has none) at an Es/N0 of 20 dB.
      - the run dd with jobs 10, 12 and 14 of the first carrier flagged LOS: the tap register must hold the
        centre tap at every sample of those jobs and at the first sample of the carrier's next job, and the
        errors driven during them must be ignored
+   * - level
+     - CMA on QPSK with the first carrier's amplitude starting 8 dB high and falling by 15% a job to its
+       nominal value, as the gain of an AGC would: at least 500 CMA slots that wait for the level and
+       1,000 CMA updates
    * - oqpsk_los, div_los
      - the same on the OQPSK stimulus of oqpsk_dd (jobs 6 and 8) and on the stimulus of div_step (jobs 4
        and 6), where no divergence may fire in a flagged job
@@ -519,6 +553,6 @@ load, fault and reconfiguration folders of dv/top.
        jobs, and register reads of the context store during the run
 
 On the channels without multipath these runs print the following symbol errors with the equalizer and
-without it at the settings above. The first carrier of ``qpsk_two_eq`` has 0 in 5,120 symbols (5 matched
-frames) with it and without it. The second carrier of ``events_eq`` has 3 against 0 in 1,024 symbols,
-and the first 0 against 1 in 6,144.
+without it at the settings above. The first carrier of ``qpsk_two_eq`` has 0 in 5,120 symbols (5 matched frames) with it and 1
+without it. The second carrier of ``events_eq`` has 3 against 0 in 1,024 symbols, and the first 1 against 0
+in 5,120.

@@ -38,7 +38,7 @@ extern "C" {
 #define NZC_CTX_EQ_CFG_LEAK(X) X(leak, 0, 4)
 #define NZC_CTX_EQ_STATE_TAPS(X) X(rail0, 0, 21) X(rail1, 21, 21) X(rail2, 42, 21)
 #define NZC_CTX_EQ_STATE_MODE(X) \
-    X(rail, 0, 21) X(mode, 21, 1) X(acq, 22, 1) X(run_dd, 23, 8) X(run_nd, 31, 8) X(div_count, 39, 16)
+    X(rail, 0, 21) X(mode, 21, 1) X(acq, 22, 1) X(run_dd, 23, 8) X(run_nd, 31, 8) X(div_count, 39, 16) X(level, 55, 1)
 #define NZC_CTX_EQ_STATE_LINE(X) X(sample0_im, 0, 16) X(sample0_re, 16, 16) X(sample1_im, 32, 16) X(sample1_re, 48, 16)
 
 /* carrier bank */

@@ -234,6 +234,7 @@ typedef struct {
 #define NZC_EQ_UPDATE_LATENCY 29
 #define NZC_EQ_SLOT_LAG 15
 #define NZC_EQ_TAIL 528
+#define NZC_EQ_QUARTERS 4
 #define NZC_EQ_HISTORY (NZC_EQ_TAPS - 1)
 typedef struct {
     /* configuration */
@@ -249,6 +250,9 @@ typedef struct {
     /* taps of the two previous positions, the source of the leak */
     int32_t w_last[2][NZC_EQ_TAPS][2];
     int mode, acq, run_dd, run_nd, div_count;
+    /* level of the previous job's last quarter, then of each quarter of this job: 1 when not too strong for cma */
+    int level_ok[NZC_EQ_QUARTERS + 1];
+    uint32_t level_sum;
     /* job */
     nzc_cplx_t x[NZC_EQ_HISTORY + NZC_JOB_OUTPUTS];
     nzc_cplx_t e_cma[NZC_JOB_OUTPUTS];
@@ -258,7 +262,7 @@ typedef struct {
     uint8_t err_known[NZC_JOB_OUTPUTS];
     int32_t delta[NZC_JOB_OUTPUTS][NZC_EQ_TAPS][2];
     uint8_t updated[NZC_JOB_OUTPUTS];
-    int updates_cma, updates_dd, holds;
+    int updates_cma, updates_dd, holds, level_holds;
     uint32_t power;
     int div_fired[2];
     int drop_low, drop_high;

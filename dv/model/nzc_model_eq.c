@@ -12,6 +12,8 @@
 #define DIV_DROP_AFTER 8
 #define DIV_RESET_AFTER 9
 #define DIV_DECIDE_BEFORE 5
+#define QUARTER_SPAN 128
+#define LEVEL_SHIFT 6
 
 static int32_t sat21(int64_t value, int *clamped)
 {
@@ -110,6 +112,7 @@ void nzc_eq_begin(nzc_eq_t *eq, const nzc_eng_ctx_t *ctx, const nzc_token_t *tok
         eq->run_dd = (int)mode.run_dd;
         eq->run_nd = (int)mode.run_nd;
         eq->div_count = (int)mode.div_count;
+        eq->level_ok[0] = (int)mode.level;
         for (int j = 0; j < NZC_EQ_HISTORY / 2; j++) {
             nzc_ctx_eq_state_line_t line = nzc_ctx_eq_state_line_unpack(state[8 + j]);
             nzc_cplx_t *newer = &eq->x[NZC_EQ_HISTORY - 1 - 2 * j];
@@ -210,9 +213,11 @@ static void eq_slot(nzc_eq_t *eq, int q)
             hold = eq->err_known[q] || (eq->dd_gate && abs(e.re) + abs(e.im) >= (1 << (10 + eq->dd_gate)));
         }
     } else if (eq->cma_en && (q & 1) && !eq->oqpsk) {
+        /* cma waits while the input is too strong for its error */
         e = eq->e_cma[q];
         shift = eq->mu_cma;
-        update = 1;
+        update = eq->level_ok[q / QUARTER_SPAN];
+        eq->level_holds += !update;
     }
     v = update_position(eq, q);
     if (!update || v < 0) return;
@@ -324,6 +329,17 @@ nzc_cplx_t nzc_eq_step(nzc_eq_t *eq, int position, nzc_cplx_t sample, nzc_eq_evt
     y.re = nzc_eng_sat16(nzc_eng_asr(acc_re + (1 << 12), 13), &eq->saturations);
     y.im = nzc_eng_sat16(nzc_eng_asr(acc_im + (1 << 12), 13), &eq->saturations);
 
+    /* input level of the quarter at the symbol centres */
+    if (position & 1) {
+        uint32_t power = (uint32_t)((int64_t)sample.re * sample.re + (int64_t)sample.im * sample.im);
+        eq->level_sum += power >> LEVEL_SHIFT;
+        if ((position % QUARTER_SPAN) == QUARTER_SPAN - 1) {
+            uint64_t limit = (uint64_t)eq->cma_r2 + (eq->cma_r2 >> 1);
+            eq->level_ok[position / QUARTER_SPAN + 1] = eq->level_sum <= limit;
+            eq->level_sum = 0;
+        }
+    }
+
     if (is_slot(eq, position) && (position & 1)) {
         uint32_t pw = (uint32_t)((int64_t)y.re * y.re + (int64_t)y.im * y.im);
         int64_t d = (int64_t)eq->cma_r2 - (int64_t)pw;
@@ -363,7 +379,8 @@ void nzc_eq_end(nzc_eq_t *eq, uint64_t eq_state_out[NZC_EQ_STATE_WORDS])
                                         .acq = (uint64_t)eq->acq,
                                         .run_dd = (uint64_t)eq->run_dd,
                                         .run_nd = (uint64_t)eq->run_nd,
-                                        .div_count = (uint64_t)eq->div_count};
+                                        .div_count = (uint64_t)eq->div_count,
+                                        .level = (uint64_t)eq->level_ok[NZC_EQ_QUARTERS]};
         eq_state_out[7] = nzc_ctx_eq_state_mode_pack(&mode);
     }
     for (int j = 0; j < NZC_EQ_HISTORY / 2; j++) {

@@ -41,6 +41,8 @@ module nzc_eq
   localparam int unsigned HALF_SPAN = 256;
   localparam int unsigned POWER_SPAN = 224;
   localparam int unsigned DROP_AFTER = 8;
+  localparam int unsigned QUARTERS = 4;
+  localparam int unsigned LEVEL_SHIFT = 6;
   localparam logic [TAP_W-1:0] TAP_ONE = TAP_W'(1 << 18);
 
   typedef struct packed {
@@ -122,6 +124,17 @@ module nzc_eq
   logic signed [31:0] cma_shift_re;
   logic signed [31:0] cma_shift_im;
   nzc_cplx_t cma_err_q[CMA_DELAY+1];
+
+  // input level of each quarter, index 0 from the previous job
+  logic [1:0] level_valid_q;
+  logic [1:0] level_first_q;
+  logic [2:0] level_last_q;
+  logic [1:0] level_quarter_q[3];
+  logic [30:0] level_square_q[2];
+  logic [31-LEVEL_SHIFT:0] level_power_q;
+  logic [31:0] level_sum_q;
+  logic [32:0] level_limit_q;
+  logic [QUARTERS:0] level_ok_q;
 
   // slots
   tag_t arrive_tag;
@@ -346,8 +359,50 @@ module nzc_eq
   end
 
   assign cma_diff_shift = cma_diff_q >>> 12;
-  assign cma_shift_re = cma_round_re_q >>> 15;
-  assign cma_shift_im = cma_round_im_q >>> 15;
+  assign cma_shift_re   = cma_round_re_q >>> 15;
+  assign cma_shift_im   = cma_round_im_q >>> 15;
+
+  // input power at the symbol centres, summed over each quarter of the job
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_valid_q <= '0;
+      level_last_q  <= '0;
+    end else begin
+      level_valid_q <= {level_valid_q[0], in_sample_en && pos_q[0]};
+      level_last_q  <= {level_last_q[1:0], in_sample_en && pos_q[6:0] == 7'h7f};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_sample_en && pos_q[0]) begin
+      level_square_q[0]  <= 31'(timing_eq_sample.data.re * timing_eq_sample.data.re);
+      level_square_q[1]  <= 31'(timing_eq_sample.data.im * timing_eq_sample.data.im);
+      level_first_q[0]   <= pos_q[6:1] == '0;
+      level_quarter_q[0] <= pos_q[8:7];
+    end
+    if (level_valid_q[0]) begin
+      level_power_q <= (32-LEVEL_SHIFT)'((32'(level_square_q[0]) + 32'(level_square_q[1])) >> LEVEL_SHIFT);
+      level_first_q[1] <= level_first_q[0];
+      level_quarter_q[1] <= level_quarter_q[0];
+    end
+    if (level_valid_q[1]) begin
+      level_sum_q <= (level_first_q[1] ? '0 : level_sum_q) + 32'(level_power_q);
+      level_quarter_q[2] <= level_quarter_q[1];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_ok_q <= '0;
+      level_limit_q <= '0;
+    end else if (activate) begin
+      level_ok_q <= '0;
+      level_ok_q[0] <= !staged_initial && staged_words[CFG_WORDS+7].state_mode.level;
+      level_limit_q <= 33'(staged_words[0].cfg_cma.cma_r2) + 33'(staged_words[0].cfg_cma.cma_r2[31:1]);
+    end else if (level_last_q[2]) begin
+      level_ok_q[3'(level_quarter_q[2])+3'd1] <= 33'(level_sum_q) <= level_limit_q;
+    end
+  end
 
   // slot arrival, twelve cycles after the sample left
   assign arrive_tag = tag_q[TAG_DEPTH-1];
@@ -392,7 +447,7 @@ module nzc_eq
   assign switch_cma = mode_q && run_nd_next >= cfg_q.dd_off;
   assign mode_next = switch_dd || (mode_q && !switch_cma);
   assign update_dd = mode_next && arr_err_valid_q && arr_dd_q;
-  assign update_cma = !mode_next && cfg_q.cma_en && arr_pos_q[0] && !oqpsk_q;
+  assign update_cma = !mode_next && cfg_q.cma_en && arr_pos_q[0] && !oqpsk_q && level_ok_q[3'(arr_pos_q[8:7])];
 
   // an offset-qpsk symbol updates one rail, the I rail at positions 4k + 1 and the Q rail at 4k + 2
   // the Q-rail update starts a cycle late, because an update takes the multipliers for two cycles
@@ -595,6 +650,7 @@ module nzc_eq
         div_count: div_count_q,
         run_nd: run_nd_q,
         run_dd: run_dd_q,
+        level: level_ok_q[QUARTERS],
         acq: acq_q,
         mode: mode_q,
         rail: taps_flat[7*3*TAP_W+:TAP_W],

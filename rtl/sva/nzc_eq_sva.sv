@@ -23,6 +23,9 @@ module nzc_eq_sva
     input logic         [             23:0] power,
     input logic         [             31:0] power_sum_q,
     input logic         [             34:0] energy,
+    input logic                             level_add,
+    input logic         [             25:0] level_power_q,
+    input logic         [             31:0] level_sum_q,
     input logic                             slot_valid,
     input logic                             slot_update,
     input logic                             slot_late,
@@ -141,6 +144,8 @@ module nzc_eq_sva
     power_valid |-> 33'(power_sum_q) + 33'(power) < 33'h1_0000_0000);
   assert property (@(posedge clk) disable iff (!rst_n || armed_q != 5'd31)
     64'(energy) <= ENERGY_MAX);
+  assert property (@(posedge clk) disable iff (!rst_n || armed_q != 5'd31)
+    level_add |-> 33'(level_sum_q) + 33'(level_power_q) < 33'h1_0000_0000);
 
   // an update holds the shared multipliers for two cycles
   assert property (@(posedge clk) disable iff (!rst_n || armed_q != 5'd31) slot_valid |=> !slot_valid);
@@ -172,6 +177,9 @@ bind nzc_eq nzc_eq_sva u_nzc_eq_sva (
     .power                  (power),
     .power_sum_q            (power_sum_q),
     .energy                 (energy),
+    .level_add              (level_valid_q[1] && !level_first_q[1]),
+    .level_power_q          (level_power_q),
+    .level_sum_q            (level_sum_q),
     .slot_valid             (slot_valid),
     .slot_update            (slot_update),
     .slot_late              (slot_late),

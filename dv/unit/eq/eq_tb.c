@@ -33,6 +33,8 @@ typedef struct {
     double change_echo[3][2];
     long step_at;
     double step_re, step_im;
+    /* amplitude factor after each job, down to the floor, as an agc settling from a strong start */
+    double settle, floor;
 } stim_t;
 
 typedef struct {
@@ -62,7 +64,7 @@ static long dd_gap_start, dd_gap_end;
 static long symbols[CARRIERS];
 static long mismatches;
 static long outputs_checked, taps_checked, words_checked, updates_seen, divergences, acq_samples, dd_updates,
-    held_updates;
+    held_updates, level_holds, cma_updates;
 static uint32_t sat_expected;
 static int resets;
 
@@ -219,7 +221,8 @@ static uint64_t cfg_gate(int gate)
 
 /* variants: 0 cma, 1 cma then dd with a lock gap, 2 oqpsk dd, 3 divergence by step size,
    4 divergence by a channel change, 5 bpsk and 8psk with clamped taps, 6 a phase step in DD mode with a
-   carrier loop, both carriers on the same channel, 7 oqpsk dd and divergence by a channel change */
+   carrier loop, both carriers on the same channel, 7 oqpsk dd and divergence by a channel change, 8 cma with
+   the first carrier starting 8 dB strong */
 int eqt_setup(int variant, int seed)
 {
     static const double two_ray[3][2] = {{1.0, 0.0}, {0.0, 0.5}, {0.5, 0.0}};
@@ -320,6 +323,11 @@ int eqt_setup(int variant, int seed)
             ctx[c].cfg[NZC_BANK_EQ][1] = cfg_word1(0x08000000u, 0x00100000u);
         }
         break;
+    case 8:
+        stim[0].amplitude = 3500.0 * 2.5;
+        stim[0].settle = 0.85;
+        stim[0].floor = 3500.0;
+        break;
     default:
         break;
     }
@@ -388,6 +396,8 @@ void eqt_job(int slot, int carrier, int fresh, int lost, int close, int los)
         if (job->evt[p].eq_acq) acq_samples++;
     }
     nzc_eq_end(&model, state_out);
+    if (stim[carrier].settle > 0.0)
+        stim[carrier].amplitude = fmax(stim[carrier].floor, stim[carrier].amplitude * stim[carrier].settle);
     if (loop_on) {
         int32_t w[NZC_EQ_TAPS][2];
         nzc_eq_taps(&model, w);
@@ -402,6 +412,8 @@ void eqt_job(int slot, int carrier, int fresh, int lost, int close, int los)
     updates_seen += model.updates_cma + model.updates_dd;
     dd_updates += model.updates_dd;
     held_updates += model.holds;
+    level_holds += model.level_holds;
+    cma_updates += model.updates_cma;
     job->saturations = model.saturations;
     sat_expected += model.saturations;
     for (int w = 0; w < NZC_EQ_STATE_WORDS; w++) {
@@ -538,6 +550,8 @@ long long eqt_count(int what)
     case 1: return dd_updates;
     case 2: return divergences;
     case 4: return held_updates;
+    case 5: return level_holds;
+    case 6: return cma_updates;
     default: return acq_samples;
     }
 }

@@ -491,6 +491,10 @@ module tb_eq;
       reason = $sformatf("only %0d acquisition samples", eqt_count(3));
     else if ($value$plusargs("need_hold=%d", need) && eqt_count(4) < need)
       reason = $sformatf("only %0d held DD updates", eqt_count(4));
+    else if ($value$plusargs("need_level=%d", need) && eqt_count(5) < need)
+      reason = $sformatf("only %0d CMA updates waiting for the level", eqt_count(5));
+    else if ($value$plusargs("need_cma=%d", need) && eqt_count(6) < need)
+      reason = $sformatf("only %0d CMA updates", eqt_count(6));
     // centre tap phases in millidegrees: carrier 0 runs without the leak, carrier 1 with it
     else if ($value$plusargs("need_drift=%d", need) && eqt_centre_angle(0, 1) < need)
       reason = $sformatf("centre tap without leak turned by %0d mdeg at most", eqt_centre_angle(0, 1));
