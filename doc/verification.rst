@@ -152,7 +152,7 @@ Reference model
    * - nzc_sched
      - ``nzc_model_sched_cycle``
      - every cycle: grant valid, carrier and engine (snapshot by data age, decision log2(N) + 1 cycles
-       later, ownership and queued flags); at the end: the job count of every carrier
+       later, ownership and queued flags); at the end: the job count of every carrier since the last clear
    * - engine stages
      - ``nzc_model_engine_job`` with one file per stage (nzc_model_mf.c and the others)
      - run at every grant on the model buffer's contents; every engine output entry (kind, data) in job
@@ -357,6 +357,14 @@ Every run starts from random initial state with assertions on.
        delays of up to 300 cycles reordered between IDs
      - use case 1
      - R1, R2
+   * - clear
+     - the sixteen carriers of top_mix16 on stimulus seed 65 over 150,000 cycles, with a stream gap of 12
+       beats, a corrected error in a state word of carrier 0 and carrier 0's ring held full for two frames.
+       Once each of JOBS, SCHED_LONGEST_WAIT, INGEST_GAP_COUNT, CTX_SBE and DMA_DROPPED is non-zero, 1 is
+       written to CLEAR and the counter is read in the transfer whose setup cycle follows the write's
+       PREADY cycle, and must read 0. The scheduler and buffer models zero their counts on the units' clear
+     - registers, Timing (CLEAR)
+     - 
    * - oqpsk_1pct
      - two OQPSK carriers, 25 Msym/s at +1% and +100 ppm and 20 Msym/s at -1% and -100 ppm, Es/N0 20 dB
        (dv/tests/cases/top_oqpsk_1pct.json); model comparison and payload check, four error-free frames

@@ -123,6 +123,12 @@ int nzc_model_sched_step(int timestamp, int ctx_ready, int *engine, int *carrier
                                  in_release_carrier, in_room, ctx_ready, engine, carrier);
 }
 
+/* a clear, called before the step of its cycle, also drops the grant output in that cycle */
+void nzc_model_sched_clear(void)
+{
+    memset(sched.jobs, 0, sizeof(sched.jobs));
+}
+
 long long nzc_model_sched_jobs(int carrier)
 {
     return carrier >= 0 && carrier < sched.carriers ? (long long)sched.jobs[carrier] : 0;

@@ -527,6 +527,15 @@ void nzc_model_buf_resume(int carrier, int resume)
     nzc_model_buf_done(&model[carrier].buf, (uint16_t)resume);
 }
 
+/* a clear, called after the cycle, also drops an overflow of that cycle */
+void nzc_model_buf_clear(int carrier)
+{
+    if (!valid_carrier(carrier))
+        return;
+    model[carrier].buf.dropped_jobs = 0;
+    model[carrier].buf.high_water = model[carrier].buf.occupancy;
+}
+
 int nzc_model_buf_stat(int carrier, int *dropped_jobs, int *high_water)
 {
     if (!valid_carrier(carrier))

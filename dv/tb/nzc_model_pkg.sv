@@ -80,6 +80,7 @@ package nzc_model_pkg;
     input int carrier,
     input int resume
   );
+  import "DPI-C" function void nzc_model_buf_clear(input int carrier);
   import "DPI-C" function int nzc_model_buf_stat(
     input  int carrier,
     output int dropped_jobs,
@@ -171,6 +172,7 @@ package nzc_model_pkg;
     output int engine,
     output int carrier
   );
+  import "DPI-C" function void nzc_model_sched_clear();
   import "DPI-C" function longint nzc_model_sched_jobs(input int carrier);
 
   // symbol-domain settings that software writes

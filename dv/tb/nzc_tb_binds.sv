@@ -19,6 +19,7 @@ bind nzc_buf nzc_tb_buf_check buf_check (
     .ingest_all_timestamp (ingest_all_timestamp),
     .regs_buf_cfg         (regs_buf_cfg),
     .regs_buf_epoch       (regs_buf_epoch),
+    .regs_buf_clear       (regs_buf_clear),
     .ctx_buf_reset        (ctx_buf_reset),
     .ctx_buf_reset_seq    (ctx_buf_reset_seq),
     .buf_sched_ready      (buf_sched_ready),
@@ -85,6 +86,7 @@ bind nzc_sched nzc_tb_sched_check sched_check (
     .engine_sched_release_carrier(engine_sched_release_carrier),
     .dma_sched_room              (dma_sched_room),
     .ctx_all_ready               (ctx_all_ready),
+    .regs_sched_clear            (regs_sched_clear),
     .sched_all_grant_valid       (sched_all_grant_valid),
     .sched_all_grant             (sched_all_grant),
     .sched_regs_jobs             (sched_regs_jobs)

@@ -14,6 +14,7 @@ module nzc_tb_buf_check
     input logic         [NZC_TS_W-1:0]                ingest_all_timestamp,
     input nzc_buf_cfg_t [     NUM-1:0]                regs_buf_cfg,
     input logic         [     NUM-1:0]                regs_buf_epoch,
+    input logic                                       regs_buf_clear,
     input logic         [     NUM-1:0]                ctx_buf_reset,
     input logic         [     NUM-1:0][NZC_JOB_SEQ_W-1:0] ctx_buf_reset_seq,
     input logic         [     NUM-1:0]                buf_sched_ready,
@@ -80,6 +81,7 @@ module nzc_tb_buf_check
             int'(tuner_buf_los[c]),
             longint'(ingest_all_timestamp)
         ));
+        if (regs_buf_clear) nzc_model_buf_clear(c);
       end
 
       // context reports, grant, then resume indices

@@ -17,6 +17,7 @@ module nzc_tb_sched_check
     input logic [NZC_NUM_ENGINES-1:0][NZC_CARRIER_W-1:0] engine_sched_release_carrier,
     input logic [NZC_NUM_ENGINES-1:0]                    dma_sched_room,
     input logic                                          ctx_all_ready,
+    input logic                                          regs_sched_clear,
 
     input logic                                  sched_all_grant_valid,
     input nzc_grant_t                            sched_all_grant,
@@ -69,6 +70,7 @@ module nzc_tb_sched_check
         if (engine_sched_release_valid[e]) nzc_tb_probe::jobs_running--;
       end
 
+      if (regs_sched_clear) nzc_model_sched_clear();
       for (int c = 0; c < int'(NUM); c++)
       nzc_model_sched_carrier(c, int'(buf_sched_ready[c]), int'(buf_sched_age[c]));
       for (int e = 0; e < int'(NZC_NUM_ENGINES); e++)

@@ -1151,6 +1151,65 @@ module nzc_tb_top #(
   endtask
 
   // one event of the run
+  // cycles of the last completed write and of the last setup phase on the APB
+  longint unsigned write_done_cycle;
+  longint unsigned setup_cycle;
+
+  always @(posedge clk) begin
+    if (apb.psel && apb.penable && apb.pready && apb.pwrite) write_done_cycle <= cycle;
+    if (apb.psel && !apb.penable) setup_cycle <= cycle;
+  end
+
+  // CLEAR with traffic running: the counter the event names is waited for until it is non-zero, and
+  // is read in the transfer that follows the CLEAR. clear events of one run must not overlap in time,
+  // because each clears the counter the other waits for
+  function automatic string clear_counter_name(int unsigned index);
+    case (index)
+      0: return "NZC_C_JOBS";
+      1: return "NZC_SCHED_LONGEST_WAIT";
+      2: return "NZC_INGEST_GAP_COUNT";
+      3: return "NZC_C_CTX_SBE";
+      4: return "NZC_C_DMA_DROPPED";
+      default: return "";
+    endcase
+  endfunction
+
+  task automatic clear_counter(int c, int unsigned index);
+    string name;
+    string what;
+    logic [31:0] previous;
+    logic [31:0] cleared;
+    name = clear_counter_name(index);
+    if (name == "") begin
+      nzc_tb_report::error($sformatf("clear: no counter %0d", index));
+      return;
+    end
+    what = name.substr(0, 5) == "NZC_C_" ? $sformatf("%s of carrier %0d", name, c) : name;
+    previous = 0;
+    for (int i = 0; i < int'(EVENT_LIMIT / 100) && previous == 0; i++) begin
+      repeat (100) @(posedge clk);
+      read_reg(name, c, previous);
+    end
+    if (previous == 0) begin
+      nzc_tb_report::error($sformatf("clear: %s stays 0", what));
+      return;
+    end
+    pause_rings();
+    read_reg(name, c, previous);
+    write_reg("NZC_CLEAR", 0, 32'h1);
+    read_reg(name, c, cleared);
+    resume_rings();
+    if (setup_cycle != write_done_cycle + 1)
+      nzc_tb_report::error($sformatf("clear: %s read in cycle %0d, CLEAR completed in %0d", what,
+                                     setup_cycle, write_done_cycle));
+    if (cleared != 0)
+      nzc_tb_report::error($sformatf("clear: %s reads %0d in the transfer after CLEAR, %0d before it",
+                                     what, cleared, previous));
+    else nzc_tb_report::count("clear");
+    nzc_tb_report::note($sformatf("clear: %s was %0d", what, previous));
+    for (int k = 0; k < int'(NUM); k++) expect_sbe[k] = 0;
+  endtask
+
   task automatic run_event(event_t item);
     int c;
     logic [31:0] status;
@@ -1396,6 +1455,10 @@ module nzc_tb_top #(
         wait_status(c, STATUS_PENDING, 1'b0, "UPDATE completed");
         if (cfg_staged[c]) nzc_tb_report::error($sformatf("carrier %0d: UPDATE completed without a flip", c));
         event_cycle[c] = cycle;
+      end
+      "clear": begin
+        wait_cycle(item.at);
+        clear_counter(c, int'(item.value));
       end
       default: nzc_tb_report::error($sformatf("unknown event %s", item.kind));
     endcase

@@ -344,8 +344,14 @@ module nzc_regs
   logic [1:0] irq_clear;
   logic [CARRIERS-1:0] carrier_irq;
   logic [NZC_SAT_SOURCES-1:0][NZC_COUNT_W-1:0] sat_count_q;
+  logic clear_write;
 
   assign global_write = host_write && access_global_q;
+
+  // the clear flop is loaded with the response, so the units clear at the end of the cycle in which
+  // the write completes and a read in the next transfer sees 0
+  assign clear_write = access_done && access_write_q && access_global_q && !access_error_q &&
+      access_index_q == NZC_G_CLEAR && access_strb_q[0] && access_wdata_q[0];
 
   always_comb begin
     irq_set   = {sched_regs_overrun, ingest_regs_gap};
@@ -367,7 +373,7 @@ module nzc_regs
       clear_q <= 1'b0;
     end else begin
       irq_raw_q <= (irq_raw_q & ~irq_clear) | irq_set;
-      clear_q   <= 1'b0;
+      clear_q   <= clear_write;
       if (global_write) begin
         case (access_index_q)
           NZC_G_IRQ_ENABLE: begin
@@ -386,7 +392,6 @@ module nzc_regs
             axi_cfg_q <= 7'(merge(32'(axi_cfg_q), access_wdata_q, access_strb_q));
           end
           NZC_G_TIMESTAMP_CAPTURE: timestamp_q <= ingest_all_timestamp;
-          NZC_G_CLEAR: clear_q <= access_strb_q[0] && access_wdata_q[0];
           default: begin
           end
         endcase

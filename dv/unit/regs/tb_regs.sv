@@ -191,6 +191,8 @@ module tb_regs;
   int restart_pulses[DUTS][CARRIERS];
   int clear_pulses[DUTS];
   logic [63:0] write_timestamp;
+  int unsigned clear_write_cycle;
+  int unsigned setup_cycle;
   bit checks_dummy;
 
   task automatic fail(input string what);
@@ -239,6 +241,33 @@ module tb_regs;
     end
     if (psel && penable && pready && pwrite) begin
       write_timestamp = ingest_all_timestamp;
+    end
+    if (psel && penable && pready && pwrite && paddr == gaddr("NZC_CLEAR")) begin
+      clear_write_cycle = cycle;
+    end
+    if (psel && !penable) begin
+      setup_cycle = cycle;
+    end
+  end
+
+  // unit counters as the units keep them: a clear pulse zeroes them at the end of its cycle, and the
+  // buffer high water restarts from the occupancy
+  bit units_on;
+  logic [NZC_BUF_IDX_W:0] occupancy[CARRIERS];
+
+  always @(posedge clk) begin
+    if (units_on && regs_all_clear[0]) begin
+      ingest_regs_stat.ovr_count <= '0;
+      ingest_regs_stat.gap_count <= '0;
+      sched_regs_stat <= '0;
+      sched_regs_jobs <= '0;
+      for (int c = 0; c < CARRIERS; c++) begin
+        buf_regs_stat[c].dropped_jobs <= '0;
+        buf_regs_stat[c].high_water <= occupancy[c];
+        dma_regs_stat[c].dropped_frames <= '0;
+        ctx_regs_stat[c].sbe_count <= '0;
+        ctx_regs_stat[c].dbe_count <= '0;
+      end
     end
   end
 
@@ -897,6 +926,97 @@ module tb_regs;
     check(data[1], "LOS change cause");
   endtask
 
+  // every counter is non-zero, then a read right after CLEAR returns the cleared value
+  task automatic fill_counters();
+    ingest_regs_stat.ovr_count = $urandom_range(1, 1000);
+    ingest_regs_stat.gap_count = $urandom_range(1, 1000);
+    for (int e = 0; e < NZC_NUM_ENGINES; e++) begin
+      sched_regs_stat.busy[e] = $urandom_range(1, 1 << 20);
+    end
+    sched_regs_stat.window_count = 1 << 24;
+    sched_regs_stat.longest_wait = $urandom_range(1, 6000);
+    sched_regs_stat.late_grants = $urandom_range(1, 100);
+    sched_regs_stat.long_jobs = $urandom_range(1, 100);
+    for (int c = 0; c < CARRIERS; c++) begin
+      sched_regs_jobs[c] = $urandom_range(1, 100000);
+      buf_regs_stat[c].dropped_jobs = $urandom_range(1, 100);
+      buf_regs_stat[c].high_water = (NZC_BUF_IDX_W + 1)'($urandom_range(2049, 4096));
+      dma_regs_stat[c].dropped_frames = $urandom_range(1, 100);
+      ctx_regs_stat[c].sbe_count = $urandom_range(1, 100);
+      ctx_regs_stat[c].dbe_count = $urandom_range(1, 100);
+    end
+    ingest_regs_sat <= 4'($urandom_range(1, 15));
+    tuner_regs_sat <= '1;
+    engine_regs_sat <= '1;
+    repeat (20) @(posedge clk);
+    ingest_regs_sat <= '0;
+    tuner_regs_sat  <= '0;
+    engine_regs_sat <= '0;
+    repeat (3) @(posedge clk);
+  endtask
+
+  task automatic clear_then_read(input logic [15:0] addr, input logic [31:0] cleared,
+                                 input string what);
+    logic [31:0] data;
+    bit err;
+    fill_counters();
+    rd(addr, data, err);
+    check(!err && data != cleared, $sformatf("%s: %h before CLEAR", what, data));
+    wr(gaddr("NZC_CLEAR"), 32'h1, err);
+    check(!err, "CLEAR refused");
+    rd(addr, data, err);
+    check(setup_cycle == clear_write_cycle + 1, $sformatf(
+          "%s: setup cycle %0d, CLEAR completed in %0d", what, setup_cycle, clear_write_cycle));
+    check(!err && data === cleared, $sformatf(
+          "%s: read %h in the transfer after CLEAR, expected %h", what, data, cleared));
+  endtask
+
+  task automatic test_clear();
+    string global_names[] = '{
+      "NZC_INGEST_OVR_COUNT",
+      "NZC_INGEST_GAP_COUNT",
+      "NZC_SCHED_BUSY0",
+      "NZC_SCHED_BUSY1",
+      "NZC_SCHED_WINDOW_COUNT",
+      "NZC_SCHED_LONGEST_WAIT",
+      "NZC_SCHED_LATE_GRANTS",
+      "NZC_SCHED_LONG_JOBS",
+      "NZC_SAT_INGEST",
+      "NZC_SAT_TUNER",
+      "NZC_SAT_MF",
+      "NZC_SAT_TIMING",
+      "NZC_SAT_EQ",
+      "NZC_SAT_CARRIER",
+      "NZC_SAT_FRAME"
+    };
+    string carrier_names[] = '{
+      "NZC_C_BUF_DROPPED",
+      "NZC_C_BUF_HIGH_WATER",
+      "NZC_C_DMA_DROPPED",
+      "NZC_C_CTX_SBE",
+      "NZC_C_CTX_DBE",
+      "NZC_C_JOBS"
+    };
+    int carriers[3] = '{0, $urandom_range(1, CARRIERS - 2), CARRIERS - 1};
+    for (int c = 0; c < CARRIERS; c++) begin
+      occupancy[c] = (NZC_BUF_IDX_W + 1)'($urandom_range(2048));
+    end
+    units_on = 1'b1;
+    idle_max = 0;
+    foreach (global_names[i]) begin
+      clear_then_read(gaddr(global_names[i]), '0, global_names[i]);
+    end
+    foreach (carrier_names[i]) begin
+      foreach (carriers[k]) begin
+        logic [31:0] cleared;
+        cleared = carrier_names[i] == "NZC_C_BUF_HIGH_WATER" ? 32'(occupancy[carriers[k]]) : '0;
+        clear_then_read(caddr(carriers[k], carrier_names[i]), cleared, $sformatf(
+                        "%s of carrier %0d", carrier_names[i], carriers[k]));
+      end
+    end
+    idle_max = 2;
+  endtask
+
   // back-to-back transfers with no idle cycle and random context delays
   task automatic test_apb();
     logic [31:0] data;
@@ -949,6 +1069,7 @@ module tb_regs;
       "reset": test_reset();
       "global": test_global();
       "apb": test_apb();
+      "clear": test_clear();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     repeat (10) @(posedge clk);
