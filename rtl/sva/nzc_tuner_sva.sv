@@ -14,6 +14,7 @@ module nzc_tuner_sva
     input logic tuner_buf_los,
     input logic tuner_regs_los,
     input logic [NZC_SAT_W-1:0] tuner_regs_sat,
+    input logic sincos_mixer_valid_s3,
     input logic signed [NZC_SAMPLE_W-1:0] sincos_mixer_cos_s3[NZC_BEAT_SAMPLES],
     input logic signed [NZC_SAMPLE_W-1:0] sincos_mixer_sin_s3[NZC_BEAT_SAMPLES]
 );
@@ -67,8 +68,10 @@ module nzc_tuner_sva
   assert property (@(posedge clk) disable iff (!rst_n) tuner_regs_sat <= NZC_SAT_W'(6));
 
   for (genvar lane = 0; lane < NZC_BEAT_SAMPLES; lane++) begin : g_lane
+    // the sine and cosine registers are not reset, so only values computed from a phase are checked
     a_nco_range :
     assert property (@(posedge clk) disable iff (!rst_n)
+      sincos_mixer_valid_s3 |->
       sincos_mixer_cos_s3[lane] != -16'sd32768 && sincos_mixer_sin_s3[lane] != -16'sd32768);
   end
 
@@ -106,19 +109,20 @@ module nzc_tuner_sva
 endmodule
 
 bind nzc_tuner nzc_tuner_sva u_nzc_tuner_sva (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .run                (run),
-    .regs_tuner_epoch   (regs_tuner_epoch),
-    .hb_count           (regs_tuner_cfg.hb_count),
-    .flush              (flush),
-    .tuner_buf_valid    (tuner_buf_valid),
-    .tuner_buf_epoch    (tuner_buf_sample.epoch),
-    .tuner_buf_gap      (tuner_buf_sample.gap),
-    .tuner_buf_ovr      (tuner_buf_sample.ovr),
-    .tuner_buf_los      (tuner_buf_los),
-    .tuner_regs_los     (tuner_regs_stat.los),
-    .tuner_regs_sat     (tuner_regs_sat),
-    .sincos_mixer_cos_s3(sincos_mixer_cos_s3),
-    .sincos_mixer_sin_s3(sincos_mixer_sin_s3)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .run                  (run),
+    .regs_tuner_epoch     (regs_tuner_epoch),
+    .hb_count             (cfg_q.hb_count),
+    .flush                (flush),
+    .tuner_buf_valid      (tuner_buf_valid),
+    .tuner_buf_epoch      (tuner_buf_sample.epoch),
+    .tuner_buf_gap        (tuner_buf_sample.gap),
+    .tuner_buf_ovr        (tuner_buf_sample.ovr),
+    .tuner_buf_los        (tuner_buf_los),
+    .tuner_regs_los       (tuner_regs_stat.los),
+    .tuner_regs_sat       (tuner_regs_sat),
+    .sincos_mixer_valid_s3(beat_tag_q[BEAT_DELAY-3].valid),
+    .sincos_mixer_cos_s3  (sincos_mixer_cos_s3),
+    .sincos_mixer_sin_s3  (sincos_mixer_sin_s3)
 );

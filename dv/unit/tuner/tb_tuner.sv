@@ -711,6 +711,61 @@ module tb_tuner;
     close_run(1000);
   endtask
 
+  // RETUNE of a running tuner to a new halfband count, down and up, at random points of the cadence
+  task automatic test_retune();
+    int counts[8] = '{6, 1, 8, 2, 5, 3, 7, 1};
+    int epochs;
+    configure(counts[0], 40.0e6, 2, 3, 100, 200);
+    tone_count = 1;
+    tone_freq[0] = 41.0e6;
+    tone_amp[0] = 10000.0;
+    noise_amp = 500.0;
+    stim_sample = 0;
+    step(1'b1);
+    epochs = 1;
+    run_cycles(3000 + longint'(rnd() % 500));
+    for (int i = 1; i < 8; i++) begin
+      cfg.hb_count = NZC_HB_W'(counts[i]);
+      cfg.freq = nco_word(40.0e6 + 1.0e6 * real'(i));
+      tone_freq[0] = 40.3e6 + 1.0e6 * real'(i);
+      step(1'b1);
+      epochs++;
+      run_cycles((longint'(1) << (counts[i] + 1)) * 64 + longint'(rnd() % 300));
+    end
+    $display("retune: %0d outputs, %0d marked epoch", checked_outputs, epoch_outputs);
+    if (epoch_outputs != epochs) fail($sformatf("%0d epoch marks, expected %0d", epoch_outputs, epochs));
+    close_run(300);
+  endtask
+
+  // a tuner never started keeps the power-up values of its sine and cosine registers, which can be any
+  // value, -32768 included; they are set here as a random initial state may leave them
+  task automatic test_power_up();
+    cfg.enable = 1'b0;
+    u_dut.u_sincos0.sin_coarse_s2 = 16'sh8000;
+    u_dut.u_sincos0.sin_step_s2 = '0;
+    u_dut.u_sincos0.cos_coarse_s2 = 16'sh8000;
+    u_dut.u_sincos0.cos_step_s2 = '0;
+    u_dut.u_sincos1.sin_coarse_s2 = 16'sh8000;
+    u_dut.u_sincos1.sin_step_s2 = '0;
+    u_dut.u_sincos1.cos_coarse_s2 = 16'sh8000;
+    u_dut.u_sincos1.cos_step_s2 = '0;
+    run_cycles(200);
+    for (int lane = 0; lane < NZC_BEAT_SAMPLES; lane++) begin
+      if (u_dut.sincos_mixer_cos_s3[lane] != -16'sd32768 ||
+          u_dut.sincos_mixer_sin_s3[lane] != -16'sd32768)
+        fail($sformatf("lane %0d: sine and cosine %0d %0d, not the value set", lane,
+                       u_dut.sincos_mixer_sin_s3[lane], u_dut.sincos_mixer_cos_s3[lane]));
+    end
+    configure(2, -70.0e6, 1, 3, 0, 0);
+    tone_count = 1;
+    tone_freq[0] = -69.5e6;
+    tone_amp[0] = 10000.0;
+    stim_sample = 0;
+    step(1'b1);
+    run_cycles(4000);
+    close_run(400);
+  endtask
+
   // stream gaps, cadence across them
   task automatic test_gap();
     configure(2, -120.0e6, 1, 3, 0, 0);
@@ -783,6 +838,8 @@ module tb_tuner;
       "los_neighbours_near": test_los(2);
       "epoch": test_epoch();
       "gap": test_gap();
+      "retune": test_retune();
+      "power_up": test_power_up();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (errors == 0) $display("NZC_RESULT PASS %s", test_name);
