@@ -61,7 +61,8 @@ Ports
    * - m_axi_ar*, m_axi_r*
      - 
      - 
-     - read channels, present for protocol completeness; ARVALID is always 0 and RREADY always 1
+     - read channels, present for protocol completeness; ARVALID is always 0, and RREADY is low in reset
+       and high from the second cycle in which s_axis_tready is high
    * - psel, penable, pwrite
      - in
      - 1
@@ -89,8 +90,9 @@ Reset
 
 ``rst_n`` resets the whole block. While it is low, ``s_axis_tready`` is low, ``m_axi_awvalid`` and
 ``m_axi_wvalid`` are low, and ``pready`` is low, so no port accepts a transfer while the logic behind it is in
-reset. The synchronized reset is released two cycles after ``rst_n`` rises. From the first cycle in which
-``s_axis_tready`` is high, every beat is taken. From the first cycle in which ``pready`` can be high, an APB
+reset. The synchronized reset is released two cycles after ``rst_n`` rises. Cycle 0 after reset is the first
+cycle in which ``s_axis_tready`` is high, and every cycle count seen at the ports starts there. From that
+cycle on, every beat is taken. From the first cycle in which ``pready`` can be high, an APB
 access completes normally; registers of the context store answer only after its initialization sweep, by
 holding ``pready`` low. Every register then holds its reset value and every carrier is stopped.
 
@@ -154,7 +156,7 @@ where. The frame sequence numbers give the position, because they count dropped 
      - flags (table below)
    * - 0x08
      - 4
-     - number of LLR bytes in the slot
+     - the engine's LLR count of the frame; the slot holds the first stride x 256 - 32 of them
    * - 0x0C
      - 4
      - frames dropped between the previous written record of this carrier and this record's arrival
@@ -218,7 +220,7 @@ where. The frame sequence numbers give the position, because they count dropped 
      - jobs of the carrier were dropped by a buffer overflow before the frame
    * - 11
      - SATURATION
-     - a value on the carrier's path saturated during the frame
+     - a rotation of the frame's symbols by the frame stage saturated
    * - 12
      - CARRIER_DROP
      - the carrier's short-window lock metric dropped over a window that overlaps the frame

@@ -39,6 +39,9 @@ Ports
    * - ``regs_buf_epoch[c]``
      - in
      - pulse on START and RETUNE
+   * - ``regs_buf_clear``
+     - in
+     - pulse, clears ``dropped_jobs`` and restarts ``high_water`` of every carrier (Statistics)
    * - ``ctx_buf_reset[c]``, ``ctx_buf_reset_seq[c]``
      - in
      - pulse, the job of c with sequence number ``ctx_buf_reset_seq[c]`` lost its context (see Context
@@ -338,11 +341,11 @@ Statistics
    * - field
      - meaning
    * - ``dropped_jobs``
-     - overflow events since reset, saturating at 2^32 - 1
+     - overflow events since reset or the last ``regs_buf_clear``, saturating at 2^32 - 1. A clear in the
+       cycle of an overflow event wins
    * - ``high_water``
-     - highest occupancy at the start of a cycle since reset (13 bits, 0 to 4,096), one cycle late
-
-The unit has no clear input, so both are cleared by reset only.
+     - highest occupancy at the start of a cycle since reset (13 bits, 0 to 4,096), one cycle late. A
+       clear restarts it from the occupancy at the start of its cycle
 
 Reset
 -----

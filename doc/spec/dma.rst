@@ -220,9 +220,9 @@ signal                      value
 ``m_axi_awqos``             0
 ``m_axi_awcache``           ``regs_dma_axi_cfg.awcache`` in the cycle the allocator issued the burst
 ``m_axi_awprot``            ``regs_dma_axi_cfg.awprot`` in the cycle the allocator issued the burst
-``m_axi_bready``            1 out of reset
+``m_axi_bready``            low in reset, high from the second cycle in which ``s_axis_tready`` is high
 ``m_axi_arvalid``           0, with every other AR output at 0
-``m_axi_rready``            1 out of reset, so a stray R beat cannot block the interconnect
+``m_axi_rready``            as ``m_axi_bready``, so a stray R beat cannot block the interconnect
 ==========================  ============================================================================
 
 The W channel of a burst starts at the earliest with its AW handshake. Several bursts may be outstanding.

@@ -459,6 +459,31 @@ unique word length and Lp the pilot block length.
      - 4 dB
      - 10 dB
      - 9 dB
+   * - AGC_INIT_GAIN, AGC_ENABLE
+     - 1.0, 1
+     - 1.0, 1
+     - 1.0, 1
+     - 1.0, 1
+   * - PLL_EN, PILOT_EN, KPIL, NU_INIT
+     - 1, 0, 0, 0
+     - 1, 0, 0, 0
+     - 1, 0, 0, 0
+     - 1, 0, 0, 0
+   * - CMA_EN, DD_EN, DIV_EN
+     - 1, 1, 1
+     - 1, 1, 1
+     - 1, 1, 1
+     - 1, 1, 1
+   * - TAP_LIMIT, ERR_LIMIT
+     - 2^24, 0xFFFFFFFF
+     - 2^24, 0xFFFFFFFF
+     - 2^24, 0xFFFFFFFF
+     - 2^24, 0xFFFFFFFF
+   * - LLR_FRAC
+     - 2
+     - 2
+     - 2
+     - 2
 
 The timing loop of BPSK, QPSK and 8PSK has a noise bandwidth Bn T of 0.0018 and a damping of 2.7 while
 acquiring and 0.00057 and 0.94 while tracking, at 2.25 samples a symbol and an Es/N0 of 6 dB. The damping

@@ -610,7 +610,7 @@ is exact when the jobs belong to one epoch, the only case in which the window ca
 
 The stamp follows the nominal interpolator positions from the job's resume sample, so it leaves out the
 fractional position at the job start and the timing loop's deviation from STEP. With TS_OFFSET set as
-above, the stamp of a frame received under timing lock (no TIMING_UNLOCK flag) lies within the bounds
+above, the stamp of a frame with none of TIMING_UNLOCK, ACQUIRE and SLIP lies within the bounds
 below of the input instant of the word's first symbol. f = 2^(k+2) input periods is one filtered sample
 and T is the symbol period.
 

@@ -6,9 +6,9 @@ flags and counts overrange samples and stream gaps, measures wideband power and 
 It broadcasts one beat a cycle to every tuner, seven cycles after the beat arrived. The input is never
 stalled.
 
-Cycles are counted from the first cycle in which ``rst_n`` is high (cycle 0). Beat c is the value of
-``s_axis_tdata`` and ``s_axis_tvalid`` in cycle c. Every unit of the block leaves reset in the same cycle,
-because they share the synchronized reset.
+Cycles are counted from the first cycle in which ``rst_n``, the synchronized reset, is high (cycle 0). Beat
+c is the value of ``s_axis_tdata`` and ``s_axis_tvalid`` in cycle c. Every unit of the block leaves reset
+in the same cycle, because they share the synchronized reset.
 
 Ports
 -----

@@ -78,19 +78,19 @@ An access to a context word holds PREADY low until the context store has answere
 read has 8 wait states and a write 9. The store bounds its own answer (see the context store
 specification), so a read has at most 72 wait states and a write at most 137. While reset is asserted
 PREADY stays low. A transfer whose setup cycle is the first cycle after reset completes normally. A
-transfer whose setup cycle fell inside reset gets two wait states, and a transfer cut by a reset is
-dropped. After reset the context words answer only once the context store has
-written every word, 1,024 cycles after reset for 16 carriers.
+transfer whose setup cycle fell inside reset gets two wait states and has PREADY high in the third cycle in
+which ``s_axis_tready`` is high, and a transfer cut by a reset is dropped. After reset the context words
+answer only once the context store has written every word, 1,024 cycles after reset for 16 carriers.
 
 Global registers
 ~~~~~~~~~~~~~~~~
 
-The BUILD reset value is the one of the default build. The ingest, scheduler, DMA and context counters
-are kept by their units. They saturate at all ones, and a write of 1 to CLEAR clears them all together with
-the saturation counters of this block. Each saturation counter adds, every cycle, the number of values its
-source units report as saturated (the tuner counter sums all tuners, the stage counters sum both engines).
-A write to TIMESTAMP_CAPTURE latches the block timestamp of the cycle in which the write completes into
-TIMESTAMP_HI and TIMESTAMP_LO.
+The BUILD reset value is the one of the default build. The ingest, buffer, scheduler, DMA and context
+counters are kept by their units. They saturate at all ones, and a write of 1 to CLEAR clears them all
+together with the saturation counters of this block. Each saturation counter adds, every cycle, the number
+of values its source units report as saturated (the tuner counter sums all tuners, the stage counters sum
+both engines). A write to TIMESTAMP_CAPTURE latches the block timestamp of the cycle in which the write
+completes into TIMESTAMP_HI and TIMESTAMP_LO.
 
 .. list-table:: Global registers
    :header-rows: 1
@@ -180,7 +180,7 @@ TIMESTAMP_HI and TIMESTAMP_LO.
      - SCHED_WINDOW_COUNT
      - RO
      - 0x00000000
-     - completed occupancy windows
+     - length in cycles of the last complete window, 0 before the first one ends
    * - 0x054
      - SCHED_LONGEST_WAIT
      - RO
@@ -458,12 +458,13 @@ bank (NZC_MOD_WORD in the header).
 START, RETUNE and UPDATE set the pending bit (STATUS.PENDING) and raise the flip request of the carrier
 towards the context store. The new active set reaches the tuner and buffer in the cycle after the write,
 together with the epoch pulse. The copy select of the symbol-domain configuration flips at the next grant
-of the carrier, or at once when the carrier has no job queued or running, and the context store then
-copies the new active set back into the shadow copy. The command completes when the store reports the
-copy-back done: the pending bit and the flip request clear in the next cycle. STOP and DMA_RESTART
-complete at once and never set the pending bit. START on a running carrier restarts it with the shadow
-set. RETUNE on a stopped carrier makes the tuner and buffer sets active without enabling them and flips
-the symbol-domain set.
+of the carrier, or at once when the carrier has no job queued or running, and the context store then copies
+the new active set back into the shadow copy. The command completes when the store reports the copy-back
+done: the pending bit and the flip request clear in the next cycle. STOP and DMA_RESTART complete at once
+and never set the pending bit. START on a running carrier restarts it with the shadow set. A frame of the
+old segment that starts after the command is written to slot 0 of the new ring and closed TRUNCATED and
+DISC with its old sequence number, before frame 0 of the new segment. RETUNE on a stopped carrier makes the
+tuner and buffer sets active without enabling them and flips the symbol-domain set.
 
 A double-bit error in an active configuration word of the carrier stops it: the tuner and buffer are
 disabled, STATUS.CTX_ERROR and the CTX_ERROR interrupt cause are set, and a pending command is cancelled
