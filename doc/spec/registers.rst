@@ -225,37 +225,37 @@ completes into TIMESTAMP_HI and TIMESTAMP_LO.
      - SAT_INGEST
      - RO
      - 0x00000000
-     - saturated values
+     - saturated values, ingest
    * - 0x084
      - SAT_TUNER
      - RO
      - 0x00000000
-     - saturated values
+     - saturated values, all tuners
    * - 0x088
      - SAT_MF
      - RO
      - 0x00000000
-     - saturated values
+     - saturated values, matched filter stages
    * - 0x08c
      - SAT_TIMING
      - RO
      - 0x00000000
-     - saturated values
+     - saturated values, timing stages
    * - 0x090
      - SAT_EQ
      - RO
      - 0x00000000
-     - saturated values
+     - saturated values, equalizer stages
    * - 0x094
      - SAT_CARRIER
      - RO
      - 0x00000000
-     - saturated values
+     - saturated values, carrier stages
    * - 0x098
      - SAT_FRAME
      - RO
      - 0x00000000
-     - saturated values
+     - saturated values, frame stages
 
 Carrier registers
 ~~~~~~~~~~~~~~~~~
@@ -298,7 +298,7 @@ tuner specification gives the rule for choosing them from the carrier's samples 
      - BUF_STEP
      - SH
      - 0x40000000
-     - nominal step s
+     - nominal step s, UQ2.30, 1.0 to 2.0
    * - 0x010
      - DMA_BASE_LO
      - SH
@@ -333,7 +333,7 @@ tuner specification gives the rule for choosing them from the carrier's samples 
      - SNR
      - RO
      - 0x00000000
-     - last SNR estimate
+     - last SNR estimate, dB in Q8.8
    * - 0x02c
      - TUNER_POWER
      - RO
