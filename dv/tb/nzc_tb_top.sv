@@ -132,6 +132,11 @@ module nzc_tb_top #(
   // unit checkers that every stream run must have exercised
   string checkers[] = '{"ingest", "tuner", "buf", "sched", "engine", "dma"};
 
+  // +gap_after_start=D,L puts a gap of L beats D beats after the first START of the run
+  bit gap_after_start;
+  int unsigned gap_after_delay;
+  int unsigned gap_after_length;
+
   // reset behaviour seen at the ports
   bit tready_seen;
   int unsigned since_release;
@@ -245,6 +250,7 @@ module nzc_tb_top #(
 
     // stream gaps
     if (pair("gap", first, second)) adc.add_gap(longint'(first), longint'(second));
+    gap_after_start = pair("gap_after_start", gap_after_delay, gap_after_length);
     if ($value$plusargs(
             "gap_rate=%s", text
         ) && $sscanf(
@@ -499,6 +505,12 @@ module nzc_tb_top #(
     write_reg("NZC_C_CMD", c, 32'(NZC_CMD_START));
     started[c] = 1'b1;
     start_beat[c] = adc.cycle;
+    if (gap_after_start) begin
+      adc.add_gap(adc.cycle + longint'(gap_after_delay), longint'(gap_after_length));
+      gap_after_start = 1'b0;
+      nzc_tb_report::note($sformatf("stream gap of %0d beats at beat %0d, %0d beats after the START of carrier %0d",
+                                    gap_after_length, adc.cycle + longint'(gap_after_delay), gap_after_delay, c));
+    end
 
     // started on the grid of the first carrier of the pair
     if (start_aligned && c == int'(aligned_first)) begin
