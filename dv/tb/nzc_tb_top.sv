@@ -2148,6 +2148,69 @@ module nzc_tb_top #(
     else nzc_tb_report::count("ser");
   endfunction
 
+  // +clear_check: once the stream has drained, CLEAR is written and JOBS of the first started carrier is read
+  // in the next transfer, whose setup cycle follows the write's PREADY cycle (Registers, Timing). Every other
+  // statistics counter is read after it.
+  localparam int unsigned CLEAR_STATS = 1;
+  localparam string CARRIER_COUNTERS[5] = '{"NZC_C_JOBS", "NZC_C_BUF_DROPPED", "NZC_C_DMA_DROPPED",
+                                            "NZC_C_CTX_SBE", "NZC_C_CTX_DBE"};
+  localparam string GLOBAL_COUNTERS[12] = '{"NZC_INGEST_OVR_COUNT", "NZC_INGEST_GAP_COUNT",
+                                            "NZC_SCHED_LONGEST_WAIT", "NZC_SCHED_LATE_GRANTS",
+                                            "NZC_SCHED_LONG_JOBS", "NZC_SAT_INGEST", "NZC_SAT_TUNER",
+                                            "NZC_SAT_MF", "NZC_SAT_TIMING", "NZC_SAT_EQ", "NZC_SAT_CARRIER",
+                                            "NZC_SAT_FRAME"};
+
+  task automatic check_clear();
+    string names[$];
+    int carriers[$];
+    logic [31:0] counted[$];
+    logic [31:0] value;
+    int unsigned nonzero;
+    for (int c = 0; c < int'(NUM); c++) begin
+      if (!started[c]) continue;
+      foreach (CARRIER_COUNTERS[i]) begin
+        names.push_back(CARRIER_COUNTERS[i]);
+        carriers.push_back(c);
+      end
+    end
+    if (names.size() == 0) begin
+      nzc_tb_report::error("clear: no carrier started");
+      return;
+    end
+    foreach (GLOBAL_COUNTERS[i]) begin
+      names.push_back(GLOBAL_COUNTERS[i]);
+      carriers.push_back(0);
+    end
+
+    pause_rings();
+    nonzero = 0;
+    foreach (names[i]) begin
+      read_reg(names[i], carriers[i], value);
+      counted.push_back(value);
+      if (value != 0) nonzero++;
+    end
+    for (int c = 0; c < int'(NUM); c++) nzc_tb_probe::jobs_cleared[c] = nzc_model_sched_jobs(c);
+    write_reg("NZC_CLEAR", 0, 32'(CLEAR_STATS));
+    foreach (names[i]) begin
+      read_reg(names[i], carriers[i], value);
+      nzc_tb_report::note($sformatf("clear: %s of carrier %0d reads %0d before CLEAR and %0d after it", names[i],
+                                    carriers[i], counted[i], value));
+      if (value == 0) continue;
+      if (i == 0)
+        nzc_tb_report::error($sformatf(
+                             "clear: %s of carrier %0d reads %0d in the transfer right after the CLEAR write, expected 0",
+                             names[i], carriers[i], value));
+      else
+        nzc_tb_report::error($sformatf("clear: %s of carrier %0d reads %0d after CLEAR, expected 0", names[i],
+                                       carriers[i], value));
+    end
+    resume_rings();
+    if (counted[0] == 0 || nonzero < 3)
+      nzc_tb_report::error($sformatf("clear: %0d counters above 0 before CLEAR, %s of carrier %0d among them %0d",
+                                     nonzero, names[0], carriers[0], counted[0] != 0));
+    else nzc_tb_report::count("clear");
+  endtask
+
   // frame lock of carrier 0 after START, counted in jobs of 256 symbols
   int unsigned lock_jobs;
   bit lock_seen;
@@ -2298,6 +2361,7 @@ module nzc_tb_top #(
         check_events();
         if ($test$plusargs("load")) check_load();
         check_required();
+        if ($test$plusargs("clear_check")) check_clear();
       end
       "commands": command_rules();
       default: nzc_tb_report::error($sformatf("unknown test %s", test_name));
