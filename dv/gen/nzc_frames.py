@@ -23,6 +23,8 @@ EXCUSED = 0xFFFF & ~((1 << FLAG_OVR) | (1 << FLAG_SATURATION))
 # the stamp tolerance holds under timing lock, and a context error can zero the field
 STAMP_UNCHECKED = (1 << FLAG_CTX_ERROR) | (1 << FLAG_TIMING_UNLOCK)
 BITS_PER_SYMBOL = {"bpsk": 1, "qpsk": 2, "oqpsk": 2, "8psk": 3}
+FLAG_NAMES = ["DISC", "OVR", "SLIP", "UNCHECKED", "TRUNCATED", "CTX_ERROR", "LOS", "TIMING_UNLOCK", "EQ_RESET",
+              "FLYWHEEL", "OVERFLOW", "SATURATION", "CARRIER_DROP", "ACQUIRE"]
 # --channel-errors: a frame may hold the symbol errors that a binomial at twice the theoretical symbol error
 # rate exceeds with at most this probability
 CHANNEL_RATE_FACTOR = 2.0
@@ -72,6 +74,10 @@ def unpack_bits(text, count):
     return [(data[i // 8] >> (7 - i % 8)) & 1 for i in range(count)]
 
 
+def flag_text(flags):
+    return "|".join(name for bit, name in enumerate(FLAG_NAMES) if flags >> bit & 1) or "none"
+
+
 def decision_ok(llr, bit):
     return (llr >= 0x80) == (bit == 1) and llr != 0
 
@@ -99,6 +105,7 @@ def check_carrier(index, slots, report, channel=False):
     offsets = []
     stamps = []
     unflagged = []
+    flagged = []
     low, high = stamp_window(report)
     for slot in sorted(slots):
         image = slots[slot]
@@ -154,6 +161,8 @@ def check_carrier(index, slots, report, channel=False):
             continue
         if not flags & EXCUSED and low <= offset <= high:
             unflagged.append((frame["uw_sample"], frame["sequence"], errors))
+        elif flags & EXCUSED:
+            flagged.append(flags)
         offsets.append(offset)
         exact += 1
     false_drops = [
@@ -161,7 +170,7 @@ def check_carrier(index, slots, report, channel=False):
         for sequence, name in drop_only
         if clean.get(sequence - 1, False) and clean.get(sequence + 1, False)
     ]
-    return exact, excused, failures, offsets, drops, false_drops, stamps, sorted(unflagged)
+    return exact, excused, failures, offsets, drops, false_drops, stamps, sorted(unflagged), flagged
 
 
 def main(argv=None):
@@ -197,7 +206,7 @@ def main(argv=None):
     for index, ring in sorted(rings.items()):
         with open(os.path.join(args.out, f"{args.run}.carrier{index}.json")) as handle:
             report = json.load(handle)
-        exact, excused, failures, offsets, drops, false_drops, stamps, unflagged = check_carrier(
+        exact, excused, failures, offsets, drops, false_drops, stamps, unflagged, flagged = check_carrier(
             index, ring["slots"], report, args.channel_errors
         )
         need = args.min_frames if index == min(rings) else args.min_other
@@ -234,6 +243,10 @@ def main(argv=None):
                 )
                 if after > args.first_within:
                     problems.append(f"first: frame {sequence} starts {after:.0f} symbols after START, {args.first_within} allowed")
+            elif flagged:
+                names = sorted({flag_text(flags) for flags in flagged})
+                problems.append(f"first: no correct unflagged frame, the {len(flagged)} correct frames are flagged "
+                                f"{', '.join(names)}")
             else:
                 problems.append("first: no correct unflagged frame")
         for text in problems:
