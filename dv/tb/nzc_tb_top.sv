@@ -300,6 +300,7 @@ module nzc_tb_top #(
     int unsigned bits_per_symbol;
     int unsigned payload_max;
     int unsigned tuner_los;
+    int unsigned gain_shift;
   } carrier_cfg_t;
 
   carrier_cfg_t carrier[NUM];
@@ -356,6 +357,7 @@ module nzc_tb_top #(
         "bits_per_symbol": void'($sscanf(value, "%d", carrier[index].bits_per_symbol));
         "payload_max": void'($sscanf(value, "%d", carrier[index].payload_max));
         "cfg_tuner_los": void'($sscanf(value, "%h", carrier[index].tuner_los));
+        "cfg_tuner_gain_shift": void'($sscanf(value, "%d", carrier[index].gain_shift));
         default: ;
       endcase
     end
@@ -489,8 +491,8 @@ module nzc_tb_top #(
     committed[c] = 0;
     step = 32'($rtoi(carrier[c].samples_per_symbol / 2.0 * 1073741824.0 + 0.5));
     write_reg("NZC_C_TUNER_FREQ", c, carrier[c].nco_word);
-    write_reg("NZC_C_TUNER_CTRL", c, 32'(carrier[c].hb_count) | (32'(nzc_tb_reg_reset(
-              "NZC_C_TUNER_CTRL")) & 32'hff0));
+    write_reg("NZC_C_TUNER_CTRL", c, 32'(carrier[c].hb_count) | (32'(carrier[c].gain_shift) << 4) |
+              (32'(nzc_tb_reg_reset("NZC_C_TUNER_CTRL")) & 32'hff0));
     // loss-of-signal settings only where the scenario measures it, so the other runs start their
     // carriers at the same beat as before the filter existed
     if (carrier[c].tuner_los != 0) begin

@@ -19,6 +19,7 @@ typedef struct {
     uint32_t nco_word;
     uint32_t tuner_los;
     int hb_count;
+    int gain_shift;
     double sps;
     double symbol_rate;
     int payload_max;
@@ -52,6 +53,8 @@ static int nzc_front_read(const char *path, nzc_front_cfg_t *t)
             t->payload_max = atoi(value);
         else if (!strcmp(key, "bits_per_symbol"))
             t->bits_per_symbol = atoi(value);
+        else if (!strcmp(key, "cfg_tuner_gain_shift"))
+            t->gain_shift = atoi(value);
         else if (!strcmp(key, "cfg_tuner_los"))
             t->tuner_los = (uint32_t)strtoul(value, NULL, 16);
     }
@@ -82,6 +85,7 @@ static void nzc_front_settings(nzc_front_t *front, const nzc_front_cfg_t *t, int
     memset(tuner_cfg, 0, sizeof(*tuner_cfg));
     tuner_cfg->freq = t->nco_word;
     tuner_cfg->hb_count = t->hb_count;
+    tuner_cfg->gain_shift = t->gain_shift;
     tuner_cfg->los_window_log2 = TUNER_LOS_WINDOW;
     if (with_los && t->tuner_los) {
         tuner_cfg->los_assert = (uint16_t)(t->tuner_los & 0xffffu);
