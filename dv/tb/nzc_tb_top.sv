@@ -132,6 +132,11 @@ module nzc_tb_top #(
   // unit checkers that every stream run must have exercised
   string checkers[] = '{"ingest", "tuner", "buf", "sched", "engine", "dma"};
 
+  // +gap_after_start=D,L puts a gap of L beats D beats after the first START of the run
+  bit gap_after_start;
+  int unsigned gap_after_delay;
+  int unsigned gap_after_length;
+
   // reset behaviour seen at the ports
   bit tready_seen;
   int unsigned since_release;
@@ -235,6 +240,10 @@ module nzc_tb_top #(
       mem.w_stall_period = first;
       mem.w_stall_length = second;
     end
+    if (pair("w_hold", first, second)) begin
+      mem.w_hold_start  = longint'(first);
+      mem.w_hold_length = longint'(second);
+    end
     if (pair("b_delay", first, second)) begin
       mem.b_delay_min = first;
       mem.b_delay_max = second;
@@ -245,6 +254,7 @@ module nzc_tb_top #(
 
     // stream gaps
     if (pair("gap", first, second)) adc.add_gap(longint'(first), longint'(second));
+    gap_after_start = pair("gap_after_start", gap_after_delay, gap_after_length);
     if ($value$plusargs(
             "gap_rate=%s", text
         ) && $sscanf(
@@ -501,6 +511,12 @@ module nzc_tb_top #(
     write_reg("NZC_C_CMD", c, 32'(NZC_CMD_START));
     started[c] = 1'b1;
     start_beat[c] = adc.cycle;
+    if (gap_after_start) begin
+      adc.add_gap(adc.cycle + longint'(gap_after_delay), longint'(gap_after_length));
+      gap_after_start = 1'b0;
+      nzc_tb_report::note($sformatf("stream gap of %0d beats at beat %0d, %0d beats after the START of carrier %0d",
+                                    gap_after_length, adc.cycle + longint'(gap_after_delay), gap_after_delay, c));
+    end
 
     // started on the grid of the first carrier of the pair
     if (start_aligned && c == int'(aligned_first)) begin
@@ -822,6 +838,8 @@ module nzc_tb_top #(
   bit expect_ctx_reset[NUM];
   bit expect_lost[NUM];
   bit expect_overflow[NUM];
+  bit overflow_record[NUM];
+  int unsigned overflow_slot[NUM];
   longint unsigned event_cycle[NUM];
   int writeback_bank[$];
   int writeback_addr[$];
@@ -1381,11 +1399,13 @@ module nzc_tb_top #(
         check_next_record(c, halted_at, dropped, "the first record after the restart");
         event_cycle[c] = cycle;
       end
+      // value 1: the first record flagged DISC after the overflow must carry OVERFLOW as well
       "overflow": begin
         // the model cannot say which sample a full buffer drops, so this carrier is checked by the rules only
         nzc_tb_probe::buf_exempt[c] = 1'b1;
         nzc_tb_probe::engine_exempt[c] = 1'b1;
         expect_overflow[c] = 1'b1;
+        overflow_record[c] = item.value == 1;
         wait_cycle(item.at);
         value = 0;
         for (int i = 0; i < int'(EVENT_LIMIT / 100) && value == 0; i++) begin
@@ -1393,6 +1413,8 @@ module nzc_tb_top #(
           read_reg("NZC_C_BUF_DROPPED", c, value);
         end
         if (value == 0) nzc_tb_report::error($sformatf("carrier %0d: no overflow", c));
+        read_status(c, status);
+        overflow_slot[c] = 32'(status[31:16]);
         event_cycle[c] = cycle;
       end
       "add": begin
@@ -1596,12 +1618,13 @@ module nzc_tb_top #(
         read_reg("NZC_C_IRQ_RAW", c, value);
         if (!value[IRQ_OVERFLOW]) nzc_tb_report::error($sformatf("carrier %0d: no OVERFLOW cause", c));
         read_reg("NZC_C_BUF_DROPPED", c, value);
-        if (value == 0 || overflow_jobs[c] == 0 || !record_flagged(c, FLAG_OVERFLOW) ||
-            !record_flagged(c, FLAG_DISC))
+        if (value == 0 || overflow_jobs[c] == 0 ||
+            (!overflow_record[c] && (!record_flagged(c, FLAG_OVERFLOW) || !record_flagged(c, FLAG_DISC))))
           nzc_tb_report::error($sformatf(
                                "carrier %0d: overflow events %0d, %0d jobs flagged, OVERFLOW record %0d",
                                c, value, overflow_jobs[c], record_flagged(c, FLAG_OVERFLOW)));
       end
+      if (overflow_record[c]) check_overflow_record(c);
     end
     foreach (writeback_addr[i]) begin
       if (ctx_peek(writeback_bank[i], writeback_addr[i]) !== writeback_code[i])
@@ -1610,6 +1633,28 @@ module nzc_tb_top #(
       else nzc_tb_report::count("writeback");
     end
   endtask
+
+  // records from the write index seen at the overflow on, in ring order
+  function automatic void check_overflow_record(int c);
+    for (int k = 0; k < int'(ring_slots[c]); k++) begin
+      int unsigned slot;
+      longint unsigned base;
+      logic [15:0] flags;
+      slot = (overflow_slot[c] + k) % ring_slots[c];
+      base = ring_base[c] + longint'(slot) * ring_stride[c] * 256;
+      if (!mem.written(base + 6)) break;
+      flags = {mem.peek(base + 7), mem.peek(base + 6)};
+      if (!flags[FLAG_DISC]) continue;
+      if (!flags[FLAG_OVERFLOW])
+        nzc_tb_report::error($sformatf(
+                             "overflow: carrier %0d slot %0d, the first record flagged DISC after the overflow, has flags %04h without OVERFLOW",
+                             c, slot, flags));
+      else nzc_tb_report::count("overflow_record");
+      return;
+    end
+    nzc_tb_report::error($sformatf("overflow: carrier %0d wrote no record flagged DISC from slot %0d on", c,
+                                   overflow_slot[c]));
+  endfunction
 
   // any committed or written record of the carrier with the flag
   function automatic bit record_flagged(int c, int unsigned flag);
@@ -2168,6 +2213,69 @@ module nzc_tb_top #(
     else nzc_tb_report::count("ser");
   endfunction
 
+  // +clear_check: once the stream has drained, CLEAR is written and JOBS of the first started carrier is read
+  // in the next transfer, whose setup cycle follows the write's PREADY cycle (Registers, Timing). Every other
+  // statistics counter is read after it.
+  localparam int unsigned CLEAR_STATS = 1;
+  localparam string CARRIER_COUNTERS[5] = '{"NZC_C_JOBS", "NZC_C_BUF_DROPPED", "NZC_C_DMA_DROPPED",
+                                            "NZC_C_CTX_SBE", "NZC_C_CTX_DBE"};
+  localparam string GLOBAL_COUNTERS[12] = '{"NZC_INGEST_OVR_COUNT", "NZC_INGEST_GAP_COUNT",
+                                            "NZC_SCHED_LONGEST_WAIT", "NZC_SCHED_LATE_GRANTS",
+                                            "NZC_SCHED_LONG_JOBS", "NZC_SAT_INGEST", "NZC_SAT_TUNER",
+                                            "NZC_SAT_MF", "NZC_SAT_TIMING", "NZC_SAT_EQ", "NZC_SAT_CARRIER",
+                                            "NZC_SAT_FRAME"};
+
+  task automatic check_clear();
+    string names[$];
+    int carriers[$];
+    logic [31:0] counted[$];
+    logic [31:0] value;
+    int unsigned nonzero;
+    for (int c = 0; c < int'(NUM); c++) begin
+      if (!started[c]) continue;
+      foreach (CARRIER_COUNTERS[i]) begin
+        names.push_back(CARRIER_COUNTERS[i]);
+        carriers.push_back(c);
+      end
+    end
+    if (names.size() == 0) begin
+      nzc_tb_report::error("clear: no carrier started");
+      return;
+    end
+    foreach (GLOBAL_COUNTERS[i]) begin
+      names.push_back(GLOBAL_COUNTERS[i]);
+      carriers.push_back(0);
+    end
+
+    pause_rings();
+    nonzero = 0;
+    foreach (names[i]) begin
+      read_reg(names[i], carriers[i], value);
+      counted.push_back(value);
+      if (value != 0) nonzero++;
+    end
+    for (int c = 0; c < int'(NUM); c++) nzc_tb_probe::jobs_cleared[c] = nzc_model_sched_jobs(c);
+    write_reg("NZC_CLEAR", 0, 32'(CLEAR_STATS));
+    foreach (names[i]) begin
+      read_reg(names[i], carriers[i], value);
+      nzc_tb_report::note($sformatf("clear: %s of carrier %0d reads %0d before CLEAR and %0d after it", names[i],
+                                    carriers[i], counted[i], value));
+      if (value == 0) continue;
+      if (i == 0)
+        nzc_tb_report::error($sformatf(
+                             "clear: %s of carrier %0d reads %0d in the transfer right after the CLEAR write, expected 0",
+                             names[i], carriers[i], value));
+      else
+        nzc_tb_report::error($sformatf("clear: %s of carrier %0d reads %0d after CLEAR, expected 0", names[i],
+                                       carriers[i], value));
+    end
+    resume_rings();
+    if (counted[0] == 0 || nonzero < 3)
+      nzc_tb_report::error($sformatf("clear: %0d counters above 0 before CLEAR, %s of carrier %0d among them %0d",
+                                     nonzero, names[0], carriers[0], counted[0] != 0));
+    else nzc_tb_report::count("clear");
+  endtask
+
   // frame lock of carrier 0 after START, counted in jobs of 256 symbols
   int unsigned lock_jobs;
   bit lock_seen;
@@ -2318,6 +2426,7 @@ module nzc_tb_top #(
         check_events();
         if ($test$plusargs("load")) check_load();
         check_required();
+        if ($test$plusargs("clear_check")) check_clear();
       end
       "commands": command_rules();
       default: nzc_tb_report::error($sformatf("unknown test %s", test_name));

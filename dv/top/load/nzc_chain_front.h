@@ -18,8 +18,8 @@ int nzc_tb_cfg_los_coef(int carrier, int index);
 typedef struct {
     uint32_t nco_word;
     uint32_t tuner_los;
-    int gain_shift;
     int hb_count;
+    int gain_shift;
     double sps;
     double symbol_rate;
     int payload_max;
@@ -53,10 +53,10 @@ static int nzc_front_read(const char *path, nzc_front_cfg_t *t)
             t->payload_max = atoi(value);
         else if (!strcmp(key, "bits_per_symbol"))
             t->bits_per_symbol = atoi(value);
-        else if (!strcmp(key, "cfg_tuner_los"))
-            t->tuner_los = (uint32_t)strtoul(value, NULL, 16);
         else if (!strcmp(key, "cfg_tuner_gain_shift"))
             t->gain_shift = atoi(value);
+        else if (!strcmp(key, "cfg_tuner_los"))
+            t->tuner_los = (uint32_t)strtoul(value, NULL, 16);
     }
     fclose(file);
     return t->hb_count > 0;
