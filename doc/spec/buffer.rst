@@ -128,9 +128,17 @@ occupancy at the start of the cycle, and all updates of the cycle take effect to
 A written sample that finds no open last record starts a segment. If the last record is neither the head
 record nor has a close bit, and its length is below its own T, no job can ever come from it, and it is
 reused: it is reset to the new segment and keeps the OR of its flags. Otherwise a new record is added. The
-new segment's flags are the OR of the events since the previous segment started: epoch (``regs_buf_epoch``
-or an epoch bit on a sample) and overflow (a dropped sample). After reset there are no records, and the
-first written sample starts a segment with both flags clear.
+new segment's flags are the OR of the events since the previous segment started, epoch (``regs_buf_epoch``
+or an epoch bit on a sample) and overflow (a dropped sample), and of the flags handed on by removed
+records. After reset there are no records, and the first written sample starts a segment with both flags
+clear.
+
+A record that is removed before a data job of it was granted hands its epoch and overflow flags on. This
+applies to a head record that can give no job (Job chain), a record removed by STOP and a close record
+whose close job is granted (STOP and the close job). The flags are ORed into the next record, or into the
+flags of the next segment when no record follows. The first data job of a segment therefore carries every
+epoch and overflow event since the start of the segment of the carrier's previous data job, however many
+records were removed in between.
 
 Job threshold
 -------------
@@ -249,8 +257,9 @@ engines' descriptor outputs come from one register, so ``buf_engine_job[e]`` is 
    * - flags.ctx_reset
      - 1 when the job's seq is one above the job named by the lane's held context report (below) / same
 
-The disc, epoch and overflow flags of a segment are about what happened since the carrier's previous job.
-When a record is removed without a job, its successor's first job carries the discontinuity that closed it.
+The first job of every segment has flags.disc. Its epoch and overflow flags report every START, RETUNE and
+overflow since the start of the segment of the carrier's previous data job, including those of records
+removed without a data job (Segments).
 
 Context loss
 ------------

@@ -231,6 +231,7 @@ typedef struct {
     uint8_t overflow;
     uint8_t closed;
     uint8_t close;
+    uint8_t granted;
 } nzc_buf_record_t;
 
 typedef struct {

@@ -33,8 +33,24 @@ static void free_samples(nzc_buf_t *buf, uint32_t count)
     buf->occupancy = count > buf->occupancy ? 0 : buf->occupancy - count;
 }
 
+/* a record removed before it gave a data job hands its flags to the record after it, or to the next
+   segment when there is none */
+static void hand_on(nzc_buf_t *buf, const nzc_buf_record_t *removed, nzc_buf_record_t *next)
+{
+    if (removed->granted)
+        return;
+    if (next) {
+        next->epoch |= removed->epoch;
+        next->overflow |= removed->overflow;
+    } else {
+        buf->next_epoch |= removed->epoch;
+        buf->next_overflow |= removed->overflow;
+    }
+}
+
 static void remove_head(nzc_buf_t *buf)
 {
+    hand_on(buf, &buf->record[0], buf->records > 1 ? &buf->record[1] : 0);
     memmove(&buf->record[0], &buf->record[1], sizeof(buf->record[0]) * (NZC_BUF_RECORDS - 1));
     buf->records--;
     buf->base = 0;
@@ -175,6 +191,7 @@ void nzc_model_buf_enable(nzc_buf_t *buf, int enable, uint64_t timestamp)
             last->start = buf->write_index;
         } else if (!(buf->records == 1 || last->length >= last->threshold)) {
             buf->records--;
+            hand_on(buf, &buf->record[buf->records], 0);
             last = last_record(buf);
         }
         last->closed = 1;
@@ -206,7 +223,7 @@ int nzc_model_buf_ready(nzc_buf_t *buf, nzc_job_t *job)
             break;
         }
 
-        /* the head can give no further job, and its own flags go with it */
+        /* the head can give no further job */
         {
             uint32_t count;
             if (buf->records > 1)
@@ -262,6 +279,7 @@ int nzc_model_buf_grant(nzc_buf_t *buf, nzc_job_t *job)
         return 0;
     }
     buf->job_running = 1;
+    buf->record[0].granted = 1;
     return 1;
 }
 

@@ -184,6 +184,21 @@ module nzc_buf_lane
   assign count_after_pop = count_q - COUNT_W'(pop_en);
   assign stop_last_idx = head_after_pop + SEG_W'(count_after_pop - COUNT_W'(1));
 
+  // flags of a record removed before it gave a data job go to the record after it, or to the next
+  // segment when there is none. hand_new and hand_pend do not wait for the late sample enable,
+  // because new_seg is stored only when a segment starts and the pending flags are set only when none
+  // starts.
+  logic hand_en;
+  logic hand_next;
+  logic hand_new;
+  logic hand_pend;
+  logic stop_remove;
+
+  assign hand_en   = pop_en && first_q;
+  assign hand_next = hand_en && count_q > COUNT_W'(1);
+  assign hand_new  = hand_en && (count_q == COUNT_W'(1) || (count_q == COUNT_W'(2) && reusable));
+  assign hand_pend = (hand_en && count_q == COUNT_W'(1)) || stop_remove;
+
   // samples from the window start up to the next record are freed with the head
   logic [NZC_BUF_IDX_W-1:0] pop_distance;
 
@@ -206,6 +221,10 @@ module nzc_buf_lane
       new_seg.epoch = new_seg.epoch || seg_q[last_idx].epoch;
       new_seg.overflow = new_seg.overflow || seg_q[last_idx].overflow;
     end
+    if (hand_new) begin
+      new_seg.epoch = new_seg.epoch || head_seg.epoch;
+      new_seg.overflow = new_seg.overflow || head_seg.overflow;
+    end
   end
 
   seg_t stop_seg;
@@ -222,7 +241,6 @@ module nzc_buf_lane
 
   // record array
   logic stop_create;
-  logic stop_remove;
 
   assign stop_create = stop_en && count_after_pop == '0;
   assign stop_remove = stop_en && count_after_pop > COUNT_W'(1) && !seg_q[stop_last_idx].close
@@ -252,6 +270,12 @@ module nzc_buf_lane
         if ((drop_en || regs_lane_epoch || (write_en && need_new) || stop_en)
             && count_q != '0 && SEG_W'(index) == last_idx) begin
           seg_q[index].closed <= 1'b1;
+        end
+
+        // flags handed on by a removed head
+        if (hand_next && SEG_W'(index) == head_q + SEG_W'(1)) begin
+          seg_q[index].epoch <= seg_q[index].epoch || head_seg.epoch;
+          seg_q[index].overflow <= seg_q[index].overflow || head_seg.overflow;
         end
 
         // stop marks
@@ -333,6 +357,15 @@ module nzc_buf_lane
     end
   end
 
+  // a head hands its flags to the next segment only when it is the only record, and STOP removes a
+  // record only when two or more remain, so one record at most does so in a cycle
+  logic hand_epoch;
+  logic hand_overflow;
+
+  assign hand_epoch = hand_pend && (stop_remove ? seg_q[stop_last_idx].epoch : head_seg.epoch);
+  assign hand_overflow = hand_pend
+      && (stop_remove ? seg_q[stop_last_idx].overflow : head_seg.overflow);
+
   // pending discontinuity flags and overflow events
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -349,10 +382,10 @@ module nzc_buf_lane
         pend_epoch_q <= 1'b0;
         pend_overflow_q <= 1'b0;
       end else begin
-        if (regs_lane_epoch || (drop_en && tuner_lane_sample.epoch)) begin
+        if (regs_lane_epoch || (drop_en && tuner_lane_sample.epoch) || hand_epoch) begin
           pend_epoch_q <= 1'b1;
         end
-        if (drop_en) begin
+        if (drop_en || hand_overflow) begin
           pend_overflow_q <= 1'b1;
         end
       end

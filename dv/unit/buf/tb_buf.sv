@@ -163,6 +163,22 @@ module tb_buf;
   longint unsigned stop_at[CARRIERS];
   longint unsigned restart_at[CARRIERS];
 
+  // epochs and overflow events not yet carried by the first job of a later segment
+  longint unsigned epoch_due[SIDES][CARRIERS][$];
+  longint unsigned overflow_due[SIDES][CARRIERS][$];
+  int unsigned cover_carried;
+
+  // start_gap: a stream gap a few samples after a START, RETUNE or overflow
+  int unsigned gap_after[CARRIERS];
+  int unsigned gap_count[CARRIERS];
+  int unsigned gaps_left[CARRIERS];
+  int unsigned gap_round[CARRIERS];
+  bit overflow_gap_armed[CARRIERS];
+  longint unsigned burst_at[CARRIERS];
+  int unsigned cover_bursts;
+  int unsigned cover_start_gaps;
+  int unsigned cover_overflow_gaps;
+
   initial begin
     clk = 1'b0;
     forever #1 clk = ~clk;
@@ -198,6 +214,7 @@ module tb_buf;
     epoch_pulse[c] = 1'b1;
     epoch_next[c] = 1'b1;
     next_sample[c] = cycle + delay;
+    for (int unsigned side = 0; side < SIDES; side++) epoch_due[side][c].push_back(timestamp);
   endfunction
 
   function automatic void stop_carrier(input int unsigned c);
@@ -240,6 +257,31 @@ module tb_buf;
     end
   endfunction
 
+  // every epoch and overflow event goes on the first job of the first segment taken after it that
+  // gives a job, whatever records were removed in between
+  function automatic void check_carried(input int unsigned side, input nzc_job_t j);
+    int unsigned c;
+    c = int'(j.carrier);
+    if (j.flags.close || !j.flags.disc) return;
+    while (epoch_due[side][c].size() > 0 && epoch_due[side][c][0] <= j.base_ts) begin
+      void'(epoch_due[side][c].pop_front());
+      cover_carried++;
+      if (!j.flags.epoch) begin
+        fail($sformatf("side %0d carrier %0d job %0d: first job after an epoch without flags.epoch",
+                       side, c, j.seq));
+      end
+    end
+    while (overflow_due[side][c].size() > 0 && overflow_due[side][c][0] <= j.base_ts) begin
+      void'(overflow_due[side][c].pop_front());
+      cover_carried++;
+      if (!j.flags.overflow) begin
+        fail($sformatf(
+             "side %0d carrier %0d job %0d: first job after an overflow without flags.overflow",
+             side, c, j.seq));
+      end
+    end
+  endfunction
+
   // output checks against the models, before this cycle's inputs
   function automatic void check_outputs();
     for (int unsigned side = 0; side < SIDES; side++) begin
@@ -256,6 +298,7 @@ module tb_buf;
           fail($sformatf(
                "side %0d carrier %0d age %h, model %h", side, c, age[side][c], model[side][c].age));
         end
+        if (overflow[side][c] === 1'b1) overflow_due[side][c].push_back(timestamp);
         if (stat[side][c].dropped_jobs !== model[side][c].dropped
             || stat[side][c].high_water !== 13'(model[side][c].high_water)
             || overflow[side][c] !== 1'(model[side][c].overflow_pulse)) begin
@@ -283,6 +326,7 @@ module tb_buf;
                 ));
           end
           job_log[side][job[side][e].carrier].push_back(job[side][e]);
+          check_carried(side, job[side][e]);
           if (job[side][e].flags.disc) cover_disc_jobs++;
           if (job[side][e].flags.close) cover_close_jobs++;
           if (job[side][e].flags.ctx_reset) cover_ctx_jobs++;
@@ -618,6 +662,57 @@ module tb_buf;
           stop_at[2] = cycle;
         end
       end
+      "start_gap": begin
+        for (int unsigned c = 0; c < CARRIERS; c++) begin
+          int unsigned limit;
+          limit = hb[c] == 1 ? 590 : 200;
+          // START, STOP and START again, then RETUNE, each followed by gaps before the first job
+          // carriers 4 and 5 restart in a burst of epochs whose head removal meets a new segment
+          if (cycle == 64000 + 211 * c && (c == 4 || c == 5) && model[0][c].segs.size() == 0) begin
+            burst_at[c] = cycle;
+          end
+          if (burst_at[c] != 0 && cycle == burst_at[c]) start_carrier(c, hb[c], cfg[c].step, 1);
+          if (burst_at[c] != 0 && cycle == burst_at[c] + 2) begin
+            start_carrier(c, hb[c], cfg[c].step, c == 4 ? 1 : 3);
+          end
+          if (burst_at[c] != 0 && cycle == burst_at[c] + 4 && c == 4) begin
+            start_carrier(c, hb[c], cfg[c].step, 1);
+            cover_bursts++;
+          end
+          if (burst_at[c] != 0 && cycle == burst_at[c] + 2 && c == 5) cover_bursts++;
+          if (cycle == 40 + 211 * c || (cycle == 64000 + 211 * c && burst_at[c] == 0)
+              || cycle == 120000 + 211 * c) begin
+            start_carrier(c, hb[c], cfg[c].step, 30 + c);
+            gap_count[c] = sample_count[c];
+            gap_after[c] = 1 + (c * 73 + gap_round[c] * 151) % limit;
+            gaps_left[c] = 1 + (c + gap_round[c]) % 3;
+            gap_round[c]++;
+          end
+          if (cycle == 60000 + 211 * c) stop_carrier(c);
+          if (gaps_left[c] != 0 && sample_count[c] - gap_count[c] == gap_after[c]) begin
+            gap_next[c] = 1'b1;
+            gaps_left[c]--;
+            gap_count[c] = sample_count[c];
+            gap_after[c] = 1 + (c + gaps_left[c] * 5) % 8;
+            cover_start_gaps++;
+          end
+        end
+        // carriers 0 and 1 overflow, and their first segment after it ends early, in a gap on
+        // carrier 0 and a STOP on carrier 1, which starts again later
+        for (int unsigned c = 0; c < 2; c++) begin
+          blocked[0][c] = cycle >= 150000 && cycle < 170000;
+          blocked[1][c] = blocked[0][c];
+          if (cycle == 150000) overflow_gap_armed[c] = 1'b1;
+          if (overflow_gap_armed[c] && model[0][c].segs.size() > 1 && model[0][c].segs[$].overflow
+              && !model[0][c].segs[$].closed && model[0][c].segs[$].length == 1 + 49 * c) begin
+            if (c == 0) gap_next[c] = 1'b1;
+            else stop_carrier(c);
+            overflow_gap_armed[c] = 1'b0;
+            cover_overflow_gaps++;
+          end
+        end
+        if (cycle == 178000) start_carrier(1, hb[1], cfg[1].step, 30);
+      end
       "start_prime": begin
         if (cycle >= 40 && cycle < 40 + CARRIERS * 97 && (cycle - 40) % 97 == 0) begin
           int unsigned c;
@@ -699,6 +794,15 @@ module tb_buf;
           hold[1]   = 300;
           policy[1] = POLICY_OLDEST;
         end
+      end
+      "start_gap": begin
+        for (int unsigned c = 0; c < CARRIERS; c++) begin
+          hb[c] = c < 2 ? 1 : c < 6 ? 3 : 4;
+          cfg[c].hb_count = NZC_HB_W'(hb[c]);
+          cfg[c].step = step_value;
+        end
+        policy[1]  = POLICY_OLDEST;
+        max_cycles = 200_000;
       end
       "fill90": begin
         for (int unsigned c = 0; c < CARRIERS; c++) begin
@@ -866,6 +970,18 @@ module tb_buf;
         end
         if (cover_close_done < 6) fail("too few close job reports");
       end
+      "start_gap": begin
+        $display("gaps after an epoch %0d, ends after an overflow %0d, epoch bursts %0d, events carried %0d",
+                 cover_start_gaps, cover_overflow_gaps, cover_bursts, cover_carried);
+        if (cover_start_gaps < 80 || cover_overflow_gaps != 2 || cover_bursts != 2) begin
+          fail("too few gaps placed");
+        end
+        if (cover_carried < 80) fail("too few events carried");
+        for (int unsigned c = 0; c < 2; c++) begin
+          if (stat[0][c].dropped_jobs == 0) fail($sformatf("carrier %0d did not overflow", c));
+        end
+        if (min_jobs < 3) fail("too few jobs per carrier");
+      end
       "start_prime": if (min_jobs < 2) fail("too few jobs after START");
       "read_rate": begin
         $display("reads meeting a waiting word %0d", port_meets);
@@ -900,10 +1016,20 @@ module tb_buf;
     cover_epoch_overflow = 0;
     cover_flagged_jobs = 0;
     cover_close_done = 0;
+    cover_carried = 0;
+    cover_start_gaps = 0;
+    cover_overflow_gaps = 0;
     for (int unsigned c = 0; c < CARRIERS; c++) begin
       stop_at[c] = 0;
       restart_at[c] = 0;
+      gap_after[c] = 0;
+      gap_count[c] = 0;
+      gaps_left[c] = 0;
+      gap_round[c] = 0;
+      overflow_gap_armed[c] = 0;
+      burst_at[c] = 0;
     end
+    cover_bursts = 0;
     tuner_valid = '0;
     tuner_sample = '0;
     tuner_los = '0;

@@ -204,6 +204,8 @@ package tb_buf_model_pkg;
       bit pop;
       bit done;
       bit create_from_empty;
+      bit hand_epoch;
+      bit hand_overflow;
       int unsigned delta;
       int unsigned freed;
       int unsigned size_before;
@@ -253,15 +255,28 @@ package tb_buf_model_pkg;
         segs[size_before-1].closed = 1;
       end
 
-      // head removal
+      // head removal; a head that gave no data job hands its flags to the record after it, or to the
+      // next segment
       freed = 0;
+      hand_epoch = 0;
+      hand_overflow = 0;
       if (pop) begin
         if (size_before == 1 || (write && need_new && reusable && size_before == 2)) begin
           freed = occ_before;
         end else begin
           freed = (segs[1].start + SAMPLES - window_start()) % SAMPLES;
         end
+        if (first) begin
+          hand_epoch = segs[0].epoch;
+          hand_overflow = segs[0].overflow;
+        end
         void'(segs.pop_front());
+        if (segs.size() > 0) begin
+          segs[0].epoch |= hand_epoch;
+          segs[0].overflow |= hand_overflow;
+          hand_epoch = 0;
+          hand_overflow = 0;
+        end
       end
 
       // stop marks
@@ -283,6 +298,8 @@ package tb_buf_model_pkg;
           segs[$].closed = 1;
           segs[$].close  = 1;
         end else begin
+          hand_epoch = segs[$].epoch;
+          hand_overflow = segs[$].overflow;
           void'(segs.pop_back());
           segs[$].close = 1;
         end
@@ -298,8 +315,8 @@ package tb_buf_model_pkg;
           fresh.base_ts = in.ts;
           fresh.hb = cfg_old.hb_count;
           fresh.threshold = threshold_of(cfg_old.step);
-          fresh.epoch = pend_epoch || in.sample.epoch || in.epoch_pulse;
-          fresh.overflow = pend_overflow;
+          fresh.epoch = pend_epoch || in.sample.epoch || in.epoch_pulse || hand_epoch;
+          fresh.overflow = pend_overflow || hand_overflow;
           fresh.closed = 0;
           fresh.close = 0;
           if (reusable) begin
@@ -358,8 +375,8 @@ package tb_buf_model_pkg;
         pend_epoch = 0;
         pend_overflow = 0;
       end else begin
-        if (in.epoch_pulse || (drop && in.sample.epoch)) pend_epoch = 1;
-        if (drop) pend_overflow = 1;
+        if (in.epoch_pulse || (drop && in.sample.epoch) || hand_epoch) pend_epoch = 1;
+        if (drop || hand_overflow) pend_overflow = 1;
       end
       overflow_pulse = drop && !drop_run;
       if (drop && !drop_run && dropped != 32'hffff_ffff) dropped++;
