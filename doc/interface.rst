@@ -181,7 +181,8 @@ where. The frame sequence numbers give the position, because they count dropped 
      - meaning
    * - 0
      - DISC
-     - a discontinuity (stream gap, overflow, START or RETUNE) preceded or fell inside the frame
+     - the frame was closed before its last payload symbol by a discontinuity (stream gap, overflow, START
+       or RETUNE), or was opened in the first job after one
    * - 1
      - OVR
      - an overranged input sample reached the frame's symbols
@@ -215,7 +216,8 @@ where. The frame sequence numbers give the position, because they count dropped 
      - the frame's unique word was not found and its position was taken from the flywheel
    * - 10
      - OVERFLOW
-     - jobs of the carrier were dropped by a buffer overflow before the frame
+     - the frame was closed before its last payload symbol by the first job after jobs of the carrier were
+       dropped by a buffer overflow, or was opened in that job
    * - 11
      - SATURATION
      - a value on the carrier's path saturated during the frame

@@ -240,12 +240,12 @@ of every multiple of 45 degrees and the other modulations' slips of every multip
 corrected and flagged.
 
 Job flags are ORed into the record's flags when a frame opens and at the start of every job during which
-the frame is open (DATA or PILOT at the job start): LOS (flags.los), OVR (flags.ovr), OVERFLOW
-(flags.overflow), TIMING_UNLOCK (token timing_lock is 0) and ACQUIRE (the job's carrier lock is 0, that
-is its SNR is below its LOCK_SNR, see Status). Because the token's timing_lock and the job's SNR are
-decisions over the carrier's earlier jobs, a held record (UW at the job start, outside SEARCH) also gets
-TIMING_UNLOCK and ACQUIRE under the same conditions, since the held frame ended within those jobs. The
-other job flags are about the job's own samples and are not ORed into a held record.
+the frame is open (DATA or PILOT at the job start): DISC (flags.disc), LOS (flags.los), OVR (flags.ovr),
+OVERFLOW (flags.overflow), TIMING_UNLOCK (token timing_lock is 0) and ACQUIRE (the job's carrier lock is
+0, that is its SNR is below its LOCK_SNR, see Status). Because the token's timing_lock and the job's SNR
+are decisions over the carrier's earlier jobs, a held record (UW at the job start, outside SEARCH) also
+gets TIMING_UNLOCK and ACQUIRE under the same conditions, since the held frame ended within those jobs.
+The other job flags are about the job's own samples and are not ORed into a held record.
 
 A frame opened by a detection in SEARCH always gets ACQUIRE, because frame lock is only confirmed at its
 closing unique word and the carrier loop may still be settling while its symbols are decided. Together
@@ -681,7 +681,8 @@ and whether a record is sent, and a record that is sent gets the flags of every 
      - none
      - job flags ORed into an open record, TIMING_UNLOCK into a held record
 
-A record sent with TRUNCATED also gets DISC when the job has flags.disc, whichever row sets the state.
+A record sent with TRUNCATED also gets DISC when the job has flags.disc and OVERFLOW when it has
+flags.overflow, whichever row sets the state.
 The first job of a segment after START or RETUNE has flags.disc and flags.epoch, so the fresh row sets
 its state (initial state, in SEARCH with HC = 0), and an open record of the old segment is sent with
 TRUNCATED and DISC. The initial state is zero in every field of the state words, except that
@@ -734,15 +735,15 @@ correctly and takes every field of a damaged word as zero. It sends at most two 
      - as for any record
      - CTX_ERROR, and UNCHECKED if held or TRUNCATED if open
 
-A record with TRUNCATED also gets DISC when the job has flags.disc. The closing slot's record with word 9
-damaged and the loaded frame's record with word 5 damaged are sent whatever their LLR count, because that
-word alone says whether the frame exists. A record that finds no frame of its carrier at the DMA is
-discarded there (DMA, Frames). With word 9 damaged and the slot empty, the closing slot's record therefore
-closes the open or held frame, and the loaded frame's record is discarded. Every frame of the carrier that
-holds a ring slot thus gets exactly one record, in frame order, and a frame whose record is built from a
-damaged word carries CTX_ERROR. A damaged word 5 leaves the frame's LLR count unknown, so the record
-reports 0 and the slot's LLRs count as lost. The job then starts from the initial state and is suppressed,
-as for any lost context.
+A record with TRUNCATED also gets DISC and OVERFLOW as in Job start and closing. The closing slot's record
+with word 9 damaged and the loaded frame's record with word 5 damaged are sent whatever their LLR count,
+because that word alone says whether the frame exists. A record that finds no frame of its carrier at the
+DMA is discarded there (DMA, Frames). With word 9 damaged and the slot empty, the closing slot's record
+therefore closes the open or held frame, and the loaded frame's record is discarded. Every frame of the
+carrier that holds a ring slot thus gets exactly one record, in frame order, and a frame whose record is
+built from a damaged word carries CTX_ERROR. A damaged word 5 leaves the frame's LLR count unknown, so the
+record reports 0 and the slot's LLRs count as lost. The job then starts from the initial state and is
+suppressed, as for any lost context.
 
 Records
 -------

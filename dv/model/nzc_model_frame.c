@@ -122,10 +122,10 @@ static void release_checked(nzc_frame_t *frame, uint16_t extra)
 
 /* a damaged word may hide a frame that the DMA holds open, so its record is sent whatever the count, and
    the DMA discards a record that finds no open frame */
-static void close_lost_state(nzc_frame_t *frame, int state_dbe, int disc)
+static void close_lost_state(nzc_frame_t *frame, int state_dbe, uint16_t closed_early)
 {
     uint16_t lost = 1u << NZC_FLAG_CTX_ERROR;
-    uint16_t truncated = (uint16_t)((1u << NZC_FLAG_TRUNCATED) | (disc ? (1u << NZC_FLAG_DISC) : 0));
+    uint16_t truncated = (uint16_t)((1u << NZC_FLAG_TRUNCATED) | closed_early);
     uint32_t count = frame->pay * (uint32_t)bits_per_symbol(frame->token.modulation);
     uint32_t seq = frame->next_seq - 1;
     int closing_words = (1 << 6) | (1 << 8) | (1 << 9);
@@ -146,6 +146,7 @@ static void close_lost_state(nzc_frame_t *frame, int state_dbe, int disc)
 static uint16_t job_flags(const nzc_frame_t *frame)
 {
     uint16_t f = 0;
+    if (frame->token.job.flags.disc) f |= 1u << NZC_FLAG_DISC;
     if (frame->token.job.flags.los) f |= 1u << NZC_FLAG_LOS;
     if (frame->token.job.flags.ovr) f |= 1u << NZC_FLAG_OVR;
     if (frame->token.job.flags.overflow) f |= 1u << NZC_FLAG_OVERFLOW;
@@ -440,13 +441,15 @@ void nzc_frame_begin_dbe(nzc_frame_t *frame, const nzc_eng_ctx_t *ctx, const nzc
         int disc = token->job.flags.disc;
         int closing = lost || token->fresh || token->job.flags.close || disc;
         uint16_t extra = lost ? (uint16_t)(1u << NZC_FLAG_CTX_ERROR) : 0;
+        /* a frame cut short by a discontinuity, or by the first job after dropped jobs, says so */
+        uint16_t closed_early = (uint16_t)((disc ? (1u << NZC_FLAG_DISC) : 0) |
+                                           (token->job.flags.overflow ? (1u << NZC_FLAG_OVERFLOW) : 0));
         if (state_dbe) {
-            close_lost_state(frame, state_dbe, disc);
+            close_lost_state(frame, state_dbe, closed_early);
         } else {
             if (closing) send_closing(frame);
             if (closing && held) release(frame, extra | (1u << NZC_FLAG_UNCHECKED));
-            if (closing && open)
-                release(frame, extra | (1u << NZC_FLAG_TRUNCATED) | (disc ? (1u << NZC_FLAG_DISC) : 0));
+            if (closing && open) release(frame, extra | (1u << NZC_FLAG_TRUNCATED) | closed_early);
         }
         if (tracking && (disc || lost)) frame->status.frame_loss = 1;
         if (lost) {

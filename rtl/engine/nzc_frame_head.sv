@@ -250,6 +250,7 @@ module nzc_frame_head
 
   always_comb begin
     job_flag_bits = '0;
+    job_flag_bits[NZC_FLAG_DISC] = job_q.job.flags.disc;
     job_flag_bits[NZC_FLAG_LOS] = job_q.job.flags.los;
     job_flag_bits[NZC_FLAG_OVR] = job_q.job.flags.ovr;
     job_flag_bits[NZC_FLAG_OVERFLOW] = job_q.job.flags.overflow;

@@ -187,7 +187,9 @@ module nzc_frame_record
         close_data.flags[NZC_FLAG_UNCHECKED] = 1'b1;
       end else begin
         close_data.flags[NZC_FLAG_TRUNCATED] = 1'b1;
-        close_data.flags[NZC_FLAG_DISC] = job_disc;
+        close_data.flags[NZC_FLAG_DISC] = rec_flags_q[NZC_FLAG_DISC] || job_disc;
+        close_data.flags[NZC_FLAG_OVERFLOW] = rec_flags_q[NZC_FLAG_OVERFLOW]
+            || job_flag_bits[NZC_FLAG_OVERFLOW];
       end
       close_data.flags[NZC_FLAG_CTX_ERROR] = job_lost_q;
     end

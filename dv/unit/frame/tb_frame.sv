@@ -172,6 +172,7 @@ module tb_frame;
   int fresh_job;
   int lost_job;
   int disc_job;
+  int overflow_job;
   int dbe_job;
   int dbe_words;
   int ready_pct;
@@ -436,9 +437,37 @@ module tb_frame;
   int truth_errors;
   int entries_checked;
   int frame_errs[CARRIERS][$];
+  int frame_open_job[CARRIERS][$];
+  int overflow_truncated;
+  int overflow_opened;
+  int min_overflow_closed;
+  int min_overflow_opened;
   int frame_count[CARRIERS];
   int frame_k[CARRIERS];
   int frame_bad[CARRIERS];
+
+  // the record that the first job after dropped jobs closes early and a frame opened in that job
+  // carry DISC and OVERFLOW, and no other record carries OVERFLOW
+  function automatic void check_overflow_record(input nzc_out_rec_lo_t r, input int sent_in,
+                                                input int opened_in);
+    bit closed_early;
+    bit opened;
+    string how;
+    closed_early = sent_in == overflow_job && r.flags[NZC_FLAG_TRUNCATED];
+    opened = opened_in == overflow_job;
+    if (closed_early) how = "closed early by";
+    else how = "opened in";
+    if (closed_early) overflow_truncated++;
+    if (opened) overflow_opened++;
+    if ((closed_early || opened) && !(r.flags[NZC_FLAG_OVERFLOW] && r.flags[NZC_FLAG_DISC])) begin
+      note($sformatf("frame %0d %s job %0d without DISC and OVERFLOW (flags %04x)", r.frame_seq, how,
+                     overflow_job, r.flags));
+    end
+    if (!closed_early && !opened && r.flags[NZC_FLAG_OVERFLOW]) begin
+      note($sformatf("frame %0d opened in job %0d and sent in job %0d carries OVERFLOW", r.frame_seq,
+                     opened_in, sent_in));
+    end
+  endfunction
 
   function automatic void check_job();
     int count;
@@ -529,6 +558,7 @@ module tb_frame;
           c = int'(frame_dma_out.carrier);
           if (e.frame_start) begin
             frame_errs[c].push_back(0);
+            frame_open_job[c].push_back(int'(frame_dma_out.seq));
             frame_k[c] = 0;
             frame_count[c]++;
             frames_seen++;
@@ -552,6 +582,10 @@ module tb_frame;
           r = nzc_out_rec_lo_t'(frame_dma_out.data);
           c = int'(frame_dma_out.carrier);
           errs = frame_errs[c].size() != 0 ? frame_errs[c].pop_front() : 0;
+          if (overflow_job >= 0) begin
+            check_overflow_record(r, int'(frame_dma_out.seq),
+                                  frame_open_job[c].size() != 0 ? frame_open_job[c].pop_front() : -1);
+          end
           if (r.flags[NZC_FLAG_SLIP]) slip_flags++;
           if (expect_flag >= 0 && r.flags[expect_flag]) flag_hits++;
           if (r.flags != '0) flagged_frames++;
@@ -611,7 +645,7 @@ module tb_frame;
 
   // one job of carrier c
   task automatic run_job(input int job, input int c, input bit fresh, input bit close,
-                         input bit disc, input bit lost, input bit dbe);
+                         input bit disc, input bit overflow, input bit lost, input bit dbe);
     nzc_token_t token;
     longint unsigned cfg_words[6];
     longint unsigned state_words[STATE_WORDS];
@@ -633,6 +667,7 @@ module tb_frame;
     token.job.flags.close = close;
     token.job.flags.epoch = fresh;
     token.job.flags.disc = disc;
+    token.job.flags.overflow = overflow;
     token.job.base_ts = 64'h1_0000_0000 + 64'(job) * 64'd4608;
     token.job.sample_number = 32'(job * 560);
     token.job.hb_count = 4'd2;
@@ -661,7 +696,7 @@ module tb_frame;
     cfg_dbe   = 0;
     state_dbe = int'(st_dbe[c]);
     fm_job_start(c, job, modulation, int'(fresh), int'(close), int'(disc), int'(lost),
-                 int'(token.timing_lock), 0, 0, 0, token.job.base_ts, token.job.sample_number,
+                 int'(token.timing_lock), 0, 0, int'(overflow), token.job.base_ts, token.job.sample_number,
                  int'(token.job.hb_count), cfg_words, state_words, cfg_dbe, state_dbe);
     fb_seen = 0;
     fb_carrier = c;
@@ -741,6 +776,11 @@ module tb_frame;
     if (!$value$plusargs("fresh_job=%d", fresh_job)) fresh_job = -1;
     if (!$value$plusargs("lost_job=%d", lost_job)) lost_job = -1;
     if (!$value$plusargs("disc_job=%d", disc_job)) disc_job = -1;
+    if (!$value$plusargs("overflow_job=%d", overflow_job)) overflow_job = -1;
+    if (!$value$plusargs("min_overflow_closed=%d", min_overflow_closed)) min_overflow_closed = 0;
+    if (!$value$plusargs("min_overflow_opened=%d", min_overflow_opened)) min_overflow_opened = 0;
+    overflow_truncated = 0;
+    overflow_opened = 0;
     if (!$value$plusargs("dbe_job=%d", dbe_job)) dbe_job = -1;
     if (!$value$plusargs("dbe_words=%h", dbe_words)) dbe_words = 'h20;
     if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 100;
@@ -843,8 +883,9 @@ module tb_frame;
     for (int j = 0; j < jobs; j++) begin
       int c;
       c = j % carriers;
-      run_job(j, c, j < carriers || j == fresh_job, j == close_job, j == disc_job, j == lost_job,
-              j == dbe_job);
+      // the first job after dropped jobs also starts a segment
+      run_job(j, c, j < carriers || j == fresh_job, j == close_job,
+              j == disc_job || j == overflow_job, j == overflow_job, j == lost_job, j == dbe_job);
     end
     drive_idle();
     while (!job_checked) @(posedge clk);
@@ -896,6 +937,14 @@ module tb_frame;
            lock_diff,
            expect_lock_diff
            ));
+    end
+    if (overflow_job >= 0) begin
+      $display("records closed early by the overflow job %0d, opened in it %0d", overflow_truncated,
+               overflow_opened);
+      if (overflow_truncated + overflow_opened == 0 || overflow_truncated < min_overflow_closed
+          || overflow_opened < min_overflow_opened) begin
+        fail("too few records closed by or opened in the overflow job");
+      end
     end
     if (close_snr_check != 0 && close_snr_seen == 0)
       fail("the close job's SNR equals the previous job's, so the run checks nothing");
