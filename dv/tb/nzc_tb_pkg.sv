@@ -228,6 +228,8 @@ package nzc_tb_pkg;
     int unsigned aw_stall_length;
     int unsigned w_stall_period;
     int unsigned w_stall_length;
+    longint unsigned w_hold_start;
+    longint unsigned w_hold_length;
     int unsigned b_delay_min;
     int unsigned b_delay_max;
     bit b_reorder;
@@ -280,6 +282,8 @@ package nzc_tb_pkg;
       aw_stall_length = 0;
       w_stall_period = 0;
       w_stall_length = 0;
+      w_hold_start = 0;
+      w_hold_length = 0;
       b_delay_min = 1;
       b_delay_max = 1;
       b_reorder = 1'b0;
@@ -362,6 +366,11 @@ package nzc_tb_pkg;
     function bit stalled(int unsigned period, int unsigned length);
       if (period == 0) return 1'b0;
       return (cycle % longint'(period)) < longint'(length);
+    endfunction
+
+    // one window of cycles, counted like the stalls
+    function bit held(longint unsigned start, longint unsigned length);
+      return cycle >= start && cycle < start + length;
     endfunction
 
     function bit chance(int unsigned pct);
@@ -570,7 +579,8 @@ package nzc_tb_pkg;
 
         // next cycle
         vif.awready <= !stalled(aw_stall_period, aw_stall_length) && chance(aw_ready_pct);
-        vif.wready  <= !stalled(w_stall_period, w_stall_length) && chance(w_ready_pct);
+        vif.wready  <= !stalled(w_stall_period, w_stall_length) && !held(w_hold_start, w_hold_length) &&
+            chance(w_ready_pct);
         if (b_current == null) b_current = pick_b();
         vif.bvalid <= b_current != null;
         if (b_current != null) begin

@@ -132,6 +132,11 @@ module nzc_tb_top #(
   // unit checkers that every stream run must have exercised
   string checkers[] = '{"ingest", "tuner", "buf", "sched", "engine", "dma"};
 
+  // +gap_after_start=D,L puts a gap of L beats D beats after the first START of the run
+  bit gap_after_start;
+  int unsigned gap_after_delay;
+  int unsigned gap_after_length;
+
   // reset behaviour seen at the ports
   bit tready_seen;
   int unsigned since_release;
@@ -235,6 +240,10 @@ module nzc_tb_top #(
       mem.w_stall_period = first;
       mem.w_stall_length = second;
     end
+    if (pair("w_hold", first, second)) begin
+      mem.w_hold_start  = longint'(first);
+      mem.w_hold_length = longint'(second);
+    end
     if (pair("b_delay", first, second)) begin
       mem.b_delay_min = first;
       mem.b_delay_max = second;
@@ -245,6 +254,7 @@ module nzc_tb_top #(
 
     // stream gaps
     if (pair("gap", first, second)) adc.add_gap(longint'(first), longint'(second));
+    gap_after_start = pair("gap_after_start", gap_after_delay, gap_after_length);
     if ($value$plusargs(
             "gap_rate=%s", text
         ) && $sscanf(
@@ -499,6 +509,12 @@ module nzc_tb_top #(
     write_reg("NZC_C_CMD", c, 32'(NZC_CMD_START));
     started[c] = 1'b1;
     start_beat[c] = adc.cycle;
+    if (gap_after_start) begin
+      adc.add_gap(adc.cycle + longint'(gap_after_delay), longint'(gap_after_length));
+      gap_after_start = 1'b0;
+      nzc_tb_report::note($sformatf("stream gap of %0d beats at beat %0d, %0d beats after the START of carrier %0d",
+                                    gap_after_length, adc.cycle + longint'(gap_after_delay), gap_after_delay, c));
+    end
 
     // started on the grid of the first carrier of the pair
     if (start_aligned && c == int'(aligned_first)) begin
@@ -820,6 +836,8 @@ module nzc_tb_top #(
   bit expect_ctx_reset[NUM];
   bit expect_lost[NUM];
   bit expect_overflow[NUM];
+  bit overflow_record[NUM];
+  int unsigned overflow_slot[NUM];
   longint unsigned event_cycle[NUM];
   int writeback_bank[$];
   int writeback_addr[$];
@@ -1320,11 +1338,13 @@ module nzc_tb_top #(
         check_next_record(c, halted_at, dropped, "the first record after the restart");
         event_cycle[c] = cycle;
       end
+      // value 1: the first record flagged DISC after the overflow must carry OVERFLOW as well
       "overflow": begin
         // the model cannot say which sample a full buffer drops, so this carrier is checked by the rules only
         nzc_tb_probe::buf_exempt[c] = 1'b1;
         nzc_tb_probe::engine_exempt[c] = 1'b1;
         expect_overflow[c] = 1'b1;
+        overflow_record[c] = item.value == 1;
         wait_cycle(item.at);
         value = 0;
         for (int i = 0; i < int'(EVENT_LIMIT / 100) && value == 0; i++) begin
@@ -1332,6 +1352,8 @@ module nzc_tb_top #(
           read_reg("NZC_C_BUF_DROPPED", c, value);
         end
         if (value == 0) nzc_tb_report::error($sformatf("carrier %0d: no overflow", c));
+        read_status(c, status);
+        overflow_slot[c] = 32'(status[31:16]);
         event_cycle[c] = cycle;
       end
       "add": begin
@@ -1531,12 +1553,13 @@ module nzc_tb_top #(
         read_reg("NZC_C_IRQ_RAW", c, value);
         if (!value[IRQ_OVERFLOW]) nzc_tb_report::error($sformatf("carrier %0d: no OVERFLOW cause", c));
         read_reg("NZC_C_BUF_DROPPED", c, value);
-        if (value == 0 || overflow_jobs[c] == 0 || !record_flagged(c, FLAG_OVERFLOW) ||
-            !record_flagged(c, FLAG_DISC))
+        if (value == 0 || overflow_jobs[c] == 0 ||
+            (!overflow_record[c] && (!record_flagged(c, FLAG_OVERFLOW) || !record_flagged(c, FLAG_DISC))))
           nzc_tb_report::error($sformatf(
                                "carrier %0d: overflow events %0d, %0d jobs flagged, OVERFLOW record %0d",
                                c, value, overflow_jobs[c], record_flagged(c, FLAG_OVERFLOW)));
       end
+      if (overflow_record[c]) check_overflow_record(c);
     end
     foreach (writeback_addr[i]) begin
       if (ctx_peek(writeback_bank[i], writeback_addr[i]) !== writeback_code[i])
@@ -1545,6 +1568,28 @@ module nzc_tb_top #(
       else nzc_tb_report::count("writeback");
     end
   endtask
+
+  // records from the write index seen at the overflow on, in ring order
+  function automatic void check_overflow_record(int c);
+    for (int k = 0; k < int'(ring_slots[c]); k++) begin
+      int unsigned slot;
+      longint unsigned base;
+      logic [15:0] flags;
+      slot = (overflow_slot[c] + k) % ring_slots[c];
+      base = ring_base[c] + longint'(slot) * ring_stride[c] * 256;
+      if (!mem.written(base + 6)) break;
+      flags = {mem.peek(base + 7), mem.peek(base + 6)};
+      if (!flags[FLAG_DISC]) continue;
+      if (!flags[FLAG_OVERFLOW])
+        nzc_tb_report::error($sformatf(
+                             "overflow: carrier %0d slot %0d, the first record flagged DISC after the overflow, has flags %04h without OVERFLOW",
+                             c, slot, flags));
+      else nzc_tb_report::count("overflow_record");
+      return;
+    end
+    nzc_tb_report::error($sformatf("overflow: carrier %0d wrote no record flagged DISC from slot %0d on", c,
+                                   overflow_slot[c]));
+  endfunction
 
   // any committed or written record of the carrier with the flag
   function automatic bit record_flagged(int c, int unsigned flag);
