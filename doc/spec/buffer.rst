@@ -320,7 +320,8 @@ STOP and the close job
 A falling ``regs_buf_cfg[c].enable`` (STOP) closes the last record and sets a close bit:
 
 * with no record, a record of length 0 is added with the close bit;
-* when the last record is the head record or its length is at least its T, the close bit is set on it;
+* when the last record is the head record, already has the close bit or has a length of at least its T,
+  the close bit is set on it;
 * otherwise the last record is removed (it can give no job) and the close bit is set on the record before
   it. Two STOPs with no job between them so give one close job.
 

@@ -189,7 +189,7 @@ void nzc_model_buf_enable(nzc_buf_t *buf, int enable, uint64_t timestamp)
             last = &buf->record[buf->records++];
             memset(last, 0, sizeof(*last));
             last->start = buf->write_index;
-        } else if (!(buf->records == 1 || last->length >= last->threshold)) {
+        } else if (!(buf->records == 1 || last->close || last->length >= last->threshold)) {
             buf->records--;
             hand_on(buf, &buf->record[buf->records], 0);
             last = last_record(buf);

@@ -57,9 +57,6 @@ package nzc_tb_pkg;
     static bit buf_exempt[16];
     static longint unsigned exempt_mismatches = 0;
 
-    // model job counts at the last CLEAR, from which the JOBS counters count again
-    static longint unsigned jobs_cleared[16];
-
     // model descriptors of granted jobs, kept while a run logs its watched carriers
     static bit log_jobs = 1'b0;
     static nzc_job_t granted[$];

@@ -38,7 +38,6 @@ module nzc_tb_sched_check
   always @(posedge clk) begin
     if (rst_n !== 1'b1) begin
       nzc_model_sched_reset(int'(NUM));
-      foreach (nzc_tb_probe::jobs_cleared[c]) nzc_tb_probe::jobs_cleared[c] = 0;
       nzc_tb_probe::jobs_running = 0;
       expected_valid = 1'b0;
       started = 1'b1;
@@ -89,14 +88,14 @@ module nzc_tb_sched_check
     if (nzc_tb_report::ending && !ended && enabled && rst_n === 1'b1) begin
       ended = 1'b1;
       for (int c = 0; c < int'(NUM); c++) begin
-        if (longint'(sched_regs_jobs[c]) != nzc_model_sched_jobs(c) - nzc_tb_probe::jobs_cleared[c])
+        if (longint'(sched_regs_jobs[c]) != nzc_model_sched_jobs(c))
           nzc_tb_report::error($sformatf(
                                "sched: carrier %0d %0d jobs counted, model %0d",
                                c,
                                sched_regs_jobs[c],
                                nzc_model_sched_jobs(
                                    c
-                               ) - nzc_tb_probe::jobs_cleared[c]
+                               )
                                ));
       end
       nzc_tb_report::note($sformatf("sched check: %0d grants compared", grants));

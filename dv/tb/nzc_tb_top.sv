@@ -2254,7 +2254,6 @@ module nzc_tb_top #(
       counted.push_back(value);
       if (value != 0) nonzero++;
     end
-    for (int c = 0; c < int'(NUM); c++) nzc_tb_probe::jobs_cleared[c] = nzc_model_sched_jobs(c);
     write_reg("NZC_CLEAR", 0, 32'(CLEAR_STATS));
     foreach (names[i]) begin
       read_reg(names[i], carriers[i], value);
