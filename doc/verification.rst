@@ -426,6 +426,21 @@ Every run starts from random initial state with assertions on.
        failing runs)
      - use case 2
      - 
+   * - oqpsk_acquire_45
+     - a new OQPSK carrier at 45 Msym/s (k = 1, 2.5 samples a symbol), roll-off 0.25, -0.68% offset and
+       -9 ppm, 24 dB, started at beat 1,908 with NU_INIT 0 (dv/tests/cases/top_oqpsk_acquire_45.json),
+       stimulus seed 27, over 110,000 beats. Model comparison, frame lock with at most 16 jobs granted, and
+       the payload check with four error-free frames and a first correct unflagged frame within 4,096
+       symbols of START. It fails (Known failing runs)
+     - use cases 1 and 3
+     - 
+   * - oqpsk_quarter_827
+     - an OQPSK carrier at 50 Msym/s, 24 dB, offset drawn within 0.5% and +50 ppm, with a 90-degree step
+       at symbol 7,643, payload symbol 827 of frame 6 (dv/tests/cases/top_oqpsk_quarter_827.json), stimulus
+       seed 14. Model comparison, payload check with four error-free frames, and the channel-event checks
+       with the hold-lock option. It fails (Known failing runs)
+     - use case 3
+     - 
 
 System faults
 ~~~~~~~~~~~~~
@@ -1508,6 +1523,14 @@ file. Where a row gives "pass" alone, the run's own checks are its result.
      - the same for OQPSK at 8.2154 dB
      - fail (Known failing runs). Frame lock after 13 jobs, every frame flagged
      - ``make test``
+   * - system:oqpsk_acquire_45
+     - a new OQPSK carrier at 45 Msym/s, 24 dB, -0.68% offset
+     - fail (Known failing runs)
+     - ``make test``
+   * - system:oqpsk_quarter_827
+     - a 90-degree step at payload symbol 827 of a locked OQPSK carrier at 24 dB
+     - fail (Known failing runs)
+     - ``make test``
 
 .. list-table:: Reduced builds
    :header-rows: 1
@@ -1803,7 +1826,7 @@ unflagged and the payload check failed.
 Known failing runs
 ------------------
 
-Two runs of dv/top/system fail and stay in the suite. dv/known_issues.txt lists each with the checks it
+Four runs of dv/top/system fail and stay in the suite. dv/known_issues.txt lists each with the checks it
 fails and a one-line reason. A check is named by the prefix of its ``NZC_ERROR`` line, and the two checking
 scripts name their parts as well: dv/gen/nzc_frames.py prints ``FAIL bad``, ``drop``, ``count`` or
 ``first`` for its payload check and dv/gen/nzc_events.py prints ``FAIL lock``, ``slip``, ``los``,
@@ -1833,10 +1856,52 @@ engine entry and burst equals the C model, so the failure is behaviour that the 
        ACQUIRE, with an SNR estimate of 3.7 to 3.9 dB. In the C model of the chain no OQPSK carrier at
        this Es/N0 writes a frame under lock with any of the settings tried (Loop settings and the drop
        metric)
+   * - oqpsk_acquire_45 (stimulus seed 27)
+     - frames.first
+     - Frame lock after 13 jobs. The first correct unflagged frame is frame 6, 6,625 symbols after START,
+       then 5 error-free frames. The FLL acquires slowly before timing lock (OQPSK acquisition before timing
+       lock)
+   * - oqpsk_quarter_827 (stimulus seed 14)
+     - events.lock
+     - The frame with the step is flagged SLIP, TIMING_UNLOCK, CARRIER_DROP and ACQUIRE, the next record
+       CARRIER_DROP and ACQUIRE, frame 7 is lost on the air and frame lock is lost at symbol 8,280. 9
+       error-free frames, clean from the record after that
 
 The outcomes were printed by ``python3 scripts/nzc_sim.py`` on the runs, which reported each of them KNOWN.
 For oqpsk_quarter_return the same command with ``--known-issues`` pointing at a copy of the list that names
 ``events.lock`` for it reported it FAIL.
+
+OQPSK acquisition before timing lock
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Before timing lock the FLL of an OQPSK carrier runs on the angle of the realigned symbol o_p (Carrier
+stage, OQPSK). With s1 and s2 the samples at positions p - 2 and p - 1 without carrier and a carrier phase
+error phi, o_p = P e^(j phi) + N e^(-j phi), where P = (s1 + s2) / 2 and N = conj(s1 - s2) / 2.
+The realignment takes the real part of one sample and the imaginary part of another, so N, the part that
+turns against the residual, does not cancel, and it grows as the sampling moves off the rail centres. The
+detector keeps the sign of the residual on average, but single jobs read the opposite sign.
+
+A numpy model of the detector alone, run by hand (raised-cosine OQPSK, roll-off 0.25, 24 dB, static timing) gave a mean
+fd of 0.25 to 0.38 of the residual at timing errors of 0, 1/4, 1/2 and 3/4 of a symbol. The standard
+deviation of a job's mean was 0.004% of the symbol rate on time and 0.22% to 0.46% off time. In the C
+model of the chain with nu held and the PLL off, the mean of fd over a run of ``top_oqpsk_acquire_45``
+(seed 63) had the sign of the residual from -2.2% to +1.3%, with a gain of 0.2 to 0.35 and a mean of
+0.04% to 0.12% at zero residual. With KF = 9 a job moves nu by about the job's mean fd, so in the closed
+loop nu wanders by about 0.5% from job to job until the lock flag happens to rise. On seed 27 started at
+beat 1,908, nu reached -0.61% in job 9 against the offset of -0.68%, and jobs 9 to 11 read -0.60%,
+-0.38% and -0.60% with nu at -0.61%, -1.27% and -1.67%, so nu went to -2.3% and frame lock came after 31
+jobs. The mean frequency of the timing loop over each of those jobs stayed below 0.15% of the sampling
+step, so a drift of the timing, which would turn o_p like a carrier offset, is not the cause.
+
+In the C model of the chain, ``top_oqpsk_acquire_45`` seeds 1 to 64 at the start beats 1,900, 1,908, 1,950,
+2,000, 2,020, 2,500 and 3,000 first reported frame lock after job 16 in 39 of 448 trials and after job 24
+in 6 (median job 9). Other settings did not remove the tail: KF 10 and 11 gave 42 and 58 trials after job
+16, timing KP 8,000 and 4,000 gave 29 and 33, the FLL off 229, the block estimate in place of the FLL 195
+and beside it 81. A 90-degree step of a locked carrier (``top_oqpsk_quarter_827`` with the step at symbol
+7,643 on seeds 41 to 100, seven start beats each) failed the quarter-step checks in 11 of 420 trials. In
+the trace of seed 54 at beat 2,000 the step dropped timing lock, the frequency hold ended after two unlocked
+jobs, and nu then wandered between -0.63% and +0.25% for five jobs before the lock flag rose again. A frequency
+detector for OQPSK that keeps its gain and sign off the rail centres has not been found.
 
 Two steps in one slip window
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

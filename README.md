@@ -146,6 +146,13 @@ Failing runs (`dv/known_issues.txt`), matching the C model bit for bit:
   Es/N0 of a 1e-2 symbol error rate (8.2 dB) reaches frame lock but flags every frame, as its timing and
   carrier loops do not hold lock there with any setting tried (best in the C model of the chain: frame
   lock in 23 of 78 trials, no correct unflagged frame).
+- `dv/top/system:oqpsk_acquire_45` fails `frames.first` because a new OQPSK carrier at 45 Msym/s, 24 dB and
+  -0.68% offset writes its first correct frame 6,625 symbols after START. Before timing lock the FLL runs on
+  the realigned symbol, whose detector keeps the sign of the residual only on average, so nu wanders by
+  about 0.5% a job (in the C model of the chain 39 of 448 such trials report frame lock after job 16).
+- `dv/top/system:oqpsk_quarter_827` fails `events.lock` because a 90-degree step at payload symbol 827 of a
+  locked OQPSK carrier at 24 dB drops timing and carrier lock, and the carrier reacquires through the same
+  FLL, so one frame is lost on the air after the flagged one.
 
 Targets not met or not measured:
 
