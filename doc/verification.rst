@@ -1900,8 +1900,102 @@ in 6 (median job 9). Other settings did not remove the tail: KF 10 and 11 gave 4
 and beside it 81. A 90-degree step of a locked carrier (``top_oqpsk_quarter_827`` with the step at symbol
 7,643 on seeds 41 to 100, seven start beats each) failed the quarter-step checks in 11 of 420 trials. In
 the trace of seed 54 at beat 2,000 the step dropped timing lock, the frequency hold ended after two unlocked
-jobs, and nu then wandered between -0.63% and +0.25% for five jobs before the lock flag rose again. A frequency
-detector for OQPSK that keeps its gain and sign off the rail centres has not been found.
+jobs, and nu then wandered between -0.63% and +0.25% for five jobs before the lock flag rose again.
+
+The frequency detectors below were tried before timing lock as variants of the C model, on the same 448
+trials and with the payload check of the system run (four correct frames, the first correct unflagged frame
+within 4,096 symbols of START). With timing lock, rows 1 to 7 keep the FLL on the detector vector, and rows 8
+to 11 (BLK_EN = 1, BLK_MIN = 48) the block estimate on it with the FLL off. The last column gives the trials
+of ``make chain-sweep`` that pass, for the OQPSK quarter steps (of 294), fades (of 56), long fades (of 56)
+and frequency steps (of 28). x_n is the derotated T/2 sample.
+
+.. list-table:: Frequency detectors of OQPSK before timing lock, C model of the chain
+   :header-rows: 1
+   :widths: 44 12 12 12 20
+
+   * - detector before timing lock
+     - frame lock after job 16
+     - first frame within 4,096 symbols
+     - first frame after 6,000 symbols
+     - chain-sweep passes
+   * - 1. FLL on the realigned symbol, KF = 9 (recommended)
+     - 39
+     - 172
+     - 77
+     - 277, 44, 38, 9
+   * - 2. squaring, angle of w_n conj(w_(n-2)) with w_n = (-1)^n x_n^2, halved
+     - 442 (no frame lock)
+     - 5
+     - 442
+     - not run
+   * - 3. as row 2, plus the products (-1)^n x_n x_(n-1)
+     - 446 (no frame lock)
+     - not run
+     - not run
+     - not run
+   * - 4. FLL on the I-centre sample x_(p-2), QPSK rule
+     - 133
+     - 60
+     - 215
+     - not run
+   * - 5. FLL on the angle of the sum of x^4 conj(x'^4) over both samples of a symbol, x' one symbol
+       earlier, quartered
+     - 95
+     - 93
+     - 166
+     - not run
+   * - 6. FLL on o_p or on (x_(p-1).re, x_p.im), whichever summed the larger fourth-power unit vector over the
+       previous job
+     - 50
+     - 116
+     - 91
+     - not run
+   * - 7. FLL with KF = 10 from the third job
+     - 40
+     - 161
+     - 70
+     - not run
+   * - 8. block estimate on the realigned symbol (QPSK rule), FLL off, KB = 1
+     - 6
+     - 117
+     - 14
+     - 287, 53, 56, 8
+   * - 9. as row 8, KB = 2
+     - 7
+     - 151
+     - 11
+     - 290, 52, 56, 6
+   * - 10. FLL on the realigned symbol until the first block estimate, then row 8
+     - 6
+     - 146
+     - 9
+     - 275, 52, 51, 7
+   * - 11. FLL until the second block estimate, then row 9
+     - 9
+     - 167
+     - 26
+     - 290, 51, 50, 5
+
+The squaring detectors fail because the line at the symbol rate that they rely on is weak at a roll-off of
+0.25, at most about 0.07 of the sample power, so a product of two T/2 samples carries almost only self-noise,
+and nu walked to -48% of the symbol rate in the trace of seed 5 at beat 1,908. The block estimate on the
+realigned symbol (rows 8 to 11) removes the tail and passes more quarter-step and fade trials, but it applies
+no term in the first job and is coarse in the next ones, so the lock flag was set within three jobs in 47
+trials of row 8 against 122 with the FLL, and fewer trials meet the limit of 4,096 symbols. On seeds 1 to 12
+of the frequency step (84 trials) rows 1, 8 and 11 passed 11, 12 and 9. Row 11 with KF = 8 gave 8, 177 and 32
+trials in the first three columns, but passed only 4 frequency-step trials of 28 and 7 of 84. At 8.2 dB
+(``top_acquire_oqpsk`` seeds 1 to 12, 84 trials) row 8 reached frame lock in 22 trials and row 1 in 48, and
+neither wrote a correct frame. On ``top_oqpsk_quarter_827`` (seeds 41 to 100, 420 trials) row 8 failed 5
+against 11 with row 1. Seed 14 passed at the seven start beats with both, so the chain does not reproduce the
+failing run.
+
+No row mends ``oqpsk_acquire_45``. The limit of 4,096 symbols lies just below the median first correct frame
+of rows 1 and 6 to 11 (4,342 to 4,353 symbols, frame 4), because the SNR estimate reaches the LOCK_SNR of
+10 dB about six jobs after the carrier locks, so only a carrier that locks within about five jobs of START
+writes an unflagged frame within the limit. Seed 27 started at beats 1,896 to 1,940 in steps of 4 wrote its
+first correct frame at 3,214 to 3,218 or at 4,350 to 4,354 symbols with rows 1, 8 and 11 alike (row 1 once
+at 7,761, row 11 once at 5,486), so the run passes or fails by where its start falls against the frame grid
+with any of these detectors.
 
 Two steps in one slip window
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
