@@ -444,6 +444,21 @@ Every run starts from random initial state with assertions on.
        acquire_qpsk with three correct frames, so a carrier whose frames are all flagged TIMING_UNLOCK fails
      - use cases 1 and 3
      - 
+   * - oqpsk_acquire_45
+     - a new OQPSK carrier at 45 Msym/s (k = 1, 2.5 samples a symbol), roll-off 0.25, -0.68% offset and
+       -9 ppm, 24 dB, started at beat 1,908 with NU_INIT 0 (dv/tests/cases/top_oqpsk_acquire_45.json),
+       stimulus seed 27, over 110,000 beats. Model comparison, frame lock with at most 16 jobs granted, and
+       the payload check with four error-free frames and a first correct unflagged frame within 4,096
+       symbols of START. It fails (Known failing runs)
+     - use cases 1 and 3
+     - 
+   * - oqpsk_quarter_827
+     - an OQPSK carrier at 50 Msym/s, 24 dB, offset drawn within 0.5% and +50 ppm, with a 90-degree step
+       at symbol 7,643, payload symbol 827 of frame 6 (dv/tests/cases/top_oqpsk_quarter_827.json), stimulus
+       seed 14. Model comparison, payload check with four error-free frames, and the channel-event checks
+       with the hold-lock option. It fails (Known failing runs)
+     - use case 3
+     - 
 
 System faults
 ~~~~~~~~~~~~~
@@ -1544,6 +1559,14 @@ file. Where a row gives "pass" alone, the run's own checks are its result.
      - the same for OQPSK at 8.2154 dB
      - fail (Known failing runs). Frame lock after 13 jobs, every frame flagged
      - ``make test``
+   * - system:oqpsk_acquire_45
+     - a new OQPSK carrier at 45 Msym/s, 24 dB, -0.68% offset
+     - fail (Known failing runs)
+     - ``make test``
+   * - system:oqpsk_quarter_827
+     - a 90-degree step at payload symbol 827 of a locked OQPSK carrier at 24 dB
+     - fail (Known failing runs)
+     - ``make test``
 
 .. list-table:: Reduced builds
    :header-rows: 1
@@ -1839,7 +1862,7 @@ unflagged and the payload check failed.
 Known failing runs
 ------------------
 
-Two runs of dv/top/system fail and stay in the suite. dv/known_issues.txt lists each with the checks it
+Four runs of dv/top/system fail and stay in the suite. dv/known_issues.txt lists each with the checks it
 fails and a one-line reason. A check is named by the prefix of its ``NZC_ERROR`` line, and the two checking
 scripts name their parts as well: dv/gen/nzc_frames.py prints ``FAIL bad``, ``drop``, ``count`` or
 ``first`` for its payload check and dv/gen/nzc_events.py prints ``FAIL lock``, ``slip``, ``los``,
@@ -1869,10 +1892,146 @@ engine entry and burst equals the C model, so the failure is behaviour that the 
        ACQUIRE, with an SNR estimate of 3.7 to 3.9 dB. In the C model of the chain no OQPSK carrier at
        this Es/N0 writes a frame under lock with any of the settings tried (Loop settings and the drop
        metric)
+   * - oqpsk_acquire_45 (stimulus seed 27)
+     - frames.first
+     - Frame lock after 13 jobs. The first correct unflagged frame is frame 6, 6,625 symbols after START,
+       then 5 error-free frames. The FLL acquires slowly before timing lock (OQPSK acquisition before timing
+       lock)
+   * - oqpsk_quarter_827 (stimulus seed 14)
+     - events.lock
+     - The frame with the step is flagged SLIP, TIMING_UNLOCK, CARRIER_DROP and ACQUIRE, the next record
+       CARRIER_DROP and ACQUIRE, frame 7 is lost on the air and frame lock is lost at symbol 8,280. 9
+       error-free frames, clean from the record after that
 
 The outcomes were printed by ``python3 scripts/nzc_sim.py`` on the runs, which reported each of them KNOWN.
 For oqpsk_quarter_return the same command with ``--known-issues`` pointing at a copy of the list that names
 ``events.lock`` for it reported it FAIL.
+
+OQPSK acquisition before timing lock
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Before timing lock the FLL of an OQPSK carrier runs on the angle of the realigned symbol o_p (Carrier
+stage, OQPSK). With s1 and s2 the samples at positions p - 2 and p - 1 without carrier and a carrier phase
+error phi, o_p = P e^(j phi) + N e^(-j phi), where P = (s1 + s2) / 2 and N = conj(s1 - s2) / 2.
+The realignment takes the real part of one sample and the imaginary part of another, so N, the part that
+turns against the residual, does not cancel, and it grows as the sampling moves off the rail centres. The
+detector keeps the sign of the residual on average, but single jobs read the opposite sign.
+
+A numpy model of the detector alone, run by hand (raised-cosine OQPSK, roll-off 0.25, 24 dB, static timing) gave a mean
+fd of 0.25 to 0.38 of the residual at timing errors of 0, 1/4, 1/2 and 3/4 of a symbol. The standard
+deviation of a job's mean was 0.004% of the symbol rate on time and 0.22% to 0.46% off time. In the C
+model of the chain with nu held and the PLL off, the mean of fd over a run of ``top_oqpsk_acquire_45``
+(seed 63) had the sign of the residual from -2.2% to +1.3%, with a gain of 0.2 to 0.35 and a mean of
+0.04% to 0.12% at zero residual. With KF = 9 a job moves nu by about the job's mean fd, so in the closed
+loop nu wanders by about 0.5% from job to job until the lock flag happens to rise. On seed 27 started at
+beat 1,908, nu reached -0.61% in job 9 against the offset of -0.68%, and jobs 9 to 11 read -0.60%,
+-0.38% and -0.60% with nu at -0.61%, -1.27% and -1.67%, so nu went to -2.3% and frame lock came after 31
+jobs. The mean frequency of the timing loop over each of those jobs stayed below 0.15% of the sampling
+step, so a drift of the timing, which would turn o_p like a carrier offset, is not the cause.
+
+In the C model of the chain, ``top_oqpsk_acquire_45`` seeds 1 to 64 at the start beats 1,900, 1,908, 1,950,
+2,000, 2,020, 2,500 and 3,000 first reported frame lock after job 16 in 39 of 448 trials and after job 24
+in 6 (median job 9). Other settings did not remove the tail: KF 10 and 11 gave 42 and 58 trials after job
+16, timing KP 8,000 and 4,000 gave 29 and 33, the FLL off 229, the block estimate in place of the FLL 195
+and beside it 81. A 90-degree step of a locked carrier (``top_oqpsk_quarter_827`` with the step at symbol
+7,643 on seeds 41 to 100, seven start beats each) failed the quarter-step checks in 11 of 420 trials. In
+the trace of seed 54 at beat 2,000 the step dropped timing lock, the frequency hold ended after two unlocked
+jobs, and nu then wandered between -0.63% and +0.25% for five jobs before the lock flag rose again.
+
+The frequency detectors below were tried before timing lock as variants of the C model, on the same 448
+trials and with the payload check of the system run (four correct frames, the first correct unflagged frame
+within 4,096 symbols of START). With timing lock, rows 1 to 7 keep the FLL on the detector vector, and rows 8
+to 11 (BLK_EN = 1, BLK_MIN = 48) the block estimate on it with the FLL off. The last column gives the trials
+of ``make chain-sweep`` that pass, for the OQPSK quarter steps (of 294), fades (of 56), long fades (of 56)
+and frequency steps (of 28). x_n is the derotated T/2 sample.
+
+.. list-table:: Frequency detectors of OQPSK before timing lock, C model of the chain
+   :header-rows: 1
+   :widths: 44 12 12 12 20
+
+   * - detector before timing lock
+     - frame lock after job 16
+     - first frame within 4,096 symbols
+     - first frame after 6,000 symbols
+     - chain-sweep passes
+   * - 1. FLL on the realigned symbol, KF = 9 (recommended)
+     - 39
+     - 172
+     - 77
+     - 277, 44, 38, 9
+   * - 2. squaring, angle of w_n conj(w_(n-2)) with w_n = (-1)^n x_n^2, halved
+     - 442 (no frame lock)
+     - 5
+     - 442
+     - not run
+   * - 3. as row 2, plus the products (-1)^n x_n x_(n-1)
+     - 446 (no frame lock)
+     - not run
+     - not run
+     - not run
+   * - 4. FLL on the I-centre sample x_(p-2), QPSK rule
+     - 133
+     - 60
+     - 215
+     - not run
+   * - 5. FLL on the angle of the sum of x^4 conj(x'^4) over both samples of a symbol, x' one symbol
+       earlier, quartered
+     - 95
+     - 93
+     - 166
+     - not run
+   * - 6. FLL on o_p or on (x_(p-1).re, x_p.im), whichever summed the larger fourth-power unit vector over the
+       previous job
+     - 50
+     - 116
+     - 91
+     - not run
+   * - 7. FLL with KF = 10 from the third job
+     - 40
+     - 161
+     - 70
+     - not run
+   * - 8. block estimate on the realigned symbol (QPSK rule), FLL off, KB = 1
+     - 6
+     - 117
+     - 14
+     - 287, 53, 56, 8
+   * - 9. as row 8, KB = 2
+     - 7
+     - 151
+     - 11
+     - 290, 52, 56, 6
+   * - 10. FLL on the realigned symbol until the first block estimate, then row 8
+     - 6
+     - 146
+     - 9
+     - 275, 52, 51, 7
+   * - 11. FLL until the second block estimate, then row 9
+     - 9
+     - 167
+     - 26
+     - 290, 51, 50, 5
+
+The squaring detectors fail because the line at the symbol rate that they rely on is weak at a roll-off of
+0.25, at most about 0.07 of the sample power, so a product of two T/2 samples carries almost only self-noise,
+and nu walked to -48% of the symbol rate in the trace of seed 5 at beat 1,908. The block estimate on the
+realigned symbol (rows 8 to 11) removes the tail and passes more quarter-step and fade trials, but it applies
+no term in the first job and is coarse in the next ones, so the lock flag was set within three jobs in 47
+trials of row 8 against 122 with the FLL, and fewer trials meet the limit of 4,096 symbols. On seeds 1 to 12
+of the frequency step (84 trials) rows 1, 8 and 11 passed 11, 12 and 9. Row 11 with KF = 8 gave 8, 177 and 32
+trials in the first three columns, but passed only 4 frequency-step trials of 28 and 7 of 84. At 8.2 dB
+(``top_acquire_oqpsk`` seeds 1 to 12, 84 trials) row 8 reached frame lock in 22 trials and row 1 in 48, and
+neither wrote a correct frame. On ``top_oqpsk_quarter_827`` (seeds 41 to 100, 420 trials) row 8 failed 5
+against 11 with row 1. Seed 14 passed at the seven start beats with both, so the chain does not reproduce the
+failing run.
+
+No row mends ``oqpsk_acquire_45``. The limit of 4,096 symbols lies just below the median first correct frame
+of rows 1 and 6 to 11 (4,342 to 4,353 symbols, frame 4), because the SNR estimate reaches the LOCK_SNR of
+10 dB about six jobs after the carrier locks, so only a carrier that locks within about five jobs of START
+writes an unflagged frame within the limit. Seed 27 started at beats 1,896 to 1,940 in steps of 4 wrote its
+first correct frame at 3,214 to 3,218 or at 4,350 to 4,354 symbols with rows 1, 8 and 11 alike (row 1 once
+at 7,761, row 11 once at 5,486), so the run passes or fails by where its start falls against the frame grid
+with any of these detectors.
 
 Two steps in one slip window
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -107,7 +107,7 @@ The results of single runs are in the document Verification, section Results.
 | 90 and 180 degree steps caught at the next UW or pilot, flagged and corrected | every step flagged SLIP under full load and in every OQPSK step run; two opposite steps 60 symbols apart in one slip window not flagged | no | `make test` (`load:events`, `system:oqpsk_steps_1`, `oqpsk_quarter_back_3`, `oqpsk_quarter_return`) |
 | equalizer divergence resets the taps and restarts CMA | EQ_RESET 369 symbols after a channel change, no frame lost | yes | `make test` (`dv/top/equalizer:diverge`, `dv/unit/eq`) |
 | timing lock loss reported | 804 to 811 symbols after a fade | yes | `make test` (`equalizer:qpsk_fade`, `load:events`) |
-| at most one frame lost per event, every affected frame flagged, no unflagged wrong frame | held in every top-level run; in the C model of the chain 23 of 294 OQPSK quarter-step trials fail, and 4 of 588 write one unflagged frame with 1 to 7 wrong bits | no | `make test`, `make test-long`, `make chain-sweep` |
+| at most one frame lost per event, every affected frame flagged, no unflagged wrong frame | held in every top-level run except `system:oqpsk_quarter_827`, which loses the frame after a 90-degree step; in the C model of the chain 23 of 294 OQPSK quarter-step trials fail, and 4 of 588 write one unflagged frame with 1 to 7 wrong bits | no | `make test`, `make test-long`, `make chain-sweep` |
 | single-bit context errors corrected and counted | CTX_SBE equal to the errors injected, words written back | yes | `make test` (`dv/top/faults:ctx_sbe`) |
 | double-bit error resets only its carrier | state and configuration words of every bank | yes | `make test` (`faults:ctx_dbe_state`, `ctx_dbe_banks`, `ctx_dbe_cfg`, `ctx_dbe_frame`) |
 | buffer overflow drops whole jobs with a flag | every dropped job followed by a record flagged DISC and OVERFLOW | yes | `make test` (`dv/top/faults:overflow`) |
@@ -146,6 +146,13 @@ Failing runs (`dv/known_issues.txt`), matching the C model bit for bit:
   Es/N0 of a 1e-2 symbol error rate (8.2 dB) reaches frame lock but flags every frame, as its timing and
   carrier loops do not hold lock there with any setting tried (best in the C model of the chain: frame
   lock in 23 of 78 trials, no correct unflagged frame).
+- `dv/top/system:oqpsk_acquire_45` fails `frames.first` because a new OQPSK carrier at 45 Msym/s, 24 dB and
+  -0.68% offset writes its first correct frame 6,625 symbols after START. Before timing lock the FLL runs on
+  the realigned symbol, whose detector keeps the sign of the residual only on average, so nu wanders by
+  about 0.5% a job (in the C model of the chain 39 of 448 such trials report frame lock after job 16).
+- `dv/top/system:oqpsk_quarter_827` fails `events.lock` because a 90-degree step at payload symbol 827 of a
+  locked OQPSK carrier at 24 dB drops timing and carrier lock, and the carrier reacquires through the same
+  FLL, so one frame is lost on the air after the flagged one.
 
 Targets not met or not measured:
 
