@@ -426,6 +426,16 @@ Every run starts from random initial state with assertions on.
        failing runs)
      - use case 2
      - 
+   * - qpsk_alias, block_frequency_new_carrier
+     - a new QPSK carrier at 22.5 Msym/s (k = 2), roll-off 0.25, 1% offset, +69 ppm and 20 dB, beside two
+       and one other QPSK carriers at 20 dB (dv/tests/cases/top_qpsk_alias.json and
+       top_qpsk_block_trap.json), stimulus seed 181, at 616 and 424 rms per rail, far below the AGC target
+       at the initial gain. The block estimates taken before timing lock settle 6.25% of the symbol rate
+       from the offset, and the restart of the estimate (Carrier stage, Block frequency estimate) must
+       bring the carrier to frame lock. Model comparison and the payload check with 3 and 2 error-free
+       frames of the carrier
+     - use cases 1 and 2
+     - 
 
 System faults
 ~~~~~~~~~~~~~
@@ -1508,6 +1518,12 @@ file. Where a row gives "pass" alone, the run's own checks are its result.
      - the same for OQPSK at 8.2154 dB
      - fail (Known failing runs). Frame lock after 13 jobs, every frame flagged
      - ``make test``
+   * - system:qpsk_alias, system:block_frequency_new_carrier
+     - a new QPSK carrier at 20 dB far below the AGC target whose first estimates leave nu 6.25% of the
+       symbol rate off
+     - The estimate restarts at the end of the 9th and the 10th job, and the carrier writes 4 and 2
+       error-free frames
+     - ``make test``
 
 .. list-table:: Reduced builds
    :header-rows: 1
@@ -2411,9 +2427,9 @@ faults in the fan-out showed for rows 3, 14 and 26.
        integrator, so its fan-out is the whole carrier loop. Before the first job load the configuration
        is the reset one, so the block estimate is off, its pipeline is empty and ``freq_used`` is read by
        nothing. That load clears ``freq_used`` in both copies. The lemmas hold every other register equal
-       in both copies and a saved state word 1 equal while its save is pending. The sine tables and the
-       arrays are mapped to logic and flops, because a table memory would start from free contents in the
-       induction step. Nothing is cut. Compared: every output of nzc_carrier in every cycle.
+       in both copies and saved state words 0 and 1 equal while their save is pending. The sine tables and
+       the arrays are mapped to logic and flops, because a table memory would start from free contents in
+       the induction step. Nothing is cut. Compared: every output of nzc_carrier in every cycle.
        ``smtbmc bitwuzla``, about two minutes.
 
 An eqy proof (``m<id>.eqy``) takes the same placeholders and passes when eqy proves every partition.

@@ -102,6 +102,7 @@ module nzc_carrier_m26_miter
     if (!started_q) begin
       assume (!rst_n);
       assume (state_equal && freq_state_equal && dd_state_equal && oqpsk_state_equal);
+      assume (u_gold.u_job.save_word0_q == u_mutant.u_job.save_word0_q);
       assume (u_gold.u_job.save_word1_q == u_mutant.u_job.save_word1_q);
     end
   end
@@ -133,8 +134,8 @@ module nzc_carrier_m26_miter
     end
   end
 
-  // lemmas: every register outside nzc_carrier_freq is the same in both copies, except a saved
-  // word 1 that will not be written
+  // lemmas: every register outside nzc_carrier_freq is the same in both copies, except saved words
+  // 0 and 1 that will not be written
   always_comb begin
     state_equal = 1'b1;
     for (int i = 0; i < 6; i++) begin
@@ -233,7 +234,6 @@ module nzc_carrier_m26_miter
     state_equal &= u_gold.u_job.save_pending_q == u_mutant.u_job.save_pending_q;
     state_equal &= u_gold.u_job.save_carrier_q == u_mutant.u_job.save_carrier_q;
     state_equal &= u_gold.u_job.save_issue_q == u_mutant.u_job.save_issue_q;
-    state_equal &= u_gold.u_job.save_word0_q == u_mutant.u_job.save_word0_q;
     state_equal &= u_gold.u_job.save_word2_q == u_mutant.u_job.save_word2_q;
     state_equal &= u_gold.u_job.stall_save_q == u_mutant.u_job.stall_save_q;
     state_equal &= gold_engine_saved_valid == mutant_engine_saved_valid;
@@ -413,9 +413,11 @@ module nzc_carrier_m26_miter
     end
   end
 
-  // lemmas: after it freq_used is the same, and saved word 1 differs only while no save is pending
+  // lemmas: after it freq_used is the same, and saved words 0 and 1 differ only while no save is
+  // pending
   always_comb begin
     assert (!loaded_q || u_gold.u_freq.freq_used == u_mutant.u_freq.freq_used);
+    assert (!u_gold.u_job.save_pending_q || u_gold.u_job.save_word0_q == u_mutant.u_job.save_word0_q);
     assert (!u_gold.u_job.save_pending_q || u_gold.u_job.save_word1_q == u_mutant.u_job.save_word1_q);
   end
 

@@ -218,10 +218,10 @@ Block frequency estimate
 The angle average that the loop filter forms from fd loses its gain at low Es/N0, because fd wraps
 at +-2^(15-m). The block estimator instead sums unit vectors of the modulation-removed phase
 difference over the symbol centres i = 0 to 239 of the job (positions p = 2 i + 1 up to 479) and takes
-the angle of the sum once. A gear g (0 to 4, part of the state) sets the lag L = 2^s with
-s = min(g, 3) and an extra shift h = 1 at gear 4 (0 otherwise), so gears 0 to 4 use lags of 1, 2, 4,
-8 and 8 symbols, and gear 4 applies half the correction of gear 3. phi_i is the angle of symbol
-centre i of the job (Phase detector).
+the angle of the sum once. A gear g (0 to 7, part of the state) sets the lag L = 2^s with
+s = min(g, 3) and an extra shift h = 1 at gears 4 to 7 (0 otherwise), so gears 0 to 3 use lags of 1,
+2, 4 and 8 symbols, and the settled gears 4 to 7 use the lag of 8 symbols at half the correction of
+gear 3. phi_i is the angle of symbol centre i of the job (Phase detector).
 
 .. code-block:: text
 
@@ -244,8 +244,24 @@ job's token and fresh is the token's fresh bit. Both phi_i and phi_(i-L) belong 
 estimator holds nothing across jobs except g and the timing flag below. dB is the residual rotation
 per symbol divided by M and L, so KB = 1 moves nu by the whole residual and KB = 2 by half of it. The
 lag L covers a residual of +-1 / (2 M L) of the symbol rate, 12.5% for QPSK at lag 1 and 1.6% at
-lag 8. When the job is captured the gear becomes g + 1 if used is 1 and g < 4, and keeps its value
-otherwise. A gear above 4 read from the state is taken as 4.
+lag 8. When the job is captured, with lock and framed (Frequency hold) as they are saved, the gear
+and nu change by the first rule that applies:
+
+.. code-block:: text
+
+   g >= 4 and (lock or framed):   g' = 4
+   used and g = 7:                g' = 0,  nu' = NU_INIT
+   used:                          g' = g + 1
+   otherwise:                     g' = g
+
+The settled gears therefore count the estimates that found the carrier neither locked nor framed, and
+the fourth such estimate in a row starts the estimate again from NU_INIT at gear 0. A wrong estimate
+at a short lag, as the AGC and the equalizer of a new carrier still settle, can leave nu a multiple of
+1 / (M L) of the symbol rate from the carrier for a longer lag L. The estimates at that lag and every
+longer one then read zero, and the lock flag never rises. The restart returns nu to NU_INIT, so the
+lag of 1 symbol sees the carrier within its range of +-1 / (2 M) again, which a false nu does not
+ensure. A carrier at 6 dB, whose lock flag seldom rises, is kept from the restart by its frame
+position once nzc_frame has found a unique word.
 
 P measures how well the phase differences agree. With symbol centres on time, a QPSK carrier at an
 Es/N0 of 6 dB gives a mean resultant of about 0.13 of a full sum, that is P of about 240 x 2^16.
@@ -297,6 +313,24 @@ after them, with nu within 0.2% of the offset and every output and saved word eq
 Without the hold it does not lock again. Through the top level, ``dv/top/equalizer:8psk_fade_block``
 (``make test``) regains frame lock 3,920 symbols after the signal returns (limit 4,096), with one frame
 lost and no unflagged frame carrying wrong data.
+
+Run by hand on the C model of the whole chain over 150,000 cycles, 360 trials of the case of ``make
+acquisition`` (seeds 1 to 40, START at nine beats from 300 to 3,900) restarted the estimate of 13
+carriers, and all of them ended with frame lock. Without the restart 6 of them stayed 3.1% to 12.5% of
+the symbol rate from their offset without frame lock to the end. The figure of ``make acquisition`` is
+unchanged, because no restart falls within the first 4,096 symbols.
+
+The unit tests ``alias_qpsk_block``, ``alias_8psk_block`` and ``alias_bpsk_block`` (``make test``)
+start a carrier at 1% offset and move its stimulus 6.25%, 3.125% and 25% of the symbol rate higher in
+the second and third job, in place of the turning output of a settling equalizer. The estimates taken
+then leave nu 12.5%, 6.25% and 25% from the offset. The estimate restarts at the end of job 10, and the
+tests require lock within 12 jobs after the move and nu within 0.2% of the offset at the end, with
+every output and saved word equal to the C model. Through the top level, ``dv/top/system:qpsk_alias``
+and ``block_frequency_new_carrier`` (``make test``) start a QPSK carrier at 22.5 Msym/s (k = 2) with an
+offset of 1%, +69 ppm and 20 dB beside two and one other QPSK carriers, at 616 and 424 rms per
+rail, far below the level at which the initial AGC gain of 1.0 meets the target. Their estimates
+settle 6.25% of the symbol rate from the offset while timing is unlocked, and after the restart the
+carriers write 4 and 2 error-free frames.
 
 Loop latency
 ------------
@@ -768,7 +802,7 @@ State words
    * - 1
      - gear
      - [35:33]
-     - gear of the block estimate, 0 to 4
+     - gear of the block estimate, 0 to 7
    * - 1
      - low
      - [36]
@@ -924,8 +958,9 @@ of the start. The timing flag rises in the second to fifth job (mostly the secon
 gears take four more, and most misses are trials in which the frequency is right only after that, or
 in which one late estimate of a small sum moves it by about 1%. At 6 dB the lock score rarely reaches
 LOCK_ON, because a symbol counts as good only with a probability of about 0.7 and a bad symbol costs
-two. The lock flag therefore stays 0 and the estimate keeps running at gear 4, where half the
-correction keeps its jitter to about 0.1% of the symbol rate, which the PLL absorbs.
+two. The lock flag therefore stays 0 and the estimate keeps running at the settled gears, where half
+the correction keeps its jitter to about 0.1% of the symbol rate, which the PLL absorbs. Once the
+carrier has a frame position the gear stays at 4.
 
 The unit tests ``block_qpsk_6db_min``, ``block_qpsk_6db_unlocked`` and ``block_offtime_unlocked`` of
 nzc_carrier (``make test``) run this gate at 6 dB: with and without timing lock the frequency ends

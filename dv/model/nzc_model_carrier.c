@@ -150,7 +150,6 @@ void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const ui
         carrier->timing_prev = (int)lock.timing;
         carrier->recover = (int)lock.recover;
         prev_detect = (int)lock.detect;
-        if (carrier->gear > NZC_GEAR_MAX) carrier->gear = NZC_GEAR_MAX;
     }
     /* offset-qpsk history d_510 and d_511 of the previous job */
     carrier->hist[0].re = carrier->hist[0].im = carrier->hist[1].re = carrier->hist[1].im = 0;
@@ -304,11 +303,11 @@ static void carrier_advance(nzc_carrier_t *carrier, int q)
 static void carrier_block(nzc_carrier_t *carrier, int symbol, uint16_t phi, int m, int lock_before,
                           int held_before)
 {
-    /* the last gear keeps the longest lag at half the gain */
+    /* the settled gears keep the longest lag at half the gain */
     int shift = carrier->gear;
     int extra = 0;
     if (shift > NZC_GEAR_LAG_MAX) {
-        extra = shift - NZC_GEAR_LAG_MAX;
+        extra = 1;
         shift = NZC_GEAR_LAG_MAX;
     }
     int lag = 1 << shift;
@@ -623,8 +622,16 @@ void nzc_carrier_end(nzc_carrier_t *carrier, uint64_t carrier_state_out[3])
         carrier->land_dn[slot] = 0;
     }
     carrier->theta = theta;
-    if (carrier->block_used && carrier->gear < NZC_GEAR_MAX) carrier->gear++;
-    if (hold) carrier->gear = 0;
+    /* a carrier that is neither locked nor framed after four estimates at the settled gears sits on a
+       false frequency that the lags of 4 and 8 symbols cannot see, so it starts again from NU_INIT */
+    if (hold) {
+        carrier->gear = 0;
+    } else if (carrier->gear >= NZC_GEAR_SETTLED && (carrier->lock || carrier->framed)) {
+        carrier->gear = NZC_GEAR_SETTLED;
+    } else if (carrier->block_used) {
+        if (carrier->gear == NZC_GEAR_COUNT - 1) carrier->nu = carrier->nu_init;
+        carrier->gear = (carrier->gear + 1) % NZC_GEAR_COUNT;
+    }
     carrier->recover = (carrier->recover || carrier->los) && !carrier->lock;
     /* a real frequency step keeps the lock flag down while nzc_frame holds on, so the hold ends after
        NZC_HOLD_JOBS jobs that end unlocked. A job flagged LOS neither counts nor restarts the count */

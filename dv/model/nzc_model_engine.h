@@ -114,7 +114,9 @@ typedef struct {
 #define NZC_CARRIER_PENDING 64
 #define NZC_BLOCK_SYMBOLS 240
 #define NZC_BLOCK_LANDING 516
-#define NZC_GEAR_MAX 4
+/* gears 4 to 7 run the longest lag at half the gain and count the estimates without lock or frame */
+#define NZC_GEAR_SETTLED 4
+#define NZC_GEAR_COUNT 8
 /* jobs ending unlocked that end the frequency hold, 0 for no hold (a build option of the chain sweep) */
 #ifndef NZC_HOLD_JOBS
 #define NZC_HOLD_JOBS 2

@@ -23,6 +23,7 @@ module nzc_carrier_loop
     input  logic                                      load_search,
     input  nzc_carrier_ctx_word_t                     load_word,
     input  logic                                      capture,
+    input  logic                                      framed,
     input  logic                                      sample_valid,
     input  logic                                      sample_eq_event,
     input  logic                                      known_s6,
@@ -37,7 +38,7 @@ module nzc_carrier_loop
     input  logic signed           [             31:0] freq_value,
     input  logic                                      freq_used,
     output logic                  [             31:0] theta,
-    output logic signed           [             31:0] nu,
+    output logic signed           [             31:0] nu_save,
     output logic                  [             15:0] phi_prev,
     output logic                                      prev_valid,
     output logic                  [              7:0] score,
@@ -68,7 +69,8 @@ module nzc_carrier_loop
     output logic                  [              6:0] cfg_drop_thr
 );
 
-  localparam logic [2:0] GEAR_TOP = 3'd4;
+  localparam logic [2:0] GEAR_SETTLED = 3'd4;
+  localparam logic [2:0] GEAR_LAST = 3'd7;
   localparam int unsigned HOLD_COUNT_W = 2;
   localparam logic [HOLD_COUNT_W-1:0] HOLD_LAST = HOLD_COUNT_W'(1);
 
@@ -156,6 +158,8 @@ module nzc_carrier_loop
   logic eq_event_q;
   logic block_hold;
   logic freq_apply;
+  logic gear_settled;
+  logic gear_restart;
 
   // stage 19: phase and frequency detectors
   always_comb begin
@@ -388,7 +392,7 @@ module nzc_carrier_loop
       if (load_lost || (load_word.state_lock.timing && !load_timing_lock)) begin
         gear_q <= '0;
       end else begin
-        gear_q <= load_word.state_lock.gear > GEAR_TOP ? GEAR_TOP : load_word.state_lock.gear;
+        gear_q <= load_word.state_lock.gear;
       end
     end else begin
       if (sample_valid) begin
@@ -469,12 +473,27 @@ module nzc_carrier_loop
   assign block_hold = los || (recover_q && eq_event_q);
   assign freq_apply = freq_valid && !block_hold;
 
-  // gear of the block estimate advances after every job that used it
-  assign gear_next = block_hold ? '0 : (freq_used && gear_q != GEAR_TOP ? gear_q + 1'b1 : gear_q);
+  // gear of the block estimate advances after every job that used it. the settled gears 4 to 7 count
+  // estimates without lock or frame position, and after the fourth the estimate starts again from
+  // nu_init, because the lags of 4 and 8 symbols read zero on a multiple of 1 / (M L)
+  always_comb begin
+    gear_settled = gear_q >= GEAR_SETTLED;
+    gear_restart = !block_hold && gear_q == GEAR_LAST && freq_used && !lock_q && !framed;
+    if (block_hold) begin
+      gear_next = '0;
+    end else if (gear_settled && (lock_q || framed)) begin
+      gear_next = GEAR_SETTLED;
+    end else if (freq_used) begin
+      gear_next = gear_q + 1'b1;
+    end else begin
+      gear_next = gear_q;
+    end
+  end
+
   assign recover_next = (recover_q || los) && !lock_q;
 
   assign theta = theta_main_q + theta_corr_q;
-  assign nu = nu_q;
+  assign nu_save = gear_restart ? cfg_q.nu_init : nu_q;
   assign phi_prev = phi_prev_q;
   assign prev_valid = prev_valid_q;
   assign score = score_q;
