@@ -2561,15 +2561,15 @@ nzc_frame has no BMC task beside its PDR task, because a BMC of depth 26 proves 
 Mutants
 -------
 
-dv/mutants/table.tsv holds the 34 one-line faults with the test that catches each one (a folder, or
+dv/mutants/table.tsv holds 33 one-line faults with the test that catches each one (a folder, or
 ``folder:run`` for one run). ``make mutants`` applies each row to a copy of the tree, builds the folder's
 testbench once and runs the named test. A row passes when the test fails on it. A row that survives passes
 only when it has an equivalence proof ``dv/mutants/m<id>.eqy`` or ``m<id>.sby`` that passes, or a written
 waiver, and at most two rows are waived. ``make mutants-formal`` runs the proofs alone.
 
-In ``make mutants`` 28 rows are killed by their tests, row 30 only through the value that Verilator gives
+In ``make mutants`` 27 rows are killed by their tests, row 30 only through the value that Verilator gives
 an X read (below). Rows 8 and 16 are waived with the reasons in the table, and rows 3, 14, 26 and 34 are
-decided by their equivalence proofs without simulation. Row 25, in nzc_carrier_job.sv, is killed by
+decided by their equivalence proofs without simulation. Row 10 left the table when the line it mutated left nzc_regs.sv. Row 25, in nzc_carrier_job.sv, is killed by
 dv/unit/carrier:acq_qpsk_1pct. Each killed row names the fastest of the runs that
 failed on it.
 
