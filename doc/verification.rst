@@ -2569,7 +2569,8 @@ waiver, and at most two rows are waived. ``make mutants-formal`` runs the proofs
 
 In ``make mutants`` 27 rows are killed by their tests, row 30 only through the value that Verilator gives
 an X read (below). Rows 8 and 16 are waived with the reasons in the table, and rows 3, 14, 26 and 34 are
-decided by their equivalence proofs without simulation. Row 10 left the table when the line it mutated left nzc_regs.sv. Row 25, in nzc_carrier_job.sv, is killed by
+decided by their equivalence proofs without simulation. There is no row 10, because the line it mutated
+is no longer in nzc_regs.sv. Row 25, in nzc_carrier_job.sv, is killed by
 dv/unit/carrier:acq_qpsk_1pct. Each killed row names the fastest of the runs that
 failed on it.
 
