@@ -107,10 +107,10 @@ The results of single runs are in the document Verification, section Results.
 | 90 and 180 degree steps caught at the next UW or pilot, flagged and corrected | every step flagged SLIP under full load and in every OQPSK step run; two opposite steps 60 symbols apart in one slip window not flagged | no | `make test` (`load:events`, `system:oqpsk_steps_1`, `oqpsk_quarter_back_3`, `oqpsk_quarter_return`) |
 | equalizer divergence resets the taps and restarts CMA | EQ_RESET 369 symbols after a channel change, no frame lost | yes | `make test` (`dv/top/equalizer:diverge`, `dv/unit/eq`) |
 | timing lock loss reported | 804 to 811 symbols after a fade | yes | `make test` (`equalizer:qpsk_fade`, `load:events`) |
-| at most one frame lost per event, every affected frame flagged, no unflagged wrong frame | held in every top-level run except `system:oqpsk_quarter_827`, which loses the frame after a 90-degree step; in the C model of the chain 23 of 294 OQPSK quarter-step trials fail, and 4 of 588 write one unflagged frame with 1 to 7 wrong bits | no | `make test`, `make test-long`, `make chain-sweep` |
+| at most one frame lost per event, every affected frame flagged, no unflagged wrong frame | held in every top-level run except `system:oqpsk_quarter_827`, which loses the frame after a 90-degree step; in the C model of the chain 17 of 294 OQPSK quarter-step trials fail, and 4 of 588 write one unflagged frame with 1 to 7 wrong bits | no | `make test`, `make test-long`, `make chain-sweep` |
 | single-bit context errors corrected and counted | CTX_SBE equal to the errors injected, words written back | yes | `make test` (`dv/top/faults:ctx_sbe`) |
 | double-bit error resets only its carrier | state and configuration words of every bank | yes | `make test` (`faults:ctx_dbe_state`, `ctx_dbe_banks`, `ctx_dbe_cfg`, `ctx_dbe_frame`) |
-| buffer overflow drops whole jobs with a flag | every dropped job followed by a record flagged DISC and OVERFLOW | yes | `make test` (`dv/top/faults:overflow`) |
+| buffer overflow drops whole jobs with a flag | the record that the first job after dropped jobs closes, and a frame opened in that job, flagged DISC and OVERFLOW | yes | `make test` (`dv/top/faults:overflow`, `overflow_flag`) |
 | full ring drops whole frames, counted | two frames dropped and counted | yes | `make test` (`dv/top/faults:ring_full`) |
 | SLVERR and DECERR halt that carrier's DMA until restart | halted with status and interrupt until DMA_RESTART | yes | `make test` (`faults:bus_error_a`), `make test-long` (`bus_error_b`) |
 | faults during traffic keep the other carriers bit-exact, nothing hangs | every fault run | yes | `make test` (`dv/top/faults`) |
