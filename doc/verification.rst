@@ -1532,10 +1532,10 @@ file. Where a row gives "pass" alone, the run's own checks are its result.
    * - top_acquire, 100 trials
      - QPSK at 50 Msym/s and 6 dB, offset drawn from -5% to +5%, the chain of the C model with the equalizer
        and OQPSK
-     - 96 of 100 lock within 4,096 symbols with START at beat 1,908 (seeds 15, 31, 82 and 99 miss) and 96 of
-       100 at beat 1,782 (seeds 24, 41, 73 and 81 miss), target 95. 95 of seeds 101 to 200 at beat 1,908,
-       and 92 to 96 of seeds 1 to 100 at each of the start beats 300, 900, 1,709, 2,500, 3,300 and 4,100
-       (run by hand)
+     - 95 of 100 lock within 4,096 symbols with START at beat 1,908 (seeds 14, 15, 31, 82 and 99 miss) and
+       96 of 100 at beat 1,782 (seeds 24, 41, 73 and 81 miss), target 95. 97 of seeds 101 to 200 at beat
+       1,908 (run by hand). The start beats 300, 900, 1,709, 2,500, 3,300 and 4,100 were not run on the
+       present design
      - ``make acquisition``
    * - load:acquire_1
      - the first trial through the RTL, START at beat 1,908

@@ -505,8 +505,9 @@ The unusual values have these reasons:
 
 * The acquisition set is damped to about 2.7 rather than 0.7, because I carries over into the tracking
   set. At 6 dB a loop damped to 0.7 still holds a noisy integrator when timing lock is gained two or three
-  jobs after START, and the sampling phase walks off again. KI = 4 keeps that integrator quiet. 97 of
-  the 100 trials of ``make acquisition`` lock with it, and 75 with KI = 64 and KI_TRACK = 4.
+  jobs after START, and the sampling phase walks off again. KI = 4 keeps that integrator quiet. 95 of
+  the 100 trials of ``make acquisition`` lock with it. KI = 64 with KI_TRACK = 4 locked 75 of them when
+  it was last run.
 * KP_TRACK = 2 with KI_TRACK = 1 narrows the tracking loop by about 3 and keeps its damping near 1. With
   the wider tracking set KP_TRACK = 1 and KI_TRACK = 0 the 8PSK carrier at a symbol error rate of 10^-2
   loses 0.30 dB against theory, and 0.18 dB with this one. Narrower gears (KP_TRACK = 3) lock 93 to 96 of
@@ -538,8 +539,7 @@ The unusual values have these reasons:
   wrote unflagged frames with wrong symbols after a quarter step, where the dip of the SNR estimate flags
   ACQUIRE at 10 dB. An OQPSK carrier at the Es/N0 of a symbol error rate of 10^-2 is not served by the
   engine (Verification, Loop settings and the drop metric), so a lower threshold gains nothing there.
-* SEARCH_THR = N - 8 and CHECK_THR = N / 2 lock 96 of the 100 trials of ``make acquisition`` at 6 dB, and
-  the 52 and 40 that its case set before for N = 64 lock 97.
+* SEARCH_THR = N - 8 and CHECK_THR = N / 2 lock 95 of the 100 trials of ``make acquisition`` at 6 dB.
 
 A loop damped far below 0.5 rings at its natural period and can lose timing lock on a 100 ppm clock even
 at high Es/N0. KP = 1000 and KI = 16 with zero shifts give a damping of about 0.1 on QPSK at the AGC target

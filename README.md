@@ -101,7 +101,7 @@ The results of single runs are in the document Verification, section Results.
 | engine occupancy at most 90% over at least 2^24 cycles | not re-measured on the present RTL | not measured | `make load-long`, `make test-long` (`equalizer:load_mix_window`) |
 | uncoded SER within 0.3 dB of theory at 1e-2 | QPSK +0.229 dB, 8PSK +0.199 dB and +0.235 dB at 1% offset, seed 7, 28,672 symbols each, with the recommended loop setting | yes | `make test` (`dv/top/load:ser_qpsk`, `ser_8psk`, `ser_8psk_1pct`) |
 | add, retune and remove leave the other carriers bit-identical | carrier 0's slots equal to a run without the commands | yes | `make test` (`dv/top/reconfig:add_retune_remove`) |
-| new QPSK carrier at 6 dB and up to 5% offset locked within 4,096 symbols in 95 of 100 trials | 96 of 100 (seeds 1 to 100, START at beat 1,908), with the recommended loop setting | yes | `make acquisition` |
+| new QPSK carrier at 6 dB and up to 5% offset locked within 4,096 symbols in 95 of 100 trials | 95 of 100 (seeds 1 to 100, START at beat 1,908), with the recommended loop setting | yes | `make acquisition` |
 | loss of signal reported within 512 symbols | 155 to 237 symbols at 25 and 50 Msym/s, 46 symbols at 250 ksym/s | yes | `make test` (`load:events`, `equalizer:qpsk_fade`, `system:oqpsk_fade`, `load:los_neighbours`) |
 | reacquisition within 4,096 symbols of the signal's return | 1,452 to 3,724 symbols | yes | `make test` (`equalizer:qpsk_fade`, `8psk_fade`, `load:events`, `system:oqpsk_fade`) |
 | 90 and 180 degree steps caught at the next UW or pilot, flagged and corrected | every step flagged SLIP under full load and in every OQPSK step run; two opposite steps 60 symbols apart in one slip window not flagged | no | `make test` (`load:events`, `system:oqpsk_steps_1`, `oqpsk_quarter_back_3`, `oqpsk_quarter_return`) |
@@ -168,6 +168,15 @@ Targets not met or not measured:
   error rate to write unflagged frames) leaves a damaged frame after a 48-symbol fade of a 20 dB carrier, and single wrong
   bits behind an equalized echo at 16 dB, unflagged, so `load:drop_fade` and `equalizer:echo` set 10 dB, as
   the specification advises for links far above that Es/N0.
+- The timing lock threshold of an OQPSK job is taken from the sum of |re| + |im| before derotation, which
+  moves by about 8% with the static carrier phase, because only the metric that the carrier stage returns
+  is free of the phase.
+- The block frequency estimate restarts after four estimates that find the carrier neither locked nor
+  framed, a fixed count, so a carrier at 6 dB with long frames, whose first unique word can come later, may
+  restart more than once before frame sync.
+- The SNR estimate of the frame stage reads 11 to 13 dB on clean QPSK at 20 dB and OQPSK at 24 dB; the
+  cause is not traced. Its dips below the OQPSK LOCK_SNR of 10 dB flag frames and delay the first correct
+  frame of `system:oqpsk_acquire_45`.
 - `dv/top/engine_model:top_oqpsk_slow` writes no record for its OQPSK carrier (14,889 carrier saturations)
   and passes on the model comparison alone, so that run checks no OQPSK data; the cause is not traced.
 - Engine occupancy over a 2^24-cycle window was not measured on the present RTL, because its two runs
