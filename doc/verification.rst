@@ -88,7 +88,7 @@ The testbench is built from plain classes, interfaces and modules. There is no U
        record, and of every flagged record whose LLR signs all match, must lie within the bounds of the
        Timestamp section (Frame stage) of the input sample at which the generator placed the first symbol
        of its unique word, the carrier's timing offset and clock offset included, unless the record
-       carries TIMING_UNLOCK or CTX_ERROR. dv/gen/nzc_events.py applies the same check to the
+       carries TIMING_UNLOCK, ACQUIRE, SLIP or CTX_ERROR. dv/gen/nzc_events.py applies the same check to the
        carriers it watches. The testbench programs TS_OFFSET by the rule of that section.
        With ``+channel_errors`` (``--channel-errors``) an unflagged frame is correct when its record
        matches a transmitted frame, holds the whole payload, carries a stamp within those bounds and has

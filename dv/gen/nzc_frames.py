@@ -15,13 +15,16 @@ import nzc_theory  # noqa: E402
 # every record flag excuses a frame from the payload comparison except input overrange and saturation,
 # which mark a frame without saying that its data is unreliable
 FLAG_OVR = 1
+FLAG_SLIP = 2
 FLAG_CTX_ERROR = 5
 FLAG_TIMING_UNLOCK = 7
 FLAG_SATURATION = 11
 FLAG_CARRIER_DROP = 12
+FLAG_ACQUIRE = 13
 EXCUSED = 0xFFFF & ~((1 << FLAG_OVR) | (1 << FLAG_SATURATION))
-# the stamp tolerance holds under timing lock, and a context error can zero the field
-STAMP_UNCHECKED = (1 << FLAG_CTX_ERROR) | (1 << FLAG_TIMING_UNLOCK)
+# the stamp bounds hold for a frame without TIMING_UNLOCK, ACQUIRE and SLIP, and a context error can zero
+# the field
+STAMP_UNCHECKED = (1 << FLAG_CTX_ERROR) | (1 << FLAG_TIMING_UNLOCK) | (1 << FLAG_ACQUIRE) | (1 << FLAG_SLIP)
 BITS_PER_SYMBOL = {"bpsk": 1, "qpsk": 2, "oqpsk": 2, "8psk": 3}
 FLAG_NAMES = ["DISC", "OVR", "SLIP", "UNCHECKED", "TRUNCATED", "CTX_ERROR", "LOS", "TIMING_UNLOCK", "EQ_RESET",
               "FLYWHEEL", "OVERFLOW", "SATURATION", "CARRIER_DROP", "ACQUIRE"]
@@ -32,7 +35,7 @@ CHANNEL_TAIL = 1e-6
 
 
 def stamp_checked(flags, clean):
-    """Every record of a frame received under timing lock carries its word's instant, an unflagged one always."""
+    """A record without TIMING_UNLOCK, ACQUIRE, SLIP and CTX_ERROR carries its word's instant, unflagged always."""
     return not flags & STAMP_UNCHECKED and (not flags & EXCUSED or clean)
 
 
