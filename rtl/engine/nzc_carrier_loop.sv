@@ -479,7 +479,7 @@ module nzc_carrier_loop
   always_comb begin
     gear_settled = gear_q >= GEAR_SETTLED;
     gear_restart = !block_hold && gear_q == GEAR_LAST && freq_used && !lock_q && !framed;
-    if (block_hold) begin
+    if (block_hold || gear_restart) begin
       gear_next = '0;
     end else if (gear_settled && (lock_q || framed)) begin
       gear_next = GEAR_SETTLED;
