@@ -442,8 +442,8 @@ The rounding half h is not added. The step is truncated and the bit below its sh
 its carry, which gives the same d_j with one add fewer. The leak stage reads v from the tap register,
 shifts it by LEAK and subtracts it from the step of w_4.im as its complement, with the inverted rounding
 bit as the carry. The new taps are in the register from cycle u + 29, their rounded copy from u + 30,
-where they meet the products of output u + 29. The level sum takes four cycles from the input (squares,
-their sum, the accumulation and the comparison), and the slot rules read the flag of each quarter from a
+where they meet the products of output u + 29. The level sum takes five cycles from the input (an input
+register, squares, their sum, the accumulation and the comparison), and the slot rules read the flag of each quarter from a
 register of its own, which the next job's activation clears. Each stage holds one 16 by 16 multiply or one
 add of at most 36 bits and a select. The tap energy of a check is summed in a tree of the same depth from
 the rounded taps of output p_d, and the check is decided in cycle p_d + 7, so the reset of the taps is

@@ -126,10 +126,11 @@ module nzc_eq
   nzc_cplx_t cma_err_q[CMA_DELAY+1];
 
   // input level of each quarter, index 0 from the previous job
-  logic [1:0] level_valid_q;
-  logic [1:0] level_first_q;
-  logic [2:0] level_last_q;
-  logic [1:0] level_quarter_q[3];
+  logic [2:0] level_valid_q;
+  logic [2:0] level_first_q;
+  logic [3:0] level_last_q;
+  logic [1:0] level_quarter_q[4];
+  nzc_cplx_t level_sample_q;
   logic [30:0] level_square_q[2];
   logic [31-LEVEL_SHIFT:0] level_power_q;
   logic [31:0] level_sum_q;
@@ -368,26 +369,32 @@ module nzc_eq
       level_valid_q <= '0;
       level_last_q  <= '0;
     end else begin
-      level_valid_q <= {level_valid_q[0], in_sample_en && pos_q[0]};
-      level_last_q  <= {level_last_q[1:0], in_sample_en && pos_q[6:0] == 7'h7f};
+      level_valid_q <= {level_valid_q[1:0], in_sample_en && pos_q[0]};
+      level_last_q  <= {level_last_q[2:0], in_sample_en && pos_q[6:0] == 7'h7f};
     end
   end
 
+  // the sample is registered before it is squared, because the stage input arrives late in its cycle
   always_ff @(posedge clk) begin
     if (in_sample_en && pos_q[0]) begin
-      level_square_q[0]  <= 31'(timing_eq_sample.data.re * timing_eq_sample.data.re);
-      level_square_q[1]  <= 31'(timing_eq_sample.data.im * timing_eq_sample.data.im);
+      level_sample_q     <= timing_eq_sample.data;
       level_first_q[0]   <= pos_q[6:1] == '0;
       level_quarter_q[0] <= pos_q[8:7];
     end
     if (level_valid_q[0]) begin
-      level_power_q <= (32-LEVEL_SHIFT)'((32'(level_square_q[0]) + 32'(level_square_q[1])) >> LEVEL_SHIFT);
-      level_first_q[1] <= level_first_q[0];
+      level_square_q[0]  <= 31'(level_sample_q.re * level_sample_q.re);
+      level_square_q[1]  <= 31'(level_sample_q.im * level_sample_q.im);
+      level_first_q[1]   <= level_first_q[0];
       level_quarter_q[1] <= level_quarter_q[0];
     end
     if (level_valid_q[1]) begin
-      level_sum_q <= (level_first_q[1] ? '0 : level_sum_q) + 32'(level_power_q);
+      level_power_q <= (32-LEVEL_SHIFT)'((32'(level_square_q[0]) + 32'(level_square_q[1])) >> LEVEL_SHIFT);
+      level_first_q[2] <= level_first_q[1];
       level_quarter_q[2] <= level_quarter_q[1];
+    end
+    if (level_valid_q[2]) begin
+      level_sum_q <= (level_first_q[2] ? '0 : level_sum_q) + 32'(level_power_q);
+      level_quarter_q[3] <= level_quarter_q[2];
     end
   end
 
@@ -399,8 +406,8 @@ module nzc_eq
       level_ok_q <= '0;
       level_ok_q[0] <= !staged_initial && staged_words[CFG_WORDS+7].state_mode.level;
       level_limit_q <= 33'(staged_words[0].cfg_cma.cma_r2) + 33'(staged_words[0].cfg_cma.cma_r2[31:1]);
-    end else if (level_last_q[2]) begin
-      level_ok_q[3'(level_quarter_q[2])+3'd1] <= 33'(level_sum_q) <= level_limit_q;
+    end else if (level_last_q[3]) begin
+      level_ok_q[3'(level_quarter_q[3])+3'd1] <= 33'(level_sum_q) <= level_limit_q;
     end
   end
 

@@ -177,7 +177,7 @@ bind nzc_eq nzc_eq_sva u_nzc_eq_sva (
     .power                  (power),
     .power_sum_q            (power_sum_q),
     .energy                 (energy),
-    .level_add              (level_valid_q[1] && !level_first_q[1]),
+    .level_add              (level_valid_q[2] && !level_first_q[2]),
     .level_power_q          (level_power_q),
     .level_sum_q            (level_sum_q),
     .slot_valid             (slot_valid),
