@@ -2454,8 +2454,10 @@ CI time on two cores
 ~~~~~~~~~~~~~~~~~~~~
 
 ``HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run`` was run on a clean clone on the 8-core machine, with
-layouts running on the other six cores. It passed 324 checks in 50 minutes (3,007 s in the six targets
-and the rest in the package installation), with 5,671 s of processor time.
+layouts and simulations running on the other six cores. The clone lacked the last RTL changes of the
+present design, the input register of the equalizer's level measurement and the explicit restart of the
+block estimate's gear, which change no result, and the stamp rule of ``nzc_frames.py``. It passed 344
+checks in 48 minutes, with 5,505 s of processor time.
 
 .. list-table::
    :header-rows: 1
@@ -2465,39 +2467,27 @@ and the rest in the package installation), with 5,671 s of processor time.
      - wall-clock time
      - processor time
    * - ``make lint``
-     - 47 s
-     - 63 s
+     - 21 s
+     - 41 s
    * - ``make test``
-     - 2,030 s
-     - 4,035 s
+     - 2,077 s
+     - 4,097 s
    * - ``make coverage``
      - 1 s
-     - 1 s
+     - 2 s
    * - ``make elab``
-     - 97 s
-     - 192 s
+     - 104 s
+     - 205 s
    * - ``make formal``
-     - 146 s
-     - 268 s
+     - 110 s
+     - 211 s
    * - ``make mutants``
-     - 686 s
-     - 1,112 s
+     - 571 s
+     - 949 s
 
-``make test`` ran 264 runs, two of them known failing runs reported KNOWN. The same commit on five cores
-(``taskset -c 0-4``) beside layouts passed the same 324 checks in 26 minutes with 5,936 s of processor
-time.
-
-The acquisition runs acquire_bpsk to acquire_8psk of dv/top/system took 63.6 s of processor time together
-and oqpsk_quarter_twice_1 took 42.9 s, timed by ``nzc_sim.py`` in a build with cover points as
-``make test COVERAGE=1`` builds it, two runs at a time (50.3 s and 36.1 s without coverage). Repeats were
-moved to ``runs_long`` for them: dv/top/system:oqpsk_quarter_twice_3 (42.1 s, its seed 63 stays in CI in
-oqpsk_quarter_back_3) and dv/top/engine_model:oqpsk_quarter_back_2 and 3 (9.4 s together, repeats of
-oqpsk_quarter_back_1 on other seeds). CI therefore takes about 55 s of processor time more, about 28 s on
-two cores, because no further top-level run in CI repeats both the case and the checks of another. The
-top-level testbenches count cover points only, so moving their runs cannot change line or branch
-coverage. Run with ``--coverage --cover-points-only dv/top``, the 16 runs of dv/top/system hit 28 of the
-build's 64 cover points, and every one of the 18 that oqpsk_quarter_twice_3 hits is among them. The
-engine testbench is built without coverage.
+``make test`` ran 289 runs, four of them known failing runs reported KNOWN. The top-level testbenches
+count cover points only, so line and branch coverage come from the unit testbenches. The engine testbench
+is built without coverage.
 
 Coverage
 --------
@@ -2514,7 +2504,7 @@ are reported per file in ``build/coverage/report.txt`` (misses in ``missed.txt``
 against 90% each. Every exclusion is listed with its reason in dv/coverage_exclusions.txt.
 
 Over the unit and top-level runs of ``make test COVERAGE=1``, ``make coverage`` counted 98.4% of the RTL
-lines (3,235 of 3,287) and 97.2% of its branches (2,174 of 2,236), and every one of the 44 cover points of
+lines (3,269 of 3,321) and 97.4% of its branches (2,209 of 2,268), and every one of the 44 cover points of
 the test plan was hit. dv/top/lean, no_oqpsk, engine_model and engine_model_eq are built without coverage
 and do not count.
 
