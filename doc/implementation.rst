@@ -777,10 +777,11 @@ from the reports of every entry. Cell counts include macros and are those of the
 flow (synth_stat.txt), of Engine synthesis for the engine stages, and of the module's instance in its
 synthesized stage for an engine stage module that was not run.
 
-Every layout in the table below and in Layout results was made under the earlier constraints, in which
-the outputs of a unit had a minimum delay of 50 ps like its inputs. That budget credited the hold
-uncertainty on both sides of a port, so a layout that meets hold at ``BC`` under it meets its own share
-of a path between units and leaves the path as a whole short of up to 50 ps.
+The layouts in the first table of Layout results were made under the present constraints. Every other
+layout in the table below was made under the earlier constraints, in which the outputs of a unit had a
+minimum delay of 50 ps like its inputs. That budget credited the hold uncertainty on both sides of a
+port, so a layout that meets hold at ``BC`` under it meets its own share of a path between units and
+leaves the path as a whole short of up to 50 ps.
 
 .. list-table::
    :header-rows: 1
@@ -793,9 +794,8 @@ of a path between units and leaves the path as a whole short of up to 50 ps.
    * - nzc_sched
      - 16 carriers
      - 15,189
-     - Not in Layout results, because its reports are not among those the table is written from. Its
-       layout with the present RTL under the earlier constraints routed with no DRC violation and met setup and hold at
-       both corners (hold at BC +3.4 ps).
+     - Routed with no DRC violation, setup and hold met at both corners under the present constraints
+       (Layout results).
    * - nzc_ingest
      - 16 carriers
      - 15,142
@@ -825,8 +825,8 @@ of a path between units and leaves the path as a whole short of up to 50 ps.
      - whole stage
      - 1,233
      - Not in Layout results, because its reports are not among those the table is written from. Its
-       layout with the present RTL under the earlier constraints routed with no DRC violation and met setup and hold at
-       both corners (hold at BC +8.0 ps).
+       layout with the present RTL under the earlier constraints routed with no DRC violation and met
+       setup and hold at both corners (hold at BC +8.0 ps).
    * - nzc_tuner_sincos
      - whole stage
      - 6,012
@@ -1013,24 +1013,53 @@ Layout results
 Written by ``python3 scripts/nzc_pnr_report.py`` from pnr_timing.rpt and 5_route_drc.rpt of each layout. The
 script stops if a report or one of its figures is missing, or if a report is older than the netlist or the
 routed database of its layout. Nets routed counts the signal nets with at least two pins. Slack is the worst
-of every path group in picoseconds, recovery and removal included. Area is the standard cell and macro area in
-square micrometres, and utilization is that of the core. The rows are the entries of ``NZC_PNR_RUNS``
-laid out with the present RTL and configuration under the earlier constraints, with ``NUM_CORES=2`` or 3
-beside other layouts and test builds on the 8-core machine. With ``--update`` the script replaces the rows of the entries it is given
-and keeps the others, which is how the rows of the engine stage modules were written. Every row routes
-every net with no DRC violation. Every row of a tuner stage meets setup and hold at both corners, and so
-does every unit but two, both laid out once. nzc_dma at 4 carriers misses setup at WC by 19.1 ps on the
-path from the input ``regs_dma_ring`` through the frame allocation of ``u_alloc`` into the write data of
-the staging RAM. The input carries half a period, the allocation takes about 900 ps, and the clock reaches
-the RAM macro 100 ps earlier than the register the port delays refer to. A register on the ring
-configuration inside nzc_dma is the candidate fix. nzc_buf at 2 carriers misses hold at BC by 27.3 ps
-from the pending-data register ``pend_data_q`` into the write data of its fakeram7_256x256 macro, whose
-hold time is 50 ps and whose clock arrives 30 ps after that of the register. The hold buffers were placed
-on estimated wires before detailed routing. The rows of engine stage modules are discussed under Engine
-stage modules. The worst setup
-path of nzc_regs at WC (+47.8) runs from the input ``paddr`` through the address
-decode to the read data register ``access_rdata_q``, and that of nzc_ingest (+94.2) from the input
-``regs_ingest_clear`` to the overrange counter ``ovr_count_q``.
+of every path group in picoseconds, recovery and removal included. Area is the standard cell and macro area
+in square micrometres, and utilization is that of the core. The first table holds the entries laid out with
+the present RTL, configuration and constraints, each with ``make -C syn route`` and ``NUM_CORES=2`` beside
+another layout and test builds on the 8-core machine. The script writes this table, and with ``--update`` it
+replaces the rows of the entries it is given and keeps the others. Every row routes every net with no DRC
+violation and meets setup and hold at both corners.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 12 6 9 9 9 9 9 9
+
+   * - design
+     - carriers
+     - nets routed
+     - DRC
+     - setup WC
+     - setup BC
+     - hold WC
+     - hold BC
+     - area
+     - utilization
+   * - nzc_sched
+     - 16
+     - 20,628 of 20,628
+     - 0
+     - +104.0
+     - +611.4
+     - +25.4
+     - +3.4
+     - 2,575
+     - 48%
+
+The second table holds the entries laid out with the present RTL and configuration under the earlier
+constraints (Layout), with ``NUM_CORES=2`` or 3, and written by the same script, the rows of the engine
+stage modules with ``--update``. They are to be laid out again. Every row routes every net with no DRC
+violation. Every row of a tuner stage meets setup and hold at both corners, and so does every unit but two,
+both laid out once. nzc_dma at 4 carriers misses setup at WC by 19.1 ps on the path from the input
+``regs_dma_ring`` through the frame allocation of ``u_alloc`` into the write data of the staging RAM. The
+input carries half a period, the allocation takes about 900 ps, and the clock reaches the RAM macro 100 ps
+earlier than the register the port delays refer to. A register on the ring configuration inside nzc_dma is
+the candidate fix. nzc_buf at 2 carriers misses hold at BC by 27.3 ps from the pending-data register
+``pend_data_q`` into the write data of its fakeram7_256x256 macro, whose hold time is 50 ps and whose clock
+arrives 30 ps after that of the register. The hold buffers were placed on estimated wires before detailed
+routing. The rows of engine stage modules are discussed under Engine stage modules. The worst setup path of
+nzc_regs at WC (+47.8) runs from the input ``paddr`` through the address decode to the read data register
+``access_rdata_q``, and that of nzc_ingest (+94.2) from the input ``regs_ingest_clear`` to the overrange
+counter ``ovr_count_q``.
 
 .. list-table::
    :header-rows: 1
