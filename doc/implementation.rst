@@ -824,17 +824,18 @@ leaves the path as a whole short of up to 50 ps.
    * - nzc_tuner_nco
      - whole stage
      - 1,233
-     - Not in Layout results, because its reports are not among those the table is written from. Its
-       layout with the present RTL under the earlier constraints routed with no DRC violation and met
-       setup and hold at both corners (hold at BC +8.0 ps).
+     - Routed with no DRC violation, setup and hold met at both corners under the present constraints
+       (Layout results).
    * - nzc_tuner_sincos
      - whole stage
      - 6,012
-     - As nzc_tuner_nco (hold at BC +9.1 ps).
+     - Not in Layout results, because its reports are not among those the table is written from. Its
+       layout with the present RTL under the earlier constraints routed with no DRC violation and met
+       setup and hold at both corners (hold at BC +9.1 ps).
    * - nzc_tuner_mixer
      - whole stage
      - 8,079
-     - As nzc_tuner_nco (hold at BC +11.8 ps).
+     - As nzc_tuner_sincos (hold at BC +11.8 ps).
    * - nzc_tuner_fir
      - whole stage
      - 16,839
@@ -846,7 +847,8 @@ leaves the path as a whole short of up to 50 ps.
    * - nzc_tuner_gain
      - whole stage
      - 818
-     - As nzc_tuner_nco (hold at BC +6.0 ps).
+     - Routed with no DRC violation, setup and hold met at both corners under the present constraints
+       (Layout results).
    * - nzc_tuner_los_fir
      - whole stage
      - 16,217
@@ -1043,6 +1045,26 @@ violation and meets setup and hold at both corners.
      - +25.4
      - +3.4
      - 2,575
+     - 48%
+   * - nzc_tuner_nco
+     - 16
+     - 1,332 of 1,332
+     - 0
+     - +310.2
+     - +694.2
+     - +26.0
+     - +8.0
+     - 158
+     - 43%
+   * - nzc_tuner_gain
+     - 16
+     - 1,092 of 1,092
+     - 0
+     - +465.0
+     - +799.5
+     - +22.3
+     - +6.0
+     - 127
      - 48%
 
 The second table holds the entries laid out with the present RTL and configuration under the earlier
