@@ -798,9 +798,8 @@ leaves the path as a whole short of up to 50 ps.
        (Layout results).
    * - nzc_ingest
      - 16 carriers
-     - 15,142
-     - Routed with no DRC violation, setup and hold met at both corners (Layout results), with a hold
-       margin of 15 ps (Clock tree and hold repair).
+     - Routed with no DRC violation, setup and hold met at both corners under the present constraints
+       (Layout results), with a hold margin of 15 ps (Clock tree and hold repair).
    * - nzc_ctx
      - 16 carriers
      - 28,691
@@ -816,7 +815,10 @@ leaves the path as a whole short of up to 50 ps.
    * - nzc_dma
      - 4 carriers
      - 34,683
-     - not run
+     - Laid out under the earlier constraints only (Layout results). Under the present constraints clock
+       tree synthesis inserted 5,588 hold buffers, and the layout was stopped in detailed routing at
+       15.7 GB, 80% through its first pass, because the machine could not give it more beside the other
+       layouts and test runs.
    * - nzc_buf
      - 2 carriers
      - 24,442
@@ -829,13 +831,14 @@ leaves the path as a whole short of up to 50 ps.
    * - nzc_tuner_sincos
      - whole stage
      - 6,012
-     - Not in Layout results, because its reports are not among those the table is written from. Its
-       layout with the present RTL under the earlier constraints routed with no DRC violation and met
-       setup and hold at both corners (hold at BC +9.1 ps).
+     - Routed with no DRC violation, setup and hold met at both corners under the present constraints
+       (Layout results).
    * - nzc_tuner_mixer
      - whole stage
      - 8,079
-     - As nzc_tuner_sincos (hold at BC +11.8 ps).
+     - Not in Layout results, because its reports are not among those the table is written from. Its
+       layout with the present RTL under the earlier constraints routed with no DRC violation and met
+       setup and hold at both corners (hold at BC +11.8 ps).
    * - nzc_tuner_fir
      - whole stage
      - 16,839
@@ -1001,8 +1004,9 @@ estimated after global routing, and -0.6 ps after extraction. On the estimate th
 the clock 3.6 ps after the capturing one, and after routing 5.2 ps before it, while the data path changed
 by less than 2 ps. Twelve paths of the same kind came out below 5 ps. The path is a register and one gate
 because the correction can be switched off, and the shortfall comes from the clock tree, so no change in
-the RTL would remove it. With 15 ps, clock tree synthesis of nzc_ingest inserts 1,845 hold buffers instead
-of 1,427, about 60% of the limit, and the routed layout meets hold at BC with +8.3 ps.
+the RTL would remove it. With 15 ps, clock tree synthesis of nzc_ingest inserted 1,845 hold buffers instead
+of 1,427 under the earlier constraints, and it inserts 1,887 under the present ones, about 60% of the
+limit. The routed layout meets hold at BC with +2.5 ps on that path.
 
 The port delays of a unit are taken against the clock at one of its own registers (Constraints), because
 the register tree of nzc_ctx is seven to eight buffers deep among its RAM macros. With a fixed insertion
@@ -1020,7 +1024,9 @@ in square micrometres, and utilization is that of the core. The first table hold
 the present RTL, configuration and constraints, each with ``make -C syn route`` and ``NUM_CORES=2`` beside
 another layout and test builds on the 8-core machine. The script writes this table, and with ``--update`` it
 replaces the rows of the entries it is given and keeps the others. Every row routes every net with no DRC
-violation and meets setup and hold at both corners.
+violation and meets setup and hold at both corners. The worst setup path of nzc_ingest at WC (+96.0) runs
+from the input ``regs_ingest_clear`` to the overrange counter ``ovr_count_q``, and its worst hold path at BC
+(+2.5) is the bypass into the beat register of Clock tree and hold repair.
 
 .. list-table::
    :header-rows: 1
@@ -1066,6 +1072,26 @@ violation and meets setup and hold at both corners.
      - +6.0
      - 127
      - 48%
+   * - nzc_ingest
+     - 16
+     - 17,464 of 17,464
+     - 0
+     - +96.0
+     - +454.3
+     - +33.5
+     - +2.5
+     - 2,228
+     - 44%
+   * - nzc_tuner_sincos
+     - 16
+     - 5,865 of 5,865
+     - 0
+     - +210.1
+     - +670.5
+     - +54.9
+     - +9.1
+     - 712
+     - 41%
 
 The second table holds the entries laid out with the present RTL and configuration under the earlier
 constraints (Layout), with ``NUM_CORES=2`` or 3, and written by the same script, the rows of the engine
@@ -1080,8 +1106,7 @@ the candidate fix. nzc_buf at 2 carriers misses hold at BC by 27.3 ps from the p
 arrives 30 ps after that of the register. The hold buffers were placed on estimated wires before detailed
 routing. The rows of engine stage modules are discussed under Engine stage modules. The worst setup path of
 nzc_regs at WC (+47.8) runs from the input ``paddr`` through the address decode to the read data register
-``access_rdata_q``, and that of nzc_ingest (+94.2) from the input ``regs_ingest_clear`` to the overrange
-counter ``ovr_count_q``.
+``access_rdata_q``.
 
 .. list-table::
    :header-rows: 1
@@ -1097,16 +1122,6 @@ counter ``ovr_count_q``.
      - hold BC
      - area
      - utilization
-   * - nzc_ingest
-     - 16
-     - 17,422 of 17,422
-     - 0
-     - +94.2
-     - +453.8
-     - +34.0
-     - +8.3
-     - 2,225
-     - 44%
    * - nzc_regs
      - 4
      - 31,579 of 31,579
