@@ -836,9 +836,8 @@ leaves the path as a whole short of up to 50 ps.
    * - nzc_tuner_mixer
      - whole stage
      - 8,079
-     - Not in Layout results, because its reports are not among those the table is written from. Its
-       layout with the present RTL under the earlier constraints routed with no DRC violation and met
-       setup and hold at both corners (hold at BC +11.8 ps).
+     - Routed with no DRC violation, setup and hold met at both corners under the present constraints
+       (Layout results).
    * - nzc_tuner_fir
      - whole stage
      - 16,839
@@ -859,7 +858,8 @@ leaves the path as a whole short of up to 50 ps.
    * - nzc_tuner_los
      - whole stage
      - 4,986
-     - Routed with no DRC violation, setup and hold met at both corners (Layout results).
+     - Routed with no DRC violation, setup and hold met at both corners under the present constraints
+       (Layout results).
    * - nzc_timing
      - whole stage
      - 33,505
@@ -1092,6 +1092,26 @@ from the input ``regs_ingest_clear`` to the overrange counter ``ovr_count_q``, a
      - +9.1
      - 712
      - 41%
+   * - nzc_tuner_los
+     - 16
+     - 5,302 of 5,302
+     - 0
+     - +113.1
+     - +622.5
+     - +32.5
+     - +4.8
+     - 639
+     - 42%
+   * - nzc_tuner_mixer
+     - 16
+     - 8,047 of 8,047
+     - 0
+     - +492.6
+     - +804.9
+     - +41.5
+     - +12.0
+     - 1,001
+     - 41%
 
 The second table holds the entries laid out with the present RTL and configuration under the earlier
 constraints (Layout), with ``NUM_CORES=2`` or 3, and written by the same script, the rows of the engine
@@ -1152,16 +1172,6 @@ nzc_regs at WC (+47.8) runs from the input ``paddr`` through the address decode 
      - +0.3
      - 2,466
      - 45%
-   * - nzc_tuner_los
-     - 16
-     - 5,302 of 5,302
-     - 0
-     - +113.1
-     - +622.5
-     - +32.5
-     - +4.8
-     - 639
-     - 42%
    * - nzc_mf_fir
      - 16
      - 18,646 of 18,646
