@@ -845,7 +845,8 @@ leaves the path as a whole short of up to 50 ps.
    * - nzc_tuner_hb
      - whole stage
      - 12,494
-     - Routed with no DRC violation, setup and hold met at both corners (Layout results).
+     - Routed with no DRC violation, setup and hold met at both corners under the present constraints
+       (Layout results).
    * - nzc_tuner_gain
      - whole stage
      - 818
@@ -1112,6 +1113,16 @@ from the input ``regs_ingest_clear`` to the overrange counter ``ovr_count_q``, a
      - +12.0
      - 1,001
      - 41%
+   * - nzc_tuner_hb
+     - 16
+     - 15,282 of 15,282
+     - 0
+     - +265.2
+     - +670.7
+     - +33.4
+     - +4.5
+     - 2,635
+     - 44%
 
 The second table holds the entries laid out with the present RTL and configuration under the earlier
 constraints (Layout), with ``NUM_CORES=2`` or 3, and written by the same script, the rows of the engine
@@ -1152,16 +1163,6 @@ nzc_regs at WC (+47.8) runs from the input ``paddr`` through the address decode 
      - +4.8
      - 3,651
      - 50%
-   * - nzc_tuner_hb
-     - 16
-     - 15,282 of 15,282
-     - 0
-     - +265.2
-     - +670.7
-     - +33.4
-     - +4.5
-     - 2,635
-     - 44%
    * - nzc_tuner_los_fir
      - 16
      - 19,076 of 19,076
