@@ -841,7 +841,8 @@ leaves the path as a whole short of up to 50 ps.
    * - nzc_tuner_fir
      - whole stage
      - 16,839
-     - not run
+     - Routed with no DRC violation, setup and hold met at both corners under the present constraints
+       (Layout results).
    * - nzc_tuner_hb
      - whole stage
      - 12,494
@@ -1123,6 +1124,16 @@ from the input ``regs_ingest_clear`` to the overrange counter ``ovr_count_q``, a
      - +4.5
      - 2,635
      - 44%
+   * - nzc_tuner_fir
+     - 16
+     - 16,905 of 16,905
+     - 0
+     - +291.6
+     - +684.8
+     - +40.9
+     - +8.3
+     - 2,461
+     - 41%
 
 The second table holds the entries laid out with the present RTL and configuration under the earlier
 constraints (Layout), with ``NUM_CORES=2`` or 3, and written by the same script, the rows of the engine
@@ -1293,16 +1304,6 @@ nzc_regs at WC (+47.8) runs from the input ``paddr`` through the address decode 
      - +2.2
      - 574
      - 56%
-   * - nzc_tuner_fir
-     - 16
-     - 16,898 of 16,898
-     - 0
-     - +290.4
-     - +685.8
-     - +41.3
-     - +8.2
-     - 2,461
-     - 41%
    * - nzc_timing
      - 16
      - 36,568 of 36,568
