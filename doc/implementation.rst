@@ -798,6 +798,7 @@ leaves the path as a whole short of up to 50 ps.
        (Layout results).
    * - nzc_ingest
      - 16 carriers
+     - 15,142
      - Routed with no DRC violation, setup and hold met at both corners under the present constraints
        (Layout results), with a hold margin of 15 ps (Clock tree and hold repair).
    * - nzc_ctx
