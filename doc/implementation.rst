@@ -48,6 +48,13 @@ synchronizer and is a false path. Clock uncertainty is 50 ps for both setup and 
 timed at the slow corner (``WC``, SS libraries). The linked block and every routed design are timed at both
 ``WC`` and ``BC`` (FF libraries).
 
+A unit's inputs have a minimum delay of 50 ps and its outputs a minimum delay of 0 ps, which is the hold
+uncertainty less 50 ps. The unit that captures a signal takes it as arriving 50 ps after the clock and
+charges the hold uncertainty to its own register, so the unit that drives the signal must hold its output
+for those 50 ps. The hold budgets of the two units then add up to the requirement of the path between
+their registers, and a layout that meets hold in each of the two units meets it on the path. The ports of
+the top level keep a minimum delay of 50 ps on inputs and outputs.
+
 The register that launches an input of a unit, or captures an output, sits in a neighbouring unit on
 the same clock tree and sees the clock about as late as the unit's own registers. The port delays of a unit
 are therefore taken against the clock at one of its own registers (``-reference_pin``, the first register
@@ -65,9 +72,13 @@ nzc_sched, so no single insertion delay fits both.
      - reference
      - minimum delay
      - maximum delay
-   * - a unit or stage, inputs and outputs
+   * - a unit or stage, inputs
      - a register of the unit
      - 50 ps
+     - 1,111 ps
+   * - a unit or stage, outputs
+     - a register of the unit
+     - 0 ps
      - 1,111 ps
    * - a unit or stage, ``rst_n``
      - a register of the unit
@@ -300,8 +311,8 @@ instance (-52.0) runs from a register of a context bank into the write data of i
 inside a tuner (-30.7) and an engine (-19.2) are of the same kind or between neighbouring flops. The worst
 path between instances has -10.7, from ``ctx_regs_flip_done`` of nzc_ctx into nzc_regs, and the worst from
 an input -10.0 (``s_axis_tvalid``). These are the paths that the flow's hold repair buffers after clock tree
-synthesis, which every unit laid out so far meets with its hold margin (Clock tree and hold repair). The
-block as one netlist is not laid out, so its hold after repair is not measured.
+synthesis in each unit's layout. A path between units is repaired in two layouts, each against the port
+budget of Constraints. The block as one netlist is not laid out, so its hold after repair is not measured.
 
 The reset synchronizer drives the reset of the whole block through one inverter before layout, so its
 paths come out at -160,122.3 at the slow corner (to ``s_axis_tready``, which is held low in reset) and
@@ -766,6 +777,12 @@ from the reports of every entry. Cell counts include macros and are those of the
 flow (synth_stat.txt), of Engine synthesis for the engine stages, and of the module's instance in its
 synthesized stage for an engine stage module that was not run.
 
+The layouts in the first table of Layout results were made under the present constraints. Every other
+layout in the table below was made under the earlier constraints, in which the outputs of a unit had a
+minimum delay of 50 ps like its inputs. That budget credited the hold uncertainty on both sides of a
+port, so a layout that meets hold at ``BC`` under it meets its own share of a path between units and
+leaves the path as a whole short of up to 50 ps.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 16 16 44
@@ -777,14 +794,13 @@ synthesized stage for an engine stage module that was not run.
    * - nzc_sched
      - 16 carriers
      - 15,189
-     - Not in Layout results, because its reports are not among those the table is written from. Its
-       layout with the present RTL and constraints routed with no DRC violation and met setup and hold at
-       both corners (hold at BC +3.4 ps).
+     - Routed with no DRC violation, setup and hold met at both corners under the present constraints
+       (Layout results).
    * - nzc_ingest
      - 16 carriers
      - 15,142
-     - Routed with no DRC violation, setup and hold met at both corners (Layout results), with a hold
-       margin of 15 ps (Clock tree and hold repair).
+     - Routed with no DRC violation, setup and hold met at both corners under the present constraints
+       (Layout results), with a hold margin of 15 ps (Clock tree and hold repair).
    * - nzc_ctx
      - 16 carriers
      - 28,691
@@ -800,7 +816,10 @@ synthesized stage for an engine stage module that was not run.
    * - nzc_dma
      - 4 carriers
      - 34,683
-     - not run
+     - Laid out under the earlier constraints only (Layout results). Under the present constraints clock
+       tree synthesis inserted 5,588 hold buffers, and the layout was stopped in detailed routing at
+       15.7 GB, 80% through its first pass, because the machine could not give it more beside the other
+       layouts and test runs.
    * - nzc_buf
      - 2 carriers
      - 24,442
@@ -808,29 +827,33 @@ synthesized stage for an engine stage module that was not run.
    * - nzc_tuner_nco
      - whole stage
      - 1,233
-     - Not in Layout results, because its reports are not among those the table is written from. Its
-       layout with the present RTL and constraints routed with no DRC violation and met setup and hold at
-       both corners (hold at BC +8.0 ps).
+     - Routed with no DRC violation, setup and hold met at both corners under the present constraints
+       (Layout results).
    * - nzc_tuner_sincos
      - whole stage
      - 6,012
-     - As nzc_tuner_nco (hold at BC +9.1 ps).
+     - Routed with no DRC violation, setup and hold met at both corners under the present constraints
+       (Layout results).
    * - nzc_tuner_mixer
      - whole stage
      - 8,079
-     - As nzc_tuner_nco (hold at BC +11.8 ps).
+     - Routed with no DRC violation, setup and hold met at both corners under the present constraints
+       (Layout results).
    * - nzc_tuner_fir
      - whole stage
      - 16,839
-     - not run
+     - Routed with no DRC violation, setup and hold met at both corners under the present constraints
+       (Layout results).
    * - nzc_tuner_hb
      - whole stage
      - 12,494
-     - Routed with no DRC violation, setup and hold met at both corners (Layout results).
+     - Routed with no DRC violation, setup and hold met at both corners under the present constraints
+       (Layout results).
    * - nzc_tuner_gain
      - whole stage
      - 818
-     - As nzc_tuner_nco (hold at BC +6.0 ps).
+     - Routed with no DRC violation, setup and hold met at both corners under the present constraints
+       (Layout results).
    * - nzc_tuner_los_fir
      - whole stage
      - 16,217
@@ -838,7 +861,8 @@ synthesized stage for an engine stage module that was not run.
    * - nzc_tuner_los
      - whole stage
      - 4,986
-     - Routed with no DRC violation, setup and hold met at both corners (Layout results).
+     - Routed with no DRC violation, setup and hold met at both corners under the present constraints
+       (Layout results).
    * - nzc_timing
      - whole stage
      - 33,505
@@ -983,8 +1007,9 @@ estimated after global routing, and -0.6 ps after extraction. On the estimate th
 the clock 3.6 ps after the capturing one, and after routing 5.2 ps before it, while the data path changed
 by less than 2 ps. Twelve paths of the same kind came out below 5 ps. The path is a register and one gate
 because the correction can be switched off, and the shortfall comes from the clock tree, so no change in
-the RTL would remove it. With 15 ps, clock tree synthesis of nzc_ingest inserts 1,845 hold buffers instead
-of 1,427, about 60% of the limit, and the routed layout meets hold at BC with +8.3 ps.
+the RTL would remove it. With 15 ps, clock tree synthesis of nzc_ingest inserted 1,845 hold buffers instead
+of 1,427 under the earlier constraints, and it inserts 1,887 under the present ones, about 60% of the
+limit. The routed layout meets hold at BC with +2.5 ps on that path.
 
 The port delays of a unit are taken against the clock at one of its own registers (Constraints), because
 the register tree of nzc_ctx is seven to eight buffers deep among its RAM macros. With a fixed insertion
@@ -997,24 +1022,14 @@ Layout results
 Written by ``python3 scripts/nzc_pnr_report.py`` from pnr_timing.rpt and 5_route_drc.rpt of each layout. The
 script stops if a report or one of its figures is missing, or if a report is older than the netlist or the
 routed database of its layout. Nets routed counts the signal nets with at least two pins. Slack is the worst
-of every path group in picoseconds, recovery and removal included. Area is the standard cell and macro area in
-square micrometres, and utilization is that of the core. The rows are the entries of ``NZC_PNR_RUNS`` laid out
-with the present RTL, configuration and constraints, with ``NUM_CORES=2`` or 3 beside other layouts and test
-builds on the 8-core machine. With ``--update`` the script replaces the rows of the entries it is given
-and keeps the others, which is how the rows of the engine stage modules were written. Every row routes
-every net with no DRC violation. Every row of a tuner stage meets setup and hold at both corners, and so
-does every unit but two, both laid out once. nzc_dma at 4 carriers misses setup at WC by 19.1 ps on the
-path from the input ``regs_dma_ring`` through the frame allocation of ``u_alloc`` into the write data of
-the staging RAM. The input carries half a period, the allocation takes about 900 ps, and the clock reaches
-the RAM macro 100 ps earlier than the register the port delays refer to. A register on the ring
-configuration inside nzc_dma is the candidate fix. nzc_buf at 2 carriers misses hold at BC by 27.3 ps
-from the pending-data register ``pend_data_q`` into the write data of its fakeram7_256x256 macro, whose
-hold time is 50 ps and whose clock arrives 30 ps after that of the register. The hold buffers were placed
-on estimated wires before detailed routing. The rows of engine stage modules are discussed under Engine
-stage modules. The worst setup
-path of nzc_regs at WC (+47.8) runs from the input ``paddr`` through the address
-decode to the read data register ``access_rdata_q``, and that of nzc_ingest (+94.2) from the input
-``regs_ingest_clear`` to the overrange counter ``ovr_count_q``.
+of every path group in picoseconds, recovery and removal included. Area is the standard cell and macro area
+in square micrometres, and utilization is that of the core. The first table holds the entries laid out with
+the present RTL, configuration and constraints, each with ``make -C syn route`` and ``NUM_CORES=2`` beside
+another layout and test builds on the 8-core machine. The script writes this table, and with ``--update`` it
+replaces the rows of the entries it is given and keeps the others. Every row routes every net with no DRC
+violation and meets setup and hold at both corners. The worst setup path of nzc_ingest at WC (+96.0) runs
+from the input ``regs_ingest_clear`` to the overrange counter ``ovr_count_q``, and its worst hold path at BC
+(+2.5) is the bypass into the beat register of Clock tree and hold repair.
 
 .. list-table::
    :header-rows: 1
@@ -1030,46 +1045,56 @@ decode to the read data register ``access_rdata_q``, and that of nzc_ingest (+94
      - hold BC
      - area
      - utilization
+   * - nzc_sched
+     - 16
+     - 20,628 of 20,628
+     - 0
+     - +104.0
+     - +611.4
+     - +25.4
+     - +3.4
+     - 2,575
+     - 48%
+   * - nzc_tuner_nco
+     - 16
+     - 1,332 of 1,332
+     - 0
+     - +310.2
+     - +694.2
+     - +26.0
+     - +8.0
+     - 158
+     - 43%
+   * - nzc_tuner_gain
+     - 16
+     - 1,092 of 1,092
+     - 0
+     - +465.0
+     - +799.5
+     - +22.3
+     - +6.0
+     - 127
+     - 48%
    * - nzc_ingest
      - 16
-     - 17,422 of 17,422
+     - 17,464 of 17,464
      - 0
-     - +94.2
-     - +453.8
-     - +34.0
-     - +8.3
-     - 2,225
+     - +96.0
+     - +454.3
+     - +33.5
+     - +2.5
+     - 2,228
      - 44%
-   * - nzc_regs
-     - 4
-     - 31,579 of 31,579
-     - 0
-     - +47.8
-     - +375.7
-     - +22.3
-     - +4.8
-     - 3,651
-     - 50%
-   * - nzc_tuner_hb
+   * - nzc_tuner_sincos
      - 16
-     - 15,282 of 15,282
+     - 5,865 of 5,865
      - 0
-     - +265.2
-     - +670.7
-     - +33.4
-     - +4.5
-     - 2,635
-     - 44%
-   * - nzc_tuner_los_fir
-     - 16
-     - 19,076 of 19,076
-     - 0
-     - +143.6
-     - +657.8
-     - +17.7
-     - +0.3
-     - 2,466
-     - 45%
+     - +210.1
+     - +670.5
+     - +54.9
+     - +9.1
+     - 712
+     - 41%
    * - nzc_tuner_los
      - 16
      - 5,302 of 5,302
@@ -1080,6 +1105,86 @@ decode to the read data register ``access_rdata_q``, and that of nzc_ingest (+94
      - +4.8
      - 639
      - 42%
+   * - nzc_tuner_mixer
+     - 16
+     - 8,047 of 8,047
+     - 0
+     - +492.6
+     - +804.9
+     - +41.5
+     - +12.0
+     - 1,001
+     - 41%
+   * - nzc_tuner_hb
+     - 16
+     - 15,282 of 15,282
+     - 0
+     - +265.2
+     - +670.7
+     - +33.4
+     - +4.5
+     - 2,635
+     - 44%
+   * - nzc_tuner_fir
+     - 16
+     - 16,905 of 16,905
+     - 0
+     - +291.6
+     - +684.8
+     - +40.9
+     - +8.3
+     - 2,461
+     - 41%
+
+The second table holds the entries laid out with the present RTL and configuration under the earlier
+constraints (Layout), with ``NUM_CORES=2`` or 3, and written by the same script, the rows of the engine
+stage modules with ``--update``. They are to be laid out again. Every row routes every net with no DRC
+violation. Every row of a tuner stage meets setup and hold at both corners, and so does every unit but two,
+both laid out once. nzc_dma at 4 carriers misses setup at WC by 19.1 ps on the path from the input
+``regs_dma_ring`` through the frame allocation of ``u_alloc`` into the write data of the staging RAM. The
+input carries half a period, the allocation takes about 900 ps, and the clock reaches the RAM macro 100 ps
+earlier than the register the port delays refer to. A register on the ring configuration inside nzc_dma is
+the candidate fix. nzc_buf at 2 carriers misses hold at BC by 27.3 ps from the pending-data register
+``pend_data_q`` into the write data of its fakeram7_256x256 macro, whose hold time is 50 ps and whose clock
+arrives 30 ps after that of the register. The hold buffers were placed on estimated wires before detailed
+routing. The rows of engine stage modules are discussed under Engine stage modules. The worst setup path of
+nzc_regs at WC (+47.8) runs from the input ``paddr`` through the address decode to the read data register
+``access_rdata_q``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 12 6 9 9 9 9 9 9
+
+   * - design
+     - carriers
+     - nets routed
+     - DRC
+     - setup WC
+     - setup BC
+     - hold WC
+     - hold BC
+     - area
+     - utilization
+   * - nzc_regs
+     - 4
+     - 31,579 of 31,579
+     - 0
+     - +47.8
+     - +375.7
+     - +22.3
+     - +4.8
+     - 3,651
+     - 50%
+   * - nzc_tuner_los_fir
+     - 16
+     - 19,076 of 19,076
+     - 0
+     - +143.6
+     - +657.8
+     - +17.7
+     - +0.3
+     - 2,466
+     - 45%
    * - nzc_mf_fir
      - 16
      - 18,646 of 18,646
@@ -1200,16 +1305,6 @@ decode to the read data register ``access_rdata_q``, and that of nzc_ingest (+94
      - +2.2
      - 574
      - 56%
-   * - nzc_tuner_fir
-     - 16
-     - 16,898 of 16,898
-     - 0
-     - +290.4
-     - +685.8
-     - +41.3
-     - +8.2
-     - 2,461
-     - 41%
    * - nzc_timing
      - 16
      - 36,568 of 36,568
