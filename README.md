@@ -131,9 +131,9 @@ The results of single runs are in the document Verification, section Results.
 | 30 mutants | 27 of 33 rows killed (row 30 only through the value Verilator gives an X read), 4 proved equivalent, 2 waived | yes | `make mutants` |
 | lint and elaboration | the four builds | yes | `make lint`, `make elab` |
 | CI within 60 minutes on two cores, aim 30 | 48 minutes on two cores of a clean clone with an empty HOME (5,505 s of processor time); the aim of 30 minutes is not reached | yes | `taskset -c 0,1 bash .ci/run` |
-| full-size block synthesized and timed at 450 MHz | 2,977,958 cells, 527,762 um²; no endpoint fails setup at WC (0 of 470,104), worst +268.3 ps inside the engines and +891.4 ps between units; hold at BC before repair fails on 53,759 endpoints, worst -52.0 ps; hold between units after layout not timed | partly | `make synth` (`make -C syn units engine block`) |
+| full-size block synthesized and timed at 450 MHz | on the RTL before the mends of nzc_buf, nzc_regs, nzc_timing, nzc_eq, nzc_carrier and nzc_frame: 2,977,958 cells, 527,762 um²; no endpoint fails setup at WC (0 of 470,104), worst +268.3 ps inside the engines and +891.4 ps between units; hold at BC before repair fails on 53,759 endpoints, worst -52.0 ps; hold between units after layout not timed; not repeated on the present RTL | partly | `make synth` (`make -C syn units engine block`) |
 | every unit or stage routed, no DRC, no negative setup or hold slack at WC and BC | of 44 entries (units, tuner stages, engine stage modules; sizes in the document Implementation, Layout results): 9 laid out under the present constraints (nzc_ingest, nzc_sched and seven tuner stages), all met; under the earlier constraints (unit outputs with a 50 ps minimum delay) 18 met, 7 routed with no DRC but a miss of 1.4 to 27.3 ps, nzc_frame_align stopped in clock tree synthesis; 9 not laid out | no | `make pnr` |
-| netlist started from X leaves reset known | all 12 netlists (7 units, 5 engine stages) on the present RTL, each run alone, not in one `make gate` | yes | `make -C syn gate-x` for each netlist |
+| netlist started from X leaves reset known | all 12 netlists (7 units, 5 engine stages), each run alone, on the RTL before the mends of nzc_buf, nzc_regs and the engine stages, which were not run again | partly | `make -C syn gate-x` for each netlist |
 | one top-level test on the netlist | `dv/top/gate:review` with six unit netlists, nzc_tuner and the engines in RTL, passed before the tuner and carrier changes of the present RTL and not repeated since | partly | `make gate` |
 
 ## Known issues
@@ -193,7 +193,9 @@ Targets not met or not measured:
 - Only nzc_ingest, nzc_sched and the tuner stages other than nzc_tuner_los_fir are laid out under the
   present constraints, in which a unit's outputs have a minimum delay of 0 ps so that the hold budgets of
   two units add up. Every other layout was made with 50 ps, which credits the hold uncertainty on both sides
-  of a port, so its hold result at BC does not cover the paths into a neighbouring unit.
+  of a port, so its hold result at BC does not cover the paths into a neighbouring unit. The layouts of
+  nzc_buf, nzc_regs, nzc_carrier_loop, nzc_frame_head and nzc_frame_record are of their RTL before its
+  present mends.
 - Engine stage modules laid out with the port budgets of their stages miss on paths that only pass
   through them (nzc_eq_ctx -17.3 ps, nzc_frame_ctx -22.4 ps and nzc_frame_head -16.1 ps after two
   attempts, nzc_carrier_loop -7.8 ps and nzc_frame_record -1.4 ps setup and -4.6 ps hold after one),
