@@ -2485,7 +2485,9 @@ checks in 48 minutes, with 5,505 s of processor time.
      - 571 s
      - 949 s
 
-``make test`` ran 289 runs, four of them known failing runs reported KNOWN. The top-level testbenches
+``make test`` ran 289 runs, four of them known failing runs reported KNOWN. The present design, with
+those changes, passed the same 344 checks on six cores (``taskset -c 2-7``, clean clone, empty HOME) in
+19 minutes with 5,372 s of processor time. The top-level testbenches
 count cover points only, so line and branch coverage come from the unit testbenches. The engine testbench
 is built without coverage.
 
