@@ -48,6 +48,13 @@ synchronizer and is a false path. Clock uncertainty is 50 ps for both setup and 
 timed at the slow corner (``WC``, SS libraries). The linked block and every routed design are timed at both
 ``WC`` and ``BC`` (FF libraries).
 
+A unit's inputs have a minimum delay of 50 ps and its outputs a minimum delay of 0 ps, which is the hold
+uncertainty less 50 ps. The unit that captures a signal takes it as arriving 50 ps after the clock and
+charges the hold uncertainty to its own register, so the unit that drives the signal must hold its output
+for those 50 ps. The hold budgets of the two units then add up to the requirement of the path between
+their registers, and a layout that meets hold in each of the two units meets it on the path. The ports of
+the top level keep a minimum delay of 50 ps on inputs and outputs.
+
 The register that launches an input of a unit, or captures an output, sits in a neighbouring unit on
 the same clock tree and sees the clock about as late as the unit's own registers. The port delays of a unit
 are therefore taken against the clock at one of its own registers (``-reference_pin``, the first register
@@ -65,9 +72,13 @@ nzc_sched, so no single insertion delay fits both.
      - reference
      - minimum delay
      - maximum delay
-   * - a unit or stage, inputs and outputs
+   * - a unit or stage, inputs
      - a register of the unit
      - 50 ps
+     - 1,111 ps
+   * - a unit or stage, outputs
+     - a register of the unit
+     - 0 ps
      - 1,111 ps
    * - a unit or stage, ``rst_n``
      - a register of the unit
@@ -300,8 +311,8 @@ instance (-52.0) runs from a register of a context bank into the write data of i
 inside a tuner (-30.7) and an engine (-19.2) are of the same kind or between neighbouring flops. The worst
 path between instances has -10.7, from ``ctx_regs_flip_done`` of nzc_ctx into nzc_regs, and the worst from
 an input -10.0 (``s_axis_tvalid``). These are the paths that the flow's hold repair buffers after clock tree
-synthesis, which every unit laid out so far meets with its hold margin (Clock tree and hold repair). The
-block as one netlist is not laid out, so its hold after repair is not measured.
+synthesis in each unit's layout. A path between units is repaired in two layouts, each against the port
+budget of Constraints. The block as one netlist is not laid out, so its hold after repair is not measured.
 
 The reset synchronizer drives the reset of the whole block through one inverter before layout, so its
 paths come out at -160,122.3 at the slow corner (to ``s_axis_tready``, which is held low in reset) and
@@ -766,6 +777,11 @@ from the reports of every entry. Cell counts include macros and are those of the
 flow (synth_stat.txt), of Engine synthesis for the engine stages, and of the module's instance in its
 synthesized stage for an engine stage module that was not run.
 
+Every layout in the table below and in Layout results was made under the earlier constraints, in which
+the outputs of a unit had a minimum delay of 50 ps like its inputs. That budget credited the hold
+uncertainty on both sides of a port, so a layout that meets hold at ``BC`` under it meets its own share
+of a path between units and leaves the path as a whole short of up to 50 ps.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 16 16 44
@@ -778,7 +794,7 @@ synthesized stage for an engine stage module that was not run.
      - 16 carriers
      - 15,189
      - Not in Layout results, because its reports are not among those the table is written from. Its
-       layout with the present RTL and constraints routed with no DRC violation and met setup and hold at
+       layout with the present RTL under the earlier constraints routed with no DRC violation and met setup and hold at
        both corners (hold at BC +3.4 ps).
    * - nzc_ingest
      - 16 carriers
@@ -809,7 +825,7 @@ synthesized stage for an engine stage module that was not run.
      - whole stage
      - 1,233
      - Not in Layout results, because its reports are not among those the table is written from. Its
-       layout with the present RTL and constraints routed with no DRC violation and met setup and hold at
+       layout with the present RTL under the earlier constraints routed with no DRC violation and met setup and hold at
        both corners (hold at BC +8.0 ps).
    * - nzc_tuner_sincos
      - whole stage
@@ -998,9 +1014,9 @@ Written by ``python3 scripts/nzc_pnr_report.py`` from pnr_timing.rpt and 5_route
 script stops if a report or one of its figures is missing, or if a report is older than the netlist or the
 routed database of its layout. Nets routed counts the signal nets with at least two pins. Slack is the worst
 of every path group in picoseconds, recovery and removal included. Area is the standard cell and macro area in
-square micrometres, and utilization is that of the core. The rows are the entries of ``NZC_PNR_RUNS`` laid out
-with the present RTL, configuration and constraints, with ``NUM_CORES=2`` or 3 beside other layouts and test
-builds on the 8-core machine. With ``--update`` the script replaces the rows of the entries it is given
+square micrometres, and utilization is that of the core. The rows are the entries of ``NZC_PNR_RUNS``
+laid out with the present RTL and configuration under the earlier constraints, with ``NUM_CORES=2`` or 3
+beside other layouts and test builds on the 8-core machine. With ``--update`` the script replaces the rows of the entries it is given
 and keeps the others, which is how the rows of the engine stage modules were written. Every row routes
 every net with no DRC violation. Every row of a tuner stage meets setup and hold at both corners, and so
 does every unit but two, both laid out once. nzc_dma at 4 carriers misses setup at WC by 19.1 ps on the

@@ -36,8 +36,17 @@ if {$reset_port ne ""} {
   set_input_delay -clock clk {*}$port_clock -max [expr 0.25 * $clk_period] $reset_port
   set_input_delay -clock clk {*}$port_clock -min $io_min $reset_port
 }
+
+# the neighbour that captures a unit's output takes it as arriving io_min after the clock and charges the
+# hold uncertainty itself. the output is therefore held for io_min after the clock, which a minimum delay
+# of uncertainty - io_min asks for, so the two units' hold budgets add up to the assembled path.
+if {$is_top} {
+  set output_min $io_min
+} else {
+  set output_min [expr {$clk_uncertainty - $io_min}]
+}
 set_output_delay -clock clk {*}$port_clock -max $io_max [all_outputs]
-set_output_delay -clock clk {*}$port_clock -min $io_min [all_outputs]
+set_output_delay -clock clk {*}$port_clock -min $output_min [all_outputs]
 
 # a module of an engine stage laid out alone takes the delays of its ports in the synthesized stage
 # (syn/module_budget.tcl), in place of half a period. its neighbours in the stage are other modules, whose

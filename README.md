@@ -131,8 +131,8 @@ The results of single runs are in the document Verification, section Results.
 | 30 mutants | 28 of 34 rows killed (row 30 only through the value Verilator gives an X read), 4 proved equivalent, 2 waived | yes | `make mutants` |
 | lint and elaboration | the four builds | yes | `make lint`, `make elab` |
 | CI within 60 minutes on two cores, aim 30 | 50 minutes on two cores of a clean clone with an empty HOME (5,671 s of processor time), 26 minutes on five; the aim of 30 minutes on two cores is not reached | yes | `taskset -c 0,1 bash .ci/run` |
-| full-size block synthesized and timed at 450 MHz | 2,977,958 cells, 527,762 um²; no endpoint fails setup at WC (0 of 470,104), worst +268.3 ps inside the engines and +891.4 ps between units; hold at BC before repair fails on 53,759 endpoints, worst -52.0 ps, which layout repairs unit by unit | partly | `make synth` (`make -C syn units engine block`) |
-| every unit or stage routed, no DRC, no negative setup or hold slack at WC and BC | of 44 entries (units, tuner stages, engine stage modules; sizes in the document Implementation, Layout results): 27 met, 7 routed with no DRC but a miss of 1.4 to 27.3 ps, nzc_frame_align stopped in clock tree synthesis, 9 not laid out | no | `make pnr` |
+| full-size block synthesized and timed at 450 MHz | 2,977,958 cells, 527,762 um²; no endpoint fails setup at WC (0 of 470,104), worst +268.3 ps inside the engines and +891.4 ps between units; hold at BC before repair fails on 53,759 endpoints, worst -52.0 ps; hold between units after layout not timed | partly | `make synth` (`make -C syn units engine block`) |
+| every unit or stage routed, no DRC, no negative setup or hold slack at WC and BC | under the earlier constraints (unit outputs with a 50 ps minimum delay), of 44 entries (units, tuner stages, engine stage modules; sizes in the document Implementation, Layout results): 27 met, 7 routed with no DRC but a miss of 1.4 to 27.3 ps, nzc_frame_align stopped in clock tree synthesis, 9 not laid out | no | `make pnr` |
 | netlist started from X leaves reset known | all 12 netlists (7 units, 5 engine stages) on the present RTL, each run alone, not in one `make gate` | yes | `make -C syn gate-x` for each netlist |
 | one top-level test on the netlist | `dv/top/gate:review` with six unit netlists, nzc_tuner and the engines in RTL, passed before the tuner and carrier changes of the present RTL and not repeated since | partly | `make gate` |
 
