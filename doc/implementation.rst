@@ -527,11 +527,11 @@ worst path between registers and the worst endpoint inside each instance of the 
      - +268.3
      - u_interp 16,402, +244.7; u_loop 10,153, +268.3
    * - nzc_eq
-     - 223,799
-     - 27,673
-     - +242.7
-     - +499.4
-     - u_filter 144,476, +499.4; u_update 61,119, +523.8; u_ctx 5,231, +653.4
+     - 228,567
+     - 28,243
+     - -244.8
+     - +413.1
+     - u_filter 143,865, +413.1; u_update 61,853, +585.8; u_ctx 5,231, +646.1
    * - nzc_carrier
      - 66,072
      - 8,258
@@ -547,7 +547,7 @@ worst path between registers and the worst endpoint inside each instance of the 
      - u_llr 20,016, +438.0; u_corr 10,450, -429.2; u_scale 10,548, +682.0; u_pilot 3,534, -350.6;
        u_stamp 6,920, +732.6
 
-Two stages fail their own timing, both on paths that start at a stage input and therefore carry half a
+Three stages fail their own timing, all on paths that start at a stage input and therefore carry half a
 period of port budget. In nzc_mf every failing endpoint is an output of the filter window
 (``mf_timing_window``). The window is read from the lead FIFO through ``timing_mf_index``, so the path
 runs from an input to an output of the stage and gets the budget twice (-472.7). In the engine the index
@@ -559,6 +559,12 @@ and of the pilot blocks (``u_pilot``), ``total_re_q`` and ``total_im_q``. The sa
 ``carrier_frame_sample`` is rotated by the known symbol and added into the 24-bit sum in the cycle in which
 it arrives, about 1,470 ps of logic (-429.2). In the engine that input comes from the output register of
 nzc_carrier, so the path has the whole period.
+
+In nzc_eq the 21 failing endpoints are bits of ``level_square_q``, the square of the real part of the
+input sample that the level measurement of the CMA gating sums. The 16 by 16 square is taken of
+``timing_eq_sample`` in the cycle in which it arrives, about 1,290 ps of logic (-244.8). In the engine that
+input comes from the output register of nzc_timing, so the path has the whole period. The linked engine
+below was built with the nzc_eq netlist from before the level measurement (223,799 cells).
 
 ``make -C syn engine`` links the stages and the engine's own logic (896 cells, 144 square micrometres) into
 one netlist (648,294 cells, 81,295 square micrometres) and times it at the slow corner with the
@@ -777,8 +783,9 @@ from the reports of every entry. Cell counts include macros and are those of the
 flow (synth_stat.txt), of Engine synthesis for the engine stages, and of the module's instance in its
 synthesized stage for an engine stage module that was not run.
 
-Every layout in the table below and in Layout results was made under the earlier constraints, in which
-the outputs of a unit had a minimum delay of 50 ps like its inputs. That budget credited the hold
+The layout of nzc_eq_ctx was made under the constraints of Constraints. Every other layout in the table
+below and in Layout results was made under the earlier constraints, in which the outputs of a unit had a
+minimum delay of 50 ps like its inputs. That budget credited the hold
 uncertainty on both sides of a port, so a layout that meets hold at ``BC`` under it meets its own share
 of a path between units and leaves the path as a whole short of up to 50 ps.
 
@@ -878,7 +885,8 @@ of a path between units and leaves the path as a whole short of up to 50 ps.
    * - nzc_eq_ctx
      - whole module
      - 5,368
-     - Routed with no DRC violation, setup at WC -17.3 (Engine stage modules).
+     - Under the present constraints, routed with no DRC violation and hold met, setup at WC -1.6 (Engine
+       stage modules).
    * - nzc_carrier_sincos
      - whole module
      - 2,498
@@ -1015,7 +1023,8 @@ script stops if a report or one of its figures is missing, or if a report is old
 routed database of its layout. Nets routed counts the signal nets with at least two pins. Slack is the worst
 of every path group in picoseconds, recovery and removal included. Area is the standard cell and macro area in
 square micrometres, and utilization is that of the core. The rows are the entries of ``NZC_PNR_RUNS``
-laid out with the present RTL and configuration under the earlier constraints, with ``NUM_CORES=2`` or 3
+laid out with the present RTL and configuration, that of nzc_eq_ctx under the present constraints and the
+others under the earlier constraints (Layout), with ``NUM_CORES=2`` or 3
 beside other layouts and test builds on the 8-core machine. With ``--update`` the script replaces the rows of the entries it is given
 and keeps the others, which is how the rows of the engine stage modules were written. Every row routes
 every net with no DRC violation. Every row of a tuner stage meets setup and hold at both corners, and so
@@ -1108,13 +1117,13 @@ decode to the read data register ``access_rdata_q``, and that of nzc_ingest (+94
      - 41%
    * - nzc_eq_ctx
      - 16
-     - 9,134 of 9,134
+     - 9,133 of 9,133
      - 0
-     - -17.3
-     - +125.9
-     - +28.0
-     - +7.4
-     - 1,025
+     - -1.6
+     - +136.5
+     - +39.8
+     - +8.3
+     - 1,026
      - 34%
    * - nzc_frame_sync
      - 16
@@ -1336,10 +1345,10 @@ earlier layouts of nzc_mf_fir (3 coefficients), nzc_eq_ctx, nzc_frame_sync, nzc_
 nzc_frame_tail routed with no DRC violation but missed setup at WC on paths from an input, by -352.7,
 -335.1, -867.6, -339.1 and -212.6 ps. With the budgets, nzc_mf_fir, nzc_frame_sync, nzc_frame_feedback
 and nzc_frame_tail meet setup and hold at both corners (Layout results). nzc_eq_ctx misses setup at WC
-by -17.3 ps on the path from the input ``save_words`` through the word select to the output
+by -1.6 ps on the path from the input ``save_words`` through the word select to the output
 ``eq_ctx_req``, which is an output of the stage and carries half a period there. The select is
-combinational, so the module keeps only its share of the slack of the whole path, and the input and
-output buffers of its own layout use it up. A register on the request would remove the path from the
+combinational, so the module keeps only its share of the slack of the whole path (260 ps at WC), and the
+input and output buffers of its own layout (49 ps) use it up. A register on the request would remove the path from the
 module, but it changes the timing of the request, and it was not made. nzc_frame_ctx misses setup at WC
 by -22.4 ps for the same reason, on one AND gate from the input ``ctx_frame_rsp_valid``, which is an
 input of the stage with half a period, to the output ``rsp_fire``, and nzc_frame_head by -16.1 ps on a
