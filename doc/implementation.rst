@@ -783,7 +783,7 @@ from the reports of every entry. Cell counts include macros and are those of the
 flow (synth_stat.txt), of Engine synthesis for the engine stages, and of the module's instance in its
 synthesized stage for an engine stage module that was not run.
 
-The layout of nzc_eq_ctx was made under the constraints of Constraints. Every other layout in the table
+The layouts of nzc_timing and nzc_eq_ctx were made under the constraints of Constraints. Every other layout in the table
 below and in Layout results was made under the earlier constraints, in which the outputs of a unit had a
 minimum delay of 50 ps like its inputs. That budget credited the hold
 uncertainty on both sides of a port, so a layout that meets hold at ``BC`` under it meets its own share
@@ -819,7 +819,8 @@ of a path between units and leaves the path as a whole short of up to 50 ps.
      - 20,395
      - Routed with no DRC violation, setup and hold met at both corners (Layout results). Clock tree
        synthesis inserted 3,717 hold buffers, one for every 5.5 cells, close to the resizer's limit of
-       one for every five.
+       one for every five. On the present RTL and constraints (20,316 cells) it inserts 3,827 and
+       global routing 71, and detailed routing was not run.
    * - nzc_dma
      - 4 carriers
      - 34,683
@@ -864,8 +865,9 @@ of a path between units and leaves the path as a whole short of up to 50 ps.
      - Routed with no DRC violation, setup and hold met at both corners (Layout results).
    * - nzc_timing
      - whole stage
-     - 33,505
-     - not run
+     - 34,955
+     - Under the present constraints, routed with no DRC violation, setup and hold met at both corners
+       (Layout results). Clock tree synthesis inserted 2,780 hold buffers.
    * - nzc_mf_fir
      - 2 of 21 coefficients
      - 18,373
@@ -1023,8 +1025,9 @@ script stops if a report or one of its figures is missing, or if a report is old
 routed database of its layout. Nets routed counts the signal nets with at least two pins. Slack is the worst
 of every path group in picoseconds, recovery and removal included. Area is the standard cell and macro area in
 square micrometres, and utilization is that of the core. The rows are the entries of ``NZC_PNR_RUNS``
-laid out with the present RTL and configuration, that of nzc_eq_ctx under the present constraints and the
-others under the earlier constraints (Layout), with ``NUM_CORES=2`` or 3
+laid out with the present RTL and configuration, those of nzc_timing and nzc_eq_ctx under the present
+constraints and the others under the earlier constraints (Layout). The row of nzc_regs is from the
+RTL before its present handling of CLEAR. The layouts ran with ``NUM_CORES=2`` or 3
 beside other layouts and test builds on the 8-core machine. With ``--update`` the script replaces the rows of the entries it is given
 and keeps the others, which is how the rows of the engine stage modules were written. Every row routes
 every net with no DRC violation. Every row of a tuner stage meets setup and hold at both corners, and so
@@ -1237,13 +1240,13 @@ decode to the read data register ``access_rdata_q``, and that of nzc_ingest (+94
      - 41%
    * - nzc_timing
      - 16
-     - 36,568 of 36,568
+     - 37,946 of 37,946
      - 0
-     - +118.3
-     - +623.6
-     - +30.1
-     - +3.0
-     - 4,758
+     - +128.2
+     - +627.4
+     - +32.1
+     - +5.7
+     - 4,939
      - 43%
    * - nzc_dma
      - 4

@@ -132,7 +132,7 @@ The results of single runs are in the document Verification, section Results.
 | lint and elaboration | the four builds | yes | `make lint`, `make elab` |
 | CI within 60 minutes on two cores, aim 30 | 50 minutes on two cores of a clean clone with an empty HOME (5,671 s of processor time), 26 minutes on five; the aim of 30 minutes on two cores is not reached | yes | `taskset -c 0,1 bash .ci/run` |
 | full-size block synthesized and timed at 450 MHz | 2,977,958 cells, 527,762 um²; no endpoint fails setup at WC (0 of 470,104), worst +268.3 ps inside the engines and +891.4 ps between units; hold at BC before repair fails on 53,759 endpoints, worst -52.0 ps; hold between units after layout not timed | partly | `make synth` (`make -C syn units engine block`) |
-| every unit or stage routed, no DRC, no negative setup or hold slack at WC and BC | under the earlier constraints (unit outputs with a 50 ps minimum delay), of 44 entries (units, tuner stages, engine stage modules; sizes in the document Implementation, Layout results): 27 met, 7 routed with no DRC but a miss of 1.4 to 27.3 ps, nzc_frame_align stopped in clock tree synthesis, 9 not laid out | no | `make pnr` |
+| every unit or stage routed, no DRC, no negative setup or hold slack at WC and BC | of 44 entries (units, tuner stages, engine stage modules; sizes in the document Implementation, Layout results), under the present constraints nzc_timing met and nzc_eq_ctx missed setup at WC by 1.6 ps; under the earlier constraints (unit outputs with a 50 ps minimum delay) 26 met, 6 routed with no DRC but a miss of 1.4 to 27.3 ps, nzc_frame_align stopped in clock tree synthesis; 9 not laid out | no | `make pnr` |
 | netlist started from X leaves reset known | all 12 netlists (7 units, 5 engine stages) on the present RTL, each run alone, not in one `make gate` | yes | `make -C syn gate-x` for each netlist |
 | one top-level test on the netlist | `dv/top/gate:review` with six unit netlists, nzc_tuner and the engines in RTL, passed before the tuner and carrier changes of the present RTL and not repeated since | partly | `make gate` |
 
@@ -174,8 +174,8 @@ Targets not met or not measured:
   carriers misses hold at BC by 27.3 ps into the write data of its SRAM macro (50 ps macro hold time).
   Each was laid out once.
 - Engine stage modules laid out with the port budgets of their stages miss on paths that only pass
-  through them (nzc_eq_ctx -17.3 ps, nzc_frame_ctx -22.4 ps and nzc_frame_head -16.1 ps after two
-  attempts, nzc_carrier_loop -7.8 ps and nzc_frame_record -1.4 ps setup and -4.6 ps hold after one),
+  through them (nzc_frame_ctx -22.4 ps and nzc_frame_head -16.1 ps after two attempts, nzc_carrier_loop
+  -7.8 ps, nzc_eq_ctx -1.6 ps and nzc_frame_record -1.4 ps setup and -4.6 ps hold after one),
   because the port buffers of a module's own layout cost more than its share of the slack.
 - nzc_frame_align stops in clock tree synthesis at the resizer's limit of hold buffers, because every bit
   of its 8-register delay line needs one; a delay line that keeps its entries in place would avoid it.
