@@ -499,7 +499,8 @@ Engine synthesis
 ----------------
 
 The engine is synthesized stage by stage. Each stage was run with ``make -C syn synth NZC_UNIT=engine
-NZC_MODULE=<stage>`` on the present RTL, with the parameter values of its instance in the default build,
+NZC_MODULE=<stage>``, nzc_mf and nzc_eq on the present RTL and nzc_timing, nzc_carrier and nzc_frame on
+their RTL before its present mends, with the parameter values of its instance in the default build,
 and timed alone with the constraints of a unit. Cells and area (square micrometres) are those of
 synth_stat.txt. Slack (picoseconds, slow corner) is that of synth_timing_wc.rpt: the worst endpoint, the
 worst path between registers and the worst endpoint inside each instance of the stage.
@@ -527,11 +528,11 @@ worst path between registers and the worst endpoint inside each instance of the 
      - +268.3
      - u_interp 16,402, +244.7; u_loop 10,153, +268.3
    * - nzc_eq
-     - 223,799
-     - 27,673
-     - +242.7
-     - +499.4
-     - u_filter 144,476, +499.4; u_update 61,119, +523.8; u_ctx 5,231, +653.4
+     - 228,289
+     - 28,249
+     - +182.6
+     - +449.2
+     - u_filter 144,313, +449.2; u_update 60,947, +520.2; u_ctx 5,231, +651.0
    * - nzc_carrier
      - 66,072
      - 8,258
@@ -559,6 +560,10 @@ and of the pilot blocks (``u_pilot``), ``total_re_q`` and ``total_im_q``. The sa
 ``carrier_frame_sample`` is rotated by the known symbol and added into the 24-bit sum in the cycle in which
 it arrives, about 1,470 ps of logic (-429.2). In the engine that input comes from the output register of
 nzc_carrier, so the path has the whole period.
+
+The nzc_eq row is of the present RTL, in which the level measurement registers the stage input before it
+squares it. The linked engine below was built with the nzc_eq netlist from before the level measurement
+(223,799 cells).
 
 ``make -C syn engine`` links the stages and the engine's own logic (896 cells, 144 square micrometres) into
 one netlist (648,294 cells, 81,295 square micrometres) and times it at the slow corner with the
@@ -812,7 +817,8 @@ leaves the path as a whole short of up to 50 ps.
      - 20,395
      - Routed with no DRC violation, setup and hold met at both corners (Layout results). Clock tree
        synthesis inserted 3,717 hold buffers, one for every 5.5 cells, close to the resizer's limit of
-       one for every five.
+       one for every five. On the present RTL and constraints (20,316 cells) it inserts 3,827 and
+       global routing 71, and detailed routing was not run.
    * - nzc_dma
      - 4 carriers
      - 34,683
@@ -865,8 +871,9 @@ leaves the path as a whole short of up to 50 ps.
        (Layout results).
    * - nzc_timing
      - whole stage
-     - 33,505
-     - not run
+     - 34,955
+     - Under the present constraints, routed with no DRC violation, setup and hold met at both corners
+       (Layout results). Clock tree synthesis inserted 2,780 hold buffers.
    * - nzc_mf_fir
      - 2 of 21 coefficients
      - 18,373
@@ -886,7 +893,8 @@ leaves the path as a whole short of up to 50 ps.
    * - nzc_eq_ctx
      - whole module
      - 5,368
-     - Routed with no DRC violation, setup at WC -17.3 (Engine stage modules).
+     - Under the present constraints, routed with no DRC violation and hold met, setup at WC -1.6 (Engine
+       stage modules).
    * - nzc_carrier_sincos
      - whole module
      - 2,498
@@ -1027,7 +1035,8 @@ in square micrometres, and utilization is that of the core. The first table hold
 the present RTL, configuration and constraints, each with ``make -C syn route`` and ``NUM_CORES=2`` beside
 another layout and test builds on the 8-core machine. The script writes this table, and with ``--update`` it
 replaces the rows of the entries it is given and keeps the others. Every row routes every net with no DRC
-violation and meets setup and hold at both corners. The worst setup path of nzc_ingest at WC (+96.0) runs
+violation and meets setup and hold at both corners, except nzc_eq_ctx, which misses setup at WC by 1.6 ps
+(Engine stage modules). The worst setup path of nzc_ingest at WC (+96.0) runs
 from the input ``regs_ingest_clear`` to the overrange counter ``ovr_count_q``, and its worst hold path at BC
 (+2.5) is the bypass into the beat register of Clock tree and hold repair.
 
@@ -1135,10 +1144,31 @@ from the input ``regs_ingest_clear`` to the overrange counter ``ovr_count_q``, a
      - +8.3
      - 2,461
      - 41%
+   * - nzc_timing
+     - 16
+     - 37,946 of 37,946
+     - 0
+     - +128.2
+     - +627.4
+     - +32.1
+     - +5.7
+     - 4,939
+     - 43%
+   * - nzc_eq_ctx
+     - 16
+     - 9,133 of 9,133
+     - 0
+     - -1.6
+     - +136.5
+     - +39.8
+     - +8.3
+     - 1,026
+     - 34%
 
-The second table holds the entries laid out with the present RTL and configuration under the earlier
-constraints (Layout), with ``NUM_CORES=2`` or 3, and written by the same script, the rows of the engine
-stage modules with ``--update``. They are to be laid out again. Every row routes every net with no DRC
+The second table holds the entries laid out under the earlier constraints (Layout), with ``NUM_CORES=2``
+or 3, and written by the same script, the rows of the engine stage modules with ``--update``. They are to
+be laid out again. The rows of nzc_buf, nzc_regs, nzc_carrier_loop, nzc_frame_head and nzc_frame_record
+are of their RTL before its present mends; the others are of the present RTL. Every row routes every net with no DRC
 violation. Every row of a tuner stage meets setup and hold at both corners, and so does every unit but two,
 both laid out once. nzc_dma at 4 carriers misses setup at WC by 19.1 ps on the path from the input
 ``regs_dma_ring`` through the frame allocation of ``u_alloc`` into the write data of the staging RAM. The
@@ -1195,16 +1225,6 @@ nzc_regs at WC (+47.8) runs from the input ``paddr`` through the address decode 
      - +6.8
      - 2,402
      - 41%
-   * - nzc_eq_ctx
-     - 16
-     - 9,134 of 9,134
-     - 0
-     - -17.3
-     - +125.9
-     - +28.0
-     - +7.4
-     - 1,025
-     - 34%
    * - nzc_frame_sync
      - 16
      - 1,849 of 1,849
@@ -1305,16 +1325,6 @@ nzc_regs at WC (+47.8) runs from the input ``paddr`` through the address decode 
      - +2.2
      - 574
      - 56%
-   * - nzc_timing
-     - 16
-     - 36,568 of 36,568
-     - 0
-     - +118.3
-     - +623.6
-     - +30.1
-     - +3.0
-     - 4,758
-     - 43%
    * - nzc_dma
      - 4
      - 46,502 of 46,502
@@ -1415,10 +1425,10 @@ earlier layouts of nzc_mf_fir (3 coefficients), nzc_eq_ctx, nzc_frame_sync, nzc_
 nzc_frame_tail routed with no DRC violation but missed setup at WC on paths from an input, by -352.7,
 -335.1, -867.6, -339.1 and -212.6 ps. With the budgets, nzc_mf_fir, nzc_frame_sync, nzc_frame_feedback
 and nzc_frame_tail meet setup and hold at both corners (Layout results). nzc_eq_ctx misses setup at WC
-by -17.3 ps on the path from the input ``save_words`` through the word select to the output
+by -1.6 ps on the path from the input ``save_words`` through the word select to the output
 ``eq_ctx_req``, which is an output of the stage and carries half a period there. The select is
-combinational, so the module keeps only its share of the slack of the whole path, and the input and
-output buffers of its own layout use it up. A register on the request would remove the path from the
+combinational, so the module keeps only its share of the slack of the whole path (260 ps at WC), and the
+input and output buffers of its own layout (49 ps) use it up. A register on the request would remove the path from the
 module, but it changes the timing of the request, and it was not made. nzc_frame_ctx misses setup at WC
 by -22.4 ps for the same reason, on one AND gate from the input ``ctx_frame_rsp_valid``, which is an
 input of the stage with half a period, to the output ``rsp_fire``, and nzc_frame_head by -16.1 ps on a
