@@ -191,11 +191,11 @@ Targets not met or not measured:
   (50 ps macro hold time). Each was laid out once. The layout of nzc_dma under the present constraints
   was stopped in detailed routing at 15.7 GB, beyond the memory a layout may take on the shared machine.
 - Only nzc_ingest, nzc_sched, the tuner stages other than nzc_tuner_los_fir, nzc_timing and nzc_eq_ctx are
-  laid out under the present constraints (nzc_regs was stopped after global routing for time), in which a unit's outputs have a minimum delay of 0 ps so that the hold budgets of
-  two units add up. Every other layout was made with 50 ps, which credits the hold uncertainty on both sides
-  of a port, so its hold result at BC does not cover the paths into a neighbouring unit. The layouts of
-  nzc_buf, nzc_regs, nzc_carrier_loop, nzc_frame_head and nzc_frame_record are of their RTL before its
-  present mends.
+  laid out under the present constraints (nzc_regs was stopped after global routing for time), in which a
+  unit's outputs have a minimum delay of 0 ps so that the hold budgets of two units add up. Every other
+  layout was made with 50 ps, which credits the hold uncertainty on both sides of a port, so its hold result
+  at BC does not cover the paths into a neighbouring unit. The layouts of nzc_buf, nzc_regs,
+  nzc_carrier_loop, nzc_frame_head and nzc_frame_record are of their RTL before its present mends.
 - Engine stage modules laid out with the port budgets of their stages miss on paths that only pass
   through them (nzc_frame_ctx -22.4 ps and nzc_frame_head -16.1 ps after two attempts, nzc_carrier_loop
   -7.8 ps, nzc_eq_ctx -1.6 ps and nzc_frame_record -1.4 ps setup and -4.6 ps hold after one),
