@@ -2049,6 +2049,109 @@ first correct frame at 3,214 to 3,218 or at 4,350 to 4,354 symbols with rows 1, 
 at 7,761, row 11 once at 5,486), so the run passes or fails by where its start falls against the frame grid
 with any of these detectors.
 
+SNR estimate on QPSK and OQPSK
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The symbols that enter the frame stage were compared with the transmitted symbols in the C model of the
+chain, with the carrier started at beat 1,908 on stimulus seed 27 (no case sets phase noise). For every job
+after the loops had settled, a complex gain was fitted by least squares against the transmitted symbols of
+the job, and the true SNR is that gain squared over the mean power of the remaining error. The estimator
+was applied to the same symbols job by job, without smoothing.
+
+.. list-table:: True SNR and SNR estimate, C model of the chain, seed 27
+   :header-rows: 1
+   :widths: 28 18 18 36
+
+   * - carrier
+     - true SNR of a job
+     - status SNR
+     - estimate of one job
+   * - ``top_qpsk_single``, QPSK 20 dB, jobs 10 to 51
+     - 19.3 to 20.4 dB
+     - 11.9 to 16.2 dB
+     - 19.5 to 20.4 dB without known symbols, 13.5 to 13.9 dB with a pilot block, 8.0 to 8.4 dB with the
+       unique word
+   * - ``top_oqpsk_acquire_45``, OQPSK 24 dB, jobs 24 to 42
+     - 21.7 to 23.8 dB
+     - 10.2 to 13.1 dB
+     - 18.1 dB without known symbols, 13.8 to 14.3 dB with a pilot block, 8.1 to 8.2 dB with the unique
+       word
+
+A regression of the error on the two transmitted symbols either side explained at most 6% of its power on
+QPSK, so the matched filter, interpolator and equalizer leave little distortion, and the chain itself loses
+less than 1 dB on QPSK and 0.2 to 2.3 dB on OQPSK. The low reading is a bias of the estimator. The
+unique-word and pilot symbols are BPSK on the I rail, and the radial projection of QPSK and OQPSK,
+max(abs(c_1), abs(c_3)), reads them at 1/sqrt 2 of their amplitude, so each adds about half the symbol
+power to N2. A job with the 64 symbols of the unique word reads about 8 dB at any Es/N0, and a frame of 64
+unique-word, 1,024 payload and 48 pilot symbols caps the smoothed estimate near 12 dB. With the known
+symbols projected onto the I axis (r = abs(z.re)) in a copy of the model, the status SNR of the QPSK run
+settled at 19.3 to 19.9 dB and that of the OQPSK run rose to 21.3 dB by job 42.
+
+The mends below were tried in that copy of the model on the 448 trials of ``top_oqpsk_acquire_45`` (OQPSK
+acquisition before timing lock) with the payload check of the system run, and on the OQPSK subsets of
+``make chain-sweep`` with the frequency hold. A is the projection of the known symbols onto the I axis. In B
+a job that starts in SEARCH or VERIFY replaces A_EST and P_EST with its own sums, as a job with EST_VALID at
+0 does, so the estimate restarts when frame sync is lost and is taken fresh from the jobs before frame lock.
+
+.. list-table:: Mends of the SNR estimate, C model of the chain
+   :header-rows: 1
+   :widths: 46 18 12 24
+
+   * - estimator
+     - first frame within 4,096 symbols (of 448)
+     - median first frame
+     - quarter steps passed (of 294)
+   * - present design, OQPSK LOCK_SNR 10 dB
+     - 172
+     - 4,343
+     - 277
+   * - A
+     - 254
+     - 3,217
+     - 275
+   * - A, and a job that starts in SEARCH replaces the estimate
+     - 264
+     - 3,214
+     - not run
+   * - A and B
+     - 288
+     - 3,109
+     - 275
+   * - A, and a job that ends outside LOCK and FLYWHEEL replaces the estimate
+     - 284
+     - not taken
+     - 275
+   * - B alone
+     - 121
+     - 4,349
+     - not run
+   * - A and B, OQPSK LOCK_SNR 12 dB
+     - 282
+     - 3,183
+     - 277
+   * - A and B, OQPSK LOCK_SNR 14 dB
+     - 272
+     - not taken
+     - 277
+
+The OQPSK fades (45 and 38 of 56) and frequency steps (9 of 28) and the QPSK and 8PSK fades and frequency
+steps (all passed) gave the same counts with A and B as with the present design. The two quarter-step trials
+that A loses at 10 dB are seed 61 at beat 1,948 of ``top_oqpsk_quarter_back`` and ``top_oqpsk_quarter_twice``,
+which write frame 7 unflagged with 1 wrong bit. In the present design the status SNR of the jobs of that frame
+reads 9.4 to 10.4 dB, so the frame is flagged ACQUIRE, and with A it reads 10.8 to 12.1 dB. The QPSK runs that
+set LOCK_SNR to 10 dB lose flags in the same way. In the chain, carrier 0 of ``top_eq_echo`` (seeds 71 to 74,
+28 trials) passed 28 trials with the present design and 17 with A and B, and ``top_drop_fade`` (seeds 44 to
+47) 28 and 0, its fade frame being written unflagged with 13 to 16 wrong bits. With LOCK_SNR at 14 dB both
+passed all 28 trials with A and B.
+
+B alone is worse than the present design, since without A a job that holds the unique word reads about 8 dB. A
+and B were also run in the RTL of ``system:oqpsk_acquire_45``, bit-exact with the model, with the OQPSK
+LOCK_SNR at 10 and at 12 dB. Frame lock still came after 13 jobs, and the first correct unflagged frame moved
+from frame 6 at 6,625 symbols to frame 5 at 5,489 symbols (frame 4 kept ACQUIRE), so the run still fails.
+Frame 3, the only frame after the detected one whose unique word starts within 4,096 symbols of START (at
+3,217), is flagged SLIP, TIMING_UNLOCK, CARRIER_DROP and ACQUIRE with and without the mends, so no change of
+the estimator brings this run under the limit. The design was therefore left as it is.
+
 Two steps in one slip window
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -530,11 +530,12 @@ The unusual values have these reasons:
   about four jobs, so it reads up to 1 dB low at that Es/N0 and still rises during the first frames after
   the carrier locks. A higher threshold flags those frames ACQUIRE and delays the first unflagged frame
   by a frame. Gaussian noise alone reads about -3 dB on BPSK and 2.4 dB on QPSK. The threshold does not
-  flag a short fade of a strong carrier. A QPSK carrier at 20 dB reads 11 to 13 dB and dips to about
-  9.5 dB in the job after a 48-symbol fade of 20 dB, so a link that runs far above the Es/N0 of 10^-2 and
-  needs such frames flagged sets LOCK_SNR higher. ``dv/top/load:drop_fade`` sets 10 dB for that reason,
-  and ``dv/top/equalizer:echo`` because its equalized channel at 16 dB leaves a wrong symbol in many
-  frames, which its SNR estimate of 9 to 10 dB flags only at that threshold.
+  flag a short fade of a strong carrier. A QPSK carrier at 20 dB reads 11 to 16 dB, because the unique-word
+  and pilot symbols, which are BPSK on the I rail, enter the QPSK radial projection at 1/sqrt 2 of their
+  amplitude. It dips to about 9.5 dB in the job after a 48-symbol fade of 20 dB, so a link that runs far
+  above the Es/N0 of 10^-2 and needs such frames flagged sets LOCK_SNR higher. ``dv/top/load:drop_fade``
+  sets 10 dB for that reason, and ``dv/top/equalizer:echo`` because its equalized channel at 16 dB leaves a
+  wrong symbol in many frames, which its SNR estimate of 9 to 10 dB flags only at that threshold.
 * OQPSK keeps LOCK_SNR at 10 dB. At 4 dB up to three of the nine OQPSK runs of ``dv/top/engine_model``
   wrote unflagged frames with wrong symbols after a quarter step, where the dip of the SNR estimate flags
   ACQUIRE at 10 dB. An OQPSK carrier at the Es/N0 of a symbol error rate of 10^-2 is not served by the

@@ -174,9 +174,12 @@ Targets not met or not measured:
 - The block frequency estimate restarts after four estimates that find the carrier neither locked nor
   framed, a fixed count, so a carrier at 6 dB with long frames, whose first unique word can come later, may
   restart more than once before frame sync.
-- The SNR estimate of the frame stage reads 11 to 13 dB on clean QPSK at 20 dB and OQPSK at 24 dB; the
-  cause is not traced. Its dips below the OQPSK LOCK_SNR of 10 dB flag frames and delay the first correct
-  frame of `system:oqpsk_acquire_45`.
+- The SNR estimate of the frame stage reads 11 to 16 dB on clean QPSK at 20 dB and 10 to 13 dB on OQPSK at
+  24 dB, although the chain loses at most 0.7 and 2.3 dB on their symbols, because the QPSK radial
+  projection reads the BPSK unique-word and pilot symbols at 1/sqrt 2 of their amplitude. Projecting them
+  onto the I axis removes the bias, but then the OQPSK LOCK_SNR of 10 dB and the 10 dB of `load:drop_fade`
+  and `equalizer:echo` flag fewer damaged frames, and it does not mend `system:oqpsk_acquire_45`
+  (Verification, SNR estimate on QPSK and OQPSK).
 - `dv/top/engine_model:top_oqpsk_slow` writes no record for its OQPSK carrier (14,889 carrier saturations)
   and passes on the model comparison alone, so that run checks no OQPSK data; the cause is not traced.
 - Engine occupancy over a 2^24-cycle window was not measured on the present RTL, because its two runs
