@@ -176,7 +176,8 @@ Targets not met or not measured:
   restart more than once before frame sync.
 - The SNR estimate of the frame stage reads 11 to 16 dB on clean QPSK at 20 dB and 10 to 13 dB on OQPSK at
   24 dB, although the chain loses at most 0.7 and 2.3 dB on their symbols, because the QPSK radial
-  projection reads the BPSK unique-word and pilot symbols at 1/sqrt 2 of their amplitude. Projecting them
+  projection reads the BPSK unique-word and pilot symbols at 1/sqrt 2 of their amplitude, and NOISE_VAR and
+  the LLR scale of those carriers carry the same bias (noise read too high). Projecting them
   onto the I axis removes the bias, but then the OQPSK LOCK_SNR of 10 dB and the 10 dB of `load:drop_fade`
   and `equalizer:echo` flag fewer damaged frames, and it does not mend `system:oqpsk_acquire_45`
   (Verification, SNR estimate on QPSK and OQPSK).
