@@ -2,6 +2,56 @@ module tb_buf;
   import nzc_pkg::*;
   import tb_buf_model_pkg::*;
 
+  // lane model in C
+  import "DPI-C" function void nzc_buf_dpi_reset();
+  import "DPI-C" function int nzc_buf_dpi_cycle(
+    input int side,
+    input int carrier,
+    input int enable,
+    input int hb_count,
+    input int unsigned step,
+    input int epoch,
+    input int valid,
+    input int re,
+    input int im,
+    input int ovr,
+    input int gap,
+    input int sample_epoch,
+    input int los,
+    input longint unsigned timestamp
+  );
+  import "DPI-C" function void nzc_buf_dpi_ctx(
+    input int side,
+    input int carrier,
+    input int seq
+  );
+  import "DPI-C" function int nzc_buf_dpi_offer(
+    input int side,
+    input int carrier,
+    output int unsigned age
+  );
+  import "DPI-C" function int nzc_buf_dpi_grant(
+    input int side,
+    input int carrier,
+    output int seq,
+    output int flags,
+    output int resume,
+    output int unsigned sample_number,
+    output longint unsigned base_ts,
+    output int hb_count
+  );
+  import "DPI-C" function void nzc_buf_dpi_done(
+    input int side,
+    input int carrier,
+    input int resume
+  );
+  import "DPI-C" function void nzc_buf_dpi_stat(
+    input int side,
+    input int carrier,
+    output int unsigned dropped_jobs,
+    output int occupancy
+  );
+
   localparam int unsigned CARRIERS = 16;
   localparam int unsigned ENGINES = NZC_NUM_ENGINES;
   localparam int unsigned SIDES = 2;
@@ -179,6 +229,20 @@ module tb_buf;
   int unsigned cover_start_gaps;
   int unsigned cover_overflow_gaps;
 
+  // C model: descriptors of last cycle's grants, granted jobs and last cycle's resume reports
+  nzc_job_t c_expected_job[SIDES][ENGINES];
+  nzc_job_t c_job_log[SIDES][CARRIERS][$];
+  bit c_done_valid[SIDES][CARRIERS];
+  int unsigned c_done_resume[SIDES][CARRIERS];
+
+  // removal tests: scenario step per carrier, the cycle it was reached and the timestamps at which the
+  // checked segments begin
+  int unsigned phase[CARRIERS];
+  longint unsigned phase_at[CARRIERS];
+  longint unsigned own_ts[CARRIERS];
+  longint unsigned successor_ts[CARRIERS];
+  bit reached[CARRIERS];
+
   initial begin
     clk = 1'b0;
     forever #1 clk = ~clk;
@@ -324,6 +388,15 @@ module tb_buf;
                 $sformatf(
                 "side %0d engine %0d job %p, model %p", side, e, job[side][e], expected_job[side][e]
                 ));
+          end
+          if (job[side][e] !== c_expected_job[side][e]) begin
+            fail($sformatf(
+                 "side %0d engine %0d job %p, C model %p",
+                 side,
+                 e,
+                 job[side][e],
+                 c_expected_job[side][e]
+                 ));
           end
           job_log[side][job[side][e].carrier].push_back(job[side][e]);
           check_carried(side, job[side][e]);
@@ -530,6 +603,86 @@ module tb_buf;
     end
   endfunction
 
+  function automatic void grant_c_model(input int unsigned side);
+    int unsigned c;
+    int unsigned e;
+    int seq;
+    int flags;
+    int resume;
+    int unsigned sample_number;
+    longint unsigned base_ts;
+    int hb_count;
+    nzc_job_t j;
+    c = int'(grant[side].carrier);
+    e = int'(grant[side].engine);
+    if (nzc_buf_dpi_grant(side, c, seq, flags, resume, sample_number, base_ts, hb_count) < 0) begin
+      fail($sformatf("side %0d: grant of carrier %0d, which the C model has no job for", side, c));
+    end
+    j = '0;
+    j.carrier = NZC_CARRIER_W'(c);
+    j.seq = NZC_JOB_SEQ_W'(seq);
+    j.flags = nzc_job_flags_t'(flags[$bits(nzc_job_flags_t)-1:0]);
+    j.resume = NZC_BUF_IDX_W'(resume);
+    j.sample_number = sample_number;
+    j.base_ts = base_ts;
+    j.hb_count = NZC_HB_W'(hb_count);
+    c_expected_job[side][e] = j;
+    c_job_log[side][c].push_back(j);
+  endfunction
+
+  // the C model takes the inputs of a cycle, its context reports and grant, then the resume reports of the
+  // cycle before, which the lane registers at its input. ready may lag the model's offer but never lead it
+  function automatic void step_c_models();
+    for (int unsigned side = 0; side < SIDES; side++) begin
+      for (int unsigned c = 0; c < CARRIERS; c++) begin
+        void'(nzc_buf_dpi_cycle(
+            side,
+            c,
+            int'(cfg[c].enable),
+            int'(cfg[c].hb_count),
+            cfg[c].step,
+            int'(epoch_pulse[c]),
+            int'(tuner_valid[c]),
+            int'(tuner_sample[c].smp.re),
+            int'(tuner_sample[c].smp.im),
+            int'(tuner_sample[c].ovr),
+            int'(tuner_sample[c].gap),
+            int'(tuner_sample[c].epoch),
+            int'(tuner_los[c]),
+            timestamp
+        ));
+        if (ctx_reset[c]) nzc_buf_dpi_ctx(side, c, int'(ctx_seq[c]));
+      end
+      if (grant_valid[side]) grant_c_model(side);
+      for (int unsigned c = 0; c < CARRIERS; c++) begin
+        if (c_done_valid[side][c]) nzc_buf_dpi_done(side, c, int'(c_done_resume[side][c]));
+        c_done_valid[side][c] = 0;
+      end
+      for (int unsigned e = 0; e < ENGINES; e++) begin
+        if (done_valid[side][e]) begin
+          c_done_valid[side][done[side][e].carrier]  = 1;
+          c_done_resume[side][done[side][e].carrier] = int'(done[side][e].resume);
+        end
+      end
+
+      for (int unsigned c = 0; c < CARRIERS; c++) begin
+        int offered;
+        int unsigned model_age;
+        bit granted;
+        offered = nzc_buf_dpi_offer(side, c, model_age);
+        granted = grant_valid[side] && grant[side].carrier == NZC_CARRIER_W'(c);
+        if (ready[side][c] && !granted) begin
+          if (offered == 0) begin
+            fail($sformatf("side %0d carrier %0d ready without a C model job", side, c));
+          end else if (offered == 1 && age[side][c] !== model_age) begin
+            fail($sformatf(
+                 "side %0d carrier %0d age %h, C model %h", side, c, age[side][c], model_age));
+          end
+        end
+      end
+    end
+  endfunction
+
   // the latest job of c granted on either side, so the report never comes after its flagged job
   function automatic int unsigned lead_job(input int unsigned c);
     int unsigned seq0;
@@ -546,6 +699,112 @@ module tb_buf;
         if (ctx_reset[c]) model[side][c].ctx_report(ctx_seq[c]);
       end
     end
+  endfunction
+
+  function automatic void hold_grants(input int unsigned c, input bit held);
+    for (int unsigned side = 0; side < SIDES; side++) blocked[side][c] = held;
+  endfunction
+
+  function automatic void next_phase(input int unsigned c);
+    phase[c]++;
+    phase_at[c] = cycle;
+  endfunction
+
+  // c holds exactly records records, and its last is open with exactly length samples
+  function automatic bit short_last(input int unsigned c, input int unsigned records,
+                                    input int unsigned length);
+    return model[0][c].segs.size() == records && !model[0][c].segs[$].closed
+        && model[0][c].segs[$].length == length;
+  endfunction
+
+  // a record begun after an overflow is removed by a STOP while short, and so is the record begun at
+  // the next START. The first removal gives the head its close bit and the second finds it set
+  function automatic void stop_remove_step(input int unsigned c);
+    case (phase[c])
+      0, 2:
+      if (short_last(c, 2, 20)) begin
+        if (phase[c] == 2) reached[c] = model[0][c].segs[0].close;
+        stop_carrier(c);
+        next_phase(c);
+      end
+      1, 3:
+      if (cycle == phase_at[c] + 200) begin
+        start_carrier(c, hb[c], cfg[c].step, 37);
+        if (phase[c] == 3) successor_ts[c] = timestamp;
+        next_phase(c);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // the head is followed by a long record and by a short one begun after an overflow. A STOP removes
+  // the short one and sets the close bit of the long one, which a second STOP with no sample written
+  // since keeps
+  function automatic void stop_keep_step(input int unsigned c);
+    case (phase[c])
+      0:
+      if (model[0][c].segs.size() == 1 && model[0][c].segs[0].length == 2000) begin
+        start_carrier(c, hb[c], cfg[c].step, 1 << (hb[c] + 1));
+        own_ts[c] = timestamp;
+        next_phase(c);
+      end
+      1:
+      if (short_last(c, 3, 20)) begin
+        stop_carrier(c);
+        next_phase(c);
+      end
+      2:
+      if (cycle == phase_at[c] + 100) begin
+        start_carrier(c, hb[c], cfg[c].step, 2000);
+        next_phase(c);
+      end
+      3:
+      if (cycle == phase_at[c] + 300) begin
+        reached[c] = model[0][c].segs.size() == 2 && model[0][c].segs[1].close;
+        stop_carrier(c);
+        next_phase(c);
+      end
+      4:
+      if (cycle == phase_at[c] + 100) begin
+        start_carrier(c, hb[c], cfg[c].step, 37);
+        successor_ts[c] = timestamp;
+        next_phase(c);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // a record begun after an overflow becomes the head while short and is stopped, so its close job is
+  // granted before it gave a data job. carrier 0 starts again after that grant, carrier 1 before it,
+  // while its grants are held
+  function automatic void close_grant_step(input int unsigned c);
+    case (phase[c])
+      0:
+      if (model[0][c].segs.size() == 1 && model[0][c].segs[0].overflow
+          && !model[0][c].segs[0].closed && model[0][c].segs[0].length >= 20) begin
+        stop_carrier(c);
+        if (c == 1) hold_grants(c, 1);
+        next_phase(c);
+      end
+      1:
+      if (c == 0 ? model[0][c].close_jobs != 0 : cycle == phase_at[c] + 200) begin
+        if (c == 1) begin
+          start_carrier(c, hb[c], cfg[c].step, 37);
+          successor_ts[c] = timestamp;
+        end
+        next_phase(c);
+      end
+      2:
+      if (c == 0 && cycle == phase_at[c] + 200) begin
+        start_carrier(c, hb[c], cfg[c].step, 37);
+        successor_ts[c] = timestamp;
+        next_phase(c);
+      end else if (c == 1 && short_last(c, 2, 100)) begin
+        hold_grants(c, 0);
+        next_phase(c);
+      end
+      default: ;
+    endcase
   endfunction
 
   // test scenarios: per-cycle stimulus decisions
@@ -713,6 +972,19 @@ module tb_buf;
         end
         if (cycle == 178000) start_carrier(1, hb[1], cfg[1].step, 30);
       end
+      "stop_remove", "stop_keep", "close_grant": begin
+        // grants held from the START to the first overflow, so the next record begins with the flag
+        for (int unsigned c = 0; c < 2; c++) begin
+          if (cycle == 40 + 50 * c) begin
+            start_carrier(c, hb[c], cfg[c].step, 30);
+            hold_grants(c, 1);
+          end
+          if (model[0][c].overflow_pulse) hold_grants(c, 0);
+          if (test == "stop_remove") stop_remove_step(c);
+          else if (test == "stop_keep") stop_keep_step(c);
+          else close_grant_step(c);
+        end
+      end
       "start_prime": begin
         if (cycle >= 40 && cycle < 40 + CARRIERS * 97 && (cycle - 40) % 97 == 0) begin
           int unsigned c;
@@ -749,11 +1021,13 @@ module tb_buf;
         release_at[side][c] = 0;
         blocked[side][c] = 0;
       end
+      for (int unsigned c = 0; c < CARRIERS; c++) c_done_valid[side][c] = 0;
       for (int unsigned e = 0; e < ENGINES; e++) begin
         running[side][e].valid = 0;
         queued[side][e].valid = 0;
         queued[side][e].filled = 0;
         expect_job[side][e] = 0;
+        c_expected_job[side][e] = '0;
       end
     end
     cfg = '0;
@@ -818,6 +1092,15 @@ module tb_buf;
       "start_prime": begin
         max_cycles = 80_000;
       end
+      "stop_remove", "stop_keep", "close_grant": begin
+        for (int unsigned c = 0; c < 2; c++) begin
+          hb[c] = 1 + c;
+          cfg[c].hb_count = NZC_HB_W'(hb[c]);
+          cfg[c].step = test == "close_grant" ? 32'h8000_0000 : STEP_ONE;
+        end
+        policy[1]  = POLICY_OLDEST;
+        max_cycles = 100_000;
+      end
       "read_rate": begin
         for (int unsigned c = 0; c < CARRIERS; c++) begin
           cfg[c].enable = 1'b1;
@@ -834,6 +1117,72 @@ module tb_buf;
         $finish;
       end
     endcase
+  endfunction
+
+  function automatic string flag_names(input nzc_job_flags_t flags);
+    string text;
+    text = "";
+    if (flags.close) text = {text, " close"};
+    if (flags.disc) text = {text, " disc"};
+    if (flags.epoch) text = {text, " epoch"};
+    if (flags.ctx_reset) text = {text, " ctx_reset"};
+    if (flags.overflow) text = {text, " overflow"};
+    if (flags.ovr) text = {text, " ovr"};
+    if (flags.los) text = {text, " los"};
+    return text == "" ? " none" : text;
+  endfunction
+
+  // the first data job of c on each side whose segment began at or after ts, with its flags against the
+  // C model; returns the model's job of side 0
+  function automatic nzc_job_t first_job(input int unsigned c, input longint unsigned ts,
+                                         input string what);
+    nzc_job_t model_job;
+    model_job = '0;
+    for (int unsigned side = 0; side < SIDES; side++) begin
+      int found;
+      string seen;
+      string expected;
+      found = -1;
+      for (int n = 0; n < c_job_log[side][c].size(); n++) begin
+        if (!c_job_log[side][c][n].flags.close && c_job_log[side][c][n].flags.disc
+            && c_job_log[side][c][n].base_ts >= ts) begin
+          found = n;
+          break;
+        end
+      end
+      if (found < 0 || found >= job_log[side][c].size()) begin
+        fail($sformatf("side %0d carrier %0d: no first job of %s", side, c, what));
+        continue;
+      end
+      seen = flag_names(job_log[side][c][found].flags);
+      expected = flag_names(c_job_log[side][c][found].flags);
+      $display("side %0d carrier %0d: first job of %s is job %0d, flags%s, C model%s", side, c,
+               what, found, seen, expected);
+      if (seen != expected) begin
+        fail($sformatf(
+             "side %0d carrier %0d: first job of %s has flags%s, C model%s",
+             side,
+             c,
+             what,
+             seen,
+             expected
+             ));
+      end
+      if (side == 0) model_job = c_job_log[side][c][found];
+    end
+    return model_job;
+  endfunction
+
+  // the scenario of c ran all its steps, and the first job after the removal carries the overflow flag
+  // handed on to it
+  function automatic void check_successor(input int unsigned c, input int unsigned steps,
+                                          input string what);
+    nzc_job_t successor;
+    if (phase[c] != steps) fail($sformatf("carrier %0d: scenario ended at step %0d", c, phase[c]));
+    successor = first_job(c, successor_ts[c], what);
+    if (!successor.flags.overflow) begin
+      fail($sformatf("carrier %0d: the C model hands no overflow to %s", c, what));
+    end
   endfunction
 
   function automatic void finish_checks();
@@ -882,9 +1231,23 @@ module tb_buf;
         cover_disc_jobs, cover_close_jobs, cover_ctx_jobs, cover_overflow_jobs, cover_gap_running,
         cover_gap_pending, cover_overflow_running, cover_same_cycle);
     for (int unsigned c = 0; c < CARRIERS; c++) begin
+      int unsigned c_dropped;
+      int c_occupancy;
+      for (int side = SIDES - 1; side >= 0; side--) begin
+        nzc_buf_dpi_stat(side, c, c_dropped, c_occupancy);
+        if (stat[side][c].dropped_jobs !== c_dropped) begin
+          fail($sformatf(
+               "side %0d carrier %0d: %0d overflow events, C model %0d",
+               side,
+               c,
+               stat[side][c].dropped_jobs,
+               c_dropped
+               ));
+        end
+      end
       if (stat[0][c].dropped_jobs != 0 || c < 2) begin
-        $display("carrier %0d: dropped %0d, high water %0d", c, stat[0][c].dropped_jobs,
-                 stat[0][c].high_water);
+        $display("carrier %0d: dropped %0d, high water %0d, occupancy %0d (C model %0d)", c,
+                 stat[0][c].dropped_jobs, stat[0][c].high_water, model[0][c].occ, c_occupancy);
       end
     end
 
@@ -983,6 +1346,30 @@ module tb_buf;
         if (min_jobs < 3) fail("too few jobs per carrier");
       end
       "start_prime": if (min_jobs < 2) fail("too few jobs after START");
+      "stop_remove": begin
+        for (int unsigned c = 0; c < 2; c++) begin
+          check_successor(c, 4, "the segment after two STOP removals");
+          if (!reached[c]) fail($sformatf("carrier %0d: the second STOP found no close bit", c));
+        end
+      end
+      "stop_keep": begin
+        for (int unsigned c = 0; c < 2; c++) begin
+          nzc_job_t kept;
+          check_successor(c, 5, "the segment after the kept record");
+          if (!reached[c]) begin
+            fail($sformatf("carrier %0d: the second STOP found no closing record", c));
+          end
+          kept = first_job(c, own_ts[c], "the record kept at the second STOP");
+          if (kept.base_ts >= successor_ts[c] || !kept.flags.epoch) begin
+            fail($sformatf("carrier %0d: the C model gives no job of the kept record", c));
+          end
+        end
+      end
+      "close_grant": begin
+        for (int unsigned c = 0; c < 2; c++) begin
+          check_successor(c, 3, "the segment after the granted close");
+        end
+      end
       "read_rate": begin
         $display("reads meeting a waiting word %0d", port_meets);
         if (read_checks < 10000) fail("too few reads checked");
@@ -1028,6 +1415,11 @@ module tb_buf;
       gap_round[c] = 0;
       overflow_gap_armed[c] = 0;
       burst_at[c] = 0;
+      phase[c] = 0;
+      phase_at[c] = 0;
+      own_ts[c] = 0;
+      successor_ts[c] = 0;
+      reached[c] = 0;
     end
     cover_bursts = 0;
     tuner_valid = '0;
@@ -1043,6 +1435,7 @@ module tb_buf;
     done = '0;
     timestamp = 64'h0000_0001_ffff_0000;
     rst_n = 1'b0;
+    nzc_buf_dpi_reset();
     setup();
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
@@ -1058,6 +1451,7 @@ module tb_buf;
       run_engines();
       run_scheduler();
       step_models();
+      step_c_models();
       cycle++;
       @(posedge clk);
       timestamp <= timestamp + 2;
