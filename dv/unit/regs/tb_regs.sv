@@ -195,6 +195,17 @@ module tb_regs;
   int unsigned setup_cycle;
   bit checks_dummy;
 
+  // counter register of every saturation source, in nzc_sat_src_e order
+  string sat_names[NZC_SAT_SOURCES] = '{
+      "NZC_SAT_INGEST",
+      "NZC_SAT_TUNER",
+      "NZC_SAT_MF",
+      "NZC_SAT_TIMING",
+      "NZC_SAT_EQ",
+      "NZC_SAT_CARRIER",
+      "NZC_SAT_FRAME"
+  };
+
   task automatic fail(input string what);
     if (errors < 20) begin
       $display("error: cycle %0d: %s", cycle, what);
@@ -847,25 +858,14 @@ module tb_regs;
     tuner_regs_sat  <= '0;
     engine_regs_sat <= '0;
     repeat (3) @(posedge clk);
-    begin
-      string names[NZC_SAT_SOURCES] = '{
-        "NZC_SAT_INGEST",
-        "NZC_SAT_TUNER",
-        "NZC_SAT_MF",
-        "NZC_SAT_TIMING",
-        "NZC_SAT_EQ",
-        "NZC_SAT_CARRIER",
-        "NZC_SAT_FRAME"
-      };
-      for (int s = 0; s < NZC_SAT_SOURCES; s++) begin
-        expect_read(gaddr(names[s]), expected[s], names[s]);
-      end
-      wr(gaddr("NZC_CLEAR"), 32'h1, err);
-      repeat (3) @(posedge clk);
-      check(clear_pulses[0] == 1, "clear pulse");
-      for (int s = 0; s < NZC_SAT_SOURCES; s++) begin
-        expect_read(gaddr(names[s]), '0, {names[s], " after clear"});
-      end
+    for (int s = 0; s < NZC_SAT_SOURCES; s++) begin
+      expect_read(gaddr(sat_names[s]), expected[s], sat_names[s]);
+    end
+    wr(gaddr("NZC_CLEAR"), 32'h1, err);
+    repeat (3) @(posedge clk);
+    check(clear_pulses[0] == 1, "clear pulse");
+    for (int s = 0; s < NZC_SAT_SOURCES; s++) begin
+      expect_read(gaddr(sat_names[s]), '0, {sat_names[s], " after clear"});
     end
 
     // global causes and the carrier summary
@@ -980,14 +980,7 @@ module tb_regs;
       "NZC_SCHED_WINDOW_COUNT",
       "NZC_SCHED_LONGEST_WAIT",
       "NZC_SCHED_LATE_GRANTS",
-      "NZC_SCHED_LONG_JOBS",
-      "NZC_SAT_INGEST",
-      "NZC_SAT_TUNER",
-      "NZC_SAT_MF",
-      "NZC_SAT_TIMING",
-      "NZC_SAT_EQ",
-      "NZC_SAT_CARRIER",
-      "NZC_SAT_FRAME"
+      "NZC_SCHED_LONG_JOBS"
     };
     string carrier_names[] = '{
       "NZC_C_BUF_DROPPED",
@@ -1005,6 +998,9 @@ module tb_regs;
     idle_max = 0;
     foreach (global_names[i]) begin
       clear_then_read(gaddr(global_names[i]), '0, global_names[i]);
+    end
+    foreach (sat_names[i]) begin
+      clear_then_read(gaddr(sat_names[i]), '0, sat_names[i]);
     end
     foreach (carrier_names[i]) begin
       foreach (carriers[k]) begin
