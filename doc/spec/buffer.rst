@@ -329,7 +329,8 @@ When the head record is removed in the same cycle, these rules apply to the reco
 
 When the job chain reaches the end of a record with the close bit, the close job is formed and offered. It
 has no samples, and the engine only closes its frame and sends the held record. The grant of the close job
-frees every remaining sample of the record and removes it. The carrier then stays idle until the next
+removes the record and frees samples as the removal of a head record does, so every written sample of the
+carrier is freed when no record follows, including those of a record that STOP removed. The carrier then stays idle until the next
 START, whose segment forms jobs after the close job was granted.
 
 The engine also reports the end of a close job on ``engine_buf_done`` (with the descriptor's resume, 0).

@@ -48,6 +48,15 @@ static void hand_on(nzc_buf_t *buf, const nzc_buf_record_t *removed, nzc_buf_rec
     }
 }
 
+/* samples freed by removing the head: from b up to the next record, or every written sample when it is the
+   last record */
+static uint32_t head_samples(const nzc_buf_t *buf)
+{
+    if (buf->records > 1)
+        return (uint32_t)((buf->record[1].start - (buf->record[0].start + buf->base)) & INDEX_MASK);
+    return buf->occupancy;
+}
+
 static void remove_head(nzc_buf_t *buf)
 {
     hand_on(buf, &buf->record[0], buf->records > 1 ? &buf->record[1] : 0);
@@ -179,16 +188,16 @@ static int ctx_flag(const nzc_buf_t *buf)
     return buf->ctx_pending && buf->seq == buf->ctx_next;
 }
 
-void nzc_model_buf_enable(nzc_buf_t *buf, int enable, uint64_t timestamp)
+void nzc_model_buf_enable(nzc_buf_t *buf, const nzc_buf_cfg_t *cfg, int enable)
 {
     nzc_buf_record_t *last;
-    (void)timestamp;
     if (buf->enable_q && !enable) {
         last = last_record(buf);
         if (!last) {
             last = &buf->record[buf->records++];
             memset(last, 0, sizeof(*last));
             last->start = buf->write_index;
+            last->threshold = nzc_model_buf_threshold(cfg->step);
         } else if (!(buf->records == 1 || last->close || last->length >= last->threshold)) {
             buf->records--;
             hand_on(buf, &buf->record[buf->records], 0);
@@ -224,15 +233,8 @@ int nzc_model_buf_ready(nzc_buf_t *buf, nzc_job_t *job)
         }
 
         /* the head can give no further job */
-        {
-            uint32_t count;
-            if (buf->records > 1)
-                count = (uint32_t)((buf->record[1].start - (head->start + buf->base)) & INDEX_MASK);
-            else
-                count = head->length - buf->base;
-            free_samples(buf, count);
-            remove_head(buf);
-        }
+        free_samples(buf, head_samples(buf));
+        remove_head(buf);
     }
 
     if (job) {
@@ -274,7 +276,7 @@ int nzc_model_buf_grant(nzc_buf_t *buf, nzc_job_t *job)
     buf->seq++;
     buf->job_offered = 0;
     if (close) {
-        free_samples(buf, buf->record[0].length - buf->base);
+        free_samples(buf, head_samples(buf));
         remove_head(buf);
         return 0;
     }

@@ -262,7 +262,7 @@ int nzc_model_buf_cycle(int carrier, int enable, int hb_count, int step, int epo
     if (epoch)
         nzc_model_buf_epoch(&m->buf);
     if (m->buf.enable_q != enable)
-        nzc_model_buf_enable(&m->buf, enable, (uint64_t)timestamp);
+        nzc_model_buf_enable(&m->buf, &m->cfg_delay[2], enable);
     if (sample_valid && enable) {
         in.smp.im = (int16_t)bits(sample, 0, 16);
         in.smp.re = (int16_t)bits(sample, 16, 16);

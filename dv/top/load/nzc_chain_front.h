@@ -120,7 +120,7 @@ static void nzc_front_beat(nzc_front_t *front, uint64_t raw, uint64_t cycle, uin
     nzc_model_ingest(&front->ingest, &front->ingest_cfg, 0, 1, raw, &beat);
     if (cycle == start_beat) {
         nzc_model_buf_epoch(&front->buffer);
-        nzc_model_buf_enable(&front->buffer, 1, beat.timestamp);
+        nzc_model_buf_enable(&front->buffer, &front->buf_cfg, 1);
     }
     memset(&sample, 0, sizeof(sample));
     front->tuner_cfg.enable = cycle >= start_beat;
