@@ -58,7 +58,10 @@ The testbench is built from plain classes, interfaces and modules. There is no U
      - a stream run can carry a list of events (``+events=kind:carrier:at``), each at a stream cycle or after
        the carrier's N-th job release (``jN``): context bits flipped in the RAM model of a context bank,
        a ring held full, a SLVERR or DECERR on one burst of a slot, a buffer overloaded on purpose, and
-       START, STOP, RETUNE and UPDATE through the shadow registers. Carriers can be left stopped at the start
+       START, STOP, RETUNE and UPDATE through the shadow registers. A carrier can also be stopped before the
+       tuner's first sample reaches the buffer, or a set number of samples into a segment that a stream gap
+       opened during one of its jobs. A carrier that ran before is started with its ring image dropped, so
+       the payload check sees only frames after that START. Carriers can be left stopped at the start
        (``+carriers_on``), and the payload check can leave out carriers whose frames are judged by the
        event's own rules (``+frames_skip``)
    * - copy-select prediction (``nzc_tb_top``)
@@ -585,7 +588,9 @@ it active.
 Reconfiguration in operation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The runs in dv/top/reconfig use the same sixteen carriers.
+The runs in dv/top/reconfig use the same sixteen carriers, except stop_before_sample and stop_rounds. These
+use the two QPSK carriers of top_qpsk_gap_start (50 and 40 Msym/s at k = 1), so that the stopped carrier
+writes frames again within the run.
 
 .. list-table::
    :header-rows: 1
@@ -624,6 +629,24 @@ The runs in dv/top/reconfig use the same sixteen carriers.
        and UPDATE of a carrier whose MODULATION is OQPSK are taken in a build with OQPSK and refused in a
        build without it
      - use case 2, use case 5
+   * - stop_before_sample
+     - carrier 0 is started with k = 8 and stopped as soon as its START has completed, before the tuner's
+       first sample reaches the buffer: at cycles 20,000 and 25,000 before it ever ran, and at 80,000 after
+       it ran from 30,000 to 70,000. No sample may be taken before the STOP, and each STOP must give exactly
+       one job, a close job, whose descriptor is compared with the model. Carrier 0 is started with its own
+       settings at 30,000 and, with its ring image dropped, at 90,000, and must write at least three
+       error-free frames after that. Both carriers are bit-exact with the model, and carrier 1's ring image
+       equals that of a reference run without the commands
+     - use case 2
+   * - stop_rounds
+     - carrier 0 is stopped and started 48 times. In each round a stream gap of four beats is placed at a
+       grant of carrier 0, which is stopped 96 samples into the segment the gap opened while the granted job
+       still runs, so the STOP removes the short record and the close job of the record before it must free
+       the samples of both. After every 16 rounds BUF_DROPPED and BUF_HIGH_WATER of the stopped carrier are
+       read and compared with the model, and BUF_HIGH_WATER again after a CLEAR. Both carriers are bit-exact
+       with the model throughout, carrier 0 must write at least three error-free frames after its last
+       START, and carrier 1 at least three
+     - use case 2
 
 Full load, channel events and acquisition
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1237,6 +1260,16 @@ file. Where a row gives "pass" alone, the run's own checks are its result.
    * - reconfig:commands, lean:commands
      - commands in the first cycle after reset and while pending
      - 24 outcomes each, PSLVERR as specified. OQPSK taken on the default build and refused on the lean build
+     - ``make test``
+   * - reconfig:stop_before_sample
+     - STOP before the carrier's first sample reaches the buffer, three times, each followed by START
+     - One close job and no data job per STOP, frames after the last START, every carrier bit-exact, the
+       other carrier's slots equal to a run without the commands
+     - ``make test``
+   * - reconfig:stop_rounds
+     - 48 rounds of a stream gap at a grant, STOP 96 samples into the new segment and START
+     - BUF_DROPPED and BUF_HIGH_WATER equal to the model every 16 rounds and after CLEAR, frames after the
+       last START, every carrier bit-exact
      - ``make test``
 
 .. list-table:: Full load

@@ -149,6 +149,20 @@ module nzc_tb_buf_check
     end
   end
 
+  // counts the testbench times its events by, kept whether or not the comparison is on
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      for (int c = 0; c < int'(NUM); c++) begin
+        if (tuner_buf_valid[c] && regs_buf_cfg[c].enable) begin
+          nzc_tb_probe::buf_taken[c]++;
+          if (tuner_buf_sample[c].gap || tuner_buf_sample[c].epoch) nzc_tb_probe::buf_breaks[c]++;
+        end
+      end
+      for (int e = 0; e < int'(NZC_NUM_ENGINES); e++)
+      if (engine_buf_done_valid[e]) nzc_tb_probe::buf_reports[engine_buf_done[e].carrier]++;
+    end
+  end
+
   // overflow events once the testbench announces the end
   bit ended;
   initial ended = 1'b0;

@@ -60,6 +60,11 @@ package nzc_tb_pkg;
     // model descriptors of granted jobs, kept while a run logs its watched carriers
     static bit log_jobs = 1'b0;
     static nzc_job_t granted[$];
+
+    // per carrier: samples the buffer took, those with a gap or epoch bit, and resume reports
+    static longint unsigned buf_taken[16];
+    static longint unsigned buf_breaks[16];
+    static longint unsigned buf_reports[16];
   endclass
 
   // adc and link model
@@ -389,6 +394,22 @@ package nzc_tb_pkg;
     // the test drops the image at a reset of the block, so later checks see only writes after it
     function void forget();
       mem.delete();
+    endfunction
+
+    // drops the bytes of one address range, so later checks see only writes after the call
+    function void forget_range(longint unsigned low, longint unsigned high);
+      longint unsigned addr;
+      longint unsigned next_addr;
+      bit more;
+      addr = low;
+      if (!mem.exists(addr) && mem.next(addr) == 0) return;
+      while (addr <= high) begin
+        next_addr = addr;
+        more = mem.next(next_addr) != 0;
+        mem.delete(addr);
+        if (!more) break;
+        addr = next_addr;
+      end
     endfunction
 
     function int unsigned outstanding();

@@ -807,6 +807,9 @@ module nzc_tb_top #(
   localparam int unsigned FLAG_CTX_ERROR = 5;
   localparam int unsigned FLAG_OVERFLOW = 10;
   localparam int unsigned EVENT_LIMIT = 400000;
+  localparam int unsigned STOP_SEGMENT = 96;
+  localparam int unsigned STOP_GAP_BEATS = 4;
+  localparam int unsigned STAT_ROUNDS = 16;
 
   typedef struct {
     string kind;
@@ -829,6 +832,7 @@ module nzc_tb_top #(
   bit owned[NUM];
   int unsigned ctx_reset_jobs[NUM];
   int unsigned overflow_jobs[NUM];
+  int unsigned close_jobs[NUM];
 
   // expectations the events leave for the end of the run
   int unsigned expect_sbe[NUM];
@@ -922,6 +926,7 @@ module nzc_tb_top #(
       for (int c = 0; c < int'(NUM); c++) begin
         ctx_reset_jobs[c] = 0;
         overflow_jobs[c] = 0;
+        close_jobs[c] = 0;
         grants_of[c] = 0;
         releases_of[c] = 0;
         owned[c] = 1'b0;
@@ -981,9 +986,10 @@ module nzc_tb_top #(
         grants_of[dut.sched_all_grant.carrier]++;
       end
 
-      // descriptors that carry the context-reset and overflow flags
+      // descriptors that carry the close, context-reset and overflow flags
       for (int e = 0; e < int'(NZC_NUM_ENGINES); e++) begin
         if (dut.buf_engine_job_valid[e]) begin
+          if (dut.buf_engine_job[e].flags.close) close_jobs[dut.buf_engine_job[e].carrier]++;
           if (dut.buf_engine_job[e].flags.ctx_reset) ctx_reset_jobs[dut.buf_engine_job[e].carrier]++;
           if (dut.buf_engine_job[e].flags.overflow) begin
             overflow_jobs[dut.buf_engine_job[e].carrier]++;
@@ -1168,6 +1174,53 @@ module nzc_tb_top #(
     start_carrier(c);
     wait_status(c, STATUS_CTX_ERROR, 1'b0, "CTX_ERROR cleared by START");
     wait_status(c, STATUS_RUNNING, 1'b1, "running after START");
+  endtask
+
+  // software's side of a START on a carrier that ran before. rd_idx is set to 0 once the carrier's close job
+  // has ended and its bursts have drained, and is left there, because the ring restarts at slot 0 only at a
+  // later frame start. The old image is dropped, so the frame check sees only frames of the new START
+  task automatic restart_ring(int c);
+    ring_hold[c] = 1'b1;
+    wait (!rings_busy);
+    while (owned[c] || mem.outstanding_of(c) != 0) @(posedge clk);
+    mem.forget_range(ring_base[c], ring_base[c] + longint'(ring_slots[c]) * ring_stride[c] * 256 - 1);
+    write_reg("NZC_C_DMA_RD_IDX", c, 32'h0);
+  endtask
+
+  // the close job a STOP leaves, granted and released
+  task automatic wait_close(int c, int unsigned closes, string what);
+    for (int i = 0; i < int'(EVENT_LIMIT) && (close_jobs[c] == closes || owned[c]); i++) @(negedge clk);
+    if (close_jobs[c] != closes + 1 || owned[c])
+      nzc_tb_report::error($sformatf("%s: carrier %0d got %0d close jobs after the STOP", what, c,
+                                     close_jobs[c] - closes));
+  endtask
+
+  // BUF_DROPPED and BUF_HIGH_WATER of a stopped carrier against the model, and BUF_HIGH_WATER again after a
+  // CLEAR, which restarts it from the carrier's occupancy
+  task automatic check_buffer_stat(int c, string what);
+    logic [31:0] dropped;
+    logic [31:0] high_water;
+    int model_dropped;
+    int model_high_water;
+    pause_rings();
+    read_reg("NZC_C_BUF_DROPPED", c, dropped);
+    read_reg("NZC_C_BUF_HIGH_WATER", c, high_water);
+    void'(nzc_model_buf_stat(c, model_dropped, model_high_water));
+    if (dropped != 32'(model_dropped) || high_water != 32'(model_high_water))
+      nzc_tb_report::error($sformatf("%s: carrier %0d BUF_DROPPED %0d and BUF_HIGH_WATER %0d, model %0d and %0d",
+                                     what, c, dropped, high_water, model_dropped, model_high_water));
+    nzc_tb_report::note($sformatf("%s: carrier %0d BUF_DROPPED %0d, BUF_HIGH_WATER %0d, model %0d and %0d", what,
+                                  c, dropped, high_water, model_dropped, model_high_water));
+    write_reg("NZC_CLEAR", 0, 32'h1);
+    repeat (4) @(posedge clk);
+    read_reg("NZC_C_BUF_HIGH_WATER", c, high_water);
+    void'(nzc_model_buf_stat(c, model_dropped, model_high_water));
+    if (high_water != 32'(model_high_water))
+      nzc_tb_report::error($sformatf("%s: carrier %0d BUF_HIGH_WATER %0d after CLEAR, model %0d", what, c,
+                                     high_water, model_high_water));
+    else nzc_tb_report::count("buf_stat");
+    for (int k = 0; k < int'(NUM); k++) expect_sbe[k] = 0;
+    resume_rings();
   endtask
 
   // one event of the run
@@ -1419,8 +1472,86 @@ module nzc_tb_top #(
       end
       "add": begin
         wait_cycle(item.at);
+        if (started[c]) restart_ring(c);
         start_carrier(c);
         wait_status(c, STATUS_PENDING, 1'b0, "START completed");
+      end
+      // value: hb_count of a START that is stopped as soon as it has completed, before the tuner's first
+      // sample, so the STOP finds no record and must leave exactly one job, a close job
+      "start_stop": begin
+        int unsigned hb_count;
+        int unsigned grants;
+        int unsigned closes;
+        longint unsigned taken;
+        wait_cycle(item.at);
+        read_status(c, status);
+        if (status[STATUS_RUNNING]) nzc_tb_report::error($sformatf("start_stop: carrier %0d is running", c));
+        if (started[c]) restart_ring(c);
+        grants = grants_of[c];
+        closes = close_jobs[c];
+        taken  = nzc_tb_probe::buf_taken[c];
+        hb_count = carrier[c].hb_count;
+        carrier[c].hb_count = int'(item.value);
+        start_carrier(c);
+        carrier[c].hb_count = hb_count;
+        for (int i = 0; i < int'(EVENT_LIMIT); i++) begin
+          read_status(c, status);
+          if (!status[STATUS_PENDING]) break;
+        end
+        write_reg("NZC_C_CMD", c, 32'(NZC_CMD_STOP));
+        if (nzc_tb_probe::buf_taken[c] != taken)
+          nzc_tb_report::error($sformatf("start_stop: carrier %0d took %0d samples before the STOP", c,
+                                         nzc_tb_probe::buf_taken[c] - taken));
+        wait_close(c, closes, "start_stop");
+        if (grants_of[c] != grants + 1)
+          nzc_tb_report::error($sformatf("start_stop: carrier %0d was granted %0d jobs, one close job expected",
+                                         c, grants_of[c] - grants));
+        else nzc_tb_report::count("start_stop");
+        event_cycle[c] = cycle;
+      end
+      // value: the number of rounds. In each, a stream gap is put at a grant of the carrier, and the carrier is stopped
+      // STOP_SEGMENT samples into the segment the gap opened, before that job ends. STOP then removes the
+      // short record, and the close job of the record before it must free the samples of both. The carrier
+      // is started again for the next round, and for good after the last one. Its buffer statistics are
+      // compared with the model every STAT_ROUNDS rounds and after the last one
+      "stop_rounds": begin
+        int unsigned grants;
+        int unsigned closes;
+        longint unsigned reports;
+        longint unsigned breaks;
+        longint unsigned taken;
+        int unsigned missed;
+        wait_cycle(item.at);
+        missed = 0;
+        for (int round = 0; round < int'(item.value); round++) begin
+          if (round != 0) begin
+            restart_ring(c);
+            write_reg("NZC_C_CMD", c, 32'(NZC_CMD_START));
+            wait_status(c, STATUS_PENDING, 1'b0, "START completed");
+          end
+          grants = grants_of[c];
+          for (int i = 0; i < int'(EVENT_LIMIT) && grants_of[c] == grants; i++) @(negedge clk);
+          reports = nzc_tb_probe::buf_reports[c];
+          breaks  = nzc_tb_probe::buf_breaks[c];
+          adc.add_gap(adc.cycle + 1, longint'(STOP_GAP_BEATS));
+          for (int i = 0; i < int'(EVENT_LIMIT) && nzc_tb_probe::buf_breaks[c] == breaks; i++) @(posedge clk);
+          taken = nzc_tb_probe::buf_taken[c];
+          for (int i = 0; i < int'(EVENT_LIMIT) && nzc_tb_probe::buf_taken[c] < taken + longint'(STOP_SEGMENT); i++)
+            @(posedge clk);
+          closes = close_jobs[c];
+          write_reg("NZC_C_CMD", c, 32'(NZC_CMD_STOP));
+          if (nzc_tb_probe::buf_reports[c] != reports) missed++;
+          wait_close(c, closes, "stop_rounds");
+          if ((round + 1) % STAT_ROUNDS == 0 || round + 1 == int'(item.value))
+            check_buffer_stat(c, $sformatf("stop_rounds: round %0d", round + 1));
+        end
+        if (missed != 0)
+          nzc_tb_report::error($sformatf("stop_rounds: carrier %0d: the job had ended before the STOP in %0d of %0d rounds",
+                                         c, missed, item.value));
+        restart_ring(c);
+        start_carrier(c);
+        wait_status(c, STATUS_PENDING, 1'b0, "START completed");
+        event_cycle[c] = cycle;
       end
       "remove": begin
         wait_cycle(item.at);
