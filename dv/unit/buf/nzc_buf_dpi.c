@@ -49,7 +49,7 @@ int nzc_buf_dpi_cycle(int side, int carrier, int enable, int hb_count, unsigned 
     if (epoch)
         nzc_model_buf_epoch(&lane->buf);
     if (lane->buf.enable_q != enable)
-        nzc_model_buf_enable(&lane->buf, enable, timestamp);
+        nzc_model_buf_enable(&lane->buf, &lane->cfg_delay[2], enable);
     if (!valid || !enable)
         return 0;
     sample.smp.re = (int16_t)re;
