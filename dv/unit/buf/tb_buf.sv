@@ -1244,6 +1244,15 @@ module tb_buf;
                c_dropped
                ));
         end
+        if (model[side][c].occ != c_occupancy) begin
+          fail($sformatf(
+               "side %0d carrier %0d: occupancy %0d, C model %0d",
+               side,
+               c,
+               model[side][c].occ,
+               c_occupancy
+               ));
+        end
       end
       if (stat[0][c].dropped_jobs != 0 || c < 2) begin
         $display("carrier %0d: dropped %0d, high water %0d, occupancy %0d (C model %0d)", c,
