@@ -152,7 +152,7 @@ symbol centres over each quarter of the job, positions 128b to 128b + 127 (b = 0
 .. code-block:: text
 
    L_b   = sum over odd p of the quarter of ((x[p].re^2 + x[p].im^2) >> 6)     (unsigned, 32 bits)
-   ok_b  = L_b <= CMA_R2 + (CMA_R2 >> 1)
+   ok_b  = L_b <= CMA_R2 + (CMA_R2 >> 1)                                      (bound of 33 bits)
 
 A slot q of quarter b = q >> 7 takes ok(q) = ok_(b-1). For b = 0 this is the flag of the last quarter of the
 carrier's previous job (state word 7), which is 0 in the initial state, so the first quarter of a new carrier
