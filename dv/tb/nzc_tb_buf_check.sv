@@ -35,6 +35,8 @@ module nzc_tb_buf_check
   bit expected_valid[NZC_NUM_ENGINES];
   bit expected_skip[NZC_NUM_ENGINES];
   int unsigned waiting[NUM];
+  bit held_valid[NZC_NUM_ENGINES];
+  nzc_buf_done_t held_done[NZC_NUM_ENGINES];
   longint unsigned jobs;
   bit enabled = 1'b1;
 
@@ -47,6 +49,7 @@ module nzc_tb_buf_check
       foreach (expected_valid[e]) expected_valid[e] = 1'b0;
       foreach (expected_skip[e]) expected_skip[e] = 1'b0;
       foreach (waiting[c]) waiting[c] = 0;
+      foreach (held_valid[e]) held_valid[e] = 1'b0;
     end else if (enabled) begin
       // descriptors of last cycle's grant
       for (int e = 0; e < int'(NZC_NUM_ENGINES); e++) begin
@@ -84,7 +87,7 @@ module nzc_tb_buf_check
         if (regs_buf_clear) nzc_model_buf_clear(c);
       end
 
-      // context reports, grant, then resume indices
+      // context reports, grant, then last cycle's resume indices
       for (int c = 0; c < int'(NUM); c++) begin
         if (ctx_buf_reset[c]) nzc_model_buf_ctx_pulse(c, int'(ctx_buf_reset_seq[c]));
       end
@@ -114,14 +117,17 @@ module nzc_tb_buf_check
           nzc_tb_report::count("buf");
         end
       end
+      // the lane registers a report, so it frees samples only after the samples of the next cycle
       for (int e = 0; e < int'(NZC_NUM_ENGINES); e++) begin
-        if (engine_buf_done_valid[e] && nzc_tb_probe::engine_exempt[engine_buf_done[e].carrier]) begin
+        if (held_valid[e] && nzc_tb_probe::engine_exempt[held_done[e].carrier]) begin
           longint prior;
           prior = nzc_model_engine_mismatches();
-          nzc_model_buf_resume(int'(engine_buf_done[e].carrier), int'(engine_buf_done[e].resume));
+          nzc_model_buf_resume(int'(held_done[e].carrier), int'(held_done[e].resume));
           nzc_tb_probe::exempt_mismatches += 64'(nzc_model_engine_mismatches() - prior);
-        end else if (engine_buf_done_valid[e])
-          nzc_model_buf_resume(int'(engine_buf_done[e].carrier), int'(engine_buf_done[e].resume));
+        end else if (held_valid[e])
+          nzc_model_buf_resume(int'(held_done[e].carrier), int'(held_done[e].resume));
+        held_valid[e] = engine_buf_done_valid[e];
+        held_done[e]  = engine_buf_done[e];
       end
 
       // ready only for a job the model offers, and not long after
