@@ -167,14 +167,20 @@ lag of up to eight cycles, because the chain settling rules are not modelled. Th
 taps are read at run time from the tables that dv/gen/nzc_tuner_coef.py designs, which the generator writes
 beside each run.
 
-Two behaviours depend on timing that the specification leaves open, so the model cannot predict them and
-the tests avoid them where bit-exact comparison is required:
+Two behaviours are not predicted by the model, so the tests avoid them where bit-exact comparison is
+required:
 
-* which sample a full buffer drops, because the cycle in which freed samples leave the occupancy is not
-  specified (the buffer checker reports a divergence once overflow starts);
+* the ready output of a carrier whose buffer overflows, and which sample the full buffer drops. After an
+  overflow a resume report often leaves a closed head record whose next job cannot complete. The lane
+  removes that record when it judges the chain again and raises ready for the next record's job nine cycles
+  after the model offers it, one cycle past the buffer checker's lag. The model frees the removed record's
+  samples in the cycle after the report, four cycles before the lane does, so a sample taken in between
+  could be written by the model and dropped by the lane. With the overflowing carriers compared,
+  faults:overflow and faults:overflow_flag match the model on every job descriptor, overflow count and
+  engine output after the overflow and fail only that lag;
 * the ring-full decision at a frame start while software moves the read index, because the frame start is
-  judged in the cycle the allocator handles it. Tests either keep the ring from filling or hold the read
-  index still.
+  judged in the cycle the allocator handles it, which the specification leaves open. Tests either keep the
+  ring from filling or hold the read index still.
 
 Stimulus
 --------
