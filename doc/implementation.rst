@@ -170,11 +170,11 @@ No unit has a failing endpoint.
      - +1,234.8
      - ``engine_ctx_req_valid`` through the slot select and the SECDED encoder to ``ram_code_s1``
    * - nzc_regs
-     - 71,162
-     - 10,163
+     - 71,132
+     - 10,162
      - none
-     - +241.0
-     - +991.5
+     - +272.4
+     - +978.0
      - ``tuner_regs_sat`` to ``sat_sum_s1`` (saturation sum)
    * - nzc_sched
      - 15,189
@@ -184,11 +184,11 @@ No unit has a failing endpoint.
      - +1,149.4
      - ``engine_sched_start`` to ``long_q``
    * - nzc_buf
-     - 182,208
-     - 112,594
+     - 181,461
+     - 112,424
      - 32 fakeram7_256x256
-     - +10.9
-     - +672.2
+     - +26.7
+     - +659.0
      - ``ctx_buf_reset_seq`` through the context flag of a lane and the descriptor select to
        ``buf_engine_job``
    * - nzc_dma
@@ -199,9 +199,9 @@ No unit has a failing endpoint.
      - +379.8
      - ``regs_dma_ring`` through ``u_alloc`` to the staging RAM write data
 
-The worst path between registers of nzc_regs runs from ``access_index_q`` through the read multiplexer of
-the carrier registers to ``prdata``, and that of nzc_buf from the registered done report ``done_valid_s1``
-to the occupancy ``occ_q`` of a lane.
+The worst path between registers of nzc_regs runs from ``access_index_q`` through the register decode to
+the clear ``regs_all_clear``, and that of nzc_buf from the registered done report ``done_s1`` to the
+occupancy ``occ_q`` of a lane.
 
 Units of the default build
 --------------------------
@@ -474,7 +474,7 @@ first fix, because the first report had hidden them behind the larger failure.
      - ``prdata``, ``pready``, ``pslverr`` (outputs)
      - -295.3
      - APB access decode into ``access_done``, buffer tree, AND into each ``prdata`` bit. Fixed: PREADY,
-       PRDATA and PSLVERR come from flops, with one wait state on every transfer; worst slack now +238.4.
+       PRDATA and PSLVERR come from flops, with one wait state on every transfer; worst slack now +272.4.
    * - nzc_buf
      - ``engine_buf_done`` (input)
      - ``g_lane[*].u_lane/seg_q``, ``base_q``, ``occ_q`` (flops)
@@ -487,7 +487,7 @@ first fix, because the first report had hidden them behind the larger failure.
      - -64.6
      - write enable and occupancy update, and the step times 520 shift-add. Fixed: the step is registered
        before the multiply (the threshold keeps its two-cycle latency) and the occupancy outcomes are formed
-       before the write enable selects one; worst slack of the unit now +10.9.
+       before the write enable selects one; worst slack of the unit now +26.7.
    * - nzc_dma
      - ``regs_dma_ring`` (input, ring stride)
      - ``u_axi/mul_product_q`` (flops)
@@ -499,8 +499,7 @@ Engine synthesis
 ----------------
 
 The engine is synthesized stage by stage. Each stage was run with ``make -C syn synth NZC_UNIT=engine
-NZC_MODULE=<stage>``, nzc_mf and nzc_eq on the present RTL and nzc_timing, nzc_carrier and nzc_frame on
-their RTL before its present mends, with the parameter values of its instance in the default build,
+NZC_MODULE=<stage>`` on the present RTL, with the parameter values of its instance in the default build,
 and timed alone with the constraints of a unit. Cells and area (square micrometres) are those of
 synth_stat.txt. Slack (picoseconds, slow corner) is that of synth_timing_wc.rpt: the worst endpoint, the
 worst path between registers and the worst endpoint inside each instance of the stage.
@@ -522,11 +521,11 @@ worst path between registers and the worst endpoint inside each instance of the 
      - +312.3
      - u_fir 191,839, +350.0; u_agc 17,373, +312.3
    * - nzc_timing
-     - 33,505
-     - 4,439
+     - 34,955
+     - 4,618
      - +244.7
-     - +268.3
-     - u_interp 16,402, +244.7; u_loop 10,153, +268.3
+     - +365.3
+     - u_interp 16,402, +244.7; u_loop 10,507, +365.3; u_magnitude 946, +1,610.9
    * - nzc_eq
      - 228,289
      - 28,249
@@ -534,19 +533,19 @@ worst path between registers and the worst endpoint inside each instance of the 
      - +449.2
      - u_filter 144,313, +449.2; u_update 60,947, +520.2; u_ctx 5,231, +651.0
    * - nzc_carrier
-     - 66,072
-     - 8,258
-     - +487.5
+     - 66,575
+     - 8,334
+     - +463.7
      - +644.5
-     - u_dd 12,090, +759.4; u_rotate 8,981, +790.8; u_oqpsk 7,418, +644.5; u_freq 5,544, +854.3;
-       u_loop 4,148, +487.5
+     - u_dd 12,090, +759.4; u_rotate 9,007, +853.0; u_oqpsk 7,418, +561.3; u_freq 5,636, +816.8;
+       u_loop 4,210, +463.7
    * - nzc_frame
-     - 96,625
-     - 11,973
+     - 97,599
+     - 12,076
      - -429.2
-     - +438.0
-     - u_llr 20,016, +438.0; u_corr 10,450, -429.2; u_scale 10,548, +682.0; u_pilot 3,534, -350.6;
-       u_stamp 6,920, +732.6
+     - +457.5
+     - u_llr 20,335, +476.3; u_corr 11,006, -429.2; u_scale 10,548, +682.0; u_pilot 3,534, -350.6;
+       u_stamp 6,920, +728.9
 
 Two stages fail their own timing, both on paths that start at a stage input and therefore carry half a
 period of port budget. In nzc_mf every failing endpoint is an output of the filter window
@@ -561,19 +560,15 @@ and of the pilot blocks (``u_pilot``), ``total_re_q`` and ``total_im_q``. The sa
 it arrives, about 1,470 ps of logic (-429.2). In the engine that input comes from the output register of
 nzc_carrier, so the path has the whole period.
 
-The nzc_eq row is of the present RTL, in which the level measurement registers the stage input before it
-squares it. The linked engine below was built with the nzc_eq netlist from before the level measurement
-(223,799 cells).
-
-``make -C syn engine`` links the stages and the engine's own logic (896 cells, 144 square micrometres) into
-one netlist (648,294 cells, 81,295 square micrometres) and times it at the slow corner with the
-constraints of a unit (engine_timing_wc.rpt in build/syn/engine/reports). No endpoint of the 48,150 fails
-setup. The worst path (+268.3) stays inside nzc_timing, from ``loop_modulation_q`` into the loop
-integrator. The path from nzc_carrier into the block sums of nzc_frame has +520.8, and the window path of
-nzc_mf that fails alone has +1,001.9 in the engine, from ``lead_q`` through the window select into
+``make -C syn engine`` links the stages and the engine's own logic (901 cells, 144 square micrometres) into
+one netlist (655,711 cells, 82,230 square micrometres) and times it at the slow corner with the
+constraints of a unit (engine_timing_wc.rpt in build/syn/engine/reports). No endpoint of the 48,671 fails
+setup. The worst path (+312.3) stays inside nzc_mf, from a tag register of the filter into a product
+register of the AGC. The path from nzc_carrier into the block sums of nzc_frame has +504.5, and the window
+path of nzc_mf that fails alone has +1,001.9 in the engine, from ``lead_q`` through the window select into
 ``u_interp``. A path inside an instance starts and ends in it, and a path leaving it ends in another
 instance of the engine. The engine's own ports keep the unit budget of half a period: the worst path from
-an input has +335.8 (``ctx_engine_rsp`` into nzc_timing) and the worst to an output +484.2 (nzc_frame to
+an input has +394.7 (``ctx_engine_rsp`` into nzc_timing) and the worst to an output +513.4 (nzc_frame to
 ``engine_ctx_req``).
 
 .. list-table::
@@ -586,27 +581,27 @@ an input has +335.8 (``ctx_engine_rsp`` into nzc_timing) and the worst to an out
      - worst path leaving
    * - own logic
      - +1,682.3
-     - +1,464.4
+     - +1,458.8
      - ``queue_valid_q`` into the input register of the filter of nzc_mf
    * - u_mf
      - +312.3
      - +1,001.9
      - the lead FIFO (``lead_q``) through the window select into the interpolator of nzc_timing
    * - u_timing
-     - +268.3
-     - +1,474.3
+     - +365.3
+     - +1,474.0
      - the state register into the input register of the filter of nzc_mf
    * - g_eq.u_eq
-     - +499.4
-     - +1,684.6
-     - ``eq_carrier_valid`` into the carrier loop
+     - +449.2
+     - +1,626.1
+     - the output register ``eq_carrier_sample`` into the gap counter of nzc_carrier_known
    * - u_carrier
      - +644.5
-     - +520.8
+     - +504.5
      - the output register ``carrier_frame_sample`` into the unique-word block sum of nzc_frame
    * - u_frame
-     - +438.0
-     - +1,580.6
+     - +457.5
+     - +1,584.1
      - the frame feedback register into the pilot term of the carrier loop
 
 The earlier run below synthesized the whole engine as one design.
