@@ -809,11 +809,10 @@ leaves the path as a whole short of up to 50 ps.
        itself.
    * - nzc_regs
      - 4 carriers
-     - 20,395
-     - Routed with no DRC violation, setup and hold met at both corners (Layout results). Clock tree
-       synthesis inserted 3,717 hold buffers, one for every 5.5 cells, close to the resizer's limit of
-       one for every five. On the present RTL and constraints (20,316 cells) it inserts 3,827 and
-       global routing 71, and detailed routing was not run.
+     - 20,316
+     - Routed with no DRC violation, setup and hold met at both corners under the present constraints (Layout
+       results). Clock tree synthesis inserted 3,827 hold buffers, one for every 5.3 cells, close to the
+       resizer's limit of one for every five.
    * - nzc_dma
      - 4 carriers
      - 34,683
@@ -823,8 +822,9 @@ leaves the path as a whole short of up to 50 ps.
        layouts and test runs.
    * - nzc_buf
      - 2 carriers
-     - 24,442
-     - not run
+     - 24,557
+     - Routed with no DRC violation, setup and hold met at both corners under the present constraints (Layout
+       results). Clock tree synthesis inserted 5,195 hold buffers and the repair after global routing 41.
    * - nzc_tuner_nco
      - whole stage
      - 1,233
@@ -888,17 +888,18 @@ leaves the path as a whole short of up to 50 ps.
    * - nzc_eq_ctx
      - whole module
      - 5,368
-     - Under the present constraints, routed with no DRC violation and hold met, setup at WC -1.6 (Engine
+     - Under the present constraints, routed with no DRC violation and hold met, setup at WC -5.0 (Engine
        stage modules).
    * - nzc_carrier_sincos
      - whole module
      - 2,498
-     - Routed with no DRC violation, setup and hold met at both corners (Layout results). A table with no
-       clock, timed against a virtual clock.
+     - Routed with no DRC violation, setup and hold met at both corners under the present constraints (Layout
+       results).
    * - nzc_carrier_cordic
      - whole module
-     - 6,584
-     - not run
+     - 6,374
+     - Routed with no DRC violation, setup and hold met at both corners under the present constraints (Layout
+       results).
    * - nzc_carrier_freq
      - whole module
      - 14,340
@@ -914,32 +915,37 @@ leaves the path as a whole short of up to 50 ps.
    * - nzc_carrier_drop
      - whole module
      - 153
-     - Routed with no DRC violation, setup and hold met at both corners (Layout results).
+     - Routed with no DRC violation, setup and hold met at both corners under the present constraints (Layout
+       results).
    * - nzc_carrier_known
      - whole module
      - 368
-     - Routed with no DRC violation, setup and hold met at both corners (Layout results). Hold margin 5 ps.
+     - Routed with no DRC violation, setup and hold met at both corners under the present constraints (Layout
+       results).
    * - nzc_carrier_rotate
      - whole module
      - 11,424
      - not run
    * - nzc_carrier_loop
      - whole module
-     - 4,269
-     - not run
+     - 4,161
+     - Under the present constraints, routed with no DRC violation and hold met, setup at WC -32.8 (Engine
+       stage modules).
    * - nzc_carrier_slip
      - whole module
      - 1,991
-     - Routed with no DRC violation, setup and hold met at both corners (Layout results).
+     - Routed with no DRC violation, setup and hold met at both corners under the present constraints (Layout
+       results).
    * - nzc_carrier_job
      - whole module
      - 1,297
-     - Routed with no DRC violation, setup and hold met at both corners (Layout results).
+     - Routed with no DRC violation, setup and hold met at both corners under the present constraints (Layout
+       results).
    * - nzc_frame_head
      - whole module
      - 2,726
-     - Routed with no DRC violation and hold met with a hold margin of 5 ps, setup at WC -16.1 (Engine stage
-       modules).
+     - Under the present constraints, routed with no DRC violation and hold met with a hold margin of 5 ps,
+       setup at WC -13.6 (Engine stage modules).
    * - nzc_frame_corr
      - whole module
      - 31,068
@@ -947,7 +953,8 @@ leaves the path as a whole short of up to 50 ps.
    * - nzc_frame_sync
      - whole module
      - 1,401
-     - Routed with no DRC violation, setup and hold met at both corners (Layout results).
+     - Routed with no DRC violation, setup and hold met at both corners under the present constraints (Layout
+       results).
    * - nzc_frame_pilot
      - whole module
      - 12,773
@@ -955,7 +962,8 @@ leaves the path as a whole short of up to 50 ps.
    * - nzc_frame_feedback
      - whole module
      - 396
-     - Routed with no DRC violation, setup and hold met at both corners (Layout results).
+     - Routed with no DRC violation, setup and hold met at both corners under the present constraints (Layout
+       results).
    * - nzc_frame_llr
      - whole module
      - 20,335
@@ -966,20 +974,24 @@ leaves the path as a whole short of up to 50 ps.
      - not run
    * - nzc_frame_stamp
      - whole module
-     - 6,920
-     - not run
+     - 6,716
+     - Routed with no DRC violation, setup and hold met at both corners under the present constraints (Layout
+       results).
    * - nzc_frame_record
      - whole module
-     - 3,707
-     - not run
+     - 3,781
+     - Under the present constraints, routed with no DRC violation, setup at WC -0.9 and hold at BC -4.5
+       (Engine stage modules).
    * - nzc_frame_estimate
      - whole module
      - 2,387
-     - Routed with no DRC violation, setup and hold met at both corners (Layout results).
+     - Routed with no DRC violation, setup and hold met at both corners under the present constraints (Layout
+       results).
    * - nzc_frame_tail
      - whole module
      - 330
-     - Routed with no DRC violation, setup and hold met at both corners (Layout results).
+     - Routed with no DRC violation, setup and hold met at both corners under the present constraints (Layout
+       results).
    * - nzc_frame_ctx
      - whole module
      - 3,652
@@ -1030,8 +1042,11 @@ in square micrometres, and utilization is that of the core. The first table hold
 the present RTL, configuration and constraints, each with ``make -C syn route`` and ``NUM_CORES=2`` beside
 another layout and test builds on the 8-core machine. The script writes this table, and with ``--update`` it
 replaces the rows of the entries it is given and keeps the others. Every row routes every net with no DRC
-violation and meets setup and hold at both corners, except nzc_eq_ctx, which misses setup at WC by 1.6 ps
-(Engine stage modules). The worst setup path of nzc_ingest at WC (+96.0) runs
+violation and meets setup and hold at both corners, except four engine stage modules that miss on paths
+which only pass through them (Engine stage modules): nzc_carrier_loop, nzc_frame_head and nzc_eq_ctx
+miss setup at WC by 32.8, 13.6 and 5.0 ps, and nzc_frame_record misses setup at WC by 0.9 ps and hold at
+BC by 4.5 ps. nzc_regs at 4 carriers inserts 3,827 hold buffers in clock tree synthesis, one for every 5.3
+cells. The worst setup path of nzc_ingest at WC (+96.0) runs
 from the input ``regs_ingest_clear`` to the overrange counter ``ovr_count_q``, and its worst hold path at BC
 (+2.5) is the bypass into the beat register of Clock tree and hold repair.
 
@@ -1151,30 +1166,183 @@ from the input ``regs_ingest_clear`` to the overrange counter ``ovr_count_q``, a
      - 43%
    * - nzc_eq_ctx
      - 16
-     - 9,133 of 9,133
+     - 9,131 of 9,131
      - 0
-     - -1.6
-     - +136.5
-     - +39.8
-     - +8.3
-     - 1,026
+     - -5.0
+     - +130.4
+     - +41.3
+     - +6.5
+     - 1,023
      - 34%
+   * - nzc_regs
+     - 4
+     - 31,693 of 31,693
+     - 0
+     - +58.0
+     - +402.4
+     - +22.3
+     - +4.1
+     - 3,655
+     - 51%
+   * - nzc_carrier_sincos
+     - 16
+     - 2,311 of 2,311
+     - 0
+     - +72.4
+     - +521.4
+     - +96.1
+     - +9.5
+     - 247
+     - 40%
+   * - nzc_carrier_drop
+     - 16
+     - 211 of 211
+     - 0
+     - +194.3
+     - +288.7
+     - +19.1
+     - +9.8
+     - 22
+     - 51%
+   * - nzc_carrier_known
+     - 16
+     - 712 of 712
+     - 0
+     - +112.0
+     - +172.7
+     - +13.9
+     - +2.2
+     - 78
+     - 57%
+   * - nzc_carrier_loop
+     - 16
+     - 5,217 of 5,217
+     - 0
+     - -32.8
+     - +67.4
+     - +26.1
+     - +6.4
+     - 635
+     - 46%
+   * - nzc_carrier_slip
+     - 16
+     - 2,373 of 2,373
+     - 0
+     - +100.9
+     - +192.0
+     - +17.9
+     - +7.1
+     - 278
+     - 45%
+   * - nzc_carrier_job
+     - 16
+     - 2,053 of 2,053
+     - 0
+     - +36.3
+     - +126.8
+     - +22.5
+     - +7.8
+     - 234
+     - 51%
+   * - nzc_frame_head
+     - 16
+     - 5,119 of 5,119
+     - 0
+     - -13.6
+     - +8.6
+     - +14.5
+     - +2.2
+     - 573
+     - 56%
+   * - nzc_frame_sync
+     - 16
+     - 1,850 of 1,850
+     - 0
+     - +79.4
+     - +277.0
+     - +26.7
+     - +7.2
+     - 201
+     - 47%
+   * - nzc_frame_feedback
+     - 16
+     - 846 of 846
+     - 0
+     - +53.1
+     - +221.3
+     - +26.1
+     - +8.1
+     - 88
+     - 59%
+   * - nzc_frame_record
+     - 16
+     - 5,205 of 5,205
+     - 0
+     - -0.9
+     - +26.6
+     - +4.0
+     - -4.5
+     - 584
+     - 48%
+   * - nzc_frame_estimate
+     - 16
+     - 2,681 of 2,681
+     - 0
+     - +90.6
+     - +254.7
+     - +16.1
+     - +4.4
+     - 311
+     - 43%
+   * - nzc_frame_tail
+     - 16
+     - 670 of 670
+     - 0
+     - +132.0
+     - +233.8
+     - +19.0
+     - +7.9
+     - 70
+     - 59%
+   * - nzc_buf
+     - 2
+     - 35,341 of 35,341
+     - 0
+     - +1.9
+     - +525.4
+     - +24.7
+     - +5.8
+     - 15,400
+     - 42%
+   * - nzc_frame_stamp
+     - 16
+     - 6,892 of 6,892
+     - 0
+     - +270.1
+     - +523.9
+     - +33.0
+     - +9.1
+     - 830
+     - 41%
+   * - nzc_carrier_cordic
+     - 16
+     - 6,131 of 6,131
+     - 0
+     - +317.0
+     - +388.8
+     - +24.0
+     - +8.4
+     - 810
+     - 41%
 
 The second table holds the entries laid out under the earlier constraints (Layout), with ``NUM_CORES=2``
-or 3, and written by the same script, the rows of the engine stage modules with ``--update``. They are to
-be laid out again. The rows of nzc_buf, nzc_regs, nzc_carrier_loop, nzc_frame_head and nzc_frame_record
-are of their RTL before its present mends; the others are of the present RTL. Every row routes every net with no DRC
-violation. Every row of a tuner stage meets setup and hold at both corners, and so does every unit but two,
-both laid out once. nzc_dma at 4 carriers misses setup at WC by 19.1 ps on the path from the input
-``regs_dma_ring`` through the frame allocation of ``u_alloc`` into the write data of the staging RAM. The
-input carries half a period, the allocation takes about 900 ps, and the clock reaches the RAM macro 100 ps
-earlier than the register the port delays refer to. A register on the ring configuration inside nzc_dma is
-the candidate fix. nzc_buf at 2 carriers misses hold at BC by 27.3 ps from the pending-data register
-``pend_data_q`` into the write data of its fakeram7_256x256 macro, whose hold time is 50 ps and whose clock
-arrives 30 ps after that of the register. The hold buffers were placed on estimated wires before detailed
-routing. The rows of engine stage modules are discussed under Engine stage modules. The worst setup path of
-nzc_regs at WC (+47.8) runs from the input ``paddr`` through the address decode to the read data register
-``access_rdata_q``.
+or 3, and written by the same script, the rows of the engine stage modules with ``--update``. They are of
+the present RTL and are to be laid out again under the present constraints. Every row routes every net
+with no DRC violation and meets setup and hold at both corners but one. nzc_dma at 4 carriers misses
+setup at WC by 19.1 ps on the path from the input ``regs_dma_ring`` through the frame allocation of
+``u_alloc`` into the write data of the staging RAM. The input carries half a period, the allocation takes
+about 900 ps, and the clock reaches the RAM macro 100 ps earlier than the register the port delays refer
+to. A register on the ring configuration inside nzc_dma is the candidate fix.
 
 .. list-table::
    :header-rows: 1
@@ -1190,16 +1358,6 @@ nzc_regs at WC (+47.8) runs from the input ``paddr`` through the address decode 
      - hold BC
      - area
      - utilization
-   * - nzc_regs
-     - 4
-     - 31,579 of 31,579
-     - 0
-     - +47.8
-     - +375.7
-     - +22.3
-     - +4.8
-     - 3,651
-     - 50%
    * - nzc_tuner_los_fir
      - 16
      - 19,076 of 19,076
@@ -1220,106 +1378,6 @@ nzc_regs at WC (+47.8) runs from the input ``paddr`` through the address decode 
      - +6.8
      - 2,402
      - 41%
-   * - nzc_frame_sync
-     - 16
-     - 1,849 of 1,849
-     - 0
-     - +71.4
-     - +264.9
-     - +23.4
-     - +5.4
-     - 201
-     - 47%
-   * - nzc_frame_feedback
-     - 16
-     - 837 of 837
-     - 0
-     - +53.1
-     - +221.2
-     - +26.3
-     - +8.6
-     - 87
-     - 59%
-   * - nzc_frame_tail
-     - 16
-     - 671 of 671
-     - 0
-     - +130.8
-     - +233.8
-     - +19.9
-     - +7.9
-     - 70
-     - 59%
-   * - nzc_carrier_sincos
-     - 16
-     - 2,311 of 2,311
-     - 0
-     - +72.4
-     - +521.4
-     - +96.1
-     - +9.5
-     - 247
-     - 40%
-   * - nzc_carrier_drop
-     - 16
-     - 211 of 211
-     - 0
-     - +193.3
-     - +290.1
-     - +19.7
-     - +9.5
-     - 22
-     - 51%
-   * - nzc_carrier_known
-     - 16
-     - 713 of 713
-     - 0
-     - +111.7
-     - +172.8
-     - +13.8
-     - +2.5
-     - 78
-     - 57%
-   * - nzc_carrier_slip
-     - 16
-     - 2,362 of 2,362
-     - 0
-     - +101.1
-     - +191.2
-     - +16.6
-     - +8.2
-     - 277
-     - 45%
-   * - nzc_carrier_job
-     - 16
-     - 2,042 of 2,042
-     - 0
-     - +36.9
-     - +108.7
-     - +22.7
-     - +5.5
-     - 233
-     - 51%
-   * - nzc_frame_estimate
-     - 16
-     - 2,690 of 2,690
-     - 0
-     - +106.2
-     - +245.6
-     - +28.3
-     - +3.8
-     - 311
-     - 43%
-   * - nzc_frame_head
-     - 16
-     - 5,123 of 5,123
-     - 0
-     - -16.1
-     - +7.0
-     - +9.4
-     - +2.2
-     - 574
-     - 56%
    * - nzc_dma
      - 4
      - 46,502 of 46,502
@@ -1330,46 +1388,6 @@ nzc_regs at WC (+47.8) runs from the input ``paddr`` through the address decode 
      - +0.5
      - 14,963
      - 42%
-   * - nzc_carrier_loop
-     - 16
-     - 5,333 of 5,333
-     - 0
-     - -7.8
-     - +67.2
-     - +14.5
-     - +5.8
-     - 645
-     - 46%
-   * - nzc_carrier_cordic
-     - 16
-     - 6,125 of 6,125
-     - 0
-     - +318.4
-     - +389.8
-     - +29.0
-     - +8.4
-     - 810
-     - 41%
-   * - nzc_frame_record
-     - 16
-     - 5,054 of 5,054
-     - 0
-     - -1.4
-     - +26.5
-     - +4.0
-     - -4.6
-     - 567
-     - 47%
-   * - nzc_frame_stamp
-     - 16
-     - 6,885 of 6,885
-     - 0
-     - +275.8
-     - +537.0
-     - +31.6
-     - +7.4
-     - 829
-     - 41%
    * - nzc_frame_scale
      - 16
      - 10,198 of 10,198
@@ -1380,16 +1398,6 @@ nzc_regs at WC (+47.8) runs from the input ``paddr`` through the address decode 
      - +8.4
      - 1,223
      - 41%
-   * - nzc_buf
-     - 2
-     - 33,977 of 33,977
-     - 0
-     - +23.1
-     - +590.3
-     - +10.0
-     - -27.3
-     - 15,320
-     - 42%
    * - nzc_carrier_rotate
      - 16
      - 11,549 of 11,549
@@ -1420,23 +1428,27 @@ earlier layouts of nzc_mf_fir (3 coefficients), nzc_eq_ctx, nzc_frame_sync, nzc_
 nzc_frame_tail routed with no DRC violation but missed setup at WC on paths from an input, by -352.7,
 -335.1, -867.6, -339.1 and -212.6 ps. With the budgets, nzc_mf_fir, nzc_frame_sync, nzc_frame_feedback
 and nzc_frame_tail meet setup and hold at both corners (Layout results). nzc_eq_ctx misses setup at WC
-by -1.6 ps on the path from the input ``save_words`` through the word select to the output
-``eq_ctx_req``, which is an output of the stage and carries half a period there. The select is
+by 5.0 ps (1.6 ps in its first layout under the present constraints) on the path from the input
+``save_words`` through the word select to the output ``eq_ctx_req``, which is an output of the stage and
+carries half a period there. The select is
 combinational, so the module keeps only its share of the slack of the whole path (260 ps at WC), and the
 input and output buffers of its own layout (49 ps) use it up. A register on the request would remove the path from the
 module, but it changes the timing of the request, and it was not made. nzc_frame_ctx misses setup at WC
-by -22.4 ps for the same reason, on one AND gate from the input ``ctx_frame_rsp_valid``, which is an
-input of the stage with half a period, to the output ``rsp_fire``, and nzc_frame_head by -16.1 ps on a
-feed-through from the input ``rsp_rdata`` to the output ``block_load_re``, which has no cell in the stage.
+by 22.4 ps for the same reason, on one AND gate from the input ``ctx_frame_rsp_valid``, which is an
+input of the stage with half a period, to the output ``rsp_fire``, and nzc_frame_head by 13.6 ps (16.1 ps
+at best in two layouts under the earlier constraints) on a feed-through from the input ``rsp_rdata``
+to the output ``block_load_re``, which has no cell in the stage.
 No budget includes the port buffers that the flow adds to a module laid out alone, 40 to 55 ps on these
 paths. A second layout of nzc_frame_ctx without port buffers (``DONT_BUFFER_PORTS``) stopped in clock
 tree synthesis at the resizer's limit after 755 hold buffers, because the input buffers had also given
 the hold paths from its inputs their delay, so nzc_frame_ctx keeps -22.4 ps with port buffers as its best
 figure. Its reports were overwritten by the second layout, so it has no row in Layout results.
-nzc_carrier_loop misses setup at WC by -7.8 ps on the feed-through from the input ``fb`` to the output
-``swap_fb``, and nzc_frame_record misses setup at WC by -1.4 ps from the input ``llr_next`` to the output
-``frame_dma_out`` and hold at BC by -4.6 ps from the input ``job_carrier`` to the same output, for the
-same reason. Each was laid out once.
+nzc_carrier_loop misses setup at WC by 32.8 ps on the path from the input ``fb`` through the carrier
+compare and three AND gates to the output ``swap_fb`` (7.8 ps on its RTL before the present mends and the
+earlier constraints), and nzc_frame_record misses setup at WC by 0.9 ps from the input ``tail_free`` to
+the output ``frame_dma_out`` and hold at BC by 4.5 ps from the input ``job_carrier`` to the same output
+(1.4 ps and 4.6 ps before), for the same reason. Each of these four has been laid out twice or more and
+keeps the figures of its present layout.
 
 The minimum delays come from the earliest arrival at ``BC`` in the stage, where the clock is still
 ideal. A register of a neighbouring module launches within the 50 ps hold uncertainty, so an input that
@@ -1445,7 +1457,7 @@ nzc_carrier_known and nzc_frame_head register most of their inputs. With a hold 
 tree synthesis stopped at the resizer's limit (RSZ-0060) after 126 hold buffers in the 368 cells of
 nzc_carrier_known, and after 883 in the 2,726 cells of nzc_frame_head, where 658 endpoints missed by at
 most 9.3 ps. Both are laid out with a margin of 5 ps (``NZC_HOLD_MARGIN_<module>`` in syn/config.mk), and
-nzc_carrier_known then meets hold at ``BC`` with +2.5 ps and nzc_frame_head with +2.2 ps.
+nzc_carrier_known and nzc_frame_head then meet hold at ``BC`` with +2.2 ps each.
 
 nzc_frame_align delays the symbol by eight registers with no logic between them (``align_data_q``), the
 first fed from the input port. Every bit of every stage misses hold by up to 26.7 ps before repair,
