@@ -1224,7 +1224,7 @@ file. Where a row gives "pass" alone, the run's own checks are its result.
    * - faults:overflow
      - sixteen carriers at 2.275 engine loads against a capacity of 2.0, eight stopped at cycle 200,000
      - Carrier 0 drops whole jobs, each followed by a job with disc and overflow set and a record flagged DISC
-       and OVERFLOW, and sets the OVERFLOW cause. No other carrier overflows. 1,146 grants and 2,413 bursts
+       and OVERFLOW, and sets the OVERFLOW cause. No other carrier overflows. 1,146 grants and 2,386 bursts
        equal to the model
      - ``make test``
    * - faults:ring_full
@@ -2595,11 +2595,9 @@ fails the row. The waived rows (8 and 16) keep their whole folder, because no ru
 CI time on two cores
 ~~~~~~~~~~~~~~~~~~~~
 
-``HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run`` was run on a clean clone on the 8-core machine, with
-layouts and simulations running on the other six cores. The clone lacked the last RTL changes of the
-present design, the input register of the equalizer's level measurement and the explicit restart of the
-block estimate's gear, which change no result, and the stamp rule of ``nzc_frames.py``. It passed 344
-checks in 48 minutes, with 5,505 s of processor time.
+``HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run`` was run on a clean clone of the present design on the
+8-core machine, with layouts and syntheses running on the other six cores. It passed 349 checks in 54
+minutes, with 6,198 s of processor time in the six targets.
 
 .. list-table::
    :header-rows: 1
@@ -2609,27 +2607,25 @@ checks in 48 minutes, with 5,505 s of processor time.
      - wall-clock time
      - processor time
    * - ``make lint``
-     - 21 s
      - 41 s
+     - 78 s
    * - ``make test``
-     - 2,077 s
-     - 4,097 s
+     - 2,350 s
+     - 4,681 s
    * - ``make coverage``
-     - 1 s
+     - 2 s
      - 2 s
    * - ``make elab``
-     - 104 s
+     - 103 s
      - 205 s
    * - ``make formal``
-     - 110 s
-     - 211 s
+     - 115 s
+     - 216 s
    * - ``make mutants``
-     - 571 s
-     - 949 s
+     - 605 s
+     - 1,016 s
 
-``make test`` ran 289 runs, four of them known failing runs reported KNOWN. The present design, with
-those changes, passed the same 344 checks on six cores (``taskset -c 2-7``, clean clone, empty HOME) in
-19 minutes with 5,372 s of processor time. The top-level testbenches
+``make test`` ran 294 runs, four of them known failing runs reported KNOWN. The top-level testbenches
 count cover points only, so line and branch coverage come from the unit testbenches. The engine testbench
 is built without coverage.
 

@@ -130,7 +130,7 @@ The results of single runs are in the document Verification, section Results.
 | coverage of 90% lines and branches and the cover points | lines 98.4%, branches 97.4%, all 44 cover points | yes | `make test COVERAGE=1`, `make coverage` |
 | 30 mutants | 27 of 33 rows killed (row 30 only through the value Verilator gives an X read), 4 proved equivalent, 2 waived | yes | `make mutants` |
 | lint and elaboration | the four builds | yes | `make lint`, `make elab` |
-| CI within 60 minutes on two cores, aim 30 | 48 minutes on two cores of a clean clone with an empty HOME (5,505 s of processor time); the aim of 30 minutes is not reached | yes | `taskset -c 0,1 bash .ci/run` |
+| CI within 60 minutes on two cores, aim 30 | 54 minutes on two cores of a clean clone with an empty HOME, layouts on the other six (6,198 s of processor time); the aim of 30 minutes is not reached | yes | `taskset -c 0,1 bash .ci/run` |
 | full-size block synthesized and timed at 450 MHz | on the RTL before the mends of nzc_buf, nzc_regs, nzc_timing, nzc_eq, nzc_carrier and nzc_frame: 2,977,958 cells, 527,762 um²; no endpoint fails setup at WC (0 of 470,104), worst +268.3 ps inside the engines and +891.4 ps between units; hold at BC before repair fails on 53,759 endpoints, worst -52.0 ps; hold between units after layout not timed; not repeated on the present RTL | partly | `make synth` (`make -C syn units engine block`) |
 | every unit or stage routed, no DRC, no negative setup or hold slack at WC and BC | of 44 entries (units, tuner stages, engine stage modules; sizes in the document Implementation, Layout results): under the present constraints nzc_ingest, nzc_sched, seven tuner stages and nzc_timing met, nzc_eq_ctx missed setup at WC by 1.6 ps; under the earlier constraints (unit outputs with a 50 ps minimum delay) 17 met, 6 routed with no DRC but a miss of 1.4 to 27.3 ps, nzc_frame_align stopped in clock tree synthesis; 9 not laid out | no | `make pnr` |
 | netlist started from X leaves reset known | all 12 netlists (7 units, 5 engine stages), each run alone, on the RTL before the mends of nzc_buf, nzc_regs and the engine stages, which were not run again | partly | `make -C syn gate-x` for each netlist |
