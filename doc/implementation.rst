@@ -249,12 +249,11 @@ with no port budget.
 
 ``make -C syn block`` links the unit netlists of Unit synthesis and the engine netlist of Engine synthesis
 into one netlist of the default build with both engines inside (``NZC_BLOCK_OPEN`` empty). It has
-2,977,958 cells and 527,762 square micrometres, macros included. The top level's own logic is the reset
-synchronizer (two flops, two inverters and a tie cell), and the rest of the top is wiring. The netlists of
-nzc_ingest, nzc_buf, nzc_sched, nzc_ctx, nzc_regs and nzc_dma were synthesized before the frame word
-indices were added to nzc_ctx_word_pkg, which adds constants used only by nzc_frame.
+2,992,015 cells and 529,461 square micrometres, macros included, and every unit netlist in it was
+synthesized from the present RTL. The top level's own logic is the reset synchronizer (two flops, two
+inverters and a tie cell), and the rest of the top is wiring.
 
-No endpoint fails setup at the slow corner (0 of 470,104). Slack is in picoseconds. A path inside an
+No endpoint fails setup at the slow corner (0 of 471,146). Slack is in picoseconds. A path inside an
 instance starts and ends in it, and a path to other instances starts in it and ends in another one. For
 the tuners the figure is the worst of the sixteen.
 
@@ -269,53 +268,54 @@ the tuners the figure is the worst of the sixteen.
    * - nzc_tuner
      - 16
      - +453.2
-     - +1,210.5, ``epoch_pending_q`` into the occupancy ``occ_q`` of its buffer lane
+     - +1,201.5, ``epoch_pending_q`` into the occupancy ``occ_q`` of its buffer lane
    * - nzc_engine
      - 2
-     - +268.3
-     - +1,052.7, the tail counter of nzc_frame into ``ram_code_s1`` of a context bank
+     - +312.3
+     - +1,062.1, the tail counter of nzc_frame into ``ram_code_s1`` of a context bank
    * - nzc_ingest
      - 1
      - +791.1
-     - +896.4, the timestamp ``ts_low_q`` into the scheduler's leaf register
+     - +898.6, the timestamp ``ts_low_q`` into the scheduler's leaf register
    * - nzc_buf
      - 1
-     - +672.2
-     - +1,350.3, a lane's data age into the scheduler's leaf register
+     - +659.0
+     - +1,343.5, a lane's data age into the scheduler's leaf register
    * - nzc_sched
      - 1
-     - +1,140.2
-     - +912.1, the grant valid into the occupancy ``occ_q`` of a buffer lane
+     - +1,129.0
+     - +941.3, the grant valid into the occupancy ``occ_q`` of a buffer lane
    * - nzc_ctx
      - 1
      - +1,234.8
-     - +891.4, ``grants_q`` into the job register of nzc_buf
+     - +902.7, ``grants_q`` into the job register of nzc_buf
    * - nzc_regs
      - 1
-     - +990.7
-     - +1,012.4, a ring register into the write-data stage of nzc_dma
+     - +977.1
+     - +816.4, the clear ``regs_all_clear`` into the overrange counter of nzc_ingest
    * - nzc_dma
      - 1
      - +379.8
-     - +1,540.3, the dropped-frame count into the read data of nzc_regs
+     - +1,544.2, the dropped-frame count into the read data of nzc_regs
 
 The paths inside the engines and the tuners have the slack of their own runs. The worst path inside the
-block is that of the engines, from ``loop_modulation_q`` into the loop integrator of nzc_timing, and the
-worst path between instances (+891.4) runs from nzc_ctx into nzc_buf. The units outside the engines and
+block is that of the engines, from a tag register of the filter of nzc_mf into a product register of its
+AGC, and the worst path between instances (+816.4) runs from the clear of nzc_regs into nzc_ingest. The units outside the engines and
 tuners have more slack in the block than alone, because their ports no longer carry the budget of half a
 period.
 
 Hold was checked at the fast corner on the same netlist (block_timing_bc.rpt), with an ideal clock and the
-50 ps uncertainty, before any hold repair. 53,759 of the 470,104 endpoints fail. The worst path inside an
+50 ps uncertainty, before any hold repair. 53,949 of the 471,146 endpoints fail. The worst path inside an
 instance (-52.0) runs from a register of a context bank into the write data of its RAM macro, and the worst
-inside a tuner (-30.7) and an engine (-19.2) are of the same kind or between neighbouring flops. The worst
-path between instances has -10.7, from ``ctx_regs_flip_done`` of nzc_ctx into nzc_regs, and the worst from
-an input -10.0 (``s_axis_tvalid``). These are the paths that the flow's hold repair buffers after clock tree
+inside nzc_buf (-48.6), a tuner (-30.7) and an engine (-19.2) are of the same kind or between neighbouring
+flops. The worst path between instances has -17.4, from the tuner configuration register of nzc_regs into
+the configuration register of its tuner, followed by -10.9 from nzc_buf into nzc_sched and -10.7 from
+``ctx_regs_flip_done`` of nzc_ctx into nzc_regs, and the worst from an input -10.0 (``s_axis_tvalid``). These are the paths that the flow's hold repair buffers after clock tree
 synthesis in each unit's layout. A path between units is repaired in two layouts, each against the port
 budget of Constraints. The block as one netlist is not laid out, so its hold after repair is not measured.
 
 The reset synchronizer drives the reset of the whole block through one inverter before layout, so its
-paths come out at -160,122.3 at the slow corner (to ``s_axis_tready``, which is held low in reset) and
+paths come out at -160,406.1 at the slow corner (to ``s_axis_tready``, which is held low in reset) and
 carry no information. In the unit runs every unit's ``rst_n`` is timed as an input with a quarter period.
 
 Tuner area
