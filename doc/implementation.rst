@@ -906,8 +906,9 @@ leaves the path as a whole short of up to 50 ps.
      - not run
    * - nzc_carrier_dd
      - whole module
-     - 12,090
-     - not run
+     - 12,214
+     - Routed with no DRC violation, setup and hold met at both corners under the present constraints (Layout
+       results).
    * - nzc_carrier_oqpsk
      - whole module
      - 14,002
@@ -924,8 +925,9 @@ leaves the path as a whole short of up to 50 ps.
        results).
    * - nzc_carrier_rotate
      - whole module
-     - 11,424
-     - not run
+     - 11,485
+     - Routed with no DRC violation, setup and hold met at both corners under the present constraints (Layout
+       results).
    * - nzc_carrier_loop
      - whole module
      - 4,161
@@ -970,8 +972,9 @@ leaves the path as a whole short of up to 50 ps.
      - not run
    * - nzc_frame_scale
      - whole module
-     - 10,847
-     - not run
+     - 10,416
+     - Routed with no DRC violation, setup and hold met at both corners under the present constraints (Layout
+       results).
    * - nzc_frame_stamp
      - whole module
      - 6,716
@@ -1334,6 +1337,36 @@ from the input ``regs_ingest_clear`` to the overrange counter ``ovr_count_q``, a
      - +8.4
      - 810
      - 41%
+   * - nzc_frame_scale
+     - 16
+     - 10,198 of 10,198
+     - 0
+     - +155.8
+     - +229.4
+     - +42.2
+     - +8.4
+     - 1,223
+     - 41%
+   * - nzc_carrier_rotate
+     - 16
+     - 11,531 of 11,531
+     - 0
+     - +81.3
+     - +231.3
+     - +17.8
+     - +6.7
+     - 1,395
+     - 41%
+   * - nzc_carrier_dd
+     - 16
+     - 12,378 of 12,378
+     - 0
+     - +226.8
+     - +308.5
+     - +27.0
+     - +6.3
+     - 1,556
+     - 41%
 
 The second table holds the entries laid out under the earlier constraints (Layout), with ``NUM_CORES=2``
 or 3, and written by the same script, the rows of the engine stage modules with ``--update``. They are of
@@ -1388,36 +1421,6 @@ to. A register on the ring configuration inside nzc_dma is the candidate fix.
      - +0.5
      - 14,963
      - 42%
-   * - nzc_frame_scale
-     - 16
-     - 10,198 of 10,198
-     - 0
-     - +155.8
-     - +229.4
-     - +42.2
-     - +8.4
-     - 1,223
-     - 41%
-   * - nzc_carrier_rotate
-     - 16
-     - 11,549 of 11,549
-     - 0
-     - +132.5
-     - +227.1
-     - +21.3
-     - +6.1
-     - 1,398
-     - 41%
-   * - nzc_carrier_dd
-     - 16
-     - 12,366 of 12,366
-     - 0
-     - +232.3
-     - +304.3
-     - +23.0
-     - +8.9
-     - 1,559
-     - 41%
 
 Engine stage modules
 ^^^^^^^^^^^^^^^^^^^^
@@ -1690,12 +1693,12 @@ The output FIFOs of nzc_dma take no entry in the first cycle after reset, becaus
 flop that resets low. An engine cannot send one then, since no job is granted before the context store has
 been swept, so the job of the DMA testbench starts in the second cycle.
 
-The table gives the runs from X on the present RTL, each made with ``make -C syn gate-x`` one after the
-other on the netlists of Unit synthesis and Engine synthesis, the step that ``make -C syn gates`` repeats
-for every netlist. ``make gate`` itself was not run in one go. Cells are those of the synthesized netlist, macros
-included. The rows of the engine stages are from the stage netlists of Engine synthesis. Their
-testbenches share the clock and reset sequence (dv/gate/nzc_gate_reset.sv) and the descriptor of the
-fresh job (``fresh_job`` in dv/gate/nzc_gate_pkg.sv).
+The table gives the runs from X on the present RTL, made with ``make -C syn gates`` in one go on the
+netlists of Unit synthesis and Engine synthesis, with the functional copies of ``NZC_GATE_COPIES`` written
+in the same run. The top-level run of ``make gate`` was not repeated on these copies. Cells are those of the
+synthesized netlist, macros included. The rows of the engine stages are from the stage netlists of Engine
+synthesis. Their testbenches share the clock and reset sequence (dv/gate/nzc_gate_reset.sv) and the
+descriptor of the fresh job (``fresh_job`` in dv/gate/nzc_gate_pkg.sv).
 
 .. list-table::
    :header-rows: 1
@@ -1711,7 +1714,7 @@ fresh job (``fresh_job`` in dv/gate/nzc_gate_pkg.sv).
      - 81,701
      - pass
    * - nzc_buf
-     - 182,208
+     - 181,461
      - pass
    * - nzc_sched
      - 15,189
@@ -1720,7 +1723,7 @@ fresh job (``fresh_job`` in dv/gate/nzc_gate_pkg.sv).
      - 28,691
      - pass
    * - nzc_regs
-     - 71,162
+     - 71,132
      - pass
    * - nzc_dma
      - 61,757
@@ -1729,16 +1732,16 @@ fresh job (``fresh_job`` in dv/gate/nzc_gate_pkg.sv).
      - 227,397
      - pass
    * - nzc_timing
-     - 33,505
+     - 34,955
      - pass
    * - nzc_eq
-     - 223,799
+     - 228,289
      - pass
    * - nzc_carrier
-     - 66,822
+     - 66,575
      - pass
    * - nzc_frame
-     - 96,625
+     - 97,599
      - pass
 
 nzc_tuner failed at first. Its control outputs were known out of reset, but the saturation count turned
