@@ -1712,11 +1712,22 @@ file. Where a row gives "pass" alone, the run's own checks are its result.
      - Clock tree synthesis and global routing with hold met. Detailed routing stopped by the kernel at 14.1
        GB when memory ran out beside other layouts
      - ``make -C syn route NZC_UNIT=ctx``
-   * - nzc_tuner, nzc_mf, nzc_timing, nzc_frame
-     - netlist from X in Icarus with the PDK's cell models
-     - Each leaves reset with every control output known and completes the access or job started in the first
-       cycle after it. The other eight netlists were not run on the present RTL
-     - ``make -C syn gate-x`` for each netlist
+   * - every unit and engine stage
+     - netlist from X in Icarus with the PDK's cell models, the present RTL
+     - All 12 netlists leave reset with every control output known and complete the access or job started
+       in the first cycle after it
+     - ``make -C syn gates``
+   * - the full-size block
+     - unit and stage netlists of the present RTL, linked
+     - 2,992,015 cells, 529,461 um^2. Setup at WC fails on 0 of 471,146 endpoints, worst +312.3 ps inside
+       the engines and +816.4 ps between units. Hold at BC before repair fails on 53,949, worst -52.0 ps
+     - ``make -C syn units engine block``
+   * - nzc_regs (4 carriers), nzc_buf (2 carriers), 18 engine stage modules
+     - layout, the present RTL and constraints
+     - Every net routed, no DRC violation. Setup and hold met at both corners except nzc_carrier_loop
+       (-32.8 ps), nzc_frame_head (-13.6 ps) and nzc_eq_ctx (-5.0 ps) at WC setup and nzc_frame_record (-0.9
+       ps setup at WC, -4.5 ps hold at BC), figures in Implementation, Layout results
+     - ``make -C syn route``
    * - gate:review
      - functional copies of the netlists of nzc_ingest, nzc_buf, nzc_sched, nzc_ctx, nzc_regs and nzc_dma
      - 583 grants, 583 jobs, 1,244 bursts and 129,075 ring entries equal to the model. Build 3,171 s, 10.8 GB

@@ -131,9 +131,9 @@ The results of single runs are in the document Verification, section Results.
 | 30 mutants | 27 of 33 rows killed (row 30 only through the value Verilator gives an X read), 4 proved equivalent, 2 waived | yes | `make mutants` |
 | lint and elaboration | the four builds | yes | `make lint`, `make elab` |
 | CI within 60 minutes on two cores, aim 30 | 54 minutes on two cores of a clean clone with an empty HOME, layouts on the other six (6,198 s of processor time); the aim of 30 minutes is not reached | yes | `taskset -c 0,1 bash .ci/run` |
-| full-size block synthesized and timed at 450 MHz | on the RTL before the mends of nzc_buf, nzc_regs, nzc_timing, nzc_eq, nzc_carrier and nzc_frame: 2,977,958 cells, 527,762 um²; no endpoint fails setup at WC (0 of 470,104), worst +268.3 ps inside the engines and +891.4 ps between units; hold at BC before repair fails on 53,759 endpoints, worst -52.0 ps; hold between units after layout not timed; not repeated on the present RTL | partly | `make synth` (`make -C syn units engine block`) |
-| every unit or stage routed, no DRC, no negative setup or hold slack at WC and BC | of 44 entries (units, tuner stages, engine stage modules; sizes in the document Implementation, Layout results): under the present constraints nzc_ingest, nzc_sched, seven tuner stages and nzc_timing met, nzc_eq_ctx missed setup at WC by 1.6 ps; under the earlier constraints (unit outputs with a 50 ps minimum delay) 17 met, 6 routed with no DRC but a miss of 1.4 to 27.3 ps, nzc_frame_align stopped in clock tree synthesis; 9 not laid out | no | `make pnr` |
-| netlist started from X leaves reset known | all 12 netlists (7 units, 5 engine stages), each run alone, on the RTL before the mends of nzc_buf, nzc_regs and the engine stages, which were not run again | partly | `make -C syn gate-x` for each netlist |
+| full-size block synthesized and timed at 450 MHz | 2,992,015 cells, 529,461 um²; no endpoint fails setup at WC (0 of 471,146), worst +312.3 ps inside the engines and +816.4 ps between units; hold at BC before repair fails on 53,949 endpoints, worst -52.0 ps; hold between units after layout not timed | partly | `make synth` (`make -C syn units engine block`) |
+| every unit or stage routed, no DRC, no negative setup or hold slack at WC and BC | of 44 entries (units, tuner stages, engine stage modules; sizes in the document Implementation, Layout results): 30 laid out under the present constraints, all routed with no DRC, 26 met, 4 engine stage modules missed by 0.9 to 32.8 ps; under the earlier constraints (unit outputs with a 50 ps minimum delay) 2 met, nzc_dma and nzc_frame_ctx missed by 19.1 and 22.4 ps, nzc_frame_align stopped in clock tree synthesis; 9 not laid out | no | `make pnr` |
+| netlist started from X leaves reset known | all 12 netlists (7 units, 5 engine stages) | yes | `make -C syn gates` |
 | one top-level test on the netlist | `dv/top/gate:review` with six unit netlists, nzc_tuner and the engines in RTL, passed before the tuner and carrier changes of the present RTL and not repeated since | partly | `make gate` |
 
 ## Known issues
@@ -185,33 +185,31 @@ Targets not met or not measured:
   and passes on the model comparison alone, so that run checks no OQPSK data; the cause is not traced.
 - Engine occupancy over a 2^24-cycle window was not measured on the present RTL, because its two runs
   (one and two hours) are outside CI and were not repeated.
-- The linked full-size block fails hold at BC before repair on 53,759 of 470,104 endpoints (worst -52.0 ps
-  inside nzc_ctx, -10.7 ps between units), because hold is repaired only in layout, which the block as one
-  netlist does not get.
-- Laid out alone under the earlier constraints, nzc_dma at 4 carriers misses setup at WC by 19.1 ps on
-  the path from the ring configuration input through the frame allocation into the AXI staging RAM,
-  because that input carries half a period of port budget; a register on the ring configuration is the
-  candidate fix. nzc_buf at 2 carriers misses hold at BC by 27.3 ps into the write data of its SRAM macro
-  (50 ps macro hold time). Each was laid out once. The layout of nzc_dma under the present constraints
-  was stopped in detailed routing at 15.7 GB, beyond the memory a layout may take on the shared machine.
-- Only nzc_ingest, nzc_sched, the tuner stages other than nzc_tuner_los_fir, nzc_timing and nzc_eq_ctx are
-  laid out under the present constraints (nzc_regs was stopped after global routing for time), in which a
-  unit's outputs have a minimum delay of 0 ps so that the hold budgets of two units add up. Every other
-  layout was made with 50 ps, which credits the hold uncertainty on both sides of a port, so its hold result
-  at BC does not cover the paths into a neighbouring unit. The layouts of nzc_buf, nzc_regs,
-  nzc_carrier_loop, nzc_frame_head and nzc_frame_record are of their RTL before its present mends.
+- The linked full-size block fails hold at BC before repair on 53,949 of 471,146 endpoints (worst -52.0 ps
+  inside nzc_ctx, -17.4 ps between units), because hold is repaired only in layout, which the block as one
+  netlist does not get, and the block was not timed with the routed unit netlists, which are of reduced
+  sizes.
+- nzc_dma at 4 carriers, laid out under the earlier constraints, misses setup at WC by 19.1 ps on the path
+  from the ring configuration input through the frame allocation into the AXI staging RAM, because that
+  input carries half a period of port budget; a register on the ring configuration is the candidate fix.
+  Its layout under the present constraints was stopped in detailed routing at 15.7 GB and not repeated,
+  because it needs the machine to itself for about two hours.
+- nzc_tuner_los_fir, nzc_mf_fir, nzc_dma and nzc_frame_ctx were laid out only under the earlier
+  constraints, in which a unit's outputs had a minimum delay of 50 ps, so their hold results at BC do not
+  cover the paths into a neighbouring unit.
 - Engine stage modules laid out with the port budgets of their stages miss on paths that only pass
-  through them (nzc_frame_ctx -22.4 ps and nzc_frame_head -16.1 ps after two attempts, nzc_carrier_loop
-  -7.8 ps, nzc_eq_ctx -1.6 ps and nzc_frame_record -1.4 ps setup and -4.6 ps hold after one),
-  because the port buffers of a module's own layout cost more than its share of the slack.
+  through them: nzc_carrier_loop -32.8 ps, nzc_frame_head -13.6 ps, nzc_eq_ctx -5.0 ps and
+  nzc_frame_record -0.9 ps setup and -4.5 ps hold under the present constraints, nzc_frame_ctx -22.4 ps
+  under the earlier ones, each after two or more layouts, because the port buffers of a module's own layout
+  cost more than its share of the slack.
 - nzc_frame_align stops in clock tree synthesis at the resizer's limit of hold buffers, because every bit
   of its 8-register delay line needs one; a delay line that keeps its entries in place would avoid it.
 - nzc_ctx (28,691 cells), nzc_mf_agc, nzc_eq_filter, nzc_eq_update, nzc_carrier_freq, nzc_carrier_oqpsk,
   nzc_frame_corr, nzc_frame_pilot and nzc_frame_llr were not laid out, because each
   takes 30 to 90 minutes and nzc_ctx needs more than 14 GB, on a machine shared with other layouts and
   the tests.
-- `make gate` was not run in one go on the present RTL (its runs from X were run one by one), and its
-  top-level run keeps nzc_tuner and the engines in RTL, because the build with six unit netlists already
-  needs 14 GB.
+- The top-level gate run of `make gate` was not repeated on the present RTL (only its runs from X, with
+  `make -C syn gates`), and it keeps nzc_tuner and the engines in RTL, because the build with six unit
+  netlists already needs 14 GB.
 - No check looks for arithmetic wraps as such, and saturation counts are compared with the C model.
 - The scheduler proofs use a 4-carrier model, so the 16-carrier wait bound is checked in simulation only.
