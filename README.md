@@ -174,13 +174,13 @@ Targets not met or not measured:
 - The block frequency estimate restarts after four estimates that find the carrier neither locked nor
   framed, a fixed count, so a carrier at 6 dB with long frames, whose first unique word can come later, may
   restart more than once before frame sync.
-- The SNR estimate of the frame stage reads 11 to 16 dB on clean QPSK at 20 dB and 10 to 13 dB on OQPSK at
-  24 dB, although the chain loses at most 0.7 and 2.3 dB on their symbols, because the QPSK radial
-  projection reads the BPSK unique-word and pilot symbols at 1/sqrt 2 of their amplitude, and NOISE_VAR and
-  the LLR scale of those carriers carry the same bias (noise read too high). Projecting them
-  onto the I axis removes the bias, but then the OQPSK LOCK_SNR of 10 dB and the 10 dB of `load:drop_fade`
-  and `equalizer:echo` flag fewer damaged frames, and it does not mend `system:oqpsk_acquire_45`
-  (Verification, SNR estimate on QPSK and OQPSK).
+- The SNR estimate of the frame stage reads 11 to 16 dB on clean QPSK at 20 dB and 10 to 13 dB on OQPSK at 24
+  dB, although the chain loses at most 0.7 and 2.3 dB on their symbols, because the QPSK radial projection
+  reads the BPSK unique-word and pilot symbols at 1/sqrt 2 of their amplitude, and NOISE_VAR and the LLR scale
+  of those carriers carry the same bias (noise read too high). Projecting them onto the I axis removes the
+  bias, but then the OQPSK LOCK_SNR of 10 dB and the 10 dB of `load:drop_fade` and `equalizer:echo` flag fewer
+  damaged frames, and it does not mend `system:oqpsk_acquire_45` (Verification, SNR estimate on QPSK and
+  OQPSK).
 - `dv/top/engine_model:top_oqpsk_slow` writes no record for its OQPSK carrier (14,889 carrier saturations)
   and passes on the model comparison alone, so that run checks no OQPSK data; the cause is not traced.
 - Engine occupancy over a 2^24-cycle window was not measured on the present RTL, because its two runs
@@ -211,5 +211,9 @@ Targets not met or not measured:
 - The top-level gate run of `make gate` was not repeated on the present RTL (only its runs from X, with
   `make -C syn gates`), and it keeps nzc_tuner and the engines in RTL, because the build with six unit
   netlists already needs 14 GB.
+- From a buffer overflow on, the carrier's buffer and engine output are left out of the model comparison,
+  because the C model frees the samples of a head record removed behind a resume report four cycles before
+  the lane does; with the exemption off, `faults:overflow` and `overflow_flag` matched the model on every job
+  and failed only the checker's ready lag.
 - No check looks for arithmetic wraps as such, and saturation counts are compared with the C model.
 - The scheduler proofs use a 4-carrier model, so the 16-carrier wait bound is checked in simulation only.
