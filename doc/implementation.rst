@@ -858,7 +858,8 @@ leaves the path as a whole short of up to 50 ps.
    * - nzc_tuner_los_fir
      - whole stage
      - 16,217
-     - Routed with no DRC violation, setup and hold met at both corners (Layout results).
+     - Routed with no DRC violation, setup and hold met at both corners under the present constraints (Layout
+       results).
    * - nzc_tuner_los
      - whole stage
      - 4,986
@@ -1367,6 +1368,16 @@ from the input ``regs_ingest_clear`` to the overrange counter ``ovr_count_q``, a
      - +6.3
      - 1,556
      - 41%
+   * - nzc_tuner_los_fir
+     - 16
+     - 19,076 of 19,076
+     - 0
+     - +143.6
+     - +657.8
+     - +17.7
+     - +0.3
+     - 2,466
+     - 45%
 
 The second table holds the entries laid out under the earlier constraints (Layout), with ``NUM_CORES=2``
 or 3, and written by the same script, the rows of the engine stage modules with ``--update``. They are of
@@ -1391,16 +1402,6 @@ to. A register on the ring configuration inside nzc_dma is the candidate fix.
      - hold BC
      - area
      - utilization
-   * - nzc_tuner_los_fir
-     - 16
-     - 19,076 of 19,076
-     - 0
-     - +143.6
-     - +657.8
-     - +17.7
-     - +0.3
-     - 2,466
-     - 45%
    * - nzc_mf_fir
      - 16
      - 18,646 of 18,646

@@ -1722,7 +1722,7 @@ file. Where a row gives "pass" alone, the run's own checks are its result.
      - 2,992,015 cells, 529,461 um^2. Setup at WC fails on 0 of 471,146 endpoints, worst +312.3 ps inside
        the engines and +816.4 ps between units. Hold at BC before repair fails on 53,949, worst -52.0 ps
      - ``make -C syn units engine block``
-   * - nzc_regs (4 carriers), nzc_buf (2 carriers), 18 engine stage modules
+   * - nzc_regs (4 carriers), nzc_buf (2 carriers), nzc_tuner_los_fir, 18 engine stage modules
      - layout, the present RTL and constraints
      - Every net routed, no DRC violation. Setup and hold met at both corners except nzc_carrier_loop
        (-32.8 ps), nzc_frame_head (-13.6 ps) and nzc_eq_ctx (-5.0 ps) at WC setup and nzc_frame_record (-0.9

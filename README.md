@@ -132,7 +132,7 @@ The results of single runs are in the document Verification, section Results.
 | lint and elaboration | the four builds | yes | `make lint`, `make elab` |
 | CI within 60 minutes on two cores, aim 30 | 54 minutes on two cores of a clean clone with an empty HOME, layouts on the other six (6,198 s of processor time); the aim of 30 minutes is not reached | yes | `taskset -c 0,1 bash .ci/run` |
 | full-size block synthesized and timed at 450 MHz | 2,992,015 cells, 529,461 um²; no endpoint fails setup at WC (0 of 471,146), worst +312.3 ps inside the engines and +816.4 ps between units; hold at BC before repair fails on 53,949 endpoints, worst -52.0 ps; hold between units after layout not timed | partly | `make synth` (`make -C syn units engine block`) |
-| every unit or stage routed, no DRC, no negative setup or hold slack at WC and BC | of 44 entries (units, tuner stages, engine stage modules; sizes in the document Implementation, Layout results): 30 laid out under the present constraints, all routed with no DRC, 26 met, 4 engine stage modules missed by 0.9 to 32.8 ps; under the earlier constraints (unit outputs with a 50 ps minimum delay) 2 met, nzc_dma and nzc_frame_ctx missed by 19.1 and 22.4 ps, nzc_frame_align stopped in clock tree synthesis; 9 not laid out | no | `make pnr` |
+| every unit or stage routed, no DRC, no negative setup or hold slack at WC and BC | of 44 entries (units, tuner stages, engine stage modules; sizes in the document Implementation, Layout results): 31 laid out under the present constraints, all routed with no DRC, 27 met, 4 engine stage modules missed by 0.9 to 32.8 ps; under the earlier constraints (unit outputs with a 50 ps minimum delay) nzc_mf_fir met, nzc_dma and nzc_frame_ctx missed by 19.1 and 22.4 ps, nzc_frame_align stopped in clock tree synthesis; 9 not laid out | no | `make pnr` |
 | netlist started from X leaves reset known | all 12 netlists (7 units, 5 engine stages) | yes | `make -C syn gates` |
 | one top-level test on the netlist | `dv/top/gate:review` with six unit netlists, nzc_tuner and the engines in RTL, passed before the tuner and carrier changes of the present RTL and not repeated since | partly | `make gate` |
 
@@ -194,9 +194,9 @@ Targets not met or not measured:
   input carries half a period of port budget; a register on the ring configuration is the candidate fix.
   Its layout under the present constraints was stopped in detailed routing at 15.7 GB and not repeated,
   because it needs the machine to itself for about two hours.
-- nzc_tuner_los_fir, nzc_mf_fir, nzc_dma and nzc_frame_ctx were laid out only under the earlier
-  constraints, in which a unit's outputs had a minimum delay of 50 ps, so their hold results at BC do not
-  cover the paths into a neighbouring unit.
+- nzc_mf_fir, nzc_dma and nzc_frame_ctx were laid out only under the earlier constraints, in which a unit's
+  outputs had a minimum delay of 50 ps, so their hold results at BC do not cover the paths into a neighbouring
+  unit.
 - Engine stage modules laid out with the port budgets of their stages miss on paths that only pass
   through them: nzc_carrier_loop -32.8 ps, nzc_frame_head -13.6 ps, nzc_eq_ctx -5.0 ps and
   nzc_frame_record -0.9 ps setup and -4.5 ps hold under the present constraints, nzc_frame_ctx -22.4 ps
