@@ -274,6 +274,8 @@ int nzc_model_buf_sample(nzc_buf_t *buf, const nzc_buf_cfg_t *cfg, const nzc_tsm
                          uint64_t timestamp);
 void nzc_model_buf_epoch(nzc_buf_t *buf);
 void nzc_model_buf_enable(nzc_buf_t *buf, const nzc_buf_cfg_t *cfg, int enable);
+int nzc_model_buf_step(nzc_buf_t *buf, nzc_buf_cfg_t delay[3], const nzc_buf_cfg_t *cfg, int epoch,
+                       const nzc_tsmp_t *sample, int los, uint64_t timestamp);
 void nzc_model_buf_ctx_reset(nzc_buf_t *buf, uint8_t seq);
 int nzc_model_buf_ready(nzc_buf_t *buf, nzc_job_t *job);
 int nzc_model_buf_grant(nzc_buf_t *buf, nzc_job_t *job);

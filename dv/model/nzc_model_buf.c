@@ -48,17 +48,13 @@ static void hand_on(nzc_buf_t *buf, const nzc_buf_record_t *removed, nzc_buf_rec
     }
 }
 
-/* samples freed by removing the head: from b up to the next record, or every written sample when it is the
-   last record */
-static uint32_t head_samples(const nzc_buf_t *buf)
-{
-    if (buf->records > 1)
-        return (uint32_t)((buf->record[1].start - (buf->record[0].start + buf->base)) & INDEX_MASK);
-    return buf->occupancy;
-}
-
+/* frees the samples from b up to the next record, or every written sample when the head is the last record */
 static void remove_head(nzc_buf_t *buf)
 {
+    if (buf->records > 1)
+        free_samples(buf, (uint32_t)((buf->record[1].start - (buf->record[0].start + buf->base)) & INDEX_MASK));
+    else
+        free_samples(buf, buf->occupancy);
     hand_on(buf, &buf->record[0], buf->records > 1 ? &buf->record[1] : 0);
     memmove(&buf->record[0], &buf->record[1], sizeof(buf->record[0]) * (NZC_BUF_RECORDS - 1));
     buf->records--;
@@ -172,6 +168,23 @@ void nzc_model_buf_epoch(nzc_buf_t *buf)
     buf->next_epoch = 1;
 }
 
+/* one cycle of a lane: the epoch pulse, a STOP, then the sample (none when null), judged with the settings of
+   two cycles before. returns 1 for a written sample, 0 for a dropped one and -1 for none */
+int nzc_model_buf_step(nzc_buf_t *buf, nzc_buf_cfg_t delay[3], const nzc_buf_cfg_t *cfg, int epoch,
+                       const nzc_tsmp_t *sample, int los, uint64_t timestamp)
+{
+    delay[2] = delay[1];
+    delay[1] = delay[0];
+    delay[0] = *cfg;
+    if (epoch)
+        nzc_model_buf_epoch(buf);
+    if (buf->enable_q != cfg->enable)
+        nzc_model_buf_enable(buf, &delay[2], cfg->enable);
+    if (!sample || !cfg->enable)
+        return -1;
+    return nzc_model_buf_sample(buf, &delay[2], sample, los, timestamp);
+}
+
 /* a report names the job that lost its context; the flag goes on the job after it in the carrier's own
    order, and a report whose flagged job is among the last 128 granted is ignored */
 void nzc_model_buf_ctx_reset(nzc_buf_t *buf, uint8_t seq)
@@ -233,7 +246,6 @@ int nzc_model_buf_ready(nzc_buf_t *buf, nzc_job_t *job)
         }
 
         /* the head can give no further job */
-        free_samples(buf, head_samples(buf));
         remove_head(buf);
     }
 
@@ -276,7 +288,6 @@ int nzc_model_buf_grant(nzc_buf_t *buf, nzc_job_t *job)
     buf->seq++;
     buf->job_offered = 0;
     if (close) {
-        free_samples(buf, head_samples(buf));
         remove_head(buf);
         return 0;
     }

@@ -248,32 +248,24 @@ int nzc_model_buf_cycle(int carrier, int enable, int hb_count, int step, int epo
                         const svBitVecVal *sample, int los, long long timestamp)
 {
     nzc_carrier_model_t *m;
+    nzc_buf_cfg_t cfg = {.enable = enable, .hb_count = hb_count, .step = (uint32_t)step};
     nzc_tsmp_t in;
-    int written = 0;
+    int written;
     if (!valid_carrier(carrier))
         return 0;
     m = &model[carrier];
-    m->cfg_delay[2] = m->cfg_delay[1];
-    m->cfg_delay[1] = m->cfg_delay[0];
-    m->cfg_delay[0].enable = enable;
-    m->cfg_delay[0].hb_count = hb_count;
-    m->cfg_delay[0].step = (uint32_t)step;
-
-    if (epoch)
-        nzc_model_buf_epoch(&m->buf);
-    if (m->buf.enable_q != enable)
-        nzc_model_buf_enable(&m->buf, &m->cfg_delay[2], enable);
-    if (sample_valid && enable) {
-        in.smp.im = (int16_t)bits(sample, 0, 16);
-        in.smp.re = (int16_t)bits(sample, 16, 16);
-        in.ovr = (uint8_t)bits(sample, 32, 1);
-        in.gap = (uint8_t)bits(sample, 33, 1);
-        in.epoch = (uint8_t)bits(sample, 34, 1);
-        written = nzc_model_buf_sample(&m->buf, &m->cfg_delay[2], &in, los, (uint64_t)timestamp);
-        m->buf_samples++;
-        if (!written)
-            m->buf_dropped++;
-    }
+    in.smp.im = (int16_t)bits(sample, 0, 16);
+    in.smp.re = (int16_t)bits(sample, 16, 16);
+    in.ovr = (uint8_t)bits(sample, 32, 1);
+    in.gap = (uint8_t)bits(sample, 33, 1);
+    in.epoch = (uint8_t)bits(sample, 34, 1);
+    written = nzc_model_buf_step(&m->buf, m->cfg_delay, &cfg, epoch, sample_valid ? &in : 0, los,
+                                 (uint64_t)timestamp);
+    if (written < 0)
+        return 0;
+    m->buf_samples++;
+    if (!written)
+        m->buf_dropped++;
     return written;
 }
 

@@ -37,27 +37,16 @@ int nzc_buf_dpi_cycle(int side, int carrier, int enable, int hb_count, unsigned 
                       int im, int ovr, int gap, int sample_epoch, int los, unsigned long long timestamp)
 {
     lane_t *lane = lane_of(side, carrier);
+    nzc_buf_cfg_t cfg = {.enable = enable, .hb_count = hb_count, .step = step};
     nzc_tsmp_t sample;
     if (!lane)
-        return 0;
-    lane->cfg_delay[2] = lane->cfg_delay[1];
-    lane->cfg_delay[1] = lane->cfg_delay[0];
-    lane->cfg_delay[0].enable = enable;
-    lane->cfg_delay[0].hb_count = hb_count;
-    lane->cfg_delay[0].step = step;
-
-    if (epoch)
-        nzc_model_buf_epoch(&lane->buf);
-    if (lane->buf.enable_q != enable)
-        nzc_model_buf_enable(&lane->buf, &lane->cfg_delay[2], enable);
-    if (!valid || !enable)
         return 0;
     sample.smp.re = (int16_t)re;
     sample.smp.im = (int16_t)im;
     sample.ovr = (uint8_t)ovr;
     sample.gap = (uint8_t)gap;
     sample.epoch = (uint8_t)sample_epoch;
-    return nzc_model_buf_sample(&lane->buf, &lane->cfg_delay[2], &sample, los, timestamp);
+    return nzc_model_buf_step(&lane->buf, lane->cfg_delay, &cfg, epoch, valid ? &sample : 0, los, timestamp) > 0;
 }
 
 void nzc_buf_dpi_ctx(int side, int carrier, int seq)

@@ -1158,7 +1158,7 @@ module tb_buf;
       expected = flag_names(c_job_log[side][c][found].flags);
       $display("side %0d carrier %0d: first job of %s is job %0d, flags%s, C model%s", side, c,
                what, found, seen, expected);
-      if (seen != expected) begin
+      if (job_log[side][c][found].flags !== c_job_log[side][c][found].flags) begin
         fail($sformatf(
              "side %0d carrier %0d: first job of %s has flags%s, C model%s",
              side,
