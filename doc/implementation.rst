@@ -106,7 +106,11 @@ requirement at ``WC``. Half the slack of the worst path through the bit is split
 sides of the port, and the other half in proportion to their delays, which is where the bit lies when the
 path is stretched to the period less the clock uncertainty. A module that the path only passes through
 then keeps a share of the slack, which an even split leaves at zero, and the short side of a port keeps
-at least a quarter of it, which a split by delay alone does not. The minimum delay is placed
+at least a quarter of it, which a split by delay alone does not. A bit whose far side holds no cell of the
+stage, only a port of the stage, keeps the stage's arrival or requirement as its maximum delay instead.
+That side is the stage's own port delay of half a period, which is the neighbour's share already, and a
+split would count it as delay, so a module that passes such an input on to another module would keep only
+a small part of the slack. The minimum delay is placed
 halfway between the earliest arrival and the latest hold requirement at ``BC``. Either way, the two
 modules that share a net are given budgets that add up to no more than the period. Where the stage misses
 setup or hold on the path, the stage's own arrival or requirement is kept, so no budget is looser than the
@@ -115,7 +119,10 @@ delay is the period less the clock uncertainty and its required time, and its mi
 uncertainty less its hold requirement. ``rst_n`` keeps the delays of a unit. A bit that no path of the
 stage times, such as an input tied to a constant or an output that nothing reads, is taken to meet a
 register at the port and has 50 ps as both its minimum and maximum delay. A module without a clock
-(nzc_carrier_sincos) is timed against a virtual clock.
+(nzc_carrier_sincos) is timed against a virtual clock. ``make -C syn budget-check`` applies
+syn/module_budget.tcl to a small stage of two modules (syn/budget_check) and fails unless a stage input
+that only passes through the first module keeps the stage's delay of 1,111 ps, and unless the budgets of the
+two modules on the bit they share add up to the period less the clock uncertainty.
 
 The stage netlist must contain every module laid out alone. nzc_frame_align, nzc_frame_feedback,
 nzc_frame_tail, nzc_carrier_drop, nzc_carrier_known and nzc_carrier_job are below the flow's minimum

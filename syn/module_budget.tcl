@@ -50,11 +50,13 @@ proc pin_times {pin delay} {
 }
 
 # the time at a port bit of an instance: the driver gives the arrival, and the loads on the far side of
-# the port give the requirement
+# the port give the requirement. the bit is bare where the far side holds no cell of the stage, only its
+# ports.
 proc port_time {pin prefix delay} {
   set input [expr {[get_property $pin direction] eq "input"}]
   set arrival ""
   set required ""
+  set bare 1
   set iterator [sta::Pin_connected_pin_iterator $pin]
   while {[sta::PinConnectedPinIterator_has_next $iterator]} {
     set other [sta::PinConnectedPinIterator_next $iterator]
@@ -68,15 +70,21 @@ proc port_time {pin prefix delay} {
     }
     if {[sta::Pin_is_driver $other]} {
       set arrival [lindex $times 0]
+      if {$input && ![sta::Pin_is_top_level_port $other]} {
+        set bare 0
+      }
     } elseif {$inside == $input} {
       set value [lindex $times 1]
       if {$required eq "" || ($delay eq "max" ? $value < $required : $value > $required)} {
         set required $value
       }
+      if {!$input && ![sta::Pin_is_top_level_port $other]} {
+        set bare 0
+      }
     }
   }
   sta::PinConnectedPinIterator_finish $iterator
-  return [list $arrival $required]
+  return [list $arrival $required $bare]
 }
 
 # setup: half the slack of the worst path through a port bit is split evenly between its two sides and
@@ -85,6 +93,11 @@ proc port_time {pin prefix delay} {
 # halfway through the slack. either way two modules that share a bit get budgets that add up to no more
 # than the stage's own, and a failing path keeps the stage's arrival and requirement, so no budget is
 # looser than the stage.
+#
+# a bare bit keeps the stage's arrival or requirement for setup as well. its far side is the stage's own
+# port delay, which is already the neighbour's share, and no cell of the stage could use slack placed
+# there. a split would count the half period of a stage input as delay, and a module that passes such an
+# input on to another module would keep only a small part of the slack.
 set available [expr {$period - $uncertainty}]
 set budget [dict create]
 foreach instance $instances {
@@ -95,7 +108,7 @@ foreach instance $instances {
       continue
     }
     set direction [get_property $pin direction]
-    lassign [port_time $pin $prefix $delay] arrival required
+    lassign [port_time $pin $prefix $delay] arrival required bare
 
     # a bit that no path of the stage times, such as a constant input or an unused output, is taken to
     # meet a register right at the port, so its delays are the unit's minimum delay
@@ -109,7 +122,7 @@ foreach instance $instances {
     } elseif {$required eq ""} {
       set cut $arrival
     } elseif {$delay eq "max"} {
-      if {$required >= $arrival} {
+      if {$required >= $arrival && !$bare} {
         set stretched [expr {$arrival * $available / ($available - $required + $arrival)}]
         set cut [expr {(($arrival + $required) / 2.0 + $stretched) / 2.0}]
       } else {
