@@ -939,8 +939,8 @@ leaves the path as a whole short of up to 50 ps.
    * - nzc_carrier_loop
      - whole module
      - 4,161
-     - Under the present constraints, routed with no DRC violation and hold met, setup at WC -32.8 (Engine
-       stage modules).
+     - Routed with no DRC violation, setup and hold met at both corners under the present constraints (Layout
+       results).
    * - nzc_carrier_slip
      - whole module
      - 1,991
@@ -1053,10 +1053,12 @@ in square micrometres, and utilization is that of the core. The first table hold
 the present RTL, configuration and constraints, each with ``make -C syn route`` and ``NUM_CORES=2`` beside
 another layout and test builds on the 8-core machine. The script writes this table, and with ``--update`` it
 replaces the rows of the entries it is given and keeps the others. Every row routes every net with no DRC
-violation and meets setup and hold at both corners, except four engine stage modules that miss on paths
-which only pass through them (Engine stage modules): nzc_carrier_loop, nzc_frame_head and nzc_eq_ctx
-miss setup at WC by 32.8, 13.6 and 5.0 ps, and nzc_frame_record misses setup at WC by 0.9 ps and hold at
-BC by 4.5 ps. nzc_regs at 4 carriers inserts 3,827 hold buffers in clock tree synthesis, one for every 5.3
+violation and meets setup and hold at both corners, except three engine stage modules that miss on paths
+which only pass through them (Engine stage modules): nzc_frame_head and nzc_eq_ctx miss setup at WC by
+13.6 and 5.0 ps, and nzc_frame_record misses setup at WC by 0.9 ps and hold at BC by 4.5 ps. Of the
+engine stage modules, only nzc_carrier_loop was laid out with the present rule for a bit that faces a
+stage port only (Constraints). The others had tighter maximum delays on such bits, and the same minimum
+delays. nzc_regs at 4 carriers inserts 3,827 hold buffers in clock tree synthesis, one for every 5.3
 cells. The worst setup path of nzc_ingest at WC (+96.0) runs
 from the input ``regs_ingest_clear`` to the overrange counter ``ovr_count_q``, and its worst hold path at BC
 (+2.5) is the bypass into the beat register of Clock tree and hold repair.
@@ -1227,13 +1229,13 @@ from the input ``regs_ingest_clear`` to the overrange counter ``ovr_count_q``, a
      - 57%
    * - nzc_carrier_loop
      - 16
-     - 5,217 of 5,217
+     - 5,237 of 5,237
      - 0
-     - -32.8
-     - +67.4
-     - +26.1
-     - +6.4
-     - 635
+     - +102.9
+     - +211.2
+     - +19.1
+     - +6.8
+     - 637
      - 46%
    * - nzc_carrier_slip
      - 16
@@ -1454,12 +1456,16 @@ paths. A second layout of nzc_frame_ctx without port buffers (``DONT_BUFFER_PORT
 tree synthesis at the resizer's limit after 755 hold buffers, because the input buffers had also given
 the hold paths from its inputs their delay, so nzc_frame_ctx keeps -22.4 ps with port buffers as its best
 figure. Its reports were overwritten by the second layout, so it has no row in Layout results.
-nzc_carrier_loop misses setup at WC by 32.8 ps on the path from the input ``fb`` through the carrier
-compare and three AND gates to the output ``swap_fb`` (7.8 ps on its RTL before the present mends and the
-earlier constraints), and nzc_frame_record misses setup at WC by 0.9 ps from the input ``tail_free`` to
-the output ``frame_dma_out`` and hold at BC by 4.5 ps from the input ``job_carrier`` to the same output
-(1.4 ps and 4.6 ps before), for the same reason. Each of these four has been laid out twice or more and
-keeps the figures of its present layout.
+nzc_frame_record misses setup at WC by 0.9 ps from the input ``tail_free`` to the output
+``frame_dma_out`` and hold at BC by 4.5 ps from the input ``job_carrier`` to the same output (1.4 ps and
+4.6 ps before), for the same reason. Each of these four has been laid out twice or more and keeps the
+figures of its present layout.
+
+nzc_carrier_loop passes the stage input ``frame_carrier_fb`` through the carrier compare and three AND
+gates to its output ``swap_fb``, which nzc_carrier_oqpsk registers. The path has 765 ps of slack in the
+stage, and with the stage's delay of 1,111 ps on ``fb`` (Constraints) it has +467.1 ps in the module's
+layout at WC. The worst setup path of that layout (+102.9) runs from the input ``modulation`` to the output
+``loop_angle``.
 
 The minimum delays come from the earliest arrival at ``BC`` in the stage, where the clock is still
 ideal. A register of a neighbouring module launches within the 50 ps hold uncertainty, so an input that
