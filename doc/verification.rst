@@ -1724,9 +1724,9 @@ file. Where a row gives "pass" alone, the run's own checks are its result.
      - ``make -C syn units engine block``
    * - nzc_regs (4 carriers), nzc_buf (2 carriers), nzc_tuner_los_fir, 18 engine stage modules
      - layout, the present RTL and constraints
-     - Every net routed, no DRC violation. Setup and hold met at both corners except nzc_carrier_loop
-       (-32.8 ps), nzc_frame_head (-13.6 ps) and nzc_eq_ctx (-5.0 ps) at WC setup and nzc_frame_record (-0.9
-       ps setup at WC, -4.5 ps hold at BC), figures in Implementation, Layout results
+     - Every net routed, no DRC violation. Setup and hold met at both corners except nzc_frame_head
+       (-13.6 ps) and nzc_eq_ctx (-5.0 ps) at WC setup and nzc_frame_record (-0.9 ps setup at WC, -4.5 ps
+       hold at BC), figures in Implementation, Layout results
      - ``make -C syn route``
    * - gate:review
      - functional copies of the netlists of nzc_ingest, nzc_buf, nzc_sched, nzc_ctx, nzc_regs and nzc_dma
