@@ -106,7 +106,11 @@ requirement at ``WC``. Half the slack of the worst path through the bit is split
 sides of the port, and the other half in proportion to their delays, which is where the bit lies when the
 path is stretched to the period less the clock uncertainty. A module that the path only passes through
 then keeps a share of the slack, which an even split leaves at zero, and the short side of a port keeps
-at least a quarter of it, which a split by delay alone does not. The minimum delay is placed
+at least a quarter of it, which a split by delay alone does not. A bit whose far side holds no cell of the
+stage, only a port of the stage, keeps the stage's arrival or requirement as its maximum delay instead.
+That side is the stage's own port delay of half a period, which is the neighbour's share already, and a
+split would count it as delay, so a module that passes such an input on to another module would keep only
+a small part of the slack. The minimum delay is placed
 halfway between the earliest arrival and the latest hold requirement at ``BC``. Either way, the two
 modules that share a net are given budgets that add up to no more than the period. Where the stage misses
 setup or hold on the path, the stage's own arrival or requirement is kept, so no budget is looser than the
@@ -115,7 +119,10 @@ delay is the period less the clock uncertainty and its required time, and its mi
 uncertainty less its hold requirement. ``rst_n`` keeps the delays of a unit. A bit that no path of the
 stage times, such as an input tied to a constant or an output that nothing reads, is taken to meet a
 register at the port and has 50 ps as both its minimum and maximum delay. A module without a clock
-(nzc_carrier_sincos) is timed against a virtual clock.
+(nzc_carrier_sincos) is timed against a virtual clock. ``make -C syn budget-check`` applies
+syn/module_budget.tcl to a small stage of two modules (syn/budget_check) and fails unless a stage input
+that only passes through the first module keeps the stage's delay of 1,111 ps, and unless the budgets of the
+two modules on the bit they share add up to the period less the clock uncertainty.
 
 The stage netlist must contain every module laid out alone. nzc_frame_align, nzc_frame_feedback,
 nzc_frame_tail, nzc_carrier_drop, nzc_carrier_known and nzc_carrier_job are below the flow's minimum
@@ -932,8 +939,8 @@ leaves the path as a whole short of up to 50 ps.
    * - nzc_carrier_loop
      - whole module
      - 4,161
-     - Under the present constraints, routed with no DRC violation and hold met, setup at WC -32.8 (Engine
-       stage modules).
+     - Routed with no DRC violation, setup and hold met at both corners under the present constraints (Layout
+       results).
    * - nzc_carrier_slip
      - whole module
      - 1,991
@@ -1046,10 +1053,12 @@ in square micrometres, and utilization is that of the core. The first table hold
 the present RTL, configuration and constraints, each with ``make -C syn route`` and ``NUM_CORES=2`` beside
 another layout and test builds on the 8-core machine. The script writes this table, and with ``--update`` it
 replaces the rows of the entries it is given and keeps the others. Every row routes every net with no DRC
-violation and meets setup and hold at both corners, except four engine stage modules that miss on paths
-which only pass through them (Engine stage modules): nzc_carrier_loop, nzc_frame_head and nzc_eq_ctx
-miss setup at WC by 32.8, 13.6 and 5.0 ps, and nzc_frame_record misses setup at WC by 0.9 ps and hold at
-BC by 4.5 ps. nzc_regs at 4 carriers inserts 3,827 hold buffers in clock tree synthesis, one for every 5.3
+violation and meets setup and hold at both corners, except three engine stage modules that miss on paths
+which only pass through them (Engine stage modules): nzc_frame_head and nzc_eq_ctx miss setup at WC by
+13.6 and 5.0 ps, and nzc_frame_record misses setup at WC by 0.9 ps and hold at BC by 4.5 ps. Of the
+engine stage modules, only nzc_carrier_loop was laid out with the present rule for a bit that faces a
+stage port only (Constraints). The others had tighter maximum delays on such bits, and the same minimum
+delays. nzc_regs at 4 carriers inserts 3,827 hold buffers in clock tree synthesis, one for every 5.3
 cells. The worst setup path of nzc_ingest at WC (+96.0) runs
 from the input ``regs_ingest_clear`` to the overrange counter ``ovr_count_q``, and its worst hold path at BC
 (+2.5) is the bypass into the beat register of Clock tree and hold repair.
@@ -1220,13 +1229,13 @@ from the input ``regs_ingest_clear`` to the overrange counter ``ovr_count_q``, a
      - 57%
    * - nzc_carrier_loop
      - 16
-     - 5,217 of 5,217
+     - 5,237 of 5,237
      - 0
-     - -32.8
-     - +67.4
-     - +26.1
-     - +6.4
-     - 635
+     - +102.9
+     - +211.2
+     - +19.1
+     - +6.8
+     - 637
      - 46%
    * - nzc_carrier_slip
      - 16
@@ -1447,12 +1456,16 @@ paths. A second layout of nzc_frame_ctx without port buffers (``DONT_BUFFER_PORT
 tree synthesis at the resizer's limit after 755 hold buffers, because the input buffers had also given
 the hold paths from its inputs their delay, so nzc_frame_ctx keeps -22.4 ps with port buffers as its best
 figure. Its reports were overwritten by the second layout, so it has no row in Layout results.
-nzc_carrier_loop misses setup at WC by 32.8 ps on the path from the input ``fb`` through the carrier
-compare and three AND gates to the output ``swap_fb`` (7.8 ps on its RTL before the present mends and the
-earlier constraints), and nzc_frame_record misses setup at WC by 0.9 ps from the input ``tail_free`` to
-the output ``frame_dma_out`` and hold at BC by 4.5 ps from the input ``job_carrier`` to the same output
-(1.4 ps and 4.6 ps before), for the same reason. Each of these four has been laid out twice or more and
-keeps the figures of its present layout.
+nzc_frame_record misses setup at WC by 0.9 ps from the input ``tail_free`` to the output
+``frame_dma_out`` and hold at BC by 4.5 ps from the input ``job_carrier`` to the same output (1.4 ps and
+4.6 ps before), for the same reason. Each of these four has been laid out twice or more and keeps the
+figures of its present layout.
+
+nzc_carrier_loop passes the stage input ``frame_carrier_fb`` through the carrier compare and three AND
+gates to its output ``swap_fb``, which nzc_carrier_oqpsk registers. The path has 765 ps of slack in the
+stage, and with the stage's delay of 1,111 ps on ``fb`` (Constraints) it has +467.1 ps in the module's
+layout at WC. The worst setup path of that layout (+102.9) runs from the input ``modulation`` to the output
+``loop_angle``.
 
 The minimum delays come from the earliest arrival at ``BC`` in the stage, where the clock is still
 ideal. A register of a neighbouring module launches within the 50 ps hold uncertainty, so an input that
