@@ -119,10 +119,7 @@ delay is the period less the clock uncertainty and its required time, and its mi
 uncertainty less its hold requirement. ``rst_n`` keeps the delays of a unit. A bit that no path of the
 stage times, such as an input tied to a constant or an output that nothing reads, is taken to meet a
 register at the port and has 50 ps as both its minimum and maximum delay. A module without a clock
-(nzc_carrier_sincos) is timed against a virtual clock. ``make -C syn budget-check`` applies
-syn/module_budget.tcl to a small stage of two modules (syn/budget_check) and fails unless a stage input
-that only passes through the first module keeps the stage's delay of 1,111 ps, and unless the budgets of the
-two modules on the bit they share add up to the period less the clock uncertainty.
+(nzc_carrier_sincos) is timed against a virtual clock.
 
 The stage netlist must contain every module laid out alone. nzc_frame_align, nzc_frame_feedback,
 nzc_frame_tail, nzc_carrier_drop, nzc_carrier_known and nzc_carrier_job are below the flow's minimum

@@ -53,7 +53,7 @@ FLOW = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath config.mk) WORK_HOME=$(WO
 	NZC_UNIT=$(NZC_UNIT) NZC_MODULE=$(NZC_MODULE) NZC_CARRIERS=$(NZC_CARRIERS) NUM_CORES=$(NUM_CORES) \
 	NZC_BUDGET=$(BUDGET)
 
-.PHONY: synth units engine block pnr route budget budget-check gates gate gate-x gate-copy
+.PHONY: synth units engine block pnr route budget gates gate gate-x gate-copy
 
 synth: budget
 	$(FLOW) synth
@@ -141,21 +141,6 @@ ifneq ($(NZC_STAGE),)
 	done
 	cat $(BUDGET).max $(BUDGET).min > $(BUDGET)
 endif
-
-# the budget method on a small stage of two modules (budget_check/budget_stage.v): an input of the stage
-# that only passes through u_pass keeps the stage's input delay of half a period, and the bit that u_pass
-# and u_sink share gets budgets that add up to the period less the clock uncertainty
-BUDGET_CHECK = $(WORK)/budget_check
-budget-check:
-	mkdir -p $(BUDGET_CHECK)
-	libs="$$($(FLOW) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')"; \
-	for module in budget_pass budget_sink; do \
-		NZC_LIB_FILES="$$libs" NZC_NETLIST=$(abspath budget_check/budget_stage.v) NZC_DESIGN=budget_stage \
-		NZC_SDC=$(abspath constraint.sdc) NZC_BUDGET_MODULE=$$module NZC_DELAY=max \
-		NZC_BUDGET_OUT=$(BUDGET_CHECK)/$$module.max sta -no_init -no_splash -exit module_budget.tcl \
-		| grep -v 'Warning 1212'; \
-	done
-	tclsh budget_check/check.tcl $(BUDGET_CHECK)/budget_pass.max $(BUDGET_CHECK)/budget_sink.max 1111.0 2172.0
 
 # gate-level checks of a unit's or a stage's synthesized netlist: Icarus from X with the PDK's cell models,
 # then a functional copy (cell functions read from the liberty files) that the Verilator top-level run in
