@@ -464,7 +464,7 @@ unique word length and Lp the pilot block length.
    * - LOCK_SNR
      - 0 dB
      - 4 dB
-     - 10 dB
+     - 12 dB
      - 9 dB
    * - AGC_INIT_GAIN, AGC_ENABLE
      - 1.0, 1
@@ -527,19 +527,18 @@ The unusual values have these reasons:
   an alias (about 12% of the symbol rate in a trial at 8.2 dB).
 * LOCK_SNR of BPSK, QPSK and 8PSK lies about 4 dB below the Es/N0 of a symbol error rate of 10^-2
   (4.3, 8.2 and 13.6 dB). The SNR estimate of the frame stage is decision-directed and smoothed over
-  about four jobs, so it reads up to 1 dB low at that Es/N0 and still rises during the first frames after
-  the carrier locks. A higher threshold flags those frames ACQUIRE and delays the first unflagged frame
-  by a frame. Gaussian noise alone reads about -3 dB on BPSK and 2.4 dB on QPSK. The threshold does not
-  flag a short fade of a strong carrier. A QPSK carrier at 20 dB reads 11 to 16 dB, because the unique-word
-  and pilot symbols, which are BPSK on the I rail, enter the QPSK radial projection at 1/sqrt 2 of their
-  amplitude. It dips to about 9.5 dB in the job after a 48-symbol fade of 20 dB, so a link that runs far
-  above the Es/N0 of 10^-2 and needs such frames flagged sets LOCK_SNR higher. ``dv/top/load:drop_fade``
-  sets 10 dB for that reason, and ``dv/top/equalizer:echo`` because its equalized channel at 16 dB leaves a
-  wrong symbol in many frames, which its SNR estimate of 9 to 10 dB flags only at that threshold.
-* OQPSK keeps LOCK_SNR at 10 dB. At 4 dB up to three of the nine OQPSK runs of ``dv/top/engine_model``
-  wrote unflagged frames with wrong symbols after a quarter step, where the dip of the SNR estimate flags
-  ACQUIRE at 10 dB. An OQPSK carrier at the Es/N0 of a symbol error rate of 10^-2 is not served by the
-  engine (Verification, Loop settings and the drop metric), so a lower threshold gains nothing there.
+  about four jobs, so it still rises during the first frames after the carrier locks. A higher threshold
+  flags those frames ACQUIRE and delays the first unflagged frame by a frame. Gaussian noise alone reads
+  about -3 dB on BPSK and 2.4 dB on QPSK. The threshold does not flag a short fade of a strong carrier. A
+  QPSK carrier at 20 dB reads about 19.5 dB and dips to about 13 dB in the job after a 48-symbol fade of
+  20 dB, so a link that runs far above the Es/N0 of 10^-2 and needs such frames flagged sets LOCK_SNR
+  higher. ``dv/top/load:drop_fade`` sets 14 dB for that reason, and ``dv/top/equalizer:echo`` because its
+  equalized channel at 16 dB leaves a wrong symbol in many frames and its SNR estimate reads about 12 dB.
+* OQPSK takes LOCK_SNR at 12 dB. An OQPSK carrier at 20 dB reads about 19.5 dB, and after a quarter step
+  its estimate dips to 11 to 12 dB in the jobs whose frames may still hold wrong symbols, so 12 dB flags
+  those frames ACQUIRE where 10 dB would not. An OQPSK carrier at the Es/N0 of a symbol error rate of
+  10^-2 is not served by the engine (Verification, Loop settings and the drop metric), so a lower
+  threshold gains nothing there.
 * SEARCH_THR = N - 8 and CHECK_THR = N / 2 lock 95 of the 100 trials of ``make acquisition`` at 6 dB.
 
 A loop damped far below 0.5 rings at its natural period and can lose timing lock on a 100 ppm clock even

@@ -507,11 +507,19 @@ onto the decided point:
 
 .. code-block:: text
 
+   known symbol: r = |z.re|
    BPSK:         r = |z.re|
    QPSK, OQPSK:  r = max(|c_1|, |c_3|)
    8PSK:         r = max(c_0 .. c_7)
    SA += r                                                  (32 bits)
    SP += (z.re^2 + z.im^2) >> 8                             (32 bits)
+
+A known symbol is a unique-word or pilot symbol of the frame, that is a symbol on which the synchronizer
+steps outside SEARCH in segment UW or PILOT and which produces no LLR entry (an OQPSK word found early
+makes its check symbol a payload symbol). Known symbols are BPSK on the real axis for every modulation,
+and the projection of the payload constellation would read them at 1/sqrt 2 of their amplitude on QPSK and
+OQPSK. In SEARCH every symbol takes the projection of its modulation, because the position of the word is
+not known there.
 
 SA and SP start at zero with every job. After the last symbol of a job that has samples and is not
 suppressed:

@@ -613,10 +613,11 @@ static void emit_llr(nzc_frame_t *frame, int32_t re, int32_t im)
     emit(frame, NZC_OUT_LLR, data);
 }
 
-static void estimate(nzc_frame_t *frame, int32_t re, int32_t im)
+/* known symbols are BPSK on the real axis whatever the payload modulation */
+static void estimate(nzc_frame_t *frame, int32_t re, int32_t im, int known)
 {
     int64_t r;
-    if (frame->token.modulation == NZC_MOD_BPSK) {
+    if (known || frame->token.modulation == NZC_MOD_BPSK) {
         r = re < 0 ? -(int64_t)re : re;
     } else if (frame->token.modulation == NZC_MOD_8PSK) {
         int64_t c1 = g_scale((int64_t)re + im), c3 = g_scale((int64_t)im - re);
@@ -688,6 +689,7 @@ void nzc_frame_step_evt(nzc_frame_t *frame, int position, nzc_cplx_t z, int evt,
 {
     int n = position;
     int32_t re, im;
+    int known;
 
     fb->valid = 0;
     if (frame->suppressed) return;
@@ -750,6 +752,7 @@ void nzc_frame_step_evt(nzc_frame_t *frame, int position, nzc_cplx_t z, int evt,
     }
 
     /* synchronizer */
+    known = frame->state != SYNC_SEARCH && frame->seg != SEG_DATA;
     if (frame->state == SYNC_SEARCH) {
         if (frame->hc >= frame->uw_len && uw_check(frame, frame->search_thr)) {
             int r = search_rotation(frame);
@@ -848,6 +851,7 @@ void nzc_frame_step_evt(nzc_frame_t *frame, int position, nzc_cplx_t z, int evt,
             frame->state = SYNC_LOCK;
             frame->miss = 0;
             if (early) {
+                known = 0;
                 emit_llr(frame, re, im);
                 frame->pay++;
                 frame->ch++;
@@ -867,7 +871,7 @@ void nzc_frame_step_evt(nzc_frame_t *frame, int position, nzc_cplx_t z, int evt,
         if (hit >= 0) announce(frame, n, 1, early, fb);
     }
 
-    estimate(frame, re, im);
+    estimate(frame, re, im, known);
 }
 
 void nzc_frame_end(nzc_frame_t *frame, uint64_t frame_state_out[NZC_FRAME_STATE_WORDS], nzc_eng_status_t *status)

@@ -120,8 +120,9 @@ static const struct {
     {CARRIER_BLK_EN, {1, 1, 0, 1}},
     {CARRIER_KB, {1, 1, 0, 1}},
     {CARRIER_BLK_MIN, {48, 48, 0, 48}},
-    /* about 4 db below the es/n0 of a 1e-2 symbol error rate, because the snr estimate lags the pull-in */
-    {FRAME_LOCK_SNR, {0, 4 * 256, 10 * 256, 9 * 256}},
+    /* about 4 db below the es/n0 of a 1e-2 symbol error rate, because the snr estimate lags the pull-in. oqpsk
+       is not served that low and takes 12 db, which flags the frames after a quarter step */
+    {FRAME_LOCK_SNR, {0, 4 * 256, 12 * 256, 9 * 256}},
 };
 
 typedef struct {

@@ -108,6 +108,7 @@ module nzc_frame
 
   // symbol path
   logic payload_s8;
+  logic known_s8;
   logic frame_start_s8;
   logic [2:0] rot_r_q;
   logic rot_apply;
@@ -410,6 +411,7 @@ module nzc_frame
       .frame_carrier_fb_valid(frame_carrier_fb_valid),
       .frame_carrier_fb      (frame_carrier_fb),
       .payload_s8            (payload_s8),
+      .known_s8              (known_s8),
       .frame_start_s8        (frame_start_s8),
       .rot_apply             (rot_apply),
       .rot_r_q               (rot_r_q)
@@ -423,6 +425,7 @@ module nzc_frame
       .in_rotate     (rot_apply),
       .in_rotation   (rot_r_q),
       .in_payload    (payload_s8),
+      .in_known      (known_s8),
       .in_frame_start(frame_start_s8),
       .job_modulation(job_q.modulation),
       .job_scale     (scale_value),

@@ -24,6 +24,7 @@ module nzc_frame_feedback
     output logic                                 frame_carrier_fb_valid,
     output nzc_frame_fb_t                        frame_carrier_fb,
     output logic                                 payload_s8,
+    output logic                                 known_s8,
     output logic                                 frame_start_s8,
     output logic                                 rot_apply,
     output logic          [                 2:0] rot_r_q
@@ -44,6 +45,7 @@ module nzc_frame_feedback
       frame_carrier_fb_valid <= 1'b0;
       frame_carrier_fb <= '0;
       payload_s8 <= 1'b0;
+      known_s8 <= 1'b0;
       frame_start_s8 <= 1'b0;
     end else begin
       frame_carrier_fb_valid <= step_fb || step_check;
@@ -59,6 +61,7 @@ module nzc_frame_feedback
         };
       end
       payload_s8 <= step_payload;
+      known_s8 <= step_valid && sync_state != 2'd0 && !step_payload;
       frame_start_s8 <= step_frame_start;
     end
   end

@@ -8,6 +8,7 @@ module nzc_frame_llr
     input  logic                in_rotate,
     input  logic         [ 2:0] in_rotation,
     input  logic                in_payload,
+    input  logic                in_known,
     input  logic                in_frame_start,
     input  nzc_mod_e            job_modulation,
     input  logic         [15:0] job_scale,
@@ -32,6 +33,7 @@ module nzc_frame_llr
   typedef struct packed {
     logic valid;
     logic payload;
+    logic known;
     logic frame_start;
   } side_t;
 
@@ -103,7 +105,12 @@ module nzc_frame_llr
         side_q[i] <= '0;
       end
     end else begin
-      side_q[0] <= '{valid: in_valid, payload: in_payload, frame_start: in_frame_start};
+      side_q[0] <= '{
+          valid: in_valid,
+          payload: in_payload,
+          known: in_known,
+          frame_start: in_frame_start
+      };
       for (int i = 1; i < STAGES; i++) begin
         side_q[i] <= side_q[i-1];
       end
@@ -211,6 +218,7 @@ module nzc_frame_llr
   always_ff @(posedge clk) begin
     if (side_q[5].valid) begin
       metric_t c[8];
+      metric_t radial;
       c[0] = 18'(z_l3.re);
       c[2] = 18'(z_l3.im);
       c[4] = -18'(z_l3.re);
@@ -227,7 +235,7 @@ module nzc_frame_llr
           max_b_l4[1] <= max4(c[2], c[3], c[4], c[5]);
           max_a_l4[2] <= max4(c[0], c[3], c[4], c[7]);
           max_b_l4[2] <= max4(c[1], c[2], c[5], c[6]);
-          radial_l4   <= 17'(max2(max4(c[0], c[1], c[2], c[3]), max4(c[4], c[5], c[6], c[7])));
+          radial = max2(max4(c[0], c[1], c[2], c[3]), max4(c[4], c[5], c[6], c[7]));
         end
         NZC_MOD_BPSK: begin
           max_a_l4[0] <= c[0];
@@ -236,7 +244,7 @@ module nzc_frame_llr
           max_b_l4[1] <= '0;
           max_a_l4[2] <= '0;
           max_b_l4[2] <= '0;
-          radial_l4   <= 17'(max2(c[0], c[4]));
+          radial = max2(c[0], c[4]);
         end
         default: begin
           max_a_l4[0] <= c[0];
@@ -245,9 +253,11 @@ module nzc_frame_llr
           max_b_l4[1] <= '0;
           max_a_l4[2] <= '0;
           max_b_l4[2] <= '0;
-          radial_l4   <= 17'(max4(c[1], c[3], c[5], c[7]));
+          radial = max4(c[1], c[3], c[5], c[7]);
         end
       endcase
+      // unique-word and pilot symbols are bpsk on the real axis for every modulation
+      radial_l4 <= 17'(side_q[5].known ? max2(c[0], c[4]) : radial);
     end
   end
 

@@ -407,7 +407,7 @@ typedef struct {
 static const loop_setting_t loop_settings[4] = {
     {1, 0},
     {1, 4 * 256},
-    {0, 10 * 256},
+    {0, 12 * 256},
     {1, 9 * 256},
 };
 

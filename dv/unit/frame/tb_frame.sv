@@ -208,6 +208,14 @@ module tb_frame;
   int close_lock_seen;
   logic [15:0] prev_status_snr;
   logic prev_status_frame_lock;
+  real snr_tol;
+  int snr_from;
+  int snr_checked;
+  int snr_outside;
+  real snr_worst;
+  int noise_checked;
+  int noise_outside;
+  real noise_worst;
   bit finished = 1'b0;
   longint unsigned cycle;
   int errors;
@@ -529,6 +537,16 @@ module tb_frame;
           close_snr_seen  = int'(frame_regs_status.snr != prev_status_snr);
           close_lock_seen = int'(prev_status_frame_lock);
         end
+        // status SNR against the Es/N0 of the stimulus
+        if (snr_tol > 0.0 && status_count >= snr_from) begin
+          real offset;
+          offset = real'($signed(frame_regs_status.snr)) / 256.0
+              - (esn0 + esn0_step * real'(c % STIM_CARRIERS));
+          if (offset < 0.0) offset = -offset;
+          if (offset > snr_worst) snr_worst = offset;
+          if (offset > snr_tol) snr_outside++;
+          snr_checked++;
+        end
         prev_status_frame_lock = frame_regs_status.lock.frame_lock;
         prev_status_snr = frame_regs_status.snr;
         status_count++;
@@ -595,6 +613,20 @@ module tb_frame;
             if (r.flags == '0)
               note($sformatf("unflagged frame %0d carries %0d wrong bits", r.frame_seq, errs));
           end
+        end
+        // NOISE_VAR is sigma^2 / 1024 of the stimulus, whose amplitude is 8000
+        if (frame_dma_out.kind == NZC_OUT_REC_HI && snr_tol > 0.0 && int'(frame_dma_out.seq) >= snr_from) begin
+          nzc_out_rec_hi_t r;
+          real sigma2;
+          real offset;
+          r = nzc_out_rec_hi_t'(frame_dma_out.data);
+          sigma2 = 8000.0 * 8000.0 * 0.5
+              * 10.0 ** (-(esn0 + esn0_step * real'(int'(frame_dma_out.carrier) % STIM_CARRIERS)) / 10.0);
+          offset = 10.0 * $log10((real'(r.noise_var) + 0.5) * 1024.0 / sigma2);
+          if (offset < 0.0) offset = -offset;
+          if (offset > noise_worst) noise_worst = offset;
+          if (offset > snr_tol) noise_outside++;
+          noise_checked++;
         end
         if (frame_dma_out.kind == NZC_OUT_JOB_END) begin
           job_end_count++;
@@ -825,6 +857,14 @@ module tb_frame;
     close_lock_seen = 0;
     prev_status_frame_lock = 1'b0;
     prev_status_snr = '0;
+    if (!$value$plusargs("snr_tol=%f", snr_tol)) snr_tol = 0.0;
+    if (!$value$plusargs("snr_from=%d", snr_from)) snr_from = 0;
+    snr_checked = 0;
+    snr_outside = 0;
+    snr_worst = 0.0;
+    noise_checked = 0;
+    noise_outside = 0;
+    noise_worst = 0.0;
 
     cycle = 0;
     errors = 0;
@@ -944,6 +984,20 @@ module tb_frame;
       if (overflow_truncated + overflow_opened == 0 || overflow_truncated < min_overflow_closed
           || overflow_opened < min_overflow_opened) begin
         fail("too few records closed by or opened in the overflow job");
+      end
+    end
+    if (snr_tol > 0.0) begin
+      $display("status SNR within %.2f dB of the Es/N0 over %0d jobs", snr_worst, snr_checked);
+      $display("record NOISE_VAR within %.2f dB of the stimulus noise over %0d records", noise_worst,
+               noise_checked);
+      if (snr_checked == 0 || noise_checked == 0) fail("no status SNR or NOISE_VAR checked");
+      if (snr_outside != 0) begin
+        fail($sformatf("%0d of %0d status SNRs more than %.1f dB from the Es/N0, worst %.2f dB",
+                       snr_outside, snr_checked, snr_tol, snr_worst));
+      end
+      if (noise_outside != 0) begin
+        fail($sformatf("%0d of %0d records with NOISE_VAR more than %.1f dB from the noise, worst %.2f dB",
+                       noise_outside, noise_checked, snr_tol, noise_worst));
       end
     end
     if (close_snr_check != 0 && close_snr_seen == 0)
