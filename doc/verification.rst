@@ -859,10 +859,9 @@ checked bit for bit throughout.
    * - echo
      - QPSK at 50 Msym/s, 1% offset, +100 ppm and Es/N0 16 dB with echoes at T/2 (-6 dB, 180 degrees) and T
        (-6 dB, 0 degrees), beside 8PSK at 20 Msym/s, QPSK at 3.2 Msym/s and BPSK at 10 Msym/s
-       (dv/tests/cases/top_eq_echo.json), 200,000 beats. The echo carrier sets LOCK_SNR to 10 dB, because
+       (dv/tests/cases/top_eq_echo.json), 200,000 beats. The echo carrier sets LOCK_SNR to 14 dB, because
        the equalized channel leaves about 2 x 10^-4 of its symbols wrong, so frames with one wrong symbol
-       are common, and its SNR estimate of 9 to 10 dB flags them ACQUIRE only above the recommended 4 dB
-       (echo_2 failed the payload check with 4 dB). The testbench then runs the same stimulus again
+       are common, and its SNR estimate of about 12 dB flags them ACQUIRE only above the recommended 4 dB. The testbench then runs the same stimulus again
        with CMA_EN and DD_EN at 0 on the echo carrier (top_eq_echo_off.json), which leaves the centre tap
        alone. The rings of carriers 1 and 3 must be equal in both runs, and dv/gen/nzc_eq_compare.py counts
        the wrong payload symbols of carrier 0 in each. A transmitted frame that a run did not deliver counts
@@ -1921,9 +1920,9 @@ just short of a decision boundary, so the loop turns back to 0 degrees without a
 while it turns are wrong. No other flag marks that frame, and the run requires a frame with wrong data whose
 only excusing flag is CARRIER_DROP. ``dv/top/load:drop_fade`` fades the same carrier by 20 dB for 48 symbols.
 Its frame gets 16 wrong bits and is flagged ACQUIRE through the SNR estimate of the next job, which reads
-about 9.5 dB against 11 to 13 dB around it, and the metric does not drop, so no window of 64 held more than
-24 bad symbols. The case therefore sets LOCK_SNR to 10 dB. With the recommended 4 dB of QPSK the frame was
-unflagged and the payload check failed.
+about 13 dB against 19.5 dB around it, and the metric does not drop, so no window of 64 held more than
+24 bad symbols. The case therefore sets LOCK_SNR to 14 dB. With the recommended 4 dB of QPSK the frame is
+unflagged and the payload check fails.
 
 Known failing runs
 ------------------
@@ -2102,105 +2101,97 @@ with any of these detectors.
 SNR estimate on QPSK and OQPSK
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The symbols that enter the frame stage were compared with the transmitted symbols in the C model of the
-chain, with the carrier started at beat 1,908 on stimulus seed 27 (no case sets phase noise). For every job
-after the loops had settled, a complex gain was fitted by least squares against the transmitted symbols of
-the job, and the true SNR is that gain squared over the mean power of the remaining error. The estimator
-was applied to the same symbols job by job, without smoothing.
+The unique-word and pilot symbols are BPSK on the I rail, and the estimator projects them onto the real axis
+for every modulation (Frame stage, Estimators). The ``snr_*`` runs of ``dv/unit/frame`` check the estimate
+against the stimulus of the unit testbench, whose symbols carry Gaussian noise of a known variance, with a
+unique word of 64 symbols, a payload of 1,024 and pilot blocks of 16 every 256 symbols. Each run requires the
+status SNR of jobs 12 to 31 to lie within 1 dB of the Es/N0 of the stimulus and the NOISE_VAR of every record
+sent in those jobs within 1 dB of sigma^2 / 1024. The LLR scale is formed from the same A and N2 (Frame stage,
+Per-job computation), so it follows the noise variance as closely as NOISE_VAR does.
 
-.. list-table:: True SNR and SNR estimate, C model of the chain, seed 27
+.. list-table:: SNR estimate against the stimulus, ``dv/unit/frame``
    :header-rows: 1
-   :widths: 28 18 18 36
+   :widths: 28 24 24 24
 
-   * - carrier
-     - true SNR of a job
-     - status SNR
-     - estimate of one job
-   * - ``top_qpsk_single``, QPSK 20 dB, jobs 10 to 51
-     - 19.3 to 20.4 dB
-     - 11.9 to 16.2 dB
-     - 19.5 to 20.4 dB without known symbols, 13.5 to 13.9 dB with a pilot block, 8.0 to 8.4 dB with the
-       unique word
-   * - ``top_oqpsk_acquire_45``, OQPSK 24 dB, jobs 24 to 42
-     - 21.7 to 23.8 dB
-     - 10.2 to 13.1 dB
-     - 18.1 dB without known symbols, 13.8 to 14.3 dB with a pilot block, 8.1 to 8.2 dB with the unique
-       word
+   * - run
+     - modulation and Es/N0
+     - largest SNR error
+     - largest NOISE_VAR error
+   * - ``snr_qpsk``
+     - QPSK, 20 dB
+     - 0.66 dB
+     - 0.46 dB
+   * - ``snr_qpsk_10db``
+     - QPSK, 10 dB
+     - 0.39 dB
+     - 0.20 dB
+   * - ``snr_oqpsk``
+     - OQPSK, 16 dB
+     - 0.37 dB
+     - 0.18 dB
+   * - ``snr_oqpsk_10db``
+     - OQPSK, 10 dB
+     - 0.39 dB
+     - 0.20 dB
+   * - ``snr_8psk``
+     - 8PSK, 20 dB
+     - 0.32 dB
+     - 0.15 dB
+   * - ``snr_8psk_12db``
+     - 8PSK, 12 dB
+     - 0.51 dB
+     - 0.39 dB
 
-A regression of the error on the two transmitted symbols either side explained at most 6% of its power on
-QPSK, so the matched filter, interpolator and equalizer leave little distortion, and the chain itself loses
-less than 1 dB on QPSK and 0.2 to 2.3 dB on OQPSK. The low reading is a bias of the estimator. The
-unique-word and pilot symbols are BPSK on the I rail, and the radial projection of QPSK and OQPSK,
-max(abs(c_1), abs(c_3)), reads them at 1/sqrt 2 of their amplitude, so each adds about half the symbol
-power to N2. A job with the 64 symbols of the unique word reads about 8 dB at any Es/N0, and a frame of 64
-unique-word, 1,024 payload and 48 pilot symbols caps the smoothed estimate near 12 dB. With the known
-symbols projected onto the I axis (r = abs(z.re)) in a copy of the model, the status SNR of the QPSK run
-settled at 19.3 to 19.9 dB and that of the OQPSK run rose to 21.3 dB by job 42.
+In the C model of the chain (``dv/top/load/nzc_chain.c``, start beat 1,900) the status SNR of a locked
+carrier settles at 19.3 to 19.7 dB on ``top_drop_fade`` seed 44 (QPSK at 20 dB) and at 19.2 to 19.5 dB on
+``top_oqpsk_fade`` seed 28 (OQPSK at 20 dB), in line with a chain loss of less than 1 dB. The echo carrier of
+``top_eq_echo`` seed 71 (QPSK at 16 dB, echoes at -6 dB) reads 11.5 to 12.0 dB after equalization.
 
-The mends below were tried in that copy of the model on the 448 trials of ``top_oqpsk_acquire_45`` (OQPSK
-acquisition before timing lock) with the payload check of the system run, and on the OQPSK subsets of
-``make chain-sweep`` with the frequency hold. A is the projection of the known symbols onto the I axis. In B
-a job that starts in SEARCH or VERIFY replaces A_EST and P_EST with its own sums, as a job with EST_VALID at
-0 does, so the estimate restarts when frame sync is lost and is taken fresh from the jobs before frame lock.
+With the recommended LOCK_SNR (Symbol engine, Loop settings), 12 dB on OQPSK, and 14 dB on the cases that set
+their own, the sweeps of ``make chain-sweep`` with the frequency hold and two further cases at the start beats
+1,900 to 2,020 in steps of 20 passed as below. ``top_oqpsk_quarter_back`` and ``top_oqpsk_quarter_twice`` ran
+at steps of 6.
 
-.. list-table:: Mends of the SNR estimate, C model of the chain
+.. list-table:: Chain sweeps with the recommended LOCK_SNR
    :header-rows: 1
-   :widths: 46 18 12 24
+   :widths: 52 16 32
 
-   * - estimator
-     - first frame within 4,096 symbols (of 448)
-     - median first frame
-     - quarter steps passed (of 294)
-   * - present design, OQPSK LOCK_SNR 10 dB
-     - 172
-     - 4,343
-     - 277
-   * - A
-     - 254
-     - 3,217
-     - 275
-   * - A, and a job that starts in SEARCH replaces the estimate
-     - 264
-     - 3,214
-     - not run
-   * - A and B
-     - 288
-     - 3,109
-     - 275
-   * - A, and a job that ends outside LOCK and FLYWHEEL replaces the estimate
-     - 284
-     - not taken
-     - 275
-   * - B alone
-     - 121
-     - 4,349
-     - not run
-   * - A and B, OQPSK LOCK_SNR 12 dB
-     - 282
-     - 3,183
-     - 277
-   * - A and B, OQPSK LOCK_SNR 14 dB
-     - 272
-     - not taken
-     - 277
+   * - stimuli
+     - checks
+     - passed
+   * - ``top_oqpsk_quarter_back`` seeds 61 to 71, ``top_oqpsk_quarter_twice`` seeds 61 to 63
+     - quarter-step
+     - 277 of 294
+   * - ``top_oqpsk_fade`` seeds 28 to 35
+     - fade
+     - 45 of 56
+   * - ``top_oqpsk_fade_long`` seeds 28 to 35
+     - fade
+     - 38 of 56
+   * - ``top_qpsk_fade``, ``top_8psk_fade`` and ``top_8psk_fade_block``, seeds 28 to 35, each also long
+     - fade
+     - 56 of 56 each
+   * - ``top_qpsk_freq_step`` and ``top_8psk_freq_step`` seeds 1 to 4
+     - quarter-step
+     - 28 of 28 each
+   * - ``top_oqpsk_freq_step`` seeds 1 to 4
+     - quarter-step
+     - 9 of 28
+   * - ``top_eq_echo`` seeds 71 to 74, carrier 0
+     - quarter-step
+     - 28 of 28
+   * - ``top_drop_fade`` seeds 44 to 47
+     - quarter-step
+     - 28 of 28
 
-The OQPSK fades (45 and 38 of 56) and frequency steps (9 of 28) and the QPSK and 8PSK fades and frequency
-steps (all passed) gave the same counts with A and B as with the present design. The two quarter-step trials
-that A loses at 10 dB are seed 61 at beat 1,948 of ``top_oqpsk_quarter_back`` and ``top_oqpsk_quarter_twice``,
-which write frame 7 unflagged with 1 wrong bit. In the present design the status SNR of the jobs of that frame
-reads 9.4 to 10.4 dB, so the frame is flagged ACQUIRE, and with A it reads 10.8 to 12.1 dB. The QPSK runs that
-set LOCK_SNR to 10 dB lose flags in the same way. In the chain, carrier 0 of ``top_eq_echo`` (seeds 71 to 74,
-28 trials) passed 28 trials with the present design and 17 with A and B, and ``top_drop_fade`` (seeds 44 to
-47) 28 and 0, its fade frame being written unflagged with 13 to 16 wrong bits. With LOCK_SNR at 14 dB both
-passed all 28 trials with A and B.
-
-B alone is worse than the present design, since without A a job that holds the unique word reads about 8 dB. A
-and B were also run in the RTL of ``system:oqpsk_acquire_45``, bit-exact with the model, with the OQPSK
-LOCK_SNR at 10 and at 12 dB. Frame lock still came after 13 jobs, and the first correct unflagged frame moved
-from frame 6 at 6,625 symbols to frame 5 at 5,489 symbols (frame 4 kept ACQUIRE), so the run still fails.
-Frame 3, the only frame after the detected one whose unique word starts within 4,096 symbols of START (at
-3,217), is flagged SLIP, TIMING_UNLOCK, CARRIER_DROP and ACQUIRE with and without the mends, so no change of
-the estimator brings this run under the limit. The design was therefore left as it is.
+Built without the hold (``--hold-jobs 0``) the OQPSK rows passed 245 of 294, 31 and 26 of 56 and 9 of 28.
+With LOCK_SNR at 10 dB the last two rows pass 2 and 0 of 28, because the echo carrier then counts as locked and
+writes frames with one wrong bit unflagged, and the job after the fade of ``top_drop_fade`` reads 13.0 dB,
+so its frame with 13 to 16 wrong bits is written unflagged. The estimate is smoothed over about four jobs
+and is not restarted when frame sync is lost, so after acquisition it climbs from the level of the jobs
+before lock by about 1 dB a job. On ``top_oqpsk_fade`` (OQPSK at 20 dB) it reached 12 dB 3 jobs after the
+first frame lock with seed 30, and 11 jobs after it with seed 28, whose estimate stayed near 4 dB for four
+jobs after the lock.
 
 Two steps in one slip window
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
