@@ -183,8 +183,9 @@ where. The frame sequence numbers give the position, because they count dropped 
      - meaning
    * - 0
      - DISC
-     - the frame was closed before its last payload symbol by a discontinuity (stream gap, overflow, START
-       or RETUNE), or was opened in the first job after one
+     - the frame was closed by a discontinuity (stream gap, overflow, START or RETUNE) before its last
+       payload symbol or before the phase check at its closing unique word, or was opened in the first
+       job after one
    * - 1
      - OVR
      - an overranged input sample reached the frame's symbols
@@ -218,8 +219,9 @@ where. The frame sequence numbers give the position, because they count dropped 
      - the frame's unique word was not found and its position was taken from the flywheel
    * - 10
      - OVERFLOW
-     - the frame was closed before its last payload symbol by the first job after jobs of the carrier were
-       dropped by a buffer overflow, or was opened in that job
+     - the frame was closed before its last payload symbol or before the phase check at its closing unique
+       word by the first job after jobs of the carrier were dropped by a buffer overflow, or was opened in
+       that job
    * - 11
      - SATURATION
      - a rotation of the frame's symbols by the frame stage saturated

@@ -681,12 +681,14 @@ and whether a record is sent, and a record that is sent gets the flags of every 
      - none
      - job flags ORed into an open record, TIMING_UNLOCK into a held record
 
-A record sent with TRUNCATED also gets DISC when the job has flags.disc and OVERFLOW when it has
-flags.overflow, whichever row sets the state.
-The first job of a segment after START or RETUNE has flags.disc and flags.epoch, so the fresh row sets
-its state (initial state, in SEARCH with HC = 0), and an open record of the old segment is sent with
-TRUNCATED and DISC. The initial state is zero in every field of the state words, except that
-prev_timing_lock takes the token's timing_lock as in every job.
+The record of the loaded frame also gets DISC when the job has flags.disc and OVERFLOW when it has
+flags.overflow, whether the frame is held or open and whichever row sets the state, because the
+discontinuity takes either the rest of its payload or its closing unique word. The closing slot's record
+is sent without them (Stage events). The first job of a segment after START or RETUNE has flags.disc and
+flags.epoch, so the fresh row sets its state (initial state, in SEARCH with HC = 0), and a held or open
+record of the old segment is sent with DISC as well as UNCHECKED or TRUNCATED. The initial state is zero
+in every field of the state words, except that prev_timing_lock takes the token's timing_lock as in every
+job.
 
 At the closing step, a close or disc job that is not fresh and has no lost context changes only the
 synchronizer fields named in the table and prev_timing_lock, which takes the token's timing_lock. seg,
@@ -735,7 +737,7 @@ correctly and takes every field of a damaged word as zero. It sends at most two 
      - as for any record
      - CTX_ERROR, and UNCHECKED if held or TRUNCATED if open
 
-A record with TRUNCATED also gets DISC and OVERFLOW as in Job start and closing. The closing slot's record
+The loaded frame's record also gets DISC and OVERFLOW as in Job start and closing. The closing slot's record
 with word 9 damaged and the loaded frame's record with word 5 damaged are sent whatever their LLR count,
 because that word alone says whether the frame exists. A record that finds no frame of its carrier at the
 DMA is discarded there (DMA, Frames). With word 9 damaged and the slot empty, the closing slot's record

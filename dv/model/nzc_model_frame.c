@@ -138,7 +138,8 @@ static void close_lost_state(nzc_frame_t *frame, int state_dbe, uint16_t closed_
     if (state_dbe & (1 << 5))
         emit_record(frame, seq, (uint16_t)(frame->flags | lost | truncated), frame->ts, 0);
     else if (frame->state != SYNC_SEARCH && frame->seg == SEG_UW)
-        send_record(frame, seq, (uint16_t)(frame->flags | lost | (1u << NZC_FLAG_UNCHECKED)), frame->ts, count);
+        send_record(frame, seq, (uint16_t)(frame->flags | lost | (1u << NZC_FLAG_UNCHECKED) | closed_early),
+                    frame->ts, count);
     else if (frame->state != SYNC_SEARCH)
         send_record(frame, seq, (uint16_t)(frame->flags | lost | truncated), frame->ts, count);
 }
@@ -441,14 +442,15 @@ void nzc_frame_begin_dbe(nzc_frame_t *frame, const nzc_eng_ctx_t *ctx, const nzc
         int disc = token->job.flags.disc;
         int closing = lost || token->fresh || token->job.flags.close || disc;
         uint16_t extra = lost ? (uint16_t)(1u << NZC_FLAG_CTX_ERROR) : 0;
-        /* a frame cut short by a discontinuity, or by the first job after dropped jobs, says so */
+        /* a frame cut short by a discontinuity, or by the first job after dropped jobs, says so,
+           whether it lost payload or its closing check */
         uint16_t closed_early = (uint16_t)((disc ? (1u << NZC_FLAG_DISC) : 0) |
                                            (token->job.flags.overflow ? (1u << NZC_FLAG_OVERFLOW) : 0));
         if (state_dbe) {
             close_lost_state(frame, state_dbe, closed_early);
         } else {
             if (closing) send_closing(frame);
-            if (closing && held) release(frame, extra | (1u << NZC_FLAG_UNCHECKED));
+            if (closing && held) release(frame, extra | (1u << NZC_FLAG_UNCHECKED) | closed_early);
             if (closing && open) release(frame, extra | (1u << NZC_FLAG_TRUNCATED) | closed_early);
         }
         if (tracking && (disc || lost)) frame->status.frame_loss = 1;

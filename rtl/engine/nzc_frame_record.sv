@@ -187,10 +187,11 @@ module nzc_frame_record
         close_data.flags[NZC_FLAG_UNCHECKED] = 1'b1;
       end else begin
         close_data.flags[NZC_FLAG_TRUNCATED] = 1'b1;
-        close_data.flags[NZC_FLAG_DISC] = rec_flags_q[NZC_FLAG_DISC] || job_disc;
-        close_data.flags[NZC_FLAG_OVERFLOW] = rec_flags_q[NZC_FLAG_OVERFLOW]
-            || job_flag_bits[NZC_FLAG_OVERFLOW];
       end
+      // a held frame loses its closing check to the discontinuity as an open one loses payload
+      close_data.flags[NZC_FLAG_DISC] = rec_flags_q[NZC_FLAG_DISC] || job_disc;
+      close_data.flags[NZC_FLAG_OVERFLOW] = rec_flags_q[NZC_FLAG_OVERFLOW]
+          || job_flag_bits[NZC_FLAG_OVERFLOW];
       close_data.flags[NZC_FLAG_CTX_ERROR] = job_lost_q;
     end
   end

@@ -438,7 +438,8 @@ module tb_frame;
   int entries_checked;
   int frame_errs[CARRIERS][$];
   int frame_open_job[CARRIERS][$];
-  int overflow_truncated;
+  int overflow_closed;
+  bit job_llr_seen;
   int overflow_opened;
   int min_overflow_closed;
   int min_overflow_opened;
@@ -446,18 +447,20 @@ module tb_frame;
   int frame_k[CARRIERS];
   int frame_bad[CARRIERS];
 
-  // the record that the first job after dropped jobs closes early and a frame opened in that job
-  // carry DISC and OVERFLOW, and no other record carries OVERFLOW
+  // the loaded frame that the first job after dropped jobs closes, open or held, and a frame opened in
+  // that job carry DISC and OVERFLOW, and no other record carries OVERFLOW. The loaded frame's record is
+  // the closing step's record of the newest frame, sent before the job's first LLR entry.
   function automatic void check_overflow_record(input nzc_out_rec_lo_t r, input int sent_in,
-                                                input int opened_in);
+                                                input int opened_in, input bit newest_at_start);
     bit closed_early;
     bit opened;
     string how;
-    closed_early = sent_in == overflow_job && r.flags[NZC_FLAG_TRUNCATED];
+    closed_early = sent_in == overflow_job && newest_at_start
+        && (r.flags[NZC_FLAG_TRUNCATED] || r.flags[NZC_FLAG_UNCHECKED]);
     opened = opened_in == overflow_job;
     if (closed_early) how = "closed early by";
     else how = "opened in";
-    if (closed_early) overflow_truncated++;
+    if (closed_early) overflow_closed++;
     if (opened) overflow_opened++;
     if ((closed_early || opened) && !(r.flags[NZC_FLAG_OVERFLOW] && r.flags[NZC_FLAG_DISC])) begin
       note($sformatf("frame %0d %s job %0d without DISC and OVERFLOW (flags %04x)", r.frame_seq, how,
@@ -574,6 +577,7 @@ module tb_frame;
             end
           end
           frame_k[c]++;
+          job_llr_seen = 1'b1;
         end
         if (frame_dma_out.kind == NZC_OUT_REC_LO) begin
           nzc_out_rec_lo_t r;
@@ -583,8 +587,10 @@ module tb_frame;
           c = int'(frame_dma_out.carrier);
           errs = frame_errs[c].size() != 0 ? frame_errs[c].pop_front() : 0;
           if (overflow_job >= 0) begin
-            check_overflow_record(r, int'(frame_dma_out.seq),
-                                  frame_open_job[c].size() != 0 ? frame_open_job[c].pop_front() : -1);
+            int opened_in;
+            opened_in = frame_open_job[c].size() != 0 ? frame_open_job[c].pop_front() : -1;
+            check_overflow_record(r, int'(frame_dma_out.seq), opened_in,
+                                  frame_open_job[c].size() == 0 && !job_llr_seen);
           end
           if (r.flags[NZC_FLAG_SLIP]) slip_flags++;
           if (expect_flag >= 0 && r.flags[expect_flag]) flag_hits++;
@@ -598,6 +604,7 @@ module tb_frame;
         end
         if (frame_dma_out.kind == NZC_OUT_JOB_END) begin
           job_end_count++;
+          job_llr_seen = 1'b0;
           check_job();
           job_checked = 1'b1;
         end
@@ -779,7 +786,8 @@ module tb_frame;
     if (!$value$plusargs("overflow_job=%d", overflow_job)) overflow_job = -1;
     if (!$value$plusargs("min_overflow_closed=%d", min_overflow_closed)) min_overflow_closed = 0;
     if (!$value$plusargs("min_overflow_opened=%d", min_overflow_opened)) min_overflow_opened = 0;
-    overflow_truncated = 0;
+    overflow_closed = 0;
+    job_llr_seen = 1'b0;
     overflow_opened = 0;
     if (!$value$plusargs("dbe_job=%d", dbe_job)) dbe_job = -1;
     if (!$value$plusargs("dbe_words=%h", dbe_words)) dbe_words = 'h20;
@@ -939,9 +947,9 @@ module tb_frame;
            ));
     end
     if (overflow_job >= 0) begin
-      $display("records closed early by the overflow job %0d, opened in it %0d", overflow_truncated,
+      $display("records closed early by the overflow job %0d, opened in it %0d", overflow_closed,
                overflow_opened);
-      if (overflow_truncated + overflow_opened == 0 || overflow_truncated < min_overflow_closed
+      if (overflow_closed + overflow_opened == 0 || overflow_closed < min_overflow_closed
           || overflow_opened < min_overflow_opened) begin
         fail("too few records closed by or opened in the overflow job");
       end
