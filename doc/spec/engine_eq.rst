@@ -5,7 +5,8 @@ nzc_eq is stage 3 of the symbol engine. It is an 11-tap complex FIR equalizer at
 between nzc_timing and nzc_carrier. The taps adapt by the constant modulus algorithm (CMA) during
 acquisition, from the equalizer's own symbol centres, while the input level suits the CMA modulus, and by
 decision-directed LMS once the carrier loop is locked, from the error that nzc_carrier returns. A bound on the tap energy and on the error power
-detects divergence, after which the taps return to a single centre tap and CMA starts again. A leak pulls
+detects divergence, and so does a main tap that has left the centre. The taps then return to a single
+centre tap and CMA starts again. A leak pulls
 the imaginary rail of the centre tap towards zero, so that the carrier loop holds the carrier phase and the
 taps do not turn with it. The stage is present when NZC_HAS_EQ is 1. Every sample of the stream is filtered and passed on, so the stream format
 and spacing are the same at the output as at the input.
@@ -206,13 +207,23 @@ check covering 128 symbols that end at p_d:
 
 .. code-block:: text
 
-   E   = sum_j f_j.re^2 + f_j.im^2        (taps of output p_d, unsigned, 35 bits)
+   E_j = f_j.re^2 + f_j.im^2              (taps of output p_d, unsigned, 31 bits)
+   E   = sum_j E_j                         (unsigned, 35 bits)
+   M   = E_j > E_4 for some j != 4         (the main tap has left the centre)
    P   = sum over the slots q of the half with q mod 256 < 224 that updated the taps
          of (e.re^2 + e.im^2) >> 8        (unsigned, 32 bits, the update's error e)
-   div = DIV_EN and (E > TAP_LIMIT * 16 or P > ERR_LIMIT)
+   div = DIV_EN and (E > TAP_LIMIT * 16 or P > ERR_LIMIT or M)
 
 The error power covers the first 224 positions of the half (112 symbols), because the errors of its last
-symbols arrive after the check. P starts at 0 in every half. When div is 1:
+symbols arrive after the check. P starts at 0 in every half.
+
+M catches a content delay that has moved away from NZC_EQ_CENTRE. A stream gap or an overflow shifts the
+samples of a carrier by part of a symbol while the timing loop and the taps keep their state, and the
+updates can take up the shift by moving the main energy of the taps to another tap, where nothing else
+returns it. Two taps move the frame timestamps by a symbol (Frame stage, Timestamp), and an odd number of
+taps also loses the sym parity. The taps are therefore reset to the centre tap whatever moved them, and the
+timing loop takes up the shift. The check assumes that the equalized symbol is carried by the centre tap,
+where the timing loop places it, as on the channels of Loop settings. When div is 1:
 
 * output p_d carries ``evt.eq_div``;
 * the outputs from p_d + 9 on use the centre tap, with the updates of later slots on top;
@@ -447,7 +458,8 @@ register, squares, their sum, the accumulation and the comparison), and the slot
 register of its own, which the next job's activation clears. Each stage holds one 16 by 16 multiply or one
 add of at most 36 bits and a select. The tap energy of a check is summed in a tree of the same depth from
 the rounded taps of output p_d, and the check is decided in cycle p_d + 7, so the reset of the taps is
-written at the end of cycle p_d + 8.
+written at the end of cycle p_d + 8. Each E_j is compared with E_4 in the cycle after it is formed, and
+the OR of the comparisons waits in two registers to meet the sum.
 
 Assertions
 ----------
@@ -467,9 +479,10 @@ them (a token, 63 idle cycles, 512 samples, the next token at once) and stands i
 for nzc_carrier. The C model runs each job when its token enters. The testbench compares every output
 sample with its event bits, the tap register in the cycle each sample enters (so every tap update is
 checked at the position where it must first apply), every state word written back, the saved reports and
-the saturation count. The decision-directed error is formed from the model's output with the ideal
-carrier phase and driven twelve cycles after each output sample, also for samples 500 to 511, which the
-stage must ignore. The errors of the last 8 of every 128 symbols carry known = 1, as a known span
+the saturation count. At every check of a carrier with DIV_EN, eq_div must be set when a tap of the tap
+register holds more energy than the centre tap, by the rule of Divergence computed in the testbench.
+The decision-directed error is formed from the model's output with the ideal carrier phase and driven
+twelve cycles after each output sample, also for samples 500 to 511, which the stage must ignore. The errors of the last 8 of every 128 symbols carry known = 1, as a known span
 would, and their updates must be held. The stimulus is a PSK stream at two samples a symbol through a channel with echoes at
 T/2 and T (the second carrier has none) at an Es/N0 of 20 dB.
 
@@ -524,6 +537,11 @@ T/2 and T (the second carrier has none) at an Es/N0 of 20 dB.
    * - oqpsk_los, div_los
      - the same on the OQPSK stimulus of oqpsk_dd (jobs 6 and 8) and on the stimulus of div_step (jobs 4
        and 6), where no divergence may fire in a flagged job
+   * - main_tap
+     - QPSK on channels without echoes, DD from symbol 200 with MU_DD = 10 and both limits at their
+       maximum; one sample of the first carrier's stream is left out at sample 3,000, as a stream gap
+       shifts it, and the updates move the main tap: at least one check finds it off the centre, and
+       every divergence has it off the centre
    * - dd_leak, oqpsk_leak, div_channel_leak
      - the runs dd, oqpsk_dd and div_channel with LEAK = 4 and 9, 5 and 11, 7 and 15 on the two carriers:
        held updates, the OQPSK leak source and the reset after a divergence with the leak on

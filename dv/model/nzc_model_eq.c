@@ -245,16 +245,27 @@ static void eq_slot(nzc_eq_t *eq, int q)
     }
 }
 
+static uint64_t single_energy(const int32_t w[2])
+{
+    int64_t re = tap16(w[0]);
+    int64_t im = tap16(w[1]);
+    return (uint64_t)(re * re) + (uint64_t)(im * im);
+}
+
 static uint64_t tap_energy(const int32_t w[NZC_EQ_TAPS][2])
 {
     uint64_t energy = 0;
-    for (int j = 0; j < NZC_EQ_TAPS; j++) {
-        for (int k = 0; k < 2; k++) {
-            int64_t f = tap16(w[j][k]);
-            energy += (uint64_t)(f * f);
-        }
-    }
+    for (int j = 0; j < NZC_EQ_TAPS; j++) energy += single_energy(w[j]);
     return energy;
+}
+
+/* the main tap has left the centre when another tap holds more energy */
+static int centre_moved(const int32_t w[NZC_EQ_TAPS][2])
+{
+    uint64_t centre = single_energy(w[NZC_EQ_CENTRE]);
+    for (int j = 0; j < NZC_EQ_TAPS; j++)
+        if (j != NZC_EQ_CENTRE && single_energy(w[j]) > centre) return 1;
+    return 0;
 }
 
 /* the check at p_d uses the taps of output p_d and the error power of the half */
@@ -269,7 +280,8 @@ static void eq_decide(nzc_eq_t *eq, int half, int pd)
     memcpy(last, eq->w_last, sizeof(last));
     for (int t = eq->time + 1; t <= pd; t++) tap_time(eq, w, last, t, 0, &clamped);
     energy = tap_energy(w);
-    eq->div_fired[half] = eq->div_en && !eq->los && (energy > ((uint64_t)eq->tap_limit << 4) || eq->power > eq->err_limit);
+    eq->div_fired[half] = eq->div_en && !eq->los &&
+                          (energy > ((uint64_t)eq->tap_limit << 4) || eq->power > eq->err_limit || centre_moved(w));
     eq->power = 0;
     if (eq->div_fired[half]) {
         eq->drop_low = pd - DIV_DROP_BEFORE;

@@ -43,6 +43,7 @@ module nzc_eq
   localparam int unsigned DROP_AFTER = 8;
   localparam int unsigned QUARTERS = 4;
   localparam int unsigned LEVEL_SHIFT = 6;
+  localparam int unsigned MOVED_DELAY = 2;
   localparam logic [TAP_W-1:0] TAP_ONE = TAP_W'(1 << 18);
 
   typedef struct packed {
@@ -98,6 +99,7 @@ module nzc_eq
   nzc_cplx_t filter_sample;
   logic [1:0] filter_sat;
   logic [34:0] energy;
+  logic [TAPS-1:0][31:0] tap_energy;
   nzc_cplx_t [TAPS-1:0] window;
   nzc_cplx_t [TAPS-2:0] line_head;
   logic [OFFSET_W-1:0] window_offset;
@@ -190,6 +192,8 @@ module nzc_eq
   logic div_out_q;
   logic [POS_W-1:0] div_pos_q;
   logic [31:0] power_sum_q;
+  logic [TAPS-1:0] above_centre_q;
+  logic [MOVED_DELAY:0] moved_q;
 
   // context
   logic activate;
@@ -287,6 +291,7 @@ module nzc_eq
       .out_valid    (filter_valid),
       .out_sample   (filter_sample),
       .out_sat      (filter_sat),
+      .tap_energy   (tap_energy),
       .energy       (energy)
   );
 
@@ -523,6 +528,19 @@ module nzc_eq
   // divergence checks at the ends of the two halves
   assign check = tag_q[CHECK_STAGE].sample && tag_q[CHECK_STAGE].pos[7:0] == 8'(HALF_SPAN - 1);
 
+  // main tap off the centre, timed with the energy sum
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      above_centre_q <= '0;
+      moved_q <= '0;
+    end else begin
+      for (int j = 0; j < TAPS; j++) begin
+        above_centre_q[j] <= j != NZC_EQ_CENTRE && tap_energy[j] > tap_energy[NZC_EQ_CENTRE];
+      end
+      moved_q <= {moved_q[MOVED_DELAY-1:0], |above_centre_q};
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       div_q <= 1'b0;
@@ -530,7 +548,7 @@ module nzc_eq
       power_sum_q <= '0;
     end else begin
       div_q <= check && cfg_q.div_en && !los_q && (36'(energy) > {cfg_q.tap_limit, 4'd0}
-          || power_sum_q > cfg_q.err_limit);
+          || power_sum_q > cfg_q.err_limit || moved_q[MOVED_DELAY]);
       if (check) begin
         div_pos_q <= tag_q[CHECK_STAGE].pos;
       end

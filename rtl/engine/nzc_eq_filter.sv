@@ -6,20 +6,21 @@ module nzc_eq_filter
     parameter int unsigned LINE = 33,
     parameter int unsigned OFFSET_W = 5
 ) (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
-    input  logic                                       in_valid,
-    input  nzc_cplx_t                                  in_sample,
-    input  logic                                       load_valid,
-    input  nzc_cplx_t   [    TAPS-2:0]                 load_line,
-    input  logic signed [    TAPS-1:0][1:0][TAP_W-1:0] taps,
-    input  logic        [OFFSET_W-1:0]                 window_offset,
-    output nzc_cplx_t   [    TAPS-1:0]                 window,
-    output nzc_cplx_t   [    TAPS-2:0]                 line_head,
-    output logic                                       out_valid,
-    output nzc_cplx_t                                  out_sample,
-    output logic        [         1:0]                 out_sat,
-    output logic        [        34:0]                 energy
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic                                        in_valid,
+    input  nzc_cplx_t                                   in_sample,
+    input  logic                                        load_valid,
+    input  nzc_cplx_t   [    TAPS-2:0]                  load_line,
+    input  logic signed [    TAPS-1:0][ 1:0][TAP_W-1:0] taps,
+    input  logic        [OFFSET_W-1:0]                  window_offset,
+    output nzc_cplx_t   [    TAPS-1:0]                  window,
+    output nzc_cplx_t   [    TAPS-2:0]                  line_head,
+    output logic                                        out_valid,
+    output nzc_cplx_t                                   out_sample,
+    output logic        [         1:0]                  out_sat,
+    output logic        [    TAPS-1:0][31:0]            tap_energy,
+    output logic        [        34:0]                  energy
 );
 
   localparam int unsigned STAGES = 9;
@@ -251,6 +252,10 @@ module nzc_eq_filter
     end else begin
       energy5_q <= energy4_q[0];
     end
+  end
+
+  for (genvar j = 0; j < TAPS; j++) begin : g_tap_energy
+    assign tap_energy[j] = energy1_q[j];
   end
 
   assign energy = energy5_q;

@@ -35,6 +35,8 @@ typedef struct {
     double step_re, step_im;
     /* amplitude factor after each job, down to the floor, as an agc settling from a strong start */
     double settle, floor;
+    /* a sample left out, as a stream gap moves the stream by about half a symbol */
+    long skip_at;
 } stim_t;
 
 typedef struct {
@@ -108,7 +110,7 @@ static void draw_symbol(stim_t *s)
 }
 
 /* the clean T/2 stream: centres at odd positions, mid samples halfway; OQPSK delays Q by half a symbol */
-static nzc_cplx_t stim_next(stim_t *s)
+static nzc_cplx_t stim_sample(stim_t *s)
 {
     double re, im, out_re = 0, out_im = 0;
     int centre = (int)(s->position & 1);
@@ -143,6 +145,13 @@ static nzc_cplx_t stim_next(stim_t *s)
     x.re = (int16_t)fmax(-32768.0, fmin(32767.0, lround(out_re)));
     x.im = (int16_t)fmax(-32768.0, fmin(32767.0, lround(out_im)));
     s->position++;
+    return x;
+}
+
+static nzc_cplx_t stim_next(stim_t *s)
+{
+    nzc_cplx_t x = stim_sample(s);
+    if (s->position - 1 == s->skip_at) x = stim_sample(s);
     return x;
 }
 
@@ -222,7 +231,7 @@ static uint64_t cfg_gate(int gate)
 /* variants: 0 cma, 1 cma then dd with a lock gap, 2 oqpsk dd, 3 divergence by step size,
    4 divergence by a channel change, 5 bpsk and 8psk with clamped taps, 6 a phase step in DD mode with a
    carrier loop, both carriers on the same channel, 7 oqpsk dd and divergence by a channel change, 8 cma with
-   the first carrier starting 8 dB strong */
+   the first carrier starting 8 dB strong, 9 a sample left out of the first carrier's clean stream in DD mode */
 int eqt_setup(int variant, int seed)
 {
     static const double two_ray[3][2] = {{1.0, 0.0}, {0.0, 0.5}, {0.5, 0.0}};
@@ -244,6 +253,7 @@ int eqt_setup(int variant, int seed)
         memcpy(s->echo, two_ray, sizeof(two_ray));
         s->change_at = -1;
         s->step_at = -1;
+        s->skip_at = -1;
         symbols[c] = 0;
         loop_phase[c] = loop_integral[c] = 0.0;
         jobs_done[c] = 0;
@@ -327,6 +337,16 @@ int eqt_setup(int variant, int seed)
         stim[0].amplitude = 3500.0 * 2.5;
         stim[0].settle = 0.85;
         stim[0].floor = 3500.0;
+        break;
+    case 9:
+        dd_start = 200;
+        stim[0].echo[1][1] = 0.0;
+        stim[0].echo[2][0] = 0.0;
+        stim[0].skip_at = 3000;
+        for (int c = 0; c < CARRIERS; c++) {
+            ctx[c].cfg[NZC_BANK_EQ][0] = cfg_word0(25000000u, 14, 1, 10, 1, 1, 24, 16);
+            ctx[c].cfg[NZC_BANK_EQ][1] = cfg_word1(0xffffffffu, 0xffffffffu);
+        }
         break;
     default:
         break;

@@ -280,6 +280,7 @@ module tb_eq;
           else restarts_checked++;
         end
         if (in_index == 0) restart_pending[slot_carrier[in_slot%8]] = in_los;
+        if (in_index % 256 == 255) moved_at_check[in_slot%8][in_index/256] = main_off_centre(u_dut.u_update.taps_q);
         in_index++;
       end
     end
@@ -289,6 +290,30 @@ module tb_eq;
   bit restart_pending[8];
   int los_samples = 0;
   int restarts_checked = 0;
+
+  // main tap off the centre at the divergence checks, from the tap register (Equalizer stage, Divergence)
+  bit moved_at_check[8][2];
+  int moved_checks = 0;
+  int unmoved_divergences = 0;
+
+  function automatic longint tap_power(input logic signed [20:0] re, input logic signed [20:0] im);
+    longint f_re;
+    longint f_im;
+    f_re = (longint'(re) + 16) >>> 5;
+    f_im = (longint'(im) + 16) >>> 5;
+    if (f_re > 32767) f_re = 32767;
+    if (f_im > 32767) f_im = 32767;
+    return f_re * f_re + f_im * f_im;
+  endfunction
+
+  function automatic bit main_off_centre(input logic [NZC_EQ_TAPS-1:0][1:0][20:0] taps);
+    longint centre;
+    centre = tap_power(taps[NZC_EQ_CENTRE][0], taps[NZC_EQ_CENTRE][1]);
+    for (int j = 0; j < NZC_EQ_TAPS; j++) begin
+      if (j != NZC_EQ_CENTRE && tap_power(taps[j][0], taps[j][1]) > centre) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   function automatic logic [NZC_EQ_TAPS-1:0][1:0][20:0] centre_taps();
     logic [NZC_EQ_TAPS-1:0][1:0][20:0] taps;
@@ -333,6 +358,19 @@ module tb_eq;
         void'(eqt_check_out(out_slot, out_index, int'(eq_carrier_sample.data.re),
                             int'(eq_carrier_sample.data.im), int'(eq_carrier_sample.evt.eq_div),
                             int'(eq_carrier_sample.evt.eq_acq)));
+        // a check with DIV_EN must fire when another tap holds more energy than the centre tap
+        if (out_index % 256 == 255 && cfg_mem[slot_carrier[out_slot%8]][0][46]) begin
+          if (moved_at_check[out_slot%8][out_index/256]) begin
+            moved_checks++;
+            if (!eq_carrier_sample.evt.eq_div) begin
+              $display("MISMATCH carrier %0d main tap off the centre at the check of position %0d without eq_div",
+                       slot_carrier[out_slot%8], out_index);
+              errors++;
+            end
+          end else if (eq_carrier_sample.evt.eq_div) begin
+            unmoved_divergences++;
+          end
+        end
         err_slot[(cycle+NZC_EQ_ERR_DELAY)%ERR_RING] = out_slot;
         err_index[(cycle+NZC_EQ_ERR_DELAY)%ERR_RING] = out_index;
         err_pending[(cycle+NZC_EQ_ERR_DELAY)%ERR_RING] = 1'b1;
@@ -495,6 +533,10 @@ module tb_eq;
       reason = $sformatf("only %0d CMA updates waiting for the level", eqt_count(5));
     else if ($value$plusargs("need_cma=%d", need) && eqt_count(6) < need)
       reason = $sformatf("only %0d CMA updates", eqt_count(6));
+    else if ($value$plusargs("need_moved=%d", need) && moved_checks < need)
+      reason = $sformatf("only %0d checks found the main tap off the centre", moved_checks);
+    else if ($test$plusargs("only_moved") && unmoved_divergences != 0)
+      reason = $sformatf("%0d divergences with the main tap at the centre", unmoved_divergences);
     // centre tap phases in millidegrees: carrier 0 runs without the leak, carrier 1 with it
     else if ($value$plusargs("need_drift=%d", need) && eqt_centre_angle(0, 1) < need)
       reason = $sformatf("centre tap without leak turned by %0d mdeg at most", eqt_centre_angle(0, 1));
