@@ -319,6 +319,7 @@ module nzc_tb_top #(
   int unsigned ring_slots_set[NUM];
   bit ring_hold[NUM];
   bit frames_skip[NUM];
+  bit disc_framed[NUM];
 
   function automatic int unsigned modulation_code(string name);
     case (name)
@@ -890,6 +891,8 @@ module nzc_tb_top #(
       for (int c = 0; c < int'(NUM); c++) carriers_on[c] = mask[c];
     if ($value$plusargs("frames_skip=%h", mask))
       for (int c = 0; c < int'(NUM); c++) frames_skip[c] = mask[c];
+    if ($value$plusargs("disc_framed=%h", mask))
+      for (int c = 0; c < int'(NUM); c++) disc_framed[c] = mask[c];
     if (pair("ring", first, second) && first < NUM) ring_slots_set[first] = second;
     start_aligned = pair("start_aligned", aligned_first, aligned_second) && aligned_first < NUM &&
         aligned_second < NUM && aligned_first != aligned_second;
@@ -1002,6 +1005,155 @@ module nzc_tb_top #(
                                              dut.buf_engine_job[e].sample_number));
           end
         end
+      end
+    end
+  end
+
+  // records against the discontinuities of their carrier, from the engine entries. a frame is pending from
+  // its first LLR entry to its record, and records come in frame order. a disc job that is not an epoch (a
+  // stream gap or dropped jobs) closes every pending frame at its closing step, before its first LLR entry;
+  // the record of the newest one, the loaded frame whether open or held, carries DISC and, after dropped
+  // jobs, OVERFLOW. the older one is the closing slot's, whose check is done, and a frame opened in a disc
+  // job carries that job's DISC and OVERFLOW
+  typedef struct {
+    int unsigned job;
+    bit disc;
+    bit overflow;
+  } pending_frame_t;
+
+  nzc_job_flags_t job_flags[NUM][int unsigned];
+  pending_frame_t pending[NUM][$];
+  int unsigned current_job[NUM];
+  bit job_seen[NUM];
+  bit llr_seen[NUM];
+  int unsigned closing_pending[NUM];
+  int unsigned closing_records[NUM];
+  bit record_watch[NUM];
+  int unsigned disc_closes[NUM];
+
+  function automatic bit job_disc(int c, int unsigned job);
+    return job_flags[c].exists(job) && job_flags[c][job].disc && !job_flags[c][job].epoch;
+  endfunction
+
+  function automatic void close_step(int c);
+    if (!record_watch[c] || !job_disc(c, current_job[c])) return;
+    if (pending[c].size() != 0)
+      nzc_tb_report::error($sformatf(
+                           "record_disc: carrier %0d job %0d after a discontinuity left %0d frames without a record",
+                           c, current_job[c], pending[c].size()));
+    if (closing_pending[c] != 0) disc_closes[c]++;
+    else if (disc_framed[c])
+      nzc_tb_report::error($sformatf(
+                           "record_disc: carrier %0d job %0d after a discontinuity found no open or held frame",
+                           c, current_job[c]));
+  endfunction
+
+  function automatic void record_entry(int c, nzc_out_rec_lo_t record);
+    pending_frame_t frame;
+    bit loaded;
+    nzc_job_flags_t flags;
+    if (pending[c].size() == 0) return;
+    frame = pending[c].pop_front();
+    flags = job_flags[c].exists(current_job[c]) ? job_flags[c][current_job[c]] : '0;
+    if (frame.disc && (!record.flags[FLAG_DISC] || (frame.overflow && !record.flags[FLAG_OVERFLOW])))
+      nzc_tb_report::error($sformatf(
+                           "record_disc: carrier %0d frame %0d opened in job %0d (disc, overflow %0d) has flags %04h",
+                           c, record.frame_seq, frame.job, frame.overflow, record.flags));
+
+    // the loaded frame is the newest pending one; a lone record whose check passed is the closing slot's
+    loaded = pending[c].size() == 0 &&
+        (closing_pending[c] == 1 ? record.flags[FLAG_UNCHECKED] || record.flags[FLAG_TRUNCATED] : 1'b1);
+    if (!llr_seen[c] && job_disc(c, current_job[c]) && loaded) begin
+      string cause;
+      string expected;
+      cause = flags.overflow ? "dropped jobs" : "a stream gap";
+      expected = flags.overflow ? "DISC and OVERFLOW" : "DISC";
+      if (!record.flags[FLAG_DISC] || (flags.overflow && !record.flags[FLAG_OVERFLOW]))
+        nzc_tb_report::error($sformatf(
+                             "record_disc: carrier %0d job %0d after %s closed frame %0d with flags %04h, %s expected",
+                             c, current_job[c], cause, record.frame_seq, record.flags, expected));
+      else nzc_tb_report::count("record_disc");
+      nzc_tb_report::note($sformatf("record_disc: carrier %0d job %0d (overflow %0d) closed frame %0d, flags %04h",
+                                    c, current_job[c], flags.overflow, record.frame_seq, record.flags));
+    end
+  endfunction
+
+  function automatic void engine_entry(nzc_eng_out_t entry);
+    int c;
+    c = int'(entry.carrier);
+    if (!job_seen[c] || entry.seq != current_job[c]) begin
+      if (job_seen[c] && !llr_seen[c]) close_step(c);
+      job_seen[c] = 1'b1;
+      current_job[c] = 32'(entry.seq);
+      llr_seen[c] = 1'b0;
+      closing_pending[c] = pending[c].size();
+      if (job_flags[c].exists(current_job[c]) && job_flags[c][current_job[c]].ctx_reset) record_watch[c] = 1'b0;
+    end
+    case (entry.kind)
+      NZC_OUT_LLR: begin
+        nzc_out_llr_t llr;
+        llr = nzc_out_llr_t'(entry.data);
+        if (!llr_seen[c]) close_step(c);
+        llr_seen[c] = 1'b1;
+        if (llr.frame_start) begin
+          pending_frame_t frame;
+          frame.job = current_job[c];
+          frame.disc = job_flags[c].exists(frame.job) && job_flags[c][frame.job].disc;
+          frame.overflow = job_flags[c].exists(frame.job) && job_flags[c][frame.job].overflow;
+          pending[c].push_back(frame);
+        end
+      end
+      NZC_OUT_REC_LO: begin
+        nzc_out_rec_lo_t record;
+        record = nzc_out_rec_lo_t'(entry.data);
+        // a record built from a damaged state word need not match a frame, so the carrier is left alone
+        if (record.flags[FLAG_CTX_ERROR]) record_watch[c] = 1'b0;
+        if (record_watch[c]) record_entry(c, record);
+      end
+      NZC_OUT_JOB_END: if (!llr_seen[c]) begin
+        close_step(c);
+        llr_seen[c] = 1'b1;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // a carrier named in +disc_framed had a frame open or held at every gap and overflow
+  function automatic void check_disc_records();
+    for (int c = 0; c < int'(NUM); c++)
+    if (disc_framed[c] && disc_closes[c] == 0)
+      nzc_tb_report::error($sformatf("record_disc: carrier %0d: no discontinuity closed a frame", c));
+    else if (disc_closes[c] != 0)
+      nzc_tb_report::note($sformatf("record_disc: carrier %0d: %0d discontinuities closed a frame", c,
+                                    disc_closes[c]));
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n !== 1'b1) begin
+      for (int c = 0; c < int'(NUM); c++) begin
+        job_flags[c].delete();
+        pending[c].delete();
+        job_seen[c] = 1'b0;
+        llr_seen[c] = 1'b0;
+        record_watch[c] = 1'b1;
+        disc_closes[c] = 0;
+      end
+    end else begin
+      int older;
+      for (int e = 0; e < int'(NZC_NUM_ENGINES); e++)
+      if (dut.buf_engine_job_valid[e])
+        job_flags[dut.buf_engine_job[e].carrier][32'(dut.buf_engine_job[e].seq)] = dut.buf_engine_job[e].flags;
+
+      // one carrier on both engines in a cycle: the entry of the job already seen goes first
+      older = 0;
+      if (NZC_NUM_ENGINES > 1 && dut.engine_dma_valid[0] && dut.engine_dma_valid[1] &&
+          dut.engine_dma_out[0].carrier == dut.engine_dma_out[1].carrier &&
+          32'(dut.engine_dma_out[1].seq) == current_job[dut.engine_dma_out[1].carrier])
+        older = 1;
+      for (int i = 0; i < int'(NZC_NUM_ENGINES); i++) begin
+        int e;
+        e = (i + older) % int'(NZC_NUM_ENGINES);
+        if (dut.engine_dma_valid[e]) engine_entry(dut.engine_dma_out[e]);
       end
     end
   end
@@ -2538,6 +2690,7 @@ module nzc_tb_top #(
         wait (adc.file_done);
         repeat (int'(drain_cycles)) @(posedge clk);
         finish_events();
+        check_disc_records();
         foreach (checkers[i]) begin
           if (nzc_tb_report::count_of(checkers[i]) == 0)
             nzc_tb_report::error($sformatf("the %s checker compared nothing", checkers[i]));
