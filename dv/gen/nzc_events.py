@@ -363,11 +363,13 @@ def check_carrier(index, report, log, ring, limits, last_beat, jobs=(), gaps=())
     # every unflagged frame carries the transmitted payload
     for r in ring:
         if "error" in r:
-            # a flagged record is excused wherever it was stamped, as in nzc_frames.py
-            if r.get("flags", 0) & ~NOT_EXCUSING:
-                notes.append(f"slot {r['slot']} (flags {r['flags']:04x}): {r['error']}")
-            else:
+            # a flagged record is excused wherever it was stamped, unless its flags leave the stamp bounded
+            if not r.get("flags", 0) & ~NOT_EXCUSING:
                 problems.append(f"record: slot {r['slot']}: {r['error']}")
+            elif nzc_frames.stamp_checked(r["flags"]):
+                problems.append(f"stamp: slot {r['slot']} (flags {r['flags']:04x}): {r['error']}")
+            else:
+                notes.append(f"slot {r['slot']} (flags {r['flags']:04x}): {r['error']}")
             continue
         if r["wrong"] and not r["flags"] & ~NOT_EXCUSING:
             problems.append(f"unflagged: unflagged frame with wrong data: slot {r['slot']} frame {r['frame']['sequence']} "
@@ -375,7 +377,7 @@ def check_carrier(index, report, log, ring, limits, last_beat, jobs=(), gaps=())
 
     # stamps against the unique words' input instants
     low, high = nzc_frames.stamp_window(report)
-    stamps = [r for r in ring if "frame" in r and nzc_frames.stamp_checked(r["flags"], not r["wrong"])]
+    stamps = [r for r in ring if "frame" in r and nzc_frames.stamp_checked(r["flags"])]
     for r in stamps:
         if not low <= r["offset"] <= high:
             problems.append(f"stamp: slot {r['slot']} frame {r['frame']['sequence']} (flags {r['flags']:04x}): timestamp "

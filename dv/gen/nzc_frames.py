@@ -34,9 +34,9 @@ CHANNEL_RATE_FACTOR = 2.0
 CHANNEL_TAIL = 1e-6
 
 
-def stamp_checked(flags, clean):
-    """A record without TIMING_UNLOCK, ACQUIRE, SLIP and CTX_ERROR carries its word's instant, unflagged always."""
-    return not flags & STAMP_UNCHECKED and (not flags & EXCUSED or clean)
+def stamp_checked(flags):
+    """A record without TIMING_UNLOCK, ACQUIRE, SLIP and CTX_ERROR carries its word's instant, whatever its data."""
+    return not flags & STAMP_UNCHECKED
 
 
 def stamp_window(report):
@@ -105,6 +105,7 @@ def check_carrier(index, slots, report, channel=False):
     drop_only = []
     clean = {}
     failures = []
+    misplaced = []
     offsets = []
     stamps = []
     unflagged = []
@@ -129,10 +130,10 @@ def check_carrier(index, slots, report, channel=False):
         errors = len({i // bits_per_symbol for i in wrong})
         limit = channel_limit(report, frame["payload_length"]) if channel else 0
         clean[frame["sequence"]] = whole and not wrong
-        if stamp_checked(flags, whole and not wrong):
+        if stamp_checked(flags):
             stamps.append(offset)
             if not low <= offset <= high:
-                failures.append(
+                misplaced.append(
                     f"slot {slot} frame {frame['sequence']} (flags {flags:04x}): timestamp {timestamp} is "
                     f"{offset:.1f} samples from the unique word, outside {low:.1f} to {high:.1f}"
                 )
@@ -173,7 +174,7 @@ def check_carrier(index, slots, report, channel=False):
         for sequence, name in drop_only
         if clean.get(sequence - 1, False) and clean.get(sequence + 1, False)
     ]
-    return exact, excused, failures, offsets, drops, false_drops, stamps, sorted(unflagged), flagged
+    return exact, excused, failures, misplaced, offsets, drops, false_drops, stamps, sorted(unflagged), flagged
 
 
 def main(argv=None):
@@ -209,7 +210,7 @@ def main(argv=None):
     for index, ring in sorted(rings.items()):
         with open(os.path.join(args.out, f"{args.run}.carrier{index}.json")) as handle:
             report = json.load(handle)
-        exact, excused, failures, offsets, drops, false_drops, stamps, unflagged, flagged = check_carrier(
+        exact, excused, failures, misplaced, offsets, drops, false_drops, stamps, unflagged, flagged = check_carrier(
             index, ring["slots"], report, args.channel_errors
         )
         need = args.min_frames if index == min(rings) else args.min_other
@@ -223,15 +224,18 @@ def main(argv=None):
             )
         kind = "correct" if args.channel_errors else "error-free"
         print(
-            f"frames: carrier {index}: {exact} {kind}, {excused} flagged, {len(failures)} bad, "
+            f"frames: carrier {index}: {exact} {kind}, {excused} flagged, {len(failures)} bad, {len(misplaced)} misplaced, "
             f"{drops} caught by CARRIER_DROP alone{spread}"
         )
-        for text in (failures + false_drops)[:5]:
+        for text in (failures + misplaced + false_drops)[:5]:
             print(f"frames: carrier {index}: {text}")
         # a run with a channel disturbance may flag error-free frames around it
         problems = []
         if failures:
             problems.append(f"bad: {len(failures)} frames with wrong data or a wrong length or timestamp")
+        if misplaced:
+            problems.append(f"stamp: {len(misplaced)} frames without TIMING_UNLOCK, ACQUIRE and SLIP stamped outside "
+                            f"{low:.1f} to {high:.1f} samples from their unique word")
         if false_drops and not args.require_drop:
             problems.append(f"drop: {len(false_drops)} error-free frames flagged CARRIER_DROP alone")
         if exact < need:

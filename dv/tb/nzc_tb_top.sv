@@ -252,8 +252,17 @@ module nzc_tb_top #(
     if (pair("err_slverr", first, second)) mem.add_error_count(first, second, NZC_TB_SLVERR);
     if (pair("err_decerr", first, second)) mem.add_error_count(first, second, NZC_TB_DECERR);
 
-    // stream gaps
+    // stream gaps, one as +gap=cycle,beats or several as +gaps=cycle:beats,cycle:beats
     if (pair("gap", first, second)) adc.add_gap(longint'(first), longint'(second));
+    if ($value$plusargs("gaps=%s", text)) begin
+      string items[$];
+      string fields[$];
+      void'(split(text, ",", items));
+      foreach (items[i]) begin
+        if (split(items[i], ":", fields) != 2) nzc_tb_report::error($sformatf("gap %s is not cycle:beats", items[i]));
+        else adc.add_gap(longint'(fields[0].atoi()), longint'(fields[1].atoi()));
+      end
+    end
     gap_after_start = pair("gap_after_start", gap_after_delay, gap_after_length);
     if ($value$plusargs(
             "gap_rate=%s", text
