@@ -87,11 +87,11 @@ The testbench is built from plain classes, interfaces and modules. There is no U
      - reads the ring image that the testbench writes at the end of a run, finds the transmitted frame of
        every record by its unique-word timestamp and compares the sign of every LLR with the transmitted
        payload bit. A frame with any flag other than OVR and SATURATION is counted, not compared, and
-       every other frame must match, the first frames of a carrier included. The stamp of every unflagged
-       record, and of every flagged record whose LLR signs all match, must lie within the bounds of the
-       Timestamp section (Frame stage) of the input sample at which the generator placed the first symbol
-       of its unique word, the carrier's timing offset and clock offset included, unless the record
-       carries TIMING_UNLOCK, ACQUIRE, SLIP or CTX_ERROR. dv/gen/nzc_events.py applies the same check to the
+       every other frame must match, the first frames of a carrier included. The stamp of every record
+       without TIMING_UNLOCK, ACQUIRE, SLIP and CTX_ERROR, whatever its other flags and its data, must lie
+       within the bounds of the Timestamp section (Frame stage) of the input sample at which the generator
+       placed the first symbol of its unique word, the carrier's timing offset and clock offset included.
+       This part of the check is named ``stamp``. dv/gen/nzc_events.py applies the same check to the
        carriers it watches. The testbench programs TS_OFFSET by the rule of that section.
        With ``+channel_errors`` (``--channel-errors``) an unflagged frame is correct when its record
        matches a transmitted frame, holds the whole payload, carries a stamp within those bounds and has
@@ -501,6 +501,13 @@ flags the carrier's next job ctx_reset itself, and the store's ``ctx_buf_reset``
 that the model lost before the carrier is granted again. The rules of the specification are checked as
 well. The model cannot say which sample a full buffer drops, so for an overflow the carrier's engine
 output and buffer are left out of the model comparison from the fault on, and only the rules are checked.
+In every top-level run the testbench also follows each carrier's engine entries (check ``record_disc``). A
+frame is pending from its first LLR entry to its record. A job with flags.disc that is not the first job
+of an epoch (a stream gap or dropped jobs) must close every pending frame before its first LLR entry, and
+the record of the newest one, open or held, must carry DISC, and OVERFLOW after dropped jobs. The older
+record is the closing slot's. A frame whose first LLR entry is in a disc job must carry that job's DISC and
+OVERFLOW. A carrier is no longer followed from its first CTX_ERROR record or ctx_reset job, and
+``+disc_framed`` names the carriers that must have had a frame at each such job.
 The DMA model takes the RTL's engine output, so every burst of every carrier is still compared, up to a
 DMA halt of that carrier. Context errors are injected between clock edges by flipping bits of the code
 word in the RAM model of the bank, in the cycle in which the carrier's job is released, so the next job
@@ -590,6 +597,19 @@ it active.
        overflow set, and a record flagged DISC and OVERFLOW; every other carrier has no overflow and is
        bit-exact with the model. The scheduler's wait bound assertion is off (``+nzc_no_wait_bound``)
      - use case 4, R8
+   * - overflow_held
+     - three QPSK carriers at 50 Msym/s (k = 1), 20 dB, offsets within 0.5% and 50 ppm, and one at 5 Msym/s
+       (top_qpsk_three_50.json), stimulus seed 90. WREADY is held low from cycle 54,800 for 35,000 cycles,
+       so every QPSK carrier overflows once. The last job of carrier 1 before the drop ends after the last
+       payload symbol of a frame and before its closing unique word, so the first job after the drop
+       closes a held frame. Its record must carry DISC and OVERFLOW (``record_disc``), and the other two
+       close open frames
+     - use case 4
+   * - gap_held
+     - the carriers of overflow_held over 100,000 beats with a stream gap of 4 beats at cycle 62,600, which
+       finds carriers 0 and 2 with a held frame and carrier 1 with an open one. Each record that the first
+       job after the gap sends must carry DISC
+     - use case 4
 
 Reconfiguration in operation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -901,6 +921,13 @@ checked bit for bit throughout.
        AGC_INIT_GAIN 1.0 (top_eq_level.json), 120,000 beats. At least three error-free frames on every
        carrier, each with its timestamp within the bounds of Frame stage, Timestamp, which a delay moved off
        the centre tap exceeds
+     - use case 1
+   * - gap_centre, gap_centre_8psk
+     - QPSK at 50 Msym/s (k = 1), 22 dB, +0.8% offset and +90 ppm, started at cycle 4,000 beside 8PSK at
+       45 Msym/s (top_qpsk_gap_centre.json), 70,000 beats on stimulus seeds 14 and 20, with stream gaps of
+       4 beats at cycle 9,611 and 5 beats at cycle 23,790 while both carriers acquire (``+gaps``). Every
+       frame without TIMING_UNLOCK, ACQUIRE and SLIP stamped within the bounds of Frame stage, Timestamp
+       (``frames.stamp``)
      - use case 1
 
 The six runs before level took 460 s of processor time together in the timing table (load_mix 171 s, echo
@@ -1928,11 +1955,11 @@ unflagged and the payload check failed.
 Known failing runs
 ------------------
 
-Four runs of dv/top/system fail and stay in the suite. dv/known_issues.txt lists each with the checks it
-fails and a one-line reason. A check is named by the prefix of its ``NZC_ERROR`` line, and the two checking
-scripts name their parts as well: dv/gen/nzc_frames.py prints ``FAIL bad``, ``drop``, ``count`` or
-``first`` for its payload check and dv/gen/nzc_events.py prints ``FAIL lock``, ``slip``, ``los``,
-``reacquire`` and the others for its channel-event check, so a failed part is named ``frames.count`` or ``events.slip``.
+Eight runs fail and stay in the suite, four of dv/top/system and four of dv/top/faults and
+dv/top/equalizer. dv/known_issues.txt lists each with the checks it fails and a one-line reason. A check
+is named by the prefix of its ``NZC_ERROR`` line, and the two checking scripts name their parts as well:
+dv/gen/nzc_frames.py prints ``FAIL bad``, ``stamp``, ``drop``, ``count`` or ``first`` for its payload check
+and dv/gen/nzc_events.py prints ``FAIL lock``, ``slip``, ``los``, ``reacquire`` and the others for its channel-event check, so a failed part is named ``frames.count`` or ``events.slip``.
 ``scripts/nzc_sim.py`` reports a listed run KNOWN only when it ends on its own ``NZC_RESULT FAIL`` line with a
 zero exit status and the set of checks it names equals the listed set. A listed run that fails another check
 or another part of a script, more or fewer of them, crashes, times out or does not build is reported FAIL. The
@@ -1968,6 +1995,23 @@ engine entry and burst equals the C model, so the failure is behaviour that the 
      - The frame with the step is flagged SLIP, TIMING_UNLOCK, CARRIER_DROP and ACQUIRE, the next record
        CARRIER_DROP and ACQUIRE, frame 7 is lost on the air and frame lock is lost at symbol 8,280. 9
        error-free frames, clean from the record after that
+   * - faults:overflow_held
+     - record_disc
+     - Carrier 1 sends its held frame 5 (2,048 LLRs) with UNCHECKED only from the first job after the
+       dropped jobs. The frame opened in that job carries DISC and OVERFLOW
+   * - faults:gap_held
+     - record_disc
+     - Carriers 0 and 2 send their held frame 4 with UNCHECKED only from the first job after the gap
+   * - equalizer:gap_centre
+     - frames.stamp
+     - The QPSK frames after the second gap are stamped +7.2, +9.0 and +10.9 input periods from their unique
+       words, against -10.8, -9.0 and -7.1 without the gaps, so one symbol (18 periods) late. The two
+       unflagged ones exceed the bound of +7.0
+   * - equalizer:gap_centre_8psk
+     - frames.stamp
+     - The 8PSK frames after the second gap are stamped -25.0 (ACQUIRE) and -26.1 input periods from their
+       unique words, against -5.0 and -6.1 without the gaps, so one symbol (20 periods) early. The unflagged
+       one exceeds the bound of -16.3
 
 The outcomes were printed by ``python3 scripts/nzc_sim.py`` on the runs, which reported each of them KNOWN.
 For oqpsk_quarter_return the same command with ``--known-issues`` pointing at a copy of the list that names
