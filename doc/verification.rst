@@ -1954,11 +1954,12 @@ unflagged and the payload check fails.
 Known failing runs
 ------------------
 
-Eight runs fail and stay in the suite, four of dv/top/system and four of dv/top/faults and
-dv/top/equalizer. dv/known_issues.txt lists each with the checks it fails and a one-line reason. A check
-is named by the prefix of its ``NZC_ERROR`` line, and the two checking scripts name their parts as well:
-dv/gen/nzc_frames.py prints ``FAIL bad``, ``stamp``, ``drop``, ``count`` or ``first`` for its payload check
-and dv/gen/nzc_events.py prints ``FAIL lock``, ``slip``, ``los``, ``reacquire`` and the others for its channel-event check, so a failed part is named ``frames.count`` or ``events.slip``.
+Four runs of dv/top/system fail and stay in the suite. dv/known_issues.txt lists each with the checks it
+fails and a one-line reason. A check is named by the prefix of its ``NZC_ERROR`` line, and the two checking
+scripts name their parts as well: dv/gen/nzc_frames.py prints ``FAIL bad``, ``stamp``, ``drop``, ``count``
+or ``first`` for its payload check and dv/gen/nzc_events.py prints ``FAIL lock``, ``slip``, ``los``,
+``reacquire`` and the others for its channel-event check, so a failed part is named ``frames.count`` or
+``events.slip``.
 ``scripts/nzc_sim.py`` reports a listed run KNOWN only when it ends on its own ``NZC_RESULT FAIL`` line with a
 zero exit status and the set of checks it names equals the listed set. A listed run that fails another check
 or another part of a script, more or fewer of them, crashes, times out or does not build is reported FAIL. The
@@ -1994,23 +1995,6 @@ engine entry and burst equals the C model, so the failure is behaviour that the 
      - The frame with the step is flagged SLIP, TIMING_UNLOCK, CARRIER_DROP and ACQUIRE, the next record
        CARRIER_DROP and ACQUIRE, frame 7 is lost on the air and frame lock is lost at symbol 8,280. 9
        error-free frames, clean from the record after that
-   * - faults:overflow_held
-     - record_disc
-     - Carrier 1 sends its held frame 5 (2,048 LLRs) with UNCHECKED only from the first job after the
-       dropped jobs. The frame opened in that job carries DISC and OVERFLOW
-   * - faults:gap_held
-     - record_disc
-     - Carriers 0 and 2 send their held frame 4 with UNCHECKED only from the first job after the gap
-   * - equalizer:gap_centre
-     - frames.stamp
-     - The QPSK frames after the second gap are stamped +7.2, +9.0 and +10.9 input periods from their unique
-       words, against -10.8, -9.0 and -7.1 without the gaps, so one symbol (18 periods) late. The two
-       unflagged ones exceed the bound of +7.0
-   * - equalizer:gap_centre_8psk
-     - frames.stamp
-     - The 8PSK frames after the second gap are stamped -25.0 (ACQUIRE) and -26.1 input periods from their
-       unique words, against -5.0 and -6.1 without the gaps, so one symbol (20 periods) early. The unflagged
-       one exceeds the bound of -16.3
 
 The outcomes were printed by ``python3 scripts/nzc_sim.py`` on the runs, which reported each of them KNOWN.
 For oqpsk_quarter_return the same command with ``--known-issues`` pointing at a copy of the list that names
