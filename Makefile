@@ -72,14 +72,25 @@ mutants-draw:
 header:
 	python3 scripts/nzc_regs_header.py
 
+# the carrier of top_acquire_low is 9.3 dB weaker than that of top_acquire, and both cases run even when
+# the first misses
+ACQ_CASES := top_acquire:acq top_acquire_low:acq_low
+
 acquisition:
 	@mkdir -p $(BUILD)/acquisition
-	python3 dv/gen/nzc_gen.py dv/tests/cases/top_acquire.json --seed 1 --trials 100 --binary \
-		--out $(BUILD)/acquisition --run acq > $(BUILD)/acquisition/generate.log
+	for item in $(ACQ_CASES); do \
+		python3 dv/gen/nzc_gen.py dv/tests/cases/$${item%%:*}.json --seed 1 --trials 100 --binary \
+			--out $(BUILD)/acquisition --run $${item##*:} > $(BUILD)/acquisition/generate_$${item##*:}.log; \
+	done
 	gcc -O2 -std=gnu99 -I$(VLT_INCLUDE) -o $(BUILD)/acquisition/nzc_acq dv/top/load/nzc_acq.c \
 		dv/tb/nzc_tb_cfg.c $(ACQ_MODEL) -lm
 	# the carrier starts at stream beat 1908, where the top-level testbench of the default build issues START
-	$(BUILD)/acquisition/nzc_acq $(BUILD)/acquisition acq 1 100 4096 95 1908
+	status=0; \
+	for item in $(ACQ_CASES); do \
+		echo "acquisition: $${item%%:*}"; \
+		$(BUILD)/acquisition/nzc_acq $(BUILD)/acquisition $${item##*:} 1 100 4096 95 1908 || status=1; \
+	done; \
+	exit $$status
 
 # the C model of the chain over seeds and start beats, with the frequency hold and without it (-DNZC_HOLD_JOBS=0)
 # usage: scripts/nzc_chain_sweep.py CASE.json:FIRST-LAST ... [--checks steps|fade] [--beats FIRST:LAST:STEP]

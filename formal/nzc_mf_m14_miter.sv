@@ -124,13 +124,18 @@ module nzc_mf_m14_miter
       assume (u_gold.u_agc.q3_end_q == u_mutant.u_agc.q3_end_q);
       assume (u_gold.u_agc.q4_up_q == u_mutant.u_agc.q4_up_q);
       assume (u_gold.u_agc.q4_down_q == u_mutant.u_agc.q4_down_q);
+      assume (u_gold.u_agc.q4_double_q == u_mutant.u_agc.q4_double_q);
+      assume (u_gold.u_agc.q4_halve_q == u_mutant.u_agc.q4_halve_q);
       assume (u_gold.u_agc.q4_step_q == u_mutant.u_agc.q4_step_q);
       assume (u_gold.u_agc.q4_end_q == u_mutant.u_agc.q4_end_q);
       assume (u_gold.u_agc.agc_enable_q == u_mutant.u_agc.agc_enable_q);
       assume (u_gold.u_agc.agc_hold_q == u_mutant.u_agc.agc_hold_q);
+      assume (u_gold.u_agc.agc_coarse_q == u_mutant.u_agc.agc_coarse_q);
       assume (u_gold.u_agc.agc_step_shift_q == u_mutant.u_agc.agc_step_shift_q);
       assume (u_gold.u_agc.agc_hi_q == u_mutant.u_agc.agc_hi_q);
       assume (u_gold.u_agc.agc_lo_q == u_mutant.u_agc.agc_lo_q);
+      assume (u_gold.u_agc.agc_quarter_q == u_mutant.u_agc.agc_quarter_q);
+      assume (u_gold.u_agc.agc_four_q == u_mutant.u_agc.agc_four_q);
     end
   end
 
@@ -195,6 +200,7 @@ module nzc_mf_m14_miter
     assume (u_gold.agc_copy == u_mutant.agc_copy);
     assume (u_gold.next_agc_enable_q == u_mutant.next_agc_enable_q);
     assume (u_gold.next_los_q == u_mutant.next_los_q);
+    assume (u_gold.next_coarse_q == u_mutant.next_coarse_q);
     assume (u_gold.next_agc_step_shift_q == u_mutant.next_agc_step_shift_q);
     assume (u_gold.next_agc_target_q == u_mutant.next_agc_target_q);
     assume (u_gold.next_tol_q == u_mutant.next_tol_q);
@@ -253,6 +259,8 @@ module nzc_mf_m14_miter
       assert (u_gold.u_agc.q4_done_q == u_mutant.u_agc.q4_done_q);
       assert (u_gold.u_agc.q4_up_q == u_mutant.u_agc.q4_up_q);
       assert (u_gold.u_agc.q4_down_q == u_mutant.u_agc.q4_down_q);
+      assert (u_gold.u_agc.q4_double_q == u_mutant.u_agc.q4_double_q);
+      assert (u_gold.u_agc.q4_halve_q == u_mutant.u_agc.q4_halve_q);
       assert (u_gold.u_agc.q4_step_q == u_mutant.u_agc.q4_step_q);
       assert (u_gold.u_agc.q4_end_q == u_mutant.u_agc.q4_end_q);
       assert (u_gold.u_agc.gain_q == u_mutant.u_agc.gain_q);
@@ -261,9 +269,12 @@ module nzc_mf_m14_miter
       assert (u_gold.u_agc.switch_at_q == u_mutant.u_agc.switch_at_q);
       assert (u_gold.u_agc.agc_enable_q == u_mutant.u_agc.agc_enable_q);
       assert (u_gold.u_agc.agc_hold_q == u_mutant.u_agc.agc_hold_q);
+      assert (u_gold.u_agc.agc_coarse_q == u_mutant.u_agc.agc_coarse_q);
       assert (u_gold.u_agc.agc_step_shift_q == u_mutant.u_agc.agc_step_shift_q);
       assert (u_gold.u_agc.agc_hi_q == u_mutant.u_agc.agc_hi_q);
       assert (u_gold.u_agc.agc_lo_q == u_mutant.u_agc.agc_lo_q);
+      assert (u_gold.u_agc.agc_quarter_q == u_mutant.u_agc.agc_quarter_q);
+      assert (u_gold.u_agc.agc_four_q == u_mutant.u_agc.agc_four_q);
     end
   end
 

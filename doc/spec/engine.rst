@@ -250,14 +250,31 @@ i = 64b to 64b + 63 (b = 0 to 7). After block b:
    hi   = T + (T >> AGC_TOL_SHIFT)                    (33 bits)
    lo   = T - (T >> AGC_TOL_SHIFT)
    d    = max(g >> AGC_STEP_SHIFT, 1)
-   g'   = max(g - d, 1)          if mean > hi
-          min(g + d, 65535)      if mean < lo
-          g                      otherwise
+   g'   = max(g >> 1, 1)                if coarse and mean > T << 2     (34 bits)
+          min(max(2 g, 1), 65535)       if coarse and mean < T >> 2
+          max(g - d, 1)                 if mean > hi
+          min(g + d, 65535)             if mean < lo
+          g                             otherwise
 
-T is AGC_TARGET. The new gain g' applies from sample i = 64b + 96 on, so the 32 samples after the block
-still use the old gain and block b + 1 is partly measured with it. The state saved at the end
-of the job is the gain after block 7. With AGC_ENABLE = 0 the gain is AGC_INIT_GAIN throughout, and that is
-what is saved.
+T is AGC_TARGET, and the first rule that applies is taken. The new gain g' applies from sample i = 64b + 96
+on, so the 32 samples after the block still use the old gain and block b + 1 is partly measured with it.
+The state saved at the end of the job is the gain after block 7. With AGC_ENABLE = 0 the gain is
+AGC_INIT_GAIN throughout, and that is what is saved.
+
+coarse is 1 in a job that loads AGC_INIT_GAIN with the AGC enabled, that is a fresh job or one whose state
+word is read with a double-bit error (Initial state). Such a job doubles or halves the gain while a block
+lies more than 6 dB from the target, so a new carrier within 40 dB of the target level ends its first job
+within 6 dB of it, and the fine steps close on the dead zone from there. The steps of 1/16 alone change
+the gain by a factor of at most 1.62 a job, so a carrier that needs a gain of 6.4 from AGC_INIT_GAIN = 1.0
+(TUNER_POWER about 35 at 50 Msym/s, k = 1) would reach the target only in its fifth job, and its first
+block estimates and unique words would be taken far below the level the loops are set for. On a steady
+signal a doubling lifts the power to at most 1.6 T, not T, because the block that asks for it can be
+measured partly at the half gain before it, and a halving leaves at least 0.4 T. Jobs that load a saved
+gain take the fine steps only, so a fade or a burst of noise on a carrier in track moves its gain by at
+most 1/16 a block. ``dv/unit/mf:wide_level`` runs carriers from about 20 dB below the level that suits
+their initial gain to far above it, with 20% of the state reads damaged. After every job that starts from
+AGC_INIT_GAIN the saved gain must put the power of the job's last two blocks, computed from the buffer in
+floating point, within 9 dB of the target, besides every output and saved gain equal to the C model.
 
 A job whose flags carry loss of signal (flags.los) holds the gain. It runs with the loaded gain throughout,
 no block changes it, and the loaded gain is saved. Measured on the noise of a fade, the gain would end about
@@ -505,9 +522,9 @@ The unusual values have these reasons:
 
 * The acquisition set is damped to about 2.7 rather than 0.7, because I carries over into the tracking
   set. At 6 dB a loop damped to 0.7 still holds a noisy integrator when timing lock is gained two or three
-  jobs after START, and the sampling phase walks off again. KI = 4 keeps that integrator quiet. 95 of
-  the 100 trials of ``make acquisition`` lock with it. KI = 64 with KI_TRACK = 4 locked 75 of them when
-  it was last run.
+  jobs after START, and the sampling phase walks off again. KI = 4 keeps that integrator quiet. 97 of
+  the 100 trials of each case of ``make acquisition`` lock with it. KI = 64 with KI_TRACK = 4 locked 75
+  of the trials of top_acquire when it was last run.
 * KP_TRACK = 2 with KI_TRACK = 1 narrows the tracking loop by about 3 and keeps its damping near 1. With
   the wider tracking set KP_TRACK = 1 and KI_TRACK = 0 the 8PSK carrier at a symbol error rate of 10^-2
   loses 0.30 dB against theory, and 0.18 dB with this one. Narrower gears (KP_TRACK = 3) lock 93 to 96 of
@@ -540,7 +557,11 @@ The unusual values have these reasons:
   wrote unflagged frames with wrong symbols after a quarter step, where the dip of the SNR estimate flags
   ACQUIRE at 10 dB. An OQPSK carrier at the Es/N0 of a symbol error rate of 10^-2 is not served by the
   engine (Verification, Loop settings and the drop metric), so a lower threshold gains nothing there.
-* SEARCH_THR = N - 8 and CHECK_THR = N / 2 lock 95 of the 100 trials of ``make acquisition`` at 6 dB.
+* SEARCH_THR = N - 8 and CHECK_THR = N / 2 lock 97 of the 100 trials of each case of ``make acquisition``
+  at 6 dB.
+* AGC_INIT_GAIN = 1.0 needs no setting from the carrier's level, because the coarse steps of the AGC
+  bring a new carrier to the target within its first job (AGC). ``make acquisition`` runs its carrier at
+  two levels for that reason, with TUNER_POWER about 300 and about 35 (gains of about 2.1 and 6.4).
 
 A loop damped far below 0.5 rings at its natural period and can lose timing lock on a 100 ppm clock even
 at high Es/N0. KP = 1000 and KI = 16 with zero shifts give a damping of about 0.1 on QPSK at the AGC target

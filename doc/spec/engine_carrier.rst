@@ -256,12 +256,12 @@ and nu change by the first rule that applies:
 
 The settled gears therefore count the estimates that found the carrier neither locked nor framed, and
 the fourth such estimate in a row starts the estimate again from NU_INIT at gear 0. A wrong estimate
-at a short lag, as the AGC and the equalizer of a new carrier still settle, can leave nu a multiple of
-1 / (M L) of the symbol rate from the carrier for a longer lag L. The estimates at that lag and every
-longer one then read zero, and the lock flag never rises. The restart returns nu to NU_INIT, so the
-lag of 1 symbol sees the carrier within its range of +-1 / (2 M) again, which a false nu does not
-ensure. A carrier at 6 dB, whose lock flag seldom rises, is kept from the restart by its frame
-position once nzc_frame has found a unique word.
+at a short lag, from the noise of a carrier at 6 dB or while the equalizer of a new carrier still
+settles, can leave nu a multiple of 1 / (M L) of the symbol rate from the carrier for a longer lag L.
+The estimates at that lag and every longer one then read zero, and the lock flag never rises. The
+restart returns nu to NU_INIT, so the lag of 1 symbol sees the carrier within its range of +-1 / (2 M)
+again, which a false nu does not ensure. A carrier at 6 dB, whose lock flag seldom rises, is kept from
+the restart by its frame position once nzc_frame has found a unique word.
 
 P measures how well the phase differences agree. With symbol centres on time, a QPSK carrier at an
 Es/N0 of 6 dB gives a mean resultant of about 0.13 of a full sum, that is P of about 240 x 2^16.
@@ -317,8 +317,17 @@ lost and no unflagged frame carrying wrong data.
 Run by hand on the C model of the whole chain over 150,000 cycles, 360 trials of the case of ``make
 acquisition`` (seeds 1 to 40, START at nine beats from 300 to 3,900) restarted the estimate of 13
 carriers, and all of them ended with frame lock. Without the restart 6 of them stayed 3.1% to 12.5% of
-the symbol rate from their offset without frame lock to the end. The figure of ``make acquisition`` is
-unchanged, because no restart falls within the first 4,096 symbols.
+the symbol rate from their offset without frame lock to the end.
+
+A restart can fall within the first 4,096 symbols of a new carrier, in its jobs 9 to 16, when the
+estimates of its jobs 2 to 9 or later ones raise the gears through 0 to 7 and the settled gears see
+neither lock nor a frame position. Such a trial does not reach frame lock
+within that limit, because the gears need four more jobs. Over 1,400 trials of each case of ``make
+acquisition`` (seeds 1 to 200, START at the seven beats from 1,900 to 2,020 in steps of 20) it happened in
+36 trials of ``top_acquire`` and 32 of ``top_acquire_low`` on the default build, and in 33 of each
+without the equalizer. In about 85% of them nu had settled more than 0.5% of the symbol rate from the
+offset, and the same trials missed the limit with the restart taken out of the C model, so the restart
+leaves the figures of ``make acquisition`` as they are (Verification, New carrier below the AGC target).
 
 The unit tests ``alias_qpsk_block``, ``alias_8psk_block`` and ``alias_bpsk_block`` (``make test``)
 start a carrier at 1% offset and move its stimulus 6.25%, 3.125% and 25% of the symbol rate higher in
@@ -917,12 +926,14 @@ of 12 trials of ``top_acquire`` at 30 dB its mean M / S is -0.03 to 0.08, agains
 recommended loop, and at 6 dB many of its jobs give a block sum that is close to noise.
 
 ``make acquisition`` runs the requirement through the whole chain of the block's C model (ingest,
-tuner, buffer, matched filter, AGC, timing loop, this stage and nzc_frame) on 100 seeded trials of the
-case ``top_acquire`` (50 Msym/s, 2.25 samples a symbol, roll-off 0.25, offset drawn from -5% to +5%,
-+100 ppm, unique word of 64 symbols, payload of 1,024, pilots of 16 every 256), with the carrier started
-at stream beat 1,908 and every loop at the recommended QPSK setting. A trial passes when the status of a
-job within the first 4,096 symbols reports frame lock. Seeds 101 to 200, the other start beats and the
-other rows were run with the same generator and program outside the make target.
+tuner, buffer, matched filter, AGC, timing loop, this stage and nzc_frame) on 100 seeded trials of each
+of the cases ``top_acquire`` and ``top_acquire_low`` (50 Msym/s, 2.25 samples a symbol, roll-off 0.25,
+offset drawn from -5% to +5%, +100 ppm, unique word of 64 symbols, payload of 1,024, pilots of 16 every
+256). The carrier of ``top_acquire_low`` is 9.3 dB weaker, so its TUNER_POWER reads about 35 against
+about 300 and its AGC gain settles near 6.4 against 2.1. The carrier starts at stream beat 1,908 and every
+loop runs the recommended QPSK setting. A trial passes when the status of a job within the first 4,096
+symbols reports frame lock. Seeds 101 to 200, the other start beats and the other rows were run with the
+same generator and program outside the make target.
 
 .. list-table::
    :header-rows: 1
@@ -932,10 +943,14 @@ other rows were run with the same generator and program outside the make target.
      - seeds 1 to 100
      - seeds 101 to 200
      - other start beats (300 to 4,100)
-   * - recommended
+   * - recommended, ``top_acquire``
      - 97
      - 97
-     - 92 to 99
+     - 92 to 97
+   * - recommended, ``top_acquire_low``
+     - 97
+     - 95
+     - 90 to 96
    * - timing KI = 8, KP_TRACK = 1, KI_TRACK = 0, SEARCH_THR 52 and CHECK_THR 40, start at beat 1,782
      - 98
      - 96
@@ -954,13 +969,15 @@ other rows were run with the same generator and program outside the make target.
 The start beat moves the unique words against the job grid. The first unique word in reach then
 falls between 0 and 1,136 symbols after the start, and frame lock needs the search to find one word
 and the check to confirm the next, so the carrier must be tracked within about 1,800 to 2,400 symbols
-of the start. The timing flag rises in the second to fifth job (mostly the second or third), the
-gears take four more, and most misses are trials in which the frequency is right only after that, or
-in which one late estimate of a small sum moves it by about 1%. At 6 dB the lock score rarely reaches
-LOCK_ON, because a symbol counts as good only with a probability of about 0.7 and a bad symbol costs
-two. The lock flag therefore stays 0 and the estimate keeps running at the settled gears, where half
-the correction keeps its jitter to about 0.1% of the symbol rate, which the PLL absorbs. Once the
-carrier has a frame position the gear stays at 4.
+of the start. The timing flag rises in the second to fifth job (mostly the second or third) and the
+gears take four more. In 65% to 82% of the misses of the 1,400-trial sets (Verification, New carrier
+below the AGC target) the estimate restarted within the limit, in most of them from a false frequency
+that an estimate at a short lag had left. Most of the others are trials in which the frequency is right
+only late, or in which one late estimate of a small sum moves it by about 1%. At 6 dB the lock score
+rarely reaches LOCK_ON, because a symbol counts as good only with a probability of about 0.7 and a bad
+symbol costs two. The lock flag therefore stays 0 and the estimate keeps running at the settled gears,
+where half the correction keeps its jitter to about 0.1% of the symbol rate, which the PLL absorbs. Once
+the carrier has a frame position the gear stays at 4.
 
 The unit tests ``block_qpsk_6db_min``, ``block_qpsk_6db_unlocked`` and ``block_offtime_unlocked`` of
 nzc_carrier (``make test``) run this gate at 6 dB: with and without timing lock the frequency ends

@@ -57,6 +57,8 @@ void nzc_mf(const nzc_eng_ctx_t *ctx, const nzc_token_t *token, const nzc_cplx_t
     int enable = (int)agc.agc_enable;
     /* a job with loss of signal holds the gain it loaded */
     int hold = token->job.flags.los;
+    /* a job that starts from the initial gain doubles or halves it while the power is 6 db off the target */
+    int coarse = token->fresh || token->ctx_lost;
     uint16_t resume = token->job.resume;
     uint32_t gain;
     uint32_t pending_gain = 0;
@@ -108,7 +110,11 @@ void nzc_mf(const nzc_eng_ctx_t *ctx, const nzc_token_t *token, const nzc_cplx_t
                 uint32_t d = current >> step_shift;
                 uint32_t next = current;
                 if (d < 1) d = 1;
-                if (mean > hi)
+                if (coarse && mean > ((uint64_t)target << 2))
+                    next = (current >> 1) ? current >> 1 : 1;
+                else if (coarse && mean < (target >> 2))
+                    next = (current << 1) > 65535 ? 65535 : (current << 1) ? current << 1 : 1;
+                else if (mean > hi)
                     next = (current > d) ? current - d : 1;
                 else if (mean < lo)
                     next = (current + d > 65535) ? 65535 : current + d;

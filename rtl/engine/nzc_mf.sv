@@ -82,6 +82,7 @@ module nzc_mf
   nzc_mod_e next_modulation_q;
   logic next_lost_q;
   logic next_los_q;
+  logic next_coarse_q;
   logic next_agc_enable_q;
   logic [3:0] next_agc_step_shift_q;
   logic [POWER_W-1:0] next_agc_target_q;
@@ -173,6 +174,7 @@ module nzc_mf
       next_fresh_q <= 1'b0;
       next_lost_q <= 1'b0;
       next_los_q <= 1'b0;
+      next_coarse_q <= 1'b0;
       fetch_answered_q <= '0;
     end else begin
       unique case (next_state_q)
@@ -185,6 +187,7 @@ module nzc_mf
             next_fresh_q <= engine_mf_fetch_job.flags.epoch | engine_mf_fetch_job.flags.ctx_reset;
             next_lost_q <= 1'b0;
             next_los_q <= engine_mf_fetch_job.flags.los;
+            next_coarse_q <= engine_mf_fetch_job.flags.epoch | engine_mf_fetch_job.flags.ctx_reset;
             fetch_answered_q <= '0;
           end
         end
@@ -193,6 +196,10 @@ module nzc_mf
             fetch_answered_q <= fetch_answered_q + 4'd1;
             if (ctx_mf_rsp.dbe) begin
               next_lost_q <= 1'b1;
+            end
+            // a state word lost to a double-bit error leaves the initial gain
+            if (fetch_answered_q == 4'(CFG_WORDS) && ctx_mf_rsp.dbe) begin
+              next_coarse_q <= 1'b1;
             end
             if (fetch_answered_q + 4'd1 == fetch_total) begin
               next_state_q <= NEXT_FULL;
@@ -441,6 +448,7 @@ module nzc_mf
       .mf_agc_copy      (agc_copy),
       .mf_agc_enable    (next_agc_enable_q),
       .mf_agc_hold      (next_los_q),
+      .mf_agc_coarse    (next_coarse_q),
       .mf_agc_step_shift(next_agc_step_shift_q),
       .mf_agc_target    (next_agc_target_q),
       .mf_agc_tolerance (next_tol_q),

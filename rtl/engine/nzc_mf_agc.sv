@@ -14,6 +14,7 @@ module nzc_mf_agc
     // settings of the next job, taken at the copy
     input logic                    mf_agc_enable,
     input logic                    mf_agc_hold,
+    input logic                    mf_agc_coarse,
     input logic [             3:0] mf_agc_step_shift,
     input logic [            31:0] mf_agc_target,
     input logic [            31:0] mf_agc_tolerance,
@@ -46,9 +47,12 @@ module nzc_mf_agc
   // settings
   logic agc_enable_q;
   logic agc_hold_q;
+  logic agc_coarse_q;
   logic [3:0] agc_step_shift_q;
   logic [POWER_W:0] agc_hi_q;
   logic [POWER_W-1:0] agc_lo_q;
+  logic [POWER_W-1:0] agc_quarter_q;
+  logic [POWER_W+1:0] agc_four_q;
 
   // gain stage
   logic [GAIN_W-1:0] gain_apply_q;
@@ -82,6 +86,8 @@ module nzc_mf_agc
   logic q4_done_q;
   logic q4_up_q;
   logic q4_down_q;
+  logic q4_double_q;
+  logic q4_halve_q;
   logic [GAIN_W-1:0] q4_step_q;
   idx_t q4_end_q;
 
@@ -89,9 +95,12 @@ module nzc_mf_agc
     if (mf_agc_copy) begin
       agc_enable_q <= mf_agc_enable;
       agc_hold_q <= mf_agc_hold;
+      agc_coarse_q <= mf_agc_coarse;
       agc_step_shift_q <= mf_agc_step_shift;
       agc_hi_q <= {1'b0, mf_agc_target} + {1'b0, mf_agc_tolerance};
       agc_lo_q <= mf_agc_target - mf_agc_tolerance;
+      agc_quarter_q <= mf_agc_target >> 2;
+      agc_four_q <= {mf_agc_target, 2'b00};
     end
   end
 
@@ -213,10 +222,12 @@ module nzc_mf_agc
 
   always_ff @(posedge clk) begin
     if (q3_done_q) begin
-      q4_up_q   <= q3_mean_q < agc_lo_q;
+      q4_up_q <= q3_mean_q < agc_lo_q;
       q4_down_q <= {1'b0, q3_mean_q} > agc_hi_q;
+      q4_double_q <= agc_coarse_q && q3_mean_q < agc_quarter_q;
+      q4_halve_q <= agc_coarse_q && {2'b00, q3_mean_q} > agc_four_q;
       q4_step_q <= (gain_q >> agc_step_shift_q) == '0 ? GAIN_W'(1) : gain_q >> agc_step_shift_q;
-      q4_end_q  <= q3_end_q;
+      q4_end_q <= q3_end_q;
     end
   end
 
@@ -238,7 +249,12 @@ module nzc_mf_agc
       end
       // a job with loss of signal keeps the gain it loaded
       if (q4_done_q && agc_enable_q && !agc_hold_q) begin
-        if (q4_down_q) begin
+        // a job that starts from the initial gain doubles or halves it while 6 dB off the target
+        if (q4_halve_q) begin
+          gain_q <= gain_q > GAIN_W'(1) ? gain_q >> 1 : GAIN_W'(1);
+        end else if (q4_double_q) begin
+          gain_q <= gain_q[GAIN_W-1] ? '1 : gain_q == '0 ? GAIN_W'(1) : {gain_q[GAIN_W-2:0], 1'b0};
+        end else if (q4_down_q) begin
           gain_q <= gain_q > q4_step_q ? gain_q - q4_step_q : GAIN_W'(1);
         end else if (q4_up_q) begin
           gain_q <= {1'b0, gain_q} + {1'b0, q4_step_q} > 17'hffff ? '1 : gain_q + q4_step_q;

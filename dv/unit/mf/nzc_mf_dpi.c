@@ -73,6 +73,24 @@ void mf_model_fill(int carrier, double amplitude, int seed) {
 int mf_model_buffer_re(int carrier, int index) { return buffer[carrier][index & (NZC_BUF_SAMPLES - 1)].re; }
 int mf_model_buffer_im(int carrier, int index) { return buffer[carrier][index & (NZC_BUF_SAMPLES - 1)].im; }
 
+/* mean power of the filter output at unit gain over y[r - 1 + i] for i = first .. first + count - 1, in
+   floating point from the buffer and the taps */
+double mf_model_unit_power(int carrier, int resume, int first, int count) {
+  double sum = 0.0;
+  for (int i = first; i < first + count; i++) {
+    double re = 0.0;
+    double im = 0.0;
+    for (int j = 0; j < TAPS; j++) {
+      double c = coef[carrier][j < COEFS ? j : TAPS - 1 - j] / 32768.0;
+      nzc_cplx_t x = buffer[carrier][(resume - 1 + i - j) & (NZC_BUF_SAMPLES - 1)];
+      re += c * x.re;
+      im += c * x.im;
+    }
+    sum += re * re + im * im;
+  }
+  return sum / count;
+}
+
 /* the configuration words the bank returns to the filter stage */
 void mf_model_cfg(int carrier, int word, uint64_t value) { ctx[carrier].cfg[NZC_BANK_MF][word] = value; }
 

@@ -38,6 +38,12 @@ module tb_mf;
   import "DPI-C" function int mf_model_re(input int i);
   import "DPI-C" function int mf_model_im(input int i);
   import "DPI-C" function int mf_model_gain();
+  import "DPI-C" function real mf_model_unit_power(
+    input int carrier,
+    input int resume,
+    input int first,
+    input int count
+  );
 
   localparam int unsigned MAX_CARRIERS = 4;
   localparam int unsigned WATCHDOG = 2_000_000;
@@ -113,6 +119,10 @@ module tb_mf;
   bit hold_expect[MAX_CARRIERS][$];
   logic [15:0] last_written[MAX_CARRIERS];
   int holds_checked = 0;
+  // jobs that start from the initial gain with the agc on, by the power of their last two blocks at unit gain
+  int wide;
+  real coarse_expect[MAX_CARRIERS][$];
+  int coarse_checked = 0;
   real step_scale;
   int worst;
   int failures;
@@ -301,6 +311,9 @@ module tb_mf;
             end
             saved_expect[carrier].push_back(mf_model_gain());
             hold_expect[carrier].push_back(inject_los && !inject_dbe);
+            coarse_expect[carrier].push_back(
+                (fresh || inject_dbe) && !inject_los && carrier != 1 ?
+                mf_model_unit_power(carrier, e.resume, 384, 128) : -1.0);
           end
           pending_expect = e;
           queue_job <= '0;
@@ -379,6 +392,23 @@ module tb_mf;
             end
           end
           last_written[c] = state_mem[c][15:0];
+          // the power at the saved gain lies within 9 dB of the target after a job from the initial gain
+          if (coarse_expect[c].size() != 0) begin
+            real unit_power;
+            real ratio;
+            unit_power = coarse_expect[c].pop_front();
+            if (wide != 0 && unit_power >= 0.0) begin
+              ratio = unit_power * (real'(state_mem[c][15:0]) / 1024.0) ** 2 / real'(cfg_mem[c][1][31:0]);
+              coarse_checked++;
+              $display("carrier %0d gain %0d from the initial gain: power %.3f of the target", c,
+                       state_mem[c][15:0], ratio);
+              if (ratio < 0.125 || ratio > 8.0) begin
+                $display("ERROR carrier %0d gain %0d from the initial gain leaves the power %.3f of the target",
+                         c, state_mem[c][15:0], ratio);
+                failures++;
+              end
+            end
+          end
         end
         owned[c] = 1'b0;
       end
@@ -395,10 +425,13 @@ module tb_mf;
     if (!$value$plusargs("los=%d", los_percent)) los_percent = 0;
     if (!$value$plusargs("step=%f", step_scale)) step_scale = 1.5;
     if (!$value$plusargs("worst=%d", worst)) worst = 0;
+    if (!$value$plusargs("wide=%d", wide)) wide = 0;
 
     for (int c = 0; c < carriers; c++) begin
       mf_model_rrc(c, 0.05 + 0.1 * c, c == 2 ? 4.0 : 1.0);
-      mf_model_fill(c, c == 3 ? 60000.0 : 6000.0 + 4000.0 * c, 5 + c);
+      // wide: carriers 0 and 3 about 20 dB below the level of the gain 1.0, carrier 2 far above
+      if (wide != 0) mf_model_fill(c, c == 0 ? 600.0 : c == 3 ? 300.0 : 6000.0 + 4000.0 * c, 5 + c);
+      else mf_model_fill(c, c == 3 ? 60000.0 : 6000.0 + 4000.0 * c, 5 + c);
       cfg_mem[c][0] = 64'(c % 4);
       cfg_mem[c][1] = {7'd0, 1'(c != 1), 4'd3, 4'd4, 16'(1024 + 300 * c), 32'd4_000_000};
       for (int word = 0; word < 6; word++) cfg_mem[c][word+2] = coef_word(c, word);
@@ -428,7 +461,10 @@ module tb_mf;
       checked, min_lead, min_margin);
     $display("saved gains away from the initial gain %0d", gain_moves);
     if (los_percent != 0) $display("gains held through loss of signal %0d", holds_checked);
-    if (checked == 0 || gain_moves == 0 || (los_percent != 0 && holds_checked == 0)) failures++;
+    if (wide != 0) $display("gains checked after a job from the initial gain %0d", coarse_checked);
+    if (checked == 0 || gain_moves == 0 || (los_percent != 0 && holds_checked == 0) ||
+        (wide != 0 && coarse_checked == 0))
+      failures++;
     if (failures == 0) $display("NZC_RESULT PASS %s", run_name);
     else $display("NZC_RESULT FAIL %s %0d mismatches", run_name, failures);
     $finish;
