@@ -715,6 +715,13 @@ engine output entry and AXI burst with the C model chain, as the system runs do.
        most 16 jobs (4,096 symbols) granted. acquire_1 runs in CI and the other four in ``runs_long``
      - use case 2
      - 
+   * - acquire_low
+     - trial 23 of the second case of ``make acquisition`` (top_acquire_low, the carrier of top_acquire 9.3
+       dB lower, TUNER_POWER about 35) through the RTL, with the checks of acquire_1. The carrier needs an
+       AGC gain of about 6.4 from AGC_INIT_GAIN 1.0, so with steps of 1/16 alone it reaches the loops at the
+       target level only in its fifth job, and frame lock came after 18 jobs
+     - use case 2
+     - 
    * - los_slow
      - a QPSK carrier at 250 ksym/s (k = 8, 3.5 samples a symbol) that loses its signal at symbol 100 for
        2,000 symbols, beside a QPSK carrier at 50 Msym/s and 12 dB that keeps the DMA busy, over 560,000
@@ -744,11 +751,14 @@ engine output entry and AXI burst with the C model chain, as the system runs do.
 
 ``make acquisition`` generates the 100 trials of dv/tests/cases/top_acquire.json (QPSK at 50 Msym/s, k = 1,
 Es/N0 6 dB, offset drawn from -5% to +5% of the symbol rate, +100 ppm, 64-symbol unique word, 1,024-symbol
-payload, 16-symbol pilots every 256 symbols) and runs each through the ingest, tuner, buffer and engine
-functions of the C model (dv/top/load/nzc_acq.c), with the symbol-domain words of dv/tb/nzc_tb_cfg.c and
-every job granted as soon as the buffer offers it. A trial locks when the status of one of its first 16
-jobs reports frame lock. The case sets no loop value, so every loop runs the recommended QPSK setting
-of Loop settings (Symbol engine), the testbench default. Misses are printed with their offsets.
+payload, 16-symbol pilots every 256 symbols) and the 100 trials of top_acquire_low.json, the same carrier
+with the input 9.3 dB lower (TUNER_POWER about 35 against about 300, an AGC gain of about 6.4 against
+2.1). It runs each trial through the ingest, tuner, buffer and engine functions of the C model
+(dv/top/load/nzc_acq.c), with the symbol-domain words of dv/tb/nzc_tb_cfg.c and every job granted as soon
+as the buffer offers it. A trial locks when the status of one of its first 16 jobs reports frame lock.
+The cases set no loop value, so every loop runs the recommended QPSK setting of Loop settings (Symbol
+engine), the testbench default, with AGC_INIT_GAIN 1.0. Misses are printed with their offsets, and the
+target fails when either case locks fewer than 95 trials.
 
 ``make load-long`` runs dv/top/load_long, which is not part of ``make test``: the review mix over
 16,850,000 cycles, so one occupancy window of 2^24 cycles completes. SCHED_BUSY0 and SCHED_BUSY1 are read
@@ -1571,18 +1581,34 @@ file. Where a row gives "pass" alone, the run's own checks are its result.
    * - top_acquire, 100 trials
      - QPSK at 50 Msym/s and 6 dB, offset drawn from -5% to +5%, the chain of the C model with the equalizer
        and OQPSK
-     - 95 of 100 lock within 4,096 symbols with START at beat 1,908 (seeds 14, 15, 31, 82 and 99 miss) and
-       96 of 100 at beat 1,782 (seeds 24, 41, 73 and 81 miss), target 95. 97 of seeds 101 to 200 at beat
-       1,908 (run by hand). The start beats 300, 900, 1,709, 2,500, 3,300 and 4,100 were not run on the
-       present design
+     - 97 of 100 lock within 4,096 symbols with START at beat 1,908 (seeds 32, 41 and 46 miss) and 99 of
+       100 at beat 1,782 (seed 73 misses), target 95. By hand, 97 of seeds 101 to 200 at beat 1,908 and 92 to
+       97 of seeds 1 to 100 at each of the start beats 300, 900, 1,709, 2,500, 3,300 and 4,100
+     - ``make acquisition``
+   * - top_acquire_low, 100 trials
+     - the carrier of top_acquire 9.3 dB lower (TUNER_POWER about 35, AGC gain about 6.4)
+     - 97 of 100 with START at beat 1,908 (seeds 31, 41 and 81 miss) and 99 of 100 at beat 1,782 (seed 81
+       misses), target 95. By hand, 95 of seeds 101 to 200 at beat 1,908 and 90 to 96 of seeds 1 to 100 at
+       each of the other start beats. With the AGC's steps of 1/16 alone 85 of 100 locked at beat 1,908
      - ``make acquisition``
    * - load:acquire_1
      - the first trial through the RTL, START at beat 1,908
-     - Frame lock after 9 jobs
+     - Frame lock after 9 jobs (13 with the AGC's steps of 1/16 alone)
+     - ``make test``
+   * - load:acquire_low
+     - trial 23 of top_acquire_low through the RTL, START at beat 1,908
+     - Frame lock after 9 jobs, and after 18 with the AGC's steps of 1/16 alone
+     - ``make test``
+   * - mf:wide_level
+     - four carriers from about 20 dB below the level that suits their initial gain to far above it, 20% of
+       the state reads damaged
+     - After the 9 jobs that start from AGC_INIT_GAIN the saved gain puts the power of the last two blocks
+       at 0.35 to 1.78 of the target (9 dB allowed), and at 0.010 to 65 with steps of 1/16 alone. Every
+       output and saved gain equal to the model
      - ``make test``
    * - load:acquire_2 to acquire_5
      - trials 2 to 5
-     - pass, acquire_3, 4 and 5 with frame lock after 9 jobs and acquire_2 after 13
+     - pass, acquire_3 and 4 with frame lock after 9 jobs and acquire_2 and 5 after 13
      - ``make test-long``
    * - system:acquire_bpsk
      - a new BPSK carrier at 4.3232 dB, 1% offset and +100 ppm, START at beat 1,908, recommended setting
@@ -2365,6 +2391,89 @@ follows.
 
 A count short enough for a QPSK frequency step gives up most of the quarter-step gain, so the hold is kept
 for OQPSK alone, where a frequency step fails with or without the hold.
+
+New carrier below the AGC target
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The coarse steps of the AGC (Symbol engine, AGC) were chosen on the program of ``make acquisition``, built
+once with the equalizer and OQPSK and once without them as the lean build is, over 1,400 trials of each
+case (seeds 1 to 200, START at the seven beats 1,900 to 2,020 in steps of 20). A variant of the program
+replaced AGC_INIT_GAIN, BLK_MIN or KB in each trial's configuration where a row says so, and the C model
+was built with the rule of the row. Each cell gives the trials without frame lock within 4,096 symbols.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - AGC rule and settings
+     - top_acquire
+     - top_acquire, lean
+     - top_acquire_low
+     - top_acquire_low, lean
+   * - steps of 1/16 only (the earlier rule)
+     - 54
+     - 43
+     - 197
+     - 124
+   * - earlier rule, restart of the block estimate taken out
+     - 54
+     - 43
+     - 197
+     - 124
+   * - earlier rule, AGC_INIT_GAIN 4.0
+     - not run
+     - not run
+     - 59
+     - 43
+   * - earlier rule, AGC_INIT_GAIN from the level (2.15 and 6.4)
+     - 46
+     - 41
+     - 53
+     - 36
+   * - coarse steps in a job from AGC_INIT_GAIN (the rule)
+     - 51
+     - 40
+     - 49
+     - 47
+   * - coarse steps in every job
+     - 51
+     - 40
+     - 49
+     - 47
+   * - the rule, restart taken out
+     - 51
+     - 40
+     - 49
+     - 47
+   * - the rule, BLK_MIN 64, 96
+     - 56, 74
+     - not run
+     - 59, 91
+     - not run
+   * - the rule, KB 2
+     - 74
+     - not run
+     - 66
+     - not run
+
+With the earlier rule the AGC of the weaker carrier reached its gain of about 6.4 in the fourth job, and
+with AGC_INIT_GAIN at that gain the misses of top_acquire_low fell to the level of top_acquire. Rows that
+give the same figure in a column missed the same trials. Taking out the restart changes no trial,
+because every trial whose estimate restarted within the limit (65 and 43 of top_acquire_low with the
+earlier rule, 32 and 33 with the rule) missed without the restart too. Setting AGC_INIT_GAIN from the level
+does about as well as the coarse steps, but software can read TUNER_POWER only after START, when the
+carrier's first job is already on its way, so the rule would need a second start or a level known in
+advance. The coarse steps need neither and serve a carrier above the target as well: with the tuner gain
+shift at 3, which puts top_acquire about 18 dB above the level of a gain of 1.0 (TUNER_POWER about
+14,000), seeds 1 to 100 at beat 1,908 locked 91 trials with the earlier rule and 98 with the rule. Higher
+BLK_MIN and KB 2 slow the gears more than they save.
+
+Per set of 100 trials (seeds 1 to 100 and 101 to 200 at each beat) the rule locked 92 to 99 of
+top_acquire and 94 to 99 of top_acquire_low on the default build, and 93 to 99 of each on the lean build.
+With the earlier rule the figures were 92 to 98, 82 to 90, 94 to 99 and 85 to 97. Of the 14 sets of each
+case the rule leaves 3 of top_acquire and 2 of top_acquire_low below 95 on the default build, where the
+earlier rule left 2 of top_acquire and all 14 of top_acquire_low. Most of those misses are the false
+frequencies of the short lags (Carrier stage, Loop settings).
 
 Continuous integration
 ----------------------
