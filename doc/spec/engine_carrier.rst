@@ -321,13 +321,9 @@ the symbol rate from their offset without frame lock to the end.
 
 A restart can fall within the first 4,096 symbols of a new carrier, in its jobs 9 to 16, when the
 estimates of its jobs 2 to 9 or later ones raise the gears through 0 to 7 and the settled gears see
-neither lock nor a frame position. Such a trial does not reach frame lock
-within that limit, because the gears need four more jobs. Over 1,400 trials of each case of ``make
-acquisition`` (seeds 1 to 200, START at the seven beats from 1,900 to 2,020 in steps of 20) it happened in
-36 trials of ``top_acquire`` and 32 of ``top_acquire_low`` on the default build, and in 33 of each
-without the equalizer. In about 85% of them nu had settled more than 0.5% of the symbol rate from the
-offset, and the same trials missed the limit with the restart taken out of the C model, so the restart
-leaves the figures of ``make acquisition`` as they are (Verification, New carrier below the AGC target).
+neither lock nor a frame position. Such a carrier misses frame lock within that limit whether or not it
+restarts, because its nu has settled on a false frequency (Verification, New carrier below the AGC
+target).
 
 The unit tests ``alias_qpsk_block``, ``alias_8psk_block`` and ``alias_bpsk_block`` (``make test``)
 start a carrier at 1% offset and move its stimulus 6.25%, 3.125% and 25% of the symbol rate higher in
