@@ -329,6 +329,38 @@ module nzc_carrier_m26_miter
       oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.u_detect_cordic.angle_q[i]
           == u_mutant.g_oqpsk.u_oqpsk.u_detect_cordic.angle_q[i];
     end
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.u_quad.re_re_q == u_mutant.g_oqpsk.u_oqpsk.u_quad.re_re_q;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.u_quad.im_im_q == u_mutant.g_oqpsk.u_oqpsk.u_quad.im_im_q;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.u_quad.re_im_q == u_mutant.g_oqpsk.u_oqpsk.u_quad.re_im_q;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.u_quad.square_re_q == u_mutant.g_oqpsk.u_oqpsk.u_quad.square_re_q;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.u_quad.square_im_q == u_mutant.g_oqpsk.u_oqpsk.u_quad.square_im_q;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.u_quad.sq_re_re_q == u_mutant.g_oqpsk.u_oqpsk.u_quad.sq_re_re_q;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.u_quad.sq_im_im_q == u_mutant.g_oqpsk.u_oqpsk.u_quad.sq_im_im_q;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.u_quad.sq_re_im_q == u_mutant.g_oqpsk.u_oqpsk.u_quad.sq_re_im_q;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.u_quad.fourth_re_q == u_mutant.g_oqpsk.u_oqpsk.u_quad.fourth_re_q;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.u_quad.fourth_im_q == u_mutant.g_oqpsk.u_oqpsk.u_quad.fourth_im_q;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.u_quad.even_re_q == u_mutant.g_oqpsk.u_oqpsk.u_quad.even_re_q;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.u_quad.even_im_q == u_mutant.g_oqpsk.u_oqpsk.u_quad.even_im_q;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.u_quad.pair_re_q == u_mutant.g_oqpsk.u_oqpsk.u_quad.pair_re_q;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.u_quad.pair_im_q == u_mutant.g_oqpsk.u_oqpsk.u_quad.pair_im_q;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.u_quad.last_re_q == u_mutant.g_oqpsk.u_oqpsk.u_quad.last_re_q;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.u_quad.last_im_q == u_mutant.g_oqpsk.u_oqpsk.u_quad.last_im_q;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.u_quad.window_re_q == u_mutant.g_oqpsk.u_oqpsk.u_quad.window_re_q;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.u_quad.window_im_q == u_mutant.g_oqpsk.u_oqpsk.u_quad.window_im_q;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.u_quad.norm_re_q == u_mutant.g_oqpsk.u_oqpsk.u_quad.norm_re_q;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.u_quad.norm_im_q == u_mutant.g_oqpsk.u_oqpsk.u_quad.norm_im_q;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.u_quad.norm_top_q == u_mutant.g_oqpsk.u_oqpsk.u_quad.norm_top_q;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.u_quad.sum_q == u_mutant.g_oqpsk.u_oqpsk.u_quad.sum_q;
+    for (int i = 0; i < 12; i++) begin
+      oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.u_quad.u_cordic.valid_q[i]
+          == u_mutant.g_oqpsk.u_oqpsk.u_quad.u_cordic.valid_q[i];
+      oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.u_quad.u_cordic.x_q[i]
+          == u_mutant.g_oqpsk.u_oqpsk.u_quad.u_cordic.x_q[i];
+      oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.u_quad.u_cordic.y_q[i]
+          == u_mutant.g_oqpsk.u_oqpsk.u_quad.u_cordic.y_q[i];
+      oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.u_quad.u_cordic.angle_q[i]
+          == u_mutant.g_oqpsk.u_oqpsk.u_quad.u_cordic.angle_q[i];
+    end
     oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.valid_s7 == u_mutant.g_oqpsk.u_oqpsk.valid_s7;
     oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.valid_s8 == u_mutant.g_oqpsk.u_oqpsk.valid_s8;
     oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.valid_s9 == u_mutant.g_oqpsk.u_oqpsk.valid_s9;

@@ -1,6 +1,7 @@
 rtl/sva/nzc_buf_lane_sva.sv
 rtl/sva/nzc_buf_sva.sv
 rtl/sva/nzc_carrier_oqpsk_sva.sv
+rtl/sva/nzc_carrier_quad_sva.sv
 rtl/sva/nzc_carrier_sva.sv
 rtl/sva/nzc_ctx_bank_sva.sv
 rtl/sva/nzc_ctx_sva.sv

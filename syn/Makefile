@@ -22,7 +22,7 @@ NZC_PNR_RUNS ?= sched:nzc_sched:16 ingest:nzc_ingest:16 ctx:nzc_ctx:16 regs:nzc_
 	engine:nzc_timing:16 \
 	engine:nzc_eq_filter:16 engine:nzc_eq_update:16 engine:nzc_eq_ctx:16 \
 	engine:nzc_carrier_sincos:16 engine:nzc_carrier_cordic:16 engine:nzc_carrier_freq:16 engine:nzc_carrier_dd:16 \
-	engine:nzc_carrier_oqpsk:16 engine:nzc_carrier_drop:16 engine:nzc_carrier_known:16 \
+	engine:nzc_carrier_quad:16 engine:nzc_carrier_oqpsk:16 engine:nzc_carrier_drop:16 engine:nzc_carrier_known:16 \
 	engine:nzc_carrier_rotate:16 engine:nzc_carrier_loop:16 engine:nzc_carrier_slip:16 engine:nzc_carrier_job:16 \
 	engine:nzc_frame_head:16 engine:nzc_frame_corr:16 engine:nzc_frame_sync:16 engine:nzc_frame_pilot:16 \
 	engine:nzc_frame_feedback:16 engine:nzc_frame_llr:16 engine:nzc_frame_scale:16 engine:nzc_frame_stamp:16 \

@@ -434,7 +434,7 @@ unique word length and Lp the pilot block length.
    * - FLL_EN, BLK_EN, KB, BLK_MIN
      - 0, 1, 1, 48
      - 0, 1, 1, 48
-     - 1, 0, 0, 0
+     - 0, 1, 1, 48
      - 0, 1, 1, 48
    * - LOCK_ON, LOCK_OFF, DROP_THR, REF
      - 64, 16, 40, 8,000
@@ -521,10 +521,10 @@ The unusual values have these reasons:
   gain differs from that of the Gardner detector. The same set still passed more quarter-step checks of
   the C-model chain than the slower sets tried for OQPSK (KP = 1000 or 4000 with KI = 16 and no tracking
   shifts) and about as many fade and phase-step checks, and every OQPSK run of the engine testbench.
-* BPSK, QPSK and 8PSK take the block frequency estimate instead of the FLL, because the angle-difference
-  detector is too noisy at the Es/N0 of a symbol error rate of 10^-2 (Carrier stage, Loop settings). OQPSK
-  keeps the FLL, because on OQPSK a block sum formed before timing lock can pass BLK_MIN and move nu to
-  an alias (about 12% of the symbol rate in a trial at 8.2 dB).
+* Every modulation takes the block frequency estimate instead of the FLL, because the angle-difference
+  detector is too noisy at the Es/N0 of a symbol error rate of 10^-2 (Carrier stage, Loop settings). On
+  OQPSK the angle-difference detectors are also biased before timing lock, while the block estimate
+  takes the fourth-power angle, which does not depend on the timing (Carrier stage, OQPSK).
 * LOCK_SNR of BPSK, QPSK and 8PSK lies about 4 dB below the Es/N0 of a symbol error rate of 10^-2
   (4.3, 8.2 and 13.6 dB). The SNR estimate of the frame stage is decision-directed and smoothed over
   about four jobs, so it reads up to 1 dB low at that Es/N0 and still rises during the first frames after

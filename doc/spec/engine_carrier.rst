@@ -70,6 +70,9 @@ submodule sits in a file of its own under rtl/engine.
    * - ``nzc_carrier_oqpsk``
      - 6 to 18
      - OQPSK rail realignment, rail swap, detector vector and timing error (OQPSK builds)
+   * - ``nzc_carrier_quad``
+     - 6 to 18
+     - fourth power of the derotated samples, window sums, normalization and their angle (OQPSK builds)
    * - ``nzc_carrier_dd``
      - 3 to 12
      - decision-directed error to nzc_eq (builds with the equalizer)
@@ -221,13 +224,34 @@ difference over the symbol centres i = 0 to 239 of the job (positions p = 2 i + 
 the angle of the sum once. A gear g (0 to 7, part of the state) sets the lag L = 2^s with
 s = min(g, 3) and an extra shift h = 1 at gears 4 to 7 (0 otherwise), so gears 0 to 3 use lags of 1,
 2, 4 and 8 symbols, and the settled gears 4 to 7 use the lag of 8 symbols at half the correction of
-gear 3. phi_i is the angle of symbol centre i of the job (Phase detector).
+gear 3. The angle phi_i of symbol centre i, the shift c that removes the modulation from the difference
+and the first term F depend on the modulation:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 46 8 8 8
+
+   * - modulation
+     - phi_i
+     - c
+     - F
+     - m
+   * - BPSK, QPSK, 8PSK
+     - angle of symbol centre i (Phase detector)
+     - m
+     - 0
+     - 1, 2, 3
+   * - OQPSK
+     - fourth-power angle psi_(i-4) (OQPSK, Fourth-power angle)
+     - 0
+     - 5
+     - 2
 
 .. code-block:: text
 
    SR = SI = 0 at the start of the job                        (24 bits signed each)
-   for every symbol centre i with L <= i <= 239:
-     d   = ((phi_i - phi_(i-L)) << m) mod 2^16
+   for every symbol centre i with L + F <= i <= 239:
+     d   = ((phi_i - phi_(i-L)) << c) mod 2^16
      k   = (d[15:6] + d[5]) mod 1024
      SR += cos(k),  SI += sin(k)                               (table of Derotation)
    after symbol centre 239:
@@ -276,7 +300,8 @@ The first job of a carrier (fresh) applies no block term, because the AGC gain a
 still settle during it. The gear restarts at 0 in a job whose token has timing_lock = 0 while the
 carrier's previous job had timing_lock = 1, that is after every loss of timing lock, because the
 sampling may have slipped and a narrow lag could alias the new residual. The timing flag of the job is
-saved in state word 1 for that comparison. A loss of the carrier lock does not return the gear to 0.
+saved in state word 1 for that comparison. An OQPSK job keeps its gear, because its fourth-power angle
+does not depend on the sampling phase. A loss of the carrier lock does not return the gear to 0.
 
 Loss of signal holds the block estimate. A job whose token carries the LOS flag applies no block term,
 and so does a job of a carrier that is recovering from a loss of signal when any of its samples enters
@@ -859,15 +884,17 @@ LOCK_ON = 64 and LOCK_OFF = 16 the unit tests lock QPSK with an offset of 1% of 
 with the frequency within 0.2% of the symbol rate of the offset. At 6 dB the angle-difference detector
 is too noisy for these gains.
 
-BPSK, QPSK and 8PSK carriers use the block estimate in place of the FLL, with FLL_EN = 0, BLK_EN = 1,
-KB = 1 and BLK_MIN = 48 beside the gains above. On 8PSK the angle-difference detector multiplies the
-phase difference by 8, so at the Es/N0 of a symbol error rate of 1e-2 (13.6 dB) most of its output is
-wrapped noise. With KF = 9 the frequency then wanders by up to 0.4% of the symbol rate for thousands of
-symbols, and a smaller gain is too slow for an offset of 1%. The block estimate takes one angle from a sum
-of 240 unit vectors, whose power at that Es/N0 is far above BLK_MIN, and its gears reach the lag of 8
-symbols in the fifth job. A new QPSK carrier at 8.2 dB, its Es/N0 of a symbol error rate of 1e-2, wrote
-no unflagged frame within 4,096 symbols in 9 of 12 trials of the whole chain with the FLL, most of them
-flagged SLIP, and wrote one in 8 of 8 with the block estimate (the earlier timing setting in both). BPSK at 4.3 dB did well with either and takes the block estimate like the others.
+Carriers of every modulation use the block estimate in place of the FLL, with FLL_EN = 0, BLK_EN = 1, KB
+= 1 and BLK_MIN = 48 beside the gains above, OQPSK on its fourth-power angle (OQPSK). On 8PSK the
+angle-difference detector multiplies the phase difference by 8, so at the Es/N0 of a symbol error rate of
+1e-2 (13.6 dB) most of its output is wrapped noise. With KF = 9 the frequency then wanders by up to 0.4%
+of the symbol rate for thousands of symbols, and a smaller gain is too slow for an offset of 1%. The
+block estimate takes one angle from a sum of 240 unit vectors, whose power at that Es/N0 is far above
+BLK_MIN, and its gears reach the lag of 8 symbols in the fifth job. A new QPSK carrier at 8.2 dB, its
+Es/N0 of a symbol error rate of 1e-2, wrote no unflagged frame within 4,096 symbols in 9 of 12 trials of
+the whole chain with the FLL, most of them flagged SLIP, and wrote one in 8 of 8 with the block estimate
+(the earlier timing setting in both). BPSK at 4.3 dB did well with either and takes the block estimate
+like the others.
 
 The whole chain of the C model with the equalizer was run by hand on seeds 1 to 12 of the case
 ``top_ser_8psk`` at three offsets over 130,000 cycles, with the carrier started at stream beat 1,782, by a
@@ -1000,9 +1027,9 @@ Detectors
 ~~~~~~~~~
 
 The lock detector works on o_p at odd p in place of z with the QPSK rule, because the realigned
-symbol is a clean QPSK point once phase and timing are right. The phase error and the block estimate
-use a detector vector w_p instead, which takes each rail at its own instant and turns it onto the
-positive real axis by its own decision:
+symbol is a clean QPSK point once phase and timing are right. The phase error uses a detector vector w_p
+instead, which takes each rail at its own instant and turns it onto the positive real axis by its own
+decision:
 
 .. code-block:: text
 
@@ -1019,15 +1046,14 @@ a pilot block (BPSK on the I rail) passes, and its decision would only act on th
 transitions, which pushes the phase away from zero. Before lock both rails always count, because the
 test would also drop rails that a large phase error has turned away.
 
-The angle of w (Phase detector) replaces the symbol angle in e and in the block estimate, with m = 1
-and off = 0, so e covers +-2^14. The frequency detector fd uses the same angle and rule in a job whose
-token has timing_lock = 1, and the angle of o_p with the QPSK rule (m = 2, off = 8192) in a job with
-timing_lock = 0. phi_prev holds the angle that fd used, and state word 1 records which (detect). A
-job whose choice differs from the loaded detect takes prev_valid as 0, so fd never subtracts angles
-of the two kinds. The lock detector keeps m = 2 and off = 8192 on the angle of o_p, and the pilot
-residual keeps the symmetry angle of the QPSK row. The corrections land as specified above, counted
-from the output position p. The error to the equalizer is formed per rail from d_p at its own instant
-(Error to the equalizer).
+The angle of w (Phase detector) replaces the symbol angle in e, with m = 1 and off = 0, so e covers
++-2^14. The frequency detector fd uses the same angle and rule in a job whose token has timing_lock = 1,
+and the angle of o_p with the QPSK rule (m = 2, off = 8192) in a job with timing_lock = 0. phi_prev holds
+the angle that fd used, and state word 1 records which (detect). A job whose choice differs from the
+loaded detect takes prev_valid as 0, so fd never subtracts angles of the two kinds. The lock detector
+keeps m = 2 and off = 8192 on the angle of o_p, and the pilot residual keeps the symmetry angle of the
+QPSK row. The corrections land as specified above, counted from the output position p. The error to the
+equalizer is formed per rail from d_p at its own instant (Error to the equalizer).
 
 On o_p, a phase error mixes the transition of the other rail into each rail (d_(p-2).im and
 d_(p-1).re carry the other rail half-way between its symbols), so the angle of the realigned symbol
@@ -1038,6 +1064,41 @@ PLL for given timing. 90 degrees is not stable, because the decisions of both ra
 other rail's transitions. Before timing lock the rails are not at their centres and w is no better
 than o_p, and the angle-difference detector on o_p with the QPSK rule then pulls in more reliably
 through the whole chain (see below).
+
+Fourth-power angle
+~~~~~~~~~~~~~~~~~~
+
+The block frequency estimate of an OQPSK job takes its angles from the fourth power of the derotated
+samples. An OQPSK signal has a spectral line at four times the carrier at every sampling phase, and a
+90 or 180 degree step or a move of the sampling by half a symbol leaves the fourth power unchanged, so
+the estimate needs neither timing lock nor the rail swap. Each d_q (Derotation) enters as it leaves the
+rotation, before the one's complement of the kept samples (Rail swap), and the products are exact:
+
+.. code-block:: text
+
+   d_q = (a, b)
+   u_q = (a^2 - b^2 + 2^14) >>> 15                              (18 bits signed)
+   v_q = (a b + 2^13) >>> 14                                    (18 bits signed)
+   x_q = u_q^2 - v_q^2,   y_q = 2 u_q v_q                        (34 bits signed each)
+   P_j = (x_(2j) + x_(2j+1), y_(2j) + y_(2j+1))                  pair j, 35 bits signed
+   W_j = P_(j-1) + P_j                                          window j >= 1, 36 bits signed
+   t_j = position of the highest set bit of
+         (W_j.re xor sign(W_j.re)) or (W_j.im xor sign(W_j.im))  over bits 34:0, 0 if none
+   n_j = ((W_j.re << 14) >>> t_j,  (W_j.im << 14) >>> t_j)       16 bits signed each
+   psi_j = angle of n_j by the CORDIC of Phase detector
+
+sign(x) is the sign bit of x repeated over the width. u + jv is d^2 / 2^15 and x + jy is d^4 / 2^30.
+The shift by t_j puts the highest significant bit of the window at bit 14 whatever the level of the
+carrier, because a fourth power spans more than 16 bits between a carrier that the AGC has not yet
+raised and one at the AGC target. A sample with one rail in transition has a fourth power of the
+opposite sign to one with both rails at full level, so the sum of a single pair often points the
+wrong way. The window of two pairs (four samples, positions 2j - 2 to 2j + 1) rarely does.
+
+psi_j enters the block at symbol centre j + 4 (position 2j + 9), in step with the symbol angle, so the
+block starts at symbol centre 5 with window 1, the first that lies within the job, and the terms use
+windows 1 to 235. The estimate covers +-1 / (8 L) of the symbol rate at lag L, as on QPSK. The
+squarings, the sums and the normalization take eight positions in nzc_carrier_quad, whose CORDIC runs
+beside the symbol CORDIC. In builds without OQPSK the module is absent.
 
 Rail swap
 ~~~~~~~~~
@@ -1104,17 +1165,19 @@ OQPSK, the port is idle.
 Acquisition
 ~~~~~~~~~~~
 
-Phase and timing are acquired together. The timing loop runs on the error of nzc_carrier from the first
-symbol of the first job, the FLL runs on the realigned symbol until the token reports timing lock, and
-the PLL on the detector vector from the start. A carrier phase wrong by about 90 degrees swaps the
-derotated rails, so each rail's centres fall at the other rail's instants and the timing error drives
+Phase, frequency and timing are acquired together. The timing loop runs on the error of nzc_carrier from
+the first symbol of the first job, the block estimate on the fourth-power angle from the second job,
+whatever the timing, and the PLL on the detector vector from the start. With FLL_EN = 1 the FLL runs on
+the realigned symbol until the token reports timing lock. A carrier phase wrong by about 90 degrees swaps
+the derotated rails, so each rail's centres fall at the other rail's instants and the timing error drives
 the sampling towards a half-symbol shift, which the rail swap corrects at the next unique word or pilot
 block.
 
 In the top-level run ``dv/top/engine_model:top_oqpsk_slow`` (``make test``) an OQPSK carrier of
 50 Msym/s at 1% offset, +100 ppm and 20 dB runs 130 jobs with every output of nzc_timing and nzc_carrier
-equal to the C model. The unit tests of this stage run at exact symbol timing and compare every
-output with the C model.
+equal to the C model. The unit tests of this stage compare every output with the C model and run at
+exact symbol timing, except ``block_oqpsk_skew``, whose stimulus takes every sample a quarter of a
+symbol early, interpolated linearly between the noiseless samples at T/2.
 
 .. list-table::
    :header-rows: 1
@@ -1134,24 +1197,28 @@ output with the C model.
      - job 1 (limit 10)
    * - ``acq_oqpsk_1pct_block``, ``pullin_oqpsk_5pct_block``
      - 1% and 5%, 10 dB, block estimate
-     - jobs 2 and 3 (limits 10 and 12)
+     - jobs 7 and 3 (limits 10 and 12)
    * - ``acq_oqpsk_40db_block``
      - 0%, 40 dB, block estimate
      - job 0
+   * - ``block_oqpsk_skew``
+     - 2%, 20 dB, block estimate with BLK_MIN = 48, sampled a quarter of a symbol early
+     - job 3 (limit 5), nu within 0.2% of the offset after job 6
 
 The first job of each unit test has timing_lock = 0, so its FLL runs on the realigned symbol.
 
 Neither angle-difference detector is unbiased on OQPSK. Far from lock the angle of w carries the other
 rail's transitions, and the unit stimulus, whose transition samples have the magnitude of a symbol, makes
-the wrapped differences lopsided, so fd on w is biased even at exact timing. The block estimate sums unit
-vectors, which keeps the self-noise zero-mean, and on OQPSK it runs beside the FLL (BLK_EN and FLL_EN
-both 1).
+the wrapped differences lopsided, so fd on w is biased even at exact timing. The recommended setting
+therefore takes the block estimate alone (FLL_EN = 0, BLK_EN = 1), as on the other modulations. Its
+fourth-power angle keeps its gain at every sampling phase, while the detector vector loses most of it
+away from the rail centres.
 
-Before timing lock the FLL therefore runs on the realigned symbol, whose detector does not need the
-timing, and it moves to the detector vector once the token reports timing lock. In lock, a rail without a
-symbol (the Q rail of a unique word) is left out of the vector, so the BPSK unique word does not pull the
-phase; without this rule ``dv/top/system:oqpsk_1pct`` and ``oqpsk_steps_*`` wrote unflagged frames with
-wrong bits a few symbols after a unique word.
+With FLL_EN = 1 the FLL runs on the realigned symbol before timing lock, because its detector does not
+need the timing, and it moves to the detector vector once the token reports timing lock. In lock, a rail
+without a symbol (the Q rail of a unique word) is left out of the vector, so the BPSK unique word does
+not pull the phase; without this rule ``dv/top/system:oqpsk_1pct`` and ``oqpsk_steps_*`` wrote unflagged
+frames with wrong bits a few symbols after a unique word.
 
 Cycle slips
 ~~~~~~~~~~~
@@ -1233,4 +1300,6 @@ reloads the countdown. For the frequency hold it checks that held rises only at 
 an OQPSK job under a held frame position or at a load, that a symbol centre without a held frame position
 or of another modulation clears it, and that the hold count never reaches 2 and follows the capture rule.
 The bound checker ``nzc_carrier_oqpsk_sva`` checks that at most one rail swap is in flight and that the
-swap changes only at a load or when a swap pulse has run through its delay.
+swap changes only at a load or when a swap pulse has run through its delay. The bound checker
+``nzc_carrier_quad_sva`` checks that the normalized window keeps the sign of each part and has its
+highest significant bit at bit 14 unless both parts of the window are 0 or -1.

@@ -178,10 +178,11 @@ void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const ui
     carrier->timing_fb_valid = 0;
     for (int q = 0; q < NZC_JOB_OUTPUTS + NZC_DROP_DELAY; q++) carrier->drop_at[q] = 0;
     carrier->carrier_drop = 0;
-    /* the gear restarts at a loss of timing lock, the job token's flag falling from the previous job's */
+    /* the gear restarts at a loss of timing lock, the job token's flag falling from the previous job's;
+       the fourth-power estimate of offset qpsk does not depend on the timing */
     carrier->fresh = fresh;
     carrier->timing_lock = token->timing_lock;
-    if (carrier->timing_prev && !carrier->timing_lock) carrier->gear = 0;
+    if (carrier->timing_prev && !carrier->timing_lock && carrier->modulation != NZC_MOD_OQPSK) carrier->gear = 0;
     /* an angle of the other offset-qpsk frequency detector is no previous angle */
     carrier->fd_detect = carrier->modulation == NZC_MOD_OQPSK && carrier->timing_lock;
     if (prev_detect != carrier->fd_detect) carrier->prev_valid = 0;
@@ -299,8 +300,10 @@ static void carrier_advance(nzc_carrier_t *carrier, int q)
     carrier->land_dn[slot] = 0;
 }
 
-/* block frequency estimate over symbol centres 0 to 239, one term landing at position 516 */
-static void carrier_block(nzc_carrier_t *carrier, int symbol, uint16_t phi, int m, int lock_before,
+/* block frequency estimate over symbol centres 0 to 239, one term landing at position 516. offset qpsk
+   takes the fourth-power angle of the window ending four symbols back, whose difference needs no
+   multiplication by M, from symbol centre NZC_QUAD_FIRST on */
+static void carrier_block(nzc_carrier_t *carrier, int symbol, uint16_t phi, int m, int quad, int lock_before,
                           int held_before)
 {
     /* the settled gears keep the longest lag at half the gain */
@@ -311,10 +314,12 @@ static void carrier_block(nzc_carrier_t *carrier, int symbol, uint16_t phi, int 
         shift = NZC_GEAR_LAG_MAX;
     }
     int lag = 1 << shift;
+    int first = quad ? NZC_QUAD_FIRST : 0;
+    int scale = quad ? 0 : m;
     if (symbol >= NZC_BLOCK_SYMBOLS) return;
     carrier->block_phi[symbol] = phi;
-    if (symbol >= lag) {
-        uint32_t d = ((uint32_t)(uint16_t)(phi - carrier->block_phi[symbol - lag]) << m) & 0xffff;
+    if (symbol >= lag + first) {
+        uint32_t d = ((uint32_t)(uint16_t)(phi - carrier->block_phi[symbol - lag]) << scale) & 0xffff;
         uint32_t k = ((d >> 6) + ((d >> 5) & 1)) & 1023;
         carrier->block_sr = (int32_t)nzc_eng_sext((uint64_t)(carrier->block_sr + table_sin((k + 256) & 1023)), 24);
         carrier->block_si = (int32_t)nzc_eng_sext((uint64_t)(carrier->block_si + table_sin(k)), 24);
@@ -339,6 +344,39 @@ static void carrier_block(nzc_carrier_t *carrier, int symbol, uint16_t phi, int 
             carrier->block_used = 1;
         }
     }
+}
+
+/* offset qpsk: fourth power of the derotated sample of position p, summed over the pairs 2j, 2j + 1 and the
+   pair before it, and normalized to 16 bits for the angle of window j */
+static void carrier_quad(nzc_carrier_t *carrier, int position, nzc_cplx_t z)
+{
+    int64_t a = z.re, b = z.im;
+    int64_t u = nzc_eng_asr(a * a - b * b + (1 << 14), 15);
+    int64_t v = nzc_eng_asr(a * b + (1 << 13), 14);
+    int64_t re = u * u - v * v;
+    int64_t im = 2 * u * v;
+    if (!(position & 1)) {
+        carrier->quad_re = re;
+        carrier->quad_im = im;
+        return;
+    }
+    re += carrier->quad_re;
+    im += carrier->quad_im;
+    int64_t pair_re = carrier->pair_re, pair_im = carrier->pair_im;
+    carrier->pair_re = re;
+    carrier->pair_im = im;
+    if (position < 3) return;
+    re += pair_re;
+    im += pair_im;
+    /* top bit that differs from the sign, over both parts */
+    uint64_t bits = (uint64_t)(re ^ (re >> 63)) | (uint64_t)(im ^ (im >> 63));
+    int top = 0;
+    for (int i = 0; i < 64; i++)
+        if ((bits >> i) & 1) top = i;
+    nzc_cplx_t s;
+    s.re = (int16_t)nzc_eng_asr(re * (1 << NZC_QUAD_LEFT), top);
+    s.im = (int16_t)nzc_eng_asr(im * (1 << NZC_QUAD_LEFT), top);
+    carrier->quad_angle[position >> 1] = cordic_phase(s);
 }
 
 /* error to the equalizer for the sample at position p, turned back by the phase that derotated it */
@@ -500,6 +538,7 @@ nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sam
     carrier->d[position] = z;
     out = z;
     if (carrier->modulation == NZC_MOD_OQPSK) {
+        carrier_quad(carrier, position, z);
         z.re = carrier_d(carrier, position - 2).re;
         z.im = carrier_d(carrier, position - 1).im;
         out = z;
@@ -511,8 +550,8 @@ nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sam
     }
 
     if (position & 1) {
-        /* offset qpsk: the phase error and the block estimate use the detector vector with the binary
-           rule, the lock detector the realigned symbol */
+        /* offset qpsk: the phase error uses the detector vector with the binary rule, the lock detector
+           the realigned symbol */
         int oqpsk = carrier->modulation == NZC_MOD_OQPSK;
         int ml = oqpsk ? 1 : m;
         uint16_t phi_sym = cordic_phase(z);
@@ -571,7 +610,13 @@ nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sam
         carrier->land_df[slot] = df;
         carrier->land_dn[slot] = 1;
 
-        carrier_block(carrier, position >> 1, phi, ml, lock_before, held_before);
+        if (oqpsk) {
+            int symbol = position >> 1;
+            uint16_t quad = symbol >= NZC_QUAD_FIRST ? carrier->quad_angle[symbol - NZC_QUAD_DELAY] : 0;
+            carrier_block(carrier, symbol, quad, 2, 1, lock_before, held_before);
+        } else {
+            carrier_block(carrier, position >> 1, phi, m, 0, lock_before, held_before);
+        }
         if (oqpsk) carrier_slip(carrier, position, dp, di, df, lock_before);
     }
     carrier->lock_at[position] = (uint8_t)carrier->lock;

@@ -122,6 +122,11 @@ typedef struct {
 #define NZC_HOLD_JOBS 2
 #endif
 #define NZC_GEAR_LAG_MAX 3
+/* offset qpsk: the block takes the fourth-power angle of window j (positions 2j - 2 to 2j + 1) at symbol
+   centre j + 4, the first window ending at pair 1 */
+#define NZC_QUAD_DELAY 4
+#define NZC_QUAD_FIRST 5
+#define NZC_QUAD_LEFT 14
 #define NZC_EQ_ERR_LOCK_LAG 9
 #define NZC_OQPSK_FIRST_ERROR 3
 #define NZC_OQPSK_LAST_ERROR 487
@@ -165,6 +170,11 @@ typedef struct {
     int eq_event;
     int32_t block_sr, block_si;
     uint16_t block_phi[NZC_BLOCK_SYMBOLS];
+    /* offset qpsk: fourth power of the last even position, the last pair's sum, and the angle of each
+       window */
+    int64_t quad_re, quad_im;
+    int64_t pair_re, pair_im;
+    uint16_t quad_angle[NZC_JOB_OUTPUTS / 2];
     /* corrections landing at position q (index q mod NZC_CARRIER_PENDING) */
     uint32_t land_dp[NZC_CARRIER_PENDING];
     int64_t land_di[NZC_CARRIER_PENDING];

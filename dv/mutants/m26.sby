@@ -12,7 +12,7 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang @ROOT@/rtl/nzc_pkg.sv @ROOT@/rtl/nzc_ctx_word_pkg.sv @ROOT@/rtl/engine/nzc_carrier_sincos.sv @ROOT@/rtl/engine/nzc_carrier_cordic.sv @ROOT@/rtl/engine/nzc_carrier_freq.sv @ROOT@/rtl/engine/nzc_carrier_dd.sv @ROOT@/rtl/engine/nzc_carrier_oqpsk.sv @ROOT@/rtl/engine/nzc_carrier_drop.sv @ROOT@/rtl/engine/nzc_carrier_known.sv @ROOT@/rtl/engine/nzc_carrier_rotate.sv @ROOT@/rtl/engine/nzc_carrier_loop.sv @ROOT@/rtl/engine/nzc_carrier_slip.sv @ROOT@/rtl/engine/nzc_engine_close.sv @ROOT@/rtl/engine/nzc_carrier_job.sv @ROOT@/rtl/engine/nzc_carrier.sv @MUTANT@ @MUTANT_UNIT@ @ROOT@/formal/nzc_carrier_m26_miter.sv --top nzc_carrier_m26_miter
+read_slang @ROOT@/rtl/nzc_pkg.sv @ROOT@/rtl/nzc_ctx_word_pkg.sv @ROOT@/rtl/engine/nzc_carrier_sincos.sv @ROOT@/rtl/engine/nzc_carrier_cordic.sv @ROOT@/rtl/engine/nzc_carrier_freq.sv @ROOT@/rtl/engine/nzc_carrier_dd.sv @ROOT@/rtl/engine/nzc_carrier_quad.sv @ROOT@/rtl/engine/nzc_carrier_oqpsk.sv @ROOT@/rtl/engine/nzc_carrier_drop.sv @ROOT@/rtl/engine/nzc_carrier_known.sv @ROOT@/rtl/engine/nzc_carrier_rotate.sv @ROOT@/rtl/engine/nzc_carrier_loop.sv @ROOT@/rtl/engine/nzc_carrier_slip.sv @ROOT@/rtl/engine/nzc_engine_close.sv @ROOT@/rtl/engine/nzc_carrier_job.sv @ROOT@/rtl/engine/nzc_carrier.sv @MUTANT@ @MUTANT_UNIT@ @ROOT@/formal/nzc_carrier_m26_miter.sv --top nzc_carrier_m26_miter
 prep -top nzc_carrier_m26_miter
 memory_map
 opt_clean

@@ -111,15 +111,15 @@ static const struct {
 };
 
 /* the recommended settings that differ by modulation, in the order bpsk, qpsk, oqpsk, 8psk (Symbol engine, Loop
-   settings). oqpsk keeps the fll, because a block sum taken before timing lock can move nu to an alias there */
+   settings) */
 static const struct {
     int setting;
     int value[4];
 } settings_modulation[] = {
-    {CARRIER_FLL_EN, {0, 0, 1, 0}},
-    {CARRIER_BLK_EN, {1, 1, 0, 1}},
-    {CARRIER_KB, {1, 1, 0, 1}},
-    {CARRIER_BLK_MIN, {48, 48, 0, 48}},
+    {CARRIER_FLL_EN, {0, 0, 0, 0}},
+    {CARRIER_BLK_EN, {1, 1, 1, 1}},
+    {CARRIER_KB, {1, 1, 1, 1}},
+    {CARRIER_BLK_MIN, {48, 48, 48, 48}},
     /* about 4 db below the es/n0 of a 1e-2 symbol error rate, because the snr estimate lags the pull-in */
     {FRAME_LOCK_SNR, {0, 4 * 256, 10 * 256, 9 * 256}},
 };

@@ -58,6 +58,8 @@ module nzc_carrier
   logic oqpsk_loop_swap_target;
   logic [NZC_CTX_WORD_W-1:0] oqpsk_job_history;
   logic [15:0] oqpsk_loop_angle;
+  logic [15:0] oqpsk_freq_angle;
+  logic freq_quad;
   logic drop_frame_event_s20;
   logic [3:0] drop_job_carry;
   logic drop_job_low;
@@ -221,6 +223,7 @@ module nzc_carrier
         .swap_sat(oqpsk_swap_sat),
         .save_word(oqpsk_job_history),
         .detect_angle(oqpsk_loop_angle),
+        .quad_angle(oqpsk_freq_angle),
         .carrier_timing_fb_valid(carrier_timing_fb_valid),
         .carrier_timing_fb(carrier_timing_fb),
         .err_sat(oqpsk_timing_sat)
@@ -278,6 +281,7 @@ module nzc_carrier
     logic [3:0] unused_swap_fb;
     assign unused_swap_fb = {loop_oqpsk_swap, loop_oqpsk_half, loop_job_hold_count};
     assign oqpsk_loop_angle = '0;
+    assign oqpsk_freq_angle = '0;
     assign carrier_timing_fb_valid = 1'b0;
     assign carrier_timing_fb = '0;
     assign oqpsk_timing_sat = 1'b0;
@@ -400,17 +404,21 @@ module nzc_carrier
       .cfg_drop_thr    (loop_drop_thr)
   );
 
-  // block frequency estimate, lands 37 positions after the block's last symbol
+  // block frequency estimate, lands 37 positions after the block's last symbol. offset qpsk takes the
+  // fourth-power angle of the sample windows
+  assign freq_quad = NZC_HAS_OQPSK && job_modulation == NZC_MOD_OQPSK;
+
   nzc_carrier_freq u_freq (
       .clk        (clk),
       .rst_n      (rst_n),
       .clear      (job_start),
       .sym_valid  (cordic_loop_valid),
-      .sym_angle  (loop_freq_angle),
+      .sym_angle  (freq_quad ? oqpsk_freq_angle : loop_freq_angle),
+      .quad       (freq_quad),
       .lock       (loop_lock),
       .held       (loop_held),
       .timing_lock(job_timing_lock),
-      .mod_order  (loop_freq_order),
+      .mod_order  (freq_quad ? 2'd2 : loop_freq_order),
       .gear       (loop_freq_gear),
       .cfg_blk_en (loop_freq_blk_en && !job_fresh),
       .cfg_kb     (loop_freq_kb),

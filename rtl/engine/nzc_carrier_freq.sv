@@ -6,6 +6,7 @@ module nzc_carrier_freq
     input  logic               clear,
     input  logic               sym_valid,
     input  logic        [15:0] sym_angle,
+    input  logic               quad,
     input  logic               lock,
     input  logic               held,
     input  logic               timing_lock,
@@ -25,12 +26,14 @@ module nzc_carrier_freq
   localparam int unsigned SUM_W = 24;
   localparam int unsigned POWER_W = 32;
   localparam logic [2:0] GEAR_LAG_TOP = 3'd3;
+  localparam logic [COUNT_W-1:0] QUAD_FIRST = 9'd5;
 
   logic [15:0] hist_q[HIST_DEPTH];
   logic [COUNT_W-1:0] count_q;
   logic [1:0] lag_shift;
   logic settle_shift;
   logic [COUNT_W-1:0] lag;
+  logic [COUNT_W-1:0] first;
   logic [15:0] lag_angle;
   logic [15:0] diff;
   logic [15:5] diff_s1;
@@ -75,7 +78,11 @@ module nzc_carrier_freq
   assign settle_shift = gear > GEAR_LAG_TOP;
   assign lag = COUNT_W'(1) << lag_shift;
   assign lag_angle = hist_q[3'((4'd1<<lag_shift)-4'd1)];
-  assign diff = (sym_angle - lag_angle) << mod_order;
+
+  // a fourth-power angle needs no multiplication by M, and its first window of the job arrives with
+  // symbol centre 5
+  assign diff = quad ? sym_angle - lag_angle : (sym_angle - lag_angle) << mod_order;
+  assign first = quad ? lag + QUAD_FIRST : lag;
 
   // the table index keeps bits 15:6 and rounds on bit 5
   logic [4:0] unused_diff_low;
@@ -109,7 +116,7 @@ module nzc_carrier_freq
       lock_s1 <= 1'b0;
       held_s1 <= 1'b0;
     end else begin
-      use_s1  <= sym_valid && count_q >= lag && count_q <= BLOCK_LAST;
+      use_s1  <= sym_valid && count_q >= first && count_q <= BLOCK_LAST;
       last_s1 <= sym_valid && count_q == BLOCK_LAST;
       lock_s1 <= lock;
       held_s1 <= held;

@@ -179,8 +179,8 @@ module nzc_carrier_loop
     endcase
   end
 
-  // offset qpsk: the phase error and the block estimate take the detector vector under the binary
-  // rule, the lock detector keeps the realigned symbol
+  // offset qpsk: the phase error takes the detector vector under the binary rule, the lock detector
+  // keeps the realigned symbol
   assign loop_oqpsk = modulation == NZC_MOD_OQPSK;
   assign loop_angle = loop_oqpsk ? detect_angle : sym_angle;
   assign loop_order = loop_oqpsk ? 2'd1 : mod_order;
@@ -388,8 +388,10 @@ module nzc_carrier_loop
       // nzc_frame searches again after a discontinuity or a lost context
       held_q <= !load_lost && !load_search && load_word.state_lock.held;
       recover_q <= !load_lost && load_word.state_lock.recover;
-      // the block estimate starts again from gear 0 where timing lock was lost
-      if (load_lost || (load_word.state_lock.timing && !load_timing_lock)) begin
+      // the block estimate starts again from gear 0 where timing lock was lost, except on offset qpsk,
+      // whose fourth-power estimate does not depend on the timing
+      if (load_lost || (load_word.state_lock.timing && !load_timing_lock
+          && load_modulation != NZC_MOD_OQPSK)) begin
         gear_q <= '0;
       end else begin
         gear_q <= load_word.state_lock.gear;

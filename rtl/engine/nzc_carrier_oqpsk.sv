@@ -20,6 +20,7 @@ module nzc_carrier_oqpsk
     output logic                                swap_sat,
     output logic           [NZC_CTX_WORD_W-1:0] save_word,
     output logic           [              15:0] detect_angle,
+    output logic           [              15:0] quad_angle,
     output logic                                carrier_timing_fb_valid,
     output nzc_timing_fb_t                      carrier_timing_fb,
     output logic                                err_sat
@@ -190,6 +191,19 @@ module nzc_carrier_oqpsk
       .out_angle(detect_angle)
   );
 
+  // fourth-power angle of the block frequency estimate
+  logic unused_quad_valid;
+
+  nzc_carrier_quad u_quad (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .oqpsk          (oqpsk),
+      .sample_valid_s6(sample_valid_s6),
+      .sample_sym_s6  (sample_sym_s6),
+      .z_s6           (z_s6),
+      .angle_valid    (unused_quad_valid),
+      .angle          (quad_angle)
+  );
 
   assign save_history = '{
           swap: swap_q,

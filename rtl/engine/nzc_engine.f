@@ -14,6 +14,7 @@ rtl/engine/nzc_carrier_sincos.sv
 rtl/engine/nzc_carrier_cordic.sv
 rtl/engine/nzc_carrier_freq.sv
 rtl/engine/nzc_carrier_dd.sv
+rtl/engine/nzc_carrier_quad.sv
 rtl/engine/nzc_carrier_oqpsk.sv
 rtl/engine/nzc_carrier_drop.sv
 rtl/engine/nzc_carrier_known.sv

@@ -14,6 +14,7 @@ dv/top/gate/nzc_gate.vlt
 // the checkers of the RTL units. those of the copied units bind to signals inside the RTL they replace,
 // except the port checker of nzc_buf, which binds to the copy's ports.
 rtl/sva/nzc_carrier_oqpsk_sva.sv
+rtl/sva/nzc_carrier_quad_sva.sv
 rtl/sva/nzc_carrier_sva.sv
 rtl/sva/nzc_engine_sva.sv
 rtl/sva/nzc_eq_sva.sv

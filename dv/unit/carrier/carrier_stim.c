@@ -13,6 +13,7 @@ static double stim_noise_deg;
 static double stim_on;
 static double stim_ramp_step;
 static int stim_ramp_left;
+static double stim_skew, last_re, last_im;
 
 static uint64_t next_random(void) {
   rng_state ^= rng_state << 13;
@@ -47,6 +48,8 @@ void cs_init(int seed, int modulation, double amplitude, double esn0_db, double 
   stim_noise_deg = 0.0;
   stim_on = 1.0;
   stim_ramp_left = 0;
+  stim_skew = 0.0;
+  last_re = last_im = 0.0;
   draw_symbol();
 }
 
@@ -66,6 +69,10 @@ void cs_frequency(double freq) { stim_freq = freq; }
 
 /* phase noise: a random walk of the carrier phase, rms degrees per T/2 sample */
 void cs_phase_noise(double rms_degrees) { stim_noise_deg = rms_degrees; }
+
+/* timing offset: every sample is taken the given fraction of a T/2 sample early, between the noiseless
+   sample before it and its own */
+void cs_skew(double fraction) { stim_skew = fraction; }
 
 /* transmitted symbol of the last centre */
 double cs_symbol_re(void) { return next_re; }
@@ -89,8 +96,12 @@ uint32_t cs_sample(int sym) {
     im = stim_mod == 2 ? 0.5 * (prev_im + next_im) : next_im;
   }
   double c = cos(2.0 * M_PI * stim_phase), s = sin(2.0 * M_PI * stim_phase);
-  double yr = stim_on * stim_amp * (re * c - im * s) + stim_sigma * gauss();
-  double yi = stim_on * stim_amp * (re * s + im * c) + stim_sigma * gauss();
+  double xr = stim_on * stim_amp * (re * c - im * s);
+  double xi = stim_on * stim_amp * (re * s + im * c);
+  double yr = (1.0 - stim_skew) * xr + stim_skew * last_re + stim_sigma * gauss();
+  double yi = (1.0 - stim_skew) * xi + stim_skew * last_im + stim_sigma * gauss();
+  last_re = xr;
+  last_im = xi;
   stim_phase += stim_freq / 2.0 + (stim_noise_deg > 0.0 ? stim_noise_deg / 360.0 * gauss() : 0.0);
   if (stim_ramp_left > 0) {
     stim_phase += stim_ramp_step;

@@ -4,6 +4,7 @@ rtl/engine/nzc_carrier_sincos.sv
 rtl/engine/nzc_carrier_cordic.sv
 rtl/engine/nzc_carrier_freq.sv
 rtl/engine/nzc_carrier_dd.sv
+rtl/engine/nzc_carrier_quad.sv
 rtl/engine/nzc_carrier_oqpsk.sv
 rtl/engine/nzc_carrier_drop.sv
 rtl/engine/nzc_carrier_known.sv
@@ -14,6 +15,7 @@ rtl/engine/nzc_engine_close.sv
 rtl/engine/nzc_carrier_job.sv
 rtl/engine/nzc_carrier.sv
 rtl/sva/nzc_carrier_oqpsk_sva.sv
+rtl/sva/nzc_carrier_quad_sva.sv
 rtl/sva/nzc_carrier_sva.sv
 dv/unit/carrier/tb_carrier.sv
 dv/unit/carrier/carrier_dpi.c

@@ -60,6 +60,7 @@ module tb_carrier;
   import "DPI-C" function int unsigned cs_sample(input int sym);
   import "DPI-C" function void cs_phase_step(input real degrees);
   import "DPI-C" function void cs_phase_noise(input real rms_degrees);
+  import "DPI-C" function void cs_skew(input real fraction);
   import "DPI-C" function real cs_symbol_re();
   import "DPI-C" function real cs_symbol_im();
   import "DPI-C" function void cm_carrier_eq_event(
@@ -176,6 +177,7 @@ module tb_carrier;
   int relock_at;
   int freq_step_job;
   real freq_step;
+  real skew;
   bit held_before_step;
   int unlock_at;
   int hold_end_at;
@@ -700,6 +702,7 @@ module tb_carrier;
     if (!$value$plusargs("relock=%d", relock_jobs)) relock_jobs = -1;
     if (!$value$plusargs("freq_step_job=%d", freq_step_job)) freq_step_job = -1;
     if (!$value$plusargs("freq_step=%f", freq_step)) freq_step = 0.0;
+    if (!$value$plusargs("skew=%f", skew)) skew = 0.0;
     if (!$value$plusargs("kp=%d", kp)) kp = 6;
     if (!$value$plusargs("ki=%d", ki)) ki = 13;
     if (!$value$plusargs("ramp_job=%d", ramp_job)) ramp_job = -1;
@@ -771,6 +774,7 @@ module tb_carrier;
     for (pass = 0; pass < (compare != 0 ? 2 : 1); pass++) begin
       cs_init(seed, modulation, amplitude, esn0, offset, 0.3);
       cs_phase_noise(phase_noise);
+      cs_skew(skew);
       for (int j = 0; j < jobs; j++) begin
         int c;
         c = compare != 0 ? pass : j % carriers;

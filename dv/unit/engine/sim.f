@@ -13,6 +13,7 @@ rtl/engine/nzc_engine.sv
 rtl/sva/nzc_mf_sva.sv
 rtl/sva/nzc_timing_sva.sv
 rtl/sva/nzc_carrier_oqpsk_sva.sv
+rtl/sva/nzc_carrier_quad_sva.sv
 rtl/sva/nzc_carrier_sva.sv
 rtl/sva/nzc_frame_corr_sva.sv
 rtl/sva/nzc_frame_sva.sv
