@@ -465,7 +465,7 @@ Every run starts from random initial state with assertions on.
      - an OQPSK carrier at 50 Msym/s, 24 dB, offset drawn within 0.5% and +50 ppm, with a 90-degree step
        at symbol 7,643, payload symbol 827 of frame 6 (dv/tests/cases/top_oqpsk_quarter_827.json), stimulus
        seed 14. Model comparison, payload check with four error-free frames, and the channel-event checks
-       with the hold-lock option. It fails (Known failing runs)
+       with the hold-lock option
      - use case 3
      - 
    * - qpsk_alias, block_frequency_new_carrier
@@ -1606,7 +1606,7 @@ file. Where a row gives "pass" alone, the run's own checks are its result.
      - ``make test``
    * - system:acquire_oqpsk
      - the same for OQPSK at 8.2154 dB
-     - fail (Known failing runs). Frame lock after 13 jobs, every frame flagged
+     - fail (Known failing runs). Frame lock after 9 jobs, every frame flagged
      - ``make test``
    * - system:oqpsk_acquire_45
      - a new OQPSK carrier at 45 Msym/s, 24 dB, -0.68% offset
@@ -1614,7 +1614,8 @@ file. Where a row gives "pass" alone, the run's own checks are its result.
      - ``make test``
    * - system:oqpsk_quarter_827
      - a 90-degree step at payload symbol 827 of a locked OQPSK carrier at 24 dB
-     - fail (Known failing runs)
+     - Frames 6 (with the step) and 7 flagged SLIP, TIMING_UNLOCK, CARRIER_DROP and ACQUIRE, frame 8
+       ACQUIRE, then 8 error-free unflagged frames. No frame lost on the air
      - ``make test``
    * - system:qpsk_alias, system:block_frequency_new_carrier
      - a new QPSK carrier at 20 dB far below the AGC target whose first estimates leave nu 6.25% of the
@@ -1928,7 +1929,7 @@ unflagged and the payload check failed.
 Known failing runs
 ------------------
 
-Four runs of dv/top/system fail and stay in the suite. dv/known_issues.txt lists each with the checks it
+Three runs of dv/top/system fail and stay in the suite. dv/known_issues.txt lists each with the checks it
 fails and a one-line reason. A check is named by the prefix of its ``NZC_ERROR`` line, and the two checking
 scripts name their parts as well: dv/gen/nzc_frames.py prints ``FAIL bad``, ``drop``, ``count`` or
 ``first`` for its payload check and dv/gen/nzc_events.py prints ``FAIL lock``, ``slip``, ``los``,
@@ -1954,20 +1955,14 @@ engine entry and burst equals the C model, so the failure is behaviour that the 
        frame lock is held from symbol 3,647 on. 9 error-free frames
    * - acquire_oqpsk (stimulus seed 93)
      - frames.count, frames.first
-     - Frame lock after 13 jobs. The three records are flagged SLIP, TIMING_UNLOCK, CARRIER_DROP and
-       ACQUIRE, with an SNR estimate of 3.7 to 3.9 dB. In the C model of the chain no OQPSK carrier at
-       this Es/N0 writes a frame under lock with any of the settings tried (Loop settings and the drop
-       metric)
+     - Frame lock after 9 jobs. The four records are flagged ACQUIRE, the first three also CARRIER_DROP
+       and the first SLIP and TIMING_UNLOCK, with an SNR estimate of 5.3 to 6.7 dB against the LOCK_SNR
+       of 10 dB
    * - oqpsk_acquire_45 (stimulus seed 27)
      - frames.first
-     - Frame lock after 13 jobs. The first correct unflagged frame is frame 6, 6,625 symbols after START,
-       then 5 error-free frames. The FLL acquires slowly before timing lock (OQPSK acquisition before timing
-       lock)
-   * - oqpsk_quarter_827 (stimulus seed 14)
-     - events.lock
-     - The frame with the step is flagged SLIP, TIMING_UNLOCK, CARRIER_DROP and ACQUIRE, the next record
-       CARRIER_DROP and ACQUIRE, frame 7 is lost on the air and frame lock is lost at symbol 8,280. 9
-       error-free frames, clean from the record after that
+     - Frame lock after 9 jobs. Frame 1 is flagged SLIP, TIMING_UNLOCK, CARRIER_DROP and ACQUIRE, frames 2
+       and 3 are error-free but flagged ACQUIRE, with SNR estimates of 9.6 and 12.7 dB at their records,
+       and the first correct unflagged frame is frame 4, 4,353 symbols after START, then 4 more
 
 The outcomes were printed by ``python3 scripts/nzc_sim.py`` on the runs, which reported each of them KNOWN.
 For oqpsk_quarter_return the same command with ``--known-issues`` pointing at a copy of the list that names
@@ -2020,7 +2015,7 @@ and frequency steps (of 28). x_n is the derotated T/2 sample.
      - first frame within 4,096 symbols
      - first frame after 6,000 symbols
      - chain-sweep passes
-   * - 1. FLL on the realigned symbol, KF = 9 (recommended)
+   * - 1. FLL on the realigned symbol, KF = 9
      - 39
      - 172
      - 77
@@ -2077,6 +2072,12 @@ and frequency steps (of 28). x_n is the derotated T/2 sample.
      - 167
      - 26
      - 290, 51, 50, 5
+   * - 12. block estimate on the fourth-power angle (Carrier stage, OQPSK), FLL off, KB = 1, gear kept at a
+       loss of timing lock (recommended)
+     - 0
+     - 293
+     - 3
+     - 294, 52, 56, 8
 
 The squaring detectors fail because the line at the symbol rate that they rely on is weak at a roll-off of
 0.25, at most about 0.07 of the sample power, so a product of two T/2 samples carries almost only self-noise,
@@ -2098,6 +2099,18 @@ writes an unflagged frame within the limit. Seed 27 started at beats 1,896 to 1,
 first correct frame at 3,214 to 3,218 or at 4,350 to 4,354 symbols with rows 1, 8 and 11 alike (row 1 once
 at 7,761, row 11 once at 5,486), so the run passes or fails by where its start falls against the frame grid
 with any of these detectors.
+
+Row 12 is the fixed-point rule of the model and the RTL. Counting frames flagged ACQUIRE alone as correct,
+it writes the first correct frame within 4,096 symbols in 439 of the 448 trials, so most of its remaining
+misses are frames that the SNR estimate flags. Without the frequency hold it passes 294, 52, 56 and 9 trials
+of ``make chain-sweep``. On seeds 1 to 12 of the frequency step (84 trials) it passes 18 with the hold and 27
+without, and on ``top_oqpsk_quarter_827`` (seeds 41 to 100, 21 start beats, 1,260 trials) 1,259 against
+1,230 with row 1. On ``top_oqpsk_quarter_return`` (seeds 55 to 70, 336 trials) it passes 4 against 26 with
+row 1. All but one of its failures there lack the SLIP flag of both steps with correct data, because the
+loops ride through the two steps, and one trial wrote an unflagged frame with a wrong bit, against four
+such trials with row 1. The system run ``oqpsk_acquire_45`` with row 12 reaches frame lock after 9 jobs and
+writes error-free frames from frame 2, of which frames 2 and 3 are flagged ACQUIRE, so its first correct
+unflagged frame begins 4,353 symbols after START.
 
 SNR estimate on QPSK and OQPSK
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
