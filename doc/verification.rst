@@ -458,7 +458,7 @@ Every run starts from random initial state with assertions on.
        -9 ppm, 24 dB, started at beat 1,908 with NU_INIT 0 (dv/tests/cases/top_oqpsk_acquire_45.json),
        stimulus seed 27, over 110,000 beats. Model comparison, frame lock with at most 16 jobs granted, and
        the payload check with four error-free frames and a first correct unflagged frame within 4,096
-       symbols of START. It fails (Known failing runs)
+       symbols of START
      - use cases 1 and 3
      - 
    * - oqpsk_quarter_827
@@ -1609,7 +1609,8 @@ file. Where a row gives "pass" alone, the run's own checks are its result.
      - ``make test``
    * - system:oqpsk_acquire_45
      - a new OQPSK carrier at 45 Msym/s, 24 dB, -0.68% offset
-     - fail (Known failing runs)
+     - Frame lock after 9 jobs. Frame 1 flagged SLIP, TIMING_UNLOCK, CARRIER_DROP and ACQUIRE, frame 2
+       ACQUIRE, then 6 error-free unflagged frames, the first 3,217 symbols after START
      - ``make test``
    * - system:oqpsk_quarter_827
      - a 90-degree step at payload symbol 827 of a locked OQPSK carrier at 24 dB
@@ -1928,7 +1929,7 @@ unflagged and the payload check fails.
 Known failing runs
 ------------------
 
-Three runs of dv/top/system fail and stay in the suite. dv/known_issues.txt lists each with the checks it
+Two runs of dv/top/system fail and stay in the suite. dv/known_issues.txt lists each with the checks it
 fails and a one-line reason. A check is named by the prefix of its ``NZC_ERROR`` line, and the two checking
 scripts name their parts as well: dv/gen/nzc_frames.py prints ``FAIL bad``, ``drop``, ``count`` or
 ``first`` for its payload check and dv/gen/nzc_events.py prints ``FAIL lock``, ``slip``, ``los``,
@@ -1955,13 +1956,8 @@ engine entry and burst equals the C model, so the failure is behaviour that the 
    * - acquire_oqpsk (stimulus seed 93)
      - frames.count, frames.first
      - Frame lock after 9 jobs. The four records are flagged ACQUIRE, the first three also CARRIER_DROP
-       and the first SLIP and TIMING_UNLOCK, with an SNR estimate of 5.3 to 6.7 dB against the LOCK_SNR
-       of 10 dB
-   * - oqpsk_acquire_45 (stimulus seed 27)
-     - frames.first
-     - Frame lock after 9 jobs. Frame 1 is flagged SLIP, TIMING_UNLOCK, CARRIER_DROP and ACQUIRE, frames 2
-       and 3 are error-free but flagged ACQUIRE, with SNR estimates of 9.6 and 12.7 dB at their records,
-       and the first correct unflagged frame is frame 4, 4,353 symbols after START, then 4 more
+       and the first SLIP and TIMING_UNLOCK, with an SNR estimate of 5.2 to 7.2 dB against the LOCK_SNR
+       of 12 dB
 
 The outcomes were printed by ``python3 scripts/nzc_sim.py`` on the runs, which reported each of them KNOWN.
 For oqpsk_quarter_return the same command with ``--known-issues`` pointing at a copy of the list that names
@@ -2101,15 +2097,16 @@ with any of these detectors.
 
 Row 12 is the fixed-point rule of the model and the RTL. Counting frames flagged ACQUIRE alone as correct,
 it writes the first correct frame within 4,096 symbols in 439 of the 448 trials, so most of its remaining
-misses are frames that the SNR estimate flags. Without the frequency hold it passes 294, 52, 56 and 9 trials
+misses are frames that the SNR estimate flags. With the SNR estimate on the real axis (SNR estimate on
+QPSK and OQPSK) and the LOCK_SNR of 12 dB, row 12 writes the first correct unflagged frame within 4,096
+symbols in 362 trials and after 6,000 symbols in 4, against 202 and 75 with row 1. Without the frequency hold it passes 294, 52, 56 and 9 trials
 of ``make chain-sweep``. On seeds 1 to 12 of the frequency step (84 trials) it passes 18 with the hold and 27
 without, and on ``top_oqpsk_quarter_827`` (seeds 41 to 100, 21 start beats, 1,260 trials) 1,259 against
 1,230 with row 1. On ``top_oqpsk_quarter_return`` (seeds 55 to 70, 336 trials) it passes 4 against 26 with
 row 1. All but one of its failures there lack the SLIP flag of both steps with correct data, because the
 loops ride through the two steps, and one trial wrote an unflagged frame with a wrong bit, against four
-such trials with row 1. The system run ``oqpsk_acquire_45`` with row 12 reaches frame lock after 9 jobs and
-writes error-free frames from frame 2, of which frames 2 and 3 are flagged ACQUIRE, so its first correct
-unflagged frame begins 4,353 symbols after START.
+such trials with row 1. With row 12 and the SNR estimate on the real axis, the system run
+``oqpsk_acquire_45`` writes its first correct unflagged frame, frame 3, 3,217 symbols after START.
 
 SNR estimate on QPSK and OQPSK
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2174,13 +2171,13 @@ at steps of 6.
      - passed
    * - ``top_oqpsk_quarter_back`` seeds 61 to 71, ``top_oqpsk_quarter_twice`` seeds 61 to 63
      - quarter-step
-     - 277 of 294
+     - 294 of 294
    * - ``top_oqpsk_fade`` seeds 28 to 35
      - fade
-     - 45 of 56
+     - 52 of 56
    * - ``top_oqpsk_fade_long`` seeds 28 to 35
      - fade
-     - 38 of 56
+     - 56 of 56
    * - ``top_qpsk_fade``, ``top_8psk_fade`` and ``top_8psk_fade_block``, seeds 28 to 35, each also long
      - fade
      - 56 of 56 each
@@ -2189,7 +2186,7 @@ at steps of 6.
      - 28 of 28 each
    * - ``top_oqpsk_freq_step`` seeds 1 to 4
      - quarter-step
-     - 9 of 28
+     - 8 of 28
    * - ``top_eq_echo`` seeds 71 to 74, carrier 0
      - quarter-step
      - 28 of 28
@@ -2197,7 +2194,7 @@ at steps of 6.
      - quarter-step
      - 28 of 28
 
-Built without the hold (``--hold-jobs 0``) the OQPSK rows passed 245 of 294, 31 and 26 of 56 and 9 of 28.
+Built without the hold (``--hold-jobs 0``) the OQPSK rows passed 294 of 294, 52 and 56 of 56 and 9 of 28.
 With LOCK_SNR at 10 dB the last two rows pass 2 and 0 of 28, because the echo carrier then counts as locked and
 writes frames with one wrong bit unflagged, and the job after the fade of ``top_drop_fade`` reads 13.0 dB,
 so its frame with 13 to 16 wrong bits is written unflagged. The estimate is smoothed over about four jobs
