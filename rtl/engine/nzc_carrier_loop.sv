@@ -391,7 +391,7 @@ module nzc_carrier_loop
       // the block estimate starts again from gear 0 where timing lock was lost, except on offset qpsk,
       // whose fourth-power estimate does not depend on the timing
       if (load_lost || (load_word.state_lock.timing && !load_timing_lock
-          && load_modulation != NZC_MOD_OQPSK)) begin
+          && !(NZC_HAS_OQPSK && load_modulation == NZC_MOD_OQPSK))) begin
         gear_q <= '0;
       end else begin
         gear_q <= load_word.state_lock.gear;
