@@ -458,14 +458,14 @@ Every run starts from random initial state with assertions on.
        -9 ppm, 24 dB, started at beat 1,908 with NU_INIT 0 (dv/tests/cases/top_oqpsk_acquire_45.json),
        stimulus seed 27, over 110,000 beats. Model comparison, frame lock with at most 16 jobs granted, and
        the payload check with four error-free frames and a first correct unflagged frame within 4,096
-       symbols of START. It fails (Known failing runs)
+       symbols of START
      - use cases 1 and 3
      - 
    * - oqpsk_quarter_827
      - an OQPSK carrier at 50 Msym/s, 24 dB, offset drawn within 0.5% and +50 ppm, with a 90-degree step
        at symbol 7,643, payload symbol 827 of frame 6 (dv/tests/cases/top_oqpsk_quarter_827.json), stimulus
        seed 14. Model comparison, payload check with four error-free frames, and the channel-event checks
-       with the hold-lock option. It fails (Known failing runs)
+       with the hold-lock option
      - use case 3
      - 
    * - qpsk_alias, block_frequency_new_carrier
@@ -1658,15 +1658,17 @@ file. Where a row gives "pass" alone, the run's own checks are its result.
      - ``make test``
    * - system:acquire_oqpsk
      - the same for OQPSK at 8.2154 dB
-     - fail (Known failing runs). Frame lock after 13 jobs, every frame flagged
+     - fail (Known failing runs). Frame lock after 9 jobs, every frame flagged
      - ``make test``
    * - system:oqpsk_acquire_45
      - a new OQPSK carrier at 45 Msym/s, 24 dB, -0.68% offset
-     - fail (Known failing runs)
+     - Frame lock after 9 jobs. Frame 1 flagged SLIP, TIMING_UNLOCK, CARRIER_DROP and ACQUIRE, frame 2
+       ACQUIRE, then 6 error-free unflagged frames, the first 3,217 symbols after START
      - ``make test``
    * - system:oqpsk_quarter_827
      - a 90-degree step at payload symbol 827 of a locked OQPSK carrier at 24 dB
-     - fail (Known failing runs)
+     - Frames 6 (with the step) and 7 flagged SLIP, TIMING_UNLOCK, CARRIER_DROP and ACQUIRE, frame 8
+       ACQUIRE, then 8 error-free unflagged frames. No frame lost on the air
      - ``make test``
    * - system:qpsk_alias, system:block_frequency_new_carrier
      - a new QPSK carrier at 20 dB far below the AGC target whose first estimates leave nu 6.25% of the
@@ -1980,7 +1982,7 @@ unflagged and the payload check fails.
 Known failing runs
 ------------------
 
-Four runs of dv/top/system fail and stay in the suite. dv/known_issues.txt lists each with the checks it
+Two runs of dv/top/system fail and stay in the suite. dv/known_issues.txt lists each with the checks it
 fails and a one-line reason. A check is named by the prefix of its ``NZC_ERROR`` line, and the two checking
 scripts name their parts as well: dv/gen/nzc_frames.py prints ``FAIL bad``, ``stamp``, ``drop``, ``count``
 or ``first`` for its payload check and dv/gen/nzc_events.py prints ``FAIL lock``, ``slip``, ``los``,
@@ -2007,20 +2009,9 @@ engine entry and burst equals the C model, so the failure is behaviour that the 
        frame lock is held from symbol 3,647 on. 9 error-free frames
    * - acquire_oqpsk (stimulus seed 93)
      - frames.count, frames.first
-     - Frame lock after 13 jobs. The three records are flagged SLIP, TIMING_UNLOCK, CARRIER_DROP and
-       ACQUIRE, with an SNR estimate of 3.7 to 3.9 dB. In the C model of the chain no OQPSK carrier at
-       this Es/N0 writes a frame under lock with any of the settings tried (Loop settings and the drop
-       metric)
-   * - oqpsk_acquire_45 (stimulus seed 27)
-     - frames.first
-     - Frame lock after 13 jobs. The first correct unflagged frame is frame 6, 6,625 symbols after START,
-       then 5 error-free frames. The FLL acquires slowly before timing lock (OQPSK acquisition before timing
-       lock)
-   * - oqpsk_quarter_827 (stimulus seed 14)
-     - events.lock
-     - The frame with the step is flagged SLIP, TIMING_UNLOCK, CARRIER_DROP and ACQUIRE, the next record
-       CARRIER_DROP and ACQUIRE, frame 7 is lost on the air and frame lock is lost at symbol 8,280. 9
-       error-free frames, clean from the record after that
+     - Frame lock after 9 jobs. The four records are flagged ACQUIRE, the first three also CARRIER_DROP
+       and the first SLIP and TIMING_UNLOCK, with an SNR estimate of 5.2 to 7.2 dB against the LOCK_SNR
+       of 12 dB
 
 The outcomes were printed by ``python3 scripts/nzc_sim.py`` on the runs, which reported each of them KNOWN.
 For oqpsk_quarter_return the same command with ``--known-issues`` pointing at a copy of the list that names
@@ -2073,7 +2064,7 @@ and frequency steps (of 28). x_n is the derotated T/2 sample.
      - first frame within 4,096 symbols
      - first frame after 6,000 symbols
      - chain-sweep passes
-   * - 1. FLL on the realigned symbol, KF = 9 (recommended)
+   * - 1. FLL on the realigned symbol, KF = 9
      - 39
      - 172
      - 77
@@ -2130,6 +2121,12 @@ and frequency steps (of 28). x_n is the derotated T/2 sample.
      - 167
      - 26
      - 290, 51, 50, 5
+   * - 12. block estimate on the fourth-power angle (Carrier stage, OQPSK), FLL off, KB = 1, gear kept at a
+       loss of timing lock (recommended)
+     - 0
+     - 293
+     - 3
+     - 294, 52, 56, 8
 
 The squaring detectors fail because the line at the symbol rate that they rely on is weak at a roll-off of
 0.25, at most about 0.07 of the sample power, so a product of two T/2 samples carries almost only self-noise,
@@ -2151,6 +2148,19 @@ writes an unflagged frame within the limit. Seed 27 started at beats 1,896 to 1,
 first correct frame at 3,214 to 3,218 or at 4,350 to 4,354 symbols with rows 1, 8 and 11 alike (row 1 once
 at 7,761, row 11 once at 5,486), so the run passes or fails by where its start falls against the frame grid
 with any of these detectors.
+
+Row 12 is the fixed-point rule of the model and the RTL. Counting frames flagged ACQUIRE alone as correct,
+it writes the first correct frame within 4,096 symbols in 439 of the 448 trials, so most of its remaining
+misses are frames that the SNR estimate flags. With the SNR estimate on the real axis (SNR estimate on
+QPSK and OQPSK) and the LOCK_SNR of 12 dB, row 12 writes the first correct unflagged frame within 4,096
+symbols in 362 trials and after 6,000 symbols in 4, against 202 and 75 with row 1. Without the frequency hold it passes 294, 52, 56 and 9 trials
+of ``make chain-sweep``. On seeds 1 to 12 of the frequency step (84 trials) it passes 18 with the hold and 27
+without, and on ``top_oqpsk_quarter_827`` (seeds 41 to 100, 21 start beats, 1,260 trials) 1,259 against
+1,230 with row 1. On ``top_oqpsk_quarter_return`` (seeds 55 to 70, 336 trials) it passes 4 against 26 with
+row 1. All but one of its failures there lack the SLIP flag of both steps with correct data, because the
+loops ride through the two steps, and one trial wrote an unflagged frame with a wrong bit, against four
+such trials with row 1. With row 12 and the SNR estimate on the real axis, the system run
+``oqpsk_acquire_45`` writes its first correct unflagged frame, frame 3, 3,217 symbols after START.
 
 SNR estimate on QPSK and OQPSK
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2215,13 +2225,13 @@ at steps of 6.
      - passed
    * - ``top_oqpsk_quarter_back`` seeds 61 to 71, ``top_oqpsk_quarter_twice`` seeds 61 to 63
      - quarter-step
-     - 277 of 294
+     - 294 of 294
    * - ``top_oqpsk_fade`` seeds 28 to 35
      - fade
-     - 45 of 56
+     - 52 of 56
    * - ``top_oqpsk_fade_long`` seeds 28 to 35
      - fade
-     - 38 of 56
+     - 56 of 56
    * - ``top_qpsk_fade``, ``top_8psk_fade`` and ``top_8psk_fade_block``, seeds 28 to 35, each also long
      - fade
      - 56 of 56 each
@@ -2230,7 +2240,7 @@ at steps of 6.
      - 28 of 28 each
    * - ``top_oqpsk_freq_step`` seeds 1 to 4
      - quarter-step
-     - 9 of 28
+     - 8 of 28
    * - ``top_eq_echo`` seeds 71 to 74, carrier 0
      - quarter-step
      - 28 of 28
@@ -2238,7 +2248,7 @@ at steps of 6.
      - quarter-step
      - 28 of 28
 
-Built without the hold (``--hold-jobs 0``) the OQPSK rows passed 245 of 294, 31 and 26 of 56 and 9 of 28.
+Built without the hold (``--hold-jobs 0``) the OQPSK rows passed 294 of 294, 52 and 56 of 56 and 9 of 28.
 With LOCK_SNR at 10 dB the last two rows pass 2 and 0 of 28, because the echo carrier then counts as locked and
 writes frames with one wrong bit unflagged, and the job after the fade of ``top_drop_fade`` reads 13.0 dB,
 so its frame with 13 to 16 wrong bits is written unflagged. The estimate is smoothed over about four jobs
