@@ -1176,13 +1176,13 @@ from the input ``regs_ingest_clear`` to the overrange counter ``ovr_count_q``, a
      - 43%
    * - nzc_eq_ctx
      - 16
-     - 9,131 of 9,131
+     - 9,110 of 9,110
      - 0
-     - -5.0
-     - +130.4
-     - +41.3
-     - +6.5
-     - 1,023
+     - +97.7
+     - +250.2
+     - +38.7
+     - +8.3
+     - 1,020
      - 34%
    * - nzc_regs
      - 4
@@ -1256,13 +1256,13 @@ from the input ``regs_ingest_clear`` to the overrange counter ``ovr_count_q``, a
      - 51%
    * - nzc_frame_head
      - 16
-     - 5,119 of 5,119
+     - 5,150 of 5,150
      - 0
-     - -13.6
-     - +8.6
-     - +14.5
-     - +2.2
-     - 573
+     - +26.6
+     - +103.7
+     - +14.8
+     - +2.1
+     - 571
      - 56%
    * - nzc_frame_sync
      - 16
@@ -1276,24 +1276,24 @@ from the input ``regs_ingest_clear`` to the overrange counter ``ovr_count_q``, a
      - 47%
    * - nzc_frame_feedback
      - 16
-     - 846 of 846
+     - 833 of 833
      - 0
-     - +53.1
-     - +221.3
-     - +26.1
-     - +8.1
-     - 88
-     - 59%
+     - +25.4
+     - +181.3
+     - +20.8
+     - +6.8
+     - 85
+     - 57%
    * - nzc_frame_record
      - 16
-     - 5,205 of 5,205
+     - 5,177 of 5,177
      - 0
-     - -0.9
-     - +26.6
-     - +4.0
-     - -4.5
-     - 584
-     - 48%
+     - +102.6
+     - +382.1
+     - +19.1
+     - +4.7
+     - 580
+     - 47%
    * - nzc_frame_estimate
      - 16
      - 2,681 of 2,681
@@ -1384,6 +1384,56 @@ from the input ``regs_ingest_clear`` to the overrange counter ``ovr_count_q``, a
      - +0.3
      - 2,466
      - 45%
+   * - nzc_frame_ctx
+     - 16
+     - 5,615 of 5,615
+     - 0
+     - +130.3
+     - +286.9
+     - +18.9
+     - +7.3
+     - 620
+     - 50%
+   * - nzc_frame_llr
+     - 16
+     - 20,101 of 20,101
+     - 0
+     - +51.4
+     - +258.7
+     - +28.7
+     - +1.3
+     - 2,493
+     - 41%
+   * - nzc_eq_filter
+     - 16
+     - 33,187 of 33,187
+     - 0
+     - +61.4
+     - +219.9
+     - +36.9
+     - +5.5
+     - 4,206
+     - 42%
+   * - nzc_mf_agc
+     - 16
+     - 17,587 of 17,587
+     - 0
+     - +60.7
+     - +154.9
+     - +32.9
+     - +8.0
+     - 2,179
+     - 41%
+   * - nzc_carrier_quad
+     - 16
+     - 21,251 of 21,251
+     - 0
+     - +243.6
+     - +426.0
+     - +34.0
+     - +6.5
+     - 2,714
+     - 41%
 
 The second table holds the entries laid out under the earlier constraints (Layout), with ``NUM_CORES=2``
 or 3, and written by the same script, the rows of the engine stage modules with ``--update``. They are of

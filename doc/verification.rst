@@ -2745,8 +2745,8 @@ CI time on two cores
 ~~~~~~~~~~~~~~~~~~~~
 
 ``HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run`` was run on a clean clone of the present design on the
-8-core machine, with layouts and syntheses running on the other six cores. It passed 349 checks in 54
-minutes, with 6,198 s of processor time in the six targets.
+8-core machine, with layouts and syntheses running on the other six cores. It passed 368 checks in 51
+minutes, with 5,866 s of processor time in the six targets.
 
 .. list-table::
    :header-rows: 1
@@ -2756,25 +2756,25 @@ minutes, with 6,198 s of processor time in the six targets.
      - wall-clock time
      - processor time
    * - ``make lint``
-     - 41 s
-     - 78 s
+     - 22 s
+     - 43 s
    * - ``make test``
-     - 2,350 s
-     - 4,681 s
+     - 2,173 s
+     - 4,327 s
    * - ``make coverage``
      - 2 s
      - 2 s
    * - ``make elab``
-     - 103 s
-     - 205 s
+     - 111 s
+     - 220 s
    * - ``make formal``
-     - 115 s
-     - 216 s
+     - 126 s
+     - 251 s
    * - ``make mutants``
      - 605 s
-     - 1,016 s
+     - 1,022 s
 
-``make test`` ran 294 runs, four of them known failing runs reported KNOWN. The top-level testbenches
+``make test`` ran 309 runs, two of them known failing runs reported KNOWN. The top-level testbenches
 count cover points only, so line and branch coverage come from the unit testbenches. The engine testbench
 is built without coverage.
 
@@ -2793,7 +2793,7 @@ are reported per file in ``build/coverage/report.txt`` (misses in ``missed.txt``
 against 90% each. Every exclusion is listed with its reason in dv/coverage_exclusions.txt.
 
 Over the unit and top-level runs of ``make test COVERAGE=1``, ``make coverage`` counted 98.4% of the RTL
-lines (3,269 of 3,321) and 97.4% of its branches (2,209 of 2,268), and every one of the 44 cover points of
+lines (3,288 of 3,340) and 97.3% of its branches (2,244 of 2,306), and every one of the 44 cover points of
 the test plan was hit. dv/top/lean, no_oqpsk, engine_model and engine_model_eq are built without coverage
 and do not count.
 

@@ -27,9 +27,10 @@ one interrupt line.
   output gain and loss-of-signal detection through a filter matched to the carrier.
 - Per-carrier buffers of 4,096 samples in one-port SRAM, and a scheduler that grants 256-symbol jobs to two
   engines oldest data first and measures occupancy, waits and overruns.
-- Two symbol engines of five stages: a 41-tap RRC matched filter with AGC, a cubic Farrow interpolator with
-  a Gardner loop, an 11-tap T/2 equalizer (CMA, decision-directed LMS, divergence detection), carrier
-  recovery (block frequency estimate, FLL, PLL aided by known symbols, slip correction, OQPSK rail
+- Two symbol engines of five stages: a 41-tap RRC matched filter with AGC (coarse steps in a carrier's
+  first job), a cubic Farrow interpolator with a Gardner loop, an 11-tap T/2 equalizer (CMA,
+  decision-directed LMS, divergence and moved-delay detection), carrier recovery (block frequency estimate,
+  on the fourth power of the samples for OQPSK, FLL, PLL aided by known symbols, slip correction, OQPSK rail
   realignment and a frequency hold through OQPSK phase steps), and unique-word search and flywheel with
   SNR estimation and 6-bit LLRs for BPSK, QPSK, OQPSK and 8PSK.
 - Frame records flagged for slips, loss of signal, timing unlock, equalizer resets, carrier lock drops,
@@ -101,16 +102,16 @@ The results of single runs are in the document Verification, section Results.
 | engine occupancy at most 90% over at least 2^24 cycles | not re-measured on the present RTL | not measured | `make load-long`, `make test-long` (`equalizer:load_mix_window`) |
 | uncoded SER within 0.3 dB of theory at 1e-2 | QPSK +0.229 dB, 8PSK +0.199 dB and +0.235 dB at 1% offset, seed 7, 28,672 symbols each, with the recommended loop setting | yes | `make test` (`dv/top/load:ser_qpsk`, `ser_8psk`, `ser_8psk_1pct`) |
 | add, retune and remove leave the other carriers bit-identical | carrier 0's slots equal to a run without the commands | yes | `make test` (`dv/top/reconfig:add_retune_remove`) |
-| new QPSK carrier at 6 dB and up to 5% offset locked within 4,096 symbols in 95 of 100 trials | 95 of 100 (seeds 1 to 100, START at beat 1,908), with the recommended loop setting | yes | `make acquisition` |
+| new QPSK carrier at 6 dB and up to 5% offset locked within 4,096 symbols in 95 of 100 trials | 97 of 100 at each of two levels (TUNER_POWER about 300 and about 35; seeds 1 to 100, START at beat 1,908), with the recommended loop setting | yes | `make acquisition` |
 | loss of signal reported within 512 symbols | 155 to 237 symbols at 25 and 50 Msym/s, 46 symbols at 250 ksym/s | yes | `make test` (`load:events`, `equalizer:qpsk_fade`, `system:oqpsk_fade`, `load:los_neighbours`) |
 | reacquisition within 4,096 symbols of the signal's return | 1,452 to 3,724 symbols | yes | `make test` (`equalizer:qpsk_fade`, `8psk_fade`, `load:events`, `system:oqpsk_fade`) |
-| 90 and 180 degree steps caught at the next UW or pilot, flagged and corrected | every step flagged SLIP under full load and in every OQPSK step run; two opposite steps 60 symbols apart in one slip window not flagged | no | `make test` (`load:events`, `system:oqpsk_steps_1`, `oqpsk_quarter_back_3`, `oqpsk_quarter_return`) |
-| equalizer divergence resets the taps and restarts CMA | EQ_RESET 369 symbols after a channel change, no frame lost | yes | `make test` (`dv/top/equalizer:diverge`, `dv/unit/eq`) |
+| 90 and 180 degree steps caught at the next UW or pilot, flagged and corrected | every step flagged SLIP under full load and in every OQPSK step run, a 90-degree OQPSK step at symbol 827 corrected with no frame lost after the flagged one; two opposite steps 60 symbols apart in one slip window not flagged | no | `make test` (`load:events`, `system:oqpsk_steps_1`, `oqpsk_quarter_back_3`, `oqpsk_quarter_827`, `oqpsk_quarter_return`) |
+| equalizer divergence resets the taps and restarts CMA | EQ_RESET 369 symbols after a channel change, no frame lost; taps whose main energy leaves the centre tap after a stream gap reset, stamps within bounds | yes | `make test` (`dv/top/equalizer:diverge`, `gap_centre`, `gap_centre_8psk`, `dv/unit/eq`) |
 | timing lock loss reported | 804 to 811 symbols after a fade | yes | `make test` (`equalizer:qpsk_fade`, `load:events`) |
-| at most one frame lost per event, every affected frame flagged, no unflagged wrong frame | held in every top-level run except `system:oqpsk_quarter_827`, which loses the frame after a 90-degree step; in the C model of the chain 17 of 294 OQPSK quarter-step trials fail, and 4 of 588 write one unflagged frame with 1 to 7 wrong bits | no | `make test`, `make test-long`, `make chain-sweep` |
+| at most one frame lost per event, every affected frame flagged, no unflagged wrong frame | held in every top-level run; in the C model of the chain all 294 OQPSK quarter-step trials pass with and without the frequency hold, and 1 of 336 trials of two opposite steps in one slip window writes an unflagged frame with wrong bits | no | `make test`, `make test-long`, `make chain-sweep` |
 | single-bit context errors corrected and counted | CTX_SBE equal to the errors injected, words written back | yes | `make test` (`dv/top/faults:ctx_sbe`) |
 | double-bit error resets only its carrier | state and configuration words of every bank | yes | `make test` (`faults:ctx_dbe_state`, `ctx_dbe_banks`, `ctx_dbe_cfg`, `ctx_dbe_frame`) |
-| buffer overflow drops whole jobs with a flag | the record that the first job after dropped jobs closes, and a frame opened in that job, flagged DISC and OVERFLOW | yes | `make test` (`dv/top/faults:overflow`, `overflow_flag`) |
+| buffer overflow drops whole jobs with a flag | the record that the first job after dropped jobs or a stream gap sends, of an open or a held frame, and a frame opened in that job, flagged DISC (and OVERFLOW after dropped jobs) in every top-level run | yes | `make test` (`dv/top/faults:overflow`, `overflow_flag`, `overflow_held`, `gap_held`) |
 | full ring drops whole frames, counted | two frames dropped and counted | yes | `make test` (`dv/top/faults:ring_full`) |
 | SLVERR and DECERR halt that carrier's DMA until restart | halted with status and interrupt until DMA_RESTART | yes | `make test` (`faults:bus_error_a`), `make test-long` (`bus_error_b`) |
 | faults during traffic keep the other carriers bit-exact, nothing hangs | every fault run | yes | `make test` (`dv/top/faults`) |
@@ -127,10 +128,10 @@ The results of single runs are in the document Verification, section Results.
 | OQPSK ambiguity after a slip | three seeds | yes | `make test` (`system:oqpsk_steps_1`), `make test-long` (`oqpsk_steps_2`, `3`) |
 | two buffers filling in the same cycle at 90% load | 139 times | yes | `make test` (`dv/top/load:mix`) |
 | reprogramming a carrier during its own job | old set until the release, new set after it | yes | `make test` (`dv/top/reconfig:own_job`) |
-| coverage of 90% lines and branches and the cover points | lines 98.4%, branches 97.4%, all 44 cover points | yes | `make test COVERAGE=1`, `make coverage` |
+| coverage of 90% lines and branches and the cover points | lines 98.4%, branches 97.3%, all 44 cover points | yes | `make test COVERAGE=1`, `make coverage` |
 | 30 mutants | 27 of 33 rows killed (row 30 only through the value Verilator gives an X read), 4 proved equivalent, 2 waived | yes | `make mutants` |
 | lint and elaboration | the four builds | yes | `make lint`, `make elab` |
-| CI within 60 minutes on two cores, aim 30 | 54 minutes on two cores of a clean clone with an empty HOME, layouts on the other six (6,198 s of processor time); the aim of 30 minutes is not reached | yes | `taskset -c 0,1 bash .ci/run` |
+| CI within 60 minutes on two cores, aim 30 | 51 minutes on two cores of a clean clone with an empty HOME, layouts on the other six (5,866 s of processor time); the aim of 30 minutes is not reached | yes | `taskset -c 0,1 bash .ci/run` |
 | full-size block synthesized and timed at 450 MHz | 2,992,015 cells, 529,461 um²; no endpoint fails setup at WC (0 of 471,146), worst +312.3 ps inside the engines and +816.4 ps between units; hold at BC before repair fails on 53,949 endpoints, worst -52.0 ps; hold between units after layout not timed | partly | `make synth` (`make -C syn units engine block`) |
 | every unit or stage routed, no DRC, no negative setup or hold slack at WC and BC | of 44 entries (units, tuner stages, engine stage modules; sizes in the document Implementation, Layout results): 31 laid out under the present constraints, all routed with no DRC, 27 met, 4 engine stage modules missed by 0.9 to 32.8 ps; under the earlier constraints (unit outputs with a 50 ps minimum delay) nzc_mf_fir met, nzc_dma and nzc_frame_ctx missed by 19.1 and 22.4 ps, nzc_frame_align stopped in clock tree synthesis; 9 not laid out | no | `make pnr` |
 | netlist started from X leaves reset known | all 12 netlists (7 units, 5 engine stages) | yes | `make -C syn gates` |
@@ -143,44 +144,40 @@ Failing runs (`dv/known_issues.txt`), matching the C model bit for bit:
 - `dv/top/system:oqpsk_quarter_return` fails its channel-event check (`events.slip`) because two opposite
   90-degree steps 60 symbols apart get no SLIP flag, as the carrier loop follows them by at most 22 degrees.
 - `dv/top/system:acquire_oqpsk` fails `frames.count` and `frames.first` because a new OQPSK carrier at the
-  Es/N0 of a 1e-2 symbol error rate (8.2 dB) reaches frame lock but flags every frame, as its timing and
-  carrier loops do not hold lock there with any setting tried (best in the C model of the chain: frame
-  lock in 23 of 78 trials, no correct unflagged frame).
-- `dv/top/system:oqpsk_acquire_45` fails `frames.first` because a new OQPSK carrier at 45 Msym/s, 24 dB and
-  -0.68% offset writes its first correct frame 6,625 symbols after START. Before timing lock the FLL runs on
-  the realigned symbol, whose detector keeps the sign of the residual only on average, so nu wanders by
-  about 0.5% a job (in the C model of the chain 39 of 448 such trials report frame lock after job 16).
-- `dv/top/system:oqpsk_quarter_827` fails `events.lock` because a 90-degree step at payload symbol 827 of a
-  locked OQPSK carrier at 24 dB drops timing and carrier lock, and the carrier reacquires through the same
-  FLL, so one frame is lost on the air after the flagged one.
+  Es/N0 of a 1e-2 symbol error rate (8.2 dB) reaches frame lock after 9 jobs but flags every frame ACQUIRE,
+  as its SNR estimate (5.2 to 7.2 dB) stays below the OQPSK LOCK_SNR of 12 dB, which the quarter steps of
+  strong carriers need.
 
 Targets not met or not measured:
 
-- In the C model of the chain (`make chain-sweep`), 17 of 294 OQPSK quarter-step trials still lose frames
-  or frame lock, 12 of 56 OQPSK fades (18 of 56 long fades) fail a fade check, and 4 of 588 quarter-step
-  trials write one unflagged frame with 1 to 7 wrong bits, because neither the slip detector nor the drop
-  metric flags them; the cause is not traced.
-- An OQPSK frequency step of 0.2% of the symbol rate at 20 dB fails the chain checks in 19 of 28 trials,
-  because the OQPSK loops do not follow it within one frame; the case is not in the suite.
+- In the C model of the chain (`make chain-sweep`), 4 of 56 OQPSK fades fail a fade check, and 20 of 28
+  OQPSK frequency steps of 0.2% of the symbol rate at 20 dB fail the chain checks, because the PLL loses
+  frames in its transient after the step while the carrier is locked and the block estimate not applied;
+  the step case is not in the suite.
+- In 336 chain trials of two opposite 90-degree steps 60 symbols apart (`top_oqpsk_quarter_return`), 331
+  get no SLIP flag with correct data and 1 writes an unflagged frame with wrong bits, because the loops
+  ride through both steps.
 - OQPSK demodulates 2.7 dB worse than theory at 12 dB in the C model; OQPSK has no SER target and the
   cause is not traced.
 - The recommended LOCK_SNR of QPSK (4 dB, low enough for a new carrier at the Es/N0 of a 1e-2 symbol
-  error rate to write unflagged frames) leaves a damaged frame after a 48-symbol fade of a 20 dB carrier, and single wrong
-  bits behind an equalized echo at 16 dB, unflagged, so `load:drop_fade` and `equalizer:echo` set 10 dB, as
-  the specification advises for links far above that Es/N0.
+  error rate to write unflagged frames) leaves a damaged frame after a 48-symbol fade of a 20 dB carrier,
+  and single wrong bits behind an equalized echo at 16 dB, unflagged, so `load:drop_fade` and
+  `equalizer:echo` set 14 dB, as the specification advises for links far above that Es/N0.
 - The timing lock threshold of an OQPSK job is taken from the sum of |re| + |im| before derotation, which
   moves by about 8% with the static carrier phase, because only the metric that the carrier stage returns
   is free of the phase.
+- A new QPSK carrier at 6 dB locks within 4,096 symbols in 92 to 99 of 100 trials per set of 100 over
+  1,400 trials of each level in the C model of the chain, and 3 and 2 of those 14 sets fall below 95,
+  mostly because an estimate at a short lag leaves nu on a false frequency (Verification, New carrier
+  below the AGC target); `make acquisition` runs one fixed set.
+- The program of `make acquisition` predicted a miss for one trial (32 of `top_acquire_low`, before the
+  AGC's coarse steps) that the RTL run locked after 13 jobs; the difference is not traced, and may be the
+  input beat that the top-level testbench loses before the first ready cycle.
+- The testbench's `record_disc` check would take a frame lost at its unique-word check less than 128
+  symbols before a gap or overflow for the held frame and require DISC on it; no run meets that case.
 - The block frequency estimate restarts after four estimates that find the carrier neither locked nor
   framed, a fixed count, so a carrier at 6 dB with long frames, whose first unique word can come later, may
   restart more than once before frame sync.
-- The SNR estimate of the frame stage reads 11 to 16 dB on clean QPSK at 20 dB and 10 to 13 dB on OQPSK at 24
-  dB, although the chain loses at most 0.7 and 2.3 dB on their symbols, because the QPSK radial projection
-  reads the BPSK unique-word and pilot symbols at 1/sqrt 2 of their amplitude, and NOISE_VAR and the LLR scale
-  of those carriers carry the same bias (noise read too high). Projecting them onto the I axis removes the
-  bias, but then the OQPSK LOCK_SNR of 10 dB and the 10 dB of `load:drop_fade` and `equalizer:echo` flag fewer
-  damaged frames, and it does not mend `system:oqpsk_acquire_45` (Verification, SNR estimate on QPSK and
-  OQPSK).
 - `dv/top/engine_model:top_oqpsk_slow` writes no record for its OQPSK carrier (14,889 carrier saturations)
   and passes on the model comparison alone, so that run checks no OQPSK data; the cause is not traced.
 - Engine occupancy over a 2^24-cycle window was not measured on the present RTL, because its two runs
