@@ -422,9 +422,10 @@ The recommended step sizes, gates and leak are those of Loop settings (Symbol en
 holds errors beyond about half of REF = 8,000, which a QPSK symbol within 15 degrees of the real axis, or
 45 degrees or more off its point, always has and a payload symbol at an Es/N0 of 16 dB or more rarely
 has. LEAK = 10 pulls the centre tap's phase back with a time constant of 1,024 updates (four jobs). With
-the recommended setting a 50 Msym/s QPSK carrier at an Es/N0 of 16 dB with echoes at T/2 (-6 dB, 180 degrees) and T (-6 dB, 0 degrees) delivers 14 frames with
-2 symbol errors in 14,336 payload symbols (1.4 x 10^-4) over 70 jobs, 13 of them unflagged, while the C
-model of the same jobs without the equalizer delivers 4 frames with 266 wrong symbols in 4,096
+the recommended setting a 50 Msym/s QPSK carrier at an Es/N0 of 16 dB with echoes at T/2 (-6 dB, 180
+degrees) and T (-6 dB, 0 degrees) delivers 14 records over 70 jobs, 12 of them unflagged, and its 13 frames
+matched to the transmitted ones carry 1 symbol error in 13,312 payload symbols (7.5 x 10^-5). The C model
+of the same jobs without the equalizer delivers 2 frames with 157 wrong symbols in 2,048
 (``dv/top/engine_model_eq:multipath``).
 
 The leak was measured at the unit level (``dv/unit/eq:drift_leak``). With MU_DD = 12 there, the centre
