@@ -84,11 +84,12 @@ acquisition:
 	done
 	gcc -O2 -std=gnu99 -I$(VLT_INCLUDE) -o $(BUILD)/acquisition/nzc_acq dv/top/load/nzc_acq.c \
 		dv/tb/nzc_tb_cfg.c $(ACQ_MODEL) -lm
-	# the carrier starts at stream beat 1908, where the top-level testbench of the default build issues START
+	# the carrier starts at stream beat 1908, where the top-level testbench of the default build issues START,
+	# and, as in that testbench, stream beat 0 arrives before the first ready cycle and is lost
 	status=0; \
 	for item in $(ACQ_CASES); do \
 		echo "acquisition: $${item%%:*}"; \
-		$(BUILD)/acquisition/nzc_acq $(BUILD)/acquisition $${item##*:} 1 100 4096 95 1908 || status=1; \
+		$(BUILD)/acquisition/nzc_acq $(BUILD)/acquisition $${item##*:} 1 100 4096 95 1908 1 || status=1; \
 	done; \
 	exit $$status
 

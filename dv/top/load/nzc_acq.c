@@ -33,7 +33,7 @@ static double read_offset(const char *path)
    buffer offers them. Returns the number of the job (from 1) whose status first reports frame lock, 0 if
    none within the job limit. */
 static int run_trial(const char *beats_path, const nzc_front_cfg_t *t, nzc_eng_ctx_t *ctx, int job_limit,
-                     uint64_t start_beat)
+                     uint64_t start_beat, uint64_t lost_beats)
 {
     static nzc_front_t front;
     static nzc_eng_job_out_t out;
@@ -49,9 +49,16 @@ static int run_trial(const char *beats_path, const nzc_front_cfg_t *t, nzc_eng_c
     nzc_front_reset(&front, t, 0);
     memset(ctx->state, 0, sizeof(ctx->state));
 
+    /* the beats that the testbench offers before the first ready cycle never reach the ingest, and the
+       ingest counts its cycles, timestamps and DC groups from the first beat it takes */
+    for (uint64_t beat = 0; beat < lost_beats; beat++) {
+        if (fread(&raw, sizeof(raw), 1, file) != 1)
+            break;
+    }
+
     while (fread(&raw, sizeof(raw), 1, file) == 1 && jobs < job_limit && !lock_job) {
         nzc_job_t job;
-        nzc_front_beat(&front, raw, cycle, start_beat);
+        nzc_front_beat(&front, raw, cycle, start_beat - lost_beats);
         while (jobs < job_limit && !lock_job && nzc_model_buf_ready(&front.buffer, &job)) {
             if (nzc_model_buf_grant(&front.buffer, &job) < 0)
                 break;
@@ -84,12 +91,14 @@ int main(int argc, char **argv)
     int locked = 0;
     int job_limit;
     uint64_t start_beat;
+    uint64_t lost_beats;
     static nzc_eng_ctx_t ctx;
     char path[1024];
 
     if (argc < 7) {
         fprintf(stderr,
-                "usage: %s <dir> <run prefix> <first seed> <trials> <symbol limit> <required locks> [start beat]\n",
+                "usage: %s <dir> <run prefix> <first seed> <trials> <symbol limit> <required locks> [start beat "
+                "[beats lost]]\n",
                 argv[0]);
         return 2;
     }
@@ -100,7 +109,13 @@ int main(int argc, char **argv)
     limit_symbols = atoi(argv[5]);
     required = atoi(argv[6]);
     start_beat = argc > 7 ? strtoull(argv[7], NULL, 0) : 0;
+    lost_beats = argc > 8 ? strtoull(argv[8], NULL, 0) : 0;
     job_limit = limit_symbols / JOB_SYMBOLS;
+    if (lost_beats > start_beat) {
+        fprintf(stderr, "%s: the start beat %llu falls among the %llu beats lost before the first ready cycle\n",
+                argv[0], (unsigned long long)start_beat, (unsigned long long)lost_beats);
+        return 2;
+    }
 
     /* the default build, equalizer and OQPSK in */
     nzc_eng_build.has_eq = 1;
@@ -128,7 +143,7 @@ int main(int argc, char **argv)
         snprintf(path, sizeof(path), "%s/%s%d.carrier0.json", dir, prefix, seed);
         offset = read_offset(path);
         snprintf(path, sizeof(path), "%s/%s%d.beats.bin", dir, prefix, seed);
-        lock_job = run_trial(path, &t, &ctx, job_limit, start_beat);
+        lock_job = run_trial(path, &t, &ctx, job_limit, start_beat, lost_beats);
         if (lock_job < 0) {
             printf("acquisition: seed %d: cannot read %s\n", seed, path);
             return 1;
