@@ -780,6 +780,16 @@ The cases set no loop value, so every loop runs the recommended QPSK setting of 
 engine), the testbench default, with AGC_INIT_GAIN 1.0. Misses are printed with their offsets, and the
 target fails when either case locks fewer than 95 trials.
 
+The ingest takes the stream from beat 1, because the top-level testbench offers beat 0 in the cycle
+before the first ready cycle, where it is lost, and the carrier starts at stream beat 1,908, where that
+testbench completes START. On these terms the program and the RTL agree in every trial run through both.
+24 trials were run through the RTL top level, each with the run line of load:acquire_low changed only in
+its case and seed (top_acquire seeds 1, 19, 26, 32, 41, 46, 82 and 94, top_acquire_low seeds 5, 23, 24,
+26, 31, 32, 35, 40, 41, 42, 46, 55, 65, 81, 94 and 97). Each reached frame lock after the same number of
+jobs as in the program (9, 13 or 18), or reached none in either within the 20 jobs of its stimulus.
+Figures that compare other settings or rules, here and in Carrier stage, were measured before the program
+dropped stream beat 0, and were not measured again unless this document says so.
+
 ``make load-long`` runs dv/top/load_long, which is not part of ``make test``: the review mix over
 16,850,000 cycles, so one occupancy window of 2^24 cycles completes. SCHED_BUSY0 and SCHED_BUSY1 are read
 against SCHED_WINDOW_COUNT, and their sum must be at most 90% of twice the window, the occupancy of the pair
@@ -1607,15 +1617,16 @@ file. Where a row gives "pass" alone, the run's own checks are its result.
    * - top_acquire, 100 trials
      - QPSK at 50 Msym/s and 6 dB, offset drawn from -5% to +5%, the chain of the C model with the equalizer
        and OQPSK
-     - 97 of 100 lock within 4,096 symbols with START at beat 1,908 (seeds 32, 41 and 46 miss) and 99 of
-       100 at beat 1,782 (seed 73 misses), target 95. By hand, 97 of seeds 101 to 200 at beat 1,908 and 92 to
-       97 of seeds 1 to 100 at each of the start beats 300, 900, 1,709, 2,500, 3,300 and 4,100
+     - 98 of 100 lock within 4,096 symbols with START at beat 1,908 (seeds 32 and 41 miss) and 99 of 100
+       at beat 1,782 (seed 81 misses), target 95. By hand, 96 of seeds 101 to 200 at beat 1,908 and 92 to
+       95 of seeds 1 to 100 at each of the start beats 300, 900, 1,709, 2,500, 3,300 and 4,100
      - ``make acquisition``
    * - top_acquire_low, 100 trials
      - the carrier of top_acquire 9.3 dB lower (TUNER_POWER about 35, AGC gain about 6.4)
-     - 97 of 100 with START at beat 1,908 (seeds 31, 41 and 81 miss) and 99 of 100 at beat 1,782 (seed 81
-       misses), target 95. By hand, 95 of seeds 101 to 200 at beat 1,908 and 90 to 96 of seeds 1 to 100 at
-       each of the other start beats. With the AGC's steps of 1/16 alone 85 of 100 locked at beat 1,908
+     - 96 of 100 with START at beat 1,908 (seeds 24, 31, 46 and 97 miss) and 97 of 100 at beat 1,782
+       (seeds 41, 66 and 81 miss), target 95. By hand, 97 of seeds 101 to 200 at beat 1,908 and 89 to 96 of
+       seeds 1 to 100 at each of the other start beats. With the AGC's steps of 1/16 alone 85 of 100 locked
+       at beat 1,908
      - ``make acquisition``
    * - load:acquire_1
      - the first trial through the RTL, START at beat 1,908
@@ -2503,6 +2514,13 @@ With the earlier rule the figures were 92 to 98, 82 to 90, 94 to 99 and 85 to 97
 case the rule leaves 3 of top_acquire and 2 of top_acquire_low below 95 on the default build, where the
 earlier rule left 2 of top_acquire and all 14 of top_acquire_low. Most of those misses are the false
 frequencies of the short lags (Carrier stage, Loop settings).
+
+These sweeps fed stream beat 0 to the ingest, which the top-level testbench loses. The DC loop of the
+ingest sums groups of four beats counted from the first beat it takes, so that beat moves every group and
+changes most buffered samples by a few LSB, and 18 of the 200 trials of ``make acquisition`` then reach
+frame lock in another job. With the beat dropped, the rule on the default build misses 57 trials of
+top_acquire and 62 of top_acquire_low over the same 1,400 trials, and locks 93 to 99 of every set of 100,
+with 4 sets of each case below 95. The other cells were not measured again.
 
 Continuous integration
 ----------------------

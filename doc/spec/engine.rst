@@ -522,9 +522,9 @@ The unusual values have these reasons:
 
 * The acquisition set is damped to about 2.7 rather than 0.7, because I carries over into the tracking
   set. At 6 dB a loop damped to 0.7 still holds a noisy integrator when timing lock is gained two or three
-  jobs after START, and the sampling phase walks off again. KI = 4 keeps that integrator quiet. 97 of
-  the 100 trials of each case of ``make acquisition`` lock with it. KI = 64 with KI_TRACK = 4 locked 75
-  of the trials of top_acquire when it was last run.
+  jobs after START, and the sampling phase walks off again. KI = 4 keeps that integrator quiet. 98 and
+  96 of the 100 trials of the two cases of ``make acquisition`` lock with it. KI = 64 with KI_TRACK = 4
+  locked 75 of the trials of top_acquire when it was last run.
 * KP_TRACK = 2 with KI_TRACK = 1 narrows the tracking loop by about 3 and keeps its damping near 1. With
   the wider tracking set KP_TRACK = 1 and KI_TRACK = 0 the 8PSK carrier at a symbol error rate of 10^-2
   loses 0.30 dB against theory, and 0.18 dB with this one. Narrower gears (KP_TRACK = 3) lock 93 to 96 of
@@ -556,8 +556,8 @@ The unusual values have these reasons:
   those frames ACQUIRE where 10 dB would not. An OQPSK carrier at the Es/N0 of a symbol error rate of
   10^-2 is not served by the engine (Verification, Loop settings and the drop metric), so a lower
   threshold gains nothing there.
-* SEARCH_THR = N - 8 and CHECK_THR = N / 2 lock 97 of the 100 trials of each case of ``make acquisition``
-  at 6 dB.
+* SEARCH_THR = N - 8 and CHECK_THR = N / 2 lock 98 and 96 of the 100 trials of the two cases of
+  ``make acquisition`` at 6 dB.
 * AGC_INIT_GAIN = 1.0 needs no setting from the carrier's level, because the coarse steps of the AGC
   bring a new carrier to the target within its first job (AGC). ``make acquisition`` runs its carrier at
   two levels for that reason, with TUNER_POWER about 300 and about 35 (gains of about 2.1 and 6.4).

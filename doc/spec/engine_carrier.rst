@@ -956,7 +956,8 @@ offset drawn from -5% to +5%, +100 ppm, unique word of 64 symbols, payload of 1,
 about 300 and its AGC gain settles near 6.4 against 2.1. The carrier starts at stream beat 1,908 and every
 loop runs the recommended QPSK setting. A trial passes when the status of a job within the first 4,096
 symbols reports frame lock. Seeds 101 to 200, the other start beats and the other rows were run with the
-same generator and program outside the make target.
+same generator and program outside the make target, the other rows before the program dropped the stream
+beat that the top-level testbench loses (Verification, Full load, channel events and acquisition).
 
 .. list-table::
    :header-rows: 1
@@ -967,13 +968,13 @@ same generator and program outside the make target.
      - seeds 101 to 200
      - other start beats (300 to 4,100)
    * - recommended, ``top_acquire``
-     - 97
-     - 97
-     - 92 to 97
+     - 98
+     - 96
+     - 92 to 95
    * - recommended, ``top_acquire_low``
+     - 96
      - 97
-     - 95
-     - 90 to 96
+     - 89 to 96
    * - timing KI = 8, KP_TRACK = 1, KI_TRACK = 0, SEARCH_THR 52 and CHECK_THR 40, start at beat 1,782
      - 98
      - 96

@@ -102,7 +102,7 @@ The results of single runs are in the document Verification, section Results.
 | engine occupancy at most 90% over at least 2^24 cycles | not re-measured on the present RTL | not measured | `make load-long`, `make test-long` (`equalizer:load_mix_window`) |
 | uncoded SER within 0.3 dB of theory at 1e-2 | QPSK +0.229 dB, 8PSK +0.199 dB and +0.235 dB at 1% offset, seed 7, 28,672 symbols each, with the recommended loop setting | yes | `make test` (`dv/top/load:ser_qpsk`, `ser_8psk`, `ser_8psk_1pct`) |
 | add, retune and remove leave the other carriers bit-identical | carrier 0's slots equal to a run without the commands | yes | `make test` (`dv/top/reconfig:add_retune_remove`) |
-| new QPSK carrier at 6 dB and up to 5% offset locked within 4,096 symbols in 95 of 100 trials | 97 of 100 at each of two levels (TUNER_POWER about 300 and about 35; seeds 1 to 100, START at beat 1,908), with the recommended loop setting | yes | `make acquisition` |
+| new QPSK carrier at 6 dB and up to 5% offset locked within 4,096 symbols in 95 of 100 trials | 98 and 96 of 100 at the two levels (TUNER_POWER about 300 and about 35; seeds 1 to 100, START at beat 1,908), with the recommended loop setting | yes | `make acquisition` |
 | loss of signal reported within 512 symbols | 155 to 237 symbols at 25 and 50 Msym/s, 46 symbols at 250 ksym/s | yes | `make test` (`load:events`, `equalizer:qpsk_fade`, `system:oqpsk_fade`, `load:los_neighbours`) |
 | reacquisition within 4,096 symbols of the signal's return | 1,452 to 3,724 symbols | yes | `make test` (`equalizer:qpsk_fade`, `8psk_fade`, `load:events`, `system:oqpsk_fade`) |
 | 90 and 180 degree steps caught at the next UW or pilot, flagged and corrected | every step flagged SLIP under full load and in every OQPSK step run, a 90-degree OQPSK step at symbol 827 corrected with no frame lost after the flagged one; two opposite steps 60 symbols apart in one slip window not flagged | no | `make test` (`load:events`, `system:oqpsk_steps_1`, `oqpsk_quarter_back_3`, `oqpsk_quarter_827`, `oqpsk_quarter_return`) |
@@ -166,13 +166,10 @@ Targets not met or not measured:
 - The timing lock threshold of an OQPSK job is taken from the sum of |re| + |im| before derotation, which
   moves by about 8% with the static carrier phase, because only the metric that the carrier stage returns
   is free of the phase.
-- A new QPSK carrier at 6 dB locks within 4,096 symbols in 92 to 99 of 100 trials per set of 100 over
-  1,400 trials of each level in the C model of the chain, and 3 and 2 of those 14 sets fall below 95,
-  mostly because an estimate at a short lag leaves nu on a false frequency (Verification, New carrier
+- A new QPSK carrier at 6 dB locks within 4,096 symbols in 93 to 99 of 100 trials per set of 100 over
+  1,400 trials of each level in the C model of the chain, and 4 of those 14 sets at each level fall below
+  95, mostly because an estimate at a short lag leaves nu on a false frequency (Verification, New carrier
   below the AGC target); `make acquisition` runs one fixed set.
-- The program of `make acquisition` predicted a miss for one trial (32 of `top_acquire_low`, before the
-  AGC's coarse steps) that the RTL run locked after 13 jobs; the difference is not traced, and may be the
-  input beat that the top-level testbench loses before the first ready cycle.
 - The testbench's `record_disc` check would take a frame lost at its unique-word check less than 128
   symbols before a gap or overflow for the held frame and require DISC on it; no run meets that case.
 - The block frequency estimate restarts after four estimates that find the carrier neither locked nor
