@@ -1226,14 +1226,14 @@ from the input ``regs_ingest_clear`` to the overrange counter ``ovr_count_q``, a
      - 57%
    * - nzc_carrier_loop
      - 16
-     - 5,237 of 5,237
+     - 5,352 of 5,352
      - 0
-     - +102.9
-     - +211.2
-     - +19.1
-     - +6.8
-     - 637
-     - 46%
+     - +60.2
+     - +210.7
+     - +12.8
+     - +6.2
+     - 649
+     - 45%
    * - nzc_carrier_slip
      - 16
      - 2,373 of 2,373
