@@ -852,6 +852,9 @@ dv/gen/nzc_events.py checks, for every watched carrier:
   the signal returns. When the flywheel holds frame lock across the fade, the first error-free frame that
   starts after the return must end within the limit instead;
 * every phase step: a frame flagged SLIP at or after the step and the SLIP cause;
+* every phase step: from the frame that holds it up to the frame that holds the next event, at most one
+  frame for each step in that frame lost on the air or carrying more wrong bits than the symbol errors of
+  the carrier's Es/N0 explain (the binomial limit of the payload check), flagged or not;
 * every frequency step: at most one frame lost or with wrong data, flagged or not, from the frame that
   holds the step to the last record;
 * with the hold-lock option, STATUS.FRAME_LOCK never low again once it was high, so every step was

@@ -416,6 +416,33 @@ def check_carrier(index, report, log, ring, limits, last_beat, jobs=(), gaps=())
         if len(damaged) > 1:
             problems.append(f"frequency step of {step['fraction']} at symbol {at:.0f}: {len(damaged)} frames lost "
                             "or with wrong data after it")
+    # phase steps: from the frame holding the step up to the frame of the next event, at most one frame lost
+    # on the air or with more wrong bits than the carrier's Es/N0 explains per step in that frame, so a step
+    # that is corrected late fails even where every damaged frame is flagged
+    width = nzc_frames.BITS_PER_SYMBOL[report["modulation"]]
+
+    def frame_of(at):
+        return next((f["sequence"] for f in reversed(frames_by_start) if f["first_symbol"] <= at), None)
+
+    damaged_data = {r["frame"]["sequence"] for r in ring if "frame" in r and
+                    r["wrong"] > width * nzc_frames.channel_limit(report, r["frame"]["payload_length"])}
+    others = ([float(step["at"]) for step in frequency_steps] + [a for a, _ in silent] + list(changes) +
+              [(2.0 * beat - start) / period for beat, _ in gaps])
+    step_frames = [frame_of(float(step["at"])) for step in report["phase_steps"]]
+    for hit in sorted({f for f in step_frames if f is not None}):
+        if not written or written[-1] < hit:
+            problems.append(f"step: phase step in frame {hit}: no frame written after it")
+            continue
+        later = [frame_of(at) for at in others if frame_of(at) is not None and frame_of(at) > hit]
+        later += [f for f in step_frames if f is not None and f > hit]
+        end = min(later, default=written[-1] + 1)
+        damaged = [q for q in range(hit, end) if q in lost or q in damaged_data]
+        count = step_frames.count(hit)
+        notes.append(f"phase step in frame {hit}: frames lost or with wrong data up to frame {end}: "
+                     f"{damaged or 'none'}")
+        if len(damaged) > count:
+            problems.append(f"step: phase step in frame {hit}: {len(damaged)} frames lost or with wrong data "
+                            f"before frame {end}, {count} allowed")
     if len(lost) > allowed:
         problems.append(f"lost: {len(lost)} frames lost on the air with {allowed} events")
     return problems, notes
