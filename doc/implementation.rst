@@ -1434,6 +1434,26 @@ from the input ``regs_ingest_clear`` to the overrange counter ``ovr_count_q``, a
      - +6.5
      - 2,714
      - 41%
+   * - nzc_carrier_freq
+     - 16
+     - 13,925 of 13,925
+     - 0
+     - +427.3
+     - +655.8
+     - +12.0
+     - +7.6
+     - 1,750
+     - 41%
+   * - nzc_carrier_oqpsk
+     - 16
+     - 35,588 of 35,588
+     - 0
+     - +37.9
+     - +156.3
+     - +27.6
+     - +5.3
+     - 4,560
+     - 41%
 
 The second table holds the entries laid out under the earlier constraints (Layout), with ``NUM_CORES=2``
 or 3, and written by the same script, the rows of the engine stage modules with ``--update``. They are of
