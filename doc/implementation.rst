@@ -506,7 +506,8 @@ The engine is synthesized stage by stage. Each stage was run with ``make -C syn 
 NZC_MODULE=<stage>`` on the present RTL, with the parameter values of its instance in the default build,
 and timed alone with the constraints of a unit. Cells and area (square micrometres) are those of
 synth_stat.txt. Slack (picoseconds, slow corner) is that of synth_timing_wc.rpt: the worst endpoint, the
-worst path between registers and the worst endpoint inside each instance of the stage.
+worst path between registers and the worst endpoint inside each instance of the stage, whose cells
+include its submodules.
 
 .. list-table::
    :header-rows: 1
@@ -519,11 +520,11 @@ worst path between registers and the worst endpoint inside each instance of the 
      - between registers
      - instances (cells, worst slack)
    * - nzc_mf
-     - 227,397
-     - 28,808
-     - -472.7
-     - +312.3
-     - u_fir 191,839, +350.0; u_agc 17,373, +312.3
+     - 230,376
+     - 29,091
+     - -462.3
+     - +305.0
+     - u_fir 194,732, +425.8; u_agc 17,304, +305.0
    * - nzc_timing
      - 34,955
      - 4,618
@@ -531,30 +532,30 @@ worst path between registers and the worst endpoint inside each instance of the 
      - +365.3
      - u_interp 16,402, +244.7; u_loop 10,507, +365.3; u_magnitude 946, +1,610.9
    * - nzc_eq
-     - 228,289
-     - 28,249
-     - +182.6
-     - +449.2
-     - u_filter 144,313, +449.2; u_update 60,947, +520.2; u_ctx 5,231, +651.0
+     - 229,059
+     - 28,328
+     - +205.0
+     - +477.2
+     - u_filter 144,542, +499.3; u_update 61,021, +477.2; u_ctx 5,231, +651.4
    * - nzc_carrier
-     - 66,575
-     - 8,334
-     - +463.7
-     - +644.5
-     - u_dd 12,090, +759.4; u_rotate 9,007, +853.0; u_oqpsk 7,418, +561.3; u_freq 5,636, +816.8;
-       u_loop 4,210, +463.7
+     - 88,279
+     - 10,994
+     - +472.6
+     - +638.9
+     - u_oqpsk 34,641, +566.2; u_freq 14,487, +856.8; u_dd 12,361, +700.1; u_rotate 11,669, +853.0;
+       u_loop 4,417, +472.6
    * - nzc_frame
-     - 97,599
-     - 12,076
+     - 97,683
+     - 12,074
      - -429.2
-     - +457.5
-     - u_llr 20,335, +476.3; u_corr 11,006, -429.2; u_scale 10,548, +682.0; u_pilot 3,534, -350.6;
-       u_stamp 6,920, +728.9
+     - +450.3
+     - u_corr 31,407, -429.2; u_llr 20,308, +451.8; u_pilot 12,773, -350.6; u_scale 10,849, +682.0;
+       u_stamp 6,920, +737.6
 
 Two stages fail their own timing, both on paths that start at a stage input and therefore carry half a
 period of port budget. In nzc_mf every failing endpoint is an output of the filter window
 (``mf_timing_window``). The window is read from the lead FIFO through ``timing_mf_index``, so the path
-runs from an input to an output of the stage and gets the budget twice (-472.7). In the engine the index
+runs from an input to an output of the stage and gets the budget twice (-462.3). In the engine the index
 comes from ``base_q`` of nzc_timing and the window goes into its interpolator, so the path is timed whole
 in the linked engine.
 
@@ -880,44 +881,53 @@ leaves the path as a whole short of up to 50 ps.
      - Routed with no DRC violation, setup and hold met at both corners (Layout results).
    * - nzc_mf_agc
      - whole module
-     - 17,373
-     - not run
+     - 17,304
+     - Routed with no DRC violation, setup and hold met at both corners under the present constraints (Layout
+       results).
    * - nzc_eq_filter
      - 2 of 11 taps
-     - 31,988
-     - not run
+     - 32,155
+     - Routed with no DRC violation, setup and hold met at both corners under the present constraints (Layout
+       results).
    * - nzc_eq_update
      - 5 of 11 taps
      - 30,464
      - not run
    * - nzc_eq_ctx
      - whole module
-     - 5,368
-     - Under the present constraints, routed with no DRC violation and hold met, setup at WC -5.0 (Engine
-       stage modules).
+     - 5,231
+     - Routed with no DRC violation, setup and hold met at both corners under the present constraints (Layout
+       results).
    * - nzc_carrier_sincos
      - whole module
-     - 2,498
+     - 2,578
      - Routed with no DRC violation, setup and hold met at both corners under the present constraints (Layout
        results).
    * - nzc_carrier_cordic
      - whole module
-     - 6,374
+     - 6,179
      - Routed with no DRC violation, setup and hold met at both corners under the present constraints (Layout
        results).
    * - nzc_carrier_freq
      - whole module
-     - 14,340
-     - not run
+     - 14,487
+     - Routed with no DRC violation, setup and hold met at both corners under the present constraints (Layout
+       results).
    * - nzc_carrier_dd
      - whole module
-     - 12,214
+     - 12,361
+     - Routed with no DRC violation, setup and hold met at both corners under the present constraints (Layout
+       results).
+   * - nzc_carrier_quad
+     - whole module
+     - 20,713
      - Routed with no DRC violation, setup and hold met at both corners under the present constraints (Layout
        results).
    * - nzc_carrier_oqpsk
      - whole module
-     - 14,002
-     - not run
+     - 34,641
+     - Routed with no DRC violation, setup and hold met at both corners under the present constraints (Layout
+       results). Its fourth-power estimate nzc_carrier_quad is an entry of its own as well.
    * - nzc_carrier_drop
      - whole module
      - 153
@@ -925,22 +935,22 @@ leaves the path as a whole short of up to 50 ps.
        results).
    * - nzc_carrier_known
      - whole module
-     - 368
+     - 373
      - Routed with no DRC violation, setup and hold met at both corners under the present constraints (Layout
        results).
    * - nzc_carrier_rotate
      - whole module
-     - 11,485
+     - 11,669
      - Routed with no DRC violation, setup and hold met at both corners under the present constraints (Layout
        results).
    * - nzc_carrier_loop
      - whole module
-     - 4,161
+     - 4,417
      - Routed with no DRC violation, setup and hold met at both corners under the present constraints (Layout
        results).
    * - nzc_carrier_slip
      - whole module
-     - 1,991
+     - 1,883
      - Routed with no DRC violation, setup and hold met at both corners under the present constraints (Layout
        results).
    * - nzc_carrier_job
@@ -951,15 +961,15 @@ leaves the path as a whole short of up to 50 ps.
    * - nzc_frame_head
      - whole module
      - 2,726
-     - Under the present constraints, routed with no DRC violation and hold met with a hold margin of 5 ps,
-       setup at WC -13.6 (Engine stage modules).
+     - Routed with no DRC violation, setup and hold met at both corners under the present constraints, with
+       a hold margin of 5 ps (Layout results).
    * - nzc_frame_corr
      - whole module
-     - 31,068
+     - 31,407
      - not run (its unique-word sum inherits the failing path of the stage)
    * - nzc_frame_sync
      - whole module
-     - 1,401
+     - 1,388
      - Routed with no DRC violation, setup and hold met at both corners under the present constraints (Layout
        results).
    * - nzc_frame_pilot
@@ -968,43 +978,44 @@ leaves the path as a whole short of up to 50 ps.
      - not run (its block sums inherit the failing path of the stage)
    * - nzc_frame_feedback
      - whole module
-     - 396
+     - 422
      - Routed with no DRC violation, setup and hold met at both corners under the present constraints (Layout
        results).
    * - nzc_frame_llr
      - whole module
-     - 20,335
-     - not run
+     - 20,308
+     - Routed with no DRC violation, setup and hold met at both corners under the present constraints (Layout
+       results).
    * - nzc_frame_scale
      - whole module
-     - 10,416
+     - 10,849
      - Routed with no DRC violation, setup and hold met at both corners under the present constraints (Layout
        results).
    * - nzc_frame_stamp
      - whole module
-     - 6,716
+     - 6,920
      - Routed with no DRC violation, setup and hold met at both corners under the present constraints (Layout
        results).
    * - nzc_frame_record
      - whole module
-     - 3,781
-     - Under the present constraints, routed with no DRC violation, setup at WC -0.9 and hold at BC -4.5
-       (Engine stage modules).
+     - 3,778
+     - Routed with no DRC violation, setup and hold met at both corners under the present constraints (Layout
+       results).
    * - nzc_frame_estimate
      - whole module
-     - 2,387
+     - 2,497
      - Routed with no DRC violation, setup and hold met at both corners under the present constraints (Layout
        results).
    * - nzc_frame_tail
      - whole module
-     - 330
+     - 331
      - Routed with no DRC violation, setup and hold met at both corners under the present constraints (Layout
        results).
    * - nzc_frame_ctx
      - whole module
-     - 3,652
-     - Routed with no DRC violation and hold met, setup at WC -22.4 with port buffers. Not in Layout
-       results (Engine stage modules).
+     - 3,654
+     - Routed with no DRC violation, setup and hold met at both corners under the present constraints (Layout
+       results).
    * - nzc_frame_align
      - whole module
      - 566
@@ -1050,12 +1061,11 @@ in square micrometres, and utilization is that of the core. The first table hold
 the present RTL, configuration and constraints, each with ``make -C syn route`` and ``NUM_CORES=2`` beside
 another layout and test builds on the 8-core machine. The script writes this table, and with ``--update`` it
 replaces the rows of the entries it is given and keeps the others. Every row routes every net with no DRC
-violation and meets setup and hold at both corners, except three engine stage modules that miss on paths
-which only pass through them (Engine stage modules): nzc_frame_head and nzc_eq_ctx miss setup at WC by
-13.6 and 5.0 ps, and nzc_frame_record misses setup at WC by 0.9 ps and hold at BC by 4.5 ps. Of the
-engine stage modules, only nzc_carrier_loop was laid out with the present rule for a bit that faces a
-stage port only (Constraints). The others had tighter maximum delays on such bits, and the same minimum
-delays. nzc_regs at 4 carriers inserts 3,827 hold buffers in clock tree synthesis, one for every 5.3
+violation and meets setup and hold at both corners. Twelve engine stage modules were laid out with the
+present rule for a bit that faces a stage port only (Constraints): nzc_mf_agc, nzc_eq_filter, nzc_eq_ctx,
+nzc_carrier_freq, nzc_carrier_quad, nzc_carrier_oqpsk, nzc_carrier_loop, nzc_frame_head,
+nzc_frame_feedback, nzc_frame_llr, nzc_frame_record and nzc_frame_ctx. The others had tighter maximum
+delays on such bits, and the same minimum delays. nzc_regs at 4 carriers inserts 3,827 hold buffers in clock tree synthesis, one for every 5.3
 cells. The worst setup path of nzc_ingest at WC (+96.0) runs
 from the input ``regs_ingest_clear`` to the overrange counter ``ovr_count_q``, and its worst hold path at BC
 (+2.5) is the bypass into the beat register of Clock tree and hold repair.
@@ -1506,33 +1516,20 @@ The modules of nzc_mf, nzc_eq, nzc_carrier and nzc_frame are laid out with the p
 stages (Constraints), nzc_mf_fir with 2 of its 21 coefficients. With half a period on every port, the
 earlier layouts of nzc_mf_fir (3 coefficients), nzc_eq_ctx, nzc_frame_sync, nzc_frame_feedback and
 nzc_frame_tail routed with no DRC violation but missed setup at WC on paths from an input, by -352.7,
--335.1, -867.6, -339.1 and -212.6 ps. With the budgets, nzc_mf_fir, nzc_frame_sync, nzc_frame_feedback
-and nzc_frame_tail meet setup and hold at both corners (Layout results). nzc_eq_ctx misses setup at WC
-by 5.0 ps (1.6 ps in its first layout under the present constraints) on the path from the input
-``save_words`` through the word select to the output ``eq_ctx_req``, which is an output of the stage and
-carries half a period there. The select is
-combinational, so the module keeps only its share of the slack of the whole path (260 ps at WC), and the
-input and output buffers of its own layout (49 ps) use it up. A register on the request would remove the path from the
-module, but it changes the timing of the request, and it was not made. nzc_frame_ctx misses setup at WC
-by 22.4 ps for the same reason, on one AND gate from the input ``ctx_frame_rsp_valid``, which is an
-input of the stage with half a period, to the output ``rsp_fire``, and nzc_frame_head by 13.6 ps (16.1 ps
-at best in two layouts under the earlier constraints) on a feed-through from the input ``rsp_rdata``
-to the output ``block_load_re``, which has no cell in the stage.
-No budget includes the port buffers that the flow adds to a module laid out alone, 40 to 55 ps on these
-paths. A second layout of nzc_frame_ctx without port buffers (``DONT_BUFFER_PORTS``) stopped in clock
-tree synthesis at the resizer's limit after 755 hold buffers, because the input buffers had also given
-the hold paths from its inputs their delay, so nzc_frame_ctx keeps -22.4 ps with port buffers as its best
-figure. Its reports were overwritten by the second layout, so it has no row in Layout results.
-nzc_frame_record misses setup at WC by 0.9 ps from the input ``tail_free`` to the output
-``frame_dma_out`` and hold at BC by 4.5 ps from the input ``job_carrier`` to the same output (1.4 ps and
-4.6 ps before), for the same reason. Each of these four has been laid out twice or more and keeps the
-figures of its present layout.
+-335.1, -867.6, -339.1 and -212.6 ps. With the budgets every laid-out module meets setup and hold at both
+corners (Layout results).
 
-nzc_carrier_loop passes the stage input ``frame_carrier_fb`` through the carrier compare and three AND
-gates to its output ``swap_fb``, which nzc_carrier_oqpsk registers. The path has 765 ps of slack in the
-stage, and with the stage's delay of 1,111 ps on ``fb`` (Constraints) it has +467.1 ps in the module's
-layout at WC. The worst setup path of that layout (+102.9) runs from the input ``modulation`` to the output
-``loop_angle``.
+Some paths only pass through a module, from a stage input or to a stage output with no register in the
+module. nzc_eq_ctx passes the input ``save_words`` through its word select to the output ``eq_ctx_req``,
+nzc_frame_ctx passes ``ctx_frame_rsp_valid`` through one AND gate to ``rsp_fire``, nzc_frame_head passes
+``rsp_rdata`` to ``block_load_re`` with no cell of the stage on the far side, nzc_frame_record passes
+``tail_free`` and ``job_carrier`` to ``frame_dma_out``, and nzc_carrier_loop passes ``fb``, which comes
+from the stage input ``frame_carrier_fb``, through the carrier compare and three AND gates to ``swap_fb``,
+which nzc_carrier_oqpsk registers. A bit whose far side is a port of the stage keeps the stage's half
+period, so the module keeps the slack that the stage leaves the path, and the input and output buffers
+that the flow adds to a module laid out alone (40 to 55 ps on these paths) fit in it. The path from
+``fb`` to ``swap_fb`` has +463.2 ps at WC in the layout of nzc_carrier_loop, whose worst setup path
+(+60.2) runs from the input ``load_state0`` to the gear register.
 
 The minimum delays come from the earliest arrival at ``BC`` in the stage, where the clock is still
 ideal. A register of a neighbouring module launches within the 50 ps hold uncertainty, so an input that
@@ -1610,23 +1607,23 @@ Not laid out
        cells) peaked at 16.3 GB. It was not run alone, because the machine (23 GB) was shared with the
        other layouts and the test runs.
    * - nzc_mf
-     - 227,397
+     - 230,376
      - Nearly four times that limit as one design. Its modules are entries of their own, nzc_mf_fir with
-       2 of its 21 coefficients (``COEFS``, 18,373 cells against 191,839) and nzc_mf_agc at full size
-       (17,373 cells). The own logic of the stage (18,185 cells) is not a module.
+       2 of its 21 coefficients (``COEFS``, 18,373 cells against 194,732) and nzc_mf_agc at full size
+       (17,304 cells). The own logic of the stage (18,340 cells) is not a module.
    * - nzc_eq
-     - 223,799
+     - 229,059
      - Nearly four times that limit. Its modules are entries of their own, nzc_eq_filter with 2 of its 11
        taps and nzc_eq_update with 5 (``TAPS``), and nzc_eq_ctx at full size. The own logic of the stage
-       (12,973 cells) is not a module.
+       (18,265 cells) is not a module.
    * - nzc_carrier
-     - 66,745
+     - 88,279
      - Above that limit as one design. Every module is an entry of its own at full size, with the
-       parameters of its instance. The own logic of the stage (782 cells), which holds the token and
+       parameters of its instance. The own logic of the stage (819 cells), which holds the token and
        output registers, the feedback match and the saturation count, is not a module. It is covered by
        the timing of the stage's synthesis (Engine synthesis) and by the stage's run from X (Gate level).
    * - nzc_frame
-     - 97,271
+     - 97,683
      - Above that limit as one design. Every module is an entry of its own at full size, nzc_frame_corr
        with its CORDIC and unique-word sum and nzc_frame_scale with its tables. nzc_frame_save has no
        clock, and the own logic of the stage (64 cells) is not a module.
@@ -1635,8 +1632,8 @@ The own logic of nzc_tuner (2,689 cells) and of nzc_engine, outside their stages
 own and is not laid out apart from its unit.
 
 The entries of the engine stage modules in the table below were not laid out with the present budgets.
-The layouts ran from the smallest entry up, one or two at a time beside other layouts on the machine, and
-had not reached these. Their cells are those of their instances in the synthesized stage, submodules
+The layouts ran one or two at a time beside other layouts on the machine, and the modules that the
+present RTL changed went first. Their cells are those of their instances in the synthesized stage, submodules
 included, or for the equalizer modules those of their own synthesis with the reduced tap counts.
 nzc_frame_align is laid out but stops in clock tree synthesis (Engine stage modules).
 
@@ -1648,26 +1645,11 @@ nzc_frame_align is laid out but stops in clock tree synthesis (Engine stage modu
      - cells
      - reason
    * - nzc_frame_corr
-     - 31,068
+     - 31,407
      - not reached, and its unique-word sum inherits the failing path of the stage
-   * - nzc_eq_filter
-     - 31,988
-     - not reached (2 of 11 taps)
    * - nzc_eq_update
      - 30,464
      - not reached (5 of 11 taps)
-   * - nzc_frame_llr
-     - 20,335
-     - not reached
-   * - nzc_mf_agc
-     - 17,373
-     - not reached
-   * - nzc_carrier_freq
-     - 14,340
-     - not reached
-   * - nzc_carrier_oqpsk
-     - 14,002
-     - not reached
    * - nzc_frame_pilot
      - 12,773
      - not reached, and its block sums inherit the failing path of the stage
