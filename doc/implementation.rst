@@ -566,11 +566,11 @@ it arrives, about 1,470 ps of logic (-429.2). In the engine that input comes fro
 nzc_carrier, so the path has the whole period.
 
 ``make -C syn engine`` links the stages and the engine's own logic (901 cells, 144 square micrometres) into
-one netlist (655,711 cells, 82,230 square micrometres) and times it at the slow corner with the
-constraints of a unit (engine_timing_wc.rpt in build/syn/engine/reports). No endpoint of the 48,671 fails
-setup. The worst path (+312.3) stays inside nzc_mf, from a tag register of the filter into a product
-register of the AGC. The path from nzc_carrier into the block sums of nzc_frame has +504.5, and the window
-path of nzc_mf that fails alone has +1,001.9 in the engine, from ``lead_q`` through the window select into
+one netlist (681,248 cells, 85,250 square micrometres) and times it at the slow corner with the
+constraints of a unit (engine_timing_wc.rpt in build/syn/engine/reports). No endpoint of the 49,986 fails
+setup. The worst path (+305.0) stays inside nzc_mf, from a product register of the AGC into its square
+register. The path from nzc_carrier into the block sums of nzc_frame has +504.5, and the window
+path of nzc_mf that fails alone has +1,021.0 in the engine, from ``lead_q`` through the window select into
 ``u_interp``. A path inside an instance starts and ends in it, and a path leaving it ends in another
 instance of the engine. The engine's own ports keep the unit budget of half a period: the worst path from
 an input has +394.7 (``ctx_engine_rsp`` into nzc_timing) and the worst to an output +513.4 (nzc_frame to
@@ -586,27 +586,27 @@ an input has +394.7 (``ctx_engine_rsp`` into nzc_timing) and the worst to an out
      - worst path leaving
    * - own logic
      - +1,682.3
-     - +1,458.8
+     - +1,516.4
      - ``queue_valid_q`` into the input register of the filter of nzc_mf
    * - u_mf
-     - +312.3
-     - +1,001.9
+     - +305.0
+     - +1,021.0
      - the lead FIFO (``lead_q``) through the window select into the interpolator of nzc_timing
    * - u_timing
      - +365.3
-     - +1,474.0
+     - +1,500.5
      - the state register into the input register of the filter of nzc_mf
    * - g_eq.u_eq
-     - +449.2
-     - +1,626.1
-     - the output register ``eq_carrier_sample`` into the gap counter of nzc_carrier_known
+     - +477.2
+     - +1,551.1
+     - the output register ``eq_carrier_sample`` into the phase register of the carrier loop
    * - u_carrier
-     - +644.5
+     - +638.9
      - +504.5
      - the output register ``carrier_frame_sample`` into the unique-word block sum of nzc_frame
    * - u_frame
-     - +457.5
-     - +1,584.1
+     - +450.3
+     - +1,534.8
      - the frame feedback register into the pilot term of the carrier loop
 
 The earlier run below synthesized the whole engine as one design.

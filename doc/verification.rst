@@ -1996,7 +1996,8 @@ unflagged and the payload check fails.
 Known failing runs
 ------------------
 
-Two runs of dv/top/system fail and stay in the suite. dv/known_issues.txt lists each with the checks it
+Six runs of dv/top/system in CI and five OQPSK quarter-step runs of the runs_long files of dv/top/system
+and dv/top/no_eq fail and stay in the suite. dv/known_issues.txt lists each with the checks it
 fails and a one-line reason. A check is named by the prefix of its ``NZC_ERROR`` line, and the two checking
 scripts name their parts as well: dv/gen/nzc_frames.py prints ``FAIL bad``, ``stamp``, ``drop``, ``count``
 or ``first`` for its payload check and dv/gen/nzc_events.py prints ``FAIL lock``, ``slip``, ``los``,
@@ -2021,6 +2022,17 @@ engine entry and burst equals the C model, so the failure is behaviour that the 
      - The 90-degree step at symbol 6,110 and the -90-degree step at 6,170 get no SLIP flag and no SLIP cause.
        Frame 5, which holds them, is flagged CARRIER_DROP and ACQUIRE, so no unflagged frame is wrong, and
        frame lock is held from symbol 3,647 on. 9 error-free frames
+   * - oqpsk_quarter_827 (stimulus seed 14)
+     - events.step
+     - The 90-degree step at payload symbol 827 of frame 6 is flagged SLIP. Frames 6 and 7 are flagged
+       SLIP, TIMING_UNLOCK, CARRIER_DROP and ACQUIRE and carry 292 and 49 wrong bits of 2,048, frame 8 is
+       flagged ACQUIRE and correct, and 8 error-free unflagged frames follow. Frame lock is held
+   * - oqpsk_quarter_back_2, oqpsk_quarter_back_3, oqpsk_quarter_twice_1 (seeds 62, 63 and 61)
+     - events.step
+     - Each 90-degree step is flagged SLIP and frame lock is held, but after both steps of
+       oqpsk_quarter_back_2 and oqpsk_quarter_twice_1, and after the second step of oqpsk_quarter_back_3,
+       the frame after the step's frame also carries wrong bits (332 and 369 in frames 10 and 11 of
+       oqpsk_quarter_back_3), flagged TIMING_UNLOCK among others
    * - acquire_oqpsk (stimulus seed 93)
      - frames.count, frames.first
      - Frame lock after 9 jobs. The four records are flagged ACQUIRE, the first three also CARRIER_DROP
@@ -2525,6 +2537,67 @@ frame lock in another job. With the beat dropped, the rule on the default build 
 top_acquire and 62 of top_acquire_low over the same 1,400 trials, and locks 93 to 99 of every set of 100,
 with 4 sets of each case below 95. The other cells were not measured again.
 
+Sweeps of the default build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sweeps below ran the top-level testbench of the default build through nzc_top, outside the suite, with
+``python3 scripts/nzc_sim.py`` on a runs file in the run's folder. Each line is the line of the named run
+with its stimulus seed and the listed plusargs changed. Unless a row says otherwise, the checks are those of
+the run, model comparison included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 46 32
+
+   * - runs
+     - stimulus
+     - result
+   * - faults:overflow_held, 40 runs
+     - seeds 1 to 40, WREADY held low for 30,123 to 38,700 cycles from cycles 40,373 to 59,260 (20 runs,
+       about 1,000 apart), 44,176 to 44,977 and 54,400 to 55,201 (10 runs each, steps of 89)
+     - 40 pass. Every QPSK carrier overflowed once. 26 drops met a held frame, whose record carried DISC,
+       UNCHECKED and OVERFLOW, and 94 an open one (DISC, TRUNCATED and OVERFLOW)
+   * - faults:gap_held, 20 runs
+     - seeds 41 to 60, one gap of 4 to 8 beats at cycles 50,617 to 86,170 (10 runs) or within 300 cycles of
+       52,376, 62,600, 72,824 and 83,048 (10 runs)
+     - 20 pass. 16 gaps met a held frame (DISC and UNCHECKED) and 44 an open one (DISC and TRUNCATED)
+   * - faults, AWREADY stalls, 8 runs
+     - the case of overflow_held with ``+aw_stall`` (periodic stalls from cycle 0, so each carrier drops
+       jobs during acquisition and again at the stall period)
+     - Every one of the 45 records sent after dropped jobs carried DISC and OVERFLOW. 3 runs fail
+       ``frames`` because two drops leave 2 error-free frames where 3 are required, one of them also
+       ``dma`` because its stimulus ends inside a stall
+   * - equalizer:gap_centre, 40 runs
+     - seeds 1 to 40, gaps at cycles 9,000 to 10,500 and 22,000 to 25,000 while the carriers acquire, each
+       length of 1 to 8 beats five times on each gap
+     - 40 pass
+   * - equalizer:gap_centre with a third carrier, 10 runs
+     - top_qpsk_gap_centre3.json (a QPSK carrier at 25 Msym/s beside the two), seeds 41 to 50, gaps as
+       above, 70,000 and 90,000 beats
+     - At 70,000 beats 3 fail ``frames.count`` on the third carrier, whose only frame after the second gap
+       is opened in SEARCH and flagged ACQUIRE. At 90,000 beats all 10 pass
+       (``equalizer:gap_centre_three`` in runs_long is seed 45)
+   * - equalizer:gap_centre after lock, 10 runs
+     - seeds 51 to 60, 90,000 beats, gaps of 1 to 8 beats at cycles 39,000 to 41,000 and 54,000 to 56,000
+     - 10 pass. Over the gap sweeps 331 stamps were checked, all within the bounds, and no frame was flagged
+       EQ_RESET
+   * - system, four OQPSK carriers, 40 runs
+     - top_oqpsk_four.json (50, 45, 40 and 50 Msym/s, 24 dB, offsets drawn within 1%), seeds 1 to 40,
+       four error-free frames required on every carrier
+     - 40 pass, every carrier with at least 8 error-free frames. The first correct unflagged frame of 26
+       of the 160 carriers began later than 4,096 symbols after START, at most about 6,300
+       (``system:oqpsk_four`` in runs_long is seed 32)
+   * - system, -90 degrees at symbol 7 of a unique word, 20 runs
+     - top_oqpsk_quarter_word.json, seeds 41 to 60, checks of oqpsk_quarter_827
+     - With the phase-step count of Channel events, 1 passes. In 19 the frame after the step's frame also
+       carries wrong bits, flagged, and seeds 42 and 50 lose frame lock and 4 frames
+   * - system, +90 degrees at payload symbol 572 of the second frame after lock, 10 runs
+     - top_oqpsk_quarter_572.json, seeds 61 to 70, checks of oqpsk_quarter_827
+     - With the phase-step count, 3 pass. 7 lose 2 to 4 frames to wrong bits, all flagged
+
+The two OQPSK step sweeps were run before the phase-step count was added, and that count was then applied
+by dv/gen/nzc_events.py to their ring images. Under the earlier checks 28 of the 30 passed.
+
 Continuous integration
 ----------------------
 
@@ -2594,7 +2667,8 @@ Long runs
 ~~~~~~~~~
 
 Runs that repeat a case on another seed, in another build or over a longer window are listed in a
-folder's ``runs_long`` file and run by ``make test-long``, outside CI, and stay in the suite. They pass. Every requirement that the suite measures keeps at least one run in CI.
+folder's ``runs_long`` file and run by ``make test-long``, outside CI, and stay in the suite. They pass,
+except the OQPSK quarter-step runs that dv/known_issues.txt lists. Every requirement that the suite measures keeps at least one run in CI.
 
 .. list-table::
    :header-rows: 1
@@ -2646,6 +2720,13 @@ folder's ``runs_long`` file and run by ``make test-long``, outside CI, and stay 
    * - dv/top/engine_model_no_eq:oqpsk_quarter_back_2
      - ``engine_model:oqpsk_quarter_back_1`` and ``_3`` on seed 32, in the build without the equalizer
      - 11 s
+   * - dv/top/system:oqpsk_four
+     - four OQPSK carriers of 50, 45, 40 and 50 Msym/s at 24 dB started together (Sweeps of the default
+       build), stimulus seed 32
+     - 
+   * - dv/top/equalizer:gap_centre_three
+     - ``gap_centre`` with a third carrier, QPSK at 25 Msym/s, over 90,000 beats on stimulus seed 45
+     - 
    * - dv/top/system:qpsk_two, oqpsk_1pct, oqpsk_quarter_back_1
      - end-to-end QPSK and OQPSK traffic, which every fault, reconfiguration and load run carries in CI
        (``dv/top/lean:qpsk_two`` runs the same case), and the quarter-step case of ``oqpsk_quarter_back_2``
