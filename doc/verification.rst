@@ -1440,29 +1440,32 @@ file. Where a row gives "pass" alone, the run's own checks are its result.
      - ``make test-long``
    * - system:oqpsk_quarter_back_2
      - a 90-degree step, then a -90-degree step 6,000 symbols later, on seed 62
-     - Every step flagged SLIP with the interrupt (616 symbols after the -90-degree step), frame lock held
-       from symbol 7,229, 9 error-free frames
+     - fail (Known failing runs). Every step flagged SLIP with the interrupt (472 and 616 symbols after the
+       steps), frame lock held from symbol 2,628, no frame lost, frames 5, 6, 10 and 11 with wrong bits,
+       flagged, 11 error-free frames
      - ``make test``
    * - system:oqpsk_quarter_twice_2
      - a 90-degree step, then a second one 6,000 symbols later, on seed 62
-     - pass
+     - fail (Known failing runs). Frames 5, 6, 10 and 11 with wrong bits, flagged, 11 error-free frames
      - ``make test-long``
    * - system:oqpsk_quarter_back_3
      - a 90-degree step, then a -90-degree step, on seed 63
-     - Every step flagged SLIP, frame lock held from symbol 4,929, frame 2 lost, 8 error-free frames
+     - fail (Known failing runs). Every step flagged SLIP (210 and 355 symbols), frame lock held from symbol
+       2,629, no frame lost, frames 5, 10 and 11 with wrong bits, flagged, 12 error-free frames
      - ``make test``
    * - system:oqpsk_quarter_twice_3
      - the two 90-degree steps on seed 63
-     - Every step flagged SLIP, frame lock held from symbol 4,929, frame 2 lost, 6 error-free frames
+     - fail (Known failing runs). Frames 5, 10 and 11 with wrong bits, flagged, 12 error-free frames
      - ``make test-long``
    * - system:oqpsk_quarter_twice_1
      - the two 90-degree steps on seed 61
-     - Every step flagged SLIP with the interrupt (472 and 354 symbols after the steps), frame lock held
-       from symbol 3,648, no frame lost, 10 error-free frames
+     - fail (Known failing runs). Every step flagged SLIP with the interrupt (472 and 355 symbols after the
+       steps), frame lock held from symbol 2,629, no frame lost, frames 5, 6, 10 and 11 with wrong bits,
+       flagged, 11 error-free frames
      - ``make test``
    * - system:oqpsk_quarter_back_1
      - a 90-degree step, then a -90-degree step, on seed 61
-     - pass, 9 error-free frames, no frame lost
+     - fail (Known failing runs). Frames 5, 6, 10, 11 and 12 with wrong bits, flagged, 10 error-free frames
      - ``make test-long``
    * - system:oqpsk_quarter_return
      -
@@ -1681,8 +1684,9 @@ file. Where a row gives "pass" alone, the run's own checks are its result.
      - ``make test``
    * - system:oqpsk_quarter_827
      - a 90-degree step at payload symbol 827 of a locked OQPSK carrier at 24 dB
-     - Frames 6 (with the step) and 7 flagged SLIP, TIMING_UNLOCK, CARRIER_DROP and ACQUIRE, frame 8
-       ACQUIRE, then 8 error-free unflagged frames. No frame lost on the air
+     - fail (Known failing runs). Frames 6 (with the step) and 7 flagged SLIP, TIMING_UNLOCK,
+       CARRIER_DROP and ACQUIRE with 292 and 49 wrong bits, frame 8 ACQUIRE, then 8 error-free unflagged
+       frames. No frame lost on the air
      - ``make test``
    * - system:qpsk_alias, system:block_frequency_new_carrier
      - a new QPSK carrier at 20 dB far below the AGC target whose first estimates leave nu 6.25% of the
