@@ -253,11 +253,11 @@ with no port budget.
 
 ``make -C syn block`` links the unit netlists of Unit synthesis and the engine netlist of Engine synthesis
 into one netlist of the default build with both engines inside (``NZC_BLOCK_OPEN`` empty). It has
-2,992,015 cells and 529,461 square micrometres, macros included, and every unit netlist in it was
+3,043,089 cells and 535,501 square micrometres, macros included, and every unit netlist in it was
 synthesized from the present RTL. The top level's own logic is the reset synchronizer (two flops, two
 inverters and a tie cell), and the rest of the top is wiring.
 
-No endpoint fails setup at the slow corner (0 of 471,146). Slack is in picoseconds. A path inside an
+No endpoint fails setup at the slow corner (0 of 473,776). Slack is in picoseconds. A path inside an
 instance starts and ends in it, and a path to other instances starts in it and ends in another one. For
 the tuners the figure is the worst of the sixteen.
 
@@ -275,7 +275,7 @@ the tuners the figure is the worst of the sixteen.
      - +1,201.5, ``epoch_pending_q`` into the occupancy ``occ_q`` of its buffer lane
    * - nzc_engine
      - 2
-     - +312.3
+     - +305.0
      - +1,062.1, the tail counter of nzc_frame into ``ram_code_s1`` of a context bank
    * - nzc_ingest
      - 1
@@ -303,10 +303,10 @@ the tuners the figure is the worst of the sixteen.
      - +1,544.2, the dropped-frame count into the read data of nzc_regs
 
 The paths inside the engines and the tuners have the slack of their own runs. The worst path inside the
-block is that of the engines, from a tag register of the filter of nzc_mf into a product register of its
-AGC, and the worst path between instances (+816.4) runs from the clear of nzc_regs into nzc_ingest. The units outside the engines and
-tuners have more slack in the block than alone, because their ports no longer carry the budget of half a
-period.
+block is that of the engines, from a product register of the AGC of nzc_mf into its square register, and
+the worst path between instances (+816.4) runs from the clear of nzc_regs into nzc_ingest. The units
+outside the engines and tuners have more slack in the block than alone, because their ports no longer
+carry the budget of half a period.
 
 Hold was checked at the fast corner on the same netlist (block_timing_bc.rpt), with an ideal clock and the
 50 ps uncertainty, before any hold repair. 53,949 of the 471,146 endpoints fail. The worst path inside an
@@ -319,7 +319,7 @@ synthesis in each unit's layout. A path between units is repaired in two layouts
 budget of Constraints. The block as one netlist is not laid out, so its hold after repair is not measured.
 
 The reset synchronizer drives the reset of the whole block through one inverter before layout, so its
-paths come out at -160,406.1 at the slow corner (to ``s_axis_tready``, which is held low in reset) and
+paths come out at -160,529.2 at the slow corner (to ``s_axis_tready``, which is held low in reset) and
 carry no information. In the unit runs every unit's ``rst_n`` is timed as an input with a quarter period.
 
 Tuner area
