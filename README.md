@@ -105,13 +105,13 @@ The results of single runs are in the document Verification, section Results.
 | new QPSK carrier at 6 dB and up to 5% offset locked within 4,096 symbols in 95 of 100 trials | 98 and 96 of 100 at the two levels (TUNER_POWER about 300 and about 35; seeds 1 to 100, START at beat 1,908), with the recommended loop setting | yes | `make acquisition` |
 | loss of signal reported within 512 symbols | 155 to 237 symbols at 25 and 50 Msym/s, 46 symbols at 250 ksym/s | yes | `make test` (`load:events`, `equalizer:qpsk_fade`, `system:oqpsk_fade`, `load:los_neighbours`) |
 | reacquisition within 4,096 symbols of the signal's return | 1,452 to 3,724 symbols | yes | `make test` (`equalizer:qpsk_fade`, `8psk_fade`, `load:events`, `system:oqpsk_fade`) |
-| 90 and 180 degree steps caught at the next UW or pilot, flagged and corrected | every step flagged SLIP under full load and in every OQPSK step run, a 90-degree OQPSK step at symbol 827 corrected with no frame lost after the flagged one; two opposite steps 60 symbols apart in one slip window not flagged | no | `make test` (`load:events`, `system:oqpsk_steps_1`, `oqpsk_quarter_back_3`, `oqpsk_quarter_827`, `oqpsk_quarter_return`) |
-| equalizer divergence resets the taps and restarts CMA | EQ_RESET 369 symbols after a channel change, no frame lost; taps whose main energy leaves the centre tap after a stream gap reset, stamps within bounds | yes | `make test` (`dv/top/equalizer:diverge`, `gap_centre`, `gap_centre_8psk`, `dv/unit/eq`) |
+| 90 and 180 degree steps caught at the next UW or pilot, flagged and corrected | every step flagged SLIP under full load and in every OQPSK step run; after a 90-degree step on a locked OQPSK carrier at 24 dB the frame after the step's frame also carries wrong bits, flagged, in 4 of the 5 quarter-step runs of CI; two opposite steps 60 symbols apart in one slip window not flagged | no | `make test` (`load:events`, `system:oqpsk_steps_1`, `oqpsk_quarter_back_3`, `oqpsk_quarter_827`, `oqpsk_quarter_return`) |
+| equalizer divergence resets the taps and restarts CMA | EQ_RESET 369 symbols after a channel change, no frame lost; taps whose main energy leaves the centre tap after a stream gap reset, stamps within bounds in the two runs and in 60 runs of other seeds and gaps | yes | `make test` (`dv/top/equalizer:diverge`, `gap_centre`, `gap_centre_8psk`, `dv/unit/eq`) |
 | timing lock loss reported | 804 to 811 symbols after a fade | yes | `make test` (`equalizer:qpsk_fade`, `load:events`) |
-| at most one frame lost per event, every affected frame flagged, no unflagged wrong frame | held in every top-level run; in the C model of the chain all 294 OQPSK quarter-step trials pass with and without the frequency hold, and 1 of 336 trials of two opposite steps in one slip window writes an unflagged frame with wrong bits | no | `make test`, `make test-long`, `make chain-sweep` |
+| at most one frame lost per event, every affected frame flagged, no unflagged wrong frame | every affected frame flagged and no unflagged wrong frame in every top-level run; at most one frame lost or wrong per event except after OQPSK quarter steps (above); in the C model of the chain 1 of 336 trials of two opposite steps in one slip window writes an unflagged frame with wrong bits | no | `make test`, `make test-long`, `make chain-sweep` |
 | single-bit context errors corrected and counted | CTX_SBE equal to the errors injected, words written back | yes | `make test` (`dv/top/faults:ctx_sbe`) |
 | double-bit error resets only its carrier | state and configuration words of every bank | yes | `make test` (`faults:ctx_dbe_state`, `ctx_dbe_banks`, `ctx_dbe_cfg`, `ctx_dbe_frame`) |
-| buffer overflow drops whole jobs with a flag | the record that the first job after dropped jobs or a stream gap sends, of an open or a held frame, and a frame opened in that job, flagged DISC (and OVERFLOW after dropped jobs) in every top-level run | yes | `make test` (`dv/top/faults:overflow`, `overflow_flag`, `overflow_held`, `gap_held`) |
+| buffer overflow drops whole jobs with a flag | the record that the first job after dropped jobs or a stream gap sends, of an open or a held frame, and a frame opened in that job, flagged DISC (and OVERFLOW after dropped jobs) in every top-level run and in 60 runs of other seeds, stalls and gaps | yes | `make test` (`dv/top/faults:overflow`, `overflow_flag`, `overflow_held`, `gap_held`) |
 | full ring drops whole frames, counted | two frames dropped and counted | yes | `make test` (`dv/top/faults:ring_full`) |
 | SLVERR and DECERR halt that carrier's DMA until restart | halted with status and interrupt until DMA_RESTART | yes | `make test` (`faults:bus_error_a`), `make test-long` (`bus_error_b`) |
 | faults during traffic keep the other carriers bit-exact, nothing hangs | every fault run | yes | `make test` (`dv/top/faults`) |
@@ -133,7 +133,7 @@ The results of single runs are in the document Verification, section Results.
 | lint and elaboration | the four builds | yes | `make lint`, `make elab` |
 | CI within 60 minutes on two cores, aim 30 | 51 minutes on two cores of a clean clone with an empty HOME, layouts on the other six (5,866 s of processor time); the aim of 30 minutes is not reached | yes | `taskset -c 0,1 bash .ci/run` |
 | full-size block synthesized and timed at 450 MHz | 2,992,015 cells, 529,461 um²; no endpoint fails setup at WC (0 of 471,146), worst +312.3 ps inside the engines and +816.4 ps between units; hold at BC before repair fails on 53,949 endpoints, worst -52.0 ps; hold between units after layout not timed | partly | `make synth` (`make -C syn units engine block`) |
-| every unit or stage routed, no DRC, no negative setup or hold slack at WC and BC | of 44 entries (units, tuner stages, engine stage modules; sizes in the document Implementation, Layout results): 31 laid out under the present constraints, all routed with no DRC, 27 met, 4 engine stage modules missed by 0.9 to 32.8 ps; under the earlier constraints (unit outputs with a 50 ps minimum delay) nzc_mf_fir met, nzc_dma and nzc_frame_ctx missed by 19.1 and 22.4 ps, nzc_frame_align stopped in clock tree synthesis; 9 not laid out | no | `make pnr` |
+| every unit or stage routed, no DRC, no negative setup or hold slack at WC and BC | of 45 entries (units, tuner stages, engine stage modules; sizes in the document Implementation, Layout results): 38 laid out under the present constraints, all routed with no DRC and met at both corners; under the earlier constraints (unit outputs with a 50 ps minimum delay) nzc_mf_fir met, nzc_dma missed setup by 19.1 ps, nzc_frame_align stopped in clock tree synthesis; 4 not laid out | no | `make pnr` |
 | netlist started from X leaves reset known | all 12 netlists (7 units, 5 engine stages) | yes | `make -C syn gates` |
 | one top-level test on the netlist | `dv/top/gate:review` with six unit netlists, nzc_tuner and the engines in RTL, passed before the tuner and carrier changes of the present RTL and not repeated since | partly | `make gate` |
 
@@ -147,6 +147,11 @@ Failing runs (`dv/known_issues.txt`), matching the C model bit for bit:
   Es/N0 of a 1e-2 symbol error rate (8.2 dB) reaches frame lock after 9 jobs but flags every frame ACQUIRE,
   as its SNR estimate (5.2 to 7.2 dB) stays below the OQPSK LOCK_SNR of 12 dB, which the quarter steps of
   strong carriers need.
+- `dv/top/system:oqpsk_quarter_827`, `oqpsk_quarter_back_2`, `oqpsk_quarter_back_3` and
+  `oqpsk_quarter_twice_1` in CI, and five quarter-step runs of `runs_long`, fail `events.step`, because
+  after a 90-degree step on a locked OQPSK carrier the timing loop takes the step for a half-symbol shift
+  and loses timing lock, so the frame after the step's frame also carries wrong bits (flagged). Over 30
+  runs of other seeds and step positions, 4 kept to one frame (Verification, Sweeps of the default build).
 
 Targets not met or not measured:
 
@@ -188,20 +193,17 @@ Targets not met or not measured:
   input carries half a period of port budget; a register on the ring configuration is the candidate fix.
   Its layout under the present constraints was stopped in detailed routing at 15.7 GB and not repeated,
   because it needs the machine to itself for about two hours.
-- nzc_mf_fir, nzc_dma and nzc_frame_ctx were laid out only under the earlier constraints, in which a unit's
+- nzc_mf_fir and nzc_dma were laid out only under the earlier constraints, in which a unit's
   outputs had a minimum delay of 50 ps, so their hold results at BC do not cover the paths into a neighbouring
   unit.
-- Engine stage modules laid out with the port budgets of their stages miss on paths that only pass
-  through them: nzc_carrier_loop -32.8 ps, nzc_frame_head -13.6 ps, nzc_eq_ctx -5.0 ps and
-  nzc_frame_record -0.9 ps setup and -4.5 ps hold under the present constraints, nzc_frame_ctx -22.4 ps
-  under the earlier ones, each after two or more layouts, because the port buffers of a module's own layout
-  cost more than its share of the slack.
 - nzc_frame_align stops in clock tree synthesis at the resizer's limit of hold buffers, because every bit
   of its 8-register delay line needs one; a delay line that keeps its entries in place would avoid it.
-- nzc_ctx (28,691 cells), nzc_mf_agc, nzc_eq_filter, nzc_eq_update, nzc_carrier_freq, nzc_carrier_oqpsk,
-  nzc_frame_corr, nzc_frame_pilot and nzc_frame_llr were not laid out, because each
-  takes 30 to 90 minutes and nzc_ctx needs more than 14 GB, on a machine shared with other layouts and
-  the tests.
+- nzc_ctx (28,691 cells), nzc_eq_update, nzc_frame_corr and nzc_frame_pilot were not laid out, because
+  each takes 30 to 90 minutes and nzc_ctx needs more than 14 GB, on a machine shared with other layouts
+  and the tests, and the modules that the present RTL changed went first.
+- The C program of `make chain-sweep` feeds the ingest stream beat 0, which the top-level testbench loses
+  before its first ready cycle, so its trials start one beat off the RTL runs of the same stimulus; the
+  chain figures in Verification are of that program.
 - The top-level gate run of `make gate` was not repeated on the present RTL (only its runs from X, with
   `make -C syn gates`), and it keeps nzc_tuner and the engines in RTL, because the build with six unit
   netlists already needs 14 GB.
