@@ -309,7 +309,7 @@ outside the engines and tuners have more slack in the block than alone, because 
 carry the budget of half a period.
 
 Hold was checked at the fast corner on the same netlist (block_timing_bc.rpt), with an ideal clock and the
-50 ps uncertainty, before any hold repair. 53,949 of the 471,146 endpoints fail. The worst path inside an
+50 ps uncertainty, before any hold repair. 53,969 of the 473,776 endpoints fail. The worst path inside an
 instance (-52.0) runs from a register of a context bank into the write data of its RAM macro, and the worst
 inside nzc_buf (-48.6), a tuner (-30.7) and an engine (-19.2) are of the same kind or between neighbouring
 flops. The worst path between instances has -17.4, from the tuner configuration register of nzc_regs into

@@ -1791,14 +1791,12 @@ file. Where a row gives "pass" alone, the run's own checks are its result.
      - ``make -C syn gates``
    * - the full-size block
      - unit and stage netlists of the present RTL, linked
-     - 2,992,015 cells, 529,461 um^2. Setup at WC fails on 0 of 471,146 endpoints, worst +312.3 ps inside
-       the engines and +816.4 ps between units. Hold at BC before repair fails on 53,949, worst -52.0 ps
+     - 3,043,089 cells, 535,501 um^2. Setup at WC fails on 0 of 473,776 endpoints, worst +305.0 ps inside
+       the engines and +816.4 ps between units. Hold at BC before repair fails on 53,969, worst -52.0 ps
      - ``make -C syn units engine block``
-   * - nzc_regs (4 carriers), nzc_buf (2 carriers), nzc_tuner_los_fir, 18 engine stage modules
+   * - the 38 entries of the first table of Implementation, Layout results
      - layout, the present RTL and constraints
-     - Every net routed, no DRC violation. Setup and hold met at both corners except nzc_frame_head
-       (-13.6 ps) and nzc_eq_ctx (-5.0 ps) at WC setup and nzc_frame_record (-0.9 ps setup at WC, -4.5 ps
-       hold at BC), figures in Implementation, Layout results
+     - Every net routed, no DRC violation, setup and hold met at both corners
      - ``make -C syn route``
    * - gate:review
      - functional copies of the netlists of nzc_ingest, nzc_buf, nzc_sched, nzc_ctx, nzc_regs and nzc_dma
