@@ -1756,9 +1756,10 @@ The output FIFOs of nzc_dma take no entry in the first cycle after reset, becaus
 flop that resets low. An engine cannot send one then, since no job is granted before the context store has
 been swept, so the job of the DMA testbench starts in the second cycle.
 
-The table gives the runs from X on the present RTL, made with ``make -C syn gates`` in one go on the
-netlists of Unit synthesis and Engine synthesis, with the functional copies of ``NZC_GATE_COPIES`` written
-in the same run. The top-level run of ``make gate`` was not repeated on these copies. Cells are those of the
+The table gives the runs from X on the present RTL, made with ``make -C syn gates`` on the netlists of
+Unit synthesis and Engine synthesis, with the functional copies of ``NZC_GATE_COPIES`` written in the same
+run. nzc_mf, nzc_eq, nzc_carrier and nzc_frame were run again on their present netlists with
+``NZC_GATE_RUNS`` set to the four stages and no copies. The top-level run of ``make gate`` was not repeated on these copies. Cells are those of the
 synthesized netlist, macros included. The rows of the engine stages are from the stage netlists of Engine
 synthesis. Their testbenches share the clock and reset sequence (dv/gate/nzc_gate_reset.sv) and the
 descriptor of the fresh job (``fresh_job`` in dv/gate/nzc_gate_pkg.sv).
@@ -1792,19 +1793,19 @@ descriptor of the fresh job (``fresh_job`` in dv/gate/nzc_gate_pkg.sv).
      - 61,757
      - pass
    * - nzc_mf
-     - 227,397
+     - 230,376
      - pass
    * - nzc_timing
      - 34,955
      - pass
    * - nzc_eq
-     - 228,289
+     - 229,059
      - pass
    * - nzc_carrier
-     - 66,575
+     - 88,279
      - pass
    * - nzc_frame
-     - 97,599
+     - 97,683
      - pass
 
 nzc_tuner failed at first. Its control outputs were known out of reset, but the saturation count turned
