@@ -2295,6 +2295,60 @@ and 1 of job 23). The slip detector compares the excursion of one window with 36
 one before it with 40, so it finds nothing. Design review U3 describes loops that make the quarter turn
 themselves and return, and that case does not occur on this stimulus.
 
+Frames after an OQPSK quarter step
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After a 90-degree step of a locked OQPSK carrier the timing loop usually takes the step by moving half a
+symbol (Frame stage, OQPSK). Meanwhile the PLL's integral term sums the phase error of the step, and since
+the carrier phase never completes the quarter turn, nothing returns it. The frequency hold keeps the FLL
+and the block estimate off, so nu is left 0.1% to 0.3% of the symbol rate from the carrier. In the C model
+of the chain, over the trials of ``top_oqpsk_quarter_word`` that lost one frame, the largest distance of
+nu from its value before the step had a median of 0.13%, against 0.20% where two frames were lost and
+0.23% where more were. At 0.2% the carrier turns by about 200 degrees between two pilot blocks, so the
+loops slip again, the pilot checks find further rail swaps, and the frame position moves by more than the
+one symbol that a unique-word check accepts. The unit stimulus of ``dv/unit/carrier`` leaves nu 0.19% off
+after a step of either sign.
+
+A take-back was tried on a copy of the C model and the RTL and left out: when the OQPSK slip detector
+finds a slip, nu gives back the frequency term that the loop added over the window that found it. The
+table counts, from the frame that holds the step, the frames lost or with wrong data, flagged or not, in
+the C model of the chain (``scripts/nzc_chain_sweep.py``, start beats 1,900 to 2,020 in steps of 6, or 20
+for ``top_oqpsk_quarter_827``).
+
+.. list-table:: Frames lost or wrong per step, C model of the chain
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - stimuli
+     - 1, 2, 3, 4 or more frames, present rule
+     - 1, 2, 3, 4 or more frames, with the take-back
+   * - ``top_oqpsk_quarter_word`` seeds 41 to 60, 420 trials
+     - 121, 210, 65, 24
+     - 281, 111, 18, 10
+   * - ``top_oqpsk_quarter_572`` seeds 61 to 70, 210 trials
+     - 63, 77, 58, 12
+     - 139, 55, 15, 1
+   * - ``top_oqpsk_quarter_827`` seeds 41 to 100, 420 trials
+     - 0, 272, 121, 27
+     - 25, 330, 60, 5
+
+With the take-back the first quarter-step row of ``make chain-sweep`` passed 292 of 294 (two unflagged
+frames with one wrong bit), the OQPSK frequency step 7 of 28 against 8, and the other rows as before or
+better. The system run ``oqpsk_quarter_twice_1`` then wrote frame 11 unflagged with one wrong bit, and
+``dv/unit/carrier:hold_oqpsk_freq_step`` relocked after job 22 against its limit of 21. In that system run
+the carrier loop took the second step itself (a pilot check found a half turn and no swap), so its own
+second-order response returns the integral term, and the take-back disturbed it: nu wandered by up to
+0.04% of the symbol rate over five jobs, against 0.004% before the step. A take-back only when nzc_frame
+reports a rail swap (rotation 2 or 6), which shows that the timing took the step, would avoid that case,
+but a swap can be found in a later job, so the pending term (33 bits) would have to be kept in the
+carrier's state words, which have no room for it. It was not tried.
+
+Two further causes lie in nzc_frame. When the swap is found at a unique word, the 16 symbols in flight keep
+the Q rail of the symbol before, so the first payload symbols of the next frame carry 4 to 8 wrong bits
+(151 of the 420 ``top_oqpsk_quarter_827`` trials with the take-back). In the trace of
+``top_oqpsk_quarter_827`` seed 100 at beat 1,940 a pilot check found the swap before the timing had moved,
+and the next unique word was accepted one symbol off, so frames 6 to 8 carry wrong data.
+
 Frequency hold
 ~~~~~~~~~~~~~~
 
