@@ -173,7 +173,9 @@ signal, and reported the five cases below. Each was fixed in the plan before the
        metric dropped is flagged CARRIER_DROP, its record held until the window has closed. The metric
        counts bad payload symbols only, because nzc_frame tells nzc_carrier where the unique words and
        pilot blocks fall once a unique word is found, also after a move, so it runs at DROP_THR = 40 in
-       every testbench without flagging clean frames.
+       every testbench without flagging clean frames. The frame after the step's frame can still carry
+       wrong bits, flagged, so four quarter-step runs of dv/top/system fail their phase-step count and are
+       listed as known issues (Verification, Frames after an OQPSK quarter step).
      - ``dv/unit/carrier:drop_qpsk_step``, ``drop_8psk_step``, ``oqpsk_errors``; ``dv/unit/frame:carrier_drop``, ``shift_oqpsk``, ``shift_late_job_end``, ``shift_early_job_end``; ``dv/top/engine_model:oqpsk_steps``, ``oqpsk_quarter_back_1`` to ``3``, ``oqpsk_quarter_twice_1`` to ``3``; ``dv/top/system:oqpsk_steps_1``, ``oqpsk_steps_2``, ``oqpsk_steps_3`` (90, 180 and -90 degree steps after slips, payload check: every frame with wrong data flagged), ``oqpsk_quarter_back_1`` to ``3`` and ``oqpsk_quarter_twice_1`` to ``3`` (+90 then -90 and +90 then +90 degrees, frame lock held, at most one frame lost per step); ``dv/top/load:drop_step`` (a 44-degree step inside a QPSK payload at 20 dB that the loop absorbs without a slip: the frame is flagged CARRIER_DROP); ``dv/top/load:mix`` and ``dv/top/system`` (payload check: no error-free frame flagged by the drop alone).
    * - E3
      - QPSK with pilots, a 90-degree step just before a pilot block. The pilot estimate applies -90 degrees
