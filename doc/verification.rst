@@ -2903,8 +2903,8 @@ CI time on two cores
 ~~~~~~~~~~~~~~~~~~~~
 
 ``HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run`` was run on a clean clone of the present design on the
-8-core machine, with layouts and syntheses running on the other six cores. It passed 368 checks in 51
-minutes, with 5,866 s of processor time in the six targets.
+8-core machine, with test runs of a design variant on three of the other six cores. It passed 364 checks
+in 55 minutes, with 6,419 s of processor time in the six targets.
 
 .. list-table::
    :header-rows: 1
@@ -2914,25 +2914,25 @@ minutes, with 5,866 s of processor time in the six targets.
      - wall-clock time
      - processor time
    * - ``make lint``
-     - 22 s
-     - 43 s
+     - 36 s
+     - 71 s
    * - ``make test``
-     - 2,173 s
-     - 4,327 s
+     - 2,430 s
+     - 4,839 s
    * - ``make coverage``
      - 2 s
      - 2 s
    * - ``make elab``
-     - 111 s
-     - 220 s
+     - 100 s
+     - 199 s
    * - ``make formal``
-     - 126 s
-     - 251 s
+     - 110 s
+     - 214 s
    * - ``make mutants``
-     - 605 s
-     - 1,022 s
+     - 634 s
+     - 1,094 s
 
-``make test`` ran 309 runs, two of them known failing runs reported KNOWN. The top-level testbenches
+``make test`` ran 311 runs, 305 passed and the 6 known failing runs of Known failing runs reported KNOWN. The top-level testbenches
 count cover points only, so line and branch coverage come from the unit testbenches. The engine testbench
 is built without coverage.
 
