@@ -403,10 +403,13 @@ def check_carrier(index, report, log, ring, limits, last_beat, jobs=(), gaps=())
 
     # frequency steps: from the frame holding the step to the last record, at most one frame lost or with
     # wrong data per step, so a carrier that never follows the new frequency fails
+    def frame_of(at):
+        return next((f["sequence"] for f in reversed(frames_by_start) if f["first_symbol"] <= at), None)
+
     wrong = {r["frame"]["sequence"] for r in ring if "frame" in r and r["wrong"]}
     for step in frequency_steps:
         at = float(step["at"])
-        hit = next((f["sequence"] for f in reversed(frames_by_start) if f["first_symbol"] <= at), None)
+        hit = frame_of(at)
         if hit is None or not written or written[-1] < hit:
             problems.append(f"frequency step of {step['fraction']} at symbol {at:.0f}: no frame written after it")
             continue
@@ -420,10 +423,6 @@ def check_carrier(index, report, log, ring, limits, last_beat, jobs=(), gaps=())
     # on the air or with more wrong bits than the carrier's Es/N0 explains per step in that frame, so a step
     # that is corrected late fails even where every damaged frame is flagged
     width = nzc_frames.BITS_PER_SYMBOL[report["modulation"]]
-
-    def frame_of(at):
-        return next((f["sequence"] for f in reversed(frames_by_start) if f["first_symbol"] <= at), None)
-
     damaged_data = {r["frame"]["sequence"] for r in ring if "frame" in r and
                     r["wrong"] > width * nzc_frames.channel_limit(report, r["frame"]["payload_length"])}
     others = ([float(step["at"]) for step in frequency_steps] + [a for a, _ in silent] + list(changes) +
@@ -433,7 +432,7 @@ def check_carrier(index, report, log, ring, limits, last_beat, jobs=(), gaps=())
         if not written or written[-1] < hit:
             problems.append(f"step: phase step in frame {hit}: no frame written after it")
             continue
-        later = [frame_of(at) for at in others if frame_of(at) is not None and frame_of(at) > hit]
+        later = [f for f in map(frame_of, others) if f is not None and f > hit]
         later += [f for f in step_frames if f is not None and f > hit]
         end = min(later, default=written[-1] + 1)
         damaged = [q for q in range(hit, end) if q in lost or q in damaged_data]
