@@ -1998,7 +1998,7 @@ unflagged and the payload check fails.
 Known failing runs
 ------------------
 
-Six runs of dv/top/system in CI and five OQPSK quarter-step runs of the runs_long files of dv/top/system
+Six runs of dv/top/system in CI and seven OQPSK quarter-step runs of the runs_long files of dv/top/system
 and dv/top/no_eq fail and stay in the suite. dv/known_issues.txt lists each with the checks it
 fails and a one-line reason. A check is named by the prefix of its ``NZC_ERROR`` line, and the two checking
 scripts name their parts as well: dv/gen/nzc_frames.py prints ``FAIL bad``, ``stamp``, ``drop``, ``count``
@@ -2647,9 +2647,11 @@ the run, model comparison included.
      - top_oqpsk_quarter_word.json, seeds 41 to 60, checks of oqpsk_quarter_827
      - With the phase-step count of Channel events, 1 passes. In 19 the frame after the step's frame also
        carries wrong bits, flagged, and seeds 42 and 50 lose frame lock and 4 frames
+       (``system:oqpsk_quarter_word`` in runs_long is seed 41)
    * - system, +90 degrees at payload symbol 572 of the second frame after lock, 10 runs
      - top_oqpsk_quarter_572.json, seeds 61 to 70, checks of oqpsk_quarter_827
      - With the phase-step count, 3 pass. 7 lose 2 to 4 frames to wrong bits, all flagged
+       (``system:oqpsk_quarter_572`` in runs_long is seed 65)
 
 The two OQPSK step sweeps were run before the phase-step count was added, and that count was then applied
 by dv/gen/nzc_events.py to their ring images. Under the earlier checks 28 of the 30 passed.
@@ -2779,6 +2781,11 @@ except the OQPSK quarter-step runs that dv/known_issues.txt lists. Every require
    * - dv/top/system:oqpsk_four
      - four OQPSK carriers of 50, 45, 40 and 50 Msym/s at 24 dB started together (Sweeps of the default
        build), stimulus seed 32
+     - 
+   * - dv/top/system:oqpsk_quarter_word, oqpsk_quarter_572
+     - a -90-degree step at symbol 7 of a unique word (seed 41) and a +90-degree step at payload symbol 572
+       of the second frame after lock (seed 65), with the checks of ``oqpsk_quarter_827``. Both fail
+       ``events.step`` (Known failing runs)
      - 
    * - dv/top/equalizer:gap_centre_three
      - ``gap_centre`` with a third carrier, QPSK at 25 Msym/s, over 90,000 beats on stimulus seed 45

@@ -401,11 +401,11 @@ def check_carrier(index, report, log, ring, limits, last_beat, jobs=(), gaps=())
     allowed = len(silent) + len(report["phase_steps"]) + len(frequency_steps) + len(changes) + len(gaps)
     notes.append(f"{len(written)} frames written, frames lost on the air: {lost or 'none'}")
 
-    # frequency steps: from the frame holding the step to the last record, at most one frame lost or with
-    # wrong data per step, so a carrier that never follows the new frequency fails
     def frame_of(at):
         return next((f["sequence"] for f in reversed(frames_by_start) if f["first_symbol"] <= at), None)
 
+    # frequency steps: from the frame holding the step to the last record, at most one frame lost or with
+    # wrong data per step, so a carrier that never follows the new frequency fails
     wrong = {r["frame"]["sequence"] for r in ring if "frame" in r and r["wrong"]}
     for step in frequency_steps:
         at = float(step["at"])

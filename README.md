@@ -148,7 +148,7 @@ Failing runs (`dv/known_issues.txt`), matching the C model bit for bit:
   as its SNR estimate (5.2 to 7.2 dB) stays below the OQPSK LOCK_SNR of 12 dB, which the quarter steps of
   strong carriers need.
 - `dv/top/system:oqpsk_quarter_827`, `oqpsk_quarter_back_2`, `oqpsk_quarter_back_3` and
-  `oqpsk_quarter_twice_1` in CI, and five quarter-step runs of `runs_long`, fail `events.step`: after a
+  `oqpsk_quarter_twice_1` in CI, and seven quarter-step runs of `runs_long`, fail `events.step`: after a
   90-degree step on a locked OQPSK carrier the frame after the step's frame also carries wrong bits
   (flagged), because the PLL's integral term sums the step while the timing loop moves half a symbol and
   nothing returns it under the frequency hold, so nu is left 0.1% to 0.3% off (Verification, Frames after
