@@ -160,6 +160,7 @@ module nzc_frame_sync_formal (
     .step_unchecked      (step_unchecked),
     .step_open           (step_open),
     .step_open_flywheel  (step_open_flywheel),
+    .step_open_back      (),
     .step_frame_loss     (step_frame_loss),
     .step_position       (9'd0),
     .step_check          (),

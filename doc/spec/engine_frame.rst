@@ -294,25 +294,39 @@ before or after its expected last symbol, and moves the frame onto it in place:
      early = found(CHECK_THR) on (C_I, C_Q), er = sr              (kept in the state)
    UW, OQPSK job, symbol with pos = N - 1 and late = 0:
      found(CHECK_THR):  check as above, r = rot(angle of US)
-     else early:        check as above with r = er, shift = 1, and this symbol is the first payload
-                        symbol of the frame opened here (LLR entry, pay = 1, ch = 1)
+     else early:        check as above with r = er, shift = 1, the frame opened here is stamped
+                        stamp(n - 2), and this symbol is its first payload symbol (LLR entry,
+                        pay = 1, ch = 1)
      else:              late = 1, pos stays N - 1, no check in this symbol
      early = 0
    UW, OQPSK job, symbol with late = 1:
-     late = 0, check as above with r = sr, shift = found(CHECK_THR)
+     late = 0
+     found(CHECK_THR):  check as above with r = sr, shift = 1
+     else:              missed word as above; a FLYWHEEL frame opened here is stamped stamp(n - 2),
+                        and this symbol is its first payload symbol (LLR entry, pay = 1, ch = 1)
 
 A check with shift = 1 flags the held frame SLIP, reports a slip event and opens the new frame with
-SLIP when r is not 0, because the first symbol of an early word is not turned. A late check that
-misses is a missed word as in any other state. The rotation of a shifted word is the sign rotation sr
-(Correlator), because the block sum covers the expected symbols only. early, er and late
-are part of the state, so a word may end at a job boundary. A close, disc, fresh or lost-context job
-clears them. BPSK, QPSK and 8PSK jobs never set early or late.
+SLIP when r is not 0. An early word ended two positions before the check, so the frame it opens is stamped
+there. The check symbol of an early word is payload of the new frame, so a rotation found
+there turns it as well as the symbols in flight (Feedback and symbols in flight). The rotation of a
+shifted word is the sign rotation sr (Correlator), because the block sum covers the expected symbols
+only.
 
-The span feedback follows the moved frame. A word found early sends its span from the check at the
-expected last symbol, one payload symbol shorter (Feedback and symbols in flight). A symbol that waits
-for a late word sends no pulse, and the late check sends the span of a frame that opens after it, as
-any check does. The span announced before the move covers the expected positions of the word, so around
-a move one symbol of the word is taken as payload and one payload symbol as known.
+A late check that misses is a missed word. In VERIFY, or when the miss reaches MAX_MISS, the state
+returns to SEARCH as after any other miss. Otherwise the FLYWHEEL frame is opened at the word's expected
+place, whose last symbol was two positions before the late check, so its stamp is stamp(n - 2) and the
+symbol of the late check is its first payload symbol. At the first symbol of a job n - 2 is -1 (for an
+early word as well), and the
+stamp is formed from the current job's descriptor like that of any word that started in an earlier job.
+
+early, er and late are part of the state, so a word may end at a job boundary. A close, disc, fresh or
+lost-context job clears them. BPSK, QPSK and 8PSK jobs never set early or late.
+
+The span feedback follows the moved frame. A word found early, and a FLYWHEEL frame opened by a late
+check, send the span from the check one payload symbol shorter (Feedback and symbols in flight). A
+symbol that waits for a late word sends no pulse, and the late check sends the span of a frame that
+opens after it, as any check does. The span announced before the move covers the expected positions of
+the word, so around a move one symbol of the word is taken as payload and one payload symbol as known.
 
 Since the frame is moved at the unique word, the payload of the held frame after the move of the
 symbols is wrong, and that frame carries SLIP. The pilot blocks between the move and the next unique
@@ -323,7 +337,13 @@ The unit tests ``shift_oqpsk``, ``shift_late_job_end`` and ``shift_early_job_end
 (``make test``) send one symbol twice or leave one out before a unique word of an OQPSK job, the last two
 with the word's expected last symbol at a job boundary, so that late and early are carried in the state.
 They compare every entry and state word with the C model and require exactly the frames that carry the
-move to be flagged SLIP.
+move to be flagged SLIP. ``shift_oqpsk_quarter`` and ``shift_oqpsk_half`` add a phase step of 90 or 180
+degrees at the symbol left out, so that the word is found early with a rotation, and require the first
+payload symbol of every frame to carry the transmitted bits. ``flywheel_late``, ``flywheel_late_pilot``
+and ``flywheel_late_job_end`` replace one unique word in LOCK by random symbols, so that it is missed at
+its place and one symbol late, the last with the late check at the first symbol of a job. They require
+the FLYWHEEL frame to carry the transmitted payload, and the stamp of every frame whose word does not end
+a job to lie within one input period before the instant of the word's first symbol.
 
 A step that the loops absorb without moving the timing (back to 0 degrees, or to 180 degrees, which is
 found as r = 4 and handled like any slip) leaves wrong symbols while the phase turns. Those are
@@ -410,8 +430,9 @@ check:
 
 D is the number of payload symbols between the check and the next known symbol, and S the length of the
 span that follows. pay and ch are 0 after a unique-word check, except after an OQPSK word found one
-symbol early (OQPSK, Word one symbol away). The check symbol is then the first payload symbol of the new
-frame (pay = ch = 1), so D is one less and the span describes the frame as moved. A pilot block after the last chunk and the unique word behind it are one span, so the
+symbol early and after an OQPSK late check that opens a FLYWHEEL frame (OQPSK, Word one symbol away).
+The check symbol is then the first payload symbol of the new frame (pay = ch = 1), so D is one less and
+the span describes the frame as moved. A pilot block after the last chunk and the unique word behind it are one span, so the
 pilot check in between finds the carrier already inside it and sends the rest of the unique word.
 In SEARCH and after a frame loss no span is sent, and the carrier takes every symbol as a payload
 symbol. Spans are sent from the detection on, before the check that confirms frame lock, because the
@@ -421,7 +442,8 @@ fails. A span that starts less than k symbols after the check (a last chunk
 shorter than 8 symbols) is shortened by the symbols that the carrier has already taken as payload. nzc_carrier applies the residual wrap(phase - 8192 r) and the rotation r from position
 n + 17 on (Carrier stage, Feedback from nzc_frame), so a slip found at a pilot block is corrected once.
 When r is not 0, nzc_frame turns the symbols at positions n + 1 to n + 16 of the same job by -45 r
-degrees after the correlator and before everything else:
+degrees after the correlator and before everything else. The check symbol of an OQPSK word found early
+is payload, and it is turned in the same way from position n on:
 
 .. code-block:: text
 
@@ -515,11 +537,11 @@ onto the decided point:
    SP += (z.re^2 + z.im^2) >> 8                             (32 bits)
 
 A known symbol is a unique-word or pilot symbol of the frame, that is a symbol on which the synchronizer
-steps outside SEARCH in segment UW or PILOT and which produces no LLR entry (an OQPSK word found early
-makes its check symbol a payload symbol). Known symbols are BPSK on the real axis for every modulation,
-and the projection of the payload constellation would read them at 1/sqrt 2 of their amplitude on QPSK and
-OQPSK. In SEARCH every symbol takes the projection of its modulation, because the position of the word is
-not known there.
+steps outside SEARCH in segment UW or PILOT and which produces no LLR entry (an OQPSK word found early,
+or a late check that opens a FLYWHEEL frame, makes its check symbol a payload symbol). Known symbols are
+BPSK on the real axis for every modulation, and the projection of the payload constellation would read
+them at 1/sqrt 2 of their amplitude on QPSK and OQPSK. In SEARCH every symbol takes the projection of its
+modulation, because the position of the word is not known there.
 
 SA and SP start at zero with every job. After the last symbol of a job that has samples and is not
 suppressed:
@@ -771,7 +793,8 @@ A record is two entries, REC_LO then REC_HI in the next cycle:
    * - flags
      - NZC_FLAG_* bits collected as above
    * - timestamp
-     - stamp(n) of the unique word that opened the frame
+     - stamp(n) of the unique word that opened the frame, stamp(n - 2) for a FLYWHEEL frame opened by
+       an OQPSK late check
    * - llr_count
      - pay x bits per symbol
    * - snr, noise_var
@@ -1098,8 +1121,9 @@ before the job's closing step, context requests held stable until accepted, writ
 only, single-cycle saved pulses, rotate set exactly when the fed-back rotation is not 0, a phase only on
 a pilot pulse, a gap only with a span, a pilot angle ready in exactly the cycle of every pilot check, a
 unique-word angle ready in exactly the cycle of every unique-word check at its expected position, a window
-angle ready in the cycle of every synchronizer step, and the synchronizer's progress
-properties of the next section.
+angle ready in the cycle of every synchronizer step, a check symbol taken as payload that starts its
+frame and is turned by the rotation fed back at its check, and the synchronizer's progress properties of
+the next section.
 
 Formal proof
 ------------

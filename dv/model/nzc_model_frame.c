@@ -559,6 +559,28 @@ static int16_t half_turn(int64_t x, nzc_frame_t *frame, int *saturated)
     return value;
 }
 
+/* -45 r degrees, as nzc_frame_llr turns a symbol after a feedback */
+static void turn(nzc_frame_t *frame, int r, int32_t *re, int32_t *im)
+{
+    int saturated = 0;
+    for (int q = 0; q < (r >> 1); q++) {
+        int32_t t = *re;
+        *re = *im;
+        *im = -t;
+    }
+    if (r & 1) {
+        int32_t wr = *re, wi = *im;
+        *re = half_turn((int64_t)wr + wi, frame, &saturated);
+        *im = half_turn((int64_t)wi - wr, frame, &saturated);
+    } else {
+        uint32_t before = frame->saturations;
+        *re = nzc_eng_sat16(*re, &frame->saturations);
+        *im = nzc_eng_sat16(*im, &frame->saturations);
+        if (frame->saturations != before) saturated = 1;
+    }
+    if (saturated && frame->state != SYNC_SEARCH) frame->flags |= 1u << NZC_FLAG_SATURATION;
+}
+
 static int64_t g_scale(int64_t x)
 {
     return nzc_eng_asr(x * HALF_SQRT2 + (1 << 14), 15);
@@ -732,26 +754,7 @@ void nzc_frame_step_evt(nzc_frame_t *frame, int position, nzc_cplx_t z, int evt,
     /* symbols in flight after a feedback */
     re = z.re;
     im = z.im;
-    if (n <= frame->turn_until) {
-        int r = frame->turn_rotation;
-        int saturated = 0;
-        for (int q = 0; q < (r >> 1); q++) {
-            int32_t t = re;
-            re = im;
-            im = -t;
-        }
-        if (r & 1) {
-            int32_t wr = re, wi = im;
-            re = half_turn((int64_t)wr + wi, frame, &saturated);
-            im = half_turn((int64_t)wi - wr, frame, &saturated);
-        } else {
-            uint32_t before = frame->saturations;
-            re = nzc_eng_sat16(re, &frame->saturations);
-            im = nzc_eng_sat16(im, &frame->saturations);
-            if (frame->saturations != before) saturated = 1;
-        }
-        if (saturated && frame->state != SYNC_SEARCH) frame->flags |= 1u << NZC_FLAG_SATURATION;
-    }
+    if (n <= frame->turn_until) turn(frame, frame->turn_rotation, &re, &im);
 
     /* synchronizer */
     known = frame->state != SYNC_SEARCH && frame->seg != SEG_DATA;
@@ -803,7 +806,7 @@ void nzc_frame_step_evt(nzc_frame_t *frame, int position, nzc_cplx_t z, int evt,
         }
     } else {
         int oqpsk = frame->token.modulation == NZC_MOD_OQPSK;
-        int r = 0, hit, early = 0, shifted = 0;
+        int r = 0, hit, early = 0, shifted = 0, late_miss = 0, taken = 0;
         if (!frame->late && frame->pos + 1 < frame->uw_len) {
             /* offset qpsk: after a rail swap the word can end one symbol early */
             if (oqpsk && frame->pos + 2 == frame->uw_len) {
@@ -816,6 +819,7 @@ void nzc_frame_step_evt(nzc_frame_t *frame, int position, nzc_cplx_t z, int evt,
             hit = uw_check(frame, frame->check_thr);
             r = uw_sign_rotation(frame);
             shifted = hit;
+            late_miss = !hit;
             frame->late = 0;
         } else {
             hit = uw_check(frame, frame->check_thr);
@@ -849,14 +853,16 @@ void nzc_frame_step_evt(nzc_frame_t *frame, int position, nzc_cplx_t z, int evt,
             release_checked(frame, 0);
             /* an offset-qpsk rail swap also reaches the first symbols of the next frame, which
                are turned but not shifted, and so does any rotation of a shifted word */
-            open_frame(frame, oqpsk && r != 0 && ((r & 2) || shifted) ? 1u << NZC_FLAG_SLIP : 0, n);
+            /* a word found early ended two positions back */
+            open_frame(frame, oqpsk && r != 0 && ((r & 2) || shifted) ? 1u << NZC_FLAG_SLIP : 0, early ? n - 2 : n);
             frame->state = SYNC_LOCK;
             frame->miss = 0;
-            if (early) {
-                known = 0;
-                emit_llr(frame, re, im);
-                frame->pay++;
-                frame->ch++;
+            taken = early;
+            /* the check symbol of an early word leads the new frame, so it gets the turn as well */
+            if (early && r != 0) {
+                re = z.re;
+                im = z.im;
+                turn(frame, r, &re, &im);
             }
         } else if (hit == 0) {
             release_checked(frame, 1u << NZC_FLAG_UNCHECKED);
@@ -865,12 +871,21 @@ void nzc_frame_step_evt(nzc_frame_t *frame, int position, nzc_cplx_t z, int evt,
                 frame->miss = 0;
                 frame->status.frame_loss = 1;
             } else {
+                /* after a late check the flywheel frame still starts at the word's place, two
+                   positions back, and this symbol is its first payload symbol */
                 frame->miss++;
-                open_frame(frame, 1u << NZC_FLAG_FLYWHEEL, n);
+                open_frame(frame, 1u << NZC_FLAG_FLYWHEEL, late_miss ? n - 2 : n);
                 frame->state = SYNC_FLYWHEEL;
+                taken = late_miss;
             }
         }
-        if (hit >= 0) announce(frame, n, 1, early, fb);
+        if (taken) {
+            known = 0;
+            emit_llr(frame, re, im);
+            frame->pay++;
+            frame->ch++;
+        }
+        if (hit >= 0) announce(frame, n, 1, taken, fb);
     }
 
     estimate(frame, re, im, known);

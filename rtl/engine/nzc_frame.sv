@@ -89,6 +89,7 @@ module nzc_frame
   logic step_unchecked;
   logic step_open;
   logic step_open_flywheel;
+  logic step_open_back;
   logic step_open_slip;
   logic step_frame_loss;
   logic step_check;
@@ -354,6 +355,7 @@ module nzc_frame
       .step_unchecked      (step_unchecked),
       .step_open           (step_open),
       .step_open_flywheel  (step_open_flywheel),
+      .step_open_back      (step_open_back),
       .step_frame_loss     (step_frame_loss),
       .step_check          (step_check),
       .step_gap            (step_gap),
@@ -471,6 +473,7 @@ module nzc_frame
       .cfg_uw_len       (cfg_q.uw_len),
       .event_valid      (stamp_event),
       .event_position   (sym_pos_s7),
+      .event_back       (step_open_back),
       .stamp_valid      (stamp_valid),
       .stamp_value      (stamp_value)
   );

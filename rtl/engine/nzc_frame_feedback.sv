@@ -78,7 +78,8 @@ module nzc_frame_feedback
     end else if (step_fb) begin
       rot_active_q <= 1'b1;
       rot_r_q <= step_fb_rot;
-      rot_first_q <= 10'(sym_pos_s7) + 10'd1;
+      // the check symbol of a word found early is payload and turns with the symbols behind it
+      rot_first_q <= 10'(sym_pos_s7) + 10'(!step_payload);
       rot_last_q <= 10'(sym_pos_s7) + ROTATE_SPAN;
     end
   end

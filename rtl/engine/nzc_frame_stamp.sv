@@ -12,6 +12,7 @@ module nzc_frame_stamp
     input  logic [                    7:0] cfg_uw_len,
     input  logic                           event_valid,
     input  logic [                    8:0] event_position,
+    input  logic                           event_back,
     output logic                           stamp_valid,
     output logic [           NZC_TS_W-1:0] stamp_value
 );
@@ -20,6 +21,8 @@ module nzc_frame_stamp
   logic signed [NZC_TS_W-1:0] offset_q;
   logic [NZC_TS_W-1:0] base_q;
   logic [39:0] span_q;
+  logic [39:0] span_back_q;
+  logic back_q;
   logic [4:0] frac_shift;
   logic [2:0] event_q;
   logic [40:0] product_q;
@@ -44,6 +47,8 @@ module nzc_frame_stamp
     end
     if (start_q) begin
       base_q <= job_base_ts + NZC_TS_W'(offset_q <<< (job_hb_count + 3'd2));
+      // two positions more, for a frame opened at the symbol after its word's place
+      span_back_q <= span_q + (40'(cfg_step) << 1);
     end
   end
 
@@ -59,9 +64,10 @@ module nzc_frame_stamp
   always_ff @(posedge clk) begin
     if (event_valid) begin
       product_q <= 41'(event_position) * 41'(cfg_step);
+      back_q <= event_back;
     end
     if (event_q[0]) begin
-      delta_q <= 43'(product_q) - 43'(span_q);
+      delta_q <= 43'(product_q) - 43'(back_q ? span_back_q : span_q);
     end
     if (event_q[1]) begin
       moved_q <= NZC_TS_W'(delta_q >>> frac_shift);

@@ -51,6 +51,7 @@ module nzc_frame_sync #(
     output logic              step_unchecked,
     output logic              step_open,
     output logic              step_open_flywheel,
+    output logic              step_open_back,
     output logic              step_frame_loss,
     output logic              step_check,
     output logic [ GAP_W-1:0] step_gap,
@@ -93,6 +94,7 @@ module nzc_frame_sync #(
   logic late_next;
   logic check_found;
   logic check_early;
+  logic check_taken;
   logic check_wait;
   logic [2:0] check_rot;
   logic [16:0] pay_inc;
@@ -130,6 +132,7 @@ module nzc_frame_sync #(
     late_next = late_q;
     check_found = 1'b0;
     check_early = 1'b0;
+    check_taken = 1'b0;
     check_wait = 1'b0;
     check_rot = '0;
     step_payload = 1'b0;
@@ -142,6 +145,7 @@ module nzc_frame_sync #(
     step_unchecked = 1'b0;
     step_open = 1'b0;
     step_open_flywheel = 1'b0;
+    step_open_back = 1'b0;
     step_frame_loss = 1'b0;
     step_check = 1'b0;
     uw_end = 1'b0;
@@ -221,6 +225,8 @@ module nzc_frame_sync #(
                 uw_end = 1'b1;
                 pos_next = '0;
                 if (check_found) begin
+                  // a word found early ended two positions back, where the frame is stamped
+                  step_open_back = check_early;
                   step_fb = check_rot != '0;
                   step_fb_rot = check_rot;
                   step_slip = check_rot != '0 || step_shift;
@@ -237,6 +243,9 @@ module nzc_frame_sync #(
                     miss_next = miss_q + 1'b1;
                     step_open = 1'b1;
                     step_open_flywheel = 1'b1;
+                    // a late check keeps the flywheel frame at the word's place, two positions
+                    // back
+                    step_open_back = late_q;
                     state_next = FLYWHEEL;
                   end
                 end
@@ -251,8 +260,10 @@ module nzc_frame_sync #(
         ch_next  = '0;
         pos_next = '0;
       end
-      // a word found early leaves this symbol as the first of the payload
-      if (check_early) begin
+      // a word found early, or a late check that opens the flywheel frame, leaves this symbol
+      // as the first of the payload
+      check_taken = step_open_back;
+      if (check_taken) begin
         step_payload = 1'b1;
         step_frame_start = 1'b1;
         pay_next = 17'd1;
@@ -348,8 +359,8 @@ module nzc_frame_sync #(
   assign passed = tail_symbols < 9'(LANDING_SYMBOLS) ? tail_symbols[3:0] : LANDING_SYMBOLS;
   assign next_gap = uw_end ? uw_gap_q : pilot_gap_q;
   assign next_span = uw_end ? uw_span_q : pilot_span_q;
-  // a word found early has made the check symbol the first of the payload
-  assign gap_left = {1'b0, next_gap} - (GAP_W + 1)'(passed) - (GAP_W + 1)'(check_early);
+  // the check symbol may already be the first of the payload
+  assign gap_left = {1'b0, next_gap} - (GAP_W + 1)'(passed) - (GAP_W + 1)'(check_taken);
 
   always_comb begin
     step_gap  = '0;

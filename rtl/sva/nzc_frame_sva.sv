@@ -45,6 +45,11 @@ module nzc_frame_sva
     input logic          [ 3:0] sync_miss,
     input logic                 step_release,
     input logic                 step_open,
+    input logic                 step_open_back,
+    input logic                 step_payload,
+    input logic                 step_frame_start,
+    input logic                 step_fb,
+    input logic                 rot_apply,
     input logic                 sync_load,
     input logic                 sync_force_search,
     input logic                 sync_force_init,
@@ -175,6 +180,12 @@ module nzc_frame_sva
       corr_valid_s7 && corr_full_s7 && corr_search_s7 && step_open
   ));
 
+  // a check symbol taken as payload leads its frame, and is turned with the symbols behind it
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
+    corr_valid_s7 && step_open_back |-> step_open && step_payload && step_frame_start);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
+    corr_valid_s7 && step_fb && step_payload |=> rot_apply);
+
   // the saved block sum is the OR of the two, so one of them must be zero
   assert property (@(posedge clk) disable iff (!rst_n)
     {pilot_part_re, pilot_part_im} == '0 || {uw_part_re, uw_part_im} == '0);
@@ -226,6 +237,11 @@ bind nzc_frame nzc_frame_sva u_nzc_frame_sva (
     .sync_miss               (sync_miss),
     .step_release            (step_release),
     .step_open               (step_open),
+    .step_open_back          (step_open_back),
+    .step_payload            (step_payload),
+    .step_frame_start        (step_frame_start),
+    .step_fb                 (step_fb),
+    .rot_apply               (rot_apply),
     .sync_load               (sync_load),
     .sync_force_search       (sync_force_search),
     .sync_force_init         (sync_force_init),

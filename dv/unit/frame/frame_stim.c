@@ -31,6 +31,8 @@ typedef struct {
   int steps;
   int uw_break[MAX_EVENTS];
   int breaks;
+  int break_random;
+  long uw_start[MAX_FRAMES];
   long shift_at[MAX_EVENTS];
   int shift_dir[MAX_EVENTS];
   int shifts;
@@ -70,6 +72,7 @@ void fs_config(int id, int seed, int modulation, int n, int p, int lp, int sp, i
   c->frame_symbol = -lead;
   /* without a lead the first unique word starts at once, so frame 0 starts here */
   c->frame = lead > 0 ? -1 : 0;
+  for (int f = 0; f < MAX_FRAMES; f++) c->uw_start[f] = -1;
 }
 
 void fs_phase_step(int id, long at_symbol, double degrees) {
@@ -86,6 +89,9 @@ void fs_break_uw(int id, int frame) {
   carrier_t *c = &car[id];
   if (c->breaks < MAX_EVENTS) c->uw_break[c->breaks++] = frame;
 }
+
+/* broken unique words sent as random symbols of the modulation instead */
+void fs_break_random(int id) { car[id].break_random = 1; }
 
 /* from symbol at on, the stream one symbol later (a symbol sent twice, dir 1) or earlier (a symbol left
    out, dir -1), as an OQPSK rail swap leaves it */
@@ -140,8 +146,13 @@ static void frame_symbol(carrier_t *c, double *out_re, double *out_im) {
   } else if (c->seg == 0) {
     int j = c->n - 1 - c->seg_pos;
     int b = bit_of(c->uw[0], c->uw[1], j) ^ (broken(c, c->frame) & j);
-    re = b ? -1.0 : 1.0;
-    im = 0.0;
+    if (c->seg_pos == 0 && c->frame >= 0 && c->frame < MAX_FRAMES) c->uw_start[c->frame] = c->symbol;
+    if (c->break_random && broken(c, c->frame)) {
+      point(c, (int)(next_random(c) % (uint64_t)m), &re, &im);
+    } else {
+      re = b ? -1.0 : 1.0;
+      im = 0.0;
+    }
     if (++c->seg_pos == c->n) {
       c->seg = 1;
       c->seg_pos = 0;
@@ -239,6 +250,11 @@ int fs_payload_bit(int id, int f, int k, int b) {
 }
 
 long fs_symbols(int id) { return car[id].symbol; }
+
+/* symbol at which the unique word of frame f was sent, -1 when not yet sent */
+long fs_uw_start(int id, int f) {
+  return f < 0 || f >= MAX_FRAMES ? -1 : car[id].uw_start[f];
+}
 
 #ifdef __cplusplus
 }

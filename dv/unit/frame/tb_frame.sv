@@ -74,6 +74,12 @@ module tb_frame;
     input int id,
     input int frame
   );
+  import "DPI-C" function void fs_break_random(input int id);
+  import "DPI-C" function longint fs_symbols(input int id);
+  import "DPI-C" function longint fs_uw_start(
+    input int id,
+    input int f
+  );
   import "DPI-C" function void fs_correct(
     input int id,
     input int rotation
@@ -167,6 +173,10 @@ module tb_frame;
   int shift_late;
   int shift_early;
   int break_count;
+  int break_random;
+  int truth_flagged;
+  int truth_first;
+  int stamp_check;
   int max_miss;
   int close_job;
   int fresh_job;
@@ -445,6 +455,8 @@ module tb_frame;
   int truth_errors;
   int entries_checked;
   int frame_errs[CARRIERS][$];
+  int frame_index[CARRIERS][$];
+  int stamps_checked;
   int frame_open_job[CARRIERS][$];
   int overflow_closed;
   bit job_llr_seen;
@@ -477,6 +489,34 @@ module tb_frame;
     if (!closed_early && !opened && r.flags[NZC_FLAG_OVERFLOW]) begin
       note($sformatf("frame %0d opened in job %0d and sent in job %0d carries OVERFLOW", r.frame_seq,
                      opened_in, sent_in));
+    end
+  endfunction
+
+  // the stimulus has no interpolator, timing loop or channel, so the only stamp bound left is the
+  // rounding toward minus infinity. The jobs here share no time base, so a word that ends a job, which a
+  // late check stamps from the next job, is left out.
+  function automatic void check_stamp(input int c, input int f, input longint unsigned timestamp);
+    longint first;
+    longint last;
+    int job;
+    real base;
+    real instant;
+    real stamp;
+    first = fs_uw_start(c % STIM_CARRIERS, f);
+    if (first < 0) return;
+    last = first + longint'(uw_len) - 1;
+    job = -1;
+    foreach (job_symbol[j]) begin
+      if (job_of_carrier[j] == c && last >= job_symbol[j] && last < job_symbol[j] + 256) job = j;
+    end
+    if (job < 0 || last == job_symbol[job] + 255) return;
+    base = real'(job_base_ts(job))
+        + (real'(job_sample_number(job)) + real'(STAMP_OFFSET)) * 2.0 ** (HB_COUNT + 2);
+    instant = base + real'(2 * (first - job_symbol[job]) + 1) * real'(STAMP_STEP) / 2.0 ** (28 - HB_COUNT);
+    stamp = real'(timestamp);
+    stamps_checked++;
+    if (stamp > instant || stamp < instant - 1.0) begin
+      note($sformatf("frame %0d stamped %0d, its word started at %.2f", f, timestamp, instant));
     end
   endfunction
 
@@ -579,6 +619,7 @@ module tb_frame;
           c = int'(frame_dma_out.carrier);
           if (e.frame_start) begin
             frame_errs[c].push_back(0);
+            frame_index[c].push_back(frame_count[c]);
             frame_open_job[c].push_back(int'(frame_dma_out.seq));
             frame_k[c] = 0;
             frame_count[c]++;
@@ -593,6 +634,10 @@ module tb_frame;
             if (truth != 0 && want >= 0 && int'(v < 0) != want && frame_errs[c].size() != 0) begin
               frame_errs[c][frame_errs[c].size()-1]++;
             end
+            if (truth_first != 0 && frame_k[c] == 0 && want >= 0 && int'(v < 0) != want) begin
+              note($sformatf("bit %0d of the first payload symbol of frame %0d is wrong", b,
+                             frame_count[c] - 1));
+            end
           end
           frame_k[c]++;
           job_llr_seen = 1'b1;
@@ -604,6 +649,11 @@ module tb_frame;
           r = nzc_out_rec_lo_t'(frame_dma_out.data);
           c = int'(frame_dma_out.carrier);
           errs = frame_errs[c].size() != 0 ? frame_errs[c].pop_front() : 0;
+          if (frame_index[c].size() != 0) begin
+            int f;
+            f = frame_index[c].pop_front();
+            if (stamp_check != 0) check_stamp(c, f, r.timestamp);
+          end
           if (overflow_job >= 0) begin
             int opened_in;
             opened_in = frame_open_job[c].size() != 0 ? frame_open_job[c].pop_front() : -1;
@@ -616,8 +666,8 @@ module tb_frame;
           records_seen++;
           if (truth != 0 && errs != 0) begin
             truth_errors += errs;
-            if (r.flags == '0)
-              note($sformatf("unflagged frame %0d carries %0d wrong bits", r.frame_seq, errs));
+            if (r.flags == '0 || truth_flagged != 0)
+              note($sformatf("frame %0d (flags %04x) carries %0d wrong bits", r.frame_seq, r.flags, errs));
           end
         end
         // NOISE_VAR is sigma^2 / 1024 of the stimulus, whose amplitude is 8000
@@ -682,6 +732,21 @@ module tb_frame;
     return evt;
   endfunction
 
+  // job descriptors, the stimulus symbol at each job's position 0 and the FRAME stamp settings
+  localparam logic [31:0] STAMP_STEP = 32'h5555_5555;
+  localparam int STAMP_OFFSET = -20;
+  localparam int HB_COUNT = 2;
+  longint job_symbol[int];
+  int job_of_carrier[int];
+
+  function automatic longint unsigned job_base_ts(input int job);
+    return 64'h1_0000_0000 + 64'(job) * 64'd4608;
+  endfunction
+
+  function automatic int unsigned job_sample_number(input int job);
+    return 32'(job * 560);
+  endfunction
+
   // one job of carrier c
   task automatic run_job(input int job, input int c, input bit fresh, input bit close,
                          input bit disc, input bit overflow, input bit lost, input bit dbe);
@@ -707,9 +772,9 @@ module tb_frame;
     token.job.flags.epoch = fresh;
     token.job.flags.disc = disc;
     token.job.flags.overflow = overflow;
-    token.job.base_ts = 64'h1_0000_0000 + 64'(job) * 64'd4608;
-    token.job.sample_number = 32'(job * 560);
-    token.job.hb_count = 4'd2;
+    token.job.base_ts = job_base_ts(job);
+    token.job.sample_number = job_sample_number(job);
+    token.job.hb_count = 4'(HB_COUNT);
     token.modulation = nzc_mod_e'(modulation);
     token.fresh = fresh;
     token.ctx_lost = lost;
@@ -753,6 +818,8 @@ module tb_frame;
     if (idle > 62) fail("previous job still open at the end of the idle cycles");
     for (int i = idle; i < 63; i++) drive_idle();
     apply_corrections(c, 0, 1'b1);
+    job_symbol[job] = fs_symbols(c % STIM_CARRIERS);
+    job_of_carrier[job] = c;
     for (int p = 0; p < 512; p++) begin
       logic [31:0] stim;
       nzc_stage_evt_t evt;
@@ -810,6 +877,11 @@ module tb_frame;
     if (!$value$plusargs("shift_late=%d", shift_late)) shift_late = -1;
     if (!$value$plusargs("shift_early=%d", shift_early)) shift_early = -1;
     if (!$value$plusargs("breaks=%d", break_count)) break_count = 1;
+    if (!$value$plusargs("break_random=%d", break_random)) break_random = 0;
+    if (!$value$plusargs("truth_flagged=%d", truth_flagged)) truth_flagged = 0;
+    if (!$value$plusargs("truth_first=%d", truth_first)) truth_first = 0;
+    if (!$value$plusargs("stamp_check=%d", stamp_check)) stamp_check = 0;
+    stamps_checked = 0;
     if (!$value$plusargs("max_miss=%d", max_miss)) max_miss = 3;
     if (!$value$plusargs("close_job=%d", close_job)) close_job = -1;
     if (!$value$plusargs("fresh_job=%d", fresh_job)) fresh_job = -1;
@@ -890,7 +962,7 @@ module tb_frame;
         | (64'(after_last) << 45);
     cfg4 = 64'(uw_len * 13 / 16) | (64'(uw_len * 5 / 8) << 8) | (64'(pilot_len * 5 / 8) << 16)
         | (64'(max_miss) << 24) | (64'd2 << 28) | (64'd0 << 32);
-    cfg5 = 64'h5555_5555 | (64'hffec << 32);
+    cfg5 = 64'(STAMP_STEP) | (64'(16'(STAMP_OFFSET)) << 32);
     for (int c = 0; c < CARRIERS; c++) begin
       cfg_mem[c][0] = UW_LO;
       cfg_mem[c][1] = UW_HI;
@@ -919,6 +991,7 @@ module tb_frame;
       if (break_frame >= 0) begin
         for (int k = 0; k < break_count; k++) fs_break_uw(c, break_frame + k);
       end
+      if (break_random != 0) fs_break_random(c);
       if (shift_late >= 0) fs_shift(c, longint'(shift_late), 1);
       if (shift_early >= 0) fs_shift(c, longint'(shift_early), -1);
     end
@@ -1008,6 +1081,8 @@ module tb_frame;
                        noise_outside, noise_checked, snr_tol, noise_worst));
       end
     end
+    if (stamp_check != 0) $display("%0d frame stamps checked", stamps_checked);
+    if (stamp_check != 0 && stamps_checked == 0) fail("no frame stamp checked");
     if (close_snr_check != 0 && close_snr_seen == 0)
       fail("the close job's SNR equals the previous job's, so the run checks nothing");
     if (close_lock_check != 0 && close_lock_seen == 0)
