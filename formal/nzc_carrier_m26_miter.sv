@@ -318,6 +318,25 @@ module nzc_carrier_m26_miter
     oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.swap_target_q == u_mutant.g_oqpsk.u_oqpsk.swap_target_q;
     oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.swap_pending_q == u_mutant.g_oqpsk.u_oqpsk.swap_pending_q;
     oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.half_pending_q == u_mutant.g_oqpsk.u_oqpsk.half_pending_q;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.quarter_pending_q == u_mutant.g_oqpsk.u_oqpsk.quarter_pending_q;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.back_pending_q == u_mutant.g_oqpsk.u_oqpsk.back_pending_q;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.window_valid_s7 == u_mutant.g_oqpsk.u_oqpsk.window_valid_s7;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.window_first_s7 == u_mutant.g_oqpsk.u_oqpsk.window_first_s7;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.window_last_s7 == u_mutant.g_oqpsk.u_oqpsk.window_last_s7;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.window_term_s7 == u_mutant.g_oqpsk.u_oqpsk.window_term_s7;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.window_valid_s8 == u_mutant.g_oqpsk.u_oqpsk.window_valid_s8;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.window_last_s8 == u_mutant.g_oqpsk.u_oqpsk.window_last_s8;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.window_sum_q == u_mutant.g_oqpsk.u_oqpsk.window_sum_q;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_slip.turn_s1 == u_mutant.g_oqpsk.u_slip.turn_s1;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_slip.turn_s2 == u_mutant.g_oqpsk.u_slip.turn_s2;
+    oqpsk_state_equal &= u_gold.u_loop.quarter_s20 == u_mutant.u_loop.quarter_s20;
+    oqpsk_state_equal &= u_gold.u_loop.quarter_back_s20 == u_mutant.u_loop.quarter_back_s20;
+    oqpsk_state_equal &= u_gold.u_loop.g_quarter.window_end_pipe_q == u_mutant.u_loop.g_quarter.window_end_pipe_q;
+    oqpsk_state_equal &= u_gold.u_loop.g_quarter.window_neg_pipe_q == u_mutant.u_loop.g_quarter.window_neg_pipe_q;
+    oqpsk_state_equal &= u_gold.u_loop.g_quarter.window_end_s19 == u_mutant.u_loop.g_quarter.window_end_s19;
+    oqpsk_state_equal &= u_gold.u_loop.g_quarter.window_neg_s19 == u_mutant.u_loop.g_quarter.window_neg_s19;
+    oqpsk_state_equal &= u_gold.u_loop.g_quarter.block_q == u_mutant.u_loop.g_quarter.block_q;
+    oqpsk_state_equal &= u_gold.u_loop.g_quarter.err_sum_q == u_mutant.u_loop.g_quarter.err_sum_q;
     oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.detect_s6 == u_mutant.g_oqpsk.u_oqpsk.detect_s6;
     for (int i = 0; i < 12; i++) begin
       oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.u_detect_cordic.valid_q[i]

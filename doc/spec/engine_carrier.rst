@@ -367,11 +367,12 @@ Loop latency
 
 The corrections from the symbol centre at position n land 22 positions later. With dP_q the sum of the
 dP of the symbol centres with n + 22 = q, dN_q the sum of their dI + dF (applied one symbol at a time
-with the clamp), and R_q the feedback rotations that land at q (next section):
+with the clamp), T_q the quarter turn of an OQPSK symbol centre with n + 22 = q (OQPSK, Quarter turns)
+and R_q the feedback rotations that land at q (next section):
 
 .. code-block:: text
 
-   theta_(q)  = theta_(q-1) + nu_(q-1) + dP_q + R_q        (mod 2^32)
+   theta_(q)  = theta_(q-1) + nu_(q-1) + dP_q + T_q + R_q  (mod 2^32)
    nu_(q)     = sat32(nu_(q-1) + dN_q)
    theta_0, nu_0 = the loaded state
 
@@ -383,7 +384,7 @@ position lies beyond 511 are not lost. After the job the saved state is
 
 .. code-block:: text
 
-   theta_save = theta_511 + nu_511 + (all dP and R landing at q >= 512)
+   theta_save = theta_511 + nu_511 + (all dP, T and R landing at q >= 512)
    nu_save    = nu_511 with every dN landing at q >= 512 applied in order, each clamped
 
 so theta_save is the phase of the carrier's next sample and every symbol of the job is included.
@@ -696,7 +697,7 @@ engine takes every conflict.
    * - field
      - value
    * - theta, phi_prev, prev_valid, L, lock, gear, recover, framed, held, timing, drop count, detect, known
-       gap, known span, OQPSK history, rail swap, hold count
+       gap, known span, OQPSK history, rail swap, hold count, turn flag
      - 0
    * - low
      - 1
@@ -876,7 +877,11 @@ State words
    * - 2
      - hold count
      - [60:59]
-     - c, jobs in a row that ended held with the lock flag down, 0 to 2 (Frequency hold)
+     - c, jobs in a row that ended held with the lock flag down, 0 or 1 (Frequency hold)
+   * - 2
+     - turn flag
+     - [61]
+     - t, a quarter turn not yet followed by a lock score of 255 (Quarter turns)
 
 Unused bits of a state word are written as zero.
 
@@ -1117,11 +1122,13 @@ beside the symbol CORDIC. In builds without OQPSK the module is absent.
 Rail swap
 ~~~~~~~~~
 
-A 90-degree step of an OQPSK carrier equals a half-symbol shift with the rails swapped. The loops can
-settle on it by moving the timing half a symbol, and then o_p is a clean point again, but it pairs the
-Q centre of one symbol with the I centre of the next, turned by +-90 degrees. nzc_frame finds this at
-the next unique word or pilot block as a rotation r of 2 or 6 (Feedback from nzc_frame). On an OQPSK
-job such a rotation toggles s and turns theta by the half turn that is left:
+A 90-degree step of an OQPSK carrier equals a half-symbol shift with the rails swapped. While the rails
+still sit at each other's instants, a carrier locked under a held frame position is turned back by the
+stage itself (Quarter turns). Otherwise the loops can settle on the step by moving the timing half a
+symbol, and then o_p is a clean point again, but it pairs the Q centre of one symbol with the I centre of
+the next, turned by +-90 degrees. nzc_frame finds this at the next unique word or pilot block as a
+rotation r of 2 or 6 (Feedback from nzc_frame). On an OQPSK job such a rotation toggles s and turns
+theta by the half turn that is left:
 
 .. code-block:: text
 
@@ -1147,7 +1154,8 @@ the kept samples d_(q-4) to d_(q-1) by the one's complement (~re, ~im). The real
 position q + 1 takes its I rail from d_(q-1), one symbol after the 16 that nzc_frame turns, so without
 this it would keep the phase from before the turn, and the timing error and detector vector of the
 next symbols would mix the two phases. A half turn landing after the job's last position turns the
-saved d_510 and d_511. The one's complement is used because it never saturates.
+saved d_510 and d_511. The one's complement is used because it never saturates. A quarter turn of the
+stage turns the kept samples by a quarter turn the same way as theta (Quarter turns).
 
 Timing error and metric
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1295,8 +1303,86 @@ within one window. ``slip_oqpsk_clean_fast`` requires none at those gains withou
 sample and compare every record and status with the C model.
 
 State word 2 (saved and loaded only when NZC_HAS_OQPSK = 1) holds d_510.re in [15:0], d_511.re in
-[31:16], d_511.im in [47:32], s in [48], the slip fields in [58:49] and the hold count in [60:59]
-(Frequency hold). It is written for every job, and zero when the job is not OQPSK.
+[31:16], d_511.im in [47:32], s in [48], the slip fields in [58:49], the hold count in [60:59]
+(Frequency hold) and the turn flag in [61] (Quarter turns). It is written for every job, and zero when the job is not OQPSK.
+
+Quarter turns
+~~~~~~~~~~~~~
+
+After a 90-degree step of a locked OQPSK carrier whose timing stays, the centres of each rail fall at
+the other rail's instants. The detector vector then sits at the unstable point of the binary rule, and
+the checks of nzc_frame see only transition samples. The metric mt (Timing error and metric) is strongly
+positive with the rails at their own instants and strongly negative after such a step, so a carrier
+locked under a held frame position (Frequency hold) is turned by a quarter turn by the stage itself when
+mt sums below zero over a window of 16 symbol centres. Window w holds the symbol centres i = 16 w to
+16 w + 15 (positions 32 w + 1 to 32 w + 31), and mt is formed at every symbol centre from position 3 on,
+including those after position 487, which send no timing error:
+
+.. code-block:: text
+
+   at i mod 16 = 0:             Q = 0, V = 0, E = 0
+   every centre with p >= 3:    Q = Q + mt_p                         (22 bits signed, exact)
+                                V = V + |d_(p-2).re| + |d_(p-3).re| + |d_(p-1).im| + |d_(p-2).im|
+                                                                     (22 bits unsigned, exact)
+   every centre:                E = E + e                            (20 bits signed, exact)
+                                if L = 255: t = 0
+   at i mod 16 = 15:            turn = held and lock and Q < -(V >> 4) and V >= 16 REF and not t
+                                back = E < 0
+                                if turn: t = 1
+
+e is the phase error of the centre (Phase detector), so the window's last centre counts in E, and a
+known symbol counts as well, since the OQPSK loop takes known symbols (Known symbols). L, held and lock
+are the score and the flags as they stood before the centre's own update, the values that the loop
+filter uses, and a centre whose L is 255 clears t before its own turn test. The turn goes the way that the phase errors of the window push the loop, towards the
+next stable point of the binary rule. Crossed rails give Q of about -V / 8, while a loop that still
+pulls in during acquisition, with the rails half-way, gives Q near zero of either sign, so the margin of
+V / 16 keeps such a window from turning. V also keeps a fading carrier from turning.
+A carrier at the AGC target gives V of about three times 16 REF (REF of Configuration words), while in a
+fade the samples fall to the level of the noise, and the lock flag and the hold stay up for several
+hundred symbols before the loss of signal is reported. Without the level, the rail metric of the noise
+turned such carriers. t, the turn flag, blocks a further turn until the lock score has
+been back at 255. Clean tracking after a step brings the score there within a few hundred symbols, but a
+frequency step under a held frame position runs the phase through windows of negative metric again and
+again, and turns after each of them would keep the lock flag up and with it the hold, so the FLL and
+the block estimate would never take the new frequency. t is saved in state word 2 and loaded with it,
+and is 0 in the initial state and when state word 2 is read with a double-bit error. A turn of the
+symbol centre at position p:
+
+- adds 2^30 to theta, or -2^30 when back = 1, at position q = p + 22, together with the dP of that
+  centre (Loop latency). It is no part of dP, so the movement of Cycle slips leaves it out.
+- turns the kept samples d_(q-4) to d_(q-1) the same way, (re, im) to (im, ~re), or to (~im, re)
+  when back = 1, which never saturates. A quarter and a half turn that land at the same position
+  commute.
+- sets ``evt.carrier_slip`` on the output sample at position p + 17. For p = 511 it sets slip
+  pending instead, which is reported at position 1 of the carrier's next job (Cycle slips).
+
+The turn of p = 511 lands at q = 533, after the job's last position, so it is included in theta_save
+and turns the saved d_510 and d_511. A turn that goes the way of the step restores the carrier. One that
+goes the other way leaves the carrier turned by 180 degrees, the other stable point of the binary rule,
+and nzc_frame finds r = 4 at its next check.
+
+nzc_carrier_oqpsk registers mt at every symbol centre in stage 7 and adds it to Q in stage 8. The
+window's last centre and the sign of Q travel ten stages beside the CORDIC to stage 19 of
+nzc_carrier_loop, which sums e beside them and sends the turn and back as pulses in stage 20, that is in cycle C + 20 when position p
+enters in cycle C. The pulse adds 2^30 to the phase increment of stage 21 and reaches the kept samples
+after the seven cycles of the half turn, in cycle C + 27, as d_(p+21) leaves stage 6. q is odd, so the
+detector vector formed in that cycle from d_(q-2) and d_(q-1) takes both samples turned. The job is
+captured in cycle C + 23 after position 511, before its turn reaches the kept samples, so the saved
+history takes a turn that is still in flight. nzc_carrier_slip takes the pulse beside the stage-20 terms
+of the same centre. Builds without OQPSK have neither the window sum nor the turn.
+
+The unit tests ``turn_oqpsk_90`` and ``turn_oqpsk_neg90`` (``make test``) announce a known span in every
+job of an OQPSK carrier at 1% offset and 14 dB, so the carrier is held, and step its phase by +90 and
+-90 degrees at position 200 of job 10, at exact symbol timing. They require the hold before the step, a
+slip event in job 10 or 11, every realigned symbol from 48 symbols after the step to the end within 45
+degrees of the transmitted symbol or of its opposite, nu within 0.05% of the symbol rate of its value
+before the step at the end of every job from job 10 on, at least one turn, and every output and saved
+word equal to the C model. Without the turns the same stimulus left 57 and 35 symbols off their points
+and moved nu by 0.19% of the symbol rate. ``turn_oqpsk_clean`` (10 dB), ``turn_oqpsk_clean_14db`` and
+``turn_oqpsk_clean_fast`` (40 dB, KP = 4 and KI = 16) hold carriers without a step and require no turn
+and no slip. ``hold_oqpsk_freq_step`` (Frequency hold) holds a carrier through a frequency step of 0.5%
+of the symbol rate, which the turns alone would follow without ending the hold. The tests of Acquisition
+and Cycle slips announce no known span, so neither the hold nor a turn arises there.
 
 Assertions
 ----------
@@ -1313,7 +1399,8 @@ no symbol centre entering two cycles after a feedback pulse, the cycle in which 
 reloads the countdown. For the frequency hold it checks that held rises only at a locked symbol centre of
 an OQPSK job under a held frame position or at a load, that a symbol centre without a held frame position
 or of another modulation clears it, and that the hold count never reaches 2 and follows the capture rule.
-The bound checker ``nzc_carrier_oqpsk_sva`` checks that at most one rail swap is in flight and that the
+It also checks that a quarter turn comes only at the last symbol centre of a window of an OQPSK job, with
+the carrier locked and held. The bound checker ``nzc_carrier_oqpsk_sva`` checks that at most one rail swap is in flight and that the
 swap changes only at a load or when a swap pulse has run through its delay. The bound checker
 ``nzc_carrier_quad_sva`` checks that the normalized window keeps the sign of each part and has its
 highest significant bit at bit 14 unless both parts of the window are 0 or -1.

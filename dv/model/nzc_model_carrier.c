@@ -9,6 +9,10 @@
 
 #define SINE_ENTRIES 257
 #define CORDIC_STEPS 11
+#define TURN_WINDOW 16
+#define QUARTER_TURN (1u << 30)
+#define TURN_SCORE 255
+#define TURN_MARGIN 4
 
 static const int32_t cordic_angle[CORDIC_STEPS] = {8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10};
 
@@ -155,6 +159,7 @@ void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const ui
     carrier->hist[0].re = carrier->hist[0].im = carrier->hist[1].re = carrier->hist[1].im = 0;
     carrier->swap = 0;
     carrier->slip_carry = carrier->slip_locked = carrier->slip_pending = 0;
+    carrier->turn_block = 0;
     if (nzc_eng_build.has_oqpsk && !fresh && !state2_lost) {
         carrier->hist[0].re = (int16_t)history.d510_re;
         carrier->hist[1].re = (int16_t)history.d511_re;
@@ -163,6 +168,7 @@ void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const ui
         carrier->slip_carry = (int)(int8_t)(uint8_t)history.slip_carry;
         carrier->slip_locked = (int)history.slip_locked;
         carrier->slip_pending = (int)history.slip_pending;
+        carrier->turn_block = (int)history.turn;
         if (carrier->held) carrier->hold_count = (int)history.hold_count;
     }
     carrier->slip_freq = 0;
@@ -199,8 +205,13 @@ void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const ui
         carrier->land_r[q] = 0;
         carrier->land_swap[q] = 0;
         carrier->land_half[q] = 0;
+        carrier->land_quarter[q] = 0;
         carrier->land_known[q] = 0;
     }
+    carrier->turn_sum = 0;
+    carrier->turn_level = 0;
+    carrier->turn_err = 0;
+    carrier->turns = 0;
     carrier->position = 0;
     carrier->saturations = 0;
     carrier->lock_loaded = carrier->lock;
@@ -240,19 +251,37 @@ void nzc_carrier_feedback(nzc_carrier_t *carrier, const nzc_frame_fb_t *fb)
     }
 }
 
-/* offset qpsk: a half turn landing at position q (always 17 or later) also turns the kept samples
-   d_(q-4) to d_(q-1), so that no later pairing mixes the two phases; the one's complement is used,
-   which never saturates */
-static void carrier_half(nzc_carrier_t *carrier, int q)
+/* offset qpsk: a half or quarter turn landing at position q also turns the four kept samples from d_first
+   on, so that no later pairing mixes the two phases. The one's complement is used, which never saturates,
+   and the turns then commute. land_quarter is 1 for a turn of theta by +90 degrees, 2 for -90 */
+static void carrier_kept_turn(nzc_carrier_t *carrier, int q, int first)
 {
     int slot = q % NZC_CARRIER_PENDING;
-    if (!carrier->land_half[slot]) return;
+    int half = carrier->land_half[slot];
+    int quarter = carrier->land_quarter[slot];
     carrier->land_half[slot] = 0;
-    for (int p = q - 4; p < q; p++) {
-        carrier->d[p].re = (int16_t)~carrier->d[p].re;
-        carrier->d[p].im = (int16_t)~carrier->d[p].im;
+    carrier->land_quarter[slot] = 0;
+    for (int p = first; p < first + 4; p++) {
+        nzc_cplx_t d = carrier->d[p];
+        if (half) {
+            d.re = (int16_t)~d.re;
+            d.im = (int16_t)~d.im;
+        }
+        if (quarter == 1) {
+            int16_t re = d.re;
+            d.re = d.im;
+            d.im = (int16_t)~re;
+        } else if (quarter == 2) {
+            int16_t re = d.re;
+            d.re = (int16_t)~d.im;
+            d.im = re;
+        }
+        carrier->d[p] = d;
     }
 }
+
+/* a turn landing at position q (always 17 or later) turns d_(q-4) to d_(q-1) */
+static void carrier_half(nzc_carrier_t *carrier, int q) { carrier_kept_turn(carrier, q, q - 4); }
 
 /* a span announced by nzc_frame replaces the countdown from the next symbol centre on */
 static void carrier_known_land(nzc_carrier_t *carrier, int q)
@@ -508,6 +537,47 @@ static void carrier_slip(nzc_carrier_t *carrier, int position, int64_t dp, int64
         carrier->slip_pending = 1;
 }
 
+/* offset qpsk: a window whose rail metric sums clearly below zero has the rails at each other's instants,
+   after a quarter step that the timing did not follow. A locked carrier under a held frame position then
+   turns theta by a quarter turn, landing with the symbol terms, and reports a slip. A frequency step crosses
+   the rails too, again and again, and turning after each crossing would keep the lock and with it the
+   hold. So after a turn the carrier turns again only once its lock score has been back at the top,
+   which clean tracking after a step reaches and a frequency step does not */
+static void carrier_turn(nzc_carrier_t *carrier, int p, int32_t e, int lock_before, int held_before,
+                         int score_before)
+{
+    int index = (p >> 1) & (TURN_WINDOW - 1);
+    if (index == 0) {
+        carrier->turn_sum = 0;
+        carrier->turn_level = 0;
+        carrier->turn_err = 0;
+    }
+    if (score_before == TURN_SCORE) carrier->turn_block = 0;
+    carrier->turn_err += e;
+    if (p >= NZC_OQPSK_FIRST_ERROR) {
+        nzc_cplx_t d3 = carrier_d(carrier, p - 3), d2 = carrier_d(carrier, p - 2), d1 = carrier_d(carrier, p - 1);
+        carrier->turn_sum += magnitude(d2.re) - magnitude(d3.re) + magnitude(d1.im) - magnitude(d2.im);
+        carrier->turn_level += (uint32_t)(magnitude(d2.re) + magnitude(d3.re) + magnitude(d1.im) + magnitude(d2.im));
+    }
+    if (index != TURN_WINDOW - 1) return;
+    /* rails clearly crossed, at a level that a fading carrier, which has no rails to cross, does not reach */
+    int crossed = carrier->turn_sum < -(int32_t)(carrier->turn_level >> TURN_MARGIN);
+    int turn = held_before && lock_before && crossed && carrier->turn_level >= (uint32_t)carrier->ref << 4 &&
+               !carrier->turn_block;
+    if (!turn) return;
+    carrier->turn_block = 1;
+    /* the turn goes the way that the phase error of the window pushes the loop */
+    int back = carrier->turn_err < 0;
+    int slot = (p + NZC_CARRIER_LATENCY) % NZC_CARRIER_PENDING;
+    carrier->land_r[slot] += back ? 0u - QUARTER_TURN : QUARTER_TURN;
+    carrier->land_quarter[slot] = back ? 2 : 1;
+    carrier->turns++;
+    if (p + NZC_SLIP_DELAY < NZC_JOB_OUTPUTS)
+        carrier->slip_at[p + NZC_SLIP_DELAY] = 1;
+    else
+        carrier->slip_pending = 1;
+}
+
 void nzc_carrier_eq_event(nzc_carrier_t *carrier, int eq_div, int eq_acq)
 {
     if (eq_div || eq_acq) carrier->eq_event = 1;
@@ -571,6 +641,7 @@ nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sam
         carrier->prev_valid = 1;
 
         int lock_before = carrier->lock;
+        int score_before = carrier->score;
         int held_before = carrier->held;
         /* frequency hold of offset qpsk: locked under a held frame position */
         carrier->held = NZC_HOLD_JOBS > 0 && oqpsk && carrier->framed_last && (carrier->held || lock_before);
@@ -617,7 +688,10 @@ nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sam
         } else {
             carrier_block(carrier, position >> 1, phi, m, 0, lock_before, held_before);
         }
-        if (oqpsk) carrier_slip(carrier, position, dp, di, df, lock_before);
+        if (oqpsk) {
+            carrier_slip(carrier, position, dp, di, df, lock_before);
+            carrier_turn(carrier, position, e, lock_before, held_before, score_before);
+        }
     }
     carrier->lock_at[position] = (uint8_t)carrier->lock;
     carrier->carrier_drop = carrier->drop_at[position];
@@ -625,16 +699,10 @@ nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sam
     return out;
 }
 
-/* a half turn landing after the job's last position turns the saved history */
+/* a turn landing after the job's last position turns the saved history */
 static void carrier_half_saved(nzc_carrier_t *carrier, int q)
 {
-    int slot = q % NZC_CARRIER_PENDING;
-    if (!carrier->land_half[slot]) return;
-    carrier->land_half[slot] = 0;
-    for (int p = NZC_JOB_OUTPUTS - 4; p < NZC_JOB_OUTPUTS; p++) {
-        carrier->d[p].re = (int16_t)~carrier->d[p].re;
-        carrier->d[p].im = (int16_t)~carrier->d[p].im;
-    }
+    carrier_kept_turn(carrier, q, NZC_JOB_OUTPUTS - 4);
 }
 
 void nzc_carrier_end(nzc_carrier_t *carrier, uint64_t carrier_state_out[3])
@@ -713,7 +781,8 @@ void nzc_carrier_end(nzc_carrier_t *carrier, uint64_t carrier_state_out[3])
                                                    .slip_carry = (uint64_t)(uint8_t)carrier->slip_carry,
                                                    .slip_locked = (uint64_t)carrier->slip_locked,
                                                    .slip_pending = (uint64_t)carrier->slip_pending,
-                                                   .hold_count = (uint64_t)carrier->hold_count};
+                                                   .hold_count = (uint64_t)carrier->hold_count,
+                                                   .turn = (uint64_t)carrier->turn_block};
         carrier_state_out[2] = nzc_ctx_carrier_state_history_pack(&history);
     }
 }

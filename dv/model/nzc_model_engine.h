@@ -201,6 +201,15 @@ typedef struct {
     int swap_target;
     uint8_t land_swap[NZC_CARRIER_PENDING];
     uint8_t land_half[NZC_CARRIER_PENDING];
+    /* offset qpsk: rail metric and phase error summed over the current window of 16 symbol centres, a
+       quarter turn not yet followed by a lock score at its top, the quarter turns of the job, and the
+       kept samples turned by them at position q (1 for +90 degrees of theta, 2 for -90) */
+    int32_t turn_sum;
+    uint32_t turn_level;
+    int32_t turn_err;
+    int turn_block;
+    int turns;
+    uint8_t land_quarter[NZC_CARRIER_PENDING];
     int timing_fb_valid;
     int16_t timing_fb_err;
     int32_t timing_fb_metric;

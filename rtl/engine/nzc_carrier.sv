@@ -59,6 +59,8 @@ module nzc_carrier
   logic [NZC_CTX_WORD_W-1:0] oqpsk_job_history;
   logic [15:0] oqpsk_loop_angle;
   logic [15:0] oqpsk_freq_angle;
+  logic oqpsk_loop_window_end_s8;
+  logic oqpsk_loop_window_neg_s8;
   logic freq_quad;
   logic drop_frame_event_s20;
   logic [3:0] drop_job_carry;
@@ -84,6 +86,7 @@ module nzc_carrier
   logic loop_held;
   logic loop_job_held;
   logic [1:0] loop_job_hold_count;
+  logic loop_job_turn;
   logic [2:0] loop_freq_gear;
   logic [2:0] loop_job_gear_next;
   logic loop_job_recover;
@@ -102,6 +105,8 @@ module nzc_carrier
   nzc_carrier_state_history_t job_save_history;
   logic loop_oqpsk_swap;
   logic loop_oqpsk_half;
+  logic loop_quarter_s20;
+  logic loop_quarter_back_s20;
   logic loop_nu_sat;
   logic loop_freq_blk_en;
   logic [4:0] loop_freq_kb;
@@ -216,7 +221,10 @@ module nzc_carrier
         .load_word(job_load_init || ctx_carrier_rsp.dbe ? '0 : ctx_carrier_rsp.rdata),
         .swap_fb(loop_oqpsk_swap),
         .half_fb(loop_oqpsk_half),
+        .quarter_s20(loop_quarter_s20),
+        .quarter_back_s20(loop_quarter_back_s20),
         .lock(loop_lock),
+        .ref_radius(loop_dd_ref_radius),
         .aligned_s6(oqpsk_cordic_sample_s6),
         .frame_s6(oqpsk_frame_sample_s6),
         .swap_target(oqpsk_loop_swap_target),
@@ -224,6 +232,8 @@ module nzc_carrier
         .save_word(oqpsk_job_history),
         .detect_angle(oqpsk_loop_angle),
         .quad_angle(oqpsk_freq_angle),
+        .window_end_s8(oqpsk_loop_window_end_s8),
+        .window_neg_s8(oqpsk_loop_window_neg_s8),
         .carrier_timing_fb_valid(carrier_timing_fb_valid),
         .carrier_timing_fb(carrier_timing_fb),
         .err_sat(oqpsk_timing_sat)
@@ -252,6 +262,7 @@ module nzc_carrier
         .sym_di         (loop_slip_di_s20),
         .sym_df         (loop_slip_df_s20),
         .sym_lock       (loop_slip_lock_s20),
+        .sym_turn       (loop_quarter_s20),
         .sample_valid_s6(rotate_sample_s6),
         .sample_sym_s6  (rotate_sym_s6),
         .slip_pulse     (slip_frame_event),
@@ -263,6 +274,7 @@ module nzc_carrier
 
     // the slip fields and the hold count sit in bits that the realignment leaves at zero
     assign slip_history = '{
+            turn: loop_job_turn,
             hold_count: loop_job_hold_count,
             slip_pending: slip_pending,
             slip_locked: slip_locked,
@@ -277,11 +289,20 @@ module nzc_carrier
     assign oqpsk_loop_swap_target = 1'b0;
     assign oqpsk_swap_sat = 1'b0;
     assign oqpsk_job_history = '0;
-    // a swap and the third state word only exist with the offset-qpsk path
-    logic [3:0] unused_swap_fb;
-    assign unused_swap_fb = {loop_oqpsk_swap, loop_oqpsk_half, loop_job_hold_count};
+    // a swap, a quarter turn and the third state word only exist with the offset-qpsk path
+    logic [6:0] unused_swap_fb;
+    assign unused_swap_fb = {
+      loop_oqpsk_swap,
+      loop_oqpsk_half,
+      loop_quarter_s20,
+      loop_quarter_back_s20,
+      loop_job_hold_count,
+      loop_job_turn
+    };
     assign oqpsk_loop_angle = '0;
     assign oqpsk_freq_angle = '0;
+    assign oqpsk_loop_window_end_s8 = 1'b0;
+    assign oqpsk_loop_window_neg_s8 = 1'b0;
     assign carrier_timing_fb_valid = 1'b0;
     assign carrier_timing_fb = '0;
     assign oqpsk_timing_sat = 1'b0;
@@ -366,6 +387,8 @@ module nzc_carrier
       .sym_valid       (cordic_loop_valid),
       .sym_angle       (cordic_loop_angle),
       .detect_angle    (oqpsk_loop_angle),
+      .window_end_s8   (oqpsk_loop_window_end_s8),
+      .window_neg_s8   (oqpsk_loop_window_neg_s8),
       .fb_valid        (frame_carrier_fb_valid),
       .fb              (frame_carrier_fb),
       .swap_target     (oqpsk_loop_swap_target),
@@ -381,6 +404,7 @@ module nzc_carrier
       .held            (loop_held),
       .held_save       (loop_job_held),
       .hold_count_save (loop_job_hold_count),
+      .turn_save       (loop_job_turn),
       .gear            (loop_freq_gear),
       .gear_next       (loop_job_gear_next),
       .recover_next    (loop_job_recover),
@@ -396,6 +420,8 @@ module nzc_carrier
       .slip_lock_s20   (loop_slip_lock_s20),
       .swap_fb         (loop_oqpsk_swap),
       .half_fb         (loop_oqpsk_half),
+      .quarter_s20     (loop_quarter_s20),
+      .quarter_back_s20(loop_quarter_back_s20),
       .nu_sat          (loop_nu_sat),
       .cfg_blk_en      (loop_freq_blk_en),
       .cfg_kb          (loop_freq_kb),

@@ -31,6 +31,8 @@ module nzc_carrier_loop
     input  logic                                      sym_valid,
     input  logic                  [             15:0] sym_angle,
     input  logic                  [             15:0] detect_angle,
+    input  logic                                      window_end_s8,
+    input  logic                                      window_neg_s8,
     input  logic                                      fb_valid,
     input  nzc_frame_fb_t                             fb,
     input  logic                                      swap_target,
@@ -46,6 +48,7 @@ module nzc_carrier_loop
     output logic                                      held,
     output logic                                      held_save,
     output logic                  [              1:0] hold_count_save,
+    output logic                                      turn_save,
     output logic                  [              2:0] gear,
     output logic                  [              2:0] gear_next,
     output logic                                      recover_next,
@@ -61,6 +64,8 @@ module nzc_carrier_loop
     output logic                                      slip_lock_s20,
     output logic                                      swap_fb,
     output logic                                      half_fb,
+    output logic                                      quarter_s20,
+    output logic                                      quarter_back_s20,
     output logic                                      nu_sat,
     output logic                                      cfg_blk_en,
     output logic                  [              4:0] cfg_kb,
@@ -73,6 +78,9 @@ module nzc_carrier_loop
   localparam logic [2:0] GEAR_LAST = 3'd7;
   localparam int unsigned HOLD_COUNT_W = 2;
   localparam logic [HOLD_COUNT_W-1:0] HOLD_LAST = HOLD_COUNT_W'(1);
+  localparam logic signed [31:0] QUARTER_TURN = 32'sh4000_0000;
+  localparam int unsigned TURN_ERR_W = 20;
+  localparam logic [7:0] TURN_SCORE = 8'd255;
 
   typedef struct packed {
     logic [4:0] kp;
@@ -121,6 +129,7 @@ module nzc_carrier_loop
   logic signed [31:0] dp_s20;
   logic signed [31:0] di_s20;
   logic signed [31:0] df_s20;
+  logic signed [31:0] phase_inc_s20;
   logic signed [31:0] corr_inc_s21;
   logic signed [32:0] nu_inc_s21;
   logic signed [33:0] nu_sum;
@@ -299,7 +308,7 @@ module nzc_carrier_loop
       corr_inc_s21 <= '0;
       nu_inc_s21   <= '0;
     end else begin
-      corr_inc_s21 <= sym_s20 ? dp_s20 : '0;
+      corr_inc_s21 <= sym_s20 ? phase_inc_s20 : '0;
       // symbol terms land at odd positions and the block estimate at an even one
       nu_inc_s21   <= sym_s20 ? 33'(di_s20) + 33'(df_s20) : (freq_apply ? 33'(freq_value) : 33'sd0);
     end
@@ -458,6 +467,80 @@ module nzc_carrier_loop
   end
 
   assign hold_count_save = loop_oqpsk ? hold_count_next : '0;
+
+  // offset qpsk: a quarter turn at the end of a window whose rails sat at each other's instants, from
+  // the lock and hold before this symbol
+  if (NZC_HAS_OQPSK) begin : g_quarter
+    localparam int unsigned WINDOW_DELAY = CORDIC_STAGES - 2;
+
+    logic [WINDOW_DELAY-1:0] window_end_pipe_q;
+    logic [WINDOW_DELAY-1:0] window_neg_pipe_q;
+    logic window_end_s19;
+    logic window_neg_s19;
+    logic quarter_now;
+    logic block_q;
+    logic block_now;
+    logic signed [TURN_ERR_W-1:0] err_sum_q;
+    logic signed [TURN_ERR_W-1:0] err_sum_next;
+
+    // window end and sign beside the angle, from stage 8
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        window_end_pipe_q <= '0;
+        window_neg_pipe_q <= '0;
+        window_end_s19 <= 1'b0;
+        window_neg_s19 <= 1'b0;
+      end else begin
+        window_end_pipe_q <= {window_end_pipe_q[WINDOW_DELAY-2:0], window_end_s8};
+        window_neg_pipe_q <= {window_neg_pipe_q[WINDOW_DELAY-2:0], window_neg_s8};
+        if (sym_valid) begin
+          window_end_s19 <= window_end_pipe_q[WINDOW_DELAY-1];
+          window_neg_s19 <= window_neg_pipe_q[WINDOW_DELAY-1];
+        end
+      end
+    end
+
+    // a turn blocks the next one until the score has been back at its top
+    assign block_now = block_q && !(sym_s19 && score_q == TURN_SCORE);
+    assign quarter_now = sym_s19 && window_end_s19 && window_neg_s19 && lock_q && held_q && !block_now;
+    // the turn goes the way that the phase error of the window pushes the loop
+    assign err_sum_next = err_sum_q + TURN_ERR_W'(err_s19);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        quarter_s20 <= 1'b0;
+        quarter_back_s20 <= 1'b0;
+        block_q <= 1'b0;
+        err_sum_q <= '0;
+      end else if (load_init || load_state1) begin
+        quarter_s20 <= 1'b0;
+        quarter_back_s20 <= 1'b0;
+        block_q <= 1'b0;
+        err_sum_q <= '0;
+      end else if (load_state2) begin
+        block_q <= !load_lost && load_word.state_history.turn;
+      end else begin
+        quarter_s20 <= quarter_now;
+        quarter_back_s20 <= quarter_now && err_sum_next < 0;
+        block_q <= quarter_now || block_now;
+        if (sym_s19) begin
+          err_sum_q <= window_end_s19 ? '0 : err_sum_next;
+        end
+      end
+    end
+
+    assign turn_save = loop_oqpsk && block_q;
+
+    // the turn lands with the phase term but stays out of the slip detector's movement
+    assign phase_inc_s20 = dp_s20 + (quarter_s20 ? (quarter_back_s20 ? -QUARTER_TURN : QUARTER_TURN) : 32'sd0);
+  end else begin : g_no_quarter
+    assign quarter_s20      = 1'b0;
+    assign quarter_back_s20 = 1'b0;
+    assign turn_save        = 1'b0;
+    assign phase_inc_s20    = dp_s20;
+    logic unused_window;
+    assign unused_window = window_end_s8 ^ window_neg_s8;
+  end
 
   // equalizer reacquiring somewhere in the job, cleared by the loads in front of the next one
   always_ff @(posedge clk or negedge rst_n) begin

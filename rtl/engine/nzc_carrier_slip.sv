@@ -14,6 +14,7 @@ module nzc_carrier_slip
     input  logic signed [31:0] sym_di,
     input  logic signed [31:0] sym_df,
     input  logic               sym_lock,
+    input  logic               sym_turn,
     input  logic               sample_valid_s6,
     input  logic               sample_sym_s6,
     output logic               slip_pulse,
@@ -44,6 +45,10 @@ module nzc_carrier_slip
   logic first_s2;
   logic end_s2;
   logic upper_s2;
+  logic turn_s1;
+  logic turn_s2;
+  logic found_s2;
+  logic job_end_s2;
   logic locked_now_q;
   logic signed [7:0] move_turn;
   logic signed [7:0] high_q;
@@ -77,6 +82,7 @@ module nzc_carrier_slip
     if (!rst_n) begin
       sym_index_q <= '0;
       valid_s1 <= 1'b0;
+      turn_s1 <= 1'b0;
     end else begin
       if (job_start) begin
         sym_index_q <= '0;
@@ -84,6 +90,7 @@ module nzc_carrier_slip
         sym_index_q <= sym_index_q + 1'b1;
       end
       valid_s1 <= sym_valid && oqpsk;
+      turn_s1  <= sym_valid && oqpsk && sym_turn;
     end
   end
 
@@ -106,6 +113,7 @@ module nzc_carrier_slip
       first_s2 <= 1'b0;
       end_s2   <= 1'b0;
       upper_s2 <= 1'b0;
+      turn_s2  <= 1'b0;
     end else begin
       if (valid_s1) begin
         move_q <= (first_s1 ? 32'd0 : move_q) + 32'(dp_s1) + (32'(freq_s1) << 1);
@@ -114,6 +122,7 @@ module nzc_carrier_slip
       first_s2 <= first_s1;
       end_s2   <= valid_s1 && last_s1;
       upper_s2 <= upper_s1;
+      turn_s2  <= turn_s1;
     end
   end
 
@@ -144,6 +153,10 @@ module nzc_carrier_slip
   assign pair_swing = 10'(pair_high) - 10'(pair_low);
   assign slip_now = (locked_now_q && swing >= MOVE_THR) || (locked_q && pair_swing >= PAIR_THR);
 
+  // the loop's own quarter turn is reported as a slip too
+  assign found_s2 = (end_s2 && slip_now) || turn_s2;
+  assign job_end_s2 = end_s2 && upper_s2;
+
   // a slip found after the job's last position marks the first symbol of the carrier's next job
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -159,13 +172,15 @@ module nzc_carrier_slip
         carry_q   <= load_carry;
         locked_q  <= load_locked;
         pending_q <= load_pending;
-      end else if (end_s2) begin
-        carry_q  <= slip_now ? '0 : move_turn;
-        locked_q <= locked_now_q;
-        if (slip_now && upper_s2) begin
+      end else if (end_s2 || turn_s2) begin
+        if (end_s2) begin
+          carry_q  <= slip_now ? '0 : move_turn;
+          locked_q <= locked_now_q;
+        end
+        if (found_s2 && job_end_s2) begin
           pending_q <= 1'b1;
         end
-        pulse_q <= slip_now && !upper_s2;
+        pulse_q <= found_s2 && !job_end_s2;
       end else if (first_out_q && sample_valid_s6 && sample_sym_s6) begin
         pending_q <= 1'b0;
       end

@@ -40,13 +40,16 @@ module nzc_carrier_sva
     input logic                              load_state1,
     input logic signed   [             31:0] df_s20,
     input logic                              block_sym_valid,
-    input logic          [              8:0] block_count_q
+    input logic          [              8:0] block_count_q,
+    input logic                              job_start,
+    input logic                              quarter_s20
 );
 
   localparam logic [8:0] BLOCK_LAST = 9'd239;
   localparam int unsigned HOLD_DELAY = 20;
   localparam logic [1:0] HOLD_LAST = 2'd1;
   localparam logic [1:0] HOLD_JOBS = 2'd2;
+  localparam logic [3:0] TURN_WINDOW_LAST = 4'd15;
 
   logic [2:0] armed_q;
 
@@ -194,6 +197,28 @@ module nzc_carrier_sva
     carrier_ctx_req_valid && carrier_ctx_req.write && carrier_ctx_req.word == 2
         |-> save_word.state_history.hold_count != HOLD_JOBS);
 
+  // quarter turns: at the last symbol centre of a window of an offset-qpsk job, from a locked and held
+  // carrier
+  logic [7:0] turn_centre_q;
+  logic turn_gate_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_centre_q <= '0;
+      turn_gate_q   <= 1'b0;
+    end else begin
+      if (job_start) begin
+        turn_centre_q <= '0;
+      end else if (sym_s20) begin
+        turn_centre_q <= turn_centre_q + 1'b1;
+      end
+      turn_gate_q <= sym_s19 && lock_q && held_q;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || armed_q != 3'd7)
+    quarter_s20 |-> sym_s20 && loop_oqpsk && turn_centre_q[3:0] == TURN_WINDOW_LAST && turn_gate_q);
+
 endmodule
 
 bind nzc_carrier nzc_carrier_sva u_nzc_carrier_sva (
@@ -235,5 +260,7 @@ bind nzc_carrier nzc_carrier_sva u_nzc_carrier_sva (
     .load_state1                 (job_load_state1),
     .df_s20                      (u_loop.df_s20),
     .block_sym_valid             (cordic_loop_valid),
-    .block_count_q               (u_freq.count_q)
+    .block_count_q               (u_freq.count_q),
+    .job_start                   (job_start),
+    .quarter_s20                 (loop_quarter_s20)
 );

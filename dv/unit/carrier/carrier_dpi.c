@@ -88,6 +88,9 @@ int cm_carrier_eq_err(int *dd, int *known, int *re, int *im)
 int cm_carrier_drop(void) { return carrier.carrier_drop; }
 int cm_carrier_slip(void) { return carrier.carrier_slip; }
 
+/* offset-qpsk quarter turns of the job so far */
+int cm_carrier_turns(void) { return carrier.turns; }
+
 /* offset-qpsk timing error and metric of the sample just stepped; returns its valid bit */
 int cm_carrier_timing_fb(int *err, int *metric)
 {

@@ -75,6 +75,7 @@ module tb_carrier;
   import "DPI-C" function void cs_frequency(input real freq);
   import "DPI-C" function int cm_carrier_drop();
   import "DPI-C" function int cm_carrier_slip();
+  import "DPI-C" function int cm_carrier_turns();
 
   localparam int unsigned CARRIERS = 16;
   localparam longint unsigned WATCHDOG = 3_000_000;
@@ -188,6 +189,18 @@ module tb_carrier;
   int back_pos;
   real ramp_deg;
   int ramp_len;
+  int turn_expect;
+  int turns_seen;
+  int realign;
+  int realign_errors;
+  int realign_checks;
+  real sent_re;
+  real sent_im;
+  int slip_jobs;
+  int step_slip_job;
+  real step_nu_tol;
+  real nu_before_step;
+  real step_nu_move;
   int errors;
   int checks;
   int save_errors;
@@ -548,6 +561,27 @@ module tb_carrier;
         });
         err_position_queue.push_back(p);
       end
+      // offset qpsk after the step: the output of symbol centre p carries the symbol whose I centre was at
+      // p - 2, and is back on its point when it lies within 45 degrees of it or of its opposite
+      if (realign >= 0 && p[0]) begin
+        if (job_in_pass > step_job || (job_in_pass == step_job && p > 200 + 2 * realign)) begin
+          real zr;
+          real zi;
+          real dot;
+          real across;
+          zr = real'($signed(want[31:16]));
+          zi = real'($signed(want[15:0]));
+          dot = zr * sent_re + zi * sent_im;
+          across = zi * sent_re - zr * sent_im;
+          if ((across < 0.0 ? -across : across) >= (dot < 0.0 ? -dot : dot)) begin
+            realign_errors++;
+            if (realign_errors < 5) $display("symbol off its point at job %0d position %0d", job_in_pass, p);
+          end
+          realign_checks++;
+        end
+        sent_re = cs_symbol_re();
+        sent_im = cs_symbol_im();
+      end
       // stand-in for nzc_frame: pilot blocks of 16 centres ending at positions 127, 255, 383 and 511,
       // correlated against the transmitted symbols on the model's output
       if (fb_mode == 3 && p[0]) begin
@@ -611,6 +645,9 @@ module tb_carrier;
       out_evt = in_evt;
       out_evt.carrier_drop = in_evt.carrier_drop || cm_carrier_drop() != 0;
       out_evt.carrier_slip = in_evt.carrier_slip || cm_carrier_slip() != 0;
+      if (step_slip_job < 0 && job_in_pass >= step_job && step_job >= 0 && cm_carrier_slip() != 0) begin
+        step_slip_job = job_in_pass;
+      end
       eq_carrier_valid  <= 1'b1;
       eq_carrier_sample <= '{tok: 1'b0, last: p == 511, sym: p[0], evt: in_evt, data: stim};
       expect_queue.push_back(want);
@@ -639,6 +676,7 @@ module tb_carrier;
       if (q == fb_n[k] + 15) k++;
     end
     frame_carrier_fb_valid <= 1'b0;
+    turns_seen += cm_carrier_turns();
     cm_carrier_job_end(511, st0, st1, st2);
     save_expect[c][0] = st0;
     save_expect[c][1] = st1;
@@ -710,8 +748,20 @@ module tb_carrier;
     if (!$value$plusargs("back_pos=%d", back_pos)) back_pos = -1;
     if (!$value$plusargs("ramp_deg=%f", ramp_deg)) ramp_deg = 0.0;
     if (!$value$plusargs("ramp_len=%d", ramp_len)) ramp_len = 1;
+    if (!$value$plusargs("turns=%d", turn_expect)) turn_expect = -1;
+    if (!$value$plusargs("realign=%d", realign)) realign = -1;
+    if (!$value$plusargs("slip_jobs=%d", slip_jobs)) slip_jobs = 0;
+    if (!$value$plusargs("step_nu_tol=%f", step_nu_tol)) step_nu_tol = 0.0;
     relock_at = -1;
     held_before_step = 1'b0;
+    turns_seen = 0;
+    realign_errors = 0;
+    realign_checks = 0;
+    sent_re = 0.0;
+    sent_im = 0.0;
+    step_slip_job = -1;
+    nu_before_step = 0.0;
+    step_nu_move = 0.0;
     unlock_at = -1;
     hold_end_at = -1;
 
@@ -785,6 +835,16 @@ module tb_carrier;
         if (relock_at < 0 && los_job >= 0 && j >= los_job + los_jobs + acq_jobs && save_expect[c][1][32]) begin
           relock_at = j;
         end
+        // phase step: the hold and nu before it, and the largest move of nu at a job end from the step on
+        if (step_job >= 0 && j == step_job - 1) begin
+          held_before_step = save_expect[c][1][23];
+          nu_before_step = real'($signed(save_expect[c][0][63:32]));
+        end
+        if (step_job >= 0 && j >= step_job) begin
+          real nu_move;
+          nu_move = real'($signed(save_expect[c][0][63:32])) - nu_before_step;
+          if ((nu_move < 0.0 ? -nu_move : nu_move) > step_nu_move) step_nu_move = nu_move < 0.0 ? -nu_move : nu_move;
+        end
         // frequency step: the hold set before it, the first job after it that ends unlocked, the end of
         // the hold, and the lock after that end
         if (freq_step_job >= 0 && j == freq_step_job - 1) held_before_step = save_expect[c][1][23];
@@ -821,6 +881,37 @@ module tb_carrier;
     if (slip_expect == 1 && slips_seen == 0) fail("no slip reported after the phase step");
     if (slip_expect == 0 && slips_seen != 0) fail($sformatf("%0d slips reported", slips_seen));
     if (slip_expect >= 0) $display("slips reported: %0d", slips_seen);
+    // +turns=1: at least one quarter turn of offset qpsk, +turns=0: none
+    if (turn_expect == 1 && turns_seen == 0) fail("no quarter turn");
+    if (turn_expect == 0 && turns_seen != 0) fail($sformatf("%0d quarter turns", turns_seen));
+    if (modulation == 2) $display("quarter turns: %0d", turns_seen);
+    // a quarter step under a held frame position: held before it, a slip event in the job of the step
+    // or in the slip_jobs - 1 after it, every symbol back on its point from realign symbols after the
+    // step on, and nu at the end of every job from the step on within step_nu_tol of the symbol rate of
+    // its value before the step
+    if (slip_jobs > 0) begin
+      if (!held_before_step) fail("no frequency hold before the step");
+      if (step_slip_job < 0 || step_slip_job >= step_job + slip_jobs) begin
+        fail($sformatf("no slip event by job %0d (first slip from the step %0d)", step_job + slip_jobs - 1,
+                       step_slip_job));
+      end
+      $display("first slip event from the step in job %0d", step_slip_job);
+    end
+    if (realign >= 0) begin
+      if (realign_checks == 0) fail("no symbol checked after the step");
+      if (realign_errors != 0) begin
+        fail($sformatf("%0d of %0d symbols off their point from %0d symbols after the step", realign_errors,
+                       realign_checks, realign));
+      end
+    end
+    if (step_nu_tol > 0.0) begin
+      if (step_nu_move > step_nu_tol * 2147483648.0) begin
+        fail($sformatf("frequency moved by up to %0.5f of the symbol rate from %0.5f before the step",
+                       2.0 * step_nu_move / 4294967296.0, 2.0 * nu_before_step / 4294967296.0));
+      end
+      $display("frequency moved by up to %0.5f of the symbol rate from %0.5f before the step",
+               2.0 * step_nu_move / 4294967296.0, 2.0 * nu_before_step / 4294967296.0);
+    end
     if (fb_mode == 3) begin
       $display("symbol errors %0d of %0d without and %0d of %0d with the pilot residual, %0d corrections",
                ser_errors[0], ser_count[0], ser_errors[1], ser_count[1], corrections);
