@@ -173,10 +173,10 @@ signal, and reported the five cases below. Each was fixed in the plan before the
        metric dropped is flagged CARRIER_DROP, its record held until the window has closed. The metric
        counts bad payload symbols only, because nzc_frame tells nzc_carrier where the unique words and
        pilot blocks fall once a unique word is found, also after a move, so it runs at DROP_THR = 40 in
-       every testbench without flagging clean frames. The frame after the step's frame can still carry
-       wrong bits, flagged, so four quarter-step runs of dv/top/system fail their phase-step count and are
-       listed as known issues (Verification, Frames after an OQPSK quarter step).
-     - ``dv/unit/carrier:drop_qpsk_step``, ``drop_8psk_step``, ``oqpsk_errors``; ``dv/unit/frame:carrier_drop``, ``shift_oqpsk``, ``shift_late_job_end``, ``shift_early_job_end``; ``dv/top/engine_model:oqpsk_steps``, ``oqpsk_quarter_back_1`` to ``3``, ``oqpsk_quarter_twice_1`` to ``3``; ``dv/top/system:oqpsk_steps_1``, ``oqpsk_steps_2``, ``oqpsk_steps_3`` (90, 180 and -90 degree steps after slips, payload check: every frame with wrong data flagged), ``oqpsk_quarter_back_1`` to ``3`` and ``oqpsk_quarter_twice_1`` to ``3`` (+90 then -90 and +90 then +90 degrees, frame lock held, at most one frame lost per step); ``dv/top/load:drop_step`` (a 44-degree step inside a QPSK payload at 20 dB that the loop absorbs without a slip: the frame is flagged CARRIER_DROP); ``dv/top/load:mix`` and ``dv/top/system`` (payload check: no error-free frame flagged by the drop alone).
+       every testbench without flagging clean frames. A step that the timing does not follow leaves the
+       rails crossed, and nzc_carrier turns such a carrier back itself (OQPSK quarter turns and words one
+       symbol away).
+     - ``dv/unit/carrier:drop_qpsk_step``, ``drop_8psk_step``, ``oqpsk_errors``; ``dv/unit/frame:carrier_drop``, ``shift_oqpsk``, ``shift_late_job_end``, ``shift_early_job_end``; ``dv/top/engine_model:oqpsk_steps``, ``oqpsk_quarter_back_1`` to ``3``, ``oqpsk_quarter_twice_1`` to ``3``; ``dv/top/system:oqpsk_steps_1``, ``oqpsk_steps_2``, ``oqpsk_steps_3`` (90, 180 and -90 degree steps after slips, payload check: every frame with wrong data flagged), ``oqpsk_quarter_back_1`` to ``3`` and ``oqpsk_quarter_twice_1`` to ``3`` (+90 then -90 and +90 then +90 degrees, frame lock held, at most one frame lost per step); ``dv/top/load:drop_step`` (a 44-degree step inside a QPSK payload at 20 dB that the loop absorbs without a slip: the frame is flagged CARRIER_DROP); ``dv/top/load:mix`` and ``dv/top/system`` (payload check: no error-free frame flagged by the drop alone); ``dv/unit/carrier:turn_oqpsk_90``, ``turn_oqpsk_neg90`` (quarter turns); ``dv/unit/frame:flywheel_late``, ``shift_oqpsk_quarter``; ``dv/top/system:oqpsk_quarter_827`` and ``oqpsk_quarter_return`` (at most one frame lost per step, every step flagged SLIP).
    * - E3
      - QPSK with pilots, a 90-degree step just before a pilot block. The pilot estimate applies -90 degrees
        and the slip correction another -90, so the phase alternates at every pilot.
@@ -337,3 +337,66 @@ worked through without a fault. The cases below were shown.
        them falls before the first step, so the difference is not shown to come from the hold.
      - The sweep logs of ``make chain-sweep`` name the seeds and start beats (Verification, Frequency
        hold). A rerun with the slip excursions and drop counts traced around the wrong bits: not run.
+
+OQPSK quarter turns and words one symbol away
+---------------------------------------------
+
+nzc_carrier now turns a held OQPSK carrier back by a quarter turn when a window of its rail metric shows
+the rails crossed, and nzc_frame opens a FLYWHEEL frame after a late word check at the word's place and
+turns and stamps the check symbol of an early word. A reviewer who had no part in these changes read the
+requirements, the plan and the changed sections (Carrier stage: OQPSK, Frequency hold, Loop latency,
+Feedback from nzc_frame, State words; Frame stage: OQPSK, Feedback and symbols in flight, Timestamp) and
+worked the cases below through them. A feedback rotation and a turn landing together, a turn of the job's
+last window, a 180-degree step, a fresh job or a context error between, and early and late words at a job
+boundary checked out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 7 30 25
+
+   * - case
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - Q1
+     - A +90-degree step at the first symbol of a 32-symbol unique word. The window that holds it is 11 of
+       16 crossed and does not turn, the next one turns, and the turn lands after the word. The word's
+       check still finds the quarter rotation on half correlations and toggles the rail swap, so the
+       carrier is corrected twice, the next words are found one symbol away and three frames are flagged.
+     - medium
+     - None. A check whose known symbols had the rails crossed would have to leave the quarter rotation to
+       the turn, and the turn in flight would have to cancel against it. Listed in the known issues.
+     - The sweeps of Verification, Frames after an OQPSK quarter step (32 of 462 quarter-step trials of the
+       C model of the chain fail, not traced one by one)
+   * - Q2
+     - A rail swap back at one word moves the symbols one symbol later, so the next word ends late. When
+       that word is missed at its place and one symbol late, the FLYWHEEL frame is opened at its place, one
+       symbol early against the moved symbols, and carries wrong data until the next word is found late.
+     - low
+     - None. nzc_frame does not know the direction of the last swap. The frame is flagged FLYWHEEL.
+       Listed in the known issues.
+     - Not run
+   * - Q3
+     - The sections disagreed: Loop latency had no term for the quarter turn in theta and theta_save, the
+       table of state words gave the hold count as 0 to 2 against 0 and 1, and Rail swap turned the kept
+       samples of every quarter turn by -90 degrees.
+     - low
+     - The turn T_q is in Loop latency, the hold count reads 0 or 1, and Rail swap turns the kept samples
+       the same way as theta.
+     - ``dv/unit/carrier:turn_oqpsk_90``, ``turn_oqpsk_neg90`` (every output and saved word, theta_save
+       included, equal to the C model)
+   * - Q4
+     - Two readings: whether a centre whose score reaches 255 clears the turn flag before its own turn
+       test, and whether the phase errors of known symbols count in the direction sum.
+     - low
+     - Quarter turns says both: the flag is cleared first, and known symbols count, as the OQPSK loop
+       takes them.
+     - ``dv/unit/carrier:turn_oqpsk_90``, ``turn_oqpsk_neg90``, ``turn_oqpsk_clean*`` (model comparison)
+   * - Q5
+     - late is cleared only by a close, disc, fresh or lost-context job. A late check pending at the end of
+       an OQPSK job, followed by an UPDATE that changes the modulation, takes the late check in the first
+       symbol of a job of another modulation.
+     - low
+     - None. Listed in the known issues.
+     - Not run

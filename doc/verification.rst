@@ -1998,8 +1998,8 @@ unflagged and the payload check fails.
 Known failing runs
 ------------------
 
-Six runs of dv/top/system in CI and seven OQPSK quarter-step runs of the runs_long files of dv/top/system
-and dv/top/no_eq fail and stay in the suite. dv/known_issues.txt lists each with the checks it
+One run of dv/top/system and one of dv/unit/carrier in CI, and one OQPSK quarter-step run of the runs_long
+file of dv/top/no_eq, fail and stay in the suite. dv/known_issues.txt lists each with the checks it
 fails and a one-line reason. A check is named by the prefix of its ``NZC_ERROR`` line, and the two checking
 scripts name their parts as well: dv/gen/nzc_frames.py prints ``FAIL bad``, ``stamp``, ``drop``, ``count``
 or ``first`` for its payload check and dv/gen/nzc_events.py prints ``FAIL lock``, ``slip``, ``los``,
@@ -2019,31 +2019,26 @@ engine entry and burst equals the C model, so the failure is behaviour that the 
    * - run
      - checks failed
      - outcome
-   * - oqpsk_quarter_return (stimulus seed 62)
-     - events.slip
-     - The 90-degree step at symbol 6,110 and the -90-degree step at 6,170 get no SLIP flag and no SLIP cause.
-       Frame 5, which holds them, is flagged CARRIER_DROP and ACQUIRE, so no unflagged frame is wrong, and
-       frame lock is held from symbol 3,647 on. 9 error-free frames
-   * - oqpsk_quarter_827 (stimulus seed 14)
-     - events.step
-     - The 90-degree step at payload symbol 827 of frame 6 is flagged SLIP. Frames 6 and 7 are flagged
-       SLIP, TIMING_UNLOCK, CARRIER_DROP and ACQUIRE and carry 292 and 49 wrong bits of 2,048, frame 8 is
-       flagged ACQUIRE and correct, and 8 error-free unflagged frames follow. Frame lock is held
-   * - oqpsk_quarter_back_2, oqpsk_quarter_back_3, oqpsk_quarter_twice_1 (seeds 62, 63 and 61)
-     - events.step
-     - Each 90-degree step is flagged SLIP and frame lock is held, but after both steps of
-       oqpsk_quarter_back_2 and oqpsk_quarter_twice_1, and after the second step of oqpsk_quarter_back_3,
-       the frame after the step's frame also carries wrong bits (332 and 369 in frames 10 and 11 of
-       oqpsk_quarter_back_3), flagged TIMING_UNLOCK among others
    * - acquire_oqpsk (stimulus seed 93)
      - frames.count, frames.first
      - Frame lock after 9 jobs. The four records are flagged ACQUIRE, the first three also CARRIER_DROP
        and the first SLIP and TIMING_UNLOCK, with an SNR estimate of 5.2 to 7.2 dB against the LOCK_SNR
        of 12 dB
+   * - no_eq:oqpsk_quarter_twice_3 (stimulus seed 63, runs_long)
+     - events.step
+     - Both 90-degree steps flagged SLIP and frame lock held. Frame 10 holds the second step and carries
+       424 wrong bits, flagged SLIP. Frame 11 carries 1 wrong bit, flagged ACQUIRE, and frame 15 carries 2,
+       flagged CARRIER_DROP and ACQUIRE, so the step check counts three frames
+   * - dv/unit/carrier:hold_oqpsk_freq_step (seed 3)
+     - relock
+     - The hold rises before the frequency step of 0.5% at job 10. One quarter turn follows the step, the
+       lock flag falls in job 16 and the hold ends after job 17, against job 15 without the turns, and the
+       lock flag does not rise again by job 23. After the hold the FLL (KF = 9) walks nu from 0.42% of the
+       symbol rate down to -0.22% and back up to 1.44% in job 23, against the new offset of 1.5%. Over seeds 1 to 5 and 8 to 12 the test passed on 2, 8 and 10, failed its relock on 1, 3, 4, 5
+       and 11, and held no frame before the step on 9 and 12. Without the turns seeds 1 to 4 passed on 3
+       alone
 
 The outcomes were printed by ``python3 scripts/nzc_sim.py`` on the runs, which reported each of them KNOWN.
-For oqpsk_quarter_return the same command with ``--known-issues`` pointing at a copy of the list that names
-``events.lock`` for it reported it FAIL.
 
 OQPSK acquisition before timing lock
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2290,70 +2285,121 @@ Two steps in one slip window
 
 In oqpsk_quarter_return both steps lie in slip window 0 of job 23, 3 and 63 symbols into it, with no
 unique-word or pilot symbol after the first step in that window. The C model, run by hand with the slip
-windows printed, moved the loop phase by at most 22 degrees and back (-16 and +15 in 2^-8 turn over windows 0
-and 1 of job 23). The slip detector compares the excursion of one window with 36 and that of a window and the
-one before it with 40, so it finds nothing. Design review U3 describes loops that make the quarter turn
-themselves and return, and that case does not occur on this stimulus.
+windows printed, moved the loop phase by at most 22 degrees and back, below both thresholds of the slip
+detector. The quarter turn of nzc_carrier (Carrier stage, Quarter turns) sees the rails crossed in the
+window after the first step and reports the slip, so the run passes.
 
 Frames after an OQPSK quarter step
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-After a 90-degree step of a locked OQPSK carrier the timing loop usually takes the step by moving half a
-symbol (Frame stage, OQPSK). Meanwhile the PLL's integral term sums the phase error of the step, and since
-the carrier phase never completes the quarter turn, nothing returns it. The frequency hold keeps the FLL
-and the block estimate off, so nu is left 0.1% to 0.3% of the symbol rate from the carrier. In the C model
-of the chain, over the trials of ``top_oqpsk_quarter_word`` that lost one frame, the largest distance of
-nu from its value before the step had a median of 0.13%, against 0.20% where two frames were lost and
-0.23% where more were. At 0.2% the carrier turns by about 200 degrees between two pilot blocks, so the
-loops slip again, the pilot checks find further rail swaps, and the frame position moves by more than the
-one symbol that a unique-word check accepts. The unit stimulus of ``dv/unit/carrier`` leaves nu 0.19% off
-after a step of either sign.
+After a 90-degree step of a locked OQPSK carrier whose timing stays, the rails sit at each other's
+instants. Before the quarter turn of nzc_carrier (Carrier stage, Quarter turns) the loops wandered there:
+the binary phase detector sat at its unstable point, the checks of nzc_frame saw transition samples only and
+often found a rail swap that the timing had not made, and the PLL's integral term moved nu by 0.1% to 0.3%
+of the symbol rate, so the frames after the step's frame were lost as well. Two faults of nzc_frame added
+to it: a word missed at its place and one symbol late opened its FLYWHEEL frame one symbol late, and the
+check symbol of a word found one symbol early, its frame's first payload symbol, kept the rotation from
+before the check (Frame stage, OQPSK).
 
-A take-back was tried on a copy of the C model and the RTL and left out: when the OQPSK slip detector
-finds a slip, nu gives back the frequency term that the loop added over the window that found it. The
-table counts, from the frame that holds the step, the frames lost or with wrong data, flagged or not, in
-the C model of the chain (``scripts/nzc_chain_sweep.py``, start beats 1,900 to 2,020 in steps of 6, or 20
-for ``top_oqpsk_quarter_827``).
+The quarter turn was chosen on the C model of the chain (``scripts/nzc_chain_sweep.py``, start beats 1,900
+to 2,020 in steps of 20) with variants of the model run outside the repository, and the rule of the
+specification was then measured with the model of the repository. Each cell gives the trials that pass the
+quarter-step checks of Frequency hold below (four error-free frames, frame lock held, every step flagged
+SLIP, at most one frame lost or wrong per step and no unflagged frame with wrong data), or for the fades
+the fade checks.
 
-.. list-table:: Frames lost or wrong per step, C model of the chain
+.. list-table:: Quarter steps in the C model of the chain
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 46 18 18
 
    * - stimuli
-     - 1, 2, 3, 4 or more frames, present rule
-     - 1, 2, 3, 4 or more frames, with the take-back
-   * - ``top_oqpsk_quarter_word`` seeds 41 to 60, 420 trials
-     - 121, 210, 65, 24
-     - 281, 111, 18, 10
-   * - ``top_oqpsk_quarter_572`` seeds 61 to 70, 210 trials
-     - 63, 77, 58, 12
-     - 139, 55, 15, 1
-   * - ``top_oqpsk_quarter_827`` seeds 41 to 100, 420 trials
-     - 0, 272, 121, 27
-     - 25, 330, 60, 5
+     - before the turn
+     - with the turn
+   * - ``top_oqpsk_quarter_827`` seeds 41 to 60
+     - 0 of 140
+     - 140 of 140
+   * - ``top_oqpsk_quarter_word`` seeds 41 to 50
+     - 19 of 70
+     - 68 of 70
+   * - ``top_oqpsk_quarter_572`` seeds 61 to 70
+     - 19 of 70
+     - 62 of 70
+   * - ``top_oqpsk_quarter_back`` seeds 61 to 71
+     - 11 of 77
+     - 67 of 77
+   * - ``top_oqpsk_quarter_twice`` seeds 61 to 63
+     - 3 of 21
+     - 21 of 21
+   * - ``top_oqpsk_quarter_return`` seeds 61 to 63
+     - 0 of 21
+     - 18 of 21
+   * - ``top_oqpsk_quarter_split`` seeds 61 to 63
+     - 4 of 21
+     - 21 of 21
+   * - ``top_oqpsk_steps`` seeds 61 to 66 (90, 180, -90, 90 and 180 degrees)
+     - 4 of 42
+     - 33 of 42
+   * - ``top_oqpsk_1pct`` seeds 24 to 29 (no step)
+     - 42 of 42
+     - 42 of 42
+   * - ``top_oqpsk_freq_step`` seeds 1 to 4 (0.2% at 20 dB)
+     - 8 of 28
+     - 25 of 28
+   * - ``top_oqpsk_fade`` and ``top_oqpsk_fade_long`` seeds 28 to 35, fade checks
+     - 52 and 56 of 56
+     - 55 and 56 of 56
 
-With the take-back the first quarter-step row of ``make chain-sweep`` passed 292 of 294 (two unflagged
-frames with one wrong bit), the OQPSK frequency step 7 of 28 against 8, and the other rows as before or
-better. The system run ``oqpsk_quarter_twice_1`` then wrote frame 11 unflagged with one wrong bit, and
-``dv/unit/carrier:hold_oqpsk_freq_step`` relocked after job 22 against its limit of 21. In that system run
-the carrier loop took the second step itself (a pilot check found a half turn and no swap), so its own
-second-order response returns the integral term, and the take-back disturbed it: nu wandered by up to
-0.04% of the symbol rate over five jobs, against 0.004% before the step. A take-back only when nzc_frame
-reports a rail swap (rotation 2 or 6), which shows that the timing took the step, would avoid that case,
-but a swap can be found in a later job, so the pending term (33 bits) would have to be kept in the
-carrier's state words, which have no room for it. It was not tried.
+Variants that were measured and left out, on the rows of ``top_oqpsk_quarter_back`` to ``top_oqpsk_steps``
+and ``top_oqpsk_split`` (182 trials) unless a row says otherwise:
 
-Two further causes lie in nzc_frame. When the swap is found at a unique word, the 16 symbols in flight keep
-the Q rail of the symbol before, so the first payload symbols of the next frame carry 4 to 8 wrong bits
-(151 of the 420 ``top_oqpsk_quarter_827`` trials with the take-back). In the trace of
-``top_oqpsk_quarter_827`` seed 100 at beat 1,940 a pilot check found the swap before the timing had moved,
-and the next unique word was accepted one symbol off, so frames 6 to 8 carry wrong data.
+.. list-table:: Variants of the quarter turn, C model of the chain
+   :header-rows: 1
+   :widths: 70 30
+
+   * - variant
+     - trials that pass
+   * - windows of 8 symbol centres (with ``top_oqpsk_1pct``, 224 trials)
+     - 124 of 224 (39 of 42 without a step)
+   * - no block, no turn in the window after a turn, landing 22 positions after the window's last centre
+     - 154 of 182
+   * - the same, landing 2, 11 and 17 positions after it
+     - 165, 162 and 167 of 182
+   * - at most one turn in a job, in place of the block
+     - 156 of 182, ``top_oqpsk_freq_step`` 5 of 28
+   * - at most one turn in a job and none in the job after one with a turn, in place of the block
+     - 154 of 182, ``top_oqpsk_freq_step`` 14 of 28
+   * - the lock score at 255 at the start of the window before, as a further condition
+     - 82 of 182 (20 of 77 of ``top_oqpsk_quarter_back``), because the score stays below 255 for up
+       to 128 symbols after each unique word
+   * - the rule
+     - 160 of 182
+   * - the sign of the rail metric alone, without the margin and the level
+     - ``top_oqpsk_acquire_45`` seed 27: frame 3 flagged ACQUIRE after a turn of a loop still pulling in;
+       through nzc_top ``system:oqpsk_acquire_45`` and ``oqpsk_fade`` failed their limits of 4,096
+       symbols
+
+A landing earlier than 22 positions needs the decision before stage 19 of nzc_carrier, where the lock
+flag and the hold of the window's last centre are not yet known. Of the 462 quarter-step trials of the first
+table, 32 fail with the rule. 27 lose or damage a second frame after a step. They were not traced one by
+one, and design review Q1 shows one way, a check that finds the quarter rotation before the turn has landed
+and toggles the rail swap as well. 5 (one of ``top_oqpsk_quarter_return`` seed 63, four of
+``top_oqpsk_steps``) write one unflagged frame with 1 or 2 wrong bits of 2,048 one to five frames after a
+step, and ``top_oqpsk_quarter_return`` seed 63 at beat 1,980 does so without the turn as well. These single
+bits are not traced.
+
+Through nzc_top, ``dv/top/system:oqpsk_quarter_827``, ``oqpsk_quarter_back_2``, ``oqpsk_quarter_back_3``,
+``oqpsk_quarter_twice_1`` and ``oqpsk_quarter_return`` (``make test``) and the quarter-step runs of the
+runs_long files pass, except ``dv/top/no_eq:oqpsk_quarter_twice_3`` (Known failing runs).
 
 Frequency hold
 ~~~~~~~~~~~~~~
 
 The frequency hold of nzc_carrier (Carrier stage, Frequency hold) keeps the FLL from reading a false
-frequency after a 90-degree step of an OQPSK carrier. Four earlier rules each broke another run and were
+frequency after a 90-degree step of an OQPSK carrier. The tables of this section were measured before the
+quarter turn (Frames after an OQPSK quarter step) and before the quarter-step check counted frames written
+with wrong bits as lost. With both, ``make chain-sweep`` passed 262 of the 294 trials of the first
+quarter-step row with the hold and 40 without it, 447 and 446 of the 448 fade trials, and 81 and 65 of the
+84 frequency-step trials (OQPSK 25 and 9 of 28). Four earlier rules each broke another run and were
 left out: the FLL stopped at timing lock, the FLL kept off from a lock until timing lock is lost, the
 frequency detector taken from the realigned symbol, and the FLL stopped after a slip that the slip
 detector finds. The hold was measured on the C model of the whole

@@ -963,7 +963,7 @@ module tb_carrier;
       from = freq_step_job >= 0 ? hold_end_at : los_job + los_jobs + acq_jobs;
       nu = real'($signed(st_mem[0][0][63:32]));
       if (relock_at < 0 || relock_at > from + relock_jobs) begin
-        fail($sformatf("no lock again by job %0d (lock again %0d)", from + relock_jobs, relock_at));
+        fail($sformatf("relock: no lock again by job %0d (lock again %0d)", from + relock_jobs, relock_at));
       end
       if ((nu - nu_true) > 0.002 * 2147483648.0 || (nu_true - nu) > 0.002 * 2147483648.0) begin
         fail($sformatf("frequency %f, expected %f", nu, nu_true));

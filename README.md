@@ -31,7 +31,8 @@ one interrupt line.
   first job), a cubic Farrow interpolator with a Gardner loop, an 11-tap T/2 equalizer (CMA,
   decision-directed LMS, divergence and moved-delay detection), carrier recovery (block frequency estimate,
   on the fourth power of the samples for OQPSK, FLL, PLL aided by known symbols, slip correction, OQPSK rail
-  realignment and a frequency hold through OQPSK phase steps), and unique-word search and flywheel with
+  realignment, a quarter turn back after an OQPSK step that the timing does not follow, and a frequency hold
+  through OQPSK phase steps), and unique-word search and flywheel with
   SNR estimation and 6-bit LLRs for BPSK, QPSK, OQPSK and 8PSK.
 - Frame records flagged for slips, loss of signal, timing unlock, equalizer resets, carrier lock drops,
   acquisition, context errors, overflow and saturation.
@@ -105,10 +106,10 @@ The results of single runs are in the document Verification, section Results.
 | new QPSK carrier at 6 dB and up to 5% offset locked within 4,096 symbols in 95 of 100 trials | 98 and 96 of 100 at the two levels (TUNER_POWER about 300 and about 35; seeds 1 to 100, START at beat 1,908), with the recommended loop setting | yes | `make acquisition` |
 | loss of signal reported within 512 symbols | 155 to 237 symbols at 25 and 50 Msym/s, 46 symbols at 250 ksym/s | yes | `make test` (`load:events`, `equalizer:qpsk_fade`, `system:oqpsk_fade`, `load:los_neighbours`) |
 | reacquisition within 4,096 symbols of the signal's return | 1,452 to 3,724 symbols | yes | `make test` (`equalizer:qpsk_fade`, `8psk_fade`, `load:events`, `system:oqpsk_fade`) |
-| 90 and 180 degree steps caught at the next UW or pilot, flagged and corrected | every step flagged SLIP under full load and in every OQPSK step run; after a 90-degree step on a locked OQPSK carrier at 24 dB the frame after the step's frame also carries wrong bits, flagged, in 4 of the 5 quarter-step runs of CI; two opposite steps 60 symbols apart in one slip window not flagged | no | `make test` (`load:events`, `system:oqpsk_steps_1`, `oqpsk_quarter_back_3`, `oqpsk_quarter_827`, `oqpsk_quarter_return`) |
+| 90 and 180 degree steps caught at the next UW or pilot, flagged and corrected | every step flagged SLIP under full load and in every OQPSK step run of `make test` and `make test-long`; a 90-degree step of a held OQPSK carrier whose timing stays is turned back by nzc_carrier within 16 to 48 symbols | yes | `make test` (`load:events`, `system:oqpsk_steps_1`, `oqpsk_quarter_827`, `oqpsk_quarter_return`), `make test-long` |
 | equalizer divergence resets the taps and restarts CMA | EQ_RESET 369 symbols after a channel change, no frame lost; taps whose main energy leaves the centre tap after a stream gap reset, stamps within bounds in the two runs and in 60 runs of other seeds and gaps | yes | `make test` (`dv/top/equalizer:diverge`, `gap_centre`, `gap_centre_8psk`, `dv/unit/eq`) |
 | timing lock loss reported | 804 to 811 symbols after a fade | yes | `make test` (`equalizer:qpsk_fade`, `load:events`) |
-| at most one frame lost per event, every affected frame flagged, no unflagged wrong frame | every affected frame flagged and no unflagged wrong frame in every top-level run; at most one frame lost or wrong per event except after OQPSK quarter steps (above); in the C model of the chain 1 of 336 trials of two opposite steps in one slip window writes an unflagged frame with wrong bits | no | `make test`, `make test-long`, `make chain-sweep` |
+| at most one frame lost per event, every affected frame flagged, no unflagged wrong frame | every affected frame flagged and no unflagged wrong frame in every top-level run; at most one frame lost or wrong per event in every run except `no_eq:oqpsk_quarter_twice_3` (two flagged frames with 1 and 2 wrong bits after its second step); in the C model of the chain 27 of 462 OQPSK quarter-step trials lose or damage a second frame and 5 write an unflagged frame with 1 or 2 wrong bits | no | `make test`, `make test-long`, `make chain-sweep` |
 | single-bit context errors corrected and counted | CTX_SBE equal to the errors injected, words written back | yes | `make test` (`dv/top/faults:ctx_sbe`) |
 | double-bit error resets only its carrier | state and configuration words of every bank | yes | `make test` (`faults:ctx_dbe_state`, `ctx_dbe_banks`, `ctx_dbe_cfg`, `ctx_dbe_frame`) |
 | buffer overflow drops whole jobs with a flag | the record that the first job after dropped jobs or a stream gap sends, of an open or a held frame, and a frame opened in that job, flagged DISC (and OVERFLOW after dropped jobs) in every top-level run and in 60 runs of other seeds, stalls and gaps | yes | `make test` (`dv/top/faults:overflow`, `overflow_flag`, `overflow_held`, `gap_held`) |
@@ -141,28 +142,33 @@ The results of single runs are in the document Verification, section Results.
 
 Failing runs (`dv/known_issues.txt`), matching the C model bit for bit:
 
-- `dv/top/system:oqpsk_quarter_return` fails its channel-event check (`events.slip`) because two opposite
-  90-degree steps 60 symbols apart get no SLIP flag, as the carrier loop follows them by at most 22 degrees.
 - `dv/top/system:acquire_oqpsk` fails `frames.count` and `frames.first` because a new OQPSK carrier at the
   Es/N0 of a 1e-2 symbol error rate (8.2 dB) reaches frame lock after 9 jobs but flags every frame ACQUIRE,
   as its SNR estimate (5.2 to 7.2 dB) stays below the OQPSK LOCK_SNR of 12 dB, which the quarter steps of
   strong carriers need.
-- `dv/top/system:oqpsk_quarter_827`, `oqpsk_quarter_back_2`, `oqpsk_quarter_back_3` and
-  `oqpsk_quarter_twice_1` in CI, and seven quarter-step runs of `runs_long`, fail `events.step`: after a
-  90-degree step on a locked OQPSK carrier the frame after the step's frame also carries wrong bits
-  (flagged), because the PLL's integral term sums the step while the timing loop moves half a symbol and
-  nothing returns it under the frequency hold, so nu is left 0.1% to 0.3% off (Verification, Frames after
-  an OQPSK quarter step). Over 30 runs of other seeds and step positions, 4 kept to one frame.
+- `dv/top/no_eq:oqpsk_quarter_twice_3` (`make test-long`) fails `events.step`, because after its second
+  90-degree step two later frames carry 1 and 2 wrong bits of 2,048, both flagged; not traced.
+- `dv/unit/carrier:hold_oqpsk_freq_step` fails its relock within six jobs after the frequency hold ends,
+  because a quarter turn after the step of 0.5% keeps the lock up two jobs longer and the OQPSK FLL at
+  14 dB then does not pull in within six jobs; 3 of 8 seeds that hold relock in time, against 1 of 4
+  without the turns.
 
 Targets not met or not measured:
 
-- In the C model of the chain (`make chain-sweep`), 4 of 56 OQPSK fades fail a fade check, and 20 of 28
-  OQPSK frequency steps of 0.2% of the symbol rate at 20 dB fail the chain checks, because the PLL loses
-  frames in its transient after the step while the carrier is locked and the block estimate not applied;
-  the step case is not in the suite.
-- In 336 chain trials of two opposite 90-degree steps 60 symbols apart (`top_oqpsk_quarter_return`), 331
-  get no SLIP flag with correct data and 1 writes an unflagged frame with wrong bits, because the loops
-  ride through both steps.
+- In the C model of the chain (`make chain-sweep`), 32 of 294 trials of the OQPSK quarter-step row, 1 of 56
+  OQPSK fades and 3 of 28 OQPSK frequency steps of 0.2% at 20 dB fail the chain checks; the quarter-step
+  failures lose or damage a second frame after a step and were not traced one by one.
+- In the C model of the chain 5 of 462 OQPSK quarter-step trials write one unflagged frame with 1 or 2
+  wrong bits of 2,048, one to five frames after a step (one of them without the quarter turn as well);
+  not traced.
+- When the check of a unique word finds a quarter rotation on a word whose rails were crossed while the
+  quarter turn of the same step is still in flight, the carrier is corrected twice and up to three frames
+  are flagged for one step (Design review, Q1).
+- After a rail swap back, a word missed at its place and one symbol late opens its FLYWHEEL frame one
+  symbol early against the moved symbols, because nzc_frame does not know the direction of the swap
+  (Design review, Q2).
+- A late word check pending at the end of an OQPSK job is taken in the next job even when an UPDATE has
+  changed the modulation in between (Design review, Q5).
 - OQPSK demodulates 2.7 dB worse than theory at 12 dB in the C model; OQPSK has no SER target and the
   cause is not traced.
 - The recommended LOCK_SNR of QPSK (4 dB, low enough for a new carrier at the Es/N0 of a 1e-2 symbol
