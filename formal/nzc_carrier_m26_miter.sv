@@ -336,6 +336,7 @@ module nzc_carrier_m26_miter
     oqpsk_state_equal &= u_gold.u_loop.g_quarter.window_end_s19 == u_mutant.u_loop.g_quarter.window_end_s19;
     oqpsk_state_equal &= u_gold.u_loop.g_quarter.window_neg_s19 == u_mutant.u_loop.g_quarter.window_neg_s19;
     oqpsk_state_equal &= u_gold.u_loop.g_quarter.block_q == u_mutant.u_loop.g_quarter.block_q;
+    oqpsk_state_equal &= u_gold.u_loop.g_quarter.back_q == u_mutant.u_loop.g_quarter.back_q;
     oqpsk_state_equal &= u_gold.u_loop.g_quarter.err_sum_q == u_mutant.u_loop.g_quarter.err_sum_q;
     oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.detect_s6 == u_mutant.g_oqpsk.u_oqpsk.detect_s6;
     for (int i = 0; i < 12; i++) begin

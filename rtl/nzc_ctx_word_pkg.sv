@@ -196,7 +196,8 @@ package nzc_ctx_word_pkg;
   } nzc_carrier_state_lock_t;
 
   typedef struct packed {
-    logic [1:0]  reserved0;
+    logic        reserved0;
+    logic        turn_back;
     logic        turn;
     logic [1:0]  hold_count;
     logic        slip_pending;

@@ -697,7 +697,7 @@ engine takes every conflict.
    * - field
      - value
    * - theta, phi_prev, prev_valid, L, lock, gear, recover, framed, held, timing, drop count, detect, known
-       gap, known span, OQPSK history, rail swap, hold count, turn flag
+       gap, known span, OQPSK history, rail swap, hold count, turn flag, turn direction
      - 0
    * - low
      - 1
@@ -882,6 +882,10 @@ State words
      - turn flag
      - [61]
      - t, a quarter turn not yet followed by a lock score of 255 (Quarter turns)
+   * - 2
+     - turn direction
+     - [62]
+     - b, 1 when the last quarter turn turned theta by -90 degrees (Quarter turns)
 
 Unused bits of a state word are written as zero.
 
@@ -1132,14 +1136,22 @@ theta by the half turn that is left:
 
 .. code-block:: text
 
-   r = 2 or 6:  h = r[2] xor s_sent,  R = h 2^31 (+ the pilot residual),  s toggles at n + 17,
-                s_sent toggles at once
+   r = 2 or 6, t = 0:  h = r[2] xor s_sent,  R = h 2^31 (+ the pilot residual),  s toggles at n + 17,
+                       s_sent toggles at once
+   r = 2 or 6, t = 1:  h = r[2] xor b,  R = h 2^31 (+ the pilot residual),  s unchanged
    other r:     R = r 2^29 (+ the pilot residual), s unchanged         (r = 4 for OQPSK)
 
 s_sent is s after every swap already sent, so two swaps in flight compose. The new s applies from the
 output of position n + 17 on, the position at which R lands, and toggles after the job's last position
 when n + 17 > 511, so the saved s includes it. s is saved in state word 2 and is 0 in the initial
 state.
+
+t and b are the turn flag and the direction of the last quarter turn of the stage (Quarter turns), as they
+stood after the symbol centres up to position n - 6, the values that the stage holds when the pulse
+arrives. While t is set the stage has taken a quarter step itself, with the rails at each other's
+instants, and a check whose known symbols fell before the turn landed still reports the quarter
+rotation. Such a rotation leaves s alone and turns theta by the half turn that remains between the
+rotation and the turn, if any.
 
 The swapped output takes its I rail from the sample on which nzc_frame saw the known symbols, so a swap
 to s = 1 after the timing has moved keeps every symbol at its odd position. A swap back to s = 0 takes
@@ -1304,7 +1316,7 @@ sample and compare every record and status with the C model.
 
 State word 2 (saved and loaded only when NZC_HAS_OQPSK = 1) holds d_510.re in [15:0], d_511.re in
 [31:16], d_511.im in [47:32], s in [48], the slip fields in [58:49], the hold count in [60:59]
-(Frequency hold) and the turn flag in [61] (Quarter turns). It is written for every job, and zero when the job is not OQPSK.
+(Frequency hold), the turn flag in [61] and the turn direction in [62] (Quarter turns). It is written for every job, and zero when the job is not OQPSK.
 
 Quarter turns
 ~~~~~~~~~~~~~
@@ -1328,7 +1340,7 @@ including those after position 487, which send no timing error:
                                 if L = 255: t = 0
    at i mod 16 = 15:            turn = held and lock and Q < -(V >> 4) and V >= 16 REF and not t
                                 back = E < 0
-                                if turn: t = 1
+                                if turn: t = 1, b = back
 
 e is the phase error of the centre (Phase detector), so the window's last centre counts in E, and a
 known symbol counts as well, since the OQPSK loop takes known symbols (Known symbols). L, held and lock
@@ -1344,8 +1356,10 @@ turned such carriers. t, the turn flag, blocks a further turn until the lock sco
 been back at 255. Clean tracking after a step brings the score there within a few hundred symbols, but a
 frequency step under a held frame position runs the phase through windows of negative metric again and
 again, and turns after each of them would keep the lock flag up and with it the hold, so the FLL and
-the block estimate would never take the new frequency. t is saved in state word 2 and loaded with it,
-and is 0 in the initial state and when state word 2 is read with a double-bit error. A turn of the
+the block estimate would never take the new frequency. t and b, the direction of the last turn, are
+saved in state word 2 and loaded with it, and are 0 in the initial state and when state word 2 is read
+with a double-bit error. A quarter rotation that nzc_frame reports while t is set does not toggle the
+rail swap (Rail swap). A turn of the
 symbol centre at position p:
 
 - adds 2^30 to theta, or -2^30 when back = 1, at position q = p + 22, together with the dP of that
@@ -1378,7 +1392,10 @@ slip event in job 10 or 11, every realigned symbol from 48 symbols after the ste
 degrees of the transmitted symbol or of its opposite, nu within 0.05% of the symbol rate of its value
 before the step at the end of every job from job 10 on, at least one turn, and every output and saved
 word equal to the C model. Without the turns the same stimulus left 57 and 35 symbols off their points
-and moved nu by 0.19% of the symbol rate. ``turn_oqpsk_clean`` (10 dB), ``turn_oqpsk_clean_14db`` and
+and moved nu by 0.19% of the symbol rate. ``turn_oqpsk_check`` and ``turn_oqpsk_check_neg`` add a pulse
+for a check ending at position 301 of job 10, after the turn, that reports the quarter rotation of the
+step, and require the same. Had that rotation toggled the rail swap, 676 and 663 of the 1,388 symbols
+after the step would have been off their points. ``turn_oqpsk_clean`` (10 dB), ``turn_oqpsk_clean_14db`` and
 ``turn_oqpsk_clean_fast`` (40 dB, KP = 4 and KI = 16) hold carriers without a step and require no turn
 and no slip. ``hold_oqpsk_freq_step`` (Frequency hold) holds a carrier through a frequency step of 0.5%
 of the symbol rate, which the turns alone would follow without ending the hold. The tests of Acquisition

@@ -160,6 +160,7 @@ void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const ui
     carrier->swap = 0;
     carrier->slip_carry = carrier->slip_locked = carrier->slip_pending = 0;
     carrier->turn_block = 0;
+    carrier->turn_back = 0;
     if (nzc_eng_build.has_oqpsk && !fresh && !state2_lost) {
         carrier->hist[0].re = (int16_t)history.d510_re;
         carrier->hist[1].re = (int16_t)history.d511_re;
@@ -169,6 +170,7 @@ void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const ui
         carrier->slip_locked = (int)history.slip_locked;
         carrier->slip_pending = (int)history.slip_pending;
         carrier->turn_block = (int)history.turn;
+        carrier->turn_back = (int)history.turn_back;
         if (carrier->held) carrier->hold_count = (int)history.hold_count;
     }
     carrier->slip_freq = 0;
@@ -211,6 +213,8 @@ void nzc_carrier_load(nzc_carrier_t *carrier, const nzc_token_t *token, const ui
     carrier->turn_sum = 0;
     carrier->turn_level = 0;
     carrier->turn_err = 0;
+    carrier->turn_block_loaded = carrier->turn_block;
+    carrier->turn_back_loaded = carrier->turn_back;
     carrier->turns = 0;
     carrier->position = 0;
     carrier->saturations = 0;
@@ -230,7 +234,17 @@ void nzc_carrier_feedback(nzc_carrier_t *carrier, const nzc_frame_fb_t *fb)
     carrier->land_known[slot] = 1;
     carrier->land_gap[slot] = fb->gap;
     carrier->land_span[slot] = fb->span;
-    if (carrier->modulation == NZC_MOD_OQPSK && (fb->rotation & 2)) {
+    /* the turn state as the stage holds it when the pulse arrives, after the symbol centres up to
+       position n - 6 */
+    int before = fb->position - NZC_TURN_FB_LAG;
+    int block = before >= 0 ? carrier->turn_block_at[before] : carrier->turn_block_loaded;
+    int back = before >= 0 ? carrier->turn_back_at[before] : carrier->turn_back_loaded;
+    if (carrier->modulation == NZC_MOD_OQPSK && (fb->rotation & 2) && block) {
+        /* a quarter turn of the stage took the step already, so only a half turn can be left */
+        uint32_t half = ((uint32_t)(fb->rotation >> 2) ^ (uint32_t)back) & 1;
+        carrier->land_r[slot] += half << 31;
+        carrier->land_half[slot] ^= (uint8_t)half;
+    } else if (carrier->modulation == NZC_MOD_OQPSK && (fb->rotation & 2)) {
         /* a quarter turn of offset qpsk is a half-symbol shift with the rails swapped: toggle the
            pairing and turn theta by the half turn that is left */
         uint32_t half = ((uint32_t)(fb->rotation >> 2) ^ (uint32_t)carrier->swap_target) & 1;
@@ -568,6 +582,7 @@ static void carrier_turn(nzc_carrier_t *carrier, int p, int32_t e, int lock_befo
     carrier->turn_block = 1;
     /* the turn goes the way that the phase error of the window pushes the loop */
     int back = carrier->turn_err < 0;
+    carrier->turn_back = back;
     int slot = (p + NZC_CARRIER_LATENCY) % NZC_CARRIER_PENDING;
     carrier->land_r[slot] += back ? 0u - QUARTER_TURN : QUARTER_TURN;
     carrier->land_quarter[slot] = back ? 2 : 1;
@@ -694,6 +709,8 @@ nzc_cplx_t nzc_carrier_step(nzc_carrier_t *carrier, int position, nzc_cplx_t sam
         }
     }
     carrier->lock_at[position] = (uint8_t)carrier->lock;
+    carrier->turn_block_at[position] = (uint8_t)carrier->turn_block;
+    carrier->turn_back_at[position] = (uint8_t)carrier->turn_back;
     carrier->carrier_drop = carrier->drop_at[position];
     carrier->carrier_slip = carrier->slip_at[position];
     return out;
@@ -782,7 +799,8 @@ void nzc_carrier_end(nzc_carrier_t *carrier, uint64_t carrier_state_out[3])
                                                    .slip_locked = (uint64_t)carrier->slip_locked,
                                                    .slip_pending = (uint64_t)carrier->slip_pending,
                                                    .hold_count = (uint64_t)carrier->hold_count,
-                                                   .turn = (uint64_t)carrier->turn_block};
+                                                   .turn = (uint64_t)carrier->turn_block,
+                                                   .turn_back = (uint64_t)carrier->turn_back};
         carrier_state_out[2] = nzc_ctx_carrier_state_history_pack(&history);
     }
 }

@@ -54,7 +54,7 @@ extern "C" {
     X(low, 36, 1) X(timing, 37, 1) X(detect, 38, 1) X(known_gap, 39, 17) X(known_span, 56, 8)
 #define NZC_CTX_CARRIER_STATE_HISTORY(X) X(d510_re, 0, 16) X(d511_re, 16, 16) X(d511_im, 32, 16) X(swap, 48, 1) \
     X(slip_carry, 49, 8) X(slip_locked, 57, 1) X(slip_pending, 58, 1) X(hold_count, 59, 2) \
-    X(turn, 61, 1)
+    X(turn, 61, 1) X(turn_back, 62, 1)
 
 /* frame bank */
 #define NZC_CTX_FRAME_CFG_PATTERN(X) X(pattern, 0, 64)

@@ -139,6 +139,8 @@ typedef struct {
 #define NZC_SLIP_MOVE_THR 36
 #define NZC_SLIP_PAIR_THR 40
 #define NZC_SLIP_DELAY 17
+/* a feedback pulse meets the quarter-turn state of the symbol centres up to position n - 6 */
+#define NZC_TURN_FB_LAG 5
 typedef struct {
     int modulation;
     int kp, ki, kf, pll_en, fll_en, blk_en, kb, lock_on, lock_off, pilot_en, kpil;
@@ -202,12 +204,18 @@ typedef struct {
     uint8_t land_swap[NZC_CARRIER_PENDING];
     uint8_t land_half[NZC_CARRIER_PENDING];
     /* offset qpsk: rail metric and phase error summed over the current window of 16 symbol centres, a
-       quarter turn not yet followed by a lock score at its top, the quarter turns of the job, and the
-       kept samples turned by them at position q (1 for +90 degrees of theta, 2 for -90) */
+       quarter turn not yet followed by a lock score at its top and the direction of the last turn (1 for
+       -90 degrees), both as loaded and after each position, the quarter turns of the job, and the kept
+       samples turned by them at position q (1 for +90 degrees of theta, 2 for -90) */
     int32_t turn_sum;
     uint32_t turn_level;
     int32_t turn_err;
     int turn_block;
+    int turn_back;
+    int turn_block_loaded;
+    int turn_back_loaded;
+    uint8_t turn_block_at[NZC_JOB_OUTPUTS];
+    uint8_t turn_back_at[NZC_JOB_OUTPUTS];
     int turns;
     uint8_t land_quarter[NZC_CARRIER_PENDING];
     int timing_fb_valid;

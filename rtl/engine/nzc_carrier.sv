@@ -87,6 +87,7 @@ module nzc_carrier
   logic loop_job_held;
   logic [1:0] loop_job_hold_count;
   logic loop_job_turn;
+  logic loop_job_turn_back;
   logic [2:0] loop_freq_gear;
   logic [2:0] loop_job_gear_next;
   logic loop_job_recover;
@@ -274,6 +275,7 @@ module nzc_carrier
 
     // the slip fields and the hold count sit in bits that the realignment leaves at zero
     assign slip_history = '{
+            turn_back: loop_job_turn_back,
             turn: loop_job_turn,
             hold_count: loop_job_hold_count,
             slip_pending: slip_pending,
@@ -290,14 +292,15 @@ module nzc_carrier
     assign oqpsk_swap_sat = 1'b0;
     assign oqpsk_job_history = '0;
     // a swap, a quarter turn and the third state word only exist with the offset-qpsk path
-    logic [6:0] unused_swap_fb;
+    logic [7:0] unused_swap_fb;
     assign unused_swap_fb = {
       loop_oqpsk_swap,
       loop_oqpsk_half,
       loop_quarter_s20,
       loop_quarter_back_s20,
       loop_job_hold_count,
-      loop_job_turn
+      loop_job_turn,
+      loop_job_turn_back
     };
     assign oqpsk_loop_angle = '0;
     assign oqpsk_freq_angle = '0;
@@ -405,6 +408,7 @@ module nzc_carrier
       .held_save       (loop_job_held),
       .hold_count_save (loop_job_hold_count),
       .turn_save       (loop_job_turn),
+      .turn_back_save  (loop_job_turn_back),
       .gear            (loop_freq_gear),
       .gear_next       (loop_job_gear_next),
       .recover_next    (loop_job_recover),

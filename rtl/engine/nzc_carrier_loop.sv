@@ -49,6 +49,7 @@ module nzc_carrier_loop
     output logic                                      held_save,
     output logic                  [              1:0] hold_count_save,
     output logic                                      turn_save,
+    output logic                                      turn_back_save,
     output logic                  [              2:0] gear,
     output logic                  [              2:0] gear_next,
     output logic                                      recover_next,
@@ -140,6 +141,9 @@ module nzc_carrier_loop
   logic [2:0] fb_rotation;
   logic [2:0] fb_turn;
   logic fb_here;
+  logic fb_turned;
+  logic turn_block;
+  logic turn_back;
   logic [15:0] pilot_half;
   logic [15:0] pilot_wrap;
   logic signed [15:0] pilot_residual;
@@ -274,10 +278,12 @@ module nzc_carrier_loop
   assign fb_pilot = fb.pilot && cfg_q.pilot_en;
   assign fb_rotation = fb.rotate ? fb.rotation : 3'd0;
 
-  // offset qpsk: a quarter turn toggles the rail swap, and theta takes the half turn left over
-  assign swap_fb = fb_here && fb.rotate && fb.rotation[1];
-  assign fb_turn = modulation == NZC_MOD_OQPSK && fb_rotation[1] ? {fb_rotation[2] ^ swap_target, 2'b00}
-      : fb_rotation;
+  // offset qpsk: a quarter turn toggles the rail swap, and theta takes the half turn left over. after a
+  // quarter turn of this stage only the half turn can be left, and the swap stays
+  assign fb_turned = modulation == NZC_MOD_OQPSK && turn_block;
+  assign swap_fb = fb_here && fb.rotate && fb.rotation[1] && !fb_turned;
+  assign fb_turn = modulation == NZC_MOD_OQPSK && fb_rotation[1] ?
+      {fb_rotation[2] ^ (fb_turned ? turn_back : swap_target), 2'b00} : fb_rotation;
   assign half_fb = fb_here && fb.rotate && fb_turn[2];
   assign pilot_half = 16'd1 << (5'd15 - 5'(mod_order));
   assign pilot_wrap = fb.phase - {fb_rotation, 13'd0} + pilot_half;
@@ -480,6 +486,7 @@ module nzc_carrier_loop
     logic quarter_now;
     logic block_q;
     logic block_now;
+    logic back_q;
     logic signed [TURN_ERR_W-1:0] err_sum_q;
     logic signed [TURN_ERR_W-1:0] err_sum_next;
 
@@ -511,18 +518,24 @@ module nzc_carrier_loop
         quarter_s20 <= 1'b0;
         quarter_back_s20 <= 1'b0;
         block_q <= 1'b0;
+        back_q <= 1'b0;
         err_sum_q <= '0;
       end else if (load_init || load_state1) begin
         quarter_s20 <= 1'b0;
         quarter_back_s20 <= 1'b0;
         block_q <= 1'b0;
+        back_q <= 1'b0;
         err_sum_q <= '0;
       end else if (load_state2) begin
         block_q <= !load_lost && load_word.state_history.turn;
+        back_q  <= !load_lost && load_word.state_history.turn_back;
       end else begin
         quarter_s20 <= quarter_now;
         quarter_back_s20 <= quarter_now && err_sum_next < 0;
         block_q <= quarter_now || block_now;
+        if (quarter_now) begin
+          back_q <= err_sum_next < 0;
+        end
         if (sym_s19) begin
           err_sum_q <= window_end_s19 ? '0 : err_sum_next;
         end
@@ -530,6 +543,11 @@ module nzc_carrier_loop
     end
 
     assign turn_save = loop_oqpsk && block_q;
+    assign turn_back_save = loop_oqpsk && back_q;
+    // a feedback pulse never meets a symbol centre in stage 19, so block_q is the flag after the centres
+    // up to position n - 6
+    assign turn_block = block_q;
+    assign turn_back = back_q;
 
     // the turn lands with the phase term but stays out of the slip detector's movement
     assign phase_inc_s20 = dp_s20 + (quarter_s20 ? (quarter_back_s20 ? -QUARTER_TURN : QUARTER_TURN) : 32'sd0);
@@ -537,6 +555,9 @@ module nzc_carrier_loop
     assign quarter_s20      = 1'b0;
     assign quarter_back_s20 = 1'b0;
     assign turn_save        = 1'b0;
+    assign turn_back_save   = 1'b0;
+    assign turn_block       = 1'b0;
+    assign turn_back        = 1'b0;
     assign phase_inc_s20    = dp_s20;
     logic unused_window;
     assign unused_window = window_end_s8 ^ window_neg_s8;

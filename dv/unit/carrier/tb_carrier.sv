@@ -517,24 +517,30 @@ module tb_carrier;
       fb_r.push_back((job % 2) * 4);
     end
     // a unique-word check without rotation in every job, so the frame position is held throughout
-    if (fb_mode == 4) begin
+    if (fb_mode == 4 || fb_mode == 5) begin
       fb_n.push_back(255);
       fb_r.push_back(0);
+    end
+    // and in the job of the step, a check after the stage's own quarter turn that still reports the
+    // quarter rotation, as a check whose known symbols came before the turn landed does
+    if (fb_mode == 5 && job_in_pass == step_job) begin
+      fb_n.push_back(301);
+      fb_r.push_back(step_deg > 0.0 ? 2 : 6);
     end
     foreach (fb_n[i]) begin
       // one synthetic pulse in six announces no span, as nzc_frame does when it returns to SEARCH
       bit search;
       bit spans;
       search = $urandom % 6 == 0;
-      spans = (fb_mode == 1 && !search) || fb_mode == 4;
+      spans = (fb_mode == 1 && !search) || fb_mode == 4 || fb_mode == 5;
       fb_word.push_back('{
           carrier: NZC_CARRIER_W'(c),
           rotate: fb_mode == 1 || fb_r[i] != 0,
           rotation: 3'(fb_r[i]),
           pilot: fb_mode == 2,
           phase: 16'($urandom),
-          gap: spans ? NZC_KNOWN_GAP_W'(fb_mode == 4 ? 1 + $urandom % 299 : $urandom % 300) : '0,
-          span: spans ? NZC_KNOWN_SPAN_W'(fb_mode == 4 ? 1 + $urandom % 99 : $urandom % 100) : '0
+          gap: spans ? NZC_KNOWN_GAP_W'(fb_mode >= 4 ? 1 + $urandom % 299 : $urandom % 300) : '0,
+          span: spans ? NZC_KNOWN_SPAN_W'(fb_mode >= 4 ? 1 + $urandom % 99 : $urandom % 100) : '0
       });
       cm_carrier_feedback(fb_n[i], int'(fb_word[i].rotate), fb_r[i], int'(fb_word[i].pilot),
                           int'(fb_word[i].phase), int'(fb_word[i].gap), int'(fb_word[i].span));
