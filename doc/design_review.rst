@@ -365,10 +365,13 @@ boundary checked out.
        check still finds the quarter rotation on half correlations and toggles the rail swap, so the
        carrier is corrected twice, the next words are found one symbol away and three frames are flagged.
      - medium
-     - None. A check whose known symbols had the rails crossed would have to leave the quarter rotation to
-       the turn, and the turn in flight would have to cancel against it. Listed in the known issues.
-     - The sweeps of Verification, Frames after an OQPSK quarter step (32 of 462 quarter-step trials of the
-       C model of the chain fail, not traced one by one)
+     - While the turn flag is set, a quarter rotation leaves the rail swap alone and turns theta by the half
+       turn left between it and the direction of the turn, which CARRIER state word 2 keeps (Carrier stage,
+       Rail swap). A check that finds the rotation before the turn is decided still toggles the swap, and
+       that case is listed in the known issues.
+     - ``dv/unit/carrier:turn_oqpsk_check``, ``turn_oqpsk_check_neg`` (fail without the rule); the sweeps of
+       Verification, Frames after an OQPSK quarter step (21 of 462 quarter-step trials of the C model of
+       the chain fail, against 32 without the rule)
    * - Q2
      - A rail swap back at one word moves the symbols one symbol later, so the next word ends late. When
        that word is missed at its place and one symbol late, the FLYWHEEL frame is opened at its place, one

@@ -538,19 +538,19 @@ include its submodules.
      - +477.2
      - u_filter 144,542, +499.3; u_update 61,021, +477.2; u_ctx 5,231, +651.4
    * - nzc_carrier
-     - 88,279
-     - 10,994
-     - +472.6
-     - +638.9
-     - u_oqpsk 34,641, +566.2; u_freq 14,487, +856.8; u_dd 12,361, +700.1; u_rotate 11,669, +853.0;
-       u_loop 4,417, +472.6
+     - 90,018
+     - 11,215
+     - +484.8
+     - +639.1
+     - u_oqpsk 36,505, +600.5; u_freq 14,094, +749.2; u_dd 12,361, +700.1; u_rotate 11,597, +853.0;
+       u_loop 4,651, +484.8
    * - nzc_frame
-     - 97,683
-     - 12,074
+     - 97,715
+     - 12,098
      - -429.2
-     - +450.3
-     - u_corr 31,407, -429.2; u_llr 20,308, +451.8; u_pilot 12,773, -350.6; u_scale 10,849, +682.0;
-       u_stamp 6,920, +737.6
+     - +451.8
+     - u_corr 31,311, -429.2; u_llr 20,308, +451.8; u_pilot 12,773, -350.6; u_scale 10,839, +682.0;
+       u_stamp 7,049, +646.0
 
 Two stages fail their own timing, both on paths that start at a stage input and therefore carry half a
 period of port budget. In nzc_mf every failing endpoint is an output of the filter window
@@ -892,7 +892,8 @@ leaves the path as a whole short of up to 50 ps.
    * - nzc_eq_update
      - 5 of 11 taps
      - 30,464
-     - not run
+     - Routed with no DRC violation, setup and hold met at both corners under the present constraints (Layout
+       results).
    * - nzc_eq_ctx
      - whole module
      - 5,231
@@ -1236,23 +1237,23 @@ from the input ``regs_ingest_clear`` to the overrange counter ``ovr_count_q``, a
      - 57%
    * - nzc_carrier_loop
      - 16
-     - 5,352 of 5,352
+     - 5,737 of 5,737
      - 0
-     - +60.2
-     - +210.7
-     - +12.8
-     - +6.2
-     - 649
+     - +14.9
+     - +199.6
+     - +25.8
+     - +6.6
+     - 697
      - 45%
    * - nzc_carrier_slip
      - 16
-     - 2,373 of 2,373
+     - 2,383 of 2,383
      - 0
-     - +100.9
-     - +192.0
-     - +17.9
-     - +7.1
-     - 278
+     - +122.5
+     - +202.8
+     - +24.7
+     - +8.6
+     - 284
      - 45%
    * - nzc_carrier_job
      - 16
@@ -1276,24 +1277,24 @@ from the input ``regs_ingest_clear`` to the overrange counter ``ovr_count_q``, a
      - 56%
    * - nzc_frame_sync
      - 16
-     - 1,850 of 1,850
+     - 1,849 of 1,849
      - 0
-     - +79.4
-     - +277.0
-     - +26.7
-     - +7.2
-     - 201
+     - +50.5
+     - +268.6
+     - +26.8
+     - +6.1
+     - 199
      - 47%
    * - nzc_frame_feedback
      - 16
-     - 833 of 833
+     - 849 of 849
      - 0
-     - +25.4
-     - +181.3
-     - +20.8
-     - +6.8
-     - 85
-     - 57%
+     - +30.5
+     - +194.9
+     - +15.1
+     - +7.3
+     - 86
+     - 58%
    * - nzc_frame_record
      - 16
      - 5,177 of 5,177
@@ -1336,14 +1337,14 @@ from the input ``regs_ingest_clear`` to the overrange counter ``ovr_count_q``, a
      - 42%
    * - nzc_frame_stamp
      - 16
-     - 6,892 of 6,892
+     - 7,435 of 7,435
      - 0
-     - +270.1
-     - +523.9
-     - +33.0
-     - +9.1
-     - 830
-     - 41%
+     - +239.1
+     - +471.0
+     - +34.9
+     - +6.8
+     - 911
+     - 42%
    * - nzc_carrier_cordic
      - 16
      - 6,131 of 6,131
@@ -1464,6 +1465,16 @@ from the input ``regs_ingest_clear`` to the overrange counter ``ovr_count_q``, a
      - +5.3
      - 4,560
      - 41%
+   * - nzc_eq_update
+     - 16
+     - 31,035 of 31,035
+     - 0
+     - +118.8
+     - +245.2
+     - +24.3
+     - +6.8
+     - 3,789
+     - 41%
 
 The second table holds the entries laid out under the earlier constraints (Layout), with ``NUM_CORES=2``
 or 3, and written by the same script, the rows of the engine stage modules with ``--update``. They are of
@@ -1528,8 +1539,9 @@ from the stage input ``frame_carrier_fb``, through the carrier compare and three
 which nzc_carrier_oqpsk registers. A bit whose far side is a port of the stage keeps the stage's half
 period, so the module keeps the slack that the stage leaves the path, and the input and output buffers
 that the flow adds to a module laid out alone (40 to 55 ps on these paths) fit in it. The path from
-``fb`` to ``swap_fb`` has +463.2 ps at WC in the layout of nzc_carrier_loop, whose worst setup path
-(+60.2) runs from the input ``load_state0`` to the gear register.
+``fb`` to ``swap_fb`` has +463.4 ps at WC in the layout of nzc_carrier_loop, whose worst setup path
+(+14.9) runs from the input ``modulation`` to the output ``loop_angle`` through the selection of the
+detector angle, a path with both ends at ports of the module.
 
 The minimum delays come from the earliest arrival at ``BC`` in the stage, where the clock is still
 ideal. A register of a neighbouring module launches within the 50 ps hold uncertainty, so an input that
@@ -1647,9 +1659,6 @@ nzc_frame_align is laid out but stops in clock tree synthesis (Engine stage modu
    * - nzc_frame_corr
      - 31,407
      - not reached, and its unique-word sum inherits the failing path of the stage
-   * - nzc_eq_update
-     - 30,464
-     - not reached (5 of 11 taps)
    * - nzc_frame_pilot
      - 12,773
      - not reached, and its block sums inherit the failing path of the stage

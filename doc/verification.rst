@@ -2320,10 +2320,10 @@ the fade checks.
      - 140 of 140
    * - ``top_oqpsk_quarter_word`` seeds 41 to 50
      - 19 of 70
-     - 68 of 70
+     - 70 of 70
    * - ``top_oqpsk_quarter_572`` seeds 61 to 70
      - 19 of 70
-     - 62 of 70
+     - 70 of 70
    * - ``top_oqpsk_quarter_back`` seeds 61 to 71
      - 11 of 77
      - 67 of 77
@@ -2338,7 +2338,7 @@ the fade checks.
      - 21 of 21
    * - ``top_oqpsk_steps`` seeds 61 to 66 (90, 180, -90, 90 and 180 degrees)
      - 4 of 42
-     - 33 of 42
+     - 34 of 42
    * - ``top_oqpsk_1pct`` seeds 24 to 29 (no step)
      - 42 of 42
      - 42 of 42
@@ -2371,8 +2371,10 @@ and ``top_oqpsk_split`` (182 trials) unless a row says otherwise:
    * - the lock score at 255 at the start of the window before, as a further condition
      - 82 of 182 (20 of 77 of ``top_oqpsk_quarter_back``), because the score stays below 255 for up
        to 128 symbols after each unique word
+   * - the rule, with a quarter rotation found after a turn taken as a rail swap
+     - 160 of 182 (all 280 trials of the first three rows: 270)
    * - the rule
-     - 160 of 182
+     - 161 of 182 (all 280 trials of the first three rows: 280)
    * - the sign of the rail metric alone, without the margin and the level
      - ``top_oqpsk_acquire_45`` seed 27: frame 3 flagged ACQUIRE after a turn of a loop still pulling in;
        through nzc_top ``system:oqpsk_acquire_45`` and ``oqpsk_fade`` failed their limits of 4,096
@@ -2380,12 +2382,15 @@ and ``top_oqpsk_split`` (182 trials) unless a row says otherwise:
 
 A landing earlier than 22 positions needs the decision before stage 19 of nzc_carrier, where the lock
 flag and the hold of the window's last centre are not yet known. Of the 462 quarter-step trials of the first
-table, 32 fail with the rule. 27 lose or damage a second frame after a step. They were not traced one by
-one, and design review Q1 shows one way, a check that finds the quarter rotation before the turn has landed
-and toggles the rail swap as well. 5 (one of ``top_oqpsk_quarter_return`` seed 63, four of
-``top_oqpsk_steps``) write one unflagged frame with 1 or 2 wrong bits of 2,048 one to five frames after a
-step, and ``top_oqpsk_quarter_return`` seed 63 at beat 1,980 does so without the turn as well. These single
-bits are not traced.
+table, 21 fail with the rule. 16 lose or damage a second frame after a step. They were not traced one by
+one, and design review Q1 shows one way that is left, a check that finds the quarter rotation before the
+turn is decided and toggles the rail swap, which the turn then corrects a second time. A variant of the
+model that also took such a rotation as a plain quarter turn, when the rail metric of the check's known
+symbols showed the rails crossed, passed 449 of the 462 trials. It was not taken, because it needs a sum
+over the known symbols and a delayed flag to keep the model and the RTL in step. 5 trials (one of
+``top_oqpsk_quarter_return`` seed 63, four of ``top_oqpsk_steps``) write one unflagged frame with 1 or 2
+wrong bits of 2,048 one to five frames after a step, and ``top_oqpsk_quarter_return`` seed 63 at beat 1,980
+does so without the turn as well. These single bits are not traced.
 
 Through nzc_top, ``dv/top/system:oqpsk_quarter_827``, ``oqpsk_quarter_back_2``, ``oqpsk_quarter_back_3``,
 ``oqpsk_quarter_twice_1`` and ``oqpsk_quarter_return`` (``make test``) and the quarter-step runs of the
@@ -2397,7 +2402,7 @@ Frequency hold
 The frequency hold of nzc_carrier (Carrier stage, Frequency hold) keeps the FLL from reading a false
 frequency after a 90-degree step of an OQPSK carrier. The tables of this section were measured before the
 quarter turn (Frames after an OQPSK quarter step) and before the quarter-step check counted frames written
-with wrong bits as lost. With both, ``make chain-sweep`` passed 262 of the 294 trials of the first
+with wrong bits as lost. With both, ``make chain-sweep`` passed 264 of the 294 trials of the first
 quarter-step row with the hold and 40 without it, 447 and 446 of the 448 fade trials, and 81 and 65 of the
 84 frequency-step trials (OQPSK 25 and 9 of 28). Four earlier rules each broke another run and were
 left out: the FLL stopped at timing lock, the FLL kept off from a lock until timing lock is lost, the

@@ -327,6 +327,8 @@ module nzc_carrier_m26_miter
     oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.window_valid_s8 == u_mutant.g_oqpsk.u_oqpsk.window_valid_s8;
     oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.window_last_s8 == u_mutant.g_oqpsk.u_oqpsk.window_last_s8;
     oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.window_sum_q == u_mutant.g_oqpsk.u_oqpsk.window_sum_q;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.level_s7 == u_mutant.g_oqpsk.u_oqpsk.level_s7;
+    oqpsk_state_equal &= u_gold.g_oqpsk.u_oqpsk.window_level_q == u_mutant.g_oqpsk.u_oqpsk.window_level_q;
     oqpsk_state_equal &= u_gold.g_oqpsk.u_slip.turn_s1 == u_mutant.g_oqpsk.u_slip.turn_s1;
     oqpsk_state_equal &= u_gold.g_oqpsk.u_slip.turn_s2 == u_mutant.g_oqpsk.u_slip.turn_s2;
     oqpsk_state_equal &= u_gold.u_loop.quarter_s20 == u_mutant.u_loop.quarter_s20;

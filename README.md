@@ -109,7 +109,7 @@ The results of single runs are in the document Verification, section Results.
 | 90 and 180 degree steps caught at the next UW or pilot, flagged and corrected | every step flagged SLIP under full load and in every OQPSK step run of `make test` and `make test-long`; a 90-degree step of a held OQPSK carrier whose timing stays is turned back by nzc_carrier within 16 to 48 symbols | yes | `make test` (`load:events`, `system:oqpsk_steps_1`, `oqpsk_quarter_827`, `oqpsk_quarter_return`), `make test-long` |
 | equalizer divergence resets the taps and restarts CMA | EQ_RESET 369 symbols after a channel change, no frame lost; taps whose main energy leaves the centre tap after a stream gap reset, stamps within bounds in the two runs and in 60 runs of other seeds and gaps | yes | `make test` (`dv/top/equalizer:diverge`, `gap_centre`, `gap_centre_8psk`, `dv/unit/eq`) |
 | timing lock loss reported | 804 to 811 symbols after a fade | yes | `make test` (`equalizer:qpsk_fade`, `load:events`) |
-| at most one frame lost per event, every affected frame flagged, no unflagged wrong frame | every affected frame flagged and no unflagged wrong frame in every top-level run; at most one frame lost or wrong per event in every run except `no_eq:oqpsk_quarter_twice_3` (two flagged frames with 1 and 2 wrong bits after its second step); in the C model of the chain 27 of 462 OQPSK quarter-step trials lose or damage a second frame and 5 write an unflagged frame with 1 or 2 wrong bits | no | `make test`, `make test-long`, `make chain-sweep` |
+| at most one frame lost per event, every affected frame flagged, no unflagged wrong frame | every affected frame flagged and no unflagged wrong frame in every top-level run; at most one frame lost or wrong per event in every run except `no_eq:oqpsk_quarter_twice_3` (two flagged frames with 1 and 2 wrong bits after its second step); in the C model of the chain 16 of 462 OQPSK quarter-step trials lose or damage a second frame and 5 write an unflagged frame with 1 or 2 wrong bits | no | `make test`, `make test-long`, `make chain-sweep` |
 | single-bit context errors corrected and counted | CTX_SBE equal to the errors injected, words written back | yes | `make test` (`dv/top/faults:ctx_sbe`) |
 | double-bit error resets only its carrier | state and configuration words of every bank | yes | `make test` (`faults:ctx_dbe_state`, `ctx_dbe_banks`, `ctx_dbe_cfg`, `ctx_dbe_frame`) |
 | buffer overflow drops whole jobs with a flag | the record that the first job after dropped jobs or a stream gap sends, of an open or a held frame, and a frame opened in that job, flagged DISC (and OVERFLOW after dropped jobs) in every top-level run and in 60 runs of other seeds, stalls and gaps | yes | `make test` (`dv/top/faults:overflow`, `overflow_flag`, `overflow_held`, `gap_held`) |
@@ -155,15 +155,16 @@ Failing runs (`dv/known_issues.txt`), matching the C model bit for bit:
 
 Targets not met or not measured:
 
-- In the C model of the chain (`make chain-sweep`), 32 of 294 trials of the OQPSK quarter-step row, 1 of 56
+- In the C model of the chain (`make chain-sweep`), 30 of 294 trials of the OQPSK quarter-step row, 1 of 56
   OQPSK fades and 3 of 28 OQPSK frequency steps of 0.2% at 20 dB fail the chain checks; the quarter-step
   failures lose or damage a second frame after a step and were not traced one by one.
 - In the C model of the chain 5 of 462 OQPSK quarter-step trials write one unflagged frame with 1 or 2
   wrong bits of 2,048, one to five frames after a step (one of them without the quarter turn as well);
   not traced.
-- When the check of a unique word finds a quarter rotation on a word whose rails were crossed while the
-  quarter turn of the same step is still in flight, the carrier is corrected twice and up to three frames
-  are flagged for one step (Design review, Q1).
+- When the check of a unique word or pilot finds the quarter rotation of a step before nzc_carrier has
+  decided its quarter turn, the check toggles the rail swap and the turn corrects the carrier a second time,
+  so more frames are flagged and one can be lost (Design review, Q1); in the C model of the chain 16 of 462
+  quarter-step trials lose or damage a second frame, not traced one by one.
 - After a rail swap back, a word missed at its place and one symbol late opens its FLYWHEEL frame one
   symbol early against the moved symbols, because nzc_frame does not know the direction of the swap
   (Design review, Q2).
