@@ -921,12 +921,12 @@ leaves the path as a whole short of up to 50 ps.
        results).
    * - nzc_carrier_quad
      - whole module
-     - 20,713
+     - 20,960
      - Routed with no DRC violation, setup and hold met at both corners under the present constraints (Layout
        results).
    * - nzc_carrier_oqpsk
      - whole module
-     - 34,641
+     - 36,505
      - Routed with no DRC violation, setup and hold met at both corners under the present constraints (Layout
        results). Its fourth-power estimate nzc_carrier_quad is an entry of its own as well.
    * - nzc_carrier_drop
@@ -946,12 +946,12 @@ leaves the path as a whole short of up to 50 ps.
        results).
    * - nzc_carrier_loop
      - whole module
-     - 4,417
+     - 4,651
      - Routed with no DRC violation, setup and hold met at both corners under the present constraints (Layout
        results).
    * - nzc_carrier_slip
      - whole module
-     - 1,883
+     - 1,983
      - Routed with no DRC violation, setup and hold met at both corners under the present constraints (Layout
        results).
    * - nzc_carrier_job
@@ -970,7 +970,7 @@ leaves the path as a whole short of up to 50 ps.
      - not run (its unique-word sum inherits the failing path of the stage)
    * - nzc_frame_sync
      - whole module
-     - 1,388
+     - 1,398
      - Routed with no DRC violation, setup and hold met at both corners under the present constraints (Layout
        results).
    * - nzc_frame_pilot
@@ -979,7 +979,7 @@ leaves the path as a whole short of up to 50 ps.
      - not run (its block sums inherit the failing path of the stage)
    * - nzc_frame_feedback
      - whole module
-     - 422
+     - 421
      - Routed with no DRC violation, setup and hold met at both corners under the present constraints (Layout
        results).
    * - nzc_frame_llr
@@ -994,7 +994,7 @@ leaves the path as a whole short of up to 50 ps.
        results).
    * - nzc_frame_stamp
      - whole module
-     - 6,920
+     - 7,049
      - Routed with no DRC violation, setup and hold met at both corners under the present constraints (Layout
        results).
    * - nzc_frame_record
@@ -1457,13 +1457,13 @@ from the input ``regs_ingest_clear`` to the overrange counter ``ovr_count_q``, a
      - 41%
    * - nzc_carrier_oqpsk
      - 16
-     - 35,588 of 35,588
+     - 36,321 of 36,321
      - 0
-     - +37.9
-     - +156.3
-     - +27.6
-     - +5.3
-     - 4,560
+     - +22.5
+     - +134.7
+     - +25.0
+     - +5.9
+     - 4,685
      - 41%
    * - nzc_eq_update
      - 16
@@ -1614,10 +1614,10 @@ Not laid out
        which take 18 GB).
    * - nzc_ctx
      - 28,691
-     - Under the limit in cells, but its ten fakeram7_2048x39 macros widen the die, and its detailed
-       routing reached 14 GB before it was stopped beside other layouts. nzc_dma at 4 carriers (34,683
-       cells) peaked at 16.3 GB. It was not run alone, because the machine (23 GB) was shared with the
-       other layouts and the test runs.
+     - Under the limit in cells, but its ten fakeram7_2048x39 macros widen the die. Its last layout
+       reached detailed routing after a repair before routing whose last report gave a worst setup slack
+       of -116.4 ps, and was stopped after the first routing iteration (30 minutes, 5,625 violations left, 17 GB) to
+       keep memory for the test runs beside it. nzc_dma at 4 carriers (34,683 cells) peaked at 16.3 GB.
    * - nzc_mf
      - 230,376
      - Nearly four times that limit as one design. Its modules are entries of their own, nzc_mf_fir with
@@ -1629,13 +1629,13 @@ Not laid out
        taps and nzc_eq_update with 5 (``TAPS``), and nzc_eq_ctx at full size. The own logic of the stage
        (18,265 cells) is not a module.
    * - nzc_carrier
-     - 88,279
+     - 90,018
      - Above that limit as one design. Every module is an entry of its own at full size, with the
        parameters of its instance. The own logic of the stage (819 cells), which holds the token and
        output registers, the feedback match and the saturation count, is not a module. It is covered by
        the timing of the stage's synthesis (Engine synthesis) and by the stage's run from X (Gate level).
    * - nzc_frame
-     - 97,683
+     - 97,715
      - Above that limit as one design. Every module is an entry of its own at full size, nzc_frame_corr
        with its CORDIC and unique-word sum and nzc_frame_scale with its tables. nzc_frame_save has no
        clock, and the own logic of the stage (64 cells) is not a module.
@@ -1768,7 +1768,8 @@ been swept, so the job of the DMA testbench starts in the second cycle.
 The table gives the runs from X on the present RTL, made with ``make -C syn gates`` on the netlists of
 Unit synthesis and Engine synthesis, with the functional copies of ``NZC_GATE_COPIES`` written in the same
 run. nzc_mf, nzc_eq, nzc_carrier and nzc_frame were run again on their present netlists with
-``NZC_GATE_RUNS`` set to the four stages and no copies. The top-level run of ``make gate`` was not repeated on these copies. Cells are those of the
+``NZC_GATE_RUNS`` set to the stages and no copies, nzc_carrier and nzc_frame last after the quarter turn
+and the word fixes. The top-level run of ``make gate`` was not repeated on these copies. Cells are those of the
 synthesized netlist, macros included. The rows of the engine stages are from the stage netlists of Engine
 synthesis. Their testbenches share the clock and reset sequence (dv/gate/nzc_gate_reset.sv) and the
 descriptor of the fresh job (``fresh_job`` in dv/gate/nzc_gate_pkg.sv).
@@ -1811,10 +1812,10 @@ descriptor of the fresh job (``fresh_job`` in dv/gate/nzc_gate_pkg.sv).
      - 229,059
      - pass
    * - nzc_carrier
-     - 88,279
+     - 90,018
      - pass
    * - nzc_frame
-     - 97,683
+     - 97,715
      - pass
 
 nzc_tuner failed at first. Its control outputs were known out of reset, but the saturation count turned

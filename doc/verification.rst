@@ -416,7 +416,7 @@ Every run starts from random initial state with assertions on.
        in that window (``--one-window 60``), so the 60 symbols between the steps are decided turned by 90
        degrees and no check sees them. Model comparison, payload check with four error-free frames, and the
        channel-event checks with the hold-lock option, so each step needs a frame flagged SLIP and the SLIP
-       cause. It fails (Known failing runs)
+       cause
      - use case 3; interface, Record flags (SLIP)
      - U3
    * - oqpsk_gap
@@ -1440,40 +1440,42 @@ file. Where a row gives "pass" alone, the run's own checks are its result.
      - ``make test-long``
    * - system:oqpsk_quarter_back_2
      - a 90-degree step, then a -90-degree step 6,000 symbols later, on seed 62
-     - fail (Known failing runs). Every step flagged SLIP with the interrupt (472 and 616 symbols after the
-       steps), frame lock held from symbol 2,628, no frame lost, frames 5, 6, 10 and 11 with wrong bits,
-       flagged, 11 error-free frames
+     - Every step flagged SLIP with the interrupt (210 and 353 symbols after the steps), frame lock held
+       from symbol 2,628, no frame lost, only the steps' frames 5 and 10 with wrong bits (4 and 21 of
+       2,048), flagged, 12 error-free frames
      - ``make test``
    * - system:oqpsk_quarter_twice_2
      - a 90-degree step, then a second one 6,000 symbols later, on seed 62
-     - fail (Known failing runs). Frames 5, 6, 10 and 11 with wrong bits, flagged, 11 error-free frames
+     - Only the steps' frames 5 and 10 with wrong bits (4 and 426), flagged, 12 error-free frames
      - ``make test-long``
    * - system:oqpsk_quarter_back_3
      - a 90-degree step, then a -90-degree step, on seed 63
-     - fail (Known failing runs). Every step flagged SLIP (210 and 355 symbols), frame lock held from symbol
-       2,629, no frame lost, frames 5, 10 and 11 with wrong bits, flagged, 12 error-free frames
+     - Every step flagged SLIP (210 and 354 symbols), frame lock held from symbol 2,629, no frame lost, only
+       the steps' frames 5 and 10 with wrong bits (263 and 20), flagged, 11 error-free frames
      - ``make test``
    * - system:oqpsk_quarter_twice_3
      - the two 90-degree steps on seed 63
-     - fail (Known failing runs). Frames 5, 10 and 11 with wrong bits, flagged, 12 error-free frames
+     - Only the steps' frames 5 and 10 with wrong bits (263 and 412), flagged, 11 error-free frames
      - ``make test-long``
    * - system:oqpsk_quarter_twice_1
      - the two 90-degree steps on seed 61
-     - fail (Known failing runs). Every step flagged SLIP with the interrupt (472 and 355 symbols after the
-       steps), frame lock held from symbol 2,629, no frame lost, frames 5, 6, 10 and 11 with wrong bits,
+     - Every step flagged SLIP with the interrupt (210 and 354 symbols after the steps), frame lock held
+       from symbol 2,629, no frame lost, only the steps' frames 5 and 10 with wrong bits (507 and 414),
        flagged, 11 error-free frames
      - ``make test``
    * - system:oqpsk_quarter_back_1
      - a 90-degree step, then a -90-degree step, on seed 61
-     - fail (Known failing runs). Frames 5, 6, 10, 11 and 12 with wrong bits, flagged, 10 error-free frames
+     - Only the steps' frames 5 and 10 with wrong bits (507 and 31), flagged, 11 error-free frames
      - ``make test-long``
    * - system:oqpsk_quarter_return
-     -
-     - fail (Known failing runs)
+     - a 90 and a -90-degree step 60 symbols apart in frame 5
+     - Both steps flagged SLIP with the interrupt (364 and 304 symbols after them), frame 5 with 280 wrong
+       bits, flagged, frame lock held from symbol 2,630, no frame lost, 7 error-free frames
      - ``make test``
    * - system:oqpsk_quarter_split
      - a -90-degree step 46 symbols into a slip window
-     - Flagged SLIP with the interrupt 575 symbols after it, frame lock held, 14 error-free frames
+     - Both steps flagged SLIP with the interrupt (210 and 313 symbols after them), frame lock held, only the
+       steps' frames 5 and 10 with wrong bits, flagged, 12 error-free frames
      - ``make test``
    * - system:oqpsk_gap
      - a stream gap of 199 beats on a locked carrier
@@ -1684,9 +1686,8 @@ file. Where a row gives "pass" alone, the run's own checks are its result.
      - ``make test``
    * - system:oqpsk_quarter_827
      - a 90-degree step at payload symbol 827 of a locked OQPSK carrier at 24 dB
-     - fail (Known failing runs). Frames 6 (with the step) and 7 flagged SLIP, TIMING_UNLOCK,
-       CARRIER_DROP and ACQUIRE with 292 and 49 wrong bits, frame 8 ACQUIRE, then 8 error-free unflagged
-       frames. No frame lost on the air
+     - The step flagged SLIP with the interrupt 371 symbols after it. Frame 6, which holds it, carries 49
+       wrong bits, flagged SLIP, and 13 error-free unflagged frames follow. No frame lost on the air
      - ``make test``
    * - system:qpsk_alias, system:block_frequency_new_carrier
      - a new QPSK carrier at 20 dB far below the AGC target whose first estimates leave nu 6.25% of the
@@ -2835,8 +2836,8 @@ except the OQPSK quarter-step runs that dv/known_issues.txt lists. Every require
      - 
    * - dv/top/system:oqpsk_quarter_word, oqpsk_quarter_572
      - a -90-degree step at symbol 7 of a unique word (seed 41) and a +90-degree step at payload symbol 572
-       of the second frame after lock (seed 65), with the checks of ``oqpsk_quarter_827``. Both fail
-       ``events.step`` (Known failing runs)
+       of the second frame after lock (seed 65), with the checks of ``oqpsk_quarter_827``. Both pass, with
+       only the step's frame carrying wrong bits (512 and 17 of 2,048), flagged
      - 
    * - dv/top/equalizer:gap_centre_three
      - ``gap_centre`` with a third carrier, QPSK at 25 Msym/s, over 90,000 beats on stimulus seed 45

@@ -210,7 +210,8 @@ parentheses.
      - state 2
      - ``nzc_carrier_state_history_t``
      - d510_re, d511_re, d511_im (d_510.re, d_511.re, d_511.im), swap (s), slip_carry, slip_locked,
-       slip_pending (Cycle slips), hold_count (c of Frequency hold)
+       slip_pending (Cycle slips), hold_count (c of Frequency hold), turn and turn_back (t and b of Quarter
+       turns)
    * - FRAME
      - configuration 0 to 2
      - ``nzc_frame_cfg_pattern_t``

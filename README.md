@@ -134,7 +134,7 @@ The results of single runs are in the document Verification, section Results.
 | lint and elaboration | the four builds | yes | `make lint`, `make elab` |
 | CI within 60 minutes on two cores, aim 30 | 55 minutes on two cores of a clean clone with an empty HOME, test runs on three of the other six (6,419 s of processor time); the aim of 30 minutes is not reached | yes | `taskset -c 0,1 bash .ci/run` |
 | full-size block synthesized and timed at 450 MHz | 3,043,089 cells, 535,501 um²; no endpoint fails setup at WC (0 of 473,776), worst +305.0 ps inside the engines and +816.4 ps between units; hold at BC before repair fails on 53,969 endpoints, worst -52.0 ps; hold between units after layout not timed | partly | `make synth` (`make -C syn units engine block`) |
-| every unit or stage routed, no DRC, no negative setup or hold slack at WC and BC | of 45 entries (units, tuner stages, engine stage modules; sizes in the document Implementation, Layout results): 38 laid out under the present constraints, all routed with no DRC and met at both corners; under the earlier constraints (unit outputs with a 50 ps minimum delay) nzc_mf_fir met, nzc_dma missed setup by 19.1 ps, nzc_frame_align stopped in clock tree synthesis; 4 not laid out | no | `make pnr` |
+| every unit or stage routed, no DRC, no negative setup or hold slack at WC and BC | of 45 entries (units, tuner stages, engine stage modules; sizes in the document Implementation, Layout results): 39 laid out under the present constraints, all routed with no DRC and met at both corners, the modules that the quarter turn and the word fixes changed (nzc_carrier_loop, nzc_carrier_oqpsk, nzc_carrier_slip, nzc_frame_sync, nzc_frame_stamp, nzc_frame_feedback) again on the present RTL; under the earlier constraints (unit outputs with a 50 ps minimum delay) nzc_mf_fir met, nzc_dma missed setup by 19.1 ps; nzc_frame_align stopped in clock tree synthesis, nzc_ctx was stopped in detailed routing; 2 not laid out | no | `make pnr` |
 | netlist started from X leaves reset known | all 12 netlists (7 units, 5 engine stages) | yes | `make -C syn gates` |
 | one top-level test on the netlist | `dv/top/gate:review` with six unit netlists, nzc_tuner and the engines in RTL, passed before the tuner and carrier changes of the present RTL and not repeated since | partly | `make gate` |
 
@@ -206,9 +206,9 @@ Targets not met or not measured:
   unit.
 - nzc_frame_align stops in clock tree synthesis at the resizer's limit of hold buffers, because every bit
   of its 8-register delay line needs one; a delay line that keeps its entries in place would avoid it.
-- nzc_ctx (28,691 cells), nzc_eq_update, nzc_frame_corr and nzc_frame_pilot were not laid out, because
-  each takes 30 to 90 minutes and nzc_ctx needs more than 14 GB, on a machine shared with other layouts
-  and the tests, and the modules that the present RTL changed went first.
+- nzc_frame_corr and nzc_frame_pilot were not laid out, because their sums inherit the failing input path
+  of the synthesized stage, and the layout of nzc_ctx (28,691 cells) was stopped in detailed routing at
+  17 GB, with a worst setup slack of -116.4 ps before routing, to keep memory for the test runs.
 - The C program of `make chain-sweep` feeds the ingest stream beat 0, which the top-level testbench loses
   before its first ready cycle, so its trials start one beat off the RTL runs of the same stimulus; the
   chain figures in Verification are of that program.
