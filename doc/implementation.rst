@@ -1631,7 +1631,7 @@ Not laid out
    * - nzc_carrier
      - 90,018
      - Above that limit as one design. Every module is an entry of its own at full size, with the
-       parameters of its instance. The own logic of the stage (819 cells), which holds the token and
+       parameters of its instance. The own logic of the stage (821 cells), which holds the token and
        output registers, the feedback match and the saturation count, is not a module. It is covered by
        the timing of the stage's synthesis (Engine synthesis) and by the stage's run from X (Gate level).
    * - nzc_frame
