@@ -566,10 +566,10 @@ it arrives, about 1,470 ps of logic (-429.2). In the engine that input comes fro
 nzc_carrier, so the path has the whole period.
 
 ``make -C syn engine`` links the stages and the engine's own logic (901 cells, 144 square micrometres) into
-one netlist (681,248 cells, 85,250 square micrometres) and times it at the slow corner with the
-constraints of a unit (engine_timing_wc.rpt in build/syn/engine/reports). No endpoint of the 49,986 fails
+one netlist (683,019 cells, 85,495 square micrometres) and times it at the slow corner with the
+constraints of a unit (engine_timing_wc.rpt in build/syn/engine/reports). No endpoint of the 50,381 fails
 setup. The worst path (+305.0) stays inside nzc_mf, from a product register of the AGC into its square
-register. The path from nzc_carrier into the block sums of nzc_frame has +504.5, and the window
+register. The path from nzc_carrier into the unique-word sum of nzc_frame has +528.4, and the window
 path of nzc_mf that fails alone has +1,021.0 in the engine, from ``lead_q`` through the window select into
 ``u_interp``. A path inside an instance starts and ends in it, and a path leaving it ends in another
 instance of the engine. The engine's own ports keep the unit budget of half a period: the worst path from
@@ -598,15 +598,15 @@ an input has +394.7 (``ctx_engine_rsp`` into nzc_timing) and the worst to an out
      - the state register into the input register of the filter of nzc_mf
    * - g_eq.u_eq
      - +477.2
-     - +1,551.1
+     - +1,604.4
      - the output register ``eq_carrier_sample`` into the phase register of the carrier loop
    * - u_carrier
-     - +638.9
-     - +504.5
+     - +639.1
+     - +528.4
      - the output register ``carrier_frame_sample`` into the unique-word block sum of nzc_frame
    * - u_frame
-     - +450.3
-     - +1,534.8
+     - +451.8
+     - +1,567.9
      - the frame feedback register into the pilot term of the carrier loop
 
 The earlier run below synthesized the whole engine as one design.

@@ -2961,9 +2961,9 @@ fails the row. The waived rows (8 and 16) keep their whole folder, because no ru
 CI time on two cores
 ~~~~~~~~~~~~~~~~~~~~
 
-``HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run`` was run on a clean clone of the present design on the
-8-core machine, with test runs of a design variant on three of the other six cores. It passed 364 checks
-in 55 minutes, with 6,419 s of processor time in the six targets.
+``HOME=$(mktemp -d) taskset -c 6,7 bash .ci/run`` was run on a clean clone of the present design on the
+8-core machine, with layouts, syntheses and test runs on the other six cores. It passed 380 checks in 51
+minutes, with 5,927 s of processor time in the six targets.
 
 .. list-table::
    :header-rows: 1
@@ -2973,25 +2973,25 @@ in 55 minutes, with 6,419 s of processor time in the six targets.
      - wall-clock time
      - processor time
    * - ``make lint``
-     - 36 s
-     - 71 s
+     - 28 s
+     - 54 s
    * - ``make test``
-     - 2,430 s
-     - 4,839 s
+     - 2,267 s
+     - 4,512 s
    * - ``make coverage``
-     - 2 s
+     - 1 s
      - 2 s
    * - ``make elab``
      - 100 s
-     - 199 s
+     - 194 s
    * - ``make formal``
-     - 110 s
-     - 214 s
+     - 111 s
+     - 218 s
    * - ``make mutants``
-     - 634 s
-     - 1,094 s
+     - 551 s
+     - 947 s
 
-``make test`` ran 311 runs, 305 passed and the 6 known failing runs of Known failing runs reported KNOWN. The top-level testbenches
+``make test`` ran 321 runs, 319 passed and the 2 known failing runs of CI in Known failing runs reported KNOWN. The top-level testbenches
 count cover points only, so line and branch coverage come from the unit testbenches. The engine testbench
 is built without coverage.
 
@@ -3009,8 +3009,8 @@ entered, and each ``if``, ``else``, ``else if`` and conditional-operator arm is 
 are reported per file in ``build/coverage/report.txt`` (misses in ``missed.txt``) and checked in total
 against 90% each. Every exclusion is listed with its reason in dv/coverage_exclusions.txt.
 
-Over the unit and top-level runs of ``make test COVERAGE=1``, ``make coverage`` counted 98.4% of the RTL
-lines (3,288 of 3,340) and 97.3% of its branches (2,244 of 2,306), and every one of the 44 cover points of
+Over the unit and top-level runs of ``make test COVERAGE=1``, ``make coverage`` counted 98.5% of the RTL
+lines (3,321 of 3,373) and 97.2% of its branches (2,262 of 2,326), and every one of the 44 cover points of
 the test plan was hit. dv/top/lean, no_oqpsk, engine_model and engine_model_eq are built without coverage
 and do not count.
 
