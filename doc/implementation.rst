@@ -253,11 +253,11 @@ with no port budget.
 
 ``make -C syn block`` links the unit netlists of Unit synthesis and the engine netlist of Engine synthesis
 into one netlist of the default build with both engines inside (``NZC_BLOCK_OPEN`` empty). It has
-3,043,089 cells and 535,501 square micrometres, macros included, and every unit netlist in it was
+3,046,631 cells and 535,991 square micrometres, macros included, and every unit netlist in it was
 synthesized from the present RTL. The top level's own logic is the reset synchronizer (two flops, two
 inverters and a tie cell), and the rest of the top is wiring.
 
-No endpoint fails setup at the slow corner (0 of 473,776). Slack is in picoseconds. A path inside an
+No endpoint fails setup at the slow corner (0 of 474,566). Slack is in picoseconds. A path inside an
 instance starts and ends in it, and a path to other instances starts in it and ends in another one. For
 the tuners the figure is the worst of the sixteen.
 
@@ -309,7 +309,7 @@ outside the engines and tuners have more slack in the block than alone, because 
 carry the budget of half a period.
 
 Hold was checked at the fast corner on the same netlist (block_timing_bc.rpt), with an ideal clock and the
-50 ps uncertainty, before any hold repair. 53,969 of the 473,776 endpoints fail. The worst path inside an
+50 ps uncertainty, before any hold repair. 54,089 of the 474,566 endpoints fail. The worst path inside an
 instance (-52.0) runs from a register of a context bank into the write data of its RAM macro, and the worst
 inside nzc_buf (-48.6), a tuner (-30.7) and an engine (-19.2) are of the same kind or between neighbouring
 flops. The worst path between instances has -17.4, from the tuner configuration register of nzc_regs into

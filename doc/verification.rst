@@ -1792,8 +1792,8 @@ file. Where a row gives "pass" alone, the run's own checks are its result.
      - ``make -C syn gates``
    * - the full-size block
      - unit and stage netlists of the present RTL, linked
-     - 3,043,089 cells, 535,501 um^2. Setup at WC fails on 0 of 473,776 endpoints, worst +305.0 ps inside
-       the engines and +816.4 ps between units. Hold at BC before repair fails on 53,969, worst -52.0 ps
+     - 3,046,631 cells, 535,991 um^2. Setup at WC fails on 0 of 474,566 endpoints, worst +305.0 ps inside
+       the engines and +816.4 ps between units. Hold at BC before repair fails on 54,089, worst -52.0 ps
      - ``make -C syn units engine block``
    * - the 38 entries of the first table of Implementation, Layout results
      - layout, the present RTL and constraints

@@ -133,7 +133,7 @@ The results of single runs are in the document Verification, section Results.
 | 30 mutants | 27 of 33 rows killed (row 30 only through the value Verilator gives an X read), 4 proved equivalent, 2 waived | yes | `make mutants` |
 | lint and elaboration | the four builds | yes | `make lint`, `make elab` |
 | CI within 60 minutes on two cores, aim 30 | 51 minutes on two cores of a clean clone with an empty HOME, layouts, syntheses and test runs on the other six (5,927 s of processor time); the aim of 30 minutes is not reached | yes | `taskset -c 0,1 bash .ci/run` |
-| full-size block synthesized and timed at 450 MHz | 3,043,089 cells, 535,501 um²; no endpoint fails setup at WC (0 of 473,776), worst +305.0 ps inside the engines and +816.4 ps between units; hold at BC before repair fails on 53,969 endpoints, worst -52.0 ps; hold between units after layout not timed | partly | `make synth` (`make -C syn units engine block`) |
+| full-size block synthesized and timed at 450 MHz | 3,046,631 cells, 535,991 um²; no endpoint fails setup at WC (0 of 474,566), worst +305.0 ps inside the engines and +816.4 ps between units; hold at BC before repair fails on 54,089 endpoints, worst -52.0 ps; hold between units after layout not timed | partly | `make synth` (`make -C syn units engine block`) |
 | every unit or stage routed, no DRC, no negative setup or hold slack at WC and BC | of 45 entries (units, tuner stages, engine stage modules; sizes in the document Implementation, Layout results): 39 laid out under the present constraints, all routed with no DRC and met at both corners, the modules that the quarter turn and the word fixes changed (nzc_carrier_loop, nzc_carrier_oqpsk, nzc_carrier_slip, nzc_frame_sync, nzc_frame_stamp, nzc_frame_feedback) again on the present RTL; under the earlier constraints (unit outputs with a 50 ps minimum delay) nzc_mf_fir met, nzc_dma missed setup by 19.1 ps; nzc_frame_align stopped in clock tree synthesis, nzc_ctx was stopped in detailed routing; 2 not laid out | no | `make pnr` |
 | netlist started from X leaves reset known | all 12 netlists (7 units, 5 engine stages) | yes | `make -C syn gates` |
 | one top-level test on the netlist | `dv/top/gate:review` with six unit netlists, nzc_tuner and the engines in RTL, passed before the tuner and carrier changes of the present RTL and not repeated since | partly | `make gate` |
@@ -192,7 +192,7 @@ Targets not met or not measured:
   and passes on the model comparison alone, so that run checks no OQPSK data; the cause is not traced.
 - Engine occupancy over a 2^24-cycle window was not measured on the present RTL, because its two runs
   (one and two hours) are outside CI and were not repeated.
-- The linked full-size block fails hold at BC before repair on 53,969 of 473,776 endpoints (worst -52.0 ps
+- The linked full-size block fails hold at BC before repair on 54,089 of 474,566 endpoints (worst -52.0 ps
   inside nzc_ctx, -17.4 ps between units), because hold is repaired only in layout, which the block as one
   netlist does not get, and the block was not timed with the routed unit netlists, which are of reduced
   sizes.
