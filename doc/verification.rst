@@ -1795,7 +1795,7 @@ file. Where a row gives "pass" alone, the run's own checks are its result.
      - 3,046,631 cells, 535,991 um^2. Setup at WC fails on 0 of 474,566 endpoints, worst +305.0 ps inside
        the engines and +816.4 ps between units. Hold at BC before repair fails on 54,089, worst -52.0 ps
      - ``make -C syn units engine block``
-   * - the 38 entries of the first table of Implementation, Layout results
+   * - the 39 entries of the first table of Implementation, Layout results
      - layout, the present RTL and constraints
      - Every net routed, no DRC violation, setup and hold met at both corners
      - ``make -C syn route``
