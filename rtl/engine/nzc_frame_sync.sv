@@ -94,7 +94,6 @@ module nzc_frame_sync #(
   logic late_next;
   logic check_found;
   logic check_early;
-  logic check_taken;
   logic check_wait;
   logic [2:0] check_rot;
   logic [16:0] pay_inc;
@@ -132,7 +131,6 @@ module nzc_frame_sync #(
     late_next = late_q;
     check_found = 1'b0;
     check_early = 1'b0;
-    check_taken = 1'b0;
     check_wait = 1'b0;
     check_rot = '0;
     step_payload = 1'b0;
@@ -262,8 +260,7 @@ module nzc_frame_sync #(
       end
       // a word found early, or a late check that opens the flywheel frame, leaves this symbol
       // as the first of the payload
-      check_taken = step_open_back;
-      if (check_taken) begin
+      if (step_open_back) begin
         step_payload = 1'b1;
         step_frame_start = 1'b1;
         pay_next = 17'd1;
@@ -360,7 +357,7 @@ module nzc_frame_sync #(
   assign next_gap = uw_end ? uw_gap_q : pilot_gap_q;
   assign next_span = uw_end ? uw_span_q : pilot_span_q;
   // the check symbol may already be the first of the payload
-  assign gap_left = {1'b0, next_gap} - (GAP_W + 1)'(passed) - (GAP_W + 1)'(check_taken);
+  assign gap_left = {1'b0, next_gap} - (GAP_W + 1)'(passed) - (GAP_W + 1)'(step_open_back);
 
   always_comb begin
     step_gap  = '0;
